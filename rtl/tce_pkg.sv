@@ -412,7 +412,6 @@ package tce_pkg;
     pidx_t        pidx;
     sym_t         sym;
     sc_t          sc;
-    logic [2:0]   spacing_log2;
     logic         first;
     logic         last;
     logic         fault;
@@ -432,6 +431,7 @@ package tce_pkg;
     user_t [MAX_PORTS-1:0]   port_user;
     port_t [MAX_PORTS-1:0]   port_idx;
     cplx16_t [MAX_PORTS-1:0] pilot;
+    cplx16_t [MAX_PORTS-1:0][MAX_ANT-1:0] h_ls;
   } stats_re_t;
 
   // Channel estimate, one subcarrier of every antenna for one port
