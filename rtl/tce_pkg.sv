@@ -196,6 +196,7 @@ package tce_pkg;
     REC_SW_ABORT_SLOT   = 8'h14,
     REC_FALLBACK        = 8'h15,
     REC_SHARED_FLAGGED  = 8'h16,
+    REC_JOB_LATE        = 8'h17,
     REC_COUNT_NO_JOB    = 8'h40,
     REC_COUNT_SYMBOL    = 8'h41,
     REC_COUNT_ABORTED   = 8'h42,
