@@ -116,8 +116,11 @@ A context moves through these states:
    the pilot sequences are being fetched. The epoch has been incremented.
 3. Loaded. ctx_cfg.loaded is high once every accepted user has its first
    pilot symbol's sequence on chip, or has been aborted for a fetch error.
-   tce_ingress maps a beat to a context only when the context is loaded and
-   its slot number matches the beat's.
+   At each slot_tick, tce_ingress binds the new timer slot to the loaded
+   context with that slot number, and keeps the binding for the whole slot.
+   A context that is not bound at its slot's tick has missed its slot:
+   tce_job releases it when the symbol event with slot_end of that slot
+   number goes by (has_job low) and writes a REC_JOB_LATE record.
 4. Ended. tce_ingress has sent the slot's last symbol event (slot_end set).
    tce_job sets ctx_cfg.slot_ended.
 5. Released. The context returns to free when it has ended or been flushed

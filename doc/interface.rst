@@ -1,0 +1,617 @@
+Interface
+=========
+
+Tornio-CE has one clock, one reset, two AXI4-Stream ports for samples in and
+equalized symbols out, an AXI4 master for descriptors, pilot sequences and
+records, and an AXI4-Lite slave with a level interrupt. This page gives what
+you see at those ports, fully enough to drive and check the block from
+outside. Field positions are little endian: bit 0 of a 128-bit beat is bit 0
+of the lowest byte address.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Function
+   * - clk
+     - in
+     - 1
+     - Clock, 368.64 MHz
+   * - rst_n
+     - in
+     - 1
+     - Asynchronous reset, active low, released through a synchronizer
+   * - slot_tick
+     - in
+     - 1
+     - One-cycle strobe at each slot boundary
+   * - s_axis_iq_tvalid, tready, tdata, tuser, tlast
+     - in (tready out)
+     - 1, 1, 128, 16, 1
+     - Frequency-domain samples
+   * - m_axis_eq_tvalid, tready, tdata, tkeep, tid, tuser, tlast
+     - out (tready in)
+     - 1, 1, 128, 16, 4, 64, 1
+     - Equalized layer symbols
+   * - m_axi_req, m_axi_rsp
+     - out, in
+     - axi_req_t, axi_rsp_t
+     - AXI4 master, 128-bit data, 40-bit address, 4-bit ID
+   * - s_axil_req, s_axil_rsp
+     - in, out
+     - axil_req_t, axil_rsp_t
+     - AXI4-Lite slave, 32-bit data, 12-bit address
+   * - irq
+     - out
+     - 1
+     - Level interrupt
+
+The AXI structs are type parameters of tce_top, with the defaults of tce_pkg.
+Their fields carry the AXI signal of the same name.
+
+Reset
+-----
+
+While rst_n is low, s_axis_iq_tready, the AXI4-Lite ready and valid outputs,
+the AXI4 valid outputs, m_axis_eq_tvalid and irq are low. A reset discards
+every job, context, record and buffered sample, and every register returns to
+its reset value. The block accepts a transfer on any port from the first cycle
+after the synchronized reset ends, which is the third rising edge of clk after
+rst_n rises.
+
+AXI has no way to abandon a burst, so you must assert rst_n together with the
+reset of the m_axi and m_axis_eq peers. To reset the block alone while the
+peers keep running, use the soft reset (CTRL bit 1). The soft reset stops
+fetching jobs, lets the AXI4 master finish every open burst (write beats whose
+data is no longer available are sent with WSTRB low) and absorb every
+outstanding response, closes open output packets as a flush does, clears both
+contexts and the doorbell queue, and then clears CTRL bit 1 and sets
+IRQ_STATUS bit 6. Registers keep their values, and records already queued are
+still written. Samples that arrive during the soft reset are dropped and
+counted as for a slot with no job.
+
+Sample input
+------------
+
+A beat of s_axis_iq carries one subcarrier of four antennas. Lane i (bits
+32i+31 to 32i) holds antenna 4g+i, with I in the low 16 bits and Q in the high
+16 bits, signed Q1.15. In builds with two antennas, lanes 2 and 3 are ignored.
+Beats are subcarrier-major and antenna-group-minor over the whole carrier, so
+a symbol has 12 x carrier_prb x G beats, where G is 2 for eight antennas and 1
+otherwise. TLAST marks the last beat of a symbol.
+
+.. list-table:: s_axis_iq_tuser
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - slot number
+   * - 11:8
+     - symbol, 0 to 13
+   * - 12
+     - antenna group g
+   * - 15:13
+     - reserved, zero
+
+tready is high whenever the block is out of reset. The block never applies
+back-pressure on this port.
+
+Slot timer
+----------
+
+The slot timer holds the current slot number and the cycles since the last
+slot_tick. Each slot_tick increments the slot number modulo 256 and restarts
+the cycle count. The slot number resets to 255, so the first tick after reset
+starts slot 0, and a write to SLOT_TIMER sets it. At each slot_tick the block
+binds the new slot to the loaded context whose job has that slot number, if
+there is one. A job must therefore be loaded (STATUS) before the tick that
+starts its slot. A job that loads after its slot has started misses that
+slot: its context is released when the slot ends and a REC_JOB_LATE record is
+written.
+
+Symbol checks
+-------------
+
+A symbol starts with the first beat after reset, after a TLAST, or after a
+beat whose slot or symbol field differs from the symbol in progress. The block
+checks each symbol as follows, and writes the record listed. Records are
+described under Records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+     - Effect
+     - Record
+   * - good
+     - slot field equals the timer's slot, symbol is the next expected one
+       or later, exactly 12 x carrier_prb x G beats, group field equal to the
+       beat's position, last beat no later than
+       (symbol + 1) x SYMBOL_PERIOD + LATE_MARGIN cycles after the tick
+     - stored and used
+     - none
+   * - missing
+     - a symbol of the current slot starts with a symbol number above the next
+       expected one, or the next slot_tick arrives before a symbol was seen
+     - each skipped symbol is missing
+     - REC_SYM_MISSING, and count records
+   * - duplicate
+     - symbol number below the next expected one in the current slot
+     - beats dropped
+     - REC_SYM_DUP
+   * - short
+     - TLAST, or the start of another symbol, before the expected beat
+       count, or a group field out of place
+     - the beats received before the fault are kept, the rest dropped until
+       the next symbol start
+     - REC_SYM_SHORT, and count records
+   * - long
+     - no TLAST at the expected beat count
+     - the expected beats are kept, the rest dropped until the next symbol
+       start
+     - REC_SYM_LONG
+   * - late
+     - last beat after the window above, or slot field different from the
+       timer's slot
+     - the whole symbol is dropped
+     - REC_SYM_LATE, and count records
+   * - no job
+     - no context is bound to the slot
+     - every beat is dropped and counted in CNT_DROPPED
+     - REC_NO_JOB once per slot, REC_COUNT_NO_JOB per symbol
+
+A data symbol that is short has its received subcarriers equalized, namely
+those whose beats of every antenna group arrived. A pilot symbol that is
+missing, short, late or a duplicate aborts every user whose pilot symbols
+include it (REC_PILOT_LOST). At the first beat of every pilot symbol, a user
+whose pilot sequence for that symbol is not yet on chip is aborted for the
+slot (REC_PILOT_LATE).
+
+Sample accounting
+-----------------
+
+A sample is one antenna's value on one subcarrier. Every input sample ends in
+exactly one of these places: equalized in an output lane, used as a pilot
+(every sample of a pilot symbol inside an accepted user's allocation), outside
+every accepted user's allocation in a stored symbol (CNT_IDLE), dropped in a
+slot without a job (CNT_DROPPED and a REC_COUNT_NO_JOB record), or counted in
+a count record for the user and symbol that lost it.
+
+Equalized output
+----------------
+
+A beat of m_axis_eq carries equalized symbols of one user. Lane i (bits
+32i+31 to 32i) holds I in the low 16 bits and Q in the high 16 bits, signed
+Q3.13 for a unit-power constellation. Lanes are in subcarrier-then-layer
+order: a one-layer user has four subcarriers a beat, a two-layer user two
+subcarriers of two layers, a four-layer user one subcarrier of four layers,
+and a three-layer user packs continuously across subcarriers. A beat holds
+subcarriers that are consecutive in the user's allocation. A user's beats for
+one data symbol form a packet that TLAST closes. The last beat of a packet,
+and a beat cut short by a gap in the received subcarriers, may have fewer
+lanes, and TKEEP has four bits set for each valid lane, from lane 0 up.
+Packets of different users may interleave, but every beat belongs to exactly
+one slot and one user. Within a user, output is symbol-major, then subcarrier,
+then layer.
+
+TID is the user number in the descriptor.
+
+.. list-table:: m_axis_eq_tuser
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - slot number
+   * - 11:8
+     - symbol
+   * - 23:12
+     - carrier subcarrier of lane 0
+   * - 55:24
+     - noise scale of lane i in bits 24+8i+7 to 24+8i
+   * - 56
+     - fallback: a lane comes from a segment whose solver fell back
+   * - 57
+     - erasure: a lane's sample had an uncorrectable ring error
+   * - 58
+     - aborted: the packet was closed by a flush
+   * - 63:59
+     - reserved, zero
+
+The noise scale codes the post-equalization noise variance v of the lane,
+relative to unit symbol power. With v = (1 + f) 2^e, 0 <= f < 1, the code is
+128 + 8e + floor(8f), limited to 0 to 254, and 0 for v = 0. Code 255 marks an
+erasure.
+
+When a context is flushed, each of its packets that has sent beats without
+TLAST is closed by one beat with TKEEP zero, TLAST high and the aborted flag,
+and nothing more of the context is sent.
+
+AXI4 master
+-----------
+
+The master issues INCR bursts of 16-byte beats, at most 16 beats long, that
+never cross a 4 KB boundary, and keeps several reads outstanding. Read bursts
+of one client use one ID, so responses are returned in order for each client
+(descriptors ID 0, pilot sequences ID 1, LMMSE banks ID 2). Writes use ID 0
+for records and ID 1 for reports, with full strobes. Record writes have
+priority over every other write. A burst that returns SLVERR or DECERR is
+retried up to RETRY_LIMIT times. After that its owner fails: a descriptor
+drops its job (REC_DESC_ERROR), a pilot sequence aborts its user
+(REC_PILOT_ERROR), and a record stays queued and is tried again later, with
+CNT_DMA_ERR incremented.
+
+Job descriptor
+--------------
+
+Software writes a job descriptor of 34 beats (544 bytes), 16-byte aligned,
+and pushes its address into the doorbell queue. The block reads it whole.
+
+.. list-table:: Beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - slot number
+   * - 12:8
+     - number of users, 1 to 16
+   * - 24:16
+     - carrier PRBs, 1 to the build's maximum
+   * - 32
+     - causal time interpolation requested
+   * - 61:48
+     - pilot symbol mask, bit s for symbol s, one to four bits set
+   * - others
+     - reserved, zero
+
+.. list-table:: Beat 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - job identifier, returned in JOB_STATUS
+   * - 63:32
+     - reserved for a per-job deadline, zero
+   * - others
+     - reserved, zero
+
+Beats 2u+2 and 2u+3 hold the entry of user u. Entries beyond the number of
+users are not read.
+
+.. list-table:: User entry, first beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 8:0
+     - first PRB
+   * - 24:16
+     - number of PRBs
+   * - 35:32
+     - first symbol of the user's range
+   * - 39:36
+     - last symbol of the user's range
+   * - 42:40
+     - layers, 1 to 4 (one port a layer)
+   * - 45:44
+     - comb factor: 0 for 2, 1 for 4, 2 for 8
+   * - 50:48
+     - comb offset, below the comb factor
+   * - 53:52
+     - receiver: 0 MRC, 1 MMSE, 2 MMSE-IRC
+   * - 58:56
+     - estimator: 0 adaptive, 1 linear, 2 averaging, 3 DFT, 4 LMMSE
+   * - 63:60
+     - cover code of port p in bit 60+p: 0 for (+1, +1), 1 for (+1, -1)
+   * - 79:64
+     - cyclic shift of port p, 0 to 7, in bits 64+4p+3 to 64+4p
+   * - others
+     - reserved, zero
+
+.. list-table:: User entry, second beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:0
+     - address of the pilot sequences (bits 39:0 used)
+   * - 127:64
+     - address of the sounding report (bits 39:0 used)
+
+The pilot sequences of a user are one block per pilot symbol of the user, in
+symbol order, each block padded to a multiple of 16 bytes. A block holds the
+user's pilot values p[k] for k = 0 to 12 x PRBs / D - 1, four values a beat,
+value k in bits 32(k mod 4)+31 to 32(k mod 4) of beat k/4, as cplx16 with I
+low. The block generates no pilot sequence: the values, including any
+constant-modulus scaling, come from the host.
+
+Validation
+----------
+
+The block rejects a whole job (REC_JOB_INVALID) when the number of users is
+zero or above the build's maximum, the carrier PRBs are zero or above the
+build's maximum, the pilot mask is empty or has more than four bits, or the
+slot number does not follow the previous job's slot in modulo-256 order. A
+descriptor read error drops the job with REC_DESC_ERROR.
+
+A single user is rejected (REC_USER_INVALID) and the others proceed when its
+PRB range leaves the carrier, it has zero PRBs or an unsupported number of
+layers, more than four layers would share a PRB, its ports collide with those
+of a user on an overlapping PRB and the same comb offset, a comb group is not
+orthogonal, it shares a PRB with a user of a different symbol range, no pilot
+symbol falls in its range, its range is reversed, its comb offset is not below
+the comb factor, its receiver or estimator is not supported by the build, or
+the pilot store is full. Users on overlapping PRBs and the same comb offset
+must have identical PRB ranges, and their ports form one comb group. A comb
+group is orthogonal when the effective shifts (cyclic shift + 4 x cover) mod 8
+of every pair of its ports differ by 2, 4 or 6. Users are checked in order,
+each against the users already accepted. JOB_STATUS and REJECT give the
+outcome of the last job.
+
+Records
+-------
+
+The block writes 16-byte records into a ring in host memory at REC_BASE, of
+REC_SIZE entries. REC_WR_PTR and REC_RD_PTR are free-running 16-bit entry
+counts, and entry n is at REC_BASE + 16 (n mod REC_SIZE). REC_SIZE must be a
+power of two. The ring is full when REC_WR_PTR - REC_RD_PTR equals REC_SIZE,
+and records then wait on chip. When the on-chip queue is full as well, a new
+record is lost, CNT_REC_LOST is incremented and IRQ_STATUS bit 2 is set.
+
+.. list-table:: Record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - code
+   * - 15:8
+     - slot
+   * - 19:16
+     - user
+   * - 23:20
+     - symbol
+   * - 27:24
+     - flags, bit 27 set when the record applies to every user of the slot
+   * - 63:32
+     - count of samples (count records), or of coalesced events (fault records)
+   * - 95:64
+     - cycle of the first detection, from a free-running counter
+   * - 127:96
+     - sequence number of the record
+
+Fault records have codes below 0x40 and count records codes from 0x40; the
+codes are listed in tce_pkg (rec_code_e) and in sw/tce_regs.h. A fault record
+is written within 2,000 cycles of detection. A count record counts the samples
+of one user and symbol that will not be equalized for one cause, and is
+written within 2,000 cycles of the end of that symbol. At most one record is
+open for a slot, user and code: events that match a record still on chip are
+added to its count. Records are written in the order in which their first
+event was detected. Arithmetic saturation and corrected ECC errors are
+counted in registers and never make records.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reads of unused addresses return zero and
+writes to them are ignored, both with an OKAY response. Counters saturate at
+all ones and are cleared by reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x54434501
+     - block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - 0 enable (jobs are fetched only while set), 1 soft reset (write 1 to
+       start, reads 1 until done)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - 0 and 1 context valid, 2 and 3 context loaded, 4 soft reset in
+       progress, 5 AXI4 master idle, 10:8 doorbell queue count
+   * - 0x00C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable for each IRQ_STATUS bit
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 0 record written, 1 record ring full, 2 record lost, 3 job done,
+       4 job rejected, 5 doorbell overflow, 6 soft reset done, 7 AXI error
+       after retries
+   * - 0x014
+     - DOORBELL_LO
+     - RW
+     - 0
+     - descriptor address bits 31:4 in bits 31:4
+   * - 0x018
+     - DOORBELL_HI
+     - RW
+     - 0
+     - descriptor address bits 39:32 in bits 7:0; a write pushes the address
+   * - 0x01C
+     - QUEUE_STATUS
+     - RO, W1C
+     - 0
+     - 2:0 count, 8 full, 16 overflow (W1C)
+   * - 0x020
+     - ABORT
+     - WO
+     - 0
+     - 7:0 slot, 8 whole slot, 31:16 user mask
+   * - 0x024
+     - SLOT_TIMER
+     - RW
+     - 0xFF
+     - 7:0 current slot number of the slot timer
+   * - 0x028
+     - SYMBOL_PERIOD
+     - RW
+     - 13166
+     - cycles per symbol window
+   * - 0x02C
+     - LATE_MARGIN
+     - RW
+     - 2048
+     - cycles a symbol may end after its window
+   * - 0x030
+     - DEADLINE
+     - RW
+     - 53000
+     - cycles after a slot's last symbol event at which the slot is flushed
+   * - 0x034
+     - RETRY_LIMIT
+     - RW
+     - 2
+     - 3:0 retries of a failed AXI burst
+   * - 0x038
+     - JOB_STATUS
+     - RO
+     - 0
+     - 7:0 slot of the last job, 8 accepted, 9 rejected, 12 context,
+       31:16 users rejected
+   * - 0x03C
+     - REJECT
+     - RO
+     - 0
+     - 3:0 reason of the last whole-job rejection: 1 users, 2 carrier,
+       3 pilot mask, 4 slot order, 5 descriptor read error
+   * - 0x040
+     - REC_BASE_LO
+     - RW
+     - 0
+     - record ring address bits 31:4 in bits 31:4
+   * - 0x044
+     - REC_BASE_HI
+     - RW
+     - 0
+     - record ring address bits 39:32 in bits 7:0
+   * - 0x048
+     - REC_SIZE
+     - RW
+     - 0
+     - 15:0 entries, a power of two; zero holds every record on chip
+   * - 0x04C
+     - REC_WR_PTR
+     - RO
+     - 0
+     - 15:0 records written
+   * - 0x050
+     - REC_RD_PTR
+     - RW
+     - 0
+     - 15:0 records consumed by software
+   * - 0x060
+     - CNT_ECC_CORR
+     - RO
+     - 0
+     - corrected ring samples
+   * - 0x064
+     - CNT_ECC_UNCORR
+     - RO
+     - 0
+     - uncorrectable ring samples
+   * - 0x068
+     - CNT_SATURATE
+     - RO
+     - 0
+     - cycles with a saturation, summed over datapaths
+   * - 0x06C
+     - CNT_DROPPED
+     - RO
+     - 0
+     - samples dropped in slots without a job
+   * - 0x070
+     - CNT_IDLE
+     - RO
+     - 0
+     - samples of stored symbols outside every allocation
+   * - 0x074
+     - CNT_REC_LOST
+     - RO
+     - 0
+     - records lost with the queue full
+   * - 0x078
+     - CNT_JOBS_DONE
+     - RO
+     - 0
+     - contexts released after their slot
+   * - 0x07C
+     - CNT_JOBS_REJ
+     - RO
+     - 0
+     - jobs rejected whole
+   * - 0x080
+     - CNT_DMA_ERR
+     - RO
+     - 0
+     - AXI bursts failed after retries
+   * - 0x090
+     - ECC_INJECT
+     - RW
+     - 0
+     - 1:0 mode (1 one bit, 2 two bits), 2 armed (write 1 to arm, reads 1
+       until used), 27:16 subcarrier; the next ring write of that subcarrier
+       has the bits flipped in antenna lane 0 of its beat
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - doorbell write with the queue full
+     - the address is dropped, QUEUE_STATUS bit 16 and IRQ_STATUS bit 5 set
+   * - abort of a slot that has no valid context
+     - no effect and no record
+   * - abort of a user or slot in the cycle its context is released
+     - the release wins; the abort has no effect
+   * - abort of a user already aborted
+     - no further record
+   * - record ring full
+     - records wait on chip; when that queue is full too, new records are
+       lost and counted
+   * - two faults in one cycle
+     - both are recorded; records from different units are ordered job,
+       ingress, LS, solver, equalizer
+   * - job for a slot that has already started
+     - the job misses its slot, REC_JOB_LATE, and its context is released
+   * - two jobs for the same slot
+     - the second is rejected for slot order
+   * - soft reset during a register write
+     - the write completes; the soft reset does not change registers
+   * - REC_RD_PTR written beyond REC_WR_PTR
+     - the ring is treated as holding REC_WR_PTR - REC_RD_PTR modulo 2^16
+       entries; software must not do this
+
+Interrupt
+---------
+
+irq is the OR of IRQ_STATUS bits whose IRQ_ENABLE bit is set. It stays high
+until software clears the status bits by writing ones to them.
