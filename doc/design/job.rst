@@ -1,0 +1,508 @@
+tce_job
+=======
+
+tce_job is the control unit of the block. It holds the AXI4-Lite register
+file and the doorbell queue, fetches and validates job descriptors, and owns
+the two job contexts that every other unit reads through ctx_cfg. It also
+fetches the pilot sequences of each loaded job, keeps the per-user abort and
+pilot-ready bits, builds the segment table of each context, flushes and
+releases contexts, and runs the soft reset.
+
+The unit is split into five modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - tce_job
+     - Contexts, aborts, flushes, release, soft reset, records
+   * - tce_job_regs
+     - AXI4-Lite slave, registers, doorbell queue, interrupt
+   * - tce_job_check
+     - Descriptor capture and validation, derived user fields
+   * - tce_job_seg
+     - Segment walk and the two segment table RAMs
+   * - tce_job_pilot
+     - Pilot fetch requests
+
+Parameters
+----------
+
+Besides CFG, tce_job has three parameters that set what this release
+supports. tce_top leaves them at their defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - PRB_LAYER_LIMIT
+     - 1
+     - Layers that may share a PRB before a user is unsupported
+   * - IRC_SUPPORT
+     - 0
+     - RX_MMSE_IRC is accepted (only when CFG.en_irc is also set)
+   * - EST_SUPPORT
+     - 8'b0000_0011
+     - Bit e set accepts est_policy e (EST_ADAPTIVE and EST_LINEAR); bit 4
+       (EST_LMMSE) also needs CFG.en_lmmse
+
+Ports
+-----
+
+The ports are those of tce_top. The table gives their use in this unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - s_axil_req, s_axil_rsp, irq
+     - in, out, out
+     - Register access and the level interrupt
+   * - ctrl, stat
+     - out, in
+     - Register fields for the other units, and their counters and pulses
+   * - desc_req, desc_rsp
+     - out, in
+     - Descriptor reads on DMA client 0, DESC_BEATS beats, tag zero
+   * - pilot_req
+     - out
+     - Pilot sequence reads on DMA client 1, tag pilot_tag_t
+   * - pilot_done
+     - in
+     - A pilot sequence arrived (or failed) in tce_ls
+   * - ctx_cfg, ctx_flush
+     - out
+     - The two contexts and their one-cycle flush pulses
+   * - user_abort, pilot_ready
+     - out
+     - Per-user abort bits and per-user, per-pilot-index ready bits
+   * - unit_busy
+     - in
+     - Busy levels of every unit, per context
+   * - sym_event
+     - in
+     - Symbol events, used for slot_end
+   * - abort_ingress, abort_ls
+     - in
+     - Abort requests, one per cycle each, never stalled
+   * - flush_req_ctx, flush_oldest
+     - in
+     - Watchdog flush of a context, and ring-full flush of the oldest one
+   * - seg_rd_a, seg_rd_b
+     - in, out
+     - Segment table reads for tce_stats and tce_eq
+   * - rec_event
+     - out
+     - Record events to tce_ras
+   * - dma_quiesce, dma_idle
+     - out, in
+     - Soft reset handshake with tce_dma
+
+Registers
+---------
+
+The register map, access types and reset values are those of the interface
+specification. Every register is a flop in tce_job_regs. The table lists the
+behaviour that is particular to this unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Behaviour
+   * - CTRL
+     - Bit 0 drives ctrl.enable. Writing 1 to bit 1 starts a soft reset,
+       and bit 1 reads 1 until it completes. Writing 0 to bit 1 has no effect.
+   * - STATUS
+     - Bits 1:0 are ctx_cfg[c].valid, 3:2 ctx_cfg[c].loaded, 4 the soft
+       reset, 5 dma_idle, 10:8 the queue count.
+   * - IRQ_STATUS
+     - Set by job done (3), job rejected (4), doorbell overflow (5), soft
+       reset done (6), and by the pulses stat.irq_record (0),
+       stat.irq_rec_full (1), stat.irq_rec_lost (2) and stat.irq_dma_error
+       (7). A set event wins over a clear written in the same cycle.
+   * - DOORBELL_HI
+     - A write pushes {HI[7:0], LO[31:4], 4'b0} into the queue.
+   * - QUEUE_STATUS
+     - Bit 16 is set with IRQ_STATUS bit 5 when a push is dropped.
+   * - ABORT
+     - A write starts a software abort (see Aborts). Reads return zero.
+   * - SLOT_TIMER
+     - A write drives ctrl.timer_slot and pulses ctrl.timer_slot_write.
+       Reads return the last value written (reset 0xFF), because the unit
+       does not see slot_tick.
+   * - ECC_INJECT
+     - A write drives the mode and subcarrier fields, and a write with bit 2
+       set pulses ctrl.ecc_inject_arm for one cycle. Bit 2 reads the value
+       last written, because no port reports when the injection is used.
+   * - JOB_STATUS, REJECT
+     - Updated when a job finishes validation, as listed under Validation.
+   * - CNT_JOBS_DONE
+     - Counts contexts released after slot_end without a flush or a missed
+       slot. Saturates at all ones.
+   * - CNT_JOBS_REJ
+     - Counts jobs rejected whole, descriptor read errors included.
+   * - other counters, REC_WR_PTR
+     - Read from stat.
+
+Writes honour WSTRB byte by byte, for W1C bits as well. A write to
+DOORBELL_HI or ABORT acts whatever its strobes. Unused addresses read zero,
+and every response is OKAY. The slave takes one write and one read at a time.
+AW and W are accepted independently, the write takes effect in the cycle
+after both are held, and B follows in the next cycle. R follows AR by one
+cycle. The ready outputs are gated by rst_n, so they are low in reset and a
+request is accepted in the first cycle after the synchronized reset ends.
+
+irq is a flop that holds the OR of IRQ_STATUS and IRQ_ENABLE, one cycle
+after the status changes.
+
+Doorbell queue
+--------------
+
+The queue holds four 40-bit descriptor addresses in flops. A push with the
+queue full is dropped, and a push and a pop in the same cycle both happen.
+While a soft reset is in progress every push is dropped without setting the
+overflow bit, and the queue is cleared when the contexts are flushed.
+
+The head is popped when CTRL bit 0 is set, no soft reset is in progress,
+tce_job_check is idle, and a context is free. The job goes to the free
+context with the lower index.
+
+Descriptor fetch
+----------------
+
+tce_job_check requests DESC_BEATS beats from the head address with tag zero.
+It holds desc_rsp_ready high and captures beat 0 (header), beat 1 (job
+identifier and deadline) and beats 2u+2 and 2u+3 (user u). It takes beats
+until one with last set. The job fails with a descriptor read error when any
+beat has error set, or when last comes before beat DESC_BEATS-1. Beats after
+the 34th are not expected and are counted as an error as well.
+
+Validation
+----------
+
+Validation runs one job at a time and never searches a RAM. It first checks
+the whole job and then each user, in user order, against the users already
+accepted.
+
+Job checks
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - REJECT code
+   * - 1
+     - num_users is 0 or above CFG.max_users
+     - 1
+   * - 2
+     - carrier_prb is 0 or above CFG.max_prb
+     - 2
+   * - 3
+     - pilot_mask is 0 or has more than four bits set
+     - 3
+   * - 4
+     - a previous job exists and (slot - previous slot) mod 256 is not in
+       1 to 127
+     - 4
+   * - \-
+     - descriptor read error
+     - 5
+
+The first failing condition gives the code. A rejected job writes
+REC_JOB_INVALID (REC_DESC_ERROR for code 5) with all_users set, increments
+CNT_JOBS_REJ, sets IRQ_STATUS bit 4 and leaves its context free. The previous
+slot is that of the last accepted job, and it is forgotten at a soft reset.
+
+User checks
+~~~~~~~~~~~
+
+A user u below num_users is checked in three steps, and the first failing
+rule gives its reject code. Here s, n, e = s + n are the user's first PRB,
+PRB count and end, D is the comb factor and o the comb offset. Port p, for p
+below the layer count L, has the code (cover_p, cshift_p) and the effective
+shift s_p = (cshift_p + 4 cover_p) mod 8. Two shifts are orthogonal when
+they have the same parity and differ.
+
+Own fields, in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Code
+   * - n = 0
+     - REJ_ZERO_PRB
+   * - s + n > carrier_prb
+     - REJ_PRB_RANGE
+   * - L = 0 or L > CFG.num_layers
+     - REJ_LAYERS
+   * - sym_first > sym_last, or sym_last > 13
+     - REJ_SYM_RANGE
+   * - comb field 3, o >= D, rx_mode or est_policy not supported, or a
+       port's cshift above 7
+     - REJ_UNSUPPORTED
+   * - two ports of the user with equal codes
+     - REJ_PORT_COLLIDE
+   * - two ports of the user with shifts that are not orthogonal
+     - REJ_NOT_ORTHO
+   * - no bit of pilot_mask in sym_first to sym_last
+     - REJ_NO_PILOT
+
+Then each accepted user k below u, in ascending k, is compared with u. The
+first k that fails gives the code. Users k and u overlap when
+s_u < e_k and s_k < e_u. Their pilot REs meet when o_u and o_k are equal
+modulo min(D_u, D_k). They are in one comb group when D and o are equal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, for overlapping users
+     - Code
+   * - sym_first or sym_last differ
+     - REJ_SYM_RANGE
+   * - the pilot REs meet and the users are not in one comb group, or are
+       in one comb group with different PRB ranges
+     - REJ_PORT_COLLIDE
+   * - in one comb group, a port of u and a port of k have equal codes
+     - REJ_PORT_COLLIDE
+   * - in one comb group, a port of u and a port of k have shifts that are
+       not orthogonal
+     - REJ_NOT_ORTHO
+
+Note that combs of different factors whose REs meet are rejected as a
+collision, because tce_ls separates ports only within one comb group.
+
+Last come the totals. The layer load of a PRB is L_u plus the layers of every
+accepted user below u on that PRB. Its maximum over the range of u is found
+at s_u and at every s_k of an accepted k with s_u <= s_k < e_u.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Code
+   * - maximum layer load above 4
+     - REJ_LAYERS
+   * - maximum layer load above PRB_LAYER_LIMIT
+     - REJ_UNSUPPORTED
+   * - pilot_base + pilot_count > PILOT_STORE_WORDS
+     - REJ_PILOT_COUNT
+
+A rejected user has users[u].valid low and users[u].reject set, and writes
+REC_USER_INVALID with its user number. Users at or above num_users have
+valid low and reject REJ_NONE. When every user is rejected the job still
+loads, with no user.
+
+Derived fields
+~~~~~~~~~~~~~~
+
+pilot_count is the number of pilot REs of the user in one pilot symbol,
+counted exactly because the comb is aligned to carrier subcarrier zero:
+
+* f = (o - 4 (s mod 2) [D = 8]) mod D, the first pilot RE relative to the
+  allocation,
+* pilot_count = floor((12 n - f + D - 1) / D).
+
+This is 12 n / D whenever that is an integer. pilot_base is the sum of the
+pilot_count of the accepted users below u, or zero for a rejected user.
+group_multi is set when L > 1 or when an accepted user (above or below u)
+is in one comb group with u and overlaps it. Rejected users have
+pilot_count, pilot_base and group_multi zero. Every other user field is
+copied from the descriptor.
+
+The pilot index p counts the bits of pilot_mask from the lowest. The user's
+pilot indices are those whose symbol lies in sym_first to sym_last, and its
+first pilot index is the lowest of them.
+
+Ring need
+~~~~~~~~~
+
+With F and P the lowest and highest bits of pilot_mask and N its bit count,
+the ring need is (P - F + 1 - N) + 2. ctx_cfg.causal is set when the need
+exceeds CFG.ring_symbols or the descriptor's causal bit is set.
+
+JOB_STATUS
+~~~~~~~~~~
+
+At the end of validation, JOB_STATUS takes the slot, bit 8 accepted, bit 9
+rejected, bit 12 the context, and bits 31:16 the mask of rejected users.
+REJECT takes the job code, or zero for an accepted job.
+
+Segment table
+-------------
+
+After the users are decided, tce_job_seg walks PRB 0 to carrier_prb - 1, one
+PRB a cycle. For each PRB it lists the (user, port) pairs of the accepted
+users whose range holds it, users ascending and ports 0 to L-1 within a user,
+in layer entries 0 up. The layer load check keeps the list at four entries
+or fewer. A PRB with an empty list closes the open segment. A PRB with a list
+extends the open segment when the PRB is odd, the open segment started on
+the PRB below it, and the two lists are equal (valid bits, users and ports).
+Otherwise it starts segment num_seg. sym_first and sym_last come from the
+user of entry 0. Unused entries are zero.
+
+The table of context c holds segment g at RAM address {c, g}. There are two
+tce_ram_1r1w copies, one per read port, written together. A request on
+seg_rd_a or seg_rd_b returns the entry in the next cycle. A request for a
+context that is not valid, or for a segment at or above num_seg, returns an
+unspecified entry.
+
+Contexts
+--------
+
+A context is free, then loading, loaded, ended and released, as the
+microarchitecture page describes.
+
+* Loading starts when validation and the segment walk are done: the
+  context takes the job fields, valid is set, loaded, slot_ended and the
+  abort and ready bits are cleared, and the epoch is incremented.
+* loaded is set in the cycle after every accepted user has
+  pilot_ready[c][first pilot index][u] or user_abort[c][u].
+* slot_ended is set by a symbol event with slot_end, has_job high and ctx c.
+* A symbol event with slot_end, has_job low and the slot of a valid context
+  marks that context as missed and writes REC_JOB_LATE with all_users set.
+* The context is released when it is ended, missed or flushed, no pilot
+  request of it is waiting to be sent, every pilot read that it sent has
+  completed (unless it was flushed), and every unit_busy bit of c has been
+  low for two consecutive cycles. valid and loaded then clear.
+
+On release without a flush, and after slot_end, CNT_JOBS_DONE increments and
+IRQ_STATUS bit 3 is set. A released context has every user_abort and
+pilot_ready bit clear.
+
+The oldest context is the valid context that started loading first.
+
+Pilot fetch
+-----------
+
+When a context starts loading, every (pilot index p, accepted user u) pair
+with p among the user's pilot indices becomes a pending fetch. tce_job_pilot
+sends them one at a time, older context first, and within a context in
+ascending p and then ascending u.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - beats
+     - ceil(pilot_count / 4)
+   * - addr
+     - pilot_addr + 16 x beats x (p - first pilot index)
+   * - tag
+     - pilot_tag_t with the context's epoch, ctx, u and p
+
+A pilot_done without error sets pilot_ready[ctx][pidx][user]. A pilot_done
+with error sets user_abort[ctx][user] and writes no record, because tce_ls
+writes REC_PILOT_ERROR. Pending fetches of a context are dropped when it is
+flushed, ended or missed. A request already presented stays on pilot_req
+until it is accepted, except during a soft reset.
+
+Aborts
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Effect
+     - Record
+   * - ABORT write, bit 8 clear
+     - Sets user_abort for the valid users of the mask in the valid context
+       with that slot
+     - REC_SW_ABORT_USER for each user that was not yet aborted
+   * - ABORT write, bit 8 set
+     - Flushes the valid context with that slot, unless already flushed
+     - REC_SW_ABORT_SLOT with all_users set
+   * - abort_ingress, abort_ls
+     - Sets user_abort for the users of the mask in context ctx, if valid
+     - none (the sender writes it)
+   * - pilot_done with error
+     - Sets user_abort of the user
+     - none
+
+An abort of a context that is released in the same cycle has no effect. An
+ABORT write whose slot matches no valid context has no effect. Software abort
+records are sent one user a cycle, lowest user first.
+
+Flush
+-----
+
+ctx_flush[c] pulses for one cycle when a valid, unflushed context c gets a
+whole-slot software abort, a flush_req_valid with flush_req_ctx = c, or a
+flush_oldest while it is the oldest loaded context. The context keeps valid
+high until it is released, and loaded clears on the flush so that it is never
+bound again. A soft reset pulses ctx_flush of both contexts whatever their
+state.
+
+Soft reset
+----------
+
+A write of 1 to CTRL bit 1 runs these steps.
+
+1. STATUS bit 4 is set, no job is popped, pending pilot requests are held
+   back, dma_quiesce is asserted and requests not yet accepted are
+   withdrawn. A descriptor in flight is received and discarded.
+2. When dma_idle is high and no descriptor beat is owed, both ctx_flush bits
+   pulse, the queue is cleared, validation is abandoned and the previous slot
+   is forgotten.
+3. When both contexts are released, dma_quiesce is lowered, CTRL bit 1 and
+   STATUS bit 4 clear, and IRQ_STATUS bit 6 is set.
+
+Registers keep their values.
+
+Records
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Slot
+     - User
+     - all_users
+   * - REC_JOB_INVALID
+     - descriptor slot
+     - 0
+     - 1
+   * - REC_DESC_ERROR
+     - descriptor slot, or 0 if beat 0 did not arrive
+     - 0
+     - 1
+   * - REC_USER_INVALID
+     - descriptor slot
+     - u
+     - 0
+   * - REC_JOB_LATE
+     - context slot
+     - 0
+     - 1
+   * - REC_SW_ABORT_USER
+     - context slot
+     - u
+     - 0
+   * - REC_SW_ABORT_SLOT
+     - context slot
+     - 0
+     - 1
+
+Every record has sym zero, count one and the context index. Records wait in
+a FIFO of eight entries. When it is full, validation waits and the other
+sources hold their pending bits.
+
+Latency
+-------
+
+A job of U users on a carrier of P PRBs finishes validation about
+40 + U (U + 13) / 2 + 6 U + P + 8 cycles after its last descriptor beat, at
+most about 560 cycles, when records are not back-pressured. A context is
+released two cycles after its last busy bit falls. A flush pulse follows its
+request by one cycle.
