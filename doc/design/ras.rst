@@ -1,0 +1,203 @@
+tce_ras
+=======
+
+tce_ras holds the record queue, the event counters and the deadline
+watchdog. Units report faults and lost samples as record events. tce_ras
+coalesces them into records, keeps the records on chip in detection order and
+writes them to the record ring in host memory through the DMA_WR_RECORD
+client of tce_dma. The record ring itself is described in doc/interface.rst.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Function
+   * - ctrl
+     - in
+     - tce_ctrl_t
+     - deadline, rec_base, rec_size and rec_rd_ptr are used
+   * - stat
+     - out
+     - tce_stat_t
+     - write pointer, counters, interrupt pulses
+   * - ctx_cfg
+     - in
+     - ctx_cfg_t per context
+     - valid and slot are used
+   * - ctx_flush
+     - in
+     - NUM_CTX
+     - disarms the watchdog of a context
+   * - sym_event_valid, sym_event
+     - in
+     - 1, sym_event_t
+     - arms the watchdog at slot_end
+   * - rec_valid, rec_ready, rec_event
+     - in, out, in
+     - per source, rec_event_t
+     - record events
+   * - sat_event
+     - in
+     - NUM_SAT_SRC
+     - saturation flags
+   * - ecc_corr_inc, ecc_uncorr_inc
+     - in
+     - 4 each
+     - ECC counts of the cycle
+   * - idle_inc, drop_inc
+     - in
+     - 3 each
+     - idle and dropped sample counts of the cycle
+   * - dma_error_event
+     - in
+     - 1
+     - one pulse per DMA burst failed for good
+   * - ring_full
+     - in
+     - 1
+     - pulse from tce_ingress
+   * - flush_req_valid, flush_req_ctx
+     - out
+     - 1, ctx_t
+     - deadline flush request pulse
+   * - flush_oldest
+     - out
+     - 1
+     - flush request pulse for the oldest context
+   * - wr_req, wr_data, wr_rsp channels
+     - out, out, in
+     - dma_req_t, dma_wr_data_t, dma_wr_rsp_t
+     - DMA_WR_RECORD client
+
+Record events
+-------------
+
+tce_ras accepts one record event a cycle. The internal sources come first,
+the deadline record, then the ring-full record, then rec_event in source index
+order (job, ingress, LS, solver, equalizer). rec_ready is high for the
+highest-priority valid source, so a source is never refused when it is the
+first valid one. The cycle stamp of an event is the value of a free-running
+32-bit cycle counter in the cycle it is accepted. The counter is cleared by
+reset and wraps.
+
+An accepted event is matched against the queue in the next cycle. Its key
+is code, slot and all_users, plus user when all_users is low. An entry
+matches when its key is equal and it has not been sent yet. The event's
+increment is 1 for a fault code (below 0x40) and the event's count for a count
+code. On a match, the increment is added to the entry's count, saturating at
+all ones, and nothing else of the entry changes. Otherwise a new entry is
+appended at the tail with count equal to the increment, the event's cycle
+stamp, slot, sym, code and all_users, and user forced to zero when all_users
+is set. When the queue already holds 32 entries and nothing matches, the
+event is lost: cnt_rec_lost is increased and irq_rec_lost pulses.
+
+An entry is sent when the write request that carries it is accepted by
+tce_dma. An event matched in that same cycle is still added to it.
+
+Record writes
+-------------
+
+The queue holds 32 entries in detection order. A write takes a batch of the
+oldest unsent entries and writes them as consecutive ring entries with one
+request of k beats, where
+
+.. code-block:: text
+
+   occupied = (wr_ptr - rec_rd_ptr) mod 2^16
+   free     = rec_size - occupied, or 0 when occupied >= rec_size
+   to_end   = rec_size - (wr_ptr mod rec_size)
+   k        = min(unsent, 16, free, to_end)
+
+at the address rec_base + 16 (wr_ptr mod rec_size), with tag zero. rec_size
+must be a power of two, so the modulo is a mask. No write starts while k is
+zero, which covers a full ring and rec_size of zero. Only one batch is in
+flight at a time.
+
+Beat i of the batch is the record_t of entry i with seq_num equal to the
+number of records written before it (a 32-bit count since reset) and
+ctx_flags and reserved zero. When the write response is good, the entries
+leave the queue, wr_ptr (stat.rec_wr_ptr) and the sequence count advance by
+k, and irq_record pulses. When the response has error set, the entries stay
+queued, become unsent again (so they can coalesce again) and are written
+again after a hold-off of 256 cycles. The failed write is counted once by the
+DMA's error_event and not again here.
+
+irq_rec_full pulses in the first cycle in which unsent entries wait while the
+ring is full (free is zero and rec_size is not zero).
+
+Record timing
+-------------
+
+A batch is formed two cycles after the writer becomes free. A record that
+finds the writer free is offered to tce_dma within four cycles of its event
+and its AW follows within about 24 cycles. When a batch is already in flight,
+the new record waits for that batch's write response. With a write response
+latency of at most L cycles, and W beats taken at one a cycle, the DMA write
+of a record is issued within 2 L + 200 cycles of its event. With L up to 800
+cycles this meets the 2,000-cycle requirement. The bound assumes that the ring
+has room, that no record write fails and that no hold-off is running. Four
+report bursts that are already issued can delay the record's W beats by up to
+64 cycles, which is inside the 200.
+
+Counters
+--------
+
+Every counter is 32 bits, cleared by reset and saturating at all ones. Each
+counts in the cycle after its input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Increment each cycle
+   * - cnt_ecc_corr
+     - ecc_corr_inc
+   * - cnt_ecc_uncorr
+     - ecc_uncorr_inc
+   * - cnt_saturate
+     - number of bits set in sat_event
+   * - cnt_dropped
+     - drop_inc
+   * - cnt_idle
+     - idle_inc
+   * - cnt_rec_lost
+     - 1 for each lost record
+   * - cnt_dma_err
+     - 1 for each dma_error_event pulse
+
+irq_dma_error pulses with each counted dma_error_event. Every irq field of
+stat is a one-cycle pulse.
+
+Watchdog
+--------
+
+Each context has a timer. A symbol event with has_job and slot_end arms the
+timer of its context, clears its count and keeps the event's slot and
+symbol. While armed the count increases by one each cycle. The timer is
+disarmed when ctx_cfg.valid of its context is low or ctx_flush of its context
+is pulsed. When an armed count reaches ctrl.deadline, the watchdog pulses
+flush_req_valid with flush_req_ctx set to the context, disarms the timer and
+raises a REC_DEADLINE event (slot and symbol of the arming event, all_users
+set, count 1). The first cycle in which the count equals the deadline is
+ctrl.deadline + 1 cycles after the symbol event. Only one context fires a
+cycle, context 0 first. The other fires in the next cycle.
+
+A ring_full pulse makes flush_oldest pulse in the next cycle and raises a
+REC_RING_FULL event with all_users set and the slot of the oldest valid
+context. The oldest context is the valid one, or when both are valid the one
+whose ctx_cfg.valid rose first. When neither is valid the slot of context 0 is
+used. A ring_full pulse that arrives while the previous ring-full event is
+still waiting adds 1 to its count.
+
+Flush and reset
+---------------
+
+Records never depend on a context. A flush only disarms the watchdog of that
+context, and the queue keeps every record until it is written. rst_n clears
+the queue, the counters, the pointers and the timers. rec_ready is low during
+reset, and an event offered in the first cycle after reset is accepted.
