@@ -1,0 +1,322 @@
+Equalizer (tce_eq)
+==================
+
+tce_eq holds the weight records of both contexts, waits until a data symbol
+and the weights it needs are both available, and equalizes it segment by
+segment at one RE (every antenna of one subcarrier) a cycle. For each RE it
+applies the time-interpolated weights with 32 complex MACs, rotates every
+layer back by its timing ramp, scales the result to Q3.13 and hands the lanes
+to the packers, which build the beats of m_axis_eq.
+
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - tce_eq
+     - Symbol queue, segment scheduler, context bookkeeping, count records
+   * - tce_eq_wstore
+     - Weight store RAM and the record of which weights have arrived
+   * - tce_eq_interp
+     - Time interpolation of weights and noise variances, noise scale codes
+   * - tce_eq_issue
+     - Ring read requests and their tags
+   * - tce_eq_mac
+     - MAC array, output scaling and phase rotation
+   * - tce_eq_sine
+     - Quarter-wave sine table
+   * - tce_eq_pack
+     - Packers, flush closing beats and the output FIFO
+
+Ports
+-----
+
+The ports are those of the tce_eq instance in tce_top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Function
+   * - ctx_cfg, ctx_flush, user_abort
+     - in
+     - Job contexts, flush pulses and per-user abort state from tce_job
+   * - sym_event_valid, sym_event
+     - in
+     - Symbol events from tce_ingress, never stalled
+   * - wt_rec_valid, wt_rec_ready, wt_rec
+     - in
+     - Weight records from tce_solve
+   * - seg_rd_valid, seg_rd_req, seg_rd_entry
+     - out, out, in
+     - Segment table read, entry returned in the next cycle
+   * - rd_req_valid, rd_req_ready, rd_req
+     - out
+     - Ring read requests, one per RE
+   * - rd_rsp_valid, rd_rsp_ready, rd_rsp
+     - in
+     - Ring read responses, in request order
+   * - rslot_release
+     - out
+     - One-cycle one-hot pulse releasing a data symbol's ring slot
+   * - m_axis_eq_*
+     - out
+     - Equalized output stream
+   * - rec_valid, rec_ready, rec_event
+     - out
+     - Count records (REC_COUNT_ABORTED)
+   * - sat_event
+     - out
+     - High in a cycle with a saturated output component
+   * - busy
+     - out
+     - One bit per context
+
+Weight store
+------------
+
+Every accepted weight record is written to a single-port RAM at address
+(4 ctx + pidx) x S + seg, where S = ceil(max_prb / 2) + 2 max_users is the
+build's segment bound (169 at 273 PRBs). A word holds the 32 weight
+mantissas, w_exp, the four nv_mant and nv_exp values, the four phase steps
+and the fallback flag. The entry and the layer faults are not stored because
+the segment table gives the entry again. wt_rec_ready is high outside reset,
+and a write takes the RAM port ahead of a pending read.
+
+For each context and pilot index, the unit keeps the number one above the
+highest segment index written since the context was loaded. Because records
+of one pass arrive in segment order, the weights of segment s for pilot index
+p are present when that number exceeds s. The numbers restart at zero when
+the context's epoch changes. A record of a context that is not valid, or that
+has been flushed and not yet released, is accepted and discarded.
+
+Symbol tracking
+---------------
+
+A symbol event is queued when has_job and in_ring are high, is_pilot is low,
+and its context is valid and not flushed. Pilot symbols are never equalized.
+The number of received subcarriers N of a queued symbol is 12 x carrier_prb
+for OK and LONG events, and beats / G for SHORT events, where G is 2 with
+eight antennas and 1 otherwise (integer division). Subcarriers at or above N
+are not equalized, and their samples are counted by tce_ingress.
+
+Queued symbols are taken in arrival order, which is the order of context and
+symbol. The scheduler walks segments 0 to num_seg - 1 of the symbol's context.
+A segment takes part in data symbol t when its sym_first <= t <= sym_last and
+its first subcarrier is below N. Its REs are the subcarriers 12 prb_first to
+12 (prb_first + prb_count) - 1 that are below N.
+
+A layer l of the segment is output when layer_valid[l] is set and the user
+layer_user[l] is not aborted (user_abort of the context, sampled when the
+scheduler reaches the segment). When no layer is output, the segment is not
+read and its REs are counted instead (see Records). Otherwise the scheduler
+waits until both weight records of the segment are present, then hands the
+segment on and moves to the next one. A segment whose users all become
+aborted while it waits is counted and skipped.
+
+After the last segment of a data symbol, the scheduler sends an end marker
+behind the symbol's reads. When the marker has passed the ring responses,
+rslot_release pulses for the symbol's ring slot, including a symbol that had
+no segment to read.
+
+Time interpolation
+------------------
+
+The pilot symbols of a segment are the bits of ctx_cfg.pilot_mask inside
+[sym_first, sym_last]. The pilot index of pilot symbol q is the number of
+pilot_mask bits below q. For data symbol t the two records R0 (symbol t0) and
+R1 (symbol t1) and the coefficient a are chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - t0
+     - t1
+     - a
+   * - causal clear, pilot symbols below and above t
+     - highest pilot symbol below t
+     - lowest pilot symbol above t
+     - (t - t0) x RECIP[t1 - t0]
+   * - causal clear, none below t
+     - lowest pilot symbol
+     - t0
+     - 0
+   * - causal clear, none above t
+     - highest pilot symbol
+     - t0
+     - 0
+   * - causal set, one at or below t
+     - highest pilot symbol below t
+     - t0
+     - 0
+   * - causal set, none below t
+     - lowest pilot symbol
+     - t0
+     - 0
+
+RECIP[d] = floor(65536 / d + 1/2) for d = 2 to 13, so a is an unsigned
+16-bit fraction (2^16 is one). When t0 equals t1 the same record is read
+twice.
+
+Each interpolated value is formed from the two mantissas m0, m1 with
+exponents e0, e1, once per component (the real and imaginary parts of every
+weight share w_exp, and nv has one exponent per layer):
+
+1. E = max(e0, e1).
+2. Each mantissa is aligned by a right shift of d = E - ei with rounding:
+   mi' = (mi + 2^(d-1)) >> d arithmetically for d >= 1, and mi' = mi for
+   d = 0. A shift of 17 or more gives the same result as 17.
+3. m = m0' + ((a (m1' - m0') + 2^15) >> 16), with an arithmetic shift.
+
+The result lies between m0' and m1', so it fits the mantissa width and
+never saturates. Weights are signed and nv mantissas unsigned. The phase
+steps and the fallback flag of the segment are taken from R0 and R1: the
+phase steps from R0, and fallback when either record has it set.
+
+Noise scale
+-----------
+
+Each output layer's noise code comes from its interpolated nv, v = m 2^E,
+which is the post-equalization noise variance relative to unit symbol power.
+When m is zero the code is 0. Otherwise, with b the position of the leading
+one of m (0 to 15), e = b + E and f3 the three bits of m below the leading
+one (zeros fill below bit 0), the code is 128 + 8 e + f3, limited to 0 to
+254. An RE with an uncorrectable ring error on any antenna has code 255 on
+every lane and sets the erasure flag of its beats.
+
+Weight application
+------------------
+
+For each RE the ring returns y[a], a = 0 to 7, as cplx16 integers (Q1.15).
+Antennas above the build's count are zero. For each layer l:
+
+1. acc = sum over a of W[l][a] y[a], as an exact complex product and sum of
+   integers (36 bits a component). W is used as stored, without conjugation.
+2. The value in Q3.13 is acc x 2^(w_exp - 2), where w_exp is the interpolated
+   weight exponent. With s = 2 - w_exp, a positive s drops s bits by the
+   rounding rule, and a negative s shifts left by -s. The result is saturated
+   to 18 bits, which counts as a saturation.
+3. The rotation angle is phi = (phase_step[l] x k) mod 2^16 turns / 2^16,
+   where k = sc - 12 prb_first is the RE's offset in the segment. The table
+   index is i = ((phi + 32) >> 6) mod 1024. With the quarter table
+   Q[j] = floor(32767 sin(2 pi j / 1024) + 1/2) for j = 0 to 256, quadrant
+   q = i >> 8 and r = i mod 256:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - q
+        - cos
+        - sin
+      * - 0
+        - Q[256 - r]
+        - Q[r]
+      * - 1
+        - -Q[r]
+        - Q[256 - r]
+      * - 2
+        - -Q[256 - r]
+        - -Q[r]
+      * - 3
+        - Q[r]
+        - -Q[256 - r]
+
+4. The output is the 18-bit value z times (cos - j sin):
+   re = (z.re cos + z.im sin + 2^14) >> 15 and
+   im = (z.im cos - z.re sin + 2^14) >> 15, each saturated to 16 bits, which
+   also counts as a saturation.
+
+The lanes of layers that are not output carry nothing.
+
+Output packing
+--------------
+
+A user's lanes for one RE are its output layers in ascending layer order.
+Because a user's allocation is whole PRBs and a segment is whole PRBs, a
+beat never spans two segments. A beat is closed and sent when it holds four
+lanes, at the segment's last RE, and at the user's last received subcarrier,
+which is min(12 (prb_start + prb_count), N) - 1. The beat sent at the user's
+last received subcarrier has TLAST set. A three-layer user whose symbol is
+cut short can need two beats for one RE. When several users are output in
+one segment, their beats for one RE are sent in ascending layer order of the
+user's first layer.
+
+.. list-table:: Beat fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - TDATA lane i
+     - Lane i of the beat, zero when not valid
+   * - TKEEP
+     - 4 bits set for each valid lane, from lane 0 up
+   * - TID
+     - User
+   * - TUSER slot, symbol
+     - ctx_cfg.slot of the context and the data symbol
+   * - TUSER first subcarrier
+     - Carrier subcarrier of lane 0
+   * - TUSER noise scale
+     - Code of each valid lane, zero for lanes not valid
+   * - TUSER fallback
+     - The segment's fallback flag
+   * - TUSER erasure
+     - A valid lane comes from an RE with an uncorrectable error
+   * - TUSER aborted
+     - Clear on data beats
+
+A user with no received subcarrier in a short symbol sends no packet. Beats
+go through a four-entry output FIFO to m_axis_eq, so back-pressure fills the
+FIFO and then holds the packers, the MAC pipeline and the ring reads.
+
+Closing beats
+-------------
+
+A packet is open from its first beat written to the output FIFO until its
+TLAST beat. A user aborted in the middle of a data symbol stops at the next
+segment, and the end marker of the symbol closes the packet. A flush of the
+context of the open packets closes them at once, and beats of the context
+still in the pipeline are then discarded. In both cases the closing beat has
+TKEEP zero, TLAST and the aborted flag set, TDATA zero, the packet's slot,
+symbol and user, first subcarrier zero and noise codes zero. Beats already in
+the output FIFO are still sent, ahead of the closing beat.
+
+Records
+-------
+
+For each data symbol and user, tce_eq counts the samples of REs that were
+received but that no layer was output for, because every user of the RE's
+segment was aborted. The RE's samples (num_antennas of them) are counted
+once, for the user of the segment's lowest valid layer. After the symbol's
+last segment, one REC_COUNT_ABORTED record is sent for each user with a
+nonzero count, in ascending user order, with the context's slot and the
+symbol. Samples lost to a flush are not counted by tce_eq.
+
+Flush
+-----
+
+On ctx_flush[c] the queued and current symbols of context c are dropped,
+busy[c] is low from the next cycle, and no ring slot of context c is
+released. Reads of the context already issued are completed and their
+results discarded. Every queue entry, segment and end marker carries the
+context's epoch, so work of a flushed context is recognized and dropped even
+after the context has been reloaded.
+
+busy[c] is high while a symbol of context c is queued, being scheduled or in
+flight to the packers, and for one cycle after a weight record of context c
+is written.
+
+Timing
+------
+
+The datapath from a ring response to the packers is 11 cycles, and the
+output FIFO adds at least one. The time interpolation of a segment takes 7
+cycles and runs ahead of the reads of the previous segment, with four
+segments in flight at most. With single-user segments and no back-pressure
+the unit reads one RE a cycle, so a data symbol of 3,276 subcarriers takes
+about 3,300 cycles plus about two cycles for every segment that is skipped.
+A segment shared by several output users takes one cycle a user for each RE.
