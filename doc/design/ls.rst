@@ -1,0 +1,275 @@
+tce_ls
+======
+
+tce_ls holds the pilot sequences of both contexts and turns the pilot REs of
+each pilot symbol into per-port least-squares estimates. It works on every
+pilot symbol twice. The measurement pass runs while the symbol arrives and
+sends 4-antenna estimates to tce_stats on meas_est. The estimation pass reads
+the symbol back from the ring after its symbol event and sends 8-antenna
+estimates to tce_finterp on ls_est and every allocated RE to tce_stats on
+stats_re. Both passes use the same arithmetic, so for the same samples they
+give the same estimates.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Function
+   * - ctx_cfg, ctx_flush, user_abort
+     - in
+     - context
+     - job contexts, flush pulses and aborted users
+   * - meas_valid, meas_beat
+     - in
+     - meas_beat_t
+     - pilot symbol beats during arrival, never stalled
+   * - meas_est_valid, meas_est
+     - out
+     - meas_est_t
+     - measurement estimates, never stalled
+   * - sym_event_valid, sym_event
+     - in
+     - sym_event_t
+     - symbol events, never stalled
+   * - pilot_rsp_valid, pilot_rsp_ready, pilot_rsp
+     - in
+     - dma_rd_rsp_t
+     - pilot fetch responses
+   * - pilot_done_valid, pilot_done
+     - out
+     - pilot_done_t
+     - one completion per pilot fetch, never stalled
+   * - rd_req_*, rd_rsp_*
+     - out, in
+     - ring_rd_req_t, ring_rd_rsp_t
+     - estimation reads of the ring
+   * - rslot_release
+     - out
+     - [20]
+     - one-cycle pulse that frees a ring slot
+   * - ls_est_valid, ls_est_ready, ls_est
+     - out
+     - ls_est_t
+     - estimation pass estimates to tce_finterp
+   * - stats_re_valid, stats_re_ready, stats_re
+     - out
+     - stats_re_t
+     - estimation pass REs to tce_stats
+   * - abort_valid, abort_req
+     - out
+     - abort_req_t
+     - users faulted by an uncorrectable pilot RE, never stalled
+   * - rec_valid, rec_ready, rec_event
+     - out
+     - rec_event_t
+     - REC_ECC_PILOT fault records
+   * - sat_event
+     - out
+     - 1
+     - a result saturated in this cycle
+   * - busy
+     - out
+     - [2]
+     - the unit holds work of the context
+
+Pilot store
+-----------
+
+The store holds one bank for each context and pilot symbol index (8 banks),
+each of PILOT_STORE_WORDS words of cplx16. Bank (c, p) word w holds the pilot
+value at word address w. A bank is split into four RAMs by w mod 4, so a DMA
+beat writes its four values in one cycle whatever the alignment of
+pilot_base, and pilot_rsp_ready is high whenever the unit is out of reset.
+
+A pilot fetch is a run of pilot_rsp beats with the same tag, ended by a beat
+with last set. Beat j of a fetch with tag (epoch, ctx c, user u, pidx p)
+writes value i of the beat (bits 32i+31 to 32i) to bank (c, p) at word
+(pilot_base(u) + 4j + i) mod PILOT_STORE_WORDS. On the last beat the unit
+sends pilot_done (c, u, p) with error set when any beat of the fetch had its
+error bit set, when context c is not valid, or when the tag epoch differs
+from ctx_cfg[c].epoch. In the last two cases no beat of the fetch is written.
+Beats with the error bit set are not written either.
+
+The unit keeps its own ready bit for each context, pilot symbol index and
+user. It is set by a pilot_done without error and cleared while the context
+is not valid. The set of users that take part in a pass is latched from these
+bits at the first beat of the symbol's measurement pass and used again by its
+estimation pass. A user whose sequence came late takes part in neither pass,
+so both passes see the same users.
+
+Pilot REs and lanes
+-------------------
+
+A user takes part when it is accepted (valid with reject REJ_NONE) and its
+ready bit was set at the start of the pass. For such a user, with
+D = comb factor, o = comb offset, A = 12 prb_start and E = A + 12 prb_count:
+
+* the first pilot subcarrier is F = A + ((o - A) mod D);
+* subcarrier sc is a pilot RE of the user when A <= sc < E, sc mod D = o and
+  k = (sc - F) / D is below pilot_count (c in what follows);
+* k is the pilot index, and the user's pilot value there is word
+  pilot_base + k of the bank.
+
+The ports on one RE are placed in up to four lanes. Users are taken in
+increasing user index, and the ports 0 to layers-1 of each user fill
+consecutive lanes. Validation allows at most four ports on a PRB and requires
+users on the same comb offset and overlapping PRBs to share their PRB range,
+so the lanes of a (user, port) are the same on every pilot RE of its comb
+group.
+
+Port p of a user has the effective shift s = (cshift_p + 4 cover_p) mod 8 and
+at pilot index k the code index m = (s k) mod 8. The code is W[m], with
+
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - W[m] (re, im)
+   * - 0
+     - (32767, 0)
+   * - 1
+     - (23170, 23170)
+   * - 2
+     - (0, 32767)
+   * - 3
+     - (-23170, 23170)
+   * - 4
+     - (-32767, 0)
+   * - 5
+     - (-23170, -23170)
+   * - 6
+     - (0, -32767)
+   * - 7
+     - (23170, -23170)
+
+which is round(32767 exp(j pi m / 4)) per component.
+
+Arithmetic
+----------
+
+Every rounding drops n fraction bits by adding 2^(n-1) and shifting right
+arithmetically, written R_n below, and every result then saturates to 16 bits
+signed, written S. Products and sums before a rounding are exact. For a
+received sample y and the user's pilot value p at pilot index k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+   * - conjugate product
+     - z = S(R_15(y conj(p))), per component
+   * - code removal
+     - q = z conj(W[m]), exact, up to 32 bits per component
+   * - single-port estimate
+     - h = S(R_15(q))
+   * - despread estimate
+     - h = S(R_17(q0 + q1 + q2 + q3)), over the four pilots of a block
+   * - full pilot value (stats_re)
+     - pilot = S(R_15(p W[m]))
+
+A user whose comb group has one port (group_multi low) gets one estimate per
+pilot RE, placed at the pilot's subcarrier. A user whose comb group has
+several ports is despread over blocks of four pilots. With L = (c - 1) / 4
+(integer division), block b < L holds pilots 4b to 4b+3, and block L holds
+the last four pilots c-4 to c-1, so it overlaps block L-1 when c is not a
+multiple of four. The estimate of a block is placed at the subcarrier of its
+first pilot plus 3D/2, and it leaves when its last pilot is processed.
+Validation rejects a multi-port group with fewer than four pilots. The
+estimate applicable at pilot k, used in stats_re, is that of block k / 4 for
+k < 4L and that of block L for k >= 4L.
+
+first is set on the first estimate of a (user, port) in the pass and last on
+its last one. A saturation in any step above raises sat_event in the cycle
+the result is formed.
+
+Measurement pass
+----------------
+
+For each meas_beat (4 antennas of one antenna group) the unit finds the lanes
+of the beat's subcarrier and sends one meas_est for every lane whose estimate
+completes on that subcarrier, in lane order, with the beat's group. A beat of
+group 1 reuses the pilot values read for group 0 of the same subcarrier.
+Despread sums are kept per antenna group. The pass never stalls. Its output
+follows its input by a fixed pipeline of about 16 cycles, and a short output
+queue spreads the estimates of a block end over the following cycles.
+
+The pass reads one pilot word a cycle and needs one word for every user on a
+pilot RE. This is enough when pilot REs are at least as many beats apart as
+they have users, which holds for every comb factor in the default build
+(two beats for each subcarrier).
+
+Estimation pass
+---------------
+
+On a sym_event with is_pilot and in_ring set for a context that is valid,
+the unit queues an estimation pass. Passes run one at a time in arrival order.
+When the status is not SYM_OK, the users were aborted by tce_ingress, so the
+pass reads nothing and only releases the ring slot.
+
+A pass walks every subcarrier that lies in the allocation of at least one
+accepted user, once and in increasing order, and reads it from the ring slot
+rslot. For every such RE it sends one stats_re:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - y
+     - the 8 received samples, with uncorrectable samples replaced by zero
+   * - port_valid, port_user, port_idx
+     - the lanes of the RE
+   * - pilot
+     - full pilot value of each lane's port
+   * - h_ls
+     - each lane's estimate applicable at this RE
+   * - fault
+     - an uncorrectable sample on an RE with at least one lane
+   * - last
+     - the last RE of the pass
+
+Unused lanes are zero. For every lane estimate it sends one ls_est, in
+subcarrier order and then lane order, carrying the estimate's position in sc.
+An estimate has its fault flag set when any RE summed into it had an
+uncorrectable sample.
+
+A stats_re of a despread lane waits until its block estimate exists, so
+stats_re runs up to 3D + 1 REs behind the ring reads. ls_est and stats_re are
+sent independently, and each may stall the pass.
+
+The ring slot is released with a one-cycle pulse on rslot_release when the
+last ring response of the pass has been accepted.
+
+Uncorrectable pilot REs
+-----------------------
+
+When a ring response has an uncorrectable sample on an RE with at least one
+lane, every user with a lane there is faulted. The first time in a pass that a
+user is faulted, the unit sends abort_req (ctx, users, REC_ECC_PILOT), and
+one rec_event with code REC_ECC_PILOT, the slot of the context, the user and
+the symbol. Users faulted on the same RE share one abort_req.
+
+Flush and busy
+--------------
+
+busy[c] is high while the unit holds a beat, an estimate, a queued or running
+pass, an outstanding ring read, or a pilot fetch in progress of context c.
+On ctx_flush[c] the unit drops every item of context c from the measurement
+pipeline and its output queue, cancels a queued or running estimation pass of
+context c, discards the ring responses still owed to it, and sends no further
+transfer or release of context c. busy[c] falls within 64 cycles. A flush
+never releases a ring slot. The pilot store contents of a flushed context are
+kept, and its ready bits clear while the context is not valid.
+
+Reset
+-----
+
+While rst_n is low, pilot_rsp_ready, rd_rsp_ready and every valid output are
+low. After reset the unit accepts a pilot response, a measurement beat or a
+symbol event in the first cycle.
