@@ -1,0 +1,846 @@
+// Descriptor capture and validation
+module tce_job_check
+  import tce_pkg::*;
+#(
+    parameter tce_cfg_t          CFG             = tce_pkg::TCE_CFG,
+    parameter int unsigned       PRB_LAYER_LIMIT = 1,
+    parameter bit                IRC_SUPPORT     = 1'b0,
+    parameter logic        [7:0] EST_SUPPORT     = 8'b0000_0011
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            start,
+    input  addr_t                                           start_addr,
+    input  ctx_t                                            start_ctx,
+    input  logic                                            abandon,
+    input  logic                                            forget,
+    input  logic                                            dma_idle,
+    output logic                                            idle,
+    output logic                                            owed,
+    output logic                                            desc_req_valid,
+    input  logic                                            desc_req_ready,
+    output dma_req_t                                        desc_req,
+    input  logic                                            desc_rsp_valid,
+    output logic                                            desc_rsp_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Descriptor reads always carry tag zero
+    input  dma_rd_rsp_t                                     desc_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                            seg_start,
+    input  logic                                            seg_done,
+    input  logic        [          8:0]                     seg_count,
+    output logic                                            commit,
+    output ctx_t                                            job_ctx,
+    output ctx_cfg_t                                        job,
+    output logic        [MAX_USERS-1:0][MAX_PILOT_SYMS-1:0] job_pidx,
+    output logic                                            rec_valid,
+    input  logic                                            rec_ready,
+    output rec_event_t                                      rec_event,
+    output logic                                            job_reject,
+    output logic                                            status_load,
+    output logic        [         31:0]                     status,
+    output logic        [          3:0]                     reject_reason
+);
+
+  localparam int unsigned BEAT_W = $clog2(DESC_BEATS + 1);
+  localparam int unsigned END_W = PRB_W + 1;
+  localparam int unsigned LOAD_W = 7;
+  localparam int unsigned STORE_W = 14;
+  localparam int unsigned NUM_W = SC_W + 2;
+  localparam logic [3:0] LAST_SYMBOL = 4'(SYMS_PER_SLOT - 1);
+  localparam logic [3:0] REASON_USERS = 4'd1;
+  localparam logic [3:0] REASON_CARRIER = 4'd2;
+  localparam logic [3:0] REASON_PILOTS = 4'd3;
+  localparam logic [3:0] REASON_SLOT = 4'd4;
+  localparam logic [3:0] REASON_DESC = 4'd5;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_REQ,
+    ST_RECV,
+    ST_DRAIN,
+    ST_JOB_SCAN,
+    ST_JOB_DECIDE,
+    ST_USER_LOAD,
+    ST_USER_LOCAL,
+    ST_USER_STEP,
+    ST_USER_WAIT,
+    ST_USER_FINAL,
+    ST_SEG_WAIT,
+    ST_COMMIT,
+    ST_REJECT
+  } state_e;
+
+  // Fields of one user used by the checks
+  typedef struct packed {
+    prb_t             prb_start;
+    prb_t             prb_count;
+    logic [END_W-1:0] prb_end;
+    sym_t             sym_first;
+    sym_t             sym_last;
+    logic [2:0]       layers;
+    comb_e            comb;
+    logic [2:0]       comb_offset;
+    logic [3:0]       cover_code;
+    logic [3:0][3:0]  cshift;
+    rx_mode_e         rx_mode;
+    est_policy_e      est_policy;
+  } check_user_t;
+
+  state_e                                                state_q;
+  ctx_t                                                  ctx_q;
+  addr_t                                                 addr_q;
+  logic         [        BEAT_W-1:0]                     beat_q;
+  logic                                                  beat_error_q;
+  ctx_cfg_t                                              job_q;
+  logic         [     MAX_USERS-1:0][         END_W-1:0] end_q;
+  logic         [     MAX_USERS-1:0][MAX_PILOT_SYMS-1:0] pidx_q;
+  logic         [     MAX_USERS-1:0]                     accepted_q;
+  logic         [     MAX_USERS-1:0]                     rejected_q;
+  logic                                                  prev_valid_q;
+  slot_t                                                 prev_slot_q;
+  logic         [               3:0]                     reason_q;
+
+  // Job scan results
+  logic         [               2:0]                     pilot_num_q;
+  sym_t         [MAX_PILOT_SYMS-1:0]                     pilot_pos_q;
+  sym_t                                                  pilot_first_q;
+  sym_t                                                  pilot_last_q;
+  logic         [               3:0]                     pilot_bits_q;
+
+  // Per-user state
+  user_t                                                 user_q;
+  logic         [          USER_W:0]                     step_q;
+  logic         [               1:0]                     drain_q;
+  check_user_t                                           cur_q;
+  reject_e                                               local_code_q;
+  logic         [         NUM_W-1:0]                     pilot_num_raw_q;
+  logic         [MAX_PILOT_SYMS-1:0]                     cur_pidx_q;
+  reject_e                                               pair_code_q;
+  logic         [     MAX_USERS-1:0]                     group_q;
+  logic         [        LOAD_W-1:0]                     max_load_q;
+  logic         [       STORE_W-1:0]                     store_used_q;
+
+  // Pair pipeline
+  logic                                                  s1_valid_q;
+  logic                                                  s1_self_q;
+  user_t                                                 s1_user_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The receiver and estimator of the other user play no part in a pair
+  check_user_t                                           s1_other_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                  s2_valid_q;
+  user_t                                                 s2_user_q;
+  reject_e                                               s2_code_q;
+  logic                                                  s2_group_q;
+  logic                                                  s2_point_q;
+  logic         [     MAX_USERS-1:0]                     s2_cover_q;
+  logic                                                  s3_point_q;
+  logic         [        LOAD_W-1:0]                     s3_load_q;
+
+  logic                                                  beat_take;
+  logic         [        BEAT_W-1:0]                     user_beat;
+  user_t                                                 beat_user;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reserved descriptor fields are ignored
+  desc_hdr_t                                             hdr;
+  desc_hdr2_t                                            hdr2;
+  desc_user_a_t                                          user_a;
+  /* verilator lint_on UNUSEDSIGNAL */
+  desc_user_b_t                                          user_b;
+  logic                                                  step_last;
+  logic                                                  issue;
+  reject_e                                               final_code;
+  logic         [            SC_W:0]                     final_count;
+  logic                                                  final_accept;
+  logic                                                  final_store_over;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Addresses and derived fields are not checked
+  function automatic check_user_t user_fields(user_cfg_t entry, logic [END_W-1:0] prb_end);
+    check_user_t result;
+    result.prb_start   = entry.prb_start;
+    result.prb_count   = entry.prb_count;
+    result.prb_end     = prb_end;
+    result.sym_first   = entry.sym_first;
+    result.sym_last    = entry.sym_last;
+    result.layers      = entry.layers;
+    result.comb        = entry.comb;
+    result.comb_offset = entry.comb_offset;
+    result.cover_code  = entry.cover_code;
+    result.cshift      = entry.cshift;
+    result.rx_mode     = entry.rx_mode;
+    result.est_policy  = entry.est_policy;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [2:0] effective_shift(logic cover_bit, logic [2:0] cshift);
+    return cshift + {cover_bit, 2'b00};
+  endfunction
+
+  // Shifts are orthogonal over four pilots when they differ by an even amount
+  function automatic logic shifts_orthogonal(logic [2:0] shift_a, logic [2:0] shift_b);
+    return (shift_a[0] == shift_b[0]) && (shift_a != shift_b);
+  endfunction
+
+  assign hdr            = desc_hdr_t'(desc_rsp.data);
+  assign hdr2           = desc_hdr2_t'(desc_rsp.data);
+  assign user_a         = desc_user_a_t'(desc_rsp.data);
+  assign user_b         = desc_user_b_t'(desc_rsp.data);
+  assign user_beat      = beat_q - BEAT_W'(2);
+  assign beat_user      = user_t'(user_beat >> 1);
+
+  assign idle           = (state_q == ST_IDLE);
+  assign owed           = (state_q == ST_RECV) || (state_q == ST_DRAIN);
+  assign desc_req_valid = (state_q == ST_REQ) && !abandon;
+  assign desc_rsp_ready = owed;
+  assign beat_take      = desc_rsp_valid && desc_rsp_ready;
+
+  always_comb begin
+    desc_req       = '0;
+    desc_req.addr  = addr_q;
+    desc_req.beats = DMA_LEN_W'(DESC_BEATS);
+    desc_req.tag   = '0;
+  end
+
+  // Sequence the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      ctx_q   <= '0;
+      addr_q  <= '0;
+      user_q  <= '0;
+      step_q  <= '0;
+      drain_q <= '0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (start && !abandon) begin
+            state_q <= ST_REQ;
+            ctx_q   <= start_ctx;
+            addr_q  <= start_addr;
+          end
+        end
+        ST_REQ: begin
+          if (abandon) begin
+            state_q <= ST_IDLE;
+          end else if (desc_req_ready) begin
+            state_q <= ST_RECV;
+          end
+        end
+        ST_RECV: begin
+          if (beat_take && desc_rsp.last) begin
+            if (abandon) begin
+              state_q <= ST_IDLE;
+            end else if (beat_error_q || desc_rsp.error
+                         || (beat_q != BEAT_W'(DESC_BEATS - 1))) begin
+              state_q <= ST_REJECT;
+            end else begin
+              state_q <= ST_JOB_SCAN;
+            end
+          end else if (abandon) begin
+            state_q <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if ((beat_take && desc_rsp.last) || dma_idle) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        ST_JOB_SCAN: begin
+          state_q <= abandon ? ST_IDLE : ST_JOB_DECIDE;
+        end
+        ST_JOB_DECIDE: begin
+          if (abandon) begin
+            state_q <= ST_IDLE;
+          end else if (reason_q != '0) begin
+            state_q <= ST_REJECT;
+          end else begin
+            state_q <= ST_USER_LOAD;
+            user_q  <= '0;
+          end
+        end
+        ST_USER_LOAD: begin
+          if (abandon) begin
+            state_q <= ST_IDLE;
+          end else if (5'(user_q) >= job_q.num_users) begin
+            if (user_q == user_t'(MAX_USERS - 1)) begin
+              state_q <= ST_SEG_WAIT;
+            end else begin
+              user_q <= user_q + user_t'(1);
+            end
+          end else begin
+            state_q <= ST_USER_LOCAL;
+          end
+        end
+        ST_USER_LOCAL: begin
+          state_q <= abandon ? ST_IDLE : ST_USER_STEP;
+          step_q  <= '0;
+        end
+        ST_USER_STEP: begin
+          if (abandon) begin
+            state_q <= ST_IDLE;
+          end else if (step_last) begin
+            state_q <= ST_USER_WAIT;
+            drain_q <= 2'd2;
+          end else begin
+            step_q <= step_q + 5'd1;
+          end
+        end
+        ST_USER_WAIT: begin
+          if (abandon) begin
+            state_q <= ST_IDLE;
+          end else if (drain_q == '0) begin
+            state_q <= ST_USER_FINAL;
+          end else begin
+            drain_q <= drain_q - 2'd1;
+          end
+        end
+        ST_USER_FINAL: begin
+          if (abandon) begin
+            state_q <= ST_IDLE;
+          end else if (final_accept || rec_ready) begin
+            if (user_q == user_t'(MAX_USERS - 1)) begin
+              state_q <= ST_SEG_WAIT;
+            end else begin
+              state_q <= ST_USER_LOAD;
+              user_q  <= user_q + user_t'(1);
+            end
+          end
+        end
+        ST_SEG_WAIT: begin
+          if (abandon) begin
+            state_q <= ST_IDLE;
+          end else if (seg_done) begin
+            state_q <= ST_COMMIT;
+          end
+        end
+        ST_COMMIT: begin
+          state_q <= ST_IDLE;
+        end
+        ST_REJECT: begin
+          if (abandon || rec_ready) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Start the segment walk on entry to the wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_start <= 1'b0;
+    end else begin
+      seg_start <= !abandon
+          && (((state_q == ST_USER_LOAD) && (5'(user_q) >= job_q.num_users))
+              || ((state_q == ST_USER_FINAL) && (final_accept || rec_ready)))
+          && (user_q == user_t'(MAX_USERS - 1));
+    end
+  end
+
+  // Capture descriptor beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q       <= '0;
+      beat_error_q <= 1'b0;
+    end else if (state_q == ST_REQ) begin
+      beat_q       <= '0;
+      beat_error_q <= 1'b0;
+    end else if (beat_take) begin
+      if (beat_q != BEAT_W'(DESC_BEATS)) begin
+        beat_q <= beat_q + BEAT_W'(1);
+      end
+      if (desc_rsp.error || (beat_q == BEAT_W'(DESC_BEATS))) begin
+        beat_error_q <= 1'b1;
+      end
+    end
+  end
+
+  // Scan the pilot mask
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_num_q   <= '0;
+      pilot_pos_q   <= '0;
+      pilot_first_q <= '0;
+      pilot_last_q  <= '0;
+      pilot_bits_q  <= '0;
+    end else if (state_q == ST_JOB_SCAN) begin
+      logic [               3:0] bits;
+      logic [               2:0] found;
+      sym_t                      first;
+      sym_t                      last;
+      sym_t [MAX_PILOT_SYMS-1:0] pos;
+      bits  = '0;
+      found = '0;
+      first = '0;
+      last  = '0;
+      pos   = '0;
+      for (int s = SYMS_PER_SLOT - 1; s >= 0; s--) begin
+        if (job_q.pilot_mask[s]) begin
+          first = sym_t'(s);
+        end
+      end
+      for (int s = 0; s < SYMS_PER_SLOT; s++) begin
+        if (job_q.pilot_mask[s]) begin
+          last = sym_t'(s);
+          bits = bits + 4'd1;
+          if (found < 3'(MAX_PILOT_SYMS)) begin
+            pos[found[1:0]] = sym_t'(s);
+            found = found + 3'd1;
+          end
+        end
+      end
+      pilot_num_q   <= found;
+      pilot_pos_q   <= pos;
+      pilot_first_q <= first;
+      pilot_last_q  <= last;
+      pilot_bits_q  <= bits;
+    end
+  end
+
+  // Whole-job checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reason_q <= '0;
+    end else if (state_q == ST_REQ) begin
+      reason_q <= REASON_DESC;
+    end else if (state_q == ST_JOB_SCAN) begin
+      logic [SLOT_W-1:0] slot_step;
+      logic [       3:0] mask_bits;
+      slot_step = job_q.slot - prev_slot_q;
+      mask_bits = '0;
+      for (int s = 0; s < SYMS_PER_SLOT; s++) begin
+        mask_bits = mask_bits + 4'(job_q.pilot_mask[s]);
+      end
+      if ((job_q.num_users == '0) || (32'(job_q.num_users) > CFG.max_users)) begin
+        reason_q <= REASON_USERS;
+      end else if ((job_q.carrier_prb == '0) || (32'(job_q.carrier_prb) > CFG.max_prb)) begin
+        reason_q <= REASON_CARRIER;
+      end else if ((mask_bits == '0) || (mask_bits > 4'(MAX_PILOT_SYMS))) begin
+        reason_q <= REASON_PILOTS;
+      end else if (prev_valid_q && ((slot_step == '0) || slot_step[SLOT_W-1])) begin
+        reason_q <= REASON_SLOT;
+      end else begin
+        reason_q <= '0;
+      end
+    end
+  end
+
+  // Checks of one user on its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_q           <= '0;
+      local_code_q    <= REJ_NONE;
+      pilot_num_raw_q <= '0;
+      cur_pidx_q      <= '0;
+    end else if (state_q == ST_USER_LOAD) begin
+      cur_q <= user_fields(job_q.users[user_q], end_q[user_q]);
+    end else if (state_q == ST_USER_LOCAL) begin
+      logic [               3:0] comb_size;
+      logic                      rx_ok;
+      logic                      est_ok;
+      logic                      shift_high;
+      logic                      own_collide;
+      logic                      own_skew;
+      logic [               2:0] first_re;
+      logic [         NUM_W-1:0] subcarriers;
+      logic [MAX_PILOT_SYMS-1:0] pidx;
+      comb_size = comb_factor(cur_q.comb);
+      rx_ok = (cur_q.rx_mode == RX_MRC) || (cur_q.rx_mode == RX_MMSE)
+          || ((cur_q.rx_mode == RX_MMSE_IRC) && IRC_SUPPORT && CFG.en_irc);
+      est_ok = (4'(cur_q.est_policy) < 4'd8) && EST_SUPPORT[cur_q.est_policy]
+          && ((cur_q.est_policy != EST_LMMSE) || CFG.en_lmmse);
+      shift_high = 1'b0;
+      own_collide = 1'b0;
+      own_skew = 1'b0;
+      for (int a = 0; a < MAX_PORTS; a++) begin
+        if (3'(a) < cur_q.layers) begin
+          shift_high = shift_high || cur_q.cshift[a][3];
+          for (int b = a + 1; b < MAX_PORTS; b++) begin
+            if (3'(b) < cur_q.layers) begin
+              if ((cur_q.cover_code[a] == cur_q.cover_code[b])
+                  && (cur_q.cshift[a] == cur_q.cshift[b])) begin
+                own_collide = 1'b1;
+              end
+              if (!shifts_orthogonal(
+                      effective_shift(
+                          cur_q.cover_code[a], cur_q.cshift[a][2:0]
+                      ),
+                      effective_shift(
+                          cur_q.cover_code[b], cur_q.cshift[b][2:0])
+                  )) begin
+                own_skew = 1'b1;
+              end
+            end
+          end
+        end
+      end
+      for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
+        pidx[p] = (3'(p) < pilot_num_q) && (pilot_pos_q[p] >= cur_q.sym_first)
+            && (pilot_pos_q[p] <= cur_q.sym_last);
+      end
+
+      if (cur_q.prb_count == '0) begin
+        local_code_q <= REJ_ZERO_PRB;
+      end else if (cur_q.prb_end > END_W'(job_q.carrier_prb)) begin
+        local_code_q <= REJ_PRB_RANGE;
+      end else if ((cur_q.layers == '0) || (32'(cur_q.layers) > CFG.num_layers)) begin
+        local_code_q <= REJ_LAYERS;
+      end else if ((cur_q.sym_first > cur_q.sym_last) || (cur_q.sym_last > LAST_SYMBOL)) begin
+        local_code_q <= REJ_SYM_RANGE;
+      end else if ((2'(cur_q.comb) == 2'd3) || (4'(cur_q.comb_offset) >= comb_size) || !rx_ok
+                   || !est_ok || shift_high) begin
+        local_code_q <= REJ_UNSUPPORTED;
+      end else if (own_collide) begin
+        local_code_q <= REJ_PORT_COLLIDE;
+      end else if (own_skew) begin
+        local_code_q <= REJ_NOT_ORTHO;
+      end else if (pidx == '0) begin
+        local_code_q <= REJ_NO_PILOT;
+      end else begin
+        local_code_q <= REJ_NONE;
+      end
+
+      // The comb is aligned to carrier subcarrier zero, and 12 x PRB is a
+      // multiple of 8 only on even PRBs.
+      first_re = cur_q.comb_offset;
+      if ((cur_q.comb == COMB_8) && cur_q.prb_start[0]) begin
+        first_re = cur_q.comb_offset - 3'd4;
+      end
+      first_re = first_re & 3'(comb_size - 4'd1);
+      subcarriers = NUM_W'(cur_q.prb_count) * NUM_W'(SC_PER_PRB);
+      pilot_num_raw_q <= subcarriers - NUM_W'(first_re) + NUM_W'(comb_size) - NUM_W'(1);
+      cur_pidx_q <= pidx;
+    end
+  end
+
+  // Step through every lower user, then the user itself for its own start
+  assign step_last = (step_q == 5'(user_q));
+  assign issue     = (state_q == ST_USER_STEP) && !abandon;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_self_q  <= 1'b0;
+      s1_user_q  <= '0;
+      s1_other_q <= '0;
+    end else begin
+      s1_valid_q <= issue;
+      s1_self_q  <= step_last;
+      s1_user_q  <= user_t'(step_q);
+      s1_other_q <= user_fields(job_q.users[user_t'(step_q)], end_q[user_t'(step_q)]);
+    end
+  end
+
+  // Compare the user with one other
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_user_q  <= '0;
+      s2_code_q  <= REJ_NONE;
+      s2_group_q <= 1'b0;
+      s2_point_q <= 1'b0;
+      s2_cover_q <= '0;
+    end else begin
+      logic          overlap;
+      logic          same_symbols;
+      logic          res_meet;
+      logic          same_comb;
+      logic          same_range;
+      logic          codes_equal;
+      logic          codes_skew;
+      logic    [2:0] min_size;
+      prb_t          point;
+      logic          other_valid;
+      reject_e       code;
+
+      other_valid = !s1_self_q && accepted_q[s1_user_q];
+      overlap      = (END_W'(cur_q.prb_start) < s1_other_q.prb_end)
+          && (END_W'(s1_other_q.prb_start) < cur_q.prb_end);
+      same_symbols = (cur_q.sym_first == s1_other_q.sym_first)
+          && (cur_q.sym_last == s1_other_q.sym_last);
+      min_size = (cur_q.comb < s1_other_q.comb) ? 3'(comb_factor(cur_q.comb) - 4'd1) :
+          3'(comb_factor(s1_other_q.comb) - 4'd1);
+      res_meet = ((cur_q.comb_offset ^ s1_other_q.comb_offset) & min_size) == '0;
+      same_comb = (cur_q.comb == s1_other_q.comb) && (cur_q.comb_offset == s1_other_q.comb_offset);
+      same_range   = (cur_q.prb_start == s1_other_q.prb_start)
+          && (cur_q.prb_count == s1_other_q.prb_count);
+      codes_equal = 1'b0;
+      codes_skew = 1'b0;
+      for (int a = 0; a < MAX_PORTS; a++) begin
+        for (int b = 0; b < MAX_PORTS; b++) begin
+          if ((3'(a) < cur_q.layers) && (3'(b) < s1_other_q.layers)) begin
+            if ((cur_q.cover_code[a] == s1_other_q.cover_code[b])
+                && (cur_q.cshift[a] == s1_other_q.cshift[b])) begin
+              codes_equal = 1'b1;
+            end
+            if (!shifts_orthogonal(
+                    effective_shift(
+                        cur_q.cover_code[a], cur_q.cshift[a][2:0]
+                    ),
+                    effective_shift(
+                        s1_other_q.cover_code[b], s1_other_q.cshift[b][2:0])
+                )) begin
+              codes_skew = 1'b1;
+            end
+          end
+        end
+      end
+
+      code = REJ_NONE;
+      if (other_valid && overlap) begin
+        if (!same_symbols) begin
+          code = REJ_SYM_RANGE;
+        end else if (res_meet && (!same_comb || !same_range)) begin
+          code = REJ_PORT_COLLIDE;
+        end else if (res_meet && codes_equal) begin
+          code = REJ_PORT_COLLIDE;
+        end else if (res_meet && codes_skew) begin
+          code = REJ_NOT_ORTHO;
+        end
+      end
+
+      // Layer load is taken at the user's own start and at every start of
+      // an accepted user inside its range
+      point = s1_self_q ? cur_q.prb_start : s1_other_q.prb_start;
+      s2_point_q <= s1_valid_q && (s1_self_q || (other_valid
+          && (s1_other_q.prb_start >= cur_q.prb_start)
+          && (END_W'(s1_other_q.prb_start) < cur_q.prb_end)));
+      for (int j = 0; j < MAX_USERS; j++) begin
+        s2_cover_q[j] <= accepted_q[j] && (job_q.users[j].prb_start <= point)
+            && (END_W'(point) < end_q[j]);
+      end
+
+      s2_valid_q <= s1_valid_q;
+      s2_user_q  <= s1_user_q;
+      s2_code_q  <= code;
+      s2_group_q <= other_valid && overlap && same_comb;
+    end
+  end
+
+  // Sum the layer load at the point, and keep the first pair failure
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_point_q <= 1'b0;
+      s3_load_q  <= '0;
+    end else begin
+      logic [LOAD_W-1:0] load;
+      load = LOAD_W'(cur_q.layers);
+      for (int j = 0; j < MAX_USERS; j++) begin
+        if (s2_cover_q[j]) begin
+          load = load + LOAD_W'(job_q.users[j].layers);
+        end
+      end
+      s3_point_q <= s2_point_q;
+      s3_load_q  <= load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_code_q <= REJ_NONE;
+      group_q     <= '0;
+      max_load_q  <= '0;
+    end else if (state_q == ST_USER_LOCAL) begin
+      pair_code_q <= REJ_NONE;
+      group_q     <= '0;
+      max_load_q  <= '0;
+    end else begin
+      if (s2_valid_q && (pair_code_q == REJ_NONE)) begin
+        pair_code_q <= s2_code_q;
+      end
+      if (s2_valid_q && s2_group_q) begin
+        group_q[s2_user_q] <= 1'b1;
+      end
+      if (s3_point_q && (s3_load_q > max_load_q)) begin
+        max_load_q <= s3_load_q;
+      end
+    end
+  end
+
+  // Decide the user
+  assign final_count = (SC_W + 1)'(pilot_num_raw_q >> comb_log2(cur_q.comb));
+  assign final_store_over = (STORE_W'(store_used_q) + STORE_W'(final_count))
+      > STORE_W'(PILOT_STORE_WORDS);
+
+  always_comb begin
+    if (local_code_q != REJ_NONE) begin
+      final_code = local_code_q;
+    end else if (pair_code_q != REJ_NONE) begin
+      final_code = pair_code_q;
+    end else if (max_load_q > LOAD_W'(MAX_LAYERS)) begin
+      final_code = REJ_LAYERS;
+    end else if (max_load_q > LOAD_W'(PRB_LAYER_LIMIT)) begin
+      final_code = REJ_UNSUPPORTED;
+    end else if (final_store_over) begin
+      final_code = REJ_PILOT_COUNT;
+    end else begin
+      final_code = REJ_NONE;
+    end
+  end
+
+  assign final_accept = (final_code == REJ_NONE);
+
+  // Job record: header, users, and outcome of each user
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q        <= '0;
+      end_q        <= '0;
+      pidx_q       <= '0;
+      accepted_q   <= '0;
+      rejected_q   <= '0;
+      store_used_q <= '0;
+    end else if (state_q == ST_REQ) begin
+      job_q        <= '0;
+      end_q        <= '0;
+      pidx_q       <= '0;
+      accepted_q   <= '0;
+      rejected_q   <= '0;
+      store_used_q <= '0;
+    end else begin
+      if (beat_take && (state_q == ST_RECV)) begin
+        if (beat_q == BEAT_W'(0)) begin
+          job_q.slot        <= hdr.slot;
+          job_q.num_users   <= hdr.num_users;
+          job_q.carrier_prb <= hdr.carrier_prb;
+          job_q.pilot_mask  <= hdr.pilot_mask;
+          job_q.causal      <= hdr.causal;
+        end else if (beat_q == BEAT_W'(1)) begin
+          job_q.job_id   <= hdr2.job_id;
+          job_q.deadline <= hdr2.deadline;
+        end else if (beat_q < BEAT_W'(DESC_BEATS)) begin
+          if (!user_beat[0]) begin
+            job_q.users[beat_user].prb_start <= user_a.prb_start;
+            job_q.users[beat_user].prb_count <= user_a.prb_count;
+            job_q.users[beat_user].sym_first <= user_a.sym_first;
+            job_q.users[beat_user].sym_last <= user_a.sym_last;
+            job_q.users[beat_user].layers <= user_a.layers;
+            job_q.users[beat_user].comb <= comb_e'(user_a.comb);
+            job_q.users[beat_user].comb_offset <= user_a.comb_offset;
+            job_q.users[beat_user].cover_code <= user_a.cover_code;
+            job_q.users[beat_user].cshift <= user_a.cshift;
+            job_q.users[beat_user].rx_mode <= rx_mode_e'(user_a.rx_mode);
+            job_q.users[beat_user].est_policy <= est_policy_e'(user_a.est_policy);
+            end_q[beat_user] <= END_W'(user_a.prb_start) + END_W'(user_a.prb_count);
+          end else begin
+            job_q.users[beat_user].pilot_addr  <= user_b.pilot_addr[ADDR_W-1:0];
+            job_q.users[beat_user].report_addr <= user_b.report_addr[ADDR_W-1:0];
+          end
+        end
+      end
+
+      if (state_q == ST_JOB_DECIDE) begin
+        logic [4:0] between;
+        logic [4:0] need;
+        between = 5'(pilot_last_q) - 5'(pilot_first_q) + 5'd1 - 5'(pilot_bits_q);
+        need = between + 5'd2;
+        job_q.causal <= job_q.causal || (32'(need) > CFG.ring_symbols);
+      end
+
+      // Users beyond num_users are cleared
+      if ((state_q == ST_USER_LOAD) && (5'(user_q) >= job_q.num_users)) begin
+        job_q.users[user_q] <= '0;
+      end
+
+      if ((state_q == ST_USER_FINAL) && !abandon && (final_accept || rec_ready)) begin
+        if (final_accept) begin
+          job_q.users[user_q].valid       <= 1'b1;
+          job_q.users[user_q].reject      <= REJ_NONE;
+          job_q.users[user_q].pilot_count <= final_count;
+          job_q.users[user_q].pilot_base  <= SC_W'(store_used_q);
+          job_q.users[user_q].group_multi <= (cur_q.layers > 3'd1) || (group_q != '0);
+          for (int k = 0; k < MAX_USERS; k++) begin
+            if (group_q[k]) begin
+              job_q.users[k].group_multi <= 1'b1;
+            end
+          end
+          accepted_q[user_q] <= 1'b1;
+          pidx_q[user_q]     <= cur_pidx_q;
+          store_used_q       <= store_used_q + STORE_W'(final_count);
+        end else begin
+          job_q.users[user_q].valid       <= 1'b0;
+          job_q.users[user_q].reject      <= final_code;
+          job_q.users[user_q].pilot_count <= '0;
+          job_q.users[user_q].pilot_base  <= '0;
+          job_q.users[user_q].group_multi <= 1'b0;
+          rejected_q[user_q]              <= 1'b1;
+        end
+      end
+
+      if (seg_done && (state_q == ST_SEG_WAIT)) begin
+        job_q.num_seg <= seg_count;
+      end
+    end
+  end
+
+  // Previous accepted slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_slot_q  <= '0;
+    end else if (forget) begin
+      prev_valid_q <= 1'b0;
+    end else if (commit) begin
+      prev_valid_q <= 1'b1;
+      prev_slot_q  <= job_q.slot;
+    end
+  end
+
+  // Records
+  always_comb begin
+    rec_valid       = 1'b0;
+    rec_event       = '0;
+    rec_event.ctx   = ctx_q;
+    rec_event.slot  = job_q.slot;
+    rec_event.count = 32'd1;
+    if ((state_q == ST_USER_FINAL) && !final_accept && !abandon) begin
+      rec_valid      = 1'b1;
+      rec_event.code = REC_USER_INVALID;
+      rec_event.user = user_q;
+    end else if ((state_q == ST_REJECT) && !abandon) begin
+      rec_valid           = 1'b1;
+      rec_event.code      = (reason_q == REASON_DESC) ? REC_DESC_ERROR : REC_JOB_INVALID;
+      rec_event.all_users = 1'b1;
+    end
+  end
+
+  // Outcome
+  assign commit        = (state_q == ST_COMMIT);
+  assign job_reject    = (state_q == ST_REJECT) && !abandon && rec_ready;
+  assign status_load   = commit || job_reject;
+  assign reject_reason = commit ? 4'd0 : reason_q;
+  assign job_ctx       = ctx_q;
+  assign job           = job_q;
+  assign job_pidx      = pidx_q;
+
+  always_comb begin
+    status             = '0;
+    status[SLOT_W-1:0] = job_q.slot;
+    status[8]          = commit;
+    status[9]          = job_reject;
+    status[12]         = ctx_q;
+    status[31:16]      = rejected_q;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  desc_req_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid && !desc_req_ready && !abandon |=> desc_req_valid && $stable(
+      desc_req
+  ));
+
+  users_counted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (accepted_q & rejected_q) == '0);
+
+  store_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) store_used_q <= STORE_W'(PILOT_STORE_WORDS));
+
+  start_when_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> idle);
+`endif
+
+endmodule
