@@ -198,7 +198,8 @@ module tce_ras
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_watch
     assign arm[c] = sym_event_valid && sym_event.has_job && sym_event.slot_end &&
                     (sym_event.ctx == ctx_t'(c));
-    assign expired[c] = armed_q[c] && (elapsed_q[c] >= ctrl.deadline);
+    assign expired[c] = armed_q[c] && ctx_cfg[c].valid && !ctx_flush[c] &&
+                        (elapsed_q[c] >= ctrl.deadline);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

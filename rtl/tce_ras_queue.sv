@@ -39,8 +39,8 @@ module tce_ras_queue
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = INDEX_W + 1;
-  localparam int unsigned BATCH_MAX = 16;
-  localparam int unsigned BATCH_W = 5;
+  localparam int unsigned BATCH_MAX = DEPTH;
+  localparam int unsigned BATCH_W = $clog2(DEPTH + 1);
   localparam int unsigned HOLD_CYCLES = 256;
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
   localparam logic [7:0] COUNT_CODE_FIRST = 8'h40;
