@@ -209,14 +209,53 @@ Reset
 -----
 
 rst_n clears every slot, pointer and output register. AR, AW and W valid, and
-every client response valid, are low during reset. A request is accepted in
-the first cycle after reset. Resetting the DMA while its AXI peer has
+every client response valid, are low during reset. Request ready is low
+during reset and in the first cycle after it, so a request offered in the
+first cycle after reset is accepted in the second. Resetting the DMA while its AXI peer has
 transactions open is not supported (see doc/interface.rst).
 
 Latency
 -------
 
-With no back-pressure on the client, the first beat of a good read burst
-reaches the client three cycles after the burst's last R beat. A write
-burst's AW is offered two cycles after its last data beat is accepted, and
-its first W beat two cycles after the AW is loaded.
+With no back-pressure, the first beat of a good read burst is offered to the
+client four cycles after the burst's last R beat. A write burst's AW is
+offered two cycles after its last data beat is accepted, and its first W beat
+two cycles after that. These figures are a guide and are not checked by the
+testbench.
+
+Verification
+------------
+
+The testbench in dv/unit/dma drives every client with random requests (1 to
+200 beats, many of them starting just below a 4 KB boundary) against an AXI4
+slave model with random ready, random latency, reordering between IDs and
+planned SLVERR and DECERR responses. The plan fixes, for each burst address,
+how many attempts fail, so the testbench knows which bursts must fail for
+good. It checks every read beat (data, tag, last, error), every write against
+the slave memory, the burst rules (length, size, 4 KB, WLAST, WSTRB) and the
+count of error_event pulses. Assertions in the RTL check that AR, AW and W
+stay stable until accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it stresses
+   * - dma_random
+     - retry limit 2, 10% of bursts planned to fail
+   * - dma_no_retry
+     - retry limit 0, 20% failing
+   * - dma_many_retries
+     - retry limit 5, 30% failing
+   * - dma_backpressure
+     - bus ready 20% of cycles, client ready 15%
+   * - dma_quiesce
+     - repeated quiesce in mid-burst, idle checked and the bus checked quiet
+   * - dma_reset
+     - three resets in mid-traffic, a request in the first cycle after each
+   * - dma_reset_quiesce
+     - both together
+
+In the quiesce and reset runs the testbench only requires that a burst
+planned to fail is never passed as good, because quiesce may stop a retry
+that would have succeeded.

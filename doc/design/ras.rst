@@ -78,8 +78,9 @@ Record events
 -------------
 
 tce_ras accepts one record event a cycle. The internal sources come first,
-the deadline record, then the ring-full record, then rec_event in source index
-order (job, ingress, LS, solver, equalizer). rec_ready is high for the
+because a flush is the most serious event and both are rare,
+the deadline record and then the ring-full record. The rec_event ports follow
+in source index order (job, ingress, LS, solver, equalizer). rec_ready is high for the
 highest-priority valid source, so a source is never refused when it is the
 first valid one. The cycle stamp of an event is the value of a free-running
 32-bit cycle counter in the cycle it is accepted. The counter is cleared by
@@ -87,7 +88,9 @@ reset and wraps.
 
 An accepted event is matched against the queue in the next cycle. Its key
 is code, slot and all_users, plus user when all_users is low. An entry
-matches when its key is equal and it has not been sent yet. The event's
+matches when its key is equal and it has not been sent yet. When a failed
+write has left two unsent entries with the same key, the older one takes the
+event. The event's
 increment is 1 for a fault code (below 0x40) and the event's count for a count
 code. On a match, the increment is added to the entry's count, saturating at
 all ones, and nothing else of the entry changes. Otherwise a new entry is
@@ -111,7 +114,7 @@ request of k beats, where
    occupied = (wr_ptr - rec_rd_ptr) mod 2^16
    free     = rec_size - occupied, or 0 when occupied >= rec_size
    to_end   = rec_size - (wr_ptr mod rec_size)
-   k        = min(unsent, 16, free, to_end)
+   k        = min(unsent, 32, free, to_end)
 
 at the address rec_base + 16 (wr_ptr mod rec_size), with tag zero. rec_size
 must be a power of two, so the modulo is a mask. No write starts while k is
@@ -127,22 +130,27 @@ queued, become unsent again (so they can coalesce again) and are written
 again after a hold-off of 256 cycles. The failed write is counted once by the
 DMA's error_event and not again here.
 
-irq_rec_full pulses in the first cycle in which unsent entries wait while the
-ring is full (free is zero and rec_size is not zero).
+irq_rec_full pulses when the writer finds the ring full (free is zero, with
+unsent entries waiting and rec_size not zero) and the previous time it looked
+the ring had room, or it has not looked since reset.
 
 Record timing
 -------------
 
-A batch is formed two cycles after the writer becomes free. A record that
-finds the writer free is offered to tce_dma within four cycles of its event
-and its AW follows within about 24 cycles. When a batch is already in flight,
-the new record waits for that batch's write response. With a write response
-latency of at most L cycles, and W beats taken at one a cycle, the DMA write
-of a record is issued within 2 L + 200 cycles of its event. With L up to 800
+A record that finds the writer idle is offered to tce_dma six cycles after
+its event is accepted, and its AW follows about k cycles later, because the
+DMA buffers a whole burst first. When a batch is already in flight, the new
+record waits for that batch's write response. With a write response latency
+of at most L cycles and W beats taken at one a cycle, the write request of a
+record is accepted within 2 L + 200 cycles of its event. With L up to 800
 cycles this meets the 2,000-cycle requirement. The bound assumes that the ring
-has room, that no record write fails and that no hold-off is running. Four
-report bursts that are already issued can delay the record's W beats by up to
-64 cycles, which is inside the 200.
+has room, that no record write fails, that no hold-off is running and that the
+queue does not overflow. Four report bursts that are already issued can delay
+the record's W beats by up to 64 cycles, which is inside the 200.
+
+The queue drains at most 32 records per write response latency, so a
+sustained event rate above 32 / (L + 40) records a cycle overflows it. With
+coalescing this rate is far above what the units produce.
 
 Counters
 --------
@@ -180,12 +188,14 @@ Each context has a timer. A symbol event with has_job and slot_end arms the
 timer of its context, clears its count and keeps the event's slot and
 symbol. While armed the count increases by one each cycle. The timer is
 disarmed when ctx_cfg.valid of its context is low or ctx_flush of its context
-is pulsed. When an armed count reaches ctrl.deadline, the watchdog pulses
-flush_req_valid with flush_req_ctx set to the context, disarms the timer and
-raises a REC_DEADLINE event (slot and symbol of the arming event, all_users
-set, count 1). The first cycle in which the count equals the deadline is
-ctrl.deadline + 1 cycles after the symbol event. Only one context fires a
-cycle, context 0 first. The other fires in the next cycle.
+is pulsed. When an armed count has reached ctrl.deadline while the context
+is valid and not being flushed, the watchdog fires. flush_req_valid is then
+high for one cycle with flush_req_ctx set to the context, the timer is
+disarmed, and a REC_DEADLINE event is raised (slot and symbol of the arming
+event, all_users set, count 1). flush_req_valid is high ctrl.deadline + 2
+cycles after the cycle of the symbol event. Only one context fires at a time,
+context 0 first, and the other fires two cycles later. The deadline event is
+accepted into the queue in the cycle in which flush_req_valid is high.
 
 A ring_full pulse makes flush_oldest pulse in the next cycle and raises a
 REC_RING_FULL event with all_users set and the slot of the oldest valid
@@ -200,4 +210,37 @@ Flush and reset
 Records never depend on a context. A flush only disarms the watchdog of that
 context, and the queue keeps every record until it is written. rst_n clears
 the queue, the counters, the pointers and the timers. rec_ready is low during
-reset, and an event offered in the first cycle after reset is accepted.
+reset and in the first cycle after it, so an event offered in the first cycle
+after reset is accepted in the second.
+
+Verification
+------------
+
+The testbench in dv/unit/ras models the queue, the watchdog and the counters
+from this page and checks every record beat (key, count, cycle stamp and
+sequence number), the batch address and size, the flush pulses, the lost
+count and the interrupt pulses. It drives all five sources with random valid,
+a write client with random ready, latency and error responses, a software
+reader that stops for long periods, random ring-full pulses, context flushes
+and validity changes, and resets in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it stresses
+   * - ras_random
+     - all sources, 5% failed writes, software stalls
+   * - ras_reset
+     - three resets in mid-traffic, an event in the first cycle after each
+   * - ras_record_timing
+     - write response latency up to 800 cycles, longest wait checked
+       below 2,000 cycles (1,128 measured)
+   * - ras_coalesce_timing
+     - one key per source, so nearly every event coalesces
+   * - ras_overflow
+     - a four-entry ring and many keys, so the queue overflows
+   * - ras_write_errors
+     - 40% of record writes fail
+
+Counter saturation is not reached in simulation, and it is not tested.
