@@ -1,0 +1,16 @@
+rtl/tce_lint.vlt
+rtl/tce_pkg.sv
+rtl/tce_ram_1r1w.sv
+rtl/tce_ram_1r1w_macro.sv
+rtl/tce_ram_1r1w_tile.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_256x34.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/tce_finterp.sv
+dv/unit/finterp/tb_finterp.sv
