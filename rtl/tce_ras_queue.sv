@@ -66,39 +66,39 @@ module tce_ras_queue
     WRITER_HOLD = 3'd7
   } writer_state_e;
 
-  entry_t                      entry_q       [DEPTH];
+  entry_t                            entry_q         [DEPTH];
 
   // Queue pointers: head is the oldest entry, send the oldest unsent one
-  logic          [  PTR_W-1:0] head_q;
-  logic          [  PTR_W-1:0] send_q;
-  logic          [  PTR_W-1:0] tail_q;
-  logic          [  PTR_W-1:0] occupancy;
-  logic          [  PTR_W-1:0] unsent;
+  logic          [  PTR_W-1:0]       head_q;
+  logic          [  PTR_W-1:0]       send_q;
+  logic          [  PTR_W-1:0]       tail_q;
+  logic          [  PTR_W-1:0]       occupancy;
+  logic          [  PTR_W-1:0]       unsent;
 
   // Event matching
-  logic          [  DEPTH-1:0] unsent_mask;
-  logic          [  DEPTH-1:0] key_match;
-  logic                        match_found;
-  logic          [INDEX_W-1:0] match_index;
-  logic          [       31:0] increment;
-  logic          [       32:0] match_sum;
-  logic                        append;
+  logic          [  DEPTH-1:0]       unsent_mask;
+  logic          [  DEPTH-1:0]       key_match;
+  logic                              match_found;
+  logic          [INDEX_W-1:0]       match_index;
+  logic          [       31:0]       increment;
+  logic          [  DEPTH-1:0][31:0] coalesced_count;
+  logic                              append;
 
   // Writer
-  writer_state_e               state_q;
-  logic          [       31:0] seq_q;
-  logic          [       15:0] occupied_q;
-  logic          [       15:0] ring_index_q;
-  logic          [       16:0] ring_free_q;
-  logic          [       16:0] ring_to_end_q;
-  logic          [BATCH_W-1:0] batch_q;
-  logic          [BATCH_W-1:0] pick;
-  logic          [BATCH_W-1:0] beat_q;
-  logic          [INDEX_W-1:0] data_index;
-  logic          [ HOLD_W-1:0] hold_q;
-  logic                        blocked_q;
-  entry_t                      data_entry;
-  record_t                     record;
+  writer_state_e                     state_q;
+  logic          [       31:0]       seq_q;
+  logic          [       15:0]       occupied_q;
+  logic          [       15:0]       ring_index_q;
+  logic          [       16:0]       ring_free_q;
+  logic          [       16:0]       ring_to_end_q;
+  logic          [BATCH_W-1:0]       batch_q;
+  logic          [BATCH_W-1:0]       pick;
+  logic          [BATCH_W-1:0]       beat_q;
+  logic          [INDEX_W-1:0]       data_index;
+  logic          [ HOLD_W-1:0]       hold_q;
+  logic                              blocked_q;
+  entry_t                            data_entry;
+  record_t                           record;
 
   assign occupancy = tail_q - head_q;
   assign unsent = tail_q - send_q;
@@ -132,7 +132,14 @@ module tce_ras_queue
   end
 
   assign increment = (8'(event_data.code) < COUNT_CODE_FIRST) ? 32'd1 : event_data.count;
-  assign match_sum = {1'b0, entry_q[match_index].count} + {1'b0, increment};
+
+  // Add the increment to every entry in parallel, to keep the adder off the
+  // match path
+  for (genvar i = 0; i < DEPTH; i++) begin : g_sum
+    logic [32:0] sum;
+    assign sum = {1'b0, entry_q[i].count} + {1'b0, increment};
+    assign coalesced_count[i] = sum[32] ? '1 : sum[31:0];
+  end
   assign append = event_valid && !match_found && (occupancy < PTR_W'(DEPTH));
   assign record_lost = event_valid && !match_found && (occupancy == PTR_W'(DEPTH));
 
@@ -144,7 +151,7 @@ module tce_ras_queue
       end
     end else if (event_valid) begin
       if (match_found) begin
-        entry_q[match_index].count <= match_sum[32] ? '1 : match_sum[31:0];
+        entry_q[match_index].count <= coalesced_count[match_index];
       end else if (append) begin
         entry_q[tail_q[INDEX_W-1:0]] <= '{
             code: event_data.code,
