@@ -1,0 +1,514 @@
+// Sample ring unit testbench
+
+// The model keeps addresses in int variables and indexes its arrays with them
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_ring_core
+  import tce_pkg::*;
+#(
+    parameter tce_cfg_t    CFG   = TCE_CFG,
+    parameter int unsigned INDEX = 0
+);
+
+  localparam int NUM_ANT = CFG.num_antennas;
+  localparam int NUM_GROUPS = (NUM_ANT + GROUP_ANT - 1) / GROUP_ANT;
+  localparam int LANES_USED = (NUM_ANT < GROUP_ANT) ? NUM_ANT : GROUP_ANT;
+  localparam int RING = CFG.ring_symbols;
+  localparam int SC_MAX = SC_PER_PRB * CFG.max_prb;
+  localparam int WORDS = RING * SC_MAX;
+  localparam int MIN_BANKS = (WORDS + 2047) / 2048;
+  localparam int NUM_BANKS = (MIN_BANKS < 2) ? 2 : (1 << $clog2(MIN_BANKS));
+  localparam int RECENT_MAX = 512;
+
+  typedef struct {
+    int                           rslot;
+    int                           sc;
+    logic [31:0] sample[NUM_ANT];
+    bit                           known[NUM_ANT];
+    int                           error[NUM_ANT];
+  } expect_t;
+
+  typedef enum int {
+    PHASE_RANDOM,
+    PHASE_COLLIDE,
+    PHASE_HAZARD,
+    PHASE_IDLE,
+    PHASE_MANUAL
+  } phase_e;
+
+  logic               clk;
+  logic               rst_n;
+  tce_ctrl_t          ctrl;
+  logic               wr_valid;
+  ring_wr_t           wr;
+  logic               est_req_valid;
+  logic               est_req_ready;
+  ring_rd_req_t       est_req;
+  logic               est_rsp_valid;
+  logic               est_rsp_ready;
+  ring_rd_rsp_t       est_rsp;
+  logic               eq_req_valid;
+  logic               eq_req_ready;
+  ring_rd_req_t       eq_req;
+  logic               eq_rsp_valid;
+  logic               eq_rsp_ready;
+  ring_rd_rsp_t       eq_rsp;
+  logic         [3:0] ecc_corr_inc;
+  logic         [3:0] ecc_uncorr_inc;
+
+  tce_ring #(
+      .CFG(CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl          (ctrl),
+      .wr_valid      (wr_valid),
+      .wr            (wr),
+      .est_req_valid (est_req_valid),
+      .est_req_ready (est_req_ready),
+      .est_req       (est_req),
+      .est_rsp_valid (est_rsp_valid),
+      .est_rsp_ready (est_rsp_ready),
+      .est_rsp       (est_rsp),
+      .eq_req_valid  (eq_req_valid),
+      .eq_req_ready  (eq_req_ready),
+      .eq_req        (eq_req),
+      .eq_rsp_valid  (eq_rsp_valid),
+      .eq_rsp_ready  (eq_rsp_ready),
+      .eq_rsp        (eq_rsp),
+      .ecc_corr_inc  (ecc_corr_inc),
+      .ecc_uncorr_inc(ecc_uncorr_inc)
+  );
+
+  // Model state
+  logic    [31:0] model_sample   [RING] [SC_MAX][NUM_ANT];
+  bit             model_known    [RING] [SC_MAX][NUM_ANT];
+  int             model_error    [RING] [SC_MAX][NUM_ANT];
+  int             recent_rslot   [   $];
+  int             recent_sc      [   $];
+  expect_t        est_expect     [   $];
+  expect_t        eq_expect      [   $];
+  bit             inject_armed;
+  bit             arm_prev;
+  int             errors;
+  int             est_done;
+  int             eq_done;
+  int             corr_seen;
+  int             uncorr_seen;
+  int             corr_counted;
+  int             uncorr_counted;
+  int             writes;
+  phase_e         phase;
+  int             wr_rate;
+  int             rd_rate;
+  int             bp_rate;
+  int             collide_bank;
+  int             hazard_rslot;
+  int             hazard_sc;
+  bit             hazard_pending;
+  int             cycle;
+  bit             est_taken;
+  bit             eq_taken;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic int bank_of(int rslot, int sc);
+    return (rslot * SC_MAX + sc) % NUM_BANKS;
+  endfunction
+
+  function automatic bit re_known(int rslot, int sc);
+    for (int ant = 0; ant < NUM_ANT; ant++) begin
+      if (!model_known[rslot][sc][ant]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic expect_t snapshot(ring_rd_req_t req);
+    expect_t item;
+    item.rslot = int'(req.rslot);
+    item.sc = int'(req.sc);
+    for (int ant = 0; ant < NUM_ANT; ant++) begin
+      item.sample[ant] = model_sample[item.rslot][item.sc][ant];
+      item.known[ant]  = model_known[item.rslot][item.sc][ant];
+      item.error[ant]  = model_error[item.rslot][item.sc][ant];
+    end
+    return item;
+  endfunction
+
+  task automatic check_rsp(string port, expect_t item, ring_rd_rsp_t rsp);
+    for (int ant = 0; ant < NUM_ANT; ant++) begin
+      if (rsp.corrected[ant]) corr_seen++;
+      if (rsp.uncorrectable[ant]) uncorr_seen++;
+      if (!item.known[ant]) continue;
+      if (rsp.corrected[ant] != (item.error[ant] == 1) ||
+          rsp.uncorrectable[ant] != (item.error[ant] == 2)) begin
+        errors++;
+        $display("ERROR %s flags rslot %0d sc %0d ant %0d corr %0b uncorr %0b expected error %0d",
+                 port, item.rslot, item.sc, ant, rsp.corrected[ant], rsp.uncorrectable[ant],
+                 item.error[ant]);
+      end
+      // A write that overtakes a waiting read of its address may be seen
+      if (item.error[ant] != 2 && rsp.sample[ant] !== item.sample[ant] &&
+          rsp.sample[ant] !== model_sample[item.rslot][item.sc][ant]) begin
+        errors++;
+        $display("ERROR %s data rslot %0d sc %0d ant %0d got %08h expected %08h", port, item.rslot,
+                 item.sc, ant, rsp.sample[ant], item.sample[ant]);
+      end
+    end
+  endtask
+
+  // Monitor and model at each rising edge
+  always @(posedge clk) begin
+    cycle++;
+    est_taken = est_req_valid && est_req_ready;
+    eq_taken  = eq_req_valid && eq_req_ready;
+    if (!rst_n) begin
+      est_expect.delete();
+      eq_expect.delete();
+      inject_armed = 0;
+      arm_prev = 0;
+    end else begin
+      // Apply the write of this cycle
+      if (wr_valid) begin
+        int inject;
+        inject = 0;
+        if (inject_armed && wr.sc == ctrl.ecc_inject_sc) begin
+          inject = int'(ctrl.ecc_inject_mode);
+          inject_armed = 0;
+        end
+        for (int lane = 0; lane < LANES_USED; lane++) begin
+          int ant;
+          ant = int'(wr.group) * GROUP_ANT + lane;
+          model_sample[wr.rslot][wr.sc][ant] = wr.sample[lane];
+          model_known[wr.rslot][wr.sc][ant] = 1;
+          model_error[wr.rslot][wr.sc][ant] = (lane == 0) ? inject : 0;
+        end
+        writes++;
+      end
+      if (ctrl.ecc_inject_arm && !arm_prev) inject_armed = 1;
+      arm_prev = ctrl.ecc_inject_arm;
+
+      // Record accepted reads
+      if (est_req_valid && est_req_ready) est_expect.push_back(snapshot(est_req));
+      if (eq_req_valid && eq_req_ready) eq_expect.push_back(snapshot(eq_req));
+
+      // Check responses in order
+      if (est_rsp_valid && est_rsp_ready) begin
+        if (est_expect.size() == 0) begin
+          errors++;
+          $display("ERROR est response without request");
+        end else begin
+          check_rsp("est", est_expect.pop_front(), est_rsp);
+          est_done++;
+        end
+      end
+      if (eq_rsp_valid && eq_rsp_ready) begin
+        if (eq_expect.size() == 0) begin
+          errors++;
+          $display("ERROR eq response without request");
+        end else begin
+          check_rsp("eq", eq_expect.pop_front(), eq_rsp);
+          eq_done++;
+        end
+      end
+      corr_counted += int'(ecc_corr_inc);
+      uncorr_counted += int'(ecc_uncorr_inc);
+    end
+  end
+
+  // Pick a word for the writer
+  task automatic pick_write_address(output int rslot, output int sc);
+    case (phase)
+      PHASE_COLLIDE: begin
+        do begin
+          rslot = $urandom_range(RING - 1);
+          sc = $urandom_range(SC_MAX - 1);
+        end while (bank_of(
+            rslot, sc
+        ) != collide_bank);
+      end
+      default: begin
+        rslot = $urandom_range(RING - 1);
+        sc = $urandom_range(SC_MAX - 1);
+      end
+    endcase
+  endtask
+
+  // Pick a fully written word for a reader
+  task automatic pick_read_address(output bit found, output int rslot, output int sc);
+    found = 0;
+    if (phase == PHASE_HAZARD && hazard_pending) begin
+      rslot = hazard_rslot;
+      sc = hazard_sc;
+      found = re_known(rslot, sc);
+      return;
+    end
+    for (int attempt = 0; attempt < 8 && !found; attempt++) begin
+      int index;
+      if (recent_rslot.size() == 0) return;
+      index = $urandom_range(recent_rslot.size() - 1);
+      rslot = recent_rslot[index];
+      sc = recent_sc[index];
+      if (phase == PHASE_COLLIDE && bank_of(rslot, sc) != collide_bank) continue;
+      found = re_known(rslot, sc);
+    end
+  endtask
+
+  // Writer: whole REs, one group a beat
+  int wr_group;
+  int wr_rslot;
+  int wr_sc;
+
+  task automatic drive_write();
+    if (wr_group == 0 && $urandom_range(99) >= wr_rate) begin
+      wr_valid = 1'b0;
+      return;
+    end
+    if (wr_group == 0) begin
+      pick_write_address(wr_rslot, wr_sc);
+    end
+    wr_valid = 1'b1;
+    wr.rslot = rslot_t'(wr_rslot);
+    wr.sc = sc_t'(wr_sc);
+    wr.group = logic'(wr_group);
+    for (int lane = 0; lane < GROUP_ANT; lane++) wr.sample[lane] = $urandom;
+    wr_group++;
+    if (wr_group == NUM_GROUPS) begin
+      wr_group = 0;
+      recent_rslot.push_back(wr_rslot);
+      recent_sc.push_back(wr_sc);
+      if (recent_rslot.size() > RECENT_MAX) begin
+        void'(recent_rslot.pop_front());
+        void'(recent_sc.pop_front());
+      end
+      if (phase == PHASE_HAZARD) begin
+        hazard_rslot = wr_rslot;
+        hazard_sc = wr_sc;
+        hazard_pending = 1;
+      end
+    end
+  endtask
+
+  // Readers hold a request until it is taken
+  task automatic new_read(output logic valid, output ring_rd_req_t req);
+    bit found;
+    int rslot;
+    int sc;
+    valid = 1'b0;
+    req   = '0;
+    if ($urandom_range(99) >= rd_rate) return;
+    pick_read_address(found, rslot, sc);
+    if (!found) return;
+    valid = 1'b1;
+    req.rslot = rslot_t'(rslot);
+    req.sc = sc_t'(sc);
+  endtask
+
+  // Drive inputs between edges
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      wr_valid = 1'b0;
+      est_req_valid = 1'b0;
+      eq_req_valid = 1'b0;
+      wr_group = 0;
+    end else
+    if (phase == PHASE_MANUAL) begin
+    end else if (phase != PHASE_IDLE) begin
+      drive_write();
+      if (!est_req_valid || est_taken) new_read(est_req_valid, est_req);
+      if (!eq_req_valid || eq_taken) new_read(eq_req_valid, eq_req);
+      est_rsp_ready = ($urandom_range(99) >= bp_rate);
+      eq_rsp_ready  = ($urandom_range(99) >= bp_rate);
+    end else begin
+      wr_valid = 1'b0;
+      if (est_taken) est_req_valid = 1'b0;
+      if (eq_taken) eq_req_valid = 1'b0;
+      est_rsp_ready = 1'b1;
+      eq_rsp_ready  = 1'b1;
+    end
+  end
+
+  task automatic run_phase(string name, phase_e next_phase, int cycles, int write_rate,
+                           int read_rate, int backpressure);
+    int est_before = est_done;
+    int eq_before = eq_done;
+    int writes_before = writes;
+    phase   = next_phase;
+    wr_rate = write_rate;
+    rd_rate = read_rate;
+    bp_rate = backpressure;
+    repeat (cycles) @(posedge clk);
+    $display("[%0t] %s: %0d writes, %0d est reads, %0d eq reads", $time, name,
+             writes - writes_before, est_done - est_before, eq_done - eq_before);
+  endtask
+
+  task automatic drain();
+    phase = PHASE_IDLE;
+    repeat (64) @(posedge clk);
+    if (est_expect.size() != 0 || eq_expect.size() != 0) begin
+      errors++;
+      $display("ERROR %0d est and %0d eq responses missing", est_expect.size(), eq_expect.size());
+    end
+  endtask
+
+  task automatic forget_model();
+    foreach (model_known[rslot, sc, ant]) model_known[rslot][sc][ant] = 0;
+    recent_rslot.delete();
+    recent_sc.delete();
+  endtask
+
+  // Arm an injection and write the armed subcarrier
+  task automatic inject_and_check(int mode);
+    int rslot = $urandom_range(RING - 1);
+    int sc = $urandom_range(SC_MAX - 1);
+    phase = PHASE_IDLE;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    phase = PHASE_MANUAL;
+    ctrl.ecc_inject_mode = 2'(mode);
+    ctrl.ecc_inject_sc = sc_t'(sc);
+    ctrl.ecc_inject_arm = 1'b1;
+    @(negedge clk);
+    ctrl.ecc_inject_arm = 1'b0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      wr_valid = 1'b1;
+      wr.rslot = rslot_t'(rslot);
+      wr.sc = sc_t'(sc);
+      wr.group = logic'(group);
+      for (int lane = 0; lane < GROUP_ANT; lane++) wr.sample[lane] = $urandom;
+      @(negedge clk);
+    end
+    wr_valid = 1'b0;
+    eq_req_valid = 1'b1;
+    eq_req.rslot = rslot_t'(rslot);
+    eq_req.sc = sc_t'(sc);
+    do @(negedge clk); while (!eq_taken);
+    eq_req_valid = 1'b0;
+    repeat (16) @(negedge clk);
+
+    // Overwrite the word so later traffic reads clean data
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      wr_valid = 1'b1;
+      wr.group = logic'(group);
+      @(negedge clk);
+    end
+    wr_valid = 1'b0;
+    phase = PHASE_IDLE;
+    $display("[%0t] injection mode %0d at rslot %0d sc %0d checked", $time, mode, rslot, sc);
+  endtask
+
+  initial begin
+    int selected;
+    if (!$value$plusargs("dut=%d", selected)) selected = 0;
+    if (selected != INDEX) begin
+      rst_n = 1'b0;
+      wait (0);
+    end
+    $display("tb_ring: %0d antennas, %0d ring symbols, %0d subcarriers, %0d banks", NUM_ANT, RING,
+             SC_MAX, NUM_BANKS);
+    ctrl = '0;
+    rst_n = 1'b0;
+    phase = PHASE_IDLE;
+    wr_valid = 1'b0;
+    est_req_valid = 1'b0;
+    eq_req_valid = 1'b0;
+    est_rsp_ready = 1'b1;
+    eq_rsp_ready = 1'b1;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    run_phase("random traffic", PHASE_RANDOM, 4000, 60, 70, 30);
+    run_phase("full rate, no back-pressure", PHASE_RANDOM, 3000, 100, 100, 0);
+
+    // Every access goes to one bank
+    collide_bank = $urandom_range(NUM_BANKS - 1);
+    run_phase("writes and two reads in one bank", PHASE_COLLIDE, 4000, 50, 100, 0);
+    run_phase("one bank at the peak write rate", PHASE_COLLIDE, 1000, 100, 100, 0);
+    run_phase("one bank with back-pressure", PHASE_COLLIDE, 3000, 50, 100, 40);
+
+    // Read each RE right after its write
+    run_phase("read after write", PHASE_HAZARD, 3000, 50, 100, 20);
+    drain();
+
+    inject_and_check(1);
+    inject_and_check(2);
+    inject_and_check(1);
+
+    // Reset in mid-traffic, then a write and a read in the first cycle
+    run_phase("traffic before reset", PHASE_RANDOM, 1000, 80, 80, 30);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    forget_model();
+    phase = PHASE_MANUAL;
+    rst_n = 1'b1;
+    wr_valid = 1'b1;
+    wr.rslot = '0;
+    wr.sc = '0;
+    wr.group = 1'b0;
+    for (int lane = 0; lane < GROUP_ANT; lane++) wr.sample[lane] = 32'h1234_0000 + lane;
+    est_req_valid = 1'b1;
+    est_req = '0;
+    eq_req_valid = 1'b1;
+    eq_req = '0;
+    @(negedge clk);
+    if (est_expect.size() != 1 || eq_expect.size() != 1) begin
+      errors++;
+      $display("ERROR reads not taken in the first cycle after reset");
+    end
+    wr_valid = 1'b0;
+    est_req_valid = 1'b0;
+    eq_req_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    $display("[%0t] write and reads in the first cycle after reset checked", $time);
+    run_phase("traffic after reset", PHASE_RANDOM, 3000, 60, 70, 30);
+    drain();
+    repeat (8) @(posedge clk);
+
+    if (corr_counted != corr_seen || uncorr_counted != uncorr_seen) begin
+      errors++;
+      $display("ERROR counters: corrected %0d counted %0d, uncorrectable %0d counted %0d",
+               corr_seen, corr_counted, uncorr_seen, uncorr_counted);
+    end
+    if (corr_seen == 0 || uncorr_seen == 0) begin
+      errors++;
+      $display("ERROR injection never observed");
+    end
+    $display("tb_ring: %0d writes, %0d est reads, %0d eq reads, %0d corrected, %0d uncorrectable",
+             writes, est_done, eq_done, corr_seen, uncorr_seen);
+    if (errors == 0) $display("PASS tb_ring");
+    else $display("FAIL tb_ring (%0d errors)", errors);
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    int selected;
+    if (!$value$plusargs("dut=%d", selected)) selected = 0;
+    if (selected != INDEX) wait (0);
+    #10ms;
+    $display("FAIL tb_ring (timeout)");
+    $finish;
+  end
+
+endmodule
+
+// Default and layout builds, one selected by +dut
+module tb_ring;
+  import tce_pkg::*;
+
+  tb_ring_core #(
+      .CFG  (TCE_CFG_DEFAULT),
+      .INDEX(0)
+  ) u_default ();
+
+  tb_ring_core #(
+      .CFG  (TCE_CFG_LAYOUT),
+      .INDEX(1)
+  ) u_layout ();
+
+endmodule

@@ -1,0 +1,179 @@
+// Sample ring read port
+module tce_ring_port
+  import tce_pkg::*;
+#(
+    parameter tce_cfg_t    CFG        = TCE_CFG,
+    parameter int unsigned NUM_BANKS  = 32,
+    parameter int unsigned BANK_DEPTH = 2048
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       run,
+    input  logic                                                       req_valid,
+    output logic                                                       req_ready,
+    input  ring_rd_req_t                                               req,
+    output logic                                                       pend_valid,
+    output logic                                                       pend_issue,
+    output ring_rd_req_t                                               pend_req,
+    output logic         [ $clog2(NUM_BANKS)-1:0]                      pend_bank,
+    output logic         [$clog2(BANK_DEPTH)-1:0]                      pend_row,
+    input  logic                                                       grant,
+    input  logic         [  CFG.num_antennas-1:0][NUM_BANKS-1:0][38:0] ram_rdata,
+    output logic                                                       rsp_valid,
+    input  logic                                                       rsp_ready,
+    output ring_rd_rsp_t                                               rsp,
+    output logic         [                   3:0]                      corr_count,
+    output logic         [                   3:0]                      uncorr_count
+);
+
+  localparam int unsigned NUM_ANT = CFG.num_antennas;
+  localparam int unsigned SC_MAX = SC_PER_PRB * CFG.max_prb;
+  localparam int unsigned WORDS = CFG.ring_symbols * SC_MAX;
+  localparam int unsigned FLAT_W = $clog2(WORDS);
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned ROW_W = $clog2(BANK_DEPTH);
+  localparam int unsigned CODE_W = 39;
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(RSP_DEPTH + 1);
+
+  logic                                   req_fire;
+  logic         [ FLAT_W-1:0]             flat;
+  logic                                   q_valid_q;
+  ring_rd_req_t                           q_req_q;
+  logic         [ BANK_W-1:0]             q_bank_q;
+  logic         [  ROW_W-1:0]             q_row_q;
+  logic                                   r_valid_q;
+  logic         [ BANK_W-1:0]             r_bank_q;
+  logic                                   d_valid_q;
+  logic         [NUM_ANT-1:0][CODE_W-1:0] d_code_q;
+  logic         [NUM_ANT-1:0][      31:0] dec_data;
+  logic         [NUM_ANT-1:0]             dec_corr;
+  logic         [NUM_ANT-1:0]             dec_uncorr;
+  ring_rd_rsp_t                           rsp_in;
+  logic                                   fifo_in_ready;
+  logic         [COUNT_W-1:0]             fifo_count;
+  logic                                   credit;
+
+  // Accept a request into the address stage
+  assign req_ready = run && (!q_valid_q || grant);
+  assign req_fire = req_valid && req_ready;
+  assign flat = FLAT_W'(req.rslot * SC_MAX) + FLAT_W'(req.sc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid_q <= 1'b0;
+      q_req_q   <= '0;
+      q_bank_q  <= '0;
+      q_row_q   <= '0;
+    end else if (req_fire) begin
+      q_valid_q <= 1'b1;
+      q_req_q   <= req;
+      q_bank_q  <= flat[BANK_W-1:0];
+      q_row_q   <= ROW_W'(flat >> BANK_W);
+    end else if (grant) begin
+      q_valid_q <= 1'b0;
+    end
+  end
+
+  // Offer the read while the response queue has room for it
+  assign credit = (32'(fifo_count) + 32'(r_valid_q) + 32'(d_valid_q)) < RSP_DEPTH;
+  assign pend_valid = q_valid_q;
+  assign pend_issue = q_valid_q && credit;
+  assign pend_req = q_req_q;
+  assign pend_bank = q_bank_q;
+  assign pend_row = q_row_q;
+
+  // Track the RAM access and capture its bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_bank_q  <= '0;
+      d_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= grant;
+      if (grant) begin
+        r_bank_q <= q_bank_q;
+      end
+      d_valid_q <= r_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid_q) begin
+      for (int ant = 0; ant < NUM_ANT; ant++) begin
+        d_code_q[ant] <= ram_rdata[ant][r_bank_q];
+      end
+    end
+  end
+
+  // Decode every antenna
+  for (genvar ant = 0; ant < NUM_ANT; ant++) begin : g_dec
+    tce_secded_dec u_dec (
+        .code         (d_code_q[ant]),
+        .data         (dec_data[ant]),
+        .corrected    (dec_corr[ant]),
+        .uncorrectable(dec_uncorr[ant])
+    );
+  end
+
+  always_comb begin
+    rsp_in = '0;
+    for (int ant = 0; ant < NUM_ANT; ant++) begin
+      rsp_in.sample[ant]        = dec_data[ant];
+      rsp_in.corrected[ant]     = dec_corr[ant];
+      rsp_in.uncorrectable[ant] = dec_uncorr[ant];
+    end
+  end
+
+  // Count error events of this cycle
+  always_comb begin
+    corr_count   = '0;
+    uncorr_count = '0;
+    if (d_valid_q) begin
+      for (int ant = 0; ant < NUM_ANT; ant++) begin
+        corr_count   = corr_count + 4'(dec_corr[ant]);
+        uncorr_count = uncorr_count + 4'(dec_uncorr[ant]);
+      end
+    end
+  end
+
+  // Queue responses in request order
+  tce_fifo #(
+      .T    (ring_rd_rsp_t),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (d_valid_q),
+      .in_ready (fifo_in_ready),
+      .in_data  (rsp_in),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data (rsp),
+      .count    (fifo_count)
+  );
+
+`ifndef SYNTHESIS
+  // Assertions
+  grant_needs_offer_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> pend_issue);
+
+  rsp_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid_q |-> fifo_in_ready);
+
+  req_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> (32'(req.rslot) < CFG.ring_symbols) && (32'(req.sc) < SC_MAX));
+
+  req_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ));
+
+  no_req_in_stop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !req_ready);
+`endif
+
+endmodule
