@@ -3,3 +3,16 @@
 // Assertions name rst_n in "disable iff", which Verilator counts as a
 // synchronous use of the asynchronous reset. No logic samples it that way.
 lint_off -rule SYNCASYNCNET
+
+// The shared package holds constants for every unit and build, and no single
+// build uses all of them
+lint_off -rule UNUSEDPARAM -file "*rtl/tce_pkg.sv"
+
+// Testbench processes use blocking assignments and initialized variables on
+// purpose to sequence stimulus, and are never synthesized
+lint_off -rule BLKSEQ -file "*dv/*"
+lint_off -rule PROCASSINIT -file "*dv/*"
+
+// Testbench files hold classes and packages named after their role rather than
+// the file
+lint_off -rule DECLFILENAME -file "*dv/*"

@@ -22,11 +22,13 @@ module tce_reset_sync (
 
 `ifndef SYNTHESIS
   // Assertions
+  // Start one edge into reset, because flops that power up with rst_n already
+  // low see no falling edge before the first clock
   held_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !rst_sync_n);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !rst_sync_n);
 
   release_delay_a :
-  assert property (@(posedge clk) $rose(rst_sync_n) |-> $past(rst_n, 2) && $past(rst_n));
+  assert property (@(posedge clk) !rst_sync_n ##1 rst_sync_n |-> $past(rst_n, 2) && $past(rst_n));
 `endif
 
 endmodule

@@ -1,0 +1,77 @@
+# Tornio-CE build flow
+#
+# Conventions
+# - A unit test lives in dv/unit/<name>/ with a file list tb.f (paths relative
+#   to the repository root, either -f rtl/tce_default.f or the rtl files it
+#   needs, then its testbench files) and a top module tb_<name>.
+# - An optional runs.txt in that folder lists one run per line as
+#   "<run name> <plusargs...>". Without it there is one run named <name>.
+# - Top-level tests live in dv/top/ under the same rules (tb.f, tb_top, runs.txt).
+# - A run passes when it exits 0 and prints a line starting with PASS, and
+#   fails otherwise (no PASS line, a FAIL line, a crash or a time-out).
+# - dv/known_failures.txt lists run names, one a line with the reason after a
+#   "#". Those runs still run and are reported as known failures, and do not
+#   fail the regression. A listed run that passes counts as passed.
+# - Verilator builds go to build/<test name>/ with -Wall and the waivers in
+#   rtl/tce_lint.vlt, and every waiver there carries its reason. Runs start
+#   from random state (+verilator+rand+reset+2) with a fixed seed per run.
+# - Never compile with -march=native.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+PYTHON ?= python3
+BUILDS := default reduced layout
+TOP := tce_top
+MACROS := $(sort $(wildcard rtl/macros/*.sv))
+SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
+SLANG_LINT := slang -Werror --error-limit=50
+
+.PHONY: help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+	mutants mutants-ci mutants-draw
+
+help:
+	@echo "make lint | test | elab | mutants | mutants-draw N=<count>"
+
+# Fail early and by name when a design file is missing
+check-files:
+	@missing=$$(grep -hE '^rtl/.*\.sv$$' rtl/tce_common.f | while read -r file; do \
+	  [ -f "$$file" ] || echo "  $$file"; done); \
+	if [ -n "$$missing" ]; then \
+	  echo "Design files listed in rtl/tce_common.f are missing:"; echo "$$missing"; exit 1; fi
+
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+$(addprefix lint-,$(BUILDS)): lint-%: check-files
+	@echo "lint $*: verilator"
+	$(VERILATOR_LINT) -f rtl/tce_$*.f --top-module $(TOP)
+	@echo "lint $*: slang"
+	$(SLANG_LINT) -f rtl/tce_$*.f --top $(TOP)
+	@echo "lint $*: clean"
+
+lint-format:
+	@echo "lint format: verible-verilog-format --verify on $(words $(SV_SOURCES)) files"
+	@bad=0; for file in $(SV_SOURCES); do \
+	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "  needs formatting: $$file"; bad=1; }; \
+	done; exit $$bad
+
+test:
+	$(PYTHON) scripts/regress.py
+
+# Undriven and multiply driven bits come from Verilator on the synthesis view.
+# Latches, loops and conflicting drivers come from Yosys.
+elab: check-files
+	@echo "elab: driver check of the synthesis view"
+	verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-UNDRIVEN -Werror-UNDRIVEN \
+	  -Werror-MULTIDRIVEN -f rtl/tce_default.f $(MACROS) --top-module $(TOP)
+	@echo "elab: yosys"
+	mkdir -p build/elab
+	TMPDIR=/tmp yosys -q -l build/elab/yosys.log -c syn/elab.tcl
+
+mutants mutants-ci:
+	$(PYTHON) scripts/mutants.py run
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw $(N)

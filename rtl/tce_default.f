@@ -1,0 +1,1 @@
+-f rtl/tce_common.f

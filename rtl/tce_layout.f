@@ -1,0 +1,2 @@
++define+TCE_BUILD_LAYOUT
+-f rtl/tce_common.f

@@ -1,0 +1,2 @@
++define+TCE_BUILD_REDUCED
+-f rtl/tce_common.f
