@@ -48,9 +48,9 @@ module tce_eq_wstore
     return row * RAM_ADDR_W'(SEGS) + RAM_ADDR_W'(seg);
   endfunction
 
-  // Accept every record, keep those of live contexts
-  assign wt_rec_ready = 1'b1;
-  assign write = wt_rec_valid && !ctx_dead[wt_rec.ctx];
+  // Accept every record out of reset, keep those of live contexts
+  assign wt_rec_ready = rst_n;
+  assign write = wt_rec_valid && wt_rec_ready && !ctx_dead[wt_rec.ctx];
 
   // Pack the stored word
   always_comb begin
@@ -66,9 +66,9 @@ module tce_eq_wstore
   // Share the port, writes first
   assign wr_addr  = word_addr(wt_rec.ctx, wt_rec.pidx, wt_rec.seg);
   assign rd_addr  = word_addr(rd_ctx, rd_pidx, rd_seg);
-  assign rd_ready = !wt_rec_valid;
-  assign ram_en   = wt_rec_valid ? write : rd_valid;
-  assign ram_addr = wt_rec_valid ? wr_addr : rd_addr;
+  assign rd_ready = !(wt_rec_valid && wt_rec_ready);
+  assign ram_en   = (wt_rec_valid && wt_rec_ready) ? write : rd_valid;
+  assign ram_addr = (wt_rec_valid && wt_rec_ready) ? wr_addr : rd_addr;
 
   tce_ram_sp #(
       .WIDTH(WIDTH),
