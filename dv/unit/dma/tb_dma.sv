@@ -2,6 +2,9 @@
 module tb_dma;
   import tce_pkg::*;
 
+  // Helpers take whole requests and bursts and read only some fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   localparam int unsigned NUM_RD = DMA_NUM_RD;
   localparam int unsigned NUM_WR = DMA_NUM_WR;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
@@ -161,7 +164,7 @@ module tb_dma;
     int unsigned left;
     int unsigned index;
     address = request.addr;
-    left = request.beats;
+    left = 32'(request.beats);
     index = 0;
     while (left > 0) begin
       int unsigned length;
@@ -173,7 +176,7 @@ module tb_dma;
         read_beat_t beat;
         beat.data  = failed ? '0 : read_pattern(address + addr_t'(16 * b));
         beat.tag   = request.tag;
-        beat.last  = (index + 1 == request.beats);
+        beat.last  = (index + 1 == 32'(request.beats));
         beat.error = failed;
         read_expect[c].push_back(beat);
         index++;
@@ -188,7 +191,7 @@ module tb_dma;
     int unsigned left;
     bit any;
     address = request.addr;
-    left = request.beats;
+    left = 32'(request.beats);
     any = 1'b0;
     while (left > 0) begin
       int unsigned length;
@@ -224,7 +227,6 @@ module tb_dma;
   bit                  r_active;
   bus_burst_t          r_burst;
   int unsigned         r_beat;
-  int unsigned         w_beat;
   int unsigned         bus_error_bursts;
   int unsigned         r_ready_percent;
   int unsigned         ready_percent;
@@ -262,7 +264,6 @@ module tb_dma;
     w_collect.delete();
     r_active = 1'b0;
     r_beat   = 0;
-    w_beat   = 0;
     attempts.delete();
   endtask
 
@@ -281,6 +282,7 @@ module tb_dma;
   function automatic dma_req_t make_request(inout addr_t next);
     dma_req_t request;
     int unsigned beats;
+    int unsigned step;
     case (rnd() % 8)
       0: beats = rnd_range(17, 200);
       1: beats = 34;
@@ -295,7 +297,8 @@ module tb_dma;
     request.beats = DMA_LEN_W'(beats);
     request.tag   = DMA_TAG_W'(tag_counter);
     tag_counter++;
-    next = next + addr_t'(16 * (beats + rnd_range(0, 3)));
+    step = 16 * (beats + rnd_range(0, 3));
+    next = next + addr_t'(step);
     return request;
   endfunction
 
@@ -315,7 +318,6 @@ module tb_dma;
   // Cycle process
   // --------------------------------------------------------------------------
   bit traffic_on;
-  int unsigned idle_seen_cycle;
   bit quiesce_idle_seen;
 
   bit request_after_reset;
@@ -377,7 +379,7 @@ module tb_dma;
         if (wr_req_valid[c] && wr_req_ready[c]) begin
           write_job_t job;
           job.addr  = wr_req[c].addr;
-          job.beats = wr_req[c].beats;
+          job.beats = 32'(wr_req[c].beats);
           job.tag   = wr_req[c].tag;
           job.error = write_fails(wr_req[c]);
           write_expect[c].push_back(job);
@@ -444,7 +446,7 @@ module tb_dma;
           request = make_request(write_next[c]);
           wr_req_valid[c] <= 1'b1;
           wr_req[c] <= request;
-          write_data_left[c] = request.beats;
+          write_data_left[c] = 32'(request.beats);
         end
         if (!(wr_data_valid[c] && !wr_data_ready[c])) begin
           if (write_send[c].size() > 0 && rnd() % 4 != 0) begin
@@ -560,6 +562,7 @@ module tb_dma;
       m_axi_rsp.w_ready  <= (rnd() % 100) < ready_percent;
 
       if (error_event) seen_fail_events++;
+      if (busy != '0) fail("busy is not tied low");
 
       // Quiesce must hold the bus quiet once idle
       if (quiesce && idle) quiesce_idle_seen = 1'b1;
@@ -630,8 +633,16 @@ module tb_dma;
     ctrl.retry_limit = 4'(retry_limit);
     quiesce = 1'b0;
     traffic_on = 1'b0;
-    for (int c = 0; c < NUM_RD; c++) read_next[c] = addr_t'(c + 1) << 28;
-    for (int c = 0; c < NUM_WR; c++) write_next[c] = addr_t'(c + 8) << 28;
+    for (int c = 0; c < NUM_RD; c++) begin
+      int unsigned region;
+      region = c + 1;
+      read_next[c] = addr_t'(region) << 28;
+    end
+    for (int c = 0; c < NUM_WR; c++) begin
+      int unsigned region;
+      region = c + 8;
+      write_next[c] = addr_t'(region) << 28;
+    end
     request_after_reset = 1'b0;
     $display("Starting %s: seed %0d, %0d requests a client, retry limit %0d, %0d%% failing bursts",
              name, seed, requests_per_client, retry_limit, error_percent);
@@ -679,5 +690,7 @@ module tb_dma;
     else $display("FAIL %s (%0d errors)", name, errors);
     $finish;
   end
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

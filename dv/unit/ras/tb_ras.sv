@@ -2,6 +2,9 @@
 module tb_ras;
   import tce_pkg::*;
 
+  // Helpers take whole events and the model reads only some fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned BATCH_MAX = 32;
 
@@ -181,6 +184,7 @@ module tb_ras;
   int unsigned            irq_dma_error_seen;
   int unsigned            irq_record_seen;
   int unsigned            irq_lost_seen;
+  int unsigned            irq_full_seen;
   int unsigned            responses_good;
   bit                     hold_consumer;
 
@@ -191,14 +195,12 @@ module tb_ras;
   int unsigned            watch_due          [NUM_CTX];
   slot_t                  watch_slot         [NUM_CTX];
   sym_t                   watch_sym          [NUM_CTX];
-  int unsigned            flushes_expected;
   int unsigned            flushes_seen;
   bit                     ring_full_pending;
   rec_event_t             ring_full_event;
   bit                     ring_full_seen;
   int unsigned            newest;
   bit                     valid_before       [NUM_CTX];
-  int unsigned            ring_full_flushes;
 
   // --------------------------------------------------------------------------
   // Counter model
@@ -219,7 +221,6 @@ module tb_ras;
     delayed_valid = 1'b0;
     model_lost = 0;
     dma_state = 0;
-    host_rd_ptr = 0;
     host_ring.delete();
     for (int c = 0; c < NUM_CTX; c++) begin
       watch_armed[c]  = 1'b0;
@@ -304,7 +305,8 @@ module tb_ras;
         int unsigned occupied;
         index = int'(seq[15:0]) % ring_size;
         occupied = int'(16'(seq[15:0] - ctrl.rec_rd_ptr));
-        batch = wr_req.beats;
+        batch = 32'(wr_req.beats);
+        if (wr_req.tag != '0) fail("record request tag is not zero");
         if (wr_req.addr != ctrl.rec_base + addr_t'(16 * index))
           fail($sformatf("request address %h, expected entry %0d", wr_req.addr, index));
         if (batch == 0 || batch > BATCH_MAX || batch > queue.size() - sent)
@@ -492,15 +494,16 @@ module tb_ras;
       if (stat.rec_wr_ptr != seq[15:0]) begin
         // The pointer lags the response by one cycle
       end
-      sum_ecc_corr += ecc_corr_inc;
-      sum_ecc_uncorr += ecc_uncorr_inc;
-      sum_saturate += $countones(sat_event);
-      sum_dropped += drop_inc;
-      sum_idle += idle_inc;
-      sum_dma_err += dma_error_event;
+      sum_ecc_corr += 64'(ecc_corr_inc);
+      sum_ecc_uncorr += 64'(ecc_uncorr_inc);
+      sum_saturate += 64'($countones(sat_event));
+      sum_dropped += 64'(drop_inc);
+      sum_idle += 64'(idle_inc);
+      sum_dma_err += 64'(dma_error_event);
       if (stat.irq_dma_error) irq_dma_error_seen++;
       if (stat.irq_record) irq_record_seen++;
       if (stat.irq_rec_lost) irq_lost_seen++;
+      if (stat.irq_rec_full) irq_full_seen++;
 
       // Drive stimulus
       for (int s = 0; s < NUM_REC_SRC; s++) begin
@@ -629,7 +632,7 @@ module tb_ras;
     if (irq_lost_seen != model_lost) fail("irq_rec_lost pulses");
     if (stat.rec_wr_ptr != seq[15:0]) fail("rec_wr_ptr");
     if (irq_record_seen != responses_good) fail("irq_record pulses");
-    if (irq_dma_error_seen != sum_dma_err) fail("irq_dma_error pulses");
+    if (64'(irq_dma_error_seen) != sum_dma_err) fail("irq_dma_error pulses");
     if (check_timing && max_latency >= 2000)
       fail($sformatf("record waited %0d cycles", max_latency));
     $display("  %0d records checked, %0d coalesced, %0d lost, %0d deadline flushes",
@@ -639,5 +642,7 @@ module tb_ras;
     else $display("FAIL %s (%0d errors)", name, errors);
     $finish;
   end
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
