@@ -1,0 +1,500 @@
+// Testbench environment and scoreboards
+
+class tb_env;
+  virtual tce_tb_if vif;
+  tb_rng            rng;
+  tb_axi_mem        mem;
+  tb_axil           axil;
+  tb_iq_driver      iq;
+  tb_eq_sink        sink;
+  tb_est_monitor    est_mon;
+  tb_rec_monitor    rec_mon;
+  tb_gen            gen;
+  tb_model          model;
+
+  string            name;
+  int unsigned      symbol_period             = 13166;
+  int unsigned      late_margin               = 2048;
+  int unsigned      deadline                  = 53000;
+  int unsigned      slot_gap                  = 0;
+  longint unsigned  reset_release;
+  longint unsigned  next_tick;
+  int unsigned      next_slot;
+  longint unsigned  watchdog_limit            = 2_000_000;
+
+  tb_slot           slots            [$];
+  tb_slot           pending_jobs     [$];
+  bit               host_running;
+
+  // Tolerances and figures
+  real              data_tolerance            = 1.0 / 256.0;
+  real              worst_data_error;
+  real              err_model_power;
+  real              err_ideal_power;
+  real              ideal_power;
+  longint unsigned  lanes_checked;
+  longint unsigned  lanes_equalized;
+  longint unsigned  pilot_samples;
+  longint unsigned  est_checked;
+  longint unsigned  est_mismatch;
+  bit               check_data                = 1'b1;
+  bit               check_estimates           = 1'b1;
+
+  // Per-class estimate error against the true channel, per comb factor
+  real              mse_sum          [3] [3];
+  longint unsigned  mse_count        [3] [3];
+  bit               measure_mse;
+
+  function new(virtual tce_tb_if vif, string name, bit [63:0] seed);
+    this.vif  = vif;
+    this.name = name;
+    rng       = new(seed);
+    mem       = new(vif, rng);
+    axil      = new(vif, rng);
+    iq        = new(vif, rng);
+    sink      = new(vif, rng);
+    est_mon   = new(vif);
+    rec_mon   = new(mem, axil);
+    gen       = new(rng);
+    model     = new();
+  endfunction
+
+  function void progress(string message);
+    $display("[%0d] %s: %s", vif.cycle, name, message);
+  endfunction
+
+  task start();
+    vif.slot_tick <= 1'b0;
+    vif.iq_tvalid <= 1'b0;
+    vif.iq_tlast  <= 1'b0;
+    vif.iq_tdata  <= '0;
+    vif.iq_tuser  <= '0;
+    vif.axil_req  <= '0;
+    vif.axi_rsp   <= '0;
+    vif.eq_tready <= 1'b0;
+    fork
+      mem.run();
+      iq.run();
+      sink.run();
+      est_mon.run();
+      watchdog();
+    join_none
+  endtask
+
+  // Fail the test when it runs past its cycle budget
+  task watchdog();
+    while (vif.cycle < watchdog_limit) @(posedge vif.clk);
+    tb_error($sformatf("watchdog: test still running after %0d cycles", watchdog_limit));
+    finish();
+  endtask
+
+  task hard_reset(int cycles = 8);
+    vif.rst_n <= 1'b0;
+    repeat (cycles) @(posedge vif.clk);
+    vif.rst_n <= 1'b1;
+    @(posedge vif.clk);
+    reset_release = vif.cycle;
+    model.forget_previous();
+    next_slot = 0;
+    rec_mon.reset_view();
+  endtask
+
+  task configure();
+    axil.wr(REG_SYMBOL_PERIOD, symbol_period);
+    axil.wr(REG_LATE_MARGIN, late_margin);
+    axil.wr(REG_DEADLINE, deadline);
+    axil.wr(REG_IRQ_ENABLE, 32'hFF);
+    rec_mon.configure();
+    axil.wr(REG_CTRL, 32'h1);
+  endtask
+
+  // Write descriptor and pilot sequences of a slot into memory
+  function void write_job(tb_slot slot);
+    mem.write_line(slot.desc_addr, slot.header());
+    mem.write_line(slot.desc_addr + 16, slot.header2());
+    for (int u = 0; u < int'(DESC_BEATS / 2 - 1); u++) begin
+      logic [127:0] a = '0;
+      logic [127:0] b = '0;
+      if (u < slot.users.size()) begin
+        a = slot.users[u].entry_a();
+        b = slot.users[u].entry_b();
+      end
+      mem.write_line(slot.desc_addr + addr_t'(32 + 32 * u), a);
+      mem.write_line(slot.desc_addr + addr_t'(48 + 32 * u), b);
+    end
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      int unsigned beats = (user.sequence_count + 3) / 4;
+      int unsigned blocks = 0;
+      for (int s = int'(user.sym_first); s <= int'(user.sym_last) && s < 14; s++) begin
+        if (!slot.pilot_mask[s]) continue;
+        for (int k = 0; k < int'(4 * beats); k++) begin
+          cplx16_t value = (blocks < MAX_PILOT_SYMS && k < user.pilots[blocks].size()) ? user.pilots[blocks][k] : '0;
+          mem.write_word(user.pilot_addr + addr_t'(16 * beats * blocks + 4 * k), value);
+        end
+        blocks++;
+      end
+    end
+  endfunction
+
+  // Prepare a slot: validation outcome, pilots, samples
+  function void prepare(tb_slot slot);
+    model.validate(slot);
+    gen.make_pilots(slot);
+    gen.synthesize(slot);
+    write_job(slot);
+  endfunction
+
+  task push_doorbell(tb_slot slot);
+    logic [31:0] status;
+    do begin
+      axil.rd(REG_QUEUE_STATUS, status);
+      if (status[2:0] >= 3'(DOORBELL_DEPTH)) repeat (50) @(posedge vif.clk);
+    end while (status[2:0] >= 3'(DOORBELL_DEPTH));
+    axil.wr(REG_DOORBELL_LO, slot.desc_addr[31:0]);
+    axil.wr(REG_DOORBELL_HI, 32'(slot.desc_addr[39:32]));
+  endtask
+
+  // Submit jobs in order while contexts free up
+  task host();
+    host_running = 1'b1;
+    while (pending_jobs.size() > 0) begin
+      tb_slot slot = pending_jobs.pop_front();
+      push_doorbell(slot);
+    end
+    host_running = 1'b0;
+  endtask
+
+  // Plan a slot after the previous one
+  function void plan(tb_slot slot, bit with_job = 1'b1);
+    if (next_tick < vif.cycle + 64) next_tick = vif.cycle + 64;
+    slot.has_job = with_job;
+    slots.push_back(slot);
+    if (with_job) pending_jobs.push_back(slot);
+    iq.schedule_slot(slot, next_tick, symbol_period);
+    next_tick += longint'(SYMS_PER_SLOT * symbol_period + slot_gap);
+    next_slot = (slot.slot + 1) % 256;
+  endfunction
+
+  // Run every planned slot to the end and wait for the block to drain
+  task run_planned(int unsigned quiet_cycles = 4000);
+    logic [31:0] status;
+    longint unsigned quiet_since;
+    fork
+      host();
+    join_none
+    while (!iq.idle() || host_running) begin
+      repeat (500) @(posedge vif.clk);
+      rec_mon.service();
+    end
+    progress($sformatf("input done, %0d beats, waiting for the block to drain", iq.beats_sent));
+    quiet_since = vif.cycle;
+    forever begin
+      repeat (200) @(posedge vif.clk);
+      rec_mon.service();
+      axil.rd(REG_STATUS, status);
+      if (sink.last_cycle > quiet_since) quiet_since = sink.last_cycle;
+      if (status[1:0] == 0 && vif.cycle - quiet_since > quiet_cycles) break;
+    end
+    rec_mon.service();
+  endtask
+
+  // Wait until the job of a slot is loaded in a context
+  task wait_loaded(int limit = 20000);
+    logic [31:0] status;
+    int waited = 0;
+    do begin
+      repeat (20) @(posedge vif.clk);
+      waited += 20;
+      axil.rd(REG_STATUS, status);
+    end while (status[3:2] == 0 && waited < limit);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Scoreboards
+  // ------------------------------------------------------------------
+
+  // Number of received subcarriers of a symbol as the block keeps it
+  function int unsigned received_sc(tb_slot slot, int unsigned sym);
+    case (slot.sym_fault[sym])
+      SYMF_SHORT: return slot.fault_arg[sym] / iq.groups;
+      SYMF_MISSING, SYMF_LATE: return 0;
+      default: return slot.wrong_slot[sym] ? 0 : slot.num_sc();
+    endcase
+  endfunction
+
+  function bit pilot_ok(tb_slot slot, tb_user user);
+    for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+      if (slot.pilot_mask[s] && (slot.sym_fault[s] inside {SYMF_MISSING, SYMF_SHORT, SYMF_LATE, SYMF_DUPLICATE} || slot.wrong_slot[s])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Users whose output the test expects to be missing or cut
+  bit user_disturbed[int];
+
+  function int key(int unsigned slot, int unsigned user);
+    return int'(slot) * 16 + int'(user);
+  endfunction
+
+  function void check_outputs();
+    tb_beat_t    expected[int][$];
+    tb_eq_beat_t observed[int][$];
+    foreach (slots[i]) begin
+      tb_slot slot = slots[i];
+      if (!slot.has_job || !slot.job_valid) continue;
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        tb_beat_t beats[$];
+        if (!user.accepted || !pilot_ok(slot, user)) continue;
+        for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+          if (slot.pilot_mask[s]) continue;
+          model.predict_beats(slot, user, s, received_sc(slot, s), beats);
+        end
+        foreach (beats[b]) expected[key(slot.slot, u)].push_back(beats[b]);
+      end
+    end
+    foreach (sink.beats[i])
+    observed[key(sink.beats[i].user.slot, sink.beats[i].id)].push_back(sink.beats[i]);
+
+    foreach (observed[k]) begin
+      if (!expected.exists(k) && !user_disturbed.exists(k)) begin
+        tb_error(
+            $sformatf(
+            "%0d beats for slot %0d user %0d, none expected", observed[k].size(), k / 16, k % 16));
+      end
+    end
+    foreach (expected[k]) begin
+      if (!observed.exists(k)) begin
+        if (!user_disturbed.exists(k))
+          tb_error($sformatf("no output for slot %0d user %0d", k / 16, k % 16));
+        continue;
+      end
+      compare_stream(k, expected[k], observed[k]);
+    end
+  endfunction
+
+  function void compare_stream(int k, tb_beat_t expected[$], tb_eq_beat_t observed[$]);
+    int limit = (expected.size() < observed.size()) ? expected.size() : observed.size();
+    bit disturbed = user_disturbed.exists(k);
+    for (int i = 0; i < observed.size(); i++) begin
+      tb_eq_beat_t got = observed[i];
+      if (i >= limit) begin
+        if (!(disturbed && got.user.aborted && got.keep == 0 && got.last)) begin
+          tb_error($sformatf(
+                   "slot %0d user %0d: extra beat %0d sym %0d sc %0d",
+                   k / 16,
+                   k % 16,
+                   i,
+                   got.user.sym,
+                   got.user.first_sc
+                   ));
+        end
+        break;
+      end
+      if (disturbed && got.user.aborted) break;
+      check_beat(expected[i], got);
+    end
+    if (observed.size() < expected.size() && !disturbed) begin
+      tb_error($sformatf(
+               "slot %0d user %0d: %0d beats, expected %0d",
+               k / 16,
+               k % 16,
+               observed.size(),
+               expected.size()
+               ));
+    end
+  endfunction
+
+  function void check_beat(tb_beat_t want, tb_eq_beat_t got);
+    logic [15:0] keep = '0;
+    for (int lane = 0; lane < int'(want.lanes); lane++) keep[4*lane+:4] = 4'hF;
+    if (got.user.sym != sym_t'(want.sym) || got.user.first_sc != sc_t'(want.first_sc) ||
+        got.keep != keep || got.last != want.last || got.user.aborted || got.user.erasure) begin
+      tb_error($sformatf(
+               "slot %0d user %0d: beat sym %0d sc %0d keep %h last %0d flags %0d%0d%0d, expected sym %0d sc %0d keep %h last %0d",
+               want.slot,
+               want.user,
+               got.user.sym,
+               got.user.first_sc,
+               got.keep,
+               got.last,
+               got.user.fallback,
+               got.user.erasure,
+               got.user.aborted,
+               want.sym,
+               want.first_sc,
+               keep,
+               want.last
+               ));
+      return;
+    end
+    for (int lane = 0; lane < int'(want.lanes); lane++) begin
+      cplx16_t raw = got.data[32*lane+:32];
+      cplx_t value = c_make(real'(raw.re) / 8192.0, real'(raw.im) / 8192.0);
+      real err_model = c_abs2(c_sub(value, want.model[lane]));
+      real err_ideal = c_abs2(c_sub(value, want.ideal[lane]));
+      real component = $sqrt(err_model);
+      lanes_checked++;
+      lanes_equalized++;
+      err_model_power += err_model;
+      err_ideal_power += err_ideal;
+      ideal_power += c_abs2(want.ideal[lane]);
+      if (component > worst_data_error) worst_data_error = component;
+      if (check_data && component > data_tolerance) begin
+        tb_error($sformatf(
+                 "slot %0d user %0d sym %0d sc %0d: lane %0d is (%f, %f), model (%f, %f)",
+                 want.slot,
+                 want.user,
+                 want.sym,
+                 want.first_sc + lane,
+                 lane,
+                 value.re,
+                 value.im,
+                 want.model[lane].re,
+                 want.model[lane].im
+                 ));
+      end
+    end
+  endfunction
+
+  // Compare the estimate stream with the bit-accurate model
+  function void check_estimates_stream();
+    tb_est_t expected[int] [$];
+    int      taken   [int];
+    foreach (slots[i]) begin
+      tb_slot slot = slots[i];
+      if (!slot.has_job || !slot.job_valid) continue;
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        if (!user.accepted || !pilot_ok(slot, user) || user_disturbed.exists(key(slot.slot, u)))
+          continue;
+        for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+          tb_est_t ests[$];
+          if (!slot.pilot_mask[s]) continue;
+          model.predict_estimates(slot, user, s, ests);
+          foreach (ests[e]) expected[int'(u)*16+int'(slot.pilot_index(s))].push_back(ests[e]);
+          if (measure_mse) accumulate_mse(slot, user, ests, s);
+        end
+      end
+    end
+    foreach (est_mon.seen[i]) begin
+      chan_est_t got = est_mon.seen[i].est;
+      int k = int'(got.user) * 16 + int'(got.pidx);
+      tb_est_t want;
+      if (!expected.exists(k)) begin
+        est_mismatch++;
+        tb_error($sformatf(
+                 "estimate for user %0d pidx %0d sc %0d not expected", got.user, got.pidx, got.sc));
+        continue;
+      end
+      if (!taken.exists(k)) taken[k] = 0;
+      if (taken[k] >= expected[k].size()) begin
+        est_mismatch++;
+        tb_error($sformatf("extra estimate for user %0d pidx %0d sc %0d", got.user, got.pidx, got.sc
+                 ));
+        continue;
+      end
+      want = expected[k][taken[k]];
+      taken[k]++;
+      est_checked++;
+      if (got.sc != sc_t'(want.sc) || got.sym != sym_t'(want.sym) || got.first != want.first ||
+          got.last != want.last || got.port != 0 || got.fault) begin
+        est_mismatch++;
+        tb_error($sformatf(
+                 "estimate user %0d sym %0d sc %0d first %0d last %0d, expected sym %0d sc %0d first %0d last %0d",
+                 got.user,
+                 got.sym,
+                 got.sc,
+                 got.first,
+                 got.last,
+                 want.sym,
+                 want.sc,
+                 want.first,
+                 want.last
+                 ));
+        continue;
+      end
+      for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+        if (ant < int'(TCE_CFG.num_antennas) && got.h[ant] != want.h[ant]) begin
+          est_mismatch++;
+          tb_error($sformatf(
+                   "estimate user %0d sym %0d sc %0d ant %0d is (%0d, %0d), expected (%0d, %0d)",
+                   got.user,
+                   got.sym,
+                   got.sc,
+                   ant,
+                   got.h[ant].re,
+                   got.h[ant].im,
+                   want.h[ant].re,
+                   want.h[ant].im
+                   ));
+          break;
+        end
+      end
+    end
+    foreach (expected[k]) begin
+      int count = taken.exists(k) ? taken[k] : 0;
+      if (count != expected[k].size()) begin
+        tb_error($sformatf(
+                 "user %0d pidx %0d: %0d estimates, expected %0d",
+                 k / 16,
+                 k % 16,
+                 count,
+                 expected[k].size()
+                 ));
+      end
+    end
+  endfunction
+
+  // Accumulate the error of the model estimate against the true channel
+  function void accumulate_mse(tb_slot slot, tb_user user, ref tb_est_t ests[$],
+                               input int unsigned sym);
+    int comb = int'(user.comb);
+    foreach (ests[e]) begin
+      for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
+        cplx_t truth = c_scale(user.response(ant, ests[e].sc), slot.amplitude);
+        cplx_t value = c_from16(ests[e].h[ant]);
+        mse_sum[comb][ests[e].cls] += c_abs2(c_sub(value, truth));
+        mse_count[comb][ests[e].cls]++;
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // End of test
+  // ------------------------------------------------------------------
+  function void report_figures();
+    if (lanes_checked > 0) begin
+      progress($sformatf(
+               "%0d lanes checked, worst component error %f, error against model %0.2f dB, EVM %0.2f dB",
+               lanes_checked,
+               worst_data_error,
+               to_db(
+                   err_model_power / ideal_power
+               ),
+               to_db(
+                   err_ideal_power / ideal_power
+               )
+               ));
+    end
+    progress($sformatf("%0d estimates checked, %0d mismatched", est_checked, est_mismatch));
+    progress($sformatf(
+             "%0d beats in, %0d beats out, %0d input stall cycles",
+             iq.beats_sent,
+             sink.count,
+             iq.stall_cycles
+             ));
+    if (iq.stall_cycles > 0) tb_error("s_axis_iq applied back-pressure");
+  endfunction
+
+  task finish();
+    if (mem.protocol_errors > 0)
+      tb_error($sformatf("%0d m_axi protocol errors", mem.protocol_errors));
+    if (tb_errors == 0) $display("PASS %s", name);
+    else $display("FAIL %s (%0d errors)", name, tb_errors);
+    $finish;
+  endtask
+endclass

@@ -1,0 +1,244 @@
+// Slot generator, channel and sample synthesis
+
+class tb_gen;
+  tb_rng         rng;
+  int unsigned   slot_seq;
+
+  // Knobs
+  int unsigned   min_users             = 1;
+  int unsigned   max_users             = 16;
+  int            force_comb            = -1;
+  int            force_offset          = -1;
+  int            force_modulation      = -1;
+  bit            even_prb_start        = 1'b0;
+  tb_chan_kind_e chan_kind             = CHAN_FLAT;
+  real           max_timing_offset     = 0.0;
+  real           linear_slope          = 0.0;
+
+  // Tapped delay line of the selective channel (delays in seconds, powers in dB)
+  real           tap_delay        [$];
+  real           tap_power_db     [$];
+
+  function new(tb_rng rng);
+    this.rng = rng;
+  endfunction
+
+  // Split total into parts positive parts
+  function void split(int unsigned total, int unsigned parts, bit allow_zero, ref int sizes[$]);
+    int cuts[$];
+    sizes.delete();
+    if (allow_zero) begin
+      for (int i = 0; i < int'(parts) - 1; i++) cuts.push_back(rng.range(0, total));
+    end else begin
+      int pool[$];
+      for (int i = 1; i < int'(total); i++) pool.push_back(i);
+      for (int i = 0; i < int'(parts) - 1; i++) begin
+        int pick = rng.range(0, pool.size() - 1);
+        cuts.push_back(pool[pick]);
+        pool.delete(pick);
+      end
+    end
+    cuts.sort();
+    cuts.push_front(0);
+    cuts.push_back(total);
+    for (int i = 0; i < int'(parts); i++) sizes.push_back(cuts[i+1] - cuts[i]);
+  endfunction
+
+  function cplx_t gauss_cplx(real variance);
+    real sigma = $sqrt(variance / 2.0);
+    return c_make(sigma * rng.gauss(), sigma * rng.gauss());
+  endfunction
+
+  // Draw a QPSK pilot value of unit modulus
+  function cplx16_t qpsk16();
+    cplx16_t value;
+    value.re = rng.chance(50) ? 16'sd23170 : -16'sd23170;
+    value.im = rng.chance(50) ? 16'sd23170 : -16'sd23170;
+    return value;
+  endfunction
+
+  // Draw a unit-power square QAM symbol
+  function cplx_t qam(int unsigned bits);
+    int  levels = 1 << (bits / 2);
+    real norm = $sqrt(2.0 * real'(levels * levels - 1) / 3.0);
+    int  i_level = rng.range(0, levels - 1);
+    int  q_level = rng.range(0, levels - 1);
+    return c_make(real'(2 * i_level - levels + 1) / norm, real'(2 * q_level - levels + 1) / norm);
+  endfunction
+
+  // Make a slot with random users on disjoint PRBs
+  function tb_slot make_slot(int unsigned slot, int unsigned carrier_prb, int unsigned num_users,
+                             logic [13:0] pilot_mask);
+    tb_slot result = new();
+    int sizes[$];
+    int gaps[$];
+    int unsigned prb = 0;
+    result.slot            = slot;
+    result.carrier_prb     = carrier_prb;
+    result.pilot_mask      = pilot_mask;
+    result.job_id          = 32'h1000 + slot_seq;
+    result.num_users_field = num_users;
+    result.desc_addr       = addr_t'(40'h00_1000_0000 + (slot_seq % 8) * 40'h400);
+    if (num_users > carrier_prb) num_users = carrier_prb;
+    split(rng.range(num_users, carrier_prb), num_users, 1'b0, sizes);
+    begin
+      int used = 0;
+      foreach (sizes[i]) used += sizes[i];
+      split(carrier_prb - used, num_users + 1, 1'b1, gaps);
+    end
+    for (int u = 0; u < int'(num_users); u++) begin
+      tb_user user = new();
+      prb += gaps[u];
+      if (!user.randomize()) tb_error("user randomize failed");
+      if (force_comb >= 0) user.comb = force_comb;
+      if (force_offset >= 0) user.comb_offset = force_offset % user.comb_factor();
+      else if (user.comb_offset >= user.comb_factor()) user.comb_offset = 0;
+      if (force_modulation >= 0) user.modulation = force_modulation;
+      user.index       = u;
+      user.prb_start   = prb;
+      user.prb_count   = sizes[u];
+      user.pilot_addr  = addr_t'(40'h00_2000_0000 + (slot_seq % 8) * 40'h10_0000 + u * 40'h1_0000);
+      user.report_addr = addr_t'(40'h00_4000_0000 + u * 40'h1000);
+      if (even_prb_start && user.prb_start % 2 == 1 && user.comb == 2) begin
+        user.comb_offset = (user.comb_offset + 4) % 8;
+      end
+      prb += sizes[u];
+      make_channel(user);
+      result.users.push_back(user);
+    end
+    slot_seq++;
+    return result;
+  endfunction
+
+  function void make_channel(tb_user user);
+    user.chan_kind = chan_kind;
+    user.taps.delete();
+    user.timing_offset = (max_timing_offset > 0.0) ? (2.0 * rng.uniform() - 1.0) * max_timing_offset : 0.0;
+    if (chan_kind == CHAN_TAPS) begin
+      real total = 0.0;
+      foreach (tap_power_db[t]) total += $pow(10.0, tap_power_db[t] / 10.0);
+      foreach (tap_delay[t]) begin
+        tb_tap_t tap;
+        tap.delay = tap_delay[t];
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          tap.gain[a] = gauss_cplx($pow(10.0, tap_power_db[t] / 10.0) / total);
+        end
+        user.taps.push_back(tap);
+      end
+    end else begin
+      tb_tap_t tap;
+      tap.delay = 0.0;
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        tap.gain[a]   = gauss_cplx(1.0);
+        user.slope[a] = gauss_cplx(linear_slope * linear_slope);
+      end
+      user.taps.push_back(tap);
+    end
+  endfunction
+
+  // Fill pilot sequences of every user for its pilot symbols
+  function void make_pilots(tb_slot slot);
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      int unsigned d = user.comb_factor();
+      int unsigned first = (user.comb_offset + d - (user.first_sc() % d)) % d;
+      user.sequence_count = (12 * user.prb_count + d - 1 - first) / d;
+      for (int p = 0; p < int'(MAX_PILOT_SYMS); p++) begin
+        user.pilots[p].delete();
+        for (int k = 0; k < int'(user.sequence_count); k++) user.pilots[p].push_back(qpsk16());
+      end
+    end
+  endfunction
+
+  // Code value W[m] of the pilot codes
+  function cplx16_t code16(int unsigned m);
+    cplx16_t value;
+    case (m % 8)
+      0: begin
+        value.re = 32767;
+        value.im = 0;
+      end
+      1: begin
+        value.re = 23170;
+        value.im = 23170;
+      end
+      2: begin
+        value.re = 0;
+        value.im = 32767;
+      end
+      3: begin
+        value.re = -23170;
+        value.im = 23170;
+      end
+      4: begin
+        value.re = -32767;
+        value.im = 0;
+      end
+      5: begin
+        value.re = -23170;
+        value.im = -23170;
+      end
+      6: begin
+        value.re = 0;
+        value.im = -32767;
+      end
+      default: begin
+        value.re = 23170;
+        value.im = -23170;
+      end
+    endcase
+    return value;
+  endfunction
+
+  // Build the received samples of every symbol
+  function void synthesize(tb_slot slot);
+    int unsigned nsc = slot.num_sc();
+    slot.owner.delete();
+    for (int sc = 0; sc < int'(nsc); sc++) slot.owner.push_back(-1);
+    foreach (slot.users[u]) begin
+      for (
+          int sc = int'(slot.users[u].first_sc());
+          sc < int'(slot.users[u].end_sc()) && sc < int'(nsc);
+          sc++
+      ) begin
+        if (slot.owner[sc] < 0) slot.owner[sc] = u;
+      end
+    end
+    for (int sym = 0; sym < int'(SYMS_PER_SLOT); sym++) begin
+      bit pilot_sym = slot.is_pilot_symbol(sym);
+      int unsigned pidx = slot.pilot_index(sym);
+      slot.rx[sym].delete();
+      slot.tx[sym].delete();
+      for (int sc = 0; sc < int'(nsc); sc++) begin
+        cplx_t t = c_make(0.0, 0.0);
+        cplx_t data = c_make(0.0, 0.0);
+        int u = slot.owner[sc];
+        tb_user user = (u >= 0) ? slot.users[u] : null;
+        if (user != null && sym >= int'(user.sym_first) && sym <= int'(user.sym_last)) begin
+          if (pilot_sym) begin
+            int unsigned d = user.comb_factor();
+            int unsigned first = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
+            if (sc % d == user.comb_offset && sc >= int'(first)) begin
+              int unsigned k = (sc - first) / d;
+              int unsigned rel = pidx - slot.first_pilot_index(user);
+              if (k < user.sequence_count && rel < MAX_PILOT_SYMS && k < user.pilots[rel].size()) begin
+                cplx_t code = c_expj(TB_PI * real'((user.shift(0) * k) % 8) / 4.0);
+                t = c_scale(c_mul(c_from16(user.pilots[rel][k]), code), slot.amplitude);
+              end
+            end
+          end else begin
+            data = qam(slot.qam_bits > 0 ? slot.qam_bits : user.modulation);
+            t = c_scale(data, slot.amplitude);
+          end
+        end
+        slot.tx[sym].push_back(data);
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          cplx_t y = c_make(0.0, 0.0);
+          if (user != null) y = c_mul(user.response(a, sc), t);
+          if (slot.noise_sigma > 0.0) y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));
+          slot.rx[sym].push_back(c_to16(y));
+        end
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,443 @@
+// Transaction-level reference model
+
+// One expected channel estimate
+typedef struct {
+  int unsigned user;
+  int unsigned pidx;
+  int unsigned sym;
+  int unsigned sc;
+  bit          first;
+  bit          last;
+  cplx16_t     h[MAX_ANT];
+  int          cls;
+} tb_est_t;
+
+// One expected output beat
+typedef struct {
+  int unsigned slot;
+  int unsigned user;
+  int unsigned sym;
+  int unsigned first_sc;
+  int unsigned lanes;
+  bit          last;
+  cplx_t       model[LANES];
+  cplx_t       ideal[LANES];
+} tb_beat_t;
+
+// Position classes of an estimate
+localparam int EST_AT_PILOT = 0;
+localparam int EST_INTERP = 1;
+localparam int EST_EXTRAP = 2;
+
+class tb_model;
+  bit                have_previous;
+  int unsigned       previous_slot;
+  int unsigned       num_antennas;
+
+  // Build limits of this release
+  int unsigned       prb_layer_limit = 1;
+  bit                irc_support     = 1'b0;
+  logic        [7:0] est_support     = 8'b0000_0011;
+
+  function new();
+    num_antennas = TCE_CFG.num_antennas;
+  endfunction
+
+  function void forget_previous();
+    have_previous = 1'b0;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Validation
+  // ------------------------------------------------------------------
+  static function bit orthogonal(int unsigned a, int unsigned b);
+    return (a % 2) == (b % 2) && a != b;
+  endfunction
+
+  function int unsigned count_bits(logic [13:0] mask);
+    int unsigned count = 0;
+    foreach (mask[i]) if (mask[i]) count++;
+    return count;
+  endfunction
+
+  // Decide the job and each user, as the job unit must
+  function void validate(tb_slot slot);
+    int unsigned store_used = 0;
+    slot.job_valid  = 1'b1;
+    slot.job_reject = 0;
+    if (slot.num_users_field == 0 || slot.num_users_field > TCE_CFG.max_users) slot.job_reject = 1;
+    else if (slot.carrier_prb == 0 || slot.carrier_prb > TCE_CFG.max_prb) slot.job_reject = 2;
+    else if (slot.pilot_mask == 0 || count_bits(slot.pilot_mask) > MAX_PILOT_SYMS)
+      slot.job_reject = 3;
+    else if (have_previous) begin
+      int unsigned step = (slot.slot - previous_slot) % 256;
+      if (step < 1 || step > 127) slot.job_reject = 4;
+    end
+    if (slot.job_reject != 0) begin
+      slot.job_valid = 1'b0;
+      foreach (slot.users[u]) slot.users[u].accepted = 1'b0;
+      return;
+    end
+    have_previous = 1'b1;
+    previous_slot = slot.slot;
+
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      user.reject      = check_own(slot, user);
+      user.pilot_count = 0;
+      user.pilot_base  = 0;
+      if (user.reject == REJ_NONE) begin
+        for (int k = 0; k < u; k++) begin
+          if (!slot.users[k].accepted) continue;
+          user.reject = check_pair(user, slot.users[k]);
+          if (user.reject != REJ_NONE) break;
+        end
+      end
+      if (user.reject == REJ_NONE) user.reject = check_load(slot, user, u);
+      if (user.reject == REJ_NONE) begin
+        int unsigned count = pilot_count(user);
+        if (store_used + count > PILOT_STORE_WORDS) user.reject = REJ_PILOT_COUNT;
+        else begin
+          user.pilot_count = count;
+          user.pilot_base  = store_used;
+          store_used += count;
+        end
+      end
+      user.accepted = (user.reject == REJ_NONE) && (u < int'(slot.num_users_field));
+      if (u >= int'(slot.num_users_field)) user.reject = REJ_NONE;
+    end
+  endfunction
+
+  function int unsigned pilot_count(tb_user user);
+    int unsigned d = user.comb_factor();
+    int unsigned shift = (d == 8 && user.prb_start % 2 == 1) ? 4 : 0;
+    int unsigned first = (user.comb_offset + d - shift) % d;
+    return (12 * user.prb_count - first + d - 1) / d;
+  endfunction
+
+  function reject_e check_own(tb_slot slot, tb_user user);
+    logic [13:0] in_range = '0;
+    if (user.prb_count == 0) return REJ_ZERO_PRB;
+    if (user.prb_start + user.prb_count > slot.carrier_prb) return REJ_PRB_RANGE;
+    if (user.layers == 0 || user.layers > TCE_CFG.num_layers) return REJ_LAYERS;
+    if (user.sym_first > user.sym_last || user.sym_last > 13) return REJ_SYM_RANGE;
+    if (user.comb == 3 || user.comb_offset >= user.comb_factor()) return REJ_UNSUPPORTED;
+    if (user.rx_mode == 3 || (user.rx_mode == RX_MMSE_IRC && !(irc_support && TCE_CFG.en_irc))) begin
+      return REJ_UNSUPPORTED;
+    end
+    if (user.est_policy > 7 || !est_support[user.est_policy]) return REJ_UNSUPPORTED;
+    if (user.est_policy == EST_LMMSE && !TCE_CFG.en_lmmse) return REJ_UNSUPPORTED;
+    for (int p = 0; p < int'(user.layers); p++) if (user.cshift[p] > 7) return REJ_UNSUPPORTED;
+    for (int p = 0; p < int'(user.layers); p++) begin
+      for (int q = p + 1; q < int'(user.layers); q++) begin
+        if (user.cshift[p] == user.cshift[q] && user.cover_code[p] == user.cover_code[q])
+          return REJ_PORT_COLLIDE;
+      end
+    end
+    for (int p = 0; p < int'(user.layers); p++) begin
+      for (int q = p + 1; q < int'(user.layers); q++) begin
+        if (!orthogonal(user.shift(p), user.shift(q))) return REJ_NOT_ORTHO;
+      end
+    end
+    for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++)
+    in_range[s] = slot.pilot_mask[s];
+    if (in_range == 0) return REJ_NO_PILOT;
+    return REJ_NONE;
+  endfunction
+
+  function reject_e check_pair(tb_user user, tb_user other);
+    bit overlap = user.prb_start < other.prb_start + other.prb_count &&
+                  other.prb_start < user.prb_start + user.prb_count;
+    int unsigned dmin = (user.comb_factor() < other.comb_factor()) ? user.comb_factor() : other.comb_factor();
+    bit meet = (user.comb_offset % dmin) == (other.comb_offset % dmin);
+    bit group = user.comb == other.comb && user.comb_offset == other.comb_offset;
+    if (!overlap) return REJ_NONE;
+    if (user.sym_first != other.sym_first || user.sym_last != other.sym_last) return REJ_SYM_RANGE;
+    if (meet && (!group || user.prb_start != other.prb_start || user.prb_count != other.prb_count)) begin
+      return REJ_PORT_COLLIDE;
+    end
+    if (group) begin
+      for (int p = 0; p < int'(user.layers); p++) begin
+        for (int q = 0; q < int'(other.layers); q++) begin
+          if (user.cshift[p] == other.cshift[q] && user.cover_code[p] == other.cover_code[q])
+            return REJ_PORT_COLLIDE;
+        end
+      end
+      for (int p = 0; p < int'(user.layers); p++) begin
+        for (int q = 0; q < int'(other.layers); q++) begin
+          if (!orthogonal(user.shift(p), other.shift(q))) return REJ_NOT_ORTHO;
+        end
+      end
+    end
+    return REJ_NONE;
+  endfunction
+
+  function reject_e check_load(tb_slot slot, tb_user user, int index);
+    int unsigned worst = 0;
+    int unsigned points[$];
+    points.push_back(user.prb_start);
+    for (int k = 0; k < index; k++) begin
+      tb_user other = slot.users[k];
+      if (other.accepted && other.prb_start >= user.prb_start && other.prb_start < user.prb_start + user.prb_count) begin
+        points.push_back(other.prb_start);
+      end
+    end
+    foreach (points[i]) begin
+      int unsigned load = user.layers;
+      for (int k = 0; k < index; k++) begin
+        tb_user other = slot.users[k];
+        if (other.accepted && points[i] >= other.prb_start && points[i] < other.prb_start + other.prb_count) begin
+          load += other.layers;
+        end
+      end
+      if (load > worst) worst = load;
+    end
+    if (worst > 4) return REJ_LAYERS;
+    if (worst > prb_layer_limit) return REJ_UNSUPPORTED;
+    return REJ_NONE;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Fixed-point helpers of the team rounding rule
+  // ------------------------------------------------------------------
+  static function longint rnd(longint value, int bits);
+    if (bits <= 0) return value <<< (-bits);
+    return (value + (longint'(1) <<< (bits - 1))) >>> bits;
+  endfunction
+
+  static function logic signed [15:0] sat16(longint value);
+    if (value > 32767) return 16'sd32767;
+    if (value < -32768) return -16'sd32768;
+    return 16'(value);
+  endfunction
+
+  static function cplx16_t code16(int unsigned m);
+    cplx16_t value;
+    case (m % 8)
+      0: begin
+        value.re = 32767;
+        value.im = 0;
+      end
+      1: begin
+        value.re = 23170;
+        value.im = 23170;
+      end
+      2: begin
+        value.re = 0;
+        value.im = 32767;
+      end
+      3: begin
+        value.re = -23170;
+        value.im = 23170;
+      end
+      4: begin
+        value.re = -32767;
+        value.im = 0;
+      end
+      5: begin
+        value.re = -23170;
+        value.im = -23170;
+      end
+      6: begin
+        value.re = 0;
+        value.im = -32767;
+      end
+      default: begin
+        value.re = 23170;
+        value.im = -23170;
+      end
+    endcase
+    return value;
+  endfunction
+
+  // Single-port LS estimate of one sample
+  static function cplx16_t ls_single(cplx16_t y, cplx16_t p, int unsigned m);
+    cplx16_t w = code16(m);
+    longint  zr = sat16(rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
+    longint  zi = sat16(rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
+    longint  qr = zr * w.re + zi * w.im;
+    longint  qi = zi * w.re - zr * w.im;
+    cplx16_t h;
+    h.re = sat16(rnd(qr, 15));
+    h.im = sat16(rnd(qi, 15));
+    return h;
+  endfunction
+
+  static function int unsigned recip(int unsigned n);
+    return (2 * 65536 / n + 1) / 2;
+  endfunction
+
+  // Linear interpolation of one component
+  static function logic signed [15:0] interp16(logic signed [15:0] h0, logic signed [15:0] h1,
+                                               int p0, int p1, int sc);
+    longint t = sc - p0;
+    longint f = t * longint'(recip(p1 - p0));
+    longint d = longint'(h1) - longint'(h0);
+    longint r = (d * f + 32768) >>> 16;
+    return sat16(longint'(h0) + r);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Estimate stream of one user and pilot symbol
+  // ------------------------------------------------------------------
+  function void predict_estimates(tb_slot slot, tb_user user, int unsigned sym,
+                                  ref tb_est_t out[$]);
+    int unsigned d = user.comb_factor();
+    int unsigned a = user.first_sc();
+    int unsigned b = user.end_sc() - 1;
+    int unsigned f = a + ((user.comb_offset + d - (a % d)) % d);
+    int unsigned pidx = slot.pilot_index(sym);
+    int unsigned rel = pidx - slot.first_pilot_index(user);
+    int positions[$];
+    cplx16_t ls[$][MAX_ANT];
+    for (int k = 0; k < int'(user.pilot_count); k++) begin
+      int unsigned sc = f + k * d;
+      cplx16_t row[MAX_ANT];
+      for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+        cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][sc*MAX_ANT+ant] : '0;
+        row[ant] = ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8);
+      end
+      positions.push_back(sc);
+      ls.push_back(row);
+    end
+    for (int sc = int'(a); sc <= int'(b); sc++) begin
+      tb_est_t est;
+      int i1;
+      est.user  = user.index;
+      est.pidx  = pidx;
+      est.sym   = sym;
+      est.sc    = sc;
+      est.first = (sc == int'(a));
+      est.last  = (sc == int'(b));
+      if (positions.size() == 1) begin
+        est.h   = ls[0];
+        est.cls = (sc == positions[0]) ? EST_AT_PILOT : EST_EXTRAP;
+      end else begin
+        // Pick the pair that the unit uses for this subcarrier
+        i1 = 1;
+        while (i1 < positions.size() - 1 && sc >= positions[i1]) i1++;
+        for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+          est.h[ant].re =
+              interp16(ls[i1-1][ant].re, ls[i1][ant].re, positions[i1-1], positions[i1], sc);
+          est.h[ant].im =
+              interp16(ls[i1-1][ant].im, ls[i1][ant].im, positions[i1-1], positions[i1], sc);
+        end
+        if (sc == positions[i1-1] || sc == positions[i1]) est.cls = EST_AT_PILOT;
+        else if (sc < positions[0] || sc > positions[positions.size()-1]) est.cls = EST_EXTRAP;
+        else est.cls = EST_INTERP;
+      end
+      out.push_back(est);
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Double-precision estimate and MRC output
+  // ------------------------------------------------------------------
+  function void float_estimate(tb_slot slot, tb_user user, int unsigned sym,
+                               ref cplx_t h[$][MAX_ANT]);
+    tb_est_t ests[$];
+    predict_estimates(slot, user, sym, ests);
+    h.delete();
+    foreach (ests[i]) begin
+      cplx_t row[MAX_ANT];
+      for (int ant = 0; ant < int'(MAX_ANT); ant++) row[ant] = c_from16(ests[i].h[ant]);
+      h.push_back(row);
+    end
+  endfunction
+
+  // Expected beats of one user's data symbol, with n received subcarriers
+  function void predict_beats(tb_slot slot, tb_user user, int unsigned sym, int unsigned received,
+                              ref tb_beat_t out[$]);
+    int unsigned a = user.first_sc();
+    int unsigned e = (user.end_sc() < received) ? user.end_sc() : received;
+    logic [13:0] mask = '0;
+    int t0;
+    int t1;
+    real coef;
+    cplx_t h0[$][MAX_ANT];
+    cplx_t h1[$][MAX_ANT];
+    tb_beat_t beat;
+    if (e <= a) return;
+    for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) mask[s] = slot.pilot_mask[s];
+    choose_pilots(mask, slot.causal, sym, t0, t1, coef);
+    float_estimate(slot, user, t0, h0);
+    float_estimate(slot, user, t1, h1);
+    beat.lanes = 0;
+    for (int sc = int'(a); sc < int'(e); sc++) begin
+      int unsigned seg_first = (sc / 24) * 24;
+      int unsigned seg_last;
+      cplx_t w0[MAX_ANT];
+      cplx_t w1[MAX_ANT];
+      cplx_t x = c_make(0.0, 0.0);
+      // Segment bounds of a lone user: a bundle clipped to the allocation
+      if (seg_first < a) seg_first = a;
+      seg_last = (sc / 24) * 24 + 23;
+      if (seg_last > user.end_sc() - 1) seg_last = user.end_sc() - 1;
+      segment_weights(h0, seg_first - a, seg_last - a, w0);
+      segment_weights(h1, seg_first - a, seg_last - a, w1);
+      for (int ant = 0; ant < int'(num_antennas); ant++) begin
+        cplx_t w = c_add(w0[ant], c_scale(c_sub(w1[ant], w0[ant]), coef));
+        x = c_add(x, c_mul(w, c_from16(slot.rx[sym][sc*MAX_ANT+ant])));
+      end
+      if (beat.lanes == 0) begin
+        beat.slot     = slot.slot;
+        beat.user     = user.index;
+        beat.sym      = sym;
+        beat.first_sc = sc;
+      end
+      beat.model[beat.lanes] = x;
+      beat.ideal[beat.lanes] = slot.tx[sym][sc];
+      beat.lanes++;
+      beat.last = (sc == int'(e) - 1);
+      if (beat.lanes == LANES || sc == int'(seg_last) || beat.last) begin
+        out.push_back(beat);
+        beat.lanes = 0;
+      end
+    end
+  endfunction
+
+  // MRC weights from the mean channel over a segment
+  function void segment_weights(ref cplx_t h[$][MAX_ANT], input int unsigned first,
+                                input int unsigned last, output cplx_t w[MAX_ANT]);
+    cplx_t mean[MAX_ANT];
+    real energy = 0.0;
+    for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+      mean[ant] = c_make(0.0, 0.0);
+      for (int i = int'(first); i <= int'(last); i++) mean[ant] = c_add(mean[ant], h[i][ant]);
+      mean[ant] = c_scale(mean[ant], 1.0 / real'(last - first + 1));
+      if (ant < int'(num_antennas)) energy += c_abs2(mean[ant]);
+    end
+    for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+      w[ant] = (energy > 0.0) ? c_scale(c_conj(mean[ant]), 1.0 / energy) : c_make(0.0, 0.0);
+    end
+  endfunction
+
+  // Pilot symbols and coefficient of the time interpolation
+  static function void choose_pilots(logic [13:0] mask, bit causal, int unsigned t, output int t0,
+                                     output int t1, output real coef);
+    int below = -1;
+    int above = -1;
+    int lowest = -1;
+    for (int s = 0; s < 14; s++) begin
+      if (!mask[s]) continue;
+      if (lowest < 0) lowest = s;
+      if (s < int'(t)) below = s;
+      if (s > int'(t) && above < 0) above = s;
+    end
+    coef = 0.0;
+    if (causal) begin
+      t0 = (below >= 0) ? below : lowest;
+      t1 = t0;
+    end else if (below >= 0 && above >= 0) begin
+      t0   = below;
+      t1   = above;
+      coef = real'(int'(t) - t0) * real'(recip(t1 - t0)) / 65536.0;
+    end else if (below < 0) begin
+      t0 = lowest;
+      t1 = t0;
+    end else begin
+      t0 = below;
+      t1 = t0;
+    end
+  endfunction
+endclass

@@ -1,0 +1,219 @@
+// Slot and user transactions
+
+typedef enum int {
+  CHAN_FLAT,
+  CHAN_LINEAR,
+  CHAN_TAPS
+} tb_chan_kind_e;
+
+typedef enum int {
+  SYMF_NONE,
+  SYMF_MISSING,
+  SYMF_DUPLICATE,
+  SYMF_SHORT,
+  SYMF_LONG,
+  SYMF_LATE
+} tb_sym_fault_e;
+
+// Channel tap of one user, per antenna
+typedef struct {
+  real   delay;
+  cplx_t gain[MAX_ANT];
+} tb_tap_t;
+
+localparam real SC_SPACING = 30.0e3;
+localparam real TB_PI = 3.14159265358979323846;
+
+class tb_user;
+  rand int unsigned comb;
+  rand int unsigned comb_offset;
+  rand int unsigned sym_first;
+  rand int unsigned sym_last;
+  rand int unsigned cshift0;
+  rand bit          cover0;
+  rand int unsigned modulation;
+
+  constraint c_fields {
+    comb inside {[0 : 2]};
+    comb_offset < (2 << comb);
+    cshift0 < 8;
+    modulation inside {2, 4, 6, 8};
+    sym_first == 0;
+    sym_last == 13;
+  }
+
+  int unsigned                index;
+  int unsigned                prb_start;
+  int unsigned                prb_count;
+  int unsigned                layers                               = 1;
+  int unsigned                rx_mode                              = RX_MRC;
+  int unsigned                est_policy                           = EST_LINEAR;
+  logic          [  3:0]      cover_code;
+  logic          [  3:0][3:0] cshift;
+  addr_t                      pilot_addr;
+  addr_t                      report_addr;
+
+  // Fields that a test sets to break validation
+  logic          [127:0]      raw_a_override;
+  bit                         use_raw_a;
+
+  // Channel
+  tb_chan_kind_e              chan_kind                            = CHAN_FLAT;
+  tb_tap_t                    taps           [             $];
+  real                        timing_offset;
+  cplx_t                      slope          [       MAX_ANT];
+
+  // Expected outcome of validation, set by the model
+  bit                         accepted;
+  reject_e                    reject;
+  int unsigned                pilot_count;
+  int unsigned                pilot_base;
+  int unsigned                sequence_count;
+
+  // Host pilot sequences, one block per pilot index of the user
+  cplx16_t                    pilots         [MAX_PILOT_SYMS] [$];
+
+  function void post_randomize();
+    cover_code = {3'b000, cover0};
+    cshift     = '0;
+    cshift[0]  = 4'(cshift0);
+  endfunction
+
+  function int unsigned comb_factor();
+    return 2 << comb;
+  endfunction
+
+  function int unsigned first_sc();
+    return 12 * prb_start;
+  endfunction
+
+  function int unsigned end_sc();
+    return 12 * (prb_start + prb_count);
+  endfunction
+
+  function int unsigned shift(int unsigned port);
+    return (int'(cshift[port]) + 4 * int'(cover_code[port])) % 8;
+  endfunction
+
+  // Frequency response of one antenna at a carrier subcarrier
+  function cplx_t response(int unsigned ant, int unsigned sc);
+    cplx_t value = c_make(0.0, 0.0);
+    real   ramp = -2.0 * TB_PI * SC_SPACING * real'(sc) * timing_offset;
+    case (chan_kind)
+      CHAN_LINEAR: begin
+        value = c_add(taps[0].gain[ant], c_scale(slope[ant], real'(sc - first_sc())));
+      end
+      default: begin
+        foreach (taps[t]) begin
+          real angle = -2.0 * TB_PI * SC_SPACING * real'(sc) * taps[t].delay;
+          value = c_add(value, c_mul(taps[t].gain[ant], c_expj(angle)));
+        end
+      end
+    endcase
+    return c_mul(value, c_expj(ramp));
+  endfunction
+
+  function logic [127:0] entry_a();
+    desc_user_a_t entry = '0;
+    if (use_raw_a) return raw_a_override;
+    entry.prb_start   = 9'(prb_start);
+    entry.prb_count   = 9'(prb_count);
+    entry.sym_first   = 4'(sym_first);
+    entry.sym_last    = 4'(sym_last);
+    entry.layers      = 3'(layers);
+    entry.comb        = 2'(comb);
+    entry.comb_offset = 3'(comb_offset);
+    entry.rx_mode     = 2'(rx_mode);
+    entry.est_policy  = 3'(est_policy);
+    entry.cover_code  = cover_code;
+    entry.cshift      = cshift;
+    return entry;
+  endfunction
+
+  function logic [127:0] entry_b();
+    desc_user_b_t entry = '0;
+    entry.pilot_addr  = 64'(pilot_addr);
+    entry.report_addr = 64'(report_addr);
+    return entry;
+  endfunction
+endclass
+
+class tb_slot;
+  int unsigned           slot;
+  int unsigned           carrier_prb;
+  logic          [ 13:0] pilot_mask;
+  bit                    causal;
+  int unsigned           job_id;
+  tb_user                users               [            $];
+  addr_t                 desc_addr;
+  logic          [127:0] header_override;
+  bit                    use_header_override;
+  int unsigned           num_users_field;
+
+  // Stimulus parameters
+  real                   amplitude                                = 0.125;
+  real                   noise_sigma                              = 0.0;
+  int unsigned           qam_bits                                 = 8;
+
+  // Per-symbol faults and timing
+  tb_sym_fault_e         sym_fault           [SYMS_PER_SLOT];
+  int                    fault_arg           [SYMS_PER_SLOT];
+  bit                    wrong_slot          [SYMS_PER_SLOT];
+
+  // Received samples and transmitted data symbols
+  cplx16_t               rx                  [SYMS_PER_SLOT] [$];
+  cplx_t                 tx                  [SYMS_PER_SLOT] [$];
+  int                    owner               [            $];
+
+  // Outcome decided by the model
+  bit                    job_valid;
+  int unsigned           job_reject;
+  bit                    has_job;
+
+  function new();
+    foreach (sym_fault[s]) begin
+      sym_fault[s]  = SYMF_NONE;
+      fault_arg[s]  = 0;
+      wrong_slot[s] = 1'b0;
+    end
+  endfunction
+
+  function int unsigned num_sc();
+    return 12 * carrier_prb;
+  endfunction
+
+  function bit is_pilot_symbol(int unsigned sym);
+    return pilot_mask[sym];
+  endfunction
+
+  // Global pilot index of a pilot symbol
+  function int unsigned pilot_index(int unsigned sym);
+    int unsigned count = 0;
+    for (int s = 0; s < int'(sym); s++) if (pilot_mask[s]) count++;
+    return count;
+  endfunction
+
+  function int unsigned first_pilot_index(tb_user user);
+    for (int s = int'(user.sym_first); s <= int'(user.sym_last) && s < 14; s++) begin
+      if (pilot_mask[s]) return pilot_index(s);
+    end
+    return 0;
+  endfunction
+
+  function logic [127:0] header();
+    desc_hdr_t hdr = '0;
+    if (use_header_override) return header_override;
+    hdr.slot        = slot_t'(slot);
+    hdr.num_users   = 5'(num_users_field);
+    hdr.carrier_prb = 9'(carrier_prb);
+    hdr.causal      = causal;
+    hdr.pilot_mask  = pilot_mask;
+    return hdr;
+  endfunction
+
+  function logic [127:0] header2();
+    desc_hdr2_t hdr = '0;
+    hdr.job_id = job_id;
+    return hdr;
+  endfunction
+endclass
