@@ -1,0 +1,267 @@
+Ingress
+=======
+
+tce_ingress takes the sample stream, cuts it into symbols, checks each symbol
+against the slot timer, and hands the good ones to the ring and, for pilot
+symbols, to tce_ls. It sends one symbol event for each of the 14 symbols of
+every slot, allocates and frees ring slots, aborts users whose pilots are
+late or lost, and writes the fault and count records of everything it drops.
+s_axis_iq_tready is high whenever rst_n is high, so the unit never stalls its
+input and every decision below is made at the rate of one beat a cycle.
+
+The unit is split into the top (tce_ingress, input stage, slot timer, symbol
+tracker and ring slots), the event table and emitter (tce_ingress_events),
+the record job queue (tce_ingress_jobq) and the record writer
+(tce_ingress_rec).
+
+Terms
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - G
+     - antenna groups, 2 for eight antennas and 1 otherwise
+   * - lanes
+     - samples of a beat, min(4, CFG.num_antennas)
+   * - E
+     - expected beats of a symbol, 12 x carrier_prb x G of the bound context
+   * - beat count t
+     - rising edges from the edge that sampled slot_tick to the edge that
+       accepted the beat, so a beat taken with the tick has t = 0
+   * - window of symbol s
+     - (s + 1) x SYMBOL_PERIOD + LATE_MARGIN
+   * - bound slot
+     - a slot with a context bound to it and not flushed
+   * - eligible user
+     - a user u of the bound context with users[u].valid set, sym_first <= s
+       <= sym_last and user_abort[ctx][u] low
+
+Slot timer
+----------
+
+The timer holds the slot number, reset to 255, and the beat count. A
+slot_tick adds one to the slot number (modulo 256) and restarts the count. A
+write of SLOT_TIMER (ctrl.timer_slot_write) loads ctrl.timer_slot and wins
+over a tick in the same cycle, although that tick still ends the slot and
+restarts the count.
+
+At a tick the new slot is bound to context c when ctx_cfg[c].valid,
+ctx_cfg[c].loaded are set, ctx_cfg[c].slot_ended is clear and
+ctx_cfg[c].slot equals the new slot number. Context 0 wins if both match. The
+binding keeps its slot number, ctx, epoch, carrier_prb and pilot_mask for the
+whole slot, even if the timer is written. A beat taken in the same cycle as
+the tick belongs to the new slot. Before the first tick after reset, the unit
+is in slot 255 with no job.
+
+Symbols
+-------
+
+A beat starts a symbol when no symbol is open (after reset or a TLAST), or
+when its slot or symbol field differs from the open symbol. If the open
+symbol was still being stored, it ends SHORT at that point. The new symbol is
+classified once, at its first beat, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test at the first beat
+     - Handling
+   * - wrong slot
+     - slot field differs from the timer slot, or symbol field above 13
+     - every beat dropped, REC_SYM_LATE with the beat's slot and symbol, no
+       symbol event
+   * - duplicate
+     - symbol below the next expected symbol of the slot
+     - every beat dropped, no symbol event; REC_SYM_DUP in a bound slot, and
+       a pilot symbol counts as lost (below)
+   * - in order
+     - symbol s at or above the next expected one
+     - symbols from the next expected one to s - 1 become missing, and the
+       next expected symbol becomes s + 1
+
+An in-order symbol of a bound slot takes the lowest free ring slot. If none
+is free it is dropped whole with status FLUSHED (in_ring low) and ring_full
+pulses. Otherwise its beats are stored while the following checks pass, with
+beat index i counting the stored beats from 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check on beat i
+     - Result
+   * - group field differs from i mod G
+     - SHORT with i beats kept, this beat and the rest dropped
+   * - beat count t above the window of s
+     - LATE, the symbol is dropped whole and its ring slot freed
+   * - TLAST with i + 1 = E
+     - OK
+   * - TLAST with i + 1 < E
+     - SHORT with i + 1 beats kept
+   * - i + 1 = E without TLAST
+     - LONG with E beats kept, the rest dropped until the next symbol start
+
+A stored beat i is written to the ring with sc = i / G and group = i mod G.
+A symbol still open at a tick ends LATE, because its remaining beats carry
+the old slot number, and the rest of its beats are dropped. You must
+therefore let symbol 13 end before the next tick.
+
+An in-order symbol of a slot without a job is dropped whole and its event
+has status NO_JOB. After a flush of the bound context, the slot is treated
+as unbound (see Flush).
+
+Symbol events
+-------------
+
+Each slot has its own event table. A symbol's result is written when it is
+decided: at its end, at the check that ended it, or at once for a symbol
+that found no ring slot. Symbols below the one just started, and every
+symbol left at the tick that ends the slot, resolve as MISSING. The emitter
+sends the events of a slot in symbol order, one a cycle, as soon as each is
+resolved, and sets slot_end on symbol 13.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ctx, slot
+     - the binding, or the timer slot at the tick for an unbound slot
+   * - has_job
+     - the slot is bound and its context was not flushed before the event
+       left
+   * - sym, status
+     - symbol number and result; FLUSHED for every event of a flushed
+       context that leaves after the flush
+   * - rslot, in_ring
+     - in_ring is high for OK, SHORT and LONG of a bound slot
+   * - is_pilot, pidx
+     - pilot_mask[sym] of the binding and the number of mask bits below sym
+   * - beats
+     - stored beats for OK, SHORT and LONG, beats received for NO_JOB, zero
+       otherwise
+
+Ring slots
+----------
+
+A free bitmap holds CFG.ring_symbols bits. Allocation takes the lowest free
+slot and records the owning context. A slot is freed by a pulse of
+rslot_release_ls or rslot_release_eq, by the unit itself when the symbol
+ends LATE or is flushed while it is stored, by a ctx_flush of its owner, and
+when ctx_cfg.valid of its owner falls, which catches a slot that no reader
+released. ring_full pulses in the cycle after an allocation that took the
+last free slot, when another symbol of a bound slot can follow (s below 13,
+or a loaded context for the next slot number), and in the cycle after a
+symbol found no free slot.
+
+Pilot symbols
+-------------
+
+At the first beat of a stored pilot symbol with pilot index p, every eligible
+user with pilot_ready[ctx][p][u] low is aborted. abort_req carries the user
+mask and REC_PILOT_LATE, and one REC_PILOT_LATE record is written for each
+of those users. The stored beats of a pilot symbol are forwarded on
+meas_beat in the cycle they are written to the ring, with last set on beat
+E - 1.
+
+A pilot symbol that is MISSING, SHORT, LATE, FLUSHED for lack of a ring slot,
+or duplicated aborts every eligible user, with one REC_PILOT_LOST record
+each and one abort_req for the mask.
+
+Records
+-------
+
+Records are formed from a job queue of 32 entries by one writer, at one
+record event a cycle at most, lowest user first. Each record has ctx and
+slot of its symbol. Fault records have all_users set, user 0 and count 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Records
+   * - MISSING, SHORT, LONG, LATE of a bound slot
+     - REC_SYM_MISSING, REC_SYM_SHORT, REC_SYM_LONG or REC_SYM_LATE
+   * - the same on a data symbol, or FLUSHED for lack of a ring slot
+     - REC_COUNT_SYMBOL for each eligible user with a nonzero count
+   * - the same on a pilot symbol
+     - REC_PILOT_LOST for each eligible user
+   * - wrong slot
+     - REC_SYM_LATE with the beat's slot and symbol
+   * - duplicate in a bound slot
+     - REC_SYM_DUP, and REC_PILOT_LOST per eligible user on a pilot symbol
+   * - first symbol of a slot without a job
+     - REC_NO_JOB with all_users set, once per slot
+   * - each symbol of a slot without a job
+     - REC_COUNT_NO_JOB with count = received beats x lanes, at its end
+   * - pilot late
+     - REC_PILOT_LATE for each late user
+
+The count of REC_COUNT_SYMBOL is lost x CFG.num_antennas, where lost is the
+number of the user's subcarriers that will not be equalized. With lo =
+12 x prb_start and hi = lo + 12 x prb_count, lost is hi - lo for MISSING,
+LATE and FLUSHED, and hi - min(max(k, lo), hi) for SHORT, where k = kept
+beats / G (integer division) is the number of complete subcarriers.
+
+User records are formed only while ctx_cfg of the job's context is valid and
+has the epoch captured at the binding; otherwise only the fault record is
+written. When the queue is full, jobs that arrive from the symbol tracker
+are lost, and the event emitter waits instead of dropping anything. The
+tracker adds at most three jobs a cycle, and the queue only fills when a
+source changes slot or symbol fields on nearly every beat.
+
+Sample counters
+---------------
+
+idle_inc counts the samples (lanes per beat) of stored beats whose PRB, sc /
+12, is outside every user of the bound context with users[u].valid set. A
+symbol found LATE after some beats were stored keeps those beats in
+idle_inc. drop_inc counts the samples of every beat that is not stored,
+whatever the reason. Both are registered one cycle after the beat is
+tracked.
+
+Flush
+-----
+
+On ctx_flush[c] with c bound to the slot in progress, the slot becomes
+unbound for its remaining symbols. A symbol being stored ends FLUSHED and its
+remaining beats are dropped. Later symbols of the slot are dropped, their
+events and every queued event of c that leaves after the flush have has_job
+low and status FLUSHED, and no user records are formed for c. Every ring slot
+owned by c is freed in the same cycle. A pending pilot-late abort of c is
+dropped.
+
+busy[c] is high while the slot in progress is bound to c, while the event
+table of a slot bound to c still has events to send, while an abort of c
+waits, and while the record job queue is not empty or the record writer is
+working (for either context).
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - beat accepted to ring_wr and meas_beat valid
+     - 2
+   * - beat accepted to idle_inc and drop_inc
+     - 2
+   * - deciding beat to symbol event, table free
+     - 3 to 4
+   * - tick to the last event of the old slot
+     - up to 17
+   * - record job to record event
+     - 1 for a fault record, then two cycles a user
+
+Reset
+-----
+
+Reset clears the timer to slot 255, the binding, both event tables, the
+ring bitmap (every slot free), the job queue and the record writer. The ring
+contents are untouched, and no event or release is sent for symbols in
+flight. Beats are accepted from the first cycle after reset.
