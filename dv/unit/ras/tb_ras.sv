@@ -632,6 +632,7 @@ module tb_ras;
     if (irq_lost_seen != model_lost) fail("irq_rec_lost pulses");
     if (stat.rec_wr_ptr != seq[15:0]) fail("rec_wr_ptr");
     if (irq_record_seen != responses_good) fail("irq_record pulses");
+    if ($test$plusargs("expect_full") && irq_full_seen == 0) fail("irq_rec_full never pulsed");
     if (64'(irq_dma_error_seen) != sum_dma_err) fail("irq_dma_error pulses");
     if (check_timing && max_latency >= 2000)
       fail($sformatf("record waited %0d cycles", max_latency));
