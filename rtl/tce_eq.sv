@@ -295,7 +295,7 @@ module tce_eq
   endfunction
 
   // Pilot index of a pilot symbol
-  function automatic pidx_t pilot_index(logic [13:0] mask, sym_t sym);
+  function automatic pidx_t pilot_order(logic [13:0] mask, sym_t sym);
     int count;
     count = 0;
     for (int s = 0; s < SYMS_PER_SLOT; s++) begin
@@ -371,8 +371,8 @@ module tce_eq
         lead_user = layer_user_q[l];
       end
     end
-    pidx0 = pilot_index(ctx_cfg[cur_q.ctx].pilot_mask, t0_q);
-    pidx1 = pilot_index(ctx_cfg[cur_q.ctx].pilot_mask, t1_q);
+    pidx0 = pilot_order(ctx_cfg[cur_q.ctx].pilot_mask, t0_q);
+    pidx1 = pilot_order(ctx_cfg[cur_q.ctx].pilot_mask, t1_q);
     alpha = 16'(32'(step_q) * 32'(recip(span_q)));
     present = (seg_count[cur_q.ctx][pidx0] > (SEG_W + 1)'(seg_q))
         && (seg_count[cur_q.ctx][pidx1] > (SEG_W + 1)'(seg_q));

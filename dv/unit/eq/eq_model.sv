@@ -1,5 +1,7 @@
 // Equalizer reference model
+/* verilator lint_off DECLFILENAME */
 package eq_model_pkg;
+  /* verilator lint_on DECLFILENAME */
 
   import tce_pkg::*;
 
@@ -132,7 +134,7 @@ package eq_model_pkg;
     int index;
     int quad;
     int rem;
-    phi   = (phase_step * k) & 16'hFFFF;
+    phi   = (phase_step * k) & 32'hFFFF;
     index = ((phi + 32) >> 6) & 1023;
     quad  = index >> 8;
     rem   = index & 255;

@@ -1,4 +1,3 @@
-rtl/tce_lint.vlt
 rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_fifo.sv

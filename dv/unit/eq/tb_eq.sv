@@ -1,4 +1,10 @@
 // Equalizer unit testbench
+
+// Class members and model locals are read in part, and monitors update the
+// model's queues in place, so these warnings do not point at design faults.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off DECLFILENAME */
 module tb_eq;
 
   import tce_pkg::*;
@@ -147,14 +153,14 @@ module tb_eq;
     int                prb_user [$];
     seg_entry_t        cur;
     bit                open;
-    logic       [31:0] prev_key;
+    logic       [63:0] prev_key;
     s.segs.delete();
     open = 0;
     prev_key = '1;
     for (int prb = 0; prb < s.carrier_prb; prb++) begin
       seg_entry_t        e;
       int                n;
-      logic       [31:0] key;
+      logic       [63:0] key;
       e = '0;
       n = 0;
       for (int u = 0; u < s.users.size(); u++) begin
@@ -169,7 +175,7 @@ module tb_eq;
           end
         end
       end
-      key = {e.layer_valid, e.layer_user, e.layer_port, e.sym_first, e.sym_last};
+      key = 64'({e.layer_valid, e.layer_user, e.layer_port, e.sym_first, e.sym_last});
       if (n == 0) begin
         if (open) s.segs.push_back(cur);
         open = 0;
@@ -406,12 +412,12 @@ module tb_eq;
           longint m;
           int     ex;
           for (int a = 0; a < NUM_ANT; a++) begin
-            interp(r0.w[l][a].re, r0.w_exp, r1.w[l][a].re, r1.w_exp, alpha, m, ex);
+            interp(64'(r0.w[l][a].re), r0.w_exp, 64'(r1.w[l][a].re), r1.w_exp, alpha, m, ex);
             w[l][a].re = 16'(m);
-            interp(r0.w[l][a].im, r0.w_exp, r1.w[l][a].im, r1.w_exp, alpha, m, ex);
+            interp(64'(r0.w[l][a].im), r0.w_exp, 64'(r1.w[l][a].im), r1.w_exp, alpha, m, ex);
             w[l][a].im = 16'(m);
           end
-          interp(r0.nv_mant[l], r0.nv_exp[l], r1.nv_mant[l], r1.nv_exp[l], alpha, m, ex);
+          interp(64'(r0.nv_mant[l]), r0.nv_exp[l], 64'(r1.nv_mant[l]), r1.nv_exp[l], alpha, m, ex);
           code[l] = noise_code(m, ex);
         end
         fallback = r0.fallback || r1.fallback;
