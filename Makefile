@@ -33,7 +33,7 @@ SLANG_LINT := slang -Werror --error-limit=50
 	mutants mutants-ci mutants-draw
 
 help:
-	@echo "make lint | test | elab | mutants | mutants-draw N=<count>"
+	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count>"
 
 # Fail early and by name when a design file is missing
 check-files:
@@ -58,7 +58,7 @@ lint-format:
 	done; exit $$bad
 
 test:
-	$(PYTHON) scripts/regress.py
+	$(PYTHON) scripts/regress.py $(RUNS)
 
 # Undriven and multiply driven bits come from Verilator on the synthesis view.
 # Latches, loops and conflicting drivers come from Yosys.

@@ -46,7 +46,7 @@ module tce_fifo #(
     end
   end
 
-  // Occupancy
+  // Count entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -59,7 +59,7 @@ module tce_fifo #(
     end
   end
 
-  // Storage pointers
+  // Advance the pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
@@ -171,7 +171,7 @@ module tce_fifo #(
   end
 
 `ifndef SYNTHESIS
-  // Assertions
+  // Check invariants
   if ((2 ** COUNT_W) - 1 > DEPTH) begin : g_count_check
     count_bounded_a :
     assert property (@(posedge clk) disable iff (!rst_n) count_q <= FULL_COUNT);

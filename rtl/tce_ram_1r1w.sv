@@ -33,7 +33,7 @@ module tce_ram_1r1w #(
     end
   end
 
-  // Assertions
+  // Check invariants
   wr_addr_in_range_a :
   assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH);
 

@@ -75,7 +75,7 @@ module tce_ram_1r1w_macro #(
     wr_data_pad[WIDTH-1:0] = wr_data;
   end
 
-  // Macro array
+  // Place the macro array
   for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
     for (genvar col_index = 0; col_index < COLS; col_index++) begin : g_col
       tce_ram_1r1w_tile #(

@@ -30,7 +30,7 @@ module tce_ram_sp #(
     end
   end
 
-  // Assertions
+  // Check invariants
   addr_in_range_a :
   assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
 

@@ -68,7 +68,7 @@ module tce_ram_sp_macro #(
     wdata_pad[WIDTH-1:0] = wdata;
   end
 
-  // Macro array
+  // Place the macro array
   for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
     for (genvar col_index = 0; col_index < COLS; col_index++) begin : g_col
       tce_ram_sp_tile #(

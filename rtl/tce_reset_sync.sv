@@ -21,7 +21,7 @@ module tce_reset_sync (
   assign rst_sync_n = sync_q[STAGES-1];
 
 `ifndef SYNTHESIS
-  // Assertions
+  // Check invariants
   // Start one edge into reset, because flops that power up with rst_n already
   // low see no falling edge before the first clock
   held_in_reset_a :

@@ -9,7 +9,7 @@ module tce_secded_dec (
   localparam int unsigned DATA_W = 32;
   localparam int unsigned CHECK_W = 7;
 
-  // Same matrix as tce_secded_enc
+  // Keep this matrix equal to the one in tce_secded_enc
   localparam logic [CHECK_W-1:0][DATA_W-1:0] ROW_MASK = '{
       32'hFFFC_0000,
       32'hF803_FE00,
@@ -55,7 +55,7 @@ module tce_secded_dec (
   assign uncorrectable = (syndrome != '0) && !corrected;
 
 `ifndef SYNTHESIS
-  // Assertions
+  // Check invariants
   always_comb begin
     one_flip_at_most_a : assert ($onehot0(flip));
     exclusive_flags_a : assert (!(corrected && uncorrectable));

@@ -26,7 +26,7 @@ module tce_skid #(
   assign push = in_valid && in_ready;
   assign out_free = out_ready || !out_valid_q;
 
-  // Valid flags
+  // Update the valid flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
@@ -48,7 +48,7 @@ module tce_skid #(
     end
   end
 
-  // Output register loads from the skid entry first
+  // Load the output, from the skid entry first
   always_ff @(posedge clk) begin
     if (out_free) begin
       if (skid_valid_q) begin
@@ -67,7 +67,7 @@ module tce_skid #(
   end
 
 `ifndef SYNTHESIS
-  // Assertions
+  // Check invariants
   skid_implies_out_a :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> out_valid_q);
 
