@@ -1,0 +1,46 @@
+// Ingress internal types
+package tce_ingress_pkg;
+  import tce_pkg::*;
+
+  typedef enum logic [2:0] {
+    JOB_SYMBOL     = 3'd0,
+    JOB_DUP        = 3'd1,
+    JOB_WRONG_SLOT = 3'd2,
+    JOB_NO_JOB     = 3'd3,
+    JOB_PILOT_LATE = 3'd4
+  } job_kind_e;
+
+  // Work for the record writer
+  typedef struct packed {
+    job_kind_e            kind;
+    ctx_t                 ctx;
+    epoch_t               epoch;
+    slot_t                slot;
+    sym_t                 sym;
+    sym_status_e          status;
+    logic                 is_pilot;
+    logic                 first;
+    logic [15:0]          beats;
+    logic [MAX_USERS-1:0] users;
+  } rec_job_t;
+
+  // Result of one symbol for the event table
+  typedef struct packed {
+    logic        bank;
+    sym_t        sym;
+    sym_status_e status;
+    rslot_t      rslot;
+    logic        in_ring;
+    beats_t      beats;
+  } sym_result_t;
+
+  // Slot binding, captured at the tick
+  typedef struct packed {
+    logic        has_job;
+    ctx_t        ctx;
+    epoch_t      epoch;
+    slot_t       slot;
+    logic [13:0] pilot_mask;
+  } slot_bind_t;
+
+endpackage
