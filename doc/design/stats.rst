@@ -1,0 +1,242 @@
+tce_stats
+=========
+
+tce_stats measures each port's timing ramp during the measurement pass, and
+builds one segment record per segment and pilot symbol during the estimation
+pass. A record holds the segment mean channel of every layer with the port's
+timing ramp removed, the noise variance of the segment, the phase step of
+every layer and a fault flag per layer. The 8x8 interference covariance of
+the IRC path is not built in this release (en_irc has no effect yet), and the
+cov field is driven to zero with cov_exp zero.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Function
+   * - ctx_cfg
+     - in
+     - ctx_cfg_t per context
+     - comb, group_multi, sym_first and pilot_mask of the users
+   * - ctx_flush
+     - in
+     - NUM_CTX
+     - drop all work of the context
+   * - meas_est_valid, meas_est
+     - in
+     - meas_est_t
+     - measurement estimates, never stalled
+   * - sym_event_valid, sym_event
+     - in
+     - sym_event_t
+     - not used in this release
+   * - stats_re_valid, stats_re_ready, stats_re
+     - in, out, in
+     - stats_re_t
+     - every RE of the estimation pass
+   * - chan_est_valid, chan_est_ready, chan_est
+     - in, out, in
+     - chan_est_t
+     - channel estimates from tce_finterp
+   * - seg_rd_valid, seg_rd_req, seg_rd_entry
+     - out, out, in
+     - seg_rd_req_t, seg_entry_t
+     - segment table, entry returned in the next cycle
+   * - seg_rec_valid, seg_rec_ready, seg_rec
+     - out, in, out
+     - seg_rec_t
+     - segment records to tce_solve
+   * - sat_event
+     - out
+     - 1
+     - high in a cycle in which a result saturated
+   * - busy
+     - out
+     - NUM_CTX
+     - work of the context is held
+
+In this section all values are integers. rnd(x, n) is the team rounding (add
+2^(n-1), shift right arithmetically by n, and a left shift by -n when
+n <= 0), sat16 limits to -32768 to 32767 with a saturation event, and
+bitlen(x) is the position of the leading one plus one (0 for x = 0). A
+complex product is formed exactly and each component is rounded on its own.
+NA is the build's antenna count, and only antennas below NA are used.
+
+Timing ramp
+-----------
+
+Each (user, port) of the measurement pass is a stream of estimates at
+increasing subcarriers. The position spacing S is D for a user whose comb
+group has one port and 4D for a multi-port group (group_multi), so
+log2(S) = log2(D) + 2 group_multi. The stream keeps an anchor: its subcarrier
+and its estimate for each antenna group. For an estimate at subcarrier sc:
+
+* with first set, the estimate becomes the anchor and the correlation sum is
+  cleared;
+* when sc - anchor = S, the products h(sc) conj(h(anchor)) over the beat's
+  antennas are added to the sum, and the estimate becomes the anchor;
+* when sc - anchor < S (the last block of a despread group, which overlaps
+  the one before), the estimate is ignored;
+* when sc - anchor > S, the estimate becomes the anchor without a product.
+
+Both antenna group beats of a position follow the same rule, and the anchor
+subcarrier moves on the beat of the last group. The sum C has 48-bit signed
+components. With last set on the last group's beat, C goes to a vectoring
+CORDIC:
+
+1. If C is zero the angle is zero. Otherwise, with
+   k = max(0, bitlen(max(|re|, |im|)) - 22), x = rnd(re, k), y = rnd(im, k).
+2. If x < 0, then x = -x, y = -y and z = 2^19, else z = 0.
+3. For i = 0 to 15: when y >= 0, x, y, z become x + (y >> i),
+   y - (x >> i), z + A[i], and otherwise x - (y >> i), y + (x >> i),
+   z - A[i], with arithmetic shifts and A[i] = round(2^20 atan(2^-i) / 2 pi),
+   which is 131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326,
+   163, 81, 41, 20, 10, 5.
+4. The angle is rnd(z, 4) taken modulo 2^16 as a signed 16-bit value, in
+   units of 2^-16 turn.
+
+The phase step is rnd(angle, log2(S)), so that h[sc + 1] is close to
+h[sc] exp(j 2 pi phase_step / 2^16). It is stored for (ctx, user, port) when
+the pass is the user's first pilot symbol, whose pidx is the number of bits of
+pilot_mask below sym_first. Later pilot symbols are measured the same way but
+do not change the stored value, so every pilot symbol of the slot uses one
+ramp. The stored value is ready 24 cycles after the last estimate of the
+stream.
+
+Segments of the estimation pass
+-------------------------------
+
+The estimation pass covers every segment of the context in order, and
+tce_ls sends exactly 12 prb_count REs of each segment. A segment's layers
+are the valid layers of its table entry. A layer takes part in the pass when
+at least one RE of the segment has a lane with its (user, port), and then
+tce_finterp sends 12 prb_count channel estimates of it. A record is sent for
+a segment in which at least one layer takes part, and last is set on the
+final record of the pass. A valid layer that does not take part has zero
+mean channel and its layer_fault set.
+
+Residual noise
+--------------
+
+For every layer l that takes part, with cnt_l lanes in the segment, the
+reference is ref[l][a] = sat16(rnd(SH[l][a] R(cnt_l), 22)), where SH is the
+sum of the lanes' h_ls over the segment and R(n) = floor((2^23 + n) / 2n) is
+the reciprocal table, 2^22 / n rounded half up, for n from 1 to 127. For an
+RE with lanes, each antenna's residual is
+
+  r[a] = y[a] - sum over the RE's lanes of rnd(ref[l][a] pilot_l, 15),
+
+kept exact. E_port is the sum of |r|^2 over these REs and the antennas. An
+RE with no lane adds |y|^2 to E_free. N counts the REs with lanes, F the REs
+without, and P the layers that take part. When N > P the pass contributes
+E_port + E_free with N - P + F degrees of freedom, and otherwise only E_free
+with F. The contribution replaces the segment's slot sums on its first pilot
+symbol (the lowest pilot symbol of pilot_mask at or after the entry's
+sym_first) and is added to them on later ones, giving E_acc and D_acc.
+
+Mean channel and spread
+-----------------------
+
+Each channel estimate of a layer that takes part is rotated back by its
+port's ramp. With off = sc - 12 prb_first and
+theta = (phase_step off) mod 2^16, a rotation CORDIC gives c and s:
+
+1. q = ((theta + 2^13) >> 14) mod 4 and r = theta - 2^14 q as a signed
+   value in [-2^13, 2^13), z = 16 r, x = 79594 (2^17 over the CORDIC gain,
+   rounded) and y = 0.
+2. For i = 0 to 15: when z >= 0, x, y, z become x - (y >> i),
+   y + (x >> i), z - A[i], and otherwise x + (y >> i), y - (x >> i),
+   z + A[i].
+3. (c, s) is (x, y), (-y, x), (-x, -y) or (y, -x) for q = 0, 1, 2 or 3.
+
+The rotated estimate is h' = sat16(rnd(h (c - j s), 17)) per component. Over
+the segment, S1[l][a] is the sum of h' and S2[l] the sum of |h'|^2 over the
+antennas, both exact. With pc = prb_count and R3 = 5592405 (2^24 / 3
+rounded), the mean with 8 fraction bits is m8 = rnd(S1 R3, 17 + pc). With B
+the largest bitlen of |m8| over the layers that take part and their antennas
+and components, and sh = B - 15, the record carries
+h_mean = sat16(rnd(m8, sh)) and h_exp = sh - 23, or zero mantissas and
+h_exp = -23 when B is zero. The spread of layer l is
+X_l = 12 pc S2[l] - sum over antennas of |S1[l][a]|^2, which is exact and
+never negative.
+
+Noise variance
+--------------
+
+F24(x) normalizes an unsigned value to a 24-bit mantissa: with b = bitlen(x),
+it is (x, 0) when b <= 24, and otherwise (m, b - 24) with m = rnd(x, b - 24),
+where m = 2^24 becomes 2^23 with the exponent one higher. The noise is the
+sum of these terms, each a product q and an exponent e:
+
+* the residual term, when D_acc > 0: (m, e) = F24(E_acc), q = m R(D_acc),
+  e' = e - 22;
+* for every layer that takes part: (m, e) = F24(X_l), q = m R9 with
+  R9 = 7456540 (2^26 / 9 rounded), e' = e - 28 - 2 pc, which divides by
+  (12 pc)^2.
+
+With emax the largest e' of the terms with q > 0, the sum is
+T = sum of rnd(q, emax - e'), where a shift above 63 gives zero. When T is
+zero, noise_mant = 0 and noise_exp = 0. Otherwise s = bitlen(T) - 16,
+noise_mant = rnd(T, s) (2^16 becomes 2^15 with s one higher) and
+noise_exp = emax + s - 30 - log2(NA), limited to -64 to 63 with a saturation
+event. The noise is thus the mean residual power per RE and antenna plus the
+mean spread per subcarrier and antenna of every layer.
+
+Record fields
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ctx, pidx, sym
+     - those of the pass
+   * - seg, entry
+     - the segment index and its table entry
+   * - h_mean, h_exp
+     - mean channel as above
+   * - noise_mant, noise_exp
+     - noise variance as above
+   * - cov, cov_exp
+     - zero
+   * - phase_step
+     - the stored phase step of each valid layer's (user, port), zero for
+       invalid layers
+   * - layer_fault
+     - a channel estimate or an RE lane of the layer had fault set, or the
+       layer is valid and did not take part
+   * - last
+     - the final record of the pass
+
+Ordering and buffering
+----------------------
+
+stats_re and chan_est are handled by two independent paths, so a lag of
+chan_est behind stats_re never stalls tce_ls. The RE path buffers two
+segments of REs and keeps up to 256 finished segment results. The channel
+path accumulates up to eight consecutive segments at once, because the
+streams of different ports may be up to a few segments apart. A chan_est
+beat beyond that window waits. Records leave in segment order. The final
+record of a pass is held until the last segment of the pass is finished, so
+that last can be set on it.
+
+Flush and busy
+--------------
+
+On ctx_flush[c] every beat, partial segment, result and record of context c
+is dropped within 32 cycles, and no transfer of context c is sent afterwards.
+Phase steps already stored are kept, because a flushed context is reloaded
+before it is used again. busy[c] is high while any of those is held, and in
+the cycle after a record of context c has been taken.
+
+Reset
+-----
+
+Every control register is reset by rst_n. stats_re_ready and chan_est_ready
+are high in the first cycle after reset.
