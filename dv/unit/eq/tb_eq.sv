@@ -232,7 +232,7 @@ module tb_eq;
       int    first;
       int    last;
       u.prb_start = prb;
-      u.prb_count = range(1, 5);
+      u.prb_count = (do_late_abort && s.users.size() == 0) ? range(12, 16) : range(1, 5);
       if (u.prb_start + u.prb_count > s.carrier_prb) u.prb_count = s.carrier_prb - u.prb_start;
       u.layers = (mode_layers == 0) ? range(1, 4) : mode_layers;
       // Symbol range with at least one pilot symbol inside
@@ -299,8 +299,12 @@ module tb_eq;
     if (do_abort) begin
       s.aborted[range(0, s.users.size()-1)] = 1;
     end
+    // Abort the user with the widest allocation, so that its packets are long
     if (do_late_abort) begin
-      s.late_abort_user = range(0, s.users.size() - 1);
+      s.late_abort_user = 0;
+      foreach (s.users[u]) begin
+        if (s.users[u].prb_count > s.users[s.late_abort_user].prb_count) s.late_abort_user = u;
+      end
     end
     return s;
   endfunction
@@ -934,8 +938,7 @@ module tb_eq;
     s = scn_list[0];
     u = s.late_abort_user;
     late_key = beat_key(s.slot_num, u);
-    while (!expected.exists(late_key) || open_count.exists(late_key) == 0) @(negedge clk);
-    repeat (range(0, 50)) @(negedge clk);
+    while (!open_count.exists(late_key) || open_count[late_key] == 0) @(negedge clk);
     $display("[%0d] aborting user %0d of slot %0d", cycle, u, s.slot_num);
     user_abort[s.ctx][u] = 1'b1;
   endtask
