@@ -251,15 +251,15 @@ def apply_row(row, target):
     return None
 
 
-def run_row(row, root):
-    identifier, file, number, _, _, _, run_name = row
+def run_row(row, root, timeout):
+    identifier, _, _, _, _, _, run_name = row
     target = root / identifier
     copy_tree(target / "tree")
     reason = apply_row(row, target / "tree")
     if reason:
         return identifier, reason
     results = regress.run_tests(target / "tree", target / "build", [run_name], parallel=1,
-                                quiet=True, jobs=2, extra_flags=["-Wno-fatal"])
+                                quiet=True, jobs=2, extra_flags=["-Wno-fatal"], timeout=timeout)
     status = results.get(run_name, "fail")
     return identifier, {"pass": "survived", "fail": "killed", "nobuild": "no build",
                         "timeout": "time-out"}[status]
@@ -284,8 +284,11 @@ def run():
     if needed:
         baseline = regress.run_tests(pathlib.Path(".").resolve(), root / "baseline", needed,
                                      quiet=True)
+    # A mutant that runs far longer than its baseline counts as a time-out
+    timeouts = {}
     for run_name in needed:
-        print(f"baseline {run_name}: {baseline.get(run_name)}")
+        timeouts[run_name] = int(max(60, 5 * regress.DURATIONS.get(run_name, 60)))
+        print(f"baseline {run_name}: {baseline.get(run_name)}, time-out {timeouts[run_name]} s")
 
     outcomes = {}
     live_rows = [row for row in rows if baseline.get(row[6]) == "pass"]
@@ -293,7 +296,7 @@ def run():
         if baseline.get(row[6]) != "pass":
             outcomes[row[0]] = "baseline fails"
     with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
-        futures = [pool.submit(run_row, row, root) for row in live_rows]
+        futures = [pool.submit(run_row, row, root, timeouts[row[6]]) for row in live_rows]
         for future in concurrent.futures.as_completed(futures):
             identifier, outcome = future.result()
             outcomes[identifier] = outcome

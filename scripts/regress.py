@@ -7,6 +7,7 @@ import os
 import pathlib
 import subprocess
 import sys
+import time
 import zlib
 
 VERILATOR_FLAGS = [
@@ -18,6 +19,7 @@ VERILATOR_FLAGS = [
 WAIVERS = "rtl/tce_lint.vlt"
 BUILD_TIMEOUT = 1200
 RUN_TIMEOUT = int(os.environ.get("TCE_RUN_TIMEOUT", "600"))
+DURATIONS = {}
 
 
 def find_tests(tree):
@@ -75,8 +77,9 @@ def build(tree, name, folder, top, build_root, jobs, extra_flags=()):
     return ok and (out / "obj" / f"V{top}").exists(), log
 
 
-def run(tree, name, top, run_name, plusargs, build_root):
+def run(tree, name, top, run_name, plusargs, build_root, timeout=RUN_TIMEOUT):
     """Run one test run, return 'pass', 'fail' or 'timeout' and the log path."""
+    start = time.monotonic()
     out = build_root / name
     log = out / f"{run_name}.log"
     seed = zlib.crc32(run_name.encode()) % 1000000 + 1
@@ -87,16 +90,18 @@ def run(tree, name, top, run_name, plusargs, build_root):
         handle.flush()
         try:
             result = subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=RUN_TIMEOUT, check=False)
+                                    stdin=subprocess.DEVNULL, timeout=timeout, check=False)
         except subprocess.TimeoutExpired:
             return "timeout", log
+    DURATIONS[run_name] = time.monotonic() - start
     lines = log.read_text(errors="replace").splitlines()
     passed = any(line.startswith("PASS") for line in lines)
     failed = any(line.startswith("FAIL") for line in lines)
     return ("pass" if result.returncode == 0 and passed and not failed else "fail"), log
 
 
-def run_tests(tree, build_root, only=None, parallel=4, quiet=False, jobs=None, extra_flags=()):
+def run_tests(tree, build_root, only=None, parallel=4, quiet=False, jobs=None, extra_flags=(),
+              timeout=RUN_TIMEOUT):
     """Build and run tests, return {run name: status}."""
     tests = find_tests(tree)
     plan = []
@@ -124,7 +129,7 @@ def run_tests(tree, build_root, only=None, parallel=4, quiet=False, jobs=None, e
             for run_name, plusargs in runs:
                 if ok:
                     pending[pool.submit(run, tree, name, top, run_name, plusargs,
-                                        build_root)] = run_name
+                                        build_root, timeout)] = run_name
                 else:
                     results[run_name] = "nobuild"
                     if not quiet:
