@@ -259,5 +259,10 @@ written from this page. Each run starts from random state with a fixed seed.
    * - prims_reset
      - 200 assertions and releases of rst_n at random points in the cycle
 
-All five runs pass with make test. No gate-level or formal run of the
-primitives has been made.
+All five runs pass with make test.
+
+The decoder was also synthesized between two registers with Yosys and abc onto
+the ASAP7 RVT cells and timed with OpenSTA at the slow corner without wire
+load. Its longest path is about 600 ps against the 2,712 ps clock, so it can
+sit in the same stage as the RAM read. No gate-level simulation or formal proof
+of the primitives has been made.
