@@ -4,9 +4,9 @@
 // synchronous use of the asynchronous reset. No logic samples it that way.
 lint_off -rule SYNCASYNCNET
 
-// The shared package holds constants for every unit and build, and no single
-// build uses all of them
-lint_off -rule UNUSEDPARAM -file "*rtl/tce_pkg.sv"
+// Packages hold constants for every unit and build, and no single build or
+// unit uses all of them
+lint_off -rule UNUSEDPARAM -file "*rtl/tce_*pkg.sv"
 
 // Testbench processes use blocking assignments and initialized variables on
 // purpose to sequence stimulus, and are never synthesized
