@@ -1,0 +1,302 @@
+// Channel statistics
+module tce_stats
+  import tce_pkg::*;
+#(
+    parameter tce_cfg_t CFG = TCE_CFG
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg,
+    input  logic        [NUM_CTX-1:0] ctx_flush,
+    input  logic                      meas_est_valid,
+    input  meas_est_t                 meas_est,
+    input  logic                      sym_event_valid,
+    input  sym_event_t                sym_event,
+    input  logic                      stats_re_valid,
+    output logic                      stats_re_ready,
+    input  stats_re_t                 stats_re,
+    input  logic                      chan_est_valid,
+    output logic                      chan_est_ready,
+    input  chan_est_t                 chan_est,
+    output logic                      seg_rd_valid,
+    output seg_rd_req_t               seg_rd_req,
+    input  seg_entry_t                seg_rd_entry,
+    output logic                      seg_rec_valid,
+    input  logic                      seg_rec_ready,
+    output seg_rec_t                  seg_rec,
+    output logic                      sat_event,
+    output logic        [NUM_CTX-1:0] busy
+);
+
+  localparam int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40;
+  localparam int unsigned RESULT_DEPTH = 256;
+  localparam int unsigned GEN_W = 2;
+
+  typedef logic [GEN_W-1:0] gen_t;
+
+  typedef struct packed {
+    gen_t                  gen;
+    ctx_t                  ctx;
+    pidx_t                 pidx;
+    sym_t                  sym;
+    seg_t                  seg;
+    seg_entry_t            entry;
+    logic                  pass_end;
+    logic [47:0]           energy_port;
+    logic [47:0]           energy_free;
+    logic [4:0]            port_res;
+    logic [4:0]            free_res;
+    logic [MAX_LAYERS-1:0] present;
+    logic [MAX_LAYERS-1:0] fault;
+  } result_t;
+
+  // Symbol events carry nothing the statistics need in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_event = ^{sym_event_valid, sym_event};
+
+  // --------------------------------------------------------------------------
+  // Timing ramps
+  // --------------------------------------------------------------------------
+  phase_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store;
+  logic   [NUM_CTX-1:0]                               timing_busy;
+
+  tce_stats_timing #(
+      .CFG(CFG)
+  ) u_timing (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .meas_est_valid(meas_est_valid),
+      .meas_est      (meas_est),
+      .phase_store   (phase_store),
+      .busy          (timing_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Segment table port, the channel path first
+  // --------------------------------------------------------------------------
+  logic        resid_req_valid;
+  seg_rd_req_t resid_req;
+  logic        chan_req_valid;
+  seg_rd_req_t chan_req;
+
+  assign seg_rd_valid = resid_req_valid || chan_req_valid;
+  assign seg_rd_req   = chan_req_valid ? chan_req : resid_req;
+
+  // --------------------------------------------------------------------------
+  // Residual path
+  // --------------------------------------------------------------------------
+  result_t               res_in;
+  logic                  res_in_valid;
+  logic                  res_in_ready;
+  logic                  resid_sat;
+  logic    [NUM_CTX-1:0] resid_busy;
+  gen_t    [NUM_CTX-1:0] gen_q;
+
+  tce_stats_resid #(
+      .CFG(CFG)
+  ) u_resid (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_cfg        (ctx_cfg),
+      .ctx_flush      (ctx_flush),
+      .stats_re_valid (stats_re_valid),
+      .stats_re_ready (stats_re_ready),
+      .stats_re       (stats_re),
+      .seg_req_valid  (resid_req_valid),
+      .seg_req        (resid_req),
+      .seg_req_grant  (!chan_req_valid),
+      .seg_entry      (seg_rd_entry),
+      .res_valid      (res_in_valid),
+      .res_ready      (res_in_ready),
+      .res_ctx        (res_in.ctx),
+      .res_pidx       (res_in.pidx),
+      .res_sym        (res_in.sym),
+      .res_seg        (res_in.seg),
+      .res_entry      (res_in.entry),
+      .res_pass_end   (res_in.pass_end),
+      .res_energy_port(res_in.energy_port),
+      .res_energy_free(res_in.energy_free),
+      .res_port_res   (res_in.port_res),
+      .res_free_res   (res_in.free_res),
+      .res_present    (res_in.present),
+      .res_fault      (res_in.fault),
+      .sat_event      (resid_sat),
+      .busy           (resid_busy)
+  );
+
+  assign res_in.gen = gen_q[res_in.ctx];
+
+  // Count flushes, so that queued results of a flushed context are dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_flush[c]) gen_q[c] <= gen_q[c] + gen_t'(1);
+      end
+    end
+  end
+
+  logic    res_out_valid;
+  logic    res_out_ready;
+  result_t res_out;
+  logic    res_stale;
+  logic    res_pop;
+  logic [$clog2(RESULT_DEPTH+1)-1:0] res_count;
+
+  tce_fifo #(
+      .T    (result_t),
+      .DEPTH(RESULT_DEPTH)
+  ) u_results (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (res_in_valid),
+      .in_ready (res_in_ready),
+      .in_data  (res_in),
+      .out_valid(res_out_valid),
+      .out_ready(res_out_ready),
+      .out_data (res_out),
+      .count    (res_count)
+  );
+
+  assign res_stale     = res_out_valid && (res_out.gen != gen_q[res_out.ctx]);
+  assign res_out_ready = res_stale || res_pop;
+
+  // Results of each context still queued
+  logic [NUM_CTX-1:0][$clog2(RESULT_DEPTH+1)-1:0] queued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        queued_q[c] <= queued_q[c] +
+            ($clog2(RESULT_DEPTH + 1))'(res_in_valid && res_in_ready && res_in.ctx == ctx_t'(c)) -
+            ($clog2(RESULT_DEPTH + 1))'(res_out_valid && res_out_ready && res_out.ctx == ctx_t'(c));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Channel path
+  // --------------------------------------------------------------------------
+  logic                         head_valid;
+  ctx_t                         head_ctx;
+  pidx_t                        head_pidx;
+  seg_t                         head_seg;
+  logic  [ MAX_LAYERS-1:0][4:0] head_count;
+  logic  [ MAX_LAYERS-1:0]      head_fault;
+  logic                         head_release;
+  logic                         fin_rd_en;
+  logic  [            1:0]      fin_rd_layer;
+  logic  [CHAN_WORD_W-1:0]      fin_rd_data;
+  logic                         chan_sat;
+  logic  [    NUM_CTX-1:0]      chan_busy;
+
+  tce_stats_chan #(
+      .CFG        (CFG),
+      .CHAN_WORD_W(CHAN_WORD_W)
+  ) u_chan (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .chan_est_valid(chan_est_valid),
+      .chan_est_ready(chan_est_ready),
+      .chan_est      (chan_est),
+      .phase_store   (phase_store),
+      .seg_req_valid (chan_req_valid),
+      .seg_req       (chan_req),
+      .seg_req_grant (1'b1),
+      .seg_entry     (seg_rd_entry),
+      .head_valid    (head_valid),
+      .head_ctx      (head_ctx),
+      .head_pidx     (head_pidx),
+      .head_seg      (head_seg),
+      .head_count    (head_count),
+      .head_fault    (head_fault),
+      .head_release  (head_release),
+      .fin_rd_en     (fin_rd_en),
+      .fin_rd_layer  (fin_rd_layer),
+      .fin_rd_data   (fin_rd_data),
+      .sat_event     (chan_sat),
+      .busy          (chan_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Records
+  // --------------------------------------------------------------------------
+  logic               finish_sat;
+  logic [NUM_CTX-1:0] finish_busy;
+
+  tce_stats_finish #(
+      .CFG        (CFG),
+      .CHAN_WORD_W(CHAN_WORD_W)
+  ) u_finish (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_cfg        (ctx_cfg),
+      .ctx_flush      (ctx_flush),
+      .phase_store    (phase_store),
+      .res_valid      (res_out_valid && !res_stale),
+      .res_pop        (res_pop),
+      .res_ctx        (res_out.ctx),
+      .res_pidx       (res_out.pidx),
+      .res_sym        (res_out.sym),
+      .res_seg        (res_out.seg),
+      .res_entry      (res_out.entry),
+      .res_pass_end   (res_out.pass_end),
+      .res_energy_port(res_out.energy_port),
+      .res_energy_free(res_out.energy_free),
+      .res_port_res   (res_out.port_res),
+      .res_free_res   (res_out.free_res),
+      .res_present    (res_out.present),
+      .res_fault      (res_out.fault),
+      .head_valid     (head_valid),
+      .head_ctx       (head_ctx),
+      .head_pidx      (head_pidx),
+      .head_seg       (head_seg),
+      .head_count     (head_count),
+      .head_fault     (head_fault),
+      .head_release   (head_release),
+      .fin_rd_en      (fin_rd_en),
+      .fin_rd_layer   (fin_rd_layer),
+      .fin_rd_data    (fin_rd_data),
+      .seg_rec_valid  (seg_rec_valid),
+      .seg_rec_ready  (seg_rec_ready),
+      .seg_rec        (seg_rec),
+      .sat_event      (finish_sat),
+      .busy           (finish_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Saturation and busy
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sat_event <= 1'b0;
+    else sat_event <= resid_sat || chan_sat || finish_sat;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      busy[c] = timing_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
+             || (queued_q[c] != '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  seg_rd_one_owner_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_rd_valid |-> 32'(seg_rd_req.seg) < 32'(ctx_cfg[seg_rd_req.ctx].num_seg));
+
+  results_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(res_count) <= RESULT_DEPTH);
+`endif
+
+endmodule

@@ -1,0 +1,484 @@
+// Segment sums of the channel estimates
+module tce_stats_chan
+  import tce_pkg::*;
+#(
+    parameter tce_cfg_t    CFG         = TCE_CFG,
+    parameter int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  ctx_cfg_t    [    NUM_CTX-1:0]                               ctx_cfg,
+    input  logic        [    NUM_CTX-1:0]                               ctx_flush,
+    input  logic                                                        chan_est_valid,
+    output logic                                                        chan_est_ready,
+    input  chan_est_t                                                   chan_est,
+    input  phase_t      [    NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store,
+    output logic                                                        seg_req_valid,
+    output seg_rd_req_t                                                 seg_req,
+    input  logic                                                        seg_req_grant,
+    input  seg_entry_t                                                  seg_entry,
+    output logic                                                        head_valid,
+    output ctx_t                                                        head_ctx,
+    output pidx_t                                                       head_pidx,
+    output seg_t                                                        head_seg,
+    output logic        [ MAX_LAYERS-1:0][          4:0]                head_count,
+    output logic        [ MAX_LAYERS-1:0]                               head_fault,
+    input  logic                                                        head_release,
+    input  logic                                                        fin_rd_en,
+    input  logic        [            1:0]                               fin_rd_layer,
+    output logic        [CHAN_WORD_W-1:0]                               fin_rd_data,
+    output logic                                                        sat_event,
+    output logic        [    NUM_CTX-1:0]                               busy
+);
+
+  localparam int unsigned NUM_ANT = CFG.num_antennas;
+  localparam int unsigned WINDOW = 8;
+  localparam int unsigned WSLOT_W = $clog2(WINDOW);
+  localparam int unsigned S1_W = 21;
+  localparam int unsigned S2_W = 40;
+  localparam int unsigned DATA_DEPTH = 32;
+  localparam int unsigned GEN_W = 3;
+
+  typedef logic [WSLOT_W-1:0] slot_t;
+  typedef logic [GEN_W-1:0] gen_t;
+
+  typedef struct packed {
+    slot_t                 slot;
+    logic [1:0]            layer;
+    gen_t                  gen;
+    logic                  fault;
+    cplx16_t [MAX_ANT-1:0] h;
+  } beat_t;
+
+  // --------------------------------------------------------------------------
+  // Window of segments
+  // --------------------------------------------------------------------------
+  logic       [WINDOW-1:0]                      slot_valid_q;
+  seg_t                                         slot_seg_q   [WINDOW];
+  seg_entry_t                                   slot_entry_q [WINDOW];
+  logic       [WINDOW-1:0][MAX_LAYERS-1:0][4:0] slot_count_q;
+  logic       [WINDOW-1:0][MAX_LAYERS-1:0]      slot_fault_q;
+  slot_t                                        head_q;
+  slot_t                                        tail_q;
+  logic       [ WSLOT_W:0]                      used_q;
+
+  logic                                         pass_q;
+  ctx_t                                         pass_ctx_q;
+  pidx_t                                        pass_pidx_q;
+  seg_t                                         fill_seg_q;
+  logic                                         fill_wait_q;
+  gen_t                                         gen_q;
+
+  logic                                         flush_pass;
+  logic                                         start_pass;
+  logic                                         same_pass;
+
+  // Segments close by count, so first, last and sym of a beat are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                         unused_tags;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_tags = ^{chan_est.first, chan_est.last, chan_est.sym};
+  logic window_empty;
+  logic need_fill;
+  logic stray;
+
+  assign flush_pass = pass_q && ctx_flush[pass_ctx_q];
+  assign window_empty = (used_q == '0) && !fill_wait_q;
+  assign same_pass = pass_q && chan_est.ctx == pass_ctx_q && chan_est.pidx == pass_pidx_q;
+  assign start_pass   = chan_est_valid && !ctx_flush[chan_est.ctx] && !same_pass
+                     && window_empty && !flush_pass;
+
+  // --------------------------------------------------------------------------
+  // Find the segment and layer of a beat
+  // --------------------------------------------------------------------------
+  logic        hit;
+  slot_t       hit_slot;
+  logic  [1:0] hit_layer;
+  logic        hit_layer_ok;
+  sc_t         hit_first_sc;
+  sc_t         tail_end;
+
+  always_comb begin
+    hit          = 1'b0;
+    hit_slot     = '0;
+    hit_layer    = '0;
+    hit_layer_ok = 1'b0;
+    hit_first_sc = '0;
+    for (int s = 0; s < WINDOW; s++) begin
+      sc_t first;
+      sc_t last;
+      first = sc_t'(12 * int'(slot_entry_q[s].prb_first));
+      last  = first + sc_t'(12 * int'(slot_entry_q[s].prb_count));
+      if (slot_valid_q[s] && chan_est.sc >= first && chan_est.sc < last) begin
+        hit          = 1'b1;
+        hit_slot     = slot_t'(s);
+        hit_first_sc = first;
+      end
+    end
+    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
+      if (slot_entry_q[hit_slot].layer_valid[l]
+          && slot_entry_q[hit_slot].layer_user[l] == chan_est.user
+          && slot_entry_q[hit_slot].layer_port[l] == chan_est.port) begin
+        hit_layer    = 2'(l);
+        hit_layer_ok = 1'b1;
+      end
+    end
+  end
+
+  // End of the newest segment in the window
+  always_comb begin
+    slot_t last_slot;
+    last_slot = tail_q - slot_t'(1);
+    tail_end  = sc_t'(12 * (int'(slot_entry_q[last_slot].prb_first)
+                          + int'(slot_entry_q[last_slot].prb_count)));
+  end
+
+  // Fetch entries only up to the segment of a waiting beat, so that a pass
+  // never holds segments that no beat will fill.
+  assign need_fill = chan_est_valid && same_pass && !hit && !fill_wait_q && !flush_pass
+                  && (used_q < (WSLOT_W + 1)'(WINDOW))
+                  && (9'(fill_seg_q) < ctx_cfg[pass_ctx_q].num_seg)
+                  && ((used_q == '0) || (chan_est.sc >= tail_end));
+
+  // A beat that belongs to no segment of the window or the table is dropped
+  assign stray = chan_est_valid && same_pass && !hit && !fill_wait_q
+              && (((used_q != '0) && (chan_est.sc < tail_end))
+                  || (9'(fill_seg_q) >= ctx_cfg[pass_ctx_q].num_seg));
+
+  assign seg_req_valid = need_fill;
+  assign seg_req.ctx = pass_ctx_q;
+  assign seg_req.seg = fill_seg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q       <= 1'b0;
+      pass_ctx_q   <= '0;
+      pass_pidx_q  <= '0;
+      fill_seg_q   <= '0;
+      fill_wait_q  <= 1'b0;
+      gen_q        <= '0;
+      slot_valid_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      used_q       <= '0;
+    end else if (flush_pass) begin
+      pass_q       <= 1'b0;
+      fill_wait_q  <= 1'b0;
+      gen_q        <= gen_q + gen_t'(1);
+      slot_valid_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      used_q       <= '0;
+    end else begin
+      if (start_pass) begin
+        pass_q      <= 1'b1;
+        pass_ctx_q  <= chan_est.ctx;
+        pass_pidx_q <= chan_est.pidx;
+        fill_seg_q  <= '0;
+      end
+      if (seg_req_valid && seg_req_grant) fill_wait_q <= 1'b1;
+      if (fill_wait_q) begin
+        fill_wait_q          <= 1'b0;
+        slot_valid_q[tail_q] <= 1'b1;
+        tail_q               <= tail_q + slot_t'(1);
+        fill_seg_q           <= fill_seg_q + seg_t'(1);
+      end
+      if (head_release) begin
+        slot_valid_q[head_q] <= 1'b0;
+        head_q               <= head_q + slot_t'(1);
+      end
+      used_q <= used_q + (WSLOT_W + 1)'(fill_wait_q) - (WSLOT_W + 1)'(head_release);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_wait_q) begin
+      slot_seg_q[tail_q]   <= fill_seg_q;
+      slot_entry_q[tail_q] <= seg_entry;
+    end
+  end
+
+  logic data_in_ready;
+  logic take;
+
+  assign take = chan_est_valid && data_in_ready && same_pass && !flush_pass
+             && ((hit && hit_layer_ok) || stray);
+  assign chan_est_ready = take || (chan_est_valid && ctx_flush[chan_est.ctx]);
+
+  // --------------------------------------------------------------------------
+  // Ramp angle, rotation and the beat queue
+  // --------------------------------------------------------------------------
+  logic        [                    15:0] theta;
+  logic                                   push;
+  beat_t                                  push_beat;
+  logic                                   pop_valid;
+  beat_t                                  pop_beat;
+  logic                                   rot_valid;
+  logic signed [                    18:0] rot_cos;
+  logic signed [                    18:0] rot_sin;
+  // The queue depth covers the rotation latency, so its count is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(DATA_DEPTH+1)-1:0] data_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign theta = 16'(phase_store[chan_est.ctx][chan_est.user][chan_est.port] * $signed(
+      {1'b0, 5'(chan_est.sc - hit_first_sc)}
+  ));
+  assign push = take && hit && hit_layer_ok;
+
+  always_comb begin
+    push_beat.slot  = hit_slot;
+    push_beat.layer = hit_layer;
+    push_beat.gen   = gen_q;
+    push_beat.fault = chan_est.fault;
+    push_beat.h     = chan_est.h;
+  end
+
+  tce_stats_cordic_rot u_rot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_theta (theta),
+      .out_valid(rot_valid),
+      .out_cos  (rot_cos),
+      .out_sin  (rot_sin)
+  );
+
+  tce_fifo #(
+      .T    (beat_t),
+      .DEPTH(DATA_DEPTH)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (push),
+      .in_ready (data_in_ready),
+      .in_data  (push_beat),
+      .out_valid(pop_valid),
+      .out_ready(rot_valid),
+      .out_data (pop_beat),
+      .count    (data_count)
+  );
+
+  // Multiply by the conjugate rotation
+  logic               d1_valid_q;
+  beat_t              d1_beat_q;
+  logic signed [35:0] d1_p_q     [MAX_ANT][4];
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < MAX_ANT; a++) begin
+      d1_p_q[a][0] <= 36'($signed(pop_beat.h[a].re) * rot_cos);
+      d1_p_q[a][1] <= 36'($signed(pop_beat.h[a].im) * rot_sin);
+      d1_p_q[a][2] <= 36'($signed(pop_beat.h[a].im) * rot_cos);
+      d1_p_q[a][3] <= 36'($signed(pop_beat.h[a].re) * rot_sin);
+    end
+    d1_beat_q <= pop_beat;
+  end
+
+  // Round to Q1.15
+  logic                  d2_valid_q;
+  beat_t                 d2_beat_q;
+  cplx16_t [MAX_ANT-1:0] d2_h_q;
+  logic                  d2_sat_q;
+
+  function automatic logic [16:0] round_sat17(input logic signed [36:0] value);
+    logic signed [36:0] r;
+    r = (value + 37'sd65536) >>> 17;
+    if (r > 32767) return {1'b1, 16'h7FFF};
+    if (r < -32768) return {1'b1, 16'h8000};
+    return {1'b0, r[15:0]};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    logic sat;
+    sat = 1'b0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      logic [16:0] re;
+      logic [16:0] im;
+      re = round_sat17(37'(d1_p_q[a][0]) + 37'(d1_p_q[a][1]));
+      im = round_sat17(37'(d1_p_q[a][2]) - 37'(d1_p_q[a][3]));
+      if (a < NUM_ANT) begin
+        d2_h_q[a].re <= re[15:0];
+        d2_h_q[a].im <= im[15:0];
+        if (re[16] || im[16]) sat = 1'b1;
+      end else begin
+        d2_h_q[a] <= '0;
+      end
+    end
+    d2_sat_q  <= sat && d1_valid_q;
+    d2_beat_q <= d1_beat_q;
+  end
+
+  // Square and add
+  logic                  d3_valid_q;
+  beat_t                 d3_beat_q;
+  cplx16_t [MAX_ANT-1:0] d3_h_q;
+  logic    [       31:0] d3_sq_q     [MAX_ANT];
+  logic                  d4_valid_q;
+  // Only the tags of the last stage's beat are used, its samples are in d4_h_q.
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t                 d4_beat_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cplx16_t [MAX_ANT-1:0] d4_h_q;
+  logic    [   S2_W-1:0] d4_energy_q;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < MAX_ANT; a++) begin
+      d3_sq_q[a] <= 32'($signed(d2_h_q[a].re) * $signed(d2_h_q[a].re)) +
+          32'($signed(d2_h_q[a].im) * $signed(d2_h_q[a].im));
+    end
+    d3_beat_q <= d2_beat_q;
+    d3_h_q    <= d2_h_q;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [S2_W-1:0] total;
+    total = '0;
+    for (int a = 0; a < MAX_ANT; a++) total = total + S2_W'(d3_sq_q[a]);
+    d4_energy_q <= total;
+    d4_beat_q   <= d3_beat_q;
+    d4_h_q      <= d3_h_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+      d3_valid_q <= 1'b0;
+      d4_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= rot_valid;
+      d2_valid_q <= d1_valid_q;
+      d3_valid_q <= d2_valid_q;
+      d4_valid_q <= d3_valid_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Accumulate into the window
+  // --------------------------------------------------------------------------
+  logic [    WSLOT_W+1:0] acc_rd_addr;
+  logic [CHAN_WORD_W-1:0] acc_rd_data;
+  logic                   acc_wr_en;
+  logic [    WSLOT_W+1:0] acc_wr_addr;
+  logic [CHAN_WORD_W-1:0] acc_wr_data;
+  logic                   acc_fwd_q;
+  logic [CHAN_WORD_W-1:0] acc_fwd_data_q;
+  logic                   acc_live;
+
+  assign acc_rd_addr = {d3_beat_q.slot, d3_beat_q.layer};
+  assign acc_wr_addr = {d4_beat_q.slot, d4_beat_q.layer};
+  assign acc_live    = d4_valid_q && (d4_beat_q.gen == gen_q) && !flush_pass;
+  assign acc_wr_en   = acc_live;
+
+  // The word written in this cycle is newer than the word read in it
+  always_ff @(posedge clk) begin
+    acc_fwd_q      <= acc_wr_en && (acc_wr_addr == acc_rd_addr);
+    acc_fwd_data_q <= acc_wr_data;
+  end
+
+  always_comb begin
+    logic [CHAN_WORD_W-1:0] old;
+    logic                   fresh;
+    fresh = slot_count_q[d4_beat_q.slot][d4_beat_q.layer] == '0;
+    old   = acc_fwd_q ? acc_fwd_data_q : acc_rd_data;
+    if (fresh) old = '0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      logic signed [S1_W-1:0] re;
+      logic signed [S1_W-1:0] im;
+      re                              = $signed(old[2*a*S1_W+:S1_W]);
+      im                              = $signed(old[(2*a+1)*S1_W+:S1_W]);
+      acc_wr_data[2*a*S1_W+:S1_W]     = re + S1_W'($signed(d4_h_q[a].re));
+      acc_wr_data[(2*a+1)*S1_W+:S1_W] = im + S1_W'($signed(d4_h_q[a].im));
+    end
+    acc_wr_data[CHAN_WORD_W-1-:S2_W] = old[CHAN_WORD_W-1-:S2_W] + d4_energy_q;
+  end
+
+  tce_ram_1r1w #(
+      .WIDTH(CHAN_WORD_W),
+      .DEPTH(WINDOW * MAX_LAYERS)
+  ) u_acc_ram (
+      .clk    (clk),
+      .wr_en  (acc_wr_en),
+      .wr_addr(acc_wr_addr),
+      .wr_data(acc_wr_data),
+      .rd_en  (d3_valid_q),
+      .rd_addr(acc_rd_addr),
+      .rd_data(acc_rd_data)
+  );
+
+  // A second copy serves the finisher's reads
+  tce_ram_1r1w #(
+      .WIDTH(CHAN_WORD_W),
+      .DEPTH(WINDOW * MAX_LAYERS)
+  ) u_fin_ram (
+      .clk    (clk),
+      .wr_en  (acc_wr_en),
+      .wr_addr(acc_wr_addr),
+      .wr_data(acc_wr_data),
+      .rd_en  (fin_rd_en),
+      .rd_addr({head_q, fin_rd_layer}),
+      .rd_data(fin_rd_data)
+  );
+
+  // Counts and faults per slot and layer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_q <= '0;
+      slot_fault_q <= '0;
+    end else begin
+      if (fill_wait_q) begin
+        slot_count_q[tail_q] <= '0;
+        slot_fault_q[tail_q] <= '0;
+      end
+      if (acc_live) begin
+        slot_count_q[d4_beat_q.slot][d4_beat_q.layer]
+          <= slot_count_q[d4_beat_q.slot][d4_beat_q.layer] + 5'd1;
+        if (d4_beat_q.fault) slot_fault_q[d4_beat_q.slot][d4_beat_q.layer] <= 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head of the window
+  // --------------------------------------------------------------------------
+  assign head_valid = slot_valid_q[head_q] && !flush_pass;
+  assign head_ctx   = pass_ctx_q;
+  assign head_pidx  = pass_pidx_q;
+  assign head_seg   = slot_seg_q[head_q];
+  assign head_count = slot_count_q[head_q];
+  assign head_fault = slot_fault_q[head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sat_event <= 1'b0;
+    else sat_event <= d2_sat_q;
+  end
+
+  // Segments held in the window keep the pass busy
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      busy[c] = pass_q && !window_empty && (pass_ctx_q == ctx_t'(c));
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  chan_est_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chan_est_valid && !chan_est_ready |=> chan_est_valid);
+
+  rotation_has_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_valid |-> pop_valid);
+
+  window_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) used_q <= (WSLOT_W + 1)'(WINDOW));
+
+  no_stray_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && stray));
+
+  count_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_live |-> slot_count_q[d4_beat_q.slot][d4_beat_q.layer] < 5'd24);
+`endif
+
+endmodule

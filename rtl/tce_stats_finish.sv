@@ -1,0 +1,634 @@
+// Segment record assembly
+module tce_stats_finish
+  import tce_pkg::*;
+#(
+    parameter tce_cfg_t    CFG         = TCE_CFG,
+    parameter int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  ctx_cfg_t   [    NUM_CTX-1:0]                               ctx_cfg,
+    input  logic       [    NUM_CTX-1:0]                               ctx_flush,
+    input  phase_t     [    NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store,
+    // RE results
+    input  logic                                                       res_valid,
+    output logic                                                       res_pop,
+    input  ctx_t                                                       res_ctx,
+    input  pidx_t                                                      res_pidx,
+    input  sym_t                                                       res_sym,
+    input  seg_t                                                       res_seg,
+    input  seg_entry_t                                                 res_entry,
+    input  logic                                                       res_pass_end,
+    input  logic       [           47:0]                               res_energy_port,
+    input  logic       [           47:0]                               res_energy_free,
+    input  logic       [            4:0]                               res_port_res,
+    input  logic       [            4:0]                               res_free_res,
+    input  logic       [ MAX_LAYERS-1:0]                               res_present,
+    input  logic       [ MAX_LAYERS-1:0]                               res_fault,
+    // Channel window head
+    input  logic                                                       head_valid,
+    input  ctx_t                                                       head_ctx,
+    input  pidx_t                                                      head_pidx,
+    input  seg_t                                                       head_seg,
+    input  logic       [ MAX_LAYERS-1:0][          4:0]                head_count,
+    input  logic       [ MAX_LAYERS-1:0]                               head_fault,
+    output logic                                                       head_release,
+    output logic                                                       fin_rd_en,
+    output logic       [            1:0]                               fin_rd_layer,
+    input  logic       [CHAN_WORD_W-1:0]                               fin_rd_data,
+    // Records
+    output logic                                                       seg_rec_valid,
+    input  logic                                                       seg_rec_ready,
+    output seg_rec_t                                                   seg_rec,
+    output logic                                                       sat_event,
+    output logic       [    NUM_CTX-1:0]                               busy
+);
+
+  localparam int unsigned NUM_ANT = CFG.num_antennas;
+  localparam int unsigned ANT_LOG2 = $clog2(NUM_ANT);
+  localparam int unsigned S1_W = 21;
+  localparam int unsigned S2_W = 40;
+  localparam int unsigned M8_W = 26;
+  localparam int unsigned X_W = 46;
+  localparam int unsigned E_W = 48;
+  localparam int unsigned D_W = 8;
+  localparam int unsigned Q_W = 47;
+  localparam int unsigned NUM_TERMS = MAX_LAYERS + 1;
+  localparam logic [22:0] RECIP_THREE = 23'd5592405;
+  localparam logic [22:0] RECIP_NINE = 23'd7456540;
+
+  typedef logic signed [M8_W-1:0] m8_t;
+
+  // Reciprocal table, 2^22 / n rounded half up
+  function automatic logic [22:0] recip(input logic [6:0] n);
+    if (n == '0) return '0;
+    return 23'(((32'd1 << 23) + 32'(n)) / (32'd2 * 32'(n)));
+  endfunction
+
+  function automatic logic [6:0] bitlen64(input logic [63:0] value);
+    logic [6:0] len;
+    len = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) len = 7'(i + 1);
+    end
+    return len;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Head selection
+  // --------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    F_IDLE,
+    F_READ,
+    F_LAYER,
+    F_TERMS,
+    F_PRODUCTS,
+    F_SUM,
+    F_NORM,
+    F_BUILD,
+    F_EMIT,
+    F_LAST
+  } f_state_e;
+
+  f_state_e state_q;
+  logic     cur_flush;
+
+  logic     head_match;
+  logic     head_stale;
+  logic     counts_done;
+  logic     flush_res;
+
+  assign flush_res = res_valid && ctx_flush[res_ctx];
+  assign head_match = head_valid && res_valid && head_ctx == res_ctx && head_pidx == res_pidx
+                   && head_seg == res_seg;
+  assign head_stale = head_valid && res_valid
+                   && (((head_ctx == res_ctx) && (head_pidx == res_pidx) && (head_seg < res_seg))
+                       || (((head_ctx != res_ctx) || (head_pidx != res_pidx))
+                           && (res_present != '0)));
+
+  always_comb begin
+    counts_done = 1'b1;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (res_present[l] && (head_count[l] != 5'(12 * int'(res_entry.prb_count)))) begin
+        counts_done = 1'b0;
+      end
+    end
+  end
+
+  logic start;
+  logic skip;
+
+  assign skip  = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
+              && (res_present == '0);
+  assign start = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
+              && (res_present != '0) && head_match && counts_done;
+
+  // --------------------------------------------------------------------------
+  // Slot noise sums per context and segment
+  // --------------------------------------------------------------------------
+  logic               acc_rd_en;
+  logic [E_W+D_W-1:0] acc_rd_data;
+  logic               acc_wr_en;
+  logic [E_W+D_W-1:0] acc_wr_data;
+  logic [    SEG_W:0] acc_addr_q;
+  logic               first_pilot;
+
+  // The first pilot symbol of the segment restarts the sums
+  always_comb begin
+    logic [13:0] mask;
+    logic        found;
+    sym_t        first_sym;
+    mask = ctx_cfg[res_ctx].pilot_mask;
+    found = 1'b0;
+    first_sym = '0;
+    for (int s = 0; s < 14; s++) begin
+      if (!found && mask[s] && (sym_t'(s) >= res_entry.sym_first)) begin
+        first_sym = sym_t'(s);
+        found = 1'b1;
+      end
+    end
+    first_pilot = !found || (first_sym == res_sym);
+  end
+
+  assign acc_rd_en = start;
+
+  tce_ram_1r1w #(
+      .WIDTH(E_W + D_W),
+      .DEPTH(NUM_CTX * 256)
+  ) u_noise_ram (
+      .clk    (clk),
+      .wr_en  (acc_wr_en),
+      .wr_addr(acc_addr_q),
+      .wr_data(acc_wr_data),
+      .rd_en  (acc_rd_en),
+      .rd_addr({res_ctx, res_seg}),
+      .rd_data(acc_rd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Captured segment
+  // --------------------------------------------------------------------------
+  ctx_t                        cur_ctx_q;
+  pidx_t                       cur_pidx_q;
+  sym_t                        cur_sym_q;
+  seg_t                        cur_seg_q;
+  seg_entry_t                  cur_entry_q;
+  logic                        cur_end_q;
+  logic                        cur_first_q;
+  logic       [MAX_LAYERS-1:0] cur_present_q;
+  logic       [MAX_LAYERS-1:0] cur_fault_q;
+  logic       [       E_W-1:0] pass_energy_q;
+  logic       [       D_W-1:0] pass_dof_q;
+  logic       [       E_W-1:0] energy_acc_q;
+  logic       [       D_W-1:0] dof_acc_q;
+  logic       [           2:0] step_q;
+
+  assign cur_flush = (state_q != F_IDLE) && ctx_flush[cur_ctx_q];
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      logic [5:0] lanes_total;
+      lanes_total = 6'(res_port_res);
+      cur_ctx_q     <= res_ctx;
+      cur_pidx_q    <= res_pidx;
+      cur_sym_q     <= res_sym;
+      cur_seg_q     <= res_seg;
+      cur_entry_q   <= res_entry;
+      cur_end_q     <= res_pass_end;
+      cur_first_q   <= first_pilot;
+      cur_present_q <= res_present;
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        cur_fault_q[l] <= res_entry.layer_valid[l]
+                       && (res_fault[l] || head_fault[l] || !res_present[l]);
+      end
+      // Count the degrees of freedom of this pass
+      if (lanes_total > 6'($countones(res_present))) begin
+        pass_energy_q <= res_energy_port + res_energy_free;
+        pass_dof_q    <= D_W'(lanes_total) - D_W'($countones(res_present))
+                       + D_W'(res_free_res);
+      end else begin
+        pass_energy_q <= res_energy_free;
+        pass_dof_q    <= D_W'(res_free_res);
+      end
+      acc_addr_q <= {res_ctx, res_seg};
+    end
+  end
+
+  // Add the pass to the slot sums
+  assign acc_wr_en   = (state_q == F_READ) && (step_q == 3'd0) && !cur_flush;
+  assign acc_wr_data = {energy_acc_q, dof_acc_q};
+
+  always_comb begin
+    logic [E_W-1:0] old_energy;
+    logic [D_W-1:0] old_dof;
+    old_energy = acc_rd_data[E_W+D_W-1:D_W];
+    old_dof    = acc_rd_data[D_W-1:0];
+    if (cur_first_q) begin
+      energy_acc_q = pass_energy_q;
+      dof_acc_q    = pass_dof_q;
+    end else begin
+      energy_acc_q = pass_energy_q + old_energy;
+      dof_acc_q    = pass_dof_q + old_dof;
+    end
+  end
+
+  logic [E_W-1:0] energy_keep_q;
+  logic [D_W-1:0] dof_keep_q;
+
+  always_ff @(posedge clk) begin
+    if (acc_wr_en) begin
+      energy_keep_q <= energy_acc_q;
+      dof_keep_q    <= dof_acc_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-layer mean and spread
+  // --------------------------------------------------------------------------
+  assign fin_rd_en    = (state_q == F_READ);
+  assign fin_rd_layer = step_q[1:0];
+
+  logic                                      lay_valid_q;
+  logic        [           1:0]              lay_layer_q;
+  logic signed [          44:0]              lay_mean_re_q[MAX_ANT];
+  logic signed [          44:0]              lay_mean_im_q[MAX_ANT];
+  logic        [          42:0]              lay_sq_q     [MAX_ANT];
+  logic        [       X_W-1:0]              lay_s2_q;
+
+  m8_t         [MAX_LAYERS-1:0][MAX_ANT-1:0] mean_re_q;
+  m8_t         [MAX_LAYERS-1:0][MAX_ANT-1:0] mean_im_q;
+  logic        [MAX_LAYERS-1:0][   M8_W-1:0] mean_or_q;
+  logic        [MAX_LAYERS-1:0][    X_W-1:0] spread_q;
+
+  // Products of the word read in the previous cycle
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < MAX_ANT; a++) begin
+      logic signed [S1_W-1:0] re;
+      logic signed [S1_W-1:0] im;
+      re = $signed(fin_rd_data[2*a*S1_W+:S1_W]);
+      im = $signed(fin_rd_data[(2*a+1)*S1_W+:S1_W]);
+      if (a < NUM_ANT) begin
+        lay_mean_re_q[a] <= 45'(re) * $signed({1'b0, RECIP_THREE});
+        lay_mean_im_q[a] <= 45'(im) * $signed({1'b0, RECIP_THREE});
+        lay_sq_q[a]      <= 43'(re * re) + 43'(im * im);
+      end else begin
+        lay_mean_re_q[a] <= '0;
+        lay_mean_im_q[a] <= '0;
+        lay_sq_q[a]      <= '0;
+      end
+    end
+    lay_s2_q <= X_W'(fin_rd_data[CHAN_WORD_W-1-:S2_W]) * X_W'(12 * int'(cur_entry_q.prb_count));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lay_valid_q <= 1'b0;
+      lay_layer_q <= '0;
+    end else begin
+      lay_valid_q <= fin_rd_en;
+      lay_layer_q <= fin_rd_layer;
+    end
+  end
+
+  // Round the mean and finish the spread
+  always_ff @(posedge clk) begin
+    if (lay_valid_q) begin
+      logic [ X_W-1:0] sq_total;
+      logic [M8_W-1:0] mag_or;
+      int              n;
+      n = 17 + int'(cur_entry_q.prb_count);
+      sq_total = '0;
+      mag_or = '0;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        m8_t re;
+        m8_t im;
+        re = M8_W'((lay_mean_re_q[a] + (45'sd1 <<< (n - 1))) >>> n);
+        im = M8_W'((lay_mean_im_q[a] + (45'sd1 <<< (n - 1))) >>> n);
+        if (!cur_present_q[lay_layer_q]) begin
+          re = '0;
+          im = '0;
+        end
+        mean_re_q[lay_layer_q][a] <= re;
+        mean_im_q[lay_layer_q][a] <= im;
+        mag_or = mag_or | (re[M8_W-1] ? M8_W'(-re) : M8_W'(re))
+               | (im[M8_W-1] ? M8_W'(-im) : M8_W'(im));
+        sq_total = sq_total + X_W'(lay_sq_q[a]);
+      end
+      mean_or_q[lay_layer_q] <= mag_or;
+      spread_q[lay_layer_q]  <= cur_present_q[lay_layer_q] ? lay_s2_q - sq_total : '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Noise terms
+  // --------------------------------------------------------------------------
+  logic        [         23:0] term_mant_q  [NUM_TERMS];
+  logic signed [          7:0] term_exp_q   [NUM_TERMS];
+  logic        [NUM_TERMS-1:0] term_on_q;
+  logic        [      Q_W-1:0] prod_q       [NUM_TERMS];
+  logic signed [          7:0] prod_exp_q   [NUM_TERMS];
+  logic        [NUM_TERMS-1:0] prod_on_q;
+  logic        [         50:0] total_q;
+  logic signed [          7:0] total_exp_q;
+  mant_t                       noise_mant_q;
+  bfp_exp_t                    noise_exp_q;
+  logic                        noise_sat_q;
+
+  // The bits of m above the mantissa are zero after the rounding.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [30:0] f24(input logic [63:0] value);
+    logic [ 6:0] len;
+    logic [63:0] m;
+    int          e;
+    len = bitlen64(value);
+    if (len <= 7'd24) return {7'd0, value[23:0]};
+    e = int'(len) - 24;
+    m = (value + (64'd1 << (e - 1))) >> e;
+    if (m[24]) begin
+      m = 64'd1 << 23;
+      e = e + 1;
+    end
+    return {7'(e), m[23:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Normalize every term to 24 bits
+  always_ff @(posedge clk) begin
+    if (state_q == F_TERMS) begin
+      logic [30:0] f;
+      f = f24(64'(energy_keep_q));
+      term_mant_q[0] <= f[23:0];
+      term_exp_q[0]  <= 8'(int'(f[30:24]) - 22);
+      term_on_q[0]   <= (dof_keep_q != '0) && (energy_keep_q != '0);
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        f = f24(64'(spread_q[l]));
+        term_mant_q[l+1] <= f[23:0];
+        term_exp_q[l+1]  <= 8'(int'(f[30:24]) - 28 - 2 * int'(cur_entry_q.prb_count));
+        term_on_q[l+1]   <= cur_present_q[l] && (spread_q[l] != '0);
+      end
+    end
+  end
+
+  // Multiply by the reciprocals
+  always_ff @(posedge clk) begin
+    if (state_q == F_PRODUCTS) begin
+      prod_q[0]     <= Q_W'(term_mant_q[0]) * Q_W'(recip(7'(dof_keep_q)));
+      prod_exp_q[0] <= term_exp_q[0];
+      prod_on_q[0]  <= term_on_q[0];
+      for (int t = 1; t < NUM_TERMS; t++) begin
+        prod_q[t]     <= Q_W'(term_mant_q[t]) * Q_W'(RECIP_NINE);
+        prod_exp_q[t] <= term_exp_q[t];
+        prod_on_q[t]  <= term_on_q[t];
+      end
+    end
+  end
+
+  // Align to the largest exponent and add
+  always_ff @(posedge clk) begin
+    if (state_q == F_SUM) begin
+      int          emax;
+      logic        any;
+      logic [50:0] total;
+      any  = 1'b0;
+      emax = 0;
+      for (int t = 0; t < NUM_TERMS; t++) begin
+        if (prod_on_q[t] && (!any || int'(prod_exp_q[t]) > emax)) emax = int'(prod_exp_q[t]);
+        if (prod_on_q[t]) any = 1'b1;
+      end
+      total = '0;
+      for (int t = 0; t < NUM_TERMS; t++) begin
+        int sh;
+        sh = emax - int'(prod_exp_q[t]);
+        if (prod_on_q[t] && sh <= 63) begin
+          if (sh == 0) total = total + 51'(prod_q[t]);
+          else total = total + 51'((64'(prod_q[t]) + (64'd1 << (sh - 1))) >> sh);
+        end
+      end
+      total_q     <= total;
+      total_exp_q <= 8'(emax);
+    end
+  end
+
+  // Round to the 16-bit mantissa
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_ff @(posedge clk) begin
+    if (state_q == F_NORM) begin
+      logic [ 6:0] len;
+      int          s;
+      logic [63:0] m;
+      int          e;
+      len = bitlen64(64'(total_q));
+      s   = int'(len) - 16;
+      if (s > 0) m = (64'(total_q) + (64'd1 << (s - 1))) >> s;
+      else m = 64'(total_q) << (-s);
+      if (m[16]) begin
+        m = 64'd1 << 15;
+        s = s + 1;
+      end
+      e = int'(total_exp_q) + s - 30 - int'(ANT_LOG2);
+      noise_sat_q <= 1'b0;
+      if (total_q == '0) begin
+        noise_mant_q <= '0;
+        noise_exp_q  <= '0;
+      end else begin
+        noise_mant_q <= m[15:0];
+        if (e > 63) begin
+          noise_exp_q <= bfp_exp_t'(63);
+          noise_sat_q <= 1'b1;
+        end else if (e < -64) begin
+          noise_exp_q <= bfp_exp_t'(-64);
+          noise_sat_q <= 1'b1;
+        end else begin
+          noise_exp_q <= bfp_exp_t'(e);
+        end
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Record, held one behind so that the last of a pass can be marked
+  // --------------------------------------------------------------------------
+  seg_rec_t build;
+  logic     build_sat;
+
+  always_comb begin
+    logic [M8_W-1:0] mag_all;
+    int              b;
+    int              sh;
+    build = '0;
+    build_sat = 1'b0;
+    build.ctx = cur_ctx_q;
+    build.pidx = cur_pidx_q;
+    build.sym = cur_sym_q;
+    build.seg = cur_seg_q;
+    build.entry = cur_entry_q;
+    build.noise_mant = noise_mant_q;
+    build.noise_exp = noise_exp_q;
+    build.layer_fault = cur_fault_q;
+    build.last = 1'b0;
+    mag_all = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      mag_all = mag_all | mean_or_q[l];
+      if (cur_entry_q.layer_valid[l]) begin
+        build.phase_step[l] =
+          phase_store[cur_ctx_q][cur_entry_q.layer_user[l]][cur_entry_q.layer_port[l]];
+      end
+    end
+    b = int'(bitlen64(64'(mag_all)));
+    sh = b - 15;
+    build.h_exp = (b == 0) ? bfp_exp_t'(-23) : bfp_exp_t'(sh - 23);
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      for (int a = 0; a < MAX_ANT; a++) begin
+        logic signed [M8_W:0] re;
+        logic signed [M8_W:0] im;
+        if (sh > 0) begin
+          re = ((M8_W + 1)'(mean_re_q[l][a]) + ((M8_W + 1)'(1) <<< (sh - 1))) >>> sh;
+          im = ((M8_W + 1)'(mean_im_q[l][a]) + ((M8_W + 1)'(1) <<< (sh - 1))) >>> sh;
+        end else begin
+          re = (M8_W + 1)'(mean_re_q[l][a]) <<< (-sh);
+          im = (M8_W + 1)'(mean_im_q[l][a]) <<< (-sh);
+        end
+        if (re > 32767) begin
+          re = 32767;
+          build_sat = 1'b1;
+        end
+        if (im > 32767) begin
+          im = 32767;
+          build_sat = 1'b1;
+        end
+        if (b == 0) begin
+          re = '0;
+          im = '0;
+        end
+        build.h_mean[l][a].re = re[15:0];
+        build.h_mean[l][a].im = im[15:0];
+      end
+    end
+  end
+
+  seg_rec_t pend_q;
+  logic     pend_valid_q;
+  seg_rec_t out_q;
+  logic     out_valid_q;
+  logic     out_take;
+  logic     build_sat_q;
+
+  assign out_take      = out_valid_q && seg_rec_ready;
+  assign seg_rec_valid = out_valid_q;
+  assign seg_rec       = out_q;
+
+  // Pass end of a segment that sends no record
+  logic skip_end;
+  assign skip_end = skip && res_pass_end;
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= F_IDLE;
+      step_q       <= '0;
+      pend_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      build_sat_q  <= 1'b0;
+    end else begin
+      build_sat_q <= 1'b0;
+      if (out_take) out_valid_q <= 1'b0;
+      if (cur_flush) begin
+        state_q <= F_IDLE;
+      end else begin
+        case (state_q)
+          F_IDLE: begin
+            step_q <= '0;
+            if (start) state_q <= F_READ;
+            else if (skip_end && pend_valid_q) state_q <= F_LAST;
+          end
+          F_READ: begin
+            step_q <= step_q + 3'd1;
+            if (step_q == 3'(MAX_LAYERS - 1)) state_q <= F_LAYER;
+          end
+          F_LAYER: begin
+            step_q <= step_q + 3'd1;
+            if (step_q == 3'(MAX_LAYERS + 1)) state_q <= F_TERMS;
+          end
+          F_TERMS:    state_q <= F_PRODUCTS;
+          F_PRODUCTS: state_q <= F_SUM;
+          F_SUM:      state_q <= F_NORM;
+          F_NORM:     state_q <= F_BUILD;
+          F_BUILD: begin
+            if (!pend_valid_q) begin
+              pend_q       <= build;
+              pend_valid_q <= 1'b1;
+              build_sat_q  <= build_sat;
+              state_q      <= cur_end_q ? F_LAST : F_IDLE;
+            end else if (!out_valid_q || out_take) begin
+              out_q       <= pend_q;
+              out_valid_q <= 1'b1;
+              pend_q      <= build;
+              build_sat_q <= build_sat;
+              state_q     <= cur_end_q ? F_LAST : F_IDLE;
+            end
+          end
+          F_LAST: begin
+            if (!out_valid_q || out_take) begin
+              out_q        <= pend_q;
+              out_q.last   <= 1'b1;
+              out_valid_q  <= 1'b1;
+              pend_valid_q <= 1'b0;
+              state_q      <= F_IDLE;
+            end
+          end
+          default:    state_q <= F_IDLE;
+        endcase
+      end
+
+      // Drop held records of a flushed context
+      if (pend_valid_q && ctx_flush[pend_q.ctx] && state_q != F_BUILD) pend_valid_q <= 1'b0;
+      if (out_valid_q && ctx_flush[out_q.ctx]) out_valid_q <= 1'b0;
+    end
+  end
+
+  assign res_pop = start || skip || (flush_res && state_q == F_IDLE);
+  assign head_release = (state_q == F_IDLE)
+                     && (head_stale || (skip && head_match) || start
+                         || (head_valid && ctx_flush[head_ctx]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sat_event <= 1'b0;
+    else sat_event <= build_sat_q || (state_q == F_BUILD && noise_sat_q);
+  end
+
+  logic [NUM_CTX-1:0] sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) sent_q[c] <= out_take && out_q.ctx == ctx_t'(c);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      busy[c] = sent_q[c] || (out_valid_q && out_q.ctx == ctx_t'(c))
+             || (pend_valid_q && pend_q.ctx == ctx_t'(c))
+             || ((state_q != F_IDLE) && cur_ctx_q == ctx_t'(c));
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  seg_rec_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_rec_valid && !seg_rec_ready && !ctx_flush[seg_rec.ctx]
+    |=> seg_rec_valid && $stable(
+      seg_rec
+  ));
+
+  spread_not_negative_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lay_valid_q && cur_present_q[lay_layer_q] |-> lay_s2_q >= X_W'(lay_sq_q[0]));
+`endif
+
+endmodule
