@@ -30,6 +30,10 @@ module tb_eq;
   bit                                         do_reset;
   bit                                         do_causal;
   bit                                         do_shared;
+  bit                                         do_rate;
+  int                                         first_beat_cycle = -1;
+  int                                         last_beat_cycle = 0;
+  int                                         lanes_seen = 0;
   int                                         num_slots;
   int                                         erasure_pct;
   bit                                         force_pilot0 = 0;
@@ -217,13 +221,14 @@ module tb_eq;
     s.ctx = ctx;
     s.slot_num = slot_num;
     s.epoch = epoch;
-    s.carrier_prb = range(6, 24);
+    s.carrier_prb = do_rate ? 100 : range(6, 24);
     s.causal = do_causal;
     s.late_abort_user = -1;
     // Pilot symbols
     s.pilot_mask = '0;
     pilots = range(1, 4);
-    if (force_pilot0) s.pilot_mask[0] = 1'b1;
+    if (force_pilot0 || do_rate) s.pilot_mask[0] = 1'b1;
+    if (do_rate) pilots = 1;
     while ($countones(s.pilot_mask) < pilots) s.pilot_mask[range(0, 13)] = 1'b1;
     // Users on disjoint PRB ranges, with gaps, sometimes two on one range
     prb = range(0, 1);
@@ -233,6 +238,7 @@ module tb_eq;
       int    last;
       u.prb_start = prb;
       u.prb_count = (do_late_abort && s.users.size() == 0) ? range(12, 16) : range(1, 5);
+      if (do_rate) u.prb_count = s.carrier_prb;
       if (u.prb_start + u.prb_count > s.carrier_prb) u.prb_count = s.carrier_prb - u.prb_start;
       u.layers = (mode_layers == 0) ? range(1, 4) : mode_layers;
       // Symbol range with at least one pilot symbol inside
@@ -240,8 +246,8 @@ module tb_eq;
         first = chance(60) ? 0 : range(0, 13);
         last  = chance(60) ? 13 : range(first, 13);
       end while ((s.pilot_mask & ((14'h3FFF >> (13 - last)) & ~((14'h1 << first) - 1))) == 0);
-      u.sym_first = first;
-      u.sym_last  = last;
+      u.sym_first = do_rate ? 0 : first;
+      u.sym_last  = do_rate ? 13 : last;
       s.users.push_back(u);
       if (do_shared && u.layers < 4 && chance(40)) begin
         user_s v;
@@ -278,7 +284,7 @@ module tb_eq;
       s.status[t] = int'(SYM_OK);
       s.num_sc[t] = full;
       s.beats[t] = 2 * full;
-      if (do_short && chance(30)) begin
+      if (do_short && chance(30) && !do_rate) begin
         s.status[t] = int'(SYM_SHORT);
         s.beats[t]  = range(0, 2 * full - 1);
         s.num_sc[t] = s.beats[t] / 2;
@@ -537,7 +543,7 @@ module tb_eq;
       for (int t = 0; t < SYMS_PER_SLOT; t++) begin
         sym_event_t ev;
         int         gap;
-        gap = (i == 0 && t == 0) ? first_gap : range(20, 400);
+        gap = (i == 0 && t == 0) ? first_gap : do_rate ? range(20, 100) : range(20, 400);
         repeat (gap) begin
           @(negedge clk);
           if (stop_traffic) return;
@@ -627,7 +633,7 @@ module tb_eq;
         @(negedge clk);
         wt_rec_valid = 1'b0;
         if (stop_traffic) return;
-        repeat (range(0, 64)) @(negedge clk);
+        if (!do_rate) repeat (range(0, 64)) @(negedge clk);
       end
     end
   endtask
@@ -746,6 +752,9 @@ module tb_eq;
         end
       end else begin
         beats_seen++;
+        if (first_beat_cycle < 0) first_beat_cycle = cycle;
+        last_beat_cycle = cycle;
+        lanes_seen += $countones(m_axis_eq_tkeep) / 4;
         if (closed_key.exists(key) && slot_num == flushed_slot) begin
           fail($sformatf("beat of flushed slot %0d after its closing beat", slot_num));
         end
@@ -1001,6 +1010,7 @@ module tb_eq;
     do_reset = $test$plusargs("reset");
     do_causal = $test$plusargs("causal");
     do_shared = $test$plusargs("shared");
+    do_rate = $test$plusargs("rate");
     rng_seed(seed);
     $display("[0] run %s, seed %0d, layers %0d", name, seed, mode_layers);
 
@@ -1049,6 +1059,13 @@ module tb_eq;
     final_checks();
     $display("[%0d] %0d beats, %0d closing beats, %0d records, %0d releases", cycle, beats_seen,
              closes_seen, records_seen, releases_seen);
+    if (do_rate) begin
+      real rate;
+      rate = real'(lanes_seen) / real'(mode_layers) / real'(last_beat_cycle - first_beat_cycle + 1);
+      $display("[%0d] %0d REs in %0d cycles, %0.3f RE a cycle", cycle, lanes_seen / mode_layers,
+               last_beat_cycle - first_beat_cycle + 1, rate);
+      if (rate < 0.95) fail("equalizer rate below 0.95 RE a cycle");
+    end
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s", name);
     $finish;
