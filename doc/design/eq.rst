@@ -307,16 +307,93 @@ context's epoch, so work of a flushed context is recognized and dropped even
 after the context has been reloaded.
 
 busy[c] is high while a symbol of context c is queued, being scheduled or in
-flight to the packers, and for one cycle after a weight record of context c
-is written.
+flight to the packers, while a beat of context c waits in the output FIFO or
+one of its packets is open, and for one cycle after a weight record of context
+c is written. After a flush, busy[c] is low from the next cycle.
 
 Timing
 ------
 
 The datapath from a ring response to the packers is 11 cycles, and the
-output FIFO adds at least one. The time interpolation of a segment takes 7
+output FIFO adds at least one. The time interpolation of a segment takes 8
 cycles and runs ahead of the reads of the previous segment, with four
-segments in flight at most. With single-user segments and no back-pressure
-the unit reads one RE a cycle, so a data symbol of 3,276 subcarriers takes
-about 3,300 cycles plus about two cycles for every segment that is skipped.
-A segment shared by several output users takes one cycle a user for each RE.
+segments in flight at most. The scheduler spends three cycles on a segment
+that it reads and two on one that it skips. Up to 24 ring reads are in flight,
+which covers a ring latency of about 10 cycles at full rate. With
+single-user segments and no back-pressure the unit reads one RE a cycle, so a
+data symbol of 3,276 subcarriers takes about 3,300 cycles. A segment shared by
+several output users takes one cycle a user for each RE.
+
+.. list-table:: Buffers
+   :header-rows: 1
+
+   * - Buffer
+     - Entries
+   * - Symbol queue
+     - 32 data symbols
+   * - Segment slots (weights, noise codes and packing fields)
+     - 4
+   * - Ring read tags and equalized REs
+     - 24
+   * - Output FIFO
+     - 4 beats
+
+Verification
+------------
+
+The testbench in dv/unit/eq drives random slots on both contexts against a
+model written from this page, which predicts every beat bit for bit and every
+count record. The ring, the segment table and the weight records come from
+testbench models with random latency, and every ready input can be stalled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it covers
+   * - eq_layers1 to eq_layers4
+     - Packing of one, two, three and four-layer users, random pilot sets
+       and symbol ranges
+   * - eq_mixed_shared
+     - Users of 1 to 4 layers, two users sharing a segment
+   * - eq_short_erasure
+     - Short symbols cut inside segments and beats, uncorrectable REs
+   * - eq_backpressure
+     - Random stalls on m_axis_eq, the ring ports and the record port
+   * - eq_causal
+     - Causal hold over four slots
+   * - eq_abort, eq_late_abort
+     - Aborted users and their count records, a user aborted inside a
+       packet that the end marker closes
+   * - eq_flush, eq_flush_shared
+     - Flush with open packets, busy low within 64 cycles, no release of
+       the flushed context's ring slots
+   * - eq_reset
+     - Reset in mid-traffic, then a symbol event and a weight record in the
+       first cycle after reset
+   * - eq_rate, eq_rate4
+     - Rate over 13 data symbols of 100 PRBs, one and four layers
+
+.. list-table:: Measured rate (eq_rate, eq_rate4)
+   :header-rows: 1
+
+   * - Layers
+     - REs
+     - Cycles
+     - RE a cycle
+   * - 1
+     - 15,600
+     - 15,609
+     - 0.999
+   * - 4
+     - 15,600
+     - 15,617
+     - 0.999
+
+Limitations
+-----------
+
+Samples lost to a flush are not counted in REC_COUNT_FLUSHED records by this
+unit. A segment shared by several output users runs below one RE a cycle, as
+given under Timing. The layer_fault bits of the weight records have no output
+flag and are not used.
