@@ -83,7 +83,7 @@ Every accepted weight record is written to a single-port RAM at address
 build's segment bound (169 at 273 PRBs). A word holds the 32 weight
 mantissas, w_exp, the four nv_mant and nv_exp values, the four phase steps
 and the fallback flag. The entry and the layer faults are not stored because
-the segment table gives the entry again. wt_rec_ready is high outside reset,
+the segment table gives the entry again. wt_rec_ready is high whenever the unit is out of reset,
 and a write takes the RAM port ahead of a pending read.
 
 For each context and pilot index, the unit keeps the number one above the
