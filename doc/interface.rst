@@ -67,9 +67,10 @@ rst_n rises.
 AXI has no way to abandon a burst, so you must assert rst_n together with the
 reset of the m_axi and m_axis_eq peers. To reset the block alone while the
 peers keep running, use the soft reset (CTRL bit 1). The soft reset stops
-fetching jobs, lets the AXI4 master finish every open burst (write beats whose
-data is no longer available are sent with WSTRB low) and absorb every
-outstanding response, closes open output packets as a flush does, clears both
+fetching jobs, lets the AXI4 master finish every burst it has issued and absorb every
+outstanding response (a write burst is issued only with all its data on chip,
+so WSTRB is always all ones, and a burst not yet issued ends with an error to
+its owner), closes open output packets as a flush does, clears both
 contexts and the doorbell queue, and then clears CTRL bit 1 and sets
 IRQ_STATUS bit 6. Registers keep their values, and records already queued are
 still written. Samples that arrive during the soft reset are dropped and
@@ -381,7 +382,8 @@ record is lost, CNT_REC_LOST is incremented and IRQ_STATUS bit 2 is set.
    * - 23:20
      - symbol
    * - 27:24
-     - flags, bit 27 set when the record applies to every user of the slot
+     - flags, bit 27 set when the record applies to every user of the slot,
+       bits 26:24 zero
    * - 63:32
      - count of samples (count records), or of coalesced events (fault records)
    * - 95:64
@@ -430,7 +432,7 @@ all ones and are cleared by reset.
      - RO
      - 0
      - 0 and 1 context valid, 2 and 3 context loaded, 4 soft reset in
-       progress, 5 AXI4 master idle, 10:8 doorbell queue count
+       progress, 5 AXI4 master idle (no burst outstanding or waiting), 10:8 doorbell queue count
    * - 0x00C
      - IRQ_ENABLE
      - RW
@@ -598,8 +600,9 @@ Requests that meet
      - records wait on chip; when that queue is full too, new records are
        lost and counted
    * - two faults in one cycle
-     - both are recorded; records from different units are ordered job,
-       ingress, LS, solver, equalizer
+     - both are recorded; the watchdog's deadline and ring-full records come
+       first, then records from the units in the order job, ingress, LS,
+       solver, equalizer
    * - job for a slot that has already started
      - the job misses its slot, REC_JOB_LATE, and its context is released
    * - two jobs for the same slot
