@@ -58,6 +58,7 @@ module tce_eq
     ST_IDLE,
     ST_READ,
     ST_EVAL,
+    ST_PREP,
     ST_CHECK,
     ST_END,
     ST_RECORD
@@ -201,6 +202,11 @@ module tce_eq
   logic                                                         present;
   sc_t        [    MAX_LAYERS-1:0]                              user_last_sc;
   user_t                                                        lead_user;
+  pidx_t                                                        pidx0_q;
+  pidx_t                                                        pidx1_q;
+  logic       [              15:0]                              alpha_q;
+  sc_t        [    MAX_LAYERS-1:0]                              user_last_sc_q;
+  user_t                                                        lead_user_q;
   logic                                                         slot_free_any;
   slot_idx_t                                                    alloc_idx;
   logic                                                         prep_ready;
@@ -354,7 +360,7 @@ module tce_eq
     end
   end
 
-  // Decide on the evaluated segment
+  // Decide on the evaluated segment, over ST_PREP and ST_CHECK
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
       out_mask[l] = layer_valid_q[l] && !user_abort[cur_q.ctx][layer_user_q[l]];
@@ -374,8 +380,8 @@ module tce_eq
     pidx0 = pilot_order(ctx_cfg[cur_q.ctx].pilot_mask, t0_q);
     pidx1 = pilot_order(ctx_cfg[cur_q.ctx].pilot_mask, t1_q);
     alpha = 16'(32'(step_q) * 32'(recip(span_q)));
-    present = (seg_count[cur_q.ctx][pidx0] > (SEG_W + 1)'(seg_q))
-        && (seg_count[cur_q.ctx][pidx1] > (SEG_W + 1)'(seg_q));
+    present = (seg_count[cur_q.ctx][pidx0_q] > (SEG_W + 1)'(seg_q))
+        && (seg_count[cur_q.ctx][pidx1_q] > (SEG_W + 1)'(seg_q));
     alloc_idx = '0;
     for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
       if (slot_free_q[i]) begin
@@ -384,8 +390,8 @@ module tce_eq
     end
     slot_free_any = (slot_free_q != '0);
     skip_seg = !covered_q || !received_q;
-    count_seg = !skip_seg && (out_mask == '0);
-    accept_seg = !skip_seg && !count_seg && present && slot_free_any && prep_ready && job_in_ready;
+    count_seg = (out_mask == '0);
+    accept_seg = !count_seg && present && slot_free_any && prep_ready && job_in_ready;
   end
 
   function automatic sc_t min_sc(sc_t a, sc_t b);
@@ -410,6 +416,11 @@ module tce_eq
       step_q         <= '0;
       span_q         <= '0;
       count_q        <= '0;
+      pidx0_q        <= '0;
+      pidx1_q        <= '0;
+      alpha_q        <= '0;
+      user_last_sc_q <= '0;
+      lead_user_q    <= '0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
@@ -441,14 +452,29 @@ module tce_eq
           t1_q <= eval_t1;
           step_q <= cur_q.sym - eval_t0;
           span_q <= eval_t1 - eval_t0;
-          state_q <= cur_live ? ST_CHECK : ST_IDLE;
+          state_q <= cur_live ? ST_PREP : ST_IDLE;
+        end
+        ST_PREP: begin
+          pidx0_q        <= pidx0;
+          pidx1_q        <= pidx1;
+          alpha_q        <= alpha;
+          user_last_sc_q <= user_last_sc;
+          lead_user_q    <= lead_user;
+          if (!cur_live) begin
+            state_q <= ST_IDLE;
+          end else if (skip_seg) begin
+            seg_q   <= seg_q + seg_t'(1);
+            state_q <= ST_READ;
+          end else begin
+            state_q <= ST_CHECK;
+          end
         end
         ST_CHECK: begin
           if (!cur_live) begin
             state_q <= ST_IDLE;
-          end else if (skip_seg || count_seg || accept_seg) begin
+          end else if (count_seg || accept_seg) begin
             if (count_seg) begin
-              count_q[lead_user] <= count_q[lead_user] + (SAMPLE_W'(num_re_q) << ANT_SHIFT);
+              count_q[lead_user_q] <= count_q[lead_user_q] + (SAMPLE_W'(num_re_q) << ANT_SHIFT);
             end
             seg_q   <= seg_q + seg_t'(1);
             state_q <= ST_READ;
@@ -489,7 +515,7 @@ module tce_eq
     new_info.sym          = cur_q.sym;
     new_info.out_mask     = out_mask;
     new_info.layer_user   = layer_user_q;
-    new_info.user_last_sc = user_last_sc;
+    new_info.user_last_sc = user_last_sc_q;
   end
 
   // Allocate at the scheduler, fill at the interpolator, free at the packers
@@ -526,10 +552,10 @@ module tce_eq
   assign prep_push     = (state_q == ST_CHECK) && cur_live && accept_seg;
   assign prep_in.slot  = alloc_idx;
   assign prep_in.ctx   = cur_q.ctx;
-  assign prep_in.pidx0 = pidx0;
-  assign prep_in.pidx1 = pidx1;
+  assign prep_in.pidx0 = pidx0_q;
+  assign prep_in.pidx1 = pidx1_q;
   assign prep_in.seg   = seg_q;
-  assign prep_in.alpha = alpha;
+  assign prep_in.alpha = alpha_q;
 
   tce_fifo #(
       .T    (prep_job_t),

@@ -30,7 +30,7 @@ module tce_eq_mac
   localparam int unsigned SUM3_W = PROD_W + 3;
   localparam int unsigned WIDE_W = ACC_W + 20;
   localparam int unsigned ROT_W = PRE_W + 16;
-  localparam int unsigned STAGES = 11;
+  localparam int unsigned STAGES = 12;
   localparam int unsigned MAX_RIGHT = 37;
   localparam int unsigned MAX_LEFT = 19;
 
@@ -66,8 +66,10 @@ module tce_eq_mac
   logic                                        sat8_q;
   rot_t     [MAX_LAYERS-1:0][        3:0]      rot9_q;
   logic                                        sat9_q;
-  cplx16_t  [MAX_LAYERS-1:0]                   x10_q;
+  rot_sum_t [MAX_LAYERS-1:0][        1:0]      sum10_q;
   logic                                        sat10_q;
+  cplx16_t  [MAX_LAYERS-1:0]                   x11_q;
+  logic                                        sat11_q;
 
   // Rotation factors by stage
   logic     [MAX_LAYERS-1:0][        1:0]      quad2_q;
@@ -291,14 +293,23 @@ module tce_eq_mac
     sat9_q <= sat8_q;
   end
 
-  // Stage 10: sum, round and saturate
+  // Stage 10: sum the rotation products
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      sum10_q[l][0] <= rot_sum_t'(rot9_q[l][0]) + rot_sum_t'(rot9_q[l][1]);
+      sum10_q[l][1] <= rot_sum_t'(rot9_q[l][2]) - rot_sum_t'(rot9_q[l][3]);
+    end
+    sat10_q <= sat9_q;
+  end
+
+  // Stage 11: round and saturate
   always_comb begin
     x_sat = 1'b0;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       logic [16:0] re_out;
       logic [16:0] im_out;
-      re_out  = round_rot(rot_sum_t'(rot9_q[l][0]) + rot_sum_t'(rot9_q[l][1]));
-      im_out  = round_rot(rot_sum_t'(rot9_q[l][2]) - rot_sum_t'(rot9_q[l][3]));
+      re_out  = round_rot(sum10_q[l][0]);
+      im_out  = round_rot(sum10_q[l][1]);
       x[l].re = re_out[15:0];
       x[l].im = im_out[15:0];
       if (l < NUM_LAYERS) begin
@@ -321,16 +332,16 @@ module tce_eq_mac
   endfunction
 
   always_ff @(posedge clk) begin
-    x10_q   <= x;
-    sat10_q <= sat9_q || (x_sat && valid_q[9] && !tag_q[9].is_end);
+    x11_q   <= x;
+    sat11_q <= sat10_q || (x_sat && valid_q[10] && !tag_q[10].is_end);
   end
 
   // Result
-  assign res_valid   = valid_q[10];
-  assign res.tag     = tag_q[10];
-  assign res.erasure = erasure_q[10];
-  assign res.x       = x10_q;
-  assign sat_event   = sat10_q && valid_q[10];
+  assign res_valid   = valid_q[11];
+  assign res.tag     = tag_q[11];
+  assign res.erasure = erasure_q[11];
+  assign res.x       = x11_q;
+  assign sat_event   = sat11_q && valid_q[11];
 
 `ifndef SYNTHESIS
   // Assertions
