@@ -83,8 +83,8 @@ Every accepted weight record is written to a single-port RAM at address
 build's segment bound (169 at 273 PRBs). A word holds the 32 weight
 mantissas, w_exp, the four nv_mant and nv_exp values, the four phase steps
 and the fallback flag. The entry and the layer faults are not stored because
-the segment table gives the entry again. wt_rec_ready is high whenever the unit is out of reset,
-and a write takes the RAM port ahead of a pending read.
+the segment table gives the entry again. wt_rec_ready is high whenever the
+unit is out of reset, and a write takes the RAM port ahead of a pending read.
 
 For each context and pilot index, the unit keeps the number one above the
 highest segment index written since the context was loaded. Because records
@@ -314,11 +314,11 @@ c is written. After a flush, busy[c] is low from the next cycle.
 Timing
 ------
 
-The datapath from a ring response to the packers is 11 cycles, and the
+The datapath from a ring response to the packers is 12 cycles, and the
 output FIFO adds at least one. The time interpolation of a segment takes 8
 cycles and runs ahead of the reads of the previous segment, with four
-segments in flight at most. The scheduler spends three cycles on a segment
-that it reads and two on one that it skips. Up to 24 ring reads are in flight,
+segments in flight at most. The scheduler spends four cycles on a segment
+that it reads and three on one that it skips. Up to 24 ring reads are in flight,
 which covers a ring latency of about 10 cycles at full rate. With
 single-user segments and no back-pressure the unit reads one RE a cycle, so a
 data symbol of 3,276 subcarriers takes about 3,300 cycles. A segment shared by
