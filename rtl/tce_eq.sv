@@ -226,6 +226,7 @@ module tce_eq
   logic       [     NUM_SLOTS-1:0]                              slot_free_q;
   logic       [     NUM_SLOTS-1:0]                              slot_ready_q;
   seg_info_t  [     NUM_SLOTS-1:0]                              slot_info_q;
+  logic       [     NUM_SLOTS-1:0][    MAX_LAYERS-1:0]          slot_out_mask;
   wmat_t      [     NUM_SLOTS-1:0]                              slot_w_q;
   seg_wt_t    [     NUM_SLOTS-1:0]                              slot_wt_q;
   seg_info_t                                                    new_info;
@@ -508,6 +509,12 @@ module tce_eq
   // Segment slots
   // --------------------------------------------------------------------------
   always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      slot_out_mask[i] = slot_info_q[i].out_mask;
+    end
+  end
+
+  always_comb begin
     new_info              = '0;
     new_info.ctx          = cur_q.ctx;
     new_info.epoch        = cur_q.epoch;
@@ -679,21 +686,22 @@ module tce_eq
   tce_eq_mac #(
       .CFG(CFG)
   ) u_mac (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tag_valid   (tag_valid),
-      .tag_pop     (tag_pop),
-      .tag         (tag_head),
-      .rd_rsp_valid(rd_rsp_valid),
-      .rd_rsp_ready(rd_rsp_ready),
-      .rd_rsp      (rd_rsp),
-      .slot_w      (slot_w_q),
-      .slot_wt     (slot_wt_q),
-      .end_valid   (end_valid),
-      .end_tag     (end_tag),
-      .res_valid   (res_valid),
-      .res         (res),
-      .sat_event   (sat_event)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tag_valid    (tag_valid),
+      .tag_pop      (tag_pop),
+      .tag          (tag_head),
+      .rd_rsp_valid (rd_rsp_valid),
+      .rd_rsp_ready (rd_rsp_ready),
+      .rd_rsp       (rd_rsp),
+      .slot_w       (slot_w_q),
+      .slot_wt      (slot_wt_q),
+      .slot_out_mask(slot_out_mask),
+      .end_valid    (end_valid),
+      .end_tag      (end_tag),
+      .res_valid    (res_valid),
+      .res          (res),
+      .sat_event    (sat_event)
   );
 
   tce_fifo #(

@@ -5,21 +5,22 @@ module tce_eq_mac
 #(
     parameter tce_cfg_t CFG = tce_pkg::TCE_CFG
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         tag_valid,
-    output logic                         tag_pop,
-    input  re_tag_t                      tag,
-    input  logic                         rd_rsp_valid,
-    output logic                         rd_rsp_ready,
-    input  ring_rd_rsp_t                 rd_rsp,
-    input  wmat_t        [NUM_SLOTS-1:0] slot_w,
-    input  seg_wt_t      [NUM_SLOTS-1:0] slot_wt,
-    output logic                         end_valid,
-    output re_tag_t                      end_tag,
-    output logic                         res_valid,
-    output re_result_t                   res,
-    output logic                         sat_event
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         tag_valid,
+    output logic                                         tag_pop,
+    input  re_tag_t                                      tag,
+    input  logic                                         rd_rsp_valid,
+    output logic                                         rd_rsp_ready,
+    input  ring_rd_rsp_t                                 rd_rsp,
+    input  wmat_t        [NUM_SLOTS-1:0]                 slot_w,
+    input  seg_wt_t      [NUM_SLOTS-1:0]                 slot_wt,
+    input  logic         [NUM_SLOTS-1:0][MAX_LAYERS-1:0] slot_out_mask,
+    output logic                                         end_valid,
+    output re_tag_t                                      end_tag,
+    output logic                                         res_valid,
+    output re_result_t                                   res,
+    output logic                                         sat_event
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -46,46 +47,47 @@ module tce_eq_mac
   typedef logic signed [15:0] trig_t;
 
   // Stage valid and tag shift registers
-  logic     [    STAGES-1:0]                   valid_q;
-  re_tag_t  [    STAGES-1:0]                   tag_q;
-  logic     [    STAGES-1:0]                   erasure_q;
+  logic     [    STAGES-1:0]                      valid_q;
+  re_tag_t  [    STAGES-1:0]                      tag_q;
+  logic     [    STAGES-1:0]                      erasure_q;
+  logic     [    STAGES-2:0][MAX_LAYERS-1:0]      mask_q;
 
   // Datapath registers by stage
-  cplx16_t  [   MAX_ANT-1:0]                   y0_q;
-  cplx16_t  [   MAX_ANT-1:0]                   y1_q;
-  wmat_t                                       w1_q;
-  bfp_exp_t [           6:1]                   exp_q;
-  phase_t   [MAX_LAYERS-1:0]                   phase1_q;
-  prod_t    [MAX_LAYERS-1:0][MAX_ANT-1:0][3:0] prod2_q;
-  sum1_t    [MAX_LAYERS-1:0][MAX_ANT-1:0][1:0] sum3_q;
-  sum2_t    [MAX_LAYERS-1:0][        3:0][1:0] sum4_q;
-  sum3_t    [MAX_LAYERS-1:0][        1:0][1:0] sum5_q;
-  acc_t     [MAX_LAYERS-1:0][        1:0]      acc6_q;
-  wide_t    [MAX_LAYERS-1:0][        1:0]      wide7_q;
-  pre_t     [MAX_LAYERS-1:0][        1:0]      pre8_q;
-  logic                                        sat8_q;
-  rot_t     [MAX_LAYERS-1:0][        3:0]      rot9_q;
-  logic                                        sat9_q;
-  rot_sum_t [MAX_LAYERS-1:0][        1:0]      sum10_q;
-  logic                                        sat10_q;
-  cplx16_t  [MAX_LAYERS-1:0]                   x11_q;
-  logic                                        sat11_q;
+  cplx16_t  [   MAX_ANT-1:0]                      y0_q;
+  cplx16_t  [   MAX_ANT-1:0]                      y1_q;
+  wmat_t                                          w1_q;
+  bfp_exp_t [           6:1]                      exp_q;
+  phase_t   [MAX_LAYERS-1:0]                      phase1_q;
+  prod_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0][3:0] prod2_q;
+  sum1_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0][1:0] sum3_q;
+  sum2_t    [MAX_LAYERS-1:0][           3:0][1:0] sum4_q;
+  sum3_t    [MAX_LAYERS-1:0][           1:0][1:0] sum5_q;
+  acc_t     [MAX_LAYERS-1:0][           1:0]      acc6_q;
+  wide_t    [MAX_LAYERS-1:0][           1:0]      wide7_q;
+  pre_t     [MAX_LAYERS-1:0][           1:0]      pre8_q;
+  logic                                           sat8_q;
+  rot_t     [MAX_LAYERS-1:0][           3:0]      rot9_q;
+  logic                                           sat9_q;
+  rot_sum_t [MAX_LAYERS-1:0][           1:0]      sum10_q;
+  logic                                           sat10_q;
+  cplx16_t  [MAX_LAYERS-1:0]                      x11_q;
+  logic                                           sat11_q;
 
   // Rotation factors by stage
-  logic     [MAX_LAYERS-1:0][        1:0]      quad2_q;
-  logic     [MAX_LAYERS-1:0][        7:0]      rem2_q;
-  logic     [MAX_LAYERS-1:0][        1:0]      quad3_q;
-  trig_t    [MAX_LAYERS-1:0]                   sin_near3_q;
-  trig_t    [MAX_LAYERS-1:0]                   sin_far3_q;
-  trig_t    [MAX_LAYERS-1:0]                   sin_near;
-  trig_t    [MAX_LAYERS-1:0]                   sin_far;
-  trig_t    [MAX_LAYERS-1:0][        1:0]      trig_q      [4:8];
+  logic     [MAX_LAYERS-1:0][           1:0]      quad2_q;
+  logic     [MAX_LAYERS-1:0][           7:0]      rem2_q;
+  logic     [MAX_LAYERS-1:0][           1:0]      quad3_q;
+  trig_t    [MAX_LAYERS-1:0]                      sin_near3_q;
+  trig_t    [MAX_LAYERS-1:0]                      sin_far3_q;
+  trig_t    [MAX_LAYERS-1:0]                      sin_near;
+  trig_t    [MAX_LAYERS-1:0]                      sin_far;
+  trig_t    [MAX_LAYERS-1:0][           1:0]      trig_q      [4:8];
 
-  logic                                        take;
-  pre_t     [MAX_LAYERS-1:0][        1:0]      pre;
-  logic                                        pre_sat;
-  cplx16_t  [MAX_LAYERS-1:0]                   x;
-  logic                                        x_sat;
+  logic                                           take;
+  pre_t     [MAX_LAYERS-1:0][           1:0]      pre;
+  logic                                           pre_sat;
+  cplx16_t  [MAX_LAYERS-1:0]                      x;
+  logic                                           x_sat;
 
   // Take a tag with its response, or an end marker alone
   assign take         = tag_valid && (tag.is_end || rd_rsp_valid);
@@ -101,9 +103,11 @@ module tce_eq_mac
       valid_q   <= '0;
       tag_q     <= '0;
       erasure_q <= '0;
+      mask_q    <= '0;
     end else begin
       valid_q <= {valid_q[STAGES-2:0], take};
       tag_q <= {tag_q[STAGES-2:0], tag};
+      mask_q <= {mask_q[STAGES-3:0], (take && !tag.is_end) ? slot_out_mask[tag.slot] : '0};
       erasure_q <= {
         erasure_q[STAGES-2:0], take && !tag.is_end && (rd_rsp.uncorrectable[NUM_ANT-1:0] != '0)
       };
@@ -210,10 +214,10 @@ module tce_eq_mac
       for (int part = 0; part < 2; part++) begin
         if (wide7_q[l][part] > WIDE_W'((1 <<< (PRE_W - 1)) - 1)) begin
           pre[l][part] = PRE_W'((1 <<< (PRE_W - 1)) - 1);
-          pre_sat      = pre_sat || (l < NUM_LAYERS);
+          pre_sat      = pre_sat || mask_q[7][l];
         end else if (wide7_q[l][part] < -WIDE_W'(1 <<< (PRE_W - 1))) begin
           pre[l][part] = PRE_W'(-(1 <<< (PRE_W - 1)));
-          pre_sat      = pre_sat || (l < NUM_LAYERS);
+          pre_sat      = pre_sat || mask_q[7][l];
         end else begin
           pre[l][part] = PRE_W'(wide7_q[l][part]);
         end
@@ -312,7 +316,7 @@ module tce_eq_mac
       im_out  = round_rot(sum10_q[l][1]);
       x[l].re = re_out[15:0];
       x[l].im = im_out[15:0];
-      if (l < NUM_LAYERS) begin
+      if (mask_q[10][l]) begin
         x_sat = x_sat || re_out[16] || im_out[16];
       end
     end

@@ -230,7 +230,9 @@ Antennas above the build's count are zero. For each layer l:
    im = (z.im cos - z.re sin + 2^14) >> 15, each saturated to 16 bits, which
    also counts as a saturation.
 
-The lanes of layers that are not output carry nothing.
+The lanes of layers that are not output carry nothing, and their saturations
+are not counted. sat_event is high for one cycle for every RE that has at
+least one saturated component in an output lane.
 
 Output packing
 --------------
@@ -353,7 +355,7 @@ testbench models with random latency, and every ready input can be stalled.
      - What it covers
    * - eq_layers1 to eq_layers4
      - Packing of one, two, three and four-layer users, random pilot sets
-       and symbol ranges
+       and symbol ranges, and the number of saturation events
    * - eq_mixed_shared
      - Users of 1 to 4 layers, two users sharing a segment
    * - eq_short_erasure

@@ -341,9 +341,11 @@ module tb_eq;
   // --------------------------------------------------------------------------
   // Reference model of one slot
   // --------------------------------------------------------------------------
-  beat_s  expected       [int][$];
-  count_s expected_counts[$];
-  int     checked_keys   [$];
+  beat_s  expected         [int][$];
+  count_s expected_counts  [$];
+  int     expected_sat = 0;
+  int     sat_seen = 0;
+  int     checked_keys     [$];
 
   function automatic int beat_key(int slot_num, int user);
     return slot_num * 16 + user;
@@ -440,6 +442,7 @@ module tb_eq;
           sc = sc_first + k;
           for (int a = 0; a < NUM_ANT; a++) y[a] = s.samples[t][sc*NUM_ANT+a];
           eras = s.erased[t][sc];
+          sat  = 0;
           for (int l = 0; l < MAX_LAYERS; l++) begin
             cplx16_t x;
             int      u;
@@ -450,6 +453,7 @@ module tb_eq;
             lane_sc[u].push_back(sc);
             lane_code[u].push_back(eras ? 255 : code[l]);
           end
+          expected_sat += int'(sat);
           // Close beats of each output user
           for (int l = 0; l < MAX_LAYERS; l++) begin
             int u;
@@ -787,6 +791,11 @@ module tb_eq;
     end
   end
 
+  // Saturation events, one for each RE with a saturated output lane
+  always @(posedge clk) begin
+    if (rst_n && sat_event && !stop_traffic) sat_seen++;
+  end
+
   // Count records
   always @(posedge clk) begin
     if (rst_n && rec_valid && rec_ready && !stop_traffic) begin
@@ -857,6 +866,8 @@ module tb_eq;
     scn_by_ctx[1] = null;
     flushed_slot = -1;
     late_key = -1;
+    expected_sat = 0;
+    sat_seen = 0;
     last_due = 0;
   endtask
 
@@ -991,6 +1002,9 @@ module tb_eq;
            ));
     end
     if (busy != '0) fail("busy high at the end");
+    if (!do_flush && !do_late_abort && sat_seen != expected_sat) begin
+      fail($sformatf("%0d saturation events, %0d expected", sat_seen, expected_sat));
+    end
     foreach (rslot_busy[i]) if (rslot_busy[i]) fail($sformatf("ring slot %0d never released", i));
   endtask
 
@@ -1057,8 +1071,8 @@ module tb_eq;
     if (do_late_abort) late_abort_run();
     wait_done();
     final_checks();
-    $display("[%0d] %0d beats, %0d closing beats, %0d records, %0d releases", cycle, beats_seen,
-             closes_seen, records_seen, releases_seen);
+    $display("[%0d] %0d beats, %0d closing beats, %0d records, %0d releases, %0d saturations",
+             cycle, beats_seen, closes_seen, records_seen, releases_seen, sat_seen);
     if (do_rate) begin
       real rate;
       rate = real'(lanes_seen) / real'(mode_layers) / real'(last_beat_cycle - first_beat_cycle + 1);
