@@ -1,0 +1,57 @@
+# Tornio-CE OpenROAD flow configuration for ASAP7
+
+TCE_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+TCE_SYN_DIR := $(TCE_ROOT)/syn
+
+# Build and top
+TCE_BUILD ?= default
+TCE_TOP ?= tce_top
+export TCE_BUILD TCE_TOP
+
+# Shared package and primitives, needed by every unit on its own
+TCE_PRIMITIVES := tce_pkg tce_fifo tce_skid tce_ram_sp tce_ram_sp_macro tce_ram_sp_tile \
+  tce_ram_1r1w tce_ram_1r1w_macro tce_ram_1r1w_tile tce_secded_enc tce_secded_dec \
+  tce_reset_sync
+
+# Read the design from the build's file list, or a unit from its own files
+ifeq ($(TCE_TOP),tce_top)
+  TCE_FILES := $(addprefix $(TCE_ROOT)/,$(shell grep -E '^rtl/.*\.sv$$' $(TCE_ROOT)/rtl/tce_common.f))
+else
+  TCE_FILES := $(addprefix $(TCE_ROOT)/rtl/,$(addsuffix .sv,$(TCE_PRIMITIVES))) \
+    $(sort $(wildcard $(TCE_ROOT)/rtl/$(TCE_TOP).sv $(TCE_ROOT)/rtl/$(TCE_TOP)_*.sv)) \
+    $(addprefix $(TCE_ROOT)/,$(TCE_EXTRA_FILES))
+endif
+TCE_DEFINES := $(patsubst +define+%,-D%,$(shell grep -E '^\+define\+' $(TCE_ROOT)/rtl/tce_$(TCE_BUILD).f))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(TCE_TOP)
+export DESIGN_NICKNAME = $(TCE_TOP)_$(TCE_BUILD)
+export VERILOG_FILES = $(TCE_FILES)
+export VERILOG_DEFINES = $(TCE_DEFINES)
+export SDC_FILE = $(TCE_SYN_DIR)/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export ADDER_MAP_FILE :=
+
+# RAM macros instantiated by the RAM wrappers
+TCE_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(TCE_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TCE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for optimization, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
