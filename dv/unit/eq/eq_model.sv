@@ -5,7 +5,10 @@ package eq_model_pkg;
 
   import tce_pkg::*;
 
-  localparam int NUM_ANT = 8;
+  localparam int NUM_ANT = int'(TCE_CFG.num_antennas);
+  localparam int NUM_LAYERS = int'(TCE_CFG.num_layers);
+  localparam int GROUPS = (NUM_ANT > 4) ? 2 : 1;
+  localparam int MAX_CARRIER = int'(TCE_CFG.max_prb);
 
   // Random numbers from a fixed seed
   int unsigned rng_state = 32'h1234_5678;
@@ -46,6 +49,7 @@ package eq_model_pkg;
   } beat_s;
 
   typedef struct {
+    int slot;
     int user;
     int sym;
     int count;

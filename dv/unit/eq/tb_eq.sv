@@ -10,7 +10,7 @@ module tb_eq;
   import tce_pkg::*;
   import eq_model_pkg::*;
 
-  localparam tce_cfg_t CFG = TCE_CFG_DEFAULT;
+  localparam tce_cfg_t CFG = TCE_CFG;
   localparam int RING = 20;
   localparam int TIMEOUT = 400000;
 
@@ -221,7 +221,7 @@ module tb_eq;
     s.ctx = ctx;
     s.slot_num = slot_num;
     s.epoch = epoch;
-    s.carrier_prb = do_rate ? 100 : range(6, 24);
+    s.carrier_prb = do_rate ? ((MAX_CARRIER < 100) ? MAX_CARRIER : 100) : range(6, 24);
     s.causal = do_causal;
     s.late_abort_user = -1;
     // Pilot symbols
@@ -240,7 +240,7 @@ module tb_eq;
       u.prb_count = (do_late_abort && s.users.size() == 0) ? range(12, 16) : range(1, 5);
       if (do_rate) u.prb_count = s.carrier_prb;
       if (u.prb_start + u.prb_count > s.carrier_prb) u.prb_count = s.carrier_prb - u.prb_start;
-      u.layers = (mode_layers == 0) ? range(1, 4) : mode_layers;
+      u.layers = (mode_layers == 0) ? range(1, NUM_LAYERS) : mode_layers;
       // Symbol range with at least one pilot symbol inside
       do begin
         first = chance(60) ? 0 : range(0, 13);
@@ -249,10 +249,10 @@ module tb_eq;
       u.sym_first = do_rate ? 0 : first;
       u.sym_last  = do_rate ? 13 : last;
       s.users.push_back(u);
-      if (do_shared && u.layers < 4 && chance(40)) begin
+      if (do_shared && u.layers < NUM_LAYERS && chance(40)) begin
         user_s v;
         v = u;
-        v.layers = range(1, 4 - u.layers);
+        v.layers = range(1, NUM_LAYERS - u.layers);
         s.users.push_back(v);
       end
       prb += u.prb_count + (chance(30) ? range(1, 2) : 0);
@@ -283,11 +283,11 @@ module tb_eq;
       full = 12 * s.carrier_prb;
       s.status[t] = int'(SYM_OK);
       s.num_sc[t] = full;
-      s.beats[t] = 2 * full;
+      s.beats[t] = GROUPS * full;
       if (do_short && chance(30) && !do_rate) begin
         s.status[t] = int'(SYM_SHORT);
-        s.beats[t]  = range(0, 2 * full - 1);
-        s.num_sc[t] = s.beats[t] / 2;
+        s.beats[t]  = range(0, GROUPS * full - 1);
+        s.num_sc[t] = s.beats[t] / GROUPS;
       end else if (chance(10)) begin
         s.status[t] = int'(SYM_LONG);
       end
@@ -498,6 +498,7 @@ module tb_eq;
       for (int u = 0; u < MAX_USERS; u++) begin
         if (counts[u] != 0) begin
           count_s c;
+          c.slot  = s.slot_num;
           c.user  = u;
           c.sym   = t;
           c.count = counts[u];
@@ -699,7 +700,7 @@ module tb_eq;
         t = rslot_owner_sym[r.rslot];
         if (r.sc < s.num_sc[t]) begin
           for (int a = 0; a < NUM_ANT; a++) r.rsp.sample[a] = s.samples[t][r.sc*NUM_ANT+a];
-          if (s.erased[t][r.sc]) r.rsp.uncorrectable[range(0, 7)] = 1'b1;
+          if (s.erased[t][r.sc]) r.rsp.uncorrectable[range(0, NUM_ANT-1)] = 1'b1;
         end
       end
       ring_reads.push_back(r);
@@ -809,7 +810,8 @@ module tb_eq;
         found = 1;
       end
       foreach (expected_counts[i]) begin
-        if (!found && expected_counts[i].user == int'(rec_event.user)
+        if (!found && expected_counts[i].slot == int'(rec_event.slot)
+            && expected_counts[i].user == int'(rec_event.user)
             && expected_counts[i].sym == int'(rec_event.sym)
             && expected_counts[i].count == int'(rec_event.count)) begin
           expected_counts.delete(i);
@@ -991,6 +993,10 @@ module tb_eq;
     foreach (open_count[k]) begin
       if (open_count[k] != 0)
         fail($sformatf("packet of slot %0d user %0d left open", k / 16, k % 16));
+    end
+    // Counts of the flushed slot after the flush are not sent
+    for (int i = expected_counts.size() - 1; i >= 0; i--) begin
+      if (expected_counts[i].slot == flushed_slot) expected_counts.delete(i);
     end
     if (expected_counts.size() != 0) begin
       fail($sformatf(

@@ -1,0 +1,16 @@
++define+TCE_BUILD_LAYOUT
+rtl/tce_pkg.sv
+rtl/tce_eq_pkg.sv
+rtl/tce_fifo.sv
+rtl/tce_ram_sp.sv
+rtl/tce_ram_1r1w.sv
+rtl/tce_eq_sine.sv
+rtl/tce_eq_wstore.sv
+rtl/tce_eq_interp.sv
+rtl/tce_eq_issue.sv
+rtl/tce_eq_mac.sv
+rtl/tce_eq_pack.sv
+rtl/tce_eq.sv
+dv/unit/eq/eq_model.sv
+dv/unit/eq/tb_eq.sv
+dv/unit/eq_layout/tb_eq_layout.sv
