@@ -120,7 +120,8 @@ aborted while it waits is counted and skipped.
 After the last segment of a data symbol, the scheduler sends an end marker
 behind the symbol's reads. When the marker has passed the ring responses,
 rslot_release pulses for the symbol's ring slot, including a symbol that had
-no segment to read.
+no segment to read. rd_rsp_ready is high whenever a read is outstanding,
+except for the one cycle in which an end marker passes.
 
 Time interpolation
 ------------------
@@ -303,8 +304,9 @@ Flush
 
 On ctx_flush[c] the queued and current symbols of context c are dropped,
 busy[c] is low from the next cycle, and no ring slot of context c is
-released. Reads of the context already issued are completed and their
-results discarded. Every queue entry, segment and end marker carries the
+released. Reads of the context already issued are completed, and so are
+the remaining reads of a segment whose reads had started, and their results
+are discarded. Every queue entry, segment and end marker carries the
 context's epoch, so work of a flushed context is recognized and dropped even
 after the context has been reloaded.
 
@@ -375,6 +377,9 @@ testbench models with random latency, and every ready input can be stalled.
        first cycle after reset
    * - eq_rate, eq_rate4
      - Rate over 13 data symbols of 100 PRBs, one and four layers
+   * - eq_layout_*
+     - The same testbench on the layout build (two antennas, two layers,
+       52 PRBs), including a flush with an aborted user and the rate
 
 .. list-table:: Measured rate (eq_rate, eq_rate4)
    :header-rows: 1
