@@ -33,7 +33,7 @@ SLANG_LINT := slang -Werror --error-limit=50
 	mutants mutants-ci mutants-draw
 
 help:
-	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count>"
+	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count> | synth | pnr"
 
 # Fail early and by name when a design file is missing
 check-files:
@@ -75,3 +75,6 @@ mutants mutants-ci:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw $(N)
+
+# Synthesis and layout targets (synth, pnr)
+include syn/syn.mk
