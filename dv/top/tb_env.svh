@@ -17,6 +17,7 @@ class tb_env;
   int unsigned      late_margin               = 2048;
   int unsigned      deadline                  = 53000;
   int unsigned      slot_gap                  = 0;
+  int unsigned      first_tick_delay          = 3000;
   longint unsigned  reset_release;
   longint unsigned  next_tick;
   int unsigned      next_slot;
@@ -167,7 +168,8 @@ class tb_env;
 
   // Plan a slot after the previous one
   function void plan(tb_slot slot, bit with_job = 1'b1);
-    if (next_tick < vif.cycle + 64) next_tick = vif.cycle + 64;
+    // Leave time for the first job and its pilots to load before the tick
+    if (next_tick < vif.cycle + first_tick_delay) next_tick = vif.cycle + first_tick_delay;
     slot.has_job = with_job;
     slots.push_back(slot);
     if (with_job) pending_jobs.push_back(slot);
@@ -248,7 +250,7 @@ class tb_env;
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
         tb_beat_t beats[$];
-        if (!user.accepted || !pilot_ok(slot, user)) continue;
+        if (!user.accepted) continue;
         for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
           if (slot.pilot_mask[s]) continue;
           model.predict_beats(slot, user, s, received_sc(slot, s), beats);
@@ -265,6 +267,17 @@ class tb_env;
             $sformatf(
             "%0d beats for slot %0d user %0d, none expected", observed[k].size(), k / 16, k % 16));
       end
+    end
+    foreach (expected[k]) begin
+      progress($sformatf(
+               "slot %0d user %0d: %0d beats expected, %0d seen",
+               k / 16,
+               k % 16,
+               expected[k].size(),
+               observed.exists(
+                   k
+               ) ? observed[k].size() : 0
+               ));
     end
     foreach (expected[k]) begin
       if (!observed.exists(k)) begin
@@ -461,6 +474,59 @@ class tb_env;
         mse_count[comb][ests[e].cls]++;
       end
     end
+  endfunction
+
+  // Compare the output of two slots with the same samples, bit for bit
+  function void compare_twins(tb_slot baseline, tb_slot other);
+    tb_eq_beat_t first[int][$];
+    tb_eq_beat_t second[int][$];
+    int compared = 0;
+    foreach (sink.beats[i]) begin
+      if (sink.beats[i].user.slot == slot_t'(baseline.slot))
+        first[sink.beats[i].id].push_back(sink.beats[i]);
+      if (sink.beats[i].user.slot == slot_t'(other.slot))
+        second[sink.beats[i].id].push_back(sink.beats[i]);
+    end
+    foreach (baseline.users[u]) begin
+      if (user_disturbed.exists(key(other.slot, u)) || !baseline.users[u].accepted) continue;
+      if (!first.exists(u) && !second.exists(u)) continue;
+      if (!first.exists(u) || !second.exists(u) || first[u].size() != second[u].size()) begin
+        tb_error($sformatf(
+                 "user %0d: %0d beats in slot %0d and %0d in slot %0d",
+                 u,
+                 first.exists(
+                     u
+                 ) ? first[u].size() : 0,
+                 baseline.slot,
+                 second.exists(
+                     u
+                 ) ? second[u].size() : 0,
+                 other.slot
+                 ));
+        continue;
+      end
+      foreach (first[u][i]) begin
+        eq_tuser_t a = first[u][i].user;
+        eq_tuser_t b = second[u][i].user;
+        a.slot = '0;
+        b.slot = '0;
+        if (first[u][i].data != second[u][i].data || first[u][i].keep != second[u][i].keep ||
+            first[u][i].last != second[u][i].last || a != b) begin
+          tb_error(
+              $sformatf(
+              "user %0d beat %0d differs between slots %0d and %0d", u, i, baseline.slot, other.slot
+              ));
+          break;
+        end
+        compared++;
+      end
+    end
+    progress($sformatf(
+             "slot %0d against fault-free slot %0d: %0d beats identical",
+             other.slot,
+             baseline.slot,
+             compared
+             ));
   endfunction
 
   // ------------------------------------------------------------------

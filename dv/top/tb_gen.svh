@@ -78,7 +78,7 @@ class tb_gen;
     result.pilot_mask      = pilot_mask;
     result.job_id          = 32'h1000 + slot_seq;
     result.num_users_field = num_users;
-    result.desc_addr       = addr_t'(40'h00_1000_0000 + (slot_seq % 8) * 40'h400);
+    result.desc_addr       = addr_t'(40'h00_1000_0000 + (slot_seq % 64) * 40'h400);
     if (num_users > carrier_prb) num_users = carrier_prb;
     split(rng.range(num_users, carrier_prb), num_users, 1'b0, sizes);
     begin
@@ -97,7 +97,7 @@ class tb_gen;
       user.index       = u;
       user.prb_start   = prb;
       user.prb_count   = sizes[u];
-      user.pilot_addr  = addr_t'(40'h00_2000_0000 + (slot_seq % 8) * 40'h10_0000 + u * 40'h1_0000);
+      user.pilot_addr  = addr_t'(40'h00_2000_0000 + (slot_seq % 64) * 40'h10_0000 + u * 40'h1_0000);
       user.report_addr = addr_t'(40'h00_4000_0000 + u * 40'h1000);
       if (even_prb_start && user.prb_start % 2 == 1 && user.comb == 2) begin
         user.comb_offset = (user.comb_offset + 4) % 8;

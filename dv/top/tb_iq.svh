@@ -36,8 +36,9 @@ class tb_iq_driver;
     this.groups = (TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1;
   endfunction
 
+  // Beats of a full symbol, from the samples synthesized for the slot
   function int unsigned expected_beats(tb_slot slot);
-    return slot.num_sc() * groups;
+    return (slot.rx[0].size() / MAX_ANT) * groups;
   endfunction
 
   // Queue the symbols of a slot after the tick at cycle start

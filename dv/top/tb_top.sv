@@ -44,19 +44,21 @@ module tb_top;
   assign vif.est_ready = u_top.chan_est_ready;
   assign vif.est       = u_top.chan_est;
 
-  tb_env env;
-
-  `include "tb_tests.svh"
+  tb_env   env;
+  tb_suite suite;
 
   initial begin
     automatic string test;
     automatic longint unsigned seed = 1;
-    vif.rst_n = 1'b0;
+    // Start high so that the first reset has a falling edge
+    vif.rst_n = 1'b1;
+    #1ns vif.rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "clean";
     void'($value$plusargs("seed=%d", seed));
     env = new(vif, test, 64'(seed));
     env.start();
-    run_test(test);
+    suite = new(env);
+    suite.run_test(test);
     env.finish();
   end
 
@@ -66,10 +68,12 @@ module tb_top;
 
   // Outputs held low in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !vif.rst_n |-> !vif.iq_tready && !vif.eq_tvalid && !vif.irq &&
-                   !vif.axi_req.ar_valid && !vif.axi_req.aw_valid && !vif.axi_req.w_valid &&
-                   !vif.axil_rsp.aw_ready && !vif.axil_rsp.w_ready && !vif.axil_rsp.ar_ready &&
-                   !vif.axil_rsp.b_valid && !vif.axil_rsp.r_valid)
+  assert property (@(posedge clk) !vif.rst_n && $past(
+      !vif.rst_n
+  ) |-> !vif.iq_tready && !vif.eq_tvalid && !vif.irq && !vif.axi_req.ar_valid &&
+      !vif.axi_req.aw_valid && !vif.axi_req.w_valid && !vif.axil_rsp.aw_ready &&
+      !vif.axil_rsp.w_ready && !vif.axil_rsp.ar_ready && !vif.axil_rsp.b_valid &&
+      !vif.axil_rsp.r_valid)
   else tb_error("an output is active in reset");
 
   // Output stream held while stalled

@@ -22,4 +22,5 @@ package tce_tb_pkg;
   `include "tb_mon.svh"
   `include "tb_model.svh"
   `include "tb_env.svh"
+  `include "tb_suite.svh"
 endpackage

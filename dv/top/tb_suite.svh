@@ -1,0 +1,962 @@
+// Top-level tests
+
+class tb_suite;
+  tb_env            env;
+  virtual tce_tb_if vif;
+
+  function new(tb_env env);
+    this.env = env;
+    this.vif = env.vif;
+  endfunction
+
+
+  logic [13:0] pilot_patterns[8] = '{
+      14'b00_1001_0010_0100,
+      14'b00_1000_0000_0100,
+      14'b00_0000_0000_1000,
+      14'b10_0000_0000_0111,
+      14'b01_1110_0000_0000,
+      14'b00_1100_0000_1100,
+      14'b11_1100_0000_0000,
+      14'b00_0000_0000_1111
+  };
+
+  function int unsigned period_for(int unsigned carrier_prb);
+    int unsigned beats = SC_PER_PRB * carrier_prb * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1);
+    return beats + beats / 4 + 64;
+  endfunction
+
+  task setup(int unsigned carrier_prb);
+    env.symbol_period = period_for(carrier_prb);
+    env.late_margin   = env.symbol_period / 4;
+    env.hard_reset();
+    env.configure();
+  endtask
+
+  // Expected records by code, slot and user, with their summed count (-1 for any)
+  longint expected_records[string];
+
+  function string record_tag(rec_code_e code, int unsigned slot, int unsigned user);
+    return $sformatf("%s/%0d/%0d", code.name(), slot, user);
+  endfunction
+
+  function void expect_record(rec_code_e code, int unsigned slot, int unsigned user = 0,
+                              longint count = -1);
+    string tag = record_tag(code, slot, user);
+    if (expected_records.exists(tag) && expected_records[tag] >= 0 && count >= 0) begin
+      expected_records[tag] += count;
+    end else begin
+      expected_records[tag] = count;
+    end
+  endfunction
+
+  // Compare the records written with those expected
+  task check_records();
+    longint seen[string];
+    foreach (env.rec_mon.records[i]) begin
+      record_t rec = env.rec_mon.records[i].rec;
+      string   tag = record_tag(rec.code, rec.slot, rec.all_users ? 0 : rec.user);
+      if (!seen.exists(tag)) seen[tag] = 0;
+      seen[tag] += rec.count;
+    end
+    foreach (expected_records[tag]) begin
+      if (!seen.exists(tag)) tb_error($sformatf("record %s missing", tag));
+      else if (expected_records[tag] >= 0 && seen[tag] != expected_records[tag]) begin
+        tb_error($sformatf(
+                 "record %s counts %0d, expected %0d", tag, seen[tag], expected_records[tag]));
+      end
+    end
+    foreach (seen[tag]) begin
+      if (!expected_records.exists(tag))
+        tb_error($sformatf("unexpected record %s (count %0d)", tag, seen[tag]));
+    end
+  endtask
+
+  // Print the latency of every fault record against the 2,000-cycle bound
+  function void report_record_latency();
+    foreach (env.rec_mon.records[i]) begin
+      tb_rec_obs_t obs = env.rec_mon.records[i];
+      longint unsigned detected = env.reset_release + 2 + longint'(obs.rec.cycle);
+      longint latency = longint'(obs.cycle) - longint'(detected);
+      if (obs.rec.code >= REC_COUNT_NO_JOB) continue;
+      env.progress($sformatf(
+                   "record %s slot %0d user %0d written %0d cycles after detection",
+                   obs.rec.code.name(),
+                   obs.rec.slot,
+                   obs.rec.user,
+                   latency
+                   ));
+      if (latency > 2000)
+        tb_error($sformatf("record %s later than 2,000 cycles", obs.rec.code.name()));
+    end
+  endfunction
+
+  function void expect_rejects();
+    foreach (env.slots[i]) begin
+      tb_slot slot = env.slots[i];
+      if (!slot.has_job) continue;
+      if (!slot.job_valid) begin
+        expect_record(REC_JOB_INVALID, slot.slot, 0, 1);
+        continue;
+      end
+      foreach (slot.users[u]) begin
+        if (u < int'(slot.num_users_field) && !slot.users[u].accepted) begin
+          expect_record(REC_USER_INVALID, slot.slot, u, 1);
+        end
+      end
+    end
+  endfunction
+
+  // Check that every input sample is accounted for
+  task check_accounting();
+    logic [31:0] idle;
+    logic [31:0] dropped;
+    longint unsigned pilots = 0;
+    longint unsigned counted = 0;
+    longint unsigned equalized = env.lanes_equalized * TCE_CFG.num_antennas;
+    longint unsigned total;
+    env.axil.rd(REG_CNT_IDLE, idle);
+    env.axil.rd(REG_CNT_DROPPED, dropped);
+    foreach (env.slots[i]) begin
+      tb_slot slot = env.slots[i];
+      counted += env.rec_mon.sum_counts(slot.slot);
+      if (!slot.has_job || !slot.job_valid) continue;
+      for (int s = 0; s < int'(SYMS_PER_SLOT); s++) begin
+        if (!slot.pilot_mask[s] || slot.sym_fault[s] != SYMF_NONE) continue;
+        foreach (slot.users[u]) begin
+          if (slot.users[u].accepted && s >= int'(slot.users[u].sym_first) && s <= int'(slot.users[u].sym_last)) begin
+            pilots += 12 * slot.users[u].prb_count * TCE_CFG.num_antennas;
+          end
+        end
+      end
+    end
+    total = equalized + pilots + idle + dropped + counted;
+    env.progress($sformatf(
+                 "samples in %0d: equalized %0d, pilots %0d, idle %0d, dropped %0d, count records %0d",
+                 env.iq.samples_sent,
+                 equalized,
+                 pilots,
+                 idle,
+                 dropped,
+                 counted
+                 ));
+    if (total != env.iq.samples_sent) begin
+      tb_error($sformatf(
+               "sample accounting: %0d accounted for, %0d sent", total, env.iq.samples_sent));
+    end
+  endtask
+
+  // Make, prepare and plan a slot of random users
+  function tb_slot random_slot(int unsigned carrier_prb, int unsigned users, logic [13:0] mask,
+                               real noise = 0.002);
+    tb_slot slot = env.gen.make_slot(env.next_slot, carrier_prb, users, mask);
+    slot.noise_sigma = noise;
+    env.prepare(slot);
+    return slot;
+  endfunction
+
+  task finish_checks(bit accounting = 1'b1);
+    if (env.check_estimates) env.check_estimates_stream();
+    env.check_outputs();
+    expect_rejects();
+    check_records();
+    report_record_latency();
+    if (accounting) check_accounting();
+    env.report_figures();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Clean traffic
+  // ----------------------------------------------------------------------
+  task test_clean(int unsigned count, int unsigned carrier_prb);
+    setup(carrier_prb);
+    for (int i = 0; i < int'(count); i++) begin
+      tb_slot slot = random_slot(
+          carrier_prb, env.rng.range(1, 8), pilot_patterns[env.rng.range(0, 7)]
+      );
+      env.plan(slot);
+      env.progress($sformatf(
+                   "slot %0d: %0d users, pilots %b", slot.slot, slot.users.size(), slot.pilot_mask
+                   ));
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  task test_backpressure();
+    env.sink.ready_percent = 60;
+    env.sink.stall_every   = 3000;
+    env.sink.stall_length  = 700;
+    env.slot_gap           = 2000;
+    test_clean(3, 24);
+  endtask
+
+  // Noiseless channel linear in frequency: every estimate on the line
+  task test_linear();
+    real worst = 0.0;
+    env.gen.chan_kind    = CHAN_LINEAR;
+    env.gen.linear_slope = 0.004;
+    setup(24);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = random_slot(24, env.rng.range(2, 6), pilot_patterns[i], 0.0);
+      slot.amplitude = 0.05;
+      env.gen.synthesize(slot);
+      env.plan(slot);
+    end
+    env.run_planned();
+    foreach (env.est_mon.seen[i]) begin
+      chan_est_t got = env.est_mon.seen[i].est;
+      foreach (env.slots[s]) begin
+        tb_slot slot = env.slots[s];
+        if (!slot.pilot_mask[got.sym] || got.user >= slot.users.size()) continue;
+        for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
+          cplx_t truth = c_scale(
+              slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+          );
+          real err = $sqrt(
+              c_abs2(c_sub(c_make(real'(got.h[ant].re), real'(got.h[ant].im)), truth))
+          );
+          if (err > worst) worst = err;
+        end
+        break;
+      end
+    end
+    env.progress($sformatf("largest estimate error against the line %0.2f LSB", worst));
+    if (worst > 4.0) tb_error("interpolation does not reproduce the linear channel");
+    finish_checks();
+  endtask
+
+  // Offsets that leave subcarriers beyond the first and last pilots
+  task test_comb_offset();
+    setup(24);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot;
+      env.gen.force_comb     = (i == 0) ? 1 : 2;
+      env.gen.force_offset   = (i == 0) ? 1 : 3;
+      env.gen.even_prb_start = 1'b1;
+      slot                   = random_slot(24, env.rng.range(2, 6), pilot_patterns[i]);
+      env.plan(slot);
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // One-PRB users of every comb factor
+  task test_one_prb();
+    setup(16);
+    for (int i = 0; i < 3; i++) begin
+      tb_slot slot = random_slot(16, 16, pilot_patterns[i]);
+      env.plan(slot);
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Noise-only estimate MSE
+  // ----------------------------------------------------------------------
+  task test_mse(int unsigned comb, int unsigned realizations);
+    real sigma = 0.01;
+    real amplitude = 0.125;
+    int unsigned per_slot = 16 * 4 * TCE_CFG.num_antennas;
+    int unsigned count = (realizations + per_slot - 1) / per_slot;
+    int unsigned d = 2 << comb;
+    real expect_ratio[3];
+    string names[3] = '{"pilot", "interpolated", "extrapolated"};
+    env.gen.force_comb     = comb;
+    env.gen.force_offset   = 0;
+    env.gen.even_prb_start = 1'b1;
+    env.measure_mse        = 1'b1;
+    env.check_data         = 1'b0;
+    setup(32);
+    env.progress($sformatf(
+                 "D=%0d, %0d slots of 16 users, 4 pilot symbols, %0d realizations",
+                 d,
+                 count,
+                 count * per_slot
+                 ));
+    for (int i = 0; i < int'(count); i++) begin
+      tb_slot slot = env.gen.make_slot(env.next_slot, 32, 16, 14'b00_1001_0010_0001);
+      slot.noise_sigma = sigma;
+      slot.amplitude   = amplitude;
+      foreach (slot.users[u]) begin
+        slot.users[u].prb_start   = 2 * u;
+        slot.users[u].prb_count   = 2;
+        slot.users[u].comb_offset = 0;
+      end
+      env.prepare(slot);
+      env.plan(slot);
+    end
+    env.run_planned();
+    finish_checks(1'b0);
+    expect_ratio[EST_AT_PILOT] = 1.0;
+    expect_ratio[EST_INTERP]   = real'(2 * d - 1) / real'(3 * d);
+    expect_ratio[EST_EXTRAP]   = real'(8 * d - 1) / real'(3 * d);
+    for (int cls = 0; cls < 3; cls++) begin
+      real measured;
+      if (env.mse_count[comb][cls] == 0) begin
+        tb_error($sformatf("no %s estimates measured", names[cls]));
+        continue;
+      end
+      measured = env.mse_sum[comb][cls] / real'(env.mse_count[comb][cls]) / (sigma * sigma);
+      env.progress($sformatf(
+                   "D=%0d %s MSE / (sigma^2/A^2) = %0.4f, theory %0.4f, ratio %0.3f over %0d samples",
+                   d,
+                   names[cls],
+                   measured,
+                   expect_ratio[cls],
+                   measured / expect_ratio[cls],
+                   env.mse_count[comb][cls]
+                   ));
+      if (measured / expect_ratio[cls] > 1.05 || measured / expect_ratio[cls] < 0.95) begin
+        tb_error($sformatf("D=%0d %s MSE off by more than 5%%", d, names[cls]));
+      end
+    end
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Noiseless 256-QAM EVM
+  // ----------------------------------------------------------------------
+  task test_evm(real max_offset);
+    real evm;
+    env.gen.force_modulation  = 8;
+    env.gen.max_timing_offset = max_offset;
+    env.check_data            = 1'b0;
+    setup(24);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = random_slot(24, env.rng.range(2, 6), pilot_patterns[i], 0.0);
+      env.plan(slot);
+      foreach (slot.users[u]) begin
+        env.progress($sformatf(
+                     "slot %0d user %0d D=%0d offset %0.3f us",
+                     slot.slot,
+                     u,
+                     slot.users[u].comb_factor(),
+                     slot.users[u].timing_offset * 1.0e6
+                     ));
+      end
+    end
+    env.run_planned();
+    finish_checks();
+    evm = to_db(env.err_ideal_power / env.ideal_power);
+    env.progress($sformatf("EVM %0.2f dB against -40 dB", evm));
+    if (env.lanes_checked == 0 || evm > -40.0) tb_error("EVM above -40 dB");
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Latency at full carrier
+  // ----------------------------------------------------------------------
+  task test_latency(logic [13:0] mask);
+    tb_slot slot;
+    longint unsigned last_in;
+    longint unsigned last_out = 0;
+    env.check_data = 1'b0;
+    env.symbol_period = 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
+    env.late_margin = 1000;
+    env.hard_reset();
+    env.configure();
+    slot = env.gen.make_slot(env.next_slot, TCE_CFG.max_prb, 16, mask);
+    slot.noise_sigma = 0.002;
+    env.prepare(slot);
+    env.plan(slot);
+    env.run_planned();
+    last_in = env.iq.sym_end_cycle[int'(slot.slot)*16+13];
+    foreach (env.sink.beats[i]) begin
+      if (env.sink.beats[i].user.slot == slot_t'(slot.slot) && env.sink.beats[i].cycle > last_out)
+        last_out = env.sink.beats[i].cycle;
+    end
+    env.progress($sformatf(
+                 "pilots %b: last output %0d cycles after the last input beat (target 53000)",
+                 mask,
+                 last_out - last_in
+                 ));
+    if (last_out < last_in || last_out - last_in > 53000) tb_error("latency above 53,000 cycles");
+    finish_checks();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Faults, each on the second of three slots with the same samples
+  // ----------------------------------------------------------------------
+
+  // Copy a slot under the next slot number, with its own descriptor
+  function tb_slot twin_of(tb_slot slot, addr_t pilot_shift = 0);
+    tb_slot twin = new slot;
+    twin.users.delete();
+    foreach (slot.users[u]) begin
+      tb_user copy = new slot.users[u];
+      copy.pilot_addr = slot.users[u].pilot_addr + pilot_shift;
+      twin.users.push_back(copy);
+    end
+    twin.slot      = env.next_slot;
+    twin.job_id    = slot.job_id + 1;
+    twin.desc_addr = addr_t'(40'h00_1000_0000 + (env.gen.slot_seq % 64) * 40'h400);
+    env.gen.slot_seq++;
+    foreach (twin.sym_fault[s]) begin
+      twin.sym_fault[s]  = SYMF_NONE;
+      twin.fault_arg[s]  = 0;
+      twin.wrong_slot[s] = 1'b0;
+    end
+    return twin;
+  endfunction
+
+  function bit eligible(tb_user user, int unsigned sym);
+    return user.accepted && sym >= user.sym_first && sym <= user.sym_last;
+  endfunction
+
+  // Records of a data symbol lost whole for every user
+  function void expect_symbol_lost(tb_slot slot, int unsigned sym, rec_code_e code);
+    expect_record(code, slot.slot, 0, 1);
+    foreach (slot.users[u]) begin
+      if (eligible(slot.users[u], sym)) begin
+        expect_record(REC_COUNT_SYMBOL, slot.slot, u,
+                      12 * slot.users[u].prb_count * TCE_CFG.num_antennas);
+      end
+    end
+  endfunction
+
+  // Records of a pilot symbol lost for every user
+  function void expect_pilot_lost(tb_slot slot, int unsigned sym, rec_code_e code);
+    expect_record(code, slot.slot, 0, 1);
+    foreach (slot.users[u]) begin
+      if (eligible(slot.users[u], sym)) begin
+        expect_record(REC_PILOT_LOST, slot.slot, u, 1);
+        expect_record(REC_COUNT_ABORTED, slot.slot, u);
+        env.user_disturbed[env.key(slot.slot, u)] = 1'b1;
+      end
+    end
+  endfunction
+
+  function int first_data_symbol(tb_slot slot, int unsigned from = 1);
+    for (int s = int'(from); s < 13; s++) if (!slot.pilot_mask[s]) return s;
+    return -1;
+  endfunction
+
+  function int first_pilot_symbol(tb_slot slot, int unsigned from = 0);
+    for (int s = int'(from); s < 14; s++) if (slot.pilot_mask[s]) return s;
+    return -1;
+  endfunction
+
+  // Cycle at which a symbol of a planned slot starts
+  function longint unsigned symbol_start(tb_slot slot, int unsigned sym);
+    return env.iq.tick_cycle[slot.slot] + longint'(sym) * env.symbol_period;
+  endfunction
+
+  task wait_cycle(longint unsigned cycle);
+    while (vif.cycle < cycle) @(posedge vif.clk);
+  endtask
+
+  tb_slot fault_reference;
+  tb_slot fault_slot;
+  tb_slot fault_after;
+  bit     fault_accounting;
+
+  // Plan three slots: fault-free, the one a test breaks, and fault-free again
+  task plan_fault_slots(int unsigned carrier_prb, int unsigned users, logic [13:0] mask,
+                        int unsigned period_scale = 3);
+    env.symbol_period = period_for(carrier_prb) * period_scale;
+    env.late_margin   = period_for(carrier_prb) / 2;
+    env.hard_reset();
+    env.configure();
+    fault_reference = random_slot(carrier_prb, users, mask);
+    env.plan(fault_reference);
+    fault_slot = twin_of(fault_reference, 40'h8000);
+    fault_accounting = 1'b1;
+  endtask
+
+  task finish_fault_test();
+    fault_after = twin_of(fault_reference);
+    env.prepare(fault_after);
+    env.plan(fault_after);
+    env.run_planned();
+    finish_checks(fault_accounting);
+    env.compare_twins(fault_reference, fault_slot);
+    env.compare_twins(fault_reference, fault_after);
+  endtask
+
+  task test_symbol_fault(tb_sym_fault_e kind, bit on_pilot);
+    int sym;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    sym = on_pilot ? first_pilot_symbol(fault_slot, 3) : first_data_symbol(fault_slot, 4);
+    fault_slot.sym_fault[sym] = kind;
+    case (kind)
+      SYMF_SHORT: fault_slot.fault_arg[sym] = env.iq.expected_beats(fault_slot) / 2 + 1;
+      SYMF_LONG:  fault_slot.fault_arg[sym] = 7;
+      SYMF_LATE:  fault_slot.fault_arg[sym] = env.late_margin / 2;
+      default:    fault_slot.fault_arg[sym] = 0;
+    endcase
+    env.prepare(fault_slot);
+    env.plan(fault_slot);
+    env.progress($sformatf(
+                 "slot %0d: %s on %s symbol %0d",
+                 fault_slot.slot,
+                 kind.name(),
+                 on_pilot ? "pilot" : "data",
+                 sym
+                 ));
+    if (on_pilot && kind != SYMF_LONG) begin
+      case (kind)
+        SYMF_MISSING: expect_pilot_lost(fault_slot, sym, REC_SYM_MISSING);
+        SYMF_SHORT:   expect_pilot_lost(fault_slot, sym, REC_SYM_SHORT);
+        SYMF_LATE:    expect_pilot_lost(fault_slot, sym, REC_SYM_LATE);
+        default:      expect_pilot_lost(fault_slot, sym, REC_SYM_DUP);
+      endcase
+      fault_accounting = 1'b0;
+    end else begin
+      case (kind)
+        SYMF_MISSING: expect_symbol_lost(fault_slot, sym, REC_SYM_MISSING);
+        SYMF_LATE:    expect_symbol_lost(fault_slot, sym, REC_SYM_LATE);
+        SYMF_DUPLICATE: expect_record(REC_SYM_DUP, fault_slot.slot, 0, 1);
+        SYMF_LONG:    expect_record(REC_SYM_LONG, fault_slot.slot, 0, 1);
+        SYMF_SHORT: begin
+        int unsigned kept = fault_slot.fault_arg[sym] / env.iq.groups;
+        expect_record(REC_SYM_SHORT, fault_slot.slot, 0, 1);
+        foreach (fault_slot.users[u]) begin
+          tb_user user = fault_slot.users[u];
+          int unsigned low = user.first_sc();
+          int unsigned high = user.end_sc();
+          int unsigned boundary = (kept < low) ? low : (kept > high ? high : kept);
+          if (eligible(user, sym) && high > boundary) begin
+            expect_record(REC_COUNT_SYMBOL, fault_slot.slot, u, (high - boundary) * TCE_CFG.num_antennas);
+          end
+        end
+      end
+        default: ;
+      endcase
+    end
+    finish_fault_test();
+  endtask
+
+  // A data symbol missing mid-slot, then new allocation sizes in the next slot
+  task test_missing_then_resize();
+    tb_slot next;
+    int sym;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    sym = first_data_symbol(fault_slot, 6);
+    fault_slot.sym_fault[sym] = SYMF_MISSING;
+    env.prepare(fault_slot);
+    env.plan(fault_slot);
+    expect_symbol_lost(fault_slot, sym, REC_SYM_MISSING);
+    next = random_slot(16, 3, 14'b00_1000_0000_0100);
+    env.plan(next);
+    env.progress($sformatf(
+                 "slot %0d misses symbol %0d, slot %0d has %0d users of new sizes",
+                 fault_slot.slot,
+                 sym,
+                 next.slot,
+                 next.users.size()
+                 ));
+    env.run_planned();
+    finish_checks();
+    env.compare_twins(fault_reference, fault_slot);
+  endtask
+
+  // A slot with no job
+  task test_no_job();
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.plan(fault_slot, 1'b0);
+    expect_record(REC_NO_JOB, fault_slot.slot, 0, 1);
+    expect_record(REC_COUNT_NO_JOB, fault_slot.slot, 0,
+                  14 * fault_slot.num_sc() * TCE_CFG.num_antennas);
+    finish_fault_test();
+  endtask
+
+  // Descriptor, pilot or record bursts that fail
+  task test_dma_error(string target, logic [1:0] resp, int failures);
+    int victim;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot);
+    victim = fault_slot.users.size() - 1;
+    case (target)
+      "descriptor": begin
+        env.mem.add_fault(fault_slot.desc_addr, fault_slot.desc_addr + DESC_BYTES - 1, 1'b1, 1'b0,
+                          resp, failures);
+        if (failures > 2) begin
+          fault_slot.has_job = 1'b0;
+          expect_record(REC_DESC_ERROR, fault_slot.slot, 0, 1);
+          expect_record(REC_NO_JOB, fault_slot.slot, 0, 1);
+          expect_record(REC_COUNT_NO_JOB, fault_slot.slot, 0,
+                        14 * fault_slot.num_sc() * TCE_CFG.num_antennas);
+        end
+      end
+      "pilot": begin
+        tb_user user = fault_slot.users[victim];
+        env.mem.add_fault(user.pilot_addr, user.pilot_addr + 40'h7FFF, 1'b1, 1'b0, resp, failures);
+        if (failures > 2) begin
+          expect_record(REC_PILOT_ERROR, fault_slot.slot, victim, 1);
+          expect_record(REC_COUNT_ABORTED, fault_slot.slot, victim);
+          env.user_disturbed[env.key(fault_slot.slot, victim)] = 1'b1;
+          fault_accounting = 1'b0;
+        end
+      end
+      default: begin
+        int sym = first_data_symbol(fault_slot, 4);
+        fault_slot.sym_fault[sym] = SYMF_MISSING;
+        expect_symbol_lost(fault_slot, sym, REC_SYM_MISSING);
+        env.mem.add_fault(env.rec_mon.base, env.rec_mon.base + 40'hFFFF, 1'b0, 1'b1, resp,
+                          failures);
+      end
+    endcase
+    env.progress($sformatf(
+                 "slot %0d: %0d %s responses on the %s",
+                 fault_slot.slot,
+                 failures,
+                 resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR",
+                 target
+                 ));
+    env.plan(fault_slot, fault_slot.has_job || target != "descriptor" || failures <= 2);
+    if (target == "descriptor" && failures > 2) env.pending_jobs.push_back(fault_slot);
+    finish_fault_test();
+  endtask
+
+  // The pilot fetch of the last user for the second pilot symbol arrives late
+  task test_pilot_late();
+    tb_user user;
+    int unsigned beats;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot);
+    user  = fault_slot.users[fault_slot.users.size()-1];
+    beats = (user.sequence_count + 3) / 4;
+    env.mem.add_fault(user.pilot_addr + 16 * beats, user.pilot_addr + 32 * beats - 1, 1'b1, 1'b0,
+                      AXI_RESP_OKAY, 1, 30 * env.symbol_period);
+    expect_record(REC_PILOT_LATE, fault_slot.slot, user.index, 1);
+    expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
+    env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
+    fault_accounting = 1'b0;
+    env.plan(fault_slot);
+    finish_fault_test();
+  endtask
+
+  // Software abort of one user or of the whole slot in mid-slot
+  task test_sw_abort(bit whole_slot);
+    int victim;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot);
+    env.plan(fault_slot);
+    victim = 1;
+    fault_accounting = 1'b0;
+    if (whole_slot) begin
+      expect_record(REC_SW_ABORT_SLOT, fault_slot.slot, 0, 1);
+      foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
+    end else begin
+      expect_record(REC_SW_ABORT_USER, fault_slot.slot, victim, 1);
+      expect_record(REC_COUNT_ABORTED, fault_slot.slot, victim);
+      env.user_disturbed[env.key(fault_slot.slot, victim)] = 1'b1;
+    end
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, 6) + 100);
+        env.progress($sformatf(
+                     "abort of slot %0d %s", fault_slot.slot, whole_slot ? "whole" : "user 1"));
+        env.axil.wr(REG_ABORT,
+                    whole_slot ? (32'h100 | fault_slot.slot) : ((32'h1 << (16 + victim)) | fault_slot.slot));
+      end
+    join_none
+    finish_fault_test();
+  endtask
+
+  // Two-bit error on a data RE or a pilot RE
+  task test_ecc(bit on_pilot);
+    int sym;
+    tb_user user;
+    int unsigned sc;
+    logic [31:0] count;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot);
+    env.plan(fault_slot);
+    user = fault_slot.users[0];
+    sym = on_pilot ? first_pilot_symbol(fault_slot, 3) : first_data_symbol(fault_slot, 4);
+    sc = user.first_sc() + ((user.comb_offset + user.comb_factor() - (user.first_sc() % user.comb_factor())) % user.comb_factor());
+    env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
+    if (on_pilot) begin
+      expect_record(REC_ECC_PILOT, fault_slot.slot, user.index, 1);
+      expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
+      fault_accounting = 1'b0;
+    end
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, sym) - 16);
+        env.progress($sformatf("two-bit error armed for sc %0d of symbol %0d", sc, sym));
+        env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | 32'h6);
+      end
+    join_none
+    finish_fault_test();
+    env.axil.rd(REG_CNT_ECC_UNCORR, count);
+    env.progress($sformatf("CNT_ECC_UNCORR %0d", count));
+    if (count != 1) tb_error("uncorrectable count is not 1");
+    if (!on_pilot) begin
+      int flagged = 0;
+      foreach (env.sink.beats[i]) begin
+        tb_eq_beat_t beat = env.sink.beats[i];
+        if (beat.user.slot != slot_t'(fault_slot.slot) || beat.id != user.index || beat.user.sym != sym_t'(sym))
+          continue;
+        if (beat.user.erasure) begin
+          flagged++;
+          if (beat.user.first_sc > sc_t'(sc) || beat.user.first_sc + 3 < sc_t'(sc) ||
+            beat.user.noise_scale[sc - beat.user.first_sc] != NOISE_SCALE_ERASURE) begin
+            tb_error("erasure flagged on the wrong lane");
+          end
+        end
+      end
+      env.progress($sformatf("%0d beats flagged as erasure", flagged));
+      if (flagged != 1) tb_error("the erased RE is not flagged exactly once");
+    end
+  endtask
+
+  // Users on disjoint PRBs with different symbol ranges
+  task test_symbol_ranges();
+    tb_slot slot;
+    setup(16);
+    slot = env.gen.make_slot(env.next_slot, 16, 3, 14'b00_1000_1000_0100);
+    slot.users[0].sym_first = 0;
+    slot.users[0].sym_last = 13;
+    slot.users[1].sym_first = 2;
+    slot.users[1].sym_last = 7;
+    slot.users[2].sym_first = 7;
+    slot.users[2].sym_last = 12;
+    slot.noise_sigma = 0.002;
+    env.prepare(slot);
+    env.plan(slot);
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // Output stalled until the ring runs out of slots
+  task test_ring_full();
+    tb_slot slots[3];
+    setup(16);
+    env.sink.enabled = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      slots[i] = random_slot(16, 3, 14'b11_0000_0000_0000);
+      env.plan(slots[i]);
+    end
+    fork
+      begin
+        wait_cycle(symbol_start(slots[2], 0));
+        env.progress("output released");
+        env.sink.enabled = 1'b1;
+      end
+    join_none
+    expect_record(REC_RING_FULL, slots[0].slot, 0);
+    foreach (slots[0].users[u]) env.user_disturbed[env.key(slots[0].slot, u)] = 1'b1;
+    foreach (slots[1].users[u]) env.user_disturbed[env.key(slots[1].slot, u)] = 1'b1;
+    env.run_planned();
+    finish_checks(1'b0);
+  endtask
+
+  // Invalid jobs and users, one validation rule at a time
+  task test_invalid();
+    tb_slot slot;
+    tb_slot good;
+    logic [31:0] status;
+    string rules[$] = '{
+        "users_zero",
+        "users_many",
+        "carrier_zero",
+        "carrier_big",
+        "mask_zero",
+        "mask_five",
+        "slot_order",
+        "user_rules"
+    };
+    setup(16);
+    good = random_slot(16, 2, 14'b00_1000_0000_0100);
+    env.plan(good);
+    foreach (rules[r]) begin
+      slot = env.gen.make_slot(env.next_slot, 16, 16, 14'b00_1000_0000_0100);
+      slot.noise_sigma = 0.002;
+      case (rules[r])
+        "users_zero":   slot.num_users_field = 0;
+        "users_many":   slot.num_users_field = 17;
+        "carrier_zero": slot.carrier_prb = 0;
+        "carrier_big":  slot.carrier_prb = TCE_CFG.max_prb + 1;
+        "mask_zero":    slot.pilot_mask = 0;
+        "mask_five":    slot.pilot_mask = 14'b01_0101_0101_0100;
+        "slot_order":   slot.slot = (slot.slot + 200) % 256;
+        default: begin
+          // User u breaks rule u, users above 12 stay valid
+          slot.users[0].prb_count = 0;
+          slot.users[1].prb_count = 20;
+          slot.users[2].layers = 0;
+          slot.users[3].layers = 5;
+          slot.users[4].sym_first = 9;
+          slot.users[4].sym_last = 3;
+          slot.users[5].comb = 3;
+          slot.users[6].comb = 0;
+          slot.users[6].comb_offset = 2;
+          slot.users[7].rx_mode = RX_MMSE_IRC;
+          slot.users[8].est_policy = EST_DFT;
+          slot.users[9].cshift[0] = 4'd9;
+          slot.users[10].layers = 2;
+          slot.users[10].cshift[1] = slot.users[10].cshift[0];
+          slot.users[10].cover_code[1] = slot.users[10].cover_code[0];
+          slot.users[11].layers = 2;
+          slot.users[11].cshift[1] = (slot.users[11].cshift[0] + 1) % 8;
+          slot.users[12].sym_first = 12;
+          slot.users[12].sym_last = 13;
+          slot.users[13].prb_start = slot.users[12].prb_start;
+          slot.users[13].prb_count = slot.users[12].prb_count;
+          slot.users[13].sym_first = 0;
+          slot.users[13].sym_last = 4;
+        end
+      endcase
+      if (rules[r] == "carrier_zero" || rules[r] == "carrier_big") begin
+        int unsigned carrier = slot.carrier_prb;
+        env.prepare(slot);
+        slot.carrier_prb = 16;
+        env.gen.synthesize(slot);
+        slot.carrier_prb = carrier;
+      end else begin
+        env.prepare(slot);
+      end
+      if (rules[r] == "slot_order") slot.slot = env.next_slot;
+      env.progress(
+          $sformatf(
+          "slot %0d: %s, job %s", slot.slot, rules[r], slot.job_valid ? "valid" : "rejected"));
+      env.plan(slot);
+      if (!slot.job_valid) begin
+        expect_record(REC_NO_JOB, slot.slot, 0, 1);
+        expect_record(REC_COUNT_NO_JOB, slot.slot, 0, 14 * 16 * 12 * TCE_CFG.num_antennas);
+      end
+    end
+    env.run_planned();
+    finish_checks(1'b0);
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Resets in mid-traffic
+  // ----------------------------------------------------------------------
+
+  // Offer a transfer on every input port from the cycle the reset ends
+  task first_cycle_access();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    fork
+      env.axil.read(REG_ID, data, resp);
+      begin
+        vif.eq_tready <= 1'b1;
+      end
+    join
+    if (data != TCE_ID_VALUE || resp != AXI_RESP_OKAY)
+      tb_error($sformatf("first read after reset gave %h", data));
+    env.axil.write(REG_SLOT_TIMER, 32'hFF, resp);
+    if (resp != AXI_RESP_OKAY) tb_error("first write after reset failed");
+  endtask
+
+  task test_hard_reset();
+    tb_slot broken;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot);
+    env.plan(fault_slot);
+    fork
+      env.host();
+    join_none
+    wait_cycle(symbol_start(fault_slot, 7));
+    env.progress("hard reset with the AXI peers");
+    broken = fault_slot;
+    vif.rst_n <= 1'b0;
+    env.iq.flush();
+    env.mem.reset_bus();
+    repeat (10) @(posedge vif.clk);
+    vif.rst_n <= 1'b1;
+    env.reset_release = vif.cycle + 1;
+    env.model.forget_previous();
+    env.rec_mon.reset_view();
+    first_cycle_access();
+    env.slots.delete();
+    env.slots.push_back(fault_reference);
+    foreach (broken.users[u]) env.user_disturbed[env.key(broken.slot, u)] = 1'b1;
+    env.configure();
+    env.next_slot = 0;
+    env.next_tick = vif.cycle + 200;
+    fault_after   = twin_of(fault_reference);
+    env.prepare(fault_after);
+    env.plan(fault_after);
+    env.run_planned();
+    env.check_estimates = 1'b0;
+    env.check_outputs();
+    env.compare_twins(fault_reference, fault_after);
+    env.report_figures();
+  endtask
+
+  task test_soft_reset();
+    logic [31:0] ctrl;
+    logic [31:0] irq_status;
+    int waited = 0;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot);
+    env.plan(fault_slot);
+    foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, 7));
+        env.progress("soft reset with the peers running");
+        env.axil.wr(REG_CTRL, 32'h3);
+        do begin
+          env.axil.rd(REG_CTRL, ctrl);
+          waited++;
+        end while (ctrl[1] && waited < 5000);
+        env.progress($sformatf("soft reset done after %0d polls", waited));
+        env.axil.rd(REG_IRQ_STATUS, irq_status);
+        if (!irq_status[IRQ_SOFT_RESET]) tb_error("IRQ_STATUS bit 6 not set after the soft reset");
+        env.model.forget_previous();
+      end
+    join_none
+    fault_after = twin_of(fault_reference);
+    env.prepare(fault_after);
+    env.plan(fault_after);
+    env.run_planned();
+    env.check_estimates_stream();
+    env.check_outputs();
+    env.compare_twins(fault_reference, fault_after);
+    report_record_latency();
+    env.report_figures();
+  endtask
+
+  task run_test(string test);
+    int unsigned realizations = 2048;
+    void'($value$plusargs("realizations=%d", realizations));
+    case (test)
+      "clean":             test_clean(2, 32);
+      "back_to_back":      test_clean(4, 24);
+      "backpressure":      test_backpressure();
+      "linear":            test_linear();
+      "comb_offset":       test_comb_offset();
+      "one_prb":           test_one_prb();
+      "mse_d2":            test_mse(0, realizations);
+      "mse_d4":            test_mse(1, realizations);
+      "mse_d8":            test_mse(2, realizations);
+      "evm":               test_evm(0.0);
+      "evm_timing":        test_evm(2.0e-6);
+      "latency":           test_latency(14'b10_0000_0000_0111);
+      "sym_missing":       test_symbol_fault(SYMF_MISSING, 1'b0);
+      "sym_duplicate":     test_symbol_fault(SYMF_DUPLICATE, 1'b0);
+      "sym_short":         test_symbol_fault(SYMF_SHORT, 1'b0);
+      "sym_long":          test_symbol_fault(SYMF_LONG, 1'b0);
+      "sym_late":          test_symbol_fault(SYMF_LATE, 1'b0);
+      "pilot_missing":     test_symbol_fault(SYMF_MISSING, 1'b1);
+      "pilot_short":       test_symbol_fault(SYMF_SHORT, 1'b1);
+      "pilot_late_sym":    test_symbol_fault(SYMF_LATE, 1'b1);
+      "pilot_duplicate":   test_symbol_fault(SYMF_DUPLICATE, 1'b1);
+      "missing_resize":    test_missing_then_resize();
+      "no_job":            test_no_job();
+      "invalid":           test_invalid();
+      "desc_slverr":       test_dma_error("descriptor", AXI_RESP_SLVERR, 3);
+      "desc_decerr_retry": test_dma_error("descriptor", AXI_RESP_DECERR, 2);
+      "pilot_slverr":      test_dma_error("pilot", AXI_RESP_SLVERR, 3);
+      "pilot_decerr":      test_dma_error("pilot", AXI_RESP_DECERR, 3);
+      "record_slverr":     test_dma_error("record", AXI_RESP_SLVERR, 3);
+      "record_decerr":     test_dma_error("record", AXI_RESP_DECERR, 3);
+      "pilot_late":        test_pilot_late();
+      "abort_user":        test_sw_abort(1'b0);
+      "abort_slot":        test_sw_abort(1'b1);
+      "ecc_data":          test_ecc(1'b0);
+      "ecc_pilot":         test_ecc(1'b1);
+      "ring_full":         test_ring_full();
+      "symbol_ranges":     test_symbol_ranges();
+      "hard_reset":        test_hard_reset();
+      "soft_reset":        test_soft_reset();
+      default:             tb_error($sformatf("unknown test %s", test));
+    endcase
+  endtask
+
+endclass
