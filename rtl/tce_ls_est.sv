@@ -1,0 +1,925 @@
+// Estimation pass
+module tce_ls_est
+  import tce_pkg::*;
+  import tce_ls_pkg::*;
+(
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input ctx_cfg_t [NUM_CTX-1:0]                                    ctx_cfg,
+    input logic     [NUM_CTX-1:0]                                    ctx_flush,
+    input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
+
+    input logic       sym_event_valid,
+    // Only the pilot, ring and status fields of an event are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sym_event_t sym_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                        rd_req_valid,
+    input  logic                        rd_req_ready,
+    output ring_rd_req_t                rd_req,
+    input  logic                        rd_rsp_valid,
+    output logic                        rd_rsp_ready,
+    input  ring_rd_rsp_t                rd_rsp,
+    output logic         [MAX_RING-1:0] rslot_release,
+
+    output logic    pilot_rd_valid,
+    output ctx_t    pilot_rd_ctx,
+    output pidx_t   pilot_rd_pidx,
+    output word_t   pilot_rd_word,
+    input  cplx16_t pilot_rd_data,
+
+    output logic      ls_est_valid,
+    input  logic      ls_est_ready,
+    output ls_est_t   ls_est,
+    output logic      stats_re_valid,
+    input  logic      stats_re_ready,
+    output stats_re_t stats_re,
+
+    output logic       abort_valid,
+    output abort_req_t abort_req,
+    output logic       rec_valid,
+    input  logic       rec_ready,
+    output rec_event_t rec_event,
+
+    output logic               sat_event,
+    output logic [NUM_CTX-1:0] busy
+);
+
+  // Events, ring words, queue levels and item copies are read only in part
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int unsigned PASS_DEPTH = NUM_CTX * MAX_PILOT_SYMS;
+  localparam int unsigned OUTSTANDING = 8;
+  localparam int unsigned WINDOW = 32;
+  localparam int unsigned TAB_DEPTH = 1 << SEQ_W;
+  localparam int unsigned LS_DEPTH = 32;
+  localparam int unsigned GEN_W = 2;
+  localparam int unsigned HELD_W = 8;
+  localparam int unsigned TAB_W = MAX_ANT * $bits(cplx16_t) + 1;
+  localparam int unsigned OUT_DEPTH = 2;
+
+  typedef logic [GEN_W-1:0] gen_t;
+
+  typedef struct packed {
+    gen_t   gen;
+    ctx_t   ctx;
+    slot_t  slot;
+    sym_t   sym;
+    pidx_t  pidx;
+    rslot_t rslot;
+    logic   ok;
+  } pass_t;
+
+  typedef struct packed {
+    gen_t                   gen;
+    ctx_t                   ctx;
+    slot_t                  slot;
+    sym_t                   sym;
+    pidx_t                  pidx;
+    rslot_t                 rslot;
+    sc_t                    sc;
+    logic                   new_sym;
+    logic                   re_last;
+    seq_t                   seq;
+    lane_t [PORT_LANES-1:0] lanes;
+  } item_t;
+
+  typedef struct packed {
+    gen_t                    gen;
+    ctx_t                    ctx;
+    pidx_t                   pidx;
+    sym_t                    sym;
+    sc_t                     sc;
+    logic                    last;
+    logic                    fault;
+    cplx16_t [MAX_ANT-1:0]   y;
+    logic [MAX_PORTS-1:0]    port_valid;
+    user_t [MAX_PORTS-1:0]   port_user;
+    port_t [MAX_PORTS-1:0]   port_idx;
+    cplx16_t [MAX_PORTS-1:0] pilot;
+    seq_t [MAX_PORTS-1:0]    ptr;
+  } window_t;
+
+  typedef struct packed {
+    gen_t    gen;
+    ls_est_t est;
+  } ls_item_t;
+
+  typedef struct packed {
+    logic                  fault;
+    cplx16_t [MAX_ANT-1:0] h;
+  } tab_t;
+
+  function automatic sc_t alloc_base(prb_t prb);
+    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
+  endfunction
+
+  // Flush generations
+  gen_t [NUM_CTX-1:0] gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (ctx_flush[ctx]) begin
+          gen_q[ctx] <= gen_q[ctx] + GEN_W'(1);
+        end
+      end
+    end
+  end
+
+  function automatic logic is_live(gen_t gen, ctx_t ctx, gen_t [NUM_CTX-1:0] current,
+                                   logic [NUM_CTX-1:0] flush);
+    return (gen == current[ctx]) && !flush[ctx];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pass queue
+  // --------------------------------------------------------------------------
+  pass_t pass_in;
+  logic pass_push;
+  logic pass_in_ready;
+  logic pass_valid;
+  logic pass_pop;
+  pass_t pass_head;
+  logic [$clog2(PASS_DEPTH+1)-1:0] pass_count;
+
+  assign pass_in.gen = gen_q[sym_event.ctx];
+  assign pass_in.ctx = sym_event.ctx;
+  assign pass_in.slot = sym_event.slot;
+  assign pass_in.sym = sym_event.sym;
+  assign pass_in.pidx = sym_event.pidx;
+  assign pass_in.rslot = sym_event.rslot;
+  assign pass_in.ok = sym_event.status == SYM_OK;
+  assign pass_push = sym_event_valid && sym_event.has_job && sym_event.is_pilot
+      && sym_event.in_ring && !ctx_flush[sym_event.ctx];
+
+  tce_fifo #(
+      .T    (pass_t),
+      .DEPTH(PASS_DEPTH)
+  ) u_pass_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (pass_push),
+      .in_ready (pass_in_ready),
+      .in_data  (pass_in),
+      .out_valid(pass_valid),
+      .out_ready(pass_pop),
+      .out_data (pass_head),
+      .count    (pass_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Pass control and ring reads
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PASS_IDLE,
+    PASS_SETUP,
+    PASS_READ
+  } pass_state_e;
+
+  pass_state_e                  state_q;
+  pass_t                        pass_q;
+  sc_t                          sc_q;
+  sc_t                          last_sc_q;
+  logic                         first_re_q;
+  seq_t                         seq_q;
+  logic                         release_now;
+  logic                         pass_live;
+
+  lane_t       [PORT_LANES-1:0] cur_lanes;
+  logic                         cur_allocated;
+  logic                         cur_has_lanes;
+  logic                         issue;
+  logic                         credit_ok;
+  logic                         fetch_push_ready;
+  logic                         item_in_ready;
+  logic                         reading;
+
+  assign pass_live = is_live(pass_q.gen, pass_q.ctx, gen_q, ctx_flush);
+
+  tce_ls_lanes u_lanes (
+      .cfg      (ctx_cfg[pass_q.ctx]),
+      .take_part(take_part[pass_q.ctx][pass_q.pidx]),
+      .sc       (sc_q),
+      .lanes    (cur_lanes),
+      .allocated(cur_allocated)
+  );
+
+  assign cur_has_lanes = cur_lanes[0].valid;
+  assign reading = (state_q == PASS_READ) && pass_live;
+  assign rd_req_valid = reading && cur_allocated && credit_ok && item_in_ready
+      && (!cur_has_lanes || fetch_push_ready);
+  assign rd_req.rslot = pass_q.rslot;
+  assign rd_req.sc = sc_q;
+  assign issue = rd_req_valid && rd_req_ready;
+
+  // Highest subcarrier of any accepted user
+  sc_t  setup_last_sc;
+  logic setup_any;
+
+  always_comb begin
+    setup_last_sc = '0;
+    setup_any = 1'b0;
+    for (int user = 0; user < MAX_USERS; user++) begin
+      user_cfg_t entry;
+      sc_t       end_sc;
+      entry  = ctx_cfg[pass_q.ctx].users[user];
+      end_sc = alloc_base(entry.prb_start) + alloc_base(entry.prb_count) - sc_t'(1);
+      if (entry.valid && (entry.reject == REJ_NONE)) begin
+        setup_any = 1'b1;
+        if (end_sc > setup_last_sc) begin
+          setup_last_sc = end_sc;
+        end
+      end
+    end
+  end
+
+  assign pass_pop = (state_q == PASS_IDLE) && pass_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= PASS_IDLE;
+      pass_q      <= '0;
+      sc_q        <= '0;
+      last_sc_q   <= '0;
+      first_re_q  <= 1'b0;
+      release_now <= 1'b0;
+    end else begin
+      release_now <= 1'b0;
+      case (state_q)
+        PASS_IDLE: begin
+          if (pass_valid) begin
+            pass_q  <= pass_head;
+            state_q <= PASS_SETUP;
+          end
+        end
+        PASS_SETUP: begin
+          sc_q       <= '0;
+          last_sc_q  <= setup_last_sc;
+          first_re_q <= 1'b1;
+          if (!pass_live) begin
+            state_q <= PASS_IDLE;
+          end else if (!pass_q.ok || !ctx_cfg[pass_q.ctx].valid || !setup_any) begin
+            release_now <= 1'b1;
+            state_q     <= PASS_IDLE;
+          end else begin
+            state_q <= PASS_READ;
+          end
+        end
+        default: begin
+          if (!pass_live) begin
+            state_q <= PASS_IDLE;
+          end else if (issue || !cur_allocated) begin
+            if (issue) begin
+              first_re_q <= 1'b0;
+            end
+            if (sc_q == last_sc_q) begin
+              state_q <= PASS_IDLE;
+            end
+            sc_q <= sc_q + sc_t'(1);
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_q <= '0;
+    end else if (issue) begin
+      seq_q <= seq_q + SEQ_W'(1);
+    end
+  end
+
+  // Item queue in read order
+  item_t item_in;
+  logic item_valid;
+  logic item_pop;
+  item_t item_head;
+  logic [$clog2(OUTSTANDING+1)-1:0] item_count;
+
+  assign item_in.gen     = pass_q.gen;
+  assign item_in.ctx     = pass_q.ctx;
+  assign item_in.slot    = pass_q.slot;
+  assign item_in.sym     = pass_q.sym;
+  assign item_in.pidx    = pass_q.pidx;
+  assign item_in.rslot   = pass_q.rslot;
+  assign item_in.sc      = sc_q;
+  assign item_in.new_sym = first_re_q;
+  assign item_in.re_last = sc_q == last_sc_q;
+  assign item_in.seq     = seq_q;
+  assign item_in.lanes   = cur_lanes;
+
+  tce_fifo #(
+      .T    (item_t),
+      .DEPTH(OUTSTANDING)
+  ) u_item_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (issue),
+      .in_ready (item_in_ready),
+      .in_data  (item_in),
+      .out_valid(item_valid),
+      .out_ready(item_pop),
+      .out_data (item_head),
+      .count    (item_count)
+  );
+
+  // Pilot values of the lanes
+  logic    [PORT_LANES-1:0] cur_mask;
+  word_t   [PORT_LANES-1:0] cur_words;
+  logic                     set_valid;
+  logic                     set_pop;
+  cplx16_t [PORT_LANES-1:0] set_data;
+  logic                     fetch_empty;
+
+  always_comb begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      cur_mask[lane]  = cur_lanes[lane].valid;
+      cur_words[lane] = cur_lanes[lane].word;
+    end
+  end
+
+  tce_ls_fetch #(
+      .REQ_DEPTH(OUTSTANDING),
+      .RSP_DEPTH(OUTSTANDING)
+  ) u_fetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(issue && cur_has_lanes),
+      .push_ready(fetch_push_ready),
+      .push_ctx  (pass_q.ctx),
+      .push_pidx (pass_q.pidx),
+      .push_mask (cur_mask),
+      .push_word (cur_words),
+      .rd_valid  (pilot_rd_valid),
+      .rd_ctx    (pilot_rd_ctx),
+      .rd_pidx   (pilot_rd_pidx),
+      .rd_word   (pilot_rd_word),
+      .rd_data   (pilot_rd_data),
+      .pop_valid (set_valid),
+      .pop_ready (set_pop),
+      .pop_data  (set_data),
+      .empty     (fetch_empty)
+  );
+
+  // Ring responses
+  logic                                     rsp_valid;
+  logic                                     rsp_pop;
+  ring_rd_rsp_t                             rsp_head;
+  logic         [$clog2(OUTSTANDING+1)-1:0] rsp_count;
+
+  tce_fifo #(
+      .T    (ring_rd_rsp_t),
+      .DEPTH(OUTSTANDING)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rd_rsp_valid),
+      .in_ready (rd_rsp_ready),
+      .in_data  (rd_rsp),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_pop),
+      .out_data (rsp_head),
+      .count    (rsp_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Join, ECC faults and release
+  // --------------------------------------------------------------------------
+  logic                    join_ready;
+  logic                    join_fire;
+  logic                    item_live;
+  logic                    item_has_lanes;
+  logic                    re_fault;
+  logic    [MAX_USERS-1:0] lane_users;
+  logic    [MAX_USERS-1:0] faulted_q;
+  logic    [MAX_USERS-1:0] new_faults;
+  logic    [MAX_USERS-1:0] rec_pending_q;
+  item_t                   rec_item_q;
+  cplx16_t [  MAX_ANT-1:0] join_y;
+
+  assign item_has_lanes = item_head.lanes[0].valid;
+  assign item_live = is_live(item_head.gen, item_head.ctx, gen_q, ctx_flush);
+  assign re_fault = item_has_lanes && (rsp_head.uncorrectable != '0);
+
+  always_comb begin
+    lane_users = '0;
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      if (item_head.lanes[lane].valid) begin
+        lane_users[item_head.lanes[lane].user] = 1'b1;
+      end
+    end
+    for (int ant = 0; ant < MAX_ANT; ant++) begin
+      join_y[ant] = rsp_head.uncorrectable[ant] ? '0 : rsp_head.sample[ant];
+    end
+  end
+
+  assign new_faults = (re_fault && item_live)
+      ? (lane_users & ~(item_head.new_sym ? '0 : faulted_q)) : '0;
+
+  // A new fault waits until the records of the previous one have left
+  assign join_ready = item_valid && rsp_valid && (!item_has_lanes || set_valid)
+      && !((new_faults != '0) && (rec_pending_q != '0));
+  assign join_fire = join_ready;
+  assign item_pop = join_fire;
+  assign rsp_pop = join_fire;
+  assign set_pop = join_fire && item_has_lanes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faulted_q <= '0;
+    end else if (join_fire) begin
+      faulted_q <= (item_head.new_sym ? '0 : faulted_q) | new_faults;
+    end
+  end
+
+  // Abort and records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_valid <= 1'b0;
+      abort_req   <= '0;
+    end else begin
+      abort_valid     <= join_fire && (new_faults != '0);
+      abort_req.ctx   <= item_head.ctx;
+      abort_req.users <= new_faults;
+      abort_req.code  <= REC_ECC_PILOT;
+    end
+  end
+
+  logic  [MAX_USERS-1:0] rec_first;
+  user_t                 rec_user;
+
+  always_comb begin
+    rec_user = '0;
+    for (int user = MAX_USERS - 1; user >= 0; user--) begin
+      if (rec_pending_q[user]) begin
+        rec_user = user_t'(user);
+      end
+    end
+    rec_first = MAX_USERS'(1) << rec_user;
+  end
+
+  assign rec_valid           = rec_pending_q != '0;
+  assign rec_event.code      = REC_ECC_PILOT;
+  assign rec_event.ctx       = rec_item_q.ctx;
+  assign rec_event.slot      = rec_item_q.slot;
+  assign rec_event.all_users = 1'b0;
+  assign rec_event.user      = rec_user;
+  assign rec_event.sym       = rec_item_q.sym;
+  assign rec_event.count     = 32'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_pending_q <= '0;
+      rec_item_q    <= '0;
+    end else begin
+      if (join_fire && (new_faults != '0)) begin
+        rec_pending_q <= new_faults;
+        rec_item_q    <= item_head;
+      end else if (rec_valid && rec_ready) begin
+        rec_pending_q <= rec_pending_q & ~rec_first;
+      end
+    end
+  end
+
+  // Release the ring slot when the last RE of the pass is in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rslot_release <= '0;
+    end else begin
+      rslot_release <= '0;
+      if (release_now) begin
+        rslot_release[pass_q.rslot] <= 1'b1;
+      end
+      if (join_fire && item_head.re_last && item_live) begin
+        rslot_release[item_head.rslot] <= 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Arithmetic
+  // --------------------------------------------------------------------------
+  calc_tag_t join_tag;
+
+  assign join_tag.ctx      = item_head.ctx;
+  assign join_tag.pidx     = item_head.pidx;
+  assign join_tag.sym      = item_head.sym;
+  assign join_tag.sc       = item_head.sc;
+  assign join_tag.group    = 1'b0;
+  assign join_tag.new_sc   = 1'b1;
+  assign join_tag.new_sym  = item_head.new_sym;
+  assign join_tag.re_last  = item_head.re_last;
+  assign join_tag.re_fault = re_fault;
+  assign join_tag.seq      = item_head.seq;
+
+  // The generation rides beside the arithmetic so that stale items are
+  // counted out at the end instead of vanishing inside it.
+  localparam int unsigned CALC_STAGES = 6;
+  gen_t [CALC_STAGES-1:0] calc_gen_q;
+
+  always_ff @(posedge clk) begin
+    calc_gen_q[0] <= item_head.gen;
+    for (int stage = 1; stage < CALC_STAGES; stage++) begin
+      calc_gen_q[stage] <= calc_gen_q[stage-1];
+    end
+  end
+
+  logic                                    calc_valid;
+  calc_tag_t                               calc_tag;
+  cplx16_t   [   MAX_ANT-1:0]              calc_y;
+  lane_t     [PORT_LANES-1:0]              calc_lanes;
+  cplx16_t   [PORT_LANES-1:0]              calc_pilot_full;
+  logic      [PORT_LANES-1:0]              calc_emit;
+  cplx16_t   [PORT_LANES-1:0][MAX_ANT-1:0] calc_h;
+  sc_t       [PORT_LANES-1:0]              calc_pos;
+  logic      [PORT_LANES-1:0]              calc_fault;
+  seq_t      [PORT_LANES-1:0]              calc_apply_ptr;
+  seq_t      [PORT_LANES-1:0]              calc_write_ptr;
+  logic                                    calc_sat;
+  logic      [   NUM_CTX-1:0]              calc_busy;
+  logic                                    calc_live;
+
+  tce_ls_calc #(
+      .NANT  (MAX_ANT),
+      .NGROUP(1)
+  ) u_calc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_flush     ('0),
+      .in_valid      (join_fire),
+      .in_tag        (join_tag),
+      .in_y          (join_y),
+      .in_lanes      (item_head.lanes),
+      .in_pilot      (set_data),
+      .out_valid     (calc_valid),
+      .out_tag       (calc_tag),
+      .out_y         (calc_y),
+      .out_lanes     (calc_lanes),
+      .out_pilot_full(calc_pilot_full),
+      .out_emit      (calc_emit),
+      .out_h         (calc_h),
+      .out_pos       (calc_pos),
+      .out_fault     (calc_fault),
+      .out_apply_ptr (calc_apply_ptr),
+      .out_write_ptr (calc_write_ptr),
+      .out_sat       (calc_sat),
+      .busy          (calc_busy)
+  );
+
+  assign calc_live = calc_valid && is_live(
+      calc_gen_q[CALC_STAGES-1], calc_tag.ctx, gen_q, ctx_flush
+  );
+  assign sat_event = calc_sat && calc_live;
+
+  // --------------------------------------------------------------------------
+  // Estimate table, one RAM per lane
+  // --------------------------------------------------------------------------
+  logic [PORT_LANES-1:0][TAB_DEPTH-1:0] tab_valid_q;
+  logic [PORT_LANES-1:0]                tab_rd_en;
+  seq_t [PORT_LANES-1:0]                tab_rd_addr;
+  logic [PORT_LANES-1:0][    TAB_W-1:0] tab_rd_data;
+
+  for (genvar lane = 0; lane < PORT_LANES; lane++) begin : g_tab
+    tab_t tab_wr;
+
+    assign tab_wr.fault = calc_fault[lane];
+    assign tab_wr.h     = calc_h[lane];
+
+    tce_ram_1r1w #(
+        .WIDTH(TAB_W),
+        .DEPTH(TAB_DEPTH)
+    ) u_tab (
+        .clk    (clk),
+        .wr_en  (calc_valid && calc_emit[lane]),
+        .wr_addr(calc_write_ptr[lane]),
+        .wr_data(tab_wr),
+        .rd_en  (tab_rd_en[lane]),
+        .rd_addr(tab_rd_addr[lane]),
+        .rd_data(tab_rd_data[lane])
+    );
+  end
+
+  // An RE retires its table index, and every estimate marks its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_valid_q <= '0;
+    end else if (calc_valid) begin
+      for (int lane = 0; lane < PORT_LANES; lane++) begin
+        tab_valid_q[lane][calc_tag.seq] <= 1'b0;
+        if (calc_emit[lane]) begin
+          tab_valid_q[lane][calc_write_ptr[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // LS estimates to tce_finterp
+  // --------------------------------------------------------------------------
+  logic     [        PORT_LANES-1:0] ls_mask;
+  ls_item_t [        PORT_LANES-1:0] ls_data;
+  logic     [$clog2(LS_DEPTH+1)-1:0] ls_free;
+  logic                              ls_empty;
+  logic                              ls_out_valid;
+  logic                              ls_out_pop;
+  ls_item_t                          ls_out;
+  logic                              ls_out_live;
+
+  always_comb begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      ls_mask[lane]           = calc_live && calc_emit[lane];
+      ls_data[lane].gen       = calc_gen_q[CALC_STAGES-1];
+      ls_data[lane].est.ctx   = calc_tag.ctx;
+      ls_data[lane].est.user  = calc_lanes[lane].user;
+      ls_data[lane].est.port  = calc_lanes[lane].port;
+      ls_data[lane].est.pidx  = calc_tag.pidx;
+      ls_data[lane].est.sym   = calc_tag.sym;
+      ls_data[lane].est.sc    = calc_pos[lane];
+      ls_data[lane].est.first = calc_lanes[lane].emit_first;
+      ls_data[lane].est.last  = calc_lanes[lane].emit_last;
+      ls_data[lane].est.fault = calc_fault[lane];
+      ls_data[lane].est.h     = calc_h[lane];
+    end
+  end
+
+  tce_ls_merge #(
+      .T    (ls_item_t),
+      .DEPTH(LS_DEPTH)
+  ) u_ls_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_mask  (ls_mask),
+      .in_data  (ls_data),
+      .out_valid(ls_out_valid),
+      .out_ready(ls_out_pop),
+      .out_data (ls_out),
+      .free     (ls_free),
+      .empty    (ls_empty)
+  );
+
+  assign ls_out_live  = is_live(ls_out.gen, ls_out.est.ctx, gen_q, ctx_flush);
+  assign ls_est_valid = ls_out_valid && ls_out_live;
+  assign ls_est       = ls_out.est;
+  assign ls_out_pop   = ls_out_valid && (!ls_out_live || ls_est_ready);
+
+  // --------------------------------------------------------------------------
+  // RE window and pilot REs to tce_stats
+  // --------------------------------------------------------------------------
+  window_t win_in;
+  logic    win_in_ready;
+  logic    win_valid;
+  logic    win_pop;
+  window_t win_head;
+  logic [$clog2(WINDOW+1)-1:0] win_count;
+
+  always_comb begin
+    win_in.gen   = calc_gen_q[CALC_STAGES-1];
+    win_in.ctx   = calc_tag.ctx;
+    win_in.pidx  = calc_tag.pidx;
+    win_in.sym   = calc_tag.sym;
+    win_in.sc    = calc_tag.sc;
+    win_in.last  = calc_tag.re_last;
+    win_in.fault = calc_tag.re_fault;
+    win_in.y     = calc_y;
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      win_in.port_valid[lane] = calc_lanes[lane].valid;
+      win_in.port_user[lane]  = calc_lanes[lane].valid ? calc_lanes[lane].user : '0;
+      win_in.port_idx[lane]   = calc_lanes[lane].valid ? calc_lanes[lane].port : '0;
+      win_in.pilot[lane]      = calc_lanes[lane].valid ? calc_pilot_full[lane] : '0;
+      win_in.ptr[lane]        = calc_apply_ptr[lane];
+    end
+  end
+
+  tce_fifo #(
+      .T    (window_t),
+      .DEPTH(WINDOW)
+  ) u_window (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (calc_valid),
+      .in_ready (win_in_ready),
+      .in_data  (win_in),
+      .out_valid(win_valid),
+      .out_ready(win_pop),
+      .out_data (win_head),
+      .count    (win_count)
+  );
+
+  // The head leaves once every lane's estimate is in the table
+  logic head_ready;
+  logic head_live;
+  logic read_q;
+  window_t read_item_q;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic out_in_ready;
+  stats_re_t out_item;
+
+  always_comb begin
+    head_ready = 1'b1;
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      if (win_head.port_valid[lane] && !tab_valid_q[lane][win_head.ptr[lane]]) begin
+        head_ready = 1'b0;
+      end
+      tab_rd_addr[lane] = win_head.ptr[lane];
+    end
+  end
+
+  assign head_live = is_live(win_head.gen, win_head.ctx, gen_q, ctx_flush);
+  assign win_pop = win_valid && (!head_live
+      || (head_ready && (32'(out_count) + 32'(read_q) < OUT_DEPTH)));
+  assign tab_rd_en = (win_pop && head_live) ? win_head.port_valid : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= win_pop && head_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (win_pop) begin
+      read_item_q <= win_head;
+    end
+  end
+
+  always_comb begin
+    out_item.ctx        = read_item_q.ctx;
+    out_item.pidx       = read_item_q.pidx;
+    out_item.sym        = read_item_q.sym;
+    out_item.sc         = read_item_q.sc;
+    out_item.last       = read_item_q.last;
+    out_item.fault      = read_item_q.fault && (read_item_q.port_valid != '0);
+    out_item.y          = read_item_q.y;
+    out_item.port_valid = read_item_q.port_valid;
+    out_item.port_user  = read_item_q.port_user;
+    out_item.port_idx   = read_item_q.port_idx;
+    out_item.pilot      = read_item_q.pilot;
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      tab_t entry;
+      entry = tab_t'(tab_rd_data[lane]);
+      out_item.h_ls[lane] = read_item_q.port_valid[lane] ? entry.h : '0;
+    end
+  end
+
+  logic stats_out_valid;
+  logic stats_out_pop;
+  logic stats_out_live;
+  gen_t out_gen_q;
+  typedef struct packed {
+    gen_t      gen;
+    stats_re_t re;
+  } stats_item_t;
+  stats_item_t stats_in;
+  stats_item_t stats_out;
+
+  always_ff @(posedge clk) begin
+    if (win_pop) begin
+      out_gen_q <= win_head.gen;
+    end
+  end
+
+  assign stats_in.gen = out_gen_q;
+  assign stats_in.re  = out_item;
+
+  tce_fifo #(
+      .T    (stats_item_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (read_q),
+      .in_ready (out_in_ready),
+      .in_data  (stats_in),
+      .out_valid(stats_out_valid),
+      .out_ready(stats_out_pop),
+      .out_data (stats_out),
+      .count    (out_count)
+  );
+
+  assign stats_out_live = is_live(stats_out.gen, stats_out.re.ctx, gen_q, ctx_flush);
+  assign stats_re_valid = stats_out_valid && stats_out_live;
+  assign stats_re = stats_out.re;
+  assign stats_out_pop = stats_out_valid && (!stats_out_live || stats_re_ready);
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+  logic [HELD_W-1:0] inflight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + HELD_W'(issue) - HELD_W'(calc_valid);
+    end
+  end
+
+  // Every read in flight may add an RE to the window and an estimate to each
+  // lane queue. The lane credit counts four a read, so that it never shrinks
+  // while a request waits for the ring.
+  assign credit_ok = (32'(item_count) < OUTSTANDING)
+      && (32'(inflight_q) + 32'(win_count) < WINDOW)
+      && (PORT_LANES * (32'(inflight_q) + 1) <= 32'(ls_free));
+
+  // --------------------------------------------------------------------------
+  // Context activity
+  // --------------------------------------------------------------------------
+  logic [NUM_CTX-1:0][HELD_W-1:0] held_q;
+  logic [NUM_CTX-1:0][HELD_W-1:0] passes_q;
+  logic [NUM_CTX-1:0][HELD_W-1:0] ls_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      passes_q  <= '0;
+      ls_held_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        logic [HELD_W-1:0] pushed;
+        pushed = '0;
+        for (int lane = 0; lane < PORT_LANES; lane++) begin
+          pushed = pushed + HELD_W'(ls_mask[lane] && (calc_tag.ctx == ctx_t'(ctx)));
+        end
+        // Work of a flushed context stops counting at once, and its stale
+        // entries are dropped when they reach the head of their queue
+        if (ctx_flush[ctx]) begin
+          held_q[ctx]    <= '0;
+          passes_q[ctx]  <= '0;
+          ls_held_q[ctx] <= '0;
+        end else begin
+          held_q[ctx] <= held_q[ctx] + HELD_W'(issue && (pass_q.ctx == ctx_t'(ctx)))
+              - HELD_W'(stats_out_pop && stats_out_live && (stats_out.re.ctx == ctx_t'(ctx)));
+          passes_q[ctx] <= passes_q[ctx]
+              + HELD_W'(pass_push && (sym_event.ctx == ctx_t'(ctx)))
+              - HELD_W'(pass_pop && (pass_head.ctx == ctx_t'(ctx))
+                        && (pass_head.gen == gen_q[ctx]));
+          ls_held_q[ctx] <= ls_held_q[ctx] + pushed
+              - HELD_W'(ls_out_pop && ls_out_live && (ls_out.est.ctx == ctx_t'(ctx)));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      busy[ctx] = (held_q[ctx] != '0) || (passes_q[ctx] != '0) || (ls_held_q[ctx] != '0)
+          || ((state_q != PASS_IDLE) && (pass_q.ctx == ctx_t'(ctx)))
+          || ((rec_pending_q != '0) && (rec_item_q.ctx == ctx_t'(ctx)))
+          || (abort_valid && (abort_req.ctx == ctx_t'(ctx)))
+          || (release_now && (pass_q.ctx == ctx_t'(ctx)));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  pass_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_push |-> pass_in_ready);
+
+  window_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) calc_valid |-> win_in_ready);
+
+  out_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> out_in_ready);
+
+  response_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> rd_rsp_ready);
+
+  rd_req_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> (rd_req_valid && $stable(
+      rd_req
+  )) || !pass_live);
+
+  ls_est_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_est_valid && !ls_est_ready |=> (ls_est_valid && $stable(
+      ls_est
+  )) || (ctx_flush != '0) || ($past(
+      ctx_flush
+  ) != '0));
+
+  stats_re_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stats_re_valid && !stats_re_ready |=> (stats_re_valid && $stable(
+      stats_re
+  )) || (ctx_flush != '0) || ($past(
+      ctx_flush
+  ) != '0));
+`endif
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,124 @@
+// LS unit shared types
+package tce_ls_pkg;
+  import tce_pkg::*;
+
+  localparam int unsigned PORT_LANES = MAX_PORTS;
+  localparam int unsigned DESPREAD_SLOTS = MAX_PORTS;
+  localparam int unsigned SEQ_W = 6;
+  localparam int unsigned WORD_W = $clog2(PILOT_STORE_WORDS);
+  localparam int unsigned COUNT_W = SC_W + 1;
+  localparam int unsigned ROT_W = 33;
+  localparam int unsigned ACC_W = ROT_W + 2;
+  localparam int unsigned PRODUCT_W = 33;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic signed [ROT_W-1:0] rot_part_t;
+
+  typedef struct packed {
+    rot_part_t im;
+    rot_part_t re;
+  } rot_t;
+
+  // One port on one pilot RE
+  typedef struct packed {
+    logic            valid;
+    user_t           user;
+    port_t           port;
+    logic            multi;
+    logic [2:0]      comb_log2;
+    logic [SC_W-1:0] k;
+    logic [2:0]      code;
+    word_t           word;
+    logic            reg_add;
+    logic            reg_clear;
+    logic            reg_end;
+    logic            tail_add;
+    logic            tail_clear;
+    logic            tail_end;
+    logic            block_parity;
+    logic            last_parity;
+    logic            emit_first;
+    logic            emit_last;
+    logic            slot_open;
+    logic            slot_close;
+  } lane_t;
+
+  // Tags of one item through the arithmetic
+  typedef struct packed {
+    ctx_t  ctx;
+    pidx_t pidx;
+    sym_t  sym;
+    sc_t   sc;
+    logic  group;
+    logic  new_sc;
+    logic  new_sym;
+    logic  re_last;
+    logic  re_fault;
+    seq_t  seq;
+  } calc_tag_t;
+
+  // Exact product v conj(W[m]), W[m] = round(32767 exp(j pi m / 4))
+  localparam int signed CODE_UNIT = 32767;
+  localparam int signed CODE_DIAG = 23170;
+
+  function automatic rot_t rotate(cplx16_t value, logic [2:0] code);
+    rot_part_t unit_re;
+    rot_part_t unit_im;
+    rot_part_t diag_sum;
+    rot_part_t diag_diff;
+    rot_t      result;
+    unit_re   = rot_part_t'(value.re) * rot_part_t'(CODE_UNIT);
+    unit_im   = rot_part_t'(value.im) * rot_part_t'(CODE_UNIT);
+    diag_sum  = (rot_part_t'(value.re) + rot_part_t'(value.im)) * rot_part_t'(CODE_DIAG);
+    diag_diff = (rot_part_t'(value.im) - rot_part_t'(value.re)) * rot_part_t'(CODE_DIAG);
+    case (code)
+      3'd0: begin
+        result.re = unit_re;
+        result.im = unit_im;
+      end
+      3'd1: begin
+        result.re = diag_sum;
+        result.im = diag_diff;
+      end
+      3'd2: begin
+        result.re = unit_im;
+        result.im = -unit_re;
+      end
+      3'd3: begin
+        result.re = diag_diff;
+        result.im = -diag_sum;
+      end
+      3'd4: begin
+        result.re = -unit_re;
+        result.im = -unit_im;
+      end
+      3'd5: begin
+        result.re = -diag_sum;
+        result.im = -diag_diff;
+      end
+      3'd6: begin
+        result.re = -unit_im;
+        result.im = unit_re;
+      end
+      default: begin
+        result.re = -diag_diff;
+        result.im = diag_sum;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // Round off n bits, then saturate to 16 bits with the flag in bit 16
+  function automatic logic [16:0] round_sat(logic signed [ACC_W-1:0] value, int unsigned n);
+    logic signed [ACC_W-1:0] shifted;
+    shifted = (value + (ACC_W'(1) <<< (n - 1))) >>> n;
+    if (shifted > ACC_W'(32767)) begin
+      return {1'b1, 16'h7fff};
+    end else if (shifted < -ACC_W'(32768)) begin
+      return {1'b1, 16'h8000};
+    end
+    return {1'b0, shifted[15:0]};
+  endfunction
+
+endpackage
