@@ -430,7 +430,8 @@ Aborts
      - none
 
 An abort of a context that is released in the same cycle has no effect. An
-ABORT write whose slot matches no valid context has no effect. Software abort
+ABORT write whose slot matches no valid context, or only a context that has
+been flushed, has no effect. Software abort
 records are sent one user a cycle, lowest user first.
 
 Flush
@@ -501,8 +502,10 @@ sources hold their pending bits.
 Latency
 -------
 
-A job of U users on a carrier of P PRBs finishes validation about
-40 + U (U + 13) / 2 + 6 U + P + 8 cycles after its last descriptor beat, at
-most about 560 cycles, when records are not back-pressured. A context is
+A job of U users on a carrier of P PRBs loads its context
+U (U + 13) / 2 + (16 - U) + P + 12 cycles after its last descriptor beat
+when records are not back-pressured, which is at most 517 cycles. User u
+takes u + 7 cycles: one to select it, one for its own checks, u + 1 steps of
+the pair schedule, three to drain the pipeline and one to decide. A context is
 released two cycles after its last busy bit falls. A flush pulse follows its
 request by one cycle.
