@@ -1,4 +1,10 @@
 // Frequency interpolation testbench
+
+// The model computes in int and longint and passes small values as int
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tb_finterp;
   import tce_pkg::*;
 
@@ -47,15 +53,12 @@ module tb_finterp;
   } expect_t;
 
   typedef struct {
-    int pos;
-    bit only_first;
-    bit fault;
+    int                    pos;
+    bit                    only_first;
+    bit                    fault;
+    cplx16_t [MAX_ANT-1:0] h;
   } model_state_t;
 
-  typedef cplx16_t h_vec_t[MAX_ANT];
-
-  h_vec_t       model_h      [int];
-  h_vec_t       h_arr;
   expect_t      expected     [$];
   model_state_t model_state  [int];
   int           errors;
@@ -122,9 +125,7 @@ module tb_finterp;
       prev = model_state[key];
     end
     if (item.first && !item.last) begin
-      model_state[key] = '{pos: int'(item.sc), only_first: 1, fault: item.fault};
-      for (int ant = 0; ant < MAX_ANT; ant++) h_arr[ant] = item.h[ant];
-      model_h[key] = h_arr;
+      model_state[key] = '{pos: int'(item.sc), only_first: 1, fault: item.fault, h: item.h};
       return;
     end
     hold = item.first;
@@ -140,9 +141,8 @@ module tb_finterp;
       p0 = prev.pos;
       lo = prev.only_first ? first_sc : prev.pos;
       fault = item.fault || prev.fault;
-      h_arr = model_h[key];
       for (int ant = 0; ant < MAX_ANT; ant++) begin
-        h0[ant] = h_arr[ant];
+        h0[ant] = prev.h[ant];
         h1[ant] = item.h[ant];
       end
     end
@@ -167,16 +167,13 @@ module tb_finterp;
       end
       expected.push_back(e);
     end
-    model_state[key] = '{pos: int'(item.sc), only_first: 0, fault: item.fault};
-    for (int ant = 0; ant < MAX_ANT; ant++) h_arr[ant] = item.h[ant];
-    model_h[key] = h_arr;
+    model_state[key] = '{pos: int'(item.sc), only_first: 0, fault: item.fault, h: item.h};
   endfunction
 
   // --------------------------------------------------------------------------
   // Stimulus
   // --------------------------------------------------------------------------
-  ls_est_t send_queue        [$];
-  int      pending_flush_ctx;
+  ls_est_t send_queue[$];
   bit      in_reset;
 
   function automatic cplx16_t random_h(int mode, int sc, int a_re, int b_re, int a_im, int b_im);
@@ -430,7 +427,6 @@ module tb_finterp;
     send_queue.delete();
     expected.delete();
     model_state.delete();
-    model_h.delete();
     ls_est_valid = 1'b0;
     rst_n = 1'b1;
     in_reset = 1'b0;

@@ -1,4 +1,3 @@
-rtl/tce_lint.vlt
 rtl/tce_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_ram_1r1w.sv

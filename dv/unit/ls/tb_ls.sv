@@ -1,4 +1,10 @@
 // LS unit testbench
+
+// The model computes in int and longint and passes small values as int
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tb_ls;
   import tce_pkg::*;
 
