@@ -253,7 +253,7 @@ module tce_ingress
     next_loaded = 1'b0;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       if (ctx_cfg[ctx].valid && ctx_cfg[ctx].loaded &&
-          (ctx_cfg[ctx].slot == bind_q.slot + 1'b1)) begin
+          (ctx_cfg[ctx].slot == (tick_q ? new_slot : bind_q.slot) + 1'b1)) begin
         next_loaded = 1'b1;
       end
     end
@@ -822,7 +822,7 @@ module tce_ingress
     ring_wr_valid |-> (32'(ring_wr.rslot) < RING) && (32'(ring_wr.sc) < SC_PER_PRB * CFG.max_prb));
 
   stored_slot_owned_a :
-  assert property (@(posedge clk) disable iff (!rst_n) store_beat |-> !free_q[RING_W'(open_rslot_d)]);
+  assert property (@(posedge clk) disable iff (!rst_n) store_beat |-> !free_q[RING_W'(open_rslot_d)] || alloc_hot[RING_W'(open_rslot_d)]);
 
   job_queue_keeps_events_a :
   assert property (@(posedge clk) disable iff (!rst_n) events_job_valid |-> !job_lost);

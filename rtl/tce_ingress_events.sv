@@ -31,6 +31,7 @@ module tce_ingress_events
 
   slot_bind_t  [NUM_BANKS-1:0]            bind_q;
   logic        [NUM_BANKS-1:0]            flushed_q;
+  logic        [NUM_BANKS-1:0]            done_q;
   logic        [NUM_BANKS-1:0][RES_W-1:0] resolved_q;
   logic        [NUM_BANKS-1:0][ SYMS-1:0] known_q;
   sym_status_e                            status_q      [NUM_BANKS][SYMS];
@@ -86,6 +87,7 @@ module tce_ingress_events
       resolved_q     <= '0;
       known_q        <= '0;
       track_bank_q   <= 1'b0;
+      done_q         <= 2'b10;
       bind_q[0].slot <= '1;
     end else begin
       resolved_q <= resolved_next;
@@ -93,12 +95,16 @@ module tce_ingress_events
         track_bank_q <= !track_bank_q;
         bind_q[!track_bank_q] <= open_bind;
         flushed_q[!track_bank_q] <= 1'b0;
+        done_q[!track_bank_q] <= 1'b0;
         known_q[!track_bank_q] <= '0;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (bind_q[bank].has_job && ctx_flush[bind_q[bank].ctx]) begin
           flushed_q[bank] <= 1'b1;
         end
+      end
+      if (emit && emit_last) begin
+        done_q[emit_bank_q] <= 1'b1;
       end
       if (result_a_valid) begin
         known_q[result_a.bank][result_a.sym] <= 1'b1;
@@ -126,7 +132,8 @@ module tce_ingress_events
   end
 
   // Emit resolved symbols in order
-  assign emit = (RES_W'(emit_sym_q) < resolved_q[emit_bank_q]) && (32'(job_free) >= JOB_ROOM);
+  assign emit = !done_q[emit_bank_q] && (RES_W'(emit_sym_q) < resolved_q[emit_bank_q]) &&
+      (32'(job_free) >= JOB_ROOM);
   assign emit_bind = bind_q[emit_bank_q];
   assign emit_live = emit_bind.has_job && !flushed_q[emit_bank_q] && !ctx_flush[emit_bind.ctx];
   assign emit_last = (emit_sym_q == sym_t'(SYMS - 1));
@@ -197,8 +204,7 @@ module tce_ingress_events
   always_comb begin
     busy = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (bind_q[bank].has_job && !flushed_q[bank] &&
-          ((1'(bank) == track_bank_q) || (1'(bank) == emit_bank_q))) begin
+      if (bind_q[bank].has_job && !flushed_q[bank] && !done_q[bank]) begin
         busy[bind_q[bank].ctx] = 1'b1;
       end
     end
@@ -210,8 +216,7 @@ module tce_ingress_events
 `ifndef SYNTHESIS
   // Assertions
   reopen_after_emitted_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    open_valid |-> (emit_bank_q == track_bank_q));
+  assert property (@(posedge clk) disable iff (!rst_n) open_valid |-> done_q[!track_bank_q]);
 
   results_in_track_or_closing_bank_a :
   assert property (@(posedge clk) disable iff (!rst_n)

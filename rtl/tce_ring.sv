@@ -106,8 +106,8 @@ module tce_ring
   logic         [   CARRY_W-1:0]             corr_carry_q;
   logic         [   CARRY_W-1:0]             uncorr_carry_q;
 
-  // The read ports take requests from the first cycle after reset, so ready
-  // follows the synchronized reset directly.
+  // Ready and the bank enables follow the synchronized reset, so requests are
+  // taken from the first cycle after reset and the banks stay idle during it.
   assign run = rst_n;
 
   // Arm error injection on a rising arm bit
@@ -183,7 +183,7 @@ module tce_ring
   assign head_flat = FLAT_W'(head.rslot * SC_MAX) + FLAT_W'(head.sc);
   assign wr_bank = head_flat[BANK_W-1:0];
   assign wr_row = ROW_W'(head_flat >> BANK_W);
-  assign wr_pending = (wbuf_count_q != '0);
+  assign wr_pending = run && (wbuf_count_q != '0);
 
   // Hold a read back while the write queue owes data to its address
   always_comb begin
@@ -202,8 +202,8 @@ module tce_ring
   end
 
   // Arbitrate the banks
-  assign eq_offer = eq_pend_issue && !eq_hazard;
-  assign est_offer = est_pend_issue && !est_hazard;
+  assign eq_offer = run && eq_pend_issue && !eq_hazard;
+  assign est_offer = run && est_pend_issue && !est_hazard;
   assign read_clash = eq_offer && est_offer && (eq_bank == est_bank);
   assign pick_eq = eq_offer && !(read_clash && prefer_est_q);
   assign pick_est = est_offer && !(read_clash && !prefer_est_q);

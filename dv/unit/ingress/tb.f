@@ -1,0 +1,7 @@
+rtl/tce_pkg.sv
+rtl/tce_ingress_pkg.sv
+rtl/tce_ingress_jobq.sv
+rtl/tce_ingress_rec.sv
+rtl/tce_ingress_events.sv
+rtl/tce_ingress.sv
+dv/unit/ingress/tb_ingress.sv
