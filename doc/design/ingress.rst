@@ -109,9 +109,10 @@ A symbol still open at a tick ends LATE, because its remaining beats carry
 the old slot number, and the rest of its beats are dropped. You must
 therefore let symbol 13 end before the next tick.
 
-An in-order symbol of a slot without a job is dropped whole and its event
-has status NO_JOB. After a flush of the bound context, the slot is treated
-as unbound (see Flush).
+An in-order symbol of a slot without a job is dropped whole. Its result,
+NO_JOB, is decided at its first beat. After a flush of the bound context, the
+slot is treated as unbound (see Flush), and its in-order symbols resolve as
+FLUSHED at their first beat.
 
 Symbol events
 -------------
@@ -141,8 +142,7 @@ resolved, and sets slot_end on symbol 13.
    * - is_pilot, pidx
      - pilot_mask[sym] of the binding and the number of mask bits below sym
    * - beats
-     - stored beats for OK, SHORT and LONG, beats received for NO_JOB, zero
-       otherwise
+     - stored beats for OK, SHORT and LONG, zero otherwise
 
 Ring slots
 ----------
@@ -154,8 +154,9 @@ ends LATE or is flushed while it is stored, by a ctx_flush of its owner, and
 when ctx_cfg.valid of its owner falls, which catches a slot that no reader
 released. ring_full pulses in the cycle after an allocation that took the
 last free slot, when another symbol of a bound slot can follow (s below 13,
-or a loaded context for the next slot number), and in the cycle after a
-symbol found no free slot.
+or a loaded context whose slot number follows the current one), and in the
+cycle after a symbol found no free slot. Releases of the same cycle are not
+counted as free for this decision.
 
 Pilot symbols
 -------------
@@ -265,3 +266,49 @@ Reset clears the timer to slot 255, the binding, both event tables, the
 ring bitmap (every slot free), the job queue and the record writer. The ring
 contents are untouched, and no event or release is sent for symbols in
 flight. Beats are accepted from the first cycle after reset.
+
+Verification
+------------
+
+dv/unit/ingress/tb_ingress.sv drives the unit as tce_job, the readers and
+tce_ras would, and checks it against a cycle-level model of this page. The
+model predicts every ring write, measurement beat and symbol event in order,
+the multiset of records and abort requests, and the totals of idle_inc,
+drop_inc and ring_full. The testbench runs the default and the layout build
+(runs ingress_default0/1 and ingress_layout0/1) with fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Stimulus
+   * - clean slots
+     - every symbol good, at full rate and with gaps in the stream
+   * - every fault
+     - a third of the symbols missing, duplicated, short by TLAST, short by a
+       misplaced group, long, late, with a wrong slot field, or without TLAST
+   * - flushes and slots without a job
+     - flush of the bound context in mid-symbol, slots with no job loaded
+   * - ring exhaustion
+     - readers that never release, until symbols find no ring slot, then
+       recovery
+   * - reset
+     - reset in mid-slot and a beat with TLAST in the first cycle after reset
+
+Pilot sequences are missing for one user in eight, per pilot symbol, and
+records are back-pressured in 30 % of cycles. The test fails on any mismatch,
+on a ring slot still held after the traffic has drained, and when an event
+status (other than DUP, which has no event) or a record code of the unit was
+never produced.
+
+Known limits
+------------
+
+* A symbol still open at a tick ends LATE, even inside its window, because
+  the slot field check is made against the new timer slot.
+* When the record job queue is full, jobs from the symbol tracker are lost
+  and nothing counts them. The queue only fills when slot or symbol fields
+  change on nearly every beat.
+* busy is held for both contexts while any record job is pending.
+* drop_inc counts every sample that is not stored, while CNT_DROPPED is
+  described in the interface page as the samples of slots without a job.

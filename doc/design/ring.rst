@@ -121,7 +121,8 @@ Reset
 
 Reset empties the write queue and the read pipelines. The bank contents are
 not cleared, and queued writes are lost. The read ports take requests from
-the first cycle after reset, and their ready outputs are low during reset.
+the first cycle after reset, and their ready outputs and every bank enable
+are low during reset.
 
 Verification
 ------------
