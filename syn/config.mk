@@ -15,7 +15,8 @@ TCE_PRIMITIVES := tce_pkg tce_fifo tce_skid tce_ram_sp tce_ram_sp_macro tce_ram_
 
 # Read the design from the build's file list, or a unit from its own files
 ifeq ($(TCE_TOP),tce_top)
-  TCE_FILES := $(addprefix $(TCE_ROOT)/,$(shell grep -E '^rtl/.*\.sv$$' $(TCE_ROOT)/rtl/tce_common.f))
+  TCE_FILES := $(addprefix $(TCE_ROOT)/,$(shell grep -E '^rtl/.*\.sv$$' $(TCE_ROOT)/rtl/tce_common.f)) \
+    $(addprefix $(TCE_ROOT)/,$(TCE_EXTRA_FILES))
 else
   TCE_FILES := $(addprefix $(TCE_ROOT)/rtl/,$(addsuffix .sv,$(TCE_PRIMITIVES))) \
     $(sort $(wildcard $(TCE_ROOT)/rtl/$(TCE_TOP).sv $(TCE_ROOT)/rtl/$(TCE_TOP)_*.sv)) \

@@ -1,6 +1,7 @@
 # Synthesis and layout with the OpenROAD flow scripts
 
 SYN_TOP ?= tce_top
+PNR_TOP ?= tce_top
 SYN_WORK ?= build/syn
 SYN_CORES ?= 4
 PNR_CORES ?= 2
@@ -26,10 +27,10 @@ synth: syn-check-flow
 
 # Place and route the layout build to detailed route
 pnr: syn-check-flow
-	@echo "pnr: tce_top, layout build, stock flow to detailed route on $(PNR_CORES) cores"
-	set -o pipefail; $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr) TCE_BUILD=layout TCE_TOP=tce_top \
+	@echo "pnr: $(PNR_TOP), layout build, stock flow to detailed route on $(PNR_CORES) cores"
+	set -o pipefail; $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr) TCE_BUILD=layout TCE_TOP=$(PNR_TOP) \
 	  NUM_CORES=$(PNR_CORES) route
 	@echo "pnr: extraction and OpenSTA at the slow and fast corners"
-	set -o pipefail; $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr) TCE_BUILD=layout TCE_TOP=tce_top \
+	set -o pipefail; $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr) TCE_BUILD=layout TCE_TOP=$(PNR_TOP) \
 	  NUM_CORES=$(PNR_CORES) RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
 	  RUN_LOG_NAME_STEM=5_4_pnr_report run | grep '^pnr:'

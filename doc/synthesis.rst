@@ -1,0 +1,155 @@
+Synthesis and layout
+====================
+
+Tornio-CE is synthesized and laid out with the stock OpenROAD flow scripts on
+the ASAP7 PDK, at one 2,712 ps clock (368.64 MHz). The flow is driven by three
+files in syn/, and the Makefile includes the fourth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - syn/config.mk
+     - Flow configuration: design files, build defines, macros, corners and floorplan
+   * - syn/constraint.sdc
+     - Clock and port constraints
+   * - syn/synth_report.tcl
+     - Post-synthesis OpenSTA report
+   * - syn/pnr_report.tcl
+     - Post-route extraction and OpenSTA report
+   * - syn/syn.mk
+     - The make targets ``synth`` and ``pnr``
+
+You need OpenROAD-flow-scripts with Yosys and its slang front end, and
+``FLOW_HOME`` must point at its ``flow`` directory. Every output goes to
+build/syn/, which is not committed.
+
+Running
+-------
+
+``make synth`` synthesizes the full default build (tce_top with the IRC path,
+the LMMSE banks and sounding reports) and times the netlist at the slow corner.
+``make pnr`` takes the layout build (2 antennas, 2 layers, 52 PRB and an
+8-symbol ring, selected by ``+define+TCE_BUILD_LAYOUT`` in rtl/tce_layout.f)
+through floorplan, placement, clock tree synthesis, global and detailed
+routing, then extracts the routed parasitics and times the layout at both
+corners.
+
+.. code-block:: sh
+
+   make synth
+   make synth SYN_TOP=tce_eq     # one unit alone, default build
+   make pnr PNR_CORES=2
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - SYN_TOP
+     - tce_top
+     - Top of ``synth``. A unit is read with tce_pkg, the primitives and its own files (rtl/<unit>.sv and rtl/<unit>_*.sv).
+   * - PNR_TOP
+     - tce_top
+     - Top of ``pnr``. A unit alone can be laid out at the layout build when the whole block is too large for the session.
+   * - TCE_EXTRA_FILES
+     - empty
+     - Further design files to read, relative to the repository root
+   * - SYN_WORK
+     - build/syn
+     - Work area of the flow
+   * - SYN_CORES
+     - 4
+     - Threads of the synthesis steps
+   * - PNR_CORES
+     - 2
+     - Threads of placement and routing
+
+The full design is read from rtl/tce_common.f, and the build's defines from
+rtl/tce_default.f or rtl/tce_layout.f, so a file added to the design needs no
+change in syn/.
+
+A layout run of the whole block takes hours. Start it in the background on a
+copy of the repository and keep other builds small while it runs.
+
+Flow settings
+-------------
+
+The design is read by slang (``SYNTH_HDL_FRONTEND = slang``) with ``SYNTHESIS``
+defined, which selects the macro views of tce_ram_sp and tce_ram_1r1w. Yosys
+runs with ``SYNTH_ARGS = -noabc``, so the stock flow maps the logic with its
+own ABC step against the liberty files. The adder map is empty
+(``ADDER_MAP_FILE``) so that adders are left to ABC.
+
+Arrays over 4,096 bits must be behind the RAM wrappers, which tile the ASAP7
+fakeram7 and fakeregfile macros. The flow stops on any other memory over
+``SYNTH_MEMORY_MAX_BITS`` (4,096 bits), and that includes a constant table
+that Yosys turns into a ROM, so a table must be split below that size. The
+macros are passed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. They have no
+GDS, which ``GDS_ALLOW_EMPTY = fake.*`` allows. Macros are placed with a 2 um
+halo.
+
+Two corners are loaded, WC (slow, 0.63 V, 100 C) for setup and BC (fast,
+0.77 V, 25 C) for hold. The flow optimizes at WC.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``core_clock`` on ``clk``
+     - 2,712 ps period
+   * - Clock uncertainty
+     - 50 ps
+   * - Input delay, maximum and minimum
+     - 813.6 ps (30% of the period) and 50 ps
+   * - Output delay, maximum and minimum
+     - 813.6 ps and -20 ps (20 ps hold at the receiver)
+   * - Input driver
+     - BUFx4_ASAP7_75t_R
+   * - Output load
+     - 4 fF
+
+Every port other than ``clk`` gets both delays, ``rst_n`` included. There is
+no timing exception in the SDC.
+
+Reports
+-------
+
+``make synth`` prints the worst setup slack at WC and the cell count:
+
+.. code-block:: text
+
+   synth: tce_top default worst setup slack WC <slack> ps
+   synth: tce_top default cells <count> (macros <count>)
+
+The full report, with the ten worst endpoints, the worst path in full and the
+worst register-to-register paths, is in
+build/syn/synth/logs/asap7/<top>_default/base/1_3_synth_report.log. Before
+placement the reset net has no buffer tree, so its slew is meaningless. The
+report therefore drops recovery and removal checks and the paths that start
+at ``rst_n`` or at the reset synchronizer. The layout times all of them.
+
+``make pnr`` prints the routed nets, the router's DRC count, and the worst
+setup and hold slack at each corner, from the routed database with extracted
+parasitics and propagated clocks:
+
+.. code-block:: text
+
+   pnr: routed nets <routed> of <signal nets>
+   pnr: DRC violations <count>
+   pnr: WC worst setup slack <slack> ps, worst hold slack <slack> ps
+   pnr: BC worst setup slack <slack> ps, worst hold slack <slack> ps
+
+Its log is build/syn/pnr/logs/asap7/tce_top_layout/base/5_4_pnr_report.log,
+next to the logs of every flow step.
+
+Results
+-------
+
+No result has been recorded yet.
