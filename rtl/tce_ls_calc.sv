@@ -3,8 +3,9 @@ module tce_ls_calc
   import tce_pkg::*;
   import tce_ls_pkg::*;
 #(
-    parameter int unsigned NANT   = GROUP_ANT,
-    parameter int unsigned NGROUP = MAX_GROUPS
+    parameter int unsigned NANT           = GROUP_ANT,
+    parameter int unsigned NGROUP         = MAX_GROUPS,
+    parameter bit          FULL_PILOT_SAT = 1'b1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -126,10 +127,10 @@ module tce_ls_calc
       end
       part = round_sat(acc_part_t'(pilot_rot1_q[lane].re), 15);
       pilot_full2_q[lane].re <= part[15:0];
-      sat  = sat || (part[16] && lanes_q[1][lane].valid);
+      sat  = sat || (part[16] && lanes_q[1][lane].valid && FULL_PILOT_SAT);
       part = round_sat(acc_part_t'(pilot_rot1_q[lane].im), 15);
       pilot_full2_q[lane].im <= part[15:0];
-      sat = sat || (part[16] && lanes_q[1][lane].valid);
+      sat = sat || (part[16] && lanes_q[1][lane].valid && FULL_PILOT_SAT);
     end
     sat2_q <= sat && valid_q[1];
   end

@@ -317,8 +317,9 @@ module tce_ls_meas
   logic      [   NUM_CTX-1:0]                calc_busy;
 
   tce_ls_calc #(
-      .NANT  (GROUP_ANT),
-      .NGROUP(MAX_GROUPS)
+      .NANT(GROUP_ANT),
+      .NGROUP(MAX_GROUPS),
+      .FULL_PILOT_SAT(1'b0)
   ) u_calc (
       .clk           (clk),
       .rst_n         (rst_n),

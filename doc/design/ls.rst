@@ -95,9 +95,13 @@ error bit set, when context c is not valid, or when the tag epoch differs
 from ctx_cfg[c].epoch. In the last two cases no beat of the fetch is written.
 Beats with the error bit set are not written either.
 
+pilot_done follows the last beat by one cycle. The beats of one fetch must
+not interleave with those of another, which holds because the pilot client
+has one AXI ID.
+
 The unit keeps its own ready bit for each context, pilot symbol index and
 user. It is set by a pilot_done without error and cleared while the context
-is not valid. The set of users that take part in a pass is latched from these
+is not valid or when its epoch changes. The set of users that take part in a pass is latched from these
 bits at the first beat of the symbol's measurement pass and used again by its
 estimation pass. A user whose sequence came late takes part in neither pass,
 so both passes see the same users.
@@ -185,8 +189,11 @@ estimate applicable at pilot k, used in stats_re, is that of block k / 4 for
 k < 4L and that of block L for k >= 4L.
 
 first is set on the first estimate of a (user, port) in the pass and last on
-its last one. A saturation in any step above raises sat_event in the cycle
-the result is formed.
+its last one. sat_event is high for one cycle for every beat or RE in which
+any of the steps above saturated, counting z and the full pilot value only
+on lanes that are present and h only where an estimate leaves. The
+measurement pass does not count the full pilot value, which it does not
+send.
 
 Measurement pass
 ----------------
@@ -195,14 +202,19 @@ For each meas_beat (4 antennas of one antenna group) the unit finds the lanes
 of the beat's subcarrier and sends one meas_est for every lane whose estimate
 completes on that subcarrier, in lane order, with the beat's group. A beat of
 group 1 reuses the pilot values read for group 0 of the same subcarrier.
-Despread sums are kept per antenna group. The pass never stalls. Its output
-follows its input by a fixed pipeline of about 16 cycles, and a short output
-queue spreads the estimates of a block end over the following cycles.
+Despread sums are kept per antenna group. The pass never stalls. The first
+estimate of a beat leaves about 20 cycles after the beat, and a short output queue
+sends the estimates of one beat in the following cycles, one a cycle.
 
-The pass reads one pilot word a cycle and needs one word for every user on a
-pilot RE. This is enough when pilot REs are at least as many beats apart as
-they have users, which holds for every comb factor in the default build
-(two beats for each subcarrier).
+A beat is recognized as the first of a symbol when its context or symbol
+differs from the previous beat or the previous beat had last set, and as the
+first of a subcarrier when its subcarrier also differs.
+
+The pass reads one pilot word a cycle, one for every lane of a pilot RE. The
+words of a subcarrier must all be read within 12 cycles of its first beat, so
+lanes may not arrive faster than one a cycle on average. This holds for every
+comb factor in the default build, where each subcarrier takes two beats, and
+an assertion checks it.
 
 Estimation pass
 ---------------
@@ -212,9 +224,13 @@ the unit queues an estimation pass. Passes run one at a time in arrival order.
 When the status is not SYM_OK, the users were aborted by tce_ingress, so the
 pass reads nothing and only releases the ring slot.
 
-A pass walks every subcarrier that lies in the allocation of at least one
-accepted user, once and in increasing order, and reads it from the ring slot
-rslot. For every such RE it sends one stats_re:
+A pass walks the subcarriers from 0 to the highest subcarrier of any accepted
+user. It skips a subcarrier outside every allocation in one cycle and reads
+every other one once, in increasing order, from the ring slot rslot. Pilot
+values are read one lane a cycle, so an RE with n lanes costs about n cycles.
+Up to eight ring reads are in flight, and a read is issued only when the RE
+window and the estimate queues have room for everything in flight. For every
+RE read it sends one stats_re:
 
 .. list-table::
    :header-rows: 1
@@ -243,8 +259,10 @@ A stats_re of a despread lane waits until its block estimate exists, so
 stats_re runs up to 3D + 1 REs behind the ring reads. ls_est and stats_re are
 sent independently, and each may stall the pass.
 
-The ring slot is released with a one-cycle pulse on rslot_release when the
-last ring response of the pass has been accepted.
+The ring slot is released with a one-cycle pulse on rslot_release in the
+cycle after the last ring response of the pass is taken. A skipped pass
+releases its slot when it starts, which can be before the previous pass has
+taken its last response, so releases of different passes are not ordered.
 
 Uncorrectable pilot REs
 -----------------------
@@ -253,19 +271,26 @@ When a ring response has an uncorrectable sample on an RE with at least one
 lane, every user with a lane there is faulted. The first time in a pass that a
 user is faulted, the unit sends abort_req (ctx, users, REC_ECC_PILOT), and
 one rec_event with code REC_ECC_PILOT, the slot of the context, the user and
-the symbol. Users faulted on the same RE share one abort_req.
+the symbol. Users faulted on the same RE share one abort_req, which leaves in
+the cycle after the RE is taken, and their records follow one at a time in
+user order. An RE that faults a new user waits until the records of the
+previous fault have been taken. Records of a fault that was detected are sent
+even when the context is flushed afterwards.
 
 Flush and busy
 --------------
 
 busy[c] is high while the unit holds a beat, an estimate, a queued or running
-pass, an outstanding ring read, or a pilot fetch in progress of context c.
-On ctx_flush[c] the unit drops every item of context c from the measurement
-pipeline and its output queue, cancels a queued or running estimation pass of
-context c, discards the ring responses still owed to it, and sends no further
-transfer or release of context c. busy[c] falls within 64 cycles. A flush
-never releases a ring slot. The pilot store contents of a flushed context are
-kept, and its ready bits clear while the context is not valid.
+pass, an outstanding ring read, a pending record, or a pilot fetch in
+progress of context c. On ctx_flush[c] the unit stops a running estimation
+pass of context c, and every item, estimate, RE and queued pass of context c
+that is still inside is marked stale. Stale entries are dropped when they
+reach the head of their queue, and the ring responses owed to a stopped pass
+are taken and dropped. No transfer or release of context c leaves after the
+flush. The estimation side lowers its part of busy[c] in the cycle after the
+flush, and the measurement side once its pipeline has drained, within 64
+cycles. A flush never releases a ring slot. The pilot store contents of a
+flushed context are kept.
 
 Reset
 -----
