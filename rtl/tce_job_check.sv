@@ -184,6 +184,20 @@ module tce_job_check
     return (shift_a[0] == shift_b[0]) && (shift_a != shift_b);
   endfunction
 
+  // Adder tree of the layers of the users that hold a PRB
+  function automatic logic [LOAD_W-1:0] layer_sum(logic [MAX_USERS-1:0] holds);
+    logic [LOAD_W-1:0] level[MAX_USERS];
+    for (int j = 0; j < MAX_USERS; j++) begin
+      level[j] = holds[j] ? LOAD_W'(job_q.users[j].layers) : '0;
+    end
+    for (int width = MAX_USERS / 2; width >= 1; width = width / 2) begin
+      for (int j = 0; j < width; j++) begin
+        level[j] = level[2*j] + level[2*j+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   assign hdr            = desc_hdr_t'(desc_rsp.data);
   assign hdr2           = desc_hdr2_t'(desc_rsp.data);
   assign user_a         = desc_user_a_t'(desc_rsp.data);
@@ -628,12 +642,7 @@ module tce_job_check
       s3_load_q  <= '0;
     end else begin
       logic [LOAD_W-1:0] load;
-      load = LOAD_W'(cur_q.layers);
-      for (int j = 0; j < MAX_USERS; j++) begin
-        if (s2_cover_q[j]) begin
-          load = load + LOAD_W'(job_q.users[j].layers);
-        end
-      end
+      load = LOAD_W'(cur_q.layers) + layer_sum(s2_cover_q);
       s3_point_q <= s2_point_q;
       s3_load_q  <= load;
     end

@@ -25,10 +25,12 @@ module tce_job_pilot
   localparam int unsigned NUM_FETCH = MAX_PILOT_SYMS * MAX_USERS;
   localparam int unsigned FETCH_W = $clog2(NUM_FETCH);
   localparam int unsigned OUT_W = FETCH_W + 1;
+  localparam int unsigned SKIP_W = DMA_LEN_W + 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_SELECT,
+    ST_SKIP,
     ST_ADDRESS,
     ST_SEND
   } state_e;
@@ -40,6 +42,7 @@ module tce_job_pilot
   logic     [  FETCH_W-1:0]                sel_fetch_q;
   logic     [DMA_LEN_W-1:0]                sel_beats_q;
   logic     [          1:0]                sel_offset_q;
+  logic     [   SKIP_W-1:0]                sel_skip_q;
   addr_t                                   sel_base_q;
   dma_req_t                                req_q;
 
@@ -75,6 +78,7 @@ module tce_job_pilot
       sel_fetch_q  <= '0;
       sel_beats_q  <= '0;
       sel_offset_q <= '0;
+      sel_skip_q   <= '0;
       sel_base_q   <= '0;
       req_q        <= '0;
     end else begin
@@ -103,12 +107,15 @@ module tce_job_pilot
           sel_beats_q  <= DMA_LEN_W'((count + (SC_W + 1)'(3)) >> 2);
           sel_offset_q <= index - first;
           sel_base_q   <= ctx_cfg[sel_ctx_q].users[user_t'(sel_fetch_q)].pilot_addr;
-          state_q      <= hold ? ST_IDLE : ST_ADDRESS;
+          state_q      <= hold ? ST_IDLE : ST_SKIP;
+        end
+        ST_SKIP: begin
+          sel_skip_q <= (sel_offset_q[0] ? SKIP_W'(sel_beats_q) : '0)
+              + (sel_offset_q[1] ? (SKIP_W'(sel_beats_q) << 1) : '0);
+          state_q <= hold ? ST_IDLE : ST_ADDRESS;
         end
         ST_ADDRESS: begin
           pilot_tag_t tag;
-          addr_t      stride;
-          stride    = addr_t'(sel_beats_q) << 4;
           tag       = '0;
           tag.epoch = ctx_cfg[sel_ctx_q].epoch;
           tag.ctx   = sel_ctx_q;
@@ -116,8 +123,7 @@ module tce_job_pilot
           tag.pidx  = pidx_t'(sel_fetch_q >> USER_W);
           req_q.tag <= tag;
           req_q.beats <= sel_beats_q;
-          req_q.addr    <= sel_base_q + (sel_offset_q[0] ? stride : '0)
-              + (sel_offset_q[1] ? (stride << 1) : '0);
+          req_q.addr <= sel_base_q + (addr_t'(sel_skip_q) << 4);
           state_q <= hold ? ST_IDLE : ST_SEND;
         end
         ST_SEND: begin

@@ -360,6 +360,7 @@ module tb_job;
           if (aw_done) axil_req.aw_valid = 1'b0;
           if (w_done) axil_req.w_valid = 1'b0;
         end
+        repeat ($urandom_range(2)) @(negedge clk);
         axil_req.b_ready = 1'b1;
         while (!axil_rsp.b_valid) @(negedge clk);
         if (axil_rsp.b_resp != AXI_RESP_OKAY) fail($sformatf("write 0x%03x response", cmd.addr));
@@ -371,7 +372,8 @@ module tb_job;
         while (!axil_rsp.ar_ready) @(negedge clk);
         @(negedge clk);
         axil_req.ar_valid = 1'b0;
-        axil_req.r_ready  = 1'b1;
+        repeat ($urandom_range(2)) @(negedge clk);
+        axil_req.r_ready = 1'b1;
         while (!axil_rsp.r_valid) @(negedge clk);
         axil_rdata = axil_rsp.r_data;
         if (axil_rsp.r_resp != AXI_RESP_OKAY) fail($sformatf("read 0x%03x response", cmd.addr));
@@ -936,6 +938,77 @@ module tb_job;
     expect_reg(REG_CNT_JOBS_DONE, done_before + 1);
   endtask
 
+  // Flush a context from the watchdog, possibly while its pilots are in flight
+  task automatic flush_ctx(int c, int busy_cycles);
+    longint t0;
+    int     flushes;
+    flushes = flush_count[c];
+    @(negedge clk);
+    if (busy_cycles > 0) unit_busy[$urandom_range(NUM_BUSY-1)][c] = 1'b1;
+    flush_req_valid = 1'b1;
+    flush_req_ctx   = ctx_t'(c);
+    @(negedge clk);
+    flush_req_valid = 1'b0;
+    wait_cycles(busy_cycles);
+    for (int b = 0; b < NUM_BUSY; b++) unit_busy[b][c] = 1'b0;
+    t0 = cycle;
+    while (ctx_cfg[c].valid) begin
+      @(negedge clk);
+      if (cycle - t0 > 5000) begin
+        fail("flushed context never released");
+        break;
+      end
+    end
+    if (flush_count[c] != flushes + 1) fail("flush request gave no single pulse");
+    foreach (live_order[i]) begin
+      if (live_order[i] == c) begin
+        live_order.delete(i);
+        break;
+      end
+    end
+  endtask
+
+  // Jobs wait in the queue while both contexts are busy, and load in order
+  task automatic test_queue();
+    int            c0;
+    int            c1;
+    m_job_s        jobs  [4];
+    logic   [31:0] value;
+    start_unit();
+    begin
+      m_job_s job;
+      job = plain_job();
+      run_job(job, c0);
+      job = plain_job();
+      run_job(job, c1);
+    end
+    if (c0 < 0 || c1 < 0) return;
+    $display("[%0d] four doorbells behind two busy contexts", cycle);
+    for (int i = 0; i < 4; i++) begin
+      jobs[i] = plain_job();
+      jobs[i].slot = (last_slot + 1 + i) % 256;
+      jobs[i].job_id = 32'hA0 + i;
+      ring_doorbell(jobs[i]);
+    end
+    wait_cycles(200);
+    expect_reg(REG_QUEUE_STATUS, 32'h104, 32'h1FF);
+    for (int i = 0; i < 4; i++) begin
+      int c;
+      c = live_order[0];
+      end_slot(c, $urandom_range(5));
+      wait_cycles(800);
+      if (!ctx_cfg[c].valid || ctx_cfg[c].job_id != 32'hA0 + i) begin
+        fail($sformatf("job %0d did not load in order into context %0d", i, c));
+      end
+      live_order.push_back(c);
+      prev_slot = jobs[i].slot;
+      last_slot = jobs[i].slot;
+      epoch_seen[c]++;
+    end
+    expect_reg(REG_QUEUE_STATUS, 0, 32'h1FF);
+    while (live_order.size() != 0) end_slot(live_order[0], 0);
+  endtask
+
   task automatic start_unit();
     axil_write(REG_CTRL, 32'h1);
   endtask
@@ -1136,7 +1209,8 @@ module tb_job;
         $display("[%0d] job %0d: slot %0d users %0d carrier %0d -> ctx %0d", cycle, j, job.slot,
                  job.num_users, job.carrier_prb, c);
       end
-      if (c >= 0 && $urandom_range(1)) end_slot(c, $urandom_range(30));
+      if (c >= 0 && $urandom_range(9) == 0) flush_ctx(c, $urandom_range(30));
+      else if (c >= 0 && $urandom_range(1)) end_slot(c, $urandom_range(30));
     end
     while (live_order.size() != 0) end_slot(live_order[0], 3);
     $display("[%0d] user codes seen %p, job reasons seen %p", cycle, code_seen, reason_seen);
@@ -1832,6 +1906,7 @@ module tb_job;
       "flush":  test_flush();
       "srst":   test_srst();
       "reset":  test_reset();
+      "queue":  test_queue();
       default:  fail($sformatf("unknown test %s", test));
     endcase
 
