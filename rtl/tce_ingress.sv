@@ -163,6 +163,7 @@ module tce_ingress
   logic                              rec_busy;
   logic                              flush_hit;
   logic                              next_loaded;
+  logic                              last_free;
   ctx_t                              now_ctx;
   logic        [     SYMS-1:0]       now_mask;
   logic                              beat_start;
@@ -259,6 +260,9 @@ module tce_ingress
     end
   end
 
+  // One free ring slot left
+  assign last_free = (free_q != '0) && ((free_q & (free_q - 1'b1)) == '0);
+
   // Lowest free ring slot
   always_comb begin
     alloc_found = 1'b0;
@@ -275,7 +279,7 @@ module tce_ingress
   always_comb begin
     logic [SYMS-1:0] below;
     below = (SYMS'(1) << beat_user_q.sym) - SYMS'(1);
-    start_pidx = pidx_t'($countones(now_mask & below));
+    start_pidx = pilots_before(now_mask & below);
     for (int index = 0; index < MAX_USERS; index++) begin
       late_users[index] = ctx_cfg[now_ctx].users[index].valid &&
           (ctx_cfg[now_ctx].users[index].sym_first <= beat_user_q.sym) &&
@@ -499,8 +503,7 @@ module tce_ingress
             storing_d = 1'b1;
             open_rslot_d = alloc_index;
             alloc_hot[RING_W'(alloc_index)] = 1'b1;
-            ring_full_next = $onehot(free_q) &&
-                ((beat_user_q.sym < sym_t'(LAST_SYM)) || next_loaded);
+            ring_full_next = last_free && ((beat_user_q.sym < sym_t'(LAST_SYM)) || next_loaded);
             if (open_pilot_d && (late_users != '0)) begin
               late_next = 1'b1;
               push_valid[PORT_EXTRA] = 1'b1;

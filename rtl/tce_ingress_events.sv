@@ -176,7 +176,7 @@ module tce_ingress_events
         sym_event.rslot <= known_q[emit_bank_q][emit_sym_q] ? rslot_q[emit_bank_q][emit_sym_q] : '0;
         sym_event.in_ring <= emit_in_ring;
         sym_event.is_pilot <= emit_live && emit_pilot;
-        sym_event.pidx <= pidx_t'($countones(pilots_below));
+        sym_event.pidx <= pilots_before(pilots_below);
         sym_event.status <= emit_status;
         sym_event.beats <= known_q[emit_bank_q][emit_sym_q] ? beats_q[emit_bank_q][emit_sym_q] : '0;
         sym_event.slot_end <= emit_last;

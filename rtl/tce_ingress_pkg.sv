@@ -43,4 +43,14 @@ package tce_ingress_pkg;
     logic [13:0] pilot_mask;
   } slot_bind_t;
 
+  // Number of pilot symbols in a mask, at most four
+  function automatic pidx_t pilots_before(logic [SYMS_PER_SLOT-1:0] mask);
+    logic [2:0] count;
+    count = '0;
+    for (int sym = 0; sym < SYMS_PER_SLOT; sym++) begin
+      count = count + 3'(mask[sym]);
+    end
+    return pidx_t'(count);
+  endfunction
+
 endpackage

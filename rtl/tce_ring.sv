@@ -103,6 +103,8 @@ module tce_ring
   logic                                      pick_eq;
   logic                                      pick_est;
   ram_data_t                                 ram_rdata;
+  logic         [     CARRY_W:0]             corr_total;
+  logic         [     CARRY_W:0]             uncorr_total;
   logic         [   CARRY_W-1:0]             corr_carry_q;
   logic         [   CARRY_W-1:0]             uncorr_carry_q;
 
@@ -339,17 +341,16 @@ module tce_ring
     return rest[CARRY_W] ? '1 : rest[CARRY_W-1:0];
   endfunction
 
+  assign corr_total   = count_total(corr_carry_q, eq_corr, est_corr);
+  assign uncorr_total = count_total(uncorr_carry_q, eq_uncorr, est_uncorr);
+
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [CARRY_W:0] corr_total;
-    logic [CARRY_W:0] uncorr_total;
     if (!rst_n) begin
       ecc_corr_inc   <= '0;
       ecc_uncorr_inc <= '0;
       corr_carry_q   <= '0;
       uncorr_carry_q <= '0;
     end else begin
-      corr_total   = count_total(corr_carry_q, eq_corr, est_corr);
-      uncorr_total = count_total(uncorr_carry_q, eq_uncorr, est_uncorr);
       ecc_corr_inc   <= (corr_total > (CARRY_W + 1)'(INC_MAX)) ? 4'(INC_MAX) : 4'(corr_total);
       ecc_uncorr_inc <= (uncorr_total > (CARRY_W + 1)'(INC_MAX)) ? 4'(INC_MAX) : 4'(uncorr_total);
       corr_carry_q   <= count_rest(corr_total);
