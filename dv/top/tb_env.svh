@@ -11,6 +11,7 @@ class tb_env;
   tb_rec_monitor    rec_mon;
   tb_gen            gen;
   tb_model          model;
+  tb_chain          chain;
 
   string            name;
   int unsigned      symbol_period             = 13166;
@@ -38,7 +39,9 @@ class tb_env;
   longint unsigned  pilot_samples;
   longint unsigned  est_checked;
   longint unsigned  est_mismatch;
-  bit               check_data                = 1'b1;
+  bit               check_data                = 1'b0;
+  bit               check_exact               = 1'b1;
+  longint unsigned  exact_mismatch;
   bit               check_estimates           = 1'b1;
 
   // Per-class estimate error against the true channel, per comb factor
@@ -58,6 +61,7 @@ class tb_env;
     rec_mon   = new(mem, axil);
     gen       = new(rng);
     model     = new();
+    chain     = new();
   endfunction
 
   function void progress(string message);
@@ -139,10 +143,12 @@ class tb_env;
   endfunction
 
   // Prepare a slot: validation outcome, pilots, samples
-  function void prepare(tb_slot slot);
+  function void prepare(tb_slot slot, bit regenerate = 1'b1);
     model.validate(slot);
-    gen.make_pilots(slot);
-    gen.synthesize(slot);
+    if (regenerate) begin
+      gen.make_pilots(slot);
+      gen.synthesize(slot);
+    end
     write_job(slot);
   endfunction
 
@@ -250,10 +256,24 @@ class tb_env;
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
         tb_beat_t beats[$];
+        tb_weights_t weights[int][int];
         if (!user.accepted) continue;
+        chain.user_weights(model, slot, user, weights);
         for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+          tb_beat_t symbol_beats[$];
+          tb_lane_t lanes[$];
+          int next = 0;
           if (slot.pilot_mask[s]) continue;
-          model.predict_beats(slot, user, s, received_sc(slot, s), beats);
+          model.predict_beats(slot, user, s, received_sc(slot, s), symbol_beats);
+          chain.equalize(slot, user, weights, s, received_sc(slot, s), lanes);
+          foreach (symbol_beats[b]) begin
+            for (int lane = 0; lane < int'(symbol_beats[b].lanes); lane++) begin
+              symbol_beats[b].exact[lane] = lanes[next].value;
+              symbol_beats[b].noise[lane] = lanes[next].noise;
+              next++;
+            end
+            beats.push_back(symbol_beats[b]);
+          end
         end
         foreach (beats[b]) expected[key(slot.slot, u)].push_back(beats[b]);
       end
@@ -350,6 +370,25 @@ class tb_env;
       real err_model = c_abs2(c_sub(value, want.model[lane]));
       real err_ideal = c_abs2(c_sub(value, want.ideal[lane]));
       real component = $sqrt(err_model);
+      if (raw != want.exact[lane] || got.user.noise_scale[lane] != want.noise[lane]) begin
+        exact_mismatch++;
+        if (check_exact) begin
+          tb_error($sformatf(
+                   "slot %0d user %0d sym %0d sc %0d: lane %0d is (%0d, %0d) noise %0d, expected (%0d, %0d) noise %0d",
+                   want.slot,
+                   want.user,
+                   want.sym,
+                   want.first_sc + lane,
+                   lane,
+                   raw.re,
+                   raw.im,
+                   got.user.noise_scale[lane],
+                   want.exact[lane].re,
+                   want.exact[lane].im,
+                   want.noise[lane]
+                   ));
+        end
+      end
       lanes_checked++;
       lanes_equalized++;
       err_model_power += err_model;
@@ -431,7 +470,8 @@ class tb_env;
         continue;
       end
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
-        if (ant < int'(TCE_CFG.num_antennas) && got.h[ant] != want.h[ant]) begin
+        cplx16_t sample = got.h[ant];
+        if (ant < int'(TCE_CFG.num_antennas) && sample != want.h[ant]) begin
           est_mismatch++;
           tb_error($sformatf(
                    "estimate user %0d sym %0d sc %0d ant %0d is (%0d, %0d), expected (%0d, %0d)",
@@ -439,8 +479,8 @@ class tb_env;
                    got.sym,
                    got.sc,
                    ant,
-                   got.h[ant].re,
-                   got.h[ant].im,
+                   sample.re,
+                   sample.im,
                    want.h[ant].re,
                    want.h[ant].im
                    ));
@@ -534,6 +574,10 @@ class tb_env;
   // ------------------------------------------------------------------
   function void report_figures();
     if (lanes_checked > 0) begin
+      progress(
+          $sformatf(
+          "%0d lanes checked, %0d differ from the bit-accurate model", lanes_checked, exact_mismatch
+          ));
       progress($sformatf(
                "%0d lanes checked, worst component error %f, error against model %0.2f dB, EVM %0.2f dB",
                lanes_checked,

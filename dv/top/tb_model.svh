@@ -22,6 +22,8 @@ typedef struct {
   bit          last;
   cplx_t       model[LANES];
   cplx_t       ideal[LANES];
+  cplx16_t     exact[LANES];
+  logic [7:0]  noise[LANES];
 } tb_beat_t;
 
 // Position classes of an estimate

@@ -206,19 +206,20 @@ class tb_suite;
     env.run_planned();
     foreach (env.est_mon.seen[i]) begin
       chan_est_t got = env.est_mon.seen[i].est;
+      tb_slot slot = null;
+
+      // Take the last slot whose tick came before the estimate
       foreach (env.slots[s]) begin
-        tb_slot slot = env.slots[s];
-        if (!slot.pilot_mask[got.sym] || got.user >= slot.users.size()) continue;
-        for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-          cplx_t truth = c_scale(
-              slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
-          );
-          real err = $sqrt(
-              c_abs2(c_sub(c_make(real'(got.h[ant].re), real'(got.h[ant].im)), truth))
-          );
-          if (err > worst) worst = err;
-        end
-        break;
+        if (env.iq.tick_cycle[env.slots[s].slot] <= env.est_mon.seen[i].cycle) slot = env.slots[s];
+      end
+      if (slot == null || got.user >= slot.users.size()) continue;
+      for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
+        cplx16_t sample = got.h[ant];
+        cplx_t truth = c_scale(
+            slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+        );
+        real err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
+        if (err > worst) worst = err;
       end
     end
     env.progress($sformatf("largest estimate error against the line %0.2f LSB", worst));
@@ -465,7 +466,7 @@ class tb_suite;
 
   task finish_fault_test();
     fault_after = twin_of(fault_reference);
-    env.prepare(fault_after);
+    env.prepare(fault_after, 1'b0);
     env.plan(fault_after);
     env.run_planned();
     finish_checks(fault_accounting);
@@ -484,7 +485,7 @@ class tb_suite;
       SYMF_LATE:  fault_slot.fault_arg[sym] = env.late_margin / 2;
       default:    fault_slot.fault_arg[sym] = 0;
     endcase
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     env.progress($sformatf(
                  "slot %0d: %s on %s symbol %0d",
@@ -533,7 +534,7 @@ class tb_suite;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
     sym = first_data_symbol(fault_slot, 6);
     fault_slot.sym_fault[sym] = SYMF_MISSING;
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     expect_symbol_lost(fault_slot, sym, REC_SYM_MISSING);
     next = random_slot(16, 3, 14'b00_1000_0000_0100);
@@ -564,7 +565,7 @@ class tb_suite;
   task test_dma_error(string target, logic [1:0] resp, int failures);
     int victim;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     victim = fault_slot.users.size() - 1;
     case (target)
       "descriptor": begin
@@ -613,7 +614,7 @@ class tb_suite;
     tb_user user;
     int unsigned beats;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     user  = fault_slot.users[fault_slot.users.size()-1];
     beats = (user.sequence_count + 3) / 4;
     env.mem.add_fault(user.pilot_addr + 16 * beats, user.pilot_addr + 32 * beats - 1, 1'b1, 1'b0,
@@ -630,7 +631,7 @@ class tb_suite;
   task test_sw_abort(bit whole_slot);
     int victim;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     victim = 1;
     fault_accounting = 1'b0;
@@ -661,7 +662,7 @@ class tb_suite;
     int unsigned sc;
     logic [31:0] count;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     user = fault_slot.users[0];
     sym = on_pilot ? first_pilot_symbol(fault_slot, 3) : first_data_symbol(fault_slot, 4);
@@ -845,7 +846,7 @@ class tb_suite;
   task test_hard_reset();
     tb_slot broken;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     fork
       env.host();
@@ -869,7 +870,7 @@ class tb_suite;
     env.next_slot = 0;
     env.next_tick = vif.cycle + 200;
     fault_after   = twin_of(fault_reference);
-    env.prepare(fault_after);
+    env.prepare(fault_after, 1'b0);
     env.plan(fault_after);
     env.run_planned();
     env.check_estimates = 1'b0;
@@ -883,7 +884,7 @@ class tb_suite;
     logic [31:0] irq_status;
     int waited = 0;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
-    env.prepare(fault_slot);
+    env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
     fork
@@ -902,7 +903,7 @@ class tb_suite;
       end
     join_none
     fault_after = twin_of(fault_reference);
-    env.prepare(fault_after);
+    env.prepare(fault_after, 1'b0);
     env.plan(fault_after);
     env.run_planned();
     env.check_estimates_stream();

@@ -1,0 +1,302 @@
+Verification
+============
+
+Tornio-CE is verified at the top level by a class-based testbench in dv/top
+that drives every port of tce_top and checks every output against a
+transaction-level reference model. The model is written from the interface
+page, the microarchitecture page and the design pages of the units, never
+from the RTL. A double-precision model in dv/model supplies the closed-form
+oracles and the channel stimulus files.
+
+Testbench
+---------
+
+The testbench is a set of plain SystemVerilog classes in the package
+tce_tb_pkg. tb_top instantiates tce_top, connects its ports to the interface
+tce_tb_if and binds one internal probe, the chan_est stream from tce_finterp
+to tce_stats, by hierarchical reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - File
+     - Function
+   * - tb_axi_mem
+     - tb_axi_mem.svh
+     - AXI4 memory on m_axi with random ready and valid, configurable read
+       and write latency, injected SLVERR and DECERR or extra delay on chosen
+       address ranges, and checks of burst size, type, WLAST and 4 KB
+       crossing
+   * - tb_axil
+     - tb_axil.svh
+     - AXI4-Lite register driver with random skew between AW and W
+   * - tb_iq_driver
+     - tb_iq.svh
+     - s_axis_iq driver with real symbol timing (SYMBOL_PERIOD, LATE_MARGIN),
+       slot_tick at each slot boundary, and missing, duplicate, short, long,
+       late and wrong-slot symbols; it counts every cycle in which tready is
+       low out of reset
+   * - tb_eq_sink
+     - tb_mon.svh
+     - m_axis_eq sink with random and periodic back-pressure
+   * - tb_est_monitor
+     - tb_mon.svh
+     - Monitor of the chan_est probe
+   * - tb_rec_monitor
+     - tb_mon.svh
+     - Reads the record ring from the memory model, checks the sequence
+       numbers and frees entries through REC_RD_PTR as software would
+   * - tb_gen
+     - tb_gen.svh
+     - Slot and user generator: random users on disjoint PRBs, comb factors
+       2, 4 and 8 with every offset, allocation sizes from one PRB to the
+       carrier, QPSK pilots of unit modulus, QPSK to 256-QAM data, flat,
+       linear-in-frequency or tapped-delay-line channels per user and
+       antenna, noise and timing offset
+   * - tb_model
+     - tb_model.svh
+     - Descriptor validation, LS and linear interpolation (bit-accurate),
+       beat structure of the output, and a double-precision MRC reference
+   * - tb_chain
+     - tb_chain.svh
+     - Bit-accurate timing ramp, segment mean, noise, solver and equalizer
+       for single-layer users, giving every output lane and noise code
+   * - tb_env
+     - tb_env.svh
+     - Builds the environment, writes descriptors and pilot sequences,
+       pushes doorbells, and holds the scoreboards
+   * - tb_suite
+     - tb_suite.svh
+     - The tests
+
+The user generator randomizes each user once with randomize() and sizes its
+arrays afterwards. Sample-level draws use a xorshift generator seeded from
+the +seed plusarg, so every run is repeatable. The design starts from random
+state (--x-initial unique and +verilator+rand+reset+2).
+
+Scoreboards
+-----------
+
+Every test runs these checks when its traffic has drained.
+
+* Output stream. The beats of each slot and user are compared in order with
+  the model: TID, TUSER slot, symbol and first subcarrier, TKEEP, TLAST, the
+  flags, every lane bit for bit, and every noise scale code. A beat can only
+  match a single slot and user, and the model orders a user's beats by
+  symbol, then subcarrier, then layer, so a beat that crosses a tag or
+  leaves the order fails.
+* Estimate stream. Every chan_est transfer is compared bit for bit with the
+  LS and interpolation model, including first, last and fault.
+* Records. The records written to the ring are summed by code, slot and user
+  and compared with the records the test expects, with their counts where
+  the specification fixes them. An unexpected record fails the test.
+* Sample accounting. The samples sent must equal the equalized samples plus
+  the samples of pilot symbols inside accepted allocations plus CNT_IDLE plus
+  CNT_DROPPED plus the counts of the count records. Tests whose faults abort
+  users report the figures without the check, because the specification does
+  not say where an aborted user's pilot samples are counted.
+* Ports. Concurrent assertions in tb_top check that every output is quiet
+  in reset and that m_axis_eq, m_axi and the s_axil responses hold their
+  payload while stalled. The driver fails the test when s_axis_iq_tready is
+  low out of reset.
+* Watchdog. A test that runs past its cycle budget fails.
+
+Fault tests run three slots with the same samples: a fault-free slot, the
+slot with the fault, and a fault-free slot again. The output of every user
+that the fault does not touch must be identical, bit for bit, to the
+fault-free slot, and so must the whole third slot. The fault record latency
+is printed for every fault record as the cycle of its ring write minus the
+cycle stamp of its detection, against the 2,000-cycle bound.
+
+Double-precision model
+----------------------
+
+dv/model/tce_model.py holds LS estimation, despreading over blocks of four
+pilots, linear interpolation with edge extrapolation, segment means and MRC
+in double precision, and Jakes-faded tapped delay lines for Pedestrian-A,
+Vehicular-B and SUI-5 from Appendix A (Tables A.1 to A.3) of the
+"Pilot-based uplink OFDMA channel estimation study". dv/model/check_model.py
+checks the model against the noise-only MSE terms of section 5.3.1 of that
+study. dv/model/make_cases.py writes the channel files in dv/tests/cases,
+each of which names the script in its first line. Run them from the venv
+that .ci/run creates::
+
+    build/venv/bin/python dv/model/check_model.py
+    build/venv/bin/python dv/model/make_cases.py
+
+The top-level tests do not read the channel files yet.
+
+Tests
+-----
+
+Each test is one line of dv/top/runs.txt. Run one with
+``python3 scripts/regress.py <run>``, or all with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Checks and figures
+   * - clean
+     - 2 slots, 1 to 8 random users on a 32-PRB carrier, random pilot sets
+     - all scoreboards
+   * - back_to_back
+     - 4 consecutive slots with different pilot sets
+     - all scoreboards, two contexts in turn
+   * - backpressure
+     - 3 slots, m_axis_eq ready 60% with a 700-cycle stall every 3,000
+     - all scoreboards
+   * - linear
+     - noiseless channel linear in frequency
+     - every estimate on the line within 4 LSB, including extrapolated ones
+   * - comb_offset
+     - D = 4 offset 1 and D = 8 offset 3, so pilots leave subcarriers below
+       the first and above the last
+     - extrapolation at both edges, bit for bit
+   * - one_prb
+     - 16 one-PRB users, every comb factor, including D = 8 users with a
+       single pilot
+     - all scoreboards
+   * - mse_d2, mse_d4, mse_d8
+     - flat Rayleigh channel per user, antenna and slot, noise sigma 0.01 at
+       pilot amplitude 0.125, offset 0, 16 users of 2 PRBs, 4 pilot symbols
+     - MSE at pilot, interpolated and extrapolated subcarriers over sigma^2/A^2
+       against 1, (2D-1)/(3D) and (8D-1)/(3D), each within 5%
+   * - evm
+     - noiseless flat channel, 256-QAM, MRC
+     - EVM below -40 dB
+   * - evm_timing
+     - as evm, with timing offsets up to 2 us
+     - EVM below -40 dB
+   * - latency
+     - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
+     - cycles from the slot's last input beat to its last output beat,
+       against 53,000
+   * - sym_missing, sym_duplicate, sym_short, sym_long, sym_late
+     - one data symbol of the middle slot broken
+     - records and counts, other symbols bit-identical
+   * - pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate
+     - one pilot symbol broken
+     - REC_PILOT_LOST per user, next slot bit-identical
+   * - missing_resize
+     - a data symbol missing, then a slot with new allocation sizes
+     - records, both slots against the model
+   * - no_job
+     - a slot without a descriptor
+     - REC_NO_JOB, REC_COUNT_NO_JOB with every sample, next slot
+       bit-identical
+   * - invalid
+     - one job per whole-job rule, and one job whose users break the user
+       rules one each
+     - REC_JOB_INVALID, REC_USER_INVALID per user, valid users equalized
+   * - desc_slverr, desc_decerr_retry
+     - three failures (job dropped) or two failures (recovered by retry) on
+       the descriptor
+     - REC_DESC_ERROR or no record
+   * - pilot_slverr, pilot_decerr
+     - three failures on one user's pilot sequences
+     - REC_PILOT_ERROR, the other users bit-identical
+   * - record_slverr, record_decerr
+     - three failures on the record ring
+     - records written after the retry
+   * - pilot_late
+     - the last user's second pilot fetch delayed past its symbol
+     - REC_PILOT_LATE, the other users bit-identical
+   * - abort_user, abort_slot
+     - ABORT written in mid-slot
+     - REC_SW_ABORT_USER or REC_SW_ABORT_SLOT, closing beats, next slot
+       bit-identical
+   * - ecc_data, ecc_pilot
+     - ECC_INJECT mode 2 on a data RE or a pilot RE
+     - erasure flag and code 255 on exactly one lane, or REC_ECC_PILOT;
+       CNT_ECC_UNCORR is 1
+   * - ring_full
+     - m_axis_eq stalled for two slots
+     - REC_RING_FULL, the slot after the stall against the model
+   * - symbol_ranges
+     - three users with different symbol ranges
+     - all scoreboards, sample accounting
+   * - hard_reset
+     - rst_n with the memory peer reset in mid-slot, a register read and
+       write from the first cycle after reset, then the same slot again
+     - the slot after reset bit-identical to the slot before
+   * - soft_reset
+     - CTRL bit 1 in mid-slot with the peers running
+     - IRQ_STATUS bit 6, the slot after it bit-identical
+
+Cover points
+------------
+
+The tests cover these points, each counted from the run logs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Runs
+   * - comb factor 2, 4 and 8, every offset
+     - clean, back_to_back, comb_offset, one_prb, mse_*
+   * - extrapolation below the first and above the last pilot
+     - comb_offset, mse_*
+   * - a stream with a single pilot
+     - one_prb
+   * - one to four pilot symbols, first pilot at 0 and last at 13
+     - clean, back_to_back, latency
+   * - causal and bracketed time interpolation
+     - clean, back_to_back
+   * - both contexts in use at once
+     - back_to_back, fault tests
+   * - every symbol fault on a data and on a pilot symbol
+     - sym_*, pilot_*
+   * - every whole-job and user validation rule except REJ_PILOT_COUNT, which
+       users on disjoint PRBs cannot reach
+     - invalid
+   * - SLVERR and DECERR on each read client and on record writes
+     - desc_*, pilot_*, record_*
+   * - record ring wrap and back-pressure from REC_RD_PTR
+     - every run with more than 256 records
+
+Results
+-------
+
+The table gives the last run of each test on the default build. The
+top-level tests were run from the working tree, with the whole design
+present, by a local build of dv/top/tb.f.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+   * - clean
+     - fails
+     - 4,800 lanes and 1,920 estimates bit-exact; REC_DEADLINE for the
+       second slot
+   * - mse_d2
+     - fails
+     - 1.004, 1.007 and 0.990 of theory over 2,048 realizations;
+       REC_DEADLINE
+   * - mse_d4
+     - fails
+     - 1.010, 1.014 and 1.007 of theory; REC_DEADLINE
+   * - mse_d8
+     - fails
+     - 1.028, 1.028 and 1.060 of theory; REC_DEADLINE
+   * - evm
+     - fails
+     - EVM -82.4 dB; REC_DEADLINE
+   * - evm_timing
+     - fails
+     - EVM -5.0 dB with offsets up to 2 us
+   * - latency
+     - fails
+     - the slot is flushed by the deadline
+
+A realization in the MSE runs is one flat channel coefficient of one user
+and antenna in one pilot symbol. The runs in runs.txt use 2,048 a comb
+factor, and +realizations=20480 runs the full count. With comb factor D and
+30 kHz spacing, the pilot spacing leaves a timing offset unambiguous up to
+1/(2 D 30 kHz): 8.3 us for D = 2, 4.2 us for D = 4 and 2.1 us for D = 8.
