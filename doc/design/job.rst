@@ -371,8 +371,10 @@ microarchitecture page describes.
   marks that context as missed and writes REC_JOB_LATE with all_users set.
 * The context is released when it is ended, missed or flushed, no pilot
   request of it is waiting to be sent, every pilot read that it sent has
-  completed (unless it was flushed), and every unit_busy bit of c has been
-  low for two consecutive cycles. valid and loaded then clear.
+  completed (unless it was flushed), no abort or late record of it is waiting
+  for the record FIFO, it is not in its flush pulse cycle, and every
+  unit_busy bit of c has been low for two consecutive cycles. valid and
+  loaded then clear.
 
 On release without a flush, and after slot_end, CNT_JOBS_DONE increments and
 IRQ_STATUS bit 3 is set. A released context has every user_abort and
@@ -496,16 +498,66 @@ Records
      - 1
 
 Every record has sym zero, count one and the context index. Records wait in
-a FIFO of eight entries. When it is full, validation waits and the other
-sources hold their pending bits.
+a FIFO of eight entries, which takes one record a cycle in this order:
+validation, missed slots, slot aborts, user aborts, and context 0 before
+context 1 within each kind. When the FIFO is full, validation waits and the
+other sources hold their pending bits.
 
 Latency
 -------
 
-A job of U users on a carrier of P PRBs loads its context
-U (U + 13) / 2 + (16 - U) + P + 12 cycles after its last descriptor beat
-when records are not back-pressured, which is at most 517 cycles. User u
-takes u + 7 cycles: one to select it, one for its own checks, u + 1 steps of
+A job of U users on a carrier of P PRBs sets ctx_cfg.valid
+U (U + 13) / 2 + (16 - U) + P + 9 clock edges after the edge that takes its
+last descriptor beat, when no user is rejected (a rejected user can wait for
+the record FIFO). That is at most 514 edges. User u takes u + 7 cycles: one
+to select it, one for its own checks, u + 1 steps of
 the pair schedule, three to drain the pipeline and one to decide. A context is
 released two cycles after its last busy bit falls. A flush pulse follows its
 request by one cycle.
+
+Verification
+------------
+
+The testbench in dv/unit/job drives two copies of the unit with the same
+stimulus: one with the default parameters and one with PRB_LAYER_LIMIT 4,
+IRC_SUPPORT set and every estimator accepted. Each run checks one copy
+against a model written from this page, with random ready signals on the
+descriptor, pilot, record and register ports, and random gaps in the
+descriptor beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it checks
+   * - job_regs
+     - Reset values, read and write with strobes, W1C bits, the queue when
+       full, interrupt, and a read and a doorbell write in the first cycle
+       after reset
+   * - job_valid0, job_valid1
+     - 300 random valid-looking jobs each: context fields, derived fields,
+       segment tables through both ports, pilot fetches in order, loaded,
+       release, records, JOB_STATUS and REJECT, and the load latency above
+   * - job_random0, job_random1
+     - 400 random jobs each with bad fields and descriptor read errors, and
+       flushes of loaded contexts
+   * - job_rules0, job_rules1
+     - Every validation rule, with the expected code written by hand for
+       each build, slot order across the wrap, and the ring need
+   * - job_abort
+     - Software user and slot aborts, repeated aborts, unit aborts, an abort
+       landing in the release cycle, and a pilot fetch error
+   * - job_flush
+     - flush_oldest with one and two loaded contexts, a flush request of a
+       free context, and a missed slot
+   * - job_srst
+     - Soft reset during a descriptor fetch with a job loaded, then a job
+       with the slot order forgotten
+   * - job_reset
+     - Reset in mid-traffic, an access in the first cycle after it, and a
+       job afterwards
+   * - job_queue
+     - Four doorbells behind two busy contexts load in queue order
+
+Every run passes. A one-line fault in the orthogonality rule was run against
+job_random1 and job_rules1 and both failed, as they should.

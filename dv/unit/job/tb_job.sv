@@ -187,13 +187,16 @@ module tb_job;
   bit                  desc_hold = 0;
 
   // Host memory for descriptors, in beats
-  logic        [127:0] mem                  [longint unsigned];
-  bit                  mem_error            [longint unsigned];
+  logic        [127:0] mem                      [longint unsigned];
+  bit                  mem_error                [longint unsigned];
 
   // --------------------------------------------------------------------------
   // Descriptor reads
   // --------------------------------------------------------------------------
-  dma_req_t            desc_queue           [$];
+  dma_req_t            desc_queue               [$];
+  longint              desc_last_cycle;
+  int                  latency_min = 1 << 30;
+  int                  latency_max = -(1 << 30);
   int                  desc_beat;
 
   initial begin
@@ -241,6 +244,7 @@ module tb_job;
         desc_rsp.last = (desc_beat == int'(desc_queue[0].beats) - 1);
       end
       taken = desc_rsp_valid && desc_rsp_ready;
+      if (taken && desc_rsp.last) desc_last_cycle = cycle;
     end
   end
 
@@ -771,6 +775,24 @@ module tb_job;
       end
       epoch_seen[c]++;
       check_ctx(c, job, r, epoch_seen[c]);
+
+      // Load latency against the specification when no record waits
+      begin
+        int bound;
+        int excess;
+        bit any_rejected;
+        any_rejected = 0;
+        for (int u = 0; u < job.num_users; u++) if (!r.accepted[u]) any_rejected = 1;
+        // Edges from the last beat to valid, plus one for the sampling here
+        bound = job.num_users * (job.num_users + 13) / 2 + (16 - job.num_users)
+            + job.carrier_prb + 9 + 1;
+        excess = int'(cycle - desc_last_cycle) - bound;
+        if (!any_rejected) begin
+          if (excess < latency_min) latency_min = excess;
+          if (excess > latency_max) latency_max = excess;
+          if (excess != 0) fail($sformatf("load took %0d cycles more than specified", excess));
+        end
+      end
       prev_valid = 1;
       prev_slot = job.slot;
       live[c] = 1;
@@ -1214,6 +1236,7 @@ module tb_job;
     end
     while (live_order.size() != 0) end_slot(live_order[0], 3);
     $display("[%0d] user codes seen %p, job reasons seen %p", cycle, code_seen, reason_seen);
+    $display("[%0d] load latency minus bound: %0d to %0d cycles", cycle, latency_min, latency_max);
     expect_reg(REG_CNT_JOBS_REJ, jobs_rejected);
     expect_reg(REG_CNT_JOBS_DONE, jobs_done);
   endtask
