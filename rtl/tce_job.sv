@@ -212,7 +212,6 @@ module tce_job
       .start_ctx     (start_ctx),
       .abandon       (abandon),
       .forget        (srst_flush),
-      .dma_idle      (dma_idle),
       .idle          (check_idle),
       .owed          (check_owed),
       .desc_req_valid(desc_req_valid),
@@ -310,7 +309,7 @@ module tce_job
         busy_now[c] = busy_now[c] || unit_busy[b][c];
       end
       release_now[c] = ctx_q[c].valid && (ctx_q[c].slot_ended || missed_q[c] || flushed_q[c])
-          && !pilot_waiting[c] && (flushed_q[c] || !pilot_outstanding[c]) && busy_low_q[c]
+          && !pilot_waiting[c] && !pilot_outstanding[c] && busy_low_q[c]
           && !busy_now[c] && !pend_any[c] && !flush_q[c];
     end
   end

@@ -14,7 +14,6 @@ module tce_job_check
     input  ctx_t                                            start_ctx,
     input  logic                                            abandon,
     input  logic                                            forget,
-    input  logic                                            dma_idle,
     output logic                                            idle,
     output logic                                            owed,
     output logic                                            desc_req_valid,
@@ -258,7 +257,7 @@ module tce_job_check
           end
         end
         ST_DRAIN: begin
-          if ((beat_take && desc_rsp.last) || dma_idle) begin
+          if (beat_take && desc_rsp.last) begin
             state_q <= ST_IDLE;
           end
         end

@@ -371,7 +371,7 @@ microarchitecture page describes.
   marks that context as missed and writes REC_JOB_LATE with all_users set.
 * The context is released when it is ended, missed or flushed, no pilot
   request of it is waiting to be sent, every pilot read that it sent has
-  completed (unless it was flushed), no abort or late record of it is waiting
+  completed (a pilot_done came back for it), no abort or late record of it is waiting
   for the record FIFO, it is not in its flush pulse cycle, and every
   unit_busy bit of c has been low for two consecutive cycles. valid and
   loaded then clear.
@@ -404,7 +404,10 @@ ascending p and then ascending u.
 
 A pilot_done without error sets pilot_ready[ctx][pidx][user]. A pilot_done
 with error sets user_abort[ctx][user] and writes no record, because tce_ls
-writes REC_PILOT_ERROR. Pending fetches of a context are dropped when it is
+writes REC_PILOT_ERROR. Because the DMA completes every accepted request
+towards its client, even under quiesce, a context waits for the pilot_done
+of every fetch it sent before it is released, flushed or not. A response
+with a stale epoch therefore never reaches a later job. Pending fetches of a context are dropped when it is
 flushed, ended or missed. A request already presented stays on pilot_req
 until it is accepted, except during a soft reset.
 
