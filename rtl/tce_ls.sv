@@ -56,24 +56,34 @@ module tce_ls
     output logic       [NUM_CTX-1:0] busy
 );
 
-  logic    [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] seq_ready;
-  logic    [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part;
-  logic    [NUM_CTX-1:0]                                    store_busy;
-  logic    [NUM_CTX-1:0]                                    meas_busy;
-  logic    [NUM_CTX-1:0]                                    est_busy;
-  logic                                                     meas_sat;
-  logic                                                     est_sat;
+  logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] seq_ready;
+  logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part;
+  logic     [NUM_CTX-1:0]                                    store_busy;
+  logic     [NUM_CTX-1:0]                                    meas_busy;
+  logic     [NUM_CTX-1:0]                                    est_busy;
+  logic                                                      meas_sat;
+  logic                                                      est_sat;
 
-  logic                                                     meas_rd_valid;
-  ctx_t                                                     meas_rd_ctx;
-  pidx_t                                                    meas_rd_pidx;
-  word_t                                                    meas_rd_word;
-  cplx16_t                                                  meas_rd_data;
-  logic                                                     est_rd_valid;
-  ctx_t                                                     est_rd_ctx;
-  pidx_t                                                    est_rd_pidx;
-  word_t                                                    est_rd_word;
-  cplx16_t                                                  est_rd_data;
+  logic                                                      meas_rd_valid;
+  ctx_t                                                      meas_rd_ctx;
+  pidx_t                                                     meas_rd_pidx;
+  word_t                                                     meas_rd_word;
+  cplx16_t                                                   meas_rd_data;
+  logic                                                      est_rd_valid;
+  ctx_t                                                      est_rd_ctx;
+  pidx_t                                                     est_rd_pidx;
+  word_t                                                     est_rd_word;
+  cplx16_t                                                   est_rd_data;
+
+  // User geometry
+  ctx_geo_t [NUM_CTX-1:0]                                    geo;
+
+  tce_ls_users u_users (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctx_cfg(ctx_cfg),
+      .geo    (geo)
+  );
 
   // Pilot store
   tce_ls_store u_store (
@@ -103,7 +113,7 @@ module tce_ls
   tce_ls_meas u_meas (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctx_cfg       (ctx_cfg),
+      .geo           (geo),
       .ctx_flush     (ctx_flush),
       .seq_ready     (seq_ready),
       .meas_valid    (meas_valid),
@@ -124,7 +134,7 @@ module tce_ls
   tce_ls_est u_est (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ctx_cfg        (ctx_cfg),
+      .geo            (geo),
       .ctx_flush      (ctx_flush),
       .take_part      (take_part),
       .sym_event_valid(sym_event_valid),

@@ -5,7 +5,7 @@ module tce_ls_est
 (
     input logic                                                      clk,
     input logic                                                      rst_n,
-    input ctx_cfg_t [NUM_CTX-1:0]                                    ctx_cfg,
+    input ctx_geo_t [NUM_CTX-1:0]                                    geo,
     input logic     [NUM_CTX-1:0]                                    ctx_flush,
     input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
 
@@ -181,41 +181,38 @@ module tce_ls_est
     PASS_READ
   } pass_state_e;
 
-  pass_state_e                  state_q;
-  pass_t                        pass_q;
-  sc_t                          sc_q;
-  sc_t                          last_sc_q;
-  logic                         first_re_q;
-  seq_t                         seq_q;
-  logic                         release_now;
-  logic                         pass_live;
+  // Entry of the decoded subcarrier queue
+  typedef struct packed {
+    gen_t   gen;
+    ctx_t   ctx;
+    slot_t  slot;
+    sym_t   sym;
+    pidx_t  pidx;
+    rslot_t rslot;
+    sc_t    sc;
+    logic   re_last;
+    logic   first;
+  } walk_t;
 
-  lane_t       [PORT_LANES-1:0] cur_lanes;
-  logic                         cur_allocated;
-  logic                         cur_has_lanes;
-  logic                         issue;
-  logic                         credit_ok;
-  logic                         fetch_push_ready;
-  logic                         item_in_ready;
-  logic                         reading;
+  typedef struct packed {
+    walk_t                  walk;
+    logic                   new_sym;
+    lane_t [PORT_LANES-1:0] lanes;
+  } decoded_t;
+
+  localparam int unsigned DECODE_DEPTH = 8;
+
+  pass_state_e state_q;
+  pass_t       pass_q;
+  sc_t         walk_sc_q;
+  sc_t         last_sc_q;
+  seq_t        seq_q;
+  logic        release_now;
+  logic        pass_live;
+  logic        walk_push;
+  walk_t       walk_item;
 
   assign pass_live = is_live(pass_q.gen, pass_q.ctx, gen_q, ctx_flush);
-
-  tce_ls_lanes u_lanes (
-      .cfg      (ctx_cfg[pass_q.ctx]),
-      .take_part(take_part[pass_q.ctx][pass_q.pidx]),
-      .sc       (sc_q),
-      .lanes    (cur_lanes),
-      .allocated(cur_allocated)
-  );
-
-  assign cur_has_lanes = cur_lanes[0].valid;
-  assign reading = (state_q == PASS_READ) && pass_live;
-  assign rd_req_valid = reading && cur_allocated && credit_ok && item_in_ready
-      && (!cur_has_lanes || fetch_push_ready);
-  assign rd_req.rslot = pass_q.rslot;
-  assign rd_req.sc = sc_q;
-  assign issue = rd_req_valid && rd_req_ready;
 
   // Highest subcarrier of any accepted user
   sc_t  setup_last_sc;
@@ -225,14 +222,10 @@ module tce_ls_est
     setup_last_sc = '0;
     setup_any = 1'b0;
     for (int user = 0; user < MAX_USERS; user++) begin
-      user_cfg_t entry;
-      sc_t       end_sc;
-      entry  = ctx_cfg[pass_q.ctx].users[user];
-      end_sc = alloc_base(entry.prb_start) + alloc_base(entry.prb_count) - sc_t'(1);
-      if (entry.valid && (entry.reject == REJ_NONE)) begin
+      if (geo[pass_q.ctx][user].inside_ok) begin
         setup_any = 1'b1;
-        if (end_sc > setup_last_sc) begin
-          setup_last_sc = end_sc;
+        if (geo[pass_q.ctx][user].end_sc - sc_t'(1) > setup_last_sc) begin
+          setup_last_sc = geo[pass_q.ctx][user].end_sc - sc_t'(1);
         end
       end
     end
@@ -244,9 +237,8 @@ module tce_ls_est
     if (!rst_n) begin
       state_q     <= PASS_IDLE;
       pass_q      <= '0;
-      sc_q        <= '0;
+      walk_sc_q   <= '0;
       last_sc_q   <= '0;
-      first_re_q  <= 1'b0;
       release_now <= 1'b0;
     end else begin
       release_now <= 1'b0;
@@ -258,12 +250,11 @@ module tce_ls_est
           end
         end
         PASS_SETUP: begin
-          sc_q       <= '0;
-          last_sc_q  <= setup_last_sc;
-          first_re_q <= 1'b1;
+          walk_sc_q <= '0;
+          last_sc_q <= setup_last_sc;
           if (!pass_live) begin
             state_q <= PASS_IDLE;
-          end else if (!pass_q.ok || !ctx_cfg[pass_q.ctx].valid || !setup_any) begin
+          end else if (!pass_q.ok || !setup_any) begin
             release_now <= 1'b1;
             state_q     <= PASS_IDLE;
           end else begin
@@ -273,19 +264,120 @@ module tce_ls_est
         default: begin
           if (!pass_live) begin
             state_q <= PASS_IDLE;
-          end else if (issue || !cur_allocated) begin
-            if (issue) begin
-              first_re_q <= 1'b0;
-            end
-            if (sc_q == last_sc_q) begin
+          end else if (walk_push) begin
+            if (walk_sc_q == last_sc_q) begin
               state_q <= PASS_IDLE;
             end
-            sc_q <= sc_q + sc_t'(1);
+            walk_sc_q <= walk_sc_q + sc_t'(1);
           end
         end
       endcase
     end
   end
+
+  // Walk the subcarriers through the lane decode
+  logic                                  decode_mid_valid;
+  ctx_t                                  decode_mid_ctx;
+  logic     [$clog2(DECODE_DEPTH+1)-1:0] decoded_count;
+  logic     [                       1:0] decode_inflight_q;
+  logic                                  dec_valid;
+  walk_t                                 dec_walk;
+  lane_t    [            PORT_LANES-1:0] dec_lanes;
+  logic                                  dec_allocated;
+  logic                                  dec_push;
+  logic                                  new_pending_q;
+  logic                                  decoded_in_ready;
+  decoded_t                              decoded_in;
+  logic                                  head_valid;
+  logic                                  head_pop;
+  decoded_t                              head;
+
+  assign walk_item.gen = pass_q.gen;
+  assign walk_item.ctx = pass_q.ctx;
+  assign walk_item.slot = pass_q.slot;
+  assign walk_item.sym = pass_q.sym;
+  assign walk_item.pidx = pass_q.pidx;
+  assign walk_item.rslot = pass_q.rslot;
+  assign walk_item.sc = walk_sc_q;
+  assign walk_item.re_last = walk_sc_q == last_sc_q;
+  assign walk_item.first = walk_sc_q == '0;
+
+  assign walk_push = (state_q == PASS_READ) && pass_live
+      && (32'(decoded_count) + 32'(decode_inflight_q) < DECODE_DEPTH);
+
+  tce_ls_lanes #(
+      .T(walk_t)
+  ) u_lanes (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .geo          (geo),
+      .take_part    (take_part),
+      .in_valid     (walk_push),
+      .in_ctx       (pass_q.ctx),
+      .in_pidx      (pass_q.pidx),
+      .in_sc        (walk_sc_q),
+      .in_data      (walk_item),
+      .out_valid    (dec_valid),
+      .out_data     (dec_walk),
+      .out_lanes    (dec_lanes),
+      .out_allocated(dec_allocated),
+      .mid_valid    (decode_mid_valid),
+      .mid_ctx      (decode_mid_ctx)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_inflight_q <= '0;
+      new_pending_q     <= 1'b0;
+    end else begin
+      decode_inflight_q <= decode_inflight_q + 2'(walk_push) - 2'(dec_valid);
+      if (dec_push) begin
+        new_pending_q <= 1'b0;
+      end else if (dec_valid && dec_walk.first) begin
+        new_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // Only subcarriers inside an allocation are kept, and the first of each
+  // pass starts the symbol
+  assign dec_push           = dec_valid && dec_allocated;
+  assign decoded_in.walk    = dec_walk;
+  assign decoded_in.new_sym = dec_walk.first || new_pending_q;
+  assign decoded_in.lanes   = dec_lanes;
+
+  tce_fifo #(
+      .T    (decoded_t),
+      .DEPTH(DECODE_DEPTH)
+  ) u_decoded_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (dec_push),
+      .in_ready (decoded_in_ready),
+      .in_data  (decoded_in),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (decoded_count)
+  );
+
+  // Ring reads from the head of the queue
+  logic queue_live;
+  logic head_has_lanes;
+  logic issue;
+  logic credit_ok;
+  logic fetch_push_ready;
+  logic item_in_ready;
+
+  assign queue_live = is_live(head.walk.gen, head.walk.ctx, gen_q, ctx_flush);
+  assign head_has_lanes = head.lanes[0].valid;
+  assign rd_req_valid = head_valid && queue_live && credit_ok && item_in_ready
+      && (!head_has_lanes || fetch_push_ready);
+  assign rd_req.rslot = head.walk.rslot;
+  assign rd_req.sc = head.walk.sc;
+  assign issue = rd_req_valid && rd_req_ready;
+  assign head_pop = issue || (head_valid && !queue_live);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,23 +388,23 @@ module tce_ls_est
   end
 
   // Item queue in read order
-  item_t item_in;
-  logic item_valid;
-  logic item_pop;
-  item_t item_head;
-  logic [$clog2(OUTSTANDING+1)-1:0] item_count;
+  item_t                             item_in;
+  logic                              item_valid;
+  logic                              item_pop;
+  item_t                             item_head;
+  logic  [$clog2(OUTSTANDING+1)-1:0] item_count;
 
-  assign item_in.gen     = pass_q.gen;
-  assign item_in.ctx     = pass_q.ctx;
-  assign item_in.slot    = pass_q.slot;
-  assign item_in.sym     = pass_q.sym;
-  assign item_in.pidx    = pass_q.pidx;
-  assign item_in.rslot   = pass_q.rslot;
-  assign item_in.sc      = sc_q;
-  assign item_in.new_sym = first_re_q;
-  assign item_in.re_last = sc_q == last_sc_q;
+  assign item_in.gen     = head.walk.gen;
+  assign item_in.ctx     = head.walk.ctx;
+  assign item_in.slot    = head.walk.slot;
+  assign item_in.sym     = head.walk.sym;
+  assign item_in.pidx    = head.walk.pidx;
+  assign item_in.rslot   = head.walk.rslot;
+  assign item_in.sc      = head.walk.sc;
+  assign item_in.new_sym = head.new_sym;
+  assign item_in.re_last = head.walk.re_last;
   assign item_in.seq     = seq_q;
-  assign item_in.lanes   = cur_lanes;
+  assign item_in.lanes   = head.lanes;
 
   tce_fifo #(
       .T    (item_t),
@@ -331,8 +423,8 @@ module tce_ls_est
   );
 
   // Pilot values of the lanes
-  logic    [PORT_LANES-1:0] cur_mask;
-  word_t   [PORT_LANES-1:0] cur_words;
+  logic    [PORT_LANES-1:0] head_mask;
+  word_t   [PORT_LANES-1:0] head_words;
   logic                     set_valid;
   logic                     set_pop;
   cplx16_t [PORT_LANES-1:0] set_data;
@@ -340,8 +432,8 @@ module tce_ls_est
 
   always_comb begin
     for (int lane = 0; lane < PORT_LANES; lane++) begin
-      cur_mask[lane]  = cur_lanes[lane].valid;
-      cur_words[lane] = cur_lanes[lane].word;
+      head_mask[lane]  = head.lanes[lane].valid;
+      head_words[lane] = head.lanes[lane].word;
     end
   end
 
@@ -351,12 +443,12 @@ module tce_ls_est
   ) u_fetch (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(issue && cur_has_lanes),
+      .push_valid(issue && head_has_lanes),
       .push_ready(fetch_push_ready),
-      .push_ctx  (pass_q.ctx),
-      .push_pidx (pass_q.pidx),
-      .push_mask (cur_mask),
-      .push_word (cur_words),
+      .push_ctx  (head.walk.ctx),
+      .push_pidx (head.walk.pidx),
+      .push_mask (head_mask),
+      .push_word (head_words),
       .rd_valid  (pilot_rd_valid),
       .rd_ctx    (pilot_rd_ctx),
       .rd_pidx   (pilot_rd_pidx),
@@ -858,7 +950,9 @@ module tce_ls_est
           passes_q[ctx]  <= '0;
           ls_held_q[ctx] <= '0;
         end else begin
-          held_q[ctx] <= held_q[ctx] + HELD_W'(issue && (pass_q.ctx == ctx_t'(ctx)))
+          held_q[ctx] <= held_q[ctx] + HELD_W'(walk_push && (pass_q.ctx == ctx_t'(ctx)))
+              - HELD_W'(dec_valid && !dec_allocated && (dec_walk.ctx == ctx_t'(ctx))
+                        && (dec_walk.gen == gen_q[ctx]))
               - HELD_W'(stats_out_pop && stats_out_live && (stats_out.re.ctx == ctx_t'(ctx)));
           passes_q[ctx] <= passes_q[ctx]
               + HELD_W'(pass_push && (sym_event.ctx == ctx_t'(ctx)))
@@ -875,6 +969,7 @@ module tce_ls_est
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       busy[ctx] = (held_q[ctx] != '0) || (passes_q[ctx] != '0) || (ls_held_q[ctx] != '0)
           || ((state_q != PASS_IDLE) && (pass_q.ctx == ctx_t'(ctx)))
+          || (decode_mid_valid && (decode_mid_ctx == ctx_t'(ctx)) && !ctx_flush[ctx])
           || ((rec_pending_q != '0) && (rec_item_q.ctx == ctx_t'(ctx)))
           || (abort_valid && (abort_req.ctx == ctx_t'(ctx)))
           || (release_now && (pass_q.ctx == ctx_t'(ctx)));

@@ -2,120 +2,195 @@
 module tce_ls_lanes
   import tce_pkg::*;
   import tce_ls_pkg::*;
-(
-    // Only the allocation, comb and code fields of the users are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_cfg_t                  cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [ MAX_USERS-1:0] take_part,
-    input  sc_t                       sc,
-    output lane_t    [PORT_LANES-1:0] lanes,
-    output logic                      allocated
+#(
+    parameter type T = logic
+) (
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input ctx_geo_t [NUM_CTX-1:0]                                    geo,
+    input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
+
+    input logic  in_valid,
+    input ctx_t  in_ctx,
+    input pidx_t in_pidx,
+    input sc_t   in_sc,
+    input T      in_data,
+
+    output logic                   out_valid,
+    output T                       out_data,
+    output lane_t [PORT_LANES-1:0] out_lanes,
+    output logic                   out_allocated,
+    output logic                   mid_valid,
+    output ctx_t                   mid_ctx
 );
 
-  localparam int unsigned LANE_COUNT_W = 4;
+  localparam int unsigned BASE_W = 7;
 
-  // Only the allocation, comb and code fields of the users are read, through
-  // whole-entry copies
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Lane fields of one user, before its ports are placed
+  typedef struct packed {
+    logic            multi;
+    logic [2:0]      comb_log2;
+    logic [SC_W-1:0] k;
+    logic [3:0][2:0] code;
+    word_t           word;
+    logic            reg_add;
+    logic            reg_clear;
+    logic            reg_end;
+    logic            tail_add;
+    logic            tail_clear;
+    logic            tail_end;
+    logic            block_parity;
+    logic            last_parity;
+    logic            emit_first;
+    logic            emit_last;
+    logic            slot_open;
+    logic            slot_close;
+  } user_pre_t;
 
-  logic [MAX_USERS-1:0]                   user_hit;
-  logic [MAX_USERS-1:0]                   user_inside;
-  logic [MAX_USERS-1:0][        SC_W-1:0] user_k;
-  logic [MAX_USERS-1:0][LANE_COUNT_W-1:0] lane_base;
+  // --------------------------------------------------------------------------
+  // Stage 1: pilot RE test per user
+  // --------------------------------------------------------------------------
+  logic                           s1_valid_q;
+  T                               s1_data_q;
+  logic      [MAX_USERS-1:0]      s1_hit_q;
+  logic                           s1_allocated_q;
+  user_pre_t [MAX_USERS-1:0]      s1_pre_q;
+  logic      [MAX_USERS-1:0][2:0] s1_layers_q;
 
-  function automatic sc_t alloc_base(prb_t prb);
-    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
-  endfunction
-
-  // Pilot RE test per user
-  always_comb begin
-    for (int user = 0; user < MAX_USERS; user++) begin
-      user_cfg_t       entry;
-      sc_t             first_sc;
-      sc_t             end_sc;
-      sc_t             first_pilot;
-      sc_t             comb_mask;
-      logic      [2:0] comb_log2_value;
-      entry = cfg.users[user];
-      comb_log2_value = comb_log2(entry.comb);
-      comb_mask = sc_t'(comb_factor(entry.comb)) - sc_t'(1);
-      first_sc = alloc_base(entry.prb_start);
-      end_sc = first_sc + alloc_base(entry.prb_count);
-      first_pilot = first_sc + ((sc_t'(entry.comb_offset) - first_sc) & comb_mask);
-      user_k[user] = (sc - first_pilot) >> comb_log2_value;
-      user_inside[user] = cfg.valid && entry.valid && (entry.reject == REJ_NONE)
-          && (sc >= first_sc) && (sc < end_sc);
-      user_hit[user] = user_inside[user] && take_part[user]
-          && ((sc & comb_mask) == sc_t'(entry.comb_offset))
-          && (COUNT_W'(user_k[user]) < entry.pilot_count);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in_valid;
     end
   end
 
-  assign allocated = |user_inside;
-
-  // First lane of each user
-  always_comb begin
-    logic [LANE_COUNT_W-1:0] running;
-    running = '0;
+  always_ff @(posedge clk) begin
+    logic any_inside;
+    any_inside = 1'b0;
+    s1_data_q <= in_data;
     for (int user = 0; user < MAX_USERS; user++) begin
-      lane_base[user] = running;
-      running = running + (user_hit[user] ? LANE_COUNT_W'(cfg.users[user].layers) : '0);
+      user_geo_t            entry;
+      logic                 in_alloc;
+      logic      [SC_W-1:0] k;
+      logic      [SC_W-1:0] block;
+      logic                 last;
+      entry      = geo[in_ctx][user];
+      in_alloc   = entry.inside_ok && (in_sc >= entry.first_sc) && (in_sc < entry.end_sc);
+      k          = (in_sc - entry.first_pilot) >> entry.comb_log2;
+      block      = k >> 2;
+      last       = COUNT_W'(k) + COUNT_W'(1) == entry.count;
+      any_inside = any_inside || in_alloc;
+      s1_hit_q[user] <= in_alloc && take_part[in_ctx][in_pidx][user]
+          && ((in_sc & entry.comb_mask) == sc_t'(entry.offset)) && (COUNT_W'(k) < entry.count);
+      s1_layers_q[user] <= entry.layers;
+      s1_pre_q[user].multi <= entry.multi;
+      s1_pre_q[user].comb_log2 <= entry.comb_log2;
+      s1_pre_q[user].k <= k;
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        s1_pre_q[user].code[port] <= 3'(entry.shift[port] * k[2:0]);
+      end
+      s1_pre_q[user].word <= entry.base + word_t'(k);
+      s1_pre_q[user].reg_add <= block < entry.last_block;
+      s1_pre_q[user].reg_clear <= (block < entry.last_block) && (k[1:0] == 2'd0);
+      s1_pre_q[user].reg_end <= (block < entry.last_block) && (k[1:0] == 2'd3);
+      s1_pre_q[user].tail_add <= COUNT_W'(k) + COUNT_W'(4) >= entry.count;
+      s1_pre_q[user].tail_clear <= COUNT_W'(k) + COUNT_W'(4) == entry.count;
+      s1_pre_q[user].tail_end <= last;
+      s1_pre_q[user].block_parity <= block[0];
+      s1_pre_q[user].last_parity <= entry.last_block[0];
+      s1_pre_q[user].slot_open <= entry.multi && (k == '0);
+      s1_pre_q[user].slot_close <= entry.multi && last;
+      if (entry.multi) begin
+        s1_pre_q[user].emit_first <= ((block == '0) && (k[1:0] == 2'd3)
+                                      && (block < entry.last_block))
+            || (last && (entry.last_block == '0));
+      end else begin
+        s1_pre_q[user].emit_first <= k == '0;
+      end
+      s1_pre_q[user].emit_last <= last;
+    end
+    s1_allocated_q <= any_inside;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: lane placement
+  // --------------------------------------------------------------------------
+  ctx_t s1_ctx_q;
+
+  always_ff @(posedge clk) begin
+    s1_ctx_q <= in_ctx;
+  end
+
+  assign mid_valid = s1_valid_q;
+  assign mid_ctx   = s1_ctx_q;
+
+  logic [MAX_USERS-1:0][BASE_W-1:0] lane_base;
+
+  // Exclusive prefix sum of the layers of the users present, in log depth
+  always_comb begin
+    logic [MAX_USERS-1:0][BASE_W-1:0] own;
+    logic [MAX_USERS-1:0][BASE_W-1:0] level;
+    logic [MAX_USERS-1:0][BASE_W-1:0] next;
+    for (int user = 0; user < MAX_USERS; user++) begin
+      own[user] = s1_hit_q[user] ? BASE_W'(s1_layers_q[user]) : '0;
+    end
+    level = own;
+    for (int step = 1; step < MAX_USERS; step = step * 2) begin
+      next = level;
+      for (int user = step; user < MAX_USERS; user++) begin
+        next[user] = level[user] + level[user-step];
+      end
+      level = next;
+    end
+    for (int user = 0; user < MAX_USERS; user++) begin
+      lane_base[user] = level[user] - own[user];
     end
   end
 
-  // Lane fields
-  always_comb begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_data      <= s1_data_q;
+    out_allocated <= s1_allocated_q;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
-      lanes[lane] = '0;
+      lane_t placed;
+      placed = '0;
       for (int user = 0; user < MAX_USERS; user++) begin
-        user_cfg_t               entry;
-        logic      [COUNT_W-1:0] count;
-        logic      [   SC_W-1:0] k;
-        logic      [   SC_W-1:0] block;
-        logic      [   SC_W-1:0] last_block;
-        logic      [        2:0] shift;
-        port_t                   port;
-        entry      = cfg.users[user];
-        count      = entry.pilot_count;
-        k          = user_k[user];
-        block      = k >> 2;
-        last_block = SC_W'((count - COUNT_W'(1)) >> 2);
-        port       = port_t'(LANE_COUNT_W'(lane) - lane_base[user]);
-        shift      = entry.cshift[port][2:0] + {entry.cover_code[port], 2'b00};
-        if (user_hit[user] && (LANE_COUNT_W'(lane) >= lane_base[user])
-            && (LANE_COUNT_W'(lane) < lane_base[user] + LANE_COUNT_W'(entry.layers))) begin
-          lanes[lane].valid        = 1'b1;
-          lanes[lane].user         = user_t'(user);
-          lanes[lane].port         = port;
-          lanes[lane].multi        = entry.group_multi;
-          lanes[lane].comb_log2    = comb_log2(entry.comb);
-          lanes[lane].k            = k;
-          lanes[lane].code         = 3'(shift * k[2:0]);
-          lanes[lane].word         = word_t'(entry.pilot_base) + word_t'(k);
-          lanes[lane].reg_add      = block < last_block;
-          lanes[lane].reg_clear    = (block < last_block) && (k[1:0] == 2'd0);
-          lanes[lane].reg_end      = (block < last_block) && (k[1:0] == 2'd3);
-          lanes[lane].tail_add     = COUNT_W'(k) + COUNT_W'(4) >= count;
-          lanes[lane].tail_clear   = COUNT_W'(k) + COUNT_W'(4) == count;
-          lanes[lane].tail_end     = COUNT_W'(k) + COUNT_W'(1) == count;
-          lanes[lane].block_parity = block[0];
-          lanes[lane].last_parity  = last_block[0];
-          lanes[lane].slot_open    = entry.group_multi && (k == '0);
-          lanes[lane].slot_close   = entry.group_multi && (COUNT_W'(k) + COUNT_W'(1) == count);
-          if (entry.group_multi) begin
-            lanes[lane].emit_first = ((block == '0) && (k[1:0] == 2'd3) && (block < last_block))
-                || ((COUNT_W'(k) + COUNT_W'(1) == count) && (last_block == '0));
-            lanes[lane].emit_last = COUNT_W'(k) + COUNT_W'(1) == count;
-          end else begin
-            lanes[lane].emit_first = k == '0;
-            lanes[lane].emit_last  = COUNT_W'(k) + COUNT_W'(1) == count;
-          end
+        logic [BASE_W-1:0] offset;
+        offset = BASE_W'(lane) - lane_base[user];
+        if (s1_hit_q[user] && (BASE_W'(lane) >= lane_base[user])
+            && (offset < BASE_W'(s1_layers_q[user]))) begin
+          placed.valid        = 1'b1;
+          placed.user         = user_t'(user);
+          placed.port         = port_t'(offset);
+          placed.multi        = s1_pre_q[user].multi;
+          placed.comb_log2    = s1_pre_q[user].comb_log2;
+          placed.k            = s1_pre_q[user].k;
+          placed.code         = s1_pre_q[user].code[port_t'(offset)];
+          placed.word         = s1_pre_q[user].word;
+          placed.reg_add      = s1_pre_q[user].reg_add;
+          placed.reg_clear    = s1_pre_q[user].reg_clear;
+          placed.reg_end      = s1_pre_q[user].reg_end;
+          placed.tail_add     = s1_pre_q[user].tail_add;
+          placed.tail_clear   = s1_pre_q[user].tail_clear;
+          placed.tail_end     = s1_pre_q[user].tail_end;
+          placed.block_parity = s1_pre_q[user].block_parity;
+          placed.last_parity  = s1_pre_q[user].last_parity;
+          placed.emit_first   = s1_pre_q[user].emit_first;
+          placed.emit_last    = s1_pre_q[user].emit_last;
+          placed.slot_open    = s1_pre_q[user].slot_open;
+          placed.slot_close   = s1_pre_q[user].slot_close;
         end
       end
+      out_lanes[lane] <= placed;
     end
   end
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -5,7 +5,7 @@ module tce_ls_meas
 (
     input logic                                                      clk,
     input logic                                                      rst_n,
-    input ctx_cfg_t [NUM_CTX-1:0]                                    ctx_cfg,
+    input ctx_geo_t [NUM_CTX-1:0]                                    geo,
     input logic     [NUM_CTX-1:0]                                    ctx_flush,
     input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] seq_ready,
 
@@ -115,17 +115,15 @@ module tce_ls_meas
   // --------------------------------------------------------------------------
   // Stage 1: lane decode
   // --------------------------------------------------------------------------
-  logic                        s1_valid_q;
-  meas_beat_t                  s1_beat_q;
-  logic                        s1_new_sc_q;
-  logic                        s1_new_sym_q;
-  gen_t                        s1_gen_q;
-  logic       [ MAX_USERS-1:0] s1_part;
-  lane_t      [PORT_LANES-1:0] s1_lanes;
-  // Every beat goes through, allocated or not
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                        s1_allocated;
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef struct packed {
+    meas_beat_t beat;
+    logic       new_sc;
+    logic       new_sym;
+    gen_t       gen;
+  } decode_t;
+
+  logic    s1_valid_q;
+  decode_t s1_item_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,49 +133,59 @@ module tce_ls_meas
     end
   end
 
+  // The users that take part are latched by now
   always_ff @(posedge clk) begin
-    s1_beat_q    <= meas_beat;
-    s1_new_sc_q  <= new_sc;
-    s1_new_sym_q <= new_sym;
-    s1_gen_q     <= gen_q[meas_beat.ctx];
+    s1_item_q.beat    <= meas_beat;
+    s1_item_q.new_sc  <= new_sc;
+    s1_item_q.new_sym <= new_sym;
+    s1_item_q.gen     <= gen_q[meas_beat.ctx];
   end
 
-  assign s1_part = take_part[s1_beat_q.ctx][s1_beat_q.pidx];
+  logic                     decode_mid_valid;
+  ctx_t                     decode_mid_ctx;
+  logic                     s2_valid_q;
+  decode_t                  s2_decode;
+  lane_t   [PORT_LANES-1:0] s2_lanes;
+  // Every beat goes through, allocated or not
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     s2_allocated;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  tce_ls_lanes u_lanes (
-      .cfg      (ctx_cfg[s1_beat_q.ctx]),
-      .take_part(s1_part),
-      .sc       (s1_beat_q.sc),
-      .lanes    (s1_lanes),
-      .allocated(s1_allocated)
+  tce_ls_lanes #(
+      .T(decode_t)
+  ) u_lanes (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .geo          (geo),
+      .take_part    (take_part),
+      .in_valid     (s1_valid_q),
+      .in_ctx       (s1_item_q.beat.ctx),
+      .in_pidx      (s1_item_q.beat.pidx),
+      .in_sc        (s1_item_q.beat.sc),
+      .in_data      (s1_item_q),
+      .out_valid    (s2_valid_q),
+      .out_data     (s2_decode),
+      .out_lanes    (s2_lanes),
+      .out_allocated(s2_allocated),
+      .mid_valid    (decode_mid_valid),
+      .mid_ctx      (decode_mid_ctx)
   );
 
   // --------------------------------------------------------------------------
   // Stage 2: pilot reads and delay
   // --------------------------------------------------------------------------
-  logic                      s2_valid_q;
   delayed_t                  s2_item_q;
   logic     [PORT_LANES-1:0] s2_mask;
   word_t    [PORT_LANES-1:0] s2_words;
   logic                      s2_fetch;
   logic                      fetch_push_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s2_item_q.beat    <= s1_beat_q;
-    s2_item_q.new_sc  <= s1_new_sc_q;
-    s2_item_q.new_sym <= s1_new_sym_q;
-    s2_item_q.lanes   <= s1_lanes;
-    s2_item_q.stamp   <= now_q;
-    s2_item_q.gen     <= s1_gen_q;
-  end
+  assign s2_item_q.beat    = s2_decode.beat;
+  assign s2_item_q.new_sc  = s2_decode.new_sc;
+  assign s2_item_q.new_sym = s2_decode.new_sym;
+  assign s2_item_q.lanes   = s2_lanes;
+  assign s2_item_q.stamp   = now_q;
+  assign s2_item_q.gen     = s2_decode.gen;
 
   always_comb begin
     for (int lane = 0; lane < PORT_LANES; lane++) begin
@@ -428,7 +436,8 @@ module tce_ls_meas
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       busy[ctx] = calc_busy[ctx] || (held_q[ctx] != '0)
-          || (s1_valid_q && (s1_beat_q.ctx == ctx_t'(ctx)))
+          || (s1_valid_q && (s1_item_q.beat.ctx == ctx_t'(ctx)))
+          || (decode_mid_valid && (decode_mid_ctx == ctx_t'(ctx)))
           || (s2_valid_q && (s2_item_q.beat.ctx == ctx_t'(ctx)))
           || (sets_q[ctx] != '0) || (queued_q[ctx] != '0);
     end

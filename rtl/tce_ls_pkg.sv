@@ -20,6 +20,25 @@ package tce_ls_pkg;
     rot_part_t re;
   } rot_t;
 
+  // Static geometry of one user, derived from its context entry
+  typedef struct packed {
+    logic               inside_ok;
+    sc_t                first_sc;
+    sc_t                end_sc;
+    sc_t                first_pilot;
+    sc_t                comb_mask;
+    logic [2:0]         comb_log2;
+    logic [2:0]         offset;
+    logic [COUNT_W-1:0] count;
+    logic [SC_W-1:0]    last_block;
+    logic               multi;
+    logic [2:0]         layers;
+    logic [3:0][2:0]    shift;
+    word_t              base;
+  } user_geo_t;
+
+  typedef user_geo_t [MAX_USERS-1:0] ctx_geo_t;
+
   // One port on one pilot RE
   typedef struct packed {
     logic            valid;

@@ -13,6 +13,7 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_ls_pkg.sv
+rtl/tce_ls_users.sv
 rtl/tce_ls_lanes.sv
 rtl/tce_ls_calc.sv
 rtl/tce_ls_fetch.sv

@@ -802,6 +802,7 @@ module tb_ls;
       for (int g = 0; g < MAX_GROUPS; g++) begin
         if (stop_ctx[c]) return;
         while ($urandom_range(1, 100) <= gap_percent) @(negedge clk);
+        if (stop_ctx[c]) return;
         meas_valid = 1'b1;
         meas_beat.ctx = ctx_t'(c);
         meas_beat.sym = sym_t'(sym);
