@@ -771,6 +771,7 @@ module tb_ingress_core
   int flush_chance;
   int fault_chance;
   int job_chance;
+  int timer_write_slot;
 
   always @(posedge clk) now++;
 
@@ -851,6 +852,19 @@ module tb_ingress_core
       if ($urandom_range(99) < fault_chance) mode = mode_e'(1 + $urandom_range(MODE_COUNT - 2));
       if (sym == 13 && mode == MODE_NO_LAST) mode = MODE_GOOD;
       send_symbol(slot_number, sym, mode, beats, (sym == flush_sym) ? ctx : -1);
+      // Write the slot timer once, after symbol 10 of the chosen slot
+      if (sym == 10 && timer_write_slot == slot_number) begin
+        ctrl.timer_slot = 8'd100;
+        ctrl.timer_slot_write = 1'b1;
+        @(negedge clk);
+        ctrl.timer_slot_write = 1'b0;
+        slot_number = 100;
+        timer_write_slot = -1;
+        for (int index = 0; index < NUM_CTX; index++) begin
+          if (ctx_cfg[index].valid && index != ctx) ctx_done[index] = 1;
+        end
+        $display("[%0t] slot timer written to 100", $time);
+      end
       // Load the job of the next slot halfway through
       if (sym == 7 && $urandom_range(99) < job_chance) begin
         for (int index = 0; index < NUM_CTX; index++) begin
@@ -950,6 +964,7 @@ module tb_ingress_core
       rst_n = 1'b0;
       wait (0);
     end
+    timer_write_slot = -1;
     $display("tb_ingress: %0d antennas, ring of %0d, period %0d, margin %0d", NUM_ANT, RING,
              PERIOD, MARGIN);
     ctrl = '0;
@@ -977,6 +992,8 @@ module tb_ingress_core
     run_phase("clean slots, gaps in the stream", 2, 70, 0, 0, 100, 200);
     run_phase("every fault", 10, 85, 35, 0, 90, 300);
     run_phase("flushes and slots without a job", 6, 90, 10, 40, 60, 300);
+    timer_write_slot = (slot_number + 2) % 256;
+    run_phase("slot timer write", 4, 100, 0, 0, 100, 200);
     drain(2000);
     compare_totals("first part");
     check_ring_empty("first part");
