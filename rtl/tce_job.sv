@@ -391,7 +391,7 @@ module tce_job
 
       // Track which valid context started first
       if (check_commit) begin
-        older_q <= ctx_q[!check_ctx].valid ? !check_ctx : check_ctx;
+        older_q <= (ctx_q[!check_ctx].valid && !release_now[!check_ctx]) ? !check_ctx : check_ctx;
       end else if (release_now[older_q]) begin
         older_q <= !older_q;
       end

@@ -564,3 +564,9 @@ descriptor beats.
 
 Every run passes. A one-line fault in the orthogonality rule was run against
 job_random1 and job_rules1 and both failed, as they should.
+
+The unit alone was synthesized with the stock flow (make synth with
+SYN_TOP=tce_job): 60,865 cells with 8 RAM macros, and a worst setup slack of
++1,162 ps at the slow corner before placement, on the path from unit_busy to
+CNT_JOBS_DONE. The worst path between flops has +1,690 ps. No layout of the
+unit was run.
