@@ -289,6 +289,9 @@ drop_inc and ring_full. The testbench runs the default and the layout build
        misplaced group, long, late, with a wrong slot field, or without TLAST
    * - flushes and slots without a job
      - flush of the bound context in mid-symbol, slots with no job loaded
+   * - slot timer write
+     - SLOT_TIMER written in mid-slot, so the rest of the slot carries the
+       new number and the job loaded for the old next slot misses its slot
    * - ring exhaustion
      - readers that never release, until symbols find no ring slot, then
        recovery
