@@ -29,6 +29,8 @@ The unit is split into these modules:
      - Quarter-wave sine table
    * - tce_eq_pack
      - Packers, flush closing beats and the output FIFO
+   * - tce_eq_pkg
+     - Types shared by these modules, which must be read after tce_pkg
 
 Ports
 -----
