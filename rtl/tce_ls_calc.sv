@@ -173,11 +173,14 @@ module tce_ls_calc
   logic  [    PORT_LANES-1:0]                                         lane_slot_found;
   logic  [       GROUP_W-1:0]                                         group4;
   logic                                                               stage4_live;
+  logic                                                               slot_live;
 
   assign group4 = (NGROUP > 1) ? GROUP_W'(tag_q[3].group) : '0;
   assign stage4_live = valid_q[3] && !ctx_flush[tag_q[3].ctx];
+  assign slot_live = valid_q[2] && !ctx_flush[tag_q[2].ctx];
 
-  // Slot lookup and allocation
+  // Slot lookup and allocation, one stage ahead of the sums to keep the
+  // search and the accumulator add in separate cycles
   always_comb begin
     slot_used_next    = slot_used_q;
     slot_closing_next = slot_closing_q;
@@ -185,16 +188,16 @@ module tce_ls_calc
     slot_port_next    = slot_port_q;
     lane_slot         = '0;
     lane_slot_found   = '0;
-    if (stage4_live && tag_q[3].new_sym) begin
+    if (slot_live && tag_q[2].new_sym) begin
       slot_used_next    = '0;
       slot_closing_next = '0;
-    end else if (stage4_live && tag_q[3].new_sc) begin
+    end else if (slot_live && tag_q[2].new_sc) begin
       slot_used_next    = slot_used_q & ~slot_closing_q;
       slot_closing_next = '0;
     end
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       lane_t entry;
-      entry = lanes_q[3][lane];
+      entry = lanes_q[2][lane];
       if (entry.valid && entry.multi) begin
         for (int slot = 0; slot < DESPREAD_SLOTS; slot++) begin
           if (slot_used_next[slot] && (slot_user_next[slot] == entry.user)
@@ -203,7 +206,7 @@ module tce_ls_calc
             lane_slot_found[lane] = 1'b1;
           end
         end
-        if (!lane_slot_found[lane] && entry.slot_open && stage4_live && tag_q[3].new_sc) begin
+        if (!lane_slot_found[lane] && entry.slot_open && slot_live && tag_q[2].new_sc) begin
           for (int slot = 0; slot < DESPREAD_SLOTS; slot++) begin
             if (!slot_used_next[slot] && !lane_slot_found[lane]) begin
               lane_slot[lane]       = SLOT_INDEX_W'(slot);
@@ -214,7 +217,7 @@ module tce_ls_calc
             end
           end
         end
-        if (lane_slot_found[lane] && entry.slot_close && stage4_live) begin
+        if (lane_slot_found[lane] && entry.slot_close && slot_live) begin
           slot_closing_next[lane_slot[lane]] = 1'b1;
         end
       end
@@ -227,15 +230,23 @@ module tce_ls_calc
       slot_closing_q <= '0;
       slot_user_q    <= '0;
       slot_port_q    <= '0;
-    end else if (valid_q[3] && ctx_flush[tag_q[3].ctx]) begin
+    end else if (valid_q[2] && ctx_flush[tag_q[2].ctx]) begin
       slot_used_q    <= '0;
       slot_closing_q <= '0;
-    end else if (stage4_live) begin
+    end else if (slot_live) begin
       slot_used_q    <= slot_used_next;
       slot_closing_q <= slot_closing_next;
       slot_user_q    <= slot_user_next;
       slot_port_q    <= slot_port_next;
     end
+  end
+
+  logic [PORT_LANES-1:0][SLOT_INDEX_W-1:0] lane_slot_q;
+  logic [PORT_LANES-1:0]                   lane_slot_found_q;
+
+  always_ff @(posedge clk) begin
+    lane_slot_q       <= lane_slot;
+    lane_slot_found_q <= lane_slot_found;
   end
 
   // Accumulate, and capture the value of each block that ends here
@@ -249,28 +260,26 @@ module tce_ls_calc
   cplx16_t [PORT_LANES-1:0]           pilot_full4_q;
   logic                               sat4_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_ptr_q  <= '0;
-      acc_fault_q <= '0;
-    end else if (stage4_live) begin
+  // Pointers and fault flags are data, written before they are read
+  always_ff @(posedge clk) begin
+    if (stage4_live) begin
       for (int lane = 0; lane < PORT_LANES; lane++) begin
         lane_t entry;
         logic  own_parity;
         entry      = lanes_q[3][lane];
         own_parity = entry.block_parity;
-        if (entry.valid && entry.multi && lane_slot_found[lane]) begin
+        if (entry.valid && entry.multi && lane_slot_found_q[lane]) begin
           if (entry.k[1:0] == 2'd0) begin
-            slot_ptr_q[lane_slot[lane]][own_parity] <= tag_q[3].seq;
+            slot_ptr_q[lane_slot_q[lane]][own_parity] <= tag_q[3].seq;
           end
           if (entry.reg_add) begin
-            acc_fault_q[lane_slot[lane]][own_parity][group4] <= tag_q[3].re_fault
-                || (!entry.reg_clear && acc_fault_q[lane_slot[lane]][own_parity][group4]);
+            acc_fault_q[lane_slot_q[lane]][own_parity][group4] <= tag_q[3].re_fault
+                || (!entry.reg_clear && acc_fault_q[lane_slot_q[lane]][own_parity][group4]);
           end
           if (entry.tail_add) begin
-            acc_fault_q[lane_slot[lane]][entry.last_parity][group4] <= tag_q[3].re_fault
+            acc_fault_q[lane_slot_q[lane]][entry.last_parity][group4] <= tag_q[3].re_fault
                 || (!entry.tail_clear
-                    && acc_fault_q[lane_slot[lane]][entry.last_parity][group4]);
+                    && acc_fault_q[lane_slot_q[lane]][entry.last_parity][group4]);
           end
         end
       end
@@ -282,26 +291,26 @@ module tce_ls_calc
       for (int lane = 0; lane < PORT_LANES; lane++) begin
         lane_t entry;
         entry = lanes_q[3][lane];
-        if (entry.valid && entry.multi && lane_slot_found[lane]) begin
+        if (entry.valid && entry.multi && lane_slot_found_q[lane]) begin
           for (int ant = 0; ant < NANT; ant++) begin
             if (entry.reg_add) begin
-              acc_q[lane_slot[lane]][entry.block_parity][group4][ant].re <=
+              acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].re <=
                   (entry.reg_clear ? '0 :
-                   acc_q[lane_slot[lane]][entry.block_parity][group4][ant].re)
+                   acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].re)
                   + acc_part_t'(rot3_q[lane][ant].re);
-              acc_q[lane_slot[lane]][entry.block_parity][group4][ant].im <=
+              acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].im <=
                   (entry.reg_clear ? '0 :
-                   acc_q[lane_slot[lane]][entry.block_parity][group4][ant].im)
+                   acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].im)
                   + acc_part_t'(rot3_q[lane][ant].im);
             end
             if (entry.tail_add) begin
-              acc_q[lane_slot[lane]][entry.last_parity][group4][ant].re <=
+              acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].re <=
                   (entry.tail_clear ? '0 :
-                   acc_q[lane_slot[lane]][entry.last_parity][group4][ant].re)
+                   acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].re)
                   + acc_part_t'(rot3_q[lane][ant].re);
-              acc_q[lane_slot[lane]][entry.last_parity][group4][ant].im <=
+              acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].im <=
                   (entry.tail_clear ? '0 :
-                   acc_q[lane_slot[lane]][entry.last_parity][group4][ant].im)
+                   acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].im)
                   + acc_part_t'(rot3_q[lane][ant].im);
             end
           end
@@ -326,21 +335,21 @@ module tce_ls_calc
       emit4_q[lane] <= entry.valid && (!entry.multi || entry.reg_end || entry.tail_end);
       if (entry.multi) begin
         fault4_q[lane] <= tag_q[3].re_fault
-            || (!clear && acc_fault_q[lane_slot[lane]][parity][group4]);
+            || (!clear && acc_fault_q[lane_slot_q[lane]][parity][group4]);
         // A block whose first applicable pilot is this RE has no pointer stored yet
         write4_q[lane] <= ((entry.k[1:0] == 2'd0) && (parity == entry.block_parity))
-            ? tag_q[3].seq : slot_ptr_q[lane_slot[lane]][parity];
+            ? tag_q[3].seq : slot_ptr_q[lane_slot_q[lane]][parity];
         apply4_q[lane] <= (entry.k[1:0] == 2'd0) ? tag_q[3].seq
-            : slot_ptr_q[lane_slot[lane]][entry.block_parity];
+            : slot_ptr_q[lane_slot_q[lane]][entry.block_parity];
       end else begin
         fault4_q[lane] <= tag_q[3].re_fault;
         write4_q[lane] <= tag_q[3].seq;
         apply4_q[lane] <= tag_q[3].seq;
       end
       for (int ant = 0; ant < NANT; ant++) begin
-        acc4_q[lane][ant].re <= (clear ? '0 : acc_q[lane_slot[lane]][parity][group4][ant].re)
+        acc4_q[lane][ant].re <= (clear ? '0 : acc_q[lane_slot_q[lane]][parity][group4][ant].re)
             + acc_part_t'(rot3_q[lane][ant].re);
-        acc4_q[lane][ant].im <= (clear ? '0 : acc_q[lane_slot[lane]][parity][group4][ant].im)
+        acc4_q[lane][ant].im <= (clear ? '0 : acc_q[lane_slot_q[lane]][parity][group4][ant].im)
             + acc_part_t'(rot3_q[lane][ant].im);
       end
     end
@@ -428,7 +437,7 @@ module tce_ls_calc
       multi_lane_has_slot_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           stage4_live && lanes_q[3][lane].valid && lanes_q[3][lane].multi
-          |-> lane_slot_found[lane]);
+          |-> lane_slot_found_q[lane]);
     end
   endgenerate
 `endif

@@ -931,6 +931,18 @@ module tce_ls_est
   logic [NUM_CTX-1:0][HELD_W-1:0] passes_q;
   logic [NUM_CTX-1:0][HELD_W-1:0] ls_held_q;
 
+  // Estimates of each context entering the merge
+  logic [NUM_CTX-1:0][HELD_W-1:0] pushed;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      pushed[ctx] = '0;
+      for (int lane = 0; lane < PORT_LANES; lane++) begin
+        pushed[ctx] = pushed[ctx] + HELD_W'(ls_mask[lane] && (calc_tag.ctx == ctx_t'(ctx)));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q    <= '0;
@@ -938,11 +950,6 @@ module tce_ls_est
       ls_held_q <= '0;
     end else begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        logic [HELD_W-1:0] pushed;
-        pushed = '0;
-        for (int lane = 0; lane < PORT_LANES; lane++) begin
-          pushed = pushed + HELD_W'(ls_mask[lane] && (calc_tag.ctx == ctx_t'(ctx)));
-        end
         // Work of a flushed context stops counting at once, and its stale
         // entries are dropped when they reach the head of their queue
         if (ctx_flush[ctx]) begin
@@ -958,7 +965,7 @@ module tce_ls_est
               + HELD_W'(pass_push && (sym_event.ctx == ctx_t'(ctx)))
               - HELD_W'(pass_pop && (pass_head.ctx == ctx_t'(ctx))
                         && (pass_head.gen == gen_q[ctx]));
-          ls_held_q[ctx] <= ls_held_q[ctx] + pushed
+          ls_held_q[ctx] <= ls_held_q[ctx] + pushed[ctx]
               - HELD_W'(ls_out_pop && ls_out_live && (ls_out.est.ctx == ctx_t'(ctx)));
         end
       end

@@ -410,21 +410,28 @@ module tce_ls_meas
   logic [NUM_CTX-1:0][HELD_W-1:0] sets_q;
   logic [NUM_CTX-1:0][HELD_W-1:0] queued_q;
 
+  // Estimates of each context entering the merge
+  logic [NUM_CTX-1:0][HELD_W-1:0] pushed;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      pushed[ctx] = '0;
+      for (int lane = 0; lane < PORT_LANES; lane++) begin
+        pushed[ctx] = pushed[ctx] + HELD_W'(merge_mask[lane] && (calc_out_tag.ctx == ctx_t'(ctx)));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sets_q   <= '0;
       queued_q <= '0;
     end else begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        logic [HELD_W-1:0] pushed;
-        pushed = '0;
-        for (int lane = 0; lane < PORT_LANES; lane++) begin
-          pushed = pushed + HELD_W'(merge_mask[lane] && (calc_out_tag.ctx == ctx_t'(ctx)));
-        end
         sets_q[ctx] <= sets_q[ctx]
             + HELD_W'(s2_fetch && (s2_item_q.beat.ctx == ctx_t'(ctx)))
             - HELD_W'(set_pop && (delay_item.beat.ctx == ctx_t'(ctx)));
-        queued_q[ctx] <= queued_q[ctx] + pushed
+        queued_q[ctx] <= queued_q[ctx] + pushed[ctx]
             - HELD_W'(merge_valid && (merge_out.est.ctx == ctx_t'(ctx)));
       end
     end
