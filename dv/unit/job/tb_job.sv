@@ -940,7 +940,20 @@ module tb_job;
     sym_event_valid = 1'b0;
     wait_cycles(busy_cycles);
     if (busy_cycles > 0 && !ctx_cfg[c].valid) fail("released while busy");
-    for (int b = 0; b < NUM_BUSY; b++) unit_busy[b][c] = 1'b0;
+    begin
+      bit fetch_open;
+      fetch_open = 0;
+      foreach (done_queue[i]) if (done_queue[i].tag.ctx == c[0]) fetch_open = 1;
+      for (int b = 0; b < NUM_BUSY; b++) unit_busy[b][c] = 1'b0;
+
+      // With nothing else open, release follows the busy fall by two edges
+      if (busy_cycles > 0 && !fetch_open && rec_ready_pct == 70) begin
+        @(negedge clk);
+        if (!ctx_cfg[c].valid) fail("released one edge after busy fell");
+        @(negedge clk);
+        if (ctx_cfg[c].valid) fail("not released two edges after busy fell");
+      end
+    end
     t0 = cycle;
     while (ctx_cfg[c].valid) begin
       @(negedge clk);
