@@ -30,7 +30,8 @@ Parameters
 ----------
 
 Besides CFG, tce_job has three parameters that set what this release
-supports. tce_top leaves them at their defaults.
+supports. tce_top leaves them at their defaults, and you can raise them to
+run the checks of a later release, as the unit testbench does.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +182,8 @@ It holds desc_rsp_ready high and captures beat 0 (header), beat 1 (job
 identifier and deadline) and beats 2u+2 and 2u+3 (user u). It takes beats
 until one with last set. The job fails with a descriptor read error when any
 beat has error set, or when last comes before beat DESC_BEATS-1. Beats after
-the 34th are not expected and are counted as an error as well.
+the 34th are not expected and are counted as an error as well. The entries
+of users at or above num_users are read with the rest and ignored.
 
 Validation
 ----------
@@ -298,7 +300,7 @@ at s_u and at every s_k of an accepted k with s_u <= s_k < e_u.
 
 A rejected user has users[u].valid low and users[u].reject set, and writes
 REC_USER_INVALID with its user number. Users at or above num_users have
-valid low and reject REJ_NONE. When every user is rejected the job still
+every field zero, so valid is low and reject is REJ_NONE. When every user is rejected the job still
 loads, with no user.
 
 Derived fields
@@ -457,11 +459,14 @@ A write of 1 to CTRL bit 1 runs these steps.
 1. STATUS bit 4 is set, no job is popped, pending pilot requests are held
    back, dma_quiesce is asserted and requests not yet accepted are
    withdrawn. A descriptor in flight is received and discarded.
-2. When dma_idle is high and no descriptor beat is owed, both ctx_flush bits
+2. When dma_idle is high and no descriptor beat is owed (a descriptor in
+   flight is always taken to its last beat), both ctx_flush bits
    pulse, the queue is cleared, validation is abandoned and the previous slot
    is forgotten.
 3. When both contexts are released, dma_quiesce is lowered, CTRL bit 1 and
-   STATUS bit 4 clear, and IRQ_STATUS bit 6 is set.
+   STATUS bit 4 clear, and IRQ_STATUS bit 6 is set. Pilot reads that the DMA
+   ends with an error under quiesce come back as pilot_done with error, so
+   they set user_abort bits of contexts that are already flushed.
 
 Registers keep their values.
 
