@@ -900,6 +900,68 @@ module tb_ls;
     if (!pilot_rsp_ready) report("pilot_rsp_ready low in the first cycle after reset");
   endtask
 
+  // Full carrier with four single-port users on one comb of factor 2, the
+  // most pilot reads a subcarrier can need
+  task automatic run_full_load();
+    int     next_word;
+    longint start;
+    longint first_read;
+    longint released;
+    @(negedge clk);
+    ctx_cfg[0] = '0;
+    ctx_cfg[0].epoch = 3'd1;
+    ctx_cfg[0].slot = 8'd7;
+    ctx_cfg[0].carrier_prb = prb_t'(MAX_PRB);
+    carrier_prb[0] = MAX_PRB;
+    for (int u = 0; u < MAX_USERS; u++) users[0][u] = '{default: 0};
+    next_word = 0;
+    for (int u = 0; u < 4; u++) begin
+      users[0][u].accepted = 1;
+      users[0][u].multi = 1;
+      users[0][u].first_sc = 0;
+      users[0][u].end_sc = 12 * MAX_PRB;
+      users[0][u].comb = 2;
+      users[0][u].offset = 0;
+      users[0][u].count = 6 * MAX_PRB;
+      users[0][u].layers = 1;
+      users[0][u].shift[0] = 2 * u + 1;
+      users[0][u].base = next_word;
+      next_word += 6 * MAX_PRB;
+      ctx_cfg[0].users[u].valid = 1'b1;
+      ctx_cfg[0].users[u].reject = REJ_NONE;
+      ctx_cfg[0].users[u].prb_start = '0;
+      ctx_cfg[0].users[u].prb_count = prb_t'(MAX_PRB);
+      ctx_cfg[0].users[u].layers = 3'd1;
+      ctx_cfg[0].users[u].comb = COMB_2;
+      ctx_cfg[0].users[u].cover_code[0] = 1'b0;
+      ctx_cfg[0].users[u].cshift[0] = 4'(2 * u + 1);
+      ctx_cfg[0].users[u].pilot_count = (SC_W + 1)'(6 * MAX_PRB);
+      ctx_cfg[0].users[u].pilot_base = SC_W'(users[0][u].base);
+      ctx_cfg[0].users[u].group_multi = 1'b1;
+    end
+    ctx_cfg[0].num_users = 5'd4;
+    ctx_cfg[0].valid = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int u = 0; u < 4; u++) send_fetch(0, u, 0, 0);
+    repeat (4) @(negedge clk);
+    ready_percent = 100;
+    ring_ready_percent = 100;
+    start = now;
+    send_symbol(0, 0, 2, 0, 1, 0);
+    first_read = 0;
+    released   = 0;
+    while (released == 0 && now < start + 200000) begin
+      @(posedge clk);
+      if (rd_req_valid && first_read == 0) first_read = now;
+      if (rslot_release[0]) released = now;
+    end
+    wait_quiet(100000);
+    $display("ls: full load, %0d subcarriers with four lanes on every pilot RE", 12 * MAX_PRB);
+    $display(
+        "ls: measurement beats at full rate, estimation pass %0d cycles from first read to release",
+        released - first_read);
+  endtask
+
   // One slot on one context
   task automatic run_slot(int c, int slot_number, int slot_index);
     int pilots;
@@ -972,7 +1034,10 @@ module tb_ls;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    if ($test$plusargs("full")) begin
+      run_full_load();
+    end
+    for (int slot = 0; slot < (($test$plusargs("full")) ? 0 : SLOTS); slot++) begin
       int c;
       c = slot % NUM_CTX;
       ready_percent = (slot % 4 == 0) ? 100 : $urandom_range(20, 100);
