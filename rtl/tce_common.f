@@ -1,15 +1,50 @@
 rtl/tce_pkg.sv
+rtl/tce_eq_pkg.sv
+rtl/tce_ingress_pkg.sv
+rtl/tce_ls_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
-rtl/tce_ram_sp.sv
 rtl/tce_ram_sp_macro.sv
 rtl/tce_ram_sp_tile.sv
-rtl/tce_ram_1r1w.sv
+rtl/tce_ram_sp.sv
 rtl/tce_ram_1r1w_macro.sv
 rtl/tce_ram_1r1w_tile.sv
+rtl/tce_ram_1r1w.sv
 rtl/tce_secded_enc.sv
 rtl/tce_secded_dec.sv
 rtl/tce_reset_sync.sv
+rtl/tce_dma_rd_chan.sv
+rtl/tce_dma_wr_chan.sv
+rtl/tce_eq_interp.sv
+rtl/tce_eq_issue.sv
+rtl/tce_eq_mac.sv
+rtl/tce_eq_pack.sv
+rtl/tce_eq_sine.sv
+rtl/tce_eq_wstore.sv
+rtl/tce_ingress_events.sv
+rtl/tce_ingress_jobq.sv
+rtl/tce_ingress_rec.sv
+rtl/tce_job_check.sv
+rtl/tce_job_pilot.sv
+rtl/tce_job_regs.sv
+rtl/tce_job_seg.sv
+rtl/tce_ls_calc.sv
+rtl/tce_ls_est.sv
+rtl/tce_ls_fetch.sv
+rtl/tce_ls_lanes.sv
+rtl/tce_ls_meas.sv
+rtl/tce_ls_merge.sv
+rtl/tce_ls_store.sv
+rtl/tce_ls_users.sv
+rtl/tce_ras_queue.sv
+rtl/tce_ring_port.sv
+rtl/tce_solve_pivot.sv
+rtl/tce_stats_chan.sv
+rtl/tce_stats_cordic_rot.sv
+rtl/tce_stats_cordic_vec.sv
+rtl/tce_stats_finish.sv
+rtl/tce_stats_resid.sv
+rtl/tce_stats_timing.sv
 rtl/tce_job.sv
 rtl/tce_dma.sv
 rtl/tce_ras.sv

@@ -16,36 +16,36 @@ package tce_pkg;
   } tce_cfg_t;
 
   localparam tce_cfg_t TCE_CFG_DEFAULT = '{
-    num_antennas: 8,
-    num_layers:   4,
-    max_prb:      273,
-    ring_symbols: 20,
-    max_users:    16,
-    en_irc:       1'b1,
-    en_lmmse:     1'b1,
-    en_sounding:  1'b1
+      num_antennas: 8,
+      num_layers: 4,
+      max_prb: 273,
+      ring_symbols: 20,
+      max_users: 16,
+      en_irc: 1'b1,
+      en_lmmse: 1'b1,
+      en_sounding: 1'b1
   };
 
   localparam tce_cfg_t TCE_CFG_REDUCED = '{
-    num_antennas: 8,
-    num_layers:   4,
-    max_prb:      273,
-    ring_symbols: 20,
-    max_users:    16,
-    en_irc:       1'b0,
-    en_lmmse:     1'b0,
-    en_sounding:  1'b0
+      num_antennas: 8,
+      num_layers: 4,
+      max_prb: 273,
+      ring_symbols: 20,
+      max_users: 16,
+      en_irc: 1'b0,
+      en_lmmse: 1'b0,
+      en_sounding: 1'b0
   };
 
   localparam tce_cfg_t TCE_CFG_LAYOUT = '{
-    num_antennas: 2,
-    num_layers:   2,
-    max_prb:      52,
-    ring_symbols: 8,
-    max_users:    16,
-    en_irc:       1'b1,
-    en_lmmse:     1'b1,
-    en_sounding:  1'b1
+      num_antennas: 2,
+      num_layers: 2,
+      max_prb: 52,
+      ring_symbols: 8,
+      max_users: 16,
+      en_irc: 1'b1,
+      en_lmmse: 1'b1,
+      en_sounding: 1'b1
   };
 
   // Build selected by the file list of each build
@@ -60,63 +60,63 @@ package tce_pkg;
   // --------------------------------------------------------------------------
   // Fixed limits (stream fields are sized for these in every build)
   // --------------------------------------------------------------------------
-  localparam int unsigned MAX_ANT          = 8;
-  localparam int unsigned MAX_LAYERS       = 4;
-  localparam int unsigned MAX_PORTS        = 4;
-  localparam int unsigned MAX_PRB          = 273;
-  localparam int unsigned SC_PER_PRB       = 12;
-  localparam int unsigned MAX_SC           = MAX_PRB * SC_PER_PRB;
-  localparam int unsigned MAX_USERS        = 16;
-  localparam int unsigned MAX_RING         = 20;
-  localparam int unsigned SYMS_PER_SLOT    = 14;
-  localparam int unsigned MAX_PILOT_SYMS   = 4;
-  localparam int unsigned NUM_CTX          = 2;
-  localparam int unsigned MAX_SEG          = 169;
-  localparam int unsigned LANES            = 4;
-  localparam int unsigned GROUP_ANT        = 4;
-  localparam int unsigned MAX_GROUPS       = MAX_ANT / GROUP_ANT;
+  localparam int unsigned MAX_ANT = 8;
+  localparam int unsigned MAX_LAYERS = 4;
+  localparam int unsigned MAX_PORTS = 4;
+  localparam int unsigned MAX_PRB = 273;
+  localparam int unsigned SC_PER_PRB = 12;
+  localparam int unsigned MAX_SC = MAX_PRB * SC_PER_PRB;
+  localparam int unsigned MAX_USERS = 16;
+  localparam int unsigned MAX_RING = 20;
+  localparam int unsigned SYMS_PER_SLOT = 14;
+  localparam int unsigned MAX_PILOT_SYMS = 4;
+  localparam int unsigned NUM_CTX = 2;
+  localparam int unsigned MAX_SEG = 169;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned GROUP_ANT = 4;
+  localparam int unsigned MAX_GROUPS = MAX_ANT / GROUP_ANT;
   localparam int unsigned PILOT_STORE_WORDS = 4096;
-  localparam int unsigned DOORBELL_DEPTH   = 4;
-  localparam int unsigned DESC_BEATS       = 2 + 2 * MAX_USERS;
-  localparam int unsigned DESC_BYTES       = DESC_BEATS * 16;
-  localparam int unsigned RECORD_BYTES     = 16;
-  localparam int unsigned SEG_CYCLES       = 64;
+  localparam int unsigned DOORBELL_DEPTH = 4;
+  localparam int unsigned DESC_BEATS = 2 + 2 * MAX_USERS;
+  localparam int unsigned DESC_BYTES = DESC_BEATS * 16;
+  localparam int unsigned RECORD_BYTES = 16;
+  localparam int unsigned SEG_CYCLES = 64;
 
   // Field widths
-  localparam int unsigned SC_W      = 12;
-  localparam int unsigned PRB_W     = 9;
-  localparam int unsigned SLOT_W    = 8;
-  localparam int unsigned SYM_W     = 4;
-  localparam int unsigned USER_W    = 4;
-  localparam int unsigned PORT_W    = 2;
-  localparam int unsigned PIDX_W    = 2;
-  localparam int unsigned RSLOT_W   = 5;
-  localparam int unsigned SEG_W     = 8;
-  localparam int unsigned ADDR_W    = 40;
-  localparam int unsigned EPOCH_W   = 3;
-  localparam int unsigned BEATS_W   = 13;
-  localparam int unsigned PHASE_W   = 16;
-  localparam int unsigned EXP_W     = 7;
-  localparam int unsigned MANT_W    = 16;
+  localparam int unsigned SC_W = 12;
+  localparam int unsigned PRB_W = 9;
+  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned SYM_W = 4;
+  localparam int unsigned USER_W = 4;
+  localparam int unsigned PORT_W = 2;
+  localparam int unsigned PIDX_W = 2;
+  localparam int unsigned RSLOT_W = 5;
+  localparam int unsigned SEG_W = 8;
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned EPOCH_W = 3;
+  localparam int unsigned BEATS_W = 13;
+  localparam int unsigned PHASE_W = 16;
+  localparam int unsigned EXP_W = 7;
+  localparam int unsigned MANT_W = 16;
   localparam int unsigned DMA_TAG_W = 12;
   localparam int unsigned DMA_LEN_W = 10;
 
-  typedef logic [SC_W-1:0]      sc_t;
-  typedef logic [PRB_W-1:0]     prb_t;
-  typedef logic [SLOT_W-1:0]    slot_t;
-  typedef logic [SYM_W-1:0]     sym_t;
-  typedef logic [USER_W-1:0]    user_t;
-  typedef logic [PORT_W-1:0]    port_t;
-  typedef logic [PIDX_W-1:0]    pidx_t;
-  typedef logic                 ctx_t;
-  typedef logic [RSLOT_W-1:0]   rslot_t;
-  typedef logic [SEG_W-1:0]     seg_t;
-  typedef logic [ADDR_W-1:0]    addr_t;
-  typedef logic [EPOCH_W-1:0]   epoch_t;
-  typedef logic [BEATS_W-1:0]   beats_t;
+  typedef logic [SC_W-1:0] sc_t;
+  typedef logic [PRB_W-1:0] prb_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SYM_W-1:0] sym_t;
+  typedef logic [USER_W-1:0] user_t;
+  typedef logic [PORT_W-1:0] port_t;
+  typedef logic [PIDX_W-1:0] pidx_t;
+  typedef logic ctx_t;
+  typedef logic [RSLOT_W-1:0] rslot_t;
+  typedef logic [SEG_W-1:0] seg_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [BEATS_W-1:0] beats_t;
   typedef logic signed [PHASE_W-1:0] phase_t;
-  typedef logic signed [EXP_W-1:0]   bfp_exp_t;
-  typedef logic [MANT_W-1:0]    mant_t;
+  typedef logic signed [EXP_W-1:0] bfp_exp_t;
+  typedef logic [MANT_W-1:0] mant_t;
 
   // Complex sample, I in the low half as on the streams
   typedef struct packed {
@@ -173,49 +173,49 @@ package tce_pkg;
 
   // Record codes (fault records below 0x40, count records from 0x40)
   typedef enum logic [7:0] {
-    REC_NONE            = 8'h00,
-    REC_NO_JOB          = 8'h01,
-    REC_JOB_INVALID     = 8'h02,
-    REC_USER_INVALID    = 8'h03,
-    REC_SYM_MISSING     = 8'h04,
-    REC_SYM_SHORT       = 8'h05,
-    REC_SYM_LONG        = 8'h06,
-    REC_SYM_DUP         = 8'h07,
-    REC_SYM_LATE        = 8'h08,
-    REC_PILOT_LATE      = 8'h09,
-    REC_PILOT_LOST      = 8'h0A,
-    REC_DESC_ERROR      = 8'h0B,
-    REC_PILOT_ERROR     = 8'h0C,
-    REC_BANK_ERROR      = 8'h0D,
-    REC_REPORT_ERROR    = 8'h0E,
-    REC_ECC_PILOT       = 8'h0F,
-    REC_ECC_DATA        = 8'h10,
-    REC_DEADLINE        = 8'h11,
-    REC_RING_FULL       = 8'h12,
-    REC_SW_ABORT_USER   = 8'h13,
-    REC_SW_ABORT_SLOT   = 8'h14,
-    REC_FALLBACK        = 8'h15,
-    REC_SHARED_FLAGGED  = 8'h16,
-    REC_JOB_LATE        = 8'h17,
-    REC_COUNT_NO_JOB    = 8'h40,
-    REC_COUNT_SYMBOL    = 8'h41,
-    REC_COUNT_ABORTED   = 8'h42,
-    REC_COUNT_FLUSHED   = 8'h43,
-    REC_COUNT_INVALID   = 8'h44
+    REC_NONE           = 8'h00,
+    REC_NO_JOB         = 8'h01,
+    REC_JOB_INVALID    = 8'h02,
+    REC_USER_INVALID   = 8'h03,
+    REC_SYM_MISSING    = 8'h04,
+    REC_SYM_SHORT      = 8'h05,
+    REC_SYM_LONG       = 8'h06,
+    REC_SYM_DUP        = 8'h07,
+    REC_SYM_LATE       = 8'h08,
+    REC_PILOT_LATE     = 8'h09,
+    REC_PILOT_LOST     = 8'h0A,
+    REC_DESC_ERROR     = 8'h0B,
+    REC_PILOT_ERROR    = 8'h0C,
+    REC_BANK_ERROR     = 8'h0D,
+    REC_REPORT_ERROR   = 8'h0E,
+    REC_ECC_PILOT      = 8'h0F,
+    REC_ECC_DATA       = 8'h10,
+    REC_DEADLINE       = 8'h11,
+    REC_RING_FULL      = 8'h12,
+    REC_SW_ABORT_USER  = 8'h13,
+    REC_SW_ABORT_SLOT  = 8'h14,
+    REC_FALLBACK       = 8'h15,
+    REC_SHARED_FLAGGED = 8'h16,
+    REC_JOB_LATE       = 8'h17,
+    REC_COUNT_NO_JOB   = 8'h40,
+    REC_COUNT_SYMBOL   = 8'h41,
+    REC_COUNT_ABORTED  = 8'h42,
+    REC_COUNT_FLUSHED  = 8'h43,
+    REC_COUNT_INVALID  = 8'h44
   } rec_code_e;
 
   // User rejection reasons (descriptor validation)
   typedef enum logic [3:0] {
-    REJ_NONE          = 4'd0,
-    REJ_PRB_RANGE     = 4'd1,
-    REJ_ZERO_PRB      = 4'd2,
-    REJ_LAYERS        = 4'd3,
-    REJ_PORT_COLLIDE  = 4'd4,
-    REJ_NOT_ORTHO     = 4'd5,
-    REJ_SYM_RANGE     = 4'd6,
-    REJ_NO_PILOT      = 4'd7,
-    REJ_UNSUPPORTED   = 4'd8,
-    REJ_PILOT_COUNT   = 4'd9
+    REJ_NONE         = 4'd0,
+    REJ_PRB_RANGE    = 4'd1,
+    REJ_ZERO_PRB     = 4'd2,
+    REJ_LAYERS       = 4'd3,
+    REJ_PORT_COLLIDE = 4'd4,
+    REJ_NOT_ORTHO    = 4'd5,
+    REJ_SYM_RANGE    = 4'd6,
+    REJ_NO_PILOT     = 4'd7,
+    REJ_UNSUPPORTED  = 4'd8,
+    REJ_PILOT_COUNT  = 4'd9
   } reject_e;
 
   // --------------------------------------------------------------------------
@@ -245,25 +245,25 @@ package tce_pkg;
 
   // User entry, first beat
   typedef struct packed {
-    logic [47:0] reserved;
+    logic [47:0]     reserved;
     logic [3:0][3:0] cshift;
-    logic [3:0]  cover_code;
-    logic        reserved_a;
-    logic [2:0]  est_policy;
-    logic [1:0]  reserved_b;
-    logic [1:0]  rx_mode;
-    logic        reserved_c;
-    logic [2:0]  comb_offset;
-    logic [1:0]  reserved_d;
-    logic [1:0]  comb;
-    logic        reserved_e;
-    logic [2:0]  layers;
-    logic [3:0]  sym_last;
-    logic [3:0]  sym_first;
-    logic [6:0]  reserved_f;
-    logic [8:0]  prb_count;
-    logic [6:0]  reserved_g;
-    logic [8:0]  prb_start;
+    logic [3:0]      cover_code;
+    logic            reserved_a;
+    logic [2:0]      est_policy;
+    logic [1:0]      reserved_b;
+    logic [1:0]      rx_mode;
+    logic            reserved_c;
+    logic [2:0]      comb_offset;
+    logic [1:0]      reserved_d;
+    logic [1:0]      comb;
+    logic            reserved_e;
+    logic [2:0]      layers;
+    logic [3:0]      sym_last;
+    logic [3:0]      sym_first;
+    logic [6:0]      reserved_f;
+    logic [8:0]      prb_count;
+    logic [6:0]      reserved_g;
+    logic [8:0]      prb_start;
   } desc_user_a_t;
 
   // User entry, second beat
@@ -290,49 +290,49 @@ package tce_pkg;
   // Job context, held by tce_job and read by every unit
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic          valid;
-    reject_e       reject;
-    prb_t          prb_start;
-    prb_t          prb_count;
-    sym_t          sym_first;
-    sym_t          sym_last;
-    logic [2:0]    layers;
-    comb_e         comb;
-    logic [2:0]    comb_offset;
-    logic [3:0]    cover_code;
+    logic            valid;
+    reject_e         reject;
+    prb_t            prb_start;
+    prb_t            prb_count;
+    sym_t            sym_first;
+    sym_t            sym_last;
+    logic [2:0]      layers;
+    comb_e           comb;
+    logic [2:0]      comb_offset;
+    logic [3:0]      cover_code;
     logic [3:0][3:0] cshift;
-    rx_mode_e      rx_mode;
-    est_policy_e   est_policy;
-    addr_t         pilot_addr;
-    addr_t         report_addr;
-    logic [SC_W:0] pilot_count;
+    rx_mode_e        rx_mode;
+    est_policy_e     est_policy;
+    addr_t           pilot_addr;
+    addr_t           report_addr;
+    logic [SC_W:0]   pilot_count;
     logic [SC_W-1:0] pilot_base;
-    logic          group_multi;
+    logic            group_multi;
   } user_cfg_t;
 
   typedef struct packed {
-    logic          valid;
-    logic          loaded;
-    logic          slot_ended;
-    epoch_t        epoch;
-    slot_t         slot;
-    logic [31:0]   job_id;
-    logic [31:0]   deadline;
-    prb_t          carrier_prb;
-    logic [13:0]   pilot_mask;
-    logic          causal;
-    logic [4:0]    num_users;
-    logic [8:0]    num_seg;
+    logic                      valid;
+    logic                      loaded;
+    logic                      slot_ended;
+    epoch_t                    epoch;
+    slot_t                     slot;
+    logic [31:0]               job_id;
+    logic [31:0]               deadline;
+    prb_t                      carrier_prb;
+    logic [13:0]               pilot_mask;
+    logic                      causal;
+    logic [4:0]                num_users;
+    logic [8:0]                num_seg;
     user_cfg_t [MAX_USERS-1:0] users;
   } ctx_cfg_t;
 
   // Segment table entry, one per segment of a context in ascending PRB order
   typedef struct packed {
-    prb_t          prb_first;
-    logic [1:0]    prb_count;
-    sym_t          sym_first;
-    sym_t          sym_last;
-    logic [MAX_LAYERS-1:0] layer_valid;
+    prb_t                   prb_first;
+    logic [1:0]             prb_count;
+    sym_t                   sym_first;
+    sym_t                   sym_last;
+    logic [MAX_LAYERS-1:0]  layer_valid;
     user_t [MAX_LAYERS-1:0] layer_user;
     port_t [MAX_LAYERS-1:0] layer_port;
   } seg_entry_t;
@@ -348,9 +348,9 @@ package tce_pkg;
 
   // Ingress to ring, one beat a cycle, never stalled
   typedef struct packed {
-    rslot_t             rslot;
-    sc_t                sc;
-    logic               group;
+    rslot_t                          rslot;
+    sc_t                             sc;
+    logic                            group;
     cplx16_t [GROUP_ANT-1:0] sample;
   } ring_wr_t;
 
@@ -368,180 +368,180 @@ package tce_pkg;
 
   // Pilot symbol beats forwarded by ingress for the measurement pass
   typedef struct packed {
-    ctx_t               ctx;
-    sym_t               sym;
-    pidx_t              pidx;
-    sc_t                sc;
-    logic               group;
-    logic               last;
+    ctx_t                            ctx;
+    sym_t                            sym;
+    pidx_t                           pidx;
+    sc_t                             sc;
+    logic                            group;
+    logic                            last;
     cplx16_t [GROUP_ANT-1:0] sample;
   } meas_beat_t;
 
   // One event per symbol of every slot, in order, from ingress
   typedef struct packed {
-    ctx_t         ctx;
-    logic         has_job;
-    slot_t        slot;
-    sym_t         sym;
-    rslot_t       rslot;
-    logic         in_ring;
-    logic         is_pilot;
-    pidx_t        pidx;
-    sym_status_e  status;
-    beats_t       beats;
-    logic         slot_end;
+    ctx_t        ctx;
+    logic        has_job;
+    slot_t       slot;
+    sym_t        sym;
+    rslot_t      rslot;
+    logic        in_ring;
+    logic        is_pilot;
+    pidx_t       pidx;
+    sym_status_e status;
+    beats_t      beats;
+    logic        slot_end;
   } sym_event_t;
 
   // Per-port LS estimate at its input position (measurement pass, 4 antennas)
   typedef struct packed {
-    ctx_t         ctx;
-    user_t        user;
-    port_t        port;
-    pidx_t        pidx;
-    sc_t          sc;
-    logic         group;
-    logic         first;
-    logic         last;
+    ctx_t                    ctx;
+    user_t                   user;
+    port_t                   port;
+    pidx_t                   pidx;
+    sc_t                     sc;
+    logic                    group;
+    logic                    first;
+    logic                    last;
     cplx16_t [GROUP_ANT-1:0] h;
   } meas_est_t;
 
   // Per-port LS estimate from the estimation pass (8 antennas)
   typedef struct packed {
-    ctx_t         ctx;
-    user_t        user;
-    port_t        port;
-    pidx_t        pidx;
-    sym_t         sym;
-    sc_t          sc;
-    logic         first;
-    logic         last;
-    logic         fault;
+    ctx_t                  ctx;
+    user_t                 user;
+    port_t                 port;
+    pidx_t                 pidx;
+    sym_t                  sym;
+    sc_t                   sc;
+    logic                  first;
+    logic                  last;
+    logic                  fault;
     cplx16_t [MAX_ANT-1:0] h;
   } ls_est_t;
 
   // Pilot RE for the statistics: received sample and every port on the RE
   typedef struct packed {
-    ctx_t         ctx;
-    pidx_t        pidx;
-    sym_t         sym;
-    sc_t          sc;
-    logic         last;
-    logic         fault;
-    cplx16_t [MAX_ANT-1:0]   y;
-    logic [MAX_PORTS-1:0]    port_valid;
-    user_t [MAX_PORTS-1:0]   port_user;
-    port_t [MAX_PORTS-1:0]   port_idx;
-    cplx16_t [MAX_PORTS-1:0] pilot;
+    ctx_t                                 ctx;
+    pidx_t                                pidx;
+    sym_t                                 sym;
+    sc_t                                  sc;
+    logic                                 last;
+    logic                                 fault;
+    cplx16_t [MAX_ANT-1:0]                y;
+    logic [MAX_PORTS-1:0]                 port_valid;
+    user_t [MAX_PORTS-1:0]                port_user;
+    port_t [MAX_PORTS-1:0]                port_idx;
+    cplx16_t [MAX_PORTS-1:0]              pilot;
     cplx16_t [MAX_PORTS-1:0][MAX_ANT-1:0] h_ls;
   } stats_re_t;
 
   // Channel estimate, one subcarrier of every antenna for one port
   typedef struct packed {
-    ctx_t         ctx;
-    user_t        user;
-    port_t        port;
-    pidx_t        pidx;
-    sym_t         sym;
-    sc_t          sc;
-    logic         first;
-    logic         last;
-    logic         fault;
+    ctx_t                  ctx;
+    user_t                 user;
+    port_t                 port;
+    pidx_t                 pidx;
+    sym_t                  sym;
+    sc_t                   sc;
+    logic                  first;
+    logic                  last;
+    logic                  fault;
     cplx16_t [MAX_ANT-1:0] h;
   } chan_est_t;
 
   // Per-port timing ramp, fixed at the first pilot symbol of the slot
   typedef struct packed {
-    ctx_t         ctx;
-    user_t        user;
-    port_t        port;
-    phase_t       phase_step;
+    ctx_t   ctx;
+    user_t  user;
+    port_t  port;
+    phase_t phase_step;
   } timing_t;
 
   // Segment record from the statistics to the solver
   typedef struct packed {
-    ctx_t         ctx;
-    pidx_t        pidx;
-    sym_t         sym;
-    seg_t         seg;
-    seg_entry_t   entry;
+    ctx_t                                  ctx;
+    pidx_t                                 pidx;
+    sym_t                                  sym;
+    seg_t                                  seg;
+    seg_entry_t                            entry;
     cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] h_mean;
-    bfp_exp_t     h_exp;
-    mant_t        noise_mant;
-    bfp_exp_t     noise_exp;
-    cplx24_t [35:0] cov;
-    bfp_exp_t     cov_exp;
-    phase_t [MAX_LAYERS-1:0] phase_step;
-    logic [MAX_LAYERS-1:0] layer_fault;
-    logic         last;
+    bfp_exp_t                              h_exp;
+    mant_t                                 noise_mant;
+    bfp_exp_t                              noise_exp;
+    cplx24_t [35:0]                        cov;
+    bfp_exp_t                              cov_exp;
+    phase_t [MAX_LAYERS-1:0]               phase_step;
+    logic [MAX_LAYERS-1:0]                 layer_fault;
+    logic                                  last;
   } seg_rec_t;
 
   // Weight record from the solver to the weight store
   typedef struct packed {
-    ctx_t         ctx;
-    pidx_t        pidx;
-    sym_t         sym;
-    seg_t         seg;
-    seg_entry_t   entry;
+    ctx_t                                  ctx;
+    pidx_t                                 pidx;
+    sym_t                                  sym;
+    seg_t                                  seg;
+    seg_entry_t                            entry;
     cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] w;
-    bfp_exp_t     w_exp;
-    mant_t [MAX_LAYERS-1:0]    nv_mant;
-    bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
-    phase_t [MAX_LAYERS-1:0]   phase_step;
-    logic [MAX_LAYERS-1:0]     layer_fault;
-    logic         fallback;
-    logic         last;
+    bfp_exp_t                              w_exp;
+    mant_t [MAX_LAYERS-1:0]                nv_mant;
+    bfp_exp_t [MAX_LAYERS-1:0]             nv_exp;
+    phase_t [MAX_LAYERS-1:0]               phase_step;
+    logic [MAX_LAYERS-1:0]                 layer_fault;
+    logic                                  fallback;
+    logic                                  last;
   } wt_rec_t;
 
   // Fault or count event to the record queue
   typedef struct packed {
-    rec_code_e    code;
-    ctx_t         ctx;
-    slot_t        slot;
-    logic         all_users;
-    user_t        user;
-    sym_t         sym;
-    logic [31:0]  count;
+    rec_code_e   code;
+    ctx_t        ctx;
+    slot_t       slot;
+    logic        all_users;
+    user_t       user;
+    sym_t        sym;
+    logic [31:0] count;
   } rec_event_t;
 
   // Abort request to tce_job
   typedef struct packed {
-    ctx_t                  ctx;
-    logic [MAX_USERS-1:0]  users;
-    rec_code_e             code;
+    ctx_t                 ctx;
+    logic [MAX_USERS-1:0] users;
+    rec_code_e            code;
   } abort_req_t;
 
   // Pilot fetch completion from tce_ls to tce_job
   typedef struct packed {
-    ctx_t   ctx;
-    user_t  user;
-    pidx_t  pidx;
-    logic   error;
+    ctx_t  ctx;
+    user_t user;
+    pidx_t pidx;
+    logic  error;
   } pilot_done_t;
 
   // --------------------------------------------------------------------------
   // DMA client interfaces
   // --------------------------------------------------------------------------
   typedef struct packed {
-    addr_t                 addr;
-    logic [DMA_LEN_W-1:0]  beats;
-    logic [DMA_TAG_W-1:0]  tag;
+    addr_t                addr;
+    logic [DMA_LEN_W-1:0] beats;
+    logic [DMA_TAG_W-1:0] tag;
   } dma_req_t;
 
   typedef struct packed {
-    logic [127:0]          data;
-    logic [DMA_TAG_W-1:0]  tag;
-    logic                  last;
-    logic                  error;
+    logic [127:0]         data;
+    logic [DMA_TAG_W-1:0] tag;
+    logic                 last;
+    logic                 error;
   } dma_rd_rsp_t;
 
   typedef struct packed {
-    logic [127:0]          data;
-    logic                  last;
+    logic [127:0] data;
+    logic         last;
   } dma_wr_data_t;
 
   typedef struct packed {
-    logic [DMA_TAG_W-1:0]  tag;
-    logic                  error;
+    logic [DMA_TAG_W-1:0] tag;
+    logic                 error;
   } dma_wr_rsp_t;
 
   // Pilot fetch tag layout
@@ -556,7 +556,7 @@ package tce_pkg;
   // --------------------------------------------------------------------------
   // AXI4 (128-bit data) and AXI4-Lite (32-bit data) structs
   // --------------------------------------------------------------------------
-  localparam int unsigned AXI_ID_W   = 4;
+  localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_DATA_W = 128;
   localparam int unsigned AXIL_ADDR_W = 12;
 
@@ -600,13 +600,13 @@ package tce_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic    aw_ready;
-    logic    w_ready;
-    axi_b_t  b;
-    logic    b_valid;
-    logic    ar_ready;
-    axi_r_t  r;
-    logic    r_valid;
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
   } axi_rsp_t;
 
   typedef struct packed {
@@ -634,7 +634,7 @@ package tce_pkg;
     logic        r_valid;
   } axil_rsp_t;
 
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
@@ -642,21 +642,21 @@ package tce_pkg;
   // Output stream sideband
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [4:0]       reserved;
-    logic             aborted;
-    logic             erasure;
-    logic             fallback;
-    logic [3:0][7:0]  noise_scale;
-    sc_t              first_sc;
-    sym_t             sym;
-    slot_t            slot;
+    logic [4:0]      reserved;
+    logic            aborted;
+    logic            erasure;
+    logic            fallback;
+    logic [3:0][7:0] noise_scale;
+    sc_t             first_sc;
+    sym_t            sym;
+    slot_t           slot;
   } eq_tuser_t;
 
   typedef struct packed {
-    logic [2:0]  reserved;
-    logic        group;
-    sym_t        sym;
-    slot_t       slot;
+    logic [2:0] reserved;
+    logic       group;
+    sym_t       sym;
+    slot_t      slot;
   } iq_tuser_t;
 
   localparam logic [7:0] NOISE_SCALE_ERASURE = 8'hFF;
@@ -664,126 +664,126 @@ package tce_pkg;
   // --------------------------------------------------------------------------
   // Register map (byte addresses on s_axil)
   // --------------------------------------------------------------------------
-  localparam logic [AXIL_ADDR_W-1:0] REG_ID            = 12'h000;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL          = 12'h004;
-  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS        = 12'h008;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE    = 12'h00C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS    = 12'h010;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DOORBELL_LO   = 12'h014;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DOORBELL_HI   = 12'h018;
-  localparam logic [AXIL_ADDR_W-1:0] REG_QUEUE_STATUS  = 12'h01C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_ABORT         = 12'h020;
-  localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_TIMER    = 12'h024;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h00C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DOORBELL_LO = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DOORBELL_HI = 12'h018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_QUEUE_STATUS = 12'h01C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ABORT = 12'h020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_TIMER = 12'h024;
   localparam logic [AXIL_ADDR_W-1:0] REG_SYMBOL_PERIOD = 12'h028;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LATE_MARGIN   = 12'h02C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_DEADLINE      = 12'h030;
-  localparam logic [AXIL_ADDR_W-1:0] REG_RETRY_LIMIT   = 12'h034;
-  localparam logic [AXIL_ADDR_W-1:0] REG_JOB_STATUS    = 12'h038;
-  localparam logic [AXIL_ADDR_W-1:0] REG_REJECT        = 12'h03C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_REC_BASE_LO   = 12'h040;
-  localparam logic [AXIL_ADDR_W-1:0] REG_REC_BASE_HI   = 12'h044;
-  localparam logic [AXIL_ADDR_W-1:0] REG_REC_SIZE      = 12'h048;
-  localparam logic [AXIL_ADDR_W-1:0] REG_REC_WR_PTR    = 12'h04C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_REC_RD_PTR    = 12'h050;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ECC_CORR  = 12'h060;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LATE_MARGIN = 12'h02C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DEADLINE = 12'h030;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RETRY_LIMIT = 12'h034;
+  localparam logic [AXIL_ADDR_W-1:0] REG_JOB_STATUS = 12'h038;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REJECT = 12'h03C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REC_BASE_LO = 12'h040;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REC_BASE_HI = 12'h044;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REC_SIZE = 12'h048;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REC_WR_PTR = 12'h04C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REC_RD_PTR = 12'h050;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ECC_CORR = 12'h060;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_ECC_UNCORR = 12'h064;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_SATURATE  = 12'h068;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DROPPED   = 12'h06C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_IDLE      = 12'h070;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_REC_LOST  = 12'h074;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_SATURATE = 12'h068;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DROPPED = 12'h06C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_IDLE = 12'h070;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_REC_LOST = 12'h074;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_JOBS_DONE = 12'h078;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_JOBS_REJ  = 12'h07C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DMA_ERR   = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_JOBS_REJ = 12'h07C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DMA_ERR = 12'h080;
 
   localparam logic [31:0] TCE_ID_VALUE = 32'h5443_4501;
 
   // Interrupt status bits
-  localparam int unsigned IRQ_RECORD     = 0;
-  localparam int unsigned IRQ_REC_FULL   = 1;
-  localparam int unsigned IRQ_REC_LOST   = 2;
-  localparam int unsigned IRQ_JOB_DONE   = 3;
+  localparam int unsigned IRQ_RECORD = 0;
+  localparam int unsigned IRQ_REC_FULL = 1;
+  localparam int unsigned IRQ_REC_LOST = 2;
+  localparam int unsigned IRQ_JOB_DONE = 3;
   localparam int unsigned IRQ_JOB_REJECT = 4;
-  localparam int unsigned IRQ_QUEUE_OVF  = 5;
+  localparam int unsigned IRQ_QUEUE_OVF = 5;
   localparam int unsigned IRQ_SOFT_RESET = 6;
-  localparam int unsigned IRQ_DMA_ERROR  = 7;
+  localparam int unsigned IRQ_DMA_ERROR = 7;
 
   // Reset values of the timing registers
   localparam logic [31:0] SYMBOL_PERIOD_RESET = 32'd13166;
-  localparam logic [31:0] LATE_MARGIN_RESET   = 32'd2048;
-  localparam logic [31:0] DEADLINE_RESET      = 32'd53000;
-  localparam logic [31:0] RETRY_LIMIT_RESET   = 32'd2;
+  localparam logic [31:0] LATE_MARGIN_RESET = 32'd2048;
+  localparam logic [31:0] DEADLINE_RESET = 32'd53000;
+  localparam logic [31:0] RETRY_LIMIT_RESET = 32'd2;
 
 
   // --------------------------------------------------------------------------
   // Register fields seen by the units, and status returned to the registers
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic          enable;
-    logic [31:0]   symbol_period;
-    logic [31:0]   late_margin;
-    logic [31:0]   deadline;
-    logic [3:0]    retry_limit;
-    slot_t         timer_slot;
-    logic          timer_slot_write;
-    addr_t         rec_base;
-    logic [15:0]   rec_size;
-    logic [15:0]   rec_rd_ptr;
-    logic [1:0]    ecc_inject_mode;
-    sc_t           ecc_inject_sc;
-    logic          ecc_inject_arm;
+    logic        enable;
+    logic [31:0] symbol_period;
+    logic [31:0] late_margin;
+    logic [31:0] deadline;
+    logic [3:0]  retry_limit;
+    slot_t       timer_slot;
+    logic        timer_slot_write;
+    addr_t       rec_base;
+    logic [15:0] rec_size;
+    logic [15:0] rec_rd_ptr;
+    logic [1:0]  ecc_inject_mode;
+    sc_t         ecc_inject_sc;
+    logic        ecc_inject_arm;
   } tce_ctrl_t;
 
   typedef struct packed {
-    logic [15:0]   rec_wr_ptr;
-    logic [31:0]   cnt_ecc_corr;
-    logic [31:0]   cnt_ecc_uncorr;
-    logic [31:0]   cnt_saturate;
-    logic [31:0]   cnt_dropped;
-    logic [31:0]   cnt_idle;
-    logic [31:0]   cnt_rec_lost;
-    logic [31:0]   cnt_dma_err;
-    logic          irq_record;
-    logic          irq_rec_full;
-    logic          irq_rec_lost;
-    logic          irq_dma_error;
+    logic [15:0] rec_wr_ptr;
+    logic [31:0] cnt_ecc_corr;
+    logic [31:0] cnt_ecc_uncorr;
+    logic [31:0] cnt_saturate;
+    logic [31:0] cnt_dropped;
+    logic [31:0] cnt_idle;
+    logic [31:0] cnt_rec_lost;
+    logic [31:0] cnt_dma_err;
+    logic        irq_record;
+    logic        irq_rec_full;
+    logic        irq_rec_lost;
+    logic        irq_dma_error;
   } tce_stat_t;
 
   // Record event sources, in fixed priority order at tce_ras
-  localparam int unsigned REC_SRC_JOB     = 0;
+  localparam int unsigned REC_SRC_JOB = 0;
   localparam int unsigned REC_SRC_INGRESS = 1;
-  localparam int unsigned REC_SRC_LS      = 2;
-  localparam int unsigned REC_SRC_SOLVE   = 3;
-  localparam int unsigned REC_SRC_EQ      = 4;
-  localparam int unsigned NUM_REC_SRC     = 5;
+  localparam int unsigned REC_SRC_LS = 2;
+  localparam int unsigned REC_SRC_SOLVE = 3;
+  localparam int unsigned REC_SRC_EQ = 4;
+  localparam int unsigned NUM_REC_SRC = 5;
 
   // Saturation event sources
-  localparam int unsigned SAT_SRC_LS      = 0;
+  localparam int unsigned SAT_SRC_LS = 0;
   localparam int unsigned SAT_SRC_FINTERP = 1;
-  localparam int unsigned SAT_SRC_STATS   = 2;
-  localparam int unsigned SAT_SRC_SOLVE   = 3;
-  localparam int unsigned SAT_SRC_EQ      = 4;
-  localparam int unsigned NUM_SAT_SRC     = 5;
+  localparam int unsigned SAT_SRC_STATS = 2;
+  localparam int unsigned SAT_SRC_SOLVE = 3;
+  localparam int unsigned SAT_SRC_EQ = 4;
+  localparam int unsigned NUM_SAT_SRC = 5;
 
   // Busy sources collected for context release
-  localparam int unsigned BUSY_INGRESS    = 0;
-  localparam int unsigned BUSY_LS         = 1;
-  localparam int unsigned BUSY_FINTERP    = 2;
-  localparam int unsigned BUSY_STATS      = 3;
-  localparam int unsigned BUSY_SOLVE      = 4;
-  localparam int unsigned BUSY_EQ         = 5;
-  localparam int unsigned BUSY_DMA        = 6;
-  localparam int unsigned NUM_BUSY        = 7;
+  localparam int unsigned BUSY_INGRESS = 0;
+  localparam int unsigned BUSY_LS = 1;
+  localparam int unsigned BUSY_FINTERP = 2;
+  localparam int unsigned BUSY_STATS = 3;
+  localparam int unsigned BUSY_SOLVE = 4;
+  localparam int unsigned BUSY_EQ = 5;
+  localparam int unsigned BUSY_DMA = 6;
+  localparam int unsigned NUM_BUSY = 7;
 
   // DMA clients
-  localparam int unsigned DMA_RD_DESC     = 0;
-  localparam int unsigned DMA_RD_PILOT    = 1;
-  localparam int unsigned DMA_RD_BANK     = 2;
-  localparam int unsigned DMA_NUM_RD      = 3;
-  localparam int unsigned DMA_WR_RECORD   = 0;
-  localparam int unsigned DMA_WR_REPORT   = 1;
-  localparam int unsigned DMA_NUM_WR      = 2;
+  localparam int unsigned DMA_RD_DESC = 0;
+  localparam int unsigned DMA_RD_PILOT = 1;
+  localparam int unsigned DMA_RD_BANK = 2;
+  localparam int unsigned DMA_NUM_RD = 3;
+  localparam int unsigned DMA_WR_RECORD = 0;
+  localparam int unsigned DMA_WR_REPORT = 1;
+  localparam int unsigned DMA_NUM_WR = 2;
 
-  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_INJECT    = 12'h090;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_INJECT = 12'h090;
 
   // --------------------------------------------------------------------------
   // Helpers
