@@ -134,6 +134,9 @@ Stream state (the last position, its estimate and its fault flag) is held per
 position, so no state has to be cleared between passes. Estimation passes
 arrive one at a time, so the same (user, port) of two contexts never overlap.
 
+In the testbench, with ready always high, 1,920 outputs of two passes left
+in 1,928 cycles.
+
 Flush and busy
 --------------
 

@@ -203,7 +203,7 @@ of the beat's subcarrier and sends one meas_est for every lane whose estimate
 completes on that subcarrier, in lane order, with the beat's group. A beat of
 group 1 reuses the pilot values read for group 0 of the same subcarrier.
 Despread sums are kept per antenna group. The pass never stalls. The first
-estimate of a beat leaves about 20 cycles after the beat, and a short output queue
+estimate of a beat leaves 22 cycles after the beat, and a short output queue
 sends the estimates of one beat in the following cycles, one a cycle.
 
 A beat is recognized as the first of a symbol when its context or symbol
@@ -225,12 +225,13 @@ When the status is not SYM_OK, the users were aborted by tce_ingress, so the
 pass reads nothing and only releases the ring slot.
 
 A pass walks the subcarriers from 0 to the highest subcarrier of any accepted
-user. It skips a subcarrier outside every allocation in one cycle and reads
-every other one once, in increasing order, from the ring slot rslot. Pilot
-values are read one lane a cycle, so an RE with n lanes costs about n cycles.
-Up to eight ring reads are in flight, and a read is issued only when the RE
-window and the estimate queues have room for everything in flight. For every
-RE read it sends one stats_re:
+user, one a cycle, through the lane decode. Subcarriers outside every
+allocation are dropped there, and every other one is read once, in
+increasing order, from the ring slot rslot. Pilot values are read one lane a
+cycle, so an RE with n lanes costs about n cycles. Up to eight ring reads are
+in flight, and a read is issued only when the RE window and the estimate
+queues have room for everything in flight. For every RE read it sends one
+stats_re:
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +292,15 @@ flush. The estimation side lowers its part of busy[c] in the cycle after the
 flush, and the measurement side once its pipeline has drained, within 64
 cycles. A flush never releases a ring slot. The pilot store contents of a
 flushed context are kept.
+
+Throughput
+----------
+
+The testbench measures a full carrier of 273 PRBs with four single-port users
+sharing a comb of factor 2, so every pilot RE has four lanes. The measurement
+beats arrive back to back without tripping the pilot read assertion, and the
+estimation pass takes 6,556 cycles from its first ring read to its release,
+with no back-pressure from the ring or the consumers.
 
 Reset
 -----
