@@ -211,8 +211,9 @@ User records are formed only while ctx_cfg of the job's context is valid and
 has the epoch captured at the binding; otherwise only the fault record is
 written. When the queue is full, jobs that arrive from the symbol tracker
 are lost, and the event emitter waits instead of dropping anything. The
-tracker adds at most three jobs a cycle, and the queue only fills when a
-source changes slot or symbol fields on nearly every beat.
+tracker adds at most two jobs a cycle, the emitter waits for four free
+entries, and the queue only fills when a source changes slot or symbol
+fields on nearly every beat.
 
 Sample counters
 ---------------
@@ -247,14 +248,14 @@ Latency
    :header-rows: 1
 
    * - Path
-     - Cycles
-   * - beat accepted to ring_wr and meas_beat valid
+     - Cycles after the beat is on s_axis_iq
+   * - ring_wr and meas_beat valid
      - 2
-   * - beat accepted to idle_inc and drop_inc
+   * - idle_inc and drop_inc
      - 2
-   * - deciding beat to symbol event, table free
-     - 3 to 4
-   * - tick to the last event of the old slot
+   * - symbol event of the symbol that this beat decides
+     - 3, or more while earlier events of the slot wait
+   * - tick on slot_tick to the last event of the old slot
      - up to 17
    * - record job to record event
      - 1 for a fault record, then two cycles a user
