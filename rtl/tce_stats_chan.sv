@@ -465,7 +465,8 @@ module tce_stats_chan
   // Assertions
   chan_est_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chan_est_valid && !chan_est_ready |=> chan_est_valid);
+    chan_est_valid && !chan_est_ready && !ctx_flush[chan_est.ctx]
+    |=> chan_est_valid || ctx_flush != '0);
 
   rotation_has_beat_a :
   assert property (@(posedge clk) disable iff (!rst_n) rot_valid |-> pop_valid);

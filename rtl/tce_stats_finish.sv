@@ -280,13 +280,21 @@ module tce_stats_finish
     lay_s2_q <= X_W'(fin_rd_data[CHAN_WORD_W-1-:S2_W]) * X_W'(12 * int'(cur_entry_q.prb_count));
   end
 
+  // Products are ready two cycles after the read
+  logic       rd_valid_q;
+  logic [1:0] rd_layer_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd_valid_q  <= 1'b0;
+      rd_layer_q  <= '0;
       lay_valid_q <= 1'b0;
       lay_layer_q <= '0;
     end else begin
-      lay_valid_q <= fin_rd_en;
-      lay_layer_q <= fin_rd_layer;
+      rd_valid_q  <= fin_rd_en;
+      rd_layer_q  <= fin_rd_layer;
+      lay_valid_q <= rd_valid_q;
+      lay_layer_q <= rd_layer_q;
     end
   end
 
@@ -550,7 +558,7 @@ module tce_stats_finish
           end
           F_LAYER: begin
             step_q <= step_q + 3'd1;
-            if (step_q == 3'(MAX_LAYERS + 1)) state_q <= F_TERMS;
+            if (step_q == 3'(MAX_LAYERS + 2)) state_q <= F_TERMS;
           end
           F_TERMS:    state_q <= F_PRODUCTS;
           F_PRODUCTS: state_q <= F_SUM;
@@ -590,9 +598,11 @@ module tce_stats_finish
   end
 
   assign res_pop = start || skip || (flush_res && state_q == F_IDLE);
-  assign head_release = (state_q == F_IDLE)
-                     && (head_stale || (skip && head_match) || start
-                         || (head_valid && ctx_flush[head_ctx]));
+  // The head is released once its four words have been read
+  assign head_release = ((state_q == F_IDLE)
+                         && (head_stale || (skip && head_match)
+                             || (head_valid && ctx_flush[head_ctx])))
+                     || ((state_q == F_LAYER) && (step_q == 3'(MAX_LAYERS + 2)) && !cur_flush);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sat_event <= 1'b0;

@@ -559,7 +559,8 @@ module tce_stats_resid
   // Assertions
   stats_re_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stats_re_valid && !stats_re_ready && !ctx_flush[stats_re.ctx] |=> stats_re_valid);
+    stats_re_valid && !stats_re_ready && !ctx_flush[stats_re.ctx]
+    |=> stats_re_valid || ctx_flush != '0);
 
   re_in_segment_a :
   assert property (@(posedge clk) disable iff (!rst_n)

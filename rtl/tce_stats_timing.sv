@@ -119,7 +119,7 @@ module tce_stats_timing
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q[0] <= meas_est_valid && !do_skip && !ctx_flush[meas_est.ctx];
+      valid_q[0] <= meas_est_valid && !ctx_flush[meas_est.ctx];
       for (int s = 1; s < 3; s++) begin
         valid_q[s] <= valid_q[s-1] && !ctx_flush[tag_q[s-1].ctx];
       end

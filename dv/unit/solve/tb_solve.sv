@@ -568,7 +568,7 @@ module tb_solve;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    process::self().srandom(seed);
     errors = 0;
     sent = 0;
     checked = 0;

@@ -1,0 +1,989 @@
+// Statistics testbench
+module tb_stats;
+  import tce_pkg::*;
+
+  localparam tce_cfg_t CFG = TCE_CFG;
+  localparam int NA = CFG.num_antennas;
+  localparam int NUM_GROUPS = (NA + 3) / 4;
+  localparam longint WATCHDOG_CYCLES = 400000;
+  localparam int A_TABLE[16] = '{
+      131072,
+      77376,
+      40884,
+      20753,
+      10417,
+      5213,
+      2607,
+      1304,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20,
+      10,
+      5
+  };
+
+  logic                      clk;
+  logic                      rst_n;
+  ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg;
+  logic        [NUM_CTX-1:0] ctx_flush;
+  logic                      meas_est_valid;
+  meas_est_t                 meas_est;
+  logic                      sym_event_valid;
+  sym_event_t                sym_event;
+  logic                      stats_re_valid;
+  logic                      stats_re_ready;
+  stats_re_t                 stats_re;
+  logic                      chan_est_valid;
+  logic                      chan_est_ready;
+  chan_est_t                 chan_est;
+  logic                      seg_rd_valid;
+  seg_rd_req_t               seg_rd_req;
+  seg_entry_t                seg_rd_entry;
+  logic                      seg_rec_valid;
+  logic                      seg_rec_ready;
+  seg_rec_t                  seg_rec;
+  logic                      sat_event;
+  logic        [NUM_CTX-1:0] busy;
+  int                        errors;
+
+  tce_stats #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_cfg        (ctx_cfg),
+      .ctx_flush      (ctx_flush),
+      .meas_est_valid (meas_est_valid),
+      .meas_est       (meas_est),
+      .sym_event_valid(sym_event_valid),
+      .sym_event      (sym_event),
+      .stats_re_valid (stats_re_valid),
+      .stats_re_ready (stats_re_ready),
+      .stats_re       (stats_re),
+      .chan_est_valid (chan_est_valid),
+      .chan_est_ready (chan_est_ready),
+      .chan_est       (chan_est),
+      .seg_rd_valid   (seg_rd_valid),
+      .seg_rd_req     (seg_rd_req),
+      .seg_rd_entry   (seg_rd_entry),
+      .seg_rec_valid  (seg_rec_valid),
+      .seg_rec_ready  (seg_rec_ready),
+      .seg_rec        (seg_rec),
+      .sat_event      (sat_event),
+      .busy           (busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // --------------------------------------------------------------------------
+  // Segment table, one cycle of read latency
+  // --------------------------------------------------------------------------
+  seg_entry_t seg_table[NUM_CTX][256];
+
+  always @(posedge clk) begin
+    if (seg_rd_valid) seg_rd_entry <= seg_table[seg_rd_req.ctx][seg_rd_req.seg];
+    else seg_rd_entry <= 'x;
+  end
+
+  // --------------------------------------------------------------------------
+  // Model helpers, written from the statistics specification
+  // --------------------------------------------------------------------------
+  function automatic longint rnd(longint value, int n);
+    if (n > 0) return (value + (64'sd1 <<< (n - 1))) >>> n;
+    return value <<< (-n);
+  endfunction
+
+  function automatic int bitlen(longint value);
+    int len;
+    len = 0;
+    for (int i = 0; i < 63; i++) if (value[i]) len = i + 1;
+    return len;
+  endfunction
+
+  function automatic longint sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
+
+  function automatic longint recip_table(int n);
+    return ((64'sd1 <<< 23) + n) / (2 * n);
+  endfunction
+
+  function automatic int vector_angle(longint re, longint im);
+    longint x, y, z, xn;
+    int k;
+    if (re == 0 && im == 0) return 0;
+    k = bitlen((re < 0 ? -re : re) > (im < 0 ? -im : im) ?
+               (re < 0 ? -re : re) : (im < 0 ? -im : im)) - 22;
+    if (k < 0) k = 0;
+    x = rnd(re, k);
+    y = rnd(im, k);
+    z = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      z = 1 << 19;
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (y >= 0) begin
+        xn = x + (y >>> i);
+        y  = y - (x >>> i);
+        z  = z + A_TABLE[i];
+      end else begin
+        xn = x - (y >>> i);
+        y  = y + (x >>> i);
+        z  = z - A_TABLE[i];
+      end
+      x = xn;
+    end
+    return int'($signed(16'(rnd(z, 4))));
+  endfunction
+
+  task automatic rotation(int theta, output longint c, output longint s);
+    longint x, y, z, xn;
+    int q, r;
+    theta = theta & 16'hFFFF;
+    q = ((theta + (1 << 13)) >> 14) & 3;
+    r = int'($signed(16'(theta - q * (1 << 14))));
+    z = 16 * r;
+    x = 79594;
+    y = 0;
+    for (int i = 0; i < 16; i++) begin
+      if (z >= 0) begin
+        xn = x - (y >>> i);
+        y  = y + (x >>> i);
+        z  = z - A_TABLE[i];
+      end else begin
+        xn = x + (y >>> i);
+        y  = y - (x >>> i);
+        z  = z + A_TABLE[i];
+      end
+      x = xn;
+    end
+    case (q)
+      0: begin
+        c = x;
+        s = y;
+      end
+      1: begin
+        c = -y;
+        s = x;
+      end
+      2: begin
+        c = -x;
+        s = -y;
+      end
+      default: begin
+        c = y;
+        s = -x;
+      end
+    endcase
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenario
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int prb_start;
+    int prb_count;
+    int layers;
+    int comb_log2;
+    int offset;
+    bit multi;
+  } user_t_tb;
+
+  int          num_users;
+  user_t_tb    users        [MAX_USERS];
+  int          num_seg;
+  int          seg_prb_first[      256];
+  int          seg_prb_count[      256];
+  int          seg_layers   [      256];
+  int          seg_user     [      256] [MAX_LAYERS];
+  int          seg_port     [      256] [MAX_LAYERS];
+  int          phase_true   [MAX_USERS] [ MAX_PORTS];
+  int          phase_model  [  NUM_CTX] [ MAX_USERS] [MAX_PORTS];
+  longint      slot_energy  [  NUM_CTX] [       256];
+  int          slot_dof     [  NUM_CTX] [       256];
+  int          pilot_syms   [        4];
+  int unsigned seed;
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  // Users on disjoint PRB ranges, some with several ports
+  task automatic make_scenario(int c);
+    int prb;
+    num_users = urand(1, 4);
+    prb = urand(0, 3);
+    for (int u = 0; u < num_users; u++) begin
+      users[u].prb_start = prb;
+      users[u].prb_count = urand(1, 6);
+      users[u].layers = urand(1, 2);
+      users[u].comb_log2 = urand(1, 2);
+      users[u].offset = urand(0, (1 << users[u].comb_log2) - 1);
+      users[u].multi = users[u].layers > 1;
+      prb += users[u].prb_count + urand(0, 2);
+    end
+    // Segments: a bundle splits where its two PRBs differ in users
+    num_seg = 0;
+    for (int b = 0; b < 140; b++) begin
+      int owner[2];
+      for (int k = 0; k < 2; k++) begin
+        owner[k] = -1;
+        for (int u = 0; u < num_users; u++) begin
+          if (2 * b + k >= users[u].prb_start
+              && 2 * b + k < users[u].prb_start + users[u].prb_count)
+            owner[k] = u;
+        end
+      end
+      if (owner[0] >= 0 && owner[0] == owner[1]) begin
+        add_segment(2 * b, 2, owner[0]);
+      end else begin
+        if (owner[0] >= 0) add_segment(2 * b, 1, owner[0]);
+        if (owner[1] >= 0) add_segment(2 * b + 1, 1, owner[1]);
+      end
+    end
+    ctx_cfg[c] = '0;
+    ctx_cfg[c].valid = 1'b1;
+    ctx_cfg[c].loaded = 1'b1;
+    ctx_cfg[c].slot = slot_t'(urand(0, 255));
+    ctx_cfg[c].num_seg = 9'(num_seg);
+    ctx_cfg[c].pilot_mask = '0;
+    pilot_syms[0] = urand(0, 3);
+    pilot_syms[1] = urand(5, 8);
+    for (int p = 0; p < 2; p++) ctx_cfg[c].pilot_mask[pilot_syms[p]] = 1'b1;
+    for (int u = 0; u < num_users; u++) begin
+      ctx_cfg[c].users[u].valid = 1'b1;
+      ctx_cfg[c].users[u].prb_start = prb_t'(users[u].prb_start);
+      ctx_cfg[c].users[u].prb_count = prb_t'(users[u].prb_count);
+      ctx_cfg[c].users[u].sym_first = '0;
+      ctx_cfg[c].users[u].sym_last = 4'd13;
+      ctx_cfg[c].users[u].layers = 3'(users[u].layers);
+      ctx_cfg[c].users[u].comb = comb_e'(users[u].comb_log2 - 1);
+      ctx_cfg[c].users[u].comb_offset = 3'(users[u].offset);
+      ctx_cfg[c].users[u].group_multi = users[u].multi;
+      for (int p = 0; p < MAX_PORTS; p++) phase_true[u][p] = urand(-200, 200);
+    end
+    for (int s = 0; s < num_seg; s++) begin
+      seg_entry_t e;
+      e = '0;
+      e.prb_first = prb_t'(seg_prb_first[s]);
+      e.prb_count = 2'(seg_prb_count[s]);
+      e.sym_first = '0;
+      e.sym_last = 4'd13;
+      for (int l = 0; l < seg_layers[s]; l++) begin
+        e.layer_valid[l] = 1'b1;
+        e.layer_user[l]  = user_t'(seg_user[s][l]);
+        e.layer_port[l]  = port_t'(seg_port[s][l]);
+      end
+      seg_table[c][s] = e;
+    end
+  endtask
+
+  function automatic void add_segment(int prb, int count, int u);
+    seg_prb_first[num_seg] = prb;
+    seg_prb_count[num_seg] = count;
+    seg_layers[num_seg] = users[u].layers;
+    for (int l = 0; l < users[u].layers; l++) begin
+      seg_user[num_seg][l] = u;
+      seg_port[num_seg][l] = l;
+    end
+    num_seg++;
+  endfunction
+
+  function automatic int owner_of(int sc);
+    for (int u = 0; u < num_users; u++) begin
+      if (sc >= 12 * users[u].prb_start && sc < 12 * (users[u].prb_start + users[u].prb_count))
+        return u;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit is_pilot(int u, int sc);
+    return (sc % (1 << users[u].comb_log2)) == users[u].offset;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Measurement pass
+  // --------------------------------------------------------------------------
+  task automatic measure(int c, int pidx, bit store);
+    meas_est_t beats    [        $];
+    int        pos_count[MAX_USERS];
+    for (int u = 0; u < num_users; u++) begin
+      int d;
+      int first_sc;
+      int positions[$];
+      d = 1 << users[u].comb_log2;
+      first_sc = 12 * users[u].prb_start;
+      while (!is_pilot(u, first_sc)) first_sc++;
+      if (users[u].multi) begin
+        int count;
+        int last_block;
+        count = 0;
+        for (int sc = first_sc; sc < 12 * (users[u].prb_start + users[u].prb_count); sc += d)
+        count++;
+        last_block = (count - 1) / 4;
+        for (int b = 0; b < last_block; b++) positions.push_back(first_sc + 4 * b * d + 3 * d / 2);
+        positions.push_back(first_sc + (count - 4) * d + 3 * d / 2);
+      end else begin
+        for (int sc = first_sc; sc < 12 * (users[u].prb_start + users[u].prb_count); sc += d)
+        positions.push_back(sc);
+      end
+      for (int p = 0; p < users[u].layers; p++) begin
+        longint acc_re, acc_im;
+        int      anchor_sc;
+        cplx16_t anchor_h  [2][4];
+        int      shift;
+        bit      have;
+        shift = users[u].comb_log2 + (users[u].multi ? 2 : 0);
+        acc_re = 0;
+        acc_im = 0;
+        have = 0;
+        anchor_sc = 0;
+        foreach (positions[i]) begin
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            meas_est_t m;
+            real       ang;
+            int        distance;
+            m = '0;
+            m.ctx = ctx_t'(c);
+            m.user = user_t'(u);
+            m.port = port_t'(p);
+            m.pidx = pidx_t'(pidx);
+            m.sc = sc_t'(positions[i]);
+            m.group = g[0];
+            m.first = i == 0;
+            m.last = i == positions.size() - 1;
+            for (int a = 0; a < 4; a++) begin
+              ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * positions[i]) / 65536.0
+                  + 0.3 * a + 1.1 * p;
+              m.h[a].re = 16'($rtoi(12000.0 * $cos(ang)) + urand(-300, 300));
+              m.h[a].im = 16'($rtoi(12000.0 * $sin(ang)) + urand(-300, 300));
+            end
+            // Anchor rule of the model
+            distance = positions[i] - anchor_sc;
+            if (m.first || !have) begin
+              acc_re = m.first ? 0 : acc_re;
+              acc_im = m.first ? 0 : acc_im;
+              for (int a = 0; a < 4; a++) anchor_h[g][a] = m.h[a];
+              if (g == NUM_GROUPS - 1) begin
+                anchor_sc = positions[i];
+                have = 1;
+              end
+            end else if (distance == (1 << shift)) begin
+              for (int a = 0; a < 4; a++) begin
+                if (a + 4 * g < NA) begin
+                  longint hr, hi, ar, ai;
+                  hr = $signed(m.h[a].re);
+                  hi = $signed(m.h[a].im);
+                  ar = $signed(anchor_h[g][a].re);
+                  ai = $signed(anchor_h[g][a].im);
+                  acc_re += hr * ar + hi * ai;
+                  acc_im += hi * ar - hr * ai;
+                end
+                anchor_h[g][a] = m.h[a];
+              end
+              if (g == NUM_GROUPS - 1) anchor_sc = positions[i];
+            end else if (distance > (1 << shift)) begin
+              for (int a = 0; a < 4; a++) anchor_h[g][a] = m.h[a];
+              if (g == NUM_GROUPS - 1) anchor_sc = positions[i];
+            end
+            beats.push_back(m);
+          end
+        end
+        if (store) phase_model[c][u][p] = int'(rnd(vector_angle(acc_re, acc_im), shift));
+      end
+    end
+    // Send in subcarrier order, never stalled
+    beats.sort(x) with (int'(x.sc) * 64 + int'(x.user) * 8 + int'(x.port) * 2 + int'(x.group));
+    @(negedge clk);
+    foreach (beats[i]) begin
+      while (i > 0 && urand(
+          0, 3
+      ) == 0) begin
+        meas_est_valid = 1'b0;
+        @(negedge clk);
+      end
+      meas_est_valid = 1'b1;
+      meas_est = beats[i];
+      @(negedge clk);
+    end
+    meas_est_valid = 1'b0;
+    repeat (40) @(posedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Estimation pass stimulus and its expected records
+  // --------------------------------------------------------------------------
+  stats_re_t re_q[$];
+  chan_est_t ce_q[$];
+  cplx16_t [MAX_ANT-1:0] chan[MAX_USERS][MAX_PORTS][512];
+  seg_rec_t exp_q[$];
+
+  task automatic estimation(int c, int pidx, int sym, bit first_pass, int absent_user);
+    int       streams[                    $];
+    int       next_sc[MAX_USERS * MAX_PORTS];
+    seg_rec_t records[                    $];
+
+    re_q.delete();
+    ce_q.delete();
+    // REs of every segment
+    for (int s = 0; s < num_seg; s++) begin
+      for (
+          int sc = 12 * seg_prb_first[s]; sc < 12 * (seg_prb_first[s] + seg_prb_count[s]); sc++
+      ) begin
+        stats_re_t r;
+        int u;
+        r = '0;
+        r.ctx = ctx_t'(c);
+        r.pidx = pidx_t'(pidx);
+        r.sym = sym_t'(sym);
+        r.sc = sc_t'(sc);
+        r.fault = urand(0, 200) == 0;
+        for (int a = 0; a < MAX_ANT; a++) begin
+          r.y[a].re = 16'(urand(-9000, 9000));
+          r.y[a].im = 16'(urand(-9000, 9000));
+        end
+        u = owner_of(sc);
+        if (u != absent_user && is_pilot(u, sc)) begin
+          for (int p = 0; p < users[u].layers; p++) begin
+            r.port_valid[p] = 1'b1;
+            r.port_user[p]  = user_t'(u);
+            r.port_idx[p]   = port_t'(p);
+            r.pilot[p].re   = 16'(urand(-23170, 23170));
+            r.pilot[p].im   = 16'(urand(-23170, 23170));
+            for (int a = 0; a < MAX_ANT; a++) begin
+              r.h_ls[p][a].re = 16'(urand(-12000, 12000));
+              r.h_ls[p][a].im = 16'(urand(-12000, 12000));
+            end
+          end
+        end
+        re_q.push_back(r);
+      end
+    end
+    re_q[re_q.size()-1].last = 1'b1;
+
+    // Channel estimates: a smooth channel plus noise
+    for (int u = 0; u < num_users; u++) begin
+      if (u == absent_user) continue;
+      for (int p = 0; p < users[u].layers; p++) begin
+        streams.push_back(u * MAX_PORTS + p);
+        next_sc[u*MAX_PORTS+p] = 12 * users[u].prb_start;
+        for (
+            int sc = 12 * users[u].prb_start;
+            sc < 12 * (users[u].prb_start + users[u].prb_count);
+            sc++
+        ) begin
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real ang;
+            ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * sc) / 65536.0 + 0.5 * a;
+            chan[u][p][sc][a].re = 16'($rtoi(9000.0 * $cos(ang)) + urand(-500, 500));
+            chan[u][p][sc][a].im = 16'($rtoi(9000.0 * $sin(ang)) + urand(-500, 500));
+            if (urand(0, 500) == 0) chan[u][p][sc][a].re = 16'sh7FFF;
+          end
+        end
+      end
+    end
+    // Ranges of random length, lowest subcarrier first
+    while (streams.size() != 0) begin
+      int pick;
+      int best;
+      int len;
+      int u;
+      int p;
+      best = -1;
+      foreach (streams[i]) begin
+        if (best < 0 || next_sc[streams[i]] < next_sc[streams[best]]
+            || (next_sc[streams[i]] == next_sc[streams[best]] && urand(
+                0, 1
+            ) == 0))
+          best = i;
+      end
+      pick = streams[best];
+      u = pick / MAX_PORTS;
+      p = pick % MAX_PORTS;
+      len = urand(1, 20);
+      for (int k = 0; k < len; k++) begin
+        chan_est_t e;
+        int sc;
+        sc = next_sc[pick];
+        e = '0;
+        e.ctx = ctx_t'(c);
+        e.user = user_t'(u);
+        e.port = port_t'(p);
+        e.pidx = pidx_t'(pidx);
+        e.sym = sym_t'(sym);
+        e.sc = sc_t'(sc);
+        e.first = sc == 12 * users[u].prb_start;
+        e.last = sc == 12 * (users[u].prb_start + users[u].prb_count) - 1;
+        e.fault = urand(0, 300) == 0;
+        e.h = chan[u][p][sc];
+        ce_q.push_back(e);
+        next_sc[pick]++;
+        if (e.last) begin
+          streams.delete(best);
+          break;
+        end
+      end
+    end
+
+    // Expected records
+    for (int s = 0; s < num_seg; s++) begin
+      seg_rec_t rec;
+      bit       present[MAX_LAYERS];
+      int       lanes  [MAX_LAYERS];
+      longint sh_re[MAX_LAYERS][MAX_ANT], sh_im[MAX_LAYERS][MAX_ANT];
+      longint ref_re[MAX_LAYERS][MAX_ANT], ref_im[MAX_LAYERS][MAX_ANT];
+      longint e_port, e_free, e_pass, energy, x_spread[MAX_LAYERS];
+      int n_res, f_res, p_lay, dof_pass, dof, pc;
+      longint m8_re[MAX_LAYERS][MAX_ANT], m8_im[MAX_LAYERS][MAX_ANT];
+      longint mag_or;
+      bit     fault  [MAX_LAYERS];
+      longint q      [         5];
+      int     qe     [         5];
+      bit     qon    [         5];
+      int emax, b, sh;
+      longint total;
+      bit     any_present;
+      rec = '0;
+      rec.ctx = ctx_t'(c);
+      rec.pidx = pidx_t'(pidx);
+      rec.sym = sym_t'(sym);
+      rec.seg = seg_t'(s);
+      rec.entry = seg_table[c][s];
+      pc = seg_prb_count[s];
+      any_present = 0;
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        present[l] = 0;
+        lanes[l]   = 0;
+        fault[l]   = 0;
+        for (int a = 0; a < MAX_ANT; a++) begin
+          sh_re[l][a] = 0;
+          sh_im[l][a] = 0;
+        end
+      end
+      // Lane sums and references
+      foreach (re_q[i]) begin
+        if (re_q[i].sc < 12 * seg_prb_first[s] || re_q[i].sc >= 12 * (seg_prb_first[s] + pc))
+          continue;
+        for (int l = 0; l < seg_layers[s]; l++) begin
+          if (re_q[i].port_valid[l]) begin
+            lanes[l]++;
+            if (re_q[i].fault) fault[l] = 1;
+            for (int a = 0; a < MAX_ANT; a++) begin
+              sh_re[l][a] += $signed(re_q[i].h_ls[l][a].re);
+              sh_im[l][a] += $signed(re_q[i].h_ls[l][a].im);
+            end
+          end
+        end
+      end
+      p_lay = 0;
+      for (int l = 0; l < seg_layers[s]; l++) begin
+        present[l] = lanes[l] > 0;
+        if (present[l]) begin
+          p_lay++;
+          any_present = 1;
+          for (int a = 0; a < MAX_ANT; a++) begin
+            ref_re[l][a] = sat16(rnd(sh_re[l][a] * recip_table(lanes[l]), 22));
+            ref_im[l][a] = sat16(rnd(sh_im[l][a] * recip_table(lanes[l]), 22));
+          end
+        end
+      end
+      if (!any_present) continue;
+      e_port = 0;
+      e_free = 0;
+      n_res  = 0;
+      f_res  = 0;
+      foreach (re_q[i]) begin
+        longint rr, ri;
+        if (re_q[i].sc < 12 * seg_prb_first[s] || re_q[i].sc >= 12 * (seg_prb_first[s] + pc))
+          continue;
+        if (re_q[i].port_valid == '0) f_res++;
+        else n_res++;
+        for (int a = 0; a < NA; a++) begin
+          rr = $signed(re_q[i].y[a].re);
+          ri = $signed(re_q[i].y[a].im);
+          for (int l = 0; l < seg_layers[s]; l++) begin
+            if (re_q[i].port_valid[l]) begin
+              longint pr, pi;
+              pr = $signed(re_q[i].pilot[l].re);
+              pi = $signed(re_q[i].pilot[l].im);
+              rr -= rnd(ref_re[l][a] * pr - ref_im[l][a] * pi, 15);
+              ri -= rnd(ref_re[l][a] * pi + ref_im[l][a] * pr, 15);
+            end
+          end
+          if (re_q[i].port_valid == '0) e_free += rr * rr + ri * ri;
+          else e_port += rr * rr + ri * ri;
+        end
+      end
+      if (n_res > p_lay) begin
+        e_pass   = e_port + e_free;
+        dof_pass = n_res - p_lay + f_res;
+      end else begin
+        e_pass   = e_free;
+        dof_pass = f_res;
+      end
+      if (first_pass) begin
+        slot_energy[c][s] = e_pass;
+        slot_dof[c][s] = dof_pass;
+      end else begin
+        slot_energy[c][s] += e_pass;
+        slot_dof[c][s] += dof_pass;
+      end
+      energy = slot_energy[c][s];
+      dof = slot_dof[c][s];
+
+      // Means and spreads
+      mag_or = 0;
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        x_spread[l] = 0;
+        for (int a = 0; a < MAX_ANT; a++) begin
+          m8_re[l][a] = 0;
+          m8_im[l][a] = 0;
+        end
+        if (l >= seg_layers[s] || !present[l]) continue;
+        begin
+          longint s1_re[MAX_ANT], s1_im[MAX_ANT], s2, sq;
+          int u, p;
+          u  = seg_user[s][l];
+          p  = seg_port[s][l];
+          s2 = 0;
+          for (int a = 0; a < MAX_ANT; a++) begin
+            s1_re[a] = 0;
+            s1_im[a] = 0;
+          end
+          foreach (ce_q[i]) begin
+            longint cs, sn, hr, hi, off;
+            if (ce_q[i].user != user_t'(u) || ce_q[i].port != port_t'(p)) continue;
+            if (ce_q[i].sc < 12 * seg_prb_first[s] || ce_q[i].sc >= 12 * (seg_prb_first[s] + pc))
+              continue;
+            if (ce_q[i].fault) fault[l] = 1;
+            off = ce_q[i].sc - 12 * seg_prb_first[s];
+            rotation(int'((phase_model[c][u][p] * off) & 16'hFFFF), cs, sn);
+            for (int a = 0; a < NA; a++) begin
+              hr = $signed(ce_q[i].h[a].re);
+              hi = $signed(ce_q[i].h[a].im);
+              begin
+                longint dr, di;
+                dr = sat16(rnd(hr * cs + hi * sn, 17));
+                di = sat16(rnd(hi * cs - hr * sn, 17));
+                s1_re[a] += dr;
+                s1_im[a] += di;
+                s2 += dr * dr + di * di;
+              end
+            end
+          end
+          sq = 0;
+          for (int a = 0; a < NA; a++) begin
+            sq += s1_re[a] * s1_re[a] + s1_im[a] * s1_im[a];
+            m8_re[l][a] = rnd(s1_re[a] * 5592405, 17 + pc);
+            m8_im[l][a] = rnd(s1_im[a] * 5592405, 17 + pc);
+            mag_or |= (m8_re[l][a] < 0 ? -m8_re[l][a] : m8_re[l][a]);
+            mag_or |= (m8_im[l][a] < 0 ? -m8_im[l][a] : m8_im[l][a]);
+          end
+          x_spread[l] = 12 * pc * s2 - sq;
+        end
+      end
+      b = bitlen(mag_or);
+      sh = b - 15;
+      rec.h_exp = (b == 0) ? bfp_exp_t'(-23) : bfp_exp_t'(sh - 23);
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          longint re, im;
+          re = rnd(m8_re[l][a], sh);
+          im = rnd(m8_im[l][a], sh);
+          if (re > 32767) re = 32767;
+          if (im > 32767) im = 32767;
+          if (b == 0) begin
+            re = 0;
+            im = 0;
+          end
+          rec.h_mean[l][a].re = 16'(re);
+          rec.h_mean[l][a].im = 16'(im);
+        end
+      end
+
+      // Noise terms
+      for (int t = 0; t < 5; t++) qon[t] = 0;
+      if (dof > 0 && energy > 0) begin
+        f24(energy, q[0], qe[0]);
+        q[0] = q[0] * recip_table(dof);
+        qe[0] -= 22;
+        qon[0] = 1;
+      end
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        if (l < seg_layers[s] && present[l] && x_spread[l] != 0) begin
+          f24(x_spread[l], q[l+1], qe[l+1]);
+          q[l+1]   = q[l+1] * 7456540;
+          qe[l+1]  = qe[l+1] - 28 - 2 * pc;
+          qon[l+1] = 1;
+        end
+      end
+      emax = -1000;
+      for (int t = 0; t < 5; t++) if (qon[t] && qe[t] > emax) emax = qe[t];
+      total = 0;
+      for (int t = 0; t < 5; t++) begin
+        if (qon[t] && emax - qe[t] <= 63) total += rnd(q[t], emax - qe[t]);
+      end
+      if (total == 0) begin
+        rec.noise_mant = '0;
+        rec.noise_exp  = '0;
+      end else begin
+        int s16, e;
+        longint m;
+        s16 = bitlen(total) - 16;
+        m   = rnd(total, s16);
+        if (m == 65536) begin
+          m = 32768;
+          s16++;
+        end
+        e = emax + s16 - 30 - $clog2(NA);
+        if (e > 63) e = 63;
+        if (e < -64) e = -64;
+        rec.noise_mant = mant_t'(m);
+        rec.noise_exp  = bfp_exp_t'(e);
+      end
+      for (int l = 0; l < seg_layers[s]; l++) begin
+        rec.phase_step[l]  = phase_t'(phase_model[c][seg_user[s][l]][seg_port[s][l]]);
+        rec.layer_fault[l] = fault[l] || !present[l];
+      end
+      records.push_back(rec);
+    end
+    if (records.size() != 0) records[records.size()-1].last = 1'b1;
+    foreach (records[i]) exp_q.push_back(records[i]);
+  endtask
+
+  task automatic f24(longint value, output longint m, output int e);
+    int b;
+    b = bitlen(value);
+    if (b <= 24) begin
+      m = value;
+      e = 0;
+    end else begin
+      e = b - 24;
+      m = rnd(value, e);
+      if (m == (64'sd1 <<< 24)) begin
+        m = 64'sd1 <<< 23;
+        e++;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Drivers and checker
+  // --------------------------------------------------------------------------
+  int valid_pct;
+  int ready_pct;
+  int checked;
+  int dropped;
+
+  // Drive at the falling edge, so that ready is settled when it is sampled
+  task automatic send_re();
+    foreach (re_q[i]) begin
+      @(negedge clk);
+      while (urand(
+          0, 99
+      ) >= valid_pct) begin
+        stats_re_valid = 1'b0;
+        @(negedge clk);
+      end
+      stats_re_valid = 1'b1;
+      stats_re = re_q[i];
+      #1;
+      while (!stats_re_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+    end
+    @(negedge clk);
+    stats_re_valid = 1'b0;
+  endtask
+
+  task automatic send_ce();
+    foreach (ce_q[i]) begin
+      @(negedge clk);
+      while (urand(
+          0, 99
+      ) >= valid_pct) begin
+        chan_est_valid = 1'b0;
+        @(negedge clk);
+      end
+      chan_est_valid = 1'b1;
+      chan_est = ce_q[i];
+      #1;
+      while (!chan_est_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+    end
+    @(negedge clk);
+    chan_est_valid = 1'b0;
+  endtask
+
+  always @(posedge clk) seg_rec_ready <= urand(0, 99) < ready_pct;
+
+  always @(posedge clk) begin
+    if (rst_n && seg_rec_valid && seg_rec_ready) begin
+      seg_rec_t e;
+      if (exp_q.size() == 0) begin
+        $display("ERROR: unexpected record seg %0d", seg_rec.seg);
+        errors++;
+      end else begin
+        e = exp_q.pop_front();
+        if (seg_rec !== e) begin
+          errors++;
+          if (errors < 8) begin
+            $display("ERROR: record seg %0d ctx %0d pidx %0d mismatch", e.seg, e.ctx, e.pidx);
+            $display("  seen seg %0d h_exp %0d/%0d noise %0d,%0d / %0d,%0d last %0d/%0d",
+                     seg_rec.seg, seg_rec.h_exp, e.h_exp, seg_rec.noise_mant, seg_rec.noise_exp,
+                     e.noise_mant, e.noise_exp, seg_rec.last, e.last);
+            $display("  h00 %0d,%0d / %0d,%0d fault %b/%b phase %0d/%0d", int'($signed
+                     (seg_rec.h_mean[0][0].re)), int'($signed(seg_rec.h_mean[0][0].im)),
+                     int'($signed(e.h_mean[0][0].re)), int'($signed(e.h_mean[0][0].im)),
+                     seg_rec.layer_fault, e.layer_fault, int'($signed(seg_rec.phase_step[0])),
+                     int'($signed(e.phase_step[0])));
+          end
+        end
+        checked++;
+      end
+    end
+  end
+
+  task automatic run_pass(int c, int pidx, int sym, bit first_pass, int absent_user);
+    estimation(c, pidx, sym, first_pass, absent_user);
+    fork
+      send_re();
+      send_ce();
+    join
+  endtask
+
+  task automatic wait_drain();
+    int n;
+    n = 0;
+    while ((exp_q.size() != 0 || busy != '0) && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (exp_q.size() != 0) begin
+      $display("ERROR: %0d records never came", exp_q.size());
+      errors++;
+      exp_q.delete();
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    errors = 0;
+    checked = 0;
+    rst_n = 1'b0;
+    ctx_cfg = '0;
+    ctx_flush = '0;
+    meas_est_valid = 1'b0;
+    meas_est = '0;
+    sym_event_valid = 1'b0;
+    sym_event = '0;
+    stats_re_valid = 1'b0;
+    stats_re = '0;
+    chan_est_valid = 1'b0;
+    chan_est = '0;
+    valid_pct = 100;
+    ready_pct = 100;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    for (int slot = 0; slot < 12; slot++) begin
+      int c;
+      int absent;
+      c = slot % 2;
+      valid_pct = (slot < 2) ? 100 : urand(30, 100);
+      ready_pct = (slot < 2) ? 100 : urand(20, 100);
+      make_scenario(c);
+      $display("Slot %0d: ctx %0d, %0d users, %0d segments", slot, c, num_users, num_seg);
+      measure(c, 0, 1);
+      run_pass(c, 0, pilot_syms[0], 1, -1);
+      // Later pilot symbols are measured but keep the first ramp
+      for (int u = 0; u < num_users; u++) for (int p = 0; p < 4; p++) phase_true[u][p] += 90;
+      measure(c, 1, 0);
+      absent = (slot % 3 == 2) ? urand(0, num_users - 1) : -1;
+      run_pass(c, 1, pilot_syms[1], 0, absent);
+      wait_drain();
+    end
+
+    $display("%0t Flush in mid-pass", $time);
+    make_scenario(0);
+    measure(0, 0, 1);
+    estimation(0, 0, pilot_syms[0], 1, -1);
+    fork
+      send_re();
+      send_ce();
+    join_none
+    repeat (urand(20, 200)) @(negedge clk);
+    disable fork;
+    // Valid falls in the flush cycle, as the senders drop the context too
+    stats_re_valid = 1'b0;
+    chan_est_valid = 1'b0;
+    ctx_flush[0]   = 1'b1;
+    @(negedge clk);
+    ctx_flush[0] = 1'b0;
+    exp_q.delete();
+    repeat (80) @(posedge clk);
+    if (busy != '0) begin
+      $display("ERROR: busy after a flush");
+      errors++;
+    end
+    // The other context then runs normally
+    make_scenario(1);
+    measure(1, 0, 1);
+    run_pass(1, 0, pilot_syms[0], 1, -1);
+    wait_drain();
+
+    $display("%0t Reset in mid-traffic", $time);
+    make_scenario(0);
+    measure(0, 0, 1);
+    estimation(0, 0, pilot_syms[0], 1, -1);
+    fork
+      send_re();
+      send_ce();
+    join_none
+    repeat (urand(50, 300)) @(negedge clk);
+    disable fork;
+    rst_n = 1'b0;
+    stats_re_valid = 1'b0;
+    chan_est_valid = 1'b0;
+    #1;
+    exp_q.delete();
+    repeat (3) @(posedge clk);
+    // A measurement beat in the first cycle after reset
+    make_scenario(1);
+    rst_n <= 1'b1;
+    measure(1, 0, 1);
+    run_pass(1, 0, pilot_syms[0], 1, -1);
+    wait_drain();
+
+    $display("checked %0d records", checked);
+    if (checked < 50) begin
+      $display("ERROR: too few records checked");
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_stats");
+    else $display("FAIL tb_stats (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("FAIL tb_stats (watchdog)");
+    $finish;
+  end
+
+endmodule
