@@ -77,12 +77,16 @@ module tce_ls
 
   // User geometry
   ctx_geo_t [NUM_CTX-1:0]                                    geo;
+  sc_t      [NUM_CTX-1:0]                                    last_sc;
+  logic     [NUM_CTX-1:0]                                    any_user;
 
   tce_ls_users u_users (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .ctx_cfg(ctx_cfg),
-      .geo    (geo)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctx_cfg (ctx_cfg),
+      .geo     (geo),
+      .last_sc (last_sc),
+      .any_user(any_user)
   );
 
   // Pilot store
@@ -135,6 +139,8 @@ module tce_ls
       .clk            (clk),
       .rst_n          (rst_n),
       .geo            (geo),
+      .last_sc        (last_sc),
+      .any_user       (any_user),
       .ctx_flush      (ctx_flush),
       .take_part      (take_part),
       .sym_event_valid(sym_event_valid),

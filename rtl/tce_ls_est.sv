@@ -6,6 +6,8 @@ module tce_ls_est
     input logic                                                      clk,
     input logic                                                      rst_n,
     input ctx_geo_t [NUM_CTX-1:0]                                    geo,
+    input sc_t      [NUM_CTX-1:0]                                    last_sc,
+    input logic     [NUM_CTX-1:0]                                    any_user,
     input logic     [NUM_CTX-1:0]                                    ctx_flush,
     input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
 
@@ -214,22 +216,12 @@ module tce_ls_est
 
   assign pass_live = is_live(pass_q.gen, pass_q.ctx, gen_q, ctx_flush);
 
-  // Highest subcarrier of any accepted user
+  // Highest subcarrier of any accepted user, from the geometry table
   sc_t  setup_last_sc;
   logic setup_any;
 
-  always_comb begin
-    setup_last_sc = '0;
-    setup_any = 1'b0;
-    for (int user = 0; user < MAX_USERS; user++) begin
-      if (geo[pass_q.ctx][user].inside_ok) begin
-        setup_any = 1'b1;
-        if (geo[pass_q.ctx][user].end_sc - sc_t'(1) > setup_last_sc) begin
-          setup_last_sc = geo[pass_q.ctx][user].end_sc - sc_t'(1);
-        end
-      end
-    end
-  end
+  assign setup_last_sc = last_sc[pass_q.ctx];
+  assign setup_any = any_user[pass_q.ctx];
 
   assign pass_pop = (state_q == PASS_IDLE) && pass_valid;
 

@@ -9,7 +9,9 @@ module tce_ls_users
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output ctx_geo_t [NUM_CTX-1:0] geo
+    output ctx_geo_t [NUM_CTX-1:0] geo,
+    output sc_t      [NUM_CTX-1:0] last_sc,
+    output logic     [NUM_CTX-1:0] any_user
 );
 
   function automatic sc_t alloc_base(prb_t prb);
@@ -53,6 +55,49 @@ module tce_ls_users
           end
           geo[ctx][user].base <= word_t'(ctx_cfg[ctx].users[user].pilot_base);
         end
+      end
+    end
+  end
+
+  // Highest subcarrier of any accepted user, as a registered tree of groups of
+  // four because a chain of sixteen compares does not fit a cycle
+  localparam int unsigned GROUPS = MAX_USERS / 4;
+
+  sc_t  [NUM_CTX-1:0][GROUPS-1:0] group_last_q;
+  logic [NUM_CTX-1:0][GROUPS-1:0] group_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_last_q <= '0;
+      group_any_q  <= '0;
+      last_sc      <= '0;
+      any_user     <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        sc_t  best;
+        logic any;
+        for (int group = 0; group < GROUPS; group++) begin
+          best = '0;
+          any  = 1'b0;
+          for (int member = 0; member < 4; member++) begin
+            if (geo[ctx][4*group+member].inside_ok) begin
+              any = 1'b1;
+              if (geo[ctx][4*group+member].end_sc - sc_t'(1) > best) begin
+                best = geo[ctx][4*group+member].end_sc - sc_t'(1);
+              end
+            end
+          end
+          group_last_q[ctx][group] <= best;
+          group_any_q[ctx][group]  <= any;
+        end
+        best = '0;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (group_any_q[ctx][group] && (group_last_q[ctx][group] > best)) begin
+            best = group_last_q[ctx][group];
+          end
+        end
+        last_sc[ctx]  <= best;
+        any_user[ctx] <= |group_any_q[ctx];
       end
     end
   end
