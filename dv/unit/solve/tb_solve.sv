@@ -1,4 +1,12 @@
 // Solver testbench
+
+// The model reads records in part and computes in int and longint, and the
+// drivers use blocking assignments at the falling edge, so these warnings do
+// not point at design faults.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off BLKSEQ */
 module tb_solve;
   import tce_pkg::*;
 
