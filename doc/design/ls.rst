@@ -101,9 +101,9 @@ has one AXI ID.
 
 The unit keeps its own ready bit for each context, pilot symbol index and
 user. It is set by a pilot_done without error and cleared while the context
-is not valid or when its epoch changes. The set of users that take part in a pass is latched from these
-bits at the first beat of the symbol's measurement pass and used again by its
-estimation pass. A user whose sequence came late takes part in neither pass,
+is not valid or when its epoch changes. The set of users that take part in a
+pass is latched from these bits at the first beat of the symbol's
+measurement pass and used again by its estimation pass. A user whose sequence came late takes part in neither pass,
 so both passes see the same users.
 
 Pilot REs and lanes
@@ -117,7 +117,7 @@ D = comb factor, o = comb offset, A = 12 prb_start and E = A + 12 prb_count:
 * subcarrier sc is a pilot RE of the user when A <= sc < E, sc mod D = o and
   k = (sc - F) / D is below pilot_count (c in what follows);
 * k is the pilot index, and the user's pilot value there is word
-  pilot_base + k of the bank.
+  (pilot_base + k) mod PILOT_STORE_WORDS of the bank.
 
 The ports on one RE are placed in up to four lanes. Users are taken in
 increasing user index, and the ports 0 to layers-1 of each user fill
@@ -206,9 +206,11 @@ Despread sums are kept per antenna group. The pass never stalls. The first
 estimate of a beat leaves 22 cycles after the beat, and a short output queue
 sends the estimates of one beat in the following cycles, one a cycle.
 
-A beat is recognized as the first of a symbol when its context or symbol
-differs from the previous beat or the previous beat had last set, and as the
-first of a subcarrier when its subcarrier also differs.
+A beat is the first of a symbol when its context or symbol differs from the
+previous beat's or the previous beat had last set. It is the first of a
+subcarrier when it is the first of a symbol or its subcarrier differs from
+the previous beat's. Despread sums start again at the first beat of a
+symbol.
 
 The pass reads one pilot word a cycle, one for every lane of a pilot RE. The
 words of a subcarrier must all be read within 12 cycles of its first beat, so
