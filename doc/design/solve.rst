@@ -178,3 +178,17 @@ Reset
 
 Every control register is reset by rst_n. The datapath registers are not
 reset, and their contents are ignored until a valid flag marks them.
+
+Verification
+------------
+
+The unit testbench in dv/unit/solve checks every weight record and fallback
+event bit for bit against a model written from this page, over about 5,500
+random segments per seed with random layer sets, modes, channel and noise
+magnitudes, zero channels and extreme exponents. It also checks the intent
+of the arithmetic: on layers that keep at least 12 bits of weight precision,
+w h must be 1 for MRC and g / (g + noise) for MMSE, or the loaded value on a
+retry, to within 0.2%. Valid gaps and back-pressure on wt_rec and rec are
+random, flushes of either context come in mid-operation, and a reset in
+mid-traffic is followed by a transfer in the first cycle after it. The
+saturation events are not checked against the model.

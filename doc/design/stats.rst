@@ -238,5 +238,26 @@ the cycle after a record of context c has been taken.
 Reset
 -----
 
-Every control register is reset by rst_n. stats_re_ready and chan_est_ready
-are high in the first cycle after reset.
+Every control register is reset by rst_n. A measurement estimate is taken in
+the first cycle after reset. The first stats_re and chan_est beats of a pass
+wait two cycles while the unit reads the segment entry, so their ready is
+low in the first cycle after reset.
+
+Verification
+------------
+
+The unit testbench in dv/unit/stats checks every record bit for bit against a
+model written from this page. Each seed runs twelve slots that alternate
+between the contexts, with one to four users on disjoint PRBs, one or two
+ports, comb factors 2 and 4, one- and two-PRB segments, and two pilot
+symbols, so the slot sums are both restarted and accumulated. The second
+measurement of each slot uses another ramp, which must not change the
+records. Some passes leave one user out, and some REs and estimates carry
+fault flags. Valid gaps and seg_rec back-pressure are random, a flush hits
+the first context in mid-pass and the other context then runs alone, and a
+reset in mid-traffic is followed by a measurement beat in the first cycle
+after it.
+
+The testbench does not cover users that share PRBs, comb factor 8, the
+layout build's two antennas, a lag of chan_est behind stats_re of more than
+a few segments, or the saturation events.
