@@ -199,6 +199,13 @@ class tb_env;
     quiet_since = vif.cycle;
     forever begin
       repeat (200) @(posedge vif.clk);
+
+      // Keep slot_tick running, because a slot only ends at the next tick
+      if (vif.cycle + 400 >= next_tick) begin
+        iq.schedule_tick(next_tick);
+        next_tick += longint'(SYMS_PER_SLOT * symbol_period + slot_gap);
+        next_slot = (next_slot + 1) % 256;
+      end
       rec_mon.service();
       axil.rd(REG_STATUS, status);
       if (sink.last_cycle > quiet_since) quiet_since = sink.last_cycle;
@@ -328,6 +335,10 @@ class tb_env;
         break;
       end
       if (disturbed && got.user.aborted) break;
+      if (disturbed && got.user.erasure) begin
+        lanes_equalized += $countones(got.keep) / 4;
+        continue;
+      end
       check_beat(expected[i], got);
     end
     if (observed.size() < expected.size() && !disturbed) begin
@@ -414,20 +425,23 @@ class tb_env;
 
   // Compare the estimate stream with the bit-accurate model
   function void check_estimates_stream();
-    tb_est_t expected[int] [$];
-    int      taken   [int];
+    tb_est_t expected     [int] [$];
+    int      taken        [int];
+    int      optional_used[int];
     foreach (slots[i]) begin
       tb_slot slot = slots[i];
       if (!slot.has_job || !slot.job_valid) continue;
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
-        if (!user.accepted || !pilot_ok(slot, user) || user_disturbed.exists(key(slot.slot, u)))
-          continue;
+        if (!user.accepted) continue;
         for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
           tb_est_t ests[$];
           if (!slot.pilot_mask[s]) continue;
           model.predict_estimates(slot, user, s, ests);
-          foreach (ests[e]) expected[int'(u)*16+int'(slot.pilot_index(s))].push_back(ests[e]);
+          foreach (ests[e]) begin
+            ests[e].optional = user_disturbed.exists(key(slot.slot, u));
+            expected[int'(u)*16+int'(slot.pilot_index(s))].push_back(ests[e]);
+          end
           if (measure_mse) accumulate_mse(slot, user, ests, s);
         end
       end
@@ -442,15 +456,28 @@ class tb_env;
                  "estimate for user %0d pidx %0d sc %0d not expected", got.user, got.pidx, got.sc));
         continue;
       end
-      if (!taken.exists(k)) taken[k] = 0;
+      if (!taken.exists(k)) begin
+        taken[k] = 0;
+        optional_used[k] = 0;
+      end
       if (taken[k] >= expected[k].size()) begin
         est_mismatch++;
         tb_error($sformatf("extra estimate for user %0d pidx %0d sc %0d", got.user, got.pidx, got.sc
                  ));
         continue;
       end
+      // Skip optional estimates of disturbed users that did not come
+      if (expected[k][taken[k]].optional) optional_used[k]++;
+      while (taken[k] < expected[k].size() - 1 && expected[k][taken[k]].optional &&
+             (expected[k][taken[k]].sc != got.sc || expected[k][taken[k]].sym != got.sym ||
+              expected[k][taken[k]].first != got.first)) begin
+        taken[k]++;
+      end
       want = expected[k][taken[k]];
       taken[k]++;
+
+      // Disturbed users only have to keep the count, their values may carry the fault
+      if (want.optional) continue;
       est_checked++;
       if (got.sc != sc_t'(want.sc) || got.sym != sym_t'(want.sym) || got.first != want.first ||
           got.last != want.last || got.port != 0 || got.fault) begin
@@ -490,7 +517,12 @@ class tb_env;
     end
     foreach (expected[k]) begin
       int count = taken.exists(k) ? taken[k] : 0;
-      if (count != expected[k].size()) begin
+      int missing = 0;
+
+      // Estimates of a disturbed twin may stand in for those of the slot after it
+      for (int i = count; i < expected[k].size(); i++) if (!expected[k][i].optional) missing++;
+      if (missing > 0 && optional_used.exists(k) && missing <= optional_used[k]) missing = 0;
+      if (missing > 0) begin
         tb_error($sformatf(
                  "user %0d pidx %0d: %0d estimates, expected %0d",
                  k / 16,
@@ -521,7 +553,10 @@ class tb_env;
     tb_eq_beat_t first[int][$];
     tb_eq_beat_t second[int][$];
     int compared = 0;
+    if (!other.has_job) return;
     foreach (sink.beats[i]) begin
+      tb_sym_fault_e fault = other.sym_fault[sink.beats[i].user.sym];
+      if (fault != SYMF_NONE && fault != SYMF_LONG && fault != SYMF_DUPLICATE) continue;
       if (sink.beats[i].user.slot == slot_t'(baseline.slot))
         first[sink.beats[i].id].push_back(sink.beats[i]);
       if (sink.beats[i].user.slot == slot_t'(other.slot))

@@ -10,6 +10,7 @@ typedef struct {
   bit          last;
   cplx16_t     h[MAX_ANT];
   int          cls;
+  bit          optional;
 } tb_est_t;
 
 // One expected output beat

@@ -169,6 +169,7 @@ class tb_slot;
   bit                    job_valid;
   int unsigned           job_reject;
   bit                    has_job;
+  int                    record_slot                              = -1;
 
   function new();
     foreach (sym_fault[s]) begin

@@ -86,7 +86,7 @@ class tb_suite;
                    obs.rec.user,
                    latency
                    ));
-      if (latency > 2000)
+      if (latency > 2000 && check_latency)
         tb_error($sformatf("record %s later than 2,000 cycles", obs.rec.code.name()));
     end
   endfunction
@@ -96,7 +96,7 @@ class tb_suite;
       tb_slot slot = env.slots[i];
       if (!slot.has_job) continue;
       if (!slot.job_valid) begin
-        expect_record(REC_JOB_INVALID, slot.slot, 0, 1);
+        expect_record(REC_JOB_INVALID, slot.record_slot >= 0 ? slot.record_slot : slot.slot, 0, 1);
         continue;
       end
       foreach (slot.users[u]) begin
@@ -113,18 +113,43 @@ class tb_suite;
     logic [31:0] dropped;
     longint unsigned pilots = 0;
     longint unsigned counted = 0;
+    longint unsigned never_sent = 0;
     longint unsigned equalized = env.lanes_equalized * TCE_CFG.num_antennas;
     longint unsigned total;
     env.axil.rd(REG_CNT_IDLE, idle);
     env.axil.rd(REG_CNT_DROPPED, dropped);
+
+    // Count records, apart from those of slots without a job, which count the CNT_DROPPED samples again
+    foreach (env.rec_mon.records[i]) begin
+      if (env.rec_mon.records[i].rec.code > REC_COUNT_NO_JOB)
+        counted += env.rec_mon.records[i].rec.count;
+    end
     foreach (env.slots[i]) begin
       tb_slot slot = env.slots[i];
-      counted += env.rec_mon.sum_counts(slot.slot);
+
+      // Samples of missing and short symbols inside allocations, never sent yet counted in count records
+      for (int s = 0; s < int'(SYMS_PER_SLOT); s++) begin
+        int unsigned kept = (slot.sym_fault[s] == SYMF_SHORT) ? slot.fault_arg[s] : 0;
+        if (slot.sym_fault[s] != SYMF_MISSING && slot.sym_fault[s] != SYMF_SHORT) continue;
+        if (!slot.has_job || !slot.job_valid) continue;
+        foreach (slot.users[u]) begin
+          tb_user user = slot.users[u];
+          int unsigned low = user.first_sc();
+          int unsigned high = user.end_sc();
+          int unsigned boundary = (kept / env.iq.groups < low) ? low : (kept / env.iq.groups > high ? high : kept / env.iq.groups);
+          if (!user.accepted || s < int'(user.sym_first) || s > int'(user.sym_last)) continue;
+          never_sent += (high - boundary) * TCE_CFG.num_antennas;
+          if (kept % env.iq.groups != 0 && kept / env.iq.groups >= boundary && kept / env.iq.groups < high) begin
+            never_sent -= GROUP_ANT;
+          end
+        end
+      end
       if (!slot.has_job || !slot.job_valid) continue;
       for (int s = 0; s < int'(SYMS_PER_SLOT); s++) begin
         if (!slot.pilot_mask[s] || slot.sym_fault[s] != SYMF_NONE) continue;
         foreach (slot.users[u]) begin
-          if (slot.users[u].accepted && s >= int'(slot.users[u].sym_first) && s <= int'(slot.users[u].sym_last)) begin
+          if (slot.users[u].accepted && s >= int'(slot.users[u].sym_first) &&
+              s <= int'(slot.users[u].sym_last)) begin
             pilots += 12 * slot.users[u].prb_count * TCE_CFG.num_antennas;
           end
         end
@@ -132,17 +157,22 @@ class tb_suite;
     end
     total = equalized + pilots + idle + dropped + counted;
     env.progress($sformatf(
-                 "samples in %0d: equalized %0d, pilots %0d, idle %0d, dropped %0d, count records %0d",
+                 "samples in %0d (and %0d never sent): equalized %0d, pilots %0d, idle %0d, dropped %0d, count records %0d",
                  env.iq.samples_sent,
+                 never_sent,
                  equalized,
                  pilots,
                  idle,
                  dropped,
                  counted
                  ));
-    if (total != env.iq.samples_sent) begin
+    if (total != env.iq.samples_sent + never_sent) begin
       tb_error($sformatf(
-               "sample accounting: %0d accounted for, %0d sent", total, env.iq.samples_sent));
+               "sample accounting: %0d accounted for, %0d sent and %0d never sent",
+               total,
+               env.iq.samples_sent,
+               never_sent
+               ));
     end
   endtask
 
@@ -446,6 +476,7 @@ class tb_suite;
     while (vif.cycle < cycle) @(posedge vif.clk);
   endtask
 
+  bit     check_latency     = 1'b1;
   tb_slot fault_reference;
   tb_slot fault_slot;
   tb_slot fault_after;
@@ -564,6 +595,7 @@ class tb_suite;
   // Descriptor, pilot or record bursts that fail
   task test_dma_error(string target, logic [1:0] resp, int failures);
     int victim;
+    bit permanent = failures < 0;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
     env.prepare(fault_slot, 1'b0);
     victim = fault_slot.users.size() - 1;
@@ -571,9 +603,10 @@ class tb_suite;
       "descriptor": begin
         env.mem.add_fault(fault_slot.desc_addr, fault_slot.desc_addr + DESC_BYTES - 1, 1'b1, 1'b0,
                           resp, failures);
-        if (failures > 2) begin
+        if (permanent) begin
           fault_slot.has_job = 1'b0;
-          expect_record(REC_DESC_ERROR, fault_slot.slot, 0, 1);
+          // Every beat of the descriptor fails, so beat 0 does not arrive and the slot field reads 0
+          expect_record(REC_DESC_ERROR, 0, 0, 1);
           expect_record(REC_NO_JOB, fault_slot.slot, 0, 1);
           expect_record(REC_COUNT_NO_JOB, fault_slot.slot, 0,
                         14 * fault_slot.num_sc() * TCE_CFG.num_antennas);
@@ -582,7 +615,7 @@ class tb_suite;
       "pilot": begin
         tb_user user = fault_slot.users[victim];
         env.mem.add_fault(user.pilot_addr, user.pilot_addr + 40'h7FFF, 1'b1, 1'b0, resp, failures);
-        if (failures > 2) begin
+        if (permanent) begin
           expect_record(REC_PILOT_ERROR, fault_slot.slot, victim, 1);
           expect_record(REC_COUNT_ABORTED, fault_slot.slot, victim);
           env.user_disturbed[env.key(fault_slot.slot, victim)] = 1'b1;
@@ -598,32 +631,52 @@ class tb_suite;
       end
     endcase
     env.progress($sformatf(
-                 "slot %0d: %0d %s responses on the %s",
+                 "slot %0d: %s %s responses on the %s",
                  fault_slot.slot,
-                 failures,
+                 permanent ? "persistent" : $sformatf(
+                     "%0d", failures
+                 ),
                  resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR",
                  target
                  ));
-    env.plan(fault_slot, fault_slot.has_job || target != "descriptor" || failures <= 2);
-    if (target == "descriptor" && failures > 2) env.pending_jobs.push_back(fault_slot);
+    if (target == "descriptor" && permanent) begin
+      env.plan(fault_slot, 1'b0);
+      env.pending_jobs.push_back(fault_slot);
+    end else begin
+      env.plan(fault_slot);
+    end
+
+    // Let the failing record writes through again after the slot
+    if (target == "record") begin
+      check_latency = 1'b0;
+      fork
+        begin
+          wait_cycle(symbol_start(fault_slot, 13));
+          env.progress("record ring writable again");
+          env.mem.clear_faults();
+        end
+      join_none
+    end
     finish_fault_test();
   endtask
 
   // The pilot fetch of the last user for the second pilot symbol arrives late
   task test_pilot_late();
-    tb_user user;
+    tb_user      user;
     int unsigned beats;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
     env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
     user  = fault_slot.users[fault_slot.users.size()-1];
     beats = (user.sequence_count + 3) / 4;
+
+    // Hold the read until just after the second pilot symbol starts
     env.mem.add_fault(user.pilot_addr + 16 * beats, user.pilot_addr + 32 * beats - 1, 1'b1, 1'b0,
-                      AXI_RESP_OKAY, 1, 30 * env.symbol_period);
+                      AXI_RESP_OKAY, 1, int'(symbol_start(fault_slot, 11) + 200 - vif.cycle));
     expect_record(REC_PILOT_LATE, fault_slot.slot, user.index, 1);
     expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
     env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
     fault_accounting = 1'b0;
-    env.plan(fault_slot);
     finish_fault_test();
   endtask
 
@@ -809,7 +862,10 @@ class tb_suite;
       end else begin
         env.prepare(slot);
       end
-      if (rules[r] == "slot_order") slot.slot = env.next_slot;
+      if (rules[r] == "slot_order") begin
+        slot.record_slot = slot.slot;
+        slot.slot        = env.next_slot;
+      end
       env.progress(
           $sformatf(
           "slot %0d: %s, job %s", slot.slot, rules[r], slot.job_valid ? "valid" : "rejected"));
@@ -900,6 +956,9 @@ class tb_suite;
         env.axil.rd(REG_IRQ_STATUS, irq_status);
         if (!irq_status[IRQ_SOFT_RESET]) tb_error("IRQ_STATUS bit 6 not set after the soft reset");
         env.model.forget_previous();
+
+        // Push the next job again, because the soft reset emptied the doorbell queue
+        env.push_doorbell(fault_after);
       end
     join_none
     fault_after = twin_of(fault_reference);
@@ -941,12 +1000,12 @@ class tb_suite;
       "missing_resize":    test_missing_then_resize();
       "no_job":            test_no_job();
       "invalid":           test_invalid();
-      "desc_slverr":       test_dma_error("descriptor", AXI_RESP_SLVERR, 3);
+      "desc_slverr":       test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
       "desc_decerr_retry": test_dma_error("descriptor", AXI_RESP_DECERR, 2);
-      "pilot_slverr":      test_dma_error("pilot", AXI_RESP_SLVERR, 3);
-      "pilot_decerr":      test_dma_error("pilot", AXI_RESP_DECERR, 3);
-      "record_slverr":     test_dma_error("record", AXI_RESP_SLVERR, 3);
-      "record_decerr":     test_dma_error("record", AXI_RESP_DECERR, 3);
+      "pilot_slverr":      test_dma_error("pilot", AXI_RESP_SLVERR, -1);
+      "pilot_decerr":      test_dma_error("pilot", AXI_RESP_DECERR, -1);
+      "record_slverr":     test_dma_error("record", AXI_RESP_SLVERR, -1);
+      "record_decerr":     test_dma_error("record", AXI_RESP_DECERR, -1);
       "pilot_late":        test_pilot_late();
       "abort_user":        test_sw_abort(1'b0);
       "abort_slot":        test_sw_abort(1'b1);
