@@ -261,9 +261,12 @@ The tests cover these points, each counted from the run logs.
 Results
 -------
 
-The table gives the last run of each test on the default build. The
-top-level tests were run from the working tree, with the whole design
-present, by a local build of dv/top/tb.f.
+The table gives the last run of each test on the default build, with the
+seeds of runs.txt. The runs were made from the working tree with the whole
+design present, by a local Verilator build of dv/top/tb.f with the flags of
+scripts/regress.py. The reduced and layout builds were not run at the top
+level. Every output lane and every estimate compared in these runs was
+bit-identical to the model.
 
 .. list-table::
    :header-rows: 1
@@ -271,32 +274,66 @@ present, by a local build of dv/top/tb.f.
    * - Run
      - Result
      - Figures
-   * - clean
-     - fails
-     - 4,800 lanes and 1,920 estimates bit-exact; REC_DEADLINE for the
-       second slot
+   * - clean, back_to_back, backpressure, comb_offset, one_prb
+     - pass
+     - all lanes, noise codes and estimates bit-exact
+   * - linear
+     - pass
+     - every estimate within 4 LSB of the line, extrapolated ones included
    * - mse_d2
-     - fails
-     - 1.004, 1.007 and 0.990 of theory over 2,048 realizations;
-       REC_DEADLINE
+     - pass
+     - 0.999, 0.996 and 1.007 of theory (pilot, interpolated, extrapolated)
    * - mse_d4
-     - fails
-     - 1.010, 1.014 and 1.007 of theory; REC_DEADLINE
+     - pass
+     - 0.985, 0.983 and 0.984 of theory
    * - mse_d8
-     - fails
-     - 1.028, 1.028 and 1.060 of theory; REC_DEADLINE
+     - pass
+     - 0.991, 0.983 and 0.999 of theory
    * - evm
-     - fails
-     - EVM -82.4 dB; REC_DEADLINE
+     - pass
+     - EVM -81.9 dB
    * - evm_timing
-     - fails
-     - EVM -5.0 dB with offsets up to 2 us
+     - fails (known)
+     - EVM -12.0 dB with offsets up to 2 us
    * - latency
-     - fails
-     - the slot is flushed by the deadline
+     - pass
+     - 28,904 cycles from the last input beat to the last output beat at
+       273 PRBs, 8 antennas, 16 single-layer users, pilots {0, 1, 2, 13},
+       against 53,000
+   * - sym_missing, sym_duplicate, sym_short, sym_long
+     - pass
+     - records and counts as specified, unaffected symbols bit-identical
+   * - sym_late
+     - fails (known)
+     - samples of the late symbol counted in CNT_DROPPED and in
+       REC_COUNT_SYMBOL
+   * - pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate,
+       missing_resize, no_job, invalid
+     - pass
+     - next slot bit-identical
+   * - desc_slverr, desc_decerr_retry, record_slverr, record_decerr
+     - pass
+     - a failed record write is written after the ring is writable again
+   * - pilot_slverr, pilot_decerr
+     - fails (known)
+     - user aborted and the others bit-identical, but no REC_PILOT_ERROR
+   * - pilot_late, abort_user, abort_slot, ecc_data, ecc_pilot, ring_full
+     - pass
+     - other users and the next slot bit-identical
+   * - symbol_ranges
+     - fails (known)
+     - 1,536 of 21,504 samples in no counter
+   * - hard_reset, soft_reset
+     - pass
+     - the slot after the reset bit-identical to the slot before
+
+Every fault record of these runs was written within 31 cycles of its
+detection stamp, apart from those of record_slverr and record_decerr, which
+wait on purpose until the ring is writable again.
 
 A realization in the MSE runs is one flat channel coefficient of one user
 and antenna in one pilot symbol. The runs in runs.txt use 2,048 a comb
-factor, and +realizations=20480 runs the full count. With comb factor D and
-30 kHz spacing, the pilot spacing leaves a timing offset unambiguous up to
-1/(2 D 30 kHz): 8.3 us for D = 2, 4.2 us for D = 4 and 2.1 us for D = 8.
+factor, and +realizations=20480 runs the full count of 20,480. With comb
+factor D and 30 kHz spacing, the pilot spacing leaves a timing offset
+unambiguous up to 1/(2 D 30 kHz): 8.3 us for D = 2, 4.2 us for D = 4 and
+2.1 us for D = 8.
