@@ -152,4 +152,53 @@ next to the logs of every flow step.
 Results
 -------
 
-No result has been recorded yet.
+Each unit was synthesized alone with ``make synth SYN_TOP=<unit>`` on an early
+version of the RTL (commit 0f4a518 and the unit files that followed it). The
+port budgets of the table above apply at the unit's own ports, so an
+input-to-output path has about 985 ps. Slack is the worst setup slack at WC
+before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Worst path
+   * - tce_job
+     - 60,444
+     - 8
+     - +1,168.7
+     - unit_busy input to u_regs.jobs_done_q
+   * - tce_dma
+     - 69,232
+     - 4
+     - +729.0
+     - quiesce input to rd_req_ready output
+   * - tce_finterp
+     - 60,017
+     - 12
+     - +689.2
+     - ctx_flush input to ls_est_ready output
+   * - tce_ras
+     - 30,655
+     - 0
+     - -34.9
+     - ctrl input through an address adder to wr_req output
+   * - tce_ring
+     - 74,784
+     - 256
+     - -491.6
+     - wbuf_head_q through the write-data broadcast to the ring macros
+   * - tce_solve
+     - 110,877
+     - 0
+     - -2,368.1
+     - slot_issued_q through the h_mean select and the serial hmax search to u_pivot.tag_q
+
+The tce_dma run was made before the clock period reached ABC, so ABC mapped
+it without a delay target. tce_eq did not pass the memory check at that
+version, and tce_ingress did not pass the slang front end. Both have been
+changed since and have not been run again here. The failing paths of
+tce_ras, tce_ring and tce_solve are open in the RTL.
