@@ -343,6 +343,13 @@ module tb_ring_core
     repeat (cycles) @(posedge clk);
     $display("[%0t] %s: %0d writes, %0d est reads, %0d eq reads", $time, name,
              writes - writes_before, est_done - est_before, eq_done - eq_before);
+    // Two ports that clash on every read must share the bank
+    if (next_phase == PHASE_COLLIDE && write_rate <= 50 && backpressure == 0 &&
+        (3 * (est_done - est_before) < eq_done - eq_before ||
+         3 * (eq_done - eq_before) < est_done - est_before)) begin
+      errors++;
+      $display("ERROR %s: one port starved the other", name);
+    end
   endtask
 
   task automatic drain();
