@@ -152,8 +152,9 @@ rules above. It runs with fixed seeds in the default and layout builds.
        first cycle after reset
 
 The test fails on any data, flag or order mismatch, on a response without a
-request, on a counter total that differs from the flags seen, and on any
-assertion.
+request, on a counter total that differs from the flags seen, when one port
+completes fewer than a third of the reads of the other while both clash on
+one bank, and on any assertion.
 
 Known limits
 ------------
