@@ -178,12 +178,30 @@ slot (REC_PILOT_LATE).
 Sample accounting
 -----------------
 
-A sample is one antenna's value on one subcarrier. Every input sample ends in
-exactly one of these places: equalized in an output lane, used as a pilot
-(every sample of a pilot symbol inside an accepted user's allocation), outside
-every accepted user's allocation in a stored symbol (CNT_IDLE), dropped in a
-slot without a job (CNT_DROPPED and a REC_COUNT_NO_JOB record), or counted in
-a count record for the user and symbol that lost it.
+A sample is one antenna's value on one subcarrier. A user is active in a
+symbol when the user is accepted and the symbol lies in its symbol range.
+Every input sample ends in exactly one of these places:
+
+* equalized in an output lane;
+* used as a pilot, when it belongs to a pilot symbol and lies inside the
+  allocation of a user active in that symbol;
+* idle (CNT_IDLE), when it belongs to a stored symbol and lies outside the
+  allocation of every user active in that symbol;
+* lost, when it lies inside the allocation of a user active in its symbol
+  and is not equalized (a late symbol, an aborted user, a flushed slot, an
+  uncorrectable ring error), and is then counted in the count record
+  of that user, symbol and cause;
+* dropped (CNT_DROPPED), for every other sample that is not stored: all
+  samples of a slot without a job (also counted per symbol in a
+  REC_COUNT_NO_JOB record), of a duplicate symbol, the beats beyond the
+  expected count of a long symbol, the beats after a fault in a short symbol,
+  and the samples of a late symbol outside every active user's allocation.
+
+A count record also counts the samples of its user and symbol that never
+arrived, such as those of a missing symbol, because they will not be
+equalized either. For a short symbol, that is every sample of the user's
+allocation from the fault on, whereas the beats that arrive after the fault
+are dropped.
 
 Equalized output
 ----------------
@@ -546,12 +564,12 @@ all ones and are cleared by reset.
      - CNT_DROPPED
      - RO
      - 0
-     - samples dropped in slots without a job
+     - samples dropped without a count record (see Sample accounting)
    * - 0x070
      - CNT_IDLE
      - RO
      - 0
-     - samples of stored symbols outside every allocation
+     - samples of stored symbols outside every active user's allocation
    * - 0x074
      - CNT_REC_LOST
      - RO
