@@ -1508,6 +1508,32 @@ module tb_job;
     r.code = '{M_UNSUPPORTED, M_PILOT_COUNT};
     rules.push_back(r);
 
+    // The pilot store filled to exactly PILOT_STORE_WORDS
+    r.name = "pilot store exactly full";
+    r.job = plain_job();
+    r.job.carrier_prb = 273;
+    r.job.num_users = 5;
+    r.job.users[0] = plain_user(0, 273);
+    r.job.users[0].comb = 0;
+    r.job.users[1] = r.job.users[0];
+    r.job.users[1].cshift[0] = 2;
+    r.job.users[2] = plain_user(0, 136);
+    r.job.users[2].comb = 0;
+    r.job.users[2].comb_offset = 1;
+    r.job.users[3] = plain_user(137, 3);
+    r.job.users[3].comb = 2;
+    r.job.users[3].comb_offset = 1;
+    r.job.users[4] = plain_user(140, 1);
+    r.job.users[4].comb = 2;
+    r.job.users[4].comb_offset = 1;
+    r.user = 3;
+    r.code = '{M_UNSUPPORTED, M_NONE};
+    rules.push_back(r);
+    r.name = "pilot store one word over";
+    r.user = 4;
+    r.code = '{M_UNSUPPORTED, M_PILOT_COUNT};
+    rules.push_back(r);
+
     // Whole-job rules
     r.user = -1;
     r.code = '{M_NONE, M_NONE};
