@@ -151,6 +151,9 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - linear
      - noiseless channel linear in frequency
      - every estimate on the line within 4 LSB, including extrapolated ones
+   * - selective
+     - 2 slots on Pedestrian-A taps, independent per user and antenna
+     - all scoreboards
    * - comb_offset
      - D = 4 offset 1 and D = 8 offset 3, so pilots leave subcarriers below
        the first and above the last
@@ -229,7 +232,8 @@ Each test is one line of dv/top/runs.txt. Run one with
 Cover points
 ------------
 
-The tests cover these points, each counted from the run logs.
+The tests cover these points by construction. They are not yet measured by
+covergroups, so a change of a generator can lose one without a failure.
 
 .. list-table::
    :header-rows: 1
@@ -255,8 +259,8 @@ The tests cover these points, each counted from the run logs.
      - invalid
    * - SLVERR and DECERR on each read client and on record writes
      - desc_*, pilot_*, record_*
-   * - record ring wrap and back-pressure from REC_RD_PTR
-     - every run with more than 256 records
+   * - record ring wrap
+     - invalid, which writes about 125 records into a ring of 64
 
 Results
 -------

@@ -18,6 +18,7 @@ class tb_iq_driver;
   tb_sym_job        jobs                  [$];
   longint unsigned  ticks                 [$];
   int               gap_percent                = 0;
+  bit               hold                       = 1'b0;
 
   // Statistics
   longint unsigned  beats_sent;
@@ -131,6 +132,9 @@ class tb_iq_driver;
       end else begin
         vif.slot_tick <= 1'b0;
       end
+
+      // Leave the port to a test that drives it by hand
+      if (hold) continue;
 
       // Offer the next beat
       if (current == null && jobs.size() > 0 && jobs[0].earliest <= vif.cycle) begin

@@ -221,6 +221,15 @@ class tb_suite;
     test_clean(3, 24);
   endtask
 
+  // Frequency-selective Pedestrian-A taps on every user and antenna, from Table A.1 of
+  // the Pilot-based uplink OFDMA channel estimation study
+  task test_selective();
+    env.gen.chan_kind = CHAN_TAPS;
+    env.gen.tap_delay = '{0.0, 0.11e-6, 0.19e-6, 0.41e-6};
+    env.gen.tap_power_db = '{0.0, -9.7, -19.2, -22.8};
+    test_clean(2, 24);
+  endtask
+
   // Noiseless channel linear in frequency: every estimate on the line
   task test_linear();
     real worst = 0.0;
@@ -812,6 +821,8 @@ class tb_suite;
         "slot_order",
         "user_rules"
     };
+    // Use a small ring so that the records wrap around it
+    env.rec_mon.size = 64;
     setup(16);
     good = random_slot(16, 2, 14'b00_1000_0000_0100);
     env.plan(good);
@@ -887,12 +898,32 @@ class tb_suite;
   task first_cycle_access();
     logic [31:0] data;
     logic [ 1:0] resp;
+    bit          taken;
+
+    // Offer a beat of slot 255 so that it is sampled on the third rising edge after rst_n rises
+    env.iq.hold = 1'b1;
     fork
       env.axil.read(REG_ID, data, resp);
       begin
         vif.eq_tready <= 1'b1;
+        repeat (2) @(posedge vif.clk);
+        vif.iq_tvalid <= 1'b1;
+        vif.iq_tdata  <= '0;
+        vif.iq_tuser  <= 16'h00FF;
+        vif.iq_tlast  <= 1'b1;
+        @(posedge vif.clk);
+        taken = vif.iq_tready;
+        vif.iq_tvalid <= 1'b0;
+        vif.iq_tlast  <= 1'b0;
       end
     join
+    env.iq.hold = 1'b0;
+    env.progress($sformatf(
+                 "first cycle after reset: s_axis_iq beat %s, s_axil read %h",
+                 taken ? "taken" : "refused",
+                 data
+                 ));
+    if (!taken) tb_error("s_axis_iq refused a beat in the first cycle after reset");
     if (data != TCE_ID_VALUE || resp != AXI_RESP_OKAY)
       tb_error($sformatf("first read after reset gave %h", data));
     env.axil.write(REG_SLOT_TIMER, 32'hFF, resp);
@@ -980,6 +1011,7 @@ class tb_suite;
       "back_to_back":      test_clean(4, 24);
       "backpressure":      test_backpressure();
       "linear":            test_linear();
+      "selective":         test_selective();
       "comb_offset":       test_comb_offset();
       "one_prb":           test_one_prb();
       "mse_d2":            test_mse(0, realizations);
