@@ -8,6 +8,7 @@ import numpy as np
 
 import tce_model
 
+# Doppler at the speeds of the requirements, from the same tables
 CASES = [
     ("ped_a_3", "ped_a", 10.0),
     ("ped_a_120", "ped_a", 400.0),

@@ -12,9 +12,6 @@ CHANNELS = {
     "sui_5": ([0.0, 5.0e-6, 10.0e-6], [0.0, -5.0, -10.0]),
 }
 
-# Doppler of each model at the speeds the requirements name, in Hz
-DOPPLER = {"ped_a_3": 10.0, "ped_a_120": 400.0, "veh_b_120": 400.0, "sui_5": 2.0}
-
 
 def jakes_gains(rng, doppler_hz, times, oscillators=16):
     """Rayleigh tap gains over time by a sum of sinusoids with Jakes' spectrum."""
