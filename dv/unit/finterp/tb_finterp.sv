@@ -59,13 +59,14 @@ module tb_finterp;
     cplx16_t [MAX_ANT-1:0] h;
   } model_state_t;
 
-  expect_t      expected     [$];
-  model_state_t model_state  [int];
+  expect_t      expected       [$];
+  model_state_t model_state    [int];
   int           errors;
   int           outputs_seen;
   int           sat_seen;
   int           flushes;
   int           resets;
+  int           accepted_count;
 
   function automatic int recip(int n);
     return (2 * 65536 + n) / (2 * n);
@@ -355,6 +356,7 @@ module tb_finterp;
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin
       if (ls_est_valid && ls_est_ready && !ctx_flush[ls_est.ctx]) begin
+        accepted_count++;
         model_accept(ls_est);
       end
       if (chan_est_valid && chan_est_ready) begin
@@ -419,7 +421,9 @@ module tb_finterp;
     $display("  [%0t] flush ctx %0d", $time, ctx);
   endtask
 
-  task automatic do_reset();
+  // Reset in mid-traffic, with the next pass offered from the first cycle
+  task automatic do_reset(ctx_t ctx, int pass_index);
+    int accepted_before;
     @(negedge clk);
     in_reset = 1'b1;
     rst_n = 1'b0;
@@ -428,13 +432,19 @@ module tb_finterp;
     expected.delete();
     model_state.delete();
     ls_est_valid = 1'b0;
+    build_pass(ctx, pass_index);
+    ls_est = send_queue[0];
+    ls_est_valid = 1'b1;
+    accepted_before = accepted_count;
     rst_n = 1'b1;
     in_reset = 1'b0;
     resets++;
-    @(posedge clk);
+    // The input is ready from the first edge after reset, so the offered
+    // transfer completes on the second
+    repeat (2) @(posedge clk);
     #1;
-    if (!ls_est_ready) begin
-      $display("  error: ls_est_ready low in the first cycle after reset");
+    if (accepted_count != accepted_before + 1) begin
+      $display("  error: no ls_est transfer in the first cycle after reset");
       errors++;
     end
     $display("  [%0t] reset", $time);
@@ -483,8 +493,7 @@ module tb_finterp;
         do_flush(ctx);
       end else if (action == 1 && pass > 10) begin
         repeat ($urandom_range(5, 200)) @(posedge clk);
-        do_reset();
-        build_pass(ctx, pass);
+        do_reset(ctx, pass);
       end
       if ($urandom_range(0, 3) == 0) wait_drain(200000);
       if (pass % 50 == 0) begin

@@ -892,12 +892,22 @@ module tb_ls;
         for (int u = 0; u < MAX_USERS; u++) ready_bits[c][p][u] = 0;
       end
     end
+    // Offer a stale one-beat fetch from the first cycle after reset
+    pilot_rsp_valid = 1'b1;
+    pilot_rsp.tag   = DMA_TAG_W'({2'b00, ctx_cfg[0].epoch + 3'd1, 1'b0, 4'd0, 2'd0});
+    pilot_rsp.last  = 1'b1;
+    pilot_rsp.error = 1'b0;
+    exp_done.push_back('{ctx: 1'b0, user: 4'd0, pidx: 2'd0, error: 1'b1});
     rst_n = 1'b1;
     in_reset = 1'b0;
     resets++;
     @(posedge clk);
     #1;
     if (!pilot_rsp_ready) report("pilot_rsp_ready low in the first cycle after reset");
+    // The beat is taken on the second edge, and pilot_done checks it
+    @(posedge clk);
+    @(negedge clk);
+    pilot_rsp_valid = 1'b0;
   endtask
 
   // Full carrier with four single-port users on one comb of factor 2, the
