@@ -551,7 +551,8 @@ descriptor beats.
        flushes of loaded contexts
    * - job_rules0, job_rules1
      - Every validation rule, with the expected code written by hand for
-       each build, slot order across the wrap, and the ring need
+       each build, a pilot store filled exactly, slot order across the wrap,
+       and the ring need
    * - job_abort
      - Software user and slot aborts, repeated aborts, unit aborts, an abort
        landing in the release cycle, and a pilot fetch error
@@ -567,8 +568,14 @@ descriptor beats.
    * - job_queue
      - Four doorbells behind two busy contexts load in queue order
 
-Every run passes. A one-line fault in the orthogonality rule was run against
-job_random1 and job_rules1 and both failed, as they should.
+Every run passes. Eleven one-line faults were applied to copies of the unit
+and each copy was run through every run above. Each fault was caught: the
+orthogonality rule, the two-cycle release, a repeated abort record, the
+oldest-context choice, the slot order, the bundle rule of the segment walk,
+the queue clear of the soft reset, the pilot address step, the W1C mask, the
+loaded rule for aborted users, and the pilot store limit. The last one was
+caught only after the job_rules runs gained a job that fills the store to
+exactly PILOT_STORE_WORDS.
 
 The unit alone was synthesized with the stock flow (make synth with
 SYN_TOP=tce_job): 60,865 cells with 8 RAM macros, and a worst setup slack of
