@@ -56,29 +56,34 @@ module tce_ls
     output logic       [NUM_CTX-1:0] busy
 );
 
-  logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] seq_ready;
-  logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part;
-  logic     [NUM_CTX-1:0]                                    store_busy;
-  logic     [NUM_CTX-1:0]                                    meas_busy;
-  logic     [NUM_CTX-1:0]                                    est_busy;
-  logic                                                      meas_sat;
-  logic                                                      est_sat;
+  logic       [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] seq_ready;
+  logic       [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part;
+  logic       [NUM_CTX-1:0]                                    store_busy;
+  logic       [NUM_CTX-1:0]                                    meas_busy;
+  logic       [NUM_CTX-1:0]                                    est_busy;
+  logic                                                        meas_sat;
+  logic                                                        est_sat;
 
-  logic                                                      meas_rd_valid;
-  ctx_t                                                      meas_rd_ctx;
-  pidx_t                                                     meas_rd_pidx;
-  word_t                                                     meas_rd_word;
-  cplx16_t                                                   meas_rd_data;
-  logic                                                      est_rd_valid;
-  ctx_t                                                      est_rd_ctx;
-  pidx_t                                                     est_rd_pidx;
-  word_t                                                     est_rd_word;
-  cplx16_t                                                   est_rd_data;
+  logic                                                        done_failed;
+  logic                                                        fetch_rec_hold;
+  logic                                                        est_rec_valid;
+  logic                                                        est_rec_ready;
+  rec_event_t                                                  est_rec_event;
+  logic                                                        meas_rd_valid;
+  ctx_t                                                        meas_rd_ctx;
+  pidx_t                                                       meas_rd_pidx;
+  word_t                                                       meas_rd_word;
+  cplx16_t                                                     meas_rd_data;
+  logic                                                        est_rd_valid;
+  ctx_t                                                        est_rd_ctx;
+  pidx_t                                                       est_rd_pidx;
+  word_t                                                       est_rd_word;
+  cplx16_t                                                     est_rd_data;
 
   // User geometry
-  ctx_geo_t [NUM_CTX-1:0]                                    geo;
-  sc_t      [NUM_CTX-1:0]                                    last_sc;
-  logic     [NUM_CTX-1:0]                                    any_user;
+  ctx_geo_t   [NUM_CTX-1:0]                                    geo;
+  sc_t        [NUM_CTX-1:0]                                    last_sc;
+  logic       [NUM_CTX-1:0]                                    any_user;
 
   tce_ls_users u_users (
       .clk     (clk),
@@ -99,6 +104,8 @@ module tce_ls
       .pilot_rsp       (pilot_rsp),
       .pilot_done_valid(pilot_done_valid),
       .pilot_done      (pilot_done),
+      .done_failed     (done_failed),
+      .hold            (fetch_rec_hold),
       .seq_ready       (seq_ready),
       .busy            (store_busy),
       .meas_rd_valid   (meas_rd_valid),
@@ -165,14 +172,103 @@ module tce_ls
       .stats_re       (stats_re),
       .abort_valid    (abort_valid),
       .abort_req      (abort_req),
-      .rec_valid      (rec_valid),
-      .rec_ready      (rec_ready),
-      .rec_event      (rec_event),
+      .rec_valid      (est_rec_valid),
+      .rec_ready      (est_rec_ready),
+      .rec_event      (est_rec_event),
       .sat_event      (est_sat),
       .busy           (est_busy)
   );
 
+  // Records of failed pilot fetches
+  localparam int unsigned FETCH_REC_DEPTH = 8;
+
+  function automatic sym_t pilot_symbol(logic [13:0] mask, pidx_t pidx);
+    pidx_t seen;
+    sym_t  found;
+    seen  = '0;
+    found = '0;
+    for (int sym = 0; sym < SYMS_PER_SLOT; sym++) begin
+      if (mask[sym]) begin
+        if (seen == pidx) begin
+          found = sym_t'(sym);
+        end
+        seen = seen + pidx_t'(1);
+      end
+    end
+    return found;
+  endfunction
+
+  rec_event_t                                 fetch_rec_in;
+  logic                                       fetch_rec_in_ready;
+  logic                                       fetch_rec_valid;
+  logic                                       fetch_rec_pop;
+  rec_event_t                                 fetch_rec;
+  logic       [$clog2(FETCH_REC_DEPTH+1)-1:0] fetch_rec_count;
+
+  assign fetch_rec_in.code      = REC_PILOT_ERROR;
+  assign fetch_rec_in.ctx       = pilot_done.ctx;
+  assign fetch_rec_in.slot      = ctx_cfg[pilot_done.ctx].slot;
+  assign fetch_rec_in.all_users = 1'b0;
+  assign fetch_rec_in.user      = pilot_done.user;
+  assign fetch_rec_in.sym       = pilot_symbol(ctx_cfg[pilot_done.ctx].pilot_mask, pilot_done.pidx);
+  assign fetch_rec_in.count     = 32'd1;
+
+  tce_fifo #(
+      .T    (rec_event_t),
+      .DEPTH(FETCH_REC_DEPTH)
+  ) u_fetch_rec_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (pilot_done_valid && done_failed),
+      .in_ready (fetch_rec_in_ready),
+      .in_data  (fetch_rec_in),
+      .out_valid(fetch_rec_valid),
+      .out_ready(fetch_rec_pop),
+      .out_data (fetch_rec),
+      .count    (fetch_rec_count)
+  );
+
+  // Stop taking pilot beats while the queue could not take two more records
+  assign fetch_rec_hold = 32'(fetch_rec_count) + 2 >= FETCH_REC_DEPTH;
+
+  // Record port, the choice held until the record is taken
+  logic use_fetch_q;
+  logic use_fetch;
+  logic held_q;
+
+  assign use_fetch = held_q ? use_fetch_q : fetch_rec_valid;
+  assign rec_valid = use_fetch ? fetch_rec_valid : est_rec_valid;
+  assign rec_event = use_fetch ? fetch_rec : est_rec_event;
+  assign fetch_rec_pop = use_fetch && rec_ready;
+  assign est_rec_ready = !use_fetch && rec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q      <= 1'b0;
+      use_fetch_q <= 1'b0;
+    end else begin
+      held_q      <= rec_valid && !rec_ready;
+      use_fetch_q <= use_fetch;
+    end
+  end
+
   assign sat_event = meas_sat || est_sat;
   assign busy = store_busy | meas_busy | est_busy;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  fetch_rec_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pilot_done_valid && done_failed |-> fetch_rec_in_ready);
+
+  rec_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_event
+  ));
+`endif
 
 endmodule

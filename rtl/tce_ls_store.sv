@@ -12,6 +12,8 @@ module tce_ls_store
     input  dma_rd_rsp_t pilot_rsp,
     output logic        pilot_done_valid,
     output pilot_done_t pilot_done,
+    output logic        done_failed,
+    input  logic        hold,
 
     output logic [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] seq_ready,
     output logic [NUM_CTX-1:0]                                    busy,
@@ -50,12 +52,13 @@ module tce_ls_store
   bank_t                    write_bank;
   logic       [BEATS_W-1:0] beat_q;
   logic                     error_q;
+  logic                     beat_error_q;
   logic                     in_fetch_q;
   ctx_t                     fetch_ctx_q;
   logic                     ready_q;
 
   assign tag = pilot_tag_t'(pilot_rsp.tag);
-  assign pilot_rsp_ready = ready_q;
+  assign pilot_rsp_ready = ready_q && !hold;
   assign accept = pilot_rsp_valid && ready_q;
   assign stale = !ctx_cfg[tag.ctx].valid || (tag.epoch != ctx_cfg[tag.ctx].epoch);
   assign write_beat = accept && !stale && !pilot_rsp.error;
@@ -75,20 +78,23 @@ module tce_ls_store
   // Fetch progress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_q      <= '0;
-      error_q     <= 1'b0;
-      in_fetch_q  <= 1'b0;
-      fetch_ctx_q <= '0;
+      beat_q       <= '0;
+      error_q      <= 1'b0;
+      beat_error_q <= 1'b0;
+      in_fetch_q   <= 1'b0;
+      fetch_ctx_q  <= '0;
     end else if (accept) begin
       if (pilot_rsp.last) begin
-        beat_q     <= '0;
-        error_q    <= 1'b0;
-        in_fetch_q <= 1'b0;
+        beat_q       <= '0;
+        error_q      <= 1'b0;
+        beat_error_q <= 1'b0;
+        in_fetch_q   <= 1'b0;
       end else begin
-        beat_q      <= beat_q + BEATS_W'(1);
-        error_q     <= error_q || pilot_rsp.error || stale;
-        in_fetch_q  <= 1'b1;
-        fetch_ctx_q <= tag.ctx;
+        beat_q       <= beat_q + BEATS_W'(1);
+        error_q      <= error_q || pilot_rsp.error || stale;
+        beat_error_q <= beat_error_q || pilot_rsp.error;
+        in_fetch_q   <= 1'b1;
+        fetch_ctx_q  <= tag.ctx;
       end
     end
   end
@@ -98,7 +104,10 @@ module tce_ls_store
     if (!rst_n) begin
       pilot_done_valid <= 1'b0;
       pilot_done       <= '0;
+      done_failed      <= 1'b0;
     end else begin
+      // A failed fetch of a live context is recorded, a stale one is not
+      done_failed      <= accept && pilot_rsp.last && !stale && (beat_error_q || pilot_rsp.error);
       pilot_done_valid <= accept && pilot_rsp.last;
       pilot_done.ctx   <= tag.ctx;
       pilot_done.user  <= tag.user;

@@ -84,7 +84,8 @@ The store holds one bank for each context and pilot symbol index (8 banks),
 each of PILOT_STORE_WORDS words of cplx16. Bank (c, p) word w holds the pilot
 value at word address w. A bank is split into four RAMs by w mod 4, so a DMA
 beat writes its four values in one cycle whatever the alignment of
-pilot_base, and pilot_rsp_ready is high whenever the unit is out of reset.
+pilot_base. pilot_rsp_ready is high whenever the unit is out of reset, except
+while the queue of fetch failure records below is nearly full.
 
 A pilot fetch is a run of pilot_rsp beats with the same tag, ended by a beat
 with last set. Beat j of a fetch with tag (epoch, ctx c, user u, pidx p)
@@ -95,7 +96,13 @@ error bit set, when context c is not valid, or when the tag epoch differs
 from ctx_cfg[c].epoch. In the last two cases no beat of the fetch is written.
 Beats with the error bit set are not written either.
 
-pilot_done follows the last beat by one cycle. The beats of one fetch must
+pilot_done follows the last beat by one cycle. When a beat of a fetch had
+its error bit set and the context is still valid with the same epoch, the
+unit also writes a record with code REC_PILOT_ERROR, the slot of the
+context, the user, the symbol of pilot index p in the context's pilot mask
+and count 1. These records wait in an eight-entry queue and share the record
+port with the REC_ECC_PILOT records, so the two kinds can leave in either
+order. The beats of one fetch must
 not interleave with those of another, which holds because the pilot client
 has one AXI ID.
 
@@ -274,7 +281,7 @@ When a ring response has an uncorrectable sample on an RE with at least one
 lane, every user with a lane there is faulted. The first time in a pass that a
 user is faulted, the unit sends abort_req (ctx, users, REC_ECC_PILOT), and
 one rec_event with code REC_ECC_PILOT, the slot of the context, the user and
-the symbol. Users faulted on the same RE share one abort_req, which leaves in
+the symbol, with count 1. Users faulted on the same RE share one abort_req, which leaves in
 the cycle after the RE is taken, and their records follow one at a time in
 user order. An RE that faults a new user waits until the records of the
 previous fault have been taken. Records of a fault that was detected are sent

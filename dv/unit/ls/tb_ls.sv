@@ -565,13 +565,13 @@ module tb_ls;
           repeat (exp_abort_records.pop_front()) exp_rec.push_back(exp_rec_future.pop_front());
         end
       end
+      // Fetch and ECC records come from two queues, so any order is allowed
       if (rec_valid && rec_ready) begin
-        if (exp_rec.size() == 0) report("unexpected record");
-        else begin
-          rec_event_t e;
-          e = exp_rec.pop_front();
-          if (rec_event !== e) report($sformatf("record got %h expected %h", rec_event, e));
-        end
+        int found;
+        found = -1;
+        foreach (exp_rec[i]) if (found < 0 && exp_rec[i] === rec_event) found = i;
+        if (found < 0) report($sformatf("unexpected record %h", rec_event));
+        else exp_rec.delete(found);
       end
       for (int r = 0; r < MAX_RING; r++) begin
         if (rslot_release[r]) begin
@@ -659,6 +659,7 @@ module tb_ls;
     ctx_cfg[c] = '0;
     ctx_cfg[c].epoch = epoch_t'($urandom_range(0, 7));
     ctx_cfg[c].slot = slot_t'(slot_number);
+    ctx_cfg[c].pilot_mask = 14'b00_1001_0010_0100;
     max_prb = ($urandom_range(0, 9) == 0) ? 60 : $urandom_range(3, 24);
     carrier_prb[c] = max_prb;
     ctx_cfg[c].carrier_prb = prb_t'(max_prb);
@@ -778,6 +779,17 @@ module tb_ls;
       pilot_rsp_valid = 1'b0;
     end
     exp_done.push_back('{ctx: ctx_t'(c), user: user_t'(u), pidx: pidx_t'(pidx), error: error});
+    if (fault_kind == 1) begin
+      rec_event_t r;
+      r = '0;
+      r.code = REC_PILOT_ERROR;
+      r.ctx = ctx_t'(c);
+      r.slot = ctx_cfg[c].slot;
+      r.user = user_t'(u);
+      r.sym = sym_t'(2 + 3 * pidx);
+      r.count = 1;
+      exp_rec.push_back(r);
+    end
     if (!error) ready_bits[c][pidx][u] = 1;
   endtask
 
@@ -921,6 +933,7 @@ module tb_ls;
     ctx_cfg[0] = '0;
     ctx_cfg[0].epoch = 3'd1;
     ctx_cfg[0].slot = 8'd7;
+    ctx_cfg[0].pilot_mask = 14'b00_0000_0000_0100;
     ctx_cfg[0].carrier_prb = prb_t'(MAX_PRB);
     carrier_prb[0] = MAX_PRB;
     for (int u = 0; u < MAX_USERS; u++) users[0][u] = '{default: 0};
