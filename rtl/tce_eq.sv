@@ -207,6 +207,10 @@ module tce_eq
   logic       [              15:0]                              alpha_q;
   sc_t        [    MAX_LAYERS-1:0]                              user_last_sc_q;
   user_t                                                        lead_user_q;
+  logic       [    MAX_LAYERS-1:0]                              leader;
+  logic       [    MAX_LAYERS-1:0][               2:0]          lane_count;
+  logic       [    MAX_LAYERS-1:0]                              leader_q;
+  logic       [    MAX_LAYERS-1:0][               2:0]          lane_count_q;
   logic                                                         slot_free_any;
   slot_idx_t                                                    alloc_idx;
   logic                                                         prep_ready;
@@ -271,6 +275,9 @@ module tce_eq
   logic                                                         res_out_valid;
   logic                                                         res_out_ready;
   re_result_t                                                   res_head;
+  logic                                                         pack_valid;
+  logic                                                         pack_ready;
+  re_result_t                                                   pack_res;
   logic       [CREDIT_COUNT_W-1:0]                              res_count;
   logic                                                         end_valid;
   // Only the context, epoch and ring slot of an end marker are needed
@@ -372,6 +379,15 @@ module tce_eq
         cur_q.num_sc
       ) - sc_t'(1);
     end
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      leader[j]     = layer_valid_q[j] && ((j == 0) || (layer_user_q[j] != layer_user_q[j-1]));
+      lane_count[j] = '0;
+      for (int l = j; l < MAX_LAYERS; l++) begin
+        if (layer_valid_q[l] && (layer_user_q[l] == layer_user_q[j])) begin
+          lane_count[j] = lane_count[j] + 3'd1;
+        end
+      end
+    end
     lead_user = '0;
     for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
       if (layer_valid_q[l]) begin
@@ -422,6 +438,8 @@ module tce_eq
       alpha_q        <= '0;
       user_last_sc_q <= '0;
       lead_user_q    <= '0;
+      leader_q       <= '0;
+      lane_count_q   <= '0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
@@ -461,6 +479,8 @@ module tce_eq
           alpha_q        <= alpha;
           user_last_sc_q <= user_last_sc;
           lead_user_q    <= lead_user;
+          leader_q       <= leader;
+          lane_count_q   <= lane_count;
           if (!cur_live) begin
             state_q <= ST_IDLE;
           end else if (skip_seg) begin
@@ -521,6 +541,8 @@ module tce_eq
     new_info.slot_num     = cur_slot_num_q;
     new_info.sym          = cur_q.sym;
     new_info.out_mask     = out_mask;
+    new_info.leader       = leader_q & out_mask;
+    new_info.lane_count   = lane_count_q;
     new_info.layer_user   = layer_user_q;
     new_info.user_last_sc = user_last_sc_q;
   end
@@ -659,7 +681,7 @@ module tce_eq
       .job_pop      (job_pop),
       .job          (job_head),
       .slot_ready   (slot_ready_q),
-      .credit_return(res_out_valid && res_out_ready),
+      .credit_return(pack_valid && pack_ready),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req       (rd_req),
@@ -720,6 +742,20 @@ module tce_eq
       .count    (res_count)
   );
 
+  // Register the FIFO head ahead of the packers
+  tce_skid #(
+      .T(re_result_t)
+  ) u_res_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (res_out_valid),
+      .in_ready (res_out_ready),
+      .in_data  (res_head),
+      .out_valid(pack_valid),
+      .out_ready(pack_ready),
+      .out_data (pack_res)
+  );
+
   // Release a data symbol's ring slot behind its last response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -741,9 +777,9 @@ module tce_eq
       .ctx_flush       (ctx_flush),
       .ctx_dead        (ctx_dead),
       .ctx_epoch       (ctx_epoch),
-      .res_valid       (res_out_valid),
-      .res_ready       (res_out_ready),
-      .res             (res_head),
+      .res_valid       (pack_valid),
+      .res_ready       (pack_ready),
+      .res             (pack_res),
       .slot_info       (slot_info_q),
       .slot_wt         (slot_wt_q),
       .slot_free       (pack_slot_free),
@@ -822,6 +858,13 @@ module tce_eq
   assert property (@(posedge clk) disable iff (!rst_n)
     (state_q == ST_EVAL) && cur_live && (cur_q.sym >= seg_rd_entry.sym_first)
     && (cur_q.sym <= seg_rd_entry.sym_last) |-> (eval_pilots != '0));
+
+  users_in_layer_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_q == ST_PREP) |-> (layer_valid_q[1] -> layer_valid_q[0]
+      && layer_user_q[1] >= layer_user_q[0])
+      && (layer_valid_q[2] -> layer_valid_q[1] && layer_user_q[2] >= layer_user_q[1])
+      && (layer_valid_q[3] -> layer_valid_q[2] && layer_user_q[3] >= layer_user_q[2]));
 
   rec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)

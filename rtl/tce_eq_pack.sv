@@ -92,16 +92,9 @@ module tce_eq_pack
   assign wt   = slot_wt[res.tag.slot];
   assign live = !ctx_dead[res.tag.ctx] && (ctx_epoch[res.tag.ctx] == res.tag.epoch);
 
-  // Find the first layer of each output user
+  // Take the users of the segment in layer order
   always_comb begin
-    for (int j = 0; j < MAX_LAYERS; j++) begin
-      leader[j] = info.out_mask[j];
-      for (int l = 0; l < j; l++) begin
-        if (info.out_mask[l] && (info.layer_user[l] == info.layer_user[j])) begin
-          leader[j] = 1'b0;
-        end
-      end
-    end
+    leader      = info.leader;
     pending     = leader & ~done_q;
     any_pending = (pending != '0);
     pick        = '0;
@@ -112,19 +105,15 @@ module tce_eq_pack
     end
   end
 
-  // Gather the picked user's lanes for this RE
+  // Gather the picked user's lanes, which are consecutive layers
   always_comb begin
     new_lane  = '0;
     new_code  = '0;
-    new_count = '0;
-    if (!tail_q[pick]) begin
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        if (l >= int'(pick) && info.out_mask[l] && (info.layer_user[l] == info.layer_user[pick]))
-        begin
-          new_lane[new_count[1:0]] = res.x[l];
-          new_code[new_count[1:0]] = res.erasure ? ERASURE_CODE : wt.code[l];
-          new_count                = new_count + pos_t'(1);
-        end
+    new_count = tail_q[pick] ? '0 : pos_t'(info.lane_count[pick]);
+    for (int i = 0; i < LANES; i++) begin
+      if (pos_t'(i) < new_count) begin
+        new_lane[i] = res.x[2'(pick+2'(i))];
+        new_code[i] = res.erasure ? ERASURE_CODE : wt.code[2'(pick+2'(i))];
       end
     end
   end

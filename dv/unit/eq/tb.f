@@ -1,6 +1,7 @@
 rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_fifo.sv
+rtl/tce_skid.sv
 rtl/tce_ram_sp.sv
 rtl/tce_ram_1r1w.sv
 rtl/tce_eq_sine.sv
