@@ -280,10 +280,10 @@ Uncorrectable pilot REs
 When a ring response has an uncorrectable sample on an RE with at least one
 lane, every user with a lane there is faulted. The first time in a pass that a
 user is faulted, the unit sends abort_req (ctx, users, REC_ECC_PILOT), and
-one rec_event with code REC_ECC_PILOT, the slot of the context, the user and
-the symbol, with count 1. Users faulted on the same RE share one abort_req, which leaves in
-the cycle after the RE is taken, and their records follow one at a time in
-user order. An RE that faults a new user waits until the records of the
+one rec_event with code REC_ECC_PILOT, the slot of the context, the user,
+the symbol and count 1. Users faulted on the same RE share one abort_req,
+which leaves in the cycle after the RE is taken, and their records follow one
+at a time in user order. An RE that faults a new user waits until the records of the
 previous fault have been taken. Records of a fault that was detected are sent
 even when the context is flushed afterwards.
 
