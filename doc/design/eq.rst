@@ -241,6 +241,8 @@ Output packing
 --------------
 
 A user's lanes for one RE are its output layers in ascending layer order.
+The segment table lists a user's layers next to each other, so they are
+consecutive.
 Because a user's allocation is whole PRBs and a segment is whole PRBs, a
 beat never spans two segments. A beat is closed and sent when it holds four
 lanes, at the segment's last RE, and at the user's last received subcarrier,
@@ -320,12 +322,13 @@ c is written. After a flush, busy[c] is low from the next cycle.
 Timing
 ------
 
-The datapath from a ring response to the packers is 12 cycles, and the
-output FIFO adds at least one. The time interpolation of a segment takes 8
+The datapath from a ring response to the packers is 12 cycles, a
+register stage in front of the packers adds one, and the output FIFO adds at
+least one more. The time interpolation of a segment takes 8
 cycles and runs ahead of the reads of the previous segment, with four
 segments in flight at most. The scheduler spends four cycles on a segment
-that it reads and three on one that it skips. Up to 24 ring reads are in flight,
-which covers a ring latency of about 10 cycles at full rate. With
+that it reads and three on one that it skips. Up to 24 ring reads are in
+flight, which covers a ring latency of about 8 cycles at full rate. With
 single-user segments and no back-pressure the unit reads one RE a cycle, so a
 data symbol of 3,276 subcarriers takes about 3,300 cycles. A segment shared by
 several output users takes one cycle a user for each RE.
