@@ -348,7 +348,8 @@ users are not read.
 
 The pilot sequences of a user are one block per pilot symbol of the user, in
 symbol order, each block padded to a multiple of 16 bytes. A block holds the
-user's pilot values p[k] for k = 0 to 12 x PRBs / D - 1, four values a beat,
+user's pilot values p[k] for k = 0 to N - 1, where N counts the subcarriers
+sc of the user's allocation with sc mod D equal to the comb offset, four values a beat,
 value k in bits 32(k mod 4)+31 to 32(k mod 4) of beat k/4, as cplx16 with I
 low. The block generates no pilot sequence: the values, including any
 constant-modulus scaling, come from the host.
@@ -368,9 +369,11 @@ layers, more than four layers would share a PRB, its ports collide with those
 of a user on an overlapping PRB and the same comb offset, a comb group is not
 orthogonal, it shares a PRB with a user of a different symbol range, no pilot
 symbol falls in its range, its range is reversed, its comb offset is not below
-the comb factor, its receiver or estimator is not supported by the build, or
+the comb factor (reported as unsupported), its receiver or estimator is not supported by the build, or
 the pilot store is full. Users on overlapping PRBs and the same comb offset
-must have identical PRB ranges, and their ports form one comb group. A comb
+must have identical PRB ranges, and their ports form one comb group. Users
+on combs of different factors whose pilot REs meet are rejected as a port
+collision. A comb
 group is orthogonal when the effective shifts (cyclic shift + 4 x cover) mod 8
 of every pair of its ports differ by 2, 4 or 6. Users are checked in order,
 each against the users already accepted. JOB_STATUS and REJECT give the
@@ -487,7 +490,8 @@ all ones and are cleared by reset.
      - SLOT_TIMER
      - RW
      - 0xFF
-     - 7:0 current slot number of the slot timer
+     - 7:0 slot number; a write sets the slot timer's slot number, and a
+       read returns the value last written
    * - 0x028
      - SYMBOL_PERIOD
      - RW
@@ -594,9 +598,10 @@ all ones and are cleared by reset.
      - ECC_INJECT
      - RW
      - 0
-     - 1:0 mode (1 one bit, 2 two bits), 2 armed (write 1 to arm, reads 1
-       until used), 27:16 subcarrier; the next ring write of that subcarrier
-       has the bits flipped in antenna lane 0 of its beat
+     - 1:0 mode (1 one bit, 2 two bits), 2 arm (a write with this bit set
+       arms the injection; a read returns the value last written),
+       27:16 subcarrier; the next ring write of that subcarrier after the
+       arming write has the bits flipped in antenna lane 0 of its beat
 
 Requests that meet
 ------------------
