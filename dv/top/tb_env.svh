@@ -36,7 +36,6 @@ class tb_env;
   real              ideal_power;
   longint unsigned  lanes_checked;
   longint unsigned  lanes_equalized;
-  longint unsigned  pilot_samples;
   longint unsigned  est_checked;
   longint unsigned  est_mismatch;
   bit               check_data                = 1'b0;
@@ -214,17 +213,6 @@ class tb_env;
     rec_mon.service();
   endtask
 
-  // Wait until the job of a slot is loaded in a context
-  task wait_loaded(int limit = 20000);
-    logic [31:0] status;
-    int waited = 0;
-    do begin
-      repeat (20) @(posedge vif.clk);
-      waited += 20;
-      axil.rd(REG_STATUS, status);
-    end while (status[3:2] == 0 && waited < limit);
-  endtask
-
   // ------------------------------------------------------------------
   // Scoreboards
   // ------------------------------------------------------------------
@@ -236,15 +224,6 @@ class tb_env;
       SYMF_MISSING, SYMF_LATE: return 0;
       default: return slot.wrong_slot[sym] ? 0 : slot.num_sc();
     endcase
-  endfunction
-
-  function bit pilot_ok(tb_slot slot, tb_user user);
-    for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
-      if (slot.pilot_mask[s] && (slot.sym_fault[s] inside {SYMF_MISSING, SYMF_SHORT, SYMF_LATE, SYMF_DUPLICATE} || slot.wrong_slot[s])) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
   endfunction
 
   // Users whose output the test expects to be missing or cut

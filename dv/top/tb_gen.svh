@@ -5,8 +5,6 @@ class tb_gen;
   int unsigned   slot_seq;
 
   // Knobs
-  int unsigned   min_users             = 1;
-  int unsigned   max_users             = 16;
   int            force_comb            = -1;
   int            force_offset          = -1;
   int            force_modulation      = -1;
@@ -23,7 +21,7 @@ class tb_gen;
     this.rng = rng;
   endfunction
 
-  // Split total into parts positive parts
+  // Split a total into parts, positive unless zero is allowed
   function void split(int unsigned total, int unsigned parts, bit allow_zero, ref int sizes[$]);
     int cuts[$];
     sizes.delete();

@@ -7,7 +7,6 @@ class tb_sym_job;
   longint unsigned earliest;
   int unsigned     beats;
   int unsigned     sent;
-  int unsigned     last_at;
 endclass
 
 class tb_iq_driver;

@@ -42,36 +42,33 @@ class tb_user;
     sym_last == 13;
   }
 
-  int unsigned                index;
-  int unsigned                prb_start;
-  int unsigned                prb_count;
-  int unsigned                layers                               = 1;
-  int unsigned                rx_mode                              = RX_MRC;
-  int unsigned                est_policy                           = EST_LINEAR;
-  logic          [  3:0]      cover_code;
-  logic          [  3:0][3:0] cshift;
-  addr_t                      pilot_addr;
-  addr_t                      report_addr;
+  int unsigned              index;
+  int unsigned              prb_start;
+  int unsigned              prb_count;
+  int unsigned              layers                               = 1;
+  int unsigned              rx_mode                              = RX_MRC;
+  int unsigned              est_policy                           = EST_LINEAR;
+  logic          [3:0]      cover_code;
+  logic          [3:0][3:0] cshift;
+  addr_t                    pilot_addr;
+  addr_t                    report_addr;
 
-  // Fields that a test sets to break validation
-  logic          [127:0]      raw_a_override;
-  bit                         use_raw_a;
 
   // Channel
-  tb_chan_kind_e              chan_kind                            = CHAN_FLAT;
-  tb_tap_t                    taps           [             $];
-  real                        timing_offset;
-  cplx_t                      slope          [       MAX_ANT];
+  tb_chan_kind_e            chan_kind                            = CHAN_FLAT;
+  tb_tap_t                  taps           [             $];
+  real                      timing_offset;
+  cplx_t                    slope          [       MAX_ANT];
 
   // Expected outcome of validation, set by the model
-  bit                         accepted;
-  reject_e                    reject;
-  int unsigned                pilot_count;
-  int unsigned                pilot_base;
-  int unsigned                sequence_count;
+  bit                       accepted;
+  reject_e                  reject;
+  int unsigned              pilot_count;
+  int unsigned              pilot_base;
+  int unsigned              sequence_count;
 
   // Host pilot sequences, one block per pilot index of the user
-  cplx16_t                    pilots         [MAX_PILOT_SYMS] [$];
+  cplx16_t                  pilots         [MAX_PILOT_SYMS] [$];
 
   function void post_randomize();
     cover_code = {3'b000, cover0};
@@ -115,7 +112,6 @@ class tb_user;
 
   function logic [127:0] entry_a();
     desc_user_a_t entry = '0;
-    if (use_raw_a) return raw_a_override;
     entry.prb_start   = 9'(prb_start);
     entry.prb_count   = 9'(prb_count);
     entry.sym_first   = 4'(sym_first);
@@ -139,37 +135,35 @@ class tb_user;
 endclass
 
 class tb_slot;
-  int unsigned           slot;
-  int unsigned           carrier_prb;
-  logic          [ 13:0] pilot_mask;
-  bit                    causal;
-  int unsigned           job_id;
-  tb_user                users               [            $];
-  addr_t                 desc_addr;
-  logic          [127:0] header_override;
-  bit                    use_header_override;
-  int unsigned           num_users_field;
+  int unsigned          slot;
+  int unsigned          carrier_prb;
+  logic          [13:0] pilot_mask;
+  bit                   causal;
+  int unsigned          job_id;
+  tb_user               users           [            $];
+  addr_t                desc_addr;
+  int unsigned          num_users_field;
 
   // Stimulus parameters
-  real                   amplitude                                = 0.125;
-  real                   noise_sigma                              = 0.0;
-  int unsigned           qam_bits                                 = 8;
+  real                  amplitude                            = 0.125;
+  real                  noise_sigma                          = 0.0;
+  int unsigned          qam_bits                             = 8;
 
   // Per-symbol faults and timing
-  tb_sym_fault_e         sym_fault           [SYMS_PER_SLOT];
-  int                    fault_arg           [SYMS_PER_SLOT];
-  bit                    wrong_slot          [SYMS_PER_SLOT];
+  tb_sym_fault_e        sym_fault       [SYMS_PER_SLOT];
+  int                   fault_arg       [SYMS_PER_SLOT];
+  bit                   wrong_slot      [SYMS_PER_SLOT];
 
   // Received samples and transmitted data symbols
-  cplx16_t               rx                  [SYMS_PER_SLOT] [$];
-  cplx_t                 tx                  [SYMS_PER_SLOT] [$];
-  int                    owner               [            $];
+  cplx16_t              rx              [SYMS_PER_SLOT] [$];
+  cplx_t                tx              [SYMS_PER_SLOT] [$];
+  int                   owner           [            $];
 
   // Outcome decided by the model
-  bit                    job_valid;
-  int unsigned           job_reject;
-  bit                    has_job;
-  int                    record_slot                              = -1;
+  bit                   job_valid;
+  int unsigned          job_reject;
+  bit                   has_job;
+  int                   record_slot                          = -1;
 
   function new();
     foreach (sym_fault[s]) begin
@@ -203,7 +197,6 @@ class tb_slot;
 
   function logic [127:0] header();
     desc_hdr_t hdr = '0;
-    if (use_header_override) return header_override;
     hdr.slot        = slot_t'(slot);
     hdr.num_users   = 5'(num_users_field);
     hdr.carrier_prb = 9'(carrier_prb);
