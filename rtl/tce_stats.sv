@@ -192,6 +192,7 @@ module tce_stats
   logic  [ MAX_LAYERS-1:0][4:0] head_count;
   logic  [ MAX_LAYERS-1:0]      head_fault;
   logic                         head_release;
+  logic                         pass_done;
   logic                         fin_rd_en;
   logic  [            1:0]      fin_rd_layer;
   logic  [CHAN_WORD_W-1:0]      fin_rd_data;
@@ -206,6 +207,8 @@ module tce_stats
       .rst_n         (rst_n),
       .ctx_cfg       (ctx_cfg),
       .ctx_flush     (ctx_flush),
+      .pass_done     (pass_done),
+      .fin_waiting   (res_out_valid && !res_stale && (res_out.present != '0)),
       .chan_est_valid(chan_est_valid),
       .chan_est_ready(chan_est_ready),
       .chan_est      (chan_est),
@@ -264,6 +267,7 @@ module tce_stats
       .head_count     (head_count),
       .head_fault     (head_fault),
       .head_release   (head_release),
+      .pass_done      (pass_done),
       .fin_rd_en      (fin_rd_en),
       .fin_rd_layer   (fin_rd_layer),
       .fin_rd_data    (fin_rd_data),

@@ -9,6 +9,8 @@ module tce_stats_chan
     input  logic                                                        rst_n,
     input  ctx_cfg_t    [    NUM_CTX-1:0]                               ctx_cfg,
     input  logic        [    NUM_CTX-1:0]                               ctx_flush,
+    input  logic                                                        pass_done,
+    input  logic                                                        fin_waiting,
     input  logic                                                        chan_est_valid,
     output logic                                                        chan_est_ready,
     input  chan_est_t                                                   chan_est,
@@ -77,16 +79,30 @@ module tce_stats_chan
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                         unused_tags;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_tags = ^{chan_est.first, chan_est.last, chan_est.sym};
+  assign unused_tags = ^{chan_est.last, chan_est.sym};
   logic window_empty;
   logic need_fill;
   logic stray;
+  logic data_in_ready;
+  logic take;
 
-  assign flush_pass = pass_q && ctx_flush[pass_ctx_q];
+  assign flush_pass   = pass_q && ctx_flush[pass_ctx_q];
   assign window_empty = (used_q == '0) && !fill_wait_q;
-  assign same_pass = pass_q && chan_est.ctx == pass_ctx_q && chan_est.pidx == pass_pidx_q;
+  // A second first estimate of a stream starts a new pass, even with the tags
+  // of the last one. One pass is started for each pass the records finish,
+  // so that the window never holds two passes.
+  localparam int unsigned STREAMS = MAX_USERS * MAX_PORTS;
+
+  logic [STREAMS-1:0] seen_q;
+  logic               started_q;
+  logic               done_q;
+  logic               repeat_first;
+
+  assign repeat_first = chan_est.first && seen_q[{chan_est.user, chan_est.port}];
+  assign same_pass = pass_q && chan_est.ctx == pass_ctx_q && chan_est.pidx == pass_pidx_q
+                  && !repeat_first;
   assign start_pass   = chan_est_valid && !ctx_flush[chan_est.ctx] && !same_pass
-                     && window_empty && !flush_pass;
+                     && window_empty && !flush_pass && !started_q;
 
   // --------------------------------------------------------------------------
   // Find the segment and layer of a beat
@@ -134,16 +150,18 @@ module tce_stats_chan
   end
 
   // Fetch entries only up to the segment of a waiting beat, so that a pass
-  // never holds segments that no beat will fill.
+  // never holds segments that no beat will fill. An empty window is refilled
+  // only while the records wait for a channel segment, because a beat that
+  // comes then could belong to the next pass with the same tags.
   assign need_fill = chan_est_valid && same_pass && !hit && !fill_wait_q && !flush_pass
                   && (used_q < (WSLOT_W + 1)'(WINDOW))
                   && (9'(fill_seg_q) < ctx_cfg[pass_ctx_q].num_seg)
-                  && ((used_q == '0) || (chan_est.sc >= tail_end));
+                  && ((used_q == '0) || (chan_est.sc >= tail_end))
+                  && ((used_q != '0) || fin_waiting);
 
-  // A beat that belongs to no segment of the window or the table is dropped
-  assign stray = chan_est_valid && same_pass && !hit && !fill_wait_q
-              && (((used_q != '0) && (chan_est.sc < tail_end))
-                  || (9'(fill_seg_q) >= ctx_cfg[pass_ctx_q].num_seg));
+  // A beat below the newest segment that no slot holds cannot occur
+  assign stray = chan_est_valid && same_pass && !hit && !fill_wait_q && (used_q != '0)
+              && (chan_est.sc < tail_end);
 
   assign seg_req_valid = need_fill;
   assign seg_req.ctx = pass_ctx_q;
@@ -156,6 +174,7 @@ module tce_stats_chan
       pass_pidx_q  <= '0;
       fill_seg_q   <= '0;
       fill_wait_q  <= 1'b0;
+      done_q       <= 1'b0;
       gen_q        <= '0;
       slot_valid_q <= '0;
       head_q       <= '0;
@@ -164,6 +183,7 @@ module tce_stats_chan
     end else if (flush_pass) begin
       pass_q       <= 1'b0;
       fill_wait_q  <= 1'b0;
+      done_q       <= 1'b0;
       gen_q        <= gen_q + gen_t'(1);
       slot_valid_q <= '0;
       head_q       <= '0;
@@ -183,11 +203,34 @@ module tce_stats_chan
         tail_q               <= tail_q + slot_t'(1);
         fill_seg_q           <= fill_seg_q + seg_t'(1);
       end
+      if (pass_done) done_q <= 1'b1;
+      if ((pass_done || done_q) && window_empty && !start_pass) begin
+        pass_q <= 1'b0;
+        done_q <= 1'b0;
+      end
+      if (start_pass) done_q <= 1'b0;
       if (head_release) begin
         slot_valid_q[head_q] <= 1'b0;
         head_q               <= head_q + slot_t'(1);
       end
       used_q <= used_q + (WSLOT_W + 1)'(fill_wait_q) - (WSLOT_W + 1)'(head_release);
+    end
+  end
+
+  // Streams seen in the pass, and whether the pass the records work on has a
+  // channel pass already
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q    <= '0;
+      started_q <= 1'b0;
+    end else begin
+      if (start_pass) begin
+        seen_q    <= '0;
+        started_q <= 1'b1;
+      end else if (take && chan_est.first) begin
+        seen_q[{chan_est.user, chan_est.port}] <= 1'b1;
+      end
+      if (pass_done || flush_pass) started_q <= 1'b0;
     end
   end
 
@@ -198,11 +241,7 @@ module tce_stats_chan
     end
   end
 
-  logic data_in_ready;
-  logic take;
-
-  assign take = chan_est_valid && data_in_ready && same_pass && !flush_pass
-             && ((hit && hit_layer_ok) || stray);
+  assign take = chan_est_valid && data_in_ready && same_pass && !flush_pass && hit && hit_layer_ok;
   assign chan_est_ready = take || (chan_est_valid && ctx_flush[chan_est.ctx]);
 
   // --------------------------------------------------------------------------
@@ -475,7 +514,7 @@ module tce_stats_chan
   assert property (@(posedge clk) disable iff (!rst_n) used_q <= (WSLOT_W + 1)'(WINDOW));
 
   no_stray_beat_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take && stray));
+  assert property (@(posedge clk) disable iff (!rst_n) !stray);
 
   count_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,6 +33,7 @@ module tce_stats_finish
     input  logic       [ MAX_LAYERS-1:0][          4:0]                head_count,
     input  logic       [ MAX_LAYERS-1:0]                               head_fault,
     output logic                                                       head_release,
+    output logic                                                       pass_done,
     output logic                                                       fin_rd_en,
     output logic       [            1:0]                               fin_rd_layer,
     input  logic       [CHAN_WORD_W-1:0]                               fin_rd_data,
@@ -598,6 +599,25 @@ module tce_stats_finish
   end
 
   assign res_pop = start || skip || (flush_res && state_q == F_IDLE);
+
+  // A pass is done for the channel path when its last result is taken, or
+  // when the context it belongs to is flushed
+  logic mid_pass_q;
+  ctx_t mid_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_pass_q <= 1'b0;
+      mid_ctx_q  <= '0;
+    end else if (start || skip) begin
+      mid_pass_q <= !res_pass_end;
+      mid_ctx_q  <= res_ctx;
+    end else if (mid_pass_q && ctx_flush[mid_ctx_q]) begin
+      mid_pass_q <= 1'b0;
+    end
+  end
+
+  assign pass_done = ((start || skip) && res_pass_end) || (mid_pass_q && ctx_flush[mid_ctx_q]);
   // The head is released once its four words have been read
   assign head_release = ((state_q == F_IDLE)
                          && (head_stale || (skip && head_match)

@@ -927,6 +927,18 @@ module tb_stats;
       wait_drain();
     end
 
+    // One context reused by slots of one pilot symbol, so consecutive passes
+    // carry the same tags
+    for (int slot = 0; slot < 3; slot++) begin
+      valid_pct = urand(50, 100);
+      ready_pct = urand(50, 100);
+      make_scenario(0);
+      $display("Reused context, slot %0d: %0d users, %0d segments", slot, num_users, num_seg);
+      measure(0, 0, 1);
+      run_pass(0, 0, pilot_syms[0], 1, -1);
+      wait_drain();
+    end
+
     $display("%0t Flush in mid-pass", $time);
     make_scenario(0);
     measure(0, 0, 1);
