@@ -222,7 +222,13 @@ chan_est behind stats_re never stalls tce_ls. The RE path buffers two
 segments of REs and keeps up to 256 finished segment results. The channel
 path accumulates up to eight consecutive segments at once, because the
 streams of different ports may be up to a few segments apart. A chan_est
-beat beyond that window waits. Records leave in segment order. The final
+beat beyond that window waits. The window fetches segment entries only up to
+the segment of a waiting beat, and an empty window is refilled only while
+the record assembly waits for a channel segment. A new channel pass starts
+once the records of the previous pass are done, or on a repeated first
+estimate of a stream, so that consecutive passes with the same ctx and pidx
+(a context reused for slots of one pilot symbol) are kept apart. Records
+leave in segment order. The final
 record of a pass is held until the last segment of the pass is finished, so
 that last can be set on it.
 
@@ -258,6 +264,8 @@ the first context in mid-pass and the other context then runs alone, and a
 reset in mid-traffic is followed by a measurement beat in the first cycle
 after it.
 
-The testbench does not cover users that share PRBs, comb factor 8, the
-layout build's two antennas, a lag of chan_est behind stats_re of more than
-a few segments, or the saturation events.
+Three further slots reuse one context with a single pilot symbol, so that
+consecutive passes carry the same tags. The testbench does not cover users
+that share PRBs, comb factor 8, the layout build's two antennas, a lag of
+chan_est behind stats_re of more than a few segments, or the saturation
+events.
