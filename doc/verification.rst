@@ -266,7 +266,8 @@ Results
 -------
 
 The table gives the last run of each test on the default build, with the
-seeds of runs.txt. The runs were made from the working tree with the whole
+seeds of runs.txt. The 40 runs took about nine minutes, four at a time, on
+a shared machine. The runs were made from the working tree with the whole
 design present, by a local Verilator build of dv/top/tb.f with the flags of
 scripts/regress.py. The reduced and layout builds were not run at the top
 level. Every output lane and every estimate compared in these runs was
@@ -278,7 +279,7 @@ bit-identical to the model.
    * - Run
      - Result
      - Figures
-   * - clean, back_to_back, backpressure, comb_offset, one_prb
+   * - clean, back_to_back, backpressure, comb_offset, one_prb, selective
      - pass
      - all lanes, noise codes and estimates bit-exact
    * - linear
@@ -329,7 +330,9 @@ bit-identical to the model.
      - 1,536 of 21,504 samples in no counter
    * - hard_reset, soft_reset
      - pass
-     - the slot after the reset bit-identical to the slot before
+     - a beat and a register read taken in the first cycle after the hard
+       reset, a doorbell right after the soft reset, and the slot after the
+       reset bit-identical to the slot before
 
 Every fault record of these runs was written within 31 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which
