@@ -266,7 +266,7 @@ Results
 -------
 
 The table gives the last run of each test on the default build, with the
-seeds of runs.txt. The 40 runs took about nine minutes, four at a time, on
+seeds of runs.txt. The 40 runs took about four minutes, four at a time, on
 a shared machine. The runs were made from the working tree with the whole
 design present, by a local Verilator build of dv/top/tb.f with the flags of
 scripts/regress.py. The reduced and layout builds were not run at the top
