@@ -220,7 +220,7 @@ module tce_ls
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (pilot_done_valid && done_failed),
+      .in_valid (fetch_rec_push),
       .in_ready (fetch_rec_in_ready),
       .in_data  (fetch_rec_in),
       .out_valid(fetch_rec_valid),
@@ -228,6 +228,31 @@ module tce_ls
       .out_data (fetch_rec),
       .count    (fetch_rec_count)
   );
+
+  // Only the first failure of a user makes a record, because the user is
+  // aborted for the rest of the slot by it
+  logic   [NUM_CTX-1:0][MAX_USERS-1:0] failed_q;
+  epoch_t [NUM_CTX-1:0]                failed_epoch_q;
+  logic                                fetch_rec_push;
+
+  assign fetch_rec_push = pilot_done_valid && done_failed
+      && !failed_q[pilot_done.ctx][pilot_done.user];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q       <= '0;
+      failed_epoch_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        failed_epoch_q[ctx] <= ctx_cfg[ctx].epoch;
+        if (!ctx_cfg[ctx].valid || (failed_epoch_q[ctx] != ctx_cfg[ctx].epoch)) begin
+          failed_q[ctx] <= '0;
+        end else if (fetch_rec_push && (pilot_done.ctx == ctx_t'(ctx))) begin
+          failed_q[ctx][pilot_done.user] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Stop taking pilot beats while the queue could not take two more records
   assign fetch_rec_hold = 32'(fetch_rec_count) + 2 >= FETCH_REC_DEPTH;
@@ -261,8 +286,7 @@ module tce_ls
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   fetch_rec_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pilot_done_valid && done_failed |-> fetch_rec_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_rec_push |-> fetch_rec_in_ready);
 
   rec_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)

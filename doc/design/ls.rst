@@ -97,8 +97,9 @@ from ctx_cfg[c].epoch. In the last two cases no beat of the fetch is written.
 Beats with the error bit set are not written either.
 
 pilot_done follows the last beat by one cycle. When a beat of a fetch had
-its error bit set and the context is still valid with the same epoch, the
-unit also writes a record with code REC_PILOT_ERROR, the slot of the
+its error bit set and the context is still valid with the same epoch, and no
+earlier fetch of the same user in this context failed, the unit also writes a
+record with code REC_PILOT_ERROR, the slot of the
 context, the user, the symbol of pilot index p in the context's pilot mask
 and count 1. These records wait in an eight-entry queue and share the record
 port with the REC_ECC_PILOT records, so the two kinds can leave in either

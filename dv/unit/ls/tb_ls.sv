@@ -163,6 +163,7 @@ module tb_ls;
   int                        carrier_prb      [  NUM_CTX];
   cplx16_t                   store            [  NUM_CTX] [MAX_PILOT_SYMS] [PILOT_STORE_WORDS];
   bit                        ready_bits       [  NUM_CTX] [MAX_PILOT_SYMS] [        MAX_USERS];
+  bit                        fetch_failed     [  NUM_CTX] [     MAX_USERS];
   cplx16_t                   ring_data        [NUM_RSLOT] [        MAX_SC] [          MAX_ANT];
   logic        [MAX_ANT-1:0] ring_bad         [NUM_RSLOT] [        MAX_SC];
 
@@ -740,6 +741,7 @@ module tb_ls;
     for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
       for (int u = 0; u < MAX_USERS; u++) ready_bits[c][p][u] = 0;
     end
+    for (int u = 0; u < MAX_USERS; u++) fetch_failed[c][u] = 0;
     @(posedge clk);
     @(posedge clk);
   endtask
@@ -779,8 +781,9 @@ module tb_ls;
       pilot_rsp_valid = 1'b0;
     end
     exp_done.push_back('{ctx: ctx_t'(c), user: user_t'(u), pidx: pidx_t'(pidx), error: error});
-    if (fault_kind == 1) begin
+    if (fault_kind == 1 && !fetch_failed[c][u]) begin
       rec_event_t r;
+      fetch_failed[c][u] = 1;
       r = '0;
       r.code = REC_PILOT_ERROR;
       r.ctx = ctx_t'(c);
@@ -903,6 +906,7 @@ module tb_ls;
       for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
         for (int u = 0; u < MAX_USERS; u++) ready_bits[c][p][u] = 0;
       end
+      for (int u = 0; u < MAX_USERS; u++) fetch_failed[c][u] = 0;
     end
     // Offer a stale one-beat fetch from the first cycle after reset
     pilot_rsp_valid = 1'b1;
