@@ -29,11 +29,12 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
-.PHONY: help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
-	mutants mutants-ci mutants-draw
+.PHONY: mse-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+	mutants mutants-ci mutants-draw formal coverage
 
 help:
 	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count> | synth | pnr"
+	@echo "make formal | coverage"
 
 # Fail early and by name when a design file is missing
 check-files:
@@ -70,11 +71,46 @@ elab: check-files
 	mkdir -p build/elab
 	TMPDIR=/tmp yosys -q -l build/elab/yosys.log -c syn/elab.tcl
 
+# Full-count MSE proof: 20,480 realizations a comb factor, outside CI
+mse-full:
+	$(PYTHON) scripts/regress.py mse_d2
+	@for run in "mse_d2 7" "mse_d4 8" "mse_d8 9"; do set -- $$run; \
+	  echo "mse-full: $$1 with 20,480 realizations"; \
+	  build/top/obj/Vtb_top +verilator+rand+reset+2 +test=$$1 +seed=$$2 +realizations=20480 \
+	    > build/top/$$1_full.log 2>&1; \
+	  grep -E "^(PASS|FAIL)|$$1:" build/top/$$1_full.log; \
+	  grep -q "^PASS" build/top/$$1_full.log || exit 1; done
+
 mutants mutants-ci:
 	$(PYTHON) scripts/mutants.py run
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw $(N)
+
+# Each formal task is <sby file>:<task>, run one after the other. A task that
+# fails, errs or times out fails the target.
+FORMAL_TASKS := finterp:prove finterp:cover job:prove job:cover \
+	ingress:writes ingress:events ingress:cover
+
+formal:
+	@mkdir -p build/formal
+	@passed=0; failed=0; start=$$SECONDS; \
+	for entry in $(FORMAL_TASKS); do \
+	  name=$${entry%%:*}; task=$${entry##*:}; log=build/formal/$$name-$$task.log; \
+	  echo "formal: $$name $$task"; \
+	  if sby -f --prefix build/formal/$$name formal/$$name.sby $$task > $$log 2>&1; then \
+	    passed=$$((passed + 1)); echo "PASS formal_$${name}_$$task"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL formal_$${name}_$$task (see $$log)"; \
+	  fi; \
+	  grep -h "summary: Elapsed clock time" $$log | tail -n 1; \
+	done; \
+	echo "formal run time $$((SECONDS - start)) s"; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Line and branch coverage of rtl/ over every unit and top-level run
+coverage:
+	$(PYTHON) scripts/coverage.py --build build/coverage
 
 # Synthesis and layout targets (synth, pnr)
 include syn/syn.mk

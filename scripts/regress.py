@@ -28,8 +28,8 @@ def find_tests(tree):
     for tb_list in sorted((tree / "dv" / "unit").glob("*/tb.f")):
         name = tb_list.parent.name
         tests.append((name, tb_list.parent, f"tb_{name}"))
-    if (tree / "dv" / "top" / "tb.f").exists():
-        tests.append(("top", tree / "dv" / "top", "tb_top"))
+    for tb_list in sorted((tree / "dv").glob("top*/tb.f")):
+        tests.append((tb_list.parent.name, tb_list.parent, "tb_top"))
     return tests
 
 
