@@ -198,6 +198,7 @@ module tce_ls
     return found;
   endfunction
 
+  logic                                       fetch_rec_push;
   rec_event_t                                 fetch_rec_in;
   logic                                       fetch_rec_in_ready;
   logic                                       fetch_rec_valid;
@@ -233,7 +234,6 @@ module tce_ls
   // aborted for the rest of the slot by it
   logic   [NUM_CTX-1:0][MAX_USERS-1:0] failed_q;
   epoch_t [NUM_CTX-1:0]                failed_epoch_q;
-  logic                                fetch_rec_push;
 
   assign fetch_rec_push = pilot_done_valid && done_failed
       && !failed_q[pilot_done.ctx][pilot_done.user];
