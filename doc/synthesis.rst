@@ -91,6 +91,11 @@ macros are passed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. They have no
 GDS, which ``GDS_ALLOW_EMPTY = fake.*`` allows. Macros are placed with a 2 um
 halo.
 
+On the whole layout build the Yosys SHARE pass ran for more than 30 minutes
+without finishing. You can skip it with ``SYNTH_ARGS="-noabc -noshare"`` on
+the make command line, which costs some area where adders in exclusive mux
+branches are no longer merged.
+
 Two corners are loaded, WC (slow, 0.63 V, 100 C) for setup and BC (fast,
 0.77 V, 25 C) for hold. The flow optimizes at WC.
 
@@ -176,6 +181,11 @@ before placement.
      - 4
      - +729.0
      - quiesce input to rd_req_ready output
+   * - tce_ingress
+     - 31,023
+     - 0
+     - +530.3
+     - ctx_cfg input to idle_inc (commit abc0ca5)
    * - tce_finterp
      - 60,017
      - 12
@@ -199,6 +209,28 @@ before placement.
 
 The tce_dma run was made before the clock period reached ABC, so ABC mapped
 it without a delay target. tce_eq did not pass the memory check at that
-version, and tce_ingress did not pass the slang front end. Both have been
-changed since and have not been run again here. The failing paths of
+version. It has been changed since and has not been run again here. The
+tce_ls run ran out of memory on a shared machine and gave no result. The failing paths of
 tce_ras, tce_ring and tce_solve are open in the RTL.
+
+``make synth`` of the full default build has not been run. A flat synthesis of
+the whole block needs well over the 6.5 GB that the largest unit run reached,
+and the machine it was tried on was shared with other builds.
+
+No layout of the whole block has completed. To check the layout flow and its
+report end to end, the smallest unit was taken through
+``make pnr PNR_TOP=tce_reset_sync CORE_UTILIZATION=2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Routed nets
+     - 15 of 15
+   * - Router DRC violations
+     - 0
+   * - WC worst setup and hold slack
+     - +1,658.5 ps and +15.6 ps
+   * - BC worst setup and hold slack
+     - +1,759.7 ps and +4.2 ps
