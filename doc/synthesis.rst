@@ -2,8 +2,8 @@ Synthesis and layout
 ====================
 
 Tornio-CE is synthesized and laid out with the stock OpenROAD flow scripts on
-the ASAP7 PDK, at one 2,712 ps clock (368.64 MHz). The flow is driven by three
-files in syn/, and the Makefile includes the fourth:
+the ASAP7 PDK, at one 2,712 ps clock (368.64 MHz). The flow is driven by the files in
+syn/, and the Makefile includes syn/syn.mk:
 
 .. list-table::
    :header-rows: 1
@@ -53,7 +53,7 @@ corners.
      - Top of ``synth``. A unit is read with tce_pkg, the primitives and its own files (rtl/<unit>.sv and rtl/<unit>_*.sv).
    * - PNR_TOP
      - tce_top
-     - Top of ``pnr``. A unit alone can be laid out at the layout build when the whole block is too large for the session.
+     - Top of ``pnr``. A unit alone can be laid out at the layout build when the whole block is too large for the machine.
    * - TCE_EXTRA_FILES
      - empty
      - Further design files to read, relative to the repository root
@@ -72,7 +72,8 @@ rtl/tce_default.f or rtl/tce_layout.f, so a file added to the design needs no
 change in syn/.
 
 A layout run of the whole block takes hours. Start it in the background on a
-copy of the repository and keep other builds small while it runs.
+copy of the repository and keep other builds small while it runs. A unit run
+of ``synth`` can take up to an hour and 6.5 GB when the machine is loaded.
 
 Flow settings
 -------------
