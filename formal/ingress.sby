@@ -1,0 +1,31 @@
+[tasks]
+writes
+events
+cover
+
+[options]
+writes: mode bmc
+writes: depth 40
+events: mode bmc
+events: depth 40
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+writes: read_slang -D INGRESS_WRITES_ONLY -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal
+events: read_slang -D INGRESS_EVENTS_ONLY -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal
+cover: read_slang -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal
+events: cutpoint w:u_ingress.job_free
+prep -top tce_ingress_formal
+
+[files]
+../rtl/tce_pkg.sv
+../rtl/tce_ingress_pkg.sv
+../rtl/tce_ingress_jobq.sv
+../rtl/tce_ingress_events.sv
+../rtl/tce_ingress_rec.sv
+../rtl/tce_ingress.sv
+tce_ingress_formal.sv
