@@ -660,6 +660,15 @@ module tb_ingress_core
       got_drop += drop_inc;
       got_full += ring_full;
 
+      // Ring slot bitmap against the model, before this edge
+      for (int slot = 0; slot < RING; slot++) begin
+        if (dut.free_q[slot] != m_free[slot]) begin
+          errors++;
+          $display("ERROR [%0t] ring slot %0d free %0b, expected %0b", $time, slot,
+                   dut.free_q[slot], m_free[slot]);
+        end
+      end
+
       model_edge();
     end
   end
@@ -832,6 +841,7 @@ module tb_ingress_core
     int ctx = -1;
     int beats;
     int flush_sym = -1;
+    bit quiet_after_flush;
     int next_slot = (slot_number + 1) % 256;
     // Tick that starts the slot
     wait_until(SLOT_CYCLES + 40);
@@ -846,11 +856,14 @@ module tb_ingress_core
         ctx = index;
     end
     beats = (ctx >= 0) ? 12 * G * ctx_cfg[ctx].carrier_prb : 12 * G * 3;
-    if (ctx >= 0 && $urandom_range(99) < flush_chance) flush_sym = $urandom_range(13);
+    if (ctx >= 0 && $urandom_range(99) < flush_chance) flush_sym = $urandom_range(12);
+    quiet_after_flush = $urandom_range(1);
     for (int sym = 0; sym < 14; sym++) begin
       mode_e mode = MODE_GOOD;
       if ($urandom_range(99) < fault_chance) mode = mode_e'(1 + $urandom_range(MODE_COUNT - 2));
       if (sym == 13 && mode == MODE_NO_LAST) mode = MODE_GOOD;
+      // After a flush the source may go quiet for the rest of the slot
+      if (flush_sym >= 0 && sym > flush_sym && quiet_after_flush) mode = MODE_MISSING;
       send_symbol(slot_number, sym, mode, beats, (sym == flush_sym) ? ctx : -1);
       // Write the slot timer once, after symbol 10 of the chosen slot
       if (sym == 10 && timer_write_slot == slot_number) begin
