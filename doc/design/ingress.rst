@@ -300,7 +300,9 @@ drop_inc and ring_full. The testbench runs the default and the layout build
      - reset in mid-slot and a beat with TLAST in the first cycle after reset
 
 Pilot sequences are missing for one user in eight, per pilot symbol, and
-records are back-pressured in 30 % of cycles. The test fails on any mismatch,
+records are back-pressured in 30 % of cycles. After a flush the source stops
+for the rest of the slot in half of the cases. The ring slot bitmap is
+compared with the model in every cycle. The test fails on any mismatch,
 on a ring slot still held after the traffic has drained, and when an event
 status (other than DUP, which has no event) or a record code of the unit was
 never produced.
