@@ -159,10 +159,14 @@ described under Records.
        start
      - REC_SYM_LONG
    * - late
-     - last beat after the window above, or slot field different from the
-       timer's slot
+     - last beat after the window above, a symbol still in progress at the
+       next slot_tick, or a slot field different from the timer's slot
      - the whole symbol is dropped
      - REC_SYM_LATE, and count records
+   * - no ring slot
+     - the ring has no free slot at the symbol's first beat
+     - the symbol is not stored, and the oldest context is flushed
+     - REC_RING_FULL, and count records or REC_PILOT_LOST
    * - no job
      - no context is bound to the slot
      - every beat is dropped and counted in CNT_DROPPED
