@@ -211,14 +211,17 @@ before placement.
 The tce_dma run was made before the clock period reached ABC, so ABC mapped
 it without a delay target. tce_eq did not pass the memory check at that
 version. It has been changed since and has not been run again here. The
-tce_ls run ran out of memory on a shared machine and gave no result. The failing paths of
+tce_ls run ran out of memory on a shared machine, and the tce_stats run was
+stopped in the SHARE pass, so neither gave a result. The failing paths of
 tce_ras, tce_ring and tce_solve are open in the RTL.
 
-``make synth`` of the full default build has not been run. A flat synthesis of
-the whole block needs well over the 6.5 GB that the largest unit run reached,
-and the machine it was tried on was shared with other builds.
+No figures exist yet for the whole block. ``make synth`` of the full default
+build and ``make pnr`` of the layout build were both started with
+``SYNTH_ARGS="-noabc -noshare"`` on commit abc0ca5, and neither had left Yosys
+when this page was written. One unit alone (tce_ls) reached 6.5 GB, so give a
+full default run well over that.
 
-No layout of the whole block has completed. To check the layout flow and its
+To check the layout flow and its
 report end to end, the smallest unit was taken through
 ``make pnr PNR_TOP=tce_reset_sync CORE_UTILIZATION=2``:
 
