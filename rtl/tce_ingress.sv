@@ -99,6 +99,8 @@ module tce_ingress
   prb_t                              prb_q;
   logic        [          3:0]       sc_in_prb_q;
   logic        [         15:0]       count_q;
+  logic                              late_q;
+  logic        [MAX_USERS-1:0]       active_q;
 
   // Ring slots
   logic        [     RING-1:0]       free_q;
@@ -122,6 +124,9 @@ module tce_ingress
   logic                              store_beat;
   logic                              drop_beat;
   logic                              in_alloc;
+  logic                              late_beat;
+  logic        [MAX_USERS-1:0]       sym_users;
+  logic        [MAX_USERS-1:0]       active_users;
   logic                              ring_full_next;
   logic                              late_next;
   logic        [MAX_USERS-1:0]       late_users;
@@ -139,6 +144,7 @@ module tce_ingress
   pidx_t                             open_pidx_d;
   beats_t                            index_d;
   logic        [         15:0]       count_d;
+  logic                              late_d;
   slot_bind_t                        bind_d;
   logic                              flushed_d;
   sym_t                              next_sym_d;
@@ -168,6 +174,7 @@ module tce_ingress
   logic        [     SYMS-1:0]       now_mask;
   logic                              beat_start;
   beats_t                            store_index;
+  logic                              walk_odd;
   prb_t                              pos_prb;
   logic        [          3:0]       pos_sc_in_prb;
 
@@ -288,14 +295,25 @@ module tce_ingress
     end
   end
 
-  // Find whether the beat's PRB belongs to a user
+  // Users active in the symbol that starts
+  always_comb begin
+    for (int index = 0; index < MAX_USERS; index++) begin
+      sym_users[index] = ctx_cfg[now_ctx].users[index].valid &&
+          (ctx_cfg[now_ctx].users[index].sym_first <= beat_user_q.sym) &&
+          (beat_user_q.sym <= ctx_cfg[now_ctx].users[index].sym_last);
+    end
+  end
+
+  assign active_users = beat_start ? sym_users : active_q;
+
+  // Find whether the beat's PRB belongs to an active user
   assign pos_prb = beat_start ? '0 : prb_q;
   assign pos_sc_in_prb = beat_start ? '0 : sc_in_prb_q;
 
   always_comb begin
     in_alloc = 1'b0;
     for (int index = 0; index < MAX_USERS; index++) begin
-      if (ctx_cfg[now_ctx].users[index].valid &&
+      if (active_users[index] &&
           (pos_prb >= ctx_cfg[now_ctx].users[index].prb_start) &&
           ((pos_prb - ctx_cfg[now_ctx].users[index].prb_start) <
            ctx_cfg[now_ctx].users[index].prb_count)) begin
@@ -332,6 +350,7 @@ module tce_ingress
     open_pidx_d    = open_pidx_q;
     index_d        = index_q;
     count_d        = count_q;
+    late_d         = late_q;
     bind_d         = bind_q;
     flushed_d      = flushed_q;
     next_sym_d     = next_sym_q;
@@ -350,6 +369,8 @@ module tce_ingress
     drop_beat      = 1'b0;
     beat_start     = 1'b0;
     store_index    = '0;
+    walk_odd       = 1'b0;
+    late_beat      = 1'b0;
     alloc_hot      = '0;
     self_free      = '0;
     ring_full_next = 1'b0;
@@ -401,6 +422,7 @@ module tce_ingress
       end
       storing_d     = 1'b0;
       counting_d    = 1'b0;
+      late_d        = 1'b0;
       open_valid    = 1'b1;
       bind_d        = new_bind;
       flushed_d     = 1'b0;
@@ -457,6 +479,7 @@ module tce_ingress
         open_pidx_d  = start_pidx;
         index_d      = '0;
         count_d      = '0;
+        late_d       = 1'b0;
         wrong        = (beat_user_q.slot != timer_slot_d) || (beat_user_q.sym > sym_t'(LAST_SYM));
         if (wrong) begin
           push_valid[PORT_START] = 1'b1;
@@ -543,6 +566,7 @@ module tce_ingress
           };
           self_free[RING_W'(open_rslot_d)] = 1'b1;
           storing_d = 1'b0;
+          late_d = 1'b1;
         end else begin
           store_beat = 1'b1;
           store_index = index_d;
@@ -571,6 +595,15 @@ module tce_ingress
             storing_d = 1'b0;
           end
         end
+      end
+
+      // Keep walking the PRBs of a late symbol up to the expected count
+      if (late_d && (index_d != expected_d)) begin
+        late_beat = 1'b1;
+        walk_odd  = index_d[0];
+        index_d   = index_d + 1'b1;
+      end else begin
+        walk_odd = store_index[0];
       end
       drop_beat  = !store_beat;
 
@@ -613,6 +646,8 @@ module tce_ingress
       prb_q         <= '0;
       sc_in_prb_q   <= '0;
       count_q       <= '0;
+      late_q        <= 1'b0;
+      active_q      <= '0;
       bind_q        <= '0;
       bind_q.slot   <= '1;
       flushed_q     <= 1'b0;
@@ -632,6 +667,7 @@ module tce_ingress
       open_pidx_q   <= open_pidx_d;
       index_q       <= index_d;
       count_q       <= count_d;
+      late_q        <= late_d;
       bind_q        <= bind_d;
       flushed_q     <= flushed_d;
       next_sym_q    <= next_sym_d;
@@ -639,11 +675,14 @@ module tce_ingress
       no_job_told_q <= no_job_told_d;
       timer_slot_q  <= timer_slot_d;
 
-      // Walk the PRBs of the stored beats
+      // Walk the PRBs of the stored and late beats
       if (beat_valid_q) begin
         prb_q       <= pos_prb;
         sc_in_prb_q <= pos_sc_in_prb;
-        if (store_beat && ((GROUPS == 1) || store_index[0])) begin
+        if (beat_start) begin
+          active_q <= sym_users;
+        end
+        if ((store_beat || late_beat) && ((GROUPS == 1) || walk_odd)) begin
           if (pos_sc_in_prb == 4'(SC_PER_PRB - 1)) begin
             sc_in_prb_q <= '0;
             prb_q       <= pos_prb + 1'b1;
@@ -690,22 +729,22 @@ module tce_ingress
       drop_inc      <= '0;
       ring_full     <= 1'b0;
     end else begin
-      ring_wr_valid    <= store_beat;
-      ring_wr.rslot    <= open_rslot_d;
-      ring_wr.sc       <= sc_t'(store_index >> (GROUPS - 1));
-      ring_wr.group    <= beat_user_q.group && (GROUPS == 2);
-      ring_wr.sample   <= beat_data_q;
-      meas_valid       <= store_beat && open_pilot_d;
-      meas_beat.ctx    <= bind_d.ctx;
-      meas_beat.sym    <= open_sym_d;
-      meas_beat.pidx   <= open_pidx_d;
-      meas_beat.sc     <= sc_t'(store_index >> (GROUPS - 1));
-      meas_beat.group  <= beat_user_q.group && (GROUPS == 2);
-      meas_beat.last   <= (index_d == expected_d);
+      ring_wr_valid <= store_beat;
+      ring_wr.rslot <= open_rslot_d;
+      ring_wr.sc <= sc_t'(store_index >> (GROUPS - 1));
+      ring_wr.group <= beat_user_q.group && (GROUPS == 2);
+      ring_wr.sample <= beat_data_q;
+      meas_valid <= store_beat && open_pilot_d;
+      meas_beat.ctx <= bind_d.ctx;
+      meas_beat.sym <= open_sym_d;
+      meas_beat.pidx <= open_pidx_d;
+      meas_beat.sc <= sc_t'(store_index >> (GROUPS - 1));
+      meas_beat.group <= beat_user_q.group && (GROUPS == 2);
+      meas_beat.last <= (index_d == expected_d);
       meas_beat.sample <= beat_data_q;
-      idle_inc         <= (store_beat && !in_alloc) ? 3'(LANES_USED) : 3'd0;
-      drop_inc         <= (beat_valid_q && drop_beat) ? 3'(LANES_USED) : 3'd0;
-      ring_full        <= ring_full_next;
+      idle_inc <= (store_beat && !in_alloc) ? 3'(LANES_USED) : 3'd0;
+      drop_inc <= (beat_valid_q && drop_beat && !(late_beat && in_alloc)) ? 3'(LANES_USED) : 3'd0;
+      ring_full <= ring_full_next;
     end
   end
 

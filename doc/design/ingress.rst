@@ -218,12 +218,25 @@ fields on nearly every beat.
 Sample counters
 ---------------
 
-idle_inc counts the samples (lanes per beat) of stored beats whose PRB, sc /
-12, is outside every user of the bound context with users[u].valid set. A
-symbol found LATE after some beats were stored keeps those beats in
-idle_inc. drop_inc counts the samples of every beat that is not stored,
-whatever the reason. Both are registered one cycle after the beat is
-tracked.
+A user is active in a symbol when users[u].valid is set in the bound context
+and the symbol lies between sym_first and sym_last. The mask of active users
+is taken from the symbol field of the first beat and held in a register for
+the rest of the symbol, so the per-beat test compares the PRB (sc / 12) with
+the active users only.
+
+idle_inc counts the samples (lanes per beat) of stored beats whose PRB is
+outside every active user's allocation. A symbol found LATE after some beats
+were stored keeps those beats in idle_inc.
+
+drop_inc counts the samples of beats that are neither stored nor counted in a
+count record. These are every beat of a slot without a job or of a flushed
+slot, of a duplicate or wrong-slot symbol, the beats beyond the expected
+count of a long symbol, and the beats after the fault of a short symbol. The
+beats of a LATE symbol from the late decision on are handled differently.
+The PRB walk continues over them up to the expected count, and only the beats
+outside every active user's allocation are dropped, because the others are
+counted in the REC_COUNT_SYMBOL record of their user. Both counters are
+registered one cycle after the beat is tracked.
 
 Flush
 -----
@@ -316,5 +329,7 @@ Known limits
   and nothing counts them. The queue only fills when slot or symbol fields
   change on nearly every beat.
 * busy is held for both contexts while any record job is pending.
-* drop_inc counts every sample that is not stored, while CNT_DROPPED is
-  described in the interface page as the samples of slots without a job.
+* A symbol that a tick closes as LATE is not walked after the tick, so its
+  remaining beats are all counted in drop_inc.
+* The beats of a flushed slot are all counted in drop_inc, including those
+  inside an active user's allocation.

@@ -125,6 +125,7 @@ module tb_ingress_core
   int                 m_open_slot;
   int                 m_open_sym;
   bit                 m_storing;
+  bit                 m_late;
   bit                 m_counting;
   int                 m_rslot;
   bit                 m_pilot;
@@ -309,6 +310,7 @@ module tb_ingress_core
     m_told = 0;
     m_open = 0;
     m_storing = 0;
+    m_late = 0;
     m_counting = 0;
     m_emit_ptr = 0;
     foreach (m_known[sym]) m_known[sym] = 0;
@@ -342,10 +344,11 @@ module tb_ingress_core
     return 0;
   endfunction
 
-  function automatic bit prb_in_alloc(int prb);
+  function automatic bit prb_in_alloc(int prb, int sym);
     for (int user = 0; user < MAX_USERS; user++) begin
       user_cfg_t entry = ctx_cfg[m_bind.ctx].users[user];
-      if (entry.valid && prb >= int'(entry.prb_start) &&
+      if (entry.valid && int'(entry.sym_first) <= sym && sym <= int'(entry.sym_last) &&
+          prb >= int'(entry.prb_start) &&
           prb < int'(entry.prb_start) + int'(entry.prb_count))
         return 1;
     end
@@ -382,6 +385,7 @@ module tb_ingress_core
         job_records("nojob", m_bind.ctx, m_bind.slot, m_open_sym, SYM_OK, 0, m_count, !m_told, 0);
       end
       m_storing  = 0;
+      m_late     = 0;
       m_counting = 0;
       emit_upto(14);
       m_bind = '{has_job: 0, ctx: 0, epoch: 0, slot: new_slot, mask: 0, expected: 0};
@@ -415,6 +419,7 @@ module tb_ingress_core
       int sym = d_user.sym;
       bit start = !m_open || d_user.slot != m_open_slot || d_user.sym != m_open_sym;
       bit stored = 0;
+      bit lost = 0;
       if (start && m_open) begin
         if (m_storing) result(m_open_sym, SYM_SHORT, m_rslot, 1, m_index);
         if (m_counting) begin
@@ -430,6 +435,7 @@ module tb_ingress_core
         m_open_sym = sym;
         m_index = 0;
         m_count = 0;
+        m_late = 0;
         m_pilot = (sym < 14) ? m_bind.mask[sym] : 0;
         m_pidx = $countones(m_bind.mask & ((14'(1) << sym) - 14'(1)));
         if (int'(d_user.slot) != m_timer || sym > 13) begin
@@ -477,6 +483,7 @@ module tb_ingress_core
           result(m_open_sym, SYM_SHORT, m_rslot, 1, m_index);
         end else if (late) begin
           m_storing = 0;
+          m_late = 1;
           self_free[m_rslot] = 1;
           result(m_open_sym, SYM_LATE, m_rslot, 0, 0);
         end else begin
@@ -499,7 +506,7 @@ module tb_ingress_core
             meas.sample = d_data;
             exp_meas.push_back(meas);
           end
-          if (!prb_in_alloc(sc / 12)) exp_idle += SAMPLES;
+          if (!prb_in_alloc(sc / 12, m_open_sym)) exp_idle += SAMPLES;
           m_index++;
           if (d_last) begin
             m_storing = 0;
@@ -511,7 +518,13 @@ module tb_ingress_core
           end
         end
       end
-      if (!stored) exp_drop += SAMPLES;
+
+      // A late beat inside an active allocation goes to the count record
+      if (m_late && m_index != m_bind.expected) begin
+        lost = prb_in_alloc(m_index / G / 12, m_open_sym);
+        m_index++;
+      end
+      if (!stored && !lost) exp_drop += SAMPLES;
       if (m_counting && m_count < 65535) m_count++;
       if (d_last) begin
         m_open = 0;
