@@ -217,8 +217,9 @@ tce_ras, tce_ring and tce_solve are open in the RTL.
 
 No figures exist yet for the whole block. ``make synth`` of the full default
 build and ``make pnr`` of the layout build were both started with
-``SYNTH_ARGS="-noabc -noshare"`` on commit abc0ca5, and neither had left Yosys
-when this page was written. One unit alone (tce_ls) reached 6.5 GB, so give a
+``SYNTH_ARGS="-noabc -noshare"`` on commit abc0ca5. The full default run was
+stopped in the coarse optimization for lack of memory, and the layout run had
+not left Yosys when this page was written. One unit alone (tce_ls) reached 6.5 GB, so give a
 full default run well over that.
 
 To check the layout flow and its
