@@ -30,6 +30,7 @@ module tce_solve
   localparam int unsigned WEXP_W = 12;
   localparam int unsigned MAX_SHIFT = 40;
   localparam int unsigned MAX_LEFT = 20;
+  localparam int unsigned SHIFT_W = 7;
 
   typedef logic [LAYER_W-1:0] layer_t;
   typedef logic [LCOUNT_W-1:0] lcount_t;
@@ -83,6 +84,13 @@ module tce_solve
     if (result > 64'sd32767) result = 64'sd32767;
     if (result < -64'sd32768) result = -64'sd32768;
     return {over, result[15:0]};
+  endfunction
+
+  // Limit a weight shift to the range of the rounding stage
+  function automatic int signed limit_shift(input int signed shift);
+    if (shift > int'(MAX_SHIFT)) return int'(MAX_SHIFT);
+    if (shift < -int'(MAX_LEFT)) return -int'(MAX_LEFT);
+    return shift;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -286,10 +294,10 @@ module tce_solve
   end
 
   // Conjugate channel times the layer reciprocal
-  logic signed [    35:0] apply_re_q    [MAX_ANT];
-  logic signed [    35:0] apply_im_q    [MAX_ANT];
-  logic signed [WEXP_W:0] apply_shift_q;
-  logic                   apply_used_q;
+  logic signed [       35:0] apply_re_q    [MAX_ANT];
+  logic signed [       35:0] apply_im_q    [MAX_ANT];
+  logic signed [SHIFT_W-1:0] apply_shift_q;
+  logic                      apply_used_q;
 
   always_ff @(posedge clk) begin
     cplx16_t               h;
@@ -305,8 +313,9 @@ module tce_solve
         apply_im_q[a] <= '0;
       end
     end
-    apply_shift_q <= (WEXP_W + 1)'(seg_exp_q)
-                   - (WEXP_W + 1)'(slot_res_q[apply_slot_q][apply_layer_q].layer_exp);
+    apply_shift_q <= SHIFT_W'(limit_shift(
+        int'(seg_exp_q) - int'(slot_res_q[apply_slot_q][apply_layer_q].layer_exp)
+    ));
     apply_used_q <= slot_q[apply_slot_q].entry.layer_valid[apply_layer_q];
   end
 
@@ -363,12 +372,8 @@ module tce_solve
       for (int a = 0; a < MAX_ANT; a++) begin
         logic signed [16:0] re;
         logic signed [16:0] im;
-        int signed          shift;
-        shift = int'(apply_shift_q);
-        if (shift > int'(MAX_SHIFT)) shift = int'(MAX_SHIFT);
-        if (shift < -int'(MAX_LEFT)) shift = -int'(MAX_LEFT);
-        re = round_sat16(apply_re_q[a], shift);
-        im = round_sat16(apply_im_q[a], shift);
+        re = round_sat16(apply_re_q[a], int'(apply_shift_q));
+        im = round_sat16(apply_im_q[a], int'(apply_shift_q));
         if (apply_used_q) begin
           out_q.w[apply_stage_layer_q][a].re <= re[15:0];
           out_q.w[apply_stage_layer_q][a].im <= im[15:0];

@@ -27,7 +27,7 @@ module tce_solve_pivot
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
-  localparam int unsigned DEPTH = 18;
+  localparam int unsigned DEPTH = 20;
   localparam int unsigned NEWTON_STAGES = 10;
   localparam int unsigned RECIP_W = 19;
   localparam int unsigned WEXP_W = 12;
@@ -37,6 +37,9 @@ module tce_solve_pivot
   localparam int unsigned NEWTON_W = 38;
   localparam int signed PIVOT_MIN_LOG2 = -40;
   localparam int unsigned RETRY_LOAD_LOG2 = 3;
+  localparam int unsigned NOISE_K_W = 10;
+  localparam int unsigned NUM_MAG = 2 * MAX_ANT;
+  localparam int unsigned NUM_PART = NUM_MAG / 4;
   localparam logic [PIVOT_W-1:0] PIVOT_MAX = '1;
   localparam logic [RECIP_W-1:0] RECIP_ONE = RECIP_W'(1 << 17);
 
@@ -67,22 +70,75 @@ module tce_solve_pivot
     return RECIP_W'(((32'd1 << 25) + den) / (32'd2 * den));
   endfunction
 
-  logic       [DEPTH-1:0] valid_q;
-  stage_tag_t             tag_q   [DEPTH];
+  // Register the selected row
+  logic                   row_valid_q;
+  tag_t                   row_tag_q;
+  cplx16_t  [MAX_ANT-1:0] row_h_q;
+  logic                   row_mmse_q;
+  bfp_exp_t               row_h_exp_q;
+  mant_t                  row_noise_mant_q;
+  bfp_exp_t               row_noise_exp_q;
 
-  // Largest component magnitude
-  logic       [     15:0] hmax;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_tag_q        <= in_tag;
+    row_h_q          <= in_h;
+    row_mmse_q       <= in_mmse;
+    row_h_exp_q      <= in_h_exp;
+    row_noise_mant_q <= in_noise_mant;
+    row_noise_exp_q  <= in_noise_exp;
+  end
+
+  logic       [  DEPTH-1:0]       valid_q;
+  stage_tag_t                     tag_q   [DEPTH];
+
+  // Take the component magnitudes
+  logic       [NUM_MAG-1:0][15:0] mag;
 
   always_comb begin
-    hmax = '0;
-    for (int a = 0; a < NUM_ANT; a++) begin
-      logic [15:0] mag_re;
-      logic [15:0] mag_im;
-      mag_re = in_h[a].re[15] ? 16'(-in_h[a].re) : 16'(in_h[a].re);
-      mag_im = in_h[a].im[15] ? 16'(-in_h[a].im) : 16'(in_h[a].im);
-      if (mag_re > hmax) hmax = mag_re;
-      if (mag_im > hmax) hmax = mag_im;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      if (a < NUM_ANT) begin
+        mag[2*a]   = row_h_q[a].re[15] ? 16'(-row_h_q[a].re) : 16'(row_h_q[a].re);
+        mag[2*a+1] = row_h_q[a].im[15] ? 16'(-row_h_q[a].im) : 16'(row_h_q[a].im);
+      end else begin
+        mag[2*a]   = '0;
+        mag[2*a+1] = '0;
+      end
     end
+  end
+
+  // Reduce groups of four
+  logic [NUM_PART-1:0][15:0] hmax_part_q;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NUM_PART; j++) begin
+      logic [15:0] low;
+      logic [15:0] high;
+      low  = (mag[4*j+1] > mag[4*j]) ? mag[4*j+1] : mag[4*j];
+      high = (mag[4*j+3] > mag[4*j+2]) ? mag[4*j+3] : mag[4*j+2];
+      hmax_part_q[j] <= (high > low) ? high : low;
+    end
+  end
+
+  // Reduce the groups
+  logic [15:0] hmax;
+
+  always_comb begin
+    logic [NUM_PART-1:0][15:0] tree;
+    tree = hmax_part_q;
+    for (int step = 1; step < NUM_PART; step = 2 * step) begin
+      for (int j = 0; j + step < NUM_PART; j = j + 2 * step) begin
+        if (tree[j+step] > tree[j]) tree[j] = tree[j+step];
+      end
+    end
+    hmax = tree[0];
   end
 
   // Tag pipeline
@@ -90,20 +146,23 @@ module tce_solve_pivot
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[DEPTH-2:0], in_valid};
+      valid_q <= {valid_q[DEPTH-2:0], row_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_q[0].tag        <= in_tag;
-    tag_q[0].mmse       <= in_mmse;
-    tag_q[0].h_exp      <= in_h_exp;
-    tag_q[0].noise_mant <= in_noise_mant;
-    tag_q[0].noise_exp  <= in_noise_exp;
-    tag_q[0].hmax       <= hmax;
+    tag_q[0].tag        <= row_tag_q;
+    tag_q[0].mmse       <= row_mmse_q;
+    tag_q[0].h_exp      <= row_h_exp_q;
+    tag_q[0].noise_mant <= row_noise_mant_q;
+    tag_q[0].noise_exp  <= row_noise_exp_q;
+    tag_q[0].hmax       <= '0;
     for (int s = 1; s < DEPTH; s++) begin
       tag_q[s] <= tag_q[s-1];
     end
+
+    // Load the maximum one stage late, because its tree spans two cycles.
+    tag_q[1].hmax <= hmax;
   end
 
   // Square every component
@@ -112,8 +171,8 @@ module tce_solve_pivot
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
       if (a < NUM_ANT) begin
-        sq_q[2*a]   <= 32'($signed(in_h[a].re) * $signed(in_h[a].re));
-        sq_q[2*a+1] <= 32'($signed(in_h[a].im) * $signed(in_h[a].im));
+        sq_q[2*a]   <= 32'($signed(row_h_q[a].re) * $signed(row_h_q[a].re));
+        sq_q[2*a+1] <= 32'($signed(row_h_q[a].im) * $signed(row_h_q[a].im));
       end else begin
         sq_q[2*a]   <= '0;
         sq_q[2*a+1] <= '0;
@@ -132,13 +191,19 @@ module tce_solve_pivot
   end
 
   // Express the noise in units of the squared mantissa
-  logic [PIVOT_W-1:0] noise_shift_q;
-  logic               noise_lim_q;
+  logic signed [NOISE_K_W-1:0] noise_k_q;
+
+  logic        [  PIVOT_W-1:0] noise_shift_q;
+  logic                        noise_lim_q;
+
+  always_ff @(posedge clk) begin
+    noise_k_q <= NOISE_K_W'(int'(row_noise_exp_q) - 2 * int'(row_h_exp_q) + int'(PIVOT_FRAC));
+  end
 
   always_ff @(posedge clk) begin
     int signed k;
     logic [79:0] wide;
-    k = int'(tag_q[0].noise_exp) - 2 * int'(tag_q[0].h_exp) + int'(PIVOT_FRAC);
+    k = int'(noise_k_q);
     if (k > int'(PIVOT_W)) begin
       wide = (tag_q[0].noise_mant != '0) ? {80{1'b1}} : '0;
     end else if (k >= 0) begin
@@ -212,31 +277,47 @@ module tce_solve_pivot
     end
   end
 
+  // Add the rounding bit of the pivot
+  logic [PIVOT_W:0] pivot_round_q;
+  logic [      5:0] round_msb_q;
+  logic             fallback5_q;
+  logic             pivot_lim5_q;
+
+  always_ff @(posedge clk) begin
+    if (pivot_msb_q > 6'd17) begin
+      pivot_round_q <= (PIVOT_W + 1)'(pivot_q) + ((PIVOT_W + 1)'(1) << (pivot_msb_q - 6'd18));
+    end else begin
+      pivot_round_q <= (PIVOT_W + 1)'(pivot_q);
+    end
+    round_msb_q  <= pivot_msb_q;
+    fallback5_q  <= fallback4_q;
+    pivot_lim5_q <= pivot_lim_q && !fallback4_q;
+  end
+
   // Normalize the pivot to Q1.17
   logic [RECIP_W-1:0] norm_q;
   logic [        6:0] norm_msb_q;
-  logic               fallback5_q;
-  logic               pivot_lim5_q;
+  logic               fallback6_q;
+  logic               pivot_lim6_q;
 
   // The bits above 18 are zero once the pivot is normalized.
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk) begin
     logic [PIVOT_W:0] rounded;
-    if (pivot_msb_q > 6'd17) begin
-      rounded = ((PIVOT_W + 1)'(pivot_q) + ((PIVOT_W + 1)'(1) << (pivot_msb_q - 6'd18)))
-              >> (pivot_msb_q - 6'd17);
+    if (round_msb_q > 6'd17) begin
+      rounded = pivot_round_q >> (round_msb_q - 6'd17);
     end else begin
-      rounded = (PIVOT_W + 1)'(pivot_q) << (6'd17 - pivot_msb_q);
+      rounded = pivot_round_q << (6'd17 - round_msb_q);
     end
     if (rounded[18]) begin
       norm_q     <= RECIP_ONE;
-      norm_msb_q <= 7'(pivot_msb_q) + 7'd1;
+      norm_msb_q <= 7'(round_msb_q) + 7'd1;
     end else begin
       norm_q     <= rounded[RECIP_W-1:0];
-      norm_msb_q <= 7'(pivot_msb_q);
+      norm_msb_q <= 7'(round_msb_q);
     end
-    fallback5_q  <= fallback4_q;
-    pivot_lim5_q <= pivot_lim_q && !fallback4_q;
+    fallback6_q  <= fallback5_q;
+    pivot_lim6_q <= pivot_lim5_q;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -251,8 +332,8 @@ module tce_solve_pivot
   always_ff @(posedge clk) begin
     nt_norm_q[0]     <= norm_q;
     nt_msb_q[0]      <= norm_msb_q;
-    nt_fallback_q[0] <= fallback5_q;
-    nt_lim_q[0]      <= pivot_lim5_q;
+    nt_fallback_q[0] <= fallback6_q;
+    nt_lim_q[0]      <= pivot_lim6_q;
     nt_y_q[0]        <= seed(norm_q[16:11]);
     nt_prod_q[0]     <= '0;
     for (int s = 1; s < NEWTON_STAGES; s++) begin
@@ -284,50 +365,69 @@ module tce_solve_pivot
   logic        [       35:0] nv_prod_q;
   logic        [       35:0] hmax_prod_q;
   logic signed [ WEXP_W-1:0] layer_exp_q;
-  logic                      fallback16_q;
-  logic        [RECIP_W-1:0] recip16_q;
-  logic                      lim16_q;
+  logic                      fallback17_q;
+  logic        [RECIP_W-1:0] recip17_q;
+  logic                      lim17_q;
 
   always_ff @(posedge clk) begin
     int signed msb;
     if (nt_fallback_q[9]) begin
-      msb = PIVOT_MIN_LOG2 - 2 * int'(tag_q[15].h_exp) + int'(PIVOT_FRAC);
+      msb = PIVOT_MIN_LOG2 - 2 * int'(tag_q[16].h_exp) + int'(PIVOT_FRAC);
     end else begin
       msb = int'(nt_msb_q[9]);
     end
-    nv_prod_q    <= 36'(tag_q[15].noise_mant) * 36'(nt_y_q[9]);
-    hmax_prod_q  <= 36'(tag_q[15].hmax) * 36'(nt_y_q[9]);
-    layer_exp_q  <= WEXP_W'(-int'(tag_q[15].h_exp) - 17 - msb + int'(PIVOT_FRAC));
-    fallback16_q <= nt_fallback_q[9];
-    recip16_q    <= nt_y_q[9];
-    lim16_q      <= nt_lim_q[9];
+    nv_prod_q    <= 36'(tag_q[16].noise_mant) * 36'(nt_y_q[9]);
+    hmax_prod_q  <= 36'(tag_q[16].hmax) * 36'(nt_y_q[9]);
+    layer_exp_q  <= WEXP_W'(-int'(tag_q[16].h_exp) - 17 - msb + int'(PIVOT_FRAC));
+    fallback17_q <= nt_fallback_q[9];
+    recip17_q    <= nt_y_q[9];
+    lim17_q      <= nt_lim_q[9];
   end
 
-  // Normalize the noise variance and ask for a weight exponent
+  // Find the leading ones and the exponent base
+  logic        [       35:0] nv_prod18_q;
+  logic signed [        6:0] nv_shift18_q;
+  logic signed [       15:0] nv_base18_q;
+  logic signed [ WEXP_W-1:0] layer_exp18_q;
+  logic signed [ WEXP_W-1:0] want_exp18_q;
+  logic                      fallback18_q;
+  logic        [RECIP_W-1:0] recip18_q;
+  logic                      lim18_q;
+
+  always_ff @(posedge clk) begin
+    nv_prod18_q   <= nv_prod_q;
+    nv_shift18_q  <= 7'(int'(bitlen64(64'(nv_prod_q))) - 16);
+    nv_base18_q   <= 16'(int'(tag_q[17].noise_exp) + int'(layer_exp_q) - int'(tag_q[17].h_exp));
+    layer_exp18_q <= layer_exp_q;
+    want_exp18_q  <= WEXP_W'(int'(layer_exp_q) + int'(bitlen64(64'(hmax_prod_q))) - 14);
+    fallback18_q  <= fallback17_q;
+    recip18_q     <= recip17_q;
+    lim18_q       <= lim17_q;
+  end
+
+  // Normalize the noise variance
   // The bits above 16 of the mantissa are zero after normalization.
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk) begin
-    logic [6:0] len;
     int signed shift;
     logic [36:0] mant;
     int signed nv_e;
-    len   = bitlen64(64'(nv_prod_q));
-    shift = int'(len) - 16;
+    shift = int'(nv_shift18_q);
     if (shift > 0) begin
-      mant = (37'(nv_prod_q) + (37'd1 << (shift - 1))) >> shift;
+      mant = (37'(nv_prod18_q) + (37'd1 << (shift - 1))) >> shift;
     end else begin
-      mant = 37'(nv_prod_q) << (-shift);
+      mant = 37'(nv_prod18_q) << (-shift);
     end
     if (mant[16]) begin
       mant  = 37'd1 << 15;
       shift = shift + 1;
     end
-    nv_e = int'(tag_q[16].noise_exp) + int'(layer_exp_q) - int'(tag_q[16].h_exp) + shift;
-    out_limited <= lim16_q;
-    if (fallback16_q) begin
+    nv_e = int'(nv_base18_q) + shift;
+    out_limited <= lim18_q;
+    if (fallback18_q) begin
       out_nv_mant <= '1;
       out_nv_exp  <= exp7_t'(63);
-    end else if (nv_prod_q == '0) begin
+    end else if (nv_prod18_q == '0) begin
       out_nv_mant <= '0;
       out_nv_exp  <= '0;
     end else if (nv_e > 63) begin
@@ -341,11 +441,11 @@ module tce_solve_pivot
       out_nv_mant <= mant[MANT_W-1:0];
       out_nv_exp  <= exp7_t'(nv_e);
     end
-    out_recip      <= recip16_q;
-    out_layer_exp  <= layer_exp_q;
-    out_want_exp   <= WEXP_W'(int'(layer_exp_q) + int'(bitlen64(64'(hmax_prod_q))) - 14);
-    out_has_weight <= tag_q[16].hmax != '0;
-    out_fallback   <= fallback16_q;
+    out_recip      <= recip18_q;
+    out_layer_exp  <= layer_exp18_q;
+    out_want_exp   <= want_exp18_q;
+    out_has_weight <= tag_q[18].hmax != '0;
+    out_fallback   <= fallback18_q;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -356,12 +456,12 @@ module tce_solve_pivot
   // Assertions
   newton_near_one_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q[8] && !nt_fallback_q[2]
+    valid_q[9] && !nt_fallback_q[2]
     |-> nt_prod_q[2] > NEWTON_W'(1 << 16) && nt_prod_q[2] < NEWTON_W'(3 << 16));
 
   normalized_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q[5] && !fallback5_q |-> norm_q[17] && !norm_q[18]);
+    valid_q[6] && !fallback6_q |-> norm_q[17] && !norm_q[18]);
 `endif
 
 endmodule

@@ -65,7 +65,7 @@ once its weights are in the output register.
 
 The two slots overlap, so a new segment starts about every 15 cycles, well
 inside the 64 cycles allowed per segment. The latency from the accepted
-record to a valid weight record is about 30 cycles when the output is free.
+record to a valid weight record is about 33 cycles when the output is free.
 Records leave in the order they arrive. The tags ctx, pidx, sym, seg, the
 segment entry, phase_step, layer_fault and last are copied unchanged.
 
@@ -166,7 +166,7 @@ Flush and busy
 
 On ctx_flush[c], a segment of context c that waits in a slot or in the output
 register is dropped. A segment whose layers are still in the pipeline is
-marked, drains within 20 cycles and is then discarded. No weight record of
+marked, drains within 23 cycles and is then discarded. No weight record of
 context c is sent after the flush cycle.
 
 busy[c] is high while a slot or the output register holds a segment of
