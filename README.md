@@ -81,4 +81,60 @@ make lint test elab
 
 ## Measured results
 
+Each figure comes from the make target named beside it, on the default build.
+doc/verification.rst gives the test plan and the details.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 28,904 cycles | `make test` (run `latency`) |
+| Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 1.5% over 20,480 realizations a comb factor; CI runs 2,048 | `make mse-full` (runs `mse_d2`, `mse_d4`, `mse_d8` of `make test` with fewer) |
+| Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.9 dB | `make test` (run `evm`) |
+| Same with timing offsets up to 2 us | below -40 dB | -12.0 dB, a miss | `make test` (run `evm_timing`) |
+| Fault record latency after detection | 2,000 cycles | 31 cycles at most | `make test` (fault runs) |
+| Input back-pressure | none | none in every run | `make test` |
+
+Every output lane and every channel estimate compared at the top level is
+bit-identical to the reference model written from the specification. The
+synthesis figures of single units are in doc/synthesis.rst.
+
 ## Known issues
+
+Features of the requirements that are not built yet:
+
+- The DFT engine (tce_dft), DFT smoothing and port separation in the delay
+  domain (tce_fsmooth), multi-pilot averaging, the LMMSE banks and adaptive
+  estimator selection. Every user is estimated by linear interpolation.
+- The IRC covariance, the Cholesky MMSE-IRC solver, and more than one layer
+  on a PRB. Validation rejects a user that would put a second layer on a PRB,
+  so the four-layer full load of target 1 cannot be run yet.
+- Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
+  Doppler reports.
+- Targets 2 (estimate MSE within 0.25 dB of the double-precision model over
+  the SNR grid and channel tables), 3 and 4 (bit-identical other users for
+  every fault class) have no test yet beyond the runs listed above.
+
+Failing or missing checks:
+
+- `evm_timing` fails: with timing offsets up to 2 us the EVM is -12.0 dB.
+  The design interpolates the LS estimates with the timing ramp still on them
+  and removes the ramp only from the segment mean. The fix is to remove the
+  ramp before interpolation.
+- Samples that a flush removes are not counted in a REC_COUNT_FLUSHED record,
+  so the sample accounting does not close for a flushed slot.
+- Timing: single-unit synthesis at the slow corner fails by 2,368 ps in
+  tce_solve (a serial maximum search), 492 ps in tce_ring (the write-buffer
+  select feeding 32 macros) and 35 ps in tce_ras (an address adder between
+  ports). tce_ls, tce_stats and tce_eq have not been timed, and neither has
+  the whole block (`make synth` ran out of memory on the shared machine).
+- `make pnr` of the layout build did not finish: it was stopped in synthesis.
+- Coverage and formal targets are not yet part of CI.
+- The layout build is linted and its ring, ingress and equalizer unit tests
+  run, but no top-level test runs on it. A layout-build run with pilots
+  {2, 11} (ring need and causal hold) has not been written.
+- A segment shared by users on one comb (review findings 1 and 15, and the
+  second review's uncorrectable pilot case) waits for the IRC path.
+- tce_stats can stall if the channel estimates of two ports of one segment
+  arrive more than eight segments apart, and a missing estimate beat holds its
+  segment with no time-out. No estimator in this release does either.
+- The DMA gives each read client at most 64 beats in flight, which limits its
+  read rate when memory latency is long.
