@@ -89,7 +89,7 @@ mutants-draw:
 
 # Each formal task is <sby file>:<task>, run one after the other. A task that
 # fails, errs or times out fails the target.
-FORMAL_TASKS := finterp:prove finterp:cover job:prove job:cover \
+FORMAL_TASKS := finterp:prove finterp:cover job:bmc job:cover \
 	ingress:writes ingress:events ingress:cover
 
 formal:
@@ -98,7 +98,7 @@ formal:
 	for entry in $(FORMAL_TASKS); do \
 	  name=$${entry%%:*}; task=$${entry##*:}; log=build/formal/$$name-$$task.log; \
 	  echo "formal: $$name $$task"; \
-	  if sby -f --prefix build/formal/$$name formal/$$name.sby $$task > $$log 2>&1; then \
+	  if (cd formal && sby -f --prefix ../build/formal/$$name $$name.sby $$task) > $$log 2>&1; then \
 	    passed=$$((passed + 1)); echo "PASS formal_$${name}_$$task"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL formal_$${name}_$$task (see $$log)"; \

@@ -3,6 +3,7 @@ prove
 cover
 
 [options]
+timeout 600
 prove: mode prove
 cover: mode cover
 cover: depth 16

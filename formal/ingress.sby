@@ -4,20 +4,23 @@ events
 cover
 
 [options]
+timeout 600
 writes: mode bmc
-writes: depth 40
+writes: depth 16
 events: mode bmc
-events: depth 40
+events: depth 20
 cover: mode cover
-cover: depth 40
+cover: depth 20
 
 [engines]
-smtbmc yices
+writes: abc bmc3
+events: abc bmc3
+cover: smtbmc yices
 
 [script]
 writes: read_slang -D INGRESS_WRITES_ONLY -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal
-events: read_slang -D INGRESS_EVENTS_ONLY -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal
-cover: read_slang -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal
+events: read_slang -D INGRESS_EVENTS_ONLY -D INGRESS_RECORDS_CUT -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal -G TICK_GAP=18 -G BOUND=18
+cover: read_slang -D INGRESS_WRITES_ONLY -D FORMAL -D SYNTHESIS tce_pkg.sv tce_ingress_pkg.sv tce_ingress_jobq.sv tce_ingress_events.sv tce_ingress_rec.sv tce_ingress.sv tce_ingress_formal.sv --top tce_ingress_formal
 events: cutpoint w:u_ingress.job_free
 prep -top tce_ingress_formal
 

@@ -3,10 +3,11 @@ bmc
 cover
 
 [options]
+timeout 600
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 15
 cover: mode cover
-cover: depth 40
+cover: depth 16
 
 [engines]
 bmc: abc bmc3

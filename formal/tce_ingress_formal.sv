@@ -50,9 +50,9 @@ module tce_ingress_formal
   localparam bit RELEASES_FREE = 1'b0;
 `endif
 
-  // The event proof cuts the record queue out and assumes that it always has
-  // room, because the record writer has its own tests
-`ifdef INGRESS_EVENTS_ONLY
+  // The event proof and the cover run cut the record queue out and assume
+  // that it always has room, because the record writer has its own tests
+`ifdef INGRESS_RECORDS_CUT
   localparam bit RECORDS_CUT = 1'b1;
 `else
   localparam bit RECORDS_CUT = 1'b0;
@@ -269,37 +269,35 @@ module tce_ingress_formal
   // --------------------------------------------------------------------------
   // Reference model of symbol reassembly
   // --------------------------------------------------------------------------
-  logic               sym_open_q;
-  slot_t              sym_slot_q;
-  sym_t               sym_num_q;
-  logic               storing_q;
-  logic               sure_q;
-  logic               written_q;
-  beats_t             index_q;
-  sym_t               next_sym_q;
-  logic               may_store;
-  logic               must_store;
-  beats_t             store_index;
-  logic               sym_open_d;
-  slot_t              sym_slot_d;
-  sym_t               sym_num_d;
-  logic               storing_d;
-  logic               sure_d;
-  logic               written_d;
-  beats_t             index_d;
-  sym_t               next_sym_d;
-  logic   [CYC_W-1:0] window;
-  logic   [     12:0] window_base;
-  logic               warm;
+  logic   sym_open_q;
+  slot_t  sym_slot_q;
+  sym_t   sym_num_q;
+  logic   storing_q;
+  logic   sure_q;
+  logic   written_q;
+  beats_t index_q;
+  sym_t   next_sym_q;
+  logic   may_store;
+  logic   must_store;
+  beats_t store_index;
+  logic   sym_open_d;
+  slot_t  sym_slot_d;
+  sym_t   sym_num_d;
+  logic   storing_d;
+  logic   sure_d;
+  logic   written_d;
+  beats_t index_d;
+  sym_t   next_sym_d;
+  logic   warm;
 
   assign warm = 32'(warm_q) >= WARM_CYCLES;
-  assign window_base = (13'(sym_num_d) + 13'd1) * 13'(timing_q.symbol_period);
-  assign window = 32'(window_base) + 32'(timing_q.late_margin);
 
   always_comb begin
-    logic start;
-    logic misplaced;
-    logic late;
+    logic             start;
+    logic             misplaced;
+    logic             late;
+    logic [     12:0] window_base;
+    logic [CYC_W-1:0] window;
 
     sym_open_d  = sym_open_q;
     sym_slot_d  = sym_slot_q;
@@ -315,6 +313,8 @@ module tce_ingress_formal
     start       = 1'b0;
     misplaced   = 1'b0;
     late        = 1'b0;
+    window_base = '0;
+    window      = '0;
 
     if (beat_valid_q) begin
       start = !sym_open_q || (beat_user_q.slot != sym_slot_q) || (beat_user_q.sym != sym_num_q);
@@ -326,7 +326,7 @@ module tce_ingress_formal
         sym_num_d  = beat_user_q.sym;
         index_d    = '0;
         written_d  = 1'b0;
-        sure_d     = warm;
+        sure_d     = 1'b1;
         storing_d  = 1'b0;
         if ((beat_user_q.slot == now_slot) && (beat_user_q.sym <= sym_t'(LAST_SYM)) &&
             (beat_user_q.sym >= next_sym_d)) begin
@@ -337,9 +337,18 @@ module tce_ingress_formal
 
       // Keep or drop the beat
       if (storing_d) begin
-        misplaced = (GROUPS == 2) ? (beat_user_q.group != index_d[0]) : beat_user_q.group;
-        late = {{(CYC_W - 32) {1'b0}}, beat_time} > window;
-        if (misplaced || (late && warm)) begin
+        misplaced   = (GROUPS == 2) ? (beat_user_q.group != index_d[0]) : beat_user_q.group;
+        // The design fills its window table one symbol a cycle after reset,
+        // so for the first cycles the model takes the window from that table
+        window_base = (13'(sym_num_d) + 13'd1) * 13'(timing_q.symbol_period);
+        if (warm) begin
+          window = 32'(window_base) + 32'(timing_q.late_margin);
+        end else begin
+          window = u_ingress.window_q[sym_num_d][CYC_W-1:0] |
+              {CYC_W{|u_ingress.window_q[sym_num_d][39:CYC_W]}};
+        end
+        late = beat_time > window;
+        if (misplaced || late) begin
           storing_d = 1'b0;
         end else begin
           may_store   = 1'b1;
@@ -509,7 +518,7 @@ module tce_ingress_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_gap_q  <= '0;
+      tick_gap_q  <= '1;
       ctx_cfg_q   <= '0;
       rec_ready_q <= 1'b1;
       started_q   <= 1'b0;
@@ -601,6 +610,14 @@ module tce_ingress_formal
   write_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n) !expect_must_q || ring_wr_valid);
 
+  // Writes that the write proof must be able to reach
+  ring_write_c :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_wr_valid && expect_must_q);
+
+  later_symbol_write_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ring_wr_valid && (expect_sym_q > 4'd1) && (expect_index_q > 13'd1));
+
 `endif
 
 `ifndef INGRESS_WRITES_ONLY
@@ -639,7 +656,7 @@ module tce_ingress_formal
     !(sym_event_valid && !sym_event.in_ring && (sym_event.status != SYM_LATE) &&
       (sym_event.status != SYM_FLUSHED)) || (head_writes == '0));
 
-  // Coverage of the interesting cases
+  // Events that the event proof must be able to reach
   slot_completed_c :
   cover property (@(posedge clk) disable iff (!rst_n)
     sym_event_valid && sym_event.slot_end && sym_event.has_job);

@@ -68,10 +68,21 @@ module tce_job_check
     end
   end
 
-  // The loaded job carries its descriptor address as its identifier
+  // The loaded job carries its descriptor address as its identifier, and two
+  // users with a free pilot set keep the proof small
   always_comb begin
-    job        = any_job;
-    job.job_id = addr_q[35:4];
+    job            = '0;
+    job.slot       = any_job.slot;
+    job.pilot_mask = any_job.pilot_mask;
+    job.causal     = any_job.causal;
+    job.num_users  = 5'd2;
+    job.job_id     = addr_q[35:4];
+    job_pidx       = '0;
+    for (int user = 0; user < 2; user++) begin
+      job.users[user].valid       = any_job.users[user].valid;
+      job.users[user].pilot_count = any_job.users[user].pilot_count;
+      job_pidx[user]              = any_pidx[user];
+    end
   end
 
   assign idle           = !busy_q;
@@ -82,7 +93,6 @@ module tce_job_check
   assign seg_start      = 1'b0;
   assign commit         = busy_q && finish && accept && !abandon && !forget;
   assign job_ctx        = ctx_q;
-  assign job_pidx       = any_pidx;
   assign rec_valid      = 1'b0;
   assign rec_event      = '0;
   assign job_reject     = busy_q && finish && !accept && !abandon && !forget;

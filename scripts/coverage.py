@@ -141,16 +141,28 @@ def report(tree, out):
         unit[slot] += count > 0
         unit[slot + 1] += 1
 
+    # Units with design files but no points at all were not simulated
+    for path in (tree / "rtl" / "tce_common.f").read_text().split():
+        if path.startswith("rtl/") and path.endswith(".sv") and not path.endswith("pkg.sv") \
+                and not excluded((path, 0), entries):
+            if unit_of(path) not in totals:
+                totals[unit_of(path)] = [0, 0, 0, 0]
+
     # Print the table
     print(f"{'unit':<10} {'lines':>16} {'branches':>16}  result")
     grand = [0, 0, 0, 0]
     misses = []
+    missing = []
     for unit, (line_hit, line_all, branch_hit, branch_all) in sorted(totals.items()):
         grand = [a + b for a, b in zip(grand, (line_hit, line_all, branch_hit, branch_all))]
         line_pct = percent(line_hit, line_all)
         branch_pct = percent(branch_hit, branch_all)
         verdict = "met" if min(line_pct, branch_pct) >= TARGET else "miss"
-        if verdict == "miss":
+        if line_all == 0:
+            line_pct = branch_pct = 0.0
+            verdict = "miss (no data)"
+            missing.append(unit)
+        if verdict != "met":
             misses.append(unit)
         print(f"{unit:<10} {line_pct:6.1f}% {line_hit:4}/{line_all:<4} "
               f"{branch_pct:6.1f}% {branch_hit:4}/{branch_all:<4}  {verdict}")
@@ -169,7 +181,9 @@ def report(tree, out):
         print(f"  {count:8}  {hier}.{comment}  ({path}:{line})")
     if misses:
         print("units below target: " + " ".join(misses))
-    return min(line_pct, branch_pct) >= TARGET
+    if missing:
+        print("units without data, so the total is incomplete: " + " ".join(missing))
+    return min(line_pct, branch_pct) >= TARGET and not missing
 
 
 def main():
@@ -195,7 +209,7 @@ def main():
         print(f"{len(results) - len(failed)} runs passed, {len(failed)} failed: {' '.join(failed)}")
     met = report(tree, out)
     print(f"coverage run time {time.monotonic() - start:.0f} s")
-    print("PASS coverage" if met else "FAIL coverage (below the 90% target)")
+    print("PASS coverage" if met else "FAIL coverage (target missed or data missing)")
     return 0 if met else 1
 
 
