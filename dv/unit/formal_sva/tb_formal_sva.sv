@@ -5,9 +5,8 @@
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off UNUSEDSIGNAL */
-module tb_formal_sva
+module tb_formal_sva;
   import tce_pkg::*;
-;
 
   localparam int INGRESS_PERIOD = 40;
   localparam int INGRESS_MARGIN = 12;
