@@ -98,8 +98,11 @@ module tce_ingress_events
         done_q[!track_bank_q] <= 1'b0;
         known_q[!track_bank_q] <= '0;
       end
+      // Skip the bank reopened in this cycle, because its old binding's flush
+      // must not mark the new slot.
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (bind_q[bank].has_job && ctx_flush[bind_q[bank].ctx]) begin
+        if (!(open_valid && (bank == int'(!track_bank_q)))
+            && bind_q[bank].has_job && ctx_flush[bind_q[bank].ctx]) begin
           flushed_q[bank] <= 1'b1;
         end
       end
