@@ -53,6 +53,7 @@ module tb_formal_sva;
   logic                     ing_rec_ready;
   int                       ing_slots;
   int                       ing_slot_index;
+  logic                     ing_trace;
   logic                     ing_flush_at_tick;
   int                       ing_events;
 
@@ -97,18 +98,18 @@ module tb_formal_sva;
     end
   end
 
-  // Send one beat
+  // Send one beat from a falling edge, so the rising edge sees it settled
   task automatic ingress_beat(slot_t slot, sym_t sym, logic group, logic last);
-    ing_tvalid      <= 1'b1;
-    ing_tuser       <= '0;
-    ing_tuser.slot  <= slot;
-    ing_tuser.sym   <= sym;
-    ing_tuser.group <= group;
-    ing_tlast       <= last;
-    ing_tdata       <= {$urandom, $urandom, $urandom, $urandom};
-    @(posedge clk);
-    ing_tvalid <= 1'b0;
-    ing_tlast  <= 1'b0;
+    ing_tvalid      = 1'b1;
+    ing_tuser       = '0;
+    ing_tuser.slot  = slot;
+    ing_tuser.sym   = sym;
+    ing_tuser.group = group;
+    ing_tlast       = last;
+    ing_tdata       = {$urandom, $urandom, $urandom, $urandom};
+    @(negedge clk);
+    ing_tvalid = 1'b0;
+    ing_tlast  = 1'b0;
   endtask
 
   // Send one symbol, good or with a random fault
@@ -131,10 +132,11 @@ module tb_formal_sva;
     if (kind == 6) begin
       repeat (INGRESS_PERIOD + INGRESS_MARGIN) @(posedge clk);
     end
+    @(negedge clk);
     for (int beat = 0; beat < count; beat++) begin
       ingress_beat(slot, sym_t'(sym), (kind == 7) && (beat == count / 2), beat == count - 1);
       if (draw(8) == 0) begin
-        @(posedge clk);
+        @(negedge clk);
       end
     end
   endtask
@@ -162,9 +164,10 @@ module tb_formal_sva;
     repeat (40) @(posedge clk);
     for (int slot = 0; slot < 4; slot++) begin
       ing_slot_index = slot;
-      ing_tick <= 1'b1;
-      @(posedge clk);
-      ing_tick <= 1'b0;
+      @(negedge clk);
+      ing_tick = 1'b1;
+      @(negedge clk);
+      ing_tick   = 1'b0;
       tick_cycle = cycle;
       fork
         begin
@@ -180,8 +183,8 @@ module tb_formal_sva;
         end
       join_any
       disable fork;
-      ing_tvalid <= 1'b0;
-      ing_tlast  <= 1'b0;
+      ing_tvalid = 1'b0;
+      ing_tlast  = 1'b0;
       repeat (INGRESS_PERIOD) @(posedge clk);
     end
     repeat (60) @(posedge clk);
@@ -228,6 +231,12 @@ module tb_formal_sva;
     if (u_ingress_formal.sym_event_valid) begin
       ing_events <= ing_events + 1;
       ing_slots  <= ing_slots + 32'(u_ingress_formal.sym_event.slot_end);
+      if (ing_trace) begin
+        $display("ingress: slot %0d symbol %0d job %0d status %s beats %0d ring %0d",
+                 u_ingress_formal.sym_event.slot, u_ingress_formal.sym_event.sym,
+                 u_ingress_formal.sym_event.has_job, u_ingress_formal.sym_event.status.name(),
+                 u_ingress_formal.sym_event.beats, u_ingress_formal.sym_event.in_ring);
+      end
     end
   end
 
@@ -595,6 +604,7 @@ module tb_formal_sva;
       episodes = 8;
     end
     ing_flush_at_tick = $test$plusargs("flush_at_tick");
+    ing_trace         = $test$plusargs("trace");
     ing_slot_index    = 0;
     void'($urandom(seed));
     $display("formal_sva: seed %0d, %0d episodes", seed, episodes);
