@@ -55,7 +55,7 @@ def unit_of(path):
 
 
 def read_points(dat):
-    """Return {(file, line, column, kind, comment): count} for every point of a data file."""
+    """Return {(file, line, column, kind, comment, instance): count} for a data file."""
     points = {}
     for raw in dat.read_text(errors="replace").splitlines():
         match = POINT.match(raw)
@@ -66,13 +66,15 @@ def read_points(dat):
             key, _, value = item.partition("\x02")
             fields[key] = value
         kind = fields.get("page", "").split("/")[0]
+        # A design line counts once however many instances reach it
+        hier = fields.get("h", "") if kind == "v_user" else ""
         key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""), kind,
-               fields.get("o", ""), fields.get("h", ""))
+               fields.get("o", ""), hier)
         points[key] = points.get(key, 0) + int(match.group(2))
     return points
 
 
-def run_all(tree, out, only, parallel):
+def run_all(tree, out, only, parallel, flags):
     """Build every test with coverage, run it, return {run name: status}."""
     results = {}
     plan = []
@@ -80,9 +82,9 @@ def run_all(tree, out, only, parallel):
         runs = [r for r in regress.read_runs(name, folder) if only is None or r[0] in only]
         if runs:
             plan.append((name, folder, top, runs))
-    jobs = max(1, 4 // parallel)
+    jobs = max(1, 4 // max(1, min(parallel, len(plan))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        builds = {pool.submit(regress.build, tree, name, folder, top, out, jobs, COVERAGE_FLAGS):
+        builds = {pool.submit(regress.build, tree, name, folder, top, out, jobs, flags):
                   (name, top, runs) for name, folder, top, runs in plan}
         pending = {}
         for future in concurrent.futures.as_completed(builds):
@@ -192,6 +194,8 @@ def main():
     parser.add_argument("--parallel", type=int, default=2)
     parser.add_argument("--report-only", action="store_true", help="merge existing data only")
     parser.add_argument("--keep", action="store_true", help="keep the data of earlier runs")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="compile without optimization, for a shorter build and a slower run")
     parser.add_argument("runs", nargs="*", help="run names (default: every run)")
     args = parser.parse_args()
     tree = pathlib.Path(__file__).resolve().parent.parent
@@ -204,7 +208,8 @@ def main():
             if not args.keep:
                 old.unlink()
         (out / "data").mkdir(parents=True, exist_ok=True)
-        results = run_all(tree, out, args.runs or None, args.parallel)
+        flags = COVERAGE_FLAGS + (["-CFLAGS", "-O0"] if args.quick_build else [])
+        results = run_all(tree, out, args.runs or None, args.parallel, flags)
         failed = sorted(run for run, status in results.items() if status != "pass")
         print(f"{len(results) - len(failed)} runs passed, {len(failed)} failed: {' '.join(failed)}")
     met = report(tree, out)
