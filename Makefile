@@ -110,7 +110,7 @@ formal:
 
 # Line and branch coverage of rtl/ over every unit and top-level run
 coverage:
-	$(PYTHON) scripts/coverage.py --build build/coverage
+	$(PYTHON) scripts/coverage.py --build build/coverage --quick-build
 
 # Synthesis and layout targets (synth, pnr)
 include syn/syn.mk

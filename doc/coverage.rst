@@ -12,7 +12,9 @@ Measurement
 ``make coverage`` calls scripts/coverage.py, which does the following:
 
 1. It builds every test of dv/unit and dv/top as ``make test`` does, with the
-   same flags, and adds ``--coverage-line --coverage-user``. Line coverage in
+   same flags, and adds ``--coverage-line --coverage-user``. The make target
+   also passes ``--quick-build``, which compiles the C++ without
+   optimization. Line coverage in
    Verilator counts statement blocks (``v_line`` points) and both arms of
    every ``if``, ``case`` item and ``?:`` (``v_branch`` points).
    ``--coverage-user`` adds every ``cover property`` of the testbenches and
@@ -38,9 +40,8 @@ with ``FAIL coverage`` otherwise, and it exits non-zero on a miss.
 To merge earlier data again without running, use
 ``python3 scripts/coverage.py --build build/coverage --report-only``. To add
 the data of a few runs to an earlier measurement, name them and add
-``--keep``. ``--quick-build`` compiles without C++ optimization, which
-shortens the build of the top-level test several times and makes its runs
-slower.
+``--keep``. Without ``--quick-build`` the builds take several times longer
+and the runs are faster.
 
 Exclusions
 ----------
