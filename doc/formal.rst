@@ -31,10 +31,10 @@ The Verilator run of the same properties is part of ``make test`` (runs
 Harnesses
 ---------
 
-Yosys accepts a clocked ``assert property`` of one expression, with
-``disable iff``, but not ``$past``, ``$stable``, ``$onehot0`` or implication.
+The Yosys front end proves a clocked ``assert property`` of one Boolean
+expression with ``disable iff``, and it rejects ``$stable`` and ``$onehot0``.
 The harnesses therefore keep their own registered copies of earlier values and
-write every property as one Boolean expression. The RTL is read with
+write every property as one expression, with no implication. The RTL is read with
 ``SYNTHESIS`` defined, which leaves the units' own assertions out of the
 proof, and with ``FORMAL`` defined, which forces a reset in the first cycle
 and removes sample data from the ingress proof. Registers without a reset
@@ -48,7 +48,7 @@ start from any value, so the proofs do not rely on initial values.
      - Abstractions
    * - formal/tce_ingress_formal.sv
      - tce_ingress with 2 antennas, 52 PRB and a 4-symbol ring, carrier of
-       1 to 52 PRB, symbol period below 256 cycles
+       1 to 52 PRB, symbol period and late margin below 256 cycles
      - Contexts hold constant jobs without users, so no pilot is late and no
        beat is idle. A flush may clear loaded. Ring releases come only for
        symbols whose event has gone by. rec_ready is never low for two
@@ -199,8 +199,8 @@ depth in cycles from reset, counted from the first cycle after reset.
 The Verilator run of the harnesses (dv/unit/formal_sva, 8 episodes a seed)
 checks every property and assumption on about 40 slots of ingress traffic
 with missing, short, long, duplicate, late, misplaced and wrong-slot symbols
-and random flushes and releases, on about 8 job loads through the real
-descriptor check, and on about 10,000 interpolator outputs with 40 to 60
+and random flushes and releases, on 6 job loads a seed through the real
+descriptor check, and on about 10,000 interpolator outputs with over 40
 flushes. The run ``formal_sva_flush_at_tick`` adds a flush of the slot two
 back at the exact cycle of a tick, the case described below.
 
