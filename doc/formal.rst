@@ -135,7 +135,7 @@ Results
 
 The table gives the run of ``make formal`` on the shared build machine,
 which was heavily loaded at the time, so the times are upper bounds. The whole
-target took 386 s. A bounded proof holds for every input sequence up to its
+target took 403 s. A bounded proof holds for every input sequence up to its
 depth in cycles from reset, counted from the first cycle after reset.
 
 .. list-table::
@@ -153,20 +153,20 @@ depth in cycles from reset, counted from the first cycle after reset.
      - abc pdr
      - unbounded
      - pass
-     - 8 s
+     - 7 s
    * - finterp cover
      - flush_seen_c
      - smtbmc yices
      - reached at step 9
      - pass
-     - 6 s
+     - 8 s
    * - job bmc
      - load_in_order_a, one_load_a_cycle_a, release_idle_a,
        watchdog_flush_a, abort_flush_a
      - abc bmc3
      - bounded, depth 15
      - pass
-     - 18 s
+     - 17 s
    * - job cover
      - abort_flush_c (step 6), release_c (step 12), second_load_c (step 14)
      - smtbmc yices
@@ -179,7 +179,7 @@ depth in cycles from reset, counted from the first cycle after reset.
      - abc bmc3
      - bounded, depth 16
      - pass
-     - 159 s
+     - 166 s
    * - ingress events
      - event_in_order_a, event_of_open_slot_a, event_binding_a,
        two_slots_at_most_a, slot_emitted_in_bound_a,
@@ -188,7 +188,7 @@ depth in cycles from reset, counted from the first cycle after reset.
      - abc bmc3
      - bounded, depth 20
      - pass
-     - 140 s
+     - 149 s
    * - ingress cover
      - ring_write_c (step 5), later_symbol_write_c (step 6)
      - smtbmc yices
