@@ -273,7 +273,6 @@ module tce_ingress_formal
   slot_t  sym_slot_q;
   sym_t   sym_num_q;
   logic   storing_q;
-  logic   sure_q;
   logic   written_q;
   beats_t index_q;
   sym_t   next_sym_q;
@@ -284,7 +283,6 @@ module tce_ingress_formal
   slot_t  sym_slot_d;
   sym_t   sym_num_d;
   logic   storing_d;
-  logic   sure_d;
   logic   written_d;
   beats_t index_d;
   sym_t   next_sym_d;
@@ -303,7 +301,6 @@ module tce_ingress_formal
     sym_slot_d  = sym_slot_q;
     sym_num_d   = sym_num_q;
     storing_d   = storing_q && !tick_q && now_live;
-    sure_d      = sure_q;
     written_d   = written_q || ring_wr_valid;
     index_d     = index_q;
     next_sym_d  = tick_q ? '0 : next_sym_q;
@@ -326,7 +323,6 @@ module tce_ingress_formal
         sym_num_d  = beat_user_q.sym;
         index_d    = '0;
         written_d  = 1'b0;
-        sure_d     = 1'b1;
         storing_d  = 1'b0;
         if ((beat_user_q.slot == now_slot) && (beat_user_q.sym <= sym_t'(LAST_SYM)) &&
             (beat_user_q.sym >= next_sym_d)) begin
@@ -352,7 +348,7 @@ module tce_ingress_formal
           storing_d = 1'b0;
         end else begin
           may_store   = 1'b1;
-          must_store  = sure_d && written_d && !late;
+          must_store  = written_d && !late;
           store_index = index_d;
           index_d     = index_d + 1'b1;
           if (beat_last_q || (index_d == now_expected)) begin
@@ -383,7 +379,6 @@ module tce_ingress_formal
       sym_slot_q     <= '0;
       sym_num_q      <= '0;
       storing_q      <= 1'b0;
-      sure_q         <= 1'b0;
       written_q      <= 1'b0;
       index_q        <= '0;
       next_sym_q     <= '0;
@@ -397,7 +392,6 @@ module tce_ingress_formal
       sym_slot_q     <= sym_slot_d;
       sym_num_q      <= sym_num_d;
       storing_q      <= storing_d;
-      sure_q         <= sure_d;
       written_q      <= written_d;
       index_q        <= index_d;
       next_sym_q     <= next_sym_d;
