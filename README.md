@@ -68,7 +68,7 @@ with NumPy and SciPy. `.ci/run` installs the Python packages into a virtual
 environment and runs the whole check:
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
 | Target | What it does |
@@ -76,6 +76,8 @@ make lint test elab
 | `make lint` | Verilator -Wall and slang on the default, reduced and layout builds, and a Verible format check |
 | `make test` | every unit test and top-level run, directed and random on fixed seeds, with assertions on |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
+| `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not part of CI) |
 
@@ -127,7 +129,18 @@ Failing or missing checks:
   ports). tce_ls, tce_stats and tce_eq have not been timed, and neither has
   the whole block (`make synth` ran out of memory on the shared machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
-- Coverage and formal targets are not yet part of CI.
+- Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
+  runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
+  survivor is listed with its reason in `dv/known_failures.txt`. None has a
+  new test or an equivalence proof yet, so none is waived.
+- `make coverage` is not part of CI, because a full run takes over an hour
+  on this machine. Its figures (94.2% of lines and 95.8% of branches in
+  total) were merged from three runs on a tree that changed between them, so
+  they are not the figure of one commit, and tce_stats misses the line target
+  at 83.8%. The test plan's cover points are counted from logs, not measured
+  as cover properties.
+- The formal proofs of `make formal` are bounded at 15 to 20 cycles, which is
+  short next to a slot, and cover tce_ingress, tce_job and tce_finterp only.
 - The layout build is linted and its ring, ingress and equalizer unit tests
   run, but no top-level test runs on it. A layout-build run with pilots
   {2, 11} (ring need and causal hold) has not been written.
