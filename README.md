@@ -123,11 +123,13 @@ Failing or missing checks:
   ramp before interpolation.
 - Samples that a flush removes are not counted in a REC_COUNT_FLUSHED record,
   so the sample accounting does not close for a flushed slot.
-- Timing: single-unit synthesis at the slow corner fails by 2,368 ps in
-  tce_solve (a serial maximum search), 492 ps in tce_ring (the write-buffer
-  select feeding 32 macros) and 35 ps in tce_ras (an address adder between
-  ports). tce_ls, tce_stats and tce_eq have not been timed, and neither has
-  the whole block (`make synth` ran out of memory on the shared machine).
+- Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
+  fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
+  by 35 ps in tce_ras (an address adder between ports). tce_solve, which
+  failed by 2,368 ps, meets with +632 ps after pipelining, measured on an
+  intermediate version of the change. tce_ls, tce_stats and tce_eq have not
+  been timed, and neither has the whole block (`make synth` ran out of memory
+  on the shared machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
 - Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
   runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
