@@ -266,11 +266,10 @@ Results
 -------
 
 The table gives the last run of each test on the default build, with the
-seeds of runs.txt. The 40 runs took about four minutes, four at a time, on
-a shared machine. The runs were made from the working tree with the whole
-design present, by a local Verilator build of dv/top/tb.f with the flags of
-scripts/regress.py. The reduced and layout builds were not run at the top
-level. Every output lane and every estimate compared in these runs was
+seeds of runs.txt, from ``make test`` on a clean clone of the final tree.
+Five runs of dv/top_reduced repeat clean, back_to_back, sym_missing,
+abort_user and soft_reset on the reduced build, and pass. The layout build
+was not run at the top level. Every output lane and every estimate compared in these runs was
 bit-identical to the model.
 
 .. list-table::
@@ -309,9 +308,8 @@ bit-identical to the model.
      - pass
      - records and counts as specified, unaffected symbols bit-identical
    * - sym_late
-     - fails (known)
-     - samples of the late symbol counted in CNT_DROPPED and in
-       REC_COUNT_SYMBOL
+     - pass
+     - samples inside active allocations counted in REC_COUNT_SYMBOL only
    * - pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate,
        missing_resize, no_job, invalid
      - pass
@@ -320,14 +318,14 @@ bit-identical to the model.
      - pass
      - a failed record write is written after the ring is writable again
    * - pilot_slverr, pilot_decerr
-     - fails (known)
-     - user aborted and the others bit-identical, but no REC_PILOT_ERROR
+     - pass
+     - REC_PILOT_ERROR, user aborted and the others bit-identical
    * - pilot_late, abort_user, abort_slot, ecc_data, ecc_pilot, ring_full
      - pass
      - other users and the next slot bit-identical
    * - symbol_ranges
-     - fails (known)
-     - 1,536 of 21,504 samples in no counter
+     - pass
+     - every sample in exactly one place
    * - hard_reset, soft_reset
      - pass
      - a beat and a register read taken in the first cycle after the hard
