@@ -796,6 +796,28 @@ package tce_pkg;
     endcase
   endfunction
 
+  // CORDIC angle of atan(2^-i) in units of 2^-20 turn
+  function automatic int unsigned cordic_atan(input int i);
+    case (i)
+      0: return 131072;
+      1: return 77376;
+      2: return 40884;
+      3: return 20753;
+      4: return 10417;
+      5: return 5213;
+      6: return 2607;
+      7: return 1304;
+      8: return 652;
+      9: return 326;
+      10: return 163;
+      11: return 81;
+      12: return 41;
+      13: return 20;
+      14: return 10;
+      default: return 5;
+    endcase
+  endfunction
+
   function automatic logic [3:0] comb_factor(comb_e comb);
     return 4'd1 << comb_log2(comb);
   endfunction

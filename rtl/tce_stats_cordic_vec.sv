@@ -31,24 +31,7 @@ module tce_stats_cordic_vec
 
   // Angle of 2^-i in units of 2^-20 turn
   function automatic z_t atan_step(input int i);
-    case (i)
-      0: return z_t'(131072);
-      1: return z_t'(77376);
-      2: return z_t'(40884);
-      3: return z_t'(20753);
-      4: return z_t'(10417);
-      5: return z_t'(5213);
-      6: return z_t'(2607);
-      7: return z_t'(1304);
-      8: return z_t'(652);
-      9: return z_t'(326);
-      10: return z_t'(163);
-      11: return z_t'(81);
-      12: return z_t'(41);
-      13: return z_t'(20);
-      14: return z_t'(10);
-      default: return z_t'(5);
-    endcase
+    return z_t'(cordic_atan(i));
   endfunction
 
   function automatic logic [6:0] bitlen48(input logic [47:0] value);
