@@ -492,6 +492,39 @@ package tce_pkg;
     logic                                  last;
   } wt_rec_t;
 
+  // Per-port timing ramp table, valid once fixed at the first pilot symbol
+  typedef struct packed {
+    logic   valid;
+    phase_t phase_step;
+  } port_timing_t;
+
+  typedef port_timing_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] port_timing_tab_t;
+
+  // DFT engine beats, four consecutive points in natural order. Size and
+  // direction are taken from the first beat of each transform.
+  localparam int unsigned NUM_DFT = 4;
+  localparam int unsigned DFT_LANES = 4;
+  localparam int unsigned DFT_MAX_POINTS = 3072;
+  localparam int unsigned DFT_SIZE_W = 12;
+  localparam int unsigned DFT_TAG_W = 16;
+
+  typedef struct packed {
+    logic                    inverse;
+    logic [DFT_SIZE_W-1:0]   points;
+    logic [DFT_TAG_W-1:0]    tag;
+    logic                    first;
+    logic                    last;
+    cplx16_t [DFT_LANES-1:0] x;
+  } dft_in_t;
+
+  typedef struct packed {
+    logic [DFT_TAG_W-1:0]    tag;
+    logic                    first;
+    logic                    last;
+    bfp_exp_t                exp;
+    cplx16_t [DFT_LANES-1:0] x;
+  } dft_out_t;
+
   // Fault or count event to the record queue
   typedef struct packed {
     rec_code_e   code;
