@@ -727,6 +727,7 @@ package tce_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_JOBS_DONE = 12'h078;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_JOBS_REJ = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DMA_ERR = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_MIRROR_MISS = 12'h084;
 
   localparam logic [31:0] TCE_ID_VALUE = 32'h5443_4501;
 
@@ -762,9 +763,15 @@ package tce_pkg;
     logic [15:0] rec_size;
     logic [15:0] rec_rd_ptr;
     logic [1:0]  ecc_inject_mode;
+    logic [1:0]  ecc_inject_copy;
     sc_t         ecc_inject_sc;
     logic        ecc_inject_arm;
   } tce_ctrl_t;
+
+  // ECC_INJECT copy codes
+  localparam logic [1:0] ECC_COPY_MAIN = 2'd0;
+  localparam logic [1:0] ECC_COPY_MIRROR = 2'd1;
+  localparam logic [1:0] ECC_COPY_BOTH = 2'd2;
 
   typedef struct packed {
     logic [15:0] rec_wr_ptr;
@@ -775,6 +782,7 @@ package tce_pkg;
     logic [31:0] cnt_idle;
     logic [31:0] cnt_rec_lost;
     logic [31:0] cnt_dma_err;
+    logic [31:0] cnt_mirror_miss;
     logic        irq_record;
     logic        irq_rec_full;
     logic        irq_rec_lost;

@@ -37,6 +37,7 @@
 #define TCE_REG_CNT_JOBS_DONE  0x078u
 #define TCE_REG_CNT_JOBS_REJ   0x07Cu
 #define TCE_REG_CNT_DMA_ERR    0x080u
+#define TCE_REG_CNT_MIRROR_MISS 0x084u
 #define TCE_REG_ECC_INJECT     0x090u
 
 /* Reset values */
@@ -117,6 +118,11 @@
 #define TCE_ECC_INJECT_ONE_BIT    1u
 #define TCE_ECC_INJECT_TWO_BITS   2u
 #define TCE_ECC_INJECT_ARM        (1u << 2)
+#define TCE_ECC_INJECT_COPY_SHIFT 4
+#define TCE_ECC_INJECT_COPY_MASK  0x30u
+#define TCE_ECC_INJECT_MAIN       (0u << 4)
+#define TCE_ECC_INJECT_MIRROR     (1u << 4)
+#define TCE_ECC_INJECT_BOTH       (2u << 4)
 #define TCE_ECC_INJECT_SC_SHIFT   16
 #define TCE_ECC_INJECT_SC_MASK    0x0FFF0000u
 
