@@ -207,6 +207,68 @@ equalized either. For a short symbol, that is every sample of the user's
 allocation from the fault on, whereas the beats that arrive after the fault
 are dropped.
 
+Ring errors
+-----------
+
+Every stored sample carries seven SECDED check bits. Besides this main copy,
+the block keeps a second copy, the mirror, of each pilot symbol from its first
+beat until the end of its estimation pass. There are three mirror slots. A
+pilot symbol whose first beat finds all three taken is stored without a mirror
+copy and increments CNT_MIRROR_MISS once. The estimation pass reads the main
+copy and, where the symbol has one, the mirror copy of every pilot RE it
+uses, and each antenna sample read is counted once, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Main copy
+     - Mirror copy
+     - Outcome
+     - Counter
+   * - any
+     - no error
+     - any
+     - the stored sample
+     - none
+   * - any
+     - one bit in error
+     - any
+     - the stored sample, corrected
+     - CNT_ECC_CORR
+   * - pilot
+     - two bits in error
+     - no error or one bit in error
+     - the stored sample from the mirror copy, so every output and record is
+       the same as without the error
+     - CNT_ECC_CORR
+   * - pilot
+     - two bits in error
+     - two bits in error, or no mirror copy
+     - the sample is replaced by zero, and every user with a pilot port on
+       that RE is aborted for the slot with one REC_ECC_PILOT record
+     - CNT_ECC_UNCORR
+   * - data
+     - two bits in error
+     - none kept
+     - the RE is equalized with its stored bits, and every lane of it carries
+       noise scale 255 and the erasure flag
+     - CNT_ECC_UNCORR
+
+An error in the mirror copy alone is neither seen nor counted. A pilot symbol
+releases its mirror slot when its estimation pass ends, when the pass is
+skipped, or when its context is flushed.
+
+ECC_INJECT flips check bits as they are written, so that each outcome above
+can be reached. A write with the arm bit set arms the injection from the next
+cycle, and the next ring write of the programmed subcarrier then has code bit
+0 (mode 1) or code bits 0 and 1 (mode 2) inverted in the sample of antenna
+lane 0 of its beat. The copy field selects the main copy, the mirror copy or
+both. That write consumes the arm whether or not it flips any bit, so a copy
+field of 1 on a data symbol, or on a pilot symbol without a mirror copy,
+changes nothing. Modes 0 and 3 consume the arm without a change. Copy 3 acts
+as 2.
+
 Equalized output
 ----------------
 
@@ -598,14 +660,19 @@ all ones and are cleared by reset.
      - RO
      - 0
      - AXI bursts failed after retries
+   * - 0x084
+     - CNT_MIRROR_MISS
+     - RO
+     - 0
+     - pilot symbols stored without a mirror copy (see Ring errors)
    * - 0x090
      - ECC_INJECT
      - RW
      - 0
      - 1:0 mode (1 one bit, 2 two bits), 2 arm (a write with this bit set
        arms the injection; a read returns the value last written),
-       27:16 subcarrier; the next ring write of that subcarrier after the
-       arming write has the bits flipped in antenna lane 0 of its beat
+       5:4 copy (0 main, 1 mirror, 2 both), 27:16 subcarrier (see Ring
+       errors)
 
 Requests that meet
 ------------------
@@ -636,6 +703,8 @@ Requests that meet
      - the second is rejected for slot order
    * - soft reset during a register write
      - the write completes; the soft reset does not change registers
+   * - ECC_INJECT armed again before the previous arm was consumed
+     - the new write replaces mode, copy and subcarrier, and one arm remains
    * - REC_RD_PTR written beyond REC_WR_PTR
      - the ring is treated as holding REC_WR_PTR - REC_RD_PTR modulo 2^16
        entries; software must not do this

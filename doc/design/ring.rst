@@ -8,7 +8,57 @@ the 32-bit cplx16 value followed by seven SECDED check bits from
 tce_secded_enc. One write port takes the beats of tce_ingress and never
 stalls. Two read ports, one for the estimation pass of tce_ls (est) and one
 for tce_eq (eq), each return a whole RE (every antenna of one subcarrier) per
-request.
+request. A second copy of each pilot symbol, the pilot mirror, is kept in
+three mirror slots of their own until the symbol's estimation pass ends, and
+the est port falls back to it when the main copy of a sample is
+uncorrectable.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ctrl
+     - in
+     - tce_ctrl_t
+     - ECC injection fields (ecc_inject_mode, ecc_inject_copy, ecc_inject_sc, ecc_inject_arm)
+   * - wr_valid, wr
+     - in
+     - ring_wr_t
+     - one beat of tce_ingress a cycle, never stalled
+   * - meas_valid, meas_beat
+     - in
+     - meas_beat_t
+     - the measurement copy of the same beat, valid only for pilot symbols
+   * - rslot_release
+     - in
+     - MAX_RING bits
+     - end of the estimation pass of a ring slot, from tce_ls
+   * - ctx_flush
+     - in
+     - NUM_CTX bits
+     - flush of a context, from tce_job
+   * - est_req, est_rsp
+     - in, out
+     - ring_rd_req_t, ring_rd_rsp_t
+     - estimation reads, valid and ready on both
+   * - eq_req, eq_rsp
+     - in, out
+     - ring_rd_req_t, ring_rd_rsp_t
+     - equalizer reads, valid and ready on both
+   * - ecc_corr_inc, ecc_uncorr_inc
+     - out
+     - 4 bits each
+     - corrected and uncorrectable samples for the counters of tce_ras
+   * - mirror_miss_inc
+     - out
+     - 1
+     - a pilot symbol started without a free mirror slot
 
 Organization
 ------------
@@ -29,30 +79,32 @@ spread over every bank.
    * - banks per antenna (B)
      - the smallest power of two, at least 2, with B x 2048 >= W
    * - bank of a word
-     - flat address mod B
+     - the low log2(B) bits of the flat address
    * - row of a word
-     - flat address / B (the upper bits)
+     - the flat address without those bits
    * - bank depth
      - ceil(W / B)
 
-The default build has B = 32 banks of 2,048 words per antenna, which is 256
-tce_ram_sp instances in the shape of fakeram7_2048x39. The layout build has
-B = 4 banks of 1,248 words per antenna. A bank index names the same instance
-in every antenna, and a read enables that index in all antennas, while a
-write enables it only in the antennas of its beat's group. Antenna 4g+i
-takes lane i of a beat of group g. In builds with two antennas, lanes 2 and
-3 are not stored.
+The product rslot x (12 x CFG.max_prb) is taken from a constant table of
+CFG.ring_symbols entries. The default build has B = 32 banks of 2,048 words
+per antenna, which is 256 tce_ram_sp instances in the shape of
+fakeram7_2048x39. The layout build has B = 4 banks of 1,248 words per
+antenna. A bank index names the same instance in every antenna, and a read
+enables that index in all antennas, while a write enables it only in the
+antennas of its beat's group. Antenna 4g+i takes lane i of a beat of group g.
+In builds with two antennas, lanes 2 and 3 are not stored.
 
 Reads
 -----
 
 A read port takes a request (rslot, sc) whenever its address stage is free,
-so it sustains one request a cycle. The request waits in the address stage
-until it is granted its bank, reads the bank, and is decoded two cycles later
-into a four-entry response queue. A request is offered to the banks only
-while the queue has room for its response, so a port never drops data and
-the requester may keep up to four reads in flight. Responses leave in
-request order on each port.
+so it sustains one request a cycle. The bank and row are worked out as the
+request enters the address stage. The request waits there until it is
+granted its bank, reads the bank, and is decoded two cycles later into a
+four-entry response queue. A request is offered to the banks only while the
+queue has room for its response, so a port never drops data and the
+requester may keep up to four reads in flight. Responses leave in request
+order on each port.
 
 .. list-table:: Read latency
    :header-rows: 1
@@ -67,16 +119,18 @@ request order on each port.
      - until that write has been done
 
 The response carries, for each antenna, the decoded sample, a corrected bit
-(one bit was in error and has been fixed) and an uncorrectable bit (two bits
-were in error, the sample is the raw data bits). Antennas at or above
-CFG.num_antennas return zero with both bits low.
+and an uncorrectable bit, chosen as described under Pilot mirror. Antennas at
+or above CFG.num_antennas return zero with both bits low.
 
 Writes
 ------
 
-Each accepted beat is encoded at once and placed in a 16-entry write queue.
-The queue writes its oldest entry into the banks in any cycle where that bank
-is not taken by a granted read. Two rules keep it bounded:
+Each accepted beat is encoded at once, its bank and row are worked out, and
+it is placed in a 16-entry write queue. The oldest entry sits in a head
+register with its bank decoded to one select line per bank, so a write
+reaches the macros from registers. The queue writes its head into the banks
+in any cycle where that bank is not taken by a granted read. Two rules keep
+it bounded:
 
 * When the queue holds 12 entries or more, the oldest write takes its bank
   even if a read wants it. The input brings at most one beat a cycle and the
@@ -99,36 +153,115 @@ after its last reader has released it.
 When the two reads want the same bank, they take turns. The bank goes to the
 port that lost the previous clash, starting with eq after reset.
 
+Pilot mirror
+------------
+
+The mirror has three mirror slots. Each is one bank per antenna of
+12 x CFG.max_prb words, addressed by subcarrier, so the slot being written by
+an arriving pilot symbol and the slot being read by an estimation pass are
+different banks. At the default build that is 24 tce_ram_sp instances of
+3,276 words, tiled from 48 fakeram7_2048x39 macros.
+
+A slot table holds, for each mirror slot, a busy bit, the ring slot (rslot)
+it copies and the context of its symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - pilot beat (meas_valid) at subcarrier 0 of group 0
+     - symbol start: the rslot keeps the mirror slot it already holds,
+       otherwise takes the lowest free one; with none free, the symbol
+       has no mirror copy and mirror_miss_inc pulses once
+   * - pilot beat whose rslot holds a mirror slot
+     - the beat's code words are queued in the mirror write queue
+   * - rslot_release of an rslot that holds a mirror slot
+     - the mirror slot is freed (end of the estimation pass, or a skipped pass)
+   * - ctx_flush
+     - every mirror slot of that context is freed
+   * - data beat written to an rslot that holds a mirror slot
+     - the mirror slot is freed
+
+The last rule returns the mirror slot of a pilot symbol that tce_ingress
+freed by itself (a late symbol), because tce_ls sends no release for it and
+its rslot is written again with the next symbol that takes it. A start on an
+rslot that still holds a mirror slot reuses it, which covers a late pilot
+symbol followed at once by another pilot symbol in the same rslot.
+
+Mirror writes use the same encoder output as the main copy and their own
+16-entry write queue with the same two rules (a mark of 12 entries, and a
+blocked read lets the oldest write take its bank). The est port looks up the
+mirror slot of the rslot in its address stage. When it has one, the read is
+offered only while its mirror bank is free for it as well, and the main and
+mirror words are read in the same cycle and decoded side by side. Each
+antenna of the response is then chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Main word
+     - Mirror word
+     - Sample
+     - corrected
+     - uncorrectable
+   * - no error
+     - any
+     - main
+     - 0
+     - 0
+   * - one bit in error
+     - any
+     - main, corrected
+     - 1
+     - 0
+   * - two bits in error
+     - no error or one bit
+     - mirror, corrected
+     - 1
+     - 0
+   * - two bits in error
+     - two bits, or not read
+     - main data bits
+     - 0
+     - 1
+
+The eq port never reads the mirror. A mirror word is counted only when it is
+taken, so errors in the mirror alone are not counted.
+
 Error correction
 ----------------
 
 Every read decodes all antennas through tce_secded_dec. ecc_corr_inc and
 ecc_uncorr_inc give the number of corrected and uncorrectable samples
-decoded in the previous cycle, which is counted when the word is read, not
+delivered in the previous cycle, which is counted when the word is read, not
 when the response is taken. The outputs are four bits wide and two reads can
 decode 16 errors in one cycle, so any count above 15 is carried into the
 following cycles, and the carry saturates at 255.
 
-Error injection uses the ECC_INJECT register fields of ctrl. A rising edge of
+Error injection uses the ECC_INJECT fields of ctrl. A rising edge of
 ctrl.ecc_inject_arm arms the ring from the next cycle. The next beat written
-with sc equal to ctrl.ecc_inject_sc then has code bit 0 (mode 1) or code bits
-0 and 1 (mode 2) of lane 0 inverted after encoding, and the arm is consumed.
-Mode 0 and mode 3 consume the arm without changing the word. The arm is held
-inside the ring, and tce_job is not told when it has been consumed.
+with sc equal to ctrl.ecc_inject_sc then has code bit 0 (mode 1) or code
+bits 0 and 1 (mode 2) of lane 0 inverted after encoding, in the main copy
+(copy 0), the mirror copy (copy 1) or both (copy 2 or 3), and the arm is
+consumed. A beat that has no mirror copy consumes the arm too. Mode 0 and
+mode 3 consume the arm without changing the word. The arm is held inside the
+ring, and tce_job is not told when it has been consumed.
 
 Reset
 -----
 
-Reset empties the write queue and the read pipelines. The bank contents are
-not cleared, and queued writes are lost. The read ports take requests from
-the first cycle after reset, and their ready outputs and every bank enable
-are low during reset.
+Reset empties both write queues, the read pipelines and the slot table. The
+bank contents are not cleared, and queued writes are lost. The read ports
+take requests from the first cycle after reset, and their ready outputs and
+every bank enable are low during reset.
 
 Verification
 ------------
 
 dv/unit/ring/tb_ring.sv checks the ring against a word-level model of the
-rules above. It runs with fixed seeds in the default and layout builds.
+rules above, with its own model of the mirror slot table. It runs with fixed
+seeds in the default and layout builds.
 
 .. list-table::
    :header-rows: 1
@@ -147,14 +280,26 @@ rules above. It runs with fixed seeds in the default and layout builds.
      - both ports read each RE right after its write
    * - injection
      - one single and one double error injected and read back
+   * - mirror
+     - double errors in the main copy of pilot REs corrected from the
+       mirror, in the mirror alone, in both copies, single errors in either
+       copy, and a pilot symbol with no free mirror slot
+   * - mirror slots
+     - three pilot symbols in flight, release at the end of each estimation
+       pass, a fourth symbol finding no slot, a slot reused after its release,
+       release by flush and by a data beat
+   * - mirror collisions
+     - est reads of a pilot symbol while its own main and mirror writes are
+       queued in the same macros
    * - reset
      - reset in mid-traffic, then a write and a read on both ports in the
        first cycle after reset
 
 The test fails on any data, flag or order mismatch, on a response without a
-request, on a counter total that differs from the flags seen, when one port
-completes fewer than a third of the reads of the other while both clash on
-one bank, and on any assertion.
+request, on a counter total that differs from the flags seen, on a miss
+count that differs from the model, when one port completes fewer than a
+third of the reads of the other while both clash on one bank, and on any
+assertion.
 
 Known limits
 ------------
@@ -162,4 +307,7 @@ Known limits
 With writes at the peak rate of one beat a cycle into a single bank, the
 queue stays at its mark and the reads of that bank wait until the writes
 move on. tce_ingress writes consecutive subcarriers, which visit a bank once
-in every B subcarriers, so this pattern does not occur in the block.
+in every B subcarriers, so this pattern does not occur in the block. The same
+holds for an est read of a pilot symbol whose own mirror writes are still
+arriving, which the estimation pass never does because it starts after the
+symbol's last beat.
