@@ -84,6 +84,7 @@ module tce_job_regs
   logic  [             15:0] rec_size_q;
   logic  [             15:0] rec_rd_ptr_q;
   logic  [              1:0] ecc_mode_q;
+  logic  [              1:0] ecc_copy_q;
   logic                      ecc_armed_q;
   logic                      ecc_arm_pulse_q;
   sc_t                       ecc_sc_q;
@@ -166,8 +167,8 @@ module tce_job_regs
   always_comb begin
     rd_value = '0;
     case (s_axil_req.ar_addr)
-      REG_ID:             rd_value = TCE_ID_VALUE;
-      REG_CTRL:           rd_value = {30'd0, srst_q, enable_q};
+      REG_ID:              rd_value = TCE_ID_VALUE;
+      REG_CTRL:            rd_value = {30'd0, srst_q, enable_q};
       REG_STATUS: begin
         rd_value[NUM_CTX-1:0]       = ctx_valid;
         rd_value[NUM_CTX+1:NUM_CTX] = ctx_loaded;
@@ -175,42 +176,44 @@ module tce_job_regs
         rd_value[5]                 = dma_idle;
         rd_value[8+:QUEUE_COUNT_W]  = queue_count_q;
       end
-      REG_IRQ_ENABLE:     rd_value = 32'(irq_enable_q);
-      REG_IRQ_STATUS:     rd_value = 32'(irq_status_q);
-      REG_DOORBELL_LO:    rd_value = doorbell_lo_q;
-      REG_DOORBELL_HI:    rd_value = 32'(doorbell_hi_q);
+      REG_IRQ_ENABLE:      rd_value = 32'(irq_enable_q);
+      REG_IRQ_STATUS:      rd_value = 32'(irq_status_q);
+      REG_DOORBELL_LO:     rd_value = doorbell_lo_q;
+      REG_DOORBELL_HI:     rd_value = 32'(doorbell_hi_q);
       REG_QUEUE_STATUS: begin
         rd_value[QUEUE_COUNT_W-1:0] = queue_count_q;
         rd_value[8]                 = queue_full;
         rd_value[QUEUE_OVF_BIT]     = queue_ovf_q;
       end
-      REG_SLOT_TIMER:     rd_value = 32'(timer_slot_q);
-      REG_SYMBOL_PERIOD:  rd_value = symbol_period_q;
-      REG_LATE_MARGIN:    rd_value = late_margin_q;
-      REG_DEADLINE:       rd_value = deadline_q;
-      REG_RETRY_LIMIT:    rd_value = 32'(retry_limit_q);
-      REG_JOB_STATUS:     rd_value = job_status_q;
-      REG_REJECT:         rd_value = 32'(reject_reason_q);
-      REG_REC_BASE_LO:    rd_value = rec_base_lo_q;
-      REG_REC_BASE_HI:    rd_value = 32'(rec_base_hi_q);
-      REG_REC_SIZE:       rd_value = 32'(rec_size_q);
-      REG_REC_WR_PTR:     rd_value = 32'(stat.rec_wr_ptr);
-      REG_REC_RD_PTR:     rd_value = 32'(rec_rd_ptr_q);
-      REG_CNT_ECC_CORR:   rd_value = stat.cnt_ecc_corr;
-      REG_CNT_ECC_UNCORR: rd_value = stat.cnt_ecc_uncorr;
-      REG_CNT_SATURATE:   rd_value = stat.cnt_saturate;
-      REG_CNT_DROPPED:    rd_value = stat.cnt_dropped;
-      REG_CNT_IDLE:       rd_value = stat.cnt_idle;
-      REG_CNT_REC_LOST:   rd_value = stat.cnt_rec_lost;
-      REG_CNT_JOBS_DONE:  rd_value = jobs_done_q;
-      REG_CNT_JOBS_REJ:   rd_value = jobs_rej_q;
-      REG_CNT_DMA_ERR:    rd_value = stat.cnt_dma_err;
+      REG_SLOT_TIMER:      rd_value = 32'(timer_slot_q);
+      REG_SYMBOL_PERIOD:   rd_value = symbol_period_q;
+      REG_LATE_MARGIN:     rd_value = late_margin_q;
+      REG_DEADLINE:        rd_value = deadline_q;
+      REG_RETRY_LIMIT:     rd_value = 32'(retry_limit_q);
+      REG_JOB_STATUS:      rd_value = job_status_q;
+      REG_REJECT:          rd_value = 32'(reject_reason_q);
+      REG_REC_BASE_LO:     rd_value = rec_base_lo_q;
+      REG_REC_BASE_HI:     rd_value = 32'(rec_base_hi_q);
+      REG_REC_SIZE:        rd_value = 32'(rec_size_q);
+      REG_REC_WR_PTR:      rd_value = 32'(stat.rec_wr_ptr);
+      REG_REC_RD_PTR:      rd_value = 32'(rec_rd_ptr_q);
+      REG_CNT_ECC_CORR:    rd_value = stat.cnt_ecc_corr;
+      REG_CNT_ECC_UNCORR:  rd_value = stat.cnt_ecc_uncorr;
+      REG_CNT_SATURATE:    rd_value = stat.cnt_saturate;
+      REG_CNT_DROPPED:     rd_value = stat.cnt_dropped;
+      REG_CNT_IDLE:        rd_value = stat.cnt_idle;
+      REG_CNT_REC_LOST:    rd_value = stat.cnt_rec_lost;
+      REG_CNT_JOBS_DONE:   rd_value = jobs_done_q;
+      REG_CNT_JOBS_REJ:    rd_value = jobs_rej_q;
+      REG_CNT_DMA_ERR:     rd_value = stat.cnt_dma_err;
+      REG_CNT_MIRROR_MISS: rd_value = stat.cnt_mirror_miss;
       REG_ECC_INJECT: begin
         rd_value[1:0]         = ecc_mode_q;
         rd_value[ECC_ARM_BIT] = ecc_armed_q;
+        rd_value[5:4]         = ecc_copy_q;
         rd_value[16+:SC_W]    = ecc_sc_q;
       end
-      default:            rd_value = '0;
+      default:             rd_value = '0;
     endcase
   end
 
@@ -245,6 +248,7 @@ module tce_job_regs
       rec_size_q      <= '0;
       rec_rd_ptr_q    <= '0;
       ecc_mode_q      <= '0;
+      ecc_copy_q      <= '0;
       ecc_armed_q     <= 1'b0;
       ecc_arm_pulse_q <= 1'b0;
       ecc_sc_q        <= '0;
@@ -296,6 +300,7 @@ module tce_job_regs
           REG_ECC_INJECT: begin
             if (w_strb_q[0]) begin
               ecc_mode_q      <= w_data_q[1:0];
+              ecc_copy_q      <= w_data_q[5:4];
               ecc_armed_q     <= w_data_q[ECC_ARM_BIT];
               ecc_arm_pulse_q <= w_data_q[ECC_ARM_BIT];
             end
@@ -445,6 +450,7 @@ module tce_job_regs
     ctrl.rec_size         = rec_size_q;
     ctrl.rec_rd_ptr       = rec_rd_ptr_q;
     ctrl.ecc_inject_mode  = ecc_mode_q;
+    ctrl.ecc_inject_copy  = ecc_copy_q;
     ctrl.ecc_inject_sc    = ecc_sc_q;
     ctrl.ecc_inject_arm   = ecc_arm_pulse_q;
   end
