@@ -24,6 +24,10 @@ Ports
      - in
      - context
      - job contexts, flush pulses and aborted users
+   * - port_timing
+     - in
+     - port_timing_tab_t
+     - per-port timing ramps from tce_stats
    * - meas_valid, meas_beat
      - in
      - meas_beat_t
@@ -264,7 +268,8 @@ stats_re:
 Unused lanes are zero. For every lane estimate it sends one ls_est, in
 subcarrier order and then lane order, carrying the estimate's position in sc.
 An estimate has its fault flag set when any RE summed into it had an
-uncorrectable sample.
+uncorrectable sample. Every estimate of the estimation pass, on ls_est and in
+h_ls, has its port's timing ramp removed as described below.
 
 A stats_re of a despread lane waits until its block estimate exists, so
 stats_re runs up to 3D + 1 REs behind the ring reads. ls_est and stats_re are
@@ -274,6 +279,43 @@ The ring slot is released with a one-cycle pulse on rslot_release in the
 cycle after the last ring response of the pass is taken. A skipped pass
 releases its slot when it starts, which can be before the previous pass has
 taken its last response, so releases of different passes are not ordered.
+
+Timing ramp removal
+-------------------
+
+tce_stats measures the timing ramp of every port at the user's first pilot
+symbol of the slot and holds it in port_timing for the rest of the slot. The
+estimation pass removes that ramp from each of its estimates, so that every
+estimator, the segment mean and the weights work on a channel without the
+ramp. The measurement pass does not rotate its estimates, because they are
+what the ramp is measured from.
+
+For an estimate of (ctx, u, p) at position sc (the sc field of its ls_est,
+an absolute subcarrier of the carrier), the phase step ps is
+port_timing[ctx][u][p].phase_step when that entry is valid and zero
+otherwise. The angle is theta = (ps sc) mod 2^16 in units of 2^-16 turn, and
+cos and sin come from the quarter-wave table and index rule of the tce_eq
+page (i = ((theta + 32) >> 6) mod 1024). The estimate h becomes h (cos - j
+sin), with
+
+* re = S((h.re cos + h.im sin + 2^14) >> 15),
+* im = S((h.im cos - h.re sin + 2^14) >> 15),
+
+where S saturates to 16 bits signed and counts in sat_event where the
+estimate leaves. The h_ls lanes of stats_re carry the same rotated value as
+the estimate's ls_est. They are rotated at the estimate's position, not at
+the RE's subcarrier.
+
+The first pilot index of user u is the number of bits of pilot_mask below
+its sym_first. An estimation pass whose pidx is the first pilot index of at
+least one user taking part issues its first ring read only once
+port_timing[ctx][u][p].valid is set for every port p below layers of every
+such user. Those entries are written about 50 cycles after the last beat of
+the symbol's measurement pass, so the wait is short and the rotation never
+depends on when the pass starts. A pass with a later pidx does not wait. A
+user that took part in no measurement pass of its first pilot symbol has no
+valid entry and its estimates are rotated by zero. A skipped pass (status not
+SYM_OK) does not wait.
 
 Uncorrectable pilot REs
 -----------------------

@@ -1,13 +1,15 @@
 tce_stats
 =========
 
-tce_stats measures each port's timing ramp during the measurement pass, and
-builds one segment record per segment and pilot symbol during the estimation
-pass. A record holds the segment mean channel of every layer with the port's
-timing ramp removed, the noise variance of the segment, the phase step of
-every layer and a fault flag per layer. The 8x8 interference covariance of
-the IRC path is not built in this release (en_irc has no effect yet), and the
-cov field is driven to zero with cov_exp zero.
+tce_stats measures each port's timing ramp during the measurement pass and
+publishes it on port_timing, and builds one segment record per segment and
+pilot symbol during the estimation pass. A record holds the segment mean
+channel of every layer, the noise variance of the segment, the 8x8
+interference-plus-noise covariance, the phase step of every layer and a fault
+flag per layer. tce_ls removes each port's ramp from its estimates before
+they leave it, so the channel estimates that reach this unit, and the h_ls
+lanes of stats_re, carry no ramp. The ramp is put back only where a
+reference is compared with a received sample.
 
 Ports
 -----
@@ -51,6 +53,10 @@ Ports
      - out, in, out
      - seg_rec_t
      - segment records to tce_solve
+   * - port_timing
+     - out
+     - port_timing_tab_t
+     - per-port timing ramps of both contexts, to tce_ls
    * - sat_event
      - out
      - 1
@@ -101,12 +107,24 @@ CORDIC:
    units of 2^-16 turn.
 
 The phase step is rnd(angle, log2(S)), so that h[sc + 1] is close to
-h[sc] exp(j 2 pi phase_step / 2^16). It is stored for (ctx, user, port) when
-the pass is the user's first pilot symbol, whose pidx is the number of bits of
-pilot_mask below sym_first. Later pilot symbols are measured the same way but
-do not change the stored value, so every pilot symbol of the slot uses one
-ramp. The stored value is ready 24 cycles after the last estimate of the
-stream.
+h[sc] exp(j 2 pi phase_step / 2^16). It is stored in
+port_timing[ctx][user][port], and valid is set, when the pass is the user's
+first pilot symbol, whose pidx is the number of bits of pilot_mask below
+sym_first. Later pilot symbols are measured the same way but do not change
+the stored value, so every pilot symbol of the slot uses one ramp. The entry
+is written 24 cycles after the last estimate of the stream.
+
+Every entry of context c, valid and phase_step, is cleared in the cycle
+after ctx_flush[c], while ctx_cfg[c].valid is low, and in the cycle after
+ctx_cfg[c].epoch changes, so a reloaded context starts without ramps. An
+entry that is not valid reads as a phase step of zero everywhere in this
+unit.
+
+The ramp of a port at carrier subcarrier sc is the angle
+theta(sc) = (phase_step sc) mod 2^16 in units of 2^-16 turn, with sc the
+absolute subcarrier index. Its cos and sin come from the quarter-wave table
+and index rule of the tce_eq page (i = ((theta + 32) >> 6) mod 1024), the
+same rule that tce_ls and tce_eq use, so the three units agree bit for bit.
 
 Segments of the estimation pass
 -------------------------------
@@ -126,37 +144,65 @@ Residual noise
 For every layer l that takes part, with cnt_l lanes in the segment, the
 reference is ref[l][a] = sat16(rnd(SH[l][a] R(cnt_l), 22)), where SH is the
 sum of the lanes' h_ls over the segment and R(n) = floor((2^23 + n) / 2n) is
-the reciprocal table, 2^22 / n rounded half up, for n from 1 to 127. For an
-RE with lanes, each antenna's residual is
+the reciprocal table, 2^22 / n rounded half up, for n from 1 to 127. The
+reference carries no ramp, because h_ls carries none. Every RE of the
+segment is then handled once, in subcarrier order, whatever users its lanes
+belong to. For an RE at subcarrier sc, the reference of each lane's layer
+gets its port's ramp back:
 
-  r[a] = y[a] - sum over the RE's lanes of rnd(ref[l][a] pilot_l, 15),
+* re' = sat16((ref.re cos - ref.im sin + 2^14) >> 15),
+* im' = sat16((ref.im cos + ref.re sin + 2^14) >> 15),
 
-kept exact. E_port is the sum of |r|^2 over these REs and the antennas. An
-RE with no lane adds |y|^2 to E_free. N counts the REs with lanes, F the REs
+with cos and sin of theta(sc) of the lane's (user, port), and each antenna's
+residual is
+
+  r[a] = y[a] - sum over the RE's lanes of rnd(ref'[l][a] pilot_l, 15),
+
+kept exact. Without the ramp put back, each residual of a port with a timing
+offset would hold part of the port's own channel. E_port is the sum of
+|r|^2 over these REs and the antennas. An RE with no lane has r = y and adds
+|y|^2 to E_free. N counts the REs with lanes, F the REs
 without, and P the layers that take part. When N > P the pass contributes
 E_port + E_free with N - P + F degrees of freedom, and otherwise only E_free
 with F. The contribution replaces the segment's slot sums on its first pilot
 symbol (the lowest pilot symbol of pilot_mask at or after the entry's
 sym_first) and is added to them on later ones, giving E_acc and D_acc.
 
+A PRB carries at most four layers, so N + F = 12 pc and P <= 4 give at least
+eight degrees of freedom in every pass, and D_acc is never zero. A segment
+without a residual term therefore cannot occur, and an assertion checks it.
+
+Covariance
+----------
+
+In the default build, each pass also forms the 36 sums
+
+  C(i, j) = sum over the REs of r[i] conj(r[j]), for 0 <= i <= j < NA,
+
+over the REs with lanes (C_port) and over those without (C_free), using the
+same exact residuals as the noise, with 48-bit signed components. The pass
+contributes C_port + C_free when N > P and C_free otherwise, and the
+contribution replaces or is added to the segment's slot sums C_acc exactly as
+for E_acc. The diagonal has no imaginary part.
+
+The record carries R(i, j) at cov[k] with k = 8 i - i (i - 1) / 2 + (j - i).
+With q(i, j) = C_acc(i, j) R(D_acc) per component, B the largest bitlen of
+|q| over every component of every entry, and sh = max(B - 22, 0), the
+mantissas are cov[k] = rnd(q(i, j), sh) per component, which always fit in 24
+bits, and cov_exp = sh - 52. When every q is zero, cov_exp is zero as well.
+The value mantissa 2^cov_exp is then C_acc / D_acc in units of a full-scale
+sample squared, the units of noise_mant 2^noise_exp, so that white noise of
+variance s gives R close to s I. Unlike the noise, R does not include the
+spread of the channel estimates. Entries of antennas at or above NA are
+zero. In a build with en_irc low the covariance hardware is not built, and
+cov and cov_exp are zero.
+
 Mean channel and spread
 -----------------------
 
-Each channel estimate of a layer that takes part is rotated back by its
-port's ramp. With off = sc - 12 prb_first and
-theta = (phase_step off) mod 2^16, a rotation CORDIC gives c and s:
-
-1. q = ((theta + 2^13) >> 14) mod 4 and r = theta - 2^14 q as a signed
-   value in [-2^13, 2^13), z = 16 r, x = 79594 (2^17 over the CORDIC gain,
-   rounded) and y = 0.
-2. For i = 0 to 15: when z >= 0, x, y, z become x - (y >> i),
-   y + (x >> i), z - A[i], and otherwise x + (y >> i), y - (x >> i),
-   z + A[i].
-3. (c, s) is (x, y), (-y, x), (-x, -y) or (y, -x) for q = 0, 1, 2 or 3.
-
-The rotated estimate is h' = sat16(rnd(h (c - j s), 17)) per component. Over
-the segment, S1[l][a] is the sum of h' and S2[l] the sum of |h'|^2 over the
-antennas, both exact. With pc = prb_count and R3 = 5592405 (2^24 / 3
+The channel estimates arrive without their ramp and are used as they are.
+Over the segment, S1[l][a] is the sum of the estimates h of layer l and
+S2[l] the sum of |h|^2 over the estimates and antennas, both exact. With pc = prb_count and R3 = 5592405 (2^24 / 3
 rounded), the mean with 8 fraction bits is m8 = rnd(S1 R3, 17 + pc). With B
 the largest bitlen of |m8| over the layers that take part and their antennas
 and components, and sh = B - 15, the record carries
@@ -204,10 +250,10 @@ Record fields
    * - noise_mant, noise_exp
      - noise variance as above
    * - cov, cov_exp
-     - zero
+     - covariance as above, zero when en_irc is low
    * - phase_step
-     - the stored phase step of each valid layer's (user, port), zero for
-       invalid layers
+     - port_timing phase step of each valid layer's (user, port), zero for
+       invalid layers and entries that are not valid
    * - layer_fault
      - a channel estimate or an RE lane of the layer had fault set, or the
        layer is valid and did not take part
@@ -237,8 +283,7 @@ Flush and busy
 
 On ctx_flush[c] every beat, partial segment, result and record of context c
 is dropped within 32 cycles, and no transfer of context c is sent afterwards.
-Phase steps already stored are kept, because a flushed context is reloaded
-before it is used again. busy[c] is high while any of those is held, and in
+The port_timing entries of context c are cleared. busy[c] is high while any of those is held, and in
 the cycle after a record of context c has been taken.
 
 Reset
