@@ -517,10 +517,13 @@ package tce_pkg;
     cplx16_t [DFT_LANES-1:0] x;
   } dft_in_t;
 
+  // An unsupported size leaves as one beat with unsupported set and zero
+  // mantissas.
   typedef struct packed {
     logic [DFT_TAG_W-1:0]    tag;
     logic                    first;
     logic                    last;
+    logic                    unsupported;
     bfp_exp_t                exp;
     cplx16_t [DFT_LANES-1:0] x;
   } dft_out_t;
