@@ -449,6 +449,32 @@ package tce_pkg;
     cplx16_t [MAX_ANT-1:0] h;
   } chan_est_t;
 
+  // Comb group pilot sequence for DFT smoothing, one pilot RE of every
+  // antenna a beat in increasing sc. The ports of the group are still mixed.
+  typedef struct packed {
+    ctx_t                  ctx;
+    pidx_t                 pidx;
+    sym_t                  sym;
+    logic [MAX_USERS-1:0]  users;
+    sc_t                   sc;
+    logic                  first;
+    logic                  last;
+    logic                  pass_last;
+    logic                  fault;
+    cplx16_t [MAX_ANT-1:0] z;
+  } comb_seq_t;
+
+  // Comb group that DFT smoothing leaves to linear interpolation
+  typedef struct packed {
+    ctx_t                 ctx;
+    pidx_t                pidx;
+    sym_t                 sym;
+    logic [MAX_USERS-1:0] users;
+  } fsmooth_fallback_t;
+
+  // Reset value of the DFT smoothing window, in samples of 1/4096 symbol
+  localparam logic [11:0] FSMOOTH_WINDOW_RESET = 12'd512;
+
   // Per-port timing ramp, fixed at the first pilot symbol of the slot
   typedef struct packed {
     ctx_t   ctx;
