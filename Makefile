@@ -81,8 +81,12 @@ mse-full:
 	  grep -E "^(PASS|FAIL)|$$1:" build/top/$$1_full.log; \
 	  grep -q "^PASS" build/top/$$1_full.log || exit 1; done
 
-mutants mutants-ci:
+mutants:
 	$(PYTHON) scripts/mutants.py run
+
+# CI runs this right after make test, whose passing runs serve as the baseline
+mutants-ci:
+	$(PYTHON) scripts/mutants.py run --reuse-baseline
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw $(N)

@@ -265,7 +265,18 @@ def run_row(row, root, timeout):
                         "timeout": "time-out"}[status]
 
 
-def run():
+def read_results(path):
+    """Return {run name: (status, seconds)} from a results file of regress.py."""
+    results = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 3:
+                results[fields[0]] = (fields[1], float(fields[2]))
+    return results
+
+
+def run(reuse=False):
     units = set()
     if UNIT_LIST.exists():
         for line in UNIT_LIST.read_text().splitlines():
@@ -278,12 +289,20 @@ def run():
     known = regress.read_known(pathlib.Path(".").resolve())
     passed = failed = 0
 
-    # The unmutated tree must pass every run first
+    # The unmutated tree must pass every run first. Runs that the last make test
+    # in this tree already passed are taken from its results instead of run again.
     baseline = {}
     needed = sorted({row[6] for row in rows})
-    if needed:
-        baseline = regress.run_tests(pathlib.Path(".").resolve(), root / "baseline", needed,
-                                     quiet=True)
+    if reuse:
+        for run_name, (status, seconds) in read_results(pathlib.Path("build/results.tsv")).items():
+            if run_name in needed and status == "pass":
+                baseline[run_name] = status
+                regress.DURATIONS[run_name] = seconds
+                print(f"baseline {run_name}: taken from build/results.tsv")
+    missing = [run_name for run_name in needed if run_name not in baseline]
+    if missing:
+        baseline.update(regress.run_tests(pathlib.Path(".").resolve(), root / "baseline", missing,
+                                          quiet=True))
     # A mutant that runs far longer than its baseline counts as a time-out
     timeouts = {}
     for run_name in needed:
@@ -319,13 +338,15 @@ def main():
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("mode", choices=["draw", "run"])
     parser.add_argument("count", nargs="?", type=int, default=0)
+    parser.add_argument("--reuse-baseline", action="store_true",
+                        help="take passing baseline runs from build/results.tsv of make test")
     args = parser.parse_args()
     if args.mode == "draw":
         if args.count <= 0:
             parser.error("draw needs a positive count")
         draw(args.count)
         return 0
-    return run()
+    return run(args.reuse_baseline)
 
 
 if __name__ == "__main__":

@@ -166,6 +166,11 @@ def main():
             print(f"known failure: {run_name}  # {known[run_name]}")
         elif status != "pass":
             failed += 1
+    # Keep each run's outcome and time for the mutant baseline
+    build_root.mkdir(parents=True, exist_ok=True)
+    with open(build_root / "results.tsv", "w") as handle:
+        for run_name, status in sorted(results.items()):
+            handle.write(f"{run_name}\t{status}\t{DURATIONS.get(run_name, 0):.1f}\n")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
