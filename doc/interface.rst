@@ -210,19 +210,37 @@ are dropped.
 Equalized output
 ----------------
 
-A beat of m_axis_eq carries equalized symbols of one user. Lane i (bits
-32i+31 to 32i) holds I in the low 16 bits and Q in the high 16 bits, signed
-Q3.13 for a unit-power constellation. Lanes are in subcarrier-then-layer
-order: a one-layer user has four subcarriers a beat, a two-layer user two
-subcarriers of two layers, a four-layer user one subcarrier of four layers,
-and a three-layer user packs continuously across subcarriers. A beat holds
-subcarriers that are consecutive in the user's allocation. A user's beats for
-one data symbol form a packet that TLAST closes. The last beat of a packet,
-and a beat cut short by a gap in the received subcarriers, may have fewer
-lanes, and TKEEP has four bits set for each valid lane, from lane 0 up.
-Packets of different users may interleave, but every beat belongs to exactly
-one slot and one user. Within a user, output is symbol-major, then subcarrier,
-then layer.
+A beat of m_axis_eq carries equalized symbols of one user in one data symbol
+of one slot. Lane i (bits 32i+31 to 32i) holds I in the low 16 bits and Q in
+the high 16 bits, signed Q3.13 for a unit-power constellation.
+
+For each data symbol, a user with L layers sends one packet, a sequence of
+beats that TLAST closes. Its lanes are taken in subcarrier-then-layer order:
+the user's received subcarriers in ascending order and, for each of them,
+layers 0 to L-1 (layer l is the user's port l). Beat b of the packet carries
+lanes 4b to 4b+3 of that sequence. A one-layer user therefore has four
+subcarriers a beat, a two-layer user two subcarriers of two layers and a
+four-layer user one subcarrier of four layers. A three-layer user packs
+continuously across subcarriers, so lane 0 of its beat b is layer (4b mod 3)
+of the packet's (floor(4b / 3) + 1)-th subcarrier, and a beat can hold lanes
+of two subcarriers. Only the last beat of a packet can have fewer than four
+lanes. TKEEP has four bits set for each valid lane, from lane 0 up, and
+unused lanes are zero.
+
+The received subcarriers of a user are those of its allocation below the
+symbol's received count, which is 12 x carrier_prb for a good or long symbol
+and the number of subcarriers whose beats of every antenna group arrived for
+a short one. A user with no received subcarrier in a symbol sends no packet
+for it. A fully received symbol of a user with L layers on P PRBs gives
+12 L P lanes in exactly 3 L P beats. At full load (four layers on every one
+of 273 PRBs, four pilot symbols) a slot therefore gives 32,760 beats, however
+the layers are split among users.
+
+Beats of one user leave in the order of slot, symbol, subcarrier and layer.
+The order between beats of different users is not specified: packets of
+different users interleave beat by beat, and you must separate the output by
+TID and the slot field before you check it. Every beat belongs to exactly one
+slot and one user.
 
 TID is the user number in the descriptor.
 
@@ -236,7 +254,7 @@ TID is the user number in the descriptor.
    * - 11:8
      - symbol
    * - 23:12
-     - carrier subcarrier of lane 0
+     - carrier subcarrier of the symbol in lane 0
    * - 55:24
      - noise scale of lane i in bits 24+8i+7 to 24+8i
    * - 56
@@ -244,7 +262,7 @@ TID is the user number in the descriptor.
    * - 57
      - erasure: a lane's sample had an uncorrectable ring error
    * - 58
-     - aborted: the packet was closed by a flush
+     - aborted: the packet was closed early by a flush or an abort
    * - 63:59
      - reserved, zero
 
@@ -256,6 +274,11 @@ erasure.
 When a context is flushed, each of its packets that has sent beats without
 TLAST is closed by one beat with TKEEP zero, TLAST high and the aborted flag,
 and nothing more of the context is sent.
+A user aborted while one of its packets is open stops at a point of that
+packet that depends on timing, which can be its normal end. The beats sent up
+to that point are as above, and a packet stopped before its last beat is
+closed by the same kind of beat at the end of the symbol. The user sends
+nothing more in that slot.
 
 AXI4 master
 -----------

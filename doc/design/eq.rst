@@ -203,8 +203,10 @@ Antennas above the build's count are zero. For each layer l:
    weight exponent. With s = 2 - w_exp, a positive s drops s bits by the
    rounding rule, and a negative s shifts left by -s. The result is saturated
    to 18 bits, which counts as a saturation.
-3. The rotation angle is phi = (phase_step[l] x k) mod 2^16 turns / 2^16,
-   where k = sc - 12 prb_first is the RE's offset in the segment. The table
+3. The rotation angle is phi = (phase_step[l] x sc) mod 2^16 turns / 2^16,
+   where sc is the RE's carrier subcarrier, counted from zero at the lowest
+   subcarrier of the carrier and not from the segment or the allocation, and
+   phase_step[l] is the phase step of layer l's port. The table
    index is i = ((phi + 32) >> 6) mod 1024. With the quarter table
    Q[j] = floor(32767 sin(2 pi j / 1024) + 1/2) for j = 0 to 256, quadrant
    q = i >> 8 and r = i mod 256:
@@ -242,15 +244,13 @@ Output packing
 
 A user's lanes for one RE are its output layers in ascending layer order.
 The segment table lists a user's layers next to each other, so they are
-consecutive.
-Because a user's allocation is whole PRBs and a segment is whole PRBs, a
-beat never spans two segments. A beat is closed and sent when it holds four
-lanes, at the segment's last RE, and at the user's last received subcarrier,
-which is min(12 (prb_start + prb_count), N) - 1. The beat sent at the user's
-last received subcarrier has TLAST set. A three-layer user whose symbol is
-cut short can need two beats for one RE. When several users are output in
-one segment, their beats for one RE are sent in ascending layer order of the
-user's first layer.
+consecutive. A beat is closed and sent when it holds four lanes and at the
+user's last received subcarrier, which is min(12 (prb_start + prb_count),
+N) - 1. The beat sent at the user's last received subcarrier has TLAST set.
+A PRB gives 12 lanes a layer, a multiple of four, so a beat never spans two
+segments. A three-layer user whose symbol is cut short can need two beats
+for one RE. When several users are output in one segment, their beats for
+one RE are sent in ascending layer order of the user's first layer.
 
 .. list-table:: Beat fields
    :header-rows: 1
