@@ -226,8 +226,10 @@ Gram matrix
 ~~~~~~~~~~~
 
 1. G[l][m] = sum over a of conj(An[a][l]) An[a][m].
-2. g = 2 eA. When g < -40, G' = rnd(G, -40 - g) and g' = -40, otherwise
-   G' = G and g' = g.
+2. g = 2 eA. For passes 0 and 1, when g < -40, G' = rnd(G, -40 - g) and
+   g' = -40. Otherwise (and always for the MRC candidate) G' = G and g' = g.
+   The limit keeps the identity below 2^57 and only drops bits of a Gram
+   matrix that is far below the identity.
 3. For passes 0 and 1, Mw = G' 2^16 + ONE I with ONE = rnd(2^16, g'). For
    the MRC candidate, Mw[l][l] = G'[l][l] 2^16 and every off-diagonal entry
    is 0. In both, Mw is G + I (or diag(G)) in units of 2^(g' - 16).
@@ -331,8 +333,10 @@ formula), written in the testbench independently of this page. For a
 segment solved by pass 0 or 1, or by the MRC candidate with no dead layer,
 the bounds are:
 
-* the error of each weight row, as a vector norm, is at most 2^-9 of the
-  largest weight row norm of the segment, and
+* the error of each weight row, as a vector norm, is at most 2^-11 of the
+  largest weight row norm of the segment when every relative pivot
+  (pivot over its own diagonal entry) of the double-precision covariance and
+  Gram factors is at least 2^-6, and at most 2^-6 of it otherwise, and
 * nv of each layer, with that row's norm at least 2^-6 of the largest,
   is within 0.1 dB of the double-precision value.
 
