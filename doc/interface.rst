@@ -70,11 +70,11 @@ peers keep running, use the soft reset (CTRL bit 1). The soft reset stops
 fetching jobs, lets the AXI4 master finish every burst it has issued and absorb every
 outstanding response (a write burst is issued only with all its data on chip,
 so WSTRB is always all ones, and a burst not yet issued ends with an error to
-its owner), closes open output packets as a flush does, clears both
-contexts and the doorbell queue, and then clears CTRL bit 1 and sets
-IRQ_STATUS bit 6. Registers keep their values, and records already queued are
-still written. Samples that arrive during the soft reset are dropped and
-counted as for a slot with no job.
+its owner), flushes both contexts, clears the doorbell queue, and then clears CTRL
+bit 1 and sets IRQ_STATUS bit 6. Registers keep their values, and records
+already queued are still written. The samples of the flushed slots are
+accounted as for any flush (see Sample accounting), and a slot that starts
+while no job is loaded is a slot with no job.
 
 Sample input
 ------------
@@ -150,8 +150,8 @@ described under Records.
    * - short
      - TLAST, or the start of another symbol, before the expected beat
        count, or a group field out of place
-     - the beats received before the fault are kept, the rest dropped until
-       the next symbol start
+     - the beats received before the fault are kept, and the rest up to
+       the next symbol start are not stored
      - REC_SYM_SHORT, and count records
    * - long
      - no TLAST at the expected beat count
@@ -182,30 +182,106 @@ slot (REC_PILOT_LATE).
 Sample accounting
 -----------------
 
-A sample is one antenna's value on one subcarrier. A user is active in a
-symbol when the user is accepted and the symbol lies in its symbol range.
+A sample is one antenna's value on one subcarrier, and an RE is the
+CFG.num_antennas samples of one subcarrier in one symbol. A user is active
+in a symbol when the user is accepted and the symbol lies in its symbol
+range, whether or not the user has been aborted. A data symbol of a user is
+a symbol of its range that is not in the pilot mask. Users that share a PRB
+have identical PRB and symbol ranges (see Validation), and the REs of their
+allocation are owned by the lowest-numbered of them. A user that shares no
+PRB owns its own REs.
+
 Every input sample ends in exactly one of these places:
 
-* equalized in an output lane;
+* equalized, when at least one output lane carries its RE (the RE of a
+  user with L layers fills L lanes, and its samples count once);
 * used as a pilot, when it belongs to a pilot symbol and lies inside the
   allocation of a user active in that symbol;
 * idle (CNT_IDLE), when it belongs to a stored symbol and lies outside the
-  allocation of every user active in that symbol;
-* lost, when it lies inside the allocation of a user active in its symbol
-  and is not equalized (a late symbol, an aborted user, a flushed slot, an
-  uncorrectable ring error), and is then counted in the count record
-  of that user, symbol and cause;
-* dropped (CNT_DROPPED), for every other sample that is not stored: all
-  samples of a slot without a job (also counted per symbol in a
-  REC_COUNT_NO_JOB record), of a duplicate symbol, the beats beyond the
-  expected count of a long symbol, the beats after a fault in a short symbol,
-  and the samples of a late symbol outside every active user's allocation.
+  allocation of every active user;
+* counted in a count record of the RE's owner, when it belongs to a data
+  symbol, lies inside the allocation of an active user and is not
+  equalized;
+* dropped (CNT_DROPPED), for every other sample.
 
-A count record also counts the samples of its user and symbol that never
+The dropped samples are those of a slot without a job (also counted per
+symbol in REC_COUNT_NO_JOB), of a duplicate or wrong-slot symbol, the beats
+beyond the expected count of a symbol, and the samples outside every active
+user's allocation in a symbol that is not stored, or in the part of a symbol
+after it stopped being stored (a late symbol, the beats after a misplaced
+group field, a symbol that found no ring slot, and every symbol of a flushed
+slot after the flush). Beats of such a symbol that lie inside an active
+user's allocation are not dropped, because a count record or the pilot
+class accounts for them.
+
+Count records
+~~~~~~~~~~~~~
+
+A count record counts REs times CFG.num_antennas, for one owner, symbol and
+cause. Records coalesce per slot, user and code (see Records), so a record
+can hold the counts of several symbols and then carries the symbol of its
+first one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - REs counted for each owner active in the symbol
+   * - REC_COUNT_SYMBOL
+     - a data symbol that is missing, late, short, or found no ring slot
+     - every RE of the owner's allocation, or for a short symbol the REs
+       at or above subcarrier floor(b / G), where b counts the beats kept
+       and G is 2 with eight antennas and 1 otherwise
+   * - REC_COUNT_ABORTED
+     - a stored data symbol in which every user of an RE is aborted
+     - the REs that no lane carried for that reason; a user aborted while
+       its symbol is being equalized stops at a segment boundary
+   * - REC_COUNT_FLUSHED
+     - a flush of the slot
+     - the REs of the slot's data symbols that no lane carried and that no
+       REC_COUNT_SYMBOL or REC_COUNT_ABORTED record counts
+   * - REC_COUNT_NO_JOB
+     - a slot without a job, for user 0 with all_users set
+     - not REs: the beats received in the symbol times the lanes of a beat
+       (four, or two with two antennas), which are also in CNT_DROPPED
+
+A count record also counts the REs of its owner and symbol that never
 arrived, such as those of a missing symbol, because they will not be
-equalized either. For a short symbol, that is every sample of the user's
-allocation from the fault on, whereas the beats that arrive after the fault
-are dropped.
+equalized either.
+
+Flushed slots
+~~~~~~~~~~~~~
+
+A flush ends the equalization of one slot. Its causes are a whole-slot
+software abort, the watchdog deadline, a ring with no free slot for an
+arriving symbol (the oldest context is flushed) and a soft reset (both
+contexts are flushed). Output lanes sent before the flush stand, each open
+packet is closed as Equalized output describes, and nothing more of the
+slot is equalized. Every RE of a data symbol of the slot that no lane
+carried is then counted once: in REC_COUNT_SYMBOL when its symbol had been
+decided missing, late, short or without a ring slot before the flush, in
+REC_COUNT_ABORTED when its symbol had been equalized to the end before the
+flush, and in REC_COUNT_FLUSHED otherwise. That holds whether the RE's
+beats were stored before the flush, arrive after it or never arrive. Every REC_COUNT_FLUSHED
+record leaves within 2,000 cycles of the flush, including the counts of
+symbols that have not arrived yet.
+
+A symbol is decided within 3 cycles of the beat that settles its result
+(its last beat, the beat found late or misplaced, its first beat when it
+finds no ring slot, or the first beat of a later symbol when it is
+missing), except that the last symbols of a slot can take up to 20 cycles
+after a slot_tick. A symbol that is still undecided when the flush arrives
+counts as after the flush: its REs go to REC_COUNT_FLUSHED, and its fault
+record (REC_SYM_*) is not written. For a symbol that is being equalized at
+the flush, the REs that its users' aborts would have removed are counted in
+REC_COUNT_FLUSHED too, and no REC_COUNT_ABORTED record is written for it.
+
+The beats of a flushed slot that arrive after the flush are not stored.
+Inside an active user's allocation they are accounted by REC_COUNT_FLUSHED
+(data symbols) or as pilots (pilot symbols), and outside they are dropped.
+A flush of a slot whose symbols have all arrived changes only the REs that
+were stored and not yet equalized.
 
 Equalized output
 ----------------
@@ -361,27 +437,170 @@ constant-modulus scaling, come from the host.
 Validation
 ----------
 
-The block rejects a whole job (REC_JOB_INVALID) when the number of users is
-zero or above the build's maximum, the carrier PRBs are zero or above the
-build's maximum, the pilot mask is empty or has more than four bits, or the
-slot number does not follow the previous job's slot in modulo-256 order. A
-descriptor read error drops the job with REC_DESC_ERROR.
+The block checks each job as a whole first and then each of its users in
+user order. The outcome is visible in the records, in JOB_STATUS and
+REJECT, and in which users are equalized.
 
-A single user is rejected (REC_USER_INVALID) and the others proceed when its
-PRB range leaves the carrier, it has zero PRBs or an unsupported number of
-layers, more than four layers would share a PRB, its ports collide with those
-of a user on an overlapping PRB and the same comb offset, a comb group is not
-orthogonal, it shares a PRB with a user of a different symbol range, no pilot
-symbol falls in its range, its range is reversed, its comb offset is not below
-the comb factor (reported as unsupported), its receiver or estimator is not supported by the build, or
-the pilot store is full. Users on overlapping PRBs and the same comb offset
-must have identical PRB ranges, and their ports form one comb group. Users
-on combs of different factors whose pilot REs meet are rejected as a port
-collision. A comb
-group is orthogonal when the effective shifts (cyclic shift + 4 x cover) mod 8
-of every pair of its ports differ by 2, 4 or 6. Users are checked in order,
-each against the users already accepted. JOB_STATUS and REJECT give the
-outcome of the last job.
+Job checks
+~~~~~~~~~~
+
+The first failing condition rejects the whole job with the REJECT code
+given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - REJECT
+   * - 1
+     - number of users is 0 or above the build's maximum
+     - 1
+   * - 2
+     - carrier PRBs is 0 or above the build's maximum
+     - 2
+   * - 3
+     - pilot mask is empty or has more than four bits set
+     - 3
+   * - 4
+     - an earlier job was accepted and (slot - its slot) mod 256 is not
+       in 1 to 127
+     - 4
+   * - \-
+     - a descriptor beat returned an error after the retries, or the
+       descriptor ended early
+     - 5
+
+A rejected job writes one record with all_users set, user 0, symbol 0 and
+count 1: REC_DESC_ERROR for code 5 (with slot 0 if beat 0 did not arrive)
+and REC_JOB_INVALID otherwise. CNT_JOBS_REJ increments, IRQ_STATUS bit 4 is
+set and no context is loaded, so the job's slot has no job. The slot of the
+last accepted job is forgotten at a soft reset and at reset.
+
+User checks
+~~~~~~~~~~~
+
+Each user u below the number of users is checked in three steps, and the
+first failing rule gives its reason. In the rules, s, n and e = s + n are
+the user's first PRB, PRB count and end, L is its layer count, D its comb
+factor and o its comb offset. Port p, for p below L, has the effective shift
+s_p = (cshift_p + 4 cover_p) mod 8. Two ports are orthogonal when their
+effective shifts differ and have the same parity, which makes their codes
+orthogonal over every block of four pilots.
+
+First, the user's own fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Reason
+   * - 1
+     - n = 0
+     - REJ_ZERO_PRB
+   * - 2
+     - e > carrier PRBs
+     - REJ_PRB_RANGE
+   * - 3
+     - L = 0 or L > CFG.num_layers
+     - REJ_LAYERS
+   * - 4
+     - first symbol above last symbol, or last symbol above 13
+     - REJ_SYM_RANGE
+   * - 5
+     - comb field 3, o >= D, a receiver or estimator that the build does
+       not support, or a cyclic shift above 7 on a port below L
+     - REJ_UNSUPPORTED
+   * - 6
+     - two ports of the user with the same cover code and cyclic shift
+     - REJ_PORT_COLLIDE
+   * - 7
+     - two ports of the user that are not orthogonal
+     - REJ_NOT_ORTHO
+   * - 8
+     - no bit of the pilot mask between the first and last symbol
+     - REJ_NO_PILOT
+
+This release supports the receivers MRC and MMSE and the estimators
+adaptive and linear. MMSE-IRC, averaging, DFT and LMMSE are refused as
+unsupported, and receiver code 3 and estimator codes 5 to 7 always are.
+
+Second, u is compared with every accepted user k below u, in ascending k,
+and the first k that fails gives the reason. Users k and u overlap when
+s_u < e_k and s_k < e_u. Their pilot REs meet when o_u and o_k are equal
+modulo the smaller of the two comb factors. They are in one comb group when
+their comb factors and comb offsets are equal. Users that do not overlap
+pass every rule of this step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition, for overlapping users
+     - Reason
+   * - 1
+     - first or last symbols differ
+     - REJ_SYM_RANGE
+   * - 2
+     - the pilot REs meet and the users are not in one comb group, or they
+       are in one comb group and their PRB ranges differ
+     - REJ_PORT_COLLIDE
+   * - 3
+     - in one comb group, a port of u and a port of k have the same cover
+       code and cyclic shift
+     - REJ_PORT_COLLIDE
+   * - 4
+     - in one comb group, a port of u and a port of k are not orthogonal
+     - REJ_NOT_ORTHO
+   * - 5
+     - the PRB ranges differ
+     - REJ_UNSUPPORTED
+
+Third, the totals. The layer load of u is L_u plus the layers of every
+accepted user below u that overlaps it, which is the load of each PRB of u
+because overlapping users have identical PRB ranges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Reason
+   * - 1
+     - layer load above CFG.num_layers
+     - REJ_LAYERS
+   * - 2
+     - the pilot store would overflow (below)
+     - REJ_PILOT_COUNT
+
+The pilot count of a user is the number of its pilot REs in one pilot
+symbol, N = floor((12 n - f + D - 1) / D) with f = (o - 4 (s mod 2) [D = 8])
+mod D. The pilot store overflows when N plus the pilot counts of the
+accepted users below u exceeds 4,096.
+
+The accepted mixes are therefore these. A PRB carries at most
+CFG.num_layers layers (four in the default and reduced builds, two in the
+layout build), of one user or of up to four users. Users that share a PRB
+have the same PRB range and the same symbol range. The ports of users on
+one comb group are pairwise orthogonal, and users on different comb groups
+of a PRB have pilot REs that never meet.
+
+A rejected user writes REC_USER_INVALID with its user number, symbol 0,
+count 1 and all_users clear, and its bit is set in JOB_STATUS bits 31:16.
+The reason itself is not visible at the ports. The other users proceed, and
+a job whose users are all rejected still loads, with no user. Users at or
+above the number of users are not checked and write no record.
+
+Time interpolation
+~~~~~~~~~~~~~~~~~~
+
+With F and P the lowest and highest set bits of the pilot mask and N its bit
+count, the job's ring need is (P - F + 1 - N) + 2 symbols. The job runs with
+causal time interpolation when the need exceeds the build's ring symbols
+(20 in the default and reduced builds, 8 in the layout build) or when the
+descriptor requests it. doc/design/eq.rst gives the time interpolation of
+both kinds.
 
 Records
 -------
@@ -419,8 +638,9 @@ record is lost, CNT_REC_LOST is incremented and IRQ_STATUS bit 2 is set.
 Fault records have codes below 0x40 and count records codes from 0x40; the
 codes are listed in tce_pkg (rec_code_e) and in sw/tce_regs.h. A fault record
 is written within 2,000 cycles of detection. A count record counts the samples
-of one user and symbol that will not be equalized for one cause, and is
-written within 2,000 cycles of the end of that symbol. At most one record is
+of one owner and symbol that will not be equalized for one cause (see Sample
+accounting), and is written within 2,000 cycles of the end of that symbol, or
+for REC_COUNT_FLUSHED within 2,000 cycles of the flush. At most one record is
 open for a slot, user and code: events that match a record still on chip are
 added to its count. Records are written in the order in which their first
 event was detected. Arithmetic saturation and corrected ECC errors are

@@ -141,6 +141,17 @@ releases a ring slot of context c, because tce_ingress frees every ring slot
 of the context itself. tce_eq closes the context's open output packets as
 described in doc/interface.rst.
 
+The samples that a flush removes are counted in REC_COUNT_FLUSHED by the two
+units that hold them, each from its own state. tce_ingress counts every data
+symbol of the flushed slot whose symbol event it had not sent when the flush
+arrived, the symbol in progress and those still to come included: one event
+per owner with the owner's whole allocation in those symbols, sent while the
+context is still valid. tce_eq counts the data symbols whose events it had
+received and not finished: for each symbol and owner, the received REs of the
+owner's allocation that no output lane was sent for. An owner is the
+lowest-numbered of the users that share its PRBs (layer entry 0 of its
+segments).
+
 The epoch in ctx_cfg counts context loads. tce_job puts it in each pilot
 fetch tag, and tce_ls discards a pilot response whose epoch differs from the
 context's current epoch, sets no ready bit for it and writes nothing. A
@@ -203,8 +214,12 @@ Segments
 tce_job builds a segment table per context when it validates the job. A
 segment is at most two PRBs of one carrier bundle (PRBs 2i and 2i+1), and a
 new segment starts wherever the set of (user, port) pairs on the PRB changes.
-PRBs without an accepted user belong to no segment. Segments are numbered in
-ascending PRB order from zero, and ctx_cfg.num_seg gives their count. A read
+PRBs without an accepted user belong to no segment. Users that share a PRB
+have identical PRB ranges, so a bundle splits into two single-PRB segments
+only where a user's range starts on an odd PRB or ends after an even one,
+and the 16 users add at most 32 segments to the 137 bundles of 273 PRBs.
+Segments are numbered in ascending PRB order from zero, and ctx_cfg.num_seg
+gives their count. A read
 request on a segment table port returns the entry in the next cycle.
 
 Estimation passes run one pilot symbol at a time in arrival order. Within a

@@ -187,7 +187,7 @@ slot of its symbol. Fault records have all_users set, user 0 and count 1.
    * - MISSING, SHORT, LONG, LATE of a bound slot
      - REC_SYM_MISSING, REC_SYM_SHORT, REC_SYM_LONG or REC_SYM_LATE
    * - the same on a data symbol, or FLUSHED for lack of a ring slot
-     - REC_COUNT_SYMBOL for each eligible user with a nonzero count
+     - REC_COUNT_SYMBOL for each counted user with a nonzero count
    * - the same on a pilot symbol
      - REC_PILOT_LOST for each eligible user
    * - wrong slot
@@ -200,12 +200,29 @@ slot of its symbol. Fault records have all_users set, user 0 and count 1.
      - REC_COUNT_NO_JOB with count = received beats x lanes, at its end
    * - pilot late
      - REC_PILOT_LATE for each late user
+   * - flush of the context of a slot whose events are not all sent
+     - REC_COUNT_FLUSHED for each counted user with a nonzero count
 
-The count of REC_COUNT_SYMBOL is lost x CFG.num_antennas, where lost is the
-number of the user's subcarriers that will not be equalized. With lo =
-12 x prb_start and hi = lo + 12 x prb_count, lost is hi - lo for MISSING,
-LATE and FLUSHED, and hi - min(max(k, lo), hi) for SHORT, where k = kept
-beats / G (integer division) is the number of complete subcarriers.
+The counted users of a symbol are the owners active in it: users with
+users[u].valid set, sym_first <= s <= sym_last, and no valid user below them
+with the same prb_start. The abort bits do not matter, and sharing users
+have identical ranges, so each RE is counted once. The count of
+REC_COUNT_SYMBOL is lost x CFG.num_antennas, where lost is the number of the
+user's subcarriers that will not be equalized. With lo = 12 x prb_start and
+hi = lo + 12 x prb_count, lost is hi - lo for MISSING, LATE and FLUSHED, and
+hi - min(max(k, lo), hi) for SHORT, where k = kept beats / G (integer
+division) is the number of complete subcarriers.
+
+On ctx_flush[c], the event table of the slot bound to c, if it still has
+events to send, gives the mask of the data symbols whose events have not
+left (the symbol at the emitter and every later one, pilot symbols
+excluded). One flush job carries that mask, and the writer sends
+REC_COUNT_FLUSHED for each owner u of the context with count
+m x 12 x prb_count x CFG.num_antennas, where m counts the mask's symbols in
+sym_first to sym_last, and symbol the lowest of them. The context is still
+valid then, because the job keeps busy high until it is written. Later
+events of the slot are FLUSHED and form no user record, so every RE of those
+symbols is counted once whether or not its beats arrive.
 
 User records are formed only while ctx_cfg of the job's context is valid and
 has the epoch captured at the binding; otherwise only the fault record is
@@ -219,35 +236,41 @@ Sample counters
 ---------------
 
 A user is active in a symbol when users[u].valid is set in the bound context
-and the symbol lies between sym_first and sym_last. The mask of active users
-is taken from the symbol field of the first beat and held in a register for
-the rest of the symbol, so the per-beat test compares the PRB (sc / 12) with
-the active users only.
+and the symbol lies between sym_first and sym_last. At the tick the unit
+copies valid, prb_start, prb_count, sym_first and sym_last of every user of
+the new binding, so the test still holds after a flushed context has been
+released or loaded again. The mask of active users is taken from the symbol
+field of the first beat and held for the rest of the symbol, so the per-beat
+test compares the PRB (sc / 12) with the active users only.
 
 idle_inc counts the samples (lanes per beat) of stored beats whose PRB is
-outside every active user's allocation. A symbol found LATE after some beats
-were stored keeps those beats in idle_inc.
+outside every active user's allocation.
 
-drop_inc counts the samples of beats that are neither stored nor counted in a
-count record. These are every beat of a slot without a job or of a flushed
-slot, of a duplicate or wrong-slot symbol, the beats beyond the expected
-count of a long symbol, and the beats after the fault of a short symbol. The
-beats of a LATE symbol from the late decision on are handled differently.
-The PRB walk continues over them up to the expected count, and only the beats
-outside every active user's allocation are dropped, because the others are
-counted in the REC_COUNT_SYMBOL record of their user. Both counters are
-registered one cycle after the beat is tracked.
+A symbol of a bound slot that is not stored, or stops being stored, is
+walked: its beats keep the PRB walk up to the expected count without being
+written. This applies to a LATE symbol from the late beat on, to a SHORT
+symbol from a misplaced group field on, to a symbol that found no ring slot,
+and to the symbol in progress and every later in-order symbol of a flushed
+slot. A walked beat inside an active user's allocation is not counted, since
+a count record or the pilot class accounts for it, and one outside is
+dropped.
+
+drop_inc counts the samples of every other beat that is not stored: each
+beat of a slot without a job, of a duplicate or wrong-slot symbol, the beats
+beyond the expected count, and the walked beats outside every active user's
+allocation. Both counters are registered one cycle after the beat is
+tracked.
 
 Flush
 -----
 
 On ctx_flush[c] with c bound to the slot in progress, the slot becomes
-unbound for its remaining symbols. A symbol being stored ends FLUSHED and its
-remaining beats are dropped. Later symbols of the slot are dropped, their
-events and every queued event of c that leaves after the flush have has_job
-low and status FLUSHED, and no user records are formed for c. Every ring slot
-owned by c is freed in the same cycle. A pending pilot-late abort of c is
-dropped.
+unbound for its remaining symbols. A symbol being stored ends FLUSHED, and
+it and later in-order symbols of the slot are walked. Their events and every
+queued event of c that leaves after the flush have has_job low and status
+FLUSHED, and they form no record of their own. The flush job of Records
+counts their data symbols. Every ring slot owned by c is freed in the same
+cycle. A pending pilot-late abort of c is dropped.
 
 busy[c] is high while the slot in progress is bound to c, while the event
 table of a slot bound to c still has events to send, while an abort of c
@@ -330,6 +353,5 @@ Known limits
   change on nearly every beat.
 * busy is held for both contexts while any record job is pending.
 * A symbol that a tick closes as LATE is not walked after the tick, so its
-  remaining beats are all counted in drop_inc.
-* The beats of a flushed slot are all counted in drop_inc, including those
-  inside an active user's allocation.
+  remaining beats are all counted in drop_inc, although its count record
+  counts the whole allocation.

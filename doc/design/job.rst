@@ -29,7 +29,7 @@ The unit is split into five modules.
 Parameters
 ----------
 
-Besides CFG, tce_job has three parameters that set what this release
+Besides CFG, tce_job has two parameters that set what this release
 supports. tce_top leaves them at their defaults, and you can raise them to
 run the checks of a later release, as the unit testbench does.
 
@@ -39,9 +39,6 @@ run the checks of a later release, as the unit testbench does.
    * - Parameter
      - Default
      - Meaning
-   * - PRB_LAYER_LIMIT
-     - 1
-     - Layers that may share a PRB before a user is unsupported
    * - IRC_SUPPORT
      - 0
      - RX_MMSE_IRC is accepted (only when CFG.en_irc is also set)
@@ -188,132 +185,29 @@ of users at or above num_users are read with the rest and ignored.
 Validation
 ----------
 
-Validation runs one job at a time and never searches a RAM. It first checks
-the whole job and then each user, in user order, against the users already
-accepted.
+The job checks, the user rules, their order and their reasons are those of
+doc/interface.rst (Validation). Validation runs one job at a time and never
+searches a RAM. It checks the whole job and then each user, in user order,
+against the users already accepted. A rejected job leaves its context free.
 
-Job checks
-~~~~~~~~~~
+A user's own fields are checked in one cycle. The comparison with the users
+below it runs as a pair schedule, one user k a step, through a short
+pipeline, and the first failing k gives the reason. Because overlapping users
+must have identical PRB ranges, the layer load of a user is its own layer
+count plus the layers of the accepted users below it that overlap it, summed
+over the same schedule. The load limit is CFG.num_layers, so the build
+decides how many layers share a PRB and no parameter of the unit does.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Order
-     - Condition
-     - REJECT code
-   * - 1
-     - num_users is 0 or above CFG.max_users
-     - 1
-   * - 2
-     - carrier_prb is 0 or above CFG.max_prb
-     - 2
-   * - 3
-     - pilot_mask is 0 or has more than four bits set
-     - 3
-   * - 4
-     - a previous job exists and (slot - previous slot) mod 256 is not in
-       1 to 127
-     - 4
-   * - \-
-     - descriptor read error
-     - 5
-
-The first failing condition gives the code. A rejected job writes
-REC_JOB_INVALID (REC_DESC_ERROR for code 5) with all_users set, increments
-CNT_JOBS_REJ, sets IRQ_STATUS bit 4 and leaves its context free. The previous
-slot is that of the last accepted job, and it is forgotten at a soft reset.
-
-User checks
-~~~~~~~~~~~
-
-A user u below num_users is checked in three steps, and the first failing
-rule gives its reject code. Here s, n, e = s + n are the user's first PRB,
-PRB count and end, D is the comb factor and o the comb offset. Port p, for p
-below the layer count L, has the code (cover_p, cshift_p) and the effective
-shift s_p = (cshift_p + 4 cover_p) mod 8. Two shifts are orthogonal when
-they have the same parity and differ.
-
-Own fields, in order:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Condition
-     - Code
-   * - n = 0
-     - REJ_ZERO_PRB
-   * - s + n > carrier_prb
-     - REJ_PRB_RANGE
-   * - L = 0 or L > CFG.num_layers
-     - REJ_LAYERS
-   * - sym_first > sym_last, or sym_last > 13
-     - REJ_SYM_RANGE
-   * - comb field 3, o >= D, rx_mode or est_policy not supported, or a
-       port's cshift above 7
-     - REJ_UNSUPPORTED
-   * - two ports of the user with equal codes
-     - REJ_PORT_COLLIDE
-   * - two ports of the user with shifts that are not orthogonal
-     - REJ_NOT_ORTHO
-   * - no bit of pilot_mask in sym_first to sym_last
-     - REJ_NO_PILOT
-
-Then each accepted user k below u, in ascending k, is compared with u. The
-first k that fails gives the code. Users k and u overlap when
-s_u < e_k and s_k < e_u. Their pilot REs meet when o_u and o_k are equal
-modulo min(D_u, D_k). They are in one comb group when D and o are equal.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Condition, for overlapping users
-     - Code
-   * - sym_first or sym_last differ
-     - REJ_SYM_RANGE
-   * - the pilot REs meet and the users are not in one comb group, or are
-       in one comb group with different PRB ranges
-     - REJ_PORT_COLLIDE
-   * - in one comb group, a port of u and a port of k have equal codes
-     - REJ_PORT_COLLIDE
-   * - in one comb group, a port of u and a port of k have shifts that are
-       not orthogonal
-     - REJ_NOT_ORTHO
-
-Note that combs of different factors whose REs meet are rejected as a
-collision, because tce_ls separates ports only within one comb group.
-
-Last come the totals. The layer load of a PRB is L_u plus the layers of every
-accepted user below u on that PRB. Its maximum over the range of u is found
-at s_u and at every s_k of an accepted k with s_u <= s_k < e_u.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Condition
-     - Code
-   * - maximum layer load above 4
-     - REJ_LAYERS
-   * - maximum layer load above PRB_LAYER_LIMIT
-     - REJ_UNSUPPORTED
-   * - pilot_base + pilot_count > PILOT_STORE_WORDS
-     - REJ_PILOT_COUNT
-
-A rejected user has users[u].valid low and users[u].reject set, and writes
-REC_USER_INVALID with its user number. Users at or above num_users have
-every field zero, so valid is low and reject is REJ_NONE. When every user is rejected the job still
-loads, with no user.
+A rejected user has users[u].valid low and users[u].reject set to its
+reason, and writes REC_USER_INVALID with its user number. Users at or above
+num_users have every field zero, so valid is low and reject is REJ_NONE.
 
 Derived fields
 ~~~~~~~~~~~~~~
 
-pilot_count is the number of pilot REs of the user in one pilot symbol,
-counted exactly because the comb is aligned to carrier subcarrier zero:
-
-* f = (o - 4 (s mod 2) [D = 8]) mod D, the first pilot RE relative to the
-  allocation,
-* pilot_count = floor((12 n - f + D - 1) / D).
-
-This is 12 n / D whenever that is an integer. pilot_base is the sum of the
+pilot_count is the user's pilot count N of the interface rules. The comb is
+aligned to carrier subcarrier zero, so the count is exact, and it is
+12 n / D whenever that is an integer. pilot_base is the sum of the
 pilot_count of the accepted users below u, or zero for a rejected user.
 group_multi is set when L > 1 or when an accepted user (above or below u)
 is in one comb group with u and overlaps it. Rejected users have
@@ -324,12 +218,8 @@ The pilot index p counts the bits of pilot_mask from the lowest. The user's
 pilot indices are those whose symbol lies in sym_first to sym_last, and its
 first pilot index is the lowest of them.
 
-Ring need
-~~~~~~~~~
-
-With F and P the lowest and highest bits of pilot_mask and N its bit count,
-the ring need is (P - F + 1 - N) + 2. ctx_cfg.causal is set when the need
-exceeds CFG.ring_symbols or the descriptor's causal bit is set.
+ctx_cfg.causal is set when the ring need of the interface rules exceeds
+CFG.ring_symbols or the descriptor's causal bit is set.
 
 JOB_STATUS
 ~~~~~~~~~~
@@ -344,8 +234,10 @@ Segment table
 After the users are decided, tce_job_seg walks PRB 0 to carrier_prb - 1, one
 PRB a cycle. For each PRB it lists the (user, port) pairs of the accepted
 users whose range holds it, users ascending and ports 0 to L-1 within a user,
-in layer entries 0 up. The layer load check keeps the list at four entries
-or fewer. A PRB with an empty list closes the open segment. A PRB with a list
+in layer entries 0 up. The layer load check keeps the list at
+CFG.num_layers entries or fewer. Users on one PRB have identical ranges, so
+a bundle is split into two single-PRB segments only at a user's odd first PRB
+or odd end. A PRB with an empty list closes the open segment. A PRB with a list
 extends the open segment when the PRB is odd, the open segment started on
 the PRB below it, and the two lists are equal (valid bits, users and ports).
 Otherwise it starts segment num_seg. sym_first and sym_last come from the
