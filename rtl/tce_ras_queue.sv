@@ -89,6 +89,7 @@ module tce_ras_queue
   logic          [       31:0]       seq_q;
   logic          [       15:0]       occupied_q;
   logic          [       15:0]       ring_index_q;
+  addr_t                             req_addr_q;
   logic          [       16:0]       ring_free_q;
   logic          [       16:0]       ring_to_end_q;
   logic          [BATCH_W-1:0]       batch_q;
@@ -174,6 +175,7 @@ module tce_ras_queue
       state_q       <= WRITER_IDLE;
       occupied_q    <= '0;
       ring_index_q  <= '0;
+      req_addr_q    <= '0;
       ring_free_q   <= '0;
       ring_to_end_q <= '0;
       batch_q       <= '0;
@@ -202,9 +204,11 @@ module tce_ras_queue
           state_q      <= WRITER_SIZE;
         end
 
+        // Register the burst address, which keeps the adder off the port path
         WRITER_SIZE: begin
           ring_free_q   <= (occupied_q >= rec_size) ? '0 : 17'(rec_size) - 17'(occupied_q);
           ring_to_end_q <= 17'(rec_size) - 17'(ring_index_q);
+          req_addr_q    <= rec_base + ADDR_W'({ring_index_q, 4'h0});
           state_q       <= WRITER_PICK;
         end
 
@@ -267,7 +271,7 @@ module tce_ras_queue
 
   // Write request
   assign wr_req_valid = (state_q == WRITER_REQ);
-  assign wr_req.addr = rec_base + ADDR_W'({ring_index_q, 4'h0});
+  assign wr_req.addr = req_addr_q;
   assign wr_req.beats = DMA_LEN_W'(batch_q);
   assign wr_req.tag = '0;
 

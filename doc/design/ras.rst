@@ -117,9 +117,10 @@ request of k beats, where
    k        = min(unsent, 32, free, to_end)
 
 at the address rec_base + 16 (wr_ptr mod rec_size), with tag zero. rec_size
-must be a power of two, so the modulo is a mask. No write starts while k is
-zero, which covers a full ring and rec_size of zero. Only one batch is in
-flight at a time.
+must be a power of two, so the modulo is a mask. The address is registered
+two cycles before the request is raised, so rec_base is sampled then. No
+write starts while k is zero, which covers a full ring and rec_size of zero.
+Only one batch is in flight at a time.
 
 Beat i of the batch is the record_t of entry i with seq_num equal to the
 number of records written before it (a 32-bit count since reset) and
