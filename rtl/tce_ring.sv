@@ -33,7 +33,6 @@ module tce_ring
   localparam int unsigned NUM_GROUPS = (NUM_ANT + GROUP_ANT - 1) / GROUP_ANT;
   localparam int unsigned SC_MAX = SC_PER_PRB * CFG.max_prb;
   localparam int unsigned WORDS = CFG.ring_symbols * SC_MAX;
-  localparam int unsigned FLAT_W = $clog2(WORDS);
   localparam int unsigned MACRO_DEPTH = 2048;
   localparam int unsigned MIN_BANKS = (WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned NUM_BANKS = (MIN_BANKS < 2) ? 2 : (1 << $clog2(MIN_BANKS));
@@ -49,8 +48,8 @@ module tce_ring
   localparam int unsigned INC_MAX = 15;
 
   typedef struct packed {
-    rslot_t                            rslot;
-    sc_t                               sc;
+    logic [BANK_W-1:0]                 bank;
+    logic [ROW_W-1:0]                  row;
     logic                              group;
     logic [LANES_USED-1:0][CODE_W-1:0] code;
   } wbuf_entry_t;
@@ -62,23 +61,29 @@ module tce_ring
   logic                                      inject_armed_q;
   logic                                      inject_hit;
   logic         [LANES_USED-1:0][CODE_W-1:0] wr_code;
+  logic         [    BANK_W-1:0]             in_bank;
+  logic         [     ROW_W-1:0]             in_row;
   wbuf_entry_t                               wbuf_in;
   wbuf_entry_t                               wbuf_q         [WBUF_DEPTH];
   logic         [WBUF_DEPTH-1:0]             wbuf_valid_q;
   logic         [WBUF_PTR_W-1:0]             wbuf_head_q;
   logic         [WBUF_PTR_W-1:0]             wbuf_tail_q;
   logic         [WBUF_CNT_W-1:0]             wbuf_count_q;
-  wbuf_entry_t                               head;
-  logic         [    FLAT_W-1:0]             head_flat;
+  wbuf_entry_t                               head_q;
+  wbuf_entry_t                               head_d;
+  wbuf_entry_t                               head_next;
+  logic         [ NUM_BANKS-1:0]             head_sel_q;
   logic         [    BANK_W-1:0]             wr_bank;
-  logic         [     ROW_W-1:0]             wr_row;
   logic                                      wr_pending;
   logic                                      wr_urgent;
   logic                                      grant_wr;
 
   logic                                      eq_pend_valid;
   logic                                      eq_pend_issue;
+  // The eq port reads no mirror, so its pending request is not looked up
+  /* verilator lint_off UNUSEDSIGNAL */
   ring_rd_req_t                              eq_pend_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    BANK_W-1:0]             eq_bank;
   logic         [     ROW_W-1:0]             eq_row;
   logic                                      eq_hazard;
@@ -89,7 +94,9 @@ module tce_ring
 
   logic                                      est_pend_valid;
   logic                                      est_pend_issue;
+  /* verilator lint_off UNUSEDSIGNAL */
   ring_rd_req_t                              est_pend_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    BANK_W-1:0]             est_bank;
   logic         [     ROW_W-1:0]             est_row;
   logic                                      est_hazard;
@@ -152,7 +159,19 @@ module tce_ring
     end
   end
 
-  assign wbuf_in = '{rslot: wr.rslot, sc: wr.sc, group: wr.group, code: wr_code};
+  // Place the beat at entry to the queue
+  tce_ring_addr #(
+      .CFG       (CFG),
+      .NUM_BANKS (NUM_BANKS),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_wr_addr (
+      .rslot(wr.rslot),
+      .sc   (wr.sc),
+      .bank (in_bank),
+      .row  (in_row)
+  );
+
+  assign wbuf_in = '{bank: in_bank, row: in_row, group: wr.group, code: wr_code};
 
   // Queue writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,11 +199,30 @@ module tce_ring
     end
   end
 
-  // Place the oldest write
-  assign head = wbuf_q[wbuf_head_q];
-  assign head_flat = FLAT_W'(head.rslot * SC_MAX) + FLAT_W'(head.sc);
-  assign wr_bank = head_flat[BANK_W-1:0];
-  assign wr_row = ROW_W'(head_flat >> BANK_W);
+  // Hold the oldest write in a register with its bank decoded, so the bank
+  // enables and the write data reach the macros from flops.
+  assign head_next = (wbuf_count_q >= WBUF_CNT_W'(2)) ? wbuf_q[wbuf_head_q+WBUF_PTR_W'(1)] : wbuf_in;
+
+  always_comb begin
+    head_d = head_q;
+    if (grant_wr) begin
+      head_d = head_next;
+    end else if (wbuf_count_q == '0) begin
+      head_d = wbuf_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q     <= '0;
+      head_sel_q <= '0;
+    end else begin
+      head_q     <= head_d;
+      head_sel_q <= NUM_BANKS'(1) << head_d.bank;
+    end
+  end
+
+  assign wr_bank = head_q.bank;
   assign wr_pending = run && (wbuf_count_q != '0);
 
   // Hold a read back while the write queue owes data to its address
@@ -192,12 +230,11 @@ module tce_ring
     eq_hazard  = 1'b0;
     est_hazard = 1'b0;
     for (int entry = 0; entry < WBUF_DEPTH; entry++) begin
-      if (wbuf_valid_q[entry] && wbuf_q[entry].rslot == eq_pend_req.rslot &&
-          wbuf_q[entry].sc == eq_pend_req.sc) begin
+      if (wbuf_valid_q[entry] && wbuf_q[entry].bank == eq_bank && wbuf_q[entry].row == eq_row) begin
         eq_hazard = 1'b1;
       end
-      if (wbuf_valid_q[entry] && wbuf_q[entry].rslot == est_pend_req.rslot &&
-          wbuf_q[entry].sc == est_pend_req.sc) begin
+      if (wbuf_valid_q[entry] && wbuf_q[entry].bank == est_bank &&
+          wbuf_q[entry].row == est_row) begin
         est_hazard = 1'b1;
       end
     end
@@ -249,10 +286,10 @@ module tce_ring
     logic             sel_est;
     logic [ROW_W-1:0] addr;
 
-    assign sel_wr = grant_wr && (wr_bank == BANK_W'(bank));
+    assign sel_wr = grant_wr && head_sel_q[bank];
     assign sel_eq = grant_eq && (eq_bank == BANK_W'(bank));
     assign sel_est = grant_est && (est_bank == BANK_W'(bank));
-    assign addr = sel_wr ? wr_row : (sel_eq ? eq_row : est_row);
+    assign addr = sel_wr ? head_q.row : (sel_eq ? eq_row : est_row);
 
     for (genvar ant = 0; ant < NUM_ANT; ant++) begin : g_ant
       localparam int unsigned LANE = ant % GROUP_ANT;
@@ -260,7 +297,7 @@ module tce_ring
       logic in_group;
       logic [CODE_W-1:0] rdata;
 
-      assign in_group = (NUM_GROUPS == 1) || (32'(head.group) == GROUP);
+      assign in_group = (NUM_GROUPS == 1) || (32'(head_q.group) == GROUP);
 
       tce_ram_sp #(
           .WIDTH(CODE_W),
@@ -270,7 +307,7 @@ module tce_ring
           .en   (sel_eq || sel_est || (sel_wr && in_group)),
           .we   (sel_wr && in_group),
           .addr (addr),
-          .wdata(head.code[LANE]),
+          .wdata(head_q.code[LANE]),
           .rdata(rdata)
       );
 

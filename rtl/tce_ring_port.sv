@@ -28,8 +28,6 @@ module tce_ring_port
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
   localparam int unsigned SC_MAX = SC_PER_PRB * CFG.max_prb;
-  localparam int unsigned WORDS = CFG.ring_symbols * SC_MAX;
-  localparam int unsigned FLAT_W = $clog2(WORDS);
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned ROW_W = $clog2(BANK_DEPTH);
   localparam int unsigned CODE_W = 39;
@@ -37,7 +35,8 @@ module tce_ring_port
   localparam int unsigned COUNT_W = $clog2(RSP_DEPTH + 1);
 
   logic                                   req_fire;
-  logic         [ FLAT_W-1:0]             flat;
+  logic         [ BANK_W-1:0]             req_bank;
+  logic         [  ROW_W-1:0]             req_row;
   logic                                   q_valid_q;
   ring_rd_req_t                           q_req_q;
   logic         [ BANK_W-1:0]             q_bank_q;
@@ -56,8 +55,18 @@ module tce_ring_port
 
   // Accept a request into the address stage
   assign req_ready = run && (!q_valid_q || grant);
-  assign req_fire = req_valid && req_ready;
-  assign flat = FLAT_W'(req.rslot * SC_MAX) + FLAT_W'(req.sc);
+  assign req_fire  = req_valid && req_ready;
+
+  tce_ring_addr #(
+      .CFG       (CFG),
+      .NUM_BANKS (NUM_BANKS),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_addr (
+      .rslot(req.rslot),
+      .sc   (req.sc),
+      .bank (req_bank),
+      .row  (req_row)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,8 +77,8 @@ module tce_ring_port
     end else if (req_fire) begin
       q_valid_q <= 1'b1;
       q_req_q   <= req;
-      q_bank_q  <= flat[BANK_W-1:0];
-      q_row_q   <= ROW_W'(flat >> BANK_W);
+      q_bank_q  <= req_bank;
+      q_row_q   <= req_row;
     end else if (grant) begin
       q_valid_q <= 1'b0;
     end
