@@ -38,6 +38,7 @@ rtl/tce_ls_store.sv
 rtl/tce_ls_users.sv
 rtl/tce_ras_queue.sv
 rtl/tce_ring_addr.sv
+rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv

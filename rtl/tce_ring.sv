@@ -4,28 +4,36 @@ module tce_ring
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Only the injection fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tce_ctrl_t          ctrl,
+    input  tce_ctrl_t                   ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               wr_valid,
-    input  ring_wr_t           wr,
-    input  logic               est_req_valid,
-    output logic               est_req_ready,
-    input  ring_rd_req_t       est_req,
-    output logic               est_rsp_valid,
-    input  logic               est_rsp_ready,
-    output ring_rd_rsp_t       est_rsp,
-    input  logic               eq_req_valid,
-    output logic               eq_req_ready,
-    input  ring_rd_req_t       eq_req,
-    output logic               eq_rsp_valid,
-    input  logic               eq_rsp_ready,
-    output ring_rd_rsp_t       eq_rsp,
-    output logic         [3:0] ecc_corr_inc,
-    output logic         [3:0] ecc_uncorr_inc
+    input  logic                        wr_valid,
+    input  ring_wr_t                    wr,
+    input  logic                        meas_valid,
+    // Only the context of a pilot beat is used here, the rest repeats wr
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  meas_beat_t                  meas_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [MAX_RING-1:0] rslot_release,
+    input  logic         [ NUM_CTX-1:0] ctx_flush,
+    input  logic                        est_req_valid,
+    output logic                        est_req_ready,
+    input  ring_rd_req_t                est_req,
+    output logic                        est_rsp_valid,
+    input  logic                        est_rsp_ready,
+    output ring_rd_rsp_t                est_rsp,
+    input  logic                        eq_req_valid,
+    output logic                        eq_req_ready,
+    input  ring_rd_req_t                eq_req,
+    output logic                        eq_rsp_valid,
+    input  logic                        eq_rsp_ready,
+    output ring_rd_rsp_t                eq_rsp,
+    output logic         [         3:0] ecc_corr_inc,
+    output logic         [         3:0] ecc_uncorr_inc,
+    output logic                        mirror_miss_inc
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -61,10 +69,14 @@ module tce_ring
   logic                                      inject_armed_q;
   logic                                      inject_hit;
   logic         [LANES_USED-1:0][CODE_W-1:0] wr_code;
+  logic         [LANES_USED-1:0][CODE_W-1:0] mirror_code;
+  logic                                      flip_main;
+  logic                                      flip_mirror;
+  logic         [    CODE_W-1:0]             flip_mask;
   logic         [    BANK_W-1:0]             in_bank;
   logic         [     ROW_W-1:0]             in_row;
   wbuf_entry_t                               wbuf_in;
-  wbuf_entry_t                               wbuf_q         [WBUF_DEPTH];
+  wbuf_entry_t                               wbuf_q           [WBUF_DEPTH];
   logic         [WBUF_DEPTH-1:0]             wbuf_valid_q;
   logic         [WBUF_PTR_W-1:0]             wbuf_head_q;
   logic         [WBUF_PTR_W-1:0]             wbuf_tail_q;
@@ -94,12 +106,13 @@ module tce_ring
 
   logic                                      est_pend_valid;
   logic                                      est_pend_issue;
-  /* verilator lint_off UNUSEDSIGNAL */
   ring_rd_req_t                              est_pend_req;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    BANK_W-1:0]             est_bank;
   logic         [     ROW_W-1:0]             est_row;
   logic                                      est_hazard;
+  logic                                      est_mirror_hit;
+  logic                                      est_mirror_block;
+  logic         [   NUM_ANT-1:0][CODE_W-1:0] est_mirror_rdata;
   logic                                      est_offer;
   logic                                      grant_est;
   logic         [           3:0]             est_corr;
@@ -136,6 +149,19 @@ module tce_ring
     end
   end
 
+  // Pick the injected bits and the copies that get them
+  always_comb begin
+    flip_mask = '0;
+    if (ctrl.ecc_inject_mode == 2'd1) begin
+      flip_mask = CODE_W'(1);
+    end else if (ctrl.ecc_inject_mode == 2'd2) begin
+      flip_mask = CODE_W'(3);
+    end
+  end
+
+  assign flip_main   = inject_hit && (ctrl.ecc_inject_copy != ECC_COPY_MIRROR);
+  assign flip_mirror = inject_hit && (ctrl.ecc_inject_copy != ECC_COPY_MAIN);
+
   // Encode the beat and flip injected bits of lane 0
   for (genvar lane = 0; lane < LANES_USED; lane++) begin : g_enc
     logic [CODE_W-1:0] clean_code;
@@ -146,16 +172,11 @@ module tce_ring
     );
 
     if (lane == 0) begin : g_inject
-      always_comb begin
-        wr_code[lane] = clean_code;
-        if (inject_hit && ctrl.ecc_inject_mode == 2'd1) begin
-          wr_code[lane] = clean_code ^ CODE_W'(1);
-        end else if (inject_hit && ctrl.ecc_inject_mode == 2'd2) begin
-          wr_code[lane] = clean_code ^ CODE_W'(3);
-        end
-      end
+      assign wr_code[lane]     = flip_main ? (clean_code ^ flip_mask) : clean_code;
+      assign mirror_code[lane] = flip_mirror ? (clean_code ^ flip_mask) : clean_code;
     end else begin : g_plain
-      assign wr_code[lane] = clean_code;
+      assign wr_code[lane]     = clean_code;
+      assign mirror_code[lane] = clean_code;
     end
   end
 
@@ -242,7 +263,7 @@ module tce_ring
 
   // Arbitrate the banks
   assign eq_offer = run && eq_pend_issue && !eq_hazard;
-  assign est_offer = run && est_pend_issue && !est_hazard;
+  assign est_offer = run && est_pend_issue && !est_hazard && !est_mirror_block;
   assign read_clash = eq_offer && est_offer && (eq_bank == est_bank);
   assign pick_eq = eq_offer && !(read_clash && prefer_est_q);
   assign pick_est = est_offer && !(read_clash && !prefer_est_q);
@@ -334,6 +355,8 @@ module tce_ring
       .pend_row    (eq_row),
       .grant       (grant_eq),
       .ram_rdata   (ram_rdata),
+      .mirror_take (1'b0),
+      .mirror_rdata('0),
       .rsp_valid   (eq_rsp_valid),
       .rsp_ready   (eq_rsp_ready),
       .rsp         (eq_rsp),
@@ -344,7 +367,8 @@ module tce_ring
   tce_ring_port #(
       .CFG       (CFG),
       .NUM_BANKS (NUM_BANKS),
-      .BANK_DEPTH(BANK_DEPTH)
+      .BANK_DEPTH(BANK_DEPTH),
+      .MIRROR    (1'b1)
   ) u_est_port (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -359,11 +383,40 @@ module tce_ring
       .pend_row    (est_row),
       .grant       (grant_est),
       .ram_rdata   (ram_rdata),
+      .mirror_take (est_mirror_hit),
+      .mirror_rdata(est_mirror_rdata),
       .rsp_valid   (est_rsp_valid),
       .rsp_ready   (est_rsp_ready),
       .rsp         (est_rsp),
       .corr_count  (est_corr),
       .uncorr_count(est_uncorr)
+  );
+
+  // Pilot mirror beside the est port
+  tce_ring_mirror #(
+      .CFG(CFG),
+      .NUM_LANES(LANES_USED)
+  ) u_mirror (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .wr_valid     (wr_valid),
+      .wr_pilot     (meas_valid),
+      .wr_ctx       (meas_beat.ctx),
+      .wr_rslot     (wr.rslot),
+      .wr_sc        (wr.sc),
+      .wr_group     (wr.group),
+      .wr_code      (mirror_code),
+      .rslot_release(rslot_release),
+      .ctx_flush    (ctx_flush),
+      .rd_pend      (est_pend_valid),
+      .rd_rslot     (est_pend_req.rslot),
+      .rd_sc        (est_pend_req.sc),
+      .rd_hit       (est_mirror_hit),
+      .rd_block     (est_mirror_block),
+      .rd_grant     (grant_est),
+      .rd_code      (est_mirror_rdata),
+      .miss_inc     (mirror_miss_inc)
   );
 
   // Report error counts, at most 15 a cycle

@@ -4,7 +4,8 @@ module tce_ring_port
 #(
     parameter tce_cfg_t    CFG        = TCE_CFG,
     parameter int unsigned NUM_BANKS  = 32,
-    parameter int unsigned BANK_DEPTH = 2048
+    parameter int unsigned BANK_DEPTH = 2048,
+    parameter bit          MIRROR     = 1'b0
 ) (
     input  logic                                                       clk,
     input  logic                                                       rst_n,
@@ -19,6 +20,8 @@ module tce_ring_port
     output logic         [$clog2(BANK_DEPTH)-1:0]                      pend_row,
     input  logic                                                       grant,
     input  logic         [  CFG.num_antennas-1:0][NUM_BANKS-1:0][38:0] ram_rdata,
+    input  logic                                                       mirror_take,
+    input  logic         [  CFG.num_antennas-1:0][         38:0]       mirror_rdata,
     output logic                                                       rsp_valid,
     input  logic                                                       rsp_ready,
     output ring_rd_rsp_t                                               rsp,
@@ -48,6 +51,12 @@ module tce_ring_port
   logic         [NUM_ANT-1:0][      31:0] dec_data;
   logic         [NUM_ANT-1:0]             dec_corr;
   logic         [NUM_ANT-1:0]             dec_uncorr;
+  logic         [NUM_ANT-1:0][      31:0] mirror_data;
+  logic         [NUM_ANT-1:0]             mirror_good;
+  logic         [NUM_ANT-1:0]             use_mirror;
+  logic         [NUM_ANT-1:0][      31:0] out_data;
+  logic         [NUM_ANT-1:0]             out_corr;
+  logic         [NUM_ANT-1:0]             out_uncorr;
   ring_rd_rsp_t                           rsp_in;
   logic                                   fifo_in_ready;
   logic         [COUNT_W-1:0]             fifo_count;
@@ -125,12 +134,71 @@ module tce_ring_port
     );
   end
 
+  // Decode the mirror words read beside the main words
+  if (MIRROR) begin : g_mirror
+    logic                           r_mirror_q;
+    logic                           d_mirror_q;
+    logic [NUM_ANT-1:0][CODE_W-1:0] d_mirror_code_q;
+    logic [NUM_ANT-1:0]             mirror_uncorr;
+    // A mirror word replaces only an uncorrectable main word, so its own
+    // corrected flag is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NUM_ANT-1:0]             mirror_corr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        r_mirror_q <= 1'b0;
+        d_mirror_q <= 1'b0;
+      end else begin
+        r_mirror_q <= grant && mirror_take;
+        if (r_valid_q) begin
+          d_mirror_q <= r_mirror_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (r_valid_q && r_mirror_q) begin
+        d_mirror_code_q <= mirror_rdata;
+      end
+    end
+
+    for (genvar ant = 0; ant < NUM_ANT; ant++) begin : g_dec_mirror
+      tce_secded_dec u_dec (
+          .code         (d_mirror_code_q[ant]),
+          .data         (mirror_data[ant]),
+          .corrected    (mirror_corr[ant]),
+          .uncorrectable(mirror_uncorr[ant])
+      );
+    end
+
+    assign mirror_good = d_mirror_q ? ~mirror_uncorr : '0;
+  end else begin : g_no_mirror
+    logic unused_mirror;
+
+    assign unused_mirror = mirror_take ^ (^mirror_rdata);
+    assign mirror_data   = '0;
+    assign mirror_good   = '0;
+  end
+
+  // Take the mirror word where the main word is uncorrectable
+  assign use_mirror = dec_uncorr & mirror_good;
+
+  always_comb begin
+    for (int ant = 0; ant < NUM_ANT; ant++) begin
+      out_data[ant]   = use_mirror[ant] ? mirror_data[ant] : dec_data[ant];
+      out_corr[ant]   = dec_corr[ant] || use_mirror[ant];
+      out_uncorr[ant] = dec_uncorr[ant] && !use_mirror[ant];
+    end
+  end
+
   always_comb begin
     rsp_in = '0;
     for (int ant = 0; ant < NUM_ANT; ant++) begin
-      rsp_in.sample[ant]        = dec_data[ant];
-      rsp_in.corrected[ant]     = dec_corr[ant];
-      rsp_in.uncorrectable[ant] = dec_uncorr[ant];
+      rsp_in.sample[ant]        = out_data[ant];
+      rsp_in.corrected[ant]     = out_corr[ant];
+      rsp_in.uncorrectable[ant] = out_uncorr[ant];
     end
   end
 
@@ -140,8 +208,8 @@ module tce_ring_port
     uncorr_count = '0;
     if (d_valid_q) begin
       for (int ant = 0; ant < NUM_ANT; ant++) begin
-        corr_count   = corr_count + 4'(dec_corr[ant]);
-        uncorr_count = uncorr_count + 4'(dec_uncorr[ant]);
+        corr_count   = corr_count + 4'(out_corr[ant]);
+        uncorr_count = uncorr_count + 4'(out_uncorr[ant]);
       end
     end
   end

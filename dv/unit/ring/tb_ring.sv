@@ -19,6 +19,7 @@ module tb_ring_core
   localparam int MIN_BANKS = (WORDS + 2047) / 2048;
   localparam int NUM_BANKS = (MIN_BANKS < 2) ? 2 : (1 << $clog2(MIN_BANKS));
   localparam int RECENT_MAX = 512;
+  localparam int MIRROR_SLOTS = 3;
 
   typedef struct {
     int                           rslot;
@@ -36,58 +37,77 @@ module tb_ring_core
     PHASE_MANUAL
   } phase_e;
 
-  logic               clk;
-  logic               rst_n;
-  tce_ctrl_t          ctrl;
-  logic               wr_valid;
-  ring_wr_t           wr;
-  logic               est_req_valid;
-  logic               est_req_ready;
-  ring_rd_req_t       est_req;
-  logic               est_rsp_valid;
-  logic               est_rsp_ready;
-  ring_rd_rsp_t       est_rsp;
-  logic               eq_req_valid;
-  logic               eq_req_ready;
-  ring_rd_req_t       eq_req;
-  logic               eq_rsp_valid;
-  logic               eq_rsp_ready;
-  ring_rd_rsp_t       eq_rsp;
-  logic         [3:0] ecc_corr_inc;
-  logic         [3:0] ecc_uncorr_inc;
+  logic                        clk;
+  logic                        rst_n;
+  tce_ctrl_t                   ctrl;
+  logic                        wr_valid;
+  ring_wr_t                    wr;
+  logic                        meas_valid;
+  meas_beat_t                  meas_beat;
+  logic         [MAX_RING-1:0] rslot_release;
+  logic         [ NUM_CTX-1:0] ctx_flush;
+  logic                        mirror_miss_inc;
+  logic                        est_req_valid;
+  logic                        est_req_ready;
+  ring_rd_req_t                est_req;
+  logic                        est_rsp_valid;
+  logic                        est_rsp_ready;
+  ring_rd_rsp_t                est_rsp;
+  logic                        eq_req_valid;
+  logic                        eq_req_ready;
+  ring_rd_req_t                eq_req;
+  logic                        eq_rsp_valid;
+  logic                        eq_rsp_ready;
+  ring_rd_rsp_t                eq_rsp;
+  logic         [         3:0] ecc_corr_inc;
+  logic         [         3:0] ecc_uncorr_inc;
 
   tce_ring #(
       .CFG(CFG)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl          (ctrl),
-      .wr_valid      (wr_valid),
-      .wr            (wr),
-      .est_req_valid (est_req_valid),
-      .est_req_ready (est_req_ready),
-      .est_req       (est_req),
-      .est_rsp_valid (est_rsp_valid),
-      .est_rsp_ready (est_rsp_ready),
-      .est_rsp       (est_rsp),
-      .eq_req_valid  (eq_req_valid),
-      .eq_req_ready  (eq_req_ready),
-      .eq_req        (eq_req),
-      .eq_rsp_valid  (eq_rsp_valid),
-      .eq_rsp_ready  (eq_rsp_ready),
-      .eq_rsp        (eq_rsp),
-      .ecc_corr_inc  (ecc_corr_inc),
-      .ecc_uncorr_inc(ecc_uncorr_inc)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl           (ctrl),
+      .wr_valid       (wr_valid),
+      .wr             (wr),
+      .meas_valid     (meas_valid),
+      .meas_beat      (meas_beat),
+      .rslot_release  (rslot_release),
+      .ctx_flush      (ctx_flush),
+      .est_req_valid  (est_req_valid),
+      .est_req_ready  (est_req_ready),
+      .est_req        (est_req),
+      .est_rsp_valid  (est_rsp_valid),
+      .est_rsp_ready  (est_rsp_ready),
+      .est_rsp        (est_rsp),
+      .eq_req_valid   (eq_req_valid),
+      .eq_req_ready   (eq_req_ready),
+      .eq_req         (eq_req),
+      .eq_rsp_valid   (eq_rsp_valid),
+      .eq_rsp_ready   (eq_rsp_ready),
+      .eq_rsp         (eq_rsp),
+      .ecc_corr_inc   (ecc_corr_inc),
+      .ecc_uncorr_inc (ecc_uncorr_inc),
+      .mirror_miss_inc(mirror_miss_inc)
   );
 
   // Model state
-  logic    [31:0] model_sample   [RING] [SC_MAX][NUM_ANT];
-  bit             model_known    [RING] [SC_MAX][NUM_ANT];
-  int             model_error    [RING] [SC_MAX][NUM_ANT];
-  int             recent_rslot   [   $];
-  int             recent_sc      [   $];
-  expect_t        est_expect     [   $];
-  expect_t        eq_expect      [   $];
+  logic    [31:0] model_sample   [        RING] [SC_MAX][NUM_ANT];
+  bit             model_known    [        RING] [SC_MAX][NUM_ANT];
+  int             model_error    [        RING] [SC_MAX][NUM_ANT];
+  logic    [31:0] mirror_sample  [MIRROR_SLOTS] [SC_MAX][NUM_ANT];
+  bit             mirror_known   [MIRROR_SLOTS] [SC_MAX][NUM_ANT];
+  int             mirror_error   [MIRROR_SLOTS] [SC_MAX][NUM_ANT];
+  bit             mirror_busy    [MIRROR_SLOTS];
+  int             mirror_rslot   [MIRROR_SLOTS];
+  int             mirror_ctx     [MIRROR_SLOTS];
+  int             miss_expected;
+  int             miss_counted;
+  int             mirror_taken;
+  int             recent_rslot   [           $];
+  int             recent_sc      [           $];
+  expect_t        est_expect     [           $];
+  expect_t        eq_expect      [           $];
   bit             inject_armed;
   bit             arm_prev;
   int             errors;
@@ -126,17 +146,84 @@ module tb_ring_core
     return 1;
   endfunction
 
-  function automatic expect_t snapshot(ring_rd_req_t req);
+  function automatic int mirror_of(int rslot);
+    for (int slot = 0; slot < MIRROR_SLOTS; slot++) begin
+      if (mirror_busy[slot] && mirror_rslot[slot] == rslot) return slot;
+    end
+    return -1;
+  endfunction
+
+  // The est port takes an uncorrectable word from a good mirror word
+  function automatic expect_t snapshot(ring_rd_req_t req, bit use_mirror);
     expect_t item;
+    int slot;
     item.rslot = int'(req.rslot);
     item.sc = int'(req.sc);
+    slot = use_mirror ? mirror_of(item.rslot) : -1;
     for (int ant = 0; ant < NUM_ANT; ant++) begin
       item.sample[ant] = model_sample[item.rslot][item.sc][ant];
       item.known[ant]  = model_known[item.rslot][item.sc][ant];
       item.error[ant]  = model_error[item.rslot][item.sc][ant];
+      if (item.error[ant] == 2 && slot >= 0 && mirror_known[slot][item.sc][ant] &&
+          mirror_error[slot][item.sc][ant] < 2) begin
+        item.sample[ant] = mirror_sample[slot][item.sc][ant];
+        item.error[ant]  = 1;
+        mirror_taken++;
+      end
     end
     return item;
   endfunction
+
+  // Mirror slot table, updated from the state before the edge
+  task automatic update_mirror(int main_inject, int mirror_inject);
+    bit set_slot  [MIRROR_SLOTS];
+    bit clear_slot[MIRROR_SLOTS];
+    int hit;
+    int slot;
+    bit start;
+    hit   = wr_valid ? mirror_of(int'(wr.rslot)) : -1;
+    start = wr_valid && meas_valid && wr.sc == 0 && wr.group == 0;
+    slot  = -1;
+    foreach (set_slot[index]) begin
+      set_slot[index]   = 0;
+      clear_slot[index] = 0;
+    end
+    if (wr_valid && meas_valid) begin
+      if (hit >= 0) begin
+        slot = hit;
+        if (start) set_slot[hit] = 1;
+      end else if (start) begin
+        for (int index = 0; index < MIRROR_SLOTS && slot < 0; index++) begin
+          if (!mirror_busy[index]) slot = index;
+        end
+        if (slot >= 0) set_slot[slot] = 1;
+        else miss_expected++;
+      end
+    end
+    for (int index = 0; index < MIRROR_SLOTS; index++) begin
+      if (!mirror_busy[index]) continue;
+      if (rslot_release[mirror_rslot[index]] || ctx_flush[mirror_ctx[index]]) clear_slot[index] = 1;
+      if (wr_valid && !meas_valid && hit == index) clear_slot[index] = 1;
+    end
+    for (int index = 0; index < MIRROR_SLOTS; index++) begin
+      if (set_slot[index]) begin
+        mirror_busy[index]  = 1;
+        mirror_rslot[index] = int'(wr.rslot);
+        mirror_ctx[index]   = int'(meas_beat.ctx);
+      end else if (clear_slot[index]) begin
+        mirror_busy[index] = 0;
+      end
+    end
+    if (slot >= 0) begin
+      for (int lane = 0; lane < LANES_USED; lane++) begin
+        int ant;
+        ant = int'(wr.group) * GROUP_ANT + lane;
+        mirror_sample[slot][wr.sc][ant] = wr.sample[lane];
+        mirror_known[slot][wr.sc][ant] = 1;
+        mirror_error[slot][wr.sc][ant] = (lane == 0) ? mirror_inject : 0;
+      end
+    end
+  endtask
 
   task automatic check_rsp(string port, expect_t item, ring_rd_rsp_t rsp);
     for (int ant = 0; ant < NUM_ANT; ant++) begin
@@ -170,13 +257,19 @@ module tb_ring_core
       eq_expect.delete();
       inject_armed = 0;
       arm_prev = 0;
+      foreach (mirror_busy[slot]) mirror_busy[slot] = 0;
     end else begin
       // Apply the write of this cycle
+      int main_inject;
+      int mirror_inject;
+      main_inject   = 0;
+      mirror_inject = 0;
       if (wr_valid) begin
-        int inject;
-        inject = 0;
         if (inject_armed && wr.sc == ctrl.ecc_inject_sc) begin
-          inject = int'(ctrl.ecc_inject_mode);
+          int inject;
+          inject = (ctrl.ecc_inject_mode == 2'd3) ? 0 : int'(ctrl.ecc_inject_mode);
+          if (ctrl.ecc_inject_copy != 2'd1) main_inject = inject;
+          if (ctrl.ecc_inject_copy != 2'd0) mirror_inject = inject;
           inject_armed = 0;
         end
         for (int lane = 0; lane < LANES_USED; lane++) begin
@@ -184,16 +277,18 @@ module tb_ring_core
           ant = int'(wr.group) * GROUP_ANT + lane;
           model_sample[wr.rslot][wr.sc][ant] = wr.sample[lane];
           model_known[wr.rslot][wr.sc][ant] = 1;
-          model_error[wr.rslot][wr.sc][ant] = (lane == 0) ? inject : 0;
+          model_error[wr.rslot][wr.sc][ant] = (lane == 0) ? main_inject : 0;
         end
         writes++;
       end
+      update_mirror(main_inject, mirror_inject);
+      if (mirror_miss_inc) miss_counted++;
       if (ctrl.ecc_inject_arm && !arm_prev) inject_armed = 1;
       arm_prev = ctrl.ecc_inject_arm;
 
       // Record accepted reads
-      if (est_req_valid && est_req_ready) est_expect.push_back(snapshot(est_req));
-      if (eq_req_valid && eq_req_ready) eq_expect.push_back(snapshot(eq_req));
+      if (est_req_valid && est_req_ready) est_expect.push_back(snapshot(est_req, 1));
+      if (eq_req_valid && eq_req_ready) eq_expect.push_back(snapshot(eq_req, 0));
 
       // Check responses in order
       if (est_rsp_valid && est_rsp_ready) begin
@@ -263,6 +358,7 @@ module tb_ring_core
   int wr_sc;
 
   task automatic drive_write();
+    meas_valid = 1'b0;
     if (wr_group == 0 && $urandom_range(99) >= wr_rate) begin
       wr_valid = 1'b0;
       return;
@@ -311,6 +407,9 @@ module tb_ring_core
   always @(negedge clk) begin
     if (!rst_n) begin
       wr_valid = 1'b0;
+      meas_valid = 1'b0;
+      rslot_release = '0;
+      ctx_flush = '0;
       est_req_valid = 1'b0;
       eq_req_valid = 1'b0;
       wr_group = 0;
@@ -363,6 +462,7 @@ module tb_ring_core
 
   task automatic forget_model();
     foreach (model_known[rslot, sc, ant]) model_known[rslot][sc][ant] = 0;
+    foreach (mirror_known[slot, sc, ant]) mirror_known[slot][sc][ant] = 0;
     recent_rslot.delete();
     recent_sc.delete();
   endtask
@@ -407,6 +507,274 @@ module tb_ring_core
     $display("[%0t] injection mode %0d at rslot %0d sc %0d checked", $time, mode, rslot, sc);
   endtask
 
+  // Drive one beat, a pilot beat when pilot is set
+  task automatic put_beat(int rslot, int sc, int group, bit pilot, int ctx);
+    wr_valid = 1'b1;
+    wr.rslot = rslot_t'(rslot);
+    wr.sc = sc_t'(sc);
+    wr.group = logic'(group);
+    for (int lane = 0; lane < GROUP_ANT; lane++) wr.sample[lane] = $urandom;
+    meas_valid = pilot;
+    meas_beat = '0;
+    meas_beat.ctx = ctx_t'(ctx);
+    meas_beat.sc = sc_t'(sc);
+    meas_beat.group = logic'(group);
+    meas_beat.sample = wr.sample;
+  endtask
+
+  task automatic stop_beats();
+    wr_valid   = 1'b0;
+    meas_valid = 1'b0;
+  endtask
+
+  // Write count subcarriers of a pilot symbol, one beat a cycle
+  int written_sc;
+  int pilot_gap_percent;
+
+  task automatic write_pilot(int rslot, int ctx, int count);
+    written_sc = -1;
+    for (int sc = 0; sc < count; sc++) begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        while ($urandom_range(
+            99
+        ) < pilot_gap_percent) begin
+          stop_beats();
+          @(negedge clk);
+        end
+        put_beat(rslot, sc, group, 1'b1, ctx);
+        @(negedge clk);
+      end
+      written_sc = sc;
+    end
+    stop_beats();
+  endtask
+
+  task automatic arm_injection(int mode, int copy, int sc);
+    ctrl.ecc_inject_mode = 2'(mode);
+    ctrl.ecc_inject_copy = 2'(copy);
+    ctrl.ecc_inject_sc   = sc_t'(sc);
+    ctrl.ecc_inject_arm  = 1'b1;
+    @(negedge clk);
+    ctrl.ecc_inject_arm = 1'b0;
+  endtask
+
+  // Read count subcarriers of a ring slot in order, optionally behind the
+  // writer, and release the slot once every response is in
+  task automatic est_pass(int rslot, int count, bit behind_writer, bit release_slot);
+    for (int sc = 0; sc < count; sc++) begin
+      while (behind_writer && written_sc < sc) begin
+        est_req_valid = 1'b0;
+        @(negedge clk);
+      end
+      est_req_valid = 1'b1;
+      est_req.rslot = rslot_t'(rslot);
+      est_req.sc = sc_t'(sc);
+      do @(negedge clk); while (!est_taken);
+    end
+    est_req_valid = 1'b0;
+    while (est_expect.size() != 0) @(negedge clk);
+    if (release_slot) begin
+      rslot_release[rslot] = 1'b1;
+      @(negedge clk);
+      rslot_release = '0;
+    end
+  endtask
+
+  // Read older subcarriers of the symbol being written in every cycle, so
+  // that its mirror writes queue up behind the reads of their bank, and read
+  // the target subcarrier as soon as it is written
+  bit hammer_stop;
+
+  task automatic est_hammer(int rslot, int target);
+    int target_reads = 0;
+    while (!hammer_stop) begin
+      if (written_sc < 0) begin
+        est_req_valid = 1'b0;
+      end else if (written_sc >= target && target_reads < 4) begin
+        est_req_valid = 1'b1;
+        est_req.rslot = rslot_t'(rslot);
+        est_req.sc = sc_t'(target);
+        target_reads++;
+      end else begin
+        est_req_valid = 1'b1;
+        est_req.rslot = rslot_t'(rslot);
+        est_req.sc = sc_t'((written_sc < 8) ? written_sc : $urandom_range(written_sc - 8));
+      end
+      do @(negedge clk); while (est_req_valid && !est_taken);
+    end
+    est_req_valid = 1'b0;
+    while (est_expect.size() != 0) @(negedge clk);
+  endtask
+
+  task automatic release_rslot(int rslot);
+    rslot_release[rslot] = 1'b1;
+    @(negedge clk);
+    rslot_release = '0;
+  endtask
+
+  // Check one error outcome against its own expectation
+  task automatic expect_outcome(string name, int corr_before, int uncorr_before, int taken_before,
+                                int corr_delta, int uncorr_delta, int taken_delta);
+    if (corr_seen - corr_before != corr_delta || uncorr_seen - uncorr_before != uncorr_delta ||
+        mirror_taken - taken_before != taken_delta) begin
+      errors++;
+      $display("ERROR %s: corrected %0d uncorrectable %0d from mirror %0d, expected %0d %0d %0d",
+               name, corr_seen - corr_before, uncorr_seen - uncorr_before,
+               mirror_taken - taken_before, corr_delta, uncorr_delta, taken_delta);
+    end
+    $display("[%0t] mirror: %s checked", $time, name);
+  endtask
+
+  // One pilot symbol with one injection, read back by its estimation pass
+  task automatic mirror_case(string name, int rslot, int mode, int copy, int corr_delta,
+                             int uncorr_delta, int taken_delta);
+    int count = (SC_MAX < 48) ? SC_MAX : 48;
+    int sc = $urandom_range(count - 1);
+    int corr_before = corr_seen;
+    int uncorr_before = uncorr_seen;
+    int taken_before = mirror_taken;
+    arm_injection(mode, copy, sc);
+    write_pilot(rslot, 0, count);
+    est_pass(rslot, count, 1'b0, 1'b1);
+    expect_outcome(name, corr_before, uncorr_before, taken_before, corr_delta, uncorr_delta,
+                   taken_delta);
+  endtask
+
+  task automatic mirror_tests();
+    int count = (SC_MAX < 48) ? SC_MAX : 48;
+    int corr_before;
+    int uncorr_before;
+    int taken_before;
+    int miss_before;
+    int rslots[5];
+    int slot_sc;
+
+    phase = PHASE_IDLE;
+    repeat (8) @(negedge clk);
+    phase = PHASE_MANUAL;
+    est_rsp_ready = 1'b1;
+    eq_rsp_ready = 1'b1;
+    foreach (rslots[index]) rslots[index] = (index * 3 + 1) % RING;
+
+    // Each outcome of one injection
+    mirror_case("two bits in the main copy taken from the mirror", rslots[0], 2, 0, 1, 0, 1);
+    mirror_case("two bits in the mirror copy alone", rslots[1], 2, 1, 0, 0, 0);
+    mirror_case("two bits in both copies", rslots[2], 2, 2, 0, 1, 0);
+    mirror_case("one bit in both copies", rslots[3], 1, 3, 1, 0, 0);
+    mirror_case("one bit in the mirror copy alone", rslots[4], 1, 1, 0, 0, 0);
+
+    // A whole symbol with an error at its last subcarrier
+    corr_before   = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before  = mirror_taken;
+    arm_injection(2, 0, SC_MAX - 1);
+    write_pilot(rslots[0], 1, SC_MAX);
+    est_pass(rslots[0], SC_MAX, 1'b0, 1'b1);
+    expect_outcome("a whole symbol", corr_before, uncorr_before, taken_before, 1, 0, 1);
+
+    // Three pilot symbols in flight, and a fourth with no free slot
+    miss_before = miss_expected;
+    write_pilot(rslots[0], 0, count);
+    write_pilot(rslots[1], 0, count);
+    write_pilot(rslots[2], 1, count);
+    corr_before   = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before  = mirror_taken;
+    arm_injection(2, 0, 3);
+    write_pilot(rslots[3], 1, count);
+    if (miss_expected != miss_before + 1) begin
+      errors++;
+      $display("ERROR mirror: the fourth pilot symbol found a free slot in the model");
+    end
+    est_pass(rslots[3], count, 1'b0, 1'b1);
+    expect_outcome("no free mirror slot", corr_before, uncorr_before, taken_before, 0, 1, 0);
+
+    // Release at the end of a pass frees a slot for the next symbol, while
+    // the pass of the second symbol runs beside the new arrival
+    est_pass(rslots[0], count, 1'b0, 1'b1);
+    corr_before   = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before  = mirror_taken;
+    arm_injection(2, 0, 5);
+    fork
+      write_pilot(rslots[4], 0, count);
+      est_pass(rslots[1], count, 1'b0, 1'b1);
+    join
+    est_pass(rslots[2], count, 1'b0, 1'b1);
+    est_pass(rslots[4], count, 1'b0, 1'b1);
+    expect_outcome("slot reused after its release", corr_before, uncorr_before, taken_before, 1, 0,
+                   1);
+
+    // Reads of a pilot symbol right behind its own writes meet them in the
+    // same main and mirror macros
+    corr_before = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before = mirror_taken;
+    slot_sc = count / 2;
+    arm_injection(2, 0, slot_sc);
+    written_sc = -1;
+    fork
+      write_pilot(rslots[1], 0, count);
+      est_pass(rslots[1], count, 1'b1, 1'b1);
+    join
+    expect_outcome("reads behind the writes of one symbol", corr_before, uncorr_before,
+                   taken_before, 1, 0, 1);
+
+    // Reads in every cycle of the bank that the symbol's mirror writes need
+    taken_before = mirror_taken;
+    arm_injection(2, 0, count / 3);
+    written_sc = -1;
+    hammer_stop = 0;
+    pilot_gap_percent = 50;
+    fork
+      begin
+        write_pilot(rslots[2], 0, count);
+        repeat (4) @(negedge clk);
+        hammer_stop = 1;
+      end
+      est_hammer(rslots[2], count / 3);
+    join
+    pilot_gap_percent = 0;
+    release_rslot(rslots[2]);
+    if (mirror_taken == taken_before) begin
+      errors++;
+      $display("ERROR mirror: reads in the written bank never took the mirror word");
+    end
+    $display("[%0t] mirror: reads in the written bank checked, %0d mirror words taken", $time,
+             mirror_taken - taken_before);
+
+    // Release by flush and by a data beat
+    write_pilot(rslots[0], 1, count);
+    write_pilot(rslots[2], 0, count);
+    ctx_flush[1] = 1'b1;
+    @(negedge clk);
+    ctx_flush = '0;
+    put_beat(rslots[2], 0, 0, 1'b0, 0);
+    @(negedge clk);
+    stop_beats();
+    miss_before = miss_expected;
+    write_pilot(rslots[3], 0, count);
+    write_pilot(rslots[4], 1, count);
+    write_pilot(rslots[1], 0, count);
+    if (miss_expected != miss_before) begin
+      errors++;
+      $display("ERROR mirror: slots were not freed by the flush and the data beat");
+    end
+    corr_before   = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before  = mirror_taken;
+    arm_injection(2, 0, 0);
+    write_pilot(rslots[0], 0, count);
+    est_pass(rslots[0], count, 1'b0, 1'b1);
+    expect_outcome("fourth symbol after a flush and a data beat", corr_before, uncorr_before,
+                   taken_before, 0, 1, 0);
+    release_rslot(rslots[3]);
+    release_rslot(rslots[4]);
+    release_rslot(rslots[1]);
+    $display("[%0t] mirror: %0d symbols without a free slot", $time, miss_expected);
+    phase = PHASE_IDLE;
+  endtask
+
   initial begin
     int selected;
     if (!$value$plusargs("dut=%d", selected)) selected = 0;
@@ -420,6 +788,10 @@ module tb_ring_core
     rst_n = 1'b0;
     phase = PHASE_IDLE;
     wr_valid = 1'b0;
+    meas_valid = 1'b0;
+    meas_beat = '0;
+    rslot_release = '0;
+    ctx_flush = '0;
     est_req_valid = 1'b0;
     eq_req_valid = 1'b0;
     est_rsp_ready = 1'b1;
@@ -445,19 +817,30 @@ module tb_ring_core
     inject_and_check(2);
     inject_and_check(1);
 
+    mirror_tests();
+    drain();
+
     // Reset in mid-traffic, then a write and a read in the first cycle
     run_phase("traffic before reset", PHASE_RANDOM, 1000, 80, 80, 30);
+
+    // Stop a pilot symbol and the reads behind it with the reset
+    drain();
     @(negedge clk);
+    phase = PHASE_MANUAL;
+    est_rsp_ready = 1'b1;
+    written_sc = -1;
+    fork : pilot_before_reset
+      write_pilot(1, 0, SC_MAX);
+      est_pass(1, SC_MAX, 1'b1, 1'b0);
+    join_none
+    repeat (24) @(negedge clk);
+    disable pilot_before_reset;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     forget_model();
     phase = PHASE_MANUAL;
     rst_n = 1'b1;
-    wr_valid = 1'b1;
-    wr.rslot = '0;
-    wr.sc = '0;
-    wr.group = 1'b0;
-    for (int lane = 0; lane < GROUP_ANT; lane++) wr.sample[lane] = 32'h1234_0000 + lane;
+    put_beat(0, 0, 0, 1'b1, 0);
     est_req_valid = 1'b1;
     est_req = '0;
     eq_req_valid = 1'b1;
@@ -467,10 +850,15 @@ module tb_ring_core
       errors++;
       $display("ERROR reads not taken in the first cycle after reset");
     end
-    wr_valid = 1'b0;
+    stop_beats();
     est_req_valid = 1'b0;
-    eq_req_valid = 1'b0;
+    eq_req_valid  = 1'b0;
     repeat (8) @(negedge clk);
+    if (mirror_of(0) < 0) begin
+      errors++;
+      $display("ERROR the pilot beat of the first cycle after reset took no mirror slot");
+    end
+    release_rslot(0);
     $display("[%0t] write and reads in the first cycle after reset checked", $time);
     run_phase("traffic after reset", PHASE_RANDOM, 3000, 60, 70, 30);
     drain();
@@ -480,6 +868,10 @@ module tb_ring_core
       errors++;
       $display("ERROR counters: corrected %0d counted %0d, uncorrectable %0d counted %0d",
                corr_seen, corr_counted, uncorr_seen, uncorr_counted);
+    end
+    if (miss_counted != miss_expected || miss_expected == 0) begin
+      errors++;
+      $display("ERROR mirror misses: %0d counted, %0d expected", miss_counted, miss_expected);
     end
     if (corr_seen == 0 || uncorr_seen == 0) begin
       errors++;
