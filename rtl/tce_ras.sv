@@ -30,6 +30,7 @@ module tce_ras
     input logic [NUM_SAT_SRC-1:0] sat_event,
     input logic [            3:0] ecc_corr_inc,
     input logic [            3:0] ecc_uncorr_inc,
+    input logic                   mirror_miss_inc,
     input logic [            2:0] idle_inc,
     input logic [            2:0] drop_inc,
     input logic                   dma_error_event,
@@ -92,6 +93,7 @@ module tce_ras
   // Counters
   logic       [  COUNTER_W-1:0]       cnt_ecc_corr_q;
   logic       [  COUNTER_W-1:0]       cnt_ecc_uncorr_q;
+  logic       [  COUNTER_W-1:0]       cnt_mirror_miss_q;
   logic       [  COUNTER_W-1:0]       cnt_saturate_q;
   logic       [  COUNTER_W-1:0]       cnt_dropped_q;
   logic       [  COUNTER_W-1:0]       cnt_idle_q;
@@ -320,46 +322,49 @@ module tce_ras
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_ecc_corr_q   <= '0;
-      cnt_ecc_uncorr_q <= '0;
-      cnt_saturate_q   <= '0;
-      cnt_dropped_q    <= '0;
-      cnt_idle_q       <= '0;
-      cnt_rec_lost_q   <= '0;
-      cnt_dma_err_q    <= '0;
-      irq_record_q     <= 1'b0;
-      irq_rec_full_q   <= 1'b0;
-      irq_rec_lost_q   <= 1'b0;
-      irq_dma_error_q  <= 1'b0;
+      cnt_ecc_corr_q    <= '0;
+      cnt_ecc_uncorr_q  <= '0;
+      cnt_mirror_miss_q <= '0;
+      cnt_saturate_q    <= '0;
+      cnt_dropped_q     <= '0;
+      cnt_idle_q        <= '0;
+      cnt_rec_lost_q    <= '0;
+      cnt_dma_err_q     <= '0;
+      irq_record_q      <= 1'b0;
+      irq_rec_full_q    <= 1'b0;
+      irq_rec_lost_q    <= 1'b0;
+      irq_dma_error_q   <= 1'b0;
     end else begin
-      cnt_ecc_corr_q   <= saturating_add(cnt_ecc_corr_q, COUNTER_W'(ecc_corr_inc));
-      cnt_ecc_uncorr_q <= saturating_add(cnt_ecc_uncorr_q, COUNTER_W'(ecc_uncorr_inc));
-      cnt_saturate_q   <= saturating_add(cnt_saturate_q, COUNTER_W'(sat_count));
-      cnt_dropped_q    <= saturating_add(cnt_dropped_q, COUNTER_W'(drop_inc));
-      cnt_idle_q       <= saturating_add(cnt_idle_q, COUNTER_W'(idle_inc));
-      cnt_rec_lost_q   <= saturating_add(cnt_rec_lost_q, COUNTER_W'(record_lost));
-      cnt_dma_err_q    <= saturating_add(cnt_dma_err_q, COUNTER_W'(dma_error_event));
-      irq_record_q     <= records_written;
-      irq_rec_full_q   <= ring_blocked;
-      irq_rec_lost_q   <= record_lost;
-      irq_dma_error_q  <= dma_error_event;
+      cnt_ecc_corr_q    <= saturating_add(cnt_ecc_corr_q, COUNTER_W'(ecc_corr_inc));
+      cnt_ecc_uncorr_q  <= saturating_add(cnt_ecc_uncorr_q, COUNTER_W'(ecc_uncorr_inc));
+      cnt_mirror_miss_q <= saturating_add(cnt_mirror_miss_q, COUNTER_W'(mirror_miss_inc));
+      cnt_saturate_q    <= saturating_add(cnt_saturate_q, COUNTER_W'(sat_count));
+      cnt_dropped_q     <= saturating_add(cnt_dropped_q, COUNTER_W'(drop_inc));
+      cnt_idle_q        <= saturating_add(cnt_idle_q, COUNTER_W'(idle_inc));
+      cnt_rec_lost_q    <= saturating_add(cnt_rec_lost_q, COUNTER_W'(record_lost));
+      cnt_dma_err_q     <= saturating_add(cnt_dma_err_q, COUNTER_W'(dma_error_event));
+      irq_record_q      <= records_written;
+      irq_rec_full_q    <= ring_blocked;
+      irq_rec_lost_q    <= record_lost;
+      irq_dma_error_q   <= dma_error_event;
     end
   end
 
   always_comb begin
-    stat                = '0;
-    stat.rec_wr_ptr     = wr_ptr;
-    stat.cnt_ecc_corr   = cnt_ecc_corr_q;
-    stat.cnt_ecc_uncorr = cnt_ecc_uncorr_q;
-    stat.cnt_saturate   = cnt_saturate_q;
-    stat.cnt_dropped    = cnt_dropped_q;
-    stat.cnt_idle       = cnt_idle_q;
-    stat.cnt_rec_lost   = cnt_rec_lost_q;
-    stat.cnt_dma_err    = cnt_dma_err_q;
-    stat.irq_record     = irq_record_q;
-    stat.irq_rec_full   = irq_rec_full_q;
-    stat.irq_rec_lost   = irq_rec_lost_q;
-    stat.irq_dma_error  = irq_dma_error_q;
+    stat                 = '0;
+    stat.rec_wr_ptr      = wr_ptr;
+    stat.cnt_ecc_corr    = cnt_ecc_corr_q;
+    stat.cnt_ecc_uncorr  = cnt_ecc_uncorr_q;
+    stat.cnt_mirror_miss = cnt_mirror_miss_q;
+    stat.cnt_saturate    = cnt_saturate_q;
+    stat.cnt_dropped     = cnt_dropped_q;
+    stat.cnt_idle        = cnt_idle_q;
+    stat.cnt_rec_lost    = cnt_rec_lost_q;
+    stat.cnt_dma_err     = cnt_dma_err_q;
+    stat.irq_record      = irq_record_q;
+    stat.irq_rec_full    = irq_rec_full_q;
+    stat.irq_rec_lost    = irq_rec_lost_q;
+    stat.irq_dma_error   = irq_dma_error_q;
   end
 
 `ifndef SYNTHESIS

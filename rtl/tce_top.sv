@@ -95,6 +95,7 @@ module tce_top
   logic         [NUM_SAT_SRC-1:0]                                    sat_event;
   logic         [            3:0]                                    ecc_corr_inc;
   logic         [            3:0]                                    ecc_uncorr_inc;
+  logic                                                              mirror_miss_inc;
   logic         [            2:0]                                    idle_inc;
   logic         [            2:0]                                    drop_inc;
   logic                                                              dma_error_event;
@@ -263,6 +264,7 @@ module tce_top
       .sat_event      (sat_event),
       .ecc_corr_inc   (ecc_corr_inc),
       .ecc_uncorr_inc (ecc_uncorr_inc),
+      .mirror_miss_inc(mirror_miss_inc),
       .idle_inc       (idle_inc),
       .drop_inc       (drop_inc),
       .dma_error_event(dma_error_event),
@@ -322,25 +324,30 @@ module tce_top
   tce_ring #(
       .CFG(CFG)
   ) u_ring (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .ctrl          (ctrl),
-      .wr_valid      (ring_wr_valid),
-      .wr            (ring_wr),
-      .est_req_valid (est_rd_req_valid),
-      .est_req_ready (est_rd_req_ready),
-      .est_req       (est_rd_req),
-      .est_rsp_valid (est_rd_rsp_valid),
-      .est_rsp_ready (est_rd_rsp_ready),
-      .est_rsp       (est_rd_rsp),
-      .eq_req_valid  (eq_rd_req_valid),
-      .eq_req_ready  (eq_rd_req_ready),
-      .eq_req        (eq_rd_req),
-      .eq_rsp_valid  (eq_rd_rsp_valid),
-      .eq_rsp_ready  (eq_rd_rsp_ready),
-      .eq_rsp        (eq_rd_rsp),
-      .ecc_corr_inc  (ecc_corr_inc),
-      .ecc_uncorr_inc(ecc_uncorr_inc)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .ctrl           (ctrl),
+      .wr_valid       (ring_wr_valid),
+      .wr             (ring_wr),
+      .meas_valid     (meas_valid),
+      .meas_beat      (meas_beat),
+      .rslot_release  (rslot_release_ls),
+      .ctx_flush      (ctx_flush),
+      .est_req_valid  (est_rd_req_valid),
+      .est_req_ready  (est_rd_req_ready),
+      .est_req        (est_rd_req),
+      .est_rsp_valid  (est_rd_rsp_valid),
+      .est_rsp_ready  (est_rd_rsp_ready),
+      .est_rsp        (est_rd_rsp),
+      .eq_req_valid   (eq_rd_req_valid),
+      .eq_req_ready   (eq_rd_req_ready),
+      .eq_req         (eq_rd_req),
+      .eq_rsp_valid   (eq_rd_rsp_valid),
+      .eq_rsp_ready   (eq_rd_rsp_ready),
+      .eq_rsp         (eq_rd_rsp),
+      .ecc_corr_inc   (ecc_corr_inc),
+      .ecc_uncorr_inc (ecc_uncorr_inc),
+      .mirror_miss_inc(mirror_miss_inc)
   );
 
   tce_ls #(

@@ -8,37 +8,38 @@ module tb_ras;
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned BATCH_MAX = 32;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
 
-  tce_ctrl_t ctrl;
-  tce_stat_t stat;
-  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
-  logic [NUM_CTX-1:0] ctx_flush;
-  logic sym_event_valid;
-  sym_event_t sym_event;
-  logic [NUM_REC_SRC-1:0] rec_valid;
-  logic [NUM_REC_SRC-1:0] rec_ready;
-  rec_event_t [NUM_REC_SRC-1:0] rec_event;
-  logic [NUM_SAT_SRC-1:0] sat_event;
-  logic [3:0] ecc_corr_inc;
-  logic [3:0] ecc_uncorr_inc;
-  logic [2:0] idle_inc;
-  logic [2:0] drop_inc;
-  logic dma_error_event;
-  logic ring_full;
-  logic flush_req_valid;
-  ctx_t flush_req_ctx;
-  logic flush_oldest;
-  logic wr_req_valid;
-  logic wr_req_ready;
-  dma_req_t wr_req;
-  logic wr_data_valid;
-  logic wr_data_ready;
-  dma_wr_data_t wr_data;
-  logic wr_rsp_valid;
-  logic wr_rsp_ready;
-  dma_wr_rsp_t wr_rsp;
+  tce_ctrl_t                      ctrl;
+  tce_stat_t                      stat;
+  ctx_cfg_t     [    NUM_CTX-1:0] ctx_cfg;
+  logic         [    NUM_CTX-1:0] ctx_flush;
+  logic                           sym_event_valid;
+  sym_event_t                     sym_event;
+  logic         [NUM_REC_SRC-1:0] rec_valid;
+  logic         [NUM_REC_SRC-1:0] rec_ready;
+  rec_event_t   [NUM_REC_SRC-1:0] rec_event;
+  logic         [NUM_SAT_SRC-1:0] sat_event;
+  logic         [            3:0] ecc_corr_inc;
+  logic         [            3:0] ecc_uncorr_inc;
+  logic                           mirror_miss_inc;
+  logic         [            2:0] idle_inc;
+  logic         [            2:0] drop_inc;
+  logic                           dma_error_event;
+  logic                           ring_full;
+  logic                           flush_req_valid;
+  ctx_t                           flush_req_ctx;
+  logic                           flush_oldest;
+  logic                           wr_req_valid;
+  logic                           wr_req_ready;
+  dma_req_t                       wr_req;
+  logic                           wr_data_valid;
+  logic                           wr_data_ready;
+  dma_wr_data_t                   wr_data;
+  logic                           wr_rsp_valid;
+  logic                           wr_rsp_ready;
+  dma_wr_rsp_t                    wr_rsp;
 
   tce_ras u_dut (
       .clk            (clk),
@@ -55,6 +56,7 @@ module tb_ras;
       .sat_event      (sat_event),
       .ecc_corr_inc   (ecc_corr_inc),
       .ecc_uncorr_inc (ecc_uncorr_inc),
+      .mirror_miss_inc(mirror_miss_inc),
       .idle_inc       (idle_inc),
       .drop_inc       (drop_inc),
       .dma_error_event(dma_error_event),
@@ -207,6 +209,7 @@ module tb_ras;
   // --------------------------------------------------------------------------
   longint unsigned        sum_ecc_corr;
   longint unsigned        sum_ecc_uncorr;
+  longint unsigned        sum_mirror_miss;
   longint unsigned        sum_saturate;
   longint unsigned        sum_dropped;
   longint unsigned        sum_idle;
@@ -230,6 +233,7 @@ module tb_ras;
     newest = 0;
     sum_ecc_corr = 0;
     sum_ecc_uncorr = 0;
+    sum_mirror_miss = 0;
     sum_saturate = 0;
     sum_dropped = 0;
     sum_idle = 0;
@@ -283,6 +287,7 @@ module tb_ras;
       sat_event <= '0;
       ecc_corr_inc <= '0;
       ecc_uncorr_inc <= '0;
+      mirror_miss_inc <= 1'b0;
       idle_inc <= '0;
       drop_inc <= '0;
       dma_error_event <= 1'b0;
@@ -484,6 +489,7 @@ module tb_ras;
       // Counters, one cycle behind their inputs
       if (stat.cnt_ecc_corr != 32'(sum_ecc_corr)) fail("cnt_ecc_corr");
       if (stat.cnt_ecc_uncorr != 32'(sum_ecc_uncorr)) fail("cnt_ecc_uncorr");
+      if (stat.cnt_mirror_miss != 32'(sum_mirror_miss)) fail("cnt_mirror_miss");
       if (stat.cnt_saturate != 32'(sum_saturate)) fail("cnt_saturate");
       if (stat.cnt_dropped != 32'(sum_dropped)) fail("cnt_dropped");
       if (stat.cnt_idle != 32'(sum_idle)) fail("cnt_idle");
@@ -496,6 +502,7 @@ module tb_ras;
       end
       sum_ecc_corr += 64'(ecc_corr_inc);
       sum_ecc_uncorr += 64'(ecc_uncorr_inc);
+      sum_mirror_miss += 64'(mirror_miss_inc);
       sum_saturate += 64'($countones(sat_event));
       sum_dropped += 64'(drop_inc);
       sum_idle += 64'(idle_inc);
@@ -515,6 +522,7 @@ module tb_ras;
       sat_event <= NUM_SAT_SRC'(rnd());
       ecc_corr_inc <= 4'(rnd() % 5);
       ecc_uncorr_inc <= 4'(rnd() % 2);
+      mirror_miss_inc <= (rnd() % 7 == 0);
       idle_inc <= 3'(rnd());
       drop_inc <= 3'(rnd());
       dma_error_event <= (rnd() % 50 == 0);
