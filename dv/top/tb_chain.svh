@@ -522,7 +522,7 @@ class tb_chain;
     longint a;
     int e = (user.end_sc() < received) ? user.end_sc() : received;
     for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) mask[s] = slot.pilot_mask[s];
-    tb_model::choose_pilots(mask, slot.causal, sym, t0, t1, coef);
+    tb_model::choose_pilots(mask, slot.causal_used, sym, t0, t1, coef);
     a = (t1 == t0) ? 0 : longint'(sym - t0) * tb_model::recip(t1 - t0);
     for (int sc = int'(user.first_sc()); sc < e; sc++) begin
       int prb = sc / 12;

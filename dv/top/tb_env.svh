@@ -24,6 +24,11 @@ class tb_env;
   int unsigned      next_slot;
   longint unsigned  watchdog_limit            = 2_000_000;
 
+  // Start of the sample accounting: input samples, output beats and records
+  longint unsigned  account_samples;
+  int unsigned      account_beat;
+  int unsigned      account_record;
+
   tb_slot           slots            [$];
   tb_slot           pending_jobs     [$];
   bit               host_running;
@@ -101,7 +106,15 @@ class tb_env;
     model.forget_previous();
     next_slot = 0;
     rec_mon.reset_view();
+    mark_accounting();
   endtask
+
+  // Count samples, beats and records from here on, as the counters are cleared
+  function void mark_accounting();
+    account_samples = iq.samples_sent;
+    account_beat    = sink.beats.size();
+    account_record  = rec_mon.records.size();
+  endfunction
 
   task configure();
     axil.wr(REG_SYMBOL_PERIOD, symbol_period);

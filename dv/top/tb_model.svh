@@ -83,6 +83,7 @@ class tb_model;
     end
     have_previous = 1'b1;
     previous_slot = slot.slot;
+    slot.causal_used = slot.causal || ring_need(slot.pilot_mask) > TCE_CFG.ring_symbols;
 
     foreach (slot.users[u]) begin
       tb_user user = slot.users[u];
@@ -109,6 +110,19 @@ class tb_model;
       user.accepted = (user.reject == REJ_NONE) && (u < int'(slot.num_users_field));
       if (u >= int'(slot.num_users_field)) user.reject = REJ_NONE;
     end
+  endfunction
+
+  // Ring symbols a job needs at its peak without causal interpolation
+  function int unsigned ring_need(logic [13:0] mask);
+    int first = -1;
+    int last = -1;
+    foreach (mask[s]) begin
+      if (!mask[s]) continue;
+      if (first < 0 || s < first) first = s;
+      if (s > last) last = s;
+    end
+    if (first < 0) return 0;
+    return (last - first + 1 - count_bits(mask)) + 2;
   endfunction
 
   function int unsigned pilot_count(tb_user user);
@@ -362,7 +376,7 @@ class tb_model;
     tb_beat_t beat;
     if (e <= a) return;
     for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) mask[s] = slot.pilot_mask[s];
-    choose_pilots(mask, slot.causal, sym, t0, t1, coef);
+    choose_pilots(mask, slot.causal_used, sym, t0, t1, coef);
     float_estimate(slot, user, t0, h0);
     float_estimate(slot, user, t1, h1);
     beat.lanes = 0;

@@ -139,6 +139,7 @@ class tb_slot;
   int unsigned          carrier_prb;
   logic          [13:0] pilot_mask;
   bit                   causal;
+  bit                   causal_used;
   int unsigned          job_id;
   tb_user               users           [            $];
   addr_t                desc_addr;
@@ -164,6 +165,10 @@ class tb_slot;
   int unsigned          job_reject;
   bit                   has_job;
   int                   record_slot                          = -1;
+
+  // Sample accounting: whether the slot is checked and whether a flush ends it
+  bit                   accounted                            = 1'b1;
+  bit                   flushed;
 
   function new();
     foreach (sym_fault[s]) begin

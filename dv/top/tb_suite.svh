@@ -21,6 +21,24 @@ class tb_suite;
       14'b00_0000_0000_1111
   };
 
+  // Ring symbols a job holds at its peak: the data symbols before the first
+  // pilot, or the ring need of validation when it runs bracketed
+  function int unsigned ring_peak(logic [13:0] mask);
+    int first = 0;
+    int unsigned need = env.model.ring_need(mask);
+    while (first < 13 && !mask[first]) first++;
+    if (need > TCE_CFG.ring_symbols) need = 0;
+    return (int'(need) > first + 2) ? need : first + 2;
+  endfunction
+
+  // Draw a pilot pattern that the build's ring holds with two symbols to spare.
+  // The spare covers output back-pressure, and the default ring holds every pattern.
+  function logic [13:0] pick_pattern();
+    logic [13:0] mask = pilot_patterns[env.rng.range(0, 7)];
+    while (ring_peak(mask) + 2 > TCE_CFG.ring_symbols) mask = pilot_patterns[env.rng.range(0, 7)];
+    return mask;
+  endfunction
+
   function int unsigned period_for(int unsigned carrier_prb);
     int unsigned beats = SC_PER_PRB * carrier_prb * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1);
     return beats + beats / 4 + 64;
@@ -50,6 +68,19 @@ class tb_suite;
     end
   endfunction
 
+  // Records that a test allows without requiring them
+  bit allowed_records[string];
+
+  function void allow_record(rec_code_e code, int unsigned slot, int unsigned user = 0);
+    allowed_records[record_tag(code, slot, user)] = 1'b1;
+  endfunction
+
+  // Allow the count records of a flushed slot
+  function void mark_flushed(tb_slot slot);
+    slot.flushed = 1'b1;
+    foreach (slot.users[u]) allow_record(REC_COUNT_FLUSHED, slot.slot, u);
+  endfunction
+
   // Compare the records written with those expected
   task check_records();
     longint seen[string];
@@ -67,7 +98,7 @@ class tb_suite;
       end
     end
     foreach (seen[tag]) begin
-      if (!expected_records.exists(tag))
+      if (!expected_records.exists(tag) && !allowed_records.exists(tag))
         tb_error($sformatf("unexpected record %s (count %0d)", tag, seen[tag]));
     end
   endtask
@@ -107,58 +138,124 @@ class tb_suite;
     end
   endfunction
 
-  // Check that every input sample is accounted for
-  task check_accounting();
+  // Subcarriers inside the allocation of a user active in a symbol
+  function void active_map(tb_slot slot, int unsigned sym, ref bit covered[]);
+    covered = new[slot.num_sc()];
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      if (!eligible(user, sym)) continue;
+      for (int sc = int'(user.first_sc()); sc < int'(user.end_sc()) && sc < int'(slot.num_sc()); sc++)
+        covered[sc] = 1'b1;
+    end
+  endfunction
+
+  // Samples of a symbol inside active allocations, all of them or those of its first copy that arrived
+  function longint unsigned inside_samples(tb_slot slot, int unsigned sym, bit arrived);
+    bit covered[];
+    longint unsigned total = 0;
+    int unsigned groups = env.iq.groups;
+    int unsigned beats = env.iq.expected_beats(slot);
+    if (arrived && slot.sym_fault[sym] == SYMF_MISSING) return 0;
+    if (arrived && slot.sym_fault[sym] == SYMF_SHORT) beats = slot.fault_arg[sym];
+    active_map(slot, sym, covered);
+    foreach (covered[sc]) begin
+      if (!covered[sc]) continue;
+      if (sc < int'(beats / groups)) total += TCE_CFG.num_antennas;
+      else if (sc == int'(beats / groups) && beats % groups != 0) total += GROUP_ANT;
+    end
+    return total;
+  endfunction
+
+  // Slot of the accounting scope that carries a slot number
+  function tb_slot accounted_slot(int unsigned number);
+    tb_slot found = null;
+    foreach (env.slots[i]) begin
+      if (env.slots[i].accounted && env.slots[i].slot == number) found = env.slots[i];
+    end
+    return found;
+  endfunction
+
+  // Check that every input sample is accounted for, over the run and per slot
+  task check_accounting(longint unsigned extra_samples = 0);
     logic [31:0] idle;
     logic [31:0] dropped;
     longint unsigned pilots = 0;
     longint unsigned counted = 0;
     longint unsigned never_sent = 0;
-    longint unsigned equalized = env.lanes_equalized * TCE_CFG.num_antennas;
+    longint unsigned equalized = 0;
+    longint unsigned sent = env.iq.samples_sent - env.account_samples + extra_samples;
     longint unsigned total;
+    longint unsigned lanes[int];
+    longint unsigned slot_equalized[int];
+    longint unsigned slot_counted[int];
     env.axil.rd(REG_CNT_IDLE, idle);
     env.axil.rd(REG_CNT_DROPPED, dropped);
 
-    // Count records, apart from those of slots without a job, which count the CNT_DROPPED samples again
-    foreach (env.rec_mon.records[i]) begin
-      if (env.rec_mon.records[i].rec.code > REC_COUNT_NO_JOB)
-        counted += env.rec_mon.records[i].rec.count;
+    // Equalized samples: lanes over layers, times antennas
+    for (int i = int'(env.account_beat); i < env.sink.beats.size(); i++) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      int k = env.key(beat.user.slot, beat.id);
+      if (beat.user.aborted) continue;
+      if (!lanes.exists(k)) lanes[k] = 0;
+      lanes[k] += $countones(beat.keep) / 4;
     end
+    foreach (lanes[k]) begin
+      tb_slot slot = accounted_slot(k / 16);
+      int unsigned layers = 1;
+      longint unsigned samples;
+      if (slot != null && k % 16 < slot.users.size()) layers = slot.users[k%16].layers;
+      samples = lanes[k] / layers * TCE_CFG.num_antennas;
+      equalized += samples;
+      if (!slot_equalized.exists(k / 16)) slot_equalized[k/16] = 0;
+      slot_equalized[k/16] += samples;
+    end
+
+    // Count records; those of slots without a job count CNT_DROPPED samples again
+    for (int i = int'(env.account_record); i < env.rec_mon.records.size(); i++) begin
+      record_t rec = env.rec_mon.records[i].rec;
+      if (rec.code <= REC_COUNT_NO_JOB) continue;
+      counted += rec.count;
+      if (!slot_counted.exists(rec.slot)) slot_counted[rec.slot] = 0;
+      slot_counted[rec.slot] += rec.count;
+    end
+
     foreach (env.slots[i]) begin
       tb_slot slot = env.slots[i];
-
-      // Samples of missing and short symbols inside allocations, never sent yet counted in count records
+      longint unsigned lost = 0;
+      longint unsigned seen;
+      if (!slot.accounted || !slot.has_job || !slot.job_valid) continue;
       for (int s = 0; s < int'(SYMS_PER_SLOT); s++) begin
-        int unsigned kept = (slot.sym_fault[s] == SYMF_SHORT) ? slot.fault_arg[s] : 0;
-        if (slot.sym_fault[s] != SYMF_MISSING && slot.sym_fault[s] != SYMF_SHORT) continue;
-        if (!slot.has_job || !slot.job_valid) continue;
-        foreach (slot.users[u]) begin
-          tb_user user = slot.users[u];
-          int unsigned low = user.first_sc();
-          int unsigned high = user.end_sc();
-          int unsigned boundary = (kept / env.iq.groups < low) ? low : (kept / env.iq.groups > high ? high : kept / env.iq.groups);
-          if (!user.accepted || s < int'(user.sym_first) || s > int'(user.sym_last)) continue;
-          never_sent += (high - boundary) * TCE_CFG.num_antennas;
-          if (kept % env.iq.groups != 0 && kept / env.iq.groups >= boundary && kept / env.iq.groups < high) begin
-            never_sent -= GROUP_ANT;
-          end
+        if (slot.pilot_mask[s]) begin
+          // Pilot samples, whether or not the symbol was stored
+          pilots += inside_samples(slot, s, 1'b1);
+        end else begin
+          // Data samples are equalized or counted, those never sent included
+          never_sent += inside_samples(slot, s, 1'b0) - inside_samples(slot, s, 1'b1);
+          lost += inside_samples(slot, s, 1'b0);
         end
       end
-      if (!slot.has_job || !slot.job_valid) continue;
-      for (int s = 0; s < int'(SYMS_PER_SLOT); s++) begin
-        if (!slot.pilot_mask[s] || slot.sym_fault[s] != SYMF_NONE) continue;
-        foreach (slot.users[u]) begin
-          if (slot.users[u].accepted && s >= int'(slot.users[u].sym_first) &&
-              s <= int'(slot.users[u].sym_last)) begin
-            pilots += 12 * slot.users[u].prb_count * TCE_CFG.num_antennas;
-          end
-        end
+      seen = (slot_equalized.exists(slot.slot) ? slot_equalized[slot.slot] : 0) +
+          (slot_counted.exists(slot.slot) ? slot_counted[slot.slot] : 0);
+      env.progress($sformatf(
+                   "slot %0d: %0d data samples in active allocations, %0d equalized or counted",
+                   slot.slot,
+                   lost,
+                   seen
+                   ));
+      if (seen != lost) begin
+        tb_error($sformatf(
+                 "sample accounting of slot %0d: %0d samples equalized or counted, expected %0d",
+                 slot.slot,
+                 seen,
+                 lost
+                 ));
       end
     end
+
     total = equalized + pilots + idle + dropped + counted;
     env.progress($sformatf(
                  "samples in %0d (and %0d never sent): equalized %0d, pilots %0d, idle %0d, dropped %0d, count records %0d",
-                 env.iq.samples_sent,
+                 sent,
                  never_sent,
                  equalized,
                  pilots,
@@ -166,11 +263,11 @@ class tb_suite;
                  dropped,
                  counted
                  ));
-    if (total != env.iq.samples_sent + never_sent) begin
+    if (total != sent + never_sent) begin
       tb_error($sformatf(
                "sample accounting: %0d accounted for, %0d sent and %0d never sent",
                total,
-               env.iq.samples_sent,
+               sent,
                never_sent
                ));
     end
@@ -185,13 +282,13 @@ class tb_suite;
     return slot;
   endfunction
 
-  task finish_checks(bit accounting = 1'b1);
+  task finish_checks();
     if (env.check_estimates) env.check_estimates_stream();
     env.check_outputs();
     expect_rejects();
     check_records();
     report_record_latency();
-    if (accounting) check_accounting();
+    check_accounting();
     env.report_figures();
   endtask
 
@@ -201,12 +298,48 @@ class tb_suite;
   task test_clean(int unsigned count, int unsigned carrier_prb);
     setup(carrier_prb);
     for (int i = 0; i < int'(count); i++) begin
-      tb_slot slot = random_slot(
-          carrier_prb, env.rng.range(1, 8), pilot_patterns[env.rng.range(0, 7)]
-      );
+      tb_slot slot = random_slot(carrier_prb, env.rng.range(1, 8), pick_pattern());
       env.plan(slot);
       env.progress($sformatf(
                    "slot %0d: %0d users, pilots %b", slot.slot, slot.users.size(), slot.pilot_mask
+                   ));
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // Pilots {2, 11}, which need causal hold when the ring is too small for them
+  task test_pilots_2_11();
+    setup(32);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = random_slot(32, env.rng.range(2, 8), 14'b00_1000_0000_0100);
+      env.plan(slot);
+      env.progress($sformatf(
+                   "slot %0d: %0d users, ring need %0d of %0d symbols, %s time interpolation",
+                   slot.slot,
+                   slot.users.size(),
+                   env.model.ring_need(slot.pilot_mask),
+                   TCE_CFG.ring_symbols,
+                   slot.causal_used ? "causal" : "bracketed"
+                   ));
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // Pilot patterns that start late in the slot, so data symbols wait before the first pilot
+  task test_late_pilots();
+    setup(32);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = random_slot(32, env.rng.range(2, 8), pilot_patterns[4+2*i]);
+      env.plan(slot);
+      env.progress($sformatf(
+                   "slot %0d: pilots %b, ring need %0d, peak %0d of %0d symbols",
+                   slot.slot,
+                   slot.pilot_mask,
+                   env.model.ring_need(slot.pilot_mask),
+                   ring_peak(slot.pilot_mask),
+                   TCE_CFG.ring_symbols
                    ));
     end
     env.run_planned();
@@ -328,7 +461,7 @@ class tb_suite;
       env.plan(slot);
     end
     env.run_planned();
-    finish_checks(1'b0);
+    finish_checks();
     expect_ratio[EST_AT_PILOT] = 1.0;
     expect_ratio[EST_INTERP]   = real'(2 * d - 1) / real'(3 * d);
     expect_ratio[EST_EXTRAP]   = real'(8 * d - 1) / real'(3 * d);
@@ -429,6 +562,8 @@ class tb_suite;
     end
     twin.slot      = env.next_slot;
     twin.job_id    = slot.job_id + 1;
+    twin.accounted = 1'b1;
+    twin.flushed   = 1'b0;
     twin.desc_addr = addr_t'(40'h00_1000_0000 + (env.gen.slot_seq % 64) * 40'h400);
     env.gen.slot_seq++;
     foreach (twin.sym_fault[s]) begin
@@ -489,7 +624,6 @@ class tb_suite;
   tb_slot fault_reference;
   tb_slot fault_slot;
   tb_slot fault_after;
-  bit     fault_accounting;
 
   // Plan three slots: fault-free, the one a test breaks, and fault-free again
   task plan_fault_slots(int unsigned carrier_prb, int unsigned users, logic [13:0] mask,
@@ -501,7 +635,6 @@ class tb_suite;
     fault_reference = random_slot(carrier_prb, users, mask);
     env.plan(fault_reference);
     fault_slot = twin_of(fault_reference, 40'h8000);
-    fault_accounting = 1'b1;
   endtask
 
   task finish_fault_test();
@@ -509,7 +642,7 @@ class tb_suite;
     env.prepare(fault_after, 1'b0);
     env.plan(fault_after);
     env.run_planned();
-    finish_checks(fault_accounting);
+    finish_checks();
     env.compare_twins(fault_reference, fault_slot);
     env.compare_twins(fault_reference, fault_after);
   endtask
@@ -541,7 +674,6 @@ class tb_suite;
         SYMF_LATE:    expect_pilot_lost(fault_slot, sym, REC_SYM_LATE);
         default:      expect_pilot_lost(fault_slot, sym, REC_SYM_DUP);
       endcase
-      fault_accounting = 1'b0;
     end else begin
       case (kind)
         SYMF_MISSING: expect_symbol_lost(fault_slot, sym, REC_SYM_MISSING);
@@ -628,7 +760,6 @@ class tb_suite;
           expect_record(REC_PILOT_ERROR, fault_slot.slot, victim, 1);
           expect_record(REC_COUNT_ABORTED, fault_slot.slot, victim);
           env.user_disturbed[env.key(fault_slot.slot, victim)] = 1'b1;
-          fault_accounting = 1'b0;
         end
       end
       default: begin
@@ -656,7 +787,7 @@ class tb_suite;
     end
 
     // Let the failing record writes through again after the slot
-    if (target == "record") begin
+    if (target == "record" && permanent) begin
       check_latency = 1'b0;
       fork
         begin
@@ -685,7 +816,6 @@ class tb_suite;
     expect_record(REC_PILOT_LATE, fault_slot.slot, user.index, 1);
     expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
     env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
-    fault_accounting = 1'b0;
     finish_fault_test();
   endtask
 
@@ -696,9 +826,9 @@ class tb_suite;
     env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     victim = 1;
-    fault_accounting = 1'b0;
     if (whole_slot) begin
       expect_record(REC_SW_ABORT_SLOT, fault_slot.slot, 0, 1);
+      mark_flushed(fault_slot);
       foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
     end else begin
       expect_record(REC_SW_ABORT_USER, fault_slot.slot, victim, 1);
@@ -733,7 +863,6 @@ class tb_suite;
     if (on_pilot) begin
       expect_record(REC_ECC_PILOT, fault_slot.slot, user.index, 1);
       expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
-      fault_accounting = 1'b0;
     end
     fork
       begin
@@ -800,10 +929,12 @@ class tb_suite;
       end
     join_none
     expect_record(REC_RING_FULL, slots[0].slot, 0);
+    mark_flushed(slots[0]);
+    mark_flushed(slots[1]);
     foreach (slots[0].users[u]) env.user_disturbed[env.key(slots[0].slot, u)] = 1'b1;
     foreach (slots[1].users[u]) env.user_disturbed[env.key(slots[1].slot, u)] = 1'b1;
     env.run_planned();
-    finish_checks(1'b0);
+    finish_checks();
   endtask
 
   // Invalid jobs and users, one validation rule at a time
@@ -887,12 +1018,14 @@ class tb_suite;
       end
     end
     env.run_planned();
-    finish_checks(1'b0);
+    finish_checks();
   endtask
 
   // ----------------------------------------------------------------------
   // Resets in mid-traffic
   // ----------------------------------------------------------------------
+
+  bit first_beat_taken;
 
   // Offer a transfer on every input port from the cycle the reset ends
   task first_cycle_access();
@@ -918,6 +1051,7 @@ class tb_suite;
       end
     join
     env.iq.hold = 1'b0;
+    first_beat_taken = taken;
     env.progress($sformatf(
                  "first cycle after reset: s_axis_iq beat %s, s_axil read %h",
                  taken ? "taken" : "refused",
@@ -949,8 +1083,10 @@ class tb_suite;
     env.reset_release = vif.cycle + 1;
     env.model.forget_previous();
     env.rec_mon.reset_view();
+    env.mark_accounting();
     first_cycle_access();
     env.slots.delete();
+    fault_reference.accounted = 1'b0;
     env.slots.push_back(fault_reference);
     foreach (broken.users[u]) env.user_disturbed[env.key(broken.slot, u)] = 1'b1;
     env.configure();
@@ -963,6 +1099,7 @@ class tb_suite;
     env.check_estimates = 1'b0;
     env.check_outputs();
     env.compare_twins(fault_reference, fault_after);
+    check_accounting(first_beat_taken ? (env.iq.groups == 2 ? GROUP_ANT : TCE_CFG.num_antennas) : 0);
     env.report_figures();
   endtask
 
@@ -974,9 +1111,11 @@ class tb_suite;
     env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
+
+    mark_flushed(fault_slot);
     fork
       begin
-        wait_cycle(symbol_start(fault_slot, 7));
+        wait_cycle(symbol_start(fault_slot, 7) + 100);
         env.progress("soft reset with the peers running");
         env.axil.wr(REG_CTRL, 32'h3);
         do begin
@@ -992,15 +1131,31 @@ class tb_suite;
         env.push_doorbell(fault_after);
       end
     join_none
-    fault_after = twin_of(fault_reference);
-    env.prepare(fault_after, 1'b0);
-    env.plan(fault_after);
-    env.run_planned();
-    env.check_estimates_stream();
-    env.check_outputs();
-    env.compare_twins(fault_reference, fault_after);
-    report_record_latency();
-    env.report_figures();
+    finish_fault_test();
+  endtask
+
+  // Output stalled past the deadline of the middle slot
+  task test_deadline();
+    int unsigned deadline = 3000;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    env.deadline = deadline;
+    env.axil.wr(REG_DEADLINE, deadline);
+    expect_record(REC_DEADLINE, fault_slot.slot, 0, 1);
+    foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
+    mark_flushed(fault_slot);
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, 6));
+        env.progress("output stalled");
+        env.sink.enabled = 1'b0;
+        wait_cycle(symbol_start(fault_slot, 14) + deadline + 2000);
+        env.progress("output released");
+        env.sink.enabled = 1'b1;
+      end
+    join_none
+    finish_fault_test();
   endtask
 
   task run_test(string test);
@@ -1047,6 +1202,13 @@ class tb_suite;
       "symbol_ranges":     test_symbol_ranges();
       "hard_reset":        test_hard_reset();
       "soft_reset":        test_soft_reset();
+      "deadline":          test_deadline();
+      "pilots_2_11":       test_pilots_2_11();
+      "late_pilots":       test_late_pilots();
+      "pilot_long":        test_symbol_fault(SYMF_LONG, 1'b1);
+      "desc_decerr":       test_dma_error("descriptor", AXI_RESP_DECERR, -1);
+      "pilot_slverr_retry": test_dma_error("pilot", AXI_RESP_SLVERR, 2);
+      "record_decerr_retry": test_dma_error("record", AXI_RESP_DECERR, 2);
       default:             tb_error($sformatf("unknown test %s", test));
     endcase
   endtask

@@ -1,0 +1,5 @@
+-f rtl/tce_layout.f
++incdir+dv/top
+dv/top/tce_tb_if.sv
+dv/top/tce_tb_pkg.sv
+dv/top/tb_top.sv
