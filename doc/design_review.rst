@@ -25,7 +25,7 @@ Plan review
      - Residuals are formed once per pilot RE, in subcarrier order, from the
        received sample minus every port's reference times its full pilot
        value.
-     - Not built yet: co-scheduled users on one comb need the IRC path.
+     - Not yet covered: validation on main still rejects users that share a PRB.
    * - Linear interpolation passes through its pilots, so residuals and the
        covariance were zero and every segment fell back.
      - Serious
@@ -46,7 +46,7 @@ Plan review
      - A user's pilots are the pilot set within its symbol range, users that
        share a PRB share a symbol range, and tce_eq brackets a data symbol only
        with its segment's own pilot symbols.
-     - symbol_ranges (equalized output matches the model; the run is a known failure for its sample accounting, see the known issues).
+     - symbol_ranges, whose output and sample accounting match the model.
    * - A timing offset of 0.1 us on a noiseless flat channel gave about
        -17.6 dB EVM with one mean weight per bundle.
      - Serious
@@ -60,14 +60,14 @@ Plan review
      - Validation works out each job's ring need and switches it to causal
        time interpolation when the ring is too small. A ring with no free
        slot flushes the oldest context, never the arriving symbol.
-     - job_rules0 and job_rules1 check the ring-need rule and the causal switch, eq_causal the causal hold, and ring_full the flush of the oldest context under a full ring. A layout-build top-level run with pilots {2, 11} has not been written.
+     - job_rules0 and job_rules1 check the ring-need rule and the causal switch, eq_causal the causal hold, ring_full the flush of the oldest context under a full ring, and layout_pilots_2_11 the causal hold at the top level of the layout build. layout_late_pilots shows that the ring need leaves out the data symbols before the first pilot, so pilots {9, 10, 11, 12} still fill the 8-symbol ring (a known failure).
    * - Faults that leave samples arriving for up to a slot could not be
        recorded within 2,000 cycles with one full count.
      - Serious
      - A fault record leaves within 2,000 cycles of detection, and count
        records per slot, user, cause and symbol within 2,000 cycles of that
        symbol's end.
-     - Every top-level fault run measures record latency against 2,000 cycles (sym_missing, sym_short, sym_late, pilot_missing, no_job, abort_user and others: all within 31 cycles), and ras_record_timing measures it behind slow write responses (1,128 cycles).
+     - Every top-level fault run measures the latency of each fault record against 2,000 cycles, and every top-level run checks the sample accounting over the run and per slot. ras_record_timing measures the latency behind slow write responses (1,128 cycles). The flush runs (abort_slot, deadline, ring_full, soft_reset) fail the accounting until REC_COUNT_FLUSHED is written.
    * - Resetting the block alone in mid-burst left AXI bursts half sent and
        responses owed.
      - Serious
@@ -80,31 +80,31 @@ Plan review
      - A job is loaded only with its first pilot symbol's sequences on chip,
        a per-user ready bit is checked at each pilot symbol start, and each
        user's pilots are fetched by reads of their own.
-     - pilot_late (a late pilot fetch aborts its user, the others bit-identical).
+     - pilot_late (a late pilot fetch aborts its user, the others and the next slot bit-identical).
    * - An uncorrectable ring error on a pilot RE spread through the estimate
        and the covariance unflagged.
      - Serious
      - The sample is zeroed and the users with a port on that RE are faulted,
        flagged and recorded.
-     - ecc_data and ecc_pilot.
+     - ecc_data, and ecc_pilot with both copies of the pilot RE corrupted.
    * - A context was freed while its sounding report was queued, so the
        report could go to the next job's address.
      - Serious
      - A context is freed only when its outputs, reports and reads have
        drained.
-     - Not built yet: sounding reports are later work.
+     - Not yet covered: sounding reports are not built.
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
        engine.
      - Serious
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
-     - Not built yet: the DFT engines are later work.
+     - latency covers {0, 1, 2, 13} with linear interpolation (28,904 cycles). The other pilot sets and DFT smoothing are not yet covered, because the DFT engines are not on main.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
      - Saturation and corrected errors go to counters, and records are
        coalesced per slot, user and code.
-     - ras_coalesce_timing and ras_overflow. A saturating full-scale input run has not been written.
+     - ras_coalesce_timing and ras_overflow. Not yet covered at the top level: no run drives saturating full-scale input.
    * - Ring slots share macros at their edges, so a read could lose hundreds
        of cycles to a write in the same macro.
      - Minor
@@ -116,7 +116,7 @@ Plan review
      - The aborted user's layers stay in the shared estimation wherever its
        pilots are on chip. Where they are missing, the shared users are
        flagged and recorded. The case stays in the known-issues list.
-     - Not built yet: users sharing PRBs need the IRC path.
+     - Not yet covered: validation on main still rejects users that share a PRB.
 
 Second review
 -------------
@@ -129,37 +129,99 @@ Second review
      - Severity
      - Fix
      - Test or run
-   * - Context release waited for records that might never leave, so two
-       slots with failing record writes held both contexts, and a pilot read
-       still in flight after a release could fill the next job's store.
+   * - Records that kept failing with DECERR held both contexts, so every
+       later slot was dropped, and a pilot read still in flight after a slot
+       abort could fill the next job's pilot store under the same tags.
      - Serious
-     - Records carry their own tags and never hold a context. Pilot fetch
-       tags carry the context's epoch, a response of an older epoch is
-       discarded, and a context is not released while a fetch is
-       outstanding.
-     - record_slverr and record_decerr (slots proceed while records wait), job_flush (a flushed context is held until its pilot reads complete) and ls_seed1 to ls_seed6 (responses of an old epoch are discarded).
-   * - Weights were interpolated in time between pilot symbols that had
-       different timing ramps removed.
+     - Records carry their own tags and never hold a context. Pilot reads
+       carry the context's epoch, a response of an older epoch is discarded,
+       and a context is not freed while one of its reads is outstanding.
+     - record_slverr and record_decerr (slots proceed while records wait),
+       record_decerr_retry, job_flush (a flushed context is held until its
+       pilot reads complete) and ls_seed1 to ls_seed6 (responses of an old
+       epoch are discarded).
+   * - A timing offset measured afresh in each pilot symbol differed by 0.6
+       sample between two pilots, so the two weight sets differed by 2.8 rad
+       at subcarrier 3,000 and time interpolation collapsed the gain.
      - Serious
-     - Each port's timing ramp is measured at its first pilot symbol of the
-       slot and used for the whole slot by the statistics and the equalizer.
-     - stats_seed1 and stats_seed5 (a later pilot symbol does not change the stored ramp).
-   * - With comb factor 8, four ports on one offset and a two-PRB segment,
-       there were fewer pilot REs than unknowns, so no noise could be
-       measured.
+     - Each port's timing offset is fixed at its first pilot symbol of the
+       slot and used unchanged for the rest of it.
+     - stats_seed1 and stats_seed5 (a later pilot symbol does not change the
+       stored ramp). evm_timing still fails at -12.0 dB, because the ramp
+       removal before estimation is not on main.
+   * - Four ports on one offset at comb 8 leave a two-PRB segment with three
+       pilot REs for four unknowns, and one port on one PRB at comb 8 has one
+       RE for one unknown, so noise and covariance had no value.
      - Serious
-     - REs of the pilot symbol that carry no port are added to the noise sums
-       with the received sample as residual.
-     - stats_seed1 and stats_seed5 put REs without a port into the noise sums for comb factors 2 and 4. Comb factor 8 reaches tce_stats only in the top-level runs (mse_d8 and the random clean runs), which fail on any REC_FALLBACK record; the four-port case waits for multi-layer PRBs.
-   * - The latency budget ignored the equalizer's symbol order and could
-       exceed 53,000 cycles at full load with DFT smoothing.
+     - REs of the pilot symbol that no port occupies enter the noise and
+       covariance sums with the received sample as residual.
+     - stats_seed1 and stats_seed5 for comb factors 2 and 4, and one_prb at
+       the top level for one port on one PRB at every comb factor. Not yet
+       covered: the four-port case needs multi-layer PRBs, which validation
+       on main still rejects.
+   * - With two DFT engines and the equalizer's symbol-major order, pilots
+       {0, 1, 2, 13} at full load took about 52,800 cycles, and about 53,700
+       with a mixed layer plan.
      - Serious
-     - Not fixed yet: DFT smoothing is later work, and the budget is to be
-       redone with the equalizer's order when it is built.
-     - Not built yet.
-   * - An uncorrectable pilot sample changed the output of co-scheduled users
-       that were not faulted.
+     - Four tce_dft instances, and a budget worked out in the equalizer's
+       order.
+     - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
+       linear interpolation (28,904 cycles). Not yet covered with DFT
+       smoothing or four layers, which are not on main.
+   * - A double-bit error at a pilot RE of one user changed the weights of a
+       user that shares its segments on another comb, with no flag on it.
      - Serious
-     - Not fixed yet: users sharing PRBs need the IRC path. The case is in the
-       known-issues list.
-     - Not built yet.
+     - A pilot mirror in tce_ring keeps a second SECDED copy of every pilot
+       symbol until its estimation pass ends, and the estimation read takes
+       the mirror word on a double-bit error.
+     - ecc_pilot_mirror (error in the main copy, every output bit-identical)
+       is a known failure until the mirror reaches main, and ecc_pilot
+       corrupts both copies. Not yet covered with a shared segment, which
+       validation on main still rejects.
+
+Review of the second-release changes
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - With the ramp removed from the LS estimates, the references of the
+       statistics were free of the ramp but the received samples were not,
+       so at 0.5 us of offset every residual held the user's own channel:
+       noise 27 to 35 dB too high and IRC weights that nulled the user.
+     - Serious
+     - Each port's ramp is put back on its reference before the reference is
+       subtracted from the received sample.
+     - Not yet covered: the ramp removal in tce_ls and the residual change in
+       tce_stats are specified but not on main, and the top-level model
+       follows them only once they land. The noiseless case is evm_timing.
+   * - DFT smoothing shares one IDFT per comb group, which carries one ramp,
+       so two ports of one comb with offsets of +1 us and -1 us had one of
+       them windowed 104 bins from its taps.
+     - Serious
+     - tce_fsmooth places each port's window at its cyclic shift plus its
+       timing offset on the shared IDFT, and removes the ramp from that
+       port's forward-DFT output.
+     - Not yet covered: DFT smoothing is not on main.
+   * - The budget put the first DFT segments at 3,000 cycles instead of
+       about 6,000, missed the single 3,072-point transform, and a retry that
+       took a second solver slot in every segment of two collinear users
+       added 10,816 cycles.
+     - Serious
+     - A retry costs no extra solver slot, and the budget gives both DFT
+       cases and the linear case at four ports.
+     - Not yet covered: the DFT engines, the MMSE-IRC solver and users that
+       share a PRB are not on main.
+   * - Linear interpolation at four ports takes about 13,100 cycles a pass,
+       about a symbol time, so with eight pilot symbols in a row a pass
+       outlasted its symbol and the third pilot symbol found no free mirror
+       slot.
+     - Serious
+     - Three mirror slots.
+     - Not yet covered: the pilot mirror and four ports on a PRB are not on
+       main.

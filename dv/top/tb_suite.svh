@@ -848,33 +848,40 @@ class tb_suite;
   endtask
 
   // Two-bit error on a data RE or a pilot RE
-  task test_ecc(bit on_pilot);
+  // Two-bit error on a data RE, or on a pilot RE in the main copy or in both copies
+  task test_ecc(bit on_pilot, bit both_copies = 1'b1);
     int sym;
     tb_user user;
     int unsigned sc;
     logic [31:0] count;
+    logic [31:0] corrected;
+    bit lost = !on_pilot || both_copies;
     plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
     env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
     user = fault_slot.users[0];
     sym = on_pilot ? first_pilot_symbol(fault_slot, 3) : first_data_symbol(fault_slot, 4);
     sc = user.first_sc() + ((user.comb_offset + user.comb_factor() - (user.first_sc() % user.comb_factor())) % user.comb_factor());
-    env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
-    if (on_pilot) begin
+    if (lost) env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
+    if (on_pilot && both_copies) begin
       expect_record(REC_ECC_PILOT, fault_slot.slot, user.index, 1);
       expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
     end
     fork
       begin
         wait_cycle(symbol_start(fault_slot, sym) - 16);
-        env.progress($sformatf("two-bit error armed for sc %0d of symbol %0d", sc, sym));
-        env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | 32'h6);
+        env.progress($sformatf("two-bit error armed for sc %0d of symbol %0d, %s", sc, sym,
+                               on_pilot && !both_copies ? "main copy" : "both copies"));
+        env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | (both_copies ? 32'h20 : 32'h0) | 32'h6);
       end
     join_none
     finish_fault_test();
     env.axil.rd(REG_CNT_ECC_UNCORR, count);
-    env.progress($sformatf("CNT_ECC_UNCORR %0d", count));
-    if (count != 1) tb_error("uncorrectable count is not 1");
+    env.axil.rd(REG_CNT_ECC_CORR, corrected);
+    env.progress($sformatf("CNT_ECC_UNCORR %0d, CNT_ECC_CORR %0d", count, corrected));
+    if (lost && count != 1) tb_error("uncorrectable count is not 1");
+    if (!lost && (count != 0 || corrected != 1))
+      tb_error("a two-bit error in the main copy of a pilot RE is not corrected from the mirror");
     if (!on_pilot) begin
       int flagged = 0;
       foreach (env.sink.beats[i]) begin
@@ -1203,6 +1210,7 @@ class tb_suite;
       "hard_reset":        test_hard_reset();
       "soft_reset":        test_soft_reset();
       "deadline":          test_deadline();
+      "ecc_pilot_mirror":  test_ecc(1'b1, 1'b0);
       "pilots_2_11":       test_pilots_2_11();
       "late_pilots":       test_late_pilots();
       "pilot_long":        test_symbol_fault(SYMF_LONG, 1'b1);
