@@ -91,23 +91,38 @@ Every test runs these checks when its traffic has drained.
 * Records. The records written to the ring are summed by code, slot and user
   and compared with the records the test expects, with their counts where
   the specification fixes them. An unexpected record fails the test.
-* Sample accounting. The samples sent must equal the equalized samples plus
-  the samples of pilot symbols inside accepted allocations plus CNT_IDLE plus
-  CNT_DROPPED plus the counts of the count records. Tests whose faults abort
-  users report the figures without the check, because the specification does
-  not say where an aborted user's pilot samples are counted.
+* Sample accounting, in every run. Over the run, the samples sent plus
+  those of data symbols that never arrived (missing symbols and the rest of
+  short ones) must equal the equalized samples, the pilot samples, CNT_IDLE,
+  CNT_DROPPED and the counts of the count records (REC_COUNT_NO_JOB left
+  out, because its samples are in CNT_DROPPED too). Per slot, every sample
+  of a data symbol inside an active user's allocation must be equalized or
+  counted in a count record of that slot. An equalized sample is one whose
+  RE has at least one output lane that is not a closing beat, erasures
+  included. A pilot sample is one of a pilot symbol inside an active user's
+  allocation, whether or not the symbol was stored. The counts start again
+  after a hard reset, which clears the counters.
 * Ports. Concurrent assertions in tb_top check that every output is quiet
   in reset and that m_axis_eq, m_axi and the s_axil responses hold their
   payload while stalled. The driver fails the test when s_axis_iq_tready is
   low out of reset.
 * Watchdog. A test that runs past its cycle budget fails.
 
-Fault tests run three slots with the same samples: a fault-free slot, the
-slot with the fault, and a fault-free slot again. The output of every user
-that the fault does not touch must be identical, bit for bit, to the
-fault-free slot, and so must the whole third slot. The fault record latency
-is printed for every fault record as the cycle of its ring write minus the
-cycle stamp of its detection, against the 2,000-cycle bound.
+Fault tests run three slots with the same samples and no reset between
+them: a fault-free slot, the slot with the fault, and a fault-free slot
+again. The output of every user that the fault does not touch must be
+identical, bit for bit, to the fault-free slot, and so must the whole third
+slot. Both are also compared with the model, so a fault that changed an
+untouched user in the same way in every slot would still fail. The beats of
+a symbol that a symbol fault removes for every user are left out of the
+comparison. The latency of every fault record is printed as the cycle of its
+ring write minus the cycle stamp of its detection, and a latency above 2,000
+cycles fails the run. The stamp is the design's own, so this measures the
+record path and not the detection itself.
+
+Flushes (abort_slot, deadline, ring_full, soft_reset) accept REC_COUNT_FLUSHED
+records of the flushed slot without requiring them, and the sample
+accounting then decides whether the counts are right.
 
 Double-precision model
 ----------------------
@@ -212,12 +227,35 @@ Each test is one line of dv/top/runs.txt. Run one with
      - REC_SW_ABORT_USER or REC_SW_ABORT_SLOT, closing beats, next slot
        bit-identical
    * - ecc_data, ecc_pilot
-     - ECC_INJECT mode 2 on a data RE or a pilot RE
+     - ECC_INJECT mode 2 on a data RE, or on both copies of a pilot RE
      - erasure flag and code 255 on exactly one lane, or REC_ECC_PILOT;
        CNT_ECC_UNCORR is 1
    * - ring_full
      - m_axis_eq stalled for two slots
      - REC_RING_FULL, the slot after the stall against the model
+   * - deadline
+     - DEADLINE set to 3,000 cycles and m_axis_eq stalled from symbol 6 of
+       the middle slot until past its deadline
+     - REC_DEADLINE, closing beats, next slot bit-identical
+   * - pilot_long
+     - a pilot symbol 7 beats too long
+     - REC_SYM_LONG, every user equalized as in the fault-free slot
+   * - desc_decerr, pilot_slverr_retry, record_decerr_retry
+     - DECERR on every descriptor beat, and two failures that the retries
+       recover on a user's pilots and on the record ring
+     - REC_DESC_ERROR and REC_NO_JOB, or no record and every output
+       bit-identical
+   * - ecc_pilot_mirror
+     - ECC_INJECT mode 2 on the main copy of a pilot RE
+     - no record, every output bit-identical, CNT_ECC_CORR 1 and
+       CNT_ECC_UNCORR 0
+   * - pilots_2_11
+     - pilots {2, 11} on a 32-PRB carrier, causal bit clear
+     - all scoreboards, with causal hold where the ring need exceeds the
+       build's ring
+   * - late_pilots
+     - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
+     - all scoreboards, no ring-full flush
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -226,8 +264,49 @@ Each test is one line of dv/top/runs.txt. Run one with
        write from the first cycle after reset, then the same slot again
      - the slot after reset bit-identical to the slot before
    * - soft_reset
-     - CTRL bit 1 in mid-slot with the peers running
-     - IRQ_STATUS bit 6, the slot after it bit-identical
+     - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
+     - IRQ_STATUS bit 6, the slot after it bit-identical, records and
+       sample accounting of the flushed slot
+
+Other builds
+------------
+
+The same testbench runs on the reduced and the layout builds, from
+dv/top_reduced and dv/top_layout, whose tb.f selects the build's file list.
+The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Test
+   * - reduced_clean, reduced_back_to_back, reduced_sym_missing,
+       reduced_abort_user, reduced_soft_reset
+     - reduced
+     - clean, back_to_back, sym_missing, abort_user, soft_reset
+   * - layout_clean, layout_backpressure
+     - layout
+     - clean and backpressure, with pilot sets that leave the 8-symbol ring
+       two symbols to spare
+   * - layout_sym_missing
+     - layout
+     - sym_missing
+   * - layout_pilots_2_11
+     - layout
+     - pilots_2_11, whose ring need of 10 exceeds the ring, so the job runs
+       with causal hold
+   * - layout_late_pilots
+     - layout
+     - late_pilots, a known failure (see below)
+
+The ring peak of a pilot set, which the layout runs use to pick their pilot
+sets, is the larger of the ring need of validation and the first pilot
+symbol plus two, because the data symbols before the first pilot wait for it
+in both kinds of time interpolation. The ring need of doc/interface.rst
+leaves those symbols out, so pilots {9, 10, 11, 12} have a need of 2 and run
+bracketed, yet fill the 8-symbol ring. layout_late_pilots shows it and is in
+dv/known_failures.txt. The model follows the interface page as written.
 
 Cover points
 ------------

@@ -16,6 +16,7 @@ typedef struct {
 typedef struct {
   cplx16_t    value;
   logic [7:0] noise;
+  bit         fallback;
 } tb_lane_t;
 
 class tb_chain;
@@ -578,6 +579,7 @@ class tb_chain;
       lane.value.re = 16'(sat((z_re * c + z_im * s + 16384) >>> 15, 16));
       lane.value.im = 16'(sat((z_im * c - z_re * s + 16384) >>> 15, 16));
       lane.noise = noise_code(nv, nv_exp);
+      lane.fallback = w0.fallback || w1.fallback;
       out.push_back(lane);
     end
   endfunction

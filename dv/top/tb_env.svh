@@ -266,9 +266,11 @@ class tb_env;
           model.predict_beats(slot, user, s, received_sc(slot, s), symbol_beats);
           chain.equalize(slot, user, weights, s, received_sc(slot, s), lanes);
           foreach (symbol_beats[b]) begin
+            symbol_beats[b].fallback = 1'b0;
             for (int lane = 0; lane < int'(symbol_beats[b].lanes); lane++) begin
               symbol_beats[b].exact[lane] = lanes[next].value;
               symbol_beats[b].noise[lane] = lanes[next].noise;
+              if (lanes[next].fallback) symbol_beats[b].fallback = 1'b1;
               next++;
             end
             beats.push_back(symbol_beats[b]);
@@ -348,9 +350,10 @@ class tb_env;
     logic [15:0] keep = '0;
     for (int lane = 0; lane < int'(want.lanes); lane++) keep[4*lane+:4] = 4'hF;
     if (got.user.sym != sym_t'(want.sym) || got.user.first_sc != sc_t'(want.first_sc) ||
-        got.keep != keep || got.last != want.last || got.user.aborted || got.user.erasure) begin
+        got.keep != keep || got.last != want.last || got.user.aborted || got.user.erasure ||
+        got.user.fallback != want.fallback) begin
       tb_error($sformatf(
-               "slot %0d user %0d: beat sym %0d sc %0d keep %h last %0d flags %0d%0d%0d, expected sym %0d sc %0d keep %h last %0d",
+               "slot %0d user %0d: beat sym %0d sc %0d keep %h last %0d flags %0d%0d%0d, expected sym %0d sc %0d keep %h last %0d fallback %0d",
                want.slot,
                want.user,
                got.user.sym,
@@ -363,7 +366,8 @@ class tb_env;
                want.sym,
                want.first_sc,
                keep,
-               want.last
+               want.last,
+               want.fallback
                ));
       return;
     end

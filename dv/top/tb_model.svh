@@ -25,6 +25,7 @@ typedef struct {
   cplx_t       ideal[LANES];
   cplx16_t     exact[LANES];
   logic [7:0]  noise[LANES];
+  bit          fallback;
 } tb_beat_t;
 
 // Position classes of an estimate
@@ -37,10 +38,9 @@ class tb_model;
   int unsigned       previous_slot;
   int unsigned       num_antennas;
 
-  // Build limits of this release
-  int unsigned       prb_layer_limit = 1;
-  bit                irc_support     = 1'b0;
-  logic        [7:0] est_support     = 8'b0000_0011;
+  // Receivers and estimators of this release
+  bit                irc_support    = 1'b0;
+  logic        [7:0] est_support    = 8'b0000_0011;
 
   function new();
     num_antennas = TCE_CFG.num_antennas;
@@ -186,31 +186,22 @@ class tb_model;
         end
       end
     end
+    if (user.prb_start != other.prb_start || user.prb_count != other.prb_count)
+      return REJ_UNSUPPORTED;
     return REJ_NONE;
   endfunction
 
+  // Layer load of a user with the accepted users below it that overlap it
   function reject_e check_load(tb_slot slot, tb_user user, int index);
-    int unsigned worst = 0;
-    int unsigned points[$];
-    points.push_back(user.prb_start);
+    int unsigned load = user.layers;
     for (int k = 0; k < index; k++) begin
       tb_user other = slot.users[k];
-      if (other.accepted && other.prb_start >= user.prb_start && other.prb_start < user.prb_start + user.prb_count) begin
-        points.push_back(other.prb_start);
+      if (other.accepted && user.prb_start < other.prb_start + other.prb_count &&
+          other.prb_start < user.prb_start + user.prb_count) begin
+        load += other.layers;
       end
     end
-    foreach (points[i]) begin
-      int unsigned load = user.layers;
-      for (int k = 0; k < index; k++) begin
-        tb_user other = slot.users[k];
-        if (other.accepted && points[i] >= other.prb_start && points[i] < other.prb_start + other.prb_count) begin
-          load += other.layers;
-        end
-      end
-      if (load > worst) worst = load;
-    end
-    if (worst > 4) return REJ_LAYERS;
-    if (worst > prb_layer_limit) return REJ_UNSUPPORTED;
+    if (load > TCE_CFG.num_layers) return REJ_LAYERS;
     return REJ_NONE;
   endfunction
 

@@ -39,8 +39,12 @@ class tb_suite;
     return mask;
   endfunction
 
+  // Symbol period of a test carrier, far shorter than the air interface's 13,166 cycles.
+  // A ring below 20 symbols gets four times the beats, so that back-to-back pilot
+  // passes and their equalization keep up with arrival as they do at air timing.
   function int unsigned period_for(int unsigned carrier_prb);
     int unsigned beats = SC_PER_PRB * carrier_prb * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1);
+    if (TCE_CFG.ring_symbols < 20) return 4 * beats + 64;
     return beats + beats / 4 + 64;
   endfunction
 
@@ -144,8 +148,10 @@ class tb_suite;
     foreach (slot.users[u]) begin
       tb_user user = slot.users[u];
       if (!eligible(user, sym)) continue;
-      for (int sc = int'(user.first_sc()); sc < int'(user.end_sc()) && sc < int'(slot.num_sc()); sc++)
-        covered[sc] = 1'b1;
+      for (
+          int sc = int'(user.first_sc()); sc < int'(user.end_sc()) && sc < int'(slot.num_sc()); sc++
+      )
+      covered[sc] = 1'b1;
     end
   endfunction
 
@@ -318,7 +324,9 @@ class tb_suite;
                    "slot %0d: %0d users, ring need %0d of %0d symbols, %s time interpolation",
                    slot.slot,
                    slot.users.size(),
-                   env.model.ring_need(slot.pilot_mask),
+                   env.model.ring_need(
+                       slot.pilot_mask
+                   ),
                    TCE_CFG.ring_symbols,
                    slot.causal_used ? "causal" : "bracketed"
                    ));
@@ -337,8 +345,12 @@ class tb_suite;
                    "slot %0d: pilots %b, ring need %0d, peak %0d of %0d symbols",
                    slot.slot,
                    slot.pilot_mask,
-                   env.model.ring_need(slot.pilot_mask),
-                   ring_peak(slot.pilot_mask),
+                   env.model.ring_need(
+                       slot.pilot_mask
+                   ),
+                   ring_peak(
+                       slot.pilot_mask
+                   ),
                    TCE_CFG.ring_symbols
                    ));
     end
@@ -620,7 +632,7 @@ class tb_suite;
     while (vif.cycle < cycle) @(posedge vif.clk);
   endtask
 
-  bit     check_latency     = 1'b1;
+  bit     check_latency    = 1'b1;
   tb_slot fault_reference;
   tb_slot fault_slot;
   tb_slot fault_after;
@@ -870,8 +882,12 @@ class tb_suite;
     fork
       begin
         wait_cycle(symbol_start(fault_slot, sym) - 16);
-        env.progress($sformatf("two-bit error armed for sc %0d of symbol %0d, %s", sc, sym,
-                               on_pilot && !both_copies ? "main copy" : "both copies"));
+        env.progress($sformatf(
+                     "two-bit error armed for sc %0d of symbol %0d, %s",
+                     sc,
+                     sym,
+                     on_pilot && !both_copies ? "main copy" : "both copies"
+                     ));
         env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | (both_copies ? 32'h20 : 32'h0) | 32'h6);
       end
     join_none
@@ -1106,7 +1122,8 @@ class tb_suite;
     env.check_estimates = 1'b0;
     env.check_outputs();
     env.compare_twins(fault_reference, fault_after);
-    check_accounting(first_beat_taken ? (env.iq.groups == 2 ? GROUP_ANT : TCE_CFG.num_antennas) : 0);
+    check_accounting(
+        first_beat_taken ? (env.iq.groups == 2 ? GROUP_ANT : TCE_CFG.num_antennas) : 0);
     env.report_figures();
   endtask
 
@@ -1169,55 +1186,55 @@ class tb_suite;
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
-      "clean":             test_clean(2, 32);
-      "back_to_back":      test_clean(4, 24);
-      "backpressure":      test_backpressure();
-      "linear":            test_linear();
-      "selective":         test_selective();
-      "comb_offset":       test_comb_offset();
-      "one_prb":           test_one_prb();
-      "mse_d2":            test_mse(0, realizations);
-      "mse_d4":            test_mse(1, realizations);
-      "mse_d8":            test_mse(2, realizations);
-      "evm":               test_evm(0.0);
-      "evm_timing":        test_evm(2.0e-6);
-      "latency":           test_latency(14'b10_0000_0000_0111);
-      "sym_missing":       test_symbol_fault(SYMF_MISSING, 1'b0);
-      "sym_duplicate":     test_symbol_fault(SYMF_DUPLICATE, 1'b0);
-      "sym_short":         test_symbol_fault(SYMF_SHORT, 1'b0);
-      "sym_long":          test_symbol_fault(SYMF_LONG, 1'b0);
-      "sym_late":          test_symbol_fault(SYMF_LATE, 1'b0);
-      "pilot_missing":     test_symbol_fault(SYMF_MISSING, 1'b1);
-      "pilot_short":       test_symbol_fault(SYMF_SHORT, 1'b1);
-      "pilot_late_sym":    test_symbol_fault(SYMF_LATE, 1'b1);
-      "pilot_duplicate":   test_symbol_fault(SYMF_DUPLICATE, 1'b1);
-      "missing_resize":    test_missing_then_resize();
-      "no_job":            test_no_job();
-      "invalid":           test_invalid();
-      "desc_slverr":       test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
-      "desc_decerr_retry": test_dma_error("descriptor", AXI_RESP_DECERR, 2);
-      "pilot_slverr":      test_dma_error("pilot", AXI_RESP_SLVERR, -1);
-      "pilot_decerr":      test_dma_error("pilot", AXI_RESP_DECERR, -1);
-      "record_slverr":     test_dma_error("record", AXI_RESP_SLVERR, -1);
-      "record_decerr":     test_dma_error("record", AXI_RESP_DECERR, -1);
-      "pilot_late":        test_pilot_late();
-      "abort_user":        test_sw_abort(1'b0);
-      "abort_slot":        test_sw_abort(1'b1);
-      "ecc_data":          test_ecc(1'b0);
-      "ecc_pilot":         test_ecc(1'b1);
-      "ring_full":         test_ring_full();
-      "symbol_ranges":     test_symbol_ranges();
-      "hard_reset":        test_hard_reset();
-      "soft_reset":        test_soft_reset();
-      "deadline":          test_deadline();
-      "ecc_pilot_mirror":  test_ecc(1'b1, 1'b0);
-      "pilots_2_11":       test_pilots_2_11();
-      "late_pilots":       test_late_pilots();
-      "pilot_long":        test_symbol_fault(SYMF_LONG, 1'b1);
-      "desc_decerr":       test_dma_error("descriptor", AXI_RESP_DECERR, -1);
-      "pilot_slverr_retry": test_dma_error("pilot", AXI_RESP_SLVERR, 2);
+      "clean":               test_clean(2, 32);
+      "back_to_back":        test_clean(4, 24);
+      "backpressure":        test_backpressure();
+      "linear":              test_linear();
+      "selective":           test_selective();
+      "comb_offset":         test_comb_offset();
+      "one_prb":             test_one_prb();
+      "mse_d2":              test_mse(0, realizations);
+      "mse_d4":              test_mse(1, realizations);
+      "mse_d8":              test_mse(2, realizations);
+      "evm":                 test_evm(0.0);
+      "evm_timing":          test_evm(2.0e-6);
+      "latency":             test_latency(14'b10_0000_0000_0111);
+      "sym_missing":         test_symbol_fault(SYMF_MISSING, 1'b0);
+      "sym_duplicate":       test_symbol_fault(SYMF_DUPLICATE, 1'b0);
+      "sym_short":           test_symbol_fault(SYMF_SHORT, 1'b0);
+      "sym_long":            test_symbol_fault(SYMF_LONG, 1'b0);
+      "sym_late":            test_symbol_fault(SYMF_LATE, 1'b0);
+      "pilot_missing":       test_symbol_fault(SYMF_MISSING, 1'b1);
+      "pilot_short":         test_symbol_fault(SYMF_SHORT, 1'b1);
+      "pilot_late_sym":      test_symbol_fault(SYMF_LATE, 1'b1);
+      "pilot_duplicate":     test_symbol_fault(SYMF_DUPLICATE, 1'b1);
+      "missing_resize":      test_missing_then_resize();
+      "no_job":              test_no_job();
+      "invalid":             test_invalid();
+      "desc_slverr":         test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
+      "desc_decerr_retry":   test_dma_error("descriptor", AXI_RESP_DECERR, 2);
+      "pilot_slverr":        test_dma_error("pilot", AXI_RESP_SLVERR, -1);
+      "pilot_decerr":        test_dma_error("pilot", AXI_RESP_DECERR, -1);
+      "record_slverr":       test_dma_error("record", AXI_RESP_SLVERR, -1);
+      "record_decerr":       test_dma_error("record", AXI_RESP_DECERR, -1);
+      "pilot_late":          test_pilot_late();
+      "abort_user":          test_sw_abort(1'b0);
+      "abort_slot":          test_sw_abort(1'b1);
+      "ecc_data":            test_ecc(1'b0);
+      "ecc_pilot":           test_ecc(1'b1);
+      "ring_full":           test_ring_full();
+      "symbol_ranges":       test_symbol_ranges();
+      "hard_reset":          test_hard_reset();
+      "soft_reset":          test_soft_reset();
+      "deadline":            test_deadline();
+      "ecc_pilot_mirror":    test_ecc(1'b1, 1'b0);
+      "pilots_2_11":         test_pilots_2_11();
+      "late_pilots":         test_late_pilots();
+      "pilot_long":          test_symbol_fault(SYMF_LONG, 1'b1);
+      "desc_decerr":         test_dma_error("descriptor", AXI_RESP_DECERR, -1);
+      "pilot_slverr_retry":  test_dma_error("pilot", AXI_RESP_SLVERR, 2);
       "record_decerr_retry": test_dma_error("record", AXI_RESP_DECERR, 2);
-      default:             tb_error($sformatf("unknown test %s", test));
+      default:               tb_error($sformatf("unknown test %s", test));
     endcase
   endtask
 
