@@ -916,6 +916,12 @@ all ones and are cleared by reset.
        arms the injection; a read returns the value last written),
        5:4 copy (0 main, 1 mirror, 2 both), 27:16 subcarrier (see Ring
        errors)
+   * - 0x0A0
+     - FSMOOTH_WINDOW
+     - RW
+     - 512
+     - 11:0 DFT smoothing delay window length in units of 1/4096 of the
+       useful symbol time (doc/design/fsmooth.rst gives its use and limits)
 
 Requests that meet
 ------------------

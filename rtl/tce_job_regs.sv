@@ -85,6 +85,7 @@ module tce_job_regs
   logic  [             15:0] rec_rd_ptr_q;
   logic  [              1:0] ecc_mode_q;
   logic  [              1:0] ecc_copy_q;
+  logic  [             11:0] fsmooth_window_q;
   logic                      ecc_armed_q;
   logic                      ecc_arm_pulse_q;
   sc_t                       ecc_sc_q;
@@ -95,7 +96,7 @@ module tce_job_regs
   logic                      irq_q;
 
   // Doorbell queue
-  addr_t                     queue_q         [DOORBELL_DEPTH];
+  addr_t                     queue_q          [DOORBELL_DEPTH];
   logic  [  QUEUE_PTR_W-1:0] queue_wr_ptr_q;
   logic  [  QUEUE_PTR_W-1:0] queue_rd_ptr_q;
   logic  [QUEUE_COUNT_W-1:0] queue_count_q;
@@ -207,6 +208,7 @@ module tce_job_regs
       REG_CNT_JOBS_REJ:    rd_value = jobs_rej_q;
       REG_CNT_DMA_ERR:     rd_value = stat.cnt_dma_err;
       REG_CNT_MIRROR_MISS: rd_value = stat.cnt_mirror_miss;
+      REG_FSMOOTH_WINDOW:  rd_value = 32'(fsmooth_window_q);
       REG_ECC_INJECT: begin
         rd_value[1:0]         = ecc_mode_q;
         rd_value[ECC_ARM_BIT] = ecc_armed_q;
@@ -233,25 +235,26 @@ module tce_job_regs
   // Control and configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q        <= 1'b0;
-      irq_enable_q    <= '0;
-      doorbell_lo_q   <= '0;
-      doorbell_hi_q   <= '0;
-      symbol_period_q <= SYMBOL_PERIOD_RESET;
-      late_margin_q   <= LATE_MARGIN_RESET;
-      deadline_q      <= DEADLINE_RESET;
-      retry_limit_q   <= RETRY_LIMIT_RESET[3:0];
-      timer_slot_q    <= '1;
-      timer_write_q   <= 1'b0;
-      rec_base_lo_q   <= '0;
-      rec_base_hi_q   <= '0;
-      rec_size_q      <= '0;
-      rec_rd_ptr_q    <= '0;
-      ecc_mode_q      <= '0;
-      ecc_copy_q      <= '0;
-      ecc_armed_q     <= 1'b0;
-      ecc_arm_pulse_q <= 1'b0;
-      ecc_sc_q        <= '0;
+      enable_q         <= 1'b0;
+      irq_enable_q     <= '0;
+      doorbell_lo_q    <= '0;
+      doorbell_hi_q    <= '0;
+      symbol_period_q  <= SYMBOL_PERIOD_RESET;
+      late_margin_q    <= LATE_MARGIN_RESET;
+      deadline_q       <= DEADLINE_RESET;
+      retry_limit_q    <= RETRY_LIMIT_RESET[3:0];
+      timer_slot_q     <= '1;
+      timer_write_q    <= 1'b0;
+      rec_base_lo_q    <= '0;
+      rec_base_hi_q    <= '0;
+      rec_size_q       <= '0;
+      rec_rd_ptr_q     <= '0;
+      ecc_mode_q       <= '0;
+      ecc_copy_q       <= '0;
+      fsmooth_window_q <= FSMOOTH_WINDOW_RESET;
+      ecc_armed_q      <= 1'b0;
+      ecc_arm_pulse_q  <= 1'b0;
+      ecc_sc_q         <= '0;
     end else begin
       timer_write_q   <= 1'b0;
       ecc_arm_pulse_q <= 1'b0;
@@ -310,6 +313,9 @@ module tce_job_regs
             if (w_strb_q[3]) begin
               ecc_sc_q[SC_W-1:8] <= w_data_q[16+SC_W-1:24];
             end
+          end
+          REG_FSMOOTH_WINDOW: begin
+            fsmooth_window_q <= 12'(merge(32'(fsmooth_window_q), w_data_q, wr_mask));
           end
           default:           ;
         endcase
@@ -451,6 +457,7 @@ module tce_job_regs
     ctrl.rec_rd_ptr       = rec_rd_ptr_q;
     ctrl.ecc_inject_mode  = ecc_mode_q;
     ctrl.ecc_inject_copy  = ecc_copy_q;
+    ctrl.fsmooth_window   = fsmooth_window_q;
     ctrl.ecc_inject_sc    = ecc_sc_q;
     ctrl.ecc_inject_arm   = ecc_arm_pulse_q;
   end

@@ -757,6 +757,7 @@ package tce_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_JOBS_REJ = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DMA_ERR = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_MIRROR_MISS = 12'h084;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FSMOOTH_WINDOW = 12'h0A0;
 
   localparam logic [31:0] TCE_ID_VALUE = 32'h5443_4501;
 
@@ -795,6 +796,7 @@ package tce_pkg;
     logic [1:0]  ecc_inject_copy;
     sc_t         ecc_inject_sc;
     logic        ecc_inject_arm;
+    logic [11:0] fsmooth_window;
   } tce_ctrl_t;
 
   // ECC_INJECT copy codes

@@ -39,6 +39,7 @@
 #define TCE_REG_CNT_DMA_ERR    0x080u
 #define TCE_REG_CNT_MIRROR_MISS 0x084u
 #define TCE_REG_ECC_INJECT     0x090u
+#define TCE_REG_FSMOOTH_WINDOW 0x0A0u
 
 /* Reset values */
 #define TCE_SLOT_TIMER_RESET    0xFFu
@@ -46,6 +47,7 @@
 #define TCE_LATE_MARGIN_RESET   2048u
 #define TCE_DEADLINE_RESET      53000u
 #define TCE_RETRY_LIMIT_RESET   2u
+#define TCE_FSMOOTH_WINDOW_RESET 512u
 
 /* CTRL */
 #define TCE_CTRL_ENABLE     (1u << 0)
