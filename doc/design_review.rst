@@ -53,7 +53,7 @@ Plan review
      - Each port's timing ramp is removed before the segment mean and
        restored per output lane in tce_eq, and the spread left in a segment
        is added to its noise.
-     - evm_timing, a known failure: -12.0 dB against -40 dB with offsets up to 2 us (see the known issues). evm passes at -81.9 dB without offset.
+     - evm_timing, a known failure: -10.4 dB against -40 dB with offsets up to 2 us (see the known issues). evm passes at -81.5 dB without offset.
    * - With pilots {2, 11} an 8-symbol ring filled with waiting data symbols,
        and the arriving pilot symbol was dropped.
      - Serious
@@ -98,7 +98,7 @@ Plan review
      - Serious
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
-     - latency covers {0, 1, 2, 13} with linear interpolation (28,904 cycles). The other pilot sets and DFT smoothing are not yet covered, because the DFT engines are not on main.
+     - latency covers {0, 1, 2, 13} with linear interpolation (28,908 cycles). The other pilot sets and DFT smoothing are not yet covered, because the DFT engines are not on main.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -147,7 +147,7 @@ Second review
      - Each port's timing offset is fixed at its first pilot symbol of the
        slot and used unchanged for the rest of it.
      - stats_seed1 and stats_seed5 (a later pilot symbol does not change the
-       stored ramp). evm_timing still fails at -12.0 dB, because the ramp
+       stored ramp). evm_timing still fails at -10.4 dB, because the ramp
        removal before estimation is not on main.
    * - Four ports on one offset at comb 8 leave a two-PRB segment with three
        pilot REs for four unknowns, and one port on one PRB at comb 8 has one
@@ -166,7 +166,7 @@ Second review
      - Four tce_dft instances, and a budget worked out in the equalizer's
        order.
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
-       linear interpolation (28,904 cycles). Not yet covered with DFT
+       linear interpolation (28,908 cycles). Not yet covered with DFT
        smoothing or four layers, which are not on main.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.

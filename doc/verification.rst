@@ -344,11 +344,10 @@ covergroups, so a change of a generator can lose one without a failure.
 Results
 -------
 
-The table gives the last run of each test on the default build, with the
-seeds of runs.txt, from ``make test`` on a clean clone of the final tree.
-Five runs of dv/top_reduced repeat clean, back_to_back, sym_missing,
-abort_user and soft_reset on the reduced build, and pass. The layout build
-was not run at the top level. Every output lane and every estimate compared in these runs was
+The table gives the last run of each top-level test, with the seeds of the
+runs.txt files, from ``python3 scripts/regress.py`` over every run of
+dv/top, dv/top_reduced and dv/top_layout on the tree of this page. Every
+output lane and every estimate compared in the passing runs was
 bit-identical to the model.
 
 .. list-table::
@@ -359,59 +358,69 @@ bit-identical to the model.
      - Figures
    * - clean, back_to_back, backpressure, comb_offset, one_prb, selective
      - pass
-     - all lanes, noise codes and estimates bit-exact
+     - all lanes, noise codes, flags and estimates bit-exact
    * - linear
      - pass
      - every estimate within 4 LSB of the line, extrapolated ones included
-   * - mse_d2
+   * - mse_d2, mse_d4, mse_d8
      - pass
-     - 0.999, 0.996 and 1.007 of theory (pilot, interpolated, extrapolated)
-   * - mse_d4
-     - pass
-     - 0.985, 0.983 and 0.984 of theory
-   * - mse_d8
-     - pass
-     - 0.991, 0.983 and 0.999 of theory
+     - each term within 2% of theory (see below)
    * - evm
      - pass
-     - EVM -81.9 dB
+     - EVM -81.5 dB
    * - evm_timing
      - fails (known)
-     - EVM -12.0 dB with offsets up to 2 us
+     - EVM -10.4 dB with offsets up to 2 us
    * - latency
      - pass
-     - 28,904 cycles from the last input beat to the last output beat at
+     - 28,908 cycles from the last input beat to the last output beat at
        273 PRBs, 8 antennas, 16 single-layer users, pilots {0, 1, 2, 13},
        against 53,000
-   * - sym_missing, sym_duplicate, sym_short, sym_long
-     - pass
-     - records and counts as specified, unaffected symbols bit-identical
-   * - sym_late
-     - pass
-     - samples inside active allocations counted in REC_COUNT_SYMBOL only
-   * - pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate,
+   * - sym_missing, sym_duplicate, sym_short, sym_long, sym_late,
+       pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate,
        missing_resize, no_job, invalid
      - pass
-     - next slot bit-identical
-   * - desc_slverr, desc_decerr_retry, record_slverr, record_decerr
+     - records and counts as specified, sample accounting closed, other
+       users and the next slot bit-identical
+   * - pilot_long
+     - fails (known)
+     - a third of the estimates of the long pilot symbol are lost and the
+       slot stalls until a ring-full flush
+   * - desc_slverr, desc_decerr, desc_decerr_retry, pilot_slverr,
+       pilot_decerr, pilot_slverr_retry, record_slverr, record_decerr,
+       record_decerr_retry
      - pass
      - a failed record write is written after the ring is writable again
-   * - pilot_slverr, pilot_decerr
+   * - pilot_late, abort_user, ecc_data, ecc_pilot, symbol_ranges,
+       hard_reset
      - pass
-     - REC_PILOT_ERROR, user aborted and the others bit-identical
-   * - pilot_late, abort_user, abort_slot, ecc_data, ecc_pilot, ring_full
+     - other users and the next slot bit-identical, sample accounting
+       closed
+   * - abort_slot, deadline, ring_full, soft_reset
+     - fail (known)
+     - records, closing beats and the next slot as specified; the sample
+       accounting of the flushed slot misses every sample that the flush
+       removed
+   * - ecc_pilot_mirror
+     - fails (known)
+     - the user is aborted with REC_ECC_PILOT, because the mirror is not
+       built
+   * - reduced_clean, reduced_back_to_back, reduced_sym_missing,
+       reduced_abort_user
      - pass
-     - other users and the next slot bit-identical
-   * - symbol_ranges
+     - as on the default build
+   * - reduced_soft_reset
+     - fails (known)
+     - as soft_reset
+   * - layout_clean, layout_backpressure, layout_sym_missing,
+       layout_pilots_2_11
      - pass
-     - every sample in exactly one place
-   * - hard_reset, soft_reset
-     - pass
-     - a beat and a register read taken in the first cycle after the hard
-       reset, a doorbell right after the soft reset, and the slot after the
-       reset bit-identical to the slot before
+     - as on the default build, with causal hold for pilots {2, 11}
+   * - layout_late_pilots
+     - fails (known)
+     - REC_RING_FULL in the first slot
 
-Every fault record of these runs was written within 31 cycles of its
+Every fault record of these runs was written within 34 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which
 wait on purpose until the ring is writable again.
 

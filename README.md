@@ -88,11 +88,11 @@ doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 28,904 cycles | `make test` (run `latency`) |
+| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 28,908 cycles | `make test` (run `latency`) |
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 1.5% over 20,480 realizations a comb factor; CI runs 2,048 | `make mse-full` (runs `mse_d2`, `mse_d4`, `mse_d8` of `make test` with fewer) |
-| Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.9 dB | `make test` (run `evm`) |
-| Same with timing offsets up to 2 us | below -40 dB | -12.0 dB, a miss | `make test` (run `evm_timing`) |
-| Fault record latency after detection | 2,000 cycles | 31 cycles at most | `make test` (fault runs) |
+| Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.5 dB | `make test` (run `evm`) |
+| Same with timing offsets up to 2 us | below -40 dB | -10.4 dB, a miss | `make test` (run `evm_timing`) |
+| Fault record latency after detection | 2,000 cycles | 34 cycles at most | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
 
 Every output lane and every channel estimate compared at the top level is
@@ -117,12 +117,23 @@ Features of the requirements that are not built yet:
 
 Failing or missing checks:
 
-- `evm_timing` fails: with timing offsets up to 2 us the EVM is -12.0 dB.
+- `evm_timing` fails: with timing offsets up to 2 us the EVM is -10.4 dB.
   The design interpolates the LS estimates with the timing ramp still on them
   and removes the ramp only from the segment mean. The fix is to remove the
   ramp before interpolation.
 - Samples that a flush removes are not counted in a REC_COUNT_FLUSHED record,
-  so the sample accounting does not close for a flushed slot.
+  so the sample accounting does not close for a flushed slot: `abort_slot`,
+  `deadline`, `ring_full`, `soft_reset` and `reduced_soft_reset` fail on that
+  check alone.
+- `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
+  estimates and stalls the rest of its slot until a ring-full flush.
+- `layout_late_pilots` fails: the ring need of validation leaves out the data
+  symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
+  8-symbol ring of the layout build.
+- `ecc_pilot_mirror` fails because the pilot mirror of tce_ring is not built
+  yet, so a two-bit error in the main copy of a pilot RE aborts the user.
+- Fault record latency is measured from the design's own detection stamp, so
+  a detection that came late would not be seen by that figure.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
   fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
   by 35 ps in tce_ras (an address adder between ports). tce_solve, which
@@ -143,9 +154,8 @@ Failing or missing checks:
   as cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles, which is
   short next to a slot, and cover tce_ingress, tce_job and tce_finterp only.
-- The layout build is linted and its ring, ingress and equalizer unit tests
-  run, but no top-level test runs on it. A layout-build run with pilots
-  {2, 11} (ring need and causal hold) has not been written.
+- Report writes and LMMSE bank reads have no SLVERR or DECERR run, because
+  neither client is built.
 - A segment shared by users on one comb (review findings 1 and 15, and the
   second review's uncorrectable pilot case) waits for the IRC path.
 - tce_stats can stall if the channel estimates of two ports of one segment
