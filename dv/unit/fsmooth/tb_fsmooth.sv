@@ -1,0 +1,1153 @@
+// DFT smoothing testbench
+
+// The model computes in int, longint and real and passes narrow values as int
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off REALCVT */
+/* verilator lint_off VARHIDDEN */
+
+package tb_fsmooth_pkg;
+  import tce_pkg::*;
+  import tce_fsmooth_table_pkg::*;
+  import tce_fsmooth_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int MAX_TAPS = 6;
+
+  // Random numbers
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gaussian();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  function automatic int round_int(real value);
+    return (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+  endfunction
+
+  function automatic int sat16(int value);
+    return (value > 32767) ? 32767 : ((value < -32768) ? -32768 : value);
+  endfunction
+
+  // One user of a pass, with the channel of each port
+  class fs_user;
+    int  user;
+    int  prb_start;
+    int  prb_count;
+    int  comb;
+    int  offset;
+    int  layers;
+    int  cshift    [       4];
+    int  cover_bit [       4];
+    int  phase_step[       4];
+    int  num_taps;
+    real tap_delay [MAX_TAPS];
+    real gain_re   [       4] [MAX_TAPS][MAX_ANT];
+    real gain_im   [       4] [MAX_TAPS][MAX_ANT];
+
+    function new(int user, int prb_start, int prb_count, int comb, int offset, int layers);
+      this.user      = user;
+      this.prb_start = prb_start;
+      this.prb_count = prb_count;
+      this.comb      = comb;
+      this.offset    = offset;
+      this.layers    = layers;
+      for (int p = 0; p < 4; p++) begin
+        cshift[p]     = 0;
+        cover_bit[p]  = 0;
+        phase_step[p] = 0;
+      end
+      random_channel(0.25);
+    endfunction
+
+    // Draw a short multipath channel, taps in samples of 1/4096 symbol
+    function void random_channel(real amplitude);
+      real power [MAX_TAPS];
+      real total;
+      num_taps = 4;
+      tap_delay[0] = 0.0;
+      tap_delay[1] = 13.5;
+      tap_delay[2] = 23.3;
+      tap_delay[3] = 50.0;
+      power[0] = 1.0;
+      power[1] = 0.2;
+      power[2] = 0.1;
+      power[3] = 0.05;
+      total = 1.35;
+      for (int p = 0; p < 4; p++) begin
+        for (int t = 0; t < num_taps; t++) begin
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real scale;
+            scale = amplitude * $sqrt(power[t] / total / 2.0);
+            gain_re[p][t][a] = scale * gaussian();
+            gain_im[p][t][a] = scale * gaussian();
+          end
+        end
+      end
+    endfunction
+
+    // Make the channel flat and equal on every antenna
+    function void flat_channel(real amplitude);
+      num_taps = 1;
+      tap_delay[0] = 0.0;
+      for (int p = 0; p < 4; p++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          gain_re[p][0][a] = amplitude;
+          gain_im[p][0][a] = 0.0;
+        end
+      end
+    endfunction
+
+    function int shift(int p);
+      return (cshift[p] + 4 * cover_bit[p]) % 8;
+    endfunction
+
+    // Ramp-free channel of a port at one subcarrier, full scale 1.0
+    function void channel(int p, int a, int sc, output real re, output real im);
+      re = 0.0;
+      im = 0.0;
+      for (int t = 0; t < num_taps; t++) begin
+        real angle;
+        angle = -2.0 * PI * real'(sc) * tap_delay[t] / 4096.0;
+        re += gain_re[p][t][a] * $cos(angle) - gain_im[p][t][a] * $sin(angle);
+        im += gain_re[p][t][a] * $sin(angle) + gain_im[p][t][a] * $cos(angle);
+      end
+    endfunction
+
+    function user_cfg_t make_cfg();
+      user_cfg_t cfg;
+      cfg = '0;
+      cfg.valid = 1'b1;
+      cfg.reject = REJ_NONE;
+      cfg.prb_start = prb_t'(prb_start);
+      cfg.prb_count = prb_t'(prb_count);
+      cfg.layers = 3'(layers);
+      cfg.comb = (comb == 2) ? COMB_2 : ((comb == 4) ? COMB_4 : COMB_8);
+      cfg.comb_offset = 3'(offset);
+      for (int p = 0; p < 4; p++) begin
+        cfg.cshift[p] = 4'(cshift[p]);
+        cfg.cover_code[p] = cover_bit[p][0];
+      end
+      cfg.est_policy  = EST_DFT;
+      cfg.pilot_count = (SC_W + 1)'(pilot_count());
+      return cfg;
+    endfunction
+
+    function int first_pilot();
+      int alloc_first;
+      alloc_first = 12 * prb_start;
+      return alloc_first + (((offset - alloc_first) % comb) + comb) % comb;
+    endfunction
+
+    function int pilot_count();
+      int alloc_end;
+      alloc_end = 12 * (prb_start + prb_count);
+      return (alloc_end - first_pilot() + comb - 1) / comb;
+    endfunction
+  endclass
+
+  // Comb group: users on the same PRBs and comb offset
+  class fs_group;
+    fs_user users       [ $];
+    int     mask;
+    int     comb;
+    int     offset;
+    int     alloc_first;
+    int     alloc_end;
+    int     first_sc;
+    int     pilots;
+    int     z_re        [ ]  [MAX_ANT];
+    int     z_im        [ ]  [MAX_ANT];
+    bit     fault       [];
+  endclass
+
+  // Expected estimate of one subcarrier
+  typedef struct {
+    int  sc;
+    bit  first;
+    bit  last;
+    bit  fault;
+    real re[MAX_ANT];
+    real im[MAX_ANT];
+    real true_re[MAX_ANT];
+    real true_im[MAX_ANT];
+  } fs_expect_t;
+
+  // One pass: its users, groups and input beats
+  class fs_pass;
+    int        ctx;
+    int        pidx;
+    int        sym;
+    int        window;
+    real       noise;
+    fs_user    users    [$];
+    fs_group   groups   [$];
+    comb_seq_t beats    [$];
+    int        fault_sc;
+
+    function new(int ctx, int window);
+      this.ctx    = ctx;
+      this.pidx   = 1;
+      this.sym    = 5;
+      this.window = window;
+      this.noise  = 0.0;
+      this.fault_sc = -1;
+    endfunction
+
+    // Group the users and generate the comb sequences
+    function void build();
+      groups.delete();
+      foreach (users[i]) begin
+        fs_group found;
+        found = null;
+        foreach (groups[g]) begin
+          if (groups[g].comb == users[i].comb && groups[g].offset == users[i].offset
+              && groups[g].alloc_first == 12 * users[i].prb_start
+              && groups[g].alloc_end == 12 * (users[i].prb_start + users[i].prb_count)) begin
+            found = groups[g];
+          end
+        end
+        if (found == null) begin
+          found             = new();
+          found.mask        = 0;
+          found.comb        = users[i].comb;
+          found.offset      = users[i].offset;
+          found.alloc_first = 12 * users[i].prb_start;
+          found.alloc_end   = 12 * (users[i].prb_start + users[i].prb_count);
+          found.first_sc    = users[i].first_pilot();
+          found.pilots      = users[i].pilot_count();
+          groups.push_back(found);
+        end
+        found.users.push_back(users[i]);
+        found.mask |= 1 << users[i].user;
+      end
+      foreach (groups[g]) begin
+        groups[g].users.sort() with (item.user);
+        groups[g].z_re  = new[groups[g].pilots];
+        groups[g].z_im  = new[groups[g].pilots];
+        groups[g].fault = new[groups[g].pilots];
+        for (int k = 0; k < groups[g].pilots; k++) begin
+          int sc;
+          sc = groups[g].first_sc + k * groups[g].comb;
+          groups[g].fault[k] = (sc == fault_sc);
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real re;
+            real im;
+            re = noise / $sqrt(2.0) * gaussian();
+            im = noise / $sqrt(2.0) * gaussian();
+            foreach (groups[g].users[i]) begin
+              fs_user u;
+              u = groups[g].users[i];
+              for (int p = 0; p < u.layers; p++) begin
+                real h_re;
+                real h_im;
+                real angle;
+                real r_re;
+                real r_im;
+                u.channel(p, a, sc, h_re, h_im);
+                angle = 2.0 * PI * (real'(u.phase_step[p]) * real'(sc) / 65536.0 +
+                                    real'((u.shift(p) * k) % 8) / 8.0);
+                r_re = h_re * $cos(angle) - h_im * $sin(angle);
+                r_im = h_re * $sin(angle) + h_im * $cos(angle);
+                re += r_re;
+                im += r_im;
+              end
+            end
+            groups[g].z_re[k][a] = sat16(round_int(re * 32768.0));
+            groups[g].z_im[k][a] = sat16(round_int(im * 32768.0));
+          end
+        end
+      end
+      make_beats();
+    endfunction
+
+    // Interleave the groups in subcarrier order, one pilot RE a beat
+    function void make_beats();
+      int last_index;
+      beats.delete();
+      for (int sc = 0; sc < MAX_SC; sc++) begin
+        foreach (groups[g]) begin
+          int k;
+          if (sc >= groups[g].first_sc && sc < groups[g].alloc_end
+              && ((sc - groups[g].first_sc) % groups[g].comb) == 0) begin
+            comb_seq_t beat;
+            k          = (sc - groups[g].first_sc) / groups[g].comb;
+            beat       = '0;
+            beat.ctx   = ctx_t'(ctx);
+            beat.pidx  = pidx_t'(pidx);
+            beat.sym   = sym_t'(sym);
+            beat.users = MAX_USERS'(groups[g].mask);
+            beat.sc    = sc_t'(sc);
+            beat.first = (k == 0);
+            beat.last  = (k == groups[g].pilots - 1);
+            beat.fault = groups[g].fault[k];
+            for (int a = 0; a < MAX_ANT; a++) begin
+              beat.z[a].re = 16'(groups[g].z_re[k][a]);
+              beat.z[a].im = 16'(groups[g].z_im[k][a]);
+            end
+            beats.push_back(beat);
+          end
+        end
+      end
+      last_index = beats.size() - 1;
+      beats[last_index].pass_last = 1'b1;
+    endfunction
+
+    function ctx_cfg_t make_ctx();
+      ctx_cfg_t cfg;
+      cfg = '0;
+      cfg.valid = 1'b1;
+      cfg.loaded = 1'b1;
+      cfg.carrier_prb = prb_t'(MAX_PRB);
+      cfg.num_users = 5'(users.size());
+      foreach (users[i]) begin
+        cfg.users[users[i].user] = users[i].make_cfg();
+      end
+      return cfg;
+    endfunction
+
+    function port_timing_tab_t add_timing(port_timing_tab_t timing);
+      foreach (users[i]) begin
+        for (int p = 0; p < users[i].layers; p++) begin
+          timing[ctx][users[i].user][p].valid = 1'b1;
+          timing[ctx][users[i].user][p].phase_step = phase_t'(users[i].phase_step[p]);
+        end
+      end
+      return timing;
+    endfunction
+  endclass
+
+  // Double-precision model of the smoothing, written from the design page
+  class fs_model;
+    fs_expect_t expected[int]     [$];
+    int         fallback_masks[$];
+    real        noise_term;
+    int         noise_points;
+
+    function fs_expect_t take(int key);
+      return expected[key].pop_front();
+    endfunction
+
+    function int take_fallback();
+      return fallback_masks.pop_front();
+    endfunction
+
+    function int comb_log2(int comb);
+      return (comb == 2) ? 1 : ((comb == 4) ? 2 : 3);
+    endfunction
+
+    function band_t plan(int comb, int prb_count);
+      return band_lookup((comb == 2) ? COMB_2 : ((comb == 4) ? COMB_4 : COMB_8), prb_t'(prb_count));
+    endfunction
+
+    function int mirror(int k, int pilots);
+      int index;
+      if (k < 0) begin
+        index = -k;
+        if (index > pilots - 1) index = pilots - 1;
+      end else if (k > pilots - 1) begin
+        index = 2 * (pilots - 1) - k;
+        if (index < 0) index = 0;
+      end else begin
+        index = k;
+      end
+      return index;
+    endfunction
+
+    function int round16(longint value);
+      return int'((value + 32768) >>> 16);
+    endfunction
+
+    function void run(fs_pass pass);
+      expected.delete();
+      fallback_masks.delete();
+      noise_term   = 0.0;
+      noise_points = 0;
+      foreach (pass.groups[g]) begin
+        model_group(pass, pass.groups[g]);
+      end
+    endfunction
+
+    function void model_group(fs_pass pass, fs_group group);
+      band_t band;
+      int    comb_shift;
+      int    idft_points;
+      int    fwd_points;
+      int    spacing;
+      int    window;
+      int    length;
+      int    pre;
+      int    shifts[$];
+      band       = plan(group.comb, (group.alloc_end - group.alloc_first) / 12);
+      comb_shift = comb_log2(group.comb);
+      if (band.count == 0) begin
+        fallback_masks.push_back(group.mask);
+        return;
+      end
+      idft_points = int'(band.points);
+      fwd_points  = idft_points * group.comb;
+      foreach (group.users[i]) begin
+        for (int p = 0; p < group.users[i].layers; p++) begin
+          shifts.push_back(group.users[i].shift(p));
+        end
+      end
+      spacing = 8;
+      foreach (shifts[i]) begin
+        foreach (shifts[j]) begin
+          if (j > i) begin
+            int distance;
+            distance = ((shifts[i] - shifts[j]) % 8 + 8) % 8;
+            if (distance < spacing) spacing = distance;
+            if (8 - distance < spacing) spacing = 8 - distance;
+          end
+        end
+      end
+      if (spacing == 0) spacing = 1;
+      window = (512 * spacing) >> comb_shift;
+      if (pass.window < window) window = pass.window;
+      length = (fwd_points * window) >> 12;
+      if (length < 1) length = 1;
+      pre = length >> 2;
+      noise_term = real'(length) / real'(idft_points);
+
+      for (int b = 0; b < int'(band.count); b++) begin
+        int start;
+        int keep_first;
+        int keep_end;
+        int first_sc;
+        real h_re[][MAX_ANT];
+        real h_im[][MAX_ANT];
+        real tw_re[];
+        real tw_im[];
+        start = (b == 1) ? int'(band.start1) : int'(band.start0);
+        keep_first = group.alloc_first + ((b == 1) ? int'(band.split) : 0);
+        keep_end = (b == 0 && band.count == 2) ? group.alloc_first + int'(band.split)
+            : group.alloc_end;
+        first_sc = group.first_sc + start * group.comb;
+
+        // Extend at both edges and take the IDFT of every antenna
+        h_re = new[idft_points];
+        h_im = new[idft_points];
+        tw_re = new[idft_points];
+        tw_im = new[idft_points];
+        for (int m = 0; m < idft_points; m++) begin
+          tw_re[m] = $cos(2.0 * PI * m / idft_points);
+          tw_im[m] = $sin(2.0 * PI * m / idft_points);
+        end
+        for (int m = 0; m < idft_points; m++) begin
+          for (int a = 0; a < MAX_ANT; a++) begin
+            h_re[m][a] = 0.0;
+            h_im[m][a] = 0.0;
+          end
+        end
+        for (int i = 0; i < idft_points; i++) begin
+          int k;
+          k = mirror(start + i, group.pilots);
+          for (int m = 0; m < idft_points; m++) begin
+            int w;
+            w = int'((longint'(i) * m) % idft_points);
+            for (int a = 0; a < MAX_ANT; a++) begin
+              h_re[m][a] += group.z_re[k][a] * tw_re[w] - group.z_im[k][a] * tw_im[w];
+              h_im[m][a] += group.z_re[k][a] * tw_im[w] + group.z_im[k][a] * tw_re[w];
+            end
+          end
+        end
+
+        // Window each port and transform it back
+        begin
+          int port_index;
+          port_index = 0;
+          foreach (group.users[i]) begin
+            fs_user u;
+            u = group.users[i];
+            for (int p = 0; p < u.layers; p++) begin
+              model_port(u, p, group, idft_points, fwd_points, comb_shift, length, pre, first_sc,
+                         keep_first, keep_end, h_re, h_im);
+            end
+          end
+        end
+      end
+    endfunction
+
+    function void model_port(fs_user u, int p, fs_group group, int idft_points, int fwd_points,
+                             int comb_shift, int length, int pre, int first_sc, int keep_first,
+                             int keep_end, ref real h_re[][MAX_ANT], ref real h_im[][MAX_ANT]);
+      int step;
+      int neg_step;
+      int neg_comb_step;
+      int fwd_delay;
+      int inv_delay;
+      int code_bins;
+      int window_start;
+      int inv_base;
+      int key;
+      real fw_re[];
+      real fw_im[];
+      bit any_fault;
+      step          = u.phase_step[p];
+      neg_step      = (-step) & 16'hFFFF;
+      neg_comb_step = ((-step) << comb_shift) & 16'hFFFF;
+      fwd_delay     = round16(longint'(fwd_points) * neg_step);
+      if (fwd_delay >= fwd_points) fwd_delay = 0;
+      inv_delay = round16(longint'(idft_points) * neg_comb_step);
+      if (inv_delay >= idft_points) inv_delay = 0;
+      code_bins    = u.shift(p) * (idft_points / 8);
+      window_start = fwd_delay - pre;
+      if (window_start < 0) window_start += fwd_points;
+      inv_base = inv_delay - pre - code_bins;
+      while (inv_base < 0) inv_base += idft_points;
+      key = u.user * 4 + p;
+      any_fault = 0;
+      foreach (group.fault[k]) any_fault |= group.fault[k];
+      fw_re = new[fwd_points];
+      fw_im = new[fwd_points];
+      for (int m = 0; m < fwd_points; m++) begin
+        fw_re[m] = $cos(2.0 * PI * m / fwd_points);
+        fw_im[m] = -$sin(2.0 * PI * m / fwd_points);
+      end
+      for (int n = 0; n < fwd_points; n++) begin
+        int sc;
+        fs_expect_t item;
+        sc = first_sc + n;
+        if (sc < keep_first || sc >= keep_end) continue;
+        item.sc    = sc;
+        item.first = (sc == group.alloc_first);
+        item.last  = (sc == group.alloc_end - 1);
+        item.fault = any_fault;
+        for (int a = 0; a < MAX_ANT; a++) begin
+          real sum_re;
+          real sum_im;
+          real angle;
+          int  phase;
+          int  index;
+          sum_re = 0.0;
+          sum_im = 0.0;
+          for (int d = 0; d < length; d++) begin
+            int position;
+            int delay;
+            int w;
+            position = (window_start + d) % fwd_points;
+            delay    = (inv_base + d) % idft_points;
+            w        = int'((longint'(position) * n) % fwd_points);
+            sum_re += h_re[delay][a] * fw_re[w] - h_im[delay][a] * fw_im[w];
+            sum_im += h_re[delay][a] * fw_im[w] + h_im[delay][a] * fw_re[w];
+          end
+          sum_re = sum_re / idft_points;
+          sum_im = sum_im / idft_points;
+          phase = int'((longint'(step) * sc) & 16'hFFFF);
+          index = ((phase + 32) >> 6) % 1024;
+          angle = 2.0 * PI * index / 1024.0;
+          item.re[a] = sum_re * $cos(angle) + sum_im * $sin(angle);
+          item.im[a] = sum_im * $cos(angle) - sum_re * $sin(angle);
+          begin
+            real t_re;
+            real t_im;
+            u.channel(p, a, sc, t_re, t_im);
+            item.true_re[a] = t_re * 32768.0;
+            item.true_im[a] = t_im * 32768.0;
+          end
+        end
+        expected[key].push_back(item);
+      end
+    endfunction
+  endclass
+
+endpackage
+
+module tb_fsmooth;
+  import tce_pkg::*;
+  import tce_fsmooth_table_pkg::*;
+  import tce_fsmooth_pkg::*;
+  import tb_fsmooth_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 4000000;
+  localparam int MAX_ERROR_LSB = 24;
+  localparam real RMS_ERROR_LSB = 4.0;
+  localparam real NOISE_TOLERANCE = 0.05;
+
+  logic                                clk;
+  logic                                rst_n;
+  ctx_cfg_t          [    NUM_CTX-1:0] ctx_cfg;
+  logic              [    NUM_CTX-1:0] ctx_flush;
+  port_timing_tab_t                    port_timing;
+  logic              [FS_WINDOW_W-1:0] window_len;
+  logic                                seq_valid;
+  logic                                seq_ready;
+  comb_seq_t                           seq;
+  logic                                chan_est_valid;
+  logic                                chan_est_ready;
+  chan_est_t                           chan_est;
+  logic                                fallback_valid;
+  fsmooth_fallback_t                   fallback;
+  logic                                sat_event;
+  logic              [    NUM_CTX-1:0] busy;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  tce_fsmooth #(
+      .CFG(TCE_CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .port_timing   (port_timing),
+      .window_len    (window_len),
+      .seq_valid     (seq_valid),
+      .seq_ready     (seq_ready),
+      .seq           (seq),
+      .chan_est_valid(chan_est_valid),
+      .chan_est_ready(chan_est_ready),
+      .chan_est      (chan_est),
+      .fallback_valid(fallback_valid),
+      .fallback      (fallback),
+      .sat_event     (sat_event),
+      .busy          (busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Scoreboard
+  // --------------------------------------------------------------------------
+  fs_model model;
+  string   test_name;
+  int      errors;
+  int      max_reports = 20;
+  int      outputs_seen;
+  int      fallbacks_seen;
+  longint  cycle = 0;
+  longint  pass_start_cycle;
+  longint  last_input_cycle;
+  longint  first_output_cycle;
+  longint  last_output_cycle;
+  real     error_sum;
+  longint  error_count;
+  int      error_peak;
+  real     true_error_sum;
+  longint  true_error_count;
+  real     noise_sum;
+  longint  noise_count;
+  bit      checking;
+  int      ready_percent;
+  int      gap_percent;
+  int      last_prb_seen;
+  bit      quiet_after_flush;
+  ctx_t    model_ctx;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= max_reports) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // Check every estimate against the model
+  always @(posedge clk) begin
+    if (rst_n && chan_est_valid && chan_est_ready) begin
+      int key;
+      key = int'(chan_est.user) * 4 + int'(chan_est.port);
+      outputs_seen++;
+      if (first_output_cycle < 0) first_output_cycle = cycle;
+      last_output_cycle = cycle;
+      if (quiet_after_flush) begin
+        fail("estimate after the flush or reset");
+      end else if (!checking) begin
+        fail("estimate when none is expected");
+      end else if (!model.expected.exists(key) || model.expected[key].size() == 0) begin
+        fail($sformatf(
+             "unexpected estimate user %0d port %0d sc %0d",
+             chan_est.user,
+             chan_est.port,
+             chan_est.sc
+             ));
+      end else begin
+        fs_expect_t item;
+        int prb;
+        item = model.take(key);
+        prb  = int'(chan_est.sc) / 12;
+        if (prb < last_prb_seen) begin
+          fail($sformatf("PRB %0d after PRB %0d", prb, last_prb_seen));
+        end
+        last_prb_seen = prb;
+        if (int'(chan_est.sc) != item.sc || chan_est.first != item.first
+            || chan_est.last != item.last || chan_est.fault != item.fault) begin
+          fail($sformatf(
+               "user %0d port %0d: sc %0d first %0d last %0d fault %0d, expected %0d %0d %0d %0d",
+               chan_est.user,
+               chan_est.port,
+               chan_est.sc,
+               chan_est.first,
+               chan_est.last,
+               chan_est.fault,
+               item.sc,
+               item.first,
+               item.last,
+               item.fault
+               ));
+        end
+        if (chan_est.ctx != model_ctx || chan_est.pidx != pidx_t'(1) || chan_est.sym != sym_t'(5))
+        begin
+          fail("tags differ from the pass");
+        end
+        for (int a = 0; a < MAX_ANT; a++) begin
+          real d_re;
+          real d_im;
+          d_re = real'($signed(chan_est.h[a].re)) - item.re[a];
+          d_im = real'($signed(chan_est.h[a].im)) - item.im[a];
+          error_sum += d_re * d_re + d_im * d_im;
+          error_count += 2;
+          if (d_re > error_peak) error_peak = int'(d_re);
+          if (-d_re > error_peak) error_peak = int'(-d_re);
+          if (d_im > error_peak) error_peak = int'(d_im);
+          if (-d_im > error_peak) error_peak = int'(-d_im);
+          if (d_re > MAX_ERROR_LSB || d_re < -MAX_ERROR_LSB || d_im > MAX_ERROR_LSB
+              || d_im < -MAX_ERROR_LSB) begin
+            fail($sformatf(
+                 "user %0d port %0d sc %0d antenna %0d: (%0d, %0d), model (%0.1f, %0.1f)",
+                 chan_est.user,
+                 chan_est.port,
+                 chan_est.sc,
+                 a,
+                 int'($signed(
+                     chan_est.h[a].re
+                 )),
+                 int'($signed(
+                     chan_est.h[a].im
+                 )),
+                 item.re[a],
+                 item.im[a]
+                 ));
+          end
+          d_re = real'($signed(chan_est.h[a].re)) - item.true_re[a];
+          d_im = real'($signed(chan_est.h[a].im)) - item.true_im[a];
+          true_error_sum += d_re * d_re + d_im * d_im;
+          true_error_count++;
+        end
+      end
+    end
+    if (rst_n && fallback_valid) begin
+      fallbacks_seen++;
+      if (model.fallback_masks.size() == 0 || model.fallback_masks[0] != int'(fallback.users)) begin
+        fail($sformatf("unexpected fallback of users %h", fallback.users));
+      end else begin
+        void'(model.take_fallback());
+      end
+    end
+  end
+
+  // Drop the output ready now and then
+  always @(negedge clk) begin
+    chan_est_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // --------------------------------------------------------------------------
+  // Driver
+  // --------------------------------------------------------------------------
+  bit stop_driver;
+
+  // Send the beats one subcarrier a cycle at most, as the estimation read does
+  task automatic drive(fs_pass pass);
+    int first_sc;
+    first_sc = int'(pass.beats[0].sc);
+    pass_start_cycle = cycle;
+    foreach (pass.beats[i]) begin
+      if (stop_driver) break;
+      while (cycle < pass_start_cycle + longint'(int'(pass.beats[i].sc) - first_sc)
+             || ($urandom_range(
+          99
+      ) < gap_percent)) begin
+        @(negedge clk);
+        if (stop_driver) break;
+      end
+      if (stop_driver) break;
+      seq_valid = 1'b1;
+      seq       = pass.beats[i];
+      @(posedge clk);
+      while (!seq_ready) begin
+        if (stop_driver) break;
+        @(posedge clk);
+      end
+      last_input_cycle = cycle;
+      @(negedge clk);
+      seq_valid = 1'b0;
+    end
+    seq_valid = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test flow
+  // --------------------------------------------------------------------------
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic load(fs_pass pass);
+    pass.build();
+    ctx_cfg[pass.ctx] = pass.make_ctx();
+    port_timing = pass.add_timing(port_timing);
+    window_len = FS_WINDOW_W'(pass.window);
+    model.run(pass);
+    model_ctx = ctx_t'(pass.ctx);
+  endtask
+
+  function automatic int pending();
+    int count;
+    count = 0;
+    foreach (model.expected[key]) count += model.expected[key].size();
+    return count;
+  endfunction
+
+  // Run a pass and wait until every estimate has been checked
+  task automatic run_pass(fs_pass pass, string label);
+    longint start;
+    int expected_total;
+    load(pass);
+    expected_total = pending();
+    $display("%s: %0d groups, %0d beats, %0d estimates expected", label, pass.groups.size(),
+             pass.beats.size(), expected_total);
+    first_output_cycle = -1;
+    last_prb_seen = 0;
+    checking = 1;
+    start = cycle;
+    fork
+      drive(pass);
+    join_none
+    while ((pending() != 0 || model.fallback_masks.size() != 0 || busy != '0)
+           && cycle < start + WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      if ((cycle - start) % 20000 == 0) begin
+        $display("  cycle %0d: %0d estimates pending", cycle - start, pending());
+      end
+    end
+    wait fork;
+    if (pending() != 0 || model.fallback_masks.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d estimates and %0d fallbacks missing after %0d cycles",
+           label,
+           pending(),
+           model.fallback_masks.size(),
+           cycle - start
+           ));
+    end
+    checking = 0;
+    if (expected_total > 0) begin
+      $display(
+          "%s: first estimate %0d and last %0d cycles after the first beat, %0d and %0d after the last beat",
+          label, first_output_cycle - pass_start_cycle, last_output_cycle - pass_start_cycle,
+          first_output_cycle - last_input_cycle, last_output_cycle - last_input_cycle);
+    end
+  endtask
+
+  function automatic void report_errors(string label);
+    if (error_count > 0) begin
+      $display("%s: error against the model rms %0.2f LSB, peak %0d LSB over %0d components",
+               label, $sqrt(error_sum / error_count), error_peak, error_count);
+      if ($sqrt(error_sum / error_count) > RMS_ERROR_LSB) begin
+        fail($sformatf(
+             "rms error %0.2f LSB above %0.1f", $sqrt(error_sum / error_count), RMS_ERROR_LSB));
+      end
+    end
+    if (true_error_count > 0) begin
+      $display("%s: mean squared error against the channel %0.1f dB of full scale", label,
+               10.0 * $log10(true_error_sum / true_error_count / (32768.0 * 32768.0) + 1e-30));
+    end
+  endfunction
+
+  // Pass builders
+  function automatic fs_pass one_user(int ctx, int prb_start, int prb_count, int comb, int offset);
+    fs_pass pass;
+    fs_user u;
+    pass = new(ctx, FSMOOTH_WINDOW_RESET);
+    u = new(0, prb_start, prb_count, comb, offset, 1);
+    pass.users.push_back(u);
+    return pass;
+  endfunction
+
+  task automatic test_basic();
+    fs_pass pass;
+    pass = one_user(0, 10, 52, 2, 0);
+    pass.users[0].phase_step[0] = 300;
+    pass.noise = 0.01;
+    if ($test$plusargs("flat")) begin
+      pass.users[0].flat_channel(0.25);
+      pass.users[0].phase_step[0] = 0;
+      pass.noise = 0.0;
+    end
+    if ($test$plusargs("ramp")) begin
+      pass.users[0].flat_channel(0.25);
+      pass.noise = 0.0;
+    end
+    if ($test$plusargs("taps")) begin
+      pass.users[0].phase_step[0] = 0;
+      pass.noise = 0.0;
+    end
+    run_pass(pass, "basic");
+  endtask
+
+  task automatic test_full();
+    fs_pass pass;
+    pass = new(0, FSMOOTH_WINDOW_RESET);
+    for (int u = 0; u < 4; u++) begin
+      fs_user user;
+      user = new(u, 0, MAX_PRB, 4, u, 1);
+      user.phase_step[0] = 200 * u - 300;
+      pass.users.push_back(user);
+    end
+    run_pass(pass, "full load, 273 PRBs and four ports on four combs");
+  endtask
+
+  task automatic test_single();
+    fs_pass pass;
+    pass = one_user(0, 0, 256, 2, 0);
+    run_pass(pass, "one user on 256 PRBs");
+  endtask
+
+  task automatic test_factor(int factor);
+    fs_pass pass;
+    fs_user wide;
+    fs_user narrow;
+    pass = new(0, FSMOOTH_WINDOW_RESET);
+    if (factor == 7) begin
+      wide   = new(0, 0, 259, 2, 0, 1);
+      narrow = new(1, 259, 7, 2, 1, 1);
+    end else begin
+      narrow = new(0, 0, 13, 4, 2, 1);
+      wide   = new(1, 13, 260, 2, 1, 1);
+    end
+    wide.phase_step[0]   = -500;
+    narrow.phase_step[0] = 700;
+    pass.users.push_back(wide);
+    pass.users.push_back(narrow);
+    pass.noise = 0.01;
+    run_pass(pass, $sformatf("factor %0d", factor));
+  endtask
+
+  task automatic test_one_prb();
+    fs_pass pass;
+    fs_user tiny;
+    fs_user other;
+    pass  = new(0, FSMOOTH_WINDOW_RESET);
+    other = new(0, 0, 24, 2, 0, 1);
+    tiny  = new(1, 30, 1, 2, 1, 1);
+    pass.users.push_back(other);
+    pass.users.push_back(tiny);
+    run_pass(pass, "one-PRB fallback");
+    if (fallbacks_seen != 1) begin
+      fail($sformatf("%0d fallback reports, expected 1", fallbacks_seen));
+    end
+  endtask
+
+  task automatic test_offset();
+    fs_pass pass;
+    fs_user first;
+    fs_user second;
+    pass = new(0, FSMOOTH_WINDOW_RESET);
+    first = new(0, 7, 41, 4, 3, 1);
+    second = new(1, 60, 33, 8, 5, 1);
+    first.phase_step[0] = -800;
+    second.phase_step[0] = 900;
+    pass.users.push_back(first);
+    pass.users.push_back(second);
+    pass.noise = 0.005;
+    run_pass(pass, "nonzero comb offsets");
+  endtask
+
+  task automatic test_two_ports();
+    fs_pass pass;
+    fs_user first;
+    fs_user second;
+    pass = new(0, FSMOOTH_WINDOW_RESET);
+    first = new(2, 20, 100, 2, 1, 1);
+    second = new(5, 20, 100, 2, 1, 1);
+    second.cshift[0] = 4;
+    first.phase_step[0] = -1966;
+    second.phase_step[0] = 1966;
+    pass.users.push_back(first);
+    pass.users.push_back(second);
+    pass.noise = 0.005;
+    run_pass(pass, "two shifted ports, +1 us and -1 us");
+  endtask
+
+  task automatic test_four_ports();
+    fs_pass pass;
+    fs_user first;
+    fs_user second;
+    pass = new(0, FSMOOTH_WINDOW_RESET);
+    first = new(3, 40, 96, 2, 0, 2);
+    second = new(9, 40, 96, 2, 0, 2);
+    first.cshift[0] = 0;
+    first.cshift[1] = 4;
+    second.cshift[0] = 2;
+    second.cshift[1] = 6;
+    first.phase_step[0] = 400;
+    first.phase_step[1] = -300;
+    second.phase_step[0] = 100;
+    second.phase_step[1] = -600;
+    pass.users.push_back(first);
+    pass.users.push_back(second);
+    pass.noise = 0.005;
+    run_pass(pass, "four ports on one comb");
+  endtask
+
+  task automatic test_backpressure();
+    fs_pass pass;
+    fs_user first;
+    fs_user second;
+    ready_percent = 40;
+    gap_percent = 30;
+    pass = new(0, FSMOOTH_WINDOW_RESET);
+    first = new(0, 0, 60, 4, 0, 2);
+    first.cshift[1] = 4;
+    second = new(1, 30, 60, 4, 2, 1);
+    pass.users.push_back(first);
+    pass.users.push_back(second);
+    run_pass(pass, "back-pressure");
+    ready_percent = 100;
+    gap_percent   = 0;
+  endtask
+
+  // Stop a pass in mid-flight by a flush or a reset, then run a clean one
+  task automatic test_abort(bit by_reset);
+    fs_pass pass;
+    fs_pass next;
+    longint start;
+    pass = one_user(0, 0, 200, 2, 0);
+    load(pass);
+    checking = 1;
+    stop_driver = 0;
+    fork
+      drive(pass);
+    join_none
+    repeat (1800) @(posedge clk);
+    @(negedge clk);
+    stop_driver = 1;
+    if (by_reset) begin
+      rst_n = 1'b0;
+      quiet_after_flush = 1;
+      repeat (3) @(posedge clk);
+      if (seq_ready || chan_est_valid || fallback_valid || busy != '0) begin
+        fail("outputs not quiet in reset");
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+    end else begin
+      ctx_flush[0] = 1'b1;
+      @(negedge clk);
+      ctx_flush[0] = 1'b0;
+      quiet_after_flush = 1;
+    end
+    wait fork;
+    start = cycle;
+    while (busy[0] && cycle < start + 64) @(posedge clk);
+    if (busy[0]) fail("busy still high 64 cycles after the flush");
+    repeat (5000) @(posedge clk);
+    quiet_after_flush = 0;
+    model.expected.delete();
+    stop_driver = 0;
+    $display("%s: pass stopped, running the next pass", by_reset ? "reset" : "flush");
+    next = one_user(1, 5, 50, 4, 1);
+    next.users[0].phase_step[0] = -250;
+    run_pass(next, "after the stop");
+  endtask
+
+  // Noise-only estimates on a flat channel against the term L/M
+  task automatic test_noise(int realizations);
+    fs_pass pass;
+    real    mse;
+    real    noise_power;
+    real    ratio;
+    for (int r = 0; r < realizations; r++) begin
+      pass = one_user(0, 20, 100, 2, 0);
+      pass.users[0].flat_channel(0.25);
+      pass.noise = 0.05;
+      true_error_sum = 0.0;
+      true_error_count = 0;
+      run_pass(pass, $sformatf("noise realization %0d", r));
+      noise_sum += true_error_sum;
+      noise_count += true_error_count;
+    end
+    noise_power = (0.05 * 32768.0) * (0.05 * 32768.0);
+    mse = noise_sum / noise_count;
+    ratio = mse / noise_power / model.noise_term;
+    $display(
+        "noise: mean squared error %0.4f of the input noise, term L/M %0.4f, ratio %0.4f over %0d realizations",
+        mse / noise_power, model.noise_term, ratio, realizations);
+    if (ratio > 1.0 + NOISE_TOLERANCE || ratio < 1.0 - NOISE_TOLERANCE) begin
+      fail($sformatf("noise term ratio %0.4f outside 5%%", ratio));
+    end
+  endtask
+
+  initial begin
+    int seed;
+    int realizations;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("realizations=%d", realizations)) realizations = 8;
+    if (!$value$plusargs("reports=%d", max_reports)) max_reports = 20;
+    void'($urandom(seed));
+    model = new();
+    errors = 0;
+    outputs_seen = 0;
+    fallbacks_seen = 0;
+    error_sum = 0.0;
+    error_count = 0;
+    error_peak = 0;
+    true_error_sum = 0.0;
+    true_error_count = 0;
+    noise_sum = 0.0;
+    noise_count = 0;
+    checking = 0;
+    ready_percent = 100;
+    gap_percent = 0;
+    quiet_after_flush = 0;
+    stop_driver = 0;
+    ctx_cfg = '0;
+    ctx_flush = '0;
+    port_timing = '0;
+    window_len = FSMOOTH_WINDOW_RESET;
+    seq_valid = 1'b0;
+    seq = '0;
+    model_ctx = '0;
+    $display("tb_fsmooth: test %s, seed %0d", test_name, seed);
+    reset_dut();
+    case (test_name)
+      "basic": test_basic();
+      "full": test_full();
+      "single": test_single();
+      "factor7": test_factor(7);
+      "factor13": test_factor(13);
+      "one_prb": test_one_prb();
+      "offset": test_offset();
+      "two_ports": test_two_ports();
+      "four_ports": test_four_ports();
+      "backpressure": test_backpressure();
+      "flush": test_abort(0);
+      "reset": test_abort(1);
+      "noise": begin
+        if (realizations > 8) begin
+          $display("noise: long count of %0d realizations, a run outside make test", realizations);
+        end
+        test_noise(realizations);
+      end
+      default: fail($sformatf("no test named %s", test_name));
+    endcase
+    report_errors(test_name);
+    if (errors == 0) begin
+      $display("PASS tb_fsmooth %s: %0d estimates checked", test_name, outputs_seen);
+    end else begin
+      $display("FAIL tb_fsmooth %s: %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,567 @@
+// DFT smoothing transform feeder
+module tce_fsmooth_feed
+  import tce_pkg::*;
+  import tce_fsmooth_table_pkg::*;
+  import tce_fsmooth_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                               pass_active,
+    input ctx_t                               pass_ctx,
+    input logic                               pass_abort,
+    input fs_epoch_t                          epoch,
+    input fs_group_info_t   [  FS_GROUPS-1:0] groups,
+    input pilot_idx_t       [  FS_GROUPS-1:0] received,
+    input logic             [FS_WINDOW_W-1:0] window_len,
+    input port_timing_tab_t                   port_timing,
+
+    output logic    [FS_BANKS-1:0]                  buf_rd_en,
+    output logic    [FS_BANKS-1:0][FS_IN_ROW_W-1:0] buf_rd_addr,
+    input  cplx16_t [FS_BANKS-1:0][    MAX_ANT-1:0] buf_rd_data,
+
+    output logic    [  FS_BANKS-1:0]                   dly_rd_en,
+    output logic    [  FS_BANKS-1:0][FS_DLY_ROW_W-1:0] dly_rd_addr,
+    input  cplx16_t [FS_ENGINES-1:0][    FS_BANKS-1:0] dly_rd_data,
+
+    input logic idft_done,
+
+    input  logic    [$clog2(QUEUE_DEPTH+1)-1:0] engine_fill,
+    output logic                                engine_push,
+    output dft_in_t [           FS_ENGINES-1:0] engine_beat,
+
+    input  logic      xform_room,
+    output logic      xform_push,
+    output fs_xform_t xform,
+
+    output logic busy
+);
+
+  localparam int unsigned IDFT_STAGES = 3;
+  localparam int unsigned FWD_STAGES = 4;
+  localparam int unsigned INFLIGHT_W = 4;
+  localparam int unsigned PORT_STEPS = 6;
+
+  typedef enum logic [2:0] {
+    FEED_IDLE = 3'd0,
+    FEED_JOB  = 3'd1,
+    FEED_INV  = 3'd2,
+    FEED_WAIT = 3'd3,
+    FEED_PORT = 3'd4,
+    FEED_FWD  = 3'd5
+  } feed_state_e;
+
+  typedef logic signed [FS_SC_EXT_W-1:0] index_t;
+
+  feed_state_e                                   state_q;
+  logic                                          abort_pending_q;
+  logic           [ FS_GROUPS-1:0]               job_ready;
+  logic           [ FS_GROUPS-1:0]               band_next_q;
+  logic           [ FS_GROUPS-1:0]               band_done_q;
+  logic                                          job_found;
+  group_t                                        job_pick;
+
+  // Job parameters
+  group_t                                        group_q;
+  logic                                          band_q;
+  // A job reads the plan fields of its group only
+  /* verilator lint_off UNUSEDSIGNAL */
+  fs_group_info_t                                info;
+  logic           [          24:0]               length_prod_q;
+  logic           [          29:0]               phase_prod_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [   FS_PT_W-1:0]               points_q;
+  logic           [   FS_NT_W-1:0]               fwd_points_q;
+  index_t                                        start_q;
+  pilot_idx_t                                    pilots_q;
+  pilot_idx_t                                    base_q;
+  sc_ext_t                                       first_sc_q;
+  logic           [        SC_W:0]               keep_first_q;
+  logic           [        SC_W:0]               keep_end_q;
+  logic           [           2:0]               comb_shift_q;
+
+  // Transform walk
+  logic                                          half_q;
+  logic           [      PORT_W:0]               port_q;
+  logic           [           9:0]               beat_q;
+  logic           [           9:0]               beats;
+  index_t                                        index_q;
+  logic                                          issue;
+  logic                                          transform_start;
+  logic                                          transform_end;
+  logic           [INFLIGHT_W-1:0]               inflight_q;
+  logic           [           2:0]               step_q;
+
+  // Port window
+  fs_port_t                                      port_info;
+  phase_t                                        step_raw;
+  phase_t                                        phase_step_q;
+  logic           [ FS_WINDOW_W:0]               window_cap_q;
+  logic           [ FS_WINDOW_W:0]               window_q;
+  logic           [          15:0]               neg_step_q;
+  logic           [          15:0]               neg_comb_step_q;
+  logic           [   FS_PT_W-1:0]               code_bins_q;
+  logic           [          27:0]               fwd_delay_prod_q;
+  logic           [          27:0]               inv_delay_prod_q;
+  logic           [   FS_NT_W-1:0]               length_q;
+  logic           [   FS_NT_W-1:0]               fwd_delay_q;
+  logic           [   FS_PT_W-1:0]               inv_delay_q;
+  logic           [   FS_NT_W-1:0]               window_start_q;
+  index_t                                        inv_start_q;
+  logic           [   FS_PT_W-1:0]               inv_base_q;
+  phase_t                                        phase_first_q;
+
+  // IDFT pipeline
+  logic           [ IDFT_STAGES:1]               inv_valid_q;
+  logic           [ IDFT_STAGES:1]               inv_first_q;
+  logic           [ IDFT_STAGES:1]               inv_last_q;
+  logic           [ IDFT_STAGES:1]               inv_half_q;
+  index_t         [  FS_BANKS-1:0]               inv_index1_q;
+  pilot_idx_t     [  FS_BANKS-1:0]               inv_mirror2_q;
+  logic           [  FS_BANKS-1:0][         1:0] inv_sel3_q;
+
+  // Forward pipeline
+  logic           [  FWD_STAGES:1]               fwd_valid_q;
+  logic           [  FWD_STAGES:1]               fwd_first_q;
+  logic           [  FWD_STAGES:1]               fwd_last_q;
+  logic           [           2:1]               fwd_half_q;
+  index_t         [  FS_BANKS-1:0]               fwd_offset1_q;
+  logic           [  FS_BANKS-1:0][ FS_NT_W-1:0] fwd_delay2_q;
+  logic           [  FS_BANKS-1:0]               fwd_inside2_q;
+  logic           [  FS_BANKS-1:0]               fwd_inside3_q;
+  logic           [  FS_BANKS-1:0][         1:0] fwd_sel3_q;
+  cplx16_t        [FS_ENGINES-1:0][FS_BANKS-1:0] fwd_value4_q;
+  fs_tag_t                                       tag_fresh;
+  fs_tag_t                                       tag_held_q;
+  fs_tag_t                                       issue_tag;
+  fs_tag_t        [ IDFT_STAGES:1]               inv_tag_q;
+  fs_tag_t        [  FWD_STAGES:1]               fwd_tag_q;
+
+  assign info = groups[group_q];
+
+  // Pick the lowest group with a sub-band whose pilots have arrived
+  always_comb begin
+    job_found = 1'b0;
+    job_pick  = '0;
+    for (int g = 0; g < FS_GROUPS; g++) begin
+      index_t need;
+      need = band_next_q[g] ? index_t'(groups[g].band.start1) : index_t'(groups[g].band.start0);
+      need = need + index_t'(groups[g].band.points);
+      job_ready[g] = groups[g].valid && groups[g].ready && !groups[g].fallback && !band_done_q[g]
+          && (groups[g].complete || (index_t'(received[g]) >= need));
+    end
+    for (int g = FS_GROUPS - 1; g >= 0; g--) begin
+      if (job_ready[g]) begin
+        job_found = 1'b1;
+        job_pick  = group_t'(g);
+      end
+    end
+  end
+
+  // Sub-band bookkeeping per group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_next_q <= '0;
+      band_done_q <= '0;
+    end else if (!pass_active || pass_abort) begin
+      band_next_q <= '0;
+      band_done_q <= '0;
+    end else if ((state_q == FEED_IDLE) && job_found && !abort_pending_q && (inflight_q == '0)) begin
+      band_next_q[job_pick] <= 1'b1;
+      if (band_next_q[job_pick] || (groups[job_pick].band.count == 2'd1)) begin
+        band_done_q[job_pick] <= 1'b1;
+      end
+    end
+  end
+
+  // Walk the jobs
+  assign beats = (state_q == FEED_FWD) ? 10'(fwd_points_q >> 2) : 10'(points_q >> 2);
+  assign transform_start = issue && (beat_q == '0);
+  assign transform_end = issue && (beat_q == beats - 10'd1);
+  assign issue = ((state_q == FEED_INV) || (state_q == FEED_FWD))
+      && (32'(engine_fill) + 32'(inflight_q) < QUEUE_DEPTH)
+      && ((beat_q != '0) || (xform_room && !abort_pending_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= FEED_IDLE;
+      abort_pending_q <= 1'b0;
+      group_q         <= '0;
+      band_q          <= 1'b0;
+      half_q          <= 1'b0;
+      port_q          <= '0;
+      beat_q          <= '0;
+      step_q          <= '0;
+    end else begin
+      if (pass_abort) begin
+        abort_pending_q <= 1'b1;
+      end
+      unique case (state_q)
+        FEED_IDLE: begin
+          abort_pending_q <= 1'b0;
+          if (job_found && !abort_pending_q && !pass_abort && (inflight_q == '0)) begin
+            group_q <= job_pick;
+            band_q  <= band_next_q[job_pick];
+            state_q <= FEED_JOB;
+          end
+        end
+        FEED_JOB: begin
+          half_q  <= 1'b0;
+          beat_q  <= '0;
+          state_q <= (abort_pending_q || pass_abort) ? FEED_IDLE : FEED_INV;
+        end
+        FEED_INV, FEED_FWD: begin
+          if (abort_pending_q && (beat_q == '0)) begin
+            state_q <= FEED_IDLE;
+          end else if (issue) begin
+            beat_q <= transform_end ? '0 : beat_q + 10'd1;
+            if (transform_end) begin
+              half_q <= !half_q;
+              if (abort_pending_q || pass_abort) begin
+                state_q <= FEED_IDLE;
+              end else if (half_q && (state_q == FEED_INV)) begin
+                state_q <= FEED_WAIT;
+              end else if (half_q) begin
+                port_q  <= port_q + (PORT_W + 1)'(1);
+                step_q  <= '0;
+                state_q <= ((port_q + (PORT_W + 1)'(1)) == info.num_ports) ? FEED_IDLE : FEED_PORT;
+              end
+            end
+          end
+        end
+        FEED_WAIT: begin
+          port_q <= '0;
+          step_q <= '0;
+          if (abort_pending_q || pass_abort) begin
+            state_q <= FEED_IDLE;
+          end else if (idft_done) begin
+            state_q <= FEED_PORT;
+          end
+        end
+        FEED_PORT: begin
+          step_q <= step_q + 3'd1;
+          if (abort_pending_q || pass_abort) begin
+            state_q <= FEED_IDLE;
+          end else if (32'(step_q) == PORT_STEPS - 1) begin
+            half_q  <= 1'b0;
+            beat_q  <= '0;
+            state_q <= FEED_FWD;
+          end
+        end
+        default: begin
+          state_q <= FEED_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Latch the sub-band of the job
+  always_ff @(posedge clk) begin
+    if (state_q == FEED_JOB) begin
+      points_q <= info.band.points;
+      fwd_points_q <= FS_NT_W'(info.band.points) << comb_log2(info.comb);
+      comb_shift_q <= comb_log2(info.comb);
+      start_q <= band_q ? index_t'(info.band.start1) : index_t'(info.band.start0);
+      pilots_q <= info.complete ? info.pilots : received[group_q];
+      base_q <= info.base;
+      first_sc_q   <= sc_ext_t'(info.first_sc)
+          + ((band_q ? sc_ext_t'(info.band.start1) : sc_ext_t'(info.band.start0))
+             <<< comb_log2(
+          info.comb
+      ));
+      keep_first_q <= band_q ? info.alloc_first + (SC_W + 1)'(info.band.split) : info.alloc_first;
+      keep_end_q <= (!band_q && (info.band.count == 2'd2))
+          ? info.alloc_first + (SC_W + 1)'(info.band.split) : info.alloc_end;
+    end
+  end
+
+  // Work out the window of one port
+  assign port_info = info.ports[port_q[PORT_W-1:0]];
+  assign step_raw = port_timing[pass_ctx][port_info.user][port_info.port].valid
+      ? port_timing[pass_ctx][port_info.user][port_info.port].phase_step : '0;
+
+  always_ff @(posedge clk) begin
+    if (state_q == FEED_PORT) begin
+      unique case (step_q)
+        3'd0: begin
+          phase_step_q    <= step_raw;
+          window_cap_q    <= (FS_WINDOW_W + 1)'((13'd512 * 13'(info.spacing)) >> comb_shift_q);
+          neg_step_q      <= 16'd0 - step_raw;
+          neg_comb_step_q <= (16'd0 - step_raw) << comb_shift_q;
+          code_bins_q     <= FS_PT_W'(port_info.shift) * (points_q >> 3);
+        end
+        3'd1: begin
+          window_q         <= ((FS_WINDOW_W + 1)'(window_len) < window_cap_q)
+              ? (FS_WINDOW_W + 1)'(window_len) : window_cap_q;
+          phase_prod_q <= 30'($signed(phase_step_q) * $signed(first_sc_q));
+        end
+        3'd2: begin
+          length_prod_q    <= 25'(fwd_points_q) * 25'(window_q);
+          fwd_delay_prod_q <= 28'(fwd_points_q) * 28'(neg_step_q);
+          inv_delay_prod_q <= 28'(points_q) * 28'(neg_comb_step_q);
+          phase_first_q    <= phase_t'(phase_prod_q);
+        end
+        3'd3: begin
+          logic [FS_NT_W:0] fwd_round;
+          logic [FS_PT_W:0] inv_round;
+          length_q <= (length_prod_q[24:12] == '0) ? FS_NT_W'(1) : FS_NT_W'(length_prod_q[24:12]);
+          fwd_round = (FS_NT_W + 1)'((fwd_delay_prod_q + 28'(1 << 15)) >> 16);
+          inv_round = (FS_PT_W + 1)'((inv_delay_prod_q + 28'(1 << 15)) >> 16);
+          fwd_delay_q <= (fwd_round >= (FS_NT_W + 1)'(fwd_points_q)) ? '0 : FS_NT_W'(fwd_round);
+          inv_delay_q <= (inv_round >= (FS_PT_W + 1)'(points_q)) ? '0 : FS_PT_W'(inv_round);
+        end
+        3'd4: begin
+          index_t fwd_start;
+          fwd_start = index_t'(fwd_delay_q) - index_t'(FS_NT_W'(length_q >> 2));
+          window_start_q <= (fwd_start < 0) ? FS_NT_W'(fwd_start + index_t'(fwd_points_q))
+              : FS_NT_W'(fwd_start);
+          inv_start_q <= index_t'(inv_delay_q) - index_t'(FS_NT_W'(length_q >> 2)) - index_t'(code_bins_q);
+        end
+        default: begin
+          index_t inv_start;
+          inv_start = inv_start_q;
+          if (inv_start < 0) begin
+            inv_start = inv_start + index_t'(points_q);
+          end
+          if (inv_start < 0) begin
+            inv_start = inv_start + index_t'(points_q);
+          end
+          inv_base_q <= FS_PT_W'(inv_start);
+        end
+      endcase
+    end
+  end
+
+  // Tag every beat of a transform as its first beat
+  always_comb begin
+    tag_fresh         = '0;
+    tag_fresh.epoch   = epoch;
+    tag_fresh.forward = (state_q == FEED_FWD);
+    tag_fresh.half    = half_q;
+    tag_fresh.port    = port_t'(port_q);
+    tag_fresh.group   = group_q;
+    issue_tag         = (beat_q == '0) ? tag_fresh : tag_held_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (transform_start) begin
+      tag_held_q <= tag_fresh;
+    end
+  end
+
+  // Count beats between issue and push
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + INFLIGHT_W'(issue) - INFLIGHT_W'(engine_push);
+    end
+  end
+
+  // Step the first pilot index of each beat
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      index_q <= transform_end ? '0 : index_q + index_t'(FS_BANKS);
+    end else if (state_q == FEED_JOB || state_q == FEED_PORT) begin
+      index_q <= '0;
+    end
+  end
+
+  // IDFT stage 1: pilot indices of the beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_valid_q <= '0;
+    end else begin
+      inv_valid_q <= {inv_valid_q[IDFT_STAGES-1:1], issue && (state_q == FEED_INV)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inv_first_q <= {inv_first_q[IDFT_STAGES-1:1], beat_q == '0};
+    inv_last_q  <= {inv_last_q[IDFT_STAGES-1:1], beat_q == beats - 10'd1};
+    inv_half_q  <= {inv_half_q[IDFT_STAGES-1:1], half_q};
+    inv_tag_q   <= {inv_tag_q[IDFT_STAGES-1:1], issue_tag};
+    for (int j = 0; j < FS_BANKS; j++) begin
+      inv_index1_q[j] <= start_q + index_q + index_t'(j);
+    end
+  end
+
+  // IDFT stage 2: mirror indices outside the allocation, then add the base
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < FS_BANKS; j++) begin
+      index_t mirrored;
+      index_t last_pilot;
+      last_pilot = index_t'(pilots_q) - index_t'(1);
+      if (inv_index1_q[j] < 0) begin
+        mirrored = -inv_index1_q[j];
+        if (mirrored > last_pilot) begin
+          mirrored = last_pilot;
+        end
+      end else if (inv_index1_q[j] > last_pilot) begin
+        mirrored = (last_pilot <<< 1) - inv_index1_q[j];
+        if (mirrored < 0) begin
+          mirrored = '0;
+        end
+      end else begin
+        mirrored = inv_index1_q[j];
+      end
+      inv_mirror2_q[j] <= base_q + pilot_idx_t'(mirrored);
+    end
+  end
+
+  // IDFT stage 3: read the four banks
+  always_comb begin
+    buf_rd_en   = '0;
+    buf_rd_addr = '0;
+    if (inv_valid_q[2]) begin
+      for (int j = 0; j < FS_BANKS; j++) begin
+        buf_rd_en[inv_mirror2_q[j][1:0]]   = 1'b1;
+        buf_rd_addr[inv_mirror2_q[j][1:0]] = inv_mirror2_q[j][FS_PILOT_W-1:2];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < FS_BANKS; j++) begin
+      inv_sel3_q[j] <= inv_mirror2_q[j][1:0];
+    end
+  end
+
+  // Forward stage 1: offset of each point from the window start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid_q <= '0;
+    end else begin
+      fwd_valid_q <= {fwd_valid_q[FWD_STAGES-1:1], issue && (state_q == FEED_FWD)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fwd_first_q <= {fwd_first_q[FWD_STAGES-1:1], beat_q == '0};
+    fwd_last_q  <= {fwd_last_q[FWD_STAGES-1:1], beat_q == beats - 10'd1};
+    fwd_half_q  <= {fwd_half_q[1], half_q};
+    fwd_tag_q   <= {fwd_tag_q[FWD_STAGES-1:1], issue_tag};
+    for (int j = 0; j < FS_BANKS; j++) begin
+      fwd_offset1_q[j] <= index_q + index_t'(j) - index_t'(window_start_q);
+    end
+  end
+
+  // Forward stage 2: wrap the offset and test it against the window
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < FS_BANKS; j++) begin
+      index_t offset;
+      offset = fwd_offset1_q[j];
+      if (offset < 0) begin
+        offset = offset + index_t'(fwd_points_q);
+      end
+      fwd_delay2_q[j]  <= FS_NT_W'(offset);
+      fwd_inside2_q[j] <= offset < index_t'(length_q);
+    end
+  end
+
+  // Forward stage 3: read the IDFT output inside the window
+  always_comb begin
+    dly_rd_en   = '0;
+    dly_rd_addr = '0;
+    for (int j = 0; j < FS_BANKS; j++) begin
+      logic [FS_NT_W:0] position;
+      position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
+      if (position >= (FS_NT_W + 1)'(points_q)) begin
+        position = position - (FS_NT_W + 1)'(points_q);
+      end
+      if (fwd_valid_q[2] && fwd_inside2_q[j]) begin
+        dly_rd_en[position[1:0]] = 1'b1;
+        dly_rd_addr[position[1:0]] = FS_DLY_ROW_W'(position >> 2)
+            + (fwd_half_q[2] ? FS_DLY_ROW_W'(FS_DLY_HALF_ROWS) : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < FS_BANKS; j++) begin
+      logic [FS_NT_W:0] position;
+      position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
+      if (position >= (FS_NT_W + 1)'(points_q)) begin
+        position = position - (FS_NT_W + 1)'(points_q);
+      end
+      fwd_sel3_q[j]    <= position[1:0];
+      fwd_inside3_q[j] <= fwd_inside2_q[j];
+    end
+  end
+
+  // Forward stage 4: zero the points outside the window
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FS_ENGINES; e++) begin
+      for (int j = 0; j < FS_BANKS; j++) begin
+        fwd_value4_q[e][j] <= fwd_inside3_q[j] ? dly_rd_data[e][fwd_sel3_q[j]] : '0;
+      end
+    end
+  end
+
+  // Push the beat to the four engines
+  always_comb begin
+    engine_push = inv_valid_q[IDFT_STAGES] || fwd_valid_q[FWD_STAGES];
+    for (int e = 0; e < FS_ENGINES; e++) begin
+      engine_beat[e] = '0;
+      if (fwd_valid_q[FWD_STAGES]) begin
+        engine_beat[e].inverse = 1'b0;
+        engine_beat[e].points  = DFT_SIZE_W'(fwd_points_q);
+        engine_beat[e].tag     = DFT_TAG_W'(fwd_tag_q[FWD_STAGES]);
+        engine_beat[e].first   = fwd_first_q[FWD_STAGES];
+        engine_beat[e].last    = fwd_last_q[FWD_STAGES];
+        engine_beat[e].x       = fwd_value4_q[e];
+      end else begin
+        engine_beat[e].inverse = 1'b1;
+        engine_beat[e].points  = DFT_SIZE_W'(points_q);
+        engine_beat[e].tag     = DFT_TAG_W'(inv_tag_q[IDFT_STAGES]);
+        engine_beat[e].first   = inv_first_q[IDFT_STAGES];
+        engine_beat[e].last    = inv_last_q[IDFT_STAGES];
+        for (int j = 0; j < FS_BANKS; j++) begin
+          engine_beat[e].x[j] = buf_rd_data[inv_sel3_q[j]][inv_half_q[IDFT_STAGES] ? e + FS_ENGINES : e];
+        end
+      end
+    end
+  end
+
+  // Describe each transform to the collector
+  assign xform_push = transform_start;
+
+  always_comb begin
+    xform = '0;
+    xform.forward = (state_q == FEED_FWD);
+    xform.half = half_q;
+    xform.job_last    = (state_q == FEED_FWD) && half_q
+        && ((port_q + (PORT_W + 1)'(1)) == info.num_ports);
+    xform.group = group_q;
+    xform.slot = port_info.slot;
+    xform.beats = beats;
+    xform.first_sc = first_sc_q;
+    xform.keep_first = keep_first_q;
+    xform.keep_end = keep_end_q;
+    xform.phase_step = phase_step_q;
+    xform.phase_first = phase_first_q;
+    xform.recip = info.band.recip;
+    xform.shift = info.band.shift;
+  end
+
+  assign busy = (state_q != FEED_IDLE) || (inflight_q != '0);
+
+  // Check invariants
+  one_pipeline_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(inv_valid_q[IDFT_STAGES] && fwd_valid_q[FWD_STAGES]));
+
+  inflight_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight_q) <= FWD_STAGES + 1);
+
+  window_fits_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == FEED_FWD) |-> 32'(length_q) <= 32'(points_q));
+
+  forward_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == FEED_FWD) |-> 32'(fwd_points_q) <= DFT_MAX_POINTS);
+
+endmodule

@@ -1,0 +1,122 @@
+// DFT smoothing definitions
+package tce_fsmooth_pkg;
+
+  import tce_pkg::*;
+  import tce_fsmooth_table_pkg::*;
+
+  // Sizes
+  localparam int unsigned FS_GROUPS = MAX_USERS;
+  localparam int unsigned FS_GROUP_W = $clog2(FS_GROUPS);
+  localparam int unsigned FS_SLOTS = MAX_PORTS;
+  localparam int unsigned FS_SLOT_W = $clog2(FS_SLOTS);
+  localparam int unsigned FS_ENGINES = NUM_DFT;
+  localparam int unsigned FS_HALVES = MAX_ANT / FS_ENGINES;
+  localparam int unsigned FS_BANKS = DFT_LANES;
+  localparam int unsigned FS_PT_MAX = 1536;
+  localparam int unsigned FS_PT_W = 11;
+  localparam int unsigned FS_NT_W = 12;
+  localparam int unsigned FS_SC_EXT_W = 14;
+  localparam int unsigned FS_PILOT_W = 12;
+  localparam int unsigned FS_IN_ROWS = 1024;
+  localparam int unsigned FS_IN_ROW_W = $clog2(FS_IN_ROWS);
+  localparam int unsigned FS_DLY_HALF_ROWS = FS_PT_MAX / FS_BANKS;
+  localparam int unsigned FS_DLY_ROWS = FS_HALVES * FS_DLY_HALF_ROWS;
+  localparam int unsigned FS_DLY_ROW_W = $clog2(FS_DLY_ROWS);
+  localparam int unsigned FS_OUT_SLOT_ROWS = 1024;
+  localparam int unsigned FS_OUT_ROWS = FS_SLOTS * FS_OUT_SLOT_ROWS;
+  localparam int unsigned FS_OUT_ROW_W = $clog2(FS_OUT_ROWS);
+  localparam int unsigned FS_WINDOW_W = 12;
+  localparam int unsigned FS_EPOCH_W = 3;
+
+  typedef logic signed [FS_SC_EXT_W-1:0] sc_ext_t;
+  typedef logic [FS_PILOT_W-1:0] pilot_idx_t;
+  typedef logic [FS_GROUP_W-1:0] group_t;
+  typedef logic [FS_SLOT_W-1:0] oslot_t;
+  typedef logic [FS_EPOCH_W-1:0] fs_epoch_t;
+
+  // One port of a comb group
+  typedef struct packed {
+    user_t      user;
+    port_t      port;
+    logic [2:0] shift;
+    oslot_t     slot;
+  } fs_port_t;
+
+  // Comb group of the running pass
+  typedef struct packed {
+    logic                     valid;
+    logic                     ready;
+    logic                     complete;
+    logic                     fallback;
+    logic                     fault;
+    logic [MAX_USERS-1:0]     users;
+    comb_e                    comb;
+    logic [SC_W:0]            alloc_first;
+    logic [SC_W:0]            alloc_end;
+    sc_t                      first_sc;
+    pilot_idx_t               base;
+    pilot_idx_t               pilots;
+    band_t                    band;
+    logic [2:0]               num_ports;
+    logic [3:0]               spacing;
+    fs_port_t [MAX_PORTS-1:0] ports;
+  } fs_group_info_t;
+
+  // Output slot holder, pushed in order of allocation start
+  typedef struct packed {
+    group_t        group;
+    user_t         user;
+    port_t         port;
+    logic [SC_W:0] alloc_first;
+    logic [SC_W:0] alloc_end;
+  } fs_holder_t;
+
+  // Transform in flight, from the feeder to the collector
+  typedef struct packed {
+    logic          forward;
+    logic          half;
+    logic          job_last;
+    group_t        group;
+    oslot_t        slot;
+    logic [9:0]    beats;
+    sc_ext_t       first_sc;
+    logic [SC_W:0] keep_first;
+    logic [SC_W:0] keep_end;
+    phase_t        phase_step;
+    phase_t        phase_first;
+    logic [15:0]   recip;
+    logic [3:0]    shift;
+  } fs_xform_t;
+
+  // Engine tag
+  typedef struct packed {
+    logic [5:0] reserved;
+    fs_epoch_t  epoch;
+    logic       forward;
+    logic       half;
+    port_t      port;
+    group_t     group;
+  } fs_tag_t;
+
+  // Job completion, every estimate of the group below keep_end is written
+  typedef struct packed {
+    group_t        group;
+    logic [SC_W:0] keep_end;
+  } fs_done_t;
+
+  // Sub-band plan of an allocation, zero count for no plan
+  function automatic band_t band_lookup(comb_e comb, prb_t prb_count);
+    band_t entry;
+    entry = '0;
+    if (prb_count != '0 && 32'(prb_count) <= MAX_PRB) begin
+      unique case (comb)
+        COMB_2:  entry = BAND_COMB2[32'(prb_count)-1];
+        COMB_4:  entry = BAND_COMB4[32'(prb_count)-1];
+        COMB_8:  entry = BAND_COMB8[32'(prb_count)-1];
+        default: entry = '0;
+      endcase
+    end
+    return entry;
+  endfunction
+
+endpackage
