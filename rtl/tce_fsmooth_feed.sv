@@ -141,7 +141,8 @@ module tce_fsmooth_feed
 
   assign info = groups[group_q];
 
-  // Pick the lowest group with a sub-band whose pilots have arrived
+  // Pick the lowest group with a first sub-band whose pilots have arrived, then the
+  // lowest with a second, so that every group's first sub-band is done early
   always_comb begin
     job_found = 1'b0;
     job_pick  = '0;
@@ -153,7 +154,13 @@ module tce_fsmooth_feed
           && (groups[g].complete || (index_t'(received[g]) >= need));
     end
     for (int g = FS_GROUPS - 1; g >= 0; g--) begin
-      if (job_ready[g]) begin
+      if (job_ready[g] && band_next_q[g]) begin
+        job_found = 1'b1;
+        job_pick  = group_t'(g);
+      end
+    end
+    for (int g = FS_GROUPS - 1; g >= 0; g--) begin
+      if (job_ready[g] && !band_next_q[g]) begin
         job_found = 1'b1;
         job_pick  = group_t'(g);
       end

@@ -755,6 +755,7 @@ module tb_fsmooth;
   // Send the beats one subcarrier a cycle at most, as the estimation read does
   task automatic drive(fs_pass pass);
     int first_sc;
+    @(negedge clk);
     first_sc = int'(pass.beats[0].sc);
     pass_start_cycle = cycle;
     foreach (pass.beats[i]) begin
@@ -878,19 +879,6 @@ module tb_fsmooth;
     pass = one_user(0, 10, 52, 2, 0);
     pass.users[0].phase_step[0] = 300;
     pass.noise = 0.01;
-    if ($test$plusargs("flat")) begin
-      pass.users[0].flat_channel(0.25);
-      pass.users[0].phase_step[0] = 0;
-      pass.noise = 0.0;
-    end
-    if ($test$plusargs("ramp")) begin
-      pass.users[0].flat_channel(0.25);
-      pass.noise = 0.0;
-    end
-    if ($test$plusargs("taps")) begin
-      pass.users[0].phase_step[0] = 0;
-      pass.noise = 0.0;
-    end
     run_pass(pass, "basic");
   endtask
 
