@@ -175,9 +175,11 @@ Second review
        symbol until its estimation pass ends, and the estimation read takes
        the mirror word on a double-bit error.
      - ecc_pilot_mirror (error in the main copy, every output bit-identical)
-       is a known failure until the mirror reaches main, and ecc_pilot
-       corrupts both copies. Not yet covered with a shared segment, which
-       validation on main still rejects.
+       and ecc_pilot (both copies corrupted, the user faulted and recorded).
+       The ring_default and ring_layout runs of tce_ring cover every outcome
+       of the mirror and reads that meet the mirror writes in one macro. Not
+       yet covered with a shared segment, which validation on main still
+       rejects.
 
 Review of the second-release changes
 ------------------------------------
@@ -223,5 +225,8 @@ Review of the second-release changes
        slot.
      - Serious
      - Three mirror slots.
-     - Not yet covered: the pilot mirror and four ports on a PRB are not on
-       main.
+     - The ring_default and ring_layout runs hold three pilot symbols, count
+       the fourth that finds no slot, and reuse a slot after the release at
+       the end of an estimation pass. Not yet covered at the top level with
+       eight pilot symbols in a row at four ports, because four ports on a
+       PRB are not on main.

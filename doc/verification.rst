@@ -402,9 +402,9 @@ bit-identical to the model.
        accounting of the flushed slot misses every sample that the flush
        removed
    * - ecc_pilot_mirror
-     - fails (known)
-     - the user is aborted with REC_ECC_PILOT, because the mirror is not
-       built
+     - pass
+     - every output and record bit-identical, CNT_ECC_CORR 1 and
+       CNT_ECC_UNCORR 0
    * - reduced_clean, reduced_back_to_back, reduced_sym_missing,
        reduced_abort_user
      - pass

@@ -32,7 +32,8 @@ This release runs the whole top level end to end with no stand-ins:
 - Symbol reassembly against a slot timer with detection of missing,
   duplicate, short, long and late symbols, and pilot extraction
   (tce_ingress).
-- A sample ring with SECDED on every sample (tce_ring).
+- A sample ring with SECDED on every sample and a mirror copy of each pilot
+  symbol until its estimation pass ends (tce_ring).
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
   blocks of four pilots (tce_ls).
 - Linear interpolation with edge extrapolation (tce_finterp).
@@ -130,8 +131,6 @@ Failing or missing checks:
 - `layout_late_pilots` fails: the ring need of validation leaves out the data
   symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
   8-symbol ring of the layout build.
-- `ecc_pilot_mirror` fails because the pilot mirror of tce_ring is not built
-  yet, so a two-bit error in the main copy of a pilot RE aborts the user.
 - Fault record latency is measured from the design's own detection stamp, so
   a detection that came late would not be seen by that figure.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
