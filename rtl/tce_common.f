@@ -2,6 +2,8 @@ rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_ls_pkg.sv
+rtl/tce_dft_pkg.sv
+rtl/tce_dft_rom_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
 rtl/tce_ram_sp_macro.sv
@@ -55,4 +57,8 @@ rtl/tce_finterp.sv
 rtl/tce_stats.sv
 rtl/tce_solve.sv
 rtl/tce_eq.sv
+rtl/tce_dft_twiddle.sv
+rtl/tce_dft_stage.sv
+rtl/tce_dft_reorder.sv
+rtl/tce_dft.sv
 rtl/tce_top.sv

@@ -1,0 +1,417 @@
+tce_dft
+=======
+
+tce_dft computes a forward or inverse DFT of N points for every
+N = 12 x 2^a x 3^b x 5^c up to 3,072, which is 52 sizes from 12 to 3,072.
+It takes four consecutive points a cycle in natural order and gives four
+consecutive output points a cycle in natural order, with one block exponent
+per transform. Size and direction may change from one transform to the next.
+tce_fsmooth holds four instances, and tce_top does not instantiate the
+engine directly.
+
+Transform
+---------
+
+For input points x[n] and output points X[k], 0 <= n, k < N, the engine
+computes
+
+- forward: X[k] = sum over n of x[n] exp(-2 pi j n k / N),
+- inverse: X[k] = sum over n of x[n] exp(+2 pi j n k / N).
+
+The inverse does not include 1/N. You apply it yourself, usually by folding
+it into a later scale factor. The true value of output point k is
+out_beat.x[lane] x 2^exp, with the mantissa's real and imaginary parts as
+signed 16-bit integers and exp as a signed 7-bit integer. The input mantissas
+are taken as integers (block exponent 0).
+
+The output mantissas are normalized per transform. For a transform with any
+nonzero output, the largest output mantissa component lies between 16,384
+and 32,767 in magnitude (-32,768 counts as 32,767), and exp is chosen to
+match. A transform whose output is all zero leaves with zero mantissas and
+exp = 0, so an all-zero input gives exactly that.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or parameter
+     - Direction
+     - Type
+     - Function
+   * - CFG
+     - parameter
+     - tce_cfg_t
+     - build configuration, not used (the engine is the same in every build)
+   * - in_t, out_t
+     - parameter
+     - type, default dft_in_t and dft_out_t
+     - beat types
+   * - clk, rst_n
+     - in
+     - 1
+     - clock, active-low asynchronous reset
+   * - in_valid, in_ready, in_beat
+     - in, out, in
+     - 1, 1, in_t
+     - input beats, four points each
+   * - out_valid, out_ready, out_beat
+     - out, in, out
+     - 1, 1, out_t
+     - output beats, four points each
+   * - busy
+     - out
+     - 1
+     - a transform has been accepted and has not left yet
+
+.. list-table:: Beat fields
+   :header-rows: 1
+
+   * - Field
+     - Beat
+     - Meaning
+   * - points
+     - in, first beat only
+     - transform size N
+   * - inverse
+     - in, first beat only
+     - 1 for the inverse transform
+   * - tag
+     - in, first beat; out, every beat
+     - copied from the transform's first input beat to every output beat
+   * - first, last
+     - in and out
+     - first and last beat of a transform
+   * - x[0..3]
+     - in and out
+     - points 4m to 4m+3 of beat m, lane 0 first
+   * - exp
+     - out
+     - block exponent of the transform
+   * - unsupported
+     - out
+     - the transform's size is not supported
+
+A transform of a supported size is exactly N/4 beats. The engine counts the
+beats from the first beat's points field and ignores points and inverse on
+later beats. Input first and last are not used for a supported size, and an
+assertion checks that last is set on beat N/4 - 1 exactly. On the output,
+first is set on beat 0 and last on beat N/4 - 1 of every transform, and
+transforms leave in the order they arrived.
+
+Unsupported sizes
+-----------------
+
+A first beat whose points field is not one of the 52 sizes starts an
+unsupported transform. The engine takes its beats up to and including the
+first beat with last set, which may be the first beat itself, and discards
+their points. The transform is answered in its place in the output order by
+exactly one beat with first, last and unsupported set, the transform's tag,
+exp = 0 and zero mantissas.
+
+Flow control and rate
+---------------------
+
+The engine accepts a beat every cycle and sends a beat every cycle for
+back-to-back transforms of one size, in either direction or mixed. in_ready
+falls when the first stage has no room for the beat, and out_valid stays low
+while the output of the next transform is not yet complete in the output
+memory. out_ready low stalls the output and, once the internal memories
+fill, the input. A held input or output beat keeps its value.
+
+in_ready is low during reset and in the first cycle after rst_n is released,
+and high from the second cycle on. A beat presented in the first cycle after
+reset is therefore taken in the second. A reset discards every transform in
+the engine, and no output beat of a discarded transform appears afterwards.
+
+Gaps
+~~~~
+
+Each stage starts a transform only when all of it has arrived, because its
+block exponent depends on the whole transform. With out_ready held high:
+
+- Output: when a transform of N2 points follows one of N1 < N2 points, its
+  first output beat leaves at most 7 (N2 - N1) / 4 + 64 cycles after the
+  last output beat of the N1 transform. Between transforms of one size, or
+  when a smaller transform follows a larger one, there is no gap.
+- Input: in_ready is never low for more than Nmax / 4 + 32 cycles in a row,
+  where Nmax is the largest size among the transforms in the engine. This
+  happens when more than 16 small transforms follow a large one, because a
+  stage holds at most 16 transforms.
+
+The input rate over a long run is therefore four points a cycle, and the
+pipeline latency grows by up to 7 (N2 - N1) / 4 cycles at each step up in
+size and recovers at each step down.
+
+Latency
+~~~~~~~
+
+From the first input beat of a transform to its first output beat, with the
+engine empty and out_ready high, the latency is about 7 N / 4 + 110 cycles.
+
+.. list-table:: Latency and rate, measured by the dft_seed1 run (make test)
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - N = 12, first input beat to first output beat
+     - 113 cycles
+   * - N = 384
+     - 771 cycles
+   * - N = 3,072
+     - 5,480 cycles
+   * - 400 transforms of N = 12 back to back
+     - 4.000 points a cycle in and out
+   * - 6 transforms of N = 3,072 back to back
+     - 4.000 points a cycle in and out
+   * - 60 transforms of random sizes and directions back to back
+     - 4.000 points a cycle in, 3.0 to 3.6 out (the output gaps above)
+
+Architecture
+------------
+
+The engine views a transform as N' = N/4 words of four lanes, word w holding
+points 4w to 4w+3. With n = 4w + l and k = q + N' k2 (0 <= q < N',
+0 <= k2 < 4),
+
+  X[q + N' k2] = sum over l of W4^(l k2) W^(l q) Y_l[q], with
+  Y_l[q] = sum over w of x[4w + l] WN'^(w q),
+
+where W = exp(-2 pi j / N) for the forward transform. Y is an N'-point DFT
+over words, the same in all four lanes, so it runs as a stream of one word
+a cycle. The remaining lane twiddle and four-point DFT across lanes work on
+one word at a time, and a reorder memory puts the outputs into natural order.
+
+N' = 3 x 2^a x 3^b x 5^c is split into at most six radices, radix 4 first,
+then one radix 2 when a is odd, then the 3s and the 5s. The plan table
+(rtl/tce_dft_rom_pkg.sv, generated by scripts/dft_tables.py) holds the
+radices of each size, padded with radix 1 to six stages. The script runs
+every plan in floating point against numpy.fft before it writes the table.
+
+Radix stages
+~~~~~~~~~~~~
+
+Six tce_dft_stage instances form a pipeline, and every transform passes
+through all six. Stage s with radix r, word stride T = N'/r and
+P = r_1 ... r_(s-1) groups before it does a decimation-in-frequency step:
+
+1. Write. Words arrive in order and are written at consecutive addresses
+   of a circular buffer of 1,600 words. The largest one's-complement
+   magnitude of the transform is collected as it arrives.
+2. Shift. Once the last word is in, the stage picks a shift that leaves
+   the largest component with 3 guard bits (2 for radix 2, none for radix 1)
+   in the 22-bit word. The shift is applied to every word as it is read and
+   subtracted from the transform's exponent.
+3. Read. For c = 0 to T-1 and j = 0 to r-1 the stage reads word c + j T of
+   the transform, one word a cycle.
+4. Butterfly. When the r words of a group are in, a serializer sends one
+   output k a cycle for k = 0 to r-1. Output k is
+   x0 + (-1)^k x(r/2) + sum over pairs p of cos(2 pi p k / r) (xp + x(r-p))
+   -/+ j sin(2 pi p k / r) (xp - x(r-p)), which needs at most two pairs
+   (radix 5). The sign of the sine term follows the direction.
+5. Twiddle. Output k of group c is multiplied by W^(n k) of the stage's
+   sub-transform length r N'/(P r) = N'/P, with n = floor(c / P).
+
+A stage's output order is the next stage's write order, so after six stages
+word q of the result sits at a digit-reversed position. A stage starts the
+next transform's reads as soon as the previous transform's last read has
+issued, and when the radix drops it waits r_old - r_new cycles so that the
+serializer finishes the previous group first.
+
+Twiddles
+~~~~~~~~
+
+Every angle that any size needs is a multiple of one turn over
+1,024 x 729 x 125 = 93,312,000. An angle is kept as three residues, one on
+each of the circles of 1,024, 729 and 125 points, which add separately and
+need only compares on 729 and 125. tce_dft_twiddle looks up each residue in
+its own table (quarter-wave sine for 1,024, half circle for 729 and 125,
+18-bit Q2.16) and multiplies the three values in two rounded steps. Each
+stage steps its angle by adding a per-size residue triple from the plan
+table, so no multiply by a signal is needed to form an angle.
+
+Lane stage and reorder
+~~~~~~~~~~~~~~~~~~~~~~
+
+tce_dft_reorder tracks the digit-reversed index q of each arriving word with
+digit counters and a per-size jump table, multiplies lanes 1 to 3 by
+W^(q), W^(2q) and W^(3q) and forms the four-point DFT across lanes. Output
+X[q + N' k2] is written to RAM (k2, p mod 4) at row p / 4, p = base + q, of
+16 two-port RAMs. A word's four outputs go to four different RAMs, and a
+beat's four consecutive outputs also come from four different RAMs, so the
+memory takes one word and gives one beat a cycle. Because the words of a
+transform land all over its region, the last radix stage reserves a
+transform's whole region in the reorder memory before it starts reading it.
+The reorder memory holds 2,304 words, three transforms of 3,072 points,
+which keeps N = 3,072 at full rate.
+
+After the last word of a transform is written, its largest magnitude gives
+the output shift. The output is read four points a cycle in natural order,
+rounded to 16 bits and queued in an 8-entry FIFO, from which out_beat is
+driven.
+
+Flow control between the stages is by credit. A stage issues a read only
+when the next stage's buffer is sure to have room for the word (or, for the
+last stage, the whole transform) and a free transform record, counting the
+words already in its own pipeline. The datapath therefore never stalls, and
+out_ready reaches back only through the credits.
+
+Scaling and accuracy
+--------------------
+
+Scaling is block floating point at every stage, with the exponent carried
+with the transform. Each radix stage shifts the transform so that its
+largest component has the guard bits of step 2 above, which keeps every
+butterfly and rotation free of overflow: a radix-r output with rotation is
+at most r sqrt(2) times the largest input component, 7.1 for radix 5. The
+lane stage keeps three more bits (25 bits) for the same reason, and the
+output shift brings the largest component into 15 bits. Every right shift
+rounds half to even, because ties are common after a shift of one bit and
+rounding them up would bias every word of a transform and add up in one
+output bin. Products round half up, where ties are rare.
+
+The error is measured against a double-precision transform of the same
+input, per real component, in units of the output LSB (2^exp). The bound
+that the testbench checks on every transform is:
+
+.. list-table:: Accuracy bound
+   :header-rows: 1
+
+   * - Measure
+     - Bound
+     - Worst measured (dft_seed1, dft_seed2 and six more seeds)
+   * - RMS error over the 2N components of a transform
+     - 0.5 LSB
+     - 0.41 LSB
+   * - Largest error of any component
+     - 2.0 LSB
+     - 1.38 LSB
+
+Output rounding alone contributes about 0.29 LSB RMS. A positive output that
+rounds up to 32,768 is held at 32,767, which is within the bound.
+
+Resources
+---------
+
+.. list-table:: Multipliers per engine
+   :header-rows: 1
+
+   * - Where
+     - Count
+     - Size
+   * - Butterflies, 6 stages x 4 lanes x 8
+     - 192
+     - 23 x 18
+   * - Stage twiddle rotation, 6 stages x 4 lanes x 4
+     - 96
+     - 22 x 18
+   * - Twiddle generators, 9 x 8
+     - 72
+     - 18 x 18
+   * - Lane rotation, 3 lanes x 4
+     - 12
+     - 22 x 18
+   * - Total
+     - 372
+     -
+
+Every multiplier output is registered, and every adder stage adds at most
+three operands of up to 44 bits. Four engines hold 1,488 multipliers. The
+butterflies of a radix-2 or radix-4 stage multiply by 0 and 1 only, so a
+design with fixed radices per stage could drop most of them. The generic
+stage keeps every radix on every stage so that any plan fits.
+
+.. list-table:: Memories per engine
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Bits
+   * - Stage buffers, 6 x tce_ram_1r1w
+     - 1,600 words x 176 bits (four complex 22-bit points)
+     - 1,689,600
+   * - Reorder memory, 16 x tce_ram_1r1w
+     - 576 rows x 50 bits (one complex 25-bit point)
+     - 460,800
+   * - Output FIFO, flops
+     - 8 x 154 bits
+     - 1,232
+   * - Transform records, flops
+     - 7 x 16 records
+     - about 11,000
+
+One engine holds about 2.15 Mbit of RAM, four engines about 8.6 Mbit. The
+constant tables (plan, butterfly coefficients and the three twiddle circles)
+are logic, about 20 kbit of table a twiddle generator.
+
+Verification
+------------
+
+The testbench tb_dft in dv/unit/dft is class-based. A generator makes
+transforms, a scoreboard checks each output transform against a
+double-precision model, and a driver and a monitor run the ports with random
+input gaps and output stalls. The model's mixed-radix FFT is checked against
+its own direct DFT up to N = 720 at the start of each run. NumPy supplies a
+second, independent reference: dv/unit/dft/make_cases.py (fixed seeds) writes
+dv/tests/cases/dft_numpy.txt with inputs and numpy.fft outputs for N = 12, 60,
+180 and 384, and every run checks them.
+
+.. list-table:: Phases of each run
+   :header-rows: 1
+
+   * - Phase
+     - What it checks
+   * - model
+     - the model's FFT against its direct DFT
+   * - sizes
+     - every supported size in both directions, random full-range input,
+       10% input gaps and 20% output stalls
+   * - fullscale
+     - constant +32,767 and -32,768, alternating signs, a full-scale tone, an
+       impulse, all zeros and small inputs (1 to 64) at N = 12, 24, 36, 60,
+       1,536, 2,916, 3,000 and 3,072, both directions, back to back
+   * - numpy
+     - the NumPy cases
+   * - unsupported
+     - ten unsupported sizes of 1 to 6 beats between supported transforms
+   * - backpressure
+     - 40 random transforms with half the output cycles stalled
+   * - stream
+     - the rate of N = 12 and N = 3,072 back to back, checked against 3.99
+       points a cycle, and of 60 random transforms
+   * - gap
+     - 80 mixed transforms back to back against the output and input gaps
+       above
+   * - latency
+     - the latency of N = 12, 384 and 3,072
+   * - reset
+     - reset in mid-input and in mid-output, each followed by a transform
+       presented in the first cycle after reset
+
+Every phase checks the tag, first, last, the beat count, the unsupported
+flag, the accuracy bound, that the exponent is tight (largest mantissa at
+least 16,384) and that an all-zero input gives zeros with exp = 0. The
+engine's assertions check the input and output hold rules, the beat count
+against in_beat.last, buffer and record bounds, the credits and the
+serializer spacing.
+
+.. list-table:: Runs
+   :header-rows: 1
+
+   * - Run
+     - Seeds
+     - Result
+   * - dft_seed1, dft_seed2 (make test)
+     - +seed=1, +seed=2
+     - pass, about 15 s each
+
+A longer random sweep is not part of make test. Build the test with
+python3 scripts/regress.py dft_seed1, then run
+build/dft/obj/Vtb_dft +verilator+rand+reset+2 +test=sweep +count=2000 +seed=N.
+It runs random sizes and directions with input gaps and output stalls in
+groups of 50.
+
+The engine has not been synthesized, so the 2,712 ps clock is a design
+target met by construction (registered multipliers, one add of up to three
+operands a stage) and not a timing result.

@@ -1,0 +1,664 @@
+// DFT radix stage
+module tce_dft_stage
+  import tce_dft_pkg::*;
+  import tce_dft_rom_pkg::*;
+#(
+    parameter int unsigned STAGE = 0,
+    parameter bit WHOLE_FRAME = 1'b0
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       in_valid,
+    input  logic       in_sof,
+    input  dft_info_t  in_info,
+    input  dword_t     in_word,
+    output buf_count_t free_words,
+    output rec_count_t free_frames,
+    output logic       out_valid,
+    output logic       out_sof,
+    output dft_info_t  out_info,
+    output dword_t     out_word,
+    input  buf_count_t out_free_words,
+    input  rec_count_t out_free_frames
+);
+
+  localparam int unsigned SUM_W = DATA_W + COEF_FRAC + 6;
+  localparam int unsigned PROD_W = DATA_W + 1 + COEF_W;
+  localparam int unsigned TW_PROD_W = DATA_W + COEF_W;
+  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) <<< (COEF_FRAC - 1);
+  localparam int unsigned ALIGN = TW_LATENCY - 3;
+
+  // Frame record, written at the first word and completed at the last
+  typedef struct packed {
+    dft_info_t info;
+    buf_addr_t base;
+    radix_t    radix;
+    words_t    stride;
+    words_t    groups;
+    turn_t     step;
+    shift_t    shift;
+  } record_t;
+
+  // Read token, one a word read
+  typedef struct packed {
+    logic       sof;
+    logic       group_end;
+    logic [2:0] index;
+    radix_t     radix;
+    turn_t      base_turn;
+    dft_info_t  info;
+  } token_t;
+
+  // Serializer output, one a butterfly output
+  typedef struct packed {
+    logic      sof;
+    dft_info_t info;
+  } out_tag_t;
+
+  typedef logic signed [DATA_W:0] pair_t;
+  typedef struct packed {
+    pair_t im;
+    pair_t re;
+  } pcplx_t;
+
+  // --------------------------------------------------------------------------
+  // Write side
+  // --------------------------------------------------------------------------
+  logic                       wr_valid;
+  logic                       wr_sof;
+  dft_info_t                  wr_info;
+  dword_t                     wr_word;
+  buf_addr_t                  wr_ptr;
+  words_t                     wr_count;
+  logic       [   DATA_W-2:0] wr_mag;
+  logic       [   DATA_W-2:0] wr_mag_total;
+  logic                       wr_any;
+  logic                       wr_any_total;
+  logic                       wr_eof;
+  record_t    [REC_DEPTH-1:0] records;
+  logic       [   REC_AW-1:0] rec_wr_idx;
+  rec_count_t                 rec_alloc;
+  rec_count_t                 rec_done;
+  rec_count_t                 rec_read;
+  buf_count_t                 used;
+  logic                       frame_free;
+  words_t                     frame_words;
+  radix_t                     wr_radix;
+  shift_t                     wr_shift;
+  logic       [          4:0] wr_len;
+
+  // Register the incoming word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid <= 1'b0;
+      wr_sof   <= 1'b0;
+    end else begin
+      wr_valid <= in_valid;
+      wr_sof   <= in_valid && in_sof;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      wr_info <= in_info;
+      wr_word <= in_word;
+    end
+  end
+
+  assign wr_radix = PLAN[wr_info.plan].radix[STAGE];
+  assign wr_mag_total = (wr_sof ? '0 : wr_mag) | word_magnitude(wr_word);
+  assign wr_any_total = (!wr_sof && wr_any) || (wr_word != '0);
+  assign wr_eof = wr_valid && ((wr_sof ? '0 : wr_count) == wr_info.words - 1'b1);
+  assign wr_len = bit_length((FINAL_W - 1)'(wr_mag_total));
+
+  // Pick the shift that leaves the butterfly its guard bits
+  always_comb begin
+    logic [4:0] target;
+    target = 5'(DATA_W - 1) - 5'(guard_bits(wr_sof ? wr_radix : records[rec_wr_idx].radix));
+    // A frame of only 0 and -1 has length 0 and still takes the full shift
+    if (!wr_any_total) begin
+      wr_shift = '0;
+    end else begin
+      wr_shift = shift_t'(target) - shift_t'(wr_len);
+    end
+  end
+
+  // Count the frame's words and collect its magnitude
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr     <= '0;
+      wr_count   <= '0;
+      wr_mag     <= '0;
+      wr_any     <= 1'b0;
+      rec_wr_idx <= '0;
+      rec_done   <= '0;
+    end else if (wr_valid) begin
+      wr_ptr   <= (wr_ptr == buf_addr_t'(BUF_WORDS - 1)) ? '0 : wr_ptr + 1'b1;
+      wr_count <= (wr_sof ? '0 : wr_count) + 1'b1;
+      wr_mag   <= wr_mag_total;
+      wr_any   <= wr_any_total;
+      if (wr_eof) begin
+        rec_wr_idx <= rec_wr_idx + 1'b1;
+        rec_done   <= rec_done + 1'b1;
+      end
+    end
+  end
+
+  // Fill the record
+  always_ff @(posedge clk) begin
+    if (wr_valid && wr_sof) begin
+      records[rec_wr_idx].info   <= wr_info;
+      records[rec_wr_idx].base   <= wr_ptr;
+      records[rec_wr_idx].radix  <= wr_radix;
+      records[rec_wr_idx].stride <= PLAN[wr_info.plan].stride[STAGE];
+      records[rec_wr_idx].groups <= PLAN[wr_info.plan].groups[STAGE];
+      records[rec_wr_idx].step   <= PLAN[wr_info.plan].step[STAGE];
+    end
+    if (wr_eof) begin
+      records[rec_wr_idx].shift <= wr_shift;
+      records[rec_wr_idx].info.exp <= (wr_sof ? wr_info.exp : records[rec_wr_idx].info.exp) -
+          iexp_t'(wr_shift);
+    end
+  end
+
+  // Track buffer and record space
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used      <= '0;
+      rec_alloc <= '0;
+    end else begin
+      used <= used + buf_count_t'(in_valid) - (frame_free ? buf_count_t'(frame_words) : '0);
+      if (in_valid && in_sof) begin
+        rec_alloc <= rec_alloc + 1'b1;
+      end
+    end
+  end
+
+  assign free_words  = buf_count_t'(BUF_WORDS) - used;
+  assign free_frames = rec_count_t'(REC_DEPTH) - (rec_alloc - rec_read);
+
+
+  // --------------------------------------------------------------------------
+  // Read side
+  // --------------------------------------------------------------------------
+  logic                  rd_issue;
+  buf_addr_t             rd_addr;
+  dword_t                rd_data;
+  logic                  rd_active;
+  logic                  rd_start;
+  logic                  head_ready;
+  record_t               head;
+  dft_info_t             frame_info;
+  radix_t                frame_radix;
+  words_t                frame_stride;
+  words_t                frame_groups;
+  turn_t                 frame_step;
+  shift_t                frame_shift;
+  words_t                rd_group;
+  logic       [     2:0] rd_index;
+  words_t                rd_group_in_turn;
+  buf_addr_t             rd_group_addr;
+  logic       [BUF_AW:0] rd_offset;
+  turn_t                 rd_turn;
+  logic                  rd_last;
+  logic                  rd_group_end;
+  logic       [     2:0] rd_idle;
+  radix_t                rd_prev_radix;
+  buf_count_t            words_in_flight;
+  rec_count_t            frames_in_flight;
+  logic                  word_credit;
+  logic                  frame_credit;
+  logic                  spacing_ok;
+  token_t                issue_token;
+  shift_t                issue_shift;
+
+  assign head_ready = rec_read != rec_done;
+  assign head = records[rec_read[REC_AW-1:0]];
+  // A frame that the next stage writes out of order reserves all its words
+  // before its first read, because its words land anywhere in its region.
+  assign word_credit = WHOLE_FRAME ? (rd_active ||
+      (words_in_flight + buf_count_t'(head.info.words) <= out_free_words)) :
+      (words_in_flight < out_free_words);
+  assign frame_credit = frames_in_flight < out_free_frames;
+  assign spacing_ok = (rd_prev_radix <= head.radix) ||
+      ({1'b0, rd_idle} >= {1'b0, rd_prev_radix} - {1'b0, head.radix});
+  assign rd_start = !rd_active && head_ready && word_credit && frame_credit && spacing_ok;
+  assign rd_issue = rd_start || (rd_active && word_credit);
+
+  // Address the next word, base + group + index x stride
+  always_comb begin
+    logic [BUF_AW+1:0] sum;
+    sum = {2'b0, rd_group_addr} + {1'b0, rd_offset};
+    if (rd_start) begin
+      rd_addr = head.base;
+    end else begin
+      rd_addr = (sum >= (BUF_AW + 2)'(BUF_WORDS)) ? buf_addr_t'(sum - (BUF_AW + 2)'(BUF_WORDS)) :
+          buf_addr_t'(sum);
+    end
+  end
+
+  tce_ram_1r1w #(
+      .WIDTH($bits(dword_t)),
+      .DEPTH(BUF_WORDS)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (wr_valid),
+      .wr_addr(wr_ptr),
+      .wr_data(wr_word),
+      .rd_en  (rd_issue),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  assign rd_group_end = rd_start ? (head.radix == 3'd1) : (rd_index == frame_radix - 1'b1);
+  assign rd_last = rd_group_end && (rd_start ? (head.stride == words_t'(1)) :
+      (rd_group == frame_stride - 1'b1));
+
+  // Walk the frame group by group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_active        <= 1'b0;
+      rec_read         <= '0;
+      rd_index         <= '0;
+      rd_group         <= '0;
+      rd_group_in_turn <= '0;
+      rd_group_addr    <= '0;
+      rd_offset        <= '0;
+      rd_turn          <= '0;
+      rd_idle          <= '0;
+      rd_prev_radix    <= 3'd1;
+      frame_free       <= 1'b0;
+      frame_words      <= '0;
+    end else begin
+      frame_free <= rd_issue && rd_last;
+      if (rd_issue && rd_last) begin
+        frame_words <= rd_start ? head.info.words : frame_info.words;
+      end
+      if (rd_issue) begin
+        rd_idle       <= '0;
+        rd_prev_radix <= rd_start ? head.radix : frame_radix;
+      end else if (rd_idle != 3'd7) begin
+        rd_idle <= rd_idle + 1'b1;
+      end
+      if (rd_start) begin
+        rec_read <= rec_read + 1'b1;
+      end
+      if (rd_issue) begin
+        rd_active <= !rd_last;
+        if (rd_group_end) begin
+          rd_index  <= '0;
+          rd_offset <= '0;
+          if (rd_start) begin
+            rd_group      <= words_t'(1);
+            rd_group_addr <= (head.base == buf_addr_t'(BUF_WORDS - 1)) ? '0 : head.base + 1'b1;
+            if (head.groups == words_t'(1)) begin
+              rd_group_in_turn <= '0;
+              rd_turn          <= head.step;
+            end else begin
+              rd_group_in_turn <= words_t'(1);
+              rd_turn          <= '0;
+            end
+          end else begin
+            rd_group <= rd_group + 1'b1;
+            rd_group_addr <= (rd_group_addr == buf_addr_t'(BUF_WORDS - 1)) ? '0 :
+                rd_group_addr + 1'b1;
+            if (rd_group_in_turn == frame_groups - 1'b1) begin
+              rd_group_in_turn <= '0;
+              rd_turn          <= turn_add(rd_turn, frame_step);
+            end else begin
+              rd_group_in_turn <= rd_group_in_turn + 1'b1;
+            end
+          end
+        end else begin
+          rd_index  <= rd_index + 1'b1;
+          rd_offset <= rd_start ? {2'b0, head.stride} : rd_offset + {2'b0, frame_stride};
+          if (rd_start) begin
+            rd_group         <= '0;
+            rd_group_addr    <= head.base;
+            rd_group_in_turn <= '0;
+            rd_turn          <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_start) begin
+      frame_info   <= head.info;
+      frame_radix  <= head.radix;
+      frame_stride <= head.stride;
+      frame_groups <= head.groups;
+      frame_step   <= head.step;
+      frame_shift  <= head.shift;
+    end
+  end
+
+  // Count words and frames owed to the next stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_in_flight  <= '0;
+      frames_in_flight <= '0;
+    end else begin
+      words_in_flight <= words_in_flight + buf_count_t'(rd_issue) - buf_count_t'(out_valid);
+      frames_in_flight <= frames_in_flight + rec_count_t'(rd_start) -
+          rec_count_t'(out_valid && out_sof);
+    end
+  end
+
+  always_comb begin
+    issue_token.sof       = rd_start || (rd_group == '0);
+    issue_token.group_end = rd_group_end;
+    issue_token.index     = rd_start ? 3'd0 : rd_index;
+    issue_token.radix     = rd_start ? head.radix : frame_radix;
+    issue_token.base_turn = rd_start ? '0 : rd_turn;
+    issue_token.info      = rd_start ? head.info : frame_info;
+    issue_shift           = rd_start ? head.shift : frame_shift;
+  end
+
+  // --------------------------------------------------------------------------
+  // Normalize and collect
+  // --------------------------------------------------------------------------
+  logic         read_valid;
+  token_t       read_token;
+  shift_t       read_shift;
+  logic         norm_valid;
+  token_t       norm_token;
+  dword_t       norm_word;
+  dword_t [3:0] collect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      norm_valid <= 1'b0;
+    end else begin
+      read_valid <= rd_issue;
+      norm_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_token <= issue_token;
+    read_shift <= issue_shift;
+    norm_token <= read_token;
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      norm_word[lane].re <= scale(rd_data[lane].re, read_shift);
+      norm_word[lane].im <= scale(rd_data[lane].im, read_shift);
+    end
+    if (norm_valid && !norm_token.group_end) begin
+      collect[norm_token.index[1:0]] <= norm_word;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Serialize the butterfly outputs
+  // --------------------------------------------------------------------------
+  logic                       ser_busy;
+  radix_t                     ser_k;
+  radix_t                     ser_radix;
+  logic                       ser_sof;
+  dft_info_t                  ser_info;
+  turn_t                      ser_base_turn;
+  turn_t                      ser_turn;
+  dword_t                     ser_x0;
+  dword_t                     ser_mid;
+  pcplx_t    [WORD_LANES-1:0] ser_sum1;
+  pcplx_t    [WORD_LANES-1:0] ser_diff1;
+  pcplx_t    [WORD_LANES-1:0] ser_sum2;
+  pcplx_t    [WORD_LANES-1:0] ser_diff2;
+  logic                       ser_load;
+  logic                       ser_emit;
+
+  assign ser_load = norm_valid && norm_token.group_end;
+  assign ser_emit = ser_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ser_busy <= 1'b0;
+      ser_k    <= '0;
+    end else if (ser_load) begin
+      ser_busy <= 1'b1;
+      ser_k    <= '0;
+    end else if (ser_busy) begin
+      ser_busy <= ser_k != ser_radix - 1'b1;
+      ser_k    <= ser_k + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ser_load) begin
+      ser_radix <= norm_token.radix;
+      ser_sof <= norm_token.sof;
+      ser_info <= norm_token.info;
+      ser_base_turn <= norm_token.base_turn;
+      ser_turn <= '0;
+      ser_x0 <= (norm_token.radix == 3'd1) ? norm_word : collect[0];
+      ser_mid       <= (norm_token.radix == 3'd2) ? norm_word :
+          (norm_token.radix == 3'd4) ? collect[2] : '0;
+      for (int lane = 0; lane < WORD_LANES; lane++) begin
+        // Pair x1 with x(r-1), the word arriving now, and x2 with x(r-2)
+        if (norm_token.radix >= 3'd3) begin
+          ser_sum1[lane].re  <= pair_t'(collect[1][lane].re) + pair_t'(norm_word[lane].re);
+          ser_sum1[lane].im  <= pair_t'(collect[1][lane].im) + pair_t'(norm_word[lane].im);
+          ser_diff1[lane].re <= pair_t'(collect[1][lane].re) - pair_t'(norm_word[lane].re);
+          ser_diff1[lane].im <= pair_t'(collect[1][lane].im) - pair_t'(norm_word[lane].im);
+        end else begin
+          ser_sum1[lane]  <= '0;
+          ser_diff1[lane] <= '0;
+        end
+        if (norm_token.radix == 3'd5) begin
+          ser_sum2[lane].re  <= pair_t'(collect[2][lane].re) + pair_t'(collect[3][lane].re);
+          ser_sum2[lane].im  <= pair_t'(collect[2][lane].im) + pair_t'(collect[3][lane].im);
+          ser_diff2[lane].re <= pair_t'(collect[2][lane].re) - pair_t'(collect[3][lane].re);
+          ser_diff2[lane].im <= pair_t'(collect[2][lane].im) - pair_t'(collect[3][lane].im);
+        end else begin
+          ser_sum2[lane]  <= '0;
+          ser_diff2[lane] <= '0;
+        end
+      end
+    end else if (ser_busy) begin
+      ser_turn <= turn_add(ser_turn, ser_base_turn);
+      ser_sof  <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Butterfly arithmetic
+  // --------------------------------------------------------------------------
+  logic                         bf_valid;
+  out_tag_t                     bf_tag;
+  coef_t                        bf_cos1;
+  coef_t                        bf_cos2;
+  coef_t                        bf_sin1;
+  coef_t                        bf_sin2;
+  dword_t                       bf_base;
+  pcplx_t      [WORD_LANES-1:0] bf_sum1;
+  pcplx_t      [WORD_LANES-1:0] bf_diff1;
+  pcplx_t      [WORD_LANES-1:0] bf_sum2;
+  pcplx_t      [WORD_LANES-1:0] bf_diff2;
+  logic                         mul_valid;
+  out_tag_t                     mul_tag;
+  logic signed [    PROD_W-1:0] mul_cos1    [WORD_LANES][2];
+  logic signed [    PROD_W-1:0] mul_cos2    [WORD_LANES][2];
+  logic signed [    PROD_W-1:0] mul_sin1    [WORD_LANES][2];
+  logic signed [    PROD_W-1:0] mul_sin2    [WORD_LANES][2];
+  logic signed [      DATA_W:0] mul_base    [WORD_LANES][2];
+  logic                         acc_valid;
+  out_tag_t                     acc_tag;
+  logic signed [     SUM_W-1:0] acc_cos     [WORD_LANES][2];
+  logic signed [     SUM_W-1:0] acc_sin     [WORD_LANES][2];
+  logic signed [      DATA_W:0] acc_base    [WORD_LANES][2];
+  logic                         sum_valid;
+  out_tag_t                     sum_tag;
+  dword_t                       sum_word;
+  logic        [     ALIGN-1:0] align_valid;
+  out_tag_t    [     ALIGN-1:0] align_tag;
+  dword_t      [     ALIGN-1:0] align_word;
+  turn_t                        tw_turn;
+  logic                         tw_conj;
+  ccoef_t                       twiddle;
+  logic                         rot_valid;
+  out_tag_t                     rot_tag;
+  logic signed [ TW_PROD_W-1:0] rot_prod    [WORD_LANES][4];
+
+  // Select the coefficients of output k
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_valid <= 1'b0;
+    end else begin
+      bf_valid <= ser_emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [4:0] index;
+    index = 5'(5 * (int'(ser_radix) - 1) + int'(ser_k));
+    bf_tag.sof  <= ser_sof;
+    bf_tag.info <= ser_info;
+    bf_cos1     <= BFLY_COS1[index];
+    bf_cos2     <= BFLY_COS2[index];
+    bf_sin1     <= ser_info.inverse ? BFLY_SIN1[index] : -BFLY_SIN1[index];
+    bf_sin2     <= ser_info.inverse ? BFLY_SIN2[index] : -BFLY_SIN2[index];
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      bf_base[lane].re <= ser_x0[lane].re + (ser_k[0] ? -ser_mid[lane].re : ser_mid[lane].re);
+      bf_base[lane].im <= ser_x0[lane].im + (ser_k[0] ? -ser_mid[lane].im : ser_mid[lane].im);
+    end
+    bf_sum1  <= ser_sum1;
+    bf_diff1 <= ser_diff1;
+    bf_sum2  <= ser_sum2;
+    bf_diff2 <= ser_diff2;
+    tw_turn  <= ser_turn;
+    tw_conj  <= !ser_info.inverse;
+  end
+
+  // Multiply the pair sums and differences
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_valid <= 1'b0;
+      acc_valid <= 1'b0;
+      sum_valid <= 1'b0;
+    end else begin
+      mul_valid <= bf_valid;
+      acc_valid <= mul_valid;
+      sum_valid <= acc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mul_tag <= bf_tag;
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      mul_cos1[lane][0] <= bf_sum1[lane].re * bf_cos1;
+      mul_cos1[lane][1] <= bf_sum1[lane].im * bf_cos1;
+      mul_cos2[lane][0] <= bf_sum2[lane].re * bf_cos2;
+      mul_cos2[lane][1] <= bf_sum2[lane].im * bf_cos2;
+      mul_sin1[lane][0] <= bf_diff1[lane].re * bf_sin1;
+      mul_sin1[lane][1] <= bf_diff1[lane].im * bf_sin1;
+      mul_sin2[lane][0] <= bf_diff2[lane].re * bf_sin2;
+      mul_sin2[lane][1] <= bf_diff2[lane].im * bf_sin2;
+      mul_base[lane][0] <= (DATA_W + 1)'(bf_base[lane].re);
+      mul_base[lane][1] <= (DATA_W + 1)'(bf_base[lane].im);
+    end
+  end
+
+  // Add the products, then rotate the sine part by i
+  always_ff @(posedge clk) begin
+    acc_tag <= mul_tag;
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        acc_cos[lane][part] <= SUM_W'(mul_cos1[lane][part]) + SUM_W'(mul_cos2[lane][part]);
+        acc_sin[lane][part] <= SUM_W'(mul_sin1[lane][part]) + SUM_W'(mul_sin2[lane][part]);
+      end
+      acc_base[lane] <= mul_base[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [SUM_W-1:0] full_re;
+    logic signed [SUM_W-1:0] full_im;
+    sum_tag <= acc_tag;
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      full_re = (SUM_W'(acc_base[lane][0]) <<< COEF_FRAC) + ROUND + acc_cos[lane][0] -
+          acc_sin[lane][1];
+      full_im = (SUM_W'(acc_base[lane][1]) <<< COEF_FRAC) + ROUND + acc_cos[lane][1] +
+          acc_sin[lane][0];
+      sum_word[lane].re <= dval_t'(full_re >>> COEF_FRAC);
+      sum_word[lane].im <= dval_t'(full_im >>> COEF_FRAC);
+    end
+  end
+
+  // Wait for the twiddle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_valid <= '0;
+      rot_valid   <= 1'b0;
+      out_valid   <= 1'b0;
+    end else begin
+      align_valid <= {align_valid[ALIGN-2:0], sum_valid};
+      rot_valid   <= align_valid[ALIGN-1];
+      out_valid   <= rot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    align_tag  <= {align_tag[ALIGN-2:0], sum_tag};
+    align_word <= {align_word[ALIGN-2:0], sum_word};
+  end
+
+  tce_dft_twiddle u_twiddle (
+      .clk    (clk),
+      .turn   (tw_turn),
+      .conj   (tw_conj),
+      .twiddle(twiddle)
+  );
+
+  // Rotate by the twiddle
+  always_ff @(posedge clk) begin
+    rot_tag <= align_tag[ALIGN-1];
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      rot_prod[lane][0] <= align_word[ALIGN-1][lane].re * twiddle.re;
+      rot_prod[lane][1] <= align_word[ALIGN-1][lane].im * twiddle.im;
+      rot_prod[lane][2] <= align_word[ALIGN-1][lane].re * twiddle.im;
+      rot_prod[lane][3] <= align_word[ALIGN-1][lane].im * twiddle.re;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [TW_PROD_W:0] rot_re;
+    logic signed [TW_PROD_W:0] rot_im;
+    out_sof  <= rot_tag.sof;
+    out_info <= rot_tag.info;
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      rot_re = (TW_PROD_W + 1)'(rot_prod[lane][0]) - (TW_PROD_W + 1)'(rot_prod[lane][1]) +
+          ((TW_PROD_W + 1)'(1) <<< (COEF_FRAC - 1));
+      rot_im = (TW_PROD_W + 1)'(rot_prod[lane][2]) + (TW_PROD_W + 1)'(rot_prod[lane][3]) +
+          ((TW_PROD_W + 1)'(1) <<< (COEF_FRAC - 1));
+      out_word[lane].re <= dval_t'(rot_re >>> COEF_FRAC);
+      out_word[lane].im <= dval_t'(rot_im >>> COEF_FRAC);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  used_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= buf_count_t'(BUF_WORDS));
+
+  records_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_alloc - rec_read) <= rec_count_t'(REC_DEPTH));
+
+  serializer_free_at_load_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ser_load |-> !ser_busy || (ser_k == ser_radix - 1'b1));
+
+  credit_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      words_in_flight <= out_free_words + buf_count_t'(out_valid));
+
+  first_word_starts_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_sof |->
+      (rec_alloc - rec_done) != '0);
+`endif
+
+endmodule

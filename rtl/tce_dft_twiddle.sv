@@ -1,0 +1,117 @@
+// DFT twiddle generator
+module tce_dft_twiddle
+  import tce_dft_pkg::*;
+  import tce_dft_rom_pkg::*;
+(
+    input  logic   clk,
+    input  turn_t  turn,
+    input  logic   conj,
+    output ccoef_t twiddle
+);
+
+  localparam int unsigned PROD_W = 2 * COEF_W;
+  localparam logic signed [PROD_W:0] ROUND = (PROD_W + 1)'(1) <<< (COEF_FRAC - 1);
+
+  ccoef_t                   turn_1024;
+  ccoef_t                   turn_729;
+  ccoef_t                   turn_125;
+  ccoef_t                   rom_1024_q;
+  ccoef_t                   rom_729_q;
+  ccoef_t                   rom_125_q;
+  ccoef_t                   rom_125_d1;
+  ccoef_t                   rom_125_d2;
+  logic signed [PROD_W-1:0] first_rr;
+  logic signed [PROD_W-1:0] first_ii;
+  logic signed [PROD_W-1:0] first_ri;
+  logic signed [PROD_W-1:0] first_ir;
+  ccoef_t                   partial;
+  logic signed [PROD_W-1:0] second_rr;
+  logic signed [PROD_W-1:0] second_ii;
+  logic signed [PROD_W-1:0] second_ri;
+  logic signed [PROD_W-1:0] second_ir;
+  logic        [       3:0] conj_pipe;
+  logic signed [  PROD_W:0] second_re;
+  logic signed [  PROD_W:0] second_im;
+  logic signed [  PROD_W:0] partial_re;
+  logic signed [  PROD_W:0] partial_im;
+
+  // Look up the 1,024-point circle by quadrant
+  always_comb begin
+    logic [8:0] index;
+    coef_t near;
+    coef_t far;
+    index = {1'b0, turn.a1024[7:0]};
+    near  = TW_SIN_1024[index];
+    far   = TW_SIN_1024[9'd256-index];
+    case (turn.a1024[9:8])
+      2'd0: begin
+        turn_1024.re = far;
+        turn_1024.im = near;
+      end
+      2'd1: begin
+        turn_1024.re = -near;
+        turn_1024.im = far;
+      end
+      2'd2: begin
+        turn_1024.re = -far;
+        turn_1024.im = -near;
+      end
+      default: begin
+        turn_1024.re = near;
+        turn_1024.im = -far;
+      end
+    endcase
+  end
+
+  // Look up the odd circles by half
+  always_comb begin
+    logic       upper_729;
+    logic       upper_125;
+    logic [8:0] index_729;
+    logic [5:0] index_125;
+    upper_729   = turn.b729 > 10'd364;
+    upper_125   = turn.c125 > 7'd62;
+    index_729   = upper_729 ? 9'(10'd729 - turn.b729) : turn.b729[8:0];
+    index_125   = upper_125 ? 6'(7'd125 - turn.c125) : turn.c125[5:0];
+    turn_729.re = TW_COS_729[index_729];
+    turn_729.im = upper_729 ? -TW_SIN_729[index_729] : TW_SIN_729[index_729];
+    turn_125.re = TW_COS_125[index_125];
+    turn_125.im = upper_125 ? -TW_SIN_125[index_125] : TW_SIN_125[index_125];
+  end
+
+  // Multiply the three residues in two rounded steps
+  assign partial_re = (PROD_W + 1)'(first_rr) - (PROD_W + 1)'(first_ii) + ROUND;
+  assign partial_im = (PROD_W + 1)'(first_ri) + (PROD_W + 1)'(first_ir) + ROUND;
+  assign second_re  = (PROD_W + 1)'(second_rr) - (PROD_W + 1)'(second_ii) + ROUND;
+  assign second_im  = (PROD_W + 1)'(second_ri) + (PROD_W + 1)'(second_ir) + ROUND;
+
+  always_ff @(posedge clk) begin
+    rom_1024_q <= turn_1024;
+    rom_729_q <= turn_729;
+    rom_125_q <= turn_125;
+
+    first_rr <= rom_1024_q.re * rom_729_q.re;
+    first_ii <= rom_1024_q.im * rom_729_q.im;
+    first_ri <= rom_1024_q.re * rom_729_q.im;
+    first_ir <= rom_1024_q.im * rom_729_q.re;
+    rom_125_d1 <= rom_125_q;
+
+    partial.re <= coef_t'(partial_re >>> COEF_FRAC);
+    partial.im <= coef_t'(partial_im >>> COEF_FRAC);
+    rom_125_d2 <= rom_125_d1;
+
+    second_rr <= partial.re * rom_125_d2.re;
+    second_ii <= partial.im * rom_125_d2.im;
+    second_ri <= partial.re * rom_125_d2.im;
+    second_ir <= partial.im * rom_125_d2.re;
+
+    twiddle.re <= coef_t'(second_re >>> COEF_FRAC);
+    twiddle.im <= conj_pipe[3] ? -coef_t'(second_im >>> COEF_FRAC) : coef_t'(second_im >>> COEF_FRAC);
+  end
+
+  // Delay the direction to the output
+  always_ff @(posedge clk) begin
+    conj_pipe <= {conj_pipe[2:0], conj};
+  end
+
+endmodule

@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+"""Write rtl/tce_dft_rom_pkg.sv, the constant plan and twiddle tables of tce_dft.
+
+Each supported size N = 12 x 2^a x 3^b x 5^c up to 3,072 gets one plan row.
+Twiddle angles are written as residues on the circles of 1,024, 729 and 125
+points, whose product holds every angle that any supported size needs. Before
+writing, the script runs the plan in floating point against numpy.fft and
+stops if any size differs.
+"""
+
+import argparse
+import math
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+
+MAX_POINTS = 3072
+STAGES = 6
+CIRCLES = (1024, 729, 125)
+FULL_CIRCLE = CIRCLES[0] * CIRCLES[1] * CIRCLES[2]
+COEF_ONE = 1 << 16
+OUTPUT = pathlib.Path("rtl/tce_dft_rom_pkg.sv")
+
+
+def supported_sizes():
+    sizes = []
+    for m in range(1, MAX_POINTS // 12 + 1):
+        rest = m
+        for p in (2, 3, 5):
+            while rest % p == 0:
+                rest //= p
+        if rest == 1:
+            sizes.append(12 * m)
+    return sizes
+
+
+def radices(words):
+    """Split the word count into stage radices, radix 1 for unused stages."""
+    rest = words
+    out = []
+    while rest % 4 == 0:
+        out.append(4)
+        rest //= 4
+    if rest % 2 == 0:
+        out.append(2)
+        rest //= 2
+    for p in (3, 5):
+        while rest % p == 0:
+            out.append(p)
+            rest //= p
+    assert rest == 1 and len(out) <= STAGES, words
+    return out + [1] * (STAGES - len(out))
+
+
+def residues(x):
+    """Return the residues (a, b, c) of x / FULL_CIRCLE on the three circles."""
+    out = []
+    for circle in CIRCLES:
+        cofactor = FULL_CIRCLE // circle
+        out.append((x % FULL_CIRCLE) * pow(cofactor, -1, circle) % circle)
+    return tuple(out)
+
+
+def pack_step(step):
+    a, b, c = step
+    return (c << 20) | (b << 10) | a
+
+
+def plan(points):
+    words = points // 4
+    rad = radices(words)
+    groups = [math.prod(rad[:s]) for s in range(STAGES)]
+    stride = [words // rad[s] for s in range(STAGES)]
+    step = [residues(FULL_CIRCLE // (words // groups[s])) for s in range(STAGES)]
+    final_unit = FULL_CIRCLE // points
+    jump = []
+    for c in range(STAGES):
+        value = groups[c] - sum((rad[s] - 1) * groups[s] for s in range(c + 1, STAGES))
+        jump.append(value)
+    jump_step = [residues(j * final_unit) for j in jump]
+    return {
+        "points": points, "words": words, "radix": rad, "groups": groups,
+        "stride": stride, "step": step, "jump": jump, "jump_step": jump_step,
+    }
+
+
+def angle(step):
+    return sum(r / c for r, c in zip(step, CIRCLES))
+
+
+def step_mul(step, count):
+    return tuple((r * count) % c for r, c in zip(step, CIRCLES))
+
+
+def model(x, p, inverse):
+    """Run the plan in floating point, with the addressing of the RTL."""
+    sign = 1.0 if inverse else -1.0
+    words = p["words"]
+    data = x.reshape(words, 4).astype(complex)
+    for s in range(STAGES):
+        r, stride, groups = p["radix"][s], p["stride"][s], p["groups"][s]
+        out = []
+        for c in range(stride):
+            nprime = c // groups
+            base_step = step_mul(p["step"][s], nprime)
+            group = [data[c + j * stride] for j in range(r)]
+            for k in range(r):
+                value = sum(group[j] * np.exp(sign * 2j * np.pi * j * k / r) for j in range(r))
+                tw = np.exp(sign * 2j * np.pi * angle(step_mul(base_step, k)))
+                out.append(value * tw)
+        data = np.array(out)
+    result = np.zeros(4 * words, dtype=complex)
+    digits = [0] * STAGES
+    q = 0
+    turn = (0, 0, 0)
+    for g in range(words):
+        if g > 0:
+            c = STAGES - 1
+            while digits[c] == p["radix"][c] - 1:
+                digits[c] = 0
+                c -= 1
+            digits[c] += 1
+            q += p["jump"][c]
+            turn = tuple((a + b) % m for a, b, m in zip(turn, p["jump_step"][c], CIRCLES))
+        lane = [data[g][l] * np.exp(sign * 2j * np.pi * angle(step_mul(turn, l))) for l in range(4)]
+        for k2 in range(4):
+            result[q + words * k2] = sum(lane[l] * np.exp(sign * 2j * np.pi * l * k2 / 4)
+                                         for l in range(4))
+    return result
+
+
+def self_check(plans):
+    rng = np.random.default_rng(1)
+    for p in plans:
+        n = p["points"]
+        x = rng.standard_normal(n) + 1j * rng.standard_normal(n)
+        for inverse in (False, True):
+            got = model(x, p, inverse)
+            want = np.fft.ifft(x) * n if inverse else np.fft.fft(x)
+            err = np.max(np.abs(got - want)) / np.max(np.abs(want))
+            if err > 1e-9:
+                sys.exit(f"plan check failed at N={n} inverse={inverse}: error {err:.3g}")
+        print(f"  plan N={n:4d} radices {p['radix']} checked against numpy.fft")
+
+
+def coef(value):
+    return int(round(value * COEF_ONE))
+
+
+def sv_array(name, values, width, per_line=8):
+    lines = [f"  localparam logic signed [{width - 1}:0] {name}[{len(values)}] = '{{"]
+    for i in range(0, len(values), per_line):
+        chunk = ", ".join(f"{width}'sd{v}" if v >= 0 else f"-{width}'sd{-v}"
+                          for v in values[i:i + per_line])
+        tail = "," if i + per_line < len(values) else ""
+        lines.append(f"      {chunk}{tail}")
+    lines.append("  };")
+    return lines
+
+
+def write(plans, path):
+    lines = [
+        "// DFT plan and twiddle tables",
+        "// Generated by scripts/dft_tables.py. Do not edit, rerun the script.",
+        "package tce_dft_rom_pkg;",
+        "",
+        "  import tce_dft_pkg::*;",
+        "",
+        f"  localparam int unsigned NUM_PLANS = {len(plans)};",
+        "",
+        "  // One row a supported size, then the row of an unsupported size",
+        "  localparam dft_plan_t PLAN[NUM_PLANS+1] = '{",
+    ]
+    rows = []
+    for p in plans + [None]:
+        if p is None:
+            p = {"points": 0, "words": 1, "radix": [1] * STAGES, "groups": [1] * STAGES,
+                 "stride": [1] * STAGES, "step": [(0, 0, 0)] * STAGES,
+                 "jump": [0] * STAGES,
+                 "jump_step": [(0, 0, 0)] * STAGES}
+
+        def vec(values, width):
+            return "{" + ", ".join(f"{width}'d{v}" for v in reversed(values)) + "}"
+
+        def svec(values, width):
+            return "{" + ", ".join(f"{width}'({v})" for v in reversed(values)) + "}"
+
+        rows.append(
+            "      '{"
+            f"points: 12'd{p['points']}, words: 10'd{p['words']}, "
+            f"radix: {vec(p['radix'], 3)}, "
+            f"stride: {vec(p['stride'], 10)}, "
+            f"groups: {vec(p['groups'], 10)}, "
+            f"step: {vec([pack_step(s) for s in p['step']], 27)}, "
+            f"jump: {svec(p['jump'], 11)}, "
+            f"jump_step: {vec([pack_step(s) for s in p['jump_step']], 27)}"
+            "}")
+    lines.append(",\n".join(rows))
+    lines.append("  };")
+    lines.append("")
+
+    # butterfly coefficients by radix and output index
+    cos1, cos2, sin1, sin2 = [], [], [], []
+    for r in range(1, 6):
+        for k in range(5):
+            pairs = (r - 1) // 2
+            c = [0, 0]
+            s = [0, 0]
+            for pidx in range(pairs):
+                theta = 2 * math.pi * (pidx + 1) * k / r
+                c[pidx] = coef(math.cos(theta)) if k < r else 0
+                s[pidx] = coef(math.sin(theta)) if k < r else 0
+            cos1.append(c[0])
+            cos2.append(c[1])
+            sin1.append(s[0])
+            sin2.append(s[1])
+    lines.append("  // Butterfly pair coefficients, index 5 (radix - 1) + k, Q2.16")
+    lines += sv_array("BFLY_COS1", cos1, 18)
+    lines += sv_array("BFLY_COS2", cos2, 18)
+    lines += sv_array("BFLY_SIN1", sin1, 18)
+    lines += sv_array("BFLY_SIN2", sin2, 18)
+    lines.append("")
+
+    quarter = [coef(math.sin(2 * math.pi * i / 1024)) for i in range(257)]
+    lines.append("  // Quarter-wave sine of the 1,024-point circle, Q2.16")
+    lines += sv_array("TW_SIN_1024", quarter, 18)
+    for circle in CIRCLES[1:]:
+        half = circle // 2 + 1
+        lines.append(f"  // Half circle of the {circle}-point circle, Q2.16")
+        lines += sv_array(f"TW_COS_{circle}", [coef(math.cos(2 * math.pi * i / circle))
+                                               for i in range(half)], 18)
+        lines += sv_array(f"TW_SIN_{circle}", [coef(math.sin(2 * math.pi * i / circle))
+                                               for i in range(half)], 18)
+    lines.append("")
+    lines.append("endpackage")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
+    parser.add_argument("--skip-check", action="store_true")
+    args = parser.parse_args()
+    sizes = supported_sizes()
+    print(f"dft_tables: {len(sizes)} sizes from {sizes[0]} to {sizes[-1]}")
+    plans = [plan(n) for n in sizes]
+    if not args.skip_check:
+        self_check(plans)
+    write(plans, args.output)
+    subprocess.run(["verible-verilog-format", "--inplace", str(args.output)], check=True)
+    print(f"dft_tables: wrote and formatted {args.output}")
+
+
+if __name__ == "__main__":
+    main()
