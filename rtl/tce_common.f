@@ -15,10 +15,14 @@ rtl/tce_secded_dec.sv
 rtl/tce_reset_sync.sv
 rtl/tce_dma_rd_chan.sv
 rtl/tce_dma_wr_chan.sv
+rtl/tce_eq_ctx.sv
 rtl/tce_eq_interp.sv
 rtl/tce_eq_issue.sv
 rtl/tce_eq_mac.sv
+rtl/tce_eq_outq.sv
 rtl/tce_eq_pack.sv
+rtl/tce_eq_rec.sv
+rtl/tce_eq_sched.sv
 rtl/tce_eq_sine.sv
 rtl/tce_eq_wstore.sv
 rtl/tce_ingress_events.sv

@@ -28,115 +28,160 @@ module tce_eq_pack
 );
 
   localparam int unsigned POS_W = 3;
+  localparam int unsigned CANDIDATES = 2 * MAX_LAYERS;
+  localparam int unsigned GROUP_W = $clog2(LANES + 1);
+  localparam int unsigned CAND_COUNT_W = $clog2(CANDIDATES + 1);
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned BEAT_COUNT_W = 4;
   localparam code_t ERASURE_CODE = NOISE_SCALE_ERASURE;
 
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [GROUP_W-1:0] group_count_t;
+  typedef logic [CAND_COUNT_W-1:0] cand_count_t;
 
-  // Packer state, one packer for each user of a segment
-  cplx16_t   [MAX_LAYERS-1:0][       LANES-1:0] acc_lane_q;
-  code_t     [MAX_LAYERS-1:0][       LANES-1:0] acc_code_q;
-  pos_t      [MAX_LAYERS-1:0]                   acc_pos_q;
-  sc_t       [MAX_LAYERS-1:0]                   acc_first_sc_q;
-  logic      [MAX_LAYERS-1:0]                   done_q;
-  logic      [MAX_LAYERS-1:0]                   tail_q;
+  // Packer state, one packer for each user of a segment, at its first layer
+  cplx16_t      [ MAX_LAYERS-1:0][       LANES-1:0] acc_lane_q;
+  code_t        [ MAX_LAYERS-1:0][       LANES-1:0] acc_code_q;
+  pos_t         [ MAX_LAYERS-1:0]                   acc_pos_q;
+  sc_t          [ MAX_LAYERS-1:0]                   acc_first_sc_q;
 
   // Open packets and pending closing beats
-  logic      [ MAX_USERS-1:0]                   open_q;
-  ctx_t                                         open_ctx_q;
-  slot_t                                        open_slot_q;
-  sym_t                                         open_sym_q;
-  logic      [ MAX_USERS-1:0]                   close_q;
-  ctx_t                                         close_ctx_q;
-  slot_t                                        close_slot_q;
-  sym_t                                         close_sym_q;
+  logic         [  MAX_USERS-1:0]                   open_q;
+  ctx_t                                             open_ctx_q;
+  slot_t                                            open_slot_q;
+  sym_t                                             open_sym_q;
+  logic         [  MAX_USERS-1:0]                   close_q;
+  ctx_t                                             close_ctx_q;
+  slot_t                                            close_slot_q;
+  sym_t                                             close_sym_q;
 
-  // Output FIFO
-  logic                                         beat_valid;
-  logic                                         beat_ready;
-  out_beat_t                                    beat;
-  out_beat_t                                    out_beat;
-  logic                                         out_valid;
-  logic      [ $clog2(5)-1:0]                   out_count;
-  logic      [   NUM_CTX-1:0][BEAT_COUNT_W-1:0] ctx_beats_q;
+  // Beats of one RE, or one closing beat, on their way to the output queue
+  logic                                             group_valid_q;
+  group_count_t                                     group_count_q;
+  out_beat_t    [      LANES-1:0]                   group_q;
+  logic                                             group_push;
+  logic                                             group_free;
+  logic                                             form_group;
+  group_count_t                                     form_count;
+  out_beat_t    [      LANES-1:0]                   form_beats;
+  ctx_t                                             form_ctx;
+
+  // Output queue
+  out_beat_t                                        out_beat;
+  logic                                             out_valid;
+  logic         [OUT_COUNT_W-1:0]                   out_free;
+  logic         [OUT_COUNT_W-1:0]                   out_count;
+  logic         [    NUM_CTX-1:0][BEAT_COUNT_W-1:0] ctx_beats_q;
 
   // Current RE
   // The packers check the epoch of the tag, and the exponent and phase
   // steps of a segment are used by the MAC array only.
   /* verilator lint_off UNUSEDSIGNAL */
-  seg_info_t                                    info;
-  seg_wt_t                                      wt;
+  seg_info_t                                        info;
+  seg_wt_t                                          wt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         live;
-  logic      [MAX_LAYERS-1:0]                   leader;
-  logic      [MAX_LAYERS-1:0]                   pending;
-  logic      [           1:0]                   pick;
-  logic                                         any_pending;
-  cplx16_t   [     LANES-1:0]                   new_lane;
-  code_t     [     LANES-1:0]                   new_code;
-  pos_t                                         new_count;
-  cplx16_t   [   2*LANES-1:0]                   join_lane;
-  code_t     [   2*LANES-1:0]                   join_code;
-  pos_t                                         total;
-  logic                                         user_end;
-  logic                                         close_now;
-  logic                                         data_beat;
-  logic                                         packer_done;
-  logic                                         re_pop;
-  logic      [           3:0]                   close_pick;
-  logic                                         close_beat;
-  logic                                         convert;
-  logic      [ MAX_USERS-1:0]                   close_next;
+  logic                                             live;
+  logic                                             any_leader;
+  pos_t         [ MAX_LAYERS-1:0]                   new_count;
+  cplx16_t      [ MAX_LAYERS-1:0][     2*LANES-1:0] join_lane;
+  code_t        [ MAX_LAYERS-1:0][     2*LANES-1:0] join_code;
+  pos_t         [ MAX_LAYERS-1:0]                   total;
+  logic         [ MAX_LAYERS-1:0]                   user_end;
+  logic         [ MAX_LAYERS-1:0]                   close_now;
+  logic         [ MAX_LAYERS-1:0]                   first_beat;
+  logic         [ MAX_LAYERS-1:0]                   second_beat;
+  logic         [ CANDIDATES-1:0]                   cand_valid;
+  out_beat_t    [ CANDIDATES-1:0]                   cand;
+  cand_count_t  [ CANDIDATES-1:0]                   cand_rank;
+  cand_count_t                                      cand_total;
+  logic                                             data_group;
+  logic                                             re_pop;
+  logic         [            3:0]                   close_pick;
+  logic                                             close_beat;
+  out_beat_t                                        close_out;
+  logic                                             convert;
+  logic         [  MAX_USERS-1:0]                   close_next;
 
-  assign info = slot_info[res.tag.slot];
-  assign wt   = slot_wt[res.tag.slot];
-  assign live = !ctx_dead[res.tag.ctx] && (ctx_epoch[res.tag.ctx] == res.tag.epoch);
+  assign info       = slot_info[res.tag.slot];
+  assign wt         = slot_wt[res.tag.slot];
+  assign live       = !ctx_dead[res.tag.ctx] && (ctx_epoch[res.tag.ctx] == res.tag.epoch);
+  assign any_leader = (info.leader != '0);
 
-  // Take the users of the segment in layer order
+  // Append each user's new lanes behind its held ones
   always_comb begin
-    leader      = info.leader;
-    pending     = leader & ~done_q;
-    any_pending = (pending != '0);
-    pick        = '0;
-    for (int j = MAX_LAYERS - 1; j >= 0; j--) begin
-      if (pending[j]) begin
-        pick = 2'(j);
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      new_count[j] = info.leader[j] ? pos_t'(info.lane_count[j]) : '0;
+      join_lane[j] = '0;
+      join_code[j] = '0;
+      for (int i = 0; i < LANES; i++) begin
+        if (pos_t'(i) < acc_pos_q[j]) begin
+          join_lane[j][i] = acc_lane_q[j][i];
+          join_code[j][i] = acc_code_q[j][i];
+        end
+      end
+      for (int i = 0; i < MAX_LAYERS - j; i++) begin
+        if (pos_t'(i) < new_count[j]) begin
+          join_lane[j][acc_pos_q[j]+pos_t'(i)] = res.x[j+i];
+          join_code[j][acc_pos_q[j]+pos_t'(i)] = res.erasure ? ERASURE_CODE : wt.code[j+i];
+        end
+      end
+      total[j]       = acc_pos_q[j] + new_count[j];
+      user_end[j]    = (res.tag.sc == info.user_last_sc[j]);
+      close_now[j]   = user_end[j] || res.tag.last;
+      first_beat[j]  = info.leader[j] && ((total[j] >= pos_t'(LANES)) || close_now[j]);
+      second_beat[j] = info.leader[j] && close_now[j] && (total[j] > pos_t'(LANES));
+    end
+  end
+
+  // Up to two beats for each user, in layer order
+  always_comb begin
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        out_beat_t beat;
+        pos_t      lanes;
+        lanes                 = (k == 0) ? ((total[j] > pos_t'(LANES)) ? pos_t'(LANES) : total[j])
+                                         : total[j] - pos_t'(LANES);
+        beat = '0;
+        beat.ctx = info.ctx;
+        beat.id = info.layer_user[j];
+        beat.last = user_end[j] && ((k == 1) || (total[j] <= pos_t'(LANES)));
+        beat.tuser.slot = info.slot_num;
+        beat.tuser.sym = info.sym;
+        beat.tuser.first_sc = ((k == 0) && (acc_pos_q[j] != '0)) ? acc_first_sc_q[j] : res.tag.sc;
+        beat.tuser.fallback = wt.fallback;
+        for (int i = 0; i < LANES; i++) begin
+          if (pos_t'(i) < lanes) begin
+            beat.data[32*i+:32] = join_lane[j][LANES*k+i];
+            beat.keep[4*i+:4] = 4'hF;
+            beat.tuser.noise_scale[i] = join_code[j][LANES*k+i];
+            beat.tuser.erasure = beat.tuser.erasure || (join_code[j][LANES*k+i] == ERASURE_CODE);
+          end
+        end
+        cand[2*j+k]       = beat;
+        cand_valid[2*j+k] = (k == 0) ? first_beat[j] : second_beat[j];
       end
     end
   end
 
-  // Gather the picked user's lanes, which are consecutive layers
+  // Rank the candidates and gather them into the group
   always_comb begin
-    new_lane  = '0;
-    new_code  = '0;
-    new_count = tail_q[pick] ? '0 : pos_t'(info.lane_count[pick]);
-    for (int i = 0; i < LANES; i++) begin
-      if (pos_t'(i) < new_count) begin
-        new_lane[i] = res.x[2'(pick+2'(i))];
-        new_code[i] = res.erasure ? ERASURE_CODE : wt.code[2'(pick+2'(i))];
+    cand_total = '0;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      cand_rank[c] = cand_total;
+      cand_total   = cand_total + cand_count_t'(cand_valid[c]);
+    end
+    form_beats = '0;
+    for (int m = 0; m < LANES; m++) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        if (cand_valid[c] && (cand_rank[c] == cand_count_t'(m))) begin
+          form_beats[m] = cand[c];
+        end
       end
     end
   end
 
-  // Append the new lanes behind the held ones
-  always_comb begin
-    join_lane = '0;
-    join_code = '0;
-    for (int i = 0; i < 2 * LANES; i++) begin
-      if (i < int'(acc_pos_q[pick])) begin
-        join_lane[i] = acc_lane_q[pick][i];
-        join_code[i] = acc_code_q[pick][i];
-      end else if (i - int'(acc_pos_q[pick]) < int'(new_count)) begin
-        join_lane[i] = new_lane[i-int'(acc_pos_q[pick])];
-        join_code[i] = new_code[i-int'(acc_pos_q[pick])];
-      end
-    end
-    total     = acc_pos_q[pick] + new_count;
-    user_end  = (res.tag.sc == info.user_last_sc[pick]);
-    close_now = user_end || res.tag.last;
-  end
-
-  // Choose this cycle's beat
+  // Closing beat of the lowest user with one pending
   always_comb begin
     close_pick = '0;
     for (int u = MAX_USERS - 1; u >= 0; u--) begin
@@ -144,64 +189,64 @@ module tce_eq_pack
         close_pick = 4'(u);
       end
     end
-    close_beat  = (close_q != '0);
-    data_beat   = 1'b0;
-    packer_done = 1'b0;
-    beat        = '0;
+    close_beat              = (close_q != '0);
+    close_out               = '0;
+    close_out.ctx           = close_ctx_q;
+    close_out.id            = close_pick;
+    close_out.last          = 1'b1;
+    close_out.tuser.slot    = close_slot_q;
+    close_out.tuser.sym     = close_sym_q;
+    close_out.tuser.aborted = 1'b1;
+  end
+
+  // Take one RE, or send one closing beat, whenever the group can move on
+  assign group_push = group_valid_q && (OUT_COUNT_W'(group_count_q) <= out_free);
+  assign group_free = !group_valid_q || group_push;
+  assign re_pop     = group_free && !close_beat && res_valid;
+  assign data_group = re_pop && !res.tag.is_end && live && any_leader && (cand_total != '0);
+  assign form_group = (group_free && close_beat) || data_group;
+
+  always_comb begin
     if (close_beat) begin
-      beat.ctx           = close_ctx_q;
-      beat.id            = close_pick;
-      beat.last          = 1'b1;
-      beat.tuser.slot    = close_slot_q;
-      beat.tuser.sym     = close_sym_q;
-      beat.tuser.aborted = 1'b1;
-    end else if (res_valid && !res.tag.is_end && live && any_pending) begin
-      if (total >= pos_t'(LANES) || (close_now && total != '0)) begin
-        data_beat = 1'b1;
-      end
-      packer_done = !(total > pos_t'(LANES) && close_now);
-      beat.ctx = info.ctx;
-      beat.id = info.layer_user[pick];
-      beat.last = user_end && (total <= pos_t'(LANES));
-      beat.tuser.slot = info.slot_num;
-      beat.tuser.sym = info.sym;
-      beat.tuser.first_sc = (acc_pos_q[pick] != '0) ? acc_first_sc_q[pick] : res.tag.sc;
-      beat.tuser.fallback = wt.fallback;
-      for (int i = 0; i < LANES; i++) begin
-        if (pos_t'(i) < total) begin
-          beat.data[32*i+:32]       = join_lane[i];
-          beat.keep[4*i+:4]         = 4'hF;
-          beat.tuser.noise_scale[i] = join_code[i];
-          beat.tuser.erasure        = beat.tuser.erasure || (join_code[i] == ERASURE_CODE);
-        end
-      end
+      form_count = group_count_t'(1);
+      form_ctx   = close_ctx_q;
+    end else begin
+      form_count = group_count_t'(cand_total);
+      form_ctx   = info.ctx;
     end
   end
 
-  assign beat_valid = close_beat || data_beat;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= 1'b0;
+      group_count_q <= '0;
+    end else if (group_free) begin
+      group_valid_q <= form_group;
+      group_count_q <= form_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (form_group) begin
+      if (close_beat) begin
+        group_q    <= '0;
+        group_q[0] <= close_out;
+      end else begin
+        group_q <= form_beats;
+      end
+    end
+  end
 
   // Turn open packets into closing beats at a flush or a symbol end
   assign convert = (ctx_flush[open_ctx_q] || (re_pop && res.tag.is_end && live)) && (open_q != '0);
 
   always_comb begin
     close_next = close_q;
-    if (close_beat && beat_ready) begin
+    if (close_beat && group_free) begin
       close_next[close_pick] = 1'b0;
     end
     if (convert) begin
       close_next = close_next | open_q;
-    end
-  end
-
-  // Pop the RE once every user has taken its lanes
-  always_comb begin
-    re_pop = 1'b0;
-    if (!close_beat && res_valid) begin
-      if (res.tag.is_end || !live || !any_pending) begin
-        re_pop = 1'b1;
-      end else if (packer_done && (!data_beat || beat_ready)) begin
-        re_pop = ((pending & ~(4'b1 << pick)) == '0);
-      end
     end
   end
 
@@ -216,29 +261,17 @@ module tce_eq_pack
     if (!rst_n) begin
       acc_pos_q      <= '0;
       acc_first_sc_q <= '0;
-      done_q         <= '0;
-      tail_q         <= '0;
-    end else if (!close_beat && res_valid && !res.tag.is_end) begin
-      if (!live || !any_pending) begin
-        done_q <= '0;
-        tail_q <= '0;
-        if (res.tag.last) begin
-          acc_pos_q <= '0;
-        end
-      end else if (!data_beat || beat_ready) begin
-        if (re_pop) begin
-          done_q <= '0;
-        end else if (packer_done) begin
-          done_q[pick] <= 1'b1;
-        end
-        tail_q[pick] <= !packer_done;
-        if (data_beat) begin
-          acc_pos_q[pick] <= (total > pos_t'(LANES)) ? total - pos_t'(LANES) : '0;
+    end else if (re_pop && !res.tag.is_end) begin
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        if (!live || !info.leader[j] || second_beat[j]) begin
+          acc_pos_q[j] <= '0;
+        end else if (first_beat[j]) begin
+          acc_pos_q[j] <= (total[j] > pos_t'(LANES)) ? total[j] - pos_t'(LANES) : '0;
         end else begin
-          acc_pos_q[pick] <= total;
+          acc_pos_q[j] <= total[j];
         end
-        if (acc_pos_q[pick] == '0 || (data_beat && total > pos_t'(LANES))) begin
-          acc_first_sc_q[pick] <= res.tag.sc;
+        if (acc_pos_q[j] == '0 || first_beat[j]) begin
+          acc_first_sc_q[j] <= res.tag.sc;
         end
       end
     end
@@ -246,15 +279,16 @@ module tce_eq_pack
 
   // Held lanes
   always_ff @(posedge clk) begin
-    if (!close_beat && res_valid && !res.tag.is_end && live && any_pending
-        && (!data_beat || beat_ready)) begin
-      for (int i = 0; i < LANES; i++) begin
-        if (data_beat) begin
-          acc_lane_q[pick][i] <= join_lane[i+LANES];
-          acc_code_q[pick][i] <= join_code[i+LANES];
-        end else begin
-          acc_lane_q[pick][i] <= join_lane[i];
-          acc_code_q[pick][i] <= join_code[i];
+    if (re_pop && !res.tag.is_end) begin
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        for (int i = 0; i < LANES; i++) begin
+          if (first_beat[j]) begin
+            acc_lane_q[j][i] <= join_lane[j][i+LANES];
+            acc_code_q[j][i] <= join_code[j][i+LANES];
+          end else begin
+            acc_lane_q[j][i] <= join_lane[j][i];
+            acc_code_q[j][i] <= join_code[j][i];
+          end
         end
       end
     end
@@ -279,25 +313,30 @@ module tce_eq_pack
         close_sym_q  <= open_sym_q;
         open_q       <= '0;
       end
-      if (data_beat && beat_ready) begin
-        open_q[beat.id] <= !beat.last;
-        open_ctx_q      <= info.ctx;
-        open_slot_q     <= info.slot_num;
-        open_sym_q      <= info.sym;
+      if (data_group) begin
+        for (int c = 0; c < CANDIDATES; c++) begin
+          if (cand_valid[c]) begin
+            open_q[cand[c].id] <= !cand[c].last;
+          end
+        end
+        open_ctx_q  <= info.ctx;
+        open_slot_q <= info.slot_num;
+        open_sym_q  <= info.sym;
       end
     end
   end
 
-  tce_fifo #(
-      .T    (out_beat_t),
-      .DEPTH(4)
-  ) u_out_fifo (
+  tce_eq_outq #(
+      .T     (out_beat_t),
+      .DEPTH (OUT_DEPTH),
+      .WRITES(LANES)
+  ) u_outq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (beat_valid),
-      .in_ready (beat_ready),
-      .in_data  (beat),
+      .in_valid (group_push),
+      .in_count (group_count_q),
+      .in_data  (group_q),
+      .free     (out_free),
       .out_valid(out_valid),
       .out_ready(m_axis_eq_tready),
       .out_data (out_beat),
@@ -311,14 +350,14 @@ module tce_eq_pack
   assign m_axis_eq_tuser  = out_beat.tuser;
   assign m_axis_eq_tlast  = out_beat.last;
 
-  // Count each context's beats in the FIFO
+  // Count each context's beats in the group and the output queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_beats_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         ctx_beats_q[c] <= ctx_beats_q[c]
-            + BEAT_COUNT_W'(beat_valid && beat_ready && (beat.ctx == ctx_t'(c)))
+            + ((form_group && (form_ctx == ctx_t'(c))) ? BEAT_COUNT_W'(form_count) : '0)
             - BEAT_COUNT_W'(out_valid && m_axis_eq_tready && (out_beat.ctx == ctx_t'(c)));
       end
     end
@@ -349,9 +388,18 @@ module tce_eq_pack
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_eq_tvalid && (m_axis_eq_tkeep == '0) |-> m_axis_eq_tlast && m_axis_eq_tuser[58]);
 
-  fifo_beats_counted_a :
+  four_beats_an_re_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(ctx_beats_q[0]) + 32'(ctx_beats_q[1]) == 32'(out_count));
+    re_pop && !res.tag.is_end && live |-> 32'(cand_total) <= LANES);
+
+  packers_empty_after_segment_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    re_pop && !res.tag.is_end && res.tag.last |=> acc_pos_q == '0);
+
+  queue_beats_counted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(ctx_beats_q[0]) + 32'(ctx_beats_q[1])
+        == 32'(out_count) + (group_valid_q ? 32'(group_count_q) : 32'd0));
 
   close_only_when_open_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ package tce_eq_pkg;
   localparam int unsigned PRE_W = 18;
   localparam int unsigned CREDITS = 24;
   localparam int unsigned SYMQ_DEPTH = 32;
+  localparam int unsigned SAMPLE_W = 15;
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [RE_OFF_W-1:0] re_off_t;

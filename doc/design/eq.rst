@@ -16,7 +16,13 @@ The unit is split into these modules:
    * - Module
      - Function
    * - tce_eq
-     - Symbol queue, segment scheduler, context bookkeeping, count records
+     - Segment slots, the FIFOs between the stages, ring slot release
+   * - tce_eq_ctx
+     - Flushed contexts, the count of queued data symbols and busy
+   * - tce_eq_sched
+     - Symbol queue and segment scheduler
+   * - tce_eq_rec
+     - Count records
    * - tce_eq_wstore
      - Weight store RAM and the record of which weights have arrived
    * - tce_eq_interp
@@ -28,7 +34,9 @@ The unit is split into these modules:
    * - tce_eq_sine
      - Quarter-wave sine table
    * - tce_eq_pack
-     - Packers, flush closing beats and the output FIFO
+     - Packers and flush closing beats
+   * - tce_eq_outq
+     - Output queue that takes up to four beats a cycle
    * - tce_eq_pkg
      - Types shared by these modules, which must be read after tce_pkg
 
@@ -276,21 +284,31 @@ one RE are sent in ascending layer order of the user's first layer.
    * - TUSER aborted
      - Clear on data beats
 
-A user with no received subcarrier in a short symbol sends no packet. Beats
-go through a four-entry output FIFO to m_axis_eq, so back-pressure fills the
-FIFO and then holds the packers, the MAC pipeline and the ring reads.
+A user with no received subcarrier in a short symbol sends no packet.
+
+There is one packer for each layer position of a segment, and the packer at
+a user's first layer serves that user. Every packer takes its user's lanes of
+the same RE in the same cycle, so an RE of a segment shared by up to four
+users is packed in one cycle. The beats of one RE, at most four (four
+one-layer users each closing a beat, or a three-layer user closing two beats
+at the end of a short symbol next to a one-layer user), are held in one
+register and then written together into an eight-beat output queue that
+m_axis_eq reads one beat a cycle. The register moves on only when the queue
+has room for all of them, so back-pressure fills the queue and then holds
+the packers, the MAC pipeline and the ring reads.
 
 Closing beats
 -------------
 
-A packet is open from its first beat written to the output FIFO until its
+A packet is open from its first beat formed by the packers until its
 TLAST beat. A user aborted in the middle of a data symbol stops at the next
 segment, and the end marker of the symbol closes the packet. A flush of the
 context of the open packets closes them at once, and beats of the context
 still in the pipeline are then discarded. In both cases the closing beat has
 TKEEP zero, TLAST and the aborted flag set, TDATA zero, the packet's slot,
 symbol and user, first subcarrier zero and noise codes zero. Beats already in
-the output FIFO are still sent, ahead of the closing beat.
+the beat register or the output queue are still sent, ahead of the closing
+beat.
 
 Records
 -------
@@ -315,7 +333,7 @@ context's epoch, so work of a flushed context is recognized and dropped even
 after the context has been reloaded.
 
 busy[c] is high while a symbol of context c is queued, being scheduled or in
-flight to the packers, while a beat of context c waits in the output FIFO or
+flight to the packers, while a beat of context c waits in the output queue or
 one of its packets is open, and for one cycle after a weight record of context
 c is written. After a flush, busy[c] is low from the next cycle.
 
@@ -323,15 +341,14 @@ Timing
 ------
 
 The datapath from a ring response to the packers is 12 cycles, a
-register stage in front of the packers adds one, and the output FIFO adds at
-least one more. The time interpolation of a segment takes 8
+register stage in front of the packers adds one, and the beat register and
+the output queue add at least two more. The time interpolation of a segment takes 8
 cycles and runs ahead of the reads of the previous segment, with four
 segments in flight at most. The scheduler spends four cycles on a segment
 that it reads and three on one that it skips. Up to 24 ring reads are in
-flight, which covers a ring latency of about 8 cycles at full rate. With
-single-user segments and no back-pressure the unit reads one RE a cycle, so a
-data symbol of 3,276 subcarriers takes about 3,300 cycles. A segment shared by
-several output users takes one cycle a user for each RE.
+flight, which covers a ring latency of about 8 cycles at full rate. With no
+back-pressure the unit reads one RE a cycle whatever the number of users in a
+segment, so a data symbol of 3,276 subcarriers takes about 3,300 cycles.
 
 .. list-table:: Buffers
    :header-rows: 1
@@ -344,15 +361,18 @@ several output users takes one cycle a user for each RE.
      - 4
    * - Ring read tags and equalized REs
      - 24
-   * - Output FIFO
-     - 4 beats
+   * - Beat register
+     - 4 beats of one RE
+   * - Output queue
+     - 8 beats
 
 Verification
 ------------
 
 The testbench in dv/unit/eq drives random slots on both contexts against a
 model written from this page, which predicts every beat bit for bit and every
-count record. The ring, the segment table and the weight records come from
+count record. It also checks that busy is high while a data symbol event
+of the context has beats still to send. The ring, the segment table and the weight records come from
 testbench models with random latency, and every ready input can be stalled.
 
 .. list-table::
@@ -382,11 +402,26 @@ testbench models with random latency, and every ready input can be stalled.
        first cycle after reset
    * - eq_rate, eq_rate4
      - Rate over 13 data symbols of 100 PRBs, one and four layers
+   * - eq_mix, eq_mix_short
+     - Groups of one to four users sharing PRBs whose layers add up to at
+       most four, with short symbols and uncorrectable REs
+   * - eq_mix_backpressure
+     - The same with random stalls on m_axis_eq, the ring and the records
+   * - eq_mix_abort, eq_mix_flush, eq_mix_reset
+     - Aborted users, a late abort, a flush and a reset, each inside an open
+       packet of shared PRBs, with the first access in the cycle after reset
+   * - eq_wide
+     - Allocations up to the last PRB of a 273-PRB carrier, for the rotation
+       at the carrier subcarrier
+   * - eq_full
+     - Full load: 273 PRBs, four layers on every PRB split among up to 16
+       users, pilots {2, 5, 8, 11}, m_axis_eq always ready
    * - eq_layout_*
      - The same testbench on the layout build (two antennas, two layers,
-       52 PRBs), including a flush with an aborted user and the rate
+       52 PRBs), including a flush with an aborted user, the rate and full
+       load
 
-.. list-table:: Measured rate (eq_rate, eq_rate4)
+.. list-table:: Measured rate (eq_rate and eq_rate4 of make test)
    :header-rows: 1
 
    * - Layers
@@ -402,10 +437,16 @@ testbench models with random latency, and every ready input can be stalled.
      - 15,617
      - 0.999
 
+The full-load run eq_full sends 32,760 beats, the count that doc/interface.rst
+gives for a full-load slot, in 32,769 cycles from the first beat to the last
+(1.000 RE a cycle). Its weight records arrive every other cycle after each
+pilot symbol, and the symbol after a pilot symbol waits for that pass, so the
+figure is the unit's own rate without the solver's pace. On the layout build
+eq_layout_full sends 3,120 beats of 6,240 REs in 6,247 cycles.
+
 Limitations
 -----------
 
 Samples lost to a flush are not counted in REC_COUNT_FLUSHED records by this
-unit. A segment shared by several output users runs below one RE a cycle, as
-given under Timing. The layer_fault bits of the weight records have no output
+unit. The layer_fault bits of the weight records have no output
 flag and are not used.

@@ -31,6 +31,10 @@ module tb_eq;
   bit                                         do_causal;
   bit                                         do_shared;
   bit                                         do_rate;
+  bit                                         do_mix;
+  bit                                         do_full;
+  bit                                         do_wide;
+  bit                                         fast;
   int                                         first_beat_cycle = -1;
   int                                         last_beat_cycle = 0;
   int                                         lanes_seen = 0;
@@ -212,6 +216,53 @@ module tb_eq;
     return n;
   endfunction
 
+  // Pick a symbol range that holds at least one pilot symbol
+  function automatic void pick_range(slot_scn s, output int first, output int last);
+    do begin
+      first = chance(60) ? 0 : range(0, 13);
+      last  = chance(60) ? 13 : range(first, 13);
+    end while ((s.pilot_mask & ((14'h3FFF >> (13 - last)) & ~((14'h1 << first) - 1))) == 0);
+  endfunction
+
+  // Ranges of PRBs, each shared by one to four users whose layers add up to at
+  // most the build's layers, or to exactly that at full load
+  function automatic void add_groups(slot_scn s, int prb);
+    while (prb < s.carrier_prb && s.users.size() < MAX_USERS) begin
+      int count;
+      int total;
+      int budget;
+      int first;
+      int last;
+      budget = MAX_USERS - s.users.size();
+      if (do_full) begin
+        count = (budget <= 4) ? s.carrier_prb - prb : range(20, 70);
+      end else begin
+        count = range(1, 6);
+      end
+      if (prb + count > s.carrier_prb) count = s.carrier_prb - prb;
+      total = do_full ? NUM_LAYERS : range(1, NUM_LAYERS);
+      pick_range(s, first, last);
+      if (do_full) begin
+        first = 0;
+        last  = 13;
+      end
+      while (total > 0) begin
+        user_s u;
+        u.prb_start = prb;
+        u.prb_count = count;
+        u.sym_first = first;
+        u.sym_last  = last;
+        u.layers    = (budget == 1) ? total : range(1, total);
+        // Favour splits into several users
+        if (u.layers > 1 && budget > 1 && chance(50)) u.layers = range(1, u.layers - 1);
+        s.users.push_back(u);
+        total -= u.layers;
+        budget--;
+      end
+      prb += count + ((do_full || !chance(30)) ? 0 : range(1, 2));
+    end
+  endfunction
+
   // Random slot: users, pilots, weights and samples
   function automatic slot_scn make_slot(int ctx, int slot_num, int epoch);
     slot_scn s;
@@ -222,6 +273,8 @@ module tb_eq;
     s.slot_num = slot_num;
     s.epoch = epoch;
     s.carrier_prb = do_rate ? ((MAX_CARRIER < 100) ? MAX_CARRIER : 100) : range(6, 24);
+    if (do_full) s.carrier_prb = MAX_CARRIER;
+    if (do_wide) s.carrier_prb = range(MAX_CARRIER - 20, MAX_CARRIER);
     s.causal = do_causal;
     s.late_abort_user = -1;
     // Pilot symbols
@@ -230,9 +283,15 @@ module tb_eq;
     if (force_pilot0 || do_rate) s.pilot_mask[0] = 1'b1;
     if (do_rate) pilots = 1;
     while ($countones(s.pilot_mask) < pilots) s.pilot_mask[range(0, 13)] = 1'b1;
+    if (do_full) s.pilot_mask = 14'b00_1001_0010_0100;
     // Users on disjoint PRB ranges, with gaps, sometimes two on one range
     prb = range(0, 1);
-    while (prb < s.carrier_prb && s.users.size() < MAX_USERS - 1) begin
+    if (do_full) prb = 0;
+    if (do_wide) prb = range(0, s.carrier_prb - 30);
+    if (do_full || do_mix) begin
+      add_groups(s, prb);
+    end
+    while (!(do_full || do_mix) && prb < s.carrier_prb && s.users.size() < MAX_USERS - 1) begin
       user_s u;
       int    first;
       int    last;
@@ -284,7 +343,7 @@ module tb_eq;
       s.status[t] = int'(SYM_OK);
       s.num_sc[t] = full;
       s.beats[t] = GROUPS * full;
-      if (do_short && chance(30) && !do_rate) begin
+      if (do_short && chance(30) && !fast) begin
         s.status[t] = int'(SYM_SHORT);
         s.beats[t]  = range(0, GROUPS * full - 1);
         s.num_sc[t] = s.beats[t] / GROUPS;
@@ -307,9 +366,12 @@ module tb_eq;
     end
     // Abort the user with the widest allocation, so that its packets are long
     if (do_late_abort) begin
-      s.late_abort_user = 0;
+      s.late_abort_user = -1;
       foreach (s.users[u]) begin
-        if (s.users[u].prb_count > s.users[s.late_abort_user].prb_count) s.late_abort_user = u;
+        if (!s.aborted[u] && (s.late_abort_user < 0
+            || s.users[u].prb_count > s.users[s.late_abort_user].prb_count)) begin
+          s.late_abort_user = u;
+        end
       end
     end
     return s;
@@ -341,11 +403,13 @@ module tb_eq;
   // --------------------------------------------------------------------------
   // Reference model of one slot
   // --------------------------------------------------------------------------
-  beat_s  expected         [int][$];
+  beat_s  expected         [int] [$];
   count_s expected_counts  [$];
   int     expected_sat = 0;
   int     sat_seen = 0;
   int     checked_keys     [$];
+  int     exp_sym_beats    [int];
+  bit     issued           [int];
 
   function automatic int beat_key(int slot_num, int user);
     return slot_num * 16 + user;
@@ -491,6 +555,10 @@ module tb_eq;
               end
               b.last = (sc == user_end) && lanes[u].size() == 0;
               expected[beat_key(s.slot_num, u)].push_back(b);
+              if (!exp_sym_beats.exists(beat_key(s.slot_num, t))) begin
+                exp_sym_beats[beat_key(s.slot_num, t)] = 0;
+              end
+              exp_sym_beats[beat_key(s.slot_num, t)]++;
             end
           end
         end
@@ -548,7 +616,9 @@ module tb_eq;
       for (int t = 0; t < SYMS_PER_SLOT; t++) begin
         sym_event_t ev;
         int         gap;
-        gap = (i == 0 && t == 0) ? first_gap : do_rate ? range(20, 100) : range(20, 400);
+        gap = (i == 0 && t == 0) ? first_gap : fast ? range(20, 100) : range(20, 400);
+        // Let a full-load pass finish before the next symbol, so that the rate is the unit's own
+        if (do_full && t > 0 && s.pilot_mask[t-1]) gap = 600;
         repeat (gap) begin
           @(negedge clk);
           if (stop_traffic) return;
@@ -579,6 +649,7 @@ module tb_eq;
         sym_event = ev;
         @(negedge clk);
         sym_event_valid = 1'b0;
+        if (!s.pilot_mask[t]) issued[beat_key(s.slot_num, t)] = 1;
         if (s.pilot_mask[t] && !(skip_first_pass && i == 0 && t == 0)) begin
           pass_ctx.push_back(i);
           pass_sym.push_back(t);
@@ -638,7 +709,9 @@ module tb_eq;
         @(negedge clk);
         wt_rec_valid = 1'b0;
         if (stop_traffic) return;
-        if (!do_rate) repeat (range(0, 64)) @(negedge clk);
+        if (!fast) repeat (range(0, 64)) @(negedge clk);
+        // Leave the weight store port free every other cycle, as the solver's pace does
+        if (do_full) @(negedge clk);
       end
     end
   endtask
@@ -727,6 +800,7 @@ module tb_eq;
   // --------------------------------------------------------------------------
   int flushed_slot = -1;
   int late_key = -1;
+  bit late_shared[int];
   int open_count[int];
   bit closed_key[int];
 
@@ -757,6 +831,9 @@ module tb_eq;
         end
       end else begin
         beats_seen++;
+        if (exp_sym_beats.exists(beat_key(slot_num, int'(m_axis_eq_tuser[11:8])))) begin
+          exp_sym_beats[beat_key(slot_num, int'(m_axis_eq_tuser[11:8]))]--;
+        end
         if (first_beat_cycle < 0) first_beat_cycle = cycle;
         last_beat_cycle = cycle;
         lanes_seen += $countones(m_axis_eq_tkeep) / 4;
@@ -797,6 +874,33 @@ module tb_eq;
     if (rst_n && sat_event && !stop_traffic) sat_seen++;
   end
 
+  // Busy stays high while a queued data symbol of the context has beats to send
+  always @(negedge clk) begin
+    if (rst_n && !stop_traffic && !do_late_abort) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        slot_scn s;
+        s = scn_by_ctx[c];
+        if (s == null || !ctx_cfg[c].valid || s.slot_num == flushed_slot) continue;
+        for (int t = 0; t < SYMS_PER_SLOT; t++) begin
+          int key;
+          key = beat_key(s.slot_num, t);
+          if (issued.exists(
+                  key
+              ) && exp_sym_beats.exists(
+                  key
+              ) && exp_sym_beats[key] > 0 && !busy[c]) begin
+            fail($sformatf(
+                 "busy low with %0d beats of slot %0d symbol %0d to send",
+                 exp_sym_beats[key],
+                 s.slot_num,
+                 t
+                 ));
+          end
+        end
+      end
+    end
+  end
+
   // Count records
   always @(posedge clk) begin
     if (rst_n && rec_valid && rec_ready && !stop_traffic) begin
@@ -807,6 +911,10 @@ module tb_eq;
       if (int'(rec_event.slot) == flushed_slot) begin
         found = 1;
       end else if (late_key == beat_key(int'(rec_event.slot), int'(rec_event.user))) begin
+        found = 1;
+      end else if (late_shared.exists(beat_key(int'(rec_event.slot), int'(rec_event.user)))) begin
+        // A user that shares PRBs with the late-aborted user takes the count
+        // of segments where both are now aborted
         found = 1;
       end
       foreach (expected_counts[i]) begin
@@ -868,8 +976,11 @@ module tb_eq;
     scn_by_ctx[1] = null;
     flushed_slot = -1;
     late_key = -1;
+    late_shared.delete();
     expected_sat = 0;
     sat_seen = 0;
+    exp_sym_beats.delete();
+    issued.delete();
     last_due = 0;
   endtask
 
@@ -931,13 +1042,20 @@ module tb_eq;
     return 1;
   endfunction
 
-  // Flush one context in mid-symbol and check busy
+  function automatic bit packet_open(int slot_num);
+    foreach (open_count[k]) begin
+      if (open_count[k] != 0 && (slot_num < 0 || (k / 16) == slot_num)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Flush one context in mid-packet and check busy
   task automatic flush_run();
     slot_scn s;
     int      wait_beats;
     s = scn_list[0];
     wait_beats = range(5, 60);
-    while (beats_seen < wait_beats) @(negedge clk);
+    while (beats_seen < wait_beats || !packet_open(s.slot_num)) @(negedge clk);
     $display("[%0d] flushing ctx %0d slot %0d after %0d beats", cycle, s.ctx, s.slot_num,
              beats_seen);
     flushed_slot = s.slot_num;
@@ -960,7 +1078,21 @@ module tb_eq;
     s = scn_list[0];
     u = s.late_abort_user;
     late_key = beat_key(s.slot_num, u);
-    while (!open_count.exists(late_key) || open_count[late_key] == 0) @(negedge clk);
+    while (!open_count.exists(
+        late_key
+    ) || open_count[late_key] == 0) begin
+      @(negedge clk);
+      if (cycle > TIMEOUT) begin
+        fail($sformatf("user %0d never opened a packet to abort", u));
+        return;
+      end
+    end
+    foreach (s.users[v]) begin
+      if (s.users[v].prb_start < s.users[u].prb_start + s.users[u].prb_count
+          && s.users[u].prb_start < s.users[v].prb_start + s.users[v].prb_count) begin
+        late_shared[beat_key(s.slot_num, v)] = 1;
+      end
+    end
     $display("[%0d] aborting user %0d of slot %0d", cycle, u, s.slot_num);
     user_abort[s.ctx][u] = 1'b1;
   endtask
@@ -1031,6 +1163,10 @@ module tb_eq;
     do_causal = $test$plusargs("causal");
     do_shared = $test$plusargs("shared");
     do_rate = $test$plusargs("rate");
+    do_mix = $test$plusargs("mix");
+    do_full = $test$plusargs("full");
+    do_wide = $test$plusargs("wide");
+    fast = do_rate || do_full;
     rng_seed(seed);
     $display("[0] run %s, seed %0d, layers %0d", name, seed, mode_layers);
 
@@ -1048,7 +1184,8 @@ module tb_eq;
       prepare(10, 1);
       run_traffic(range(1, 50), 0, 0);
       repeat (range(2000, 6000)) @(negedge clk);
-      $display("[%0d] reset in mid-traffic after %0d beats", cycle, beats_seen);
+      while (!packet_open(-1) || !m_axis_eq_tvalid) @(negedge clk);
+      $display("[%0d] reset in mid-packet after %0d beats", cycle, beats_seen);
       stop_traffic = 1;
       rst_n = 1'b0;
       repeat (3) @(negedge clk);
@@ -1085,6 +1222,17 @@ module tb_eq;
       $display("[%0d] %0d REs in %0d cycles, %0.3f RE a cycle", cycle, lanes_seen / mode_layers,
                last_beat_cycle - first_beat_cycle + 1, rate);
       if (rate < 0.95) fail("equalizer rate below 0.95 RE a cycle");
+    end
+    if (do_full) begin
+      int  full_beats;
+      real rate;
+      full_beats = 3 * NUM_LAYERS * MAX_CARRIER * (SYMS_PER_SLOT - 4);
+      rate = real'(lanes_seen) / real'(NUM_LAYERS) / real'(last_beat_cycle - first_beat_cycle + 1);
+      $display("[%0d] full load: %0d beats (%0d expected), %0d REs in %0d cycles, %0.4f RE a cycle",
+               cycle, beats_seen, full_beats, lanes_seen / NUM_LAYERS,
+               last_beat_cycle - first_beat_cycle + 1, rate);
+      if (beats_seen != full_beats) fail("full-load beat count");
+      if (rate < 0.99) fail("full-load rate below 0.99 RE a cycle");
     end
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s", name);
