@@ -16,6 +16,7 @@ typedef struct {
 typedef struct {
   cplx16_t    value;
   logic [7:0] noise;
+  bit         fallback;
 } tb_lane_t;
 
 class tb_chain;
@@ -522,7 +523,7 @@ class tb_chain;
     longint a;
     int e = (user.end_sc() < received) ? user.end_sc() : received;
     for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) mask[s] = slot.pilot_mask[s];
-    tb_model::choose_pilots(mask, slot.causal, sym, t0, t1, coef);
+    tb_model::choose_pilots(mask, slot.causal_used, sym, t0, t1, coef);
     a = (t1 == t0) ? 0 : longint'(sym - t0) * tb_model::recip(t1 - t0);
     for (int sc = int'(user.first_sc()); sc < e; sc++) begin
       int prb = sc / 12;
@@ -578,6 +579,7 @@ class tb_chain;
       lane.value.re = 16'(sat((z_re * c + z_im * s + 16384) >>> 15, 16));
       lane.value.im = 16'(sat((z_im * c - z_re * s + 16384) >>> 15, 16));
       lane.noise = noise_code(nv, nv_exp);
+      lane.fallback = w0.fallback || w1.fallback;
       out.push_back(lane);
     end
   endfunction
