@@ -63,6 +63,7 @@ module tce_fsmooth
   logic           [          FS_DLY_ROW_W-1:0]                   dly_wr_addr;
   cplx16_t        [            FS_ENGINES-1:0][    FS_BANKS-1:0] dly_wr_data;
   logic                                                          idft_done;
+  logic                                                          idft_parity;
 
   // Engines
   logic                                                          engine_push;
@@ -159,6 +160,7 @@ module tce_fsmooth
       .dly_rd_addr(dly_rd_addr),
       .dly_rd_data(dly_rd_data),
       .idft_done  (idft_done),
+      .idft_parity(idft_parity),
       .engine_fill(engine_fill),
       .engine_push(engine_push),
       .engine_beat(engine_beat),
@@ -278,6 +280,7 @@ module tce_fsmooth
       .dly_wr_addr (dly_wr_addr),
       .dly_wr_data (dly_wr_data),
       .idft_done   (idft_done),
+      .idft_parity (idft_parity),
       .out_wr_en   (out_wr_en),
       .out_wr_addr (out_wr_addr),
       .out_wr_data (out_wr_data),

@@ -27,6 +27,7 @@ module tce_fsmooth_feed
     input  cplx16_t [FS_ENGINES-1:0][    FS_BANKS-1:0] dly_rd_data,
 
     input logic idft_done,
+    input logic idft_parity,
 
     input  logic    [$clog2(QUEUE_DEPTH+1)-1:0] engine_fill,
     output logic                                engine_push,
@@ -48,9 +49,8 @@ module tce_fsmooth_feed
     FEED_IDLE = 3'd0,
     FEED_JOB  = 3'd1,
     FEED_INV  = 3'd2,
-    FEED_WAIT = 3'd3,
-    FEED_PORT = 3'd4,
-    FEED_FWD  = 3'd5
+    FEED_PORT = 3'd3,
+    FEED_FWD  = 3'd4
   } feed_state_e;
 
   typedef logic signed [FS_SC_EXT_W-1:0] index_t;
@@ -61,6 +61,8 @@ module tce_fsmooth_feed
   logic           [ FS_GROUPS-1:0]               band_next_q;
   logic           [ FS_GROUPS-1:0]               band_done_q;
   logic                                          job_found;
+  logic                                          job_start;
+  logic                                          fwd_start;
   group_t                                        job_pick;
 
   // Job parameters
@@ -69,6 +71,7 @@ module tce_fsmooth_feed
   // A job reads the plan fields of its group only
   /* verilator lint_off UNUSEDSIGNAL */
   fs_group_info_t                                info;
+  fs_group_info_t                                fwd_info;
   logic           [          24:0]               length_prod_q;
   logic           [          29:0]               phase_prod_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -81,6 +84,23 @@ module tce_fsmooth_feed
   logic           [        SC_W:0]               keep_first_q;
   logic           [        SC_W:0]               keep_end_q;
   logic           [           2:0]               comb_shift_q;
+  logic                                          parity_q;
+  logic           [   FS_NT_W-1:0]               job_fwd_points_q;
+  logic           [           2:0]               job_comb_shift_q;
+  sc_ext_t                                       job_first_sc_q;
+  logic           [        SC_W:0]               job_keep_first_q;
+  logic           [        SC_W:0]               job_keep_end_q;
+
+  // Forward job, one behind the IDFT job, with its IDFT output in the other
+  // half of the delay buffer
+  logic                                          fwd_pending_q;
+  logic                                          inv_waiting_q;
+  logic           [           1:0]               idft_ready_q;
+  group_t                                        fwd_group_q;
+  logic                                          fwd_parity_q;
+  logic           [   FS_PT_W-1:0]               fwd_pt_q;
+  logic                                          hand_over;
+  logic                                          hand_req_q;
 
   // Transform walk
   logic                                          half_q;
@@ -140,6 +160,7 @@ module tce_fsmooth_feed
   fs_tag_t        [  FWD_STAGES:1]               fwd_tag_q;
 
   assign info = groups[group_q];
+  assign fwd_info = groups[fwd_group_q];
 
   // Pick the lowest group with a first sub-band whose pilots have arrived, then the
   // lowest with a second, so that every group's first sub-band is done early
@@ -175,13 +196,20 @@ module tce_fsmooth_feed
     end else if (!pass_active || pass_abort) begin
       band_next_q <= '0;
       band_done_q <= '0;
-    end else if ((state_q == FEED_IDLE) && job_found && !abort_pending_q && (inflight_q == '0)) begin
+    end else if (job_start) begin
       band_next_q[job_pick] <= 1'b1;
       if (band_next_q[job_pick] || (groups[job_pick].band.count == 2'd1)) begin
         band_done_q[job_pick] <= 1'b1;
       end
     end
   end
+
+  // Start an IDFT whenever no job waits for the forward engine time, and a
+  // forward DFT once the IDFT of its job is in the delay buffer
+  assign job_start = (state_q == FEED_IDLE) && job_found && !inv_waiting_q && !hand_req_q
+      && !abort_pending_q && !pass_abort && (inflight_q == '0);
+  assign fwd_start = (state_q == FEED_IDLE) && !job_start && !hand_req_q && fwd_pending_q
+      && idft_ready_q[fwd_parity_q] && !abort_pending_q && !pass_abort && (inflight_q == '0);
 
   // Walk the jobs
   assign beats = (state_q == FEED_FWD) ? 10'(fwd_points_q >> 2) : 10'(points_q >> 2);
@@ -197,21 +225,47 @@ module tce_fsmooth_feed
       abort_pending_q <= 1'b0;
       group_q         <= '0;
       band_q          <= 1'b0;
+      parity_q        <= 1'b0;
       half_q          <= 1'b0;
       port_q          <= '0;
       beat_q          <= '0;
       step_q          <= '0;
+      fwd_pending_q   <= 1'b0;
+      inv_waiting_q   <= 1'b0;
+      idft_ready_q    <= '0;
+      fwd_group_q     <= '0;
+      fwd_parity_q    <= 1'b0;
+      hand_req_q      <= 1'b0;
     end else begin
       if (pass_abort) begin
         abort_pending_q <= 1'b1;
       end
+      if (idft_done) begin
+        idft_ready_q[idft_parity] <= 1'b1;
+      end
+      if (hand_over) begin
+        fwd_group_q  <= group_q;
+        fwd_parity_q <= parity_q;
+        hand_req_q   <= 1'b0;
+      end
       unique case (state_q)
         FEED_IDLE: begin
-          abort_pending_q <= 1'b0;
-          if (job_found && !abort_pending_q && !pass_abort && (inflight_q == '0)) begin
+          if (abort_pending_q) begin
+            abort_pending_q <= 1'b0;
+            fwd_pending_q   <= 1'b0;
+            inv_waiting_q   <= 1'b0;
+            hand_req_q      <= 1'b0;
+            idft_ready_q    <= '0;
+          end else if (job_start) begin
             group_q <= job_pick;
-            band_q  <= band_next_q[job_pick];
+            band_q <= band_next_q[job_pick];
+            parity_q <= !parity_q;
+            idft_ready_q[!parity_q] <= 1'b0;
             state_q <= FEED_JOB;
+          end else if (fwd_start) begin
+            port_q  <= '0;
+            step_q  <= '0;
+            state_q <= FEED_PORT;
           end
         end
         FEED_JOB: begin
@@ -229,22 +283,26 @@ module tce_fsmooth_feed
               if (abort_pending_q || pass_abort) begin
                 state_q <= FEED_IDLE;
               end else if (half_q && (state_q == FEED_INV)) begin
-                state_q <= FEED_WAIT;
+                if (fwd_pending_q) begin
+                  inv_waiting_q <= 1'b1;
+                end else begin
+                  hand_req_q <= 1'b1;
+                end
+                fwd_pending_q <= 1'b1;
+                state_q       <= FEED_IDLE;
               end else if (half_q) begin
-                port_q  <= port_q + (PORT_W + 1)'(1);
-                step_q  <= '0;
-                state_q <= ((port_q + (PORT_W + 1)'(1)) == info.num_ports) ? FEED_IDLE : FEED_PORT;
+                port_q <= port_q + (PORT_W + 1)'(1);
+                step_q <= '0;
+                if ((port_q + (PORT_W + 1)'(1)) == fwd_info.num_ports) begin
+                  fwd_pending_q <= inv_waiting_q;
+                  hand_req_q    <= inv_waiting_q;
+                  inv_waiting_q <= 1'b0;
+                  state_q       <= FEED_IDLE;
+                end else begin
+                  state_q <= FEED_PORT;
+                end
               end
             end
-          end
-        end
-        FEED_WAIT: begin
-          port_q <= '0;
-          step_q <= '0;
-          if (abort_pending_q || pass_abort) begin
-            state_q <= FEED_IDLE;
-          end else if (idft_done) begin
-            state_q <= FEED_PORT;
           end
         end
         FEED_PORT: begin
@@ -264,28 +322,44 @@ module tce_fsmooth_feed
     end
   end
 
+  // Hand the IDFT job over to the forward side once the pipelines are empty,
+  // because beats in flight still read the parameters of the previous job
+  assign hand_over = (state_q == FEED_IDLE) && hand_req_q && !abort_pending_q && !pass_abort
+      && (inflight_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (hand_over) begin
+      fwd_pt_q     <= points_q;
+      fwd_points_q <= job_fwd_points_q;
+      comb_shift_q <= job_comb_shift_q;
+      first_sc_q   <= job_first_sc_q;
+      keep_first_q <= job_keep_first_q;
+      keep_end_q   <= job_keep_end_q;
+    end
+  end
+
   // Latch the sub-band of the job
   always_ff @(posedge clk) begin
     if (state_q == FEED_JOB) begin
       points_q <= info.band.points;
-      fwd_points_q <= FS_NT_W'(info.band.points) << comb_log2(info.comb);
-      comb_shift_q <= comb_log2(info.comb);
+      job_fwd_points_q <= FS_NT_W'(info.band.points) << comb_log2(info.comb);
+      job_comb_shift_q <= comb_log2(info.comb);
       start_q <= band_q ? index_t'(info.band.start1) : index_t'(info.band.start0);
       pilots_q <= info.complete ? info.pilots : received[group_q];
       base_q <= info.base;
-      first_sc_q   <= sc_ext_t'(info.first_sc)
+      job_first_sc_q <= sc_ext_t'(info.first_sc)
           + ((band_q ? sc_ext_t'(info.band.start1) : sc_ext_t'(info.band.start0))
              <<< comb_log2(
           info.comb
       ));
-      keep_first_q <= band_q ? info.alloc_first + (SC_W + 1)'(info.band.split) : info.alloc_first;
-      keep_end_q <= (!band_q && (info.band.count == 2'd2))
+      job_keep_first_q <= band_q ? info.alloc_first + (SC_W + 1)'(info.band.split) : info.alloc_first;
+      job_keep_end_q <= (!band_q && (info.band.count == 2'd2))
           ? info.alloc_first + (SC_W + 1)'(info.band.split) : info.alloc_end;
     end
   end
 
   // Work out the window of one port
-  assign port_info = info.ports[port_q[PORT_W-1:0]];
+  assign port_info = fwd_info.ports[port_q[PORT_W-1:0]];
   assign step_raw = port_timing[pass_ctx][port_info.user][port_info.port].valid
       ? port_timing[pass_ctx][port_info.user][port_info.port].phase_step : '0;
 
@@ -294,10 +368,10 @@ module tce_fsmooth_feed
       unique case (step_q)
         3'd0: begin
           phase_step_q    <= step_raw;
-          window_cap_q    <= (FS_WINDOW_W + 1)'((13'd512 * 13'(info.spacing)) >> comb_shift_q);
+          window_cap_q    <= (FS_WINDOW_W + 1)'((13'd512 * 13'(fwd_info.spacing)) >> comb_shift_q);
           neg_step_q      <= 16'd0 - step_raw;
           neg_comb_step_q <= (16'd0 - step_raw) << comb_shift_q;
-          code_bins_q     <= FS_PT_W'(port_info.shift) * (points_q >> 3);
+          code_bins_q     <= FS_PT_W'(port_info.shift) * (fwd_pt_q >> 3);
         end
         3'd1: begin
           window_q         <= ((FS_WINDOW_W + 1)'(window_len) < window_cap_q)
@@ -307,7 +381,7 @@ module tce_fsmooth_feed
         3'd2: begin
           length_prod_q    <= 25'(fwd_points_q) * 25'(window_q);
           fwd_delay_prod_q <= 28'(fwd_points_q) * 28'(neg_step_q);
-          inv_delay_prod_q <= 28'(points_q) * 28'(neg_comb_step_q);
+          inv_delay_prod_q <= 28'(fwd_pt_q) * 28'(neg_comb_step_q);
           phase_first_q    <= phase_t'(phase_prod_q);
         end
         3'd3: begin
@@ -317,23 +391,23 @@ module tce_fsmooth_feed
           fwd_round = (FS_NT_W + 1)'((fwd_delay_prod_q + 28'(1 << 15)) >> 16);
           inv_round = (FS_PT_W + 1)'((inv_delay_prod_q + 28'(1 << 15)) >> 16);
           fwd_delay_q <= (fwd_round >= (FS_NT_W + 1)'(fwd_points_q)) ? '0 : FS_NT_W'(fwd_round);
-          inv_delay_q <= (inv_round >= (FS_PT_W + 1)'(points_q)) ? '0 : FS_PT_W'(inv_round);
+          inv_delay_q <= (inv_round >= (FS_PT_W + 1)'(fwd_pt_q)) ? '0 : FS_PT_W'(inv_round);
         end
         3'd4: begin
-          index_t fwd_start;
-          fwd_start = index_t'(fwd_delay_q) - index_t'(FS_NT_W'(length_q >> 2));
-          window_start_q <= (fwd_start < 0) ? FS_NT_W'(fwd_start + index_t'(fwd_points_q))
-              : FS_NT_W'(fwd_start);
+          index_t window_first;
+          window_first = index_t'(fwd_delay_q) - index_t'(FS_NT_W'(length_q >> 2));
+          window_start_q <= (window_first < 0) ? FS_NT_W'(window_first + index_t'(fwd_points_q))
+              : FS_NT_W'(window_first);
           inv_start_q <= index_t'(inv_delay_q) - index_t'(FS_NT_W'(length_q >> 2)) - index_t'(code_bins_q);
         end
         default: begin
           index_t inv_start;
           inv_start = inv_start_q;
           if (inv_start < 0) begin
-            inv_start = inv_start + index_t'(points_q);
+            inv_start = inv_start + index_t'(fwd_pt_q);
           end
           if (inv_start < 0) begin
-            inv_start = inv_start + index_t'(points_q);
+            inv_start = inv_start + index_t'(fwd_pt_q);
           end
           inv_base_q <= FS_PT_W'(inv_start);
         end
@@ -348,7 +422,7 @@ module tce_fsmooth_feed
     tag_fresh.forward = (state_q == FEED_FWD);
     tag_fresh.half    = half_q;
     tag_fresh.port    = port_t'(port_q);
-    tag_fresh.group   = group_q;
+    tag_fresh.group   = (state_q == FEED_FWD) ? fwd_group_q : group_q;
     issue_tag         = (beat_q == '0) ? tag_fresh : tag_held_q;
   end
 
@@ -475,13 +549,14 @@ module tce_fsmooth_feed
     for (int j = 0; j < FS_BANKS; j++) begin
       logic [FS_NT_W:0] position;
       position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
-      if (position >= (FS_NT_W + 1)'(points_q)) begin
-        position = position - (FS_NT_W + 1)'(points_q);
+      if (position >= (FS_NT_W + 1)'(fwd_pt_q)) begin
+        position = position - (FS_NT_W + 1)'(fwd_pt_q);
       end
       if (fwd_valid_q[2] && fwd_inside2_q[j]) begin
         dly_rd_en[position[1:0]] = 1'b1;
         dly_rd_addr[position[1:0]] = FS_DLY_ROW_W'(position >> 2)
-            + (fwd_half_q[2] ? FS_DLY_ROW_W'(FS_DLY_HALF_ROWS) : '0);
+            + (fwd_half_q[2] ? FS_DLY_ROW_W'(FS_DLY_HALF_ROWS) : '0)
+            + (fwd_parity_q ? FS_DLY_ROW_W'(FS_DLY_JOB_ROWS) : '0);
       end
     end
   end
@@ -490,8 +565,8 @@ module tce_fsmooth_feed
     for (int j = 0; j < FS_BANKS; j++) begin
       logic [FS_NT_W:0] position;
       position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
-      if (position >= (FS_NT_W + 1)'(points_q)) begin
-        position = position - (FS_NT_W + 1)'(points_q);
+      if (position >= (FS_NT_W + 1)'(fwd_pt_q)) begin
+        position = position - (FS_NT_W + 1)'(fwd_pt_q);
       end
       fwd_sel3_q[j]    <= position[1:0];
       fwd_inside3_q[j] <= fwd_inside2_q[j];
@@ -539,9 +614,10 @@ module tce_fsmooth_feed
     xform = '0;
     xform.forward = (state_q == FEED_FWD);
     xform.half = half_q;
+    xform.parity = (state_q == FEED_FWD) ? fwd_parity_q : parity_q;
     xform.job_last    = (state_q == FEED_FWD) && half_q
-        && ((port_q + (PORT_W + 1)'(1)) == info.num_ports);
-    xform.group = group_q;
+        && ((port_q + (PORT_W + 1)'(1)) == fwd_info.num_ports);
+    xform.group = (state_q == FEED_FWD) ? fwd_group_q : group_q;
     xform.slot = port_info.slot;
     xform.beats = beats;
     xform.first_sc = first_sc_q;
@@ -549,8 +625,8 @@ module tce_fsmooth_feed
     xform.keep_end = keep_end_q;
     xform.phase_step = phase_step_q;
     xform.phase_first = phase_first_q;
-    xform.recip = info.band.recip;
-    xform.shift = info.band.shift;
+    xform.recip = fwd_info.band.recip;
+    xform.shift = fwd_info.band.shift;
   end
 
   assign busy = (state_q != FEED_IDLE) || (inflight_q != '0);
@@ -565,7 +641,7 @@ module tce_fsmooth_feed
 
   window_fits_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state_q == FEED_FWD) |-> 32'(length_q) <= 32'(points_q));
+      (state_q == FEED_FWD) |-> 32'(length_q) <= 32'(fwd_pt_q));
 
   forward_size_a :
   assert property (@(posedge clk) disable iff (!rst_n)

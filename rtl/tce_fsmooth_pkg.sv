@@ -20,7 +20,9 @@ package tce_fsmooth_pkg;
   localparam int unsigned FS_IN_ROWS = 1024;
   localparam int unsigned FS_IN_ROW_W = $clog2(FS_IN_ROWS);
   localparam int unsigned FS_DLY_HALF_ROWS = FS_PT_MAX / FS_BANKS;
-  localparam int unsigned FS_DLY_ROWS = FS_HALVES * FS_DLY_HALF_ROWS;
+  localparam int unsigned FS_DLY_JOBS = 2;
+  localparam int unsigned FS_DLY_JOB_ROWS = FS_HALVES * FS_DLY_HALF_ROWS;
+  localparam int unsigned FS_DLY_ROWS = FS_DLY_JOBS * FS_DLY_JOB_ROWS;
   localparam int unsigned FS_DLY_ROW_W = $clog2(FS_DLY_ROWS);
   localparam int unsigned FS_OUT_SLOT_ROWS = 1024;
   localparam int unsigned FS_OUT_ROWS = FS_SLOTS * FS_OUT_SLOT_ROWS;
@@ -75,6 +77,7 @@ package tce_fsmooth_pkg;
   typedef struct packed {
     logic          forward;
     logic          half;
+    logic          parity;
     logic          job_last;
     group_t        group;
     oslot_t        slot;

@@ -569,7 +569,7 @@ module tb_fsmooth;
   localparam real NOISE_TOLERANCE = 0.05;
 
   logic                                clk;
-  logic                                rst_n;
+  logic                                rst_n = 1'b1;
   ctx_cfg_t          [    NUM_CTX-1:0] ctx_cfg;
   logic              [    NUM_CTX-1:0] ctx_flush;
   port_timing_tab_t                    port_timing;
