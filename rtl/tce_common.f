@@ -2,6 +2,8 @@ rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_ls_pkg.sv
+rtl/tce_dft_pkg.sv
+rtl/tce_dft_rom_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
 rtl/tce_ram_sp_macro.sv
@@ -15,10 +17,14 @@ rtl/tce_secded_dec.sv
 rtl/tce_reset_sync.sv
 rtl/tce_dma_rd_chan.sv
 rtl/tce_dma_wr_chan.sv
+rtl/tce_eq_ctx.sv
 rtl/tce_eq_interp.sv
 rtl/tce_eq_issue.sv
 rtl/tce_eq_mac.sv
+rtl/tce_eq_outq.sv
 rtl/tce_eq_pack.sv
+rtl/tce_eq_rec.sv
+rtl/tce_eq_sched.sv
 rtl/tce_eq_sine.sv
 rtl/tce_eq_wstore.sv
 rtl/tce_ingress_events.sv
@@ -57,4 +63,8 @@ rtl/tce_finterp.sv
 rtl/tce_stats.sv
 rtl/tce_solve.sv
 rtl/tce_eq.sv
+rtl/tce_dft_twiddle.sv
+rtl/tce_dft_stage.sv
+rtl/tce_dft_reorder.sv
+rtl/tce_dft.sv
 rtl/tce_top.sv
