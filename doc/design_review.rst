@@ -167,7 +167,8 @@ Second review
        order.
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
        linear interpolation (28,908 cycles). Not yet covered with DFT
-       smoothing or four layers, which are not on main.
+       smoothing or four layers: tce_fsmooth holds its four tce_dft
+       instances but is not wired, and four layers are not on main.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -207,7 +208,9 @@ Review of the second-release changes
      - tce_fsmooth places each port's window at its cyclic shift plus its
        timing offset on the shared IDFT, and removes the ramp from that
        port's forward-DFT output.
-     - Not yet covered: DFT smoothing is not on main.
+     - fsmooth_two_ports at unit level (shifts 0 and 4 on one comb, phase
+       steps -1,966 and +1,966). No top-level run yet, because tce_fsmooth
+       is not wired into tce_top.
    * - The budget put the first DFT segments at 3,000 cycles instead of
        about 6,000, missed the single 3,072-point transform, and a retry that
        took a second solver slot in every segment of two collinear users
@@ -215,8 +218,10 @@ Review of the second-release changes
      - Serious
      - A retry costs no extra solver slot, and the budget gives both DFT
        cases and the linear case at four ports.
-     - Not yet covered: the DFT engines, the MMSE-IRC solver and users that
-       share a PRB are not on main.
+     - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
+       level (doc/design/fsmooth.rst, Throughput). The full-load latency
+       runs are not yet covered: the MMSE-IRC solver, users that share a PRB
+       and the wiring of tce_fsmooth are not on main.
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror
