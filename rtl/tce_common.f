@@ -4,6 +4,8 @@ rtl/tce_ingress_pkg.sv
 rtl/tce_ls_pkg.sv
 rtl/tce_dft_pkg.sv
 rtl/tce_dft_rom_pkg.sv
+rtl/tce_fsmooth_table_pkg.sv
+rtl/tce_fsmooth_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
 rtl/tce_ram_sp_macro.sv
@@ -66,4 +68,9 @@ rtl/tce_dft_twiddle.sv
 rtl/tce_dft_stage.sv
 rtl/tce_dft_reorder.sv
 rtl/tce_dft.sv
+rtl/tce_fsmooth_in.sv
+rtl/tce_fsmooth_feed.sv
+rtl/tce_fsmooth_collect.sv
+rtl/tce_fsmooth_out.sv
+rtl/tce_fsmooth.sv
 rtl/tce_top.sv

@@ -1,4 +1,6 @@
 rtl/tce_pkg.sv
+rtl/tce_dft_pkg.sv
+rtl/tce_dft_rom_pkg.sv
 rtl/tce_fsmooth_table_pkg.sv
 rtl/tce_fsmooth_pkg.sv
 rtl/tce_fifo.sv
@@ -15,10 +17,13 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_eq_sine.sv
+rtl/tce_dft_twiddle.sv
+rtl/tce_dft_stage.sv
+rtl/tce_dft_reorder.sv
+rtl/tce_dft.sv
 rtl/tce_fsmooth_in.sv
 rtl/tce_fsmooth_feed.sv
 rtl/tce_fsmooth_collect.sv
 rtl/tce_fsmooth_out.sv
 rtl/tce_fsmooth.sv
-dv/unit/fsmooth/tb_dft_model.sv
 dv/unit/fsmooth/tb_fsmooth.sv
