@@ -31,10 +31,14 @@ export VERILOG_FILES = $(TCE_FILES)
 export VERILOG_DEFINES = $(TCE_DEFINES)
 export SDC_FILE = $(TCE_SYN_DIR)/constraint.sdc
 
-# Synthesis
+# Synthesis keeps every module above SYNTH_MINIMUM_KEEP_SIZE as its own
+# module, because a flat run of the whole block optimizes the wide context
+# multiplexers of every unit at once and runs out of memory. SHARE is skipped
+# for the same reason.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 0
+export SYNTH_ARGS ?= -noabc -noshare
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 export ADDER_MAP_FILE :=
 
 # RAM macros instantiated by the RAM wrappers

@@ -34,3 +34,48 @@ report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
 set slack [sta::worst_slack -max -corner WC]
 puts [format "synth: %s %s worst setup slack WC %.1f ps" $::env(DESIGN_NAME) $::env(TCE_BUILD) $slack]
 puts [format "synth: %s %s cells %d (macros %d)" $::env(DESIGN_NAME) $::env(TCE_BUILD) [llength $instances] $macros]
+
+# Name the unit of an instance or pin from the first level of its path
+proc unit_of {name} {
+  set parts [split $name "/"]
+  set first [string trimleft [lindex $parts 0] "\\"]
+  if {[llength $parts] > 1 && [string match "u_*" $first]} {
+    return $first
+  }
+  return "top"
+}
+
+# Count cells of each unit
+set unit_cells [dict create]
+foreach instance $instances {
+  dict incr unit_cells [unit_of [get_full_name $instance]]
+}
+
+# Take the worst endpoint of each unit from the worst endpoints of the block
+set path_limit 20000
+set unit_slack [dict create]
+set unit_path [dict create]
+set last_slack ""
+foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $path_limit \
+                -endpoint_path_count 1 -sort_by_slack] {
+  set end_name [get_full_name [get_property $path endpoint]]
+  set unit [unit_of $end_name]
+  set last_slack [get_property $path slack]
+  if {![dict exists $unit_slack $unit]} {
+    dict set unit_slack $unit $last_slack
+    dict set unit_path $unit "[get_full_name [get_property $path startpoint]] to $end_name"
+  }
+}
+
+foreach unit [lsort [dict keys $unit_cells]] {
+  set cells [dict get $unit_cells $unit]
+  if {[dict exists $unit_slack $unit]} {
+    puts [format "synth: unit %s cells %d worst setup slack WC %.1f ps, %s" $unit $cells \
+            [dict get $unit_slack $unit] [dict get $unit_path $unit]]
+  } elseif {$last_slack ne ""} {
+    puts [format "synth: unit %s cells %d worst setup slack WC above %.1f ps" $unit $cells \
+            $last_slack]
+  } else {
+    puts [format "synth: unit %s cells %d no constrained endpoint" $unit $cells]
+  }
+}
