@@ -52,6 +52,8 @@ module tce_ring
   localparam int unsigned HIGH_WATER = 12;
   localparam int unsigned WBUF_PTR_W = $clog2(WBUF_DEPTH);
   localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
+  localparam int unsigned DATA_COPIES = (NUM_BANKS < 4) ? NUM_BANKS : 4;
+  localparam int unsigned COPY_W = $clog2(DATA_COPIES);
   localparam int unsigned CARRY_W = 8;
   localparam int unsigned INC_MAX = 15;
 
@@ -62,71 +64,79 @@ module tce_ring
     logic [LANES_USED-1:0][CODE_W-1:0] code;
   } wbuf_entry_t;
 
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic              group;
+  } head_t;
+
   typedef logic [NUM_ANT-1:0][NUM_BANKS-1:0][CODE_W-1:0] ram_data_t;
 
-  logic                                      run;
-  logic                                      arm_seen_q;
-  logic                                      inject_armed_q;
-  logic                                      inject_hit;
-  logic         [LANES_USED-1:0][CODE_W-1:0] wr_code;
-  logic         [LANES_USED-1:0][CODE_W-1:0] mirror_code;
-  logic                                      flip_main;
-  logic                                      flip_mirror;
-  logic         [    CODE_W-1:0]             flip_mask;
-  logic         [    BANK_W-1:0]             in_bank;
-  logic         [     ROW_W-1:0]             in_row;
-  wbuf_entry_t                               wbuf_in;
-  wbuf_entry_t                               wbuf_q           [WBUF_DEPTH];
-  logic         [WBUF_DEPTH-1:0]             wbuf_valid_q;
-  logic         [WBUF_PTR_W-1:0]             wbuf_head_q;
-  logic         [WBUF_PTR_W-1:0]             wbuf_tail_q;
-  logic         [WBUF_CNT_W-1:0]             wbuf_count_q;
-  wbuf_entry_t                               head_q;
-  wbuf_entry_t                               head_d;
-  wbuf_entry_t                               head_next;
-  logic         [ NUM_BANKS-1:0]             head_sel_q;
-  logic         [    BANK_W-1:0]             wr_bank;
-  logic                                      wr_pending;
-  logic                                      wr_urgent;
-  logic                                      grant_wr;
+  logic run;
+  logic arm_seen_q;
+  logic inject_armed_q;
+  logic inject_hit;
+  logic [LANES_USED-1:0][CODE_W-1:0] wr_code;
+  logic [LANES_USED-1:0][CODE_W-1:0] mirror_code;
+  logic flip_main;
+  logic flip_mirror;
+  logic [CODE_W-1:0] flip_mask;
+  logic [BANK_W-1:0] in_bank;
+  logic [ROW_W-1:0] in_row;
+  wbuf_entry_t wbuf_in;
+  wbuf_entry_t wbuf_q[WBUF_DEPTH];
+  logic [WBUF_DEPTH-1:0] wbuf_valid_q;
+  logic [WBUF_PTR_W-1:0] wbuf_head_q;
+  logic [WBUF_PTR_W-1:0] wbuf_tail_q;
+  logic [WBUF_CNT_W-1:0] wbuf_count_q;
+  head_t head_q;
+  wbuf_entry_t head_new;
+  logic head_load;
+  logic [NUM_GROUPS-1:0][DATA_COPIES-1:0][LANES_USED-1:0][CODE_W-1:0] head_code_q;
+  wbuf_entry_t head_next;
+  logic [NUM_BANKS-1:0] head_sel_q;
+  logic [BANK_W-1:0] wr_bank;
+  logic wr_pending;
+  logic wr_urgent;
+  logic grant_wr;
 
-  logic                                      eq_pend_valid;
-  logic                                      eq_pend_issue;
+  logic eq_pend_valid;
+  logic eq_pend_issue;
   // The eq port reads no mirror, so its pending request is not looked up
   /* verilator lint_off UNUSEDSIGNAL */
-  ring_rd_req_t                              eq_pend_req;
+  ring_rd_req_t eq_pend_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    BANK_W-1:0]             eq_bank;
-  logic         [     ROW_W-1:0]             eq_row;
-  logic                                      eq_hazard;
-  logic                                      eq_offer;
-  logic                                      grant_eq;
-  logic         [           3:0]             eq_corr;
-  logic         [           3:0]             eq_uncorr;
+  logic [BANK_W-1:0] eq_bank;
+  logic [ROW_W-1:0] eq_row;
+  logic eq_hazard;
+  logic eq_offer;
+  logic grant_eq;
+  logic [3:0] eq_corr;
+  logic [3:0] eq_uncorr;
 
-  logic                                      est_pend_valid;
-  logic                                      est_pend_issue;
-  ring_rd_req_t                              est_pend_req;
-  logic         [    BANK_W-1:0]             est_bank;
-  logic         [     ROW_W-1:0]             est_row;
-  logic                                      est_hazard;
-  logic                                      est_mirror_hit;
-  logic                                      est_mirror_block;
-  logic         [   NUM_ANT-1:0][CODE_W-1:0] est_mirror_rdata;
-  logic                                      est_offer;
-  logic                                      grant_est;
-  logic         [           3:0]             est_corr;
-  logic         [           3:0]             est_uncorr;
+  logic est_pend_valid;
+  logic est_pend_issue;
+  ring_rd_req_t est_pend_req;
+  logic [BANK_W-1:0] est_bank;
+  logic [ROW_W-1:0] est_row;
+  logic est_hazard;
+  logic est_mirror_hit;
+  logic est_mirror_block;
+  logic [NUM_ANT-1:0][CODE_W-1:0] est_mirror_rdata;
+  logic est_offer;
+  logic grant_est;
+  logic [3:0] est_corr;
+  logic [3:0] est_uncorr;
 
-  logic                                      read_clash;
-  logic                                      prefer_est_q;
-  logic                                      pick_eq;
-  logic                                      pick_est;
-  ram_data_t                                 ram_rdata;
-  logic         [     CARRY_W:0]             corr_total;
-  logic         [     CARRY_W:0]             uncorr_total;
-  logic         [   CARRY_W-1:0]             corr_carry_q;
-  logic         [   CARRY_W-1:0]             uncorr_carry_q;
+  logic read_clash;
+  logic prefer_est_q;
+  logic pick_eq;
+  logic pick_est;
+  ram_data_t ram_rdata;
+  logic [CARRY_W:0] corr_total;
+  logic [CARRY_W:0] uncorr_total;
+  logic [CARRY_W-1:0] corr_carry_q;
+  logic [CARRY_W-1:0] uncorr_carry_q;
 
   // Ready and the bank enables follow the synchronized reset, so requests are
   // taken from the first cycle after reset and the banks stay idle during it.
@@ -224,22 +234,35 @@ module tce_ring
   // enables and the write data reach the macros from flops.
   assign head_next = (wbuf_count_q >= WBUF_CNT_W'(2)) ? wbuf_q[wbuf_head_q+WBUF_PTR_W'(1)] : wbuf_in;
 
-  always_comb begin
-    head_d = head_q;
-    if (grant_wr) begin
-      head_d = head_next;
-    end else if (wbuf_count_q == '0) begin
-      head_d = wbuf_in;
-    end
-  end
+  assign head_load = grant_wr || (wbuf_count_q == '0);
+  assign head_new = grant_wr ? head_next : wbuf_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q     <= '0;
       head_sel_q <= '0;
-    end else begin
-      head_q     <= head_d;
-      head_sel_q <= NUM_BANKS'(1) << head_d.bank;
+    end else if (head_load) begin
+      head_q     <= '{bank: head_new.bank, row: head_new.row, group: head_new.group};
+      head_sel_q <= NUM_BANKS'(1) << head_new.bank;
+    end
+  end
+
+  // Keep the write data once per antenna group and quarter of the banks,
+  // each copy loaded only for writes to its own macros. This divides the
+  // fanout of every data bit, which otherwise reaches 64 macros at the
+  // default build.
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_data_group
+    for (genvar copy = 0; copy < DATA_COPIES; copy++) begin : g_data_copy
+      logic mine;
+
+      assign mine = head_load && ((NUM_GROUPS == 1) || (32'(head_new.group) == group)) &&
+          (32'(head_new.bank[BANK_W-1-:COPY_W]) == copy);
+
+      always_ff @(posedge clk) begin
+        if (mine) begin
+          head_code_q[group][copy] <= head_new.code;
+        end
+      end
     end
   end
 
@@ -302,6 +325,7 @@ module tce_ring
 
   // Drive the banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    localparam int unsigned COPY = bank >> (BANK_W - COPY_W);
     logic             sel_wr;
     logic             sel_eq;
     logic             sel_est;
@@ -328,7 +352,7 @@ module tce_ring
           .en   (sel_eq || sel_est || (sel_wr && in_group)),
           .we   (sel_wr && in_group),
           .addr (addr),
-          .wdata(head_q.code[LANE]),
+          .wdata(head_code_q[GROUP][COPY][LANE]),
           .rdata(rdata)
       );
 

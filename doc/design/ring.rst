@@ -128,7 +128,10 @@ Writes
 Each accepted beat is encoded at once, its bank and row are worked out, and
 it is placed in a 16-entry write queue. The oldest entry sits in a head
 register with its bank decoded to one select line per bank, so a write
-reaches the macros from registers. The queue writes its head into the banks
+reaches the macros from registers. The write data of the head is held in one
+copy per antenna group and quarter of the banks, and each copy is loaded only
+when the head writes to its own macros, which keeps the fanout of a data bit
+at 8 macros in the default build instead of 64. The queue writes its head into the banks
 in any cycle where that bank is not taken by a granted read. Two rules keep
 it bounded:
 
