@@ -80,9 +80,19 @@ Flow settings
 
 The design is read by slang (``SYNTH_HDL_FRONTEND = slang``) with ``SYNTHESIS``
 defined, which selects the macro views of tce_ram_sp and tce_ram_1r1w. Yosys
-runs with ``SYNTH_ARGS = -noabc``, so the stock flow maps the logic with its
-own ABC step against the liberty files. The adder map is empty
+runs with ``SYNTH_ARGS = -noabc -noshare``, so the stock flow maps the logic
+with its own ABC step against the liberty files. The adder map is empty
 (``ADDER_MAP_FILE``) so that adders are left to ABC.
+
+Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). Every module larger
+than ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents) is optimized and
+mapped as a module of its own, and smaller ones are flattened into their
+parent. A flat run optimizes the context multiplexers of every unit in one
+module: the layout build spent 57 minutes in the coarse optimization loop
+without leaving it, and the default build ran out of memory. The SHARE pass
+is skipped because it did not finish within 30 minutes on the layout build.
+``SYNTH_ARGS`` and ``SYNTH_MINIMUM_KEEP_SIZE`` are set with ``?=``, so you can
+override them on the make command line.
 
 Arrays over 4,096 bits must be behind the RAM wrappers, which tile the ASAP7
 fakeram7 and fakeregfile macros. The flow stops on any other memory over
@@ -91,11 +101,6 @@ that Yosys turns into a ROM, so a table must be split below that size. The
 macros are passed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. They have no
 GDS, which ``GDS_ALLOW_EMPTY = fake.*`` allows. Macros are placed with a 2 um
 halo.
-
-On the whole layout build the Yosys SHARE pass ran for more than 30 minutes
-without finishing. You can skip it with ``SYNTH_ARGS="-noabc -noshare"`` on
-the make command line, which costs some area where adders in exclusive mux
-branches are no longer merged.
 
 Two corners are loaded, WC (slow, 0.63 V, 100 C) for setup and BC (fast,
 0.77 V, 25 C) for hold. The flow optimizes at WC.
@@ -127,12 +132,17 @@ no timing exception in the SDC.
 Reports
 -------
 
-``make synth`` prints the worst setup slack at WC and the cell count:
+``make synth`` prints the worst setup slack at WC and the cell count, then the
+cells and the worst endpoint of each instance below the top (one line a unit
+for tce_top, one line a submodule for a unit alone). A path belongs to the
+unit of its endpoint, and a unit whose endpoints are not among the 20,000
+worst of the block is given as above the slack of the last of them:
 
 .. code-block:: text
 
    synth: tce_top default worst setup slack WC <slack> ps
    synth: tce_top default cells <count> (macros <count>)
+   synth: unit u_ring cells <count> worst setup slack WC <slack> ps, <startpoint> to <endpoint>
 
 The full report, with the ten worst endpoints, the worst path in full and the
 worst register-to-register paths, is in
@@ -158,11 +168,9 @@ next to the logs of every flow step.
 Results
 -------
 
-Each unit was synthesized alone with ``make synth SYN_TOP=<unit>`` on an early
-version of the RTL (commit 0f4a518 and the unit files that followed it). The
-port budgets of the table above apply at the unit's own ports, so an
-input-to-output path has about 985 ps. Slack is the worst setup slack at WC
-before placement.
+Slack is the worst setup slack at WC before placement. A unit synthesized
+alone has the port budgets of the table above at its own ports, so an
+input-to-output path has about 985 ps.
 
 .. list-table::
    :header-rows: 1
@@ -172,55 +180,77 @@ before placement.
      - Macros
      - Worst setup slack (ps)
      - Worst path
+     - Measured by
+   * - tce_ring
+     - 107,761
+     - 304
+     - +633.5
+     - wr input through the mirror slot lookup to the mirror_miss_inc output
+     - ``make synth SYN_TOP=tce_ring`` at 764df59
+   * - tce_ras
+     - 31,612
+     - 0
+     - +820.0
+     - rec_valid input to rec_ready output
+     - ``make synth SYN_TOP=tce_ras`` at 1b669d5
    * - tce_job
      - 60,444
      - 8
      - +1,168.7
      - unit_busy input to u_regs.jobs_done_q
+     - ``make synth SYN_TOP=tce_job`` at 0f4a518, flat
    * - tce_dma
      - 69,232
      - 4
      - +729.0
      - quiesce input to rd_req_ready output
+     - ``make synth SYN_TOP=tce_dma`` at 0f4a518, flat, ABC without a delay target
    * - tce_ingress
      - 31,023
      - 0
      - +530.3
-     - ctx_cfg input to idle_inc (commit abc0ca5)
+     - ctx_cfg input to idle_inc
+     - ``make synth SYN_TOP=tce_ingress`` at abc0ca5, flat
    * - tce_finterp
      - 60,017
      - 12
      - +689.2
      - ctx_flush input to ls_est_ready output
-   * - tce_ras
-     - 30,655
-     - 0
-     - -34.9
-     - ctrl input through an address adder to wr_req output
-   * - tce_ring
-     - 74,784
-     - 256
-     - -491.6
-     - wbuf_head_q through the write-data broadcast to the ring macros
+     - ``make synth SYN_TOP=tce_finterp`` at 0f4a518, flat
    * - tce_solve
      - 110,877
      - 0
      - -2,368.1
      - slot_issued_q through the h_mean select and the serial hmax search to u_pivot.tag_q
+     - ``make synth SYN_TOP=tce_solve`` at 0f4a518, flat
 
-The tce_dma run was made before the clock period reached ABC, so ABC mapped
-it without a delay target. tce_eq did not pass the memory check at that
-version. It has been changed since and has not been run again here. The
+The tce_ring and tce_ras rows were measured with the hierarchical settings
+above on the RTL that is on main. The other rows come from flat runs of early
+versions of the RTL and have not been run again. tce_solve has been
+pipelined since. tce_eq did not pass the memory check at that version. The
 tce_ls run ran out of memory on a shared machine, and the tce_stats run was
-stopped in the SHARE pass, so neither gave a result. The failing paths of
-tce_ras, tce_ring and tce_solve are open in the RTL.
+stopped in the SHARE pass, so neither gave a result. tce_fsmooth and tce_dft
+have not been synthesized here.
 
-No figures exist yet for the whole block. ``make synth`` of the full default
-build and ``make pnr`` of the layout build were both started with
-``SYNTH_ARGS="-noabc -noshare"`` on commit abc0ca5. The full default run was
-stopped in the coarse optimization for lack of memory, and the layout run had
-not left Yosys when this page was written. One unit alone (tce_ls) reached 6.5 GB, so give a
-full default run well over that.
+tce_ring failed by 491.6 ps on the first of these runs, because the write
+queue formed the flat address of its oldest entry with a multiply and
+decoded the bank in the same cycle as it drove 32 banks. With the bank and
+row worked out at queue entry and the bank selects registered, the first
+attempt gave -294.1 ps: the path went from the head register through one
+unbuffered inverter that drove the write data pins of 64 macros (2,060 ps)
+and back to the head register. Holding the write data once per antenna group
+and bank quarter gives +633.5 ps. tce_ras failed by 34.9 ps on the path from
+the rec_base input through the record address adder to the wr_req output.
+The address is now registered.
+
+No figures exist yet for the whole block. A flat ``make pnr`` of the layout
+build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in
+the coarse optimization loop of ``synth -flatten`` at 2.5 GB and was stopped
+there to free the machine. A hierarchical ``make synth`` of the full default
+build reached the CHECK pass of the coarse script in about 30 minutes at
+under 1 GB, on a machine with a load average near 30, and was stopped there
+when other jobs left less than 2 GB free. It was started again at 764df59;
+see the end of this page for where it got to.
 
 To check the layout flow and its
 report end to end, the smallest unit was taken through

@@ -133,13 +133,14 @@ Failing or missing checks:
   8-symbol ring of the layout build.
 - Fault record latency is measured from the design's own detection stamp, so
   a detection that came late would not be seen by that figure.
-- Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
-  fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
-  by 35 ps in tce_ras (an address adder between ports). tce_solve, which
-  failed by 2,368 ps, meets with +632 ps after pipelining, measured on an
-  intermediate version of the change. tce_ls, tce_stats and tce_eq have not
-  been timed, and neither has the whole block (`make synth` ran out of memory
-  on the shared machine).
+- Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
+  corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_solve,
+  which failed by 2,368 ps, meets with +632 ps after pipelining, measured on
+  an intermediate version of the change. tce_ls, tce_stats, tce_eq,
+  tce_fsmooth and tce_dft have not been timed, and the whole block has not
+  been synthesized to the end (`make synth` with hierarchical synthesis runs
+  in under 1 GB but did not finish in the time available on the shared
+  machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
 - Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
   runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
