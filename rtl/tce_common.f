@@ -63,6 +63,7 @@ rtl/tce_stats.sv
 rtl/tce_solve.sv
 rtl/tce_eq.sv
 rtl/tce_dft_twiddle.sv
+rtl/tce_dft_butterfly.sv
 rtl/tce_dft_stage.sv
 rtl/tce_dft_reorder.sv
 rtl/tce_dft.sv

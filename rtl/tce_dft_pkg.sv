@@ -42,6 +42,15 @@ package tce_dft_pkg;
 
   typedef dcplx_t [WORD_LANES-1:0] dword_t;
 
+  // Pair sums and differences, one bit wider than the data
+  typedef logic signed [DATA_W:0] pair_t;
+  typedef struct packed {
+    pair_t im;
+    pair_t re;
+  } pcplx_t;
+
+  typedef pcplx_t [WORD_LANES-1:0] pword_t;
+
   typedef struct packed {
     logic signed [FINAL_W-1:0] im;
     logic signed [FINAL_W-1:0] re;

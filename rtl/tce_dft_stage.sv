@@ -22,12 +22,6 @@ module tce_dft_stage
     input  rec_count_t out_free_frames
 );
 
-  localparam int unsigned SUM_W = DATA_W + COEF_FRAC + 6;
-  localparam int unsigned PROD_W = DATA_W + 1 + COEF_W;
-  localparam int unsigned TW_PROD_W = DATA_W + COEF_W;
-  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) <<< (COEF_FRAC - 1);
-  localparam int unsigned ALIGN = TW_LATENCY - 3;
-
   // Frame record, written at the first word and completed at the last
   typedef struct packed {
     dft_info_t info;
@@ -49,18 +43,6 @@ module tce_dft_stage
     dft_info_t  info;
   } token_t;
 
-  // Serializer output, one a butterfly output
-  typedef struct packed {
-    logic      sof;
-    dft_info_t info;
-  } out_tag_t;
-
-  typedef logic signed [DATA_W:0] pair_t;
-  typedef struct packed {
-    pair_t im;
-    pair_t re;
-  } pcplx_t;
-
   // --------------------------------------------------------------------------
   // Write side
   // --------------------------------------------------------------------------
@@ -74,6 +56,7 @@ module tce_dft_stage
   logic       [   DATA_W-2:0] wr_mag_total;
   logic                       wr_any;
   logic                       wr_any_total;
+  logic                       wr_open;
   logic                       wr_eof;
   record_t    [REC_DEPTH-1:0] records;
   logic       [   REC_AW-1:0] rec_wr_idx;
@@ -111,12 +94,16 @@ module tce_dft_stage
   assign wr_eof = wr_valid && ((wr_sof ? '0 : wr_count) == wr_info.words - 1'b1);
   assign wr_len = bit_length((FINAL_W - 1)'(wr_mag_total));
 
-  // Pick the shift that leaves the butterfly its guard bits
+  // Pick the shift that leaves the butterfly its guard bits. A radix-1 stage
+  // passes words through unshifted, so that it can start before the frame is
+  // complete.
   always_comb begin
-    logic [4:0] target;
-    target = 5'(DATA_W - 1) - 5'(guard_bits(wr_sof ? wr_radix : records[rec_wr_idx].radix));
+    logic   [4:0] target;
+    radix_t       radix;
+    radix  = wr_sof ? wr_radix : records[rec_wr_idx].radix;
+    target = 5'(DATA_W - 1) - 5'(guard_bits(radix));
     // A frame of only 0 and -1 has length 0 and still takes the full shift
-    if (!wr_any_total) begin
+    if (!wr_any_total || radix == 3'd1) begin
       wr_shift = '0;
     end else begin
       wr_shift = shift_t'(target) - shift_t'(wr_len);
@@ -130,6 +117,7 @@ module tce_dft_stage
       wr_count   <= '0;
       wr_mag     <= '0;
       wr_any     <= 1'b0;
+      wr_open    <= 1'b0;
       rec_wr_idx <= '0;
       rec_done   <= '0;
     end else if (wr_valid) begin
@@ -137,6 +125,7 @@ module tce_dft_stage
       wr_count <= (wr_sof ? '0 : wr_count) + 1'b1;
       wr_mag   <= wr_mag_total;
       wr_any   <= wr_any_total;
+      wr_open  <= !wr_eof;
       if (wr_eof) begin
         rec_wr_idx <= rec_wr_idx + 1'b1;
         rec_done   <= rec_done + 1'b1;
@@ -153,6 +142,7 @@ module tce_dft_stage
       records[rec_wr_idx].stride <= PLAN[wr_info.plan].stride[STAGE];
       records[rec_wr_idx].groups <= PLAN[wr_info.plan].groups[STAGE];
       records[rec_wr_idx].step   <= PLAN[wr_info.plan].step[STAGE];
+      records[rec_wr_idx].shift  <= '0;
     end
     if (wr_eof) begin
       records[rec_wr_idx].shift <= wr_shift;
@@ -187,6 +177,10 @@ module tce_dft_stage
   logic                  rd_active;
   logic                  rd_start;
   logic                  head_ready;
+  logic                  head_complete;
+  logic                  head_open;
+  logic                  rd_frame_open;
+  logic                  word_written;
   record_t               head;
   dft_info_t             frame_info;
   radix_t                frame_radix;
@@ -212,7 +206,11 @@ module tce_dft_stage
   token_t                issue_token;
   shift_t                issue_shift;
 
-  assign head_ready = rec_read != rec_done;
+  // A radix-1 frame is read while it is written, one word behind the writer
+  assign head_complete = rec_read != rec_done;
+  assign head_open = !head_complete && wr_open && (head.radix == 3'd1);
+  assign head_ready = head_complete || head_open;
+  assign word_written = !rd_frame_open || (rd_group < wr_count);
   assign head = records[rec_read[REC_AW-1:0]];
   // A frame that the next stage writes out of order reserves all its words
   // before its first read, because its words land anywhere in its region.
@@ -223,7 +221,7 @@ module tce_dft_stage
   assign spacing_ok = (rd_prev_radix <= head.radix) ||
       ({1'b0, rd_idle} >= {1'b0, rd_prev_radix} - {1'b0, head.radix});
   assign rd_start = !rd_active && head_ready && word_credit && frame_credit && spacing_ok;
-  assign rd_issue = rd_start || (rd_active && word_credit);
+  assign rd_issue = rd_start || (rd_active && word_credit && word_written);
 
   // Address the next word, base + group + index x stride
   always_comb begin
@@ -269,8 +267,14 @@ module tce_dft_stage
       rd_prev_radix    <= 3'd1;
       frame_free       <= 1'b0;
       frame_words      <= '0;
+      rd_frame_open    <= 1'b0;
     end else begin
       frame_free <= rd_issue && rd_last;
+      if (rd_start) begin
+        rd_frame_open <= head_open && !wr_eof;
+      end else if (wr_eof) begin
+        rd_frame_open <= 1'b0;
+      end
       if (rd_issue && rd_last) begin
         frame_words <= rd_start ? head.info.words : frame_info.words;
       end
@@ -393,24 +397,22 @@ module tce_dft_stage
   // --------------------------------------------------------------------------
   // Serialize the butterfly outputs
   // --------------------------------------------------------------------------
-  logic                       ser_busy;
-  radix_t                     ser_k;
-  radix_t                     ser_radix;
-  logic                       ser_sof;
-  dft_info_t                  ser_info;
-  turn_t                      ser_base_turn;
-  turn_t                      ser_turn;
-  dword_t                     ser_x0;
-  dword_t                     ser_mid;
-  pcplx_t    [WORD_LANES-1:0] ser_sum1;
-  pcplx_t    [WORD_LANES-1:0] ser_diff1;
-  pcplx_t    [WORD_LANES-1:0] ser_sum2;
-  pcplx_t    [WORD_LANES-1:0] ser_diff2;
-  logic                       ser_load;
-  logic                       ser_emit;
+  logic      ser_busy;
+  radix_t    ser_k;
+  radix_t    ser_radix;
+  logic      ser_sof;
+  dft_info_t ser_info;
+  turn_t     ser_base_turn;
+  turn_t     ser_turn;
+  dword_t    ser_x0;
+  dword_t    ser_mid;
+  pword_t    ser_sum1;
+  pword_t    ser_diff1;
+  pword_t    ser_sum2;
+  pword_t    ser_diff2;
+  logic      ser_load;
 
   assign ser_load = norm_valid && norm_token.group_end;
-  assign ser_emit = ser_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,182 +465,29 @@ module tce_dft_stage
   end
 
   // --------------------------------------------------------------------------
-  // Butterfly arithmetic
+  // Butterfly arithmetic and twiddle
   // --------------------------------------------------------------------------
-  logic                         bf_valid;
-  out_tag_t                     bf_tag;
-  coef_t                        bf_cos1;
-  coef_t                        bf_cos2;
-  coef_t                        bf_sin1;
-  coef_t                        bf_sin2;
-  dword_t                       bf_base;
-  pcplx_t      [WORD_LANES-1:0] bf_sum1;
-  pcplx_t      [WORD_LANES-1:0] bf_diff1;
-  pcplx_t      [WORD_LANES-1:0] bf_sum2;
-  pcplx_t      [WORD_LANES-1:0] bf_diff2;
-  logic                         mul_valid;
-  out_tag_t                     mul_tag;
-  logic signed [    PROD_W-1:0] mul_cos1    [WORD_LANES][2];
-  logic signed [    PROD_W-1:0] mul_cos2    [WORD_LANES][2];
-  logic signed [    PROD_W-1:0] mul_sin1    [WORD_LANES][2];
-  logic signed [    PROD_W-1:0] mul_sin2    [WORD_LANES][2];
-  logic signed [      DATA_W:0] mul_base    [WORD_LANES][2];
-  logic                         acc_valid;
-  out_tag_t                     acc_tag;
-  logic signed [     SUM_W-1:0] acc_cos     [WORD_LANES][2];
-  logic signed [     SUM_W-1:0] acc_sin     [WORD_LANES][2];
-  logic signed [      DATA_W:0] acc_base    [WORD_LANES][2];
-  logic                         sum_valid;
-  out_tag_t                     sum_tag;
-  dword_t                       sum_word;
-  logic        [     ALIGN-1:0] align_valid;
-  out_tag_t    [     ALIGN-1:0] align_tag;
-  dword_t      [     ALIGN-1:0] align_word;
-  turn_t                        tw_turn;
-  logic                         tw_conj;
-  ccoef_t                       twiddle;
-  logic                         rot_valid;
-  out_tag_t                     rot_tag;
-  logic signed [ TW_PROD_W-1:0] rot_prod    [WORD_LANES][4];
-
-  // Select the coefficients of output k
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bf_valid <= 1'b0;
-    end else begin
-      bf_valid <= ser_emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [4:0] index;
-    index = 5'(5 * (int'(ser_radix) - 1) + int'(ser_k));
-    bf_tag.sof  <= ser_sof;
-    bf_tag.info <= ser_info;
-    bf_cos1     <= BFLY_COS1[index];
-    bf_cos2     <= BFLY_COS2[index];
-    bf_sin1     <= ser_info.inverse ? BFLY_SIN1[index] : -BFLY_SIN1[index];
-    bf_sin2     <= ser_info.inverse ? BFLY_SIN2[index] : -BFLY_SIN2[index];
-    for (int lane = 0; lane < WORD_LANES; lane++) begin
-      bf_base[lane].re <= ser_x0[lane].re + (ser_k[0] ? -ser_mid[lane].re : ser_mid[lane].re);
-      bf_base[lane].im <= ser_x0[lane].im + (ser_k[0] ? -ser_mid[lane].im : ser_mid[lane].im);
-    end
-    bf_sum1  <= ser_sum1;
-    bf_diff1 <= ser_diff1;
-    bf_sum2  <= ser_sum2;
-    bf_diff2 <= ser_diff2;
-    tw_turn  <= ser_turn;
-    tw_conj  <= !ser_info.inverse;
-  end
-
-  // Multiply the pair sums and differences
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mul_valid <= 1'b0;
-      acc_valid <= 1'b0;
-      sum_valid <= 1'b0;
-    end else begin
-      mul_valid <= bf_valid;
-      acc_valid <= mul_valid;
-      sum_valid <= acc_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    mul_tag <= bf_tag;
-    for (int lane = 0; lane < WORD_LANES; lane++) begin
-      mul_cos1[lane][0] <= bf_sum1[lane].re * bf_cos1;
-      mul_cos1[lane][1] <= bf_sum1[lane].im * bf_cos1;
-      mul_cos2[lane][0] <= bf_sum2[lane].re * bf_cos2;
-      mul_cos2[lane][1] <= bf_sum2[lane].im * bf_cos2;
-      mul_sin1[lane][0] <= bf_diff1[lane].re * bf_sin1;
-      mul_sin1[lane][1] <= bf_diff1[lane].im * bf_sin1;
-      mul_sin2[lane][0] <= bf_diff2[lane].re * bf_sin2;
-      mul_sin2[lane][1] <= bf_diff2[lane].im * bf_sin2;
-      mul_base[lane][0] <= (DATA_W + 1)'(bf_base[lane].re);
-      mul_base[lane][1] <= (DATA_W + 1)'(bf_base[lane].im);
-    end
-  end
-
-  // Add the products, then rotate the sine part by i
-  always_ff @(posedge clk) begin
-    acc_tag <= mul_tag;
-    for (int lane = 0; lane < WORD_LANES; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        acc_cos[lane][part] <= SUM_W'(mul_cos1[lane][part]) + SUM_W'(mul_cos2[lane][part]);
-        acc_sin[lane][part] <= SUM_W'(mul_sin1[lane][part]) + SUM_W'(mul_sin2[lane][part]);
-      end
-      acc_base[lane] <= mul_base[lane];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [SUM_W-1:0] full_re;
-    logic signed [SUM_W-1:0] full_im;
-    sum_tag <= acc_tag;
-    for (int lane = 0; lane < WORD_LANES; lane++) begin
-      full_re = (SUM_W'(acc_base[lane][0]) <<< COEF_FRAC) + ROUND + acc_cos[lane][0] -
-          acc_sin[lane][1];
-      full_im = (SUM_W'(acc_base[lane][1]) <<< COEF_FRAC) + ROUND + acc_cos[lane][1] +
-          acc_sin[lane][0];
-      sum_word[lane].re <= dval_t'(full_re >>> COEF_FRAC);
-      sum_word[lane].im <= dval_t'(full_im >>> COEF_FRAC);
-    end
-  end
-
-  // Wait for the twiddle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      align_valid <= '0;
-      rot_valid   <= 1'b0;
-      out_valid   <= 1'b0;
-    end else begin
-      align_valid <= {align_valid[ALIGN-2:0], sum_valid};
-      rot_valid   <= align_valid[ALIGN-1];
-      out_valid   <= rot_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    align_tag  <= {align_tag[ALIGN-2:0], sum_tag};
-    align_word <= {align_word[ALIGN-2:0], sum_word};
-  end
-
-  tce_dft_twiddle u_twiddle (
-      .clk    (clk),
-      .turn   (tw_turn),
-      .conj   (tw_conj),
-      .twiddle(twiddle)
+  tce_dft_butterfly u_butterfly (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ser_busy),
+      .in_k     (ser_k),
+      .in_radix (ser_radix),
+      .in_sof   (ser_sof),
+      .in_info  (ser_info),
+      .in_turn  (ser_turn),
+      .in_x0    (ser_x0),
+      .in_mid   (ser_mid),
+      .in_sum1  (ser_sum1),
+      .in_diff1 (ser_diff1),
+      .in_sum2  (ser_sum2),
+      .in_diff2 (ser_diff2),
+      .out_valid(out_valid),
+      .out_sof  (out_sof),
+      .out_info (out_info),
+      .out_word (out_word)
   );
 
-  // Rotate by the twiddle
-  always_ff @(posedge clk) begin
-    rot_tag <= align_tag[ALIGN-1];
-    for (int lane = 0; lane < WORD_LANES; lane++) begin
-      rot_prod[lane][0] <= align_word[ALIGN-1][lane].re * twiddle.re;
-      rot_prod[lane][1] <= align_word[ALIGN-1][lane].im * twiddle.im;
-      rot_prod[lane][2] <= align_word[ALIGN-1][lane].re * twiddle.im;
-      rot_prod[lane][3] <= align_word[ALIGN-1][lane].im * twiddle.re;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [TW_PROD_W:0] rot_re;
-    logic signed [TW_PROD_W:0] rot_im;
-    out_sof  <= rot_tag.sof;
-    out_info <= rot_tag.info;
-    for (int lane = 0; lane < WORD_LANES; lane++) begin
-      rot_re = (TW_PROD_W + 1)'(rot_prod[lane][0]) - (TW_PROD_W + 1)'(rot_prod[lane][1]) +
-          ((TW_PROD_W + 1)'(1) <<< (COEF_FRAC - 1));
-      rot_im = (TW_PROD_W + 1)'(rot_prod[lane][2]) + (TW_PROD_W + 1)'(rot_prod[lane][3]) +
-          ((TW_PROD_W + 1)'(1) <<< (COEF_FRAC - 1));
-      out_word[lane].re <= dval_t'(rot_re >>> COEF_FRAC);
-      out_word[lane].im <= dval_t'(rot_im >>> COEF_FRAC);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   used_in_range_a :
