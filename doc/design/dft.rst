@@ -265,6 +265,101 @@ last stage, the whole transform) and a free transform record, counting the
 words already in its own pipeline. The datapath therefore never stalls, and
 out_ready reaches back only through the credits.
 
+Arithmetic
+----------
+
+This section gives every step exactly, so that a model can match the engine
+bit for bit. A model written from it matched the engine on every output of
+the six NumPy cases, dumped by the testbench with +test=numpy +dump=FILE. That
+model is not part of the repository. All values are integers. floor(x / 2^n) is an arithmetic right
+shift, and rhe(x, n) for n > 0 is x / 2^n rounded to the nearest integer,
+ties to even. For a signed value v, mag(v) is v for v >= 0 and -v - 1 for
+v < 0, and bitlen(m) is the position of the highest one plus one (0 for
+m = 0). Complex products are formed exactly and rounded once, as written.
+
+Plan
+~~~~
+
+N' = N/4 is factored into radices r1 .. r6: as many 4s as divide it, then
+a 2 if one is left, then its 3s, then its 5s, and radix 1 for the stages
+left over. Stage s has stride Ts = N' / rs and Ps = r1 x ... x r(s-1)
+groups before it (P1 = 1).
+
+Stages
+~~~~~~
+
+Each stage holds its transform as N' words of four complex 22-bit values,
+together with an exponent e. The input beat m gives word m, each 16-bit part
+sign-extended, and e = 0.
+
+1. Shift. Over every component v of the transform's words,
+   M = OR of mag(v). The shift is sh = 0 for radix 1 or when every component
+   is zero, and otherwise sh = 21 - G - bitlen(M), with G = 2 for radix 2
+   and G = 3 for radix 3, 4 and 5. Every component becomes v 2^sh for
+   sh >= 0 and rhe(v, -sh) for sh < 0, and e becomes e - sh.
+2. Butterfly. For c = 0 .. Ts-1, the group is xj = word c + j Ts,
+   j = 0 .. rs-1. Let base_k = x0 + (-1)^k x(r/2) for r = 2 and 4 and x0
+   otherwise, s1 = x1 + x(r-1) and d1 = x1 - x(r-1) for r >= 3, and
+   s2 = x2 + x3 and d2 = x2 - x3 for r = 5 (zero where not defined). For
+   output k = 0 .. r-1, with Cp = round(65,536 cos(2 pi p k / r)) and
+   Sp = round(65,536 sin(2 pi p k / r)) for the pairs p = 1, 2 that the radix
+   has (zero otherwise), negated for the forward transform,
+
+   - A = C1 s1 + C2 s2 and B = S1 d1 + S2 d2, per real and imaginary part,
+   - Xk.re = floor((base_k.re 2^16 + 2^15 + A.re - B.im) / 2^16),
+   - Xk.im = floor((base_k.im 2^16 + 2^15 + A.im + B.re) / 2^16).
+
+   round() rounds half to even, as in Python, and only ever sees exact
+   halves at multiples of 1/2.
+3. Rotation. Output k of group c is rotated by the twiddle w of the angle
+   n k / (N' / Ps) turns, n = floor(c / Ps), with the rule below:
+   Y.re = floor((X.re w.re - X.im w.im + 2^15) / 2^16) and
+   Y.im = floor((X.re w.im + X.im w.re + 2^15) / 2^16).
+4. Order. The stage's output words are in the order c = 0 .. Ts-1, and
+   within c, k = 0 .. rs-1. They are the next stage's words 0 .. N'-1.
+
+After stage 6, output word m holds frequency q of the word DFT, where
+m = k6 + r6 (k5 + r5 (k4 + ... + r2 k1)) and q = k1 + r1 (k2 + r2 (k3 + ...)),
+each ks in 0 .. rs-1.
+
+Twiddle rule
+~~~~~~~~~~~~
+
+An angle of t/D turns, D dividing 93,312,000, has residues
+a = x (729 x 125)^-1 mod 1,024, b = x (1,024 x 125)^-1 mod 729 and
+c = x (1,024 x 729)^-1 mod 125 with x = t (93,312,000 / D), so that
+a/1,024 + b/729 + c/125 is the angle. With the tables
+T1024(a) = (round(65,536 cos(2 pi a / 1,024)), round(65,536 sin(2 pi a / 1,024)))
+and T729(b) and T125(c) made the same way,
+
+- P.re = floor((T1024.re T729.re - T1024.im T729.im + 2^15) / 2^16),
+- P.im = floor((T1024.re T729.im + T1024.im T729.re + 2^15) / 2^16),
+- w.re = floor((P.re T125.re - P.im T125.im + 2^15) / 2^16),
+- w.im = floor((P.re T125.im + P.im T125.re + 2^15) / 2^16),
+
+and w.im is negated for the forward transform. rtl/tce_dft_rom_pkg.sv holds
+the tables in folded form (quarter wave for 1,024, half circle for 729 and
+125), which gives the same values.
+
+Lane stage and output
+~~~~~~~~~~~~~~~~~~~~~
+
+For output word m of stage 6 with frequency q and lanes Y0 .. Y3, lane l of
+1 .. 3 is rotated by the twiddle of the angle l q / N turns with the rotation
+formula of step 3, kept at 23 bits (Z1 .. Z3), and Z0 = Y0. Then
+a = Z0 + Z2, b = Z0 - Z2, c = Z1 + Z3 and d = Z1 - Z3, and
+
+- X[q] = a + c and X[q + 2 N'] = a - c,
+- forward: X[q + N'] = (b.re + d.im, b.im - d.re) and
+  X[q + 3 N'] = (b.re - d.im, b.im + d.re),
+- inverse: X[q + N'] = (b.re - d.im, b.im + d.re) and
+  X[q + 3 N'] = (b.re + d.im, b.im - d.re).
+
+Over all N outputs, M = OR of mag(v) of every component. The output shift is
+sh = 15 - bitlen(M), or 0 when every component is zero. Each component leaves
+as v 2^sh for sh >= 0 and rhe(v, -sh) for sh < 0, limited to -32,768 and
+32,767, and exp = e - sh.
+
 Scaling and accuracy
 --------------------
 

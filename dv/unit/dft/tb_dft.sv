@@ -397,6 +397,7 @@ module tb_dft;
   longint        last_out_cycle;
   longint        first_latency;
   dft_out_t      collected       [$];
+  int            dump_fd;
   int            out_sizes       [$];
   longint        out_first       [$];
   longint        out_last        [$];
@@ -478,6 +479,20 @@ module tb_dft;
       last_out_cycle = cycle;
       out_points += 4;
       collected.push_back(out_beat);
+      if (dump_fd != 0) begin
+        dft_out_t beat;
+        int       value;
+        beat  = out_beat;
+        value = beat.exp;
+        $fwrite(dump_fd, "%0d %0d", beat.tag, value);
+        for (int lane = 0; lane < 4; lane++) begin
+          value = beat.x[lane].re;
+          $fwrite(dump_fd, " %0d", value);
+          value = beat.x[lane].im;
+          $fwrite(dump_fd, " %0d", value);
+        end
+        $fwrite(dump_fd, "\n");
+      end
       if (out_beat.first) out_first.push_back(cycle);
       if (out_beat.last) begin
         out_last.push_back(cycle);
@@ -841,9 +856,12 @@ module tb_dft;
     int    seed;
     int    count;
     string test;
+    string dump_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "all";
     if (!$value$plusargs("count=%d", count)) count = 500;
+    dump_fd = 0;
+    if ($value$plusargs("dump=%s", dump_name)) dump_fd = $fopen(dump_name, "w");
     void'($urandom(seed));
     gen = new();
     board = new();
@@ -867,6 +885,8 @@ module tb_dft;
       phase_fullscale();
     end else if (test == "gap") begin
       phase_gap();
+    end else if (test == "numpy") begin
+      phase_numpy();
     end else if (test == "one") begin
       int    size;
       int    repeats;
