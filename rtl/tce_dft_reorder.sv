@@ -69,6 +69,13 @@ module tce_dft_reorder
     return re_mag | im_mag;
   endfunction
 
+  function automatic order_addr_t order_wrap(logic [ORDER_AW:0] sum);
+    if (sum >= (ORDER_AW + 1)'(ORDER_WORDS)) begin
+      return order_addr_t'(sum - (ORDER_AW + 1)'(ORDER_WORDS));
+    end
+    return order_addr_t'(sum);
+  endfunction
+
   // Round half to even on a right shift, then saturate
   function automatic logic signed [15:0] to_output(logic signed [FINAL_W-1:0] value, shift_t shift);
     logic signed [FINAL_W+15:0] wide;
@@ -110,7 +117,6 @@ module tce_dft_reorder
   words_t                                    word_count;
   order_addr_t                               wr_pos;
   order_addr_t                               frame_base;
-  order_addr_t                               word_pos;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,19 +196,16 @@ module tce_dft_reorder
     end
   end
 
-  // Place word q of a frame at base + q
-  always_comb begin
-    logic [ORDER_AW:0] sum;
-    sum = in_sof_q ? {1'b0, wr_pos} : {1'b0, frame_base} + (ORDER_AW + 1)'(index_next);
-    word_pos = (sum >= (ORDER_AW + 1)'(ORDER_WORDS)) ? order_addr_t'(sum - (ORDER_AW + 1)'(ORDER_WORDS)) :
-        order_addr_t'(sum);
-  end
-
   // --------------------------------------------------------------------------
   // Lane twiddles and the radix-4 across lanes
   // --------------------------------------------------------------------------
   logic        [ WR_DEPTH-1:0] wr_valid;
-  wr_tag_t     [ WR_DEPTH-1:0] wr_tag;
+  wr_tag_t     [ WR_DEPTH-1:1] wr_tag;
+  logic                        place_sof;
+  logic                        place_eof;
+  dft_info_t                   place_info;
+  order_addr_t                 place_base;
+  words_t                      place_index;
   dword_t      [     ROT_AT:1] wr_word;
   turn_t                       turn_1;
   turn_t                       turn_1_d;
@@ -211,7 +214,7 @@ module tce_dft_reorder
   turn_t                       turn_2_d;
   turn_t                       turn_3;
   ccoef_t      [          3:1] twiddle;
-  logic signed [TW_PROD_W-1:0] rot_prod  [4][4];
+  logic signed [TW_PROD_W-1:0] rot_prod    [4][4];
   dcplx_t                      rot_lane0;
   zcplx_t      [          3:0] rot_z;
   ycplx_t                      sum_02;
@@ -229,11 +232,18 @@ module tce_dft_reorder
   end
 
   always_ff @(posedge clk) begin
-    wr_tag[0].sof  <= in_sof_q;
-    wr_tag[0].eof  <= (in_sof_q ? words_t'(0) : word_count) == in_info_q.words - 1'b1;
-    wr_tag[0].info <= in_info_q;
-    wr_tag[0].pos  <= word_pos;
-    for (int i = 1; i < WR_DEPTH; i++) begin
+    place_sof <= in_sof_q;
+    place_eof <= (in_sof_q ? words_t'(0) : word_count) == in_info_q.words - 1'b1;
+    place_info <= in_info_q;
+    place_base <= in_sof_q ? wr_pos : frame_base;
+    place_index <= words_t'(index_next);
+
+    // Place word q of a frame at base + q, a cycle after q is known
+    wr_tag[1].sof <= place_sof;
+    wr_tag[1].eof <= place_eof;
+    wr_tag[1].info <= place_info;
+    wr_tag[1].pos <= order_wrap({1'b0, place_base} + (ORDER_AW + 1)'(place_index));
+    for (int i = 2; i < WR_DEPTH; i++) begin
       wr_tag[i] <= wr_tag[i-1];
     end
     wr_word[1] <= in_word_q;
@@ -460,25 +470,35 @@ module tce_dft_reorder
   // --------------------------------------------------------------------------
   // Read in natural order, four outputs a beat
   // --------------------------------------------------------------------------
-  logic                               rd_active;
-  logic                               rd_start;
-  logic                               rd_issue;
-  logic                               rd_last;
-  logic                               head_ready;
-  record_t                            head;
-  record_t                            frame;
-  words_t                             rd_beat;
-  words_t                             rd_index;
-  logic    [                     1:0] rd_quarter;
-  logic    [                     2:0] rd_in_flight;
-  logic    [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  logic                               fifo_in_ready;
-  rd_tag_t                            rd_tag;
-  logic    [            RD_DEPTH-1:0] rd_valid;
-  rd_tag_t [            RD_DEPTH-1:0] rd_pipe;
-  fcplx_t  [                     3:0] rd_lanes;
-  out_t                               push_beat;
-  logic                               push_valid;
+  logic                                                     rd_active;
+  logic                                                     rd_start;
+  logic                                                     rd_issue;
+  logic                                                     rd_last;
+  logic                                                     head_ready;
+  record_t                                                  head;
+  record_t                                                  frame;
+  words_t                                                   rd_beat;
+  words_t                                                   rd_index;
+  logic        [                     1:0]                   rd_quarter;
+  logic        [                     2:0]                   rd_in_flight;
+  logic        [$clog2(FIFO_DEPTH+1)-1:0]                   fifo_count;
+  logic                                                     fifo_in_ready;
+  rd_tag_t                                                  lane_tag;
+  words_t      [                     3:0]                   lane_index;
+  logic        [                     3:0][             1:0] lane_quarter;
+  logic                                                     lane_valid;
+  rd_tag_t                                                  lane_tag_q;
+  order_addr_t                                              lane_base_q;
+  words_t      [                     3:0]                   lane_index_q;
+  logic        [                     3:0][             1:0] lane_quarter_q;
+  logic                                                     addr_valid;
+  rd_tag_t                                                  addr_tag;
+  logic        [                     3:0][ORDER_ROW_AW-1:0] addr_row;
+  logic        [            RD_DEPTH-1:0]                   rd_valid;
+  rd_tag_t     [            RD_DEPTH-1:0]                   rd_pipe;
+  fcplx_t      [                     3:0]                   rd_lanes;
+  out_t                                                     push_beat;
+  logic                                                     push_valid;
 
   assign head_ready = rec_read != rec_done;
   assign head = records[rec_read[REC_AW-1:0]];
@@ -489,66 +509,49 @@ module tce_dft_reorder
   assign rd_last = rd_start ? (head.info.words == words_t'(1)) :
       (rd_beat == frame.info.words - 1'b1);
 
-  // Route each output lane to its RAM
+  // Find the quarter and index of each output of the beat
   always_comb begin
-    record_t       source;
-    words_t        index;
-    logic    [1:0] quarter;
-    ram_rd_en    = '0;
-    ram_rd_row   = '0;
-    source       = rd_start ? head : frame;
-    index        = rd_start ? '0 : rd_index;
-    quarter      = rd_start ? '0 : rd_quarter;
-    rd_tag.first = rd_start;
-    rd_tag.last  = rd_last;
-    rd_tag.info  = source.info;
-    rd_tag.shift = source.shift;
+    words_t       words;
+    words_t       index;
+    logic   [1:0] quarter;
+    words           = rd_start ? head.info.words : frame.info.words;
+    index           = rd_start ? '0 : rd_index;
+    quarter         = rd_start ? '0 : rd_quarter;
+    lane_tag.first  = rd_start;
+    lane_tag.last   = rd_last;
+    lane_tag.info   = rd_start ? head.info : frame.info;
+    lane_tag.shift  = rd_start ? head.shift : frame.shift;
+    lane_tag.select = '0;
     for (int lane = 0; lane < 4; lane++) begin
-      logic [ WORDS_W:0] lane_index;
-      logic [       1:0] lane_quarter;
-      logic [ORDER_AW:0] pos;
-      logic [       3:0] ram;
-      lane_index   = {1'b0, index} + (WORDS_W + 1)'(lane);
-      lane_quarter = quarter;
-      if (source.info.words == words_t'(1)) begin
-        lane_index   = '0;
-        lane_quarter = quarter + 2'(lane);
-      end else if (lane_index >= {1'b0, source.info.words}) begin
-        lane_index   = lane_index - {1'b0, source.info.words};
-        lane_quarter = quarter + 2'd1;
+      logic [WORDS_W:0] sum;
+      sum = {1'b0, index} + (WORDS_W + 1)'(lane);
+      lane_quarter[lane] = quarter;
+      if (words == words_t'(1)) begin
+        sum                = '0;
+        lane_quarter[lane] = quarter + 2'(lane);
+      end else if (sum >= {1'b0, words}) begin
+        sum                = sum - {1'b0, words};
+        lane_quarter[lane] = quarter + 2'd1;
       end
-      pos = {1'b0, source.base} + (ORDER_AW + 1)'(lane_index);
-      if (pos >= (ORDER_AW + 1)'(ORDER_WORDS)) begin
-        pos = pos - (ORDER_AW + 1)'(ORDER_WORDS);
-      end
-      ram = {lane_quarter, pos[1:0]};
-      rd_tag.select[lane] = ram;
-      ram_rd_en[ram] = rd_issue;
-      ram_rd_row[ram] = pos[ORDER_AW-1:2];
+      lane_index[lane] = words_t'(sum);
     end
   end
 
   // Step four outputs on, wrapping into the next quarter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_active   <= 1'b0;
-      rec_read    <= '0;
-      rd_beat     <= '0;
-      rd_index    <= '0;
-      rd_quarter  <= '0;
-      frame_free  <= 1'b0;
-      frame_words <= '0;
+      rd_active  <= 1'b0;
+      rec_read   <= '0;
+      rd_beat    <= '0;
+      rd_index   <= '0;
+      rd_quarter <= '0;
     end else begin
-      frame_free <= rd_issue && rd_last;
-      if (rd_issue && rd_last) begin
-        frame_words <= rd_start ? head.info.words : frame.info.words;
-      end
       if (rd_start) begin
         rec_read <= rec_read + 1'b1;
       end
       if (rd_issue) begin
-        logic [WORDS_W+1:0] next;
-        words_t words;
+        logic   [WORDS_W+1:0] next;
+        words_t               words;
         words = rd_start ? head.info.words : frame.info.words;
         next  = (rd_start ? '0 : {2'b0, rd_index}) + (WORDS_W + 2)'(4);
         rd_active <= !rd_last;
@@ -573,19 +576,60 @@ module tce_dft_reorder
     end
   end
 
+  // Form the RAM and row of each output a cycle later, and read them the
+  // cycle after, to keep the wrap arithmetic off the RAM address path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid  <= 1'b0;
+      addr_valid  <= 1'b0;
+      frame_free  <= 1'b0;
+      frame_words <= '0;
+    end else begin
+      lane_valid <= rd_issue;
+      addr_valid <= lane_valid;
+      frame_free <= addr_valid && addr_tag.last;
+      if (addr_valid && addr_tag.last) begin
+        frame_words <= addr_tag.info.words;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_tag_q     <= lane_tag;
+    lane_base_q    <= rd_start ? head.base : frame.base;
+    lane_index_q   <= lane_index;
+    lane_quarter_q <= lane_quarter;
+    addr_tag       <= lane_tag_q;
+    for (int lane = 0; lane < 4; lane++) begin
+      order_addr_t pos;
+      pos = order_wrap({1'b0, lane_base_q} + (ORDER_AW + 1)'(lane_index_q[lane]));
+      addr_tag.select[lane] <= {lane_quarter_q[lane], pos[1:0]};
+      addr_row[lane]        <= pos[ORDER_AW-1:2];
+    end
+  end
+
+  always_comb begin
+    ram_rd_en  = '0;
+    ram_rd_row = '0;
+    for (int lane = 0; lane < 4; lane++) begin
+      ram_rd_en[addr_tag.select[lane]]  = addr_valid;
+      ram_rd_row[addr_tag.select[lane]] = addr_row[lane];
+    end
+  end
+
   // Select, scale to 16 bits and queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid     <= '0;
       rd_in_flight <= '0;
     end else begin
-      rd_valid     <= {rd_valid[RD_DEPTH-2:0], rd_issue};
+      rd_valid     <= {rd_valid[RD_DEPTH-2:0], addr_valid};
       rd_in_flight <= rd_in_flight + 3'(rd_issue) - 3'(push_valid);
     end
   end
 
   always_ff @(posedge clk) begin
-    rd_pipe[0] <= rd_tag;
+    rd_pipe[0] <= addr_tag;
     for (int i = 1; i < RD_DEPTH; i++) begin
       rd_pipe[i] <= rd_pipe[i-1];
     end

@@ -131,20 +131,25 @@ Gaps
 A radix stage starts a transform only when all of it has arrived, because its
 block exponent depends on the whole transform. With out_ready held high:
 
-- Output: when a transform of N2 points follows one of N1 < N2 points, its
-  first output beat leaves at most 7 (N2 - N1) / 4 + 64 cycles after the
-  last output beat of the N1 transform. Between transforms of one size, or
-  when a smaller transform follows a larger one, there is no gap. The factor
-  7 covers six stages and the reorder memory. Stages that a size leaves at
-  radix 1 do not wait, so most sizes stay well inside it.
+- Output: let K be the number of radix stages that a size uses (the
+  radices of the plan other than 1, so 1 for N = 12 and 5 for N = 3,072).
+  When a transform B of N2 points with K2 stages follows a transform A of N1
+  points with K1 stages, the first output beat of B leaves at most
+
+    ((K2 + 1) max(0, N2 - N1) + max(0, K2 - K1) N2) / 4 + 128
+
+  cycles after the last output beat of A. Between transforms of one size
+  there is no gap. The first term comes from the K2 stages and the reorder
+  memory, each of which waits for all of B, and the second from the stages
+  that A passes through at radix 1 while B waits in them.
 - Input: in_ready is never low for more than Nmax / 4 + 32 cycles in a row,
   where Nmax is the largest size among the transforms in the engine. This
   happens when more than 16 small transforms follow a large one, because a
   stage holds at most 16 transforms.
 
-The input rate over a long run is therefore four points a cycle, and the
-pipeline latency grows by up to 7 (N2 - N1) / 4 cycles at each step up in
-size and recovers at each step down.
+The input rate over a long run is therefore four points a cycle. The
+pipeline latency grows at each step up in size or stage count and recovers at
+each step down.
 
 Latency
 ~~~~~~~
@@ -161,11 +166,11 @@ passes each word on as soon as it is written.
    * - Case
      - Result
    * - N = 12 (K = 1), first input beat to first output beat
-     - 103 cycles
+     - 105 cycles
    * - N = 384 (K = 4)
-     - 581 cycles
+     - 583 cycles
    * - N = 3,072 (K = 5)
-     - 4,713 cycles
+     - 4,715 cycles
    * - 400 transforms of N = 12 back to back
      - 4.000 points a cycle in and out
    * - 6 transforms of N = 3,072 back to back

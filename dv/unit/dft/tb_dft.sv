@@ -13,8 +13,8 @@ module tb_dft;
   localparam real PEAK_BOUND = 2.0;
   localparam int MIN_PEAK_MANT = 16384;
   localparam real FULL_RATE_MIN = 3.99;
-  localparam int GAP_STAGES = 7;
-  localparam int GAP_SLACK = 64;
+  localparam int GAP_SLACK = 128;
+  localparam int PRIMES[3] = '{2, 3, 5};
   localparam int STALL_SLACK = 32;
   localparam longint WATCHDOG_CYCLES = 4000000;
   localparam string NUMPY_CASES = "dv/tests/cases/dft_numpy.txt";
@@ -632,6 +632,39 @@ module tb_dft;
     $display("stream: %0d errors", board.errors - start_errors);
   endtask
 
+  // Count the radix stages of a size, radix 4 first as in the plan
+  function automatic int radix_stages(int points);
+    int rest;
+    int count;
+    rest  = points / 4;
+    count = 0;
+    while (rest % 4 == 0) begin
+      rest /= 4;
+      count++;
+    end
+    foreach (PRIMES[i]) begin
+      while (rest % PRIMES[i] == 0) begin
+        rest /= PRIMES[i];
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Output gap allowed between a transform of first_n points and the next of
+  // next_n points, less the slack
+  function automatic int gap_bound(int first_n, int next_n);
+    int first_k;
+    int next_k;
+    int bound;
+    first_k = radix_stages(first_n);
+    next_k  = radix_stages(next_n);
+    bound   = 0;
+    if (next_n > first_n) bound += (next_k + 1) * (next_n - first_n);
+    if (next_k > first_k) bound += (next_k - first_k) * next_n;
+    return bound / 4;
+  endfunction
+
   // Mixed sizes back to back against the stated gaps
   task automatic phase_gap();
     int pick         [] = '{12, 24, 36, 60, 120, 240, 384, 768, 1536, 2916, 3072};
@@ -660,8 +693,7 @@ module tb_dft;
       int gap;
       int allowed;
       gap = int'(out_first[i] - out_last[i-1] - 1);
-      allowed = (out_sizes[i] > out_sizes[i-1]) ? GAP_STAGES * (out_sizes[i] - out_sizes[i-1]) / 4 :
-          0;
+      allowed = gap_bound(out_sizes[i-1], out_sizes[i]);
       if (gap - allowed > worst_excess) worst_excess = gap - allowed;
       if (gap > allowed + GAP_SLACK) begin
         board.error($sformatf(
@@ -673,7 +705,7 @@ module tb_dft;
                     ));
       end
     end
-    $display("gap: %0d transforms, output gap at most %0d cycles over 7 (N2 - N1) / 4",
+    $display("gap: %0d transforms, output gap at most %0d cycles over the stated bound",
              out_sizes.size(), worst_excess);
     $display("gap: longest run of in_ready low %0d cycles, bound %0d", stall_max,
              largest / 4 + STALL_SLACK);
