@@ -64,6 +64,7 @@ module tce_dft_stage
   rec_count_t                 rec_done;
   rec_count_t                 rec_read;
   buf_count_t                 used;
+  buf_count_t                 used_next;
   logic                       frame_free;
   words_t                     frame_words;
   radix_t                     wr_radix;
@@ -151,20 +152,23 @@ module tce_dft_stage
     end
   end
 
-  // Track buffer and record space
+  // Track buffer and record space, with the free count in a register
+  assign used_next = used + buf_count_t'(in_valid) - (frame_free ? buf_count_t'(frame_words) : '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used      <= '0;
-      rec_alloc <= '0;
+      used       <= '0;
+      free_words <= buf_count_t'(BUF_WORDS);
+      rec_alloc  <= '0;
     end else begin
-      used <= used + buf_count_t'(in_valid) - (frame_free ? buf_count_t'(frame_words) : '0);
+      used       <= used_next;
+      free_words <= buf_count_t'(BUF_WORDS) - used_next;
       if (in_valid && in_sof) begin
         rec_alloc <= rec_alloc + 1'b1;
       end
     end
   end
 
-  assign free_words  = buf_count_t'(BUF_WORDS) - used;
   assign free_frames = rec_count_t'(REC_DEPTH) - (rec_alloc - rec_read);
 
 
@@ -491,7 +495,8 @@ module tce_dft_stage
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   used_in_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) used <= buf_count_t'(BUF_WORDS));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used <= buf_count_t'(BUF_WORDS) && free_words == buf_count_t'(BUF_WORDS) - used);
 
   records_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
