@@ -141,10 +141,17 @@ Failing or missing checks:
   been timed, and neither has the whole block (`make synth` ran out of memory
   on the shared machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
-- Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
-  runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
-  survivor is listed with its reason in `dv/known_failures.txt`. None has a
-  new test or an equivalence proof yet, so none is waived.
+- Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
+  runs when last run (M001, M007, M018, M020, M025, M028). Each survivor is
+  listed with its reason in `dv/known_failures.txt`. None has a new test or an
+  equivalence proof yet, so none is waived. M006 is now killed by `eq_flush`,
+  whose testbench checks that busy stays high while data symbols of a context
+  wait. The line of M027 is gone since the equalizer packers were rebuilt, so
+  its row left the table.
+- tce_eq still rotates each output lane by the ramp at its offset in the
+  segment, whereas doc/design/eq.rst gives the ramp at the carrier
+  subcarrier. The change waits for the ramp removal in tce_ls, because the
+  two only give the specified output together.
 - `make coverage` is not part of CI, because a full run takes over an hour
   on this machine. Its figures (94.2% of lines and 95.8% of branches in
   total) were merged from three runs on a tree that changed between them, so
