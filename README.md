@@ -147,7 +147,9 @@ Failing or missing checks:
   equivalence proof yet, so none is waived. M006 is now killed by `eq_flush`,
   whose testbench checks that busy stays high while data symbols of a context
   wait. The line of M027 is gone since the equalizer packers were rebuilt, so
-  its row left the table.
+  its row left the table. On the packers before the rebuild, eqy (sat
+  strategy, depth 5, packer_done left unmatched) proved M027 equivalent to
+  the original.
 - tce_eq still rotates each output lane by the ramp at its offset in the
   segment, whereas doc/design/eq.rst gives the ramp at the carrier
   subcarrier. The change waits for the ramp removal in tce_ls, because the
