@@ -97,6 +97,8 @@ module tce_fsmooth_collect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q <= '0;
+    end else if (pass_abort) begin
+      beat_q <= '0;
     end else if (engine_pop && current) begin
       beat_q <= engine_beat[0].last ? '0 : beat_q + 10'd1;
     end
@@ -339,8 +341,10 @@ module tce_fsmooth_collect
       && engine_beat[2].tag == engine_beat[0].tag && engine_beat[3].tag == engine_beat[0].tag
       && engine_beat[1].last == engine_beat[0].last);
 
+  // The descriptor queue is flushed in the abort cycle itself
   descriptor_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) all_valid && current |-> xform_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      all_valid && current && !pass_abort |-> xform_valid);
 
   descriptor_match_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -58,7 +58,7 @@ module tce_fsmooth_feed
   feed_state_e                                   state_q;
   logic                                          abort_pending_q;
   logic           [ FS_GROUPS-1:0]               job_ready;
-  logic           [ FS_GROUPS-1:0]               band_next_q;
+  logic           [ FS_GROUPS-1:0][         1:0] band_next_q;
   logic           [ FS_GROUPS-1:0]               band_done_q;
   logic                                          job_found;
   logic                                          job_start;
@@ -67,7 +67,7 @@ module tce_fsmooth_feed
 
   // Job parameters
   group_t                                        group_q;
-  logic                                          band_q;
+  logic           [           1:0]               band_q;
   // A job reads the plan fields of its group only
   /* verilator lint_off UNUSEDSIGNAL */
   fs_group_info_t                                info;
@@ -162,28 +162,24 @@ module tce_fsmooth_feed
   assign info = groups[group_q];
   assign fwd_info = groups[fwd_group_q];
 
-  // Pick the lowest group with a first sub-band whose pilots have arrived, then the
-  // lowest with a second, so that every group's first sub-band is done early
+  // Pick the lowest group among those with the lowest sub-band whose pilots
+  // have arrived, so that the first sub-band of every group is done early
   always_comb begin
     job_found = 1'b0;
     job_pick  = '0;
     for (int g = 0; g < FS_GROUPS; g++) begin
       index_t need;
-      need = band_next_q[g] ? index_t'(groups[g].band.start1) : index_t'(groups[g].band.start0);
-      need = need + index_t'(groups[g].band.points);
+      need = index_t'($signed(groups[g].band.start[band_next_q[g]])) +
+          index_t'(groups[g].band.points);
       job_ready[g] = groups[g].valid && groups[g].ready && !groups[g].fallback && !band_done_q[g]
           && (groups[g].complete || (index_t'(received[g]) >= need));
     end
-    for (int g = FS_GROUPS - 1; g >= 0; g--) begin
-      if (job_ready[g] && band_next_q[g]) begin
-        job_found = 1'b1;
-        job_pick  = group_t'(g);
-      end
-    end
-    for (int g = FS_GROUPS - 1; g >= 0; g--) begin
-      if (job_ready[g] && !band_next_q[g]) begin
-        job_found = 1'b1;
-        job_pick  = group_t'(g);
+    for (int b = FS_BANDS - 1; b >= 0; b--) begin
+      for (int g = FS_GROUPS - 1; g >= 0; g--) begin
+        if (job_ready[g] && (32'(band_next_q[g]) == b)) begin
+          job_found = 1'b1;
+          job_pick  = group_t'(g);
+        end
       end
     end
   end
@@ -197,8 +193,8 @@ module tce_fsmooth_feed
       band_next_q <= '0;
       band_done_q <= '0;
     end else if (job_start) begin
-      band_next_q[job_pick] <= 1'b1;
-      if (band_next_q[job_pick] || (groups[job_pick].band.count == 2'd1)) begin
+      band_next_q[job_pick] <= band_next_q[job_pick] + 2'd1;
+      if (3'(band_next_q[job_pick]) + 3'd1 == groups[job_pick].band.count) begin
         band_done_q[job_pick] <= 1'b1;
       end
     end
@@ -224,7 +220,7 @@ module tce_fsmooth_feed
       state_q         <= FEED_IDLE;
       abort_pending_q <= 1'b0;
       group_q         <= '0;
-      band_q          <= 1'b0;
+      band_q          <= '0;
       parity_q        <= 1'b0;
       half_q          <= 1'b0;
       port_q          <= '0;
@@ -344,17 +340,18 @@ module tce_fsmooth_feed
       points_q <= info.band.points;
       job_fwd_points_q <= FS_NT_W'(info.band.points) << comb_log2(info.comb);
       job_comb_shift_q <= comb_log2(info.comb);
-      start_q <= band_q ? index_t'(info.band.start1) : index_t'(info.band.start0);
+      start_q <= index_t'($signed(info.band.start[band_q]));
       pilots_q <= info.complete ? info.pilots : received[group_q];
       base_q <= info.base;
-      job_first_sc_q <= sc_ext_t'(info.first_sc)
-          + ((band_q ? sc_ext_t'(info.band.start1) : sc_ext_t'(info.band.start0))
-             <<< comb_log2(
+      job_first_sc_q <= sc_ext_t'(info.first_sc) + (sc_ext_t'($signed(
+          info.band.start[band_q]
+      )) <<< comb_log2(
           info.comb
       ));
-      job_keep_first_q <= band_q ? info.alloc_first + (SC_W + 1)'(info.band.split) : info.alloc_first;
-      job_keep_end_q <= (!band_q && (info.band.count == 2'd2))
-          ? info.alloc_first + (SC_W + 1)'(info.band.split) : info.alloc_end;
+      job_keep_first_q <= (band_q == '0) ? info.alloc_first
+          : info.alloc_first + (SC_W + 1)'(info.band.split[band_q-2'd1]);
+      job_keep_end_q <= (3'(band_q) + 3'd1 == info.band.count) ? info.alloc_end
+          : info.alloc_first + (SC_W + 1)'(info.band.split[band_q]);
     end
   end
 
@@ -642,6 +639,10 @@ module tce_fsmooth_feed
   window_fits_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == FEED_FWD) |-> 32'(length_q) <= 32'(fwd_pt_q));
+
+  delay_buffer_fits_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == FEED_JOB) |-> 32'(info.band.points) <= FS_PT_MAX);
 
   forward_size_a :
   assert property (@(posedge clk) disable iff (!rst_n)

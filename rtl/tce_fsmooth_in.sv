@@ -215,7 +215,7 @@ module tce_fsmooth_in
         group_q[setup_group_q].band <= band_lookup(setup_cfg.comb, setup_cfg.prb_count);
         group_q[setup_group_q].fallback <= (band_lookup(
             setup_cfg.comb, setup_cfg.prb_count
-        ).count == 2'd0);
+        ).count == 3'd0);
       end
       if (setup_state_q == SETUP_PORTS) begin
         for (int l = 0; l < MAX_LAYERS; l++) begin

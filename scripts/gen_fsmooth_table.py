@@ -8,6 +8,8 @@ import subprocess
 
 MAX_PRB = 273
 MAX_POINTS = 3072
+BAND_POINTS = 1152
+MAX_BANDS = 4
 MIN_PILOTS = 12
 EDGE_SC = 24
 COMBS = (2, 4, 8)
@@ -23,7 +25,7 @@ def smooth(value):
 
 def idft_sizes(comb):
     """IDFT sizes 24 x 2^a 3^b 5^c whose forward size fits the engine."""
-    return [p for p in range(24, MAX_POINTS // comb + 1, 24) if smooth(p // 24)]
+    return [p for p in range(24, BAND_POINTS // comb + 1, 24) if smooth(p // 24)]
 
 
 def reciprocal(points):
@@ -38,62 +40,84 @@ def entry(comb, prbs):
     low_pilots = subcarriers // comb
     pilots = -(-subcarriers // comb)
     edge = EDGE_SC // comb
+    empty = dict(count=0, points=0, start=[0] * MAX_BANDS, split=[0] * (MAX_BANDS - 1),
+                 recip=0, shift=0)
     if low_pilots < MIN_PILOTS:
-        return dict(count=0, points=0, start0=0, start1=0, split=0, recip=0, shift=0)
+        return empty
     span = pilots + 2 * edge
     sizes = idft_sizes(comb)
-    single = [p for p in sizes if p >= span]
-    if single:
-        points = single[0]
-        start0 = -edge - (points - span) // 2
-        result = dict(count=1, points=points, start0=start0, start1=0, split=subcarriers)
-    else:
-        points = next(p for p in sizes if 2 * p >= span + 2 * edge)
-        slack = 2 * points - span - 2 * edge
-        start0 = -edge - slack // 4
-        start1 = pilots + edge + slack // 4 - points
-        overlap_low = start1 + edge
-        overlap_high = start0 + points - edge
-        middle = (overlap_low + overlap_high) * comb // 2
-        split = (middle // 12) * 12
-        result = dict(count=2, points=points, start0=start0, start1=start1, split=split)
-        check_split(comb, prbs, result, edge)
-    check_cover(comb, prbs, result, edge)
-    result["recip"], result["shift"] = reciprocal(points)
-    return result
+    for count in range(1, MAX_BANDS + 1):
+        for points in sizes:
+            if count == 1 and points >= span:
+                start = [-edge - (points - span) // 2]
+                result = dict(empty, count=1, points=points,
+                              start=start + [0] * (MAX_BANDS - 1))
+                check_cover(comb, prbs, result, edge)
+                result["recip"], result["shift"] = reciprocal(points)
+                return result
+            if count > 1 and count * points >= span + 2 * edge * (count - 1):
+                stride = -(-(pilots + 2 * edge - points) // (count - 1))
+                if stride > points - 2 * edge:
+                    continue
+                excess = (count - 1) * stride + points - span
+                first = -edge - excess // 2
+                start = [first + band * stride for band in range(count)]
+                split = []
+                for band in range(count - 1):
+                    low = start[band + 1] + edge
+                    high = start[band] + points - edge
+                    split.append(((low + high) * comb // 2 // 12) * 12)
+                result = dict(empty, count=count, points=points,
+                              start=start + [0] * (MAX_BANDS - count),
+                              split=split + [0] * (MAX_BANDS - 1 - len(split)))
+                if not splits_fit(comb, prbs, result, edge):
+                    continue
+                check_cover(comb, prbs, result, edge)
+                result["recip"], result["shift"] = reciprocal(points)
+                return result
+    raise AssertionError((comb, prbs))
 
 
-def check_split(comb, prbs, item, edge):
-    """Keep a guard of edge pilots on both sides of the split for every offset."""
-    for first in range(comb):
-        lowest_kept_1 = item["split"] - first
-        top_kept_0 = item["split"] - 1 - first
-        assert lowest_kept_1 >= (item["start1"] + edge) * comb, (comb, prbs, item)
-        assert top_kept_0 < (item["start0"] + item["points"] - edge) * comb, (comb, prbs, item)
+def splits_fit(comb, prbs, item, edge):
+    """Return True when every split keeps edge pilots on both sides for every offset."""
+    for band in range(item["count"] - 1):
+        split = item["split"][band]
+        if not 0 < split < 12 * prbs:
+            return False
+        if band > 0 and split <= item["split"][band - 1]:
+            return False
+        for first in range(comb):
+            if split - first < (item["start"][band + 1] + edge) * comb:
+                return False
+            if split - 1 - first >= (item["start"][band] + item["points"] - edge) * comb:
+                return False
+    return True
 
 
 def check_cover(comb, prbs, item, edge):
     """Check that every offset keeps an extension of edge pilots at both ends."""
     subcarriers = 12 * prbs
-    top_start = item["start1"] if item["count"] == 2 else item["start0"]
+    top_start = item["start"][item["count"] - 1]
     for first in range(comb):
-        pilots = -(-(subcarriers - first) // comb)
-        assert item["start0"] * comb + first <= -edge * comb + first, (comb, prbs, item)
+        assert item["start"][0] <= -edge, (comb, prbs, item)
         assert (top_start + item["points"]) * comb + first >= subcarriers + edge * comb - comb, \
-            (comb, prbs, item, pilots)
-        assert item["points"] * comb <= MAX_POINTS
+            (comb, prbs, item)
+        assert item["points"] * comb <= BAND_POINTS
 
 
-FIELDS = (("count", 2), ("points", 11), ("start0", 12), ("start1", 12), ("split", 12),
+FIELDS = (("count", 3), ("points", 11), ("start", 12, MAX_BANDS), ("split", 12, MAX_BANDS - 1),
           ("recip", 16), ("shift", 4))
-ENTRY_W = sum(width for _, width in FIELDS)
+ENTRY_W = sum(field[1] * (field[2] if len(field) > 2 else 1) for field in FIELDS)
 
 
 def format_entry(item):
     """Return one entry as a band_t literal with its PRB count."""
     value = 0
-    for name, width in FIELDS:
-        value = (value << width) | (item[name] & ((1 << width) - 1))
+    for field in FIELDS:
+        name, width = field[0], field[1]
+        values = reversed(item[name]) if len(field) > 2 else [item[name]]
+        for part in values:
+            value = (value << width) | (part & ((1 << width) - 1))
     return f"band_t'({ENTRY_W}'h{value:0{(ENTRY_W + 3) // 4}x})"
 
 
@@ -107,17 +131,16 @@ def main():
         "package tce_fsmooth_table_pkg;",
         "",
         "  typedef struct packed {",
-        "    logic [1:0]         count;",
+        "    logic [2:0]         count;",
         "    logic [10:0]        points;",
-        "    logic signed [11:0] start0;",
-        "    logic signed [11:0] start1;",
-        "    logic [11:0]        split;",
+        "    logic [3:0][11:0]   start;",
+        "    logic [2:0][11:0]   split;",
         "    logic [15:0]        recip;",
         "    logic [3:0]         shift;",
         "  } band_t;",
         "",
     ]
-    total = {1: 0, 2: 0, 0: 0}
+    total = {count: 0 for count in range(MAX_BANDS + 1)}
     for comb in COMBS:
         items = [entry(comb, prbs) for prbs in range(1, MAX_PRB + 1)]
         for item in items:
@@ -132,7 +155,8 @@ def main():
     path = pathlib.Path(args.out)
     path.write_text("\n".join(lines) + "\n")
     subprocess.run(["verible-verilog-format", "--inplace", str(path)], check=True)
-    print(f"wrote {path}: {total[0]} fallback, {total[1]} single and {total[2]} split entries")
+    counts = ", ".join(f"{total[count]} with {count}" for count in range(1, MAX_BANDS + 1))
+    print(f"wrote {path}: {total[0]} fallback entries, sub-bands {counts}")
 
 
 if __name__ == "__main__":

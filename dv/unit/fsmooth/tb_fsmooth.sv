@@ -422,10 +422,10 @@ package tb_fsmooth_pkg;
         real h_im[][MAX_ANT];
         real tw_re[];
         real tw_im[];
-        start = (b == 1) ? int'(band.start1) : int'(band.start0);
-        keep_first = group.alloc_first + ((b == 1) ? int'(band.split) : 0);
-        keep_end = (b == 0 && band.count == 2) ? group.alloc_first + int'(band.split)
-            : group.alloc_end;
+        start = int'($signed(band.start[b]));
+        keep_first = group.alloc_first + ((b > 0) ? int'(band.split[b-1]) : 0);
+        keep_end = (b == int'(band.count) - 1) ? group.alloc_end
+            : group.alloc_first + int'(band.split[b]);
         first_sc = group.first_sc + start * group.comb;
 
         // Extend at both edges and take the IDFT of every antenna
@@ -947,7 +947,9 @@ module tb_fsmooth;
     pass.users.push_back(first);
     pass.users.push_back(second);
     pass.noise = 0.005;
-    run_pass(pass, "nonzero comb offsets");
+    pass.window = 300;
+    pass.fault_sc = 805;
+    run_pass(pass, "nonzero comb offsets, a short window and a faulty pilot");
   endtask
 
   task automatic test_two_ports();
