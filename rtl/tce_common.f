@@ -46,6 +46,7 @@ rtl/tce_ls_store.sv
 rtl/tce_ls_users.sv
 rtl/tce_ras_queue.sv
 rtl/tce_ring_addr.sv
+rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv
@@ -65,6 +66,7 @@ rtl/tce_stats.sv
 rtl/tce_solve.sv
 rtl/tce_eq.sv
 rtl/tce_dft_twiddle.sv
+rtl/tce_dft_butterfly.sv
 rtl/tce_dft_stage.sv
 rtl/tce_dft_reorder.sv
 rtl/tce_dft.sv
