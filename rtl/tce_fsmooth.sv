@@ -341,6 +341,7 @@ module tce_fsmooth
   end
 
   // Check invariants
+`ifndef SYNTHESIS
   engine_queue_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) engine_push |-> (engine_room == '1));
 
@@ -358,5 +359,6 @@ module tce_fsmooth
   quiet_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pass_active |-> !chan_est_valid || out_busy);
+`endif
 
 endmodule

@@ -335,6 +335,7 @@ module tce_fsmooth_collect
   assign busy = (valid_q != '0);
 
   // Check invariants
+`ifndef SYNTHESIS
   engines_in_step_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       all_valid |-> engine_beat[1].tag == engine_beat[0].tag
@@ -358,5 +359,6 @@ module tce_fsmooth_collect
 
   supported_size_a :
   assert property (@(posedge clk) disable iff (!rst_n) all_valid |-> !engine_beat[0].unsupported);
+`endif
 
 endmodule

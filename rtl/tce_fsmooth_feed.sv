@@ -629,6 +629,7 @@ module tce_fsmooth_feed
   assign busy = (state_q != FEED_IDLE) || (inflight_q != '0);
 
   // Check invariants
+`ifndef SYNTHESIS
   one_pipeline_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(inv_valid_q[IDFT_STAGES] && fwd_valid_q[FWD_STAGES]));
@@ -647,5 +648,6 @@ module tce_fsmooth_feed
   forward_size_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == FEED_FWD) |-> 32'(fwd_points_q) <= DFT_MAX_POINTS);
+`endif
 
 endmodule

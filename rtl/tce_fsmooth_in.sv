@@ -416,6 +416,7 @@ module tce_fsmooth_in
   assign fallback.users = group_q[setup_group_q].users;
 
   // Check invariants
+`ifndef SYNTHESIS
   seq_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_valid && !seq_ready && !(|ctx_flush) |=> seq_valid && $stable(
@@ -458,5 +459,6 @@ module tce_fsmooth_in
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && seq.last && (active_q || seq.first)
       |-> 32'(beat_index) + 1 == 32'(ctx_cfg[seq.ctx].users[lead].pilot_count));
+`endif
 
 endmodule

@@ -254,6 +254,7 @@ module tce_fsmooth_out
   assign busy = pass_active || (out_count != '0) || read_valid_q;
 
   // Check invariants
+`ifndef SYNTHESIS
   chan_est_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       chan_est_valid && !chan_est_ready && !pass_abort |=> chan_est_valid && $stable(
@@ -268,5 +269,6 @@ module tce_fsmooth_out
 
   members_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == SEQ_EMIT) |-> emit_left_q != '0);
+`endif
 
 endmodule

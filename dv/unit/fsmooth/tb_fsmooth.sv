@@ -357,6 +357,11 @@ package tb_fsmooth_pkg;
       return index;
     endfunction
 
+    // Saturate as the output does
+    function real clamp(real value);
+      return (value > 32767.0) ? 32767.0 : ((value < -32768.0) ? -32768.0 : value);
+    endfunction
+
     function int round16(longint value);
       return int'((value + 32768) >>> 16);
     endfunction
@@ -540,8 +545,8 @@ package tb_fsmooth_pkg;
           phase = int'((longint'(step) * sc) & 16'hFFFF);
           index = ((phase + 32) >> 6) % 1024;
           angle = 2.0 * PI * index / 1024.0;
-          item.re[a] = sum_re * $cos(angle) + sum_im * $sin(angle);
-          item.im[a] = sum_im * $cos(angle) - sum_re * $sin(angle);
+          item.re[a] = clamp(sum_re * $cos(angle) + sum_im * $sin(angle));
+          item.im[a] = clamp(sum_im * $cos(angle) - sum_re * $sin(angle));
           begin
             real t_re;
             real t_im;
@@ -1050,6 +1055,69 @@ module tb_fsmooth;
     run_pass(next, "after the stop");
   endtask
 
+  // Draw passes of random regions, comb groups, shifts, timing and windows
+  task automatic test_random(int passes);
+    for (int index = 0; index < passes; index++) begin
+      fs_pass pass;
+      int     next_user;
+      int     prb;
+      int     regions;
+      pass = new(index % 2, 64 + $urandom_range(960));
+      pass.noise = 0.002 * $urandom_range(10);
+      next_user = 0;
+      prb = $urandom_range(20);
+      regions = 1 + $urandom_range(2);
+      for (int region = 0; region < regions && prb < MAX_PRB; region++) begin
+        int comb;
+        int count;
+        int groups;
+        int ports_left;
+        int offsets[$];
+        comb = 2 << $urandom_range(2);
+        count = (region == 0 && $urandom_range(3) == 0) ? 1 + $urandom_range(2) :
+            1 + $urandom_range(MAX_PRB / 2);
+        if (prb + count > MAX_PRB) count = MAX_PRB - prb;
+        groups = 1 + $urandom_range(((comb < 4) ? comb : 4) - 1);
+        ports_left = 4;
+        for (int offset = 0; offset < comb; offset++) offsets.push_back(offset);
+        offsets.shuffle();
+        for (int group = 0; group < groups && ports_left > 0; group++) begin
+          int ports;
+          int base_shift;
+          int step;
+          int placed;
+          ports = 1 + $urandom_range(ports_left - 1);
+          base_shift = $urandom_range(7);
+          step = (ports == 1) ? 0 : ((ports == 2) ? 2 * (1 + $urandom_range(2)) : 2);
+          placed = 0;
+          while (placed < ports && next_user < MAX_USERS) begin
+            fs_user u;
+            int layers;
+            layers = 1 + $urandom_range(ports - placed - 1);
+            u = new(next_user, prb, count, comb, offsets[group], layers);
+            for (int p = 0; p < layers; p++) begin
+              int shift;
+              shift = (base_shift + step * (placed + p)) % 8;
+              u.cshift[p] = shift % 4;
+              u.cover_bit[p] = shift / 4;
+              u.phase_step[p] = $urandom_range(4000) - 2000;
+            end
+            pass.users.push_back(u);
+            next_user++;
+            placed += layers;
+          end
+          ports_left -= ports;
+        end
+        prb += count + $urandom_range(10);
+      end
+      ready_percent = 50 + $urandom_range(50);
+      gap_percent   = $urandom_range(30);
+      run_pass(pass, $sformatf("random pass %0d", index));
+    end
+    ready_percent = 100;
+    gap_percent   = 0;
+  endtask
+
   // Noise-only estimates on a flat channel against the term L/M
   task automatic test_noise(int realizations);
     fs_pass pass;
@@ -1123,6 +1191,7 @@ module tb_fsmooth;
       "backpressure": test_backpressure();
       "flush": test_abort(0);
       "reset": test_abort(1);
+      "random": test_random(6);
       "noise": begin
         if (realizations > 8) begin
           $display("noise: long count of %0d realizations, a run outside make test", realizations);
