@@ -104,9 +104,15 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not built yet:
 
-- The DFT engine (tce_dft), DFT smoothing and port separation in the delay
-  domain (tce_fsmooth), multi-pilot averaging, the LMMSE banks and adaptive
-  estimator selection. Every user is estimated by linear interpolation.
+- Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
+  DFT smoothing with port separation in the delay domain (tce_fsmooth, on
+  four tce_dft engines) passes its unit tests but is not wired into tce_top:
+  tce_ls does not produce its comb sequences yet, and validation rejects
+  est_policy EST_DFT. Every user is estimated by linear interpolation.
+- At unit level, DFT smoothing misses the budget of a full-load pass (first
+  estimates about 6,000 and last about 10,500 cycles after the symbol): run
+  fsmooth_full measures 7,467 and 22,180 cycles after the pass's first input
+  beat, the last bound by one estimate a cycle on chan_est.
 - The IRC covariance, the Cholesky MMSE-IRC solver, and more than one layer
   on a PRB. Validation rejects a user that would put a second layer on a PRB,
   so the four-layer full load of target 1 cannot be run yet.
