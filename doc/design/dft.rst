@@ -476,7 +476,8 @@ dv/tests/cases/dft_numpy.txt with inputs and numpy.fft outputs for N = 12, 60,
      - every supported size in both directions, random full-range input,
        10% input gaps and 20% output stalls
    * - fullscale
-     - constant +32,767 and -32,768, alternating signs, a full-scale tone, an
+     - constant +32,767 and -32,768, alternating signs, a full-scale tone, a
+       tone in lanes 0 and 2 only that the lane stage adds in phase, an
        impulse, all zeros and small inputs (1 to 64) at N = 12, 24, 36, 60,
        1,536, 2,916, 3,000 and 3,072, both directions, back to back
    * - numpy

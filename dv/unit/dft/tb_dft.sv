@@ -226,6 +226,25 @@ module tb_dft;
             c.x_re[i] = $rtoi(32767.0 * $cos(2.0 * PI * 5 * i / points));
             c.x_im[i] = $rtoi(32767.0 * $sin(2.0 * PI * 5 * i / points));
           end
+          // Tone at word frequency N/16 in lanes 0 and 2 only, lane 2 at 45
+          // degrees, so that the lane stage adds its two largest lanes in
+          // phase
+          "lane_peak": begin
+            real phase;
+            int  lane;
+            lane  = i % 4;
+            phase = 2.0 * PI * real'((i / 4) * (points / 16) % (points / 4)) / real'(points / 4);
+            if (lane == 0) begin
+              c.x_re[i] = $rtoi(23170.0 * $cos(phase));
+              c.x_im[i] = $rtoi(23170.0 * $sin(phase));
+            end else if (lane == 2) begin
+              c.x_re[i] = $rtoi(23170.0 * ($cos(phase) - $sin(phase)));
+              c.x_im[i] = $rtoi(23170.0 * ($cos(phase) + $sin(phase)));
+            end else begin
+              c.x_re[i] = 0;
+              c.x_im[i] = 0;
+            end
+          end
           "impulse": begin
             c.x_re[i] = (i == 0) ? -32768 : 0;
             c.x_im[i] = (i == 0) ? -32768 : 0;
@@ -581,9 +600,18 @@ module tb_dft;
   endtask
 
   task automatic phase_fullscale();
-    string kinds[] = '{"dc_max", "dc_min", "alternate", "tone", "impulse", "zero", "small"};
-    int    fs_sizes[] = '{12, 24, 36, 60, 1536, 2916, 3000, 3072};
-    int    start_errors;
+    string kinds[] = '{
+        "dc_max",
+        "dc_min",
+        "alternate",
+        "tone",
+        "lane_peak",
+        "impulse",
+        "zero",
+        "small"
+    };
+    int fs_sizes[] = '{12, 24, 36, 60, 1536, 2916, 3000, 3072};
+    int start_errors;
     start_errors = board.errors;
     in_gap_pct = 0;
     out_stall_pct = 10;
