@@ -391,10 +391,10 @@ that the testbench checks on every transform is:
      - Worst measured (dft_seed1 to dft_seed3, three more seeds, a sweep of 2,000 transforms)
    * - RMS error over the 2N components of a transform
      - 0.5 LSB
-     - 0.39 LSB
+     - 0.38 LSB
    * - Largest error of any component
      - 2.0 LSB
-     - 1.47 LSB
+     - 1.37 LSB
 
 Output rounding alone contributes about 0.29 LSB RMS. A positive output that
 rounds up to 32,768 is held at 32,767, which is within the bound.
