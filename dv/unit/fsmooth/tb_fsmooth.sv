@@ -322,10 +322,12 @@ package tb_fsmooth_pkg;
 
   // Double-precision model of the smoothing, written from the design page
   class fs_model;
-    fs_expect_t expected[int]     [$];
-    int         fallback_masks[$];
+    fs_expect_t expected[int]       [$];
+    int         fallback_masks  [$];
     real        noise_term;
     int         noise_points;
+    int         clear_overflows;
+    int         near_limit;
 
     function fs_expect_t take(int key);
       return expected[key].pop_front();
@@ -359,6 +361,8 @@ package tb_fsmooth_pkg;
 
     // Saturate as the output does
     function real clamp(real value);
+      if (value > 32767.0 + 16.0 || value < -32768.0 - 16.0) clear_overflows++;
+      if (value > 32767.0 - 16.0 || value < -32768.0 + 16.0) near_limit++;
       return (value > 32767.0) ? 32767.0 : ((value < -32768.0) ? -32768.0 : value);
     endfunction
 
@@ -369,8 +373,10 @@ package tb_fsmooth_pkg;
     function void run(fs_pass pass);
       expected.delete();
       fallback_masks.delete();
-      noise_term   = 0.0;
-      noise_points = 0;
+      noise_term      = 0.0;
+      noise_points    = 0;
+      clear_overflows = 0;
+      near_limit      = 0;
       foreach (pass.groups[g]) begin
         model_group(pass, pass.groups[g]);
       end
@@ -747,6 +753,12 @@ module tb_fsmooth;
     end
   end
 
+  // Count the cycles with a saturated output
+  int sat_cycles;
+  always @(posedge clk) begin
+    if (rst_n && sat_event) sat_cycles++;
+  end
+
   // Drop the output ready now and then
   always @(negedge clk) begin
     chan_est_ready <= ($urandom_range(99) < ready_percent);
@@ -823,6 +835,7 @@ module tb_fsmooth;
              pass.beats.size(), expected_total);
     first_output_cycle = -1;
     last_prb_seen = 0;
+    sat_cycles = 0;
     checking = 1;
     start = cycle;
     fork
@@ -846,6 +859,19 @@ module tb_fsmooth;
            ));
     end
     checking = 0;
+    if (sat_cycles > 0) begin
+      $display("%s: sat_event in %0d cycles, %0d model components beyond full scale", label,
+               sat_cycles, model.clear_overflows);
+    end
+    if (model.clear_overflows > 0 && sat_cycles == 0) begin
+      fail($sformatf(
+           "%s: %0d components beyond full scale and no sat_event", label, model.clear_overflows));
+    end
+    if (model.near_limit == 0 && sat_cycles != 0) begin
+      fail($sformatf(
+           "%s: sat_event in %0d cycles with every component inside full scale", label, sat_cycles
+           ));
+    end
     if (expected_total > 0) begin
       $display(
           "%s: first estimate %0d and last %0d cycles after the first beat, %0d and %0d after the last beat",
