@@ -111,7 +111,7 @@ Features of the requirements that are not built yet:
   est_policy EST_DFT. Every user is estimated by linear interpolation.
 - At unit level, DFT smoothing misses the budget of a full-load pass (first
   estimates about 6,000 and last about 10,500 cycles after the symbol): run
-  fsmooth_full measures 7,467 and 22,180 cycles after the pass's first input
+  fsmooth_full measures 7,473 and 22,194 cycles after the pass's first input
   beat, the last bound by one estimate a cycle on chan_est.
 - The IRC covariance, the Cholesky MMSE-IRC solver, and more than one layer
   on a PRB. Validation rejects a user that would put a second layer on a PRB,
