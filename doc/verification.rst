@@ -117,8 +117,13 @@ untouched user in the same way in every slot would still fail. The beats of
 a symbol that a symbol fault removes for every user are left out of the
 comparison. The latency of every fault record is printed as the cycle of its
 ring write minus the cycle stamp of its detection, and a latency above 2,000
-cycles fails the run. The stamp is the design's own, so this measures the
-record path and not the detection itself.
+cycles fails the run. The stamp is the design's own, so the symbol fault
+runs, the software aborts, deadline and pilot_late also name the stimulus
+event that settles their fault (the beat that decides a symbol, the ABORT
+write, the deadline after the slot's end, the first beat of the pilot
+symbol). The detection stamp must then lie within 20 cycles of that event
+and the ring write within 2,020 cycles. DMA errors, ECC errors and the
+ring-full flush are measured from the stamp alone.
 
 Flushes (abort_slot, deadline, ring_full, soft_reset) accept REC_COUNT_FLUSHED
 records of the flushed slot without requiring them, and the sample

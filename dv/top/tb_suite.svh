@@ -108,6 +108,41 @@ class tb_suite;
   endtask
 
   // Print the latency of every fault record against the 2,000-cycle bound
+  // Stimulus events that settle a fault, by record code and slot: an absolute
+  // cycle (mode 0), the first beat (mode 1) or the last beat (mode 2) of a symbol
+  typedef struct {
+    rec_code_e       code;
+    int unsigned     slot;
+    int              mode;
+    int unsigned     sym;
+    longint unsigned extra;
+  } tb_settle_t;
+
+  tb_settle_t settles[$];
+
+  function void expect_settle(rec_code_e code, int unsigned slot, int mode, int unsigned sym,
+                              longint unsigned extra);
+    tb_settle_t entry;
+    entry.code  = code;
+    entry.slot  = slot;
+    entry.mode  = mode;
+    entry.sym   = sym;
+    entry.extra = extra;
+    settles.push_back(entry);
+  endfunction
+
+  function longint unsigned settle_cycle(tb_settle_t entry);
+    int k = int'(entry.slot) * 16 + int'(entry.sym);
+    case (entry.mode)
+      1: return env.iq.first_beat_cycle.exists(k) ? env.iq.first_beat_cycle[k] + entry.extra : 0;
+      2: return env.iq.sym_end_cycle.exists(k) ? env.iq.sym_end_cycle[k] + entry.extra : 0;
+      default: return entry.extra;
+    endcase
+  endfunction
+
+  // Print the latency of every fault record against the 2,000-cycle bound, from
+  // the design's detection stamp and, where the test knows it, from the stimulus
+  // event that settles the fault, which the specification decides within 20 cycles
   function void report_record_latency();
     foreach (env.rec_mon.records[i]) begin
       tb_rec_obs_t obs = env.rec_mon.records[i];
@@ -123,6 +158,29 @@ class tb_suite;
                    ));
       if (latency > 2000 && check_latency)
         tb_error($sformatf("record %s later than 2,000 cycles", obs.rec.code.name()));
+      foreach (settles[j]) begin
+        longint unsigned event_cycle;
+        if (settles[j].code != obs.rec.code || slot_t'(settles[j].slot) != obs.rec.slot) continue;
+        event_cycle = settle_cycle(settles[j]);
+        if (event_cycle == 0) continue;
+        env.progress($sformatf(
+                     "record %s slot %0d detected %0d and written %0d cycles after its stimulus event",
+                     obs.rec.code.name(),
+                     obs.rec.slot,
+                     longint'(detected) - longint'(event_cycle),
+                     longint'(obs.cycle) - longint'(event_cycle)
+                     ));
+        if (detected > event_cycle + 20)
+          tb_error(
+              $sformatf(
+              "record %s detected more than 20 cycles after its stimulus event", obs.rec.code.name()
+              ));
+        if (obs.cycle > event_cycle + 2020)
+          tb_error($sformatf(
+                   "record %s written more than 2,020 cycles after its stimulus event",
+                   obs.rec.code.name()
+                   ));
+      end
     end
   endfunction
 
@@ -708,6 +766,34 @@ class tb_suite;
         default: ;
       endcase
     end
+
+    // Record the beat that settles the fault
+    begin
+      rec_code_e code;
+      case (kind)
+        SYMF_MISSING: code = REC_SYM_MISSING;
+        SYMF_SHORT:   code = REC_SYM_SHORT;
+        SYMF_LONG:    code = REC_SYM_LONG;
+        SYMF_LATE:    code = REC_SYM_LATE;
+        default:      code = REC_SYM_DUP;
+      endcase
+      for (int pass = 0; pass < 2; pass++) begin
+        if (pass == 1) begin
+          if (!on_pilot || kind == SYMF_LONG) break;
+          code = REC_PILOT_LOST;
+        end
+        case (kind)
+          SYMF_MISSING: expect_settle(code, fault_slot.slot, 1, sym + 1, 0);
+          SYMF_SHORT: expect_settle(code, fault_slot.slot, 2, sym, 0);
+          SYMF_LONG:
+          expect_settle(code, fault_slot.slot, 1, sym, env.iq.expected_beats(fault_slot));
+          SYMF_LATE:
+          expect_settle(code, fault_slot.slot, 0, sym, symbol_start(fault_slot, sym + 1
+                        ) + env.late_margin + 1);
+          default: expect_settle(code, fault_slot.slot, 1, sym, 0);
+        endcase
+      end
+    end
     finish_fault_test();
   endtask
 
@@ -826,6 +912,7 @@ class tb_suite;
     env.mem.add_fault(user.pilot_addr + 16 * beats, user.pilot_addr + 32 * beats - 1, 1'b1, 1'b0,
                       AXI_RESP_OKAY, 1, int'(symbol_start(fault_slot, 11) + 200 - vif.cycle));
     expect_record(REC_PILOT_LATE, fault_slot.slot, user.index, 1);
+    expect_settle(REC_PILOT_LATE, fault_slot.slot, 1, 11, 0);
     expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
     env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
     finish_fault_test();
@@ -854,6 +941,8 @@ class tb_suite;
                      "abort of slot %0d %s", fault_slot.slot, whole_slot ? "whole" : "user 1"));
         env.axil.wr(REG_ABORT,
                     whole_slot ? (32'h100 | fault_slot.slot) : ((32'h1 << (16 + victim)) | fault_slot.slot));
+        expect_settle(whole_slot ? REC_SW_ABORT_SLOT : REC_SW_ABORT_USER, fault_slot.slot, 0, 0,
+                      vif.cycle);
       end
     join_none
     finish_fault_test();
@@ -1167,6 +1256,8 @@ class tb_suite;
     env.deadline = deadline;
     env.axil.wr(REG_DEADLINE, deadline);
     expect_record(REC_DEADLINE, fault_slot.slot, 0, 1);
+    expect_settle(REC_DEADLINE, fault_slot.slot, 0, 0, symbol_start(fault_slot, 14
+                  ) + 20 + deadline + 2);
     foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
     mark_flushed(fault_slot);
     fork

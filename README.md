@@ -132,8 +132,9 @@ Failing or missing checks:
   8-symbol ring of the layout build.
 - `ecc_pilot_mirror` fails because the pilot mirror of tce_ring is not built
   yet, so a two-bit error in the main copy of a pilot RE aborts the user.
-- Fault record latency is measured from the design's own detection stamp, so
-  a detection that came late would not be seen by that figure.
+- The latency of DMA error, ECC and ring-full records is measured from the
+  design's own detection stamp, so a detection that came late would not be
+  seen. The other fault runs also measure it from the stimulus event.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
   fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
   by 35 ps in tce_ras (an address adder between ports). tce_solve, which
