@@ -167,7 +167,8 @@ Second review
        order.
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
        linear interpolation (28,908 cycles). Not yet covered with DFT
-       smoothing or four layers, which are not on main.
+       smoothing or four layers: tce_fsmooth holds its four tce_dft
+       instances but is not wired, and four layers are not on main.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -175,9 +176,11 @@ Second review
        symbol until its estimation pass ends, and the estimation read takes
        the mirror word on a double-bit error.
      - ecc_pilot_mirror (error in the main copy, every output bit-identical)
-       is a known failure until the mirror reaches main, and ecc_pilot
-       corrupts both copies. Not yet covered with a shared segment, which
-       validation on main still rejects.
+       and ecc_pilot (both copies corrupted, the user faulted and recorded).
+       The ring_default and ring_layout runs of tce_ring cover every outcome
+       of the mirror and reads that meet the mirror writes in one macro. Not
+       yet covered with a shared segment, which validation on main still
+       rejects.
 
 Review of the second-release changes
 ------------------------------------
@@ -207,7 +210,9 @@ Review of the second-release changes
      - tce_fsmooth places each port's window at its cyclic shift plus its
        timing offset on the shared IDFT, and removes the ramp from that
        port's forward-DFT output.
-     - Not yet covered: DFT smoothing is not on main.
+     - fsmooth_two_ports at unit level (shifts 0 and 4 on one comb, phase
+       steps -1,966 and +1,966). No top-level run yet, because tce_fsmooth
+       is not wired into tce_top.
    * - The budget put the first DFT segments at 3,000 cycles instead of
        about 6,000, missed the single 3,072-point transform, and a retry that
        took a second solver slot in every segment of two collinear users
@@ -215,13 +220,18 @@ Review of the second-release changes
      - Serious
      - A retry costs no extra solver slot, and the budget gives both DFT
        cases and the linear case at four ports.
-     - Not yet covered: the DFT engines, the MMSE-IRC solver and users that
-       share a PRB are not on main.
+     - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
+       level (doc/design/fsmooth.rst, Throughput). The full-load latency
+       runs are not yet covered: the MMSE-IRC solver, users that share a PRB
+       and the wiring of tce_fsmooth are not on main.
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror
        slot.
      - Serious
      - Three mirror slots.
-     - Not yet covered: the pilot mirror and four ports on a PRB are not on
-       main.
+     - The ring_default and ring_layout runs hold three pilot symbols, count
+       the fourth that finds no slot, and reuse a slot after the release at
+       the end of an estimation pass. Not yet covered at the top level with
+       eight pilot symbols in a row at four ports, because four ports on a
+       PRB are not on main.
