@@ -120,7 +120,7 @@ ring write minus the cycle stamp of its detection, and a latency above 2,000
 cycles fails the run. The stamp is the design's own, so the symbol fault
 runs, the software aborts, deadline and pilot_late also name the stimulus
 event that settles their fault (the beat that decides a symbol, the ABORT
-write, the deadline after the slot's end, the first beat of the pilot
+write, DEADLINE cycles after the slot's last beat, the first beat of the pilot
 symbol). The detection stamp must then lie within 20 cycles of that event
 and the ring write within 2,020 cycles. DMA errors, ECC errors and the
 ring-full flush are measured from the stamp alone.

@@ -1256,8 +1256,7 @@ class tb_suite;
     env.deadline = deadline;
     env.axil.wr(REG_DEADLINE, deadline);
     expect_record(REC_DEADLINE, fault_slot.slot, 0, 1);
-    expect_settle(REC_DEADLINE, fault_slot.slot, 0, 0, symbol_start(fault_slot, 14
-                  ) + 20 + deadline + 2);
+    expect_settle(REC_DEADLINE, fault_slot.slot, 2, 13, deadline + 5);
     foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
     mark_flushed(fault_slot);
     fork
