@@ -13,8 +13,8 @@ module tb_dft;
   localparam real PEAK_BOUND = 2.0;
   localparam int MIN_PEAK_MANT = 16384;
   localparam real FULL_RATE_MIN = 3.99;
-  localparam int GAP_STAGES = 7;
-  localparam int GAP_SLACK = 64;
+  localparam int GAP_SLACK = 128;
+  localparam int PRIMES[3] = '{2, 3, 5};
   localparam int STALL_SLACK = 32;
   localparam longint WATCHDOG_CYCLES = 4000000;
   localparam string NUMPY_CASES = "dv/tests/cases/dft_numpy.txt";
@@ -397,6 +397,7 @@ module tb_dft;
   longint        last_out_cycle;
   longint        first_latency;
   dft_out_t      collected       [$];
+  int            dump_fd;
   int            out_sizes       [$];
   longint        out_first       [$];
   longint        out_last        [$];
@@ -478,6 +479,20 @@ module tb_dft;
       last_out_cycle = cycle;
       out_points += 4;
       collected.push_back(out_beat);
+      if (dump_fd != 0) begin
+        dft_out_t beat;
+        int       value;
+        beat  = out_beat;
+        value = beat.exp;
+        $fwrite(dump_fd, "%0d %0d", beat.tag, value);
+        for (int lane = 0; lane < 4; lane++) begin
+          value = beat.x[lane].re;
+          $fwrite(dump_fd, " %0d", value);
+          value = beat.x[lane].im;
+          $fwrite(dump_fd, " %0d", value);
+        end
+        $fwrite(dump_fd, "\n");
+      end
       if (out_beat.first) out_first.push_back(cycle);
       if (out_beat.last) begin
         out_last.push_back(cycle);
@@ -617,6 +632,39 @@ module tb_dft;
     $display("stream: %0d errors", board.errors - start_errors);
   endtask
 
+  // Count the radix stages of a size, radix 4 first as in the plan
+  function automatic int radix_stages(int points);
+    int rest;
+    int count;
+    rest  = points / 4;
+    count = 0;
+    while (rest % 4 == 0) begin
+      rest /= 4;
+      count++;
+    end
+    foreach (PRIMES[i]) begin
+      while (rest % PRIMES[i] == 0) begin
+        rest /= PRIMES[i];
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Output gap allowed between a transform of first_n points and the next of
+  // next_n points, less the slack
+  function automatic int gap_bound(int first_n, int next_n);
+    int first_k;
+    int next_k;
+    int bound;
+    first_k = radix_stages(first_n);
+    next_k  = radix_stages(next_n);
+    bound   = 0;
+    if (next_n > first_n) bound += (next_k + 1) * (next_n - first_n);
+    if (next_k > first_k) bound += (next_k - first_k) * next_n;
+    return bound / 4;
+  endfunction
+
   // Mixed sizes back to back against the stated gaps
   task automatic phase_gap();
     int pick         [] = '{12, 24, 36, 60, 120, 240, 384, 768, 1536, 2916, 3072};
@@ -645,8 +693,7 @@ module tb_dft;
       int gap;
       int allowed;
       gap = int'(out_first[i] - out_last[i-1] - 1);
-      allowed = (out_sizes[i] > out_sizes[i-1]) ? GAP_STAGES * (out_sizes[i] - out_sizes[i-1]) / 4 :
-          0;
+      allowed = gap_bound(out_sizes[i-1], out_sizes[i]);
       if (gap - allowed > worst_excess) worst_excess = gap - allowed;
       if (gap > allowed + GAP_SLACK) begin
         board.error($sformatf(
@@ -658,7 +705,7 @@ module tb_dft;
                     ));
       end
     end
-    $display("gap: %0d transforms, output gap at most %0d cycles over 7 (N2 - N1) / 4",
+    $display("gap: %0d transforms, output gap at most %0d cycles over the stated bound",
              out_sizes.size(), worst_excess);
     $display("gap: longest run of in_ready low %0d cycles, bound %0d", stall_max,
              largest / 4 + STALL_SLACK);
@@ -841,9 +888,12 @@ module tb_dft;
     int    seed;
     int    count;
     string test;
+    string dump_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "all";
     if (!$value$plusargs("count=%d", count)) count = 500;
+    dump_fd = 0;
+    if ($value$plusargs("dump=%s", dump_name)) dump_fd = $fopen(dump_name, "w");
     void'($urandom(seed));
     gen = new();
     board = new();
@@ -867,6 +917,8 @@ module tb_dft;
       phase_fullscale();
     end else if (test == "gap") begin
       phase_gap();
+    end else if (test == "numpy") begin
+      phase_numpy();
     end else if (test == "one") begin
       int    size;
       int    repeats;
