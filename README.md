@@ -137,8 +137,9 @@ Failing or missing checks:
 - `layout_late_pilots` fails: the ring need of validation leaves out the data
   symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
   8-symbol ring of the layout build.
-- Fault record latency is measured from the design's own detection stamp, so
-  a detection that came late would not be seen by that figure.
+- The latency of DMA error, ECC and ring-full records is measured from the
+  design's own detection stamp, so a detection that came late would not be
+  seen. The other fault runs also measure it from the stimulus event.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
   fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
   by 35 ps in tce_ras (an address adder between ports). tce_solve, which
