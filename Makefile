@@ -45,11 +45,17 @@ check-files:
 
 lint: $(addprefix lint-,$(BUILDS)) lint-format
 
+# Units that tce_top does not instantiate yet are linted and elaborated as
+# tops of their own, so that no file of the file lists goes unchecked.
+UNWIRED_TOPS := tce_fsmooth
+
 $(addprefix lint-,$(BUILDS)): lint-%: check-files
-	@echo "lint $*: verilator"
-	$(VERILATOR_LINT) -f rtl/tce_$*.f --top-module $(TOP)
-	@echo "lint $*: slang"
-	$(SLANG_LINT) -f rtl/tce_$*.f --top $(TOP)
+	@for top in $(TOP) $(UNWIRED_TOPS); do \
+	  echo "lint $*: verilator, top $$top"; \
+	  $(VERILATOR_LINT) -f rtl/tce_$*.f --top-module $$top || exit 1; \
+	  echo "lint $*: slang, top $$top"; \
+	  $(SLANG_LINT) -f rtl/tce_$*.f --top $$top || exit 1; \
+	done
 	@echo "lint $*: clean"
 
 lint-format:
@@ -64,12 +70,14 @@ test:
 # Undriven and multiply driven bits come from Verilator on the synthesis view.
 # Latches, loops and conflicting drivers come from Yosys.
 elab: check-files
-	@echo "elab: driver check of the synthesis view"
-	verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-UNDRIVEN -Werror-UNDRIVEN \
-	  -Werror-MULTIDRIVEN -f rtl/tce_default.f $(MACROS) --top-module $(TOP)
-	@echo "elab: yosys"
-	mkdir -p build/elab
-	TMPDIR=/tmp yosys -q -l build/elab/yosys.log -c syn/elab.tcl
+	@mkdir -p build/elab
+	@for top in $(TOP) $(UNWIRED_TOPS); do \
+	  echo "elab: driver check of the synthesis view, top $$top"; \
+	  verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-UNDRIVEN -Werror-UNDRIVEN \
+	    -Werror-MULTIDRIVEN -f rtl/tce_default.f $(MACROS) --top-module $$top || exit 1; \
+	  echo "elab: yosys, top $$top"; \
+	  ELAB_TOP=$$top TMPDIR=/tmp yosys -q -l build/elab/yosys_$$top.log -c syn/elab.tcl || exit 1; \
+	done
 
 # Full-count MSE proof: 20,480 realizations a comb factor, outside CI
 mse-full:
