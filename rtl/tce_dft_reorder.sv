@@ -484,6 +484,8 @@ module tce_dft_reorder
   record_t                                                  frame;
   words_t                                                   rd_beat;
   words_t                                                   rd_index;
+  words_t                                                   rd_next_index;
+  logic        [                     1:0]                   rd_next_quarter;
   logic        [                     1:0]                   rd_quarter;
   logic        [                     2:0]                   rd_in_flight;
   logic        [$clog2(FIFO_DEPTH+1)-1:0]                   fifo_count;
@@ -543,6 +545,25 @@ module tce_dft_reorder
   end
 
   // Step four outputs on, wrapping into the next quarter
+  always_comb begin
+    logic   [WORDS_W+1:0] next;
+    words_t               words;
+    logic   [        1:0] quarter;
+    words   = rd_start ? head.info.words : frame.info.words;
+    next    = (rd_start ? '0 : {2'b0, rd_index}) + (WORDS_W + 2)'(4);
+    quarter = rd_start ? 2'd0 : rd_quarter;
+    if (next >= {1'b0, words, 1'b0}) begin
+      rd_next_index   = words_t'(next - {1'b0, words, 1'b0});
+      rd_next_quarter = quarter + 2'd2;
+    end else if (next >= {2'b0, words}) begin
+      rd_next_index   = words_t'(next - {2'b0, words});
+      rd_next_quarter = quarter + 2'd1;
+    end else begin
+      rd_next_index   = words_t'(next);
+      rd_next_quarter = quarter;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_active  <= 1'b0;
@@ -555,22 +576,10 @@ module tce_dft_reorder
         rec_read <= rec_read + 1'b1;
       end
       if (rd_issue) begin
-        logic   [WORDS_W+1:0] next;
-        words_t               words;
-        words = rd_start ? head.info.words : frame.info.words;
-        next  = (rd_start ? '0 : {2'b0, rd_index}) + (WORDS_W + 2)'(4);
-        rd_active <= !rd_last;
-        rd_beat   <= rd_start ? words_t'(1) : rd_beat + 1'b1;
-        if (next >= {1'b0, words, 1'b0}) begin
-          rd_index   <= words_t'(next - {1'b0, words, 1'b0});
-          rd_quarter <= (rd_start ? 2'd0 : rd_quarter) + 2'd2;
-        end else if (next >= {2'b0, words}) begin
-          rd_index   <= words_t'(next - {2'b0, words});
-          rd_quarter <= (rd_start ? 2'd0 : rd_quarter) + 2'd1;
-        end else begin
-          rd_index   <= words_t'(next);
-          rd_quarter <= rd_start ? 2'd0 : rd_quarter;
-        end
+        rd_active  <= !rd_last;
+        rd_beat    <= rd_start ? words_t'(1) : rd_beat + 1'b1;
+        rd_index   <= rd_next_index;
+        rd_quarter <= rd_next_quarter;
       end
     end
   end
