@@ -425,7 +425,11 @@ Resources
      -
 
 Every multiplier output is registered, and every adder stage adds at most
-three operands of up to 44 bits. Four engines hold 1,488 multipliers. The
+three operands of up to 44 bits. The elaboration check of syn/elab.tcl run
+with ELAB_TOP=tce_dft finds no latch, loop, undriven or multiply driven net
+and counts 378 $mul cells, the 372 above and one constant multiply by 5 a
+stage in the coefficient index. make elab itself reads tce_top, which does
+not hold the engine. Four engines hold 1,488 multipliers. The
 butterflies of a radix-2 or radix-4 stage multiply by 0 and 1 only, so a
 design with fixed radices per stage could drop most of them. The generic
 stage keeps every radix on every stage so that any plan fits.
