@@ -340,8 +340,8 @@ module tce_ingress_formal
         if (warm) begin
           window = 32'(window_base) + 32'(timing_q.late_margin);
         end else begin
-          window = u_ingress.window_q[sym_num_d][CYC_W-1:0] |
-              {CYC_W{|u_ingress.window_q[sym_num_d][39:CYC_W]}};
+          window = u_ingress.u_timer.window_q[sym_num_d][CYC_W-1:0] |
+              {CYC_W{|u_ingress.u_timer.window_q[sym_num_d][39:CYC_W]}};
         end
         late = beat_time > window;
         if (misplaced || late) begin

@@ -1,6 +1,7 @@
 rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
+rtl/tce_job_pkg.sv
 rtl/tce_ls_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
@@ -24,7 +25,13 @@ rtl/tce_eq_wstore.sv
 rtl/tce_ingress_events.sv
 rtl/tce_ingress_jobq.sv
 rtl/tce_ingress_rec.sv
+rtl/tce_ingress_timer.sv
+rtl/tce_ingress_users.sv
+rtl/tce_ingress_rslots.sv
+rtl/tce_ingress_track.sv
 rtl/tce_job_check.sv
+rtl/tce_job_own.sv
+rtl/tce_job_pair.sv
 rtl/tce_job_pilot.sv
 rtl/tce_job_regs.sv
 rtl/tce_job_seg.sv

@@ -2,6 +2,10 @@
 package tce_ingress_pkg;
   import tce_pkg::*;
 
+  localparam int unsigned WIN_W = 40;
+  localparam int unsigned CYC_W = 32;
+  localparam int unsigned TRACK_PORTS = 3;
+
   typedef enum logic [2:0] {
     JOB_SYMBOL     = 3'd0,
     JOB_DUP        = 3'd1,

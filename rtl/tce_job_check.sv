@@ -1,6 +1,7 @@
 // Descriptor capture and validation
 module tce_job_check
   import tce_pkg::*;
+  import tce_job_pkg::*;
 #(
     parameter tce_cfg_t          CFG             = tce_pkg::TCE_CFG,
     parameter int unsigned       PRB_LAYER_LIMIT = 1,
@@ -42,11 +43,8 @@ module tce_job_check
 );
 
   localparam int unsigned BEAT_W = $clog2(DESC_BEATS + 1);
-  localparam int unsigned END_W = PRB_W + 1;
-  localparam int unsigned LOAD_W = 7;
   localparam int unsigned STORE_W = 14;
   localparam int unsigned NUM_W = SC_W + 2;
-  localparam logic [3:0] LAST_SYMBOL = 4'(SYMS_PER_SLOT - 1);
   localparam logic [3:0] REASON_USERS = 4'd1;
   localparam logic [3:0] REASON_CARRIER = 4'd2;
   localparam logic [3:0] REASON_PILOTS = 4'd3;
@@ -69,22 +67,6 @@ module tce_job_check
     ST_COMMIT,
     ST_REJECT
   } state_e;
-
-  // Fields of one user used by the checks
-  typedef struct packed {
-    prb_t             prb_start;
-    prb_t             prb_count;
-    logic [END_W-1:0] prb_end;
-    sym_t             sym_first;
-    sym_t             sym_last;
-    logic [2:0]       layers;
-    comb_e            comb;
-    logic [2:0]       comb_offset;
-    logic [3:0]       cover_code;
-    logic [3:0][3:0]  cshift;
-    rx_mode_e         rx_mode;
-    est_policy_e      est_policy;
-  } check_user_t;
 
   state_e                                                state_q;
   ctx_t                                                  ctx_q;
@@ -120,23 +102,6 @@ module tce_job_check
   logic         [        LOAD_W-1:0]                     max_load_q;
   logic         [       STORE_W-1:0]                     store_used_q;
 
-  // Pair pipeline
-  logic                                                  s1_valid_q;
-  logic                                                  s1_self_q;
-  user_t                                                 s1_user_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The receiver and estimator of the other user play no part in a pair
-  check_user_t                                           s1_other_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                  s2_valid_q;
-  user_t                                                 s2_user_q;
-  reject_e                                               s2_code_q;
-  logic                                                  s2_group_q;
-  logic                                                  s2_point_q;
-  logic         [     MAX_USERS-1:0]                     s2_cover_q;
-  logic                                                  s3_point_q;
-  logic         [        LOAD_W-1:0]                     s3_load_q;
-
   logic                                                  beat_take;
   logic         [        BEAT_W-1:0]                     user_beat;
   user_t                                                 beat_user;
@@ -153,49 +118,6 @@ module tce_job_check
   logic         [            SC_W:0]                     final_count;
   logic                                                  final_accept;
   logic                                                  final_store_over;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Addresses and derived fields are not checked
-  function automatic check_user_t user_fields(user_cfg_t entry, logic [END_W-1:0] prb_end);
-    check_user_t result;
-    result.prb_start   = entry.prb_start;
-    result.prb_count   = entry.prb_count;
-    result.prb_end     = prb_end;
-    result.sym_first   = entry.sym_first;
-    result.sym_last    = entry.sym_last;
-    result.layers      = entry.layers;
-    result.comb        = entry.comb;
-    result.comb_offset = entry.comb_offset;
-    result.cover_code  = entry.cover_code;
-    result.cshift      = entry.cshift;
-    result.rx_mode     = entry.rx_mode;
-    result.est_policy  = entry.est_policy;
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [2:0] effective_shift(logic cover_bit, logic [2:0] cshift);
-    return cshift + {cover_bit, 2'b00};
-  endfunction
-
-  // Shifts are orthogonal over four pilots when they differ by an even amount
-  function automatic logic shifts_orthogonal(logic [2:0] shift_a, logic [2:0] shift_b);
-    return (shift_a[0] == shift_b[0]) && (shift_a != shift_b);
-  endfunction
-
-  // Adder tree of the layers of the users that hold a PRB
-  function automatic logic [LOAD_W-1:0] layer_sum(logic [MAX_USERS-1:0] holds);
-    logic [LOAD_W-1:0] level[MAX_USERS];
-    for (int j = 0; j < MAX_USERS; j++) begin
-      level[j] = holds[j] ? LOAD_W'(job_q.users[j].layers) : '0;
-    end
-    for (int width = MAX_USERS / 2; width >= 1; width = width / 2) begin
-      for (int j = 0; j < width; j++) begin
-        level[j] = level[2*j] + level[2*j+1];
-      end
-    end
-    return level[0];
-  endfunction
 
   assign hdr            = desc_hdr_t'(desc_rsp.data);
   assign hdr2           = desc_hdr2_t'(desc_rsp.data);
@@ -442,232 +364,46 @@ module tce_job_check
     end
   end
 
-  // Checks of one user on its own
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_q           <= '0;
-      local_code_q    <= REJ_NONE;
-      pilot_num_raw_q <= '0;
-      cur_pidx_q      <= '0;
-    end else if (state_q == ST_USER_LOAD) begin
-      cur_q <= user_fields(job_q.users[user_q], end_q[user_q]);
-    end else if (state_q == ST_USER_LOCAL) begin
-      logic [               3:0] comb_size;
-      logic                      rx_ok;
-      logic                      est_ok;
-      logic                      shift_high;
-      logic                      own_collide;
-      logic                      own_skew;
-      logic [               2:0] first_re;
-      logic [         NUM_W-1:0] subcarriers;
-      logic [MAX_PILOT_SYMS-1:0] pidx;
-      comb_size = comb_factor(cur_q.comb);
-      rx_ok = (cur_q.rx_mode == RX_MRC) || (cur_q.rx_mode == RX_MMSE)
-          || ((cur_q.rx_mode == RX_MMSE_IRC) && IRC_SUPPORT && CFG.en_irc);
-      est_ok = (4'(cur_q.est_policy) < 4'd8) && EST_SUPPORT[cur_q.est_policy]
-          && ((cur_q.est_policy != EST_LMMSE) || CFG.en_lmmse);
-      shift_high = 1'b0;
-      own_collide = 1'b0;
-      own_skew = 1'b0;
-      for (int a = 0; a < MAX_PORTS; a++) begin
-        if (3'(a) < cur_q.layers) begin
-          shift_high = shift_high || cur_q.cshift[a][3];
-          for (int b = a + 1; b < MAX_PORTS; b++) begin
-            if (3'(b) < cur_q.layers) begin
-              if ((cur_q.cover_code[a] == cur_q.cover_code[b])
-                  && (cur_q.cshift[a] == cur_q.cshift[b])) begin
-                own_collide = 1'b1;
-              end
-              if (!shifts_orthogonal(
-                      effective_shift(
-                          cur_q.cover_code[a], cur_q.cshift[a][2:0]
-                      ),
-                      effective_shift(
-                          cur_q.cover_code[b], cur_q.cshift[b][2:0])
-                  )) begin
-                own_skew = 1'b1;
-              end
-            end
-          end
-        end
-      end
-      for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
-        pidx[p] = (3'(p) < pilot_num_q) && (pilot_pos_q[p] >= cur_q.sym_first)
-            && (pilot_pos_q[p] <= cur_q.sym_last);
-      end
-
-      if (cur_q.prb_count == '0) begin
-        local_code_q <= REJ_ZERO_PRB;
-      end else if (cur_q.prb_end > END_W'(job_q.carrier_prb)) begin
-        local_code_q <= REJ_PRB_RANGE;
-      end else if ((cur_q.layers == '0) || (32'(cur_q.layers) > CFG.num_layers)) begin
-        local_code_q <= REJ_LAYERS;
-      end else if ((cur_q.sym_first > cur_q.sym_last) || (cur_q.sym_last > LAST_SYMBOL)) begin
-        local_code_q <= REJ_SYM_RANGE;
-      end else if ((2'(cur_q.comb) == 2'd3) || (4'(cur_q.comb_offset) >= comb_size) || !rx_ok
-                   || !est_ok || shift_high) begin
-        local_code_q <= REJ_UNSUPPORTED;
-      end else if (own_collide) begin
-        local_code_q <= REJ_PORT_COLLIDE;
-      end else if (own_skew) begin
-        local_code_q <= REJ_NOT_ORTHO;
-      end else if (pidx == '0) begin
-        local_code_q <= REJ_NO_PILOT;
-      end else begin
-        local_code_q <= REJ_NONE;
-      end
-
-      // The comb is aligned to carrier subcarrier zero, and 12 x PRB is a
-      // multiple of 8 only on even PRBs.
-      first_re = cur_q.comb_offset;
-      if ((cur_q.comb == COMB_8) && cur_q.prb_start[0]) begin
-        first_re = cur_q.comb_offset - 3'd4;
-      end
-      first_re = first_re & 3'(comb_size - 4'd1);
-      subcarriers = NUM_W'(cur_q.prb_count) * NUM_W'(SC_PER_PRB);
-      pilot_num_raw_q <= subcarriers - NUM_W'(first_re) + NUM_W'(comb_size) - NUM_W'(1);
-      cur_pidx_q <= pidx;
-    end
-  end
+  // Check the user's own fields
+  tce_job_own #(
+      .CFG        (CFG),
+      .IRC_SUPPORT(IRC_SUPPORT),
+      .EST_SUPPORT(EST_SUPPORT)
+  ) u_own (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (state_q == ST_USER_LOAD),
+      .check        (state_q == ST_USER_LOCAL),
+      .entry        (job_q.users[user_q]),
+      .entry_end    (end_q[user_q]),
+      .carrier_prb  (job_q.carrier_prb),
+      .pilot_num    (pilot_num_q),
+      .pilot_pos    (pilot_pos_q),
+      .cur          (cur_q),
+      .code         (local_code_q),
+      .pilot_num_raw(pilot_num_raw_q),
+      .pidx         (cur_pidx_q)
+  );
 
   // Step through every lower user, then the user itself for its own start
   assign step_last = (step_q == 5'(user_q));
   assign issue     = (state_q == ST_USER_STEP) && !abandon;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_self_q  <= 1'b0;
-      s1_user_q  <= '0;
-      s1_other_q <= '0;
-    end else begin
-      s1_valid_q <= issue;
-      s1_self_q  <= step_last;
-      s1_user_q  <= user_t'(step_q);
-      s1_other_q <= user_fields(job_q.users[user_t'(step_q)], end_q[user_t'(step_q)]);
-    end
-  end
-
-  // Compare the user with one other
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_user_q  <= '0;
-      s2_code_q  <= REJ_NONE;
-      s2_group_q <= 1'b0;
-      s2_point_q <= 1'b0;
-      s2_cover_q <= '0;
-    end else begin
-      logic          overlap;
-      logic          same_symbols;
-      logic          res_meet;
-      logic          same_comb;
-      logic          same_range;
-      logic          codes_equal;
-      logic          codes_skew;
-      logic    [2:0] min_size;
-      prb_t          point;
-      logic          other_valid;
-      reject_e       code;
-
-      other_valid = !s1_self_q && accepted_q[s1_user_q];
-      overlap      = (END_W'(cur_q.prb_start) < s1_other_q.prb_end)
-          && (END_W'(s1_other_q.prb_start) < cur_q.prb_end);
-      same_symbols = (cur_q.sym_first == s1_other_q.sym_first)
-          && (cur_q.sym_last == s1_other_q.sym_last);
-      min_size = (cur_q.comb < s1_other_q.comb) ? 3'(comb_factor(cur_q.comb) - 4'd1) :
-          3'(comb_factor(s1_other_q.comb) - 4'd1);
-      res_meet = ((cur_q.comb_offset ^ s1_other_q.comb_offset) & min_size) == '0;
-      same_comb = (cur_q.comb == s1_other_q.comb) && (cur_q.comb_offset == s1_other_q.comb_offset);
-      same_range   = (cur_q.prb_start == s1_other_q.prb_start)
-          && (cur_q.prb_count == s1_other_q.prb_count);
-      codes_equal = 1'b0;
-      codes_skew = 1'b0;
-      for (int a = 0; a < MAX_PORTS; a++) begin
-        for (int b = 0; b < MAX_PORTS; b++) begin
-          if ((3'(a) < cur_q.layers) && (3'(b) < s1_other_q.layers)) begin
-            if ((cur_q.cover_code[a] == s1_other_q.cover_code[b])
-                && (cur_q.cshift[a] == s1_other_q.cshift[b])) begin
-              codes_equal = 1'b1;
-            end
-            if (!shifts_orthogonal(
-                    effective_shift(
-                        cur_q.cover_code[a], cur_q.cshift[a][2:0]
-                    ),
-                    effective_shift(
-                        s1_other_q.cover_code[b], s1_other_q.cshift[b][2:0])
-                )) begin
-              codes_skew = 1'b1;
-            end
-          end
-        end
-      end
-
-      code = REJ_NONE;
-      if (other_valid && overlap) begin
-        if (!same_symbols) begin
-          code = REJ_SYM_RANGE;
-        end else if (res_meet && (!same_comb || !same_range)) begin
-          code = REJ_PORT_COLLIDE;
-        end else if (res_meet && codes_equal) begin
-          code = REJ_PORT_COLLIDE;
-        end else if (res_meet && codes_skew) begin
-          code = REJ_NOT_ORTHO;
-        end
-      end
-
-      // Layer load is taken at the user's own start and at every start of
-      // an accepted user inside its range
-      point = s1_self_q ? cur_q.prb_start : s1_other_q.prb_start;
-      s2_point_q <= s1_valid_q && (s1_self_q || (other_valid
-          && (s1_other_q.prb_start >= cur_q.prb_start)
-          && (END_W'(s1_other_q.prb_start) < cur_q.prb_end)));
-      for (int j = 0; j < MAX_USERS; j++) begin
-        s2_cover_q[j] <= accepted_q[j] && (job_q.users[j].prb_start <= point)
-            && (END_W'(point) < end_q[j]);
-      end
-
-      s2_valid_q <= s1_valid_q;
-      s2_user_q  <= s1_user_q;
-      s2_code_q  <= code;
-      s2_group_q <= other_valid && overlap && same_comb;
-    end
-  end
-
-  // Sum the layer load at the point, and keep the first pair failure
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_point_q <= 1'b0;
-      s3_load_q  <= '0;
-    end else begin
-      logic [LOAD_W-1:0] load;
-      load = LOAD_W'(cur_q.layers) + layer_sum(s2_cover_q);
-      s3_point_q <= s2_point_q;
-      s3_load_q  <= load;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_code_q <= REJ_NONE;
-      group_q     <= '0;
-      max_load_q  <= '0;
-    end else if (state_q == ST_USER_LOCAL) begin
-      pair_code_q <= REJ_NONE;
-      group_q     <= '0;
-      max_load_q  <= '0;
-    end else begin
-      if (s2_valid_q && (pair_code_q == REJ_NONE)) begin
-        pair_code_q <= s2_code_q;
-      end
-      if (s2_valid_q && s2_group_q) begin
-        group_q[s2_user_q] <= 1'b1;
-      end
-      if (s3_point_q && (s3_load_q > max_load_q)) begin
-        max_load_q <= s3_load_q;
-      end
-    end
-  end
+  tce_job_pair u_pair (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (state_q == ST_USER_LOCAL),
+      .issue    (issue),
+      .step     (user_t'(step_q)),
+      .step_last(step_last),
+      .cur      (cur_q),
+      .users    (job_q.users),
+      .ends     (end_q),
+      .accepted (accepted_q),
+      .pair_code(pair_code_q),
+      .group    (group_q),
+      .max_load (max_load_q)
+  );
 
   // Decide the user
   assign final_count = (SC_W + 1)'(pilot_num_raw_q >> comb_log2(cur_q.comb));

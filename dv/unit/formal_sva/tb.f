@@ -1,7 +1,12 @@
 rtl/tce_pkg.sv
 rtl/tce_ingress_pkg.sv
+rtl/tce_job_pkg.sv
 rtl/tce_ingress_jobq.sv
 rtl/tce_ingress_rec.sv
+rtl/tce_ingress_timer.sv
+rtl/tce_ingress_users.sv
+rtl/tce_ingress_rslots.sv
+rtl/tce_ingress_track.sv
 rtl/tce_ingress_events.sv
 rtl/tce_ingress.sv
 rtl/tce_fifo.sv
@@ -19,6 +24,8 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_job_regs.sv
 rtl/tce_job_check.sv
+rtl/tce_job_own.sv
+rtl/tce_job_pair.sv
 rtl/tce_job_pilot.sv
 rtl/tce_job_seg.sv
 rtl/tce_job.sv

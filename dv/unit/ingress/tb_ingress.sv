@@ -675,10 +675,10 @@ module tb_ingress_core
 
       // Ring slot bitmap against the model, before this edge
       for (int slot = 0; slot < RING; slot++) begin
-        if (dut.free_q[slot] != m_free[slot]) begin
+        if (dut.u_rslots.free_q[slot] != m_free[slot]) begin
           errors++;
           $display("ERROR [%0t] ring slot %0d free %0b, expected %0b", $time, slot,
-                   dut.free_q[slot], m_free[slot]);
+                   dut.u_rslots.free_q[slot], m_free[slot]);
         end
       end
 
@@ -961,10 +961,10 @@ module tb_ingress_core
 
   task automatic check_ring_empty(string phase);
     for (int slot = 0; slot < RING; slot++) begin
-      if (!dut.free_q[slot] || !m_free[slot]) begin
+      if (!dut.u_rslots.free_q[slot] || !m_free[slot]) begin
         errors++;
         $display("ERROR %s: ring slot %0d still held (dut %0b model %0b)", phase, slot,
-                 !dut.free_q[slot], !m_free[slot]);
+                 !dut.u_rslots.free_q[slot], !m_free[slot]);
       end
     end
   endtask

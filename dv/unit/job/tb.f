@@ -2,10 +2,13 @@
 --unroll-stmts 200
 rtl/tce_lint.vlt
 rtl/tce_pkg.sv
+rtl/tce_job_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_ram_1r1w.sv
 rtl/tce_job_regs.sv
 rtl/tce_job_check.sv
+rtl/tce_job_own.sv
+rtl/tce_job_pair.sv
 rtl/tce_job_seg.sv
 rtl/tce_job_pilot.sv
 rtl/tce_job.sv
