@@ -1069,6 +1069,22 @@ module tb_ingress_core
     compare_totals("after reset");
     check_ring_empty("after reset");
 
+    // A slot without a job leaves every busy bit low once its records are out
+    for (int index = 0; index < NUM_CTX; index++) ctx_cfg[index].loaded = 1'b0;
+    wait_until(SLOT_CYCLES + 40);
+    @(negedge clk);
+    slot_tick = 1'b1;
+    @(negedge clk);
+    slot_tick   = 1'b0;
+    tick_time   = now - 1;
+    slot_number = (slot_number + 1) % 256;
+    drain(3000);
+    $display("[%0t] busy %b in a slot without a job", $time, busy);
+    if (busy != '0) begin
+      errors++;
+      $display("ERROR busy %b in a slot without a job after the records drained", busy);
+    end
+
     // Every fault must have been seen
     foreach (status_seen[status])
     $display("  events %-12s %0d", status.name(), status_seen[status]);

@@ -1607,19 +1607,31 @@ module tb_job;
       if (c >= 0) fail("slot 128 ahead accepted");
     end
 
-    // Ring need turns the job causal
+    // Ring need and the descriptor's causal bit decide causal
     begin
-      m_job_s job;
-      job = plain_job();
-      job.pilot_mask = 14'b10_0000_0000_0001;
-      run_job(job, c);
-      if (c >= 0 && !ctx_cfg[c].causal) fail("pilots {0,13} with 12 waiting symbols not causal");
-      if (c >= 0) end_slot(c, 0);
-      job = plain_job();
-      job.pilot_mask = 14'b00_0100_0010_0100;
-      run_job(job, c);
-      if (c >= 0 && ctx_cfg[c].causal) fail("pilots {2,5,10} made causal");
-      if (c >= 0) end_slot(c, 0);
+      logic  [13:0] masks  [3] = '{14'b10_0000_0000_0001, 14'b00_0100_0010_0100, 14'b00_1000_0000_0100};
+      bit           causal [3] = '{1'b0, 1'b0, 1'b1};
+      m_job_s       job;
+      m_result_s    res;
+      for (int i = 0; i < 3; i++) begin
+        job = plain_job();
+        job.slot = (prev_slot + 1) % 256;
+        job.pilot_mask = masks[i];
+        job.causal = causal[i];
+        res = m_validate(job, prev_valid, prev_slot, builds[sel]);
+        $display("[%0d] causal check: pilot mask %b, causal bit %0d, expected causal %0d", cycle,
+                 masks[i], causal[i], res.causal);
+        run_job(job, c);
+        if (c < 0) begin
+          fail($sformatf("causal check job with pilot mask %b rejected", masks[i]));
+        end else begin
+          if (ctx_cfg[c].causal != res.causal) begin
+            fail($sformatf("pilot mask %b, causal bit %0d: causal %0d, expected %0d", masks[i],
+                           causal[i], ctx_cfg[c].causal, res.causal));
+          end
+          end_slot(c, 0);
+        end
+      end
     end
   endtask
 
