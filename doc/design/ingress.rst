@@ -9,10 +9,29 @@ late or lost, and writes the fault and count records of everything it drops.
 s_axis_iq_tready is high whenever rst_n is high, so the unit never stalls its
 input and every decision below is made at the rate of one beat a cycle.
 
-The unit is split into the top (tce_ingress, input stage, slot timer, symbol
-tracker and ring slots), the event table and emitter (tce_ingress_events),
-the record job queue (tce_ingress_jobq) and the record writer
-(tce_ingress_rec).
+The unit is split into these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - tce_ingress
+     - Connections, abort requests and busy bits
+   * - tce_ingress_timer
+     - Input stage, cycle count since the tick and symbol windows
+   * - tce_ingress_users
+     - Slot binding at the tick, active and late users, allocation test
+   * - tce_ingress_rslots
+     - Ring slot bitmap and allocation
+   * - tce_ingress_track
+     - Symbol tracker, PRB walk, ring writes, measurement beats, counters
+   * - tce_ingress_events
+     - Event table and emitter
+   * - tce_ingress_jobq
+     - Record job queue
+   * - tce_ingress_rec
+     - Record writer
 
 Terms
 -----

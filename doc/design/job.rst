@@ -8,7 +8,7 @@ fetches the pilot sequences of each loaded job, keeps the per-user abort and
 pilot-ready bits, builds the segment table of each context, flushes and
 releases contexts, and runs the soft reset.
 
-The unit is split into five modules.
+The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,11 @@ The unit is split into five modules.
    * - tce_job_regs
      - AXI4-Lite slave, registers, doorbell queue, interrupt
    * - tce_job_check
-     - Descriptor capture and validation, derived user fields
+     - Descriptor capture, validation sequence, derived user fields
+   * - tce_job_own
+     - Checks of a user's own fields and its pilot count
+   * - tce_job_pair
+     - Pair schedule against the users below, and the layer load
    * - tce_job_seg
      - Segment walk and the two segment table RAMs
    * - tce_job_pilot
