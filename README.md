@@ -131,10 +131,12 @@ Failing or missing checks:
   been timed, and neither has the whole block (`make synth` ran out of memory
   on the shared machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
-- Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
-  runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
-  survivor is listed with its reason in `dv/known_failures.txt`. None has a
-  new test or an equivalence proof yet, so none is waived.
+- Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 were killed by their
+  runs in the last full `make mutants` and 8 survived. M001 and M007 have
+  since gained tests in job_rules0 and ingress_default0, and each was killed
+  when applied to a copy of the tree and run alone; `make mutants` has not
+  been rerun. M006, M018, M020, M025, M027 and M028 still survive and are
+  listed with their reasons in `dv/known_failures.txt`. None is waived.
 - `make coverage` is not part of CI, because a full run takes over an hour
   on this machine. Its figures (94.2% of lines and 95.8% of branches in
   total) were merged from three runs on a tree that changed between them, so
