@@ -489,6 +489,10 @@ given.
      - an earlier job was accepted and (slot - its slot) mod 256 is not
        in 1 to 127
      - 4
+   * - 5
+     - F + 2 is above the build's ring symbols, where F is the lowest set
+       bit of the pilot mask (see Time interpolation)
+     - 6
    * - \-
      - a descriptor beat returned an error after the retries, or the
        descriptor ended early
@@ -619,10 +623,14 @@ Time interpolation
 ~~~~~~~~~~~~~~~~~~
 
 With F and P the lowest and highest set bits of the pilot mask and N its bit
-count, the job's ring need is (P - F + 1 - N) + 2 symbols. The job runs with
-causal time interpolation when the need exceeds the build's ring symbols
-(20 in the default and reduced builds, 8 in the layout build) or when the
-descriptor requests it. doc/design/eq.rst gives the time interpolation of
+count, the job's ring need is max(F, P - F + 1 - N) + 2 symbols: the F data
+symbols before the first pilot symbol, or the data symbols between the first
+and the last, wait in the ring together with a pilot symbol and the arriving
+symbol. The job runs with causal time interpolation when the need exceeds
+the build's ring symbols (20 in the default and reduced builds, 8 in the
+layout build) or when the descriptor requests it. Causal interpolation still
+holds the first pilot symbol for the symbols before it, so a job with
+F + 2 above the ring symbols cannot run and is rejected whole. doc/design/eq.rst gives the time interpolation of
 both kinds.
 
 Records
@@ -770,7 +778,8 @@ all ones and are cleared by reset.
      - RO
      - 0
      - 3:0 reason of the last whole-job rejection: 1 users, 2 carrier,
-       3 pilot mask, 4 slot order, 5 descriptor read error
+       3 pilot mask, 4 slot order, 5 descriptor read error, 6 first pilot
+       symbol too late for the ring
    * - 0x040
      - REC_BASE_LO
      - RW

@@ -105,6 +105,7 @@
 #define TCE_REJECT_PILOTS    3u
 #define TCE_REJECT_SLOT      4u
 #define TCE_REJECT_DESC_READ 5u
+#define TCE_REJECT_RING      6u
 
 /* REC_BASE, REC_SIZE and the record pointers */
 #define TCE_REC_BASE_LO_MASK 0xFFFFFFF0u

@@ -423,8 +423,8 @@ Verification
 ------------
 
 The testbench in dv/unit/job drives two copies of the unit with the same
-stimulus: one with the default parameters and one with PRB_LAYER_LIMIT 4,
-IRC_SUPPORT set and every estimator accepted. Each run checks one copy
+stimulus: one with the default parameters and one with IRC_SUPPORT set and
+every estimator accepted. Each run checks one copy
 against a model written from this page, with random ready signals on the
 descriptor, pilot, record and register ports, and random gaps in the
 descriptor beats.
@@ -447,8 +447,10 @@ descriptor beats.
        flushes of loaded contexts
    * - job_rules0, job_rules1
      - Every validation rule, with the expected code written by hand for
-       each build, a pilot store filled exactly, slot order across the wrap,
-       and the ring need
+       each build, four users sharing PRBs, a pilot store filled exactly,
+       slot order across the wrap, the ring need and the descriptor's
+       causal bit. REJECT code 6 needs a ring below 16 symbols, so the
+       default build of this testbench never reaches it.
    * - job_abort
      - Software user and slot aborts, repeated aborts, unit aborts, an abort
        landing in the release cycle, and a pilot fetch error
