@@ -1609,10 +1609,14 @@ module tb_job;
 
     // Ring need and the descriptor's causal bit decide causal
     begin
-      logic  [13:0] masks  [3] = '{14'b10_0000_0000_0001, 14'b00_0100_0010_0100, 14'b00_1000_0000_0100};
-      bit           causal [3] = '{1'b0, 1'b0, 1'b1};
-      m_job_s       job;
-      m_result_s    res;
+      logic [13:0] masks[3] = '{
+          14'b10_0000_0000_0001,
+          14'b00_0100_0010_0100,
+          14'b00_1000_0000_0100
+      };
+      bit causal[3] = '{1'b0, 1'b0, 1'b1};
+      m_job_s job;
+      m_result_s res;
       for (int i = 0; i < 3; i++) begin
         job = plain_job();
         job.slot = (prev_slot + 1) % 256;
@@ -1626,8 +1630,13 @@ module tb_job;
           fail($sformatf("causal check job with pilot mask %b rejected", masks[i]));
         end else begin
           if (ctx_cfg[c].causal != res.causal) begin
-            fail($sformatf("pilot mask %b, causal bit %0d: causal %0d, expected %0d", masks[i],
-                           causal[i], ctx_cfg[c].causal, res.causal));
+            fail($sformatf(
+                 "pilot mask %b, causal bit %0d: causal %0d, expected %0d",
+                 masks[i],
+                 causal[i],
+                 ctx_cfg[c].causal,
+                 res.causal
+                 ));
           end
           end_slot(c, 0);
         end
