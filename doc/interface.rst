@@ -281,7 +281,8 @@ The beats of a flushed slot that arrive after the flush are not stored.
 Inside an active user's allocation they are accounted by REC_COUNT_FLUSHED
 (data symbols) or as pilots (pilot symbols), and outside they are dropped.
 A flush of a slot whose symbols have all arrived changes only the REs that
-were stored and not yet equalized.
+were stored and not yet equalized. A flush of a context whose slot has not
+started yet leaves that slot without a job.
 
 Ring errors
 -----------
