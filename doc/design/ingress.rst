@@ -358,7 +358,8 @@ Pilot sequences are missing for one user in eight, per pilot symbol, and
 records are back-pressured in 30 % of cycles. After a flush the source stops
 for the rest of the slot in half of the cases. The ring slot bitmap is
 compared with the model in every cycle. The test fails on any mismatch,
-on a ring slot still held after the traffic has drained, and when an event
+on a ring slot still held after the traffic has drained, on a busy bit still
+high in a slot without a job once the records have drained, and when an event
 status (other than DUP, which has no event) or a record code of the unit was
 never produced.
 
