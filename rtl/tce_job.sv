@@ -2,12 +2,11 @@
 module tce_job
   import tce_pkg::*;
 #(
-    parameter tce_cfg_t          CFG             = tce_pkg::TCE_CFG,
-    parameter type               axil_req_t      = tce_pkg::axil_req_t,
-    parameter type               axil_rsp_t      = tce_pkg::axil_rsp_t,
-    parameter int unsigned       PRB_LAYER_LIMIT = 1,
-    parameter bit                IRC_SUPPORT     = 1'b0,
-    parameter logic        [7:0] EST_SUPPORT     = 8'b0000_0011
+    parameter tce_cfg_t       CFG         = tce_pkg::TCE_CFG,
+    parameter type            axil_req_t  = tce_pkg::axil_req_t,
+    parameter type            axil_rsp_t  = tce_pkg::axil_rsp_t,
+    parameter bit             IRC_SUPPORT = 1'b0,
+    parameter logic     [7:0] EST_SUPPORT = 8'b0000_0011
 ) (
     input  logic                                                          clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -200,10 +199,9 @@ module tce_job
 
   // Descriptor fetch and validation
   tce_job_check #(
-      .CFG            (CFG),
-      .PRB_LAYER_LIMIT(PRB_LAYER_LIMIT),
-      .IRC_SUPPORT    (IRC_SUPPORT),
-      .EST_SUPPORT    (EST_SUPPORT)
+      .CFG        (CFG),
+      .IRC_SUPPORT(IRC_SUPPORT),
+      .EST_SUPPORT(EST_SUPPORT)
   ) u_check (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -3,10 +3,9 @@ module tce_job_check
   import tce_pkg::*;
   import tce_job_pkg::*;
 #(
-    parameter tce_cfg_t          CFG             = tce_pkg::TCE_CFG,
-    parameter int unsigned       PRB_LAYER_LIMIT = 1,
-    parameter bit                IRC_SUPPORT     = 1'b0,
-    parameter logic        [7:0] EST_SUPPORT     = 8'b0000_0011
+    parameter tce_cfg_t       CFG         = tce_pkg::TCE_CFG,
+    parameter bit             IRC_SUPPORT = 1'b0,
+    parameter logic     [7:0] EST_SUPPORT = 8'b0000_0011
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -50,6 +49,7 @@ module tce_job_check
   localparam logic [3:0] REASON_PILOTS = 4'd3;
   localparam logic [3:0] REASON_SLOT = 4'd4;
   localparam logic [3:0] REASON_DESC = 4'd5;
+  localparam logic [3:0] REASON_RING = 4'd6;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -345,10 +345,17 @@ module tce_job_check
     end else if (state_q == ST_JOB_SCAN) begin
       logic [SLOT_W-1:0] slot_step;
       logic [       3:0] mask_bits;
+      sym_t              first;
       slot_step = job_q.slot - prev_slot_q;
       mask_bits = '0;
+      first = '0;
       for (int s = 0; s < SYMS_PER_SLOT; s++) begin
         mask_bits = mask_bits + 4'(job_q.pilot_mask[s]);
+      end
+      for (int s = SYMS_PER_SLOT - 1; s >= 0; s--) begin
+        if (job_q.pilot_mask[s]) begin
+          first = sym_t'(s);
+        end
       end
       if ((job_q.num_users == '0) || (32'(job_q.num_users) > CFG.max_users)) begin
         reason_q <= REASON_USERS;
@@ -358,6 +365,8 @@ module tce_job_check
         reason_q <= REASON_PILOTS;
       end else if (prev_valid_q && ((slot_step == '0) || slot_step[SLOT_W-1])) begin
         reason_q <= REASON_SLOT;
+      end else if ((32'(first) + 32'd2) > CFG.ring_symbols) begin
+        reason_q <= REASON_RING;
       end else begin
         reason_q <= '0;
       end
@@ -415,10 +424,8 @@ module tce_job_check
       final_code = local_code_q;
     end else if (pair_code_q != REJ_NONE) begin
       final_code = pair_code_q;
-    end else if (max_load_q > LOAD_W'(MAX_LAYERS)) begin
+    end else if (32'(max_load_q) > CFG.num_layers) begin
       final_code = REJ_LAYERS;
-    end else if (max_load_q > LOAD_W'(PRB_LAYER_LIMIT)) begin
-      final_code = REJ_UNSUPPORTED;
     end else if (final_store_over) begin
       final_code = REJ_PILOT_COUNT;
     end else begin
@@ -479,8 +486,10 @@ module tce_job_check
       if (state_q == ST_JOB_DECIDE) begin
         logic [4:0] between;
         logic [4:0] need;
+
+        // Data symbols wait for the first pilot, or between the first and last
         between = 5'(pilot_last_q) - 5'(pilot_first_q) + 5'd1 - 5'(pilot_bits_q);
-        need = between + 5'd2;
+        need = ((between > 5'(pilot_first_q)) ? between : 5'(pilot_first_q)) + 5'd2;
         job_q.causal <= job_q.causal || (32'(need) > CFG.ring_symbols);
       end
 

@@ -69,14 +69,12 @@ module tb_job;
   rec_event_t                                                    d_rec_event         [NUM_DUT];
   logic                                                          d_dma_quiesce       [NUM_DUT];
 
-  // Unit 0 is this release, unit 1 accepts every receiver, estimator and
-  // four layers a PRB
+  // Unit 0 is this release, unit 1 accepts every receiver and estimator
   for (genvar d = 0; d < NUM_DUT; d++) begin : g_dut
     tce_job #(
-        .CFG            (TCE_CFG),
-        .PRB_LAYER_LIMIT(d == 0 ? 1 : 4),
-        .IRC_SUPPORT    (d == 0 ? 1'b0 : 1'b1),
-        .EST_SUPPORT    (d == 0 ? 8'b0000_0011 : 8'b0001_1111)
+        .CFG        (TCE_CFG),
+        .IRC_SUPPORT(d == 0 ? 1'b0 : 1'b1),
+        .EST_SUPPORT(d == 0 ? 8'b0000_0011 : 8'b0001_1111)
     ) u_dut (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -457,7 +455,6 @@ module tb_job;
       builds[d].max_prb = TCE_CFG.max_prb;
       builds[d].num_layers = TCE_CFG.num_layers;
       builds[d].ring_symbols = TCE_CFG.ring_symbols;
-      builds[d].prb_layer_limit = (d == 0) ? 1 : 4;
       builds[d].irc_ok = (d == 1) && TCE_CFG.en_irc;
       builds[d].est_mask = (d == 0) ? 8'b0000_0011 : (TCE_CFG.en_lmmse ? 8'b0001_1111 : 8'b0000_1111);
     end
@@ -1333,7 +1330,7 @@ module tb_job;
     r.name = "two layers";
     r.job = plain_job();
     r.job.users[1].layers = 2;
-    r.code = '{M_UNSUPPORTED, M_NONE};
+    r.code = '{M_NONE, M_NONE};
     rules.push_back(r);
     r.name = "reversed symbols";
     r.job = plain_job();
@@ -1405,7 +1402,7 @@ module tb_job;
     r.job.users[1].layers = 2;
     r.job.users[1].cshift[1] = 0;
     r.job.users[1].cover_bits = 4'b0010;
-    r.code = '{M_UNSUPPORTED, M_NONE};
+    r.code = '{M_NONE, M_NONE};
     rules.push_back(r);
     r.name = "cover_bits equals shift 4";
     r.job = plain_job();
@@ -1450,13 +1447,22 @@ module tb_job;
     r.job = plain_job();
     r.job.users[1] = plain_user(0, 4);
     r.job.users[1].cshift[0] = 6;
-    r.code = '{M_UNSUPPORTED, M_NONE};
+    r.code = '{M_NONE, M_NONE};
     rules.push_back(r);
     r.name = "other offset, overlap";
     r.job = plain_job();
     r.job.users[1] = plain_user(1, 6);
     r.job.users[1].comb_offset = 1;
-    r.code = '{M_UNSUPPORTED, M_NONE};
+    r.code = '{M_UNSUPPORTED, M_UNSUPPORTED};
+    rules.push_back(r);
+    r.name = "other offset, same range";
+    r.job = plain_job();
+    r.job.users[1] = plain_user(0, 4);
+    r.job.users[1].comb_offset = 1;
+    r.job.users[1].layers = 3;
+    r.job.users[1].cshift[2] = 0;
+    r.job.users[1].cover_bits = 4'b0100;
+    r.code = '{M_NONE, M_NONE};
     rules.push_back(r);
     r.name = "comb 2 meets comb 4";
     r.job = plain_job();
@@ -1470,7 +1476,7 @@ module tb_job;
     r.job.users[1] = plain_user(0, 4);
     r.job.users[1].comb = 0;
     r.job.users[1].comb_offset = 1;
-    r.code = '{M_UNSUPPORTED, M_NONE};
+    r.code = '{M_NONE, M_NONE};
     rules.push_back(r);
 
     // Layer load and the pilot store
@@ -1479,19 +1485,37 @@ module tb_job;
     r.job.num_users = 3;
     r.job.users[0] = plain_user(0, 8);
     r.job.users[0].layers = 4;
-    r.job.users[1] = plain_user(4, 8);
+    r.job.users[1] = plain_user(0, 8);
     r.job.users[1].comb_offset = 1;
     r.job.users[2] = plain_user(20, 2);
-    r.code = '{M_NONE, M_LAYERS};
+    r.code = '{M_LAYERS, M_LAYERS};
     rules.push_back(r);
     r.name = "four layers on a PRB";
     r.job = plain_job();
     r.job.num_users = 2;
     r.job.users[0] = plain_user(0, 8);
     r.job.users[0].layers = 3;
-    r.job.users[1] = plain_user(7, 8);
+    r.job.users[1] = plain_user(0, 8);
     r.job.users[1].comb_offset = 1;
     r.code = '{M_NONE, M_NONE};
+    rules.push_back(r);
+    r.name = "four users on a PRB";
+    r.job = plain_job();
+    r.job.num_users = 5;
+    for (int u = 0; u < 4; u++) begin
+      r.job.users[u] = plain_user(3, 5);
+      r.job.users[u].comb = 0;
+      r.job.users[u].comb_offset = u / 2;
+      r.job.users[u].cshift[0] = 4 * (u % 2);
+    end
+    r.job.users[4] = r.job.users[0];
+    r.job.users[4].cshift[0] = 2;
+    r.user = 3;
+    r.code = '{M_NONE, M_NONE};
+    rules.push_back(r);
+    r.name = "fifth user on a PRB";
+    r.user = 4;
+    r.code = '{M_LAYERS, M_LAYERS};
     rules.push_back(r);
     r.name = "pilot store full";
     r.job = plain_job();
@@ -1505,33 +1529,31 @@ module tb_job;
       r.job.users[u].comb_offset = u / 2;
     end
     r.user = 2;
-    r.code = '{M_UNSUPPORTED, M_PILOT_COUNT};
+    r.code = '{M_PILOT_COUNT, M_PILOT_COUNT};
     rules.push_back(r);
 
-    // The pilot store filled to exactly PILOT_STORE_WORDS
+    // The pilot store filled to exactly PILOT_STORE_WORDS, four layers on every PRB
     r.name = "pilot store exactly full";
     r.job = plain_job();
     r.job.carrier_prb = 273;
-    r.job.num_users = 5;
+    r.job.num_users = 4;
     r.job.users[0] = plain_user(0, 273);
     r.job.users[0].comb = 0;
     r.job.users[1] = r.job.users[0];
     r.job.users[1].cshift[0] = 2;
-    r.job.users[2] = plain_user(0, 136);
-    r.job.users[2].comb = 0;
+    r.job.users[2] = plain_user(0, 273);
+    r.job.users[2].comb = 2;
     r.job.users[2].comb_offset = 1;
-    r.job.users[3] = plain_user(137, 3);
+    r.job.users[3] = plain_user(0, 273);
     r.job.users[3].comb = 2;
-    r.job.users[3].comb_offset = 1;
-    r.job.users[4] = plain_user(140, 1);
-    r.job.users[4].comb = 2;
-    r.job.users[4].comb_offset = 1;
+    r.job.users[3].comb_offset = 3;
     r.user = 3;
-    r.code = '{M_UNSUPPORTED, M_NONE};
+    r.code = '{M_NONE, M_NONE};
     rules.push_back(r);
-    r.name = "pilot store one word over";
-    r.user = 4;
-    r.code = '{M_UNSUPPORTED, M_PILOT_COUNT};
+    r.name = "pilot store over";
+    r.job.users[2].comb = 1;
+    r.user = 3;
+    r.code = '{M_PILOT_COUNT, M_PILOT_COUNT};
     rules.push_back(r);
 
     // Whole-job rules

@@ -63,7 +63,6 @@ typedef struct {
   int unsigned max_prb;
   int unsigned num_layers;
   int unsigned ring_symbols;
-  int unsigned prb_layer_limit;
   bit          irc_ok;
   bit [7:0]    est_mask;
 } m_build_s;
@@ -147,7 +146,8 @@ function automatic int unsigned m_pair_code(m_user_s x, m_user_s y);
   if (x.sym_first != y.sym_first || x.sym_last != y.sym_last) return M_SYM_RANGE;
   min_size = m_comb_size(x.comb) < m_comb_size(y.comb) ? m_comb_size(x.comb) : m_comb_size(y.comb);
   meet = (x.comb_offset % min_size) == (y.comb_offset % min_size);
-  if (!meet) return M_NONE;
+  if (!meet)
+    return (x.prb_start != y.prb_start || x.prb_count != y.prb_count) ? M_UNSUPPORTED : M_NONE;
   if (x.comb != y.comb || x.comb_offset != y.comb_offset) return M_PORT_COLLIDE;
   if (x.prb_start != y.prb_start || x.prb_count != y.prb_count) return M_PORT_COLLIDE;
   for (int a = 0; a < x.layers; a++)
@@ -200,8 +200,14 @@ function automatic m_result_s m_validate(m_job_s job, bit prev_valid, int unsign
 
   for (int s = 0; s < 14; s++) if (job.pilot_mask[s]) pos.push_back(s);
   first = pos[0];
-  last = pos[pos.size()-1];
-  need = (last - first + 1 - pos.size()) + 2;
+  last  = pos[pos.size()-1];
+  if (first + 2 > build.ring_symbols) begin
+    r.reason = 6;
+    return r;
+  end
+  need = (last - first + 1 - pos.size());
+  if (first > need) need = first;
+  need += 2;
   r.causal = job.causal || (need > build.ring_symbols);
 
   store = 0;
@@ -231,8 +237,7 @@ function automatic m_result_s m_validate(m_job_s job, bit prev_valid, int unsign
           load += job.users[k].layers;
         if (load > max_load) max_load = load;
       end
-      if (max_load > 4) code = M_LAYERS;
-      else if (max_load > build.prb_layer_limit) code = M_UNSUPPORTED;
+      if (max_load > build.num_layers) code = M_LAYERS;
       else if (store + m_pilot_count(x) > 4096) code = M_PILOT_COUNT;
     end
     r.code[u] = code;
