@@ -109,6 +109,8 @@ module tce_ingress
   rec_job_t                            job_out;
   logic                                events_job_valid;
   rec_job_t                            events_job;
+  logic        [EVENT_BANKS-1:0]       flush_valid;
+  rec_job_t    [EVENT_BANKS-1:0]       flush_job;
   logic        [    NUM_CTX-1:0]       events_busy;
   logic                                rec_busy;
 
@@ -146,6 +148,8 @@ module tce_ingress
   tce_ingress_users #(
       .CFG(CFG)
   ) u_users (
+      .clk         (clk),
+      .rst_n       (rst_n),
       .ctx_cfg     (ctx_cfg),
       .user_abort  (user_abort),
       .pilot_ready (pilot_ready),
@@ -265,6 +269,8 @@ module tce_ingress
       .job_free       (job_free),
       .job_valid      (events_job_valid),
       .job            (events_job),
+      .flush_valid    (flush_valid),
+      .flush_job      (flush_job),
       .sym_event_valid(sym_event_valid),
       .sym_event      (sym_event),
       .busy           (events_busy)
@@ -274,12 +280,12 @@ module tce_ingress
   tce_ingress_jobq #(
       .T    (rec_job_t),
       .DEPTH(JOB_DEPTH),
-      .PUSH (TRACK_PORTS + 1)
+      .PUSH (TRACK_PORTS + 1 + EVENT_BANKS)
   ) u_jobq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid({push_valid, events_job_valid}),
-      .push_data ({push_data, events_job}),
+      .push_valid({push_valid, flush_valid, events_job_valid}),
+      .push_data ({push_data, flush_job, events_job}),
       .free      (job_free),
       .lost      (job_lost),
       .out_valid (job_out_valid),

@@ -3,28 +3,30 @@ module tce_ingress_events
   import tce_pkg::*;
   import tce_ingress_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      open_valid,
-    input  slot_bind_t                open_bind,
-    input  logic                      start_valid,
-    input  logic                      start_bank,
-    input  sym_t                      start_sym,
-    input  logic                      result_a_valid,
-    input  sym_result_t               result_a,
-    input  logic                      result_b_valid,
-    input  sym_result_t               result_b,
-    input  logic        [NUM_CTX-1:0] ctx_flush,
-    output logic                      track_bank,
-    input  logic        [        5:0] job_free,
-    output logic                      job_valid,
-    output rec_job_t                  job,
-    output logic                      sym_event_valid,
-    output sym_event_t                sym_event,
-    output logic        [NUM_CTX-1:0] busy
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          open_valid,
+    input  slot_bind_t                    open_bind,
+    input  logic                          start_valid,
+    input  logic                          start_bank,
+    input  sym_t                          start_sym,
+    input  logic                          result_a_valid,
+    input  sym_result_t                   result_a,
+    input  logic                          result_b_valid,
+    input  sym_result_t                   result_b,
+    input  logic        [    NUM_CTX-1:0] ctx_flush,
+    output logic                          track_bank,
+    input  logic        [            5:0] job_free,
+    output logic                          job_valid,
+    output rec_job_t                      job,
+    output logic        [EVENT_BANKS-1:0] flush_valid,
+    output rec_job_t    [EVENT_BANKS-1:0] flush_job,
+    output logic                          sym_event_valid,
+    output sym_event_t                    sym_event,
+    output logic        [    NUM_CTX-1:0] busy
 );
 
-  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned NUM_BANKS = EVENT_BANKS;
   localparam int unsigned SYMS = SYMS_PER_SLOT;
   localparam int unsigned RES_W = 4;
   localparam int unsigned JOB_ROOM = 4;
@@ -200,6 +202,26 @@ module tce_ingress_events
           emit_sym_q <= emit_sym_q + 1'b1;
         end
       end
+    end
+  end
+
+  // Count the data symbols whose events have not left when their context is
+  // flushed, because they will leave FLUSHED and form no record of their own.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [SYMS-1:0] waiting;
+      waiting = '1;
+      if (emit_bank_q == 1'(bank)) begin
+        waiting = ~((SYMS'(1) << emit_sym_q) - SYMS'(1));
+      end
+      flush_job[bank] = '0;
+      flush_job[bank].kind = JOB_FLUSH;
+      flush_job[bank].ctx = bind_q[bank].ctx;
+      flush_job[bank].epoch = bind_q[bank].epoch;
+      flush_job[bank].slot = bind_q[bank].slot;
+      flush_job[bank].syms = waiting & ~bind_q[bank].pilot_mask;
+      flush_valid[bank] = bind_q[bank].has_job && !flushed_q[bank] && !done_q[bank] &&
+          ctx_flush[bind_q[bank].ctx] && (flush_job[bank].syms != '0);
     end
   end
 

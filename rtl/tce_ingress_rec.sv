@@ -26,6 +26,8 @@ module tce_ingress_rec
   localparam int unsigned GROUP_SHIFT = (NUM_ANT > GROUP_ANT) ? 1 : 0;
   localparam int unsigned LANE_SHIFT = (NUM_ANT < GROUP_ANT) ? $clog2(NUM_ANT) : 2;
   localparam int unsigned SCX_W = SC_W + 2;
+  localparam int unsigned FLUSH_W = SCX_W + 4;
+  localparam int unsigned SYMS = SYMS_PER_SLOT;
   localparam int unsigned HEAD_STEPS = 2;
 
   typedef enum logic [2:0] {
@@ -48,6 +50,9 @@ module tce_ingress_rec
   logic                       eligible_q;
   logic       [    SCX_W-1:0] lo_q;
   logic       [    SCX_W-1:0] hi_q;
+  logic       [          3:0] waiting_q;
+  sym_t                       first_sym_q;
+  logic       [  FLUSH_W-1:0] flushed_sc_q;
   logic                       head_valid;
   rec_event_t                 head_event;
   logic                       user_valid;
@@ -63,6 +68,10 @@ module tce_ingress_rec
   user_cfg_t                  ucfg_next;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       eligible_next;
+  logic                       owner_next;
+  logic       [     SYMS-1:0] range_next;
+  logic       [          3:0] waiting_next;
+  sym_t                       first_sym_next;
 
   // Fault records at the head of a job
   always_comb begin
@@ -113,17 +122,47 @@ module tce_ingress_rec
   assign ctx_live = ctx_cfg[job_q.ctx].valid && (ctx_cfg[job_q.ctx].epoch == job_q.epoch);
   assign user_loop = ctx_live && (((job_q.kind == JOB_SYMBOL) && lost_fault) ||
                                   ((job_q.kind == JOB_DUP) && job_q.is_pilot) ||
-                                  (job_q.kind == JOB_PILOT_LATE));
+                                  (job_q.kind == JOB_PILOT_LATE) || (job_q.kind == JOB_FLUSH));
 
   // Select the next user
   assign ucfg_next = ctx_cfg[job_q.ctx].users[user_q];
 
+  // Count records go to the lowest user of the users that share its PRBs,
+  // whether or not it is aborted.
+  always_comb begin
+    owner_next = ucfg_next.valid;
+    for (int index = 0; index < MAX_USERS; index++) begin
+      if ((user_t'(index) < user_q) && ctx_cfg[job_q.ctx].users[index].valid &&
+          (ctx_cfg[job_q.ctx].users[index].prb_start == ucfg_next.prb_start)) begin
+        owner_next = 1'b0;
+      end
+    end
+  end
+
+  // Count the waiting data symbols in the user's range
+  always_comb begin
+    range_next = ((SYMS'(2) << ucfg_next.sym_last) - (SYMS'(1) << ucfg_next.sym_first)) & job_q.syms;
+    waiting_next = '0;
+    first_sym_next = '0;
+    for (int sym = SYMS - 1; sym >= 0; sym--) begin
+      waiting_next = waiting_next + 4'(range_next[sym]);
+      if (range_next[sym]) begin
+        first_sym_next = sym_t'(sym);
+      end
+    end
+  end
+
   always_comb begin
     if (job_q.kind == JOB_PILOT_LATE) begin
       eligible_next = job_q.users[user_q];
-    end else begin
+    end else if (job_q.kind == JOB_FLUSH) begin
+      eligible_next = owner_next && (waiting_next != '0);
+    end else if (job_q.is_pilot) begin
       eligible_next = ucfg_next.valid && (ucfg_next.sym_first <= job_q.sym) &&
           (job_q.sym <= ucfg_next.sym_last) && !user_abort[job_q.ctx][user_q];
+    end else begin
+      eligible_next = owner_next && (ucfg_next.sym_first <= job_q.sym) &&
+          (job_q.sym <= ucfg_next.sym_last);
     end
   end
 
@@ -151,6 +190,11 @@ module tce_ingress_rec
     if (job_q.kind == JOB_PILOT_LATE) begin
       user_valid = eligible_q;
       user_event.code = REC_PILOT_LATE;
+    end else if (job_q.kind == JOB_FLUSH) begin
+      user_valid = eligible_q;
+      user_event.code = REC_COUNT_FLUSHED;
+      user_event.sym = first_sym_q;
+      user_event.count = 32'(flushed_sc_q) << ANT_SHIFT;
     end else if (job_q.is_pilot) begin
       user_valid = eligible_q;
       user_event.code = REC_PILOT_LOST;
@@ -183,6 +227,9 @@ module tce_ingress_rec
       eligible_q   <= 1'b0;
       lo_q         <= '0;
       hi_q         <= '0;
+      waiting_q    <= '0;
+      first_sym_q  <= '0;
+      flushed_sc_q <= '0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -207,11 +254,14 @@ module tce_ingress_rec
           prb_start_q <= ucfg_next.prb_start;
           prb_count_q <= ucfg_next.prb_count;
           eligible_q <= eligible_next;
+          waiting_q <= waiting_next;
+          first_sym_q <= first_sym_next;
           state_q    <= ST_CALC;
         end
         ST_CALC: begin
           lo_q <= SCX_W'(prb_start_q) * SCX_W'(SC_PER_PRB);
           hi_q <= SCX_W'(prb_start_q) * SCX_W'(SC_PER_PRB) + SCX_W'(prb_count_q) * SCX_W'(SC_PER_PRB);
+          flushed_sc_q <= FLUSH_W'(waiting_q) * FLUSH_W'(prb_count_q) * FLUSH_W'(SC_PER_PRB);
           state_q <= ST_EMIT;
         end
         ST_EMIT: begin

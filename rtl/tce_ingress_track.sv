@@ -91,13 +91,13 @@ module tce_ingress_track
   prb_t                       prb_q;
   logic       [          3:0] sc_in_prb_q;
   logic       [         15:0] count_q;
-  logic                       late_q;
+  logic                       walk_q;
   logic       [MAX_USERS-1:0] active_q;
 
 
   // Tracker decisions
   logic                       drop_beat;
-  logic                       late_beat;
+  logic                       walk_beat;
   logic                       ring_full_next;
 
   // Next state of the tracker
@@ -110,7 +110,7 @@ module tce_ingress_track
   pidx_t                      open_pidx_d;
   beats_t                     index_d;
   logic       [         15:0] count_d;
-  logic                       late_d;
+  logic                       walk_d;
   slot_bind_t                 bind_d;
   logic                       flushed_d;
   sym_t                       next_sym_d;
@@ -159,7 +159,7 @@ module tce_ingress_track
     open_pidx_d    = open_pidx_q;
     index_d        = index_q;
     count_d        = count_q;
-    late_d         = late_q;
+    walk_d         = walk_q;
     bind_d         = bind_q;
     flushed_d      = flushed_q;
     next_sym_d     = next_sym_q;
@@ -179,7 +179,7 @@ module tce_ingress_track
     beat_start     = 1'b0;
     store_index    = '0;
     walk_odd       = 1'b0;
-    late_beat      = 1'b0;
+    walk_beat      = 1'b0;
     alloc_hot      = '0;
     self_free      = '0;
     ring_full_next = 1'b0;
@@ -204,6 +204,7 @@ module tce_ingress_track
             beats: '0
         };
         storing_d = 1'b0;
+        walk_d = 1'b1;
       end
     end
 
@@ -231,7 +232,7 @@ module tce_ingress_track
       end
       storing_d     = 1'b0;
       counting_d    = 1'b0;
-      late_d        = 1'b0;
+      walk_d        = 1'b0;
       open_valid    = 1'b1;
       bind_d        = new_bind;
       flushed_d     = 1'b0;
@@ -288,7 +289,7 @@ module tce_ingress_track
         open_pidx_d  = start_pidx;
         index_d      = '0;
         count_d      = '0;
-        late_d       = 1'b0;
+        walk_d       = 1'b0;
         wrong        = (beat_user.slot != timer_slot_d) || (beat_user.sym > sym_t'(LAST_SYM));
         if (wrong) begin
           push_valid[PORT_START] = 1'b1;
@@ -320,6 +321,7 @@ module tce_ingress_track
                 beats: '0
             };
             counting_d = !bind_d.has_job;
+            walk_d = bind_d.has_job;
           end else if (!alloc_found) begin
             result_b_valid = 1'b1;
             result_b = '{
@@ -331,6 +333,7 @@ module tce_ingress_track
                 beats: '0
             };
             ring_full_next = 1'b1;
+            walk_d = 1'b1;
           end else begin
             storing_d = 1'b1;
             open_rslot_d = alloc_index;
@@ -363,6 +366,7 @@ module tce_ingress_track
               beats: index_d
           };
           storing_d = 1'b0;
+          walk_d = 1'b1;
         end else if (late) begin
           result_b_valid = 1'b1;
           result_b = '{
@@ -375,7 +379,7 @@ module tce_ingress_track
           };
           self_free[RING_W'(open_rslot_d)] = 1'b1;
           storing_d = 1'b0;
-          late_d = 1'b1;
+          walk_d = 1'b1;
         end else begin
           store_beat = 1'b1;
           store_index = index_d;
@@ -406,9 +410,9 @@ module tce_ingress_track
         end
       end
 
-      // Keep walking the PRBs of a late symbol up to the expected count
-      if (late_d && (index_d != expected_d)) begin
-        late_beat = 1'b1;
+      // Walk the PRBs of a symbol that is not stored, up to the expected count
+      if (walk_d && (index_d != expected_d)) begin
+        walk_beat = 1'b1;
         walk_odd  = index_d[0];
         index_d   = index_d + 1'b1;
       end else begin
@@ -455,7 +459,7 @@ module tce_ingress_track
       prb_q         <= '0;
       sc_in_prb_q   <= '0;
       count_q       <= '0;
-      late_q        <= 1'b0;
+      walk_q        <= 1'b0;
       active_q      <= '0;
       bind_q        <= '0;
       bind_q.slot   <= '1;
@@ -476,7 +480,7 @@ module tce_ingress_track
       open_pidx_q   <= open_pidx_d;
       index_q       <= index_d;
       count_q       <= count_d;
-      late_q        <= late_d;
+      walk_q        <= walk_d;
       bind_q        <= bind_d;
       flushed_q     <= flushed_d;
       next_sym_q    <= next_sym_d;
@@ -491,7 +495,7 @@ module tce_ingress_track
         if (beat_start) begin
           active_q <= sym_users;
         end
-        if ((store_beat || late_beat) && ((GROUPS == 1) || walk_odd)) begin
+        if ((store_beat || walk_beat) && ((GROUPS == 1) || walk_odd)) begin
           if (pos_sc_in_prb == 4'(SC_PER_PRB - 1)) begin
             sc_in_prb_q <= '0;
             prb_q       <= pos_prb + 1'b1;
@@ -528,7 +532,7 @@ module tce_ingress_track
       meas_beat.last <= (index_d == expected_d);
       meas_beat.sample <= beat_data;
       idle_inc <= (store_beat && !in_alloc) ? 3'(LANES_USED) : 3'd0;
-      drop_inc <= (beat_valid && drop_beat && !(late_beat && in_alloc)) ? 3'(LANES_USED) : 3'd0;
+      drop_inc <= (beat_valid && drop_beat && !(walk_beat && in_alloc)) ? 3'(LANES_USED) : 3'd0;
       ring_full <= ring_full_next;
     end
   end

@@ -5,6 +5,8 @@ module tce_ingress_users
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
     // Only the binding, timer and user fields of a context are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_cfg_t   [  NUM_CTX-1:0]                                    ctx_cfg,
@@ -32,8 +34,10 @@ module tce_ingress_users
   localparam int unsigned SYMS = SYMS_PER_SLOT;
   localparam int unsigned GROUPS = (CFG.num_antennas > GROUP_ANT) ? 2 : 1;
 
-  ctx_t            now_ctx;
-  logic [SYMS-1:0] now_mask;
+  ctx_t                        now_ctx;
+  logic        [     SYMS-1:0] now_mask;
+  user_range_t [MAX_USERS-1:0] ranges_q;
+  user_range_t [MAX_USERS-1:0] now_ranges;
 
   // Bind the next slot at the tick
   always_comb begin
@@ -79,12 +83,41 @@ module tce_ingress_users
     end
   end
 
+  // Copy the user ranges at the tick, so that a flushed context can be
+  // released and loaded again while its slot is still arriving.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ranges_q <= '0;
+    end else if (tick) begin
+      for (int index = 0; index < MAX_USERS; index++) begin
+        ranges_q[index].valid     <= new_bind.has_job && ctx_cfg[new_bind.ctx].users[index].valid;
+        ranges_q[index].prb_start <= ctx_cfg[new_bind.ctx].users[index].prb_start;
+        ranges_q[index].prb_count <= ctx_cfg[new_bind.ctx].users[index].prb_count;
+        ranges_q[index].sym_first <= ctx_cfg[new_bind.ctx].users[index].sym_first;
+        ranges_q[index].sym_last  <= ctx_cfg[new_bind.ctx].users[index].sym_last;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < MAX_USERS; index++) begin
+      if (tick) begin
+        now_ranges[index].valid     = new_bind.has_job && ctx_cfg[new_bind.ctx].users[index].valid;
+        now_ranges[index].prb_start = ctx_cfg[new_bind.ctx].users[index].prb_start;
+        now_ranges[index].prb_count = ctx_cfg[new_bind.ctx].users[index].prb_count;
+        now_ranges[index].sym_first = ctx_cfg[new_bind.ctx].users[index].sym_first;
+        now_ranges[index].sym_last  = ctx_cfg[new_bind.ctx].users[index].sym_last;
+      end else begin
+        now_ranges[index] = ranges_q[index];
+      end
+    end
+  end
+
   // Users active in the symbol that starts
   always_comb begin
     for (int index = 0; index < MAX_USERS; index++) begin
-      sym_users[index] = ctx_cfg[now_ctx].users[index].valid &&
-          (ctx_cfg[now_ctx].users[index].sym_first <= start_sym) &&
-          (start_sym <= ctx_cfg[now_ctx].users[index].sym_last);
+      sym_users[index] = now_ranges[index].valid && (now_ranges[index].sym_first <= start_sym) &&
+          (start_sym <= now_ranges[index].sym_last);
     end
   end
 
@@ -92,9 +125,8 @@ module tce_ingress_users
   always_comb begin
     in_alloc = 1'b0;
     for (int index = 0; index < MAX_USERS; index++) begin
-      if (active_users[index] && (prb >= ctx_cfg[now_ctx].users[index].prb_start) &&
-          ((prb - ctx_cfg[now_ctx].users[index].prb_start) <
-           ctx_cfg[now_ctx].users[index].prb_count)) begin
+      if (active_users[index] && (prb >= now_ranges[index].prb_start) &&
+          ((prb - now_ranges[index].prb_start) < now_ranges[index].prb_count)) begin
         in_alloc = 1'b1;
       end
     end

@@ -354,8 +354,9 @@ drop_inc and ring_full. The testbench runs the default and the layout build
    * - reset
      - reset in mid-slot and a beat with TLAST in the first cycle after reset
 
-Pilot sequences are missing for one user in eight, per pilot symbol, and
-records are back-pressured in 30 % of cycles. After a flush the source stops
+Pilot sequences are missing for one user in eight, per pilot symbol, a user
+shares the PRBs of the user before it in one case of four, and records are
+back-pressured in 30 % of cycles. After a flush the source stops
 for the rest of the slot in half of the cases. The ring slot bitmap is
 compared with the model in every cycle. The test fails on any mismatch,
 on a ring slot still held after the traffic has drained, on a busy bit still
@@ -368,8 +369,8 @@ Known limits
 
 * A symbol still open at a tick ends LATE, even inside its window, because
   the slot field check is made against the new timer slot.
-* When the record job queue is full, jobs from the symbol tracker are lost
-  and nothing counts them. The queue only fills when slot or symbol fields
+* When the record job queue is full, jobs from the symbol tracker or from a
+  flush are lost and nothing counts them. The queue only fills when slot or symbol fields
   change on nearly every beat.
 * busy is held for both contexts while any record job is pending.
 * A symbol that a tick closes as LATE is not walked after the tick, so its

@@ -125,7 +125,8 @@ module tb_ingress_core
   int                 m_open_slot;
   int                 m_open_sym;
   bit                 m_storing;
-  bit                 m_late;
+  bit                 m_walk;
+  user_cfg_t          m_users     [MAX_USERS];
   bit                 m_counting;
   int                 m_rslot;
   bit                 m_pilot;
@@ -133,9 +134,9 @@ module tb_ingress_core
   int                 m_index;
   int                 m_count;
   int                 m_emit_ptr;
-  bit                 m_free      [   RING];
-  int                 m_owner     [   RING];
-  bit                 m_valid_prev[NUM_CTX];
+  bit                 m_free      [     RING];
+  int                 m_owner     [     RING];
+  bit                 m_valid_prev[  NUM_CTX];
 
   // Inputs held for one cycle, as the input stage does
   bit                 d_beat;
@@ -147,9 +148,9 @@ module tb_ingress_core
   int                 d_tvalue;
 
   // Expected streams
-  ring_wr_t           exp_wr      [      $];
-  meas_beat_t         exp_meas    [      $];
-  sym_event_t         exp_ev      [      $];
+  ring_wr_t           exp_wr      [        $];
+  meas_beat_t         exp_meas    [        $];
+  sym_event_t         exp_ev      [        $];
   int                 exp_rec     [string];
   int                 got_rec     [string];
   int                 exp_abort   [string];
@@ -191,6 +192,36 @@ module tb_ingress_core
     string key = $sformatf("ctx%0d users%04h %s", ctx, users, code.name());
     if (exp_abort.exists(key)) exp_abort[key]++;
     else exp_abort[key] = 1;
+  endfunction
+
+  // Count records go to the lowest of the users that share a PRB, aborted or not
+  function automatic bit counted(int ctx, int user, int sym);
+    user_cfg_t entry = ctx_cfg[ctx].users[user];
+    if (!entry.valid || int'(entry.sym_first) > sym || sym > int'(entry.sym_last)) return 0;
+    for (int other = 0; other < user; other++) begin
+      if (ctx_cfg[ctx].users[other].valid && ctx_cfg[ctx].users[other].prb_start == entry.prb_start)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Flushed count records of the data symbols whose events have not left
+  function automatic void flush_records(int ctx, int slot, logic [13:0] waiting);
+    for (int user = 0; user < MAX_USERS; user++) begin
+      user_cfg_t entry = ctx_cfg[ctx].users[user];
+      int symbols = 0;
+      int first = -1;
+      if (!counted(ctx, user, entry.sym_first)) continue;
+      for (int sym = int'(entry.sym_first); sym <= int'(entry.sym_last); sym++) begin
+        if (!waiting[sym]) continue;
+        symbols++;
+        if (first < 0) first = sym;
+      end
+      if (symbols != 0) begin
+        add_rec(REC_COUNT_FLUSHED, ctx, slot, 0, user, first,
+                symbols * 12 * int'(entry.prb_count) * NUM_ANT);
+      end
+    end
   endfunction
 
   function automatic bit eligible(int ctx, int user, int sym);
@@ -238,7 +269,7 @@ module tb_ingress_core
       int hi;
       int kept;
       int lost;
-      if (!eligible(ctx, user, sym)) continue;
+      if (pilot ? !eligible(ctx, user, sym) : !counted(ctx, user, sym)) continue;
       if (pilot) begin
         add_rec(REC_PILOT_LOST, ctx, slot, 0, user, sym, 1);
         lost_mask[user] = 1;
@@ -310,7 +341,7 @@ module tb_ingress_core
     m_told = 0;
     m_open = 0;
     m_storing = 0;
-    m_late = 0;
+    m_walk = 0;
     m_counting = 0;
     m_emit_ptr = 0;
     foreach (m_known[sym]) m_known[sym] = 0;
@@ -346,7 +377,7 @@ module tb_ingress_core
 
   function automatic bit prb_in_alloc(int prb, int sym);
     for (int user = 0; user < MAX_USERS; user++) begin
-      user_cfg_t entry = ctx_cfg[m_bind.ctx].users[user];
+      user_cfg_t entry = m_users[user];
       if (entry.valid && int'(entry.sym_first) <= sym && sym <= int'(entry.sym_last) &&
           prb >= int'(entry.prb_start) &&
           prb < int'(entry.prb_start) + int'(entry.prb_count))
@@ -367,9 +398,13 @@ module tb_ingress_core
     // Flush of the bound context
     flush_hit = m_bind.has_job && !m_flushed && ctx_flush[m_bind.ctx];
     if (flush_hit) begin
+      logic [13:0] waiting = 0;
+      for (int sym = m_emit_ptr; sym < 14; sym++) waiting[sym] = !m_bind.mask[sym];
+      flush_records(m_bind.ctx, m_bind.slot, waiting);
       m_flushed = 1;
       if (m_open && m_storing) begin
         m_storing = 0;
+        m_walk = 1;
         result(m_open_sym, SYM_FLUSHED, m_rslot, 0, 0);
       end
     end
@@ -385,10 +420,11 @@ module tb_ingress_core
         job_records("nojob", m_bind.ctx, m_bind.slot, m_open_sym, SYM_OK, 0, m_count, !m_told, 0);
       end
       m_storing  = 0;
-      m_late     = 0;
+      m_walk     = 0;
       m_counting = 0;
       emit_upto(14);
       m_bind = '{has_job: 0, ctx: 0, epoch: 0, slot: new_slot, mask: 0, expected: 0};
+      foreach (m_users[user]) m_users[user] = '0;
       for (int ctx = NUM_CTX - 1; ctx >= 0; ctx--) begin
         if (ctx_cfg[ctx].valid && ctx_cfg[ctx].loaded && !ctx_cfg[ctx].slot_ended &&
             int'(ctx_cfg[ctx].slot) == new_slot) begin
@@ -400,6 +436,7 @@ module tb_ingress_core
               mask: ctx_cfg[ctx].pilot_mask,
               expected: 12 * G * ctx_cfg[ctx].carrier_prb
           };
+          foreach (m_users[user]) m_users[user] = ctx_cfg[ctx].users[user];
         end
       end
       m_flushed = 0;
@@ -435,7 +472,7 @@ module tb_ingress_core
         m_open_sym = sym;
         m_index = 0;
         m_count = 0;
-        m_late = 0;
+        m_walk = 0;
         m_pilot = (sym < 14) ? m_bind.mask[sym] : 0;
         m_pidx = $countones(m_bind.mask & ((14'(1) << sym) - 14'(1)));
         if (int'(d_user.slot) != m_timer || sym > 13) begin
@@ -449,9 +486,11 @@ module tb_ingress_core
           if (!live) begin
             result(sym, m_bind.has_job ? SYM_FLUSHED : SYM_NO_JOB, 0, 0, 0);
             m_counting = !m_bind.has_job;
+            m_walk = m_bind.has_job;
           end else if (lowest_free() < 0) begin
             result(sym, SYM_FLUSHED, 0, 0, 0);
             exp_full++;
+            m_walk = 1;
           end else begin
             int free_count = 0;
             foreach (m_free[slot]) free_count += m_free[slot];
@@ -480,10 +519,11 @@ module tb_ingress_core
         bit late = beat_time > (m_open_sym + 1) * PERIOD + MARGIN;
         if (misplaced) begin
           m_storing = 0;
+          m_walk = 1;
           result(m_open_sym, SYM_SHORT, m_rslot, 1, m_index);
         end else if (late) begin
           m_storing = 0;
-          m_late = 1;
+          m_walk = 1;
           self_free[m_rslot] = 1;
           result(m_open_sym, SYM_LATE, m_rslot, 0, 0);
         end else begin
@@ -519,8 +559,8 @@ module tb_ingress_core
         end
       end
 
-      // A late beat inside an active allocation goes to the count record
-      if (m_late && m_index != m_bind.expected) begin
+      // A walked beat inside an active allocation goes to a count record or is a pilot
+      if (m_walk && m_index != m_bind.expected) begin
         lost = prb_in_alloc(m_index / G / 12, m_open_sym);
         m_index++;
       end
@@ -577,7 +617,8 @@ module tb_ingress_core
       REC_PILOT_LOST,
       REC_NO_JOB,
       REC_COUNT_NO_JOB,
-      REC_COUNT_SYMBOL
+      REC_COUNT_SYMBOL,
+      REC_COUNT_FLUSHED
   };
   int code_seen[rec_code_e];
 
@@ -716,6 +757,11 @@ module tb_ingress_core
     for (int user = 0; user < users && prb < carrier; user++) begin
       int count = 1 + $urandom_range(carrier - prb - 1 < 2 ? carrier - prb - 1 : 2);
       int first = $urandom_range(6);
+      // Share the previous user's PRBs now and then
+      if (user > 0 && $urandom_range(3) == 0) begin
+        cfg.users[user] = cfg.users[user-1];
+        continue;
+      end
       cfg.users[user].valid = 1;
       cfg.users[user].prb_start = prb;
       cfg.users[user].prb_count = count;
@@ -823,6 +869,10 @@ module tb_ingress_core
     int field_slot = slot;
     int rate = beat_rate;
     if (mode == MODE_MISSING) return;
+    // Keep a misplaced group clear of the flush, whose order against the
+    // symbol's event is not modeled
+    if (flush_ctx >= 0 && fault_at >= beats / 2 - 4 && fault_at <= beats / 2)
+      fault_at = beats / 2 + 2;
     if (mode == MODE_LATE) wait_until((sym + 1) * PERIOD + MARGIN - beats / 2);
     else wait_until(sym * PERIOD + 4 + $urandom_range(16));
     if (mode == MODE_LONG) total = beats + 1 + $urandom_range(5);
