@@ -30,7 +30,7 @@ VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
 .PHONY: mse-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
-	mutants mutants-ci mutants-draw formal coverage
+	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
 	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count> | synth | pnr"
@@ -90,6 +90,10 @@ mutants-ci:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw $(N)
+
+# Equivalence proofs of surviving mutants
+mutants-equiv:
+	$(PYTHON) scripts/mutants.py equiv
 
 # Each formal task is <sby file>:<task>, run one after the other. A task that
 # fails, errs or times out fails the target.

@@ -5,6 +5,7 @@ draw N  picks N new lines across the unit files, half control and half
         datapath, with shuf on a seeded byte stream, and appends rows.
 run     applies each row of a unit listed in dv/mutants/units.txt to a copy
         of the tree and runs the row's test there.
+equiv   proves each row with an eqy file formal/mutant_<id>.eqy equivalent.
 """
 
 import argparse
@@ -333,10 +334,45 @@ def run(reuse=False):
     return 1 if failed else 0
 
 
+def equiv():
+    """Prove each mutant that has an eqy file in formal/ equivalent to the design."""
+    rows = {row[0]: row for row in read_table()}
+    failed = 0
+    for config in sorted(pathlib.Path("formal").glob("mutant_*.eqy")):
+        identifier = config.stem.split("_", 1)[1].upper()
+        row = rows[identifier]
+        work = pathlib.Path("build/equiv") / identifier
+        if work.exists():
+            shutil.rmtree(work)
+        (work / "mutant").mkdir(parents=True)
+        for source in list(pathlib.Path("rtl").glob("*.sv")) + list(pathlib.Path("formal").glob("*.sv")):
+            shutil.copy2(source, work / source.name)
+        shutil.copy2(config, work / config.name)
+        tree = work / "tree"
+        (tree / pathlib.Path(row[1]).parent).mkdir(parents=True)
+        shutil.copy2(row[1], tree / row[1])
+        reason = apply_row(row, tree)
+        if reason:
+            print(f"FAIL {identifier}: {reason}")
+            failed += 1
+            continue
+        shutil.copy2(tree / row[1], work / "mutant" / pathlib.Path(row[1]).name)
+        print(f"eqy {identifier}: {row[1]}:{row[2]} against {config}", flush=True)
+        result = subprocess.run(["eqy", "-f", config.name, "-j", "2"], cwd=work,
+                                capture_output=True, text=True)
+        (work / "eqy.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+            print(f"PASS {identifier} proved equivalent")
+        else:
+            print(f"FAIL {identifier} not proved (see {work / 'eqy.log'})")
+            failed += 1
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("mode", choices=["draw", "run"])
+    parser.add_argument("mode", choices=["draw", "run", "equiv"])
     parser.add_argument("count", nargs="?", type=int, default=0)
     parser.add_argument("--reuse-baseline", action="store_true",
                         help="take passing baseline runs from build/results.tsv of make test")
@@ -346,6 +382,8 @@ def main():
             parser.error("draw needs a positive count")
         draw(args.count)
         return 0
+    if args.mode == "equiv":
+        return equiv()
     return run(args.reuse_baseline)
 
 
