@@ -106,9 +106,9 @@ Features of the requirements that are not built yet:
 - The DFT engine (tce_dft), DFT smoothing and port separation in the delay
   domain (tce_fsmooth), multi-pilot averaging, the LMMSE banks and adaptive
   estimator selection. Every user is estimated by linear interpolation.
-- The IRC covariance, the Cholesky MMSE-IRC solver, and more than one layer
-  on a PRB. Validation rejects a user that would put a second layer on a PRB,
-  so the four-layer full load of target 1 cannot be run yet.
+- The IRC covariance and the Cholesky MMSE-IRC solver. Validation accepts up
+  to four layers on a PRB (doc/interface.rst, Validation), but no top-level
+  run on main has more than one layer on a PRB yet.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
   Doppler reports.
 - Targets 2 (estimate MSE within 0.25 dB of the double-precision model over
@@ -121,15 +121,19 @@ Failing or missing checks:
   The design interpolates the LS estimates with the timing ramp still on them
   and removes the ramp only from the segment mean. The fix is to remove the
   ramp before interpolation.
-- Samples that a flush removes are not counted in a REC_COUNT_FLUSHED record,
-  so the sample accounting does not close for a flushed slot: `abort_slot`,
-  `deadline`, `ring_full`, `soft_reset` and `reduced_soft_reset` fail on that
-  check alone.
+- tce_ingress counts the data symbols of a flushed slot whose events had not
+  left in REC_COUNT_FLUSHED, but tce_eq does not yet count the stored data
+  symbols that it had not finished, so the sample accounting does not close
+  for a flushed slot: `abort_slot`, `deadline`, `ring_full`, `soft_reset`
+  and `reduced_soft_reset` fail on that check.
 - `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
   estimates and stalls the rest of its slot until a ring-full flush.
-- `layout_late_pilots` fails: the ring need of validation leaves out the data
-  symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
-  8-symbol ring of the layout build.
+  tce_ls starts the estimation pass of a pilot symbol only for status OK,
+  not LONG.
+- `layout_late_pilots` fails: validation now counts the data symbols before
+  the first pilot in the ring need and rejects a job whose first pilot
+  symbol comes too late for the ring (REJECT 6, doc/interface.rst), which
+  the top-level model does not follow yet.
 - `ecc_pilot_mirror` fails because the pilot mirror of tce_ring is not built
   yet, so a two-bit error in the main copy of a pilot RE aborts the user.
 - Fault record latency is measured from the design's own detection stamp, so
