@@ -3,6 +3,10 @@ rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_job_pkg.sv
 rtl/tce_ls_pkg.sv
+rtl/tce_dft_pkg.sv
+rtl/tce_dft_rom_pkg.sv
+rtl/tce_fsmooth_table_pkg.sv
+rtl/tce_fsmooth_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
 rtl/tce_ram_sp_macro.sv
@@ -49,6 +53,7 @@ rtl/tce_ls_store.sv
 rtl/tce_ls_users.sv
 rtl/tce_ras_queue.sv
 rtl/tce_ring_addr.sv
+rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv
@@ -67,4 +72,14 @@ rtl/tce_finterp.sv
 rtl/tce_stats.sv
 rtl/tce_solve.sv
 rtl/tce_eq.sv
+rtl/tce_dft_twiddle.sv
+rtl/tce_dft_butterfly.sv
+rtl/tce_dft_stage.sv
+rtl/tce_dft_reorder.sv
+rtl/tce_dft.sv
+rtl/tce_fsmooth_in.sv
+rtl/tce_fsmooth_feed.sv
+rtl/tce_fsmooth_collect.sv
+rtl/tce_fsmooth_out.sv
+rtl/tce_fsmooth.sv
 rtl/tce_top.sv

@@ -32,7 +32,8 @@ This release runs the whole top level end to end with no stand-ins:
 - Symbol reassembly against a slot timer with detection of missing,
   duplicate, short, long and late symbols, and pilot extraction
   (tce_ingress).
-- A sample ring with SECDED on every sample (tce_ring).
+- A sample ring with SECDED on every sample and a mirror copy of each pilot
+  symbol until its estimation pass ends (tce_ring).
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
   blocks of four pilots (tce_ls).
 - Linear interpolation with edge extrapolation (tce_finterp).
@@ -134,8 +135,6 @@ Failing or missing checks:
   the first pilot in the ring need and rejects a job whose first pilot
   symbol comes too late for the ring (REJECT 6, doc/interface.rst), which
   the top-level model does not follow yet.
-- `ecc_pilot_mirror` fails because the pilot mirror of tce_ring is not built
-  yet, so a two-bit error in the main copy of a pilot RE aborts the user.
 - Fault record latency is measured from the design's own detection stamp, so
   a detection that came late would not be seen by that figure.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
@@ -146,12 +145,20 @@ Failing or missing checks:
   been timed, and neither has the whole block (`make synth` ran out of memory
   on the shared machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
-- Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 were killed by their
-  runs in the last full `make mutants` and 8 survived. M001 and M007 have
+- Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
+  runs when last run (M001, M007, M018, M020, M025, M028). M001 and M007 have
   since gained tests in job_rules0 and ingress_default0, and each was killed
   when applied to a copy of the tree and run alone; `make mutants` has not
-  been rerun. The survivors still listed with their reasons in
-  `dv/known_failures.txt` are M018, M020, M025 and M028. None is waived.
+  been rerun. M028 is an equivalent mutant, proved by `make mutants-equiv`
+  (formal/mutant_m028.eqy). M018, M020 and M025 are listed with their reasons
+  in `dv/known_failures.txt`. None is waived. M006 is now killed by
+  `eq_flush`, whose testbench checks that busy stays high while data symbols
+  of a context wait. The line of M027 is gone since the equalizer packers
+  were rebuilt, so its row left the table.
+- tce_eq still rotates each output lane by the ramp at its offset in the
+  segment, whereas doc/design/eq.rst gives the ramp at the carrier
+  subcarrier. The change waits for the ramp removal in tce_ls, because the
+  two only give the specified output together.
 - `make coverage` is not part of CI, because a full run takes over an hour
   on this machine. Its figures (94.2% of lines and 95.8% of branches in
   total) were merged from three runs on a tree that changed between them, so
