@@ -105,9 +105,15 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not built yet:
 
-- The DFT engine (tce_dft), DFT smoothing and port separation in the delay
-  domain (tce_fsmooth), multi-pilot averaging, the LMMSE banks and adaptive
-  estimator selection. Every user is estimated by linear interpolation.
+- Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
+  DFT smoothing with port separation in the delay domain (tce_fsmooth, on
+  four tce_dft engines) passes its unit tests but is not wired into tce_top:
+  tce_ls does not produce its comb sequences yet, and validation rejects
+  est_policy EST_DFT. Every user is estimated by linear interpolation.
+- At unit level, DFT smoothing misses the budget of a full-load pass (first
+  estimates about 6,000 and last about 10,500 cycles after the symbol): run
+  fsmooth_full measures 7,473 and 22,194 cycles after the pass's first input
+  beat, the last bound by one estimate a cycle on chan_est.
 - The IRC covariance and the Cholesky MMSE-IRC solver. Validation accepts up
   to four layers on a PRB (doc/interface.rst, Validation), but no top-level
   run on main has more than one layer on a PRB yet.
@@ -136,8 +142,9 @@ Failing or missing checks:
   the first pilot in the ring need and rejects a job whose first pilot
   symbol comes too late for the ring (REJECT 6, doc/interface.rst), which
   the top-level model does not follow yet.
-- Fault record latency is measured from the design's own detection stamp, so
-  a detection that came late would not be seen by that figure.
+- The latency of DMA error, ECC and ring-full records is measured from the
+  design's own detection stamp, so a detection that came late would not be
+  seen. The other fault runs also measure it from the stimulus event.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
   fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
   by 35 ps in tce_ras (an address adder between ports). tce_solve, which
@@ -155,7 +162,9 @@ Failing or missing checks:
   in `dv/known_failures.txt`. None is waived. M006 is now killed by
   `eq_flush`, whose testbench checks that busy stays high while data symbols
   of a context wait. The line of M027 is gone since the equalizer packers
-  were rebuilt, so its row left the table.
+  were rebuilt, so its row left the table. On the packers before the
+  rebuild, eqy (sat strategy, depth 5, packer_done left unmatched) proved
+  M027 equivalent to the original.
 - tce_eq still rotates each output lane by the ramp at its offset in the
   segment, whereas doc/design/eq.rst gives the ramp at the carrier
   subcarrier. The change waits for the ramp removal in tce_ls, because the
