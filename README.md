@@ -145,13 +145,14 @@ Failing or missing checks:
 - The latency of DMA error, ECC and ring-full records is measured from the
   design's own detection stamp, so a detection that came late would not be
   seen. The other fault runs also measure it from the stimulus event.
-- Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
-  fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
-  by 35 ps in tce_ras (an address adder between ports). tce_solve, which
-  failed by 2,368 ps, meets with +632 ps after pipelining, measured on an
-  intermediate version of the change. tce_ls, tce_stats and tce_eq have not
-  been timed, and neither has the whole block (`make synth` ran out of memory
-  on the shared machine).
+- Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
+  corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_solve,
+  which failed by 2,368 ps, meets with +632 ps after pipelining, measured on
+  an intermediate version of the change. tce_ls, tce_stats, tce_eq,
+  tce_fsmooth and tce_dft have not been timed, and the whole block has not
+  been synthesized to the end (`make synth` with hierarchical synthesis runs
+  in under 1 GB but did not finish in the time available on the shared
+  machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
 - Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
   runs when last run (M001, M007, M018, M020, M025, M028). M001 and M007 have
