@@ -219,8 +219,17 @@ have identical PRB ranges, so a bundle splits into two single-PRB segments
 only where a user's range starts on an odd PRB or ends after an even one,
 and the 16 users add at most 32 segments to the 137 bundles of 273 PRBs.
 Segments are numbered in ascending PRB order from zero, and ctx_cfg.num_seg
-gives their count. A read
-request on a segment table port returns the entry in the next cycle.
+gives their count. A read request on a segment table port returns the entry
+in the next cycle.
+
+The layer entries of a segment hold its (user, port) pairs from entry 0 up,
+in ascending order of the key (comb offset, effective shift s_p), where
+s_p = (cshift_p + 4 cover_p) mod 8 as under Pilot codes. Validation makes the
+key unique within a segment, because ports of one comb offset are orthogonal
+and users on different comb offsets of a PRB never share one. The order
+therefore does not depend on the order of the users in the descriptor, and a
+swap of two users' entries gives bit-identical output. Unused entries follow
+and are zero.
 
 Estimation passes run one pilot symbol at a time in arrival order. Within a
 pass, ls_est, stats_re and chan_est each run in increasing subcarrier order,
