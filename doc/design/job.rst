@@ -8,7 +8,7 @@ fetches the pilot sequences of each loaded job, keeps the per-user abort and
 pilot-ready bits, builds the segment table of each context, flushes and
 releases contexts, and runs the soft reset.
 
-The unit is split into five modules.
+The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,11 @@ The unit is split into five modules.
    * - tce_job_regs
      - AXI4-Lite slave, registers, doorbell queue, interrupt
    * - tce_job_check
-     - Descriptor capture and validation, derived user fields
+     - Descriptor capture, validation sequence, derived user fields
+   * - tce_job_own
+     - Checks of a user's own fields and its pilot count
+   * - tce_job_pair
+     - Pair schedule against the users below, and the layer load
    * - tce_job_seg
      - Segment walk and the two segment table RAMs
    * - tce_job_pilot
@@ -419,8 +423,8 @@ Verification
 ------------
 
 The testbench in dv/unit/job drives two copies of the unit with the same
-stimulus: one with the default parameters and one with PRB_LAYER_LIMIT 4,
-IRC_SUPPORT set and every estimator accepted. Each run checks one copy
+stimulus: one with the default parameters and one with IRC_SUPPORT set and
+every estimator accepted. Each run checks one copy
 against a model written from this page, with random ready signals on the
 descriptor, pilot, record and register ports, and random gaps in the
 descriptor beats.
@@ -443,8 +447,10 @@ descriptor beats.
        flushes of loaded contexts
    * - job_rules0, job_rules1
      - Every validation rule, with the expected code written by hand for
-       each build, a pilot store filled exactly, slot order across the wrap,
-       and the ring need
+       each build, four users sharing PRBs, a pilot store filled exactly,
+       slot order across the wrap, the ring need and the descriptor's
+       causal bit. REJECT code 6 needs a ring below 16 symbols, so the
+       default build of this testbench never reaches it.
    * - job_abort
      - Software user and slot aborts, repeated aborts, unit aborts, an abort
        landing in the release cycle, and a pilot fetch error
