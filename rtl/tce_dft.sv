@@ -1,12 +1,13 @@
 // Streaming mixed-radix DFT engine
-// The engine is the same in every build, so CFG is unused
-/* verilator lint_off UNUSEDPARAM */
 module tce_dft
   import tce_pkg::*;
   import tce_dft_pkg::*;
   import tce_dft_rom_pkg::*;
 #(
+    // The engine is the same in every build, so CFG is unused
+    /* verilator lint_off UNUSEDPARAM */
     parameter tce_cfg_t CFG = TCE_CFG,
+    /* verilator lint_on UNUSEDPARAM */
     parameter type in_t = tce_pkg::dft_in_t,
     parameter type out_t = tce_pkg::dft_out_t
 ) (
@@ -20,8 +21,6 @@ module tce_dft
     output out_t out_beat,
     output logic busy
 );
-
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned OPEN_W = 10;
 

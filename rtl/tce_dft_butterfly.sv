@@ -28,6 +28,7 @@ module tce_dft_butterfly
   localparam int unsigned TW_PROD_W = DATA_W + COEF_W;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) <<< (COEF_FRAC - 1);
   localparam int unsigned ALIGN = TW_LATENCY - 3;
+  localparam int unsigned LATENCY = ALIGN + 6;
 
   typedef struct packed {
     logic      sof;
@@ -208,5 +209,31 @@ module tce_dft_butterfly
 
   // --------------------------------------------------------------------------
   // Assertions
+
+  // Check the twiddle alignment depth
+  if (ALIGN < 2) begin : g_align_check
+    $error("tce_dft_butterfly needs TW_LATENCY of at least 5");
+  end
+
+`ifndef SYNTHESIS
+  // Count cycles since reset, so that words from before it are not checked.
+  // The checker starts at zero so that it also waits for the first reset.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned settled = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= 0;
+    end else if (settled < LATENCY) begin
+      settled <= settled + 1;
+    end
+  end
+
+  out_follows_in_a :
+  assert property (@(posedge clk) disable iff (!rst_n || (settled < LATENCY)) out_valid == $past(
+      in_valid, LATENCY
+  ));
+`endif
 
 endmodule
