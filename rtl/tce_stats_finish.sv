@@ -60,11 +60,19 @@ module tce_stats_finish
 
   typedef logic signed [M8_W-1:0] m8_t;
 
-  // Reciprocal table, 2^22 / n rounded half up
-  function automatic logic [22:0] recip(input logic [6:0] n);
-    if (n == '0) return '0;
-    return 23'(((32'd1 << 23) + 32'(n)) / (32'd2 * 32'(n)));
+  // Reciprocal table, RECIP[n] = 2^22 / n rounded half up
+  typedef logic [22:0] recip_table_t[128];
+
+  function automatic recip_table_t make_recip_table();
+    recip_table_t table_value;
+    table_value[0] = '0;
+    for (int n = 1; n < 128; n++) begin
+      table_value[n] = 23'(((1 << 23) + n) / (2 * n));
+    end
+    return table_value;
   endfunction
+
+  localparam recip_table_t RECIP = make_recip_table();
 
   function automatic logic [6:0] bitlen64(input logic [63:0] value);
     logic [6:0] len;
@@ -381,7 +389,7 @@ module tce_stats_finish
   // Multiply by the reciprocals
   always_ff @(posedge clk) begin
     if (state_q == F_PRODUCTS) begin
-      prod_q[0]     <= Q_W'(term_mant_q[0]) * Q_W'(recip(7'(dof_keep_q)));
+      prod_q[0]     <= Q_W'(term_mant_q[0]) * Q_W'(RECIP[7'(dof_keep_q)]);
       prod_exp_q[0] <= term_exp_q[0];
       prod_on_q[0]  <= term_on_q[0];
       for (int t = 1; t < NUM_TERMS; t++) begin

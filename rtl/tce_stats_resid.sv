@@ -50,11 +50,19 @@ module tce_stats_resid
     cplx16_t [MAX_ANT-1:0]    y;
   } buf_word_t;
 
-  // Reciprocal table, 2^22 / n rounded half up
-  function automatic logic [22:0] recip(input logic [6:0] n);
-    if (n == '0) return '0;
-    return 23'(((32'd1 << 23) + 32'(n)) / (32'd2 * 32'(n)));
+  // Reciprocal table, RECIP[n] = 2^22 / n rounded half up
+  typedef logic [22:0] recip_table_t[128];
+
+  function automatic recip_table_t make_recip_table();
+    recip_table_t table_value;
+    table_value[0] = '0;
+    for (int n = 1; n < 128; n++) begin
+      table_value[n] = 23'(((1 << 23) + n) / (2 * n));
+    end
+    return table_value;
   endfunction
+
+  localparam recip_table_t RECIP = make_recip_table();
 
   // --------------------------------------------------------------------------
   // Segment cursor
@@ -296,7 +304,7 @@ module tce_stats_resid
 
   always_ff @(posedge clk) begin
     logic [22:0] scale;
-    scale = recip(7'(b_lanes_q[ref_layer_q]));
+    scale = RECIP[7'(b_lanes_q[ref_layer_q])];
     for (int a = 0; a < MAX_ANT; a++) begin
       ref_prod_re_q[a] <= (SUM_W + 24)'(b_sum_re_q[ref_layer_q][a]) * $signed({1'b0, scale});
       ref_prod_im_q[a] <= (SUM_W + 24)'(b_sum_im_q[ref_layer_q][a]) * $signed({1'b0, scale});
