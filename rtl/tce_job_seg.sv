@@ -53,6 +53,9 @@ module tce_job_seg
   logic                                   e_valid_q;
   logic                                   e_last_q;
   seg_entry_t                             e_entry_q;
+  logic                                   s_valid_q;
+  logic                                   s_last_q;
+  seg_entry_t                             s_entry_q;
 
   // Segment state
   logic                                   open_q;
@@ -192,12 +195,57 @@ module tce_job_seg
     end
   end
 
+  // Sort the layer entries by comb offset and effective shift, with unused
+  // entries last, so that the order does not follow the descriptor's
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_valid_q <= 1'b0;
+      s_last_q  <= 1'b0;
+      s_entry_q <= '0;
+    end else begin
+      seg_entry_t       entry;
+      logic       [6:0] key   [MAX_LAYERS];
+      entry = e_entry_q;
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        key[l] = entry.layer_valid[l] ?
+            {1'b0, job.users[entry.layer_user[l]].comb_offset,
+             job.users[entry.layer_user[l]].cshift[entry.layer_port[l]][2:0]
+             + {job.users[entry.layer_user[l]].cover_code[entry.layer_port[l]], 2'b00}} : 7'h7F;
+      end
+      for (int round = 0; round < MAX_LAYERS; round++) begin
+        for (int l = round & 1; l < MAX_LAYERS - 1; l += 2) begin
+          if (key[l] > key[l+1]) begin
+            logic  [6:0] key_swap;
+            logic        valid_swap;
+            user_t       user_swap;
+            port_t       port_swap;
+            key_swap               = key[l];
+            key[l]                 = key[l+1];
+            key[l+1]               = key_swap;
+            valid_swap             = entry.layer_valid[l];
+            entry.layer_valid[l]   = entry.layer_valid[l+1];
+            entry.layer_valid[l+1] = valid_swap;
+            user_swap              = entry.layer_user[l];
+            entry.layer_user[l]    = entry.layer_user[l+1];
+            entry.layer_user[l+1]  = user_swap;
+            port_swap              = entry.layer_port[l];
+            entry.layer_port[l]    = entry.layer_port[l+1];
+            entry.layer_port[l+1]  = port_swap;
+          end
+        end
+      end
+      s_valid_q <= e_valid_q && !abandon;
+      s_last_q  <= e_last_q;
+      s_entry_q <= entry;
+    end
+  end
+
   // Extend or open a segment
-  assign extend = open_q && e_entry_q.prb_first[0]
-      && (open_entry_q.prb_first == e_entry_q.prb_first - prb_t'(1))
-      && (open_entry_q.layer_valid == e_entry_q.layer_valid)
-      && (open_entry_q.layer_user == e_entry_q.layer_user)
-      && (open_entry_q.layer_port == e_entry_q.layer_port);
+  assign extend = open_q && s_entry_q.prb_first[0]
+      && (open_entry_q.prb_first == s_entry_q.prb_first - prb_t'(1))
+      && (open_entry_q.layer_valid == s_entry_q.layer_valid)
+      && (open_entry_q.layer_user == s_entry_q.layer_user)
+      && (open_entry_q.layer_port == s_entry_q.layer_port);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,13 +258,13 @@ module tce_job_seg
       wr_addr_q    <= '0;
       wr_data_q    <= '0;
     end else begin
-      done_q  <= e_valid_q && e_last_q && !abandon;
+      done_q  <= s_valid_q && s_last_q && !abandon;
       wr_en_q <= 1'b0;
       if (start || abandon) begin
         open_q  <= 1'b0;
         count_q <= '0;
-      end else if (e_valid_q) begin
-        if (e_entry_q.layer_valid == '0) begin
+      end else if (s_valid_q) begin
+        if (s_entry_q.layer_valid == '0) begin
           open_q <= 1'b0;
         end else if (extend) begin
           seg_entry_t entry;
@@ -228,12 +276,12 @@ module tce_job_seg
           wr_data_q <= entry;
         end else begin
           open_q       <= 1'b1;
-          open_entry_q <= e_entry_q;
+          open_entry_q <= s_entry_q;
           open_index_q <= seg_t'(count_q);
           count_q      <= count_q + 9'd1;
           wr_en_q      <= 1'b1;
           wr_addr_q    <= {ctx_q, seg_t'(count_q)};
-          wr_data_q    <= e_entry_q;
+          wr_data_q    <= s_entry_q;
         end
       end
     end
@@ -282,7 +330,7 @@ module tce_job_seg
 
   no_start_while_walking_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start |-> !walking_q && !m_valid_q && !p_valid_q && !o_valid_q && !e_valid_q);
+    start |-> !walking_q && !m_valid_q && !p_valid_q && !o_valid_q && !e_valid_q && !s_valid_q);
 
   entries_packed_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -238,7 +238,8 @@ Segment table
 After the users are decided, tce_job_seg walks PRB 0 to carrier_prb - 1, one
 PRB a cycle. For each PRB it lists the (user, port) pairs of the accepted
 users whose range holds it, users ascending and ports 0 to L-1 within a user,
-in layer entries 0 up. The layer load check keeps the list at
+and a sorting stage then orders them by comb offset and effective shift
+(doc/microarchitecture.rst, Segments) in layer entries 0 up. The layer load check keeps the list at
 CFG.num_layers entries or fewer. Users on one PRB have identical ranges, so
 a bundle is split into two single-PRB segments only at a user's odd first PRB
 or odd end. A PRB with an empty list closes the open segment. A PRB with a list
@@ -411,9 +412,9 @@ Latency
 -------
 
 A job of U users on a carrier of P PRBs sets ctx_cfg.valid
-U (U + 13) / 2 + (16 - U) + P + 9 clock edges after the edge that takes its
+U (U + 13) / 2 + (16 - U) + P + 10 clock edges after the edge that takes its
 last descriptor beat, when no user is rejected (a rejected user can wait for
-the record FIFO). That is at most 514 edges. User u takes u + 7 cycles: one
+the record FIFO). That is at most 515 edges. User u takes u + 7 cycles: one
 to select it, one for its own checks, u + 1 steps of
 the pair schedule, three to drain the pipeline and one to decide. A context is
 released two cycles after its last busy bit falls. A flush pulse follows its

@@ -782,7 +782,7 @@ module tb_job;
         for (int u = 0; u < job.num_users; u++) if (!r.accepted[u]) any_rejected = 1;
         // Edges from the last beat to valid, plus one for the sampling here
         bound = job.num_users * (job.num_users + 13) / 2 + (16 - job.num_users)
-            + job.carrier_prb + 9 + 1;
+            + job.carrier_prb + 10 + 1;
         excess = int'(cycle - desc_last_cycle) - bound;
         if (!any_rejected) begin
           if (excess < latency_min) latency_min = excess;

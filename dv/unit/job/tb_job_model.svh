@@ -270,6 +270,24 @@ function automatic m_result_s m_validate(m_job_s job, bit prev_valid, int unsign
       if (r.accepted[u] && prb >= job.users[u].prb_start
             && prb < job.users[u].prb_start + job.users[u].prb_count)
         for (int p = 0; p < job.users[u].layers; p++) list.push_back(u * 4 + p);
+      // Order the pairs by comb offset and effective shift
+      for (int i = 0; i < list.size(); i++) begin
+        for (int j = 0; j + 1 < list.size() - i; j++) begin
+          m_user_s a = job.users[list[j]/4];
+          m_user_s b = job.users[list[j+1]/4];
+          int unsigned key_a = a.comb_offset * 8 + m_shift(
+              a.cover_bits[list[j]%4], a.cshift[list[j]%4]
+          );
+          int unsigned key_b = b.comb_offset * 8 + m_shift(
+              b.cover_bits[list[j+1]%4], b.cshift[list[j+1]%4]
+          );
+          if (key_a > key_b) begin
+            int unsigned swap = list[j];
+            list[j]   = list[j+1];
+            list[j+1] = swap;
+          end
+        end
+      end
       if (list.size() == 0) begin
         open = 0;
         continue;
