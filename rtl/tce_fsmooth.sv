@@ -340,6 +340,11 @@ module tce_fsmooth
     end
   end
 
+  // Check the engine tag width
+  if ($bits(fs_tag_t) != DFT_TAG_W) begin : g_tag_width
+    $error("tce_fsmooth: fs_tag_t is %0d bits, DFT_TAG_W is %0d", $bits(fs_tag_t), DFT_TAG_W);
+  end
+
   // Check invariants
 `ifndef SYNTHESIS
   engine_queue_room_a :

@@ -587,14 +587,14 @@ module tce_fsmooth_feed
       if (fwd_valid_q[FWD_STAGES]) begin
         engine_beat[e].inverse = 1'b0;
         engine_beat[e].points  = DFT_SIZE_W'(fwd_points_q);
-        engine_beat[e].tag     = DFT_TAG_W'(fwd_tag_q[FWD_STAGES]);
+        engine_beat[e].tag     = fwd_tag_q[FWD_STAGES];
         engine_beat[e].first   = fwd_first_q[FWD_STAGES];
         engine_beat[e].last    = fwd_last_q[FWD_STAGES];
         engine_beat[e].x       = fwd_value4_q[e];
       end else begin
         engine_beat[e].inverse = 1'b1;
         engine_beat[e].points  = DFT_SIZE_W'(points_q);
-        engine_beat[e].tag     = DFT_TAG_W'(inv_tag_q[IDFT_STAGES]);
+        engine_beat[e].tag     = inv_tag_q[IDFT_STAGES];
         engine_beat[e].first   = inv_first_q[IDFT_STAGES];
         engine_beat[e].last    = inv_last_q[IDFT_STAGES];
         for (int j = 0; j < FS_BANKS; j++) begin

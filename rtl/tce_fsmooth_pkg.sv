@@ -94,7 +94,7 @@ package tce_fsmooth_pkg;
 
   // Engine tag
   typedef struct packed {
-    logic [5:0] reserved;
+    logic [4:0] reserved;
     fs_epoch_t  epoch;
     logic       forward;
     logic       half;
