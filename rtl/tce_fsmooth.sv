@@ -32,6 +32,7 @@ module tce_fsmooth
   localparam int unsigned RESULT_QUEUE = 4;
   localparam int unsigned XFORM_QUEUE = 16;
   localparam int unsigned FILL_W = $clog2(ENGINE_QUEUE + 1);
+  localparam int unsigned OPEN_W = 8;
   localparam int unsigned OUT_BANKS = FS_HALVES * FS_BANKS;
 
   // Pass state
@@ -82,11 +83,9 @@ module tce_fsmooth
   dft_out_t       [            FS_ENGINES-1:0]                   result;
   logic                                                          result_pop;
   logic           [$clog2(RESULT_QUEUE+1)-1:0]                   result_count     [FS_ENGINES];
-  // The collector counts every transform it has started, so the engines'
-  // own busy flags are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [            FS_ENGINES-1:0]                   engine_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [                OPEN_W-1:0]                   open_count;
+  logic                                                          engines_clear;
 
   // Transform descriptors
   logic                                                          xform_push;
@@ -119,6 +118,7 @@ module tce_fsmooth
       .seq_ready     (seq_ready),
       .seq           (seq),
       .pass_done     (pass_done),
+      .engines_clear (engines_clear),
       .pass_active   (pass_active),
       .pass_ctx      (pass_ctx),
       .pass_pidx     (pass_pidx),
@@ -179,6 +179,21 @@ module tce_fsmooth
       end
     end
   end
+
+  // Count transforms from the feeder to the collector
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else begin
+      open_count <= open_count + OPEN_W'(engine_push && engine_beat[0].first)
+          - OPEN_W'(result_pop && result[0].last);
+    end
+  end
+
+  // Hold a new pass until no transform of an older one is left. The epoch
+  // in the tag is only three bits wide, so a stale transform could
+  // otherwise match the epoch of the new pass after eight flushes.
+  assign engines_clear = !feed_busy && (open_count == '0);
 
   // Run one engine for each antenna of a half
   for (genvar e = 0; e < FS_ENGINES; e++) begin : g_engine
@@ -360,6 +375,18 @@ module tce_fsmooth
 
   drained_at_pass_end_a :
   assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> !feed_busy && !collect_busy);
+
+  open_count_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((open_count == '1) && engine_push && engine_beat[0].first)
+      && !((open_count == '0) && result_pop && result[0].last));
+
+  engines_idle_when_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count == '0 |-> engine_busy == '0);
+
+  no_stale_at_pass_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_valid && seq_ready && !pass_active |-> !feed_busy && open_count == '0);
 
   quiet_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,7 @@ module tce_fsmooth_in
     input  comb_seq_t seq,
 
     input logic pass_done,
+    input logic engines_clear,
 
     output logic                           pass_active,
     output ctx_t                           pass_ctx,
@@ -94,7 +95,7 @@ module tce_fsmooth_in
   logic           [                    3:0] spacing;
 
   assign abort = active_q && ctx_flush[ctx_q];
-  assign seq_ready = live_q && !complete_q && (ctx_flush == '0);
+  assign seq_ready = live_q && !complete_q && (ctx_flush == '0) && (active_q || engines_clear);
   assign accept = seq_valid && seq_ready;
 
   assign pass_active = active_q;

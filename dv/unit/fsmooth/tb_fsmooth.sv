@@ -1081,6 +1081,53 @@ module tb_fsmooth;
     run_pass(next, "after the stop");
   endtask
 
+  // Flush nine passes in a row while a transform of the second is in an engine
+  task automatic test_flush_burst();
+    fs_pass pass;
+    fs_pass next;
+    longint start;
+    quiet_after_flush = 1;
+    for (int index = 0; index < 9; index++) begin
+      pass = one_user(0, 0, 50, 2, 0);
+      load(pass);
+      stop_driver = 0;
+      fork
+        drive(pass);
+      join_none
+
+      // Wait for the pass to open, and on the second for its first transform
+      start = cycle;
+      while (!busy[0] && cycle < start + WATCHDOG_CYCLES) @(posedge clk);
+      if (index == 1) begin
+        while (dut.engine_busy == '0 && cycle < start + WATCHDOG_CYCLES) @(posedge clk);
+        repeat (50) @(posedge clk);
+      end else begin
+        repeat (3) @(posedge clk);
+      end
+      if (!busy[0]) fail($sformatf("flush %0d: pass did not open", index + 1));
+      $display("flush %0d: %0d cycles after the pass was loaded, engines busy %b", index + 1,
+               cycle - start, dut.engine_busy);
+
+      // Stop the driver and flush
+      @(negedge clk);
+      stop_driver  = 1;
+      ctx_flush[0] = 1'b1;
+      @(negedge clk);
+      ctx_flush[0] = 1'b0;
+      wait fork;
+    end
+
+    repeat (5000) @(posedge clk);
+    quiet_after_flush = 0;
+    model.expected.delete();
+    model.fallback_masks.delete();
+    stop_driver = 0;
+    $display("flush burst: nine passes stopped, running the next pass");
+    next = one_user(1, 5, 50, 4, 1);
+    next.users[0].phase_step[0] = -250;
+    run_pass(next, "after the burst");
+  endtask
+
   // Draw passes of random regions, comb groups, shifts, timing and windows
   task automatic test_random(int passes);
     for (int index = 0; index < passes; index++) begin
@@ -1217,6 +1264,7 @@ module tb_fsmooth;
       "backpressure": test_backpressure();
       "flush": test_abort(0);
       "reset": test_abort(1);
+      "flush_burst": test_flush_burst();
       "random": test_random(6);
       "noise": begin
         if (realizations > 8) begin
