@@ -9,10 +9,29 @@ late or lost, and writes the fault and count records of everything it drops.
 s_axis_iq_tready is high whenever rst_n is high, so the unit never stalls its
 input and every decision below is made at the rate of one beat a cycle.
 
-The unit is split into the top (tce_ingress, input stage, slot timer, symbol
-tracker and ring slots), the event table and emitter (tce_ingress_events),
-the record job queue (tce_ingress_jobq) and the record writer
-(tce_ingress_rec).
+The unit is split into these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - tce_ingress
+     - Connections, abort requests and busy bits
+   * - tce_ingress_timer
+     - Input stage, cycle count since the tick and symbol windows
+   * - tce_ingress_users
+     - Slot binding at the tick, active and late users, allocation test
+   * - tce_ingress_rslots
+     - Ring slot bitmap and allocation
+   * - tce_ingress_track
+     - Symbol tracker, PRB walk, ring writes, measurement beats, counters
+   * - tce_ingress_events
+     - Event table and emitter
+   * - tce_ingress_jobq
+     - Record job queue
+   * - tce_ingress_rec
+     - Record writer
 
 Terms
 -----
@@ -335,11 +354,13 @@ drop_inc and ring_full. The testbench runs the default and the layout build
    * - reset
      - reset in mid-slot and a beat with TLAST in the first cycle after reset
 
-Pilot sequences are missing for one user in eight, per pilot symbol, and
-records are back-pressured in 30 % of cycles. After a flush the source stops
+Pilot sequences are missing for one user in eight, per pilot symbol, a user
+shares the PRBs of the user before it in one case of four, and records are
+back-pressured in 30 % of cycles. After a flush the source stops
 for the rest of the slot in half of the cases. The ring slot bitmap is
 compared with the model in every cycle. The test fails on any mismatch,
-on a ring slot still held after the traffic has drained, and when an event
+on a ring slot still held after the traffic has drained, on a busy bit still
+high in a slot without a job once the records have drained, and when an event
 status (other than DUP, which has no event) or a record code of the unit was
 never produced.
 
@@ -348,8 +369,8 @@ Known limits
 
 * A symbol still open at a tick ends LATE, even inside its window, because
   the slot field check is made against the new timer slot.
-* When the record job queue is full, jobs from the symbol tracker are lost
-  and nothing counts them. The queue only fills when slot or symbol fields
+* When the record job queue is full, jobs from the symbol tracker or from a
+  flush are lost and nothing counts them. The queue only fills when slot or symbol fields
   change on nearly every beat.
 * busy is held for both contexts while any record job is pending.
 * A symbol that a tick closes as LATE is not walked after the tick, so its
