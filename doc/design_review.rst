@@ -60,7 +60,7 @@ Plan review
      - Validation works out each job's ring need and switches it to causal
        time interpolation when the ring is too small. A ring with no free
        slot flushes the oldest context, never the arriving symbol.
-     - job_rules0 and job_rules1 check the ring-need rule and the causal switch, eq_causal the causal hold, ring_full the flush of the oldest context under a full ring, and layout_pilots_2_11 the causal hold at the top level of the layout build. layout_late_pilots shows that the ring need leaves out the data symbols before the first pilot, so pilots {9, 10, 11, 12} still fill the 8-symbol ring (a known failure).
+     - job_rules0 and job_rules1 check the ring-need rule and the causal switch, eq_causal the causal hold, ring_full the flush of the oldest context under a full ring, and layout_pilots_2_11 the causal hold at the top level of the layout build, and layout_late_pilots checks the rejection of jobs whose first pilot symbol comes too late for the 8-symbol ring, now that the ring need counts the data symbols before the first pilot.
    * - Faults that leave samples arriving for up to a slot could not be
        recorded within 2,000 cycles with one full count.
      - Serious

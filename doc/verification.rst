@@ -260,7 +260,8 @@ Each test is one line of dv/top/runs.txt. Run one with
        build's ring
    * - late_pilots
      - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
-     - all scoreboards, no ring-full flush
+     - all scoreboards; on a ring too small for them the jobs are rejected
+       whole and no ring-full flush occurs
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -303,15 +304,15 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
        with causal hold
    * - layout_late_pilots
      - layout
-     - late_pilots, a known failure (see below)
+     - late_pilots, both jobs rejected whole on the 8-symbol ring
 
-The ring peak of a pilot set, which the layout runs use to pick their pilot
-sets, is the larger of the ring need of validation and the first pilot
-symbol plus two, because the data symbols before the first pilot wait for it
-in both kinds of time interpolation. The ring need of doc/interface.rst
-leaves those symbols out, so pilots {9, 10, 11, 12} have a need of 2 and run
-bracketed, yet fill the 8-symbol ring. layout_late_pilots shows it and is in
-dv/known_failures.txt. The model follows the interface page as written.
+The ring need counts the data symbols before the first pilot, which wait for
+it in both kinds of time interpolation, and a job whose first pilot symbol
+plus two exceeds the ring is rejected whole (REJECT 6). The layout runs pick
+pilot sets whose need leaves the 8-symbol ring two symbols to spare, and
+layout_late_pilots checks that pilots {9, 10, 11, 12} and {10, 11, 12, 13}
+are rejected, with REC_JOB_INVALID and the slot counted as a slot without a
+job.
 
 Cover points
 ------------

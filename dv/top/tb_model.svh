@@ -72,10 +72,10 @@ class tb_model;
     else if (slot.carrier_prb == 0 || slot.carrier_prb > TCE_CFG.max_prb) slot.job_reject = 2;
     else if (slot.pilot_mask == 0 || count_bits(slot.pilot_mask) > MAX_PILOT_SYMS)
       slot.job_reject = 3;
-    else if (have_previous) begin
-      int unsigned step = (slot.slot - previous_slot) % 256;
-      if (step < 1 || step > 127) slot.job_reject = 4;
-    end
+    else if (have_previous && ((slot.slot - previous_slot) % 256 < 1 ||
+                               (slot.slot - previous_slot) % 256 > 127))
+      slot.job_reject = 4;
+    else if (first_pilot(slot.pilot_mask) + 2 > TCE_CFG.ring_symbols) slot.job_reject = 6;
     if (slot.job_reject != 0) begin
       slot.job_valid = 1'b0;
       foreach (slot.users[u]) slot.users[u].accepted = 1'b0;
@@ -113,16 +113,25 @@ class tb_model;
   endfunction
 
   // Ring symbols a job needs at its peak without causal interpolation
+  // The data symbols before the first pilot, or those between the first and
+  // the last, wait together with a pilot symbol and the arriving symbol
   function int unsigned ring_need(logic [13:0] mask);
     int first = -1;
     int last = -1;
+    int gap;
     foreach (mask[s]) begin
       if (!mask[s]) continue;
       if (first < 0 || s < first) first = s;
       if (s > last) last = s;
     end
     if (first < 0) return 0;
-    return (last - first + 1 - count_bits(mask)) + 2;
+    gap = last - first + 1 - int'(count_bits(mask));
+    return ((first > gap) ? first : gap) + 2;
+  endfunction
+
+  function int unsigned first_pilot(logic [13:0] mask);
+    for (int s = 0; s < 14; s++) if (mask[s]) return s;
+    return 0;
   endfunction
 
   function int unsigned pilot_count(tb_user user);

@@ -190,6 +190,10 @@ class tb_suite;
       if (!slot.has_job) continue;
       if (!slot.job_valid) begin
         expect_record(REC_JOB_INVALID, slot.record_slot >= 0 ? slot.record_slot : slot.slot, 0, 1);
+        if (!expected_records.exists(record_tag(REC_NO_JOB, slot.slot, 0))) begin
+          expect_record(REC_NO_JOB, slot.slot, 0, 1);
+          expect_record(REC_COUNT_NO_JOB, slot.slot, 0);
+        end
         continue;
       end
       foreach (slot.users[u]) begin

@@ -134,9 +134,6 @@ Failing or missing checks:
   check alone.
 - `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
   estimates and stalls the rest of its slot until a ring-full flush.
-- `layout_late_pilots` fails: the ring need of validation leaves out the data
-  symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
-  8-symbol ring of the layout build.
 - The latency of DMA error, ECC and ring-full records is measured from the
   design's own detection stamp, so a detection that came late would not be
   seen. The other fault runs also measure it from the stimulus event.
