@@ -423,8 +423,9 @@ bit-identical to the model.
      - pass
      - as on the default build, with causal hold for pilots {2, 11}
    * - layout_late_pilots
-     - fails (known)
-     - REC_RING_FULL in the first slot
+     - pass (with the job branch's validation)
+     - both jobs rejected whole, REC_JOB_INVALID and the slots counted as
+       slots without a job
 
 Every fault record of these runs was written within 34 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which
