@@ -138,10 +138,6 @@ Failing or missing checks:
   estimates and stalls the rest of its slot until a ring-full flush.
   tce_ls starts the estimation pass of a pilot symbol only for status OK,
   not LONG.
-- `layout_late_pilots` fails: validation now counts the data symbols before
-  the first pilot in the ring need and rejects a job whose first pilot
-  symbol comes too late for the ring (REJECT 6, doc/interface.rst), which
-  the top-level model does not follow yet.
 - The latency of DMA error, ECC and ring-full records is measured from the
   design's own detection stamp, so a detection that came late would not be
   seen. The other fault runs also measure it from the stimulus event.
