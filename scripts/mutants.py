@@ -277,14 +277,14 @@ def read_results(path):
     return results
 
 
-def run(reuse=False):
+def run(reuse=False, only=()):
     units = set()
     if UNIT_LIST.exists():
         for line in UNIT_LIST.read_text().splitlines():
             entry = line.split("#", 1)[0].strip()
             if entry:
                 units.add(entry)
-    rows = [row for row in read_table() if row[5] in units]
+    rows = [row for row in read_table() if row[5] in units and (not only or row[0] in only)]
     print(f"{len(rows)} mutants of units {', '.join(sorted(units)) or '(none)'}")
     root = pathlib.Path("build/mutants").resolve()
     known = regress.read_known(pathlib.Path(".").resolve())
@@ -374,6 +374,7 @@ def main():
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("mode", choices=["draw", "run", "equiv"])
     parser.add_argument("count", nargs="?", type=int, default=0)
+    parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
     parser.add_argument("--reuse-baseline", action="store_true",
                         help="take passing baseline runs from build/results.tsv of make test")
     args = parser.parse_args()
@@ -384,7 +385,7 @@ def main():
         return 0
     if args.mode == "equiv":
         return equiv()
-    return run(args.reuse_baseline)
+    return run(args.reuse_baseline, set(args.only))
 
 
 if __name__ == "__main__":
