@@ -89,8 +89,10 @@ than ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents) is optimized and
 mapped as a module of its own, and smaller ones are flattened into their
 parent. A flat run optimizes the context multiplexers of every unit in one
 module: the layout build spent 57 minutes in the coarse optimization loop
-without leaving it, and the default build ran out of memory. The SHARE pass
-is skipped because it did not finish within 30 minutes on the layout build.
+without leaving it, and the default build ran out of memory. ``-noshare``
+skips the SHARE pass, which did not finish within 30 minutes on the layout
+build, but in hierarchical mode the stock script applies ``SYNTH_ARGS`` only
+to its second, flattening pass (see Results).
 ``SYNTH_ARGS`` and ``SYNTH_MINIMUM_KEEP_SIZE`` are set with ``?=``, so you can
 override them on the make command line.
 
@@ -249,8 +251,14 @@ the coarse optimization loop of ``synth -flatten`` at 2.5 GB and was stopped
 there to free the machine. A hierarchical ``make synth`` of the full default
 build reached the CHECK pass of the coarse script in about 30 minutes at
 under 1 GB, on a machine with a load average near 30, and was stopped there
-when other jobs left less than 2 GB free. It was started again at 764df59;
-see the end of this page for where it got to.
+when other jobs left less than 2 GB free. Started again at 764df59, it passed
+CHECK and reached the SHARE pass after 25 minutes at 2.9 GB, and was stopped
+there for lack of time. The stock script runs its first, unflattened
+``synth -run :fine`` without ``SYNTH_ARGS``, so ``-noshare`` does not reach
+that pass in hierarchical mode. The next run should therefore be flat
+(``SYNTH_HIERARCHICAL = 0``, where ``SYNTH_ARGS`` applies) with every unit
+instance named in ``SYNTH_KEEP_MODULES``, which the flattening respects.
+``make pnr`` of the layout build has not been run with these settings.
 
 To check the layout flow and its
 report end to end, the smallest unit was taken through

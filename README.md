@@ -146,9 +146,10 @@ Failing or missing checks:
   which failed by 2,368 ps, meets with +632 ps after pipelining, measured on
   an intermediate version of the change. tce_ls, tce_stats, tce_eq,
   tce_fsmooth and tce_dft have not been timed, and the whole block has not
-  been synthesized to the end (`make synth` with hierarchical synthesis runs
-  in under 1 GB but did not finish in the time available on the shared
-  machine).
+  been synthesized to the end (`make synth` with hierarchical synthesis
+  stayed under 3 GB but was stopped in the SHARE pass, which the stock
+  script runs in hierarchical mode whatever `SYNTH_ARGS` says; see
+  doc/synthesis.rst).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
 - Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
   runs when last run (M001, M007, M018, M020, M025, M028). M001 and M007 have
