@@ -423,7 +423,7 @@ bit-identical to the model.
      - pass
      - as on the default build, with causal hold for pilots {2, 11}
    * - layout_late_pilots
-     - pass (with the job branch's validation)
+     - pass
      - both jobs rejected whole, REC_JOB_INVALID and the slots counted as
        slots without a job
 
