@@ -138,10 +138,6 @@ Failing or missing checks:
   estimates and stalls the rest of its slot until a ring-full flush.
   tce_ls starts the estimation pass of a pilot symbol only for status OK,
   not LONG.
-- `layout_late_pilots` fails: validation now counts the data symbols before
-  the first pilot in the ring need and rejects a job whose first pilot
-  symbol comes too late for the ring (REJECT 6, doc/interface.rst), which
-  the top-level model does not follow yet.
 - The latency of DMA error, ECC and ring-full records is measured from the
   design's own detection stamp, so a detection that came late would not be
   seen. The other fault runs also measure it from the stimulus event.
@@ -150,9 +146,10 @@ Failing or missing checks:
   which failed by 2,368 ps, meets with +632 ps after pipelining, measured on
   an intermediate version of the change. tce_ls, tce_stats, tce_eq,
   tce_fsmooth and tce_dft have not been timed, and the whole block has not
-  been synthesized to the end (`make synth` with hierarchical synthesis runs
-  in under 1 GB but did not finish in the time available on the shared
-  machine).
+  been synthesized to the end (`make synth` with hierarchical synthesis
+  stayed under 3 GB but was stopped in the SHARE pass, which the stock
+  script runs in hierarchical mode whatever `SYNTH_ARGS` says; see
+  doc/synthesis.rst).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
 - Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
   runs when last run (M001, M007, M018, M020, M025, M028). M001 and M007 have
