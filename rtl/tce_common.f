@@ -20,6 +20,7 @@ rtl/tce_eq_issue.sv
 rtl/tce_eq_mac.sv
 rtl/tce_eq_pack.sv
 rtl/tce_eq_sine.sv
+rtl/tce_phase_trig.sv
 rtl/tce_eq_wstore.sv
 rtl/tce_ingress_events.sv
 rtl/tce_ingress_jobq.sv
@@ -29,6 +30,7 @@ rtl/tce_job_pilot.sv
 rtl/tce_job_regs.sv
 rtl/tce_job_seg.sv
 rtl/tce_ls_calc.sv
+rtl/tce_ls_rot.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv
@@ -40,7 +42,6 @@ rtl/tce_ras_queue.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv
-rtl/tce_stats_cordic_rot.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_resid.sv

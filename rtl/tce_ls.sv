@@ -11,11 +11,12 @@ module tce_ls
     input logic clk,
     input logic rst_n,
 
-    input ctx_cfg_t [NUM_CTX-1:0]                ctx_cfg,
-    input logic     [NUM_CTX-1:0]                ctx_flush,
+    input ctx_cfg_t         [NUM_CTX-1:0]                ctx_cfg,
+    input logic             [NUM_CTX-1:0]                ctx_flush,
+    input port_timing_tab_t                              port_timing,
     // Aborted users stay in the estimation wherever their pilots are on chip
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic     [NUM_CTX-1:0][MAX_USERS-1:0] user_abort,
+    input logic             [NUM_CTX-1:0][MAX_USERS-1:0] user_abort,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic       meas_valid,
@@ -141,6 +142,38 @@ module tce_ls
       .busy          (meas_busy)
   );
 
+  // Timing ramps of the users whose first pilot symbol a pass is
+  logic [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0] timing_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_ready <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        for (int pidx = 0; pidx < MAX_PILOT_SYMS; pidx++) begin
+          logic ready;
+          ready = 1'b1;
+          for (int user = 0; user < MAX_USERS; user++) begin
+            logic [13:0] below;
+            logic [ 3:0] first_pidx;
+            below = ctx_cfg[ctx].pilot_mask
+                  & ((14'd1 << ctx_cfg[ctx].users[user].sym_first) - 14'd1);
+            first_pidx = 4'($countones(below));
+            if (take_part[ctx][pidx][user] && (first_pidx == 4'(pidx))) begin
+              for (int port = 0; port < MAX_PORTS; port++) begin
+                if ((port < int'(ctx_cfg[ctx].users[user].layers))
+                    && !port_timing[ctx][user][port].valid) begin
+                  ready = 1'b0;
+                end
+              end
+            end
+          end
+          timing_ready[ctx][pidx] <= ready;
+        end
+      end
+    end
+  end
+
   // Estimation pass
   tce_ls_est u_est (
       .clk            (clk),
@@ -150,6 +183,8 @@ module tce_ls
       .any_user       (any_user),
       .ctx_flush      (ctx_flush),
       .take_part      (take_part),
+      .timing_ready   (timing_ready),
+      .port_timing    (port_timing),
       .sym_event_valid(sym_event_valid),
       .sym_event      (sym_event),
       .rd_req_valid   (rd_req_valid),

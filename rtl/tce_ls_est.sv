@@ -3,13 +3,15 @@ module tce_ls_est
   import tce_pkg::*;
   import tce_ls_pkg::*;
 (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input ctx_geo_t [NUM_CTX-1:0]                                    geo,
-    input sc_t      [NUM_CTX-1:0]                                    last_sc,
-    input logic     [NUM_CTX-1:0]                                    any_user,
-    input logic     [NUM_CTX-1:0]                                    ctx_flush,
-    input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
+    input logic                                                              clk,
+    input logic                                                              rst_n,
+    input ctx_geo_t         [NUM_CTX-1:0]                                    geo,
+    input sc_t              [NUM_CTX-1:0]                                    last_sc,
+    input logic             [NUM_CTX-1:0]                                    any_user,
+    input logic             [NUM_CTX-1:0]                                    ctx_flush,
+    input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
+    input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0]                timing_ready,
+    input port_timing_tab_t                                                  port_timing,
 
     input logic       sym_event_valid,
     // Only the pilot, ring and status fields of an event are read
@@ -249,7 +251,7 @@ module tce_ls_est
           end else if (!pass_q.ok || !setup_any) begin
             release_now <= 1'b1;
             state_q     <= PASS_IDLE;
-          end else begin
+          end else if (timing_ready[pass_q.ctx][pass_q.pidx]) begin
             state_q <= PASS_READ;
           end
         end
@@ -616,7 +618,27 @@ module tce_ls_est
     end
   end
 
+  typedef struct packed {
+    gen_t                     gen;
+    calc_tag_t                tag;
+    cplx16_t [MAX_ANT-1:0]    y;
+    lane_t [PORT_LANES-1:0]   lanes;
+    cplx16_t [PORT_LANES-1:0] pilot_full;
+    logic [PORT_LANES-1:0]    emit;
+    sc_t [PORT_LANES-1:0]     pos;
+    logic [PORT_LANES-1:0]    fault;
+    seq_t [PORT_LANES-1:0]    apply_ptr;
+    seq_t [PORT_LANES-1:0]    write_ptr;
+    logic                     sat;
+  } calc_out_t;
+
+  logic                                    raw_valid;
+  calc_out_t                               raw;
+  cplx16_t   [PORT_LANES-1:0][MAX_ANT-1:0] raw_h;
+  logic      [   NUM_CTX-1:0]              calc_busy;
+
   logic                                    calc_valid;
+  calc_out_t                               calc_out;
   calc_tag_t                               calc_tag;
   cplx16_t   [   MAX_ANT-1:0]              calc_y;
   lane_t     [PORT_LANES-1:0]              calc_lanes;
@@ -627,8 +649,9 @@ module tce_ls_est
   logic      [PORT_LANES-1:0]              calc_fault;
   seq_t      [PORT_LANES-1:0]              calc_apply_ptr;
   seq_t      [PORT_LANES-1:0]              calc_write_ptr;
+  gen_t                                    calc_gen;
   logic                                    calc_sat;
-  logic      [   NUM_CTX-1:0]              calc_busy;
+  logic                                    rot_sat;
   logic                                    calc_live;
 
   tce_ls_calc #(
@@ -643,25 +666,57 @@ module tce_ls_est
       .in_y          (join_y),
       .in_lanes      (item_head.lanes),
       .in_pilot      (set_data),
-      .out_valid     (calc_valid),
-      .out_tag       (calc_tag),
-      .out_y         (calc_y),
-      .out_lanes     (calc_lanes),
-      .out_pilot_full(calc_pilot_full),
-      .out_emit      (calc_emit),
-      .out_h         (calc_h),
-      .out_pos       (calc_pos),
-      .out_fault     (calc_fault),
-      .out_apply_ptr (calc_apply_ptr),
-      .out_write_ptr (calc_write_ptr),
-      .out_sat       (calc_sat),
+      .out_valid     (raw_valid),
+      .out_tag       (raw.tag),
+      .out_y         (raw.y),
+      .out_lanes     (raw.lanes),
+      .out_pilot_full(raw.pilot_full),
+      .out_emit      (raw.emit),
+      .out_h         (raw_h),
+      .out_pos       (raw.pos),
+      .out_fault     (raw.fault),
+      .out_apply_ptr (raw.apply_ptr),
+      .out_write_ptr (raw.write_ptr),
+      .out_sat       (raw.sat),
       .busy          (calc_busy)
   );
 
-  assign calc_live = calc_valid && is_live(
-      calc_gen_q[CALC_STAGES-1], calc_tag.ctx, gen_q, ctx_flush
+  assign raw.gen = calc_gen_q[CALC_STAGES-1];
+
+  // Remove each port's timing ramp
+  tce_ls_rot #(
+      .T(calc_out_t)
+  ) u_rot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_timing(port_timing),
+      .in_valid   (raw_valid),
+      .in_data    (raw),
+      .in_ctx     (raw.tag.ctx),
+      .in_lanes   (raw.lanes),
+      .in_emit    (raw.emit),
+      .in_pos     (raw.pos),
+      .in_h       (raw_h),
+      .out_valid  (calc_valid),
+      .out_data   (calc_out),
+      .out_h      (calc_h),
+      .out_sat    (rot_sat)
   );
-  assign sat_event = calc_sat && calc_live;
+
+  assign calc_tag        = calc_out.tag;
+  assign calc_y          = calc_out.y;
+  assign calc_lanes      = calc_out.lanes;
+  assign calc_pilot_full = calc_out.pilot_full;
+  assign calc_emit       = calc_out.emit;
+  assign calc_pos        = calc_out.pos;
+  assign calc_fault      = calc_out.fault;
+  assign calc_apply_ptr  = calc_out.apply_ptr;
+  assign calc_write_ptr  = calc_out.write_ptr;
+  assign calc_gen        = calc_out.gen;
+  assign calc_sat        = calc_out.sat;
+
+  assign calc_live       = calc_valid && is_live(calc_gen, calc_tag.ctx, gen_q, ctx_flush);
+  assign sat_event       = (calc_sat || rot_sat) && calc_live;
 
   // --------------------------------------------------------------------------
   // Estimate table, one RAM per lane
@@ -720,7 +775,7 @@ module tce_ls_est
   always_comb begin
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       ls_mask[lane]           = calc_live && calc_emit[lane];
-      ls_data[lane].gen       = calc_gen_q[CALC_STAGES-1];
+      ls_data[lane].gen       = calc_gen;
       ls_data[lane].est.ctx   = calc_tag.ctx;
       ls_data[lane].est.user  = calc_lanes[lane].user;
       ls_data[lane].est.port  = calc_lanes[lane].port;
@@ -765,7 +820,7 @@ module tce_ls_est
   logic [$clog2(WINDOW+1)-1:0] win_count;
 
   always_comb begin
-    win_in.gen   = calc_gen_q[CALC_STAGES-1];
+    win_in.gen   = calc_gen;
     win_in.ctx   = calc_tag.ctx;
     win_in.pidx  = calc_tag.pidx;
     win_in.sym   = calc_tag.sym;

@@ -4,28 +4,29 @@ module tce_stats
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg,
-    input  logic        [NUM_CTX-1:0] ctx_flush,
-    input  logic                      meas_est_valid,
-    input  meas_est_t                 meas_est,
-    input  logic                      sym_event_valid,
-    input  sym_event_t                sym_event,
-    input  logic                      stats_re_valid,
-    output logic                      stats_re_ready,
-    input  stats_re_t                 stats_re,
-    input  logic                      chan_est_valid,
-    output logic                      chan_est_ready,
-    input  chan_est_t                 chan_est,
-    output logic                      seg_rd_valid,
-    output seg_rd_req_t               seg_rd_req,
-    input  seg_entry_t                seg_rd_entry,
-    output logic                      seg_rec_valid,
-    input  logic                      seg_rec_ready,
-    output seg_rec_t                  seg_rec,
-    output logic                      sat_event,
-    output logic        [NUM_CTX-1:0] busy
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  ctx_cfg_t         [NUM_CTX-1:0] ctx_cfg,
+    input  logic             [NUM_CTX-1:0] ctx_flush,
+    input  logic                           meas_est_valid,
+    input  meas_est_t                      meas_est,
+    input  logic                           sym_event_valid,
+    input  sym_event_t                     sym_event,
+    input  logic                           stats_re_valid,
+    output logic                           stats_re_ready,
+    input  stats_re_t                      stats_re,
+    input  logic                           chan_est_valid,
+    output logic                           chan_est_ready,
+    input  chan_est_t                      chan_est,
+    output logic                           seg_rd_valid,
+    output seg_rd_req_t                    seg_rd_req,
+    input  seg_entry_t                     seg_rd_entry,
+    output port_timing_tab_t               port_timing,
+    output logic                           seg_rec_valid,
+    input  logic                           seg_rec_ready,
+    output seg_rec_t                       seg_rec,
+    output logic                           sat_event,
+    output logic             [NUM_CTX-1:0] busy
 );
 
   localparam int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40;
@@ -59,8 +60,7 @@ module tce_stats
   // --------------------------------------------------------------------------
   // Timing ramps
   // --------------------------------------------------------------------------
-  phase_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store;
-  logic   [NUM_CTX-1:0]                               timing_busy;
+  logic [NUM_CTX-1:0] timing_busy;
 
   tce_stats_timing #(
       .CFG(CFG)
@@ -71,7 +71,7 @@ module tce_stats
       .ctx_flush     (ctx_flush),
       .meas_est_valid(meas_est_valid),
       .meas_est      (meas_est),
-      .phase_store   (phase_store),
+      .port_timing   (port_timing),
       .busy          (timing_busy)
   );
 
@@ -103,6 +103,7 @@ module tce_stats
       .rst_n          (rst_n),
       .ctx_cfg        (ctx_cfg),
       .ctx_flush      (ctx_flush),
+      .port_timing    (port_timing),
       .stats_re_valid (stats_re_valid),
       .stats_re_ready (stats_re_ready),
       .stats_re       (stats_re),
@@ -196,7 +197,6 @@ module tce_stats
   logic                         fin_rd_en;
   logic  [            1:0]      fin_rd_layer;
   logic  [CHAN_WORD_W-1:0]      fin_rd_data;
-  logic                         chan_sat;
   logic  [    NUM_CTX-1:0]      chan_busy;
 
   tce_stats_chan #(
@@ -212,7 +212,6 @@ module tce_stats
       .chan_est_valid(chan_est_valid),
       .chan_est_ready(chan_est_ready),
       .chan_est      (chan_est),
-      .phase_store   (phase_store),
       .seg_req_valid (chan_req_valid),
       .seg_req       (chan_req),
       .seg_req_grant (1'b1),
@@ -227,7 +226,6 @@ module tce_stats
       .fin_rd_en     (fin_rd_en),
       .fin_rd_layer  (fin_rd_layer),
       .fin_rd_data   (fin_rd_data),
-      .sat_event     (chan_sat),
       .busy          (chan_busy)
   );
 
@@ -245,7 +243,7 @@ module tce_stats
       .rst_n          (rst_n),
       .ctx_cfg        (ctx_cfg),
       .ctx_flush      (ctx_flush),
-      .phase_store    (phase_store),
+      .port_timing    (port_timing),
       .res_valid      (res_out_valid && !res_stale),
       .res_pop        (res_pop),
       .res_ctx        (res_out.ctx),
@@ -283,7 +281,7 @@ module tce_stats
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sat_event <= 1'b0;
-    else sat_event <= resid_sat || chan_sat || finish_sat;
+    else sat_event <= resid_sat || finish_sat;
   end
 
   always_comb begin

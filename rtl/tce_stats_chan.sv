@@ -5,32 +5,30 @@ module tce_stats_chan
     parameter tce_cfg_t    CFG         = TCE_CFG,
     parameter int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  ctx_cfg_t    [    NUM_CTX-1:0]                               ctx_cfg,
-    input  logic        [    NUM_CTX-1:0]                               ctx_flush,
-    input  logic                                                        pass_done,
-    input  logic                                                        fin_waiting,
-    input  logic                                                        chan_est_valid,
-    output logic                                                        chan_est_ready,
-    input  chan_est_t                                                   chan_est,
-    input  phase_t      [    NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store,
-    output logic                                                        seg_req_valid,
-    output seg_rd_req_t                                                 seg_req,
-    input  logic                                                        seg_req_grant,
-    input  seg_entry_t                                                  seg_entry,
-    output logic                                                        head_valid,
-    output ctx_t                                                        head_ctx,
-    output pidx_t                                                       head_pidx,
-    output seg_t                                                        head_seg,
-    output logic        [ MAX_LAYERS-1:0][          4:0]                head_count,
-    output logic        [ MAX_LAYERS-1:0]                               head_fault,
-    input  logic                                                        head_release,
-    input  logic                                                        fin_rd_en,
-    input  logic        [            1:0]                               fin_rd_layer,
-    output logic        [CHAN_WORD_W-1:0]                               fin_rd_data,
-    output logic                                                        sat_event,
-    output logic        [    NUM_CTX-1:0]                               busy
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  ctx_cfg_t    [    NUM_CTX-1:0]      ctx_cfg,
+    input  logic        [    NUM_CTX-1:0]      ctx_flush,
+    input  logic                               pass_done,
+    input  logic                               fin_waiting,
+    input  logic                               chan_est_valid,
+    output logic                               chan_est_ready,
+    input  chan_est_t                          chan_est,
+    output logic                               seg_req_valid,
+    output seg_rd_req_t                        seg_req,
+    input  logic                               seg_req_grant,
+    input  seg_entry_t                         seg_entry,
+    output logic                               head_valid,
+    output ctx_t                               head_ctx,
+    output pidx_t                              head_pidx,
+    output seg_t                               head_seg,
+    output logic        [ MAX_LAYERS-1:0][4:0] head_count,
+    output logic        [ MAX_LAYERS-1:0]      head_fault,
+    input  logic                               head_release,
+    input  logic                               fin_rd_en,
+    input  logic        [            1:0]      fin_rd_layer,
+    output logic        [CHAN_WORD_W-1:0]      fin_rd_data,
+    output logic        [    NUM_CTX-1:0]      busy
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -38,7 +36,6 @@ module tce_stats_chan
   localparam int unsigned WSLOT_W = $clog2(WINDOW);
   localparam int unsigned S1_W = 21;
   localparam int unsigned S2_W = 40;
-  localparam int unsigned DATA_DEPTH = 32;
   localparam int unsigned GEN_W = 3;
 
   typedef logic [WSLOT_W-1:0] slot_t;
@@ -83,7 +80,6 @@ module tce_stats_chan
   logic window_empty;
   logic need_fill;
   logic stray;
-  logic data_in_ready;
   logic take;
 
   assign flush_pass   = pass_q && ctx_flush[pass_ctx_q];
@@ -111,7 +107,6 @@ module tce_stats_chan
   slot_t       hit_slot;
   logic  [1:0] hit_layer;
   logic        hit_layer_ok;
-  sc_t         hit_first_sc;
   sc_t         tail_end;
 
   always_comb begin
@@ -119,16 +114,14 @@ module tce_stats_chan
     hit_slot     = '0;
     hit_layer    = '0;
     hit_layer_ok = 1'b0;
-    hit_first_sc = '0;
     for (int s = 0; s < WINDOW; s++) begin
       sc_t first;
       sc_t last;
       first = sc_t'(12 * int'(slot_entry_q[s].prb_first));
       last  = first + sc_t'(12 * int'(slot_entry_q[s].prb_count));
       if (slot_valid_q[s] && chan_est.sc >= first && chan_est.sc < last) begin
-        hit          = 1'b1;
-        hit_slot     = slot_t'(s);
-        hit_first_sc = first;
+        hit      = 1'b1;
+        hit_slot = slot_t'(s);
       end
     end
     for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
@@ -241,28 +234,15 @@ module tce_stats_chan
     end
   end
 
-  assign take = chan_est_valid && data_in_ready && same_pass && !flush_pass && hit && hit_layer_ok;
+  assign take = chan_est_valid && same_pass && !flush_pass && hit && hit_layer_ok;
   assign chan_est_ready = take || (chan_est_valid && ctx_flush[chan_est.ctx]);
 
   // --------------------------------------------------------------------------
-  // Ramp angle, rotation and the beat queue
+  // Estimates of the window's layers
   // --------------------------------------------------------------------------
-  logic        [                    15:0] theta;
-  logic                                   push;
-  beat_t                                  push_beat;
-  logic                                   pop_valid;
-  beat_t                                  pop_beat;
-  logic                                   rot_valid;
-  logic signed [                    18:0] rot_cos;
-  logic signed [                    18:0] rot_sin;
-  // The queue depth covers the rotation latency, so its count is not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(DATA_DEPTH+1)-1:0] data_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic  push;
+  beat_t push_beat;
 
-  assign theta = 16'(phase_store[chan_est.ctx][chan_est.user][chan_est.port] * $signed(
-      {1'b0, 5'(chan_est.sc - hit_first_sc)}
-  ));
   assign push = take && hit && hit_layer_ok;
 
   always_comb begin
@@ -273,79 +253,19 @@ module tce_stats_chan
     push_beat.h     = chan_est.h;
   end
 
-  tce_stats_cordic_rot u_rot (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_theta (theta),
-      .out_valid(rot_valid),
-      .out_cos  (rot_cos),
-      .out_sin  (rot_sin)
-  );
-
-  tce_fifo #(
-      .T    (beat_t),
-      .DEPTH(DATA_DEPTH)
-  ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (push),
-      .in_ready (data_in_ready),
-      .in_data  (push_beat),
-      .out_valid(pop_valid),
-      .out_ready(rot_valid),
-      .out_data (pop_beat),
-      .count    (data_count)
-  );
-
-  // Multiply by the conjugate rotation
-  logic               d1_valid_q;
-  beat_t              d1_beat_q;
-  logic signed [35:0] d1_p_q     [MAX_ANT][4];
-
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < MAX_ANT; a++) begin
-      d1_p_q[a][0] <= 36'($signed(pop_beat.h[a].re) * rot_cos);
-      d1_p_q[a][1] <= 36'($signed(pop_beat.h[a].im) * rot_sin);
-      d1_p_q[a][2] <= 36'($signed(pop_beat.h[a].im) * rot_cos);
-      d1_p_q[a][3] <= 36'($signed(pop_beat.h[a].re) * rot_sin);
-    end
-    d1_beat_q <= pop_beat;
-  end
-
-  // Round to Q1.15
+  // Register the beat, antennas of the build only
+  logic                  d1_valid_q;
+  beat_t                 d1_beat_q;
   logic                  d2_valid_q;
   beat_t                 d2_beat_q;
   cplx16_t [MAX_ANT-1:0] d2_h_q;
-  logic                  d2_sat_q;
-
-  function automatic logic [16:0] round_sat17(input logic signed [36:0] value);
-    logic signed [36:0] r;
-    r = (value + 37'sd65536) >>> 17;
-    if (r > 32767) return {1'b1, 16'h7FFF};
-    if (r < -32768) return {1'b1, 16'h8000};
-    return {1'b0, r[15:0]};
-  endfunction
 
   always_ff @(posedge clk) begin
-    logic sat;
-    sat = 1'b0;
-    for (int a = 0; a < MAX_ANT; a++) begin
-      logic [16:0] re;
-      logic [16:0] im;
-      re = round_sat17(37'(d1_p_q[a][0]) + 37'(d1_p_q[a][1]));
-      im = round_sat17(37'(d1_p_q[a][2]) - 37'(d1_p_q[a][3]));
-      if (a < NUM_ANT) begin
-        d2_h_q[a].re <= re[15:0];
-        d2_h_q[a].im <= im[15:0];
-        if (re[16] || im[16]) sat = 1'b1;
-      end else begin
-        d2_h_q[a] <= '0;
-      end
-    end
-    d2_sat_q  <= sat && d1_valid_q;
+    d1_beat_q <= push_beat;
     d2_beat_q <= d1_beat_q;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      d2_h_q[a] <= (a < NUM_ANT) ? d1_beat_q.h[a] : '0;
+    end
   end
 
   // Square and add
@@ -386,7 +306,7 @@ module tce_stats_chan
       d3_valid_q <= 1'b0;
       d4_valid_q <= 1'b0;
     end else begin
-      d1_valid_q <= rot_valid;
+      d1_valid_q <= push;
       d2_valid_q <= d1_valid_q;
       d3_valid_q <= d2_valid_q;
       d4_valid_q <= d3_valid_q;
@@ -488,11 +408,6 @@ module tce_stats_chan
   assign head_count = slot_count_q[head_q];
   assign head_fault = slot_fault_q[head_q];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sat_event <= 1'b0;
-    else sat_event <= d2_sat_q;
-  end
-
   // Segments held in the window keep the pass busy
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -506,9 +421,6 @@ module tce_stats_chan
   assert property (@(posedge clk) disable iff (!rst_n)
     chan_est_valid && !chan_est_ready && !ctx_flush[chan_est.ctx]
     |=> chan_est_valid || ctx_flush != '0);
-
-  rotation_has_beat_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_valid |-> pop_valid);
 
   window_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) used_q <= (WSLOT_W + 1)'(WINDOW));

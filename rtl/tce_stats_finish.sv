@@ -5,44 +5,44 @@ module tce_stats_finish
     parameter tce_cfg_t    CFG         = TCE_CFG,
     parameter int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40
 ) (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  ctx_cfg_t   [    NUM_CTX-1:0]                               ctx_cfg,
-    input  logic       [    NUM_CTX-1:0]                               ctx_flush,
-    input  phase_t     [    NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  ctx_cfg_t         [    NUM_CTX-1:0]      ctx_cfg,
+    input  logic             [    NUM_CTX-1:0]      ctx_flush,
+    input  port_timing_tab_t                        port_timing,
     // RE results
-    input  logic                                                       res_valid,
-    output logic                                                       res_pop,
-    input  ctx_t                                                       res_ctx,
-    input  pidx_t                                                      res_pidx,
-    input  sym_t                                                       res_sym,
-    input  seg_t                                                       res_seg,
-    input  seg_entry_t                                                 res_entry,
-    input  logic                                                       res_pass_end,
-    input  logic       [           47:0]                               res_energy_port,
-    input  logic       [           47:0]                               res_energy_free,
-    input  logic       [            4:0]                               res_port_res,
-    input  logic       [            4:0]                               res_free_res,
-    input  logic       [ MAX_LAYERS-1:0]                               res_present,
-    input  logic       [ MAX_LAYERS-1:0]                               res_fault,
+    input  logic                                    res_valid,
+    output logic                                    res_pop,
+    input  ctx_t                                    res_ctx,
+    input  pidx_t                                   res_pidx,
+    input  sym_t                                    res_sym,
+    input  seg_t                                    res_seg,
+    input  seg_entry_t                              res_entry,
+    input  logic                                    res_pass_end,
+    input  logic             [           47:0]      res_energy_port,
+    input  logic             [           47:0]      res_energy_free,
+    input  logic             [            4:0]      res_port_res,
+    input  logic             [            4:0]      res_free_res,
+    input  logic             [ MAX_LAYERS-1:0]      res_present,
+    input  logic             [ MAX_LAYERS-1:0]      res_fault,
     // Channel window head
-    input  logic                                                       head_valid,
-    input  ctx_t                                                       head_ctx,
-    input  pidx_t                                                      head_pidx,
-    input  seg_t                                                       head_seg,
-    input  logic       [ MAX_LAYERS-1:0][          4:0]                head_count,
-    input  logic       [ MAX_LAYERS-1:0]                               head_fault,
-    output logic                                                       head_release,
-    output logic                                                       pass_done,
-    output logic                                                       fin_rd_en,
-    output logic       [            1:0]                               fin_rd_layer,
-    input  logic       [CHAN_WORD_W-1:0]                               fin_rd_data,
+    input  logic                                    head_valid,
+    input  ctx_t                                    head_ctx,
+    input  pidx_t                                   head_pidx,
+    input  seg_t                                    head_seg,
+    input  logic             [ MAX_LAYERS-1:0][4:0] head_count,
+    input  logic             [ MAX_LAYERS-1:0]      head_fault,
+    output logic                                    head_release,
+    output logic                                    pass_done,
+    output logic                                    fin_rd_en,
+    output logic             [            1:0]      fin_rd_layer,
+    input  logic             [CHAN_WORD_W-1:0]      fin_rd_data,
     // Records
-    output logic                                                       seg_rec_valid,
-    input  logic                                                       seg_rec_ready,
-    output seg_rec_t                                                   seg_rec,
-    output logic                                                       sat_event,
-    output logic       [    NUM_CTX-1:0]                               busy
+    output logic                                    seg_rec_valid,
+    input  logic                                    seg_rec_ready,
+    output seg_rec_t                                seg_rec,
+    output logic                                    sat_event,
+    output logic             [    NUM_CTX-1:0]      busy
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -60,11 +60,19 @@ module tce_stats_finish
 
   typedef logic signed [M8_W-1:0] m8_t;
 
-  // Reciprocal table, 2^22 / n rounded half up
-  function automatic logic [22:0] recip(input logic [6:0] n);
-    if (n == '0) return '0;
-    return 23'(((32'd1 << 23) + 32'(n)) / (32'd2 * 32'(n)));
+  // Reciprocal table, RECIP[n] = 2^22 / n rounded half up
+  typedef logic [22:0] recip_table_t[128];
+
+  function automatic recip_table_t make_recip_table();
+    recip_table_t table_value;
+    table_value[0] = '0;
+    for (int n = 1; n < 128; n++) begin
+      table_value[n] = 23'(((1 << 23) + n) / (2 * n));
+    end
+    return table_value;
   endfunction
+
+  localparam recip_table_t RECIP = make_recip_table();
 
   function automatic logic [6:0] bitlen64(input logic [63:0] value);
     logic [6:0] len;
@@ -381,7 +389,7 @@ module tce_stats_finish
   // Multiply by the reciprocals
   always_ff @(posedge clk) begin
     if (state_q == F_PRODUCTS) begin
-      prod_q[0]     <= Q_W'(term_mant_q[0]) * Q_W'(recip(7'(dof_keep_q)));
+      prod_q[0]     <= Q_W'(term_mant_q[0]) * Q_W'(RECIP[7'(dof_keep_q)]);
       prod_exp_q[0] <= term_exp_q[0];
       prod_on_q[0]  <= term_on_q[0];
       for (int t = 1; t < NUM_TERMS; t++) begin
@@ -458,8 +466,15 @@ module tce_stats_finish
   // --------------------------------------------------------------------------
   // Record, held one behind so that the last of a pass can be marked
   // --------------------------------------------------------------------------
-  seg_rec_t build;
-  logic     build_sat;
+  seg_rec_t                      build;
+  logic                          build_sat;
+  port_timing_t [MAX_LAYERS-1:0] layer_timing;
+
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      layer_timing[l] = port_timing[cur_ctx_q][cur_entry_q.layer_user[l]][cur_entry_q.layer_port[l]];
+    end
+  end
 
   always_comb begin
     logic [M8_W-1:0] mag_all;
@@ -479,9 +494,8 @@ module tce_stats_finish
     mag_all = '0;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       mag_all = mag_all | mean_or_q[l];
-      if (cur_entry_q.layer_valid[l]) begin
-        build.phase_step[l] =
-          phase_store[cur_ctx_q][cur_entry_q.layer_user[l]][cur_entry_q.layer_port[l]];
+      if (cur_entry_q.layer_valid[l] && layer_timing[l].valid) begin
+        build.phase_step[l] = layer_timing[l].phase_step;
       end
     end
     b = int'(bitlen64(64'(mag_all)));

@@ -4,33 +4,34 @@ module tce_stats_resid
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  ctx_cfg_t    [   NUM_CTX-1:0] ctx_cfg,
-    input  logic        [   NUM_CTX-1:0] ctx_flush,
-    input  logic                         stats_re_valid,
-    output logic                         stats_re_ready,
-    input  stats_re_t                    stats_re,
-    output logic                         seg_req_valid,
-    output seg_rd_req_t                  seg_req,
-    input  logic                         seg_req_grant,
-    input  seg_entry_t                   seg_entry,
-    output logic                         res_valid,
-    input  logic                         res_ready,
-    output ctx_t                         res_ctx,
-    output pidx_t                        res_pidx,
-    output sym_t                         res_sym,
-    output seg_t                         res_seg,
-    output seg_entry_t                   res_entry,
-    output logic                         res_pass_end,
-    output logic        [          47:0] res_energy_port,
-    output logic        [          47:0] res_energy_free,
-    output logic        [           4:0] res_port_res,
-    output logic        [           4:0] res_free_res,
-    output logic        [MAX_LAYERS-1:0] res_present,
-    output logic        [MAX_LAYERS-1:0] res_fault,
-    output logic                         sat_event,
-    output logic        [   NUM_CTX-1:0] busy
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  ctx_cfg_t         [   NUM_CTX-1:0] ctx_cfg,
+    input  logic             [   NUM_CTX-1:0] ctx_flush,
+    input  port_timing_tab_t                  port_timing,
+    input  logic                              stats_re_valid,
+    output logic                              stats_re_ready,
+    input  stats_re_t                         stats_re,
+    output logic                              seg_req_valid,
+    output seg_rd_req_t                       seg_req,
+    input  logic                              seg_req_grant,
+    input  seg_entry_t                        seg_entry,
+    output logic                              res_valid,
+    input  logic                              res_ready,
+    output ctx_t                              res_ctx,
+    output pidx_t                             res_pidx,
+    output sym_t                              res_sym,
+    output seg_t                              res_seg,
+    output seg_entry_t                        res_entry,
+    output logic                              res_pass_end,
+    output logic             [          47:0] res_energy_port,
+    output logic             [          47:0] res_energy_free,
+    output logic             [           4:0] res_port_res,
+    output logic             [           4:0] res_free_res,
+    output logic             [MAX_LAYERS-1:0] res_present,
+    output logic             [MAX_LAYERS-1:0] res_fault,
+    output logic                              sat_event,
+    output logic             [   NUM_CTX-1:0] busy
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -50,11 +51,19 @@ module tce_stats_resid
     cplx16_t [MAX_ANT-1:0]    y;
   } buf_word_t;
 
-  // Reciprocal table, 2^22 / n rounded half up
-  function automatic logic [22:0] recip(input logic [6:0] n);
-    if (n == '0) return '0;
-    return 23'(((32'd1 << 23) + 32'(n)) / (32'd2 * 32'(n)));
+  // Reciprocal table, RECIP[n] = 2^22 / n rounded half up
+  typedef logic [22:0] recip_table_t[128];
+
+  function automatic recip_table_t make_recip_table();
+    recip_table_t table_value;
+    table_value[0] = '0;
+    for (int n = 1; n < 128; n++) begin
+      table_value[n] = 23'(((1 << 23) + n) / (2 * n));
+    end
+    return table_value;
   endfunction
+
+  localparam recip_table_t RECIP = make_recip_table();
 
   // --------------------------------------------------------------------------
   // Segment cursor
@@ -296,7 +305,7 @@ module tce_stats_resid
 
   always_ff @(posedge clk) begin
     logic [22:0] scale;
-    scale = recip(7'(b_lanes_q[ref_layer_q]));
+    scale = RECIP[7'(b_lanes_q[ref_layer_q])];
     for (int a = 0; a < MAX_ANT; a++) begin
       ref_prod_re_q[a] <= (SUM_W + 24)'(b_sum_re_q[ref_layer_q][a]) * $signed({1'b0, scale});
       ref_prod_im_q[a] <= (SUM_W + 24)'(b_sum_im_q[ref_layer_q][a]) * $signed({1'b0, scale});
@@ -350,7 +359,100 @@ module tce_stats_resid
   assign buf_rd_en      = (b_state_q == B_WALK) && !walk_have_q && !walk_rd_q && !walk_done_q;
   assign buf_rd_addr    = {b_half_q, walk_re_q};
 
-  // Term stage: one lane's reference times its pilot
+  // Ramp stage 1: angle of the lane's port at the RE's subcarrier
+  localparam int unsigned RAMP_STAGES = 4;
+
+  typedef struct packed {
+    logic                  first;
+    logic                  last;
+    logic                  free;
+    cplx16_t               pilot;
+    cplx16_t [MAX_ANT-1:0] y;
+  } ramp_t;
+
+  logic         [RAMP_STAGES-1:0] ramp_valid_q;
+  ramp_t        [RAMP_STAGES-1:0] ramp_q;
+  cplx16_t      [    MAX_ANT-1:0] ref1_q;
+  cplx16_t      [    MAX_ANT-1:0] ref2_q;
+  logic         [           15:0] theta_q;
+  sc_t                            walk_sc;
+  port_timing_t                   walk_timing;
+  phase_t                         walk_step;
+
+  assign walk_sc = sc_t'(12 * int'(b_entry_q.prb_first)) + sc_t'(walk_re_q);
+  assign walk_timing = port_timing[b_ctx_q][b_entry_q.layer_user[walk_layer]]
+                                  [b_entry_q.layer_port[walk_layer]];
+  assign walk_step = walk_timing.valid ? walk_timing.phase_step : '0;
+
+  always_ff @(posedge clk) begin
+    theta_q         <= 16'(walk_step * $signed({1'b0, walk_sc}));
+    ramp_q[0].first <= walk_left_q == walk_word_q.mask;
+    ramp_q[0].last  <= walk_last_term;
+    ramp_q[0].free  <= walk_word_q.mask == '0;
+    ramp_q[0].pilot <= walk_word_q.pilot[walk_layer];
+    ramp_q[0].y     <= walk_word_q.y;
+    ref1_q          <= ref_q[walk_layer];
+    for (int s = 1; s < RAMP_STAGES; s++) ramp_q[s] <= ramp_q[s-1];
+    ref2_q <= ref1_q;
+  end
+
+  // Ramp stage 2: cos and sin
+  logic signed [15:0] cos_value;
+  logic signed [15:0] sin_value;
+  logic signed [15:0] cos_q;
+  logic signed [15:0] sin_q;
+
+  tce_phase_trig u_trig (
+      .theta    (theta_q),
+      .cos_value(cos_value),
+      .sin_value(sin_value)
+  );
+
+  always_ff @(posedge clk) begin
+    cos_q <= cos_value;
+    sin_q <= sin_value;
+  end
+
+  // Ramp stage 3: reference times (cos + j sin)
+  logic signed [31:0] ramp_prod_q[MAX_ANT][4];
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < MAX_ANT; a++) begin
+      ramp_prod_q[a][0] <= 32'(ref2_q[a].re) * 32'(cos_q);
+      ramp_prod_q[a][1] <= 32'(ref2_q[a].im) * 32'(sin_q);
+      ramp_prod_q[a][2] <= 32'(ref2_q[a].im) * 32'(cos_q);
+      ramp_prod_q[a][3] <= 32'(ref2_q[a].re) * 32'(sin_q);
+    end
+  end
+
+  // Ramp stage 4: round and saturate the turned reference
+  function automatic logic [16:0] round_sat15(input logic signed [32:0] value);
+    logic signed [32:0] r;
+    r = (value + 33'sd16384) >>> 15;
+    if (r > 32767) return {1'b1, 16'h7FFF};
+    if (r < -32768) return {1'b1, 16'h8000};
+    return {1'b0, r[15:0]};
+  endfunction
+
+  cplx16_t [MAX_ANT-1:0] turned_q;
+  logic                  ramp_sat_q;
+
+  always_ff @(posedge clk) begin
+    logic sat;
+    sat = 1'b0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      logic [16:0] re;
+      logic [16:0] im;
+      re = round_sat15(33'(ramp_prod_q[a][0]) - 33'(ramp_prod_q[a][1]));
+      im = round_sat15(33'(ramp_prod_q[a][2]) + 33'(ramp_prod_q[a][3]));
+      turned_q[a].re <= re[15:0];
+      turned_q[a].im <= im[15:0];
+      if ((re[16] || im[16]) && a < NUM_ANT) sat = 1'b1;
+    end
+    ramp_sat_q <= sat && ramp_valid_q[2] && !ramp_q[2].free;
+  end
+
+  // Term stage: one lane's turned reference times its pilot
   logic                      term_valid_q;
   logic                      term_first_q;
   logic                      term_last_q;
@@ -358,14 +460,17 @@ module tce_stats_resid
   cplx16_t     [MAX_ANT-1:0] term_y_q;
   logic signed [       32:0] term_re_q    [MAX_ANT];
   logic signed [       32:0] term_im_q    [MAX_ANT];
+  ramp_t                     ramp_out;
+
+  assign ramp_out = ramp_q[RAMP_STAGES-1];
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
       cplx16_t r;
       cplx16_t p;
-      r = ref_q[walk_layer][a];
-      p = walk_word_q.pilot[walk_layer];
-      if (walk_word_q.mask == '0) begin
+      r = turned_q[a];
+      p = ramp_out.pilot;
+      if (ramp_out.free) begin
         term_re_q[a] <= '0;
         term_im_q[a] <= '0;
       end else begin
@@ -373,10 +478,10 @@ module tce_stats_resid
         term_im_q[a] <= 33'($signed(r.re) * $signed(p.im)) + 33'($signed(r.im) * $signed(p.re));
       end
     end
-    term_first_q <= walk_left_q == walk_word_q.mask;
-    term_last_q  <= walk_last_term;
-    term_free_q  <= walk_word_q.mask == '0;
-    term_y_q     <= walk_word_q.y;
+    term_first_q <= ramp_out.first;
+    term_last_q  <= ramp_out.last;
+    term_free_q  <= ramp_out.free;
+    term_y_q     <= ramp_out.y;
   end
 
   // Residual stage: subtract the rounded terms
@@ -429,11 +534,13 @@ module tce_stats_resid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ramp_valid_q  <= '0;
       term_valid_q  <= 1'b0;
       resid_valid_q <= 1'b0;
       sq_valid_q    <= 1'b0;
     end else begin
-      term_valid_q  <= walk_issue && !b_flush;
+      ramp_valid_q  <= {ramp_valid_q[RAMP_STAGES-2:0], walk_issue} & {RAMP_STAGES{!b_flush}};
+      term_valid_q  <= ramp_valid_q[RAMP_STAGES-1] && !b_flush;
       resid_valid_q <= term_valid_q && term_last_q && !b_flush;
       sq_valid_q    <= resid_valid_q && !b_flush;
     end
@@ -453,7 +560,7 @@ module tce_stats_resid
   end
 
   // Residual pass sequencer
-  logic [2:0] drain_q;
+  logic [3:0] drain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,8 +616,8 @@ module tce_stats_resid
           end
         end
         B_DRAIN: begin
-          drain_q <= drain_q + 3'd1;
-          if (drain_q == 3'd4) b_state_q <= B_PUSH;
+          drain_q <= drain_q + 4'd1;
+          if (drain_q == 4'(RAMP_STAGES + 4)) b_state_q <= B_PUSH;
         end
         B_PUSH: begin
           if (res_ready) b_state_q <= B_IDLE;
@@ -546,7 +653,7 @@ module tce_stats_resid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sat_event <= 1'b0;
-    else sat_event <= ref_sat_q;
+    else sat_event <= ref_sat_q || ramp_sat_q;
   end
 
   always_comb begin

@@ -4,14 +4,14 @@ module tce_stats_timing
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  ctx_cfg_t  [NUM_CTX-1:0]                               ctx_cfg,
-    input  logic      [NUM_CTX-1:0]                               ctx_flush,
-    input  logic                                                  meas_est_valid,
-    input  meas_est_t                                             meas_est,
-    output phase_t    [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store,
-    output logic      [NUM_CTX-1:0]                               busy
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  ctx_cfg_t         [NUM_CTX-1:0] ctx_cfg,
+    input  logic             [NUM_CTX-1:0] ctx_flush,
+    input  logic                           meas_est_valid,
+    input  meas_est_t                      meas_est,
+    output port_timing_tab_t               port_timing,
+    output logic             [NUM_CTX-1:0] busy
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -281,12 +281,24 @@ module tce_stats_timing
     first_pidx = pidx_t'(count);
   end
 
-  // Keep the ramp of the first pilot symbol
+  // Keep the ramp of the first pilot symbol, cleared with every reload
+  epoch_t [NUM_CTX-1:0] epoch_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_store <= '0;
-    end else if (cordic_valid && (cordic_tag.pidx == first_pidx)) begin
-      phase_store[cordic_ctx][cordic_tag.user][cordic_tag.port] <= cordic_phase;
+      port_timing <= '0;
+      epoch_q     <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        epoch_q[c] <= ctx_cfg[c].epoch;
+        if (ctx_flush[c] || !ctx_cfg[c].valid || (epoch_q[c] != ctx_cfg[c].epoch)) begin
+          port_timing[c] <= '0;
+        end else if (cordic_valid && (cordic_ctx == ctx_t'(c))
+                     && (cordic_tag.pidx == first_pidx)) begin
+          port_timing[c][cordic_tag.user][cordic_tag.port].valid      <= 1'b1;
+          port_timing[c][cordic_tag.user][cordic_tag.port].phase_step <= cordic_phase;
+        end
+      end
     end
   end
 

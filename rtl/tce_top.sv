@@ -343,6 +343,9 @@ module tce_top
       .ecc_uncorr_inc(ecc_uncorr_inc)
   );
 
+  // Per-port timing ramps from the statistics
+  port_timing_tab_t port_timing;
+
   tce_ls #(
       .CFG(CFG)
   ) u_ls (
@@ -351,6 +354,7 @@ module tce_top
       .ctx_cfg         (ctx_cfg),
       .ctx_flush       (ctx_flush),
       .user_abort      (user_abort),
+      .port_timing     (port_timing),
       .meas_valid      (meas_valid),
       .meas_beat       (meas_beat),
       .meas_est_valid  (meas_est_valid),
@@ -424,6 +428,7 @@ module tce_top
       .seg_rec_valid  (seg_rec_valid),
       .seg_rec_ready  (seg_rec_ready),
       .seg_rec        (seg_rec),
+      .port_timing    (port_timing),
       .sat_event      (sat_event[SAT_SRC_STATS]),
       .busy           (unit_busy[BUSY_STATS])
   );

@@ -16,6 +16,9 @@ rtl/tce_ls_pkg.sv
 rtl/tce_ls_users.sv
 rtl/tce_ls_lanes.sv
 rtl/tce_ls_calc.sv
+rtl/tce_eq_sine.sv
+rtl/tce_phase_trig.sv
+rtl/tce_ls_rot.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_merge.sv
 rtl/tce_ls_store.sv

@@ -7,8 +7,9 @@ rtl/tce_ram_1r1w_tile.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
+rtl/tce_eq_sine.sv
+rtl/tce_phase_trig.sv
 rtl/tce_stats_cordic_vec.sv
-rtl/tce_stats_cordic_rot.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_chan.sv
