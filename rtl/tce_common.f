@@ -31,6 +31,7 @@ rtl/tce_job_regs.sv
 rtl/tce_job_seg.sv
 rtl/tce_ls_calc.sv
 rtl/tce_ls_rot.sv
+rtl/tce_ls_emit.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv

@@ -12,42 +12,43 @@ module tb_ls;
   localparam longint WATCHDOG_CYCLES = 3000000;
   localparam int unsigned NUM_RSLOT = 8;
 
-  logic                                       clk;
-  logic                                       rst_n;
-  ctx_cfg_t     [ NUM_CTX-1:0]                ctx_cfg;
-  logic         [ NUM_CTX-1:0]                ctx_flush;
-  logic         [ NUM_CTX-1:0][MAX_USERS-1:0] user_abort;
-  logic                                       meas_valid;
-  meas_beat_t                                 meas_beat;
-  logic                                       meas_est_valid;
-  meas_est_t                                  meas_est;
-  logic                                       sym_event_valid;
-  sym_event_t                                 sym_event;
-  logic                                       pilot_rsp_valid;
-  logic                                       pilot_rsp_ready;
-  dma_rd_rsp_t                                pilot_rsp;
-  logic                                       pilot_done_valid;
-  pilot_done_t                                pilot_done;
-  logic                                       rd_req_valid;
-  logic                                       rd_req_ready;
-  ring_rd_req_t                               rd_req;
-  logic                                       rd_rsp_valid;
-  logic                                       rd_rsp_ready;
-  ring_rd_rsp_t                               rd_rsp;
-  logic         [MAX_RING-1:0]                rslot_release;
-  logic                                       ls_est_valid;
-  logic                                       ls_est_ready;
-  ls_est_t                                    ls_est;
-  logic                                       stats_re_valid;
-  logic                                       stats_re_ready;
-  stats_re_t                                  stats_re;
-  logic                                       abort_valid;
-  abort_req_t                                 abort_req;
-  logic                                       rec_valid;
-  logic                                       rec_ready;
-  rec_event_t                                 rec_event;
-  logic                                       sat_event;
-  logic         [ NUM_CTX-1:0]                busy;
+  logic                                           clk;
+  logic                                           rst_n;
+  ctx_cfg_t         [ NUM_CTX-1:0]                ctx_cfg;
+  logic             [ NUM_CTX-1:0]                ctx_flush;
+  logic             [ NUM_CTX-1:0][MAX_USERS-1:0] user_abort;
+  port_timing_tab_t                               port_timing;
+  logic                                           meas_valid;
+  meas_beat_t                                     meas_beat;
+  logic                                           meas_est_valid;
+  meas_est_t                                      meas_est;
+  logic                                           sym_event_valid;
+  sym_event_t                                     sym_event;
+  logic                                           pilot_rsp_valid;
+  logic                                           pilot_rsp_ready;
+  dma_rd_rsp_t                                    pilot_rsp;
+  logic                                           pilot_done_valid;
+  pilot_done_t                                    pilot_done;
+  logic                                           rd_req_valid;
+  logic                                           rd_req_ready;
+  ring_rd_req_t                                   rd_req;
+  logic                                           rd_rsp_valid;
+  logic                                           rd_rsp_ready;
+  ring_rd_rsp_t                                   rd_rsp;
+  logic             [MAX_RING-1:0]                rslot_release;
+  logic                                           ls_est_valid;
+  logic                                           ls_est_ready;
+  ls_est_t                                        ls_est;
+  logic                                           stats_re_valid;
+  logic                                           stats_re_ready;
+  stats_re_t                                      stats_re;
+  logic                                           abort_valid;
+  abort_req_t                                     abort_req;
+  logic                                           rec_valid;
+  logic                                           rec_ready;
+  rec_event_t                                     rec_event;
+  logic                                           sat_event;
+  logic             [ NUM_CTX-1:0]                busy;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -60,6 +61,7 @@ module tb_ls;
       .ctx_cfg         (ctx_cfg),
       .ctx_flush       (ctx_flush),
       .user_abort      (user_abort),
+      .port_timing     (port_timing),
       .meas_valid      (meas_valid),
       .meas_beat       (meas_beat),
       .meas_est_valid  (meas_est_valid),
@@ -189,6 +191,70 @@ module tb_ls;
   int                        flushes;
   int                        resets;
   bit                        in_reset;
+
+  // Timing ramps that the table will hold for each port during the passes
+  int                        tb_step          [  NUM_CTX] [     MAX_USERS] [        MAX_PORTS];
+  bit                        plan_valid       [  NUM_CTX] [     MAX_USERS] [        MAX_PORTS];
+  int                        sine_q           [      257];
+  int                        timing_waits;
+
+  initial begin
+    for (int j = 0; j <= 256; j++) begin
+      sine_q[j] = $rtoi($floor(32767.0 * $sin(2.0 * 3.14159265358979 * j / 1024.0) + 0.5));
+    end
+  end
+
+  // Rotate an estimate back by its port's ramp at position sc
+  function automatic cplx16_t ramp_back(cplx16_t h, int ctx, int u, int p, int sc);
+    int theta, i, r;
+    longint c, sn;
+    cplx16_t v;
+    theta = plan_valid[ctx][u][p] ? (tb_step[ctx][u][p] * sc) & 16'hFFFF : 0;
+    i = ((theta + 32) >> 6) & 1023;
+    r = i & 255;
+    case (i >> 8)
+      0: begin
+        c  = sine_q[256-r];
+        sn = sine_q[r];
+      end
+      1: begin
+        c  = -sine_q[r];
+        sn = sine_q[256-r];
+      end
+      2: begin
+        c  = -sine_q[256-r];
+        sn = -sine_q[r];
+      end
+      default: begin
+        c  = sine_q[r];
+        sn = -sine_q[256-r];
+      end
+    endcase
+    v.re = 16'(sat16((longint'(h.re) * c + longint'(h.im) * sn + 16384) >>> 15));
+    v.im = 16'(sat16((longint'(h.im) * c - longint'(h.re) * sn + 16384) >>> 15));
+    return v;
+  endfunction
+
+  // Plan the ramps of a slot, and clear the table until the measurement
+  task automatic plan_timing(int c, bit fetch0_ok[MAX_USERS]);
+    port_timing[c] = '0;
+    for (int u = 0; u < MAX_USERS; u++) begin
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        tb_step[c][u][p] = $urandom_range(0, 4000) - 2000;
+        plan_valid[c][u][p] = fetch0_ok[u] || ($urandom_range(0, 1) == 0);
+      end
+    end
+  endtask
+
+  task automatic publish_timing(int c, int delay);
+    repeat (delay) @(negedge clk);
+    for (int u = 0; u < MAX_USERS; u++) begin
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        port_timing[c][u][p].valid = plan_valid[c][u][p];
+        port_timing[c][u][p].phase_step = plan_valid[c][u][p] ? 16'(tb_step[c][u][p]) : '0;
+      end
+    end
+  endtask
 
   // Lanes of one subcarrier, in user and port order
   function automatic void lanes_at(int ctx, int pidx, int sc, ref lane_tb_t lanes[$]);
@@ -377,7 +443,16 @@ module tb_ls;
           end
           port_estimate(ctx, pidx, lanes[j].user, lanes[j].port, apply_first, apply_count, 1, rslot,
                         samples, 0, MAX_ANT, h, fault);
-          for (int a = 0; a < MAX_ANT; a++) s.h_ls[j][a] = h[a];
+          for (int a = 0; a < MAX_ANT; a++) begin
+            s.h_ls[j][a] = ramp_back(
+                h[a],
+                ctx,
+                lanes[j].user,
+                lanes[j].port,
+                entry.multi ? sc_of(
+                    ctx, lanes[j].user, apply_first) + 3 * entry.comb / 2 : sc
+            );
+          end
           if (s.fault && !faulted[lanes[j].user]) begin
             new_fault[lanes[j].user] = 1;
             any_new = 1;
@@ -399,7 +474,9 @@ module tb_ls;
             e.first = entry.multi ? (block == 0) : (lanes[j].k == 0);
             e.last = (lanes[j].k == entry.count - 1);
             e.fault = fault;
-            for (int a = 0; a < MAX_ANT; a++) e.h[a] = h[a];
+            for (int a = 0; a < MAX_ANT; a++) begin
+              e.h[a] = ramp_back(h[a], ctx, lanes[j].user, lanes[j].port, int'(e.sc));
+            end
             exp_ls.push_back(e);
           end
         end
@@ -880,7 +957,7 @@ module tb_ls;
       report($sformatf("busy[%0d] high 64 cycles after its flush", c));
       $display("    store %b meas %b est %b held %0d passes %0d ls %0d state %0d", dut.store_busy,
                dut.meas_busy, dut.est_busy, dut.u_est.held_q[c], dut.u_est.passes_q[c],
-               dut.u_est.ls_held_q[c], dut.u_est.state_q);
+               dut.u_est.u_emit.ls_held_q[c], dut.u_est.state_q);
     end
   endtask
 
@@ -888,6 +965,7 @@ module tb_ls;
     @(negedge clk);
     in_reset = 1'b1;
     rst_n = 1'b0;
+    port_timing = '0;
     meas_valid = 1'b0;
     sym_event_valid = 1'b0;
     pilot_rsp_valid = 1'b0;
@@ -968,6 +1046,12 @@ module tb_ls;
     end
     ctx_cfg[0].num_users = 5'd4;
     ctx_cfg[0].valid = 1'b1;
+    begin
+      bit all_ok[MAX_USERS];
+      foreach (all_ok[u]) all_ok[u] = 1;
+      plan_timing(0, all_ok);
+      publish_timing(0, 0);
+    end
     repeat (2) @(negedge clk);
     for (int u = 0; u < 4; u++) send_fetch(0, u, 0, 0);
     repeat (4) @(negedge clk);
@@ -995,19 +1079,23 @@ module tb_ls;
     int gap;
     int late_user;
     int action;
+    bit fetch0_ok [MAX_USERS];
     stop_ctx[c] = 0;
     make_context(c, slot_number);
     pilots = $urandom_range(1, 4);
     late_user = ($urandom_range(0, 3) == 0) ? $urandom_range(0, MAX_USERS - 1) : -1;
+    foreach (fetch0_ok[u]) fetch0_ok[u] = 0;
     for (int p = 0; p < pilots; p++) begin
       for (int u = 0; u < MAX_USERS; u++) begin
         int kind;
         if (!ctx_cfg[c].users[u].valid || u == late_user) continue;
         kind = $urandom_range(0, 19);
         kind = (kind == 0) ? 1 : (kind == 1) ? 2 : 0;
+        if (p == 0 && kind == 0) fetch0_ok[u] = 1;
         send_fetch(c, u, p, kind);
       end
     end
+    plan_timing(c, fetch0_ok);
     repeat (4) @(posedge clk);
     gap = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 40);
     action = $urandom_range(0, 9);
@@ -1016,6 +1104,7 @@ module tb_ls;
       rslot = (slot_index * 4 + p) % NUM_RSLOT;
       fork
         send_symbol(c, p, 2 + 3 * p, rslot, $urandom_range(0, 9) != 0, gap);
+        if (p == 0) publish_timing(c, $urandom_range(0, 24 * carrier_prb[c] + 600));
         begin
           if (action == 0 && p == pilots - 1) begin
             repeat ($urandom_range(10, 400)) @(posedge clk);
@@ -1030,6 +1119,13 @@ module tb_ls;
     end
   endtask
 
+  // Cycles in which a pass waits for its ports' timing ramps
+  always @(posedge clk) begin
+    if (rst_n && dut.u_est.state_q == dut.u_est.PASS_SETUP && dut.u_est.pass_live
+        && !dut.timing_ready[dut.u_est.pass_q.ctx][dut.u_est.pass_q.pidx])
+      timing_waits++;
+  end
+
   always @(posedge clk) begin
     if (now > WATCHDOG_CYCLES) begin
       $display("FAIL ls (watchdog)");
@@ -1043,10 +1139,12 @@ module tb_ls;
     void'($urandom(seed));
     $display("ls: seed %0d, %0d slots", seed, SLOTS);
     errors = 0;
+    timing_waits = 0;
     now = 0;
     ctx_cfg = '0;
     ctx_flush = '0;
     user_abort = '0;
+    port_timing = '0;
     meas_valid = 1'b0;
     meas_beat = '0;
     sym_event_valid = 1'b0;
@@ -1083,6 +1181,8 @@ module tb_ls;
 
     $display("ls: %0d meas_est, %0d ls_est, %0d stats_re, %0d releases, %0d aborts checked",
              meas_seen, ls_seen, stats_seen, release_seen, abort_seen);
+    $display("ls: passes waited %0d cycles for timing ramps", timing_waits);
+    if (!$test$plusargs("full") && timing_waits == 0) report("no pass waited for a timing ramp");
     if (exp_done.size() != 0) report($sformatf("%0d pilot_done missing", exp_done.size()));
     if (exp_abort.size() != 0) report($sformatf("%0d aborts missing", exp_abort.size()));
     if (exp_rec.size() != 0) report($sformatf("%0d records missing", exp_rec.size()));

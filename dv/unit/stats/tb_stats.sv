@@ -33,29 +33,30 @@ module tb_stats;
       5
   };
 
-  logic                      clk;
-  logic                      rst_n;
-  ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg;
-  logic        [NUM_CTX-1:0] ctx_flush;
-  logic                      meas_est_valid;
-  meas_est_t                 meas_est;
-  logic                      sym_event_valid;
-  sym_event_t                sym_event;
-  logic                      stats_re_valid;
-  logic                      stats_re_ready;
-  stats_re_t                 stats_re;
-  logic                      chan_est_valid;
-  logic                      chan_est_ready;
-  chan_est_t                 chan_est;
-  logic                      seg_rd_valid;
-  seg_rd_req_t               seg_rd_req;
-  seg_entry_t                seg_rd_entry;
-  logic                      seg_rec_valid;
-  logic                      seg_rec_ready;
-  seg_rec_t                  seg_rec;
-  logic                      sat_event;
-  logic        [NUM_CTX-1:0] busy;
-  int                        errors;
+  logic                           clk;
+  logic                           rst_n;
+  ctx_cfg_t         [NUM_CTX-1:0] ctx_cfg;
+  logic             [NUM_CTX-1:0] ctx_flush;
+  logic                           meas_est_valid;
+  meas_est_t                      meas_est;
+  logic                           sym_event_valid;
+  sym_event_t                     sym_event;
+  logic                           stats_re_valid;
+  logic                           stats_re_ready;
+  stats_re_t                      stats_re;
+  logic                           chan_est_valid;
+  logic                           chan_est_ready;
+  chan_est_t                      chan_est;
+  logic                           seg_rd_valid;
+  seg_rd_req_t                    seg_rd_req;
+  seg_entry_t                     seg_rd_entry;
+  logic                           seg_rec_valid;
+  logic                           seg_rec_ready;
+  seg_rec_t                       seg_rec;
+  port_timing_tab_t               port_timing;
+  logic                           sat_event;
+  logic             [NUM_CTX-1:0] busy;
+  int                             errors;
 
   tce_stats #(
       .CFG(CFG)
@@ -80,6 +81,7 @@ module tb_stats;
       .seg_rec_valid  (seg_rec_valid),
       .seg_rec_ready  (seg_rec_ready),
       .seg_rec        (seg_rec),
+      .port_timing    (port_timing),
       .sat_event      (sat_event),
       .busy           (busy)
   );
@@ -152,43 +154,36 @@ module tb_stats;
     return int'($signed(16'(rnd(z, 4))));
   endfunction
 
-  task automatic rotation(int theta, output longint c, output longint s);
-    longint x, y, z, xn;
-    int q, r;
-    theta = theta & 16'hFFFF;
-    q = ((theta + (1 << 13)) >> 14) & 3;
-    r = int'($signed(16'(theta - q * (1 << 14))));
-    z = 16 * r;
-    x = 79594;
-    y = 0;
-    for (int i = 0; i < 16; i++) begin
-      if (z >= 0) begin
-        xn = x - (y >>> i);
-        y  = y + (x >>> i);
-        z  = z - A_TABLE[i];
-      end else begin
-        xn = x + (y >>> i);
-        y  = y - (x >>> i);
-        z  = z + A_TABLE[i];
-      end
-      x = xn;
-    end
+  // Ramp of a port at an absolute subcarrier, by the quarter-wave table rule
+  int sine_q[257];
+
+  initial begin
+    for (int j = 0; j <= 256; j++)
+    sine_q[j] = $rtoi($floor(32767.0 * $sin(2.0 * 3.14159265358979 * j / 1024.0) + 0.5));
+  end
+
+  task automatic ramp_trig(int step, int sc, output longint c, output longint s);
+    int theta, i, q, r;
+    theta = (step * sc) & 16'hFFFF;
+    i = ((theta + 32) >> 6) & 1023;
+    q = i >> 8;
+    r = i & 255;
     case (q)
       0: begin
-        c = x;
-        s = y;
+        c = sine_q[256-r];
+        s = sine_q[r];
       end
       1: begin
-        c = -y;
-        s = x;
+        c = -sine_q[r];
+        s = sine_q[256-r];
       end
       2: begin
-        c = -x;
-        s = -y;
+        c = -sine_q[256-r];
+        s = -sine_q[r];
       end
       default: begin
-        c = y;
-        s = -x;
+        c = sine_q[r];
+        s = -sine_q[256-r];
       end
     endcase
   endtask
@@ -224,19 +219,36 @@ module tb_stats;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  // Users on disjoint PRB ranges, some with several ports
+  int epoch_count[NUM_CTX];
+  real noise_ratio_sum;
+  int noise_ratio_count;
+  bit physical;
+  int noise_amp;
+
+  // Users on PRB ranges of their own or sharing one on another comb offset
   task automatic make_scenario(int c);
     int prb;
     num_users = urand(1, 4);
     prb = urand(0, 3);
     for (int u = 0; u < num_users; u++) begin
+      if (u > 0 && !physical && users[u-1].layers < 4 && urand(
+              0, 2
+          ) == 0 && (u < 2 || users[u-2].prb_start != users[u-1].prb_start)) begin
+        users[u] = users[u-1];
+        users[u].layers = urand(1, 4 - users[u-1].layers);
+        if (users[u].layers > 2) users[u].layers = 2;
+        users[u].offset = (users[u-1].offset + urand(1, (1 << users[u].comb_log2) - 1)) %
+            (1 << users[u].comb_log2);
+        users[u].multi = users[u].layers > 1;
+        continue;
+      end
+      if (u > 0) prb += users[u-1].prb_count + urand(0, 2);
       users[u].prb_start = prb;
       users[u].prb_count = urand(1, 6);
-      users[u].layers = urand(1, 2);
+      users[u].layers = physical ? 1 : urand(1, 2);
       users[u].comb_log2 = urand(1, 2);
       users[u].offset = urand(0, (1 << users[u].comb_log2) - 1);
       users[u].multi = users[u].layers > 1;
-      prb += users[u].prb_count + urand(0, 2);
     end
     // Segments: a bundle splits where its two PRBs differ in users
     num_seg = 0;
@@ -244,7 +256,7 @@ module tb_stats;
       int owner[2];
       for (int k = 0; k < 2; k++) begin
         owner[k] = -1;
-        for (int u = 0; u < num_users; u++) begin
+        for (int u = num_users - 1; u >= 0; u--) begin
           if (2 * b + k >= users[u].prb_start
               && 2 * b + k < users[u].prb_start + users[u].prb_count)
             owner[k] = u;
@@ -257,9 +269,11 @@ module tb_stats;
         if (owner[1] >= 0) add_segment(2 * b + 1, 1, owner[1]);
       end
     end
+    epoch_count[c]++;
     ctx_cfg[c] = '0;
     ctx_cfg[c].valid = 1'b1;
     ctx_cfg[c].loaded = 1'b1;
+    ctx_cfg[c].epoch = epoch_t'(epoch_count[c]);
     ctx_cfg[c].slot = slot_t'(urand(0, 255));
     ctx_cfg[c].num_seg = 9'(num_seg);
     ctx_cfg[c].pilot_mask = '0;
@@ -276,7 +290,7 @@ module tb_stats;
       ctx_cfg[c].users[u].comb = comb_e'(users[u].comb_log2 - 1);
       ctx_cfg[c].users[u].comb_offset = 3'(users[u].offset);
       ctx_cfg[c].users[u].group_multi = users[u].multi;
-      for (int p = 0; p < MAX_PORTS; p++) phase_true[u][p] = urand(-200, 200);
+      for (int p = 0; p < MAX_PORTS; p++) phase_true[u][p] = urand(-1600, 1600);
     end
     for (int s = 0; s < num_seg; s++) begin
       seg_entry_t e;
@@ -292,23 +306,39 @@ module tb_stats;
       end
       seg_table[c][s] = e;
     end
+    // Wait for the table to see the reload
+    repeat (3) @(posedge clk);
   endtask
 
+  // Layers of the segment: the owner and every user sharing its range
   function automatic void add_segment(int prb, int count, int u);
     seg_prb_first[num_seg] = prb;
     seg_prb_count[num_seg] = count;
-    seg_layers[num_seg] = users[u].layers;
-    for (int l = 0; l < users[u].layers; l++) begin
-      seg_user[num_seg][l] = u;
-      seg_port[num_seg][l] = l;
+    seg_layers[num_seg] = 0;
+    for (int v = u; v < num_users; v++) begin
+      if (users[v].prb_start != users[u].prb_start) continue;
+      for (int l = 0; l < users[v].layers; l++) begin
+        seg_user[num_seg][seg_layers[num_seg]] = v;
+        seg_port[num_seg][seg_layers[num_seg]] = l;
+        seg_layers[num_seg]++;
+      end
     end
     num_seg++;
   endfunction
 
+  function automatic bit owns(int u, int sc);
+    return sc >= 12 * users[u].prb_start && sc < 12 * (users[u].prb_start + users[u].prb_count);
+  endfunction
+
   function automatic int owner_of(int sc);
-    for (int u = 0; u < num_users; u++) begin
-      if (sc >= 12 * users[u].prb_start && sc < 12 * (users[u].prb_start + users[u].prb_count))
-        return u;
+    for (int u = 0; u < num_users; u++) if (owns(u, sc)) return u;
+    return -1;
+  endfunction
+
+  // Lane of a (user, port) on an RE, -1 when absent
+  function automatic int lane_of(stats_re_t r, int u, int p);
+    for (int j = 0; j < MAX_PORTS; j++) begin
+      if (r.port_valid[j] && r.port_user[j] == user_t'(u) && r.port_idx[j] == port_t'(p)) return j;
     end
     return -1;
   endfunction
@@ -430,6 +460,8 @@ module tb_stats;
   // Estimation pass stimulus and its expected records
   // --------------------------------------------------------------------------
   stats_re_t re_q[$];
+  longint resid_re[int][MAX_ANT];
+  longint resid_im[int][MAX_ANT];
   chan_est_t ce_q[$];
   cplx16_t [MAX_ANT-1:0] chan[MAX_USERS][MAX_PORTS][512];
   seg_rec_t exp_q[$];
@@ -441,6 +473,29 @@ module tb_stats;
 
     re_q.delete();
     ce_q.delete();
+    check_timing(c);
+    // Channel of every port, without its ramp
+    for (int u = 0; u < num_users; u++) begin
+      for (int p = 0; p < users[u].layers; p++) begin
+        real base;
+        base = 0.7 * u + 1.3 * p;
+        for (
+            int sc = 12 * users[u].prb_start;
+            sc < 12 * (users[u].prb_start + users[u].prb_count);
+            sc++
+        ) begin
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real ang;
+            ang = base + 0.5 * a + (physical ? 0.0 : 0.01 * sc);
+            chan[u][p][sc][a].re =
+                16'($rtoi(9000.0 * $cos(ang)) + (physical ? 0 : urand(-500, 500)));
+            chan[u][p][sc][a].im =
+                16'($rtoi(9000.0 * $sin(ang)) + (physical ? 0 : urand(-500, 500)));
+            if (!physical && urand(0, 500) == 0) chan[u][p][sc][a].re = 16'sh7FFF;
+          end
+        end
+      end
+    end
     // REs of every segment
     for (int s = 0; s < num_seg; s++) begin
       for (
@@ -453,22 +508,52 @@ module tb_stats;
         r.pidx = pidx_t'(pidx);
         r.sym = sym_t'(sym);
         r.sc = sc_t'(sc);
-        r.fault = urand(0, 200) == 0;
+        r.fault = !physical && urand(0, 200) == 0;
         for (int a = 0; a < MAX_ANT; a++) begin
-          r.y[a].re = 16'(urand(-9000, 9000));
-          r.y[a].im = 16'(urand(-9000, 9000));
+          r.y[a].re = 16'(physical ? urand(-noise_amp, noise_amp) : urand(-9000, 9000));
+          r.y[a].im = 16'(physical ? urand(-noise_amp, noise_amp) : urand(-9000, 9000));
         end
-        u = owner_of(sc);
-        if (u != absent_user && is_pilot(u, sc)) begin
-          for (int p = 0; p < users[u].layers; p++) begin
-            r.port_valid[p] = 1'b1;
-            r.port_user[p]  = user_t'(u);
-            r.port_idx[p]   = port_t'(p);
-            r.pilot[p].re   = 16'(urand(-23170, 23170));
-            r.pilot[p].im   = 16'(urand(-23170, 23170));
-            for (int a = 0; a < MAX_ANT; a++) begin
-              r.h_ls[p][a].re = 16'(urand(-12000, 12000));
-              r.h_ls[p][a].im = 16'(urand(-12000, 12000));
+        begin
+          int lane;
+          lane = 0;
+          for (u = 0; u < num_users; u++) begin
+            if (u == absent_user || !owns(u, sc) || !is_pilot(u, sc)) continue;
+            for (int p = 0; p < users[u].layers; p++) begin
+              real ang;
+              r.port_valid[lane] = 1'b1;
+              r.port_user[lane] = user_t'(u);
+              r.port_idx[lane] = port_t'(p);
+              ang = 2.0 * 3.14159265358979 * urand(0, 7) / 8.0;
+              r.pilot[lane].re = 16'(physical ? $rtoi(23170.0 * $cos(ang)) : urand(-23170, 23170));
+              r.pilot[lane].im = 16'(physical ? $rtoi(23170.0 * $sin(ang)) : urand(-23170, 23170));
+              for (int a = 0; a < MAX_ANT; a++) begin
+                if (physical) begin
+                  real hr, hi, pr, pi, ramp, yr, yi;
+                  // The received sample keeps the port's ramp
+                  hr = $itor($signed(chan[u][p][sc][a].re));
+                  hi = $itor($signed(chan[u][p][sc][a].im));
+                  pr = $itor($signed(r.pilot[lane].re)) / 32768.0;
+                  pi = $itor($signed(r.pilot[lane].im)) / 32768.0;
+                  ramp = 2.0 * 3.14159265358979 * real'(phase_model[c][u][p] * sc) / 65536.0;
+                  yr = (hr * $cos(ramp) - hi * $sin(ramp)) * pr -
+                      (hr * $sin(ramp) + hi * $cos(ramp)) * pi;
+                  yi = (hr * $cos(ramp) - hi * $sin(ramp)) * pi +
+                      (hr * $sin(ramp) + hi * $cos(ramp)) * pr;
+                  r.y[a].re = 16'($signed(r.y[a].re) + $rtoi(yr));
+                  r.y[a].im = 16'($signed(r.y[a].im) + $rtoi(yi));
+                  // LS estimate without the ramp, as tce_ls sends it
+                  yr = $itor($signed(r.y[a].re));
+                  yi = $itor($signed(r.y[a].im));
+                  hr = (yr * pr + yi * pi) / (pr * pr + pi * pi);
+                  hi = (yi * pr - yr * pi) / (pr * pr + pi * pi);
+                  r.h_ls[lane][a].re = 16'($rtoi(hr * $cos(ramp) + hi * $sin(ramp)));
+                  r.h_ls[lane][a].im = 16'($rtoi(hi * $cos(ramp) - hr * $sin(ramp)));
+                end else begin
+                  r.h_ls[lane][a].re = 16'(urand(-12000, 12000));
+                  r.h_ls[lane][a].im = 16'(urand(-12000, 12000));
+                end
+              end
+              lane++;
             end
           end
         end
@@ -477,25 +562,12 @@ module tb_stats;
     end
     re_q[re_q.size()-1].last = 1'b1;
 
-    // Channel estimates: a smooth channel plus noise
+    // Channel estimates of the estimator, in streams
     for (int u = 0; u < num_users; u++) begin
       if (u == absent_user) continue;
       for (int p = 0; p < users[u].layers; p++) begin
         streams.push_back(u * MAX_PORTS + p);
         next_sc[u*MAX_PORTS+p] = 12 * users[u].prb_start;
-        for (
-            int sc = 12 * users[u].prb_start;
-            sc < 12 * (users[u].prb_start + users[u].prb_count);
-            sc++
-        ) begin
-          for (int a = 0; a < MAX_ANT; a++) begin
-            real ang;
-            ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * sc) / 65536.0 + 0.5 * a;
-            chan[u][p][sc][a].re = 16'($rtoi(9000.0 * $cos(ang)) + urand(-500, 500));
-            chan[u][p][sc][a].im = 16'($rtoi(9000.0 * $sin(ang)) + urand(-500, 500));
-            if (urand(0, 500) == 0) chan[u][p][sc][a].re = 16'sh7FFF;
-          end
-        end
       end
     end
     // Ranges of random length, lowest subcarrier first
@@ -581,12 +653,14 @@ module tb_stats;
         if (re_q[i].sc < 12 * seg_prb_first[s] || re_q[i].sc >= 12 * (seg_prb_first[s] + pc))
           continue;
         for (int l = 0; l < seg_layers[s]; l++) begin
-          if (re_q[i].port_valid[l]) begin
+          int j;
+          j = lane_of(re_q[i], seg_user[s][l], seg_port[s][l]);
+          if (j >= 0) begin
             lanes[l]++;
             if (re_q[i].fault) fault[l] = 1;
             for (int a = 0; a < MAX_ANT; a++) begin
-              sh_re[l][a] += $signed(re_q[i].h_ls[l][a].re);
-              sh_im[l][a] += $signed(re_q[i].h_ls[l][a].im);
+              sh_re[l][a] += $signed(re_q[i].h_ls[j][a].re);
+              sh_im[l][a] += $signed(re_q[i].h_ls[j][a].im);
             end
           end
         end
@@ -618,14 +692,22 @@ module tb_stats;
           rr = $signed(re_q[i].y[a].re);
           ri = $signed(re_q[i].y[a].im);
           for (int l = 0; l < seg_layers[s]; l++) begin
-            if (re_q[i].port_valid[l]) begin
-              longint pr, pi;
-              pr = $signed(re_q[i].pilot[l].re);
-              pi = $signed(re_q[i].pilot[l].im);
-              rr -= rnd(ref_re[l][a] * pr - ref_im[l][a] * pi, 15);
-              ri -= rnd(ref_re[l][a] * pi + ref_im[l][a] * pr, 15);
+            int j;
+            j = lane_of(re_q[i], seg_user[s][l], seg_port[s][l]);
+            if (j >= 0) begin
+              longint pr, pi, cs, sn, tr, ti;
+              // Put the port's ramp back on its reference
+              ramp_trig(phase_model[c][seg_user[s][l]][seg_port[s][l]], int'(re_q[i].sc), cs, sn);
+              tr = sat16(rnd(ref_re[l][a] * cs - ref_im[l][a] * sn, 15));
+              ti = sat16(rnd(ref_im[l][a] * cs + ref_re[l][a] * sn, 15));
+              pr = $signed(re_q[i].pilot[j].re);
+              pi = $signed(re_q[i].pilot[j].im);
+              rr -= rnd(tr * pr - ti * pi, 15);
+              ri -= rnd(tr * pi + ti * pr, 15);
             end
           end
+          resid_re[i][a] = rr;
+          resid_im[i][a] = ri;
           if (re_q[i].port_valid == '0) e_free += rr * rr + ri * ri;
           else e_port += rr * rr + ri * ri;
         end
@@ -667,24 +749,17 @@ module tb_stats;
             s1_im[a] = 0;
           end
           foreach (ce_q[i]) begin
-            longint cs, sn, hr, hi, off;
+            longint hr, hi;
             if (ce_q[i].user != user_t'(u) || ce_q[i].port != port_t'(p)) continue;
             if (ce_q[i].sc < 12 * seg_prb_first[s] || ce_q[i].sc >= 12 * (seg_prb_first[s] + pc))
               continue;
             if (ce_q[i].fault) fault[l] = 1;
-            off = ce_q[i].sc - 12 * seg_prb_first[s];
-            rotation(int'((phase_model[c][u][p] * off) & 16'hFFFF), cs, sn);
             for (int a = 0; a < NA; a++) begin
               hr = $signed(ce_q[i].h[a].re);
               hi = $signed(ce_q[i].h[a].im);
-              begin
-                longint dr, di;
-                dr = sat16(rnd(hr * cs + hi * sn, 17));
-                di = sat16(rnd(hi * cs - hr * sn, 17));
-                s1_re[a] += dr;
-                s1_im[a] += di;
-                s2 += dr * dr + di * di;
-              end
+              s1_re[a] += hr;
+              s1_im[a] += hi;
+              s2 += hr * hr + hi * hi;
             end
           end
           sq = 0;
@@ -761,11 +836,51 @@ module tb_stats;
         rec.phase_step[l]  = phase_t'(phase_model[c][seg_user[s][l]][seg_port[s][l]]);
         rec.layer_fault[l] = fault[l] || !present[l];
       end
+      if (physical) begin
+        real var_true;
+        var_true = 2.0 * (real'((2 * noise_amp + 1) * (2 * noise_amp + 1)) - 1.0) / 12.0;
+        noise_ratio_sum += real'(rec.noise_mant) * pow2(int'(rec.noise_exp) + 30) / var_true;
+        noise_ratio_count++;
+      end
       records.push_back(rec);
     end
     if (records.size() != 0) records[records.size()-1].last = 1'b1;
     foreach (records[i]) exp_q.push_back(records[i]);
   endtask
+
+  // Timing table against the measured ramps
+  task automatic check_timing(int c);
+    for (int u = 0; u < MAX_USERS; u++) begin
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        bit want_valid;
+        int want_step;
+        want_valid = u < num_users && p < users[u].layers;
+        want_step  = want_valid ? phase_model[c][u][p] : 0;
+        if (port_timing[c][u][p].valid !== want_valid
+            || int'(port_timing[c][u][p].phase_step) != want_step) begin
+          errors++;
+          if (errors < 8)
+            $display(
+                "ERROR: port_timing ctx %0d user %0d port %0d: %b %0d, expected %b %0d",
+                c,
+                u,
+                p,
+                port_timing[c][u][p].valid,
+                port_timing[c][u][p].phase_step,
+                want_valid,
+                want_step
+            );
+        end
+      end
+    end
+  endtask
+
+  function automatic real pow2(int e);
+    real v;
+    v = 1.0;
+    for (int i = 0; i < (e < 0 ? -e : e); i++) v = (e < 0) ? v / 2.0 : v * 2.0;
+    return v;
+  endfunction
 
   task automatic f24(longint value, output longint m, output int e);
     int b;
@@ -892,6 +1007,9 @@ module tb_stats;
     process::self().srandom(seed);
     errors = 0;
     checked = 0;
+    noise_ratio_sum = 0.0;
+    noise_ratio_count = 0;
+    physical = 0;
     rst_n = 1'b0;
     ctx_cfg = '0;
     ctx_flush = '0;
@@ -915,6 +1033,8 @@ module tb_stats;
       c = slot % 2;
       valid_pct = (slot < 2) ? 100 : urand(30, 100);
       ready_pct = (slot < 2) ? 100 : urand(20, 100);
+      physical = slot % 4 == 1;
+      noise_amp = urand(300, 2000);
       make_scenario(c);
       $display("Slot %0d: ctx %0d, %0d users, %0d segments", slot, c, num_users, num_seg);
       measure(c, 0, 1);
@@ -925,6 +1045,22 @@ module tb_stats;
       absent = (slot % 3 == 2) ? urand(0, num_users - 1) : -1;
       run_pass(c, 1, pilot_syms[1], 0, absent);
       wait_drain();
+    end
+    physical = 0;
+
+    // Noise of received samples that keep their ports' ramps
+    if (noise_ratio_count == 0) begin
+      $display("ERROR: no noise measurement with timing offsets");
+      errors++;
+    end else begin
+      real ratio;
+      ratio = noise_ratio_sum / noise_ratio_count;
+      $display("noise with timing offsets: %0d records, measured over true %0.3f",
+               noise_ratio_count, ratio);
+      if (ratio < 0.85 || ratio > 1.18) begin
+        $display("ERROR: noise estimate off by more than the bound (0.85 to 1.18)");
+        errors++;
+      end
     end
 
     // One context reused by slots of one pilot symbol, so consecutive passes
