@@ -43,6 +43,7 @@ rtl/tce_ras_queue.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv
+rtl/tce_stats_cov.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_resid.sv

@@ -36,6 +36,11 @@ module tce_stats
   typedef logic [GEN_W-1:0] gen_t;
 
   typedef struct packed {
+    cplx24_t [35:0] cov;
+    bfp_exp_t       cov_exp;
+  } cov_rec_t;
+
+  typedef struct packed {
     gen_t                  gen;
     ctx_t                  ctx;
     pidx_t                 pidx;
@@ -96,8 +101,21 @@ module tce_stats
   logic    [NUM_CTX-1:0] resid_busy;
   gen_t    [NUM_CTX-1:0] gen_q;
 
+  localparam int unsigned RES_W = 20;
+
+  logic                    cov_seg_start;
+  logic                    cov_re_valid;
+  logic                    cov_re_free;
+  logic signed [RES_W-1:0] cov_re_real   [MAX_ANT];
+  logic signed [RES_W-1:0] cov_re_imag   [MAX_ANT];
+  logic                    resid_valid;
+  logic                    resid_ready;
+  logic                    cov_done;
+  logic                    cov_in_ready;
+
   tce_stats_resid #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .RES_W(RES_W)
   ) u_resid (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -111,8 +129,8 @@ module tce_stats
       .seg_req        (resid_req),
       .seg_req_grant  (!chan_req_valid),
       .seg_entry      (seg_rd_entry),
-      .res_valid      (res_in_valid),
-      .res_ready      (res_in_ready),
+      .res_valid      (resid_valid),
+      .res_ready      (resid_ready),
       .res_ctx        (res_in.ctx),
       .res_pidx       (res_in.pidx),
       .res_sym        (res_in.sym),
@@ -125,11 +143,20 @@ module tce_stats
       .res_free_res   (res_in.free_res),
       .res_present    (res_in.present),
       .res_fault      (res_in.fault),
+      .cov_seg_start  (cov_seg_start),
+      .cov_re_valid   (cov_re_valid),
+      .cov_re_free    (cov_re_free),
+      .cov_re_real    (cov_re_real),
+      .cov_re_imag    (cov_re_imag),
       .sat_event      (resid_sat),
       .busy           (resid_busy)
   );
 
-  assign res_in.gen = gen_q[res_in.ctx];
+  // A result is queued once its covariance is done
+  assign res_in_valid = resid_valid && cov_done;
+  assign resid_ready  = res_in_ready && cov_done && cov_in_ready;
+
+  assign res_in.gen   = gen_q[res_in.ctx];
 
   // Count flushes, so that queued results of a flushed context are dropped
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,6 +208,81 @@ module tce_stats
             ($clog2(RESULT_DEPTH + 1))'(res_out_valid && res_out_ready && res_out.ctx == ctx_t'(c));
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Covariance, queued beside the results
+  // --------------------------------------------------------------------------
+  cov_rec_t cov_out;
+
+  if (CFG.en_irc) begin : g_cov
+    logic     [$clog2(RESULT_DEPTH+1)-1:0] cov_count;
+    logic                                  cov_out_valid;
+    cov_rec_t                              cov_in;
+
+    tce_stats_cov #(
+        .CFG  (CFG),
+        .RES_W(RES_W)
+    ) u_cov (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ctx_cfg        (ctx_cfg),
+        .ctx_flush      (ctx_flush),
+        .re_valid       (cov_re_valid),
+        .re_free        (cov_re_free),
+        .re_real        (cov_re_real),
+        .re_imag        (cov_re_imag),
+        .seg_start      (cov_seg_start),
+        .close_valid    (resid_valid),
+        .close_ctx      (res_in.ctx),
+        .close_sym      (res_in.sym),
+        .close_seg      (res_in.seg),
+        .close_sym_first(res_in.entry.sym_first),
+        .close_port_res (res_in.port_res),
+        .close_free_res (res_in.free_res),
+        .close_present  (res_in.present),
+        .close_done     (cov_done),
+        .cov            (cov_in.cov),
+        .cov_exp        (cov_in.cov_exp)
+    );
+
+    tce_fifo #(
+        .T    (cov_rec_t),
+        .DEPTH(RESULT_DEPTH)
+    ) u_cov_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (res_in_valid && res_in_ready),
+        .in_ready (cov_in_ready),
+        .in_data  (cov_in),
+        .out_valid(cov_out_valid),
+        .out_ready(res_out_valid && res_out_ready),
+        .out_data (cov_out),
+        .count    (cov_count)
+    );
+
+`ifndef SYNTHESIS
+    cov_in_step_a :
+    assert property (@(posedge clk) disable iff (!rst_n) cov_out_valid == res_out_valid);
+
+    cov_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n) cov_count == res_count);
+`endif
+  end else begin : g_no_cov
+    // Without the covariance its residual taps are left open
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_cov;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      unused_cov = cov_seg_start ^ cov_re_valid ^ cov_re_free;
+      for (int a = 0; a < MAX_ANT; a++)
+      unused_cov = unused_cov ^ (^cov_re_real[a]) ^ (^cov_re_imag[a]);
+    end
+    assign cov_done = 1'b1;
+    assign cov_in_ready = 1'b1;
+    assign cov_out = '0;
   end
 
   // --------------------------------------------------------------------------
@@ -258,6 +360,8 @@ module tce_stats
       .res_free_res   (res_out.free_res),
       .res_present    (res_out.present),
       .res_fault      (res_out.fault),
+      .res_cov        (cov_out.cov),
+      .res_cov_exp    (cov_out.cov_exp),
       .head_valid     (head_valid),
       .head_ctx       (head_ctx),
       .head_pidx      (head_pidx),

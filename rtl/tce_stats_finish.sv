@@ -25,6 +25,8 @@ module tce_stats_finish
     input  logic             [            4:0]      res_free_res,
     input  logic             [ MAX_LAYERS-1:0]      res_present,
     input  logic             [ MAX_LAYERS-1:0]      res_fault,
+    input  cplx24_t          [           35:0]      res_cov,
+    input  bfp_exp_t                                res_cov_exp,
     // Channel window head
     input  logic                                    head_valid,
     input  ctx_t                                    head_ctx,
@@ -185,6 +187,8 @@ module tce_stats_finish
   logic                        cur_end_q;
   logic                        cur_first_q;
   logic       [MAX_LAYERS-1:0] cur_present_q;
+  cplx24_t    [          35:0] cur_cov_q;
+  bfp_exp_t                    cur_cov_exp_q;
   logic       [MAX_LAYERS-1:0] cur_fault_q;
   logic       [       E_W-1:0] pass_energy_q;
   logic       [       D_W-1:0] pass_dof_q;
@@ -206,6 +210,8 @@ module tce_stats_finish
       cur_end_q     <= res_pass_end;
       cur_first_q   <= first_pilot;
       cur_present_q <= res_present;
+      cur_cov_q     <= res_cov;
+      cur_cov_exp_q <= res_cov_exp;
       for (int l = 0; l < MAX_LAYERS; l++) begin
         cur_fault_q[l] <= res_entry.layer_valid[l]
                        && (res_fault[l] || head_fault[l] || !res_present[l]);
@@ -490,6 +496,8 @@ module tce_stats_finish
     build.noise_mant = noise_mant_q;
     build.noise_exp = noise_exp_q;
     build.layer_fault = cur_fault_q;
+    build.cov = cur_cov_q;
+    build.cov_exp = cur_cov_exp_q;
     build.last = 1'b0;
     mag_all = '0;
     for (int l = 0; l < MAX_LAYERS; l++) begin

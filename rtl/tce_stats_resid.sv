@@ -2,7 +2,8 @@
 module tce_stats_resid
   import tce_pkg::*;
 #(
-    parameter tce_cfg_t CFG = TCE_CFG
+    parameter tce_cfg_t    CFG   = TCE_CFG,
+    parameter int unsigned RES_W = 20
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -30,6 +31,11 @@ module tce_stats_resid
     output logic             [           4:0] res_free_res,
     output logic             [MAX_LAYERS-1:0] res_present,
     output logic             [MAX_LAYERS-1:0] res_fault,
+    output logic                              cov_seg_start,
+    output logic                              cov_re_valid,
+    output logic                              cov_re_free,
+    output logic signed      [     RES_W-1:0] cov_re_real    [MAX_ANT],
+    output logic signed      [     RES_W-1:0] cov_re_imag    [MAX_ANT],
     output logic                              sat_event,
     output logic             [   NUM_CTX-1:0] busy
 );
@@ -39,7 +45,6 @@ module tce_stats_resid
   localparam int unsigned RE_W = 5;
   localparam int unsigned BUF_DEPTH = 64;
   localparam int unsigned RECIP_FRAC = 22;
-  localparam int unsigned RES_W = 20;
   localparam int unsigned ENERGY_W = 48;
 
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -617,7 +622,7 @@ module tce_stats_resid
         end
         B_DRAIN: begin
           drain_q <= drain_q + 4'd1;
-          if (drain_q == 4'(RAMP_STAGES + 4)) b_state_q <= B_PUSH;
+          if (drain_q == 4'(RAMP_STAGES + 6)) b_state_q <= B_PUSH;
         end
         B_PUSH: begin
           if (res_ready) b_state_q <= B_IDLE;
@@ -635,6 +640,11 @@ module tce_stats_resid
   // Result
   // --------------------------------------------------------------------------
   assign res_valid       = (b_state_q == B_PUSH) && !b_flush;
+  assign cov_seg_start   = b_state_q == B_REF;
+  assign cov_re_valid    = resid_valid_q;
+  assign cov_re_free     = resid_free_q;
+  assign cov_re_real     = resid_re_q;
+  assign cov_re_imag     = resid_im_q;
   assign res_ctx         = b_ctx_q;
   assign res_pidx        = b_pidx_q;
   assign res_sym         = b_sym_q;

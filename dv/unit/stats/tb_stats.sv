@@ -211,6 +211,9 @@ module tb_stats;
   int          phase_true   [MAX_USERS] [ MAX_PORTS];
   int          phase_model  [  NUM_CTX] [ MAX_USERS] [MAX_PORTS];
   longint      slot_energy  [  NUM_CTX] [       256];
+  longint      slot_cov     [  NUM_CTX] [       256] [       36] [2];
+  int          cov_checked;
+  real         cov_worst;
   int          slot_dof     [  NUM_CTX] [       256];
   int          pilot_syms   [        4];
   int unsigned seed;
@@ -729,6 +732,47 @@ module tb_stats;
       energy = slot_energy[c][s];
       dof = slot_dof[c][s];
 
+      // Covariance sums of the pass and the slot
+      begin
+        longint cp[36][2], cf[36][2];
+        int k;
+        for (k = 0; k < 36; k++)
+        for (int x = 0; x < 2; x++) begin
+          cp[k][x] = 0;
+          cf[k][x] = 0;
+        end
+        foreach (re_q[i]) begin
+          if (re_q[i].sc < 12 * seg_prb_first[s] || re_q[i].sc >= 12 * (seg_prb_first[s] + pc))
+            continue;
+          k = 0;
+          for (int a = 0; a < 8; a++) begin
+            for (int a2 = a; a2 < 8; a2++) begin
+              longint ar, ai, br, bi;
+              ar = (a < NA) ? resid_re[i][a] : 0;
+              ai = (a < NA) ? resid_im[i][a] : 0;
+              br = (a2 < NA) ? resid_re[i][a2] : 0;
+              bi = (a2 < NA) ? resid_im[i][a2] : 0;
+              if (re_q[i].port_valid == '0) begin
+                cf[k][0] += ar * br + ai * bi;
+                cf[k][1] += ai * br - ar * bi;
+              end else begin
+                cp[k][0] += ar * br + ai * bi;
+                cp[k][1] += ai * br - ar * bi;
+              end
+              k++;
+            end
+          end
+        end
+        for (k = 0; k < 36; k++) begin
+          for (int x = 0; x < 2; x++) begin
+            longint pass_sum;
+            pass_sum = cf[k][x] + ((n_res > p_lay) ? cp[k][x] : 0);
+            slot_cov[c][s][k][x] = first_pass ? pass_sum : slot_cov[c][s][k][x] + pass_sum;
+          end
+        end
+        if (CFG.en_irc) expected_cov(rec, slot_cov[c][s], dof);
+      end
+
       // Means and spreads
       mag_or = 0;
       for (int l = 0; l < MAX_LAYERS; l++) begin
@@ -846,6 +890,49 @@ module tb_stats;
     end
     if (records.size() != 0) records[records.size()-1].last = 1'b1;
     foreach (records[i]) exp_q.push_back(records[i]);
+  endtask
+
+  // Covariance of the record from the slot sums
+  task automatic expected_cov(inout seg_rec_t rec, input longint sums[36][2], input int dof);
+    longint mag, recip;
+    int b, l, sh;
+    mag = 0;
+    for (int k = 0; k < 36; k++) begin
+      for (int x = 0; x < 2; x++) mag |= (sums[k][x] < 0) ? -sums[k][x] : sums[k][x];
+    end
+    recip = recip_table(dof);
+    b = bitlen(mag);
+    l = bitlen(recip);
+    sh = (b + l - 23 > 0) ? b + l - 23 : 0;
+    rec.cov_exp = (mag == 0) ? '0 : bfp_exp_t'(sh - 52);
+    for (int k = 0; k < 36; k++) begin
+      rec.cov[k].re = 24'(rnd(sums[k][0] * recip, sh));
+      rec.cov[k].im = 24'(rnd(sums[k][1] * recip, sh));
+    end
+    // Against a double-precision covariance of the same residuals
+    for (int k = 0; k < 36; k++) begin
+      for (int x = 0; x < 2; x++) begin
+        real want, got, tol;
+        want = real'(sums[k][x]) / real'(dof) / (2.0 ** 30);
+        got = real'(x == 0 ? $signed(rec.cov[k].re) : $signed(rec.cov[k].im)) *
+            pow2(int'(rec.cov_exp));
+        // Half a mantissa step, and the reciprocal table's rounding
+        tol = pow2(int'(rec.cov_exp)) * 0.51 +
+            real'(sums[k][x] < 0 ? -sums[k][x] : sums[k][x]) * 0.5 * pow2(-52) * 1.001;
+        if ((got - want > tol) || (want - got > tol)) begin
+          errors++;
+          if (errors < 8)
+            $display("ERROR: cov[%0d] component %0d is %g, double precision %g", k, x, got, want);
+        end
+        if (want != 0.0) begin
+          real rel;
+          rel = (got - want) / want;
+          if (rel < 0) rel = -rel;
+          if (k == 0 && rel > cov_worst) cov_worst = rel;
+        end
+      end
+    end
+    cov_checked++;
   endtask
 
   // Timing table against the measured ramps
@@ -1008,6 +1095,8 @@ module tb_stats;
     errors = 0;
     checked = 0;
     noise_ratio_sum = 0.0;
+    cov_checked = 0;
+    cov_worst = 0.0;
     noise_ratio_count = 0;
     physical = 0;
     rst_n = 1'b0;
@@ -1126,7 +1215,12 @@ module tb_stats;
     run_pass(1, 0, pilot_syms[0], 1, -1);
     wait_drain();
 
-    $display("checked %0d records", checked);
+    $display("checked %0d records, %0d covariances against double precision (worst R(0,0) %0.2e)",
+             checked, cov_checked, cov_worst);
+    if (CFG.en_irc && cov_checked < 50) begin
+      $display("ERROR: too few covariances checked");
+      errors++;
+    end
     if (checked < 50) begin
       $display("ERROR: too few records checked");
       errors++;
