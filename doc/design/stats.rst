@@ -186,10 +186,12 @@ contribution replaces or is added to the segment's slot sums C_acc exactly as
 for E_acc. The diagonal has no imaginary part.
 
 The record carries R(i, j) at cov[k] with k = 8 i - i (i - 1) / 2 + (j - i).
-With q(i, j) = C_acc(i, j) R(D_acc) per component, B the largest bitlen of
-|q| over every component of every entry, and sh = max(B - 22, 0), the
-mantissas are cov[k] = rnd(q(i, j), sh) per component, which always fit in 24
-bits, and cov_exp = sh - 52. When every q is zero, cov_exp is zero as well.
+With B the largest bitlen of |C_acc| over every component of every entry,
+L = bitlen(R(D_acc)) and sh = max(B + L - 23, 0), the mantissas are
+cov[k] = rnd(C_acc(i, j) R(D_acc), sh) per component, which always fit in 24
+bits, and cov_exp = sh - 52. When every C_acc component is zero, cov_exp is
+zero as well. The shift is taken from the sums rather than from the
+products, so it is known before the first product is formed.
 The value mantissa 2^cov_exp is then C_acc / D_acc in units of a full-scale
 sample squared, the units of noise_mant 2^noise_exp, so that white noise of
 variance s gives R close to s I. Unlike the noise, R does not include the
@@ -264,7 +266,9 @@ Ordering and buffering
 ----------------------
 
 stats_re and chan_est are handled by two independent paths, so a lag of
-chan_est behind stats_re never stalls tce_ls. The RE path buffers two
+chan_est behind stats_re never stalls tce_ls. The covariance of a segment is
+finished within about 15 cycles of the segment's residual pass and queued
+beside its result. The RE path buffers two
 segments of REs and keeps up to 256 finished segment results. The channel
 path accumulates up to eight consecutive segments at once, because the
 streams of different ports may be up to a few segments apart. A chan_est
@@ -298,10 +302,23 @@ Verification
 ------------
 
 The unit testbench in dv/unit/stats checks every record bit for bit against a
-model written from this page. Each seed runs twelve slots that alternate
-between the contexts, with one to four users on disjoint PRBs, one or two
-ports, comb factors 2 and 4, one- and two-PRB segments, and two pilot
-symbols, so the slot sums are both restarted and accumulated. The second
+model written from this page, and port_timing against the measured ramps at
+the start of every estimation pass. Each seed runs twelve slots that
+alternate between the contexts, with one to four users, one or two ports,
+comb factors 2 and 4, one- and two-PRB segments, and two pilot symbols, so
+the slot sums are both restarted and accumulated. A user can share its PRBs
+with the user before it on another comb offset, so a segment holds up to
+four layers of two users and the lanes of an RE are matched to layers by
+user and port. Each covariance is also compared with a double-precision
+computation from the same residuals, within half a mantissa step and the
+rounding of the reciprocal table.
+
+In every fourth slot the REs are built from a channel without ramp, each
+port's ramp at its absolute subcarrier and uniform noise, with h_ls the
+ramp-free LS estimate, as tce_ls sends it. The mean measured noise of those
+records must lie within 0.85 to 1.18 times the true noise variance (make test
+RUNS=stats_seed1 measured 0.997 over 51 records, with phase steps up to 1,600
+units, about 0.8 us). The second
 measurement of each slot uses another ramp, which must not change the
 records. Some passes leave one user out, and some REs and estimates carry
 fault flags. Valid gaps and seg_rec back-pressure are random, a flush hits
@@ -310,7 +327,8 @@ reset in mid-traffic is followed by a measurement beat in the first cycle
 after it.
 
 Three further slots reuse one context with a single pilot symbol, so that
-consecutive passes carry the same tags. The testbench does not cover users
-that share PRBs, comb factor 8, the layout build's two antennas, a lag of
+consecutive passes carry the same tags. The testbench does not cover comb
+factor 8, users sharing a comb offset on one RE, the layout build's two
+antennas, the reduced build (covered only by the top_reduced runs), a lag of
 chan_est behind stats_re of more than a few segments, or the saturation
 events.
