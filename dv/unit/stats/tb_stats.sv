@@ -226,6 +226,9 @@ module tb_stats;
   real noise_ratio_sum;
   int noise_ratio_count;
   bit physical;
+  // Noiseless slot: no residual and a constant channel, so the noise is zero
+  bit quiet;
+  int quiet_records;
   int noise_amp;
 
   // Users on PRB ranges of their own or sharing one on another comb offset
@@ -489,12 +492,12 @@ module tb_stats;
         ) begin
           for (int a = 0; a < MAX_ANT; a++) begin
             real ang;
-            ang = base + 0.5 * a + (physical ? 0.0 : 0.01 * sc);
+            ang = base + 0.5 * a + ((physical || quiet) ? 0.0 : 0.01 * sc);
             chan[u][p][sc][a].re =
-                16'($rtoi(9000.0 * $cos(ang)) + (physical ? 0 : urand(-500, 500)));
+                16'($rtoi(9000.0 * $cos(ang)) + ((physical || quiet) ? 0 : urand(-500, 500)));
             chan[u][p][sc][a].im =
-                16'($rtoi(9000.0 * $sin(ang)) + (physical ? 0 : urand(-500, 500)));
-            if (!physical && urand(0, 500) == 0) chan[u][p][sc][a].re = 16'sh7FFF;
+                16'($rtoi(9000.0 * $sin(ang)) + ((physical || quiet) ? 0 : urand(-500, 500)));
+            if (!physical && !quiet && urand(0, 500) == 0) chan[u][p][sc][a].re = 16'sh7FFF;
           end
         end
       end
@@ -511,10 +514,10 @@ module tb_stats;
         r.pidx = pidx_t'(pidx);
         r.sym = sym_t'(sym);
         r.sc = sc_t'(sc);
-        r.fault = !physical && urand(0, 200) == 0;
+        r.fault = !physical && !quiet && urand(0, 200) == 0;
         for (int a = 0; a < MAX_ANT; a++) begin
-          r.y[a].re = 16'(physical ? urand(-noise_amp, noise_amp) : urand(-9000, 9000));
-          r.y[a].im = 16'(physical ? urand(-noise_amp, noise_amp) : urand(-9000, 9000));
+          r.y[a].re = 16'(quiet ? 0 : physical ? urand(-noise_amp, noise_amp) : urand(-9000, 9000));
+          r.y[a].im = 16'(quiet ? 0 : physical ? urand(-noise_amp, noise_amp) : urand(-9000, 9000));
         end
         begin
           int lane;
@@ -551,6 +554,8 @@ module tb_stats;
                   hi = (yi * pr - yr * pi) / (pr * pr + pi * pi);
                   r.h_ls[lane][a].re = 16'($rtoi(hr * $cos(ramp) + hi * $sin(ramp)));
                   r.h_ls[lane][a].im = 16'($rtoi(hi * $cos(ramp) - hr * $sin(ramp)));
+                end else if (quiet) begin
+                  r.h_ls[lane][a] = '0;
                 end else begin
                   r.h_ls[lane][a].re = 16'(urand(-12000, 12000));
                   r.h_ls[lane][a].im = 16'(urand(-12000, 12000));
@@ -880,6 +885,13 @@ module tb_stats;
         rec.phase_step[l]  = phase_t'(phase_model[c][seg_user[s][l]][seg_port[s][l]]);
         rec.layer_fault[l] = fault[l] || !present[l];
       end
+      if (quiet) begin
+        if (rec.noise_mant != 0) begin
+          $display("ERROR: noiseless segment %0d has noise %0d", s, rec.noise_mant);
+          errors++;
+        end
+        quiet_records++;
+      end
       if (physical) begin
         real var_true;
         var_true = 2.0 * (real'((2 * noise_amp + 1) * (2 * noise_amp + 1)) - 1.0) / 12.0;
@@ -1096,6 +1108,8 @@ module tb_stats;
     checked = 0;
     noise_ratio_sum = 0.0;
     cov_checked = 0;
+    quiet = 0;
+    quiet_records = 0;
     cov_worst = 0.0;
     noise_ratio_count = 0;
     physical = 0;
@@ -1123,6 +1137,7 @@ module tb_stats;
       valid_pct = (slot < 2) ? 100 : urand(30, 100);
       ready_pct = (slot < 2) ? 100 : urand(20, 100);
       physical = slot % 4 == 1;
+      quiet = slot == 2;
       noise_amp = urand(300, 2000);
       make_scenario(c);
       $display("Slot %0d: ctx %0d, %0d users, %0d segments", slot, c, num_users, num_seg);
@@ -1136,6 +1151,11 @@ module tb_stats;
       wait_drain();
     end
     physical = 0;
+    quiet = 0;
+    if (quiet_records == 0) begin
+      $display("ERROR: no record of a noiseless segment");
+      errors++;
+    end
 
     // Noise of received samples that keep their ports' ramps
     if (noise_ratio_count == 0) begin
