@@ -115,46 +115,6 @@ class tb_chain;
     return angle;
   endfunction
 
-  // Rotation CORDIC cosine and sine of a 16-bit phase, scaled by 2^17
-  function void rotate_cs(int theta, output longint c, output longint s);
-    int q = (((theta & 16'hFFFF) + 8192) >> 14) & 3;
-    int r = (((theta & 16'hFFFF) - 16384 * q + 32768) & 16'hFFFF) - 32768;
-    longint x = 79594;
-    longint y = 0;
-    longint z = 16 * r;
-    for (int i = 0; i < 16; i++) begin
-      longint xs = x >>> i;
-      longint ys = y >>> i;
-      if (z >= 0) begin
-        x = x - ys;
-        y = y + xs;
-        z = z - atan_table[i];
-      end else begin
-        x = x + ys;
-        y = y - xs;
-        z = z + atan_table[i];
-      end
-    end
-    case (q)
-      0: begin
-        c = x;
-        s = y;
-      end
-      1: begin
-        c = -y;
-        s = x;
-      end
-      2: begin
-        c = -x;
-        s = -y;
-      end
-      default: begin
-        c = y;
-        s = -x;
-      end
-    endcase
-  endfunction
-
   // Phase step of a user from the LS estimates of one pilot symbol
   function int phase_step(tb_model model, tb_slot slot, tb_user user, int unsigned sym);
     int unsigned d = user.comb_factor();
@@ -196,17 +156,12 @@ class tb_chain;
   // Weights of every segment of a user for every pilot symbol in its range
   function void user_weights(tb_model model, tb_slot slot, tb_user user,
                              ref tb_weights_t out[int][int]);
-    int step = 0;
-    bit have_step = 1'b0;
+    int step = user.phase_step;
     longint e_acc[int];
     longint d_acc[int];
     for (int sym = int'(user.sym_first); sym <= int'(user.sym_last); sym++) begin
       tb_est_t ests[$];
       if (!slot.pilot_mask[sym]) continue;
-      if (!have_step) begin
-        step = phase_step(model, slot, user, sym);
-        have_step = 1'b1;
-      end
       model.predict_estimates(slot, user, sym, ests);
       for (int prb = int'(user.prb_start); prb < int'(user.prb_start + user.prb_count);) begin
         int pc = (prb % 2 == 0 && prb + 1 < int'(user.prb_start + user.prb_count)) ? 2 : 1;
@@ -263,8 +218,12 @@ class tb_chain;
       if (sc < lo || sc >= hi) continue;
       lanes++;
       for (int a = 0; a < int'(num_antennas); a++) begin
-        cplx16_t h = model.ls_single(
-            slot.rx[sym][sc*MAX_ANT+a], user.pilots[rel][k], (user.shift(0) * k) % 8
+        cplx16_t h = model.ramp_remove(
+            model.ls_single(
+                slot.rx[sym][sc*MAX_ANT+a], user.pilots[rel][k], (user.shift(0) * k) % 8
+            ),
+            step,
+            sc
         );
         sh_re[a] += h.re;
         sh_im[a] += h.im;
@@ -284,10 +243,17 @@ class tb_chain;
         cplx16_t p = user.pilots[rel][k];
         longint pr = sat(rnd(longint'(p.re) * code.re - longint'(p.im) * code.im, 15), 16);
         longint pi = sat(rnd(longint'(p.re) * code.im + longint'(p.im) * code.re, 15), 16);
+        longint c;
+        longint s;
+
+        // Put the port's ramp back on the reference at this subcarrier
+        model.ramp_cs(model.ramp_angle(step, sc), c, s);
         for (int a = 0; a < int'(num_antennas); a++) begin
           cplx16_t y = slot.rx[sym][sc*MAX_ANT+a];
-          longint  rr = longint'(y.re) - rnd(ref_re[a] * pr - ref_im[a] * pi, 15);
-          longint  ri = longint'(y.im) - rnd(ref_re[a] * pi + ref_im[a] * pr, 15);
+          longint  fr = sat((ref_re[a] * c - ref_im[a] * s + 16384) >>> 15, 16);
+          longint  fi = sat((ref_im[a] * c + ref_re[a] * s + 16384) >>> 15, 16);
+          longint  rr = longint'(y.re) - rnd(fr * pr - fi * pi, 15);
+          longint  ri = longint'(y.im) - rnd(fr * pi + fi * pr, 15);
           e_port += rr * rr + ri * ri;
         end
       end else begin
@@ -309,17 +275,12 @@ class tb_chain;
       d_acc[lo] += dof;
     end
 
-    // Mean channel with the ramp removed
+    // Mean channel of the estimates, which carry no ramp
     foreach (ests[i]) begin
-      longint c;
-      longint s;
       if (int'(ests[i].sc) < lo || int'(ests[i].sc) >= hi) continue;
-      rotate_cs((step * (int'(ests[i].sc) - lo)) & 16'hFFFF, c, s);
       for (int a = 0; a < int'(num_antennas); a++) begin
-        longint hr = ests[i].h[a].re;
-        longint hi_part = ests[i].h[a].im;
-        longint rr = sat(rnd(hr * c + hi_part * s, 17), 16);
-        longint ri = sat(rnd(hi_part * c - hr * s, 17), 16);
+        longint rr = ests[i].h[a].re;
+        longint ri = ests[i].h[a].im;
         s1_re[a] += rr;
         s1_im[a] += ri;
         s2 += rr * rr + ri * ri;
@@ -496,10 +457,6 @@ class tb_chain;
     return m0 + ((a * (m1 - m0) + 32768) >>> 16);
   endfunction
 
-  static function int quarter_sine(int j);
-    return int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * real'(j) / 1024.0) + 0.5));
-  endfunction
-
   static function logic [7:0] noise_code(longint m, int e);
     int b;
     int f3;
@@ -538,9 +495,6 @@ class tb_chain;
       longint z_re;
       longint z_im;
       int phi;
-      int index;
-      int quadrant;
-      int rest;
       longint c;
       longint s;
       tb_lane_t lane;
@@ -551,31 +505,11 @@ class tb_chain;
         acc_re += wr * y.re - wi * y.im;
         acc_im += wr * y.im + wi * y.re;
       end
-      nv = blend(w0.nv_mant, w0.nv_exp, w1.nv_mant, w1.nv_exp, a, nv_exp);
+      nv   = blend(w0.nv_mant, w0.nv_exp, w1.nv_mant, w1.nv_exp, a, nv_exp);
       z_re = sat(rnd(acc_re, 2 - w_exp), 18);
       z_im = sat(rnd(acc_im, 2 - w_exp), 18);
-      phi = (int'(w0.phase_step) * (sc - 12 * seg)) & 16'hFFFF;
-      index = ((phi + 32) >> 6) & 1023;
-      quadrant = index >> 8;
-      rest = index & 255;
-      case (quadrant)
-        0: begin
-          c = quarter_sine(256 - rest);
-          s = quarter_sine(rest);
-        end
-        1: begin
-          c = -quarter_sine(rest);
-          s = quarter_sine(256 - rest);
-        end
-        2: begin
-          c = -quarter_sine(256 - rest);
-          s = -quarter_sine(rest);
-        end
-        default: begin
-          c = quarter_sine(rest);
-          s = -quarter_sine(256 - rest);
-        end
-      endcase
+      phi  = (int'(w0.phase_step) * sc) & 16'hFFFF;
+      tb_model::ramp_cs(phi, c, s);
       lane.value.re = 16'(sat((z_re * c + z_im * s + 16384) >>> 15, 16));
       lane.value.im = 16'(sat((z_im * c - z_re * s + 16384) >>> 15, 16));
       lane.noise = noise_code(nv, nv_exp);

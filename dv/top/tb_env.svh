@@ -239,6 +239,23 @@ class tb_env;
     endcase
   endfunction
 
+  // Set the timing ramp of every accepted user from its first pilot symbol
+  function void measure_timing();
+    foreach (slots[i]) begin
+      tb_slot slot = slots[i];
+      if (!slot.has_job || !slot.job_valid) continue;
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        int first = -1;
+        user.phase_step = 0;
+        if (!user.accepted) continue;
+        for (int s = int'(user.sym_last); s >= int'(user.sym_first); s--)
+        if (slot.pilot_mask[s]) first = s;
+        if (first >= 0) user.phase_step = chain.phase_step(model, slot, user, first);
+      end
+    end
+  endfunction
+
   // Users whose output the test expects to be missing or cut
   bit user_disturbed[int];
 
@@ -249,6 +266,7 @@ class tb_env;
   function void check_outputs();
     tb_beat_t    expected[int][$];
     tb_eq_beat_t observed[int][$];
+    measure_timing();
     foreach (slots[i]) begin
       tb_slot slot = slots[i];
       if (!slot.has_job || !slot.job_valid) continue;
@@ -424,6 +442,7 @@ class tb_env;
     tb_est_t expected     [int] [$];
     int      taken        [int];
     int      optional_used[int];
+    measure_timing();
     foreach (slots[i]) begin
       tb_slot slot = slots[i];
       if (!slot.has_job || !slot.job_valid) continue;
@@ -535,8 +554,12 @@ class tb_env;
                                input int unsigned sym);
     int comb = int'(user.comb);
     foreach (ests[e]) begin
+      // Compare in the frame of the estimates, without the measured ramp
+      real angle = -2.0 * TB_PI * real'(model.ramp_angle(user.phase_step, ests[e].sc)) / 65536.0;
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-        cplx_t truth = c_scale(user.response(ant, ests[e].sc), slot.amplitude);
+        cplx_t truth = c_mul(
+            c_scale(user.response(ant, ests[e].sc), slot.amplitude), c_expj(angle)
+        );
         cplx_t value = c_from16(ests[e].h[ant]);
         mse_sum[comb][ests[e].cls] += c_abs2(c_sub(value, truth));
         mse_count[comb][ests[e].cls]++;

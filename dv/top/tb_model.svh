@@ -271,6 +271,50 @@ class tb_model;
     return h;
   endfunction
 
+  // Cosine and sine of a ramp angle from the quarter-wave table
+  static function int quarter_sine(int j);
+    return int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * real'(j) / 1024.0) + 0.5));
+  endfunction
+
+  static function void ramp_cs(int theta, output longint c, output longint s);
+    int index = (((theta & 16'hFFFF) + 32) >> 6) & 1023;
+    int rest = index & 255;
+    case (index >> 8)
+      0: begin
+        c = quarter_sine(256 - rest);
+        s = quarter_sine(rest);
+      end
+      1: begin
+        c = -quarter_sine(rest);
+        s = quarter_sine(256 - rest);
+      end
+      2: begin
+        c = -quarter_sine(256 - rest);
+        s = -quarter_sine(rest);
+      end
+      default: begin
+        c = quarter_sine(rest);
+        s = -quarter_sine(256 - rest);
+      end
+    endcase
+  endfunction
+
+  // Angle of a port's ramp at a carrier subcarrier
+  static function int ramp_angle(int step, int unsigned sc);
+    return (step * int'(sc)) & 16'hFFFF;
+  endfunction
+
+  // Rotate an estimate back by its port's ramp
+  static function cplx16_t ramp_remove(cplx16_t h, int step, int unsigned sc);
+    longint  c;
+    longint  s;
+    cplx16_t out;
+    ramp_cs(ramp_angle(step, sc), c, s);
+    out.re = sat16((longint'(h.re) * c + longint'(h.im) * s + 16384) >>> 15);
+    out.im = sat16((longint'(h.im) * c - longint'(h.re) * s + 16384) >>> 15);
+    return out;
+  endfunction
+
   static function int unsigned recip(int unsigned n);
     return (2 * 65536 / n + 1) / 2;
   endfunction
@@ -303,7 +347,8 @@ class tb_model;
       cplx16_t row[MAX_ANT];
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][sc*MAX_ANT+ant] : '0;
-        row[ant] = ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8);
+        row[ant] = ramp_remove(ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8),
+                               user.phase_step, sc);
       end
       positions.push_back(sc);
       ls.push_back(row);
@@ -387,6 +432,9 @@ class tb_model;
         cplx_t w = c_add(w0[ant], c_scale(c_sub(w1[ant], w0[ant]), coef));
         x = c_add(x, c_mul(w, c_from16(slot.rx[sym][sc*MAX_ANT+ant])));
       end
+
+      // Restore the timing ramp that the estimates left out
+      x = c_mul(x, c_expj(-2.0 * TB_PI * real'(ramp_angle(user.phase_step, sc)) / 65536.0));
       if (beat.lanes == 0) begin
         beat.slot     = slot.slot;
         beat.user     = user.index;

@@ -67,6 +67,9 @@ class tb_user;
   int unsigned              pilot_base;
   int unsigned              sequence_count;
 
+  // Timing ramp measured at the user's first pilot symbol, set by the model
+  int                       phase_step;
+
   // Host pilot sequences, one block per pilot index of the user
   cplx16_t                  pilots         [MAX_PILOT_SYMS] [$];
 

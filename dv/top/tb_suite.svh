@@ -388,6 +388,7 @@ class tb_suite;
       env.plan(slot);
     end
     env.run_planned();
+    env.measure_timing();
     foreach (env.est_mon.seen[i]) begin
       chan_est_t got = env.est_mon.seen[i].est;
       tb_slot slot = null;
@@ -397,10 +398,18 @@ class tb_suite;
         if (env.iq.tick_cycle[env.slots[s].slot] <= env.est_mon.seen[i].cycle) slot = env.slots[s];
       end
       if (slot == null || got.user >= slot.users.size()) continue;
+      // Compare in the frame of the estimates, without the measured ramp
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx16_t sample = got.h[ant];
-        cplx_t truth = c_scale(
-            slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+        real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(
+            slot.users[got.user].phase_step, got.sc
+        )) / 65536.0;
+        cplx_t truth = c_mul(
+            c_scale(
+                slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+            ),
+            c_expj(
+                angle)
         );
         real err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
         if (err > worst) worst = err;
