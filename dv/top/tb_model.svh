@@ -25,6 +25,7 @@ typedef struct {
   cplx_t       ideal[LANES];
   cplx16_t     exact[LANES];
   logic [7:0]  noise[LANES];
+  bit          fallback;
 } tb_beat_t;
 
 // Position classes of an estimate
@@ -37,10 +38,9 @@ class tb_model;
   int unsigned       previous_slot;
   int unsigned       num_antennas;
 
-  // Build limits of this release
-  int unsigned       prb_layer_limit = 1;
-  bit                irc_support     = 1'b0;
-  logic        [7:0] est_support     = 8'b0000_0011;
+  // Receivers and estimators of this release
+  bit                irc_support    = 1'b0;
+  logic        [7:0] est_support    = 8'b0000_0011;
 
   function new();
     num_antennas = TCE_CFG.num_antennas;
@@ -83,6 +83,7 @@ class tb_model;
     end
     have_previous = 1'b1;
     previous_slot = slot.slot;
+    slot.causal_used = slot.causal || ring_need(slot.pilot_mask) > TCE_CFG.ring_symbols;
 
     foreach (slot.users[u]) begin
       tb_user user = slot.users[u];
@@ -109,6 +110,19 @@ class tb_model;
       user.accepted = (user.reject == REJ_NONE) && (u < int'(slot.num_users_field));
       if (u >= int'(slot.num_users_field)) user.reject = REJ_NONE;
     end
+  endfunction
+
+  // Ring symbols a job needs at its peak without causal interpolation
+  function int unsigned ring_need(logic [13:0] mask);
+    int first = -1;
+    int last = -1;
+    foreach (mask[s]) begin
+      if (!mask[s]) continue;
+      if (first < 0 || s < first) first = s;
+      if (s > last) last = s;
+    end
+    if (first < 0) return 0;
+    return (last - first + 1 - count_bits(mask)) + 2;
   endfunction
 
   function int unsigned pilot_count(tb_user user);
@@ -172,31 +186,22 @@ class tb_model;
         end
       end
     end
+    if (user.prb_start != other.prb_start || user.prb_count != other.prb_count)
+      return REJ_UNSUPPORTED;
     return REJ_NONE;
   endfunction
 
+  // Layer load of a user with the accepted users below it that overlap it
   function reject_e check_load(tb_slot slot, tb_user user, int index);
-    int unsigned worst = 0;
-    int unsigned points[$];
-    points.push_back(user.prb_start);
+    int unsigned load = user.layers;
     for (int k = 0; k < index; k++) begin
       tb_user other = slot.users[k];
-      if (other.accepted && other.prb_start >= user.prb_start && other.prb_start < user.prb_start + user.prb_count) begin
-        points.push_back(other.prb_start);
+      if (other.accepted && user.prb_start < other.prb_start + other.prb_count &&
+          other.prb_start < user.prb_start + user.prb_count) begin
+        load += other.layers;
       end
     end
-    foreach (points[i]) begin
-      int unsigned load = user.layers;
-      for (int k = 0; k < index; k++) begin
-        tb_user other = slot.users[k];
-        if (other.accepted && points[i] >= other.prb_start && points[i] < other.prb_start + other.prb_count) begin
-          load += other.layers;
-        end
-      end
-      if (load > worst) worst = load;
-    end
-    if (worst > 4) return REJ_LAYERS;
-    if (worst > prb_layer_limit) return REJ_UNSUPPORTED;
+    if (load > TCE_CFG.num_layers) return REJ_LAYERS;
     return REJ_NONE;
   endfunction
 
@@ -266,6 +271,50 @@ class tb_model;
     return h;
   endfunction
 
+  // Cosine and sine of a ramp angle from the quarter-wave table
+  static function int quarter_sine(int j);
+    return int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * real'(j) / 1024.0) + 0.5));
+  endfunction
+
+  static function void ramp_cs(int theta, output longint c, output longint s);
+    int index = (((theta & 16'hFFFF) + 32) >> 6) & 1023;
+    int rest = index & 255;
+    case (index >> 8)
+      0: begin
+        c = quarter_sine(256 - rest);
+        s = quarter_sine(rest);
+      end
+      1: begin
+        c = -quarter_sine(rest);
+        s = quarter_sine(256 - rest);
+      end
+      2: begin
+        c = -quarter_sine(256 - rest);
+        s = -quarter_sine(rest);
+      end
+      default: begin
+        c = quarter_sine(rest);
+        s = -quarter_sine(256 - rest);
+      end
+    endcase
+  endfunction
+
+  // Angle of a port's ramp at a carrier subcarrier
+  static function int ramp_angle(int step, int unsigned sc);
+    return (step * int'(sc)) & 16'hFFFF;
+  endfunction
+
+  // Rotate an estimate back by its port's ramp
+  static function cplx16_t ramp_remove(cplx16_t h, int step, int unsigned sc);
+    longint  c;
+    longint  s;
+    cplx16_t out;
+    ramp_cs(ramp_angle(step, sc), c, s);
+    out.re = sat16((longint'(h.re) * c + longint'(h.im) * s + 16384) >>> 15);
+    out.im = sat16((longint'(h.im) * c - longint'(h.re) * s + 16384) >>> 15);
+    return out;
+  endfunction
+
   static function int unsigned recip(int unsigned n);
     return (2 * 65536 / n + 1) / 2;
   endfunction
@@ -298,7 +347,8 @@ class tb_model;
       cplx16_t row[MAX_ANT];
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][sc*MAX_ANT+ant] : '0;
-        row[ant] = ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8);
+        row[ant] = ramp_remove(ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8),
+                               user.phase_step, sc);
       end
       positions.push_back(sc);
       ls.push_back(row);
@@ -362,7 +412,7 @@ class tb_model;
     tb_beat_t beat;
     if (e <= a) return;
     for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) mask[s] = slot.pilot_mask[s];
-    choose_pilots(mask, slot.causal, sym, t0, t1, coef);
+    choose_pilots(mask, slot.causal_used, sym, t0, t1, coef);
     float_estimate(slot, user, t0, h0);
     float_estimate(slot, user, t1, h1);
     beat.lanes = 0;
@@ -382,6 +432,9 @@ class tb_model;
         cplx_t w = c_add(w0[ant], c_scale(c_sub(w1[ant], w0[ant]), coef));
         x = c_add(x, c_mul(w, c_from16(slot.rx[sym][sc*MAX_ANT+ant])));
       end
+
+      // Restore the timing ramp that the estimates left out
+      x = c_mul(x, c_expj(-2.0 * TB_PI * real'(ramp_angle(user.phase_step, sc)) / 65536.0));
       if (beat.lanes == 0) begin
         beat.slot     = slot.slot;
         beat.user     = user.index;
