@@ -49,6 +49,7 @@ rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv
+rtl/tce_stats_turn.sv
 rtl/tce_job.sv
 rtl/tce_dma.sv
 rtl/tce_ras.sv

@@ -378,7 +378,6 @@ module tce_stats_resid
   logic         [RAMP_STAGES-1:0] ramp_valid_q;
   ramp_t        [RAMP_STAGES-1:0] ramp_q;
   cplx16_t      [    MAX_ANT-1:0] ref1_q;
-  cplx16_t      [    MAX_ANT-1:0] ref2_q;
   logic         [           15:0] theta_q;
   sc_t                            walk_sc;
   port_timing_t                   walk_timing;
@@ -398,64 +397,24 @@ module tce_stats_resid
     ramp_q[0].y     <= walk_word_q.y;
     ref1_q          <= ref_q[walk_layer];
     for (int s = 1; s < RAMP_STAGES; s++) ramp_q[s] <= ramp_q[s-1];
-    ref2_q <= ref1_q;
   end
 
-  // Ramp stage 2: cos and sin
-  logic signed [15:0] cos_value;
-  logic signed [15:0] sin_value;
-  logic signed [15:0] cos_q;
-  logic signed [15:0] sin_q;
-
-  tce_phase_trig u_trig (
-      .theta    (theta_q),
-      .cos_value(cos_value),
-      .sin_value(sin_value)
-  );
-
-  always_ff @(posedge clk) begin
-    cos_q <= cos_value;
-    sin_q <= sin_value;
-  end
-
-  // Ramp stage 3: reference times (cos + j sin)
-  logic signed [31:0] ramp_prod_q[MAX_ANT][4];
-
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < MAX_ANT; a++) begin
-      ramp_prod_q[a][0] <= 32'(ref2_q[a].re) * 32'(cos_q);
-      ramp_prod_q[a][1] <= 32'(ref2_q[a].im) * 32'(sin_q);
-      ramp_prod_q[a][2] <= 32'(ref2_q[a].im) * 32'(cos_q);
-      ramp_prod_q[a][3] <= 32'(ref2_q[a].re) * 32'(sin_q);
-    end
-  end
-
-  // Ramp stage 4: round and saturate the turned reference
-  function automatic logic [16:0] round_sat15(input logic signed [32:0] value);
-    logic signed [32:0] r;
-    r = (value + 33'sd16384) >>> 15;
-    if (r > 32767) return {1'b1, 16'h7FFF};
-    if (r < -32768) return {1'b1, 16'h8000};
-    return {1'b0, r[15:0]};
-  endfunction
-
+  // Ramp stages 2 to 4: turn the reference forward
   cplx16_t [MAX_ANT-1:0] turned_q;
+  logic                  turn_sat;
   logic                  ramp_sat_q;
 
-  always_ff @(posedge clk) begin
-    logic sat;
-    sat = 1'b0;
-    for (int a = 0; a < MAX_ANT; a++) begin
-      logic [16:0] re;
-      logic [16:0] im;
-      re = round_sat15(33'(ramp_prod_q[a][0]) - 33'(ramp_prod_q[a][1]));
-      im = round_sat15(33'(ramp_prod_q[a][2]) + 33'(ramp_prod_q[a][3]));
-      turned_q[a].re <= re[15:0];
-      turned_q[a].im <= im[15:0];
-      if ((re[16] || im[16]) && a < NUM_ANT) sat = 1'b1;
-    end
-    ramp_sat_q <= sat && ramp_valid_q[2] && !ramp_q[2].free;
-  end
+  tce_stats_turn #(
+      .CFG(CFG)
+  ) u_turn (
+      .clk      (clk),
+      .theta    (theta_q),
+      .ref_value(ref1_q),
+      .turned   (turned_q),
+      .sat      (turn_sat)
+  );
+
+  assign ramp_sat_q = turn_sat && ramp_valid_q[RAMP_STAGES-1] && !ramp_q[RAMP_STAGES-1].free;
 
   // Term stage: one lane's turned reference times its pilot
   logic                      term_valid_q;

@@ -11,6 +11,7 @@ rtl/tce_eq_sine.sv
 rtl/tce_phase_trig.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_timing.sv
+rtl/tce_stats_turn.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cov.sv
