@@ -106,6 +106,10 @@ CORDIC:
 4. The angle is rnd(z, 4) taken modulo 2^16 as a signed 16-bit value, in
    units of 2^-16 turn.
 
+A stream with no two estimates S apart leaves C at zero and gets a phase step
+of zero, so its ramp stays in its estimates. A one-PRB user at comb factor 8,
+whose 12 subcarriers hold one pilot, is such a stream.
+
 The phase step is rnd(angle, log2(S)), so that h[sc + 1] is close to
 h[sc] exp(j 2 pi phase_step / 2^16). It is stored in
 port_timing[ctx][user][port], and valid is set, when the pass is the user's
