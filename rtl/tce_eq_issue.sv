@@ -44,7 +44,6 @@ module tce_eq_issue
     tag.rslot  = job.rslot;
     tag.sym    = job.sym;
     tag.sc     = rd_req.sc;
-    tag.offset = re_off_t'(offset_q);
     tag.last   = last_re;
   end
 

@@ -127,8 +127,7 @@ module tce_eq_mac
     w1_q     <= slot_w[tag_q[0].slot];
     exp_q[1] <= slot_wt[tag_q[0].slot].w_exp;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      phase1_q[l] <=
-          phase_t'(slot_wt[tag_q[0].slot].phase_step[l] * $signed({1'b0, tag_q[0].offset}));
+      phase1_q[l] <= phase_t'(slot_wt[tag_q[0].slot].phase_step[l] * $signed({1'b0, tag_q[0].sc}));
     end
   end
 

@@ -5,7 +5,6 @@ package tce_eq_pkg;
 
   localparam int unsigned NUM_SLOTS = 4;
   localparam int unsigned SLOT_IDX_W = 2;
-  localparam int unsigned RE_OFF_W = 5;
   localparam int unsigned NRE_W = 5;
   localparam int unsigned CODE_W = 8;
   localparam int unsigned ACC_W = 36;
@@ -15,7 +14,6 @@ package tce_eq_pkg;
   localparam int unsigned SAMPLE_W = 15;
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
-  typedef logic [RE_OFF_W-1:0] re_off_t;
   typedef logic [CODE_W-1:0] code_t;
   typedef cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] wmat_t;
 
@@ -69,7 +67,6 @@ package tce_eq_pkg;
     rslot_t    rslot;
     sym_t      sym;
     sc_t       sc;
-    re_off_t   offset;
     logic      last;
   } re_tag_t;
 

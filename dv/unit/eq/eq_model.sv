@@ -132,13 +132,13 @@ package eq_model_pkg;
     return int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * j / 1024.0) + 0.5));
   endfunction
 
-  // Rotate back by the ramp at offset k
-  function automatic void rotation(int phase_step, int k, output int cos_v, output int sin_v);
+  // Rotate back by the ramp at carrier subcarrier sc
+  function automatic void rotation(int phase_step, int sc, output int cos_v, output int sin_v);
     int phi;
     int index;
     int quad;
     int rem;
-    phi   = (phase_step * k) & 32'hFFFF;
+    phi   = (phase_step * sc) & 32'hFFFF;
     index = ((phi + 32) >> 6) & 1023;
     quad  = index >> 8;
     rem   = index & 255;
@@ -164,7 +164,7 @@ package eq_model_pkg;
 
   // One output lane from the weights of one layer
   function automatic cplx16_t equalize(cplx16_t w[NUM_ANT], int w_exp, cplx16_t y[NUM_ANT],
-                                       int phase_step, int k, ref bit saturated);
+                                       int phase_step, int sc, ref bit saturated);
     longint  acc_re;
     longint  acc_im;
     longint  z_re;
@@ -195,7 +195,7 @@ package eq_model_pkg;
     end
     z_re = saturate(z_re, 18, saturated);
     z_im = saturate(z_im, 18, saturated);
-    rotation(phase_step, k, cos_v, sin_v);
+    rotation(phase_step, sc, cos_v, sin_v);
     x.re = 16'(saturate(round_shift(z_re * cos_v + z_im * sin_v, 15), 16, saturated));
     x.im = 16'(saturate(round_shift(z_im * cos_v - z_re * sin_v, 15), 16, saturated));
     return x;

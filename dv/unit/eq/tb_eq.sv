@@ -512,7 +512,7 @@ module tb_eq;
             int      u;
             if (!out[l]) continue;
             u = int'(e.layer_user[l]);
-            x = equalize(w[l], w_exp, y, r0.ps[l], k, sat);
+            x = equalize(w[l], w_exp, y, r0.ps[l], sc, sat);
             lanes[u].push_back(x);
             lane_sc[u].push_back(sc);
             lane_code[u].push_back(eras ? 255 : code[l]);
