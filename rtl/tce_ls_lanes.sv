@@ -65,6 +65,13 @@ module tce_ls_lanes
     end
   end
 
+  // Select the context once, so that each user reads its own entry only
+  ctx_geo_t                 in_geo;
+  logic     [MAX_USERS-1:0] in_part;
+
+  assign in_geo  = geo[in_ctx];
+  assign in_part = take_part[in_ctx][in_pidx];
+
   always_ff @(posedge clk) begin
     logic any_inside;
     any_inside = 1'b0;
@@ -75,13 +82,13 @@ module tce_ls_lanes
       logic      [SC_W-1:0] k;
       logic      [SC_W-1:0] block;
       logic                 last;
-      entry      = geo[in_ctx][user];
+      entry      = in_geo[user];
       in_alloc   = entry.inside_ok && (in_sc >= entry.first_sc) && (in_sc < entry.end_sc);
       k          = (in_sc - entry.first_pilot) >> entry.comb_log2;
       block      = k >> 2;
       last       = COUNT_W'(k) + COUNT_W'(1) == entry.count;
       any_inside = any_inside || in_alloc;
-      s1_hit_q[user] <= in_alloc && take_part[in_ctx][in_pidx][user]
+      s1_hit_q[user] <= in_alloc && in_part[user]
           && ((in_sc & entry.comb_mask) == sc_t'(entry.offset)) && (COUNT_W'(k) < entry.count);
       s1_layers_q[user] <= entry.layers;
       s1_pre_q[user].multi <= entry.multi;
