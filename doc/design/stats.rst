@@ -321,9 +321,10 @@ In every fourth slot the REs are built from a channel without ramp, each
 port's ramp at its absolute subcarrier and uniform noise, with h_ls the
 ramp-free LS estimate, as tce_ls sends it. The mean measured noise of those
 records must lie within 0.85 to 1.18 times the true noise variance (make test
-RUNS=stats_seed1 measured 0.997 over 51 records, with phase steps up to 1,600
-units, about 0.8 us). The second
-measurement of each slot uses another ramp, which must not change the
+RUNS=stats_seed1 measured 0.996 over 43 records, with phase steps up to 1,600
+units, about 0.8 us). One slot has no residual and a channel that is
+constant over each user's allocation, and its records must carry zero noise.
+The second measurement of each slot uses another ramp, which must not change the
 records. Some passes leave one user out, and some REs and estimates carry
 fault flags. Valid gaps and seg_rec back-pressure are random, a flush hits
 the first context in mid-pass and the other context then runs alone, and a
