@@ -8,7 +8,7 @@ fetches the pilot sequences of each loaded job, keeps the per-user abort and
 pilot-ready bits, builds the segment table of each context, flushes and
 releases contexts, and runs the soft reset.
 
-The unit is split into five modules.
+The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,11 @@ The unit is split into five modules.
    * - tce_job_regs
      - AXI4-Lite slave, registers, doorbell queue, interrupt
    * - tce_job_check
-     - Descriptor capture and validation, derived user fields
+     - Descriptor capture, validation sequence, derived user fields
+   * - tce_job_own
+     - Checks of a user's own fields and its pilot count
+   * - tce_job_pair
+     - Pair schedule against the users below, and the layer load
    * - tce_job_seg
      - Segment walk and the two segment table RAMs
    * - tce_job_pilot
@@ -234,7 +238,8 @@ Segment table
 After the users are decided, tce_job_seg walks PRB 0 to carrier_prb - 1, one
 PRB a cycle. For each PRB it lists the (user, port) pairs of the accepted
 users whose range holds it, users ascending and ports 0 to L-1 within a user,
-in layer entries 0 up. The layer load check keeps the list at
+and a sorting stage then orders them by comb offset and effective shift
+(doc/microarchitecture.rst, Segments) in layer entries 0 up. The layer load check keeps the list at
 CFG.num_layers entries or fewer. Users on one PRB have identical ranges, so
 a bundle is split into two single-PRB segments only at a user's odd first PRB
 or odd end. A PRB with an empty list closes the open segment. A PRB with a list
@@ -407,9 +412,9 @@ Latency
 -------
 
 A job of U users on a carrier of P PRBs sets ctx_cfg.valid
-U (U + 13) / 2 + (16 - U) + P + 9 clock edges after the edge that takes its
+U (U + 13) / 2 + (16 - U) + P + 10 clock edges after the edge that takes its
 last descriptor beat, when no user is rejected (a rejected user can wait for
-the record FIFO). That is at most 514 edges. User u takes u + 7 cycles: one
+the record FIFO). That is at most 515 edges. User u takes u + 7 cycles: one
 to select it, one for its own checks, u + 1 steps of
 the pair schedule, three to drain the pipeline and one to decide. A context is
 released two cycles after its last busy bit falls. A flush pulse follows its
@@ -419,8 +424,8 @@ Verification
 ------------
 
 The testbench in dv/unit/job drives two copies of the unit with the same
-stimulus: one with the default parameters and one with PRB_LAYER_LIMIT 4,
-IRC_SUPPORT set and every estimator accepted. Each run checks one copy
+stimulus: one with the default parameters and one with IRC_SUPPORT set and
+every estimator accepted. Each run checks one copy
 against a model written from this page, with random ready signals on the
 descriptor, pilot, record and register ports, and random gaps in the
 descriptor beats.
@@ -443,8 +448,10 @@ descriptor beats.
        flushes of loaded contexts
    * - job_rules0, job_rules1
      - Every validation rule, with the expected code written by hand for
-       each build, a pilot store filled exactly, slot order across the wrap,
-       and the ring need
+       each build, four users sharing PRBs, a pilot store filled exactly,
+       slot order across the wrap, the ring need and the descriptor's
+       causal bit. REJECT code 6 needs a ring below 16 symbols, so the
+       default build of this testbench never reaches it.
    * - job_abort
      - Software user and slot aborts, repeated aborts, unit aborts, an abort
        landing in the release cycle, and a pilot fetch error

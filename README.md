@@ -80,6 +80,7 @@ make lint test elab formal mutants
 | `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
 | `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
+| `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
 | `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not part of CI) |
 
 ## Measured results
@@ -113,9 +114,9 @@ Features of the requirements that are not built yet:
   estimates about 6,000 and last about 10,500 cycles after the symbol): run
   fsmooth_full measures 7,473 and 22,194 cycles after the pass's first input
   beat, the last bound by one estimate a cycle on chan_est.
-- The IRC covariance, the Cholesky MMSE-IRC solver, and more than one layer
-  on a PRB. Validation rejects a user that would put a second layer on a PRB,
-  so the four-layer full load of target 1 cannot be run yet.
+- The IRC covariance and the Cholesky MMSE-IRC solver. Validation accepts up
+  to four layers on a PRB (doc/interface.rst, Validation), but no top-level
+  run on main has more than one layer on a PRB yet.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
   Doppler reports.
 - Targets 2 (estimate MSE within 0.25 dB of the double-precision model over
@@ -128,35 +129,39 @@ Failing or missing checks:
   The design interpolates the LS estimates with the timing ramp still on them
   and removes the ramp only from the segment mean. The fix is to remove the
   ramp before interpolation.
-- Samples that a flush removes are not counted in a REC_COUNT_FLUSHED record,
-  so the sample accounting does not close for a flushed slot: `abort_slot`,
-  `deadline`, `ring_full`, `soft_reset` and `reduced_soft_reset` fail on that
-  check alone.
+- tce_ingress counts the data symbols of a flushed slot whose events had not
+  left in REC_COUNT_FLUSHED, but tce_eq does not yet count the stored data
+  symbols that it had not finished, so the sample accounting does not close
+  for a flushed slot: `abort_slot`, `deadline`, `ring_full`, `soft_reset`
+  and `reduced_soft_reset` fail on that check.
 - `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
   estimates and stalls the rest of its slot until a ring-full flush.
-- `layout_late_pilots` fails: the ring need of validation leaves out the data
-  symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
-  8-symbol ring of the layout build.
+  tce_ls starts the estimation pass of a pilot symbol only for status OK,
+  not LONG.
 - The latency of DMA error, ECC and ring-full records is measured from the
   design's own detection stamp, so a detection that came late would not be
   seen. The other fault runs also measure it from the stimulus event.
-- Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
-  fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
-  by 35 ps in tce_ras (an address adder between ports). tce_solve, which
-  failed by 2,368 ps, meets with +632 ps after pipelining, measured on an
-  intermediate version of the change. tce_ls, tce_stats and tce_eq have not
-  been timed, and neither has the whole block (`make synth` ran out of memory
-  on the shared machine).
+- Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
+  corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_solve,
+  which failed by 2,368 ps, meets with +632 ps after pipelining, measured on
+  an intermediate version of the change. tce_ls, tce_stats, tce_eq,
+  tce_fsmooth and tce_dft have not been timed, and the whole block has not
+  been synthesized to the end (`make synth` with hierarchical synthesis runs
+  in under 1 GB but did not finish in the time available on the shared
+  machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
 - Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
-  runs when last run (M001, M007, M018, M020, M025, M028). Each survivor is
-  listed with its reason in `dv/known_failures.txt`. None has a new test or an
-  equivalence proof yet, so none is waived. M006 is now killed by `eq_flush`,
-  whose testbench checks that busy stays high while data symbols of a context
-  wait. The line of M027 is gone since the equalizer packers were rebuilt, so
-  its row left the table. On the packers before the rebuild, eqy (sat
-  strategy, depth 5, packer_done left unmatched) proved M027 equivalent to
-  the original.
+  runs when last run (M001, M007, M018, M020, M025, M028). M001 and M007 have
+  since gained tests in job_rules0 and ingress_default0, and each was killed
+  when applied to a copy of the tree and run alone; `make mutants` has not
+  been rerun. M028 is an equivalent mutant, proved by `make mutants-equiv`
+  (formal/mutant_m028.eqy). M018, M020 and M025 are listed with their reasons
+  in `dv/known_failures.txt`. None is waived. M006 is now killed by
+  `eq_flush`, whose testbench checks that busy stays high while data symbols
+  of a context wait. The line of M027 is gone since the equalizer packers
+  were rebuilt, so its row left the table. On the packers before the
+  rebuild, eqy (sat strategy, depth 5, packer_done left unmatched) proved
+  M027 equivalent to the original.
 - tce_eq still rotates each output lane by the ramp at its offset in the
   segment, whereas doc/design/eq.rst gives the ramp at the carrier
   subcarrier. The change waits for the ramp removal in tce_ls, because the
