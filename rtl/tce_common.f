@@ -29,6 +29,7 @@ rtl/tce_eq_pack.sv
 rtl/tce_eq_rec.sv
 rtl/tce_eq_sched.sv
 rtl/tce_eq_sine.sv
+rtl/tce_phase_trig.sv
 rtl/tce_eq_wstore.sv
 rtl/tce_ingress_events.sv
 rtl/tce_ingress_jobq.sv
@@ -44,6 +45,8 @@ rtl/tce_job_pilot.sv
 rtl/tce_job_regs.sv
 rtl/tce_job_seg.sv
 rtl/tce_ls_calc.sv
+rtl/tce_ls_rot.sv
+rtl/tce_ls_emit.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv
@@ -57,11 +60,12 @@ rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv
-rtl/tce_stats_cordic_rot.sv
+rtl/tce_stats_cov.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv
+rtl/tce_stats_turn.sv
 rtl/tce_job.sv
 rtl/tce_dma.sv
 rtl/tce_ras.sv

@@ -4,28 +4,29 @@ module tce_stats
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  ctx_cfg_t    [NUM_CTX-1:0] ctx_cfg,
-    input  logic        [NUM_CTX-1:0] ctx_flush,
-    input  logic                      meas_est_valid,
-    input  meas_est_t                 meas_est,
-    input  logic                      sym_event_valid,
-    input  sym_event_t                sym_event,
-    input  logic                      stats_re_valid,
-    output logic                      stats_re_ready,
-    input  stats_re_t                 stats_re,
-    input  logic                      chan_est_valid,
-    output logic                      chan_est_ready,
-    input  chan_est_t                 chan_est,
-    output logic                      seg_rd_valid,
-    output seg_rd_req_t               seg_rd_req,
-    input  seg_entry_t                seg_rd_entry,
-    output logic                      seg_rec_valid,
-    input  logic                      seg_rec_ready,
-    output seg_rec_t                  seg_rec,
-    output logic                      sat_event,
-    output logic        [NUM_CTX-1:0] busy
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  ctx_cfg_t         [NUM_CTX-1:0] ctx_cfg,
+    input  logic             [NUM_CTX-1:0] ctx_flush,
+    input  logic                           meas_est_valid,
+    input  meas_est_t                      meas_est,
+    input  logic                           sym_event_valid,
+    input  sym_event_t                     sym_event,
+    input  logic                           stats_re_valid,
+    output logic                           stats_re_ready,
+    input  stats_re_t                      stats_re,
+    input  logic                           chan_est_valid,
+    output logic                           chan_est_ready,
+    input  chan_est_t                      chan_est,
+    output logic                           seg_rd_valid,
+    output seg_rd_req_t                    seg_rd_req,
+    input  seg_entry_t                     seg_rd_entry,
+    output port_timing_tab_t               port_timing,
+    output logic                           seg_rec_valid,
+    input  logic                           seg_rec_ready,
+    output seg_rec_t                       seg_rec,
+    output logic                           sat_event,
+    output logic             [NUM_CTX-1:0] busy
 );
 
   localparam int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40;
@@ -33,6 +34,11 @@ module tce_stats
   localparam int unsigned GEN_W = 2;
 
   typedef logic [GEN_W-1:0] gen_t;
+
+  typedef struct packed {
+    cplx24_t [35:0] cov;
+    bfp_exp_t       cov_exp;
+  } cov_rec_t;
 
   typedef struct packed {
     gen_t                  gen;
@@ -59,8 +65,7 @@ module tce_stats
   // --------------------------------------------------------------------------
   // Timing ramps
   // --------------------------------------------------------------------------
-  phase_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] phase_store;
-  logic   [NUM_CTX-1:0]                               timing_busy;
+  logic [NUM_CTX-1:0] timing_busy;
 
   tce_stats_timing #(
       .CFG(CFG)
@@ -71,7 +76,7 @@ module tce_stats
       .ctx_flush     (ctx_flush),
       .meas_est_valid(meas_est_valid),
       .meas_est      (meas_est),
-      .phase_store   (phase_store),
+      .port_timing   (port_timing),
       .busy          (timing_busy)
   );
 
@@ -96,13 +101,27 @@ module tce_stats
   logic    [NUM_CTX-1:0] resid_busy;
   gen_t    [NUM_CTX-1:0] gen_q;
 
+  localparam int unsigned RES_W = 20;
+
+  logic                    cov_seg_start;
+  logic                    cov_re_valid;
+  logic                    cov_re_free;
+  logic signed [RES_W-1:0] cov_re_real   [MAX_ANT];
+  logic signed [RES_W-1:0] cov_re_imag   [MAX_ANT];
+  logic                    resid_valid;
+  logic                    resid_ready;
+  logic                    cov_done;
+  logic                    cov_in_ready;
+
   tce_stats_resid #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .RES_W(RES_W)
   ) u_resid (
       .clk            (clk),
       .rst_n          (rst_n),
       .ctx_cfg        (ctx_cfg),
       .ctx_flush      (ctx_flush),
+      .port_timing    (port_timing),
       .stats_re_valid (stats_re_valid),
       .stats_re_ready (stats_re_ready),
       .stats_re       (stats_re),
@@ -110,8 +129,8 @@ module tce_stats
       .seg_req        (resid_req),
       .seg_req_grant  (!chan_req_valid),
       .seg_entry      (seg_rd_entry),
-      .res_valid      (res_in_valid),
-      .res_ready      (res_in_ready),
+      .res_valid      (resid_valid),
+      .res_ready      (resid_ready),
       .res_ctx        (res_in.ctx),
       .res_pidx       (res_in.pidx),
       .res_sym        (res_in.sym),
@@ -124,11 +143,20 @@ module tce_stats
       .res_free_res   (res_in.free_res),
       .res_present    (res_in.present),
       .res_fault      (res_in.fault),
+      .cov_seg_start  (cov_seg_start),
+      .cov_re_valid   (cov_re_valid),
+      .cov_re_free    (cov_re_free),
+      .cov_re_real    (cov_re_real),
+      .cov_re_imag    (cov_re_imag),
       .sat_event      (resid_sat),
       .busy           (resid_busy)
   );
 
-  assign res_in.gen = gen_q[res_in.ctx];
+  // A result is queued once its covariance is done
+  assign res_in_valid = resid_valid && cov_done;
+  assign resid_ready  = res_in_ready && cov_done && cov_in_ready;
+
+  assign res_in.gen   = gen_q[res_in.ctx];
 
   // Count flushes, so that queued results of a flushed context are dropped
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,6 +211,81 @@ module tce_stats
   end
 
   // --------------------------------------------------------------------------
+  // Covariance, queued beside the results
+  // --------------------------------------------------------------------------
+  cov_rec_t cov_out;
+
+  if (CFG.en_irc) begin : g_cov
+    logic     [$clog2(RESULT_DEPTH+1)-1:0] cov_count;
+    logic                                  cov_out_valid;
+    cov_rec_t                              cov_in;
+
+    tce_stats_cov #(
+        .CFG  (CFG),
+        .RES_W(RES_W)
+    ) u_cov (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ctx_cfg        (ctx_cfg),
+        .ctx_flush      (ctx_flush),
+        .re_valid       (cov_re_valid),
+        .re_free        (cov_re_free),
+        .re_real        (cov_re_real),
+        .re_imag        (cov_re_imag),
+        .seg_start      (cov_seg_start),
+        .close_valid    (resid_valid),
+        .close_ctx      (res_in.ctx),
+        .close_sym      (res_in.sym),
+        .close_seg      (res_in.seg),
+        .close_sym_first(res_in.entry.sym_first),
+        .close_port_res (res_in.port_res),
+        .close_free_res (res_in.free_res),
+        .close_present  (res_in.present),
+        .close_done     (cov_done),
+        .cov            (cov_in.cov),
+        .cov_exp        (cov_in.cov_exp)
+    );
+
+    tce_fifo #(
+        .T    (cov_rec_t),
+        .DEPTH(RESULT_DEPTH)
+    ) u_cov_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (res_in_valid && res_in_ready),
+        .in_ready (cov_in_ready),
+        .in_data  (cov_in),
+        .out_valid(cov_out_valid),
+        .out_ready(res_out_valid && res_out_ready),
+        .out_data (cov_out),
+        .count    (cov_count)
+    );
+
+`ifndef SYNTHESIS
+    cov_in_step_a :
+    assert property (@(posedge clk) disable iff (!rst_n) cov_out_valid == res_out_valid);
+
+    cov_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n) cov_count == res_count);
+`endif
+  end else begin : g_no_cov
+    // Without the covariance its residual taps are left open
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_cov;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      unused_cov = cov_seg_start ^ cov_re_valid ^ cov_re_free;
+      for (int a = 0; a < MAX_ANT; a++)
+      unused_cov = unused_cov ^ (^cov_re_real[a]) ^ (^cov_re_imag[a]);
+    end
+    assign cov_done = 1'b1;
+    assign cov_in_ready = 1'b1;
+    assign cov_out = '0;
+  end
+
+  // --------------------------------------------------------------------------
   // Channel path
   // --------------------------------------------------------------------------
   logic                         head_valid;
@@ -196,7 +299,6 @@ module tce_stats
   logic                         fin_rd_en;
   logic  [            1:0]      fin_rd_layer;
   logic  [CHAN_WORD_W-1:0]      fin_rd_data;
-  logic                         chan_sat;
   logic  [    NUM_CTX-1:0]      chan_busy;
 
   tce_stats_chan #(
@@ -212,7 +314,6 @@ module tce_stats
       .chan_est_valid(chan_est_valid),
       .chan_est_ready(chan_est_ready),
       .chan_est      (chan_est),
-      .phase_store   (phase_store),
       .seg_req_valid (chan_req_valid),
       .seg_req       (chan_req),
       .seg_req_grant (1'b1),
@@ -227,7 +328,6 @@ module tce_stats
       .fin_rd_en     (fin_rd_en),
       .fin_rd_layer  (fin_rd_layer),
       .fin_rd_data   (fin_rd_data),
-      .sat_event     (chan_sat),
       .busy          (chan_busy)
   );
 
@@ -245,7 +345,7 @@ module tce_stats
       .rst_n          (rst_n),
       .ctx_cfg        (ctx_cfg),
       .ctx_flush      (ctx_flush),
-      .phase_store    (phase_store),
+      .port_timing    (port_timing),
       .res_valid      (res_out_valid && !res_stale),
       .res_pop        (res_pop),
       .res_ctx        (res_out.ctx),
@@ -260,6 +360,8 @@ module tce_stats
       .res_free_res   (res_out.free_res),
       .res_present    (res_out.present),
       .res_fault      (res_out.fault),
+      .res_cov        (cov_out.cov),
+      .res_cov_exp    (cov_out.cov_exp),
       .head_valid     (head_valid),
       .head_ctx       (head_ctx),
       .head_pidx      (head_pidx),
@@ -283,7 +385,7 @@ module tce_stats
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sat_event <= 1'b0;
-    else sat_event <= resid_sat || chan_sat || finish_sat;
+    else sat_event <= resid_sat || finish_sat;
   end
 
   always_comb begin

@@ -2,35 +2,42 @@
 module tce_stats_resid
   import tce_pkg::*;
 #(
-    parameter tce_cfg_t CFG = TCE_CFG
+    parameter tce_cfg_t    CFG   = TCE_CFG,
+    parameter int unsigned RES_W = 20
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  ctx_cfg_t    [   NUM_CTX-1:0] ctx_cfg,
-    input  logic        [   NUM_CTX-1:0] ctx_flush,
-    input  logic                         stats_re_valid,
-    output logic                         stats_re_ready,
-    input  stats_re_t                    stats_re,
-    output logic                         seg_req_valid,
-    output seg_rd_req_t                  seg_req,
-    input  logic                         seg_req_grant,
-    input  seg_entry_t                   seg_entry,
-    output logic                         res_valid,
-    input  logic                         res_ready,
-    output ctx_t                         res_ctx,
-    output pidx_t                        res_pidx,
-    output sym_t                         res_sym,
-    output seg_t                         res_seg,
-    output seg_entry_t                   res_entry,
-    output logic                         res_pass_end,
-    output logic        [          47:0] res_energy_port,
-    output logic        [          47:0] res_energy_free,
-    output logic        [           4:0] res_port_res,
-    output logic        [           4:0] res_free_res,
-    output logic        [MAX_LAYERS-1:0] res_present,
-    output logic        [MAX_LAYERS-1:0] res_fault,
-    output logic                         sat_event,
-    output logic        [   NUM_CTX-1:0] busy
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  ctx_cfg_t         [   NUM_CTX-1:0] ctx_cfg,
+    input  logic             [   NUM_CTX-1:0] ctx_flush,
+    input  port_timing_tab_t                  port_timing,
+    input  logic                              stats_re_valid,
+    output logic                              stats_re_ready,
+    input  stats_re_t                         stats_re,
+    output logic                              seg_req_valid,
+    output seg_rd_req_t                       seg_req,
+    input  logic                              seg_req_grant,
+    input  seg_entry_t                        seg_entry,
+    output logic                              res_valid,
+    input  logic                              res_ready,
+    output ctx_t                              res_ctx,
+    output pidx_t                             res_pidx,
+    output sym_t                              res_sym,
+    output seg_t                              res_seg,
+    output seg_entry_t                        res_entry,
+    output logic                              res_pass_end,
+    output logic             [          47:0] res_energy_port,
+    output logic             [          47:0] res_energy_free,
+    output logic             [           4:0] res_port_res,
+    output logic             [           4:0] res_free_res,
+    output logic             [MAX_LAYERS-1:0] res_present,
+    output logic             [MAX_LAYERS-1:0] res_fault,
+    output logic                              cov_seg_start,
+    output logic                              cov_re_valid,
+    output logic                              cov_re_free,
+    output logic signed      [     RES_W-1:0] cov_re_real    [MAX_ANT],
+    output logic signed      [     RES_W-1:0] cov_re_imag    [MAX_ANT],
+    output logic                              sat_event,
+    output logic             [   NUM_CTX-1:0] busy
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -38,7 +45,6 @@ module tce_stats_resid
   localparam int unsigned RE_W = 5;
   localparam int unsigned BUF_DEPTH = 64;
   localparam int unsigned RECIP_FRAC = 22;
-  localparam int unsigned RES_W = 20;
   localparam int unsigned ENERGY_W = 48;
 
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -358,7 +364,59 @@ module tce_stats_resid
   assign buf_rd_en      = (b_state_q == B_WALK) && !walk_have_q && !walk_rd_q && !walk_done_q;
   assign buf_rd_addr    = {b_half_q, walk_re_q};
 
-  // Term stage: one lane's reference times its pilot
+  // Ramp stage 1: angle of the lane's port at the RE's subcarrier
+  localparam int unsigned RAMP_STAGES = 4;
+
+  typedef struct packed {
+    logic                  first;
+    logic                  last;
+    logic                  free;
+    cplx16_t               pilot;
+    cplx16_t [MAX_ANT-1:0] y;
+  } ramp_t;
+
+  logic         [RAMP_STAGES-1:0] ramp_valid_q;
+  ramp_t        [RAMP_STAGES-1:0] ramp_q;
+  cplx16_t      [    MAX_ANT-1:0] ref1_q;
+  logic         [           15:0] theta_q;
+  sc_t                            walk_sc;
+  port_timing_t                   walk_timing;
+  phase_t                         walk_step;
+
+  assign walk_sc = sc_t'(12 * int'(b_entry_q.prb_first)) + sc_t'(walk_re_q);
+  assign walk_timing = port_timing[b_ctx_q][b_entry_q.layer_user[walk_layer]]
+                                  [b_entry_q.layer_port[walk_layer]];
+  assign walk_step = walk_timing.valid ? walk_timing.phase_step : '0;
+
+  always_ff @(posedge clk) begin
+    theta_q         <= 16'(walk_step * $signed({1'b0, walk_sc}));
+    ramp_q[0].first <= walk_left_q == walk_word_q.mask;
+    ramp_q[0].last  <= walk_last_term;
+    ramp_q[0].free  <= walk_word_q.mask == '0;
+    ramp_q[0].pilot <= walk_word_q.pilot[walk_layer];
+    ramp_q[0].y     <= walk_word_q.y;
+    ref1_q          <= ref_q[walk_layer];
+    for (int s = 1; s < RAMP_STAGES; s++) ramp_q[s] <= ramp_q[s-1];
+  end
+
+  // Ramp stages 2 to 4: turn the reference forward
+  cplx16_t [MAX_ANT-1:0] turned_q;
+  logic                  turn_sat;
+  logic                  ramp_sat_q;
+
+  tce_stats_turn #(
+      .CFG(CFG)
+  ) u_turn (
+      .clk      (clk),
+      .theta    (theta_q),
+      .ref_value(ref1_q),
+      .turned   (turned_q),
+      .sat      (turn_sat)
+  );
+
+  assign ramp_sat_q = turn_sat && ramp_valid_q[RAMP_STAGES-1] && !ramp_q[RAMP_STAGES-1].free;
+
+  // Term stage: one lane's turned reference times its pilot
   logic                      term_valid_q;
   logic                      term_first_q;
   logic                      term_last_q;
@@ -366,14 +424,17 @@ module tce_stats_resid
   cplx16_t     [MAX_ANT-1:0] term_y_q;
   logic signed [       32:0] term_re_q    [MAX_ANT];
   logic signed [       32:0] term_im_q    [MAX_ANT];
+  ramp_t                     ramp_out;
+
+  assign ramp_out = ramp_q[RAMP_STAGES-1];
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
       cplx16_t r;
       cplx16_t p;
-      r = ref_q[walk_layer][a];
-      p = walk_word_q.pilot[walk_layer];
-      if (walk_word_q.mask == '0) begin
+      r = turned_q[a];
+      p = ramp_out.pilot;
+      if (ramp_out.free) begin
         term_re_q[a] <= '0;
         term_im_q[a] <= '0;
       end else begin
@@ -381,10 +442,10 @@ module tce_stats_resid
         term_im_q[a] <= 33'($signed(r.re) * $signed(p.im)) + 33'($signed(r.im) * $signed(p.re));
       end
     end
-    term_first_q <= walk_left_q == walk_word_q.mask;
-    term_last_q  <= walk_last_term;
-    term_free_q  <= walk_word_q.mask == '0;
-    term_y_q     <= walk_word_q.y;
+    term_first_q <= ramp_out.first;
+    term_last_q  <= ramp_out.last;
+    term_free_q  <= ramp_out.free;
+    term_y_q     <= ramp_out.y;
   end
 
   // Residual stage: subtract the rounded terms
@@ -437,11 +498,13 @@ module tce_stats_resid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ramp_valid_q  <= '0;
       term_valid_q  <= 1'b0;
       resid_valid_q <= 1'b0;
       sq_valid_q    <= 1'b0;
     end else begin
-      term_valid_q  <= walk_issue && !b_flush;
+      ramp_valid_q  <= {ramp_valid_q[RAMP_STAGES-2:0], walk_issue} & {RAMP_STAGES{!b_flush}};
+      term_valid_q  <= ramp_valid_q[RAMP_STAGES-1] && !b_flush;
       resid_valid_q <= term_valid_q && term_last_q && !b_flush;
       sq_valid_q    <= resid_valid_q && !b_flush;
     end
@@ -461,7 +524,7 @@ module tce_stats_resid
   end
 
   // Residual pass sequencer
-  logic [2:0] drain_q;
+  logic [3:0] drain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,8 +580,8 @@ module tce_stats_resid
           end
         end
         B_DRAIN: begin
-          drain_q <= drain_q + 3'd1;
-          if (drain_q == 3'd4) b_state_q <= B_PUSH;
+          drain_q <= drain_q + 4'd1;
+          if (drain_q == 4'(RAMP_STAGES + 6)) b_state_q <= B_PUSH;
         end
         B_PUSH: begin
           if (res_ready) b_state_q <= B_IDLE;
@@ -536,6 +599,11 @@ module tce_stats_resid
   // Result
   // --------------------------------------------------------------------------
   assign res_valid       = (b_state_q == B_PUSH) && !b_flush;
+  assign cov_seg_start   = b_state_q == B_REF;
+  assign cov_re_valid    = resid_valid_q;
+  assign cov_re_free     = resid_free_q;
+  assign cov_re_real     = resid_re_q;
+  assign cov_re_imag     = resid_im_q;
   assign res_ctx         = b_ctx_q;
   assign res_pidx        = b_pidx_q;
   assign res_sym         = b_sym_q;
@@ -554,7 +622,7 @@ module tce_stats_resid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sat_event <= 1'b0;
-    else sat_event <= ref_sat_q;
+    else sat_event <= ref_sat_q || ramp_sat_q;
   end
 
   always_comb begin
