@@ -5,17 +5,18 @@ class tb_gen;
   int unsigned   slot_seq;
 
   // Knobs
-  int            force_comb            = -1;
-  int            force_offset          = -1;
-  int            force_modulation      = -1;
-  bit            even_prb_start        = 1'b0;
-  tb_chan_kind_e chan_kind             = CHAN_FLAT;
-  real           max_timing_offset     = 0.0;
-  real           linear_slope          = 0.0;
+  int            force_comb             = -1;
+  int            force_offset           = -1;
+  int            force_modulation       = -1;
+  bit            even_prb_start         = 1'b0;
+  tb_chan_kind_e chan_kind              = CHAN_FLAT;
+  real           max_timing_offset      = 0.0;
+  bit            offset_needs_pairs     = 1'b1;
+  real           linear_slope           = 0.0;
 
   // Tapped delay line of the selective channel (delays in seconds, powers in dB)
-  real           tap_delay        [$];
-  real           tap_power_db     [$];
+  real           tap_delay         [$];
+  real           tap_power_db      [$];
 
   function new(tb_rng rng);
     this.rng = rng;
@@ -112,6 +113,9 @@ class tb_gen;
     user.chan_kind = chan_kind;
     user.taps.delete();
     user.timing_offset = (max_timing_offset > 0.0) ? (2.0 * rng.uniform() - 1.0) * max_timing_offset : 0.0;
+    // Keep the offset only where the allocation holds two estimates at the measurement spacing
+    if (offset_needs_pairs && (12 * user.prb_count < 5 * user.comb_factor()))
+      user.timing_offset = 0.0;
     if (chan_kind == CHAN_TAPS) begin
       real total = 0.0;
       foreach (tap_power_db[t]) total += $pow(10.0, tap_power_db[t] / 10.0);

@@ -474,10 +474,14 @@ class tb_suite;
                 angle)
         );
         real err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
-        if (err > worst) worst = err;
+        // Allow the angle step of the ramp table, pi/1024, on top of the rounding
+        real table_err = $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
+        if (err - table_err > worst) worst = err - table_err;
       end
     end
-    env.progress($sformatf("largest estimate error against the line %0.2f LSB", worst));
+    env.progress(
+        $sformatf(
+        "largest estimate error against the line beyond the ramp table step %0.2f LSB", worst));
     if (worst > 4.0) tb_error("interpolation does not reproduce the linear channel");
     finish_checks();
   endtask
@@ -573,11 +577,12 @@ class tb_suite;
   // ----------------------------------------------------------------------
   // Noiseless 256-QAM EVM
   // ----------------------------------------------------------------------
-  task test_evm(real max_offset);
+  task test_evm(real max_offset, bit offset_needs_pairs = 1'b1);
     real evm;
-    env.gen.force_modulation  = 8;
-    env.gen.max_timing_offset = max_offset;
-    env.check_data            = 1'b0;
+    env.gen.offset_needs_pairs = offset_needs_pairs;
+    env.gen.force_modulation   = 8;
+    env.gen.max_timing_offset  = max_offset;
+    env.check_data             = 1'b0;
     setup(24);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = random_slot(24, env.rng.range(2, 6), pilot_patterns[i], 0.0);
@@ -1289,55 +1294,56 @@ class tb_suite;
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
-      "clean":               test_clean(2, 32);
-      "back_to_back":        test_clean(4, 24);
-      "backpressure":        test_backpressure();
-      "linear":              test_linear();
-      "selective":           test_selective();
-      "comb_offset":         test_comb_offset();
-      "one_prb":             test_one_prb();
-      "mse_d2":              test_mse(0, realizations);
-      "mse_d4":              test_mse(1, realizations);
-      "mse_d8":              test_mse(2, realizations);
-      "evm":                 test_evm(0.0);
-      "evm_timing":          test_evm(2.0e-6);
-      "latency":             test_latency(14'b10_0000_0000_0111);
-      "sym_missing":         test_symbol_fault(SYMF_MISSING, 1'b0);
-      "sym_duplicate":       test_symbol_fault(SYMF_DUPLICATE, 1'b0);
-      "sym_short":           test_symbol_fault(SYMF_SHORT, 1'b0);
-      "sym_long":            test_symbol_fault(SYMF_LONG, 1'b0);
-      "sym_late":            test_symbol_fault(SYMF_LATE, 1'b0);
-      "pilot_missing":       test_symbol_fault(SYMF_MISSING, 1'b1);
-      "pilot_short":         test_symbol_fault(SYMF_SHORT, 1'b1);
-      "pilot_late_sym":      test_symbol_fault(SYMF_LATE, 1'b1);
-      "pilot_duplicate":     test_symbol_fault(SYMF_DUPLICATE, 1'b1);
-      "missing_resize":      test_missing_then_resize();
-      "no_job":              test_no_job();
-      "invalid":             test_invalid();
-      "desc_slverr":         test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
-      "desc_decerr_retry":   test_dma_error("descriptor", AXI_RESP_DECERR, 2);
-      "pilot_slverr":        test_dma_error("pilot", AXI_RESP_SLVERR, -1);
-      "pilot_decerr":        test_dma_error("pilot", AXI_RESP_DECERR, -1);
-      "record_slverr":       test_dma_error("record", AXI_RESP_SLVERR, -1);
-      "record_decerr":       test_dma_error("record", AXI_RESP_DECERR, -1);
-      "pilot_late":          test_pilot_late();
-      "abort_user":          test_sw_abort(1'b0);
-      "abort_slot":          test_sw_abort(1'b1);
-      "ecc_data":            test_ecc(1'b0);
-      "ecc_pilot":           test_ecc(1'b1);
-      "ring_full":           test_ring_full();
-      "symbol_ranges":       test_symbol_ranges();
-      "hard_reset":          test_hard_reset();
-      "soft_reset":          test_soft_reset();
-      "deadline":            test_deadline();
-      "ecc_pilot_mirror":    test_ecc(1'b1, 1'b0);
-      "pilots_2_11":         test_pilots_2_11();
-      "late_pilots":         test_late_pilots();
-      "pilot_long":          test_symbol_fault(SYMF_LONG, 1'b1);
-      "desc_decerr":         test_dma_error("descriptor", AXI_RESP_DECERR, -1);
-      "pilot_slverr_retry":  test_dma_error("pilot", AXI_RESP_SLVERR, 2);
-      "record_decerr_retry": test_dma_error("record", AXI_RESP_DECERR, 2);
-      default:               tb_error($sformatf("unknown test %s", test));
+      "clean":                test_clean(2, 32);
+      "back_to_back":         test_clean(4, 24);
+      "backpressure":         test_backpressure();
+      "linear":               test_linear();
+      "selective":            test_selective();
+      "comb_offset":          test_comb_offset();
+      "one_prb":              test_one_prb();
+      "mse_d2":               test_mse(0, realizations);
+      "mse_d4":               test_mse(1, realizations);
+      "mse_d8":               test_mse(2, realizations);
+      "evm":                  test_evm(0.0);
+      "evm_timing":           test_evm(2.0e-6);
+      "evm_timing_one_pilot": test_evm(2.0e-6, 1'b0);
+      "latency":              test_latency(14'b10_0000_0000_0111);
+      "sym_missing":          test_symbol_fault(SYMF_MISSING, 1'b0);
+      "sym_duplicate":        test_symbol_fault(SYMF_DUPLICATE, 1'b0);
+      "sym_short":            test_symbol_fault(SYMF_SHORT, 1'b0);
+      "sym_long":             test_symbol_fault(SYMF_LONG, 1'b0);
+      "sym_late":             test_symbol_fault(SYMF_LATE, 1'b0);
+      "pilot_missing":        test_symbol_fault(SYMF_MISSING, 1'b1);
+      "pilot_short":          test_symbol_fault(SYMF_SHORT, 1'b1);
+      "pilot_late_sym":       test_symbol_fault(SYMF_LATE, 1'b1);
+      "pilot_duplicate":      test_symbol_fault(SYMF_DUPLICATE, 1'b1);
+      "missing_resize":       test_missing_then_resize();
+      "no_job":               test_no_job();
+      "invalid":              test_invalid();
+      "desc_slverr":          test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
+      "desc_decerr_retry":    test_dma_error("descriptor", AXI_RESP_DECERR, 2);
+      "pilot_slverr":         test_dma_error("pilot", AXI_RESP_SLVERR, -1);
+      "pilot_decerr":         test_dma_error("pilot", AXI_RESP_DECERR, -1);
+      "record_slverr":        test_dma_error("record", AXI_RESP_SLVERR, -1);
+      "record_decerr":        test_dma_error("record", AXI_RESP_DECERR, -1);
+      "pilot_late":           test_pilot_late();
+      "abort_user":           test_sw_abort(1'b0);
+      "abort_slot":           test_sw_abort(1'b1);
+      "ecc_data":             test_ecc(1'b0);
+      "ecc_pilot":            test_ecc(1'b1);
+      "ring_full":            test_ring_full();
+      "symbol_ranges":        test_symbol_ranges();
+      "hard_reset":           test_hard_reset();
+      "soft_reset":           test_soft_reset();
+      "deadline":             test_deadline();
+      "ecc_pilot_mirror":     test_ecc(1'b1, 1'b0);
+      "pilots_2_11":          test_pilots_2_11();
+      "late_pilots":          test_late_pilots();
+      "pilot_long":           test_symbol_fault(SYMF_LONG, 1'b1);
+      "desc_decerr":          test_dma_error("descriptor", AXI_RESP_DECERR, -1);
+      "pilot_slverr_retry":   test_dma_error("pilot", AXI_RESP_SLVERR, 2);
+      "record_decerr_retry":  test_dma_error("record", AXI_RESP_DECERR, 2);
+      default:                tb_error($sformatf("unknown test %s", test));
     endcase
   endtask
 
