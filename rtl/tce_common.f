@@ -20,6 +20,7 @@ rtl/tce_reset_sync.sv
 rtl/tce_dma_rd_chan.sv
 rtl/tce_dma_wr_chan.sv
 rtl/tce_eq_ctx.sv
+rtl/tce_eq_flush.sv
 rtl/tce_eq_interp.sv
 rtl/tce_eq_issue.sv
 rtl/tce_eq_mac.sv

@@ -49,6 +49,23 @@ module tce_eq
   logic                                                         symq_push;
   logic                                                         end_done;
   ctx_t                                                         end_done_ctx;
+  sym_t                                                         end_done_sym;
+  sc_t                                                          symq_num_sc;
+  logic       [       NUM_CTX-1:0]                              flush_busy;
+
+  // Flushed counts
+  logic                                                         carried_valid;
+  ctx_t                                                         carried_ctx;
+  user_t                                                        carried_owner;
+  logic       [               2:0]                              carried_count;
+  logic                                                         abort_rec_valid;
+  logic                                                         abort_rec_ready;
+  rec_event_t                                                   abort_rec_event;
+  logic                                                         flush_rec_valid;
+  logic                                                         flush_rec_ready;
+  rec_event_t                                                   flush_rec_event;
+  logic                                                         hold_flush_q;
+  logic                                                         pick_flush;
 
   // Scheduler outputs
   logic                                                         accept;
@@ -138,6 +155,7 @@ module tce_eq
       .end_done_ctx(end_done_ctx),
       .pack_busy   (pack_busy),
       .write_busy  (write_busy),
+      .flush_busy  (flush_busy),
       .ctx_dead    (ctx_dead),
       .ctx_epoch   (ctx_epoch),
       .busy        (busy)
@@ -158,6 +176,7 @@ module tce_eq
       .sym_event_valid(sym_event_valid),
       .sym_event      (sym_event),
       .symq_push      (symq_push),
+      .symq_num_sc    (symq_num_sc),
       .seg_rd_valid   (seg_rd_valid),
       .seg_rd_req     (seg_rd_req),
       .seg_rd_entry   (seg_rd_entry),
@@ -404,6 +423,11 @@ module tce_eq
       .slot_free_idx   (pack_slot_idx),
       .end_done        (end_done),
       .end_done_ctx    (end_done_ctx),
+      .end_done_sym    (end_done_sym),
+      .carried_valid   (carried_valid),
+      .carried_ctx     (carried_ctx),
+      .carried_owner   (carried_owner),
+      .carried_count   (carried_count),
       .out_busy        (pack_busy),
       .m_axis_eq_tvalid(m_axis_eq_tvalid),
       .m_axis_eq_tready(m_axis_eq_tready),
@@ -426,10 +450,55 @@ module tce_eq
       .slot     (rec_slot),
       .sym      (rec_sym),
       .busy     (rec_busy),
-      .rec_valid(rec_valid),
-      .rec_ready(rec_ready),
-      .rec_event(rec_event)
+      .rec_valid(abort_rec_valid),
+      .rec_ready(abort_rec_ready),
+      .rec_event(abort_rec_event)
   );
+
+  // --------------------------------------------------------------------------
+  // Flushed counts
+  // --------------------------------------------------------------------------
+  tce_eq_flush #(
+      .CFG(CFG)
+  ) u_flush (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx_cfg      (ctx_cfg),
+      .ctx_flush    (ctx_flush),
+      .accept_valid (symq_push),
+      .accept_ctx   (sym_event.ctx),
+      .accept_sym   (sym_event.sym),
+      .accept_num_sc(symq_num_sc),
+      .carried_valid(carried_valid),
+      .carried_ctx  (carried_ctx),
+      .carried_owner(carried_owner),
+      .carried_count(carried_count),
+      .commit_valid (rec_start),
+      .commit_ctx   (rec_ctx),
+      .commit_count (rec_count),
+      .end_valid    (end_done),
+      .end_ctx      (end_done_ctx),
+      .end_sym      (end_done_sym),
+      .busy         (flush_busy),
+      .rec_valid    (flush_rec_valid),
+      .rec_ready    (flush_rec_ready),
+      .rec_event    (flush_rec_event)
+  );
+
+  // Share the record port, keeping an offered record until it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_flush_q <= 1'b0;
+    end else begin
+      hold_flush_q <= pick_flush && flush_rec_valid && !rec_ready;
+    end
+  end
+
+  assign pick_flush      = hold_flush_q || !abort_rec_valid;
+  assign rec_valid       = pick_flush ? flush_rec_valid : abort_rec_valid;
+  assign rec_event       = pick_flush ? flush_rec_event : abort_rec_event;
+  assign flush_rec_ready = pick_flush && rec_ready;
+  assign abort_rec_ready = !pick_flush && rec_ready;
 
 `ifndef SYNTHESIS
   // Assertions

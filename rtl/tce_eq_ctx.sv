@@ -15,6 +15,7 @@ module tce_eq_ctx
     input  ctx_t                   end_done_ctx,
     input  logic     [NUM_CTX-1:0] pack_busy,
     input  logic     [NUM_CTX-1:0] write_busy,
+    input  logic     [NUM_CTX-1:0] flush_busy,
     output logic     [NUM_CTX-1:0] ctx_dead,
     output epoch_t   [NUM_CTX-1:0] ctx_epoch,
     output logic     [NUM_CTX-1:0] busy
@@ -66,7 +67,8 @@ module tce_eq_ctx
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = (!ctx_dead[c] && ((symcnt_q[c] != '0) || pack_busy[c])) || write_busy[c];
+      busy[c] = (!ctx_dead[c] && ((symcnt_q[c] != '0) || pack_busy[c])) || write_busy[c]
+          || flush_busy[c];
     end
   end
 

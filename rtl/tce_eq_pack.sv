@@ -17,6 +17,11 @@ module tce_eq_pack
     output slot_idx_t                  slot_free_idx,
     output logic                       end_done,
     output ctx_t                       end_done_ctx,
+    output sym_t                       end_done_sym,
+    output logic                       carried_valid,
+    output ctx_t                       carried_ctx,
+    output user_t                      carried_owner,
+    output logic       [          2:0] carried_count,
     output logic       [  NUM_CTX-1:0] out_busy,
     output logic                       m_axis_eq_tvalid,
     input  logic                       m_axis_eq_tready,
@@ -74,6 +79,12 @@ module tce_eq_pack
   logic         [OUT_COUNT_W-1:0]                   out_count;
   logic         [    NUM_CTX-1:0][BEAT_COUNT_W-1:0] ctx_beats_q;
 
+  // REs of each packer that no formed beat holds a lane of yet
+  logic         [ MAX_LAYERS-1:0][             1:0] held_q;
+  logic         [ MAX_LAYERS-1:0][             1:0] held_next;
+  logic         [            2:0]                   held_min;
+  logic         [            2:0]                   held_next_min;
+
   // Current RE
   // The packers check the epoch of the tag, and the exponent and phase
   // steps of a segment are used by the MAC array only.
@@ -96,6 +107,7 @@ module tce_eq_pack
   cand_count_t  [ CANDIDATES-1:0]                   cand_rank;
   cand_count_t                                      cand_total;
   logic                                             data_group;
+  logic                                             data_pop;
   logic                                             re_pop;
   logic         [            3:0]                   close_pick;
   logic                                             close_beat;
@@ -205,6 +217,7 @@ module tce_eq_pack
   assign re_pop     = group_free && !close_beat && res_valid;
   assign data_group = re_pop && !res.tag.is_end && live && any_leader && (cand_total != '0);
   assign form_group = (group_free && close_beat) || data_group;
+  assign data_pop   = re_pop && !res.tag.is_end && live && any_leader;
 
   always_comb begin
     if (close_beat) begin
@@ -255,6 +268,39 @@ module tce_eq_pack
   assign slot_free_idx = res.tag.slot;
   assign end_done      = re_pop && res.tag.is_end && live;
   assign end_done_ctx  = res.tag.ctx;
+  assign end_done_sym  = res.tag.sym;
+
+  // Count the REs that gain their first formed lane, for the flushed counts
+  always_comb begin
+    held_min      = 3'd4;
+    held_next_min = 3'd4;
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      held_next[j] = first_beat[j] ? 2'd0 : held_q[j] + 2'd1;
+      if (info.leader[j]) begin
+        if (3'(held_q[j]) < held_min) begin
+          held_min = 3'(held_q[j]);
+        end
+        if (3'(held_next[j]) < held_next_min) begin
+          held_next_min = 3'(held_next[j]);
+        end
+      end
+    end
+  end
+
+  assign carried_valid = data_pop;
+  assign carried_ctx   = info.ctx;
+  assign carried_owner = info.layer_user[0];
+  assign carried_count = 3'd1 + held_min - held_next_min;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (re_pop && !res.tag.is_end) begin
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        held_q[j] <= (live && info.leader[j]) ? held_next[j] : 2'd0;
+      end
+    end
+  end
 
   // Packer state
   always_ff @(posedge clk or negedge rst_n) begin

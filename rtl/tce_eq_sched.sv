@@ -18,6 +18,7 @@ module tce_eq_sched
     input  sym_event_t                                               sym_event,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                     symq_push,
+    output sc_t                                                      symq_num_sc,
     output logic                                                     seg_rd_valid,
     output seg_rd_req_t                                              seg_rd_req,
     // Ports matter to the estimation only, so layer_port is not read here
@@ -155,6 +156,7 @@ module tce_eq_sched
   );
 
   assign cur_live = is_live(cur_q.ctx, cur_q.epoch, ctx_dead, ctx_epoch);
+  assign symq_num_sc = symq_in.num_sc;
 
   // Reciprocal table, RECIP[d] = floor(65536 / d + 1/2)
   function automatic logic [15:0] recip(sym_t d);
@@ -431,7 +433,9 @@ module tce_eq_sched
   end
 
   // Count records of the finished symbol
-  assign rec_start = (state_q == ST_RECORD) && !rec_busy;
+  // Drop the counts of a symbol whose context was flushed, because the flushed
+  // count takes them
+  assign rec_start = (state_q == ST_RECORD) && !rec_busy && cur_live;
   assign rec_count = count_q;
   assign rec_ctx   = cur_q.ctx;
   assign rec_slot  = cur_slot_num_q;

@@ -22,7 +22,9 @@ The unit is split into these modules:
    * - tce_eq_sched
      - Symbol queue and segment scheduler
    * - tce_eq_rec
-     - Count records
+     - Aborted count records
+   * - tce_eq_flush
+     - Open sample counts and the flushed count records
    * - tce_eq_wstore
      - Weight store RAM and the record of which weights have arrived
    * - tce_eq_interp
@@ -319,14 +321,40 @@ segment was aborted. The RE's samples (num_antennas of them) are counted
 once, for the user of the segment's lowest valid layer. After the symbol's
 last segment, one REC_COUNT_ABORTED record is sent for each user with a
 nonzero count, in ascending user order, with the context's slot and the
-symbol. Samples lost to a flush are not counted by tce_eq.
+symbol. A symbol whose context is flushed before that point sends no
+REC_COUNT_ABORTED record, and its counts go to the flushed count below.
+
+The owner of an RE is the lowest-numbered valid user whose PRB range starts
+at the RE's PRB, which is the user of the segment's lowest valid layer. For
+each context and owner the unit keeps an open count of samples:
+
+* it grows by the owner's received samples, num_antennas times the
+  subcarriers of its allocation below N, when a data symbol of the context
+  that lies in the owner's symbol range is queued;
+* it shrinks by num_antennas for every RE of the owner's segments that
+  gains its first lane in a beat formed by the packers (a beat that is
+  formed is always sent, since a flush closes packets behind it);
+* it shrinks by the counts of each REC_COUNT_ABORTED record set when the
+  scheduler commits it.
+
+On ctx_flush[c] the open counts of context c are copied and cleared, and one
+REC_COUNT_FLUSHED record is sent for each owner with a nonzero count, in
+ascending user order, with the context's slot and the lowest data symbol of
+the context that was queued and whose end marker had not reached the
+packers. Lanes that were waiting in a packer for their beat are discarded by
+the flush, so their REs stay in the flushed count. Every received RE of a
+queued data symbol is therefore carried by a lane, or counted once in a
+REC_COUNT_ABORTED or a REC_COUNT_FLUSHED record. Data symbols whose events
+tce_eq did not queue are counted by tce_ingress. Flushed and aborted records
+share the record port, and a record that is offered is held until it is
+taken.
 
 Flush
 -----
 
 On ctx_flush[c] the queued and current symbols of context c are dropped,
-busy[c] is low from the next cycle, and no ring slot of context c is
-released. Reads of the context already issued are completed, and so are
+busy[c] is low from the next cycle once its REC_COUNT_FLUSHED records have
+been sent, and no ring slot of context c is released. Reads of the context already issued are completed, and so are
 the remaining reads of a segment whose reads had started, and their results
 are discarded. Every queue entry, segment and end marker carries the
 context's epoch, so work of a flushed context is recognized and dropped even
@@ -335,7 +363,8 @@ after the context has been reloaded.
 busy[c] is high while a symbol of context c is queued, being scheduled or in
 flight to the packers, while a beat of context c waits in the output queue or
 one of its packets is open, and for one cycle after a weight record of context
-c is written. After a flush, busy[c] is low from the next cycle.
+c is written. After a flush, busy[c] stays high only while the context's
+REC_COUNT_FLUSHED records are being sent.
 
 Timing
 ------
@@ -396,7 +425,9 @@ testbench models with random latency, and every ready input can be stalled.
        packet that the end marker closes
    * - eq_flush, eq_flush_shared
      - Flush with open packets, busy low within 64 cycles, no release of
-       the flushed context's ring slots
+       the flushed context's ring slots, and the flushed slot's accounting:
+       for every owner, the samples of its queued data symbols that no lane
+       carried equal its aborted and flushed record counts
    * - eq_reset
      - Reset in mid-traffic, then a symbol event and a weight record in the
        first cycle after reset
@@ -447,6 +478,5 @@ eq_layout_full sends 3,120 beats of 6,240 REs in 6,247 cycles.
 Limitations
 -----------
 
-Samples lost to a flush are not counted in REC_COUNT_FLUSHED records by this
-unit. The layer_fault bits of the weight records have no output
+The layer_fault bits of the weight records have no output
 flag and are not used.

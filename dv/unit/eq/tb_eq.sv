@@ -645,6 +645,7 @@ module tb_eq;
           rslot_owner_sym[s.rslot[t]] = t;
           ev.rslot = rslot_t'(s.rslot[t]);
         end
+        ev_cycle[beat_key(s.slot_num, t)] = cycle;
         sym_event_valid = 1'b1;
         sym_event = ev;
         @(negedge clk);
@@ -800,6 +801,11 @@ module tb_eq;
   // --------------------------------------------------------------------------
   int flushed_slot = -1;
   int late_key = -1;
+  int ev_cycle[int];
+  int lane_pos[int];
+  bit carried_re[int];
+  int flushed_count[int];
+  int aborted_count[int];
   bit late_shared[int];
   int open_count[int];
   bit closed_key[int];
@@ -864,6 +870,18 @@ module tb_eq;
                  ));
           end
         end
+        // Note the REs of the flushed slot that a lane carried
+        if (do_flush && slot_num == scn_list[0].slot_num) begin
+          int layers;
+          int pos;
+          layers = scn_list[0].users[m_axis_eq_tid].layers;
+          if (!lane_pos.exists(key)) lane_pos[key] = 0;
+          pos = lane_pos[key] % layers;
+          for (int i = 0; i < $countones(m_axis_eq_tkeep) / 4; i++) begin
+            carried_re[int'(m_axis_eq_tuser[11:8])*4096+int'(m_axis_eq_tuser[23:12])+(pos+i)/layers] = 1;
+          end
+          lane_pos[key] = m_axis_eq_tlast ? 0 : lane_pos[key] + $countones(m_axis_eq_tkeep) / 4;
+        end
         open_count[key] = m_axis_eq_tlast ? 0 : open_count[key] + 1;
       end
     end
@@ -907,7 +925,18 @@ module tb_eq;
       bit found;
       records_seen++;
       found = 0;
-      if (rec_event.code != REC_COUNT_ABORTED) fail("record code");
+      if (do_flush && int'(rec_event.slot) == scn_list[0].slot_num) begin
+        int u;
+        u = int'(rec_event.user);
+        if (!flushed_count.exists(u)) flushed_count[u] = 0;
+        if (!aborted_count.exists(u)) aborted_count[u] = 0;
+        if (rec_event.code == REC_COUNT_FLUSHED) flushed_count[u] += int'(rec_event.count);
+        else aborted_count[u] += int'(rec_event.count);
+      end
+      if (rec_event.code != REC_COUNT_ABORTED
+          && !(rec_event.code == REC_COUNT_FLUSHED && int'(rec_event.slot) == flushed_slot)) begin
+        fail("record code");
+      end
       if (int'(rec_event.slot) == flushed_slot) begin
         found = 1;
       end else if (late_key == beat_key(int'(rec_event.slot), int'(rec_event.user))) begin
@@ -1121,6 +1150,43 @@ module tb_eq;
     repeat (50) @(negedge clk);
   endtask
 
+  // Every RE of the flushed slot's accepted data symbols is carried by a lane
+  // or counted once, in an aborted or a flushed count record
+  task automatic check_flushed_counts();
+    slot_scn s;
+    s = scn_list[0];
+    foreach (s.users[u]) begin
+      int owner;
+      int expected_count;
+      int got;
+      owner = u;
+      foreach (s.users[v]) begin
+        if (v < owner && s.users[v].prb_start == s.users[u].prb_start) owner = v;
+      end
+      if (owner != u) continue;
+      expected_count = 0;
+      for (int t = s.users[u].sym_first; t <= s.users[u].sym_last; t++) begin
+        int stop;
+        if (s.pilot_mask[t] || !ev_cycle.exists(beat_key(s.slot_num, t))) continue;
+        if (ev_cycle[beat_key(s.slot_num, t)] >= flush_cycle) continue;
+        stop = 12 * (s.users[u].prb_start + s.users[u].prb_count);
+        if (stop > s.num_sc[t]) stop = s.num_sc[t];
+        for (int sc = 12 * s.users[u].prb_start; sc < stop; sc++) begin
+          if (!carried_re.exists(t * 4096 + sc)) expected_count += NUM_ANT;
+        end
+      end
+      got = (flushed_count.exists(u) ? flushed_count[u] : 0) +
+          (aborted_count.exists(u) ? aborted_count[u] : 0);
+      $display("[%0d] flushed slot %0d owner %0d: %0d samples not carried, %0d in records", cycle,
+               s.slot_num, u, expected_count, got);
+      if (got != expected_count) begin
+        fail($sformatf(
+             "flushed slot owner %0d: %0d samples in records, %0d expected", u, got, expected_count
+             ));
+      end
+    end
+  endtask
+
   task automatic final_checks();
     foreach (open_count[k]) begin
       if (open_count[k] != 0)
@@ -1140,6 +1206,7 @@ module tb_eq;
            ));
     end
     if (busy != '0) fail("busy high at the end");
+    if (flushed_slot >= 0) check_flushed_counts();
     if (!do_flush && !do_late_abort && sat_seen != expected_sat) begin
       fail($sformatf("%0d saturation events, %0d expected", sat_seen, expected_sat));
     end

@@ -13,6 +13,7 @@ rtl/tce_eq_mac.sv
 rtl/tce_eq_outq.sv
 rtl/tce_eq_pack.sv
 rtl/tce_eq_ctx.sv
+rtl/tce_eq_flush.sv
 rtl/tce_eq_rec.sv
 rtl/tce_eq_sched.sv
 rtl/tce_eq.sv
