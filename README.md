@@ -129,11 +129,6 @@ Failing or missing checks:
   The design interpolates the LS estimates with the timing ramp still on them
   and removes the ramp only from the segment mean. The fix is to remove the
   ramp before interpolation.
-- tce_ingress counts the data symbols of a flushed slot whose events had not
-  left in REC_COUNT_FLUSHED, but tce_eq does not yet count the stored data
-  symbols that it had not finished, so the sample accounting does not close
-  for a flushed slot: `abort_slot`, `deadline`, `ring_full`, `soft_reset`
-  and `reduced_soft_reset` fail on that check.
 - `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
   estimates and stalls the rest of its slot until a ring-full flush.
   tce_ls starts the estimation pass of a pilot symbol only for status OK,
