@@ -9,10 +9,17 @@
 
 package tb_fsmooth_pkg;
   import tce_pkg::*;
-  import tce_fsmooth_table_pkg::*;
-  import tce_fsmooth_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
+  localparam int SMALL_PRIMES[3] = '{2, 3, 5};
+
+  // Sub-band plan of one allocation, count 0 for the fallback
+  typedef struct {
+    int count;
+    int points;
+    int start[4];
+    int split[3];
+  } fs_plan_t;
   localparam int MAX_TAPS = 6;
 
   // Random numbers
@@ -328,6 +335,7 @@ package tb_fsmooth_pkg;
     int         noise_points;
     int         clear_overflows;
     int         near_limit;
+    int         plan_errors;
 
     function fs_expect_t take(int key);
       return expected[key].pop_front();
@@ -341,8 +349,77 @@ package tb_fsmooth_pkg;
       return (comb == 2) ? 1 : ((comb == 4) ? 2 : 3);
     endfunction
 
-    function band_t plan(int comb, int prb_count);
-      return band_lookup((comb == 2) ? COMB_2 : ((comb == 4) ? COMB_4 : COMB_8), prb_t'(prb_count));
+    // Check a forward size against the engine and the sub-band cap
+    function bit size_allowed(int points, int comb);
+      int rest;
+      if (points % 24 != 0 || points * comb > 1152) return 0;
+      rest = points / 24;
+      foreach (SMALL_PRIMES[i]) begin
+        while (rest % SMALL_PRIMES[i] == 0) rest /= SMALL_PRIMES[i];
+      end
+      return rest == 1;
+    endfunction
+
+    // Check that every split keeps its guard pilots for every comb offset
+    function bit guards_kept(fs_plan_t plan, int comb, int prb_count, int guard);
+      for (int b = 0; b + 1 < plan.count; b++) begin
+        if (plan.split[b] <= 0 || plan.split[b] >= 12 * prb_count) return 0;
+        if (b > 0 && plan.split[b] <= plan.split[b-1]) return 0;
+        for (int offset = 0; offset < comb; offset++) begin
+          if (plan.split[b] - offset < (plan.start[b+1] + guard) * comb) return 0;
+          if (plan.split[b] - 1 - offset >= (plan.start[b] + plan.points - guard) * comb) return 0;
+        end
+      end
+      for (int offset = 0; offset < comb; offset++) begin
+        if (plan.start[0] > -guard) return 0;
+        if ((plan.start[plan.count-1] + plan.points) * comb + offset
+            < 12 * prb_count + guard * comb - comb) begin
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    // Plan the sub-bands of an allocation by the rule of the design page
+    function fs_plan_t plan(int comb, int prb_count);
+      fs_plan_t result;
+      int pilots;
+      int guard;
+      int span;
+      result = '{default: 0};
+      if (12 * prb_count / comb < 12) return result;
+      pilots = (12 * prb_count + comb - 1) / comb;
+      guard  = 24 / comb;
+      span   = pilots + 2 * guard;
+      for (int count = 1; count <= 4; count++) begin
+        for (int points = 24; points * comb <= 1152; points += 24) begin
+          fs_plan_t candidate;
+          if (!size_allowed(points, comb)) continue;
+          if (count * points < span + 2 * guard * (count - 1)) continue;
+          candidate = '{default: 0};
+          candidate.count = count;
+          candidate.points = points;
+          if (count == 1) begin
+            candidate.start[0] = -guard - (points - span) / 2;
+          end else begin
+            int stride;
+            int excess;
+            stride = (span - points + count - 2) / (count - 1);
+            excess = (count - 1) * stride + points - span;
+            for (int b = 0; b < count; b++) begin
+              candidate.start[b] = -guard - excess / 2 + b * stride;
+            end
+            for (int b = 0; b + 1 < count; b++) begin
+              candidate.split[b] = (candidate.start[b] + candidate.start[b+1] + points) * comb / 2
+                  / 12 * 12;
+            end
+          end
+          if (guards_kept(candidate, comb, prb_count, guard)) return candidate;
+        end
+      end
+      $display("ERROR: no sub-band plan for comb %0d and %0d PRBs", comb, prb_count);
+      plan_errors++;
+      return result;
     endfunction
 
     function int mirror(int k, int pilots);
@@ -377,13 +454,14 @@ package tb_fsmooth_pkg;
       noise_points    = 0;
       clear_overflows = 0;
       near_limit      = 0;
+      plan_errors     = 0;
       foreach (pass.groups[g]) begin
         model_group(pass, pass.groups[g]);
       end
     endfunction
 
     function void model_group(fs_pass pass, fs_group group);
-      band_t band;
+      fs_plan_t band;
       int    comb_shift;
       int    idft_points;
       int    fwd_points;
@@ -398,7 +476,7 @@ package tb_fsmooth_pkg;
         fallback_masks.push_back(group.mask);
         return;
       end
-      idft_points = int'(band.points);
+      idft_points = band.points;
       fwd_points  = idft_points * group.comb;
       foreach (group.users[i]) begin
         for (int p = 0; p < group.users[i].layers; p++) begin
@@ -424,7 +502,27 @@ package tb_fsmooth_pkg;
       pre = length >> 2;
       noise_term = real'(length) / real'(idft_points);
 
-      for (int b = 0; b < int'(band.count); b++) begin
+      // Check that the kept ranges cover the allocation once
+      begin
+        int kept[];
+        kept = new[group.alloc_end - group.alloc_first];
+        for (int b = 0; b < band.count; b++) begin
+          int low;
+          int high;
+          low  = (b > 0) ? band.split[b-1] : 0;
+          high = (b == band.count - 1) ? group.alloc_end - group.alloc_first : band.split[b];
+          for (int offset = low; offset < high && offset < kept.size(); offset++) kept[offset]++;
+        end
+        foreach (kept[offset]) begin
+          if (kept[offset] != 1) begin
+            $display("ERROR: subcarrier %0d kept by %0d sub-bands", group.alloc_first + offset,
+                     kept[offset]);
+            plan_errors++;
+          end
+        end
+      end
+
+      for (int b = 0; b < band.count; b++) begin
         int start;
         int keep_first;
         int keep_end;
@@ -433,10 +531,9 @@ package tb_fsmooth_pkg;
         real h_im[][MAX_ANT];
         real tw_re[];
         real tw_im[];
-        start = int'($signed(band.start[b]));
-        keep_first = group.alloc_first + ((b > 0) ? int'(band.split[b-1]) : 0);
-        keep_end = (b == int'(band.count) - 1) ? group.alloc_end
-            : group.alloc_first + int'(band.split[b]);
+        start = band.start[b];
+        keep_first = group.alloc_first + ((b > 0) ? band.split[b-1] : 0);
+        keep_end = (b == band.count - 1) ? group.alloc_end : group.alloc_first + band.split[b];
         first_sc = group.first_sc + start * group.comb;
 
         // Extend at both edges and take the IDFT of every antenna
@@ -570,8 +667,6 @@ endpackage
 
 module tb_fsmooth;
   import tce_pkg::*;
-  import tce_fsmooth_table_pkg::*;
-  import tce_fsmooth_pkg::*;
   import tb_fsmooth_pkg::*;
 
   localparam longint WATCHDOG_CYCLES = 4000000;
@@ -579,22 +674,22 @@ module tb_fsmooth;
   localparam real RMS_ERROR_LSB = 4.0;
   localparam real NOISE_TOLERANCE = 0.05;
 
-  logic                                clk;
-  logic                                rst_n = 1'b1;
-  ctx_cfg_t          [    NUM_CTX-1:0] ctx_cfg;
-  logic              [    NUM_CTX-1:0] ctx_flush;
-  port_timing_tab_t                    port_timing;
-  logic              [FS_WINDOW_W-1:0] window_len;
-  logic                                seq_valid;
-  logic                                seq_ready;
-  comb_seq_t                           seq;
-  logic                                chan_est_valid;
-  logic                                chan_est_ready;
-  chan_est_t                           chan_est;
-  logic                                fallback_valid;
-  fsmooth_fallback_t                   fallback;
-  logic                                sat_event;
-  logic              [    NUM_CTX-1:0] busy;
+  logic                            clk;
+  logic                            rst_n = 1'b1;
+  ctx_cfg_t          [NUM_CTX-1:0] ctx_cfg;
+  logic              [NUM_CTX-1:0] ctx_flush;
+  port_timing_tab_t                port_timing;
+  logic              [       11:0] window_len;
+  logic                            seq_valid;
+  logic                            seq_ready;
+  comb_seq_t                       seq;
+  logic                            chan_est_valid;
+  logic                            chan_est_ready;
+  chan_est_t                       chan_est;
+  logic                            fallback_valid;
+  fsmooth_fallback_t               fallback;
+  logic                            sat_event;
+  logic              [NUM_CTX-1:0] busy;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -813,8 +908,9 @@ module tb_fsmooth;
     pass.build();
     ctx_cfg[pass.ctx] = pass.make_ctx();
     port_timing = pass.add_timing(port_timing);
-    window_len = FS_WINDOW_W'(pass.window);
+    window_len = 12'(pass.window);
     model.run(pass);
+    if (model.plan_errors != 0) fail($sformatf("%0d sub-band plan errors", model.plan_errors));
     model_ctx = ctx_t'(pass.ctx);
   endtask
 
