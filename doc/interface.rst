@@ -931,7 +931,9 @@ all ones and are cleared by reset.
      - RW
      - 512
      - 11:0 DFT smoothing delay window length in units of 1/4096 of the
-       useful symbol time (doc/design/fsmooth.rst gives its use and limits)
+       useful symbol time (doc/design/fsmooth.rst gives its use and limits).
+       A write takes effect at the next DFT smoothing pass. The running pass
+       keeps the value it started with.
 
 Requests that meet
 ------------------

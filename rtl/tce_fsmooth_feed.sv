@@ -54,6 +54,7 @@ module tce_fsmooth_feed
   } feed_state_e;
 
   typedef logic signed [FS_SC_EXT_W-1:0] index_t;
+  typedef logic [FS_WINDOW_W-1:0] window_t;
 
   feed_state_e                                   state_q;
   logic                                          abort_pending_q;
@@ -119,6 +120,7 @@ module tce_fsmooth_feed
   phase_t                                        step_raw;
   phase_t                                        phase_step_q;
   logic           [ FS_WINDOW_W:0]               window_cap_q;
+  window_t                                       window_pass_q;
   logic           [ FS_WINDOW_W:0]               window_q;
   logic           [          15:0]               neg_step_q;
   logic           [          15:0]               neg_comb_step_q;
@@ -181,6 +183,15 @@ module tce_fsmooth_feed
           job_pick  = group_t'(g);
         end
       end
+    end
+  end
+
+  // Take the window once per pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_pass_q <= FS_WINDOW_W'(FSMOOTH_WINDOW_RESET);
+    end else if (!pass_active) begin
+      window_pass_q <= window_len;
     end
   end
 
@@ -371,8 +382,8 @@ module tce_fsmooth_feed
           code_bins_q     <= FS_PT_W'(port_info.shift) * (fwd_pt_q >> 3);
         end
         3'd1: begin
-          window_q         <= ((FS_WINDOW_W + 1)'(window_len) < window_cap_q)
-              ? (FS_WINDOW_W + 1)'(window_len) : window_cap_q;
+          window_q         <= ((FS_WINDOW_W + 1)'(window_pass_q) < window_cap_q)
+              ? (FS_WINDOW_W + 1)'(window_pass_q) : window_cap_q;
           phase_prod_q <= 30'($signed(phase_step_q) * $signed(first_sc_q));
         end
         3'd2: begin

@@ -921,6 +921,15 @@ module tb_fsmooth;
     return count;
   endfunction
 
+  // Write another window once the pass is open, which must not reach the pass
+  task automatic change_window(int window);
+    longint start;
+    start = cycle;
+    while (busy == '0 && cycle < start + WATCHDOG_CYCLES) @(posedge clk);
+    @(negedge clk);
+    window_len = 12'((window == 64) ? 1024 : 64);
+  endtask
+
   // Run a pass and wait until every estimate has been checked
   task automatic run_pass(fs_pass pass, string label);
     longint start;
@@ -936,6 +945,7 @@ module tb_fsmooth;
     start = cycle;
     fork
       drive(pass);
+      change_window(pass.window);
     join_none
     while ((pending() != 0 || model.fallback_masks.size() != 0 || busy != '0)
            && cycle < start + WATCHDOG_CYCLES) begin
