@@ -42,7 +42,7 @@ module tce_fsmooth_collect
 
   logic                                                        all_valid;
   logic                                                        current;
-  // The collector checks the epoch and direction of the tag only
+  // Only the epoch is used outside the assertions
   /* verilator lint_off UNUSEDSIGNAL */
   fs_tag_t                                                     head_tag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -282,7 +282,8 @@ module tce_fsmooth_collect
     sat7_q <= any_sat && valid_q[6];
   end
 
-  // Drop bits of a rotation sum by the team rounding rule, or shift left, and saturate
+  // Round off drop bits of a rotation sum (add 2^(drop-1), then shift right
+  // arithmetically), or shift left for a negative drop, and saturate
   function automatic logic signed [15:0] round_rotation(rot_t value, logic signed [7:0] drop,
                                                         output logic saturated);
     logic signed [ROT_W+1:0] wide;
@@ -336,6 +337,11 @@ module tce_fsmooth_collect
 
   // Check invariants
 `ifndef SYNTHESIS
+  live_result_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_pop && current |-> head_tag.forward == xform.forward && head_tag.half == xform.half
+      && head_tag.group == xform.group);
+
   engines_in_step_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       all_valid |-> engine_beat[1].tag == engine_beat[0].tag

@@ -551,18 +551,19 @@ module tce_fsmooth_feed
   end
 
   // Forward stage 3: read the IDFT output inside the window
+  logic [FS_BANKS-1:0][FS_NT_W:0] fwd_position;
+
   always_comb begin
     dly_rd_en   = '0;
     dly_rd_addr = '0;
     for (int j = 0; j < FS_BANKS; j++) begin
-      logic [FS_NT_W:0] position;
-      position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
-      if (position >= (FS_NT_W + 1)'(fwd_pt_q)) begin
-        position = position - (FS_NT_W + 1)'(fwd_pt_q);
+      fwd_position[j] = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
+      if (fwd_position[j] >= (FS_NT_W + 1)'(fwd_pt_q)) begin
+        fwd_position[j] = fwd_position[j] - (FS_NT_W + 1)'(fwd_pt_q);
       end
       if (fwd_valid_q[2] && fwd_inside2_q[j]) begin
-        dly_rd_en[position[1:0]] = 1'b1;
-        dly_rd_addr[position[1:0]] = FS_DLY_ROW_W'(position >> 2)
+        dly_rd_en[fwd_position[j][1:0]] = 1'b1;
+        dly_rd_addr[fwd_position[j][1:0]] = FS_DLY_ROW_W'(fwd_position[j] >> 2)
             + (fwd_half_q[2] ? FS_DLY_ROW_W'(FS_DLY_HALF_ROWS) : '0)
             + (fwd_parity_q ? FS_DLY_ROW_W'(FS_DLY_JOB_ROWS) : '0);
       end
@@ -571,12 +572,7 @@ module tce_fsmooth_feed
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < FS_BANKS; j++) begin
-      logic [FS_NT_W:0] position;
-      position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
-      if (position >= (FS_NT_W + 1)'(fwd_pt_q)) begin
-        position = position - (FS_NT_W + 1)'(fwd_pt_q);
-      end
-      fwd_sel3_q[j]    <= position[1:0];
+      fwd_sel3_q[j]    <= fwd_position[j][1:0];
       fwd_inside3_q[j] <= fwd_inside2_q[j];
     end
   end
