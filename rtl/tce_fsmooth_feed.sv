@@ -54,6 +54,7 @@ module tce_fsmooth_feed
   } feed_state_e;
 
   typedef logic signed [FS_SC_EXT_W-1:0] index_t;
+  typedef logic [FS_WINDOW_W-1:0] window_t;
 
   feed_state_e                                   state_q;
   logic                                          abort_pending_q;
@@ -119,6 +120,7 @@ module tce_fsmooth_feed
   phase_t                                        step_raw;
   phase_t                                        phase_step_q;
   logic           [ FS_WINDOW_W:0]               window_cap_q;
+  window_t                                       window_pass_q;
   logic           [ FS_WINDOW_W:0]               window_q;
   logic           [          15:0]               neg_step_q;
   logic           [          15:0]               neg_comb_step_q;
@@ -181,6 +183,15 @@ module tce_fsmooth_feed
           job_pick  = group_t'(g);
         end
       end
+    end
+  end
+
+  // Take the window once per pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_pass_q <= FS_WINDOW_W'(FSMOOTH_WINDOW_RESET);
+    end else if (!pass_active) begin
+      window_pass_q <= window_len;
     end
   end
 
@@ -371,8 +382,8 @@ module tce_fsmooth_feed
           code_bins_q     <= FS_PT_W'(port_info.shift) * (fwd_pt_q >> 3);
         end
         3'd1: begin
-          window_q         <= ((FS_WINDOW_W + 1)'(window_len) < window_cap_q)
-              ? (FS_WINDOW_W + 1)'(window_len) : window_cap_q;
+          window_q         <= ((FS_WINDOW_W + 1)'(window_pass_q) < window_cap_q)
+              ? (FS_WINDOW_W + 1)'(window_pass_q) : window_cap_q;
           phase_prod_q <= 30'($signed(phase_step_q) * $signed(first_sc_q));
         end
         3'd2: begin
@@ -540,18 +551,19 @@ module tce_fsmooth_feed
   end
 
   // Forward stage 3: read the IDFT output inside the window
+  logic [FS_BANKS-1:0][FS_NT_W:0] fwd_position;
+
   always_comb begin
     dly_rd_en   = '0;
     dly_rd_addr = '0;
     for (int j = 0; j < FS_BANKS; j++) begin
-      logic [FS_NT_W:0] position;
-      position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
-      if (position >= (FS_NT_W + 1)'(fwd_pt_q)) begin
-        position = position - (FS_NT_W + 1)'(fwd_pt_q);
+      fwd_position[j] = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
+      if (fwd_position[j] >= (FS_NT_W + 1)'(fwd_pt_q)) begin
+        fwd_position[j] = fwd_position[j] - (FS_NT_W + 1)'(fwd_pt_q);
       end
       if (fwd_valid_q[2] && fwd_inside2_q[j]) begin
-        dly_rd_en[position[1:0]] = 1'b1;
-        dly_rd_addr[position[1:0]] = FS_DLY_ROW_W'(position >> 2)
+        dly_rd_en[fwd_position[j][1:0]] = 1'b1;
+        dly_rd_addr[fwd_position[j][1:0]] = FS_DLY_ROW_W'(fwd_position[j] >> 2)
             + (fwd_half_q[2] ? FS_DLY_ROW_W'(FS_DLY_HALF_ROWS) : '0)
             + (fwd_parity_q ? FS_DLY_ROW_W'(FS_DLY_JOB_ROWS) : '0);
       end
@@ -560,12 +572,7 @@ module tce_fsmooth_feed
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < FS_BANKS; j++) begin
-      logic [FS_NT_W:0] position;
-      position = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
-      if (position >= (FS_NT_W + 1)'(fwd_pt_q)) begin
-        position = position - (FS_NT_W + 1)'(fwd_pt_q);
-      end
-      fwd_sel3_q[j]    <= position[1:0];
+      fwd_sel3_q[j]    <= fwd_position[j][1:0];
       fwd_inside3_q[j] <= fwd_inside2_q[j];
     end
   end
