@@ -474,8 +474,9 @@ class tb_suite;
                 angle)
         );
         real err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
-        // Allow the angle step of the ramp table, pi/1024, on top of the rounding
-        real table_err = $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
+        // Allow the ramp table's angle error of up to pi/1024 at each pilot, which
+        // extrapolation past the edge pilots can double
+        real table_err = 2.0 * $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
         if (err - table_err > worst) worst = err - table_err;
       end
     end
