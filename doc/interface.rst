@@ -578,6 +578,12 @@ s_p = (cshift_p + 4 cover_p) mod 8. Two ports are orthogonal when their
 effective shifts differ and have the same parity, which makes their codes
 orthogonal over every block of four pilots.
 
+The layer limit is one layer a PRB in this release, because the solver still
+forms each layer's weights on its own and the equalizer packs the lanes of a
+shared segment in entry order. A user with more than one layer, and users
+that would share a PRB, are rejected with REJ_LAYERS. The rules of sharing
+below are checked all the same, so their reasons keep their order.
+
 First, the user's own fields:
 
 .. list-table::
@@ -593,7 +599,7 @@ First, the user's own fields:
      - e > carrier PRBs
      - REJ_PRB_RANGE
    * - 3
-     - L = 0 or L > CFG.num_layers
+     - L = 0 or L above the layer limit
      - REJ_LAYERS
    * - 4
      - first symbol above last symbol, or last symbol above 13
@@ -658,7 +664,7 @@ because overlapping users have identical PRB ranges.
      - Condition
      - Reason
    * - 1
-     - layer load above CFG.num_layers
+     - layer load above the layer limit
      - REJ_LAYERS
    * - 2
      - the pilot store would overflow (below)

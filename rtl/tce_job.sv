@@ -2,11 +2,12 @@
 module tce_job
   import tce_pkg::*;
 #(
-    parameter tce_cfg_t       CFG         = tce_pkg::TCE_CFG,
-    parameter type            axil_req_t  = tce_pkg::axil_req_t,
-    parameter type            axil_rsp_t  = tce_pkg::axil_rsp_t,
-    parameter bit             IRC_SUPPORT = 1'b0,
-    parameter logic     [7:0] EST_SUPPORT = 8'b0000_0011
+    parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
+    parameter type               axil_req_t    = tce_pkg::axil_req_t,
+    parameter type               axil_rsp_t    = tce_pkg::axil_rsp_t,
+    parameter bit                IRC_SUPPORT   = 1'b0,
+    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
+    parameter int unsigned       LAYER_SUPPORT = 1
 ) (
     input  logic                                                          clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -199,9 +200,10 @@ module tce_job
 
   // Descriptor fetch and validation
   tce_job_check #(
-      .CFG        (CFG),
-      .IRC_SUPPORT(IRC_SUPPORT),
-      .EST_SUPPORT(EST_SUPPORT)
+      .CFG          (CFG),
+      .IRC_SUPPORT  (IRC_SUPPORT),
+      .EST_SUPPORT  (EST_SUPPORT),
+      .LAYER_SUPPORT(LAYER_SUPPORT)
   ) u_check (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -3,9 +3,10 @@ module tce_job_check
   import tce_pkg::*;
   import tce_job_pkg::*;
 #(
-    parameter tce_cfg_t       CFG         = tce_pkg::TCE_CFG,
-    parameter bit             IRC_SUPPORT = 1'b0,
-    parameter logic     [7:0] EST_SUPPORT = 8'b0000_0011
+    parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
+    parameter bit                IRC_SUPPORT   = 1'b0,
+    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
+    parameter int unsigned       LAYER_SUPPORT = 1
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -42,6 +43,7 @@ module tce_job_check
 );
 
   localparam int unsigned BEAT_W = $clog2(DESC_BEATS + 1);
+  localparam int unsigned LAYER_LIMIT = (LAYER_SUPPORT < CFG.num_layers) ? LAYER_SUPPORT : CFG.num_layers;
   localparam int unsigned STORE_W = 14;
   localparam int unsigned NUM_W = SC_W + 2;
   localparam logic [3:0] REASON_USERS = 4'd1;
@@ -375,9 +377,10 @@ module tce_job_check
 
   // Check the user's own fields
   tce_job_own #(
-      .CFG        (CFG),
-      .IRC_SUPPORT(IRC_SUPPORT),
-      .EST_SUPPORT(EST_SUPPORT)
+      .CFG          (CFG),
+      .IRC_SUPPORT  (IRC_SUPPORT),
+      .EST_SUPPORT  (EST_SUPPORT),
+      .LAYER_SUPPORT(LAYER_SUPPORT)
   ) u_own (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -424,7 +427,7 @@ module tce_job_check
       final_code = local_code_q;
     end else if (pair_code_q != REJ_NONE) begin
       final_code = pair_code_q;
-    end else if (32'(max_load_q) > CFG.num_layers) begin
+    end else if (32'(max_load_q) > LAYER_LIMIT) begin
       final_code = REJ_LAYERS;
     end else if (final_store_over) begin
       final_code = REJ_PILOT_COUNT;

@@ -3,9 +3,10 @@ module tce_job_own
   import tce_pkg::*;
   import tce_job_pkg::*;
 #(
-    parameter tce_cfg_t       CFG         = tce_pkg::TCE_CFG,
-    parameter bit             IRC_SUPPORT = 1'b0,
-    parameter logic     [7:0] EST_SUPPORT = 8'b0000_0011
+    parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
+    parameter bit                IRC_SUPPORT   = 1'b0,
+    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
+    parameter int unsigned       LAYER_SUPPORT = 1
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -23,6 +24,7 @@ module tce_job_own
 );
 
   localparam int unsigned NUM_W = SC_W + 2;
+  localparam int unsigned LAYER_LIMIT = (LAYER_SUPPORT < CFG.num_layers) ? LAYER_SUPPORT : CFG.num_layers;
   localparam logic [3:0] LAST_SYMBOL = 4'(SYMS_PER_SLOT - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,7 +83,7 @@ module tce_job_own
         code <= REJ_ZERO_PRB;
       end else if (cur.prb_end > END_W'(carrier_prb)) begin
         code <= REJ_PRB_RANGE;
-      end else if ((cur.layers == '0) || (32'(cur.layers) > CFG.num_layers)) begin
+      end else if ((cur.layers == '0) || (32'(cur.layers) > LAYER_LIMIT)) begin
         code <= REJ_LAYERS;
       end else if ((cur.sym_first > cur.sym_last) || (cur.sym_last > LAST_SYMBOL)) begin
         code <= REJ_SYM_RANGE;

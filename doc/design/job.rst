@@ -50,6 +50,10 @@ run the checks of a later release, as the unit testbench does.
      - 8'b0000_0011
      - Bit e set accepts est_policy e (EST_ADAPTIVE and EST_LINEAR); bit 4
        (EST_LMMSE) also needs CFG.en_lmmse
+   * - LAYER_SUPPORT
+     - 1
+     - Layers a PRB may carry, the layer limit of validation, taken as the
+       smaller of this and CFG.num_layers
 
 Ports
 -----

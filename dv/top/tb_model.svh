@@ -29,6 +29,9 @@ typedef struct {
 } tb_beat_t;
 
 // Position classes of an estimate
+// Layers a PRB may carry in this release (doc/interface.rst, validation)
+localparam int unsigned LAYER_SUPPORT = 1;
+
 localparam int EST_AT_PILOT = 0;
 localparam int EST_INTERP = 1;
 localparam int EST_EXTRAP = 2;
@@ -145,7 +148,7 @@ class tb_model;
     logic [13:0] in_range = '0;
     if (user.prb_count == 0) return REJ_ZERO_PRB;
     if (user.prb_start + user.prb_count > slot.carrier_prb) return REJ_PRB_RANGE;
-    if (user.layers == 0 || user.layers > TCE_CFG.num_layers) return REJ_LAYERS;
+    if (user.layers == 0 || user.layers > LAYER_SUPPORT) return REJ_LAYERS;
     if (user.sym_first > user.sym_last || user.sym_last > 13) return REJ_SYM_RANGE;
     if (user.comb == 3 || user.comb_offset >= user.comb_factor()) return REJ_UNSUPPORTED;
     if (user.rx_mode == 3 || (user.rx_mode == RX_MMSE_IRC && !(irc_support && TCE_CFG.en_irc))) begin
@@ -210,7 +213,7 @@ class tb_model;
         load += other.layers;
       end
     end
-    if (load > TCE_CFG.num_layers) return REJ_LAYERS;
+    if (load > LAYER_SUPPORT) return REJ_LAYERS;
     return REJ_NONE;
   endfunction
 

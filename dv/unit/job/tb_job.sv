@@ -72,9 +72,10 @@ module tb_job;
   // Unit 0 is this release, unit 1 accepts every receiver and estimator
   for (genvar d = 0; d < NUM_DUT; d++) begin : g_dut
     tce_job #(
-        .CFG        (TCE_CFG),
-        .IRC_SUPPORT(d == 0 ? 1'b0 : 1'b1),
-        .EST_SUPPORT(d == 0 ? 8'b0000_0011 : 8'b0001_1111)
+        .CFG          (TCE_CFG),
+        .IRC_SUPPORT  (d == 0 ? 1'b0 : 1'b1),
+        .EST_SUPPORT  (d == 0 ? 8'b0000_0011 : 8'b0001_1111),
+        .LAYER_SUPPORT(d == 0 ? 1 : TCE_CFG.num_layers)
     ) u_dut (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -453,7 +454,7 @@ module tb_job;
     for (int d = 0; d < NUM_DUT; d++) begin
       builds[d].max_users = TCE_CFG.max_users;
       builds[d].max_prb = TCE_CFG.max_prb;
-      builds[d].num_layers = TCE_CFG.num_layers;
+      builds[d].num_layers = (d == 0) ? 1 : TCE_CFG.num_layers;
       builds[d].ring_symbols = TCE_CFG.ring_symbols;
       builds[d].irc_ok = (d == 1) && TCE_CFG.en_irc;
       builds[d].est_mask = (d == 0) ? 8'b0000_0011 : (TCE_CFG.en_lmmse ? 8'b0001_1111 : 8'b0000_1111);
