@@ -203,6 +203,9 @@ def draw(count):
             print(f"only {len(fresh)} {'control' if tag == 'c' else 'datapath'} lines left")
         picks.extend(fresh[:wanted])
     print(f"{len(control)} control and {len(datapath)} datapath lines to draw from")
+    # Number new rows after the highest id ever used, so that a row that left
+    # the table never lends its id to another fault
+    next_id = 1 + max([int(row[0][1:]) for row in rows] + [len(rows)])
     new_rows = []
     for file, number, line in picks:
         code = code_part(line)
@@ -210,7 +213,7 @@ def draw(count):
         name, new_code = random.Random(f"{file}:{number}:{line}").choice(faults)
         new_line = new_code + line[len(code):]
         unit = unit_of(file)
-        identifier = f"M{len(rows) + len(new_rows) + 1:03d}"
+        identifier = f"M{next_id + len(new_rows):03d}"
         new_rows.append([identifier, file, str(number), line, new_line, unit, default_run(unit)])
         print(f"{identifier} {file}:{number} {name}")
     TABLE.parent.mkdir(parents=True, exist_ok=True)
