@@ -63,12 +63,18 @@ module tce_solve_pivot
     return len;
   endfunction
 
-  // Seed of the reciprocal, 2^24 / (129 + 2i) rounded half up
-  function automatic logic [RECIP_W-1:0] seed(input logic [5:0] index);
-    logic [31:0] den;
-    den = 32'd129 + 32'(index) * 32'd2;
-    return RECIP_W'(((32'd1 << 25) + den) / (32'd2 * den));
+  // Seed table of the reciprocal, SEED[i] = 2^24 / (129 + 2i) rounded half up
+  typedef logic [RECIP_W-1:0] seed_table_t[64];
+
+  function automatic seed_table_t make_seed_table();
+    seed_table_t table_value;
+    for (int i = 0; i < 64; i++) begin
+      table_value[i] = RECIP_W'(((1 << 25) + 129 + 2 * i) / (2 * (129 + 2 * i)));
+    end
+    return table_value;
   endfunction
+
+  localparam seed_table_t SEED = make_seed_table();
 
   // Register the selected row
   logic                   row_valid_q;
@@ -334,7 +340,7 @@ module tce_solve_pivot
     nt_msb_q[0]      <= norm_msb_q;
     nt_fallback_q[0] <= fallback6_q;
     nt_lim_q[0]      <= pivot_lim6_q;
-    nt_y_q[0]        <= seed(norm_q[16:11]);
+    nt_y_q[0]        <= SEED[norm_q[16:11]];
     nt_prod_q[0]     <= '0;
     for (int s = 1; s < NEWTON_STAGES; s++) begin
       nt_norm_q[s]     <= nt_norm_q[s-1];
