@@ -69,7 +69,8 @@ module tb_job;
   rec_event_t                                                    d_rec_event         [NUM_DUT];
   logic                                                          d_dma_quiesce       [NUM_DUT];
 
-  // Unit 0 is this release, unit 1 accepts every receiver and estimator
+  // Unit 0 is this release (one layer a PRB), unit 1 accepts every receiver,
+  // estimator and layer count
   for (genvar d = 0; d < NUM_DUT; d++) begin : g_dut
     tce_job #(
         .CFG          (TCE_CFG),
@@ -1331,7 +1332,7 @@ module tb_job;
     r.name = "two layers";
     r.job = plain_job();
     r.job.users[1].layers = 2;
-    r.code = '{M_NONE, M_NONE};
+    r.code = '{M_LAYERS, M_NONE};
     rules.push_back(r);
     r.name = "reversed symbols";
     r.job = plain_job();
@@ -1384,26 +1385,26 @@ module tb_job;
     r.job = plain_job();
     r.job.users[1].layers = 2;
     r.job.users[1].cshift[1] = 10;
-    r.code = '{M_UNSUPPORTED, M_UNSUPPORTED};
+    r.code = '{M_LAYERS, M_UNSUPPORTED};
     rules.push_back(r);
     r.name = "own ports collide";
     r.job = plain_job();
     r.job.users[1].layers = 2;
     r.job.users[1].cshift[1] = 0;
-    r.code = '{M_PORT_COLLIDE, M_PORT_COLLIDE};
+    r.code = '{M_LAYERS, M_PORT_COLLIDE};
     rules.push_back(r);
     r.name = "own ports not orthogonal";
     r.job = plain_job();
     r.job.users[1].layers = 2;
     r.job.users[1].cshift[1] = 1;
-    r.code = '{M_NOT_ORTHO, M_NOT_ORTHO};
+    r.code = '{M_LAYERS, M_NOT_ORTHO};
     rules.push_back(r);
     r.name = "cover_bits makes shift 4";
     r.job = plain_job();
     r.job.users[1].layers = 2;
     r.job.users[1].cshift[1] = 0;
     r.job.users[1].cover_bits = 4'b0010;
-    r.code = '{M_NONE, M_NONE};
+    r.code = '{M_LAYERS, M_NONE};
     rules.push_back(r);
     r.name = "cover_bits equals shift 4";
     r.job = plain_job();
@@ -1411,7 +1412,7 @@ module tb_job;
     r.job.users[1].cshift[0] = 4;
     r.job.users[1].cshift[1] = 0;
     r.job.users[1].cover_bits = 4'b0010;
-    r.code = '{M_NOT_ORTHO, M_NOT_ORTHO};
+    r.code = '{M_LAYERS, M_NOT_ORTHO};
     rules.push_back(r);
 
     // Pair rules against user 0 on PRBs 0 to 3
@@ -1448,7 +1449,7 @@ module tb_job;
     r.job = plain_job();
     r.job.users[1] = plain_user(0, 4);
     r.job.users[1].cshift[0] = 6;
-    r.code = '{M_NONE, M_NONE};
+    r.code = '{M_LAYERS, M_NONE};
     rules.push_back(r);
     r.name = "other offset, overlap";
     r.job = plain_job();
@@ -1463,7 +1464,7 @@ module tb_job;
     r.job.users[1].layers = 3;
     r.job.users[1].cshift[2] = 0;
     r.job.users[1].cover_bits = 4'b0100;
-    r.code = '{M_NONE, M_NONE};
+    r.code = '{M_LAYERS, M_NONE};
     rules.push_back(r);
     r.name = "comb 2 meets comb 4";
     r.job = plain_job();
@@ -1477,7 +1478,7 @@ module tb_job;
     r.job.users[1] = plain_user(0, 4);
     r.job.users[1].comb = 0;
     r.job.users[1].comb_offset = 1;
-    r.code = '{M_NONE, M_NONE};
+    r.code = '{M_LAYERS, M_NONE};
     rules.push_back(r);
 
     // Layer load and the pilot store
@@ -1489,7 +1490,7 @@ module tb_job;
     r.job.users[1] = plain_user(0, 8);
     r.job.users[1].comb_offset = 1;
     r.job.users[2] = plain_user(20, 2);
-    r.code = '{M_LAYERS, M_LAYERS};
+    r.code = '{M_NONE, M_LAYERS};
     rules.push_back(r);
     r.name = "four layers on a PRB";
     r.job = plain_job();
@@ -1512,7 +1513,7 @@ module tb_job;
     r.job.users[4] = r.job.users[0];
     r.job.users[4].cshift[0] = 2;
     r.user = 3;
-    r.code = '{M_NONE, M_NONE};
+    r.code = '{M_LAYERS, M_NONE};
     rules.push_back(r);
     r.name = "fifth user on a PRB";
     r.user = 4;
@@ -1530,7 +1531,7 @@ module tb_job;
       r.job.users[u].comb_offset = u / 2;
     end
     r.user = 2;
-    r.code = '{M_PILOT_COUNT, M_PILOT_COUNT};
+    r.code = '{M_LAYERS, M_PILOT_COUNT};
     rules.push_back(r);
 
     // The pilot store filled to exactly PILOT_STORE_WORDS, four layers on every PRB
@@ -1549,12 +1550,12 @@ module tb_job;
     r.job.users[3].comb = 2;
     r.job.users[3].comb_offset = 3;
     r.user = 3;
-    r.code = '{M_NONE, M_NONE};
+    r.code = '{M_LAYERS, M_NONE};
     rules.push_back(r);
     r.name = "pilot store over";
     r.job.users[2].comb = 1;
     r.user = 3;
-    r.code = '{M_PILOT_COUNT, M_PILOT_COUNT};
+    r.code = '{M_LAYERS, M_PILOT_COUNT};
     rules.push_back(r);
 
     // Whole-job rules
