@@ -10,6 +10,7 @@ module tb_ls;
 
   localparam int unsigned SLOTS = 60;
   localparam longint WATCHDOG_CYCLES = 3000000;
+  localparam longint STALL_CYCLES = 100000;
   localparam int unsigned NUM_RSLOT = 8;
 
   logic                                           clk;
@@ -571,6 +572,12 @@ module tb_ls;
   task automatic report(string what);
     if (errors < 12) $display("  [%0t] error: %s", $time, what);
     errors++;
+
+    // Stop a run that has gone wrong for good rather than let it crawl on
+    if (errors >= 200) begin
+      $display("FAIL ls (%0d errors, stopped early)", errors);
+      $finish;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -1129,6 +1136,20 @@ module tb_ls;
   always @(posedge clk) begin
     if (now > WATCHDOG_CYCLES) begin
       $display("FAIL ls (watchdog)");
+      $finish;
+    end
+  end
+
+  // Fail a run whose streams have stopped moving
+  longint last_move = 0;
+
+  always @(posedge clk) begin
+    if (meas_valid || meas_est_valid || (ls_est_valid && ls_est_ready)
+        || (stats_re_valid && stats_re_ready)) begin
+      last_move = now;
+    end
+    if (now - last_move > STALL_CYCLES) begin
+      $display("FAIL ls (stall watchdog, no stream moved for %0d cycles)", STALL_CYCLES);
       $finish;
     end
   end
