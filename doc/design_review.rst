@@ -32,7 +32,12 @@ Plan review
      - The statistics use their own order-0 reference fit with a
        degrees-of-freedom correction, accumulate over the slot's pilot
        symbols, and always load the diagonal in proportion to the noise.
-     - stats_seed1 and stats_seed5 (residual noise with the order-0 fit, accumulation over pilot symbols). Every top-level run fails on an unexpected REC_FALLBACK record, so the fault-free runs (clean, back_to_back, selective, comb_offset) show no fallback. The covariance is not built yet.
+     - stats_seed1 and stats_seed5 (residual noise with the order-0 fit,
+       accumulation over pilot symbols, and the 8x8 covariance against a
+       double-precision sum). A top-level run fails on any REC_FALLBACK
+       record it does not expect, so the fault-free runs (clean,
+       back_to_back, selective, comb_offset) show that no segment falls
+       back. The solver of this release does not read the covariance yet.
    * - Ports separated only by cyclic shift were separated only inside DFT
        smoothing, so linear interpolation and the measurement saw the
        mixture.
@@ -53,7 +58,10 @@ Plan review
      - Each port's timing ramp is removed before the segment mean and
        restored per output lane in tce_eq, and the spread left in a segment
        is added to its noise.
-     - evm_timing, a known failure: -10.4 dB against -40 dB with offsets up to 2 us (see the known issues). evm passes at -81.5 dB without offset.
+     - evm_timing (-56.9 dB with offsets up to 2 us) and evm (-81.5 dB
+       without offset). evm_timing_one_pilot, a known failure, keeps a
+       one-PRB user at comb 8 whose single pilot leaves its ramp
+       unmeasurable.
    * - With pilots {2, 11} an 8-symbol ring filled with waiting data symbols,
        and the arriving pilot symbol was dropped.
      - Serious
@@ -67,7 +75,7 @@ Plan review
      - A fault record leaves within 2,000 cycles of detection, and count
        records per slot, user, cause and symbol within 2,000 cycles of that
        symbol's end.
-     - Every top-level fault run measures the latency of each fault record against 2,000 cycles, and every top-level run checks the sample accounting over the run and per slot. ras_record_timing measures the latency behind slow write responses (1,128 cycles). The flush runs (abort_slot, deadline, ring_full, soft_reset) fail the accounting until REC_COUNT_FLUSHED is written.
+     - Every top-level fault run measures the latency of each fault record against 2,000 cycles, and every top-level run checks the sample accounting over the run and per slot. ras_record_timing measures the latency behind slow write responses (1,128 cycles). The flush runs (abort_slot, deadline, ring_full, soft_reset and reduced_soft_reset) close the accounting with REC_COUNT_FLUSHED records.
    * - Resetting the block alone in mid-burst left AXI bursts half sent and
        responses owed.
      - Serious
@@ -98,7 +106,10 @@ Plan review
      - Serious
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
-     - latency covers {0, 1, 2, 13} with linear interpolation (28,908 cycles). The other pilot sets and DFT smoothing are not yet covered, because the DFT engines are not on main.
+     - latency covers {0, 1, 2, 13} with linear interpolation (30,993
+       cycles). The other pilot sets and DFT smoothing are not yet covered,
+       because tce_fsmooth and its four tce_dft engines are not wired into
+       tce_top.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -147,8 +158,7 @@ Second review
      - Each port's timing offset is fixed at its first pilot symbol of the
        slot and used unchanged for the rest of it.
      - stats_seed1 and stats_seed5 (a later pilot symbol does not change the
-       stored ramp). evm_timing still fails at -10.4 dB, because the ramp
-       removal before estimation is not on main.
+       stored ramp), and evm_timing (-56.9 dB with offsets up to 2 us).
    * - Four ports on one offset at comb 8 leave a two-PRB segment with three
        pilot REs for four unknowns, and one port on one PRB at comb 8 has one
        RE for one unknown, so noise and covariance had no value.
@@ -166,7 +176,7 @@ Second review
      - Four tce_dft instances, and a budget worked out in the equalizer's
        order.
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
-       linear interpolation (28,908 cycles). Not yet covered with DFT
+       linear interpolation (30,993 cycles). Not yet covered with DFT
        smoothing or four layers: tce_fsmooth holds its four tce_dft
        instances but is not wired, and four layers are not on main.
    * - A double-bit error at a pilot RE of one user changed the weights of a
@@ -200,9 +210,11 @@ Review of the second-release changes
      - Serious
      - Each port's ramp is put back on its reference before the reference is
        subtracted from the received sample.
-     - Not yet covered: the ramp removal in tce_ls and the residual change in
-       tce_stats are specified but not on main, and the top-level model
-       follows them only once they land. The noiseless case is evm_timing.
+     - evm_timing (noiseless, every estimate and noise code equal to the
+       model) and stats_seed1 (measured over true noise 0.996 with offsets
+       up to about 0.8 us). The 30 dB run with offsets against the model,
+       noise_timing, and the IRC weights wait for the joint solver, which
+       is not in this release.
    * - DFT smoothing shares one IDFT per comb group, which carries one ramp,
        so two ports of one comb with offsets of +1 us and -1 us had one of
        them windowed 104 bins from its taps.
