@@ -25,26 +25,42 @@ s_axis_iq -> tce_ingress ----------------> tce_ring (SECDED sample ring)
 
 ## Features
 
-This release runs the whole top level end to end with no stand-ins:
+The top level runs end to end with no stand-ins:
 
 - AXI4-Lite registers, a four-entry doorbell queue, descriptor fetch and
-  validation, two job contexts and per-user abort (tce_job).
+  validation, two job contexts and per-user abort (tce_job). Segment layer
+  entries are ordered by comb offset and effective shift, so a segment does
+  not depend on the order of users in the descriptor.
 - Symbol reassembly against a slot timer with detection of missing,
-  duplicate, short, long and late symbols, and pilot extraction
-  (tce_ingress).
-- A sample ring with SECDED on every sample and a mirror copy of each pilot
-  symbol until its estimation pass ends (tce_ring).
+  duplicate, short, long and late symbols, pilot extraction, and counts of
+  the samples that a flush removes (tce_ingress).
+- A sample ring with SECDED on every sample and a SECDED mirror of each pilot
+  symbol until its estimation pass ends, so a double-bit error at a pilot RE
+  is corrected from the mirror (tce_ring).
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
-  blocks of four pilots (tce_ls).
+  blocks of four pilots, and removal of each port's timing ramp before
+  estimation (tce_ls).
 - Linear interpolation with edge extrapolation (tce_finterp).
-- Per-port timing ramps, segment mean channels and residual noise variance
-  (tce_stats).
-- Single-layer MRC and MMSE weights in block floating point with pivot
-  fallback (tce_solve).
+- Per-port timing ramps fixed at the first pilot symbol, residuals with each
+  port's ramp put back, noise variance, segment mean channels and the 8x8
+  interference-plus-noise covariance per segment (tce_stats).
+- MRC and diagonal-noise MMSE weights per layer in block floating point with
+  pivot fallback (tce_solve).
 - Time interpolation of weights, one RE a cycle through 32 complex MACs,
-  timing ramp restoration, noise scale and per-user output packing (tce_eq).
+  timing ramp restoration at the carrier subcarrier, noise scale, per-user
+  output packing of one to four layers and counts of flushed symbols
+  (tce_eq).
 - An AXI4 master with retries on SLVERR and DECERR (tce_dma), and a coalescing
   record queue, counters and a deadline watchdog (tce_ras).
+
+Two units are built and tested on their own but are not yet instantiated by
+tce_top:
+
+- tce_dft, a streaming mixed-radix DFT and IDFT of every size
+  12 x 2^a x 3^b x 5^c up to 3,072 at four points a cycle.
+- tce_fsmooth, DFT smoothing with edge extension, a delay window per port at
+  its cyclic shift plus timing offset, and a sub-band split from a constant
+  table, on four tce_dft engines.
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
@@ -69,19 +85,26 @@ with NumPy and SciPy. `.ci/run` installs the Python packages into a virtual
 environment and runs the whole check:
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants-ci
 ```
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the default, reduced and layout builds, and a Verible format check |
+| `make lint` | Verilator -Wall and slang on the default, reduced and layout builds (tce_top, and tce_fsmooth as a top of its own until tce_top instantiates it), and a Verible format check |
 | `make test` | every unit test and top-level run, directed and random on fixed seeds, with assertions on |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads tce_top and tce_fsmooth and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
-| `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
-| `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not part of CI) |
+| `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
+| `make mse-full` | the noise-only MSE runs at 20,480 realizations a comb factor (not in CI) |
+| `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not in CI) |
+
+`.ci/run` runs lint, then elab and formal beside test, then the mutants of the
+units in `dv/mutants/units.txt`, taking the mutant baseline from the runs of
+make test. Runs outside CI: `make mse-full`, `make coverage`, the long DFT
+sweeps and the long DFT smoothing noise count (doc/design/dft.rst and
+doc/design/fsmooth.rst give their commands).
 
 ## Measured results
 
@@ -90,12 +113,16 @@ doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 28,908 cycles | `make test` (run `latency`) |
-| Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 1.5% over 20,480 realizations a comb factor; CI runs 2,048 | `make mse-full` (runs `mse_d2`, `mse_d4`, `mse_d8` of `make test` with fewer) |
+| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 30,993 cycles | `make test` (run `latency`) |
+| Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 2% | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`), `make mse-full` with 20,480 realizations a comb factor |
 | Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.5 dB | `make test` (run `evm`) |
-| Same with timing offsets up to 2 us | below -40 dB | -10.4 dB, a miss | `make test` (run `evm_timing`) |
-| Fault record latency after detection | 2,000 cycles | 34 cycles at most | `make test` (fault runs) |
+| Same with timing offsets up to 2 us | below -40 dB | -56.9 dB | `make test` (run `evm_timing`) |
+| Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 34 cycles and 19 cycles at most | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
+| DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
+| DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.37 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
+| DFT smoothing noise term against the study's L/M | within 5% | 1.2% | `make test` (run `fsmooth_noise`) |
+| Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
 bit-identical to the reference model written from the specification. The
@@ -105,77 +132,71 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not built yet:
 
+- More than one layer on a PRB. Validation accepts one layer a PRB
+  (doc/interface.rst, Validation), because the solver forms each layer's
+  weights on its own and the equalizer takes a shared segment's lanes in
+  entry order, which the segment table's layer order no longer matches.
+  The four-layer full load of target 1 therefore cannot be run.
+- The Cholesky MMSE-IRC solver. tce_stats forms the covariance, but the
+  solver does not read it, and validation rejects RX_MMSE_IRC.
+- DFT smoothing at the top level. tce_ls does not produce the comb group
+  sequences, no merge brings the two estimate streams to tce_stats in
+  subcarrier order, and validation rejects est_policy EST_DFT.
 - Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
-  DFT smoothing with port separation in the delay domain (tce_fsmooth, on
-  four tce_dft engines) passes its unit tests but is not wired into tce_top:
-  tce_ls does not produce its comb sequences yet, and validation rejects
-  est_policy EST_DFT. Every user is estimated by linear interpolation.
-- At unit level, DFT smoothing misses the budget of a full-load pass (first
-  estimates about 6,000 and last about 10,500 cycles after the symbol): run
-  fsmooth_full measures 7,473 and 22,194 cycles after the pass's first input
-  beat, the last bound by one estimate a cycle on chan_est.
-- The IRC covariance and the Cholesky MMSE-IRC solver. Validation accepts up
-  to four layers on a PRB (doc/interface.rst, Validation), but no top-level
-  run on main has more than one layer on a PRB yet.
+  Every user is estimated by linear interpolation.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
   Doppler reports.
-- Targets 2 (estimate MSE within 0.25 dB of the double-precision model over
-  the SNR grid and channel tables), 3 and 4 (bit-identical other users for
-  every fault class) have no test yet beyond the runs listed above.
+- Targets 2 and 3 over the SNR grid and the faded channel tables. dv/model
+  holds the tapped-delay-line channels and a Jakes fading generator, but no
+  run compares the design's estimates with a double-precision model over the
+  grid.
 
 Failing or missing checks:
 
-- `evm_timing` fails: with timing offsets up to 2 us the EVM is -10.4 dB.
-  The design interpolates the LS estimates with the timing ramp still on them
-  and removes the ramp only from the segment mean. The fix is to remove the
-  ramp before interpolation.
+- `evm_timing_one_pilot` fails: a one-PRB user at comb 8 holds one pilot a
+  symbol, so its timing ramp cannot be measured and its output keeps the
+  ramp. doc/design/stats.rst states the limit.
 - `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
-  estimates and stalls the rest of its slot until a ring-full flush.
-  tce_ls starts the estimation pass of a pilot symbol only for status OK,
-  not LONG.
-- The latency of DMA error, ECC and ring-full records is measured from the
-  design's own detection stamp, so a detection that came late would not be
-  seen. The other fault runs also measure it from the stimulus event.
+  estimates and stalls the rest of its slot until a ring-full flush, because
+  tce_ls starts the estimation pass only for a pilot symbol of status OK.
+- An early layout-build run under back-pressure saw the channel estimate
+  stream change its payload while stalled around a ring-full flush. The
+  present suite does not reach that case, and its cause is not found.
+- DFT smoothing misses its full-load budget at unit level: `fsmooth_full`
+  delivers its first and last estimates 7,473 and 22,194 cycles after the
+  pass's first input beat, against about 6,000 and 10,500. The last is bound
+  by one estimate a cycle on the estimate stream. The DFT engine's latency
+  is about (K + 1) N / 4 + 100 cycles for a size with K radix stages.
 - Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
-  corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_solve,
-  which failed by 2,368 ps, meets with +632 ps after pipelining, measured on
-  an intermediate version of the change. tce_ls, tce_stats, tce_eq,
-  tce_fsmooth and tce_dft have not been timed, and the whole block has not
-  been synthesized to the end (`make synth` with hierarchical synthesis
-  stayed under 3 GB but was stopped in the SHARE pass, which the stock
-  script runs in hierarchical mode whatever `SYNTH_ARGS` says; see
-  doc/synthesis.rst).
-- `make pnr` of the layout build did not finish: it was stopped in synthesis.
-- Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
-  runs when last run (M001, M007, M018, M020, M025, M028). M001 and M007 have
-  since gained tests in job_rules0 and ingress_default0, and each was killed
-  when applied to a copy of the tree and run alone; `make mutants` has not
-  been rerun. M028 is an equivalent mutant, proved by `make mutants-equiv`
-  (formal/mutant_m028.eqy). M018, M020 and M025 are listed with their reasons
-  in `dv/known_failures.txt`. None is waived. M006 is now killed by
-  `eq_flush`, whose testbench checks that busy stays high while data symbols
-  of a context wait. The line of M027 is gone since the equalizer packers
-  were rebuilt, so its row left the table. On the packers before the
-  rebuild, eqy (sat strategy, depth 5, packer_done left unmatched) proved
-  M027 equivalent to the original.
-- tce_eq still rotates each output lane by the ramp at its offset in the
-  segment, whereas doc/design/eq.rst gives the ramp at the carrier
-  subcarrier. The change waits for the ramp removal in tce_ls, because the
-  two only give the specified output together.
-- `make coverage` is not part of CI, because a full run takes over an hour
-  on this machine. Its figures (94.2% of lines and 95.8% of branches in
-  total) were merged from three runs on a tree that changed between them, so
-  they are not the figure of one commit, and tce_stats misses the line target
-  at 83.8%. The test plan's cover points are counted from logs, not measured
-  as cover properties.
-- The formal proofs of `make formal` are bounded at 15 to 20 cycles, which is
-  short next to a slot, and cover tce_ingress, tce_job and tce_finterp only.
+  corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_ls,
+  tce_stats, tce_eq, tce_dft and tce_fsmooth have not been timed. The whole
+  block has not been synthesized to the end: two runs of `make synth` with
+  hierarchical synthesis stayed under 3 GB but were stopped after more than
+  25 minutes in the SHARE pass, which the stock script runs whatever
+  `SYNTH_ARGS` says (doc/synthesis.rst).
+- `make pnr` of the layout build did not finish: it was stopped in
+  synthesis.
+- Mutants: the table has 30 rows. M018 and M025 survive and are listed in
+  `dv/known_failures.txt`: both are equivalent by reading, but eqy could not
+  prove them. M028 is proved equivalent by `make mutants-equiv`. None is
+  waived.
+- `make coverage` was not rerun on this release. Its last figures (94.2% of
+  lines and 95.8% of branches) were merged from three runs on an older tree,
+  and the test plan's cover points are counted from logs, not measured as
+  cover properties.
+- The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
+  tce_ingress, tce_job and tce_finterp only.
 - Report writes and LMMSE bank reads have no SLVERR or DECERR run, because
-  neither client is built.
-- A segment shared by users on one comb (review findings 1 and 15, and the
-  second review's uncorrectable pilot case) waits for the IRC path.
-- tce_stats can stall if the channel estimates of two ports of one segment
-  arrive more than eight segments apart, and a missing estimate beat holds its
-  segment with no time-out. No estimator in this release does either.
+  neither client is built. No run drives saturating full-scale input.
+- A pilot symbol gets a mirror slot only if its first stored beat is
+  subcarrier 0 of antenna group 0, and an error in the mirror copy alone is
+  not counted.
+- A flush request is lost, and not counted, when the ingress record queue is
+  full. A flushed-sample record of tce_eq carries the context's lowest
+  unfinished symbol, not one per owner.
+- tce_stats takes about three cycles a pilot RE for the residuals, so it can
+  stall tce_ls. It can also stall if the estimates of two ports of one
+  segment arrive more than eight segments apart, and a missing estimate beat
+  holds its segment with no time-out.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
