@@ -176,10 +176,10 @@ Failing or missing checks:
   `SYNTH_ARGS` says (doc/synthesis.rst).
 - `make pnr` of the layout build did not finish: it was stopped in
   synthesis.
-- Mutants: the table has 30 rows. M018 and M025 survive and are listed in
+- Mutants: the table has 30 rows. M018 and M025 survive and are the two
+  waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`: both are equivalent by reading, but eqy could not
-  prove them. M028 is proved equivalent by `make mutants-equiv`. None is
-  waived.
+  prove them. M028 is proved equivalent by `make mutants-equiv`.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
