@@ -253,7 +253,9 @@ build reached the CHECK pass of the coarse script in about 30 minutes at
 under 1 GB, on a machine with a load average near 30, and was stopped there
 when other jobs left less than 2 GB free. Started again at 764df59, it passed
 CHECK and reached the SHARE pass after 25 minutes at 2.9 GB, and was stopped
-there for lack of time. The stock script runs its first, unflattened
+there for lack of time. A third run, at b908483 with the same settings,
+reached the SHARE pass after about 25 minutes and was stopped there after
+another 30 minutes in it. The stock script runs its first, unflattened
 ``synth -run :fine`` without ``SYNTH_ARGS``, so ``-noshare`` does not reach
 that pass in hierarchical mode. The next run should therefore be flat
 (``SYNTH_HIERARCHICAL = 0``, where ``SYNTH_ARGS`` applies) with every unit

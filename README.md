@@ -170,10 +170,11 @@ Failing or missing checks:
 - Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
   corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_ls,
   tce_stats, tce_eq, tce_dft and tce_fsmooth have not been timed. The whole
-  block has not been synthesized to the end: two runs of `make synth` with
-  hierarchical synthesis stayed under 3 GB but were stopped after more than
-  25 minutes in the SHARE pass, which the stock script runs whatever
-  `SYNTH_ARGS` says (doc/synthesis.rst).
+  block has not been synthesized to the end: runs of `make synth` with
+  hierarchical synthesis stayed under 3 GB but were stopped in the SHARE
+  pass, the last after 30 minutes in it, because the stock script runs that
+  pass whatever `SYNTH_ARGS` says (doc/synthesis.rst). No cell count or
+  slack of the whole block exists.
 - `make pnr` of the layout build did not finish: it was stopped in
   synthesis.
 - Mutants: the table has 30 rows. M018 and M025 survive and are the two
