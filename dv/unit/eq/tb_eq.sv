@@ -33,6 +33,7 @@ module tb_eq;
   bit                                         do_rate;
   bit                                         do_mix;
   bit                                         do_full;
+  bit                                         do_sweep;
   bit                                         do_wide;
   bit                                         fast;
   int                                         first_beat_cycle = -1;
@@ -330,6 +331,8 @@ module tb_eq;
           r.nv_mant[l] = chance(5) ? 0 : range(0, 65535);
           r.nv_exp[l]  = range(-30, 4);
           r.ps[l]      = chance(50) ? range(-1500, 1500) : range(-32768, 32767);
+          // Step the rotation index about once a subcarrier, so every table entry is used
+          if (do_sweep) r.ps[l] = range(60, 68);
         end
         if (p > 0) r.ps = s.wt[0][g].ps;
         r.fallback = chance(10);
@@ -1232,6 +1235,7 @@ module tb_eq;
     do_rate = $test$plusargs("rate");
     do_mix = $test$plusargs("mix");
     do_full = $test$plusargs("full");
+    do_sweep = $test$plusargs("sweep_phase");
     do_wide = $test$plusargs("wide");
     fast = do_rate || do_full;
     rng_seed(seed);

@@ -180,7 +180,10 @@ Failing or missing checks:
 - Mutants: the table has 30 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`: both are equivalent by reading, but eqy could not
-  prove them. M028 is proved equivalent by `make mutants-equiv`.
+  prove them. M028 is proved equivalent by `make mutants-equiv`. M024 (a
+  one-count change of a sine table entry) survives since the rotation moved
+  to the carrier subcarrier, even the run `eq_sine_sweep` that uses every
+  table entry. It is listed, not waived, and its cause is not found.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
