@@ -269,17 +269,6 @@ def run_row(row, root, timeout):
                         "timeout": "time-out"}[status]
 
 
-def read_results(path):
-    """Return {run name: (status, seconds)} from a results file of regress.py."""
-    results = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) == 3:
-                results[fields[0]] = (fields[1], float(fields[2]))
-    return results
-
-
 def run(reuse=False, only=()):
     units = set()
     if UNIT_LIST.exists():
@@ -298,7 +287,7 @@ def run(reuse=False, only=()):
     baseline = {}
     needed = sorted({row[6] for row in rows})
     if reuse:
-        for run_name, (status, seconds) in read_results(pathlib.Path("build/results.tsv")).items():
+        for run_name, (status, seconds) in regress.read_results(pathlib.Path("build/results.tsv")).items():
             if run_name in needed and status == "pass":
                 baseline[run_name] = status
                 regress.DURATIONS[run_name] = seconds

@@ -100,6 +100,17 @@ def run(tree, name, top, run_name, plusargs, build_root, timeout=RUN_TIMEOUT):
     return ("pass" if result.returncode == 0 and passed and not failed else "fail"), log
 
 
+def read_results(path):
+    """Return {run name: (status, seconds)} from the results file that main() writes."""
+    results = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 3:
+                results[fields[0]] = (fields[1], float(fields[2]))
+    return results
+
+
 def run_tests(tree, build_root, only=None, parallel=4, quiet=False, jobs=None, extra_flags=(),
               timeout=RUN_TIMEOUT):
     """Build and run tests, return {run name: status}."""
