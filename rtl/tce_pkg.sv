@@ -526,6 +526,19 @@ package tce_pkg;
 
   typedef port_timing_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] port_timing_tab_t;
 
+  // Per-user measurements of the latest pilot symbol, for estimator selection
+  localparam int unsigned SNR_W = 12;
+  localparam int unsigned SPREAD_W = 12;
+
+  typedef struct packed {
+    logic                    valid;
+    pidx_t                   pidx;
+    logic signed [SNR_W-1:0] snr;
+    logic [SPREAD_W-1:0]     delay_spread;
+  } est_meas_t;
+
+  typedef est_meas_t [NUM_CTX-1:0][MAX_USERS-1:0] est_meas_tab_t;
+
   // DFT engine beats, four consecutive points in natural order. Size and
   // direction are taken from the first beat of each transform.
   localparam int unsigned NUM_DFT = 4;

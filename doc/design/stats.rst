@@ -130,6 +130,38 @@ absolute subcarrier index. Its cos and sin come from the quarter-wave table
 and index rule of the tce_eq page (i = ((theta + 32) >> 6) mod 1024), the
 same rule that tce_ls and tce_eq use, so the three units agree bit for bit.
 
+Measurements for selection
+--------------------------
+
+tce_stats exports est_meas (est_meas_tab_t of tce_pkg), one entry per
+context and user. It holds the user's measurements of its latest pilot
+symbol, which tce_finterp compares with its selection thresholds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - valid
+     - 1
+     - set once the first pilot symbol of the user has been measured in the
+       slot, cleared when the context is flushed or reloaded
+   * - pidx
+     - 2
+     - pilot index of the measured pilot symbol
+   * - snr
+     - 12, signed
+     - SNR per pilot RE in units of 1/16 dB, the lowest of the user's ports
+   * - delay_spread
+     - 12
+     - RMS delay spread in ns, the largest of the user's ports
+
+The entry of a user is written, all fields in one cycle, once every port of
+the user has finished its measurement stream of the pilot symbol. A consumer
+that needs the values of a given pilot symbol waits for valid with that
+pidx.
+
 Segments of the estimation pass
 -------------------------------
 
