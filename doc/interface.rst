@@ -619,8 +619,20 @@ First, the user's own fields:
      - REJ_NO_PILOT
 
 This release supports the receivers MRC and MMSE and the estimators
-adaptive and linear. MMSE-IRC, averaging, DFT and LMMSE are refused as
+adaptive, linear and DFT. MMSE-IRC, averaging and LMMSE are refused as
 unsupported, and receiver code 3 and estimator codes 5 to 7 always are.
+
+The DFT estimator adds no rule of its own. A user with the DFT estimator on
+fewer PRBs than its comb factor D has fewer than 12 pilots and is accepted,
+and it is estimated by linear interpolation (doc/design/fsmooth.rst,
+Estimator selection). The delay window of DFT smoothing is the FSMOOTH_WINDOW
+register, taken at the start of each pass and shortened for each comb group
+to (512 Q) >> log2 D samples, where Q is the smallest circular distance
+between the effective shifts of the group's ports (8 for a single port).
+Orthogonal ports differ by 2, 4 or 6, so Q is at least 2, and the window
+never reaches the neighbouring port's shift. A delay spread or timing
+difference beyond the spacing is not rejected. It spills into the
+neighbouring port's window.
 
 Second, u is compared with every accepted user k below u, in ascending k,
 and the first k that fails gives the reason. Users k and u overlap when

@@ -8,7 +8,9 @@ sends 4-antenna estimates to tce_stats on meas_est. The estimation pass reads
 the symbol back from the ring after its symbol event and sends 8-antenna
 estimates to tce_finterp on ls_est and every allocated RE to tce_stats on
 stats_re. Both passes use the same arithmetic, so for the same samples they
-give the same estimates.
+give the same estimates. When a pass has users estimated by DFT smoothing,
+a pre-read of their pilot REs goes ahead of it and sends the comb group
+sequences to tce_fsmooth (see DFT pre-read).
 
 Ports
 -----
@@ -64,6 +66,14 @@ Ports
      - out
      - stats_re_t
      - estimation pass REs to tce_stats
+   * - comb_seq_valid, comb_seq_ready, comb_seq
+     - out
+     - comb_seq_t
+     - comb group sequences of the DFT pre-read to tce_fsmooth
+   * - fs_pass_valid, fs_pass_ready, fs_pass
+     - out
+     - fs_pass_t
+     - users of each estimation pass, to the estimate merge
    * - abort_valid, abort_req
      - out
      - abort_req_t
@@ -280,6 +290,83 @@ cycle after the last ring response of the pass is taken. A skipped pass
 releases its slot when it starts, which can be before the previous pass has
 taken its last response, so releases of different passes are not ordered.
 
+DFT pre-read
+------------
+
+A user taking part in a pass is DFT-smoothed when its estimator for the
+pass is DFT smoothing and its PRB count is at least its comb factor D. The
+estimator is est_policy, except for an adaptive user (EST_ADAPTIVE), whose
+estimator is the one that tce_finterp chose for the pass and reports in
+est_choice. A user whose policy or choice is DFT smoothing on fewer than D
+PRBs has fewer than 12 pilots and is estimated by linear interpolation.
+
+The users taking part with equal comb factor, comb offset and PRB range
+form a comb group. Validation makes users that share a PRB on one comb
+offset share their PRB range, so a pilot RE belongs to at most one group.
+A group is smoothed when at least one of its users is DFT-smoothed.
+
+When a pass starts, after the wait for the timing ramps below, the unit
+sends one fs_pass with the context, the pilot index and three user masks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Users
+   * - users
+     - every user taking part in the pass
+   * - dft
+     - the DFT-smoothed users
+   * - smoothed
+     - every user of a smoothed group
+
+Then the pre-read walks the subcarriers from 0 to the last pilot RE of any
+smoothed group, one a cycle, and reads from the ring every pilot RE of a
+smoothed group in increasing subcarrier order. For each RE it sends one
+comb_seq_t on comb_seq:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ctx, pidx, sym
+     - those of the pass
+   * - users
+     - the smoothed mask restricted to the RE's group
+   * - sc
+     - the RE's subcarrier
+   * - first, last
+     - pilot index k of the group's lowest user is 0, or is pilot_count - 1
+   * - pass_last
+     - the RE is the last pilot RE of any smoothed group
+   * - fault
+     - an uncorrectable sample on the RE
+   * - z
+     - z = S(R_15(y conj(p))) for each antenna, with y as in stats_re
+       (uncorrectable samples replaced by zero) and p the pilot value of the
+       group's lowest user at k
+
+The ports of a group separate in the delay domain only when every user of
+the group has the same host sequence, so the values of the lowest user
+stand for all of them. z counts in sat_event. The pre-read sends no ls_est,
+stats_re, abort or record and releases no ring slot. An uncorrectable RE is
+handled by the normal estimation pass that follows, which reads the same RE
+again. Corrected errors of a pilot RE are therefore counted by both reads.
+
+The normal estimation pass starts once the last beat of the pre-read has
+been taken. It is unchanged by the pre-read, so it still sends ls_est for
+every user, DFT-smoothed or not, and the estimate merge in front of
+tce_stats takes the estimates of each user from its own estimator
+(doc/design/fsmooth.rst, Estimate merge). A pass with no smoothed group has
+no pre-read. A pass that tce_fsmooth cannot take yet waits at comb_seq_ready,
+which holds the normal pass of the same pilot symbol as well.
+
+An adaptive user's choice is read when the pass starts. The pass waits
+until the est_choice entry of every adaptive user taking part is valid for
+the pass's context and pilot index, in the same way as it waits for the
+timing ramps.
+
 Timing ramp removal
 -------------------
 
@@ -340,7 +427,9 @@ pass of context c, and every item, estimate, RE and queued pass of context c
 that is still inside is marked stale. Stale entries are dropped when they
 reach the head of their queue, and the ring responses owed to a stopped pass
 are taken and dropped. No transfer or release of context c leaves after the
-flush. The estimation side lowers its part of busy[c] in the cycle after the
+flush. A pre-read of context c stops in the same way and sends no further
+beat on comb_seq, and an fs_pass of context c that has not been taken is
+withdrawn. The estimation side lowers its part of busy[c] in the cycle after the
 flush, and the measurement side once its pipeline has drained, within 64
 cycles. A flush never releases a ring slot. The pilot store contents of a
 flushed context are kept.
