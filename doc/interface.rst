@@ -427,10 +427,14 @@ never cross a 4 KB boundary, and keeps several reads outstanding. Read bursts
 of one client use one ID, so responses are returned in order for each client
 (descriptors ID 0, pilot sequences ID 1, LMMSE banks ID 2). Writes use ID 0
 for records and ID 1 for reports, with full strobes. Record writes have
-priority over every other write. A burst that returns SLVERR or DECERR is
+priority over every other write. A write burst is issued only with all its
+data on chip, and the W beats of a record follow at most two report bursts
+already issued (32 beats at most), so the 2,000-cycle record bound holds
+behind the longest report traffic. A burst that returns SLVERR or DECERR is
 retried up to RETRY_LIMIT times. After that its owner fails: a descriptor
 drops its job (REC_DESC_ERROR), a pilot sequence aborts its user
-(REC_PILOT_ERROR), and a record stays queued and is tried again later, with
+(REC_PILOT_ERROR), a sounding report is dropped (REC_REPORT_ERROR, see
+Sounding reports), and a record stays queued and is tried again later, with
 CNT_DMA_ERR incremented.
 
 Job descriptor
@@ -758,6 +762,122 @@ added to its count. Records are written in the order in which their first
 event was detected. Arithmetic saturation and corrected ECC errors are
 counted in registers and never make records.
 
+Sounding reports
+----------------
+
+When REPORT_CTRL bit 0 is set at the time a job is loaded, the block writes
+one sounding report for every accepted user of that job whose report address
+is not zero. The report of a user is placed at its report address (bits 3:0
+ignored) and holds 6 + n nseg beats of 16 bytes, where n is the number of
+the user's pilot symbols and nseg the number of segments that carry its
+layers. You must reserve that space. Beats 0 to 5 hold the header, the
+timing and the measurements of each pilot symbol, and beat 6 + j nseg + i
+holds the SINR entry of the user's i-th segment (in PRB order) at its j-th
+pilot symbol. Reserved bits are written as zero. A build without sounding
+reports (CFG.en_sounding low) writes no report, and REPORT_CTRL then reads
+as zero.
+
+.. list-table:: Beat 0, header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - slot number
+   * - 11:8
+     - user
+   * - 14:12
+     - layers (ports) of the user
+   * - 15
+     - complete, always 1
+   * - 18:16
+     - n, the user's pilot symbols in the report
+   * - 31:24
+     - nseg
+   * - 63:32
+     - job identifier
+   * - 79:64
+     - rho of the user's second pilot symbol against its first
+   * - 95:80
+     - rho of the third against the second
+   * - 111:96
+     - rho of the fourth against the third
+
+.. list-table:: Beat 1, timing
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 16q+15:16q
+     - phase step of port q, signed, in units of 2^-16 turn a subcarrier
+   * - 67:64
+     - bit 64+q set when port q has a phase step
+
+.. list-table:: Beats 2 to 5, pilot symbol j of the user at beat 2 + j
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 24q+11:24q
+     - SNR of port q, signed, in units of 1/16 dB per pilot RE
+   * - 24q+23:24q+12
+     - RMS delay spread of port q, in units of 1/4096 of the useful symbol
+       time
+   * - 98:96
+     - estimator used: 1 linear, 2 averaging, 3 DFT, 4 LMMSE
+   * - 103:100
+     - reason of the choice, as the estimator page gives it for est_choice
+   * - 104
+     - the measurements of this beat are present
+   * - 105
+     - the estimator and reason of this beat are present
+   * - 111:108
+     - symbol of the pilot
+
+.. list-table:: Beat 6 + j nseg + i, SINR entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 24q+15:24q
+     - nv_mant of port q's layer in the segment
+   * - 24q+22:24q+16
+     - nv_exp of port q's layer, signed
+   * - 24q+23
+     - port q has a layer in the segment
+   * - 103:96
+     - segment index in the context
+   * - 107:104
+     - layer fault of port q
+   * - 108
+     - the segment fell back to MRC
+
+Beats of pilot symbols beyond n and port fields beyond the user's layers are
+zero. The phase step gives the port's timing offset as
+-phase_step / (2^16 x 30 kHz), about -0.509 ns a unit. The SNR and delay
+spread are those of the measurement pass (doc/design/stats.rst, SNR and delay
+spread), and rho is the time correlation of the segment mean channels
+between consecutive pilot symbols (doc/design/stats.rst, Doppler), in units
+of 2^-15. The post-equalization SINR of a layer is 1 / (nv_mant x 2^nv_exp),
+with nv as the solver page defines it.
+
+Beat 2 + j is written once the measurements and the estimator choice of the
+user's j-th pilot symbol are known, and the SINR entries of that pilot symbol
+as its weight records leave the solver. Beats 0 and 1 are written last, in
+one burst, only after every other beat of the report has had its write
+response, so a report whose header has the complete bit set is whole. A
+report burst that still fails after RETRY_LIMIT retries drops the rest of
+the report: no further beat of it is written and the header is never
+written. A REC_REPORT_ERROR record with the user and slot is written,
+CNT_REPORT_DROP and CNT_DMA_ERR are incremented and IRQ_STATUS bit 7 is set.
+A user that is aborted, and every user of a flushed slot, get no header
+either, and bursts already issued are completed.
+
+A context is released only when every report of its job has been written or
+dropped and the responses of every issued report burst have returned, so a
+report never lands at the address of a later job. The report traffic of a
+slot is one beat per segment, user and pilot symbol plus six beats per user.
+
 Registers
 ---------
 
@@ -952,6 +1072,22 @@ all ones and are cleared by reset.
        useful symbol time (doc/design/fsmooth.rst gives its use and limits).
        A write takes effect at the next DFT smoothing pass. The running pass
        keeps the value it started with.
+   * - 0x0D0
+     - REPORT_CTRL
+     - RW
+     - 0
+     - 0 enable sounding reports for jobs loaded while set (reads as zero in a
+       build without reports)
+   * - 0x0D4
+     - CNT_REPORTS
+     - RO
+     - 0
+     - sounding reports completed
+   * - 0x0D8
+     - CNT_REPORT_DROP
+     - RO
+     - 0
+     - sounding reports dropped after write errors
 
 Requests that meet
 ------------------
@@ -984,6 +1120,11 @@ Requests that meet
      - the write completes; the soft reset does not change registers
    * - ECC_INJECT armed again before the previous arm was consumed
      - the new write replaces mode, copy and subcarrier, and one arm remains
+   * - REPORT_CTRL changed while a job is loading or running
+     - the job keeps the value it saw when it was loaded
+   * - a report burst fails for good and the slot is flushed before the
+       record is written
+     - the report is dropped and REC_REPORT_ERROR is still written
    * - REC_RD_PTR written beyond REC_WR_PTR
      - the ring is treated as holding REC_WR_PTR - REC_RD_PTR modulo 2^16
        entries; software must not do this

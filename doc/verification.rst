@@ -147,6 +147,32 @@ that .ci/run creates::
 
 The top-level tests do not read the channel files yet.
 
+Measurement accuracy
+--------------------
+
+The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
+SNR and delay spread) are integer approximations of a double-precision
+formula on the same correlation sums. Their bias is stated against that
+formula in double precision and against the SNR and delay spread of the
+generated channel, per comb factor and channel model, with the run that
+measured it. No figure has been measured yet, so the table is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Against
+     - Bias
+     - Run
+   * - snr
+     - double-precision formula
+     - not measured
+     - none
+   * - delay spread
+     - double-precision formula
+     - not measured
+     - none
+
 Tests
 -----
 

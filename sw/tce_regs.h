@@ -40,6 +40,9 @@
 #define TCE_REG_CNT_MIRROR_MISS 0x084u
 #define TCE_REG_ECC_INJECT     0x090u
 #define TCE_REG_FSMOOTH_WINDOW 0x0A0u
+#define TCE_REG_REPORT_CTRL    0x0D0u
+#define TCE_REG_CNT_REPORTS    0x0D4u
+#define TCE_REG_CNT_REPORT_DROP 0x0D8u
 
 /* Reset values */
 #define TCE_SLOT_TIMER_RESET    0xFFu
@@ -128,6 +131,13 @@
 #define TCE_ECC_INJECT_BOTH       (2u << 4)
 #define TCE_ECC_INJECT_SC_SHIFT   16
 #define TCE_ECC_INJECT_SC_MASK    0x0FFF0000u
+
+/* REPORT_CTRL */
+#define TCE_REPORT_CTRL_ENABLE (1u << 0)
+
+/* Sounding report: 6 + n x nseg beats of 16 bytes at the user's report address */
+#define TCE_REPORT_HEADER_BEATS 6u
+#define TCE_REPORT_BYTES(n, nseg) ((TCE_REPORT_HEADER_BEATS + (n) * (nseg)) * 16u)
 
 /* Record codes: fault records below 0x40, count records from 0x40 */
 #define TCE_REC_NONE           0x00u

@@ -57,6 +57,11 @@ Ports
      - out
      - port_timing_tab_t
      - per-port timing ramps of both contexts, to tce_ls
+   * - est_meas
+     - out
+     - est_meas_tab_t
+     - per-user SNR and delay spread of the latest pilot symbol, to
+       tce_finterp
    * - sat_event
      - out
      - 1
@@ -130,6 +135,84 @@ absolute subcarrier index. Its cos and sin come from the quarter-wave table
 and index rule of the tce_eq page (i = ((theta + 32) >> 6) mod 1024), the
 same rule that tce_ls and tce_eq use, so the three units agree bit for bit.
 
+SNR and delay spread
+--------------------
+
+The measurement pass also gives every (user, port) stream an SNR and an RMS
+delay spread, from the correlation of its LS estimates at lags 0, S and 2S.
+No DFT is used, so the values are ready a few tens of cycles after the
+stream's last estimate, well before the estimation pass of the symbol. The
+estimates of the measurement pass still carry the port's ramp, which changes
+the phase of a correlation but not its magnitude.
+
+Each stream keeps a second anchor, the estimate before the anchor, and a run
+flag. The run flag is cleared with every anchor that is not reached by a
+product (first, or a gap) and set by a product. An estimate whose rule gives
+a product while the run flag is set closes a triple (sc - 2S, sc - S, sc). For
+every triple, over the beat's antennas below NA,
+
+* Q0 is increased by the sum of |h(sc)|^2,
+* Q1 by the sum of h(sc) conj(h(sc - S)),
+* Q2 by the sum of h(sc) conj(h(sc - 2S)),
+
+each exact in 48 bits, and cleared with the stream's first estimate. Every
+sum thus covers the same triples, and their count cancels. The timing sum C
+of the previous section is not changed by this.
+
+With last set, the magnitudes a1 = mag(Q1) and a2 = mag(Q2) are formed. For a
+complex sum q, mag(q) is 0 when q is zero, and otherwise steps 1 to 3 of the
+timing CORDIC are run on q, giving x after the last step and the shift k of
+step 1, and mag(q) = rnd(x 39797, 16) 2^k. The constant 39797 is 2^16
+divided by the CORDIC gain of 16 steps (1.6467603), rounded.
+
+The channel's frequency correlation falls as 1 - x m^2 at lag m S for small
+lags, so with P the channel power and N the noise power of an estimate,
+Q0 = P + N, a1 = P (1 - x) and a2 = P (1 - 4x), in units of the triple count.
+Hence, with exact signed integers,
+
+* num = 4 a1 - a2, which is 3P,
+* den = 3 Q0 - 4 a1 + a2, which is 3N,
+* dif = a1 - a2, which is 3Px.
+
+Values on a log2 scale use L(v), defined for v > 0 in units of 1/256: with
+b = bitlen(v) and f the six bits below the leading one (v shifted right by
+b - 7, or left by 7 - b, taking bits 5:0), L(v) = 256 (b - 1) + LT[f] with
+LT[f] = round(256 log2(1 + f / 64)). Going back uses XT[f] =
+round(2^15 2^(f / 64)), for f from 0 to 63.
+
+The SNR of a stream, in units of 1/16 dB, is
+
+* -2048 when num <= 0,
+* 2047 when num > 0 and den <= 0,
+* otherwise d = L(num) - L(den) - 512 group_multi, and
+  snr = rnd(d 49321, 18) limited to -2048 to 2047.
+
+The term 512 group_multi takes off the gain of 4 (6.02 dB) that despreading
+over a block of four pilots gives the estimates of a multi-port group, so
+that the SNR is that of one pilot RE (|h|^2 over the noise variance of a
+sample). The factor 49321 is 2^18 times 10 log10(2) 16 / 256.
+
+The delay spread of a stream, in units of 1/4096 of the useful symbol time
+(about 8.14 ns, the unit of FSMOOTH_WINDOW), is
+
+* 0 when num <= 0 or dif <= 0,
+* otherwise, with e = L(dif) - L(num), v = e >>> 1, i = -(v >>> 8) and
+  f = (v & 255) >> 2, ds = rnd(922 XT[f], 15 + i + log2(S)), limited to
+  4095.
+
+The constant 922 is 4096 / (sqrt(2) pi) rounded, so that
+ds = sqrt(x) 922 / S units. Because a2 is never negative, x is at most 1/4 and
+the largest delay spread that can be measured is about 461 / S units, or
+3,750 / S ns (1,876 ns at comb factor 2 with one port, 117 ns at comb factor 8
+with several ports). A larger spread reads as that limit or lower.
+A stream with no triple (fewer than three estimates at spacing S, such as a
+one-PRB user at comb factor 8, or a multi-port group on one PRB) has num = 0
+and reads as snr = -2048 (-128 dB) and a delay spread of 0.
+
+The bias of snr and delay spread against a double-precision model of the
+same formulas, and against the true channel, is given in doc/verification.rst
+(Measurement accuracy).
+
 Measurements for selection
 --------------------------
 
@@ -152,15 +235,53 @@ symbol, which tce_finterp compares with its selection thresholds.
      - pilot index of the measured pilot symbol
    * - snr
      - 12, signed
-     - SNR per pilot RE in units of 1/16 dB, the lowest of the user's ports
+     - SNR per pilot RE in units of 1/16 dB, the lowest snr of the user's
+       ports
    * - delay_spread
      - 12
-     - RMS delay spread in ns, the largest of the user's ports
+     - RMS delay spread in units of 1/4096 of the useful symbol time, the
+       largest delay spread of the user's ports
 
-The entry of a user is written, all fields in one cycle, once every port of
-the user has finished its measurement stream of the pilot symbol. A consumer
-that needs the values of a given pilot symbol waits for valid with that
-pidx.
+Every user that takes part in a measurement pass gets an entry for that
+pilot symbol, because tce_ls sends a stream with first and last for each of
+its ports. A user's entry is written once every port of the user (ports 0 to
+layers - 1) has finished its stream of the pilot symbol, with all fields in
+one cycle and at most 64 cycles after the last estimate of the user. Until
+then the entry keeps the previous pilot symbol's values. A consumer that
+needs the values of a given pilot symbol waits for valid with that pidx.
+The entries of context c are cleared exactly as port_timing is. The
+per-port snr and delay spread of every pilot symbol are also kept for the
+sounding report.
+
+Doppler
+-------
+
+Each user gets a time correlation between consecutive pilot symbols of the
+slot from its segment mean channels. Every segment record that is sent also
+stores, per layer and antenna below NA, m = sat8(rnd(h_mean, 8)) per
+component (limited to -128 to 127), in a table indexed by context, segment
+and layer. When a record of pilot index p > 0 is sent, each valid layer l of
+the segment whose layer_fault is low in both records is compared with the
+stored values of the same context, segment and layer from pilot index
+p - 1, before they are replaced. For the layer's user, over the antennas,
+
+* DC is increased by m_p conj(m_(p-1)),
+* D0 by |m_(p-1)|^2 and D1 by |m_p|^2,
+
+all exact, and cleared with the first record of the pass. The mantissas are
+used without h_exp, so every segment enters with about the same weight, and
+a segment whose mean changes scale between the two pilot symbols biases the
+result low.
+
+With the last record of the pass, every user with DC, D0 and D1 all nonzero
+gets rho = rnd(XT[f], 1 + i) limited to 32767, with
+e = 2 L(mag(DC)) - L(D0) - L(D1), v = e >>> 1, i = -(v >>> 8) and
+f = (v & 255) >> 2, and rho = 32767 when v > 0. Other users get rho = 0.
+rho is the magnitude of the correlation coefficient in units of 2^-15. For
+a Jakes spectrum rho is close to J0(2 pi fd dt), with dt the time between the
+two pilot symbols (dt = 35.7 us times their symbol distance), from which
+software takes the Doppler frequency fd. rho is kept per context, user and
+pilot index for the sounding report, and rho of pilot index 0 is zero.
 
 Segments of the estimation pass
 -------------------------------
