@@ -3,6 +3,7 @@ rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_job_pkg.sv
 rtl/tce_ls_pkg.sv
+rtl/tce_stats_pkg.sv
 rtl/tce_dft_pkg.sv
 rtl/tce_dft_rom_pkg.sv
 rtl/tce_fsmooth_table_pkg.sv
@@ -62,8 +63,10 @@ rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cov.sv
+rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
+rtl/tce_stats_quality.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv

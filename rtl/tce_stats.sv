@@ -1,6 +1,7 @@
 // Channel statistics
 module tce_stats
   import tce_pkg::*;
+  import tce_stats_pkg::*;
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
@@ -22,6 +23,7 @@ module tce_stats
     output seg_rd_req_t                    seg_rd_req,
     input  seg_entry_t                     seg_rd_entry,
     output port_timing_tab_t               port_timing,
+    output est_meas_tab_t                  est_meas,
     output logic                           seg_rec_valid,
     input  logic                           seg_rec_ready,
     output seg_rec_t                       seg_rec,
@@ -65,7 +67,9 @@ module tce_stats
   // --------------------------------------------------------------------------
   // Timing ramps
   // --------------------------------------------------------------------------
-  logic [NUM_CTX-1:0] timing_busy;
+  logic       [NUM_CTX-1:0] timing_busy;
+  logic                     quality_sums_valid;
+  meas_sums_t               quality_sums;
 
   tce_stats_timing #(
       .CFG(CFG)
@@ -77,7 +81,33 @@ module tce_stats
       .meas_est_valid(meas_est_valid),
       .meas_est      (meas_est),
       .port_timing   (port_timing),
+      .quality_valid (quality_sums_valid),
+      .quality_sums  (quality_sums),
       .busy          (timing_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // SNR and delay spread
+  // --------------------------------------------------------------------------
+  logic          [NUM_CTX-1:0] quality_busy;
+
+  // The per-port results go to the sounding report, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        port_quality_valid;
+  port_quality_t               port_quality;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tce_stats_quality u_quality (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctx_cfg    (ctx_cfg),
+      .ctx_flush  (ctx_flush),
+      .sums_valid (quality_sums_valid),
+      .sums       (quality_sums),
+      .port_valid (port_quality_valid),
+      .port_result(port_quality),
+      .est_meas   (est_meas),
+      .busy       (quality_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -390,7 +420,7 @@ module tce_stats
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = timing_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
+      busy[c] = timing_busy[c] || quality_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
              || (queued_q[c] != '0);
     end
   end

@@ -1,6 +1,7 @@
 // Timing ramp measurement
 module tce_stats_timing
   import tce_pkg::*;
+  import tce_stats_pkg::*;
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
@@ -11,6 +12,8 @@ module tce_stats_timing
     input  logic                           meas_est_valid,
     input  meas_est_t                      meas_est,
     output port_timing_tab_t               port_timing,
+    output logic                           quality_valid,
+    output meas_sums_t                     quality_sums,
     output logic             [NUM_CTX-1:0] busy
 );
 
@@ -20,6 +23,8 @@ module tce_stats_timing
   localparam int unsigned STREAM_W = $clog2(STREAMS);
   localparam int unsigned ACC_W = 48;
   localparam int unsigned PROD_W = 33;
+
+  localparam int unsigned TRIPLE_W = 5 * ACC_W;
 
   typedef logic [STREAM_W-1:0] stream_t;
 
@@ -33,6 +38,8 @@ module tce_stats_timing
     logic    final_beat;
     logic    group;
     logic [2:0] shift;
+    logic    triple;
+    logic    multi;
   } beat_tag_t;
 
   typedef struct packed {
@@ -46,6 +53,7 @@ module tce_stats_timing
   // --------------------------------------------------------------------------
   sc_t                   anchor_sc_q    [STREAMS];
   logic    [STREAMS-1:0] anchor_valid_q;
+  logic    [STREAMS-1:0] run_q;
 
   stream_t               stream;
   logic    [        2:0] shift;
@@ -81,10 +89,12 @@ module tce_stats_timing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       anchor_valid_q <= '0;
+      run_q          <= '0;
       for (int s = 0; s < STREAMS; s++) anchor_sc_q[s] <= '0;
     end else if (meas_est_valid && last_group && !do_skip && !ctx_flush[meas_est.ctx]) begin
       anchor_valid_q[stream] <= 1'b1;
       anchor_sc_q[stream]    <= meas_est.sc;
+      run_q[stream]          <= do_corr;
     end
   end
 
@@ -104,16 +114,52 @@ module tce_stats_timing
       .rd_data(anchor_rd)
   );
 
+  // Second anchor, the estimate before the anchor
+  logic                       anchor2_wr_en;
+  stream_t                    anchor2_wr_stream;
+  logic                       anchor2_wr_group;
+  logic    [GROUP_ANT*32-1:0] anchor2_rd;
+  logic                       anchor2_fwd_q;
+  logic    [GROUP_ANT*32-1:0] anchor2_fwd_data_q;
+  logic    [GROUP_ANT*32-1:0] anchor2;
+
+  tce_ram_1r1w #(
+      .WIDTH(GROUP_ANT * 32),
+      .DEPTH(STREAMS * 2)
+  ) u_anchor2_ram (
+      .clk    (clk),
+      .wr_en  (anchor2_wr_en),
+      .wr_addr({anchor2_wr_stream, anchor2_wr_group}),
+      .wr_data(anchor_rd),
+      .rd_en  (meas_est_valid && do_corr),
+      .rd_addr({stream, meas_est.group}),
+      .rd_data(anchor2_rd)
+  );
+
+  // The old anchor is written one cycle late, so a read of it in that cycle takes it directly
+  always_ff @(posedge clk) begin
+    anchor2_fwd_q      <= anchor2_wr_en && ({anchor2_wr_stream, anchor2_wr_group} == {stream, meas_est.group});
+    anchor2_fwd_data_q <= anchor_rd;
+  end
+
+  assign anchor2 = anchor2_fwd_q ? anchor2_fwd_data_q : anchor2_rd;
+
   // --------------------------------------------------------------------------
   // Correlation products
   // --------------------------------------------------------------------------
   logic        [          2:0] valid_q;
-  beat_tag_t                   tag_q     [        3];
+  beat_tag_t                   tag_q       [        3];
   cplx16_t     [GROUP_ANT-1:0] h1_q;
-  logic signed [   PROD_W-1:0] prod_re_q [GROUP_ANT];
-  logic signed [   PROD_W-1:0] prod_im_q [GROUP_ANT];
+  logic signed [   PROD_W-1:0] prod_re_q   [GROUP_ANT];
+  logic signed [   PROD_W-1:0] prod_im_q   [GROUP_ANT];
   logic signed [   PROD_W+1:0] corr_re_q;
   logic signed [   PROD_W+1:0] corr_im_q;
+  logic signed [   PROD_W-1:0] prod2_re_q  [GROUP_ANT];
+  logic signed [   PROD_W-1:0] prod2_im_q  [GROUP_ANT];
+  logic        [   PROD_W-1:0] power_q     [GROUP_ANT];
+  logic signed [   PROD_W+1:0] corr2_re_q;
+  logic signed [   PROD_W+1:0] corr2_im_q;
+  logic        [   PROD_W+1:0] power_sum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,9 +182,15 @@ module tce_stats_timing
     tag_q[0].final_beat <= meas_est.last && last_group;
     tag_q[0].group      <= meas_est.group;
     tag_q[0].shift      <= shift;
+    tag_q[0].triple     <= do_corr && run_q[stream];
+    tag_q[0].multi      <= ctx_cfg[meas_est.ctx].users[meas_est.user].group_multi;
     h1_q                <= meas_est.h;
     for (int s = 1; s < 3; s++) tag_q[s] <= tag_q[s-1];
   end
+
+  assign anchor2_wr_en     = valid_q[0] && tag_q[0].corr;
+  assign anchor2_wr_stream = {tag_q[0].user, tag_q[0].port};
+  assign anchor2_wr_group  = tag_q[0].group;
 
   // Multiply by the conjugate anchor
   always_ff @(posedge clk) begin
@@ -171,7 +223,57 @@ module tce_stats_timing
     end
   end
 
+  // Form the lag-2S products and the power
+  always_ff @(posedge clk) begin
+    cplx16_t [GROUP_ANT-1:0] older;
+    older = anchor2;
+    for (int a = 0; a < GROUP_ANT; a++) begin
+      if ((a + GROUP_ANT * int'(tag_q[0].group)) < NUM_ANT) begin
+        prod2_re_q[a] <= PROD_W'($signed(
+            h1_q[a].re
+        ) * $signed(
+            older[a].re
+        )) + PROD_W'($signed(
+            h1_q[a].im
+        ) * $signed(
+            older[a].im
+        ));
+        prod2_im_q[a] <= PROD_W'($signed(
+            h1_q[a].im
+        ) * $signed(
+            older[a].re
+        )) - PROD_W'($signed(
+            h1_q[a].re
+        ) * $signed(
+            older[a].im
+        ));
+        power_q[a] <= PROD_W'($signed(
+            h1_q[a].re
+        ) * $signed(
+            h1_q[a].re
+        )) + PROD_W'($signed(
+            h1_q[a].im
+        ) * $signed(
+            h1_q[a].im
+        ));
+      end else begin
+        prod2_re_q[a] <= '0;
+        prod2_im_q[a] <= '0;
+        power_q[a]    <= '0;
+      end
+    end
+  end
+
   // Add the lanes
+  always_ff @(posedge clk) begin
+    corr2_re_q <= (PROD_W + 2)'(prod2_re_q[0]) + (PROD_W + 2)'(prod2_re_q[1])
+                + (PROD_W + 2)'(prod2_re_q[2]) + (PROD_W + 2)'(prod2_re_q[3]);
+    corr2_im_q <= (PROD_W + 2)'(prod2_im_q[0]) + (PROD_W + 2)'(prod2_im_q[1])
+                + (PROD_W + 2)'(prod2_im_q[2]) + (PROD_W + 2)'(prod2_im_q[3]);
+    power_sum_q <= (PROD_W + 2)'(power_q[0]) + (PROD_W + 2)'(power_q[1])
+                 + (PROD_W + 2)'(power_q[2]) + (PROD_W + 2)'(power_q[3]);
+  end
+
   always_ff @(posedge clk) begin
     corr_re_q <= (PROD_W + 2)'(prod_re_q[0]) + (PROD_W + 2)'(prod_re_q[1])
                + (PROD_W + 2)'(prod_re_q[2]) + (PROD_W + 2)'(prod_re_q[3]);
@@ -234,6 +336,73 @@ module tce_stats_timing
       .rd_addr(acc_rd_addr),
       .rd_data(acc_rd_data)
   );
+
+  // Triple sums Q0, Q1 and Q2
+  logic                      triple_wr_en;
+  logic       [TRIPLE_W-1:0] triple_rd_data;
+  logic       [TRIPLE_W-1:0] triple_wr_data;
+  logic                      triple_fwd_q;
+  logic       [TRIPLE_W-1:0] triple_fwd_data_q;
+  logic       [TRIPLE_W-1:0] triple_old;
+  meas_sums_t                triple_sum;
+
+  always_ff @(posedge clk) begin
+    triple_fwd_q      <= triple_wr_en && (acc_wr_addr == acc_rd_addr);
+    triple_fwd_data_q <= triple_wr_data;
+  end
+
+  always_comb begin
+    triple_old = triple_fwd_q ? triple_fwd_data_q : triple_rd_data;
+    triple_sum = '0;
+    triple_sum.ctx = tag_q[2].ctx;
+    triple_sum.user = tag_q[2].user;
+    triple_sum.port = tag_q[2].port;
+    triple_sum.pidx = tag_q[2].pidx;
+    triple_sum.shift = tag_q[2].shift;
+    triple_sum.multi = tag_q[2].multi;
+    if (!tag_q[2].clear) begin
+      {triple_sum.q2_im, triple_sum.q2_re, triple_sum.q1_im, triple_sum.q1_re, triple_sum.q0} =
+          triple_old;
+    end
+    if (tag_q[2].triple) begin
+      triple_sum.q0 = triple_sum.q0 + ACC_W'(power_sum_q);
+      triple_sum.q1_re = triple_sum.q1_re + ACC_W'(corr_re_q);
+      triple_sum.q1_im = triple_sum.q1_im + ACC_W'(corr_im_q);
+      triple_sum.q2_re = triple_sum.q2_re + ACC_W'(corr2_re_q);
+      triple_sum.q2_im = triple_sum.q2_im + ACC_W'(corr2_im_q);
+    end
+  end
+
+  assign triple_wr_en = valid_q[2];
+  assign triple_wr_data = {
+    triple_sum.q2_im, triple_sum.q2_re, triple_sum.q1_im, triple_sum.q1_re, triple_sum.q0
+  };
+
+  tce_ram_1r1w #(
+      .WIDTH(TRIPLE_W),
+      .DEPTH(STREAMS)
+  ) u_triple_ram (
+      .clk    (clk),
+      .wr_en  (triple_wr_en),
+      .wr_addr(acc_wr_addr),
+      .wr_data(triple_wr_data),
+      .rd_en  (acc_rd_en),
+      .rd_addr(acc_rd_addr),
+      .rd_data(triple_rd_data)
+  );
+
+  // Hand the finished sums to the SNR and delay spread
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quality_valid <= 1'b0;
+    end else begin
+      quality_valid <= valid_q[2] && tag_q[2].final_beat && !ctx_flush[tag_q[2].ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    quality_sums <= triple_sum;
+  end
 
   // --------------------------------------------------------------------------
   // Angle and phase step
@@ -304,7 +473,7 @@ module tce_stats_timing
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = cordic_busy[c];
+      busy[c] = cordic_busy[c] || (quality_valid && (quality_sums.ctx == ctx_t'(c)));
       for (int s = 0; s < 3; s++) begin
         if (valid_q[s] && tag_q[s].ctx == ctx_t'(c)) busy[c] = 1'b1;
       end

@@ -350,8 +350,13 @@ module tce_top
       .mirror_miss_inc(mirror_miss_inc)
   );
 
-  // Per-port timing ramps from the statistics
+  // Per-port timing ramps and per-user measurements from the statistics
   port_timing_tab_t port_timing;
+
+  // Estimator selection in tce_finterp is the reader of est_meas
+  /* verilator lint_off UNUSEDSIGNAL */
+  est_meas_tab_t    est_meas;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tce_ls #(
       .CFG(CFG)
@@ -436,6 +441,7 @@ module tce_top
       .seg_rec_ready  (seg_rec_ready),
       .seg_rec        (seg_rec),
       .port_timing    (port_timing),
+      .est_meas       (est_meas),
       .sat_event      (sat_event[SAT_SRC_STATS]),
       .busy           (unit_busy[BUSY_STATS])
   );

@@ -1,5 +1,6 @@
 rtl/tce_lint.vlt
 rtl/tce_pkg.sv
+rtl/tce_stats_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_ram_1r1w.sv
 rtl/tce_ram_1r1w_macro.sv
@@ -9,7 +10,9 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_eq_sine.sv
 rtl/tce_phase_trig.sv
+rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
+rtl/tce_stats_quality.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv
 rtl/tce_stats_resid.sv

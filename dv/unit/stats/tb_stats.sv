@@ -54,6 +54,7 @@ module tb_stats;
   logic                           seg_rec_ready;
   seg_rec_t                       seg_rec;
   port_timing_tab_t               port_timing;
+  est_meas_tab_t                  est_meas;
   logic                           sat_event;
   logic             [NUM_CTX-1:0] busy;
   int                             errors;
@@ -82,6 +83,7 @@ module tb_stats;
       .seg_rec_ready  (seg_rec_ready),
       .seg_rec        (seg_rec),
       .port_timing    (port_timing),
+      .est_meas       (est_meas),
       .sat_event      (sat_event),
       .busy           (busy)
   );
@@ -154,6 +156,99 @@ module tb_stats;
     return int'($signed(16'(rnd(z, 4))));
   endfunction
 
+  // Magnitude by the timing CORDIC steps and the inverse gain
+  function automatic longint vector_mag(longint re, longint im);
+    longint x, y, xn;
+    int k;
+    if (re == 0 && im == 0) return 0;
+    k = bitlen((re < 0 ? -re : re) > (im < 0 ? -im : im) ?
+               (re < 0 ? -re : re) : (im < 0 ? -im : im)) - 22;
+    if (k < 0) k = 0;
+    x = rnd(re, k);
+    y = rnd(im, k);
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (y >= 0) begin
+        xn = x + (y >>> i);
+        y  = y - (x >>> i);
+      end else begin
+        xn = x - (y >>> i);
+        y  = y + (x >>> i);
+      end
+      x = xn;
+    end
+    return rnd(x * 39797, 16) <<< k;
+  endfunction
+
+  function automatic real real_abs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // Log2 in units of 1/256 and its inverse table
+  function automatic longint log_value(longint value);
+    int b, f;
+    b = bitlen(value);
+    f = (b >= 7) ? int'((value >> (b - 7)) & 63) : int'((value << (7 - b)) & 63);
+    return 256 * (b - 1) + longint'($floor(256.0 * $ln(1.0 + f / 64.0) / $ln(2.0) + 0.5));
+  endfunction
+
+  function automatic longint exp_table(int f);
+    return longint'($floor(32768.0 * $pow(2.0, f / 64.0) + 0.5));
+  endfunction
+
+  // SNR and delay spread of one stream from its triple sums
+  task automatic quality_model(longint q0, longint q1r, longint q1i, longint q2r, longint q2i,
+                               bit multi, int shift, output int snr, output int spread);
+    longint a1, a2, num, den, dif, d, e, v, i, f, value;
+    a1  = vector_mag(q1r, q1i);
+    a2  = vector_mag(q2r, q2i);
+    num = 4 * a1 - a2;
+    den = 3 * q0 - 4 * a1 + a2;
+    dif = a1 - a2;
+    if (num <= 0) snr = -2048;
+    else if (den <= 0) snr = 2047;
+    else begin
+      d = log_value(num) - log_value(den) - (multi ? 512 : 0);
+      value = rnd(d * 49321, 18);
+      snr = int'(value < -2048 ? -2048 : (value > 2047 ? 2047 : value));
+    end
+    if (num <= 0 || dif <= 0) spread = 0;
+    else begin
+      e = log_value(dif) - log_value(num);
+      v = e >>> 1;
+      i = -(v >>> 8);
+      f = (v & 255) >> 2;
+      value = (15 + i + shift > 40) ? 0 : rnd(922 * exp_table(int'(f)), int'(15 + i + shift));
+      spread = int'(value > 4095 ? 4095 : value);
+    end
+    // Compare with the same formula in double precision
+    if (num > 0 && den > 0 && snr > -2048 && snr < 2047) begin
+      real snr_dp, ra1, ra2;
+      ra1 = $sqrt(real'(q1r) * real'(q1r) + real'(q1i) * real'(q1i));
+      ra2 = $sqrt(real'(q2r) * real'(q2r) + real'(q2i) * real'(q2i));
+      snr_dp = 10.0 * $log10((4.0 * ra1 - ra2) / (3.0 * real'(q0) - 4.0 * ra1 + ra2)) -
+          (multi ? 10.0 * $log10(4.0) : 0.0);
+      if (snr_dp >= -5.0 && snr_dp <= 30.0) begin
+        snr_err_sum += snr / 16.0 - snr_dp;
+        if (real_abs(snr / 16.0 - snr_dp) > snr_err_max)
+          snr_err_max = real_abs(snr / 16.0 - snr_dp);
+        quality_compared++;
+      end
+      if (dif > 0 && ra1 > ra2) begin
+        real spread_dp;
+        spread_dp = $sqrt((ra1 - ra2) / (4.0 * ra1 - ra2)) * 4096.0 /
+            ($sqrt(2.0) * 3.14159265358979 * real'(1 << shift));
+        spread_err_sum += spread - spread_dp;
+        if (real_abs(spread - spread_dp) > spread_err_max)
+          spread_err_max = real_abs(spread - spread_dp);
+        spread_compared++;
+      end
+    end
+  endtask
+
   // Ramp of a port at an absolute subcarrier, by the quarter-wave table rule
   int sine_q[257];
 
@@ -222,14 +317,25 @@ module tb_stats;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  int epoch_count[NUM_CTX];
+  int  epoch_count       [  NUM_CTX];
   real noise_ratio_sum;
-  int noise_ratio_count;
-  bit physical;
+  int  noise_ratio_count;
+  bit  physical;
   // Noiseless slot: no residual and a constant channel, so the noise is zero
-  bit quiet;
-  int quiet_records;
-  int noise_amp;
+  bit  quiet;
+  int  quiet_records;
+  int  noise_amp;
+
+  // Measurement model state
+  int  exp_snr           [MAX_USERS];
+  int  exp_spread        [MAX_USERS];
+  int  quality_compared;
+  int  spread_compared;
+  int  meas_checked;
+  real snr_err_sum;
+  real snr_err_max;
+  real spread_err_sum;
+  real spread_err_max;
 
   // Users on PRB ranges of their own or sharing one on another comb offset
   task automatic make_scenario(int c);
@@ -357,8 +463,11 @@ module tb_stats;
   // Measurement pass
   // --------------------------------------------------------------------------
   task automatic measure(int c, int pidx, bit store);
-    meas_est_t beats    [        $];
-    int        pos_count[MAX_USERS];
+    meas_est_t beats      [        $];
+    int        pos_count  [MAX_USERS];
+    real       tap_gain;
+    int        tap_delay;
+    int        meas_noise;
     for (int u = 0; u < num_users; u++) begin
       int d;
       int first_sc;
@@ -379,12 +488,28 @@ module tb_stats;
         for (int sc = first_sc; sc < 12 * (users[u].prb_start + users[u].prb_count); sc += d)
         positions.push_back(sc);
       end
+      exp_snr[u] = 2047;
+      exp_spread[u] = 0;
+      tap_gain = physical ? 0.0 : urand(0, 60) / 100.0;
+      tap_delay = urand(0, 40);
+      meas_noise = physical ? 300 : urand(20, 4000);
       for (int p = 0; p < users[u].layers; p++) begin
         longint acc_re, acc_im;
         int      anchor_sc;
         cplx16_t anchor_h  [2][4];
-        int      shift;
-        bit      have;
+        cplx16_t anchor2_h [2][4];
+        longint q0, q1r, q1i, q2r, q2i;
+        bit run;
+        int port_snr;
+        int port_spread;
+        int shift;
+        bit have;
+        q0 = 0;
+        q1r = 0;
+        q1i = 0;
+        q2r = 0;
+        q2i = 0;
+        run = 0;
         shift = users[u].comb_log2 + (users[u].multi ? 2 : 0);
         acc_re = 0;
         acc_im = 0;
@@ -405,10 +530,14 @@ module tb_stats;
             m.first = i == 0;
             m.last = i == positions.size() - 1;
             for (int a = 0; a < 4; a++) begin
+              real tap;
               ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * positions[i]) / 65536.0
                   + 0.3 * a + 1.1 * p;
-              m.h[a].re = 16'($rtoi(12000.0 * $cos(ang)) + urand(-300, 300));
-              m.h[a].im = 16'($rtoi(12000.0 * $sin(ang)) + urand(-300, 300));
+              tap = -2.0 * 3.14159265358979 * real'(tap_delay * positions[i]) / 4096.0 + 0.7 * a;
+              m.h[a].re = 16'($rtoi(12000.0 * $cos(ang) + 9000.0 * tap_gain * $cos(ang + tap)) +
+                              urand(-meas_noise, meas_noise));
+              m.h[a].im = 16'($rtoi(12000.0 * $sin(ang) + 9000.0 * tap_gain * $sin(ang + tap)) +
+                              urand(-meas_noise, meas_noise));
             end
             // Anchor rule of the model
             distance = positions[i] - anchor_sc;
@@ -419,29 +548,49 @@ module tb_stats;
               if (g == NUM_GROUPS - 1) begin
                 anchor_sc = positions[i];
                 have = 1;
+                run = 0;
               end
             end else if (distance == (1 << shift)) begin
               for (int a = 0; a < 4; a++) begin
                 if (a + 4 * g < NA) begin
-                  longint hr, hi, ar, ai;
+                  longint hr, hi, ar, ai, br, bi;
                   hr = $signed(m.h[a].re);
                   hi = $signed(m.h[a].im);
                   ar = $signed(anchor_h[g][a].re);
                   ai = $signed(anchor_h[g][a].im);
+                  br = $signed(anchor2_h[g][a].re);
+                  bi = $signed(anchor2_h[g][a].im);
                   acc_re += hr * ar + hi * ai;
                   acc_im += hi * ar - hr * ai;
+                  if (run) begin
+                    q0 += hr * hr + hi * hi;
+                    q1r += hr * ar + hi * ai;
+                    q1i += hi * ar - hr * ai;
+                    q2r += hr * br + hi * bi;
+                    q2i += hi * br - hr * bi;
+                  end
                 end
-                anchor_h[g][a] = m.h[a];
+                anchor2_h[g][a] = anchor_h[g][a];
+                anchor_h[g][a]  = m.h[a];
               end
-              if (g == NUM_GROUPS - 1) anchor_sc = positions[i];
+              if (g == NUM_GROUPS - 1) begin
+                anchor_sc = positions[i];
+                run = 1;
+              end
             end else if (distance > (1 << shift)) begin
               for (int a = 0; a < 4; a++) anchor_h[g][a] = m.h[a];
-              if (g == NUM_GROUPS - 1) anchor_sc = positions[i];
+              if (g == NUM_GROUPS - 1) begin
+                anchor_sc = positions[i];
+                run = 0;
+              end
             end
             beats.push_back(m);
           end
         end
         if (store) phase_model[c][u][p] = int'(rnd(vector_angle(acc_re, acc_im), shift));
+        quality_model(q0, q1r, q1i, q2r, q2i, users[u].multi, shift, port_snr, port_spread);
+        if (port_snr < exp_snr[u]) exp_snr[u] = port_snr;
+        if (port_spread > exp_spread[u]) exp_spread[u] = port_spread;
       end
     end
     // Send in subcarrier order, never stalled
@@ -459,7 +608,40 @@ module tb_stats;
       @(negedge clk);
     end
     meas_est_valid = 1'b0;
-    repeat (40) @(posedge clk);
+    repeat (64) @(posedge clk);
+    check_meas(c, pidx);
+  endtask
+
+  // Per-user SNR and delay spread of the pass
+  task automatic check_meas(int c, int pidx);
+    for (int u = 0; u < MAX_USERS; u++) begin
+      est_meas_t want;
+      want = '0;
+      if (u < num_users) begin
+        want.valid = 1'b1;
+        want.pidx = pidx_t'(pidx);
+        want.snr = SNR_W'(exp_snr[u]);
+        want.delay_spread = SPREAD_W'(exp_spread[u]);
+      end
+      if (est_meas[c][u] !== want) begin
+        if (errors < 20)
+          $display(
+              "ERROR: est_meas ctx %0d user %0d: %b %0d %0d %0d, expected %b %0d %0d %0d",
+              c,
+              u,
+              est_meas[c][u].valid,
+              est_meas[c][u].pidx,
+              est_meas[c][u].snr,
+              est_meas[c][u].delay_spread,
+              want.valid,
+              want.pidx,
+              want.snr,
+              want.delay_spread
+          );
+        errors++;
+      end
+      if (u < num_users) meas_checked++;
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -1106,6 +1288,13 @@ module tb_stats;
     process::self().srandom(seed);
     errors = 0;
     checked = 0;
+    quality_compared = 0;
+    spread_compared = 0;
+    meas_checked = 0;
+    snr_err_sum = 0.0;
+    snr_err_max = 0.0;
+    spread_err_sum = 0.0;
+    spread_err_max = 0.0;
     noise_ratio_sum = 0.0;
     cov_checked = 0;
     quiet = 0;
@@ -1202,6 +1391,10 @@ module tb_stats;
     ctx_flush[0] = 1'b0;
     exp_q.delete();
     repeat (80) @(posedge clk);
+    if (est_meas[0] != '0) begin
+      $display("ERROR: est_meas of a flushed context not cleared");
+      errors++;
+    end
     if (busy != '0) begin
       $display("ERROR: busy after a flush");
       errors++;
@@ -1243,6 +1436,25 @@ module tb_stats;
     end
     if (checked < 50) begin
       $display("ERROR: too few records checked");
+      errors++;
+    end
+    $display("checked %0d user measurements against the model", meas_checked);
+    if (quality_compared > 0)
+      $display(
+          "snr against double precision, %0d streams from -5 to 30 dB: mean %0.3f dB, largest %0.3f dB",
+          quality_compared,
+          snr_err_sum / quality_compared,
+          snr_err_max
+      );
+    if (spread_compared > 0)
+      $display(
+          "delay spread against double precision, %0d streams: mean %0.3f, largest %0.3f units",
+          spread_compared,
+          spread_err_sum / spread_compared,
+          spread_err_max
+      );
+    if (meas_checked < 50 || quality_compared < 20 || spread_compared < 10) begin
+      $display("ERROR: too few measurements checked");
       errors++;
     end
     if (errors == 0) $display("PASS tb_stats");

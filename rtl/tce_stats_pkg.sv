@@ -1,0 +1,186 @@
+// Statistics types and tables
+package tce_stats_pkg;
+  import tce_pkg::*;
+
+  localparam int unsigned SUM_W = 48;
+  localparam int unsigned MAG_W = 56;
+  localparam int unsigned LOG_W = 15;
+
+  // Triple sums of one measurement stream
+  typedef struct packed {
+    ctx_t                    ctx;
+    user_t                   user;
+    port_t                   port;
+    pidx_t                   pidx;
+    logic [2:0]              shift;
+    logic                    multi;
+    logic [SUM_W-1:0]        q0;
+    logic signed [SUM_W-1:0] q1_re;
+    logic signed [SUM_W-1:0] q1_im;
+    logic signed [SUM_W-1:0] q2_re;
+    logic signed [SUM_W-1:0] q2_im;
+  } meas_sums_t;
+
+  // SNR and delay spread of one stream
+  typedef struct packed {
+    ctx_t                    ctx;
+    user_t                   user;
+    port_t                   port;
+    pidx_t                   pidx;
+    logic signed [SNR_W-1:0] snr;
+    logic [SPREAD_W-1:0]     delay_spread;
+  } port_quality_t;
+
+  // round(256 log2(1 + f / 64))
+  localparam logic [7:0] LOG_TABLE[64] = '{
+      8'd0,
+      8'd6,
+      8'd11,
+      8'd17,
+      8'd22,
+      8'd28,
+      8'd33,
+      8'd38,
+      8'd44,
+      8'd49,
+      8'd54,
+      8'd59,
+      8'd63,
+      8'd68,
+      8'd73,
+      8'd78,
+      8'd82,
+      8'd87,
+      8'd92,
+      8'd96,
+      8'd100,
+      8'd105,
+      8'd109,
+      8'd113,
+      8'd118,
+      8'd122,
+      8'd126,
+      8'd130,
+      8'd134,
+      8'd138,
+      8'd142,
+      8'd146,
+      8'd150,
+      8'd154,
+      8'd157,
+      8'd161,
+      8'd165,
+      8'd169,
+      8'd172,
+      8'd176,
+      8'd179,
+      8'd183,
+      8'd186,
+      8'd190,
+      8'd193,
+      8'd197,
+      8'd200,
+      8'd203,
+      8'd207,
+      8'd210,
+      8'd213,
+      8'd216,
+      8'd220,
+      8'd223,
+      8'd226,
+      8'd229,
+      8'd232,
+      8'd235,
+      8'd238,
+      8'd241,
+      8'd244,
+      8'd247,
+      8'd250,
+      8'd253
+  };
+
+  // round(2^15 2^(f / 64))
+  localparam logic [15:0] EXP_TABLE[64] = '{
+      16'd32768,
+      16'd33125,
+      16'd33486,
+      16'd33850,
+      16'd34219,
+      16'd34591,
+      16'd34968,
+      16'd35349,
+      16'd35734,
+      16'd36123,
+      16'd36516,
+      16'd36914,
+      16'd37316,
+      16'd37722,
+      16'd38133,
+      16'd38548,
+      16'd38968,
+      16'd39392,
+      16'd39821,
+      16'd40255,
+      16'd40693,
+      16'd41136,
+      16'd41584,
+      16'd42037,
+      16'd42495,
+      16'd42958,
+      16'd43425,
+      16'd43898,
+      16'd44376,
+      16'd44859,
+      16'd45348,
+      16'd45842,
+      16'd46341,
+      16'd46846,
+      16'd47356,
+      16'd47871,
+      16'd48393,
+      16'd48920,
+      16'd49452,
+      16'd49991,
+      16'd50535,
+      16'd51085,
+      16'd51642,
+      16'd52204,
+      16'd52773,
+      16'd53347,
+      16'd53928,
+      16'd54515,
+      16'd55109,
+      16'd55709,
+      16'd56316,
+      16'd56929,
+      16'd57549,
+      16'd58176,
+      16'd58809,
+      16'd59449,
+      16'd60097,
+      16'd60751,
+      16'd61413,
+      16'd62081,
+      16'd62757,
+      16'd63441,
+      16'd64132,
+      16'd64830
+  };
+
+  // Position of the leading one plus one
+  function automatic logic [6:0] bitlen_mag(input logic [MAG_W-1:0] value);
+    logic [6:0] len;
+    len = '0;
+    for (int i = 0; i < MAG_W; i++) begin
+      if (value[i]) len = 7'(i + 1);
+    end
+    return len;
+  endfunction
+
+  // Six bits below the leading one
+  function automatic logic [5:0] log_index(input logic [MAG_W-1:0] value, input logic [6:0] len);
+    if (len >= 7'd7) return 6'(value >> (len - 7'd7));
+    else return 6'(value << (7'd7 - len));
+  endfunction
+
+endpackage
