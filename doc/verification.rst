@@ -152,26 +152,45 @@ Measurement accuracy
 
 The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
 SNR and delay spread) are integer approximations of a double-precision
-formula on the same correlation sums. Their bias is stated against that
-formula in double precision and against the SNR and delay spread of the
-generated channel, per comb factor and channel model, with the run that
-measured it. No figure has been measured yet, so the table is empty.
+formula on the same correlation sums. The unit testbench in dv/unit/stats
+computes that formula in double precision for every stream it checks and
+prints the difference. The table gives the runs of make test
+RUNS="stats_seed1 stats_seed5". The SNR is compared only where the
+double-precision value lies between -5 and 30 dB, and the delay spread only
+where a1 > a2.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
-     - Against
-     - Bias
      - Run
+     - Streams
+     - Mean difference
+     - Largest difference
    * - snr
-     - double-precision formula
-     - not measured
-     - none
+     - stats_seed1
+     - 35
+     - 0.004 dB
+     - 0.061 dB
+   * - snr
+     - stats_seed5
+     - 39
+     - 0.003 dB
+     - 0.062 dB
    * - delay spread
-     - double-precision formula
-     - not measured
-     - none
+     - stats_seed1
+     - 19
+     - 0.066 units
+     - 0.488 units
+   * - delay spread
+     - stats_seed5
+     - 18
+     - -0.013 units
+     - 0.711 units
+
+A unit of delay spread is 1/4096 of the useful symbol time. The bias of the
+formula itself against the SNR and delay spread of a faded channel (the
+quadratic model of the frequency correlation) has not been measured.
 
 Tests
 -----

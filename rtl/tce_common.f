@@ -63,6 +63,7 @@ rtl/tce_ring_port.sv
 rtl/tce_solve_pivot.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cov.sv
+rtl/tce_stats_doppler.sv
 rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv

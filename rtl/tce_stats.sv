@@ -24,6 +24,10 @@ module tce_stats
     input  seg_entry_t                     seg_rd_entry,
     output port_timing_tab_t               port_timing,
     output est_meas_tab_t                  est_meas,
+    output logic                           port_quality_valid,
+    output port_quality_t                  port_quality,
+    output logic                           doppler_valid,
+    output doppler_t                       doppler,
     output logic                           seg_rec_valid,
     input  logic                           seg_rec_ready,
     output seg_rec_t                       seg_rec,
@@ -89,13 +93,7 @@ module tce_stats
   // --------------------------------------------------------------------------
   // SNR and delay spread
   // --------------------------------------------------------------------------
-  logic          [NUM_CTX-1:0] quality_busy;
-
-  // The per-port results go to the sounding report, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                        port_quality_valid;
-  port_quality_t               port_quality;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_CTX-1:0] quality_busy;
 
   tce_stats_quality u_quality (
       .clk        (clk),
@@ -418,9 +416,28 @@ module tce_stats
     else sat_event <= resid_sat || finish_sat;
   end
 
+  // --------------------------------------------------------------------------
+  // Doppler
+  // --------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] doppler_busy;
+
+  tce_stats_doppler #(
+      .CFG(CFG)
+  ) u_doppler (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx_cfg      (ctx_cfg),
+      .ctx_flush    (ctx_flush),
+      .rec_valid    (seg_rec_valid && seg_rec_ready),
+      .rec          (seg_rec),
+      .doppler_valid(doppler_valid),
+      .doppler      (doppler),
+      .busy         (doppler_busy)
+  );
+
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = timing_busy[c] || quality_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
+      busy[c] = timing_busy[c] || quality_busy[c] || doppler_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
              || (queued_q[c] != '0);
     end
   end

@@ -31,6 +31,16 @@ package tce_stats_pkg;
     logic [SPREAD_W-1:0]     delay_spread;
   } port_quality_t;
 
+  // Time correlation of one user between consecutive pilot symbols
+  localparam int unsigned RHO_W = 16;
+
+  typedef struct packed {
+    ctx_t             ctx;
+    user_t            user;
+    pidx_t            pidx;
+    logic [RHO_W-1:0] rho;
+  } doppler_t;
+
   // round(256 log2(1 + f / 64))
   localparam logic [7:0] LOG_TABLE[64] = '{
       8'd0,

@@ -351,11 +351,15 @@ module tce_top
   );
 
   // Per-port timing ramps and per-user measurements from the statistics
-  port_timing_tab_t port_timing;
+  port_timing_tab_t             port_timing;
 
-  // Estimator selection in tce_finterp is the reader of est_meas
+  // Estimator selection in tce_finterp reads est_meas, and the sounding report the others
   /* verilator lint_off UNUSEDSIGNAL */
-  est_meas_tab_t    est_meas;
+  est_meas_tab_t                est_meas;
+  logic                         port_quality_valid;
+  tce_stats_pkg::port_quality_t port_quality;
+  logic                         doppler_valid;
+  tce_stats_pkg::doppler_t      doppler;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tce_ls #(
@@ -420,30 +424,34 @@ module tce_top
   tce_stats #(
       .CFG(CFG)
   ) u_stats (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .ctx_cfg        (ctx_cfg),
-      .ctx_flush      (ctx_flush),
-      .meas_est_valid (meas_est_valid),
-      .meas_est       (meas_est),
-      .sym_event_valid(sym_event_valid),
-      .sym_event      (sym_event),
-      .stats_re_valid (stats_re_valid),
-      .stats_re_ready (stats_re_ready),
-      .stats_re       (stats_re),
-      .chan_est_valid (chan_est_valid),
-      .chan_est_ready (chan_est_ready),
-      .chan_est       (chan_est),
-      .seg_rd_valid   (seg_rd_stats_valid),
-      .seg_rd_req     (seg_rd_stats_req),
-      .seg_rd_entry   (seg_rd_stats_entry),
-      .seg_rec_valid  (seg_rec_valid),
-      .seg_rec_ready  (seg_rec_ready),
-      .seg_rec        (seg_rec),
-      .port_timing    (port_timing),
-      .est_meas       (est_meas),
-      .sat_event      (sat_event[SAT_SRC_STATS]),
-      .busy           (unit_busy[BUSY_STATS])
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .ctx_cfg           (ctx_cfg),
+      .ctx_flush         (ctx_flush),
+      .meas_est_valid    (meas_est_valid),
+      .meas_est          (meas_est),
+      .sym_event_valid   (sym_event_valid),
+      .sym_event         (sym_event),
+      .stats_re_valid    (stats_re_valid),
+      .stats_re_ready    (stats_re_ready),
+      .stats_re          (stats_re),
+      .chan_est_valid    (chan_est_valid),
+      .chan_est_ready    (chan_est_ready),
+      .chan_est          (chan_est),
+      .seg_rd_valid      (seg_rd_stats_valid),
+      .seg_rd_req        (seg_rd_stats_req),
+      .seg_rd_entry      (seg_rd_stats_entry),
+      .seg_rec_valid     (seg_rec_valid),
+      .seg_rec_ready     (seg_rec_ready),
+      .seg_rec           (seg_rec),
+      .port_timing       (port_timing),
+      .est_meas          (est_meas),
+      .port_quality_valid(port_quality_valid),
+      .port_quality      (port_quality),
+      .doppler_valid     (doppler_valid),
+      .doppler           (doppler),
+      .sat_event         (sat_event[SAT_SRC_STATS]),
+      .busy              (unit_busy[BUSY_STATS])
   );
 
   tce_solve #(

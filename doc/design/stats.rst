@@ -62,6 +62,14 @@ Ports
      - est_meas_tab_t
      - per-user SNR and delay spread of the latest pilot symbol, to
        tce_finterp
+   * - port_quality_valid, port_quality
+     - out
+     - port_quality_t
+     - SNR and delay spread of each stream, for the sounding report
+   * - doppler_valid, doppler
+     - out
+     - doppler_t
+     - rho of each user after every pass, for the sounding report
    * - sat_event
      - out
      - 1
@@ -263,7 +271,9 @@ component (limited to -128 to 127), in a table indexed by context, segment
 and layer. When a record of pilot index p > 0 is sent, each valid layer l of
 the segment whose layer_fault is low in both records is compared with the
 stored values of the same context, segment and layer from pilot index
-p - 1, before they are replaced. For the layer's user, over the antennas,
+p - 1, before they are replaced. Stored values count only when they were
+written since the context was last loaded, which a valid bit per context and
+segment records, so neither a reset nor an earlier slot can supply them. For the layer's user, over the antennas,
 
 * DC is increased by m_p conj(m_(p-1)),
 * D0 by |m_(p-1)|^2 and D1 by |m_p|^2,
@@ -274,7 +284,7 @@ a segment whose mean changes scale between the two pilot symbols biases the
 result low.
 
 With the last record of the pass, every user with DC, D0 and D1 all nonzero
-gets rho = rnd(XT[f], 1 + i) limited to 32767, with
+gets rho = rnd(XT[f], i) limited to 32767, with
 e = 2 L(mag(DC)) - L(D0) - L(D1), v = e >>> 1, i = -(v >>> 8) and
 f = (v & 255) >> 2, and rho = 32767 when v > 0. Other users get rho = 0.
 rho is the magnitude of the correlation coefficient in units of 2^-15. For
@@ -483,6 +493,13 @@ fault flags. Valid gaps and seg_rec back-pressure are random, a flush hits
 the first context in mid-pass and the other context then runs alone, and a
 reset in mid-traffic is followed by a measurement beat in the first cycle
 after it.
+
+After every measurement pass the testbench compares est_meas of every user
+with its model, and for every record of the second pilot symbol it updates
+a model of the Doppler sums and checks each rho output. The measured users
+have random noise and a second tap of random gain and delay, so the SNR and
+delay spread vary. The Doppler check sees only channels that change little
+between the two pilot symbols, so most rho values are at or near full scale.
 
 Three further slots reuse one context with a single pilot symbol, so that
 consecutive passes carry the same tags. The testbench does not cover comb

@@ -18,6 +18,7 @@ rtl/tce_stats_turn.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cov.sv
+rtl/tce_stats_doppler.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats.sv
 dv/unit/stats/tb_stats.sv

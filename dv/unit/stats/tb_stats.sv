@@ -9,6 +9,7 @@
 /* verilator lint_off BLKSEQ */
 module tb_stats;
   import tce_pkg::*;
+  import tce_stats_pkg::*;
 
   localparam tce_cfg_t CFG = TCE_CFG;
   localparam int NA = CFG.num_antennas;
@@ -55,6 +56,10 @@ module tb_stats;
   seg_rec_t                       seg_rec;
   port_timing_tab_t               port_timing;
   est_meas_tab_t                  est_meas;
+  logic                           port_quality_valid;
+  port_quality_t                  port_quality;
+  logic                           doppler_valid;
+  doppler_t                       doppler;
   logic                           sat_event;
   logic             [NUM_CTX-1:0] busy;
   int                             errors;
@@ -62,30 +67,34 @@ module tb_stats;
   tce_stats #(
       .CFG(CFG)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctx_cfg        (ctx_cfg),
-      .ctx_flush      (ctx_flush),
-      .meas_est_valid (meas_est_valid),
-      .meas_est       (meas_est),
-      .sym_event_valid(sym_event_valid),
-      .sym_event      (sym_event),
-      .stats_re_valid (stats_re_valid),
-      .stats_re_ready (stats_re_ready),
-      .stats_re       (stats_re),
-      .chan_est_valid (chan_est_valid),
-      .chan_est_ready (chan_est_ready),
-      .chan_est       (chan_est),
-      .seg_rd_valid   (seg_rd_valid),
-      .seg_rd_req     (seg_rd_req),
-      .seg_rd_entry   (seg_rd_entry),
-      .seg_rec_valid  (seg_rec_valid),
-      .seg_rec_ready  (seg_rec_ready),
-      .seg_rec        (seg_rec),
-      .port_timing    (port_timing),
-      .est_meas       (est_meas),
-      .sat_event      (sat_event),
-      .busy           (busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctx_cfg           (ctx_cfg),
+      .ctx_flush         (ctx_flush),
+      .meas_est_valid    (meas_est_valid),
+      .meas_est          (meas_est),
+      .sym_event_valid   (sym_event_valid),
+      .sym_event         (sym_event),
+      .stats_re_valid    (stats_re_valid),
+      .stats_re_ready    (stats_re_ready),
+      .stats_re          (stats_re),
+      .chan_est_valid    (chan_est_valid),
+      .chan_est_ready    (chan_est_ready),
+      .chan_est          (chan_est),
+      .seg_rd_valid      (seg_rd_valid),
+      .seg_rd_req        (seg_rd_req),
+      .seg_rd_entry      (seg_rd_entry),
+      .seg_rec_valid     (seg_rec_valid),
+      .seg_rec_ready     (seg_rec_ready),
+      .seg_rec           (seg_rec),
+      .port_timing       (port_timing),
+      .est_meas          (est_meas),
+      .port_quality_valid(port_quality_valid),
+      .port_quality      (port_quality),
+      .doppler_valid     (doppler_valid),
+      .doppler           (doppler),
+      .sat_event         (sat_event),
+      .busy              (busy)
   );
 
   initial clk = 1'b0;
@@ -1234,6 +1243,120 @@ module tb_stats;
 
   always @(posedge clk) seg_rec_ready <= urand(0, 99) < ready_pct;
 
+  // Doppler model: eight-bit means of the previous pilot symbol per context and segment
+  bit     dop_stored  [  NUM_CTX] [256];
+  int     dop_epoch   [  NUM_CTX] [256];
+  int     dop_pidx    [  NUM_CTX] [256];
+  bit     dop_usable  [  NUM_CTX] [256] [MAX_LAYERS];
+  int     dop_mant    [  NUM_CTX] [256] [MAX_LAYERS] [MAX_ANT][2];
+  longint dop_dc_re   [MAX_USERS];
+  longint dop_dc_im   [MAX_USERS];
+  longint dop_d0      [MAX_USERS];
+  longint dop_d1      [MAX_USERS];
+  int     dop_exp     [        $];
+  int     dop_checked;
+  int     dop_errors;
+  int     dop_nonzero;
+
+  function automatic int round8(int value);
+    int r;
+    r = int'(rnd(value, 8));
+    return (r > 127) ? 127 : r;
+  endfunction
+
+  task automatic doppler_model(seg_rec_t e);
+    int c, g, m[MAX_LAYERS][MAX_ANT][2];
+    bit usable[MAX_LAYERS];
+    bit previous;
+    c = int'(e.ctx);
+    g = int'(e.seg);
+    previous = dop_stored[c][g] && e.pidx != 0 && dop_epoch[c][g] == int'(ctx_cfg[c].epoch)
+             && dop_pidx[c][g] == int'(e.pidx) - 1;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      usable[l] = e.entry.layer_valid[l] && !e.layer_fault[l];
+      for (int a = 0; a < MAX_ANT; a++) begin
+        m[l][a][0] = round8(int'($signed(e.h_mean[l][a].re)));
+        m[l][a][1] = round8(int'($signed(e.h_mean[l][a].im)));
+      end
+      if (previous && usable[l] && dop_usable[c][g][l]) begin
+        int u;
+        u = int'(e.entry.layer_user[l]);
+        for (int a = 0; a < NA; a++) begin
+          longint nr, ni, orr, oi;
+          nr  = m[l][a][0];
+          ni  = m[l][a][1];
+          orr = dop_mant[c][g][l][a][0];
+          oi  = dop_mant[c][g][l][a][1];
+          dop_dc_re[u] += nr * orr + ni * oi;
+          dop_dc_im[u] += ni * orr - nr * oi;
+          dop_d0[u] += orr * orr + oi * oi;
+          dop_d1[u] += nr * nr + ni * ni;
+        end
+      end
+    end
+    dop_stored[c][g] = 1;
+    dop_epoch[c][g]  = int'(ctx_cfg[c].epoch);
+    dop_pidx[c][g]   = int'(e.pidx);
+    dop_usable[c][g] = usable;
+    dop_mant[c][g]   = m;
+    if (e.last) begin
+      for (int u = 0; u < MAX_USERS; u++) begin
+        int rho;
+        rho = 0;
+        if ((dop_dc_re[u] != 0 || dop_dc_im[u] != 0) && dop_d0[u] != 0 && dop_d1[u] != 0) begin
+          longint ev, v, i, f, value;
+          ev = 2 * log_value(vector_mag(dop_dc_re[u], dop_dc_im[u])) - log_value(dop_d0[u]) -
+              log_value(dop_d1[u]);
+          v = ev >>> 1;
+          if (v > 0) rho = 32767;
+          else begin
+            i = -(v >>> 8);
+            f = (v & 255) >> 2;
+            value = rnd(exp_table(int'(f)), int'(i));
+            rho = int'(value > 32767 ? 32767 : value);
+          end
+        end
+        dop_exp.push_back((int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 16) | rho);
+        dop_dc_re[u] = 0;
+        dop_dc_im[u] = 0;
+        dop_d0[u] = 0;
+        dop_d1[u] = 0;
+      end
+    end
+  endtask
+
+  task automatic doppler_reset(int c);
+    for (int g = 0; g < 256; g++) dop_stored[c][g] = 0;
+    for (int u = 0; u < MAX_USERS; u++) begin
+      dop_dc_re[u] = 0;
+      dop_dc_im[u] = 0;
+      dop_d0[u] = 0;
+      dop_d1[u] = 0;
+    end
+    dop_exp.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && doppler_valid) begin
+      int seen;
+      seen = (int'(doppler.ctx) << 24) | (int'(doppler.user) << 20) | (int'(doppler.pidx) << 16)
+           | int'(doppler.rho);
+      if (dop_exp.size() == 0) begin
+        $display("ERROR: unexpected Doppler output %h", seen);
+        dop_errors++;
+      end else begin
+        int want;
+        want = dop_exp.pop_front();
+        if (seen != want) begin
+          if (dop_errors < 20) $display("ERROR: Doppler output %h, expected %h", seen, want);
+          dop_errors++;
+        end
+        if ((want & 16'hFFFF) != 0) dop_nonzero++;
+        dop_checked++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && seg_rec_valid && seg_rec_ready) begin
       seg_rec_t e;
@@ -1242,6 +1365,7 @@ module tb_stats;
         errors++;
       end else begin
         e = exp_q.pop_front();
+        doppler_model(e);
         if (seg_rec !== e) begin
           errors++;
           if (errors < 8) begin
@@ -1291,6 +1415,10 @@ module tb_stats;
     quality_compared = 0;
     spread_compared = 0;
     meas_checked = 0;
+    dop_checked = 0;
+    dop_errors = 0;
+    dop_nonzero = 0;
+    for (int c = 0; c < NUM_CTX; c++) doppler_reset(c);
     snr_err_sum = 0.0;
     snr_err_max = 0.0;
     spread_err_sum = 0.0;
@@ -1390,6 +1518,7 @@ module tb_stats;
     @(negedge clk);
     ctx_flush[0] = 1'b0;
     exp_q.delete();
+    doppler_reset(0);
     repeat (80) @(posedge clk);
     if (est_meas[0] != '0) begin
       $display("ERROR: est_meas of a flushed context not cleared");
@@ -1420,6 +1549,8 @@ module tb_stats;
     chan_est_valid = 1'b0;
     #1;
     exp_q.delete();
+    doppler_reset(0);
+    doppler_reset(1);
     repeat (3) @(posedge clk);
     // A measurement beat in the first cycle after reset
     make_scenario(1);
@@ -1439,6 +1570,16 @@ module tb_stats;
       errors++;
     end
     $display("checked %0d user measurements against the model", meas_checked);
+    $display("checked %0d Doppler outputs, %0d of them nonzero", dop_checked, dop_nonzero);
+    errors += dop_errors;
+    if (dop_exp.size() != 0) begin
+      $display("ERROR: %0d Doppler outputs never came", dop_exp.size());
+      errors++;
+    end
+    if (dop_nonzero < 10) begin
+      $display("ERROR: too few Doppler outputs checked");
+      errors++;
+    end
     if (quality_compared > 0)
       $display(
           "snr against double precision, %0d streams from -5 to 30 dB: mean %0.3f dB, largest %0.3f dB",

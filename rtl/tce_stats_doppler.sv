@@ -1,0 +1,444 @@
+// Doppler correlation of segment means
+module tce_stats_doppler
+  import tce_pkg::*;
+  import tce_stats_pkg::*;
+#(
+    parameter tce_cfg_t CFG = TCE_CFG
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg,
+    input  logic     [NUM_CTX-1:0] ctx_flush,
+    input  logic                   rec_valid,
+    // Only the means, tags and faults of a record are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seg_rec_t               rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   doppler_valid,
+    output doppler_t               doppler,
+    output logic     [NUM_CTX-1:0] busy
+);
+
+  localparam int unsigned NUM_ANT = CFG.num_antennas;
+  localparam int unsigned MANT8_W = MAX_LAYERS * MAX_ANT * 16;
+  localparam int unsigned TERM_W = 20;
+  localparam int unsigned ACC_W = 32;
+
+  typedef logic signed [7:0] mant8_t;
+
+  typedef struct packed {
+    epoch_t                epoch;
+    pidx_t                 pidx;
+    logic [MAX_LAYERS-1:0] usable;
+    logic [MANT8_W-1:0]    mant;
+  } stored_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] dc_re;
+    logic signed [ACC_W-1:0] dc_im;
+    logic [ACC_W-1:0]        d0;
+    logic [ACC_W-1:0]        d1;
+  } user_sums_t;
+
+  typedef struct packed {
+    user_t            user;
+    logic [ACC_W-1:0] d0;
+    logic [ACC_W-1:0] d1;
+  } mag_tag_t;
+
+  // Round a mean mantissa to eight bits
+  function automatic mant8_t round8(input logic signed [15:0] value);
+    logic signed [16:0] rounded;
+    rounded = (17'(value) + 17'sd128) >>> 8;
+    if (rounded > 17'sd127) return 8'sd127;
+    return mant8_t'(rounded);
+  endfunction
+
+  function automatic logic signed [TERM_W-1:0] wide(input mant8_t value);
+    return TERM_W'(value);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Store the means and read those of the previous pilot symbol
+  // --------------------------------------------------------------------------
+  stored_t                       wr_word;
+  logic    [$bits(stored_t)-1:0] rd_word;
+  logic                          s1_valid_q;
+  ctx_t                          s1_ctx_q;
+  pidx_t                         s1_pidx_q;
+  logic                          s1_last_q;
+  epoch_t                        s1_epoch_q;
+  logic    [     MAX_LAYERS-1:0] s1_usable_q;
+  user_t   [     MAX_LAYERS-1:0] s1_user_q;
+  logic    [        MANT8_W-1:0] s1_mant_q;
+
+  always_comb begin
+    wr_word       = '0;
+    wr_word.epoch = ctx_cfg[rec.ctx].epoch;
+    wr_word.pidx  = rec.pidx;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      wr_word.usable[l] = rec.entry.layer_valid[l] && !rec.layer_fault[l];
+      for (int a = 0; a < MAX_ANT; a++) begin
+        wr_word.mant[(l*MAX_ANT+a)*16+:8]   = round8(rec.h_mean[l][a].re);
+        wr_word.mant[(l*MAX_ANT+a)*16+8+:8] = round8(rec.h_mean[l][a].im);
+      end
+    end
+  end
+
+  tce_ram_1r1w #(
+      .WIDTH($bits(stored_t)),
+      .DEPTH(NUM_CTX * 256)
+  ) u_mean_ram (
+      .clk    (clk),
+      .wr_en  (rec_valid),
+      .wr_addr({rec.ctx, rec.seg}),
+      .wr_data(wr_word),
+      .rd_en  (rec_valid),
+      .rd_addr({rec.ctx, rec.seg}),
+      .rd_data(rd_word)
+  );
+
+  // Mark the segments stored in this slot, because the RAM is not cleared
+  logic   [NUM_CTX-1:0][255:0] seen_q;
+  epoch_t [NUM_CTX-1:0]        epoch_q;
+  logic                        s1_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q  <= '0;
+      epoch_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        epoch_q[c] <= ctx_cfg[c].epoch;
+        if (ctx_flush[c] || !ctx_cfg[c].valid || (epoch_q[c] != ctx_cfg[c].epoch)) begin
+          seen_q[c] <= '0;
+        end else if (rec_valid && (rec.ctx == ctx_t'(c))) begin
+          seen_q[c][rec.seg] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= rec_valid && !ctx_flush[rec.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_ctx_q    <= rec.ctx;
+    s1_seen_q   <= seen_q[rec.ctx][rec.seg];
+    s1_pidx_q   <= rec.pidx;
+    s1_last_q   <= rec.last;
+    s1_epoch_q  <= wr_word.epoch;
+    s1_usable_q <= wr_word.usable;
+    s1_user_q   <= rec.entry.layer_user;
+    s1_mant_q   <= wr_word.mant;
+  end
+
+  // --------------------------------------------------------------------------
+  // Layer terms
+  // --------------------------------------------------------------------------
+  stored_t                                  old_word;
+  logic                                     s2_valid_q;
+  ctx_t                                     s2_ctx_q;
+  pidx_t                                    s2_pidx_q;
+  logic                                     s2_last_q;
+  logic        [MAX_LAYERS-1:0]             s2_use_q;
+  user_t       [MAX_LAYERS-1:0]             s2_user_q;
+  logic signed [MAX_LAYERS-1:0][TERM_W-1:0] s2_dc_re_q;
+  logic signed [MAX_LAYERS-1:0][TERM_W-1:0] s2_dc_im_q;
+  logic        [MAX_LAYERS-1:0][TERM_W-1:0] s2_d0_q;
+  logic        [MAX_LAYERS-1:0][TERM_W-1:0] s2_d1_q;
+
+  assign old_word = rd_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q && !ctx_flush[s1_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic previous;
+    previous = s1_seen_q && (s1_pidx_q != '0) && (old_word.epoch == s1_epoch_q)
+             && (old_word.pidx == s1_pidx_q - pidx_t'(1));
+    s2_ctx_q  <= s1_ctx_q;
+    s2_pidx_q <= s1_pidx_q;
+    s2_last_q <= s1_last_q;
+    s2_user_q <= s1_user_q;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      logic signed [TERM_W-1:0] dc_re;
+      logic signed [TERM_W-1:0] dc_im;
+      logic [TERM_W-1:0] d0;
+      logic [TERM_W-1:0] d1;
+      dc_re = '0;
+      dc_im = '0;
+      d0 = '0;
+      d1 = '0;
+      for (int a = 0; a < NUM_ANT; a++) begin
+        mant8_t new_re;
+        mant8_t new_im;
+        mant8_t old_re;
+        mant8_t old_im;
+        new_re = s1_mant_q[(l*MAX_ANT+a)*16+:8];
+        new_im = s1_mant_q[(l*MAX_ANT+a)*16+8+:8];
+        old_re = old_word.mant[(l*MAX_ANT+a)*16+:8];
+        old_im = old_word.mant[(l*MAX_ANT+a)*16+8+:8];
+        dc_re = dc_re + wide(new_re) * wide(old_re) + wide(new_im) * wide(old_im);
+        dc_im = dc_im + wide(new_im) * wide(old_re) - wide(new_re) * wide(old_im);
+        d0 = d0 + TERM_W'(wide(old_re) * wide(old_re)) + TERM_W'(wide(old_im) * wide(old_im));
+        d1 = d1 + TERM_W'(wide(new_re) * wide(new_re)) + TERM_W'(wide(new_im) * wide(new_im));
+      end
+      s2_use_q[l]   <= previous && s1_usable_q[l] && old_word.usable[l];
+      s2_dc_re_q[l] <= dc_re;
+      s2_dc_im_q[l] <= dc_im;
+      s2_d0_q[l]    <= d0;
+      s2_d1_q[l]    <= d1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Merge the layers of one user
+  // --------------------------------------------------------------------------
+  logic                        s3_valid_q;
+  ctx_t                        s3_ctx_q;
+  pidx_t                       s3_pidx_q;
+  logic                        s3_last_q;
+  logic       [MAX_LAYERS-1:0] s3_owner_q;
+  user_t      [MAX_LAYERS-1:0] s3_user_q;
+  user_sums_t [MAX_LAYERS-1:0] s3_sums_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q && !ctx_flush[s2_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_ctx_q  <= s2_ctx_q;
+    s3_pidx_q <= s2_pidx_q;
+    s3_last_q <= s2_last_q;
+    s3_user_q <= s2_user_q;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      logic       owner;
+      user_sums_t merged;
+      owner  = s2_use_q[l];
+      merged = '0;
+      for (int k = 0; k < MAX_LAYERS; k++) begin
+        if (s2_use_q[k] && (s2_user_q[k] == s2_user_q[l])) begin
+          if (k < l) owner = 1'b0;
+          merged.dc_re = merged.dc_re + ACC_W'($signed(s2_dc_re_q[k]));
+          merged.dc_im = merged.dc_im + ACC_W'($signed(s2_dc_im_q[k]));
+          merged.d0    = merged.d0 + ACC_W'(s2_d0_q[k]);
+          merged.d1    = merged.d1 + ACC_W'(s2_d1_q[k]);
+        end
+      end
+      s3_owner_q[l] <= owner;
+      s3_sums_q[l]  <= merged;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // User sums of the pass
+  // --------------------------------------------------------------------------
+  user_sums_t [MAX_USERS-1:0] acc_q;
+  user_sums_t [MAX_USERS-1:0] snap_q;
+  ctx_t                       acc_ctx_q;
+  logic                       snap_start_q;
+  ctx_t                       snap_ctx_q;
+  pidx_t                      snap_pidx_q;
+  logic                       drain_q;
+  user_t                      drain_user_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q        <= '0;
+      acc_ctx_q    <= '0;
+      snap_start_q <= 1'b0;
+      snap_ctx_q   <= '0;
+      snap_pidx_q  <= '0;
+    end else begin
+      snap_start_q <= 1'b0;
+      if (ctx_flush[acc_ctx_q]) begin
+        acc_q <= '0;
+      end else if (s3_valid_q) begin
+        user_sums_t [MAX_USERS-1:0] next;
+        next = acc_q;
+        for (int l = 0; l < MAX_LAYERS; l++) begin
+          if (s3_owner_q[l]) begin
+            next[s3_user_q[l]].dc_re = next[s3_user_q[l]].dc_re + s3_sums_q[l].dc_re;
+            next[s3_user_q[l]].dc_im = next[s3_user_q[l]].dc_im + s3_sums_q[l].dc_im;
+            next[s3_user_q[l]].d0    = next[s3_user_q[l]].d0 + s3_sums_q[l].d0;
+            next[s3_user_q[l]].d1    = next[s3_user_q[l]].d1 + s3_sums_q[l].d1;
+          end
+        end
+        acc_ctx_q <= s3_ctx_q;
+        if (s3_last_q) begin
+          acc_q        <= '0;
+          snap_start_q <= 1'b1;
+          snap_ctx_q   <= s3_ctx_q;
+          snap_pidx_q  <= s3_pidx_q;
+        end else begin
+          acc_q <= next;
+        end
+      end
+    end
+  end
+
+  // Keep the finished pass while its users drain one a cycle
+  always_ff @(posedge clk) begin
+    if (s3_valid_q && s3_last_q) begin
+      user_sums_t [MAX_USERS-1:0] next;
+      next = acc_q;
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        if (s3_owner_q[l]) begin
+          next[s3_user_q[l]].dc_re = next[s3_user_q[l]].dc_re + s3_sums_q[l].dc_re;
+          next[s3_user_q[l]].dc_im = next[s3_user_q[l]].dc_im + s3_sums_q[l].dc_im;
+          next[s3_user_q[l]].d0    = next[s3_user_q[l]].d0 + s3_sums_q[l].d0;
+          next[s3_user_q[l]].d1    = next[s3_user_q[l]].d1 + s3_sums_q[l].d1;
+        end
+      end
+      snap_q <= next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q      <= 1'b0;
+      drain_user_q <= '0;
+    end else if (ctx_flush[snap_ctx_q]) begin
+      drain_q <= 1'b0;
+    end else if (snap_start_q) begin
+      drain_q      <= 1'b1;
+      drain_user_q <= '0;
+    end else if (drain_q) begin
+      drain_user_q <= drain_user_q + user_t'(1);
+      if (drain_user_q == user_t'(MAX_USERS - 1)) drain_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Correlation coefficient
+  // --------------------------------------------------------------------------
+  mag_tag_t               mag_in_tag;
+  logic                   mag_valid;
+  ctx_t                   mag_ctx;
+  mag_tag_t               mag_tag;
+  logic     [  MAG_W-1:0] mag;
+  logic     [NUM_CTX-1:0] mag_busy;
+
+  assign mag_in_tag = '{
+          user: drain_user_q,
+          d0: snap_q[drain_user_q].d0,
+          d1: snap_q[drain_user_q].d1
+      };
+
+  tce_stats_cordic_mag #(
+      .tag_t(mag_tag_t)
+  ) u_mag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (ctx_flush),
+      .in_valid (drain_q),
+      .in_ctx   (snap_ctx_q),
+      .in_tag   (mag_in_tag),
+      .in_re    (SUM_W'(snap_q[drain_user_q].dc_re)),
+      .in_im    (SUM_W'(snap_q[drain_user_q].dc_im)),
+      .out_valid(mag_valid),
+      .out_ctx  (mag_ctx),
+      .out_tag  (mag_tag),
+      .out_mag  (mag),
+      .busy     (mag_busy)
+  );
+
+  // Take the logs
+  logic                    r1_valid_q;
+  ctx_t                    r1_ctx_q;
+  user_t                   r1_user_q;
+  logic                    r1_zero_q;
+  logic signed [LOG_W+2:0] r1_log_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= mag_valid && !ctx_flush[mag_ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [6:0] mag_len;
+    logic [6:0] d0_len;
+    logic [6:0] d1_len;
+    logic signed [LOG_W+2:0] mag_log;
+    logic signed [LOG_W+2:0] d0_log;
+    logic signed [LOG_W+2:0] d1_log;
+    mag_len = bitlen_mag(mag);
+    d0_len = bitlen_mag(MAG_W'(mag_tag.d0));
+    d1_len = bitlen_mag(MAG_W'(mag_tag.d1));
+    mag_log = (LOG_W + 3)'({mag_len - 7'd1, 8'd0}) +
+        (LOG_W + 3)'(LOG_TABLE[log_index(mag, mag_len)]);
+    d0_log = (LOG_W + 3)'({d0_len - 7'd1, 8'd0}) +
+        (LOG_W + 3)'(LOG_TABLE[log_index(MAG_W'(mag_tag.d0), d0_len)]);
+    d1_log = (LOG_W + 3)'({d1_len - 7'd1, 8'd0}) +
+        (LOG_W + 3)'(LOG_TABLE[log_index(MAG_W'(mag_tag.d1), d1_len)]);
+    r1_ctx_q  <= mag_ctx;
+    r1_user_q <= mag_tag.user;
+    r1_zero_q <= (mag == '0) || (mag_tag.d0 == '0) || (mag_tag.d1 == '0);
+    r1_log_q  <= (mag_log <<< 1) - d0_log - d1_log;
+  end
+
+  // Go back from the log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      doppler_valid <= 1'b0;
+    end else begin
+      doppler_valid <= r1_valid_q && !ctx_flush[r1_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [LOG_W+2:0] half;
+    logic signed [LOG_W+2:0] whole;
+    logic [6:0] shift;
+    logic [16:0] value;
+    half  = r1_log_q >>> 1;
+    whole = half >>> 8;
+    shift = 7'(-32'(whole));
+    if (shift > 7'd17) value = '0;
+    else if (shift == '0) value = 17'(EXP_TABLE[6'(half[7:0]>>2)]);
+    else value = 17'((32'(EXP_TABLE[6'(half[7:0]>>2)]) + (32'd1 << (shift - 7'd1))) >> shift);
+    doppler.ctx  <= r1_ctx_q;
+    doppler.user <= r1_user_q;
+    doppler.pidx <= snap_pidx_q;
+    if (r1_zero_q) doppler.rho <= '0;
+    else if ((half > 0) || (value > 17'd32767)) doppler.rho <= RHO_W'(32767);
+    else doppler.rho <= RHO_W'(value);
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      busy[c] = mag_busy[c] || (drain_q && (snap_ctx_q == ctx_t'(c)))
+              || (snap_start_q && (snap_ctx_q == ctx_t'(c)))
+              || (s1_valid_q && (s1_ctx_q == ctx_t'(c)))
+              || (s2_valid_q && (s2_ctx_q == ctx_t'(c)))
+              || (s3_valid_q && (s3_ctx_q == ctx_t'(c)))
+              || (r1_valid_q && (r1_ctx_q == ctx_t'(c)))
+              || (doppler_valid && (doppler.ctx == ctx_t'(c)));
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  drain_not_overrun_a :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> !(s3_valid_q && s3_last_q));
+`endif
+
+endmodule
