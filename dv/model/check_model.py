@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Monte-Carlo check of the double-precision model against the closed-form MSE terms."""
+"""Checks of the double-precision model"""
 
 import sys
 
@@ -8,7 +8,7 @@ import numpy as np
 import tce_model
 
 
-def measure(comb, realizations, rng, sigma=0.1, prbs=4):
+def measure_noise_terms(comb, realizations, rng, sigma=0.1, prbs=4):
     count_sc = 12 * prbs
     positions = tce_model.pilot_positions(0, count_sc, comb, 0)
     sums = np.zeros(3)
@@ -26,17 +26,91 @@ def measure(comb, realizations, rng, sigma=0.1, prbs=4):
     return sums / counts / sigma ** 2
 
 
+def smoothing_noise(comb, realizations, rng, prbs=24, sigma=0.1):
+    """Noise of DFT smoothing on a noise-only sequence, over the study's L/M."""
+    count = len(tce_model.pilot_positions(0, 12 * prbs, comb, 0))
+    total = 0.0
+    for _ in range(realizations):
+        noise = sigma * (rng.normal(size=(count, 1)) + 1j * rng.normal(size=(count, 1))) / np.sqrt(2)
+        out = tce_model.dft_smoothing(noise, 0, 0, prbs, comb, 0, 0.0)
+        total += np.mean(np.abs(out[12:-12]) ** 2)
+    points = tce_model.dft_subbands(comb, prbs)[0]
+    length = max(1, (comb * points * 512) >> 12)
+    return total / realizations / sigma ** 2, length / points
+
+
+def evm_flat(rng, receiver, offset, prbs=8, comb=4, interferer=False):
+    """Noiseless flat-channel 256-QAM EVM through one receiver, with a timing offset in seconds."""
+    first_sc = 24
+    count_sc = 12 * prbs
+    subcarriers = np.arange(first_sc, first_sc + count_sc)
+    gain = (rng.normal(size=8) + 1j * rng.normal(size=8)) / np.sqrt(2)
+    ramp = np.exp(-2j * np.pi * tce_model.SC_SPACING * subcarriers * offset)
+    channel = ramp[:, None] * gain[None, :]
+
+    # Estimate from one pilot symbol
+    positions = tce_model.pilot_positions(first_sc, count_sc, comb, 1)
+    pilots = np.exp(1j * np.pi / 4 * (2 * rng.integers(0, 4, len(positions)) + 1))
+    received = channel[positions - first_sc] * pilots[:, None]
+    estimate, step = tce_model.estimate_user(received, pilots, first_sc, count_sc, comb, 1)
+
+    # Data with an optional co-channel interferer that the covariance holds
+    data = tce_model.qam(rng, 8, count_sc)
+    samples = channel * data[:, None]
+    covariance = 1.0e-6 * np.eye(8)
+    if interferer:
+        other = (rng.normal(size=8) + 1j * rng.normal(size=8)) / np.sqrt(2)
+        samples = samples + np.outer(tce_model.qam(rng, 8, count_sc), other)
+        covariance = covariance + np.outer(other, other.conj())
+    out = np.empty(count_sc, complex)
+    for start, mean in tce_model.segment_means(estimate, first_sc, count_sc):
+        column = mean[:, None]
+        if receiver == "mrc":
+            weights = tce_model.mrc_weights(column)
+        elif receiver == "mmse":
+            weights = tce_model.mmse_weights(column, 1.0e-6)
+        else:
+            weights = tce_model.irc_weights(column, covariance)
+        rows = slice(start - first_sc, start - first_sc + 12)
+        out[rows] = (samples[rows] @ weights.T)[:, 0]
+    out *= tce_model.ramp(-step, subcarriers)
+    return 10.0 * np.log10(np.mean(np.abs(out - data) ** 2) / np.mean(np.abs(data) ** 2))
+
+
 def main():
     rng = np.random.default_rng(1)
     failed = 0
+
+    # Check the noise-only terms of linear interpolation
     for comb in (2, 4, 8):
-        measured = measure(comb, 4000, rng)
+        measured = measure_noise_terms(comb, 4000, rng)
         for name, value, theory in zip(("pilot", "interpolated", "extrapolated"), measured,
                                        tce_model.noise_terms(comb)):
             ok = abs(value / theory - 1.0) < 0.05
             failed += not ok
             print(f"D={comb} {name}: {value:.4f} against {theory:.4f} {'ok' if ok else 'off'}", flush=True)
-    print(("PASS" if failed == 0 else "FAIL") + " model_mse")
+
+    # Check the smoothing noise term L/M
+    for comb in (2, 4):
+        value, theory = smoothing_noise(comb, 400, rng)
+        ok = abs(value / theory - 1.0) < 0.05
+        failed += not ok
+        print(f"D={comb} DFT smoothing noise: {value:.4f} against L/M {theory:.4f} {'ok' if ok else 'off'}",
+              flush=True)
+
+    # Check noiseless EVM through every receiver, with and without a timing offset
+    for receiver in ("mrc", "mmse", "irc"):
+        for offset in (0.0, 0.8e-6, -2.0e-6):
+            evm = max(evm_flat(rng, receiver, offset) for _ in range(20))
+            ok = evm < -40.0
+            failed += not ok
+            print(f"{receiver} offset {offset * 1e6:+.1f} us: worst EVM {evm:.1f} dB {'ok' if ok else 'off'}",
+                  flush=True)
+    evm = max(evm_flat(rng, "irc", 0.5e-6, interferer=True) for _ in range(20))
+    ok = evm < -40.0
+    failed += not ok
+    print(f"irc with a co-channel interferer: worst EVM {evm:.1f} dB {'ok' if ok else 'off'}", flush=True)
+    print(("PASS" if failed == 0 else "FAIL") + " check_model")
     return 1 if failed else 0
 
 

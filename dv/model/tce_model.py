@@ -1,8 +1,15 @@
-"""Double-precision model of the Tornio-CE estimation and MRC chain."""
+"""Double-precision model of Tornio-CE"""
+
+import math
 
 import numpy as np
 
 SC_SPACING = 30.0e3
+SYMBOLS = 14
+SYMBOL_TIME = 0.5e-3 / SYMBOLS
+CARRIER_HZ = 3.6e9
+LIGHT_SPEED = 2.99792458e8
+BUNDLE_SC = 24
 
 # Tapped delay lines (delay in seconds, power in dB) from Appendix A, Tables A.1
 # to A.3, of "Pilot-based uplink OFDMA channel estimation study"
@@ -13,82 +20,358 @@ CHANNELS = {
 }
 
 
-def jakes_gains(rng, doppler_hz, times, oscillators=16):
-    """Rayleigh tap gains over time by a sum of sinusoids with Jakes' spectrum."""
+def doppler_hz(speed_kmh):
+    return speed_kmh / 3.6 * CARRIER_HZ / LIGHT_SPEED
+
+
+# SUI-5 has no speed, so it keeps the 2 Hz of Table A.3
+CASES = {
+    "ped_a_3": ("ped_a", doppler_hz(3.0)),
+    "ped_a_120": ("ped_a", doppler_hz(120.0)),
+    "veh_b_120": ("veh_b", doppler_hz(120.0)),
+    "sui_5": ("sui_5", 2.0),
+}
+
+SNR_GRID_DB = list(range(-5, 31, 5))
+
+
+# ----------------------------------------------------------------------
+# Channels
+# ----------------------------------------------------------------------
+
+def jakes_gains(rng, doppler, times, oscillators=16):
+    """Rayleigh gain over time by a sum of sinusoids with Jakes' spectrum."""
     angle = 2.0 * np.pi * (np.arange(oscillators) + rng.uniform()) / oscillators
     phase = rng.uniform(0.0, 2.0 * np.pi, (2, oscillators))
-    omega = 2.0 * np.pi * doppler_hz * np.cos(angle)
+    omega = 2.0 * np.pi * doppler * np.cos(angle)
     arg = np.outer(times, omega)
     real = np.cos(arg + phase[0]).sum(axis=1)
     imag = np.sin(arg + phase[1]).sum(axis=1)
     return (real + 1j * imag) / np.sqrt(oscillators)
 
 
-def channel_response(rng, model, antennas, subcarriers, times, doppler_hz=0.0):
-    """Frequency response H[time, subcarrier, antenna] of a tapped delay line."""
+def tap_gains(rng, model, antennas, times, doppler):
+    """Tap gains G[time, tap, antenna] of one tapped-delay-line realization."""
     delays, powers = CHANNELS[model]
     power = 10.0 ** (np.asarray(powers) / 10.0)
     power /= power.sum()
-    response = np.zeros((len(times), len(subcarriers), antennas), complex)
-    for delay, tap_power in zip(delays, power):
-        ramp = np.exp(-2j * np.pi * SC_SPACING * np.asarray(subcarriers) * delay)
+    gains = np.zeros((len(times), len(delays), antennas), complex)
+    for tap, tap_power in enumerate(power):
         for ant in range(antennas):
-            gains = jakes_gains(rng, doppler_hz, times) * np.sqrt(tap_power)
-            response[:, :, ant] += np.outer(gains, ramp)
-    return response
+            gains[:, tap, ant] = jakes_gains(rng, doppler, times) * np.sqrt(tap_power)
+    return gains
+
+
+def response_from_taps(gains, delays, subcarriers):
+    """Frequency response H[time, subcarrier, antenna] at carrier subcarriers."""
+    ramp = np.exp(-2j * np.pi * SC_SPACING * np.outer(np.asarray(subcarriers), delays))
+    return np.einsum("kt,sta->ska", ramp, gains)
+
+
+def channel_response(rng, model, antennas, subcarriers, times, doppler=0.0):
+    """Frequency response H[time, subcarrier, antenna] of a fresh realization."""
+    gains = tap_gains(rng, model, antennas, times, doppler)
+    return response_from_taps(gains, CHANNELS[model][0], subcarriers)
+
+
+# ----------------------------------------------------------------------
+# Pilot geometry and least squares
+# ----------------------------------------------------------------------
+
+def first_pilot(first_sc, comb, offset):
+    return first_sc + (offset - first_sc) % comb
 
 
 def pilot_positions(first_sc, count_sc, comb, offset):
     """Carrier subcarriers of a user's pilot REs, aligned to subcarrier zero."""
-    first = first_sc + (offset - first_sc) % comb
-    return np.arange(first, first_sc + count_sc, comb)
+    return np.arange(first_pilot(first_sc, comb, offset), first_sc + count_sc, comb)
 
 
-def ls_estimate(received, pilots):
-    """Least-squares estimate y / p at each pilot RE (antennas last)."""
-    return received / pilots[:, None]
+def effective_shift(cshift, cover):
+    return (cshift + 4 * cover) % 8
 
 
-def despread(estimates, codes):
-    """Despread one port of a comb group over blocks of four pilots."""
+def code(shift, count):
+    """Cover and cyclic-shift code W[(s k) mod 8] of pilot indices 0 to count - 1."""
+    return np.exp(1j * np.pi * ((shift * np.arange(count)) % 8) / 4.0)
+
+
+def ls_estimate(received, pilots, shift=0):
+    """Least-squares estimate y / (p W) at each pilot RE (antennas last)."""
+    return received / (pilots * code(shift, len(pilots)))[:, None]
+
+
+def despread(estimates, positions, comb):
+    """Mean over blocks of four pilots, the last block ending at the last pilot."""
     count = estimates.shape[0]
-    blocks = (count - 1) // 4 + 1
-    out = []
-    for block in range(blocks):
-        start = min(4 * block, count - 4)
-        window = slice(start, start + 4)
-        out.append((estimates[window] * np.conj(codes[window])[:, None]).mean(axis=0))
-    return np.array(out)
+    last = (count - 1) // 4
+    starts = [4 * block for block in range(last)] + [count - 4]
+    values = np.array([estimates[start:start + 4].mean(axis=0) for start in starts])
+    places = np.array([positions[start] + 3 * comb // 2 for start in starts])
+    return places, values
 
+
+# ----------------------------------------------------------------------
+# Timing ramp
+# ----------------------------------------------------------------------
+
+def phase_step(positions, estimates, spacing):
+    """Ramp in turns a subcarrier from products of estimates exactly spacing apart."""
+    total = 0.0j
+    anchor = 0
+    for index in range(1, len(positions)):
+        gap = positions[index] - positions[anchor]
+        if gap == spacing:
+            total += np.vdot(estimates[anchor], estimates[index])
+            anchor = index
+        elif gap > spacing:
+            anchor = index
+    if total == 0:
+        return 0.0
+    return np.angle(total) / (2.0 * np.pi * spacing)
+
+
+def ramp(step, subcarriers):
+    return np.exp(2j * np.pi * step * np.asarray(subcarriers, float))
+
+
+# ----------------------------------------------------------------------
+# Estimators, each from ramp-free LS estimates to every subcarrier of the allocation
+# ----------------------------------------------------------------------
 
 def interpolate(positions, estimates, first_sc, count_sc):
     """Linear interpolation with the end lines extended past the first and last pilot."""
     subcarriers = np.arange(first_sc, first_sc + count_sc)
     if len(positions) == 1:
         return np.repeat(estimates[:1], count_sc, axis=0)
-    out = np.empty((count_sc, estimates.shape[1]), complex)
-    for index, sc in enumerate(subcarriers):
-        right = int(np.clip(np.searchsorted(positions, sc, side="right"), 1, len(positions) - 1))
-        p0, p1 = positions[right - 1], positions[right]
-        weight = (sc - p0) / (p1 - p0)
-        out[index] = estimates[right - 1] + weight * (estimates[right] - estimates[right - 1])
+    right = np.clip(np.searchsorted(positions, subcarriers, side="right"), 1, len(positions) - 1)
+    p0 = np.asarray(positions)[right - 1]
+    p1 = np.asarray(positions)[right]
+    weight = ((subcarriers - p0) / (p1 - p0))[:, None]
+    return estimates[right - 1] + weight * (estimates[right] - estimates[right - 1])
+
+
+def average_bundles(positions, estimates):
+    """Replace each pilot by the mean of the pilots in its two-PRB bundle."""
+    bundles = np.asarray(positions) // BUNDLE_SC
+    out = np.empty_like(estimates)
+    for bundle in np.unique(bundles):
+        members = bundles == bundle
+        out[members] = estimates[members].mean(axis=0)
     return out
 
 
+def averaging(positions, estimates, first_sc, count_sc):
+    return interpolate(positions, average_bundles(positions, estimates), first_sc, count_sc)
+
+
+def correlation(rms_delay, frequencies):
+    """Frequency correlation of an exponential delay profile."""
+    return 1.0 / (1.0 + 2j * np.pi * rms_delay * SC_SPACING * frequencies)
+
+
+def lmmse_filter(pilot_sc, out_sc, rms_delay, snr):
+    """Filter R_hp (R_pp + I / snr)^-1 of one bundle for a delay spread and SNR class."""
+    pilot_sc = np.asarray(pilot_sc, float)
+    out_sc = np.asarray(out_sc, float)
+    r_pp = correlation(rms_delay, pilot_sc[:, None] - pilot_sc[None, :])
+    r_hp = correlation(rms_delay, out_sc[:, None] - pilot_sc[None, :])
+    return r_hp @ np.linalg.inv(r_pp + np.eye(len(pilot_sc)) / snr)
+
+
+def lmmse(positions, estimates, first_sc, count_sc, rms_delay, snr):
+    """Per-bundle LMMSE over the pilots of each bundle of the allocation."""
+    out = np.empty((count_sc, estimates.shape[1]), complex)
+    positions = np.asarray(positions)
+    for start in range((first_sc // BUNDLE_SC) * BUNDLE_SC, first_sc + count_sc, BUNDLE_SC):
+        low = max(start, first_sc)
+        high = min(start + BUNDLE_SC, first_sc + count_sc)
+        members = (positions >= low) & (positions < high)
+        if not members.any():
+            members = np.abs(positions - (low + high) / 2.0) == np.abs(positions - (low + high) / 2.0).min()
+        out_sc = np.arange(low, high)
+        weights = lmmse_filter(positions[members], out_sc, rms_delay, snr)
+        out[low - first_sc:high - first_sc] = weights @ estimates[members]
+    return out
+
+
+def dft_sizes(limit):
+    sizes = set()
+    for a in range(8):
+        for b in range(4):
+            for c in range(3):
+                size = 24 * 2 ** a * 3 ** b * 5 ** c
+                if size <= limit:
+                    sizes.add(size)
+    return sorted(sizes)
+
+
+def dft_subbands(comb, prb_count):
+    """Sub-bands (IDFT size, first pilot indices, splits) of an allocation, None for the fallback."""
+    if (12 * prb_count) // comb < 12:
+        return None
+    pilots = -(-12 * prb_count // comb)
+    edge = 24 // comb
+    for count in range(1, 5):
+        for points in dft_sizes(1152 // comb):
+            if count * points < pilots + 2 * edge + 2 * edge * (count - 1):
+                continue
+            if count == 1:
+                starts = [-edge - (points - pilots - 2 * edge) // 2]
+            else:
+                stride = -(-(pilots + 2 * edge - points) // (count - 1))
+                spare = (count - 1) * stride + points - pilots - 2 * edge
+                starts = [-edge - spare // 2 + band * stride for band in range(count)]
+            splits = []
+            for band in range(count - 1):
+                middle = (starts[band + 1] + starts[band] + points - 1) * comb // 2
+                splits.append(12 * (middle // 12))
+            if subbands_guarded(comb, prb_count, points, starts, splits, edge):
+                return points, starts, splits
+    return None
+
+
+def subbands_guarded(comb, prb_count, points, starts, splits, edge):
+    bounds = [0] + splits + [12 * prb_count]
+    for first in range(comb):
+        pilots = len(range(first, 12 * prb_count, comb))
+        for band, start in enumerate(starts):
+            low = -(-(bounds[band] - first) // comb)
+            high = (bounds[band + 1] - 1 - first) // comb
+            if start > min(low, 0 if band == 0 else low) - edge:
+                return False
+            if start + points - 1 < max(high, pilots - 1 if band == len(starts) - 1 else high) + edge:
+                return False
+    return True
+
+
+def mirror(index, count):
+    if index < 0:
+        return min(-index, count - 1)
+    if index > count - 1:
+        return max(2 * (count - 1) - index, 0)
+    return index
+
+
+def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, spacing=8,
+                  window_len=512):
+    """DFT smoothing of one port from its comb group's conjugate products z[k, antenna]."""
+    plan = dft_subbands(comb, prb_count)
+    if plan is None:
+        return None
+    points, starts, splits = plan
+    count = sequence.shape[0]
+    forward = comb * points
+    window = min(window_len, (512 * spacing) >> int(math.log2(comb)))
+    length = max(1, (forward * window) >> 12)
+    precursor = length >> 2
+    alloc = 12 * prb_start
+    out = np.zeros((12 * prb_count, sequence.shape[1]), complex)
+    bounds = [0] + splits + [12 * prb_count]
+    for band, start in enumerate(starts):
+        taps = np.array([sequence[mirror(start + i, count)] for i in range(points)])
+        delay = np.fft.ifft(taps, axis=0) * points
+        to_forward = int(round(forward * ((-step) % 1.0))) % forward
+        to_idft = int(round(points * ((-comb * step) % 1.0))) % points
+        cyclic = shift * points // 8
+        first_out = (to_forward - precursor) % forward
+        first_in = (to_idft - precursor - cyclic) % points
+        padded = np.zeros((forward, sequence.shape[1]), complex)
+        for bin_index in range(length):
+            padded[(first_out + bin_index) % forward] = delay[(first_in + bin_index) % points]
+        values = np.fft.fft(padded, axis=0) / points
+        subcarriers = first_sc + start * comb + np.arange(forward)
+        keep = (subcarriers >= alloc + bounds[band]) & (subcarriers < alloc + bounds[band + 1])
+        out[subcarriers[keep] - alloc] = values[keep] * ramp(-step, subcarriers[keep])[:, None]
+    return out
+
+
+# ----------------------------------------------------------------------
+# Receivers
+# ----------------------------------------------------------------------
+
 def segment_means(channel, first_sc, count_sc):
-    """Mean channel over each two-PRB bundle of the allocation."""
+    """Mean channel over each two-PRB bundle of the allocation, keyed by PRB start."""
     means = []
     for sc in range(first_sc, first_sc + count_sc, 12):
-        bundle = (sc // 24) * 24
+        bundle = (sc // BUNDLE_SC) * BUNDLE_SC
         low = max(bundle, first_sc) - first_sc
-        high = min(bundle + 24, first_sc + count_sc) - first_sc
+        high = min(bundle + BUNDLE_SC, first_sc + count_sc) - first_sc
         means.append((sc, channel[low:high].mean(axis=0)))
     return means
+
+
+def mrc_weights(channel):
+    """MRC weights W[layer, antenna] of a channel H[antenna, layer]."""
+    energy = np.einsum("al,al->l", channel.conj(), channel).real
+    return channel.conj().T / energy[:, None]
+
+
+def mmse_weights(channel, noise):
+    """Diagonal-noise MMSE weights (H^H H + N I)^-1 H^H."""
+    layers = channel.shape[1]
+    gram = channel.conj().T @ channel
+    return np.linalg.solve(gram + noise * np.eye(layers), channel.conj().T)
+
+
+def irc_weights(channel, covariance, loading=0.0):
+    """MMSE-IRC weights (H^H R^-1 H + I)^-1 H^H R^-1 with R loaded on its diagonal."""
+    loaded = covariance + loading * np.eye(covariance.shape[0])
+    whitened = np.linalg.solve(loaded, channel)
+    gram = channel.conj().T @ whitened
+    return np.linalg.solve(gram + np.eye(channel.shape[1]), whitened.conj().T)
 
 
 def mrc(mean_channel, received):
     """MRC of the received antennas with a segment's mean channel."""
     return np.conj(mean_channel) @ received / np.vdot(mean_channel, mean_channel).real
+
+
+def qam(rng, bits, count):
+    """Unit-power square QAM symbols."""
+    levels = 1 << (bits // 2)
+    norm = np.sqrt(2.0 * (levels * levels - 1) / 3.0)
+    i_level = rng.integers(0, levels, count)
+    q_level = rng.integers(0, levels, count)
+    return ((2 * i_level - levels + 1) + 1j * (2 * q_level - levels + 1)) / norm
+
+
+# ----------------------------------------------------------------------
+# Estimation of one user and pilot symbol
+# ----------------------------------------------------------------------
+
+ESTIMATORS = ("linear", "averaging", "dft", "lmmse")
+
+
+def estimate_user(received, pilots, first_sc, count_sc, comb, offset, shift=0, estimator="linear",
+                  step=None, rms_delay=1.0e-6, snr=100.0):
+    """Ramp-free estimate of one single-port user, with the ramp step it used.
+
+    received holds the samples y[k, antenna] at the user's pilot REs and pilots
+    the host's unit-modulus pilot values. When step is None it is measured from
+    these pilots, as at the user's first pilot symbol.
+    """
+    positions = pilot_positions(first_sc, count_sc, comb, offset)[:len(pilots)]
+    estimates = ls_estimate(received, pilots, shift)
+    if step is None:
+        step = phase_step(positions, estimates, comb)
+    flat = estimates * ramp(-step, positions)[:, None]
+
+    # Choose the estimator
+    if estimator == "linear":
+        out = interpolate(positions, flat, first_sc, count_sc)
+    elif estimator == "averaging":
+        out = averaging(positions, flat, first_sc, count_sc)
+    elif estimator == "lmmse":
+        out = lmmse(positions, flat, first_sc, count_sc, rms_delay, snr)
+    elif estimator == "dft":
+        sequence = received * np.conj(pilots)[:, None] / np.abs(pilots)[:, None] ** 2
+        out = dft_smoothing(sequence, positions[0], first_sc // 12, count_sc // 12, comb, shift, step)
+        if out is None:
+            out = interpolate(positions, flat, first_sc, count_sc)
+    else:
+        raise ValueError(f"unknown estimator {estimator}")
+    return out, step
 
 
 def noise_terms(comb):
