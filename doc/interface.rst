@@ -430,8 +430,9 @@ for records and ID 1 for reports, with full strobes. Record writes have
 priority over every other write. A burst that returns SLVERR or DECERR is
 retried up to RETRY_LIMIT times. After that its owner fails: a descriptor
 drops its job (REC_DESC_ERROR), a pilot sequence aborts its user
-(REC_PILOT_ERROR), and a record stays queued and is tried again later, with
-CNT_DMA_ERR incremented.
+(REC_PILOT_ERROR), an LMMSE bank read fails the load (see LMMSE banks), and
+a record stays queued and is tried again later, with CNT_DMA_ERR
+incremented.
 
 Job descriptor
 --------------
@@ -519,6 +520,35 @@ sc of the user's allocation with sc mod D equal to the comb offset, four values 
 value k in bits 32(k mod 4)+31 to 32(k mod 4) of beat k/4, as cplx16 with I
 low. The block generates no pilot sequence: the values, including any
 constant-modulus scaling, come from the host.
+
+LMMSE banks
+-----------
+
+In the default build the block holds eight LMMSE filter banks, which
+doc/design/finterp.rst describes. They are empty after reset. To load them
+you write the image to memory, set BANK_ADDR and write 1 to BANK_CTRL bit 0.
+The block reads the image with ID 2 and keeps the banks across slots and
+jobs until the next load. In a build without LMMSE banks the bank registers
+read zero and ignore writes.
+
+The image is 1,728 beats (27,648 bytes), 16-byte aligned. It holds the
+banks in order 0 to 7, each bank the matrices for comb factors 2, 4 and 8 in
+that order, and each matrix 24 rows of 48 bytes, row 0 first. Row k of
+matrix m of bank b is therefore image row r = 72 b + 24 m + k, in beats 3r
+to 3r + 2. Coefficient j of the row (the weight of the estimate at bundle
+subcarrier j for the output at bundle subcarrier k) is a 16-bit two's
+complement value with 14 fraction bits, in beat 3r + j / 8 at bits
+16 (j mod 8) + 15 to 16 (j mod 8).
+
+A load is in progress while BANK_STATUS bit 0 is set. At the command, bit 1
+(loaded) and bit 2 (failed) clear. Once every LMMSE choice made before the
+command has been used, the image is read, and bit 1 sets when every beat has
+returned without error. A burst that still returns SLVERR or DECERR after
+RETRY_LIMIT retries fails the load: the rest of the image is not read, bit 2
+sets, bit 0 clears, CNT_DMA_ERR increments, IRQ_STATUS bit 7 sets, and one
+REC_BANK_ERROR record is written (slot 0, user 0, symbol 0, flags bit 27 set,
+count 1). The banks are then partly overwritten, and LMMSE stays unused
+until a later load completes.
 
 Validation
 ----------
@@ -940,6 +970,46 @@ all ones and are cleared by reset.
        useful symbol time (doc/design/fsmooth.rst gives its use and limits).
        A write takes effect at the next DFT smoothing pass. The running pass
        keeps the value it started with.
+   * - 0x0B0
+     - EST_SNR_THRESH
+     - RW
+     - 0x0500A000
+     - 9:0 T0, 19:10 T1, 29:20 T2, SNR thresholds of the adaptive
+       selection, signed, in the unit of the measured SNR
+       (doc/design/stats.rst). The reset values are 0, 10 and 20 dB.
+   * - 0x0B4
+     - EST_DELAY_THRESH
+     - RW
+     - 123
+     - 11:0 RMS delay spread threshold of the adaptive selection, in the
+       unit of the measured delay spread. The reset value is about 1 us.
+   * - 0x0B8
+     - EST_CLASS_MAP
+     - RW
+     - 0x11443232
+     - 4c+3:4c estimator of class c for adaptive users, as the descriptor's
+       estimator codes 1 to 4 (doc/design/finterp.rst gives the classes)
+   * - 0x0C0
+     - BANK_ADDR_LO
+     - RW
+     - 0
+     - LMMSE bank image address bits 31:4 in bits 31:4
+   * - 0x0C4
+     - BANK_ADDR_HI
+     - RW
+     - 0
+     - LMMSE bank image address bits 39:32 in bits 7:0
+   * - 0x0C8
+     - BANK_CTRL
+     - WO
+     - 0
+     - 0 load the banks (write 1)
+   * - 0x0CC
+     - BANK_STATUS
+     - RO, W1C
+     - 0
+     - 0 load in progress, 1 banks loaded, 2 last load failed,
+       3 load command ignored (W1C)
 
 Requests that meet
 ------------------
@@ -972,6 +1042,25 @@ Requests that meet
      - the write completes; the soft reset does not change registers
    * - ECC_INJECT armed again before the previous arm was consumed
      - the new write replaces mode, copy and subcarrier, and one arm remains
+   * - threshold or class map written while jobs run
+     - a choice made after the write uses the new value; choices already
+       made keep theirs
+   * - BANK_CTRL load command while a load is in progress
+     - ignored, BANK_STATUS bit 3 set; the running load continues
+   * - BANK_CTRL load command while jobs run
+     - from the command on, no new choice takes LMMSE (EST_WHY_NO_BANK). A
+       user that took LMMSE before the command is estimated with the old
+       banks, and the image is read after the last such user's estimates
+       have left or its context has been flushed or released
+   * - a job whose user wants LMMSE (forced or adaptive) while the banks are
+       not loaded, a load failed or a load is in progress
+     - the user is estimated by linear interpolation, reason EST_WHY_NO_BANK
+       in its choice; the job is not rejected
+   * - BANK_ADDR written during a load
+     - the running load keeps the address it started with
+   * - soft reset during a load
+     - the bursts not yet issued end with an error, so the load fails as
+       under LMMSE banks
    * - REC_RD_PTR written beyond REC_WR_PTR
      - the ring is treated as holding REC_WR_PTR - REC_RD_PTR modulo 2^16
        entries; software must not do this

@@ -526,6 +526,37 @@ package tce_pkg;
 
   typedef port_timing_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PORTS-1:0] port_timing_tab_t;
 
+  // Estimator choice per context, user and pilot index
+  typedef enum logic [2:0] {
+    EST_WHY_FORCED   = 3'd0,
+    EST_WHY_CLASS    = 3'd1,
+    EST_WHY_NO_DFT   = 3'd2,
+    EST_WHY_NO_LMMSE = 3'd3,
+    EST_WHY_DESPREAD = 3'd4,
+    EST_WHY_NO_BANK  = 3'd5
+  } est_reason_e;
+
+  localparam int unsigned EST_CLASS_W = 3;
+  localparam int unsigned LMMSE_BANKS = 8;
+
+  typedef struct packed {
+    logic                   valid;
+    est_policy_e            est;
+    est_reason_e            reason;
+    logic [EST_CLASS_W-1:0] est_class;
+    logic [EST_CLASS_W-1:0] bank;
+  } est_choice_t;
+
+  typedef est_choice_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PILOT_SYMS-1:0] est_choice_tab_t;
+
+  // LMMSE bank load status, BANK_STATUS bits 3:0
+  typedef struct packed {
+    logic ignored;
+    logic failed;
+    logic loaded;
+    logic busy;
+  } bank_status_t;
+
   // DFT engine beats, four consecutive points in natural order. Size and
   // direction are taken from the first beat of each transform.
   localparam int unsigned NUM_DFT = 4;
@@ -758,6 +789,13 @@ package tce_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DMA_ERR = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_MIRROR_MISS = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_FSMOOTH_WINDOW = 12'h0A0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EST_SNR_THRESH = 12'h0B0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EST_DELAY_THRESH = 12'h0B4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EST_CLASS_MAP = 12'h0B8;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BANK_ADDR_LO = 12'h0C0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BANK_ADDR_HI = 12'h0C4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BANK_CTRL = 12'h0C8;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BANK_STATUS = 12'h0CC;
 
   localparam logic [31:0] TCE_ID_VALUE = 32'h5443_4501;
 
@@ -776,6 +814,9 @@ package tce_pkg;
   localparam logic [31:0] LATE_MARGIN_RESET = 32'd2048;
   localparam logic [31:0] DEADLINE_RESET = 32'd53000;
   localparam logic [31:0] RETRY_LIMIT_RESET = 32'd2;
+  localparam logic [31:0] EST_SNR_THRESH_RESET = 32'h0500_A000;
+  localparam logic [31:0] EST_DELAY_THRESH_RESET = 32'd123;
+  localparam logic [31:0] EST_CLASS_MAP_RESET = 32'h1144_3232;
 
 
   // --------------------------------------------------------------------------

@@ -40,6 +40,13 @@
 #define TCE_REG_CNT_MIRROR_MISS 0x084u
 #define TCE_REG_ECC_INJECT     0x090u
 #define TCE_REG_FSMOOTH_WINDOW 0x0A0u
+#define TCE_REG_EST_SNR_THRESH   0x0B0u
+#define TCE_REG_EST_DELAY_THRESH 0x0B4u
+#define TCE_REG_EST_CLASS_MAP    0x0B8u
+#define TCE_REG_BANK_ADDR_LO     0x0C0u
+#define TCE_REG_BANK_ADDR_HI     0x0C4u
+#define TCE_REG_BANK_CTRL        0x0C8u
+#define TCE_REG_BANK_STATUS      0x0CCu
 
 /* Reset values */
 #define TCE_SLOT_TIMER_RESET    0xFFu
@@ -48,6 +55,9 @@
 #define TCE_DEADLINE_RESET      53000u
 #define TCE_RETRY_LIMIT_RESET   2u
 #define TCE_FSMOOTH_WINDOW_RESET 512u
+#define TCE_EST_SNR_THRESH_RESET   0x0500A000u
+#define TCE_EST_DELAY_THRESH_RESET 123u
+#define TCE_EST_CLASS_MAP_RESET    0x11443232u
 
 /* CTRL */
 #define TCE_CTRL_ENABLE     (1u << 0)
@@ -128,6 +138,40 @@
 #define TCE_ECC_INJECT_BOTH       (2u << 4)
 #define TCE_ECC_INJECT_SC_SHIFT   16
 #define TCE_ECC_INJECT_SC_MASK    0x0FFF0000u
+
+/* EST_SNR_THRESH, three signed 10-bit thresholds; EST_DELAY_THRESH */
+#define TCE_EST_SNR_T_SHIFT(i)    (10u * (i))
+#define TCE_EST_SNR_T_MASK        0x3FFu
+#define TCE_EST_DELAY_THRESH_MASK 0xFFFu
+
+/* EST_CLASS_MAP, class c = 2 x SNR class + delay class */
+#define TCE_EST_CLASS_SHIFT(c) (4u * (c))
+#define TCE_EST_CLASS_MASK     0xFu
+
+/* Estimator codes, as in the descriptor and the class map */
+#define TCE_EST_ADAPTIVE  0u
+#define TCE_EST_LINEAR    1u
+#define TCE_EST_AVERAGING 2u
+#define TCE_EST_DFT       3u
+#define TCE_EST_LMMSE     4u
+
+/* LMMSE bank image and BANK_* registers */
+#define TCE_BANK_ADDR_LO_MASK  0xFFFFFFF0u
+#define TCE_BANK_ADDR_HI_MASK  0x000000FFu
+#define TCE_BANK_CTRL_LOAD     (1u << 0)
+#define TCE_BANK_STATUS_BUSY    (1u << 0)
+#define TCE_BANK_STATUS_LOADED  (1u << 1)
+#define TCE_BANK_STATUS_FAILED  (1u << 2)
+#define TCE_BANK_STATUS_IGNORED (1u << 3)
+#define TCE_BANK_COUNT         8u
+#define TCE_BANK_ROWS          24u
+#define TCE_BANK_ROW_BYTES     48u
+#define TCE_BANK_IMAGE_BEATS   1728u
+#define TCE_BANK_IMAGE_BYTES   (TCE_BANK_IMAGE_BEATS * 16u)
+#define TCE_BANK_COEF_FRAC     14
+/* Byte offset of row k of the matrix for comb factor 2 << m in bank b */
+#define TCE_BANK_ROW_OFFSET(b, m, k) \
+  (TCE_BANK_ROW_BYTES * (72u * (b) + 24u * (m) + (k)))
 
 /* Record codes: fault records below 0x40, count records from 0x40 */
 #define TCE_REC_NONE           0x00u

@@ -2,9 +2,12 @@ tce_finterp
 ===========
 
 tce_finterp turns the LS estimates of the estimation pass into one channel
-estimate for every subcarrier of a user's allocation. This release builds
-linear interpolation with edge extrapolation only. Every accepted user is
-estimated this way whatever its est_policy.
+estimate for every subcarrier of a user's allocation. It provides three
+estimators of its own (linear interpolation with edge extrapolation,
+multi-pilot averaging and per-bundle LMMSE from eight stored filter banks)
+and selects among them, and DFT smoothing in tce_fsmooth, per user and pilot
+symbol. The selection is either forced by the user's est_policy or made from
+the SNR and delay spread that tce_stats measured on the same pilot symbol.
 
 Each (user, port) pair is a stream. Its LS estimates arrive on ls_est at
 increasing positions q0 < q1 < ... < qn-1, with first set on q0 and last set
@@ -12,7 +15,18 @@ on qn-1. The streams of several users and ports may interleave. For every
 stream the unit sends 12 x prb_count transfers on chan_est, one for each
 subcarrier of the allocation in increasing order, with first set on the
 lowest subcarrier and last on the highest. Each transfer carries all eight
-antennas.
+antennas. A stream whose estimator is DFT smoothing is taken from ls_est and
+sends nothing, because tce_fsmooth sends its estimates.
+
+Release status
+--------------
+
+The RTL of this release builds linear interpolation only, for every user
+whatever its est_policy, and validation refuses averaging, DFT and LMMSE.
+Multi-pilot averaging, the selection, est_choice, the bank registers and
+the LMMSE banks are specified on this page ahead of their RTL. Each of them
+is in force from the release whose validation rows (doc/interface.rst)
+accept it.
 
 Ports
 -----
@@ -27,11 +41,12 @@ Ports
    * - ctx_cfg
      - in
      - ctx_cfg_t [2]
-     - prb_start and prb_count of each user
+     - prb_start, prb_count, comb_offset, group_multi and est_policy of each
+       user
    * - ctx_flush
      - in
      - [2]
-     - drop every transfer and stream of a context
+     - drop every transfer, stream and choice of a context
    * - ls_est_valid, ls_est_ready, ls_est
      - in
      - ls_est_t
@@ -40,6 +55,30 @@ Ports
      - out
      - chan_est_t
      - channel estimates to tce_stats
+   * - est_meas
+     - in
+     - est_meas_tab_t
+     - measured SNR and delay spread per context and user, from tce_stats
+   * - est_choice
+     - out
+     - est_choice_tab_t
+     - estimator used per context, user and pilot index
+   * - ctrl
+     - in
+     - tce_ctrl_t
+     - selection thresholds, class map, bank address and load command
+   * - bank_status
+     - out
+     - bank_status_t
+     - BANK_STATUS bits 3:0
+   * - bank_rd_req, bank_rd_rsp
+     - out, in
+     - dma_req_t, dma_rd_rsp_t
+     - bank reads on the DMA_RD_BANK client of tce_dma
+   * - rec_event
+     - out
+     - rec_event_t
+     - REC_BANK_ERROR when a load fails
    * - sat_event
      - out
      - 1
@@ -47,10 +86,63 @@ Ports
    * - busy
      - out
      - [2]
-     - the unit holds a transfer or an open stream of the context
+     - the unit holds a transfer, an open stream or a pending LMMSE choice of
+       the context
 
-Arithmetic
-----------
+Selection
+---------
+
+Every pilot symbol of every accepted user gets one choice, held in
+est_choice[ctx][user][pidx]. The choice is made once est_meas[ctx][user] is
+valid and holds that pidx, within 40 cycles of it. An entry of context c is
+cleared in the cycle after ctx_flush[c], while ctx_cfg[c].valid is low and in
+the cycle after ctx_cfg[c].epoch changes.
+
+The measured values give two classes. The SNR class is the number of the
+three SNR thresholds T0, T1 and T2 that the measured SNR reaches or exceeds
+(0 to 3, signed compare). The delay class is 1 when the measured RMS delay
+spread reaches or exceeds the delay threshold and 0 otherwise. The class is
+2 x SNR class + delay class (0 to 7). The thresholds are read when the choice
+is made, in the units of est_meas (doc/design/stats.rst).
+
+The wanted estimator is the user's est_policy when that is not
+EST_ADAPTIVE. An adaptive user takes the 4-bit field of EST_CLASS_MAP at bit
+4 x class, and a field outside 1 to 4 reads as EST_LINEAR. The wanted
+estimator is then replaced by EST_LINEAR in the cases below, checked in this
+order, and the reason is recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reason
+   * - est_policy is not EST_ADAPTIVE and no case below applies
+     - EST_WHY_FORCED (0)
+   * - adaptive and no case below applies
+     - EST_WHY_CLASS (1)
+   * - wanted EST_DFT and the build has no DFT smoothing wired in
+     - EST_WHY_NO_DFT (2)
+   * - wanted EST_LMMSE and the build has no LMMSE banks (CFG.en_lmmse = 0)
+     - EST_WHY_NO_LMMSE (3)
+   * - wanted EST_LMMSE and the user's comb group has several ports
+       (group_multi)
+     - EST_WHY_DESPREAD (4)
+   * - wanted EST_LMMSE and BANK_STATUS bit 1 (banks loaded) is clear
+     - EST_WHY_NO_BANK (5)
+
+An LMMSE choice uses bank number class. est_choice holds valid, the
+estimator used (est, values 1 to 4), the reason, the class and the bank.
+
+A stream whose user has est_policy EST_LINEAR or EST_AVERAGING uses that
+estimator and never waits. A stream whose user has EST_ADAPTIVE or EST_LMMSE
+uses the estimator of its est_choice entry. Its first estimate is held on
+ls_est until that entry is valid, which stalls the estimation pass for at
+most the few cycles between the end of the measurement and the choice.
+tce_stats writes an entry for every accepted user with pilots in a pilot
+symbol, so the wait always ends.
+
+Linear interpolation
+--------------------
 
 Let A = 12 prb_start and B = A + 12 prb_count - 1 be the first and last
 subcarrier of the user's allocation. When q(i) arrives with i >= 1, the unit
@@ -109,46 +201,150 @@ for the real and imaginary parts, with h0 = h(p0) and h1 = h(p1):
 The table RECIP holds the values of that formula for n = 1 to 63, and
 RECIP[1] is 65536. The offset t must lie between -63 and 63, which covers
 every spacing tce_ls produces (at most 32 subcarriers between positions and
-at most 2.5 D - 1 from the last position to the allocation edge). sat_event
-is high in a cycle when any of the 16 output components of the transfer that
-leaves in that cycle saturated. When all positions of a stream lie on a
-straight line, the outputs between them reproduce it exactly up to the
-rounding of r.
+at most 2.5 D - 1 from the last position to the allocation edge). When all
+positions of a stream lie on a straight line, the outputs between them
+reproduce it exactly up to the rounding of r.
 
 The fault flag of an output is the OR of the fault flags of the two positions
 it was computed from, or of the single position when a stream holds.
 
+Multi-pilot averaging
+---------------------
+
+Averaging follows the pilot averaging of the Pilot-based uplink OFDMA
+channel estimation study, section 3.2.2, with the two-PRB bundle in place of
+the tile. Bundle i of the carrier holds subcarriers 24 i to 24 i + 23 (PRBs
+2i and 2i+1), and an estimate at position q belongs to bundle q / 24. Every
+estimate of a stream is replaced by the mean of the stream's estimates in its
+bundle, and the stream is then interpolated exactly as under Linear
+interpolation, positions and flags unchanged.
+
+For each antenna and component, with n the number of the stream's estimates
+in the bundle (1 to 12) and s their exact sum (20 bits signed):
+
+  mean = saturate((s x RECIP[n] + 2^15) >> 16) to [-32768, 32767]
+
+with the RECIP table above. The fault flag of the mean is the OR of the fault
+flags of the bundle's estimates. Inside a bundle the output is therefore
+constant, between the last estimate of one bundle and the first of the next
+it follows the line between the two means, and at the allocation edges it
+extends the line through the first two and the last two positions as before,
+which is flat when those lie in one bundle.
+
+Averaging applies to every stream, despread ones included.
+
+Per-bundle LMMSE
+----------------
+
+The LMMSE estimator follows the Pilot-based uplink OFDMA channel estimation
+study, section 5.2.2. The filter matrix is computed by software from an
+assumed delay profile and SNR and loaded into one of eight banks. The unit
+applies it to each bundle of a stream on its own.
+
+A bank holds one matrix for each pilot spacing D = 2, 4 and 8. Matrix C_D has
+24 rows and 24 columns of signed 16-bit coefficients, value C / 2^14. Row k
+gives the output at bundle subcarrier k (sc = 24 i + k) and column j the
+weight of the estimate at bundle subcarrier j. The pilots of comb offset o
+fall on the columns j with j mod D = o, so one matrix holds a separate filter
+for every comb offset. The coefficients are real. The timing ramp has been
+removed before estimation, so the delay profile seen here is centered, and a
+filter designed for a profile symmetric about zero delay is real.
+
+For a bundle of a stream with comb factor D and offset o, let x_m be the
+estimate at j = o + D m for m = 0 to 24 / D - 1. A position with no estimate
+(outside the allocation, which happens where the allocation covers one PRB
+of the bundle) takes the value and fault flag of the present estimate
+nearest in m, the lower one on a tie. For each antenna and component:
+
+  h(24 i + k) = saturate((sum over m of C_D[k][o + D m] x x_m + 2^13) >> 14)
+
+to [-32768, 32767], with every product and the sum exact (36 bits signed).
+Outputs are sent for the subcarriers of the bundle inside the allocation.
+The fault flag of every output of the bundle is the OR of the fault flags of
+its present estimates.
+
+LMMSE applies only to streams with one estimate per pilot RE, that is users
+alone on their comb group. Such a user has one port, so an LMMSE choice is
+one stream.
+
+Bank store and load
+-------------------
+
+The eight banks hold 8 x 3 x 24 rows of 384 bits in a tce_ram_1r1w, one
+matrix row a word. They are loaded from memory by a command in BANK_CTRL and
+keep their contents across slots and jobs until the next load. The image
+format, the registers and the outcome of every request that meets a load are
+given in doc/interface.rst (LMMSE banks).
+
+A load runs in three steps.
+
+1. The command sets BANK_STATUS bits 0 (busy) and clears bits 1 (loaded)
+   and 2 (failed). From this cycle no new choice takes LMMSE.
+2. The loader waits until no LMMSE choice is pending. A choice is pending
+   from the moment it is made until its stream has sent its last estimate,
+   or until its context is flushed or released.
+3. It reads the 1,728 beats of the image on DMA_RD_BANK in two requests of
+   864 beats, and writes each row into the bank store as its third beat
+   arrives. When every beat has returned without error, bit 1 is set and bit
+   0 cleared.
+
+A response with the error flag (a burst that failed after RETRY_LIMIT
+retries) fails the load. The loader issues no further request, takes and
+drops the outstanding responses, sets bit 2, clears bit 0 and sends one
+REC_BANK_ERROR. Bit 1 stays clear, so LMMSE is not chosen until a later load
+completes.
+
 Ordering and throughput
 -----------------------
 
-The unit handles ls_est transfers in arrival order and sends the subcarriers
-of each one before those of the next, so chan_est is ordered per stream and
-follows the order of the LS estimates overall. The tags ctx, user, port, pidx
-and sym are copied from the ls_est transfer that completes a range. In steady
-state the unit sends one chan_est every cycle that chan_est_ready is high.
-The first output of a range leaves at least five cycles after the ls_est
-transfer that starts it.
+The unit handles ls_est transfers in arrival order. In steady state it sends
+one chan_est every cycle that chan_est_ready is high, whatever the
+estimators of the streams. chan_est is ordered per stream. Across streams it
+follows the order of the LS estimates, except that an averaging or LMMSE
+stream lags by up to one bundle, because a bundle is complete only when the
+stream's first estimate beyond it (or its last estimate) arrives.
 
-Stream state (the last position, its estimate and its fault flag) is held per
-(user, port) in a 64-entry RAM. The state of a stream is replaced by its first
-position, so no state has to be cleared between passes. Estimation passes
-arrive one at a time, so the same (user, port) of two contexts never overlap.
+.. list-table::
+   :header-rows: 1
 
-In the testbench, with ready always high, 1,920 outputs of two passes left
-in 1,928 cycles.
+   * - Estimator
+     - First output of a range after the estimate that completes it
+     - Extra delay
+   * - linear
+     - 5 cycles
+     - none
+   * - averaging
+     - 7 cycles
+     - up to one bundle of the pass (24 subcarriers)
+   * - LMMSE
+     - 8 cycles
+     - up to one bundle of the pass, and 24 output cycles a bundle
+
+Stream state (the last position, its estimate and its fault flag, and for
+averaging the bundle sums) is held per (user, port) in RAMs of 64 entries.
+The state of a stream is replaced by its first position, so no state has to
+be cleared between passes. Estimation passes arrive one at a time, so the
+same (user, port) of two contexts never overlap.
+
+In the unit testbench, with ready always high, 1,920 linear outputs of two
+passes left in 1,928 cycles.
 
 Flush and busy
 --------------
 
-busy[c] is high while a transfer of context c is anywhere in the pipeline or
-while a stream of context c has received its first position and not its last.
-On ctx_flush[c] the unit drops every transfer of context c in the pipeline,
-stops any range of context c that is being sent, and forgets the open streams
-of context c. Transfers of the other context are not affected. busy[c] is low
-from the cycle after the flush, and nothing of context c is sent afterwards.
+busy[c] is high while a transfer of context c is anywhere in the pipeline,
+while a stream of context c has received its first position and not its
+last, and while an LMMSE choice of context c is pending. On ctx_flush[c] the
+unit drops every transfer of context c in the pipeline, stops any range of
+context c that is being sent, forgets the open streams and clears the
+choices of context c. Transfers of the other context are not affected.
+busy[c] is low from the cycle after the flush, and nothing of context c is
+sent afterwards. A load in progress is not affected by a flush.
 
 Reset
 -----
 
-While rst_n is low, ls_est_ready and chan_est_valid are low and busy is zero.
-The unit accepts an ls_est transfer in the first cycle after reset.
+While rst_n is low, ls_est_ready, chan_est_valid and the bank read request
+are low, busy is zero, every est_choice entry is invalid and BANK_STATUS is
+zero, so the banks are not loaded after a reset. The unit accepts an ls_est
+transfer in the first cycle after reset.
