@@ -40,13 +40,17 @@
 #define TCE_REG_CNT_MIRROR_MISS 0x084u
 #define TCE_REG_ECC_INJECT     0x090u
 #define TCE_REG_FSMOOTH_WINDOW 0x0A0u
-#define TCE_REG_EST_SNR_THRESH   0x0B0u
-#define TCE_REG_EST_DELAY_THRESH 0x0B4u
-#define TCE_REG_EST_CLASS_MAP    0x0B8u
+#define TCE_REG_EST_SNR_THRESH_A 0x0B0u
+#define TCE_REG_EST_SNR_THRESH_B 0x0B4u
+#define TCE_REG_EST_DELAY_THRESH 0x0B8u
+#define TCE_REG_EST_CLASS_MAP    0x0BCu
 #define TCE_REG_BANK_ADDR_LO     0x0C0u
 #define TCE_REG_BANK_ADDR_HI     0x0C4u
 #define TCE_REG_BANK_CTRL        0x0C8u
 #define TCE_REG_BANK_STATUS      0x0CCu
+#define TCE_REG_REPORT_CTRL    0x0D0u
+#define TCE_REG_CNT_REPORTS    0x0D4u
+#define TCE_REG_CNT_REPORT_DROP 0x0D8u
 
 /* Reset values */
 #define TCE_SLOT_TIMER_RESET    0xFFu
@@ -55,8 +59,9 @@
 #define TCE_DEADLINE_RESET      53000u
 #define TCE_RETRY_LIMIT_RESET   2u
 #define TCE_FSMOOTH_WINDOW_RESET 512u
-#define TCE_EST_SNR_THRESH_RESET   0x0500A000u
-#define TCE_EST_DELAY_THRESH_RESET 123u
+#define TCE_EST_SNR_THRESH_A_RESET 0x00A00000u
+#define TCE_EST_SNR_THRESH_B_RESET 0x140u
+#define TCE_EST_DELAY_THRESH_RESET 61u
 #define TCE_EST_CLASS_MAP_RESET    0x11443232u
 
 /* CTRL */
@@ -139,9 +144,11 @@
 #define TCE_ECC_INJECT_SC_SHIFT   16
 #define TCE_ECC_INJECT_SC_MASK    0x0FFF0000u
 
-/* EST_SNR_THRESH, three signed 10-bit thresholds; EST_DELAY_THRESH */
-#define TCE_EST_SNR_T_SHIFT(i)    (10u * (i))
-#define TCE_EST_SNR_T_MASK        0x3FFu
+/* EST_SNR_THRESH_A holds T0 and T1, EST_SNR_THRESH_B holds T2, in 1/16 dB */
+#define TCE_EST_SNR_T0_SHIFT      0
+#define TCE_EST_SNR_T1_SHIFT      16
+#define TCE_EST_SNR_T2_SHIFT      0
+#define TCE_EST_SNR_T_MASK        0xFFFu
 #define TCE_EST_DELAY_THRESH_MASK 0xFFFu
 
 /* EST_CLASS_MAP, class c = 2 x SNR class + delay class */
@@ -172,6 +179,13 @@
 /* Byte offset of row k of the matrix for comb factor 2 << m in bank b */
 #define TCE_BANK_ROW_OFFSET(b, m, k) \
   (TCE_BANK_ROW_BYTES * (72u * (b) + 24u * (m) + (k)))
+
+/* REPORT_CTRL */
+#define TCE_REPORT_CTRL_ENABLE (1u << 0)
+
+/* Sounding report: 6 + n x nseg beats of 16 bytes at the user's report address */
+#define TCE_REPORT_HEADER_BEATS 6u
+#define TCE_REPORT_BYTES(n, nseg) ((TCE_REPORT_HEADER_BEATS + (n) * (nseg)) * 16u)
 
 /* Record codes: fault records below 0x40, count records from 0x40 */
 #define TCE_REC_NONE           0x00u

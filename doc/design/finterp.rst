@@ -15,8 +15,10 @@ on qn-1. The streams of several users and ports may interleave. For every
 stream the unit sends 12 x prb_count transfers on chan_est, one for each
 subcarrier of the allocation in increasing order, with first set on the
 lowest subcarrier and last on the highest. Each transfer carries all eight
-antennas. A stream whose estimator is DFT smoothing is taken from ls_est and
-sends nothing, because tce_fsmooth sends its estimates.
+antennas. Every stream is estimated here, also that of a user whose
+estimator is DFT smoothing, which is estimated by linear interpolation. The
+merge in front of tce_stats (doc/design/fsmooth.rst) drops those streams and
+takes the user's estimates from tce_fsmooth instead.
 
 Release status
 --------------
@@ -103,7 +105,10 @@ three SNR thresholds T0, T1 and T2 that the measured SNR reaches or exceeds
 (0 to 3, signed compare). The delay class is 1 when the measured RMS delay
 spread reaches or exceeds the delay threshold and 0 otherwise. The class is
 2 x SNR class + delay class (0 to 7). The thresholds are read when the choice
-is made, in the units of est_meas (doc/design/stats.rst).
+is made and are in the units of est_meas (doc/design/stats.rst): 1/16 dB for
+the SNR and 1/4096 of the useful symbol time for the delay spread. The delay
+spread that tce_stats can measure is limited by the estimate spacing, so
+with the reset threshold a stream at comb factor 8 never has delay class 1.
 
 The wanted estimator is the user's est_policy when that is not
 EST_ADAPTIVE. An adaptive user takes the 4-bit field of EST_CLASS_MAP at bit
@@ -121,7 +126,10 @@ order, and the reason is recorded.
    * - adaptive and no case below applies
      - EST_WHY_CLASS (1)
    * - wanted EST_DFT and the build has no DFT smoothing wired in
+       (parameter DFT_SUPPORT of tce_finterp is 0)
      - EST_WHY_NO_DFT (2)
+   * - wanted EST_DFT and prb_count is below the comb factor D
+     - EST_WHY_SMALL (6)
    * - wanted EST_LMMSE and the build has no LMMSE banks (CFG.en_lmmse = 0)
      - EST_WHY_NO_LMMSE (3)
    * - wanted EST_LMMSE and the user's comb group has several ports
@@ -132,14 +140,16 @@ order, and the reason is recorded.
 
 An LMMSE choice uses bank number class. est_choice holds valid, the
 estimator used (est, values 1 to 4), the reason, the class and the bank.
+tce_ls waits for the entry of an adaptive user before its estimation pass
+(doc/design/ls.rst), so the entry is there before the pass in every case.
 
 A stream whose user has est_policy EST_LINEAR or EST_AVERAGING uses that
 estimator and never waits. A stream whose user has EST_ADAPTIVE or EST_LMMSE
 uses the estimator of its est_choice entry. Its first estimate is held on
 ls_est until that entry is valid, which stalls the estimation pass for at
 most the few cycles between the end of the measurement and the choice.
-tce_stats writes an entry for every accepted user with pilots in a pilot
-symbol, so the wait always ends.
+tce_stats writes an entry for every user that takes part in a measurement
+pass, so the wait always ends.
 
 Linear interpolation
 --------------------
