@@ -29,7 +29,7 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
-.PHONY: mse-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+.PHONY: mse-full mse-grid help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
 	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
@@ -88,6 +88,29 @@ mse-full:
 	    > build/top/$$1_full.log 2>&1; \
 	  grep -E "^(PASS|FAIL)|$$1:" build/top/$$1_full.log; \
 	  grep -q "^PASS" build/top/$$1_full.log || exit 1; done
+
+# Estimate MSE on faded channels against the double-precision model, every
+# case, SNR point and estimator of the build, outside CI. The channels are drawn
+# afresh with seeds other than those of dv/tests/cases.
+GRID_CASES := ped_a_3 ped_a_120 veh_b_120 sui_5
+GRID_POLICIES ?= linear
+GRID_SLOTS ?= 4
+GRID_REALIZATIONS ?= 48
+mse-grid:
+	$(PYTHON) scripts/regress.py faded_ped_a_3
+	@mkdir -p build/mse_grid && rm -f build/mse_grid/results.tsv
+	$(PYTHON) dv/model/make_cases.py --out build/mse_grid --realizations $(GRID_REALIZATIONS) --seed 1000
+	@status=0; for policy in $(GRID_POLICIES); do for case in $(GRID_CASES); do \
+	  log=build/mse_grid/$${case}_$$policy.log; \
+	  echo "mse-grid: $$case, $$policy, $(GRID_SLOTS) slots a point"; \
+	  build/top/obj/Vtb_top +verilator+rand+reset+2 +test=faded +seed=101 \
+	    +channel=build/mse_grid/faded_$$case.txt +dump=build/mse_grid/$${case}_$$policy.dump \
+	    +results=build/mse_grid/results.tsv +policy=$$policy +slots_per_snr=$(GRID_SLOTS) \
+	    > $$log 2>&1 || status=1; \
+	  sed -n '/SNR dB/,/check_faded/p' $$log; \
+	  grep -q "^FAIL" $$log && status=1; grep -q "^PASS" $$log || status=1; \
+	done; done; \
+	echo "mse-grid: results in build/mse_grid/results.tsv"; exit $$status
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -132,20 +132,117 @@ accounting then decides whether the counts are right.
 Double-precision model
 ----------------------
 
-dv/model/tce_model.py holds LS estimation, despreading over blocks of four
-pilots, linear interpolation with edge extrapolation, segment means and MRC
-in double precision, and Jakes-faded tapped delay lines for Pedestrian-A,
-Vehicular-B and SUI-5 from Appendix A (Tables A.1 to A.3) of the
-"Pilot-based uplink OFDMA channel estimation study". dv/model/check_model.py
-checks the model against the noise-only MSE terms of section 5.3.1 of that
-study. dv/model/make_cases.py writes the channel files in dv/tests/cases,
-each of which names the script in its first line. Run them from the venv
-that .ci/run creates::
+dv/model/tce_model.py is a NumPy model of the estimation chain in double
+precision, written from the design pages. It follows the block's algorithms
+with every rounding, saturation and table left out:
 
-    build/venv/bin/python dv/model/check_model.py
-    build/venv/bin/python dv/model/make_cases.py
+* LS estimation with the cover and cyclic-shift code removed, and
+  despreading over blocks of four pilots (doc/design/ls.rst);
+* the timing ramp, measured at the user's first pilot symbol of the slot
+  from the products of estimates one spacing apart (doc/design/stats.rst),
+  removed before every estimator and put back on its output;
+* linear interpolation with edge extrapolation, multi-pilot averaging over
+  two-PRB bundles and per-bundle LMMSE with a bank matrix
+  (doc/design/finterp.rst);
+* DFT smoothing with mirror extension, the sub-band rule, the window at the
+  port's cyclic shift plus its timing offset and the ramp removal of
+  doc/design/fsmooth.rst;
+* the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
+  the same correlation sums, and the adaptive choice of
+  doc/design/finterp.rst (Selection) with the reset thresholds and class map;
+* segment means, and MRC, diagonal-noise MMSE and MMSE-IRC weights.
 
-The top-level tests do not read the channel files yet.
+The model computes the LMMSE banks it uses itself, and a testbench that loads
+banks into the block must take them from tce_model.design_banks(), so that
+both hold the same matrices. Bank b is designed for the SNR and delay of its
+class: -5, 5, 15 and 25 dB for SNR classes 0 to 3, and a two-sided
+exponential delay profile of 0.15 us or 1.0 us for delay classes 0 and 1. The
+coefficients are rounded to 14 fraction bits, as the block holds them.
+
+Channels
+~~~~~~~~
+
+The channels are the tapped delay lines of Appendix A (Tables A.1 to A.3) of
+the "Pilot-based uplink OFDMA channel estimation study". Each tap of each
+antenna fades on its own by a sum of 16 sinusoids with Jakes' spectrum, and
+the gains are taken at the start of every symbol (35.7 us apart). The carrier
+frequency is 3.6 GHz, so 3 km/h gives a Doppler of 10.0 Hz and 120 km/h gives
+400.3 Hz, the tables' 10 Hz and 400 Hz. SUI-5 has no speed and keeps the 2 Hz
+of Table A.3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Table
+     - Doppler
+   * - ped_a_3
+     - Pedestrian-A
+     - 10.0 Hz
+   * - ped_a_120
+     - Pedestrian-A
+     - 400.3 Hz
+   * - veh_b_120
+     - Vehicular-B
+     - 400.3 Hz
+   * - sui_5
+     - SUI-5
+     - 2.0 Hz
+
+dv/model/make_cases.py writes one channel file a case, faded_<case>.txt,
+with the tap gains of each realization by symbol, tap and antenna. The files
+in dv/tests/cases hold 12 realizations each, drawn with the seed named in
+their first line. You regenerate them, or draw other seeds into another
+folder, with::
+
+    build/venv/bin/python dv/model/make_cases.py [--out DIR] [--realizations N] [--seed S]
+
+Estimate MSE against the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run faded plays a channel file through the whole block. Its carrier has
+24 PRBs and three users of 8 PRBs at comb factors 2, 4 and 8, with random
+comb offsets and codes and pilots on symbols 2, 5, 8 and 11. Every user takes
+the next realization of the file. Each slot has one SNR, with the received
+power held near a tenth of full scale (amplitude A = 0.1 / sqrt(1 + 1/SNR)
+and noise sigma = A / sqrt(SNR)). The run checks every scoreboard as usual.
+At its end it writes a dump of the users, pilot values, received pilot REs,
+the bit-accurate model's phase steps and every chan_est transfer, and calls
+dv/model/check_faded.py on it.
+
+The script runs the model on the same received samples and compares both
+with the true channel of every pilot symbol. The block's estimates are put
+back on their ramp with the phase step of the bit-accurate model, and the
+model's with its own. The MSE is the mean of the squared error over every
+subcarrier, antenna and pilot symbol, relative to unit channel power. A grid
+point fails when the two MSEs differ by more than 0.25 dB, and so does a
+stream with missing estimates. The SNR grid is -5 to 30 dB in steps of 5 dB.
+
+make test runs faded_ped_a_3, faded_ped_a_120, faded_veh_b_120 and
+faded_sui_5 at -5, 12.5 and 30 dB, one slot a point, on the files in
+dv/tests/cases. ``make mse-grid`` runs every case at all eight points, four
+slots a point, on 48 realizations a case drawn with seeds 1000 above those of
+dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
+not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
+lmmse or adaptive), and only those that validation accepts give results.
+
+Model checks
+~~~~~~~~~~~~
+
+dv/model/check_model.py checks the model itself and runs in CI:
+
+* the noise-only MSE of linear interpolation at pilots, interpolated and
+  extrapolated subcarriers against the terms of section 5.3.1 of the study,
+  within 5%;
+* the noise of DFT smoothing against the study's L/M, within 5%;
+* noiseless flat-channel 256-QAM EVM below -40 dB through MRC, MMSE and
+  MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
+  through MMSE-IRC with one co-channel interferer in the covariance.
+
+dv/model/check_adaptive.py compares the adaptive choice with the better fixed
+estimator over the grid in double precision, after an optional search of the
+thresholds and class map on a seed of its own (``--tune-seed``). It is not
+part of CI.
 
 Measurement accuracy
 --------------------
@@ -219,6 +316,13 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - evm_timing
      - as evm, with timing offsets up to 2 us
      - EVM below -40 dB
+   * - evm_mmse, evm_timing_mmse
+     - as evm and evm_timing, every user in MMSE mode
+     - EVM below -40 dB
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+     - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
+     - all scoreboards, and estimate MSE within 0.25 dB of the
+       double-precision model at each point
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,

@@ -99,7 +99,7 @@ def main():
                 positions = tce_model.pilot_positions(first_sc, count_sc, user["comb"], user["offset"])
                 positions = positions[:len(pilots)]
                 received = np.array([slot["rx"][(sym, sc)] for sc in positions]) / FULL_SCALE
-                model, step = tce_model.estimate_user(received, pilots, first_sc, count_sc, user["comb"],
+                model, step, used = tce_model.estimate_user(received, pilots, first_sc, count_sc, user["comb"],
                                                       user["offset"], user["shift"], policy, step)
                 model = model * tce_model.ramp(step, subcarriers)[:, None] / slot["amplitude"]
 

@@ -52,7 +52,7 @@ def evm_flat(rng, receiver, offset, prbs=8, comb=4, interferer=False):
     positions = tce_model.pilot_positions(first_sc, count_sc, comb, 1)
     pilots = np.exp(1j * np.pi / 4 * (2 * rng.integers(0, 4, len(positions)) + 1))
     received = channel[positions - first_sc] * pilots[:, None]
-    estimate, step = tce_model.estimate_user(received, pilots, first_sc, count_sc, comb, 1)
+    estimate, step, _ = tce_model.estimate_user(received, pilots, first_sc, count_sc, comb, 1)
 
     # Data with an optional co-channel interferer that the covariance holds
     data = tce_model.qam(rng, 8, count_sc)

@@ -165,33 +165,54 @@ def averaging(positions, estimates, first_sc, count_sc):
     return interpolate(positions, average_bundles(positions, estimates), first_sc, count_sc)
 
 
-def correlation(rms_delay, frequencies):
-    """Frequency correlation of an exponential delay profile."""
-    return 1.0 / (1.0 + 2j * np.pi * rms_delay * SC_SPACING * frequencies)
+def correlation(delay, lags):
+    """Real frequency correlation of a two-sided exponential delay profile centered on zero."""
+    return 1.0 / (1.0 + (2.0 * np.pi * delay * SC_SPACING * np.asarray(lags, float)) ** 2)
 
 
-def lmmse_filter(pilot_sc, out_sc, rms_delay, snr):
-    """Filter R_hp (R_pp + I / snr)^-1 of one bundle for a delay spread and SNR class."""
-    pilot_sc = np.asarray(pilot_sc, float)
-    out_sc = np.asarray(out_sc, float)
-    r_pp = correlation(rms_delay, pilot_sc[:, None] - pilot_sc[None, :])
-    r_hp = correlation(rms_delay, out_sc[:, None] - pilot_sc[None, :])
-    return r_hp @ np.linalg.inv(r_pp + np.eye(len(pilot_sc)) / snr)
+def design_matrix(comb, delay, snr):
+    """Bank matrix C_D: row k, column j weights the estimate at bundle subcarrier j."""
+    matrix = np.zeros((BUNDLE_SC, BUNDLE_SC))
+    rows = np.arange(BUNDLE_SC)
+    for offset in range(comb):
+        columns = np.arange(offset, BUNDLE_SC, comb)
+        r_pp = correlation(delay, columns[:, None] - columns[None, :])
+        r_hp = correlation(delay, rows[:, None] - columns[None, :])
+        matrix[:, columns] = r_hp @ np.linalg.inv(r_pp + np.eye(len(columns)) / snr)
+    return matrix
 
 
-def lmmse(positions, estimates, first_sc, count_sc, rms_delay, snr):
-    """Per-bundle LMMSE over the pilots of each bundle of the allocation."""
+# Design point of each bank, by class (2 x SNR class + delay class): SNR in dB and delay in seconds
+BANK_DESIGN = [(snr_db, delay) for snr_db in (-5.0, 5.0, 15.0, 25.0) for delay in (0.15e-6, 1.0e-6)]
+
+
+def design_banks():
+    """Eight banks of three matrices, quantized to 16 bits with 14 fraction bits as the block holds them."""
+    banks = []
+    for snr_db, delay in BANK_DESIGN:
+        matrices = {}
+        for comb in (2, 4, 8):
+            matrix = np.round(design_matrix(comb, delay, 10.0 ** (snr_db / 10.0)) * 2 ** 14)
+            matrices[comb] = np.clip(matrix, -32768, 32767) / 2 ** 14
+        banks.append(matrices)
+    return banks
+
+
+def lmmse(positions, estimates, first_sc, count_sc, comb, offset, matrix):
+    """Per-bundle LMMSE with one bank matrix, a missing pilot taking its nearest present one."""
     out = np.empty((count_sc, estimates.shape[1]), complex)
-    positions = np.asarray(positions)
+    where = {int(sc): index for index, sc in enumerate(positions)}
     for start in range((first_sc // BUNDLE_SC) * BUNDLE_SC, first_sc + count_sc, BUNDLE_SC):
+        columns = np.arange(offset, BUNDLE_SC, comb)
+        present = [m for m, column in enumerate(columns) if start + column in where]
+        values = []
+        for m, column in enumerate(columns):
+            nearest = min(present, key=lambda other: (abs(other - m), other))
+            values.append(estimates[where[start + columns[nearest]]])
+        bundle = matrix[:, columns] @ np.array(values)
         low = max(start, first_sc)
         high = min(start + BUNDLE_SC, first_sc + count_sc)
-        members = (positions >= low) & (positions < high)
-        if not members.any():
-            members = np.abs(positions - (low + high) / 2.0) == np.abs(positions - (low + high) / 2.0).min()
-        out_sc = np.arange(low, high)
-        weights = lmmse_filter(positions[members], out_sc, rms_delay, snr)
-        out[low - first_sc:high - first_sc] = weights @ estimates[members]
+        out[low - first_sc:high - first_sc] = bundle[low - start:high - start]
     return out
 
 
@@ -287,6 +308,58 @@ def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, s
 
 
 # ----------------------------------------------------------------------
+# Measurements and adaptive selection
+# ----------------------------------------------------------------------
+
+USEFUL_SYMBOL = 1.0 / SC_SPACING
+DELAY_UNIT = USEFUL_SYMBOL / 4096
+SNR_THRESHOLDS_DB = (0.0, 10.0, 20.0)
+DELAY_THRESHOLD = 61
+CLASS_MAP = 0x11443232
+POLICY_NAMES = {1: "linear", 2: "averaging", 3: "dft", 4: "lmmse"}
+
+
+def measure(positions, estimates, spacing, multi_port=False):
+    """SNR in dB and RMS delay spread in units of 1/4096 symbol from lags 0, S and 2S."""
+    sums = np.zeros(3, complex)
+    previous = None
+    anchor = 0
+    run = False
+    for index in range(1, len(positions)):
+        gap = positions[index] - positions[anchor]
+        if gap == spacing:
+            if run:
+                now = estimates[index]
+                sums += [np.vdot(now, now), np.vdot(estimates[anchor], now), np.vdot(estimates[previous], now)]
+            previous, anchor, run = anchor, index, True
+        elif gap > spacing:
+            anchor, run = index, False
+    power0 = sums[0].real
+    lag1 = abs(sums[1])
+    lag2 = abs(sums[2])
+    num = 4 * lag1 - lag2
+    den = 3 * power0 - 4 * lag1 + lag2
+    dif = lag1 - lag2
+    if num <= 0:
+        return -128.0, 0.0
+    snr = 128.0 if den <= 0 else 10.0 * np.log10(num / den) - (10.0 * np.log10(4.0) if multi_port else 0.0)
+    delay = 0.0 if dif <= 0 else np.sqrt(dif / num) * 4096.0 / (np.sqrt(2.0) * np.pi * spacing)
+    return snr, delay
+
+
+def choose(snr, delay, comb, prb_count, thresholds=SNR_THRESHOLDS_DB, delay_threshold=DELAY_THRESHOLD,
+           class_map=CLASS_MAP):
+    """Estimator of an adaptive user and its class, from the selection rule."""
+    snr_class = sum(snr >= threshold for threshold in thresholds)
+    delay_class = int(delay >= delay_threshold)
+    klass = 2 * snr_class + delay_class
+    wanted = POLICY_NAMES.get((class_map >> (4 * klass)) & 15, "linear")
+    if wanted == "dft" and prb_count < comb:
+        wanted = "linear"
+    return wanted, klass
+
+
+# ----------------------------------------------------------------------
 # Receivers
 # ----------------------------------------------------------------------
 
@@ -341,37 +414,47 @@ def qam(rng, bits, count):
 # ----------------------------------------------------------------------
 
 ESTIMATORS = ("linear", "averaging", "dft", "lmmse")
+BANKS = None
 
 
 def estimate_user(received, pilots, first_sc, count_sc, comb, offset, shift=0, estimator="linear",
-                  step=None, rms_delay=1.0e-6, snr=100.0):
-    """Ramp-free estimate of one single-port user, with the ramp step it used.
+                  step=None, banks=None):
+    """Ramp-free estimate of one single-port user, with the ramp step and the estimator it used.
 
     received holds the samples y[k, antenna] at the user's pilot REs and pilots
     the host's unit-modulus pilot values. When step is None it is measured from
-    these pilots, as at the user's first pilot symbol.
+    these pilots, as at the user's first pilot symbol. An adaptive user picks
+    its estimator from the SNR and delay spread of these pilots.
     """
+    global BANKS
     positions = pilot_positions(first_sc, count_sc, comb, offset)[:len(pilots)]
     estimates = ls_estimate(received, pilots, shift)
     if step is None:
         step = phase_step(positions, estimates, comb)
     flat = estimates * ramp(-step, positions)[:, None]
+    snr, delay = measure(positions, estimates, comb)
+    wanted, klass = choose(snr, delay, comb, count_sc // 12)
+    if estimator == "adaptive":
+        estimator = wanted
+    if estimator == "dft" and count_sc // 12 < comb:
+        estimator = "linear"
 
-    # Choose the estimator
+    # Run the estimator
     if estimator == "linear":
         out = interpolate(positions, flat, first_sc, count_sc)
     elif estimator == "averaging":
         out = averaging(positions, flat, first_sc, count_sc)
     elif estimator == "lmmse":
-        out = lmmse(positions, flat, first_sc, count_sc, rms_delay, snr)
+        if banks is None:
+            BANKS = BANKS or design_banks()
+            banks = BANKS
+        out = lmmse(positions, flat, first_sc, count_sc, comb, offset % comb, banks[klass][comb])
     elif estimator == "dft":
         sequence = received * np.conj(pilots)[:, None] / np.abs(pilots)[:, None] ** 2
         out = dft_smoothing(sequence, positions[0], first_sc // 12, count_sc // 12, comb, shift, step)
-        if out is None:
-            out = interpolate(positions, flat, first_sc, count_sc)
     else:
         raise ValueError(f"unknown estimator {estimator}")
-    return out, step
+    return out, step, estimator
 
 
 def noise_terms(comb):

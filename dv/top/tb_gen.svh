@@ -8,6 +8,7 @@ class tb_gen;
   int            force_comb             = -1;
   int            force_offset           = -1;
   int            force_modulation       = -1;
+  int            force_rx_mode          = -1;
   bit            even_prb_start         = 1'b0;
   tb_chan_kind_e chan_kind              = CHAN_FLAT;
   real           max_timing_offset      = 0.0;
@@ -17,6 +18,14 @@ class tb_gen;
   // Tapped delay line of the selective channel (delays in seconds, powers in dB)
   real           tap_delay         [$];
   real           tap_power_db      [$];
+
+  // Faded tap gains of a channel file, by realization, symbol, tap and antenna
+  string         faded_path;
+  real           faded_delay       [$];
+  cplx_t         faded_gain        [$];
+  int unsigned   faded_antennas;
+  int unsigned   faded_count;
+  int unsigned   faded_next;
 
   function new(tb_rng rng);
     this.rng = rng;
@@ -93,6 +102,7 @@ class tb_gen;
       if (force_offset >= 0) user.comb_offset = force_offset % user.comb_factor();
       else if (user.comb_offset >= user.comb_factor()) user.comb_offset = 0;
       if (force_modulation >= 0) user.modulation = force_modulation;
+      if (force_rx_mode >= 0) user.rx_mode = force_rx_mode;
       user.index       = u;
       user.prb_start   = prb;
       user.prb_count   = sizes[u];
@@ -116,7 +126,9 @@ class tb_gen;
     // Keep the offset only where the allocation holds two estimates at the measurement spacing
     if (offset_needs_pairs && (12 * user.prb_count < 5 * user.comb_factor()))
       user.timing_offset = 0.0;
-    if (chan_kind == CHAN_TAPS) begin
+    if (chan_kind == CHAN_FADED) begin
+      assign_faded(user);
+    end else if (chan_kind == CHAN_TAPS) begin
       real total = 0.0;
       foreach (tap_power_db[t]) total += $pow(10.0, tap_power_db[t] / 10.0);
       foreach (tap_delay[t]) begin
@@ -135,6 +147,73 @@ class tb_gen;
         user.slope[a] = gauss_cplx(linear_slope * linear_slope);
       end
       user.taps.push_back(tap);
+    end
+  endfunction
+
+  // Read the tap gains of a channel file written by dv/model/make_cases.py
+  function void load_faded(string path);
+    int    fd;
+    int    taps;
+    int    total;
+    string key;
+    string title;
+    faded_path = path;
+    faded_delay.delete();
+    faded_gain.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open channel file %s", path));
+      return;
+    end
+
+    // Read the header
+    void'($fgets(title, fd));
+    void'($fscanf(fd, "%s %d", key, taps));
+    void'($fscanf(fd, "%s %d", key, faded_antennas));
+    void'($fscanf(fd, "%s %d", key, faded_count));
+    void'($fscanf(fd, "%s", key));
+    for (int t = 0; t < taps; t++) begin
+      real delay;
+      void'($fscanf(fd, "%f", delay));
+      faded_delay.push_back(delay);
+    end
+
+    // Read the gains
+    total = int'(faded_count) * int'(SYMS_PER_SLOT) * taps * int'(faded_antennas);
+    for (int i = 0; i < total; i++) begin
+      real value_re;
+      real value_im;
+      if ($fscanf(fd, "%f %f", value_re, value_im) != 2) begin
+        tb_error($sformatf("channel file %s ends after %0d of %0d gains", path, i, total));
+        break;
+      end
+      faded_gain.push_back(c_make(value_re, value_im));
+    end
+    $fclose(fd);
+    faded_next = 0;
+  endfunction
+
+  // Give a user the next realization of the channel file
+  function void assign_faded(tb_user user);
+    int unsigned taps = faded_delay.size();
+    if (faded_count == 0) begin
+      tb_error("no faded channel loaded");
+      return;
+    end
+    user.realization = int'(faded_next % faded_count);
+    faded_next++;
+    for (int sym = 0; sym < int'(SYMS_PER_SLOT); sym++) begin
+      user.faded_taps[sym].delete();
+      for (int t = 0; t < int'(taps); t++) begin
+        tb_tap_t tap;
+        int base = ((user.realization * int'(SYMS_PER_SLOT) + sym) * int'(taps) + t) *
+            int'(faded_antennas);
+        tap.delay = faded_delay[t];
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          tap.gain[a] = (a < int'(faded_antennas)) ? faded_gain[base+a] : c_make(0.0, 0.0);
+        end
+        user.faded_taps[sym].push_back(tap);
+      end
     end
   endfunction
 
@@ -236,7 +315,7 @@ class tb_gen;
         slot.tx[sym].push_back(data);
         for (int a = 0; a < int'(MAX_ANT); a++) begin
           cplx_t y = c_make(0.0, 0.0);
-          if (user != null) y = c_mul(user.response(a, sc), t);
+          if (user != null) y = c_mul(user.response_at(sym, a, sc), t);
           if (slot.noise_sigma > 0.0) y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));
           slot.rx[sym].push_back(c_to16(y));
         end

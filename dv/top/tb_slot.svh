@@ -3,7 +3,8 @@
 typedef enum int {
   CHAN_FLAT,
   CHAN_LINEAR,
-  CHAN_TAPS
+  CHAN_TAPS,
+  CHAN_FADED
 } tb_chan_kind_e;
 
 typedef enum int {
@@ -59,6 +60,8 @@ class tb_user;
   tb_tap_t                  taps           [             $];
   real                      timing_offset;
   cplx_t                    slope          [       MAX_ANT];
+  tb_tap_t                  faded_taps     [ SYMS_PER_SLOT] [$];
+  int                       realization                          = -1;
 
   // Expected outcome of validation, set by the model
   bit                       accepted;
@@ -111,6 +114,17 @@ class tb_user;
       end
     endcase
     return c_mul(value, c_expj(ramp));
+  endfunction
+
+  // Frequency response in one symbol, which only a faded channel changes
+  function cplx_t response_at(int unsigned sym, int unsigned ant, int unsigned sc);
+    cplx_t value = c_make(0.0, 0.0);
+    if (chan_kind != CHAN_FADED) return response(ant, sc);
+    foreach (faded_taps[sym][t]) begin
+      real angle = -2.0 * TB_PI * SC_SPACING * real'(sc) * (faded_taps[sym][t].delay + timing_offset);
+      value = c_add(value, c_mul(faded_taps[sym][t].gain[ant], c_expj(angle)));
+    end
+    return value;
   endfunction
 
   function logic [127:0] entry_a();

@@ -606,6 +606,155 @@ class tb_suite;
   endtask
 
   // ----------------------------------------------------------------------
+  // Estimate MSE on faded channels against the double-precision model
+  // ----------------------------------------------------------------------
+  task test_faded();
+    string       channel = "dv/tests/cases/faded_ped_a_3.txt";
+    string       dump = "build/faded.dump";
+    string       policy = "linear";
+    real         snr_first = -5.0;
+    real         snr_step = 5.0;
+    int          snr_count = 8;
+    int          slots_per_snr = 1;
+    int          carrier = 24;
+    int          users = 3;
+    int          status;
+    string       results = "";
+    string       command;
+    real         snr_db                                       [$];
+    est_policy_e policy_code;
+    void'($value$plusargs("channel=%s", channel));
+    void'($value$plusargs("dump=%s", dump));
+    void'($value$plusargs("policy=%s", policy));
+    void'($value$plusargs("snr_first=%f", snr_first));
+    void'($value$plusargs("snr_step=%f", snr_step));
+    void'($value$plusargs("snr_count=%d", snr_count));
+    void'($value$plusargs("slots_per_snr=%d", slots_per_snr));
+    void'($value$plusargs("results=%s", results));
+    case (policy)
+      "averaging": policy_code = EST_AVERAGING;
+      "dft":       policy_code = EST_DFT;
+      "lmmse":     policy_code = EST_LMMSE;
+      "adaptive":  policy_code = EST_ADAPTIVE;
+      default:     policy_code = EST_LINEAR;
+    endcase
+
+    // Load the channel and set up the carrier
+    env.gen.load_faded(channel);
+    env.gen.chan_kind = CHAN_FADED;
+    env.check_data    = 1'b0;
+    setup(carrier);
+    env.progress($sformatf(
+                 "%s, %0d realizations, policy %s, %0d SNR points from %0.1f dB",
+                 channel,
+                 env.gen.faded_count,
+                 policy,
+                 snr_count,
+                 snr_first
+                 ));
+
+    // Plan one slot per SNR point and repeat
+    for (int point = 0; point < snr_count; point++) begin
+      for (int repeat_index = 0; repeat_index < slots_per_snr; repeat_index++) begin
+        real snr = snr_first + snr_step * real'(point);
+        real ratio = $pow(10.0, snr / 10.0);
+        tb_slot slot = env.gen.make_slot(env.next_slot, carrier, users, pilot_patterns[0]);
+
+        // Keep the total received power near 0.1 of full scale at every SNR
+        slot.amplitude   = 0.1 / $sqrt(1.0 + 1.0 / ratio);
+        slot.noise_sigma = slot.amplitude / $sqrt(ratio);
+        foreach (slot.users[u]) begin
+          tb_user user = slot.users[u];
+          user.prb_start   = u * carrier / users;
+          user.prb_count   = carrier / users;
+          user.comb        = u % 3;
+          user.comb_offset = env.rng.range(0, int'(user.comb_factor()) - 1);
+          user.est_policy  = policy_code;
+        end
+        env.prepare(slot);
+        env.plan(slot);
+        snr_db.push_back(snr);
+      end
+    end
+    env.run_planned();
+    finish_checks();
+
+    // Hand the estimates to the model
+    write_faded_dump(dump, snr_db, policy);
+    command = $sformatf("python3 dv/model/check_faded.py %s", dump);
+    if (results != "") command = {command, " --results ", results};
+    env.progress(command);
+    status = $system(command);
+    if (status != 0) tb_error("estimate MSE not within 0.25 dB of the double-precision model");
+  endtask
+
+  // Write what the double-precision model needs: users, pilots, received pilot REs, estimates
+  function void write_faded_dump(string path, real snr_db[$], string policy);
+    cplx16_t sample;
+    int      fd = $fopen(path, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(fd, "channel %s", env.gen.faded_path);
+    $fdisplay(fd, "policy %s", policy);
+    $fdisplay(fd, "antennas %0d", TCE_CFG.num_antennas);
+    foreach (env.slots[i]) begin
+      tb_slot slot = env.slots[i];
+      $fdisplay(fd, "slot %0d %0d %0.4f %0.12f %0.12f %0d", i, slot.slot, snr_db[i],
+                slot.amplitude, slot.noise_sigma, slot.pilot_mask);
+
+      // Users and their host pilot values
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d", u, user.realization,
+                  user.prb_start, user.prb_count, user.comb_factor(), user.comb_offset, user.shift(
+                  0), user.phase_step, user.accepted);
+        for (int p = 0; p < $countones(slot.pilot_mask) && p < int'(MAX_PILOT_SYMS); p++) begin
+          foreach (user.pilots[p][k]) begin
+            sample = user.pilots[p][k];
+            $fdisplay(fd, "pilot %0d %0d %0d %0d %0d", u, p, k, int'(sample.re), int'(sample.im));
+          end
+        end
+      end
+
+      // Received samples at the pilot symbols inside the allocations
+      for (int sym = 0; sym < int'(SYMS_PER_SLOT); sym++) begin
+        if (!slot.pilot_mask[sym]) continue;
+        foreach (slot.owner[sc]) begin
+          string line;
+          if (slot.owner[sc] < 0) continue;
+          line = $sformatf("rx %0d %0d", sym, sc);
+          for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+            sample = slot.rx[sym][sc*MAX_ANT+a];
+            line   = {line, $sformatf(" %0d %0d", int'(sample.re), int'(sample.im))};
+          end
+          $fdisplay(fd, "%s", line);
+        end
+      end
+    end
+
+    // Estimates, each given to the last slot whose tick came before it
+    foreach (env.est_mon.seen[i]) begin
+      chan_est_t got = env.est_mon.seen[i].est;
+      string line;
+      int owner = -1;
+      foreach (env.slots[s]) begin
+        if (env.iq.tick_cycle[env.slots[s].slot] <= env.est_mon.seen[i].cycle) owner = s;
+      end
+      if (owner < 0) continue;
+      line = $sformatf("est %0d %0d %0d %0d %0d %0d", owner, got.user, got.port, got.pidx, got.sym,
+                       got.sc);
+      for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+        sample = got.h[a];
+        line   = {line, $sformatf(" %0d %0d", int'(sample.re), int'(sample.im))};
+      end
+      $fdisplay(fd, "%s", line);
+    end
+    $fclose(fd);
+  endfunction
+
+  // ----------------------------------------------------------------------
   // Latency at full carrier
   // ----------------------------------------------------------------------
   task test_latency(logic [13:0] mask);
@@ -1308,6 +1457,15 @@ class tb_suite;
       "evm":                  test_evm(0.0);
       "evm_timing":           test_evm(2.0e-6);
       "evm_timing_one_pilot": test_evm(2.0e-6, 1'b0);
+      "faded":                test_faded();
+      "evm_mmse": begin
+        env.gen.force_rx_mode = RX_MMSE;
+        test_evm(0.0);
+      end
+      "evm_timing_mmse": begin
+        env.gen.force_rx_mode = RX_MMSE;
+        test_evm(2.0e-6);
+      end
       "latency":              test_latency(14'b10_0000_0000_0111);
       "sym_missing":          test_symbol_fault(SYMF_MISSING, 1'b0);
       "sym_duplicate":        test_symbol_fault(SYMF_DUPLICATE, 1'b0);

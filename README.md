@@ -98,11 +98,12 @@ make lint test elab formal mutants-ci
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
 | `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
 | `make mse-full` | the noise-only MSE runs at 20,480 realizations a comb factor (not in CI) |
+| `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid (not in CI) |
 | `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not in CI) |
 
 `.ci/run` runs lint, then elab and formal beside test, then the mutants of the
 units in `dv/mutants/units.txt`, taking the mutant baseline from the runs of
-make test. Runs outside CI: `make mse-full`, `make coverage`, the long DFT
+make test. Runs outside CI: `make mse-full`, `make mse-grid`, `make coverage`, the long DFT
 sweeps and the long DFT smoothing noise count (doc/design/dft.rst and
 doc/design/fsmooth.rst give their commands).
 
