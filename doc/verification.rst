@@ -226,6 +226,65 @@ dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
 not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
 lmmse or adaptive), and only those that validation accepts give results.
 
+The last ``make mse-grid`` run, on the tree that added it, gave these
+points for linear interpolation, the one estimator that validation accepts
+in this release. The MSE is that of the block, and the difference is the
+block's MSE minus the model's. Every difference lies within 0.017 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - 3.88 (-0.001)
+     - 3.89 (-0.001)
+     - 4.16 (-0.001)
+     - 4.34 (-0.001)
+   * - 0
+     - -1.18 (0.000)
+     - -1.18 (-0.001)
+     - -0.24 (-0.001)
+     - 0.22 (-0.001)
+   * - 5
+     - -6.19 (-0.001)
+     - -6.19 (-0.001)
+     - -3.99 (-0.001)
+     - -2.24 (-0.001)
+   * - 10
+     - -11.22 (0.000)
+     - -11.22 (-0.001)
+     - -6.69 (0.000)
+     - -4.48 (0.000)
+   * - 15
+     - -16.14 (0.001)
+     - -16.14 (0.001)
+     - -7.68 (0.000)
+     - -5.63 (0.000)
+   * - 20
+     - -21.17 (0.000)
+     - -21.17 (-0.001)
+     - -7.11 (0.000)
+     - -5.18 (0.000)
+   * - 25
+     - -26.12 (0.006)
+     - -26.10 (0.009)
+     - -8.06 (0.000)
+     - -4.58 (0.000)
+   * - 30
+     - -31.10 (0.017)
+     - -31.10 (0.013)
+     - -8.54 (0.000)
+     - -5.51 (0.000)
+
+Averaging, DFT smoothing, LMMSE and the adaptive choice have no block figure
+yet, because validation refuses them. The two Pedestrian-A cases give nearly
+the same figures because the run draws the same noise for both and the
+interpolation error of Pedestrian-A lies far below the noise.
+
 Model checks
 ~~~~~~~~~~~~
 
@@ -319,6 +378,10 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - evm_mmse, evm_timing_mmse
      - as evm and evm_timing, every user in MMSE mode
      - EVM below -40 dB
+   * - evm_irc, evm_timing_irc
+     - as evm and evm_timing, every user in MMSE-IRC mode
+     - EVM below -40 dB. Both fail while validation refuses MMSE-IRC,
+       because no lane is measured
    * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
      - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
      - all scoreboards, and estimate MSE within 0.25 dB of the
@@ -505,8 +568,18 @@ bit-identical to the model.
      - pass
      - EVM -81.5 dB
    * - evm_timing
-     - fails (known)
-     - EVM -10.4 dB with offsets up to 2 us
+     - pass
+     - EVM -56.9 dB with offsets up to 2 us
+   * - evm_mmse, evm_timing_mmse
+     - pass
+     - EVM -78.7 dB, and -58.0 dB with offsets up to 2 us
+   * - evm_irc, evm_timing_irc
+     - fail (known)
+     - every user rejected, MMSE-IRC not accepted yet
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+     - pass
+     - estimate MSE of linear interpolation within 0.011 dB of the
+       double-precision model at -5, 12.5 and 30 dB
    * - latency
      - pass
      - 28,908 cycles from the last input beat to the last output beat at

@@ -43,8 +43,9 @@ def collect(rng, case, snr_db, realizations, prbs=8, combs=(2, 4, 8)):
 
 
 def classes(records, thresholds, delay_threshold):
-    return np.array([2 * sum(snr >= t for t in thresholds) + int(delay >= delay_threshold)
-                     for snr, delay, _, _, _ in records])
+    snr = np.array([record[0] for record in records])
+    delay = np.array([record[1] for record in records])
+    return 2 * sum((snr >= threshold).astype(int) for threshold in thresholds) + (delay >= delay_threshold)
 
 
 def evaluate(points, thresholds, delay_threshold, class_map):
@@ -81,9 +82,9 @@ def tune(points):
                 for delay_threshold in (30, 61, 120, 240):
                     sums = np.zeros((len(points), 8, 4))
                     for index, records in enumerate(points):
-                        for klass in range(8):
-                            members = classes(records, (low, middle, high), delay_threshold) == klass
-                            sums[index, klass] = errors[index][members].sum(axis=0)
+                        labels = classes(records, (low, middle, high), delay_threshold)
+                        for klass in np.unique(labels):
+                            sums[index, klass] = errors[index][labels == klass].sum(axis=0)
                     totals = np.zeros((len(points), len(maps)))
                     for klass in range(8):
                         totals += sums[:, klass, maps[:, klass]]

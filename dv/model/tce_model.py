@@ -229,41 +229,38 @@ def dft_sizes(limit):
 
 def dft_subbands(comb, prb_count):
     """Sub-bands (IDFT size, first pilot indices, splits) of an allocation, None for the fallback."""
-    if (12 * prb_count) // comb < 12:
+    subcarriers = 12 * prb_count
+    if subcarriers // comb < 12:
         return None
-    pilots = -(-12 * prb_count // comb)
+    pilots = -(-subcarriers // comb)
     edge = 24 // comb
+    width = pilots + 2 * edge
     for count in range(1, 5):
         for points in dft_sizes(1152 // comb):
-            if count * points < pilots + 2 * edge + 2 * edge * (count - 1):
-                continue
             if count == 1:
-                starts = [-edge - (points - pilots - 2 * edge) // 2]
-            else:
-                stride = -(-(pilots + 2 * edge - points) // (count - 1))
-                spare = (count - 1) * stride + points - pilots - 2 * edge
-                starts = [-edge - spare // 2 + band * stride for band in range(count)]
+                if points >= width:
+                    return points, [-edge - (points - width) // 2], []
+                continue
+            if count * points < width + 2 * edge * (count - 1):
+                continue
+            stride = -(-(width - points) // (count - 1))
+            if stride > points - 2 * edge:
+                continue
+            spare = (count - 1) * stride + points - width
+            starts = [-edge - spare // 2 + band * stride for band in range(count)]
             splits = []
             for band in range(count - 1):
-                middle = (starts[band + 1] + starts[band] + points - 1) * comb // 2
-                splits.append(12 * (middle // 12))
-            if subbands_guarded(comb, prb_count, points, starts, splits, edge):
+                low = starts[band + 1] + edge
+                high = starts[band] + points - edge
+                split = 12 * (((low + high) * comb // 2) // 12)
+                guarded = all(split - first >= low * comb and split - 1 - first < high * comb
+                              for first in range(comb))
+                if not (0 < split < subcarriers and (not splits or split > splits[-1]) and guarded):
+                    break
+                splits.append(split)
+            if len(splits) == count - 1:
                 return points, starts, splits
     return None
-
-
-def subbands_guarded(comb, prb_count, points, starts, splits, edge):
-    bounds = [0] + splits + [12 * prb_count]
-    for first in range(comb):
-        pilots = len(range(first, 12 * prb_count, comb))
-        for band, start in enumerate(starts):
-            low = -(-(bounds[band] - first) // comb)
-            high = (bounds[band + 1] - 1 - first) // comb
-            if start > min(low, 0 if band == 0 else low) - edge:
-                return False
-            if start + points - 1 < max(high, pilots - 1 if band == len(starts) - 1 else high) + edge:
-                return False
-    return True
 
 
 def mirror(index, count):
@@ -290,7 +287,7 @@ def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, s
     out = np.zeros((12 * prb_count, sequence.shape[1]), complex)
     bounds = [0] + splits + [12 * prb_count]
     for band, start in enumerate(starts):
-        taps = np.array([sequence[mirror(start + i, count)] for i in range(points)])
+        taps = sequence[[mirror(start + i, count) for i in range(points)]]
         delay = np.fft.ifft(taps, axis=0) * points
         to_forward = int(round(forward * ((-step) % 1.0))) % forward
         to_idft = int(round(points * ((-comb * step) % 1.0))) % points
@@ -298,8 +295,8 @@ def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, s
         first_out = (to_forward - precursor) % forward
         first_in = (to_idft - precursor - cyclic) % points
         padded = np.zeros((forward, sequence.shape[1]), complex)
-        for bin_index in range(length):
-            padded[(first_out + bin_index) % forward] = delay[(first_in + bin_index) % points]
+        bins = np.arange(length)
+        padded[(first_out + bins) % forward] = delay[(first_in + bins) % points]
         values = np.fft.fft(padded, axis=0) / points
         subcarriers = first_sc + start * comb + np.arange(forward)
         keep = (subcarriers >= alloc + bounds[band]) & (subcarriers < alloc + bounds[band + 1])

@@ -1466,6 +1466,14 @@ class tb_suite;
         env.gen.force_rx_mode = RX_MMSE;
         test_evm(2.0e-6);
       end
+      "evm_irc": begin
+        env.gen.force_rx_mode = RX_MMSE_IRC;
+        test_evm(0.0);
+      end
+      "evm_timing_irc": begin
+        env.gen.force_rx_mode = RX_MMSE_IRC;
+        test_evm(2.0e-6);
+      end
       "latency":              test_latency(14'b10_0000_0000_0111);
       "sym_missing":          test_symbol_fault(SYMF_MISSING, 1'b0);
       "sym_duplicate":        test_symbol_fault(SYMF_DUPLICATE, 1'b0);

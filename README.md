@@ -118,6 +118,8 @@ doc/verification.rst gives the test plan and the details.
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 2% | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`), `make mse-full` with 20,480 realizations a comb factor |
 | Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.5 dB | `make test` (run `evm`) |
 | Same with timing offsets up to 2 us | below -40 dB | -56.9 dB | `make test` (run `evm_timing`) |
+| Same through MMSE, without and with timing offsets up to 2 us | below -40 dB | -78.7 dB and -58.0 dB | `make test` (runs `evm_mmse`, `evm_timing_mmse`) |
+| Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`, 12 points) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 34 cycles and 19 cycles at most | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
@@ -147,10 +149,13 @@ Features of the requirements that are not built yet:
   Every user is estimated by linear interpolation.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
   Doppler reports.
-- Targets 2 and 3 over the SNR grid and the faded channel tables. dv/model
-  holds the tapped-delay-line channels and a Jakes fading generator, but no
-  run compares the design's estimates with a double-precision model over the
-  grid.
+- Target 2 is measured for linear interpolation only, and target 3 not at
+  all on the block, because validation refuses the other estimators and
+  adaptive users are estimated by linear interpolation. The
+  double-precision model has every estimator and the adaptive rule
+  (doc/verification.rst, Double-precision model).
+- MMSE-IRC EVM: `evm_irc` and `evm_timing_irc` fail while validation
+  refuses RX_MMSE_IRC.
 
 Failing or missing checks:
 
