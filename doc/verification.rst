@@ -158,6 +158,9 @@ both hold the same matrices. Bank b is designed for the SNR and delay of its
 class: -5, 5, 15 and 25 dB for SNR classes 0 to 3, and a two-sided
 exponential delay profile of 0.15 us or 1.0 us for delay classes 0 and 1. The
 coefficients are rounded to 14 fraction bits, as the block holds them.
+dv/model/make_cases.py writes the same banks as dv/tests/cases/lmmse_banks.txt,
+the 1,728 beats of the image of doc/interface.rst (LMMSE banks) in hex, one
+beat a line, which a testbench can copy into memory before it loads the banks.
 
 Channels
 ~~~~~~~~

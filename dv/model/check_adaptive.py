@@ -73,7 +73,7 @@ def tune(points):
     """Search thresholds, delay threshold and every class map for the least worst excess."""
     maps = np.array(np.meshgrid(*[np.arange(4)] * 8, indexing="ij")).reshape(8, -1).T
     best = (np.inf, None)
-    levels = np.arange(-5.0, 30.1, 2.5)
+    levels = np.arange(-5.0, 30.1, 5.0)
     errors = [np.array([record[4] for record in records]) for records in points]
     floors = np.array([10.0 * np.log10(error.mean(axis=0)).min() for error in errors])
     for low in levels:
@@ -104,7 +104,13 @@ def main():
     parser.add_argument("--snr", type=float, nargs="*", default=tce_model.SNR_GRID_DB)
     parser.add_argument("--cases", nargs="*", default=list(tce_model.CASES))
     parser.add_argument("--tune-seed", type=int, help="tune thresholds and class map on this seed first")
+    parser.add_argument("--bank-delays", type=float, nargs=2, metavar=("SHORT", "LONG"),
+                        help="design delays of the banks of delay classes 0 and 1, in us")
     args = parser.parse_args()
+    if args.bank_delays:
+        tce_model.BANK_DESIGN = [(snr_db, delay * 1.0e-6) for snr_db, _ in tce_model.BANK_DESIGN[::2]
+                                 for delay in args.bank_delays]
+        print(f"check_adaptive: bank delays {args.bank_delays} us", flush=True)
     grid = [(case, snr_db) for case in args.cases for snr_db in args.snr]
     thresholds = tce_model.SNR_THRESHOLDS_DB
     delay_threshold = tce_model.DELAY_THRESHOLD
@@ -119,26 +125,28 @@ def main():
         print(f"tuned: thresholds {thresholds} dB, delay {delay_threshold}, class map 0x{class_map:08X}, "
               f"worst excess {score:.2f} dB on the tuning seed", flush=True)
 
-    # Measure on another seed
+    # Measure on another seed, with the reset values and with the tuned ones
     rng = np.random.default_rng(args.seed)
-    print(f"check_adaptive: seed {args.seed}, {args.realizations} realizations a point, "
-          f"thresholds {thresholds} dB, delay {delay_threshold}, class map 0x{class_map:08X}", flush=True)
-    print(f"{'case':>10} {'SNR':>5} " + " ".join(f"{name:>9}" for name in FIXED) + f" {'adaptive':>9} {'excess':>7}",
-          flush=True)
+    points = [collect(rng, case, snr_db, args.realizations) for case, snr_db in grid]
+    settings = [("reset", tce_model.SNR_THRESHOLDS_DB, tce_model.DELAY_THRESHOLD, tce_model.CLASS_MAP)]
+    if args.tune_seed is not None:
+        settings.append(("tuned", thresholds, delay_threshold, class_map))
     misses = 0
-    worst = -99.0
-    for case, snr_db in grid:
-        records = collect(rng, case, snr_db, args.realizations)
-        fixed, adaptive, picks = evaluate([records], thresholds, delay_threshold, class_map)[0]
-        excess = adaptive - fixed.min()
-        worst = max(worst, excess)
-        verdict = "ok" if excess <= MARGIN_DB else "off"
-        misses += verdict == "off"
-        counts = ",".join(f"{FIXED[code]}:{picks.count(code)}" for code in sorted(set(picks)))
-        print(f"{case:>10} {snr_db:5.1f} " + " ".join(f"{value:9.2f}" for value in fixed)
-              + f" {adaptive:9.2f} {excess:7.2f}  {verdict}  {counts}", flush=True)
-    print(f"worst excess of adaptive over the better fixed estimator: {worst:.2f} dB against {MARGIN_DB} dB",
-          flush=True)
+    for label, thresholds, delay_threshold, class_map in settings:
+        print(f"check_adaptive: {label} values on seed {args.seed}, {args.realizations} realizations a point, "
+              f"thresholds {thresholds} dB, delay {delay_threshold}, class map 0x{class_map:08X}", flush=True)
+        print(f"{'case':>10} {'SNR':>5} " + " ".join(f"{name:>9}" for name in FIXED)
+              + f" {'adaptive':>9} {'excess':>7}", flush=True)
+        results = evaluate(points, thresholds, delay_threshold, class_map)
+        for (case, snr_db), (fixed, adaptive, picks) in zip(grid, results):
+            excess = adaptive - fixed.min()
+            verdict = "ok" if excess <= MARGIN_DB else "off"
+            misses += verdict == "off" and label == settings[-1][0]
+            counts = ",".join(f"{FIXED[code]}:{picks.count(code)}" for code in sorted(set(picks)))
+            print(f"{case:>10} {snr_db:5.1f} " + " ".join(f"{value:9.2f}" for value in fixed)
+                  + f" {adaptive:9.2f} {excess:7.2f}  {verdict}  {counts}", flush=True)
+        print(f"{label}: worst excess of adaptive over the better fixed estimator {worst_excess(results):.2f} dB "
+              f"against {MARGIN_DB} dB", flush=True)
     print(("PASS" if misses == 0 else "FAIL") + f" check_adaptive ({misses} points off)", flush=True)
     return 1 if misses else 0
 
