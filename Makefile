@@ -110,6 +110,7 @@ mse-grid:
 	  sed -n '/SNR dB/,/check_faded/p' $$log; \
 	  grep -q "^FAIL" $$log && status=1; grep -q "^PASS" $$log || status=1; \
 	done; done; \
+	$(PYTHON) dv/model/grid_summary.py build/mse_grid/results.tsv || status=1; \
 	echo "mse-grid: results in build/mse_grid/results.tsv"; exit $$status
 
 mutants:

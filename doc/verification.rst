@@ -156,7 +156,7 @@ The model computes the LMMSE banks it uses itself, and a testbench that loads
 banks into the block must take them from tce_model.design_banks(), so that
 both hold the same matrices. Bank b is designed for the SNR and delay of its
 class: -5, 5, 15 and 25 dB for SNR classes 0 to 3, and a two-sided
-exponential delay profile of 0.15 us or 1.0 us for delay classes 0 and 1. The
+exponential delay profile of 0.1 us or 3.0 us for delay classes 0 and 1. The
 coefficients are rounded to 14 fraction bits, as the block holds them.
 dv/model/make_cases.py writes the same banks as dv/tests/cases/lmmse_banks.txt,
 the 1,728 beats of the image of doc/interface.rst (LMMSE banks) in hex, one
@@ -228,6 +228,10 @@ slots a point, on 48 realizations a case drawn with seeds 1000 above those of
 dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
 not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
 lmmse or adaptive), and only those that validation accepts give results.
+Every policy sees the same realizations and noise, so dv/model/grid_summary.py
+then gives target 2 per estimator and, where the grid holds the adaptive
+policy beside fixed ones, target 3 per point from the block's own MSEs
+(adaptive at most 0.5 dB above the better fixed estimator).
 
 The last ``make mse-grid`` run, on the tree that added it, gave these
 points for linear interpolation, the one estimator that validation accepts
@@ -304,7 +308,48 @@ dv/model/check_model.py checks the model itself and runs in CI:
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the
 thresholds and class map on a seed of its own (``--tune-seed``). It is not
-part of CI.
+part of CI. Each grid point holds one 8-PRB user at comb factors 2, 4 and 8
+in turn with a random offset, one pilot symbol a realization. The search
+tries SNR thresholds from -5 to 30 dB in steps of 5 dB, delay thresholds of
+30, 61, 120 and 240 and every class map, and keeps the one with the least
+worst excess on the tuning seed.
+
+Adaptive selection in double precision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive rule misses target 3 in double precision, before any fixed-point
+effect, both with the reset values and with values tuned on another seed.
+The table gives the runs of
+``check_adaptive.py --realizations 30 --tune-seed 1 --seed 2 --bank-delays 0.1 3.0``
+(the banks of tce_model.design_banks()) and of
+``--realizations 40 --tune-seed 3 --seed 4 --bank-delays 0.1 5.0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Values
+     - Thresholds (dB), delay, class map
+     - Worst excess over the better fixed estimator
+     - Points above 0.5 dB
+   * - reset, seed 2
+     - 0, 10, 20, delay 61, 0x11443232
+     - 2.36 dB (Vehicular-B at -5 dB)
+     - 20 of 32
+   * - tuned on seed 1, measured on seed 2
+     - -5, 0, 15, delay 30, 0x14424444
+     - 0.80 dB (SUI-5 at 25 dB)
+     - 5 of 32
+   * - tuned on seed 3, measured on seed 4, banks at 0.1 and 5.0 us
+     - -5, 0, 20, delay 30, 0x14424244
+     - 1.05 dB (Pedestrian-A 120 km/h at 30 dB)
+     - 6 of 32
+
+With the reset map, the user at -5 dB gets averaging or DFT smoothing where
+LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
+interpolation where LMMSE is up to 1.9 dB better. The class holds neither the
+comb factor nor the PRB count, and which of averaging, linear and LMMSE is
+best changes with both, so no map of this rule reaches 0.5 dB at every point
+of these runs.
 
 Measurement accuracy
 --------------------

@@ -183,7 +183,7 @@ def design_matrix(comb, delay, snr):
 
 
 # Design point of each bank, by class (2 x SNR class + delay class): SNR in dB and delay in seconds
-BANK_DESIGN = [(snr_db, delay) for snr_db in (-5.0, 5.0, 15.0, 25.0) for delay in (0.15e-6, 1.0e-6)]
+BANK_DESIGN = [(snr_db, delay) for snr_db in (-5.0, 5.0, 15.0, 25.0) for delay in (0.1e-6, 3.0e-6)]
 
 
 def design_banks():
