@@ -797,14 +797,30 @@ Sounding reports
 When REPORT_CTRL bit 0 is set at the time a job is loaded, the block writes
 one sounding report for every accepted user of that job whose report address
 is not zero. The report of a user is placed at its report address (bits 3:0
-ignored) and holds 6 + n nseg beats of 16 bytes, where n is the number of
-the user's pilot symbols and nseg the number of segments that carry its
-layers. You must reserve that space. Beats 0 to 5 hold the header, the
-timing and the measurements of each pilot symbol, and beat 6 + j nseg + i
-holds the SINR entry of the user's i-th segment (in PRB order) at its j-th
-pilot symbol. Reserved bits are written as zero. A build without sounding
-reports (CFG.en_sounding low) writes no report, and REPORT_CTRL then reads
-as zero.
+ignored) and holds 22 + n prb_count beats of 16 bytes, where n is the number
+of the user's pilot symbols and prb_count its allocation. You must reserve
+that space. Pilot symbol j of a user is its j-th pilot symbol in the slot,
+counted from 0. Every beat is written whole, and reserved bits are written as
+zero. Beats that the block has no value for are not written, so you should
+clear the space before you hand it to the block. A build without sounding
+reports (CFG.en_sounding low) writes no report, and REPORT_CTRL then reads as
+zero.
+
+.. list-table:: Report layout
+   :header-rows: 1
+
+   * - Beats
+     - Content
+   * - 0
+     - header, written last
+   * - 1
+     - timing of the ports
+   * - 2 + 4j + q
+     - measurements of port q at pilot symbol j
+   * - 18 + j
+     - Doppler and estimator of pilot symbol j
+   * - 22 + j prb_count + k
+     - SINR entry of PRB prb_start + k at pilot symbol j
 
 .. list-table:: Beat 0, header
    :header-rows: 1
@@ -820,17 +836,13 @@ as zero.
    * - 15
      - complete, always 1
    * - 18:16
-     - n, the user's pilot symbols in the report
-   * - 31:24
-     - nseg
-   * - 63:32
+     - n, the user's pilot symbols
+   * - 40:32
+     - prb_start
+   * - 56:48
+     - prb_count
+   * - 95:64
      - job identifier
-   * - 79:64
-     - rho of the user's second pilot symbol against its first
-   * - 95:80
-     - rho of the third against the second
-   * - 111:96
-     - rho of the fourth against the third
 
 .. list-table:: Beat 1, timing
    :header-rows: 1
@@ -842,34 +854,41 @@ as zero.
    * - 67:64
      - bit 64+q set when port q has a phase step
 
-.. list-table:: Beats 2 to 5, pilot symbol j of the user at beat 2 + j
+.. list-table:: Beat 2 + 4j + q, port measurements
    :header-rows: 1
 
    * - Bits
      - Field
-   * - 24q+11:24q
-     - SNR of port q, signed, in units of 1/16 dB per pilot RE
-   * - 24q+23:24q+12
-     - RMS delay spread of port q, in units of 1/4096 of the useful symbol
-       time
-   * - 98:96
-     - estimator used: 1 linear, 2 averaging, 3 DFT, 4 LMMSE
-   * - 103:100
-     - reason of the choice, as the estimator page gives it for est_choice
-   * - 104
-     - the measurements of this beat are present
-   * - 105
-     - the estimator and reason of this beat are present
-   * - 111:108
-     - symbol of the pilot
+   * - 11:0
+     - SNR, signed, in units of 1/16 dB per pilot RE
+   * - 27:16
+     - RMS delay spread, in units of 1/4096 of the useful symbol time
+   * - 32
+     - 1, the beat is written
 
-.. list-table:: Beat 6 + j nseg + i, SINR entry
+.. list-table:: Beat 18 + j, Doppler and estimator
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - rho against pilot symbol j - 1, in units of 2^-15 (zero for j = 0)
+   * - 18:16
+     - estimator used: 1 linear, 2 averaging, 3 DFT, 4 LMMSE
+   * - 22:20
+     - reason of the choice (est_reason_e of tce_pkg)
+   * - 23
+     - the estimator and reason are present
+   * - 32
+     - 1, the beat is written
+
+.. list-table:: Beat 22 + j prb_count + k, SINR entry
    :header-rows: 1
 
    * - Bits
      - Field
    * - 24q+15:24q
-     - nv_mant of port q's layer in the segment
+     - nv_mant of port q's layer in the segment that holds the PRB
    * - 24q+22:24q+16
      - nv_exp of port q's layer, signed
    * - 24q+23
@@ -880,32 +899,36 @@ as zero.
      - layer fault of port q
    * - 108
      - the segment fell back to MRC
+   * - 109
+     - 1, the beat is written
 
-Beats of pilot symbols beyond n and port fields beyond the user's layers are
-zero. The phase step gives the port's timing offset as
--phase_step / (2^16 x 30 kHz), about -0.509 ns a unit. The SNR and delay
-spread are those of the measurement pass (doc/design/stats.rst, SNR and delay
-spread), and rho is the time correlation of the segment mean channels
-between consecutive pilot symbols (doc/design/stats.rst, Doppler), in units
-of 2^-15. The post-equalization SINR of a layer is 1 / (nv_mant x 2^nv_exp),
-with nv as the solver page defines it.
+A segment of two PRBs gives two equal SINR entries. The phase step gives the
+port's timing offset as -phase_step / (2^16 x 30 kHz), about -0.509 ns a
+unit. The SNR and delay spread are those of the measurement pass
+(doc/design/stats.rst, SNR and delay spread), and rho is the time
+correlation of the segment mean channels between consecutive pilot symbols
+(doc/design/stats.rst, Doppler). The post-equalization SINR of a layer is
+1 / (nv_mant x 2^nv_exp), with nv as the solver page defines it.
 
-Beat 2 + j is written once the measurements and the estimator choice of the
-user's j-th pilot symbol are known, and the SINR entries of that pilot symbol
-as its weight records leave the solver. Beats 0 and 1 are written last, in
-one burst, only after every other beat of the report has had its write
+A measurement beat is written when its port's measurement is done, the
+Doppler beat of pilot symbol j once its estimation pass has ended, and the
+SINR entries as the weight records leave the solver. Neighbouring entries of
+one user are written in bursts of up to 16 beats. Beats 0 and 1 are written
+last, in one burst, once the estimation passes of every pilot symbol of the
+slot have ended and every other beat of the report has had its write
 response, so a report whose header has the complete bit set is whole. A
 report burst that still fails after RETRY_LIMIT retries drops the rest of
 the report: no further beat of it is written and the header is never
 written. A REC_REPORT_ERROR record with the user and slot is written,
 CNT_REPORT_DROP and CNT_DMA_ERR are incremented and IRQ_STATUS bit 7 is set.
-A user that is aborted, and every user of a flushed slot, get no header
-either, and bursts already issued are completed.
+An aborted user and every user of a flushed slot get no header either, and
+bursts already issued are completed.
 
 A context is released only when every report of its job has been written or
 dropped and the responses of every issued report burst have returned, so a
-report never lands at the address of a later job. The report traffic of a
-slot is one beat per segment, user and pilot symbol plus six beats per user.
+report never lands at the address of a later job. A slot whose last
+estimation pass never runs (its pilot symbol is lost for every user) holds
+its context until the deadline flush.
 
 Registers
 ---------

@@ -79,6 +79,7 @@ rtl/tce_ring.sv
 rtl/tce_ls.sv
 rtl/tce_finterp.sv
 rtl/tce_stats.sv
+rtl/tce_report.sv
 rtl/tce_solve.sv
 rtl/tce_eq.sv
 rtl/tce_dft_twiddle.sv

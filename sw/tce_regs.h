@@ -183,9 +183,12 @@
 /* REPORT_CTRL */
 #define TCE_REPORT_CTRL_ENABLE (1u << 0)
 
-/* Sounding report: 6 + n x nseg beats of 16 bytes at the user's report address */
-#define TCE_REPORT_HEADER_BEATS 6u
-#define TCE_REPORT_BYTES(n, nseg) ((TCE_REPORT_HEADER_BEATS + (n) * (nseg)) * 16u)
+/* Sounding report: 22 + n x prb_count beats of 16 bytes at the user's report address */
+#define TCE_REPORT_HEADER_BEATS 22u
+#define TCE_REPORT_BYTES(n, prb_count) ((TCE_REPORT_HEADER_BEATS + (n) * (prb_count)) * 16u)
+#define TCE_REPORT_MEAS_BEAT(j, q)     (2u + 4u * (j) + (q))
+#define TCE_REPORT_DOPPLER_BEAT(j)     (18u + (j))
+#define TCE_REPORT_SINR_BEAT(j, prb_count, k) (22u + (j) * (prb_count) + (k))
 
 /* Record codes: fault records below 0x40, count records from 0x40 */
 #define TCE_REC_NONE           0x00u

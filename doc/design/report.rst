@@ -1,0 +1,144 @@
+tce_report
+==========
+
+tce_report writes the sounding reports whose format doc/interface.rst gives
+(Sounding reports). It turns the statistics' per-port measurements, each
+user's Doppler and the solver's weight records into report beats, gathers
+neighbouring beats of one user into bursts, and sends them through the
+report write client of tce_dma (DMA_WR_REPORT). It also holds each context
+busy until that context's reports are finished, which is the release rule of
+the interface page.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Function
+   * - ctx_cfg, ctx_flush
+     - in
+     - ctx_cfg_t, NUM_CTX
+     - contexts and their flushes
+   * - user_abort
+     - in
+     - per context and user
+     - aborted users get no header
+   * - report_enable
+     - in
+     - 1
+     - REPORT_CTRL bit 0, latched per context when it is loaded
+   * - port_timing, est_choice
+     - in
+     - port_timing_tab_t, est_choice_tab_t
+     - phase steps for beat 1, estimator and reason for beats 18 + j
+   * - quality_valid, quality
+     - in
+     - port_quality_t
+     - SNR and delay spread of one port, never stalled
+   * - doppler_valid, doppler
+     - in
+     - doppler_t
+     - rho of one user after a pass, never stalled
+   * - wt_valid, wt_ready, wt_rec
+     - in, out, in
+     - wt_rec_t
+     - weight records, taken in the same handshake as tce_eq takes them
+   * - wr_req, wr_data, wr_rsp
+     - out, out, in
+     - dma_req_t, dma_wr_data_t, dma_wr_rsp_t
+     - report write client of tce_dma
+   * - rec_valid, rec_ready, rec_event
+     - out, in, out
+     - rec_event_t
+     - REC_REPORT_ERROR records
+   * - report_done, report_drop
+     - out
+     - 1
+     - one pulse per finished or dropped report, for CNT_REPORTS and
+       CNT_REPORT_DROP
+   * - busy
+     - out
+     - NUM_CTX
+     - the context still has report work or writes in flight
+
+Operation
+---------
+
+A context reports when report_enable was set in the cycle after it was
+loaded. A user of such a context is reported when it is accepted, its report
+address is not zero and none of its bursts has failed. Measurement and
+Doppler results of other users, and of contexts that do not report, are
+dropped on arrival, and a weight record of a context that does not report is
+taken at once, so with reports off the unit never stalls the weight path.
+
+Each result becomes one entry (context, epoch, user, beat address, 128-bit
+data) in a 32-entry queue. Measurement and Doppler results wait in 16-entry
+queues of their own and have priority. A weight record is held and expanded
+one layer a cycle, with one entry for every PRB of the segment for the first
+layer of each reported user, so a record takes at least four cycles and
+wt_ready is low while it is held. An assertion checks that the measurement
+and Doppler queues never overflow.
+
+The head of the queue starts a burst. Following entries join it while they
+belong to the same context and user, continue its addresses and the burst
+holds fewer than 16 beats. A burst is sent when the next entry does not join
+or the queue is empty, so bursts grow only when the write client is slower
+than the results. The request (tag: header flag, context, user) goes first,
+then the data beats from a 16-beat buffer. Entries of a user that is no
+longer reported, or of an older epoch, are dropped at the head of the queue,
+and so is a burst that has not been requested yet.
+
+Headers
+-------
+
+A context enters its header phase when it has seen as many weight records
+with last as its pilot mask has bits, the queues, the held record and the
+burst buffer are empty, and none of its writes is outstanding. It then sends
+beats 0 and 1 as one burst for every reported user that is not aborted, in
+user order. When the last header response has returned the context is done,
+and busy falls.
+
+Responses and errors
+--------------------
+
+An outstanding-write counter per context and user counts requests from their
+acceptance to their response. A response with error marks the user dropped,
+pulses report_drop and queues one REC_REPORT_ERROR record for the user with
+the slot of the context's load. A good header response pulses report_done.
+Records leave one at a time, and a record is still written after its
+context has been flushed.
+
+busy[c] is high while the context reports and is not done, while any write
+of it is outstanding, while the held record, the burst buffer or the queue
+head belong to it, while the queue holds more than one entry, and while a
+record of it waits.
+
+Flush and reset
+---------------
+
+A flush or reload of a context ends its reporting at once. Its queued
+entries are dropped at the head of the queue, a burst that has not been
+requested is dropped, and bursts already requested are completed, so busy
+stays high until their responses have returned. Every control register is
+reset by rst_n.
+
+Verification
+------------
+
+The testbench in dv/unit/report (runs report_seed1 and report_seed7) drives
+ten slots on alternating contexts with one to five users, one or two ports
+and two pilot symbols, random measurement, Doppler and weight-record
+streams, and a write client with random ready and response delays. It
+builds the expected image of every report from the interface page and
+checks that every beat is written exactly once with its value, that nothing
+else is written, that a context is busy while any of its writes is
+outstanding, and the report_done and report_drop pulses. One slot has
+reports off, and every fourth slot makes one user's first beats fail, which
+must give exactly one REC_REPORT_ERROR record and no header. A flush in
+mid-slot and an aborted user must leave no header. The unit is not yet
+connected in tce_top, so REPORT_CTRL, the counters and the record source
+are not built, and no top-level run covers it.
