@@ -98,9 +98,11 @@ module tce_stats_cov
   // --------------------------------------------------------------------------
   // Products of every antenna pair
   // --------------------------------------------------------------------------
-  logic  prod_valid_q;
-  logic  prod_free_q;
-  prod_t prod_q       [ENTRIES][2];
+  logic prod_valid_q;
+  logic prod_free_q;
+  // Keep the products packed, so synthesis maps them to registers and never
+  // infers a memory from the unrolled writes
+  prod_t [ENTRIES-1:0][1:0] prod_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < ENTRIES; k++) begin
