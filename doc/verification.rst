@@ -210,8 +210,10 @@ the next realization of the file. Each slot has one SNR, with the received
 power held near a tenth of full scale (amplitude A = 0.1 / sqrt(1 + 1/SNR)
 and noise sigma = A / sqrt(SNR)). The run checks every scoreboard as usual.
 At its end it writes a dump of the users, pilot values, received pilot REs,
-the bit-accurate model's phase steps and every chan_est transfer, and calls
-dv/model/check_faded.py on it.
+the bit-accurate model's phase steps, the users' timing offsets and every
+chan_est transfer, and calls dv/model/check_faded.py on it. With
++max_offset=<seconds> each user also gets a timing offset drawn uniformly up
+to that value, which the true channel includes.
 
 The script runs the model on the same received samples and compares both
 with the true channel of every pilot symbol. The block's estimates are put
@@ -304,6 +306,15 @@ dv/model/check_model.py checks the model itself and runs in CI:
 * noiseless flat-channel 256-QAM EVM below -40 dB through MRC, MMSE and
   MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
   through MMSE-IRC with one co-channel interferer in the covariance.
+
+It also prints, with no check, the MSE of DFT smoothing on a noiseless
+Pedestrian-A channel of 8 PRBs at comb factor 2 with a timing offset. As
+doc/design/fsmooth.rst specifies it, the sequence is mirrored with its ramp,
+and the phase reversal at both mirror points spreads through the window into
+every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
+0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
+-39.8 dB at every offset. The faded runs compare the block with the model of
+the page as written, so this loss does not fail them.
 
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the
@@ -434,6 +445,9 @@ Each test is one line of dv/top/runs.txt. Run one with
      - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
      - all scoreboards, and estimate MSE within 0.25 dB of the
        double-precision model at each point
+   * - faded_timing
+     - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
+     - as faded_ped_a_120
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,

@@ -43,11 +43,11 @@ def read_dump(path):
                 slots.append({"slot": int(fields[2]), "snr": float(fields[3]), "amplitude": float(fields[4]),
                               "sigma": float(fields[5]), "mask": int(fields[6]), "users": {}, "rx": {}})
             elif kind == "user":
-                values = [int(value) for value in fields[1:]]
+                values = [int(value) for value in fields[1:10]]
                 slots[-1]["users"][values[0]] = {
                     "realization": values[1], "prb_start": values[2], "prb_count": values[3], "comb": values[4],
                     "offset": values[5], "shift": values[6], "step": values[7], "accepted": values[8],
-                    "pilots": collections.defaultdict(dict)}
+                    "timing": float(fields[10]), "pilots": collections.defaultdict(dict)}
             elif kind == "pilot":
                 user, index, k, real, imag = (int(value) for value in fields[1:])
                 slots[-1]["users"][user]["pilots"][index][k] = complex(real, imag) / FULL_SCALE
@@ -62,8 +62,8 @@ def read_dump(path):
     return header, slots, estimates
 
 
-def true_channel(gains, delays, realization, sym, subcarriers, antennas):
-    ramp = np.exp(-2j * np.pi * tce_model.SC_SPACING * np.outer(subcarriers, delays))
+def true_channel(gains, delays, realization, sym, subcarriers, antennas, timing=0.0):
+    ramp = np.exp(-2j * np.pi * tce_model.SC_SPACING * np.outer(subcarriers, np.asarray(delays) + timing))
     return ramp @ gains[realization, sym, :, :antennas]
 
 
@@ -114,7 +114,8 @@ def main():
                 block = np.array([seen[sc] for sc in subcarriers]) / FULL_SCALE
                 block = block * np.exp(2j * np.pi * angle)[:, None] / slot["amplitude"]
 
-                truth = true_channel(gains, delays, user["realization"], sym, subcarriers, antennas)
+                truth = true_channel(gains, delays, user["realization"], sym, subcarriers, antennas,
+                                     user["timing"])
                 point = slot["snr"]
                 error_hw[point] += np.sum(np.abs(block - truth) ** 2)
                 error_dp[point] += np.sum(np.abs(model - truth) ** 2)

@@ -620,6 +620,7 @@ class tb_suite;
     int          users = 3;
     int          status;
     string       results = "";
+    real         max_offset = 0.0;
     string       command;
     real         snr_db                                       [$];
     est_policy_e policy_code;
@@ -631,6 +632,7 @@ class tb_suite;
     void'($value$plusargs("snr_count=%d", snr_count));
     void'($value$plusargs("slots_per_snr=%d", slots_per_snr));
     void'($value$plusargs("results=%s", results));
+    void'($value$plusargs("max_offset=%f", max_offset));
     case (policy)
       "averaging": policy_code = EST_AVERAGING;
       "dft":       policy_code = EST_DFT;
@@ -641,8 +643,9 @@ class tb_suite;
 
     // Load the channel and set up the carrier
     env.gen.load_faded(channel);
-    env.gen.chan_kind = CHAN_FADED;
-    env.check_data    = 1'b0;
+    env.gen.chan_kind         = CHAN_FADED;
+    env.gen.max_timing_offset = max_offset;
+    env.check_data            = 1'b0;
     setup(carrier);
     env.progress($sformatf(
                  "%s, %0d realizations, policy %s, %0d SNR points from %0.1f dB",
@@ -707,9 +710,9 @@ class tb_suite;
       // Users and their host pilot values
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
-        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d", u, user.realization,
+        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.6e", u, user.realization,
                   user.prb_start, user.prb_count, user.comb_factor(), user.comb_offset, user.shift(
-                  0), user.phase_step, user.accepted);
+                  0), user.phase_step, user.accepted, user.timing_offset);
         for (int p = 0; p < $countones(slot.pilot_mask) && p < int'(MAX_PILOT_SYMS); p++) begin
           foreach (user.pilots[p][k]) begin
             sample = user.pilots[p][k];
