@@ -146,7 +146,10 @@ with every rounding, saturation and table left out:
   (doc/design/finterp.rst);
 * DFT smoothing with mirror extension, the sub-band rule, the window at the
   port's cyclic shift plus its timing offset and the ramp removal of
-  doc/design/fsmooth.rst;
+  doc/design/fsmooth.rst. The page's steps leave the code value
+  W[(s start) mod 8] of the sub-band's first IDFT point on every estimate,
+  while the page states that the result is the port's channel. The model
+  takes that value off, so it gives the channel;
 * the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
   the same correlation sums, and the adaptive choice of
   doc/design/finterp.rst (Selection) with the reset thresholds and class map;
@@ -314,7 +317,10 @@ and the phase reversal at both mirror points spreads through the window into
 every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
 0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
 -39.8 dB at every offset. The faded runs compare the block with the model of
-the page as written, so this loss does not fail them.
+the page as written, so this loss does not fail them. The code of a cyclic
+shift other than 0 or 4 is mirrored in the same way, and the same channel
+with no offset gives -40.1, -15.5, -16.9, -15.4, -39.4, -15.7, -17.0 and
+-15.9 dB for shifts 0 to 7 (each figure from 10 realizations).
 
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the

@@ -39,6 +39,21 @@ def smoothing_noise(comb, realizations, rng, prbs=24, sigma=0.1):
     return total / realizations / sigma ** 2, length / points
 
 
+def smoothing_shift_error(rng, shift, comb=2, prbs=8, realizations=10):
+    """Noiseless Pedestrian-A MSE of DFT smoothing of a one-port user with a cyclic shift."""
+    first_sc = 48
+    count_sc = 12 * prbs
+    subcarriers = np.arange(first_sc, first_sc + count_sc)
+    total = 0.0
+    for _ in range(realizations):
+        channel = tce_model.channel_response(rng, "ped_a", 8, subcarriers, [0.0])[0]
+        positions = tce_model.pilot_positions(first_sc, count_sc, comb, 0)
+        received = channel[positions - first_sc] * tce_model.code(shift, len(positions))[:, None]
+        out = tce_model.dft_smoothing(received, positions[0], first_sc // 12, prbs, comb, shift, 0.0)
+        total += np.mean(np.abs(out - channel) ** 2)
+    return 10.0 * np.log10(total / realizations)
+
+
 def smoothing_offset_error(rng, offset, comb=2, prbs=8, realizations=10):
     """Noiseless Pedestrian-A MSE of DFT smoothing as specified, and with the ramp taken off before the IDFT."""
     first_sc = 48
@@ -123,6 +138,9 @@ def main():
         specified, ramp_free = smoothing_offset_error(rng, offset)
         print(f"D=2 DFT smoothing, noiseless Pedestrian-A, offset {offset * 1e6:.2f} us: {specified:.1f} dB, "
               f"{ramp_free:.1f} dB with the ramp taken off before the IDFT", flush=True)
+
+    figures = [f"{smoothing_shift_error(rng, shift):.1f}" for shift in range(8)]
+    print(f"D=2 DFT smoothing, noiseless Pedestrian-A, one port, shifts 0 to 7: {' '.join(figures)} dB", flush=True)
 
     # Check noiseless EVM through every receiver, with and without a timing offset
     for receiver in ("mrc", "mmse", "irc"):

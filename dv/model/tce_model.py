@@ -298,6 +298,9 @@ def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, s
         bins = np.arange(length)
         padded[(first_out + bins) % forward] = delay[(first_in + bins) % points]
         values = np.fft.fft(padded, axis=0) / points
+
+        # Take off the code phase of the sub-band's first pilot, which the page's steps leave on the estimate
+        values = values * np.exp(-1j * np.pi * ((shift * start) % 8) / 4.0)
         subcarriers = first_sc + start * comb + np.arange(forward)
         keep = (subcarriers >= alloc + bounds[band]) & (subcarriers < alloc + bounds[band + 1])
         out[subcarriers[keep] - alloc] = values[keep] * ramp(-step, subcarriers[keep])[:, None]

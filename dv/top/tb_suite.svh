@@ -621,6 +621,7 @@ class tb_suite;
     int          status;
     string       results = "";
     real         max_offset = 0.0;
+    string       banks = "dv/tests/cases/lmmse_banks.txt";
     string       command;
     real         snr_db                                       [$];
     est_policy_e policy_code;
@@ -633,6 +634,7 @@ class tb_suite;
     void'($value$plusargs("slots_per_snr=%d", slots_per_snr));
     void'($value$plusargs("results=%s", results));
     void'($value$plusargs("max_offset=%f", max_offset));
+    void'($value$plusargs("banks=%s", banks));
     case (policy)
       "averaging": policy_code = EST_AVERAGING;
       "dft":       policy_code = EST_DFT;
@@ -647,6 +649,7 @@ class tb_suite;
     env.gen.max_timing_offset = max_offset;
     env.check_data            = 1'b0;
     setup(carrier);
+    if (policy_code == EST_LMMSE || policy_code == EST_ADAPTIVE) load_banks(banks);
     env.progress($sformatf(
                  "%s, %0d realizations, policy %s, %0d SNR points from %0.1f dB",
                  channel,
@@ -689,6 +692,43 @@ class tb_suite;
     env.progress(command);
     status = $system(command);
     if (status != 0) tb_error("estimate MSE not within 0.25 dB of the double-precision model");
+  endtask
+
+  // Load the LMMSE banks of the double-precision model into the block
+  task load_banks(string path);
+    int            fd;
+    int            count = 0;
+    string         title;
+    logic  [127:0] beat;
+    logic  [ 31:0] status = '0;
+    addr_t         base = 40'h00_5000_0000;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open bank image %s", path));
+      return;
+    end
+
+    // Copy the image into memory
+    void'($fgets(title, fd));
+    while (!$feof(
+        fd
+    )) begin
+      if ($fscanf(fd, "%h", beat) != 1) break;
+      env.mem.write_line(base + addr_t'(16 * count), beat);
+      count++;
+    end
+    $fclose(fd);
+
+    // Start the load and wait for it
+    env.axil.wr(REG_BANK_ADDR_LO, base[31:0]);
+    env.axil.wr(REG_BANK_ADDR_HI, 32'(base[39:32]));
+    env.axil.wr(REG_BANK_CTRL, 32'd1);
+    for (int poll = 0; poll < 100 && !status[1]; poll++) begin
+      repeat (200) @(posedge vif.clk);
+      env.axil.rd(REG_BANK_STATUS, status);
+    end
+    env.progress($sformatf("%0d bank image beats from %s, BANK_STATUS 0x%0h", count, path, status));
+    if (!status[1]) tb_error("LMMSE banks not loaded");
   endtask
 
   // Write what the double-precision model needs: users, pilots, received pilot REs, estimates
