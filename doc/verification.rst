@@ -454,6 +454,12 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - faded_timing
      - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
      - as faded_ped_a_120
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - one faded case each, every user on that estimator policy, the
+       model's banks loaded for LMMSE and adaptive users
+     - as faded_ped_a_3. All four fail while validation refuses the
+       estimator, or adaptive users get linear interpolation, or no bank
+       loader is built (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
