@@ -611,11 +611,9 @@ s_p = (cshift_p + 4 cover_p) mod 8. Two ports are orthogonal when their
 effective shifts differ and have the same parity, which makes their codes
 orthogonal over every block of four pilots.
 
-The layer limit is one layer a PRB in this release, because the solver still
-forms each layer's weights on its own and the equalizer packs the lanes of a
-shared segment in entry order. A user with more than one layer, and users
-that would share a PRB, are rejected with REJ_LAYERS. The rules of sharing
-below are checked all the same, so their reasons keep their order.
+The layer limit is the build's CFG.num_layers, which is four in the default
+and reduced builds and two in the layout build. It bounds both the layers of
+one user and the layers of all users that share a PRB.
 
 First, the user's own fields:
 
@@ -651,9 +649,13 @@ First, the user's own fields:
      - no bit of the pilot mask between the first and last symbol
      - REJ_NO_PILOT
 
-This release supports the receivers MRC and MMSE and the estimators
-adaptive, linear and DFT. MMSE-IRC, averaging and LMMSE are refused as
-unsupported, and receiver code 3 and estimator codes 5 to 7 always are.
+The receivers MRC and MMSE are supported in every build. MMSE-IRC is
+supported where the build has the IRC covariance path (CFG.en_irc, set in
+the default build) and refused as unsupported elsewhere. Receiver code 3 is
+always refused.
+
+This release supports the estimators adaptive, linear and DFT. Averaging and
+LMMSE are refused as unsupported, and estimator codes 5 to 7 always are.
 
 The DFT estimator adds no rule of its own. A user with the DFT estimator on
 fewer PRBs than its comb factor D has fewer than 12 pilots and is accepted,
@@ -720,9 +722,8 @@ symbol, N = floor((12 n - f + D - 1) / D) with f = (o - 4 (s mod 2) [D = 8])
 mod D. The pilot store overflows when N plus the pilot counts of the
 accepted users below u exceeds 4,096.
 
-The accepted mixes are therefore these. A PRB carries at most
-CFG.num_layers layers (four in the default and reduced builds, two in the
-layout build), of one user or of up to four users. Users that share a PRB
+The accepted mixes are therefore these. A PRB carries at most the layer
+limit of layers, of one user or of up to four users. Users that share a PRB
 have the same PRB range and the same symbol range. The ports of users on
 one comb group are pairwise orthogonal, and users on different comb groups
 of a PRB have pilot REs that never meet.
