@@ -146,7 +146,10 @@ with every rounding, saturation and table left out:
   (doc/design/finterp.rst);
 * DFT smoothing with mirror extension, the sub-band rule, the window at the
   port's cyclic shift plus its timing offset and the ramp removal of
-  doc/design/fsmooth.rst;
+  doc/design/fsmooth.rst. The page's steps leave the code value
+  W[(s start) mod 8] of the sub-band's first IDFT point on every estimate,
+  while the page states that the result is the port's channel. The model
+  takes that value off, so it gives the channel;
 * the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
   the same correlation sums, and the adaptive choice of
   doc/design/finterp.rst (Selection) with the reset thresholds and class map;
@@ -210,8 +213,10 @@ the next realization of the file. Each slot has one SNR, with the received
 power held near a tenth of full scale (amplitude A = 0.1 / sqrt(1 + 1/SNR)
 and noise sigma = A / sqrt(SNR)). The run checks every scoreboard as usual.
 At its end it writes a dump of the users, pilot values, received pilot REs,
-the bit-accurate model's phase steps and every chan_est transfer, and calls
-dv/model/check_faded.py on it.
+the bit-accurate model's phase steps, the users' timing offsets and every
+chan_est transfer, and calls dv/model/check_faded.py on it. With
++max_offset=<seconds> each user also gets a timing offset drawn uniformly up
+to that value, which the true channel includes.
 
 The script runs the model on the same received samples and compares both
 with the true channel of every pilot symbol. The block's estimates are put
@@ -304,6 +309,18 @@ dv/model/check_model.py checks the model itself and runs in CI:
 * noiseless flat-channel 256-QAM EVM below -40 dB through MRC, MMSE and
   MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
   through MMSE-IRC with one co-channel interferer in the covariance.
+
+It also prints, with no check, the MSE of DFT smoothing on a noiseless
+Pedestrian-A channel of 8 PRBs at comb factor 2 with a timing offset. As
+doc/design/fsmooth.rst specifies it, the sequence is mirrored with its ramp,
+and the phase reversal at both mirror points spreads through the window into
+every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
+0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
+-39.8 dB at every offset. The faded runs compare the block with the model of
+the page as written, so this loss does not fail them. The code of a cyclic
+shift other than 0 or 4 is mirrored in the same way, and the same channel
+with no offset gives -40.1, -15.5, -16.9, -15.4, -39.4, -15.7, -17.0 and
+-15.9 dB for shifts 0 to 7 (each figure from 10 realizations).
 
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the
@@ -453,6 +470,15 @@ Each test is one line of dv/top/runs.txt. Run one with
      - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
      - all scoreboards, and estimate MSE within 0.25 dB of the
        double-precision model at each point
+   * - faded_timing
+     - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
+     - as faded_ped_a_120
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - one faded case each, every user on that estimator policy, the
+       model's banks loaded for LMMSE and adaptive users
+     - as faded_ped_a_3. All four fail while validation refuses the
+       estimator, or adaptive users get linear interpolation, or no bank
+       loader is built (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
