@@ -47,7 +47,7 @@ lint: $(addprefix lint-,$(BUILDS)) lint-format
 
 # Units that tce_top does not instantiate yet are linted and elaborated as
 # tops of their own, so that no file of the file lists goes unchecked.
-UNWIRED_TOPS := tce_fsmooth tce_report
+UNWIRED_TOPS := tce_fsmooth
 
 $(addprefix lint-,$(BUILDS)): lint-%: check-files
 	@for top in $(TOP) $(UNWIRED_TOPS); do \

@@ -1210,7 +1210,7 @@ Requests that meet
    * - two faults in one cycle
      - both are recorded; the watchdog's deadline and ring-full records come
        first, then records from the units in the order job, ingress, LS,
-       solver, equalizer
+       solver, equalizer, report writer
    * - job for a slot that has already started
      - the job misses its slot, REC_JOB_LATE, and its context is released
    * - two jobs for the same slot

@@ -3,7 +3,8 @@ module tce_job_regs
   import tce_pkg::*;
 #(
     parameter type axil_req_t = tce_pkg::axil_req_t,
-    parameter type axil_rsp_t = tce_pkg::axil_rsp_t
+    parameter type axil_rsp_t = tce_pkg::axil_rsp_t,
+    parameter bit  REPORTS    = 1'b1
 ) (
     input  logic                      clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -86,6 +87,7 @@ module tce_job_regs
   logic  [              1:0] ecc_mode_q;
   logic  [              1:0] ecc_copy_q;
   logic  [             11:0] fsmooth_window_q;
+  logic                      report_enable_q;
   logic                      ecc_armed_q;
   logic                      ecc_arm_pulse_q;
   sc_t                       ecc_sc_q;
@@ -209,6 +211,9 @@ module tce_job_regs
       REG_CNT_DMA_ERR:     rd_value = stat.cnt_dma_err;
       REG_CNT_MIRROR_MISS: rd_value = stat.cnt_mirror_miss;
       REG_FSMOOTH_WINDOW:  rd_value = 32'(fsmooth_window_q);
+      REG_REPORT_CTRL:     rd_value = 32'(report_enable_q);
+      REG_CNT_REPORTS:     rd_value = stat.cnt_reports;
+      REG_CNT_REPORT_DROP: rd_value = stat.cnt_report_drop;
       REG_ECC_INJECT: begin
         rd_value[1:0]         = ecc_mode_q;
         rd_value[ECC_ARM_BIT] = ecc_armed_q;
@@ -252,6 +257,7 @@ module tce_job_regs
       ecc_mode_q       <= '0;
       ecc_copy_q       <= '0;
       fsmooth_window_q <= FSMOOTH_WINDOW_RESET;
+      report_enable_q  <= 1'b0;
       ecc_armed_q      <= 1'b0;
       ecc_arm_pulse_q  <= 1'b0;
       ecc_sc_q         <= '0;
@@ -316,6 +322,9 @@ module tce_job_regs
           end
           REG_FSMOOTH_WINDOW: begin
             fsmooth_window_q <= 12'(merge(32'(fsmooth_window_q), w_data_q, wr_mask));
+          end
+          REG_REPORT_CTRL: begin
+            if (w_strb_q[0]) report_enable_q <= w_data_q[0] && REPORTS;
           end
           default:           ;
         endcase
@@ -458,6 +467,7 @@ module tce_job_regs
     ctrl.ecc_inject_mode  = ecc_mode_q;
     ctrl.ecc_inject_copy  = ecc_copy_q;
     ctrl.fsmooth_window   = fsmooth_window_q;
+    ctrl.report_enable    = report_enable_q;
     ctrl.ecc_inject_sc    = ecc_sc_q;
     ctrl.ecc_inject_arm   = ecc_arm_pulse_q;
   end

@@ -811,6 +811,9 @@ package tce_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_BANK_ADDR_HI = 12'h0C4;
   localparam logic [AXIL_ADDR_W-1:0] REG_BANK_CTRL = 12'h0C8;
   localparam logic [AXIL_ADDR_W-1:0] REG_BANK_STATUS = 12'h0CC;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REPORT_CTRL = 12'h0D0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_REPORTS = 12'h0D4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_REPORT_DROP = 12'h0D8;
 
   localparam logic [31:0] TCE_ID_VALUE = 32'h5443_4501;
 
@@ -854,6 +857,7 @@ package tce_pkg;
     sc_t         ecc_inject_sc;
     logic        ecc_inject_arm;
     logic [11:0] fsmooth_window;
+    logic        report_enable;
   } tce_ctrl_t;
 
   // ECC_INJECT copy codes
@@ -871,6 +875,8 @@ package tce_pkg;
     logic [31:0] cnt_rec_lost;
     logic [31:0] cnt_dma_err;
     logic [31:0] cnt_mirror_miss;
+    logic [31:0] cnt_reports;
+    logic [31:0] cnt_report_drop;
     logic        irq_record;
     logic        irq_rec_full;
     logic        irq_rec_lost;
@@ -883,7 +889,8 @@ package tce_pkg;
   localparam int unsigned REC_SRC_LS = 2;
   localparam int unsigned REC_SRC_SOLVE = 3;
   localparam int unsigned REC_SRC_EQ = 4;
-  localparam int unsigned NUM_REC_SRC = 5;
+  localparam int unsigned REC_SRC_REPORT = 5;
+  localparam int unsigned NUM_REC_SRC = 6;
 
   // Saturation event sources
   localparam int unsigned SAT_SRC_LS = 0;
@@ -901,7 +908,8 @@ package tce_pkg;
   localparam int unsigned BUSY_SOLVE = 4;
   localparam int unsigned BUSY_EQ = 5;
   localparam int unsigned BUSY_DMA = 6;
-  localparam int unsigned NUM_BUSY = 7;
+  localparam int unsigned BUSY_REPORT = 7;
+  localparam int unsigned NUM_BUSY = 8;
 
   // DMA clients
   localparam int unsigned DMA_RD_DESC = 0;

@@ -352,6 +352,7 @@ module tce_ras
 
   always_comb begin
     stat                 = '0;
+    stat                 = '0;
     stat.rec_wr_ptr      = wr_ptr;
     stat.cnt_ecc_corr    = cnt_ecc_corr_q;
     stat.cnt_ecc_uncorr  = cnt_ecc_uncorr_q;

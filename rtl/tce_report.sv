@@ -32,8 +32,8 @@ module tce_report
     output logic                                          rec_valid,
     input  logic                                          rec_ready,
     output rec_event_t                                    rec_event,
-    output logic                                          report_done,
-    output logic                                          report_drop,
+    output logic             [       31:0]                cnt_reports,
+    output logic             [       31:0]                cnt_report_drop,
     output logic             [NUM_CTX-1:0]                busy
 );
 
@@ -581,11 +581,17 @@ module tce_report
   tag_t rsp_tag;
   logic req_fire;
   logic rsp_fire;
+  logic report_done;
+  logic report_drop;
 
-  assign rsp_tag      = tag_t'(wr_rsp.tag);
+  assign report_drop = rsp_fire && live[rsp_tag.ctx] && wr_rsp.error
+                     && !dropped_q[rsp_tag.ctx][rsp_tag.user];
+  assign report_done = rsp_fire && live[rsp_tag.ctx] && !wr_rsp.error && rsp_tag.header;
+
+  assign rsp_tag = tag_t'(wr_rsp.tag);
   assign wr_rsp_ready = 1'b1;
-  assign req_fire     = wr_req_valid && wr_req_ready;
-  assign rsp_fire     = wr_rsp_valid && wr_rsp_ready;
+  assign req_fire = wr_req_valid && wr_req_ready;
+  assign rsp_fire = wr_rsp_valid && wr_rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -593,11 +599,7 @@ module tce_report
       dropped_q     <= '0;
       need_record_q <= '0;
       done_q        <= '0;
-      report_done   <= 1'b0;
-      report_drop   <= 1'b0;
     end else begin
-      report_done <= 1'b0;
-      report_drop <= 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
         for (int u = 0; u < MAX_USERS; u++) begin
           logic up;
@@ -613,16 +615,22 @@ module tce_report
           done_q[c] <= 1'b1;
         end
       end
-      if (rsp_fire && live[rsp_tag.ctx]) begin
-        if (wr_rsp.error && !dropped_q[rsp_tag.ctx][rsp_tag.user]) begin
-          dropped_q[rsp_tag.ctx][rsp_tag.user]     <= 1'b1;
-          need_record_q[rsp_tag.ctx][rsp_tag.user] <= 1'b1;
-          report_drop                              <= 1'b1;
-        end else if (!wr_rsp.error && rsp_tag.header) begin
-          report_done <= 1'b1;
-        end
+      if (report_drop) begin
+        dropped_q[rsp_tag.ctx][rsp_tag.user]     <= 1'b1;
+        need_record_q[rsp_tag.ctx][rsp_tag.user] <= 1'b1;
       end
       if (rec_valid && rec_ready) need_record_q[rec_event.ctx][rec_event.user] <= 1'b0;
+    end
+  end
+
+  // Count finished and dropped reports, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_reports     <= '0;
+      cnt_report_drop <= '0;
+    end else begin
+      if (report_done && (cnt_reports != '1)) cnt_reports <= cnt_reports + 32'd1;
+      if (report_drop && (cnt_report_drop != '1)) cnt_report_drop <= cnt_report_drop + 32'd1;
     end
   end
 

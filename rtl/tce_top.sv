@@ -55,6 +55,9 @@ module tce_top
   logic         [   NUM_BUSY-1:0][       NUM_CTX-1:0]                unit_busy;
   tce_ctrl_t                                                         ctrl;
   tce_stat_t                                                         stat;
+  tce_stat_t                                                         stat_ras;
+  logic         [           31:0]                                    cnt_reports;
+  logic         [           31:0]                                    cnt_report_drop;
 
   // Symbol events from ingress
   logic                                                              sym_event_valid;
@@ -162,6 +165,9 @@ module tce_top
   logic                                                              wt_rec_valid;
   logic                                                              wt_rec_ready;
   wt_rec_t                                                           wt_rec;
+  logic                                                              eq_wt_valid;
+  logic                                                              eq_wt_ready;
+  logic                                                              report_wt_ready;
 
   // --------------------------------------------------------------------------
   // Control units
@@ -253,7 +259,7 @@ module tce_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .ctrl           (ctrl),
-      .stat           (stat),
+      .stat           (stat_ras),
       .ctx_cfg        (ctx_cfg),
       .ctx_flush      (ctx_flush),
       .sym_event_valid(sym_event_valid),
@@ -484,8 +490,8 @@ module tce_top
       .user_abort      (user_abort),
       .sym_event_valid (sym_event_valid),
       .sym_event       (sym_event),
-      .wt_rec_valid    (wt_rec_valid),
-      .wt_rec_ready    (wt_rec_ready),
+      .wt_rec_valid    (eq_wt_valid),
+      .wt_rec_ready    (eq_wt_ready),
       .wt_rec          (wt_rec),
       .seg_rd_valid    (seg_rd_eq_valid),
       .seg_rd_req      (seg_rd_eq_req),
@@ -511,15 +517,74 @@ module tce_top
       .busy            (unit_busy[BUSY_EQ])
   );
 
-  // The LMMSE bank reader and the sounding report writer are not built yet,
-  // so their DMA client ports are idle.
-  assign dma_rd_req_valid[DMA_RD_BANK]    = 1'b0;
-  assign dma_rd_req[DMA_RD_BANK]          = '0;
-  assign dma_rd_rsp_ready[DMA_RD_BANK]    = 1'b1;
-  assign dma_wr_req_valid[DMA_WR_REPORT]  = 1'b0;
-  assign dma_wr_req[DMA_WR_REPORT]        = '0;
-  assign dma_wr_data_valid[DMA_WR_REPORT] = 1'b0;
-  assign dma_wr_data[DMA_WR_REPORT]       = '0;
-  assign dma_wr_rsp_ready[DMA_WR_REPORT]  = 1'b1;
+  // The LMMSE bank reader is not built yet, so its DMA client port is idle.
+  assign dma_rd_req_valid[DMA_RD_BANK] = 1'b0;
+  assign dma_rd_req[DMA_RD_BANK]       = '0;
+  assign dma_rd_rsp_ready[DMA_RD_BANK] = 1'b1;
+
+  // Weight records leave the solver when the equalizer and the report writer both take them
+  assign eq_wt_valid                   = wt_rec_valid && report_wt_ready;
+  assign wt_rec_ready                  = eq_wt_ready && report_wt_ready;
+
+  // Report counters join the status from tce_ras
+  always_comb begin
+    stat                 = stat_ras;
+    stat.cnt_reports     = cnt_reports;
+    stat.cnt_report_drop = cnt_report_drop;
+  end
+
+  // Sounding reports
+  if (CFG.en_sounding) begin : g_report
+
+    tce_report #(
+        .CFG(CFG)
+    ) u_report (
+        .clk            (clk),
+        .rst_n          (rst_sync_n),
+        .ctx_cfg        (ctx_cfg),
+        .ctx_flush      (ctx_flush),
+        .user_abort     (user_abort),
+        .report_enable  (ctrl.report_enable),
+        .port_timing    (port_timing),
+        .est_choice     ('0),
+        .quality_valid  (port_quality_valid),
+        .quality        (port_quality),
+        .doppler_valid  (doppler_valid),
+        .doppler        (doppler),
+        .wt_valid       (wt_rec_valid && eq_wt_ready),
+        .wt_ready       (report_wt_ready),
+        .wt_rec         (wt_rec),
+        .wr_req_valid   (dma_wr_req_valid[DMA_WR_REPORT]),
+        .wr_req_ready   (dma_wr_req_ready[DMA_WR_REPORT]),
+        .wr_req         (dma_wr_req[DMA_WR_REPORT]),
+        .wr_data_valid  (dma_wr_data_valid[DMA_WR_REPORT]),
+        .wr_data_ready  (dma_wr_data_ready[DMA_WR_REPORT]),
+        .wr_data        (dma_wr_data[DMA_WR_REPORT]),
+        .wr_rsp_valid   (dma_wr_rsp_valid[DMA_WR_REPORT]),
+        .wr_rsp_ready   (dma_wr_rsp_ready[DMA_WR_REPORT]),
+        .wr_rsp         (dma_wr_rsp[DMA_WR_REPORT]),
+        .rec_valid      (rec_valid[REC_SRC_REPORT]),
+        .rec_ready      (rec_ready[REC_SRC_REPORT]),
+        .rec_event      (rec_event[REC_SRC_REPORT]),
+        .cnt_reports    (cnt_reports),
+        .cnt_report_drop(cnt_report_drop),
+        .busy           (unit_busy[BUSY_REPORT])
+    );
+
+  end else begin : g_no_report
+
+    assign report_wt_ready                  = 1'b1;
+    assign dma_wr_req_valid[DMA_WR_REPORT]  = 1'b0;
+    assign dma_wr_req[DMA_WR_REPORT]        = '0;
+    assign dma_wr_data_valid[DMA_WR_REPORT] = 1'b0;
+    assign dma_wr_data[DMA_WR_REPORT]       = '0;
+    assign dma_wr_rsp_ready[DMA_WR_REPORT]  = 1'b1;
+    assign rec_valid[REC_SRC_REPORT]        = 1'b0;
+    assign rec_event[REC_SRC_REPORT]        = '0;
+    assign cnt_reports                      = '0;
+    assign cnt_report_drop                  = '0;
+    assign unit_busy[BUSY_REPORT]           = '0;
+
+  end
 
 endmodule

@@ -80,7 +80,7 @@ Record events
 tce_ras accepts one record event a cycle. The internal sources come first,
 because a flush is the most serious event and both are rare,
 the deadline record and then the ring-full record. The rec_event ports follow
-in source index order (job, ingress, LS, solver, equalizer). rec_ready is high for the
+in source index order (job, ingress, LS, solver, equalizer, report writer). rec_ready is high for the
 highest-priority valid source, so a source is never refused when it is the
 first valid one. The cycle stamp of an event is the value of a free-running
 32-bit cycle counter in the cycle it is accepted. The counter is cleared by

@@ -55,10 +55,10 @@ Ports
      - out, in, out
      - rec_event_t
      - REC_REPORT_ERROR records
-   * - report_done, report_drop
+   * - cnt_reports, cnt_report_drop
      - out
-     - 1
-     - one pulse per finished or dropped report, for CNT_REPORTS and
+     - 32 each
+     - finished and dropped reports, saturating, for CNT_REPORTS and
        CNT_REPORT_DROP
    * - busy
      - out
@@ -107,8 +107,8 @@ Responses and errors
 
 An outstanding-write counter per context and user counts requests from their
 acceptance to their response. A response with error marks the user dropped,
-pulses report_drop and queues one REC_REPORT_ERROR record for the user with
-the slot of the context's load. A good header response pulses report_done.
+counts a dropped report and queues one REC_REPORT_ERROR record for the user with
+the slot of the context's load. A good header response counts a finished report.
 Records leave one at a time, and a record is still written after its
 context has been flushed.
 
@@ -136,9 +136,15 @@ streams, and a write client with random ready and response delays. It
 builds the expected image of every report from the interface page and
 checks that every beat is written exactly once with its value, that nothing
 else is written, that a context is busy while any of its writes is
-outstanding, and the report_done and report_drop pulses. One slot has
+outstanding, and the two counters. One slot has
 reports off, and every fourth slot makes one user's first beats fail, which
 must give exactly one REC_REPORT_ERROR record and no header. A flush in
-mid-slot and an aborted user must leave no header. The unit is not yet
-connected in tce_top, so REPORT_CTRL, the counters and the record source
-are not built, and no top-level run covers it.
+mid-slot and an aborted user must leave no header.
+
+In tce_top the unit is built when CFG.en_sounding is set. It takes weight
+records in the same handshake as tce_eq, its busy bit joins the context
+release rule of tce_job, and its records enter tce_ras after those of the
+equalizer. The estimator choice input is tied to zero until tce_finterp
+exports est_choice, so the estimator bits of beats 18 + j are not yet
+present. The top-level testbench does not enable reports and has no model
+of them, so no top-level run checks a report.

@@ -39,43 +39,45 @@ module tb_report;
   logic                                          rec_valid;
   logic                                          rec_ready;
   rec_event_t                                    rec_event;
-  logic                                          report_done;
-  logic                                          report_drop;
+  logic             [       31:0]                cnt_reports;
+  logic             [       31:0]                cnt_report_drop;
+  int                                            done_base;
+  int                                            drop_base;
   logic             [NUM_CTX-1:0]                busy;
 
   tce_report #(
       .CFG(CFG)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ctx_cfg      (ctx_cfg),
-      .ctx_flush    (ctx_flush),
-      .user_abort   (user_abort),
-      .report_enable(report_enable),
-      .port_timing  (port_timing),
-      .est_choice   (est_choice),
-      .quality_valid(quality_valid),
-      .quality      (quality),
-      .doppler_valid(doppler_valid),
-      .doppler      (doppler),
-      .wt_valid     (wt_valid),
-      .wt_ready     (wt_ready),
-      .wt_rec       (wt_rec),
-      .wr_req_valid (wr_req_valid),
-      .wr_req_ready (wr_req_ready),
-      .wr_req       (wr_req),
-      .wr_data_valid(wr_data_valid),
-      .wr_data_ready(wr_data_ready),
-      .wr_data      (wr_data),
-      .wr_rsp_valid (wr_rsp_valid),
-      .wr_rsp_ready (wr_rsp_ready),
-      .wr_rsp       (wr_rsp),
-      .rec_valid    (rec_valid),
-      .rec_ready    (rec_ready),
-      .rec_event    (rec_event),
-      .report_done  (report_done),
-      .report_drop  (report_drop),
-      .busy         (busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_cfg        (ctx_cfg),
+      .ctx_flush      (ctx_flush),
+      .user_abort     (user_abort),
+      .report_enable  (report_enable),
+      .port_timing    (port_timing),
+      .est_choice     (est_choice),
+      .quality_valid  (quality_valid),
+      .quality        (quality),
+      .doppler_valid  (doppler_valid),
+      .doppler        (doppler),
+      .wt_valid       (wt_valid),
+      .wt_ready       (wt_ready),
+      .wt_rec         (wt_rec),
+      .wr_req_valid   (wr_req_valid),
+      .wr_req_ready   (wr_req_ready),
+      .wr_req         (wr_req),
+      .wr_data_valid  (wr_data_valid),
+      .wr_data_ready  (wr_data_ready),
+      .wr_data        (wr_data),
+      .wr_rsp_valid   (wr_rsp_valid),
+      .wr_rsp_ready   (wr_rsp_ready),
+      .wr_rsp         (wr_rsp),
+      .rec_valid      (rec_valid),
+      .rec_ready      (rec_ready),
+      .rec_event      (rec_event),
+      .cnt_reports    (cnt_reports),
+      .cnt_report_drop(cnt_report_drop),
+      .busy           (busy)
   );
 
   int errors;
@@ -173,8 +175,8 @@ module tb_report;
           errors++;
         end
       end
-      if (report_done) done_pulses++;
-      if (report_drop) drop_pulses++;
+      done_pulses = int'(cnt_reports) - done_base;
+      drop_pulses = int'(cnt_report_drop) - drop_base;
       if (rec_valid && rec_ready) records.push_back(rec_event);
     end
   end
@@ -434,6 +436,8 @@ module tb_report;
     write_count.delete();
     expected.delete();
     records.delete();
+    done_base   = int'(cnt_reports);
+    drop_base   = int'(cnt_report_drop);
     done_pulses = 0;
     drop_pulses = 0;
   endtask
