@@ -100,7 +100,10 @@ Plan review
      - Serious
      - A context is freed only when its outputs, reports and reads have
        drained.
-     - Not yet covered: sounding reports are not built.
+     - report_burst writes the reports of three slots at their own
+       addresses with m_axi W ready 10% and B after 100 cycles, while the
+       two contexts are reused, and checks every beat of every report. It
+       fails until the sounding report is built (dv/known_failures.txt).
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
        engine.
      - Serious
@@ -247,3 +250,60 @@ Review of the second-release changes
        the end of an estimation pass. Not yet covered at the top level with
        eight pilot symbols in a row at four ports, because four ports on a
        PRB are not on main.
+
+Estimators, measurements and reports of the third release
+---------------------------------------------------------
+
+These cases were worked through the pages of the estimator, statistics and
+report features (doc/design/finterp.rst, doc/design/stats.rst and
+doc/interface.rst) while their model and tests were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An LMMSE bank load commanded while a user's estimation pass reads
+       that bank would change the filter between two bundles of one
+       stream.
+     - Serious
+     - From the command on no new choice takes LMMSE, and the image is read
+       only when no LMMSE choice is pending.
+     - bank_traffic commands a second load between the two pilot symbols of
+       a slot and expects the first image at the first pilot symbol and the
+       second image at the second. It is kept off runs.txt until the bank
+       registers and LMMSE are specified on main.
+   * - A bank read that fails after the retries leaves the banks partly
+       overwritten, and LMMSE users would be filtered with them.
+     - Serious
+     - The loaded bit stays clear until a later load completes, so LMMSE is
+       not chosen (reason NO_BANK), and REC_BANK_ERROR is written.
+     - bank_slverr and bank_decerr, with bank_decerr_retry for the load
+       that the retries recover. Kept off runs.txt as bank_traffic is.
+   * - An adaptive user whose class names DFT smoothing where it is not
+       wired in, or LMMSE in a build without banks, would have no
+       estimator.
+     - Serious
+     - The choice falls back to linear interpolation and records why
+       (NO_DFT, NO_LMMSE, NO_BANK).
+     - est_adaptive (class map 0x42341412, which names DFT), est_unloaded,
+       reduced_features.
+   * - A sounding report whose write fails half way would look whole to
+       software.
+     - Serious
+     - The two header beats, with the complete bit, are written last and
+       only after every other beat has had its write response, and a
+       failed burst drops the rest of the report with REC_REPORT_ERROR.
+     - report_contents checks the header order, report_slverr and
+       report_decerr check that the failed report has no header. Both fail
+       until the sounding report is built.
+   * - A record queued behind a maximum-length report burst could miss the
+       2,000-cycle bound.
+     - Serious
+     - Record writes have priority, a write burst is issued only with all
+       its data on chip, and at most two report bursts (32 beats) are ahead
+       of a record.
+     - report_burst, which fails until the sounding report is built.

@@ -69,6 +69,23 @@ to tce_stats, by hierarchical reference.
    * - tb_suite
      - tb_suite.svh
      - The tests
+   * - tb_meas
+     - tb_meas.svh
+     - Bit-accurate SNR and RMS delay spread of each user and pilot symbol,
+       the same formulas in double precision, and the Doppler correlation of
+       the segment means
+   * - tb_est
+     - tb_est.svh
+     - Estimator choice from the measurements, thresholds and class map,
+       multi-pilot averaging, per-bundle LMMSE, and LMMSE bank images
+       designed for a uniform delay profile and written in the image format
+   * - tb_report
+     - tb_report.svh
+     - Expected sounding reports and their check against memory, the
+       segment numbering of the context, and the write order of the header
+   * - tb_est_suite
+     - tb_suite_est.svh
+     - The estimator, bank, measurement and report tests
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -102,6 +119,12 @@ Every test runs these checks when its traffic has drained.
   included. A pilot sample is one of a pilot symbol inside an active user's
   allocation, whether or not the symbol was stored. The counts start again
   after a hard reset, which clears the counters.
+* Sounding reports, in the runs that enable them. Every beat of every
+  expected report is read back from memory and compared bit for bit with
+  the model, every report write must land inside an expected report, the
+  two header beats must be written after every other beat of their report,
+  and CNT_REPORTS and CNT_REPORT_DROP must match. A run that leaves reports
+  disabled fails on any report write.
 * Ports. Concurrent assertions in tb_top check that every output is quiet
   in reset and that m_axis_eq, m_axi and the s_axil responses hold their
   payload while stalled. The driver fails the test when s_axis_iq_tready is
@@ -152,26 +175,53 @@ Measurement accuracy
 
 The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
 SNR and delay spread) are integer approximations of a double-precision
-formula on the same correlation sums. Their bias is stated against that
-formula in double precision and against the SNR and delay spread of the
-generated channel, per comb factor and channel model, with the run that
-measured it. No figure has been measured yet, so the table is empty.
+formula on the same correlation sums. The run meas_bias measures their bias
+in the model tb_meas, against that formula evaluated in double precision on
+the exact sums and against the generated channel (the mean SNR per antenna
+and pilot RE, and the RMS spread of the taps). It draws 8 users on a 32-PRB
+carrier with pilots {2, 11}, three slots for each comb factor, two-tap
+channel (0, 0.2, 0.5 and 1 us between equal taps) and noise level (SNR about
+16 dB and about 28 dB), which gives 14 to 48 measurements a group. The
+double-precision formula comes from the model, not from dv/model, which has
+no measurement yet. These figures are for the model. They hold for the RTL
+only where its values match the model, and no top-level run compares them
+yet, because the sounding report is not built.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Against
-     - Bias
+     - Mean bias per group
      - Run
    * - snr
      - double-precision formula
-     - not measured
-     - none
+     - -0.011 to +0.014 dB
+     - meas_bias
    * - delay spread
      - double-precision formula
-     - not measured
-     - none
+     - -0.38 to 0.00 units (about -3.1 ns)
+     - meas_bias
+   * - snr, SNR about 16 dB
+     - generated channel
+     - -5.2 to +0.4 dB
+     - meas_bias
+   * - snr, SNR about 28 dB
+     - generated channel
+     - -17.4 to +0.6 dB
+     - meas_bias
+   * - delay spread
+     - generated channel
+     - -10.9 to +10.8 units (about -89 to +88 ns)
+     - meas_bias
+
+The integer arithmetic adds almost nothing to the formula. The formula
+itself reads the SNR low on small allocations at high SNR, most at comb
+factor 8 and wide spread, because the noise term 3 Q0 - 4 a1 + a2 is then a
+small difference of large, noisy sums. With few triples the difference can
+also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
+est_adaptive shows such a case (a 4-PRB user at comb factor 4 measured at
++127.9 dB at one pilot symbol and 4.1 dB at the next).
 
 Tests
 -----
@@ -299,6 +349,41 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+   * - est_policies
+     - 3 slots of 8 users on a 32-PRB carrier, policies linear, averaging,
+       LMMSE and adaptive in turn, flat and two-tap channels, noise sigma
+       0.04, 0.01 and 0.002, banks loaded first where LMMSE is in force
+     - all scoreboards, every estimate bit for bit with the estimator the
+       model chooses, validation of every policy
+   * - est_adaptive
+     - as est_policies with adaptive users only, SNR thresholds 5, 15 and
+       25 dB, delay threshold 40 units and a class map that names every
+       estimator (0x42341412)
+     - all scoreboards; the choice of every user and pilot symbol is
+       printed
+   * - est_unloaded
+     - LMMSE and adaptive users whose classes all map to LMMSE, no bank
+       ever loaded
+     - all scoreboards, linear interpolation where LMMSE is in force
+   * - meas_bias
+     - measurement groups of the model (see Measurement accuracy) and two
+       slots through the block
+     - bias figures, all scoreboards
+   * - report_contents, report_doppler
+     - REPORT_CTRL set, 3 slots of 2 to 8 users, timing offsets up to
+       0.5 us, and for report_doppler Jakes fading at 300 Hz
+     - every report beat bit for bit, header written last, CNT_REPORTS
+   * - report_slverr, report_decerr
+     - persistent SLVERR or DECERR on every report write of user 1 beyond
+       its first six beats, in the middle slot
+     - REC_REPORT_ERROR, no header for user 1, the other reports whole,
+       CNT_REPORT_DROP 1 and CNT_DMA_ERR 1
+   * - report_burst
+     - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
+       B after 100 cycles, the data symbol after the first pilot missing
+     - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
+       report beats written between its detection and its write, all
+       reports bit for bit
 
 Other builds
 ------------
@@ -331,6 +416,11 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_late_pilots
      - layout
      - late_pilots, both jobs rejected whole on the 8-symbol ring
+   * - reduced_features
+     - reduced
+     - LMMSE, adaptive and linear users with every class mapped to LMMSE,
+       REPORT_CTRL and the bank address written: LMMSE users rejected,
+       the bank registers and REPORT_CTRL read zero, no report written
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol

@@ -25,11 +25,12 @@ typedef struct {
 
 // One written beat, as seen by the record monitor
 typedef struct {
-  addr_t           addr;
-  logic [127:0]    data;
-  logic [15:0]     strb;
-  logic [1:0]      resp;
-  longint unsigned cycle;
+  addr_t               addr;
+  logic [AXI_ID_W-1:0] id;
+  logic [127:0]        data;
+  logic [15:0]         strb;
+  logic [1:0]          resp;
+  longint unsigned     cycle;
 } tb_wr_beat_t;
 
 // Address range with injected errors or delay
@@ -41,34 +42,38 @@ typedef struct {
   logic [1:0] resp;
   int         remaining;
   int         extra_delay;
+  int         id;
 } tb_mem_fault_t;
 
 class tb_axi_mem;
   virtual tce_tb_if         vif;
   tb_rng                    rng;
 
-  logic             [127:0] line              [addr_t];
+  logic             [127:0] line              [       addr_t];
 
   // Timing knobs
-  int                       read_latency_min            = 4;
-  int                       read_latency_max            = 12;
-  int                       write_latency               = 4;
-  int                       ar_ready_percent            = 80;
-  int                       aw_ready_percent            = 80;
-  int                       w_ready_percent             = 85;
-  int                       r_valid_percent             = 90;
-  int                       b_valid_percent             = 90;
+  int                       read_latency_min                   = 4;
+  int                       read_latency_max                   = 12;
+  int                       write_latency                      = 4;
+  int                       ar_ready_percent                   = 80;
+  int                       aw_ready_percent                   = 80;
+  int                       w_ready_percent                    = 85;
+  int                       r_valid_percent                    = 90;
+  int                       b_valid_percent                    = 90;
 
-  tb_mem_fault_t            faults            [     $];
+  tb_mem_fault_t            faults            [            $];
 
-  tb_rd_burst_t             reads             [     $];
-  tb_wr_burst_t             writes            [     $];
-  tb_wr_resp_t              responses         [     $];
-  tb_wr_beat_t              pending_beats     [     $];
-  tb_wr_beat_t              write_log         [     $];
+  tb_rd_burst_t             reads             [            $];
+  tb_wr_burst_t             writes            [            $];
+  tb_wr_resp_t              responses         [            $];
+  tb_wr_beat_t              pending_beats     [            $];
+  tb_wr_beat_t              write_log         [            $];
+  tb_wr_burst_t             aw_log            [            $];
+  longint unsigned          aw_cycle          [            $];
 
   // Statistics
   int unsigned              read_bursts;
+  int unsigned              read_bursts_by_id [1 << AXI_ID_W];
   int unsigned              write_bursts;
   int unsigned              error_responses;
   int unsigned              protocol_errors;
@@ -96,8 +101,9 @@ class tb_axi_mem;
     write_line(addr, value);
   endfunction
 
+  // A fault with an id of -1 matches bursts of every AXI ID
   function void add_fault(addr_t low, addr_t high, bit on_read, bit on_write, logic [1:0] resp,
-                          int count, int extra_delay = 0);
+                          int count, int extra_delay = 0, int id = -1);
     tb_mem_fault_t fault;
     fault.low         = low;
     fault.high        = high;
@@ -106,6 +112,7 @@ class tb_axi_mem;
     fault.resp        = resp;
     fault.remaining   = count;
     fault.extra_delay = extra_delay;
+    fault.id          = id;
     faults.push_back(fault);
   endfunction
 
@@ -114,11 +121,13 @@ class tb_axi_mem;
   endfunction
 
   // Find the response and delay that the fault list gives a burst
-  function void match_fault(addr_t addr, bit is_read, output logic [1:0] resp, output int delay);
+  function void match_fault(addr_t addr, logic [AXI_ID_W-1:0] id, bit is_read,
+                            output logic [1:0] resp, output int delay);
     resp  = AXI_RESP_OKAY;
     delay = 0;
     foreach (faults[i]) begin
       if (addr < faults[i].low || addr > faults[i].high) continue;
+      if (faults[i].id >= 0 && int'(id) != faults[i].id) continue;
       if (is_read ? !faults[i].on_read : !faults[i].on_write) continue;
       if (faults[i].remaining == 0) continue;
       if (faults[i].remaining > 0) faults[i].remaining--;
@@ -179,7 +188,8 @@ class tb_axi_mem;
       burst.addr  = req.ar.addr;
       burst.beats = int'(req.ar.len) + 1;
       burst.sent  = 0;
-      match_fault(req.ar.addr, 1'b1, burst.resp, delay);
+      match_fault(req.ar.addr, req.ar.id, 1'b1, burst.resp, delay);
+      read_bursts_by_id[req.ar.id]++;
       burst.ready_cycle = vif.cycle +
           longint'(rng.range(read_latency_min, read_latency_max) + delay);
       reads.push_back(burst);
@@ -205,8 +215,10 @@ class tb_axi_mem;
       burst.addr  = req.aw.addr;
       burst.beats = int'(req.aw.len) + 1;
       burst.taken = 0;
-      match_fault(req.aw.addr, 1'b0, burst.resp, delay);
+      match_fault(req.aw.addr, req.aw.id, 1'b0, burst.resp, delay);
       writes.push_back(burst);
+      aw_log.push_back(burst);
+      aw_cycle.push_back(vif.cycle);
       write_bursts++;
     end
 
@@ -240,6 +252,7 @@ class tb_axi_mem;
       addr_t addr = writes[0].addr + addr_t'(writes[0].taken * 16);
       logic [127:0] value = read_line(addr);
       beat.addr = addr;
+      beat.id   = writes[0].id;
       beat.resp = writes[0].resp;
       if (writes[0].resp == AXI_RESP_OKAY) begin
         for (int lane = 0; lane < 16; lane++) begin

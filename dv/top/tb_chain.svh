@@ -10,6 +10,9 @@ typedef struct {
   int                 nv_exp;
   logic signed [15:0] phase_step;
   bit                 fallback;
+  longint             h_re[MAX_ANT];
+  longint             h_im[MAX_ANT];
+  int                 h_exp;
 } tb_weights_t;
 
 // One expected output lane
@@ -337,6 +340,9 @@ class tb_chain;
     result = solve_layer(h_re, h_im, h_exp, noise_mant, noise_exp, user.rx_mode);
     result.sym = sym;
     result.phase_step = 16'(step);
+    result.h_re = h_re;
+    result.h_im = h_im;
+    result.h_exp = h_exp;
     return result;
   endfunction
 

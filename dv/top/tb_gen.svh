@@ -13,6 +13,7 @@ class tb_gen;
   real           max_timing_offset      = 0.0;
   bit            offset_needs_pairs     = 1'b1;
   real           linear_slope           = 0.0;
+  real           doppler_hz             = 0.0;
 
   // Tapped delay line of the selective channel (delays in seconds, powers in dB)
   real           tap_delay         [$];
@@ -97,7 +98,7 @@ class tb_gen;
       user.prb_start   = prb;
       user.prb_count   = sizes[u];
       user.pilot_addr  = addr_t'(40'h00_2000_0000 + (slot_seq % 64) * 40'h10_0000 + u * 40'h1_0000);
-      user.report_addr = addr_t'(40'h00_4000_0000 + u * 40'h1000);
+      user.report_addr = addr_t'(40'h00_4000_0000 + (slot_seq % 64) * 40'h10_0000 + u * 40'h4000);
       if (even_prb_start && user.prb_start % 2 == 1 && user.comb == 2) begin
         user.comb_offset = (user.comb_offset + 4) % 8;
       end
@@ -135,6 +136,17 @@ class tb_gen;
         user.slope[a] = gauss_cplx(linear_slope * linear_slope);
       end
       user.taps.push_back(tap);
+    end
+
+    // Draw Jakes oscillators, eight per tap and antenna
+    user.doppler_hz = doppler_hz;
+    user.osc_freq.delete();
+    user.osc_phase.delete();
+    if (doppler_hz > 0.0) begin
+      for (int n = 0; n < user.taps.size() * int'(MAX_ANT) * 8; n++) begin
+        user.osc_freq.push_back(doppler_hz * $cos(2.0 * TB_PI * rng.uniform()));
+        user.osc_phase.push_back(2.0 * TB_PI * rng.uniform());
+      end
     end
   endfunction
 
@@ -236,7 +248,7 @@ class tb_gen;
         slot.tx[sym].push_back(data);
         for (int a = 0; a < int'(MAX_ANT); a++) begin
           cplx_t y = c_make(0.0, 0.0);
-          if (user != null) y = c_mul(user.response(a, sc), t);
+          if (user != null) y = c_mul(user.response_at(a, sc, sym), t);
           if (slot.noise_sigma > 0.0) y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));
           slot.rx[sym].push_back(c_to16(y));
         end

@@ -45,6 +45,9 @@ class tb_model;
   bit                irc_support    = 1'b0;
   logic        [7:0] est_support    = 8'b0000_0011;
 
+  // Estimator choice and the estimators besides linear interpolation
+  tb_est             est;
+
   function new();
     num_antennas = TCE_CFG.num_antennas;
   endfunction
@@ -364,6 +367,16 @@ class tb_model;
       end
       positions.push_back(sc);
       ls.push_back(row);
+    end
+
+    // Shape the LS estimates by the user's estimator
+    if (est != null) begin
+      int kind = est.estimator_of(this, slot, user, sym);
+      if (kind == EST_AVERAGING) est.average(positions, ls);
+      if (kind == EST_LMMSE) begin
+        est.lmmse(this, slot, user, sym, positions, ls, out);
+        return;
+      end
     end
     for (int sc = int'(a); sc <= int'(b); sc++) begin
       tb_est_t est;

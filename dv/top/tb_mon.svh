@@ -119,7 +119,7 @@ class tb_rec_monitor;
     while (log_index < mem.write_log.size()) begin
       tb_wr_beat_t beat = mem.write_log[log_index];
       log_index++;
-      if (beat.resp != AXI_RESP_OKAY) continue;
+      if (beat.resp != AXI_RESP_OKAY || beat.id != AXI_ID_W'(DMA_WR_RECORD)) continue;
       if (beat.addr >= base && beat.addr < base + addr_t'(16 * size)) begin
         tb_rec_obs_t obs;
         obs.rec   = beat.data;

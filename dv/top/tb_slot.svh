@@ -22,6 +22,7 @@ typedef struct {
 } tb_tap_t;
 
 localparam real SC_SPACING = 30.0e3;
+localparam real SYMBOL_TIME = 0.5e-3 / 14.0;
 localparam real TB_PI = 3.14159265358979323846;
 
 class tb_user;
@@ -59,6 +60,9 @@ class tb_user;
   tb_tap_t                  taps           [             $];
   real                      timing_offset;
   cplx_t                    slope          [       MAX_ANT];
+  real                      doppler_hz;
+  real                      osc_freq       [             $];
+  real                      osc_phase      [             $];
 
   // Expected outcome of validation, set by the model
   bit                       accepted;
@@ -111,6 +115,25 @@ class tb_user;
       end
     endcase
     return c_mul(value, c_expj(ramp));
+  endfunction
+
+  // Response at a symbol of the slot, faded by a sum of Jakes oscillators per tap and antenna
+  function cplx_t response_at(int unsigned ant, int unsigned sc, int unsigned sym);
+    cplx_t value = c_make(0.0, 0.0);
+    int    count = osc_freq.size() / (taps.size() * MAX_ANT);
+    real   t = real'(sym) * SYMBOL_TIME;
+    if (doppler_hz == 0.0 || count == 0 || chan_kind == CHAN_LINEAR) return response(ant, sc);
+    foreach (taps[k]) begin
+      cplx_t fade = c_make(0.0, 0.0);
+      real   angle = -2.0 * TB_PI * SC_SPACING * real'(sc) * (taps[k].delay + timing_offset);
+      for (int n = 0; n < count; n++) begin
+        int index = (k * MAX_ANT + ant) * count + n;
+        fade = c_add(fade, c_expj(2.0 * TB_PI * osc_freq[index] * t + osc_phase[index]));
+      end
+      fade  = c_scale(fade, 1.0 / $sqrt(real'(count)));
+      value = c_add(value, c_mul(c_mul(taps[k].gain[ant], fade), c_expj(angle)));
+    end
+    return value;
   endfunction
 
   function logic [127:0] entry_a();

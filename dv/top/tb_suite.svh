@@ -647,6 +647,7 @@ class tb_suite;
     foreach (slot.users[u]) begin
       tb_user copy = new slot.users[u];
       copy.pilot_addr = slot.users[u].pilot_addr + pilot_shift;
+      copy.report_addr = addr_t'(40'h00_4000_0000 + (env.gen.slot_seq % 64) * 40'h10_0000 + u * 40'h4000);
       twin.users.push_back(copy);
     end
     twin.slot      = env.next_slot;
@@ -1344,7 +1345,10 @@ class tb_suite;
       "desc_decerr":          test_dma_error("descriptor", AXI_RESP_DECERR, -1);
       "pilot_slverr_retry":   test_dma_error("pilot", AXI_RESP_SLVERR, 2);
       "record_decerr_retry":  test_dma_error("record", AXI_RESP_DECERR, 2);
-      default:                tb_error($sformatf("unknown test %s", test));
+      default: begin
+        tb_est_suite more = new(this);
+        more.run_test(test);
+      end
     endcase
   endtask
 

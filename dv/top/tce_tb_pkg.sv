@@ -13,6 +13,9 @@
 package tce_tb_pkg;
   import tce_pkg::*;
 
+  typedef class tb_est;
+  typedef class tb_est_suite;
+
   `include "tb_util.svh"
   `include "tb_axi_mem.svh"
   `include "tb_axil.svh"
@@ -22,6 +25,10 @@ package tce_tb_pkg;
   `include "tb_mon.svh"
   `include "tb_model.svh"
   `include "tb_chain.svh"
+  `include "tb_meas.svh"
+  `include "tb_est.svh"
+  `include "tb_report.svh"
   `include "tb_env.svh"
   `include "tb_suite.svh"
+  `include "tb_suite_est.svh"
 endpackage

@@ -1,0 +1,577 @@
+// Estimator, measurement and sounding report tests
+
+class tb_est_suite;
+  tb_suite          base;
+  tb_env            env;
+  virtual tce_tb_if vif;
+  tb_meas           meas;
+  tb_est            est;
+  tb_report         report;
+  bit               reports_on;
+  tb_bank_image_t   image;
+
+  // Users whose report the test expects to be dropped, by slot and user
+  bit               report_dropped[int];
+
+  function new(tb_suite base);
+    this.base     = base;
+    env           = base.env;
+    vif           = base.vif;
+    meas          = new();
+    est           = new(meas);
+    report        = new(env.mem, meas, est);
+    env.model.est = est;
+    follow_spec();
+  endfunction
+
+  // Estimators in force as the validation rows of the interface page accept them.
+  // Averaging and LMMSE are still refused, and until they are accepted every
+  // user, adaptive ones included, is estimated by linear interpolation.
+  function void follow_spec();
+    est.selection_in_force = env.model.est_support[EST_AVERAGING] || env.model.est_support[EST_LMMSE];
+  endfunction
+
+  function void progress(string message);
+    env.progress(message);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Registers and banks
+  // ------------------------------------------------------------------
+  task write_thresholds(int t0, int t1, int t2, int delay, logic [31:0] map);
+    logic [31:0] word = {2'b00, 10'(t2), 10'(t1), 10'(t0)};
+    env.axil.wr(TB_REG_EST_SNR_THRESH, word);
+    env.axil.wr(TB_REG_EST_DELAY_THRESH, 32'(delay));
+    env.axil.wr(TB_REG_EST_CLASS_MAP, map);
+    est.set_thresholds(word, 32'(delay), map);
+    progress($sformatf(
+             "SNR thresholds %0d, %0d, %0d (1/16 dB), delay threshold %0d, class map %h",
+             t0,
+             t1,
+             t2,
+             delay,
+             map
+             ));
+  endtask
+
+  // Write the image, command the load and wait for its end
+  task load_banks(bit expect_ok, output logic [31:0] status, input int unsigned limit = 60000);
+    longint unsigned start;
+    tb_est::write_image(env.mem, BANK_IMAGE_BASE, image);
+    env.axil.wr(TB_REG_BANK_ADDR_LO, BANK_IMAGE_BASE[31:0]);
+    env.axil.wr(TB_REG_BANK_ADDR_HI, 32'(BANK_IMAGE_BASE[39:32]));
+    env.axil.wr(TB_REG_BANK_CTRL, 32'h1);
+    start = vif.cycle;
+    do begin
+      repeat (64) @(posedge vif.clk);
+      env.axil.rd(TB_REG_BANK_STATUS, status);
+    end while (status[0] && vif.cycle - start < limit);
+    progress($sformatf(
+             "bank load ended after %0d cycles, BANK_STATUS %h, %0d bank read bursts",
+             vif.cycle - start,
+             status[3:0],
+             env.mem.read_bursts_by_id[DMA_RD_BANK]
+             ));
+    if (status[0]) tb_error("bank load still in progress");
+    else if (expect_ok && status[2:0] != 3'b010) tb_error("bank load did not complete");
+    else if (!expect_ok && status[2:0] != 3'b100) tb_error("failed bank load not reported");
+    if (expect_ok && status[2:0] == 3'b010) begin
+      est.images.push_back(image);
+      est.current_image = est.images.size() - 1;
+    end
+    if (!expect_ok) est.current_image = -1;
+  endtask
+
+  // Load the banks when the estimator page is in force
+  task prepare_banks();
+    logic [31:0] status;
+    image = tb_est::design_image(0.0, 1.0);
+    if (est.selection_in_force && TCE_CFG.en_lmmse) load_banks(1'b1, status);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Slots
+  // ------------------------------------------------------------------
+
+  // Give a user its own tapped delay line, two taps of equal power
+  function void spread_user(tb_user user, real spread);
+    env.gen.chan_kind = (spread > 0.0) ? CHAN_TAPS : CHAN_FLAT;
+    env.gen.tap_delay = '{-spread / 2.0, spread / 2.0};
+    env.gen.tap_power_db = '{0.0, 0.0};
+    env.gen.make_channel(user);
+    env.gen.chan_kind = CHAN_FLAT;
+  endfunction
+
+  // Slot of users with the given estimator policies, in turn, on random channels
+  function tb_slot policy_slot(int unsigned carrier_prb, int unsigned users, int policies[$],
+                               real noise);
+    tb_slot slot = env.gen.make_slot(env.next_slot, carrier_prb, users, base.pick_pattern());
+    slot.noise_sigma = noise;
+    foreach (slot.users[u]) begin
+      slot.users[u].est_policy = policies[u%policies.size()];
+      spread_user(slot.users[u], (u % 3 == 0) ? 0.0 : ((u % 3 == 1) ? 0.3e-6 : 1.2e-6));
+    end
+    env.prepare(slot);
+    return slot;
+  endfunction
+
+  // Print the measurement and the choice of every accepted user
+  function void show_choices();
+    env.measure_timing();
+    foreach (env.slots[i]) begin
+      tb_slot slot = env.slots[i];
+      if (!slot.has_job || !slot.job_valid) continue;
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        if (!user.accepted) begin
+          progress($sformatf(
+                   "slot %0d user %0d policy %0d: rejected (%s)",
+                   slot.slot,
+                   u,
+                   user.est_policy,
+                   user.reject.name()
+                   ));
+          continue;
+        end
+        for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+          tb_meas_t   value;
+          tb_choice_t choice;
+          if (!slot.pilot_mask[s]) continue;
+          value  = meas.measure(env.model, slot, user, s);
+          choice = est.choose(env.model, slot, user, s);
+          progress($sformatf(
+                   "slot %0d user %0d D=%0d pilot %0d: snr %0.2f dB, delay %0d units, class %0d, policy %0d, estimator %0d (reason %0d)",
+                   slot.slot,
+                   u,
+                   user.comb_factor(),
+                   s,
+                   real'(value.snr) / 16.0,
+                   value.delay_spread,
+                   choice.cls,
+                   user.est_policy,
+                   est.estimator_of(
+                       env.model, slot, user, s
+                   ),
+                   choice.reason
+                   ));
+        end
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Checks
+  // ------------------------------------------------------------------
+
+  // Build the expected reports of every user that gets one
+  function void predict_reports();
+    env.measure_timing();
+    foreach (env.slots[i]) begin
+      tb_slot slot = env.slots[i];
+      if (!slot.has_job || !slot.job_valid) continue;
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        tb_weights_t weights[int][int];
+        int k = env.key(slot.slot, u);
+        if (!user.accepted || user.report_addr == 0) continue;
+        if (env.user_disturbed.exists(k) && !report_dropped.exists(k)) continue;
+        env.chain.user_weights(env.model, slot, user, weights);
+        report.predict(env.model, slot, user, weights);
+        if (report_dropped.exists(k)) report.dropped[k] = 1'b1;
+      end
+    end
+  endfunction
+
+  task check_reports();
+    logic [31:0] done;
+    logic [31:0] drops;
+    int unsigned beats;
+    int unsigned longest;
+    int unsigned wanted = 0;
+    predict_reports();
+    report.check(reports_on && TCE_CFG.en_sounding);
+    foreach (report.expected[r]) begin
+      if (!report.dropped.exists(
+              int'(report.expected[r].slot) * 16 + int'(report.expected[r].user)
+          ))
+        wanted++;
+    end
+    report.burst_figures(beats, longest);
+    env.axil.rd(TB_REG_CNT_REPORTS, done);
+    env.axil.rd(TB_REG_CNT_REPORT_DROP, drops);
+    progress($sformatf(
+             "reports: %0d checked (%0d beats), %0d report beats written, longest burst %0d, CNT_REPORTS %0d, CNT_REPORT_DROP %0d",
+             report.checked_reports,
+             report.checked_beats,
+             beats,
+             longest,
+             done,
+             drops
+             ));
+    if (reports_on && TCE_CFG.en_sounding) begin
+      if (done != wanted) tb_error($sformatf("CNT_REPORTS %0d, expected %0d", done, wanted));
+      if (drops != report_dropped.size())
+        tb_error($sformatf("CNT_REPORT_DROP %0d, expected %0d", drops, report_dropped.size()));
+    end else if (beats != 0 || done != 0) begin
+      tb_error("reports written while they are disabled");
+    end
+  endtask
+
+  task finish();
+    base.finish_checks();
+    check_reports();
+  endtask
+
+  task enable_reports();
+    logic [31:0] value;
+    env.axil.wr(TB_REG_REPORT_CTRL, 32'h1);
+    env.axil.rd(TB_REG_REPORT_CTRL, value);
+    reports_on = 1'b1;
+    progress($sformatf("REPORT_CTRL written 1, reads %0d", value[0]));
+    if (value[0] != TCE_CFG.en_sounding) tb_error("REPORT_CTRL does not read as the build allows");
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  // Every estimator policy in one slot, checked estimate by estimate
+  task test_policies(bit adaptive_only);
+    int policies[$];
+    base.setup(32);
+    prepare_banks();
+    if (adaptive_only) begin
+      policies = '{EST_ADAPTIVE};
+      write_thresholds(80, 240, 400, 40, 32'h4234_1412);
+    end else begin
+      policies = '{EST_LINEAR, EST_AVERAGING, EST_LMMSE, EST_ADAPTIVE};
+    end
+    for (int i = 0; i < 3; i++) begin
+      real noise = (i == 0) ? 0.04 : ((i == 1) ? 0.01 : 0.002);
+      tb_slot slot = policy_slot(32, adaptive_only ? 10 : 8, policies, noise);
+      env.plan(slot);
+      progress($sformatf(
+               "slot %0d: %0d users, pilots %b, noise sigma %0.3f",
+               slot.slot,
+               slot.users.size(),
+               slot.pilot_mask,
+               noise
+               ));
+    end
+    show_choices();
+    env.run_planned();
+    finish();
+  endtask
+
+  // A job that wants LMMSE while no bank was ever loaded
+  task test_unloaded();
+    int policies[$] = '{EST_LMMSE, EST_ADAPTIVE, EST_LINEAR};
+    base.setup(32);
+    image = tb_est::design_image(0.0, 1.0);
+    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = policy_slot(32, 6, policies, 0.01);
+      env.plan(slot);
+    end
+    show_choices();
+    env.run_planned();
+    finish();
+  endtask
+
+  // Bank load that succeeds, or fails with SLVERR or DECERR after the retries
+  task test_bank_load(logic [1:0] resp, int failures);
+    logic [31:0] status;
+    logic [31:0] errors;
+    logic [31:0] irq;
+    int policies[$] = '{EST_LMMSE, EST_ADAPTIVE};
+    bit fails = resp != AXI_RESP_OKAY && failures < 0;
+    base.setup(32);
+    image = tb_est::design_image(0.0, 1.0);
+    if (resp != AXI_RESP_OKAY) begin
+      env.mem.add_fault(BANK_IMAGE_BASE + 40'h2000, BANK_IMAGE_BASE + 40'h2FFF, 1'b1, 1'b0, resp,
+                        failures, 0, DMA_RD_BANK);
+      progress($sformatf(
+               "%s on the bank image reads, %s",
+               resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR",
+               failures < 0 ? "persistent" : $sformatf(
+                   "%0d failures", failures
+               )
+               ));
+    end
+    load_banks(!fails, status);
+    env.axil.rd(REG_CNT_DMA_ERR, errors);
+    env.axil.rd(REG_IRQ_STATUS, irq);
+    progress($sformatf("CNT_DMA_ERR %0d, IRQ_STATUS %h", errors, irq));
+    if (fails) begin
+      base.expect_record(REC_BANK_ERROR, 0, 0, 1);
+      if (errors != 1) tb_error("CNT_DMA_ERR is not 1 after the failed load");
+      if (!irq[IRQ_DMA_ERROR]) tb_error("IRQ_STATUS bit 7 not set after the failed load");
+    end else if (errors != 0) begin
+      tb_error("CNT_DMA_ERR counts a load that completed");
+    end
+    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = policy_slot(32, 6, policies, 0.01);
+      env.plan(slot);
+    end
+    show_choices();
+    env.run_planned();
+    finish();
+  endtask
+
+  // A second load commanded between the two pilot symbols of a slot
+  task test_bank_traffic();
+    logic [31:0] status;
+    int policies[$] = '{EST_LMMSE, EST_ADAPTIVE, EST_LINEAR};
+    tb_slot slot;
+    base.setup(32);
+    prepare_banks();
+    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    slot = env.gen.make_slot(env.next_slot, 32, 6, 14'b00_1000_0000_0100);
+    slot.noise_sigma = 0.01;
+    foreach (slot.users[u]) slot.users[u].est_policy = policies[u%policies.size()];
+    env.symbol_period = base.period_for(32) * 4;
+    env.prepare(slot);
+    env.plan(slot);
+
+    // Pilot index 0 keeps the first image, pilot index 1 gets the second
+    if (est.selection_in_force && TCE_CFG.en_lmmse) begin
+      est.image_at[int'(slot.slot)*4]   = est.current_image;
+      est.image_at[int'(slot.slot)*4+1] = est.current_image + 1;
+    end
+    show_choices();
+    fork
+      begin
+        base.wait_cycle(base.symbol_start(slot, 4));
+        if (est.selection_in_force && TCE_CFG.en_lmmse) begin
+          image = tb_est::design_image(10.0, 0.5);
+          progress("second bank load during traffic");
+          load_banks(1'b1, status);
+          if (vif.cycle >= base.symbol_start(slot, 11))
+            tb_error("second load ended after the next pilot symbol started");
+        end
+      end
+    join_none
+    env.run_planned();
+    finish();
+  endtask
+
+  // Sounding report contents, on faded channels with timing offsets
+  task test_reports(real doppler_hz);
+    env.gen.doppler_hz        = doppler_hz;
+    env.gen.max_timing_offset = 0.5e-6;
+    base.setup(32);
+    enable_reports();
+    for (int i = 0; i < 3; i++) begin
+      tb_slot slot = env.gen.make_slot(
+          env.next_slot, 32, env.rng.range(2, 8), base.pilot_patterns[i]
+      );
+      slot.noise_sigma = 0.005;
+      env.prepare(slot);
+      env.plan(slot);
+      progress($sformatf(
+               "slot %0d: %0d users, pilots %b, Doppler %0.0f Hz",
+               slot.slot,
+               slot.users.size(),
+               slot.pilot_mask,
+               doppler_hz
+               ));
+    end
+    env.run_planned();
+    finish();
+  endtask
+
+  // A report burst that fails for good: that report is dropped, the others stand
+  task test_report_error(logic [1:0] resp);
+    tb_user victim;
+    logic [31:0] errors;
+    base.plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    enable_reports();
+    env.prepare(base.fault_slot, 1'b0);
+    victim = base.fault_slot.users[1];
+    victim.report_addr = addr_t'(40'h00_4800_0000);
+    env.write_job(base.fault_slot);
+    env.plan(base.fault_slot);
+    env.mem.add_fault(victim.report_addr + 96, victim.report_addr + 40'hFFFF, 1'b0, 1'b1, resp, -1,
+                      0, DMA_WR_REPORT);
+    report_dropped[env.key(base.fault_slot.slot, 1)] = 1'b1;
+    base.expect_record(REC_REPORT_ERROR, base.fault_slot.slot, 1, 1);
+    progress($sformatf(
+             "slot %0d: %s on every body burst of user 1's report",
+             base.fault_slot.slot,
+             resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR"
+             ));
+    base.finish_fault_test();
+    check_reports();
+    env.axil.rd(REG_CNT_DMA_ERR, errors);
+    progress($sformatf("CNT_DMA_ERR %0d", errors));
+    if (errors != 1) tb_error("CNT_DMA_ERR is not 1 after the dropped report");
+  endtask
+
+  // Long report bursts ahead of a record, which must still leave within 2,000 cycles
+  task test_report_burst();
+    int sym;
+    base.plan_fault_slots(64, 2, 14'b00_1000_0000_0100, 1);
+    enable_reports();
+    env.mem.w_ready_percent = 10;
+    env.mem.write_latency = 100;
+    sym = base.first_data_symbol(base.fault_slot, 3);
+    base.fault_slot.sym_fault[sym] = SYMF_MISSING;
+    env.prepare(base.fault_slot, 1'b0);
+    env.plan(base.fault_slot);
+    base.expect_symbol_lost(base.fault_slot, sym, REC_SYM_MISSING);
+    base.expect_settle(REC_SYM_MISSING, base.fault_slot.slot, 1, sym + 1, 0);
+    progress(
+        $sformatf(
+        "slot %0d: symbol %0d missing, W ready 10%%, B after 100 cycles", base.fault_slot.slot, sym
+        ));
+    base.finish_fault_test();
+    check_reports();
+    burst_ahead_of_records();
+  endtask
+
+  // Report beats written between the detection and the write of each record
+  function void burst_ahead_of_records();
+    int unsigned worst = 0;
+    foreach (env.rec_mon.records[r]) begin
+      tb_rec_obs_t obs = env.rec_mon.records[r];
+      longint unsigned detected = env.reset_release + 2 + longint'(obs.rec.cycle);
+      int unsigned ahead = 0;
+      if (obs.rec.code >= REC_COUNT_NO_JOB) continue;
+      foreach (env.mem.write_log[i]) begin
+        tb_wr_beat_t beat = env.mem.write_log[i];
+        if (beat.id == AXI_ID_W'(DMA_WR_REPORT) && beat.cycle >= detected && beat.cycle < obs.cycle)
+          ahead++;
+      end
+      if (ahead > worst) worst = ahead;
+    end
+    progress($sformatf(
+             "at most %0d report beats written between a record's detection and its write", worst));
+    if (worst < 16)
+      tb_error("no record waited behind a full report burst, so the case was not reached");
+  endfunction
+
+  // Measurement bias of the model against double precision and the generated channel.
+  // The bias slots are only generated and measured; two slots of the same kind run through the block.
+  task test_meas_bias();
+    real spreads[4] = '{0.0, 0.2e-6, 0.5e-6, 1.0e-6};
+    real sigmas [2] = '{0.02, 0.005};
+    base.setup(32);
+    for (int comb = 0; comb < 3; comb++) begin
+      for (int k = 0; k < 4; k++) begin
+        for (int n = 0; n < 2; n++) begin
+          real snr_double = 0.0;
+          real snr_channel = 0.0;
+          real delay_double = 0.0;
+          real delay_channel = 0.0;
+          real channel_snr = 0.0;
+          real channel_delay = 0.0;
+          int  count = 0;
+          env.gen.force_comb = comb;
+          for (int r = 0; r < 3; r++) begin
+            tb_slot slot = env.gen.make_slot(env.next_slot, 32, 8, 14'b00_1000_0000_0100);
+            slot.noise_sigma = sigmas[n];
+            foreach (slot.users[u]) spread_user(slot.users[u], spreads[k]);
+            env.model.forget_previous();
+            env.model.validate(slot);
+            env.gen.make_pilots(slot);
+            env.gen.synthesize(slot);
+            foreach (slot.users[u]) begin
+              tb_user user = slot.users[u];
+              if (!user.accepted) continue;
+              for (int s = 0; s < 14; s++) begin
+                tb_meas_t value;
+                real truth_snr;
+                real truth_delay;
+                if (!slot.pilot_mask[s]) continue;
+                value = meas.measure(env.model, slot, user, s);
+                if (!value.has_triple) continue;
+                meas.truth(slot, user, truth_snr, truth_delay);
+                snr_double += real'(value.snr) / 16.0 - value.snr_double;
+                snr_channel += real'(value.snr) / 16.0 - truth_snr;
+                delay_double += real'(value.delay_spread) - value.delay_double;
+                delay_channel += real'(value.delay_spread) - truth_delay;
+                channel_snr += truth_snr;
+                channel_delay += truth_delay;
+                count++;
+              end
+            end
+          end
+          if (count == 0) begin
+            tb_error($sformatf("no measurement at D=%0d", 2 << comb));
+            continue;
+          end
+          progress($sformatf(
+                   "D=%0d spread %0.1f us (%0.0f units) SNR %0.1f dB, %0d measurements: snr bias %0.3f dB against double, %0.2f dB against channel; delay bias %0.2f units against double, %0.1f units against channel",
+                   2 << comb,
+                   spreads[k] / 1.0e-6,
+                   channel_delay / count,
+                   channel_snr / count,
+                   count,
+                   snr_double / count,
+                   snr_channel / count,
+                   delay_double / count,
+                   delay_channel / count
+                   ));
+        end
+      end
+    end
+    env.gen.force_comb = -1;
+    env.model.forget_previous();
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.make_slot(env.next_slot, 32, 8, 14'b00_1000_0000_0100);
+      slot.noise_sigma = sigmas[i];
+      foreach (slot.users[u]) spread_user(slot.users[u], spreads[u%4]);
+      env.prepare(slot);
+      env.plan(slot);
+    end
+    env.run_planned();
+    finish();
+  endtask
+
+  // Features a reduced build leaves out: registers read zero, no report, no LMMSE
+  task test_reduced_features();
+    logic [31:0] value;
+    int policies[$] = '{EST_LMMSE, EST_ADAPTIVE, EST_LINEAR};
+    base.setup(24);
+    env.axil.wr(TB_REG_BANK_ADDR_LO, 32'hFFFF_FFF0);
+    env.axil.wr(TB_REG_BANK_ADDR_HI, 32'hFF);
+    for (int r = 0; r < 2; r++) begin
+      logic [11:0] address = (r == 0) ? TB_REG_BANK_ADDR_LO : TB_REG_BANK_ADDR_HI;
+      env.axil.rd(address, value);
+      if (!TCE_CFG.en_lmmse && value != 0)
+        tb_error($sformatf("bank register %h reads %h", address, value));
+    end
+    enable_reports();
+    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    image = tb_est::design_image(0.0, 1.0);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = policy_slot(24, 6, policies, 0.01);
+      env.plan(slot);
+    end
+    show_choices();
+    env.run_planned();
+    finish();
+  endtask
+
+  task run_test(string test);
+    case (test)
+      "est_policies":      test_policies(1'b0);
+      "est_adaptive":      test_policies(1'b1);
+      "est_unloaded":      test_unloaded();
+      "bank_load":         test_bank_load(AXI_RESP_OKAY, 0);
+      "bank_slverr":       test_bank_load(AXI_RESP_SLVERR, -1);
+      "bank_decerr":       test_bank_load(AXI_RESP_DECERR, -1);
+      "bank_decerr_retry": test_bank_load(AXI_RESP_DECERR, 2);
+      "bank_traffic":      test_bank_traffic();
+      "report_contents":   test_reports(0.0);
+      "report_doppler":    test_reports(300.0);
+      "report_slverr":     test_report_error(AXI_RESP_SLVERR);
+      "report_decerr":     test_report_error(AXI_RESP_DECERR);
+      "report_burst":      test_report_burst();
+      "meas_bias":         test_meas_bias();
+      "reduced_features":  test_reduced_features();
+      default:             tb_error($sformatf("unknown test %s", test));
+    endcase
+  endtask
+endclass
