@@ -14,9 +14,10 @@ localparam int TB_WHY_CLASS = 1;
 localparam int TB_WHY_NO_DFT = 2;
 localparam int TB_WHY_NO_LMMSE = 3;
 localparam int TB_WHY_NO_BANK = 5;
-localparam logic [11:0] TB_REG_EST_SNR_THRESH = 12'h0B0;
-localparam logic [11:0] TB_REG_EST_DELAY_THRESH = 12'h0B4;
-localparam logic [11:0] TB_REG_EST_CLASS_MAP = 12'h0B8;
+localparam logic [11:0] TB_REG_EST_SNR_THRESH_A = 12'h0B0;
+localparam logic [11:0] TB_REG_EST_SNR_THRESH_B = 12'h0B4;
+localparam logic [11:0] TB_REG_EST_DELAY_THRESH = 12'h0B8;
+localparam logic [11:0] TB_REG_EST_CLASS_MAP = 12'h0BC;
 localparam logic [11:0] TB_REG_BANK_ADDR_LO = 12'h0C0;
 localparam logic [11:0] TB_REG_BANK_ADDR_HI = 12'h0C4;
 localparam logic [11:0] TB_REG_BANK_CTRL = 12'h0C8;
@@ -24,8 +25,9 @@ localparam logic [11:0] TB_REG_BANK_STATUS = 12'h0CC;
 localparam logic [11:0] TB_REG_REPORT_CTRL = 12'h0D0;
 localparam logic [11:0] TB_REG_CNT_REPORTS = 12'h0D4;
 localparam logic [11:0] TB_REG_CNT_REPORT_DROP = 12'h0D8;
-localparam logic [31:0] TB_SNR_THRESH_RESET = 32'h0500_A000;
-localparam logic [31:0] TB_DELAY_THRESH_RESET = 32'd123;
+localparam logic [31:0] TB_SNR_THRESH_A_RESET = 32'h00A0_0000;
+localparam logic [31:0] TB_SNR_THRESH_B_RESET = 32'h0000_0140;
+localparam logic [31:0] TB_DELAY_THRESH_RESET = 32'd61;
 localparam logic [31:0] TB_CLASS_MAP_RESET = 32'h1144_3232;
 
 // One LMMSE bank image: bank, comb factor index, output row, weight column
@@ -54,16 +56,20 @@ class tb_est;
   function new(tb_meas meas);
     this.meas    = meas;
     num_antennas = TCE_CFG.num_antennas;
-    set_thresholds(TB_SNR_THRESH_RESET, TB_DELAY_THRESH_RESET, TB_CLASS_MAP_RESET);
+    set_thresholds(TB_SNR_THRESH_A_RESET, TB_SNR_THRESH_B_RESET, TB_DELAY_THRESH_RESET,
+                   TB_CLASS_MAP_RESET);
   endfunction
 
-  function void set_thresholds(logic [31:0] snr_word, logic [31:0] delay_word, logic [31:0] map);
-    for (int t = 0; t < 3; t++) begin
-      logic signed [9:0] field = snr_word[10*t+:10];
-      snr_thresh[t] = int'(field);
-    end
-    delay_thresh = int'(delay_word[11:0]);
-    class_map    = map;
+  function void set_thresholds(logic [31:0] word_a, logic [31:0] word_b, logic [31:0] delay_word,
+                               logic [31:0] map);
+    logic signed [11:0] t0 = word_a[11:0];
+    logic signed [11:0] t1 = word_a[27:16];
+    logic signed [11:0] t2 = word_b[11:0];
+    snr_thresh[0] = int'(t0);
+    snr_thresh[1] = int'(t1);
+    snr_thresh[2] = int'(t2);
+    delay_thresh  = int'(delay_word[11:0]);
+    class_map     = map;
   endfunction
 
   function int image_for(tb_slot slot, int unsigned pidx);

@@ -39,11 +39,13 @@ class tb_est_suite;
   // Registers and banks
   // ------------------------------------------------------------------
   task write_thresholds(int t0, int t1, int t2, int delay, logic [31:0] map);
-    logic [31:0] word = {2'b00, 10'(t2), 10'(t1), 10'(t0)};
-    env.axil.wr(TB_REG_EST_SNR_THRESH, word);
+    logic [31:0] word_a = {4'h0, 12'(t1), 4'h0, 12'(t0)};
+    logic [31:0] word_b = {20'h0, 12'(t2)};
+    env.axil.wr(TB_REG_EST_SNR_THRESH_A, word_a);
+    env.axil.wr(TB_REG_EST_SNR_THRESH_B, word_b);
     env.axil.wr(TB_REG_EST_DELAY_THRESH, 32'(delay));
     env.axil.wr(TB_REG_EST_CLASS_MAP, map);
-    est.set_thresholds(word, 32'(delay), map);
+    est.set_thresholds(word_a, word_b, 32'(delay), map);
     progress($sformatf(
              "SNR thresholds %0d, %0d, %0d (1/16 dB), delay threshold %0d, class map %h",
              t0,
@@ -268,7 +270,7 @@ class tb_est_suite;
     int policies[$] = '{EST_LMMSE, EST_ADAPTIVE, EST_LINEAR};
     base.setup(32);
     image = tb_est::design_image(0.0, 1.0);
-    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = policy_slot(32, 6, policies, 0.01);
       env.plan(slot);
@@ -309,7 +311,7 @@ class tb_est_suite;
     end else if (errors != 0) begin
       tb_error("CNT_DMA_ERR counts a load that completed");
     end
-    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = policy_slot(32, 6, policies, 0.01);
       env.plan(slot);
@@ -326,7 +328,7 @@ class tb_est_suite;
     tb_slot slot;
     base.setup(32);
     prepare_banks();
-    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
     slot = env.gen.make_slot(env.next_slot, 32, 6, 14'b00_1000_0000_0100);
     slot.noise_sigma = 0.01;
     foreach (slot.users[u]) slot.users[u].est_policy = policies[u%policies.size()];
@@ -356,10 +358,13 @@ class tb_est_suite;
     finish();
   endtask
 
-  // Sounding report contents, on faded channels with timing offsets
-  task test_reports(real doppler_hz);
-    env.gen.doppler_hz        = doppler_hz;
+  // Sounding report contents with timing offsets, on flat or faded channels
+  task test_reports(string channel);
     env.gen.max_timing_offset = 0.5e-6;
+    if (channel != "") begin
+      env.gen.load_faded(channel);
+      env.gen.chan_kind = CHAN_FADED;
+    end
     base.setup(32);
     enable_reports();
     for (int i = 0; i < 3; i++) begin
@@ -370,11 +375,11 @@ class tb_est_suite;
       env.prepare(slot);
       env.plan(slot);
       progress($sformatf(
-               "slot %0d: %0d users, pilots %b, Doppler %0.0f Hz",
+               "slot %0d: %0d users, pilots %b, %s channel",
                slot.slot,
                slot.users.size(),
                slot.pilot_mask,
-               doppler_hz
+               channel == "" ? "flat" : channel
                ));
     end
     env.run_planned();
@@ -543,7 +548,7 @@ class tb_est_suite;
         tb_error($sformatf("bank register %h reads %h", address, value));
     end
     enable_reports();
-    write_thresholds(-512, -512, -512, 0, 32'h4444_4444);
+    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
     image = tb_est::design_image(0.0, 1.0);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = policy_slot(24, 6, policies, 0.01);
@@ -564,8 +569,8 @@ class tb_est_suite;
       "bank_decerr":       test_bank_load(AXI_RESP_DECERR, -1);
       "bank_decerr_retry": test_bank_load(AXI_RESP_DECERR, 2);
       "bank_traffic":      test_bank_traffic();
-      "report_contents":   test_reports(0.0);
-      "report_doppler":    test_reports(300.0);
+      "report_contents":   test_reports("");
+      "report_doppler":    test_reports("dv/tests/cases/faded_ped_a_120.txt");
       "report_slverr":     test_report_error(AXI_RESP_SLVERR);
       "report_decerr":     test_report_error(AXI_RESP_DECERR);
       "report_burst":      test_report_burst();
