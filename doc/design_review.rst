@@ -274,15 +274,15 @@ doc/interface.rst) while their model and tests were written.
        only when no LMMSE choice is pending.
      - bank_traffic commands a second load between the two pilot symbols of
        a slot and expects the first image at the first pilot symbol and the
-       second image at the second. It is kept off runs.txt until the bank
-       registers and LMMSE are specified on main.
+       second image at the second. It fails until LMMSE is in force
+       (dv/known_failures.txt).
    * - A bank read that fails after the retries leaves the banks partly
        overwritten, and LMMSE users would be filtered with them.
      - Serious
      - The loaded bit stays clear until a later load completes, so LMMSE is
        not chosen (reason NO_BANK), and REC_BANK_ERROR is written.
      - bank_slverr and bank_decerr, with bank_decerr_retry for the load
-       that the retries recover. Kept off runs.txt as bank_traffic is.
+       that the retries recover. They fail until the bank loader is built.
    * - An adaptive user whose class names DFT smoothing where it is not
        wired in, or LMMSE in a build without banks, would have no
        estimator.

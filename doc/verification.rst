@@ -539,15 +539,30 @@ Each test is one line of dv/top/runs.txt. Run one with
      - measurement groups of the model (see Measurement accuracy) and two
        slots through the block
      - bias figures, all scoreboards
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
+     - the model's bank image loaded after reset, with no error, with
+       persistent SLVERR or DECERR on the bank reads of one 4 KB page, or
+       with two DECERR that the retries recover, then 2 slots of LMMSE and
+       adaptive users whose classes all map to LMMSE
+     - BANK_STATUS 2 (loaded) or 4 (failed), REC_BANK_ERROR, CNT_DMA_ERR
+       and IRQ_STATUS bit 7 after a failed load, all scoreboards with LMMSE
+       or, after a failed load, linear interpolation
+   * - bank_traffic
+     - banks loaded, then a second image loaded from symbol 4 of a slot
+       with pilots {2, 11} and LMMSE users
+     - the first image at pilot symbol 2 and the second at pilot symbol 11,
+       bit for bit, and the load ended before symbol 11
    * - report_contents, report_doppler
      - REPORT_CTRL set, 3 slots of 2 to 8 users, timing offsets up to
-       0.5 us, and for report_doppler Jakes fading at 300 Hz
+       0.5 us, and for report_doppler the faded Pedestrian-A channel file at
+       120 km/h
      - every report beat bit for bit, header written last, CNT_REPORTS
    * - report_slverr, report_decerr
      - persistent SLVERR or DECERR on every report write of user 1 beyond
        its first six beats, in the middle slot
      - REC_REPORT_ERROR, no header for user 1, the other reports whole,
-       CNT_REPORT_DROP 1 and CNT_DMA_ERR 1
+       CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
+       burst)
    * - report_burst
      - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
        B after 100 cycles, the data symbol after the first pilot missing
@@ -589,8 +604,9 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - reduced_features
      - reduced
      - LMMSE, adaptive and linear users with every class mapped to LMMSE,
-       REPORT_CTRL and the bank address written: LMMSE users rejected,
-       the bank registers and REPORT_CTRL read zero, no report written
+       one MMSE-IRC user, REPORT_CTRL and the bank address written: LMMSE
+       and MMSE-IRC users rejected, the bank registers and REPORT_CTRL read
+       zero, no report written
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol

@@ -76,13 +76,30 @@ class tb_meas;
     return tb_chain::rnd(scale * exp_table[int'(f)], int'(extra + i));
   endfunction
 
+  // LS estimates of one port's measurement stream, with the port's ramp still on them
+  function void stream_estimates(tb_model model, tb_slot slot, tb_user user, int unsigned sym,
+                                 ref int positions[$], ref cplx16_t h[$][MAX_ANT]);
+    int unsigned d = user.comb_factor();
+    int unsigned f = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
+    int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
+    positions.delete();
+    h.delete();
+    for (int k = 0; k < int'(user.pilot_count); k++) begin
+      cplx16_t row[MAX_ANT];
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        row[a] = (a < int'(num_antennas)) ? model.ls_single(
+            slot.rx[sym][(f+k*d)*MAX_ANT+a], user.pilots[rel][k], (user.shift(0) * k) % 8) : '0;
+      end
+      positions.push_back(f + k * d);
+      h.push_back(row);
+    end
+  endfunction
+
   // Correlation sums of one port's measurement stream over its triples
   function void stream_sums(tb_model model, tb_slot slot, tb_user user, int unsigned sym,
                             output longint q0, output longint q1_re, output longint q1_im,
                             output longint q2_re, output longint q2_im, output int triples);
-    int unsigned d = user.comb_factor();
-    int unsigned f = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
-    int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
+    int positions[$];
     cplx16_t h[$][MAX_ANT];
     q0 = 0;
     q1_re = 0;
@@ -90,16 +107,7 @@ class tb_meas;
     q2_re = 0;
     q2_im = 0;
     triples = 0;
-
-    // Take the LS estimates with the port's ramp still on them
-    for (int k = 0; k < int'(user.pilot_count); k++) begin
-      cplx16_t row[MAX_ANT];
-      for (int a = 0; a < int'(MAX_ANT); a++) begin
-        row[a] = (a < int'(num_antennas)) ? model.ls_single(
-            slot.rx[sym][(f+k*d)*MAX_ANT+a], user.pilots[rel][k], (user.shift(0) * k) % 8) : '0;
-      end
-      h.push_back(row);
-    end
+    stream_estimates(model, slot, user, sym, positions, h);
 
     // Sum the lag 0, S and 2S products of every triple
     for (int k = 2; k < h.size(); k++) begin

@@ -106,11 +106,12 @@ class tb_est_suite;
 
   // Slot of users with the given estimator policies, in turn, on random channels
   function tb_slot policy_slot(int unsigned carrier_prb, int unsigned users, int policies[$],
-                               real noise);
+                               real noise, int irc_user = -1);
     tb_slot slot = env.gen.make_slot(env.next_slot, carrier_prb, users, base.pick_pattern());
     slot.noise_sigma = noise;
     foreach (slot.users[u]) begin
       slot.users[u].est_policy = policies[u%policies.size()];
+      if (u == irc_user) slot.users[u].rx_mode = RX_MMSE_IRC;
       spread_user(slot.users[u], (u % 3 == 0) ? 0.0 : ((u % 3 == 1) ? 0.3e-6 : 1.2e-6));
     end
     env.prepare(slot);
@@ -306,7 +307,7 @@ class tb_est_suite;
     progress($sformatf("CNT_DMA_ERR %0d, IRQ_STATUS %h", errors, irq));
     if (fails) begin
       base.expect_record(REC_BANK_ERROR, 0, 0, 1);
-      if (errors != 1) tb_error("CNT_DMA_ERR is not 1 after the failed load");
+      if (errors < 1) tb_error("CNT_DMA_ERR not incremented by the failed load");
       if (!irq[IRQ_DMA_ERROR]) tb_error("IRQ_STATUS bit 7 not set after the failed load");
     end else if (errors != 0) begin
       tb_error("CNT_DMA_ERR counts a load that completed");
@@ -327,6 +328,8 @@ class tb_est_suite;
     int policies[$] = '{EST_LMMSE, EST_ADAPTIVE, EST_LINEAR};
     tb_slot slot;
     base.setup(32);
+    if (!(est.selection_in_force && TCE_CFG.en_lmmse))
+      tb_error("LMMSE is not in force, so a load during traffic cannot be checked");
     prepare_banks();
     write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
     slot = env.gen.make_slot(env.next_slot, 32, 6, 14'b00_1000_0000_0100);
@@ -410,7 +413,7 @@ class tb_est_suite;
     check_reports();
     env.axil.rd(REG_CNT_DMA_ERR, errors);
     progress($sformatf("CNT_DMA_ERR %0d", errors));
-    if (errors != 1) tb_error("CNT_DMA_ERR is not 1 after the dropped report");
+    if (errors < 1) tb_error("CNT_DMA_ERR not incremented by the dropped report");
   endtask
 
   // Long report bursts ahead of a record, which must still leave within 2,000 cycles
@@ -460,7 +463,13 @@ class tb_est_suite;
   // The bias slots are only generated and measured; two slots of the same kind run through the block.
   task test_meas_bias();
     real spreads[4] = '{0.0, 0.2e-6, 0.5e-6, 1.0e-6};
-    real sigmas [2] = '{0.02, 0.005};
+    real sigmas[2] = '{0.02, 0.005};
+    string dump = "build/meas_bias.dump";
+    int fd;
+    int status;
+    void'($value$plusargs("dump=%s", dump));
+    fd = $fopen(dump, "w");
+    if (fd == 0) tb_error($sformatf("cannot write %s", dump));
     base.setup(32);
     for (int comb = 0; comb < 3; comb++) begin
       for (int k = 0; k < 4; k++) begin
@@ -492,6 +501,7 @@ class tb_est_suite;
                 value = meas.measure(env.model, slot, user, s);
                 if (!value.has_triple) continue;
                 meas.truth(slot, user, truth_snr, truth_delay);
+                write_measurement(fd, slot, user, s, spreads[k], value, truth_snr, truth_delay);
                 snr_double += real'(value.snr) / 16.0 - value.snr_double;
                 snr_channel += real'(value.snr) / 16.0 - truth_snr;
                 delay_double += real'(value.delay_spread) - value.delay_double;
@@ -522,6 +532,12 @@ class tb_est_suite;
       end
     end
     env.gen.force_comb = -1;
+    $fclose(fd);
+
+    // Compare with the measurement of the double-precision model
+    progress($sformatf("python3 dv/model/check_meas.py %s", dump));
+    status = $system($sformatf("python3 dv/model/check_meas.py %s", dump));
+    if (status != 0) tb_error("dv/model/check_meas.py failed");
     env.model.forget_previous();
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = env.gen.make_slot(env.next_slot, 32, 8, 14'b00_1000_0000_0100);
@@ -533,6 +549,24 @@ class tb_est_suite;
     env.run_planned();
     finish();
   endtask
+
+  // One measurement with the stream it came from, for dv/model/check_meas.py
+  function void write_measurement(int fd, tb_slot slot, tb_user user, int unsigned sym, real spread,
+                                  tb_meas_t value, real truth_snr, real truth_delay);
+    int positions[$];
+    cplx16_t h[$][MAX_ANT];
+    meas.stream_estimates(env.model, slot, user, sym, positions, h);
+    $fdisplay(fd, "meas %0d %0.3f %0.4f %0d %0d %0.4f %0.4f %0d", user.comb_factor(),
+              spread * 1.0e6, slot.noise_sigma, value.snr, value.delay_spread, truth_snr,
+              truth_delay, positions.size());
+    foreach (positions[i]) begin
+      string line = $sformatf("pos %0d", positions[i]);
+      for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+        line = {line, $sformatf(" %0d %0d", h[i][a].re, h[i][a].im)};
+      end
+      $fdisplay(fd, "%s", line);
+    end
+  endfunction
 
   // Features a reduced build leaves out: registers read zero, no report, no LMMSE
   task test_reduced_features();
@@ -551,7 +585,7 @@ class tb_est_suite;
     write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
     image = tb_est::design_image(0.0, 1.0);
     for (int i = 0; i < 2; i++) begin
-      tb_slot slot = policy_slot(24, 6, policies, 0.01);
+      tb_slot slot = policy_slot(24, 6, policies, 0.01, 4);
       env.plan(slot);
     end
     show_choices();

@@ -196,8 +196,16 @@ Failing or missing checks:
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp only.
-- Report writes and LMMSE bank reads have no SLVERR or DECERR run, because
-  neither client is built. No run drives saturating full-scale input.
+- The report and bank runs (report_contents, report_doppler, report_slverr,
+  report_decerr, report_burst, bank_load, bank_slverr, bank_decerr,
+  bank_decerr_retry, bank_traffic) are listed as known failures, because
+  neither the sounding report nor the bank loader is built. No run drives
+  saturating full-scale input.
+- The specified SNR measurement reads far low on small allocations at high
+  SNR (down to -17 dB against the channel at 28 dB, comb factor 8, 1 us
+  spread), and reads +127.9 dB when its noise term is zero or negative
+  (doc/verification.rst, Measurement accuracy). Adaptive classes follow
+  these values.
 - A pilot symbol gets a mirror slot only if its first stored beat is
   subcarrier 0 of antenna group 0, and an error in the mirror copy alone is
   not counted.
