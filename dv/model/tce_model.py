@@ -183,7 +183,7 @@ def design_matrix(comb, delay, snr):
 
 
 # Design point of each bank, by class (2 x SNR class + delay class): SNR in dB and delay in seconds
-BANK_DESIGN = [(snr_db, delay) for snr_db in (-5.0, 5.0, 15.0, 25.0) for delay in (0.15e-6, 1.0e-6)]
+BANK_DESIGN = [(snr_db, delay) for snr_db in (-5.0, 5.0, 15.0, 25.0) for delay in (0.1e-6, 3.0e-6)]
 
 
 def design_banks():
@@ -298,6 +298,9 @@ def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, s
         bins = np.arange(length)
         padded[(first_out + bins) % forward] = delay[(first_in + bins) % points]
         values = np.fft.fft(padded, axis=0) / points
+
+        # Take off the code phase of the sub-band's first pilot, which the page's steps leave on the estimate
+        values = values * np.exp(-1j * np.pi * ((shift * start) % 8) / 4.0)
         subcarriers = first_sc + start * comb + np.arange(forward)
         keep = (subcarriers >= alloc + bounds[band]) & (subcarriers < alloc + bounds[band + 1])
         out[subcarriers[keep] - alloc] = values[keep] * ramp(-step, subcarriers[keep])[:, None]

@@ -620,6 +620,8 @@ class tb_suite;
     int          users = 3;
     int          status;
     string       results = "";
+    real         max_offset = 0.0;
+    string       banks = "dv/tests/cases/lmmse_banks.txt";
     string       command;
     real         snr_db                                       [$];
     est_policy_e policy_code;
@@ -631,6 +633,8 @@ class tb_suite;
     void'($value$plusargs("snr_count=%d", snr_count));
     void'($value$plusargs("slots_per_snr=%d", slots_per_snr));
     void'($value$plusargs("results=%s", results));
+    void'($value$plusargs("max_offset=%f", max_offset));
+    void'($value$plusargs("banks=%s", banks));
     case (policy)
       "averaging": policy_code = EST_AVERAGING;
       "dft":       policy_code = EST_DFT;
@@ -641,9 +645,11 @@ class tb_suite;
 
     // Load the channel and set up the carrier
     env.gen.load_faded(channel);
-    env.gen.chan_kind = CHAN_FADED;
-    env.check_data    = 1'b0;
+    env.gen.chan_kind         = CHAN_FADED;
+    env.gen.max_timing_offset = max_offset;
+    env.check_data            = 1'b0;
     setup(carrier);
+    if (policy_code == EST_LMMSE || policy_code == EST_ADAPTIVE) load_banks(banks);
     env.progress($sformatf(
                  "%s, %0d realizations, policy %s, %0d SNR points from %0.1f dB",
                  channel,
@@ -688,6 +694,43 @@ class tb_suite;
     if (status != 0) tb_error("estimate MSE not within 0.25 dB of the double-precision model");
   endtask
 
+  // Load the LMMSE banks of the double-precision model into the block
+  task load_banks(string path);
+    int            fd;
+    int            count = 0;
+    string         title;
+    logic  [127:0] beat;
+    logic  [ 31:0] status = '0;
+    addr_t         base = 40'h00_5000_0000;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open bank image %s", path));
+      return;
+    end
+
+    // Copy the image into memory
+    void'($fgets(title, fd));
+    while (!$feof(
+        fd
+    )) begin
+      if ($fscanf(fd, "%h", beat) != 1) break;
+      env.mem.write_line(base + addr_t'(16 * count), beat);
+      count++;
+    end
+    $fclose(fd);
+
+    // Start the load and wait for it
+    env.axil.wr(REG_BANK_ADDR_LO, base[31:0]);
+    env.axil.wr(REG_BANK_ADDR_HI, 32'(base[39:32]));
+    env.axil.wr(REG_BANK_CTRL, 32'd1);
+    for (int poll = 0; poll < 100 && !status[1]; poll++) begin
+      repeat (200) @(posedge vif.clk);
+      env.axil.rd(REG_BANK_STATUS, status);
+    end
+    env.progress($sformatf("%0d bank image beats from %s, BANK_STATUS 0x%0h", count, path, status));
+    if (!status[1]) tb_error("LMMSE banks not loaded");
+  endtask
+
   // Write what the double-precision model needs: users, pilots, received pilot REs, estimates
   function void write_faded_dump(string path, real snr_db[$], string policy);
     cplx16_t sample;
@@ -707,9 +750,9 @@ class tb_suite;
       // Users and their host pilot values
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
-        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d", u, user.realization,
+        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.6e", u, user.realization,
                   user.prb_start, user.prb_count, user.comb_factor(), user.comb_offset, user.shift(
-                  0), user.phase_step, user.accepted);
+                  0), user.phase_step, user.accepted, user.timing_offset);
         for (int p = 0; p < $countones(slot.pilot_mask) && p < int'(MAX_PILOT_SYMS); p++) begin
           foreach (user.pilots[p][k]) begin
             sample = user.pilots[p][k];
