@@ -397,16 +397,17 @@ Measurement accuracy
 The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
 SNR and delay spread) are integer approximations of a double-precision
 formula on the same correlation sums. The run meas_bias measures their bias
-in the model tb_meas, against that formula evaluated in double precision on
-the exact sums and against the generated channel (the mean SNR per antenna
-and pilot RE, and the RMS spread of the taps). It draws 8 users on a 32-PRB
-carrier with pilots {2, 11}, three slots for each comb factor, two-tap
-channel (0, 0.2, 0.5 and 1 us between equal taps) and noise level (SNR about
-16 dB and about 28 dB), which gives 14 to 48 measurements a group. The
-double-precision formula comes from the model, not from dv/model, which has
-no measurement yet. These figures are for the model. They hold for the RTL
-only where its values match the model, and no top-level run compares them
-yet, because the sounding report is not built.
+in the top-level model (tb_meas), whose values the sounding report must
+match bit for bit. It draws 8 users on a 32-PRB carrier with pilots
+{2, 11}, three slots for each comb factor, two-tap channel (0, 0.2, 0.5 and
+1 us between equal taps) and noise level (SNR about 16 dB and about
+28 dB), which gives 14 to 48 measurements a group. It writes every
+measurement with its LS estimates to a dump, and dv/model/check_meas.py
+evaluates the measurement of the double-precision model
+(tce_model.measure) on the same estimates and prints the bias per group.
+The bias against the channel uses the mean SNR per antenna and pilot RE
+and the RMS spread of the generated taps. No top-level run compares the
+block's own values yet, because the sounding report is not built.
 
 .. list-table::
    :header-rows: 1
@@ -416,11 +417,11 @@ yet, because the sounding report is not built.
      - Mean bias per group
      - Run
    * - snr
-     - double-precision formula
-     - -0.011 to +0.014 dB
+     - double-precision model
+     - -0.009 to +0.014 dB
      - meas_bias
    * - delay spread
-     - double-precision formula
+     - double-precision model
      - -0.38 to 0.00 units (about -3.1 ns)
      - meas_bias
    * - snr, SNR about 16 dB
@@ -441,8 +442,9 @@ itself reads the SNR low on small allocations at high SNR, most at comb
 factor 8 and wide spread, because the noise term 3 Q0 - 4 a1 + a2 is then a
 small difference of large, noisy sums. With few triples the difference can
 also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
-est_adaptive shows such a case (a 4-PRB user at comb factor 4 measured at
-+127.9 dB at one pilot symbol and 4.1 dB at the next).
+est_adaptive shows such cases (slot 0 user 2, at comb factor 4 and noise
+sigma 0.04, reads +127.9 dB at its first pilot symbol and 9.5, 9.4 and
+4.9 dB at the next three).
 
 Tests
 -----
@@ -809,6 +811,28 @@ bit-identical to the model.
      - pass
      - both jobs rejected whole, REC_JOB_INVALID and the slots counted as
        slots without a job
+   * - est_policies, est_adaptive, est_unloaded
+     - pass
+     - averaging and LMMSE users rejected, every other user estimated by
+       linear interpolation, as the validation rows of this release say;
+       all estimates and lanes bit-exact
+   * - meas_bias
+     - pass
+     - the figures of Measurement accuracy
+   * - reduced_features
+     - pass
+     - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL
+       read zero, no report write
+   * - report_contents, report_doppler, report_slverr, report_decerr,
+       report_burst
+     - fail (known)
+     - the sounding report is not built, so REPORT_CTRL reads zero and no
+       report is written
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
+       bank_traffic
+     - fail (known)
+     - the bank loader is not built, so BANK_STATUS stays zero, and LMMSE
+       is not in force
 
 Every fault record of these runs was written within 34 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which

@@ -536,6 +536,7 @@ class tb_est_suite;
 
     // Compare with the measurement of the double-precision model
     progress($sformatf("python3 dv/model/check_meas.py %s", dump));
+    $fflush();
     status = $system($sformatf("python3 dv/model/check_meas.py %s", dump));
     if (status != 0) tb_error("dv/model/check_meas.py failed");
     env.model.forget_previous();
@@ -562,7 +563,8 @@ class tb_est_suite;
     foreach (positions[i]) begin
       string line = $sformatf("pos %0d", positions[i]);
       for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
-        line = {line, $sformatf(" %0d %0d", h[i][a].re, h[i][a].im)};
+        cplx16_t sample = h[i][a];
+        line = {line, $sformatf(" %0d %0d", int'(sample.re), int'(sample.im))};
       end
       $fdisplay(fd, "%s", line);
     end
