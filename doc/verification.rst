@@ -572,6 +572,10 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_late_pilots
      - layout
      - late_pilots, both jobs rejected whole on the 8-symbol ring
+   * - reduced_faded, layout_faded
+     - reduced, layout
+     - faded on Pedestrian-A at 120 km/h and on Vehicular-B at 120 km/h,
+       the layout build with two antennas
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol
@@ -650,10 +654,14 @@ bit-identical to the model.
    * - evm_irc, evm_timing_irc
      - fail (known)
      - every user rejected, MMSE-IRC not accepted yet
-   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5,
+       faded_timing, reduced_faded, layout_faded
      - pass
      - estimate MSE of linear interpolation within 0.011 dB of the
        double-precision model at -5, 12.5 and 30 dB
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - fail (known)
+     - the estimator is refused or not built
    * - latency
      - pass
      - 28,908 cycles from the last input beat to the last output beat at
