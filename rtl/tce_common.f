@@ -2,6 +2,7 @@ rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_ls_pkg.sv
+rtl/tce_solve_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
 rtl/tce_ram_sp_macro.sv
@@ -38,7 +39,10 @@ rtl/tce_ls_store.sv
 rtl/tce_ls_users.sv
 rtl/tce_ras_queue.sv
 rtl/tce_ring_port.sv
-rtl/tce_solve_pivot.sv
+rtl/tce_solve_rsq.sv
+rtl/tce_solve_dot.sv
+rtl/tce_solve_pass.sv
+rtl/tce_solve_lane.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cordic_rot.sv
 rtl/tce_stats_cordic_vec.sv

@@ -1,6 +1,7 @@
 // Segment weight solver
 module tce_solve
   import tce_pkg::*;
+  import tce_solve_pkg::*;
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
@@ -21,392 +22,149 @@ module tce_solve
     output logic       [NUM_CTX-1:0] busy
 );
 
-  localparam int unsigned NUM_ANT = CFG.num_antennas;
-  localparam int unsigned NUM_SLOTS = 2;
-  localparam int unsigned LAYER_W = $clog2(MAX_LAYERS);
-  localparam int unsigned LCOUNT_W = LAYER_W + 1;
+  localparam int unsigned NUM_LANES = lane_count(CFG.num_antennas);
+  localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam int unsigned REC_DEPTH = 4;
-  localparam int unsigned RECIP_W = 19;
-  localparam int unsigned WEXP_W = 12;
-  localparam int unsigned MAX_SHIFT = 40;
-  localparam int unsigned MAX_LEFT = 20;
-  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned LCOUNT_W = $clog2(MAX_LAYERS + 1);
+  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(NUM_LANES - 1);
 
-  typedef logic [LAYER_W-1:0] layer_t;
-  typedef logic [LCOUNT_W-1:0] lcount_t;
-  typedef logic signed [EXP_W-1:0] exp7_t;
+  typedef logic [LANE_W-1:0] lane_t;
 
-  // Segment slot contents (everything of seg_rec except the covariance)
+  // Tags copied from the segment record to the weight record
   typedef struct packed {
-    ctx_t                                  ctx;
-    pidx_t                                 pidx;
-    sym_t                                  sym;
-    seg_t                                  seg;
-    seg_entry_t                            entry;
-    cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] h_mean;
-    bfp_exp_t                              h_exp;
-    mant_t                                 noise_mant;
-    bfp_exp_t                              noise_exp;
-    phase_t [MAX_LAYERS-1:0]               phase_step;
-    logic [MAX_LAYERS-1:0]                 layer_fault;
-    logic                                  last;
-    logic [MAX_LAYERS-1:0]                 mmse;
-  } slot_rec_t;
-
-  // Per-layer result of the pivot pipeline
-  typedef struct packed {
-    logic [RECIP_W-1:0]       recip;
-    logic signed [WEXP_W-1:0] layer_exp;
-    logic signed [WEXP_W-1:0] want_exp;
-    logic                     has_weight;
-    mant_t                    nv_mant;
-    bfp_exp_t                 nv_exp;
-    logic                     fallback;
-  } layer_res_t;
-
+    ctx_t                    ctx;
+    pidx_t                   pidx;
+    sym_t                    sym;
+    seg_t                    seg;
+    seg_entry_t              entry;
+    phase_t [MAX_LAYERS-1:0] phase_step;
+    logic [MAX_LAYERS-1:0]   layer_fault;
+    logic                    last;
+  } lane_tag_t;
 
   // --------------------------------------------------------------------------
-  // Helpers
+  // Segment mode from the users of the valid layers
   // --------------------------------------------------------------------------
-  // Round half up by n bits, or shift left for n <= 0, then limit to 16 bits
-  function automatic logic signed [16:0] round_sat16(input logic signed [35:0] value,
-                                                     input int signed n);
-    logic signed [63:0] wide;
-    logic signed [63:0] result;
-    logic               over;
-    wide = 64'(value);
-    if (n > 0) begin
-      result = (wide + (64'sd1 <<< (n - 1))) >>> n;
-    end else begin
-      result = wide <<< (-n);
+  rx_mode_e seg_mode;
+
+  always_comb begin
+    logic irc_any;
+    logic mmse_any;
+    irc_any  = 1'b0;
+    mmse_any = 1'b0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (seg_rec.entry.layer_valid[l]) begin
+        unique case (ctx_cfg[seg_rec.ctx].users[seg_rec.entry.layer_user[l]].rx_mode)
+          RX_MMSE_IRC: begin
+            irc_any  = 1'b1;
+            mmse_any = 1'b1;
+          end
+          RX_MMSE: mmse_any = 1'b1;
+          default: ;
+        endcase
+      end
     end
-    over = (result > 64'sd32767) || (result < -64'sd32768);
-    if (result > 64'sd32767) result = 64'sd32767;
-    if (result < -64'sd32768) result = -64'sd32768;
-    return {over, result[15:0]};
-  endfunction
-
-  // Limit a weight shift to the range of the rounding stage
-  function automatic int signed limit_shift(input int signed shift);
-    if (shift > int'(MAX_SHIFT)) return int'(MAX_SHIFT);
-    if (shift < -int'(MAX_LEFT)) return -int'(MAX_LEFT);
-    return shift;
-  endfunction
+    if (irc_any && CFG.en_irc) seg_mode = RX_MMSE_IRC;
+    else if (mmse_any) seg_mode = RX_MMSE;
+    else seg_mode = RX_MRC;
+  end
 
   // --------------------------------------------------------------------------
-  // Segment slots
+  // Dispatch to the lanes in turn
   // --------------------------------------------------------------------------
-  slot_rec_t                                  slot_q            [NUM_SLOTS];
-  logic       [NUM_SLOTS-1:0]                 slot_valid_q;
-  logic       [NUM_SLOTS-1:0]                 slot_drop_q;
-  logic       [NUM_SLOTS-1:0]                 slot_issue_done_q;
-  lcount_t                                    slot_issued_q     [NUM_SLOTS];
-  lcount_t                                    slot_done_q       [NUM_SLOTS];
-  layer_res_t [NUM_SLOTS-1:0][MAX_LAYERS-1:0] slot_res_q;
+  logic      [NUM_LANES-1:0] lane_busy_q;
+  logic      [NUM_LANES-1:0] lane_drop_q;
+  lane_tag_t                 lane_tag_q  [NUM_LANES];
+  lane_t                     disp_q;
+  lane_t                     coll_q;
+  logic                      alive_q;
+  logic                      accept;
 
-  logic                                       alloc_ptr_q;
-  logic                                       issue_ptr_q;
-  logic                                       apply_ptr_q;
-
-  logic                                       accept;
-  slot_rec_t                                  incoming;
-
-  // The covariance fields are not read because the IRC path is not built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       unused_cov;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_cov = ^{seg_rec.cov, seg_rec.cov_exp};
-
-  assign seg_rec_ready = !slot_valid_q[alloc_ptr_q];
+  assign seg_rec_ready = alive_q && !lane_busy_q[disp_q];
   assign accept = seg_rec_valid && seg_rec_ready;
 
-  // Pick the mode of every layer from its user
-  always_comb begin
-    incoming.ctx         = seg_rec.ctx;
-    incoming.pidx        = seg_rec.pidx;
-    incoming.sym         = seg_rec.sym;
-    incoming.seg         = seg_rec.seg;
-    incoming.entry       = seg_rec.entry;
-    incoming.h_mean      = seg_rec.h_mean;
-    incoming.h_exp       = seg_rec.h_exp;
-    incoming.noise_mant  = seg_rec.noise_mant;
-    incoming.noise_exp   = seg_rec.noise_exp;
-    incoming.phase_step  = seg_rec.phase_step;
-    incoming.layer_fault = seg_rec.layer_fault;
-    incoming.last        = seg_rec.last;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      incoming.mmse[l] = ctx_cfg[seg_rec.ctx].users[seg_rec.entry.layer_user[l]].rx_mode != RX_MRC;
-    end
+  logic      [ NUM_LANES-1:0] lane_done;
+  cand_res_t                  lane_res     [NUM_LANES];
+  logic      [MAX_LAYERS-1:0] lane_fallback[NUM_LANES];
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane
+    tce_solve_lane #(
+        .CFG  (CFG),
+        .res_t(cand_res_t)
+    ) u_lane (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (accept && disp_q == lane_t'(k)),
+        .cancel     (lane_drop_q[k]),
+        .h_mean     (seg_rec.h_mean),
+        .h_exp      (seg_rec.h_exp),
+        .noise_mant (seg_rec.noise_mant),
+        .noise_exp  (seg_rec.noise_exp),
+        .cov        (seg_rec.cov),
+        .cov_exp    (seg_rec.cov_exp),
+        .layer_valid(seg_rec.entry.layer_valid),
+        .mode       (seg_mode),
+        .done       (lane_done[k]),
+        .res        (lane_res[k]),
+        .fallback   (lane_fallback[k])
+    );
+  end
+
+  // In a build without the covariance path these fields are not read
+  if (!CFG.en_irc) begin : g_no_cov
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_cov;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_cov = ^{seg_rec.cov, seg_rec.cov_exp};
   end
 
   // --------------------------------------------------------------------------
-  // Layer issue
+  // Collection in order
   // --------------------------------------------------------------------------
-  logic   issue_fire;
-  layer_t issue_layer;
-  logic   issue_slot;
+  logic                       out_valid_q;
+  wt_rec_t                    out_q;
+  logic                       out_take;
+  logic                       head_ready;
+  logic                       head_drop;
+  logic                       head_emit;
+  logic                       rec_in_ready;
+  lane_tag_t                  head_tag;
+  cand_res_t                  head_res;
+  logic      [MAX_LAYERS-1:0] head_fallback;
 
-  assign issue_slot = issue_ptr_q;
-  assign issue_layer = layer_t'(slot_issued_q[issue_ptr_q]);
-  assign issue_fire  = slot_valid_q[issue_ptr_q] && !slot_issue_done_q[issue_ptr_q]
-                    && !slot_drop_q[issue_ptr_q];
+  assign out_take = out_valid_q && wt_rec_ready;
+  assign head_tag = lane_tag_q[coll_q];
+  assign head_res = lane_res[coll_q];
 
-  // --------------------------------------------------------------------------
-  // Pivot pipeline
-  // --------------------------------------------------------------------------
-  typedef struct packed {
-    logic   slot;
-    layer_t layer;
-    logic   used;
-  } pipe_tag_t;
+  // The lane has already turned fail and dead into the fallback flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_head = ^{head_res.fail, head_res.dead};
+  assign head_fallback = lane_fallback[coll_q];
+  assign head_ready = lane_busy_q[coll_q] && lane_done[coll_q];
+  assign head_drop = head_ready && lane_drop_q[coll_q];
+  assign head_emit = head_ready && !lane_drop_q[coll_q] && !ctx_flush[head_tag.ctx]
+                  && (!out_valid_q || out_take)
+                  && (head_fallback == '0 || rec_in_ready);
 
-  pipe_tag_t  issue_tag;
-  logic       result_valid;
-  pipe_tag_t  result_tag;
-  layer_res_t result_res;
-  logic       result_lim;
-
-  assign issue_tag.slot  = issue_slot;
-  assign issue_tag.layer = issue_layer;
-  assign issue_tag.used  = slot_q[issue_slot].entry.layer_valid[issue_layer];
-
-  tce_solve_pivot #(
-      .CFG  (CFG),
-      .tag_t(pipe_tag_t)
-  ) u_pivot (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (issue_fire),
-      .in_tag        (issue_tag),
-      .in_h          (slot_q[issue_slot].h_mean[issue_layer]),
-      .in_mmse       (slot_q[issue_slot].mmse[issue_layer]),
-      .in_h_exp      (slot_q[issue_slot].h_exp),
-      .in_noise_mant (slot_q[issue_slot].noise_mant),
-      .in_noise_exp  (slot_q[issue_slot].noise_exp),
-      .out_valid     (result_valid),
-      .out_tag       (result_tag),
-      .out_recip     (result_res.recip),
-      .out_layer_exp (result_res.layer_exp),
-      .out_want_exp  (result_res.want_exp),
-      .out_has_weight(result_res.has_weight),
-      .out_nv_mant   (result_res.nv_mant),
-      .out_nv_exp    (result_res.nv_exp),
-      .out_fallback  (result_res.fallback),
-      .out_limited   (result_lim)
-  );
-
-  // Layers of a slot still in the pipeline
-  logic [NUM_SLOTS-1:0] slot_in_flight;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_in_flight[s] = slot_issued_q[s] != slot_done_q[s];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Weight application
-  // --------------------------------------------------------------------------
-  logic                         apply_ready;
-  logic                         apply_start;
-  logic                         apply_active_q;
-  layer_t                       apply_layer_q;
-  logic                         apply_slot_q;
-  logic                         apply_stage_q;
-  layer_t                       apply_stage_layer_q;
-  logic                         apply_stage_last_q;
-  logic signed [    WEXP_W-1:0] seg_exp_q;
-  logic        [MAX_LAYERS-1:0] apply_fallback;
-  logic                         rec_in_ready;
-  logic                         out_valid_q;
-  logic                         out_drop_q;
-  wt_rec_t                      out_q;
-  logic                         out_free;
-  logic                         apply_sat_q;
-
-  // Segment exponent and fallback set of the slot at the head
-  logic signed [    WEXP_W-1:0] head_exp;
-  logic                         head_exp_lim;
-
-  always_comb begin
-    logic found;
-    int signed best;
-    found = 1'b0;
-    best  = 0;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      apply_fallback[l] = slot_res_q[apply_ptr_q][l].fallback
-                        && slot_q[apply_ptr_q].entry.layer_valid[l];
-      if (slot_q[apply_ptr_q].entry.layer_valid[l] && slot_res_q[apply_ptr_q][l].has_weight) begin
-        if (!found || int'(slot_res_q[apply_ptr_q][l].want_exp) > best) begin
-          best = int'(slot_res_q[apply_ptr_q][l].want_exp);
-        end
-        found = 1'b1;
-      end
-    end
-    head_exp_lim = 1'b0;
-    if (best > 63) begin
-      best = 63;
-      head_exp_lim = 1'b1;
-    end else if (best < -64) begin
-      best = -64;
-      head_exp_lim = 1'b1;
-    end
-    head_exp = WEXP_W'(best);
-  end
-
-  assign out_free = !out_valid_q;
-  assign apply_ready = slot_valid_q[apply_ptr_q]
-                    && (slot_done_q[apply_ptr_q] == lcount_t'(MAX_LAYERS))
-                    && !apply_active_q && !apply_stage_q && out_free;
-  assign apply_start = apply_ready && !slot_drop_q[apply_ptr_q]
-                    && ((apply_fallback == '0) || rec_in_ready);
-
-  // Walk the layers of the head slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apply_active_q      <= 1'b0;
-      apply_layer_q       <= '0;
-      apply_slot_q        <= 1'b0;
-      apply_stage_q       <= 1'b0;
-      apply_stage_layer_q <= '0;
-      apply_stage_last_q  <= 1'b0;
-    end else begin
-      apply_stage_q       <= apply_active_q;
-      apply_stage_layer_q <= apply_layer_q;
-      apply_stage_last_q  <= apply_active_q && (apply_layer_q == layer_t'(MAX_LAYERS - 1));
-      if (apply_start) begin
-        apply_active_q <= 1'b1;
-        apply_layer_q  <= '0;
-        apply_slot_q   <= apply_ptr_q;
-      end else if (apply_active_q) begin
-        apply_layer_q <= apply_layer_q + layer_t'(1);
-        if (apply_layer_q == layer_t'(MAX_LAYERS - 1)) begin
-          apply_active_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (apply_start) begin
-      seg_exp_q <= head_exp;
-    end
-  end
-
-  // Conjugate channel times the layer reciprocal
-  logic signed [       35:0] apply_re_q    [MAX_ANT];
-  logic signed [       35:0] apply_im_q    [MAX_ANT];
-  logic signed [SHIFT_W-1:0] apply_shift_q;
-  logic                      apply_used_q;
-
-  always_ff @(posedge clk) begin
-    cplx16_t               h;
-    logic    [RECIP_W-1:0] recip;
-    recip = slot_res_q[apply_slot_q][apply_layer_q].recip;
-    for (int a = 0; a < MAX_ANT; a++) begin
-      h = slot_q[apply_slot_q].h_mean[apply_layer_q][a];
-      if (a < NUM_ANT) begin
-        apply_re_q[a] <= 36'($signed(h.re)) * $signed({17'd0, recip});
-        apply_im_q[a] <= -(36'($signed(h.im)) * $signed({17'd0, recip}));
-      end else begin
-        apply_re_q[a] <= '0;
-        apply_im_q[a] <= '0;
-      end
-    end
-    apply_shift_q <= SHIFT_W'(limit_shift(
-        int'(seg_exp_q) - int'(slot_res_q[apply_slot_q][apply_layer_q].layer_exp)
-    ));
-    apply_used_q <= slot_q[apply_slot_q].entry.layer_valid[apply_layer_q];
-  end
-
-  // Output register
-  logic out_take;
-  logic flush_out;
-
-  assign out_take  = out_valid_q && wt_rec_ready;
-  assign flush_out = out_valid_q && ctx_flush[out_q.ctx];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_drop_q  <= 1'b0;
-    end else begin
-      if (out_take || flush_out) begin
-        out_valid_q <= 1'b0;
-      end
-      if (apply_start) begin
-        out_drop_q <= ctx_flush[slot_q[apply_ptr_q].ctx];
-      end else if (ctx_flush[out_q.ctx] && (apply_active_q || apply_stage_q)) begin
-        out_drop_q <= 1'b1;
-      end
-      if (apply_stage_last_q && !out_drop_q && !ctx_flush[out_q.ctx]) begin
-        out_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    apply_sat_q <= 1'b0;
-    if (apply_start) begin
-      out_q.ctx         <= slot_q[apply_ptr_q].ctx;
-      out_q.pidx        <= slot_q[apply_ptr_q].pidx;
-      out_q.sym         <= slot_q[apply_ptr_q].sym;
-      out_q.seg         <= slot_q[apply_ptr_q].seg;
-      out_q.entry       <= slot_q[apply_ptr_q].entry;
-      out_q.w_exp       <= exp7_t'(head_exp);
-      out_q.phase_step  <= slot_q[apply_ptr_q].phase_step;
-      out_q.layer_fault <= slot_q[apply_ptr_q].layer_fault;
-      out_q.fallback    <= apply_fallback != '0;
-      out_q.last        <= slot_q[apply_ptr_q].last;
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        if (slot_q[apply_ptr_q].entry.layer_valid[l]) begin
-          out_q.nv_mant[l] <= slot_res_q[apply_ptr_q][l].nv_mant;
-          out_q.nv_exp[l]  <= slot_res_q[apply_ptr_q][l].nv_exp;
-        end else begin
-          out_q.nv_mant[l] <= '0;
-          out_q.nv_exp[l]  <= '0;
-        end
-      end
-    end
-    if (apply_stage_q) begin
-      for (int a = 0; a < MAX_ANT; a++) begin
-        logic signed [16:0] re;
-        logic signed [16:0] im;
-        re = round_sat16(apply_re_q[a], int'(apply_shift_q));
-        im = round_sat16(apply_im_q[a], int'(apply_shift_q));
-        if (apply_used_q) begin
-          out_q.w[apply_stage_layer_q][a].re <= re[15:0];
-          out_q.w[apply_stage_layer_q][a].im <= im[15:0];
-          if (re[16] || im[16]) apply_sat_q <= 1'b1;
-        end else begin
-          out_q.w[apply_stage_layer_q][a] <= '0;
-        end
-      end
-    end
-  end
-
-  assign wt_rec_valid = out_valid_q;
-  assign wt_rec       = out_q;
-
-  // --------------------------------------------------------------------------
-  // Fallback records
-  // --------------------------------------------------------------------------
+  // Build the fallback event
   rec_event_t fallback_event;
 
   always_comb begin
-    logic [2:0] count;
-    logic       found;
+    logic [LCOUNT_W-1:0] count;
+    logic                found;
     fallback_event = '0;
     fallback_event.code = REC_FALLBACK;
-    fallback_event.ctx = slot_q[apply_ptr_q].ctx;
-    fallback_event.slot = ctx_cfg[slot_q[apply_ptr_q].ctx].slot;
-    fallback_event.sym = slot_q[apply_ptr_q].sym;
+    fallback_event.ctx = head_tag.ctx;
+    fallback_event.slot = ctx_cfg[head_tag.ctx].slot;
+    fallback_event.sym = head_tag.sym;
     count = '0;
     found = 1'b0;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      if (apply_fallback[l]) begin
-        count = count + 3'd1;
-        if (!found) fallback_event.user = slot_q[apply_ptr_q].entry.layer_user[l];
+      if (head_fallback[l]) begin
+        count = count + LCOUNT_W'(1);
+        if (!found) fallback_event.user = head_tag.entry.layer_user[l];
         found = 1'b1;
       end
     end
@@ -422,7 +180,7 @@ module tce_solve
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (apply_start && (apply_fallback != '0)),
+      .in_valid (head_emit && head_fallback != '0),
       .in_ready (rec_in_ready),
       .in_data  (fallback_event),
       .out_valid(rec_valid),
@@ -432,103 +190,91 @@ module tce_solve
   );
 
   // --------------------------------------------------------------------------
-  // Slot bookkeeping
+  // Lane bookkeeping
   // --------------------------------------------------------------------------
-  logic head_release;
-
-  // Release the head after its last layer is read, or once a dropped head
-  // has drained from the pipeline
-  assign head_release = (apply_active_q && (apply_layer_q == layer_t'(MAX_LAYERS - 1)))
-                     || (!apply_active_q && slot_valid_q[apply_ptr_q] && slot_drop_q[apply_ptr_q]
-                         && slot_issue_done_q[apply_ptr_q] && !slot_in_flight[apply_ptr_q]);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= '0;
-      slot_drop_q <= '0;
-      slot_issue_done_q <= '0;
-      alloc_ptr_q <= 1'b0;
-      issue_ptr_q <= 1'b0;
-      apply_ptr_q <= 1'b0;
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        slot_issued_q[s] <= '0;
-        slot_done_q[s]   <= '0;
-      end
+      alive_q <= 1'b0;
+      lane_busy_q <= '0;
+      lane_drop_q <= '0;
+      disp_q <= '0;
+      coll_q <= '0;
+      out_valid_q <= 1'b0;
     end else begin
-      // Allocate
+      alive_q <= 1'b1;
+
+      // Drop held segments on a flush
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (lane_busy_q[k] && ctx_flush[lane_tag_q[k].ctx]) lane_drop_q[k] <= 1'b1;
+      end
+
+      // Start a lane
       if (accept) begin
-        slot_valid_q[alloc_ptr_q]      <= 1'b1;
-        slot_drop_q[alloc_ptr_q]       <= ctx_flush[seg_rec.ctx];
-        slot_issue_done_q[alloc_ptr_q] <= 1'b0;
-        slot_issued_q[alloc_ptr_q]     <= '0;
-        slot_done_q[alloc_ptr_q]       <= '0;
-        alloc_ptr_q                    <= !alloc_ptr_q;
+        lane_busy_q[disp_q] <= 1'b1;
+        lane_drop_q[disp_q] <= ctx_flush[seg_rec.ctx];
+        disp_q <= (disp_q == LAST_LANE) ? '0 : disp_q + lane_t'(1);
       end
 
-      // Issue layers, or skip a dropped slot
-      if (issue_fire) begin
-        slot_issued_q[issue_ptr_q] <= slot_issued_q[issue_ptr_q] + lcount_t'(1);
-        if (issue_layer == layer_t'(MAX_LAYERS - 1)) begin
-          slot_issue_done_q[issue_ptr_q] <= 1'b1;
-          issue_ptr_q <= !issue_ptr_q;
-        end
-      end else if (slot_valid_q[issue_ptr_q] && !slot_issue_done_q[issue_ptr_q]
-                   && slot_drop_q[issue_ptr_q]) begin
-        slot_issue_done_q[issue_ptr_q] <= 1'b1;
-        issue_ptr_q <= !issue_ptr_q;
+      // Release the head lane
+      if (head_drop || head_emit) begin
+        lane_busy_q[coll_q] <= 1'b0;
+        lane_drop_q[coll_q] <= 1'b0;
+        coll_q <= (coll_q == LAST_LANE) ? '0 : coll_q + lane_t'(1);
       end
 
-      // Collect results
-      if (result_valid) begin
-        slot_done_q[result_tag.slot] <= slot_done_q[result_tag.slot] + lcount_t'(1);
-      end
-
-      // Drop on flush
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (slot_valid_q[s] && ctx_flush[slot_q[s].ctx]) begin
-          slot_drop_q[s] <= 1'b1;
-        end
-      end
-
-      // Release the head
-      if (head_release) begin
-        slot_valid_q[apply_ptr_q] <= 1'b0;
-        slot_drop_q[apply_ptr_q]  <= 1'b0;
-        apply_ptr_q               <= !apply_ptr_q;
+      // Output register
+      if (head_emit) begin
+        out_valid_q <= 1'b1;
+      end else if (out_take || (out_valid_q && ctx_flush[out_q.ctx])) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      slot_q[alloc_ptr_q] <= incoming;
+      lane_tag_q[disp_q] <= '{
+          ctx: seg_rec.ctx,
+          pidx: seg_rec.pidx,
+          sym: seg_rec.sym,
+          seg: seg_rec.seg,
+          entry: seg_rec.entry,
+          phase_step: seg_rec.phase_step,
+          layer_fault: seg_rec.layer_fault,
+          last: seg_rec.last
+      };
     end
-    if (result_valid) begin
-      slot_res_q[result_tag.slot][result_tag.layer] <= result_res;
+    if (head_emit) begin
+      out_q.ctx         <= head_tag.ctx;
+      out_q.pidx        <= head_tag.pidx;
+      out_q.sym         <= head_tag.sym;
+      out_q.seg         <= head_tag.seg;
+      out_q.entry       <= head_tag.entry;
+      out_q.w           <= head_res.w;
+      out_q.w_exp       <= head_res.w_exp;
+      out_q.nv_mant     <= head_res.nv_mant;
+      out_q.nv_exp      <= head_res.nv_exp;
+      out_q.phase_step  <= head_tag.phase_step;
+      out_q.layer_fault <= head_tag.layer_fault;
+      out_q.fallback    <= head_fallback != '0;
+      out_q.last        <= head_tag.last;
     end
   end
+
+  assign wt_rec_valid = out_valid_q;
+  assign wt_rec = out_q;
 
   // --------------------------------------------------------------------------
   // Saturation and busy
   // --------------------------------------------------------------------------
-  logic result_sat;
-
-  assign result_sat = result_valid && result_tag.used && result_lim;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sat_event <= 1'b0;
-    end else begin
-      sat_event <= result_sat || apply_sat_q || (apply_start && head_exp_lim);
-    end
-  end
-
   logic [NUM_CTX-1:0] sent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sat_event <= 1'b0;
       sent_q <= '0;
     end else begin
+      sat_event <= head_emit && head_res.sat;
       for (int c = 0; c < NUM_CTX; c++) begin
         sent_q[c] <= out_take && (out_q.ctx == ctx_t'(c));
       end
@@ -537,10 +283,9 @@ module tce_solve
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = sent_q[c] || (out_valid_q && out_q.ctx == ctx_t'(c))
-             || ((apply_active_q || apply_stage_q) && out_q.ctx == ctx_t'(c));
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (slot_valid_q[s] && slot_q[s].ctx == ctx_t'(c)) busy[c] = 1'b1;
+      busy[c] = sent_q[c] || (out_valid_q && out_q.ctx == ctx_t'(c));
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (lane_busy_q[k] && lane_tag_q[k].ctx == ctx_t'(c)) busy[c] = 1'b1;
       end
     end
   end
@@ -564,16 +309,11 @@ module tce_solve
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_flush[wt_rec.ctx] && wt_rec_valid |=> !wt_rec_valid);
 
-  result_count_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_done_q[0] <= slot_issued_q[0] && slot_done_q[1] <= slot_issued_q[1]);
+  collect_from_busy_lane_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_emit |-> lane_busy_q[coll_q]);
 
-  result_to_live_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    result_valid |-> slot_valid_q[result_tag.slot]);
-
-  apply_needs_output_a :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_start |-> !out_valid_q);
+  dispatch_to_free_lane_a :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !lane_busy_q[disp_q]);
 
   rec_queue_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rec_count) <= REC_DEPTH);

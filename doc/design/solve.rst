@@ -63,12 +63,47 @@ Ports
 Operation
 ---------
 
-The unit accepts a segment record at most once every SEG_CYCLES (64) cycles
-and sustains that rate at full load (eight antennas, four layers) whatever
-the pivots do. Weight records leave in the order the segment records
-arrived. The tags ctx, pidx, sym, seg, the segment entry, phase_step,
-layer_fault and last are copied unchanged from seg_rec to wt_rec. Every
-other field of wt_rec is defined under Arithmetic.
+The unit holds a number of solver lanes (12 in a build with eight antennas,
+8 with four and 6 with two). Segment records are dealt to the lanes in
+turn, and a record is accepted when the next lane in turn is free. Each
+lane solves its segment alone, so the lanes together start one segment
+every SEG_CYCLES (64) cycles as long as a lane finishes within the number
+of lanes times 64 cycles. Weight records leave in the order the segment
+records arrived, because the lanes are read out in the same turn.
+
+A lane runs its three candidates (pass 0, pass 1 and the MRC candidate) at
+the same time, each on a sequencer of its own with its own reciprocal
+square root pipeline. The three sequencers share the lane's dot product
+pipeline, which takes one dot product of up to eight complex terms a cycle,
+by fixed priority (pass 0 first). Every segment runs all three candidates
+to their end or to their first failing pivot, so the time a lane takes does
+not grow when a segment retries or falls back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - tce_solve
+     - Mode of the segment, dispatch to the lanes, collection in order,
+       fallback events, flush and busy
+   * - tce_solve_lane
+     - Channel normalization and noise floor, the three candidates, their
+       arbitration and the selection
+   * - tce_solve_pass
+     - Sequencer and matrices of one candidate: loaded covariance, both
+       Cholesky factors and inverses, whitening, Gram matrix, weights and
+       noise variance
+   * - tce_solve_dot
+     - Dot product pipeline with the division by a square root
+   * - tce_solve_rsq
+     - Reciprocal square root by seed table and two Newton steps
+   * - tce_solve_pkg
+     - Widths, request and result types, rounding functions
+
+The tags ctx, pidx, sym, seg, the segment entry, phase_step, layer_fault
+and last are copied unchanged from seg_rec to wt_rec. Every other field of
+wt_rec is defined under Arithmetic.
 
 The segment's mode comes from ctx_cfg of its context, through the rx_mode
 of the user of each valid layer (entry.layer_user[l] for each l with
@@ -82,8 +117,10 @@ segment:
 Every layer of a segment therefore gets a row of the same joint solve. The
 strongest mode is used because a joint MMSE solve needs every layer of the
 segment, and a user that asked for MRC loses nothing by sharing it. In a
-build with CFG.en_irc = 0 the covariance path is not built, cov and cov_exp
-are not read, and a user in RX_MMSE_IRC mode is solved as RX_MMSE.
+build with CFG.en_irc = 0 the covariance path is removed by generate (the
+covariance factor becomes a single pivot of the diagonal noise matrix), cov
+and cov_exp are not read, and a user in RX_MMSE_IRC mode is solved as
+RX_MMSE.
 
 Arithmetic
 ----------

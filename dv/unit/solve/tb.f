@@ -1,5 +1,6 @@
 rtl/tce_lint.vlt
 rtl/tce_pkg.sv
+rtl/tce_solve_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_ram_1r1w.sv
 rtl/tce_ram_1r1w_macro.sv
@@ -7,6 +8,9 @@ rtl/tce_ram_1r1w_tile.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
-rtl/tce_solve_pivot.sv
+rtl/tce_solve_rsq.sv
+rtl/tce_solve_dot.sv
+rtl/tce_solve_pass.sv
+rtl/tce_solve_lane.sv
 rtl/tce_solve.sv
 dv/unit/solve/tb_solve.sv

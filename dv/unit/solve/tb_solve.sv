@@ -1,21 +1,31 @@
 // Solver testbench
 
-// The model reads records in part and computes in int and longint, and the
+// The double-precision reference mixes int, longint and real, and the
 // drivers use blocking assignments at the falling edge, so these warnings do
 // not point at design faults.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off BLKSEQ */
+/* verilator lint_off REALCVT */
+/* verilator lint_off UNDRIVEN */
 module tb_solve;
   import tce_pkg::*;
 
   localparam tce_cfg_t CFG = TCE_CFG;
-  localparam int unsigned NUM_ANT = CFG.num_antennas;
-  localparam longint PIVOT_MAX = (64'sd1 <<< 56) - 1;
-  localparam int PIVOT_FRAC = 16;
-  localparam int PIVOT_MIN_LOG2 = -40;
-  localparam longint WATCHDOG_CYCLES = 200000;
+  localparam int NA = CFG.num_antennas;
+  localparam int NL = MAX_LAYERS;
+  localparam int NCOV = 36;
+  localparam longint WATCHDOG_CYCLES = 2000000;
+  localparam real REL_PIVOT = 2.0 ** -14;
+  localparam real ERR_WELL = 2.0 ** -11;
+  localparam real ERR_ILL = 2.0 ** -6;
+  localparam real NV_DB = 0.1;
+`ifdef TCE_BUILD_REDUCED
+  localparam string VECTORS = "dv/tests/cases/solve/vectors_reduced.txt";
+`else
+  localparam string VECTORS = "dv/tests/cases/solve/vectors_default.txt";
+`endif
 
   logic                     clk;
   logic                     rst_n;
@@ -32,7 +42,6 @@ module tb_solve;
   rec_event_t               rec_event;
   logic                     sat_event;
   logic       [NUM_CTX-1:0] busy;
-  int                       errors;
 
   tce_solve #(
       .CFG(CFG)
@@ -57,613 +66,1096 @@ module tb_solve;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // --------------------------------------------------------------------------
-  // Reference model, written from the solver specification
-  // --------------------------------------------------------------------------
-  function automatic longint rnd(longint value, int n);
-    if (n > 0) return (value + (64'sd1 <<< (n - 1))) >>> n;
-    return value <<< (-n);
+  int     errors;
+  longint cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic real absr(real value);
+    return (value < 0.0) ? -value : value;
   endfunction
 
-  function automatic int bitlen(longint value);
-    int len;
-    len = 0;
-    for (int i = 0; i < 63; i++) begin
-      if (value[i]) len = i + 1;
-    end
-    return len;
-  endfunction
-
-  function automatic longint seed_value(int index);
-    longint den;
-    den = 129 + 2 * index;
-    return ((64'sd1 <<< 25) + den) / (2 * den);
-  endfunction
-
-  function automatic longint sat16(longint value, ref int sats);
-    if (value > 32767) begin
-      sats++;
-      return 32767;
-    end
-    if (value < -32768) begin
-      sats++;
-      return -32768;
-    end
-    return value;
-  endfunction
-
-  typedef struct {
-    longint recip;
-    int     layer_exp;
-    int     want_exp;
-    bit     has_weight;
-    int     nv_mant;
-    int     nv_exp;
-    bit     fallback;
-  } layer_model_t;
-
-  function automatic layer_model_t model_layer(seg_rec_t rec, int l, bit mmse);
-    layer_model_t res;
-    longint g, s, d0, d1, d, m, y, e, t, v, hmax, alpha;
-    int k, p, eh, ne, sh;
-    bit pass0, pass1;
-    eh = int'(rec.h_exp);
-    ne = int'(rec.noise_exp);
-    alpha = mmse ? 1 : 0;
-
-    // Channel energy and largest component
-    g = 0;
-    hmax = 0;
-    for (int a = 0; a < NUM_ANT; a++) begin
-      longint re, im;
-      re = longint'(rec.h_mean[l][a].re);
-      im = longint'(rec.h_mean[l][a].im);
-      g += re * re + im * im;
-      if ((re < 0 ? -re : re) > hmax) hmax = re < 0 ? -re : re;
-      if ((im < 0 ? -im : im) > hmax) hmax = im < 0 ? -im : im;
-    end
-
-    // Noise in channel units
-    k = ne - 2 * eh + PIVOT_FRAC;
-    if (k > 56) s = (rec.noise_mant != 0) ? PIVOT_MAX : 0;
-    else if (k >= 0) s = longint'(rec.noise_mant) <<< k;
-    else if (k < -17) s = 0;
-    else s = rnd(longint'(rec.noise_mant), -k);
-    if (s > PIVOT_MAX) s = PIVOT_MAX;
-
-    // Pivots and test
-    d0 = (g <<< PIVOT_FRAC) + alpha * s;
-    d1 = (g <<< PIVOT_FRAC) + (alpha + 8) * s;
-    if (d0 > PIVOT_MAX) d0 = PIVOT_MAX;
-    if (d1 > PIVOT_MAX) d1 = PIVOT_MAX;
-    pass0 = (d0 > 0) && (bitlen(d0) - 1 - PIVOT_FRAC + 2 * eh >= PIVOT_MIN_LOG2);
-    pass1 = (d1 > 0) && (bitlen(d1) - 1 - PIVOT_FRAC + 2 * eh >= PIVOT_MIN_LOG2);
-    res.fallback = !pass0 && !pass1;
-    d = pass0 ? d0 : d1;
-
-    if (res.fallback) begin
-      y = 64'sd1 <<< 17;
-      p = PIVOT_MIN_LOG2 - 2 * eh + PIVOT_FRAC;
-    end else begin
-      p = bitlen(d) - 1;
-      m = rnd(d, p - 17);
-      if (m == (64'sd1 <<< 18)) begin
-        m = 64'sd1 <<< 17;
-        p++;
-      end
-      y = seed_value(int'((m >>> 11) & 63));
-      for (int step = 0; step < 2; step++) begin
-        e = rnd(m * y, 17);
-        t = (64'sd1 <<< 18) - e;
-        y = rnd(y * t, 17);
-      end
-    end
-    res.recip = y;
-
-    // Noise variance
-    v = longint'(rec.noise_mant) * y;
-    if (res.fallback) begin
-      res.nv_mant = 65535;
-      res.nv_exp  = 63;
-    end else if (v == 0) begin
-      res.nv_mant = 0;
-      res.nv_exp  = 0;
-    end else begin
-      longint mant;
-      int nv_e;
-      sh   = bitlen(v) - 16;
-      mant = rnd(v, sh);
-      if (mant == (64'sd1 <<< 16)) begin
-        mant = 64'sd1 <<< 15;
-        sh++;
-      end
-      nv_e = ne - 17 - p + PIVOT_FRAC - 2 * eh + sh;
-      if (nv_e > 63) begin
-        res.nv_mant = 65535;
-        res.nv_exp  = 63;
-      end else if (nv_e < -64) begin
-        res.nv_mant = 0;
-        res.nv_exp  = 0;
-      end else begin
-        res.nv_mant = int'(mant);
-        res.nv_exp  = nv_e;
-      end
-    end
-
-    // Weight exponent request
-    res.layer_exp  = -eh - 17 - p + PIVOT_FRAC;
-    res.want_exp   = res.layer_exp + bitlen(hmax * y) - 14;
-    res.has_weight = hmax != 0;
-    return res;
-  endfunction
-
-  typedef struct {
-    wt_rec_t    wt;
-    bit         has_rec;
-    rec_event_t rec;
-    int         id;
-  } expect_t;
-
-  function automatic expect_t model_segment(seg_rec_t rec, ctx_cfg_t [NUM_CTX-1:0] cfg);
-    expect_t      exp_out;
-    layer_model_t res     [MAX_LAYERS];
-    int ew, fb_count;
-    bit found;
-    int sats;
-    exp_out.wt = '0;
-    exp_out.wt.ctx = rec.ctx;
-    exp_out.wt.pidx = rec.pidx;
-    exp_out.wt.sym = rec.sym;
-    exp_out.wt.seg = rec.seg;
-    exp_out.wt.entry = rec.entry;
-    exp_out.wt.phase_step = rec.phase_step;
-    exp_out.wt.layer_fault = rec.layer_fault;
-    exp_out.wt.last = rec.last;
-    ew = 0;
-    found = 0;
-    fb_count = 0;
-    exp_out.rec = '0;
-    exp_out.rec.code = REC_FALLBACK;
-    exp_out.rec.ctx = rec.ctx;
-    exp_out.rec.slot = cfg[rec.ctx].slot;
-    exp_out.rec.sym = rec.sym;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      bit mmse;
-      mmse   = cfg[rec.ctx].users[rec.entry.layer_user[l]].rx_mode != RX_MRC;
-      res[l] = model_layer(rec, l, mmse);
-      if (rec.entry.layer_valid[l]) begin
-        exp_out.wt.nv_mant[l] = mant_t'(res[l].nv_mant);
-        exp_out.wt.nv_exp[l]  = bfp_exp_t'(res[l].nv_exp);
-        if (res[l].fallback) begin
-          if (fb_count == 0) exp_out.rec.user = rec.entry.layer_user[l];
-          fb_count++;
-        end
-        if (res[l].has_weight) begin
-          if (!found || res[l].want_exp > ew) ew = res[l].want_exp;
-          found = 1;
-        end
-      end
-    end
-    if (ew > 63) ew = 63;
-    if (ew < -64) ew = -64;
-    exp_out.wt.w_exp = bfp_exp_t'(ew);
-    exp_out.wt.fallback = fb_count != 0;
-    exp_out.has_rec = fb_count != 0;
-    exp_out.rec.count = 32'(fb_count);
-    sats = 0;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      if (rec.entry.layer_valid[l]) begin
-        for (int a = 0; a < NUM_ANT; a++) begin
-          int sh;
-          sh = ew - res[l].layer_exp;
-          if (sh > 40) sh = 40;
-          exp_out.wt.w[l][a].re =
-              16'(sat16(rnd(longint'(rec.h_mean[l][a].re) * res[l].recip, sh), sats));
-          exp_out.wt.w[l][a].im =
-              16'(sat16(rnd(-longint'(rec.h_mean[l][a].im) * res[l].recip, sh), sats));
-        end
-      end
-    end
-    check_gain(rec, exp_out.wt, cfg);
-    return exp_out;
-  endfunction
-
-  function automatic real pow2(int e);
-    real r;
-    r = 1.0;
-    if (e >= 0) for (int i = 0; i < e; i++) r = r * 2.0;
-    else for (int i = 0; i < -e; i++) r = r / 2.0;
-    return r;
-  endfunction
-
-  // Check that w h is 1 for MRC and g / (g + noise) for MMSE, on layers whose
-  // weights use at least 12 bits of the shared exponent
-  int gain_checked;
-
-  function automatic void check_gain(seg_rec_t rec, wt_rec_t wt, ctx_cfg_t [NUM_CTX-1:0] cfg);
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      real g, noise, gain_re, gain_im, want, scale;
-      int hmax;
-      bit mmse;
-      if (!rec.entry.layer_valid[l] || wt.fallback) continue;
-      mmse = cfg[rec.ctx].users[rec.entry.layer_user[l]].rx_mode != RX_MRC;
-      g = 0.0;
-      hmax = 0;
-      gain_re = 0.0;
-      gain_im = 0.0;
-      scale = pow2(int'(rec.h_exp) + int'(wt.w_exp));
-      for (int a = 0; a < NUM_ANT; a++) begin
-        real hr, hi, wr, wi;
-        hr = real'($signed(rec.h_mean[l][a].re));
-        hi = real'($signed(rec.h_mean[l][a].im));
-        wr = real'($signed(wt.w[l][a].re));
-        wi = real'($signed(wt.w[l][a].im));
-        g += hr * hr + hi * hi;
-        gain_re += (wr * hr - wi * hi) * scale;
-        gain_im += (wr * hi + wi * hr) * scale;
-        if (wr > hmax || -wr > hmax) hmax = int'(wr < 0 ? -wr : wr);
-        if (wi > hmax || -wi > hmax) hmax = int'(wi < 0 ? -wi : wi);
-      end
-      if (hmax < 2048) continue;
-      g = g * pow2(2 * int'(rec.h_exp));
-      noise = real'(rec.noise_mant) * pow2(int'(rec.noise_exp));
-      want = mmse ? g / (g + noise) : 1.0;
-      if (g + (mmse ? noise : 0.0) < pow2(PIVOT_MIN_LOG2)) begin
-        want = g / (g + (mmse ? 9.0 : 8.0) * noise);
-      end
-      if (want < 1.0e-2) continue;
-      gain_checked++;
-      if ((gain_re - want > 2.0e-3 * want) || (want - gain_re > 2.0e-3 * want)
-          || gain_im > 2.0e-3 || gain_im < -2.0e-3) begin
-        $display("ERROR: layer %0d gain %f, %f j, want %f", l, gain_re, gain_im, want);
-        errors++;
-      end
-    end
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
   endfunction
 
   // --------------------------------------------------------------------------
-  // Stimulus
+  // Segment item
   // --------------------------------------------------------------------------
-  int unsigned seed;
-  int          sent;
-  int          checked;
-  int          fallbacks;
-  int          flushed;
-  int          rec_seen;
-  int          sat_seen;
-  longint      cycles;
-  int          ready_pct;
-  int          valid_pct;
-
-  function automatic int urand(int lo, int hi);
-    return lo + int'($urandom % (hi - lo + 1));
-  endfunction
-
-  function automatic int clamp_exp(int value);
-    if (value > 63) return 63;
-    if (value < -64) return -64;
-    return value;
-  endfunction
-
-  function automatic seg_rec_t random_rec(int id);
+  class seg_item;
+    int id;
+    int modes[NL];
+    int valid;
+    int eh;
+    int nm;
+    int ne;
+    int ec;
+    int h_re[NL][MAX_ANT];
+    int h_im[NL][MAX_ANT];
+    int cov_re[NCOV];
+    int cov_im[NCOV];
+    bit exact;
+    int exp_fallback;
+    int exp_w_exp;
+    int exp_w_re[NL][MAX_ANT];
+    int exp_w_im[NL][MAX_ANT];
+    int exp_nv_mant[NL];
+    int exp_nv_exp[NL];
+    bit exp_sat;
     seg_rec_t rec;
-    int       kind;
-    int       eh;
-    rec = '0;
-    rec.ctx = ctx_t'(urand(0, 1));
-    rec.pidx = pidx_t'(urand(0, 3));
-    rec.sym = sym_t'(urand(0, 13));
-    rec.seg = seg_t'(id);
-    rec.entry.prb_first = prb_t'(urand(0, 272));
-    rec.entry.prb_count = 2'(urand(1, 2));
-    rec.entry.layer_valid = 4'(urand(0, 15));
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      rec.entry.layer_user[l] = user_t'(urand(0, 15));
-      rec.entry.layer_port[l] = port_t'(urand(0, 3));
-      rec.phase_step[l] = phase_t'(urand(-32768, 32767));
-    end
-    rec.layer_fault = 4'(urand(0, 15));
-    rec.last = urand(0, 7) == 0;
-    kind = urand(0, 19);
-    eh = urand(-30, -12);
-    rec.h_exp = bfp_exp_t'(eh);
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      int bits;
-      bits = (kind == 0) ? 0 : urand(1, 16);
-      if (urand(0, 9) == 0) bits = 0;
-      for (int a = 0; a < MAX_ANT; a++) begin
-        if (bits == 0) begin
-          rec.h_mean[l][a] = '0;
-        end else begin
-          rec.h_mean[l][a].re = 16'(urand(-(1 << (bits - 1)), (1 << (bits - 1)) - 1));
-          rec.h_mean[l][a].im = 16'(urand(-(1 << (bits - 1)), (1 << (bits - 1)) - 1));
+    bit dropped;
+    bit output_seen;
+    bit out_fallback;
+    bit event_seen;
+    string kind;
+
+    // Fill the stream record with tags and the users that carry each mode
+    function void build(int ctx, int serial);
+      rec = '0;
+      rec.ctx = ctx_t'(ctx);
+      rec.pidx = pidx_t'($urandom_range(0, 3));
+      rec.sym = sym_t'(serial % 14);
+      rec.seg = seg_t'(serial % 169);
+      rec.entry.prb_first = prb_t'($urandom_range(0, 272));
+      rec.entry.prb_count = 2'($urandom_range(1, 2));
+      rec.entry.sym_first = sym_t'($urandom_range(0, 3));
+      rec.entry.sym_last = sym_t'($urandom_range(10, 13));
+      for (int l = 0; l < NL; l++) begin
+        rec.entry.layer_valid[l] = valid[l];
+        rec.entry.layer_user[l] = user_t'(4 * l + modes[l]);
+        rec.entry.layer_port[l] = port_t'(l);
+        rec.phase_step[l] = phase_t'($urandom());
+        rec.layer_fault[l] = ($urandom_range(0, 9) == 0);
+        for (int a = 0; a < MAX_ANT; a++) begin
+          rec.h_mean[l][a].re = 16'(h_re[l][a]);
+          rec.h_mean[l][a].im = 16'(h_im[l][a]);
         end
       end
-    end
-    rec.noise_mant = mant_t'(urand(0, 65535));
-    rec.noise_exp  = bfp_exp_t'(clamp_exp(2 * eh + 16 + urand(-40, 14)));
-    if (kind == 1) rec.noise_mant = '0;
-    if (kind == 2) rec.noise_exp = bfp_exp_t'(63);
-    if (kind == 3) rec.noise_exp = bfp_exp_t'(-64);
-    if (kind == 4) rec.h_exp = bfp_exp_t'(-64);
-    if (kind == 5) begin
-      rec.h_exp = bfp_exp_t'(63);
-      rec.noise_exp = bfp_exp_t'(urand(-64, 63));
-    end
-    for (int i = 0; i < 36; i++) rec.cov[i] = cplx24_t'($urandom);
-    return rec;
-  endfunction
-
-  task automatic randomize_modes();
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_cfg[c] = '0;
-      ctx_cfg[c].valid = 1'b1;
-      ctx_cfg[c].slot = slot_t'(urand(0, 255));
-      for (int u = 0; u < MAX_USERS; u++) begin
-        ctx_cfg[c].users[u].rx_mode = rx_mode_e'(urand(0, 2));
+      rec.h_exp = bfp_exp_t'(eh);
+      rec.noise_mant = mant_t'(nm);
+      rec.noise_exp = bfp_exp_t'(ne);
+      if (CFG.en_irc) begin
+        for (int k = 0; k < NCOV; k++) begin
+          rec.cov[k].re = 24'(cov_re[k]);
+          rec.cov[k].im = 24'(cov_im[k]);
+        end
+        rec.cov_exp = bfp_exp_t'(ec);
       end
+      rec.last = ($urandom_range(0, 7) == 0);
+    endfunction
+
+    function int segment_mode();
+      bit irc_any;
+      bit mmse_any;
+      irc_any  = 0;
+      mmse_any = 0;
+      for (int l = 0; l < NL; l++) begin
+        if (valid[l] && modes[l] == 2) irc_any = 1;
+        if (valid[l] && (modes[l] == 1 || modes[l] == 2)) mmse_any = 1;
+      end
+      if (irc_any && CFG.en_irc) return 2;
+      if (mmse_any) return 1;
+      return 0;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Random segments, drawn in double precision and quantized
+  // --------------------------------------------------------------------------
+  class seg_gen;
+    static function real uniform();
+      return (real'($urandom_range(1, 1 << 30))) / real'(1 << 30);
+    endfunction
+
+    static function real normal();
+      return $sqrt(-2.0 * $ln(uniform())) * $cos(6.283185307179586 * uniform());
+    endfunction
+
+    // Exponent that fits the peak into the given mantissa width
+    static function int fit_exp(real peak, int bits);
+      if (peak == 0.0) return 0;
+      return int'($ceil($ln(peak / (2.0 ** (bits - 1) - 1.0)) / $ln(2.0)));
+    endfunction
+
+    static function seg_item make(string kind, int mode);
+      seg_item item;
+      real h_re[NL][MAX_ANT];
+      real h_im[NL][MAX_ANT];
+      real r_re[MAX_ANT][MAX_ANT];
+      real r_im[MAX_ANT][MAX_ANT];
+      real v_re[MAX_ANT];
+      real v_im[MAX_ANT];
+      real scale;
+      real noise;
+      real snr_db;
+      real inr_db;
+      real peak;
+      real power;
+      int layers;
+      int interferers;
+      int first;
+      int second;
+      int k;
+
+      item = new();
+      item.kind = kind;
+      layers = $urandom_range(1, NL);
+      if (kind == "full") layers = NL;
+      item.valid = 0;
+      while ($countones(item.valid) < layers) item.valid |= 1 << $urandom_range(0, NL - 1);
+      for (int l = 0; l < NL; l++) item.modes[l] = mode;
+      if (kind == "mixed") begin
+        for (int l = 0; l < NL; l++) item.modes[l] = $urandom_range(0, 3);
+      end
+      snr_db = -5.0 + 45.0 * uniform();
+      inr_db = 45.0 * uniform();
+      interferers = $urandom_range(0, 3);
+      scale = 2.0 ** (-40.0 + 80.0 * uniform());
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          h_re[l][a] = (a < NA) ? normal() * scale / $sqrt(2.0) : 0.0;
+          h_im[l][a] = (a < NA) ? normal() * scale / $sqrt(2.0) : 0.0;
+        end
+      end
+
+      // Nearly collinear layers
+      if ((kind == "retry" || kind == "fallback") && layers >= 2) begin
+        real phase;
+        real eps;
+        first  = -1;
+        second = -1;
+        for (int l = 0; l < NL; l++) begin
+          if (item.valid[l] && first < 0) first = l;
+          else if (item.valid[l] && second < 0) second = l;
+        end
+        phase = 6.283185307179586 * uniform();
+        eps   = scale * (10.0 ** (-5.0 + 3.0 * uniform()));
+        for (int a = 0; a < NA; a++) begin
+          h_re[second][a] = h_re[first][a] * $cos(phase) - h_im[first][a] * $sin(phase) +
+              eps * normal();
+          h_im[second][a] = h_re[first][a] * $sin(phase) + h_im[first][a] * $cos(phase) +
+              eps * normal();
+        end
+        snr_db = (kind == "retry") ? 34.0 + 8.0 * uniform() : 50.0 + 20.0 * uniform();
+      end
+      noise = scale * scale * (10.0 ** (-snr_db / 10.0));
+
+      // Interference plus noise
+      for (int i = 0; i < MAX_ANT; i++) begin
+        for (int j = 0; j < MAX_ANT; j++) begin
+          r_re[i][j] = (i == j) ? noise : 0.0;
+          r_im[i][j] = 0.0;
+        end
+      end
+      if (kind == "singular") begin
+        r_re[0][0] = 0.0;
+        for (int i = 0; i < MAX_ANT; i++) r_re[i][i] = 0.0;
+        interferers = 1;
+        inr_db = 0.0;
+        if ($urandom_range(0, 1) == 1) noise = 0.0;
+      end
+      power = (kind == "singular") ? scale * scale : noise * (10.0 ** (inr_db / 10.0));
+      for (int n = 0; n < interferers; n++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          v_re[a] = (a < NA) ? normal() / $sqrt(2.0) : 0.0;
+          v_im[a] = (a < NA) ? normal() / $sqrt(2.0) : 0.0;
+        end
+        for (int i = 0; i < MAX_ANT; i++) begin
+          for (int j = 0; j < MAX_ANT; j++) begin
+            r_re[i][j] += power * (v_re[i] * v_re[j] + v_im[i] * v_im[j]);
+            r_im[i][j] += power * (v_im[i] * v_re[j] - v_re[i] * v_im[j]);
+          end
+        end
+      end
+      if (kind == "near_singular") begin
+        for (int i = 0; i < MAX_ANT; i++) r_re[i][i] -= noise * 0.999;
+      end
+
+      // Quantize the channel
+      peak = 0.0;
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          if (absr(h_re[l][a]) > peak) peak = absr(h_re[l][a]);
+          if (absr(h_im[l][a]) > peak) peak = absr(h_im[l][a]);
+        end
+      end
+      item.eh = fit_exp(peak, 16);
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          item.h_re[l][a] = $rtoi($floor(h_re[l][a] / (2.0 ** item.eh) + 0.5));
+          item.h_im[l][a] = $rtoi($floor(h_im[l][a] / (2.0 ** item.eh) + 0.5));
+        end
+      end
+
+      // Quantize the upper triangle of the covariance
+      peak = 0.0;
+      for (int i = 0; i < MAX_ANT; i++) begin
+        for (int j = i; j < MAX_ANT; j++) begin
+          if (absr(r_re[i][j]) > peak) peak = absr(r_re[i][j]);
+          if (absr(r_im[i][j]) > peak) peak = absr(r_im[i][j]);
+        end
+      end
+      item.ec = fit_exp(peak, 24);
+      k = 0;
+      for (int i = 0; i < MAX_ANT; i++) begin
+        for (int j = i; j < MAX_ANT; j++) begin
+          item.cov_re[k] = $rtoi($floor(r_re[i][j] / (2.0 ** item.ec) + 0.5));
+          item.cov_im[k] = (i == j) ? 0 : $rtoi($floor(r_im[i][j] / (2.0 ** item.ec) + 0.5));
+          k++;
+        end
+      end
+
+      // Noise mantissa and exponent
+      if (noise > 0.0) begin
+        item.ne = int'($floor($ln(noise) / $ln(2.0))) - 15;
+        item.nm = $rtoi($floor(noise / (2.0 ** item.ne) + 0.5));
+        if (item.nm > 65535) item.nm = 65535;
+      end else begin
+        item.ne = $urandom_range(0, 127) - 64;
+        item.nm = 0;
+      end
+      if (item.eh > 63 || item.eh < -64 || item.ne > 63 || item.ne < -64
+          || item.ec > 63 || item.ec < -64) begin
+        item.eh = 0;
+        item.ne = -20;
+        item.ec = 0;
+      end
+      item.exact = 0;
+      return item;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Double-precision reference solve
+  // --------------------------------------------------------------------------
+  class ref_solve;
+    real h_re[MAX_ANT][NL];
+    real h_im[MAX_ANT][NL];
+    real noise;
+    real w_re[NL][MAX_ANT];
+    real w_im[NL][MAX_ANT];
+    real nv[NL];
+    real min_rel_pivot;
+    bit ok;
+
+    // Invert a Hermitian positive matrix in place by Gauss-Jordan
+    static function void invert(int n, ref real a_re[MAX_ANT][MAX_ANT],
+                                ref real a_im[MAX_ANT][MAX_ANT]);
+      real b_re[MAX_ANT][MAX_ANT];
+      real b_im[MAX_ANT][MAX_ANT];
+      for (int i = 0; i < n; i++) begin
+        for (int j = 0; j < n; j++) begin
+          b_re[i][j] = (i == j) ? 1.0 : 0.0;
+          b_im[i][j] = 0.0;
+        end
+      end
+      for (int c = 0; c < n; c++) begin
+        real p_re;
+        real p_im;
+        real den;
+        real q_re;
+        real q_im;
+        p_re = a_re[c][c];
+        p_im = a_im[c][c];
+        den  = p_re * p_re + p_im * p_im;
+        q_re = p_re / den;
+        q_im = -p_im / den;
+        for (int j = 0; j < n; j++) begin
+          real t_re;
+          real t_im;
+          t_re = a_re[c][j] * q_re - a_im[c][j] * q_im;
+          t_im = a_re[c][j] * q_im + a_im[c][j] * q_re;
+          a_re[c][j] = t_re;
+          a_im[c][j] = t_im;
+          t_re = b_re[c][j] * q_re - b_im[c][j] * q_im;
+          t_im = b_re[c][j] * q_im + b_im[c][j] * q_re;
+          b_re[c][j] = t_re;
+          b_im[c][j] = t_im;
+        end
+        for (int i = 0; i < n; i++) begin
+          real f_re;
+          real f_im;
+          if (i == c) continue;
+          f_re = a_re[i][c];
+          f_im = a_im[i][c];
+          for (int j = 0; j < n; j++) begin
+            a_re[i][j] -= f_re * a_re[c][j] - f_im * a_im[c][j];
+            a_im[i][j] -= f_re * a_im[c][j] + f_im * a_re[c][j];
+            b_re[i][j] -= f_re * b_re[c][j] - f_im * b_im[c][j];
+            b_im[i][j] -= f_re * b_im[c][j] + f_im * b_re[c][j];
+          end
+        end
+      end
+      for (int i = 0; i < n; i++) begin
+        for (int j = 0; j < n; j++) begin
+          a_re[i][j] = b_re[i][j];
+          a_im[i][j] = b_im[i][j];
+        end
+      end
+    endfunction
+
+    // Smallest Cholesky pivot over its own diagonal entry
+    static function real rel_pivot(int n, real a_re[MAX_ANT][MAX_ANT], real a_im[MAX_ANT][MAX_ANT]);
+      real l_re[MAX_ANT][MAX_ANT];
+      real l_im[MAX_ANT][MAX_ANT];
+      real smallest;
+      real largest;
+      smallest = 1.0;
+      largest  = 0.0;
+      for (int j = 0; j < n; j++) if (a_re[j][j] > largest) largest = a_re[j][j];
+      for (int j = 0; j < n; j++) begin
+        real d;
+        d = a_re[j][j];
+        for (int k = 0; k < j; k++) d -= l_re[j][k] * l_re[j][k] + l_im[j][k] * l_im[j][k];
+        if (a_re[j][j] <= 0.0 || d <= 0.0) return 0.0;
+        if (d / a_re[j][j] < smallest) smallest = d / a_re[j][j];
+        if (d / largest * (2.0 ** 15) < smallest) smallest = d / largest * (2.0 ** 15);
+        l_re[j][j] = $sqrt(d);
+        l_im[j][j] = 0.0;
+        for (int i = j + 1; i < n; i++) begin
+          real s_re;
+          real s_im;
+          s_re = a_re[i][j];
+          s_im = a_im[i][j];
+          for (int k = 0; k < j; k++) begin
+            s_re -= l_re[i][k] * l_re[j][k] + l_im[i][k] * l_im[j][k];
+            s_im -= l_im[i][k] * l_re[j][k] - l_re[i][k] * l_im[j][k];
+          end
+          l_re[i][j] = s_re / l_re[j][j];
+          l_im[i][j] = s_im / l_re[j][j];
+        end
+      end
+      return smallest;
+    endfunction
+
+    // Channel and noise of an item, with the noise floor of the page
+    function void load(seg_item item);
+      int  largest;
+      int  shift;
+      real floor_value;
+      largest = 0;
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < NA; a++) begin
+          if (item.valid[l] && absr(item.h_re[l][a]) > largest) largest = absr(item.h_re[l][a]);
+          if (item.valid[l] && absr(item.h_im[l][a]) > largest) largest = absr(item.h_im[l][a]);
+        end
+      end
+      shift = 0;
+      while (largest > 0 && (largest << (shift + 1)) < 32768) shift++;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        for (int l = 0; l < NL; l++) begin
+          h_re[a][l] = (a < NA && item.valid[l]) ? item.h_re[l][a] * (2.0 ** item.eh) : 0.0;
+          h_im[a][l] = (a < NA && item.valid[l]) ? item.h_im[l][a] * (2.0 ** item.eh) : 0.0;
+        end
+      end
+      noise = item.nm * (2.0 ** item.ne);
+      floor_value = 2.0 ** (2 * (item.eh - shift) - 10);
+      if (noise < floor_value) noise = floor_value;
+    endfunction
+
+    // MMSE or IRC weights with the loading of a pass
+    function void solve_pass(seg_item item, int pass, bit irc);
+      real r_re[MAX_ANT][MAX_ANT];
+      real r_im[MAX_ANT][MAX_ANT];
+      real m_re[MAX_ANT][MAX_ANT];
+      real m_im[MAX_ANT][MAX_ANT];
+      real g_re[MAX_ANT][NL];
+      real g_im[MAX_ANT][NL];
+      real t_re[NL][MAX_ANT];
+      real t_im[NL][MAX_ANT];
+      real loading;
+      int k;
+      load(item);
+      loading = noise * ((pass == 0) ? (irc ? 2.0 ** -4 : 0.0) : 8.0);
+      for (int i = 0; i < NA; i++) begin
+        for (int j = 0; j < NA; j++) begin
+          r_re[i][j] = 0.0;
+          r_im[i][j] = 0.0;
+        end
+      end
+      if (irc) begin
+        k = 0;
+        for (int i = 0; i < NA; i++) begin
+          for (int j = i; j < MAX_ANT; j++) begin
+            if (j < NA) begin
+              r_re[i][j] = item.cov_re[k] * (2.0 ** item.ec);
+              r_im[i][j] = item.cov_im[k] * (2.0 ** item.ec);
+              r_re[j][i] = r_re[i][j];
+              r_im[j][i] = -r_im[i][j];
+            end
+            k++;
+          end
+          if (r_re[i][i] < 0.0) r_re[i][i] = 0.0;
+          r_im[i][i] = 0.0;
+        end
+      end else begin
+        for (int i = 0; i < NA; i++) r_re[i][i] = noise;
+      end
+      for (int i = 0; i < NA; i++) r_re[i][i] += loading;
+      min_rel_pivot = rel_pivot(NA, r_re, r_im);
+      ok = min_rel_pivot > 0.0;
+      if (!ok) return;
+      invert(NA, r_re, r_im);
+
+      // G = R^-1 H
+      for (int a = 0; a < NA; a++) begin
+        for (int l = 0; l < NL; l++) begin
+          g_re[a][l] = 0.0;
+          g_im[a][l] = 0.0;
+          for (int b = 0; b < NA; b++) begin
+            g_re[a][l] += r_re[a][b] * h_re[b][l] - r_im[a][b] * h_im[b][l];
+            g_im[a][l] += r_re[a][b] * h_im[b][l] + r_im[a][b] * h_re[b][l];
+          end
+        end
+      end
+
+      // M = H^H R^-1 H + I over the valid layers, unit rows elsewhere
+      for (int l = 0; l < NL; l++) begin
+        for (int m = 0; m < NL; m++) begin
+          m_re[l][m] = 0.0;
+          m_im[l][m] = 0.0;
+          for (int a = 0; a < NA; a++) begin
+            m_re[l][m] += h_re[a][l] * g_re[a][m] + h_im[a][l] * g_im[a][m];
+            m_im[l][m] += h_re[a][l] * g_im[a][m] - h_im[a][l] * g_re[a][m];
+          end
+          if (l == m) m_re[l][m] += 1.0;
+        end
+      end
+      begin
+        real p;
+        p = rel_pivot(NL, m_re, m_im);
+        if (p < min_rel_pivot) min_rel_pivot = p;
+      end
+      invert(NL, m_re, m_im);
+
+      // W = M^-1 (R^-1 H)^H and nv = diag(M^-1)
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          t_re[l][a] = g_re[a][l];
+          t_im[l][a] = -g_im[a][l];
+        end
+      end
+      for (int l = 0; l < NL; l++) begin
+        nv[l] = m_re[l][l];
+        for (int a = 0; a < MAX_ANT; a++) begin
+          w_re[l][a] = 0.0;
+          w_im[l][a] = 0.0;
+          if (a >= NA) continue;
+          for (int m = 0; m < NL; m++) begin
+            w_re[l][a] += m_re[l][m] * t_re[m][a] - m_im[l][m] * t_im[m][a];
+            w_im[l][a] += m_re[l][m] * t_im[m][a] + m_im[l][m] * t_re[m][a];
+          end
+        end
+      end
+    endfunction
+
+    // MRC weights
+    function void solve_mrc(seg_item item);
+      load(item);
+      ok = 1;
+      min_rel_pivot = 1.0;
+      for (int l = 0; l < NL; l++) begin
+        real energy;
+        energy = 0.0;
+        for (int a = 0; a < NA; a++) energy += h_re[a][l] ** 2 + h_im[a][l] ** 2;
+        nv[l] = (energy > 0.0) ? noise / energy : 0.0;
+        for (int a = 0; a < MAX_ANT; a++) begin
+          w_re[l][a] = (energy > 0.0) ? h_re[a][l] / energy : 0.0;
+          w_im[l][a] = (energy > 0.0) ? -h_im[a][l] / energy : 0.0;
+        end
+      end
+    endfunction
+
+    // Largest row error over the largest row norm, and worst nv error in dB
+    function void compare(seg_item item, wt_rec_t rec, bit [NL-1:0] skip, output real w_err,
+                          output real nv_err);
+      real largest;
+      real row_norm[NL];
+      largest = 0.0;
+      w_err   = 0.0;
+      nv_err  = 0.0;
+      for (int l = 0; l < NL; l++) begin
+        row_norm[l] = 0.0;
+        if (!item.valid[l] || skip[l]) continue;
+        for (int a = 0; a < NA; a++) row_norm[l] += w_re[l][a] ** 2 + w_im[l][a] ** 2;
+        row_norm[l] = $sqrt(row_norm[l]);
+        if (row_norm[l] > largest) largest = row_norm[l];
+      end
+      for (int l = 0; l < NL; l++) begin
+        real err;
+        real got;
+        if (!item.valid[l] || skip[l]) continue;
+        err = 0.0;
+        for (int a = 0; a < NA; a++) begin
+          err += (rec.w[l][a].re * (2.0 ** rec.w_exp) - w_re[l][a]) ** 2;
+          err += (rec.w[l][a].im * (2.0 ** rec.w_exp) - w_im[l][a]) ** 2;
+        end
+        if (largest > 0.0 && $sqrt(err) / largest > w_err) w_err = $sqrt(err) / largest;
+        if (row_norm[l] >= largest * (2.0 ** -6) && nv[l] > 0.0) begin
+          got = rec.nv_mant[l] * (2.0 ** rec.nv_exp[l]);
+          if (got <= 0.0) nv_err = 1.0e9;
+          else if (absr(10.0 * $log10(got / nv[l])) > nv_err)
+            nv_err = absr(10.0 * $log10(got / nv[l]));
+        end
+      end
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Vector file
+  // --------------------------------------------------------------------------
+  seg_item vectors[$];
+
+  task automatic read_vectors();
+    int fd;
+    int value;
+    fd = $fopen(VECTORS, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", VECTORS));
+      return;
     end
+    while (!$feof(
+        fd
+    )) begin
+      seg_item item;
+      int got;
+      item = new();
+      got  = $fscanf(fd, "%d", value);
+      if (got != 1) break;
+      item.modes[0] = value;
+      for (int l = 1; l < NL; l++) got = $fscanf(fd, "%d", item.modes[l]);
+      got = $fscanf(fd, "%d %d %d %d %d", item.valid, item.eh, item.nm, item.ne, item.ec);
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < MAX_ANT; a++)
+        got = $fscanf(fd, "%d %d", item.h_re[l][a], item.h_im[l][a]);
+      end
+      for (int k = 0; k < NCOV; k++) got = $fscanf(fd, "%d %d", item.cov_re[k], item.cov_im[k]);
+      got = $fscanf(fd, "%d %d", item.exp_fallback, item.exp_w_exp);
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          got = $fscanf(fd, "%d %d", item.exp_w_re[l][a], item.exp_w_im[l][a]);
+        end
+      end
+      for (int l = 0; l < NL; l++) got = $fscanf(fd, "%d", item.exp_nv_mant[l]);
+      for (int l = 0; l < NL; l++) got = $fscanf(fd, "%d", item.exp_nv_exp[l]);
+      got = $fscanf(fd, "%d", value);
+      item.exp_sat = (value != 0);
+      item.exact = 1;
+      item.kind = "vector";
+      vectors.push_back(item);
+    end
+    $fclose(fd);
+    $display("tb_solve: read %0d vectors from %s", vectors.size(), VECTORS);
   endtask
 
   // --------------------------------------------------------------------------
   // Scoreboard
   // --------------------------------------------------------------------------
-  expect_t exp_q     [$];
-  expect_t rec_q     [$];
-  bit      rec_skip_q[$];
+  seg_item  current;
+  int       serial;
+  bit       stop_driving;
+  seg_item  pending       [$];
+  seg_item  history       [$];
+  ref_solve solver;
+  int       checked;
+  int       exact_checked;
+  int       used_pass     [3];
+  real      worst_w_well;
+  real      worst_w_ill;
+  real      worst_nv;
+  int       gap_max;
+  int       ready_pct;
+  int       rec_ready_pct;
+  bit       fresh_sat;
+  bit       prev_valid;
+  bit       prev_take;
+  longint   accept_cycles [$];
+  int       events_seen;
 
-  task automatic check_wt(wt_rec_t seen);
-    expect_t e;
-    if (exp_q.size() == 0) begin
-      $display("ERROR: unexpected weight record seg %0d", seen.seg);
-      errors++;
-      return;
+  function automatic bit same_tags(seg_item item, wt_rec_t rec);
+    return rec.ctx == item.rec.ctx && rec.pidx == item.rec.pidx && rec.sym == item.rec.sym
+        && rec.seg == item.rec.seg && rec.entry == item.rec.entry
+        && rec.phase_step == item.rec.phase_step && rec.layer_fault == item.rec.layer_fault
+        && rec.last == item.rec.last;
+  endfunction
+
+  // Exact comparison with the vector's model result
+  function automatic void check_exact(seg_item item, wt_rec_t rec, bit sat_seen);
+    int mismatches;
+    mismatches = 0;
+    if (rec.fallback != (item.exp_fallback != 0)) mismatches++;
+    if (int'(rec.w_exp) != item.exp_w_exp) mismatches++;
+    for (int l = 0; l < NL; l++) begin
+      for (int a = 0; a < MAX_ANT; a++) begin
+        if (int'(rec.w[l][a].re) != item.exp_w_re[l][a]) mismatches++;
+        if (int'(rec.w[l][a].im) != item.exp_w_im[l][a]) mismatches++;
+      end
+      if (int'(rec.nv_mant[l]) != item.exp_nv_mant[l]) mismatches++;
+      if (int'(rec.nv_exp[l]) != item.exp_nv_exp[l]) mismatches++;
     end
-    e = exp_q.pop_front();
-    if (seen !== e.wt) begin
-      errors++;
-      if (errors < 10) begin
-        $display("ERROR: segment %0d ctx %0d mismatch", e.id, e.wt.ctx);
-        $display("  w_exp exp %0d seen %0d fallback exp %0d seen %0d", e.wt.w_exp, seen.w_exp,
-                 e.wt.fallback, seen.fallback);
-        for (int l = 0; l < MAX_LAYERS; l++) begin
-          $display("  layer %0d nv exp %0d/%0d seen %0d/%0d w0 exp %0d,%0d seen %0d,%0d", l,
-                   e.wt.nv_mant[l], e.wt.nv_exp[l], seen.nv_mant[l], seen.nv_exp[l],
-                   $signed(e.wt.w[l][0].re), $signed(e.wt.w[l][0].im), $signed(seen.w[l][0].re),
-                   $signed(seen.w[l][0].im));
+    if (sat_seen != item.exp_sat) mismatches++;
+    if (mismatches != 0) begin
+      fail($sformatf(
+           "segment %0d (vector) differs from the model in %0d fields: w_exp %0d/%0d w00 %0d,%0d/%0d,%0d nv0 %0d^%0d/%0d^%0d fb %0d/%0d sat %0d/%0d",
+           item.id,
+           mismatches,
+           rec.w_exp,
+           item.exp_w_exp,
+           rec.w[0][0].re,
+           rec.w[0][0].im,
+           item.exp_w_re[0][0],
+           item.exp_w_im[0][0],
+           rec.nv_mant[0],
+           rec.nv_exp[0],
+           item.exp_nv_mant[0],
+           item.exp_nv_exp[0],
+           rec.fallback,
+           item.exp_fallback,
+           sat_seen,
+           item.exp_sat
+           ));
+    end
+    exact_checked++;
+  endfunction
+
+  // Comparison with the double-precision solve of the chosen candidate
+  function automatic void check_double(seg_item item, wt_rec_t rec);
+    int mode;
+    real err0;
+    real err1;
+    real nv0;
+    real nv1;
+    real piv0;
+    real piv1;
+    real w_err;
+    real nv_err;
+    real piv;
+    bit [NL-1:0] dead;
+    int chosen;
+    mode = item.segment_mode();
+    dead = '0;
+    if (item.valid == 0) return;
+    for (int l = 0; l < NL; l++) begin
+      if (item.valid[l] && rec.nv_mant[l] == 16'hffff && rec.nv_exp[l] == 7'sd63
+          && (mode == 0 || rec.fallback))
+        dead[l] = 1;
+    end
+    if (mode == 0 || rec.fallback) begin
+      if (mode != 0) begin
+        solver.solve_pass(item, 0, mode == 2);
+        piv0 = solver.ok ? solver.min_rel_pivot : 0.0;
+        solver.solve_pass(item, 1, mode == 2);
+        piv1 = solver.ok ? solver.min_rel_pivot : 0.0;
+        if (piv0 > 4.0 * REL_PIVOT || piv1 > 4.0 * REL_PIVOT) begin
+          fail($sformatf("segment %0d fell back with double pivots %g and %g", item.id, piv0, piv1
+               ));
         end
       end
-    end
-    checked++;
-  endtask
-
-  // A flushed segment may or may not have sent its record, so skip entries
-  // are passed over, and the first entry that must come is preferred when
-  // both match
-  task automatic check_rec(rec_event_t seen);
-    int must;
-    int hit;
-    must = -1;
-    hit  = -1;
-    foreach (rec_q[i]) begin
-      if (!rec_skip_q[i]) begin
-        must = i;
-        break;
+      if (mode == 0 && dead != 0 && !rec.fallback) begin
+        fail($sformatf("segment %0d has a dead layer without the fallback flag", item.id));
       end
-    end
-    if (must >= 0 && seen === rec_q[must].rec) begin
-      hit = must;
+      solver.solve_mrc(item);
+      solver.compare(item, rec, dead, w_err, nv_err);
+      piv = 1.0;
+      chosen = 2;
     end else begin
-      for (int i = 0; i < (must >= 0 ? must : rec_q.size()); i++) begin
-        if (seen === rec_q[i].rec) begin
-          hit = i;
-          break;
-        end
-      end
-    end
-    if (hit < 0) begin
-      $display("ERROR: fallback record user %0d sym %0d matches no expected record", seen.user,
-               seen.sym);
-      errors++;
-      return;
-    end
-    for (int i = 0; i <= hit; i++) begin
-      void'(rec_q.pop_front());
-      void'(rec_skip_q.pop_front());
-    end
-    rec_seen++;
-  endtask
-
-  // Drop everything of a flushed context
-  task automatic flush_model(int c);
-    expect_t kept[$];
-    foreach (exp_q[i]) begin
-      if (exp_q[i].wt.ctx == ctx_t'(c)) begin
-        flushed++;
-        foreach (rec_q[j]) if (rec_q[j].id == exp_q[i].id) rec_skip_q[j] = 1'b1;
+      solver.solve_pass(item, 0, mode == 2);
+      piv0 = solver.ok ? solver.min_rel_pivot : 0.0;
+      if (solver.ok) solver.compare(item, rec, '0, err0, nv0);
+      else err0 = 1.0e9;
+      solver.solve_pass(item, 1, mode == 2);
+      piv1 = solver.ok ? solver.min_rel_pivot : 0.0;
+      if (solver.ok) solver.compare(item, rec, '0, err1, nv1);
+      else err1 = 1.0e9;
+      if (err0 <= err1) begin
+        chosen = 0;
+        w_err = err0;
+        nv_err = nv0;
+        piv = piv0;
       end else begin
-        kept.push_back(exp_q[i]);
-      end
-    end
-    exp_q = kept;
-  endtask
-
-  // Monitor, in the order of one clock edge
-  always @(posedge clk) begin
-    if (rst_n) begin
-      cycles++;
-      if (wt_rec_valid && wt_rec_ready) begin
-        if ($test$plusargs("debug"))
-          $display("%0t output seg %0d ctx %0d", $time, wt_rec.seg, wt_rec.ctx);
-        check_wt(wt_rec);
-      end
-      if (rec_valid && rec_ready) begin
-        if ($test$plusargs("debug"))
-          $display("%0t record user %0d sym %0d", $time, rec_event.user, rec_event.sym);
-        check_rec(rec_event);
-      end
-      if ($test$plusargs("debug") && ctx_flush != 0) $display("%0t flush %b", $time, ctx_flush);
-      if (seg_rec_valid && seg_rec_ready) begin
-        expect_t e;
-        e = model_segment(seg_rec, ctx_cfg);
-        e.id = sent;
-        sent++;
-        if ($test$plusargs("debug"))
-          $display("%0t accept seg %0d ctx %0d", $time, seg_rec.seg, seg_rec.ctx);
-        exp_q.push_back(e);
-        if (e.has_rec) begin
-          fallbacks++;
-          rec_q.push_back(e);
-          rec_skip_q.push_back(1'b0);
+        chosen = 1;
+        w_err = err1;
+        nv_err = nv1;
+        piv = piv1;
+        if (piv0 > 4.0 * REL_PIVOT && err0 > ERR_ILL) begin
+          fail($sformatf("segment %0d retried with a double pass-0 pivot of %g", item.id, piv0));
         end
       end
-      for (int c = 0; c < NUM_CTX; c++) if (ctx_flush[c]) flush_model(c);
-      if (sat_event) sat_seen++;
+      if (piv < 0.25 * REL_PIVOT) begin
+        fail($sformatf("segment %0d used pass %0d with a double pivot of %g", item.id, chosen, piv
+             ));
+      end
     end
-  end
+    used_pass[chosen]++;
+    if (piv >= 2.0 ** -6) begin
+      if (w_err > worst_w_well) worst_w_well = w_err;
+      if (w_err > ERR_WELL) begin
+        fail($sformatf(
+             "segment %0d (%s, candidate %0d) weight error %g above %g",
+             item.id,
+             item.kind,
+             chosen,
+             w_err,
+             ERR_WELL
+             ));
+      end
+    end else begin
+      if (w_err > worst_w_ill) worst_w_ill = w_err;
+      if (w_err > ERR_ILL) begin
+        fail($sformatf(
+             "segment %0d (%s, candidate %0d) weight error %g above %g",
+             item.id,
+             item.kind,
+             chosen,
+             w_err,
+             ERR_ILL
+             ));
+      end
+    end
+    if (nv_err > worst_nv) worst_nv = nv_err;
+    if (nv_err > NV_DB) begin
+      fail($sformatf(
+           "segment %0d (%s, candidate %0d) nv error %g dB", item.id, item.kind, chosen, nv_err));
+    end
+  endfunction
 
-  // Back-pressure on both outputs
+  // Take weight records and fallback events at each clock edge
   always @(posedge clk) begin
-    wt_rec_ready <= urand(0, 99) < ready_pct;
-    rec_ready    <= urand(0, 99) < ready_pct;
+    if (!rst_n) begin
+      prev_valid <= 1'b0;
+      prev_take  <= 1'b0;
+    end else begin
+      bit fresh;
+      fresh = wt_rec_valid && (!prev_valid || prev_take);
+      if (fresh) fresh_sat = sat_event;
+      else if (sat_event) fail("saturation event without a new weight record");
+      prev_valid <= wt_rec_valid;
+      prev_take  <= wt_rec_valid && wt_rec_ready;
+
+      if (wt_rec_valid && wt_rec_ready) begin
+        while (pending.size() > 0 && pending[0].dropped) void'(pending.pop_front());
+        if (pending.size() == 0) begin
+          fail("weight record with nothing pending");
+        end else begin
+          seg_item item;
+          item = pending.pop_front();
+          if (!same_tags(item, wt_rec)) begin
+            fail($sformatf(
+                 "segment %0d tags differ (seg %0d sym %0d ctx %0d)",
+                 item.id,
+                 wt_rec.seg,
+                 wt_rec.sym,
+                 wt_rec.ctx
+                 ));
+          end
+          item.output_seen  = 1;
+          item.out_fallback = wt_rec.fallback;
+          if (item.exact) check_exact(item, wt_rec, fresh_sat);
+          check_double(item, wt_rec);
+          checked++;
+        end
+      end
+
+      // Match a fallback event to the oldest segment that can own it
+      if (rec_valid && rec_ready) begin
+        bit matched;
+        matched = 0;
+        events_seen++;
+        foreach (history[i]) begin
+          seg_item item;
+          int count;
+          int user;
+          item = history[i];
+          if (matched || item.event_seen) continue;
+          if (item.output_seen && !item.out_fallback) continue;
+          if (item.exact && item.exp_fallback == 0) continue;
+          if (item.rec.ctx != rec_event.ctx || item.rec.sym != rec_event.sym) continue;
+          count = 0;
+          user  = -1;
+          for (int l = 0; l < NL; l++) begin
+            if ((item.exact ? item.exp_fallback[l] : item.valid[l]) != 0) begin
+              count++;
+              if (user < 0) user = item.rec.entry.layer_user[l];
+            end
+          end
+          if (rec_event.code != REC_FALLBACK || rec_event.slot != ctx_cfg[item.rec.ctx].slot
+              || rec_event.all_users)
+            continue;
+          if (item.exact && (int'(rec_event.user) != user || rec_event.count != count)) continue;
+          item.event_seen = 1;
+          matched = 1;
+        end
+        if (!matched) begin
+          fail($sformatf(
+               "fallback event (user %0d sym %0d count %0d) matches no segment",
+               rec_event.user,
+               rec_event.sym,
+               rec_event.count
+               ));
+        end
+      end
+
+      // Record an accepted segment
+      if (seg_rec_valid && seg_rec_ready) begin
+        if (current == null) fail("accepted a record that was not driven");
+        else begin
+          current.rec = seg_rec;
+          pending.push_back(current);
+          history.push_back(current);
+          accept_cycles.push_back(cycle);
+          current = null;
+        end
+      end
+
+      // Flush drops every held segment of the context
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_flush[c]) begin
+          foreach (pending[i]) begin
+            if (pending[i].rec.ctx == ctx_t'(c)) pending[i].dropped = 1;
+          end
+        end
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
-  // Sequences
+  // Driver
   // --------------------------------------------------------------------------
-  task automatic drive(int count, int flush_every);
-    int n;
-    n = 0;
-    while (n < count) begin
-      if (!seg_rec_valid && urand(0, 99) < valid_pct) begin
-        seg_rec_valid <= 1'b1;
-        seg_rec <= random_rec(n);
-      end
-      ctx_flush <= '0;
-      if (flush_every != 0 && urand(0, flush_every - 1) == 0) begin
-        ctx_flush[urand(0, 1)] <= 1'b1;
-      end
-      @(posedge clk);
-      if (seg_rec_valid && seg_rec_ready) begin
-        seg_rec_valid <= 1'b0;
-        n++;
-        if (n % 500 == 0) $display("  %0d segments sent, %0d checked", n, checked);
-      end
-    end
-    ctx_flush <= '0;
-    seg_rec_valid <= 1'b0;
-  endtask
 
-  task automatic drain();
-    int wait_cycles;
-    wait_cycles = 0;
-    while ((exp_q.size() != 0 || busy != '0) && wait_cycles < 2000) begin
-      @(posedge clk);
-      wait_cycles++;
-    end
-    if (exp_q.size() != 0) begin
-      $display("ERROR: %0d weight records never came", exp_q.size());
-      errors++;
-      exp_q.delete();
+  task automatic drive(seg_item item, int ctx, int gap);
+    repeat (gap) @(negedge clk);
+    item.id = serial;
+    item.build(ctx, serial);
+    serial++;
+    current = item;
+    seg_rec = item.rec;
+    seg_rec_valid = 1'b1;
+    do @(negedge clk); while (current != null && rst_n);
+    seg_rec_valid = 1'b0;
+    if (current != null) begin
+      // Reset took the record back
+      current = null;
     end
   endtask
 
-  task automatic reset_model();
-    exp_q.delete();
-    rec_q.delete();
-    rec_skip_q.delete();
+  // Random back-pressure on both outputs
+  always @(negedge clk) begin
+    wt_rec_ready <= ($urandom_range(0, 99) < ready_pct);
+    rec_ready <= ($urandom_range(0, 99) < rec_ready_pct);
+  end
+
+  task automatic wait_idle();
+    longint start;
+    start = cycle;
+    while ((pending.size() > 0 || busy != '0 || wt_rec_valid) && cycle - start < WATCHDOG_CYCLES) begin
+      while (pending.size() > 0 && pending[0].dropped) void'(pending.pop_front());
+      @(negedge clk);
+    end
+    if (cycle - start >= WATCHDOG_CYCLES) fail("timeout waiting for the solver to drain");
+    repeat (20) @(negedge clk);
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    process::self().srandom(seed);
-    errors = 0;
-    sent = 0;
-    checked = 0;
-    cycles = 0;
+  task automatic apply_reset(int length);
     rst_n = 1'b0;
+    repeat (length) @(negedge clk);
+    pending.delete();
+    rst_n = 1'b1;
+  endtask
+
+  // Modes of the users: user u has rx_mode u mod 4, so layer l of mode m uses user 4 l + m
+  task automatic set_contexts();
+    ctx_cfg = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c].valid = 1'b1;
+      ctx_cfg[c].slot  = slot_t'(17 + c);
+      for (int u = 0; u < MAX_USERS; u++) ctx_cfg[c].users[u].rx_mode = rx_mode_e'(u % 4);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenarios
+  // --------------------------------------------------------------------------
+  task automatic run_vectors();
+    $display("tb_solve: %0d model vectors with gaps and back-pressure", vectors.size());
+    ready_pct = 70;
+    rec_ready_pct = 60;
+    foreach (vectors[i]) begin
+      drive(vectors[i], $urandom_range(0, 1), $urandom_range(0, 3) == 0 ? $urandom_range(1, 80
+            ) : 0);
+      if (i % 100 == 99) $display("tb_solve: %0d vectors driven, %0d checked", i + 1, checked);
+    end
+    wait_idle();
+  endtask
+
+  task automatic run_random(int count);
+    string kinds[9] = '{
+        "random",
+        "random",
+        "mixed",
+        "retry",
+        "fallback",
+        "singular",
+        "near_singular",
+        "full",
+        "random"
+    };
+    $display("tb_solve: %0d random segments against the double-precision solve", count);
+    ready_pct = 80;
+    rec_ready_pct = 80;
+    for (int i = 0; i < count; i++) begin
+      seg_item item;
+      item = seg_gen::make(kinds[i%9], $urandom_range(0, 2));
+      drive(item, $urandom_range(0, 1), $urandom_range(0, 4) == 0 ? $urandom_range(1, 40) : 0);
+      if (i % 100 == 99)
+        $display("tb_solve: %0d random segments driven, %0d checked", i + 1, checked);
+    end
+    wait_idle();
+  endtask
+
+  // Back-to-back records at full load, cycles measured between acceptances
+  task automatic run_rate(string kind, int count);
+    longint first;
+    longint last;
+    real per_segment;
+    ready_pct = 100;
+    rec_ready_pct = 100;
+    accept_cycles.delete();
+    for (int i = 0; i < count; i++) begin
+      seg_item item;
+      item = seg_gen::make(kind, 2);
+      item.valid = (1 << NL) - 1;
+      drive(item, 0, 0);
+    end
+    wait_idle();
+    first = accept_cycles[8];
+    last = accept_cycles[accept_cycles.size()-1];
+    per_segment = real'(last - first) / real'(accept_cycles.size() - 9);
+    $display("tb_solve: %s IRC segments at full load take %.1f cycles each (limit %0d)", kind,
+             per_segment, SEG_CYCLES);
+    if (per_segment > real'(SEG_CYCLES)) begin
+      fail($sformatf("%s segments take %.1f cycles, above %0d", kind, per_segment, SEG_CYCLES));
+    end
+  endtask
+
+  // Flushes of either context in mid-segment
+  task automatic run_flush(int count);
+    $display("tb_solve: %0d segments with flushes in mid-segment", count);
+    ready_pct = 60;
+    rec_ready_pct = 70;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          seg_item item;
+          item = seg_gen::make("random", $urandom_range(0, 2));
+          drive(item, $urandom_range(0, 1), $urandom_range(0, 30));
+        end
+      end
+      begin
+        repeat (count / 4) begin
+          repeat ($urandom_range(50, 600)) @(negedge clk);
+          ctx_flush[$urandom_range(0, 1)] = 1'b1;
+          @(negedge clk);
+          ctx_flush = '0;
+        end
+      end
+    join
+    wait_idle();
+    if (busy != '0) fail("busy after the flushes drained");
+  endtask
+
+  // Reset in mid-traffic, then a record in the first cycle after it
+  task automatic run_reset();
+    seg_item item;
+    $display("tb_solve: reset in mid-traffic and a record in the first cycle after it");
+    ready_pct = 90;
+    rec_ready_pct = 90;
+    stop_driving = 0;
+    fork
+      begin
+        while (!stop_driving) begin
+          seg_item next;
+          next = seg_gen::make("random", $urandom_range(0, 2));
+          drive(next, $urandom_range(0, 1), 0);
+        end
+      end
+    join_none
+    repeat ($urandom_range(200, 900)) @(negedge clk);
+    stop_driving = 1;
+    apply_reset(3);
+    wait fork;
+    seg_rec_valid = 1'b0;
+    current = null;
+    pending.delete();
+    history.delete();
+    item  = seg_gen::make("full", 2);
+    rst_n = 1'b0;
+    @(negedge clk);
+    item.id = serial;
+    item.build(0, serial);
+    serial++;
+    current = item;
+    seg_rec = item.rec;
+    seg_rec_valid = 1'b1;
+    rst_n = 1'b1;
+    do @(negedge clk); while (current != null);
+    seg_rec_valid = 1'b0;
+    wait_idle();
+    if (!item.output_seen) fail("the record presented at reset release was not solved");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_solve: seed %0d, %0d antennas, IRC %0d", seed, NA, CFG.en_irc);
+    solver = new();
+    errors = 0;
+    cycle = 0;
+    serial = 0;
     seg_rec_valid = 1'b0;
     seg_rec = '0;
     ctx_flush = '0;
-    ready_pct = 100;
-    valid_pct = 100;
-    randomize_modes();
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    current = null;
+    set_contexts();
+    read_vectors();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
 
-    $display("Phase 1: full rate, no back-pressure");
-    drive(1000, 0);
-    drain();
+    run_vectors();
+    run_random(240);
+    run_rate("full", 60);
+    run_rate("retry", 60);
+    run_rate("fallback", 60);
+    run_flush(120);
+    run_reset();
 
-    $display("Phase 2: random valid and back-pressure");
-    ready_pct = 40;
-    valid_pct = 60;
-    randomize_modes();
-    drive(2000, 0);
-    drain();
-
-    $display("Phase 3: flushes in mid-operation");
-    ready_pct = 70;
-    valid_pct = 80;
-    drive(2000, 60);
-    drain();
-
-    $display("Phase 4: reset in mid-traffic, transfer in the first cycle after");
-    fork
-      drive(300, 0);
-      begin
-        repeat (200) @(posedge clk);
-        rst_n <= 1'b0;
+    $display("tb_solve: %0d records checked, %0d bit-exact against the model", checked,
+             exact_checked);
+    $display("tb_solve: candidates used: pass 0 %0d, pass 1 %0d, MRC %0d", used_pass[0],
+             used_pass[1], used_pass[2]);
+    $display("tb_solve: worst weight error %g (well conditioned), %g (ill conditioned), nv %g dB",
+             worst_w_well, worst_w_ill, worst_nv);
+    $display("tb_solve: %0d fallback events", events_seen);
+    foreach (history[i]) begin
+      if (history[i].output_seen && history[i].out_fallback && !history[i].event_seen) begin
+        fail($sformatf("segment %0d fell back without a fallback event", history[i].id));
       end
-    join_any
-    disable fork;
-    #1;
-    reset_model();
-    seg_rec_valid <= 1'b1;
-    seg_rec <= random_rec(9999);
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    #1;
-    if (!seg_rec_ready) begin
-      $display("ERROR: no transfer in the first cycle after reset");
-      errors++;
     end
-    @(posedge clk);
-    seg_rec_valid <= 1'b0;
-    drive(500, 0);
-    drain();
-
-    repeat (20) @(posedge clk);
-    while (rec_q.size() != 0) begin
-      if (!rec_skip_q.pop_front()) begin
-        $display("ERROR: fallback record never came");
-        errors++;
-      end
-      void'(rec_q.pop_front());
-    end
-    if (busy != '0) begin
-      $display("ERROR: busy still high at the end");
-      errors++;
-    end
-    $display("gain checks %0d", gain_checked);
-    if (gain_checked < 100) begin
-      $display("ERROR: too few gain checks");
-      errors++;
-    end
-    $display("sent %0d checked %0d flushed %0d fallback records %0d saturation cycles %0d", sent,
-             checked, flushed, rec_seen, sat_seen);
-    if (fallbacks == 0) begin
-      $display("ERROR: no fallback case was exercised");
-      errors++;
-    end
+    if (checked == 0) fail("nothing checked");
     if (errors == 0) $display("PASS tb_solve");
-    else $display("FAIL tb_solve (%0d errors)", errors);
+    else $display("FAIL tb_solve: %0d errors", errors);
     $finish;
   end
 
   initial begin
-    #(WATCHDOG_CYCLES * 10);
-    $display("FAIL tb_solve (watchdog)");
+    #(64'd10 * WATCHDOG_CYCLES * 4);
+    $display("FAIL tb_solve: watchdog");
     $finish;
   end
 

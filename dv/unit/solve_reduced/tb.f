@@ -1,0 +1,18 @@
++define+TCE_BUILD_REDUCED
+rtl/tce_lint.vlt
+rtl/tce_pkg.sv
+rtl/tce_solve_pkg.sv
+rtl/tce_fifo.sv
+rtl/tce_ram_1r1w.sv
+rtl/tce_ram_1r1w_macro.sv
+rtl/tce_ram_1r1w_tile.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/tce_solve_rsq.sv
+rtl/tce_solve_dot.sv
+rtl/tce_solve_pass.sv
+rtl/tce_solve_lane.sv
+rtl/tce_solve.sv
+dv/unit/solve/tb_solve.sv
+dv/unit/solve_reduced/tb_solve_reduced.sv

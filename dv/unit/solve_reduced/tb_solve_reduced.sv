@@ -1,0 +1,6 @@
+// Solver testbench on the reduced build
+module tb_solve_reduced;
+
+  tb_solve u_tb ();
+
+endmodule
