@@ -208,6 +208,9 @@ before placement.
      - -2,368.1
      - slot_issued_q through the h_mean select and the serial hmax search to u_pivot.tag_q
 
+The tce_solve row is of the per-layer solver that the lane solver has
+replaced, and the lane solver has not been run through synthesis.
+
 The tce_dma run was made before the clock period reached ABC, so ABC mapped
 it without a delay target. tce_eq did not pass the memory check at that
 version. It has been changed since and has not been run again here. The

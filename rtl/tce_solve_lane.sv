@@ -114,7 +114,6 @@ module tce_solve_lane
   for (genvar c = 0; c < NUM_THREADS; c++) begin : g_cand
     tce_solve_pass #(
         .CFG  (CFG),
-        .CAND (c),
         .req_t(dot_req_t),
         .rsp_t(dot_rsp_t),
         .in_t (lane_in_t),
@@ -122,6 +121,7 @@ module tce_solve_lane
     ) u_pass (
         .clk      (clk),
         .rst_n    (rst_n),
+        .cand     (thread_t'(c)),
         .start    (thread_start[c]),
         .cancel   (cancel),
         .seg_in   (seg_q),

@@ -3,23 +3,23 @@ module tce_solve_pass
   import tce_pkg::*;
   import tce_solve_pkg::*;
 #(
-    parameter tce_cfg_t    CFG   = TCE_CFG,
-    parameter int unsigned CAND  = CAND_PASS0,
-    parameter type         req_t = dot_req_t,
-    parameter type         rsp_t = dot_rsp_t,
-    parameter type         in_t  = lane_in_t,
-    parameter type         res_t = cand_res_t
+    parameter tce_cfg_t CFG   = TCE_CFG,
+    parameter type      req_t = dot_req_t,
+    parameter type      rsp_t = dot_rsp_t,
+    parameter type      in_t  = lane_in_t,
+    parameter type      res_t = cand_res_t
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic start,
-    input  logic cancel,
-    input  in_t  seg_in,
+    input logic clk,
+    input logic rst_n,
+    input thread_t cand,
+    input logic start,
+    input logic cancel,
+    input in_t seg_in,
     output logic req_valid,
-    input  logic req_ready,
+    input logic req_ready,
     output req_t req,
-    input  logic rsp_valid,
-    input  rsp_t rsp,
+    input logic rsp_valid,
+    input rsp_t rsp,
     output logic done,
     output res_t res
 );
@@ -29,9 +29,6 @@ module tce_solve_pass
 
   localparam int unsigned NA = CFG.num_antennas;
   localparam int unsigned NL = MAX_LAYERS;
-  localparam bit IS_MRC = (CAND == CAND_MRC);
-  localparam bit FULL_COV = CFG.en_irc && !IS_MRC;
-  localparam thread_t THREAD_ID = thread_t'(CAND);
   localparam int unsigned INFLIGHT_W = 4;
   localparam logic [RAW_W-1:0] MRC_INV_DIAG = RAW_W'(1 << 16);
   localparam logic signed [MAT_W-1:0] UNIT_DIAG = MAT_W'(64'd1 << 43);
@@ -77,6 +74,7 @@ module tce_solve_pass
     ST_GRAM,
     ST_GRAM_WAIT,
     ST_MLOAD,
+    ST_MCHECK,
     ST_NOISE,
     ST_PROD_V,
     ST_V_WAIT,
@@ -94,6 +92,13 @@ module tce_solve_pass
     NORM_LEFT,
     NORM_WEIGHT
   } norm_e;
+
+  logic is_mrc;
+  logic full_cov;
+
+  // The candidate input is a constant of each instance
+  assign is_mrc   = (cand == thread_t'(CAND_MRC));
+  assign full_cov = CFG.en_irc && !is_mrc;
 
   state_e state_q;
   norm_e norm_q;
@@ -173,14 +178,14 @@ module tce_solve_pass
   // Factor, inverse and matrix of the current factorization
   function automatic opnd_t factor_at(input logic fact, input idx_t i, input idx_t k);
     if (fact) return opnd_fac(lm_q[i[1:0]][k[1:0]]);
-    if (FULL_COV) return opnd_fac(lf_q[i][k]);
+    if (full_cov) return opnd_fac(lf_q[i][k]);
     return '0;
   endfunction
 
   function automatic opnd_t inverse_at(input logic fact, input idx_t i, input idx_t k);
     if (fact) return opnd_inv(km_q[i[1:0]][k[1:0]]);
-    if (IS_MRC) return (i == k) ? '{re: OPND_W'(MRC_INV_DIAG), im: '0} : '0;
-    if (FULL_COV) return opnd_inv(kr_q[i][k]);
+    if (is_mrc) return (i == k) ? '{re: OPND_W'(MRC_INV_DIAG), im: '0} : '0;
+    if (full_cov) return opnd_inv(kr_q[i][k]);
     return (i == k) ? opnd_inv(kr_q[0][0]) : '0;
   endfunction
 
@@ -190,146 +195,16 @@ module tce_solve_pass
   endfunction
 
   // --------------------------------------------------------------------------
-  // Loaded covariance, normalized one row a cycle
+  // Loaded covariance
   // --------------------------------------------------------------------------
   logic irc_mode;
-  logic signed [63:0] load_diag[MAX_ANT];
-  int load_shift;
-  sexp_t load_er;
-  logic load_fail;
+  logic signed [63:0] loading_q;
   int load_shift_q;
-  mat_t load_row[MAX_ANT];
+  logic load_fail_q;
 
   assign irc_mode = CFG.en_irc && seg_in.irc;
 
-  always_comb begin
-    logic signed [63:0] loading;
-    logic signed [63:0] diag_max;
-    int frame_exp;
-    int len;
-
-    if (irc_mode) begin
-      frame_exp = int'(seg_in.cov_exp);
-      loading = shift_sat(
-        64'(seg_in.noise_mant),
-        frame_exp - int'(seg_in.noise_exp) + ((CAND == CAND_PASS0) ? 4 : -3),
-        62
-      );
-    end else begin
-      frame_exp = int'(seg_in.noise_exp);
-      loading   = (CAND == CAND_PASS0) ? 64'sd0 : 64'(seg_in.noise_mant) * 64'sd8;
-    end
-    if (loading > (64'sd1 <<< 40)) loading = 64'sd1 <<< 40;
-
-    // Loaded diagonal
-    diag_max = '0;
-    for (int i = 0; i < MAX_ANT; i++) begin
-      if (irc_mode) begin
-        load_diag[i] = seg_in.cov[COV_DIAG[i]].re[23] ? 64'sd0 : 64'(seg_in.cov[COV_DIAG[i]].re);
-      end else begin
-        load_diag[i] = 64'(seg_in.noise_mant);
-      end
-      load_diag[i] = load_diag[i] + loading;
-      if (i < NA && load_diag[i] > diag_max) diag_max = load_diag[i];
-    end
-
-    len = int'(bitlen(128'(diag_max)));
-    load_shift = (((frame_exp + len) & 1) == 0) ? len - 44 : len - 43;
-    load_fail = (len == 0);
-    load_er = sexp_t'(frame_exp + load_shift + 44);
-  end
-
-  // Row row_q of the normalized Hermitian matrix
-  always_comb begin
-    for (int j = 0; j < MAX_ANT; j++) begin
-      logic signed [63:0] entry_re;
-      logic signed [63:0] entry_im;
-      if (idx_t'(j) == row_q) begin
-        entry_re = load_diag[j];
-        entry_im = '0;
-      end else if (irc_mode && idx_t'(j) < row_q) begin
-        entry_re = 64'(seg_in.cov[COV_INDEX[j][row_q]].re);
-        entry_im = -64'(seg_in.cov[COV_INDEX[j][row_q]].im);
-      end else begin
-        entry_re = '0;
-        entry_im = '0;
-      end
-      load_row[j].re = MAT_W'(shift_sat(entry_re, load_shift_q, MAT_W));
-      load_row[j].im = MAT_W'(shift_sat(entry_im, load_shift_q, MAT_W));
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Gram matrix plus identity
-  // --------------------------------------------------------------------------
-  mat_t gram_mn[NL][NL];
-  sexp_t gram_em;
-  logic gram_fail;
-  logic [NL-1:0] gram_dead;
-
-  always_comb begin
-    logic signed [127:0] mw_re[NL][NL];
-    logic signed [127:0] mw_im[NL][NL];
-    logic signed [127:0] one;
-    logic signed [127:0] diag_max;
-    int g;
-    int g_used;
-    int len;
-    int shift;
-
-    g = 2 * int'(ea_q);
-    g_used = g;
-    if (!IS_MRC && g < -40) g_used = -40;
-    one = IS_MRC ? 128'sd0 : rnd(128'sd1 <<< 16, g_used);
-
-    diag_max = '0;
-    for (int l = 0; l < NL; l++) begin
-      for (int m = 0; m < NL; m++) begin
-        logic signed [127:0] g_re;
-        logic signed [127:0] g_im;
-        if (l >= m) begin
-          g_re = rnd(128'(gw_q[l][m].re), g_used - g);
-          g_im = rnd(128'(gw_q[l][m].im), g_used - g);
-        end else begin
-          g_re = '0;
-          g_im = '0;
-        end
-        if (IS_MRC && l != m) begin
-          g_re = '0;
-          g_im = '0;
-        end
-        mw_re[l][m] = (g_re <<< 16) + ((l == m) ? one : 128'sd0);
-        mw_im[l][m] = g_im <<< 16;
-      end
-      if (seg_in.valid[l] && mw_re[l][l] > diag_max) diag_max = mw_re[l][l];
-    end
-
-    len = int'(bitlen(diag_max));
-    shift = ((g_used + len) & 1) == 0 ? len - 44 : len - 43;
-    gram_fail = !IS_MRC && (len == 0);
-    gram_em = sexp_t'(g_used - 16 + shift + 44);
-
-    for (int l = 0; l < NL; l++) begin
-      for (int m = 0; m < NL; m++) begin
-        gram_mn[l][m].re = MAT_W'(sat(rnd(mw_re[l][m], shift), MAT_W));
-        gram_mn[l][m].im = MAT_W'(sat(rnd(mw_im[l][m], shift), MAT_W));
-      end
-    end
-
-    // Replace invalid and dead layers by a unit diagonal
-    for (int l = 0; l < NL; l++) begin
-      gram_dead[l] = IS_MRC && seg_in.valid[l] && (gram_mn[l][l].re < MAT_W'(PIVOT_MIN));
-    end
-    for (int l = 0; l < NL; l++) begin
-      if (!seg_in.valid[l] || gram_dead[l]) begin
-        for (int m = 0; m < NL; m++) begin
-          gram_mn[l][m] = '0;
-          gram_mn[m][l] = '0;
-        end
-        gram_mn[l][l].re = UNIT_DIAG;
-      end
-    end
-  end
+  logic gram_fail_q;
 
   // --------------------------------------------------------------------------
   // Dot product requests
@@ -341,7 +216,7 @@ module tce_solve_pass
 
   always_comb begin
     req = '0;
-    req.tag.thread = THREAD_ID;
+    req.tag.thread = cand;
     req.tag.row = row_q;
     req.tag.col = col_q;
     req_valid = 1'b0;
@@ -502,31 +377,8 @@ module tce_solve_pass
   // Normalization of a scratch row
   // --------------------------------------------------------------------------
   logic [NL-1:0] live;
-  fac_t norm_row[MAX_ANT];
-  cplx16_t [MAX_ANT-1:0] w_row;
-  logic w_row_sat;
 
   assign live = seg_in.valid & ~dead_q;
-
-  always_comb begin
-    w_row_sat = 1'b0;
-    for (int a = 0; a < MAX_ANT; a++) begin
-      logic signed [63:0] re;
-      logic signed [63:0] im;
-      re = shift_sat(scr_q[row_q[1:0]][a].re, int'(norm_shift_q), 40);
-      im = shift_sat(scr_q[row_q[1:0]][a].im, int'(norm_shift_q), 40);
-      norm_row[a].re = FAC_W'(shift_sat(re, 0, NORM_W));
-      norm_row[a].im = FAC_W'(shift_sat(im, 0, NORM_W));
-      w_row[a].re = 16'(shift_sat(re, 0, 16));
-      w_row[a].im = 16'(shift_sat(im, 0, 16));
-      if (a >= NA) norm_row[a] = '0;
-      if (a >= NA || !live[row_q[1:0]]) begin
-        w_row[a] = '0;
-      end else if (shift_sat(re, 0, 16) != re || shift_sat(im, 0, 16) != im) begin
-        w_row_sat = 1'b1;
-      end
-    end
-  end
 
   // Shift that brings the largest scratch entry to the normalized width
   function automatic sexp_t norm_shift(input logic [RAW_W-1:0] largest);
@@ -534,73 +386,6 @@ module tce_solve_pass
     len = int'(bitlen(128'(largest)));
     return (len > int'(NORM_W) - 1) ? sexp_t'(len - (int'(NORM_W) - 1)) : '0;
   endfunction
-
-  // Weight exponent from the largest live entry of U
-  sexp_t out_eu;
-  int out_ew;
-  logic out_ew_high;
-
-  always_comb begin
-    int len;
-    out_eu = sexp_t'(int'(sz_q) + int'(sv_q) - 48 - int'(em_q) + int'(ea_q) - (int'(er_q) >>> 1));
-    len = int'(bitlen(128'(scr_max_q)));
-    out_ew = int'(out_eu) + len - 14;
-    out_ew_high = (len != 0) && (out_ew > 63);
-    if (len == 0) out_ew = 0;
-    else if (out_ew > 63) out_ew = 63;
-    else if (out_ew < -64) out_ew = -64;
-  end
-
-  // --------------------------------------------------------------------------
-  // Noise variance
-  // --------------------------------------------------------------------------
-  mant_t [NL-1:0] nv_mant_calc;
-  bfp_exp_t [NL-1:0] nv_exp_calc;
-  logic [NL-1:0] nv_sat_calc;
-
-  always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      logic [127:0] value;
-      logic [127:0] mant;
-      int ev;
-      int s;
-      int e;
-      if (IS_MRC) begin
-        s = int'(bitlen(128'(snv_q[l]))) - 16;
-        if (s < 0) s = 0;
-        value = 128'(rnd(128'(snv_q[l]), s)) * 128'(seg_in.noise_mant);
-        ev = s - 32 - int'(em_q) + int'(seg_in.noise_exp);
-      end else begin
-        value = 128'(snv_q[l]);
-        ev = -32 - int'(em_q);
-      end
-      s = int'(bitlen(value)) - 16;
-      mant = rnd($signed(value), s);
-      if (mant == 128'd65536) begin
-        mant = 128'd32768;
-        s = s + 1;
-      end
-      e = ev + s;
-      nv_sat_calc[l] = 1'b0;
-      if (value == '0 || !seg_in.valid[l]) begin
-        nv_mant_calc[l] = '0;
-        nv_exp_calc[l]  = '0;
-      end else if (dead_q[l]) begin
-        nv_mant_calc[l] = '1;
-        nv_exp_calc[l]  = bfp_exp_t'(63);
-      end else if (e > 63) begin
-        nv_mant_calc[l] = '1;
-        nv_exp_calc[l]  = bfp_exp_t'(63);
-        nv_sat_calc[l]  = 1'b1;
-      end else if (e < -64) begin
-        nv_mant_calc[l] = '0;
-        nv_exp_calc[l]  = '0;
-      end else begin
-        nv_mant_calc[l] = mant_t'(mant);
-        nv_exp_calc[l]  = bfp_exp_t'(e);
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Sequencer
@@ -619,7 +404,7 @@ module tce_solve_pass
   end
 
   assign grant   = req_valid && req_ready;
-  assign own_rsp = rsp_valid && (rsp.tag.thread == THREAD_ID);
+  assign own_rsp = rsp_valid && (rsp.tag.thread == cand);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -650,23 +435,21 @@ module tce_solve_pass
               fact_q  <= 1'b0;
               row_q   <= '0;
               col_q   <= '0;
-              state_q <= IS_MRC ? ST_WHITEN : ST_LOAD;
+              state_q <= is_mrc ? ST_WHITEN : ST_LOAD;
             end
           end
 
           ST_LOAD: begin
-            if (load_fail) begin
-              fail_q  <= 1'b1;
-              state_q <= ST_DONE;
-            end else begin
-              row_q   <= '0;
-              state_q <= ST_LOAD_ROW;
-            end
+            row_q   <= '0;
+            state_q <= ST_LOAD_ROW;
           end
 
           ST_LOAD_ROW: begin
             row_q <= row_q + idx_t'(1);
-            if (row_q == idx_t'(NA - 1)) begin
+            if (load_fail_q) begin
+              fail_q  <= 1'b1;
+              state_q <= ST_DONE;
+            end else if (row_q == idx_t'(NA - 1)) begin
               row_q   <= '0;
               state_q <= ST_PIVOT;
             end
@@ -688,7 +471,7 @@ module tce_solve_pass
           ST_RSQ: begin
             if (rsq_done) begin
               row_q <= col_q;
-              if (!fact_q && !FULL_COV) begin
+              if (!fact_q && !full_cov) begin
                 row_q   <= '0;
                 col_q   <= '0;
                 state_q <= ST_WHITEN;
@@ -780,7 +563,7 @@ module tce_solve_pass
             if (grant) begin
               if (!fact_q) begin
                 if (col_q == row_q) begin
-                  col_q <= IS_MRC ? row_q + idx_t'(1) : '0;
+                  col_q <= is_mrc ? row_q + idx_t'(1) : '0;
                   row_q <= row_q + idx_t'(1);
                   if (row_q == idx_t'(NL - 1)) begin
                     row_q  <= '0;
@@ -808,8 +591,10 @@ module tce_solve_pass
             end
           end
 
-          ST_MLOAD: begin
-            if (gram_fail) begin
+          ST_MLOAD: state_q <= ST_MCHECK;
+
+          ST_MCHECK: begin
+            if (gram_fail_q) begin
               fail_q  <= 1'b1;
               state_q <= ST_DONE;
             end else begin
@@ -881,7 +666,7 @@ module tce_solve_pass
               fact_q  <= 1'b0;
               row_q   <= '0;
               col_q   <= '0;
-              state_q <= IS_MRC ? ST_WHITEN : ST_LOAD;
+              state_q <= is_mrc ? ST_WHITEN : ST_LOAD;
             end
           end
 
@@ -895,15 +680,66 @@ module tce_solve_pass
   // Datapath registers
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    // Load the covariance
+    // Load the covariance: loading, largest diagonal and shift
     if (state_q == ST_LOAD) begin
-      load_shift_q <= load_shift;
-      er_q <= load_er;
+      logic signed [63:0] loading;
+      logic signed [63:0] diag;
+      logic signed [63:0] diag_max;
+      int frame_exp;
+      int len;
+      int shift;
+      if (irc_mode) begin
+        frame_exp = int'(seg_in.cov_exp);
+        loading = shift_sat(
+          64'(seg_in.noise_mant),
+          frame_exp - int'(seg_in.noise_exp) + ((cand == thread_t'(CAND_PASS0)) ? 4 : -3),
+          62
+        );
+      end else begin
+        frame_exp = int'(seg_in.noise_exp);
+        loading   = (cand == thread_t'(CAND_PASS0)) ? 64'sd0 : 64'(seg_in.noise_mant) * 64'sd8;
+      end
+      if (loading > (64'sd1 <<< 40)) loading = 64'sd1 <<< 40;
+      diag_max = '0;
+      for (int i = 0; i < NA; i++) begin
+        if (irc_mode) begin
+          diag = seg_in.cov[COV_DIAG[i]].re[23] ? 64'sd0 : 64'(seg_in.cov[COV_DIAG[i]].re);
+        end else begin
+          diag = 64'(seg_in.noise_mant);
+        end
+        if (diag + loading > diag_max) diag_max = diag + loading;
+      end
+      len   = int'(bitlen(128'(diag_max)));
+      shift = (((frame_exp + len) & 1) == 0) ? len - 44 : len - 43;
+      loading_q <= loading;
+      load_shift_q <= shift;
+      load_fail_q <= (len == 0);
+      er_q <= sexp_t'(frame_exp + shift + 44);
     end
+    if (is_mrc && start) er_q <= '0;
+
+    // Normalize one row of the Hermitian matrix
     if (state_q == ST_LOAD_ROW) begin
-      for (int j = 0; j < MAX_ANT; j++) rn_q[row_q][j] <= load_row[j];
+      for (int j = 0; j < MAX_ANT; j++) begin
+        logic signed [63:0] entry_re;
+        logic signed [63:0] entry_im;
+        entry_re = '0;
+        entry_im = '0;
+        if (idx_t'(j) == row_q) begin
+          if (irc_mode) begin
+            entry_re = seg_in.cov[COV_DIAG[j]].re[23] ? 64'sd0 : 64'(seg_in.cov[COV_DIAG[j]].re);
+          end else begin
+            entry_re = 64'(seg_in.noise_mant);
+          end
+          entry_re = entry_re + loading_q;
+        end else if (irc_mode && idx_t'(j) < row_q) begin
+          entry_re = 64'(seg_in.cov[COV_INDEX[j][row_q]].re);
+          entry_im = -64'(seg_in.cov[COV_INDEX[j][row_q]].im);
+        end
+        rn_q[row_q][j].re <= MAT_W'(shift_sat(entry_re, load_shift_q, MAT_W));
+        rn_q[row_q][j].im <= MAT_W'(shift_sat(entry_im, load_shift_q, MAT_W));
+      end
     end
-    if (IS_MRC && start) er_q <= '0;
 
     // Take results
     if (own_rsp) begin
@@ -975,39 +811,157 @@ module tce_solve_pass
     end
     if (state_q == ST_GRAM_WAIT) sz_q <= norm_shift(scr_max_q);
     if (state_q == ST_V_WAIT) sv_q <= norm_shift(scr_max_q);
+    if (start) sat_q <= 1'b0;
+
+    // Weight exponent from the largest live entry of U
     if (state_q == ST_OUT) begin
-      norm_shift_q <= sexp_t'(out_ew - int'(out_eu));
-      w_exp_q <= bfp_exp_t'(out_ew);
+      int eu;
+      int ew;
+      int len;
+      eu  = int'(sz_q) + int'(sv_q) - 48 - int'(em_q) + int'(ea_q) - (int'(er_q) >>> 1);
+      len = int'(bitlen(128'(scr_max_q)));
+      ew  = eu + len - 14;
+      if (len != 0 && ew > 63) sat_q <= 1'b1;
+      if (len == 0) ew = 0;
+      else if (ew > 63) ew = 63;
+      else if (ew < -64) ew = -64;
+      norm_shift_q <= sexp_t'(ew - eu);
+      w_exp_q <= bfp_exp_t'(ew);
     end
 
     // Write a normalized row
     if (state_q == ST_NORM) begin
       for (int a = 0; a < MAX_ANT; a++) begin
+        logic signed [63:0] re;
+        logic signed [63:0] im;
+        fac_t norm;
+        cplx16_t weight;
+        re = shift_sat(scr_q[row_q[1:0]][a].re, int'(norm_shift_q), 40);
+        im = shift_sat(scr_q[row_q[1:0]][a].im, int'(norm_shift_q), 40);
+        norm.re = FAC_W'(shift_sat(re, 0, NORM_W));
+        norm.im = FAC_W'(shift_sat(im, 0, NORM_W));
+        weight.re = 16'(shift_sat(re, 0, 16));
+        weight.im = 16'(shift_sat(im, 0, 16));
+        if (a >= NA) norm = '0;
+        if (a >= NA || !live[row_q[1:0]]) begin
+          weight = '0;
+        end else if (norm_q == NORM_WEIGHT && (shift_sat(
+                re, 0, 16
+            ) != re || shift_sat(
+                im, 0, 16
+            ) != im)) begin
+          sat_q <= 1'b1;
+        end
         unique case (norm_q)
-          NORM_WHITE: an_q[row_q[1:0]][a] <= norm_row[a];
-          NORM_RIGHT: zn_q[row_q[1:0]][a] <= norm_row[a];
-          NORM_LEFT: vn_q[row_q[1:0]][a] <= norm_row[a];
-          default: w_q[row_q[1:0]][a] <= w_row[a];
+          NORM_WHITE: an_q[row_q[1:0]][a] <= norm;
+          NORM_RIGHT: zn_q[row_q[1:0]][a] <= norm;
+          NORM_LEFT: vn_q[row_q[1:0]][a] <= norm;
+          default: w_q[row_q[1:0]][a] <= weight;
         endcase
       end
     end
 
-    // Load the Gram matrix plus identity
-    if (state_q == ST_MLOAD) begin
-      mn_q   <= gram_mn;
-      em_q   <= gram_em;
-      dead_q <= gram_dead;
-    end
+    // Load the Gram matrix plus identity, normalized by its largest diagonal
     if (start) dead_q <= '0;
+    if (state_q == ST_MLOAD) begin
+      logic signed [127:0] mw_re[NL][NL];
+      logic signed [127:0] mw_im[NL][NL];
+      logic signed [127:0] one;
+      logic signed [127:0] diag_max;
+      mat_t mn[NL][NL];
+      logic [NL-1:0] dead;
+      int g;
+      int g_used;
+      int len;
+      int shift;
 
-    // Saturation of the chosen result
-    if (start) sat_q <= 1'b0;
-    if (state_q == ST_OUT && out_ew_high) sat_q <= 1'b1;
-    if (state_q == ST_NORM && norm_q == NORM_WEIGHT && w_row_sat) sat_q <= 1'b1;
+      g = 2 * int'(ea_q);
+      g_used = g;
+      if (!is_mrc && g < -40) g_used = -40;
+      one = is_mrc ? 128'sd0 : rnd(128'sd1 <<< 16, g_used);
+      diag_max = '0;
+      for (int l = 0; l < NL; l++) begin
+        for (int m = 0; m < NL; m++) begin
+          mw_re[l][m] = '0;
+          mw_im[l][m] = '0;
+          if (l == m || (l > m && !is_mrc)) begin
+            mw_re[l][m] = rnd(128'(gw_q[l][m].re), g_used - g) <<< 16;
+            mw_im[l][m] = rnd(128'(gw_q[l][m].im), g_used - g) <<< 16;
+          end
+          if (l == m) mw_re[l][m] = mw_re[l][m] + one;
+        end
+        if (seg_in.valid[l] && mw_re[l][l] > diag_max) diag_max = mw_re[l][l];
+      end
+      len   = int'(bitlen(diag_max));
+      shift = (((g_used + len) & 1) == 0) ? len - 44 : len - 43;
+      for (int l = 0; l < NL; l++) begin
+        for (int m = 0; m < NL; m++) begin
+          mn[l][m].re = MAT_W'(sat(rnd(mw_re[l][m], shift), MAT_W));
+          mn[l][m].im = MAT_W'(sat(rnd(mw_im[l][m], shift), MAT_W));
+        end
+      end
+
+      // Replace invalid and dead layers by a unit diagonal
+      for (int l = 0; l < NL; l++) begin
+        dead[l] = is_mrc && seg_in.valid[l] && (mn[l][l].re < MAT_W'(PIVOT_MIN));
+      end
+      for (int l = 0; l < NL; l++) begin
+        if (!seg_in.valid[l] || dead[l]) begin
+          for (int m = 0; m < NL; m++) begin
+            mn[l][m] = '0;
+            mn[m][l] = '0;
+          end
+          mn[l][l].re = UNIT_DIAG;
+        end
+      end
+      mn_q <= mn;
+      dead_q <= dead;
+      gram_fail_q <= !is_mrc && (len == 0);
+      em_q <= sexp_t'(g_used - 16 + shift + 44);
+    end
+
+    // Noise variance of every layer
     if (state_q == ST_NV) begin
-      nv_mant_q <= nv_mant_calc;
-      nv_exp_q  <= nv_exp_calc;
-      if (nv_sat_calc != '0) sat_q <= 1'b1;
+      for (int l = 0; l < NL; l++) begin
+        logic [127:0] value;
+        logic [127:0] mant;
+        int ev;
+        int s;
+        int e;
+        if (is_mrc) begin
+          s = int'(bitlen(128'(snv_q[l]))) - 16;
+          if (s < 0) s = 0;
+          value = 128'(rnd(128'(snv_q[l]), s)) * 128'(seg_in.noise_mant);
+          ev = s - 32 - int'(em_q) + int'(seg_in.noise_exp);
+        end else begin
+          value = 128'(snv_q[l]);
+          ev = -32 - int'(em_q);
+        end
+        s = int'(bitlen(value)) - 16;
+        mant = rnd($signed(value), s);
+        if (mant == 128'd65536) begin
+          mant = 128'd32768;
+          s = s + 1;
+        end
+        e = ev + s;
+        if (value == '0 || !seg_in.valid[l]) begin
+          nv_mant_q[l] <= '0;
+          nv_exp_q[l]  <= '0;
+        end else if (dead_q[l]) begin
+          nv_mant_q[l] <= '1;
+          nv_exp_q[l]  <= bfp_exp_t'(63);
+        end else if (e > 63) begin
+          nv_mant_q[l] <= '1;
+          nv_exp_q[l] <= bfp_exp_t'(63);
+          sat_q <= 1'b1;
+        end else if (e < -64) begin
+          nv_mant_q[l] <= '0;
+          nv_exp_q[l]  <= '0;
+        end else begin
+          nv_mant_q[l] <= mant_t'(mant);
+          nv_exp_q[l]  <= bfp_exp_t'(e);
+        end
+      end
     end
   end
 

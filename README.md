@@ -38,8 +38,9 @@ This release runs the whole top level end to end with no stand-ins:
 - Linear interpolation with edge extrapolation (tce_finterp).
 - Per-port timing ramps, segment mean channels and residual noise variance
   (tce_stats).
-- Single-layer MRC and MMSE weights in block floating point with pivot
-  fallback (tce_solve).
+- Joint MMSE-IRC, diagonal MMSE and MRC weights of up to four layers by
+  Cholesky factors in block floating point, with a heavier-loading retry and
+  MRC fallback that cost no solver time (tce_solve).
 - Time interpolation of weights, one RE a cycle through 32 complex MACs,
   timing ramp restoration, noise scale and per-user output packing (tce_eq).
 - An AXI4 master with retries on SLVERR and DECERR (tce_dma), and a coalescing
@@ -106,8 +107,7 @@ Features of the requirements that are not built yet:
 - The DFT engine (tce_dft), DFT smoothing and port separation in the delay
   domain (tce_fsmooth), multi-pilot averaging, the LMMSE banks and adaptive
   estimator selection. Every user is estimated by linear interpolation.
-- The IRC covariance, the Cholesky MMSE-IRC solver, and more than one layer
-  on a PRB. Validation rejects a user that would put a second layer on a PRB,
+- The IRC covariance in tce_stats, and more than one layer on a PRB. Validation rejects a user that would put a second layer on a PRB,
   so the four-layer full load of target 1 cannot be run yet.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
   Doppler reports.
@@ -125,11 +125,12 @@ Failing or missing checks:
   so the sample accounting does not close for a flushed slot.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
   fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
-  by 35 ps in tce_ras (an address adder between ports). tce_solve, which
-  failed by 2,368 ps, meets with +632 ps after pipelining, measured on an
-  intermediate version of the change. tce_ls, tce_stats and tce_eq have not
-  been timed, and neither has the whole block (`make synth` ran out of memory
-  on the shared machine).
+  by 35 ps in tce_ras (an address adder between ports). The lane solver in
+  tce_solve has not been synthesized. Its Gram normalization in one cycle
+  and the 32 by 32 bit products of its dot product pipeline are the likely
+  long paths. tce_ls, tce_stats and tce_eq have not been timed, and neither
+  has the whole block (`make synth` ran out of memory on the shared
+  machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
 - Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
   runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
