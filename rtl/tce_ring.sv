@@ -4,28 +4,36 @@ module tce_ring
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Only the injection fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tce_ctrl_t          ctrl,
+    input  tce_ctrl_t                   ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               wr_valid,
-    input  ring_wr_t           wr,
-    input  logic               est_req_valid,
-    output logic               est_req_ready,
-    input  ring_rd_req_t       est_req,
-    output logic               est_rsp_valid,
-    input  logic               est_rsp_ready,
-    output ring_rd_rsp_t       est_rsp,
-    input  logic               eq_req_valid,
-    output logic               eq_req_ready,
-    input  ring_rd_req_t       eq_req,
-    output logic               eq_rsp_valid,
-    input  logic               eq_rsp_ready,
-    output ring_rd_rsp_t       eq_rsp,
-    output logic         [3:0] ecc_corr_inc,
-    output logic         [3:0] ecc_uncorr_inc
+    input  logic                        wr_valid,
+    input  ring_wr_t                    wr,
+    input  logic                        meas_valid,
+    // Only the context of a pilot beat is used here, the rest repeats wr
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  meas_beat_t                  meas_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [MAX_RING-1:0] rslot_release,
+    input  logic         [ NUM_CTX-1:0] ctx_flush,
+    input  logic                        est_req_valid,
+    output logic                        est_req_ready,
+    input  ring_rd_req_t                est_req,
+    output logic                        est_rsp_valid,
+    input  logic                        est_rsp_ready,
+    output ring_rd_rsp_t                est_rsp,
+    input  logic                        eq_req_valid,
+    output logic                        eq_req_ready,
+    input  ring_rd_req_t                eq_req,
+    output logic                        eq_rsp_valid,
+    input  logic                        eq_rsp_ready,
+    output ring_rd_rsp_t                eq_rsp,
+    output logic         [         3:0] ecc_corr_inc,
+    output logic         [         3:0] ecc_uncorr_inc,
+    output logic                        mirror_miss_inc
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
@@ -33,7 +41,6 @@ module tce_ring
   localparam int unsigned NUM_GROUPS = (NUM_ANT + GROUP_ANT - 1) / GROUP_ANT;
   localparam int unsigned SC_MAX = SC_PER_PRB * CFG.max_prb;
   localparam int unsigned WORDS = CFG.ring_symbols * SC_MAX;
-  localparam int unsigned FLAT_W = $clog2(WORDS);
   localparam int unsigned MACRO_DEPTH = 2048;
   localparam int unsigned MIN_BANKS = (WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned NUM_BANKS = (MIN_BANKS < 2) ? 2 : (1 << $clog2(MIN_BANKS));
@@ -49,8 +56,8 @@ module tce_ring
   localparam int unsigned INC_MAX = 15;
 
   typedef struct packed {
-    rslot_t                            rslot;
-    sc_t                               sc;
+    logic [BANK_W-1:0]                 bank;
+    logic [ROW_W-1:0]                  row;
     logic                              group;
     logic [LANES_USED-1:0][CODE_W-1:0] code;
   } wbuf_entry_t;
@@ -62,23 +69,33 @@ module tce_ring
   logic                                      inject_armed_q;
   logic                                      inject_hit;
   logic         [LANES_USED-1:0][CODE_W-1:0] wr_code;
+  logic         [LANES_USED-1:0][CODE_W-1:0] mirror_code;
+  logic                                      flip_main;
+  logic                                      flip_mirror;
+  logic         [    CODE_W-1:0]             flip_mask;
+  logic         [    BANK_W-1:0]             in_bank;
+  logic         [     ROW_W-1:0]             in_row;
   wbuf_entry_t                               wbuf_in;
-  wbuf_entry_t                               wbuf_q         [WBUF_DEPTH];
+  wbuf_entry_t                               wbuf_q           [WBUF_DEPTH];
   logic         [WBUF_DEPTH-1:0]             wbuf_valid_q;
   logic         [WBUF_PTR_W-1:0]             wbuf_head_q;
   logic         [WBUF_PTR_W-1:0]             wbuf_tail_q;
   logic         [WBUF_CNT_W-1:0]             wbuf_count_q;
-  wbuf_entry_t                               head;
-  logic         [    FLAT_W-1:0]             head_flat;
+  wbuf_entry_t                               head_q;
+  wbuf_entry_t                               head_d;
+  wbuf_entry_t                               head_next;
+  logic         [ NUM_BANKS-1:0]             head_sel_q;
   logic         [    BANK_W-1:0]             wr_bank;
-  logic         [     ROW_W-1:0]             wr_row;
   logic                                      wr_pending;
   logic                                      wr_urgent;
   logic                                      grant_wr;
 
   logic                                      eq_pend_valid;
   logic                                      eq_pend_issue;
+  // The eq port reads no mirror, so its pending request is not looked up
+  /* verilator lint_off UNUSEDSIGNAL */
   ring_rd_req_t                              eq_pend_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    BANK_W-1:0]             eq_bank;
   logic         [     ROW_W-1:0]             eq_row;
   logic                                      eq_hazard;
@@ -93,6 +110,9 @@ module tce_ring
   logic         [    BANK_W-1:0]             est_bank;
   logic         [     ROW_W-1:0]             est_row;
   logic                                      est_hazard;
+  logic                                      est_mirror_hit;
+  logic                                      est_mirror_block;
+  logic         [   NUM_ANT-1:0][CODE_W-1:0] est_mirror_rdata;
   logic                                      est_offer;
   logic                                      grant_est;
   logic         [           3:0]             est_corr;
@@ -129,6 +149,19 @@ module tce_ring
     end
   end
 
+  // Pick the injected bits and the copies that get them
+  always_comb begin
+    flip_mask = '0;
+    if (ctrl.ecc_inject_mode == 2'd1) begin
+      flip_mask = CODE_W'(1);
+    end else if (ctrl.ecc_inject_mode == 2'd2) begin
+      flip_mask = CODE_W'(3);
+    end
+  end
+
+  assign flip_main   = inject_hit && (ctrl.ecc_inject_copy != ECC_COPY_MIRROR);
+  assign flip_mirror = inject_hit && (ctrl.ecc_inject_copy != ECC_COPY_MAIN);
+
   // Encode the beat and flip injected bits of lane 0
   for (genvar lane = 0; lane < LANES_USED; lane++) begin : g_enc
     logic [CODE_W-1:0] clean_code;
@@ -139,20 +172,27 @@ module tce_ring
     );
 
     if (lane == 0) begin : g_inject
-      always_comb begin
-        wr_code[lane] = clean_code;
-        if (inject_hit && ctrl.ecc_inject_mode == 2'd1) begin
-          wr_code[lane] = clean_code ^ CODE_W'(1);
-        end else if (inject_hit && ctrl.ecc_inject_mode == 2'd2) begin
-          wr_code[lane] = clean_code ^ CODE_W'(3);
-        end
-      end
+      assign wr_code[lane]     = flip_main ? (clean_code ^ flip_mask) : clean_code;
+      assign mirror_code[lane] = flip_mirror ? (clean_code ^ flip_mask) : clean_code;
     end else begin : g_plain
-      assign wr_code[lane] = clean_code;
+      assign wr_code[lane]     = clean_code;
+      assign mirror_code[lane] = clean_code;
     end
   end
 
-  assign wbuf_in = '{rslot: wr.rslot, sc: wr.sc, group: wr.group, code: wr_code};
+  // Place the beat at entry to the queue
+  tce_ring_addr #(
+      .CFG       (CFG),
+      .NUM_BANKS (NUM_BANKS),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_wr_addr (
+      .rslot(wr.rslot),
+      .sc   (wr.sc),
+      .bank (in_bank),
+      .row  (in_row)
+  );
+
+  assign wbuf_in = '{bank: in_bank, row: in_row, group: wr.group, code: wr_code};
 
   // Queue writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,11 +220,30 @@ module tce_ring
     end
   end
 
-  // Place the oldest write
-  assign head = wbuf_q[wbuf_head_q];
-  assign head_flat = FLAT_W'(head.rslot * SC_MAX) + FLAT_W'(head.sc);
-  assign wr_bank = head_flat[BANK_W-1:0];
-  assign wr_row = ROW_W'(head_flat >> BANK_W);
+  // Hold the oldest write in a register with its bank decoded, so the bank
+  // enables and the write data reach the macros from flops.
+  assign head_next = (wbuf_count_q >= WBUF_CNT_W'(2)) ? wbuf_q[wbuf_head_q+WBUF_PTR_W'(1)] : wbuf_in;
+
+  always_comb begin
+    head_d = head_q;
+    if (grant_wr) begin
+      head_d = head_next;
+    end else if (wbuf_count_q == '0) begin
+      head_d = wbuf_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q     <= '0;
+      head_sel_q <= '0;
+    end else begin
+      head_q     <= head_d;
+      head_sel_q <= NUM_BANKS'(1) << head_d.bank;
+    end
+  end
+
+  assign wr_bank = head_q.bank;
   assign wr_pending = run && (wbuf_count_q != '0);
 
   // Hold a read back while the write queue owes data to its address
@@ -192,12 +251,11 @@ module tce_ring
     eq_hazard  = 1'b0;
     est_hazard = 1'b0;
     for (int entry = 0; entry < WBUF_DEPTH; entry++) begin
-      if (wbuf_valid_q[entry] && wbuf_q[entry].rslot == eq_pend_req.rslot &&
-          wbuf_q[entry].sc == eq_pend_req.sc) begin
+      if (wbuf_valid_q[entry] && wbuf_q[entry].bank == eq_bank && wbuf_q[entry].row == eq_row) begin
         eq_hazard = 1'b1;
       end
-      if (wbuf_valid_q[entry] && wbuf_q[entry].rslot == est_pend_req.rslot &&
-          wbuf_q[entry].sc == est_pend_req.sc) begin
+      if (wbuf_valid_q[entry] && wbuf_q[entry].bank == est_bank &&
+          wbuf_q[entry].row == est_row) begin
         est_hazard = 1'b1;
       end
     end
@@ -205,7 +263,7 @@ module tce_ring
 
   // Arbitrate the banks
   assign eq_offer = run && eq_pend_issue && !eq_hazard;
-  assign est_offer = run && est_pend_issue && !est_hazard;
+  assign est_offer = run && est_pend_issue && !est_hazard && !est_mirror_block;
   assign read_clash = eq_offer && est_offer && (eq_bank == est_bank);
   assign pick_eq = eq_offer && !(read_clash && prefer_est_q);
   assign pick_est = est_offer && !(read_clash && !prefer_est_q);
@@ -249,10 +307,10 @@ module tce_ring
     logic             sel_est;
     logic [ROW_W-1:0] addr;
 
-    assign sel_wr = grant_wr && (wr_bank == BANK_W'(bank));
+    assign sel_wr = grant_wr && head_sel_q[bank];
     assign sel_eq = grant_eq && (eq_bank == BANK_W'(bank));
     assign sel_est = grant_est && (est_bank == BANK_W'(bank));
-    assign addr = sel_wr ? wr_row : (sel_eq ? eq_row : est_row);
+    assign addr = sel_wr ? head_q.row : (sel_eq ? eq_row : est_row);
 
     for (genvar ant = 0; ant < NUM_ANT; ant++) begin : g_ant
       localparam int unsigned LANE = ant % GROUP_ANT;
@@ -260,7 +318,7 @@ module tce_ring
       logic in_group;
       logic [CODE_W-1:0] rdata;
 
-      assign in_group = (NUM_GROUPS == 1) || (32'(head.group) == GROUP);
+      assign in_group = (NUM_GROUPS == 1) || (32'(head_q.group) == GROUP);
 
       tce_ram_sp #(
           .WIDTH(CODE_W),
@@ -270,7 +328,7 @@ module tce_ring
           .en   (sel_eq || sel_est || (sel_wr && in_group)),
           .we   (sel_wr && in_group),
           .addr (addr),
-          .wdata(head.code[LANE]),
+          .wdata(head_q.code[LANE]),
           .rdata(rdata)
       );
 
@@ -297,6 +355,8 @@ module tce_ring
       .pend_row    (eq_row),
       .grant       (grant_eq),
       .ram_rdata   (ram_rdata),
+      .mirror_take (1'b0),
+      .mirror_rdata('0),
       .rsp_valid   (eq_rsp_valid),
       .rsp_ready   (eq_rsp_ready),
       .rsp         (eq_rsp),
@@ -307,7 +367,8 @@ module tce_ring
   tce_ring_port #(
       .CFG       (CFG),
       .NUM_BANKS (NUM_BANKS),
-      .BANK_DEPTH(BANK_DEPTH)
+      .BANK_DEPTH(BANK_DEPTH),
+      .MIRROR    (1'b1)
   ) u_est_port (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -322,11 +383,40 @@ module tce_ring
       .pend_row    (est_row),
       .grant       (grant_est),
       .ram_rdata   (ram_rdata),
+      .mirror_take (est_mirror_hit),
+      .mirror_rdata(est_mirror_rdata),
       .rsp_valid   (est_rsp_valid),
       .rsp_ready   (est_rsp_ready),
       .rsp         (est_rsp),
       .corr_count  (est_corr),
       .uncorr_count(est_uncorr)
+  );
+
+  // Pilot mirror beside the est port
+  tce_ring_mirror #(
+      .CFG(CFG),
+      .NUM_LANES(LANES_USED)
+  ) u_mirror (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .wr_valid     (wr_valid),
+      .wr_pilot     (meas_valid),
+      .wr_ctx       (meas_beat.ctx),
+      .wr_rslot     (wr.rslot),
+      .wr_sc        (wr.sc),
+      .wr_group     (wr.group),
+      .wr_code      (mirror_code),
+      .rslot_release(rslot_release),
+      .ctx_flush    (ctx_flush),
+      .rd_pend      (est_pend_valid),
+      .rd_rslot     (est_pend_req.rslot),
+      .rd_sc        (est_pend_req.sc),
+      .rd_hit       (est_mirror_hit),
+      .rd_block     (est_mirror_block),
+      .rd_grant     (grant_est),
+      .rd_code      (est_mirror_rdata),
+      .miss_inc     (mirror_miss_inc)
   );
 
   // Report error counts, at most 15 a cycle

@@ -32,7 +32,8 @@ This release runs the whole top level end to end with no stand-ins:
 - Symbol reassembly against a slot timer with detection of missing,
   duplicate, short, long and late symbols, and pilot extraction
   (tce_ingress).
-- A sample ring with SECDED on every sample (tce_ring).
+- A sample ring with SECDED on every sample and a mirror copy of each pilot
+  symbol until its estimation pass ends (tce_ring).
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
   blocks of four pilots (tce_ls).
 - Linear interpolation with edge extrapolation (tce_finterp).
@@ -89,11 +90,11 @@ doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 28,904 cycles | `make test` (run `latency`) |
+| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 28,908 cycles | `make test` (run `latency`) |
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 1.5% over 20,480 realizations a comb factor; CI runs 2,048 | `make mse-full` (runs `mse_d2`, `mse_d4`, `mse_d8` of `make test` with fewer) |
-| Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.9 dB | `make test` (run `evm`) |
-| Same with timing offsets up to 2 us | below -40 dB | -12.0 dB, a miss | `make test` (run `evm_timing`) |
-| Fault record latency after detection | 2,000 cycles | 31 cycles at most | `make test` (fault runs) |
+| Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.5 dB | `make test` (run `evm`) |
+| Same with timing offsets up to 2 us | below -40 dB | -10.4 dB, a miss | `make test` (run `evm_timing`) |
+| Fault record latency after detection | 2,000 cycles | 34 cycles at most | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
 
 Every output lane and every channel estimate compared at the top level is
@@ -117,12 +118,21 @@ Features of the requirements that are not built yet:
 
 Failing or missing checks:
 
-- `evm_timing` fails: with timing offsets up to 2 us the EVM is -12.0 dB.
+- `evm_timing` fails: with timing offsets up to 2 us the EVM is -10.4 dB.
   The design interpolates the LS estimates with the timing ramp still on them
   and removes the ramp only from the segment mean. The fix is to remove the
   ramp before interpolation.
 - Samples that a flush removes are not counted in a REC_COUNT_FLUSHED record,
-  so the sample accounting does not close for a flushed slot.
+  so the sample accounting does not close for a flushed slot: `abort_slot`,
+  `deadline`, `ring_full`, `soft_reset` and `reduced_soft_reset` fail on that
+  check alone.
+- `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
+  estimates and stalls the rest of its slot until a ring-full flush.
+- `layout_late_pilots` fails: the ring need of validation leaves out the data
+  symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
+  8-symbol ring of the layout build.
+- Fault record latency is measured from the design's own detection stamp, so
+  a detection that came late would not be seen by that figure.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
   fails by 492 ps in tce_ring (the write-buffer select feeding 32 macros) and
   by 35 ps in tce_ras (an address adder between ports). The lane solver in
@@ -132,10 +142,19 @@ Failing or missing checks:
   has the whole block (`make synth` ran out of memory on the shared
   machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
-- Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
-  runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
-  survivor is listed with its reason in `dv/known_failures.txt`. None has a
-  new test or an equivalence proof yet, so none is waived.
+- Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
+  runs when last run (M001, M007, M018, M020, M025, M028). Each survivor is
+  listed with its reason in `dv/known_failures.txt`. None has a new test or an
+  equivalence proof yet, so none is waived. M006 is now killed by `eq_flush`,
+  whose testbench checks that busy stays high while data symbols of a context
+  wait. The line of M027 is gone since the equalizer packers were rebuilt, so
+  its row left the table. On the packers before the rebuild, eqy (sat
+  strategy, depth 5, packer_done left unmatched) proved M027 equivalent to
+  the original.
+- tce_eq still rotates each output lane by the ramp at its offset in the
+  segment, whereas doc/design/eq.rst gives the ramp at the carrier
+  subcarrier. The change waits for the ramp removal in tce_ls, because the
+  two only give the specified output together.
 - `make coverage` is not part of CI, because a full run takes over an hour
   on this machine. Its figures (94.2% of lines and 95.8% of branches in
   total) were merged from three runs on a tree that changed between them, so
@@ -144,9 +163,8 @@ Failing or missing checks:
   as cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles, which is
   short next to a slot, and cover tce_ingress, tce_job and tce_finterp only.
-- The layout build is linted and its ring, ingress and equalizer unit tests
-  run, but no top-level test runs on it. A layout-build run with pilots
-  {2, 11} (ring need and causal hold) has not been written.
+- Report writes and LMMSE bank reads have no SLVERR or DECERR run, because
+  neither client is built.
 - A segment shared by users on one comb (review findings 1 and 15, and the
   second review's uncorrectable pilot case) waits for the IRC path.
 - tce_stats can stall if the channel estimates of two ports of one segment
