@@ -424,7 +424,7 @@ module tce_solve_pass
         default: ;
       endcase
 
-      if (cancel && state_q != ST_IDLE && state_q != ST_DONE) begin
+      if (cancel && state_q != ST_IDLE && state_q != ST_DONE && state_q != ST_DRAIN) begin
         state_q <= ST_DRAIN;
         fail_q  <= 1'b1;
       end else begin
