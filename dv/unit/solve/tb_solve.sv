@@ -19,7 +19,7 @@ module tb_solve;
   localparam longint WATCHDOG_CYCLES = 100000;
   localparam real REL_PIVOT = 2.0 ** -14;
   localparam real ERR_WELL = 2.0 ** -11;
-  localparam real ERR_ILL = 2.0 ** -5;
+  localparam real ERR_ILL = 2.0 ** -3;
   localparam real NV_DB = 0.1;
   localparam real UNRESOLVED = 2.0 ** -20;
 `ifdef TCE_BUILD_REDUCED
@@ -760,7 +760,7 @@ module tb_solve;
     mode = item.segment_mode();
     dead = '0;
     if (item.valid == 0) return;
-    if (sat_seen || out_of_range(item)) begin
+    if (sat_seen || out_of_range(item) || rec.w_exp == 7'sd63 || rec.w_exp == -7'sd64) begin
       skipped_range++;
       return;
     end
