@@ -135,7 +135,7 @@ package tce_solve_pkg;
 
   // Lanes needed to start a segment every SEG_CYCLES at the worst lane time
   function automatic int unsigned lane_count(input int unsigned num_antennas);
-    if (num_antennas > 4) return 12;
+    if (num_antennas > 4) return 14;
     if (num_antennas > 2) return 8;
     return 6;
   endfunction

@@ -63,7 +63,7 @@ Ports
 Operation
 ---------
 
-The unit holds a number of solver lanes (12 in a build with eight antennas,
+The unit holds a number of solver lanes (14 in a build with eight antennas,
 8 with four and 6 with two). Segment records are dealt to the lanes in
 turn, and a record is accepted when the next lane in turn is free. Each
 lane solves its segment alone, so the lanes together start one segment
