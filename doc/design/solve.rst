@@ -64,7 +64,9 @@ Operation
 ---------
 
 The unit holds a number of solver lanes (14 in a build with eight antennas,
-8 with four and 6 with two). Segment records are dealt to the lanes in
+8 with four and 6 with two; only the eight-antenna count has been measured,
+at 53 cycles a segment for back-to-back four-layer IRC records in the rate
+phase of solve_seed1). Segment records are dealt to the lanes in
 turn, and a record is accepted when the next lane in turn is free. Each
 lane solves its segment alone, so the lanes together start one segment
 every SEG_CYCLES (64) cycles as long as a lane finishes within the number
