@@ -23,7 +23,7 @@ module tce_solve_lane
     output logic     [ MAX_LAYERS-1:0]              fallback
 );
 
-  // Keep one copy of the simulation model for every instance
+  // Keep every instance a class of its own in Verilator
   /* verilator no_inline_module */
 
   localparam int unsigned NA = CFG.num_antennas;

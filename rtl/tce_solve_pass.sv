@@ -24,7 +24,7 @@ module tce_solve_pass
     output res_t res
 );
 
-  // Keep one copy of the simulation model for every instance
+  // Keep every instance a class of its own in Verilator
   /* verilator no_inline_module */
 
   localparam int unsigned NA = CFG.num_antennas;
@@ -148,6 +148,7 @@ module tce_solve_pass
   // Operand access
   // --------------------------------------------------------------------------
   function automatic opnd_t opnd_fac(input fac_t value);
+    /* verilator no_inline_task */
     opnd_t result;
     result.re = OPND_W'(value.re);
     result.im = OPND_W'(value.im);
@@ -155,6 +156,7 @@ module tce_solve_pass
   endfunction
 
   function automatic opnd_t opnd_inv(input inv_t value);
+    /* verilator no_inline_task */
     opnd_t result;
     result.re = value.re;
     result.im = value.im;
@@ -162,6 +164,7 @@ module tce_solve_pass
   endfunction
 
   function automatic opnd_t conj_opnd(input opnd_t value);
+    /* verilator no_inline_task */
     opnd_t result;
     result.re = value.re;
     result.im = -value.im;
@@ -169,6 +172,7 @@ module tce_solve_pass
   endfunction
 
   function automatic acc_t acc_mat(input mat_t value);
+    /* verilator no_inline_task */
     acc_t result;
     result.re = ACC_W'(value.re);
     result.im = ACC_W'(value.im);
@@ -382,6 +386,7 @@ module tce_solve_pass
 
   // Shift that brings the largest scratch entry to the normalized width
   function automatic sexp_t norm_shift(input logic [RAW_W-1:0] largest);
+    /* verilator no_inline_task */
     int len;
     len = int'(bitlen(128'(largest)));
     return (len > int'(NORM_W) - 1) ? sexp_t'(len - (int'(NORM_W) - 1)) : '0;

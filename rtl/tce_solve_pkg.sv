@@ -140,8 +140,12 @@ package tce_solve_pkg;
     return 6;
   endfunction
 
+  // Verilator keeps the helpers below out of line (no_inline_task). Inlined,
+  // their unrolled loops made each of the 42 solver passes several times larger.
+
   // Leading one position plus one
   function automatic logic [7:0] bitlen(input logic [127:0] value);
+    /* verilator no_inline_task */
     logic [7:0] len;
     len = '0;
     for (int i = 0; i < 128; i++) begin
@@ -152,6 +156,7 @@ package tce_solve_pkg;
 
   // Round half up by n bits, or shift left for n <= 0
   function automatic logic signed [127:0] rnd(input logic signed [127:0] value, input int n);
+    /* verilator no_inline_task */
     logic signed [127:0] half;
     if (n >= 1) begin
       if (n > 126) n = 126;
@@ -165,6 +170,7 @@ package tce_solve_pkg;
   // Round by n bits, or shift left for n <= 0, and limit to a signed width
   function automatic logic signed [63:0] shift_sat(input logic signed [63:0] value, input int n,
                                                    input int width);
+    /* verilator no_inline_task */
     logic signed [63:0] result;
     logic signed [63:0] hi;
     logic        [63:0] abs_value;
@@ -190,6 +196,7 @@ package tce_solve_pkg;
 
   // Limit to a signed width
   function automatic logic signed [127:0] sat(input logic signed [127:0] value, input int width);
+    /* verilator no_inline_task */
     logic signed [127:0] hi;
     logic signed [127:0] lo;
     hi = (128'sd1 <<< (width - 1)) - 128'sd1;
@@ -202,6 +209,7 @@ package tce_solve_pkg;
   // Largest component magnitude
   function automatic logic [127:0] magnitude(input logic signed [127:0] re,
                                              input logic signed [127:0] im);
+    /* verilator no_inline_task */
     logic [127:0] abs_re;
     logic [127:0] abs_im;
     abs_re = re[127] ? 128'(-re) : 128'(re);
