@@ -281,7 +281,8 @@ The beats of a flushed slot that arrive after the flush are not stored.
 Inside an active user's allocation they are accounted by REC_COUNT_FLUSHED
 (data symbols) or as pilots (pilot symbols), and outside they are dropped.
 A flush of a slot whose symbols have all arrived changes only the REs that
-were stored and not yet equalized.
+were stored and not yet equalized. A flush of a context whose slot has not
+started yet leaves that slot without a job.
 
 Ring errors
 -----------
@@ -426,11 +427,15 @@ never cross a 4 KB boundary, and keeps several reads outstanding. Read bursts
 of one client use one ID, so responses are returned in order for each client
 (descriptors ID 0, pilot sequences ID 1, LMMSE banks ID 2). Writes use ID 0
 for records and ID 1 for reports, with full strobes. Record writes have
-priority over every other write. A burst that returns SLVERR or DECERR is
+priority over every other write. A write burst is issued only with all its
+data on chip, and the W beats of a record follow at most two report bursts
+already issued (32 beats at most), so the 2,000-cycle record bound holds
+behind the longest report traffic. A burst that returns SLVERR or DECERR is
 retried up to RETRY_LIMIT times. After that its owner fails: a descriptor
 drops its job (REC_DESC_ERROR), a pilot sequence aborts its user
-(REC_PILOT_ERROR), and a record stays queued and is tried again later, with
-CNT_DMA_ERR incremented.
+(REC_PILOT_ERROR), an LMMSE bank read fails the load (see LMMSE banks), a
+sounding report is dropped (REC_REPORT_ERROR, see Sounding reports), and a
+record stays queued and is tried again later, with CNT_DMA_ERR incremented.
 
 Job descriptor
 --------------
@@ -519,6 +524,35 @@ value k in bits 32(k mod 4)+31 to 32(k mod 4) of beat k/4, as cplx16 with I
 low. The block generates no pilot sequence: the values, including any
 constant-modulus scaling, come from the host.
 
+LMMSE banks
+-----------
+
+In the default build the block holds eight LMMSE filter banks, which
+doc/design/finterp.rst describes. They are empty after reset. To load them
+you write the image to memory, set BANK_ADDR and write 1 to BANK_CTRL bit 0.
+The block reads the image with ID 2 and keeps the banks across slots and
+jobs until the next load. In a build without LMMSE banks the bank registers
+read zero and ignore writes.
+
+The image is 1,728 beats (27,648 bytes), 16-byte aligned. It holds the
+banks in order 0 to 7, each bank the matrices for comb factors 2, 4 and 8 in
+that order, and each matrix 24 rows of 48 bytes, row 0 first. Row k of
+matrix m of bank b is therefore image row r = 72 b + 24 m + k, in beats 3r
+to 3r + 2. Coefficient j of the row (the weight of the estimate at bundle
+subcarrier j for the output at bundle subcarrier k) is a 16-bit two's
+complement value with 14 fraction bits, in beat 3r + j / 8 at bits
+16 (j mod 8) + 15 to 16 (j mod 8).
+
+A load is in progress while BANK_STATUS bit 0 is set. At the command, bit 1
+(loaded) and bit 2 (failed) clear. Once every LMMSE choice made before the
+command has been used, the image is read, and bit 1 sets when every beat has
+returned without error. A burst that still returns SLVERR or DECERR after
+RETRY_LIMIT retries fails the load: the rest of the image is not read, bit 2
+sets, bit 0 clears, CNT_DMA_ERR increments, IRQ_STATUS bit 7 sets, and one
+REC_BANK_ERROR record is written (slot 0, user 0, symbol 0, flags bit 27 set,
+count 1). The banks are then partly overwritten, and LMMSE stays unused
+until a later load completes.
+
 Validation
 ----------
 
@@ -551,6 +585,10 @@ given.
      - an earlier job was accepted and (slot - its slot) mod 256 is not
        in 1 to 127
      - 4
+   * - 5
+     - F + 2 is above the build's ring symbols, where F is the lowest set
+       bit of the pilot mask (see Time interpolation)
+     - 6
    * - \-
      - a descriptor beat returned an error after the retries, or the
        descriptor ended early
@@ -573,6 +611,12 @@ s_p = (cshift_p + 4 cover_p) mod 8. Two ports are orthogonal when their
 effective shifts differ and have the same parity, which makes their codes
 orthogonal over every block of four pilots.
 
+The layer limit is one layer a PRB in this release, because the solver still
+forms each layer's weights on its own and the equalizer packs the lanes of a
+shared segment in entry order. A user with more than one layer, and users
+that would share a PRB, are rejected with REJ_LAYERS. The rules of sharing
+below are checked all the same, so their reasons keep their order.
+
 First, the user's own fields:
 
 .. list-table::
@@ -588,7 +632,7 @@ First, the user's own fields:
      - e > carrier PRBs
      - REJ_PRB_RANGE
    * - 3
-     - L = 0 or L > CFG.num_layers
+     - L = 0 or L above the layer limit
      - REJ_LAYERS
    * - 4
      - first symbol above last symbol, or last symbol above 13
@@ -608,8 +652,20 @@ First, the user's own fields:
      - REJ_NO_PILOT
 
 This release supports the receivers MRC and MMSE and the estimators
-adaptive and linear. MMSE-IRC, averaging, DFT and LMMSE are refused as
+adaptive, linear and DFT. MMSE-IRC, averaging and LMMSE are refused as
 unsupported, and receiver code 3 and estimator codes 5 to 7 always are.
+
+The DFT estimator adds no rule of its own. A user with the DFT estimator on
+fewer PRBs than its comb factor D has fewer than 12 pilots and is accepted,
+and it is estimated by linear interpolation (doc/design/fsmooth.rst,
+Estimator selection). The delay window of DFT smoothing is the FSMOOTH_WINDOW
+register, taken at the start of each pass and shortened for each comb group
+to (512 Q) >> log2 D samples, where Q is the smallest circular distance
+between the effective shifts of the group's ports (8 for a single port).
+Orthogonal ports differ by 2, 4 or 6, so Q is at least 2, and the window
+never reaches the neighbouring port's shift. A delay spread or timing
+difference beyond the spacing is not rejected. It spills into the
+neighbouring port's window.
 
 Second, u is compared with every accepted user k below u, in ascending k,
 and the first k that fails gives the reason. Users k and u overlap when
@@ -653,7 +709,7 @@ because overlapping users have identical PRB ranges.
      - Condition
      - Reason
    * - 1
-     - layer load above CFG.num_layers
+     - layer load above the layer limit
      - REJ_LAYERS
    * - 2
      - the pilot store would overflow (below)
@@ -681,10 +737,14 @@ Time interpolation
 ~~~~~~~~~~~~~~~~~~
 
 With F and P the lowest and highest set bits of the pilot mask and N its bit
-count, the job's ring need is (P - F + 1 - N) + 2 symbols. The job runs with
-causal time interpolation when the need exceeds the build's ring symbols
-(20 in the default and reduced builds, 8 in the layout build) or when the
-descriptor requests it. doc/design/eq.rst gives the time interpolation of
+count, the job's ring need is max(F, P - F + 1 - N) + 2 symbols: the F data
+symbols before the first pilot symbol, or the data symbols between the first
+and the last, wait in the ring together with a pilot symbol and the arriving
+symbol. The job runs with causal time interpolation when the need exceeds
+the build's ring symbols (20 in the default and reduced builds, 8 in the
+layout build) or when the descriptor requests it. Causal interpolation still
+holds the first pilot symbol for the symbols before it, so a job with
+F + 2 above the ring symbols cannot run and is rejected whole. doc/design/eq.rst gives the time interpolation of
 both kinds.
 
 Records
@@ -730,6 +790,122 @@ open for a slot, user and code: events that match a record still on chip are
 added to its count. Records are written in the order in which their first
 event was detected. Arithmetic saturation and corrected ECC errors are
 counted in registers and never make records.
+
+Sounding reports
+----------------
+
+When REPORT_CTRL bit 0 is set at the time a job is loaded, the block writes
+one sounding report for every accepted user of that job whose report address
+is not zero. The report of a user is placed at its report address (bits 3:0
+ignored) and holds 6 + n nseg beats of 16 bytes, where n is the number of
+the user's pilot symbols and nseg the number of segments that carry its
+layers. You must reserve that space. Beats 0 to 5 hold the header, the
+timing and the measurements of each pilot symbol, and beat 6 + j nseg + i
+holds the SINR entry of the user's i-th segment (in PRB order) at its j-th
+pilot symbol. Reserved bits are written as zero. A build without sounding
+reports (CFG.en_sounding low) writes no report, and REPORT_CTRL then reads
+as zero.
+
+.. list-table:: Beat 0, header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - slot number
+   * - 11:8
+     - user
+   * - 14:12
+     - layers (ports) of the user
+   * - 15
+     - complete, always 1
+   * - 18:16
+     - n, the user's pilot symbols in the report
+   * - 31:24
+     - nseg
+   * - 63:32
+     - job identifier
+   * - 79:64
+     - rho of the user's second pilot symbol against its first
+   * - 95:80
+     - rho of the third against the second
+   * - 111:96
+     - rho of the fourth against the third
+
+.. list-table:: Beat 1, timing
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 16q+15:16q
+     - phase step of port q, signed, in units of 2^-16 turn a subcarrier
+   * - 67:64
+     - bit 64+q set when port q has a phase step
+
+.. list-table:: Beats 2 to 5, pilot symbol j of the user at beat 2 + j
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 24q+11:24q
+     - SNR of port q, signed, in units of 1/16 dB per pilot RE
+   * - 24q+23:24q+12
+     - RMS delay spread of port q, in units of 1/4096 of the useful symbol
+       time
+   * - 98:96
+     - estimator used: 1 linear, 2 averaging, 3 DFT, 4 LMMSE
+   * - 103:100
+     - reason of the choice, as the estimator page gives it for est_choice
+   * - 104
+     - the measurements of this beat are present
+   * - 105
+     - the estimator and reason of this beat are present
+   * - 111:108
+     - symbol of the pilot
+
+.. list-table:: Beat 6 + j nseg + i, SINR entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 24q+15:24q
+     - nv_mant of port q's layer in the segment
+   * - 24q+22:24q+16
+     - nv_exp of port q's layer, signed
+   * - 24q+23
+     - port q has a layer in the segment
+   * - 103:96
+     - segment index in the context
+   * - 107:104
+     - layer fault of port q
+   * - 108
+     - the segment fell back to MRC
+
+Beats of pilot symbols beyond n and port fields beyond the user's layers are
+zero. The phase step gives the port's timing offset as
+-phase_step / (2^16 x 30 kHz), about -0.509 ns a unit. The SNR and delay
+spread are those of the measurement pass (doc/design/stats.rst, SNR and delay
+spread), and rho is the time correlation of the segment mean channels
+between consecutive pilot symbols (doc/design/stats.rst, Doppler), in units
+of 2^-15. The post-equalization SINR of a layer is 1 / (nv_mant x 2^nv_exp),
+with nv as the solver page defines it.
+
+Beat 2 + j is written once the measurements and the estimator choice of the
+user's j-th pilot symbol are known, and the SINR entries of that pilot symbol
+as its weight records leave the solver. Beats 0 and 1 are written last, in
+one burst, only after every other beat of the report has had its write
+response, so a report whose header has the complete bit set is whole. A
+report burst that still fails after RETRY_LIMIT retries drops the rest of
+the report: no further beat of it is written and the header is never
+written. A REC_REPORT_ERROR record with the user and slot is written,
+CNT_REPORT_DROP and CNT_DMA_ERR are incremented and IRQ_STATUS bit 7 is set.
+A user that is aborted, and every user of a flushed slot, get no header
+either, and bursts already issued are completed.
+
+A context is released only when every report of its job has been written or
+dropped and the responses of every issued report burst have returned, so a
+report never lands at the address of a later job. The report traffic of a
+slot is one beat per segment, user and pilot symbol plus six beats per user.
 
 Registers
 ---------
@@ -832,7 +1008,8 @@ all ones and are cleared by reset.
      - RO
      - 0
      - 3:0 reason of the last whole-job rejection: 1 users, 2 carrier,
-       3 pilot mask, 4 slot order, 5 descriptor read error
+       3 pilot mask, 4 slot order, 5 descriptor read error, 6 first pilot
+       symbol too late for the ring
    * - 0x040
      - REC_BASE_LO
      - RW
@@ -921,7 +1098,71 @@ all ones and are cleared by reset.
      - RW
      - 512
      - 11:0 DFT smoothing delay window length in units of 1/4096 of the
-       useful symbol time (doc/design/fsmooth.rst gives its use and limits)
+       useful symbol time (doc/design/fsmooth.rst gives its use and limits).
+       A write takes effect at the next DFT smoothing pass. The running pass
+       keeps the value it started with.
+   * - 0x0B0
+     - EST_SNR_THRESH_A
+     - RW
+     - 0x00A00000
+     - 11:0 T0 and 27:16 T1, SNR thresholds of the adaptive selection,
+       signed, in units of 1/16 dB as the measured SNR
+       (doc/design/stats.rst). The reset values are 0 and 10 dB.
+   * - 0x0B4
+     - EST_SNR_THRESH_B
+     - RW
+     - 0x140
+     - 11:0 T2, the third SNR threshold, reset value 20 dB
+   * - 0x0B8
+     - EST_DELAY_THRESH
+     - RW
+     - 61
+     - 11:0 RMS delay spread threshold of the adaptive selection, in units
+       of 1/4096 of the useful symbol time as the measured delay spread.
+       The reset value is about 0.5 us.
+   * - 0x0BC
+     - EST_CLASS_MAP
+     - RW
+     - 0x11443232
+     - 4c+3:4c estimator of class c for adaptive users, as the descriptor's
+       estimator codes 1 to 4 (doc/design/finterp.rst gives the classes)
+   * - 0x0C0
+     - BANK_ADDR_LO
+     - RW
+     - 0
+     - LMMSE bank image address bits 31:4 in bits 31:4
+   * - 0x0C4
+     - BANK_ADDR_HI
+     - RW
+     - 0
+     - LMMSE bank image address bits 39:32 in bits 7:0
+   * - 0x0C8
+     - BANK_CTRL
+     - WO
+     - 0
+     - 0 load the banks (write 1)
+   * - 0x0CC
+     - BANK_STATUS
+     - RO, W1C
+     - 0
+     - 0 load in progress, 1 banks loaded, 2 last load failed,
+       3 load command ignored (W1C)
+   * - 0x0D0
+     - REPORT_CTRL
+     - RW
+     - 0
+     - 0 enable sounding reports for jobs loaded while set (reads as zero in a
+       build without reports)
+   * - 0x0D4
+     - CNT_REPORTS
+     - RO
+     - 0
+     - sounding reports completed
+   * - 0x0D8
+     - CNT_REPORT_DROP
+     - RO
+     - 0
+     - sounding reports dropped after write errors
 
 Requests that meet
 ------------------
@@ -954,6 +1195,30 @@ Requests that meet
      - the write completes; the soft reset does not change registers
    * - ECC_INJECT armed again before the previous arm was consumed
      - the new write replaces mode, copy and subcarrier, and one arm remains
+   * - REPORT_CTRL changed while a job is loading or running
+     - the job keeps the value it saw when it was loaded
+   * - a report burst fails for good and the slot is flushed before the
+       record is written
+     - the report is dropped and REC_REPORT_ERROR is still written
+   * - threshold or class map written while jobs run
+     - a choice made after the write uses the new value; choices already
+       made keep theirs
+   * - BANK_CTRL load command while a load is in progress
+     - ignored, BANK_STATUS bit 3 set; the running load continues
+   * - BANK_CTRL load command while jobs run
+     - from the command on, no new choice takes LMMSE (EST_WHY_NO_BANK). A
+       user that took LMMSE before the command is estimated with the old
+       banks, and the image is read after the last such user's estimates
+       have left or its context has been flushed or released
+   * - a job whose user wants LMMSE (forced or adaptive) while the banks are
+       not loaded, a load failed or a load is in progress
+     - the user is estimated by linear interpolation, reason EST_WHY_NO_BANK
+       in its choice; the job is not rejected
+   * - BANK_ADDR written during a load
+     - the running load keeps the address it started with
+   * - soft reset during a load
+     - the bursts not yet issued end with an error, so the load fails as
+       under LMMSE banks
    * - REC_RD_PTR written beyond REC_WR_PTR
      - the ring is treated as holding REC_WR_PTR - REC_RD_PTR modulo 2^16
        entries; software must not do this

@@ -117,8 +117,13 @@ untouched user in the same way in every slot would still fail. The beats of
 a symbol that a symbol fault removes for every user are left out of the
 comparison. The latency of every fault record is printed as the cycle of its
 ring write minus the cycle stamp of its detection, and a latency above 2,000
-cycles fails the run. The stamp is the design's own, so this measures the
-record path and not the detection itself.
+cycles fails the run. The stamp is the design's own, so the symbol fault
+runs, the software aborts, deadline and pilot_late also name the stimulus
+event that settles their fault (the beat that decides a symbol, the ABORT
+write, DEADLINE cycles after the slot's last beat, the first beat of the pilot
+symbol). The detection stamp must then lie within 20 cycles of that event
+and the ring write within 2,020 cycles. DMA errors, ECC errors and the
+ring-full flush are measured from the stamp alone.
 
 Flushes (abort_slot, deadline, ring_full, soft_reset) accept REC_COUNT_FLUSHED
 records of the flushed slot without requiring them, and the sample
@@ -141,6 +146,32 @@ that .ci/run creates::
     build/venv/bin/python dv/model/make_cases.py
 
 The top-level tests do not read the channel files yet.
+
+Measurement accuracy
+--------------------
+
+The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
+SNR and delay spread) are integer approximations of a double-precision
+formula on the same correlation sums. Their bias is stated against that
+formula in double precision and against the SNR and delay spread of the
+generated channel, per comb factor and channel model, with the run that
+measured it. No figure has been measured yet, so the table is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Against
+     - Bias
+     - Run
+   * - snr
+     - double-precision formula
+     - not measured
+     - none
+   * - delay spread
+     - double-precision formula
+     - not measured
+     - none
 
 Tests
 -----
@@ -255,7 +286,8 @@ Each test is one line of dv/top/runs.txt. Run one with
        build's ring
    * - late_pilots
      - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
-     - all scoreboards, no ring-full flush
+     - all scoreboards; on a ring too small for them the jobs are rejected
+       whole and no ring-full flush occurs
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -298,15 +330,15 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
        with causal hold
    * - layout_late_pilots
      - layout
-     - late_pilots, a known failure (see below)
+     - late_pilots, both jobs rejected whole on the 8-symbol ring
 
-The ring peak of a pilot set, which the layout runs use to pick their pilot
-sets, is the larger of the ring need of validation and the first pilot
-symbol plus two, because the data symbols before the first pilot wait for it
-in both kinds of time interpolation. The ring need of doc/interface.rst
-leaves those symbols out, so pilots {9, 10, 11, 12} have a need of 2 and run
-bracketed, yet fill the 8-symbol ring. layout_late_pilots shows it and is in
-dv/known_failures.txt. The model follows the interface page as written.
+The ring need counts the data symbols before the first pilot, which wait for
+it in both kinds of time interpolation, and a job whose first pilot symbol
+plus two exceeds the ring is rejected whole (REJECT 6). The layout runs pick
+pilot sets whose need leaves the 8-symbol ring two symbols to spare, and
+layout_late_pilots checks that pilots {9, 10, 11, 12} and {10, 11, 12, 13}
+are rejected, with REC_JOB_INVALID and the slot counted as a slot without a
+job.
 
 Cover points
 ------------
@@ -417,8 +449,9 @@ bit-identical to the model.
      - pass
      - as on the default build, with causal hold for pilots {2, 11}
    * - layout_late_pilots
-     - fails (known)
-     - REC_RING_FULL in the first slot
+     - pass
+     - both jobs rejected whole, REC_JOB_INVALID and the slots counted as
+       slots without a job
 
 Every fault record of these runs was written within 34 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which

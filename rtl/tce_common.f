@@ -1,6 +1,7 @@
 rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
+rtl/tce_job_pkg.sv
 rtl/tce_ls_pkg.sv
 rtl/tce_solve_pkg.sv
 rtl/tce_dft_pkg.sv
@@ -21,6 +22,7 @@ rtl/tce_reset_sync.sv
 rtl/tce_dma_rd_chan.sv
 rtl/tce_dma_wr_chan.sv
 rtl/tce_eq_ctx.sv
+rtl/tce_eq_flush.sv
 rtl/tce_eq_interp.sv
 rtl/tce_eq_issue.sv
 rtl/tce_eq_mac.sv
@@ -29,15 +31,24 @@ rtl/tce_eq_pack.sv
 rtl/tce_eq_rec.sv
 rtl/tce_eq_sched.sv
 rtl/tce_eq_sine.sv
+rtl/tce_phase_trig.sv
 rtl/tce_eq_wstore.sv
 rtl/tce_ingress_events.sv
 rtl/tce_ingress_jobq.sv
 rtl/tce_ingress_rec.sv
+rtl/tce_ingress_timer.sv
+rtl/tce_ingress_users.sv
+rtl/tce_ingress_rslots.sv
+rtl/tce_ingress_track.sv
 rtl/tce_job_check.sv
+rtl/tce_job_own.sv
+rtl/tce_job_pair.sv
 rtl/tce_job_pilot.sv
 rtl/tce_job_regs.sv
 rtl/tce_job_seg.sv
 rtl/tce_ls_calc.sv
+rtl/tce_ls_rot.sv
+rtl/tce_ls_emit.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv
@@ -54,11 +65,12 @@ rtl/tce_solve_dot.sv
 rtl/tce_solve_pass.sv
 rtl/tce_solve_lane.sv
 rtl/tce_stats_chan.sv
-rtl/tce_stats_cordic_rot.sv
+rtl/tce_stats_cov.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv
+rtl/tce_stats_turn.sv
 rtl/tce_job.sv
 rtl/tce_dma.sv
 rtl/tce_ras.sv

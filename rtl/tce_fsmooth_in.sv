@@ -15,6 +15,7 @@ module tce_fsmooth_in
     input  comb_seq_t seq,
 
     input logic pass_done,
+    input logic engines_clear,
 
     output logic                           pass_active,
     output ctx_t                           pass_ctx,
@@ -94,7 +95,7 @@ module tce_fsmooth_in
   logic           [                    3:0] spacing;
 
   assign abort = active_q && ctx_flush[ctx_q];
-  assign seq_ready = live_q && !complete_q && (ctx_flush == '0);
+  assign seq_ready = live_q && !complete_q && (ctx_flush == '0) && (active_q || engines_clear);
   assign accept = seq_valid && seq_ready;
 
   assign pass_active = active_q;
@@ -416,6 +417,7 @@ module tce_fsmooth_in
   assign fallback.users = group_q[setup_group_q].users;
 
   // Check invariants
+`ifndef SYNTHESIS
   seq_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_valid && !seq_ready && !(|ctx_flush) |=> seq_valid && $stable(
@@ -458,5 +460,6 @@ module tce_fsmooth_in
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && seq.last && (active_q || seq.first)
       |-> 32'(beat_index) + 1 == 32'(ctx_cfg[seq.ctx].users[lead].pilot_count));
+`endif
 
 endmodule

@@ -5,6 +5,7 @@ draw N  picks N new lines across the unit files, half control and half
         datapath, with shuf on a seeded byte stream, and appends rows.
 run     applies each row of a unit listed in dv/mutants/units.txt to a copy
         of the tree and runs the row's test there.
+equiv   proves each row with an eqy file formal/mutant_<id>.eqy equivalent.
 """
 
 import argparse
@@ -202,6 +203,9 @@ def draw(count):
             print(f"only {len(fresh)} {'control' if tag == 'c' else 'datapath'} lines left")
         picks.extend(fresh[:wanted])
     print(f"{len(control)} control and {len(datapath)} datapath lines to draw from")
+    # Number new rows after the highest id ever used, so that a row that left
+    # the table never lends its id to another fault
+    next_id = 1 + max([int(row[0][1:]) for row in rows] + [len(rows)])
     new_rows = []
     for file, number, line in picks:
         code = code_part(line)
@@ -209,7 +213,7 @@ def draw(count):
         name, new_code = random.Random(f"{file}:{number}:{line}").choice(faults)
         new_line = new_code + line[len(code):]
         unit = unit_of(file)
-        identifier = f"M{len(rows) + len(new_rows) + 1:03d}"
+        identifier = f"M{next_id + len(new_rows):03d}"
         new_rows.append([identifier, file, str(number), line, new_line, unit, default_run(unit)])
         print(f"{identifier} {file}:{number} {name}")
     TABLE.parent.mkdir(parents=True, exist_ok=True)
@@ -265,25 +269,14 @@ def run_row(row, root, timeout):
                         "timeout": "time-out"}[status]
 
 
-def read_results(path):
-    """Return {run name: (status, seconds)} from a results file of regress.py."""
-    results = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) == 3:
-                results[fields[0]] = (fields[1], float(fields[2]))
-    return results
-
-
-def run(reuse=False):
+def run(reuse=False, only=()):
     units = set()
     if UNIT_LIST.exists():
         for line in UNIT_LIST.read_text().splitlines():
             entry = line.split("#", 1)[0].strip()
             if entry:
                 units.add(entry)
-    rows = [row for row in read_table() if row[5] in units]
+    rows = [row for row in read_table() if row[5] in units and (not only or row[0] in only)]
     print(f"{len(rows)} mutants of units {', '.join(sorted(units)) or '(none)'}")
     root = pathlib.Path("build/mutants").resolve()
     known = regress.read_known(pathlib.Path(".").resolve())
@@ -294,7 +287,7 @@ def run(reuse=False):
     baseline = {}
     needed = sorted({row[6] for row in rows})
     if reuse:
-        for run_name, (status, seconds) in read_results(pathlib.Path("build/results.tsv")).items():
+        for run_name, (status, seconds) in regress.read_results(pathlib.Path("build/results.tsv")).items():
             if run_name in needed and status == "pass":
                 baseline[run_name] = status
                 regress.DURATIONS[run_name] = seconds
@@ -333,11 +326,47 @@ def run(reuse=False):
     return 1 if failed else 0
 
 
+def equiv():
+    """Prove each mutant that has an eqy file in formal/ equivalent to the design."""
+    rows = {row[0]: row for row in read_table()}
+    failed = 0
+    for config in sorted(pathlib.Path("formal").glob("mutant_*.eqy")):
+        identifier = config.stem.split("_", 1)[1].upper()
+        row = rows[identifier]
+        work = pathlib.Path("build/equiv") / identifier
+        if work.exists():
+            shutil.rmtree(work)
+        (work / "mutant").mkdir(parents=True)
+        for source in list(pathlib.Path("rtl").glob("*.sv")) + list(pathlib.Path("formal").glob("*.sv")):
+            shutil.copy2(source, work / source.name)
+        shutil.copy2(config, work / config.name)
+        tree = work / "tree"
+        (tree / pathlib.Path(row[1]).parent).mkdir(parents=True)
+        shutil.copy2(row[1], tree / row[1])
+        reason = apply_row(row, tree)
+        if reason:
+            print(f"FAIL {identifier}: {reason}")
+            failed += 1
+            continue
+        shutil.copy2(tree / row[1], work / "mutant" / pathlib.Path(row[1]).name)
+        print(f"eqy {identifier}: {row[1]}:{row[2]} against {config}", flush=True)
+        result = subprocess.run(["eqy", "-f", config.name, "-j", "2"], cwd=work,
+                                capture_output=True, text=True)
+        (work / "eqy.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+            print(f"PASS {identifier} proved equivalent")
+        else:
+            print(f"FAIL {identifier} not proved (see {work / 'eqy.log'})")
+            failed += 1
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("mode", choices=["draw", "run"])
+    parser.add_argument("mode", choices=["draw", "run", "equiv"])
     parser.add_argument("count", nargs="?", type=int, default=0)
+    parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
     parser.add_argument("--reuse-baseline", action="store_true",
                         help="take passing baseline runs from build/results.tsv of make test")
     args = parser.parse_args()
@@ -346,7 +375,9 @@ def main():
             parser.error("draw needs a positive count")
         draw(args.count)
         return 0
-    return run(args.reuse_baseline)
+    if args.mode == "equiv":
+        return equiv()
+    return run(args.reuse_baseline, set(args.only))
 
 
 if __name__ == "__main__":

@@ -391,10 +391,10 @@ that the testbench checks on every transform is:
      - Worst measured (dft_seed1 to dft_seed3, three more seeds, a sweep of 2,000 transforms)
    * - RMS error over the 2N components of a transform
      - 0.5 LSB
-     - 0.39 LSB
+     - 0.38 LSB
    * - Largest error of any component
      - 2.0 LSB
-     - 1.47 LSB
+     - 1.37 LSB
 
 Output rounding alone contributes about 0.29 LSB RMS. A positive output that
 rounds up to 32,768 is held at 32,767, which is within the bound.
@@ -425,7 +425,11 @@ Resources
      -
 
 Every multiplier output is registered, and every adder stage adds at most
-three operands of up to 44 bits. Four engines hold 1,488 multipliers. The
+three operands of up to 44 bits. The elaboration check of syn/elab.tcl run
+with ELAB_TOP=tce_dft finds no latch, loop, undriven or multiply driven net
+and counts 378 $mul cells, the 372 above and one constant multiply by 5 a
+stage in the coefficient index. make elab itself reads tce_top, which does
+not hold the engine. Four engines hold 1,488 multipliers. The
 butterflies of a radix-2 or radix-4 stage multiply by 0 and 1 only, so a
 design with fixed radices per stage could drop most of them. The generic
 stage keeps every radix on every stage so that any plan fits.
@@ -476,7 +480,8 @@ dv/tests/cases/dft_numpy.txt with inputs and numpy.fft outputs for N = 12, 60,
      - every supported size in both directions, random full-range input,
        10% input gaps and 20% output stalls
    * - fullscale
-     - constant +32,767 and -32,768, alternating signs, a full-scale tone, an
+     - constant +32,767 and -32,768, alternating signs, a full-scale tone, a
+       tone in lanes 0 and 2 only that the lane stage adds in phase, an
        impulse, all zeros and small inputs (1 to 64) at N = 12, 24, 36, 60,
        1,536, 2,916, 3,000 and 3,072, both directions, back to back
    * - numpy

@@ -29,6 +29,9 @@ typedef struct {
 } tb_beat_t;
 
 // Position classes of an estimate
+// Layers a PRB may carry in this release (doc/interface.rst, validation)
+localparam int unsigned LAYER_SUPPORT = 1;
+
 localparam int EST_AT_PILOT = 0;
 localparam int EST_INTERP = 1;
 localparam int EST_EXTRAP = 2;
@@ -72,10 +75,10 @@ class tb_model;
     else if (slot.carrier_prb == 0 || slot.carrier_prb > TCE_CFG.max_prb) slot.job_reject = 2;
     else if (slot.pilot_mask == 0 || count_bits(slot.pilot_mask) > MAX_PILOT_SYMS)
       slot.job_reject = 3;
-    else if (have_previous) begin
-      int unsigned step = (slot.slot - previous_slot) % 256;
-      if (step < 1 || step > 127) slot.job_reject = 4;
-    end
+    else if (have_previous && ((slot.slot - previous_slot) % 256 < 1 ||
+                               (slot.slot - previous_slot) % 256 > 127))
+      slot.job_reject = 4;
+    else if (first_pilot(slot.pilot_mask) + 2 > TCE_CFG.ring_symbols) slot.job_reject = 6;
     if (slot.job_reject != 0) begin
       slot.job_valid = 1'b0;
       foreach (slot.users[u]) slot.users[u].accepted = 1'b0;
@@ -113,16 +116,25 @@ class tb_model;
   endfunction
 
   // Ring symbols a job needs at its peak without causal interpolation
+  // The data symbols before the first pilot, or those between the first and
+  // the last, wait together with a pilot symbol and the arriving symbol
   function int unsigned ring_need(logic [13:0] mask);
     int first = -1;
     int last = -1;
+    int gap;
     foreach (mask[s]) begin
       if (!mask[s]) continue;
       if (first < 0 || s < first) first = s;
       if (s > last) last = s;
     end
     if (first < 0) return 0;
-    return (last - first + 1 - count_bits(mask)) + 2;
+    gap = last - first + 1 - int'(count_bits(mask));
+    return ((first > gap) ? first : gap) + 2;
+  endfunction
+
+  function int unsigned first_pilot(logic [13:0] mask);
+    for (int s = 0; s < 14; s++) if (mask[s]) return s;
+    return 0;
   endfunction
 
   function int unsigned pilot_count(tb_user user);
@@ -136,7 +148,7 @@ class tb_model;
     logic [13:0] in_range = '0;
     if (user.prb_count == 0) return REJ_ZERO_PRB;
     if (user.prb_start + user.prb_count > slot.carrier_prb) return REJ_PRB_RANGE;
-    if (user.layers == 0 || user.layers > TCE_CFG.num_layers) return REJ_LAYERS;
+    if (user.layers == 0 || user.layers > LAYER_SUPPORT) return REJ_LAYERS;
     if (user.sym_first > user.sym_last || user.sym_last > 13) return REJ_SYM_RANGE;
     if (user.comb == 3 || user.comb_offset >= user.comb_factor()) return REJ_UNSUPPORTED;
     if (user.rx_mode == 3 || (user.rx_mode == RX_MMSE_IRC && !(irc_support && TCE_CFG.en_irc))) begin
@@ -201,7 +213,7 @@ class tb_model;
         load += other.layers;
       end
     end
-    if (load > TCE_CFG.num_layers) return REJ_LAYERS;
+    if (load > LAYER_SUPPORT) return REJ_LAYERS;
     return REJ_NONE;
   endfunction
 
@@ -271,6 +283,50 @@ class tb_model;
     return h;
   endfunction
 
+  // Cosine and sine of a ramp angle from the quarter-wave table
+  static function int quarter_sine(int j);
+    return int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * real'(j) / 1024.0) + 0.5));
+  endfunction
+
+  static function void ramp_cs(int theta, output longint c, output longint s);
+    int index = (((theta & 16'hFFFF) + 32) >> 6) & 1023;
+    int rest = index & 255;
+    case (index >> 8)
+      0: begin
+        c = quarter_sine(256 - rest);
+        s = quarter_sine(rest);
+      end
+      1: begin
+        c = -quarter_sine(rest);
+        s = quarter_sine(256 - rest);
+      end
+      2: begin
+        c = -quarter_sine(256 - rest);
+        s = -quarter_sine(rest);
+      end
+      default: begin
+        c = quarter_sine(rest);
+        s = -quarter_sine(256 - rest);
+      end
+    endcase
+  endfunction
+
+  // Angle of a port's ramp at a carrier subcarrier
+  static function int ramp_angle(int step, int unsigned sc);
+    return (step * int'(sc)) & 16'hFFFF;
+  endfunction
+
+  // Rotate an estimate back by its port's ramp
+  static function cplx16_t ramp_remove(cplx16_t h, int step, int unsigned sc);
+    longint  c;
+    longint  s;
+    cplx16_t out;
+    ramp_cs(ramp_angle(step, sc), c, s);
+    out.re = sat16((longint'(h.re) * c + longint'(h.im) * s + 16384) >>> 15);
+    out.im = sat16((longint'(h.im) * c - longint'(h.re) * s + 16384) >>> 15);
+    return out;
+  endfunction
+
   static function int unsigned recip(int unsigned n);
     return (2 * 65536 / n + 1) / 2;
   endfunction
@@ -303,7 +359,8 @@ class tb_model;
       cplx16_t row[MAX_ANT];
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][sc*MAX_ANT+ant] : '0;
-        row[ant] = ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8);
+        row[ant] = ramp_remove(ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8),
+                               user.phase_step, sc);
       end
       positions.push_back(sc);
       ls.push_back(row);
@@ -387,6 +444,9 @@ class tb_model;
         cplx_t w = c_add(w0[ant], c_scale(c_sub(w1[ant], w0[ant]), coef));
         x = c_add(x, c_mul(w, c_from16(slot.rx[sym][sc*MAX_ANT+ant])));
       end
+
+      // Restore the timing ramp that the estimates left out
+      x = c_mul(x, c_expj(-2.0 * TB_PI * real'(ramp_angle(user.phase_step, sc)) / 65536.0));
       if (beat.lanes == 0) begin
         beat.slot     = slot.slot;
         beat.user     = user.index;

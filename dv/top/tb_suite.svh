@@ -108,6 +108,41 @@ class tb_suite;
   endtask
 
   // Print the latency of every fault record against the 2,000-cycle bound
+  // Stimulus events that settle a fault, by record code and slot: an absolute
+  // cycle (mode 0), the first beat (mode 1) or the last beat (mode 2) of a symbol
+  typedef struct {
+    rec_code_e       code;
+    int unsigned     slot;
+    int              mode;
+    int unsigned     sym;
+    longint unsigned extra;
+  } tb_settle_t;
+
+  tb_settle_t settles[$];
+
+  function void expect_settle(rec_code_e code, int unsigned slot, int mode, int unsigned sym,
+                              longint unsigned extra);
+    tb_settle_t entry;
+    entry.code  = code;
+    entry.slot  = slot;
+    entry.mode  = mode;
+    entry.sym   = sym;
+    entry.extra = extra;
+    settles.push_back(entry);
+  endfunction
+
+  function longint unsigned settle_cycle(tb_settle_t entry);
+    int k = int'(entry.slot) * 16 + int'(entry.sym);
+    case (entry.mode)
+      1: return env.iq.first_beat_cycle.exists(k) ? env.iq.first_beat_cycle[k] + entry.extra : 0;
+      2: return env.iq.sym_end_cycle.exists(k) ? env.iq.sym_end_cycle[k] + entry.extra : 0;
+      default: return entry.extra;
+    endcase
+  endfunction
+
+  // Print the latency of every fault record against the 2,000-cycle bound, from
+  // the design's detection stamp and, where the test knows it, from the stimulus
+  // event that settles the fault, which the specification decides within 20 cycles
   function void report_record_latency();
     foreach (env.rec_mon.records[i]) begin
       tb_rec_obs_t obs = env.rec_mon.records[i];
@@ -123,6 +158,29 @@ class tb_suite;
                    ));
       if (latency > 2000 && check_latency)
         tb_error($sformatf("record %s later than 2,000 cycles", obs.rec.code.name()));
+      foreach (settles[j]) begin
+        longint unsigned event_cycle;
+        if (settles[j].code != obs.rec.code || slot_t'(settles[j].slot) != obs.rec.slot) continue;
+        event_cycle = settle_cycle(settles[j]);
+        if (event_cycle == 0) continue;
+        env.progress($sformatf(
+                     "record %s slot %0d detected %0d and written %0d cycles after its stimulus event",
+                     obs.rec.code.name(),
+                     obs.rec.slot,
+                     longint'(detected) - longint'(event_cycle),
+                     longint'(obs.cycle) - longint'(event_cycle)
+                     ));
+        if (detected > event_cycle + 20)
+          tb_error(
+              $sformatf(
+              "record %s detected more than 20 cycles after its stimulus event", obs.rec.code.name()
+              ));
+        if (obs.cycle > event_cycle + 2020)
+          tb_error($sformatf(
+                   "record %s written more than 2,020 cycles after its stimulus event",
+                   obs.rec.code.name()
+                   ));
+      end
     end
   endfunction
 
@@ -132,6 +190,10 @@ class tb_suite;
       if (!slot.has_job) continue;
       if (!slot.job_valid) begin
         expect_record(REC_JOB_INVALID, slot.record_slot >= 0 ? slot.record_slot : slot.slot, 0, 1);
+        if (!expected_records.exists(record_tag(REC_NO_JOB, slot.slot, 0))) begin
+          expect_record(REC_NO_JOB, slot.slot, 0, 1);
+          expect_record(REC_COUNT_NO_JOB, slot.slot, 0);
+        end
         continue;
       end
       foreach (slot.users[u]) begin
@@ -388,6 +450,7 @@ class tb_suite;
       env.plan(slot);
     end
     env.run_planned();
+    env.measure_timing();
     foreach (env.est_mon.seen[i]) begin
       chan_est_t got = env.est_mon.seen[i].est;
       tb_slot slot = null;
@@ -397,16 +460,29 @@ class tb_suite;
         if (env.iq.tick_cycle[env.slots[s].slot] <= env.est_mon.seen[i].cycle) slot = env.slots[s];
       end
       if (slot == null || got.user >= slot.users.size()) continue;
+      // Compare in the frame of the estimates, without the measured ramp
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx16_t sample = got.h[ant];
-        cplx_t truth = c_scale(
-            slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+        real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(
+            slot.users[got.user].phase_step, got.sc
+        )) / 65536.0;
+        cplx_t truth = c_mul(
+            c_scale(
+                slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+            ),
+            c_expj(
+                angle)
         );
         real err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
-        if (err > worst) worst = err;
+        // Allow the ramp table's angle error of up to pi/1024 at each pilot, which
+        // extrapolation past the edge pilots can double
+        real table_err = 2.0 * $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
+        if (err - table_err > worst) worst = err - table_err;
       end
     end
-    env.progress($sformatf("largest estimate error against the line %0.2f LSB", worst));
+    env.progress(
+        $sformatf(
+        "largest estimate error against the line beyond the ramp table step %0.2f LSB", worst));
     if (worst > 4.0) tb_error("interpolation does not reproduce the linear channel");
     finish_checks();
   endtask
@@ -502,11 +578,12 @@ class tb_suite;
   // ----------------------------------------------------------------------
   // Noiseless 256-QAM EVM
   // ----------------------------------------------------------------------
-  task test_evm(real max_offset);
+  task test_evm(real max_offset, bit offset_needs_pairs = 1'b1);
     real evm;
-    env.gen.force_modulation  = 8;
-    env.gen.max_timing_offset = max_offset;
-    env.check_data            = 1'b0;
+    env.gen.offset_needs_pairs = offset_needs_pairs;
+    env.gen.force_modulation   = 8;
+    env.gen.max_timing_offset  = max_offset;
+    env.check_data             = 1'b0;
     setup(24);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = random_slot(24, env.rng.range(2, 6), pilot_patterns[i], 0.0);
@@ -708,6 +785,34 @@ class tb_suite;
         default: ;
       endcase
     end
+
+    // Record the beat that settles the fault
+    begin
+      rec_code_e code;
+      case (kind)
+        SYMF_MISSING: code = REC_SYM_MISSING;
+        SYMF_SHORT:   code = REC_SYM_SHORT;
+        SYMF_LONG:    code = REC_SYM_LONG;
+        SYMF_LATE:    code = REC_SYM_LATE;
+        default:      code = REC_SYM_DUP;
+      endcase
+      for (int pass = 0; pass < 2; pass++) begin
+        if (pass == 1) begin
+          if (!on_pilot || kind == SYMF_LONG) break;
+          code = REC_PILOT_LOST;
+        end
+        case (kind)
+          SYMF_MISSING: expect_settle(code, fault_slot.slot, 1, sym + 1, 0);
+          SYMF_SHORT: expect_settle(code, fault_slot.slot, 2, sym, 0);
+          SYMF_LONG:
+          expect_settle(code, fault_slot.slot, 1, sym, env.iq.expected_beats(fault_slot));
+          SYMF_LATE:
+          expect_settle(code, fault_slot.slot, 0, sym, symbol_start(fault_slot, sym + 1
+                        ) + env.late_margin + 1);
+          default: expect_settle(code, fault_slot.slot, 1, sym, 0);
+        endcase
+      end
+    end
     finish_fault_test();
   endtask
 
@@ -826,6 +931,7 @@ class tb_suite;
     env.mem.add_fault(user.pilot_addr + 16 * beats, user.pilot_addr + 32 * beats - 1, 1'b1, 1'b0,
                       AXI_RESP_OKAY, 1, int'(symbol_start(fault_slot, 11) + 200 - vif.cycle));
     expect_record(REC_PILOT_LATE, fault_slot.slot, user.index, 1);
+    expect_settle(REC_PILOT_LATE, fault_slot.slot, 1, 11, 0);
     expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
     env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
     finish_fault_test();
@@ -854,6 +960,8 @@ class tb_suite;
                      "abort of slot %0d %s", fault_slot.slot, whole_slot ? "whole" : "user 1"));
         env.axil.wr(REG_ABORT,
                     whole_slot ? (32'h100 | fault_slot.slot) : ((32'h1 << (16 + victim)) | fault_slot.slot));
+        expect_settle(whole_slot ? REC_SW_ABORT_SLOT : REC_SW_ABORT_USER, fault_slot.slot, 0, 0,
+                      vif.cycle);
       end
     join_none
     finish_fault_test();
@@ -1167,6 +1275,7 @@ class tb_suite;
     env.deadline = deadline;
     env.axil.wr(REG_DEADLINE, deadline);
     expect_record(REC_DEADLINE, fault_slot.slot, 0, 1);
+    expect_settle(REC_DEADLINE, fault_slot.slot, 2, 13, deadline + 5);
     foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
     mark_flushed(fault_slot);
     fork
@@ -1186,55 +1295,56 @@ class tb_suite;
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
-      "clean":               test_clean(2, 32);
-      "back_to_back":        test_clean(4, 24);
-      "backpressure":        test_backpressure();
-      "linear":              test_linear();
-      "selective":           test_selective();
-      "comb_offset":         test_comb_offset();
-      "one_prb":             test_one_prb();
-      "mse_d2":              test_mse(0, realizations);
-      "mse_d4":              test_mse(1, realizations);
-      "mse_d8":              test_mse(2, realizations);
-      "evm":                 test_evm(0.0);
-      "evm_timing":          test_evm(2.0e-6);
-      "latency":             test_latency(14'b10_0000_0000_0111);
-      "sym_missing":         test_symbol_fault(SYMF_MISSING, 1'b0);
-      "sym_duplicate":       test_symbol_fault(SYMF_DUPLICATE, 1'b0);
-      "sym_short":           test_symbol_fault(SYMF_SHORT, 1'b0);
-      "sym_long":            test_symbol_fault(SYMF_LONG, 1'b0);
-      "sym_late":            test_symbol_fault(SYMF_LATE, 1'b0);
-      "pilot_missing":       test_symbol_fault(SYMF_MISSING, 1'b1);
-      "pilot_short":         test_symbol_fault(SYMF_SHORT, 1'b1);
-      "pilot_late_sym":      test_symbol_fault(SYMF_LATE, 1'b1);
-      "pilot_duplicate":     test_symbol_fault(SYMF_DUPLICATE, 1'b1);
-      "missing_resize":      test_missing_then_resize();
-      "no_job":              test_no_job();
-      "invalid":             test_invalid();
-      "desc_slverr":         test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
-      "desc_decerr_retry":   test_dma_error("descriptor", AXI_RESP_DECERR, 2);
-      "pilot_slverr":        test_dma_error("pilot", AXI_RESP_SLVERR, -1);
-      "pilot_decerr":        test_dma_error("pilot", AXI_RESP_DECERR, -1);
-      "record_slverr":       test_dma_error("record", AXI_RESP_SLVERR, -1);
-      "record_decerr":       test_dma_error("record", AXI_RESP_DECERR, -1);
-      "pilot_late":          test_pilot_late();
-      "abort_user":          test_sw_abort(1'b0);
-      "abort_slot":          test_sw_abort(1'b1);
-      "ecc_data":            test_ecc(1'b0);
-      "ecc_pilot":           test_ecc(1'b1);
-      "ring_full":           test_ring_full();
-      "symbol_ranges":       test_symbol_ranges();
-      "hard_reset":          test_hard_reset();
-      "soft_reset":          test_soft_reset();
-      "deadline":            test_deadline();
-      "ecc_pilot_mirror":    test_ecc(1'b1, 1'b0);
-      "pilots_2_11":         test_pilots_2_11();
-      "late_pilots":         test_late_pilots();
-      "pilot_long":          test_symbol_fault(SYMF_LONG, 1'b1);
-      "desc_decerr":         test_dma_error("descriptor", AXI_RESP_DECERR, -1);
-      "pilot_slverr_retry":  test_dma_error("pilot", AXI_RESP_SLVERR, 2);
-      "record_decerr_retry": test_dma_error("record", AXI_RESP_DECERR, 2);
-      default:               tb_error($sformatf("unknown test %s", test));
+      "clean":                test_clean(2, 32);
+      "back_to_back":         test_clean(4, 24);
+      "backpressure":         test_backpressure();
+      "linear":               test_linear();
+      "selective":            test_selective();
+      "comb_offset":          test_comb_offset();
+      "one_prb":              test_one_prb();
+      "mse_d2":               test_mse(0, realizations);
+      "mse_d4":               test_mse(1, realizations);
+      "mse_d8":               test_mse(2, realizations);
+      "evm":                  test_evm(0.0);
+      "evm_timing":           test_evm(2.0e-6);
+      "evm_timing_one_pilot": test_evm(2.0e-6, 1'b0);
+      "latency":              test_latency(14'b10_0000_0000_0111);
+      "sym_missing":          test_symbol_fault(SYMF_MISSING, 1'b0);
+      "sym_duplicate":        test_symbol_fault(SYMF_DUPLICATE, 1'b0);
+      "sym_short":            test_symbol_fault(SYMF_SHORT, 1'b0);
+      "sym_long":             test_symbol_fault(SYMF_LONG, 1'b0);
+      "sym_late":             test_symbol_fault(SYMF_LATE, 1'b0);
+      "pilot_missing":        test_symbol_fault(SYMF_MISSING, 1'b1);
+      "pilot_short":          test_symbol_fault(SYMF_SHORT, 1'b1);
+      "pilot_late_sym":       test_symbol_fault(SYMF_LATE, 1'b1);
+      "pilot_duplicate":      test_symbol_fault(SYMF_DUPLICATE, 1'b1);
+      "missing_resize":       test_missing_then_resize();
+      "no_job":               test_no_job();
+      "invalid":              test_invalid();
+      "desc_slverr":          test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
+      "desc_decerr_retry":    test_dma_error("descriptor", AXI_RESP_DECERR, 2);
+      "pilot_slverr":         test_dma_error("pilot", AXI_RESP_SLVERR, -1);
+      "pilot_decerr":         test_dma_error("pilot", AXI_RESP_DECERR, -1);
+      "record_slverr":        test_dma_error("record", AXI_RESP_SLVERR, -1);
+      "record_decerr":        test_dma_error("record", AXI_RESP_DECERR, -1);
+      "pilot_late":           test_pilot_late();
+      "abort_user":           test_sw_abort(1'b0);
+      "abort_slot":           test_sw_abort(1'b1);
+      "ecc_data":             test_ecc(1'b0);
+      "ecc_pilot":            test_ecc(1'b1);
+      "ring_full":            test_ring_full();
+      "symbol_ranges":        test_symbol_ranges();
+      "hard_reset":           test_hard_reset();
+      "soft_reset":           test_soft_reset();
+      "deadline":             test_deadline();
+      "ecc_pilot_mirror":     test_ecc(1'b1, 1'b0);
+      "pilots_2_11":          test_pilots_2_11();
+      "late_pilots":          test_late_pilots();
+      "pilot_long":           test_symbol_fault(SYMF_LONG, 1'b1);
+      "desc_decerr":          test_dma_error("descriptor", AXI_RESP_DECERR, -1);
+      "pilot_slverr_retry":   test_dma_error("pilot", AXI_RESP_SLVERR, 2);
+      "record_decerr_retry":  test_dma_error("record", AXI_RESP_DECERR, 2);
+      default:                tb_error($sformatf("unknown test %s", test));
     endcase
   endtask
 
