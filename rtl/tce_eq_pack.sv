@@ -132,10 +132,11 @@ module tce_eq_pack
           join_code[j][i] = acc_code_q[j][i];
         end
       end
-      for (int i = 0; i < MAX_LAYERS - j; i++) begin
+      for (int i = 0; i < MAX_LAYERS; i++) begin
         if (pos_t'(i) < new_count[j]) begin
-          join_lane[j][acc_pos_q[j]+pos_t'(i)] = res.x[j+i];
-          join_code[j][acc_pos_q[j]+pos_t'(i)] = res.erasure ? ERASURE_CODE : wt.code[j+i];
+          join_lane[j][acc_pos_q[j]+pos_t'(i)] = res.x[info.lane_sel[j][i]];
+          join_code[j][acc_pos_q[j]+pos_t'(i)] = res.erasure ? ERASURE_CODE
+                                                             : wt.code[info.lane_sel[j][i]];
         end
       end
       total[j]       = acc_pos_q[j] + new_count[j];
@@ -289,7 +290,7 @@ module tce_eq_pack
 
   assign carried_valid = data_pop;
   assign carried_ctx   = info.ctx;
-  assign carried_owner = info.layer_user[0];
+  assign carried_owner = info.owner;
   assign carried_count = 3'd1 + held_min - held_next_min;
 
   always_ff @(posedge clk or negedge rst_n) begin

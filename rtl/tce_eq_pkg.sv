@@ -82,15 +82,17 @@ package tce_eq_pkg;
 
   // Segment fields set by the scheduler
   typedef struct packed {
-    ctx_t                       ctx;
-    epoch_t                     epoch;
-    slot_t                      slot_num;
-    sym_t                       sym;
-    logic [MAX_LAYERS-1:0]      out_mask;
-    logic [MAX_LAYERS-1:0]      leader;
-    logic [MAX_LAYERS-1:0][2:0] lane_count;
-    user_t [MAX_LAYERS-1:0]     layer_user;
-    sc_t [MAX_LAYERS-1:0]       user_last_sc;
+    ctx_t                                       ctx;
+    epoch_t                                     epoch;
+    slot_t                                      slot_num;
+    sym_t                                       sym;
+    logic [MAX_LAYERS-1:0]                      out_mask;
+    logic [MAX_LAYERS-1:0]                      leader;
+    logic [MAX_LAYERS-1:0][2:0]                 lane_count;
+    logic [MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] lane_sel;
+    user_t                                      owner;
+    user_t [MAX_LAYERS-1:0]                     layer_user;
+    sc_t [MAX_LAYERS-1:0]                       user_last_sc;
   } seg_info_t;
 
   // Segment fields set by the time interpolator

@@ -21,10 +21,7 @@ module tce_eq_sched
     output sc_t                                                      symq_num_sc,
     output logic                                                     seg_rd_valid,
     output seg_rd_req_t                                              seg_rd_req,
-    // Ports matter to the estimation only, so layer_port is not read here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  seg_entry_t                                               seg_rd_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [  NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][SEG_W:0] seg_count,
     input  logic        [NUM_SLOTS-1:0]                              slot_free,
     output logic                                                     accept,
@@ -58,65 +55,69 @@ module tce_eq_sched
   } state_e;
 
   // Symbol queue
-  logic                                    symq_in_ready;
-  symq_t                                   symq_in;
-  logic                                    symq_valid;
-  logic                                    symq_pop;
-  symq_t                                   symq_head;
-  logic   [SYMQ_COUNT_W-1:0]               symq_count;
+  logic                                           symq_in_ready;
+  symq_t                                          symq_in;
+  logic                                           symq_valid;
+  logic                                           symq_pop;
+  symq_t                                          symq_head;
+  logic   [SYMQ_COUNT_W-1:0]                      symq_count;
 
   // Scheduler state
-  state_e                                  state_q;
-  symq_t                                   cur_q;
-  slot_t                                   cur_slot_num_q;
-  seg_t                                    seg_q;
-  logic   [  MAX_LAYERS-1:0]               layer_valid_q;
-  user_t  [  MAX_LAYERS-1:0]               layer_user_q;
-  logic                                    covered_q;
-  logic                                    received_q;
-  logic   [       NRE_W-1:0]               num_re_q;
-  sc_t                                     sc_first_q;
-  sym_t                                    t0_q;
-  sym_t                                    t1_q;
-  sym_t                                    step_q;
-  sym_t                                    span_q;
-  logic                                    cur_live;
-  logic   [   MAX_USERS-1:0][SAMPLE_W-1:0] count_q;
+  state_e                                         state_q;
+  symq_t                                          cur_q;
+  slot_t                                          cur_slot_num_q;
+  seg_t                                           seg_q;
+  logic   [  MAX_LAYERS-1:0]                      layer_valid_q;
+  user_t  [  MAX_LAYERS-1:0]                      layer_user_q;
+  port_t  [  MAX_LAYERS-1:0]                      layer_port_q;
+  logic   [  MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] lane_sel;
+  logic   [  MAX_LAYERS-1:0][MAX_LAYERS-1:0][1:0] lane_sel_q;
+  logic                                           entries_consistent;
+  logic                                           covered_q;
+  logic                                           received_q;
+  logic   [       NRE_W-1:0]                      num_re_q;
+  sc_t                                            sc_first_q;
+  sym_t                                           t0_q;
+  sym_t                                           t1_q;
+  sym_t                                           step_q;
+  sym_t                                           span_q;
+  logic                                           cur_live;
+  logic   [   MAX_USERS-1:0][  SAMPLE_W-1:0]      count_q;
 
   // Evaluation of the entry in ST_EVAL
-  sc_t                                     eval_sc_first;
-  sc_t                                     eval_sc_count;
-  logic   [            13:0]               eval_pilots;
-  logic                                    eval_has_below;
-  logic                                    eval_has_above;
-  sym_t                                    eval_below;
-  sym_t                                    eval_above;
-  sym_t                                    eval_first;
-  sym_t                                    eval_last;
-  sym_t                                    eval_t0;
-  sym_t                                    eval_t1;
+  sc_t                                            eval_sc_first;
+  sc_t                                            eval_sc_count;
+  logic   [            13:0]                      eval_pilots;
+  logic                                           eval_has_below;
+  logic                                           eval_has_above;
+  sym_t                                           eval_below;
+  sym_t                                           eval_above;
+  sym_t                                           eval_first;
+  sym_t                                           eval_last;
+  sym_t                                           eval_t0;
+  sym_t                                           eval_t1;
 
   // Decision in ST_PREP and ST_CHECK
-  logic   [  MAX_LAYERS-1:0]               out_mask;
-  pidx_t                                   pidx0;
-  pidx_t                                   pidx1;
-  logic   [            15:0]               alpha;
-  logic                                    present;
-  sc_t    [  MAX_LAYERS-1:0]               user_last_sc;
-  user_t                                   lead_user;
-  pidx_t                                   pidx0_q;
-  pidx_t                                   pidx1_q;
-  logic   [            15:0]               alpha_q;
-  sc_t    [  MAX_LAYERS-1:0]               user_last_sc_q;
-  user_t                                   lead_user_q;
-  logic   [  MAX_LAYERS-1:0]               leader;
-  logic   [  MAX_LAYERS-1:0][         2:0] lane_count;
-  logic   [  MAX_LAYERS-1:0]               leader_q;
-  logic   [  MAX_LAYERS-1:0][         2:0] lane_count_q;
-  logic                                    slot_free_any;
-  logic                                    accept_seg;
-  logic                                    skip_seg;
-  logic                                    count_seg;
+  logic   [  MAX_LAYERS-1:0]                      out_mask;
+  pidx_t                                          pidx0;
+  pidx_t                                          pidx1;
+  logic   [            15:0]                      alpha;
+  logic                                           present;
+  sc_t    [  MAX_LAYERS-1:0]                      user_last_sc;
+  user_t                                          lead_user;
+  pidx_t                                          pidx0_q;
+  pidx_t                                          pidx1_q;
+  logic   [            15:0]                      alpha_q;
+  sc_t    [  MAX_LAYERS-1:0]                      user_last_sc_q;
+  user_t                                          lead_user_q;
+  logic   [  MAX_LAYERS-1:0]                      leader;
+  logic   [  MAX_LAYERS-1:0][           2:0]      lane_count;
+  logic   [  MAX_LAYERS-1:0]                      leader_q;
+  logic   [  MAX_LAYERS-1:0][           2:0]      lane_count_q;
+  logic                                           slot_free_any;
+  logic                                           accept_seg;
+  logic                                           skip_seg;
+  logic                                           count_seg;
 
   function automatic logic is_live(ctx_t ctx, epoch_t epoch, logic [NUM_CTX-1:0] dead,
                                    epoch_t [NUM_CTX-1:0] current);
@@ -249,18 +250,31 @@ module tce_eq_sched
       ) - sc_t'(1);
     end
     for (int j = 0; j < MAX_LAYERS; j++) begin
-      leader[j]     = layer_valid_q[j] && ((j == 0) || (layer_user_q[j] != layer_user_q[j-1]));
+      leader[j]     = layer_valid_q[j] && (layer_port_q[j] == '0);
       lane_count[j] = '0;
-      for (int l = j; l < MAX_LAYERS; l++) begin
+      for (int l = 0; l < MAX_LAYERS; l++) begin
         if (layer_valid_q[l] && (layer_user_q[l] == layer_user_q[j])) begin
           lane_count[j] = lane_count[j] + 3'd1;
         end
       end
     end
-    lead_user = '0;
-    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
-      if (layer_valid_q[l]) begin
+    lead_user = user_t'(MAX_USERS - 1);
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (layer_valid_q[l] && (layer_user_q[l] < lead_user)) begin
         lead_user = layer_user_q[l];
+      end
+    end
+    // Entry of each port of the user of entry j, in port order
+    entries_consistent = 1'b1;
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      lane_sel[j] = '0;
+      for (int e = 0; e < MAX_LAYERS; e++) begin
+        if (layer_valid_q[e] && (layer_user_q[e] == layer_user_q[j])) begin
+          lane_sel[j][layer_port_q[e]] = 2'(e);
+        end
+      end
+      if (layer_valid_q[j] && (3'(layer_port_q[j]) >= lane_count[j])) begin
+        entries_consistent = 1'b0;
       end
     end
     pidx0 = pilot_order(ctx_cfg[cur_q.ctx].pilot_mask, t0_q);
@@ -293,6 +307,8 @@ module tce_eq_sched
       seg_q          <= '0;
       layer_valid_q  <= '0;
       layer_user_q   <= '0;
+      layer_port_q   <= '0;
+      lane_sel_q     <= '0;
       covered_q      <= 1'b0;
       received_q     <= 1'b0;
       num_re_q       <= '0;
@@ -332,6 +348,7 @@ module tce_eq_sched
         ST_EVAL: begin
           layer_valid_q <= seg_rd_entry.layer_valid;
           layer_user_q <= seg_rd_entry.layer_user;
+          layer_port_q <= seg_rd_entry.layer_port;
           covered_q  <= (cur_q.sym >= seg_rd_entry.sym_first) && (cur_q.sym <= seg_rd_entry.sym_last);
           received_q <= (eval_sc_first < cur_q.num_sc);
           sc_first_q <= eval_sc_first;
@@ -350,6 +367,7 @@ module tce_eq_sched
           lead_user_q    <= lead_user;
           leader_q       <= leader;
           lane_count_q   <= lane_count;
+          lane_sel_q     <= lane_sel;
           if (!cur_live) begin
             state_q <= ST_IDLE;
           end else if (skip_seg) begin
@@ -407,6 +425,8 @@ module tce_eq_sched
     new_info.out_mask     = out_mask;
     new_info.leader       = leader_q & out_mask;
     new_info.lane_count   = lane_count_q;
+    new_info.lane_sel     = lane_sel_q;
+    new_info.owner        = lead_user_q;
     new_info.layer_user   = layer_user_q;
     new_info.user_last_sc = user_last_sc_q;
   end
@@ -452,12 +472,8 @@ module tce_eq_sched
     (state_q == ST_EVAL) && cur_live && (cur_q.sym >= seg_rd_entry.sym_first)
     && (cur_q.sym <= seg_rd_entry.sym_last) |-> (eval_pilots != '0));
 
-  users_in_layer_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (state_q == ST_PREP) |-> (layer_valid_q[1] -> layer_valid_q[0]
-      && layer_user_q[1] >= layer_user_q[0])
-      && (layer_valid_q[2] -> layer_valid_q[1] && layer_user_q[2] >= layer_user_q[1])
-      && (layer_valid_q[3] -> layer_valid_q[2] && layer_user_q[3] >= layer_user_q[2]));
+  ports_of_a_user_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_PREP) |-> entries_consistent);
 
   accept_into_free_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> slot_free[alloc_idx]);

@@ -252,15 +252,16 @@ least one saturated component in an output lane.
 Output packing
 --------------
 
-A user's lanes for one RE are its output layers in ascending layer order.
-The segment table lists a user's layers next to each other, so they are
-consecutive. A beat is closed and sent when it holds four lanes and at the
+A user's lanes for one RE are its output layers in ascending port order.
+The segment table orders its layer entries by comb offset and shift, so the
+entries of one user need not be next to each other or in port order, and
+each lane is taken from the entry of its port. A beat is closed and sent when it holds four lanes and at the
 user's last received subcarrier, which is min(12 (prb_start + prb_count),
 N) - 1. The beat sent at the user's last received subcarrier has TLAST set.
 A PRB gives 12 lanes a layer, a multiple of four, so a beat never spans two
 segments. A three-layer user whose symbol is cut short can need two beats
 for one RE. When several users are output in one segment, their beats for
-one RE are sent in ascending layer order of the user's first layer.
+one RE are sent in ascending order of the entry of each user's port 0.
 
 .. list-table:: Beat fields
    :header-rows: 1
@@ -288,8 +289,8 @@ one RE are sent in ascending layer order of the user's first layer.
 
 A user with no received subcarrier in a short symbol sends no packet.
 
-There is one packer for each layer position of a segment, and the packer at
-a user's first layer serves that user. Every packer takes its user's lanes of
+There is one packer for each layer entry of a segment, and the packer at the
+entry of a user's port 0 serves that user. Every packer takes its user's lanes of
 the same RE in the same cycle, so an RE of a segment shared by up to four
 users is packed in one cycle. The beats of one RE, at most four (four
 one-layer users each closing a beat, or a three-layer user closing two beats
@@ -318,14 +319,14 @@ Records
 For each data symbol and user, tce_eq counts the samples of REs that were
 received but that no layer was output for, because every user of the RE's
 segment was aborted. The RE's samples (num_antennas of them) are counted
-once, for the user of the segment's lowest valid layer. After the symbol's
+once, for the lowest-numbered user of the segment. After the symbol's
 last segment, one REC_COUNT_ABORTED record is sent for each user with a
 nonzero count, in ascending user order, with the context's slot and the
 symbol. A symbol whose context is flushed before that point sends no
 REC_COUNT_ABORTED record, and its counts go to the flushed count below.
 
 The owner of an RE is the lowest-numbered valid user whose PRB range starts
-at the RE's PRB, which is the user of the segment's lowest valid layer. For
+at the RE's PRB, which is the lowest-numbered user of the RE's segment. For
 each context and owner the unit keeps an open count of samples:
 
 * it grows by the owner's received samples, num_antennas times the

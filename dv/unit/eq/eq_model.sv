@@ -38,6 +38,7 @@ package eq_model_pkg;
     int layers;
     int sym_first;
     int sym_last;
+    int key[4];
   } user_s;
 
   typedef struct {

@@ -156,6 +156,24 @@ module tb_eq;
   slot_scn scn_by_ctx[NUM_CTX];
   slot_scn scn_list[$];
 
+  // Give the ports of users that share PRBs distinct keys in a random order,
+  // which stand for the comb offset and effective shift of each port
+  function automatic void assign_keys(slot_scn s);
+    foreach (s.users[u]) begin
+      int pool [$];
+      int next;
+      if (u > 0 && s.users[u-1].prb_start == s.users[u].prb_start) continue;
+      for (int k = 0; k < 8; k++) pool.push_back(k);
+      for (int v = u; v < s.users.size() && s.users[v].prb_start == s.users[u].prb_start; v++) begin
+        for (int p = 0; p < s.users[v].layers; p++) begin
+          next = range(0, pool.size() - 1);
+          s.users[v].key[p] = pool[next];
+          pool.delete(next);
+        end
+      end
+    end
+  endfunction
+
   // Build the segment table the way the job unit does
   function automatic void build_segments(slot_scn s);
     int                prb_user [$];
@@ -174,11 +192,21 @@ module tb_eq;
       for (int u = 0; u < s.users.size(); u++) begin
         if (prb >= s.users[u].prb_start && prb < s.users[u].prb_start + s.users[u].prb_count) begin
           for (int p = 0; p < s.users[u].layers; p++) begin
-            e.layer_valid[n] = 1'b1;
-            e.layer_user[n]  = user_t'(u);
-            e.layer_port[n]  = port_t'(p);
-            e.sym_first      = sym_t'(s.users[u].sym_first);
-            e.sym_last       = sym_t'(s.users[u].sym_last);
+            int at;
+            // Keep the entries in ascending key order, as the job unit does
+            at = n;
+            while (at > 0 && s.users[e.layer_user[at-1]].key[e.layer_port[at-1]]
+                             > s.users[u].key[p]) begin
+              e.layer_valid[at] = e.layer_valid[at-1];
+              e.layer_user[at]  = e.layer_user[at-1];
+              e.layer_port[at]  = e.layer_port[at-1];
+              at--;
+            end
+            e.layer_valid[at] = 1'b1;
+            e.layer_user[at]  = user_t'(u);
+            e.layer_port[at]  = port_t'(p);
+            e.sym_first       = sym_t'(s.users[u].sym_first);
+            e.sym_last        = sym_t'(s.users[u].sym_last);
             n++;
           end
         end
@@ -316,6 +344,7 @@ module tb_eq;
       end
       prb += u.prb_count + (chance(30) ? range(1, 2) : 0);
     end
+    assign_keys(s);
     build_segments(s);
     // Weight records for every pilot index and segment
     for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
@@ -448,7 +477,9 @@ module tb_eq;
         for (int l = 0; l < MAX_LAYERS; l++) begin
           out[l] = e.layer_valid[l] && !s.aborted[e.layer_user[l]];
           any_out += int'(out[l]);
-          if (e.layer_valid[l] && lead < 0) lead = int'(e.layer_user[l]);
+          if (e.layer_valid[l] && (lead < 0 || int'(e.layer_user[l]) < lead)) begin
+            lead = int'(e.layer_user[l]);
+          end
         end
         if (any_out == 0) begin
           counts[lead] += n_re * NUM_ANT;
@@ -507,9 +538,13 @@ module tb_eq;
           for (int a = 0; a < NUM_ANT; a++) y[a] = s.samples[t][sc*NUM_ANT+a];
           eras = s.erased[t][sc];
           sat  = 0;
-          for (int l = 0; l < MAX_LAYERS; l++) begin
+          for (int q = 0; q < MAX_LAYERS * MAX_LAYERS; q++) begin
             cplx16_t x;
             int      u;
+            int      l;
+            // Visit the entries by port, so that each user's lanes are in port order
+            l = q % MAX_LAYERS;
+            if (int'(e.layer_port[l]) != q / MAX_LAYERS) continue;
             if (!out[l]) continue;
             u = int'(e.layer_user[l]);
             x = equalize(w[l], w_exp, y, r0.ps[l], k, sat);
@@ -525,9 +560,7 @@ module tb_eq;
             bit is_lead;
             if (!out[l]) continue;
             u = int'(e.layer_user[l]);
-            is_lead = 1;
-            for (int m = 0; m < l; m++)
-            if (out[m] && e.layer_user[m] == e.layer_user[l]) is_lead = 0;
+            is_lead = (e.layer_port[l] == '0);
             if (!is_lead) continue;
             user_end = 12 * (s.users[u].prb_start + s.users[u].prb_count);
             if (user_end > s.num_sc[t]) user_end = s.num_sc[t];
