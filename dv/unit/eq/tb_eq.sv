@@ -646,6 +646,11 @@ module tb_eq;
     foreach (scn_list[i]) begin
       slot_scn s;
       s = scn_list[i];
+      // Send a slot's events only once its context holds the slot, as the ingress does
+      while (scn_by_ctx[s.ctx] != s) begin
+        @(negedge clk);
+        if (stop_traffic) return;
+      end
       for (int t = 0; t < SYMS_PER_SLOT; t++) begin
         sym_event_t ev;
         int         gap;
