@@ -140,7 +140,7 @@ package tce_solve_pkg;
     return 6;
   endfunction
 
-  // Verilator keeps the helpers below out of line (no_inline_task). Inlined,
+  // The helpers below stay out of line in simulation (no_inline_task). Inlined,
   // their unrolled loops made each of the 42 solver passes several times larger.
 
   // Leading one position plus one
