@@ -617,6 +617,13 @@ module tb_eq;
   // --------------------------------------------------------------------------
   int cycle = 0;
   bit stop_traffic = 0;
+  int traffic_gen = 0;
+
+  // Tell a traffic process that a reset has ended its run
+  function automatic bit stale(int gen);
+    return stop_traffic || gen != traffic_gen;
+  endfunction
+
   int rslot_owner_ctx[RING];
   int rslot_owner_sym[RING];
   bit rslot_busy[RING];
@@ -646,13 +653,15 @@ module tb_eq;
 
   // Symbol events of every slot in order
   task automatic drive_events(int first_gap);
+    int gen;
+    gen = traffic_gen;
     foreach (scn_list[i]) begin
       slot_scn s;
       s = scn_list[i];
       // Send a slot's events only once its context holds the slot, as the ingress does
       while (scn_by_ctx[s.ctx] != s) begin
         @(negedge clk);
-        if (stop_traffic) return;
+        if (stale(gen)) return;
       end
       for (int t = 0; t < SYMS_PER_SLOT; t++) begin
         sym_event_t ev;
@@ -662,7 +671,7 @@ module tb_eq;
         if (do_full && t > 0 && s.pilot_mask[t-1]) gap = 600;
         repeat (gap) begin
           @(negedge clk);
-          if (stop_traffic) return;
+          if (stale(gen)) return;
         end
         ev = '0;
         ev.ctx = ctx_t'(s.ctx);
@@ -678,7 +687,7 @@ module tb_eq;
         if (!s.pilot_mask[t] && s.slot_num != flushed_slot) begin
           while (find_free_rslot() < 0) begin
             @(negedge clk);
-            if (stop_traffic) return;
+            if (stale(gen)) return;
           end
           s.rslot[t] = find_free_rslot();
           rslot_busy[s.rslot[t]] = 1;
@@ -704,6 +713,8 @@ module tb_eq;
   // Weight records, one pass at a time in arrival order
   task automatic drive_weights(bit first_now);
     int passes;
+    int gen;
+    gen = traffic_gen;
     passes = 0;
     forever begin
       slot_scn s;
@@ -711,7 +722,7 @@ module tb_eq;
       int      p;
       while (pass_ctx.size() == 0) begin
         @(negedge clk);
-        if (stop_traffic) return;
+        if (stale(gen)) return;
       end
       s = scn_list[pass_ctx.pop_front()];
       t = pass_sym.pop_front();
@@ -721,7 +732,7 @@ module tb_eq;
             5, 200
         )) begin
           @(negedge clk);
-          if (stop_traffic) return;
+          if (stale(gen)) return;
         end
       end
       passes++;
@@ -745,13 +756,15 @@ module tb_eq;
         r.last = (g == s.segs.size() - 1);
         wt_rec_valid = 1'b1;
         wt_rec = r;
-        do begin
+        forever begin
           @(posedge clk);
-        end while (!wt_rec_ready);
+          if (wt_rec_ready || stale(gen)) break;
+        end
         @(negedge clk);
         wt_rec_valid = 1'b0;
-        if (stop_traffic) return;
+        if (stale(gen)) return;
         if (!fast) repeat (range(0, 64)) @(negedge clk);
+        if (stale(gen)) return;
         // Leave the weight store port free every other cycle, as the solver's pace does
         if (do_full) @(negedge clk);
       end
@@ -1080,6 +1093,8 @@ module tb_eq;
   // Load contexts as they become free
   task automatic manage_contexts(int first);
     int next;
+    int gen;
+    gen  = traffic_gen;
     next = first;
     forever begin
       if (next < scn_list.size()) begin
@@ -1093,7 +1108,7 @@ module tb_eq;
         end
       end
       @(negedge clk);
-      if (stop_traffic) return;
+      if (stale(gen)) return;
       // Release a context once its slot is output
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_cfg[c].valid && !busy[c] && scn_by_ctx[c] != null) begin
@@ -1296,6 +1311,7 @@ module tb_eq;
       while (!packet_open(-1) || !m_axis_eq_tvalid) @(negedge clk);
       $display("[%0d] reset in mid-packet after %0d beats", cycle, beats_seen);
       stop_traffic = 1;
+      traffic_gen++;
       rst_n = 1'b0;
       repeat (3) @(negedge clk);
       reset_inputs();
