@@ -3,13 +3,14 @@
 // Segment record after the solver, one per segment and pilot symbol
 typedef struct {
   int                 sym;
-  logic signed [15:0] w_re[MAX_ANT];
-  logic signed [15:0] w_im[MAX_ANT];
+  logic signed [15:0] w_re[MAX_LAYERS][MAX_ANT];
+  logic signed [15:0] w_im[MAX_LAYERS][MAX_ANT];
   int                 w_exp;
-  int                 nv_mant;
-  int                 nv_exp;
-  logic signed [15:0] phase_step;
+  int                 nv_mant[MAX_LAYERS];
+  int                 nv_exp[MAX_LAYERS];
+  logic signed [15:0] phase_step[MAX_LAYERS];
   bit                 fallback;
+  bit                 fell_back[MAX_LAYERS];
 } tb_weights_t;
 
 // One expected output lane
@@ -22,6 +23,7 @@ typedef struct {
 class tb_chain;
   int unsigned num_antennas;
   int log2_antennas;
+  tb_solver solver;
 
   // Arctangent table in units of 2^-20 turn
   int atan_table[16] = '{
@@ -46,6 +48,7 @@ class tb_chain;
   function new();
     num_antennas  = TCE_CFG.num_antennas;
     log2_antennas = $clog2(num_antennas);
+    solver        = new();
   endfunction
 
   static function longint rnd(longint value, int bits);
@@ -334,9 +337,9 @@ class tb_chain;
       if (noise_exp < -64) noise_exp = -64;
     end
 
-    result = solve_layer(h_re, h_im, h_exp, noise_mant, noise_exp, user.rx_mode);
+    result = solve_single(h_re, h_im, h_exp, noise_mant, noise_exp, user.rx_mode);
     result.sym = sym;
-    result.phase_step = 16'(step);
+    result.phase_step[0] = 16'(step);
     return result;
   endfunction
 
@@ -345,101 +348,44 @@ class tb_chain;
     return -1;
   endfunction
 
-  // Diagonal-noise solver for one layer
-  function tb_weights_t solve_layer(longint h_re[MAX_ANT], longint h_im[MAX_ANT], int eh,
-                                    longint nm, int ne, int unsigned rx_mode);
-    tb_weights_t w;
-    longint g = 0;
-    longint s;
-    longint limit = (longint'(1) << 48) - 1;
-    longint d0;
-    longint d1;
-    longint pivot;
-    int p;
-    longint m;
-    longint y;
-    longint r;
-    longint v;
-    longint hmax = 0;
-    int el;
-    int cl;
-    int ew;
-    int alpha = (rx_mode == RX_MRC) ? 0 : 1;
-    bit fallback = 1'b0;
-    for (int a = 0; a < int'(num_antennas); a++) begin
-      g += h_re[a] * h_re[a] + h_im[a] * h_im[a];
-      if (abs64(h_re[a]) > hmax) hmax = abs64(h_re[a]);
-      if (abs64(h_im[a]) > hmax) hmax = abs64(h_im[a]);
-    end
-    if (nm == 0) s = 0;
-    else if (ne - 2 * eh >= 0) s = (ne - 2 * eh > 48) ? limit : nm << (ne - 2 * eh);
-    else s = rnd(nm, 2 * eh - ne);
-    if (s > limit || s < 0) s = limit;
-    d0 = g + alpha * s;
-    d1 = g + (alpha + 8) * s;
-    if (d0 > limit) d0 = limit;
-    if (d1 > limit) d1 = limit;
-    if (d0 > 0 && bitlen(d0) - 1 + 2 * eh >= -40) pivot = d0;
-    else if (d1 > 0 && bitlen(d1) - 1 + 2 * eh >= -40) pivot = d1;
-    else fallback = 1'b1;
-    if (fallback) begin
-      r = longint'(1) << 17;
-      p = -40 - 2 * eh;
-    end else begin
-      p = bitlen(pivot) - 1;
-      m = rnd(pivot, p - 17);
-      if (m == (longint'(1) << 18)) begin
-        m = longint'(1) << 17;
-        p++;
-      end
-      begin
-        longint i = (m >> 11) & 63;
-        y = ((longint'(1) << 25) + 129 + 2 * i) / (2 * (129 + 2 * i));
-      end
-      for (int n = 0; n < 2; n++) begin
-        longint e = rnd(m * y, 17);
-        longint t = (longint'(1) << 18) - e;
-        y = rnd(y * t, 17);
-      end
-      r = y;
-    end
-    v = nm * r;
-    w.fallback = fallback;
-    if (fallback) begin
-      w.nv_mant = 65535;
-      w.nv_exp  = 63;
-    end else if (v == 0) begin
-      w.nv_mant = 0;
-      w.nv_exp  = 0;
-    end else begin
-      int sv = bitlen(v) - 16;
-      longint mant = rnd(v, sv);
-      if (mant == 65536) begin
-        mant = 32768;
-        sv++;
-      end
-      w.nv_mant = int'(mant);
-      w.nv_exp  = ne - 17 - p - 2 * eh + sv;
-      if (w.nv_exp > 63) begin
-        w.nv_mant = 65535;
-        w.nv_exp  = 63;
-      end else if (w.nv_exp < -64) begin
-        w.nv_mant = 0;
-        w.nv_exp  = 0;
+  // Solver mode of a segment from the receivers of its users
+  static function int solve_mode(int unsigned rx_mode);
+    if (rx_mode == RX_MMSE_IRC && TCE_CFG.en_irc) return SOLVE_IRC;
+    if (rx_mode == RX_MMSE || rx_mode == RX_MMSE_IRC) return SOLVE_MMSE;
+    return SOLVE_MRC;
+  endfunction
+
+  // Weights of a single-layer segment
+  function tb_weights_t solve_single(longint h_re[MAX_ANT], longint h_im[MAX_ANT], int eh,
+                                     longint nm, int ne, int unsigned rx_mode);
+    tb_solve_in_t in;
+    tb_solution_t sol;
+    tb_weights_t  w;
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      in.valid[l] = (l == 0);
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        in.h_re[l][a] = (l == 0) ? h_re[a] : 0;
+        in.h_im[l][a] = (l == 0) ? h_im[a] : 0;
       end
     end
-    el = -eh - 17 - p;
-    cl = el + bitlen(hmax * r) - 14;
-    ew = (hmax > 0) ? cl : 0;
-    if (ew > 63) ew = 63;
-    if (ew < -64) ew = -64;
-    for (int a = 0; a < int'(MAX_ANT); a++) begin
-      int shift = ew - el;
-      if (shift > 40) shift = 40;
-      w.w_re[a] = (a < int'(num_antennas)) ? 16'(sat(rnd(h_re[a] * r, shift), 16)) : '0;
-      w.w_im[a] = (a < int'(num_antennas)) ? 16'(sat(rnd(-h_im[a] * r, shift), 16)) : '0;
+    foreach (in.cov_re[k]) begin
+      in.cov_re[k] = 0;
+      in.cov_im[k] = 0;
     end
-    w.w_exp = ew;
+    in.h_exp      = eh;
+    in.noise_mant = nm;
+    in.noise_exp  = ne;
+    in.cov_exp    = 0;
+    in.mode       = solve_mode(rx_mode);
+    sol           = solver.solve_segment(in);
+    w.w_re        = sol.w_re;
+    w.w_im        = sol.w_im;
+    w.w_exp       = sol.w_exp;
+    w.nv_mant     = sol.nv_mant;
+    w.nv_exp      = sol.nv_exp;
+    w.fallback    = sol.fallback;
+    w.fell_back   = sol.fell_back;
+    foreach (w.phase_step[l]) w.phase_step[l] = '0;
     return w;
   endfunction
 
@@ -499,16 +445,16 @@ class tb_chain;
       longint s;
       tb_lane_t lane;
       for (int ant = 0; ant < int'(num_antennas); ant++) begin
-        longint  wr = blend(w0.w_re[ant], w0.w_exp, w1.w_re[ant], w1.w_exp, a, w_exp);
-        longint  wi = blend(w0.w_im[ant], w0.w_exp, w1.w_im[ant], w1.w_exp, a, w_exp);
+        longint  wr = blend(w0.w_re[0][ant], w0.w_exp, w1.w_re[0][ant], w1.w_exp, a, w_exp);
+        longint  wi = blend(w0.w_im[0][ant], w0.w_exp, w1.w_im[0][ant], w1.w_exp, a, w_exp);
         cplx16_t y = slot.rx[sym][sc*MAX_ANT+ant];
         acc_re += wr * y.re - wi * y.im;
         acc_im += wr * y.im + wi * y.re;
       end
-      nv   = blend(w0.nv_mant, w0.nv_exp, w1.nv_mant, w1.nv_exp, a, nv_exp);
+      nv   = blend(w0.nv_mant[0], w0.nv_exp[0], w1.nv_mant[0], w1.nv_exp[0], a, nv_exp);
       z_re = sat(rnd(acc_re, 2 - w_exp), 18);
       z_im = sat(rnd(acc_im, 2 - w_exp), 18);
-      phi  = (int'(w0.phase_step) * sc) & 16'hFFFF;
+      phi  = (int'(w0.phase_step[0]) * sc) & 16'hFFFF;
       tb_model::ramp_cs(phi, c, s);
       lane.value.re = 16'(sat((z_re * c + z_im * s + 16384) >>> 15, 16));
       lane.value.im = 16'(sat((z_im * c - z_re * s + 16384) >>> 15, 16));

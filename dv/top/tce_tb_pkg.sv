@@ -21,6 +21,7 @@ package tce_tb_pkg;
   `include "tb_iq.svh"
   `include "tb_mon.svh"
   `include "tb_model.svh"
+  `include "tb_solve.svh"
   `include "tb_chain.svh"
   `include "tb_env.svh"
   `include "tb_suite.svh"
