@@ -51,17 +51,26 @@ to tce_stats, by hierarchical reference.
      - tb_gen.svh
      - Slot and user generator: random users on disjoint PRBs, comb factors
        2, 4 and 8 with every offset, allocation sizes from one PRB to the
-       carrier, QPSK pilots of unit modulus, QPSK to 256-QAM data, flat,
-       linear-in-frequency or tapped-delay-line channels per user and
-       antenna, noise and timing offset
+       carrier, and users placed by a test on shared PRBs with up to four
+       ports each; QPSK pilots of unit modulus, QPSK to 256-QAM data on every
+       layer, flat, linear-in-frequency or tapped-delay-line channels per
+       port and antenna, noise and timing offset
    * - tb_model
      - tb_model.svh
-     - Descriptor validation, LS and linear interpolation (bit-accurate),
-       beat structure of the output, and a double-precision MRC reference
+     - Descriptor validation, the ring need, LS estimates with cover and
+       shift despreading over blocks of four pilots, timing ramp removal and
+       linear interpolation, all bit-accurate
+   * - tb_solver
+     - tb_solve.svh
+     - The joint MMSE-IRC solver of doc/design/solve.rst: the three
+       candidates, Cholesky factors and their inverses, weights, noise and
+       the selection with its fallback flags, on 128-bit integers
    * - tb_chain
      - tb_chain.svh
-     - Bit-accurate timing ramp, segment mean, noise, solver and equalizer
-       for single-layer users, giving every output lane and noise code
+     - Segment table, per-port timing ramp, residual noise with the ramp put
+       back on the references, segment mean and spread, and the equalizer
+       with time interpolation, ramp restoration and noise codes, giving
+       every output lane of every layer
    * - tb_env
      - tb_env.svh
      - Builds the environment, writes descriptors and pilot sequences,

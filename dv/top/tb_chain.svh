@@ -1,4 +1,4 @@
-// Bit-accurate model of statistics, solver and equalizer for single-layer users
+// Bit-accurate model of segments, statistics, solver and equalizer
 
 // Segment record after the solver, one per segment and pilot symbol
 typedef struct {
@@ -15,10 +15,29 @@ typedef struct {
 
 // One expected output lane
 typedef struct {
-  cplx16_t    value;
-  logic [7:0] noise;
-  bit         fallback;
+  int unsigned sc;
+  int unsigned layer;
+  cplx16_t     value;
+  logic [7:0]  noise;
+  bit          fallback;
 } tb_lane_t;
+
+// Segment table entry: PRBs and the (user, port) of each layer
+typedef struct {
+  int prb_first;
+  int prb_count;
+  int layers;
+  int user[MAX_LAYERS];
+  int port[MAX_LAYERS];
+} tb_segment_t;
+
+// Estimates of one port in one pass, kept while a slot is modelled
+class tb_port_est;
+  int      positions [$];
+  cplx16_t values    [$] [MAX_ANT];
+  int      applicable[$];
+  tb_est_t ests      [$];
+endclass
 
 class tb_chain;
   int unsigned num_antennas;
@@ -44,6 +63,21 @@ class tb_chain;
       10,
       5
   };
+
+  tb_port_est cache[int];
+
+  // Estimates of one port and pilot symbol, computed once a slot
+  function tb_port_est port_est(tb_model model, tb_slot slot, int u, int p, int unsigned sym);
+    int key = (u * 4 + p) * 16 + int'(sym);
+    if (!cache.exists(key)) begin
+      tb_port_est entry = new();
+      model.ls_removed(slot, slot.users[u], p, sym, entry.positions, entry.values,
+                       entry.applicable);
+      model.predict_estimates(slot, slot.users[u], p, sym, entry.ests);
+      cache[key] = entry;
+    end
+    return cache[key];
+  endfunction
 
   function new();
     num_antennas  = TCE_CFG.num_antennas;
@@ -118,27 +152,31 @@ class tb_chain;
     return angle;
   endfunction
 
-  // Phase step of a user from the LS estimates of one pilot symbol
-  function int phase_step(tb_model model, tb_slot slot, tb_user user, int unsigned sym);
-    int unsigned d = user.comb_factor();
-    int unsigned f = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
-    int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
-    longint c_re = 0;
-    longint c_im = 0;
-    cplx16_t previous[MAX_ANT];
-    for (int k = 0; k < int'(user.pilot_count); k++) begin
-      cplx16_t current[MAX_ANT];
-      for (int a = 0; a < int'(num_antennas); a++) begin
-        current[a] = model.ls_single(slot.rx[sym][(f+k*d)*MAX_ANT+a], user.pilots[rel][k],
-                                     (user.shift(0) * k) % 8);
-        if (k > 0) begin
-          c_re += longint'(current[a].re) * previous[a].re + longint'(current[a].im) * previous[a].im;
-          c_im += longint'(current[a].im) * previous[a].re - longint'(current[a].re) * previous[a].im;
+  // Phase step of one port from the estimates of its first pilot symbol
+  function int phase_step(tb_model model, tb_slot slot, tb_user user, int unsigned port,
+                          int unsigned sym);
+    int      positions                                                       [$];
+    cplx16_t values                                                          [$] [MAX_ANT];
+    int      applicable                                                      [$];
+    int      spacing = int'(user.comb_factor()) * (user.group_multi ? 4 : 1);
+    int      anchor = 0;
+    longint  c_re = 0;
+    longint  c_im = 0;
+    model.ls_port(slot, user, port, sym, positions, values, applicable);
+    for (int i = 1; i < positions.size(); i++) begin
+      if (positions[i] - positions[anchor] == spacing) begin
+        for (int a = 0; a < int'(num_antennas); a++) begin
+          cplx16_t h = values[i][a];
+          cplx16_t g = values[anchor][a];
+          c_re += longint'(h.re) * g.re + longint'(h.im) * g.im;
+          c_im += longint'(h.im) * g.re - longint'(h.re) * g.im;
         end
+        anchor = i;
+      end else if (positions[i] - positions[anchor] > spacing) begin
+        anchor = i;
       end
-      previous = current;
     end
-    return int'(rnd(vector_angle(c_re, c_im), $clog2(d)));
+    return int'(rnd(vector_angle(c_re, c_im), $clog2(spacing)));
   endfunction
 
   // Normalize to a 24-bit mantissa
@@ -156,237 +194,289 @@ class tb_chain;
     end
   endfunction
 
-  // Weights of every segment of a user for every pilot symbol in its range
-  function void user_weights(tb_model model, tb_slot slot, tb_user user,
+  // ------------------------------------------------------------------
+  // Segment table of a slot, as the job unit walks the PRBs
+  // ------------------------------------------------------------------
+  function void segments(tb_slot slot, ref tb_segment_t out[$]);
+    bit open = 1'b0;
+    out.delete();
+    for (int prb = 0; prb < int'(slot.carrier_prb); prb++) begin
+      tb_segment_t entry;
+      entry.prb_first = prb;
+      entry.prb_count = 1;
+      entry.layers    = 0;
+      foreach (entry.user[l]) begin
+        entry.user[l] = -1;
+        entry.port[l] = 0;
+      end
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        if (!user.accepted || prb < int'(user.prb_start) || prb >= int'(user.prb_start + user.prb_count))
+          continue;
+        for (int p = 0; p < int'(user.layers) && entry.layers < int'(MAX_LAYERS); p++) begin
+          entry.user[entry.layers] = u;
+          entry.port[entry.layers] = p;
+          entry.layers++;
+        end
+      end
+      if (entry.layers == 0) begin
+        open = 1'b0;
+        continue;
+      end
+      if (open && prb % 2 == 1 && out[$].prb_first == prb - 1 && out[$].prb_count == 1 &&
+          out[$].layers == entry.layers && out[$].user == entry.user && out[$].port == entry.port) begin
+        out[$].prb_count = 2;
+      end else begin
+        out.push_back(entry);
+      end
+      open = 1'b1;
+    end
+  endfunction
+
+  // Pilot symbols of a segment, those of its users' symbol range
+  function void segment_pilots(tb_slot slot, tb_segment_t entry, ref int pilots[$]);
+    tb_user user = slot.users[entry.user[0]];
+    pilots.delete();
+    for (int s = int'(user.sym_first); s <= int'(user.sym_last) && s < 14; s++)
+    if (slot.pilot_mask[s]) pilots.push_back(s);
+  endfunction
+
+  // Weight records of every segment and pilot symbol of a slot
+  function void slot_weights(tb_model model, tb_slot slot, ref tb_segment_t segs[$],
                              ref tb_weights_t out[int][int]);
-    int step = user.phase_step;
-    longint e_acc[int];
-    longint d_acc[int];
-    for (int sym = int'(user.sym_first); sym <= int'(user.sym_last); sym++) begin
-      tb_est_t ests[$];
-      if (!slot.pilot_mask[sym]) continue;
-      model.predict_estimates(slot, user, sym, ests);
-      for (int prb = int'(user.prb_start); prb < int'(user.prb_start + user.prb_count);) begin
-        int pc = (prb % 2 == 0 && prb + 1 < int'(user.prb_start + user.prb_count)) ? 2 : 1;
-        out[prb][sym] = segment(model, slot, user, sym, prb, pc, ests, step, e_acc, d_acc);
-        prb += pc;
+    cache.delete();
+    foreach (segs[g]) begin
+      int     pilots    [$];
+      longint e_acc = 0;
+      longint d_acc = 0;
+      segment_pilots(slot, segs[g], pilots);
+      foreach (pilots[i]) begin
+        if (i == 0) begin
+          e_acc = 0;
+          d_acc = 0;
+        end
+        out[g][pilots[i]] = segment_record(model, slot, segs[g], pilots[i], e_acc, d_acc);
       end
     end
   endfunction
 
-  function tb_weights_t segment(tb_model model, tb_slot slot, tb_user user, int unsigned sym,
-                                int prb, int pc, ref tb_est_t ests[$], input int step,
-                                ref longint e_acc[int], ref longint d_acc[int]);
-    int unsigned d = user.comb_factor();
-    int unsigned f = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
-    int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
-    int lo = 12 * prb;
-    int hi = lo + 12 * pc;
-    longint sh_re[MAX_ANT];
-    longint sh_im[MAX_ANT];
-    longint ref_re[MAX_ANT];
-    longint ref_im[MAX_ANT];
-    longint e_port = 0;
-    longint e_free = 0;
-    int lanes = 0;
-    int free_res = 0;
-    longint s1_re[MAX_ANT];
-    longint s1_im[MAX_ANT];
-    longint s2 = 0;
-    longint m8_re[MAX_ANT];
-    longint m8_im[MAX_ANT];
-    int b = 0;
-    int sh;
-    longint h_re[MAX_ANT];
-    longint h_im[MAX_ANT];
-    int h_exp;
-    longint spread;
-    longint terms_q[2];
-    int terms_e[2];
-    int emax = -1000;
-    longint total = 0;
-    longint noise_mant = 0;
-    int noise_exp = 0;
-    tb_weights_t result;
+  // ------------------------------------------------------------------
+  // Statistics and solver of one segment in one pilot symbol
+  // ------------------------------------------------------------------
+  function tb_weights_t segment_record(tb_model model, tb_slot slot, tb_segment_t entry,
+                                       int unsigned sym, ref longint e_acc, ref longint d_acc);
+    int           lo = 12 * entry.prb_first;
+    int           pc = entry.prb_count;
+    int           hi = lo + 12 * pc;
+    longint       ref_re                    [MAX_LAYERS] [MAX_ANT];
+    longint       ref_im                    [MAX_LAYERS] [MAX_ANT];
+    longint       s1_re                     [MAX_LAYERS] [MAX_ANT];
+    longint       s1_im                     [MAX_LAYERS] [MAX_ANT];
+    longint       s2                        [MAX_LAYERS];
+    bit           part                      [MAX_LAYERS];
+    int           parts = 0;
+    longint       e_port = 0;
+    longint       e_free = 0;
+    int           with_lanes = 0;
+    int           free_res = 0;
+    int           b = 0;
+    int           sh;
+    longint       m8_re                     [MAX_LAYERS] [MAX_ANT];
+    longint       m8_im                     [MAX_LAYERS] [MAX_ANT];
+    longint       terms_q                   [         $];
+    int           terms_e                   [         $];
+    int           emax = -1000;
+    longint       total = 0;
+    longint       noise_mant = 0;
+    int           noise_exp = 0;
+    int           mode = SOLVE_MRC;
+    tb_solve_in_t in;
+    tb_solution_t sol;
+    tb_weights_t  result;
 
-    // Sum the LS estimates of the segment's pilot REs
-    foreach (sh_re[a]) begin
-      sh_re[a] = 0;
-      sh_im[a] = 0;
-      s1_re[a] = 0;
-      s1_im[a] = 0;
-    end
-    for (int k = 0; k < int'(user.pilot_count); k++) begin
-      int sc = f + k * d;
-      if (sc < lo || sc >= hi) continue;
-      lanes++;
-      for (int a = 0; a < int'(num_antennas); a++) begin
-        cplx16_t h = model.ramp_remove(
-            model.ls_single(
-                slot.rx[sym][sc*MAX_ANT+a], user.pilots[rel][k], (user.shift(0) * k) % 8
-            ),
-            step,
-            sc
-        );
-        sh_re[a] += h.re;
-        sh_im[a] += h.im;
+    // Reference of each layer from the estimates at its pilots in the segment
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      part[l] = 1'b0;
+      s2[l]   = 0;
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        ref_re[l][a] = 0;
+        ref_im[l][a] = 0;
+        s1_re[l][a]  = 0;
+        s1_im[l][a]  = 0;
       end
     end
-    for (int a = 0; a < int'(num_antennas); a++) begin
-      ref_re[a] = sat(rnd(sh_re[a] * recip_n(lanes), 22), 16);
-      ref_im[a] = sat(rnd(sh_im[a] * recip_n(lanes), 22), 16);
+    for (int l = 0; l < entry.layers; l++) begin
+      tb_user     user = slot.users[entry.user[l]];
+      tb_port_est est = port_est(model, slot, entry.user[l], entry.port[l], sym);
+      longint     sh_re                                                          [MAX_ANT];
+      longint     sh_im                                                          [MAX_ANT];
+      int         count = 0;
+      if (mode < solve_mode(user.rx_mode)) mode = solve_mode(user.rx_mode);
+      if (user.absent) continue;
+      foreach (sh_re[a]) begin
+        sh_re[a] = 0;
+        sh_im[a] = 0;
+      end
+      for (int k = 0; k < int'(user.pilot_count); k++) begin
+        int sc = int'(user.first_pilot_sc() + k * user.comb_factor());
+        if (sc < lo || sc >= hi) continue;
+        count++;
+        for (int a = 0; a < int'(num_antennas); a++) begin
+          sh_re[a] += est.values[est.applicable[k]][a].re;
+          sh_im[a] += est.values[est.applicable[k]][a].im;
+        end
+      end
+      if (count == 0) continue;
+      part[l] = 1'b1;
+      parts++;
+      for (int a = 0; a < int'(num_antennas); a++) begin
+        ref_re[l][a] = sat(rnd(sh_re[a] * recip_n(count), 22), 16);
+        ref_im[l][a] = sat(rnd(sh_im[a] * recip_n(count), 22), 16);
+      end
+
+      // Sums of the channel estimates of the layer
+      foreach (est.ests[i]) begin
+        if (int'(est.ests[i].sc) < lo || int'(est.ests[i].sc) >= hi) continue;
+        for (int a = 0; a < int'(num_antennas); a++) begin
+          longint hr = est.ests[i].h[a].re;
+          longint hi_part = est.ests[i].h[a].im;
+          s1_re[l][a] += hr;
+          s1_im[l][a] += hi_part;
+          s2[l] += hr * hr + hi_part * hi_part;
+        end
+      end
     end
 
-    // Residual and free energy
+    // Residual of every RE of the segment, once, whatever users its lanes belong to
     for (int sc = lo; sc < hi; sc++) begin
-      bit is_pilot = (sc >= int'(f)) && ((sc - f) % d == 0) && ((sc - f) / d < user.pilot_count);
-      if (is_pilot) begin
-        int k = (sc - f) / d;
-        cplx16_t code = model.code16((user.shift(0) * k) % 8);
-        cplx16_t p = user.pilots[rel][k];
-        longint pr = sat(rnd(longint'(p.re) * code.re - longint'(p.im) * code.im, 15), 16);
-        longint pi = sat(rnd(longint'(p.re) * code.im + longint'(p.im) * code.re, 15), 16);
-        longint c;
-        longint s;
+      longint r_re         [MAX_ANT];
+      longint r_im         [MAX_ANT];
+      bit     lanes = 1'b0;
+      for (int a = 0; a < int'(num_antennas); a++) begin
+        r_re[a] = slot.rx[sym][sc*MAX_ANT+a].re;
+        r_im[a] = slot.rx[sym][sc*MAX_ANT+a].im;
+      end
+      for (int l = 0; l < entry.layers; l++) begin
+        tb_user      user = slot.users[entry.user[l]];
+        int          k = user.pilot_at(sc);
+        int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
+        cplx16_t     pilot;
+        longint      c;
+        longint      s;
+        if (k < 0 || !part[l]) continue;
+        lanes = 1'b1;
+        pilot = model.full_pilot(user.pilots[rel][k], (user.shift(entry.port[l]) * k) % 8);
 
         // Put the port's ramp back on the reference at this subcarrier
-        model.ramp_cs(model.ramp_angle(step, sc), c, s);
+        model.ramp_cs(model.ramp_angle(user.phase_step[entry.port[l]], sc), c, s);
         for (int a = 0; a < int'(num_antennas); a++) begin
-          cplx16_t y = slot.rx[sym][sc*MAX_ANT+a];
-          longint  fr = sat((ref_re[a] * c - ref_im[a] * s + 16384) >>> 15, 16);
-          longint  fi = sat((ref_im[a] * c + ref_re[a] * s + 16384) >>> 15, 16);
-          longint  rr = longint'(y.re) - rnd(fr * pr - fi * pi, 15);
-          longint  ri = longint'(y.im) - rnd(fr * pi + fi * pr, 15);
-          e_port += rr * rr + ri * ri;
-        end
-      end else begin
-        free_res++;
-        for (int a = 0; a < int'(num_antennas); a++) begin
-          cplx16_t y = slot.rx[sym][sc*MAX_ANT+a];
-          e_free += longint'(y.re) * y.re + longint'(y.im) * y.im;
+          longint fr = sat((ref_re[l][a] * c - ref_im[l][a] * s + 16384) >>> 15, 16);
+          longint fi = sat((ref_im[l][a] * c + ref_re[l][a] * s + 16384) >>> 15, 16);
+          r_re[a] -= rnd(fr * pilot.re - fi * pilot.im, 15);
+          r_im[a] -= rnd(fr * pilot.im + fi * pilot.re, 15);
         end
       end
+      for (int a = 0; a < int'(num_antennas); a++) begin
+        if (lanes) e_port += r_re[a] * r_re[a] + r_im[a] * r_im[a];
+        else e_free += r_re[a] * r_re[a] + r_im[a] * r_im[a];
+      end
+      if (lanes) with_lanes++;
+      else free_res++;
     end
-    begin
-      longint energy = (lanes > 1) ? e_port + e_free : e_free;
-      longint dof = (lanes > 1) ? lanes - 1 + free_res : free_res;
-      if (!e_acc.exists(lo) || !d_acc.exists(lo) || sym == first_segment_pilot(slot, user)) begin
-        e_acc[lo] = 0;
-        d_acc[lo] = 0;
-      end
-      e_acc[lo] += energy;
-      d_acc[lo] += dof;
+    if (with_lanes > parts) begin
+      e_acc += e_port + e_free;
+      d_acc += with_lanes - parts + free_res;
+    end else begin
+      e_acc += e_free;
+      d_acc += free_res;
     end
 
-    // Mean channel of the estimates, which carry no ramp
-    foreach (ests[i]) begin
-      if (int'(ests[i].sc) < lo || int'(ests[i].sc) >= hi) continue;
+    // Mean channel of the layers that take part
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int a = 0; a < int'(num_antennas); a++) begin
-        longint rr = ests[i].h[a].re;
-        longint ri = ests[i].h[a].im;
-        s1_re[a] += rr;
-        s1_im[a] += ri;
-        s2 += rr * rr + ri * ri;
+        m8_re[l][a] = rnd(s1_re[l][a] * 5592405, 17 + pc);
+        m8_im[l][a] = rnd(s1_im[l][a] * 5592405, 17 + pc);
+        if (!part[l]) continue;
+        if (bitlen(abs64(m8_re[l][a])) > b) b = bitlen(abs64(m8_re[l][a]));
+        if (bitlen(abs64(m8_im[l][a])) > b) b = bitlen(abs64(m8_im[l][a]));
       end
-    end
-    for (int a = 0; a < int'(num_antennas); a++) begin
-      m8_re[a] = rnd(s1_re[a] * 5592405, 17 + pc);
-      m8_im[a] = rnd(s1_im[a] * 5592405, 17 + pc);
-      if (bitlen(abs64(m8_re[a])) > b) b = bitlen(abs64(m8_re[a]));
-      if (bitlen(abs64(m8_im[a])) > b) b = bitlen(abs64(m8_im[a]));
     end
     sh = b - 15;
-    h_exp = (b == 0) ? -23 : sh - 23;
-    spread = 12 * pc * s2;
-    for (int a = 0; a < int'(MAX_ANT); a++) begin
-      h_re[a] = (b == 0 || a >= int'(num_antennas)) ? 0 : sat(rnd(m8_re[a], sh), 16);
-      h_im[a] = (b == 0 || a >= int'(num_antennas)) ? 0 : sat(rnd(m8_im[a], sh), 16);
-      if (a < int'(num_antennas)) spread -= s1_re[a] * s1_re[a] + s1_im[a] * s1_im[a];
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      in.valid[l] = l < entry.layers;
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        bit used = b != 0 && part[l] && a < int'(num_antennas);
+        in.h_re[l][a] = used ? sat(rnd(m8_re[l][a], sh), 16) : 0;
+        in.h_im[l][a] = used ? sat(rnd(m8_im[l][a], sh), 16) : 0;
+      end
     end
+    in.h_exp = (b == 0) ? -23 : sh - 23;
 
-    // Noise variance
-    terms_q[0] = 0;
-    terms_q[1] = 0;
-    if (d_acc[lo] > 0) begin
+    // Noise: mean residual power and the spread of every layer that takes part
+    if (d_acc > 0) begin
       longint m;
       int e;
-      f24(e_acc[lo], m, e);
-      terms_q[0] = m * recip_n(d_acc[lo]);
-      terms_e[0] = e - 22;
+      f24(e_acc, m, e);
+      terms_q.push_back(m * recip_n(d_acc));
+      terms_e.push_back(e - 22);
     end
-    begin
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      longint spread = 12 * pc * s2[l];
       longint m;
       int e;
+      if (!part[l]) continue;
+      for (int a = 0; a < int'(num_antennas); a++)
+      spread -= s1_re[l][a] * s1_re[l][a] + s1_im[l][a] * s1_im[l][a];
       f24(spread, m, e);
-      terms_q[1] = m * 7456540;
-      terms_e[1] = e - 28 - 2 * pc;
+      terms_q.push_back(m * 7456540);
+      terms_e.push_back(e - 28 - 2 * pc);
     end
-    for (int t = 0; t < 2; t++) if (terms_q[t] > 0 && terms_e[t] > emax) emax = terms_e[t];
-    for (int t = 0; t < 2; t++) begin
+    foreach (terms_q[t]) if (terms_q[t] > 0 && terms_e[t] > emax) emax = terms_e[t];
+    foreach (terms_q[t]) begin
       if (terms_q[t] > 0 && emax - terms_e[t] <= 63) total += rnd(terms_q[t], emax - terms_e[t]);
     end
     if (total > 0) begin
-      int s = bitlen(total) - 16;
-      noise_mant = rnd(total, s);
+      int shift = bitlen(total) - 16;
+      noise_mant = rnd(total, shift);
       if (noise_mant == 65536) begin
         noise_mant = 32768;
-        s++;
+        shift++;
       end
-      noise_exp = emax + s - 30 - log2_antennas;
+      noise_exp = emax + shift - 30 - log2_antennas;
       if (noise_exp > 63) noise_exp = 63;
       if (noise_exp < -64) noise_exp = -64;
     end
 
-    result = solve_single(h_re, h_im, h_exp, noise_mant, noise_exp, user.rx_mode);
-    result.sym = sym;
-    result.phase_step[0] = 16'(step);
-    return result;
-  endfunction
-
-  function int first_segment_pilot(tb_slot slot, tb_user user);
-    for (int s = int'(user.sym_first); s < 14; s++) if (slot.pilot_mask[s]) return s;
-    return -1;
-  endfunction
-
-  // Solver mode of a segment from the receivers of its users
-  static function int solve_mode(int unsigned rx_mode);
-    if (rx_mode == RX_MMSE_IRC && TCE_CFG.en_irc) return SOLVE_IRC;
-    if (rx_mode == RX_MMSE || rx_mode == RX_MMSE_IRC) return SOLVE_MMSE;
-    return SOLVE_MRC;
-  endfunction
-
-  // Weights of a single-layer segment
-  function tb_weights_t solve_single(longint h_re[MAX_ANT], longint h_im[MAX_ANT], int eh,
-                                     longint nm, int ne, int unsigned rx_mode);
-    tb_solve_in_t in;
-    tb_solution_t sol;
-    tb_weights_t  w;
-    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
-      in.valid[l] = (l == 0);
-      for (int a = 0; a < int'(MAX_ANT); a++) begin
-        in.h_re[l][a] = (l == 0) ? h_re[a] : 0;
-        in.h_im[l][a] = (l == 0) ? h_im[a] : 0;
-      end
-    end
+    // Joint solve in the strongest mode of the segment's users
     foreach (in.cov_re[k]) begin
       in.cov_re[k] = 0;
       in.cov_im[k] = 0;
     end
-    in.h_exp      = eh;
-    in.noise_mant = nm;
-    in.noise_exp  = ne;
-    in.cov_exp    = 0;
-    in.mode       = solve_mode(rx_mode);
-    sol           = solver.solve_segment(in);
-    w.w_re        = sol.w_re;
-    w.w_im        = sol.w_im;
-    w.w_exp       = sol.w_exp;
-    w.nv_mant     = sol.nv_mant;
-    w.nv_exp      = sol.nv_exp;
-    w.fallback    = sol.fallback;
-    w.fell_back   = sol.fell_back;
-    foreach (w.phase_step[l]) w.phase_step[l] = '0;
-    return w;
+    in.cov_exp       = 0;
+    in.noise_mant    = noise_mant;
+    in.noise_exp     = noise_exp;
+    in.mode          = mode;
+    sol              = solver.solve_segment(in);
+    result.sym       = sym;
+    result.w_re      = sol.w_re;
+    result.w_im      = sol.w_im;
+    result.w_exp     = sol.w_exp;
+    result.nv_mant   = sol.nv_mant;
+    result.nv_exp    = sol.nv_exp;
+    result.fallback  = sol.fallback;
+    result.fell_back = sol.fell_back;
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      result.phase_step[l] = (l < entry.layers) ?
+          16'(slot.users[entry.user[l]].phase_step[entry.port[l]]) : '0;
+    end
+    return result;
+  endfunction
+
+  // Solver mode of a user's receiver
+  static function int solve_mode(int unsigned rx_mode);
+    if (rx_mode == RX_MMSE_IRC && TCE_CFG.en_irc) return SOLVE_IRC;
+    if (rx_mode == RX_MMSE || rx_mode == RX_MMSE_IRC) return SOLVE_MMSE;
+    return SOLVE_MRC;
   endfunction
 
   // Time interpolation of two mantissas with their exponents
@@ -416,9 +506,18 @@ class tb_chain;
     return 8'(value);
   endfunction
 
-  // Exact output lanes of one user's data symbol
-  function void equalize(tb_slot slot, tb_user user, ref tb_weights_t weights[int][int],
-                         input int unsigned sym, input int unsigned received, ref tb_lane_t out[$]);
+  // Segment of a PRB
+  static function int segment_of(ref tb_segment_t segs[$], input int prb);
+    foreach (segs[g]) begin
+      if (prb >= segs[g].prb_first && prb < segs[g].prb_first + segs[g].prb_count) return g;
+    end
+    return -1;
+  endfunction
+
+  // Exact output lanes of one user's data symbol, subcarrier-major then layer
+  function void equalize(tb_slot slot, tb_user user, ref tb_segment_t segs[$],
+                         ref tb_weights_t weights[int][int], input int unsigned sym,
+                         input int unsigned received, ref tb_lane_t out[$]);
     logic [13:0] mask = '0;
     int t0;
     int t1;
@@ -429,38 +528,40 @@ class tb_chain;
     tb_model::choose_pilots(mask, slot.causal_used, sym, t0, t1, coef);
     a = (t1 == t0) ? 0 : longint'(sym - t0) * tb_model::recip(t1 - t0);
     for (int sc = int'(user.first_sc()); sc < e; sc++) begin
-      int prb = sc / 12;
-      int seg = (prb % 2 == 1 && prb - 1 >= int'(user.prb_start)) ? prb - 1 : prb;
-      tb_weights_t w0 = weights[seg][t0];
-      tb_weights_t w1 = weights[seg][t1];
-      longint acc_re = 0;
-      longint acc_im = 0;
-      int w_exp;
-      int nv_exp;
-      longint nv;
-      longint z_re;
-      longint z_im;
-      int phi;
-      longint c;
-      longint s;
-      tb_lane_t lane;
-      for (int ant = 0; ant < int'(num_antennas); ant++) begin
-        longint  wr = blend(w0.w_re[0][ant], w0.w_exp, w1.w_re[0][ant], w1.w_exp, a, w_exp);
-        longint  wi = blend(w0.w_im[0][ant], w0.w_exp, w1.w_im[0][ant], w1.w_exp, a, w_exp);
-        cplx16_t y = slot.rx[sym][sc*MAX_ANT+ant];
-        acc_re += wr * y.re - wi * y.im;
-        acc_im += wr * y.im + wi * y.re;
+      int g = segment_of(segs, sc / 12);
+      tb_weights_t w0 = weights[g][t0];
+      tb_weights_t w1 = weights[g][t1];
+      for (int l = 0; l < segs[g].layers; l++) begin
+        longint acc_re = 0;
+        longint acc_im = 0;
+        int w_exp;
+        int nv_exp;
+        longint nv;
+        longint z_re;
+        longint z_im;
+        longint c;
+        longint s;
+        tb_lane_t lane;
+        if (segs[g].user[l] != int'(user.index)) continue;
+        for (int ant = 0; ant < int'(num_antennas); ant++) begin
+          longint  wr = blend(w0.w_re[l][ant], w0.w_exp, w1.w_re[l][ant], w1.w_exp, a, w_exp);
+          longint  wi = blend(w0.w_im[l][ant], w0.w_exp, w1.w_im[l][ant], w1.w_exp, a, w_exp);
+          cplx16_t y = slot.rx[sym][sc*MAX_ANT+ant];
+          acc_re += wr * y.re - wi * y.im;
+          acc_im += wr * y.im + wi * y.re;
+        end
+        nv   = blend(w0.nv_mant[l], w0.nv_exp[l], w1.nv_mant[l], w1.nv_exp[l], a, nv_exp);
+        z_re = sat(rnd(acc_re, 2 - w_exp), 18);
+        z_im = sat(rnd(acc_im, 2 - w_exp), 18);
+        tb_model::ramp_cs(tb_model::ramp_angle(w0.phase_step[l], sc), c, s);
+        lane.sc = sc;
+        lane.layer = segs[g].port[l];
+        lane.value.re = 16'(sat((z_re * c + z_im * s + 16384) >>> 15, 16));
+        lane.value.im = 16'(sat((z_im * c - z_re * s + 16384) >>> 15, 16));
+        lane.noise = noise_code(nv, nv_exp);
+        lane.fallback = w0.fallback || w1.fallback;
+        out.push_back(lane);
       end
-      nv   = blend(w0.nv_mant[0], w0.nv_exp[0], w1.nv_mant[0], w1.nv_exp[0], a, nv_exp);
-      z_re = sat(rnd(acc_re, 2 - w_exp), 18);
-      z_im = sat(rnd(acc_im, 2 - w_exp), 18);
-      phi  = (int'(w0.phase_step[0]) * sc) & 16'hFFFF;
-      tb_model::ramp_cs(phi, c, s);
-      lane.value.re = 16'(sat((z_re * c + z_im * s + 16384) >>> 15, 16));
-      lane.value.im = 16'(sat((z_im * c - z_re * s + 16384) >>> 15, 16));
-      lane.noise = noise_code(nv, nv_exp);
-      lane.fallback = w0.fallback || w1.fallback;
-      out.push_back(lane);
     end
   endfunction
 endclass

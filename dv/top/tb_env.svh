@@ -34,16 +34,13 @@ class tb_env;
   bit               host_running;
 
   // Tolerances and figures
-  real              data_tolerance            = 1.0 / 256.0;
   real              worst_data_error;
-  real              err_model_power;
   real              err_ideal_power;
   real              ideal_power;
   longint unsigned  lanes_checked;
   longint unsigned  lanes_equalized;
   longint unsigned  est_checked;
   longint unsigned  est_mismatch;
-  bit               check_data                = 1'b0;
   bit               check_exact               = 1'b1;
   longint unsigned  exact_mismatch;
   bit               check_estimates           = 1'b1;
@@ -239,7 +236,7 @@ class tb_env;
     endcase
   endfunction
 
-  // Set the timing ramp of every accepted user from its first pilot symbol
+  // Set the timing ramp of every accepted user's ports from its first pilot symbol
   function void measure_timing();
     foreach (slots[i]) begin
       tb_slot slot = slots[i];
@@ -247,17 +244,50 @@ class tb_env;
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
         int first = -1;
-        user.phase_step = 0;
+        foreach (user.phase_step[p]) user.phase_step[p] = 0;
         if (!user.accepted) continue;
         for (int s = int'(user.sym_last); s >= int'(user.sym_first); s--)
         if (slot.pilot_mask[s]) first = s;
-        if (first >= 0) user.phase_step = chain.phase_step(model, slot, user, first);
+        if (first < 0 || user.absent) continue;
+        for (int p = 0; p < int'(user.layers); p++) begin
+          user.phase_step[p] = chain.phase_step(model, slot, user, p, first);
+        end
+      end
+    end
+  endfunction
+
+  // Expected beats of one user's data symbol from its lanes, four lanes a beat
+  function void pack_beats(tb_slot slot, tb_user user, int unsigned sym, ref tb_lane_t lanes[$],
+                           ref tb_beat_t out[$]);
+    tb_beat_t beat;
+    beat.lanes = 0;
+    foreach (lanes[n]) begin
+      if (beat.lanes == 0) begin
+        beat.slot     = slot.slot;
+        beat.user     = user.index;
+        beat.sym      = sym;
+        beat.first_sc = lanes[n].sc;
+        beat.fallback = 1'b0;
+      end
+      beat.exact[beat.lanes] = lanes[n].value;
+      beat.noise[beat.lanes] = lanes[n].noise;
+      beat.ideal[beat.lanes] =
+          user.data[sym][(lanes[n].sc-user.first_sc())*user.layers+lanes[n].layer];
+      if (lanes[n].fallback) beat.fallback = 1'b1;
+      beat.lanes++;
+      beat.last = (n == lanes.size() - 1);
+      if (beat.lanes == LANES || beat.last) begin
+        out.push_back(beat);
+        beat.lanes = 0;
       end
     end
   endfunction
 
   // Users whose output the test expects to be missing or cut
   bit user_disturbed[int];
+
+  // Fallback events the solver must send, by slot and user
+  int fallbacks[int];
 
   function int key(int unsigned slot, int unsigned user);
     return int'(slot) * 16 + int'(user);
@@ -268,33 +298,39 @@ class tb_env;
     tb_eq_beat_t observed[int][$];
     measure_timing();
     foreach (slots[i]) begin
-      tb_slot slot = slots[i];
+      tb_slot      slot = slots[i];
+      tb_segment_t segs            [$];
+      tb_weights_t weights         [int][int];
       if (!slot.has_job || !slot.job_valid) continue;
+      chain.segments(slot, segs);
+      chain.slot_weights(model, slot, segs, weights);
+
+      // Fallback events of the solver, one per segment and pilot symbol
+      foreach (weights[g]) begin
+        foreach (weights[g][sym]) begin
+          int lowest = -1;
+          int count = 0;
+          for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+            if (!weights[g][sym].fell_back[l]) continue;
+            if (lowest < 0) lowest = segs[g].user[l];
+            count++;
+          end
+          if (lowest < 0) continue;
+          if (!fallbacks.exists(key(slot.slot, lowest))) fallbacks[key(slot.slot, lowest)] = 0;
+          fallbacks[key(slot.slot, lowest)] += count;
+        end
+      end
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
-        tb_beat_t beats[$];
-        tb_weights_t weights[int][int];
         if (!user.accepted) continue;
-        chain.user_weights(model, slot, user, weights);
         for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
-          tb_beat_t symbol_beats[$];
+          tb_beat_t beats[$];
           tb_lane_t lanes[$];
-          int next = 0;
           if (slot.pilot_mask[s]) continue;
-          model.predict_beats(slot, user, s, received_sc(slot, s), symbol_beats);
-          chain.equalize(slot, user, weights, s, received_sc(slot, s), lanes);
-          foreach (symbol_beats[b]) begin
-            symbol_beats[b].fallback = 1'b0;
-            for (int lane = 0; lane < int'(symbol_beats[b].lanes); lane++) begin
-              symbol_beats[b].exact[lane] = lanes[next].value;
-              symbol_beats[b].noise[lane] = lanes[next].noise;
-              if (lanes[next].fallback) symbol_beats[b].fallback = 1'b1;
-              next++;
-            end
-            beats.push_back(symbol_beats[b]);
-          end
+          chain.equalize(slot, user, segs, weights, s, received_sc(slot, s), lanes);
+          pack_beats(slot, user, s, lanes, beats);
+          foreach (beats[b]) expected[key(slot.slot, u)].push_back(beats[b]);
         end
-        foreach (beats[b]) expected[key(slot.slot, u)].push_back(beats[b]);
       end
     end
     foreach (sink.beats[i])
@@ -392,9 +428,8 @@ class tb_env;
     for (int lane = 0; lane < int'(want.lanes); lane++) begin
       cplx16_t raw = got.data[32*lane+:32];
       cplx_t value = c_make(real'(raw.re) / 8192.0, real'(raw.im) / 8192.0);
-      real err_model = c_abs2(c_sub(value, want.model[lane]));
       real err_ideal = c_abs2(c_sub(value, want.ideal[lane]));
-      real component = $sqrt(err_model);
+      real component = $sqrt(err_ideal);
       if (raw != want.exact[lane] || got.user.noise_scale[lane] != want.noise[lane]) begin
         exact_mismatch++;
         if (check_exact) begin
@@ -416,25 +451,14 @@ class tb_env;
       end
       lanes_checked++;
       lanes_equalized++;
-      err_model_power += err_model;
       err_ideal_power += err_ideal;
       ideal_power += c_abs2(want.ideal[lane]);
       if (component > worst_data_error) worst_data_error = component;
-      if (check_data && component > data_tolerance) begin
-        tb_error($sformatf(
-                 "slot %0d user %0d sym %0d sc %0d: lane %0d is (%f, %f), model (%f, %f)",
-                 want.slot,
-                 want.user,
-                 want.sym,
-                 want.first_sc + lane,
-                 lane,
-                 value.re,
-                 value.im,
-                 want.model[lane].re,
-                 want.model[lane].im
-                 ));
-      end
     end
+  endfunction
+
+  function int est_key(int unsigned user, int unsigned port, int unsigned pidx);
+    return (int'(user) * 4 + int'(port)) * 16 + int'(pidx);
   endfunction
 
   // Compare the estimate stream with the bit-accurate model
@@ -450,20 +474,22 @@ class tb_env;
         tb_user user = slot.users[u];
         if (!user.accepted) continue;
         for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
-          tb_est_t ests[$];
           if (!slot.pilot_mask[s]) continue;
-          model.predict_estimates(slot, user, s, ests);
-          foreach (ests[e]) begin
-            ests[e].optional = user_disturbed.exists(key(slot.slot, u));
-            expected[int'(u)*16+int'(slot.pilot_index(s))].push_back(ests[e]);
+          for (int p = 0; p < int'(user.layers); p++) begin
+            tb_est_t ests[$];
+            model.predict_estimates(slot, user, p, s, ests);
+            foreach (ests[e]) begin
+              ests[e].optional = user_disturbed.exists(key(slot.slot, u));
+              expected[est_key(u, p, slot.pilot_index(s))].push_back(ests[e]);
+            end
+            if (measure_mse && p == 0) accumulate_mse(slot, user, ests, s);
           end
-          if (measure_mse) accumulate_mse(slot, user, ests, s);
         end
       end
     end
     foreach (est_mon.seen[i]) begin
       chan_est_t got = est_mon.seen[i].est;
-      int k = int'(got.user) * 16 + int'(got.pidx);
+      int k = est_key(got.user, got.port, got.pidx);
       tb_est_t want;
       if (!expected.exists(k)) begin
         est_mismatch++;
@@ -495,7 +521,7 @@ class tb_env;
       if (want.optional) continue;
       est_checked++;
       if (got.sc != sc_t'(want.sc) || got.sym != sym_t'(want.sym) || got.first != want.first ||
-          got.last != want.last || got.port != 0 || got.fault) begin
+          got.last != want.last || got.port != port_t'(want.port) || got.fault) begin
         est_mismatch++;
         tb_error($sformatf(
                  "estimate user %0d sym %0d sc %0d first %0d last %0d, expected sym %0d sc %0d first %0d last %0d",
@@ -539,8 +565,9 @@ class tb_env;
       if (missing > 0 && optional_used.exists(k) && missing <= optional_used[k]) missing = 0;
       if (missing > 0) begin
         tb_error($sformatf(
-                 "user %0d pidx %0d: %0d estimates, expected %0d",
-                 k / 16,
+                 "user %0d port %0d pidx %0d: %0d estimates, expected %0d",
+                 k / 64,
+                 (k / 16) % 4,
                  k % 16,
                  count,
                  expected[k].size()
@@ -555,10 +582,10 @@ class tb_env;
     int comb = int'(user.comb);
     foreach (ests[e]) begin
       // Compare in the frame of the estimates, without the measured ramp
-      real angle = -2.0 * TB_PI * real'(model.ramp_angle(user.phase_step, ests[e].sc)) / 65536.0;
+      real angle = -2.0 * TB_PI * real'(model.ramp_angle(user.phase_step[0], ests[e].sc)) / 65536.0;
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx_t truth = c_mul(
-            c_scale(user.response(ant, ests[e].sc), slot.amplitude), c_expj(angle)
+            c_scale(user.response(0, ant, ests[e].sc), slot.amplitude), c_expj(angle)
         );
         cplx_t value = c_from16(ests[e].h[ant]);
         mse_sum[comb][ests[e].cls] += c_abs2(c_sub(value, truth));
@@ -633,12 +660,9 @@ class tb_env;
           "%0d lanes checked, %0d differ from the bit-accurate model", lanes_checked, exact_mismatch
           ));
       progress($sformatf(
-               "%0d lanes checked, worst component error %f, error against model %0.2f dB, EVM %0.2f dB",
+               "%0d lanes checked, worst component error %f, EVM %0.2f dB",
                lanes_checked,
                worst_data_error,
-               to_db(
-                   err_model_power / ideal_power
-               ),
                to_db(
                    err_ideal_power / ideal_power
                )

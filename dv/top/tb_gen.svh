@@ -108,6 +108,46 @@ class tb_gen;
     return result;
   endfunction
 
+  // Make a slot without users, to which a test adds its own
+  function tb_slot empty_slot(int unsigned slot, int unsigned carrier_prb, logic [13:0] pilot_mask);
+    tb_slot result = new();
+    result.slot            = slot;
+    result.carrier_prb     = carrier_prb;
+    result.pilot_mask      = pilot_mask;
+    result.job_id          = 32'h1000 + slot_seq;
+    result.num_users_field = 0;
+    result.desc_addr       = addr_t'(40'h00_1000_0000 + (slot_seq % 64) * 40'h400);
+    slot_seq++;
+    return result;
+  endfunction
+
+  // Add a user on given PRBs, comb and ports, with cyclic shift and cover of each port
+  function tb_user add_user(tb_slot slot, int unsigned prb_start, int unsigned prb_count,
+                            int unsigned comb, int unsigned offset, int unsigned layers,
+                            int shifts[4], logic [3:0] covers, int unsigned rx_mode);
+    tb_user user = new();
+    int unsigned seq = int'((slot.desc_addr - 40'h00_1000_0000) / 40'h400);
+    user.comb        = comb;
+    user.comb_offset = offset;
+    user.sym_first   = 0;
+    user.sym_last    = 13;
+    user.modulation  = (force_modulation >= 0) ? force_modulation : 4;
+    user.layers      = layers;
+    user.cover_code  = covers;
+    user.cshift      = '0;
+    for (int p = 0; p < 4; p++) user.cshift[p] = 4'(shifts[p]);
+    user.rx_mode     = rx_mode;
+    user.index       = slot.users.size();
+    user.prb_start   = prb_start;
+    user.prb_count   = prb_count;
+    user.pilot_addr  = addr_t'(40'h00_2000_0000 + seq * 40'h10_0000 + user.index * 40'h1_0000);
+    user.report_addr = addr_t'(40'h00_4000_0000 + user.index * 40'h1000);
+    make_channel(user);
+    slot.users.push_back(user);
+    slot.num_users_field = slot.users.size();
+    return user;
+  endfunction
+
   function void make_channel(tb_user user);
     user.chan_kind = chan_kind;
     user.taps.delete();
@@ -118,17 +158,21 @@ class tb_gen;
       foreach (tap_delay[t]) begin
         tb_tap_t tap;
         tap.delay = tap_delay[t];
-        for (int a = 0; a < int'(MAX_ANT); a++) begin
-          tap.gain[a] = gauss_cplx($pow(10.0, tap_power_db[t] / 10.0) / total);
+        for (int p = 0; p < int'(MAX_LAYERS); p++) begin
+          for (int a = 0; a < int'(MAX_ANT); a++) begin
+            tap.gain[p][a] = gauss_cplx($pow(10.0, tap_power_db[t] / 10.0) / total);
+          end
         end
         user.taps.push_back(tap);
       end
     end else begin
       tb_tap_t tap;
       tap.delay = 0.0;
-      for (int a = 0; a < int'(MAX_ANT); a++) begin
-        tap.gain[a]   = gauss_cplx(1.0);
-        user.slope[a] = gauss_cplx(linear_slope * linear_slope);
+      for (int p = 0; p < int'(MAX_LAYERS); p++) begin
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          tap.gain[p][a]   = gauss_cplx(1.0);
+          user.slope[p][a] = gauss_cplx(linear_slope * linear_slope);
+        end
       end
       user.taps.push_back(tap);
     end
@@ -188,54 +232,51 @@ class tb_gen;
     return value;
   endfunction
 
-  // Build the received samples of every symbol
+  // Build the received samples of every symbol: every port of every user
+  // active in the symbol adds its channel times its pilot or data value
   function void synthesize(tb_slot slot);
     int unsigned nsc = slot.num_sc();
-    slot.owner.delete();
-    for (int sc = 0; sc < int'(nsc); sc++) slot.owner.push_back(-1);
-    foreach (slot.users[u]) begin
-      for (
-          int sc = int'(slot.users[u].first_sc());
-          sc < int'(slot.users[u].end_sc()) && sc < int'(nsc);
-          sc++
-      ) begin
-        if (slot.owner[sc] < 0) slot.owner[sc] = u;
-      end
-    end
     for (int sym = 0; sym < int'(SYMS_PER_SLOT); sym++) begin
       bit pilot_sym = slot.is_pilot_symbol(sym);
       int unsigned pidx = slot.pilot_index(sym);
+      cplx_t sum[];
+      sum = new[nsc * MAX_ANT];
+      foreach (sum[i]) sum[i] = c_make(0.0, 0.0);
       slot.rx[sym].delete();
-      slot.tx[sym].delete();
-      for (int sc = 0; sc < int'(nsc); sc++) begin
-        cplx_t t = c_make(0.0, 0.0);
-        cplx_t data = c_make(0.0, 0.0);
-        int u = slot.owner[sc];
-        tb_user user = (u >= 0) ? slot.users[u] : null;
-        if (user != null && sym >= int'(user.sym_first) && sym <= int'(user.sym_last)) begin
-          if (pilot_sym) begin
-            int unsigned d = user.comb_factor();
-            int unsigned first = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
-            if (sc % d == user.comb_offset && sc >= int'(first)) begin
-              int unsigned k = (sc - first) / d;
-              int unsigned rel = pidx - slot.first_pilot_index(user);
-              if (k < user.sequence_count && rel < MAX_PILOT_SYMS && k < user.pilots[rel].size()) begin
-                cplx_t code = c_expj(TB_PI * real'((user.shift(0) * k) % 8) / 4.0);
-                t = c_scale(c_mul(c_from16(user.pilots[rel][k]), code), slot.amplitude);
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        bit active = sym >= int'(user.sym_first) && sym <= int'(user.sym_last);
+        user.data[sym].delete();
+        for (int sc = int'(user.first_sc()); sc < int'(user.end_sc()) && sc < int'(nsc); sc++) begin
+          for (int p = 0; p < int'(user.layers) && p < int'(MAX_LAYERS); p++) begin
+            cplx_t t = c_make(0.0, 0.0);
+            if (active && pilot_sym) begin
+              int unsigned d = user.comb_factor();
+              int unsigned first = user.first_pilot_sc();
+              if (sc % d == user.comb_offset && sc >= int'(first)) begin
+                int unsigned k = (sc - first) / d;
+                int unsigned rel = pidx - slot.first_pilot_index(user);
+                if (k < user.sequence_count && rel < MAX_PILOT_SYMS && k < user.pilots[rel].size()) begin
+                  cplx_t code = c_expj(TB_PI * real'((user.shift(p) * k) % 8) / 4.0);
+                  t = c_scale(c_mul(c_from16(user.pilots[rel][k]), code), slot.amplitude);
+                end
               end
+            end else if (active) begin
+              cplx_t x = qam(slot.qam_bits > 0 ? slot.qam_bits : user.modulation);
+              user.data[sym].push_back(x);
+              t = c_scale(x, slot.amplitude);
             end
-          end else begin
-            data = qam(slot.qam_bits > 0 ? slot.qam_bits : user.modulation);
-            t = c_scale(data, slot.amplitude);
+            if (t.re == 0.0 && t.im == 0.0) continue;
+            for (int a = 0; a < int'(MAX_ANT); a++) begin
+              sum[sc*MAX_ANT+a] = c_add(sum[sc*MAX_ANT+a], c_mul(user.response(p, a, sc), t));
+            end
           end
         end
-        slot.tx[sym].push_back(data);
-        for (int a = 0; a < int'(MAX_ANT); a++) begin
-          cplx_t y = c_make(0.0, 0.0);
-          if (user != null) y = c_mul(user.response(a, sc), t);
-          if (slot.noise_sigma > 0.0) y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));
-          slot.rx[sym].push_back(c_to16(y));
-        end
+      end
+      for (int i = 0; i < int'(nsc * MAX_ANT); i++) begin
+        cplx_t y = sum[i];
+        if (slot.noise_sigma > 0.0) y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));
+        slot.rx[sym].push_back(c_to16(y));
       end
     end
   endfunction

@@ -3,6 +3,7 @@
 // One expected channel estimate
 typedef struct {
   int unsigned user;
+  int unsigned port;
   int unsigned pidx;
   int unsigned sym;
   int unsigned sc;
@@ -21,7 +22,6 @@ typedef struct {
   int unsigned first_sc;
   int unsigned lanes;
   bit          last;
-  cplx_t       model[LANES];
   cplx_t       ideal[LANES];
   cplx16_t     exact[LANES];
   logic [7:0]  noise[LANES];
@@ -109,6 +109,21 @@ class tb_model;
       end
       user.accepted = (user.reject == REJ_NONE) && (u < int'(slot.num_users_field));
       if (u >= int'(slot.num_users_field)) user.reject = REJ_NONE;
+    end
+
+    // Several ports on a comb group, of one user or of users that overlap
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      user.group_multi = user.accepted && user.layers > 1;
+      foreach (slot.users[k]) begin
+        tb_user other = slot.users[k];
+        if (k == u || !user.accepted || !other.accepted) continue;
+        if (other.comb == user.comb && other.comb_offset == user.comb_offset &&
+            user.prb_start < other.prb_start + other.prb_count &&
+            other.prb_start < user.prb_start + user.prb_count) begin
+          user.group_multi = 1'b1;
+        end
+      end
     end
   endfunction
 
@@ -258,19 +273,6 @@ class tb_model;
     return value;
   endfunction
 
-  // Single-port LS estimate of one sample
-  static function cplx16_t ls_single(cplx16_t y, cplx16_t p, int unsigned m);
-    cplx16_t w = code16(m);
-    longint  zr = sat16(rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
-    longint  zi = sat16(rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
-    longint  qr = zr * w.re + zi * w.im;
-    longint  qi = zi * w.re - zr * w.im;
-    cplx16_t h;
-    h.re = sat16(rnd(qr, 15));
-    h.im = sat16(rnd(qi, 15));
-    return h;
-  endfunction
-
   // Cosine and sine of a ramp angle from the quarter-wave table
   static function int quarter_sine(int j);
     return int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * real'(j) / 1024.0) + 0.5));
@@ -330,33 +332,114 @@ class tb_model;
   endfunction
 
   // ------------------------------------------------------------------
-  // Estimate stream of one user and pilot symbol
+  // LS estimates of one port in one pass
   // ------------------------------------------------------------------
-  function void predict_estimates(tb_slot slot, tb_user user, int unsigned sym,
-                                  ref tb_est_t out[$]);
+
+  // Conjugate product and code removal of one sample, exact
+  static function void code_product(cplx16_t y, cplx16_t p, int unsigned m, output longint qr,
+                                    output longint qi);
+    cplx16_t w = code16(m);
+    longint  zr = sat16(rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
+    longint  zi = sat16(rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
+    qr = zr * w.re + zi * w.im;
+    qi = zi * w.re - zr * w.im;
+  endfunction
+
+  // Full pilot value of a port at a pilot index
+  static function cplx16_t full_pilot(cplx16_t p, int unsigned m);
+    cplx16_t w = code16(m);
+    cplx16_t value;
+    value.re = sat16(rnd(longint'(p.re) * w.re - longint'(p.im) * w.im, 15));
+    value.im = sat16(rnd(longint'(p.re) * w.im + longint'(p.im) * w.re, 15));
+    return value;
+  endfunction
+
+  // Positions and values of the estimates without the ramp removed, and the
+  // estimate that applies at each pilot
+  function void ls_port(tb_slot slot, tb_user user, int unsigned port, int unsigned sym,
+                        ref int positions[$], ref cplx16_t values[$][MAX_ANT],
+                        ref int applicable[$]);
     int unsigned d = user.comb_factor();
+    int unsigned f = user.first_pilot_sc();
+    int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
+    int          count = int'(user.pilot_count);
+    longint      qr                                                         [$][MAX_ANT];
+    longint      qi                                                         [$][MAX_ANT];
+    positions.delete();
+    values.delete();
+    applicable.delete();
+    for (int k = 0; k < count; k++) begin
+      longint row_re[MAX_ANT];
+      longint row_im[MAX_ANT];
+      for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+        cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(f+k*d)*MAX_ANT+ant] : '0;
+        code_product(y, user.pilots[rel][k], (user.shift(port) * k) % 8, row_re[ant], row_im[ant]);
+      end
+      qr.push_back(row_re);
+      qi.push_back(row_im);
+    end
+    if (!user.group_multi) begin
+      for (int k = 0; k < count; k++) begin
+        cplx16_t row[MAX_ANT];
+        for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+          row[ant].re = sat16(rnd(qr[k][ant], 15));
+          row[ant].im = sat16(rnd(qi[k][ant], 15));
+        end
+        positions.push_back(int'(f + k * d));
+        values.push_back(row);
+        applicable.push_back(k);
+      end
+    end else begin
+      int last = (count - 1) / 4;
+      for (int b = 0; b <= last; b++) begin
+        int      k0 = (b < last) ? 4 * b : count - 4;
+        cplx16_t row                                 [MAX_ANT];
+        for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+          longint sr = 0;
+          longint si = 0;
+          for (int k = k0; k < k0 + 4; k++) begin
+            sr += qr[k][ant];
+            si += qi[k][ant];
+          end
+          row[ant].re = sat16(rnd(sr, 17));
+          row[ant].im = sat16(rnd(si, 17));
+        end
+        positions.push_back(int'(f + k0 * d + 3 * d / 2));
+        values.push_back(row);
+      end
+      for (int k = 0; k < count; k++) applicable.push_back((k < 4 * last) ? k / 4 : last);
+    end
+  endfunction
+
+  // Estimates of the estimation pass, with the port's ramp removed
+  function void ls_removed(tb_slot slot, tb_user user, int unsigned port, int unsigned sym,
+                           ref int positions[$], ref cplx16_t values[$][MAX_ANT],
+                           ref int applicable[$]);
+    ls_port(slot, user, port, sym, positions, values, applicable);
+    foreach (values[i]) begin
+      for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
+        values[i][ant] = ramp_remove(values[i][ant], user.phase_step[port], positions[i]);
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Estimate stream of one port and pilot symbol
+  // ------------------------------------------------------------------
+  function void predict_estimates(tb_slot slot, tb_user user, int unsigned port, int unsigned sym,
+                                  ref tb_est_t out[$]);
     int unsigned a = user.first_sc();
     int unsigned b = user.end_sc() - 1;
-    int unsigned f = a + ((user.comb_offset + d - (a % d)) % d);
     int unsigned pidx = slot.pilot_index(sym);
-    int unsigned rel = pidx - slot.first_pilot_index(user);
-    int positions[$];
-    cplx16_t ls[$][MAX_ANT];
-    for (int k = 0; k < int'(user.pilot_count); k++) begin
-      int unsigned sc = f + k * d;
-      cplx16_t row[MAX_ANT];
-      for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
-        cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][sc*MAX_ANT+ant] : '0;
-        row[ant] = ramp_remove(ls_single(y, user.pilots[rel][k], (user.shift(0) * k) % 8),
-                               user.phase_step, sc);
-      end
-      positions.push_back(sc);
-      ls.push_back(row);
-    end
+    int          positions                    [$];
+    cplx16_t     ls                           [$] [MAX_ANT];
+    int          applicable                   [$];
+    ls_removed(slot, user, port, sym, positions, ls, applicable);
     for (int sc = int'(a); sc <= int'(b); sc++) begin
       tb_est_t est;
       int i1;
       est.user  = user.index;
+      est.port  = port;
       est.pidx  = pidx;
       est.sym   = sym;
       est.sc    = sc;
@@ -380,91 +463,6 @@ class tb_model;
         else est.cls = EST_INTERP;
       end
       out.push_back(est);
-    end
-  endfunction
-
-  // ------------------------------------------------------------------
-  // Double-precision estimate and MRC output
-  // ------------------------------------------------------------------
-  function void float_estimate(tb_slot slot, tb_user user, int unsigned sym,
-                               ref cplx_t h[$][MAX_ANT]);
-    tb_est_t ests[$];
-    predict_estimates(slot, user, sym, ests);
-    h.delete();
-    foreach (ests[i]) begin
-      cplx_t row[MAX_ANT];
-      for (int ant = 0; ant < int'(MAX_ANT); ant++) row[ant] = c_from16(ests[i].h[ant]);
-      h.push_back(row);
-    end
-  endfunction
-
-  // Expected beats of one user's data symbol, with n received subcarriers
-  function void predict_beats(tb_slot slot, tb_user user, int unsigned sym, int unsigned received,
-                              ref tb_beat_t out[$]);
-    int unsigned a = user.first_sc();
-    int unsigned e = (user.end_sc() < received) ? user.end_sc() : received;
-    logic [13:0] mask = '0;
-    int t0;
-    int t1;
-    real coef;
-    cplx_t h0[$][MAX_ANT];
-    cplx_t h1[$][MAX_ANT];
-    tb_beat_t beat;
-    if (e <= a) return;
-    for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) mask[s] = slot.pilot_mask[s];
-    choose_pilots(mask, slot.causal_used, sym, t0, t1, coef);
-    float_estimate(slot, user, t0, h0);
-    float_estimate(slot, user, t1, h1);
-    beat.lanes = 0;
-    for (int sc = int'(a); sc < int'(e); sc++) begin
-      int unsigned seg_first = (sc / 24) * 24;
-      int unsigned seg_last;
-      cplx_t w0[MAX_ANT];
-      cplx_t w1[MAX_ANT];
-      cplx_t x = c_make(0.0, 0.0);
-      // Segment bounds of a lone user: a bundle clipped to the allocation
-      if (seg_first < a) seg_first = a;
-      seg_last = (sc / 24) * 24 + 23;
-      if (seg_last > user.end_sc() - 1) seg_last = user.end_sc() - 1;
-      segment_weights(h0, seg_first - a, seg_last - a, w0);
-      segment_weights(h1, seg_first - a, seg_last - a, w1);
-      for (int ant = 0; ant < int'(num_antennas); ant++) begin
-        cplx_t w = c_add(w0[ant], c_scale(c_sub(w1[ant], w0[ant]), coef));
-        x = c_add(x, c_mul(w, c_from16(slot.rx[sym][sc*MAX_ANT+ant])));
-      end
-
-      // Restore the timing ramp that the estimates left out
-      x = c_mul(x, c_expj(-2.0 * TB_PI * real'(ramp_angle(user.phase_step, sc)) / 65536.0));
-      if (beat.lanes == 0) begin
-        beat.slot     = slot.slot;
-        beat.user     = user.index;
-        beat.sym      = sym;
-        beat.first_sc = sc;
-      end
-      beat.model[beat.lanes] = x;
-      beat.ideal[beat.lanes] = slot.tx[sym][sc];
-      beat.lanes++;
-      beat.last = (sc == int'(e) - 1);
-      if (beat.lanes == LANES || sc == int'(seg_last) || beat.last) begin
-        out.push_back(beat);
-        beat.lanes = 0;
-      end
-    end
-  endfunction
-
-  // MRC weights from the mean channel over a segment
-  function void segment_weights(ref cplx_t h[$][MAX_ANT], input int unsigned first,
-                                input int unsigned last, output cplx_t w[MAX_ANT]);
-    cplx_t mean[MAX_ANT];
-    real energy = 0.0;
-    for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
-      mean[ant] = c_make(0.0, 0.0);
-      for (int i = int'(first); i <= int'(last); i++) mean[ant] = c_add(mean[ant], h[i][ant]);
-      mean[ant] = c_scale(mean[ant], 1.0 / real'(last - first + 1));
-      if (ant < int'(num_antennas)) energy += c_abs2(mean[ant]);
-    end
-    for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
-      w[ant] = (energy > 0.0) ? c_scale(c_conj(mean[ant]), 1.0 / energy) : c_make(0.0, 0.0);
     end
   endfunction
 

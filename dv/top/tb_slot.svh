@@ -15,10 +15,10 @@ typedef enum int {
   SYMF_LATE
 } tb_sym_fault_e;
 
-// Channel tap of one user, per antenna
+// Channel tap of one user, per port and antenna
 typedef struct {
   real   delay;
-  cplx_t gain[MAX_ANT];
+  cplx_t gain[MAX_LAYERS][MAX_ANT];
 } tb_tap_t;
 
 localparam real SC_SPACING = 30.0e3;
@@ -45,9 +45,9 @@ class tb_user;
   int unsigned              index;
   int unsigned              prb_start;
   int unsigned              prb_count;
-  int unsigned              layers                               = 1;
-  int unsigned              rx_mode                              = RX_MRC;
-  int unsigned              est_policy                           = EST_LINEAR;
+  int unsigned              layers                                     = 1;
+  int unsigned              rx_mode                                    = RX_MRC;
+  int unsigned              est_policy                                 = EST_LINEAR;
   logic          [3:0]      cover_code;
   logic          [3:0][3:0] cshift;
   addr_t                    pilot_addr;
@@ -55,10 +55,10 @@ class tb_user;
 
 
   // Channel
-  tb_chan_kind_e            chan_kind                            = CHAN_FLAT;
+  tb_chan_kind_e            chan_kind                                  = CHAN_FLAT;
   tb_tap_t                  taps           [             $];
   real                      timing_offset;
-  cplx_t                    slope          [       MAX_ANT];
+  cplx_t                    slope          [    MAX_LAYERS] [MAX_ANT];
 
   // Expected outcome of validation, set by the model
   bit                       accepted;
@@ -67,11 +67,21 @@ class tb_user;
   int unsigned              pilot_base;
   int unsigned              sequence_count;
 
-  // Timing ramp measured at the user's first pilot symbol, set by the model
-  int                       phase_step;
+  // Timing ramp of each port measured at the user's first pilot symbol, and
+  // whether its comb group has several ports, both set by the model
+  int                       phase_step     [    MAX_LAYERS];
+  bit                       group_multi;
+
+  // Pilot data missing, so the user takes part in no pass, and the user's
+  // index in the slot it was copied from
+  bit                       absent;
+  int                       origin                                     = -1;
+
+  // Data symbols sent, subcarrier-major then layer
+  cplx_t                    data           [ SYMS_PER_SLOT] [      $];
 
   // Host pilot sequences, one block per pilot index of the user
-  cplx16_t                  pilots         [MAX_PILOT_SYMS] [$];
+  cplx16_t                  pilots         [MAX_PILOT_SYMS] [      $];
 
   function void post_randomize();
     cover_code = {3'b000, cover0};
@@ -95,22 +105,40 @@ class tb_user;
     return (int'(cshift[port]) + 4 * int'(cover_code[port])) % 8;
   endfunction
 
-  // Frequency response of one antenna at a carrier subcarrier
-  function cplx_t response(int unsigned ant, int unsigned sc);
+  // Frequency response of one port and antenna at a carrier subcarrier
+  function cplx_t response(int unsigned port, int unsigned ant, int unsigned sc);
     cplx_t value = c_make(0.0, 0.0);
     real   ramp = -2.0 * TB_PI * SC_SPACING * real'(sc) * timing_offset;
     case (chan_kind)
       CHAN_LINEAR: begin
-        value = c_add(taps[0].gain[ant], c_scale(slope[ant], real'(sc - first_sc())));
+        value = c_add(taps[0].gain[port][ant], c_scale(slope[port][ant], real'(sc - first_sc())));
       end
       default: begin
         foreach (taps[t]) begin
           real angle = -2.0 * TB_PI * SC_SPACING * real'(sc) * taps[t].delay;
-          value = c_add(value, c_mul(taps[t].gain[ant], c_expj(angle)));
+          value = c_add(value, c_mul(taps[t].gain[port][ant], c_expj(angle)));
         end
       end
     endcase
     return c_mul(value, c_expj(ramp));
+  endfunction
+
+  // First pilot subcarrier and the pilot index of a subcarrier, -1 off the comb
+  function int unsigned first_pilot_sc();
+    int unsigned d = comb_factor();
+    return first_sc() + ((comb_offset + d - (first_sc() % d)) % d);
+  endfunction
+
+  function int pilot_at(int unsigned sc);
+    int unsigned d = comb_factor();
+    int unsigned f = first_pilot_sc();
+    if (sc < f || sc >= end_sc() || (sc - f) % d != 0) return -1;
+    if ((sc - f) / d >= pilot_count) return -1;
+    return int'((sc - f) / d);
+  endfunction
+
+  function bit covers(int unsigned sc);
+    return sc >= first_sc() && sc < end_sc();
   endfunction
 
   function logic [127:0] entry_a();
@@ -158,10 +186,8 @@ class tb_slot;
   int                   fault_arg       [SYMS_PER_SLOT];
   bit                   wrong_slot      [SYMS_PER_SLOT];
 
-  // Received samples and transmitted data symbols
+  // Received samples
   cplx16_t              rx              [SYMS_PER_SLOT] [$];
-  cplx_t                tx              [SYMS_PER_SLOT] [$];
-  int                   owner           [            $];
 
   // Outcome decided by the model
   bit                   job_valid;

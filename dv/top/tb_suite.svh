@@ -126,6 +126,14 @@ class tb_suite;
     end
   endfunction
 
+  // Fallback records of the model's segments; disturbed users may lose theirs
+  function void expect_fallbacks();
+    foreach (env.fallbacks[k]) begin
+      if (env.user_disturbed.exists(k)) allow_record(REC_FALLBACK, k / 16, k % 16);
+      else expect_record(REC_FALLBACK, k / 16, k % 16, env.fallbacks[k]);
+    end
+  endfunction
+
   function void expect_rejects();
     foreach (env.slots[i]) begin
       tb_slot slot = env.slots[i];
@@ -183,37 +191,44 @@ class tb_suite;
 
   // Check that every input sample is accounted for, over the run and per slot
   task check_accounting(longint unsigned extra_samples = 0);
-    logic [31:0] idle;
-    logic [31:0] dropped;
-    longint unsigned pilots = 0;
-    longint unsigned counted = 0;
-    longint unsigned never_sent = 0;
-    longint unsigned equalized = 0;
-    longint unsigned sent = env.iq.samples_sent - env.account_samples + extra_samples;
-    longint unsigned total;
-    longint unsigned lanes[int];
-    longint unsigned slot_equalized[int];
-    longint unsigned slot_counted[int];
+    logic            [31:0] idle;
+    logic            [31:0] dropped;
+    longint unsigned        pilots = 0;
+    longint unsigned        counted = 0;
+    longint unsigned        never_sent = 0;
+    longint unsigned        equalized = 0;
+    longint unsigned        sent = env.iq.samples_sent - env.account_samples + extra_samples;
+    longint unsigned        total;
+    int unsigned            packet_lanes                                                     [int];
+    bit                     res                                                              [int];
+    longint unsigned        slot_equalized                                                   [int];
+    longint unsigned        slot_counted                                                     [int];
     env.axil.rd(REG_CNT_IDLE, idle);
     env.axil.rd(REG_CNT_DROPPED, dropped);
 
-    // Equalized samples: lanes over layers, times antennas
+    // Equalized samples: every RE that at least one lane carries, counted once
     for (int i = int'(env.account_beat); i < env.sink.beats.size(); i++) begin
       tb_eq_beat_t beat = env.sink.beats[i];
-      int k = env.key(beat.user.slot, beat.id);
-      if (beat.user.aborted) continue;
-      if (!lanes.exists(k)) lanes[k] = 0;
-      lanes[k] += $countones(beat.keep) / 4;
-    end
-    foreach (lanes[k]) begin
-      tb_slot slot = accounted_slot(k / 16);
+      tb_slot      slot = accounted_slot(beat.user.slot);
+      int          packet = (int'(beat.user.slot) * 16 + int'(beat.id)) * 16 + int'(beat.user.sym);
       int unsigned layers = 1;
-      longint unsigned samples;
-      if (slot != null && k % 16 < slot.users.size()) layers = slot.users[k%16].layers;
-      samples = lanes[k] / layers * TCE_CFG.num_antennas;
-      equalized += samples;
-      if (!slot_equalized.exists(k / 16)) slot_equalized[k/16] = 0;
-      slot_equalized[k/16] += samples;
+      int unsigned first = 0;
+      if (beat.user.aborted) continue;
+      if (slot != null && beat.id < slot.users.size()) begin
+        layers = slot.users[beat.id].layers;
+        first  = slot.users[beat.id].first_sc();
+      end
+      if (!packet_lanes.exists(packet)) packet_lanes[packet] = 0;
+      for (int lane = 0; lane < $countones(beat.keep) / 4; lane++) begin
+        int unsigned sc = first + (packet_lanes[packet] + lane) / layers;
+        res[(int'(beat.user.slot)<<16)|(int'(beat.user.sym)<<12)|int'(sc)] = 1'b1;
+      end
+      packet_lanes[packet] += $countones(beat.keep) / 4;
+    end
+    foreach (res[k]) begin
+      equalized += TCE_CFG.num_antennas;
+      if (!slot_equalized.exists(k >> 16)) slot_equalized[k>>16] = 0;
+      slot_equalized[k>>16] += TCE_CFG.num_antennas;
     end
 
     // Count records; those of slots without a job count CNT_DROPPED samples again
@@ -292,6 +307,7 @@ class tb_suite;
     if (env.check_estimates) env.check_estimates_stream();
     env.check_outputs();
     expect_rejects();
+    expect_fallbacks();
     check_records();
     report_record_latency();
     check_accounting();
@@ -402,11 +418,11 @@ class tb_suite;
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx16_t sample = got.h[ant];
         real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(
-            slot.users[got.user].phase_step, got.sc
+            slot.users[got.user].phase_step[got.port], got.sc
         )) / 65536.0;
         cplx_t truth = c_mul(
             c_scale(
-                slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+                slot.users[got.user].response(got.port, ant, got.sc), slot.amplitude * 32768.0
             ),
             c_expj(
                 angle)
@@ -461,7 +477,6 @@ class tb_suite;
     env.gen.force_offset   = 0;
     env.gen.even_prb_start = 1'b1;
     env.measure_mse        = 1'b1;
-    env.check_data         = 1'b0;
     setup(32);
     env.progress($sformatf(
                  "D=%0d, %0d slots of 16 users, 4 pilot symbols, %0d realizations",
@@ -515,7 +530,6 @@ class tb_suite;
     real evm;
     env.gen.force_modulation  = 8;
     env.gen.max_timing_offset = max_offset;
-    env.check_data            = 1'b0;
     setup(24);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = random_slot(24, env.rng.range(2, 6), pilot_patterns[i], 0.0);
@@ -544,9 +558,8 @@ class tb_suite;
     tb_slot slot;
     longint unsigned last_in;
     longint unsigned last_out = 0;
-    env.check_data = 1'b0;
     env.symbol_period = 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
-    env.late_margin = 1000;
+    env.late_margin   = 1000;
     env.hard_reset();
     env.configure();
     slot = env.gen.make_slot(env.next_slot, TCE_CFG.max_prb, 16, mask);
@@ -1054,6 +1067,244 @@ class tb_suite;
   endtask
 
   // ----------------------------------------------------------------------
+  // Users that share PRBs
+  // ----------------------------------------------------------------------
+
+  // One comb with two covers, a two-port user starting on an odd PRB, two combs
+  // on the same PRBs, and a one-port user on one PRB at comb 8, offset 4
+  function tb_slot shared_slot(int unsigned rx_mode, logic [13:0] mask);
+    tb_slot slot = env.gen.empty_slot(env.next_slot, 24, mask);
+    void'(env.gen.add_user(slot, 0, 8, 1, 1, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 0, 8, 1, 1, 1, '{0, 0, 0, 0}, 4'b0001, rx_mode));
+    void'(env.gen.add_user(slot, 9, 5, 0, 0, 2, '{0, 2, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 15, 5, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 15, 5, 0, 1, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 22, 1, 2, 4, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    slot.noise_sigma = 0.002;
+    return slot;
+  endfunction
+
+  // Copy a slot with its users in another order in the descriptor
+  function tb_slot reordered(tb_slot slot, int order[$]);
+    tb_slot twin = twin_of(slot);
+    tb_user users[$];
+    foreach (order[i]) begin
+      tb_user user = twin.users[order[i]];
+      user.origin = order[i];
+      user.index  = i;
+      users.push_back(user);
+    end
+    twin.users = users;
+    return twin;
+  endfunction
+
+  // Every beat of each user of the reordered slot equals that of the same user before
+  function void compare_reordered(tb_slot first, tb_slot second);
+    tb_eq_beat_t a[int][$];
+    tb_eq_beat_t b[int][$];
+    int compared = 0;
+    foreach (env.sink.beats[i]) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      if (beat.user.slot == slot_t'(first.slot)) a[beat.id].push_back(beat);
+      if (beat.user.slot == slot_t'(second.slot)) b[beat.id].push_back(beat);
+    end
+    foreach (second.users[u]) begin
+      int origin = second.users[u].origin;
+      if (!a.exists(origin) || !b.exists(u) || a[origin].size() != b[u].size()) begin
+        tb_error($sformatf(
+                 "user %0d of slot %0d and user %0d of slot %0d differ in beat count",
+                 origin,
+                 first.slot,
+                 u,
+                 second.slot
+                 ));
+        continue;
+      end
+      foreach (a[origin][i]) begin
+        eq_tuser_t x = a[origin][i].user;
+        eq_tuser_t y = b[u][i].user;
+        x.slot = '0;
+        y.slot = '0;
+        if (a[origin][i].data != b[u][i].data || a[origin][i].keep != b[u][i].keep ||
+            a[origin][i].last != b[u][i].last || x != y) begin
+          tb_error($sformatf("user %0d beat %0d differs after the users were reordered", origin, i
+                   ));
+          break;
+        end
+        compared++;
+      end
+    end
+    env.progress($sformatf(
+                 "reordered slot %0d against slot %0d: %0d beats identical",
+                 second.slot,
+                 first.slot,
+                 compared
+                 ));
+  endfunction
+
+  // Users sharing PRBs, checked against the model, then the same slot reordered
+  task test_shared(int unsigned rx_mode);
+    tb_slot first;
+    tb_slot second;
+    setup(24);
+    first = shared_slot(rx_mode, 14'b00_1000_0000_0100);
+    env.prepare(first);
+    env.plan(first);
+    second = reordered(first, '{5, 3, 4, 1, 0, 2});
+    env.prepare(second, 1'b0);
+    env.plan(second);
+    foreach (first.users[u]) begin
+      env.progress($sformatf(
+                   "user %0d: PRB %0d+%0d, D=%0d offset %0d, %0d layers, %s",
+                   u,
+                   first.users[u].prb_start,
+                   first.users[u].prb_count,
+                   first.users[u].comb_factor(),
+                   first.users[u].comb_offset,
+                   first.users[u].layers,
+                   first.users[u].accepted ? "accepted" : "rejected"
+                   ));
+    end
+    env.run_planned();
+    finish_checks();
+    compare_reordered(first, second);
+  endtask
+
+  // Four ports on one offset at comb 8, and one-port users on one PRB at comb 8
+  task test_four_layer();
+    setup(16);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.empty_slot(
+          env.next_slot, 16, i == 0 ? 14'b00_1000_0000_0100 : 14'b10_0000_0000_0111
+      );
+      void'(env.gen.add_user(slot, 0, 6, 2, 0, 4, '{0, 2, 4, 6}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 8, 1, 2, 4, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 11, 1, 2, 4, 1, '{0, 0, 0, 0}, 4'b0000, RX_MRC));
+      void'(env.gen.add_user(slot, 12, 4, 1, 2, 2, '{1, 3, 0, 0}, 4'b0000, RX_MMSE));
+      slot.noise_sigma = 0.002;
+      env.prepare(slot);
+      env.plan(slot);
+      foreach (slot.users[u]) begin
+        env.progress($sformatf(
+                     "slot %0d user %0d: %0d layers, %s",
+                     slot.slot,
+                     u,
+                     slot.users[u].layers,
+                     slot.users[u].accepted ? "accepted" : "rejected"
+                     ));
+      end
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // Two users on one comb group whose channels are nearly collinear
+  task test_collinear();
+    setup(16);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.empty_slot(env.next_slot, 16, 14'b00_1000_0000_0100);
+      tb_user first = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
+      tb_user second = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0001, RX_MMSE_IRC);
+      void'(env.gen.add_user(slot, 8, 8, 0, 0, 2, '{0, 2, 0, 0}, 4'b0000, RX_MMSE));
+
+      // Give the second user the first one's channel, disturbed by 60 dB
+      foreach (second.taps[t]) begin
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          second.taps[t].gain[0][a] = c_add(first.taps[t].gain[0][a], env.gen.gauss_cplx(1.0e-6));
+        end
+      end
+      slot.noise_sigma = 0.0005;
+      env.prepare(slot);
+      env.plan(slot);
+      foreach (slot.users[u]) begin
+        env.progress(
+            $sformatf(
+            "slot %0d user %0d: %s", slot.slot, u, slot.users[u].accepted ? "accepted" : "rejected"
+            ));
+      end
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // Full load: four layers on every PRB of the carrier, in eight pairs of a
+  // three-layer and a one-layer user whose ranges start on odd PRBs
+  task test_full_load(logic [13:0] mask);
+    tb_slot slot;
+    int unsigned starts[9] = '{0, 35, 69, 103, 137, 171, 205, 239, 273};
+    longint unsigned last_in;
+    longint unsigned last_out = 0;
+    env.symbol_period = 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
+    env.late_margin   = 1000;
+    env.hard_reset();
+    env.configure();
+    slot = env.gen.empty_slot(env.next_slot, TCE_CFG.max_prb, mask);
+    for (int i = 0; i < 8; i++) begin
+      int unsigned last = (starts[i+1] < TCE_CFG.max_prb) ? starts[i+1] : TCE_CFG.max_prb;
+      if (starts[i] >= last) break;
+      void'(env.gen.add_user(
+          slot, starts[i], last - starts[i], 0, 0, 3, '{0, 2, 4, 0}, 4'b0000, RX_MMSE
+      ));
+      void'(env.gen.add_user(
+          slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000, RX_MMSE
+      ));
+    end
+    slot.noise_sigma = 0.002;
+    env.prepare(slot);
+    env.plan(slot);
+    env.run_planned();
+    last_in = env.iq.sym_end_cycle[int'(slot.slot)*16+13];
+    foreach (env.sink.beats[i]) begin
+      if (env.sink.beats[i].user.slot == slot_t'(slot.slot) && env.sink.beats[i].cycle > last_out)
+        last_out = env.sink.beats[i].cycle;
+    end
+    env.progress($sformatf(
+                 "full load, pilots %b: %0d beats, last output %0d cycles after the last input beat (target 53000)",
+                 mask,
+                 env.sink.count,
+                 last_out - last_in
+                 ));
+    if (last_out < last_in || last_out - last_in > 53000) tb_error("latency above 53,000 cycles");
+    finish_checks();
+  endtask
+
+  // A user that shares PRBs aborted in mid-slot, its pilots on chip, or its
+  // pilot fetch failing, so its pilot data is missing
+  task test_shared_fault(bit fetch_error);
+    tb_user victim;
+    env.symbol_period = period_for(24) * 3;
+    env.late_margin   = period_for(24) / 2;
+    env.hard_reset();
+    env.configure();
+    fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
+    env.prepare(fault_reference);
+    env.plan(fault_reference);
+    fault_slot = twin_of(fault_reference, 40'h8000);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    victim = fault_slot.users[1];
+    env.user_disturbed[env.key(fault_slot.slot, victim.index)] = 1'b1;
+    if (fetch_error) begin
+      victim.absent = 1'b1;
+      env.mem.add_fault(victim.pilot_addr, victim.pilot_addr + 40'h7FFF, 1'b1, 1'b0,
+                        AXI_RESP_SLVERR, -1);
+      expect_record(REC_PILOT_ERROR, fault_slot.slot, victim.index, 1);
+      expect_record(REC_SHARED_FLAGGED, fault_slot.slot, 0);
+    end else begin
+      expect_record(REC_SW_ABORT_USER, fault_slot.slot, victim.index, 1);
+      fork
+        begin
+          wait_cycle(symbol_start(fault_slot, 6) + 100);
+          env.progress($sformatf("abort of user %0d of slot %0d", victim.index, fault_slot.slot));
+          env.axil.wr(REG_ABORT, (32'h1 << (16 + victim.index)) | fault_slot.slot);
+        end
+      join_none
+    end
+    allow_record(REC_COUNT_ABORTED, fault_slot.slot, victim.index);
+    finish_fault_test();
+  endtask
+
+  // ----------------------------------------------------------------------
   // Resets in mid-traffic
   // ----------------------------------------------------------------------
 
@@ -1236,6 +1487,13 @@ class tb_suite;
       "hard_reset":          test_hard_reset();
       "soft_reset":          test_soft_reset();
       "deadline":            test_deadline();
+      "shared":              test_shared(RX_MMSE);
+      "shared_mrc":          test_shared(RX_MRC);
+      "four_layer":          test_four_layer();
+      "collinear":           test_collinear();
+      "full_load":           test_full_load(14'b10_0000_0000_0111);
+      "abort_shared":        test_shared_fault(1'b0);
+      "pilot_error_shared":  test_shared_fault(1'b1);
       "ecc_pilot_mirror":    test_ecc(1'b1, 1'b0);
       "pilots_2_11":         test_pilots_2_11();
       "late_pilots":         test_late_pilots();
