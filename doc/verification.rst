@@ -265,6 +265,40 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - late_pilots
      - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
      - all scoreboards, no ring-full flush
+   * - shared, shared_mrc
+     - users that share PRBs in MMSE or MRC mode: two users on one comb
+       group with different covers, a two-port user starting on an odd PRB,
+       two users on two comb offsets of the same PRBs, and a one-port user
+       on one PRB at comb 8, offset 4 (a single pilot RE); then the same
+       slot with the users in another order in the descriptor
+     - all scoreboards, and every beat of each user identical in the two
+       orders
+   * - four_layer
+     - a four-port user with every port on one offset at comb 8 (three pilot
+       REs a two-PRB segment for four layers), one-port users on one PRB at
+       comb 8, and a two-port user at comb 4
+     - all scoreboards
+   * - collinear
+     - two users on one comb group whose channels differ by 60 dB, in
+       MMSE-IRC where validation accepts it and MMSE otherwise
+     - all scoreboards, REC_FALLBACK records as the model's solver predicts
+   * - abort_shared, pilot_error_shared
+     - a user that shares PRBs aborted by software with its pilots on chip,
+       or its pilot fetch failing
+     - the users that share its PRBs bit-identical to the fault-free slot,
+       or flagged with REC_SHARED_FLAGGED
+   * - ecc_shared_mirror, ecc_shared_both
+     - ECC_INJECT mode 2 at a pilot RE of a segment that two users share on
+       two comb offsets, in the main copy or in both copies
+     - every output bit-identical, or the user with a port on that RE
+       aborted with REC_ECC_PILOT and the other user of the segment equal
+       to the model with the sample read as zero
+   * - full_load
+     - 273 PRBs, 8 antennas, four layers on every PRB in eight pairs of a
+       three-layer and a one-layer user, ranges starting on odd PRBs,
+       pilots {0, 1, 2, 13}
+     - no input back-pressure, last output beat within 53,000 cycles of the
+       last input beat, all scoreboards
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -276,6 +310,13 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+
+The full load of full_load is made of eight pairs of users with identical
+ranges, because validation rejects users that overlap with different PRB
+ranges (REJ_UNSUPPORTED). A three-layer user over the whole carrier with its
+fourth layer split among smaller users is therefore not a valid job.
+IRC is refused by validation in this release, so collinear runs its users in
+MMSE, and the covariance retry and fallback are not reached at the top level.
 
 Other builds
 ------------
@@ -308,6 +349,13 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_late_pilots
      - layout
      - late_pilots, a known failure (see below)
+   * - layout_shared
+     - layout
+     - shared, at most two layers on a PRB
+   * - reduced_shared, reduced_four_layer
+     - reduced
+     - shared and four_layer, in MMSE and MRC, which the reduced build
+       keeps
 
 The ring peak of a pilot set, which the layout runs use to pick their pilot
 sets, is the larger of the ring need of validation and the first pilot

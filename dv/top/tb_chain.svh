@@ -162,7 +162,7 @@ class tb_chain;
     int      anchor = 0;
     longint  c_re = 0;
     longint  c_im = 0;
-    model.ls_port(slot, user, port, sym, positions, values, applicable);
+    model.ls_port(slot, user, port, sym, positions, values, applicable, 1'b0);
     for (int i = 1; i < positions.size(); i++) begin
       if (positions[i] - positions[anchor] == spacing) begin
         for (int a = 0; a < int'(num_antennas); a++) begin
@@ -355,6 +355,10 @@ class tb_chain;
       for (int a = 0; a < int'(num_antennas); a++) begin
         r_re[a] = slot.rx[sym][sc*MAX_ANT+a].re;
         r_im[a] = slot.rx[sym][sc*MAX_ANT+a].im;
+      end
+      if (int'(sym) == slot.erased_sym && sc == slot.erased_sc) begin
+        r_re[0] = 0;
+        r_im[0] = 0;
       end
       for (int l = 0; l < entry.layers; l++) begin
         tb_user      user = slot.users[entry.user[l]];

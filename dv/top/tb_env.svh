@@ -286,6 +286,10 @@ class tb_env;
   // Users whose output the test expects to be missing or cut
   bit user_disturbed[int];
 
+  // Users checked against the model but left out of the comparison with the
+  // fault-free slot, because the specified fault changes them
+  bit twin_exempt[int];
+
   // Fallback events the solver must send, by slot and user
   int fallbacks[int];
 
@@ -609,7 +613,12 @@ class tb_env;
         second[sink.beats[i].id].push_back(sink.beats[i]);
     end
     foreach (baseline.users[u]) begin
-      if (user_disturbed.exists(key(other.slot, u)) || !baseline.users[u].accepted) continue;
+      if (user_disturbed.exists(
+              key(other.slot, u)
+          ) || twin_exempt.exists(
+              key(other.slot, u)
+          ) || !baseline.users[u].accepted)
+        continue;
       if (!first.exists(u) && !second.exists(u)) continue;
       if (!first.exists(u) || !second.exists(u) || first[u].size() != second[u].size()) begin
         tb_error($sformatf(

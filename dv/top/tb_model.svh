@@ -358,7 +358,7 @@ class tb_model;
   // estimate that applies at each pilot
   function void ls_port(tb_slot slot, tb_user user, int unsigned port, int unsigned sym,
                         ref int positions[$], ref cplx16_t values[$][MAX_ANT],
-                        ref int applicable[$]);
+                        ref int applicable[$], input bit estimation = 1'b1);
     int unsigned d = user.comb_factor();
     int unsigned f = user.first_pilot_sc();
     int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
@@ -373,6 +373,8 @@ class tb_model;
       longint row_im[MAX_ANT];
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(f+k*d)*MAX_ANT+ant] : '0;
+        if (estimation && ant == 0 && int'(sym) == slot.erased_sym && int'(f + k * d) == slot.erased_sc)
+          y = '0;
         code_product(y, user.pilots[rel][k], (user.shift(port) * k) % 8, row_re[ant], row_im[ant]);
       end
       qr.push_back(row_re);

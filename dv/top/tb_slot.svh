@@ -195,6 +195,11 @@ class tb_slot;
   bit                   has_job;
   int                   record_slot                          = -1;
 
+  // Pilot RE whose antenna 0 sample the estimation pass reads as zero, after
+  // a two-bit error in both of its copies
+  int                   erased_sym                           = -1;
+  int                   erased_sc                            = -1;
+
   // Sample accounting: whether the slot is checked and whether a flush ends it
   bit                   accounted                            = 1'b1;
   bit                   flushed;

@@ -1203,8 +1203,9 @@ class tb_suite;
     setup(16);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = env.gen.empty_slot(env.next_slot, 16, 14'b00_1000_0000_0100);
-      tb_user first = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
-      tb_user second = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0001, RX_MMSE_IRC);
+      int unsigned mode = env.model.irc_support ? RX_MMSE_IRC : RX_MMSE;
+      tb_user first = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, mode);
+      tb_user second = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0001, mode);
       void'(env.gen.add_user(slot, 8, 8, 0, 0, 2, '{0, 2, 0, 0}, 4'b0000, RX_MMSE));
 
       // Give the second user the first one's channel, disturbed by 60 dB
@@ -1302,6 +1303,56 @@ class tb_suite;
     end
     allow_record(REC_COUNT_ABORTED, fault_slot.slot, victim.index);
     finish_fault_test();
+  endtask
+
+  // Two-bit error at a pilot RE of a segment that two users share on two
+  // combs, in the main copy only or in both copies
+  task test_ecc_shared(bit both_copies);
+    tb_user             user;
+    int                 sym;
+    int unsigned        sc;
+    logic        [31:0] count;
+    logic        [31:0] corrected;
+    env.symbol_period = period_for(24) * 3;
+    env.late_margin   = period_for(24) / 2;
+    env.hard_reset();
+    env.configure();
+    fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
+    env.prepare(fault_reference);
+    env.plan(fault_reference);
+    fault_slot = twin_of(fault_reference, 40'h8000);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    user = fault_slot.users[3];
+    sym  = first_pilot_symbol(fault_slot, 3);
+    sc   = user.first_pilot_sc();
+    if (both_copies) begin
+      fault_slot.erased_sym = sym;
+      fault_slot.erased_sc  = sc;
+      env.user_disturbed[env.key(fault_slot.slot, 3)] = 1'b1;
+      env.twin_exempt[env.key(fault_slot.slot, 4)]    = 1'b1;
+      expect_record(REC_ECC_PILOT, fault_slot.slot, 3, 1);
+      allow_record(REC_COUNT_ABORTED, fault_slot.slot, 3);
+    end
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, sym) - 16);
+        env.progress($sformatf(
+                     "two-bit error armed for sc %0d of pilot symbol %0d, %s",
+                     sc,
+                     sym,
+                     both_copies ? "both copies" : "main copy"
+                     ));
+        env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | (both_copies ? 32'h20 : 32'h0) | 32'h6);
+      end
+    join_none
+    finish_fault_test();
+    env.axil.rd(REG_CNT_ECC_UNCORR, count);
+    env.axil.rd(REG_CNT_ECC_CORR, corrected);
+    env.progress($sformatf("CNT_ECC_UNCORR %0d, CNT_ECC_CORR %0d", count, corrected));
+    if (both_copies && count != 1) tb_error("uncorrectable count is not 1");
+    if (!both_copies && (count != 0 || corrected != 1))
+      tb_error("a two-bit error in the main copy of a pilot RE is not corrected from the mirror");
   endtask
 
   // ----------------------------------------------------------------------
@@ -1487,6 +1538,8 @@ class tb_suite;
       "hard_reset":          test_hard_reset();
       "soft_reset":          test_soft_reset();
       "deadline":            test_deadline();
+      "ecc_shared_mirror":   test_ecc_shared(1'b0);
+      "ecc_shared_both":     test_ecc_shared(1'b1);
       "shared":              test_shared(RX_MMSE);
       "shared_mrc":          test_shared(RX_MRC);
       "four_layer":          test_four_layer();
