@@ -337,6 +337,24 @@ class tb_env;
         end
       end
     end
+    // EVM of the model's own lanes, a check of the model against the data sent
+    begin
+      real error = 0.0;
+      real power = 0.0;
+      foreach (expected[k]) begin
+        foreach (expected[k][b]) begin
+          for (int lane = 0; lane < int'(expected[k][b].lanes); lane++) begin
+            cplx16_t raw = expected[k][b].exact[lane];
+            cplx_t   value = c_make(real'(raw.re) / 8192.0, real'(raw.im) / 8192.0);
+            error += c_abs2(c_sub(value, expected[k][b].ideal[lane]));
+            power += c_abs2(expected[k][b].ideal[lane]);
+          end
+        end
+      end
+      if (power > 0.0)
+        progress($sformatf("model lanes against the data sent: EVM %0.2f dB", to_db(error / power)
+                 ));
+    end
     foreach (sink.beats[i])
     observed[key(sink.beats[i].user.slot, sink.beats[i].id)].push_back(sink.beats[i]);
 
