@@ -178,13 +178,28 @@ class tb_gen;
     end
   endfunction
 
-  // Fill pilot sequences of every user for its pilot symbols
+  // Fill pilot sequences of every user for its pilot symbols. Users of one comb
+  // group get the same base sequence, as the host must give them for their
+  // cover and shift codes to stay orthogonal.
   function void make_pilots(tb_slot slot);
     foreach (slot.users[u]) begin
       tb_user user = slot.users[u];
       int unsigned d = user.comb_factor();
       int unsigned first = (user.comb_offset + d - (user.first_sc() % d)) % d;
+      int group = -1;
+      for (int k = 0; k < u; k++) begin
+        tb_user other = slot.users[k];
+        if (other.comb == user.comb && other.comb_offset == user.comb_offset &&
+            other.prb_start == user.prb_start && other.prb_count == user.prb_count) begin
+          group = k;
+          break;
+        end
+      end
       user.sequence_count = (12 * user.prb_count + d - 1 - first) / d;
+      if (group >= 0) begin
+        user.pilots = slot.users[group].pilots;
+        continue;
+      end
       for (int p = 0; p < int'(MAX_PILOT_SYMS); p++) begin
         user.pilots[p].delete();
         for (int k = 0; k < int'(user.sequence_count); k++) user.pilots[p].push_back(qpsk16());
