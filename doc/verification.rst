@@ -96,10 +96,13 @@ Every test runs these checks when its traffic has drained.
   symbol, then subcarrier, then layer, so a beat that crosses a tag or
   leaves the order fails.
 * Estimate stream. Every chan_est transfer is compared bit for bit with the
-  LS and interpolation model, including first, last and fault.
+  LS and interpolation model, per user, port and pilot symbol, including
+  first, last and fault.
 * Records. The records written to the ring are summed by code, slot and user
   and compared with the records the test expects, with their counts where
-  the specification fixes them. An unexpected record fails the test.
+  the specification fixes them. REC_FALLBACK records are expected where the
+  model's solver falls back, with the number of layers as count. An
+  unexpected record fails the test.
 * Sample accounting, in every run. Over the run, the samples sent plus
   those of data symbols that never arrived (missing symbols and the rest of
   short ones) must equal the equalized samples, the pilot samples, CNT_IDLE,
