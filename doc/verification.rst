@@ -91,10 +91,11 @@ Every test runs these checks when its traffic has drained.
 
 * Output stream. The beats of each slot and user are compared in order with
   the model: TID, TUSER slot, symbol and first subcarrier, TKEEP, TLAST, the
-  flags, every lane bit for bit, and every noise scale code. A beat can only
-  match a single slot and user, and the model orders a user's beats by
-  symbol, then subcarrier, then layer, so a beat that crosses a tag or
-  leaves the order fails.
+  flags (fallback included), every lane bit for bit, and every noise scale
+  code. A beat can only match a single slot and user, and the model orders a
+  user's beats by symbol, then subcarrier, then layer, so a beat that
+  crosses a tag or leaves the order fails. The EVM of the model's own lanes
+  against the data sent is printed as a check of the model itself.
 * Estimate stream. Every chan_est transfer is compared bit for bit with the
   LS and interpolation model, per user, port and pilot symbol, including
   first, last and fault.
