@@ -290,6 +290,9 @@ class tb_env;
   // fault-free slot, because the specified fault changes them
   bit twin_exempt[int];
 
+  // Beats the model expects, by slot and user, kept for tests that compare slots
+  tb_beat_t predicted[int][$];
+
   // Fallback events the solver must send, by slot and user
   int fallbacks[int];
 
@@ -337,6 +340,8 @@ class tb_env;
         end
       end
     end
+    predicted = expected;
+
     // EVM of the model's own lanes, a check of the model against the data sent
     begin
       real error = 0.0;

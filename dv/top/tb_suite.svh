@@ -1140,6 +1140,19 @@ class tb_suite;
                  first.slot,
                  compared
                  ));
+
+    // Say whether the specified arithmetic itself gives the same lanes in both orders
+    compared = 0;
+    foreach (second.users[u]) begin
+      int ka = env.key(first.slot, second.users[u].origin);
+      int kb = env.key(second.slot, u);
+      if (!env.predicted.exists(ka) || !env.predicted.exists(kb)) continue;
+      foreach (env.predicted[ka][i]) begin
+        if (i < env.predicted[kb].size() && env.predicted[ka][i].exact == env.predicted[kb][i].exact)
+          compared++;
+      end
+    end
+    env.progress($sformatf("the model gives %0d identical beats in the two orders", compared));
   endfunction
 
   // Users sharing PRBs, checked against the model, then the same slot reordered
