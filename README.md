@@ -32,7 +32,8 @@ This release runs the whole top level end to end with no stand-ins:
 - Symbol reassembly against a slot timer with detection of missing,
   duplicate, short, long and late symbols, and pilot extraction
   (tce_ingress).
-- A sample ring with SECDED on every sample (tce_ring).
+- A sample ring with SECDED on every sample and a mirror copy of each pilot
+  symbol until its estimation pass ends (tce_ring).
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
   blocks of four pilots (tce_ls).
 - Linear interpolation with edge extrapolation (tce_finterp).
@@ -103,9 +104,15 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not built yet:
 
-- The DFT engine (tce_dft), DFT smoothing and port separation in the delay
-  domain (tce_fsmooth), multi-pilot averaging, the LMMSE banks and adaptive
-  estimator selection. Every user is estimated by linear interpolation.
+- Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
+  DFT smoothing with port separation in the delay domain (tce_fsmooth, on
+  four tce_dft engines) passes its unit tests but is not wired into tce_top:
+  tce_ls does not produce its comb sequences yet, and validation rejects
+  est_policy EST_DFT. Every user is estimated by linear interpolation.
+- At unit level, DFT smoothing misses the budget of a full-load pass (first
+  estimates about 6,000 and last about 10,500 cycles after the symbol): run
+  fsmooth_full measures 7,467 and 22,180 cycles after the pass's first input
+  beat, the last bound by one estimate a cycle on chan_est.
 - The IRC covariance, the Cholesky MMSE-IRC solver, and more than one layer
   on a PRB. Validation rejects a user that would put a second layer on a PRB,
   so the four-layer full load of target 1 cannot be run yet.
@@ -130,8 +137,6 @@ Failing or missing checks:
 - `layout_late_pilots` fails: the ring need of validation leaves out the data
   symbols before the first pilot, so pilots {9, 10, 11, 12} fill the
   8-symbol ring of the layout build.
-- `ecc_pilot_mirror` fails because the pilot mirror of tce_ring is not built
-  yet, so a two-bit error in the main copy of a pilot RE aborts the user.
 - Fault record latency is measured from the design's own detection stamp, so
   a detection that came late would not be seen by that figure.
 - Timing: single-unit synthesis at the slow corner (`make synth SYN_TOP=<unit>`)
@@ -142,10 +147,19 @@ Failing or missing checks:
   been timed, and neither has the whole block (`make synth` ran out of memory
   on the shared machine).
 - `make pnr` of the layout build did not finish: it was stopped in synthesis.
-- Mutants: of the 27 rows of `dv/mutants/table.tsv`, 19 are killed by their
-  runs and 8 survive (M001, M006, M007, M018, M020, M025, M027, M028). Each
-  survivor is listed with its reason in `dv/known_failures.txt`. None has a
-  new test or an equivalence proof yet, so none is waived.
+- Mutants: `dv/mutants/table.tsv` has 26 rows, and 6 of them survived their
+  runs when last run (M001, M007, M018, M020, M025, M028). Each survivor is
+  listed with its reason in `dv/known_failures.txt`. None has a new test or an
+  equivalence proof yet, so none is waived. M006 is now killed by `eq_flush`,
+  whose testbench checks that busy stays high while data symbols of a context
+  wait. The line of M027 is gone since the equalizer packers were rebuilt, so
+  its row left the table. On the packers before the rebuild, eqy (sat
+  strategy, depth 5, packer_done left unmatched) proved M027 equivalent to
+  the original.
+- tce_eq still rotates each output lane by the ramp at its offset in the
+  segment, whereas doc/design/eq.rst gives the ramp at the carrier
+  subcarrier. The change waits for the ramp removal in tce_ls, because the
+  two only give the specified output together.
 - `make coverage` is not part of CI, because a full run takes over an hour
   on this machine. Its figures (94.2% of lines and 95.8% of branches in
   total) were merged from three runs on a tree that changed between them, so
