@@ -25,7 +25,11 @@ Plan review
      - Residuals are formed once per pilot RE, in subcarrier order, from the
        received sample minus every port's reference times its full pilot
        value.
-     - Not yet covered: validation on main still rejects users that share a PRB.
+     - shared and shared_mrc: two users on one comb group with different
+       covers, checked against the model, and the slot again with the users
+       reordered in the descriptor. In MRC every beat is identical. In MMSE
+       the specified joint solve factors in layer order and is not order-free
+       (shared is a known failure).
    * - Linear interpolation passes through its pilots, so residuals and the
        covariance were zero and every segment fell back.
      - Serious
@@ -116,7 +120,10 @@ Plan review
      - The aborted user's layers stay in the shared estimation wherever its
        pilots are on chip. Where they are missing, the shared users are
        flagged and recorded. The case stays in the known-issues list.
-     - Not yet covered: validation on main still rejects users that share a PRB.
+     - abort_shared (software abort with the pilots on chip, the other users
+       bit-identical to the fault-free slot) and pilot_error_shared (pilot
+       fetch failure, the other users expected to be flagged with
+       REC_SHARED_FLAGGED, a known failure because no page specifies it).
 
 Second review
 -------------
@@ -156,9 +163,9 @@ Second review
      - REs of the pilot symbol that no port occupies enter the noise and
        covariance sums with the received sample as residual.
      - stats_seed1 and stats_seed5 for comb factors 2 and 4, and one_prb at
-       the top level for one port on one PRB at every comb factor. Not yet
-       covered: the four-port case needs multi-layer PRBs, which validation
-       on main still rejects.
+       the top level for one port on one PRB at every comb factor, and
+       four_layer for four ports on one offset at comb 8 next to one-port
+       users on one PRB at comb 8, offset 4.
    * - With two DFT engines and the equalizer's symbol-major order, pilots
        {0, 1, 2, 13} at full load took about 52,800 cycles, and about 53,700
        with a mixed layer plan.
@@ -166,9 +173,9 @@ Second review
      - Four tce_dft instances, and a budget worked out in the equalizer's
        order.
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
-       linear interpolation (28,908 cycles). Not yet covered with DFT
-       smoothing or four layers: tce_fsmooth holds its four tce_dft
-       instances but is not wired, and four layers are not on main.
+       full_load with four layers on every PRB, both with linear
+       interpolation. Not yet covered with DFT smoothing, because tce_fsmooth
+       is not wired into tce_top.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -178,9 +185,9 @@ Second review
      - ecc_pilot_mirror (error in the main copy, every output bit-identical)
        and ecc_pilot (both copies corrupted, the user faulted and recorded).
        The ring_default and ring_layout runs of tce_ring cover every outcome
-       of the mirror and reads that meet the mirror writes in one macro. Not
-       yet covered with a shared segment, which validation on main still
-       rejects.
+       of the mirror and reads that meet the mirror writes in one macro.
+       ecc_shared_mirror and ecc_shared_both repeat both at a pilot RE of a
+       segment that two users share on two comb offsets.
 
 Review of the second-release changes
 ------------------------------------
@@ -200,9 +207,10 @@ Review of the second-release changes
      - Serious
      - Each port's ramp is put back on its reference before the reference is
        subtracted from the received sample.
-     - Not yet covered: the ramp removal in tce_ls and the residual change in
-       tce_stats are specified but not on main, and the top-level model
-       follows them only once they land. The noiseless case is evm_timing.
+     - evm_timing (noiseless, offsets up to 2 us) and noise_timing (30 dB
+       SNR, offsets up to 2 us, MMSE), with every noise code compared with
+       the model. Diagonal MMSE only: validation refuses MMSE-IRC in this
+       release, so the IRC weights are not reached.
    * - DFT smoothing shares one IDFT per comb group, which carries one ramp,
        so two ports of one comb with offsets of +1 us and -1 us had one of
        them windowed 104 bins from its taps.
@@ -221,9 +229,10 @@ Review of the second-release changes
      - A retry costs no extra solver slot, and the budget gives both DFT
        cases and the linear case at four ports.
      - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
-       level (doc/design/fsmooth.rst, Throughput). The full-load latency
-       runs are not yet covered: the MMSE-IRC solver, users that share a PRB
-       and the wiring of tce_fsmooth are not on main.
+       level (doc/design/fsmooth.rst, Throughput). full_load measures the
+       linear case at four ports on every PRB. Not yet covered: one user on
+       256 PRBs under DFT smoothing (tce_fsmooth is not wired) and collinear
+       users on every PRB in IRC (refused by validation).
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror

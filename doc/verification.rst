@@ -201,6 +201,10 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - evm_timing
      - as evm, with timing offsets up to 2 us
      - EVM below -40 dB
+   * - noise_timing
+     - 16-QAM at 30 dB SNR with timing offsets up to 2 us, MMSE
+     - all scoreboards (every noise code against the model), and the mean
+       noise scale within 3 dB of the measured error power per lane
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,

@@ -551,6 +551,52 @@ class tb_suite;
     if (env.lanes_checked == 0 || evm > -40.0) tb_error("EVM above -40 dB");
   endtask
 
+  // 30 dB SNR with timing offsets up to 2 us in MMSE: the noise codes must
+  // match the model, and their mean must agree with the measured error power
+  task test_noise_timing();
+    real noise = 0.0;
+    real error;
+    int unsigned lanes = 0;
+    env.gen.force_modulation  = 4;
+    env.gen.max_timing_offset = 2.0e-6;
+    setup(24);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.make_slot(env.next_slot, 24, env.rng.range(2, 6), pilot_patterns[i]);
+      slot.noise_sigma = 0.125 / 31.62;
+      foreach (slot.users[u]) slot.users[u].rx_mode = RX_MMSE;
+      env.prepare(slot);
+      env.plan(slot);
+    end
+    env.run_planned();
+    finish_checks();
+    foreach (env.sink.beats[i]) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      for (int lane = 0; lane < $countones(beat.keep) / 4; lane++) begin
+        int code = beat.user.noise_scale[lane];
+        if (code == 0 || code == 255) continue;
+        noise += (1.0 + real'(code % 8) / 8.0) * $pow(2.0, real'((code - 128) >>> 3));
+        lanes++;
+      end
+    end
+    if (lanes == 0 || env.lanes_checked == 0) begin
+      tb_error("no equalized lane to measure");
+      return;
+    end
+    noise = noise / real'(lanes);
+    error = env.err_ideal_power / real'(env.lanes_checked);
+    env.progress($sformatf(
+                 "mean noise scale %0.2f dB, measured error power %0.2f dB per lane",
+                 to_db(
+                     noise
+                 ),
+                 to_db(
+                     error
+                 )
+                 ));
+    if (to_db(noise) - to_db(error) > 3.0 || to_db(error) - to_db(noise) > 3.0)
+      tb_error("the noise scale and the measured error differ by more than 3 dB");
+  endtask
+
   // ----------------------------------------------------------------------
   // Latency at full carrier
   // ----------------------------------------------------------------------
@@ -1551,6 +1597,7 @@ class tb_suite;
       "hard_reset":          test_hard_reset();
       "soft_reset":          test_soft_reset();
       "deadline":            test_deadline();
+      "noise_timing":        test_noise_timing();
       "ecc_shared_mirror":   test_ecc_shared(1'b0);
       "ecc_shared_both":     test_ecc_shared(1'b1);
       "shared":              test_shared(RX_MMSE);
