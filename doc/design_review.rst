@@ -27,9 +27,9 @@ Plan review
        value.
      - shared and shared_mrc: two users on one comb group with different
        covers, checked against the model, and the slot again with the users
-       reordered in the descriptor. In MRC every beat is identical. In MMSE
-       the specified joint solve factors in layer order and is not order-free
-       (shared is a known failure).
+       reordered in the descriptor, every beat identical in both orders,
+       because the layer entries of a segment are ordered by comb offset and
+       effective shift.
    * - Linear interpolation passes through its pilots, so residuals and the
        covariance were zero and every segment fell back.
      - Serious

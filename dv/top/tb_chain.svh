@@ -223,6 +223,20 @@ class tb_chain;
         open = 1'b0;
         continue;
       end
+
+      // Order the layers by comb offset, then effective shift, whatever the user order
+      for (int i = 1; i < entry.layers; i++) begin
+        for (
+            int j = i; j > 0 && layer_key(slot, entry, j) < layer_key(slot, entry, j - 1); j--
+        ) begin
+          int user = entry.user[j];
+          int port = entry.port[j];
+          entry.user[j]   = entry.user[j-1];
+          entry.port[j]   = entry.port[j-1];
+          entry.user[j-1] = user;
+          entry.port[j-1] = port;
+        end
+      end
       if (open && prb % 2 == 1 && out[$].prb_first == prb - 1 && out[$].prb_count == 1 &&
           out[$].layers == entry.layers && out[$].user == entry.user && out[$].port == entry.port) begin
         out[$].prb_count = 2;
@@ -231,6 +245,12 @@ class tb_chain;
       end
       open = 1'b1;
     end
+  endfunction
+
+  // Order key of a layer entry: comb offset, then effective shift
+  static function int layer_key(tb_slot slot, tb_segment_t entry, int l);
+    tb_user user = slot.users[entry.user[l]];
+    return int'(user.comb_offset) * 8 + int'(user.shift(entry.port[l]));
   endfunction
 
   // Pilot symbols of a segment, those of its users' symbol range
@@ -535,7 +555,8 @@ class tb_chain;
       int g = segment_of(segs, sc / 12);
       tb_weights_t w0 = weights[g][t0];
       tb_weights_t w1 = weights[g][t1];
-      for (int l = 0; l < segs[g].layers; l++) begin
+      for (int p = 0; p < int'(user.layers); p++) begin
+        int l = -1;
         longint acc_re = 0;
         longint acc_im = 0;
         int w_exp;
@@ -546,7 +567,9 @@ class tb_chain;
         longint c;
         longint s;
         tb_lane_t lane;
-        if (segs[g].user[l] != int'(user.index)) continue;
+        for (int k = 0; k < segs[g].layers; k++)
+        if (segs[g].user[k] == int'(user.index) && segs[g].port[k] == p) l = k;
+        if (l < 0) continue;
         for (int ant = 0; ant < int'(num_antennas); ant++) begin
           longint  wr = blend(w0.w_re[l][ant], w0.w_exp, w1.w_re[l][ant], w1.w_exp, a, w_exp);
           longint  wi = blend(w0.w_im[l][ant], w0.w_exp, w1.w_im[l][ant], w1.w_exp, a, w_exp);
