@@ -203,6 +203,9 @@ def draw(count):
             print(f"only {len(fresh)} {'control' if tag == 'c' else 'datapath'} lines left")
         picks.extend(fresh[:wanted])
     print(f"{len(control)} control and {len(datapath)} datapath lines to draw from")
+    # Number new rows after the highest id ever used, so that a row that left
+    # the table never lends its id to another fault
+    next_id = 1 + max([int(row[0][1:]) for row in rows] + [len(rows)])
     new_rows = []
     for file, number, line in picks:
         code = code_part(line)
@@ -210,7 +213,7 @@ def draw(count):
         name, new_code = random.Random(f"{file}:{number}:{line}").choice(faults)
         new_line = new_code + line[len(code):]
         unit = unit_of(file)
-        identifier = f"M{len(rows) + len(new_rows) + 1:03d}"
+        identifier = f"M{next_id + len(new_rows):03d}"
         new_rows.append([identifier, file, str(number), line, new_line, unit, default_run(unit)])
         print(f"{identifier} {file}:{number} {name}")
     TABLE.parent.mkdir(parents=True, exist_ok=True)
@@ -266,25 +269,14 @@ def run_row(row, root, timeout):
                         "timeout": "time-out"}[status]
 
 
-def read_results(path):
-    """Return {run name: (status, seconds)} from a results file of regress.py."""
-    results = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) == 3:
-                results[fields[0]] = (fields[1], float(fields[2]))
-    return results
-
-
-def run(reuse=False):
+def run(reuse=False, only=()):
     units = set()
     if UNIT_LIST.exists():
         for line in UNIT_LIST.read_text().splitlines():
             entry = line.split("#", 1)[0].strip()
             if entry:
                 units.add(entry)
-    rows = [row for row in read_table() if row[5] in units]
+    rows = [row for row in read_table() if row[5] in units and (not only or row[0] in only)]
     print(f"{len(rows)} mutants of units {', '.join(sorted(units)) or '(none)'}")
     root = pathlib.Path("build/mutants").resolve()
     known = regress.read_known(pathlib.Path(".").resolve())
@@ -295,7 +287,7 @@ def run(reuse=False):
     baseline = {}
     needed = sorted({row[6] for row in rows})
     if reuse:
-        for run_name, (status, seconds) in read_results(pathlib.Path("build/results.tsv")).items():
+        for run_name, (status, seconds) in regress.read_results(pathlib.Path("build/results.tsv")).items():
             if run_name in needed and status == "pass":
                 baseline[run_name] = status
                 regress.DURATIONS[run_name] = seconds
@@ -374,6 +366,7 @@ def main():
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("mode", choices=["draw", "run", "equiv"])
     parser.add_argument("count", nargs="?", type=int, default=0)
+    parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
     parser.add_argument("--reuse-baseline", action="store_true",
                         help="take passing baseline runs from build/results.tsv of make test")
     args = parser.parse_args()
@@ -384,7 +377,7 @@ def main():
         return 0
     if args.mode == "equiv":
         return equiv()
-    return run(args.reuse_baseline)
+    return run(args.reuse_baseline, set(args.only))
 
 
 if __name__ == "__main__":
