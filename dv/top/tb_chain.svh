@@ -44,6 +44,9 @@ class tb_chain;
   int log2_antennas;
   tb_solver solver;
 
+  // Segments of MMSE or IRC mode solved by pass 0, pass 1 and the MRC candidate
+  int unsigned solved_by[3];
+
   // Arctangent table in units of 2^-20 turn
   int atan_table[16] = '{
       131072,
@@ -269,13 +272,16 @@ class tb_chain;
       int     pilots    [$];
       longint e_acc = 0;
       longint d_acc = 0;
+      longint c_acc_re  [36];
+      longint c_acc_im  [36];
       segment_pilots(slot, segs[g], pilots);
+      foreach (c_acc_re[k]) begin
+        c_acc_re[k] = 0;
+        c_acc_im[k] = 0;
+      end
       foreach (pilots[i]) begin
-        if (i == 0) begin
-          e_acc = 0;
-          d_acc = 0;
-        end
-        out[g][pilots[i]] = segment_record(model, slot, segs[g], pilots[i], e_acc, d_acc);
+        out[g][pilots[i]] = segment_record(model, slot, segs[g], pilots[i], e_acc, d_acc,
+                                           c_acc_re, c_acc_im);
       end
     end
   endfunction
@@ -284,7 +290,8 @@ class tb_chain;
   // Statistics and solver of one segment in one pilot symbol
   // ------------------------------------------------------------------
   function tb_weights_t segment_record(tb_model model, tb_slot slot, tb_segment_t entry,
-                                       int unsigned sym, ref longint e_acc, ref longint d_acc);
+                                       int unsigned sym, ref longint e_acc, ref longint d_acc,
+                                       ref longint c_acc_re[36], ref longint c_acc_im[36]);
     int           lo = 12 * entry.prb_first;
     int           pc = entry.prb_count;
     int           hi = lo + 12 * pc;
@@ -297,6 +304,10 @@ class tb_chain;
     int           parts = 0;
     longint       e_port = 0;
     longint       e_free = 0;
+    longint       c_port_re                 [36];
+    longint       c_port_im                 [36];
+    longint       c_free_re                 [36];
+    longint       c_free_im                 [36];
     int           with_lanes = 0;
     int           free_res = 0;
     int           b = 0;
@@ -367,6 +378,13 @@ class tb_chain;
       end
     end
 
+    foreach (c_port_re[k]) begin
+      c_port_re[k] = 0;
+      c_port_im[k] = 0;
+      c_free_re[k] = 0;
+      c_free_im[k] = 0;
+    end
+
     // Residual of every RE of the segment, once, whatever users its lanes belong to
     for (int sc = lo; sc < hi; sc++) begin
       longint r_re         [MAX_ANT];
@@ -406,6 +424,32 @@ class tb_chain;
       end
       if (lanes) with_lanes++;
       else free_res++;
+
+      // Add the residual's outer product to the covariance sums
+      for (int i = 0; i < int'(num_antennas); i++) begin
+        for (int j = i; j < int'(num_antennas); j++) begin
+          int     k = cov_index(i, j);
+          longint pr = r_re[i] * r_re[j] + r_im[i] * r_im[j];
+          longint pi = r_im[i] * r_re[j] - r_re[i] * r_im[j];
+          if (lanes) begin
+            c_port_re[k] += pr;
+            c_port_im[k] += pi;
+          end else begin
+            c_free_re[k] += pr;
+            c_free_im[k] += pi;
+          end
+        end
+      end
+    end
+
+    // Restart the slot sums at the segment's first pilot symbol
+    if (is_first_pilot(slot, entry, sym)) begin
+      e_acc = 0;
+      d_acc = 0;
+      foreach (c_acc_re[k]) begin
+        c_acc_re[k] = 0;
+        c_acc_im[k] = 0;
+      end
     end
     if (with_lanes > parts) begin
       e_acc += e_port + e_free;
@@ -413,6 +457,10 @@ class tb_chain;
     end else begin
       e_acc += e_free;
       d_acc += free_res;
+    end
+    foreach (c_acc_re[k]) begin
+      c_acc_re[k] += c_free_re[k] + ((with_lanes > parts) ? c_port_re[k] : 0);
+      c_acc_im[k] += c_free_im[k] + ((with_lanes > parts) ? c_port_im[k] : 0);
     end
 
     // Mean channel of the layers that take part
@@ -471,16 +519,37 @@ class tb_chain;
       if (noise_exp < -64) noise_exp = -64;
     end
 
-    // Joint solve in the strongest mode of the segment's users
+    // Covariance mantissas with one shift taken from the slot sums
     foreach (in.cov_re[k]) begin
       in.cov_re[k] = 0;
       in.cov_im[k] = 0;
     end
-    in.cov_exp       = 0;
+    in.cov_exp = 0;
+    if (TCE_CFG.en_irc) begin
+      longint recip = recip_n(d_acc);
+      int     top = 0;
+      int     cov_shift;
+      foreach (c_acc_re[k]) begin
+        if (bitlen(abs64(c_acc_re[k])) > top) top = bitlen(abs64(c_acc_re[k]));
+        if (bitlen(abs64(c_acc_im[k])) > top) top = bitlen(abs64(c_acc_im[k]));
+      end
+      cov_shift = top + bitlen(recip) - 23;
+      if (cov_shift < 0) cov_shift = 0;
+      if (top > 0) begin
+        foreach (c_acc_re[k]) begin
+          in.cov_re[k] = rnd(c_acc_re[k] * recip, cov_shift);
+          in.cov_im[k] = rnd(c_acc_im[k] * recip, cov_shift);
+        end
+        in.cov_exp = cov_shift - 52;
+      end
+    end
+
+    // Joint solve in the strongest mode of the segment's users
     in.noise_mant    = noise_mant;
     in.noise_exp     = noise_exp;
     in.mode          = mode;
     sol              = solver.solve_segment(in);
+    if (mode != SOLVE_MRC && sol.candidate >= 0) solved_by[sol.candidate]++;
     result.sym       = sym;
     result.w_re      = sol.w_re;
     result.w_im      = sol.w_im;
@@ -494,6 +563,18 @@ class tb_chain;
           16'(slot.users[entry.user[l]].phase_step[entry.port[l]]) : '0;
     end
     return result;
+  endfunction
+
+  // Covariance entry of antennas i <= j in the segment record
+  static function int cov_index(int i, int j);
+    return 8 * i - i * (i - 1) / 2 + (j - i);
+  endfunction
+
+  // First pilot symbol of a segment, which restarts its slot sums
+  function bit is_first_pilot(tb_slot slot, tb_segment_t entry, int unsigned sym);
+    int pilots[$];
+    segment_pilots(slot, entry, pilots);
+    return pilots.size() > 0 && pilots[0] == int'(sym);
   endfunction
 
   // Solver mode of a user's receiver

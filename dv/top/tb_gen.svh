@@ -292,6 +292,14 @@ class tb_gen;
           end
         end
       end
+      // Add the unscheduled interferer, one QPSK symbol an RE on every antenna
+      if (slot.interferer_amplitude > 0.0) begin
+        for (int sc = 0; sc < int'(nsc); sc++) begin
+          cplx_t s = c_scale(c_from16(qpsk16()), slot.interferer_amplitude);
+          for (int a = 0; a < int'(MAX_ANT); a++)
+          sum[sc*MAX_ANT+a] = c_add(sum[sc*MAX_ANT+a], c_mul(slot.interferer_gain[a], s));
+        end
+      end
       for (int i = 0; i < int'(nsc * MAX_ANT); i++) begin
         cplx_t y = sum[i];
         if (slot.noise_sigma > 0.0) y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));

@@ -181,6 +181,10 @@ class tb_slot;
   real                  noise_sigma                          = 0.0;
   int unsigned          qam_bits                             = 8;
 
+  // Unscheduled interferer on every RE of the carrier, QPSK at this amplitude
+  real                  interferer_amplitude                 = 0.0;
+  cplx_t                interferer_gain [MAX_ANT];
+
   // Per-symbol faults and timing
   tb_sym_fault_e        sym_fault       [SYMS_PER_SLOT];
   int                   fault_arg       [SYMS_PER_SLOT];

@@ -30,6 +30,7 @@ typedef struct {
   int                 nv_exp[MAX_LAYERS];
   bit                 fallback;
   bit                 fell_back[MAX_LAYERS];
+  int                 candidate;
 } tb_solution_t;
 
 class tb_solver;
@@ -479,8 +480,9 @@ class tb_solver;
         hmax = max_of(hmax, max_of(mag(in.h_re[l][a]), mag(in.h_im[l][a])));
       end
     end
-    sol.w_exp    = 0;
-    sol.fallback = 1'b0;
+    sol.w_exp     = 0;
+    sol.fallback  = 1'b0;
+    sol.candidate = -1;
     if (!any) return sol;
 
     // Normalize the channel and floor the noise
@@ -502,10 +504,15 @@ class tb_solver;
     // Take pass 0, pass 1 or the MRC candidate
     if (in.mode != SOLVE_MRC) begin
       passed = candidate(0, in, hn_re, hn_im, eh, nm, ne, sol, dead);
-      if (!passed) passed = candidate(1, in, hn_re, hn_im, eh, nm, ne, sol, dead);
+      sol.candidate = 0;
+      if (!passed) begin
+        passed = candidate(1, in, hn_re, hn_im, eh, nm, ne, sol, dead);
+        sol.candidate = 1;
+      end
     end
     if (!passed) begin
       void'(candidate(2, in, hn_re, hn_im, eh, nm, ne, sol, dead));
+      sol.candidate = 2;
       for (int l = 0; l < int'(MAX_LAYERS); l++) begin
         sol.fell_back[l] = in.valid[l] && (dead[l] || in.mode != SOLVE_MRC);
         if (sol.fell_back[l]) sol.fallback = 1'b1;

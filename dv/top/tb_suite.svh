@@ -598,7 +598,6 @@ class tb_suite;
     env.gen.offset_needs_pairs = offset_needs_pairs;
     env.gen.force_modulation   = 8;
     env.gen.max_timing_offset  = max_offset;
-    env.check_data             = 1'b0;
     setup(24);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = random_slot(24, env.rng.range(2, 6), pilot_patterns[i], 0.0);
@@ -1357,75 +1356,116 @@ class tb_suite;
     finish_checks();
   endtask
 
-  // Two users on one comb group whose channels are nearly collinear
+  // Two users on one comb group whose channels are nearly collinear, at an SNR
+  // where pass 1 passes and at one where the segment falls back to MRC
   task test_collinear();
     setup(16);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = env.gen.empty_slot(env.next_slot, 16, 14'b00_1000_0000_0100);
-      int unsigned mode = env.model.irc_support ? RX_MMSE_IRC : RX_MMSE;
+      int unsigned mode = (env.model.irc_support && TCE_CFG.en_irc) ? RX_MMSE_IRC : RX_MMSE;
       tb_user first = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, mode);
       tb_user second = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0001, mode);
       void'(env.gen.add_user(slot, 8, 8, 0, 0, 2, '{0, 2, 0, 0}, 4'b0000, RX_MMSE));
 
-      // Give the second user the first one's channel, disturbed by 60 dB
-      foreach (second.taps[t]) begin
-        for (int a = 0; a < int'(MAX_ANT); a++) begin
-          second.taps[t].gain[0][a] = c_add(first.taps[t].gain[0][a], env.gen.gauss_cplx(1.0e-6));
-        end
+      // Give the second user the first one's channel of unit gain, disturbed by 60 dB
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        first.taps[0].gain[0][a]  = c_expj(2.0 * TB_PI * env.rng.uniform());
+        second.taps[0].gain[0][a] = c_add(first.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
       end
-      slot.noise_sigma = 0.0005;
+      slot.noise_sigma = (i == 0) ? 0.0016 : 0.0002;
       env.prepare(slot);
       env.plan(slot);
       foreach (slot.users[u]) begin
-        env.progress(
-            $sformatf(
-            "slot %0d user %0d: %s", slot.slot, u, slot.users[u].accepted ? "accepted" : "rejected"
-            ));
+        env.progress($sformatf(
+                     "slot %0d user %0d: %s, noise sigma %0.4f",
+                     slot.slot,
+                     u,
+                     slot.users[u].accepted ? "accepted" : "rejected",
+                     slot.noise_sigma
+                     ));
       end
     end
     env.run_planned();
     finish_checks();
+    env.progress($sformatf(
+                 "segments solved by pass 0: %0d, by pass 1: %0d, by the MRC candidate: %0d",
+                 env.chain.solved_by[0],
+                 env.chain.solved_by[1],
+                 env.chain.solved_by[2]
+                 ));
+    if (env.chain.solved_by[1] == 0) tb_error("no segment was solved by pass 1");
+    if (env.chain.solved_by[2] == 0) tb_error("no segment fell back to the MRC candidate");
   endtask
 
   // Full load: four layers on every PRB of the carrier, in eight pairs of a
   // three-layer and a one-layer user whose ranges start on odd PRBs
-  task test_full_load(logic [13:0] mask);
-    tb_slot slot;
+  function tb_slot full_load_slot(logic [13:0] mask, bit collinear);
+    tb_slot      slot = env.gen.empty_slot(env.next_slot, TCE_CFG.max_prb, mask);
     int unsigned starts[9] = '{0, 35, 69, 103, 137, 171, 205, 239, 273};
-    longint unsigned last_in;
-    longint unsigned last_out = 0;
-    env.symbol_period = 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
+    int unsigned mode = (collinear && env.model.irc_support && TCE_CFG.en_irc) ? RX_MMSE_IRC : RX_MMSE;
+    for (int i = 0; i < 8; i++) begin
+      int unsigned last = (starts[i+1] < TCE_CFG.max_prb) ? starts[i+1] : TCE_CFG.max_prb;
+      tb_user three;
+      tb_user one;
+      if (starts[i] >= last) break;
+      three = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 3, '{0, 2, 4, 0}, 4'b0000, mode);
+      one = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000, mode);
+
+      // Give every layer a flat channel of unit gain on each antenna and the one-layer
+      // user the first layer's channel, disturbed by 60 dB, so that only pass 1 passes
+      if (collinear) begin
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          for (int p = 0; p < 3; p++) three.taps[0].gain[p][a] = c_expj(2.0 * TB_PI * env.rng.uniform());
+          one.taps[0].gain[0][a] = c_add(three.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
+        end
+      end
+    end
+    slot.noise_sigma = collinear ? 0.0016 : 0.002;
+    return slot;
+  endfunction
+
+  // One or two full-load slots back to back, each timed from its last input beat
+  task test_full_load(logic [13:0] mask, logic [13:0] next_mask = '0, bit collinear = 1'b0,
+                      bit air_timing = 1'b0);
+    tb_slot slots[$];
+    env.symbol_period = air_timing ? 13166 : 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
     env.late_margin   = 1000;
     env.hard_reset();
     env.configure();
-    slot = env.gen.empty_slot(env.next_slot, TCE_CFG.max_prb, mask);
-    for (int i = 0; i < 8; i++) begin
-      int unsigned last = (starts[i+1] < TCE_CFG.max_prb) ? starts[i+1] : TCE_CFG.max_prb;
-      if (starts[i] >= last) break;
-      void'(env.gen.add_user(
-          slot, starts[i], last - starts[i], 0, 0, 3, '{0, 2, 4, 0}, 4'b0000, RX_MMSE
-      ));
-      void'(env.gen.add_user(
-          slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000, RX_MMSE
-      ));
+    slots.push_back(full_load_slot(mask, collinear));
+    if (next_mask != 0) slots.push_back(full_load_slot(next_mask, collinear));
+    foreach (slots[i]) begin
+      env.prepare(slots[i]);
+      env.plan(slots[i]);
     end
-    slot.noise_sigma = 0.002;
-    env.prepare(slot);
-    env.plan(slot);
     env.run_planned();
-    last_in = env.iq.sym_end_cycle[int'(slot.slot)*16+13];
-    foreach (env.sink.beats[i]) begin
-      if (env.sink.beats[i].user.slot == slot_t'(slot.slot) && env.sink.beats[i].cycle > last_out)
-        last_out = env.sink.beats[i].cycle;
+    foreach (slots[i]) begin
+      longint unsigned last_in = env.iq.sym_end_cycle[int'(slots[i].slot)*16+13];
+      longint unsigned last_out = 0;
+      int unsigned     beats = 0;
+      foreach (env.sink.beats[n]) begin
+        if (env.sink.beats[n].user.slot != slot_t'(slots[i].slot)) continue;
+        beats++;
+        if (env.sink.beats[n].cycle > last_out) last_out = env.sink.beats[n].cycle;
+      end
+      env.progress($sformatf(
+                   "full load, slot %0d, pilots %b: %0d beats, last output %0d cycles after the last input beat (target 53000)",
+                   slots[i].slot,
+                   slots[i].pilot_mask,
+                   beats,
+                   last_out - last_in
+                   ));
+      if (last_out < last_in || last_out - last_in > 53000) tb_error("latency above 53,000 cycles");
     end
-    env.progress($sformatf(
-                 "full load, pilots %b: %0d beats, last output %0d cycles after the last input beat (target 53000)",
-                 mask,
-                 env.sink.count,
-                 last_out - last_in
-                 ));
-    if (last_out < last_in || last_out - last_in > 53000) tb_error("latency above 53,000 cycles");
     finish_checks();
+    env.progress($sformatf(
+                 "segments solved by pass 0: %0d, by pass 1: %0d, by the MRC candidate: %0d",
+                 env.chain.solved_by[0],
+                 env.chain.solved_by[1],
+                 env.chain.solved_by[2]
+                 ));
+    if (collinear && (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0))
+      tb_error("a segment of the collinear full load was not solved by pass 1");
   endtask
 
   // A user that shares PRBs aborted in mid-slot, its pilots on chip, or its
@@ -1512,6 +1552,144 @@ class tb_suite;
     if (both_copies && count != 1) tb_error("uncorrectable count is not 1");
     if (!both_copies && (count != 0 || corrected != 1))
       tb_error("a two-bit error in the main copy of a pilot RE is not corrected from the mirror");
+  endtask
+
+  // ----------------------------------------------------------------------
+  // IRC against an unscheduled interferer
+  // ----------------------------------------------------------------------
+
+  // Post-equalization SINR in dB of one user's lanes against the symbols sent
+  function real measured_sinr(tb_slot slot, int unsigned user);
+    tb_beat_t want[$] = env.predicted[env.key(slot.slot, user)];
+    int       index = 0;
+    cplx_t    correlation = c_make(0.0, 0.0);
+    real      sent = 0.0;
+    real      error = 0.0;
+    cplx_t    gain;
+    cplx_t    got[$];
+    cplx_t    ideal[$];
+    foreach (env.sink.beats[i]) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      if (beat.user.slot != slot_t'(slot.slot) || beat.id != 4'(user)) continue;
+      if (index >= want.size()) break;
+      for (int lane = 0; lane < int'(want[index].lanes); lane++) begin
+        cplx16_t raw;
+        raw.re = beat.data[32*lane+:16];
+        raw.im = beat.data[32*lane+16+:16];
+        got.push_back(c_from16(raw, 8192.0));
+        ideal.push_back(want[index].ideal[lane]);
+      end
+      index++;
+    end
+    foreach (got[n]) begin
+      correlation = c_add(correlation, c_mul(got[n], c_make(ideal[n].re, -ideal[n].im)));
+      sent += c_abs2(ideal[n]);
+    end
+    if (sent == 0.0) return -999.0;
+    gain = c_scale(correlation, 1.0 / sent);
+    foreach (got[n]) error += c_abs2(c_sub(got[n], c_mul(gain, ideal[n])));
+    return to_db(c_abs2(gain) * sent / error);
+  endfunction
+
+  // Pairs of slots with the same samples, one user in MMSE-IRC and then in
+  // diagonal MMSE, against a double-precision figure of dv/model/irc_gain.py
+  task test_irc_gain();
+    string  path = "dv/tests/cases/irc_interferer.txt";
+    int     file;
+    string  line;
+    real    values[$];
+    cplx_t  desired[MAX_ANT];
+    cplx_t  interferer[MAX_ANT];
+    real    model_irc;
+    real    model_mmse;
+    real    model_gain;
+    real    model_spread;
+    real    tolerance;
+    int     pairs;
+    real    gain_sum = 0.0;
+    tb_slot irc_slots[$];
+    tb_slot mmse_slots[$];
+
+    // Read the channels and the double-precision figures
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(line, file)) begin
+      real value;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%f", value) == 1) values.push_back(value);
+    end
+    $fclose(file);
+    if (values.size() != 4 * MAX_ANT + 9) begin
+      tb_error($sformatf("%s holds %0d values", path, values.size()));
+      return;
+    end
+    for (int a = 0; a < int'(MAX_ANT); a++) begin
+      desired[a]    = c_make(values[2*a], values[2*a+1]);
+      interferer[a] = c_make(values[2*MAX_ANT+2*a], values[2*MAX_ANT+2*a+1]);
+    end
+    model_irc    = values[4*MAX_ANT+3];
+    model_mmse   = values[4*MAX_ANT+4];
+    model_gain   = values[4*MAX_ANT+5];
+    model_spread = values[4*MAX_ANT+6];
+    pairs        = int'(values[4*MAX_ANT+7]);
+    tolerance    = values[4*MAX_ANT+8];
+    env.progress($sformatf(
+                 "double-precision model: IRC %0.2f dB, MMSE %0.2f dB, gain %0.2f dB (%0.2f dB a slot)",
+                 model_irc,
+                 model_mmse,
+                 model_gain,
+                 model_spread
+                 ));
+
+    // Plan each IRC slot and its MMSE twin
+    setup(24);
+    for (int i = 0; i < pairs; i++) begin
+      tb_slot slot = env.gen.empty_slot(env.next_slot, 24, 14'b00_1000_0000_0100);
+      tb_slot twin;
+      tb_user user = env.gen.add_user(slot, 0, 24, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
+      for (int a = 0; a < int'(MAX_ANT); a++) user.taps[0].gain[0][a] = desired[a];
+      slot.amplitude            = values[4*MAX_ANT];
+      slot.interferer_amplitude = values[4*MAX_ANT+1];
+      slot.noise_sigma          = values[4*MAX_ANT+2];
+      slot.interferer_gain      = interferer;
+      env.prepare(slot);
+      env.plan(slot);
+      if (!user.accepted) tb_error($sformatf("MMSE-IRC user of slot %0d rejected", slot.slot));
+      twin = twin_of(slot);
+      twin.users[0].rx_mode = RX_MMSE;
+      env.prepare(twin, 1'b0);
+      env.plan(twin);
+      irc_slots.push_back(slot);
+      mmse_slots.push_back(twin);
+    end
+    env.run_planned();
+    finish_checks();
+
+    // Measure each pair on the output
+    foreach (irc_slots[i]) begin
+      real irc = measured_sinr(irc_slots[i], 0);
+      real mmse = measured_sinr(mmse_slots[i], 0);
+      env.progress($sformatf(
+                   "slots %0d and %0d: IRC %0.2f dB, MMSE %0.2f dB, gain %0.2f dB",
+                   irc_slots[i].slot,
+                   mmse_slots[i].slot,
+                   irc,
+                   mmse,
+                   irc - mmse
+                   ));
+      gain_sum += irc - mmse;
+    end
+    env.progress($sformatf(
+                 "IRC gain over diagonal MMSE %0.2f dB, double-precision model %0.2f dB, tolerance %0.1f dB",
+                 gain_sum / pairs,
+                 model_gain,
+                 tolerance
+                 ));
+    if (gain_sum / pairs < model_gain - tolerance || gain_sum / pairs > model_gain + tolerance)
+      tb_error("IRC gain outside the tolerance of the double-precision model");
   endtask
 
   // ----------------------------------------------------------------------
@@ -1711,11 +1889,16 @@ class tb_suite;
       "ecc_shared_both":      test_ecc_shared(1'b1);
       "shared":               test_shared(RX_MMSE);
       "shared_mrc":           test_shared(RX_MRC);
+      "shared_irc":           test_shared(RX_MMSE_IRC);
       "four_layer":           test_four_layer();
       "collinear":            test_collinear();
       "full_load":            test_full_load(14'b10_0000_0000_0111);
+      "full_load_collinear":  test_full_load(14'b10_0000_0000_0111, '0, 1'b1);
+      "full_load_back_to_back":
+      test_full_load(14'b11_1100_0000_0000, 14'b00_0000_0000_1111, 1'b0, 1'b1);
       "abort_shared":         test_shared_fault(1'b0);
       "pilot_error_shared":   test_shared_fault(1'b1);
+      "irc_gain":             test_irc_gain();
       default:                tb_error($sformatf("unknown test %s", test));
     endcase
   endtask
