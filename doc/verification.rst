@@ -51,17 +51,26 @@ to tce_stats, by hierarchical reference.
      - tb_gen.svh
      - Slot and user generator: random users on disjoint PRBs, comb factors
        2, 4 and 8 with every offset, allocation sizes from one PRB to the
-       carrier, QPSK pilots of unit modulus, QPSK to 256-QAM data, flat,
-       linear-in-frequency or tapped-delay-line channels per user and
-       antenna, noise and timing offset
+       carrier, and users placed by a test on shared PRBs with up to four
+       ports each; QPSK pilots of unit modulus, QPSK to 256-QAM data on every
+       layer, flat, linear-in-frequency or tapped-delay-line channels per
+       port and antenna, noise and timing offset
    * - tb_model
      - tb_model.svh
-     - Descriptor validation, LS and linear interpolation (bit-accurate),
-       beat structure of the output, and a double-precision MRC reference
+     - Descriptor validation, the ring need, LS estimates with cover and
+       shift despreading over blocks of four pilots, timing ramp removal and
+       linear interpolation, all bit-accurate
+   * - tb_solver
+     - tb_solve.svh
+     - The joint MMSE-IRC solver of doc/design/solve.rst: the three
+       candidates, Cholesky factors and their inverses, weights, noise and
+       the selection with its fallback flags, on 128-bit integers
    * - tb_chain
      - tb_chain.svh
-     - Bit-accurate timing ramp, segment mean, noise, solver and equalizer
-       for single-layer users, giving every output lane and noise code
+     - Segment table, per-port timing ramp, residual noise with the ramp put
+       back on the references, segment mean and spread, and the equalizer
+       with time interpolation, ramp restoration and noise codes, giving
+       every output lane of every layer
    * - tb_env
      - tb_env.svh
      - Builds the environment, writes descriptors and pilot sequences,
@@ -82,15 +91,19 @@ Every test runs these checks when its traffic has drained.
 
 * Output stream. The beats of each slot and user are compared in order with
   the model: TID, TUSER slot, symbol and first subcarrier, TKEEP, TLAST, the
-  flags, every lane bit for bit, and every noise scale code. A beat can only
-  match a single slot and user, and the model orders a user's beats by
-  symbol, then subcarrier, then layer, so a beat that crosses a tag or
-  leaves the order fails.
+  flags (fallback included), every lane bit for bit, and every noise scale
+  code. A beat can only match a single slot and user, and the model orders a
+  user's beats by symbol, then subcarrier, then layer, so a beat that
+  crosses a tag or leaves the order fails. The EVM of the model's own lanes
+  against the data sent is printed as a check of the model itself.
 * Estimate stream. Every chan_est transfer is compared bit for bit with the
-  LS and interpolation model, including first, last and fault.
+  LS and interpolation model, per user, port and pilot symbol, including
+  first, last and fault.
 * Records. The records written to the ring are summed by code, slot and user
   and compared with the records the test expects, with their counts where
-  the specification fixes them. An unexpected record fails the test.
+  the specification fixes them. REC_FALLBACK records are expected where the
+  model's solver falls back, with the number of layers as count. An
+  unexpected record fails the test.
 * Sample accounting, in every run. Over the run, the samples sent plus
   those of data symbols that never arrived (missing symbols and the rest of
   short ones) must equal the equalized samples, the pilot samples, CNT_IDLE,
@@ -219,6 +232,10 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - evm_timing
      - as evm, with timing offsets up to 2 us
      - EVM below -40 dB
+   * - noise_timing
+     - 16-QAM at 30 dB SNR with timing offsets up to 2 us, MMSE
+     - all scoreboards (every noise code against the model), and the mean
+       noise scale within 3 dB of the measured error power per lane
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -288,6 +305,40 @@ Each test is one line of dv/top/runs.txt. Run one with
      - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
      - all scoreboards; on a ring too small for them the jobs are rejected
        whole and no ring-full flush occurs
+   * - shared, shared_mrc
+     - users that share PRBs in MMSE or MRC mode: two users on one comb
+       group with different covers, a two-port user starting on an odd PRB,
+       two users on two comb offsets of the same PRBs, and a one-port user
+       on one PRB at comb 8, offset 4 (a single pilot RE); then the same
+       slot with the users in another order in the descriptor
+     - all scoreboards, and every beat of each user identical in the two
+       orders
+   * - four_layer
+     - a four-port user with every port on one offset at comb 8 (three pilot
+       REs a two-PRB segment for four layers), one-port users on one PRB at
+       comb 8, and a two-port user at comb 4
+     - all scoreboards
+   * - collinear
+     - two users on one comb group whose channels differ by 60 dB, in
+       MMSE-IRC where validation accepts it and MMSE otherwise
+     - all scoreboards, REC_FALLBACK records as the model's solver predicts
+   * - abort_shared, pilot_error_shared
+     - a user that shares PRBs aborted by software with its pilots on chip,
+       or its pilot fetch failing
+     - the users that share its PRBs bit-identical to the fault-free slot,
+       or flagged with REC_SHARED_FLAGGED
+   * - ecc_shared_mirror, ecc_shared_both
+     - ECC_INJECT mode 2 at a pilot RE of a segment that two users share on
+       two comb offsets, in the main copy or in both copies
+     - every output bit-identical, or the user with a port on that RE
+       aborted with REC_ECC_PILOT and the other user of the segment equal
+       to the model with the sample read as zero
+   * - full_load
+     - 273 PRBs, 8 antennas, four layers on every PRB in eight pairs of a
+       three-layer and a one-layer user, ranges starting on odd PRBs,
+       pilots {0, 1, 2, 13}
+     - no input back-pressure, last output beat within 53,000 cycles of the
+       last input beat, all scoreboards
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -299,6 +350,13 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+
+The full load of full_load is made of eight pairs of users with identical
+ranges, because validation rejects users that overlap with different PRB
+ranges (REJ_UNSUPPORTED). A three-layer user over the whole carrier with its
+fourth layer split among smaller users is therefore not a valid job.
+IRC is refused by validation in this release, so collinear runs its users in
+MMSE, and the covariance retry and fallback are not reached at the top level.
 
 Other builds
 ------------
@@ -331,6 +389,13 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_late_pilots
      - layout
      - late_pilots, both jobs rejected whole on the 8-symbol ring
+   * - layout_shared
+     - layout
+     - shared, at most two layers on a PRB
+   * - reduced_shared, reduced_four_layer
+     - reduced
+     - shared and four_layer, in MMSE and MRC, which the reduced build
+       keeps
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol

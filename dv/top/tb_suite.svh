@@ -184,6 +184,14 @@ class tb_suite;
     end
   endfunction
 
+  // Fallback records of the model's segments; disturbed users may lose theirs
+  function void expect_fallbacks();
+    foreach (env.fallbacks[k]) begin
+      if (env.user_disturbed.exists(k)) allow_record(REC_FALLBACK, k / 16, k % 16);
+      else expect_record(REC_FALLBACK, k / 16, k % 16, env.fallbacks[k]);
+    end
+  endfunction
+
   function void expect_rejects();
     foreach (env.slots[i]) begin
       tb_slot slot = env.slots[i];
@@ -245,37 +253,44 @@ class tb_suite;
 
   // Check that every input sample is accounted for, over the run and per slot
   task check_accounting(longint unsigned extra_samples = 0);
-    logic [31:0] idle;
-    logic [31:0] dropped;
-    longint unsigned pilots = 0;
-    longint unsigned counted = 0;
-    longint unsigned never_sent = 0;
-    longint unsigned equalized = 0;
-    longint unsigned sent = env.iq.samples_sent - env.account_samples + extra_samples;
-    longint unsigned total;
-    longint unsigned lanes[int];
-    longint unsigned slot_equalized[int];
-    longint unsigned slot_counted[int];
+    logic            [31:0] idle;
+    logic            [31:0] dropped;
+    longint unsigned        pilots = 0;
+    longint unsigned        counted = 0;
+    longint unsigned        never_sent = 0;
+    longint unsigned        equalized = 0;
+    longint unsigned        sent = env.iq.samples_sent - env.account_samples + extra_samples;
+    longint unsigned        total;
+    int unsigned            packet_lanes                                                     [int];
+    bit                     res                                                              [int];
+    longint unsigned        slot_equalized                                                   [int];
+    longint unsigned        slot_counted                                                     [int];
     env.axil.rd(REG_CNT_IDLE, idle);
     env.axil.rd(REG_CNT_DROPPED, dropped);
 
-    // Equalized samples: lanes over layers, times antennas
+    // Equalized samples: every RE that at least one lane carries, counted once
     for (int i = int'(env.account_beat); i < env.sink.beats.size(); i++) begin
       tb_eq_beat_t beat = env.sink.beats[i];
-      int k = env.key(beat.user.slot, beat.id);
-      if (beat.user.aborted) continue;
-      if (!lanes.exists(k)) lanes[k] = 0;
-      lanes[k] += $countones(beat.keep) / 4;
-    end
-    foreach (lanes[k]) begin
-      tb_slot slot = accounted_slot(k / 16);
+      tb_slot      slot = accounted_slot(beat.user.slot);
+      int          packet = (int'(beat.user.slot) * 16 + int'(beat.id)) * 16 + int'(beat.user.sym);
       int unsigned layers = 1;
-      longint unsigned samples;
-      if (slot != null && k % 16 < slot.users.size()) layers = slot.users[k%16].layers;
-      samples = lanes[k] / layers * TCE_CFG.num_antennas;
-      equalized += samples;
-      if (!slot_equalized.exists(k / 16)) slot_equalized[k/16] = 0;
-      slot_equalized[k/16] += samples;
+      int unsigned first = 0;
+      if (beat.user.aborted) continue;
+      if (slot != null && beat.id < slot.users.size()) begin
+        layers = slot.users[beat.id].layers;
+        first  = slot.users[beat.id].first_sc();
+      end
+      if (!packet_lanes.exists(packet)) packet_lanes[packet] = 0;
+      for (int lane = 0; lane < $countones(beat.keep) / 4; lane++) begin
+        int unsigned sc = first + (packet_lanes[packet] + lane) / layers;
+        res[(int'(beat.user.slot)<<16)|(int'(beat.user.sym)<<12)|int'(sc)] = 1'b1;
+      end
+      packet_lanes[packet] += $countones(beat.keep) / 4;
+    end
+    foreach (res[k]) begin
+      equalized += TCE_CFG.num_antennas;
+      if (!slot_equalized.exists(k >> 16)) slot_equalized[k>>16] = 0;
+      slot_equalized[k>>16] += TCE_CFG.num_antennas;
     end
 
     // Count records; those of slots without a job count CNT_DROPPED samples again
@@ -354,6 +369,7 @@ class tb_suite;
     if (env.check_estimates) env.check_estimates_stream();
     env.check_outputs();
     expect_rejects();
+    expect_fallbacks();
     check_records();
     report_record_latency();
     check_accounting();
@@ -464,11 +480,11 @@ class tb_suite;
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx16_t sample = got.h[ant];
         real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(
-            slot.users[got.user].phase_step, got.sc
+            slot.users[got.user].phase_step[got.port], got.sc
         )) / 65536.0;
         cplx_t truth = c_mul(
             c_scale(
-                slot.users[got.user].response(ant, got.sc), slot.amplitude * 32768.0
+                slot.users[got.user].response(got.port, ant, got.sc), slot.amplitude * 32768.0
             ),
             c_expj(
                 angle)
@@ -528,7 +544,6 @@ class tb_suite;
     env.gen.force_offset   = 0;
     env.gen.even_prb_start = 1'b1;
     env.measure_mse        = 1'b1;
-    env.check_data         = 1'b0;
     setup(32);
     env.progress($sformatf(
                  "D=%0d, %0d slots of 16 users, 4 pilot symbols, %0d realizations",
@@ -583,7 +598,6 @@ class tb_suite;
     env.gen.offset_needs_pairs = offset_needs_pairs;
     env.gen.force_modulation   = 8;
     env.gen.max_timing_offset  = max_offset;
-    env.check_data             = 1'b0;
     setup(24);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = random_slot(24, env.rng.range(2, 6), pilot_patterns[i], 0.0);
@@ -605,6 +619,52 @@ class tb_suite;
     if (env.lanes_checked == 0 || evm > -40.0) tb_error("EVM above -40 dB");
   endtask
 
+  // 30 dB SNR with timing offsets up to 2 us in MMSE: the noise codes must
+  // match the model, and their mean must agree with the measured error power
+  task test_noise_timing();
+    real noise = 0.0;
+    real error;
+    int unsigned lanes = 0;
+    env.gen.force_modulation  = 4;
+    env.gen.max_timing_offset = 2.0e-6;
+    setup(24);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.make_slot(env.next_slot, 24, env.rng.range(2, 6), pilot_patterns[i]);
+      slot.noise_sigma = 0.125 / 31.62;
+      foreach (slot.users[u]) slot.users[u].rx_mode = RX_MMSE;
+      env.prepare(slot);
+      env.plan(slot);
+    end
+    env.run_planned();
+    finish_checks();
+    foreach (env.sink.beats[i]) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      for (int lane = 0; lane < $countones(beat.keep) / 4; lane++) begin
+        int code = beat.user.noise_scale[lane];
+        if (code == 0 || code == 255) continue;
+        noise += (1.0 + real'(code % 8) / 8.0) * $pow(2.0, real'((code - 128) >>> 3));
+        lanes++;
+      end
+    end
+    if (lanes == 0 || env.lanes_checked == 0) begin
+      tb_error("no equalized lane to measure");
+      return;
+    end
+    noise = noise / real'(lanes);
+    error = env.err_ideal_power / real'(env.lanes_checked);
+    env.progress($sformatf(
+                 "mean noise scale %0.2f dB, measured error power %0.2f dB per lane",
+                 to_db(
+                     noise
+                 ),
+                 to_db(
+                     error
+                 )
+                 ));
+    if (to_db(noise) - to_db(error) > 3.0 || to_db(error) - to_db(noise) > 3.0)
+      tb_error("the noise scale and the measured error differ by more than 3 dB");
+  endtask
+
   // ----------------------------------------------------------------------
   // Latency at full carrier
   // ----------------------------------------------------------------------
@@ -612,9 +672,8 @@ class tb_suite;
     tb_slot slot;
     longint unsigned last_in;
     longint unsigned last_out = 0;
-    env.check_data = 1'b0;
     env.symbol_period = 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
-    env.late_margin = 1000;
+    env.late_margin   = 1000;
     env.hard_reset();
     env.configure();
     slot = env.gen.make_slot(env.next_slot, TCE_CFG.max_prb, 16, mask);
@@ -1153,6 +1212,487 @@ class tb_suite;
   endtask
 
   // ----------------------------------------------------------------------
+  // Users that share PRBs
+  // ----------------------------------------------------------------------
+
+  // One comb with two covers, a two-port user starting on an odd PRB, two combs
+  // on the same PRBs, and a one-port user on one PRB at comb 8, offset 4
+  function tb_slot shared_slot(int unsigned rx_mode, logic [13:0] mask);
+    tb_slot slot = env.gen.empty_slot(env.next_slot, 24, mask);
+    void'(env.gen.add_user(slot, 0, 8, 1, 1, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 0, 8, 1, 1, 1, '{0, 0, 0, 0}, 4'b0001, rx_mode));
+    void'(env.gen.add_user(slot, 9, 5, 0, 0, 2, '{0, 2, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 15, 5, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 15, 5, 0, 1, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    void'(env.gen.add_user(slot, 22, 1, 2, 4, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode));
+    slot.noise_sigma = 0.002;
+    return slot;
+  endfunction
+
+  // Copy a slot with its users in another order in the descriptor
+  function tb_slot reordered(tb_slot slot, int order[$]);
+    tb_slot twin = twin_of(slot);
+    tb_user users[$];
+    foreach (order[i]) begin
+      tb_user user = twin.users[order[i]];
+      user.origin = order[i];
+      user.index  = i;
+      users.push_back(user);
+    end
+    twin.users = users;
+    return twin;
+  endfunction
+
+  // Every beat of each user of the reordered slot equals that of the same user before
+  function void compare_reordered(tb_slot first, tb_slot second);
+    tb_eq_beat_t a[int][$];
+    tb_eq_beat_t b[int][$];
+    int compared = 0;
+    foreach (env.sink.beats[i]) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      if (beat.user.slot == slot_t'(first.slot)) a[beat.id].push_back(beat);
+      if (beat.user.slot == slot_t'(second.slot)) b[beat.id].push_back(beat);
+    end
+    foreach (second.users[u]) begin
+      int origin = second.users[u].origin;
+      if (!a.exists(origin) || !b.exists(u) || a[origin].size() != b[u].size()) begin
+        tb_error($sformatf(
+                 "user %0d of slot %0d and user %0d of slot %0d differ in beat count",
+                 origin,
+                 first.slot,
+                 u,
+                 second.slot
+                 ));
+        continue;
+      end
+      foreach (a[origin][i]) begin
+        eq_tuser_t x = a[origin][i].user;
+        eq_tuser_t y = b[u][i].user;
+        x.slot = '0;
+        y.slot = '0;
+        if (a[origin][i].data != b[u][i].data || a[origin][i].keep != b[u][i].keep ||
+            a[origin][i].last != b[u][i].last || x != y) begin
+          tb_error($sformatf("user %0d beat %0d differs after the users were reordered", origin, i
+                   ));
+          break;
+        end
+        compared++;
+      end
+    end
+    env.progress($sformatf(
+                 "reordered slot %0d against slot %0d: %0d beats identical",
+                 second.slot,
+                 first.slot,
+                 compared
+                 ));
+
+    // Say whether the specified arithmetic itself gives the same lanes in both orders
+    compared = 0;
+    foreach (second.users[u]) begin
+      int ka = env.key(first.slot, second.users[u].origin);
+      int kb = env.key(second.slot, u);
+      if (!env.predicted.exists(ka) || !env.predicted.exists(kb)) continue;
+      foreach (env.predicted[ka][i]) begin
+        if (i < env.predicted[kb].size() && env.predicted[ka][i].exact == env.predicted[kb][i].exact)
+          compared++;
+      end
+    end
+    env.progress($sformatf("the model gives %0d identical beats in the two orders", compared));
+  endfunction
+
+  // Users sharing PRBs, checked against the model, then the same slot reordered
+  task test_shared(int unsigned rx_mode);
+    tb_slot first;
+    tb_slot second;
+    setup(24);
+    first = shared_slot(rx_mode, 14'b00_1000_0000_0100);
+    env.prepare(first);
+    env.plan(first);
+    second = reordered(first, '{5, 3, 4, 1, 0, 2});
+    env.prepare(second, 1'b0);
+    env.plan(second);
+    foreach (first.users[u]) begin
+      env.progress($sformatf(
+                   "user %0d: PRB %0d+%0d, D=%0d offset %0d, %0d layers, %s",
+                   u,
+                   first.users[u].prb_start,
+                   first.users[u].prb_count,
+                   first.users[u].comb_factor(),
+                   first.users[u].comb_offset,
+                   first.users[u].layers,
+                   first.users[u].accepted ? "accepted" : "rejected"
+                   ));
+    end
+    env.run_planned();
+    finish_checks();
+    compare_reordered(first, second);
+  endtask
+
+  // Four ports on one offset at comb 8, and one-port users on one PRB at comb 8
+  task test_four_layer();
+    setup(16);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.empty_slot(
+          env.next_slot, 16, i == 0 ? 14'b00_1000_0000_0100 : 14'b10_0000_0000_0111
+      );
+      void'(env.gen.add_user(slot, 0, 6, 2, 0, 4, '{0, 2, 4, 6}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 8, 1, 2, 4, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 11, 1, 2, 4, 1, '{0, 0, 0, 0}, 4'b0000, RX_MRC));
+      void'(env.gen.add_user(slot, 12, 4, 1, 2, 2, '{1, 3, 0, 0}, 4'b0000, RX_MMSE));
+      slot.noise_sigma = 0.002;
+      env.prepare(slot);
+      env.plan(slot);
+      foreach (slot.users[u]) begin
+        env.progress($sformatf(
+                     "slot %0d user %0d: %0d layers, %s",
+                     slot.slot,
+                     u,
+                     slot.users[u].layers,
+                     slot.users[u].accepted ? "accepted" : "rejected"
+                     ));
+      end
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // Two users on one comb group whose channels are nearly collinear, at an SNR
+  // where pass 1 passes and at one where the segment falls back to MRC
+  task test_collinear();
+    setup(16);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.empty_slot(env.next_slot, 16, 14'b00_1000_0000_0100);
+      int unsigned mode = (env.model.irc_support && TCE_CFG.en_irc) ? RX_MMSE_IRC : RX_MMSE;
+      tb_user first = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, mode);
+      tb_user second = env.gen.add_user(slot, 0, 8, 0, 0, 1, '{0, 0, 0, 0}, 4'b0001, mode);
+      void'(env.gen.add_user(slot, 8, 8, 0, 0, 2, '{0, 2, 0, 0}, 4'b0000, RX_MMSE));
+
+      // Give the second user the first one's channel of unit gain, disturbed by 60 dB
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        first.taps[0].gain[0][a]  = c_expj(2.0 * TB_PI * env.rng.uniform());
+        second.taps[0].gain[0][a] = c_add(first.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
+      end
+      slot.noise_sigma = (i == 0) ? 0.0016 : 0.0002;
+      env.prepare(slot);
+      env.plan(slot);
+      foreach (slot.users[u]) begin
+        env.progress($sformatf(
+                     "slot %0d user %0d: %s, noise sigma %0.4f",
+                     slot.slot,
+                     u,
+                     slot.users[u].accepted ? "accepted" : "rejected",
+                     slot.noise_sigma
+                     ));
+      end
+    end
+    env.run_planned();
+    finish_checks();
+    env.progress($sformatf(
+                 "segments solved by pass 0: %0d, by pass 1: %0d, by the MRC candidate: %0d",
+                 env.chain.solved_by[0],
+                 env.chain.solved_by[1],
+                 env.chain.solved_by[2]
+                 ));
+    if (env.chain.solved_by[1] == 0) tb_error("no segment was solved by pass 1");
+    if (env.chain.solved_by[2] == 0) tb_error("no segment fell back to the MRC candidate");
+  endtask
+
+  // Full load: four layers on every PRB of the carrier, in eight pairs of a
+  // three-layer and a one-layer user whose ranges start on odd PRBs
+  function tb_slot full_load_slot(logic [13:0] mask, bit collinear);
+    tb_slot      slot = env.gen.empty_slot(env.next_slot, TCE_CFG.max_prb, mask);
+    int unsigned starts[9] = '{0, 35, 69, 103, 137, 171, 205, 239, 273};
+    int unsigned mode = (collinear && env.model.irc_support && TCE_CFG.en_irc) ? RX_MMSE_IRC : RX_MMSE;
+    for (int i = 0; i < 8; i++) begin
+      int unsigned last = (starts[i+1] < TCE_CFG.max_prb) ? starts[i+1] : TCE_CFG.max_prb;
+      tb_user three;
+      tb_user one;
+      if (starts[i] >= last) break;
+      three = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 3, '{0, 2, 4, 0}, 4'b0000, mode);
+      one = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000, mode);
+
+      // Give every layer a flat channel of unit gain on each antenna and the one-layer
+      // user the first layer's channel, disturbed by 60 dB, so that only pass 1 passes
+      if (collinear) begin
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          for (int p = 0; p < 3; p++) three.taps[0].gain[p][a] = c_expj(2.0 * TB_PI * env.rng.uniform());
+          one.taps[0].gain[0][a] = c_add(three.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
+        end
+      end
+    end
+    slot.noise_sigma = collinear ? 0.0016 : 0.002;
+    return slot;
+  endfunction
+
+  // One or two full-load slots back to back, each timed from its last input beat
+  task test_full_load(logic [13:0] mask, logic [13:0] next_mask = '0, bit collinear = 1'b0,
+                      bit air_timing = 1'b0);
+    tb_slot slots[$];
+    env.symbol_period = air_timing ? 13166 : 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
+    env.late_margin   = 1000;
+    env.hard_reset();
+    env.configure();
+    slots.push_back(full_load_slot(mask, collinear));
+    if (next_mask != 0) slots.push_back(full_load_slot(next_mask, collinear));
+    foreach (slots[i]) begin
+      env.prepare(slots[i]);
+      env.plan(slots[i]);
+    end
+    env.run_planned();
+    foreach (slots[i]) begin
+      longint unsigned last_in = env.iq.sym_end_cycle[int'(slots[i].slot)*16+13];
+      longint unsigned last_out = 0;
+      int unsigned     beats = 0;
+      foreach (env.sink.beats[n]) begin
+        if (env.sink.beats[n].user.slot != slot_t'(slots[i].slot)) continue;
+        beats++;
+        if (env.sink.beats[n].cycle > last_out) last_out = env.sink.beats[n].cycle;
+      end
+      env.progress($sformatf(
+                   "full load, slot %0d, pilots %b: %0d beats, last output %0d cycles after the last input beat (target 53000)",
+                   slots[i].slot,
+                   slots[i].pilot_mask,
+                   beats,
+                   last_out - last_in
+                   ));
+      if (last_out < last_in || last_out - last_in > 53000) tb_error("latency above 53,000 cycles");
+    end
+    finish_checks();
+    env.progress($sformatf(
+                 "segments solved by pass 0: %0d, by pass 1: %0d, by the MRC candidate: %0d",
+                 env.chain.solved_by[0],
+                 env.chain.solved_by[1],
+                 env.chain.solved_by[2]
+                 ));
+    if (collinear && (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0))
+      tb_error("a segment of the collinear full load was not solved by pass 1");
+  endtask
+
+  // A user that shares PRBs aborted in mid-slot, its pilots on chip, or its
+  // pilot fetch failing, so its pilot data is missing
+  task test_shared_fault(bit fetch_error);
+    tb_user victim;
+    env.symbol_period = period_for(24) * 3;
+    env.late_margin   = period_for(24) / 2;
+    env.hard_reset();
+    env.configure();
+    fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
+    env.prepare(fault_reference);
+    env.plan(fault_reference);
+    fault_slot = twin_of(fault_reference, 40'h8000);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    victim = fault_slot.users[1];
+    env.user_disturbed[env.key(fault_slot.slot, victim.index)] = 1'b1;
+    if (fetch_error) begin
+      victim.absent = 1'b1;
+      env.mem.add_fault(victim.pilot_addr, victim.pilot_addr + 40'h7FFF, 1'b1, 1'b0,
+                        AXI_RESP_SLVERR, -1);
+      expect_record(REC_PILOT_ERROR, fault_slot.slot, victim.index, 1);
+      expect_record(REC_SHARED_FLAGGED, fault_slot.slot, 0);
+    end else begin
+      expect_record(REC_SW_ABORT_USER, fault_slot.slot, victim.index, 1);
+      fork
+        begin
+          wait_cycle(symbol_start(fault_slot, 6) + 100);
+          env.progress($sformatf("abort of user %0d of slot %0d", victim.index, fault_slot.slot));
+          env.axil.wr(REG_ABORT, (32'h1 << (16 + victim.index)) | fault_slot.slot);
+        end
+      join_none
+    end
+    allow_record(REC_COUNT_ABORTED, fault_slot.slot, victim.index);
+    finish_fault_test();
+  endtask
+
+  // Two-bit error at a pilot RE of a segment that two users share on two
+  // combs, in the main copy only or in both copies
+  task test_ecc_shared(bit both_copies);
+    tb_user             user;
+    int                 sym;
+    int unsigned        sc;
+    logic        [31:0] count;
+    logic        [31:0] corrected;
+    env.symbol_period = period_for(24) * 3;
+    env.late_margin   = period_for(24) / 2;
+    env.hard_reset();
+    env.configure();
+    fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
+    env.prepare(fault_reference);
+    env.plan(fault_reference);
+    fault_slot = twin_of(fault_reference, 40'h8000);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    user = fault_slot.users[3];
+    sym  = first_pilot_symbol(fault_slot, 3);
+    sc   = user.first_pilot_sc();
+    if (both_copies) begin
+      fault_slot.erased_sym = sym;
+      fault_slot.erased_sc  = sc;
+      env.user_disturbed[env.key(fault_slot.slot, 3)] = 1'b1;
+      env.twin_exempt[env.key(fault_slot.slot, 4)]    = 1'b1;
+      expect_record(REC_ECC_PILOT, fault_slot.slot, 3, 1);
+      allow_record(REC_COUNT_ABORTED, fault_slot.slot, 3);
+    end
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, sym) - 16);
+        env.progress($sformatf(
+                     "two-bit error armed for sc %0d of pilot symbol %0d, %s",
+                     sc,
+                     sym,
+                     both_copies ? "both copies" : "main copy"
+                     ));
+        env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | (both_copies ? 32'h20 : 32'h0) | 32'h6);
+      end
+    join_none
+    finish_fault_test();
+    env.axil.rd(REG_CNT_ECC_UNCORR, count);
+    env.axil.rd(REG_CNT_ECC_CORR, corrected);
+    env.progress($sformatf("CNT_ECC_UNCORR %0d, CNT_ECC_CORR %0d", count, corrected));
+    if (both_copies && count != 1) tb_error("uncorrectable count is not 1");
+    if (!both_copies && (count != 0 || corrected != 1))
+      tb_error("a two-bit error in the main copy of a pilot RE is not corrected from the mirror");
+  endtask
+
+  // ----------------------------------------------------------------------
+  // IRC against an unscheduled interferer
+  // ----------------------------------------------------------------------
+
+  // Post-equalization SINR in dB of one user's lanes against the symbols sent
+  function real measured_sinr(tb_slot slot, int unsigned user);
+    tb_beat_t want[$] = env.predicted[env.key(slot.slot, user)];
+    int       index = 0;
+    cplx_t    correlation = c_make(0.0, 0.0);
+    real      sent = 0.0;
+    real      error = 0.0;
+    cplx_t    gain;
+    cplx_t    got[$];
+    cplx_t    ideal[$];
+    foreach (env.sink.beats[i]) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      if (beat.user.slot != slot_t'(slot.slot) || beat.id != 4'(user)) continue;
+      if (index >= want.size()) break;
+      for (int lane = 0; lane < int'(want[index].lanes); lane++) begin
+        cplx16_t raw;
+        raw.re = beat.data[32*lane+:16];
+        raw.im = beat.data[32*lane+16+:16];
+        got.push_back(c_from16(raw, 8192.0));
+        ideal.push_back(want[index].ideal[lane]);
+      end
+      index++;
+    end
+    foreach (got[n]) begin
+      correlation = c_add(correlation, c_mul(got[n], c_make(ideal[n].re, -ideal[n].im)));
+      sent += c_abs2(ideal[n]);
+    end
+    if (sent == 0.0) return -999.0;
+    gain = c_scale(correlation, 1.0 / sent);
+    foreach (got[n]) error += c_abs2(c_sub(got[n], c_mul(gain, ideal[n])));
+    return to_db(c_abs2(gain) * sent / error);
+  endfunction
+
+  // Pairs of slots with the same samples, one user in MMSE-IRC and then in
+  // diagonal MMSE, against a double-precision figure of dv/model/irc_gain.py
+  task test_irc_gain();
+    string  path = "dv/tests/cases/irc_interferer.txt";
+    int     file;
+    string  line;
+    real    values[$];
+    cplx_t  desired[MAX_ANT];
+    cplx_t  interferer[MAX_ANT];
+    real    model_irc;
+    real    model_mmse;
+    real    model_gain;
+    real    model_spread;
+    real    tolerance;
+    int     pairs;
+    real    gain_sum = 0.0;
+    tb_slot irc_slots[$];
+    tb_slot mmse_slots[$];
+
+    // Read the channels and the double-precision figures
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(line, file)) begin
+      real value;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%f", value) == 1) values.push_back(value);
+    end
+    $fclose(file);
+    if (values.size() != 4 * MAX_ANT + 9) begin
+      tb_error($sformatf("%s holds %0d values", path, values.size()));
+      return;
+    end
+    for (int a = 0; a < int'(MAX_ANT); a++) begin
+      desired[a]    = c_make(values[2*a], values[2*a+1]);
+      interferer[a] = c_make(values[2*MAX_ANT+2*a], values[2*MAX_ANT+2*a+1]);
+    end
+    model_irc    = values[4*MAX_ANT+3];
+    model_mmse   = values[4*MAX_ANT+4];
+    model_gain   = values[4*MAX_ANT+5];
+    model_spread = values[4*MAX_ANT+6];
+    pairs        = int'(values[4*MAX_ANT+7]);
+    tolerance    = values[4*MAX_ANT+8];
+    env.progress($sformatf(
+                 "double-precision model: IRC %0.2f dB, MMSE %0.2f dB, gain %0.2f dB (%0.2f dB a slot)",
+                 model_irc,
+                 model_mmse,
+                 model_gain,
+                 model_spread
+                 ));
+
+    // Plan each IRC slot and its MMSE twin
+    setup(24);
+    for (int i = 0; i < pairs; i++) begin
+      tb_slot slot = env.gen.empty_slot(env.next_slot, 24, 14'b00_1000_0000_0100);
+      tb_slot twin;
+      tb_user user = env.gen.add_user(slot, 0, 24, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
+      for (int a = 0; a < int'(MAX_ANT); a++) user.taps[0].gain[0][a] = desired[a];
+      slot.amplitude            = values[4*MAX_ANT];
+      slot.interferer_amplitude = values[4*MAX_ANT+1];
+      slot.noise_sigma          = values[4*MAX_ANT+2];
+      slot.interferer_gain      = interferer;
+      env.prepare(slot);
+      env.plan(slot);
+      if (!user.accepted) tb_error($sformatf("MMSE-IRC user of slot %0d rejected", slot.slot));
+      twin = twin_of(slot);
+      twin.users[0].rx_mode = RX_MMSE;
+      env.prepare(twin, 1'b0);
+      env.plan(twin);
+      irc_slots.push_back(slot);
+      mmse_slots.push_back(twin);
+    end
+    env.run_planned();
+    finish_checks();
+
+    // Measure each pair on the output
+    foreach (irc_slots[i]) begin
+      real irc = measured_sinr(irc_slots[i], 0);
+      real mmse = measured_sinr(mmse_slots[i], 0);
+      env.progress($sformatf(
+                   "slots %0d and %0d: IRC %0.2f dB, MMSE %0.2f dB, gain %0.2f dB",
+                   irc_slots[i].slot,
+                   mmse_slots[i].slot,
+                   irc,
+                   mmse,
+                   irc - mmse
+                   ));
+      gain_sum += irc - mmse;
+    end
+    env.progress($sformatf(
+                 "IRC gain over diagonal MMSE %0.2f dB, double-precision model %0.2f dB, tolerance %0.1f dB",
+                 gain_sum / pairs,
+                 model_gain,
+                 tolerance
+                 ));
+    if (gain_sum / pairs < model_gain - tolerance || gain_sum / pairs > model_gain + tolerance)
+      tb_error("IRC gain outside the tolerance of the double-precision model");
+  endtask
+
+  // ----------------------------------------------------------------------
   // Resets in mid-traffic
   // ----------------------------------------------------------------------
 
@@ -1344,6 +1884,21 @@ class tb_suite;
       "desc_decerr":          test_dma_error("descriptor", AXI_RESP_DECERR, -1);
       "pilot_slverr_retry":   test_dma_error("pilot", AXI_RESP_SLVERR, 2);
       "record_decerr_retry":  test_dma_error("record", AXI_RESP_DECERR, 2);
+      "noise_timing":         test_noise_timing();
+      "ecc_shared_mirror":    test_ecc_shared(1'b0);
+      "ecc_shared_both":      test_ecc_shared(1'b1);
+      "shared":               test_shared(RX_MMSE);
+      "shared_mrc":           test_shared(RX_MRC);
+      "shared_irc":           test_shared(RX_MMSE_IRC);
+      "four_layer":           test_four_layer();
+      "collinear":            test_collinear();
+      "full_load":            test_full_load(14'b10_0000_0000_0111);
+      "full_load_collinear":  test_full_load(14'b10_0000_0000_0111, '0, 1'b1);
+      "full_load_back_to_back":
+      test_full_load(14'b11_1100_0000_0000, 14'b00_0000_0000_1111, 1'b0, 1'b1);
+      "abort_shared":         test_shared_fault(1'b0);
+      "pilot_error_shared":   test_shared_fault(1'b1);
+      "irc_gain":             test_irc_gain();
       default:                tb_error($sformatf("unknown test %s", test));
     endcase
   endtask
