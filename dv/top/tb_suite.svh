@@ -1606,6 +1606,7 @@ class tb_suite;
     real    model_spread;
     real    tolerance;
     int     pairs;
+    int     prbs;
     real    gain_sum = 0.0;
     tb_slot irc_slots[$];
     tb_slot mmse_slots[$];
@@ -1622,7 +1623,7 @@ class tb_suite;
       if ($sscanf(line, "%f", value) == 1) values.push_back(value);
     end
     $fclose(file);
-    if (values.size() != 4 * MAX_ANT + 9) begin
+    if (values.size() != 4 * MAX_ANT + 10) begin
       tb_error($sformatf("%s holds %0d values", path, values.size()));
       return;
     end
@@ -1630,12 +1631,13 @@ class tb_suite;
       desired[a]    = c_make(values[2*a], values[2*a+1]);
       interferer[a] = c_make(values[2*MAX_ANT+2*a], values[2*MAX_ANT+2*a+1]);
     end
-    model_irc    = values[4*MAX_ANT+3];
-    model_mmse   = values[4*MAX_ANT+4];
-    model_gain   = values[4*MAX_ANT+5];
-    model_spread = values[4*MAX_ANT+6];
-    pairs        = int'(values[4*MAX_ANT+7]);
-    tolerance    = values[4*MAX_ANT+8];
+    prbs         = int'(values[4*MAX_ANT]);
+    model_irc    = values[4*MAX_ANT+4];
+    model_mmse   = values[4*MAX_ANT+5];
+    model_gain   = values[4*MAX_ANT+6];
+    model_spread = values[4*MAX_ANT+7];
+    pairs        = int'(values[4*MAX_ANT+8]);
+    tolerance    = values[4*MAX_ANT+9];
     env.progress($sformatf(
                  "double-precision model: IRC %0.2f dB, MMSE %0.2f dB, gain %0.2f dB (%0.2f dB a slot)",
                  model_irc,
@@ -1645,15 +1647,15 @@ class tb_suite;
                  ));
 
     // Plan each IRC slot and its MMSE twin
-    setup(24);
+    setup(prbs);
     for (int i = 0; i < pairs; i++) begin
-      tb_slot slot = env.gen.empty_slot(env.next_slot, 24, 14'b00_1000_0000_0100);
+      tb_slot slot = env.gen.empty_slot(env.next_slot, prbs, 14'b00_1000_0000_0100);
       tb_slot twin;
-      tb_user user = env.gen.add_user(slot, 0, 24, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
+      tb_user user = env.gen.add_user(slot, 0, prbs, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
       for (int a = 0; a < int'(MAX_ANT); a++) user.taps[0].gain[0][a] = desired[a];
-      slot.amplitude            = values[4*MAX_ANT];
-      slot.interferer_amplitude = values[4*MAX_ANT+1];
-      slot.noise_sigma          = values[4*MAX_ANT+2];
+      slot.amplitude            = values[4*MAX_ANT+1];
+      slot.interferer_amplitude = values[4*MAX_ANT+2];
+      slot.noise_sigma          = values[4*MAX_ANT+3];
       slot.interferer_gain      = interferer;
       env.prepare(slot);
       env.plan(slot);
