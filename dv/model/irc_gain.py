@@ -33,13 +33,10 @@ def qam256(rng, shape):
 
 
 def weights(mean, cov, noise, irc):
-    """Joint MMSE weight row of one layer, with the loading of the first solver pass."""
+    """Weight row of one layer with the loading of the first solver pass."""
     if irc:
-        loaded = cov + IRC_LOADING * noise * np.eye(ANTENNAS)
-    else:
-        loaded = noise * np.eye(ANTENNAS)
-    whitened = np.linalg.solve(loaded, mean)
-    return np.conj(whitened) / (np.vdot(mean, whitened).real + 1.0)
+        return tce_model.irc_weights(mean[:, None], cov, IRC_LOADING * noise)[0]
+    return tce_model.mmse_weights(mean[:, None], noise)[0]
 
 
 def one_slot(rng, desired, interferer, measure_ramp=True):
@@ -64,8 +61,8 @@ def one_slot(rng, desired, interferer, measure_ramp=True):
 
         # Fix the timing ramp at the first pilot symbol and remove it before estimation
         if sym == PILOTS[0]:
-            step = np.angle(np.sum(ls[1:] * np.conj(ls[:-1]))) / 2.0 if measure_ramp else 0.0
-        ramp = np.exp(1j * step * np.arange(subcarriers))
+            step = tce_model.phase_step(positions, ls, 2) if measure_ramp else 0.0
+        ramp = tce_model.ramp(step, np.arange(subcarriers))
         ls = ls / ramp[positions, None]
         estimate = tce_model.interpolate(positions, ls, 0, subcarriers)
         for seg in range(segments):
