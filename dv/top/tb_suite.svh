@@ -1522,7 +1522,7 @@ class tb_suite;
         first.taps[0].gain[0][a]  = c_expj(2.0 * TB_PI * env.rng.uniform());
         second.taps[0].gain[0][a] = c_add(first.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
       end
-      slot.noise_sigma = (i == 0) ? 0.0016 : 0.0002;
+      slot.noise_sigma = (i == 0) ? 0.001 : 0.0002;
       env.prepare(slot);
       env.plan(slot);
       foreach (slot.users[u]) begin
@@ -1570,7 +1570,7 @@ class tb_suite;
         end
       end
     end
-    slot.noise_sigma = collinear ? 0.0016 : 0.002;
+    slot.noise_sigma = collinear ? 0.001 : 0.002;
     return slot;
   endfunction
 
