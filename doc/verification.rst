@@ -53,8 +53,9 @@ to tce_stats, by hierarchical reference.
        2, 4 and 8 with every offset, allocation sizes from one PRB to the
        carrier, and users placed by a test on shared PRBs with up to four
        ports each; QPSK pilots of unit modulus, QPSK to 256-QAM data on every
-       layer, flat, linear-in-frequency or tapped-delay-line channels per
-       port and antenna, noise and timing offset
+       layer, flat, linear-in-frequency, tapped-delay-line or faded channels
+       per port and antenna, noise, timing offset and an unscheduled QPSK
+       interferer
    * - tb_model
      - tb_model.svh
      - Descriptor validation, the ring need, LS estimates with cover and
@@ -257,6 +258,39 @@ estimator over the grid in double precision, after an optional search of the
 thresholds and class map on a seed of its own (``--tune-seed``). It is not
 part of CI.
 
+IRC gain against an interferer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+dv/model/irc_gain.py writes dv/tests/cases/irc_interferer.txt for the run
+irc_gain. One user of one layer has a flat channel over 48 PRBs at comb 2,
+offset 0, pilots on symbols 2 and 11, amplitude 0.125 and noise sigma 0.01
+(31 dB SNR on each antenna). An unscheduled interferer sends a fresh QPSK
+symbol on every RE of every symbol at amplitude 0.0625 through a channel of
+its own, 16 dB above the noise on each antenna. Both channels are drawn once
+with a fixed seed and scaled to unit mean gain, and the file holds them.
+
+The script models the same algorithms in double precision over 200 slots:
+LS estimates, the timing ramp measured at the first pilot symbol and removed,
+linear interpolation, the statistics' reference, residuals with the ramp put
+back and free REs taken whole, the covariance and noise summed over the pilot
+symbols so far, the weights of solver pass 0 (MMSE-IRC with a loading of 1/16
+of the noise, or diagonal-noise MMSE), linear time interpolation of the
+weights and the ramp restored on the output. The post-equalization SINR of a
+slot is fitted from its lanes and the symbols sent, and the gain is the IRC
+SINR minus the MMSE SINR of the same samples. The file holds the mean gain,
+its spread over slots, the number of slot pairs the run averages and the
+tolerance, three times the spread of that average rounded up to 0.1 dB and at
+least 1 dB.
+
+The run sends each slot twice, first with the user in MMSE-IRC and then the
+same samples with the user in MMSE, checks both against the bit-accurate
+model, fits the SINR of each slot from the block's output, and fails when the
+mean gain over the pairs lies outside the tolerance of the file's mean.
+
+The timing ramp is measured from LS estimates that carry the interferer, so
+its error grows with the interferer's power, and the script also reports the
+two SINRs with the ramp left unmeasured. The figures are in Results.
+
 Measurement accuracy
 --------------------
 
@@ -409,8 +443,8 @@ Each test is one line of dv/top/runs.txt. Run one with
      - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
      - all scoreboards; on a ring too small for them the jobs are rejected
        whole and no ring-full flush occurs
-   * - shared, shared_mrc
-     - users that share PRBs in MMSE or MRC mode: two users on one comb
+   * - shared, shared_mrc, shared_irc
+     - users that share PRBs in MMSE, MRC or MMSE-IRC mode: two users on one comb
        group with different covers, a two-port user starting on an odd PRB,
        two users on two comb offsets of the same PRBs, and a one-port user
        on one PRB at comb 8, offset 4 (a single pilot RE); then the same
@@ -424,8 +458,16 @@ Each test is one line of dv/top/runs.txt. Run one with
      - all scoreboards
    * - collinear
      - two users on one comb group whose channels differ by 60 dB, in
-       MMSE-IRC where validation accepts it and MMSE otherwise
-     - all scoreboards, REC_FALLBACK records as the model's solver predicts
+       MMSE-IRC where validation accepts it and MMSE otherwise, once at
+       noise sigma 0.001 and once at 0.0002
+     - all scoreboards, REC_FALLBACK records and fallback flags as the
+       model's solver predicts, and at least one segment solved by pass 1
+       and one by the MRC candidate
+   * - irc_gain
+     - eight pairs of slots from dv/tests/cases/irc_interferer.txt, one
+       user in MMSE-IRC and then in MMSE against an unscheduled interferer
+     - all scoreboards, and the mean SINR gain of IRC within the file's
+       tolerance of the double-precision gain
    * - abort_shared, pilot_error_shared
      - a user that shares PRBs aborted by software with its pilots on chip,
        or its pilot fetch failing
@@ -443,6 +485,15 @@ Each test is one line of dv/top/runs.txt. Run one with
        pilots {0, 1, 2, 13}
      - no input back-pressure, last output beat within 53,000 cycles of the
        last input beat, all scoreboards
+   * - full_load_collinear
+     - as full_load, with flat channels of unit gain and the one-layer user
+       of each pair on the first layer's channel disturbed by 60 dB, noise
+       sigma 0.001, in MMSE-IRC where validation accepts it
+     - as full_load, and every segment of every pilot symbol solved by pass 1
+   * - full_load_back_to_back
+     - two full-load slots at the air interface's 13,166 cycles a symbol,
+       pilots {10, 11, 12, 13} and then {0, 1, 2, 3}
+     - as full_load, for each slot from its own last input beat
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -458,9 +509,18 @@ Each test is one line of dv/top/runs.txt. Run one with
 The full load of full_load is made of eight pairs of users with identical
 ranges, because validation rejects users that overlap with different PRB
 ranges (REJ_UNSUPPORTED). A three-layer user over the whole carrier with its
-fourth layer split among smaller users is therefore not a valid job.
-IRC is refused by validation in this release, so collinear runs its users in
-MMSE, and the covariance retry and fallback are not reached at the top level.
+fourth layer split among 15 smaller users is therefore not a valid job. The
+pairs use all 16 users, and the seven range boundaries on odd PRBs and the
+odd carrier end split bundles into single-PRB segments.
+
+Pass 0 of the solver fails on two nearly collinear layers when the layer's
+SNR summed over the antennas exceeds about 2^14 (42 dB), and pass 1, loaded
+with eight times the noise, fails above about 51.5 dB. The estimation noise
+of the two layers makes their estimates differ even when their channels
+agree, which moves the first threshold up by about 2 dB in a two-PRB segment
+and 4 dB in a single-PRB one. Noise sigma 0.001 at amplitude 0.125 (51 dB
+over eight antennas) puts every segment between the two, and sigma 0.0002
+puts it above both.
 
 Other builds
 ------------
@@ -496,10 +556,10 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_shared
      - layout
      - shared, at most two layers on a PRB
-   * - reduced_shared, reduced_four_layer
+   * - reduced_shared, reduced_four_layer, reduced_collinear
      - reduced
-     - shared and four_layer, in MMSE and MRC, which the reduced build
-       keeps
+     - shared, four_layer and collinear, in MMSE and MRC, which the reduced
+       build keeps
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol

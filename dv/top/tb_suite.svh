@@ -782,9 +782,9 @@ class tb_suite;
         if (!slot.pilot_mask[sym]) continue;
         for (int sc = 0; sc < int'(slot.num_sc()); sc++) begin
           string line;
-          bit    inside = 1'b0;
-          foreach (slot.users[u]) if (slot.users[u].covers(sc)) inside = 1'b1;
-          if (!inside) continue;
+          bit    allocated = 1'b0;
+          foreach (slot.users[u]) if (slot.users[u].covers(sc)) allocated = 1'b1;
+          if (!allocated) continue;
           line = $sformatf("rx %0d %0d", sym, sc);
           for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
             sample = slot.rx[sym][sc*MAX_ANT+a];
