@@ -492,8 +492,11 @@ Each test is one line of dv/top/runs.txt. Run one with
      - as full_load, and every segment of every pilot symbol solved by pass 1
    * - full_load_back_to_back
      - two full-load slots at the air interface's 13,166 cycles a symbol,
-       pilots {10, 11, 12, 13} and then {0, 1, 2, 3}
-     - as full_load, for each slot from its own last input beat
+       pilots {10, 11, 12, 13} and then {0, 1, 2, 3}, and ECC_INJECT mode 2
+       on the main copy of a pilot RE of the eighth pilot symbol in a row
+     - as full_load, for each slot from its own last input beat, every
+       output bit-identical to the model, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0
+       and CNT_MIRROR_MISS 0
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting

@@ -1588,6 +1588,18 @@ class tb_suite;
       env.prepare(slots[i]);
       env.plan(slots[i]);
     end
+
+    // Break the main copy of a pilot RE in the last pilot symbol of a run of
+    // eight, which the mirror must still hold
+    if (next_mask != 0) begin
+      fork
+        begin
+          wait_cycle(symbol_start(slots[1], 3) - 16);
+          env.progress("two-bit error armed for sc 100 of symbol 3 of the second slot, main copy");
+          env.axil.wr(REG_ECC_INJECT, (32'd100 << 16) | 32'h6);
+        end
+      join_none
+    end
     env.run_planned();
     foreach (slots[i]) begin
       longint unsigned last_in = env.iq.sym_end_cycle[int'(slots[i].slot)*16+13];
@@ -1616,6 +1628,22 @@ class tb_suite;
                  ));
     if (collinear && (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0))
       tb_error("a segment of the collinear full load was not solved by pass 1");
+    if (next_mask != 0) begin
+      logic [31:0] corrected;
+      logic [31:0] uncorrected;
+      logic [31:0] missed;
+      env.axil.rd(REG_CNT_ECC_CORR, corrected);
+      env.axil.rd(REG_CNT_ECC_UNCORR, uncorrected);
+      env.axil.rd(REG_CNT_MIRROR_MISS, missed);
+      env.progress($sformatf(
+                   "CNT_ECC_CORR %0d, CNT_ECC_UNCORR %0d, CNT_MIRROR_MISS %0d",
+                   corrected,
+                   uncorrected,
+                   missed
+                   ));
+      if (corrected != 1 || uncorrected != 0 || missed != 0)
+        tb_error("the two-bit error of the eighth pilot symbol was not corrected from its mirror");
+    end
   endtask
 
   // A user that shares PRBs aborted in mid-slot, its pilots on chip, or its
