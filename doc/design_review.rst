@@ -25,11 +25,13 @@ Plan review
      - Residuals are formed once per pilot RE, in subcarrier order, from the
        received sample minus every port's reference times its full pilot
        value.
-     - shared and shared_mrc: two users on one comb group with different
-       covers, checked against the model, and the slot again with the users
-       reordered in the descriptor, every beat identical in both orders,
-       because the layer entries of a segment are ordered by comb offset and
-       effective shift.
+     - shared, shared_mrc and shared_irc: two users on one comb group with
+       different covers in MMSE, MRC and MMSE-IRC, checked against the
+       model, and the slot again with the users reordered in the descriptor,
+       every beat identical in both orders, because the layer entries of a
+       segment are ordered by comb offset and effective shift. Every user is
+       estimated by linear interpolation, so mixed estimators are not
+       covered.
    * - Linear interpolation passes through its pilots, so residuals and the
        covariance were zero and every segment fell back.
      - Serious
@@ -41,14 +43,21 @@ Plan review
        double-precision sum). A top-level run fails on any REC_FALLBACK
        record it does not expect, so the fault-free runs (clean,
        back_to_back, selective, comb_offset) show that no segment falls
-       back. The solver of this release does not read the covariance yet.
+       back. collinear reaches the heavier loading and the MRC fallback of
+       the solver at the top level, with their flags and records.
    * - Ports separated only by cyclic shift were separated only inside DFT
        smoothing, so linear interpolation and the measurement saw the
        mixture.
      - Serious
      - tce_ls despreads each port's combined cover and shift code over a
        block of four pilots, and validation rejects non-orthogonal groups.
-     - ls_seed1 to ls_seed6 despread cover and shift codes over blocks of four pilots, and job_rules0 and job_rules1 check the orthogonality rule. Top-level runs with several ports on one comb wait for multi-layer PRBs, which this release rejects.
+     - ls_seed1 to ls_seed6 despread cover and shift codes over blocks of
+       four pilots, and job_rules0 and job_rules1 check the orthogonality
+       rule. At the top level, shared (two users of one comb with different
+       covers and a two-port user) and four_layer (four shifts on one offset
+       at comb 8, one-port users on one PRB) run every port through linear
+       interpolation. The shifted users whose delay spread overruns the
+       shift spacing are not covered.
    * - A user whose symbol range covers only some pilot symbols waited for a
        weight set that was never produced.
      - Serious
@@ -110,10 +119,12 @@ Plan review
      - Serious
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
-     - latency covers {0, 1, 2, 13} with linear interpolation (30,993
-       cycles). The other pilot sets and DFT smoothing are not yet covered,
-       because tce_fsmooth and its four tce_dft engines are not wired into
-       tce_top.
+     - latency covers {0, 1, 2, 13} with single-layer users, full_load the
+       same set with four layers on every PRB, and full_load_back_to_back
+       {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
+       linear interpolation (doc/verification.rst, Results). {2, 5, 8, 11},
+       {9, 10, 11, 12}, {2, 3, 10, 11} and DFT smoothing are not covered at
+       full load.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -131,10 +142,13 @@ Plan review
      - The aborted user's layers stay in the shared estimation wherever its
        pilots are on chip. Where they are missing, the shared users are
        flagged and recorded. The case stays in the known-issues list.
-     - abort_shared (software abort with the pilots on chip, the other users
-       bit-identical to the fault-free slot) and pilot_error_shared (pilot
-       fetch failure, the other users expected to be flagged with
-       REC_SHARED_FLAGGED, a known failure because no page specifies it).
+     - abort_shared (software abort of a user that shares its PRBs, its
+       pilots on chip, the other users bit-identical to the fault-free slot)
+       and pilot_error_shared (its pilot fetch fails, the users that share
+       its PRBs expected to be flagged and recorded with
+       REC_SHARED_FLAGGED). pilot_error_shared is a known failure, because
+       no page specifies the flag, the record or the weights of those
+       users.
 
 Second review
 -------------
@@ -182,10 +196,10 @@ Second review
      - Serious
      - Four tce_dft instances, and a budget worked out in the equalizer's
        order.
-     - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
-       linear interpolation (30,993 cycles). Not yet covered with DFT
-       smoothing or four layers: tce_fsmooth holds its four tce_dft
-       instances but is not wired, and four layers are not on main.
+     - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users,
+       and full_load with four layers on every PRB (doc/verification.rst,
+       Results), both with linear interpolation. Not covered with DFT
+       smoothing, because tce_fsmooth is not wired into tce_top.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -218,10 +232,11 @@ Review of the second-release changes
      - Each port's ramp is put back on its reference before the reference is
        subtracted from the received sample.
      - evm_timing (noiseless, every estimate and noise code equal to the
-       model) and stats_seed1 (measured over true noise 0.996 with offsets
-       up to about 0.8 us). The 30 dB run with offsets against the model,
-       noise_timing, and the IRC weights wait for the joint solver, which
-       is not in this release.
+       model), stats_seed1 (measured over true noise 0.996 with offsets up
+       to about 0.8 us), noise_timing (30 dB SNR with offsets up to 2 us in
+       MMSE, every noise code equal to the model) and irc_gain (MMSE-IRC
+       weights from the covariance, against a double-precision gain). The
+       noiseless IRC case with offsets is not run.
    * - DFT smoothing shares one IDFT per comb group, which carries one ramp,
        so two ports of one comb with offsets of +1 us and -1 us had one of
        them windowed 104 bins from its taps.
@@ -241,9 +256,9 @@ Review of the second-release changes
        cases and the linear case at four ports.
      - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
        level (doc/design/fsmooth.rst, Throughput). full_load measures the
-       linear case at four ports on every PRB. Not yet covered: one user on
-       256 PRBs under DFT smoothing (tce_fsmooth is not wired) and collinear
-       users on every PRB in IRC (refused by validation).
+       linear case at four ports on every PRB, and full_load_collinear the
+       same with every segment solved by pass 1. Not covered: one user on
+       256 PRBs under DFT smoothing, because tce_fsmooth is not wired.
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror
@@ -252,6 +267,7 @@ Review of the second-release changes
      - Three mirror slots.
      - The ring_default and ring_layout runs hold three pilot symbols, count
        the fourth that finds no slot, and reuse a slot after the release at
-       the end of an estimation pass. Not yet covered at the top level with
-       eight pilot symbols in a row at four ports, because four ports on a
-       PRB are not on main.
+       the end of an estimation pass. full_load_back_to_back runs eight
+       pilot symbols in a row at four ports and air timing, breaks the main
+       copy of a pilot RE of the eighth, and expects it corrected from the
+       mirror with no mirror miss.
