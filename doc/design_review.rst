@@ -235,8 +235,9 @@ Review of the second-release changes
        model), stats_seed1 (measured over true noise 0.996 with offsets up
        to about 0.8 us), noise_timing (30 dB SNR with offsets up to 2 us in
        MMSE, every noise code equal to the model) and irc_gain (MMSE-IRC
-       weights from the covariance, against a double-precision gain). The
-       noiseless IRC case with offsets is not run.
+       weights from the covariance, against a double-precision gain), and
+       evm_irc and evm_timing_irc for the noiseless IRC case without and
+       with offsets.
    * - DFT smoothing shares one IDFT per comb group, which carries one ramp,
        so two ports of one comb with offsets of +1 us and -1 us had one of
        them windowed 104 bins from its taps.
