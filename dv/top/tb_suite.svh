@@ -1365,6 +1365,14 @@ class tb_suite;
   // Users that share PRBs
   // ----------------------------------------------------------------------
 
+  // Fail a test whose point is lost when validation rejects one of its users
+  function void require_accepted(tb_slot slot);
+    foreach (slot.users[u]) begin
+      if (!slot.users[u].accepted)
+        tb_error($sformatf("slot %0d user %0d rejected (reason %s)", slot.slot, u, slot.users[u].reject.name()));
+    end
+  endfunction
+
   // One comb with two covers, a two-port user starting on an odd PRB, two combs
   // on the same PRBs, and a one-port user on one PRB at comb 8, offset 4
   function tb_slot shared_slot(int unsigned rx_mode, logic [13:0] mask);
@@ -1457,6 +1465,7 @@ class tb_suite;
     setup(24);
     first = shared_slot(rx_mode, 14'b00_1000_0000_0100);
     env.prepare(first);
+    require_accepted(first);
     env.plan(first);
     second = reordered(first, '{5, 3, 4, 1, 0, 2});
     env.prepare(second, 1'b0);
@@ -1491,6 +1500,7 @@ class tb_suite;
       void'(env.gen.add_user(slot, 12, 4, 1, 2, 2, '{1, 3, 0, 0}, 4'b0000, RX_MMSE));
       slot.noise_sigma = 0.002;
       env.prepare(slot);
+      require_accepted(slot);
       env.plan(slot);
       foreach (slot.users[u]) begin
         env.progress($sformatf(
@@ -1524,6 +1534,7 @@ class tb_suite;
       end
       slot.noise_sigma = (i == 0) ? 0.001 : 0.0002;
       env.prepare(slot);
+      require_accepted(slot);
       env.plan(slot);
       foreach (slot.users[u]) begin
         env.progress($sformatf(
@@ -1586,6 +1597,7 @@ class tb_suite;
     if (next_mask != 0) slots.push_back(full_load_slot(next_mask, collinear));
     foreach (slots[i]) begin
       env.prepare(slots[i]);
+      require_accepted(slots[i]);
       env.plan(slots[i]);
     end
 
@@ -1656,6 +1668,7 @@ class tb_suite;
     env.configure();
     fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
     env.prepare(fault_reference);
+    require_accepted(fault_reference);
     env.plan(fault_reference);
     fault_slot = twin_of(fault_reference, 40'h8000);
     env.prepare(fault_slot, 1'b0);
@@ -1696,6 +1709,7 @@ class tb_suite;
     env.configure();
     fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
     env.prepare(fault_reference);
+    require_accepted(fault_reference);
     env.plan(fault_reference);
     fault_slot = twin_of(fault_reference, 40'h8000);
     env.prepare(fault_slot, 1'b0);
