@@ -53,8 +53,9 @@ to tce_stats, by hierarchical reference.
        2, 4 and 8 with every offset, allocation sizes from one PRB to the
        carrier, and users placed by a test on shared PRBs with up to four
        ports each; QPSK pilots of unit modulus, QPSK to 256-QAM data on every
-       layer, flat, linear-in-frequency or tapped-delay-line channels per
-       port and antenna, noise and timing offset
+       layer, flat, linear-in-frequency, tapped-delay-line or faded channels
+       per port and antenna, noise, timing offset and an unscheduled QPSK
+       interferer
    * - tb_model
      - tb_model.svh
      - Descriptor validation, the ring need, LS estimates with cover and
@@ -145,20 +146,209 @@ accounting then decides whether the counts are right.
 Double-precision model
 ----------------------
 
-dv/model/tce_model.py holds LS estimation, despreading over blocks of four
-pilots, linear interpolation with edge extrapolation, segment means and MRC
-in double precision, and Jakes-faded tapped delay lines for Pedestrian-A,
-Vehicular-B and SUI-5 from Appendix A (Tables A.1 to A.3) of the
-"Pilot-based uplink OFDMA channel estimation study". dv/model/check_model.py
-checks the model against the noise-only MSE terms of section 5.3.1 of that
-study. dv/model/make_cases.py writes the channel files in dv/tests/cases,
-each of which names the script in its first line. Run them from the venv
-that .ci/run creates::
+dv/model/tce_model.py is a NumPy model of the estimation chain in double
+precision, written from the design pages. It follows the block's algorithms
+with every rounding, saturation and table left out:
 
-    build/venv/bin/python dv/model/check_model.py
-    build/venv/bin/python dv/model/make_cases.py
+* LS estimation with the cover and cyclic-shift code removed, and
+  despreading over blocks of four pilots (doc/design/ls.rst);
+* the timing ramp, measured at the user's first pilot symbol of the slot
+  from the products of estimates one spacing apart (doc/design/stats.rst),
+  removed before every estimator and put back on its output;
+* linear interpolation with edge extrapolation, multi-pilot averaging over
+  two-PRB bundles and per-bundle LMMSE with a bank matrix
+  (doc/design/finterp.rst);
+* DFT smoothing with mirror extension, the sub-band rule, the window at the
+  port's cyclic shift plus its timing offset and the ramp removal of
+  doc/design/fsmooth.rst;
+* the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
+  the same correlation sums, and the adaptive choice of
+  doc/design/finterp.rst (Selection) with the reset thresholds and class map;
+* segment means, and MRC, diagonal-noise MMSE and MMSE-IRC weights.
 
-The top-level tests do not read the channel files yet.
+The model computes the LMMSE banks it uses itself, and a testbench that loads
+banks into the block must take them from tce_model.design_banks(), so that
+both hold the same matrices. Bank b is designed for the SNR and delay of its
+class: -5, 5, 15 and 25 dB for SNR classes 0 to 3, and a two-sided
+exponential delay profile of 0.15 us or 1.0 us for delay classes 0 and 1. The
+coefficients are rounded to 14 fraction bits, as the block holds them.
+
+Channels
+~~~~~~~~
+
+The channels are the tapped delay lines of Appendix A (Tables A.1 to A.3) of
+the "Pilot-based uplink OFDMA channel estimation study". Each tap of each
+antenna fades on its own by a sum of 16 sinusoids with Jakes' spectrum, and
+the gains are taken at the start of every symbol (35.7 us apart). The carrier
+frequency is 3.6 GHz, so 3 km/h gives a Doppler of 10.0 Hz and 120 km/h gives
+400.3 Hz, the tables' 10 Hz and 400 Hz. SUI-5 has no speed and keeps the 2 Hz
+of Table A.3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Table
+     - Doppler
+   * - ped_a_3
+     - Pedestrian-A
+     - 10.0 Hz
+   * - ped_a_120
+     - Pedestrian-A
+     - 400.3 Hz
+   * - veh_b_120
+     - Vehicular-B
+     - 400.3 Hz
+   * - sui_5
+     - SUI-5
+     - 2.0 Hz
+
+dv/model/make_cases.py writes one channel file a case, faded_<case>.txt,
+with the tap gains of each realization by symbol, tap and antenna. The files
+in dv/tests/cases hold 12 realizations each, drawn with the seed named in
+their first line. You regenerate them, or draw other seeds into another
+folder, with::
+
+    build/venv/bin/python dv/model/make_cases.py [--out DIR] [--realizations N] [--seed S]
+
+Estimate MSE against the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run faded plays a channel file through the whole block. Its carrier has
+24 PRBs and three users of 8 PRBs at comb factors 2, 4 and 8, with random
+comb offsets and codes and pilots on symbols 2, 5, 8 and 11. Every user takes
+the next realization of the file. Each slot has one SNR, with the received
+power held near a tenth of full scale (amplitude A = 0.1 / sqrt(1 + 1/SNR)
+and noise sigma = A / sqrt(SNR)). The run checks every scoreboard as usual.
+At its end it writes a dump of the users, pilot values, received pilot REs,
+the bit-accurate model's phase steps and every chan_est transfer, and calls
+dv/model/check_faded.py on it.
+
+The script runs the model on the same received samples and compares both
+with the true channel of every pilot symbol. The block's estimates are put
+back on their ramp with the phase step of the bit-accurate model, and the
+model's with its own. The MSE is the mean of the squared error over every
+subcarrier, antenna and pilot symbol, relative to unit channel power. A grid
+point fails when the two MSEs differ by more than 0.25 dB, and so does a
+stream with missing estimates. The SNR grid is -5 to 30 dB in steps of 5 dB.
+
+make test runs faded_ped_a_3, faded_ped_a_120, faded_veh_b_120 and
+faded_sui_5 at -5, 12.5 and 30 dB, one slot a point, on the files in
+dv/tests/cases. ``make mse-grid`` runs every case at all eight points, four
+slots a point, on 48 realizations a case drawn with seeds 1000 above those of
+dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
+not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
+lmmse or adaptive), and only those that validation accepts give results.
+
+The last ``make mse-grid`` run, on the tree that added it, gave these
+points for linear interpolation, the one estimator that validation accepts
+in this release. The MSE is that of the block, and the difference is the
+block's MSE minus the model's. Every difference lies within 0.017 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - 3.88 (-0.001)
+     - 3.89 (-0.001)
+     - 4.16 (-0.001)
+     - 4.34 (-0.001)
+   * - 0
+     - -1.18 (0.000)
+     - -1.18 (-0.001)
+     - -0.24 (-0.001)
+     - 0.22 (-0.001)
+   * - 5
+     - -6.19 (-0.001)
+     - -6.19 (-0.001)
+     - -3.99 (-0.001)
+     - -2.24 (-0.001)
+   * - 10
+     - -11.22 (0.000)
+     - -11.22 (-0.001)
+     - -6.69 (0.000)
+     - -4.48 (0.000)
+   * - 15
+     - -16.14 (0.001)
+     - -16.14 (0.001)
+     - -7.68 (0.000)
+     - -5.63 (0.000)
+   * - 20
+     - -21.17 (0.000)
+     - -21.17 (-0.001)
+     - -7.11 (0.000)
+     - -5.18 (0.000)
+   * - 25
+     - -26.12 (0.006)
+     - -26.10 (0.009)
+     - -8.06 (0.000)
+     - -4.58 (0.000)
+   * - 30
+     - -31.10 (0.017)
+     - -31.10 (0.013)
+     - -8.54 (0.000)
+     - -5.51 (0.000)
+
+Averaging, DFT smoothing, LMMSE and the adaptive choice have no block figure
+yet, because validation refuses them. The two Pedestrian-A cases give nearly
+the same figures because the run draws the same noise for both and the
+interpolation error of Pedestrian-A lies far below the noise.
+
+Model checks
+~~~~~~~~~~~~
+
+dv/model/check_model.py checks the model itself and runs in CI:
+
+* the noise-only MSE of linear interpolation at pilots, interpolated and
+  extrapolated subcarriers against the terms of section 5.3.1 of the study,
+  within 5%;
+* the noise of DFT smoothing against the study's L/M, within 5%;
+* noiseless flat-channel 256-QAM EVM below -40 dB through MRC, MMSE and
+  MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
+  through MMSE-IRC with one co-channel interferer in the covariance.
+
+dv/model/check_adaptive.py compares the adaptive choice with the better fixed
+estimator over the grid in double precision, after an optional search of the
+thresholds and class map on a seed of its own (``--tune-seed``). It is not
+part of CI.
+
+IRC gain against an interferer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+dv/model/irc_gain.py writes dv/tests/cases/irc_interferer.txt for the run
+irc_gain. One user of one layer has a flat channel over 48 PRBs at comb 2,
+offset 0, pilots on symbols 2 and 11, amplitude 0.125 and noise sigma 0.01
+(31 dB SNR on each antenna). An unscheduled interferer sends a fresh QPSK
+symbol on every RE of every symbol at amplitude 0.0625 through a channel of
+its own, 16 dB above the noise on each antenna. Both channels are drawn once
+with a fixed seed and scaled to unit mean gain, and the file holds them.
+
+The script models the same algorithms in double precision over 200 slots:
+LS estimates, the timing ramp measured at the first pilot symbol and removed,
+linear interpolation, the statistics' reference, residuals with the ramp put
+back and free REs taken whole, the covariance and noise summed over the pilot
+symbols so far, the weights of solver pass 0 (MMSE-IRC with a loading of 1/16
+of the noise, or diagonal-noise MMSE), linear time interpolation of the
+weights and the ramp restored on the output. The post-equalization SINR of a
+slot is fitted from its lanes and the symbols sent, and the gain is the IRC
+SINR minus the MMSE SINR of the same samples. The file holds the mean gain,
+its spread over slots, the number of slot pairs the run averages and the
+tolerance, three times the spread of that average rounded up to 0.1 dB and at
+least 1 dB.
+
+The run sends each slot twice, first with the user in MMSE-IRC and then the
+same samples with the user in MMSE, checks both against the bit-accurate
+model, fits the SINR of each slot from the block's output, and fails when the
+mean gain over the pairs lies outside the tolerance of the file's mean.
+
+The timing ramp is measured from LS estimates that carry the interferer, so
+its error grows with the interferer's power, and the script also reports the
+two SINRs with the ramp left unmeasured. The figures are in Results.
 
 Measurement accuracy
 --------------------
@@ -236,6 +426,17 @@ Each test is one line of dv/top/runs.txt. Run one with
      - 16-QAM at 30 dB SNR with timing offsets up to 2 us, MMSE
      - all scoreboards (every noise code against the model), and the mean
        noise scale within 3 dB of the measured error power per lane
+   * - evm_mmse, evm_timing_mmse
+     - as evm and evm_timing, every user in MMSE mode
+     - EVM below -40 dB
+   * - evm_irc, evm_timing_irc
+     - as evm and evm_timing, every user in MMSE-IRC mode
+     - EVM below -40 dB. Both fail while validation refuses MMSE-IRC,
+       because no lane is measured
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+     - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
+     - all scoreboards, and estimate MSE within 0.25 dB of the
+       double-precision model at each point
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -305,8 +506,8 @@ Each test is one line of dv/top/runs.txt. Run one with
      - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
      - all scoreboards; on a ring too small for them the jobs are rejected
        whole and no ring-full flush occurs
-   * - shared, shared_mrc
-     - users that share PRBs in MMSE or MRC mode: two users on one comb
+   * - shared, shared_mrc, shared_irc
+     - users that share PRBs in MMSE, MRC or MMSE-IRC mode: two users on one comb
        group with different covers, a two-port user starting on an odd PRB,
        two users on two comb offsets of the same PRBs, and a one-port user
        on one PRB at comb 8, offset 4 (a single pilot RE); then the same
@@ -320,8 +521,16 @@ Each test is one line of dv/top/runs.txt. Run one with
      - all scoreboards
    * - collinear
      - two users on one comb group whose channels differ by 60 dB, in
-       MMSE-IRC where validation accepts it and MMSE otherwise
-     - all scoreboards, REC_FALLBACK records as the model's solver predicts
+       MMSE-IRC where validation accepts it and MMSE otherwise, once at
+       noise sigma 0.001 and once at 0.0002
+     - all scoreboards, REC_FALLBACK records and fallback flags as the
+       model's solver predicts, and at least one segment solved by pass 1
+       and one by the MRC candidate
+   * - irc_gain
+     - eight pairs of slots from dv/tests/cases/irc_interferer.txt, one
+       user in MMSE-IRC and then in MMSE against an unscheduled interferer
+     - all scoreboards, and the mean SINR gain of IRC within the file's
+       tolerance of the double-precision gain
    * - abort_shared, pilot_error_shared
      - a user that shares PRBs aborted by software with its pilots on chip,
        or its pilot fetch failing
@@ -339,6 +548,18 @@ Each test is one line of dv/top/runs.txt. Run one with
        pilots {0, 1, 2, 13}
      - no input back-pressure, last output beat within 53,000 cycles of the
        last input beat, all scoreboards
+   * - full_load_collinear
+     - as full_load, with flat channels of unit gain and the one-layer user
+       of each pair on the first layer's channel disturbed by 60 dB, noise
+       sigma 0.001, in MMSE-IRC where validation accepts it
+     - as full_load, and every segment of every pilot symbol solved by pass 1
+   * - full_load_back_to_back
+     - two full-load slots at the air interface's 13,166 cycles a symbol,
+       pilots {10, 11, 12, 13} and then {0, 1, 2, 3}, and ECC_INJECT mode 2
+       on the main copy of a pilot RE of the eighth pilot symbol in a row
+     - as full_load, for each slot from its own last input beat, every
+       output bit-identical to the model, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0
+       and CNT_MIRROR_MISS 0
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -354,9 +575,18 @@ Each test is one line of dv/top/runs.txt. Run one with
 The full load of full_load is made of eight pairs of users with identical
 ranges, because validation rejects users that overlap with different PRB
 ranges (REJ_UNSUPPORTED). A three-layer user over the whole carrier with its
-fourth layer split among smaller users is therefore not a valid job.
-IRC is refused by validation in this release, so collinear runs its users in
-MMSE, and the covariance retry and fallback are not reached at the top level.
+fourth layer split among 15 smaller users is therefore not a valid job. The
+pairs use all 16 users, and the seven range boundaries on odd PRBs and the
+odd carrier end split bundles into single-PRB segments.
+
+Pass 0 of the solver fails on two nearly collinear layers when the layer's
+SNR summed over the antennas exceeds about 2^14 (42 dB), and pass 1, loaded
+with eight times the noise, fails above about 51.5 dB. The estimation noise
+of the two layers makes their estimates differ even when their channels
+agree, which moves the first threshold up by about 2 dB in a two-PRB segment
+and 4 dB in a single-PRB one. Noise sigma 0.001 at amplitude 0.125 (51 dB
+over eight antennas) puts every segment between the two, and sigma 0.0002
+puts it above both.
 
 Other builds
 ------------
@@ -392,10 +622,10 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_shared
      - layout
      - shared, at most two layers on a PRB
-   * - reduced_shared, reduced_four_layer
+   * - reduced_shared, reduced_four_layer, reduced_collinear
      - reduced
-     - shared and four_layer, in MMSE and MRC, which the reduced build
-       keeps
+     - shared, four_layer and collinear, in MMSE and MRC, which the reduced
+       build keeps
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol
@@ -466,8 +696,18 @@ bit-identical to the model.
      - pass
      - EVM -81.5 dB
    * - evm_timing
-     - fails (known)
-     - EVM -10.4 dB with offsets up to 2 us
+     - pass
+     - EVM -56.9 dB with offsets up to 2 us
+   * - evm_mmse, evm_timing_mmse
+     - pass
+     - EVM -78.7 dB, and -58.0 dB with offsets up to 2 us
+   * - evm_irc, evm_timing_irc
+     - fail (known)
+     - every user rejected, MMSE-IRC not accepted yet
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+     - pass
+     - estimate MSE of linear interpolation within 0.011 dB of the
+       double-precision model at -5, 12.5 and 30 dB
    * - latency
      - pass
      - 28,908 cycles from the last input beat to the last output beat at

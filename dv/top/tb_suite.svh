@@ -666,6 +666,156 @@ class tb_suite;
   endtask
 
   // ----------------------------------------------------------------------
+  // Estimate MSE on faded channels against the double-precision model
+  // ----------------------------------------------------------------------
+  task test_faded();
+    string       channel = "dv/tests/cases/faded_ped_a_3.txt";
+    string       dump = "build/faded.dump";
+    string       policy = "linear";
+    real         snr_first = -5.0;
+    real         snr_step = 5.0;
+    int          snr_count = 8;
+    int          slots_per_snr = 1;
+    int          carrier = 24;
+    int          users = 3;
+    int          status;
+    string       results = "";
+    string       command;
+    real         snr_db                                       [$];
+    est_policy_e policy_code;
+    void'($value$plusargs("channel=%s", channel));
+    void'($value$plusargs("dump=%s", dump));
+    void'($value$plusargs("policy=%s", policy));
+    void'($value$plusargs("snr_first=%f", snr_first));
+    void'($value$plusargs("snr_step=%f", snr_step));
+    void'($value$plusargs("snr_count=%d", snr_count));
+    void'($value$plusargs("slots_per_snr=%d", slots_per_snr));
+    void'($value$plusargs("results=%s", results));
+    case (policy)
+      "averaging": policy_code = EST_AVERAGING;
+      "dft":       policy_code = EST_DFT;
+      "lmmse":     policy_code = EST_LMMSE;
+      "adaptive":  policy_code = EST_ADAPTIVE;
+      default:     policy_code = EST_LINEAR;
+    endcase
+
+    // Load the channel and set up the carrier
+    env.gen.load_faded(channel);
+    env.gen.chan_kind = CHAN_FADED;
+    setup(carrier);
+    env.progress($sformatf(
+                 "%s, %0d realizations, policy %s, %0d SNR points from %0.1f dB",
+                 channel,
+                 env.gen.faded_count,
+                 policy,
+                 snr_count,
+                 snr_first
+                 ));
+
+    // Plan one slot per SNR point and repeat
+    for (int point = 0; point < snr_count; point++) begin
+      for (int repeat_index = 0; repeat_index < slots_per_snr; repeat_index++) begin
+        real snr = snr_first + snr_step * real'(point);
+        real ratio = $pow(10.0, snr / 10.0);
+        tb_slot slot = env.gen.make_slot(env.next_slot, carrier, users, pilot_patterns[0]);
+
+        // Keep the total received power near 0.1 of full scale at every SNR
+        slot.amplitude   = 0.1 / $sqrt(1.0 + 1.0 / ratio);
+        slot.noise_sigma = slot.amplitude / $sqrt(ratio);
+        foreach (slot.users[u]) begin
+          tb_user user = slot.users[u];
+          user.prb_start   = u * carrier / users;
+          user.prb_count   = carrier / users;
+          user.comb        = u % 3;
+          user.comb_offset = env.rng.range(0, int'(user.comb_factor()) - 1);
+          user.est_policy  = policy_code;
+        end
+        env.prepare(slot);
+        env.plan(slot);
+        snr_db.push_back(snr);
+      end
+    end
+    env.run_planned();
+    finish_checks();
+
+    // Hand the estimates to the model
+    write_faded_dump(dump, snr_db, policy);
+    command = $sformatf("python3 dv/model/check_faded.py %s", dump);
+    if (results != "") command = {command, " --results ", results};
+    env.progress(command);
+    status = $system(command);
+    if (status != 0) tb_error("estimate MSE not within 0.25 dB of the double-precision model");
+  endtask
+
+  // Write what the double-precision model needs: users, pilots, received pilot REs, estimates
+  function void write_faded_dump(string path, real snr_db[$], string policy);
+    cplx16_t sample;
+    int      fd = $fopen(path, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(fd, "channel %s", env.gen.faded_path);
+    $fdisplay(fd, "policy %s", policy);
+    $fdisplay(fd, "antennas %0d", TCE_CFG.num_antennas);
+    foreach (env.slots[i]) begin
+      tb_slot slot = env.slots[i];
+      $fdisplay(fd, "slot %0d %0d %0.4f %0.12f %0.12f %0d", i, slot.slot, snr_db[i],
+                slot.amplitude, slot.noise_sigma, slot.pilot_mask);
+
+      // Users and their host pilot values
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d", u, user.realization,
+                  user.prb_start, user.prb_count, user.comb_factor(), user.comb_offset, user.shift(
+                  0), user.phase_step[0], user.accepted);
+        for (int p = 0; p < $countones(slot.pilot_mask) && p < int'(MAX_PILOT_SYMS); p++) begin
+          foreach (user.pilots[p][k]) begin
+            sample = user.pilots[p][k];
+            $fdisplay(fd, "pilot %0d %0d %0d %0d %0d", u, p, k, int'(sample.re), int'(sample.im));
+          end
+        end
+      end
+
+      // Received samples at the pilot symbols inside the allocations
+      for (int sym = 0; sym < int'(SYMS_PER_SLOT); sym++) begin
+        if (!slot.pilot_mask[sym]) continue;
+        for (int sc = 0; sc < int'(slot.num_sc()); sc++) begin
+          string line;
+          bit    allocated = 1'b0;
+          foreach (slot.users[u]) if (slot.users[u].covers(sc)) allocated = 1'b1;
+          if (!allocated) continue;
+          line = $sformatf("rx %0d %0d", sym, sc);
+          for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+            sample = slot.rx[sym][sc*MAX_ANT+a];
+            line   = {line, $sformatf(" %0d %0d", int'(sample.re), int'(sample.im))};
+          end
+          $fdisplay(fd, "%s", line);
+        end
+      end
+    end
+
+    // Estimates, each given to the last slot whose tick came before it
+    foreach (env.est_mon.seen[i]) begin
+      chan_est_t got = env.est_mon.seen[i].est;
+      string line;
+      int owner = -1;
+      foreach (env.slots[s]) begin
+        if (env.iq.tick_cycle[env.slots[s].slot] <= env.est_mon.seen[i].cycle) owner = s;
+      end
+      if (owner < 0) continue;
+      line = $sformatf("est %0d %0d %0d %0d %0d %0d", owner, got.user, got.port, got.pidx, got.sym,
+                       got.sc);
+      for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+        sample = got.h[a];
+        line   = {line, $sformatf(" %0d %0d", int'(sample.re), int'(sample.im))};
+      end
+      $fdisplay(fd, "%s", line);
+    end
+    $fclose(fd);
+  endfunction
+
+  // ----------------------------------------------------------------------
   // Latency at full carrier
   // ----------------------------------------------------------------------
   task test_latency(logic [13:0] mask);
@@ -1215,6 +1365,14 @@ class tb_suite;
   // Users that share PRBs
   // ----------------------------------------------------------------------
 
+  // Fail a test whose point is lost when validation rejects one of its users
+  function void require_accepted(tb_slot slot);
+    foreach (slot.users[u]) begin
+      if (!slot.users[u].accepted)
+        tb_error($sformatf("slot %0d user %0d rejected (reason %s)", slot.slot, u, slot.users[u].reject.name()));
+    end
+  endfunction
+
   // One comb with two covers, a two-port user starting on an odd PRB, two combs
   // on the same PRBs, and a one-port user on one PRB at comb 8, offset 4
   function tb_slot shared_slot(int unsigned rx_mode, logic [13:0] mask);
@@ -1307,6 +1465,7 @@ class tb_suite;
     setup(24);
     first = shared_slot(rx_mode, 14'b00_1000_0000_0100);
     env.prepare(first);
+    require_accepted(first);
     env.plan(first);
     second = reordered(first, '{5, 3, 4, 1, 0, 2});
     env.prepare(second, 1'b0);
@@ -1341,6 +1500,7 @@ class tb_suite;
       void'(env.gen.add_user(slot, 12, 4, 1, 2, 2, '{1, 3, 0, 0}, 4'b0000, RX_MMSE));
       slot.noise_sigma = 0.002;
       env.prepare(slot);
+      require_accepted(slot);
       env.plan(slot);
       foreach (slot.users[u]) begin
         env.progress($sformatf(
@@ -1372,8 +1532,9 @@ class tb_suite;
         first.taps[0].gain[0][a]  = c_expj(2.0 * TB_PI * env.rng.uniform());
         second.taps[0].gain[0][a] = c_add(first.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
       end
-      slot.noise_sigma = (i == 0) ? 0.0016 : 0.0002;
+      slot.noise_sigma = (i == 0) ? 0.001 : 0.0002;
       env.prepare(slot);
+      require_accepted(slot);
       env.plan(slot);
       foreach (slot.users[u]) begin
         env.progress($sformatf(
@@ -1420,7 +1581,7 @@ class tb_suite;
         end
       end
     end
-    slot.noise_sigma = collinear ? 0.0016 : 0.002;
+    slot.noise_sigma = collinear ? 0.001 : 0.002;
     return slot;
   endfunction
 
@@ -1436,7 +1597,20 @@ class tb_suite;
     if (next_mask != 0) slots.push_back(full_load_slot(next_mask, collinear));
     foreach (slots[i]) begin
       env.prepare(slots[i]);
+      require_accepted(slots[i]);
       env.plan(slots[i]);
+    end
+
+    // Break the main copy of a pilot RE in the last pilot symbol of a run of
+    // eight, which the mirror must still hold
+    if (next_mask != 0) begin
+      fork
+        begin
+          wait_cycle(symbol_start(slots[1], 3) - 16);
+          env.progress("two-bit error armed for sc 100 of symbol 3 of the second slot, main copy");
+          env.axil.wr(REG_ECC_INJECT, (32'd100 << 16) | 32'h6);
+        end
+      join_none
     end
     env.run_planned();
     foreach (slots[i]) begin
@@ -1466,6 +1640,22 @@ class tb_suite;
                  ));
     if (collinear && (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0))
       tb_error("a segment of the collinear full load was not solved by pass 1");
+    if (next_mask != 0) begin
+      logic [31:0] corrected;
+      logic [31:0] uncorrected;
+      logic [31:0] missed;
+      env.axil.rd(REG_CNT_ECC_CORR, corrected);
+      env.axil.rd(REG_CNT_ECC_UNCORR, uncorrected);
+      env.axil.rd(REG_CNT_MIRROR_MISS, missed);
+      env.progress($sformatf(
+                   "CNT_ECC_CORR %0d, CNT_ECC_UNCORR %0d, CNT_MIRROR_MISS %0d",
+                   corrected,
+                   uncorrected,
+                   missed
+                   ));
+      if (corrected != 1 || uncorrected != 0 || missed != 0)
+        tb_error("the two-bit error of the eighth pilot symbol was not corrected from its mirror");
+    end
   endtask
 
   // A user that shares PRBs aborted in mid-slot, its pilots on chip, or its
@@ -1478,6 +1668,7 @@ class tb_suite;
     env.configure();
     fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
     env.prepare(fault_reference);
+    require_accepted(fault_reference);
     env.plan(fault_reference);
     fault_slot = twin_of(fault_reference, 40'h8000);
     env.prepare(fault_slot, 1'b0);
@@ -1518,6 +1709,7 @@ class tb_suite;
     env.configure();
     fault_reference = shared_slot(RX_MMSE, 14'b00_1000_0000_0100);
     env.prepare(fault_reference);
+    require_accepted(fault_reference);
     env.plan(fault_reference);
     fault_slot = twin_of(fault_reference, 40'h8000);
     env.prepare(fault_slot, 1'b0);
@@ -1606,6 +1798,7 @@ class tb_suite;
     real    model_spread;
     real    tolerance;
     int     pairs;
+    int     prbs;
     real    gain_sum = 0.0;
     tb_slot irc_slots[$];
     tb_slot mmse_slots[$];
@@ -1622,7 +1815,7 @@ class tb_suite;
       if ($sscanf(line, "%f", value) == 1) values.push_back(value);
     end
     $fclose(file);
-    if (values.size() != 4 * MAX_ANT + 9) begin
+    if (values.size() != 4 * MAX_ANT + 10) begin
       tb_error($sformatf("%s holds %0d values", path, values.size()));
       return;
     end
@@ -1630,12 +1823,13 @@ class tb_suite;
       desired[a]    = c_make(values[2*a], values[2*a+1]);
       interferer[a] = c_make(values[2*MAX_ANT+2*a], values[2*MAX_ANT+2*a+1]);
     end
-    model_irc    = values[4*MAX_ANT+3];
-    model_mmse   = values[4*MAX_ANT+4];
-    model_gain   = values[4*MAX_ANT+5];
-    model_spread = values[4*MAX_ANT+6];
-    pairs        = int'(values[4*MAX_ANT+7]);
-    tolerance    = values[4*MAX_ANT+8];
+    prbs         = int'(values[4*MAX_ANT]);
+    model_irc    = values[4*MAX_ANT+4];
+    model_mmse   = values[4*MAX_ANT+5];
+    model_gain   = values[4*MAX_ANT+6];
+    model_spread = values[4*MAX_ANT+7];
+    pairs        = int'(values[4*MAX_ANT+8]);
+    tolerance    = values[4*MAX_ANT+9];
     env.progress($sformatf(
                  "double-precision model: IRC %0.2f dB, MMSE %0.2f dB, gain %0.2f dB (%0.2f dB a slot)",
                  model_irc,
@@ -1645,15 +1839,15 @@ class tb_suite;
                  ));
 
     // Plan each IRC slot and its MMSE twin
-    setup(24);
+    setup(prbs);
     for (int i = 0; i < pairs; i++) begin
-      tb_slot slot = env.gen.empty_slot(env.next_slot, 24, 14'b00_1000_0000_0100);
+      tb_slot slot = env.gen.empty_slot(env.next_slot, prbs, 14'b00_1000_0000_0100);
       tb_slot twin;
-      tb_user user = env.gen.add_user(slot, 0, 24, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
+      tb_user user = env.gen.add_user(slot, 0, prbs, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC);
       for (int a = 0; a < int'(MAX_ANT); a++) user.taps[0].gain[0][a] = desired[a];
-      slot.amplitude            = values[4*MAX_ANT];
-      slot.interferer_amplitude = values[4*MAX_ANT+1];
-      slot.noise_sigma          = values[4*MAX_ANT+2];
+      slot.amplitude            = values[4*MAX_ANT+1];
+      slot.interferer_amplitude = values[4*MAX_ANT+2];
+      slot.noise_sigma          = values[4*MAX_ANT+3];
       slot.interferer_gain      = interferer;
       env.prepare(slot);
       env.plan(slot);
@@ -1848,6 +2042,23 @@ class tb_suite;
       "evm":                  test_evm(0.0);
       "evm_timing":           test_evm(2.0e-6);
       "evm_timing_one_pilot": test_evm(2.0e-6, 1'b0);
+      "faded":                test_faded();
+      "evm_mmse": begin
+        env.gen.force_rx_mode = RX_MMSE;
+        test_evm(0.0);
+      end
+      "evm_timing_mmse": begin
+        env.gen.force_rx_mode = RX_MMSE;
+        test_evm(2.0e-6);
+      end
+      "evm_irc": begin
+        env.gen.force_rx_mode = RX_MMSE_IRC;
+        test_evm(0.0);
+      end
+      "evm_timing_irc": begin
+        env.gen.force_rx_mode = RX_MMSE_IRC;
+        test_evm(2.0e-6);
+      end
       "latency":              test_latency(14'b10_0000_0000_0111);
       "sym_missing":          test_symbol_fault(SYMF_MISSING, 1'b0);
       "sym_duplicate":        test_symbol_fault(SYMF_DUPLICATE, 1'b0);
