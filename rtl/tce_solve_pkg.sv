@@ -174,20 +174,23 @@ package tce_solve_pkg;
     logic signed [63:0] result;
     logic signed [63:0] hi;
     logic        [63:0] abs_value;
-    int                 len;
+    int                 limit;
     hi = (64'sd1 <<< (width - 1)) - 64'sd1;
     if (n >= 63) begin
       result = '0;
     end else if (n >= 1) begin
       result = (value + (64'sd1 <<< (n - 1))) >>> n;
     end else begin
+      // Compare the magnitude with 2^(width - 1 + n) instead of finding its
+      // length. The length loop, unrolled for every call, ran past the
+      // elaboration unroll limit of slang.
       abs_value = value[63] ? 64'(-value) : 64'(value);
-      len = 0;
-      for (int i = 0; i < 64; i++) begin
-        if (abs_value[i]) len = i + 1;
+      limit = width - 1 + n;
+      if (value != '0 && (limit < 0 || (limit < 64 && abs_value >= (64'd1 << limit)))) begin
+        result = value[63] ? -hi - 64'sd1 : hi;
+      end else begin
+        result = value <<< (-n);
       end
-      if (value != '0 && len - n > width - 1) result = value[63] ? -hi - 64'sd1 : hi;
-      else result = value <<< (-n);
     end
     if (result > hi) return hi;
     if (result < -hi - 64'sd1) return -hi - 64'sd1;
