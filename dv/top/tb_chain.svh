@@ -269,7 +269,7 @@ class tb_chain;
                              ref tb_weights_t out[int][int]);
     cache.delete();
     foreach (segs[g]) begin
-      int     pilots    [$];
+      int     pilots    [ $];
       longint e_acc = 0;
       longint d_acc = 0;
       longint c_acc_re  [36];
@@ -280,8 +280,8 @@ class tb_chain;
         c_acc_im[k] = 0;
       end
       foreach (pilots[i]) begin
-        out[g][pilots[i]] = segment_record(model, slot, segs[g], pilots[i], e_acc, d_acc,
-                                           c_acc_re, c_acc_im);
+        out[g][pilots[i]] =
+            segment_record(model, slot, segs[g], pilots[i], e_acc, d_acc, c_acc_re, c_acc_im);
       end
     end
   endfunction
@@ -304,10 +304,10 @@ class tb_chain;
     int           parts = 0;
     longint       e_port = 0;
     longint       e_free = 0;
-    longint       c_port_re                 [36];
-    longint       c_port_im                 [36];
-    longint       c_free_re                 [36];
-    longint       c_free_im                 [36];
+    longint       c_port_re                 [        36];
+    longint       c_port_im                 [        36];
+    longint       c_free_re                 [        36];
+    longint       c_free_im                 [        36];
     int           with_lanes = 0;
     int           free_res = 0;
     int           b = 0;
@@ -545,10 +545,10 @@ class tb_chain;
     end
 
     // Joint solve in the strongest mode of the segment's users
-    in.noise_mant    = noise_mant;
-    in.noise_exp     = noise_exp;
-    in.mode          = mode;
-    sol              = solver.solve_segment(in);
+    in.noise_mant = noise_mant;
+    in.noise_exp  = noise_exp;
+    in.mode       = mode;
+    sol           = solver.solve_segment(in);
     if (mode != SOLVE_MRC && sol.candidate >= 0) solved_by[sol.candidate]++;
     result.sym       = sym;
     result.w_re      = sol.w_re;

@@ -370,7 +370,8 @@ class tb_gen;
             end
             if (t.re == 0.0 && t.im == 0.0) continue;
             for (int a = 0; a < int'(MAX_ANT); a++) begin
-              sum[sc*MAX_ANT+a] = c_add(sum[sc*MAX_ANT+a], c_mul(user.response_at(p, sym, a, sc), t));
+              sum[sc*MAX_ANT+a] =
+                  c_add(sum[sc*MAX_ANT+a], c_mul(user.response_at(p, sym, a, sc), t));
             end
           end
         end

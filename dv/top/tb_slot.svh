@@ -60,7 +60,7 @@ class tb_user;
   tb_tap_t                  taps           [             $];
   real                      timing_offset;
   cplx_t                    slope          [    MAX_LAYERS] [MAX_ANT];
-  tb_tap_t                  faded_taps     [ SYMS_PER_SLOT] [$];
+  tb_tap_t                  faded_taps     [ SYMS_PER_SLOT] [      $];
   int                       realization                                = -1;
 
   // Expected outcome of validation, set by the model
@@ -127,7 +127,8 @@ class tb_user;
   endfunction
 
   // Frequency response in one symbol, which only a faded channel changes
-  function cplx_t response_at(int unsigned port, int unsigned sym, int unsigned ant, int unsigned sc);
+  function cplx_t response_at(int unsigned port, int unsigned sym, int unsigned ant,
+                              int unsigned sc);
     cplx_t value = c_make(0.0, 0.0);
     if (chan_kind != CHAN_FADED) return response(port, ant, sc);
     foreach (faded_taps[sym][t]) begin
@@ -186,40 +187,40 @@ class tb_slot;
   bit                   causal;
   bit                   causal_used;
   int unsigned          job_id;
-  tb_user               users           [            $];
+  tb_user               users               [            $];
   addr_t                desc_addr;
   int unsigned          num_users_field;
 
   // Stimulus parameters
-  real                  amplitude                            = 0.125;
-  real                  noise_sigma                          = 0.0;
-  int unsigned          qam_bits                             = 8;
+  real                  amplitude                                = 0.125;
+  real                  noise_sigma                              = 0.0;
+  int unsigned          qam_bits                                 = 8;
 
   // Unscheduled interferer on every RE of the carrier, QPSK at this amplitude
-  real                  interferer_amplitude                 = 0.0;
-  cplx_t                interferer_gain [MAX_ANT];
+  real                  interferer_amplitude                     = 0.0;
+  cplx_t                interferer_gain     [      MAX_ANT];
 
   // Per-symbol faults and timing
-  tb_sym_fault_e        sym_fault       [SYMS_PER_SLOT];
-  int                   fault_arg       [SYMS_PER_SLOT];
-  bit                   wrong_slot      [SYMS_PER_SLOT];
+  tb_sym_fault_e        sym_fault           [SYMS_PER_SLOT];
+  int                   fault_arg           [SYMS_PER_SLOT];
+  bit                   wrong_slot          [SYMS_PER_SLOT];
 
   // Received samples
-  cplx16_t              rx              [SYMS_PER_SLOT] [$];
+  cplx16_t              rx                  [SYMS_PER_SLOT] [$];
 
   // Outcome decided by the model
   bit                   job_valid;
   int unsigned          job_reject;
   bit                   has_job;
-  int                   record_slot                          = -1;
+  int                   record_slot                              = -1;
 
   // Pilot RE whose antenna 0 sample the estimation pass reads as zero, after
   // a two-bit error in both of its copies
-  int                   erased_sym                           = -1;
-  int                   erased_sc                            = -1;
+  int                   erased_sym                               = -1;
+  int                   erased_sc                                = -1;
 
   // Sample accounting: whether the slot is checked and whether a flush ends it
-  bit                   accounted                            = 1'b1;
+  bit                   accounted                                = 1'b1;
   bit                   flushed;
 
   function new();

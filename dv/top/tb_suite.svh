@@ -454,6 +454,36 @@ class tb_suite;
   endtask
 
   // Noiseless channel linear in frequency: every estimate on the line
+  // Channel of a port at a subcarrier in the estimates' frame, with its measured
+  // ramp removed, in LSB
+  function cplx_t removed_truth(tb_slot slot, tb_user user, int unsigned port, int unsigned ant,
+                                int unsigned sc);
+    real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(user.phase_step[port], sc)) / 65536.0;
+    return c_mul(c_scale(user.response(port, ant, sc), slot.amplitude * 32768.0), c_expj(angle));
+  endfunction
+
+  // Linear interpolation of that channel between the two pilots around a
+  // subcarrier, extended past the edge pilots, as the estimator forms it
+  function cplx_t line_reference(tb_slot slot, tb_user user, int unsigned port, int unsigned ant,
+                                 int unsigned sc);
+    int unsigned d = user.comb_factor();
+    int unsigned first = user.first_pilot_sc();
+    int          count = int'(user.pilot_count);
+    int          k;
+    int unsigned p0;
+    int unsigned p1;
+    cplx_t       h0;
+    cplx_t       h1;
+    if (count < 2) return removed_truth(slot, user, port, ant, first);
+    k = (sc < first) ? 0 : int'((sc - first) / d);
+    if (k > count - 2) k = count - 2;
+    p0 = first + k * d;
+    p1 = p0 + d;
+    h0 = removed_truth(slot, user, port, ant, p0);
+    h1 = removed_truth(slot, user, port, ant, p1);
+    return c_add(h0, c_scale(c_sub(h1, h0), (real'(sc) - real'(p0)) / real'(d)));
+  endfunction
+
   task test_linear();
     real worst = 0.0;
     env.gen.chan_kind    = CHAN_LINEAR;
@@ -476,23 +506,15 @@ class tb_suite;
         if (env.iq.tick_cycle[env.slots[s].slot] <= env.est_mon.seen[i].cycle) slot = env.slots[s];
       end
       if (slot == null || got.user >= slot.users.size()) continue;
-      // Compare in the frame of the estimates, without the measured ramp
+      // Compare with the line through the truth at the two nearest pilots, in the
+      // frame of the estimates, since the ramp removal bends the line between pilots
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx16_t sample = got.h[ant];
-        real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(
-            slot.users[got.user].phase_step[got.port], got.sc
-        )) / 65536.0;
-        cplx_t truth = c_mul(
-            c_scale(
-                slot.users[got.user].response(got.port, ant, got.sc), slot.amplitude * 32768.0
-            ),
-            c_expj(
-                angle)
-        );
-        real err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
+        cplx_t   truth = line_reference(slot, slot.users[got.user], got.port, ant, got.sc);
+        real     err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
         // Allow the ramp table's angle error of up to pi/1024 at each pilot, which
         // extrapolation past the edge pilots can double
-        real table_err = 2.0 * $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
+        real     table_err = 2.0 * $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
         if (err - table_err > worst) worst = err - table_err;
       end
     end
@@ -1369,7 +1391,9 @@ class tb_suite;
   function void require_accepted(tb_slot slot);
     foreach (slot.users[u]) begin
       if (!slot.users[u].accepted)
-        tb_error($sformatf("slot %0d user %0d rejected (reason %s)", slot.slot, u, slot.users[u].reject.name()));
+        tb_error($sformatf(
+                 "slot %0d user %0d rejected (reason %s)", slot.slot, u, slot.users[u].reject.name()
+                 ));
     end
   endfunction
 
@@ -1561,7 +1585,7 @@ class tb_suite;
   // Full load: four layers on every PRB of the carrier, in eight pairs of a
   // three-layer and a one-layer user whose ranges start on odd PRBs
   function tb_slot full_load_slot(logic [13:0] mask, bit collinear);
-    tb_slot      slot = env.gen.empty_slot(env.next_slot, TCE_CFG.max_prb, mask);
+    tb_slot slot = env.gen.empty_slot(env.next_slot, TCE_CFG.max_prb, mask);
     int unsigned starts[9] = '{0, 35, 69, 103, 137, 171, 205, 239, 273};
     int unsigned mode = (collinear && env.model.irc_support && TCE_CFG.en_irc) ? RX_MMSE_IRC : RX_MMSE;
     for (int i = 0; i < 8; i++) begin
@@ -1569,14 +1593,17 @@ class tb_suite;
       tb_user three;
       tb_user one;
       if (starts[i] >= last) break;
-      three = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 3, '{0, 2, 4, 0}, 4'b0000, mode);
-      one = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000, mode);
+      three = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 3, '{0, 2, 4, 0}, 4'b0000,
+                               mode);
+      one = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000,
+                             mode);
 
       // Give every layer a flat channel of unit gain on each antenna and the one-layer
       // user the first layer's channel, disturbed by 60 dB, so that only pass 1 passes
       if (collinear) begin
         for (int a = 0; a < int'(MAX_ANT); a++) begin
-          for (int p = 0; p < 3; p++) three.taps[0].gain[p][a] = c_expj(2.0 * TB_PI * env.rng.uniform());
+          for (int p = 0; p < 3; p++)
+          three.taps[0].gain[p][a] = c_expj(2.0 * TB_PI * env.rng.uniform());
           one.taps[0].gain[0][a] = c_add(three.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
         end
       end
@@ -1590,7 +1617,7 @@ class tb_suite;
                       bit air_timing = 1'b0);
     tb_slot slots[$];
     env.symbol_period = air_timing ? 13166 : 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
-    env.late_margin   = 1000;
+    env.late_margin = 1000;
     env.hard_reset();
     env.configure();
     slots.push_back(full_load_slot(mask, collinear));
@@ -1752,14 +1779,14 @@ class tb_suite;
 
   // Post-equalization SINR in dB of one user's lanes against the symbols sent
   function real measured_sinr(tb_slot slot, int unsigned user);
-    tb_beat_t want[$] = env.predicted[env.key(slot.slot, user)];
+    tb_beat_t want                           [$] = env.predicted[env.key(slot.slot, user)];
     int       index = 0;
     cplx_t    correlation = c_make(0.0, 0.0);
     real      sent = 0.0;
     real      error = 0.0;
     cplx_t    gain;
-    cplx_t    got[$];
-    cplx_t    ideal[$];
+    cplx_t    got                            [$];
+    cplx_t    ideal                          [$];
     foreach (env.sink.beats[i]) begin
       tb_eq_beat_t beat = env.sink.beats[i];
       if (beat.user.slot != slot_t'(slot.slot) || beat.id != 4'(user)) continue;
@@ -1789,9 +1816,9 @@ class tb_suite;
     string  path = "dv/tests/cases/irc_interferer.txt";
     int     file;
     string  line;
-    real    values[$];
-    cplx_t  desired[MAX_ANT];
-    cplx_t  interferer[MAX_ANT];
+    real    values                                     [      $];
+    cplx_t  desired                                    [MAX_ANT];
+    cplx_t  interferer                                 [MAX_ANT];
     real    model_irc;
     real    model_mmse;
     real    model_gain;
@@ -1800,8 +1827,8 @@ class tb_suite;
     int     pairs;
     int     prbs;
     real    gain_sum = 0.0;
-    tb_slot irc_slots[$];
-    tb_slot mmse_slots[$];
+    tb_slot irc_slots                                  [      $];
+    tb_slot mmse_slots                                 [      $];
 
     // Read the channels and the double-precision figures
     file = $fopen(path, "r");
@@ -1809,7 +1836,9 @@ class tb_suite;
       tb_error($sformatf("cannot open %s", path));
       return;
     end
-    while ($fgets(line, file)) begin
+    while ($fgets(
+        line, file
+    )) begin
       real value;
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "%f", value) == 1) values.push_back(value);
@@ -2029,20 +2058,20 @@ class tb_suite;
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
-      "clean":                test_clean(2, 32);
-      "back_to_back":         test_clean(4, 24);
-      "backpressure":         test_backpressure();
-      "linear":               test_linear();
-      "selective":            test_selective();
-      "comb_offset":          test_comb_offset();
-      "one_prb":              test_one_prb();
-      "mse_d2":               test_mse(0, realizations);
-      "mse_d4":               test_mse(1, realizations);
-      "mse_d8":               test_mse(2, realizations);
-      "evm":                  test_evm(0.0);
-      "evm_timing":           test_evm(2.0e-6);
+      "clean": test_clean(2, 32);
+      "back_to_back": test_clean(4, 24);
+      "backpressure": test_backpressure();
+      "linear": test_linear();
+      "selective": test_selective();
+      "comb_offset": test_comb_offset();
+      "one_prb": test_one_prb();
+      "mse_d2": test_mse(0, realizations);
+      "mse_d4": test_mse(1, realizations);
+      "mse_d8": test_mse(2, realizations);
+      "evm": test_evm(0.0);
+      "evm_timing": test_evm(2.0e-6);
       "evm_timing_one_pilot": test_evm(2.0e-6, 1'b0);
-      "faded":                test_faded();
+      "faded": test_faded();
       "evm_mmse": begin
         env.gen.force_rx_mode = RX_MMSE;
         test_evm(0.0);
@@ -2059,58 +2088,58 @@ class tb_suite;
         env.gen.force_rx_mode = RX_MMSE_IRC;
         test_evm(2.0e-6);
       end
-      "latency":              test_latency(14'b10_0000_0000_0111);
-      "sym_missing":          test_symbol_fault(SYMF_MISSING, 1'b0);
-      "sym_duplicate":        test_symbol_fault(SYMF_DUPLICATE, 1'b0);
-      "sym_short":            test_symbol_fault(SYMF_SHORT, 1'b0);
-      "sym_long":             test_symbol_fault(SYMF_LONG, 1'b0);
-      "sym_late":             test_symbol_fault(SYMF_LATE, 1'b0);
-      "pilot_missing":        test_symbol_fault(SYMF_MISSING, 1'b1);
-      "pilot_short":          test_symbol_fault(SYMF_SHORT, 1'b1);
-      "pilot_late_sym":       test_symbol_fault(SYMF_LATE, 1'b1);
-      "pilot_duplicate":      test_symbol_fault(SYMF_DUPLICATE, 1'b1);
-      "missing_resize":       test_missing_then_resize();
-      "no_job":               test_no_job();
-      "invalid":              test_invalid();
-      "desc_slverr":          test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
-      "desc_decerr_retry":    test_dma_error("descriptor", AXI_RESP_DECERR, 2);
-      "pilot_slverr":         test_dma_error("pilot", AXI_RESP_SLVERR, -1);
-      "pilot_decerr":         test_dma_error("pilot", AXI_RESP_DECERR, -1);
-      "record_slverr":        test_dma_error("record", AXI_RESP_SLVERR, -1);
-      "record_decerr":        test_dma_error("record", AXI_RESP_DECERR, -1);
-      "pilot_late":           test_pilot_late();
-      "abort_user":           test_sw_abort(1'b0);
-      "abort_slot":           test_sw_abort(1'b1);
-      "ecc_data":             test_ecc(1'b0);
-      "ecc_pilot":            test_ecc(1'b1);
-      "ring_full":            test_ring_full();
-      "symbol_ranges":        test_symbol_ranges();
-      "hard_reset":           test_hard_reset();
-      "soft_reset":           test_soft_reset();
-      "deadline":             test_deadline();
-      "ecc_pilot_mirror":     test_ecc(1'b1, 1'b0);
-      "pilots_2_11":          test_pilots_2_11();
-      "late_pilots":          test_late_pilots();
-      "pilot_long":           test_symbol_fault(SYMF_LONG, 1'b1);
-      "desc_decerr":          test_dma_error("descriptor", AXI_RESP_DECERR, -1);
-      "pilot_slverr_retry":   test_dma_error("pilot", AXI_RESP_SLVERR, 2);
-      "record_decerr_retry":  test_dma_error("record", AXI_RESP_DECERR, 2);
-      "noise_timing":         test_noise_timing();
-      "ecc_shared_mirror":    test_ecc_shared(1'b0);
-      "ecc_shared_both":      test_ecc_shared(1'b1);
-      "shared":               test_shared(RX_MMSE);
-      "shared_mrc":           test_shared(RX_MRC);
-      "shared_irc":           test_shared(RX_MMSE_IRC);
-      "four_layer":           test_four_layer();
-      "collinear":            test_collinear();
-      "full_load":            test_full_load(14'b10_0000_0000_0111);
-      "full_load_collinear":  test_full_load(14'b10_0000_0000_0111, '0, 1'b1);
+      "latency": test_latency(14'b10_0000_0000_0111);
+      "sym_missing": test_symbol_fault(SYMF_MISSING, 1'b0);
+      "sym_duplicate": test_symbol_fault(SYMF_DUPLICATE, 1'b0);
+      "sym_short": test_symbol_fault(SYMF_SHORT, 1'b0);
+      "sym_long": test_symbol_fault(SYMF_LONG, 1'b0);
+      "sym_late": test_symbol_fault(SYMF_LATE, 1'b0);
+      "pilot_missing": test_symbol_fault(SYMF_MISSING, 1'b1);
+      "pilot_short": test_symbol_fault(SYMF_SHORT, 1'b1);
+      "pilot_late_sym": test_symbol_fault(SYMF_LATE, 1'b1);
+      "pilot_duplicate": test_symbol_fault(SYMF_DUPLICATE, 1'b1);
+      "missing_resize": test_missing_then_resize();
+      "no_job": test_no_job();
+      "invalid": test_invalid();
+      "desc_slverr": test_dma_error("descriptor", AXI_RESP_SLVERR, -1);
+      "desc_decerr_retry": test_dma_error("descriptor", AXI_RESP_DECERR, 2);
+      "pilot_slverr": test_dma_error("pilot", AXI_RESP_SLVERR, -1);
+      "pilot_decerr": test_dma_error("pilot", AXI_RESP_DECERR, -1);
+      "record_slverr": test_dma_error("record", AXI_RESP_SLVERR, -1);
+      "record_decerr": test_dma_error("record", AXI_RESP_DECERR, -1);
+      "pilot_late": test_pilot_late();
+      "abort_user": test_sw_abort(1'b0);
+      "abort_slot": test_sw_abort(1'b1);
+      "ecc_data": test_ecc(1'b0);
+      "ecc_pilot": test_ecc(1'b1);
+      "ring_full": test_ring_full();
+      "symbol_ranges": test_symbol_ranges();
+      "hard_reset": test_hard_reset();
+      "soft_reset": test_soft_reset();
+      "deadline": test_deadline();
+      "ecc_pilot_mirror": test_ecc(1'b1, 1'b0);
+      "pilots_2_11": test_pilots_2_11();
+      "late_pilots": test_late_pilots();
+      "pilot_long": test_symbol_fault(SYMF_LONG, 1'b1);
+      "desc_decerr": test_dma_error("descriptor", AXI_RESP_DECERR, -1);
+      "pilot_slverr_retry": test_dma_error("pilot", AXI_RESP_SLVERR, 2);
+      "record_decerr_retry": test_dma_error("record", AXI_RESP_DECERR, 2);
+      "noise_timing": test_noise_timing();
+      "ecc_shared_mirror": test_ecc_shared(1'b0);
+      "ecc_shared_both": test_ecc_shared(1'b1);
+      "shared": test_shared(RX_MMSE);
+      "shared_mrc": test_shared(RX_MRC);
+      "shared_irc": test_shared(RX_MMSE_IRC);
+      "four_layer": test_four_layer();
+      "collinear": test_collinear();
+      "full_load": test_full_load(14'b10_0000_0000_0111);
+      "full_load_collinear": test_full_load(14'b10_0000_0000_0111, '0, 1'b1);
       "full_load_back_to_back":
       test_full_load(14'b11_1100_0000_0000, 14'b00_0000_0000_1111, 1'b0, 1'b1);
-      "abort_shared":         test_shared_fault(1'b0);
-      "pilot_error_shared":   test_shared_fault(1'b1);
-      "irc_gain":             test_irc_gain();
-      default:                tb_error($sformatf("unknown test %s", test));
+      "abort_shared": test_shared_fault(1'b0);
+      "pilot_error_shared": test_shared_fault(1'b1);
+      "irc_gain": test_irc_gain();
+      default: tb_error($sformatf("unknown test %s", test));
     endcase
   endtask
 
