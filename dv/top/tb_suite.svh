@@ -454,6 +454,36 @@ class tb_suite;
   endtask
 
   // Noiseless channel linear in frequency: every estimate on the line
+  // Channel of a port at a subcarrier in the estimates' frame, with its measured
+  // ramp removed, in LSB
+  function cplx_t removed_truth(tb_slot slot, tb_user user, int unsigned port, int unsigned ant,
+                                int unsigned sc);
+    real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(user.phase_step[port], sc)) / 65536.0;
+    return c_mul(c_scale(user.response(port, ant, sc), slot.amplitude * 32768.0), c_expj(angle));
+  endfunction
+
+  // Linear interpolation of that channel between the two pilots around a
+  // subcarrier, extended past the edge pilots, as the estimator forms it
+  function cplx_t line_reference(tb_slot slot, tb_user user, int unsigned port, int unsigned ant,
+                                 int unsigned sc);
+    int unsigned d = user.comb_factor();
+    int unsigned first = user.first_pilot_sc();
+    int          count = int'(user.pilot_count);
+    int          k;
+    int unsigned p0;
+    int unsigned p1;
+    cplx_t       h0;
+    cplx_t       h1;
+    if (count < 2) return removed_truth(slot, user, port, ant, first);
+    k = (sc < first) ? 0 : int'((sc - first) / d);
+    if (k > count - 2) k = count - 2;
+    p0 = first + k * d;
+    p1 = p0 + d;
+    h0 = removed_truth(slot, user, port, ant, p0);
+    h1 = removed_truth(slot, user, port, ant, p1);
+    return c_add(h0, c_scale(c_sub(h1, h0), (real'(sc) - real'(p0)) / real'(d)));
+  endfunction
+
   task test_linear();
     real worst = 0.0;
     env.gen.chan_kind    = CHAN_LINEAR;
@@ -476,23 +506,15 @@ class tb_suite;
         if (env.iq.tick_cycle[env.slots[s].slot] <= env.est_mon.seen[i].cycle) slot = env.slots[s];
       end
       if (slot == null || got.user >= slot.users.size()) continue;
-      // Compare in the frame of the estimates, without the measured ramp
+      // Compare with the line through the truth at the two nearest pilots, in the
+      // frame of the estimates, since the ramp removal bends the line between pilots
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx16_t sample = got.h[ant];
-        real angle = -2.0 * TB_PI * real'(env.model.ramp_angle(
-            slot.users[got.user].phase_step[got.port], got.sc
-        )) / 65536.0;
-        cplx_t truth = c_mul(
-            c_scale(
-                slot.users[got.user].response(got.port, ant, got.sc), slot.amplitude * 32768.0
-            ),
-            c_expj(
-                angle)
-        );
-        real err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
+        cplx_t   truth = line_reference(slot, slot.users[got.user], got.port, ant, got.sc);
+        real     err = $sqrt(c_abs2(c_sub(c_make(real'(sample.re), real'(sample.im)), truth)));
         // Allow the ramp table's angle error of up to pi/1024 at each pilot, which
         // extrapolation past the edge pilots can double
-        real table_err = 2.0 * $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
+        real     table_err = 2.0 * $sqrt(c_abs2(truth)) * TB_PI / 1024.0;
         if (err - table_err > worst) worst = err - table_err;
       end
     end
