@@ -160,7 +160,10 @@ with every rounding, saturation and table left out:
   (doc/design/finterp.rst);
 * DFT smoothing with mirror extension, the sub-band rule, the window at the
   port's cyclic shift plus its timing offset and the ramp removal of
-  doc/design/fsmooth.rst;
+  doc/design/fsmooth.rst. The page's steps leave the code value
+  W[(s start) mod 8] of the sub-band's first IDFT point on every estimate,
+  while the page states that the result is the port's channel. The model
+  takes that value off, so it gives the channel;
 * the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
   the same correlation sums, and the adaptive choice of
   doc/design/finterp.rst (Selection) with the reset thresholds and class map;
@@ -170,7 +173,7 @@ The model computes the LMMSE banks it uses itself, and a testbench that loads
 banks into the block must take them from tce_model.design_banks(), so that
 both hold the same matrices. Bank b is designed for the SNR and delay of its
 class: -5, 5, 15 and 25 dB for SNR classes 0 to 3, and a two-sided
-exponential delay profile of 0.15 us or 1.0 us for delay classes 0 and 1. The
+exponential delay profile of 0.1 us or 3.0 us for delay classes 0 and 1. The
 coefficients are rounded to 14 fraction bits, as the block holds them.
 dv/model/make_cases.py writes the same banks as dv/tests/cases/lmmse_banks.txt,
 the 1,728 beats of the image of doc/interface.rst (LMMSE banks) in hex, one
@@ -224,8 +227,10 @@ the next realization of the file. Each slot has one SNR, with the received
 power held near a tenth of full scale (amplitude A = 0.1 / sqrt(1 + 1/SNR)
 and noise sigma = A / sqrt(SNR)). The run checks every scoreboard as usual.
 At its end it writes a dump of the users, pilot values, received pilot REs,
-the bit-accurate model's phase steps and every chan_est transfer, and calls
-dv/model/check_faded.py on it.
+the bit-accurate model's phase steps, the users' timing offsets and every
+chan_est transfer, and calls dv/model/check_faded.py on it. With
++max_offset=<seconds> each user also gets a timing offset drawn uniformly up
+to that value, which the true channel includes.
 
 The script runs the model on the same received samples and compares both
 with the true channel of every pilot symbol. The block's estimates are put
@@ -242,6 +247,10 @@ slots a point, on 48 realizations a case drawn with seeds 1000 above those of
 dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
 not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
 lmmse or adaptive), and only those that validation accepts give results.
+Every policy sees the same realizations and noise, so dv/model/grid_summary.py
+then gives target 2 per estimator and, where the grid holds the adaptive
+policy beside fixed ones, target 3 per point from the block's own MSEs
+(adaptive at most 0.5 dB above the better fixed estimator).
 
 The last ``make mse-grid`` run, on the tree that added it, gave these
 points for linear interpolation, the one estimator that validation accepts
@@ -315,10 +324,63 @@ dv/model/check_model.py checks the model itself and runs in CI:
   MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
   through MMSE-IRC with one co-channel interferer in the covariance.
 
+It also prints, with no check, the MSE of DFT smoothing on a noiseless
+Pedestrian-A channel of 8 PRBs at comb factor 2 with a timing offset. As
+doc/design/fsmooth.rst specifies it, the sequence is mirrored with its ramp,
+and the phase reversal at both mirror points spreads through the window into
+every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
+0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
+-39.8 dB at every offset. The faded runs compare the block with the model of
+the page as written, so this loss does not fail them. The code of a cyclic
+shift other than 0 or 4 is mirrored in the same way, and the same channel
+with no offset gives -40.1, -15.5, -16.9, -15.4, -39.4, -15.7, -17.0 and
+-15.9 dB for shifts 0 to 7 (each figure from 10 realizations).
+
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the
 thresholds and class map on a seed of its own (``--tune-seed``). It is not
-part of CI.
+part of CI. Each grid point holds one 8-PRB user at comb factors 2, 4 and 8
+in turn with a random offset, one pilot symbol a realization. The search
+tries SNR thresholds from -5 to 30 dB in steps of 5 dB, delay thresholds of
+30, 61, 120 and 240 and every class map, and keeps the one with the least
+worst excess on the tuning seed.
+
+Adaptive selection in double precision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive rule misses target 3 in double precision, before any fixed-point
+effect, both with the reset values and with values tuned on another seed.
+The table gives the runs of
+``check_adaptive.py --realizations 30 --tune-seed 1 --seed 2 --bank-delays 0.1 3.0``
+(the banks of tce_model.design_banks()) and of
+``--realizations 40 --tune-seed 3 --seed 4 --bank-delays 0.1 5.0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Values
+     - Thresholds (dB), delay, class map
+     - Worst excess over the better fixed estimator
+     - Points above 0.5 dB
+   * - reset, seed 2
+     - 0, 10, 20, delay 61, 0x11443232
+     - 2.36 dB (Vehicular-B at -5 dB)
+     - 20 of 32
+   * - tuned on seed 1, measured on seed 2
+     - -5, 0, 15, delay 30, 0x14424444
+     - 0.80 dB (SUI-5 at 25 dB)
+     - 5 of 32
+   * - tuned on seed 3, measured on seed 4, banks at 0.1 and 5.0 us
+     - -5, 0, 20, delay 30, 0x14424244
+     - 1.05 dB (Pedestrian-A 120 km/h at 30 dB)
+     - 6 of 32
+
+With the reset map, the user at -5 dB gets averaging or DFT smoothing where
+LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
+interpolation where LMMSE is up to 1.9 dB better. The class holds neither the
+comb factor nor the PRB count, and which of averaging, linear and LMMSE is
+best changes with both, so no map of this rule reaches 0.5 dB at every point
+of these runs.
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -440,6 +502,15 @@ Each test is one line of dv/top/runs.txt. Run one with
      - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
      - all scoreboards, and estimate MSE within 0.25 dB of the
        double-precision model at each point
+   * - faded_timing
+     - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
+     - as faded_ped_a_120
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - one faded case each, every user on that estimator policy, the
+       model's banks loaded for LMMSE and adaptive users
+     - as faded_ped_a_3. All four fail while validation refuses the
+       estimator, or adaptive users get linear interpolation, or no bank
+       loader is built (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
