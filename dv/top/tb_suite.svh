@@ -729,7 +729,6 @@ class tb_suite;
     env.gen.load_faded(channel);
     env.gen.chan_kind         = CHAN_FADED;
     env.gen.max_timing_offset = max_offset;
-    env.check_data            = 1'b0;
     setup(carrier);
     if (policy_code == EST_LMMSE || policy_code == EST_ADAPTIVE) load_banks(banks);
     env.progress($sformatf(
