@@ -5,9 +5,9 @@ module tce_job_check
     // The stand-in keeps the port list of the real check
     /* verilator lint_off UNUSEDPARAM */
     parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
-    parameter bit                IRC_SUPPORT   = 1'b0,
+    parameter bit                IRC_SUPPORT   = 1'b1,
     parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
-    parameter int unsigned       LAYER_SUPPORT = 1
+    parameter int unsigned       LAYER_SUPPORT = CFG.num_layers
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                            clk,

@@ -5,9 +5,9 @@ module tce_job
     parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
     parameter type               axil_req_t    = tce_pkg::axil_req_t,
     parameter type               axil_rsp_t    = tce_pkg::axil_rsp_t,
-    parameter bit                IRC_SUPPORT   = 1'b0,
+    parameter bit                IRC_SUPPORT   = 1'b1,
     parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
-    parameter int unsigned       LAYER_SUPPORT = 1
+    parameter int unsigned       LAYER_SUPPORT = CFG.num_layers
 ) (
     input  logic                                                          clk,
     /* verilator lint_off SYNCASYNCNET */

@@ -4,9 +4,9 @@ module tce_job_own
   import tce_job_pkg::*;
 #(
     parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
-    parameter bit                IRC_SUPPORT   = 1'b0,
+    parameter bit                IRC_SUPPORT   = 1'b1,
     parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
-    parameter int unsigned       LAYER_SUPPORT = 1
+    parameter int unsigned       LAYER_SUPPORT = CFG.num_layers
 ) (
     input  logic                             clk,
     input  logic                             rst_n,

@@ -44,14 +44,14 @@ run the checks of a later release, as the unit testbench does.
      - Default
      - Meaning
    * - IRC_SUPPORT
-     - 0
+     - 1
      - RX_MMSE_IRC is accepted (only when CFG.en_irc is also set)
    * - EST_SUPPORT
      - 8'b0000_0011
      - Bit e set accepts est_policy e (EST_ADAPTIVE and EST_LINEAR); bit 4
        (EST_LMMSE) also needs CFG.en_lmmse
    * - LAYER_SUPPORT
-     - 1
+     - CFG.num_layers
      - Layers a PRB may carry, the layer limit of validation, taken as the
        smaller of this and CFG.num_layers
 
