@@ -28,9 +28,11 @@ s_axis_iq -> tce_ingress ----------------> tce_ring (SECDED sample ring)
 The top level runs end to end with no stand-ins:
 
 - AXI4-Lite registers, a four-entry doorbell queue, descriptor fetch and
-  validation, two job contexts and per-user abort (tce_job). Segment layer
-  entries are ordered by comb offset and effective shift, so a segment does
-  not depend on the order of users in the descriptor.
+  validation, two job contexts and per-user abort (tce_job). A PRB carries
+  up to four layers (two in the layout build), of one user or of up to four
+  users. Segment layer entries are ordered by comb offset and effective
+  shift, so a segment does not depend on the order of users in the
+  descriptor.
 - Symbol reassembly against a slot timer with detection of missing,
   duplicate, short, long and late symbols, pilot extraction, and counts of
   the samples that a flush removes (tce_ingress).
@@ -137,10 +139,6 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not built yet:
 
-- More than one layer on a PRB and MMSE-IRC at the top level. The solver
-  and the equalizer handle both, but validation still accepts one layer a
-  PRB and rejects RX_MMSE_IRC (doc/interface.rst, Validation), so the
-  four-layer full load of target 1 cannot be run.
 - DFT smoothing at the top level. tce_ls does not produce the comb group
   sequences, no merge brings the two estimate streams to tce_stats in
   subcarrier order, and validation rejects est_policy EST_DFT.
@@ -191,7 +189,11 @@ Failing or missing checks:
   prove them. M028 is proved equivalent by `make mutants-equiv`. M024 (a
   one-count change of a sine table entry) survives since the rotation moved
   to the carrier subcarrier, even the run `eq_sine_sweep` that uses every
-  table entry. It is listed, not waived, and its cause is not found.
+  table entry. It is listed, not waived, and its cause is not found. M016
+  and M026 left the table with the per-layer solver's file, and M034 and
+  M035 were drawn in their place. M034 is killed by `job_valid0`. M035, a
+  reset value of the pair check's load register, survives and is listed as
+  equivalent by reading, not proved.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
