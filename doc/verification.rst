@@ -103,7 +103,8 @@ Every test runs these checks when its traffic has drained.
 * Records. The records written to the ring are summed by code, slot and user
   and compared with the records the test expects, with their counts where
   the specification fixes them. REC_FALLBACK records are expected where the
-  model's solver falls back, with the number of layers as count. An
+  model's solver falls back, one count for each segment and pilot symbol
+  that falls back, since a fault record counts events. An
   unexpected record fails the test.
 * Sample accounting, in every run. Over the run, the samples sent plus
   those of data symbols that never arrived (missing symbols and the rest of

@@ -312,19 +312,18 @@ class tb_env;
       chain.segments(slot, segs);
       chain.slot_weights(model, slot, segs, weights);
 
-      // Fallback events of the solver, one per segment and pilot symbol
+      // Fallback events of the solver, one per segment and pilot symbol. Each adds
+      // one to its record, because REC_FALLBACK is a fault code, whatever number
+      // of layers the event carries
       foreach (weights[g]) begin
         foreach (weights[g][sym]) begin
           int lowest = -1;
-          int count = 0;
           for (int l = 0; l < int'(MAX_LAYERS); l++) begin
-            if (!weights[g][sym].fell_back[l]) continue;
-            if (lowest < 0) lowest = segs[g].user[l];
-            count++;
+            if (weights[g][sym].fell_back[l] && lowest < 0) lowest = segs[g].user[l];
           end
           if (lowest < 0) continue;
           if (!fallbacks.exists(key(slot.slot, lowest))) fallbacks[key(slot.slot, lowest)] = 0;
-          fallbacks[key(slot.slot, lowest)] += count;
+          fallbacks[key(slot.slot, lowest)] += 1;
         end
       end
       foreach (slot.users[u]) begin
