@@ -1620,9 +1620,10 @@ class tb_suite;
     env.late_margin = 1000;
     env.hard_reset();
     env.configure();
-    slots.push_back(full_load_slot(mask, collinear));
-    if (next_mask != 0) slots.push_back(full_load_slot(next_mask, collinear));
-    foreach (slots[i]) begin
+
+    // Plan each slot before drawing the next, which takes the next slot number
+    for (int i = 0; i < ((next_mask != 0) ? 2 : 1); i++) begin
+      slots.push_back(full_load_slot((i == 0) ? mask : next_mask, collinear));
       env.prepare(slots[i]);
       require_accepted(slots[i]);
       env.plan(slots[i]);
