@@ -689,7 +689,9 @@ bit-identical to the model.
      - all lanes, noise codes, flags and estimates bit-exact
    * - linear
      - pass
-     - every estimate within 4 LSB of the line, extrapolated ones included
+     - every estimate within 4 LSB of the line through the true channel at
+       its two nearest pilots, with the measured ramp removed, extrapolated
+       ones included (0.76 LSB beyond the ramp table's step)
    * - mse_d2, mse_d4, mse_d8
      - pass
      - each term within 2% of theory (see below)
@@ -743,6 +745,44 @@ bit-identical to the model.
      - pass
      - every output and record bit-identical, CNT_ECC_CORR 1 and
        CNT_ECC_UNCORR 0
+   * - shared, shared_mrc, shared_irc
+     - pass
+     - 1,332 of 1,332 beats of the reordered slot identical to the first
+       slot in each mode
+   * - four_layer, abort_shared, ecc_shared_mirror, ecc_shared_both
+     - pass
+     - all scoreboards; the users that share PRBs with the aborted user, and
+       every user after the mirror correction, bit-identical to the
+       fault-free slot
+   * - pilot_error_shared
+     - fails (known)
+     - no page specifies the flag or record of the users that share PRBs
+       with a user whose pilot data is missing
+   * - collinear
+     - pass
+     - 32 segment records: 16 by pass 0 (the two-layer user), 8 by pass 1
+       at noise sigma 0.001 and 8 by the MRC candidate at 0.0002, each with
+       its fallback flag and REC_FALLBACK record
+   * - irc_gain
+     - pass
+     - IRC over diagonal MMSE 7.63 dB, mean of eight slot pairs (4.84 to
+       9.79 dB a pair), against 6.91 dB of the double-precision model with a
+       tolerance of 2.1 dB. The model gives 27.7 dB for IRC with the ramp
+       measured through the interferer and 30.5 dB with it left at zero.
+   * - full_load
+     - pass
+     - 32,760 beats, last output 49,609 cycles after the last input beat
+       (target 53,000), no input stall, every segment by pass 0
+   * - full_load_collinear
+     - pass
+     - 32,760 beats, 49,549 cycles (target 53,000), no input stall, 576 of
+       576 segment records solved by pass 1 in MMSE-IRC
+   * - full_load_back_to_back
+     - fails (known)
+     - last output 18,967 cycles after the last input beat of the slot with
+       pilots {10, 11, 12, 13} and 3,313 cycles after that of the slot with
+       {0, 1, 2, 3}, no input stall, every lane bit-exact and the two-bit
+       error corrected from the mirror, but CNT_MIRROR_MISS is 1
    * - reduced_clean, reduced_back_to_back, reduced_sym_missing,
        reduced_abort_user
      - pass

@@ -1672,6 +1672,29 @@ class tb_suite;
       logic [31:0] corrected;
       logic [31:0] uncorrected;
       logic [31:0] missed;
+
+      // Print each pilot symbol's arrival end and the span of its estimates
+      foreach (slots[i]) begin
+        for (int sym = 0; sym < int'(SYMS_PER_SLOT); sym++) begin
+          longint unsigned first = 0;
+          longint unsigned last = 0;
+          if (!slots[i].pilot_mask[sym]) continue;
+          foreach (env.est_mon.seen[n]) begin
+            if (env.est_mon.seen[n].est.sym != 4'(sym)) continue;
+            if (env.est_mon.seen[n].cycle < env.iq.tick_cycle[slots[i].slot]) continue;
+            if (first == 0) first = env.est_mon.seen[n].cycle;
+            last = env.est_mon.seen[n].cycle;
+          end
+          env.progress($sformatf(
+                       "slot %0d pilot symbol %0d: last beat at %0d, estimates from %0d to %0d",
+                       slots[i].slot,
+                       sym,
+                       env.iq.sym_end_cycle[int'(slots[i].slot)*16+sym],
+                       first,
+                       last
+                       ));
+        end
+      end
       env.axil.rd(REG_CNT_ECC_CORR, corrected);
       env.axil.rd(REG_CNT_ECC_UNCORR, uncorrected);
       env.axil.rd(REG_CNT_MIRROR_MISS, missed);
