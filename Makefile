@@ -29,7 +29,7 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
-.PHONY: mse-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+.PHONY: mse-full dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
 	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
@@ -88,6 +88,15 @@ mse-full:
 	    > build/top/$$1_full.log 2>&1; \
 	  grep -E "^(PASS|FAIL)|$$1:" build/top/$$1_full.log; \
 	  grep -q "^PASS" build/top/$$1_full.log || exit 1; done
+
+# DFT smoothing noise term over 20,480 flat-channel realizations, outside CI
+dft-noise-full:
+	$(PYTHON) scripts/regress.py dft_noise
+	@echo "dft-noise-full: dft_noise with 20,480 realizations"
+	@build/top/obj/Vtb_top +verilator+rand+reset+2 +test=dft_noise +seed=65 +realizations=20480 \
+	  > build/top/dft_noise_full.log 2>&1; \
+	grep -E "^(PASS|FAIL)|smoothing noise term" build/top/dft_noise_full.log; \
+	grep -q "^PASS" build/top/dft_noise_full.log
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -36,6 +36,8 @@ localparam int EST_AT_PILOT = 0;
 localparam int EST_INTERP = 1;
 localparam int EST_EXTRAP = 2;
 
+typedef class tb_fsmooth_model;
+
 class tb_model;
   bit                have_previous;
   int unsigned       previous_slot;
@@ -43,10 +45,12 @@ class tb_model;
 
   // Receivers and estimators of this release
   bit                irc_support    = 1'b0;
-  logic        [7:0] est_support    = 8'b0000_0011;
+  logic        [7:0] est_support    = 8'b0000_1011;
+  tb_fsmooth_model   fsmooth;
 
   function new();
     num_antennas = TCE_CFG.num_antennas;
+    fsmooth      = new();
   endfunction
 
   function void forget_previous();
@@ -354,6 +358,10 @@ class tb_model;
     int unsigned rel = pidx - slot.first_pilot_index(user);
     int positions[$];
     cplx16_t ls[$][MAX_ANT];
+    if (tb_fsmooth_model::smoothed(user)) begin
+      fsmooth.predict(slot, user, 0, sym, out);
+      return;
+    end
     for (int k = 0; k < int'(user.pilot_count); k++) begin
       int unsigned sc = f + k * d;
       cplx16_t row[MAX_ANT];

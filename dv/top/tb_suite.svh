@@ -1111,7 +1111,7 @@ class tb_suite;
           slot.users[6].comb = 0;
           slot.users[6].comb_offset = 2;
           slot.users[7].rx_mode = RX_MMSE_IRC;
-          slot.users[8].est_policy = EST_DFT;
+          slot.users[8].est_policy = 5;
           slot.users[9].cshift[0] = 4'd9;
           slot.users[10].layers = 2;
           slot.users[10].cshift[1] = slot.users[10].cshift[0];

@@ -21,7 +21,9 @@ package tce_tb_pkg;
   `include "tb_iq.svh"
   `include "tb_mon.svh"
   `include "tb_model.svh"
+  `include "tb_dft.svh"
   `include "tb_chain.svh"
   `include "tb_env.svh"
   `include "tb_suite.svh"
+  `include "tb_suite_dft.svh"
 endpackage

@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Check smoothed estimates of a top-level run against a double-precision model."""
+
+import sys
+
+import numpy as np
+
+# Error bounds in LSB of the Q1.15 estimate, those of doc/design/fsmooth.rst
+RMS_BOUND = 4.0
+PEAK_BOUND = 24.0
+
+
+def ceil_div(a, b):
+    return -((-a) // b)
+
+
+def supported(n):
+    if n < 12 or n > 3072 or n % 12:
+        return False
+    rest = n // 12
+    for factor in (2, 3, 5):
+        while rest % factor == 0:
+            rest //= factor
+    return rest == 1
+
+
+def guards_hold(d, n, e, points, starts, splits):
+    count = len(starts)
+    for f in range(d):
+        pilots = ceil_div(12 * n - f, d)
+        if starts[0] > -e or starts[-1] + points - 1 < pilots - 1 + e:
+            return False
+        bounds = [0] + splits + [12 * n]
+        for b in range(count):
+            first_kept = ceil_div(bounds[b] - f, d)
+            last_kept = ceil_div(bounds[b + 1] - f, d) - 1
+            if b > 0 and first_kept - starts[b] < e:
+                return False
+            if b < count - 1 and starts[b] + points - 1 - last_kept < e:
+                return False
+    return True
+
+
+def plan(d, n):
+    """Sub-bands (IDFT size, starts, splits) of the table rule, or None for the fallback."""
+    if (12 * n) // d < 12:
+        return None
+    pilots = ceil_div(12 * n, d)
+    e = 24 // d
+    sizes = [p for p in range(24, 1152 // d + 1, 24) if supported(p) and supported(d * p)]
+    for count in range(1, 5):
+        for points in sizes:
+            if count * points < pilots + 2 * e + 2 * e * (count - 1):
+                continue
+            if count == 1:
+                starts = [-e - (points - pilots - 2 * e) // 2]
+            else:
+                stride = ceil_div(pilots + 2 * e - points, count - 1)
+                spare = (count - 1) * stride + points - pilots - 2 * e
+                starts = [-e - spare // 2 + b * stride for b in range(count)]
+            splits = [12 * (((starts[b + 1] * d + (starts[b] + points - 1) * d) // 2) // 12)
+                      for b in range(count - 1)]
+            if guards_hold(d, n, e, points, starts, splits):
+                return points, starts, splits
+    raise ValueError(f"no sub-band plan for D={d}, {n} PRBs")
+
+
+def smooth(z, d, n, first, alloc, window, steps, shifts):
+    """Estimates [port][subcarrier of the allocation, antenna] in LSB of Q1.15."""
+    points, starts, splits = plan(d, n)
+    forward = d * points
+    pilots = z.shape[0]
+    spacing = 8
+    for i, a in enumerate(shifts):
+        for b in shifts[i + 1:]:
+            gap = (a - b) % 8
+            spacing = min(spacing, gap, 8 - gap)
+    width = min(window, (512 * spacing) >> (d.bit_length() - 1))
+    length = max(1, (forward * width) >> 12)
+    lead = length >> 2
+    out = np.zeros((len(steps), 12 * n, z.shape[1]), complex)
+    bounds = [0] + splits + [12 * n]
+    for b, k0 in enumerate(starts):
+        index = np.arange(k0, k0 + points)
+        index = np.where(index < 0, np.minimum(-index, pilots - 1), index)
+        index = np.where(index > pilots - 1, np.maximum(2 * (pilots - 1) - index, 0), index)
+        delay = np.fft.ifft(z[index], axis=0) * points
+        for port, (step, shift) in enumerate(zip(steps, shifts)):
+            t_forward = (forward * ((-step) % 65536) + 32768) >> 16
+            t_pilot = (points * ((-d * step) % 65536) + 32768) >> 16
+            t_forward = 0 if t_forward == forward else t_forward
+            t_pilot = 0 if t_pilot == points else t_pilot
+            u0 = (t_forward - lead) % forward
+            b0 = (t_pilot - lead - shift * points // 8) % points
+            padded = np.zeros((forward, z.shape[1]), complex)
+            for offset in range(length):
+                padded[(u0 + offset) % forward] = delay[(b0 + offset) % points]
+            spectrum = np.fft.fft(padded, axis=0) / points
+            sc = first + k0 * d + np.arange(forward)
+            keep = (sc >= alloc + bounds[b]) & (sc < alloc + bounds[b + 1])
+            theta = (step * sc[keep]) % 65536
+            out[port, sc[keep] - alloc] = spectrum[keep] * np.exp(-2j * np.pi * theta / 65536)[:, None]
+    return out
+
+
+def read_dump(path):
+    passes = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            if fields[0] == "pass":
+                keys = ("user", "sym", "d", "prb_start", "prb_count", "first", "pilots", "window",
+                        "step", "shift")
+                passes.append(dict(zip(keys, map(int, fields[1:]))))
+                passes[-1]["z"] = []
+                passes[-1]["est"] = {}
+            elif fields[0] == "z":
+                values = np.array(list(map(int, fields[2:])), float)
+                passes[-1]["z"].append(values[0::2] + 1j * values[1::2])
+            elif fields[0] == "est":
+                values = np.array(list(map(int, fields[2:])), float)
+                passes[-1]["est"][int(fields[1])] = values[0::2] + 1j * values[1::2]
+    return passes
+
+
+def main():
+    path = sys.argv[1] if len(sys.argv) > 1 else "build/top/dft_numpy_dump.txt"
+    passes = read_dump(path)
+    if not passes:
+        print(f"no smoothed pass in {path}")
+        print("FAIL check_dft")
+        return 1
+    failed = 0
+    squares = 0.0
+    components = 0
+    for entry in passes:
+        z = np.array(entry["z"])
+        alloc = 12 * entry["prb_start"]
+        model = smooth(z, entry["d"], entry["prb_count"], entry["first"], alloc, entry["window"],
+                       [entry["step"]], [entry["shift"]])[0]
+        seen = np.array([entry["est"].get(alloc + s, np.full(z.shape[1], np.nan))
+                         for s in range(12 * entry["prb_count"])])
+        if np.isnan(seen).any():
+            print(f"user {entry['user']} sym {entry['sym']}: estimates missing")
+            failed += 1
+            continue
+        error = np.concatenate([(seen - model).real.ravel(), (seen - model).imag.ravel()])
+        rms = np.sqrt(np.mean(error ** 2))
+        peak = np.abs(error).max()
+        squares += np.sum(error ** 2)
+        components += error.size
+        ok = rms <= RMS_BOUND and peak <= PEAK_BOUND
+        failed += not ok
+        print(f"user {entry['user']} sym {entry['sym']} D={entry['d']} {entry['prb_count']} PRBs "
+              f"step {entry['step']}: rms {rms:.2f} LSB, peak {peak:.1f} LSB {'ok' if ok else 'off'}",
+              flush=True)
+    total = np.sqrt(squares / components) if components else float("nan")
+    print(f"{len(passes)} passes, {components} components, rms {total:.2f} LSB "
+          f"(bounds {RMS_BOUND} rms, {PEAK_BOUND} peak)")
+    print(("PASS" if failed == 0 else "FAIL") + " check_dft")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
