@@ -24,43 +24,38 @@ def supported(n):
     return rest == 1
 
 
-def guards_hold(d, n, e, points, starts, splits):
-    count = len(starts)
-    for f in range(d):
-        pilots = ceil_div(12 * n - f, d)
-        if starts[0] > -e or starts[-1] + points - 1 < pilots - 1 + e:
-            return False
-        bounds = [0] + splits + [12 * n]
-        for b in range(count):
-            first_kept = ceil_div(bounds[b] - f, d)
-            last_kept = ceil_div(bounds[b + 1] - f, d) - 1
-            if b > 0 and first_kept - starts[b] < e:
-                return False
-            if b < count - 1 and starts[b] + points - 1 - last_kept < e:
-                return False
-    return True
-
-
 def plan(d, n):
     """Sub-bands (IDFT size, starts, splits) of the table rule, or None for the fallback."""
-    if (12 * n) // d < 12:
+    width = 12 * n
+    if width // d < 12:
         return None
-    pilots = ceil_div(12 * n, d)
     e = 24 // d
+    total = ceil_div(width, d) + 2 * e
     sizes = [p for p in range(24, 1152 // d + 1, 24) if supported(p) and supported(d * p)]
     for count in range(1, 5):
         for points in sizes:
-            if count * points < pilots + 2 * e + 2 * e * (count - 1):
-                continue
             if count == 1:
-                starts = [-e - (points - pilots - 2 * e) // 2]
-            else:
-                stride = ceil_div(pilots + 2 * e - points, count - 1)
-                spare = (count - 1) * stride + points - pilots - 2 * e
-                starts = [-e - spare // 2 + b * stride for b in range(count)]
-            splits = [12 * (((starts[b + 1] * d + (starts[b] + points - 1) * d) // 2) // 12)
-                      for b in range(count - 1)]
-            if guards_hold(d, n, e, points, starts, splits):
+                if points >= total:
+                    return points, [-e - (points - total) // 2], []
+                continue
+            if count * points < total + 2 * e * (count - 1):
+                continue
+            stride = ceil_div(total - points, count - 1)
+            if stride > points - 2 * e:
+                continue
+            spare = (count - 1) * stride + points - total
+            starts = [-e - spare // 2 + b * stride for b in range(count)]
+            splits = []
+            for b in range(count - 1):
+                low = starts[b + 1] + e
+                high = starts[b] + points - e
+                split = 12 * (((low + high) * d // 2) // 12)
+                good = 0 < split < width and (b == 0 or split > splits[-1])
+                good = good and all(split - f >= low * d and split - 1 - f < high * d for f in range(d))
+                if not good:
+                    break
+                splits.append(split)
+            if len(splits) == count - 1:
                 return points, starts, splits
     raise ValueError(f"no sub-band plan for D={d}, {n} PRBs")
 
@@ -98,8 +93,9 @@ def smooth(z, d, n, first, alloc, window, steps, shifts):
             spectrum = np.fft.fft(padded, axis=0) / points
             sc = first + k0 * d + np.arange(forward)
             keep = (sc >= alloc + bounds[b]) & (sc < alloc + bounds[b + 1])
-            theta = (step * sc[keep]) % 65536
-            out[port, sc[keep] - alloc] = spectrum[keep] * np.exp(-2j * np.pi * theta / 65536)[:, None]
+            # Take the angle at the 1,024 steps of the rotation table, which is part of the rule
+            index = (((step * sc[keep]) % 65536 + 32) >> 6) % 1024
+            out[port, sc[keep] - alloc] = spectrum[keep] * np.exp(-2j * np.pi * index / 1024)[:, None]
     return out
 
 

@@ -290,7 +290,7 @@ class tb_dft_model;
       y_re[i] = tb_model::sat16(scale(y_re[i], sh));
       y_im[i] = tb_model::sat16(scale(y_im[i], sh));
     end
-    exponent = (m_out == 0) ? 0 : e - sh;
+    exponent = e - sh;
   endfunction
 endclass
 
@@ -336,29 +336,12 @@ class tb_fsmooth_model;
     return result;
   endfunction
 
-  // Check the guard pilots of a candidate plan for every comb offset
-  static function bit guards_hold(int d, int n, int e, int points, int count, int start[4],
-                                  int split[3]);
-    for (int f = 0; f < d; f++) begin
-      int pilots = ceil_div(12 * n - f, d);
-      if (start[0] > -e || start[count-1] + points - 1 < pilots - 1 + e) return 1'b0;
-      for (int b = 0; b < count; b++) begin
-        int low = (b == 0) ? 0 : split[b-1];
-        int high = (b == count - 1) ? 12 * n : split[b];
-        int first_kept = ceil_div(low - f, d);
-        int last_kept = ceil_div(high - f, d) - 1;
-        if (b > 0 && first_kept - start[b] < e) return 1'b0;
-        if (b < count - 1 && start[b] + points - 1 - last_kept < e) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // Plan the sub-bands of an allocation from the table rule
   function tb_band_plan_t plan(int d, int n);
     tb_band_plan_t result;
-    int pilots = ceil_div(12 * n, d);
+    int width = 12 * n;
     int e = 24 / d;
+    int total = ceil_div(width, d) + 2 * e;
     int key = d * 1024 + n;
     int sizes[$];
     if (plans.exists(key)) return plans[key];
@@ -367,33 +350,41 @@ class tb_fsmooth_model;
       if (tb_dft_model::supported(points) && tb_dft_model::supported(d * points))
         sizes.push_back(points);
     end
-    if ((12 * n) / d >= 12) begin
-      for (int count = 1; count <= 4 && result.count == 0; count++) begin
-        foreach (sizes[i]) begin
-          int points = sizes[i];
-          int start[4] = '{default: 0};
-          int split[3] = '{default: 0};
-          if (count * points < pilots + 2 * e + 2 * e * (count - 1)) continue;
-          if (count == 1) begin
-            start[0] = -e - floor_div(points - pilots - 2 * e, 2);
-          end else begin
-            int stride = ceil_div(pilots + 2 * e - points, count - 1);
-            int spare = (count - 1) * stride + points - pilots - 2 * e;
-            for (int b = 0; b < count; b++) start[b] = -e - floor_div(spare, 2) + b * stride;
+    for (int count = 1; count <= 4 && result.count == 0 && width / d >= 12; count++) begin
+      foreach (sizes[i]) begin
+        int points = sizes[i];
+        int start[4] = '{default: 0};
+        int split[3] = '{default: 0};
+        bit good = 1'b1;
+        if (count == 1) begin
+          if (points < total) continue;
+          start[0] = -e - (points - total) / 2;
+        end else begin
+          int stride;
+          int spare;
+          if (count * points < total + 2 * e * (count - 1)) continue;
+          stride = ceil_div(total - points, count - 1);
+          if (stride > points - 2 * e) continue;
+          spare = (count - 1) * stride + points - total;
+          for (int b = 0; b < count; b++) start[b] = -e - spare / 2 + b * stride;
+          for (int b = 0; b < count - 1 && good; b++) begin
+            int low = start[b+1] + e;
+            int high = start[b] + points - e;
+            split[b] = 12 * (floor_div(floor_div((low + high) * d, 2), 12));
+            if (split[b] <= 0 || split[b] >= width || (b > 0 && split[b] <= split[b-1])) good = 1'b0;
+            for (int f = 0; f < d; f++) begin
+              if (split[b] - f < low * d || split[b] - 1 - f >= high * d) good = 1'b0;
+            end
           end
-          for (int b = 0; b < count - 1; b++) begin
-            int middle = floor_div(start[b+1] * d + (start[b] + points - 1) * d, 2);
-            split[b] = 12 * floor_div(middle, 12);
-          end
-          if (!guards_hold(d, n, e, points, count, start, split)) continue;
-          result.count  = count;
-          result.points = points;
-          result.start  = start;
-          result.split  = split;
-          result.shift  = log2_int(points);
-          result.recip  = int'((longint'(1) <<< (16 + result.shift)) / points + 1) / 2;
-          break;
+          if (!good) continue;
         end
+        result.count  = count;
+        result.points = points;
+        result.start  = start;
+        result.split  = split;
+        result.shift  = log2_int(points);
+        result.recip  = int'(((longint'(1) <<< (15 + result.shift)) + points / 2) / points);
+        break;
       end
     end
     plans[key] = result;
