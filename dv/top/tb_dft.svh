@@ -5,12 +5,12 @@ class tb_dft_model;
   localparam longint TURN = 93312000;
 
   static bit     tables_ready;
-  static longint t1024_re[1024];
-  static longint t1024_im[1024];
-  static longint t729_re[729];
-  static longint t729_im[729];
-  static longint t125_re[125];
-  static longint t125_im[125];
+  static longint t1024_re     [1024];
+  static longint t1024_im     [1024];
+  static longint t729_re      [ 729];
+  static longint t729_im      [ 729];
+  static longint t125_re      [ 125];
+  static longint t125_im      [ 125];
   static longint inv_a;
   static longint inv_b;
   static longint inv_c;
@@ -127,15 +127,15 @@ class tb_dft_model;
   // Transform of n points, mantissas returned with their block exponent
   static function void transform(int n, bit inverse, ref longint x_re[], ref longint x_im[],
                                  ref longint y_re[], ref longint y_im[], output int exponent);
-    int     radix    [6];
+    int     radix         [ 6];
     int     words = n / 4;
     int     e = 0;
-    longint cur_re   [];
-    longint cur_im   [];
-    longint next_re  [];
-    longint next_im  [];
-    longint cs       [3][5];
-    longint sn       [3][5];
+    longint cur_re        [];
+    longint cur_im        [];
+    longint next_re       [];
+    longint next_im       [];
+    longint cs            [ 3] [5];
+    longint sn            [ 3] [5];
     int     groups = 1;
     longint m_out;
     int     sh;
@@ -233,10 +233,10 @@ class tb_dft_model;
     y_im = new[n];
     for (int m = 0; m < words; m++) begin
       int     rest = m;
-      int     digit[6];
+      int     digit    [6];
       int     q = 0;
-      longint z_re[4];
-      longint z_im[4];
+      longint z_re     [4];
+      longint z_im     [4];
       longint a_re, a_im, b_re, b_im, c_re, c_im, d_re, d_im;
       for (int s = 5; s >= 0; s--) begin
         digit[s] = rest % radix[s];
@@ -307,9 +307,9 @@ typedef struct {
 // DFT smoothing of the comb groups of a pass
 class tb_fsmooth_model;
   int unsigned   num_antennas;
-  int unsigned   window_len      = FSMOOTH_WINDOW_RESET;
-  tb_est_t       cache    [string] [int] [$];
-  tb_band_plan_t plans    [int];
+  int unsigned   window_len             = FSMOOTH_WINDOW_RESET;
+  tb_est_t       cache[string][int][$];
+  tb_band_plan_t plans[int];
   longint        calls;
   longint        transforms;
 
@@ -371,7 +371,8 @@ class tb_fsmooth_model;
             int low = start[b+1] + e;
             int high = start[b] + points - e;
             split[b] = 12 * (floor_div(floor_div((low + high) * d, 2), 12));
-            if (split[b] <= 0 || split[b] >= width || (b > 0 && split[b] <= split[b-1])) good = 1'b0;
+            if (split[b] <= 0 || split[b] >= width || (b > 0 && split[b] <= split[b-1]))
+              good = 1'b0;
             for (int f = 0; f < d; f++) begin
               if (split[b] - f < low * d || split[b] - 1 - f >= high * d) good = 1'b0;
             end
@@ -416,15 +417,15 @@ class tb_fsmooth_model;
   // Estimates of one port of a DFT-smoothed user in one pass
   function void predict(tb_slot slot, tb_user user, int unsigned port, int unsigned sym,
                         ref tb_est_t out[$]);
-    tb_user        members[$];
-    tb_user        lead;
-    int            d = user.comb_factor();
-    int            first;
-    int            rel;
-    int            pilots;
-    cplx16_t       z       [$][MAX_ANT];
-    string         key;
-    longint        digest = 0;
+    tb_user  members                [$];
+    tb_user  lead;
+    int      d = user.comb_factor();
+    int      first;
+    int      rel;
+    int      pilots;
+    cplx16_t z                      [$] [MAX_ANT];
+    string   key;
+    longint  digest = 0;
     group_of(slot, user, members);
     lead   = members[0];
     first  = lead.first_sc() + ((lead.comb_offset + d - (lead.first_sc() % d)) % d);
@@ -437,25 +438,37 @@ class tb_fsmooth_model;
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(first+k*d)*MAX_ANT+ant] : '0;
         cplx16_t p = lead.pilots[rel][k];
-        row[ant].re = tb_model::sat16(tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
-        row[ant].im = tb_model::sat16(tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
+        row[ant].re =
+            tb_model::sat16(tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
+        row[ant].im =
+            tb_model::sat16(tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
         digest = digest * 31 + row[ant].re * 7 + row[ant].im;
       end
       z.push_back(row);
     end
-    key = $sformatf("%0d/%0d/%0d/%0d/%0d/%0d/%0d", slot.job_id, slot.slot, sym, lead.index,
-                    window_len, digest, pilots);
+    key = $sformatf(
+        "%0d/%0d/%0d/%0d/%0d/%0d/%0d",
+        slot.job_id,
+        slot.slot,
+        sym,
+        lead.index,
+        window_len,
+        digest,
+        pilots
+    );
     foreach (members[i]) begin
       for (int p = 0; p < int'(members[i].layers); p++)
-        key = {key, $sformatf("/%0d:%0d:%0d", members[i].index, members[i].shift(p),
-                              port_step(members[i], p))};
+      key = {
+        key,
+        $sformatf("/%0d:%0d:%0d", members[i].index, members[i].shift(p), port_step(members[i], p))
+      };
     end
     if (!cache.exists(key)) begin
       tb_est_t result[int][$];
       smooth_group(slot, members, sym, first, z, result);
       cache[key] = result;
     end
-    foreach (cache[key][user.index * 4 + port][i]) out.push_back(cache[key][user.index*4+port][i]);
+    foreach (cache[key][user.index*4+port][i]) out.push_back(cache[key][user.index*4+port][i]);
   endfunction
 
   // Smooth every port of a comb group
@@ -474,10 +487,10 @@ class tb_fsmooth_model;
     int            window;
     int            length;
     int            lead_in;
-    int            shifts  [$];
-    int            steps   [$];
-    int            keys    [$];
-    cplx16_t       values  [int][$][MAX_ANT];
+    int            shifts                          [$];
+    int            steps                           [$];
+    int            keys                            [$];
+    cplx16_t       values                          [int][$][MAX_ANT];
     calls++;
 
     // Collect the ports of the group
@@ -515,9 +528,9 @@ class tb_fsmooth_model;
       int     k0 = bands.start[b];
       int     low = (b == 0) ? 0 : bands.split[b-1];
       int     high = (b == bands.count - 1) ? width : bands.split[b];
-      longint u_re    [MAX_ANT][];
-      longint u_im    [MAX_ANT][];
-      int     e1      [MAX_ANT];
+      longint u_re                                                   [MAX_ANT] [];
+      longint u_im                                                   [MAX_ANT] [];
+      int     e1                                                     [MAX_ANT];
 
       // Extend the sequence by mirroring and take it to the delay domain
       for (int ant = 0; ant < int'(num_antennas); ant++) begin

@@ -39,14 +39,14 @@ localparam int EST_EXTRAP = 2;
 typedef class tb_fsmooth_model;
 
 class tb_model;
-  bit                have_previous;
-  int unsigned       previous_slot;
-  int unsigned       num_antennas;
+  bit                    have_previous;
+  int unsigned           previous_slot;
+  int unsigned           num_antennas;
 
   // Receivers and estimators of this release
-  bit                irc_support    = 1'b0;
-  logic        [7:0] est_support    = 8'b0000_1011;
-  tb_fsmooth_model   fsmooth;
+  bit                    irc_support    = 1'b0;
+  logic            [7:0] est_support    = 8'b0000_1011;
+  tb_fsmooth_model       fsmooth;
 
   function new();
     num_antennas = TCE_CFG.num_antennas;

@@ -25,10 +25,10 @@ class tb_dft_suite extends tb_suite;
     user.cover0      = 1'b0;
     user.cshift0     = cshift;
     user.post_randomize();
-    user.index       = slot.users.size();
-    user.prb_start   = prb_start;
-    user.prb_count   = prb_count;
-    user.est_policy  = policy;
+    user.index = slot.users.size();
+    user.prb_start = prb_start;
+    user.prb_count = prb_count;
+    user.est_policy = policy;
     user.pilot_addr  = addr_t'(40'h00_2000_0000 + (serial % 64) * 40'h10_0000 +
                               user.index * 40'h1_0000);
     user.report_addr = addr_t'(40'h00_4000_0000 + user.index * 40'h1000);
@@ -82,8 +82,8 @@ class tb_dft_suite extends tb_suite;
   function void require_accepted(tb_slot slot);
     foreach (slot.users[u]) begin
       if (!slot.users[u].accepted)
-        tb_error($sformatf("slot %0d user %0d is rejected, the run needs it accepted",
-                           slot.slot, u));
+        tb_error($sformatf("slot %0d user %0d is rejected, the run needs it accepted", slot.slot, u
+                 ));
     end
   endfunction
 
@@ -271,8 +271,12 @@ class tb_dft_suite extends tb_suite;
           for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
             cplx16_t y = slot.rx[s][(first+k*d)*MAX_ANT+ant];
             cplx16_t p = user.pilots[rel][k];
-            int      re = tb_model::sat16(tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
-            int      im = tb_model::sat16(tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
+            int re = tb_model::sat16(
+                tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15)
+            );
+            int im = tb_model::sat16(
+                tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15)
+            );
             $fwrite(fd, " %0d %0d", re, im);
           end
           $fwrite(fd, "\n");
@@ -292,20 +296,20 @@ class tb_dft_suite extends tb_suite;
             $fwrite(fd, "\n");
             seen++;
           end
-        end
-        else foreach (env.est_mon.seen[i]) begin
-          chan_est_t got = env.est_mon.seen[i].est;
-          if (got.user != user_t'(u) || got.sym != sym_t'(s)) continue;
-          $fwrite(fd, "est %0d", got.sc);
-          for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-            cplx16_t value = got.h[ant];
-            int      re = value.re;
-            int      im = value.im;
-            $fwrite(fd, " %0d %0d", re, im);
+        end else
+          foreach (env.est_mon.seen[i]) begin
+            chan_est_t got = env.est_mon.seen[i].est;
+            if (got.user != user_t'(u) || got.sym != sym_t'(s)) continue;
+            $fwrite(fd, "est %0d", got.sc);
+            for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
+              cplx16_t value = got.h[ant];
+              int      re = value.re;
+              int      im = value.im;
+              $fwrite(fd, " %0d %0d", re, im);
+            end
+            $fwrite(fd, "\n");
+            seen++;
           end
-          $fwrite(fd, "\n");
-          seen++;
-        end
         if (seen != 12 * int'(user.prb_count))
           tb_error($sformatf("user %0d sym %0d: %0d estimates seen for the dump", u, s, seen));
       end

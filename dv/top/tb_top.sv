@@ -44,7 +44,7 @@ module tb_top;
   assign vif.est_ready = u_top.chan_est_ready;
   assign vif.est       = u_top.chan_est;
 
-  tb_env   env;
+  tb_env env;
   tb_dft_suite suite;
 
   initial begin
