@@ -44,7 +44,7 @@ Plan review
      - Serious
      - tce_ls despreads each port's combined cover and shift code over a
        block of four pilots, and validation rejects non-orthogonal groups.
-     - ls_seed1 to ls_seed6 despread cover and shift codes over blocks of four pilots, and job_rules0 and job_rules1 check the orthogonality rule. Top-level runs with several ports on one comb wait for multi-layer PRBs, which this release rejects.
+     - ls_seed1 to ls_seed6 despread cover and shift codes over blocks of four pilots, and job_rules0 and job_rules1 check the orthogonality rule. Top-level runs with several ports on one comb wait for multi-layer PRBs, which this release rejects: dft_two_ports and dft_overrun (shifted users whose delay spread runs past the shift spacing) are written and listed as known failures until then.
    * - A user whose symbol range covers only some pilot symbols waited for a
        weight set that was never produced.
      - Serious
@@ -107,9 +107,11 @@ Plan review
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
      - latency covers {0, 1, 2, 13} with linear interpolation (30,993
-       cycles). The other pilot sets and DFT smoothing are not yet covered,
-       because tce_fsmooth and its four tce_dft engines are not wired into
-       tce_top.
+       cycles). dft_single (one user on 256 PRBs) and dft_full (four ports
+       on four combs) measure {0, 1, 2, 13} with DFT smoothing and print the
+       first and last segment times of each pass. Both are known failures
+       until tce_fsmooth is wired into tce_top, and dft_full also needs
+       four users on a PRB. The other pilot sets are not covered.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -176,9 +178,10 @@ Second review
      - Four tce_dft instances, and a budget worked out in the equalizer's
        order.
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
-       linear interpolation (30,993 cycles). Not yet covered with DFT
-       smoothing or four layers: tce_fsmooth holds its four tce_dft
-       instances but is not wired, and four layers are not on main.
+       linear interpolation (30,993 cycles). dft_full runs the same pilot set
+       with DFT smoothing on four ports over four combs, and dft_single with
+       one user on 256 PRBs. Both are known failures until tce_fsmooth is
+       wired, and dft_full until four layers are on main.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -223,8 +226,12 @@ Review of the second-release changes
        timing offset on the shared IDFT, and removes the ramp from that
        port's forward-DFT output.
      - fsmooth_two_ports at unit level (shifts 0 and 4 on one comb, phase
-       steps -1,966 and +1,966). No top-level run yet, because tce_fsmooth
-       is not wired into tce_top.
+       steps -1,966 and +1,966). At the top level dft_two_ports runs two
+       users with offsets of +1 us and -1 us on one comb, a known failure
+       until tce_fsmooth is wired and two users may share a PRB. The ramp
+       removal of single-port groups is checked bit for bit by dft_mixed
+       and dft_numpy, with offsets up to 1.5 us, and dft_numpy checks it
+       against the double-precision model as well.
    * - The budget put the first DFT segments at 3,000 cycles instead of
        about 6,000, missed the single 3,072-point transform, and a retry that
        took a second solver slot in every segment of two collinear users
@@ -233,9 +240,11 @@ Review of the second-release changes
      - A retry costs no extra solver slot, and the budget gives both DFT
        cases and the linear case at four ports.
      - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
-       level (doc/design/fsmooth.rst, Throughput). The full-load latency
-       runs are not yet covered: the MMSE-IRC solver, users that share a PRB
-       and the wiring of tce_fsmooth are not on main.
+       level (doc/design/fsmooth.rst, Throughput). At the top level
+       dft_single and dft_full measure the first and last segment times and
+       the latency, known failures until tce_fsmooth is wired (and, for
+       dft_full, until users may share a PRB). The run with nearly collinear
+       users on every PRB waits for the MMSE-IRC solver.
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror

@@ -58,6 +58,9 @@ to tce_stats, by hierarchical reference.
      - tb_model.svh
      - Descriptor validation, LS and linear interpolation (bit-accurate),
        beat structure of the output, and a double-precision MRC reference
+   * - tb_dft_model, tb_fsmooth_model
+     - tb_dft.svh
+     - Bit-accurate tce_dft transform and DFT smoothing of a comb group
    * - tb_chain
      - tb_chain.svh
      - Bit-accurate timing ramp, segment mean, noise, solver and equalizer
@@ -69,6 +72,9 @@ to tce_stats, by hierarchical reference.
    * - tb_suite
      - tb_suite.svh
      - The tests
+   * - tb_dft_suite
+     - tb_suite_dft.svh
+     - The DFT smoothing tests, an extension of tb_suite
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -299,6 +305,103 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+
+DFT smoothing
+-------------
+
+The model of the DFT path is in dv/top/tb_dft.svh. tb_dft_model computes a
+tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage by
+stage, with the same shifts, roundings and twiddle residues, so its output
+and exponent match the engine bit for bit. It matched the engine on every
+output of the six NumPy cases that tb_dft dumps with +test=numpy +dump=FILE.
+tb_fsmooth_model plans each allocation's sub-bands from the rule of
+doc/design/fsmooth.rst (Sub-band table), without reading the generated
+table, and follows the seven steps of its Arithmetic section for every port
+of a comb group: the mirrored extension, one IDFT per antenna, the window
+length from the spacing of the group's shifts and FSMOOTH_WINDOW, the
+window position from each port's shift and phase step, the forward DFT,
+the kept range of each sub-band, and the ramp removal with the rotation
+table of doc/design/eq.rst. A user is smoothed when its estimator is DFT and
+it has at least D PRBs, and otherwise it gets the linear estimates, as
+doc/design/ls.rst (DFT pre-read) states. The smoothed estimates then enter
+the same statistics, solver and equalizer model as every other estimate, so
+the output lanes of a smoothed user are compared bit for bit as well.
+
+dv/model/check_dft.py is an independent double-precision version of the same
+algorithm. It plans the sub-bands in Python, transforms with numpy.fft and
+removes the ramp with exact cosine and sine at the angle that the rotation
+table's index rule selects, so that only the fixed-point rounding separates
+it from the block. It reads the
+conjugate products z, the parameters of each pass and the estimates that
+dft_numpy dumps and checks every estimate component. The bound is that of
+doc/design/fsmooth.rst: 4 LSB rms over a pass and 24 LSB on any component.
+You can also check the bit-accurate model alone: +dump_model makes
+dft_numpy dump the model's estimates instead of the block's, and on the
+stimulus of dft_numpy they stayed within 0.42 LSB rms and 1.6 LSB of the
+double-precision model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Checks and figures
+   * - dft_mixed
+     - 3 slots of 3 to 6 users on a 48-PRB carrier, every second user with
+       the DFT estimator, Pedestrian-A taps and timing offsets up to 1 us
+     - all scoreboards, smoothed and linear users side by side
+   * - dft_factor7, dft_factor13
+     - 259 and 260 PRBs (three sub-bands, of 576 IDFT points at D = 2 and
+       of 144 at D = 8) beside 7 and 13 PRBs at D = 4, on a 273-PRB carrier
+     - all scoreboards, sub-band splits and overlap discard
+   * - dft_one_prb
+     - DFT users on fewer PRBs than their comb factor at D = 2, 4 and 8,
+       beside the smallest smoothed allocations (n = D)
+     - all scoreboards, linear estimates for the users below D
+   * - dft_offset
+     - D = 4 offsets 1 and 2 and D = 8 offset 5 on odd first PRBs, so the
+       first and last pilots lie inside the allocation, FSMOOTH_WINDOW 300
+     - all scoreboards, extrapolation by mirroring at both edges
+   * - dft_noise
+     - noise-only flat channel, 4 users of 32 PRBs at D = 2 a slot, sigma
+       0.01 at pilot amplitude 0.125, the reset window
+     - estimate MSE over sigma^2 against L / P_t = 54 / 216, within 5%
+   * - dft_numpy
+     - three users at D = 2, 4 and 8 on a six-tap channel with delays up to
+       2.5 us, timing offsets up to 1.5 us
+     - all scoreboards, and check_dft.py on the dumped estimates
+   * - dft_single
+     - one user on 256 PRBs at D = 2, pilots {0, 1, 2, 13}, full symbol
+       rate
+     - all scoreboards, cycles from each pilot symbol's last beat to its
+       first complete segment and its last estimate, and the last output
+       against 53,000 cycles
+   * - dft_full
+     - four users on the four combs of D = 4 over 273 PRBs, pilots
+       {0, 1, 2, 13}
+     - as dft_single, for the worst port mix of the budget
+   * - dft_two_ports
+     - two users on one comb, shifts 0 and 4, timing offsets +1 us and -1 us
+     - all scoreboards
+   * - dft_overrun
+     - two users on one comb at D = 4, shifts 0 and 4, taps up to 6 us, so
+       each user's delay spread runs past the 4.2 us window
+     - all scoreboards
+
+A realization in dft_noise is one flat channel coefficient of one user and
+antenna in one pilot symbol, as in the MSE runs. runs.txt uses 2,048 of
+them, and ``make dft-noise-full`` runs 20,480 outside make test.
+
+The first and last times of dft_single and dft_full are taken on the chan_est
+probe: the first segment is complete when the last estimate of the pass's
+lowest two-PRB bundle has been taken, and the last time is that of the
+pass's last estimate. They are compared with the budget of about 6,000 and
+10,500 cycles (four ports) and 10,750 cycles for the first segment of one
+user on 256 PRBs, but only the 53,000-cycle target fails a run.
+
+dft_full, dft_two_ports and dft_overrun need users that share a PRB, which
+validation refuses in this release (one layer a PRB), so they fail at their
+first check and stay in dv/known_failures.txt until multi-layer PRBs land.
 
 Other builds
 ------------
