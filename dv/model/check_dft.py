@@ -9,6 +9,9 @@ import numpy as np
 RMS_BOUND = 4.0
 PEAK_BOUND = 24.0
 
+# Largest difference of the NMSE against the true channel, block against model
+NMSE_BOUND_DB = 0.25
+
 
 def ceil_div(a, b):
     return -((-a) // b)
@@ -100,61 +103,107 @@ def smooth(z, d, n, first, alloc, window, steps, shifts):
 
 
 def read_dump(path):
-    passes = []
+    groups = []
     with open(path) as handle:
         for line in handle:
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
-            if fields[0] == "pass":
-                keys = ("user", "sym", "d", "prb_start", "prb_count", "first", "pilots", "window",
-                        "step", "shift")
-                passes.append(dict(zip(keys, map(int, fields[1:]))))
-                passes[-1]["z"] = []
-                passes[-1]["est"] = {}
-            elif fields[0] == "z":
-                values = np.array(list(map(int, fields[2:])), float)
-                passes[-1]["z"].append(values[0::2] + 1j * values[1::2])
-            elif fields[0] == "est":
-                values = np.array(list(map(int, fields[2:])), float)
-                passes[-1]["est"][int(fields[1])] = values[0::2] + 1j * values[1::2]
-    return passes
+            if fields[0] == "group":
+                keys = ("sym", "d", "prb_start", "prb_count", "first", "pilots", "window", "ports")
+                groups.append(dict(zip(keys, map(int, fields[1:]))))
+                groups[-1].update(z=[], ports_list=[], truth={}, est={})
+            elif fields[0] == "port":
+                index, user, port, step, shift = map(int, fields[1:])
+                groups[-1]["ports_list"].append((user, port, step, shift))
+            elif fields[0] in ("z", "truth", "est"):
+                head = 2 if fields[0] == "z" else 3
+                values = np.array(list(map(float, fields[head:])))
+                value = values[0::2] + 1j * values[1::2]
+                if fields[0] == "z":
+                    groups[-1]["z"].append(value)
+                else:
+                    groups[-1][fields[0]][(int(fields[1]), int(fields[2]))] = value
+    return groups
+
+
+def nmse_db(value, truth):
+    return 10.0 * np.log10(np.sum(np.abs(value - truth) ** 2) / np.sum(np.abs(truth) ** 2))
+
+
+def leakage(entry, truth, index):
+    """Power that the other ports of the group leave in a port's estimate, over its own power."""
+    d, first, alloc = entry["d"], entry["first"], 12 * entry["prb_start"]
+    pilots = entry["pilots"]
+    steps = [port[2] for port in entry["ports_list"]]
+    shifts = [port[3] for port in entry["ports_list"]]
+    sc = first + d * np.arange(pilots)
+    others = np.zeros((pilots, truth.shape[2]), complex)
+    for other, (step, shift) in enumerate(zip(steps, shifts)):
+        if other == index:
+            continue
+        ramp = np.exp(2j * np.pi * ((step * sc) % 65536) / 65536)[:, None]
+        code = np.exp(1j * np.pi * ((shift * np.arange(pilots)) % 8) / 4)[:, None]
+        others += truth[other][sc - alloc] * ramp * code
+    leak = smooth(others, d, entry["prb_count"], first, alloc, entry["window"], steps, shifts)[index]
+    return 10.0 * np.log10(np.sum(np.abs(leak) ** 2) / np.sum(np.abs(truth[index]) ** 2))
 
 
 def main():
     path = sys.argv[1] if len(sys.argv) > 1 else "build/top/dft_numpy_dump.txt"
-    passes = read_dump(path)
-    if not passes:
-        print(f"no smoothed pass in {path}")
+    groups = read_dump(path)
+    if not groups:
+        print(f"no smoothed comb group in {path}")
         print("FAIL check_dft")
         return 1
     failed = 0
     squares = 0.0
     components = 0
-    for entry in passes:
+    for entry in groups:
         z = np.array(entry["z"])
         alloc = 12 * entry["prb_start"]
+        width = 12 * entry["prb_count"]
+        steps = [port[2] for port in entry["ports_list"]]
+        shifts = [port[3] for port in entry["ports_list"]]
         model = smooth(z, entry["d"], entry["prb_count"], entry["first"], alloc, entry["window"],
-                       [entry["step"]], [entry["shift"]])[0]
-        seen = np.array([entry["est"].get(alloc + s, np.full(z.shape[1], np.nan))
-                         for s in range(12 * entry["prb_count"])])
-        if np.isnan(seen).any():
-            print(f"user {entry['user']} sym {entry['sym']}: estimates missing")
-            failed += 1
-            continue
-        error = np.concatenate([(seen - model).real.ravel(), (seen - model).imag.ravel()])
-        rms = np.sqrt(np.mean(error ** 2))
-        peak = np.abs(error).max()
-        squares += np.sum(error ** 2)
-        components += error.size
-        ok = rms <= RMS_BOUND and peak <= PEAK_BOUND
-        failed += not ok
-        print(f"user {entry['user']} sym {entry['sym']} D={entry['d']} {entry['prb_count']} PRBs "
-              f"step {entry['step']}: rms {rms:.2f} LSB, peak {peak:.1f} LSB {'ok' if ok else 'off'}",
-              flush=True)
+                       steps, shifts)
+        truth = np.array([[entry["truth"].get((i, alloc + s), np.full(z.shape[1], np.nan))
+                           for s in range(width)] for i in range(len(steps))])
+        for index, (user, port, step, shift) in enumerate(entry["ports_list"]):
+            seen = np.array([entry["est"].get((index, alloc + s), np.full(z.shape[1], np.nan))
+                             for s in range(width)])
+            name = f"user {user} port {port} sym {entry['sym']} D={entry['d']} {entry['prb_count']} PRBs"
+            if np.isnan(seen).any():
+                print(f"{name}: estimates missing")
+                failed += 1
+                continue
+            error = np.concatenate([(seen - model[index]).real.ravel(),
+                                    (seen - model[index]).imag.ravel()])
+            rms = np.sqrt(np.mean(error ** 2))
+            peak = np.abs(error).max()
+            squares += np.sum(error ** 2)
+            components += error.size
+            ok = rms <= RMS_BOUND and peak <= PEAK_BOUND
+            report = f"{name} step {step} shift {shift}: rms {rms:.2f} LSB, peak {peak:.1f} LSB"
+
+            # Error against the true channel, and the leakage of the other ports
+            if not np.isnan(truth[index]).any():
+                seen_db = nmse_db(seen, truth[index])
+                model_db = nmse_db(model[index], truth[index])
+                ok = ok and abs(seen_db - model_db) <= NMSE_BOUND_DB
+                report += f", NMSE {seen_db:.2f} dB (model {model_db:.2f} dB)"
+                edge = np.r_[0:12, width - 12:width]
+                inner = np.r_[12:width - 12]
+                if inner.size:
+                    report += (f", first and last PRB {nmse_db(seen[edge], truth[index][edge]):.2f} dB"
+                               f" against {nmse_db(seen[inner], truth[index][inner]):.2f} dB inside")
+                if len(steps) > 1 and not np.isnan(truth).any():
+                    report += f", leakage {leakage(entry, truth, index):.2f} dB"
+            failed += not ok
+            print(report + (" ok" if ok else " off"), flush=True)
     total = np.sqrt(squares / components) if components else float("nan")
-    print(f"{len(passes)} passes, {components} components, rms {total:.2f} LSB "
-          f"(bounds {RMS_BOUND} rms, {PEAK_BOUND} peak)")
+    print(f"{len(groups)} group passes, {components} components, rms {total:.2f} LSB "
+          f"(bounds {RMS_BOUND} rms, {PEAK_BOUND} peak, {NMSE_BOUND_DB} dB on the NMSE)")
     print(("PASS" if failed == 0 else "FAIL") + " check_dft")
     return 1 if failed else 0
 

@@ -246,31 +246,42 @@ class tb_dft_suite extends tb_suite;
     if (status != 0) tb_error("the double-precision check of the smoothed estimates failed");
   endtask
 
-  // Write the sequences, parameters and seen estimates of every smoothed pass
+  // Write the sequences, parameters, true channels and seen estimates of
+  // every smoothed comb group and pass
   function void write_dump(tb_slot slot, string name);
     int fd = $fopen(name, "w");
     if (fd == 0) begin
       tb_error($sformatf("cannot write %s", name));
       return;
     end
-    $fwrite(fd, "# smoothed passes of a dft_numpy run\n");
+    $fwrite(fd, "# smoothed comb groups of a %s run\n", env.name);
     foreach (slot.users[u]) begin
-      tb_user user = slot.users[u];
-      int d = user.comb_factor();
-      int first = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
-      if (!user.accepted || !tb_fsmooth_model::smoothed(user)) continue;
+      tb_user lead = slot.users[u];
+      tb_user members[$];
+      int d = lead.comb_factor();
+      int first = lead.first_sc() + ((lead.comb_offset + d - (lead.first_sc() % d)) % d);
+      int ports = 0;
+      if (!lead.accepted || !tb_fsmooth_model::smoothed(lead)) continue;
+      env.model.fsmooth.group_of(slot, lead, members);
+      if (members[0] != lead) continue;
+      foreach (members[m]) ports += members[m].layers;
       for (int s = 0; s < 14; s++) begin
-        int rel = slot.pilot_index(s) - slot.first_pilot_index(user);
-        int seen = 0;
-        if (!slot.pilot_mask[s] || s < int'(user.sym_first) || s > int'(user.sym_last)) continue;
-        $fwrite(fd, "pass %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", user.index, s, d,
-                user.prb_start, user.prb_count, first, user.pilot_count,
-                env.model.fsmooth.window_len, user.phase_step, user.shift(0));
-        for (int k = 0; k < int'(user.pilot_count); k++) begin
+        int rel = slot.pilot_index(s) - slot.first_pilot_index(lead);
+        int index = 0;
+        if (!slot.pilot_mask[s] || s < int'(lead.sym_first) || s > int'(lead.sym_last)) continue;
+        $fwrite(fd, "group %0d %0d %0d %0d %0d %0d %0d %0d\n", s, d, lead.prb_start,
+                lead.prb_count, first, lead.pilot_count, env.model.fsmooth.window_len, ports);
+        foreach (members[m]) begin
+          for (int p = 0; p < int'(members[m].layers); p++) begin
+            $fwrite(fd, "port %0d %0d %0d %0d %0d\n", index++, members[m].index, p,
+                    tb_fsmooth_model::port_step(members[m], p), members[m].shift(p));
+          end
+        end
+        for (int k = 0; k < int'(lead.pilot_count); k++) begin
           $fwrite(fd, "z %0d", k);
           for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
             cplx16_t y = slot.rx[s][(first+k*d)*MAX_ANT+ant];
-            cplx16_t p = user.pilots[rel][k];
+            cplx16_t p = lead.pilots[rel][k];
             int re = tb_model::sat16(
                 tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15)
             );
@@ -281,40 +292,68 @@ class tb_dft_suite extends tb_suite;
           end
           $fwrite(fd, "\n");
         end
-        // Dump the model's own estimates instead, to check the model alone
-        if ($test$plusargs("dump_model")) begin
-          tb_est_t ests[$];
-          env.model.predict_estimates(slot, user, s, ests);
-          foreach (ests[i]) begin
-            $fwrite(fd, "est %0d", ests[i].sc);
-            for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-              cplx16_t value = ests[i].h[ant];
-              int      re = value.re;
-              int      im = value.im;
-              $fwrite(fd, " %0d %0d", re, im);
-            end
-            $fwrite(fd, "\n");
-            seen++;
+        index = 0;
+        foreach (members[m]) begin
+          for (int p = 0; p < int'(members[m].layers); p++) begin
+            dump_port(fd, slot, members[m], p, s, index);
+            index++;
           end
-        end else
-          foreach (env.est_mon.seen[i]) begin
-            chan_est_t got = env.est_mon.seen[i].est;
-            if (got.user != user_t'(u) || got.sym != sym_t'(s)) continue;
-            $fwrite(fd, "est %0d", got.sc);
-            for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-              cplx16_t value = got.h[ant];
-              int      re = value.re;
-              int      im = value.im;
-              $fwrite(fd, " %0d %0d", re, im);
-            end
-            $fwrite(fd, "\n");
-            seen++;
-          end
-        if (seen != 12 * int'(user.prb_count))
-          tb_error($sformatf("user %0d sym %0d: %0d estimates seen for the dump", u, s, seen));
+        end
       end
     end
     $fclose(fd);
+  endfunction
+
+  // True channel and estimates of one port in one pass, in LSB of Q1.15
+  function void dump_port(int fd, tb_slot slot, tb_user user, int unsigned port, int unsigned sym,
+                          int index);
+    int seen = 0;
+    int step = tb_fsmooth_model::port_step(user, port);
+    for (int sc = int'(user.first_sc()); sc < int'(user.end_sc()); sc++) begin
+      real angle = -2.0 * TB_PI * real'(tb_model::ramp_angle(step, sc)) / 65536.0;
+      $fwrite(fd, "truth %0d %0d", index, sc);
+      for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
+        cplx_t truth = c_scale(c_mul(user.response(ant, sc), c_expj(angle)),
+                               slot.amplitude * 32768.0);
+        $fwrite(fd, " %0.3f %0.3f", truth.re, truth.im);
+      end
+      $fwrite(fd, "\n");
+    end
+
+    // Dump the model's own estimates instead, to check the model alone
+    if ($test$plusargs("dump_model")) begin
+      tb_est_t ests[$];
+      env.model.predict_estimates(slot, user, sym, ests);
+      foreach (ests[i]) begin
+        $fwrite(fd, "est %0d %0d", index, ests[i].sc);
+        for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
+          cplx16_t value = ests[i].h[ant];
+          int      re = value.re;
+          int      im = value.im;
+          $fwrite(fd, " %0d %0d", re, im);
+        end
+        $fwrite(fd, "\n");
+        seen++;
+      end
+    end else begin
+      foreach (env.est_mon.seen[i]) begin
+        chan_est_t got = env.est_mon.seen[i].est;
+        if (got.user != user_t'(user.index) || got.port != port_t'(port) || got.sym != sym_t'(sym))
+          continue;
+        $fwrite(fd, "est %0d %0d", index, got.sc);
+        for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
+          cplx16_t value = got.h[ant];
+          int      re = value.re;
+          int      im = value.im;
+          $fwrite(fd, " %0d %0d", re, im);
+        end
+        $fwrite(fd, "\n");
+        seen++;
+      end
+    end
+    if (seen != 12 * int'(user.prb_count))
+      tb_error($sformatf("user %0d port %0d sym %0d: %0d estimates seen for the dump", user.index,
+                         port, sym, seen));
   endfunction
 
   // ----------------------------------------------------------------------
