@@ -249,7 +249,14 @@ class tb_dft_suite extends tb_suite;
   // Write the sequences, parameters, true channels and seen estimates of
   // every smoothed comb group and pass
   function void write_dump(tb_slot slot, string name);
-    int fd = $fopen(name, "w");
+    int fd;
+    for (int i = name.len() - 1; i > 0; i--) begin
+      if (name[i] == "/") begin
+        void'($system($sformatf("mkdir -p %s", name.substr(0, i - 1))));
+        break;
+      end
+    end
+    fd = $fopen(name, "w");
     if (fd == 0) begin
       tb_error($sformatf("cannot write %s", name));
       return;
@@ -313,8 +320,9 @@ class tb_dft_suite extends tb_suite;
       real angle = -2.0 * TB_PI * real'(tb_model::ramp_angle(step, sc)) / 65536.0;
       $fwrite(fd, "truth %0d %0d", index, sc);
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-        cplx_t truth = c_scale(c_mul(user.response(ant, sc), c_expj(angle)),
-                               slot.amplitude * 32768.0);
+        cplx_t truth = c_scale(
+            c_mul(user.response(ant, sc), c_expj(angle)), slot.amplitude * 32768.0
+        );
         $fwrite(fd, " %0.3f %0.3f", truth.re, truth.im);
       end
       $fwrite(fd, "\n");
@@ -352,8 +360,10 @@ class tb_dft_suite extends tb_suite;
       end
     end
     if (seen != 12 * int'(user.prb_count))
-      tb_error($sformatf("user %0d port %0d sym %0d: %0d estimates seen for the dump", user.index,
-                         port, sym, seen));
+      tb_error(
+          $sformatf(
+          "user %0d port %0d sym %0d: %0d estimates seen for the dump", user.index, port, sym, seen
+          ));
   endfunction
 
   // ----------------------------------------------------------------------
