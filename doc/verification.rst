@@ -604,7 +604,7 @@ double-precision model.
      - all scoreboards
 
 A realization in dft_noise is one flat channel coefficient of one user and
-antenna in one pilot symbol, as in the MSE runs. runs.txt uses 2,048 of
+antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
 them, and ``make dft-noise-full`` runs 20,480 outside make test.
 
 The first and last times of dft_single and dft_full are taken on the chan_est

@@ -367,6 +367,37 @@ class tb_dft_suite extends tb_suite;
   endfunction
 
   // ----------------------------------------------------------------------
+  // Noiseless 256-QAM EVM with every user smoothed
+  // ----------------------------------------------------------------------
+  task test_dft_evm(real max_offset);
+    real evm;
+    env.gen.force_modulation  = 8;
+    env.gen.max_timing_offset = max_offset;
+    env.check_data            = 1'b0;
+    setup(24);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.make_slot(env.next_slot, 24, env.rng.range(2, 4), pilot_patterns[i]);
+      foreach (slot.users[u]) begin
+        slot.users[u].est_policy = EST_DFT;
+        env.progress($sformatf(
+                     "slot %0d user %0d D=%0d offset %0.3f us",
+                     slot.slot,
+                     u,
+                     slot.users[u].comb_factor(),
+                     slot.users[u].timing_offset * 1.0e6
+                     ));
+      end
+      launch(slot, 0.0);
+    end
+    env.run_planned();
+    finish_checks();
+    report_model();
+    evm = to_db(env.err_ideal_power / env.ideal_power);
+    env.progress($sformatf("EVM %0.2f dB against -40 dB", evm));
+    if (env.lanes_checked == 0 || evm > -40.0) tb_error("EVM above -40 dB");
+  endtask
+
+  // ----------------------------------------------------------------------
   // Estimation pass timing at full carrier
   // ----------------------------------------------------------------------
 
@@ -495,18 +526,20 @@ class tb_dft_suite extends tb_suite;
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
-      "dft_mixed":     test_dft_mixed();
-      "dft_factor7":   test_dft_factor(7);
-      "dft_factor13":  test_dft_factor(13);
-      "dft_one_prb":   test_dft_one_prb();
-      "dft_offset":    test_dft_offset();
-      "dft_noise":     test_dft_noise(realizations);
-      "dft_numpy":     test_dft_numpy();
-      "dft_single":    test_dft_single();
-      "dft_full":      test_dft_full();
-      "dft_two_ports": test_dft_two_ports();
-      "dft_overrun":   test_dft_overrun();
-      default:         super.run_test(test);
+      "dft_mixed":      test_dft_mixed();
+      "dft_factor7":    test_dft_factor(7);
+      "dft_factor13":   test_dft_factor(13);
+      "dft_one_prb":    test_dft_one_prb();
+      "dft_offset":     test_dft_offset();
+      "dft_noise":      test_dft_noise(realizations);
+      "dft_numpy":      test_dft_numpy();
+      "dft_single":     test_dft_single();
+      "dft_full":       test_dft_full();
+      "dft_two_ports":  test_dft_two_ports();
+      "dft_overrun":    test_dft_overrun();
+      "dft_evm":        test_dft_evm(0.0);
+      "dft_evm_timing": test_dft_evm(2.0e-6);
+      default:          super.run_test(test);
     endcase
   endtask
 endclass
