@@ -77,6 +77,10 @@ def smooth(z, d, n, first, alloc, window, steps, shifts):
     length = max(1, (forward * width) >> 12)
     lead = length >> 2
     out = np.zeros((len(steps), 12 * n, z.shape[1]), complex)
+
+    # The sequence carries every port relative to the group's first port
+    shifts = [(shift - shifts[0]) % 8 for shift in shifts]
+    steps = [(step - steps[0] + 32768) % 65536 - 32768 for step in steps]
     bounds = [0] + splits + [12 * n]
     for b, k0 in enumerate(starts):
         index = np.arange(k0, k0 + points)
@@ -97,7 +101,8 @@ def smooth(z, d, n, first, alloc, window, steps, shifts):
             sc = first + k0 * d + np.arange(forward)
             keep = (sc >= alloc + bounds[b]) & (sc < alloc + bounds[b + 1])
             # Take the angle at the 1,024 steps of the rotation table, which is part of the rule
-            index = (((step * sc[keep]) % 65536 + 32) >> 6) % 1024
+            code = 8192 * ((shift * k0) % 8)
+            index = (((step * sc[keep] + code) % 65536 + 32) >> 6) % 1024
             out[port, sc[keep] - alloc] = spectrum[keep] * np.exp(-2j * np.pi * index / 1024)[:, None]
     return out
 
@@ -142,8 +147,8 @@ def leakage(entry, truth, index):
     for other, (step, shift) in enumerate(zip(steps, shifts)):
         if other == index:
             continue
-        ramp = np.exp(2j * np.pi * ((step * sc) % 65536) / 65536)[:, None]
-        code = np.exp(1j * np.pi * ((shift * np.arange(pilots)) % 8) / 4)[:, None]
+        ramp = np.exp(2j * np.pi * (((step - steps[0]) * sc) % 65536) / 65536)[:, None]
+        code = np.exp(1j * np.pi * (((shift - shifts[0]) * np.arange(pilots)) % 8) / 4)[:, None]
         others += truth[other][sc - alloc] * ramp * code
     leak = smooth(others, d, entry["prb_count"], first, alloc, entry["window"], steps, shifts)[index]
     return 10.0 * np.log10(np.sum(np.abs(leak) ** 2) / np.sum(np.abs(truth[index]) ** 2))

@@ -330,6 +330,11 @@ class tb_fsmooth_model;
     return (r < 0) ? r + b : r;
   endfunction
 
+  static function int wrap16(int value);
+    int low = value & 16'hFFFF;
+    return (low >= 32768) ? low - 65536 : low;
+  endfunction
+
   static function int log2_int(int value);
     int result = 0;
     while ((1 << result) < value) result++;
@@ -432,16 +437,20 @@ class tb_fsmooth_model;
     rel    = slot.pilot_index(sym) - slot.first_pilot_index(lead);
     pilots = lead.pilot_count;
 
-    // Form the conjugate products with the lowest user's sequence
+    // Take the first port's estimates with its ramp removed as the sequence
     for (int k = 0; k < pilots; k++) begin
       cplx16_t row[MAX_ANT];
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(first+k*d)*MAX_ANT+ant] : '0;
-        cplx16_t p = lead.pilots[rel][k];
-        row[ant].re =
-            tb_model::sat16(tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
-        row[ant].im =
-            tb_model::sat16(tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
+        row[ant] = tb_model::ramp_remove(
+            tb_model::ls_single(
+                y, lead.pilots[rel][k], (lead.shift(0) * k) % 8
+            ),
+            port_step(
+                lead, 0
+            ),
+            first + k * d
+        );
         digest = digest * 31 + row[ant].re * 7 + row[ant].im;
       end
       z.push_back(row);
@@ -549,9 +558,11 @@ class tb_fsmooth_model;
         transforms++;
       end
 
-      // Window each port at its shift plus timing offset and return to frequency
+      // Window each port at its shift and offset relative to the first port
       foreach (keys[i]) begin
-        int ps = steps[i];
+        int ps = wrap16(steps[i] - steps[0]);
+        int shift = modulo(shifts[i] - shifts[0], 8);
+        int code = 8192 * modulo(shift * k0, 8);
         int t_forward = int'((longint'(forward) * ((-ps) & 16'hFFFF) + 32768) >>> 16);
         int t_pilot = int'((longint'(points) * ((-d * ps) & 16'hFFFF) + 32768) >>> 16);
         int u0;
@@ -559,7 +570,7 @@ class tb_fsmooth_model;
         if (t_forward == forward) t_forward = 0;
         if (t_pilot == points) t_pilot = 0;
         u0 = modulo(t_forward - lead_in, forward);
-        b0 = modulo(t_pilot - lead_in - shifts[i] * points / 8, points);
+        b0 = modulo(t_pilot - lead_in - shift * points / 8, points);
         for (int ant = 0; ant < int'(num_antennas); ant++) begin
           longint v_re[];
           longint v_im[];
@@ -585,7 +596,7 @@ class tb_fsmooth_model;
             longint cr;
             longint sr;
             if (sc < alloc + low || sc >= alloc + high) continue;
-            tb_model::ramp_cs(tb_model::ramp_angle(ps, sc), c, s);
+            tb_model::ramp_cs((ps * sc + code) & 16'hFFFF, c, s);
             cr = (c * bands.recip + 32768) >>> 16;
             sr = (s * bands.recip + 32768) >>> 16;
             values[keys[i]][sc-alloc][ant].re =

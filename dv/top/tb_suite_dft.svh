@@ -287,14 +287,20 @@ class tb_dft_suite extends tb_suite;
         for (int k = 0; k < int'(lead.pilot_count); k++) begin
           $fwrite(fd, "z %0d", k);
           for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-            cplx16_t y = slot.rx[s][(first+k*d)*MAX_ANT+ant];
-            cplx16_t p = lead.pilots[rel][k];
-            int re = tb_model::sat16(
-                tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15)
+            cplx16_t z = tb_model::ramp_remove(
+                tb_model::ls_single(
+                    slot.rx[s][(first+k*d)*MAX_ANT+ant],
+                    lead.pilots[rel][k],
+                    (lead.shift(
+                        0) * k) % 8
+                ),
+                tb_fsmooth_model::port_step(
+                    lead, 0
+                ),
+                first + k * d
             );
-            int im = tb_model::sat16(
-                tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15)
-            );
+            int re = z.re;
+            int im = z.im;
             $fwrite(fd, " %0d %0d", re, im);
           end
           $fwrite(fd, "\n");
@@ -370,7 +376,8 @@ class tb_dft_suite extends tb_suite;
   // Noiseless 256-QAM EVM with every user smoothed
   // ----------------------------------------------------------------------
   task test_dft_evm(real max_offset);
-    real evm;
+    real   evm;
+    string dump;
     env.gen.force_modulation  = 8;
     env.gen.max_timing_offset = max_offset;
     env.check_data            = 1'b0;
@@ -393,6 +400,9 @@ class tb_dft_suite extends tb_suite;
     finish_checks();
     report_model();
     evm = to_db(env.err_ideal_power / env.ideal_power);
+    if ($value$plusargs("dump=%s", dump)) begin
+      foreach (env.slots[i]) write_dump(env.slots[i], $sformatf("%s.%0d", dump, i));
+    end
     env.progress($sformatf("EVM %0.2f dB against -40 dB", evm));
     if (env.lanes_checked == 0 || evm > -40.0) tb_error("EVM above -40 dB");
   endtask
