@@ -547,9 +547,20 @@ algorithm. It plans the sub-bands in Python, transforms with numpy.fft and
 removes the ramp with exact cosine and sine at the angle that the rotation
 table's index rule selects, so that only the fixed-point rounding separates
 it from the block. It reads the
-conjugate products z, the parameters of each pass and the estimates that
-dft_numpy dumps and checks every estimate component. The bound is that of
+sequence z of each comb group, the parameters of each pass, the true
+channel of every port and the estimates that dft_numpy, dft_two_ports and
+dft_overrun dump, and checks every estimate component. The bound is that of
 doc/design/fsmooth.rst: 4 LSB rms over a pass and 24 LSB on any component.
+Against the true channel, the NMSE of the block's estimates of each port
+must lie within 0.25 dB of that of the double-precision estimates. For a
+group of several ports the script also smooths the noiseless sequence of
+the other ports alone, as the true channels and codes give it, and prints
+the power that they leave in the port's estimate over the port's own power.
+This is the leakage between ports, which grows when a delay spread or a
+timing difference runs past the spacing of the shifts. It is printed, not
+bounded, because the specification allows it. The script also prints the
+NMSE of the first and last PRB of each allocation beside that of the PRBs
+inside.
 You can also check the bit-accurate model alone: +dump_model makes
 dft_numpy dump the model's estimates instead of the block's, and on the
 stimulus of dft_numpy they stayed within 0.42 LSB rms and 1.6 LSB of the
@@ -582,8 +593,8 @@ double-precision model.
        0.01 at pilot amplitude 0.125, the reset window
      - estimate MSE over sigma^2 against L / P_t = 54 / 216, within 5%
    * - dft_numpy
-     - three users at D = 2, 4 and 8 on a six-tap channel with delays up to
-       2.5 us, timing offsets up to 1.5 us
+     - three users at D = 2, 4 and 8 with cyclic shifts 0, 6 and 3 on a
+       six-tap channel with delays up to 2.5 us, timing offsets up to 1.5 us
      - all scoreboards, and check_dft.py on the dumped estimates
    * - dft_single
      - one user on 256 PRBs at D = 2, pilots {0, 1, 2, 13}, full symbol
@@ -597,11 +608,16 @@ double-precision model.
      - as dft_single, for the worst port mix of the budget
    * - dft_two_ports
      - two users on one comb, shifts 0 and 4, timing offsets +1 us and -1 us
-     - all scoreboards
+     - all scoreboards, and check_dft.py with the leakage between the ports
    * - dft_overrun
      - two users on one comb at D = 4, shifts 0 and 4, taps up to 6 us, so
        each user's delay spread runs past the 4.2 us window
-     - all scoreboards
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_evm, dft_evm_timing
+     - noiseless flat channel, 256-QAM, MRC, 2 slots of 2 to 4 random users
+       with random cyclic shifts, every user with the DFT estimator, timing
+       offsets of zero or up to 2 us
+     - all scoreboards, EVM below -40 dB
 
 A realization in dft_noise is one flat channel coefficient of one user and
 antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of

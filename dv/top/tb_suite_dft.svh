@@ -225,9 +225,6 @@ class tb_dft_suite extends tb_suite;
   // ----------------------------------------------------------------------
   task test_dft_numpy();
     tb_slot slot;
-    string  dump = "build/top/dft_numpy_dump.txt";
-    int     status;
-    void'($value$plusargs("dump=%s", dump));
     env.gen.chan_kind         = CHAN_TAPS;
     env.gen.tap_delay         = '{0.0, 0.31e-6, 0.71e-6, 1.09e-6, 1.73e-6, 2.51e-6};
     env.gen.tap_power_db      = '{0.0, -1.0, -9.0, -10.0, -15.0, -20.0};
@@ -235,11 +232,19 @@ class tb_dft_suite extends tb_suite;
     setup(96);
     slot = empty_dft_slot(96, 14'b00_1000_0010_0100);
     void'(place_user(slot, 0, 40, 0, 1, EST_DFT));
-    void'(place_user(slot, 40, 33, 1, 2, EST_DFT));
-    void'(place_user(slot, 73, 23, 2, 7, EST_DFT));
+    void'(place_user(slot, 40, 33, 1, 2, EST_DFT, 6));
+    void'(place_user(slot, 73, 23, 2, 7, EST_DFT, 3));
     launch(slot, 0.004);
     env.run_planned();
     finish_checks();
+    check_double(slot);
+  endtask
+
+  // Dump the smoothed groups of a slot and check them in double precision
+  task check_double(tb_slot slot);
+    string dump = $sformatf("build/top/%s_dump.txt", env.name);
+    int    status;
+    void'($value$plusargs("dump=%s", dump));
     write_dump(slot, dump);
     env.progress($sformatf("python3 dv/model/check_dft.py %s", dump));
     status = $system($sformatf("python3 dv/model/check_dft.py %s", dump));
@@ -513,6 +518,7 @@ class tb_dft_suite extends tb_suite;
     env.run_planned();
     finish_checks();
     report_model();
+    check_double(slot);
   endtask
 
   // Two users on one comb whose delay spread runs past the shift spacing
@@ -530,6 +536,7 @@ class tb_dft_suite extends tb_suite;
     env.run_planned();
     finish_checks();
     report_model();
+    check_double(slot);
   endtask
 
   task run_test(string test);
