@@ -194,6 +194,8 @@ class tb_dft_suite extends tb_suite;
                  count,
                  count * per_slot
                  ));
+    // Run in batches, because descriptors and pilots of more than 64 queued
+    // slots would overwrite each other in the memory model
     for (int i = 0; i < int'(count); i++) begin
       tb_slot slot = empty_dft_slot(128, 14'b00_1001_0010_0001);
       slot.amplitude = 0.125;
@@ -201,6 +203,10 @@ class tb_dft_suite extends tb_suite;
       slot.noise_sigma = sigma;
       env.prepare(slot);
       env.plan(slot);
+      if (i % 32 == 31 && i + 1 < int'(count)) begin
+        env.run_planned();
+        env.progress($sformatf("%0d of %0d slots done", i + 1, count));
+      end
     end
     env.run_planned();
     finish_checks();
