@@ -330,6 +330,17 @@ class tb_fsmooth_model;
     return (r < 0) ? r + b : r;
   endfunction
 
+  // Single-port estimate of one sample, the pre-read's first step
+  static function cplx16_t single_estimate(cplx16_t y, cplx16_t p, int unsigned m);
+    cplx16_t w = tb_model::code16(m);
+    longint  zr = tb_model::sat16(tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15));
+    longint  zi = tb_model::sat16(tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15));
+    cplx16_t h;
+    h.re = tb_model::sat16(tb_model::rnd(zr * w.re + zi * w.im, 15));
+    h.im = tb_model::sat16(tb_model::rnd(zi * w.re - zr * w.im, 15));
+    return h;
+  endfunction
+
   static function int wrap16(int value);
     int low = value & 16'hFFFF;
     return (low >= 32768) ? low - 65536 : low;
@@ -443,7 +454,7 @@ class tb_fsmooth_model;
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(first+k*d)*MAX_ANT+ant] : '0;
         row[ant] = tb_model::ramp_remove(
-            tb_model::ls_single(
+            single_estimate(
                 y, lead.pilots[rel][k], (lead.shift(0) * k) % 8
             ),
             port_step(

@@ -299,7 +299,7 @@ class tb_dft_suite extends tb_suite;
           $fwrite(fd, "z %0d", k);
           for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
             cplx16_t z = tb_model::ramp_remove(
-                tb_model::ls_single(
+                tb_fsmooth_model::single_estimate(
                     slot.rx[s][(first+k*d)*MAX_ANT+ant],
                     lead.pilots[rel][k],
                     (lead.shift(
