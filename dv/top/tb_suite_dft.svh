@@ -391,7 +391,6 @@ class tb_dft_suite extends tb_suite;
     string dump;
     env.gen.force_modulation  = 8;
     env.gen.max_timing_offset = max_offset;
-    env.check_data            = 1'b0;
     setup(24);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = env.gen.make_slot(env.next_slot, 24, env.rng.range(2, 4), pilot_patterns[i]);
@@ -476,7 +475,6 @@ class tb_dft_suite extends tb_suite;
   endtask
 
   task setup_full_carrier();
-    env.check_data    = 1'b0;
     env.symbol_period = 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
     env.late_margin   = 1000;
     env.hard_reset();
