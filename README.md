@@ -161,6 +161,13 @@ Features of the requirements that are not built yet:
   the better fixed estimator with the reset thresholds and class map, and
   still 0.80 dB worse with values tuned on another seed
   (`dv/model/check_adaptive.py`, doc/verification.rst).
+- DFT smoothing as doc/design/fsmooth.rst gives it leaves the code value
+  W[(s start) mod 8] of the sub-band's first IDFT point on the estimates of
+  a port with effective shift s, wherever s start is not a multiple of 8 (a
+  sign flip at shift 1 and comb factor 2), and mirroring a
+  sequence that still carries its timing ramp or code costs 20 to 25 dB of
+  noiseless accuracy across the whole allocation. The double-precision
+  model gives both figures (`dv/model/check_model.py`).
 - MMSE-IRC EVM: `evm_irc` and `evm_timing_irc` fail while validation
   refuses RX_MMSE_IRC.
 
