@@ -316,3 +316,30 @@ doc/interface.rst) while their model and tests were written.
        its data on chip, and at most two report bursts (32 beats) are ahead
        of a record.
      - report_burst, which fails until the sounding report is built.
+
+DFT smoothing at the top level
+------------------------------
+
+This case was found while the smoothing model and its runs were written,
+and confirmed with the double-precision model of dv/model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The edge extension mirrored a sequence that still carried the port's
+       cyclic-shift code and timing ramp, so both were reversed at the
+       allocation edges. On a noiseless flat channel with random cyclic
+       shifts and no timing offset, 256-QAM EVM came to -24 dB, and with an
+       offset of 0.8 us the first and last PRB had an NMSE of -16 dB against
+       -31 dB inside.
+     - Serious
+     - The sequence is the single-port estimate of the group's first port
+       with its ramp removed, and every port is windowed relative to that
+       port. The RTL of this rule is not on main yet.
+     - dft_evm, dft_evm_timing and dft_numpy (check_dft.py prints the
+       error of the edge PRBs). They fail until tce_fsmooth is wired.
