@@ -653,30 +653,31 @@ DFT smoothing
 -------------
 
 The model of the DFT path is in dv/top/tb_dft.svh. tb_dft_model computes a
-tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage by
-stage, with the same shifts, roundings and twiddle residues, so its output
-and exponent match the engine bit for bit. It matched the engine on every
-output of the six NumPy cases that tb_dft dumps with +test=numpy +dump=FILE.
-tb_fsmooth_model plans each allocation's sub-bands from the rule of
-doc/design/fsmooth.rst (Sub-band table), without reading the generated
+tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage
+by stage, with the same shifts, roundings and twiddle residues, so its
+output and exponent match the engine bit for bit. It matched the engine on
+every output of the six NumPy cases that tb_dft dumps with +test=numpy
++dump=FILE. tb_fsmooth_model plans each allocation's sub-bands from the rule
+of doc/design/fsmooth.rst (Sub-band table), without reading the generated
 table, and follows the seven steps of its Arithmetic section for every port
 of a comb group: the mirrored extension, one IDFT per antenna, the window
-length from the spacing of the group's shifts and FSMOOTH_WINDOW, the
-window position from each port's shift and phase step, the forward DFT,
-the kept range of each sub-band, and the ramp removal with the rotation
-table of doc/design/eq.rst. The model takes as the group's sequence the
-single-port estimate of the group's first port (port 0 of its lowest user)
-with that port's timing ramp removed, and places every port's window at its
-shift and phase step relative to that port, rotating back the code value at
-each sub-band's first pilot. This is the rule that tce_ls and tce_fsmooth
-follow once tce_fsmooth is wired into tce_top. The earlier rule, which kept
-the code and ramp in the sequence, lost up to 16 dB at the first and last
-PRB of an allocation and gave dft_evm -24 dB with no timing offset, because
-mirroring reverses a code or ramp at both edges. A user is smoothed when its estimator is DFT and
-it has at least D PRBs, and otherwise it gets the linear estimates, as
-doc/design/ls.rst (DFT pre-read) states. The smoothed estimates then enter
-the same statistics, solver and equalizer model as every other estimate, so
-the output lanes of a smoothed user are compared bit for bit as well.
+length from the spacing of the group's shifts and FSMOOTH_WINDOW, the window
+position from each port's shift and phase step, the forward DFT, the kept
+range of each sub-band, and the ramp removal with the rotation table of
+doc/design/eq.rst. The model takes as the group's sequence the single-port
+estimate of the group's first port (port 0 of its lowest user) with that
+port's timing ramp removed, and places every port's window at its shift and
+phase step relative to that port, rotating back the code value at each
+sub-band's first pilot. This is the rule that tce_ls and tce_fsmooth follow
+once tce_fsmooth is wired into tce_top. The earlier rule, which kept the
+code and ramp in the sequence, lost up to 16 dB at the first and last PRB of
+an allocation and gave dft_evm -24 dB with no timing offset, because
+mirroring reverses a code or ramp at both edges. A user is smoothed when its
+estimator is DFT and it has at least D PRBs, and otherwise it gets the
+linear estimates, as doc/design/ls.rst (DFT pre-read) states. The smoothed
+estimates then enter the same statistics, solver and equalizer model as
+every other estimate, so the output lanes of a smoothed user are compared
+bit for bit as well.
 
 dv/model/check_dft.py is an independent double-precision version of the same
 algorithm. It plans the sub-bands in Python, transforms with numpy.fft and
