@@ -105,7 +105,7 @@ class tb_dft_suite extends tb_suite;
     env.gen.max_timing_offset = 1.0e-6;
     setup(48);
     for (int i = 0; i < 3; i++) begin
-      tb_slot slot = mixed_slot(48, env.rng.range(3, 6), pilot_patterns[i], 0.002);
+      void'(mixed_slot(48, env.rng.range(3, 6), pilot_patterns[i], 0.002));
     end
     env.run_planned();
     finish_checks();
