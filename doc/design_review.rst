@@ -56,8 +56,9 @@ Plan review
        rule. At the top level, shared (two users of one comb with different
        covers and a two-port user) and four_layer (four shifts on one offset
        at comb 8, one-port users on one PRB) run every port through linear
-       interpolation. The shifted users whose delay spread overruns the
-       shift spacing are not covered.
+       interpolation. dft_two_ports and dft_overrun (shifted users whose
+       delay spread runs past the shift spacing) are written and listed as
+       known failures until tce_fsmooth is wired in.
    * - A user whose symbol range covers only some pilot symbols waited for a
        weight set that was never produced.
      - Serious
@@ -113,7 +114,10 @@ Plan review
      - Serious
      - A context is freed only when its outputs, reports and reads have
        drained.
-     - Not yet covered: sounding reports are not built.
+     - report_burst writes the reports of three slots at their own
+       addresses with m_axi W ready 10% and B after 100 cycles, while the
+       two contexts are reused, and checks every beat of every report. It
+       fails until the sounding report is built (dv/known_failures.txt).
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
        engine.
      - Serious
@@ -122,9 +126,11 @@ Plan review
      - latency covers {0, 1, 2, 13} with single-layer users, full_load the
        same set with four layers on every PRB, and full_load_back_to_back
        {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
-       linear interpolation (doc/verification.rst, Results). {2, 5, 8, 11},
-       {9, 10, 11, 12}, {2, 3, 10, 11} and DFT smoothing are not covered at
-       full load.
+       linear interpolation (doc/verification.rst, Results). dft_single (one
+       user on 256 PRBs) and dft_full (four ports on four combs) measure
+       {0, 1, 2, 13} with DFT smoothing and are known failures until
+       tce_fsmooth is wired into tce_top. {2, 5, 8, 11}, {9, 10, 11, 12} and
+       {2, 3, 10, 11} are not covered at full load.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -198,8 +204,10 @@ Second review
        order.
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users,
        and full_load with four layers on every PRB (doc/verification.rst,
-       Results), both with linear interpolation. Not covered with DFT
-       smoothing, because tce_fsmooth is not wired into tce_top.
+       Results), both with linear interpolation. dft_full runs the same pilot
+       set with DFT smoothing on four ports over four combs, and dft_single
+       with one user on 256 PRBs, both known failures until tce_fsmooth is
+       wired.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -246,8 +254,12 @@ Review of the second-release changes
        timing offset on the shared IDFT, and removes the ramp from that
        port's forward-DFT output.
      - fsmooth_two_ports at unit level (shifts 0 and 4 on one comb, phase
-       steps -1,966 and +1,966). No top-level run yet, because tce_fsmooth
-       is not wired into tce_top.
+       steps -1,966 and +1,966). At the top level dft_two_ports runs two
+       users with offsets of +1 us and -1 us on one comb, a known failure
+       until tce_fsmooth is wired and two users may share a PRB. The ramp
+       removal of single-port groups is checked bit for bit by dft_mixed
+       and dft_numpy, with offsets up to 1.5 us, and dft_numpy checks it
+       against the double-precision model as well.
    * - The budget put the first DFT segments at 3,000 cycles instead of
        about 6,000, missed the single 3,072-point transform, and a retry that
        took a second solver slot in every segment of two collinear users
@@ -258,8 +270,9 @@ Review of the second-release changes
      - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
        level (doc/design/fsmooth.rst, Throughput). full_load measures the
        linear case at four ports on every PRB, and full_load_collinear the
-       same with every segment solved by pass 1. Not covered: one user on
-       256 PRBs under DFT smoothing, because tce_fsmooth is not wired.
+       same with every segment solved by pass 1. dft_single and dft_full
+       measure the DFT cases at the top level and are known failures until
+       tce_fsmooth is wired.
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror
@@ -271,4 +284,90 @@ Review of the second-release changes
        the end of an estimation pass. full_load_back_to_back runs eight
        pilot symbols in a row at four ports and air timing, breaks the main
        copy of a pilot RE of the eighth, and expects it corrected from the
-       mirror with no mirror miss.
+       mirror with no mirror miss. The error is corrected, but one pilot
+       symbol of the run finds no free mirror slot (CNT_MIRROR_MISS 1), so
+       the run is a known failure.
+
+Estimators, measurements and reports of the third release
+---------------------------------------------------------
+
+These cases were worked through the pages of the estimator, statistics and
+report features (doc/design/finterp.rst, doc/design/stats.rst and
+doc/interface.rst) while their model and tests were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An LMMSE bank load commanded while a user's estimation pass reads
+       that bank would change the filter between two bundles of one
+       stream.
+     - Serious
+     - From the command on no new choice takes LMMSE, and the image is read
+       only when no LMMSE choice is pending.
+     - bank_traffic commands a second load between the two pilot symbols of
+       a slot and expects the first image at the first pilot symbol and the
+       second image at the second. It fails until LMMSE is in force
+       (dv/known_failures.txt).
+   * - A bank read that fails after the retries leaves the banks partly
+       overwritten, and LMMSE users would be filtered with them.
+     - Serious
+     - The loaded bit stays clear until a later load completes, so LMMSE is
+       not chosen (reason NO_BANK), and REC_BANK_ERROR is written.
+     - bank_slverr and bank_decerr, with bank_decerr_retry for the load
+       that the retries recover. They fail until the bank loader is built.
+   * - An adaptive user whose class names DFT smoothing where it is not
+       wired in, or LMMSE in a build without banks, would have no
+       estimator.
+     - Serious
+     - The choice falls back to linear interpolation and records why
+       (NO_DFT, NO_LMMSE, NO_BANK).
+     - est_adaptive (class map 0x42341412, which names DFT), est_unloaded,
+       reduced_features.
+   * - A sounding report whose write fails half way would look whole to
+       software.
+     - Serious
+     - The two header beats, with the complete bit, are written last and
+       only after every other beat has had its write response, and a
+       failed burst drops the rest of the report with REC_REPORT_ERROR.
+     - report_contents checks the header order, report_slverr and
+       report_decerr check that the failed report has no header. Both fail
+       until the sounding report is built.
+   * - A record queued behind a maximum-length report burst could miss the
+       2,000-cycle bound.
+     - Serious
+     - Record writes have priority, a write burst is issued only with all
+       its data on chip, and at most two report bursts (32 beats) are ahead
+       of a record.
+     - report_burst, which fails until the sounding report is built.
+
+DFT smoothing at the top level
+------------------------------
+
+This case was found while the smoothing model and its runs were written,
+and confirmed with the double-precision model of dv/model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The edge extension mirrored a sequence that still carried the port's
+       cyclic-shift code and timing ramp, so both were reversed at the
+       allocation edges. On a noiseless flat channel with random cyclic
+       shifts and no timing offset, 256-QAM EVM came to -24 dB, and with an
+       offset of 0.8 us the first and last PRB had an NMSE of -16 dB against
+       -31 dB inside.
+     - Serious
+     - The sequence is the single-port estimate of the group's first port
+       with its ramp removed, and every port is windowed relative to that
+       port. The RTL of this rule is not on main yet.
+     - dft_evm, dft_evm_timing and dft_numpy (check_dft.py prints the
+       error of the edge PRBs). They fail until tce_fsmooth is wired.

@@ -66,6 +66,9 @@ to tce_stats, by hierarchical reference.
      - The joint MMSE-IRC solver of doc/design/solve.rst: the three
        candidates, Cholesky factors and their inverses, weights, noise and
        the selection with its fallback flags, on 128-bit integers
+   * - tb_dft_model, tb_fsmooth_model
+     - tb_dft.svh
+     - Bit-accurate tce_dft transform and DFT smoothing of a comb group
    * - tb_chain
      - tb_chain.svh
      - Segment table, per-port timing ramp, residual noise with the ramp put
@@ -79,6 +82,26 @@ to tce_stats, by hierarchical reference.
    * - tb_suite
      - tb_suite.svh
      - The tests
+   * - tb_meas
+     - tb_meas.svh
+     - Bit-accurate SNR and RMS delay spread of each user and pilot symbol,
+       the same formulas in double precision, and the Doppler correlation of
+       the segment means
+   * - tb_est
+     - tb_est.svh
+     - Estimator choice from the measurements, thresholds and class map,
+       multi-pilot averaging, per-bundle LMMSE, and LMMSE bank images
+       designed for a uniform delay profile and written in the image format
+   * - tb_report
+     - tb_report.svh
+     - Expected sounding reports and their check against memory, the
+       segment numbering of the context, and the write order of the header
+   * - tb_est_suite
+     - tb_suite_est.svh
+     - The estimator, bank, measurement and report tests
+   * - tb_dft_suite
+     - tb_suite_dft.svh
+     - The DFT smoothing tests, an extension of tb_suite
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -117,6 +140,12 @@ Every test runs these checks when its traffic has drained.
   included. A pilot sample is one of a pilot symbol inside an active user's
   allocation, whether or not the symbol was stored. The counts start again
   after a hard reset, which clears the counters.
+* Sounding reports, in the runs that enable them. Every beat of every
+  expected report is read back from memory and compared bit for bit with
+  the model, every report write must land inside an expected report, the
+  two header beats must be written after every other beat of their report,
+  and CNT_REPORTS and CNT_REPORT_DROP must match. A run that leaves reports
+  disabled fails on any report write.
 * Ports. Concurrent assertions in tb_top check that every output is quiet
   in reset and that m_axis_eq, m_axi and the s_axil responses hold their
   payload while stalled. The driver fails the test when s_axis_iq_tready is
@@ -161,7 +190,10 @@ with every rounding, saturation and table left out:
   (doc/design/finterp.rst);
 * DFT smoothing with mirror extension, the sub-band rule, the window at the
   port's cyclic shift plus its timing offset and the ramp removal of
-  doc/design/fsmooth.rst;
+  doc/design/fsmooth.rst. The page's steps leave the code value
+  W[(s start) mod 8] of the sub-band's first IDFT point on every estimate,
+  while the page states that the result is the port's channel. The model
+  takes that value off, so it gives the channel;
 * the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
   the same correlation sums, and the adaptive choice of
   doc/design/finterp.rst (Selection) with the reset thresholds and class map;
@@ -171,8 +203,11 @@ The model computes the LMMSE banks it uses itself, and a testbench that loads
 banks into the block must take them from tce_model.design_banks(), so that
 both hold the same matrices. Bank b is designed for the SNR and delay of its
 class: -5, 5, 15 and 25 dB for SNR classes 0 to 3, and a two-sided
-exponential delay profile of 0.15 us or 1.0 us for delay classes 0 and 1. The
+exponential delay profile of 0.1 us or 3.0 us for delay classes 0 and 1. The
 coefficients are rounded to 14 fraction bits, as the block holds them.
+dv/model/make_cases.py writes the same banks as dv/tests/cases/lmmse_banks.txt,
+the 1,728 beats of the image of doc/interface.rst (LMMSE banks) in hex, one
+beat a line, which a testbench can copy into memory before it loads the banks.
 
 Channels
 ~~~~~~~~
@@ -222,8 +257,10 @@ the next realization of the file. Each slot has one SNR, with the received
 power held near a tenth of full scale (amplitude A = 0.1 / sqrt(1 + 1/SNR)
 and noise sigma = A / sqrt(SNR)). The run checks every scoreboard as usual.
 At its end it writes a dump of the users, pilot values, received pilot REs,
-the bit-accurate model's phase steps and every chan_est transfer, and calls
-dv/model/check_faded.py on it.
+the bit-accurate model's phase steps, the users' timing offsets and every
+chan_est transfer, and calls dv/model/check_faded.py on it. With
++max_offset=<seconds> each user also gets a timing offset drawn uniformly up
+to that value, which the true channel includes.
 
 The script runs the model on the same received samples and compares both
 with the true channel of every pilot symbol. The block's estimates are put
@@ -240,6 +277,10 @@ slots a point, on 48 realizations a case drawn with seeds 1000 above those of
 dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
 not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
 lmmse or adaptive), and only those that validation accepts give results.
+Every policy sees the same realizations and noise, so dv/model/grid_summary.py
+then gives target 2 per estimator and, where the grid holds the adaptive
+policy beside fixed ones, target 3 per point from the block's own MSEs
+(adaptive at most 0.5 dB above the better fixed estimator).
 
 The last ``make mse-grid`` run, on the tree that added it, gave these
 points for linear interpolation, the one estimator that validation accepts
@@ -313,10 +354,63 @@ dv/model/check_model.py checks the model itself and runs in CI:
   MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
   through MMSE-IRC with one co-channel interferer in the covariance.
 
+It also prints, with no check, the MSE of DFT smoothing on a noiseless
+Pedestrian-A channel of 8 PRBs at comb factor 2 with a timing offset. As
+doc/design/fsmooth.rst specifies it, the sequence is mirrored with its ramp,
+and the phase reversal at both mirror points spreads through the window into
+every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
+0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
+-39.8 dB at every offset. The faded runs compare the block with the model of
+the page as written, so this loss does not fail them. The code of a cyclic
+shift other than 0 or 4 is mirrored in the same way, and the same channel
+with no offset gives -40.1, -15.5, -16.9, -15.4, -39.4, -15.7, -17.0 and
+-15.9 dB for shifts 0 to 7 (each figure from 10 realizations).
+
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the
 thresholds and class map on a seed of its own (``--tune-seed``). It is not
-part of CI.
+part of CI. Each grid point holds one 8-PRB user at comb factors 2, 4 and 8
+in turn with a random offset, one pilot symbol a realization. The search
+tries SNR thresholds from -5 to 30 dB in steps of 5 dB, delay thresholds of
+30, 61, 120 and 240 and every class map, and keeps the one with the least
+worst excess on the tuning seed.
+
+Adaptive selection in double precision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive rule misses target 3 in double precision, before any fixed-point
+effect, both with the reset values and with values tuned on another seed.
+The table gives the runs of
+``check_adaptive.py --realizations 30 --tune-seed 1 --seed 2 --bank-delays 0.1 3.0``
+(the banks of tce_model.design_banks()) and of
+``--realizations 40 --tune-seed 3 --seed 4 --bank-delays 0.1 5.0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Values
+     - Thresholds (dB), delay, class map
+     - Worst excess over the better fixed estimator
+     - Points above 0.5 dB
+   * - reset, seed 2
+     - 0, 10, 20, delay 61, 0x11443232
+     - 2.36 dB (Vehicular-B at -5 dB)
+     - 20 of 32
+   * - tuned on seed 1, measured on seed 2
+     - -5, 0, 15, delay 30, 0x14424444
+     - 0.80 dB (SUI-5 at 25 dB)
+     - 5 of 32
+   * - tuned on seed 3, measured on seed 4, banks at 0.1 and 5.0 us
+     - -5, 0, 20, delay 30, 0x14424244
+     - 1.05 dB (Pedestrian-A 120 km/h at 30 dB)
+     - 6 of 32
+
+With the reset map, the user at -5 dB gets averaging or DFT smoothing where
+LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
+interpolation where LMMSE is up to 1.9 dB better. The class holds neither the
+comb factor nor the PRB count, and which of averaging, linear and LMMSE is
+best changes with both, so no map of this rule reaches 0.5 dB at every point
+of these runs.
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -356,26 +450,55 @@ Measurement accuracy
 
 The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
 SNR and delay spread) are integer approximations of a double-precision
-formula on the same correlation sums. Their bias is stated against that
-formula in double precision and against the SNR and delay spread of the
-generated channel, per comb factor and channel model, with the run that
-measured it. No figure has been measured yet, so the table is empty.
+formula on the same correlation sums. The run meas_bias measures their bias
+in the top-level model (tb_meas), whose values the sounding report must
+match bit for bit. It draws 8 users on a 32-PRB carrier with pilots
+{2, 11}, three slots for each comb factor, two-tap channel (0, 0.2, 0.5 and
+1 us between equal taps) and noise level (SNR about 16 dB and about
+28 dB), which gives 14 to 48 measurements a group. It writes every
+measurement with its LS estimates to a dump, and dv/model/check_meas.py
+evaluates the measurement of the double-precision model
+(tce_model.measure) on the same estimates and prints the bias per group.
+The bias against the channel uses the mean SNR per antenna and pilot RE
+and the RMS spread of the generated taps. No top-level run compares the
+block's own values yet, because the sounding report is not built.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Against
-     - Bias
+     - Mean bias per group
      - Run
    * - snr
-     - double-precision formula
-     - not measured
-     - none
+     - double-precision model
+     - -0.009 to +0.014 dB
+     - meas_bias
    * - delay spread
-     - double-precision formula
-     - not measured
-     - none
+     - double-precision model
+     - -0.38 to 0.00 units (about -3.1 ns)
+     - meas_bias
+   * - snr, SNR about 16 dB
+     - generated channel
+     - -5.2 to +0.4 dB
+     - meas_bias
+   * - snr, SNR about 28 dB
+     - generated channel
+     - -17.4 to +0.6 dB
+     - meas_bias
+   * - delay spread
+     - generated channel
+     - -10.9 to +10.8 units (about -89 to +88 ns)
+     - meas_bias
+
+The integer arithmetic adds almost nothing to the formula. The formula
+itself reads the SNR low on small allocations at high SNR, most at comb
+factor 8 and wide spread, because the noise term 3 Q0 - 4 a1 + a2 is then a
+small difference of large, noisy sums. With few triples the difference can
+also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
+est_adaptive shows such cases (slot 0 user 2, at comb factor 4 and noise
+sigma 0.04, reads +127.9 dB at its first pilot symbol and 9.5, 9.4 and
+4.9 dB at the next three).
 
 Tests
 -----
@@ -438,6 +561,15 @@ Each test is one line of dv/top/runs.txt. Run one with
      - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
      - all scoreboards, and estimate MSE within 0.25 dB of the
        double-precision model at each point
+   * - faded_timing
+     - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
+     - as faded_ped_a_120
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - one faded case each, every user on that estimator policy, the
+       model's banks loaded for LMMSE and adaptive users
+     - as faded_ped_a_3. All four fail while validation refuses the
+       estimator, or adaptive users get linear interpolation, or no bank
+       loader is built (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -572,6 +704,178 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+   * - est_policies
+     - 3 slots of 8 users on a 32-PRB carrier, policies linear, averaging,
+       LMMSE and adaptive in turn, flat and two-tap channels, noise sigma
+       0.04, 0.01 and 0.002, banks loaded first where LMMSE is in force
+     - all scoreboards, every estimate bit for bit with the estimator the
+       model chooses, validation of every policy
+   * - est_adaptive
+     - as est_policies with adaptive users only, SNR thresholds 5, 15 and
+       25 dB, delay threshold 40 units and a class map that names every
+       estimator (0x42341412)
+     - all scoreboards; the choice of every user and pilot symbol is
+       printed
+   * - est_unloaded
+     - LMMSE and adaptive users whose classes all map to LMMSE, no bank
+       ever loaded
+     - all scoreboards, linear interpolation where LMMSE is in force
+   * - meas_bias
+     - measurement groups of the model (see Measurement accuracy) and two
+       slots through the block
+     - bias figures, all scoreboards
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
+     - the model's bank image loaded after reset, with no error, with
+       persistent SLVERR or DECERR on the bank reads of one 4 KB page, or
+       with two DECERR that the retries recover, then 2 slots of LMMSE and
+       adaptive users whose classes all map to LMMSE
+     - BANK_STATUS 2 (loaded) or 4 (failed), REC_BANK_ERROR, CNT_DMA_ERR
+       and IRQ_STATUS bit 7 after a failed load, all scoreboards with LMMSE
+       or, after a failed load, linear interpolation
+   * - bank_traffic
+     - banks loaded, then a second image loaded from symbol 4 of a slot
+       with pilots {2, 11} and LMMSE users
+     - the first image at pilot symbol 2 and the second at pilot symbol 11,
+       bit for bit, and the load ended before symbol 11
+   * - report_contents, report_doppler
+     - REPORT_CTRL set, 3 slots of 2 to 8 users, timing offsets up to
+       0.5 us, and for report_doppler the faded Pedestrian-A channel file at
+       120 km/h
+     - every report beat bit for bit, header written last, CNT_REPORTS
+   * - report_slverr, report_decerr
+     - persistent SLVERR or DECERR on every report write of user 1 beyond
+       its first six beats, in the middle slot
+     - REC_REPORT_ERROR, no header for user 1, the other reports whole,
+       CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
+       burst)
+   * - report_burst
+     - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
+       B after 100 cycles, the data symbol after the first pilot missing
+     - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
+       report beats written between its detection and its write, all
+       reports bit for bit
+
+DFT smoothing
+-------------
+
+The model of the DFT path is in dv/top/tb_dft.svh. tb_dft_model computes a
+tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage
+by stage, with the same shifts, roundings and twiddle residues, so its
+output and exponent match the engine bit for bit. It matched the engine on
+every output of the six NumPy cases that tb_dft dumps with +test=numpy
++dump=FILE. tb_fsmooth_model plans each allocation's sub-bands from the rule
+of doc/design/fsmooth.rst (Sub-band table), without reading the generated
+table, and follows the seven steps of its Arithmetic section for every port
+of a comb group: the mirrored extension, one IDFT per antenna, the window
+length from the spacing of the group's shifts and FSMOOTH_WINDOW, the window
+position from each port's shift and phase step, the forward DFT, the kept
+range of each sub-band, and the ramp removal with the rotation table of
+doc/design/eq.rst. The model takes as the group's sequence the single-port
+estimate of the group's first port (port 0 of its lowest user) with that
+port's timing ramp removed, and places every port's window at its shift and
+phase step relative to that port, rotating back the code value at each
+sub-band's first pilot. This is the rule that tce_ls and tce_fsmooth follow
+once tce_fsmooth is wired into tce_top. The earlier rule, which kept the
+code and ramp in the sequence, lost up to 16 dB at the first and last PRB of
+an allocation and gave dft_evm -24 dB with no timing offset, because
+mirroring reverses a code or ramp at both edges. A user is smoothed when its
+estimator is DFT and it has at least D PRBs, and otherwise it gets the
+linear estimates, as doc/design/ls.rst (DFT pre-read) states. The smoothed
+estimates then enter the same statistics, solver and equalizer model as
+every other estimate, so the output lanes of a smoothed user are compared
+bit for bit as well.
+
+dv/model/check_dft.py is an independent double-precision version of the same
+algorithm. It plans the sub-bands in Python, transforms with numpy.fft and
+removes the ramp with exact cosine and sine at the angle that the rotation
+table's index rule selects, so that only the fixed-point rounding separates
+it from the block. It reads the
+sequence z of each comb group, the parameters of each pass, the true
+channel of every port and the estimates that dft_numpy, dft_two_ports and
+dft_overrun dump, and checks every estimate component. The bound is that of
+doc/design/fsmooth.rst: 4 LSB rms over a pass and 24 LSB on any component.
+Against the true channel, the NMSE of the block's estimates of each port
+must lie within 0.25 dB of that of the double-precision estimates. For a
+group of several ports the script also smooths the noiseless sequence of
+the other ports alone, as the true channels and codes give it, and prints
+the power that they leave in the port's estimate over the port's own power.
+This is the leakage between ports, which grows when a delay spread or a
+timing difference runs past the spacing of the shifts. It is printed, not
+bounded, because the specification allows it. The script also prints the
+NMSE of the first and last PRB of each allocation beside that of the PRBs
+inside.
+You can also check the bit-accurate model alone: +dump_model makes
+dft_numpy dump the model's estimates instead of the block's, and on the
+stimulus of dft_numpy they stayed within 0.42 LSB rms and 1.6 LSB of the
+double-precision model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Checks and figures
+   * - dft_mixed
+     - 3 slots of 3 to 6 users on a 48-PRB carrier, every second user with
+       the DFT estimator, Pedestrian-A taps and timing offsets up to 1 us
+     - all scoreboards, smoothed and linear users side by side
+   * - dft_factor7, dft_factor13
+     - 259 and 260 PRBs (three sub-bands, of 576 IDFT points at D = 2 and
+       of 144 at D = 8) beside 7 and 13 PRBs at D = 4, on a 273-PRB carrier
+     - all scoreboards, sub-band splits and overlap discard
+   * - dft_one_prb
+     - DFT users on fewer PRBs than their comb factor at D = 2, 4 and 8,
+       beside the smallest smoothed allocations (n = D)
+     - all scoreboards, linear estimates for the users below D
+   * - dft_offset
+     - D = 4 offsets 1 and 2 and D = 8 offset 5 on odd first PRBs, so the
+       first and last pilots lie inside the allocation, FSMOOTH_WINDOW 300
+     - all scoreboards, extrapolation by mirroring at both edges
+   * - dft_noise
+     - noise-only flat channel, 4 users of 32 PRBs at D = 2 a slot, sigma
+       0.01 at pilot amplitude 0.125, the reset window
+     - estimate MSE over sigma^2 against L / P_t = 54 / 216, within 5%
+   * - dft_numpy
+     - three users at D = 2, 4 and 8 with cyclic shifts 0, 6 and 3 on a
+       six-tap channel with delays up to 2.5 us, timing offsets up to 1.5 us
+     - all scoreboards, and check_dft.py on the dumped estimates
+   * - dft_single
+     - one user on 256 PRBs at D = 2, pilots {0, 1, 2, 13}, full symbol
+       rate
+     - all scoreboards, cycles from each pilot symbol's last beat to its
+       first complete segment and its last estimate, and the last output
+       against 53,000 cycles
+   * - dft_full
+     - four users on the four combs of D = 4 over 273 PRBs, pilots
+       {0, 1, 2, 13}
+     - as dft_single, for the worst port mix of the budget
+   * - dft_two_ports
+     - two users on one comb, shifts 0 and 4, timing offsets +1 us and -1 us
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_overrun
+     - two users on one comb at D = 4, shifts 0 and 4, taps up to 6 us, so
+       each user's delay spread runs past the 4.2 us window
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_evm, dft_evm_timing
+     - noiseless flat channel, 256-QAM, MRC, 2 slots of 2 to 4 random users
+       with random cyclic shifts, every user with the DFT estimator, timing
+       offsets of zero or up to 2 us
+     - all scoreboards, EVM below -40 dB
+
+A realization in dft_noise is one flat channel coefficient of one user and
+antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
+them, and ``make dft-noise-full`` runs 20,480 outside make test.
+
+The first and last times of dft_single and dft_full are taken on the chan_est
+probe: the first segment is complete when the last estimate of the pass's
+lowest two-PRB bundle has been taken, and the last time is that of the
+pass's last estimate. They are compared with the budget of about 6,000 and
+10,500 cycles (four ports) and 10,750 cycles for the first segment of one
+user on 256 PRBs, but only the 53,000-cycle target fails a run.
+
+dft_full, dft_two_ports and dft_overrun need users that share a PRB, which
+validation refuses in this release (one layer a PRB), so they fail at their
+first check and stay in dv/known_failures.txt until multi-layer PRBs land.
 
 The full load of full_load is made of eight pairs of users with identical
 ranges, because validation rejects users that overlap with different PRB
@@ -627,6 +931,16 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
      - reduced
      - shared, four_layer and collinear, in MMSE and MRC, which the reduced
        build keeps
+   * - reduced_faded, layout_faded
+     - reduced, layout
+     - faded on Pedestrian-A at 120 km/h and on Vehicular-B at 120 km/h,
+       the layout build with two antennas
+   * - reduced_features
+     - reduced
+     - LMMSE, adaptive and linear users with every class mapped to LMMSE,
+       one MMSE-IRC user, REPORT_CTRL and the bank address written: LMMSE
+       and MMSE-IRC users rejected, the bank registers and REPORT_CTRL read
+       zero, no report written
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol
@@ -707,10 +1021,14 @@ bit-identical to the model.
    * - evm_irc, evm_timing_irc
      - fail (known)
      - every user rejected, MMSE-IRC not accepted yet
-   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5,
+       faded_timing, reduced_faded, layout_faded
      - pass
      - estimate MSE of linear interpolation within 0.011 dB of the
        double-precision model at -5, 12.5 and 30 dB
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - fail (known)
+     - the estimator is refused or not built
    * - latency
      - pass
      - 28,908 cycles from the last input beat to the last output beat at
@@ -798,6 +1116,28 @@ bit-identical to the model.
      - pass
      - both jobs rejected whole, REC_JOB_INVALID and the slots counted as
        slots without a job
+   * - est_policies, est_adaptive, est_unloaded
+     - pass
+     - averaging and LMMSE users rejected, every other user estimated by
+       linear interpolation, as the validation rows of this release say;
+       all estimates and lanes bit-exact
+   * - meas_bias
+     - pass
+     - the figures of Measurement accuracy
+   * - reduced_features
+     - pass
+     - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL
+       read zero, no report write
+   * - report_contents, report_doppler, report_slverr, report_decerr,
+       report_burst
+     - fail (known)
+     - the sounding report is not built, so REPORT_CTRL reads zero and no
+       report is written
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
+       bank_traffic
+     - fail (known)
+     - the bank loader is not built, so BANK_STATUS stays zero, and LMMSE
+       is not in force
 
 Every fault record of these runs was written within 34 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which

@@ -11,6 +11,9 @@ typedef struct {
   logic signed [15:0] phase_step[MAX_LAYERS];
   bit                 fallback;
   bit                 fell_back[MAX_LAYERS];
+  longint             h_re[MAX_LAYERS][MAX_ANT];
+  longint             h_im[MAX_LAYERS][MAX_ANT];
+  int                 h_exp;
 } tb_weights_t;
 
 // One expected output lane
@@ -262,6 +265,29 @@ class tb_chain;
     pilots.delete();
     for (int s = int'(user.sym_first); s <= int'(user.sym_last) && s < 14; s++)
     if (slot.pilot_mask[s]) pilots.push_back(s);
+  endfunction
+
+  // Weight records of the segments of one user, by first PRB, with the mean
+  // channel of the user's first port moved to layer 0 for the report models
+  function void user_weights(tb_model model, tb_slot slot, tb_user user,
+                             ref tb_weights_t out[int][int]);
+    tb_segment_t segs[$];
+    tb_weights_t all [int][int];
+    segments(slot, segs);
+    slot_weights(model, slot, segs, all);
+    out.delete();
+    foreach (segs[g]) begin
+      int first = -1;
+      for (int l = 0; l < segs[g].layers; l++)
+      if (segs[g].user[l] == int'(user.index) && segs[g].port[l] == 0) first = l;
+      if (first < 0) continue;
+      foreach (all[g][sym]) begin
+        tb_weights_t w = all[g][sym];
+        w.h_re[0] = all[g][sym].h_re[first];
+        w.h_im[0] = all[g][sym].h_im[first];
+        out[segs[g].prb_first][sym] = w;
+      end
+    end
   endfunction
 
   // Weight records of every segment and pilot symbol of a slot
@@ -562,6 +588,13 @@ class tb_chain;
       result.phase_step[l] = (l < entry.layers) ?
           16'(slot.users[entry.user[l]].phase_step[entry.port[l]]) : '0;
     end
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        result.h_re[l][a] = in.h_re[l][a];
+        result.h_im[l][a] = in.h_im[l][a];
+      end
+    end
+    result.h_exp = in.h_exp;
     return result;
   endfunction
 
