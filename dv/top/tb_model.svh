@@ -30,7 +30,7 @@ typedef struct {
 
 // Position classes of an estimate
 // Layers a PRB may carry in this release (doc/interface.rst, validation)
-localparam int unsigned LAYER_SUPPORT = 1;
+localparam int unsigned LAYER_SUPPORT = TCE_CFG.num_layers;
 
 localparam int EST_AT_PILOT = 0;
 localparam int EST_INTERP = 1;
@@ -44,7 +44,7 @@ class tb_model;
   int unsigned           num_antennas;
 
   // Receivers and estimators of this release
-  bit                    irc_support    = 1'b0;
+  bit                    irc_support    = 1'b1;
   logic            [7:0] est_support    = 8'b0000_1011;
   tb_fsmooth_model       fsmooth;
 
