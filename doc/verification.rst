@@ -1083,9 +1083,9 @@ bit-identical to the model.
        its fallback flag and REC_FALLBACK record
    * - irc_gain
      - pass
-     - IRC over diagonal MMSE 7.63 dB, mean of eight slot pairs (4.84 to
-       9.79 dB a pair), against 6.91 dB of the double-precision model with a
-       tolerance of 2.1 dB. The model gives 27.7 dB for IRC with the ramp
+     - IRC over diagonal MMSE 7.63 dB (``make test``, run irc_gain), mean
+       of eight slot pairs (4.84 to 9.79 dB a pair), against 6.91 dB of the
+       double-precision model with a tolerance of 2.1 dB. The model gives 27.7 dB for IRC with the ramp
        measured through the interferer and 30.5 dB with it left at zero.
    * - full_load
      - pass
