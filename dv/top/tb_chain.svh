@@ -268,7 +268,8 @@ class tb_chain;
   endfunction
 
   // Weight records of the segments of one user, by first PRB, with the mean
-  // channel of the user's first port moved to layer 0 for the report models
+  // channel and noise of the user's first port moved to layer 0 for the
+  // report models
   function void user_weights(tb_model model, tb_slot slot, tb_user user,
                              ref tb_weights_t out[int][int]);
     tb_segment_t segs[$];
@@ -283,8 +284,10 @@ class tb_chain;
       if (first < 0) continue;
       foreach (all[g][sym]) begin
         tb_weights_t w = all[g][sym];
-        w.h_re[0] = all[g][sym].h_re[first];
-        w.h_im[0] = all[g][sym].h_im[first];
+        w.h_re[0]    = all[g][sym].h_re[first];
+        w.h_im[0]    = all[g][sym].h_im[first];
+        w.nv_mant[0] = all[g][sym].nv_mant[first];
+        w.nv_exp[0]  = all[g][sym].nv_exp[first];
         out[segs[g].prb_first][sym] = w;
       end
     end

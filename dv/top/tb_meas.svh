@@ -232,7 +232,7 @@ class tb_meas;
     real mean_square = 0.0;
     foreach (user.taps[t]) begin
       real tap_power = 0.0;
-      for (int a = 0; a < int'(num_antennas); a++) tap_power += c_abs2(user.taps[t].gain[a]);
+      for (int a = 0; a < int'(num_antennas); a++) tap_power += c_abs2(user.taps[t].gain[0][a]);
       tap_power /= real'(num_antennas);
       power += tap_power;
       mean_delay += tap_power * user.taps[t].delay;

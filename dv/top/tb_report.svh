@@ -116,8 +116,8 @@ class tb_report;
       foreach (starts[i]) begin
         tb_weights_t w = weights[starts[i]][symbols[j]];
         beat = '0;
-        beat[15:0] = 16'(w.nv_mant);
-        beat[22:16] = 7'(w.nv_exp);
+        beat[15:0] = 16'(w.nv_mant[0]);
+        beat[22:16] = 7'(w.nv_exp[0]);
         beat[23] = 1'b1;
         beat[103:96] = 8'(number[starts[i]]);
         beat[108] = w.fallback;
