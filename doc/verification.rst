@@ -66,6 +66,9 @@ to tce_stats, by hierarchical reference.
      - The joint MMSE-IRC solver of doc/design/solve.rst: the three
        candidates, Cholesky factors and their inverses, weights, noise and
        the selection with its fallback flags, on 128-bit integers
+   * - tb_dft_model, tb_fsmooth_model
+     - tb_dft.svh
+     - Bit-accurate tce_dft transform and DFT smoothing of a comb group
    * - tb_chain
      - tb_chain.svh
      - Segment table, per-port timing ramp, residual noise with the ramp put
@@ -79,6 +82,26 @@ to tce_stats, by hierarchical reference.
    * - tb_suite
      - tb_suite.svh
      - The tests
+   * - tb_meas
+     - tb_meas.svh
+     - Bit-accurate SNR and RMS delay spread of each user and pilot symbol,
+       the same formulas in double precision, and the Doppler correlation of
+       the segment means
+   * - tb_est
+     - tb_est.svh
+     - Estimator choice from the measurements, thresholds and class map,
+       multi-pilot averaging, per-bundle LMMSE, and LMMSE bank images
+       designed for a uniform delay profile and written in the image format
+   * - tb_report
+     - tb_report.svh
+     - Expected sounding reports and their check against memory, the
+       segment numbering of the context, and the write order of the header
+   * - tb_est_suite
+     - tb_suite_est.svh
+     - The estimator, bank, measurement and report tests
+   * - tb_dft_suite
+     - tb_suite_dft.svh
+     - The DFT smoothing tests, an extension of tb_suite
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -117,6 +140,12 @@ Every test runs these checks when its traffic has drained.
   included. A pilot sample is one of a pilot symbol inside an active user's
   allocation, whether or not the symbol was stored. The counts start again
   after a hard reset, which clears the counters.
+* Sounding reports, in the runs that enable them. Every beat of every
+  expected report is read back from memory and compared bit for bit with
+  the model, every report write must land inside an expected report, the
+  two header beats must be written after every other beat of their report,
+  and CNT_REPORTS and CNT_REPORT_DROP must match. A run that leaves reports
+  disabled fails on any report write.
 * Ports. Concurrent assertions in tb_top check that every output is quiet
   in reset and that m_axis_eq, m_axi and the s_axil responses hold their
   payload while stalled. The driver fails the test when s_axis_iq_tready is
@@ -421,26 +450,55 @@ Measurement accuracy
 
 The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
 SNR and delay spread) are integer approximations of a double-precision
-formula on the same correlation sums. Their bias is stated against that
-formula in double precision and against the SNR and delay spread of the
-generated channel, per comb factor and channel model, with the run that
-measured it. No figure has been measured yet, so the table is empty.
+formula on the same correlation sums. The run meas_bias measures their bias
+in the top-level model (tb_meas), whose values the sounding report must
+match bit for bit. It draws 8 users on a 32-PRB carrier with pilots
+{2, 11}, three slots for each comb factor, two-tap channel (0, 0.2, 0.5 and
+1 us between equal taps) and noise level (SNR about 16 dB and about
+28 dB), which gives 14 to 48 measurements a group. It writes every
+measurement with its LS estimates to a dump, and dv/model/check_meas.py
+evaluates the measurement of the double-precision model
+(tce_model.measure) on the same estimates and prints the bias per group.
+The bias against the channel uses the mean SNR per antenna and pilot RE
+and the RMS spread of the generated taps. No top-level run compares the
+block's own values yet, because the sounding report is not built.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Against
-     - Bias
+     - Mean bias per group
      - Run
    * - snr
-     - double-precision formula
-     - not measured
-     - none
+     - double-precision model
+     - -0.009 to +0.014 dB
+     - meas_bias
    * - delay spread
-     - double-precision formula
-     - not measured
-     - none
+     - double-precision model
+     - -0.38 to 0.00 units (about -3.1 ns)
+     - meas_bias
+   * - snr, SNR about 16 dB
+     - generated channel
+     - -5.2 to +0.4 dB
+     - meas_bias
+   * - snr, SNR about 28 dB
+     - generated channel
+     - -17.4 to +0.6 dB
+     - meas_bias
+   * - delay spread
+     - generated channel
+     - -10.9 to +10.8 units (about -89 to +88 ns)
+     - meas_bias
+
+The integer arithmetic adds almost nothing to the formula. The formula
+itself reads the SNR low on small allocations at high SNR, most at comb
+factor 8 and wide spread, because the noise term 3 Q0 - 4 a1 + a2 is then a
+small difference of large, noisy sums. With few triples the difference can
+also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
+est_adaptive shows such cases (slot 0 user 2, at comb factor 4 and noise
+sigma 0.04, reads +127.9 dB at its first pilot symbol and 9.5, 9.4 and
+4.9 dB at the next three).
 
 Tests
 -----
@@ -646,6 +704,178 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+   * - est_policies
+     - 3 slots of 8 users on a 32-PRB carrier, policies linear, averaging,
+       LMMSE and adaptive in turn, flat and two-tap channels, noise sigma
+       0.04, 0.01 and 0.002, banks loaded first where LMMSE is in force
+     - all scoreboards, every estimate bit for bit with the estimator the
+       model chooses, validation of every policy
+   * - est_adaptive
+     - as est_policies with adaptive users only, SNR thresholds 5, 15 and
+       25 dB, delay threshold 40 units and a class map that names every
+       estimator (0x42341412)
+     - all scoreboards; the choice of every user and pilot symbol is
+       printed
+   * - est_unloaded
+     - LMMSE and adaptive users whose classes all map to LMMSE, no bank
+       ever loaded
+     - all scoreboards, linear interpolation where LMMSE is in force
+   * - meas_bias
+     - measurement groups of the model (see Measurement accuracy) and two
+       slots through the block
+     - bias figures, all scoreboards
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
+     - the model's bank image loaded after reset, with no error, with
+       persistent SLVERR or DECERR on the bank reads of one 4 KB page, or
+       with two DECERR that the retries recover, then 2 slots of LMMSE and
+       adaptive users whose classes all map to LMMSE
+     - BANK_STATUS 2 (loaded) or 4 (failed), REC_BANK_ERROR, CNT_DMA_ERR
+       and IRQ_STATUS bit 7 after a failed load, all scoreboards with LMMSE
+       or, after a failed load, linear interpolation
+   * - bank_traffic
+     - banks loaded, then a second image loaded from symbol 4 of a slot
+       with pilots {2, 11} and LMMSE users
+     - the first image at pilot symbol 2 and the second at pilot symbol 11,
+       bit for bit, and the load ended before symbol 11
+   * - report_contents, report_doppler
+     - REPORT_CTRL set, 3 slots of 2 to 8 users, timing offsets up to
+       0.5 us, and for report_doppler the faded Pedestrian-A channel file at
+       120 km/h
+     - every report beat bit for bit, header written last, CNT_REPORTS
+   * - report_slverr, report_decerr
+     - persistent SLVERR or DECERR on every report write of user 1 beyond
+       its first six beats, in the middle slot
+     - REC_REPORT_ERROR, no header for user 1, the other reports whole,
+       CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
+       burst)
+   * - report_burst
+     - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
+       B after 100 cycles, the data symbol after the first pilot missing
+     - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
+       report beats written between its detection and its write, all
+       reports bit for bit
+
+DFT smoothing
+-------------
+
+The model of the DFT path is in dv/top/tb_dft.svh. tb_dft_model computes a
+tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage
+by stage, with the same shifts, roundings and twiddle residues, so its
+output and exponent match the engine bit for bit. It matched the engine on
+every output of the six NumPy cases that tb_dft dumps with +test=numpy
++dump=FILE. tb_fsmooth_model plans each allocation's sub-bands from the rule
+of doc/design/fsmooth.rst (Sub-band table), without reading the generated
+table, and follows the seven steps of its Arithmetic section for every port
+of a comb group: the mirrored extension, one IDFT per antenna, the window
+length from the spacing of the group's shifts and FSMOOTH_WINDOW, the window
+position from each port's shift and phase step, the forward DFT, the kept
+range of each sub-band, and the ramp removal with the rotation table of
+doc/design/eq.rst. The model takes as the group's sequence the single-port
+estimate of the group's first port (port 0 of its lowest user) with that
+port's timing ramp removed, and places every port's window at its shift and
+phase step relative to that port, rotating back the code value at each
+sub-band's first pilot. This is the rule that tce_ls and tce_fsmooth follow
+once tce_fsmooth is wired into tce_top. The earlier rule, which kept the
+code and ramp in the sequence, lost up to 16 dB at the first and last PRB of
+an allocation and gave dft_evm -24 dB with no timing offset, because
+mirroring reverses a code or ramp at both edges. A user is smoothed when its
+estimator is DFT and it has at least D PRBs, and otherwise it gets the
+linear estimates, as doc/design/ls.rst (DFT pre-read) states. The smoothed
+estimates then enter the same statistics, solver and equalizer model as
+every other estimate, so the output lanes of a smoothed user are compared
+bit for bit as well.
+
+dv/model/check_dft.py is an independent double-precision version of the same
+algorithm. It plans the sub-bands in Python, transforms with numpy.fft and
+removes the ramp with exact cosine and sine at the angle that the rotation
+table's index rule selects, so that only the fixed-point rounding separates
+it from the block. It reads the
+sequence z of each comb group, the parameters of each pass, the true
+channel of every port and the estimates that dft_numpy, dft_two_ports and
+dft_overrun dump, and checks every estimate component. The bound is that of
+doc/design/fsmooth.rst: 4 LSB rms over a pass and 24 LSB on any component.
+Against the true channel, the NMSE of the block's estimates of each port
+must lie within 0.25 dB of that of the double-precision estimates. For a
+group of several ports the script also smooths the noiseless sequence of
+the other ports alone, as the true channels and codes give it, and prints
+the power that they leave in the port's estimate over the port's own power.
+This is the leakage between ports, which grows when a delay spread or a
+timing difference runs past the spacing of the shifts. It is printed, not
+bounded, because the specification allows it. The script also prints the
+NMSE of the first and last PRB of each allocation beside that of the PRBs
+inside.
+You can also check the bit-accurate model alone: +dump_model makes
+dft_numpy dump the model's estimates instead of the block's, and on the
+stimulus of dft_numpy they stayed within 0.42 LSB rms and 1.6 LSB of the
+double-precision model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Checks and figures
+   * - dft_mixed
+     - 3 slots of 3 to 6 users on a 48-PRB carrier, every second user with
+       the DFT estimator, Pedestrian-A taps and timing offsets up to 1 us
+     - all scoreboards, smoothed and linear users side by side
+   * - dft_factor7, dft_factor13
+     - 259 and 260 PRBs (three sub-bands, of 576 IDFT points at D = 2 and
+       of 144 at D = 8) beside 7 and 13 PRBs at D = 4, on a 273-PRB carrier
+     - all scoreboards, sub-band splits and overlap discard
+   * - dft_one_prb
+     - DFT users on fewer PRBs than their comb factor at D = 2, 4 and 8,
+       beside the smallest smoothed allocations (n = D)
+     - all scoreboards, linear estimates for the users below D
+   * - dft_offset
+     - D = 4 offsets 1 and 2 and D = 8 offset 5 on odd first PRBs, so the
+       first and last pilots lie inside the allocation, FSMOOTH_WINDOW 300
+     - all scoreboards, extrapolation by mirroring at both edges
+   * - dft_noise
+     - noise-only flat channel, 4 users of 32 PRBs at D = 2 a slot, sigma
+       0.01 at pilot amplitude 0.125, the reset window
+     - estimate MSE over sigma^2 against L / P_t = 54 / 216, within 5%
+   * - dft_numpy
+     - three users at D = 2, 4 and 8 with cyclic shifts 0, 6 and 3 on a
+       six-tap channel with delays up to 2.5 us, timing offsets up to 1.5 us
+     - all scoreboards, and check_dft.py on the dumped estimates
+   * - dft_single
+     - one user on 256 PRBs at D = 2, pilots {0, 1, 2, 13}, full symbol
+       rate
+     - all scoreboards, cycles from each pilot symbol's last beat to its
+       first complete segment and its last estimate, and the last output
+       against 53,000 cycles
+   * - dft_full
+     - four users on the four combs of D = 4 over 273 PRBs, pilots
+       {0, 1, 2, 13}
+     - as dft_single, for the worst port mix of the budget
+   * - dft_two_ports
+     - two users on one comb, shifts 0 and 4, timing offsets +1 us and -1 us
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_overrun
+     - two users on one comb at D = 4, shifts 0 and 4, taps up to 6 us, so
+       each user's delay spread runs past the 4.2 us window
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_evm, dft_evm_timing
+     - noiseless flat channel, 256-QAM, MRC, 2 slots of 2 to 4 random users
+       with random cyclic shifts, every user with the DFT estimator, timing
+       offsets of zero or up to 2 us
+     - all scoreboards, EVM below -40 dB
+
+A realization in dft_noise is one flat channel coefficient of one user and
+antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
+them, and ``make dft-noise-full`` runs 20,480 outside make test.
+
+The first and last times of dft_single and dft_full are taken on the chan_est
+probe: the first segment is complete when the last estimate of the pass's
+lowest two-PRB bundle has been taken, and the last time is that of the
+pass's last estimate. They are compared with the budget of about 6,000 and
+10,500 cycles (four ports) and 10,750 cycles for the first segment of one
+user on 256 PRBs, but only the 53,000-cycle target fails a run.
+
+dft_full, dft_two_ports and dft_overrun need users that share a PRB, which
+validation refuses in this release (one layer a PRB), so they fail at their
+first check and stay in dv/known_failures.txt until multi-layer PRBs land.
 
 The full load of full_load is made of eight pairs of users with identical
 ranges, because validation rejects users that overlap with different PRB
@@ -701,6 +931,16 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
      - reduced
      - shared, four_layer and collinear, in MMSE and MRC, which the reduced
        build keeps
+   * - reduced_faded, layout_faded
+     - reduced, layout
+     - faded on Pedestrian-A at 120 km/h and on Vehicular-B at 120 km/h,
+       the layout build with two antennas
+   * - reduced_features
+     - reduced
+     - LMMSE, adaptive and linear users with every class mapped to LMMSE,
+       one MMSE-IRC user, REPORT_CTRL and the bank address written: LMMSE
+       and MMSE-IRC users rejected, the bank registers and REPORT_CTRL read
+       zero, no report written
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol
@@ -781,10 +1021,14 @@ bit-identical to the model.
    * - evm_irc, evm_timing_irc
      - fail (known)
      - every user rejected, MMSE-IRC not accepted yet
-   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5,
+       faded_timing, reduced_faded, layout_faded
      - pass
      - estimate MSE of linear interpolation within 0.011 dB of the
        double-precision model at -5, 12.5 and 30 dB
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - fail (known)
+     - the estimator is refused or not built
    * - latency
      - pass
      - 28,908 cycles from the last input beat to the last output beat at
@@ -839,9 +1083,9 @@ bit-identical to the model.
        its fallback flag and REC_FALLBACK record
    * - irc_gain
      - pass
-     - IRC over diagonal MMSE 7.63 dB, mean of eight slot pairs (4.84 to
-       9.79 dB a pair), against 6.91 dB of the double-precision model with a
-       tolerance of 2.1 dB. The model gives 27.7 dB for IRC with the ramp
+     - IRC over diagonal MMSE 7.63 dB (``make test``, run irc_gain), mean
+       of eight slot pairs (4.84 to 9.79 dB a pair), against 6.91 dB of the
+       double-precision model with a tolerance of 2.1 dB. The model gives 27.7 dB for IRC with the ramp
        measured through the interferer and 30.5 dB with it left at zero.
    * - full_load
      - pass
@@ -872,6 +1116,28 @@ bit-identical to the model.
      - pass
      - both jobs rejected whole, REC_JOB_INVALID and the slots counted as
        slots without a job
+   * - est_policies, est_adaptive, est_unloaded
+     - pass
+     - averaging and LMMSE users rejected, every other user estimated by
+       linear interpolation, as the validation rows of this release say;
+       all estimates and lanes bit-exact
+   * - meas_bias
+     - pass
+     - the figures of Measurement accuracy
+   * - reduced_features
+     - pass
+     - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL
+       read zero, no report write
+   * - report_contents, report_doppler, report_slverr, report_decerr,
+       report_burst
+     - fail (known)
+     - the sounding report is not built, so REPORT_CTRL reads zero and no
+       report is written
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
+       bank_traffic
+     - fail (known)
+     - the bank loader is not built, so BANK_STATUS stays zero, and LMMSE
+       is not in force
 
 Every fault record of these runs was written within 34 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which

@@ -36,17 +36,24 @@ localparam int EST_AT_PILOT = 0;
 localparam int EST_INTERP = 1;
 localparam int EST_EXTRAP = 2;
 
+typedef class tb_fsmooth_model;
+
 class tb_model;
-  bit                have_previous;
-  int unsigned       previous_slot;
-  int unsigned       num_antennas;
+  bit                    have_previous;
+  int unsigned           previous_slot;
+  int unsigned           num_antennas;
 
   // Receivers and estimators of this release
-  bit                irc_support    = 1'b1;
-  logic        [7:0] est_support    = 8'b0000_0011;
+  bit                    irc_support    = 1'b1;
+  logic            [7:0] est_support    = 8'b0000_1011;
+  tb_fsmooth_model       fsmooth;
+
+  // Estimator choice and the estimators besides linear interpolation
+  tb_est                 est;
 
   function new();
     num_antennas = TCE_CFG.num_antennas;
+    fsmooth      = new();
   endfunction
 
   function void forget_previous();
@@ -357,6 +364,17 @@ class tb_model;
     qi = zi * w.re - zr * w.im;
   endfunction
 
+  // LS estimate of one sample, rounded
+  static function cplx16_t ls_single(cplx16_t y, cplx16_t p, int unsigned m);
+    longint  qr;
+    longint  qi;
+    cplx16_t h;
+    code_product(y, p, m, qr, qi);
+    h.re = sat16(rnd(qr, 15));
+    h.im = sat16(rnd(qi, 15));
+    return h;
+  endfunction
+
   // Full pilot value of a port at a pilot index
   static function cplx16_t full_pilot(cplx16_t p, int unsigned m);
     cplx16_t w = code16(m);
@@ -448,7 +466,21 @@ class tb_model;
     int          positions                    [$];
     cplx16_t     ls                           [$] [MAX_ANT];
     int          applicable                   [$];
+    if (tb_fsmooth_model::smoothed(user)) begin
+      fsmooth.predict(slot, user, port, sym, out);
+      return;
+    end
     ls_removed(slot, user, port, sym, positions, ls, applicable);
+
+    // Shape the LS estimates by the user's estimator
+    if (est != null) begin
+      int kind = est.estimator_of(this, slot, user, sym);
+      if (kind == EST_AVERAGING) est.average(positions, ls);
+      if (kind == EST_LMMSE) begin
+        est.lmmse(this, slot, user, sym, positions, ls, out);
+        return;
+      end
+    end
     for (int sc = int'(a); sc <= int'(b); sc++) begin
       tb_est_t est;
       int i1;

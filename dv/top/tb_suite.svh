@@ -921,6 +921,7 @@ class tb_suite;
     foreach (slot.users[u]) begin
       tb_user copy = new slot.users[u];
       copy.pilot_addr = slot.users[u].pilot_addr + pilot_shift;
+      copy.report_addr = addr_t'(40'h00_4000_0000 + (env.gen.slot_seq % 64) * 40'h10_0000 + u * 40'h4000);
       twin.users.push_back(copy);
     end
     twin.slot      = env.next_slot;
@@ -1385,7 +1386,7 @@ class tb_suite;
           slot.users[6].comb = 0;
           slot.users[6].comb_offset = 2;
           slot.users[7].rx_mode = RX_MMSE_IRC;
-          slot.users[8].est_policy = EST_DFT;
+          slot.users[8].est_policy = 5;
           slot.users[9].cshift[0] = 4'd9;
           slot.users[10].layers = 2;
           slot.users[10].cshift[1] = slot.users[10].cshift[0];
@@ -2206,7 +2207,10 @@ class tb_suite;
       "abort_shared": test_shared_fault(1'b0);
       "pilot_error_shared": test_shared_fault(1'b1);
       "irc_gain": test_irc_gain();
-      default: tb_error($sformatf("unknown test %s", test));
+      default: begin
+        tb_est_suite more = new(this);
+        more.run_test(test);
+      end
     endcase
   endtask
 

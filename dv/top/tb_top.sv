@@ -44,8 +44,8 @@ module tb_top;
   assign vif.est_ready = u_top.chan_est_ready;
   assign vif.est       = u_top.chan_est;
 
-  tb_env   env;
-  tb_suite suite;
+  tb_env env;
+  tb_dft_suite suite;
 
   initial begin
     automatic string test;
