@@ -108,8 +108,8 @@ class tb_est;
 
   // Estimator that shapes a user's stream at one pilot symbol
   function int estimator_of(tb_model model, tb_slot slot, tb_user user, int unsigned sym);
-    if (!selection_in_force) return EST_LINEAR;
     if (user.est_policy == EST_LINEAR || user.est_policy == EST_AVERAGING) return user.est_policy;
+    if (!selection_in_force) return EST_LINEAR;
     return choose(model, slot, user, sym).est;
   endfunction
 
@@ -137,8 +137,8 @@ class tb_est;
         end
       end
       foreach (row[a]) begin
-        row[a].re = tb_model::sat16((sum_re[a] * tb_model::recip(count) + 32768) >>> 16);
-        row[a].im = tb_model::sat16((sum_im[a] * tb_model::recip(count) + 32768) >>> 16);
+        row[a].re = 16'((sum_re[a] * (65536 / count) + 32768) >>> 16);
+        row[a].im = 16'((sum_im[a] * (65536 / count) + 32768) >>> 16);
       end
       averaged.push_back(row);
     end

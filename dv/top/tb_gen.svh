@@ -107,7 +107,7 @@ class tb_gen;
       user.prb_start   = prb;
       user.prb_count   = sizes[u];
       user.pilot_addr  = addr_t'(40'h00_2000_0000 + (slot_seq % 64) * 40'h10_0000 + u * 40'h1_0000);
-      user.report_addr = addr_t'(40'h00_4000_0000 + (slot_seq % 64) * 40'h10_0000 + u * 40'h4000);
+      user.report_addr = addr_t'(40'h00_4000_0000 + (slot_seq % 64) * 40'h10_0000 + u * 40'h8000);
       if (even_prb_start && user.prb_start % 2 == 1 && user.comb == 2) begin
         user.comb_offset = (user.comb_offset + 4) % 8;
       end

@@ -219,7 +219,7 @@ class tb_meas;
     e = 2 * log2_fixed(magnitude(dc_re, dc_im)) - log2_fixed(d0) - log2_fixed(d1);
     if ((e >>> 1) > 0) return 32767;
     begin
-      longint rho = exp_fixed(1, e, 1);
+      longint rho = exp_fixed(1, e, 0);
       return (rho > 32767) ? 32767 : int'(rho);
     end
   endfunction

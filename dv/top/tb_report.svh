@@ -59,13 +59,10 @@ class tb_report;
     tb_report_t report;
     int number[int];
     int symbols[$];
-    int starts[$];
     logic [127:0] beat;
     segment_numbers(slot, number);
     for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++)
     if (slot.pilot_mask[s]) symbols.push_back(s);
-    foreach (weights[prb]) starts.push_back(prb);
-    starts.sort();
     report.slot = slot.slot;
     report.user = user.index;
     report.addr = {user.report_addr[ADDR_W-1:4], 4'h0};
@@ -77,11 +74,9 @@ class tb_report;
     beat[14:12] = 3'(user.layers);
     beat[15] = 1'b1;
     beat[18:16] = 3'(symbols.size());
-    beat[31:24] = 8'(starts.size());
-    beat[63:32] = slot.job_id;
-    for (int j = 1; j < symbols.size(); j++) begin
-      beat[64+16*(j-1)+:16] = 16'(meas.doppler_rho(weights, symbols[j-1], symbols[j]));
-    end
+    beat[40:32] = 9'(user.prb_start);
+    beat[56:48] = 9'(user.prb_count);
+    beat[95:64] = slot.job_id;
     report.beats.push_back(beat);
 
     // Timing
@@ -90,37 +85,53 @@ class tb_report;
     beat[64] = 1'b1;
     report.beats.push_back(beat);
 
-    // Measurements and choice of each pilot symbol
+    // Measurements of each port and pilot symbol, unwritten beats left zero
+    for (int j = 0; j < 4; j++) begin
+      for (int q = 0; q < 4; q++) begin
+        beat = '0;
+        if (j < symbols.size() && q < int'(user.layers)) begin
+          tb_meas_t value = meas.measure(model, slot, user, symbols[j]);
+          beat[11:0] = 12'(value.port_snr[q]);
+          beat[27:16] = 12'(value.port_delay[q]);
+          beat[32] = 1'b1;
+        end
+        report.beats.push_back(beat);
+      end
+    end
+
+    // Doppler and estimator of each pilot symbol
     for (int j = 0; j < 4; j++) begin
       beat = '0;
       if (j < symbols.size()) begin
-        tb_meas_t   value = meas.measure(model, slot, user, symbols[j]);
-        tb_choice_t choice = est.choose(model, slot, user, symbols[j]);
-        if (!est.selection_in_force) begin
-          choice.est = EST_LINEAR;
-          choice.reason = (user.est_policy == EST_ADAPTIVE) ? TB_WHY_CLASS : TB_WHY_FORCED;
+        if (j > 0) beat[15:0] = 16'(meas.doppler_rho(weights, symbols[j-1], symbols[j]));
+        if (est.selection_in_force) begin
+          tb_choice_t choice = est.choose(model, slot, user, symbols[j]);
+          if (user.est_policy == EST_LINEAR || user.est_policy == EST_AVERAGING) begin
+            choice.est = user.est_policy;
+            choice.reason = TB_WHY_FORCED;
+          end
+          beat[18:16] = 3'(choice.est);
+          beat[22:20] = 3'(choice.reason);
+          beat[23] = 1'b1;
         end
-        beat[11:0] = 12'(value.snr);
-        beat[23:12] = 12'(value.delay_spread);
-        beat[98:96] = 3'(choice.est);
-        beat[103:100] = 4'(choice.reason);
-        beat[104] = 1'b1;
-        beat[105] = 1'b1;
-        beat[111:108] = 4'(symbols[j]);
+        beat[32] = 1'b1;
       end
       report.beats.push_back(beat);
     end
 
-    // SINR entries, pilot symbol major
+    // SINR entries, one per PRB and pilot symbol
     foreach (symbols[j]) begin
-      foreach (starts[i]) begin
-        tb_weights_t w = weights[starts[i]][symbols[j]];
+      for (int k = 0; k < int'(user.prb_count); k++) begin
+        int prb = int'(user.prb_start) + k;
+        int start = (prb % 2 == 1 && prb - 1 >= int'(user.prb_start)) ? prb - 1 : prb;
+        tb_weights_t w = weights[start][symbols[j]];
         beat = '0;
         beat[15:0] = 16'(w.nv_mant);
         beat[22:16] = 7'(w.nv_exp);
         beat[23] = 1'b1;
-        beat[103:96] = 8'(number[starts[i]]);
+        beat[103:96] = 8'(number[start]);
         beat[108] = w.fallback;
+        beat[109] = 1'b1;
         report.beats.push_back(beat);
       end
     end

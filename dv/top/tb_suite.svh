@@ -839,7 +839,7 @@ class tb_suite;
     foreach (slot.users[u]) begin
       tb_user copy = new slot.users[u];
       copy.pilot_addr = slot.users[u].pilot_addr + pilot_shift;
-      copy.report_addr = addr_t'(40'h00_4000_0000 + (env.gen.slot_seq % 64) * 40'h10_0000 + u * 40'h4000);
+      copy.report_addr = addr_t'(40'h00_4000_0000 + (env.gen.slot_seq % 64) * 40'h10_0000 + u * 40'h8000);
       twin.users.push_back(copy);
     end
     twin.slot      = env.next_slot;

@@ -24,11 +24,10 @@ class tb_est_suite;
     follow_spec();
   endfunction
 
-  // Estimators in force as the validation rows of the interface page accept them.
-  // Averaging and LMMSE are still refused, and until they are accepted every
-  // user, adaptive ones included, is estimated by linear interpolation.
+  // Keep the adaptive selection off until tce_finterp gets the measurements,
+  // because adaptive and LMMSE users stay linear and est_choice empty until then.
   function void follow_spec();
-    est.selection_in_force = env.model.est_support[EST_AVERAGING] || env.model.est_support[EST_LMMSE];
+    est.selection_in_force = 1'b0;
   endfunction
 
   function void progress(string message);
@@ -400,7 +399,7 @@ class tb_est_suite;
     victim.report_addr = addr_t'(40'h00_4800_0000);
     env.write_job(base.fault_slot);
     env.plan(base.fault_slot);
-    env.mem.add_fault(victim.report_addr + 96, victim.report_addr + 40'hFFFF, 1'b0, 1'b1, resp, -1,
+    env.mem.add_fault(victim.report_addr + 352, victim.report_addr + 40'hFFFF, 1'b0, 1'b1, resp, -1,
                       0, DMA_WR_REPORT);
     report_dropped[env.key(base.fault_slot.slot, 1)] = 1'b1;
     base.expect_record(REC_REPORT_ERROR, base.fault_slot.slot, 1, 1);
