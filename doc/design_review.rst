@@ -101,7 +101,7 @@ Plan review
      - A context is freed only when its outputs, reports and reads have
        drained.
      - report_burst writes the reports of three slots at their own
-       addresses with m_axi W ready 10% and B after 100 cycles, while the
+       addresses with m_axi W ready 4% and B after 100 cycles, while the
        two contexts are reused, and checks every beat of every report. It
        fails until the sounding report is built (dv/known_failures.txt).
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT

@@ -637,7 +637,7 @@ Each test is one line of dv/top/runs.txt. Run one with
        CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
        burst)
    * - report_burst
-     - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
+     - REPORT_CTRL set, 1 user on a 64-PRB carrier, m_axi W ready 4% and
        B after 100 cycles, the data symbol after the first pilot missing
      - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
        report beats written between its detection and its write, all
@@ -834,8 +834,12 @@ bit-identical to the model.
    * - report_contents, report_doppler, report_slverr, report_decerr,
        report_burst
      - fail (known)
-     - the sounding report is not built, so REPORT_CTRL reads zero and no
-       report is written
+     - the sounding report is not built on main, so REPORT_CTRL reads zero
+       and no report is written. Against the report writer of the
+       statistics branch, report_contents, report_doppler and
+       report_slverr passed with every report beat bit-exact, and
+       report_burst did not reach its case (no report burst longer than
+       3 beats with 2 users and W ready 10%)
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
        bank_traffic
      - fail (known)

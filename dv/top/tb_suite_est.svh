@@ -418,9 +418,9 @@ class tb_est_suite;
   // Long report bursts ahead of a record, which must still leave within 2,000 cycles
   task test_report_burst();
     int sym;
-    base.plan_fault_slots(64, 2, 14'b00_1000_0000_0100, 1);
+    base.plan_fault_slots(64, 1, 14'b00_1000_0000_0100, 1);
     enable_reports();
-    env.mem.w_ready_percent = 10;
+    env.mem.w_ready_percent = 4;
     env.mem.write_latency = 100;
     sym = base.first_data_symbol(base.fault_slot, 3);
     base.fault_slot.sym_fault[sym] = SYMF_MISSING;
@@ -430,7 +430,7 @@ class tb_est_suite;
     base.expect_settle(REC_SYM_MISSING, base.fault_slot.slot, 1, sym + 1, 0);
     progress(
         $sformatf(
-        "slot %0d: symbol %0d missing, W ready 10%%, B after 100 cycles", base.fault_slot.slot, sym
+        "slot %0d: symbol %0d missing, W ready 4%%, B after 100 cycles", base.fault_slot.slot, sym
         ));
     base.finish_fault_test();
     check_reports();
