@@ -807,6 +807,10 @@ clear the space before you hand it to the block. A build without sounding
 reports (CFG.en_sounding low) writes no report, and REPORT_CTRL then reads as
 zero.
 
+In this release the report writer (doc/design/report.rst) is built and
+tested as a unit but not yet connected, so REPORT_CTRL, CNT_REPORTS and
+CNT_REPORT_DROP read as zero in every build and no report is written.
+
 .. list-table:: Report layout
    :header-rows: 1
 
