@@ -767,6 +767,16 @@ pass's last estimate. They are compared with the budget of about 6,000 and
 10,500 cycles (four ports) and 10,750 cycles for the first segment of one
 user on 256 PRBs, but only the 53,000-cycle target fails a run.
 
+The model alone was run on dft_two_ports and dft_overrun with +dump_model,
+in a merge with the multi-layer testbench, and stayed within 0.5 LSB rms of
+check_dft.py. In dft_two_ports (D = 2, offsets of +1 us and -1 us) the
+first port's NMSE was -32.7 dB with -33.0 dB of leakage from the second
+port, and the second port's was -20.5 dB, -10.0 dB at the first and last
+PRB against -31.9 dB inside, because it keeps a ramp relative to the first
+port and mirroring reverses that ramp. In dft_overrun (D = 4, taps to 6 us
+against a 4.2 us window) the leakage was -9.2 dB and -6.2 dB and the NMSE
+-5.6 dB and -3.7 dB. These are model figures, not yet figures of the block.
+
 dft_full, dft_two_ports and dft_overrun need users that share a PRB, which
 validation refuses in this release (one layer a PRB), so they fail at their
 first check and stay in dv/known_failures.txt until multi-layer PRBs land.
