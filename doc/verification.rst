@@ -413,7 +413,7 @@ evaluates the measurement of the double-precision model
 (tce_model.measure) on the same estimates and prints the bias per group.
 The bias against the channel uses the mean SNR per antenna and pilot RE
 and the RMS spread of the generated taps. No top-level run compares the
-block's own values yet, because the sounding report is not built.
+block's own values yet.
 
 .. list-table::
    :header-rows: 1
@@ -451,6 +451,42 @@ also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
 est_adaptive shows such cases (slot 0 user 2, at comb factor 4 and noise
 sigma 0.04, reads +127.9 dB at its first pilot symbol and 9.5, 9.4 and
 4.9 dB at the next three).
+
+The unit testbench in dv/unit/stats checks the block's own est_meas bit for
+bit against its model and also computes the formula in double precision for
+every stream. The SNR is compared there only where the double-precision
+value lies between -5 and 30 dB, and the delay spread only where a1 > a2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Run
+     - Streams
+     - Mean difference
+     - Largest difference
+   * - snr
+     - stats_seed1
+     - 35
+     - 0.004 dB
+     - 0.061 dB
+   * - snr
+     - stats_seed5
+     - 39
+     - 0.003 dB
+     - 0.062 dB
+   * - delay spread
+     - stats_seed1
+     - 19
+     - 0.066 units
+     - 0.488 units
+   * - delay spread
+     - stats_seed5
+     - 18
+     - -0.013 units
+     - 0.711 units
+
+A unit of delay spread is 1/4096 of the useful symbol time.
 
 Tests
 -----
