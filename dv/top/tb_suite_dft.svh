@@ -387,8 +387,7 @@ class tb_dft_suite extends tb_suite;
   // Noiseless 256-QAM EVM with every user smoothed
   // ----------------------------------------------------------------------
   task test_dft_evm(real max_offset);
-    real   evm;
-    string dump;
+    real evm;
     env.gen.force_modulation  = 8;
     env.gen.max_timing_offset = max_offset;
     setup(24);
@@ -410,9 +409,6 @@ class tb_dft_suite extends tb_suite;
     finish_checks();
     report_model();
     evm = to_db(env.err_ideal_power / env.ideal_power);
-    if ($value$plusargs("dump=%s", dump)) begin
-      foreach (env.slots[i]) write_dump(env.slots[i], $sformatf("%s.%0d", dump, i));
-    end
     env.progress($sformatf("EVM %0.2f dB against -40 dB", evm));
     if (env.lanes_checked == 0 || evm > -40.0) tb_error("EVM above -40 dB");
   endtask
