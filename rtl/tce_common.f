@@ -73,6 +73,8 @@ rtl/tce_ras.sv
 rtl/tce_ingress.sv
 rtl/tce_ring.sv
 rtl/tce_ls.sv
+rtl/tce_finterp_avg.sv
+rtl/tce_finterp_lin.sv
 rtl/tce_finterp.sv
 rtl/tce_stats.sv
 rtl/tce_solve.sv

@@ -232,10 +232,12 @@ interpolation, positions and flags unchanged.
 For each antenna and component, with n the number of the stream's estimates
 in the bundle (1 to 12) and s their exact sum (20 bits signed):
 
-  mean = saturate((s x RECIP[n] + 2^15) >> 16) to [-32768, 32767]
+  mean = (s x AVG_RECIP[n] + 2^15) >> 16, with AVG_RECIP[n] = floor(65536 / n)
 
-with the RECIP table above. The fault flag of the mean is the OR of the fault
-flags of the bundle's estimates. Inside a bundle the output is therefore
+The reciprocal is rounded down so that the mean never leaves the 16-bit
+range and needs no saturation, and AVG_RECIP[1] = 65536 passes a lone
+estimate unchanged. The fault flag of the mean is the OR of the fault flags
+of the bundle's estimates. Inside a bundle the output is therefore
 constant, between the last estimate of one bundle and the first of the next
 it follows the line between the two means, and at the allocation edges it
 extends the line through the first two and the last two positions as before,

@@ -11,5 +11,7 @@ rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
+rtl/tce_finterp_avg.sv
+rtl/tce_finterp_lin.sv
 rtl/tce_finterp.sv
 dv/unit/finterp/tb_finterp.sv

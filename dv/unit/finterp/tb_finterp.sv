@@ -52,21 +52,18 @@ module tb_finterp;
     bit        sat;
   } expect_t;
 
-  typedef struct {
-    int                    pos;
-    bit                    only_first;
-    bit                    fault;
-    cplx16_t [MAX_ANT-1:0] h;
-  } model_state_t;
-
-  expect_t      expected       [$];
-  model_state_t model_state    [int];
-  int           errors;
-  int           outputs_seen;
-  int           sat_seen;
-  int           flushes;
-  int           resets;
-  int           accepted_count;
+  expect_t expected         [int] [$];
+  ls_est_t collected        [int] [$];
+  expect_t received         [int] [$];
+  bit      collected_average[int];
+  int      expected_count;
+  int      average_percent;
+  int      errors;
+  int      outputs_seen;
+  int      sat_seen;
+  int      flushes;
+  int      resets;
+  int      accepted_count;
 
   function automatic int recip(int n);
     return (2 * 65536 + n) / (2 * n);
@@ -101,74 +98,143 @@ module tb_finterp;
     return (int'(ctx) << 8) | (int'(user) << 2) | int'(port);
   endfunction
 
-  // Model one accepted LS estimate
-  function automatic void model_accept(ls_est_t item);
-    model_state_t prev;
-    int           key;
-    int           first_sc;
-    int           last_sc;
-    int           lo;
-    int           hi;
-    int           p0;
-    bit           hold;
-    bit           fault;
-    cplx16_t      h0       [MAX_ANT];
-    cplx16_t      h1       [MAX_ANT];
-    key = key_of(item.ctx, item.user, item.port);
-    first_sc = 12 * int'(ctx_cfg[item.ctx].users[item.user].prb_start);
-    last_sc = first_sc + 12 * int'(ctx_cfg[item.ctx].users[item.user].prb_count) - 1;
-    if (!item.first) begin
-      if (!model_state.exists(key)) begin
-        $display("  tb error: stream %0h continues without a first position", key);
-        errors++;
-        return;
-      end
-      prev = model_state[key];
+  // Bundle mean of one component, from the averaging rule of the design page
+  function automatic int bundle_mean(longint sum, int count);
+    longint recip_value;
+    recip_value = 65536 / count;
+    return int'((sum * recip_value + 32768) >>> 16);
+  endfunction
+
+  // Expected outputs of one whole stream
+  function automatic void model_stream(ls_est_t items[$], bit average);
+    int      first_sc;
+    int      last_sc;
+    int      count;
+    cplx16_t h        [$] [MAX_ANT];
+    bit      fault    [$];
+    int      pos      [$];
+    first_sc = 12 * int'(ctx_cfg[items[0].ctx].users[items[0].user].prb_start);
+    last_sc = first_sc + 12 * int'(ctx_cfg[items[0].ctx].users[items[0].user].prb_count) - 1;
+    count = items.size();
+    foreach (items[i]) begin
+      cplx16_t value[MAX_ANT];
+      for (int ant = 0; ant < MAX_ANT; ant++) value[ant] = items[i].h[ant];
+      h.push_back(value);
+      fault.push_back(items[i].fault);
+      pos.push_back(int'(items[i].sc));
     end
-    if (item.first && !item.last) begin
-      model_state[key] = '{pos: int'(item.sc), only_first: 1, fault: item.fault, h: item.h};
-      return;
-    end
-    hold = item.first;
-    if (hold) begin
-      p0 = int'(item.sc);
-      lo = first_sc;
-      fault = item.fault;
-      for (int ant = 0; ant < MAX_ANT; ant++) begin
-        h0[ant] = item.h[ant];
-        h1[ant] = item.h[ant];
+
+    // Replace every estimate by its bundle mean
+    if (average) begin
+      int i;
+      i = 0;
+      while (i < count) begin
+        int     j;
+        longint sum_re    [MAX_ANT];
+        longint sum_im    [MAX_ANT];
+        bit     any_fault;
+        j = i;
+        any_fault = 0;
+        for (int ant = 0; ant < MAX_ANT; ant++) begin
+          sum_re[ant] = 0;
+          sum_im[ant] = 0;
+        end
+        while (j < count && pos[j] / 24 == pos[i] / 24) begin
+          for (int ant = 0; ant < MAX_ANT; ant++) begin
+            sum_re[ant] += h[j][ant].re;
+            sum_im[ant] += h[j][ant].im;
+          end
+          any_fault |= fault[j];
+          j++;
+        end
+        for (int k = i; k < j; k++) begin
+          for (int ant = 0; ant < MAX_ANT; ant++) begin
+            h[k][ant].re = 16'(bundle_mean(sum_re[ant], j - i));
+            h[k][ant].im = 16'(bundle_mean(sum_im[ant], j - i));
+          end
+          fault[k] = any_fault;
+        end
+        i = j;
       end
-    end else begin
-      p0 = prev.pos;
-      lo = prev.only_first ? first_sc : prev.pos;
-      fault = item.fault || prev.fault;
-      for (int ant = 0; ant < MAX_ANT; ant++) begin
-        h0[ant] = prev.h[ant];
-        h1[ant] = item.h[ant];
-      end
     end
-    hi = item.last ? last_sc : int'(item.sc) - 1;
-    for (int sc = lo; sc <= hi; sc++) begin
+
+    // Interpolate between consecutive positions
+    for (int sc = first_sc; sc <= last_sc; sc++) begin
       expect_t e;
+      int      i0;
+      bit      hold;
+      int      p0;
+      int      span;
+      if (count == 1) begin
+        i0   = 0;
+        hold = 1;
+      end else begin
+        hold = 0;
+        i0   = 0;
+        while (i0 + 2 < count && sc >= pos[i0+1]) i0++;
+      end
+      p0 = pos[i0];
+      span = hold ? 1 : pos[i0+1] - pos[i0];
       e.sat = 0;
-      e.est.ctx = item.ctx;
-      e.est.user = item.user;
-      e.est.port = item.port;
-      e.est.pidx = item.pidx;
-      e.est.sym = item.sym;
+      e.est.ctx = items[0].ctx;
+      e.est.user = items[0].user;
+      e.est.port = items[0].port;
+      e.est.pidx = items[count-1].pidx;
+      e.est.sym = items[count-1].sym;
       e.est.sc = sc_t'(sc);
       e.est.first = (sc == first_sc);
       e.est.last = (sc == last_sc);
-      e.est.fault = fault;
+      e.est.fault = hold ? fault[0] : (fault[i0] || fault[i0+1]);
       for (int ant = 0; ant < MAX_ANT; ant++) begin
-        e.est.h[ant].re =
-            16'(interp_part(h0[ant].re, h1[ant].re, sc, p0, int'(item.sc) - p0, hold, e.sat));
-        e.est.h[ant].im =
-            16'(interp_part(h0[ant].im, h1[ant].im, sc, p0, int'(item.sc) - p0, hold, e.sat));
+        e.est.h[ant].re = 16'(interp_part(h[i0][ant].re, hold ? h[i0][ant].re : h[i0+1][ant].re, sc,
+                                          p0, span, hold, e.sat));
+        e.est.h[ant].im = 16'(interp_part(h[i0][ant].im, hold ? h[i0][ant].im : h[i0+1][ant].im, sc,
+                                          p0, span, hold, e.sat));
       end
-      expected.push_back(e);
+      expected[key_of(items[0].ctx, items[0].user, items[0].port)].push_back(e);
+      expected_count++;
     end
-    model_state[key] = '{pos: int'(item.sc), only_first: 0, fault: item.fault, h: item.h};
+  endfunction
+
+  // Model one accepted LS estimate
+  function automatic void model_accept(ls_est_t item, bit average);
+    int key;
+    key = key_of(item.ctx, item.user, item.port);
+    if (item.first) begin
+      collected[key].delete();
+      collected_average[key] = average;
+    end else if (!collected.exists(key) || collected[key].size() == 0) begin
+      $display("  tb error: stream %0h continues without a first position", key);
+      errors++;
+      return;
+    end
+    collected[key].push_back(item);
+    if (item.last) begin
+      model_stream(collected[key], collected_average[key]);
+      collected[key].delete();
+      match_stream(key);
+    end
+  endfunction
+
+  // Compare what has arrived of a stream with what the model expects
+  function automatic void match_stream(int key);
+    if (!expected.exists(key) || !received.exists(key)) return;
+    while (expected[key].size() > 0 && received[key].size() > 0) begin
+      expect_t e;
+      expect_t seen;
+      e = expected[key].pop_front();
+      seen = received[key].pop_front();
+      expected_count--;
+      if (seen.est !== e.est || seen.sat !== e.sat) begin
+        if (errors < 10) begin
+          $display(
+              "  [%0t] error: ctx %0d user %0d port %0d sc %0d got %h sat %0d, expected %h sat %0d",
+              $time, e.est.ctx, e.est.user, e.est.port, e.est.sc, seen.est, seen.sat, e.est, e.sat);
+        end
+        errors++;
+      end
+      if (e.sat) sat_seen++;
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -272,6 +338,8 @@ module tb_finterp;
       ctx_cfg[ctx].users[user].valid = 1'b1;
       ctx_cfg[ctx].users[user].prb_start = prb_t'(next_prb);
       ctx_cfg[ctx].users[user].prb_count = prb_t'(prb_count);
+      ctx_cfg[ctx].users[user].est_policy = average_percent > $urandom_range(0, 99) ?
+          EST_AVERAGING : EST_LINEAR;
       ports = $urandom_range(1, 4);
       for (int port = 0; port < ports; port++) begin
         ls_est_t s[$];
@@ -357,37 +425,31 @@ module tb_finterp;
     if (rst_n && !in_reset) begin
       if (ls_est_valid && ls_est_ready && !ctx_flush[ls_est.ctx]) begin
         accepted_count++;
-        model_accept(ls_est);
+        model_accept(ls_est, ctx_cfg[ls_est.ctx].users[ls_est.user].est_policy == EST_AVERAGING);
       end
       if (chan_est_valid && chan_est_ready) begin
+        expect_t seen;
+        int      key;
+        key = key_of(chan_est.ctx, chan_est.user, chan_est.port);
         outputs_seen++;
-        if (expected.size() == 0) begin
-          $display("  error: unexpected chan_est sc %0d user %0d", chan_est.sc, chan_est.user);
-          errors++;
-        end else begin
-          expect_t e;
-          e = expected.pop_front();
-          if (chan_est !== e.est || sat_event !== e.sat) begin
-            if (errors < 10) begin
-              $display(
-                  "  [%0t] error: ctx %0d user %0d port %0d sc %0d got %h sat %0d, expected %h sat %0d",
-                  $time, e.est.ctx, e.est.user, e.est.port, e.est.sc, chan_est, sat_event, e.est,
-                  e.sat);
-            end
-            errors++;
-          end
-          if (e.sat) sat_seen++;
-        end
+        seen.est = chan_est;
+        seen.sat = sat_event;
+        received[key].push_back(seen);
+        match_stream(key);
       end else if (sat_event) begin
         $display("  error: sat_event without a transfer");
         errors++;
       end
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         if (ctx_flush[ctx]) begin
-          expect_t keep[$];
-          keep.delete();
-          foreach (expected[i]) if (expected[i].est.ctx != ctx_t'(ctx)) keep.push_back(expected[i]);
-          expected = keep;
+          foreach (expected[key]) begin
+            if ((key >> 8) == ctx) begin
+              expected_count -= expected[key].size();
+              expected[key].delete();
+            end
+          end
+          foreach (collected[key]) if ((key >> 8) == ctx) collected[key].delete();
+          foreach (received[key]) if ((key >> 8) == ctx) received[key].delete();
         end
       end
     end
@@ -396,7 +458,7 @@ module tb_finterp;
   task automatic wait_drain(int limit);
     int cycles;
     cycles = 0;
-    while ((send_queue.size() > 0 || expected.size() > 0 || ls_est_valid) && cycles < limit) begin
+    while ((send_queue.size() > 0 || expected_count > 0 || ls_est_valid) && cycles < limit) begin
       @(posedge clk);
       cycles++;
     end
@@ -430,8 +492,10 @@ module tb_finterp;
     repeat (3) @(negedge clk);
     send_queue.delete();
     expected.delete();
-    model_state.delete();
-    ls_est_valid = 1'b0;
+    collected.delete();
+    received.delete();
+    expected_count = 0;
+    ls_est_valid   = 1'b0;
     build_pass(ctx, pass_index);
     ls_est = send_queue[0];
     ls_est_valid = 1'b1;
@@ -454,7 +518,7 @@ module tb_finterp;
   always @(posedge clk) begin
     cycle_count++;
     if (cycle_count > WATCHDOG_CYCLES) begin
-      $display("FAIL finterp (watchdog, %0d expected outputs left)", expected.size());
+      $display("FAIL finterp (watchdog, %0d expected outputs left)", expected_count);
       $finish;
     end
   end
@@ -471,6 +535,8 @@ module tb_finterp;
     ls_est = '0;
     valid_percent = 80;
     ready_percent = 80;
+    average_percent = 50;
+    expected_count = 0;
     in_reset = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -503,26 +569,28 @@ module tb_finterp;
     end
     wait_drain(400000);
 
-    // Measure the output rate without back-pressure
+    // Measure the output rate without back-pressure, linear then averaging
     valid_percent = 100;
     ready_percent = 100;
-    build_pass(1'b0, 0);
-    build_pass(1'b1, 1);
-    begin
+    for (int mode = 0; mode < 2; mode++) begin
       int start_outputs;
       int busy_cycles;
+      average_percent = (mode == 0) ? 0 : 100;
+      build_pass(1'b0, 0);
+      build_pass(1'b1, 1);
       start_outputs = outputs_seen;
       busy_cycles   = 0;
-      while (send_queue.size() > 0 || expected.size() > 0) begin
+      while (send_queue.size() > 0 || expected_count > 0) begin
         @(posedge clk);
         busy_cycles++;
       end
-      $display("finterp: %0d outputs in %0d cycles without back-pressure",
-               outputs_seen - start_outputs, busy_cycles);
+      $display("finterp: %s, %0d outputs in %0d cycles without back-pressure",
+               (mode == 0) ? "linear" : "averaging", outputs_seen - start_outputs, busy_cycles);
       if ((outputs_seen - start_outputs) * 100 < busy_cycles * 90) begin
         $display("  error: output rate below 0.9 a cycle");
         errors++;
       end
+      repeat (8) @(posedge clk);
     end
     repeat (8) @(posedge clk);
 
@@ -530,9 +598,15 @@ module tb_finterp;
       $display("  error: busy %b at the end", busy);
       errors++;
     end
-    if (expected.size() != 0) begin
-      $display("  error: %0d outputs missing", expected.size());
+    if (expected_count != 0) begin
+      $display("  error: %0d outputs missing", expected_count);
       errors++;
+    end
+    foreach (received[key]) begin
+      if (received[key].size() != 0) begin
+        $display("  error: %0d unexpected outputs of stream %0h", received[key].size(), key);
+        errors++;
+      end
     end
     $display("finterp: %0d outputs, %0d saturated, %0d flushes, %0d resets", outputs_seen,
              sat_seen, flushes, resets);
