@@ -23,12 +23,13 @@ takes the user's estimates from tce_fsmooth instead.
 Release status
 --------------
 
-The RTL of this release builds linear interpolation only, for every user
-whatever its est_policy, and validation refuses averaging, DFT and LMMSE.
-Multi-pilot averaging, the selection, est_choice, the bank registers and
-the LMMSE banks are specified on this page ahead of their RTL. Each of them
-is in force from the release whose validation rows (doc/interface.rst)
-accept it.
+The RTL of this release builds linear interpolation and multi-pilot
+averaging. Validation still refuses averaging, so every accepted user is
+estimated by linear interpolation at the top level, and the unit testbench
+exercises averaging. The selection, est_choice, the bank registers and the
+LMMSE banks are specified on this page ahead of their RTL. Each of them is
+in force from the release whose validation rows (doc/interface.rst) accept
+it.
 
 Ports
 -----
@@ -338,8 +339,9 @@ The state of a stream is replaced by its first position, so no state has to
 be cleared between passes. Estimation passes arrive one at a time, so the
 same (user, port) of two contexts never overlap.
 
-In the unit testbench, with ready always high, 1,920 linear outputs of two
-passes left in 1,928 cycles.
+The unit testbench (dv/unit/finterp, run finterp_seed1) measures the rate
+with ready always high: 1,368 linear outputs of two passes left in 1,380
+cycles, and 1,056 averaging outputs in 1,073 cycles.
 
 Flush and busy
 --------------
