@@ -62,8 +62,10 @@ start from any value, so the proofs do not rely on initial values.
        a rising low word followed by a zero high word. Pilot completions
        come only for reads in flight.
    * - formal/tce_finterp_formal.sv
-     - tce_finterp
-     - Every multiplier and the stream state RAM output are cut points, so
+     - tce_finterp without LMMSE banks and with MEAS_SUPPORT 0, which is
+       its linear and averaging paths; the LMMSE path and the selection
+       are not in this proof
+     - Every multiplier and both stream state RAM outputs are cut points, so
        the proof holds for any arithmetic result and any stored state. A
        stalled estimate is held unless its context is flushed.
 

@@ -1186,7 +1186,7 @@ Requests that meet
    * - two faults in one cycle
      - both are recorded; the watchdog's deadline and ring-full records come
        first, then records from the units in the order job, ingress, LS,
-       solver, equalizer
+       solver, equalizer, bank loader
    * - job for a slot that has already started
      - the job misses its slot, REC_JOB_LATE, and its context is released
    * - two jobs for the same slot
@@ -1217,8 +1217,8 @@ Requests that meet
    * - BANK_ADDR written during a load
      - the running load keeps the address it started with
    * - soft reset during a load
-     - the bursts not yet issued end with an error, so the load fails as
-       under LMMSE banks
+     - the load fails as under LMMSE banks when the soft reset stops one of
+       its bursts, and completes otherwise; BANK_STATUS tells which
    * - REC_RD_PTR written beyond REC_WR_PTR
      - the ring is treated as holding REC_WR_PTR - REC_RD_PTR modulo 2^16
        entries; software must not do this

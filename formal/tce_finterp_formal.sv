@@ -18,16 +18,29 @@ module tce_finterp_formal
   // --------------------------------------------------------------------------
   // Design under test
   // --------------------------------------------------------------------------
-  logic                    ls_est_ready;
-  logic                    chan_est_valid;
+  logic                          ls_est_ready;
+  logic                          chan_est_valid;
   // Only the context of an estimate matters here
   /* verilator lint_off UNUSEDSIGNAL */
-  chan_est_t               chan_est;
-  logic                    sat_event;
+  chan_est_t                     chan_est;
+  logic                          sat_event;
+  est_choice_tab_t               est_choice;
+  bank_status_t                  bank_status;
+  logic                          bank_req_valid;
+  dma_req_t                      bank_req;
+  logic                          bank_rsp_ready;
+  logic                          rec_valid;
+  rec_event_t                    rec_event;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [NUM_CTX-1:0] busy;
+  logic            [NUM_CTX-1:0] busy;
 
-  tce_finterp u_finterp (
+  // The proof covers the linear and averaging paths. The build without LMMSE
+  // banks and without measurements leaves out the bank store and the
+  // selection, whose state would not fit the proof.
+  tce_finterp #(
+      .CFG         (TCE_CFG_REDUCED),
+      .MEAS_SUPPORT(1'b0)
+  ) u_finterp (
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_cfg       (ctx_cfg),
@@ -38,6 +51,19 @@ module tce_finterp_formal
       .chan_est_valid(chan_est_valid),
       .chan_est_ready(chan_est_ready),
       .chan_est      (chan_est),
+      .est_meas      ('0),
+      .ctrl          ('0),
+      .est_choice    (est_choice),
+      .bank_status   (bank_status),
+      .bank_req_valid(bank_req_valid),
+      .bank_req_ready(1'b0),
+      .bank_req      (bank_req),
+      .bank_rsp_valid(1'b0),
+      .bank_rsp_ready(bank_rsp_ready),
+      .bank_rsp      ('0),
+      .rec_valid     (rec_valid),
+      .rec_ready     (1'b1),
+      .rec_event     (rec_event),
       .sat_event     (sat_event),
       .busy          (busy)
   );

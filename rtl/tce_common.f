@@ -74,6 +74,9 @@ rtl/tce_ingress.sv
 rtl/tce_ring.sv
 rtl/tce_ls.sv
 rtl/tce_finterp_avg.sv
+rtl/tce_finterp_select.sv
+rtl/tce_finterp_lmmse.sv
+rtl/tce_finterp_load.sv
 rtl/tce_finterp_lin.sv
 rtl/tce_finterp.sv
 rtl/tce_stats.sv

@@ -2,10 +2,9 @@
 module tce_finterp
   import tce_pkg::*;
 #(
-    // Streams are sized for the fixed limits, so no build field is needed
-    /* verilator lint_off UNUSEDPARAM */
-    parameter tce_cfg_t CFG = TCE_CFG
-    /* verilator lint_on UNUSEDPARAM */
+    parameter tce_cfg_t CFG         = TCE_CFG,
+    parameter bit       DFT_SUPPORT = 1'b0,
+    parameter bit       MEAS_SUPPORT = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,26 +20,102 @@ module tce_finterp
     input  logic      chan_est_ready,
     output chan_est_t chan_est,
 
+    input  est_meas_tab_t   est_meas,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the selection and bank fields are used here
+    input  tce_ctrl_t       ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output est_choice_tab_t est_choice,
+    output bank_status_t    bank_status,
+
+    output logic     bank_req_valid,
+    input  logic     bank_req_ready,
+    output dma_req_t bank_req,
+
+    input  logic        bank_rsp_valid,
+    output logic        bank_rsp_ready,
+    input  dma_rd_rsp_t bank_rsp,
+
+    output logic       rec_valid,
+    input  logic       rec_ready,
+    output rec_event_t rec_event,
+
     output logic               sat_event,
     output logic [NUM_CTX-1:0] busy
 );
 
-  logic                  average;
-  logic                  point_valid;
-  logic                  point_ready;
-  ls_est_t               point;
-  logic    [NUM_CTX-1:0] avg_busy;
-  logic    [NUM_CTX-1:0] lin_busy;
+  localparam int unsigned PENDING_W = USER_W + PIDX_W + 1;
 
-  // Pick the estimator of the stream
-  assign average = ctx_cfg[ls_est.ctx].users[ls_est.user].est_policy == EST_AVERAGING;
+  est_policy_e                              policy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The reason and class fields are for the reports
+  est_choice_t                              choice;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     adaptive;
+  logic                                     choice_wait;
+  logic                                     average;
+  logic                                     lmmse;
+  logic                                     avg_ready;
+  logic                                     lmmse_ready;
+  logic                                     point_valid;
+  logic                                     point_ready;
+  ls_est_t                                  point;
+  logic                                     lin_valid;
+  logic                                     lin_ready;
+  chan_est_t                                lin_est;
+  logic                                     lin_sat;
+  logic                                     lmmse_valid;
+  logic                                     lmmse_out_ready;
+  chan_est_t                                lmmse_est;
+  logic                                     lmmse_sat;
+  logic                                     lmmse_idle;
+  logic                                     lmmse_pick;
+  ctx_t                                     lmmse_pick_ctx;
+  logic                                     stream_done;
+  ctx_t                                     stream_done_ctx;
+  logic        [NUM_CTX-1:0]                clear;
+  logic        [NUM_CTX-1:0]                avg_busy;
+  logic        [NUM_CTX-1:0]                lin_busy;
+  logic        [NUM_CTX-1:0]                lmmse_busy;
+  logic        [NUM_CTX-1:0][PENDING_W-1:0] pending_q;
 
+  // Choose the estimator of every user and pilot symbol
+  tce_finterp_select #(
+      .CFG        (CFG),
+      .DFT_SUPPORT(DFT_SUPPORT)
+  ) u_select (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .est_meas      (est_meas),
+      .snr_thresh    (ctrl.est_snr_thresh),
+      .delay_thresh  (ctrl.est_delay_thresh),
+      .class_map     (ctrl.est_class_map),
+      .banks_loaded  (bank_status.loaded),
+      .est_choice    (est_choice),
+      .lmmse_pick    (lmmse_pick),
+      .lmmse_pick_ctx(lmmse_pick_ctx),
+      .clear         (clear)
+  );
+
+  // Hold an adaptive or LMMSE stream until its choice exists
+  assign policy = ctx_cfg[ls_est.ctx].users[ls_est.user].est_policy;
+  assign choice = est_choice[ls_est.ctx][ls_est.user][ls_est.pidx];
+  // Without measurements an adaptive or LMMSE user is estimated linearly
+  assign adaptive = MEAS_SUPPORT && ((policy == EST_ADAPTIVE) || (policy == EST_LMMSE));
+  assign choice_wait = adaptive && !choice.valid;
+  assign average = (policy == EST_AVERAGING) || (adaptive && (choice.est == EST_AVERAGING));
+  assign lmmse = CFG.en_lmmse && adaptive && (choice.est == EST_LMMSE);
+  assign ls_est_ready = !choice_wait && (lmmse ? lmmse_ready : avg_ready);
+
+  // Averaging and linear streams
   tce_finterp_avg u_avg (
       .clk       (clk),
       .rst_n     (rst_n),
       .ctx_flush (ctx_flush),
-      .in_valid  (ls_est_valid),
-      .in_ready  (ls_est_ready),
+      .in_valid  (ls_est_valid && !choice_wait && !lmmse),
+      .in_ready  (avg_ready),
       .in_item   (ls_est),
       .in_average(average),
       .out_valid (point_valid),
@@ -57,13 +132,144 @@ module tce_finterp
       .ls_est_valid  (point_valid),
       .ls_est_ready  (point_ready),
       .ls_est        (point),
-      .chan_est_valid(chan_est_valid),
-      .chan_est_ready(chan_est_ready),
-      .chan_est      (chan_est),
-      .sat_event     (sat_event),
+      .chan_est_valid(lin_valid),
+      .chan_est_ready(lin_ready),
+      .chan_est      (lin_est),
+      .sat_event     (lin_sat),
       .busy          (lin_busy)
   );
 
-  assign busy = avg_busy | lin_busy;
+  // LMMSE streams and the bank loader
+  if (CFG.en_lmmse) begin : g_lmmse
+    logic                   bank_wr_en;
+    logic [BANK_ADDR_W-1:0] bank_wr_addr;
+    logic [ BANK_ROW_W-1:0] bank_wr_data;
+    logic                   load_hold;
+
+    tce_finterp_lmmse u_lmmse (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ctx_cfg        (ctx_cfg),
+        .ctx_flush      (ctx_flush),
+        .in_valid       (ls_est_valid && !choice_wait && lmmse),
+        .in_ready       (lmmse_ready),
+        .in_item        (ls_est),
+        .in_bank        (choice.bank),
+        .bank_wr_en     (bank_wr_en),
+        .bank_wr_addr   (bank_wr_addr),
+        .bank_wr_data   (bank_wr_data),
+        .out_valid      (lmmse_valid),
+        .out_ready      (lmmse_out_ready),
+        .out_est        (lmmse_est),
+        .stream_done    (stream_done),
+        .stream_done_ctx(stream_done_ctx),
+        .sat_event      (lmmse_sat),
+        .idle           (lmmse_idle),
+        .busy           (lmmse_busy)
+    );
+
+    // Wait until every LMMSE choice made so far has been used
+    assign load_hold = (pending_q != '0) || !lmmse_idle;
+
+    tce_finterp_load u_load (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .load_cmd     (ctrl.bank_load),
+        .load_addr    (ctrl.bank_addr),
+        .ignored_clear(ctrl.bank_ignored_clear),
+        .hold         (load_hold),
+        .req_valid    (bank_req_valid),
+        .req_ready    (bank_req_ready),
+        .req          (bank_req),
+        .rsp_valid    (bank_rsp_valid),
+        .rsp_ready    (bank_rsp_ready),
+        .rsp          (bank_rsp),
+        .bank_wr_en   (bank_wr_en),
+        .bank_wr_addr (bank_wr_addr),
+        .bank_wr_data (bank_wr_data),
+        .status       (bank_status),
+        .rec_valid    (rec_valid),
+        .rec_ready    (rec_ready),
+        .rec_event    (rec_event)
+    );
+  end else begin : g_no_lmmse
+    // Without banks the DMA client, record and merge inputs are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_inputs;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_inputs = ^{bank_req_ready, bank_rsp_valid, bank_rsp, rec_ready,
+        lmmse_out_ready, lmmse_idle};
+    assign lmmse_ready = 1'b0;
+    assign lmmse_valid = 1'b0;
+    assign lmmse_est = '0;
+    assign lmmse_sat = 1'b0;
+    assign lmmse_idle = 1'b1;
+    assign lmmse_busy = '0;
+    assign stream_done = 1'b0;
+    assign stream_done_ctx = '0;
+    assign bank_status = '0;
+    assign bank_req_valid = 1'b0;
+    assign bank_req = '0;
+    assign bank_rsp_ready = 1'b1;
+    assign rec_valid = 1'b0;
+    assign rec_event = '0;
+  end
+
+  // Count the LMMSE choices whose stream has not finished
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (clear[ctx]) begin
+          pending_q[ctx] <= '0;
+        end else begin
+          pending_q[ctx] <= pending_q[ctx]
+              + PENDING_W'(lmmse_pick && (lmmse_pick_ctx == ctx_t'(ctx)))
+              - PENDING_W'(stream_done && (stream_done_ctx == ctx_t'(ctx)) && (pending_q[ctx] != '0));
+        end
+      end
+    end
+  end
+
+  // Merge the two outputs, holding the grant while an output waits
+  logic lock_q;
+  logic lock_lmmse_q;
+  logic turn_lmmse_q;
+  logic pick_lmmse;
+
+  assign pick_lmmse = lock_q ? lock_lmmse_q : (lmmse_valid && (!lin_valid || turn_lmmse_q));
+  assign chan_est_valid = pick_lmmse ? lmmse_valid : lin_valid;
+  assign chan_est = pick_lmmse ? lmmse_est : lin_est;
+  assign lin_ready = chan_est_ready && !pick_lmmse;
+  assign lmmse_out_ready = chan_est_ready && pick_lmmse;
+  assign sat_event = lin_sat || lmmse_sat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q       <= 1'b0;
+      lock_lmmse_q <= 1'b0;
+      turn_lmmse_q <= 1'b0;
+    end else begin
+      lock_q       <= chan_est_valid && !chan_est_ready;
+      lock_lmmse_q <= pick_lmmse;
+      if (chan_est_valid && chan_est_ready) begin
+        turn_lmmse_q <= !pick_lmmse;
+      end
+    end
+  end
+
+  assign busy = avg_busy | lin_busy | lmmse_busy;
+
+`ifndef SYNTHESIS
+  pending_underflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_done && !clear[stream_done_ctx] |-> pending_q[stream_done_ctx] != '0);
+
+  lmmse_single_port_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_est_valid && lmmse |-> !ctx_cfg[ls_est.ctx].users[ls_est.user].group_multi);
+`endif
 
 endmodule

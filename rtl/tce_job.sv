@@ -152,7 +152,8 @@ module tce_job
   // Register file
   tce_job_regs #(
       .axil_req_t(axil_req_t),
-      .axil_rsp_t(axil_rsp_t)
+      .axil_rsp_t(axil_rsp_t),
+      .LMMSE     (CFG.en_lmmse)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -3,7 +3,8 @@ module tce_job_regs
   import tce_pkg::*;
 #(
     parameter type axil_req_t = tce_pkg::axil_req_t,
-    parameter type axil_rsp_t = tce_pkg::axil_rsp_t
+    parameter type axil_rsp_t = tce_pkg::axil_rsp_t,
+    parameter bit  LMMSE      = 1'b1
 ) (
     input  logic                      clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -86,6 +87,14 @@ module tce_job_regs
   logic  [              1:0] ecc_mode_q;
   logic  [              1:0] ecc_copy_q;
   logic  [             11:0] fsmooth_window_q;
+  logic  [             31:0] est_snr_a_q;
+  logic  [             31:0] est_snr_b_q;
+  logic  [             31:0] est_delay_q;
+  logic  [             31:0] est_class_map_q;
+  logic  [             31:0] bank_addr_lo_q;
+  logic  [              7:0] bank_addr_hi_q;
+  logic                      bank_load_q;
+  logic                      bank_ignored_clear_q;
   logic                      ecc_armed_q;
   logic                      ecc_arm_pulse_q;
   sc_t                       ecc_sc_q;
@@ -96,7 +105,7 @@ module tce_job_regs
   logic                      irq_q;
 
   // Doorbell queue
-  addr_t                     queue_q          [DOORBELL_DEPTH];
+  addr_t                     queue_q              [DOORBELL_DEPTH];
   logic  [  QUEUE_PTR_W-1:0] queue_wr_ptr_q;
   logic  [  QUEUE_PTR_W-1:0] queue_rd_ptr_q;
   logic  [QUEUE_COUNT_W-1:0] queue_count_q;
@@ -168,8 +177,8 @@ module tce_job_regs
   always_comb begin
     rd_value = '0;
     case (s_axil_req.ar_addr)
-      REG_ID:              rd_value = TCE_ID_VALUE;
-      REG_CTRL:            rd_value = {30'd0, srst_q, enable_q};
+      REG_ID:               rd_value = TCE_ID_VALUE;
+      REG_CTRL:             rd_value = {30'd0, srst_q, enable_q};
       REG_STATUS: begin
         rd_value[NUM_CTX-1:0]       = ctx_valid;
         rd_value[NUM_CTX+1:NUM_CTX] = ctx_loaded;
@@ -177,45 +186,52 @@ module tce_job_regs
         rd_value[5]                 = dma_idle;
         rd_value[8+:QUEUE_COUNT_W]  = queue_count_q;
       end
-      REG_IRQ_ENABLE:      rd_value = 32'(irq_enable_q);
-      REG_IRQ_STATUS:      rd_value = 32'(irq_status_q);
-      REG_DOORBELL_LO:     rd_value = doorbell_lo_q;
-      REG_DOORBELL_HI:     rd_value = 32'(doorbell_hi_q);
+      REG_IRQ_ENABLE:       rd_value = 32'(irq_enable_q);
+      REG_IRQ_STATUS:       rd_value = 32'(irq_status_q);
+      REG_DOORBELL_LO:      rd_value = doorbell_lo_q;
+      REG_DOORBELL_HI:      rd_value = 32'(doorbell_hi_q);
       REG_QUEUE_STATUS: begin
         rd_value[QUEUE_COUNT_W-1:0] = queue_count_q;
         rd_value[8]                 = queue_full;
         rd_value[QUEUE_OVF_BIT]     = queue_ovf_q;
       end
-      REG_SLOT_TIMER:      rd_value = 32'(timer_slot_q);
-      REG_SYMBOL_PERIOD:   rd_value = symbol_period_q;
-      REG_LATE_MARGIN:     rd_value = late_margin_q;
-      REG_DEADLINE:        rd_value = deadline_q;
-      REG_RETRY_LIMIT:     rd_value = 32'(retry_limit_q);
-      REG_JOB_STATUS:      rd_value = job_status_q;
-      REG_REJECT:          rd_value = 32'(reject_reason_q);
-      REG_REC_BASE_LO:     rd_value = rec_base_lo_q;
-      REG_REC_BASE_HI:     rd_value = 32'(rec_base_hi_q);
-      REG_REC_SIZE:        rd_value = 32'(rec_size_q);
-      REG_REC_WR_PTR:      rd_value = 32'(stat.rec_wr_ptr);
-      REG_REC_RD_PTR:      rd_value = 32'(rec_rd_ptr_q);
-      REG_CNT_ECC_CORR:    rd_value = stat.cnt_ecc_corr;
-      REG_CNT_ECC_UNCORR:  rd_value = stat.cnt_ecc_uncorr;
-      REG_CNT_SATURATE:    rd_value = stat.cnt_saturate;
-      REG_CNT_DROPPED:     rd_value = stat.cnt_dropped;
-      REG_CNT_IDLE:        rd_value = stat.cnt_idle;
-      REG_CNT_REC_LOST:    rd_value = stat.cnt_rec_lost;
-      REG_CNT_JOBS_DONE:   rd_value = jobs_done_q;
-      REG_CNT_JOBS_REJ:    rd_value = jobs_rej_q;
-      REG_CNT_DMA_ERR:     rd_value = stat.cnt_dma_err;
-      REG_CNT_MIRROR_MISS: rd_value = stat.cnt_mirror_miss;
-      REG_FSMOOTH_WINDOW:  rd_value = 32'(fsmooth_window_q);
+      REG_SLOT_TIMER:       rd_value = 32'(timer_slot_q);
+      REG_SYMBOL_PERIOD:    rd_value = symbol_period_q;
+      REG_LATE_MARGIN:      rd_value = late_margin_q;
+      REG_DEADLINE:         rd_value = deadline_q;
+      REG_RETRY_LIMIT:      rd_value = 32'(retry_limit_q);
+      REG_JOB_STATUS:       rd_value = job_status_q;
+      REG_REJECT:           rd_value = 32'(reject_reason_q);
+      REG_REC_BASE_LO:      rd_value = rec_base_lo_q;
+      REG_REC_BASE_HI:      rd_value = 32'(rec_base_hi_q);
+      REG_REC_SIZE:         rd_value = 32'(rec_size_q);
+      REG_REC_WR_PTR:       rd_value = 32'(stat.rec_wr_ptr);
+      REG_REC_RD_PTR:       rd_value = 32'(rec_rd_ptr_q);
+      REG_CNT_ECC_CORR:     rd_value = stat.cnt_ecc_corr;
+      REG_CNT_ECC_UNCORR:   rd_value = stat.cnt_ecc_uncorr;
+      REG_CNT_SATURATE:     rd_value = stat.cnt_saturate;
+      REG_CNT_DROPPED:      rd_value = stat.cnt_dropped;
+      REG_CNT_IDLE:         rd_value = stat.cnt_idle;
+      REG_CNT_REC_LOST:     rd_value = stat.cnt_rec_lost;
+      REG_CNT_JOBS_DONE:    rd_value = jobs_done_q;
+      REG_CNT_JOBS_REJ:     rd_value = jobs_rej_q;
+      REG_CNT_DMA_ERR:      rd_value = stat.cnt_dma_err;
+      REG_CNT_MIRROR_MISS:  rd_value = stat.cnt_mirror_miss;
+      REG_FSMOOTH_WINDOW:   rd_value = 32'(fsmooth_window_q);
+      REG_EST_SNR_THRESH_A: rd_value = est_snr_a_q;
+      REG_EST_SNR_THRESH_B: rd_value = est_snr_b_q;
+      REG_EST_DELAY_THRESH: rd_value = est_delay_q;
+      REG_EST_CLASS_MAP:    rd_value = est_class_map_q;
+      REG_BANK_ADDR_LO:     rd_value = LMMSE ? bank_addr_lo_q : '0;
+      REG_BANK_ADDR_HI:     rd_value = LMMSE ? 32'(bank_addr_hi_q) : '0;
+      REG_BANK_STATUS:      rd_value = LMMSE ? 32'(stat.bank_status) : '0;
       REG_ECC_INJECT: begin
         rd_value[1:0]         = ecc_mode_q;
         rd_value[ECC_ARM_BIT] = ecc_armed_q;
         rd_value[5:4]         = ecc_copy_q;
         rd_value[16+:SC_W]    = ecc_sc_q;
       end
-      default:             rd_value = '0;
+      default:              rd_value = '0;
     endcase
   end
 
@@ -235,29 +251,39 @@ module tce_job_regs
   // Control and configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q         <= 1'b0;
-      irq_enable_q     <= '0;
-      doorbell_lo_q    <= '0;
-      doorbell_hi_q    <= '0;
-      symbol_period_q  <= SYMBOL_PERIOD_RESET;
-      late_margin_q    <= LATE_MARGIN_RESET;
-      deadline_q       <= DEADLINE_RESET;
-      retry_limit_q    <= RETRY_LIMIT_RESET[3:0];
-      timer_slot_q     <= '1;
-      timer_write_q    <= 1'b0;
-      rec_base_lo_q    <= '0;
-      rec_base_hi_q    <= '0;
-      rec_size_q       <= '0;
-      rec_rd_ptr_q     <= '0;
-      ecc_mode_q       <= '0;
-      ecc_copy_q       <= '0;
-      fsmooth_window_q <= FSMOOTH_WINDOW_RESET;
-      ecc_armed_q      <= 1'b0;
-      ecc_arm_pulse_q  <= 1'b0;
-      ecc_sc_q         <= '0;
+      enable_q             <= 1'b0;
+      irq_enable_q         <= '0;
+      doorbell_lo_q        <= '0;
+      doorbell_hi_q        <= '0;
+      symbol_period_q      <= SYMBOL_PERIOD_RESET;
+      late_margin_q        <= LATE_MARGIN_RESET;
+      deadline_q           <= DEADLINE_RESET;
+      retry_limit_q        <= RETRY_LIMIT_RESET[3:0];
+      timer_slot_q         <= '1;
+      timer_write_q        <= 1'b0;
+      rec_base_lo_q        <= '0;
+      rec_base_hi_q        <= '0;
+      rec_size_q           <= '0;
+      rec_rd_ptr_q         <= '0;
+      ecc_mode_q           <= '0;
+      ecc_copy_q           <= '0;
+      fsmooth_window_q     <= FSMOOTH_WINDOW_RESET;
+      est_snr_a_q          <= EST_SNR_THRESH_A_RESET;
+      est_snr_b_q          <= EST_SNR_THRESH_B_RESET;
+      est_delay_q          <= EST_DELAY_THRESH_RESET;
+      est_class_map_q      <= EST_CLASS_MAP_RESET;
+      bank_addr_lo_q       <= '0;
+      bank_addr_hi_q       <= '0;
+      bank_load_q          <= 1'b0;
+      bank_ignored_clear_q <= 1'b0;
+      ecc_armed_q          <= 1'b0;
+      ecc_arm_pulse_q      <= 1'b0;
+      ecc_sc_q             <= '0;
     end else begin
-      timer_write_q   <= 1'b0;
-      ecc_arm_pulse_q <= 1'b0;
+      timer_write_q        <= 1'b0;
+      ecc_arm_pulse_q      <= 1'b0;
+      bank_load_q          <= 1'b0;
+      bank_ignored_clear_q <= 1'b0;
       if (wr_fire) begin
         case (wr_addr)
           REG_CTRL: begin
@@ -316,6 +342,32 @@ module tce_job_regs
           end
           REG_FSMOOTH_WINDOW: begin
             fsmooth_window_q <= 12'(merge(32'(fsmooth_window_q), w_data_q, wr_mask));
+          end
+          REG_EST_SNR_THRESH_A: begin
+            est_snr_a_q <= merge(est_snr_a_q, w_data_q, wr_mask) & 32'h0FFF_0FFF;
+          end
+          REG_EST_SNR_THRESH_B: begin
+            est_snr_b_q <= merge(est_snr_b_q, w_data_q, wr_mask) & 32'h0000_0FFF;
+          end
+          REG_EST_DELAY_THRESH: begin
+            est_delay_q <= merge(est_delay_q, w_data_q, wr_mask) & 32'h0000_0FFF;
+          end
+          REG_EST_CLASS_MAP: est_class_map_q <= merge(est_class_map_q, w_data_q, wr_mask);
+          REG_BANK_ADDR_LO: begin
+            if (LMMSE) begin
+              bank_addr_lo_q <= merge(bank_addr_lo_q, w_data_q, wr_mask) & 32'hFFFF_FFF0;
+            end
+          end
+          REG_BANK_ADDR_HI: begin
+            if (LMMSE && w_strb_q[0]) begin
+              bank_addr_hi_q <= w_data_q[7:0];
+            end
+          end
+          REG_BANK_CTRL: begin
+            bank_load_q <= LMMSE && w_strb_q[0] && w_data_q[0];
+          end
+          REG_BANK_STATUS: begin
+            bank_ignored_clear_q <= LMMSE && w_strb_q[0] && w_data_q[3];
           end
           default:           ;
         endcase
@@ -444,22 +496,30 @@ module tce_job_regs
 
   // Fields seen by the other units
   always_comb begin
-    ctrl                  = '0;
-    ctrl.enable           = enable_q;
-    ctrl.symbol_period    = symbol_period_q;
-    ctrl.late_margin      = late_margin_q;
-    ctrl.deadline         = deadline_q;
-    ctrl.retry_limit      = retry_limit_q;
-    ctrl.timer_slot       = timer_slot_q;
-    ctrl.timer_slot_write = timer_write_q;
-    ctrl.rec_base         = {rec_base_hi_q, rec_base_lo_q[31:4], 4'd0};
-    ctrl.rec_size         = rec_size_q;
-    ctrl.rec_rd_ptr       = rec_rd_ptr_q;
-    ctrl.ecc_inject_mode  = ecc_mode_q;
-    ctrl.ecc_inject_copy  = ecc_copy_q;
-    ctrl.fsmooth_window   = fsmooth_window_q;
-    ctrl.ecc_inject_sc    = ecc_sc_q;
-    ctrl.ecc_inject_arm   = ecc_arm_pulse_q;
+    ctrl                    = '0;
+    ctrl.enable             = enable_q;
+    ctrl.symbol_period      = symbol_period_q;
+    ctrl.late_margin        = late_margin_q;
+    ctrl.deadline           = deadline_q;
+    ctrl.retry_limit        = retry_limit_q;
+    ctrl.timer_slot         = timer_slot_q;
+    ctrl.timer_slot_write   = timer_write_q;
+    ctrl.rec_base           = {rec_base_hi_q, rec_base_lo_q[31:4], 4'd0};
+    ctrl.rec_size           = rec_size_q;
+    ctrl.rec_rd_ptr         = rec_rd_ptr_q;
+    ctrl.ecc_inject_mode    = ecc_mode_q;
+    ctrl.ecc_inject_copy    = ecc_copy_q;
+    ctrl.fsmooth_window     = fsmooth_window_q;
+    ctrl.ecc_inject_sc      = ecc_sc_q;
+    ctrl.ecc_inject_arm     = ecc_arm_pulse_q;
+    ctrl.est_snr_thresh[0]  = est_snr_a_q[SNR_W-1:0];
+    ctrl.est_snr_thresh[1]  = est_snr_a_q[16+:SNR_W];
+    ctrl.est_snr_thresh[2]  = est_snr_b_q[SNR_W-1:0];
+    ctrl.est_delay_thresh   = est_delay_q[SPREAD_W-1:0];
+    ctrl.est_class_map      = est_class_map_q;
+    ctrl.bank_addr          = {bank_addr_hi_q, bank_addr_lo_q[31:4], 4'd0};
+    ctrl.bank_load          = bank_load_q;
+    ctrl.bank_ignored_clear = bank_ignored_clear_q;
   end
 
   // Assertions

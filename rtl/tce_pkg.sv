@@ -563,6 +563,12 @@ package tce_pkg;
 
   typedef est_choice_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PILOT_SYMS-1:0] est_choice_tab_t;
 
+  // LMMSE bank store, one matrix row of 24 coefficients a word
+  localparam int unsigned BANK_ROWS = 576;
+  localparam int unsigned BANK_ROW_W = 384;
+  localparam int unsigned BANK_ADDR_W = 10;
+  localparam int unsigned BANK_IMAGE_BEATS = 1728;
+
   // LMMSE bank load status, BANK_STATUS bits 3:0
   typedef struct packed {
     logic ignored;
@@ -839,21 +845,27 @@ package tce_pkg;
   // Register fields seen by the units, and status returned to the registers
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic        enable;
-    logic [31:0] symbol_period;
-    logic [31:0] late_margin;
-    logic [31:0] deadline;
-    logic [3:0]  retry_limit;
-    slot_t       timer_slot;
-    logic        timer_slot_write;
-    addr_t       rec_base;
-    logic [15:0] rec_size;
-    logic [15:0] rec_rd_ptr;
-    logic [1:0]  ecc_inject_mode;
-    logic [1:0]  ecc_inject_copy;
-    sc_t         ecc_inject_sc;
-    logic        ecc_inject_arm;
-    logic [11:0] fsmooth_window;
+    logic                  enable;
+    logic [31:0]           symbol_period;
+    logic [31:0]           late_margin;
+    logic [31:0]           deadline;
+    logic [3:0]            retry_limit;
+    slot_t                 timer_slot;
+    logic                  timer_slot_write;
+    addr_t                 rec_base;
+    logic [15:0]           rec_size;
+    logic [15:0]           rec_rd_ptr;
+    logic [1:0]            ecc_inject_mode;
+    logic [1:0]            ecc_inject_copy;
+    sc_t                   ecc_inject_sc;
+    logic                  ecc_inject_arm;
+    logic [11:0]           fsmooth_window;
+    logic [2:0][SNR_W-1:0] est_snr_thresh;
+    logic [SPREAD_W-1:0]   est_delay_thresh;
+    logic [31:0]           est_class_map;
+    addr_t                 bank_addr;
+    logic                  bank_load;
+    logic                  bank_ignored_clear;
   } tce_ctrl_t;
 
   // ECC_INJECT copy codes
@@ -862,19 +874,20 @@ package tce_pkg;
   localparam logic [1:0] ECC_COPY_BOTH = 2'd2;
 
   typedef struct packed {
-    logic [15:0] rec_wr_ptr;
-    logic [31:0] cnt_ecc_corr;
-    logic [31:0] cnt_ecc_uncorr;
-    logic [31:0] cnt_saturate;
-    logic [31:0] cnt_dropped;
-    logic [31:0] cnt_idle;
-    logic [31:0] cnt_rec_lost;
-    logic [31:0] cnt_dma_err;
-    logic [31:0] cnt_mirror_miss;
-    logic        irq_record;
-    logic        irq_rec_full;
-    logic        irq_rec_lost;
-    logic        irq_dma_error;
+    logic [15:0]  rec_wr_ptr;
+    logic [31:0]  cnt_ecc_corr;
+    logic [31:0]  cnt_ecc_uncorr;
+    logic [31:0]  cnt_saturate;
+    logic [31:0]  cnt_dropped;
+    logic [31:0]  cnt_idle;
+    logic [31:0]  cnt_rec_lost;
+    logic [31:0]  cnt_dma_err;
+    logic [31:0]  cnt_mirror_miss;
+    logic         irq_record;
+    logic         irq_rec_full;
+    logic         irq_rec_lost;
+    logic         irq_dma_error;
+    bank_status_t bank_status;
   } tce_stat_t;
 
   // Record event sources, in fixed priority order at tce_ras
@@ -883,7 +896,8 @@ package tce_pkg;
   localparam int unsigned REC_SRC_LS = 2;
   localparam int unsigned REC_SRC_SOLVE = 3;
   localparam int unsigned REC_SRC_EQ = 4;
-  localparam int unsigned NUM_REC_SRC = 5;
+  localparam int unsigned REC_SRC_FINTERP = 5;
+  localparam int unsigned NUM_REC_SRC = 6;
 
   // Saturation event sources
   localparam int unsigned SAT_SRC_LS = 0;

@@ -48,120 +48,133 @@ module tce_top
   // --------------------------------------------------------------------------
   // Shared control
   // --------------------------------------------------------------------------
-  ctx_cfg_t     [    NUM_CTX-1:0]                                    ctx_cfg;
-  logic         [    NUM_CTX-1:0]                                    ctx_flush;
-  logic         [    NUM_CTX-1:0][     MAX_USERS-1:0]                user_abort;
-  logic         [    NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] pilot_ready;
-  logic         [   NUM_BUSY-1:0][       NUM_CTX-1:0]                unit_busy;
-  tce_ctrl_t                                                         ctrl;
-  tce_stat_t                                                         stat;
+  ctx_cfg_t        [    NUM_CTX-1:0]                                    ctx_cfg;
+  logic            [    NUM_CTX-1:0]                                    ctx_flush;
+  logic            [    NUM_CTX-1:0][     MAX_USERS-1:0]                user_abort;
+  logic            [    NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] pilot_ready;
+  logic            [   NUM_BUSY-1:0][       NUM_CTX-1:0]                unit_busy;
+  tce_ctrl_t                                                            ctrl;
+  tce_stat_t                                                            stat;
+  tce_stat_t                                                            ras_stat;
 
   // Symbol events from ingress
-  logic                                                              sym_event_valid;
-  sym_event_t                                                        sym_event;
+  logic                                                                 sym_event_valid;
+  sym_event_t                                                           sym_event;
 
   // Ring slot release
-  logic         [   MAX_RING-1:0]                                    rslot_release_ls;
-  logic         [   MAX_RING-1:0]                                    rslot_release_eq;
+  logic            [   MAX_RING-1:0]                                    rslot_release_ls;
+  logic            [   MAX_RING-1:0]                                    rslot_release_eq;
 
   // Abort requests
-  logic                                                              abort_ingress_valid;
-  abort_req_t                                                        abort_ingress;
-  logic                                                              abort_ls_valid;
-  abort_req_t                                                        abort_ls;
+  logic                                                                 abort_ingress_valid;
+  abort_req_t                                                           abort_ingress;
+  logic                                                                 abort_ls_valid;
+  abort_req_t                                                           abort_ls;
 
   // Flush requests from the watchdog
-  logic                                                              flush_req_valid;
-  ctx_t                                                              flush_req_ctx;
-  logic                                                              flush_oldest;
+  logic                                                                 flush_req_valid;
+  ctx_t                                                                 flush_req_ctx;
+  logic                                                                 flush_oldest;
 
   // Ring full indication
-  logic                                                              ring_full;
+  logic                                                                 ring_full;
 
   // Segment table read ports
-  logic                                                              seg_rd_stats_valid;
-  seg_rd_req_t                                                       seg_rd_stats_req;
-  seg_entry_t                                                        seg_rd_stats_entry;
-  logic                                                              seg_rd_eq_valid;
-  seg_rd_req_t                                                       seg_rd_eq_req;
-  seg_entry_t                                                        seg_rd_eq_entry;
+  logic                                                                 seg_rd_stats_valid;
+  seg_rd_req_t                                                          seg_rd_stats_req;
+  seg_entry_t                                                           seg_rd_stats_entry;
+  logic                                                                 seg_rd_eq_valid;
+  seg_rd_req_t                                                          seg_rd_eq_req;
+  seg_entry_t                                                           seg_rd_eq_entry;
 
   // Record events
-  logic         [NUM_REC_SRC-1:0]                                    rec_valid;
-  logic         [NUM_REC_SRC-1:0]                                    rec_ready;
-  rec_event_t   [NUM_REC_SRC-1:0]                                    rec_event;
+  logic            [NUM_REC_SRC-1:0]                                    rec_valid;
+  logic            [NUM_REC_SRC-1:0]                                    rec_ready;
+  rec_event_t      [NUM_REC_SRC-1:0]                                    rec_event;
 
   // Counter events
-  logic         [NUM_SAT_SRC-1:0]                                    sat_event;
-  logic         [            3:0]                                    ecc_corr_inc;
-  logic         [            3:0]                                    ecc_uncorr_inc;
-  logic                                                              mirror_miss_inc;
-  logic         [            2:0]                                    idle_inc;
-  logic         [            2:0]                                    drop_inc;
-  logic                                                              dma_error_event;
+  logic            [NUM_SAT_SRC-1:0]                                    sat_event;
+  logic            [            3:0]                                    ecc_corr_inc;
+  logic            [            3:0]                                    ecc_uncorr_inc;
+  logic                                                                 mirror_miss_inc;
+  logic            [            2:0]                                    idle_inc;
+  logic            [            2:0]                                    drop_inc;
+  logic                                                                 dma_error_event;
 
   // DMA read clients
-  logic         [ DMA_NUM_RD-1:0]                                    dma_rd_req_valid;
-  logic         [ DMA_NUM_RD-1:0]                                    dma_rd_req_ready;
-  dma_req_t     [ DMA_NUM_RD-1:0]                                    dma_rd_req;
-  logic         [ DMA_NUM_RD-1:0]                                    dma_rd_rsp_valid;
-  logic         [ DMA_NUM_RD-1:0]                                    dma_rd_rsp_ready;
-  dma_rd_rsp_t  [ DMA_NUM_RD-1:0]                                    dma_rd_rsp;
+  logic            [ DMA_NUM_RD-1:0]                                    dma_rd_req_valid;
+  logic            [ DMA_NUM_RD-1:0]                                    dma_rd_req_ready;
+  dma_req_t        [ DMA_NUM_RD-1:0]                                    dma_rd_req;
+  logic            [ DMA_NUM_RD-1:0]                                    dma_rd_rsp_valid;
+  logic            [ DMA_NUM_RD-1:0]                                    dma_rd_rsp_ready;
+  dma_rd_rsp_t     [ DMA_NUM_RD-1:0]                                    dma_rd_rsp;
 
   // DMA write clients
-  logic         [ DMA_NUM_WR-1:0]                                    dma_wr_req_valid;
-  logic         [ DMA_NUM_WR-1:0]                                    dma_wr_req_ready;
-  dma_req_t     [ DMA_NUM_WR-1:0]                                    dma_wr_req;
-  logic         [ DMA_NUM_WR-1:0]                                    dma_wr_data_valid;
-  logic         [ DMA_NUM_WR-1:0]                                    dma_wr_data_ready;
-  dma_wr_data_t [ DMA_NUM_WR-1:0]                                    dma_wr_data;
-  logic         [ DMA_NUM_WR-1:0]                                    dma_wr_rsp_valid;
-  logic         [ DMA_NUM_WR-1:0]                                    dma_wr_rsp_ready;
-  dma_wr_rsp_t  [ DMA_NUM_WR-1:0]                                    dma_wr_rsp;
-  logic                                                              dma_quiesce;
-  logic                                                              dma_idle;
+  logic            [ DMA_NUM_WR-1:0]                                    dma_wr_req_valid;
+  logic            [ DMA_NUM_WR-1:0]                                    dma_wr_req_ready;
+  dma_req_t        [ DMA_NUM_WR-1:0]                                    dma_wr_req;
+  logic            [ DMA_NUM_WR-1:0]                                    dma_wr_data_valid;
+  logic            [ DMA_NUM_WR-1:0]                                    dma_wr_data_ready;
+  dma_wr_data_t    [ DMA_NUM_WR-1:0]                                    dma_wr_data;
+  logic            [ DMA_NUM_WR-1:0]                                    dma_wr_rsp_valid;
+  logic            [ DMA_NUM_WR-1:0]                                    dma_wr_rsp_ready;
+  dma_wr_rsp_t     [ DMA_NUM_WR-1:0]                                    dma_wr_rsp;
+  logic                                                                 dma_quiesce;
+  logic                                                                 dma_idle;
 
   // Pilot fetch completion
-  logic                                                              pilot_done_valid;
-  pilot_done_t                                                       pilot_done;
+  logic                                                                 pilot_done_valid;
+  pilot_done_t                                                          pilot_done;
 
   // Sample path streams
-  logic                                                              ring_wr_valid;
-  ring_wr_t                                                          ring_wr;
-  logic                                                              meas_valid;
-  meas_beat_t                                                        meas_beat;
-  logic                                                              meas_est_valid;
-  meas_est_t                                                         meas_est;
+  logic                                                                 ring_wr_valid;
+  ring_wr_t                                                             ring_wr;
+  logic                                                                 meas_valid;
+  meas_beat_t                                                           meas_beat;
+  logic                                                                 meas_est_valid;
+  meas_est_t                                                            meas_est;
 
-  logic                                                              est_rd_req_valid;
-  logic                                                              est_rd_req_ready;
-  ring_rd_req_t                                                      est_rd_req;
-  logic                                                              est_rd_rsp_valid;
-  logic                                                              est_rd_rsp_ready;
-  ring_rd_rsp_t                                                      est_rd_rsp;
+  logic                                                                 est_rd_req_valid;
+  logic                                                                 est_rd_req_ready;
+  ring_rd_req_t                                                         est_rd_req;
+  logic                                                                 est_rd_rsp_valid;
+  logic                                                                 est_rd_rsp_ready;
+  ring_rd_rsp_t                                                         est_rd_rsp;
 
-  logic                                                              eq_rd_req_valid;
-  logic                                                              eq_rd_req_ready;
-  ring_rd_req_t                                                      eq_rd_req;
-  logic                                                              eq_rd_rsp_valid;
-  logic                                                              eq_rd_rsp_ready;
-  ring_rd_rsp_t                                                      eq_rd_rsp;
+  logic                                                                 eq_rd_req_valid;
+  logic                                                                 eq_rd_req_ready;
+  ring_rd_req_t                                                         eq_rd_req;
+  logic                                                                 eq_rd_rsp_valid;
+  logic                                                                 eq_rd_rsp_ready;
+  ring_rd_rsp_t                                                         eq_rd_rsp;
 
-  logic                                                              ls_est_valid;
-  logic                                                              ls_est_ready;
-  ls_est_t                                                           ls_est;
-  logic                                                              stats_re_valid;
-  logic                                                              stats_re_ready;
-  stats_re_t                                                         stats_re;
-  logic                                                              chan_est_valid;
-  logic                                                              chan_est_ready;
-  chan_est_t                                                         chan_est;
-  logic                                                              seg_rec_valid;
-  logic                                                              seg_rec_ready;
-  seg_rec_t                                                          seg_rec;
-  logic                                                              wt_rec_valid;
-  logic                                                              wt_rec_ready;
-  wt_rec_t                                                           wt_rec;
+  logic                                                                 ls_est_valid;
+  logic                                                                 ls_est_ready;
+  ls_est_t                                                              ls_est;
+  logic                                                                 stats_re_valid;
+  logic                                                                 stats_re_ready;
+  stats_re_t                                                            stats_re;
+  logic                                                                 chan_est_valid;
+  logic                                                                 chan_est_ready;
+  chan_est_t                                                            chan_est;
+
+  // Estimator selection
+  est_meas_tab_t                                                        est_meas;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the smoothing and report units once they are wired in
+  est_choice_tab_t                                                      est_choice;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bank_status_t                                                         bank_status;
+
+  // The statistics do not export their measurements yet, so the selection
+  // sees none and every adaptive user is estimated linearly
+  assign est_meas = '0;
+  logic     seg_rec_valid;
+  logic     seg_rec_ready;
+  seg_rec_t seg_rec;
+  logic     wt_rec_valid;
+  logic     wt_rec_ready;
+  wt_rec_t  wt_rec;
 
   // --------------------------------------------------------------------------
   // Control units
@@ -253,7 +266,7 @@ module tce_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .ctrl           (ctrl),
-      .stat           (stat),
+      .stat           (ras_stat),
       .ctx_cfg        (ctx_cfg),
       .ctx_flush      (ctx_flush),
       .sym_event_valid(sym_event_valid),
@@ -395,8 +408,10 @@ module tce_top
       .busy            (unit_busy[BUSY_LS])
   );
 
+  // Measurements reach the selection once the statistics export them
   tce_finterp #(
-      .CFG(CFG)
+      .CFG         (CFG),
+      .MEAS_SUPPORT(1'b0)
   ) u_finterp (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -408,9 +423,28 @@ module tce_top
       .chan_est_valid(chan_est_valid),
       .chan_est_ready(chan_est_ready),
       .chan_est      (chan_est),
+      .est_meas      (est_meas),
+      .ctrl          (ctrl),
+      .est_choice    (est_choice),
+      .bank_status   (bank_status),
+      .bank_req_valid(dma_rd_req_valid[DMA_RD_BANK]),
+      .bank_req_ready(dma_rd_req_ready[DMA_RD_BANK]),
+      .bank_req      (dma_rd_req[DMA_RD_BANK]),
+      .bank_rsp_valid(dma_rd_rsp_valid[DMA_RD_BANK]),
+      .bank_rsp_ready(dma_rd_rsp_ready[DMA_RD_BANK]),
+      .bank_rsp      (dma_rd_rsp[DMA_RD_BANK]),
+      .rec_valid     (rec_valid[REC_SRC_FINTERP]),
+      .rec_ready     (rec_ready[REC_SRC_FINTERP]),
+      .rec_event     (rec_event[REC_SRC_FINTERP]),
       .sat_event     (sat_event[SAT_SRC_FINTERP]),
       .busy          (unit_busy[BUSY_FINTERP])
   );
+
+  // Add the bank load status to the register view
+  always_comb begin
+    stat             = ras_stat;
+    stat.bank_status = bank_status;
+  end
 
   tce_stats #(
       .CFG(CFG)
@@ -499,9 +533,6 @@ module tce_top
 
   // The LMMSE bank reader and the sounding report writer are not built yet,
   // so their DMA client ports are idle.
-  assign dma_rd_req_valid[DMA_RD_BANK]    = 1'b0;
-  assign dma_rd_req[DMA_RD_BANK]          = '0;
-  assign dma_rd_rsp_ready[DMA_RD_BANK]    = 1'b1;
   assign dma_wr_req_valid[DMA_WR_REPORT]  = 1'b0;
   assign dma_wr_req[DMA_WR_REPORT]        = '0;
   assign dma_wr_data_valid[DMA_WR_REPORT] = 1'b0;

@@ -23,13 +23,55 @@ takes the user's estimates from tce_fsmooth instead.
 Release status
 --------------
 
-The RTL of this release builds linear interpolation and multi-pilot
-averaging. Validation still refuses averaging, so every accepted user is
-estimated by linear interpolation at the top level, and the unit testbench
-exercises averaging. The selection, est_choice, the bank registers and the
-LMMSE banks are specified on this page ahead of their RTL. Each of them is
-in force from the release whose validation rows (doc/interface.rst) accept
-it.
+The RTL of this release builds every part of this page: linear
+interpolation, multi-pilot averaging, the selection with est_choice, the
+LMMSE filter, the bank store and the bank loader. At the top level two
+things are still held back. Validation refuses averaging and LMMSE, and
+tce_top sets MEAS_SUPPORT to 0 because tce_stats does not export est_meas
+yet, so no choice is made and adaptive users are estimated by linear
+interpolation without waiting. The bank registers, loads and their failure
+record work at the top level. The unit testbench (dv/unit/finterp)
+exercises every estimator, the selection and the loader.
+
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - tce_finterp
+     - Stream routing, the wait for a choice, the output merge and the
+       count of pending LMMSE choices
+   * - tce_finterp_select
+     - Classes, class map, fallbacks and the est_choice table
+   * - tce_finterp_avg
+     - Bundle means of averaging streams, and the pass-through of linear
+       streams
+   * - tce_finterp_lin
+     - Linear interpolation and edge extrapolation
+   * - tce_finterp_lmmse
+     - Bundle collection, the bank store and the per-bundle filter
+   * - tce_finterp_load
+     - Bank loads on the DMA_RD_BANK client
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - CFG
+     - TCE_CFG
+     - build configuration; CFG.en_lmmse = 0 leaves out tce_finterp_lmmse
+       and tce_finterp_load
+   * - DFT_SUPPORT
+     - 0
+     - DFT smoothing is wired in, so a DFT choice is kept
+   * - MEAS_SUPPORT
+     - 1
+     - est_meas is driven; with 0 no choice is made and adaptive and LMMSE
+       users are estimated by linear interpolation
 
 Ports
 -----
@@ -74,14 +116,18 @@ Ports
      - out
      - bank_status_t
      - BANK_STATUS bits 3:0
-   * - bank_rd_req, bank_rd_rsp
-     - out, in
-     - dma_req_t, dma_rd_rsp_t
-     - bank reads on the DMA_RD_BANK client of tce_dma
-   * - rec_event
+   * - bank_req_valid, bank_req_ready, bank_req
+     - out
+     - dma_req_t
+     - bank read requests on the DMA_RD_BANK client of tce_dma
+   * - bank_rsp_valid, bank_rsp_ready, bank_rsp
+     - in
+     - dma_rd_rsp_t
+     - bank read beats
+   * - rec_valid, rec_ready, rec_event
      - out
      - rec_event_t
-     - REC_BANK_ERROR when a load fails
+     - REC_BANK_ERROR when a load fails, record source REC_SRC_FINTERP
    * - sat_event
      - out
      - 1
@@ -89,8 +135,7 @@ Ports
    * - busy
      - out
      - [2]
-     - the unit holds a transfer, an open stream or a pending LMMSE choice of
-       the context
+     - the unit holds a transfer or an open stream of the context
 
 Selection
 ---------
@@ -321,17 +366,23 @@ stream's first estimate beyond it (or its last estimate) arrives.
    :header-rows: 1
 
    * - Estimator
-     - First output of a range after the estimate that completes it
+     - First output after the estimate that completes a range
      - Extra delay
    * - linear
-     - 5 cycles
+     - at least 10 cycles (5 in tce_finterp_avg, 5 in tce_finterp_lin)
      - none
    * - averaging
-     - 7 cycles
+     - at least 10 cycles
      - up to one bundle of the pass (24 subcarriers)
    * - LMMSE
-     - 8 cycles
-     - up to one bundle of the pass, and 24 output cycles a bundle
+     - at least 6 cycles (input, job queue, row read, products, partial
+       sums, output)
+     - up to one bundle of the pass
+
+These figures are read from the RTL's register stages with ready always high. They were not
+measured at the top level. An LMMSE bundle sends its outputs one a cycle from
+a queue of four closed bundles, and up to four LMMSE streams can be open at
+once, which is the most ports a PRB carries.
 
 Stream state (the last position, its estimate and its fault flag, and for
 averaging the bundle sums) is held per (user, port) in RAMs of 64 entries.
@@ -341,14 +392,24 @@ same (user, port) of two contexts never overlap.
 
 The unit testbench (dv/unit/finterp, run finterp_seed1) measures the rate
 with ready always high: 1,368 linear outputs of two passes left in 1,380
-cycles, and 1,056 averaging outputs in 1,073 cycles.
+cycles, and 1,056 averaging outputs in 1,073 cycles. A load of the eight
+banks took about 2,300 cycles there, with the testbench's DMA model
+answering three beats in four cycles.
+
+The testbench checks every chan_est and every choice against a model of
+this page, with averaging, adaptive, forced LMMSE and DFT users mixed,
+random thresholds and class maps on seeds 2 and 3, flushes, resets in
+mid-traffic, a load that fails on one beat and a second load command during
+it. It does not load banks while LMMSE streams are running, so the wait of
+step 2 under Bank store and load is checked only by its assertions.
 
 Flush and busy
 --------------
 
-busy[c] is high while a transfer of context c is anywhere in the pipeline,
-while a stream of context c has received its first position and not its
-last, and while an LMMSE choice of context c is pending. On ctx_flush[c] the
+busy[c] is high while a transfer of context c is anywhere in the pipeline
+and while a stream of context c has received its first position and not its
+last. A pending LMMSE choice does not hold busy, because a choice whose pass
+is skipped is only cleared when its context is released. On ctx_flush[c] the
 unit drops every transfer of context c in the pipeline, stops any range of
 context c that is being sent, forgets the open streams and clears the
 choices of context c. Transfers of the other context are not affected.

@@ -12,6 +12,9 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_finterp_avg.sv
+rtl/tce_finterp_select.sv
+rtl/tce_finterp_lmmse.sv
+rtl/tce_finterp_load.sv
 rtl/tce_finterp_lin.sv
 rtl/tce_finterp.sv
 dv/unit/finterp/tb_finterp.sv

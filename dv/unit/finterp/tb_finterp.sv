@@ -11,18 +11,31 @@ module tb_finterp;
   localparam int unsigned PASSES = 400;
   localparam longint WATCHDOG_CYCLES = 2000000;
 
-  logic                    clk;
-  logic                    rst_n;
-  ctx_cfg_t  [NUM_CTX-1:0] ctx_cfg;
-  logic      [NUM_CTX-1:0] ctx_flush;
-  logic                    ls_est_valid;
-  logic                    ls_est_ready;
-  ls_est_t                 ls_est;
-  logic                    chan_est_valid;
-  logic                    chan_est_ready;
-  chan_est_t               chan_est;
-  logic                    sat_event;
-  logic      [NUM_CTX-1:0] busy;
+  logic                          clk;
+  logic                          rst_n;
+  ctx_cfg_t        [NUM_CTX-1:0] ctx_cfg;
+  logic            [NUM_CTX-1:0] ctx_flush;
+  logic                          ls_est_valid;
+  logic                          ls_est_ready;
+  ls_est_t                       ls_est;
+  logic                          chan_est_valid;
+  logic                          chan_est_ready;
+  chan_est_t                     chan_est;
+  logic                          sat_event;
+  logic            [NUM_CTX-1:0] busy;
+  est_meas_tab_t                 est_meas;
+  tce_ctrl_t                     ctrl;
+  est_choice_tab_t               est_choice;
+  bank_status_t                  bank_status;
+  logic                          bank_req_valid;
+  logic                          bank_req_ready;
+  dma_req_t                      bank_req;
+  logic                          bank_rsp_valid;
+  logic                          bank_rsp_ready;
+  dma_rd_rsp_t                   bank_rsp;
+  logic                          rec_valid;
+  logic                          rec_ready;
+  rec_event_t                    rec_event;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -40,6 +53,19 @@ module tb_finterp;
       .chan_est_valid(chan_est_valid),
       .chan_est_ready(chan_est_ready),
       .chan_est      (chan_est),
+      .est_meas      (est_meas),
+      .ctrl          (ctrl),
+      .est_choice    (est_choice),
+      .bank_status   (bank_status),
+      .bank_req_valid(bank_req_valid),
+      .bank_req_ready(bank_req_ready),
+      .bank_req      (bank_req),
+      .bank_rsp_valid(bank_rsp_valid),
+      .bank_rsp_ready(bank_rsp_ready),
+      .bank_rsp      (bank_rsp),
+      .rec_valid     (rec_valid),
+      .rec_ready     (rec_ready),
+      .rec_event     (rec_event),
       .sat_event     (sat_event),
       .busy          (busy)
   );
@@ -55,9 +81,10 @@ module tb_finterp;
   expect_t expected         [int] [$];
   ls_est_t collected        [int] [$];
   expect_t received         [int] [$];
-  bit      collected_average[int];
+  int      collected_mode   [int];
   int      expected_count;
   int      average_percent;
+  int      adaptive_percent;
   int      errors;
   int      outputs_seen;
   int      sat_seen;
@@ -106,13 +133,20 @@ module tb_finterp;
   endfunction
 
   // Expected outputs of one whole stream
-  function automatic void model_stream(ls_est_t items[$], bit average);
+  function automatic void model_stream(ls_est_t items[$], int mode);
+    bit      average;
     int      first_sc;
     int      last_sc;
     int      count;
     cplx16_t h        [$] [MAX_ANT];
     bit      fault    [$];
     int      pos      [$];
+    if (mode >= 2) begin
+      lmmse_streams++;
+      model_lmmse(items, mode - 2);
+      return;
+    end
+    average = (mode == 1);
     first_sc = 12 * int'(ctx_cfg[items[0].ctx].users[items[0].user].prb_start);
     last_sc = first_sc + 12 * int'(ctx_cfg[items[0].ctx].users[items[0].user].prb_count) - 1;
     count = items.size();
@@ -196,13 +230,108 @@ module tb_finterp;
     end
   endfunction
 
+  // LMMSE bank image as the block reads it
+  logic  [127:0] bank_image    [BANK_IMAGE_BEATS];
+  bit            banks_loaded;
+  int            lmmse_streams;
+  addr_t         bank_base;
+
+  function automatic int coefficient(int bank, int comb_code, int k, int column);
+    int row;
+    row = 72 * bank + 24 * comb_code + k;
+    return int'($signed(bank_image[3*row+column/8][16*(column%8)+:16]));
+  endfunction
+
+  // Per-bundle filter of one whole stream, from the LMMSE rule of the design page
+  function automatic void model_lmmse(ls_est_t items[$], int bank);
+    user_cfg_t user;
+    int        first_sc;
+    int        last_sc;
+    int        comb;
+    int        offset;
+    int        taps;
+    user = ctx_cfg[items[0].ctx].users[items[0].user];
+    first_sc = 12 * int'(user.prb_start);
+    last_sc = first_sc + 12 * int'(user.prb_count) - 1;
+    comb = comb_factor(user.comb);
+    offset = int'(user.comb_offset);
+    taps = 24 / comb;
+    for (int bundle = first_sc / 24; bundle <= last_sc / 24; bundle++) begin
+      cplx16_t x       [12] [MAX_ANT];
+      bit      present [12];
+      bit      fault;
+      int      lowest;
+      int      highest;
+      fault   = 0;
+      lowest  = -1;
+      highest = -1;
+      for (int m = 0; m < 12; m++) present[m] = 0;
+      foreach (items[i]) begin
+        if (int'(items[i].sc) / 24 == bundle) begin
+          int m;
+          m = (int'(items[i].sc) - 24 * bundle - offset) / comb;
+          present[m] = 1;
+          for (int ant = 0; ant < MAX_ANT; ant++) x[m][ant] = items[i].h[ant];
+          fault |= items[i].fault;
+          if (lowest < 0) lowest = m;
+          highest = m;
+        end
+      end
+      if (lowest < 0) begin
+        $display("  tb error: bundle %0d of an LMMSE stream without an estimate", bundle);
+        errors++;
+        continue;
+      end
+      // Fill the missing taps from the nearest present one
+      for (int m = 0; m < taps; m++) begin
+        if (!present[m]) begin
+          int source;
+          source = (m < lowest) ? lowest : highest;
+          for (int ant = 0; ant < MAX_ANT; ant++) x[m][ant] = x[source][ant];
+        end
+      end
+      for (int k = 0; k < 24; k++) begin
+        int      sc;
+        expect_t e;
+        sc = 24 * bundle + k;
+        if (sc < first_sc || sc > last_sc) continue;
+        e.sat = 0;
+        e.est.ctx = items[0].ctx;
+        e.est.user = items[0].user;
+        e.est.port = items[0].port;
+        e.est.pidx = items[0].pidx;
+        e.est.sym = items[0].sym;
+        e.est.sc = sc_t'(sc);
+        e.est.first = (sc == first_sc);
+        e.est.last = (sc == last_sc);
+        e.est.fault = fault;
+        for (int ant = 0; ant < MAX_ANT; ant++) begin
+          longint total_re;
+          longint total_im;
+          total_re = 0;
+          total_im = 0;
+          for (int m = 0; m < taps; m++) begin
+            longint c;
+            c = coefficient(bank, int'(user.comb), k, offset + comb * m);
+            total_re += c * x[m][ant].re;
+            total_im += c * x[m][ant].im;
+          end
+          e.est.h[ant].re = 16'(saturate((total_re + 8192) >>> 14, e.sat));
+          e.est.h[ant].im = 16'(saturate((total_im + 8192) >>> 14, e.sat));
+        end
+        expected[key_of(items[0].ctx, items[0].user, items[0].port)].push_back(e);
+        expected_count++;
+      end
+    end
+  endfunction
+
   // Model one accepted LS estimate
-  function automatic void model_accept(ls_est_t item, bit average);
+  function automatic void model_accept(ls_est_t item, int mode);
     int key;
     key = key_of(item.ctx, item.user, item.port);
     if (item.first) begin
       collected[key].delete();
-      collected_average[key] = average;
+      collected_mode[key] = mode;
     end else if (!collected.exists(key) || collected[key].size() == 0) begin
       $display("  tb error: stream %0h continues without a first position", key);
       errors++;
@@ -210,7 +339,7 @@ module tb_finterp;
     end
     collected[key].push_back(item);
     if (item.last) begin
-      model_stream(collected[key], collected_average[key]);
+      model_stream(collected[key], collected_mode[key]);
       collected[key].delete();
       match_stream(key);
     end
@@ -237,6 +366,111 @@ module tb_finterp;
     end
   endfunction
 
+  // Choice of one user and pilot symbol, from the selection rule of the design page
+  function automatic est_choice_t model_choice(user_cfg_t user, est_meas_t meas);
+    est_choice_t choice;
+    int          snr_class;
+    int          field;
+    est_policy_e wish;
+    snr_class = 0;
+    for (int i = 0; i < 3; i++) begin
+      if ($signed(meas.snr) >= $signed(ctrl.est_snr_thresh[i])) snr_class++;
+    end
+    choice.valid = 1;
+    choice.est_class = 3'(2 * snr_class + ((meas.delay_spread >= ctrl.est_delay_thresh) ? 1 : 0));
+    choice.bank = choice.est_class;
+    field = int'(ctrl.est_class_map[4*choice.est_class+:4]);
+    if (user.est_policy != EST_ADAPTIVE) wish = user.est_policy;
+    else if (field >= 1 && field <= 4) wish = est_policy_e'(field);
+    else wish = EST_LINEAR;
+    choice.est = EST_LINEAR;
+    if (wish == EST_DFT) choice.reason = EST_WHY_NO_DFT;
+    else if (wish == EST_LMMSE && !TCE_CFG.en_lmmse) choice.reason = EST_WHY_NO_LMMSE;
+    else if (wish == EST_LMMSE && user.group_multi) choice.reason = EST_WHY_DESPREAD;
+    else if (wish == EST_LMMSE && !banks_loaded) choice.reason = EST_WHY_NO_BANK;
+    else begin
+      choice.est = wish;
+      choice.reason = (user.est_policy == EST_ADAPTIVE) ? EST_WHY_CLASS : EST_WHY_FORCED;
+    end
+    return choice;
+  endfunction
+
+  // Measurement written by the statistics some cycles after a pass starts
+  typedef struct {
+    longint    due;
+    ctx_t      ctx;
+    user_t     user;
+    est_meas_t meas;
+  } meas_event_t;
+
+  longint      cycle_count;
+  meas_event_t meas_events     [$];
+  est_choice_t choice_expect   [int];
+  int          choices_checked;
+
+  function automatic int choice_key(ctx_t ctx, user_t user, pidx_t pidx);
+    return (int'(ctx) << 8) | (int'(user) << 2) | int'(pidx);
+  endfunction
+
+  // Estimator of a stream, checking the choice that an adaptive stream waited for
+  function automatic int stream_mode(ls_est_t item);
+    est_policy_e policy;
+    int          key;
+    policy = ctx_cfg[item.ctx].users[item.user].est_policy;
+    if (policy != EST_ADAPTIVE && policy != EST_LMMSE) return (policy == EST_AVERAGING) ? 1 : 0;
+    key = choice_key(item.ctx, item.user, item.pidx);
+    if (!choice_expect.exists(key)) begin
+      $display("  error: user %0d of ctx %0d taken before its measurement", item.user, item.ctx);
+      errors++;
+      return 0;
+    end
+    if (item.first && est_choice[item.ctx][item.user][item.pidx] !== choice_expect[key]) begin
+      $display("  error: choice of ctx %0d user %0d pidx %0d is %h, expected %h", item.ctx,
+               item.user, item.pidx, est_choice[item.ctx][item.user][item.pidx],
+               choice_expect[key]);
+      errors++;
+    end
+    if (item.first) choices_checked++;
+    if (choice_expect[key].est == EST_LMMSE) return 2 + int'(choice_expect[key].bank);
+    return (choice_expect[key].est == EST_AVERAGING) ? 1 : 0;
+  endfunction
+
+  function automatic bit waits_for_choice(ls_est_t item);
+    est_policy_e policy;
+    policy = ctx_cfg[item.ctx].users[item.user].est_policy;
+    return (policy == EST_ADAPTIVE || policy == EST_LMMSE) && !choice_expect.exists(
+        choice_key(item.ctx, item.user, item.pidx)
+    );
+  endfunction
+
+  function automatic void clear_choices(ctx_t ctx);
+    meas_event_t keep[$];
+    foreach (meas_events[i]) if (meas_events[i].ctx != ctx) keep.push_back(meas_events[i]);
+    meas_events = keep;
+    foreach (choice_expect[key]) if ((key >> 8) == ctx) choice_expect.delete(key);
+    est_meas[ctx] = '0;
+  endfunction
+
+  // Apply the measurements that are due
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      meas_event_t keep[$];
+      keep.delete();
+      foreach (meas_events[i]) begin
+        if (meas_events[i].due <= cycle_count) begin
+          meas_event_t ev;
+          ev = meas_events[i];
+          est_meas[ev.ctx][ev.user] <= ev.meas;
+          choice_expect[choice_key(ev.ctx, ev.user, ev.meas.pidx)] =
+              model_choice(ctx_cfg[ev.ctx].users[ev.user], ev.meas);
+        end else begin
+          keep.push_back(meas_events[i]);
+        end
+      end
+      meas_events = keep;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stimulus
   // --------------------------------------------------------------------------
@@ -259,7 +493,8 @@ module tb_finterp;
   endfunction
 
   // Positions of one stream, as tce_ls would place them or at random spacing
-  function automatic void make_positions(int first_sc, int last_sc, ref int pos[$]);
+  function automatic void make_positions(int first_sc, int last_sc, int forced_comb,
+                                         int forced_offset, ref int pos[$]);
     int style;
     int comb;
     int offset;
@@ -268,10 +503,10 @@ module tb_finterp;
     int last_block;
     int tries;
     pos.delete();
-    style = $urandom_range(0, 3);
+    style = (forced_comb != 0) ? 0 : $urandom_range(0, 3);
     if (style < 2) begin
-      comb = 2 << $urandom_range(0, 2);
-      offset = $urandom_range(0, comb - 1);
+      comb = (forced_comb != 0) ? forced_comb : 2 << $urandom_range(0, 2);
+      offset = (forced_comb != 0) ? forced_offset : $urandom_range(0, comb - 1);
       f = first_sc + ((offset - first_sc) % comb + comb) % comb;
       count = 0;
       for (int sc = f; sc <= last_sc; sc += comb) count++;
@@ -325,6 +560,14 @@ module tb_finterp;
     num_users = $urandom_range(1, 6);
     next_prb  = $urandom_range(0, 20);
     for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
+    ctx_cfg[ctx].valid = 1'b1;
+    ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
+    est_meas[ctx] = '0;
+    begin
+      meas_event_t keep[$];
+      foreach (meas_events[i]) if (meas_events[i].ctx != ctx) keep.push_back(meas_events[i]);
+      meas_events = keep;
+    end
     for (int user = 0; user < num_users; user++) begin
       int prb_count;
       int ports;
@@ -338,16 +581,41 @@ module tb_finterp;
       ctx_cfg[ctx].users[user].valid = 1'b1;
       ctx_cfg[ctx].users[user].prb_start = prb_t'(next_prb);
       ctx_cfg[ctx].users[user].prb_count = prb_t'(prb_count);
-      ctx_cfg[ctx].users[user].est_policy = average_percent > $urandom_range(0, 99) ?
-          EST_AVERAGING : EST_LINEAR;
-      ports = $urandom_range(1, 4);
+      if (average_percent > $urandom_range(0, 99)) begin
+        ctx_cfg[ctx].users[user].est_policy = EST_AVERAGING;
+      end else if (adaptive_percent > $urandom_range(0, 99)) begin
+        ctx_cfg[ctx].users[user].est_policy = ($urandom_range(0, 5) == 0) ? EST_LMMSE :
+            EST_ADAPTIVE;
+      end else begin
+        ctx_cfg[ctx].users[user].est_policy = ($urandom_range(0, 5) == 0) ? EST_DFT : EST_LINEAR;
+      end
+      ctx_cfg[ctx].users[user].comb = comb_e'($urandom_range(0, 2));
+      ctx_cfg[ctx].users[user].comb_offset =
+          3'($urandom_range(0, comb_factor(ctx_cfg[ctx].users[user].comb) - 1));
+      begin
+        est_meas_t meas;
+        meas.valid = 1'b1;
+        meas.pidx = pidx_t'(pass_index % 4);
+        meas.snr = SNR_W'($urandom_range(0, 1000) - 300);
+        meas.delay_spread = SPREAD_W'($urandom_range(0, 150));
+        meas_events.push_back('{due: cycle_count + $urandom_range(2, 60), ctx: ctx,
+                              user: user_t'(user), meas: meas});
+      end
+      ports = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, 4);
+      ctx_cfg[ctx].users[user].group_multi = (ports > 1);
       for (int port = 0; port < ports; port++) begin
         ls_est_t s[$];
         int first_sc;
         int last_sc;
         first_sc = 12 * next_prb;
         last_sc  = first_sc + 12 * prb_count - 1;
-        make_positions(first_sc, last_sc, pos);
+        // A single-port user has one estimate on every pilot RE of its comb
+        if (ports == 1) begin
+          make_positions(first_sc, last_sc, comb_factor(ctx_cfg[ctx].users[user].comb),
+                         int'(ctx_cfg[ctx].users[user].comb_offset), pos);
+        end else begin
+          make_positions(first_sc, last_sc, 0, 0, pos);
+        end
         mode = $urandom_range(0, 5);
         mode = (mode < 3) ? 0 : (mode < 5) ? 1 : 2;
         a_re = $urandom_range(0, 4000) - 2000;
@@ -377,12 +645,20 @@ module tb_finterp;
       next_prb += prb_count + $urandom_range(0, 3);
     end
 
-    // Interleave the streams, keeping each in order
+    // Interleave the streams in rough subcarrier order, as the LS pass does
     live = streams.size();
     while (live > 0) begin
       int pick;
+      int lowest;
+      lowest = 1 << 20;
+      foreach (streams[i]) begin
+        if (cursor[i] < streams[i].size() && int'(streams[i][cursor[i]].sc) < lowest) begin
+          lowest = int'(streams[i][cursor[i]].sc);
+        end
+      end
       pick = $urandom_range(0, streams.size() - 1);
-      if (cursor[pick] < streams[pick].size()) begin
+      if (cursor[pick] < streams[pick].size()
+          && int'(streams[pick][cursor[pick]].sc) <= lowest + 16) begin
         send_queue.push_back(streams[pick][cursor[pick]]);
         cursor[pick]++;
         if (cursor[pick] == streams[pick].size()) live--;
@@ -425,7 +701,7 @@ module tb_finterp;
     if (rst_n && !in_reset) begin
       if (ls_est_valid && ls_est_ready && !ctx_flush[ls_est.ctx]) begin
         accepted_count++;
-        model_accept(ls_est, ctx_cfg[ls_est.ctx].users[ls_est.user].est_policy == EST_AVERAGING);
+        model_accept(ls_est, stream_mode(ls_est));
       end
       if (chan_est_valid && chan_est_ready) begin
         expect_t seen;
@@ -450,10 +726,96 @@ module tb_finterp;
           end
           foreach (collected[key]) if ((key >> 8) == ctx) collected[key].delete();
           foreach (received[key]) if ((key >> 8) == ctx) received[key].delete();
+          clear_choices(ctx_t'(ctx));
         end
       end
     end
   end
+
+  // DMA read client with a planned error beat
+  typedef struct {
+    int first_beat;
+    int beats;
+    logic [DMA_TAG_W-1:0] tag;
+  } bank_read_t;
+
+  bank_read_t bank_reads    [$];
+  int         bank_beat;
+  int         error_beat;
+  int         bank_records;
+  int         bank_requests;
+  int         dma_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n || in_reset) begin
+      bank_reads.delete();
+      bank_beat <= 0;
+      bank_rsp_valid <= 1'b0;
+      bank_req_ready <= 1'b0;
+    end else begin
+      if (bank_req_valid && bank_req_ready) begin
+        int first;
+        first = int'((bank_req.addr - bank_base) >> 4);
+        if (first != 0 && first != BANK_IMAGE_BEATS / 2) begin
+          $display("  error: bank read at %h", bank_req.addr);
+          dma_errors++;
+        end
+        bank_reads.push_back('{first_beat: first, beats: int'(bank_req.beats), tag: bank_req.tag
+                             });
+        bank_requests++;
+      end
+      bank_req_ready <= ($urandom_range(0, 1) == 0);
+      if (bank_rsp_valid && bank_rsp_ready) begin
+        if (bank_beat + 1 == bank_reads[0].beats) begin
+          void'(bank_reads.pop_front());
+          bank_beat = 0;
+        end else begin
+          bank_beat = bank_beat + 1;
+        end
+      end
+      if (bank_reads.size() > 0 && $urandom_range(0, 3) != 0) begin
+        int index;
+        index = bank_reads[0].first_beat + bank_beat;
+        bank_rsp_valid <= 1'b1;
+        bank_rsp.data  <= (index == error_beat) ? '0 : bank_image[index];
+        bank_rsp.error <= (index == error_beat);
+        bank_rsp.tag   <= bank_reads[0].tag;
+        bank_rsp.last  <= (bank_beat + 1 == bank_reads[0].beats);
+      end else begin
+        bank_rsp_valid <= 1'b0;
+      end
+      if (rec_valid && rec_ready) begin
+        bank_records++;
+        if (rec_event.code != REC_BANK_ERROR || !rec_event.all_users) begin
+          $display("  error: record %h from the loader", rec_event);
+          dma_errors++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) rec_ready <= ($urandom_range(0, 1) == 0);
+
+  // Load the banks and wait for the outcome
+  task automatic load_banks(int error_at, bit expect_ok);
+    int cycles;
+    error_beat = error_at;
+    @(negedge clk);
+    ctrl.bank_load = 1'b1;
+    @(negedge clk);
+    ctrl.bank_load = 1'b0;
+    cycles = 0;
+    while ((bank_status.busy || bank_reads.size() > 0) && cycles < 50000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (bank_status.loaded !== expect_ok || bank_status.failed !== !expect_ok) begin
+      $display("  error: bank status %b after a load, expected loaded %0d", bank_status, expect_ok);
+      errors++;
+    end
+    banks_loaded = bank_status.loaded;
+    $display("  [%0t] banks %s in %0d cycles", $time, expect_ok ? "loaded" : "failed", cycles);
+  endtask
 
   task automatic wait_drain(int limit);
     int cycles;
@@ -495,7 +857,11 @@ module tb_finterp;
     collected.delete();
     received.delete();
     expected_count = 0;
-    ls_est_valid   = 1'b0;
+    meas_events.delete();
+    choice_expect.delete();
+    banks_loaded = 0;
+    est_meas = '0;
+    ls_est_valid = 1'b0;
     build_pass(ctx, pass_index);
     ls_est = send_queue[0];
     ls_est_valid = 1'b1;
@@ -507,14 +873,14 @@ module tb_finterp;
     // transfer completes on the second
     repeat (2) @(posedge clk);
     #1;
-    if (accepted_count != accepted_before + 1) begin
+    // An adaptive stream waits for its measurement, which comes later
+    if (accepted_count != accepted_before + 1 && !waits_for_choice(send_queue[0])) begin
       $display("  error: no ls_est transfer in the first cycle after reset");
       errors++;
     end
     $display("  [%0t] reset", $time);
   endtask
 
-  longint cycle_count;
   always @(posedge clk) begin
     cycle_count++;
     if (cycle_count > WATCHDOG_CYCLES) begin
@@ -535,12 +901,41 @@ module tb_finterp;
     ls_est = '0;
     valid_percent = 80;
     ready_percent = 80;
-    average_percent = 50;
+    average_percent = 30;
+    adaptive_percent = 50;
     expected_count = 0;
+    est_meas = '0;
+    ctrl = '0;
+    ctrl.est_snr_thresh[0] = EST_SNR_THRESH_A_RESET[SNR_W-1:0];
+    ctrl.est_snr_thresh[1] = EST_SNR_THRESH_A_RESET[16+:SNR_W];
+    ctrl.est_snr_thresh[2] = EST_SNR_THRESH_B_RESET[SNR_W-1:0];
+    ctrl.est_delay_thresh = EST_DELAY_THRESH_RESET[SPREAD_W-1:0];
+    ctrl.est_class_map = EST_CLASS_MAP_RESET;
+
+    // Draw the thresholds and class map on every seed but the first
+    if (seed != 1) begin
+      ctrl.est_snr_thresh[0] = SNR_W'($urandom_range(0, 400) - 200);
+      ctrl.est_snr_thresh[1] = SNR_W'($urandom_range(0, 400));
+      ctrl.est_snr_thresh[2] = SNR_W'($urandom_range(200, 700));
+      ctrl.est_delay_thresh = SPREAD_W'($urandom_range(0, 150));
+      ctrl.est_class_map = $urandom();
+      $display("finterp: class map %h, delay threshold %0d", ctrl.est_class_map,
+               ctrl.est_delay_thresh);
+    end
     in_reset = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    // Fill the bank image and load it before any traffic
+    bank_base = 40'h12_3456_7000;
+    ctrl.bank_addr = bank_base;
+    for (int beat = 0; beat < BANK_IMAGE_BEATS; beat++) begin
+      for (int column = 0; column < 8; column++) begin
+        bank_image[beat][16*column+:16] = 16'($urandom_range(0, 12000) - 6000);
+      end
+    end
+    load_banks(-1, 1);
 
     // Transfer in the first cycle after reset
     build_pass(1'b0, 0);
@@ -561,7 +956,11 @@ module tb_finterp;
         repeat ($urandom_range(5, 200)) @(posedge clk);
         do_reset(ctx, pass);
       end
-      if ($urandom_range(0, 3) == 0) wait_drain(200000);
+      if ($urandom_range(0, 3) == 0) begin
+        wait_drain(200000);
+        // Reload the banks that a reset emptied, while nothing is choosing
+        if (!bank_status.loaded) load_banks(-1, 1);
+      end
       if (pass % 50 == 0) begin
         $display("  pass %0d: %0d outputs checked, %0d flushes, %0d resets, %0d errors", pass,
                  outputs_seen, flushes, resets, errors);
@@ -569,23 +968,63 @@ module tb_finterp;
     end
     wait_drain(400000);
 
-    // Measure the output rate without back-pressure, linear then averaging
+    // A failed load, and a second command during it
+    begin
+      int records_before;
+      records_before = bank_records;
+      fork
+        load_banks(700, 0);
+        begin
+          repeat (300) @(negedge clk);
+          ctrl.bank_load = 1'b1;
+          @(negedge clk);
+          ctrl.bank_load = 1'b0;
+        end
+      join
+      repeat (50) @(posedge clk);
+      if (bank_records != records_before + 1) begin
+        $display("  error: %0d bank error records after a failed load",
+                 bank_records - records_before);
+        errors++;
+      end
+      if (!bank_status.ignored) begin
+        $display("  error: second load command not flagged as ignored");
+        errors++;
+      end
+      @(negedge clk);
+      ctrl.bank_ignored_clear = 1'b1;
+      @(negedge clk);
+      ctrl.bank_ignored_clear = 1'b0;
+      if (bank_status.ignored) begin
+        $display("  error: ignored flag not cleared");
+        errors++;
+      end
+      load_banks(-1, 1);
+    end
+
+    // Measure the output rate without back-pressure, linear, averaging, then
+    // LMMSE mixed with the linear streams of users it cannot take,
+    // from the first output to the last so that the pipeline fill is left out
     valid_percent = 100;
     ready_percent = 100;
-    for (int mode = 0; mode < 2; mode++) begin
+    if (!bank_status.loaded) load_banks(-1, 1);
+    for (int mode = 0; mode < 3; mode++) begin
       int start_outputs;
       int busy_cycles;
-      average_percent = (mode == 0) ? 0 : 100;
+      average_percent = (mode == 1) ? 100 : 0;
+      adaptive_percent = (mode == 2) ? 100 : 0;
+      ctrl.est_class_map = (mode == 2) ? 32'h4444_4444 : ctrl.est_class_map;
       build_pass(1'b0, 0);
       build_pass(1'b1, 1);
       start_outputs = outputs_seen;
       busy_cycles   = 0;
       while (send_queue.size() > 0 || expected_count > 0) begin
         @(posedge clk);
-        busy_cycles++;
+        if (outputs_seen > start_outputs) busy_cycles++;
       end
       $display("finterp: %s, %0d outputs in %0d cycles without back-pressure",
-               (mode == 0) ? "linear" : "averaging", outputs_seen - start_outputs, busy_cycles);
+               (mode == 0) ? "linear" : (mode == 1) ? "averaging" : "LMMSE and linear",
+               outputs_seen - start_outputs, busy_cycles);
       if ((outputs_seen - start_outputs) * 100 < busy_cycles * 90) begin
         $display("  error: output rate below 0.9 a cycle");
         errors++;
@@ -594,6 +1033,7 @@ module tb_finterp;
     end
     repeat (8) @(posedge clk);
 
+    errors += dma_errors;
     if (busy !== '0) begin
       $display("  error: busy %b at the end", busy);
       errors++;
@@ -608,8 +1048,17 @@ module tb_finterp;
         errors++;
       end
     end
-    $display("finterp: %0d outputs, %0d saturated, %0d flushes, %0d resets", outputs_seen,
-             sat_seen, flushes, resets);
+    $display("finterp: %0d outputs, %0d saturated, %0d flushes, %0d resets, %0d choices checked",
+             outputs_seen, sat_seen, flushes, resets, choices_checked);
+    $display("finterp: %0d LMMSE streams, %0d bank requests", lmmse_streams, bank_requests);
+    if (lmmse_streams == 0) begin
+      $display("  error: no LMMSE stream was checked");
+      errors++;
+    end
+    if (choices_checked == 0) begin
+      $display("  error: no adaptive stream was checked");
+      errors++;
+    end
     if (errors == 0 && outputs_seen > 0) $display("PASS finterp");
     else $display("FAIL finterp (%0d errors)", errors);
     $finish;

@@ -1,0 +1,726 @@
+// Per-bundle LMMSE filter
+module tce_finterp_lmmse
+  import tce_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg,
+    input logic     [NUM_CTX-1:0] ctx_flush,
+
+    input  logic                      in_valid,
+    output logic                      in_ready,
+    input  ls_est_t                   in_item,
+    input  logic    [EST_CLASS_W-1:0] in_bank,
+
+    input logic                   bank_wr_en,
+    input logic [BANK_ADDR_W-1:0] bank_wr_addr,
+    input logic [ BANK_ROW_W-1:0] bank_wr_data,
+
+    output logic      out_valid,
+    input  logic      out_ready,
+    output chan_est_t out_est,
+
+    output logic stream_done,
+    output ctx_t stream_done_ctx,
+
+    output logic               sat_event,
+    output logic               idle,
+    output logic [NUM_CTX-1:0] busy
+);
+
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+  localparam int unsigned JOBS = 4;
+  localparam int unsigned JOB_W = $clog2(JOBS);
+  localparam int unsigned TAPS = 12;
+  localparam int unsigned BUNDLE_SC = 24;
+  localparam int unsigned BUNDLE_W = 8;
+  localparam int unsigned K_W = 5;
+  localparam int unsigned TAP_W = 4;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned PART_W = 34;
+  localparam int unsigned TOTAL_W = 36;
+  localparam int unsigned FRAC_BITS = 14;
+  localparam int unsigned BUNDLE_MUL = 2731;
+  localparam int unsigned ROWS_PER_BANK = 72;
+
+  typedef logic [BUNDLE_W-1:0] bundle_t;
+  typedef logic [K_W-1:0] k_t;
+  typedef cplx16_t [TAPS-1:0][MAX_ANT-1:0] taps_t;
+
+  // Bundle being collected for one stream
+  typedef struct packed {
+    logic                   valid;
+    logic                   open;
+    ctx_t                   ctx;
+    user_t                  user;
+    port_t                  port;
+    logic [EST_CLASS_W-1:0] bank;
+    bundle_t                bundle;
+    logic                   fault;
+  } slot_t;
+
+  // Closed bundle waiting for the filter
+  typedef struct packed {
+    logic                   live;
+    ctx_t                   ctx;
+    user_t                  user;
+    port_t                  port;
+    pidx_t                  pidx;
+    sym_t                   sym;
+    logic [EST_CLASS_W-1:0] bank;
+    comb_e                  comb;
+    logic [2:0]             offset;
+    sc_t                    alloc_first;
+    sc_t                    alloc_last;
+    sc_t                    base;
+    k_t                     k_lo;
+    k_t                     k_hi;
+    logic                   fault;
+  } job_t;
+
+  // Output tags through the filter
+  typedef struct packed {
+    ctx_t  ctx;
+    user_t user;
+    port_t port;
+    pidx_t pidx;
+    sym_t  sym;
+    sc_t   sc;
+    logic  first;
+    logic  last;
+    logic  fault;
+  } tag_t;
+
+  function automatic bundle_t bundle_of(sc_t sc);
+    logic [SC_W+11:0] product;
+    product = (SC_W + 12)'(sc) * (SC_W + 12)'(BUNDLE_MUL);
+    return bundle_t'(product >> 16);
+  endfunction
+
+  function automatic sc_t bundle_base(bundle_t bundle);
+    return sc_t'({bundle, 4'b0000}) + sc_t'({bundle, 3'b000});
+  endfunction
+
+  function automatic sc_t alloc_base(prb_t prb);
+    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
+  endfunction
+
+  // Job queue state
+  job_t  [ JOBS-1:0] job_q;
+  taps_t [ JOBS-1:0] job_taps_q;
+  logic  [  JOB_W:0] job_count;
+  logic  [JOB_W-1:0] wr_ptr_q;
+  logic  [JOB_W-1:0] issue_ptr_q;
+  logic  [JOB_W-1:0] free_ptr_q;
+  logic  [  JOB_W:0] issued_q;
+  logic              jobs_free;
+  logic              pop;
+  logic              f0_active;
+  logic              f0_done;
+  k_t                f0_k_q;
+  logic              r_valid_q;
+  logic  [JOB_W-1:0] r_idx_q;
+
+  // Pipeline control
+  logic              advance;
+  logic              out_valid_q;
+
+  assign advance = !out_valid_q || out_ready || ctx_flush[out_est.ctx];
+
+  // --------------------------------------------------------------------------
+  // Collection slots
+  // --------------------------------------------------------------------------
+  slot_t     [      SLOTS-1:0] slot_q;
+  taps_t     [      SLOTS-1:0] taps_q;
+  logic                        in_ready_q;
+  logic                        i_valid_q;
+  ls_est_t                     i_item_q;
+  logic      [EST_CLASS_W-1:0] i_bank_q;
+  logic                        i_phase_q;
+  logic      [ SLOT_IDX_W-1:0] i_slot;
+  logic                        i_found;
+  logic      [ SLOT_IDX_W-1:0] free_slot;
+  logic                        free_found;
+  logic                        i_kill;
+  bundle_t                     i_bundle;
+  logic      [      TAP_W-1:0] i_tap;
+  logic                        close_old;
+  logic                        close_new;
+  logic                        push;
+  logic                        i_write;
+  logic                        i_leave;
+  job_t                        push_job;
+  taps_t                       push_taps;
+  taps_t                       new_taps;
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // A few fields of the user entry are read here
+
+  user_cfg_t                   i_user;
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign i_kill   = i_valid_q && ctx_flush[i_item_q.ctx];
+  assign in_ready = in_ready_q && (!i_valid_q || i_leave);
+
+  // Hold the input off during reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i_valid_q <= 1'b0;
+      i_phase_q <= 1'b0;
+    end else if (in_ready) begin
+      i_valid_q <= in_valid && !ctx_flush[in_item.ctx];
+      i_phase_q <= 1'b0;
+    end else if (push && !i_leave) begin
+      i_phase_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      i_item_q <= in_item;
+      i_bank_q <= in_bank;
+    end
+  end
+
+  // Find the stream's slot, or a free one for a new stream
+  always_comb begin
+    i_found    = 1'b0;
+    i_slot     = '0;
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_q[s].valid && (slot_q[s].ctx == i_item_q.ctx) && (slot_q[s].user == i_item_q.user)
+          && (slot_q[s].port == i_item_q.port)) begin
+        i_found = 1'b1;
+        i_slot  = SLOT_IDX_W'(s);
+      end
+      if (!slot_q[s].valid) begin
+        free_found = 1'b1;
+        free_slot  = SLOT_IDX_W'(s);
+      end
+    end
+    if (i_item_q.first) begin
+      i_slot = free_slot;
+    end
+  end
+
+  assign i_user   = ctx_cfg[i_item_q.ctx].users[i_item_q.user];
+  assign i_bundle = bundle_of(i_item_q.sc);
+
+  // Tap index of the estimate, (j - offset) / D inside the bundle
+  always_comb begin
+    sc_t inside_offset;
+    inside_offset = i_item_q.sc - bundle_base(i_bundle) - sc_t'(i_user.comb_offset);
+    i_tap = TAP_W'(inside_offset >> comb_log2(i_user.comb));
+  end
+
+  // Take the estimate into the bundle, holding it over the taps above it,
+  // and over every tap when it opens the bundle
+  always_comb begin
+    logic opens;
+    opens = i_item_q.first || close_old || !slot_q[i_slot].open;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      if (opens || (TAP_W'(tap) >= i_tap)) begin
+        new_taps[tap] = i_item_q.h;
+      end else begin
+        new_taps[tap] = taps_q[i_slot][tap];
+      end
+    end
+  end
+
+  assign close_old = !i_item_q.first && slot_q[i_slot].open && (slot_q[i_slot].bundle != i_bundle);
+  assign close_new = i_item_q.last;
+
+  // One push a cycle: the old bundle first, then the last one of the stream
+  always_comb begin
+    logic first_phase;
+    first_phase = !i_phase_q;
+    push = 1'b0;
+    i_write = 1'b0;
+    if (i_valid_q && !i_kill && jobs_free) begin
+      if (first_phase) begin
+        push    = close_old || close_new;
+        i_write = 1'b1;
+      end else begin
+        push = 1'b1;
+      end
+    end
+  end
+
+  assign i_leave = i_valid_q && (i_kill || (jobs_free && (i_phase_q || !(close_old && close_new))));
+
+  // Push the slot's bundle when it closes before the new estimate, or on the
+  // second cycle of a stream whose last estimate opened a new bundle
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the bank, bundle, fault and open fields are read here
+    slot_t src;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic  opens;
+    src = slot_q[i_slot];
+    opens = i_item_q.first || close_old || !src.open;
+    push_job.live = 1'b1;
+    push_job.ctx = i_item_q.ctx;
+    push_job.user = i_item_q.user;
+    push_job.port = i_item_q.port;
+    push_job.pidx = i_item_q.pidx;
+    push_job.sym = i_item_q.sym;
+    push_job.comb = i_user.comb;
+    push_job.offset = i_user.comb_offset;
+    push_job.alloc_first = alloc_base(i_user.prb_start);
+    push_job.alloc_last = alloc_base(i_user.prb_start) + alloc_base(i_user.prb_count) - sc_t'(1);
+    if (i_phase_q || close_old) begin
+      push_job.bank  = src.bank;
+      push_job.base  = bundle_base(src.bundle);
+      push_job.fault = src.fault;
+      push_taps      = taps_q[i_slot];
+    end else begin
+      push_job.bank  = i_item_q.first ? i_bank_q : src.bank;
+      push_job.base  = bundle_base(i_bundle);
+      push_job.fault = i_item_q.fault || (!opens && src.fault);
+      push_taps      = new_taps;
+    end
+    push_job.k_lo = (push_job.alloc_first > push_job.base) ?
+        k_t'(push_job.alloc_first - push_job.base) : '0;
+    push_job.k_hi = (push_job.alloc_last < push_job.base + sc_t'(BUNDLE_SC - 1)) ?
+        k_t'(push_job.alloc_last - push_job.base) : k_t'(BUNDLE_SC - 1);
+  end
+
+  // Update the slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_q[s].valid && ctx_flush[slot_q[s].ctx]) begin
+          slot_q[s].valid <= 1'b0;
+          slot_q[s].open  <= 1'b0;
+        end
+      end
+      if (i_write) begin
+        slot_q[i_slot].valid  <= !close_new;
+        slot_q[i_slot].open   <= !close_new;
+        slot_q[i_slot].ctx    <= i_item_q.ctx;
+        slot_q[i_slot].user   <= i_item_q.user;
+        slot_q[i_slot].port   <= i_item_q.port;
+        slot_q[i_slot].bundle <= i_bundle;
+        if (i_item_q.first) begin
+          slot_q[i_slot].bank <= i_bank_q;
+        end
+        if (i_item_q.first || close_old || !slot_q[i_slot].open) begin
+          slot_q[i_slot].fault <= i_item_q.fault;
+        end else begin
+          slot_q[i_slot].fault <= slot_q[i_slot].fault || i_item_q.fault;
+        end
+        if (close_old && close_new) begin
+          slot_q[i_slot].valid <= 1'b1;
+          slot_q[i_slot].open  <= 1'b1;
+        end
+      end else if (push && i_phase_q) begin
+        slot_q[i_slot].valid <= 1'b0;
+        slot_q[i_slot].open  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_write) begin
+      taps_q[i_slot] <= new_taps;
+    end
+  end
+
+  assign stream_done = i_valid_q && !i_kill && i_leave && i_item_q.last;
+  assign stream_done_ctx = i_item_q.ctx;
+
+  // --------------------------------------------------------------------------
+  // Job queue
+  // --------------------------------------------------------------------------
+
+  assign jobs_free = (job_count != (JOB_W + 1)'(JOBS));
+  assign f0_active = (issued_q != job_count);
+
+  // Free a job once every output has passed the row read
+  assign pop = (issued_q != '0) && !(r_valid_q && (r_idx_q == free_ptr_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_count   <= '0;
+      issued_q    <= '0;
+      wr_ptr_q    <= '0;
+      issue_ptr_q <= '0;
+      free_ptr_q  <= '0;
+      f0_k_q      <= '0;
+    end else begin
+      job_count <= job_count + (JOB_W + 1)'(push) - (JOB_W + 1)'(pop);
+      issued_q  <= issued_q + (JOB_W + 1)'(f0_done) - (JOB_W + 1)'(pop);
+      if (push) begin
+        wr_ptr_q <= wr_ptr_q + JOB_W'(1);
+      end
+      if (pop) begin
+        free_ptr_q <= free_ptr_q + JOB_W'(1);
+      end
+      if (f0_done) begin
+        issue_ptr_q <= issue_ptr_q + JOB_W'(1);
+        f0_k_q      <= job_q[issue_ptr_q+JOB_W'(1)].k_lo;
+      end else if (f0_active && advance) begin
+        f0_k_q <= f0_k_q + k_t'(1);
+      end
+      if (push && !f0_active) begin
+        f0_k_q <= push_job.k_lo;
+      end else if (push && f0_done && (issued_q + (JOB_W + 1)'(1) == job_count)) begin
+        f0_k_q <= push_job.k_lo;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < JOBS; j++) begin
+        job_q[j].live <= 1'b0;
+      end
+    end else begin
+      for (int j = 0; j < JOBS; j++) begin
+        if (job_q[j].live && ctx_flush[job_q[j].ctx]) begin
+          job_q[j].live <= 1'b0;
+        end
+      end
+      if (push) begin
+        job_q[wr_ptr_q] <= push_job;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      job_taps_q[wr_ptr_q] <= push_taps;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage F0: output counter and row read
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // The filter stages read the rest of the job
+
+  job_t                   f0_job;
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   f0_live;
+  logic                   f0_issue;
+  logic [BANK_ADDR_W-1:0] f0_addr;
+  logic [ BANK_ROW_W-1:0] bank_rd_data;
+
+  assign f0_job   = job_q[issue_ptr_q];
+  assign f0_live  = f0_job.live && !ctx_flush[f0_job.ctx];
+  assign f0_issue = f0_active && f0_live && advance;
+
+  // A flushed job is skipped at once
+  assign f0_done  = f0_active && (!f0_live || (advance && (f0_k_q == f0_job.k_hi)));
+
+  always_comb begin
+    logic [BANK_ADDR_W-1:0] bank_row;
+    logic [BANK_ADDR_W-1:0] comb_row;
+    bank_row = BANK_ADDR_W'(f0_job.bank) * BANK_ADDR_W'(ROWS_PER_BANK);
+    comb_row = BANK_ADDR_W'(f0_job.comb) * BANK_ADDR_W'(BUNDLE_SC);
+    f0_addr  = bank_row + comb_row + BANK_ADDR_W'(f0_k_q);
+  end
+
+  tce_ram_1r1w #(
+      .WIDTH(BANK_ROW_W),
+      .DEPTH(BANK_ROWS)
+  ) u_bank_ram (
+      .clk    (clk),
+      .wr_en  (bank_wr_en),
+      .wr_addr(bank_wr_addr),
+      .wr_data(bank_wr_data),
+      .rd_en  (f0_issue),
+      .rd_addr(f0_addr),
+      .rd_data(bank_rd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage R: coefficient row
+  // --------------------------------------------------------------------------
+  tag_t                  r_tag_q;
+  logic                  r_fresh_q;
+  logic [BANK_ROW_W-1:0] r_hold_q;
+  logic [BANK_ROW_W-1:0] r_row;
+  tag_t                  f0_tag;
+
+  assign f0_tag.ctx   = f0_job.ctx;
+  assign f0_tag.user  = f0_job.user;
+  assign f0_tag.port  = f0_job.port;
+  assign f0_tag.pidx  = f0_job.pidx;
+  assign f0_tag.sym   = f0_job.sym;
+  assign f0_tag.sc    = f0_job.base + sc_t'(f0_k_q);
+  assign f0_tag.first = (f0_job.base + sc_t'(f0_k_q)) == f0_job.alloc_first;
+  assign f0_tag.last  = (f0_job.base + sc_t'(f0_k_q)) == f0_job.alloc_last;
+  assign f0_tag.fault = f0_job.fault;
+
+  // The RAM word is valid only in the cycle after the read, so it is kept
+  assign r_row = r_fresh_q ? bank_rd_data : r_hold_q;
+
+  always_ff @(posedge clk) begin
+    r_hold_q <= r_row;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_fresh_q <= 1'b0;
+    end else begin
+      r_fresh_q <= f0_issue;
+      if (advance) begin
+        r_valid_q <= f0_issue;
+      end else if (r_valid_q && ctx_flush[r_tag_q.ctx]) begin
+        r_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      r_tag_q <= f0_tag;
+      r_idx_q <= issue_ptr_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage P: coefficient select and products
+  // --------------------------------------------------------------------------
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+
+  logic                               p_valid_q;
+  tag_t                               p_tag_q;
+  prod_t [TAPS-1:0][MAX_ANT-1:0][1:0] p_prod_q;
+  coef_t [TAPS-1:0]                   r_coef;
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Only the comb factor and offset are read here
+
+  job_t                               r_job;
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign r_job = job_q[r_idx_q];
+
+  // Pick the columns of the comb offset, zero past the bundle's taps
+  always_comb begin
+    int unsigned step;
+    step = 1 << comb_log2(r_job.comb);
+    for (int tap = 0; tap < TAPS; tap++) begin
+      int unsigned column;
+      column = int'(r_job.offset) + step * tap;
+      if (column < BUNDLE_SC) begin
+        r_coef[tap] = r_row[COEF_W*column+:COEF_W];
+      end else begin
+        r_coef[tap] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_valid_q <= 1'b0;
+    end else if (advance) begin
+      p_valid_q <= r_valid_q && !ctx_flush[r_tag_q.ctx];
+    end else if (p_valid_q && ctx_flush[p_tag_q.ctx]) begin
+      p_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      p_tag_q <= r_tag_q;
+      for (int tap = 0; tap < TAPS; tap++) begin
+        for (int ant = 0; ant < MAX_ANT; ant++) begin
+          p_prod_q[tap][ant][0] <= prod_t'(r_coef[tap]) * prod_t'(job_taps_q[r_idx_q][tap][ant].re);
+          p_prod_q[tap][ant][1] <= prod_t'(r_coef[tap]) * prod_t'(job_taps_q[r_idx_q][tap][ant].im);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage S: partial sums of three taps
+  // --------------------------------------------------------------------------
+  localparam int unsigned GROUPS = TAPS / 3;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  logic                                 s_valid_q;
+  tag_t                                 s_tag_q;
+  part_t [GROUPS-1:0][MAX_ANT-1:0][1:0] s_part_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_valid_q <= 1'b0;
+    end else if (advance) begin
+      s_valid_q <= p_valid_q && !ctx_flush[p_tag_q.ctx];
+    end else if (s_valid_q && ctx_flush[s_tag_q.ctx]) begin
+      s_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s_tag_q <= p_tag_q;
+      for (int group = 0; group < GROUPS; group++) begin
+        for (int ant = 0; ant < MAX_ANT; ant++) begin
+          for (int part = 0; part < 2; part++) begin
+            s_part_q[group][ant][part] <= part_t'(p_prod_q[3*group][ant][part])
+                + part_t'(p_prod_q[3*group+1][ant][part]) + part_t'(p_prod_q[3*group+2][ant][part]);
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage O: total, rounding and saturation
+  // --------------------------------------------------------------------------
+  typedef logic signed [TOTAL_W-1:0] total_t;
+
+  chan_est_t o_est;
+  logic      o_sat;
+
+  always_comb begin
+    logic        [MAX_ANT-1:0][1:0] sat_flags;
+    total_t                         total;
+    total_t                         rounded;
+    logic signed [       15:0]      value;
+    o_est.ctx   = s_tag_q.ctx;
+    o_est.user  = s_tag_q.user;
+    o_est.port  = s_tag_q.port;
+    o_est.pidx  = s_tag_q.pidx;
+    o_est.sym   = s_tag_q.sym;
+    o_est.sc    = s_tag_q.sc;
+    o_est.first = s_tag_q.first;
+    o_est.last  = s_tag_q.last;
+    o_est.fault = s_tag_q.fault;
+    for (int ant = 0; ant < MAX_ANT; ant++) begin
+      for (int part = 0; part < 2; part++) begin
+        total = '0;
+        for (int group = 0; group < GROUPS; group++) begin
+          total = total + total_t'(s_part_q[group][ant][part]);
+        end
+        rounded = (total + total_t'(1 << (FRAC_BITS - 1))) >>> FRAC_BITS;
+        if (rounded > total_t'(32767)) begin
+          value = 16'sh7fff;
+          sat_flags[ant][part] = 1'b1;
+        end else if (rounded < -total_t'(32768)) begin
+          value = -16'sh8000;
+          sat_flags[ant][part] = 1'b1;
+        end else begin
+          value = rounded[15:0];
+          sat_flags[ant][part] = 1'b0;
+        end
+        if (part == 0) begin
+          o_est.h[ant].re = value;
+        end else begin
+          o_est.h[ant].im = value;
+        end
+      end
+    end
+    o_sat = |sat_flags;
+  end
+
+  chan_est_t out_q;
+  logic      out_sat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_sat_q   <= 1'b0;
+    end else if (advance) begin
+      out_valid_q <= s_valid_q && !ctx_flush[s_tag_q.ctx];
+      out_sat_q   <= s_valid_q && o_sat;
+    end else if (out_valid_q && ctx_flush[out_q.ctx]) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_q <= o_est;
+    end
+  end
+
+  assign out_valid = out_valid_q && !ctx_flush[out_q.ctx];
+  assign out_est   = out_q;
+  assign sat_event = out_valid && out_ready && out_sat_q;
+
+  // --------------------------------------------------------------------------
+  // Busy and idle
+  // --------------------------------------------------------------------------
+  logic [ JOBS-1:0] job_used;
+  logic [SLOTS-1:0] slot_used;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      job_used[j] = (JOB_W + 1)'(JOB_W'(JOB_W'(j) - free_ptr_q)) < job_count;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_used[s] = slot_q[s].valid;
+    end
+  end
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      busy[ctx] = (i_valid_q && (i_item_q.ctx == ctx_t'(ctx)))
+          || (r_valid_q && (r_tag_q.ctx == ctx_t'(ctx)))
+          || (p_valid_q && (p_tag_q.ctx == ctx_t'(ctx)))
+          || (s_valid_q && (s_tag_q.ctx == ctx_t'(ctx)))
+          || (out_valid_q && (out_q.ctx == ctx_t'(ctx)));
+      for (int s = 0; s < SLOTS; s++) begin
+        busy[ctx] = busy[ctx] || (slot_q[s].valid && (slot_q[s].ctx == ctx_t'(ctx)));
+      end
+      for (int j = 0; j < JOBS; j++) begin
+        busy[ctx] = busy[ctx] || (job_used[j] && job_q[j].live && (job_q[j].ctx == ctx_t'(ctx)));
+      end
+    end
+  end
+
+  assign idle = !i_valid_q && (job_count == '0) && !r_valid_q && !p_valid_q && !s_valid_q
+      && !out_valid_q && (slot_used == '0);
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  out_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> (out_valid && $stable(
+      out_est
+  )) || ctx_flush[out_est.ctx]);
+
+  slot_found_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_valid_q && !i_kill |-> (i_item_q.first ? free_found : i_found));
+
+  single_port_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_valid_q && !i_kill |-> !i_user.group_multi);
+
+  tap_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_valid_q && !i_kill |-> (32'(i_tap) << comb_log2(
+      i_user.comb
+  )) < BUNDLE_SC);
+`endif
+
+endmodule
