@@ -2,8 +2,8 @@
 module tce_finterp
   import tce_pkg::*;
 #(
-    parameter tce_cfg_t CFG         = TCE_CFG,
-    parameter bit       DFT_SUPPORT = 1'b0,
+    parameter tce_cfg_t CFG          = TCE_CFG,
+    parameter bit       DFT_SUPPORT  = 1'b0,
     parameter bit       MEAS_SUPPORT = 1'b1
 ) (
     input logic clk,
