@@ -19,7 +19,7 @@ s_axis_iq -> tce_ingress ----------------> tce_ring (SECDED sample ring)
                 v                             v  reads       v
              tce_ls -------------------------+          tce_eq -> m_axis_eq
                 | per-port LS estimates                   ^
-                +--> tce_finterp (linear) --+             | weights
+                +--> tce_finterp (estimators) --+         | weights
                 +--> tce_stats (timing, noise, means) ----+--> tce_solve
 ```
 
@@ -40,7 +40,11 @@ The top level runs end to end with no stand-ins:
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
   blocks of four pilots, and removal of each port's timing ramp before
   estimation (tce_ls).
-- Linear interpolation with edge extrapolation (tce_finterp).
+- Linear interpolation with edge extrapolation, multi-pilot averaging,
+  per-bundle LMMSE from eight banks loaded over the AXI4 master, and the
+  per-user estimator choice (tce_finterp). Validation still refuses
+  averaging and LMMSE, and the choice stays off until the statistics export
+  their measurements, so every user is estimated linearly at the top level.
 - Per-port timing ramps fixed at the first pilot symbol, residuals with each
   port's ramp put back, noise variance, segment mean channels and the 8x8
   interference-plus-noise covariance per segment (tce_stats).
@@ -196,8 +200,9 @@ Failing or missing checks:
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp only.
-- Report writes and LMMSE bank reads have no SLVERR or DECERR run, because
-  neither client is built. No run drives saturating full-scale input.
+- Report writes have no SLVERR or DECERR run, because the client is not
+  built. LMMSE bank reads are failed on one beat only in the tce_finterp
+  unit testbench, not at the top level. No run drives saturating full-scale input.
 - A pilot symbol gets a mirror slot only if its first stored beat is
   subcarrier 0 of antenna group 0, and an error in the mirror copy alone is
   not counted.
