@@ -282,7 +282,8 @@ doc/interface.rst) while their model and tests were written.
      - The loaded bit stays clear until a later load completes, so LMMSE is
        not chosen (reason NO_BANK), and REC_BANK_ERROR is written.
      - bank_slverr and bank_decerr, with bank_decerr_retry for the load
-       that the retries recover. They fail until the bank loader is built.
+       that the retries recover, and the failed load of the tce_finterp
+       unit testbench.
    * - An adaptive user whose class names DFT smoothing where it is not
        wired in, or LMMSE in a build without banks, would have no
        estimator.
