@@ -24,6 +24,7 @@ package tce_tb_pkg;
   `include "tb_iq.svh"
   `include "tb_mon.svh"
   `include "tb_model.svh"
+  `include "tb_dft.svh"
   `include "tb_chain.svh"
   `include "tb_meas.svh"
   `include "tb_est.svh"
@@ -31,4 +32,5 @@ package tce_tb_pkg;
   `include "tb_env.svh"
   `include "tb_suite.svh"
   `include "tb_suite_est.svh"
+  `include "tb_suite_dft.svh"
 endpackage
