@@ -88,7 +88,7 @@ module tce_finterp
       .rst_n         (rst_n),
       .ctx_cfg       (ctx_cfg),
       .ctx_flush     (ctx_flush),
-      .est_meas      (est_meas),
+      .est_meas      (MEAS_SUPPORT ? est_meas : '0),
       .snr_thresh    (ctrl.est_snr_thresh),
       .delay_thresh  (ctrl.est_delay_thresh),
       .class_map     (ctrl.est_class_map),

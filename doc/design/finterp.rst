@@ -27,9 +27,9 @@ The RTL of this release builds every part of this page: linear
 interpolation, multi-pilot averaging, the selection with est_choice, the
 LMMSE filter, the bank store and the bank loader. At the top level two
 things are still held back. Validation refuses averaging and LMMSE, and
-tce_top sets MEAS_SUPPORT to 0 because tce_stats does not export est_meas
-yet, so no choice is made and adaptive users are estimated by linear
-interpolation without waiting. The bank registers, loads and their failure
+tce_top sets MEAS_SUPPORT to 0 until the top-level model takes the
+selection on, so no choice is made, est_choice stays invalid and adaptive
+users are estimated by linear interpolation without waiting. The bank registers, loads and their failure
 record work at the top level. The unit testbench (dv/unit/finterp)
 exercises every estimator, the selection and the loader.
 
