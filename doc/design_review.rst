@@ -101,7 +101,7 @@ Plan review
      - A context is freed only when its outputs, reports and reads have
        drained.
      - report_burst writes the reports of three slots at their own
-       addresses with m_axi W ready 10% and B after 100 cycles, while the
+       addresses with m_axi W ready 4% and B after 100 cycles, while the
        two contexts are reused, and checks every beat of every report. It
        fails until the sounding report is built (dv/known_failures.txt).
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
@@ -291,7 +291,8 @@ doc/interface.rst) while their model and tests were written.
      - The loaded bit stays clear until a later load completes, so LMMSE is
        not chosen (reason NO_BANK), and REC_BANK_ERROR is written.
      - bank_slverr and bank_decerr, with bank_decerr_retry for the load
-       that the retries recover. They fail until the bank loader is built.
+       that the retries recover, and the failed load of the tce_finterp
+       unit testbench.
    * - An adaptive user whose class names DFT smoothing where it is not
        wired in, or LMMSE in a build without banks, would have no
        estimator.

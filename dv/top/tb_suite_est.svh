@@ -24,11 +24,10 @@ class tb_est_suite;
     follow_spec();
   endfunction
 
-  // Estimators in force as the validation rows of the interface page accept them.
-  // Averaging and LMMSE are still refused, and until they are accepted every
-  // user, adaptive ones included, is estimated by linear interpolation.
+  // Keep the adaptive selection off until tce_finterp gets the measurements,
+  // because adaptive and LMMSE users stay linear and est_choice empty until then.
   function void follow_spec();
-    est.selection_in_force = env.model.est_support[EST_AVERAGING] || env.model.est_support[EST_LMMSE];
+    est.selection_in_force = 1'b0;
   endfunction
 
   function void progress(string message);
@@ -400,7 +399,7 @@ class tb_est_suite;
     victim.report_addr = addr_t'(40'h00_4800_0000);
     env.write_job(base.fault_slot);
     env.plan(base.fault_slot);
-    env.mem.add_fault(victim.report_addr + 96, victim.report_addr + 40'hFFFF, 1'b0, 1'b1, resp, -1,
+    env.mem.add_fault(victim.report_addr + 352, victim.report_addr + 40'hFFFF, 1'b0, 1'b1, resp, -1,
                       0, DMA_WR_REPORT);
     report_dropped[env.key(base.fault_slot.slot, 1)] = 1'b1;
     base.expect_record(REC_REPORT_ERROR, base.fault_slot.slot, 1, 1);
@@ -419,9 +418,9 @@ class tb_est_suite;
   // Long report bursts ahead of a record, which must still leave within 2,000 cycles
   task test_report_burst();
     int sym;
-    base.plan_fault_slots(64, 2, 14'b00_1000_0000_0100, 1);
+    base.plan_fault_slots(64, 1, 14'b00_1000_0000_0100, 1);
     enable_reports();
-    env.mem.w_ready_percent = 10;
+    env.mem.w_ready_percent = 4;
     env.mem.write_latency = 100;
     sym = base.first_data_symbol(base.fault_slot, 3);
     base.fault_slot.sym_fault[sym] = SYMF_MISSING;
@@ -431,7 +430,7 @@ class tb_est_suite;
     base.expect_settle(REC_SYM_MISSING, base.fault_slot.slot, 1, sym + 1, 0);
     progress(
         $sformatf(
-        "slot %0d: symbol %0d missing, W ready 10%%, B after 100 cycles", base.fault_slot.slot, sym
+        "slot %0d: symbol %0d missing, W ready 4%%, B after 100 cycles", base.fault_slot.slot, sym
         ));
     base.finish_fault_test();
     check_reports();

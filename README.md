@@ -19,7 +19,7 @@ s_axis_iq -> tce_ingress ----------------> tce_ring (SECDED sample ring)
                 v                             v  reads       v
              tce_ls -------------------------+          tce_eq -> m_axis_eq
                 | per-port LS estimates                   ^
-                +--> tce_finterp (linear) --+             | weights
+                +--> tce_finterp (estimators) --+         | weights
                 +--> tce_stats (timing, noise, means) ----+--> tce_solve
 ```
 
@@ -40,7 +40,11 @@ The top level runs end to end with no stand-ins:
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
   blocks of four pilots, and removal of each port's timing ramp before
   estimation (tce_ls).
-- Linear interpolation with edge extrapolation (tce_finterp).
+- Linear interpolation with edge extrapolation, multi-pilot averaging,
+  per-bundle LMMSE from eight banks loaded over the AXI4 master, and the
+  per-user estimator choice (tce_finterp). Validation still refuses
+  averaging and LMMSE, and the choice stays off until the statistics export
+  their measurements, so every user is estimated linearly at the top level.
 - Per-port timing ramps fixed at the first pilot symbol, residuals with each
   port's ramp put back, noise variance, segment mean channels and the 8x8
   interference-plus-noise covariance per segment (tce_stats).
@@ -210,11 +214,11 @@ Failing or missing checks:
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp only.
-- The report and bank runs (report_contents, report_doppler, report_slverr,
-  report_decerr, report_burst, bank_load, bank_slverr, bank_decerr,
-  bank_decerr_retry, bank_traffic) are listed as known failures, because
-  neither the sounding report nor the bank loader is built. No run drives
-  saturating full-scale input.
+- The report runs (report_contents, report_doppler, report_slverr,
+  report_decerr, report_burst) are listed as known failures, because the
+  sounding report is not built. LMMSE bank reads are failed on one beat in
+  the tce_finterp unit testbench and in the bank runs of the top level. No
+  run drives saturating full-scale input.
 - The specified SNR measurement reads far low on small allocations at high
   SNR (down to -17 dB against the channel at 28 dB, comb factor 8, 1 us
   spread), and reads +127.9 dB when its noise term is zero or negative
