@@ -45,12 +45,8 @@ check-files:
 
 lint: $(addprefix lint-,$(BUILDS)) lint-format
 
-# Units that tce_top does not instantiate yet are linted and elaborated as
-# tops of their own, so that no file of the file lists goes unchecked.
-UNWIRED_TOPS := tce_fsmooth
-
 $(addprefix lint-,$(BUILDS)): lint-%: check-files
-	@for top in $(TOP) $(UNWIRED_TOPS); do \
+	@for top in $(TOP); do \
 	  echo "lint $*: verilator, top $$top"; \
 	  $(VERILATOR_LINT) -f rtl/tce_$*.f --top-module $$top || exit 1; \
 	  echo "lint $*: slang, top $$top"; \
@@ -71,7 +67,7 @@ test:
 # Latches, loops and conflicting drivers come from Yosys.
 elab: check-files
 	@mkdir -p build/elab
-	@for top in $(TOP) $(UNWIRED_TOPS); do \
+	@for top in $(TOP); do \
 	  echo "elab: driver check of the synthesis view, top $$top"; \
 	  verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-UNDRIVEN -Werror-UNDRIVEN \
 	    -Werror-MULTIDRIVEN -f rtl/tce_default.f $(MACROS) --top-module $$top || exit 1; \

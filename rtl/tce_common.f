@@ -48,6 +48,7 @@ rtl/tce_job_seg.sv
 rtl/tce_ls_calc.sv
 rtl/tce_ls_rot.sv
 rtl/tce_ls_emit.sv
+rtl/tce_ls_seq.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv
@@ -87,4 +88,5 @@ rtl/tce_fsmooth_feed.sv
 rtl/tce_fsmooth_collect.sv
 rtl/tce_fsmooth_out.sv
 rtl/tce_fsmooth.sv
+rtl/tce_fsmooth_merge.sv
 rtl/tce_top.sv

@@ -6,7 +6,7 @@ module tce_job
     parameter type               axil_req_t    = tce_pkg::axil_req_t,
     parameter type               axil_rsp_t    = tce_pkg::axil_rsp_t,
     parameter bit                IRC_SUPPORT   = 1'b0,
-    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
+    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_1011,
     parameter int unsigned       LAYER_SUPPORT = 1
 ) (
     input  logic                                                          clk,

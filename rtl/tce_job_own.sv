@@ -5,7 +5,7 @@ module tce_job_own
 #(
     parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
     parameter bit                IRC_SUPPORT   = 1'b0,
-    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_0011,
+    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_1011,
     parameter int unsigned       LAYER_SUPPORT = 1
 ) (
     input  logic                             clk,

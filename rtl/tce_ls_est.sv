@@ -5,6 +5,7 @@ module tce_ls_est
 (
     input logic                                                              clk,
     input logic                                                              rst_n,
+    input ctx_cfg_t         [NUM_CTX-1:0]                                    ctx_cfg,
     input ctx_geo_t         [NUM_CTX-1:0]                                    geo,
     input sc_t              [NUM_CTX-1:0]                                    last_sc,
     input logic             [NUM_CTX-1:0]                                    any_user,
@@ -39,6 +40,13 @@ module tce_ls_est
     output logic      stats_re_valid,
     input  logic      stats_re_ready,
     output stats_re_t stats_re,
+
+    output logic      comb_seq_valid,
+    input  logic      comb_seq_ready,
+    output comb_seq_t comb_seq,
+    output logic      fs_pass_valid,
+    input  logic      fs_pass_ready,
+    output fs_pass_t  fs_pass,
 
     output logic       abort_valid,
     output abort_req_t abort_req,
@@ -80,6 +88,7 @@ module tce_ls_est
     pidx_t                  pidx;
     rslot_t                 rslot;
     sc_t                    sc;
+    logic                   pre;
     logic                   new_sym;
     logic                   re_last;
     seq_t                   seq;
@@ -151,9 +160,12 @@ module tce_ls_est
   // --------------------------------------------------------------------------
   // Pass control and ring reads
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PASS_IDLE,
     PASS_SETUP,
+    PASS_PLAN,
+    PASS_PRE,
+    PASS_DRAIN,
     PASS_READ
   } pass_state_e;
 
@@ -166,6 +178,7 @@ module tce_ls_est
     pidx_t  pidx;
     rslot_t rslot;
     sc_t    sc;
+    logic   pre;
     logic   re_last;
     logic   first;
   } walk_t;
@@ -182,6 +195,8 @@ module tce_ls_est
   pass_t       pass_q;
   sc_t         walk_sc_q;
   sc_t         last_sc_q;
+  sc_t         walk_end;
+  logic        pre_done_q;
   seq_t        seq_q;
   logic        release_now;
   logic        pass_live;
@@ -199,12 +214,27 @@ module tce_ls_est
 
   assign pass_pop = (state_q == PASS_IDLE) && pass_valid;
 
+  // DFT pre-read plan, after the timing ramps are in
+  logic                 plan_start;
+  logic                 plan_cancel;
+  logic                 plan_done;
+  logic                 pre_any;
+  sc_t                  pre_last_sc;
+  logic [MAX_USERS-1:0] smoothed;
+  logic                 pre_done;
+
+  assign plan_start = (state_q == PASS_SETUP) && pass_live && pass_q.ok && setup_any
+      && timing_ready[pass_q.ctx][pass_q.pidx];
+  assign plan_cancel = (state_q == PASS_PLAN) && !pass_live;
+  assign walk_end = (state_q == PASS_PRE) ? pre_last_sc : last_sc_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q     <= PASS_IDLE;
       pass_q      <= '0;
       walk_sc_q   <= '0;
       last_sc_q   <= '0;
+      pre_done_q  <= 1'b0;
       release_now <= 1'b0;
     end else begin
       release_now <= 1'b0;
@@ -223,7 +253,23 @@ module tce_ls_est
           end else if (!pass_q.ok || !setup_any) begin
             release_now <= 1'b1;
             state_q     <= PASS_IDLE;
-          end else if (timing_ready[pass_q.ctx][pass_q.pidx]) begin
+          end else if (plan_start) begin
+            state_q <= PASS_PLAN;
+          end
+        end
+        PASS_PLAN: begin
+          pre_done_q <= 1'b0;
+          if (!pass_live) begin
+            state_q <= PASS_IDLE;
+          end else if (plan_done) begin
+            state_q <= pre_any ? PASS_PRE : PASS_READ;
+          end
+        end
+        PASS_DRAIN: begin
+          walk_sc_q <= '0;
+          if (!pass_live) begin
+            state_q <= PASS_IDLE;
+          end else if (pre_done_q || pre_done) begin
             state_q <= PASS_READ;
           end
         end
@@ -231,13 +277,16 @@ module tce_ls_est
           if (!pass_live) begin
             state_q <= PASS_IDLE;
           end else if (walk_push) begin
-            if (walk_sc_q == last_sc_q) begin
-              state_q <= PASS_IDLE;
+            if (walk_sc_q == walk_end) begin
+              state_q <= (state_q == PASS_PRE) ? PASS_DRAIN : PASS_IDLE;
             end
             walk_sc_q <= walk_sc_q + sc_t'(1);
           end
         end
       endcase
+      if (pre_done) begin
+        pre_done_q <= 1'b1;
+      end
     end
   end
 
@@ -265,10 +314,11 @@ module tce_ls_est
   assign walk_item.pidx = pass_q.pidx;
   assign walk_item.rslot = pass_q.rslot;
   assign walk_item.sc = walk_sc_q;
-  assign walk_item.re_last = walk_sc_q == last_sc_q;
-  assign walk_item.first = walk_sc_q == '0;
+  assign walk_item.pre = state_q == PASS_PRE;
+  assign walk_item.re_last = (walk_sc_q == last_sc_q) && (state_q == PASS_READ);
+  assign walk_item.first = (walk_sc_q == '0) && (state_q == PASS_READ);
 
-  assign walk_push = (state_q == PASS_READ) && pass_live
+  assign walk_push = ((state_q == PASS_READ) || (state_q == PASS_PRE)) && pass_live
       && (32'(decoded_count) + 32'(decode_inflight_q) < DECODE_DEPTH);
 
   tce_ls_lanes #(
@@ -306,11 +356,23 @@ module tce_ls_est
   end
 
   // Only subcarriers inside an allocation are kept, and the first of each
-  // pass starts the symbol
-  assign dec_push           = dec_valid && dec_allocated;
-  assign decoded_in.walk    = dec_walk;
+  // pass starts the symbol. The pre-read keeps the pilot REs of smoothed
+  // groups and fetches the pilot value of the group's lowest user only.
+  logic dec_smoothed;
+
+  assign dec_smoothed = dec_lanes[0].valid && smoothed[dec_lanes[0].user];
+  assign dec_push = dec_valid && dec_allocated && (!dec_walk.pre || dec_smoothed);
+  assign decoded_in.walk = dec_walk;
   assign decoded_in.new_sym = dec_walk.first || new_pending_q;
-  assign decoded_in.lanes   = dec_lanes;
+
+  always_comb begin
+    decoded_in.lanes = dec_lanes;
+    if (dec_walk.pre) begin
+      for (int lane = 1; lane < PORT_LANES; lane++) begin
+        decoded_in.lanes[lane] = '0;
+      end
+    end
+  end
 
   tce_fifo #(
       .T    (decoded_t),
@@ -333,12 +395,14 @@ module tce_ls_est
   logic head_has_lanes;
   logic issue;
   logic credit_ok;
+  logic pre_credit;
   logic fetch_push_ready;
   logic item_in_ready;
 
   assign queue_live = is_live(head.walk.gen, head.walk.ctx, gen_q, ctx_flush);
   assign head_has_lanes = head.lanes[0].valid;
-  assign rd_req_valid = head_valid && queue_live && credit_ok && item_in_ready
+  assign rd_req_valid = head_valid && queue_live && item_in_ready
+      && (head.walk.pre ? pre_credit : credit_ok)
       && (!head_has_lanes || fetch_push_ready);
   assign rd_req.rslot = head.walk.rslot;
   assign rd_req.sc = head.walk.sc;
@@ -348,7 +412,7 @@ module tce_ls_est
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_q <= '0;
-    end else if (issue) begin
+    end else if (issue && !head.walk.pre) begin
       seq_q <= seq_q + SEQ_W'(1);
     end
   end
@@ -367,6 +431,7 @@ module tce_ls_est
   assign item_in.pidx    = head.walk.pidx;
   assign item_in.rslot   = head.walk.rslot;
   assign item_in.sc      = head.walk.sc;
+  assign item_in.pre     = head.walk.pre;
   assign item_in.new_sym = head.new_sym;
   assign item_in.re_last = head.walk.re_last;
   assign item_in.seq     = seq_q;
@@ -451,6 +516,8 @@ module tce_ls_est
   // --------------------------------------------------------------------------
   // Join, ECC faults and release
   // --------------------------------------------------------------------------
+  logic                    emit_sat;
+  logic                    seq_sat;
   logic                    join_ready;
   logic                    join_fire;
   logic                    item_live;
@@ -479,7 +546,7 @@ module tce_ls_est
     end
   end
 
-  assign new_faults = (re_fault && item_live)
+  assign new_faults = (re_fault && item_live && !item_head.pre)
       ? (lane_users & ~(item_head.new_sym ? '0 : faulted_q)) : '0;
 
   // A new fault waits until the records of the previous one have left
@@ -493,7 +560,7 @@ module tce_ls_est
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       faulted_q <= '0;
-    end else if (join_fire) begin
+    end else if (join_fire && !item_head.pre) begin
       faulted_q <= (item_head.new_sym ? '0 : faulted_q) | new_faults;
     end
   end
@@ -594,7 +661,7 @@ module tce_ls_est
       .ctx_flush     (ctx_flush),
       .gen           (gen_q),
       .port_timing   (port_timing),
-      .join_fire     (join_fire),
+      .join_fire     (join_fire && !item_head.pre),
       .join_gen      (item_head.gen),
       .join_tag      (join_tag),
       .join_y        (join_y),
@@ -611,7 +678,57 @@ module tce_ls_est
       .ls_free       (ls_free),
       .stats_taken   (stats_taken),
       .ls_busy       (ls_busy),
-      .sat_event     (sat_event)
+      .sat_event     (emit_sat)
+  );
+
+  assign sat_event = emit_sat || seq_sat;
+
+  // --------------------------------------------------------------------------
+  // DFT pre-read
+  // --------------------------------------------------------------------------
+  logic               seq_room;
+  logic [NUM_CTX-1:0] seq_busy;
+
+  tce_ls_seq #(
+      .GEN_W(GEN_W)
+  ) u_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .geo           (geo),
+      .take_part     (take_part),
+      .ctx_flush     (ctx_flush),
+      .gen           (gen_q),
+      .plan_start    (plan_start),
+      .plan_cancel   (plan_cancel),
+      .plan_ctx      (pass_q.ctx),
+      .plan_pidx     (pass_q.pidx),
+      .plan_done     (plan_done),
+      .pre_any       (pre_any),
+      .pre_last_sc   (pre_last_sc),
+      .smoothed      (smoothed),
+      .fs_pass_valid (fs_pass_valid),
+      .fs_pass_ready (fs_pass_ready),
+      .fs_pass       (fs_pass),
+      .reserve       (issue && head.walk.pre),
+      .release_slot  (join_fire && item_head.pre),
+      .room          (seq_room),
+      .push          (join_fire && item_head.pre && item_live),
+      .push_gen      (item_head.gen),
+      .push_ctx      (item_head.ctx),
+      .push_pidx     (item_head.pidx),
+      .push_sym      (item_head.sym),
+      .push_sc       (item_head.sc),
+      .push_fault    (re_fault),
+      .push_lane     (item_head.lanes[0]),
+      .push_y        (join_y),
+      .push_pilot    (set_data[0]),
+      .pre_done      (pre_done),
+      .comb_seq_valid(comb_seq_valid),
+      .comb_seq_ready(comb_seq_ready),
+      .comb_seq      (comb_seq),
+      .sat_event     (seq_sat),
+      .busy          (seq_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -623,7 +740,7 @@ module tce_ls_est
     if (!rst_n) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + HELD_W'(issue) - HELD_W'(calc_valid);
+      inflight_q <= inflight_q + HELD_W'(issue && !head.walk.pre) - HELD_W'(calc_valid);
     end
   end
 
@@ -633,6 +750,9 @@ module tce_ls_est
   assign credit_ok = (32'(item_count) < OUTSTANDING)
       && (32'(inflight_q) + 32'(win_count) < WINDOW)
       && (PORT_LANES * (32'(inflight_q) + 1) <= 32'(ls_free));
+
+  // A pre-read needs only a place in the sequence queue
+  assign pre_credit = (32'(item_count) < OUTSTANDING) && seq_room;
 
   // --------------------------------------------------------------------------
   // Context activity
@@ -652,9 +772,10 @@ module tce_ls_est
           held_q[ctx]   <= '0;
           passes_q[ctx] <= '0;
         end else begin
-          held_q[ctx] <= held_q[ctx] + HELD_W'(walk_push && (pass_q.ctx == ctx_t'(ctx)))
-              - HELD_W'(dec_valid && !dec_allocated && (dec_walk.ctx == ctx_t'(ctx))
-                        && (dec_walk.gen == gen_q[ctx]))
+          held_q[ctx] <= held_q[ctx]
+              + HELD_W'(walk_push && (state_q == PASS_READ) && (pass_q.ctx == ctx_t'(ctx)))
+              - HELD_W'(dec_valid && !dec_allocated && !dec_walk.pre
+                        && (dec_walk.ctx == ctx_t'(ctx)) && (dec_walk.gen == gen_q[ctx]))
               - HELD_W'(stats_taken[ctx]);
           passes_q[ctx] <= passes_q[ctx]
               + HELD_W'(pass_push && (sym_event.ctx == ctx_t'(ctx)))
@@ -667,7 +788,7 @@ module tce_ls_est
 
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      busy[ctx] = (held_q[ctx] != '0) || (passes_q[ctx] != '0) || ls_busy[ctx]
+      busy[ctx] = (held_q[ctx] != '0) || (passes_q[ctx] != '0) || ls_busy[ctx] || seq_busy[ctx]
           || ((state_q != PASS_IDLE) && (pass_q.ctx == ctx_t'(ctx)))
           || (decode_mid_valid && (decode_mid_ctx == ctx_t'(ctx)) && !ctx_flush[ctx])
           || ((rec_pending_q != '0) && (rec_item_q.ctx == ctx_t'(ctx)))

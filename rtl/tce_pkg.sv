@@ -472,6 +472,16 @@ package tce_pkg;
     logic [MAX_USERS-1:0] users;
   } fsmooth_fallback_t;
 
+  // Users of one estimation pass for the estimate merge: every user taking
+  // part, the DFT-smoothed ones and every user of a smoothed comb group
+  typedef struct packed {
+    ctx_t                 ctx;
+    pidx_t                pidx;
+    logic [MAX_USERS-1:0] users;
+    logic [MAX_USERS-1:0] dft;
+    logic [MAX_USERS-1:0] smoothed;
+  } fs_pass_t;
+
   // Reset value of the DFT smoothing window, in samples of 1/4096 symbol
   localparam logic [11:0] FSMOOTH_WINDOW_RESET = 12'd512;
 
@@ -891,7 +901,8 @@ package tce_pkg;
   localparam int unsigned SAT_SRC_STATS = 2;
   localparam int unsigned SAT_SRC_SOLVE = 3;
   localparam int unsigned SAT_SRC_EQ = 4;
-  localparam int unsigned NUM_SAT_SRC = 5;
+  localparam int unsigned SAT_SRC_FSMOOTH = 5;
+  localparam int unsigned NUM_SAT_SRC = 6;
 
   // Busy sources collected for context release
   localparam int unsigned BUSY_INGRESS = 0;
@@ -901,7 +912,8 @@ package tce_pkg;
   localparam int unsigned BUSY_SOLVE = 4;
   localparam int unsigned BUSY_EQ = 5;
   localparam int unsigned BUSY_DMA = 6;
-  localparam int unsigned NUM_BUSY = 7;
+  localparam int unsigned BUSY_FSMOOTH = 7;
+  localparam int unsigned NUM_BUSY = 8;
 
   // DMA clients
   localparam int unsigned DMA_RD_DESC = 0;

@@ -156,6 +156,18 @@ module tce_top
   logic                                                              chan_est_valid;
   logic                                                              chan_est_ready;
   chan_est_t                                                         chan_est;
+  logic                                                              interp_est_valid;
+  logic                                                              interp_est_ready;
+  chan_est_t                                                         interp_est;
+  logic                                                              smooth_est_valid;
+  logic                                                              smooth_est_ready;
+  chan_est_t                                                         smooth_est;
+  logic                                                              comb_seq_valid;
+  logic                                                              comb_seq_ready;
+  comb_seq_t                                                         comb_seq;
+  logic                                                              fs_pass_valid;
+  logic                                                              fs_pass_ready;
+  fs_pass_t                                                          fs_pass;
   logic                                                              seg_rec_valid;
   logic                                                              seg_rec_ready;
   seg_rec_t                                                          seg_rec;
@@ -386,6 +398,12 @@ module tce_top
       .stats_re_valid  (stats_re_valid),
       .stats_re_ready  (stats_re_ready),
       .stats_re        (stats_re),
+      .comb_seq_valid  (comb_seq_valid),
+      .comb_seq_ready  (comb_seq_ready),
+      .comb_seq        (comb_seq),
+      .fs_pass_valid   (fs_pass_valid),
+      .fs_pass_ready   (fs_pass_ready),
+      .fs_pass         (fs_pass),
       .abort_valid     (abort_ls_valid),
       .abort_req       (abort_ls),
       .rec_valid       (rec_valid[REC_SRC_LS]),
@@ -405,12 +423,66 @@ module tce_top
       .ls_est_valid  (ls_est_valid),
       .ls_est_ready  (ls_est_ready),
       .ls_est        (ls_est),
-      .chan_est_valid(chan_est_valid),
-      .chan_est_ready(chan_est_ready),
-      .chan_est      (chan_est),
+      .chan_est_valid(interp_est_valid),
+      .chan_est_ready(interp_est_ready),
+      .chan_est      (interp_est),
       .sat_event     (sat_event[SAT_SRC_FINTERP]),
       .busy          (unit_busy[BUSY_FINTERP])
   );
+
+  // DFT smoothing and the merge of the two estimate streams
+  logic              [NUM_CTX-1:0] fsmooth_busy;
+  logic              [NUM_CTX-1:0] merge_busy;
+
+  // tce_ls leaves groups without a sub-band plan out of its pre-read, so the
+  // fallback report never fires here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            fsmooth_fallback_valid;
+  fsmooth_fallback_t               fsmooth_fallback;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tce_fsmooth #(
+      .CFG(CFG)
+  ) u_fsmooth (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .port_timing   (port_timing),
+      .window_len    (ctrl.fsmooth_window),
+      .seq_valid     (comb_seq_valid),
+      .seq_ready     (comb_seq_ready),
+      .seq           (comb_seq),
+      .chan_est_valid(smooth_est_valid),
+      .chan_est_ready(smooth_est_ready),
+      .chan_est      (smooth_est),
+      .fallback_valid(fsmooth_fallback_valid),
+      .fallback      (fsmooth_fallback),
+      .sat_event     (sat_event[SAT_SRC_FSMOOTH]),
+      .busy          (fsmooth_busy)
+  );
+
+  tce_fsmooth_merge u_merge (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .fs_pass_valid (fs_pass_valid),
+      .fs_pass_ready (fs_pass_ready),
+      .fs_pass       (fs_pass),
+      .interp_valid  (interp_est_valid),
+      .interp_ready  (interp_est_ready),
+      .interp        (interp_est),
+      .smooth_valid  (smooth_est_valid),
+      .smooth_ready  (smooth_est_ready),
+      .smooth        (smooth_est),
+      .chan_est_valid(chan_est_valid),
+      .chan_est_ready(chan_est_ready),
+      .chan_est      (chan_est),
+      .busy          (merge_busy)
+  );
+
+  assign unit_busy[BUSY_FSMOOTH] = fsmooth_busy | merge_busy;
 
   tce_stats #(
       .CFG(CFG)

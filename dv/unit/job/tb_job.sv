@@ -75,7 +75,7 @@ module tb_job;
     tce_job #(
         .CFG          (TCE_CFG),
         .IRC_SUPPORT  (d == 0 ? 1'b0 : 1'b1),
-        .EST_SUPPORT  (d == 0 ? 8'b0000_0011 : 8'b0001_1111),
+        .EST_SUPPORT  (d == 0 ? 8'b0000_1011 : 8'b0001_1111),
         .LAYER_SUPPORT(d == 0 ? 1 : TCE_CFG.num_layers)
     ) u_dut (
         .clk                (clk),
@@ -458,7 +458,7 @@ module tb_job;
       builds[d].num_layers = (d == 0) ? 1 : TCE_CFG.num_layers;
       builds[d].ring_symbols = TCE_CFG.ring_symbols;
       builds[d].irc_ok = (d == 1) && TCE_CFG.en_irc;
-      builds[d].est_mask = (d == 0) ? 8'b0000_0011 : (TCE_CFG.en_lmmse ? 8'b0001_1111 : 8'b0000_1111);
+      builds[d].est_mask = (d == 0) ? 8'b0000_1011 : (TCE_CFG.en_lmmse ? 8'b0001_1111 : 8'b0000_1111);
     end
   endfunction
 
@@ -1369,7 +1369,7 @@ module tb_job;
     r.name = "DFT estimator";
     r.job = plain_job();
     r.job.users[1].est_policy = 3;
-    r.code = '{M_UNSUPPORTED, M_NONE};
+    r.code = '{M_NONE, M_NONE};
     rules.push_back(r);
     r.name = "adaptive estimator";
     r.job = plain_job();

@@ -43,6 +43,10 @@ module tb_ls;
   logic                                           stats_re_valid;
   logic                                           stats_re_ready;
   stats_re_t                                      stats_re;
+  logic                                           comb_seq_valid;
+  comb_seq_t                                      comb_seq;
+  logic                                           fs_pass_valid;
+  fs_pass_t                                       fs_pass;
   logic                                           abort_valid;
   abort_req_t                                     abort_req;
   logic                                           rec_valid;
@@ -87,6 +91,12 @@ module tb_ls;
       .stats_re_valid  (stats_re_valid),
       .stats_re_ready  (stats_re_ready),
       .stats_re        (stats_re),
+      .comb_seq_valid  (comb_seq_valid),
+      .comb_seq_ready  (1'b1),
+      .comb_seq        (comb_seq),
+      .fs_pass_valid   (fs_pass_valid),
+      .fs_pass_ready   (1'b1),
+      .fs_pass         (fs_pass),
       .abort_valid     (abort_valid),
       .abort_req       (abort_req),
       .rec_valid       (rec_valid),
@@ -579,6 +589,14 @@ module tb_ls;
       $finish;
     end
   endtask
+
+  // Check that no user of these passes is DFT-smoothed, so no pre-read runs
+  always @(posedge clk) begin
+    if (rst_n && !in_reset && comb_seq_valid) report("comb_seq beat without a DFT-smoothed user");
+    if (rst_n && !in_reset && fs_pass_valid && (fs_pass.dft != '0 || fs_pass.smoothed != '0)) begin
+      report("fs_pass names DFT-smoothed users");
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin

@@ -53,14 +53,15 @@ The top level runs end to end with no stand-ins:
 - An AXI4 master with retries on SLVERR and DECERR (tce_dma), and a coalescing
   record queue, counters and a deadline watchdog (tce_ras).
 
-Two units are built and tested on their own but are not yet instantiated by
-tce_top:
+DFT smoothing runs at the top level for users whose estimator is DFT:
 
 - tce_dft, a streaming mixed-radix DFT and IDFT of every size
   12 x 2^a x 3^b x 5^c up to 3,072 at four points a cycle.
 - tce_fsmooth, DFT smoothing with edge extension, a delay window per port at
   its cyclic shift plus timing offset, and a sub-band split from a constant
-  table, on four tce_dft engines.
+  table, on four tce_dft engines. tce_ls feeds it the comb group sequences
+  in a pre-read ahead of each estimation pass, and tce_fsmooth_merge brings
+  its estimates and those of tce_finterp to tce_stats.
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
@@ -90,9 +91,9 @@ make lint test elab formal mutants-ci
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the default, reduced and layout builds (tce_top, and tce_fsmooth as a top of its own until tce_top instantiates it), and a Verible format check |
+| `make lint` | Verilator -Wall and slang on the default, reduced and layout builds (tce_top), and a Verible format check |
 | `make test` | every unit test and top-level run, directed and random on fixed seeds, with assertions on |
-| `make elab` | Yosys reads tce_top and tce_fsmooth and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads tce_top and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
@@ -139,9 +140,6 @@ Features of the requirements that are not built yet:
   The four-layer full load of target 1 therefore cannot be run.
 - The Cholesky MMSE-IRC solver. tce_stats forms the covariance, but the
   solver does not read it, and validation rejects RX_MMSE_IRC.
-- DFT smoothing at the top level. tce_ls does not produce the comb group
-  sequences, no merge brings the two estimate streams to tce_stats in
-  subcarrier order, and validation rejects est_policy EST_DFT.
 - Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
   Every user is estimated by linear interpolation.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
