@@ -33,12 +33,22 @@ module tce_ram_1r1w #(
     end
   end
 
-  // Check invariants
+  // Check invariants from the second evaluation on. Verilator evaluates the
+  // properties once when the first reset falls, while the enables still come
+  // from flops with random power-up values.
+  logic armed_q;
+
+  initial armed_q = 1'b0;
+
+  always @(posedge clk) begin
+    armed_q <= 1'b1;
+  end
+
   wr_addr_in_range_a :
-  assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH);
+  assert property (@(posedge clk) armed_q && wr_en |-> 32'(wr_addr) < DEPTH);
 
   rd_addr_in_range_a :
-  assert property (@(posedge clk) rd_en |-> 32'(rd_addr) < DEPTH);
+  assert property (@(posedge clk) armed_q && rd_en |-> 32'(rd_addr) < DEPTH);
 
 `else
 
