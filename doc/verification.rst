@@ -138,20 +138,235 @@ accounting then decides whether the counts are right.
 Double-precision model
 ----------------------
 
-dv/model/tce_model.py holds LS estimation, despreading over blocks of four
-pilots, linear interpolation with edge extrapolation, segment means and MRC
-in double precision, and Jakes-faded tapped delay lines for Pedestrian-A,
-Vehicular-B and SUI-5 from Appendix A (Tables A.1 to A.3) of the
-"Pilot-based uplink OFDMA channel estimation study". dv/model/check_model.py
-checks the model against the noise-only MSE terms of section 5.3.1 of that
-study. dv/model/make_cases.py writes the channel files in dv/tests/cases,
-each of which names the script in its first line. Run them from the venv
-that .ci/run creates::
+dv/model/tce_model.py is a NumPy model of the estimation chain in double
+precision, written from the design pages. It follows the block's algorithms
+with every rounding, saturation and table left out:
 
-    build/venv/bin/python dv/model/check_model.py
-    build/venv/bin/python dv/model/make_cases.py
+* LS estimation with the cover and cyclic-shift code removed, and
+  despreading over blocks of four pilots (doc/design/ls.rst);
+* the timing ramp, measured at the user's first pilot symbol of the slot
+  from the products of estimates one spacing apart (doc/design/stats.rst),
+  removed before every estimator and put back on its output;
+* linear interpolation with edge extrapolation, multi-pilot averaging over
+  two-PRB bundles and per-bundle LMMSE with a bank matrix
+  (doc/design/finterp.rst);
+* DFT smoothing with mirror extension, the sub-band rule, the window at the
+  port's cyclic shift plus its timing offset and the ramp removal of
+  doc/design/fsmooth.rst;
+* the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
+  the same correlation sums, and the adaptive choice of
+  doc/design/finterp.rst (Selection) with the reset thresholds and class map;
+* segment means, and MRC, diagonal-noise MMSE and MMSE-IRC weights.
 
-The top-level tests do not read the channel files yet.
+The model computes the LMMSE banks it uses itself, and a testbench that loads
+banks into the block must take them from tce_model.design_banks(), so that
+both hold the same matrices. Bank b is designed for the SNR and delay of its
+class: -5, 5, 15 and 25 dB for SNR classes 0 to 3, and a two-sided
+exponential delay profile of 0.1 us or 3.0 us for delay classes 0 and 1. The
+coefficients are rounded to 14 fraction bits, as the block holds them.
+dv/model/make_cases.py writes the same banks as dv/tests/cases/lmmse_banks.txt,
+the 1,728 beats of the image of doc/interface.rst (LMMSE banks) in hex, one
+beat a line, which a testbench can copy into memory before it loads the banks.
+
+Channels
+~~~~~~~~
+
+The channels are the tapped delay lines of Appendix A (Tables A.1 to A.3) of
+the "Pilot-based uplink OFDMA channel estimation study". Each tap of each
+antenna fades on its own by a sum of 16 sinusoids with Jakes' spectrum, and
+the gains are taken at the start of every symbol (35.7 us apart). The carrier
+frequency is 3.6 GHz, so 3 km/h gives a Doppler of 10.0 Hz and 120 km/h gives
+400.3 Hz, the tables' 10 Hz and 400 Hz. SUI-5 has no speed and keeps the 2 Hz
+of Table A.3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Table
+     - Doppler
+   * - ped_a_3
+     - Pedestrian-A
+     - 10.0 Hz
+   * - ped_a_120
+     - Pedestrian-A
+     - 400.3 Hz
+   * - veh_b_120
+     - Vehicular-B
+     - 400.3 Hz
+   * - sui_5
+     - SUI-5
+     - 2.0 Hz
+
+dv/model/make_cases.py writes one channel file a case, faded_<case>.txt,
+with the tap gains of each realization by symbol, tap and antenna. The files
+in dv/tests/cases hold 12 realizations each, drawn with the seed named in
+their first line. You regenerate them, or draw other seeds into another
+folder, with::
+
+    build/venv/bin/python dv/model/make_cases.py [--out DIR] [--realizations N] [--seed S]
+
+Estimate MSE against the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run faded plays a channel file through the whole block. Its carrier has
+24 PRBs and three users of 8 PRBs at comb factors 2, 4 and 8, with random
+comb offsets and codes and pilots on symbols 2, 5, 8 and 11. Every user takes
+the next realization of the file. Each slot has one SNR, with the received
+power held near a tenth of full scale (amplitude A = 0.1 / sqrt(1 + 1/SNR)
+and noise sigma = A / sqrt(SNR)). The run checks every scoreboard as usual.
+At its end it writes a dump of the users, pilot values, received pilot REs,
+the bit-accurate model's phase steps, the users' timing offsets and every
+chan_est transfer, and calls dv/model/check_faded.py on it. With
++max_offset=<seconds> each user also gets a timing offset drawn uniformly up
+to that value, which the true channel includes.
+
+The script runs the model on the same received samples and compares both
+with the true channel of every pilot symbol. The block's estimates are put
+back on their ramp with the phase step of the bit-accurate model, and the
+model's with its own. The MSE is the mean of the squared error over every
+subcarrier, antenna and pilot symbol, relative to unit channel power. A grid
+point fails when the two MSEs differ by more than 0.25 dB, and so does a
+stream with missing estimates. The SNR grid is -5 to 30 dB in steps of 5 dB.
+
+make test runs faded_ped_a_3, faded_ped_a_120, faded_veh_b_120 and
+faded_sui_5 at -5, 12.5 and 30 dB, one slot a point, on the files in
+dv/tests/cases. ``make mse-grid`` runs every case at all eight points, four
+slots a point, on 48 realizations a case drawn with seeds 1000 above those of
+dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
+not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
+lmmse or adaptive), and only those that validation accepts give results.
+Every policy sees the same realizations and noise, so dv/model/grid_summary.py
+then gives target 2 per estimator and, where the grid holds the adaptive
+policy beside fixed ones, target 3 per point from the block's own MSEs
+(adaptive at most 0.5 dB above the better fixed estimator).
+
+The last ``make mse-grid`` run, on the tree that added it, gave these
+points for linear interpolation, the one estimator that validation accepts
+in this release. The MSE is that of the block, and the difference is the
+block's MSE minus the model's. Every difference lies within 0.017 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - 3.88 (-0.001)
+     - 3.89 (-0.001)
+     - 4.16 (-0.001)
+     - 4.34 (-0.001)
+   * - 0
+     - -1.18 (0.000)
+     - -1.18 (-0.001)
+     - -0.24 (-0.001)
+     - 0.22 (-0.001)
+   * - 5
+     - -6.19 (-0.001)
+     - -6.19 (-0.001)
+     - -3.99 (-0.001)
+     - -2.24 (-0.001)
+   * - 10
+     - -11.22 (0.000)
+     - -11.22 (-0.001)
+     - -6.69 (0.000)
+     - -4.48 (0.000)
+   * - 15
+     - -16.14 (0.001)
+     - -16.14 (0.001)
+     - -7.68 (0.000)
+     - -5.63 (0.000)
+   * - 20
+     - -21.17 (0.000)
+     - -21.17 (-0.001)
+     - -7.11 (0.000)
+     - -5.18 (0.000)
+   * - 25
+     - -26.12 (0.006)
+     - -26.10 (0.009)
+     - -8.06 (0.000)
+     - -4.58 (0.000)
+   * - 30
+     - -31.10 (0.017)
+     - -31.10 (0.013)
+     - -8.54 (0.000)
+     - -5.51 (0.000)
+
+Averaging, DFT smoothing, LMMSE and the adaptive choice have no block figure
+yet, because validation refuses them. The two Pedestrian-A cases give nearly
+the same figures because the run draws the same noise for both and the
+interpolation error of Pedestrian-A lies far below the noise.
+
+Model checks
+~~~~~~~~~~~~
+
+dv/model/check_model.py checks the model itself and runs in CI:
+
+* the noise-only MSE of linear interpolation at pilots, interpolated and
+  extrapolated subcarriers against the terms of section 5.3.1 of the study,
+  within 5%;
+* the noise of DFT smoothing against the study's L/M, within 5%;
+* noiseless flat-channel 256-QAM EVM below -40 dB through MRC, MMSE and
+  MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
+  through MMSE-IRC with one co-channel interferer in the covariance.
+
+It also prints, with no check, the MSE of DFT smoothing on a noiseless
+Pedestrian-A channel of 8 PRBs at comb factor 2 with a timing offset. As
+doc/design/fsmooth.rst specifies it, the sequence is mirrored with its ramp,
+and the phase reversal at both mirror points spreads through the window into
+every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
+0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
+-39.8 dB at every offset. The faded runs compare the block with the model of
+the page as written, so this loss does not fail them.
+
+dv/model/check_adaptive.py compares the adaptive choice with the better fixed
+estimator over the grid in double precision, after an optional search of the
+thresholds and class map on a seed of its own (``--tune-seed``). It is not
+part of CI. Each grid point holds one 8-PRB user at comb factors 2, 4 and 8
+in turn with a random offset, one pilot symbol a realization. The search
+tries SNR thresholds from -5 to 30 dB in steps of 5 dB, delay thresholds of
+30, 61, 120 and 240 and every class map, and keeps the one with the least
+worst excess on the tuning seed.
+
+Adaptive selection in double precision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive rule misses target 3 in double precision, before any fixed-point
+effect, both with the reset values and with values tuned on another seed.
+The table gives the runs of
+``check_adaptive.py --realizations 30 --tune-seed 1 --seed 2 --bank-delays 0.1 3.0``
+(the banks of tce_model.design_banks()) and of
+``--realizations 40 --tune-seed 3 --seed 4 --bank-delays 0.1 5.0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Values
+     - Thresholds (dB), delay, class map
+     - Worst excess over the better fixed estimator
+     - Points above 0.5 dB
+   * - reset, seed 2
+     - 0, 10, 20, delay 61, 0x11443232
+     - 2.36 dB (Vehicular-B at -5 dB)
+     - 20 of 32
+   * - tuned on seed 1, measured on seed 2
+     - -5, 0, 15, delay 30, 0x14424444
+     - 0.80 dB (SUI-5 at 25 dB)
+     - 5 of 32
+   * - tuned on seed 3, measured on seed 4, banks at 0.1 and 5.0 us
+     - -5, 0, 20, delay 30, 0x14424244
+     - 1.05 dB (Pedestrian-A 120 km/h at 30 dB)
+     - 6 of 32
+
+With the reset map, the user at -5 dB gets averaging or DFT smoothing where
+LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
+interpolation where LMMSE is up to 1.9 dB better. The class holds neither the
+comb factor nor the PRB count, and which of averaging, linear and LMMSE is
+best changes with both, so no map of this rule reaches 0.5 dB at every point
+of these runs.
 
 Measurement accuracy
 --------------------
@@ -225,6 +440,20 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - evm_timing
      - as evm, with timing offsets up to 2 us
      - EVM below -40 dB
+   * - evm_mmse, evm_timing_mmse
+     - as evm and evm_timing, every user in MMSE mode
+     - EVM below -40 dB
+   * - evm_irc, evm_timing_irc
+     - as evm and evm_timing, every user in MMSE-IRC mode
+     - EVM below -40 dB. Both fail while validation refuses MMSE-IRC,
+       because no lane is measured
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+     - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
+     - all scoreboards, and estimate MSE within 0.25 dB of the
+       double-precision model at each point
+   * - faded_timing
+     - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
+     - as faded_ped_a_120
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -504,8 +733,18 @@ bit-identical to the model.
      - pass
      - EVM -81.5 dB
    * - evm_timing
-     - fails (known)
-     - EVM -10.4 dB with offsets up to 2 us
+     - pass
+     - EVM -56.9 dB with offsets up to 2 us
+   * - evm_mmse, evm_timing_mmse
+     - pass
+     - EVM -78.7 dB, and -58.0 dB with offsets up to 2 us
+   * - evm_irc, evm_timing_irc
+     - fail (known)
+     - every user rejected, MMSE-IRC not accepted yet
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+     - pass
+     - estimate MSE of linear interpolation within 0.011 dB of the
+       double-precision model at -5, 12.5 and 30 dB
    * - latency
      - pass
      - 28,908 cycles from the last input beat to the last output beat at
