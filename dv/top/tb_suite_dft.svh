@@ -313,8 +313,9 @@ class tb_dft_suite extends tb_suite;
       real angle = -2.0 * TB_PI * real'(tb_model::ramp_angle(step, sc)) / 65536.0;
       $fwrite(fd, "truth %0d %0d", index, sc);
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-        cplx_t truth = c_scale(c_mul(user.response(ant, sc), c_expj(angle)),
-                               slot.amplitude * 32768.0);
+        cplx_t truth = c_scale(
+            c_mul(user.response(ant, sc), c_expj(angle)), slot.amplitude * 32768.0
+        );
         $fwrite(fd, " %0.3f %0.3f", truth.re, truth.im);
       end
       $fwrite(fd, "\n");
@@ -352,8 +353,10 @@ class tb_dft_suite extends tb_suite;
       end
     end
     if (seen != 12 * int'(user.prb_count))
-      tb_error($sformatf("user %0d port %0d sym %0d: %0d estimates seen for the dump", user.index,
-                         port, sym, seen));
+      tb_error(
+          $sformatf(
+          "user %0d port %0d sym %0d: %0d estimates seen for the dump", user.index, port, sym, seen
+          ));
   endfunction
 
   // ----------------------------------------------------------------------
