@@ -343,13 +343,21 @@ comb_seq_t on comb_seq:
    * - fault
      - an uncorrectable sample on the RE
    * - z
-     - z = S(R_15(y conj(p))) for each antenna, with y as in stats_re
-       (uncorrectable samples replaced by zero) and p the pilot value of the
-       group's lowest user at k
+     - the single-port estimate of the group's first port (port 0 of its
+       lowest user) at the RE, for each antenna, with that port's timing ramp
+       removed, as below
+
+With y as in stats_re (uncorrectable samples replaced by zero), p the pilot
+value of the group's lowest user at k and m = (s k) mod 8 for the effective
+shift s of its port 0, the steps of Arithmetic give the conjugate product
+c = S(R_15(y conj(p))) and h = S(R_15(c conj(W[m]))). z is h rotated back by
+the timing ramp of that port at the RE's subcarrier, by the rule of Timing
+ramp removal. For a group of one port, z is the estimate that the normal
+pass gives the port.
 
 The ports of a group separate in the delay domain only when every user of
 the group has the same host sequence, so the values of the lowest user
-stand for all of them. z counts in sat_event. The pre-read sends no ls_est,
+stand for all of them. c, h and z count in sat_event. The pre-read sends no ls_est,
 stats_re, abort or record and releases no ring slot. An uncorrectable RE is
 handled by the normal estimation pass that follows, which reads the same RE
 again. Corrected errors of a pilot RE are therefore counted by both reads.

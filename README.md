@@ -126,6 +126,8 @@ doc/verification.rst gives the test plan and the details.
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.37 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | DFT smoothing noise term against the study's L/M | within 5% | 1.2% | `make test` (run `fsmooth_noise`) |
+| DFT smoothing noise term at the top level, flat channel | within 5% of L/M | 0.18% | `make test` (run `dft_noise`) |
+| Smoothed estimates at the top level against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.43 LSB rms, 2.3 LSB peak | `make test` (run `dft_numpy`) |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
@@ -144,7 +146,8 @@ Features of the requirements that are not built yet:
 - The Cholesky MMSE-IRC solver. tce_stats forms the covariance, but the
   solver does not read it, and validation rejects RX_MMSE_IRC.
 - Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
-  Every user is estimated by linear interpolation.
+  Every user whose estimator is not DFT is estimated by linear
+  interpolation.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
   Doppler reports.
 - Target 2 is measured for linear interpolation only, and target 3 not at
@@ -170,7 +173,16 @@ Failing or missing checks:
   delivers its first and last estimates 7,473 and 22,194 cycles after the
   pass's first input beat, against about 6,000 and 10,500. The last is bound
   by one estimate a cycle on the estimate stream. The DFT engine's latency
-  is about (K + 1) N / 4 + 100 cycles for a size with K radix stages.
+  is about (K + 1) N / 4 + 100 cycles for a size with K radix stages. The
+  four-port case cannot run at the top level (`dft_full`, `dft_two_ports`
+  and `dft_overrun` fail) while validation allows one layer a PRB. At the
+  top level, one user on 256 PRBs (`dft_single`) gets its first segment
+  4,899 cycles and its last estimate 16,674 cycles after the pilot symbol's
+  last beat.
+- DFT smoothing mirrors a sequence that still carries the port's timing
+  ramp, so a timing offset spoils the whole allocation (doc/design/fsmooth.rst,
+  Limits), and DFT smoothing loses to linear interpolation once a port has
+  a timing offset.
 - Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
   corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_ls,
   tce_stats, tce_eq, tce_dft and tce_fsmooth have not been timed. The whole
