@@ -75,6 +75,23 @@ to tce_stats, by hierarchical reference.
    * - tb_dft_suite
      - tb_suite_dft.svh
      - The DFT smoothing tests, an extension of tb_suite
+   * - tb_meas
+     - tb_meas.svh
+     - Bit-accurate SNR and RMS delay spread of each user and pilot symbol,
+       the same formulas in double precision, and the Doppler correlation of
+       the segment means
+   * - tb_est
+     - tb_est.svh
+     - Estimator choice from the measurements, thresholds and class map,
+       multi-pilot averaging, per-bundle LMMSE, and LMMSE bank images
+       designed for a uniform delay profile and written in the image format
+   * - tb_report
+     - tb_report.svh
+     - Expected sounding reports and their check against memory, the
+       segment numbering of the context, and the write order of the header
+   * - tb_est_suite
+     - tb_suite_est.svh
+     - The estimator, bank, measurement and report tests
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -108,6 +125,12 @@ Every test runs these checks when its traffic has drained.
   included. A pilot sample is one of a pilot symbol inside an active user's
   allocation, whether or not the symbol was stored. The counts start again
   after a hard reset, which clears the counters.
+* Sounding reports, in the runs that enable them. Every beat of every
+  expected report is read back from memory and compared bit for bit with
+  the model, every report write must land inside an expected report, the
+  two header beats must be written after every other beat of their report,
+  and CNT_REPORTS and CNT_REPORT_DROP must match. A run that leaves reports
+  disabled fails on any report write.
 * Ports. Concurrent assertions in tb_top check that every output is quiet
   in reset and that m_axis_eq, m_axi and the s_axil responses hold their
   payload while stalled. The driver fails the test when s_axis_iq_tready is
@@ -152,7 +175,10 @@ with every rounding, saturation and table left out:
   (doc/design/finterp.rst);
 * DFT smoothing with mirror extension, the sub-band rule, the window at the
   port's cyclic shift plus its timing offset and the ramp removal of
-  doc/design/fsmooth.rst;
+  doc/design/fsmooth.rst. The page's steps leave the code value
+  W[(s start) mod 8] of the sub-band's first IDFT point on every estimate,
+  while the page states that the result is the port's channel. The model
+  takes that value off, so it gives the channel;
 * the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
   the same correlation sums, and the adaptive choice of
   doc/design/finterp.rst (Selection) with the reset thresholds and class map;
@@ -320,7 +346,10 @@ and the phase reversal at both mirror points spreads through the window into
 every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
 0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
 -39.8 dB at every offset. The faded runs compare the block with the model of
-the page as written, so this loss does not fail them.
+the page as written, so this loss does not fail them. The code of a cyclic
+shift other than 0 or 4 is mirrored in the same way, and the same channel
+with no offset gives -40.1, -15.5, -16.9, -15.4, -39.4, -15.7, -17.0 and
+-15.9 dB for shifts 0 to 7 (each figure from 10 realizations).
 
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the
@@ -373,26 +402,55 @@ Measurement accuracy
 
 The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
 SNR and delay spread) are integer approximations of a double-precision
-formula on the same correlation sums. Their bias is stated against that
-formula in double precision and against the SNR and delay spread of the
-generated channel, per comb factor and channel model, with the run that
-measured it. No figure has been measured yet, so the table is empty.
+formula on the same correlation sums. The run meas_bias measures their bias
+in the top-level model (tb_meas), whose values the sounding report must
+match bit for bit. It draws 8 users on a 32-PRB carrier with pilots
+{2, 11}, three slots for each comb factor, two-tap channel (0, 0.2, 0.5 and
+1 us between equal taps) and noise level (SNR about 16 dB and about
+28 dB), which gives 14 to 48 measurements a group. It writes every
+measurement with its LS estimates to a dump, and dv/model/check_meas.py
+evaluates the measurement of the double-precision model
+(tce_model.measure) on the same estimates and prints the bias per group.
+The bias against the channel uses the mean SNR per antenna and pilot RE
+and the RMS spread of the generated taps. No top-level run compares the
+block's own values yet, because the sounding report is not built.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
      - Against
-     - Bias
+     - Mean bias per group
      - Run
    * - snr
-     - double-precision formula
-     - not measured
-     - none
+     - double-precision model
+     - -0.009 to +0.014 dB
+     - meas_bias
    * - delay spread
-     - double-precision formula
-     - not measured
-     - none
+     - double-precision model
+     - -0.38 to 0.00 units (about -3.1 ns)
+     - meas_bias
+   * - snr, SNR about 16 dB
+     - generated channel
+     - -5.2 to +0.4 dB
+     - meas_bias
+   * - snr, SNR about 28 dB
+     - generated channel
+     - -17.4 to +0.6 dB
+     - meas_bias
+   * - delay spread
+     - generated channel
+     - -10.9 to +10.8 units (about -89 to +88 ns)
+     - meas_bias
+
+The integer arithmetic adds almost nothing to the formula. The formula
+itself reads the SNR low on small allocations at high SNR, most at comb
+factor 8 and wide spread, because the noise term 3 Q0 - 4 a1 + a2 is then a
+small difference of large, noisy sums. With few triples the difference can
+also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
+est_adaptive shows such cases (slot 0 user 2, at comb factor 4 and noise
+sigma 0.04, reads +127.9 dB at its first pilot symbol and 9.5, 9.4 and
+4.9 dB at the next three).
 
 Tests
 -----
@@ -454,6 +512,12 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - faded_timing
      - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
      - as faded_ped_a_120
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - one faded case each, every user on that estimator policy, the
+       model's banks loaded for LMMSE and adaptive users
+     - as faded_ped_a_3. All four fail while validation refuses the
+       estimator, or adaptive users get linear interpolation, or no bank
+       loader is built (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -534,6 +598,56 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+   * - est_policies
+     - 3 slots of 8 users on a 32-PRB carrier, policies linear, averaging,
+       LMMSE and adaptive in turn, flat and two-tap channels, noise sigma
+       0.04, 0.01 and 0.002, banks loaded first where LMMSE is in force
+     - all scoreboards, every estimate bit for bit with the estimator the
+       model chooses, validation of every policy
+   * - est_adaptive
+     - as est_policies with adaptive users only, SNR thresholds 5, 15 and
+       25 dB, delay threshold 40 units and a class map that names every
+       estimator (0x42341412)
+     - all scoreboards; the choice of every user and pilot symbol is
+       printed
+   * - est_unloaded
+     - LMMSE and adaptive users whose classes all map to LMMSE, no bank
+       ever loaded
+     - all scoreboards, linear interpolation where LMMSE is in force
+   * - meas_bias
+     - measurement groups of the model (see Measurement accuracy) and two
+       slots through the block
+     - bias figures, all scoreboards
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
+     - the model's bank image loaded after reset, with no error, with
+       persistent SLVERR or DECERR on the bank reads of one 4 KB page, or
+       with two DECERR that the retries recover, then 2 slots of LMMSE and
+       adaptive users whose classes all map to LMMSE
+     - BANK_STATUS 2 (loaded) or 4 (failed), REC_BANK_ERROR, CNT_DMA_ERR
+       and IRQ_STATUS bit 7 after a failed load, all scoreboards with LMMSE
+       or, after a failed load, linear interpolation
+   * - bank_traffic
+     - banks loaded, then a second image loaded from symbol 4 of a slot
+       with pilots {2, 11} and LMMSE users
+     - the first image at pilot symbol 2 and the second at pilot symbol 11,
+       bit for bit, and the load ended before symbol 11
+   * - report_contents, report_doppler
+     - REPORT_CTRL set, 3 slots of 2 to 8 users, timing offsets up to
+       0.5 us, and for report_doppler the faded Pedestrian-A channel file at
+       120 km/h
+     - every report beat bit for bit, header written last, CNT_REPORTS
+   * - report_slverr, report_decerr
+     - persistent SLVERR or DECERR on every report write of user 1 beyond
+       its first six beats, in the middle slot
+     - REC_REPORT_ERROR, no header for user 1, the other reports whole,
+       CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
+       burst)
+   * - report_burst
+     - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
+       B after 100 cycles, the data symbol after the first pilot missing
+     - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
+       report beats written between its detection and its write, all
+       reports bit for bit
 
 DFT smoothing
 -------------
@@ -663,6 +777,16 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_late_pilots
      - layout
      - late_pilots, both jobs rejected whole on the 8-symbol ring
+   * - reduced_faded, layout_faded
+     - reduced, layout
+     - faded on Pedestrian-A at 120 km/h and on Vehicular-B at 120 km/h,
+       the layout build with two antennas
+   * - reduced_features
+     - reduced
+     - LMMSE, adaptive and linear users with every class mapped to LMMSE,
+       one MMSE-IRC user, REPORT_CTRL and the bank address written: LMMSE
+       and MMSE-IRC users rejected, the bank registers and REPORT_CTRL read
+       zero, no report written
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol
@@ -741,10 +865,14 @@ bit-identical to the model.
    * - evm_irc, evm_timing_irc
      - fail (known)
      - every user rejected, MMSE-IRC not accepted yet
-   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
+   * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5,
+       faded_timing, reduced_faded, layout_faded
      - pass
      - estimate MSE of linear interpolation within 0.011 dB of the
        double-precision model at -5, 12.5 and 30 dB
+   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+     - fail (known)
+     - the estimator is refused or not built
    * - latency
      - pass
      - 28,908 cycles from the last input beat to the last output beat at
@@ -794,6 +922,28 @@ bit-identical to the model.
      - pass
      - both jobs rejected whole, REC_JOB_INVALID and the slots counted as
        slots without a job
+   * - est_policies, est_adaptive, est_unloaded
+     - pass
+     - averaging and LMMSE users rejected, every other user estimated by
+       linear interpolation, as the validation rows of this release say;
+       all estimates and lanes bit-exact
+   * - meas_bias
+     - pass
+     - the figures of Measurement accuracy
+   * - reduced_features
+     - pass
+     - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL
+       read zero, no report write
+   * - report_contents, report_doppler, report_slverr, report_decerr,
+       report_burst
+     - fail (known)
+     - the sounding report is not built, so REPORT_CTRL reads zero and no
+       report is written
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
+       bank_traffic
+     - fail (known)
+     - the bank loader is not built, so BANK_STATUS stays zero, and LMMSE
+       is not in force
 
 Every fault record of these runs was written within 34 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which

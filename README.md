@@ -120,7 +120,7 @@ doc/verification.rst gives the test plan and the details.
 | Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.5 dB | `make test` (run `evm`) |
 | Same with timing offsets up to 2 us | below -40 dB | -56.9 dB | `make test` (run `evm_timing`) |
 | Same through MMSE, without and with timing offsets up to 2 us | below -40 dB | -78.7 dB and -58.0 dB | `make test` (runs `evm_mmse`, `evm_timing_mmse`) |
-| Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`, 12 points) |
+| Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`, 15 points, one of them with timing offsets up to 2 us) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 34 cycles and 19 cycles at most | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
@@ -154,7 +154,21 @@ Features of the requirements that are not built yet:
   all on the block, because validation refuses the other estimators and
   adaptive users are estimated by linear interpolation. The
   double-precision model has every estimator and the adaptive rule
-  (doc/verification.rst, Double-precision model).
+  (doc/verification.rst, Double-precision model). The faded runs of
+  averaging, DFT smoothing, LMMSE and adaptive users are known failures
+  until then.
+- Target 3 is missed by the selection rule itself. In double precision,
+  with the model's banks, adaptive selection is up to 2.36 dB worse than
+  the better fixed estimator with the reset thresholds and class map, and
+  still 0.80 dB worse with values tuned on another seed
+  (`dv/model/check_adaptive.py`, doc/verification.rst).
+- DFT smoothing as doc/design/fsmooth.rst gives it leaves the code value
+  W[(s start) mod 8] of the sub-band's first IDFT point on the estimates of
+  a port with effective shift s, wherever s start is not a multiple of 8 (a
+  sign flip at shift 1 and comb factor 2), and mirroring a
+  sequence that still carries its timing ramp or code costs 20 to 25 dB of
+  noiseless accuracy across the whole allocation. The double-precision
+  model gives both figures (`dv/model/check_model.py`).
 - MMSE-IRC EVM: `evm_irc` and `evm_timing_irc` fail while validation
   refuses RX_MMSE_IRC.
 
@@ -206,8 +220,16 @@ Failing or missing checks:
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp only.
-- Report writes and LMMSE bank reads have no SLVERR or DECERR run, because
-  neither client is built. No run drives saturating full-scale input.
+- The report and bank runs (report_contents, report_doppler, report_slverr,
+  report_decerr, report_burst, bank_load, bank_slverr, bank_decerr,
+  bank_decerr_retry, bank_traffic) are listed as known failures, because
+  neither the sounding report nor the bank loader is built. No run drives
+  saturating full-scale input.
+- The specified SNR measurement reads far low on small allocations at high
+  SNR (down to -17 dB against the channel at 28 dB, comb factor 8, 1 us
+  spread), and reads +127.9 dB when its noise term is zero or negative
+  (doc/verification.rst, Measurement accuracy). Adaptive classes follow
+  these values.
 - A pilot symbol gets a mirror slot only if its first stored beat is
   subcarrier 0 of antenna group 0, and an error in the mirror copy alone is
   not counted.
