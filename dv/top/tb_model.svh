@@ -49,7 +49,7 @@ class tb_model;
   tb_fsmooth_model       fsmooth;
 
   // Estimator choice and the estimators besides linear interpolation
-  tb_est             est;
+  tb_est                 est;
 
   function new();
     num_antennas = TCE_CFG.num_antennas;
