@@ -85,15 +85,6 @@ mse-full:
 	  grep -E "^(PASS|FAIL)|$$1:" build/top/$$1_full.log; \
 	  grep -q "^PASS" build/top/$$1_full.log || exit 1; done
 
-# DFT smoothing noise term over 20,480 flat-channel realizations, outside CI
-dft-noise-full:
-	$(PYTHON) scripts/regress.py dft_noise
-	@echo "dft-noise-full: dft_noise with 20,480 realizations"
-	@build/top/obj/Vtb_top +verilator+rand+reset+2 +test=dft_noise +seed=65 +realizations=20480 \
-	  > build/top/dft_noise_full.log 2>&1; \
-	grep -E "^(PASS|FAIL)|smoothing noise term" build/top/dft_noise_full.log; \
-	grep -q "^PASS" build/top/dft_noise_full.log
-
 # Estimate MSE on faded channels against the double-precision model, every
 # case, SNR point and estimator of the build, outside CI. The channels are drawn
 # afresh with seeds other than those of dv/tests/cases.
@@ -117,6 +108,15 @@ mse-grid:
 	done; done; \
 	$(PYTHON) dv/model/grid_summary.py build/mse_grid/results.tsv || status=1; \
 	echo "mse-grid: results in build/mse_grid/results.tsv"; exit $$status
+
+# DFT smoothing noise term over 20,480 flat-channel realizations, outside CI
+dft-noise-full:
+	$(PYTHON) scripts/regress.py dft_noise
+	@echo "dft-noise-full: dft_noise with 20,480 realizations"
+	@build/top/obj/Vtb_top +verilator+rand+reset+2 +test=dft_noise +seed=65 +realizations=20480 \
+	  > build/top/dft_noise_full.log 2>&1; \
+	grep -E "^(PASS|FAIL)|smoothing noise term" build/top/dft_noise_full.log; \
+	grep -q "^PASS" build/top/dft_noise_full.log
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -72,9 +72,6 @@ to tce_stats, by hierarchical reference.
    * - tb_suite
      - tb_suite.svh
      - The tests
-   * - tb_dft_suite
-     - tb_suite_dft.svh
-     - The DFT smoothing tests, an extension of tb_suite
    * - tb_meas
      - tb_meas.svh
      - Bit-accurate SNR and RMS delay spread of each user and pilot symbol,
@@ -92,6 +89,9 @@ to tce_stats, by hierarchical reference.
    * - tb_est_suite
      - tb_suite_est.svh
      - The estimator, bank, measurement and report tests
+   * - tb_dft_suite
+     - tb_suite_dft.svh
+     - The DFT smoothing tests, an extension of tb_suite
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -653,31 +653,51 @@ DFT smoothing
 -------------
 
 The model of the DFT path is in dv/top/tb_dft.svh. tb_dft_model computes a
-tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage by
-stage, with the same shifts, roundings and twiddle residues, so its output
-and exponent match the engine bit for bit. It matched the engine on every
-output of the six NumPy cases that tb_dft dumps with +test=numpy +dump=FILE.
-tb_fsmooth_model plans each allocation's sub-bands from the rule of
-doc/design/fsmooth.rst (Sub-band table), without reading the generated
+tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage
+by stage, with the same shifts, roundings and twiddle residues, so its
+output and exponent match the engine bit for bit. It matched the engine on
+every output of the six NumPy cases that tb_dft dumps with +test=numpy
++dump=FILE. tb_fsmooth_model plans each allocation's sub-bands from the rule
+of doc/design/fsmooth.rst (Sub-band table), without reading the generated
 table, and follows the seven steps of its Arithmetic section for every port
 of a comb group: the mirrored extension, one IDFT per antenna, the window
-length from the spacing of the group's shifts and FSMOOTH_WINDOW, the
-window position from each port's shift and phase step, the forward DFT,
-the kept range of each sub-band, and the ramp removal with the rotation
-table of doc/design/eq.rst. A user is smoothed when its estimator is DFT and
-it has at least D PRBs, and otherwise it gets the linear estimates, as
-doc/design/ls.rst (DFT pre-read) states. The smoothed estimates then enter
-the same statistics, solver and equalizer model as every other estimate, so
-the output lanes of a smoothed user are compared bit for bit as well.
+length from the spacing of the group's shifts and FSMOOTH_WINDOW, the window
+position from each port's shift and phase step, the forward DFT, the kept
+range of each sub-band, and the ramp removal with the rotation table of
+doc/design/eq.rst. The model takes as the group's sequence the single-port
+estimate of the group's first port (port 0 of its lowest user) with that
+port's timing ramp removed, and places every port's window at its shift and
+phase step relative to that port, rotating back the code value at each
+sub-band's first pilot. This is the rule that tce_ls and tce_fsmooth follow
+once tce_fsmooth is wired into tce_top. The earlier rule, which kept the
+code and ramp in the sequence, lost up to 16 dB at the first and last PRB of
+an allocation and gave dft_evm -24 dB with no timing offset, because
+mirroring reverses a code or ramp at both edges. A user is smoothed when its
+estimator is DFT and it has at least D PRBs, and otherwise it gets the
+linear estimates, as doc/design/ls.rst (DFT pre-read) states. The smoothed
+estimates then enter the same statistics, solver and equalizer model as
+every other estimate, so the output lanes of a smoothed user are compared
+bit for bit as well.
 
 dv/model/check_dft.py is an independent double-precision version of the same
 algorithm. It plans the sub-bands in Python, transforms with numpy.fft and
 removes the ramp with exact cosine and sine at the angle that the rotation
 table's index rule selects, so that only the fixed-point rounding separates
 it from the block. It reads the
-conjugate products z, the parameters of each pass and the estimates that
-dft_numpy dumps and checks every estimate component. The bound is that of
+sequence z of each comb group, the parameters of each pass, the true
+channel of every port and the estimates that dft_numpy, dft_two_ports and
+dft_overrun dump, and checks every estimate component. The bound is that of
 doc/design/fsmooth.rst: 4 LSB rms over a pass and 24 LSB on any component.
+Against the true channel, the NMSE of the block's estimates of each port
+must lie within 0.25 dB of that of the double-precision estimates. For a
+group of several ports the script also smooths the noiseless sequence of
+the other ports alone, as the true channels and codes give it, and prints
+the power that they leave in the port's estimate over the port's own power.
+This is the leakage between ports, which grows when a delay spread or a
+timing difference runs past the spacing of the shifts. It is printed, not
+bounded, because the specification allows it. The script also prints the
+NMSE of the first and last PRB of each allocation beside that of the PRBs
+inside.
 You can also check the bit-accurate model alone: +dump_model makes
 dft_numpy dump the model's estimates instead of the block's, and on the
 stimulus of dft_numpy they stayed within 0.42 LSB rms and 1.6 LSB of the
@@ -710,8 +730,8 @@ double-precision model.
        0.01 at pilot amplitude 0.125, the reset window
      - estimate MSE over sigma^2 against L / P_t = 54 / 216, within 5%
    * - dft_numpy
-     - three users at D = 2, 4 and 8 on a six-tap channel with delays up to
-       2.5 us, timing offsets up to 1.5 us
+     - three users at D = 2, 4 and 8 with cyclic shifts 0, 6 and 3 on a
+       six-tap channel with delays up to 2.5 us, timing offsets up to 1.5 us
      - all scoreboards, and check_dft.py on the dumped estimates
    * - dft_single
      - one user on 256 PRBs at D = 2, pilots {0, 1, 2, 13}, full symbol
@@ -725,14 +745,19 @@ double-precision model.
      - as dft_single, for the worst port mix of the budget
    * - dft_two_ports
      - two users on one comb, shifts 0 and 4, timing offsets +1 us and -1 us
-     - all scoreboards
+     - all scoreboards, and check_dft.py with the leakage between the ports
    * - dft_overrun
      - two users on one comb at D = 4, shifts 0 and 4, taps up to 6 us, so
        each user's delay spread runs past the 4.2 us window
-     - all scoreboards
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_evm, dft_evm_timing
+     - noiseless flat channel, 256-QAM, MRC, 2 slots of 2 to 4 random users
+       with random cyclic shifts, every user with the DFT estimator, timing
+       offsets of zero or up to 2 us
+     - all scoreboards, EVM below -40 dB
 
 A realization in dft_noise is one flat channel coefficient of one user and
-antenna in one pilot symbol, as in the MSE runs. runs.txt uses 2,048 of
+antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
 them, and ``make dft-noise-full`` runs 20,480 outside make test.
 
 The first and last times of dft_single and dft_full are taken on the chan_est

@@ -699,6 +699,7 @@ module tce_ls_est
       .take_part     (take_part),
       .ctx_flush     (ctx_flush),
       .gen           (gen_q),
+      .port_timing   (port_timing),
       .plan_start    (plan_start),
       .plan_cancel   (plan_cancel),
       .plan_ctx      (pass_q.ctx),

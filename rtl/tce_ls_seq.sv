@@ -10,12 +10,13 @@ module tce_ls_seq
 
     // Only the policy and size fields of the users are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input ctx_cfg_t [NUM_CTX-1:0]                                    ctx_cfg,
-    input ctx_geo_t [NUM_CTX-1:0]                                    geo,
+    input ctx_cfg_t         [NUM_CTX-1:0]                                    ctx_cfg,
+    input ctx_geo_t         [NUM_CTX-1:0]                                    geo,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
-    input logic     [NUM_CTX-1:0]                                    ctx_flush,
-    input logic     [NUM_CTX-1:0][         GEN_W-1:0]                gen,
+    input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
+    input logic             [NUM_CTX-1:0]                                    ctx_flush,
+    input logic             [NUM_CTX-1:0][         GEN_W-1:0]                gen,
+    input port_timing_tab_t                                                  port_timing,
 
     // Plan of a pass
     input  logic                  plan_start,
@@ -183,24 +184,36 @@ module tce_ls_seq
   typedef logic signed [31:0] product_t;
 
   logic                          s1_valid_q;
+  user_t                         s1_lead_q;
+  user_t                         s2_lead_q;
   seq_entry_t                    s1_entry_q;
   product_t   [MAX_ANT-1:0][3:0] s1_product_q;
   logic                          s2_valid_q;
   seq_entry_t                    s2_entry_q;
   logic                          s2_sat_q;
+  logic       [        2:0]      s1_code_q;
+  logic       [        2:0]      s2_code_q;
+  logic                          s3_valid_q;
+  seq_entry_t                    s3_entry_q;
+  user_t                         s3_lead_q;
+  logic                          s3_sat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= push;
       s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
     end
   end
 
   // Stage 1: tags and exact products
   always_ff @(posedge clk) begin
+    s1_lead_q                 <= push_lane.user;
+    s1_code_q                 <= push_lane.code;
     s1_entry_q.gen            <= push_gen;
     s1_entry_q.beat.ctx       <= push_ctx;
     s1_entry_q.beat.pidx      <= push_pidx;
@@ -225,6 +238,8 @@ module tce_ls_seq
     logic any_sat;
     any_sat = 1'b0;
     s2_entry_q <= s1_entry_q;
+    s2_lead_q  <= s1_lead_q;
+    s2_code_q  <= s1_code_q;
     for (int ant = 0; ant < MAX_ANT; ant++) begin
       logic [16:0] re;
       logic [16:0] im;
@@ -237,7 +252,73 @@ module tce_ls_seq
     s2_sat_q <= any_sat;
   end
 
-  assign sat_event = s2_valid_q && s2_sat_q;
+  // Stage 3: remove the code of the group's first port
+  always_ff @(posedge clk) begin
+    logic any_sat;
+    any_sat = 1'b0;
+    s3_entry_q <= s2_entry_q;
+    s3_lead_q  <= s2_lead_q;
+    for (int ant = 0; ant < MAX_ANT; ant++) begin
+      rot_t        q;
+      logic [16:0] re;
+      logic [16:0] im;
+      q  = rotate(s2_entry_q.beat.z[ant], s2_code_q);
+      re = round_sat(ACC_W'(q.re), 15);
+      im = round_sat(ACC_W'(q.im), 15);
+      s3_entry_q.beat.z[ant].re <= re[15:0];
+      s3_entry_q.beat.z[ant].im <= im[15:0];
+      any_sat = any_sat || re[16] || im[16];
+    end
+    s3_sat_q <= any_sat;
+  end
+
+  // Stages 4 to 7: rotate back by the ramp of the group's first port
+  logic                                     rot_valid;
+  seq_entry_t                               rot_out;
+  lane_t      [PORT_LANES-1:0]              rot_lanes;
+  cplx16_t    [PORT_LANES-1:0][MAX_ANT-1:0] rot_h;
+  // Only lane 0 of the shared rotator carries a value
+  /* verilator lint_off UNUSEDSIGNAL */
+  cplx16_t    [PORT_LANES-1:0][MAX_ANT-1:0] rot_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sc_t        [PORT_LANES-1:0]              rot_pos;
+  logic                                     rot_sat;
+  seq_entry_t                               rotated;
+
+  always_comb begin
+    rot_lanes         = '0;
+    rot_lanes[0].user = s3_lead_q;
+    rot_h             = '0;
+    rot_h[0]          = s3_entry_q.beat.z;
+    rot_pos           = '0;
+    rot_pos[0]        = s3_entry_q.beat.sc;
+  end
+
+  tce_ls_rot #(
+      .T(seq_entry_t)
+  ) u_rot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_timing(port_timing),
+      .in_valid   (s3_valid_q),
+      .in_data    (s3_entry_q),
+      .in_ctx     (s3_entry_q.beat.ctx),
+      .in_lanes   (rot_lanes),
+      .in_emit    (PORT_LANES'(1)),
+      .in_pos     (rot_pos),
+      .in_h       (rot_h),
+      .out_valid  (rot_valid),
+      .out_data   (rot_out),
+      .out_h      (rot_result),
+      .out_sat    (rot_sat)
+  );
+
+  always_comb begin
+    rotated        = rot_out;
+    rotated.beat.z = rot_result[0];
+  end
+
+  assign sat_event = (s2_valid_q && s2_sat_q) || (s3_valid_q && s3_sat_q) || rot_sat;
 
   // --------------------------------------------------------------------------
   // Output queue, stale beats dropped at its head
@@ -260,9 +341,9 @@ module tce_ls_seq
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s2_valid_q),
+      .in_valid (rot_valid),
       .in_ready (fifo_in_ready),
-      .in_data  (s2_entry_q),
+      .in_data  (rotated),
       .out_valid(fifo_valid),
       .out_ready(fifo_pop),
       .out_data (fifo_head),
@@ -302,7 +383,7 @@ module tce_ls_seq
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   seq_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rot_valid |-> fifo_in_ready);
 
   occupancy_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_q) <= SEQ_DEPTH);

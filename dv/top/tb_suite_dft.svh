@@ -105,7 +105,7 @@ class tb_dft_suite extends tb_suite;
     env.gen.max_timing_offset = 1.0e-6;
     setup(48);
     for (int i = 0; i < 3; i++) begin
-      tb_slot slot = mixed_slot(48, env.rng.range(3, 6), pilot_patterns[i], 0.002);
+      void'(mixed_slot(48, env.rng.range(3, 6), pilot_patterns[i], 0.002));
     end
     env.run_planned();
     finish_checks();
@@ -194,6 +194,8 @@ class tb_dft_suite extends tb_suite;
                  count,
                  count * per_slot
                  ));
+    // Run in batches, because descriptors and pilots of more than 64 queued
+    // slots would overwrite each other in the memory model
     for (int i = 0; i < int'(count); i++) begin
       tb_slot slot = empty_dft_slot(128, 14'b00_1001_0010_0001);
       slot.amplitude = 0.125;
@@ -201,6 +203,10 @@ class tb_dft_suite extends tb_suite;
       slot.noise_sigma = sigma;
       env.prepare(slot);
       env.plan(slot);
+      if (i % 32 == 31 && i + 1 < int'(count)) begin
+        env.run_planned();
+        env.progress($sformatf("%0d of %0d slots done", i + 1, count));
+      end
     end
     env.run_planned();
     finish_checks();
@@ -225,9 +231,6 @@ class tb_dft_suite extends tb_suite;
   // ----------------------------------------------------------------------
   task test_dft_numpy();
     tb_slot slot;
-    string  dump = "build/top/dft_numpy_dump.txt";
-    int     status;
-    void'($value$plusargs("dump=%s", dump));
     env.gen.chan_kind         = CHAN_TAPS;
     env.gen.tap_delay         = '{0.0, 0.31e-6, 0.71e-6, 1.09e-6, 1.73e-6, 2.51e-6};
     env.gen.tap_power_db      = '{0.0, -1.0, -9.0, -10.0, -15.0, -20.0};
@@ -235,11 +238,19 @@ class tb_dft_suite extends tb_suite;
     setup(96);
     slot = empty_dft_slot(96, 14'b00_1000_0010_0100);
     void'(place_user(slot, 0, 40, 0, 1, EST_DFT));
-    void'(place_user(slot, 40, 33, 1, 2, EST_DFT));
-    void'(place_user(slot, 73, 23, 2, 7, EST_DFT));
+    void'(place_user(slot, 40, 33, 1, 2, EST_DFT, 6));
+    void'(place_user(slot, 73, 23, 2, 7, EST_DFT, 3));
     launch(slot, 0.004);
     env.run_planned();
     finish_checks();
+    check_double(slot);
+  endtask
+
+  // Dump the smoothed groups of a slot and check them in double precision
+  task check_double(tb_slot slot);
+    string dump = $sformatf("build/top/%s_dump.txt", env.name);
+    int    status;
+    void'($value$plusargs("dump=%s", dump));
     write_dump(slot, dump);
     env.progress($sformatf("python3 dv/model/check_dft.py %s", dump));
     status = $system($sformatf("python3 dv/model/check_dft.py %s", dump));
@@ -249,7 +260,14 @@ class tb_dft_suite extends tb_suite;
   // Write the sequences, parameters, true channels and seen estimates of
   // every smoothed comb group and pass
   function void write_dump(tb_slot slot, string name);
-    int fd = $fopen(name, "w");
+    int fd;
+    for (int i = name.len() - 1; i > 0; i--) begin
+      if (name[i] == "/") begin
+        void'($system($sformatf("mkdir -p %s", name.substr(0, i - 1))));
+        break;
+      end
+    end
+    fd = $fopen(name, "w");
     if (fd == 0) begin
       tb_error($sformatf("cannot write %s", name));
       return;
@@ -280,14 +298,20 @@ class tb_dft_suite extends tb_suite;
         for (int k = 0; k < int'(lead.pilot_count); k++) begin
           $fwrite(fd, "z %0d", k);
           for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-            cplx16_t y = slot.rx[s][(first+k*d)*MAX_ANT+ant];
-            cplx16_t p = lead.pilots[rel][k];
-            int re = tb_model::sat16(
-                tb_model::rnd(longint'(y.re) * p.re + longint'(y.im) * p.im, 15)
+            cplx16_t z = tb_model::ramp_remove(
+                tb_fsmooth_model::single_estimate(
+                    slot.rx[s][(first+k*d)*MAX_ANT+ant],
+                    lead.pilots[rel][k],
+                    (lead.shift(
+                        0) * k) % 8
+                ),
+                tb_fsmooth_model::port_step(
+                    lead, 0
+                ),
+                first + k * d
             );
-            int im = tb_model::sat16(
-                tb_model::rnd(longint'(y.im) * p.re - longint'(y.re) * p.im, 15)
-            );
+            int re = z.re;
+            int im = z.im;
             $fwrite(fd, " %0d %0d", re, im);
           end
           $fwrite(fd, "\n");
@@ -360,6 +384,40 @@ class tb_dft_suite extends tb_suite;
   endfunction
 
   // ----------------------------------------------------------------------
+  // Noiseless 256-QAM EVM with every user smoothed
+  // ----------------------------------------------------------------------
+  task test_dft_evm(real max_offset);
+    real   evm;
+    string dump;
+    env.gen.force_modulation  = 8;
+    env.gen.max_timing_offset = max_offset;
+    setup(24);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.make_slot(env.next_slot, 24, env.rng.range(2, 4), pilot_patterns[i]);
+      foreach (slot.users[u]) begin
+        slot.users[u].est_policy = EST_DFT;
+        env.progress($sformatf(
+                     "slot %0d user %0d D=%0d offset %0.3f us",
+                     slot.slot,
+                     u,
+                     slot.users[u].comb_factor(),
+                     slot.users[u].timing_offset * 1.0e6
+                     ));
+      end
+      launch(slot, 0.0);
+    end
+    env.run_planned();
+    finish_checks();
+    report_model();
+    evm = to_db(env.err_ideal_power / env.ideal_power);
+    if ($value$plusargs("dump=%s", dump)) begin
+      foreach (env.slots[i]) write_dump(env.slots[i], $sformatf("%s.%0d", dump, i));
+    end
+    env.progress($sformatf("EVM %0.2f dB against -40 dB", evm));
+    if (env.lanes_checked == 0 || evm > -40.0) tb_error("EVM above -40 dB");
+  endtask
+
+  // ----------------------------------------------------------------------
   // Estimation pass timing at full carrier
   // ----------------------------------------------------------------------
 
@@ -417,7 +475,6 @@ class tb_dft_suite extends tb_suite;
   endtask
 
   task setup_full_carrier();
-    env.check_data    = 1'b0;
     env.symbol_period = 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
     env.late_margin   = 1000;
     env.hard_reset();
@@ -465,6 +522,7 @@ class tb_dft_suite extends tb_suite;
     env.run_planned();
     finish_checks();
     report_model();
+    check_double(slot);
   endtask
 
   // Two users on one comb whose delay spread runs past the shift spacing
@@ -482,24 +540,27 @@ class tb_dft_suite extends tb_suite;
     env.run_planned();
     finish_checks();
     report_model();
+    check_double(slot);
   endtask
 
   task run_test(string test);
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
-      "dft_mixed":     test_dft_mixed();
-      "dft_factor7":   test_dft_factor(7);
-      "dft_factor13":  test_dft_factor(13);
-      "dft_one_prb":   test_dft_one_prb();
-      "dft_offset":    test_dft_offset();
-      "dft_noise":     test_dft_noise(realizations);
-      "dft_numpy":     test_dft_numpy();
-      "dft_single":    test_dft_single();
-      "dft_full":      test_dft_full();
-      "dft_two_ports": test_dft_two_ports();
-      "dft_overrun":   test_dft_overrun();
-      default:         super.run_test(test);
+      "dft_mixed":      test_dft_mixed();
+      "dft_factor7":    test_dft_factor(7);
+      "dft_factor13":   test_dft_factor(13);
+      "dft_one_prb":    test_dft_one_prb();
+      "dft_offset":     test_dft_offset();
+      "dft_noise":      test_dft_noise(realizations);
+      "dft_numpy":      test_dft_numpy();
+      "dft_single":     test_dft_single();
+      "dft_full":       test_dft_full();
+      "dft_two_ports":  test_dft_two_ports();
+      "dft_overrun":    test_dft_overrun();
+      "dft_evm":        test_dft_evm(0.0);
+      "dft_evm_timing": test_dft_evm(2.0e-6);
+      default:          super.run_test(test);
     endcase
   endtask
 endclass

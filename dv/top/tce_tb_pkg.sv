@@ -31,6 +31,6 @@ package tce_tb_pkg;
   `include "tb_report.svh"
   `include "tb_env.svh"
   `include "tb_suite.svh"
-  `include "tb_suite_dft.svh"
   `include "tb_suite_est.svh"
+  `include "tb_suite_dft.svh"
 endpackage

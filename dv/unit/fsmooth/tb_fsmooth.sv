@@ -39,6 +39,11 @@ package tb_fsmooth_pkg;
     return (value > 32767) ? 32767 : ((value < -32768) ? -32768 : value);
   endfunction
 
+  // Wrap a phase step difference to signed 16 bits
+  function automatic int wrap16(int value);
+    return ((value + 32768) & 16'hFFFF) - 32768;
+  endfunction
+
   // One user of a pass, with the channel of each port
   class fs_user;
     int  user;
@@ -255,8 +260,11 @@ package tb_fsmooth_pkg;
                 real r_re;
                 real r_im;
                 u.channel(p, a, sc, h_re, h_im);
-                angle = 2.0 * PI * (real'(u.phase_step[p]) * real'(sc) / 65536.0 +
-                                    real'((u.shift(p) * k) % 8) / 8.0);
+                // The producer removes the ramp of port 0 of the lowest user
+                angle = 2.0 * PI * (real'(u.phase_step[p] - groups[g].users[0].phase_step[0])
+                                    * real'(sc) / 65536.0
+                                    + real'(((u.shift(p) - groups[g].users[0].shift(0)) * k) & 7) /
+                    8.0);
                 r_re = h_re * $cos(angle) - h_im * $sin(angle);
                 r_im = h_re * $sin(angle) + h_im * $cos(angle);
                 re += r_re;
@@ -589,20 +597,23 @@ package tb_fsmooth_pkg;
       int fwd_delay;
       int inv_delay;
       int code_bins;
+      int code_phase;
       int window_start;
       int inv_base;
       int key;
       real fw_re[];
       real fw_im[];
       bit any_fault;
-      step          = u.phase_step[p];
-      neg_step      = (-step) & 16'hFFFF;
+      step = wrap16(u.phase_step[p] - group.users[0].phase_step[0]);
+      code_phase = (((u.shift(p) - group.users[0].shift(0)) & 7) *
+                    ((first_sc - group.first_sc) / group.comb)) & 7;
+      neg_step = (-step) & 16'hFFFF;
       neg_comb_step = ((-step) << comb_shift) & 16'hFFFF;
-      fwd_delay     = round16(longint'(fwd_points) * neg_step);
+      fwd_delay = round16(longint'(fwd_points) * neg_step);
       if (fwd_delay >= fwd_points) fwd_delay = 0;
       inv_delay = round16(longint'(idft_points) * neg_comb_step);
       if (inv_delay >= idft_points) inv_delay = 0;
-      code_bins    = u.shift(p) * (idft_points / 8);
+      code_bins    = ((u.shift(p) - group.users[0].shift(0)) & 7) * (idft_points / 8);
       window_start = fwd_delay - pre;
       if (window_start < 0) window_start += fwd_points;
       inv_base = inv_delay - pre - code_bins;
@@ -645,7 +656,7 @@ package tb_fsmooth_pkg;
           end
           sum_re = sum_re / idft_points;
           sum_im = sum_im / idft_points;
-          phase = int'((longint'(step) * sc) & 16'hFFFF);
+          phase = int'((longint'(step) * sc + 8192 * longint'(code_phase)) & 16'hFFFF);
           index = ((phase + 32) >> 6) % 1024;
           angle = 2.0 * PI * index / 1024.0;
           item.re[a] = clamp(sum_re * $cos(angle) + sum_im * $sin(angle));
