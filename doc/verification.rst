@@ -413,7 +413,7 @@ evaluates the measurement of the double-precision model
 (tce_model.measure) on the same estimates and prints the bias per group.
 The bias against the channel uses the mean SNR per antenna and pilot RE
 and the RMS spread of the generated taps. No top-level run compares the
-block's own values yet, because the sounding report is not built.
+block's own values yet.
 
 .. list-table::
    :header-rows: 1
@@ -451,6 +451,42 @@ also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
 est_adaptive shows such cases (slot 0 user 2, at comb factor 4 and noise
 sigma 0.04, reads +127.9 dB at its first pilot symbol and 9.5, 9.4 and
 4.9 dB at the next three).
+
+The unit testbench in dv/unit/stats checks the block's own est_meas bit for
+bit against its model and also computes the formula in double precision for
+every stream. The SNR is compared there only where the double-precision
+value lies between -5 and 30 dB, and the delay spread only where a1 > a2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Run
+     - Streams
+     - Mean difference
+     - Largest difference
+   * - snr
+     - stats_seed1
+     - 35
+     - 0.004 dB
+     - 0.061 dB
+   * - snr
+     - stats_seed5
+     - 39
+     - 0.003 dB
+     - 0.062 dB
+   * - delay spread
+     - stats_seed1
+     - 19
+     - 0.066 units
+     - 0.488 units
+   * - delay spread
+     - stats_seed5
+     - 18
+     - -0.013 units
+     - 0.711 units
+
+A unit of delay spread is 1/4096 of the useful symbol time.
 
 Tests
 -----
@@ -643,7 +679,7 @@ Each test is one line of dv/top/runs.txt. Run one with
        CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
        burst)
    * - report_burst
-     - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
+     - REPORT_CTRL set, 1 user on a 64-PRB carrier, m_axi W ready 4% and
        B after 100 cycles, the data symbol after the first pilot missing
      - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
        report beats written between its detection and its write, all
@@ -766,6 +802,16 @@ lowest two-PRB bundle has been taken, and the last time is that of the
 pass's last estimate. They are compared with the budget of about 6,000 and
 10,500 cycles (four ports) and 10,750 cycles for the first segment of one
 user on 256 PRBs, but only the 53,000-cycle target fails a run.
+
+The model alone was run on dft_two_ports and dft_overrun with +dump_model,
+in a merge with the multi-layer testbench, and stayed within 0.5 LSB rms of
+check_dft.py. In dft_two_ports (D = 2, offsets of +1 us and -1 us) the
+first port's NMSE was -32.7 dB with -33.0 dB of leakage from the second
+port, and the second port's was -20.5 dB, -10.0 dB at the first and last
+PRB against -31.9 dB inside, because it keeps a ramp relative to the first
+port and mirroring reverses that ramp. In dft_overrun (D = 4, taps to 6 us
+against a 4.2 us window) the leakage was -9.2 dB and -6.2 dB and the NMSE
+-5.6 dB and -3.7 dB. These are model figures, not yet figures of the block.
 
 dft_full, dft_two_ports and dft_overrun need users that share a PRB, which
 validation refuses in this release (one layer a PRB), so they fail at their
@@ -962,8 +1008,12 @@ bit-identical to the model.
    * - report_contents, report_doppler, report_slverr, report_decerr,
        report_burst
      - fail (known)
-     - the sounding report is not built, so REPORT_CTRL reads zero and no
-       report is written
+     - the sounding report is not built on main, so REPORT_CTRL reads zero
+       and no report is written. Against the report writer of the
+       statistics branch, report_contents, report_doppler and
+       report_slverr passed with every report beat bit-exact, and
+       report_burst did not reach its case (no report burst longer than
+       3 beats with 2 users and W ready 10%)
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
        bank_traffic
      - fail (known)

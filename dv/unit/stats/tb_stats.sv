@@ -9,6 +9,7 @@
 /* verilator lint_off BLKSEQ */
 module tb_stats;
   import tce_pkg::*;
+  import tce_stats_pkg::*;
 
   localparam tce_cfg_t CFG = TCE_CFG;
   localparam int NA = CFG.num_antennas;
@@ -54,6 +55,11 @@ module tb_stats;
   logic                           seg_rec_ready;
   seg_rec_t                       seg_rec;
   port_timing_tab_t               port_timing;
+  est_meas_tab_t                  est_meas;
+  logic                           port_quality_valid;
+  port_quality_t                  port_quality;
+  logic                           doppler_valid;
+  doppler_t                       doppler;
   logic                           sat_event;
   logic             [NUM_CTX-1:0] busy;
   int                             errors;
@@ -61,29 +67,34 @@ module tb_stats;
   tce_stats #(
       .CFG(CFG)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctx_cfg        (ctx_cfg),
-      .ctx_flush      (ctx_flush),
-      .meas_est_valid (meas_est_valid),
-      .meas_est       (meas_est),
-      .sym_event_valid(sym_event_valid),
-      .sym_event      (sym_event),
-      .stats_re_valid (stats_re_valid),
-      .stats_re_ready (stats_re_ready),
-      .stats_re       (stats_re),
-      .chan_est_valid (chan_est_valid),
-      .chan_est_ready (chan_est_ready),
-      .chan_est       (chan_est),
-      .seg_rd_valid   (seg_rd_valid),
-      .seg_rd_req     (seg_rd_req),
-      .seg_rd_entry   (seg_rd_entry),
-      .seg_rec_valid  (seg_rec_valid),
-      .seg_rec_ready  (seg_rec_ready),
-      .seg_rec        (seg_rec),
-      .port_timing    (port_timing),
-      .sat_event      (sat_event),
-      .busy           (busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctx_cfg           (ctx_cfg),
+      .ctx_flush         (ctx_flush),
+      .meas_est_valid    (meas_est_valid),
+      .meas_est          (meas_est),
+      .sym_event_valid   (sym_event_valid),
+      .sym_event         (sym_event),
+      .stats_re_valid    (stats_re_valid),
+      .stats_re_ready    (stats_re_ready),
+      .stats_re          (stats_re),
+      .chan_est_valid    (chan_est_valid),
+      .chan_est_ready    (chan_est_ready),
+      .chan_est          (chan_est),
+      .seg_rd_valid      (seg_rd_valid),
+      .seg_rd_req        (seg_rd_req),
+      .seg_rd_entry      (seg_rd_entry),
+      .seg_rec_valid     (seg_rec_valid),
+      .seg_rec_ready     (seg_rec_ready),
+      .seg_rec           (seg_rec),
+      .port_timing       (port_timing),
+      .est_meas          (est_meas),
+      .port_quality_valid(port_quality_valid),
+      .port_quality      (port_quality),
+      .doppler_valid     (doppler_valid),
+      .doppler           (doppler),
+      .sat_event         (sat_event),
+      .busy              (busy)
   );
 
   initial clk = 1'b0;
@@ -154,6 +165,99 @@ module tb_stats;
     return int'($signed(16'(rnd(z, 4))));
   endfunction
 
+  // Magnitude by the timing CORDIC steps and the inverse gain
+  function automatic longint vector_mag(longint re, longint im);
+    longint x, y, xn;
+    int k;
+    if (re == 0 && im == 0) return 0;
+    k = bitlen((re < 0 ? -re : re) > (im < 0 ? -im : im) ?
+               (re < 0 ? -re : re) : (im < 0 ? -im : im)) - 22;
+    if (k < 0) k = 0;
+    x = rnd(re, k);
+    y = rnd(im, k);
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (y >= 0) begin
+        xn = x + (y >>> i);
+        y  = y - (x >>> i);
+      end else begin
+        xn = x - (y >>> i);
+        y  = y + (x >>> i);
+      end
+      x = xn;
+    end
+    return rnd(x * 39797, 16) <<< k;
+  endfunction
+
+  function automatic real real_abs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // Log2 in units of 1/256 and its inverse table
+  function automatic longint log_value(longint value);
+    int b, f;
+    b = bitlen(value);
+    f = (b >= 7) ? int'((value >> (b - 7)) & 63) : int'((value << (7 - b)) & 63);
+    return 256 * (b - 1) + longint'($floor(256.0 * $ln(1.0 + f / 64.0) / $ln(2.0) + 0.5));
+  endfunction
+
+  function automatic longint exp_table(int f);
+    return longint'($floor(32768.0 * $pow(2.0, f / 64.0) + 0.5));
+  endfunction
+
+  // SNR and delay spread of one stream from its triple sums
+  task automatic quality_model(longint q0, longint q1r, longint q1i, longint q2r, longint q2i,
+                               bit multi, int shift, output int snr, output int spread);
+    longint a1, a2, num, den, dif, d, e, v, i, f, value;
+    a1  = vector_mag(q1r, q1i);
+    a2  = vector_mag(q2r, q2i);
+    num = 4 * a1 - a2;
+    den = 3 * q0 - 4 * a1 + a2;
+    dif = a1 - a2;
+    if (num <= 0) snr = -2048;
+    else if (den <= 0) snr = 2047;
+    else begin
+      d = log_value(num) - log_value(den) - (multi ? 512 : 0);
+      value = rnd(d * 49321, 18);
+      snr = int'(value < -2048 ? -2048 : (value > 2047 ? 2047 : value));
+    end
+    if (num <= 0 || dif <= 0) spread = 0;
+    else begin
+      e = log_value(dif) - log_value(num);
+      v = e >>> 1;
+      i = -(v >>> 8);
+      f = (v & 255) >> 2;
+      value = (15 + i + shift > 40) ? 0 : rnd(922 * exp_table(int'(f)), int'(15 + i + shift));
+      spread = int'(value > 4095 ? 4095 : value);
+    end
+    // Compare with the same formula in double precision
+    if (num > 0 && den > 0 && snr > -2048 && snr < 2047) begin
+      real snr_dp, ra1, ra2;
+      ra1 = $sqrt(real'(q1r) * real'(q1r) + real'(q1i) * real'(q1i));
+      ra2 = $sqrt(real'(q2r) * real'(q2r) + real'(q2i) * real'(q2i));
+      snr_dp = 10.0 * $log10((4.0 * ra1 - ra2) / (3.0 * real'(q0) - 4.0 * ra1 + ra2)) -
+          (multi ? 10.0 * $log10(4.0) : 0.0);
+      if (snr_dp >= -5.0 && snr_dp <= 30.0) begin
+        snr_err_sum += snr / 16.0 - snr_dp;
+        if (real_abs(snr / 16.0 - snr_dp) > snr_err_max)
+          snr_err_max = real_abs(snr / 16.0 - snr_dp);
+        quality_compared++;
+      end
+      if (dif > 0 && ra1 > ra2) begin
+        real spread_dp;
+        spread_dp = $sqrt((ra1 - ra2) / (4.0 * ra1 - ra2)) * 4096.0 /
+            ($sqrt(2.0) * 3.14159265358979 * real'(1 << shift));
+        spread_err_sum += spread - spread_dp;
+        if (real_abs(spread - spread_dp) > spread_err_max)
+          spread_err_max = real_abs(spread - spread_dp);
+        spread_compared++;
+      end
+    end
+  endtask
+
   // Ramp of a port at an absolute subcarrier, by the quarter-wave table rule
   int sine_q[257];
 
@@ -222,14 +326,25 @@ module tb_stats;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  int epoch_count[NUM_CTX];
+  int  epoch_count       [  NUM_CTX];
   real noise_ratio_sum;
-  int noise_ratio_count;
-  bit physical;
+  int  noise_ratio_count;
+  bit  physical;
   // Noiseless slot: no residual and a constant channel, so the noise is zero
-  bit quiet;
-  int quiet_records;
-  int noise_amp;
+  bit  quiet;
+  int  quiet_records;
+  int  noise_amp;
+
+  // Measurement model state
+  int  exp_snr           [MAX_USERS];
+  int  exp_spread        [MAX_USERS];
+  int  quality_compared;
+  int  spread_compared;
+  int  meas_checked;
+  real snr_err_sum;
+  real snr_err_max;
+  real spread_err_sum;
+  real spread_err_max;
 
   // Users on PRB ranges of their own or sharing one on another comb offset
   task automatic make_scenario(int c);
@@ -357,8 +472,11 @@ module tb_stats;
   // Measurement pass
   // --------------------------------------------------------------------------
   task automatic measure(int c, int pidx, bit store);
-    meas_est_t beats    [        $];
-    int        pos_count[MAX_USERS];
+    meas_est_t beats      [        $];
+    int        pos_count  [MAX_USERS];
+    real       tap_gain;
+    int        tap_delay;
+    int        meas_noise;
     for (int u = 0; u < num_users; u++) begin
       int d;
       int first_sc;
@@ -379,12 +497,28 @@ module tb_stats;
         for (int sc = first_sc; sc < 12 * (users[u].prb_start + users[u].prb_count); sc += d)
         positions.push_back(sc);
       end
+      exp_snr[u] = 2047;
+      exp_spread[u] = 0;
+      tap_gain = physical ? 0.0 : urand(0, 60) / 100.0;
+      tap_delay = urand(0, 40);
+      meas_noise = physical ? 300 : urand(20, 4000);
       for (int p = 0; p < users[u].layers; p++) begin
         longint acc_re, acc_im;
         int      anchor_sc;
         cplx16_t anchor_h  [2][4];
-        int      shift;
-        bit      have;
+        cplx16_t anchor2_h [2][4];
+        longint q0, q1r, q1i, q2r, q2i;
+        bit run;
+        int port_snr;
+        int port_spread;
+        int shift;
+        bit have;
+        q0 = 0;
+        q1r = 0;
+        q1i = 0;
+        q2r = 0;
+        q2i = 0;
+        run = 0;
         shift = users[u].comb_log2 + (users[u].multi ? 2 : 0);
         acc_re = 0;
         acc_im = 0;
@@ -405,10 +539,14 @@ module tb_stats;
             m.first = i == 0;
             m.last = i == positions.size() - 1;
             for (int a = 0; a < 4; a++) begin
+              real tap;
               ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * positions[i]) / 65536.0
                   + 0.3 * a + 1.1 * p;
-              m.h[a].re = 16'($rtoi(12000.0 * $cos(ang)) + urand(-300, 300));
-              m.h[a].im = 16'($rtoi(12000.0 * $sin(ang)) + urand(-300, 300));
+              tap = -2.0 * 3.14159265358979 * real'(tap_delay * positions[i]) / 4096.0 + 0.7 * a;
+              m.h[a].re = 16'($rtoi(12000.0 * $cos(ang) + 9000.0 * tap_gain * $cos(ang + tap)) +
+                              urand(-meas_noise, meas_noise));
+              m.h[a].im = 16'($rtoi(12000.0 * $sin(ang) + 9000.0 * tap_gain * $sin(ang + tap)) +
+                              urand(-meas_noise, meas_noise));
             end
             // Anchor rule of the model
             distance = positions[i] - anchor_sc;
@@ -419,29 +557,49 @@ module tb_stats;
               if (g == NUM_GROUPS - 1) begin
                 anchor_sc = positions[i];
                 have = 1;
+                run = 0;
               end
             end else if (distance == (1 << shift)) begin
               for (int a = 0; a < 4; a++) begin
                 if (a + 4 * g < NA) begin
-                  longint hr, hi, ar, ai;
+                  longint hr, hi, ar, ai, br, bi;
                   hr = $signed(m.h[a].re);
                   hi = $signed(m.h[a].im);
                   ar = $signed(anchor_h[g][a].re);
                   ai = $signed(anchor_h[g][a].im);
+                  br = $signed(anchor2_h[g][a].re);
+                  bi = $signed(anchor2_h[g][a].im);
                   acc_re += hr * ar + hi * ai;
                   acc_im += hi * ar - hr * ai;
+                  if (run) begin
+                    q0 += hr * hr + hi * hi;
+                    q1r += hr * ar + hi * ai;
+                    q1i += hi * ar - hr * ai;
+                    q2r += hr * br + hi * bi;
+                    q2i += hi * br - hr * bi;
+                  end
                 end
-                anchor_h[g][a] = m.h[a];
+                anchor2_h[g][a] = anchor_h[g][a];
+                anchor_h[g][a]  = m.h[a];
               end
-              if (g == NUM_GROUPS - 1) anchor_sc = positions[i];
+              if (g == NUM_GROUPS - 1) begin
+                anchor_sc = positions[i];
+                run = 1;
+              end
             end else if (distance > (1 << shift)) begin
               for (int a = 0; a < 4; a++) anchor_h[g][a] = m.h[a];
-              if (g == NUM_GROUPS - 1) anchor_sc = positions[i];
+              if (g == NUM_GROUPS - 1) begin
+                anchor_sc = positions[i];
+                run = 0;
+              end
             end
             beats.push_back(m);
           end
         end
         if (store) phase_model[c][u][p] = int'(rnd(vector_angle(acc_re, acc_im), shift));
+        quality_model(q0, q1r, q1i, q2r, q2i, users[u].multi, shift, port_snr, port_spread);
+        if (port_snr < exp_snr[u]) exp_snr[u] = port_snr;
+        if (port_spread > exp_spread[u]) exp_spread[u] = port_spread;
       end
     end
     // Send in subcarrier order, never stalled
@@ -459,7 +617,40 @@ module tb_stats;
       @(negedge clk);
     end
     meas_est_valid = 1'b0;
-    repeat (40) @(posedge clk);
+    repeat (64) @(posedge clk);
+    check_meas(c, pidx);
+  endtask
+
+  // Per-user SNR and delay spread of the pass
+  task automatic check_meas(int c, int pidx);
+    for (int u = 0; u < MAX_USERS; u++) begin
+      est_meas_t want;
+      want = '0;
+      if (u < num_users) begin
+        want.valid = 1'b1;
+        want.pidx = pidx_t'(pidx);
+        want.snr = SNR_W'(exp_snr[u]);
+        want.delay_spread = SPREAD_W'(exp_spread[u]);
+      end
+      if (est_meas[c][u] !== want) begin
+        if (errors < 20)
+          $display(
+              "ERROR: est_meas ctx %0d user %0d: %b %0d %0d %0d, expected %b %0d %0d %0d",
+              c,
+              u,
+              est_meas[c][u].valid,
+              est_meas[c][u].pidx,
+              est_meas[c][u].snr,
+              est_meas[c][u].delay_spread,
+              want.valid,
+              want.pidx,
+              want.snr,
+              want.delay_spread
+          );
+        errors++;
+      end
+      if (u < num_users) meas_checked++;
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -1052,6 +1243,120 @@ module tb_stats;
 
   always @(posedge clk) seg_rec_ready <= urand(0, 99) < ready_pct;
 
+  // Doppler model: eight-bit means of the previous pilot symbol per context and segment
+  bit     dop_stored  [  NUM_CTX] [256];
+  int     dop_epoch   [  NUM_CTX] [256];
+  int     dop_pidx    [  NUM_CTX] [256];
+  bit     dop_usable  [  NUM_CTX] [256] [MAX_LAYERS];
+  int     dop_mant    [  NUM_CTX] [256] [MAX_LAYERS] [MAX_ANT][2];
+  longint dop_dc_re   [MAX_USERS];
+  longint dop_dc_im   [MAX_USERS];
+  longint dop_d0      [MAX_USERS];
+  longint dop_d1      [MAX_USERS];
+  int     dop_exp     [        $];
+  int     dop_checked;
+  int     dop_errors;
+  int     dop_nonzero;
+
+  function automatic int round8(int value);
+    int r;
+    r = int'(rnd(value, 8));
+    return (r > 127) ? 127 : r;
+  endfunction
+
+  task automatic doppler_model(seg_rec_t e);
+    int c, g, m[MAX_LAYERS][MAX_ANT][2];
+    bit usable[MAX_LAYERS];
+    bit previous;
+    c = int'(e.ctx);
+    g = int'(e.seg);
+    previous = dop_stored[c][g] && e.pidx != 0 && dop_epoch[c][g] == int'(ctx_cfg[c].epoch)
+             && dop_pidx[c][g] == int'(e.pidx) - 1;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      usable[l] = e.entry.layer_valid[l] && !e.layer_fault[l];
+      for (int a = 0; a < MAX_ANT; a++) begin
+        m[l][a][0] = round8(int'($signed(e.h_mean[l][a].re)));
+        m[l][a][1] = round8(int'($signed(e.h_mean[l][a].im)));
+      end
+      if (previous && usable[l] && dop_usable[c][g][l]) begin
+        int u;
+        u = int'(e.entry.layer_user[l]);
+        for (int a = 0; a < NA; a++) begin
+          longint nr, ni, orr, oi;
+          nr  = m[l][a][0];
+          ni  = m[l][a][1];
+          orr = dop_mant[c][g][l][a][0];
+          oi  = dop_mant[c][g][l][a][1];
+          dop_dc_re[u] += nr * orr + ni * oi;
+          dop_dc_im[u] += ni * orr - nr * oi;
+          dop_d0[u] += orr * orr + oi * oi;
+          dop_d1[u] += nr * nr + ni * ni;
+        end
+      end
+    end
+    dop_stored[c][g] = 1;
+    dop_epoch[c][g]  = int'(ctx_cfg[c].epoch);
+    dop_pidx[c][g]   = int'(e.pidx);
+    dop_usable[c][g] = usable;
+    dop_mant[c][g]   = m;
+    if (e.last) begin
+      for (int u = 0; u < MAX_USERS; u++) begin
+        int rho;
+        rho = 0;
+        if ((dop_dc_re[u] != 0 || dop_dc_im[u] != 0) && dop_d0[u] != 0 && dop_d1[u] != 0) begin
+          longint ev, v, i, f, value;
+          ev = 2 * log_value(vector_mag(dop_dc_re[u], dop_dc_im[u])) - log_value(dop_d0[u]) -
+              log_value(dop_d1[u]);
+          v = ev >>> 1;
+          if (v > 0) rho = 32767;
+          else begin
+            i = -(v >>> 8);
+            f = (v & 255) >> 2;
+            value = rnd(exp_table(int'(f)), int'(i));
+            rho = int'(value > 32767 ? 32767 : value);
+          end
+        end
+        dop_exp.push_back((int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 16) | rho);
+        dop_dc_re[u] = 0;
+        dop_dc_im[u] = 0;
+        dop_d0[u] = 0;
+        dop_d1[u] = 0;
+      end
+    end
+  endtask
+
+  task automatic doppler_reset(int c);
+    for (int g = 0; g < 256; g++) dop_stored[c][g] = 0;
+    for (int u = 0; u < MAX_USERS; u++) begin
+      dop_dc_re[u] = 0;
+      dop_dc_im[u] = 0;
+      dop_d0[u] = 0;
+      dop_d1[u] = 0;
+    end
+    dop_exp.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && doppler_valid) begin
+      int seen;
+      seen = (int'(doppler.ctx) << 24) | (int'(doppler.user) << 20) | (int'(doppler.pidx) << 16)
+           | int'(doppler.rho);
+      if (dop_exp.size() == 0) begin
+        $display("ERROR: unexpected Doppler output %h", seen);
+        dop_errors++;
+      end else begin
+        int want;
+        want = dop_exp.pop_front();
+        if (seen != want) begin
+          if (dop_errors < 20) $display("ERROR: Doppler output %h, expected %h", seen, want);
+          dop_errors++;
+        end
+        if ((want & 16'hFFFF) != 0) dop_nonzero++;
+        dop_checked++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && seg_rec_valid && seg_rec_ready) begin
       seg_rec_t e;
@@ -1060,6 +1365,7 @@ module tb_stats;
         errors++;
       end else begin
         e = exp_q.pop_front();
+        doppler_model(e);
         if (seg_rec !== e) begin
           errors++;
           if (errors < 8) begin
@@ -1106,6 +1412,17 @@ module tb_stats;
     process::self().srandom(seed);
     errors = 0;
     checked = 0;
+    quality_compared = 0;
+    spread_compared = 0;
+    meas_checked = 0;
+    dop_checked = 0;
+    dop_errors = 0;
+    dop_nonzero = 0;
+    for (int c = 0; c < NUM_CTX; c++) doppler_reset(c);
+    snr_err_sum = 0.0;
+    snr_err_max = 0.0;
+    spread_err_sum = 0.0;
+    spread_err_max = 0.0;
     noise_ratio_sum = 0.0;
     cov_checked = 0;
     quiet = 0;
@@ -1201,7 +1518,12 @@ module tb_stats;
     @(negedge clk);
     ctx_flush[0] = 1'b0;
     exp_q.delete();
+    doppler_reset(0);
     repeat (80) @(posedge clk);
+    if (est_meas[0] != '0) begin
+      $display("ERROR: est_meas of a flushed context not cleared");
+      errors++;
+    end
     if (busy != '0) begin
       $display("ERROR: busy after a flush");
       errors++;
@@ -1227,6 +1549,8 @@ module tb_stats;
     chan_est_valid = 1'b0;
     #1;
     exp_q.delete();
+    doppler_reset(0);
+    doppler_reset(1);
     repeat (3) @(posedge clk);
     // A measurement beat in the first cycle after reset
     make_scenario(1);
@@ -1243,6 +1567,35 @@ module tb_stats;
     end
     if (checked < 50) begin
       $display("ERROR: too few records checked");
+      errors++;
+    end
+    $display("checked %0d user measurements against the model", meas_checked);
+    $display("checked %0d Doppler outputs, %0d of them nonzero", dop_checked, dop_nonzero);
+    errors += dop_errors;
+    if (dop_exp.size() != 0) begin
+      $display("ERROR: %0d Doppler outputs never came", dop_exp.size());
+      errors++;
+    end
+    if (dop_nonzero < 10) begin
+      $display("ERROR: too few Doppler outputs checked");
+      errors++;
+    end
+    if (quality_compared > 0)
+      $display(
+          "snr against double precision, %0d streams from -5 to 30 dB: mean %0.3f dB, largest %0.3f dB",
+          quality_compared,
+          snr_err_sum / quality_compared,
+          snr_err_max
+      );
+    if (spread_compared > 0)
+      $display(
+          "delay spread against double precision, %0d streams: mean %0.3f, largest %0.3f units",
+          spread_compared,
+          spread_err_sum / spread_compared,
+          spread_err_max
+      );
+    if (meas_checked < 50 || quality_compared < 20 || spread_compared < 10) begin
+      $display("ERROR: too few measurements checked");
       errors++;
     end
     if (errors == 0) $display("PASS tb_stats");
