@@ -60,14 +60,15 @@ The top level runs end to end with no stand-ins:
 - An AXI4 master with retries on SLVERR and DECERR (tce_dma), and a coalescing
   record queue, counters and a deadline watchdog (tce_ras).
 
-Two units are built and tested on their own but are not yet instantiated by
-tce_top:
+DFT smoothing runs at the top level for users whose estimator is DFT:
 
 - tce_dft, a streaming mixed-radix DFT and IDFT of every size
   12 x 2^a x 3^b x 5^c up to 3,072 at four points a cycle.
 - tce_fsmooth, DFT smoothing with edge extension, a delay window per port at
   its cyclic shift plus timing offset, and a sub-band split from a constant
-  table, on four tce_dft engines.
+  table, on four tce_dft engines. tce_ls feeds it the comb group sequences
+  in a pre-read ahead of each estimation pass, and tce_fsmooth_merge brings
+  its estimates and those of tce_finterp to tce_stats.
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
@@ -97,9 +98,9 @@ make lint test elab formal mutants-ci
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the default, reduced and layout builds (tce_top, and tce_fsmooth as a top of its own until tce_top instantiates it), and a Verible format check |
+| `make lint` | Verilator -Wall and slang on the default, reduced and layout builds (tce_top), and a Verible format check |
 | `make test` | every unit test and top-level run, directed and random on fixed seeds, with assertions on |
-| `make elab` | Yosys reads tce_top and tce_fsmooth and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads tce_top and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
@@ -133,6 +134,8 @@ doc/verification.rst gives the test plan and the details.
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.37 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | DFT smoothing noise term against the study's L/M | within 5% | 1.2% | `make test` (run `fsmooth_noise`) |
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
+| DFT smoothing noise term at the top level, flat channel | within 5% of L/M | 0.18% | `make test` (run `dft_noise`) |
+| Smoothed estimates at the top level against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.43 LSB rms, 2.3 LSB peak | `make test` (run `dft_numpy`) |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
@@ -143,11 +146,9 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not built yet:
 
-- DFT smoothing at the top level. tce_ls does not produce the comb group
-  sequences, no merge brings the two estimate streams to tce_stats in
-  subcarrier order, and validation rejects est_policy EST_DFT.
 - Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
-  Every user is estimated by linear interpolation.
+  Every user whose estimator is not DFT is estimated by linear
+  interpolation.
 - Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
   Doppler reports.
 - Target 2 is measured for linear interpolation only, and target 3 not at
@@ -187,7 +188,16 @@ Failing or missing checks:
   delivers its first and last estimates 7,473 and 22,194 cycles after the
   pass's first input beat, against about 6,000 and 10,500. The last is bound
   by one estimate a cycle on the estimate stream. The DFT engine's latency
-  is about (K + 1) N / 4 + 100 cycles for a size with K radix stages.
+  is about (K + 1) N / 4 + 100 cycles for a size with K radix stages. The
+  four-port case cannot run at the top level (`dft_full`, `dft_two_ports`
+  and `dft_overrun` fail) while validation allows one layer a PRB. At the
+  top level, one user on 256 PRBs (`dft_single`) gets its first segment
+  4,899 cycles and its last estimate 16,674 cycles after the pilot symbol's
+  last beat.
+- DFT smoothing mirrors a sequence that still carries the port's timing
+  ramp, so a timing offset spoils the whole allocation (doc/design/fsmooth.rst,
+  Limits), and DFT smoothing loses to linear interpolation once a port has
+  a timing offset.
 - Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
   corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_ls,
   tce_stats, tce_eq, tce_dft, tce_fsmooth and tce_solve have not been timed.
