@@ -100,7 +100,7 @@ make lint test elab formal mutants-ci
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default, reduced and layout builds (tce_top), and a Verible format check |
 | `make test` | every unit test and top-level run, directed and random on fixed seeds, with assertions on |
-| `make elab` | Yosys reads tce_top and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads tce_top and checks for latches, loops, undriven and multiply driven nets; tce_solve_lane is checked once as a top of its own and stands as a port-only module with tied outputs in the check of tce_top, because each of its 14 instances would otherwise be elaborated separately |
 | `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
