@@ -29,7 +29,7 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
-.PHONY: mse-full mse-grid help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+.PHONY: mse-full mse-grid dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
 	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
@@ -47,7 +47,7 @@ lint: $(addprefix lint-,$(BUILDS)) lint-format
 
 # Units that tce_top does not instantiate yet are linted and elaborated as
 # tops of their own, so that no file of the file lists goes unchecked.
-UNWIRED_TOPS := tce_fsmooth
+UNWIRED_TOPS :=
 
 $(addprefix lint-,$(BUILDS)): lint-%: check-files
 	@for top in $(TOP) $(UNWIRED_TOPS); do \
@@ -69,14 +69,22 @@ test:
 
 # Undriven and multiply driven bits come from Verilator on the synthesis view.
 # Latches, loops and conflicting drivers come from Yosys.
+# Modules that tce_top instantiates many times are checked once as tops of
+# their own and stand as port-only stand-ins in the check of tce_top, because
+# the front end elaborates every instance separately (14 solver lanes held
+# 9 GB in Yosys).
+ELAB_SEPARATE := tce_solve_lane
+
 elab: check-files
 	@mkdir -p build/elab
-	@for top in $(TOP) $(UNWIRED_TOPS); do \
+	@for top in $(ELAB_SEPARATE) $(TOP) $(UNWIRED_TOPS); do \
 	  echo "elab: driver check of the synthesis view, top $$top"; \
 	  verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-UNDRIVEN -Werror-UNDRIVEN \
 	    -Werror-MULTIDRIVEN -f rtl/tce_default.f $(MACROS) --top-module $$top || exit 1; \
+	  stubs=""; [ "$$top" = "$(TOP)" ] && stubs="$(ELAB_SEPARATE)"; \
 	  echo "elab: yosys, top $$top"; \
-	  ELAB_TOP=$$top TMPDIR=/tmp yosys -q -l build/elab/yosys_$$top.log -c syn/elab.tcl || exit 1; \
+	  ELAB_TOP=$$top ELAB_STUBS="$$stubs" TMPDIR=/tmp yosys -q -l build/elab/yosys_$$top.log -c syn/elab.tcl \
+	    || exit 1; \
 	done
 
 # Full-count MSE proof: 20,480 realizations a comb factor, outside CI
@@ -112,6 +120,15 @@ mse-grid:
 	done; done; \
 	$(PYTHON) dv/model/grid_summary.py build/mse_grid/results.tsv || status=1; \
 	echo "mse-grid: results in build/mse_grid/results.tsv"; exit $$status
+
+# DFT smoothing noise term over 20,480 flat-channel realizations, outside CI
+dft-noise-full:
+	$(PYTHON) scripts/regress.py dft_noise
+	@echo "dft-noise-full: dft_noise with 20,480 realizations"
+	@build/top/obj/Vtb_top +verilator+rand+reset+2 +test=dft_noise +seed=65 +realizations=20480 \
+	  > build/top/dft_noise_full.log 2>&1; \
+	grep -E "^(PASS|FAIL)|smoothing noise term" build/top/dft_noise_full.log; \
+	grep -q "^PASS" build/top/dft_noise_full.log
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -25,7 +25,13 @@ Plan review
      - Residuals are formed once per pilot RE, in subcarrier order, from the
        received sample minus every port's reference times its full pilot
        value.
-     - Not yet covered: validation on main still rejects users that share a PRB.
+     - shared, shared_mrc and shared_irc: two users on one comb group with
+       different covers in MMSE, MRC and MMSE-IRC, checked against the
+       model, and the slot again with the users reordered in the descriptor,
+       every beat identical in both orders, because the layer entries of a
+       segment are ordered by comb offset and effective shift. Every user is
+       estimated by linear interpolation, so mixed estimators are not
+       covered.
    * - Linear interpolation passes through its pilots, so residuals and the
        covariance were zero and every segment fell back.
      - Serious
@@ -37,14 +43,22 @@ Plan review
        double-precision sum). A top-level run fails on any REC_FALLBACK
        record it does not expect, so the fault-free runs (clean,
        back_to_back, selective, comb_offset) show that no segment falls
-       back. The solver of this release does not read the covariance yet.
+       back. collinear reaches the heavier loading and the MRC fallback of
+       the solver at the top level, with their flags and records.
    * - Ports separated only by cyclic shift were separated only inside DFT
        smoothing, so linear interpolation and the measurement saw the
        mixture.
      - Serious
      - tce_ls despreads each port's combined cover and shift code over a
        block of four pilots, and validation rejects non-orthogonal groups.
-     - ls_seed1 to ls_seed6 despread cover and shift codes over blocks of four pilots, and job_rules0 and job_rules1 check the orthogonality rule. Top-level runs with several ports on one comb wait for multi-layer PRBs, which this release rejects.
+     - ls_seed1 to ls_seed6 despread cover and shift codes over blocks of
+       four pilots, and job_rules0 and job_rules1 check the orthogonality
+       rule. At the top level, shared (two users of one comb with different
+       covers and a two-port user) and four_layer (four shifts on one offset
+       at comb 8, one-port users on one PRB) run every port through linear
+       interpolation. dft_two_ports and dft_overrun (shifted users whose
+       delay spread runs past the shift spacing) are written and listed as
+       known failures until tce_fsmooth is wired in.
    * - A user whose symbol range covers only some pilot symbols waited for a
        weight set that was never produced.
      - Serious
@@ -101,7 +115,7 @@ Plan review
      - A context is freed only when its outputs, reports and reads have
        drained.
      - report_burst writes the reports of three slots at their own
-       addresses with m_axi W ready 10% and B after 100 cycles, while the
+       addresses with m_axi W ready 4% and B after 100 cycles, while the
        two contexts are reused, and checks every beat of every report. It
        fails until the sounding report is built (dv/known_failures.txt).
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
@@ -109,10 +123,14 @@ Plan review
      - Serious
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
-     - latency covers {0, 1, 2, 13} with linear interpolation (30,993
-       cycles). The other pilot sets and DFT smoothing are not yet covered,
-       because tce_fsmooth and its four tce_dft engines are not wired into
-       tce_top.
+     - latency covers {0, 1, 2, 13} with single-layer users, full_load the
+       same set with four layers on every PRB, and full_load_back_to_back
+       {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
+       linear interpolation (doc/verification.rst, Results). dft_single (one
+       user on 256 PRBs) and dft_full (four ports on four combs) measure
+       {0, 1, 2, 13} with DFT smoothing and are known failures until
+       tce_fsmooth is wired into tce_top. {2, 5, 8, 11}, {9, 10, 11, 12} and
+       {2, 3, 10, 11} are not covered at full load.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -130,7 +148,13 @@ Plan review
      - The aborted user's layers stay in the shared estimation wherever its
        pilots are on chip. Where they are missing, the shared users are
        flagged and recorded. The case stays in the known-issues list.
-     - Not yet covered: validation on main still rejects users that share a PRB.
+     - abort_shared (software abort of a user that shares its PRBs, its
+       pilots on chip, the other users bit-identical to the fault-free slot)
+       and pilot_error_shared (its pilot fetch fails, the users that share
+       its PRBs expected to be flagged and recorded with
+       REC_SHARED_FLAGGED). pilot_error_shared is a known failure, because
+       no page specifies the flag, the record or the weights of those
+       users.
 
 Second review
 -------------
@@ -169,19 +193,21 @@ Second review
      - REs of the pilot symbol that no port occupies enter the noise and
        covariance sums with the received sample as residual.
      - stats_seed1 and stats_seed5 for comb factors 2 and 4, and one_prb at
-       the top level for one port on one PRB at every comb factor. Not yet
-       covered: the four-port case needs multi-layer PRBs, which validation
-       on main still rejects.
+       the top level for one port on one PRB at every comb factor, and
+       four_layer for four ports on one offset at comb 8 next to one-port
+       users on one PRB at comb 8, offset 4.
    * - With two DFT engines and the equalizer's symbol-major order, pilots
        {0, 1, 2, 13} at full load took about 52,800 cycles, and about 53,700
        with a mixed layer plan.
      - Serious
      - Four tce_dft instances, and a budget worked out in the equalizer's
        order.
-     - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users and
-       linear interpolation (30,993 cycles). Not yet covered with DFT
-       smoothing or four layers: tce_fsmooth holds its four tce_dft
-       instances but is not wired, and four layers are not on main.
+     - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users,
+       and full_load with four layers on every PRB (doc/verification.rst,
+       Results), both with linear interpolation. dft_full runs the same pilot
+       set with DFT smoothing on four ports over four combs, and dft_single
+       with one user on 256 PRBs, both known failures until tce_fsmooth is
+       wired.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -191,9 +217,9 @@ Second review
      - ecc_pilot_mirror (error in the main copy, every output bit-identical)
        and ecc_pilot (both copies corrupted, the user faulted and recorded).
        The ring_default and ring_layout runs of tce_ring cover every outcome
-       of the mirror and reads that meet the mirror writes in one macro. Not
-       yet covered with a shared segment, which validation on main still
-       rejects.
+       of the mirror and reads that meet the mirror writes in one macro.
+       ecc_shared_mirror and ecc_shared_both repeat both at a pilot RE of a
+       segment that two users share on two comb offsets.
 
 Review of the second-release changes
 ------------------------------------
@@ -214,10 +240,12 @@ Review of the second-release changes
      - Each port's ramp is put back on its reference before the reference is
        subtracted from the received sample.
      - evm_timing (noiseless, every estimate and noise code equal to the
-       model) and stats_seed1 (measured over true noise 0.996 with offsets
-       up to about 0.8 us). The 30 dB run with offsets against the model,
-       noise_timing, and the IRC weights wait for the joint solver, which
-       is not in this release.
+       model), stats_seed1 (measured over true noise 0.996 with offsets up
+       to about 0.8 us), noise_timing (30 dB SNR with offsets up to 2 us in
+       MMSE, every noise code equal to the model) and irc_gain (MMSE-IRC
+       weights from the covariance, against a double-precision gain), and
+       evm_irc and evm_timing_irc for the noiseless IRC case without and
+       with offsets.
    * - DFT smoothing shares one IDFT per comb group, which carries one ramp,
        so two ports of one comb with offsets of +1 us and -1 us had one of
        them windowed 104 bins from its taps.
@@ -226,8 +254,12 @@ Review of the second-release changes
        timing offset on the shared IDFT, and removes the ramp from that
        port's forward-DFT output.
      - fsmooth_two_ports at unit level (shifts 0 and 4 on one comb, phase
-       steps -1,966 and +1,966). No top-level run yet, because tce_fsmooth
-       is not wired into tce_top.
+       steps -1,966 and +1,966). At the top level dft_two_ports runs two
+       users with offsets of +1 us and -1 us on one comb, a known failure
+       until tce_fsmooth is wired and two users may share a PRB. The ramp
+       removal of single-port groups is checked bit for bit by dft_mixed
+       and dft_numpy, with offsets up to 1.5 us, and dft_numpy checks it
+       against the double-precision model as well.
    * - The budget put the first DFT segments at 3,000 cycles instead of
        about 6,000, missed the single 3,072-point transform, and a retry that
        took a second solver slot in every segment of two collinear users
@@ -236,9 +268,11 @@ Review of the second-release changes
      - A retry costs no extra solver slot, and the budget gives both DFT
        cases and the linear case at four ports.
      - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
-       level (doc/design/fsmooth.rst, Throughput). The full-load latency
-       runs are not yet covered: the MMSE-IRC solver, users that share a PRB
-       and the wiring of tce_fsmooth are not on main.
+       level (doc/design/fsmooth.rst, Throughput). full_load measures the
+       linear case at four ports on every PRB, and full_load_collinear the
+       same with every segment solved by pass 1. dft_single and dft_full
+       measure the DFT cases at the top level and are known failures until
+       tce_fsmooth is wired.
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror
@@ -247,9 +281,12 @@ Review of the second-release changes
      - Three mirror slots.
      - The ring_default and ring_layout runs hold three pilot symbols, count
        the fourth that finds no slot, and reuse a slot after the release at
-       the end of an estimation pass. Not yet covered at the top level with
-       eight pilot symbols in a row at four ports, because four ports on a
-       PRB are not on main.
+       the end of an estimation pass. full_load_back_to_back runs eight
+       pilot symbols in a row at four ports and air timing, breaks the main
+       copy of a pilot RE of the eighth, and expects it corrected from the
+       mirror with no mirror miss. The error is corrected, but one pilot
+       symbol of the run finds no free mirror slot (CNT_MIRROR_MISS 1), so
+       the run is a known failure.
 
 Estimators, measurements and reports of the third release
 ---------------------------------------------------------
@@ -282,7 +319,8 @@ doc/interface.rst) while their model and tests were written.
      - The loaded bit stays clear until a later load completes, so LMMSE is
        not chosen (reason NO_BANK), and REC_BANK_ERROR is written.
      - bank_slverr and bank_decerr, with bank_decerr_retry for the load
-       that the retries recover. They fail until the bank loader is built.
+       that the retries recover, and the failed load of the tce_finterp
+       unit testbench.
    * - An adaptive user whose class names DFT smoothing where it is not
        wired in, or LMMSE in a build without banks, would have no
        estimator.
@@ -307,3 +345,30 @@ doc/interface.rst) while their model and tests were written.
        its data on chip, and at most two report bursts (32 beats) are ahead
        of a record.
      - report_burst, which fails until the sounding report is built.
+
+DFT smoothing at the top level
+------------------------------
+
+This case was found while the smoothing model and its runs were written,
+and confirmed with the double-precision model of dv/model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The edge extension mirrored a sequence that still carried the port's
+       cyclic-shift code and timing ramp, so both were reversed at the
+       allocation edges. On a noiseless flat channel with random cyclic
+       shifts and no timing offset, 256-QAM EVM came to -24 dB, and with an
+       offset of 0.8 us the first and last PRB had an NMSE of -16 dB against
+       -31 dB inside.
+     - Serious
+     - The sequence is the single-port estimate of the group's first port
+       with its ramp removed, and every port is windowed relative to that
+       port. The RTL of this rule is not on main yet.
+     - dft_evm, dft_evm_timing and dft_numpy (check_dft.py prints the
+       error of the edge PRBs). They fail until tce_fsmooth is wired.

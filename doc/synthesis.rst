@@ -228,8 +228,10 @@ input-to-output path has about 985 ps.
 
 The tce_ring and tce_ras rows were measured with the hierarchical settings
 above on the RTL that is on main. The other rows come from flat runs of early
-versions of the RTL and have not been run again. tce_solve has been
-pipelined since. tce_eq did not pass the memory check at that version. The
+versions of the RTL and have not been run again. The tce_solve row is of the
+per-layer solver that the lane solver has replaced, and the lane solver has
+not been run through synthesis. tce_eq did not pass the memory check at that
+version. The
 tce_ls run ran out of memory on a shared machine, and the tce_stats run was
 stopped in the SHARE pass, so neither gave a result. tce_fsmooth and tce_dft
 have not been synthesized here.

@@ -51,17 +51,30 @@ to tce_stats, by hierarchical reference.
      - tb_gen.svh
      - Slot and user generator: random users on disjoint PRBs, comb factors
        2, 4 and 8 with every offset, allocation sizes from one PRB to the
-       carrier, QPSK pilots of unit modulus, QPSK to 256-QAM data, flat,
-       linear-in-frequency or tapped-delay-line channels per user and
-       antenna, noise and timing offset
+       carrier, and users placed by a test on shared PRBs with up to four
+       ports each; QPSK pilots of unit modulus, QPSK to 256-QAM data on every
+       layer, flat, linear-in-frequency, tapped-delay-line or faded channels
+       per port and antenna, noise, timing offset and an unscheduled QPSK
+       interferer
    * - tb_model
      - tb_model.svh
-     - Descriptor validation, LS and linear interpolation (bit-accurate),
-       beat structure of the output, and a double-precision MRC reference
+     - Descriptor validation, the ring need, LS estimates with cover and
+       shift despreading over blocks of four pilots, timing ramp removal and
+       linear interpolation, all bit-accurate
+   * - tb_solver
+     - tb_solve.svh
+     - The joint MMSE-IRC solver of doc/design/solve.rst: the three
+       candidates, Cholesky factors and their inverses, weights, noise and
+       the selection with its fallback flags, on 128-bit integers
+   * - tb_dft_model, tb_fsmooth_model
+     - tb_dft.svh
+     - Bit-accurate tce_dft transform and DFT smoothing of a comb group
    * - tb_chain
      - tb_chain.svh
-     - Bit-accurate timing ramp, segment mean, noise, solver and equalizer
-       for single-layer users, giving every output lane and noise code
+     - Segment table, per-port timing ramp, residual noise with the ramp put
+       back on the references, segment mean and spread, and the equalizer
+       with time interpolation, ramp restoration and noise codes, giving
+       every output lane of every layer
    * - tb_env
      - tb_env.svh
      - Builds the environment, writes descriptors and pilot sequences,
@@ -86,6 +99,9 @@ to tce_stats, by hierarchical reference.
    * - tb_est_suite
      - tb_suite_est.svh
      - The estimator, bank, measurement and report tests
+   * - tb_dft_suite
+     - tb_suite_dft.svh
+     - The DFT smoothing tests, an extension of tb_suite
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -99,15 +115,20 @@ Every test runs these checks when its traffic has drained.
 
 * Output stream. The beats of each slot and user are compared in order with
   the model: TID, TUSER slot, symbol and first subcarrier, TKEEP, TLAST, the
-  flags, every lane bit for bit, and every noise scale code. A beat can only
-  match a single slot and user, and the model orders a user's beats by
-  symbol, then subcarrier, then layer, so a beat that crosses a tag or
-  leaves the order fails.
+  flags (fallback included), every lane bit for bit, and every noise scale
+  code. A beat can only match a single slot and user, and the model orders a
+  user's beats by symbol, then subcarrier, then layer, so a beat that
+  crosses a tag or leaves the order fails. The EVM of the model's own lanes
+  against the data sent is printed as a check of the model itself.
 * Estimate stream. Every chan_est transfer is compared bit for bit with the
-  LS and interpolation model, including first, last and fault.
+  LS and interpolation model, per user, port and pilot symbol, including
+  first, last and fault.
 * Records. The records written to the ring are summed by code, slot and user
   and compared with the records the test expects, with their counts where
-  the specification fixes them. An unexpected record fails the test.
+  the specification fixes them. REC_FALLBACK records are expected where the
+  model's solver falls back, one count for each segment and pilot symbol
+  that falls back, since a fault record counts events. An
+  unexpected record fails the test.
 * Sample accounting, in every run. Over the run, the samples sent plus
   those of data symbols that never arrived (missing symbols and the rest of
   short ones) must equal the equalized samples, the pilot samples, CNT_IDLE,
@@ -391,6 +412,39 @@ comb factor nor the PRB count, and which of averaging, linear and LMMSE is
 best changes with both, so no map of this rule reaches 0.5 dB at every point
 of these runs.
 
+IRC gain against an interferer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+dv/model/irc_gain.py writes dv/tests/cases/irc_interferer.txt for the run
+irc_gain. One user of one layer has a flat channel over 48 PRBs at comb 2,
+offset 0, pilots on symbols 2 and 11, amplitude 0.125 and noise sigma 0.01
+(31 dB SNR on each antenna). An unscheduled interferer sends a fresh QPSK
+symbol on every RE of every symbol at amplitude 0.0625 through a channel of
+its own, 16 dB above the noise on each antenna. Both channels are drawn once
+with a fixed seed and scaled to unit mean gain, and the file holds them.
+
+The script models the same algorithms in double precision over 200 slots:
+LS estimates, the timing ramp measured at the first pilot symbol and removed,
+linear interpolation, the statistics' reference, residuals with the ramp put
+back and free REs taken whole, the covariance and noise summed over the pilot
+symbols so far, the weights of solver pass 0 (MMSE-IRC with a loading of 1/16
+of the noise, or diagonal-noise MMSE), linear time interpolation of the
+weights and the ramp restored on the output. The post-equalization SINR of a
+slot is fitted from its lanes and the symbols sent, and the gain is the IRC
+SINR minus the MMSE SINR of the same samples. The file holds the mean gain,
+its spread over slots, the number of slot pairs the run averages and the
+tolerance, three times the spread of that average rounded up to 0.1 dB and at
+least 1 dB.
+
+The run sends each slot twice, first with the user in MMSE-IRC and then the
+same samples with the user in MMSE, checks both against the bit-accurate
+model, fits the SINR of each slot from the block's output, and fails when the
+mean gain over the pairs lies outside the tolerance of the file's mean.
+
+The timing ramp is measured from LS estimates that carry the interferer, so
+its error grows with the interferer's power, and the script also reports the
+two SINRs with the ramp left unmeasured. The figures are in Results.
+
 Measurement accuracy
 --------------------
 
@@ -528,6 +582,10 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - evm_timing
      - as evm, with timing offsets up to 2 us
      - EVM below -40 dB
+   * - noise_timing
+     - 16-QAM at 30 dB SNR with timing offsets up to 2 us, MMSE
+     - all scoreboards (every noise code against the model), and the mean
+       noise scale within 3 dB of the measured error power per lane
    * - evm_mmse, evm_timing_mmse
      - as evm and evm_timing, every user in MMSE mode
      - EVM below -40 dB
@@ -617,6 +675,60 @@ Each test is one line of dv/top/runs.txt. Run one with
      - pilots {9, 10, 11, 12} and {10, 11, 12, 13}
      - all scoreboards; on a ring too small for them the jobs are rejected
        whole and no ring-full flush occurs
+   * - shared, shared_mrc, shared_irc
+     - users that share PRBs in MMSE, MRC or MMSE-IRC mode: two users on one comb
+       group with different covers, a two-port user starting on an odd PRB,
+       two users on two comb offsets of the same PRBs, and a one-port user
+       on one PRB at comb 8, offset 4 (a single pilot RE); then the same
+       slot with the users in another order in the descriptor
+     - all scoreboards, and every beat of each user identical in the two
+       orders
+   * - four_layer
+     - a four-port user with every port on one offset at comb 8 (three pilot
+       REs a two-PRB segment for four layers), one-port users on one PRB at
+       comb 8, and a two-port user at comb 4
+     - all scoreboards
+   * - collinear
+     - two users on one comb group whose channels differ by 60 dB, in
+       MMSE-IRC where validation accepts it and MMSE otherwise, once at
+       noise sigma 0.001 and once at 0.0002
+     - all scoreboards, REC_FALLBACK records and fallback flags as the
+       model's solver predicts, and at least one segment solved by pass 1
+       and one by the MRC candidate
+   * - irc_gain
+     - eight pairs of slots from dv/tests/cases/irc_interferer.txt, one
+       user in MMSE-IRC and then in MMSE against an unscheduled interferer
+     - all scoreboards, and the mean SINR gain of IRC within the file's
+       tolerance of the double-precision gain
+   * - abort_shared, pilot_error_shared
+     - a user that shares PRBs aborted by software with its pilots on chip,
+       or its pilot fetch failing
+     - the users that share its PRBs bit-identical to the fault-free slot,
+       or flagged with REC_SHARED_FLAGGED
+   * - ecc_shared_mirror, ecc_shared_both
+     - ECC_INJECT mode 2 at a pilot RE of a segment that two users share on
+       two comb offsets, in the main copy or in both copies
+     - every output bit-identical, or the user with a port on that RE
+       aborted with REC_ECC_PILOT and the other user of the segment equal
+       to the model with the sample read as zero
+   * - full_load
+     - 273 PRBs, 8 antennas, four layers on every PRB in eight pairs of a
+       three-layer and a one-layer user, ranges starting on odd PRBs,
+       pilots {0, 1, 2, 13}
+     - no input back-pressure, last output beat within 53,000 cycles of the
+       last input beat, all scoreboards
+   * - full_load_collinear
+     - as full_load, with flat channels of unit gain and the one-layer user
+       of each pair on the first layer's channel disturbed by 60 dB, noise
+       sigma 0.001, in MMSE-IRC where validation accepts it
+     - as full_load, and every segment of every pilot symbol solved by pass 1
+   * - full_load_back_to_back
+     - two full-load slots at the air interface's 13,166 cycles a symbol,
+       pilots {10, 11, 12, 13} and then {0, 1, 2, 3}, and ECC_INJECT mode 2
+       on the main copy of a pilot RE of the eighth pilot symbol in a row
+     - as full_load, for each slot from its own last input beat, every
+       output bit-identical to the model, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0
+       and CNT_MIRROR_MISS 0
    * - symbol_ranges
      - three users with different symbol ranges
      - all scoreboards, sample accounting
@@ -673,11 +785,159 @@ Each test is one line of dv/top/runs.txt. Run one with
        CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
        burst)
    * - report_burst
-     - REPORT_CTRL set, 2 users on a 64-PRB carrier, m_axi W ready 10% and
+     - REPORT_CTRL set, 1 user on a 64-PRB carrier, m_axi W ready 4% and
        B after 100 cycles, the data symbol after the first pilot missing
      - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
        report beats written between its detection and its write, all
        reports bit for bit
+
+DFT smoothing
+-------------
+
+The model of the DFT path is in dv/top/tb_dft.svh. tb_dft_model computes a
+tce_dft transform from the Arithmetic section of doc/design/dft.rst, stage
+by stage, with the same shifts, roundings and twiddle residues, so its
+output and exponent match the engine bit for bit. It matched the engine on
+every output of the six NumPy cases that tb_dft dumps with +test=numpy
++dump=FILE. tb_fsmooth_model plans each allocation's sub-bands from the rule
+of doc/design/fsmooth.rst (Sub-band table), without reading the generated
+table, and follows the seven steps of its Arithmetic section for every port
+of a comb group: the mirrored extension, one IDFT per antenna, the window
+length from the spacing of the group's shifts and FSMOOTH_WINDOW, the window
+position from each port's shift and phase step, the forward DFT, the kept
+range of each sub-band, and the ramp removal with the rotation table of
+doc/design/eq.rst. The model takes as the group's sequence the single-port
+estimate of the group's first port (port 0 of its lowest user) with that
+port's timing ramp removed, and places every port's window at its shift and
+phase step relative to that port, rotating back the code value at each
+sub-band's first pilot. This is the rule that tce_ls and tce_fsmooth follow
+once tce_fsmooth is wired into tce_top. The earlier rule, which kept the
+code and ramp in the sequence, lost up to 16 dB at the first and last PRB of
+an allocation and gave dft_evm -24 dB with no timing offset, because
+mirroring reverses a code or ramp at both edges. A user is smoothed when its
+estimator is DFT and it has at least D PRBs, and otherwise it gets the
+linear estimates, as doc/design/ls.rst (DFT pre-read) states. The smoothed
+estimates then enter the same statistics, solver and equalizer model as
+every other estimate, so the output lanes of a smoothed user are compared
+bit for bit as well.
+
+dv/model/check_dft.py is an independent double-precision version of the same
+algorithm. It plans the sub-bands in Python, transforms with numpy.fft and
+removes the ramp with exact cosine and sine at the angle that the rotation
+table's index rule selects, so that only the fixed-point rounding separates
+it from the block. It reads the
+sequence z of each comb group, the parameters of each pass, the true
+channel of every port and the estimates that dft_numpy, dft_two_ports and
+dft_overrun dump, and checks every estimate component. The bound is that of
+doc/design/fsmooth.rst: 4 LSB rms over a pass and 24 LSB on any component.
+Against the true channel, the NMSE of the block's estimates of each port
+must lie within 0.25 dB of that of the double-precision estimates. For a
+group of several ports the script also smooths the noiseless sequence of
+the other ports alone, as the true channels and codes give it, and prints
+the power that they leave in the port's estimate over the port's own power.
+This is the leakage between ports, which grows when a delay spread or a
+timing difference runs past the spacing of the shifts. It is printed, not
+bounded, because the specification allows it. The script also prints the
+NMSE of the first and last PRB of each allocation beside that of the PRBs
+inside.
+You can also check the bit-accurate model alone: +dump_model makes
+dft_numpy dump the model's estimates instead of the block's, and on the
+stimulus of dft_numpy they stayed within 0.42 LSB rms and 1.6 LSB of the
+double-precision model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+     - Checks and figures
+   * - dft_mixed
+     - 3 slots of 3 to 6 users on a 48-PRB carrier, every second user with
+       the DFT estimator, Pedestrian-A taps and timing offsets up to 1 us
+     - all scoreboards, smoothed and linear users side by side
+   * - dft_factor7, dft_factor13
+     - 259 and 260 PRBs (three sub-bands, of 576 IDFT points at D = 2 and
+       of 144 at D = 8) beside 7 and 13 PRBs at D = 4, on a 273-PRB carrier
+     - all scoreboards, sub-band splits and overlap discard
+   * - dft_one_prb
+     - DFT users on fewer PRBs than their comb factor at D = 2, 4 and 8,
+       beside the smallest smoothed allocations (n = D)
+     - all scoreboards, linear estimates for the users below D
+   * - dft_offset
+     - D = 4 offsets 1 and 2 and D = 8 offset 5 on odd first PRBs, so the
+       first and last pilots lie inside the allocation, FSMOOTH_WINDOW 300
+     - all scoreboards, extrapolation by mirroring at both edges
+   * - dft_noise
+     - noise-only flat channel, 4 users of 32 PRBs at D = 2 a slot, sigma
+       0.01 at pilot amplitude 0.125, the reset window
+     - estimate MSE over sigma^2 against L / P_t = 54 / 216, within 5%
+   * - dft_numpy
+     - three users at D = 2, 4 and 8 with cyclic shifts 0, 6 and 3 on a
+       six-tap channel with delays up to 2.5 us, timing offsets up to 1.5 us
+     - all scoreboards, and check_dft.py on the dumped estimates
+   * - dft_single
+     - one user on 256 PRBs at D = 2, pilots {0, 1, 2, 13}, full symbol
+       rate
+     - all scoreboards, cycles from each pilot symbol's last beat to its
+       first complete segment and its last estimate, and the last output
+       against 53,000 cycles
+   * - dft_full
+     - four users on the four combs of D = 4 over 273 PRBs, pilots
+       {0, 1, 2, 13}
+     - as dft_single, for the worst port mix of the budget
+   * - dft_two_ports
+     - two users on one comb, shifts 0 and 4, timing offsets +1 us and -1 us
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_overrun
+     - two users on one comb at D = 4, shifts 0 and 4, taps up to 6 us, so
+       each user's delay spread runs past the 4.2 us window
+     - all scoreboards, and check_dft.py with the leakage between the ports
+   * - dft_evm, dft_evm_timing
+     - noiseless flat channel, 256-QAM, MRC, 2 slots of 2 to 4 random users
+       with random cyclic shifts, every user with the DFT estimator, timing
+       offsets of zero or up to 2 us
+     - all scoreboards, EVM below -40 dB
+
+A realization in dft_noise is one flat channel coefficient of one user and
+antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
+them, and ``make dft-noise-full`` runs 20,480 outside make test.
+
+The first and last times of dft_single and dft_full are taken on the chan_est
+probe: the first segment is complete when the last estimate of the pass's
+lowest two-PRB bundle has been taken, and the last time is that of the
+pass's last estimate. They are compared with the budget of about 6,000 and
+10,500 cycles (four ports) and 10,750 cycles for the first segment of one
+user on 256 PRBs, but only the 53,000-cycle target fails a run.
+
+The model alone was run on dft_two_ports and dft_overrun with +dump_model,
+in a merge with the multi-layer testbench, and stayed within 0.5 LSB rms of
+check_dft.py. In dft_two_ports (D = 2, offsets of +1 us and -1 us) the
+first port's NMSE was -32.7 dB with -33.0 dB of leakage from the second
+port, and the second port's was -20.5 dB, -10.0 dB at the first and last
+PRB against -31.9 dB inside, because it keeps a ramp relative to the first
+port and mirroring reverses that ramp. In dft_overrun (D = 4, taps to 6 us
+against a 4.2 us window) the leakage was -9.2 dB and -6.2 dB and the NMSE
+-5.6 dB and -3.7 dB. These are model figures, not yet figures of the block.
+
+dft_full, dft_two_ports and dft_overrun need users that share a PRB, which
+validation refuses in this release (one layer a PRB), so they fail at their
+first check and stay in dv/known_failures.txt until multi-layer PRBs land.
+
+The full load of full_load is made of eight pairs of users with identical
+ranges, because validation rejects users that overlap with different PRB
+ranges (REJ_UNSUPPORTED). A three-layer user over the whole carrier with its
+fourth layer split among 15 smaller users is therefore not a valid job. The
+pairs use all 16 users, and the seven range boundaries on odd PRBs and the
+odd carrier end split bundles into single-PRB segments.
+
+Pass 0 of the solver fails on two nearly collinear layers when the layer's
+SNR summed over the antennas exceeds about 2^14 (42 dB), and pass 1, loaded
+with eight times the noise, fails above about 51.5 dB. The estimation noise
+of the two layers makes their estimates differ even when their channels
+agree, which moves the first threshold up by about 2 dB in a two-PRB segment
+and 4 dB in a single-PRB one. Noise sigma 0.001 at amplitude 0.125 (51 dB
+over eight antennas) puts every segment between the two, and sigma 0.0002
+puts it above both.
 
 Other builds
 ------------
@@ -710,6 +970,13 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - layout_late_pilots
      - layout
      - late_pilots, both jobs rejected whole on the 8-symbol ring
+   * - layout_shared
+     - layout
+     - shared, at most two layers on a PRB
+   * - reduced_shared, reduced_four_layer, reduced_collinear
+     - reduced
+     - shared, four_layer and collinear, in MMSE and MRC, which the reduced
+       build keeps
    * - reduced_faded, layout_faded
      - reduced, layout
      - faded on Pedestrian-A at 120 km/h and on Vehicular-B at 120 km/h,
@@ -782,7 +1049,9 @@ bit-identical to the model.
      - all lanes, noise codes, flags and estimates bit-exact
    * - linear
      - pass
-     - every estimate within 4 LSB of the line, extrapolated ones included
+     - every estimate within 4 LSB of the line through the true channel at
+       its two nearest pilots, with the measured ramp removed, extrapolated
+       ones included (0.76 LSB beyond the ramp table's step)
    * - mse_d2, mse_d4, mse_d8
      - pass
      - each term within 2% of theory (see below)
@@ -840,6 +1109,44 @@ bit-identical to the model.
      - pass
      - every output and record bit-identical, CNT_ECC_CORR 1 and
        CNT_ECC_UNCORR 0
+   * - shared, shared_mrc, shared_irc
+     - pass
+     - 1,332 of 1,332 beats of the reordered slot identical to the first
+       slot in each mode
+   * - four_layer, abort_shared, ecc_shared_mirror, ecc_shared_both
+     - pass
+     - all scoreboards; the users that share PRBs with the aborted user, and
+       every user after the mirror correction, bit-identical to the
+       fault-free slot
+   * - pilot_error_shared
+     - fails (known)
+     - no page specifies the flag or record of the users that share PRBs
+       with a user whose pilot data is missing
+   * - collinear
+     - pass
+     - 32 segment records: 16 by pass 0 (the two-layer user), 8 by pass 1
+       at noise sigma 0.001 and 8 by the MRC candidate at 0.0002, each with
+       its fallback flag and REC_FALLBACK record
+   * - irc_gain
+     - pass
+     - IRC over diagonal MMSE 7.63 dB (``make test``, run irc_gain), mean
+       of eight slot pairs (4.84 to 9.79 dB a pair), against 6.91 dB of the
+       double-precision model with a tolerance of 2.1 dB. The model gives 27.7 dB for IRC with the ramp
+       measured through the interferer and 30.5 dB with it left at zero.
+   * - full_load
+     - pass
+     - 32,760 beats, last output 49,609 cycles after the last input beat
+       (target 53,000), no input stall, every segment by pass 0
+   * - full_load_collinear
+     - pass
+     - 32,760 beats, 49,549 cycles (target 53,000), no input stall, 576 of
+       576 segment records solved by pass 1 in MMSE-IRC
+   * - full_load_back_to_back
+     - fails (known)
+     - last output 18,967 cycles after the last input beat of the slot with
+       pilots {10, 11, 12, 13} and 3,313 cycles after that of the slot with
+       {0, 1, 2, 3}, no input stall, every lane bit-exact and the two-bit
+       error corrected from the mirror, but CNT_MIRROR_MISS is 1
    * - reduced_clean, reduced_back_to_back, reduced_sym_missing,
        reduced_abort_user
      - pass
@@ -870,8 +1177,12 @@ bit-identical to the model.
    * - report_contents, report_doppler, report_slverr, report_decerr,
        report_burst
      - fail (known)
-     - the sounding report is not built, so REPORT_CTRL reads zero and no
-       report is written
+     - the sounding report is not built on main, so REPORT_CTRL reads zero
+       and no report is written. Against the report writer of the
+       statistics branch, report_contents, report_doppler and
+       report_slverr passed with every report beat bit-exact, and
+       report_burst did not reach its case (no report burst longer than
+       3 beats with 2 users and W ready 10%)
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
        bank_traffic
      - fail (known)

@@ -3,6 +3,7 @@ rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_job_pkg.sv
 rtl/tce_ls_pkg.sv
+rtl/tce_solve_pkg.sv
 rtl/tce_stats_pkg.sv
 rtl/tce_dft_pkg.sv
 rtl/tce_dft_rom_pkg.sv
@@ -49,6 +50,7 @@ rtl/tce_job_seg.sv
 rtl/tce_ls_calc.sv
 rtl/tce_ls_rot.sv
 rtl/tce_ls_emit.sv
+rtl/tce_ls_seq.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv
@@ -60,7 +62,10 @@ rtl/tce_ras_queue.sv
 rtl/tce_ring_addr.sv
 rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
-rtl/tce_solve_pivot.sv
+rtl/tce_solve_rsq.sv
+rtl/tce_solve_dot.sv
+rtl/tce_solve_pass.sv
+rtl/tce_solve_lane.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cov.sv
 rtl/tce_stats_doppler.sv
@@ -77,6 +82,11 @@ rtl/tce_ras.sv
 rtl/tce_ingress.sv
 rtl/tce_ring.sv
 rtl/tce_ls.sv
+rtl/tce_finterp_avg.sv
+rtl/tce_finterp_select.sv
+rtl/tce_finterp_lmmse.sv
+rtl/tce_finterp_load.sv
+rtl/tce_finterp_lin.sv
 rtl/tce_finterp.sv
 rtl/tce_stats.sv
 rtl/tce_report.sv
@@ -92,4 +102,5 @@ rtl/tce_fsmooth_feed.sv
 rtl/tce_fsmooth_collect.sv
 rtl/tce_fsmooth_out.sv
 rtl/tce_fsmooth.sv
+rtl/tce_fsmooth_merge.sv
 rtl/tce_top.sv

@@ -125,6 +125,8 @@ module tce_fsmooth_feed
   logic           [          15:0]               neg_step_q;
   logic           [          15:0]               neg_comb_step_q;
   logic           [   FS_PT_W-1:0]               code_bins_q;
+  logic           [           2:0]               code_phase_q;
+  logic           [           2:0]               fwd_start_q;
   logic           [          27:0]               fwd_delay_prod_q;
   logic           [          27:0]               inv_delay_prod_q;
   logic           [   FS_NT_W-1:0]               length_q;
@@ -340,6 +342,7 @@ module tce_fsmooth_feed
       fwd_points_q <= job_fwd_points_q;
       comb_shift_q <= job_comb_shift_q;
       first_sc_q   <= job_first_sc_q;
+      fwd_start_q  <= 3'(start_q);
       keep_first_q <= job_keep_first_q;
       keep_end_q   <= job_keep_end_q;
     end
@@ -368,8 +371,21 @@ module tce_fsmooth_feed
 
   // Work out the window of one port
   assign port_info = fwd_info.ports[port_q[PORT_W-1:0]];
-  assign step_raw = port_timing[pass_ctx][port_info.user][port_info.port].valid
+  // The producer removed the ramp of port 0 of the group's lowest user, which
+  // is the group's first port, so each port keeps its difference to it
+  phase_t port_step;
+  phase_t lead_step;
+
+  assign port_step = port_timing[pass_ctx][port_info.user][port_info.port].valid
       ? port_timing[pass_ctx][port_info.user][port_info.port].phase_step : '0;
+  assign lead_step = port_timing[pass_ctx][fwd_info.ports[0].user][0].valid
+      ? port_timing[pass_ctx][fwd_info.ports[0].user][0].phase_step : '0;
+  assign step_raw = port_step - lead_step;
+
+  // Shift relative to the group's first port, whose code the producer removed
+  logic [2:0] code_rel;
+
+  assign code_rel = port_info.shift - fwd_info.ports[0].shift;
 
   always_ff @(posedge clk) begin
     if (state_q == FEED_PORT) begin
@@ -379,7 +395,8 @@ module tce_fsmooth_feed
           window_cap_q    <= (FS_WINDOW_W + 1)'((13'd512 * 13'(fwd_info.spacing)) >> comb_shift_q);
           neg_step_q      <= 16'd0 - step_raw;
           neg_comb_step_q <= (16'd0 - step_raw) << comb_shift_q;
-          code_bins_q     <= FS_PT_W'(port_info.shift) * (fwd_pt_q >> 3);
+          code_bins_q     <= FS_PT_W'(code_rel) * (fwd_pt_q >> 3);
+          code_phase_q    <= 3'(code_rel * fwd_start_q);
         end
         3'd1: begin
           window_q         <= ((FS_WINDOW_W + 1)'(window_pass_q) < window_cap_q)
@@ -390,7 +407,8 @@ module tce_fsmooth_feed
           length_prod_q    <= 25'(fwd_points_q) * 25'(window_q);
           fwd_delay_prod_q <= 28'(fwd_points_q) * 28'(neg_step_q);
           inv_delay_prod_q <= 28'(fwd_pt_q) * 28'(neg_comb_step_q);
-          phase_first_q    <= phase_t'(phase_prod_q);
+          // Rotate back the code value at the sub-band's first pilot too
+          phase_first_q    <= phase_t'(phase_prod_q) + phase_t'({code_phase_q, 13'd0});
         end
         3'd3: begin
           logic [FS_NT_W:0] fwd_round;

@@ -472,6 +472,16 @@ package tce_pkg;
     logic [MAX_USERS-1:0] users;
   } fsmooth_fallback_t;
 
+  // Users of one estimation pass for the estimate merge: every user taking
+  // part, the DFT-smoothed ones and every user of a smoothed comb group
+  typedef struct packed {
+    ctx_t                 ctx;
+    pidx_t                pidx;
+    logic [MAX_USERS-1:0] users;
+    logic [MAX_USERS-1:0] dft;
+    logic [MAX_USERS-1:0] smoothed;
+  } fs_pass_t;
+
   // Reset value of the DFT smoothing window, in samples of 1/4096 symbol
   localparam logic [11:0] FSMOOTH_WINDOW_RESET = 12'd512;
 
@@ -562,6 +572,12 @@ package tce_pkg;
   } est_choice_t;
 
   typedef est_choice_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PILOT_SYMS-1:0] est_choice_tab_t;
+
+  // LMMSE bank store, one matrix row of 24 coefficients a word
+  localparam int unsigned BANK_ROWS = 576;
+  localparam int unsigned BANK_ROW_W = 384;
+  localparam int unsigned BANK_ADDR_W = 10;
+  localparam int unsigned BANK_IMAGE_BEATS = 1728;
 
   // LMMSE bank load status, BANK_STATUS bits 3:0
   typedef struct packed {
@@ -842,22 +858,28 @@ package tce_pkg;
   // Register fields seen by the units, and status returned to the registers
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic        enable;
-    logic [31:0] symbol_period;
-    logic [31:0] late_margin;
-    logic [31:0] deadline;
-    logic [3:0]  retry_limit;
-    slot_t       timer_slot;
-    logic        timer_slot_write;
-    addr_t       rec_base;
-    logic [15:0] rec_size;
-    logic [15:0] rec_rd_ptr;
-    logic [1:0]  ecc_inject_mode;
-    logic [1:0]  ecc_inject_copy;
-    sc_t         ecc_inject_sc;
-    logic        ecc_inject_arm;
-    logic [11:0] fsmooth_window;
-    logic        report_enable;
+    logic                  enable;
+    logic [31:0]           symbol_period;
+    logic [31:0]           late_margin;
+    logic [31:0]           deadline;
+    logic [3:0]            retry_limit;
+    slot_t                 timer_slot;
+    logic                  timer_slot_write;
+    addr_t                 rec_base;
+    logic [15:0]           rec_size;
+    logic [15:0]           rec_rd_ptr;
+    logic [1:0]            ecc_inject_mode;
+    logic [1:0]            ecc_inject_copy;
+    sc_t                   ecc_inject_sc;
+    logic                  ecc_inject_arm;
+    logic [11:0]           fsmooth_window;
+    logic [2:0][SNR_W-1:0] est_snr_thresh;
+    logic [SPREAD_W-1:0]   est_delay_thresh;
+    logic [31:0]           est_class_map;
+    addr_t                 bank_addr;
+    logic                  bank_load;
+    logic                  bank_ignored_clear;
+    logic                  report_enable;
   } tce_ctrl_t;
 
   // ECC_INJECT copy codes
@@ -866,21 +888,22 @@ package tce_pkg;
   localparam logic [1:0] ECC_COPY_BOTH = 2'd2;
 
   typedef struct packed {
-    logic [15:0] rec_wr_ptr;
-    logic [31:0] cnt_ecc_corr;
-    logic [31:0] cnt_ecc_uncorr;
-    logic [31:0] cnt_saturate;
-    logic [31:0] cnt_dropped;
-    logic [31:0] cnt_idle;
-    logic [31:0] cnt_rec_lost;
-    logic [31:0] cnt_dma_err;
-    logic [31:0] cnt_mirror_miss;
-    logic [31:0] cnt_reports;
-    logic [31:0] cnt_report_drop;
-    logic        irq_record;
-    logic        irq_rec_full;
-    logic        irq_rec_lost;
-    logic        irq_dma_error;
+    logic [15:0]  rec_wr_ptr;
+    logic [31:0]  cnt_ecc_corr;
+    logic [31:0]  cnt_ecc_uncorr;
+    logic [31:0]  cnt_saturate;
+    logic [31:0]  cnt_dropped;
+    logic [31:0]  cnt_idle;
+    logic [31:0]  cnt_rec_lost;
+    logic [31:0]  cnt_dma_err;
+    logic [31:0]  cnt_mirror_miss;
+    logic         irq_record;
+    logic         irq_rec_full;
+    logic         irq_rec_lost;
+    logic         irq_dma_error;
+    bank_status_t bank_status;
+    logic [31:0]  cnt_reports;
+    logic [31:0]  cnt_report_drop;
   } tce_stat_t;
 
   // Record event sources, in fixed priority order at tce_ras
@@ -889,8 +912,9 @@ package tce_pkg;
   localparam int unsigned REC_SRC_LS = 2;
   localparam int unsigned REC_SRC_SOLVE = 3;
   localparam int unsigned REC_SRC_EQ = 4;
-  localparam int unsigned REC_SRC_REPORT = 5;
-  localparam int unsigned NUM_REC_SRC = 6;
+  localparam int unsigned REC_SRC_FINTERP = 5;
+  localparam int unsigned REC_SRC_REPORT = 6;
+  localparam int unsigned NUM_REC_SRC = 7;
 
   // Saturation event sources
   localparam int unsigned SAT_SRC_LS = 0;
@@ -898,7 +922,8 @@ package tce_pkg;
   localparam int unsigned SAT_SRC_STATS = 2;
   localparam int unsigned SAT_SRC_SOLVE = 3;
   localparam int unsigned SAT_SRC_EQ = 4;
-  localparam int unsigned NUM_SAT_SRC = 5;
+  localparam int unsigned SAT_SRC_FSMOOTH = 5;
+  localparam int unsigned NUM_SAT_SRC = 6;
 
   // Busy sources collected for context release
   localparam int unsigned BUSY_INGRESS = 0;
@@ -908,8 +933,9 @@ package tce_pkg;
   localparam int unsigned BUSY_SOLVE = 4;
   localparam int unsigned BUSY_EQ = 5;
   localparam int unsigned BUSY_DMA = 6;
-  localparam int unsigned BUSY_REPORT = 7;
-  localparam int unsigned NUM_BUSY = 8;
+  localparam int unsigned BUSY_FSMOOTH = 7;
+  localparam int unsigned BUSY_REPORT = 8;
+  localparam int unsigned NUM_BUSY = 9;
 
   // DMA clients
   localparam int unsigned DMA_RD_DESC = 0;

@@ -205,10 +205,10 @@ class tb_meas;
     foreach (weights[prb]) begin
       if (!weights[prb].exists(previous) || !weights[prb].exists(current)) continue;
       for (int a = 0; a < int'(num_antennas); a++) begin
-        longint pr = sat8(tb_chain::rnd(weights[prb][previous].h_re[a], 8));
-        longint pi = sat8(tb_chain::rnd(weights[prb][previous].h_im[a], 8));
-        longint cr = sat8(tb_chain::rnd(weights[prb][current].h_re[a], 8));
-        longint ci = sat8(tb_chain::rnd(weights[prb][current].h_im[a], 8));
+        longint pr = sat8(tb_chain::rnd(weights[prb][previous].h_re[0][a], 8));
+        longint pi = sat8(tb_chain::rnd(weights[prb][previous].h_im[0][a], 8));
+        longint cr = sat8(tb_chain::rnd(weights[prb][current].h_re[0][a], 8));
+        longint ci = sat8(tb_chain::rnd(weights[prb][current].h_im[0][a], 8));
         dc_re += cr * pr + ci * pi;
         dc_im += ci * pr - cr * pi;
         d0 += pr * pr + pi * pi;
@@ -219,7 +219,7 @@ class tb_meas;
     e = 2 * log2_fixed(magnitude(dc_re, dc_im)) - log2_fixed(d0) - log2_fixed(d1);
     if ((e >>> 1) > 0) return 32767;
     begin
-      longint rho = exp_fixed(1, e, 1);
+      longint rho = exp_fixed(1, e, 0);
       return (rho > 32767) ? 32767 : int'(rho);
     end
   endfunction
@@ -232,7 +232,7 @@ class tb_meas;
     real mean_square = 0.0;
     foreach (user.taps[t]) begin
       real tap_power = 0.0;
-      for (int a = 0; a < int'(num_antennas); a++) tap_power += c_abs2(user.taps[t].gain[a]);
+      for (int a = 0; a < int'(num_antennas); a++) tap_power += c_abs2(user.taps[t].gain[0][a]);
       tap_power /= real'(num_antennas);
       power += tap_power;
       mean_delay += tap_power * user.taps[t].delay;

@@ -157,6 +157,24 @@ module tb_eq;
   slot_scn scn_by_ctx[NUM_CTX];
   slot_scn scn_list[$];
 
+  // Give the ports of users that share PRBs distinct keys in a random order,
+  // which stand for the comb offset and effective shift of each port
+  function automatic void assign_keys(slot_scn s);
+    foreach (s.users[u]) begin
+      int pool [$];
+      int next;
+      if (u > 0 && s.users[u-1].prb_start == s.users[u].prb_start) continue;
+      for (int k = 0; k < 8; k++) pool.push_back(k);
+      for (int v = u; v < s.users.size() && s.users[v].prb_start == s.users[u].prb_start; v++) begin
+        for (int p = 0; p < s.users[v].layers; p++) begin
+          next = range(0, pool.size() - 1);
+          s.users[v].key[p] = pool[next];
+          pool.delete(next);
+        end
+      end
+    end
+  endfunction
+
   // Build the segment table the way the job unit does
   function automatic void build_segments(slot_scn s);
     int                prb_user [$];
@@ -175,11 +193,21 @@ module tb_eq;
       for (int u = 0; u < s.users.size(); u++) begin
         if (prb >= s.users[u].prb_start && prb < s.users[u].prb_start + s.users[u].prb_count) begin
           for (int p = 0; p < s.users[u].layers; p++) begin
-            e.layer_valid[n] = 1'b1;
-            e.layer_user[n]  = user_t'(u);
-            e.layer_port[n]  = port_t'(p);
-            e.sym_first      = sym_t'(s.users[u].sym_first);
-            e.sym_last       = sym_t'(s.users[u].sym_last);
+            int at;
+            // Keep the entries in ascending key order, as the job unit does
+            at = n;
+            while (at > 0 && s.users[e.layer_user[at-1]].key[e.layer_port[at-1]]
+                             > s.users[u].key[p]) begin
+              e.layer_valid[at] = e.layer_valid[at-1];
+              e.layer_user[at]  = e.layer_user[at-1];
+              e.layer_port[at]  = e.layer_port[at-1];
+              at--;
+            end
+            e.layer_valid[at] = 1'b1;
+            e.layer_user[at]  = user_t'(u);
+            e.layer_port[at]  = port_t'(p);
+            e.sym_first       = sym_t'(s.users[u].sym_first);
+            e.sym_last        = sym_t'(s.users[u].sym_last);
             n++;
           end
         end
@@ -317,6 +345,7 @@ module tb_eq;
       end
       prb += u.prb_count + (chance(30) ? range(1, 2) : 0);
     end
+    assign_keys(s);
     build_segments(s);
     // Weight records for every pilot index and segment
     for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
@@ -451,7 +480,9 @@ module tb_eq;
         for (int l = 0; l < MAX_LAYERS; l++) begin
           out[l] = e.layer_valid[l] && !s.aborted[e.layer_user[l]];
           any_out += int'(out[l]);
-          if (e.layer_valid[l] && lead < 0) lead = int'(e.layer_user[l]);
+          if (e.layer_valid[l] && (lead < 0 || int'(e.layer_user[l]) < lead)) begin
+            lead = int'(e.layer_user[l]);
+          end
         end
         if (any_out == 0) begin
           counts[lead] += n_re * NUM_ANT;
@@ -510,9 +541,13 @@ module tb_eq;
           for (int a = 0; a < NUM_ANT; a++) y[a] = s.samples[t][sc*NUM_ANT+a];
           eras = s.erased[t][sc];
           sat  = 0;
-          for (int l = 0; l < MAX_LAYERS; l++) begin
+          for (int q = 0; q < MAX_LAYERS * MAX_LAYERS; q++) begin
             cplx16_t x;
             int      u;
+            int      l;
+            // Visit the entries by port, so that each user's lanes are in port order
+            l = q % MAX_LAYERS;
+            if (int'(e.layer_port[l]) != q / MAX_LAYERS) continue;
             if (!out[l]) continue;
             u = int'(e.layer_user[l]);
             x = equalize(w[l], w_exp, y, r0.ps[l], sc, sat);
@@ -528,9 +563,7 @@ module tb_eq;
             bit is_lead;
             if (!out[l]) continue;
             u = int'(e.layer_user[l]);
-            is_lead = 1;
-            for (int m = 0; m < l; m++)
-            if (out[m] && e.layer_user[m] == e.layer_user[l]) is_lead = 0;
+            is_lead = (e.layer_port[l] == '0);
             if (!is_lead) continue;
             user_end = 12 * (s.users[u].prb_start + s.users[u].prb_count);
             if (user_end > s.num_sc[t]) user_end = s.num_sc[t];
@@ -584,6 +617,13 @@ module tb_eq;
   // --------------------------------------------------------------------------
   int cycle = 0;
   bit stop_traffic = 0;
+  int traffic_gen = 0;
+
+  // Tell a traffic process that a reset has ended its run
+  function automatic bit stale(int gen);
+    return stop_traffic || gen != traffic_gen;
+  endfunction
+
   int rslot_owner_ctx[RING];
   int rslot_owner_sym[RING];
   bit rslot_busy[RING];
@@ -613,9 +653,16 @@ module tb_eq;
 
   // Symbol events of every slot in order
   task automatic drive_events(int first_gap);
+    int gen;
+    gen = traffic_gen;
     foreach (scn_list[i]) begin
       slot_scn s;
       s = scn_list[i];
+      // Send a slot's events only once its context holds the slot, as the ingress does
+      while (scn_by_ctx[s.ctx] != s) begin
+        @(negedge clk);
+        if (stale(gen)) return;
+      end
       for (int t = 0; t < SYMS_PER_SLOT; t++) begin
         sym_event_t ev;
         int         gap;
@@ -624,7 +671,7 @@ module tb_eq;
         if (do_full && t > 0 && s.pilot_mask[t-1]) gap = 600;
         repeat (gap) begin
           @(negedge clk);
-          if (stop_traffic) return;
+          if (stale(gen)) return;
         end
         ev = '0;
         ev.ctx = ctx_t'(s.ctx);
@@ -640,7 +687,7 @@ module tb_eq;
         if (!s.pilot_mask[t] && s.slot_num != flushed_slot) begin
           while (find_free_rslot() < 0) begin
             @(negedge clk);
-            if (stop_traffic) return;
+            if (stale(gen)) return;
           end
           s.rslot[t] = find_free_rslot();
           rslot_busy[s.rslot[t]] = 1;
@@ -666,6 +713,8 @@ module tb_eq;
   // Weight records, one pass at a time in arrival order
   task automatic drive_weights(bit first_now);
     int passes;
+    int gen;
+    gen = traffic_gen;
     passes = 0;
     forever begin
       slot_scn s;
@@ -673,7 +722,7 @@ module tb_eq;
       int      p;
       while (pass_ctx.size() == 0) begin
         @(negedge clk);
-        if (stop_traffic) return;
+        if (stale(gen)) return;
       end
       s = scn_list[pass_ctx.pop_front()];
       t = pass_sym.pop_front();
@@ -683,7 +732,7 @@ module tb_eq;
             5, 200
         )) begin
           @(negedge clk);
-          if (stop_traffic) return;
+          if (stale(gen)) return;
         end
       end
       passes++;
@@ -707,13 +756,15 @@ module tb_eq;
         r.last = (g == s.segs.size() - 1);
         wt_rec_valid = 1'b1;
         wt_rec = r;
-        do begin
+        forever begin
           @(posedge clk);
-        end while (!wt_rec_ready);
+          if (wt_rec_ready || stale(gen)) break;
+        end
         @(negedge clk);
         wt_rec_valid = 1'b0;
-        if (stop_traffic) return;
+        if (stale(gen)) return;
         if (!fast) repeat (range(0, 64)) @(negedge clk);
+        if (stale(gen)) return;
         // Leave the weight store port free every other cycle, as the solver's pace does
         if (do_full) @(negedge clk);
       end
@@ -1042,6 +1093,8 @@ module tb_eq;
   // Load contexts as they become free
   task automatic manage_contexts(int first);
     int next;
+    int gen;
+    gen  = traffic_gen;
     next = first;
     forever begin
       if (next < scn_list.size()) begin
@@ -1055,7 +1108,7 @@ module tb_eq;
         end
       end
       @(negedge clk);
-      if (stop_traffic) return;
+      if (stale(gen)) return;
       // Release a context once its slot is output
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_cfg[c].valid && !busy[c] && scn_by_ctx[c] != null) begin
@@ -1258,6 +1311,7 @@ module tb_eq;
       while (!packet_open(-1) || !m_axis_eq_tvalid) @(negedge clk);
       $display("[%0d] reset in mid-packet after %0d beats", cycle, beats_seen);
       stop_traffic = 1;
+      traffic_gen++;
       rst_n = 1'b0;
       repeat (3) @(negedge clk);
       reset_inputs();
