@@ -30,9 +30,19 @@ module tce_ram_sp #(
     end
   end
 
-  // Check invariants
+  // Check invariants from the second evaluation on. Verilator evaluates the
+  // property once when the first reset falls, while the enable still comes
+  // from flops with random power-up values.
+  logic armed_q;
+
+  initial armed_q = 1'b0;
+
+  always @(posedge clk) begin
+    armed_q <= 1'b1;
+  end
+
   addr_in_range_a :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+  assert property (@(posedge clk) armed_q && en |-> 32'(addr) < DEPTH);
 
 `else
 

@@ -17,8 +17,11 @@ VERILATOR_FLAGS = [
     "-CFLAGS", "-O1",
 ]
 WAIVERS = "rtl/tce_lint.vlt"
-BUILD_TIMEOUT = 1200
-RUN_TIMEOUT = int(os.environ.get("TCE_RUN_TIMEOUT", "600"))
+# Wall-clock limits: the default top level with the 14 solver lanes took up to
+# 17 minutes to build on a loaded machine, and the longest runs over ten
+# minutes
+BUILD_TIMEOUT = int(os.environ.get("TCE_BUILD_TIMEOUT", "2400"))
+RUN_TIMEOUT = int(os.environ.get("TCE_RUN_TIMEOUT", "1200"))
 DURATIONS = {}
 
 

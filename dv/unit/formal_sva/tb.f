@@ -29,6 +29,11 @@ rtl/tce_job_pair.sv
 rtl/tce_job_pilot.sv
 rtl/tce_job_seg.sv
 rtl/tce_job.sv
+rtl/tce_finterp_avg.sv
+rtl/tce_finterp_select.sv
+rtl/tce_finterp_lmmse.sv
+rtl/tce_finterp_load.sv
+rtl/tce_finterp_lin.sv
 rtl/tce_finterp.sv
 formal/tce_ingress_formal.sv
 formal/tce_job_formal.sv
