@@ -57,8 +57,8 @@ Plan review
        covers and a two-port user) and four_layer (four shifts on one offset
        at comb 8, one-port users on one PRB) run every port through linear
        interpolation. dft_two_ports and dft_overrun (shifted users whose
-       delay spread runs past the shift spacing) are written and listed as
-       known failures until tce_fsmooth is wired in.
+       delay spread runs past the shift spacing) pass bit for bit against
+       the model.
    * - A user whose symbol range covers only some pilot symbols waited for a
        weight set that was never produced.
      - Serious
@@ -116,8 +116,9 @@ Plan review
        drained.
      - report_burst writes the reports of three slots at their own
        addresses with m_axi W ready 4% and B after 100 cycles, while the
-       two contexts are reused, and checks every beat of every report. It
-       fails until the sounding report is built (dv/known_failures.txt).
+       two contexts are reused, and checks every beat of every report. It is a known failure
+       (dv/known_failures.txt), because its longest report burst is 4 beats
+       and no record waits behind a full burst.
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
        engine.
      - Serious
@@ -127,9 +128,8 @@ Plan review
        same set with four layers on every PRB, and full_load_back_to_back
        {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
        linear interpolation (doc/verification.rst, Results). dft_single (one
-       user on 256 PRBs) and dft_full (four ports on four combs) measure
-       {0, 1, 2, 13} with DFT smoothing and are known failures until
-       tce_fsmooth is wired into tce_top. {2, 5, 8, 11}, {9, 10, 11, 12} and
+       user on 256 PRBs) and dft_full (four ports on four combs) measure {0, 1, 2, 13} with DFT smoothing
+       (45,279 and 52,165 cycles). {2, 5, 8, 11}, {9, 10, 11, 12} and
        {2, 3, 10, 11} are not covered at full load.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
@@ -205,9 +205,7 @@ Second review
      - latency measures {0, 1, 2, 13} at 273 PRBs with single-layer users,
        and full_load with four layers on every PRB (doc/verification.rst,
        Results), both with linear interpolation. dft_full runs the same pilot
-       set with DFT smoothing on four ports over four combs, and dft_single
-       with one user on 256 PRBs, both known failures until tce_fsmooth is
-       wired.
+       set with DFT smoothing on four ports over four combs, and dft_single with one user on 256 PRBs, and both pass.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -255,8 +253,7 @@ Review of the second-release changes
        port's forward-DFT output.
      - fsmooth_two_ports at unit level (shifts 0 and 4 on one comb, phase
        steps -1,966 and +1,966). At the top level dft_two_ports runs two
-       users with offsets of +1 us and -1 us on one comb, a known failure
-       until tce_fsmooth is wired and two users may share a PRB. The ramp
+       users with offsets of +1 us and -1 us on one comb, and passes bit for bit. The ramp
        removal of single-port groups is checked bit for bit by dft_mixed
        and dft_numpy, with offsets up to 1.5 us, and dft_numpy checks it
        against the double-precision model as well.
@@ -271,8 +268,8 @@ Review of the second-release changes
        level (doc/design/fsmooth.rst, Throughput). full_load measures the
        linear case at four ports on every PRB, and full_load_collinear the
        same with every segment solved by pass 1. dft_single and dft_full
-       measure the DFT cases at the top level and are known failures until
-       tce_fsmooth is wired.
+       measure the DFT cases at the top level (first segments 7,614 and 4,904
+       cycles after the pilot symbol's last beat).
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror
@@ -336,15 +333,16 @@ doc/interface.rst) while their model and tests were written.
        only after every other beat has had its write response, and a
        failed burst drops the rest of the report with REC_REPORT_ERROR.
      - report_contents checks the header order, report_slverr and
-       report_decerr check that the failed report has no header. Both fail
-       until the sounding report is built.
+       report_decerr check that the failed report has no header. All three
+       pass.
    * - A record queued behind a maximum-length report burst could miss the
        2,000-cycle bound.
      - Serious
      - Record writes have priority, a write burst is issued only with all
        its data on chip, and at most two report bursts (32 beats) are ahead
        of a record.
-     - report_burst, which fails until the sounding report is built.
+     - report_burst, a known failure: its stimulus never holds a record behind
+       a full report burst, so the case is not reached.
 
 DFT smoothing at the top level
 ------------------------------
@@ -369,6 +367,6 @@ and confirmed with the double-precision model of dv/model.
      - Serious
      - The sequence is the single-port estimate of the group's first port
        with its ramp removed, and every port is windowed relative to that
-       port. The RTL of this rule is not on main yet.
+       port.
      - dft_evm, dft_evm_timing and dft_numpy (check_dft.py prints the
-       error of the edge PRBs). They fail until tce_fsmooth is wired.
+       error of the edge PRBs) pass: -80.5 dB and -55.2 dB EVM.

@@ -84,17 +84,21 @@ runs with ``SYNTH_ARGS = -noabc -noshare``, so the stock flow maps the logic
 with its own ABC step against the liberty files. The adder map is empty
 (``ADDER_MAP_FILE``) so that adders are left to ABC.
 
-Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). Every module larger
-than ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents) is optimized and
-mapped as a module of its own, and smaller ones are flattened into their
-parent. A flat run optimizes the context multiplexers of every unit in one
-module: the layout build spent 57 minutes in the coarse optimization loop
-without leaving it, and the default build ran out of memory. ``-noshare``
-skips the SHARE pass, which did not finish within 30 minutes on the layout
-build, but in hierarchical mode the stock script applies ``SYNTH_ARGS`` only
-to its second, flattening pass (see Results).
-``SYNTH_ARGS`` and ``SYNTH_MINIMUM_KEEP_SIZE`` are set with ``?=``, so you can
-override them on the make command line.
+A unit alone is synthesized hierarchically (``SYNTH_HIERARCHICAL = 1``).
+Every module larger than ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2
+equivalents) is optimized and mapped as a module of its own, and smaller ones
+are flattened into their parent. The whole block is synthesized flat
+(``SYNTH_HIERARCHICAL = 0``) with each unit instance of tce_top named in
+``SYNTH_KEEP_MODULES``, so the flattening stops at the units and each unit is
+still optimized alone. The names follow the front end, which names a module
+after its instance (``tce_ring$tce_top.u_ring``). The flat mode is needed
+because the stock script applies ``SYNTH_ARGS`` only there, and ``-noshare``
+must reach every pass: SHARE did not finish within 30 minutes on the layout
+build or on tce_stats. A flat run without kept units optimizes the context
+multiplexers of every unit in one module, and the default build ran out of
+memory that way. ``SYNTH_ARGS``, ``SYNTH_HIERARCHICAL`` and
+``SYNTH_MINIMUM_KEEP_SIZE`` are set with ``?=``, so you can override them on
+the make command line.
 
 Arrays over 4,096 bits must be behind the RAM wrappers, which tile the ASAP7
 fakeram7 and fakeregfile macros. The flow stops on any other memory over
@@ -263,6 +267,17 @@ that pass in hierarchical mode. The next run should therefore be flat
 (``SYNTH_HIERARCHICAL = 0``, where ``SYNTH_ARGS`` applies) with every unit
 instance named in ``SYNTH_KEEP_MODULES``, which the flattening respects.
 ``make pnr`` of the layout build has not been run with these settings.
+
+The flat run with the units kept was then made twice on a machine shared with
+other builds. At 13882f6 it stopped at the memory check after 36 minutes
+(4.7 GB peak): Yosys had inferred a 5,248-bit memory from the unrolled writes
+of the covariance products in tce_stats_cov, which are pipeline registers.
+They are now a packed array (0d93735). At that commit the run passed the
+memory check and the coarse script, and was killed for lack of memory in
+the fine optimization after 72 minutes, at 15.9 GB, while other builds ran.
+That RTL still has the per-layer solver and no DFT smoothing in tce_top, so
+even a finished run would not have described the present block. No cell
+count or slack of the whole block exists.
 
 To check the layout flow and its
 report end to end, the smallest unit was taken through

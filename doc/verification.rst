@@ -917,11 +917,12 @@ port, and the second port's was -20.5 dB, -10.0 dB at the first and last
 PRB against -31.9 dB inside, because it keeps a ramp relative to the first
 port and mirroring reverses that ramp. In dft_overrun (D = 4, taps to 6 us
 against a 4.2 us window) the leakage was -9.2 dB and -6.2 dB and the NMSE
--5.6 dB and -3.7 dB. These are model figures, not yet figures of the block.
+-5.6 dB and -3.7 dB. These are model figures. The block matches the model
+bit for bit in both runs.
 
-dft_full, dft_two_ports and dft_overrun need users that share a PRB, which
-validation refuses in this release (one layer a PRB), so they fail at their
-first check and stay in dv/known_failures.txt until multi-layer PRBs land.
+dft_full (four ports on four combs at full load) gives its first and last
+segments 7,614 and 22,284 cycles after the last beat of pilot symbol 13 and
+its last output 52,165 cycles after the slot's last beat.
 
 The full load of full_load is made of eight pairs of users with identical
 ranges, because validation rejects users that overlap with different PRB
@@ -1033,8 +1034,9 @@ Results
 -------
 
 The table gives the last run of each top-level test, with the seeds of the
-runs.txt files, from ``python3 scripts/regress.py`` over every run of
-dv/top, dv/top_reduced and dv/top_layout on the tree of this page. Every
+runs.txt files, from ``python3 scripts/regress.py`` over every run at commit
+f81ed0e, and for the report runs at f4333d6, which connects the report
+writer. Every
 output lane and every estimate compared in the passing runs was
 bit-identical to the model.
 
@@ -1057,27 +1059,31 @@ bit-identical to the model.
      - each term within 2% of theory (see below)
    * - evm
      - pass
-     - EVM -81.5 dB
+     - EVM -80.5 dB
    * - evm_timing
      - pass
-     - EVM -56.9 dB with offsets up to 2 us
+     - EVM -58.7 dB with offsets up to 2 us
    * - evm_mmse, evm_timing_mmse
      - pass
-     - EVM -78.7 dB, and -58.0 dB with offsets up to 2 us
+     - EVM -79.6 dB, and -55.7 dB with offsets up to 2 us
    * - evm_irc, evm_timing_irc
-     - fail (known)
-     - every user rejected, MMSE-IRC not accepted yet
+     - pass
+     - EVM -81.4 dB, and -54.6 dB with offsets up to 2 us
    * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5,
        faded_timing, reduced_faded, layout_faded
      - pass
      - estimate MSE of linear interpolation within 0.011 dB of the
        double-precision model at -5, 12.5 and 30 dB
-   * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
+   * - faded_averaging, faded_lmmse, faded_adaptive
      - fail (known)
-     - the estimator is refused or not built
+     - the estimator is refused by validation or the choice is off
+   * - faded_dft
+     - fail (known)
+     - the block matches the bit-accurate model, but the double-precision
+       smoothing of dv/model does not follow the first-port rule yet
    * - latency
      - pass
-     - 28,908 cycles from the last input beat to the last output beat at
+     - 31,280 cycles from the last input beat to the last output beat at
        273 PRBs, 8 antennas, 16 single-layer users, pilots {0, 1, 2, 13},
        against 53,000
    * - sym_missing, sym_duplicate, sym_short, sym_long, sym_late,
@@ -1101,10 +1107,9 @@ bit-identical to the model.
      - other users and the next slot bit-identical, sample accounting
        closed
    * - abort_slot, deadline, ring_full, soft_reset
-     - fail (known)
-     - records, closing beats and the next slot as specified; the sample
-       accounting of the flushed slot misses every sample that the flush
-       removed
+     - pass
+     - records, closing beats and the next slot as specified, and the
+       sample accounting of the flushed slot closed with the flushed counts
    * - ecc_pilot_mirror
      - pass
      - every output and record bit-identical, CNT_ECC_CORR 1 and
@@ -1135,11 +1140,11 @@ bit-identical to the model.
        measured through the interferer and 30.5 dB with it left at zero.
    * - full_load
      - pass
-     - 32,760 beats, last output 49,609 cycles after the last input beat
+     - 32,760 beats, last output 49,626 cycles after the last input beat
        (target 53,000), no input stall, every segment by pass 0
    * - full_load_collinear
      - pass
-     - 32,760 beats, 49,549 cycles (target 53,000), no input stall, 576 of
+     - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of
        576 segment records solved by pass 1 in MMSE-IRC
    * - full_load_back_to_back
      - fails (known)
@@ -1151,9 +1156,10 @@ bit-identical to the model.
        reduced_abort_user
      - pass
      - as on the default build
-   * - reduced_soft_reset
-     - fails (known)
-     - as soft_reset
+   * - reduced_soft_reset, reduced_shared, reduced_four_layer,
+       reduced_collinear
+     - pass
+     - as on the default build, with diagonal-noise MMSE for the IRC users
    * - layout_clean, layout_backpressure, layout_sym_missing,
        layout_pilots_2_11
      - pass
@@ -1164,9 +1170,9 @@ bit-identical to the model.
        slots without a job
    * - est_policies, est_adaptive, est_unloaded
      - pass
-     - averaging and LMMSE users rejected, every other user estimated by
-       linear interpolation, as the validation rows of this release say;
-       all estimates and lanes bit-exact
+     - averaging and LMMSE users rejected, DFT users smoothed, every other
+       user estimated by linear interpolation, as the validation rows of
+       this release say; all estimates and lanes bit-exact
    * - meas_bias
      - pass
      - the figures of Measurement accuracy
@@ -1174,22 +1180,35 @@ bit-identical to the model.
      - pass
      - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL
        read zero, no report write
-   * - report_contents, report_doppler, report_slverr, report_decerr,
-       report_burst
+   * - report_contents, report_doppler, report_slverr, report_decerr
+     - pass
+     - every report beat bit-exact, failed reports without their header
+       and with REC_REPORT_ERROR
+   * - report_burst
      - fail (known)
-     - the sounding report is not built on main, so REPORT_CTRL reads zero
-       and no report is written. Against the report writer of the
-       statistics branch, report_contents, report_doppler and
-       report_slverr passed with every report beat bit-exact, and
-       report_burst did not reach its case (no report burst longer than
-       3 beats with 2 users and W ready 10%)
-   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry,
-       bank_traffic
+     - every report beat bit-exact, but the longest report burst is 4 beats
+       with W ready 4%, so no record waits behind a full report burst
+   * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
+     - pass
+     - BANK_STATUS, REC_BANK_ERROR and the retries as specified
+   * - bank_traffic
      - fail (known)
-     - the bank loader is not built, so BANK_STATUS stays zero, and LMMSE
-       is not in force
+     - needs LMMSE in force, which validation refuses in this release
+   * - dft_mixed, dft_factor7, dft_factor13, dft_one_prb, dft_offset,
+       dft_numpy, dft_noise, dft_two_ports, dft_overrun, dft_evm,
+       dft_evm_timing
+     - pass
+     - smoothed estimates bit-exact; dft_noise 1.0041 of L/P_t, dft_numpy
+       0.39 LSB rms against NumPy, EVM -80.5 dB and -55.2 dB
+   * - dft_full, dft_single
+     - pass
+     - last output 52,165 and 45,279 cycles after the slot's last beat;
+       first segment of pilot symbol 13 after 7,614 and 4,904 cycles
+   * - formal_sva_seed1 (unit)
+     - fails (known)
+     - 2 context loads in the window against a floor of 4, cause not found
 
-Every fault record of these runs was written within 34 cycles of its
+Every fault record of these runs was written within 38 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which
 wait on purpose until the ring is writable again.
 

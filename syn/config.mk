@@ -31,14 +31,23 @@ export VERILOG_FILES = $(TCE_FILES)
 export VERILOG_DEFINES = $(TCE_DEFINES)
 export SDC_FILE = $(TCE_SYN_DIR)/constraint.sdc
 
-# Synthesis keeps every module above SYNTH_MINIMUM_KEEP_SIZE as its own
-# module, because a flat run of the whole block optimizes the wide context
-# multiplexers of every unit at once and runs out of memory. SHARE is skipped
-# for the same reason.
+# A unit alone is synthesized hierarchically. The whole block is flattened
+# except its units, which are kept as modules of their own so that each is
+# optimized alone, because the stock script applies SYNTH_ARGS only in flat
+# mode and SHARE must be skipped: it did not finish in 30 minutes on units
+# with wide context multiplexers.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS ?= -noabc -noshare
-export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
+
+# Units kept whole in a run of tce_top, named as the front end names each instance
+TCE_UNITS := job dma ras ingress ring ls finterp fsmooth stats solve eq
+ifeq ($(TCE_TOP),tce_top)
+  export SYNTH_HIERARCHICAL ?= 0
+  export SYNTH_KEEP_MODULES = $(foreach unit,$(TCE_UNITS),tce_$(unit)$$tce_top.u_$(unit))
+else
+  export SYNTH_HIERARCHICAL ?= 1
+endif
 export ADDER_MAP_FILE :=
 
 # RAM macros instantiated by the RAM wrappers

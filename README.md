@@ -9,18 +9,21 @@ equalized layer symbols, each with a noise scale, to the demapper.
 ```
               s_axil + irq                      m_axi (128-bit AXI4)
                    |                                   |
-               tce_job <----- descriptors ------- tce_dma ----> records
-          (regs, queue, validate,                     ^   ^
-           contexts, segments)              pilots    |   | tce_ras (records,
-                   | job context                      |   |  counters, watchdog)
-                   v (all units)                      |   |
-s_axis_iq -> tce_ingress ----------------> tce_ring (SECDED sample ring)
+               tce_job <----- descriptors ------- tce_dma ----> records, reports
+          (regs, queue, validate,            banks ^  ^   ^
+           contexts, segments)              pilots |  |   | tce_ras (records,
+                   | job context                   |  |   |  counters, watchdog)
+                   v (all units)                   |  |   |
+s_axis_iq -> tce_ingress ----------------> tce_ring (SECDED sample ring + pilot mirror)
  slot_tick      | pilot beats (measure)       |  estimation  | data reads
                 v                             v  reads       v
-             tce_ls -------------------------+          tce_eq -> m_axis_eq
-                | per-port LS estimates                   ^
-                +--> tce_finterp (estimators) --+         | weights
-                +--> tce_stats (timing, noise, means) ----+--> tce_solve
+             tce_ls --+-- comb sequences --> tce_fsmooth (4 x tce_dft)
+                |     |                           |          tce_eq -> m_axis_eq
+                |     +--> tce_finterp -----> tce_fsmooth_merge    ^
+                |                                 |                | weights
+                +-------------------------> tce_stats -------> tce_solve
+                                                  |  (14 lanes)
+                                                  +--> tce_report
 ```
 
 ## Features
@@ -29,10 +32,10 @@ The top level runs end to end with no stand-ins:
 
 - AXI4-Lite registers, a four-entry doorbell queue, descriptor fetch and
   validation, two job contexts and per-user abort (tce_job). A PRB carries
-  up to four layers (two in the layout build), of one user or of up to four
-  users. Segment layer entries are ordered by comb offset and effective
-  shift, so a segment does not depend on the order of users in the
-  descriptor.
+  up to four layers (two in the layout build), of one user with up to four
+  layers or of up to four users with identical PRB ranges. Segment layer
+  entries are ordered by comb offset and effective shift, so the output does
+  not depend on the order of users in the descriptor.
 - Symbol reassembly against a slot timer with detection of missing,
   duplicate, short, long and late symbols, pilot extraction, and counts of
   the samples that a flush removes (tce_ingress).
@@ -40,40 +43,43 @@ The top level runs end to end with no stand-ins:
   symbol until its estimation pass ends, so a double-bit error at a pilot RE
   is corrected from the mirror (tce_ring).
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
-  blocks of four pilots, and removal of each port's timing ramp before
-  estimation (tce_ls).
-- Linear interpolation with edge extrapolation, multi-pilot averaging,
-  per-bundle LMMSE from eight banks loaded over the AXI4 master, and the
-  per-user estimator choice (tce_finterp). Validation still refuses
-  averaging and LMMSE, and the choice stays off until the statistics export
-  their measurements, so every user is estimated linearly at the top level.
-- Per-port timing ramps fixed at the first pilot symbol, residuals with each
-  port's ramp put back, noise variance, segment mean channels and the 8x8
-  interference-plus-noise covariance per segment (tce_stats).
-- Joint MMSE-IRC, diagonal MMSE and MRC weights of up to four layers by
-  Cholesky factors in block floating point, with a heavier-loading retry and
-  an MRC fallback that cost no solver slot (tce_solve).
+  blocks of four pilots, removal of each port's timing ramp before
+  estimation, and a pre-read of the comb group sequences for DFT smoothing
+  (tce_ls).
+- Linear interpolation with edge extrapolation (tce_finterp), and DFT
+  smoothing with edge extension, a delay window per port and a sub-band
+  split on four tce_dft engines (tce_fsmooth). tce_fsmooth_merge hands each
+  user's estimates from its own estimator to tce_stats. tce_dft is a
+  streaming mixed-radix DFT and IDFT of every size 12 x 2^a x 3^b x 5^c up
+  to 3,072 at four points a cycle.
+- Per-port timing ramps, residuals with each port's ramp put back, noise
+  variance, segment mean channels, the 8x8 interference-plus-noise
+  covariance per segment, and the per-port SNR and RMS delay spread and
+  per-user Doppler measurements (tce_stats).
+- Joint MMSE-IRC, diagonal-noise MMSE and MRC weights of up to four layers
+  by Cholesky factors in block floating point, with a heavier-loading retry
+  and an MRC fallback that cost no solver slot (tce_solve, 14 lanes of three
+  candidate sequencers). The reduced build has no IRC path.
 - Time interpolation of weights, one RE a cycle through 32 complex MACs,
-  timing ramp restoration at the carrier subcarrier, noise scale, per-user
-  output packing of one to four layers and counts of flushed symbols
-  (tce_eq).
+  timing ramp restoration at the carrier subcarrier, noise scale, output
+  packing of one to four layers, and counts of flushed symbols (tce_eq).
+- Sounding reports per user and slot, written through the AXI4 master when
+  REPORT_CTRL enables them (tce_report, not in the reduced build).
 - An AXI4 master with retries on SLVERR and DECERR (tce_dma), and a coalescing
   record queue, counters and a deadline watchdog (tce_ras).
 
-DFT smoothing runs at the top level for users whose estimator is DFT:
-
-- tce_dft, a streaming mixed-radix DFT and IDFT of every size
-  12 x 2^a x 3^b x 5^c up to 3,072 at four points a cycle.
-- tce_fsmooth, DFT smoothing with edge extension, a delay window per port at
-  its cyclic shift plus timing offset, and a sub-band split from a constant
-  table, on four tce_dft engines. tce_ls feeds it the comb group sequences
-  in a pre-read ahead of each estimation pass, and tce_fsmooth_merge brings
-  its estimates and those of tce_finterp to tce_stats.
+tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
+banks loaded over the AXI4 master, and the adaptive estimator choice. The
+bank loader, BANK_STATUS and its failure record work at the top level, but
+validation still refuses the averaging and LMMSE policies and the choice is
+switched off in tce_top, so every user that is not under DFT smoothing is
+estimated by linear interpolation (see Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
-20-symbol ring), the reduced build (`rtl/tce_reduced.f`) and the layout build
-(`rtl/tce_layout.f`: 2 antennas, 2 layers, 52 PRBs, 8-symbol ring).
+20-symbol ring), the reduced build (`rtl/tce_reduced.f`: no IRC path, LMMSE
+banks or sounding reports) and the layout build (`rtl/tce_layout.f`: 2
+antennas, 2 layers, 52 PRBs, 8-symbol ring).
 
 ## Documents
 
@@ -117,25 +123,32 @@ doc/design/fsmooth.rst give their commands).
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on the default build.
-doc/verification.rst gives the test plan and the details.
+Each figure comes from the make target named beside it, on the default build,
+from the runs of commit f81ed0e. doc/verification.rst gives the test plan and
+the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRB, 8 antennas, pilots {0, 1, 2, 13}, 16 single-layer users | 53,000 cycles | 30,993 cycles | `make test` (run `latency`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 49,626 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,566 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 52,165 cycles | `make test` (run `dft_full`) |
+| Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 45,279 cycles | `make test` (run `dft_single`) |
+| Same with 16 single-layer users, linear interpolation | 53,000 cycles | 31,280 cycles | `make test` (run `latency`) |
+| DFT smoothing pass of one pilot symbol at full load, first and last segment after the symbol's last beat | about 6,000 and 10,500 cycles | 7,614 and 22,284 cycles | `make test` (run `dft_full`) |
+| Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,904 cycles | `make test` (run `dft_single`) |
+| Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -80.5, -79.6 and -81.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
+| Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -54.6 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
+| Same through DFT smoothing, without and with timing offsets | below -40 dB | -80.5 and -55.2 dB | `make test` (runs `dft_evm`, `dft_evm_timing`) |
+| Post-equalization SINR gain of MMSE-IRC over diagonal-noise MMSE against a strong unscheduled interferer | the double-precision model's gain (6.91 dB) within 2.1 dB | 7.63 dB | `make test` (run `irc_gain`) |
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 2% | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`), `make mse-full` with 20,480 realizations a comb factor |
-| Noiseless flat-channel 256-QAM EVM through MRC | below -40 dB | -81.5 dB | `make test` (run `evm`) |
-| Same with timing offsets up to 2 us | below -40 dB | -56.9 dB | `make test` (run `evm_timing`) |
-| Same through MMSE, without and with timing offsets up to 2 us | below -40 dB | -78.7 dB and -58.0 dB | `make test` (runs `evm_mmse`, `evm_timing_mmse`) |
-| Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`, 15 points, one of them with timing offsets up to 2 us) |
-| Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 34 cycles and 19 cycles at most | `make test` (fault runs) |
+| DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.41% (393,216 samples) | `make test` (run `dft_noise`) |
+| Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
+| Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`) |
+| Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.37 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
-| DFT smoothing noise term against the study's L/M | within 5% | 1.2% | `make test` (run `fsmooth_noise`) |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
-| DFT smoothing noise term at the top level, flat channel | within 5% of L/M | 0.18% | `make test` (run `dft_noise`) |
-| Smoothed estimates at the top level against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.43 LSB rms, 2.3 LSB peak | `make test` (run `dft_numpy`) |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
@@ -144,100 +157,104 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 ## Known issues
 
-Features of the requirements that are not built yet:
+Features of the requirements that are not in force at the top level:
 
-- Multi-pilot averaging, the LMMSE banks and adaptive estimator selection.
-  Every user whose estimator is not DFT is estimated by linear
-  interpolation.
-- Sounding reports, the LMMSE bank loader, and the SNR, delay spread and
-  Doppler reports.
-- Target 2 is measured for linear interpolation only, and target 3 not at
-  all on the block, because validation refuses the other estimators and
-  adaptive users are estimated by linear interpolation. The
-  double-precision model has every estimator and the adaptive rule
-  (doc/verification.rst, Double-precision model). The faded runs of
-  averaging, DFT smoothing, LMMSE and adaptive users are known failures
-  until then.
-- Target 3 is missed by the selection rule itself. In double precision,
-  with the model's banks, adaptive selection is up to 2.36 dB worse than
-  the better fixed estimator with the reset thresholds and class map, and
-  still 0.80 dB worse with values tuned on another seed
-  (`dv/model/check_adaptive.py`, doc/verification.rst).
-- DFT smoothing as doc/design/fsmooth.rst gives it leaves the code value
-  W[(s start) mod 8] of the sub-band's first IDFT point on the estimates of
-  a port with effective shift s, wherever s start is not a multiple of 8 (a
-  sign flip at shift 1 and comb factor 2), and mirroring a
-  sequence that still carries its timing ramp or code costs 20 to 25 dB of
-  noiseless accuracy across the whole allocation. The double-precision
-  model gives both figures (`dv/model/check_model.py`).
-- MMSE-IRC EVM: `evm_irc` and `evm_timing_irc` fail while validation
-  refuses RX_MMSE_IRC.
+- Multi-pilot averaging and per-bundle LMMSE are built in tce_finterp and
+  pass its unit runs, but validation still refuses EST_AVERAGING and
+  EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
+  MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
+  and tce_ls does not read the choice, so adaptive users are never DFT
+  smoothed. `faded_averaging`, `faded_lmmse`, `faded_adaptive` and
+  `bank_traffic` are known failures for this reason.
+- Target 2 is measured for linear interpolation only. `faded_dft` fails
+  because the double-precision smoothing of dv/model does not yet follow the
+  first-port rule of doc/design/fsmooth.rst (the block matches the
+  bit-accurate model). Target 3 is not measured on the block. The selection
+  rule misses it in double precision with the model's banks: up to 2.36 dB
+  worse than the better fixed estimator with the reset thresholds and class
+  map, 0.80 dB with values tuned on another seed (`dv/model/check_adaptive.py`).
+- The full load of target 1 as the requirements define it (one three-layer
+  user on all PRBs and the fourth layer split among 15 users at odd PRB
+  boundaries) cannot be loaded, because validation refuses overlapping
+  users whose PRB ranges differ. `full_load` uses eight pairs of users with
+  identical ranges instead.
+- When both copies of a pilot RE hold a double-bit error, only the users
+  with a port on that RE are aborted (doc/interface.rst, Ring errors). The
+  other users of the segment are equalized with the zeroed sample in their
+  covariance and noise, unflagged, where the architecture asks for every
+  user of the segment to be flagged and recorded.
+- No page specifies the flag, record or weights of users that share PRBs
+  with a user whose pilot data is missing (`pilot_error_shared` fails).
 
 Failing or missing checks:
 
-- `evm_timing_one_pilot` fails: a one-PRB user at comb 8 holds one pilot a
-  symbol, so its timing ramp cannot be measured and its output keeps the
-  ramp. doc/design/stats.rst states the limit.
+- `full_load_back_to_back` fails: eight pilot symbols in a row at four
+  layers on every PRB leave one pilot symbol without a mirror slot
+  (CNT_MIRROR_MISS 1). Every lane is otherwise bit-exact.
+- `report_burst` fails: its stimulus never holds a record behind a full
+  report burst, so the 2,000-cycle record bound behind a maximum-length
+  report burst is not shown.
+- `formal_sva_seed1` fails: since validation accepts multi-layer PRBs,
+  MMSE-IRC and DFT smoothing, seed 1 loads 2 contexts in its window against
+  the run's floor of 4 (5 before). The cause, the random stimulus or a slower
+  context release, is not diagnosed.
+- `evm_timing_one_pilot` is listed as a known failure but passed in the last
+  regression after a change of the random stream. A one-PRB user at comb 8
+  holds one pilot a symbol, so its timing ramp cannot be measured
+  (doc/design/stats.rst states the limit).
 - `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
   estimates and stalls the rest of its slot until a ring-full flush, because
   tce_ls starts the estimation pass only for a pilot symbol of status OK.
+- DFT smoothing misses its pass budget: at full load the first and last
+  segments of a pilot symbol leave 7,614 and 22,284 cycles after its last
+  beat against about 6,000 and 10,500 (`dft_full`). The last is bound by one
+  estimate a cycle into tce_stats, and a 3,072-estimate pass leaves at about
+  one estimate every 3.8 cycles for a reason not found. With pilots
+  {0, 1, 2} the passes queue, so pilot 2's first segment leaves about 24,900
+  cycles after its last beat (`dft_single`). No second attempt was made.
+- DFT smoothing: ports other than the first of a comb group keep a relative
+  code and ramp, and the edge PRBs are about 10 to 20 dB worse than the
+  inside on tapped channels (`dft_numpy`, `dft_two_ports`). The pre-read
+  reads smoothed pilot REs twice, so their corrected ECC errors are counted
+  twice.
+- The SNR measurement reads far low on small allocations at high SNR (down
+  to -17 dB against the channel at 28 dB) and reads +127.9 dB when its noise
+  term is zero or negative. The delay spread cannot be measured above about
+  461/S units, and ports without three estimates in a row read -128 dB. The
+  Doppler correlation works on 8-bit segment means and ignores the exponent.
+- The timing ramp is measured through an unscheduled interferer, which costs
+  up to 9 dB of IRC gain in the model when the interferer is as strong as
+  the user.
 - An early layout-build run under back-pressure saw the channel estimate
   stream change its payload while stalled around a ring-full flush. The
   present suite does not reach that case, and its cause is not found.
-- DFT smoothing misses its full-load budget at unit level: `fsmooth_full`
-  delivers its first and last estimates 7,473 and 22,194 cycles after the
-  pass's first input beat, against about 6,000 and 10,500. The last is bound
-  by one estimate a cycle on the estimate stream. The DFT engine's latency
-  is about (K + 1) N / 4 + 100 cycles for a size with K radix stages. The
-  four-port case cannot run at the top level (`dft_full`, `dft_two_ports`
-  and `dft_overrun` fail) while validation allows one layer a PRB. At the
-  top level, one user on 256 PRBs (`dft_single`) gets its first segment
-  4,899 cycles and its last estimate 16,674 cycles after the pilot symbol's
-  last beat.
-- DFT smoothing mirrors a sequence that still carries the port's timing
-  ramp, so a timing offset spoils the whole allocation (doc/design/fsmooth.rst,
-  Limits), and DFT smoothing loses to linear interpolation once a port has
-  a timing offset.
-- Timing: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at the slow
-  corner when synthesized alone (`make synth SYN_TOP=<unit>`). tce_ls,
-  tce_stats, tce_eq, tce_dft, tce_fsmooth and tce_solve have not been timed.
-  In tce_solve the Gram matrix load and the noise normalization of a
-  candidate pass work on 128-bit values in one cycle and are the likely long
-  paths. The whole
-  block has not been synthesized to the end: runs of `make synth` with
-  hierarchical synthesis stayed under 3 GB but were stopped in the SHARE
-  pass, the last after 30 minutes in it, because the stock script runs that
-  pass whatever `SYNTH_ARGS` says (doc/synthesis.rst). No cell count or
-  slack of the whole block exists.
-- `make pnr` of the layout build did not finish: it was stopped in
-  synthesis.
-- Mutants: the table has 30 rows. M018 and M025 survive and are the two
+- Timing and synthesis: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at
+  the slow corner when synthesized alone (`make synth SYN_TOP=<unit>`).
+  tce_ls, tce_stats, tce_eq, tce_dft, tce_fsmooth, tce_finterp's new
+  estimators, tce_report and the joint tce_solve have not been timed. In
+  tce_solve each candidate pass works on 128-bit values in one cycle, and in
+  the LMMSE filter the coefficient select and a 16x16 multiply share a
+  stage; both are likely long paths. The whole block has not been
+  synthesized to the end (doc/synthesis.rst gives the attempts). `make pnr`
+  of the layout build did not finish.
+- The joint solver is large: 14 lanes of three candidate passes. The default
+  top level takes 13 to 17 minutes to build on a loaded machine, and make
+  elab checks one lane on its own because Yosys could not elaborate all 14.
+- Mutants: the table holds 30 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
-  `dv/known_failures.txt`: both are equivalent by reading, but eqy could not
-  prove them. M028 is proved equivalent by `make mutants-equiv`. M024 (a
-  one-count change of a sine table entry) survives since the rotation moved
-  to the carrier subcarrier, even the run `eq_sine_sweep` that uses every
-  table entry. It is listed, not waived, and its cause is not found. M016
-  and M026 left the table with the per-layer solver's file, and M034 and
-  M035 were drawn in their place. M034 is killed by `job_valid0`. M035, a
-  reset value of the pair check's load register, survives and is listed as
-  equivalent by reading, not proved.
+  `dv/known_failures.txt`. M028 is proved equivalent by `make
+  mutants-equiv`. M024 (a one-count change of a sine table entry) and M035
+  (a reset value of the pair check's load register, equivalent by reading)
+  survive and are listed, not waived. The new solver, estimator, smoothing
+  merge and report units have no rows of their own yet.
+- tce_ls_est is back to about 820 lines after the DFT pre-read, past the
+  600-line guideline.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
-  tce_ingress, tce_job and tce_finterp only.
-- The report runs (report_contents, report_doppler, report_slverr,
-  report_decerr, report_burst) are listed as known failures, because the
-  sounding report is not built. LMMSE bank reads are failed on one beat in
-  the tce_finterp unit testbench and in the bank runs of the top level. No
-  run drives saturating full-scale input.
-- The specified SNR measurement reads far low on small allocations at high
-  SNR (down to -17 dB against the channel at 28 dB, comb factor 8, 1 us
-  spread), and reads +127.9 dB when its noise term is zero or negative
-  (doc/verification.rst, Measurement accuracy). Adaptive classes follow
-  these values.
+  tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
 - A pilot symbol gets a mirror slot only if its first stored beat is
   subcarrier 0 of antenna group 0, and an error in the mirror copy alone is
   not counted.
@@ -245,8 +262,8 @@ Failing or missing checks:
   full. A flushed-sample record of tce_eq carries the context's lowest
   unfinished symbol, not one per owner.
 - tce_stats takes about three cycles a pilot RE for the residuals, so it can
-  stall tce_ls. It can also stall if the estimates of two ports of one
-  segment arrive more than eight segments apart, and a missing estimate beat
-  holds its segment with no time-out.
+  stall tce_ls, and a missing estimate beat holds its segment with no
+  time-out. tce_report stalls the weight records about four cycles each when
+  reports are on.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
