@@ -194,14 +194,15 @@ Failing or missing checks:
 - `report_burst` fails: its stimulus never holds a record behind a full
   report burst, so the 2,000-cycle record bound behind a maximum-length
   report burst is not shown.
-- `formal_sva_seed1` fails: since validation accepts multi-layer PRBs,
-  MMSE-IRC and DFT smoothing, seed 1 loads 2 contexts in its window against
-  the run's floor of 4 (5 before). The cause, the random stimulus or a slower
+- `formal_sva_seed1` is listed: at f81ed0e, after validation began to
+  accept multi-layer PRBs, MMSE-IRC and DFT smoothing, seed 1 loaded 2
+  contexts in its window against the run's floor of 4 (5 before). It passed
+  in the CI run of 31124f5. The cause, the random stimulus or a slower
   context release, is not diagnosed.
-- `evm_timing_one_pilot` is listed as a known failure but passed in the last
-  regression after a change of the random stream. A one-PRB user at comb 8
-  holds one pilot a symbol, so its timing ramp cannot be measured
-  (doc/design/stats.rst states the limit).
+- `evm_timing_one_pilot` fails: a one-PRB user at comb 8 holds one pilot a
+  symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
+  the limit). It passed in one regression of this release, whose random
+  stream drew no such user.
 - `pilot_long` fails: a pilot symbol 7 beats too long loses a third of its
   estimates and stalls the rest of its slot until a ring-full flush, because
   tce_ls starts the estimation pass only for a pilot symbol of status OK.
@@ -243,12 +244,19 @@ Failing or missing checks:
 - Mutants: the table holds 30 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 is proved equivalent by `make
-  mutants-equiv`. M024 (a one-count change of a sine table entry) and M035
-  (a reset value of the pair check's load register, equivalent by reading)
-  survive and are listed, not waived. The new solver, estimator, smoothing
+  mutants-equiv`. M029 (new_sym of the LS join tag held low) and M035 (a
+  reset value of the pair check's load register) survive and are listed,
+  not waived; both look equivalent by reading, and neither is proved. M029
+  was killed before the DFT pre-read changed the random stream of
+  `ls_seed1`. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
-- tce_ls_est is back to about 820 lines after the DFT pre-read, past the
-  600-line guideline.
+- Three files are past the guideline of about 600 lines of logic:
+  tce_solve_pass (862), tce_ls_est (690, after the DFT pre-read) and
+  tce_dft_reorder (619), not counting comments and blank lines.
+- Sounding reports carry no estimator choice while the choice is off in
+  tce_top, so a user under DFT smoothing, or one that falls back to linear
+  interpolation because its allocation is too small, is not reported as
+  such. No run checks that field.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
@@ -265,5 +273,9 @@ Failing or missing checks:
   stall tce_ls, and a missing estimate beat holds its segment with no
   time-out. tce_report stalls the weight records about four cycles each when
   reports are on.
+- A full `.ci/run` took 46 minutes on an 8-core machine for this release
+  (256 checks), over the aim of about 30: the default top level with the
+  joint solver takes several minutes to build, and the top-level suite has
+  grown with the multi-layer, smoothing, faded and report runs.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
