@@ -187,9 +187,17 @@ CFG.num_antennas samples of one subcarrier in one symbol. A user is active
 in a symbol when the user is accepted and the symbol lies in its symbol
 range, whether or not the user has been aborted. A data symbol of a user is
 a symbol of its range that is not in the pilot mask. Users that share a PRB
-have identical PRB and symbol ranges (see Validation), and the REs of their
-allocation are owned by the lowest-numbered of them. A user that shares no
-PRB owns its own REs.
+have identical symbol ranges (see Validation).
+
+Every RE inside an allocation has one owner among the accepted users whose
+PRB range holds it. User v precedes user u when v's range starts on a lower
+PRB, or on the same PRB and ends on a higher one, or when the two ranges are
+identical and v is the lower-numbered user. The owner of an RE is the user
+that precedes every other user holding its PRB. With s and e = s + n the
+first PRB and end of a range, user u therefore owns the REs of PRBs
+max(s_u, e_v of every accepted user v that precedes u) up to e_u - 1, one
+run of PRBs that can be empty. A user that shares no PRB owns its own REs,
+and of users with identical ranges the lowest-numbered owns them all.
 
 Every input sample ends in exactly one of these places:
 
@@ -230,7 +238,7 @@ first one.
      - REs counted for each owner active in the symbol
    * - REC_COUNT_SYMBOL
      - a data symbol that is missing, late, short, or found no ring slot
-     - every RE of the owner's allocation, or for a short symbol the REs
+     - every RE that the owner owns, or for a short symbol those
        at or above subcarrier floor(b / G), where b counts the beats kept
        and G is 2 with eight antennas and 1 otherwise
    * - REC_COUNT_ABORTED
@@ -696,13 +704,16 @@ pass every rule of this step.
    * - 4
      - in one comb group, a port of u and a port of k are not orthogonal
      - REJ_NOT_ORTHO
-   * - 5
-     - the PRB ranges differ
-     - REJ_UNSUPPORTED
 
-Third, the totals. The layer load of u is L_u plus the layers of every
-accepted user below u that overlaps it, which is the load of each PRB of u
-because overlapping users have identical PRB ranges.
+Overlapping users whose pilot REs never meet may have any PRB ranges, for
+example a three-layer user on every PRB of the carrier and one-layer users
+on another comb offset whose ranges start and end on odd PRBs. Users of one
+comb group that overlap must have identical ranges, because their ports are
+despread together over blocks of four pilots.
+
+Third, the totals. The layer load of u is the largest number of layers on
+one PRB of u's range, counting L_u and the layers of every accepted user
+below u whose range holds that PRB.
 
 .. list-table::
    :header-rows: 1
@@ -724,9 +735,10 @@ accepted users below u exceeds 4,096.
 
 The accepted mixes are therefore these. A PRB carries at most the layer
 limit of layers, of one user or of up to four users. Users that share a PRB
-have the same PRB range and the same symbol range. The ports of users on
-one comb group are pairwise orthogonal, and users on different comb groups
-of a PRB have pilot REs that never meet.
+have the same symbol range, and users of one comb group that share a PRB
+have the same PRB range. The ports of users on one comb group are pairwise
+orthogonal, and users on different comb groups of a PRB have pilot REs that
+never meet.
 
 A rejected user writes REC_USER_INVALID with its user number, symbol 0,
 count 1 and all_users clear, and its bit is set in JOB_STATUS bits 31:16.

@@ -147,10 +147,11 @@ symbol of the flushed slot whose symbol event it had not sent when the flush
 arrived, the symbol in progress and those still to come included: one event
 per owner with the owner's whole allocation in those symbols, sent while the
 context is still valid. tce_eq counts the data symbols whose events it had
-received and not finished: for each symbol and owner, the received REs of the
-owner's allocation that no output lane was sent for. An owner is the
-lowest-numbered of the users that share its PRBs (layer entry 0 of its
-segments).
+received and not finished: for each symbol and owner, the received REs that
+the owner owns and that no output lane was sent for. The owner of an RE is
+defined in doc/interface.rst (Sample accounting). Its REs form one run of
+PRBs at the end of its range, and every RE of a segment has the same owner,
+which is one of the segment's users.
 
 The epoch in ctx_cfg counts context loads. tce_job puts it in each pilot
 fetch tag, and tce_ls discards a pilot response whose epoch differs from the
@@ -215,9 +216,11 @@ tce_job builds a segment table per context when it validates the job. A
 segment is at most two PRBs of one carrier bundle (PRBs 2i and 2i+1), and a
 new segment starts wherever the set of (user, port) pairs on the PRB changes.
 PRBs without an accepted user belong to no segment. Users that share a PRB
-have identical PRB ranges, so a bundle splits into two single-PRB segments
-only where a user's range starts on an odd PRB or ends after an even one,
-and the 16 users add at most 32 segments to the 137 bundles of 273 PRBs.
+can have different PRB ranges when they are on different comb groups, so
+the two PRBs of a bundle carry different layer sets exactly where some
+user's range starts on an odd PRB or ends after an even one. Each user has
+one start and one end, so the 16 users add at most 32 segments to the 137
+bundles of 273 PRBs, which makes 169.
 Segments are numbered in ascending PRB order from zero, and ctx_cfg.num_seg
 gives their count. A read request on a segment table port returns the entry
 in the next cycle.

@@ -319,19 +319,21 @@ Records
 For each data symbol and user, tce_eq counts the samples of REs that were
 received but that no layer was output for, because every user of the RE's
 segment was aborted. The RE's samples (num_antennas of them) are counted
-once, for the lowest-numbered user of the segment. After the symbol's
+once, for the owner of the segment. After the symbol's
 last segment, one REC_COUNT_ABORTED record is sent for each user with a
 nonzero count, in ascending user order, with the context's slot and the
 symbol. A symbol whose context is flushed before that point sends no
 REC_COUNT_ABORTED record, and its counts go to the flushed count below.
 
-The owner of an RE is the lowest-numbered valid user whose PRB range starts
-at the RE's PRB, which is the lowest-numbered user of the RE's segment. For
+The owner of an RE is defined in doc/interface.rst (Sample accounting).
+Every RE of a segment has the same owner, the segment user that precedes
+the others, and a user owns the PRBs from own_first = max(prb_start,
+prb_start + prb_count of every valid user that precedes it) to its end. For
 each context and owner the unit keeps an open count of samples:
 
-* it grows by the owner's received samples, num_antennas times the
-  subcarriers of its allocation below N, when a data symbol of the context
-  that lies in the owner's symbol range is queued;
+* it grows by the owner's received samples, num_antennas times its owned
+  subcarriers below N, when a data symbol of the context that lies in the
+  owner's symbol range is queued;
 * it shrinks by num_antennas for every RE of the owner's segments that
   gains its first lane in a beat formed by the packers (a beat that is
   formed is always sent, since a flush closes packets behind it);

@@ -223,12 +223,14 @@ slot of its symbol. Fault records have all_users set, user 0 and count 1.
      - REC_COUNT_FLUSHED for each counted user with a nonzero count
 
 The counted users of a symbol are the owners active in it: users with
-users[u].valid set, sym_first <= s <= sym_last, and no valid user below them
-with the same prb_start. The abort bits do not matter, and sharing users
-have identical ranges, so each RE is counted once. The count of
-REC_COUNT_SYMBOL is lost x CFG.num_antennas, where lost is the number of the
-user's subcarriers that will not be equalized. With lo = 12 x prb_start and
-hi = lo + 12 x prb_count, lost is hi - lo for MISSING, LATE and FLUSHED, and
+users[u].valid set, sym_first <= s <= sym_last, and a nonempty run of owned
+PRBs (doc/interface.rst, Sample accounting). The abort bits do not matter.
+A user owns the PRBs from own_first = max(prb_start, prb_start + prb_count
+of every valid user that precedes it) up to its end, so each RE is counted
+once. The count of REC_COUNT_SYMBOL is lost x CFG.num_antennas, where lost
+is the number of the user's owned subcarriers that will not be equalized.
+With lo = 12 x own_first and hi = 12 x (prb_start + prb_count), lost is
+hi - lo for MISSING, LATE and FLUSHED, and
 hi - min(max(k, lo), hi) for SHORT, where k = kept beats / G (integer
 division) is the number of complete subcarriers.
 
@@ -237,7 +239,7 @@ events to send, gives the mask of the data symbols whose events have not
 left (the symbol at the emitter and every later one, pilot symbols
 excluded). One flush job carries that mask, and the writer sends
 REC_COUNT_FLUSHED for each owner u of the context with count
-m x 12 x prb_count x CFG.num_antennas, where m counts the mask's symbols in
+m x (hi - lo) x CFG.num_antennas, where m counts the mask's symbols in
 sym_first to sym_last, and symbol the lowest of them. The context is still
 valid then, because the job keeps busy high until it is written. Later
 events of the slot are FLUSHED and form no user record, so every RE of those

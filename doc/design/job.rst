@@ -200,11 +200,14 @@ against the users already accepted. A rejected job leaves its context free.
 
 A user's own fields are checked in one cycle. The comparison with the users
 below it runs as a pair schedule, one user k a step, through a short
-pipeline, and the first failing k gives the reason. Because overlapping users
-must have identical PRB ranges, the layer load of a user is its own layer
-count plus the layers of the accepted users below it that overlap it, summed
-over the same schedule. The load limit is CFG.num_layers, so the build
-decides how many layers share a PRB and no parameter of the unit does.
+pipeline, and the first failing k gives the reason. The layer load is
+taken over the same schedule. The number of layers on the PRBs of u changes
+only where a range starts, so the schedule sums, at u's own first PRB and at
+the first PRB of every accepted user below u that starts inside u's range,
+L_u and the layers of every accepted user whose range holds that PRB, and
+keeps the largest sum. The sum is an adder tree over the 16 users' range
+tests, so no table is searched. The load limit is CFG.num_layers, so the
+build decides how many layers share a PRB and no parameter of the unit does.
 
 A rejected user has users[u].valid low and users[u].reject set to its
 reason, and writes REC_USER_INVALID with its user number. Users at or above
@@ -244,9 +247,9 @@ PRB a cycle. For each PRB it lists the (user, port) pairs of the accepted
 users whose range holds it, users ascending and ports 0 to L-1 within a user,
 and a sorting stage then orders them by comb offset and effective shift
 (doc/microarchitecture.rst, Segments) in layer entries 0 up. The layer load check keeps the list at
-CFG.num_layers entries or fewer. Users on one PRB have identical ranges, so
-a bundle is split into two single-PRB segments only at a user's odd first PRB
-or odd end. A PRB with an empty list closes the open segment. A PRB with a list
+CFG.num_layers entries or fewer. A bundle is split into two single-PRB
+segments only at a user's odd first PRB or odd end. A PRB with an empty list
+closes the open segment. A PRB with a list
 extends the open segment when the PRB is odd, the open segment started on
 the PRB below it, and the two lists are equal (valid bits, users and ports).
 Otherwise it starts segment num_seg. sym_first and sym_last come from the
