@@ -38,32 +38,60 @@ module tce_eq_flush
   typedef logic [OPEN_W-1:0] open_t;
 
   // Samples of accepted data symbols not yet carried by a lane or a record
-  open_t [  NUM_CTX-1:0][    MAX_USERS-1:0] open_q;
-  logic  [  NUM_CTX-1:0][SYMS_PER_SLOT-1:0] pending_q;
+  open_t [  NUM_CTX-1:0][    MAX_USERS-1:0]                open_q;
+  logic  [  NUM_CTX-1:0][SYMS_PER_SLOT-1:0]                pending_q;
 
   // Snapshots taken at a flush, sent one context at a time
-  logic  [  NUM_CTX-1:0]                    walk_q;
-  open_t [  NUM_CTX-1:0][    MAX_USERS-1:0] snap_q;
-  slot_t [  NUM_CTX-1:0]                    snap_slot_q;
-  sym_t  [  NUM_CTX-1:0]                    snap_sym_q;
-  ctx_t                                     walk_ctx;
-  user_t                                    user_q;
+  logic  [  NUM_CTX-1:0]                                   walk_q;
+  open_t [  NUM_CTX-1:0][    MAX_USERS-1:0]                snap_q;
+  slot_t [  NUM_CTX-1:0]                                   snap_slot_q;
+  sym_t  [  NUM_CTX-1:0]                                   snap_sym_q;
+  ctx_t                                                    walk_ctx;
+  user_t                                                   user_q;
 
-  logic  [  NUM_CTX-1:0][    MAX_USERS-1:0] owner;
-  open_t [MAX_USERS-1:0]                    accept_add;
-  sym_t  [  NUM_CTX-1:0]                    lowest;
-  logic                                     step;
+  logic  [  NUM_CTX-1:0][    MAX_USERS-1:0][MAX_USERS-1:0] precede_q;
+  logic  [  NUM_CTX-1:0][    MAX_USERS-1:0][      PRB_W:0] start_q;
+  logic  [  NUM_CTX-1:0][    MAX_USERS-1:0][      PRB_W:0] end_q;
+  logic  [  NUM_CTX-1:0][    MAX_USERS-1:0][      PRB_W:0] own_first_q;
+  logic  [  NUM_CTX-1:0][    MAX_USERS-1:0]                valid_q;
+  logic  [  NUM_CTX-1:0][    MAX_USERS-1:0]                owner_q;
+  open_t [MAX_USERS-1:0]                                   accept_add;
+  sym_t  [  NUM_CTX-1:0]                                   lowest;
+  logic                                                    step;
 
-  // Owners: the lowest-numbered user of each PRB range
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      for (int u = 0; u < MAX_USERS; u++) begin
-        owner[c][u] = ctx_cfg[c].users[u].valid;
-        for (int v = 0; v < u; v++) begin
-          if (ctx_cfg[c].users[v].valid
-              && (ctx_cfg[c].users[v].prb_start == ctx_cfg[c].users[u].prb_start)) begin
-            owner[c][u] = 1'b0;
+  // Find the owned PRBs of every user in two register steps. A context's
+  // users change only when it is loaded, long before its first data symbol.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      precede_q   <= '0;
+      start_q     <= '0;
+      end_q       <= '0;
+      own_first_q <= '0;
+      valid_q     <= '0;
+      owner_q     <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int u = 0; u < MAX_USERS; u++) begin
+          logic [MAX_USERS-1:0][PRB_W:0] bounds;
+          logic [      PRB_W:0]          first;
+          valid_q[c][u] <= ctx_cfg[c].users[u].valid;
+          start_q[c][u] <= {1'b0, ctx_cfg[c].users[u].prb_start};
+          end_q[c][u] <= {1'b0, ctx_cfg[c].users[u].prb_start} + {1'b0, ctx_cfg[c].users[u].prb_count};
+          for (int v = 0; v < MAX_USERS; v++) begin
+            precede_q[c][u][v] <= ctx_cfg[c].users[u].valid && ctx_cfg[c].users[v].valid && (v != u)
+                && user_precedes(
+                ctx_cfg[c].users[v].prb_start,
+                ctx_cfg[c].users[v].prb_count,
+                user_t'(v),
+                ctx_cfg[c].users[u].prb_start,
+                ctx_cfg[c].users[u].prb_count,
+                user_t'(u)
+            );
+            bounds[v] = precede_q[c][u][v] ? end_q[c][v] : start_q[c][u];
           end
+          first = bound_max(bounds);
+          own_first_q[c][u] <= first;
+          owner_q[c][u] <= valid_q[c][u] && (first < end_q[c][u]);
         end
       end
     end
@@ -75,13 +103,13 @@ module tce_eq_flush
       sc_t first;
       sc_t stop;
       sc_t count;
-      first = sc_t'(ctx_cfg[accept_ctx].users[u].prb_start) * sc_t'(SC_PER_PRB);
+      first = sc_t'(own_first_q[accept_ctx][u]) * sc_t'(SC_PER_PRB);
       stop = (sc_t'(ctx_cfg[accept_ctx].users[u].prb_start)
           + sc_t'(ctx_cfg[accept_ctx].users[u].prb_count)) * sc_t'(SC_PER_PRB);
       stop = (stop < accept_num_sc) ? stop : accept_num_sc;
       count = stop - first;
       accept_add[u] = '0;
-      if (owner[accept_ctx][u] && (accept_sym >= ctx_cfg[accept_ctx].users[u].sym_first)
+      if (owner_q[accept_ctx][u] && (accept_sym >= ctx_cfg[accept_ctx].users[u].sym_first)
           && (accept_sym <= ctx_cfg[accept_ctx].users[u].sym_last) && (stop > first)) begin
         accept_add[u] = open_t'(count) << ANT_SHIFT;
       end

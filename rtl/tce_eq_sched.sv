@@ -258,9 +258,24 @@ module tce_eq_sched
         end
       end
     end
-    lead_user = user_t'(MAX_USERS - 1);
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      if (layer_valid_q[l] && (layer_user_q[l] < lead_user)) begin
+    // Owner of the segment, the user that precedes the others
+    lead_user = '0;
+    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
+      logic first;
+      first = layer_valid_q[l];
+      for (int m = 0; m < MAX_LAYERS; m++) begin
+        if (layer_valid_q[m] && user_precedes(
+                ctx_cfg[cur_q.ctx].users[layer_user_q[m]].prb_start,
+                ctx_cfg[cur_q.ctx].users[layer_user_q[m]].prb_count,
+                layer_user_q[m],
+                ctx_cfg[cur_q.ctx].users[layer_user_q[l]].prb_start,
+                ctx_cfg[cur_q.ctx].users[layer_user_q[l]].prb_count,
+                layer_user_q[l]
+            )) begin
+          first = 1'b0;
+        end
+      end
+      if (first) begin
         lead_user = layer_user_q[l];
       end
     end

@@ -34,44 +34,49 @@ module tce_ingress_rec
     ST_IDLE,
     ST_HEAD,
     ST_LOAD,
+    ST_OWN,
     ST_CALC,
     ST_EMIT,
     ST_ABORT
   } state_e;
 
-  state_e                     state_q;
-  rec_job_t                   job_q;
-  logic                       step_q;
-  user_t                      user_q;
-  logic                       users_live_q;
-  logic       [MAX_USERS-1:0] lost_mask_q;
-  prb_t                       prb_start_q;
-  prb_t                       prb_count_q;
-  logic                       eligible_q;
-  logic       [    SCX_W-1:0] lo_q;
-  logic       [    SCX_W-1:0] hi_q;
-  logic       [          3:0] waiting_q;
-  sym_t                       first_sym_q;
-  logic       [  FLUSH_W-1:0] flushed_sc_q;
-  logic                       head_valid;
-  rec_event_t                 head_event;
-  logic                       user_valid;
-  rec_event_t                 user_event;
-  logic       [    SCX_W-1:0] kept_sc;
-  logic       [    SCX_W-1:0] clamped;
-  logic       [    SCX_W-1:0] lost_sc;
-  logic                       lost_fault;
-  logic                       user_loop;
-  logic                       ctx_live;
+  state_e                              state_q;
+  rec_job_t                            job_q;
+  logic                                step_q;
+  user_t                               user_q;
+  logic                                users_live_q;
+  logic       [MAX_USERS-1:0]          lost_mask_q;
+  logic       [MAX_USERS-1:0][PRB_W:0] bounds_q;
+  logic       [      PRB_W:0]          own_first_q;
+  logic       [      PRB_W:0]          own_end_q;
+  logic                                by_owner_q;
+  logic                                eligible_q;
+  logic       [    SCX_W-1:0]          lo_q;
+  logic       [    SCX_W-1:0]          hi_q;
+  logic       [          3:0]          waiting_q;
+  sym_t                                first_sym_q;
+  logic       [  FLUSH_W-1:0]          flushed_sc_q;
+  logic                                head_valid;
+  rec_event_t                          head_event;
+  logic                                user_valid;
+  rec_event_t                          user_event;
+  logic       [    SCX_W-1:0]          kept_sc;
+  logic       [    SCX_W-1:0]          clamped;
+  logic       [    SCX_W-1:0]          lost_sc;
+  logic                                lost_fault;
+  logic                                user_loop;
+  logic                                ctx_live;
   // Only the PRB range, symbol range and valid bit of a user are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  user_cfg_t                  ucfg_next;
+  user_cfg_t                           ucfg_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       eligible_next;
-  logic                       owner_next;
-  logic       [     SYMS-1:0] range_next;
-  logic       [          3:0] waiting_next;
-  sym_t                       first_sym_next;
+  logic                                eligible_next;
+  logic                                by_owner_next;
+  logic       [      PRB_W:0]          own_first_next;
+  logic       [      PRB_W:0]          own_end_next;
+  logic       [     SYMS-1:0]          range_next;
+  logic       [          3:0]          waiting_next;
+  sym_t                                first_sym_next;
 
   // Fault records at the head of a job
   always_comb begin
@@ -127,17 +132,11 @@ module tce_ingress_rec
   // Select the next user
   assign ucfg_next = ctx_cfg[job_q.ctx].users[user_q];
 
-  // Count records go to the lowest user of the users that share its PRBs,
-  // whether or not it is aborted.
-  always_comb begin
-    owner_next = ucfg_next.valid;
-    for (int index = 0; index < MAX_USERS; index++) begin
-      if ((user_t'(index) < user_q) && ctx_cfg[job_q.ctx].users[index].valid &&
-          (ctx_cfg[job_q.ctx].users[index].prb_start == ucfg_next.prb_start)) begin
-        owner_next = 1'b0;
-      end
-    end
-  end
+  // Count records go to the owner of each RE, whether or not it is aborted.
+  // The owned PRBs are found over two steps, the bounds and then their maximum.
+  assign own_end_next = {1'b0, ucfg_next.prb_start} + {1'b0, ucfg_next.prb_count};
+  assign own_first_next = bound_max(bounds_q);
+  assign by_owner_next = (job_q.kind != JOB_PILOT_LATE) && ((job_q.kind == JOB_FLUSH) || !job_q.is_pilot);
 
   // Count the waiting data symbols in the user's range
   always_comb begin
@@ -156,12 +155,12 @@ module tce_ingress_rec
     if (job_q.kind == JOB_PILOT_LATE) begin
       eligible_next = job_q.users[user_q];
     end else if (job_q.kind == JOB_FLUSH) begin
-      eligible_next = owner_next && (waiting_next != '0);
+      eligible_next = ucfg_next.valid && (waiting_next != '0);
     end else if (job_q.is_pilot) begin
       eligible_next = ucfg_next.valid && (ucfg_next.sym_first <= job_q.sym) &&
           (job_q.sym <= ucfg_next.sym_last) && !user_abort[job_q.ctx][user_q];
     end else begin
-      eligible_next = owner_next && (ucfg_next.sym_first <= job_q.sym) &&
+      eligible_next = ucfg_next.valid && (ucfg_next.sym_first <= job_q.sym) &&
           (job_q.sym <= ucfg_next.sym_last);
     end
   end
@@ -222,8 +221,10 @@ module tce_ingress_rec
       user_q       <= '0;
       users_live_q <= 1'b0;
       lost_mask_q  <= '0;
-      prb_start_q  <= '0;
-      prb_count_q  <= '0;
+      bounds_q     <= '0;
+      own_first_q  <= '0;
+      own_end_q    <= '0;
+      by_owner_q   <= 1'b0;
       eligible_q   <= 1'b0;
       lo_q         <= '0;
       hi_q         <= '0;
@@ -251,17 +252,35 @@ module tce_ingress_rec
           end
         end
         ST_LOAD: begin
-          prb_start_q <= ucfg_next.prb_start;
-          prb_count_q <= ucfg_next.prb_count;
-          eligible_q <= eligible_next;
-          waiting_q <= waiting_next;
+          for (int index = 0; index < MAX_USERS; index++) begin
+            bounds_q[index] <= own_bound(
+                ctx_cfg[job_q.ctx].users[index].valid,
+                ctx_cfg[job_q.ctx].users[index].prb_start,
+                ctx_cfg[job_q.ctx].users[index].prb_count,
+                user_t'(index),
+                ucfg_next.prb_start,
+                ucfg_next.prb_count,
+                user_q
+            );
+          end
+          own_end_q   <= own_end_next;
+          by_owner_q  <= by_owner_next;
+          eligible_q  <= eligible_next;
+          waiting_q   <= waiting_next;
           first_sym_q <= first_sym_next;
-          state_q    <= ST_CALC;
+          state_q     <= ST_OWN;
+        end
+        ST_OWN: begin
+          own_first_q <= own_first_next;
+          if (by_owner_q && (own_first_next >= own_end_q)) begin
+            eligible_q <= 1'b0;
+          end
+          state_q <= ST_CALC;
         end
         ST_CALC: begin
-          lo_q <= SCX_W'(prb_start_q) * SCX_W'(SC_PER_PRB);
-          hi_q <= SCX_W'(prb_start_q) * SCX_W'(SC_PER_PRB) + SCX_W'(prb_count_q) * SCX_W'(SC_PER_PRB);
-          flushed_sc_q <= FLUSH_W'(waiting_q) * FLUSH_W'(prb_count_q) * FLUSH_W'(SC_PER_PRB);
+          lo_q <= SCX_W'(own_first_q) * SCX_W'(SC_PER_PRB);
+          hi_q <= SCX_W'(own_end_q) * SCX_W'(SC_PER_PRB);
+          flushed_sc_q <= FLUSH_W'(waiting_q) * FLUSH_W'(own_end_q - own_first_q) * FLUSH_W'(SC_PER_PRB);
           state_q <= ST_EMIT;
         end
         ST_EMIT: begin

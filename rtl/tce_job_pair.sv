@@ -134,8 +134,6 @@ module tce_job_pair
           code = REJ_PORT_COLLIDE;
         end else if (res_meet && codes_skew) begin
           code = REJ_NOT_ORTHO;
-        end else if (!same_range) begin
-          code = REJ_UNSUPPORTED;
         end
       end
 

@@ -985,4 +985,43 @@ package tce_pkg;
     return 4'd1 << comb_log2(comb);
   endfunction
 
+  // User v precedes user u: lower start, then higher end, then lower number
+  function automatic logic user_precedes(prb_t v_start, prb_t v_count, user_t v, prb_t u_start,
+                                         prb_t u_count, user_t u);
+    logic [PRB_W:0] v_end;
+    logic [PRB_W:0] u_end;
+    v_end = {1'b0, v_start} + {1'b0, v_count};
+    u_end = {1'b0, u_start} + {1'b0, u_count};
+    if (v_start != u_start) begin
+      return v_start < u_start;
+    end
+    if (v_end != u_end) begin
+      return v_end > u_end;
+    end
+    return v < u;
+  endfunction
+
+  // End of user v where it precedes user u, else the start of u
+  function automatic logic [PRB_W:0] own_bound(logic v_valid, prb_t v_start, prb_t v_count,
+                                               user_t v, prb_t u_start, prb_t u_count, user_t u);
+    if (v_valid && (v != u) && user_precedes(v_start, v_count, v, u_start, u_count, u)) begin
+      return {1'b0, v_start} + {1'b0, v_count};
+    end
+    return {1'b0, u_start};
+  endfunction
+
+  // Largest bound, the first PRB that a user owns
+  function automatic logic [PRB_W:0] bound_max(logic [MAX_USERS-1:0][PRB_W:0] bounds);
+    logic [PRB_W:0] level[MAX_USERS];
+    for (int v = 0; v < MAX_USERS; v++) begin
+      level[v] = bounds[v];
+    end
+    for (int width = MAX_USERS / 2; width >= 1; width = width / 2) begin
+      for (int v = 0; v < width; v++) begin
+        level[v] = (level[2*v] > level[2*v+1]) ? level[2*v] : level[2*v+1];
+      end
+    end
+    return level[0];
+  endfunction
+
 endpackage

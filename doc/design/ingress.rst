@@ -315,7 +315,7 @@ Latency
    * - tick on slot_tick to the last event of the old slot
      - up to 17
    * - record job to record event
-     - 1 for a fault record, then two cycles a user
+     - 1 for a fault record, then four cycles a user
 
 Reset
 -----

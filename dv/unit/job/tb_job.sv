@@ -572,6 +572,120 @@ module tb_job;
     return job;
   endfunction
 
+  // One multi-layer user on a base range, one-layer users tiling the carrier
+  // on comb groups that never meet it, and sometimes one more user on a third
+  // group, in a random user order
+  function automatic m_job_s random_overlap_job();
+    m_job_s job;
+    m_user_s base;
+    int unsigned cuts[$];
+    int unsigned order[$];
+    int tiles;
+    int extra;
+    int tile_comb;
+    int tile_offset;
+    int extra_comb;
+    int extra_offset;
+    job = random_job(0);
+    job.causal = 0;
+    job.carrier_prb = $urandom_range(99) < 40 ? 273 : $urandom_range(273, 8);
+    extra = $urandom_range(99) < 30;
+    tiles = $urandom_range(15 - extra, 1);
+    if (tiles > job.carrier_prb) tiles = job.carrier_prb;
+
+    // Base user on comb 2 offset 0 or comb 4 offset 0
+    base.prb_start = $urandom_range(99) < 60 ? 0 : $urandom_range(job.carrier_prb / 4);
+    base.prb_count = $urandom_range(99) < 60 ? job.carrier_prb - base.prb_start
+        : $urandom_range(job.carrier_prb - base.prb_start, 1);
+    base.sym_first = 0;
+    base.sym_last = 13;
+    base.layers = extra ? $urandom_range(2, 1) : $urandom_range(3, 1);
+    base.comb = $urandom_range(1);
+    base.comb_offset = 0;
+    base.rx_mode = $urandom_range(1);
+    base.est_policy = $urandom_range(1);
+    base.cover_bits = 0;
+    for (int p = 0; p < 4; p++) base.cshift[p] = 2 * p;
+    base.pilot_addr = 64'h4000_0000;
+    base.report_addr = 0;
+
+    // Tile boundaries, odd ones more often than not
+    while (cuts.size() < tiles - 1) begin
+      int unsigned cut;
+      bit fresh;
+      cut = $urandom_range(job.carrier_prb - 1, 1);
+      if ($urandom_range(99) < 70) cut = cut | 1;
+      if (cut >= job.carrier_prb) continue;
+      fresh = 1;
+      foreach (cuts[i]) if (cuts[i] == cut) fresh = 0;
+      if (fresh) cuts.push_back(cut);
+    end
+    cuts.push_back(0);
+    cuts.push_back(job.carrier_prb);
+    cuts.sort();
+
+    // Comb groups that never meet the base or each other
+    extra_comb = 1;
+    case ($urandom_range(2))
+      0: begin
+        tile_comb = 0;
+        tile_offset = 1;
+        extra_offset = 2;
+        if (base.comb == 0) extra = 0;
+      end
+      1: begin
+        tile_comb = 1;
+        tile_offset = 1;
+        extra_offset = 3;
+      end
+      default: begin
+        tile_comb = 2;
+        tile_offset = 2 * $urandom_range(3) + 1;
+        extra_comb = 2;
+        extra_offset = (tile_offset + 2) % 8;
+      end
+    endcase
+    job.num_users = 1 + tiles + extra;
+
+    for (int u = 0; u < job.num_users; u++) order.push_back(u);
+    order.shuffle();
+    job.users[order[0]] = base;
+    for (int t = 0; t < tiles; t++) begin
+      m_user_s x;
+      x = base;
+      x.prb_start = cuts[t];
+      x.prb_count = cuts[t+1] - cuts[t];
+      x.layers = 1;
+      x.comb = tile_comb;
+      x.comb_offset = tile_offset;
+      x.pilot_addr = 64'h5000_0000 + 64'h1_0000 * t;
+      // Leave a gap now and then
+      if ($urandom_range(99) < 15) x.prb_count = (x.prb_count + 1) / 2;
+      job.users[order[1+t]] = x;
+    end
+    if (extra) begin
+      m_user_s x;
+      x = base;
+      x.prb_start = $urandom_range(job.carrier_prb - 1);
+      x.prb_count = $urandom_range(job.carrier_prb - x.prb_start, 1);
+      x.layers = 1;
+      x.comb = extra_comb;
+      x.comb_offset = extra_offset;
+      x.pilot_addr = 64'h6000_0000;
+      job.users[order[1+tiles]] = x;
+    end
+
+    // Break a rule now and then: the base's comb group on a tile, or a fifth layer
+    if ($urandom_range(99) < 10) begin
+      job.users[order[1]].comb = base.comb;
+      job.users[order[1]].comb_offset = 0;
+      job.users[order[1]].cshift[0] = 2;
+    end else if ($urandom_range(99) < 10) begin
+      job.users[order[0]].layers = 4;
+    end
+    return job;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Checks of one job
   // --------------------------------------------------------------------------
@@ -1228,7 +1342,7 @@ module tb_job;
   int code_seen  [16];
   int reason_seen[ 8];
 
-  task automatic test_valid(int num_jobs, int bad_pct);
+  task automatic test_valid(int num_jobs, int bad_pct, bit overlap = 0);
     int c;
     start_unit();
     for (int j = 0; j < num_jobs; j++) begin
@@ -1236,8 +1350,8 @@ module tb_job;
       bit     desc_error;
       // Keep at most one context busy prior a new job
       if (live_order.size() == 2) end_slot(live_order[0], $urandom_range(20));
-      job = random_job(bad_pct);
-      desc_error = ($urandom_range(99) < 4);
+      job = overlap ? random_overlap_job() : random_job(bad_pct);
+      desc_error = !overlap && ($urandom_range(99) < 4);
       run_job(job, c, desc_error);
       if (j % 10 == 0) begin
         $display("[%0d] job %0d: slot %0d users %0d carrier %0d -> ctx %0d", cycle, j, job.slot,
@@ -1455,7 +1569,21 @@ module tb_job;
     r.job = plain_job();
     r.job.users[1] = plain_user(1, 6);
     r.job.users[1].comb_offset = 1;
-    r.code = '{M_UNSUPPORTED, M_UNSUPPORTED};
+    r.code = '{M_LAYERS, M_NONE};
+    rules.push_back(r);
+    r.name = "comb 2 beside comb 4, other range";
+    r.job = plain_job();
+    r.job.users[1] = plain_user(3, 5);
+    r.job.users[1].comb = 0;
+    r.job.users[1].comb_offset = 1;
+    r.code = '{M_LAYERS, M_NONE};
+    rules.push_back(r);
+    r.name = "comb 8 meets comb 4, other range";
+    r.job = plain_job();
+    r.job.users[1] = plain_user(3, 5);
+    r.job.users[1].comb = 2;
+    r.job.users[1].comb_offset = 4;
+    r.code = '{M_PORT_COLLIDE, M_PORT_COLLIDE};
     rules.push_back(r);
     r.name = "other offset, same range";
     r.job = plain_job();
@@ -1518,6 +1646,61 @@ module tb_job;
     r.name = "fifth user on a PRB";
     r.user = 4;
     r.code = '{M_LAYERS, M_LAYERS};
+    rules.push_back(r);
+    r.name = "four layers at most on each PRB";
+    r.job = plain_job();
+    r.job.num_users = 3;
+    r.job.users[0] = plain_user(0, 5);
+    r.job.users[0].layers = 2;
+    r.job.users[1] = plain_user(5, 5);
+    r.job.users[1].layers = 2;
+    r.job.users[2] = plain_user(3, 4);
+    r.job.users[2].comb_offset = 1;
+    r.job.users[2].layers = 2;
+    r.user = 2;
+    r.code = '{M_LAYERS, M_NONE};
+    rules.push_back(r);
+    r.name = "five layers inside the range";
+    r.job.users[2].layers = 3;
+    r.code = '{M_LAYERS, M_LAYERS};
+    rules.push_back(r);
+    r.name = "five layers on the last PRB only";
+    r.job = plain_job();
+    r.job.num_users = 3;
+    r.job.users[0] = plain_user(0, 10);
+    r.job.users[0].comb_offset = 1;
+    r.job.users[0].layers = 3;
+    r.job.users[1] = plain_user(9, 4);
+    r.job.users[1].comb_offset = 2;
+    r.job.users[2] = plain_user(4, 6);
+    r.job.users[2].comb_offset = 3;
+    r.user = 2;
+    r.code = '{M_LAYERS, M_LAYERS};
+    rules.push_back(r);
+    r.name = "full load of one three-layer user and odd tiles";
+    r.job = plain_job();
+    r.job.carrier_prb = 273;
+    r.job.num_users = 16;
+    r.job.users[0] = plain_user(0, 273);
+    r.job.users[0].comb = 0;
+    r.job.users[0].layers = 3;
+    for (int u = 1; u < 16; u++) begin
+      int first;
+      int stop;
+      first = u == 1 ? 0 : 18 * (u - 1) + 1;
+      stop  = u == 15 ? 273 : 18 * u + 1;
+      r.job.users[u] = plain_user(first, stop - first);
+      r.job.users[u].comb = 0;
+      r.job.users[u].comb_offset = 1;
+    end
+    r.user = 15;
+    r.code = '{M_NONE, M_NONE};
+    rules.push_back(r);
+    r.name = "tile on the three-layer user's comb group";
+    r.job.users[7].comb_offset = 0;
+    r.job.users[7].cshift[0] = 6;
+    r.user = 7;
+    r.code = '{M_NONE, M_PORT_COLLIDE};
     rules.push_back(r);
     r.name = "pilot store full";
     r.job = plain_job();
@@ -2009,6 +2192,7 @@ module tb_job;
       "valid":  test_valid(300, 0);
       "random": test_valid(400, 12);
       "rules":  test_rules();
+      "overlap": test_valid(200, 0, 1);
       "abort":  test_abort();
       "flush":  test_flush();
       "srst":   test_srst();

@@ -146,8 +146,7 @@ function automatic int unsigned m_pair_code(m_user_s x, m_user_s y);
   if (x.sym_first != y.sym_first || x.sym_last != y.sym_last) return M_SYM_RANGE;
   min_size = m_comb_size(x.comb) < m_comb_size(y.comb) ? m_comb_size(x.comb) : m_comb_size(y.comb);
   meet = (x.comb_offset % min_size) == (y.comb_offset % min_size);
-  if (!meet)
-    return (x.prb_start != y.prb_start || x.prb_count != y.prb_count) ? M_UNSUPPORTED : M_NONE;
+  if (!meet) return M_NONE;
   if (x.comb != y.comb || x.comb_offset != y.comb_offset) return M_PORT_COLLIDE;
   if (x.prb_start != y.prb_start || x.prb_count != y.prb_count) return M_PORT_COLLIDE;
   for (int a = 0; a < x.layers; a++)
