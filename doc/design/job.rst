@@ -453,9 +453,18 @@ descriptor beats.
    * - job_random0, job_random1
      - 400 random jobs each with bad fields and descriptor read errors, and
        flushes of loaded contexts
+   * - job_overlap0, job_overlap1
+     - 200 jobs each of one multi-layer user beside one-layer users that
+       tile the carrier on a comb group that never meets it, with mostly
+       odd boundaries, gaps, an occasional third group, users in random
+       order, and now and then a tile on the multi-layer user's comb group
+       or a fifth layer: codes, contexts and segment tables as above
    * - job_rules0, job_rules1
      - Every validation rule, with the expected code written by hand for
-       each build, four users sharing PRBs, a pilot store filled exactly,
+       each build, four users sharing PRBs, users on other comb groups with
+       other PRB ranges, a layer load that peaks inside a range, the full
+       load of one three-layer user and 15 odd-bounded one-layer users,
+       a pilot store filled exactly,
        slot order across the wrap, the ring need and the descriptor's
        causal bit. REJECT code 6 needs a ring below 16 symbols, so the
        default build of this testbench never reaches it.

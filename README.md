@@ -33,7 +33,9 @@ The top level runs end to end with no stand-ins:
 - AXI4-Lite registers, a four-entry doorbell queue, descriptor fetch and
   validation, two job contexts and per-user abort (tce_job). A PRB carries
   up to four layers (two in the layout build), of one user with up to four
-  layers or of up to four users with identical PRB ranges. Segment layer
+  layers or of up to four users. Users of one comb group that share PRBs
+  have identical PRB ranges, and users on comb groups whose pilots never
+  meet may share PRBs with any ranges. Segment layer
   entries are ordered by comb offset and effective shift, so the output does
   not depend on the order of users in the descriptor.
 - Symbol reassembly against a slot timer with detection of missing,
