@@ -201,10 +201,18 @@ depth in cycles from reset, counted from the first cycle after reset.
 The Verilator run of the harnesses (dv/unit/formal_sva, 8 episodes a seed)
 checks every property and assumption on about 40 slots of ingress traffic
 with missing, short, long, duplicate, late, misplaced and wrong-slot symbols
-and random flushes and releases, on 6 job loads a seed through the real
-descriptor check, and on about 10,000 interpolator outputs with over 40
+and random flushes and releases, on 11 to 20 job loads a seed through the
+real descriptor check, and on about 10,000 interpolator outputs with over 40
 flushes. The run ``formal_sva_flush_at_tick`` adds a flush of the slot two
 back at the exact cycle of a tick, the case described below.
+
+The job harness raises each unit_busy bit with a chance of 1 in 8 NUM_BUSY a
+cycle and lowers it with 1 in 24, so every busy bit of a context is low at
+once in about one cycle of thirteen for any unit count. A context is released
+only after all of its busy bits have been low for two cycles. With each bit
+toggled evenly, that chance halved with every unit added to the release
+condition, and seed 1 fell to 2 loads against its floor of 4 once the
+smoothing and report units had joined.
 
 Limits
 ------

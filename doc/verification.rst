@@ -1204,9 +1204,9 @@ bit-identical to the model.
      - pass
      - last output 52,165 and 45,279 cycles after the slot's last beat;
        first segment of pilot symbol 13 after 7,614 and 4,904 cycles
-   * - formal_sva_seed1 (unit)
-     - fails (known)
-     - 2 context loads in the window against a floor of 4, cause not found
+   * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
+     - pass
+     - 13, 11 and 6 context loads against floors of 4, 4 and 1
 
 Every fault record of these runs was written within 38 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which

@@ -398,9 +398,12 @@ module tb_formal_sva;
     job_flush_oldest     = 1'b0;
     job_event_valid      = 1'b0;
     job_pilot_done_valid = 1'b0;
+    // Raise a busy bit less often the more units there are, so that all bits
+    // of a context are low in about one cycle of thirteen for any NUM_BUSY.
+    // Even toggling gave one cycle in 2^NUM_BUSY and starved the releases.
     for (int unit = 0; unit < NUM_BUSY; unit++) begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (draw(24) == 0) begin
+        if (job_busy[unit][ctx] ? (draw(24) == 0) : (draw(8 * NUM_BUSY) == 0)) begin
           job_busy[unit][ctx] = !job_busy[unit][ctx];
         end
       end

@@ -194,11 +194,6 @@ Failing or missing checks:
 - `report_burst` fails: its stimulus never holds a record behind a full
   report burst, so the 2,000-cycle record bound behind a maximum-length
   report burst is not shown.
-- `formal_sva_seed1` is listed: at f81ed0e, after validation began to
-  accept multi-layer PRBs, MMSE-IRC and DFT smoothing, seed 1 loaded 2
-  contexts in its window against the run's floor of 4 (5 before). It passed
-  in the CI run of 31124f5. The cause, the random stimulus or a slower
-  context release, is not diagnosed.
 - `evm_timing_one_pilot` fails: a one-PRB user at comb 8 holds one pilot a
   symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
   the limit). It passed in one regression of this release, whose random
