@@ -322,8 +322,8 @@ uses, and each antenna sample read is counted once, as follows.
    * - pilot
      - two bits in error
      - two bits in error, or no mirror copy
-     - the sample is replaced by zero, and every user with a pilot port on
-       that RE is aborted for the slot with one REC_ECC_PILOT record
+     - the sample is replaced by zero, and the users that the RE reaches
+       are aborted (see below)
      - CNT_ECC_UNCORR
    * - data
      - two bits in error
@@ -331,6 +331,19 @@ uses, and each antenna sample read is counted once, as follows.
      - the RE is equalized with its stored bits, and every lane of it carries
        noise scale 255 and the erasure flag
      - CNT_ECC_UNCORR
+
+A pilot RE that is replaced by zero is a fault of every user whose output
+it can reach. These are the users that take part in the pilot symbol (see
+Users that share PRBs) and whose allocation either contains the RE or
+overlaps the allocation of a user with a pilot port on the RE. The second
+group matters because that user's estimate, which stays in the shared
+estimation, can change anywhere in its allocation. Each of these users is
+aborted for the slot and gets one REC_ECC_PILOT record with the pilot symbol
+in its symbol field. The RE is found by the estimation pass, so lanes that
+these users sent before then stand. Every other user is bit-identical to a
+run without the error. An RE of the pilot symbol that no port occupies still
+enters the noise and covariance of its segment, so its zero is a fault of
+the users whose allocation contains it.
 
 An error in the mirror copy alone is neither seen nor counted. A pilot symbol
 releases its mirror slot when its estimation pass ends, when the pass is
@@ -345,6 +358,43 @@ both. That write consumes the arm whether or not it flips any bit, so a copy
 field of 1 on a data symbol, or on a pilot symbol without a mirror copy,
 changes nothing. Modes 0 and 3 consume the arm without a change. Copy 3 acts
 as 2.
+
+Users that share PRBs
+---------------------
+
+A user takes part in a pilot symbol when it is accepted, the symbol lies in
+its symbol range and its pilot sequence for that symbol is on chip at the
+symbol's first beat. Only users that take part have ports in the estimation
+pass. A user that is aborted later, by software or by a fault of its own
+outputs, still takes part in the pilot symbols whose sequences are on chip,
+and its layers stay in the estimates, statistics and weights of the users
+that share its PRBs. Those users are then bit-identical to a run without the
+abort.
+
+A user that has the pilot symbol in its range but takes no part in it (its
+pilot fetch failed with REC_PILOT_ERROR, or it came late with REC_PILOT_LATE)
+is aborted, and its pilot data for that symbol is missing. Its ports are not
+despread, and its received pilot signal is not subtracted in the residuals,
+so it enters the noise and covariance of the segments it shares as
+interference. Its layers stay in the layer set of those segments with a
+zero mean channel and the layer fault set. In exact arithmetic the solver
+then gives those layers zero weights and the other layers the weights of a
+segment without them, and the block's rounding can differ from that. Each
+user that takes part in the pilot symbol and shares a PRB
+with such a user is flagged in two ways:
+
+* one REC_SHARED_FLAGGED record event at the pilot symbol's first beat,
+  with that pilot symbol in the symbol field (events of later pilot
+  symbols coalesce into the record while it is on chip);
+* the layer missing flag (TUSER bit 59) on every beat that carries a lane
+  equalized from a weight set of a segment with a layer fault, where a
+  weight set counts when time interpolation reads it, as for the fallback
+  flag.
+
+A layer fault marks a valid layer of a segment that took no part in the
+pilot symbol, or whose estimate or pilot RE used a sample replaced by zero
+(see Ring errors). Users that share no PRB with a user missing its pilot
+data are bit-identical to a run without the fault.
 
 Equalized output
 ----------------
@@ -402,7 +452,10 @@ TID is the user number in the descriptor.
      - erasure: a lane's sample had an uncorrectable ring error
    * - 58
      - aborted: the packet was closed early by a flush or an abort
-   * - 63:59
+   * - 59
+     - layer missing: a lane comes from a weight set of a segment with a
+       layer fault (see Users that share PRBs)
+   * - 63:60
      - reserved, zero
 
 The noise scale codes the post-equalization noise variance v of the lane,
@@ -788,8 +841,9 @@ of one owner and symbol that will not be equalized for one cause (see Sample
 accounting), and is written within 2,000 cycles of the end of that symbol, or
 for REC_COUNT_FLUSHED within 2,000 cycles of the flush. At most one record is
 open for a slot, user and code: events that match a record still on chip are
-added to its count. Records are written in the order in which their first
-event was detected. Arithmetic saturation and corrected ECC errors are
+added to its count. REC_ECC_PILOT and REC_SHARED_FLAGGED follow the rules
+under Ring errors and Users that share PRBs. Records are written in the
+order in which their first event was detected. Arithmetic saturation and corrected ECC errors are
 counted in registers and never make records.
 
 Sounding reports
