@@ -220,23 +220,40 @@ class tb_model;
         end
       end
     end
-    if (user.prb_start != other.prb_start || user.prb_count != other.prb_count)
-      return REJ_UNSUPPORTED;
     return REJ_NONE;
   endfunction
 
-  // Layer load of a user with the accepted users below it that overlap it
+  // Largest layer count on one PRB of a user, with the accepted users below it
   function reject_e check_load(tb_slot slot, tb_user user, int index);
-    int unsigned load = user.layers;
-    for (int k = 0; k < index; k++) begin
-      tb_user other = slot.users[k];
-      if (other.accepted && user.prb_start < other.prb_start + other.prb_count &&
-          other.prb_start < user.prb_start + user.prb_count) begin
-        load += other.layers;
+    for (int prb = int'(user.prb_start); prb < int'(user.prb_start + user.prb_count); prb++) begin
+      int unsigned load = user.layers;
+      for (int k = 0; k < index; k++) begin
+        tb_user other = slot.users[k];
+        if (other.accepted && other.covers(12 * prb)) load += other.layers;
       end
+      if (load > LAYER_SUPPORT) return REJ_LAYERS;
     end
-    if (load > LAYER_SUPPORT) return REJ_LAYERS;
     return REJ_NONE;
+  endfunction
+
+  // Whether user v precedes user u in the ownership order of shared REs
+  static function bit precedes(tb_user v, tb_user u);
+    if (v.prb_start != u.prb_start) return v.prb_start < u.prb_start;
+    if (v.prb_count != u.prb_count) return v.prb_count > u.prb_count;
+    return v.index < u.index;
+  endfunction
+
+  // First PRB that a user owns, or its end when it owns none
+  function int unsigned own_first(tb_slot slot, tb_user user);
+    int unsigned first = user.prb_start;
+    int unsigned last = user.prb_start + user.prb_count;
+    foreach (slot.users[v]) begin
+      tb_user other = slot.users[v];
+      int unsigned other_end = other.prb_start + other.prb_count;
+      if (other == user || !other.accepted || !precedes(other, user)) continue;
+      if (other_end > first) first = other_end;
+    end
+    return (first < last) ? first : last;
   endfunction
 
   // ------------------------------------------------------------------

@@ -942,13 +942,19 @@ class tb_suite;
     return user.accepted && sym >= user.sym_first && sym <= user.sym_last;
   endfunction
 
-  // Records of a data symbol lost whole for every user
+  // Subcarriers that a user owns, from low up to its end
+  function int unsigned owned_low(tb_slot slot, tb_user user);
+    return 12 * env.model.own_first(slot, user);
+  endfunction
+
+  // Records of a data symbol lost whole for every owner
   function void expect_symbol_lost(tb_slot slot, int unsigned sym, rec_code_e code);
     expect_record(code, slot.slot, 0, 1);
     foreach (slot.users[u]) begin
-      if (eligible(slot.users[u], sym)) begin
-        expect_record(REC_COUNT_SYMBOL, slot.slot, u,
-                      12 * slot.users[u].prb_count * TCE_CFG.num_antennas);
+      tb_user user = slot.users[u];
+      int unsigned low = owned_low(slot, user);
+      if (eligible(user, sym) && user.end_sc() > low) begin
+        expect_record(REC_COUNT_SYMBOL, slot.slot, u, (user.end_sc() - low) * TCE_CFG.num_antennas);
       end
     end
   endfunction
@@ -1049,7 +1055,7 @@ class tb_suite;
         expect_record(REC_SYM_SHORT, fault_slot.slot, 0, 1);
         foreach (fault_slot.users[u]) begin
           tb_user user = fault_slot.users[u];
-          int unsigned low = user.first_sc();
+          int unsigned low = owned_low(fault_slot, user);
           int unsigned high = user.end_sc();
           int unsigned boundary = (kept < low) ? low : (kept > high ? high : kept);
           if (eligible(user, sym) && high > boundary) begin
@@ -1656,6 +1662,58 @@ class tb_suite;
     return slot;
   endfunction
 
+  // Full load as target 1 names it: one three-layer user on every PRB and the
+  // fourth layer split among 15 one-layer users on the other comb-2 offset,
+  // whose ranges meet at odd PRBs, every user on one estimator
+  function tb_slot full_load_split_slot(logic [13:0] mask, int unsigned policy);
+    tb_slot slot = env.gen.empty_slot(env.next_slot, TCE_CFG.max_prb, mask);
+    int unsigned bounds[16] = '{
+        0,
+        19,
+        37,
+        55,
+        73,
+        91,
+        109,
+        127,
+        145,
+        163,
+        181,
+        199,
+        217,
+        235,
+        253,
+        273
+    };
+    int unsigned mode = (env.model.irc_support && TCE_CFG.en_irc) ? RX_MMSE_IRC : RX_MMSE;
+    void'(env.gen.add_user(slot, 0, TCE_CFG.max_prb, 0, 0, 3, '{0, 2, 4, 0}, 4'b0000, mode));
+    for (int i = 0; i < 15; i++) begin
+      int unsigned last = (bounds[i+1] < TCE_CFG.max_prb) ? bounds[i+1] : TCE_CFG.max_prb;
+      if (bounds[i] >= last) break;
+      void'(env.gen.add_user(
+          slot, bounds[i], last - bounds[i], 0, 1, 1, '{0, 0, 0, 0}, 4'b0000, mode
+      ));
+    end
+    foreach (slot.users[u]) slot.users[u].est_policy = policy;
+    slot.noise_sigma = 0.002;
+    return slot;
+  endfunction
+
+  // Estimator of a run from +policy, linear when it is not given
+  function int unsigned policy_arg();
+    string policy = "linear";
+    void'($value$plusargs("policy=%s", policy));
+    case (policy)
+      "averaging": return EST_AVERAGING;
+      "dft":       return EST_DFT;
+      "lmmse":     return EST_LMMSE;
+      "adaptive":  return EST_ADAPTIVE;
+      default:     return EST_LINEAR;
+    endcase
+  endfunction
+
+  bit full_load_split;
+
   // One or two full-load slots back to back, each timed from its last input beat
   task test_full_load(logic [13:0] mask, logic [13:0] next_mask = '0, bit collinear = 1'b0,
                       bit air_timing = 1'b0);
@@ -1667,7 +1725,20 @@ class tb_suite;
 
     // Plan each slot before drawing the next, which takes the next slot number
     for (int i = 0; i < ((next_mask != 0) ? 2 : 1); i++) begin
-      slots.push_back(full_load_slot((i == 0) ? mask : next_mask, collinear));
+      if (full_load_split) begin
+        slots.push_back(full_load_split_slot((i == 0) ? mask : next_mask, policy_arg()));
+        env.progress($sformatf(
+                     "slot %0d: %0d users, estimator %0d, %0d segments",
+                     slots[i].slot,
+                     slots[i].users.size(),
+                     slots[i].users[0].est_policy,
+                     count_segments(
+                         slots[i]
+                     )
+                     ));
+      end else begin
+        slots.push_back(full_load_slot((i == 0) ? mask : next_mask, collinear));
+      end
       env.prepare(slots[i]);
       require_accepted(slots[i]);
       env.plan(slots[i]);
@@ -1751,6 +1822,79 @@ class tb_suite;
       if (corrected != 1 || uncorrected != 0 || missed != 0)
         tb_error("the two-bit error of the eighth pilot symbol was not corrected from its mirror");
     end
+  endtask
+
+  // Segments of a slot once validated
+  function int count_segments(tb_slot slot);
+    tb_segment_t segs[$];
+    env.chain.segments(slot, segs);
+    return segs.size();
+  endfunction
+
+  // Users on disjoint comb groups that overlap with different ranges, most of
+  // them bounded by odd PRBs, with a one-PRB user at comb 8 and four layers
+  // on PRBs 13 to 17
+  function tb_slot overlap_slot(logic [13:0] mask, int unsigned policy);
+    tb_slot slot = env.gen.empty_slot(env.next_slot, 24, mask);
+    void'(env.gen.add_user(slot, 1, 20, 1, 0, 2, '{0, 2, 0, 0}, 4'b0000, RX_MMSE));
+    void'(env.gen.add_user(slot, 3, 6, 1, 2, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    void'(env.gen.add_user(slot, 11, 1, 2, 1, 1, '{0, 0, 0, 0}, 4'b0000, RX_MRC));
+    void'(env.gen.add_user(slot, 13, 5, 1, 2, 2, '{1, 5, 0, 0}, 4'b0000, RX_MMSE));
+    void'(env.gen.add_user(slot, 19, 4, 0, 1, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    void'(env.gen.add_user(slot, 23, 1, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    foreach (slot.users[u]) slot.users[u].est_policy = policy;
+    slot.noise_sigma = 0.002;
+    return slot;
+  endfunction
+
+  // Two overlap slots under output back-pressure, linear and then DFT smoothing,
+  // the second missing a data symbol so that every owner gets its count record
+  task test_overlap_ranges();
+    tb_slot slots[2];
+    env.sink.ready_percent = 60;
+    env.sink.stall_every   = 3000;
+    env.sink.stall_length  = 700;
+    env.slot_gap           = 2000;
+    setup(24);
+    foreach (slots[i]) begin
+      tb_segment_t segs[$];
+      slots[i] = overlap_slot((i == 0) ? 14'b00_1000_0000_0100 : 14'b10_0000_0000_0111,
+                              (i == 0) ? EST_LINEAR : EST_DFT);
+      if (i == 1) slots[i].sym_fault[5] = SYMF_MISSING;
+      env.prepare(slots[i]);
+      require_accepted(slots[i]);
+      env.plan(slots[i]);
+      env.chain.segments(slots[i], segs);
+      foreach (slots[i].users[u]) begin
+        tb_user user = slots[i].users[u];
+        env.progress($sformatf(
+                     "slot %0d user %0d: PRB %0d+%0d, D=%0d offset %0d, %0d layers, owns from PRB %0d",
+                     slots[i].slot,
+                     u,
+                     user.prb_start,
+                     user.prb_count,
+                     user.comb_factor(),
+                     user.comb_offset,
+                     user.layers,
+                     env.model.own_first(
+                         slots[i], user
+                     )
+                     ));
+      end
+      foreach (segs[g]) begin
+        env.progress($sformatf(
+                     "slot %0d segment %0d: PRB %0d+%0d, %0d layers",
+                     slots[i].slot,
+                     g,
+                     segs[g].prb_first,
+                     segs[g].prb_count,
+                     segs[g].layers
+                     ));
+      end
+    end
+    expect_symbol_lost(slots[1], 5, REC_SYM_MISSING);
+    env.run_planned();
+    finish_checks();
   endtask
 
   // A user that shares PRBs aborted in mid-slot, its pilots on chip, or its
@@ -2207,6 +2351,11 @@ class tb_suite;
       "abort_shared": test_shared_fault(1'b0);
       "pilot_error_shared": test_shared_fault(1'b1);
       "irc_gain": test_irc_gain();
+      "overlap_ranges": test_overlap_ranges();
+      "full_load_req": begin
+        full_load_split = 1'b1;
+        test_full_load(14'b10_0000_0000_0111);
+      end
       default: begin
         tb_est_suite more = new(this);
         more.run_test(test);
