@@ -125,7 +125,9 @@ Plan review
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
      - latency covers {0, 1, 2, 13} with single-layer users, full_load the
-       same set with four layers on every PRB, and full_load_back_to_back
+       same set with four layers on every PRB, full_load_req the same set
+       with a three-layer user on every PRB and 15 one-layer users on
+       ranges that meet at odd PRBs under DFT smoothing, and full_load_back_to_back
        {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
        linear interpolation (doc/verification.rst, Results). dft_single (one
        user on 256 PRBs) and dft_full (four ports on four combs) measure {0, 1, 2, 13} with DFT smoothing

@@ -717,6 +717,23 @@ Each test is one line of dv/top/runs.txt. Run one with
        pilots {0, 1, 2, 13}
      - no input back-pressure, last output beat within 53,000 cycles of the
        last input beat, all scoreboards
+   * - full_load_req
+     - the full load of target 1: 273 PRBs, 8 antennas, a three-layer user
+       on every PRB (comb 2, offset 0) and the fourth layer split among 15
+       one-layer users on offset 1 whose ranges meet at odd PRBs (19, 37 and
+       so on to 253), pilots {0, 1, 2, 13}, every user on the estimator of
+       +policy (DFT smoothing in runs.txt), MMSE-IRC where the build has it,
+       no output back-pressure
+     - as full_load
+   * - overlap_ranges
+     - six users on a 24-PRB carrier that overlap on different comb groups
+       with different ranges, most of them starting or ending on odd PRBs,
+       among them a one-PRB user at comb 8 and four layers on PRBs 13 to
+       17, m_axis_eq ready 60% with a 700-cycle stall every 3,000; the first
+       slot linear with pilots {2, 11}, the second DFT smoothing with pilots
+       {0, 1, 2, 13} and data symbol 5 missing
+     - all scoreboards, and REC_COUNT_SYMBOL of each owner over the REs it
+       owns
    * - full_load_collinear
      - as full_load, with flat channels of unit gain and the one-layer user
        of each pair on the first layer's channel disturbed by 60 dB, noise
@@ -925,11 +942,11 @@ segments 7,614 and 22,284 cycles after the last beat of pilot symbol 13 and
 its last output 52,165 cycles after the slot's last beat.
 
 The full load of full_load is made of eight pairs of users with identical
-ranges, because validation rejects users that overlap with different PRB
-ranges (REJ_UNSUPPORTED). A three-layer user over the whole carrier with its
-fourth layer split among 15 smaller users is therefore not a valid job. The
-pairs use all 16 users, and the seven range boundaries on odd PRBs and the
-odd carrier end split bundles into single-PRB segments.
+ranges on one comb group. The pairs use all 16 users, and the seven range
+boundaries on odd PRBs and the odd carrier end split bundles into single-PRB
+segments. full_load_req runs the mix that target 1 names, which needs
+overlapping users with different ranges on two comb groups. Its 14 inner
+boundaries on odd PRBs give 151 segments.
 
 Pass 0 of the solver fails on two nearly collinear layers when the layer's
 SNR summed over the antennas exceeds about 2^14 (42 dB), and pass 1, loaded
