@@ -595,8 +595,8 @@ module tb_job;
 
     // Base user on comb 2 offset 0 or comb 4 offset 0
     base.prb_start = $urandom_range(99) < 60 ? 0 : $urandom_range(job.carrier_prb / 4);
-    base.prb_count = $urandom_range(99) < 60 ? job.carrier_prb - base.prb_start
-        : $urandom_range(job.carrier_prb - base.prb_start, 1);
+    base.prb_count = $urandom_range(99) < 60 ? job.carrier_prb - base.prb_start :
+        $urandom_range(job.carrier_prb - base.prb_start, 1);
     base.sym_first = 0;
     base.sym_last = 13;
     base.layers = extra ? $urandom_range(2, 1) : $urandom_range(3, 1);
@@ -606,7 +606,7 @@ module tb_job;
     base.est_policy = $urandom_range(1);
     base.cover_bits = 0;
     for (int p = 0; p < 4; p++) base.cshift[p] = 2 * p;
-    base.pilot_addr = 64'h4000_0000;
+    base.pilot_addr  = 64'h4000_0000;
     base.report_addr = 0;
 
     // Tile boundaries, odd ones more often than not
@@ -626,7 +626,9 @@ module tb_job;
 
     // Comb groups that never meet the base or each other
     extra_comb = 1;
-    case ($urandom_range(2))
+    case ($urandom_range(
+        2
+    ))
       0: begin
         tile_comb = 0;
         tile_offset = 1;
@@ -1688,7 +1690,7 @@ module tb_job;
       int first;
       int stop;
       first = u == 1 ? 0 : 18 * (u - 1) + 1;
-      stop  = u == 15 ? 273 : 18 * u + 1;
+      stop = u == 15 ? 273 : 18 * u + 1;
       r.job.users[u] = plain_user(first, stop - first);
       r.job.users[u].comb = 0;
       r.job.users[u].comb_offset = 1;
@@ -2189,16 +2191,16 @@ module tb_job;
         do_reset(3);
         test_first_cycle();
       end
-      "valid":  test_valid(300, 0);
+      "valid": test_valid(300, 0);
       "random": test_valid(400, 12);
-      "rules":  test_rules();
+      "rules": test_rules();
       "overlap": test_valid(200, 0, 1);
-      "abort":  test_abort();
-      "flush":  test_flush();
-      "srst":   test_srst();
-      "reset":  test_reset();
-      "queue":  test_queue();
-      default:  fail($sformatf("unknown test %s", test));
+      "abort": test_abort();
+      "flush": test_flush();
+      "srst": test_srst();
+      "reset": test_reset();
+      "queue": test_queue();
+      default: fail($sformatf("unknown test %s", test));
     endcase
 
     wait_cycles(20);
