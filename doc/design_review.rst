@@ -376,8 +376,8 @@ and confirmed with the double-precision model of dv/model.
 Overlapping users with different PRB ranges
 -------------------------------------------
 
-These cases were worked through when validation began to accept users on
-comb groups whose pilots never meet with different PRB ranges.
+This case was worked through by hand when validation began to accept users
+on comb groups whose pilots never meet with different PRB ranges.
 
 .. list-table::
    :header-rows: 1
@@ -387,24 +387,14 @@ comb groups whose pilots never meet with different PRB ranges.
      - Severity
      - Fix
      - Test or run
-   * - A three-layer user on PRBs 0 to 272 and a one-layer user on PRBs 19
-       to 36 on the other comb offset both counted as owners, because the
-       owner was the lowest user of those with the same first PRB. A
-       missing data symbol then counted the 18 shared PRBs in two count
-       records, and the sample accounting no longer summed.
+   * - With the earlier owner rule (the lowest user of those with the same
+       first PRB), a three-layer user on PRBs 0 to 272 and a one-layer user
+       on PRBs 19 to 36 on the other comb offset would both be owners. A
+       missing data symbol would then count the 18 shared PRBs in two count
+       records, and the sample accounting would not sum.
      - Serious
      - The owner of an RE is the user that precedes the others holding its
        PRB (lower start, then higher end, then lower number), so every RE
        has one owner and each owner's REs are one run of PRBs.
-     - overlap_ranges (data symbol 5 missing in the second slot, count
+     - overlap_ranges (data symbol 5 missing in its second slot, count
        records per owner), job_overlap0 and job_overlap1.
-   * - The layer load of a user was the sum of the layers of every user
-       below it that overlaps it. A user on PRBs 3 to 6 beside two
-       two-layer users on PRBs 0 to 4 and 5 to 9 was refused with a load of
-       six, though no PRB carries more than four layers.
-     - Minor
-     - The load is the largest per-PRB sum, taken at the user's first PRB
-       and at the first PRB of every accepted user below it that starts
-       inside its range.
-     - job_rules1 ("four layers at most on each PRB", "five layers on the
-       last PRB only").
