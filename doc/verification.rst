@@ -725,6 +725,9 @@ Each test is one line of dv/top/runs.txt. Run one with
        +policy (DFT smoothing in runs.txt), MMSE-IRC where the build has it,
        no output back-pressure
      - as full_load
+   * - full_load_req_linear
+     - as full_load_req with linear interpolation on every user
+     - as full_load
    * - overlap_ranges
      - six users on a 24-PRB carrier that overlap on different comb groups
        with different ranges, most of them starting or ending on odd PRBs,

@@ -135,6 +135,8 @@ the details.
 | Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,566 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 52,165 cycles | `make test` (run `dft_full`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 45,279 cycles | `make test` (run `dft_single`) |
+| Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 48,204 cycles, bit-exact (figure of the commit that added the run) | `make test` (run `full_load_req_linear`) |
+| Same under DFT smoothing | 53,000 cycles | missed: the deadline flushes the slot with 1,428 REs left, closing beat at 53,010 cycles | `make test` (run `full_load_req`) |
 | Same with 16 single-layer users, linear interpolation | 53,000 cycles | 31,280 cycles | `make test` (run `latency`) |
 | DFT smoothing pass of one pilot symbol at full load, first and last segment after the symbol's last beat | about 6,000 and 10,500 cycles | 7,614 and 22,284 cycles | `make test` (run `dft_full`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,904 cycles | `make test` (run `dft_single`) |
@@ -175,11 +177,23 @@ Features of the requirements that are not in force at the top level:
   rule misses it in double precision with the model's banks: up to 2.36 dB
   worse than the better fixed estimator with the reset thresholds and class
   map, 0.80 dB with values tuned on another seed (`dv/model/check_adaptive.py`).
-- The full load of target 1 as the requirements define it (one three-layer
-  user on all PRBs and the fourth layer split among 15 users at odd PRB
-  boundaries) cannot be loaded, because validation refuses overlapping
-  users whose PRB ranges differ. `full_load` uses eight pairs of users with
-  identical ranges instead.
+- Target 1 is missed on the load that the requirements name (one
+  three-layer user on every PRB and the fourth layer split among 15 users at
+  odd PRB boundaries) under DFT smoothing, the slowest estimator:
+  in `full_load_req` the deadline flushes the slot with 1,428 REs not yet
+  equalized, and its closing beat leaves 53,010 cycles after the last input
+  beat. The same load under linear
+  interpolation leaves its last output after 48,204 cycles
+  (`full_load_req_linear`).
+- Under DFT smoothing with overlapping users of different PRB ranges, the
+  estimates of whole pilot symbols reach tce_stats with chan_est.fault set,
+  although no ECC error is injected (`overlap_ranges`, `full_load_req` and
+  their reduced runs). The lanes, records and counts match the model. The
+  source of the flag is not found.
+- A comb group of DFT smoothing takes its output slots first-fit in user
+  order. With different PRB ranges on one PRB, first-fit can need a fifth
+  slot although no PRB carries more than four ports. This was found by
+  reading and no run reaches it.
 - When both copies of a pilot RE hold a double-bit error, only the users
   with a port on that RE are aborted (doc/interface.rst, Ring errors). The
   other users of the segment are equalized with the zeroed sample in their
