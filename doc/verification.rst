@@ -188,12 +188,11 @@ with every rounding, saturation and table left out:
 * linear interpolation with edge extrapolation, multi-pilot averaging over
   two-PRB bundles and per-bundle LMMSE with a bank matrix
   (doc/design/finterp.rst);
-* DFT smoothing with mirror extension, the sub-band rule, the window at the
-  port's cyclic shift plus its timing offset and the ramp removal of
-  doc/design/fsmooth.rst. The page's steps leave the code value
-  W[(s start) mod 8] of the sub-band's first IDFT point on every estimate,
-  while the page states that the result is the port's channel. The model
-  takes that value off, so it gives the channel;
+* DFT smoothing of doc/design/fsmooth.rst on the sequence of the DFT
+  pre-read (doc/design/ls.rst), which carries neither the code nor the ramp
+  of the group's first port: mirror extension, the sub-band rule, the window
+  at the port's relative shift and timing offset, and the rotation back of
+  the ramp and of the code value at each sub-band's first pilot;
 * the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
   the same correlation sums, and the adaptive choice of
   doc/design/finterp.rst (Selection) with the reset thresholds and class map;
@@ -350,21 +349,12 @@ dv/model/check_model.py checks the model itself and runs in CI:
   extrapolated subcarriers against the terms of section 5.3.1 of the study,
   within 5%;
 * the noise of DFT smoothing against the study's L/M, within 5%;
+* the MSE of DFT smoothing of a one-port user on a noiseless Pedestrian-A
+  channel of 8 PRBs at comb factor 2, below -35 dB at timing offsets of 0,
+  0.25 and 1 us and every cyclic shift;
 * noiseless flat-channel 256-QAM EVM below -40 dB through MRC, MMSE and
   MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
   through MMSE-IRC with one co-channel interferer in the covariance.
-
-It also prints, with no check, the MSE of DFT smoothing on a noiseless
-Pedestrian-A channel of 8 PRBs at comb factor 2 with a timing offset. As
-doc/design/fsmooth.rst specifies it, the sequence is mirrored with its ramp,
-and the phase reversal at both mirror points spreads through the window into
-every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
-0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
--39.8 dB at every offset. The faded runs compare the block with the model of
-the page as written, so this loss does not fail them. The code of a cyclic
-shift other than 0 or 4 is mirrored in the same way, and the same channel
-with no offset gives -40.1, -15.5, -16.9, -15.4, -39.4, -15.7, -17.0 and
--15.9 dB for shifts 0 to 7 (each figure from 10 realizations).
 
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
 estimator over the grid in double precision, after an optional search of the

@@ -39,39 +39,21 @@ def smoothing_noise(comb, realizations, rng, prbs=24, sigma=0.1):
     return total / realizations / sigma ** 2, length / points
 
 
-def smoothing_shift_error(rng, shift, comb=2, prbs=8, realizations=10):
-    """Noiseless Pedestrian-A MSE of DFT smoothing of a one-port user with a cyclic shift."""
+def smoothing_error(rng, offset, shift, comb=2, prbs=8, realizations=4):
+    """Noiseless Pedestrian-A MSE of DFT smoothing of a one-port user with a timing offset and a shift."""
     first_sc = 48
     count_sc = 12 * prbs
     subcarriers = np.arange(first_sc, first_sc + count_sc)
     total = 0.0
     for _ in range(realizations):
         channel = tce_model.channel_response(rng, "ped_a", 8, subcarriers, [0.0])[0]
-        positions = tce_model.pilot_positions(first_sc, count_sc, comb, 0)
-        received = channel[positions - first_sc] * tce_model.code(shift, len(positions))[:, None]
-        out = tce_model.dft_smoothing(received, positions[0], first_sc // 12, prbs, comb, shift, 0.0)
-        total += np.mean(np.abs(out - channel) ** 2)
-    return 10.0 * np.log10(total / realizations)
-
-
-def smoothing_offset_error(rng, offset, comb=2, prbs=8, realizations=10):
-    """Noiseless Pedestrian-A MSE of DFT smoothing as specified, and with the ramp taken off before the IDFT."""
-    first_sc = 48
-    count_sc = 12 * prbs
-    subcarriers = np.arange(first_sc, first_sc + count_sc)
-    errors = np.zeros(2)
-    for _ in range(realizations):
-        channel = tce_model.channel_response(rng, "ped_a", 8, subcarriers, [0.0])[0]
         channel = channel * np.exp(-2j * np.pi * tce_model.SC_SPACING * subcarriers * offset)[:, None]
         positions = tce_model.pilot_positions(first_sc, count_sc, comb, 0)
-        received = channel[positions - first_sc]
-        step = tce_model.phase_step(positions, received, comb)
-        flat = received * tce_model.ramp(-step, positions)[:, None]
-        for index, (sequence, used) in enumerate(((received, step), (flat, 0.0))):
-            out = tce_model.dft_smoothing(sequence, positions[0], first_sc // 12, prbs, comb, 0, used)
-            out = out * tce_model.ramp(step, subcarriers)[:, None]
-            errors[index] += np.mean(np.abs(out - channel) ** 2)
-    return 10.0 * np.log10(errors / realizations)
+        pilots = np.exp(1j * np.pi / 4 * (2 * rng.integers(0, 4, len(positions)) + 1))
+        received = channel[positions - first_sc] * (pilots * tce_model.code(shift, len(positions)))[:, None]
+        out, step, _ = tce_model.estimate_user(received, pilots, first_sc, count_sc, comb, 0, shift, "dft")
+        total += np.mean(np.abs(out * tce_model.ramp(step, subcarriers)[:, None] - channel) ** 2)
+    return 10.0 * np.log10(total / realizations)
 
 
 def evm_flat(rng, receiver, offset, prbs=8, comb=4, interferer=False):
@@ -133,14 +115,13 @@ def main():
         print(f"D={comb} DFT smoothing noise: {value:.4f} against L/M {theory:.4f} {'ok' if ok else 'off'}",
               flush=True)
 
-    # Report the loss of DFT smoothing to a timing offset, a figure and no check
+    # Check DFT smoothing of one port against timing offsets and shifts
     for offset in (0.0, 0.25e-6, 1.0e-6):
-        specified, ramp_free = smoothing_offset_error(rng, offset)
-        print(f"D=2 DFT smoothing, noiseless Pedestrian-A, offset {offset * 1e6:.2f} us: {specified:.1f} dB, "
-              f"{ramp_free:.1f} dB with the ramp taken off before the IDFT", flush=True)
-
-    figures = [f"{smoothing_shift_error(rng, shift):.1f}" for shift in range(8)]
-    print(f"D=2 DFT smoothing, noiseless Pedestrian-A, one port, shifts 0 to 7: {' '.join(figures)} dB", flush=True)
+        worst = max(smoothing_error(rng, offset, shift) for shift in range(8))
+        ok = worst < -35.0
+        failed += not ok
+        print(f"D=2 DFT smoothing, noiseless Pedestrian-A, offset {offset * 1e6:.2f} us, shifts 0 to 7: "
+              f"worst MSE {worst:.1f} dB {'ok' if ok else 'off'}", flush=True)
 
     # Check noiseless EVM through every receiver, with and without a timing offset
     for receiver in ("mrc", "mmse", "irc"):

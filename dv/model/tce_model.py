@@ -273,7 +273,11 @@ def mirror(index, count):
 
 def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, spacing=8,
                   window_len=512):
-    """DFT smoothing of one port from its comb group's conjugate products z[k, antenna]."""
+    """DFT smoothing of one port from its comb group's sequence z[k, antenna].
+
+    shift and step are the port's relative to the group's first port, whose code
+    and ramp the sequence no longer carries.
+    """
     plan = dft_subbands(comb, prb_count)
     if plan is None:
         return None
@@ -299,7 +303,7 @@ def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, s
         padded[(first_out + bins) % forward] = delay[(first_in + bins) % points]
         values = np.fft.fft(padded, axis=0) / points
 
-        # Take off the code phase of the sub-band's first pilot, which the page's steps leave on the estimate
+        # Rotate back the code value at the sub-band's first pilot
         values = values * np.exp(-1j * np.pi * ((shift * start) % 8) / 4.0)
         subcarriers = first_sc + start * comb + np.arange(forward)
         keep = (subcarriers >= alloc + bounds[band]) & (subcarriers < alloc + bounds[band + 1])
@@ -450,8 +454,8 @@ def estimate_user(received, pilots, first_sc, count_sc, comb, offset, shift=0, e
             banks = BANKS
         out = lmmse(positions, flat, first_sc, count_sc, comb, offset % comb, banks[klass][comb])
     elif estimator == "dft":
-        sequence = received * np.conj(pilots)[:, None] / np.abs(pilots)[:, None] ** 2
-        out = dft_smoothing(sequence, positions[0], first_sc // 12, count_sc // 12, comb, shift, step)
+        # Smooth the ramp-free estimates, because a one-port group is its own first port
+        out = dft_smoothing(flat, positions[0], first_sc // 12, count_sc // 12, comb, 0, 0.0)
     else:
         raise ValueError(f"unknown estimator {estimator}")
     return out, step, estimator
