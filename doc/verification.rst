@@ -335,8 +335,9 @@ block's MSE minus the model's. Every difference lies within 0.017 dB.
      - -8.54 (0.000)
      - -5.51 (0.000)
 
-Averaging, DFT smoothing, LMMSE and the adaptive choice have no block figure
-yet, because validation refuses them. The two Pedestrian-A cases give nearly
+Averaging, LMMSE and the adaptive choice have no block figure yet, because
+validation refuses the first two and the choice is off at the top level. DFT
+smoothing has the figures of faded_dft (see Results). The two Pedestrian-A cases give nearly
 the same figures because the run draws the same noise for both and the
 interpolation error of Pedestrian-A lies far below the noise.
 
@@ -593,9 +594,9 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
      - one faded case each, every user on that estimator policy, the
        model's banks loaded for LMMSE and adaptive users
-     - as faded_ped_a_3. All four fail while validation refuses the
-       estimator, or adaptive users get linear interpolation, or no bank
-       loader is built (dv/known_failures.txt)
+     - as faded_ped_a_3. faded_averaging, faded_lmmse and faded_adaptive
+       fail while validation refuses the estimator or adaptive users get
+       linear interpolation (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -1068,9 +1069,9 @@ bit-identical to the model.
      - fail (known)
      - the estimator is refused by validation or the choice is off
    * - faded_dft
-     - fail (known)
-     - the block matches the bit-accurate model, but the double-precision
-       smoothing of dv/model does not follow the first-port rule yet
+     - pass
+     - estimate MSE of DFT smoothing within 0.026 dB of the
+       double-precision model at -5, 12.5 and 30 dB
    * - latency
      - pass
      - 31,280 cycles from the last input beat to the last output beat at

@@ -144,6 +144,7 @@ the details.
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.41% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
 | Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`) |
+| Same for DFT smoothing, Pedestrian-A at 3 km/h, -5, 12.5 and 30 dB SNR (target 2) | within 0.25 dB | within 0.026 dB | `make test` (run `faded_dft`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
@@ -166,10 +167,8 @@ Features of the requirements that are not in force at the top level:
   and tce_ls does not read the choice, so adaptive users are never DFT
   smoothed. `faded_averaging`, `faded_lmmse`, `faded_adaptive` and
   `bank_traffic` are known failures for this reason.
-- Target 2 is measured for linear interpolation only. `faded_dft` fails
-  because the double-precision smoothing of dv/model does not yet follow the
-  first-port rule of doc/design/fsmooth.rst (the block matches the
-  bit-accurate model). Target 3 is not measured on the block. The selection
+- Target 2 is measured on the block for linear interpolation and DFT
+  smoothing only. Target 3 is not measured on the block. The selection
   rule misses it in double precision with the model's banks: up to 2.36 dB
   worse than the better fixed estimator with the reset thresholds and class
   map, 0.80 dB with values tuned on another seed (`dv/model/check_adaptive.py`).
