@@ -29,7 +29,7 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
-.PHONY: mse-full mse-grid dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+.PHONY: mse-full mse-grid adaptive-grid dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
 	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
@@ -101,7 +101,7 @@ mse-full:
 # case, SNR point and estimator of the build, outside CI. The channels are drawn
 # afresh with seeds other than those of dv/tests/cases.
 GRID_CASES := ped_a_3 ped_a_120 veh_b_120 sui_5
-GRID_POLICIES ?= linear
+GRID_POLICIES ?= linear averaging dft lmmse adaptive
 GRID_SLOTS ?= 4
 GRID_REALIZATIONS ?= 48
 mse-grid:
@@ -120,6 +120,14 @@ mse-grid:
 	done; done; \
 	$(PYTHON) dv/model/grid_summary.py build/mse_grid/results.tsv || status=1; \
 	echo "mse-grid: results in build/mse_grid/results.tsv"; exit $$status
+
+# Adaptive selection against the better fixed estimator in double precision,
+# tuned on seeds 1, 3 and 4 and measured on seeds 2 and 5 to 8, outside CI
+ADAPTIVE_REALIZATIONS ?= 60
+adaptive-grid:
+	@mkdir -p build/adaptive_grid
+	$(PYTHON) dv/model/check_adaptive.py --realizations $(ADAPTIVE_REALIZATIONS) --tune-seed 1 3 4 \
+	  --seed 2 5 6 7 8 | tee build/adaptive_grid/check_adaptive.log
 
 # DFT smoothing noise term over 20,480 flat-channel realizations, outside CI
 dft-noise-full:

@@ -12,6 +12,8 @@ import numpy as np
 import tce_model
 
 TOLERANCE_DB = 0.25
+MARGIN_DB = 0.5
+FIXED = ("linear", "averaging", "dft", "lmmse")
 FULL_SCALE = 32768.0
 
 
@@ -71,6 +73,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dump")
     parser.add_argument("--results", help="append one line a grid point to this file")
+    parser.add_argument("--target3", action="store_true",
+                        help="also hold the adaptive MSE of the block within 0.5 dB of the model's better fixed "
+                             "estimator on the same samples")
     args = parser.parse_args()
     header, slots, estimates = read_dump(args.dump)
     channel_path = pathlib.Path(header["channel"])
@@ -79,10 +84,15 @@ def main():
     antennas = int(header["antennas"])
     delays, gains = read_channel(channel_path)
     print(f"check_faded: {case}, policy {policy}, {len(slots)} slots, {antennas} antennas", flush=True)
+    target3 = args.target3 and policy == "adaptive"
+    if args.target3 and not target3:
+        print(f"--target3 needs an adaptive dump, not {policy}", flush=True)
+        return 1
 
     # Accumulate both errors against the true channel per SNR point
     error_hw = collections.defaultdict(float)
     error_dp = collections.defaultdict(float)
+    error_fixed = collections.defaultdict(lambda: np.zeros(len(FIXED)))
     count = collections.defaultdict(int)
     failures = 0
     for slot_index, slot in enumerate(slots):
@@ -121,6 +131,14 @@ def main():
                 error_dp[point] += np.sum(np.abs(model - truth) ** 2)
                 count[point] += truth.size
 
+                # Run every fixed estimator of the model on the same samples
+                if target3:
+                    for index, name in enumerate(FIXED):
+                        fixed, _, _ = tce_model.estimate_user(received, pilots, first_sc, count_sc, user["comb"],
+                                                              user["offset"], user["shift"], name, step)
+                        fixed = fixed * tce_model.ramp(step, subcarriers)[:, None] / slot["amplitude"]
+                        error_fixed[point][index] += np.sum(np.abs(fixed - truth) ** 2)
+
     # Compare per SNR point
     print(f"{'SNR dB':>7} {'block MSE dB':>13} {'model MSE dB':>13} {'difference dB':>14}", flush=True)
     lines = []
@@ -132,6 +150,19 @@ def main():
         failures += verdict == "off"
         print(f"{point:7.1f} {mse_hw:13.2f} {mse_dp:13.2f} {difference:14.3f}  {verdict}", flush=True)
         lines.append(f"{case}\t{policy}\t{point:.1f}\t{mse_hw:.3f}\t{mse_dp:.3f}\t{difference:.3f}\t{verdict}\n")
+
+    # Compare the block's adaptive choice with the model's better fixed estimator
+    if target3:
+        print(f"{'SNR dB':>7} {'adaptive dB':>12} " + " ".join(f"{name:>9}" for name in FIXED)
+              + f" {'excess dB':>10}", flush=True)
+        for point in sorted(count):
+            adaptive = 10.0 * np.log10(error_hw[point] / count[point])
+            fixed = 10.0 * np.log10(error_fixed[point] / count[point])
+            excess = adaptive - fixed.min()
+            verdict = "ok" if excess <= MARGIN_DB else "off"
+            failures += verdict == "off"
+            print(f"{point:7.1f} {adaptive:12.2f} " + " ".join(f"{value:9.2f}" for value in fixed)
+                  + f" {excess:10.2f}  {verdict}", flush=True)
     if not count:
         print("no estimates compared", flush=True)
         failures += 1
