@@ -358,50 +358,66 @@ dv/model/check_model.py checks the model itself and runs in CI:
   through MMSE-IRC with one co-channel interferer in the covariance.
 
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
-estimator over the grid in double precision, after an optional search of the
-thresholds and class map on a seed of its own (``--tune-seed``). It is not
-part of CI. Each grid point holds one 8-PRB user at comb factors 2, 4 and 8
-in turn with a random offset, one pilot symbol a realization. The search
-tries SNR thresholds from -5 to 30 dB in steps of 5 dB, delay thresholds of
-30, 61, 120 and 240 and every class map, and keeps the one with the least
-worst excess on the tuning seed.
+estimator over the grid in double precision. It is not part of CI. Each grid
+point holds one 8-PRB user at comb factors 2, 4 and 8 in turn with a random
+offset, one pilot symbol a realization. With ``--tune-seed`` it first
+searches the thresholds and class map on seeds of their own, pooled. The
+search tries every ordered set of three SNR thresholds from -5 to 30 dB in
+steps of 2.5 dB (equal ones allowed), delay thresholds of 2, 4, 8, 15, 30,
+45, 61, 90, 120 and 240, and every class map, and keeps the one with the
+least worst excess over the tuning points. ``make adaptive-grid`` tunes on
+seeds 1, 3 and 4 and measures the reset and tuned values on seeds 2 and 5 to
+8, at 60 realizations a point.
 
 Adaptive selection in double precision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The adaptive rule misses target 3 in double precision, before any fixed-point
-effect, both with the reset values and with values tuned on another seed.
-The table gives the runs of
-``check_adaptive.py --realizations 30 --tune-seed 1 --seed 2 --bank-delays 0.1 3.0``
-(the banks of tce_model.design_banks()) and of
-``--realizations 40 --tune-seed 3 --seed 4 --bank-delays 0.1 5.0``.
+The adaptive rule misses target 3 in double precision, before any
+fixed-point effect. Two attempts were made at the thresholds and class map,
+each tuned on named seeds and measured on five others, with the banks of
+tce_model.design_banks(). The first tuned on seed 1
+(``check_adaptive.py --realizations 60 --tune-seed 1 --seed 2 5 6 7 8``), the
+second on seeds 1, 3 and 4 pooled (``make adaptive-grid``). The worst excess
+is the largest amount by which the adaptive MSE exceeds that of the better
+fixed estimator at one point, on each measuring seed.
 
 .. list-table::
    :header-rows: 1
 
    * - Values
      - Thresholds (dB), delay, class map
-     - Worst excess over the better fixed estimator
+     - Worst excess on seeds 2, 5, 6, 7 and 8 (dB)
      - Points above 0.5 dB
-   * - reset, seed 2
+   * - reset
      - 0, 10, 20, delay 61, 0x11443232
-     - 2.36 dB (Vehicular-B at -5 dB)
-     - 20 of 32
-   * - tuned on seed 1, measured on seed 2
-     - -5, 0, 15, delay 30, 0x14424444
-     - 0.80 dB (SUI-5 at 25 dB)
-     - 5 of 32
-   * - tuned on seed 3, measured on seed 4, banks at 0.1 and 5.0 us
-     - -5, 0, 20, delay 30, 0x14424244
-     - 1.05 dB (Pedestrian-A 120 km/h at 30 dB)
-     - 6 of 32
+     - 2.33, 2.34, 2.31, 2.32, 2.52
+     - 100 of 160
+   * - first attempt, tuned on seed 1
+     - 2.5, 5, 17.5, delay 45, 0x14321244
+     - 0.60, 0.39, 0.70, 0.60, 1.12
+     - 7 of 160
+   * - second attempt, tuned on seeds 1, 3 and 4
+     - -5, -2.5, 17.5, delay 15, 0x44424444
+     - 0.40, 0.47, 0.54, 0.60, 0.45
+     - 3 of 160
 
 With the reset map, the user at -5 dB gets averaging or DFT smoothing where
 LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
-interpolation where LMMSE is up to 1.9 dB better. The class holds neither the
-comb factor nor the PRB count, and which of averaging, linear and LMMSE is
-best changes with both, so no map of this rule reaches 0.5 dB at every point
-of these runs.
+interpolation where LMMSE is up to 1.9 dB better. The second attempt picks
+LMMSE in every class except SNR class 2 with a short delay spread, which
+gets averaging, so in effect it selects the LMMSE bank. Its misses are
+single points on single seeds (Pedestrian-A at 0 dB, SUI-5 at 30 dB), where
+averaging or linear interpolation is better at one comb factor. The class
+holds neither the comb factor nor the PRB count, and the measured SNR of a
+channel that the comb aliases (SUI-5 and Vehicular-B at comb factors 4 and
+8) reads low whatever the true SNR, so a class mixes users whose better
+estimator differs. The best figure is therefore 0.60 dB, against the 0.5 dB
+of target 3.
+
+The register reset values are unchanged, so the block still starts with the
+values of the first row. Software can write the values of the second attempt
+into EST_SNR_THRESH_A (0x0FD80FB0), EST_SNR_THRESH_B (0x118),
+EST_DELAY_THRESH (15) and EST_CLASS_MAP (0x44424444).
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -112,7 +112,8 @@ make lint test elab formal mutants-ci
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
 | `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
 | `make mse-full` | the noise-only MSE runs at 20,480 realizations a comb factor (not in CI) |
-| `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid (not in CI) |
+| `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid, for every estimator and the adaptive choice (not in CI) |
+| `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with a search of thresholds and class map on seeds of their own (not in CI) |
 | `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not in CI) |
 
 `.ci/run` runs lint, then elab and formal beside test, then the mutants of the
@@ -145,6 +146,7 @@ the details.
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
 | Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`) |
 | Same for DFT smoothing, Pedestrian-A at 3 km/h, -5, 12.5 and 30 dB SNR (target 2) | within 0.25 dB | within 0.026 dB | `make test` (run `faded_dft`) |
+| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 0.60 dB worst with the best values found (missed), 2.52 dB with the reset values | `make adaptive-grid` |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
@@ -169,9 +171,11 @@ Features of the requirements that are not in force at the top level:
   `bank_traffic` are known failures for this reason.
 - Target 2 is measured on the block for linear interpolation and DFT
   smoothing only. Target 3 is not measured on the block. The selection
-  rule misses it in double precision with the model's banks: up to 2.36 dB
-  worse than the better fixed estimator with the reset thresholds and class
-  map, 0.80 dB with values tuned on another seed (`dv/model/check_adaptive.py`).
+  rule misses it in double precision with the model's banks after two
+  attempts at the thresholds and class map. The adaptive MSE is up to
+  2.52 dB above that of the better fixed estimator with the reset values,
+  and up to 0.60 dB with the best values found, which are not the reset
+  values (`make adaptive-grid`, doc/verification.rst).
 - The full load of target 1 as the requirements define it (one three-layer
   user on all PRBs and the fourth layer split among 15 users at odd PRB
   boundaries) cannot be loaded, because validation refuses overlapping
