@@ -263,7 +263,7 @@ def run_row(row, root, timeout):
     if reason:
         return identifier, reason
     results = regress.run_tests(target / "tree", target / "build", [run_name], parallel=1,
-                                quiet=True, jobs=2, extra_flags=["-Wno-fatal"], timeout=timeout)
+                                quiet=True, jobs=1, extra_flags=["-Wno-fatal"], timeout=timeout)
     status = results.get(run_name, "fail")
     return identifier, {"pass": "survived", "fail": "killed", "nobuild": "no build",
                         "timeout": "time-out"}[status]
@@ -307,7 +307,7 @@ def run(reuse=False, only=()):
     for row in rows:
         if baseline.get(row[6]) != "pass":
             outcomes[row[0]] = "baseline fails"
-    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=regress.CORES) as pool:
         futures = [pool.submit(run_row, row, root, timeouts[row[6]]) for row in live_rows]
         for future in concurrent.futures.as_completed(futures):
             identifier, outcome = future.result()

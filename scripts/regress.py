@@ -2,11 +2,13 @@
 """Build and run the unit and top-level tests with Verilator."""
 
 import argparse
-import concurrent.futures
+import heapq
 import os
 import pathlib
+import shutil
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -23,6 +25,15 @@ WAIVERS = "rtl/tce_lint.vlt"
 BUILD_TIMEOUT = int(os.environ.get("TCE_BUILD_TIMEOUT", "2400"))
 RUN_TIMEOUT = int(os.environ.get("TCE_RUN_TIMEOUT", "1200"))
 DURATIONS = {}
+CORES = os.cpu_count() or 1
+
+
+def use_compiler_cache(tree):
+    """Compile through ccache when it is installed, with the cache in the build folder."""
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(tree / "build" / "ccache"))
+        os.environ.setdefault("CCACHE_NOHASHDIR", "1")
 
 
 def find_tests(tree):
@@ -114,12 +125,53 @@ def read_results(path):
     return results
 
 
-def run_tests(tree, build_root, only=None, parallel=4, quiet=False, jobs=None, extra_flags=(),
+class Scheduler:
+    """Worker threads that take the most urgent ready task first."""
+
+    def __init__(self, workers):
+        self.workers = workers
+        self.heap = []
+        self.open = 0
+        self.order = 0
+        self.lock = threading.Condition()
+
+    def push(self, priority, task):
+        with self.lock:
+            heapq.heappush(self.heap, (priority, self.order, task))
+            self.order += 1
+            self.open += 1
+            self.lock.notify()
+
+    def worker(self):
+        while True:
+            with self.lock:
+                while not self.heap and self.open:
+                    self.lock.wait()
+                if not self.heap:
+                    return
+                _, _, task = heapq.heappop(self.heap)
+            try:
+                task()
+            finally:
+                with self.lock:
+                    self.open -= 1
+                    self.lock.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.worker) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+
+def run_tests(tree, build_root, only=None, parallel=None, quiet=False, jobs=None, extra_flags=(),
               timeout=RUN_TIMEOUT):
     """Build and run tests, return {run name: status}."""
-    tests = find_tests(tree)
+    parallel = parallel or CORES
+    use_compiler_cache(tree)
     plan = []
-    for name, folder, top in tests:
+    for name, folder, top in find_tests(tree):
         runs = [r for r in read_runs(name, folder) if only is None or r[0] in only]
         if runs:
             plan.append((name, folder, top, runs))
@@ -128,35 +180,49 @@ def run_tests(tree, build_root, only=None, parallel=4, quiet=False, jobs=None, e
         for run_name in sorted(missing):
             print(f"FAIL {run_name} (no such run)", flush=True)
     results = {run_name: "fail" for run_name in (only or [])}
-    if jobs is None:
-        jobs = min(4, max(1, 8 // max(1, min(parallel, len(plan) or 1))))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-        builds = {pool.submit(build, tree, name, folder, top, build_root, jobs, extra_flags):
-                  (name, top, runs)
-                  for name, folder, top, runs in plan}
-        pending = {}
-        for future in concurrent.futures.as_completed(builds):
-            name, top, runs = builds[future]
-            ok, log = future.result()
-            if not quiet:
-                print(f"built {name}" if ok else f"build failed: {name} (see {log})", flush=True)
-            for run_name, plusargs in runs:
-                if ok:
-                    pending[pool.submit(run, tree, name, top, run_name, plusargs,
-                                        build_root, timeout)] = run_name
-                else:
-                    results[run_name] = "nobuild"
-                    if not quiet:
-                        print(f"FAIL {run_name} (build failed)", flush=True)
-        for future in concurrent.futures.as_completed(list(pending)):
-            run_name = pending[future]
-            status, log = future.result()
+    previous = read_results(build_root / "results.tsv")
+    scheduler = Scheduler(parallel)
+    report = threading.Lock()
+
+    # Start the top-level builds first and give them more compile jobs, because
+    # they take several times longer than any unit build
+    def build_jobs(top_level):
+        if jobs is not None:
+            return jobs
+        if top_level:
+            return max(1, min(8, parallel // 2))
+        return max(1, min(2, parallel // 4))
+
+    def run_task(name, top, run_name, plusargs):
+        status, log = run(tree, name, top, run_name, plusargs, build_root, timeout)
+        with report:
             results[run_name] = status
             if not quiet:
                 label = {"pass": "PASS", "fail": "FAIL", "timeout": "FAIL"}[status]
                 detail = " (time-out)" if status == "timeout" else ""
                 print(f"{label} {run_name}{detail}  {log.relative_to(tree)}" if label == "FAIL"
                       else f"PASS {run_name}", flush=True)
+
+    # Queue a test's runs once it is built, the longest of the last regression first
+    def build_task(name, folder, top, runs, top_level):
+        ok, log = build(tree, name, folder, top, build_root, build_jobs(top_level), extra_flags)
+        with report:
+            if not quiet:
+                print(f"built {name}" if ok else f"build failed: {name} (see {log})", flush=True)
+            for run_name, plusargs in runs:
+                if ok:
+                    seconds = previous.get(run_name, ("", 0.0))[1]
+                    scheduler.push((1, -seconds), lambda r=run_name, p=plusargs: run_task(name, top, r, p))
+                else:
+                    results[run_name] = "nobuild"
+                    if not quiet:
+                        print(f"FAIL {run_name} (build failed)", flush=True)
+
+    for name, folder, top, runs in plan:
+        top_level = top == "tb_top"
+        scheduler.push((0, 0 if top_level else 1),
+                       lambda n=name, f=folder, t=top, r=runs, level=top_level: build_task(n, f, t, r, level))
+    scheduler.run()
     return results
 
 
@@ -164,7 +230,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tree", default=".", help="repository root")
     parser.add_argument("--build", default="build", help="build folder")
-    parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--parallel", type=int, default=CORES, help="builds and runs at once")
     parser.add_argument("runs", nargs="*", help="run names (default: every run)")
     args = parser.parse_args()
     tree = pathlib.Path(args.tree).resolve()
