@@ -51,6 +51,8 @@ rtl/tce_ls_calc.sv
 rtl/tce_ls_rot.sv
 rtl/tce_ls_emit.sv
 rtl/tce_ls_seq.sv
+rtl/tce_ls_walk.sv
+rtl/tce_ls_join.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv

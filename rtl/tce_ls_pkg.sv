@@ -77,6 +77,50 @@ package tce_ls_pkg;
     seq_t  seq;
   } calc_tag_t;
 
+  // Estimation pass walk and read items
+  localparam int unsigned EST_GEN_W = 2;
+
+  typedef logic [EST_GEN_W-1:0] est_gen_t;
+
+  typedef struct packed {
+    est_gen_t gen;
+    ctx_t     ctx;
+    slot_t    slot;
+    sym_t     sym;
+    pidx_t    pidx;
+    rslot_t   rslot;
+    sc_t      sc;
+    logic     pre;
+    logic     re_last;
+    logic     first;
+  } est_walk_t;
+
+  typedef struct packed {
+    est_walk_t              walk;
+    logic                   new_sym;
+    lane_t [PORT_LANES-1:0] lanes;
+  } est_decoded_t;
+
+  typedef struct packed {
+    est_gen_t               gen;
+    ctx_t                   ctx;
+    slot_t                  slot;
+    sym_t                   sym;
+    pidx_t                  pidx;
+    rslot_t                 rslot;
+    sc_t                    sc;
+    logic                   pre;
+    logic                   new_sym;
+    logic                   re_last;
+    seq_t                   seq;
+    lane_t [PORT_LANES-1:0] lanes;
+  } est_item_t;
+
+  function automatic logic est_live(est_gen_t gen, ctx_t ctx, est_gen_t [NUM_CTX-1:0] current,
+                                    logic [NUM_CTX-1:0] flush);
+    return (gen == current[ctx]) && !flush[ctx];
+  endfunction
+
   // Exact product v conj(W[m]), W[m] = round(32767 exp(j pi m / 4))
   localparam int signed CODE_UNIT = 32767;
   localparam int signed CODE_DIAG = 23170;

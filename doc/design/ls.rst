@@ -12,6 +12,43 @@ give the same estimates. When a pass has users estimated by DFT smoothing,
 a pre-read of their pilot REs goes ahead of it and sends the comb group
 sequences to tce_fsmooth (see DFT pre-read).
 
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - tce_ls
+     - The two passes, the wait for the timing ramps and the record merge
+   * - tce_ls_store
+     - Pilot sequence store and pilot_done
+   * - tce_ls_users
+     - Geometry of each user
+   * - tce_ls_meas
+     - Measurement pass
+   * - tce_ls_est
+     - Estimation pass, flush generations and busy
+   * - tce_ls_walk
+     - Pass queue, pass control, the subcarrier walk and its lane decode
+   * - tce_ls_join
+     - Ring reads, pilot value reads, the join of both, uncorrectable
+       pilot REs, records and ring slot release
+   * - tce_ls_lanes
+     - Lanes of a subcarrier
+   * - tce_ls_fetch
+     - Pilot values of the lanes of an RE
+   * - tce_ls_calc
+     - Conjugate products and despreading
+   * - tce_ls_rot
+     - Timing ramp removal
+   * - tce_ls_emit
+     - ls_est and stats_re of the estimation pass
+   * - tce_ls_merge
+     - Lane merge in RE and lane order
+   * - tce_ls_seq
+     - DFT pre-read plan, fs_pass and comb_seq
+
 Ports
 -----
 

@@ -25,6 +25,8 @@ rtl/tce_ls_store.sv
 rtl/tce_ls_meas.sv
 rtl/tce_ls_emit.sv
 rtl/tce_ls_seq.sv
+rtl/tce_ls_walk.sv
+rtl/tce_ls_join.sv
 rtl/tce_ls_est.sv
 rtl/tce_ls.sv
 dv/unit/ls/tb_ls.sv

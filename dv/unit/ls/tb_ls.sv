@@ -981,8 +981,9 @@ module tb_ls;
     if (busy[c]) begin
       report($sformatf("busy[%0d] high 64 cycles after its flush", c));
       $display("    store %b meas %b est %b held %0d passes %0d ls %0d state %0d", dut.store_busy,
-               dut.meas_busy, dut.est_busy, dut.u_est.held_q[c], dut.u_est.passes_q[c],
-               dut.u_est.u_emit.ls_held_q[c], dut.u_est.state_q);
+               dut.meas_busy, dut.est_busy, dut.u_est.u_walk.held_q[c],
+               dut.u_est.u_walk.passes_q[c], dut.u_est.u_emit.ls_held_q[c],
+               dut.u_est.u_walk.state_q);
     end
   endtask
 
@@ -1146,8 +1147,8 @@ module tb_ls;
 
   // Cycles in which a pass waits for its ports' timing ramps
   always @(posedge clk) begin
-    if (rst_n && dut.u_est.state_q == dut.u_est.PASS_SETUP && dut.u_est.pass_live
-        && !dut.timing_ready[dut.u_est.pass_q.ctx][dut.u_est.pass_q.pidx])
+    if (rst_n && dut.u_est.u_walk.state_q == dut.u_est.u_walk.PASS_SETUP && dut.u_est.u_walk.pass_live
+        && !dut.timing_ready[dut.u_est.u_walk.pass_q.ctx][dut.u_est.u_walk.pass_q.pidx])
       timing_waits++;
   end
 
