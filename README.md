@@ -71,8 +71,8 @@ The top level runs end to end with no stand-ins:
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
 banks loaded over the AXI4 master, and the adaptive estimator choice. The
 bank loader, BANK_STATUS and its failure record work at the top level, but
-validation still refuses the averaging and LMMSE policies and the choice is
-switched off in tce_top, so every user that is not under DFT smoothing is
+validation still refuses the LMMSE policy and the choice is switched off in
+tce_top, so every user that is neither averaged nor under DFT smoothing is
 estimated by linear interpolation (see Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
@@ -159,9 +159,8 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not in force at the top level:
 
-- Multi-pilot averaging and per-bundle LMMSE are built in tce_finterp and
-  pass its unit runs, but validation still refuses EST_AVERAGING and
-  EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
+- Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
+  validation still refuses EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
   MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
   and tce_ls does not read the choice, so adaptive users are never DFT
   smoothed. `faded_averaging`, `faded_lmmse`, `faded_adaptive` and
