@@ -217,9 +217,20 @@ A stream with no triple (fewer than three estimates at spacing S, such as a
 one-PRB user at comb factor 8, or a multi-port group on one PRB) has num = 0
 and reads as snr = -2048 (-128 dB) and a delay spread of 0.
 
-The bias of snr and delay spread against a double-precision model of the
-same formulas, and against the true channel, is given in doc/verification.rst
-(Measurement accuracy).
+The SNR reads low on small allocations at high SNR. The formula assumes that
+the correlation falls quadratically up to lag 2S. A channel whose delay
+spread is not small against 1 / (2 pi S) of the useful symbol time also has
+a fourth-order term y m^4, which adds 12 P y to den, and at high SNR that
+term outweighs 3N. With few triples, den is also a small difference of large sums whose
+own spread is comparable to 3N, and it can reach zero or below, so the SNR
+reads 2047. The effect is largest at comb factor 8 with a wide spread. It is
+a property of the formula, not of the integer arithmetic, and the block
+keeps it. You should allow for it when you set the SNR thresholds of the
+adaptive selection (doc/design/finterp.rst), because a user with a wide
+delay spread on a few PRBs can fall into a lower SNR class than its true SNR
+gives. The bias of snr and delay spread against a double-precision model of
+the same formulas, and against the true channel, is given in
+doc/verification.rst (Measurement accuracy).
 
 Measurements for selection
 --------------------------
