@@ -164,8 +164,10 @@ Features of the requirements that are not in force at the top level:
   validation still refuses EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
   MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
   and tce_ls does not read the choice, so adaptive users are never DFT
-  smoothed. `faded_averaging`, `faded_lmmse`, `faded_adaptive` and
-  `bank_traffic` are known failures for this reason.
+  smoothed. `faded_lmmse`, `faded_adaptive` and `bank_traffic` are known
+  failures for this reason. `faded_averaging` fails because the faded runs
+  of the top-level model still estimate every user linearly, while
+  `est_policies` checks averaging users bit for bit.
 - Target 2 is measured on the block for linear interpolation and DFT
   smoothing only. Target 3 is not measured on the block. The selection
   rule misses it in double precision with the model's banks: up to 2.36 dB
