@@ -186,12 +186,14 @@ def run_tests(tree, build_root, only=None, parallel=None, quiet=False, jobs=None
 
     # Start the top-level builds first and give them more compile jobs, because
     # they take several times longer than any unit build
+    share = max(1, CORES // max(1, min(parallel, len(plan))))
+
     def build_jobs(top_level):
         if jobs is not None:
             return jobs
         if top_level:
-            return max(1, min(8, parallel // 2))
-        return max(1, min(2, parallel // 4))
+            return min(8, max(4, share))
+        return min(4, share)
 
     def run_task(name, top, run_name, plusargs):
         status, log = run(tree, name, top, run_name, plusargs, build_root, timeout)
