@@ -71,8 +71,8 @@ The top level runs end to end with no stand-ins:
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
 banks loaded over the AXI4 master, and the adaptive estimator choice. The
 bank loader, BANK_STATUS and its failure record work at the top level, but
-validation still refuses the averaging and LMMSE policies and the choice is
-switched off in tce_top, so every user that is not under DFT smoothing is
+validation still refuses the LMMSE policy and the choice is switched off in
+tce_top, so every user that is neither averaged nor under DFT smoothing is
 estimated by linear interpolation (see Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
@@ -162,13 +162,14 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not in force at the top level:
 
-- Multi-pilot averaging and per-bundle LMMSE are built in tce_finterp and
-  pass its unit runs, but validation still refuses EST_AVERAGING and
-  EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
+- Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
+  validation still refuses EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
   MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
   and tce_ls does not read the choice, so adaptive users are never DFT
-  smoothed. `faded_averaging`, `faded_lmmse`, `faded_adaptive` and
-  `bank_traffic` are known failures for this reason.
+  smoothed. `faded_lmmse`, `faded_adaptive` and `bank_traffic` are known
+  failures for this reason. `faded_averaging` fails because the faded runs
+  of the top-level model still estimate every user linearly, while
+  `est_policies` checks averaging users bit for bit.
 - Target 2 is measured on the block for linear interpolation and DFT
   smoothing only. Target 3 is not measured on the block. The selection
   rule misses it in double precision with the model's banks after two
@@ -248,9 +249,9 @@ Failing or missing checks:
   was killed before the DFT pre-read changed the random stream of
   `ls_seed1`. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
-- Three files are past the guideline of about 600 lines of logic:
-  tce_solve_pass (862), tce_ls_est (690, after the DFT pre-read) and
-  tce_dft_reorder (619), not counting comments and blank lines.
+- Two files are past the guideline of about 600 lines of logic:
+  tce_solve_pass (862) and tce_dft_reorder (619), not counting comments and
+  blank lines.
 - Sounding reports carry no estimator choice while the choice is off in
   tce_top, so a user under DFT smoothing, or one that falls back to linear
   interpolation because its allocation is too small, is not reported as
