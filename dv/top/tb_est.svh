@@ -13,7 +13,9 @@ localparam int TB_WHY_FORCED = 0;
 localparam int TB_WHY_CLASS = 1;
 localparam int TB_WHY_NO_DFT = 2;
 localparam int TB_WHY_NO_LMMSE = 3;
+localparam int TB_WHY_DESPREAD = 4;
 localparam int TB_WHY_NO_BANK = 5;
+localparam int TB_WHY_SMALL = 6;
 localparam logic [11:0] TB_REG_EST_SNR_THRESH_A = 12'h0B0;
 localparam logic [11:0] TB_REG_EST_SNR_THRESH_B = 12'h0B4;
 localparam logic [11:0] TB_REG_EST_DELAY_THRESH = 12'h0B8;
@@ -39,9 +41,10 @@ class tb_est;
   tb_meas                meas;
   int unsigned           num_antennas;
 
-  // Parts of the estimator page that the validation rows put in force
+  // Parts of the estimator page in force at the top level
   bit                    selection_in_force     = 1'b0;
   bit                    dft_wired              = 1'b0;
+  bit                    report_choice          = 1'b0;
 
   // Selection registers as the test wrote them
   int                    snr_thresh        [3];
@@ -53,8 +56,8 @@ class tb_est;
   int                    current_image          = -1;
   int                    image_at[int];
 
-  function new(tb_meas meas);
-    this.meas    = meas;
+  function new();
+    meas         = new();
     num_antennas = TCE_CFG.num_antennas;
     set_thresholds(TB_SNR_THRESH_A_RESET, TB_SNR_THRESH_B_RESET, TB_DELAY_THRESH_RESET,
                    TB_CLASS_MAP_RESET);
@@ -96,9 +99,15 @@ class tb_est;
     if (choice.est == EST_DFT && !dft_wired) begin
       choice.est    = EST_LINEAR;
       choice.reason = TB_WHY_NO_DFT;
+    end else if (choice.est == EST_DFT && user.prb_count < user.comb_factor()) begin
+      choice.est    = EST_LINEAR;
+      choice.reason = TB_WHY_SMALL;
     end else if (choice.est == EST_LMMSE && !TCE_CFG.en_lmmse) begin
       choice.est    = EST_LINEAR;
       choice.reason = TB_WHY_NO_LMMSE;
+    end else if (choice.est == EST_LMMSE && user.group_multi) begin
+      choice.est    = EST_LINEAR;
+      choice.reason = TB_WHY_DESPREAD;
     end else if (choice.est == EST_LMMSE && image_for(slot, slot.pilot_index(sym)) < 0) begin
       choice.est    = EST_LINEAR;
       choice.reason = TB_WHY_NO_BANK;
@@ -111,6 +120,12 @@ class tb_est;
     if (user.est_policy == EST_LINEAR || user.est_policy == EST_AVERAGING) return user.est_policy;
     if (!selection_in_force) return EST_LINEAR;
     return choose(model, slot, user, sym).est;
+  endfunction
+
+  // Whether a user's estimates of a pass come from DFT smoothing
+  function bit dft_smoothed(tb_model model, tb_slot slot, tb_user user, int unsigned sym);
+    if (!selection_in_force) return tb_fsmooth_model::smoothed(user);
+    return choose(model, slot, user, sym).est == EST_DFT;
   endfunction
 
   // ------------------------------------------------------------------
@@ -287,6 +302,22 @@ class tb_est;
       end
     end
     return image;
+  endfunction
+
+  // Take an image that the host wrote to memory, once its load has completed
+  function void loaded_from(tb_axi_mem mem, addr_t base);
+    tb_bank_image_t image;
+    for (int row = 0; row < 3 * 24 * TB_BANKS; row++) begin
+      for (int beat = 0; beat < 3; beat++) begin
+        logic [127:0] data = mem.read_line(base + addr_t'(16 * (3 * row + beat)));
+        for (int lane = 0; lane < 8; lane++) begin
+          logic signed [15:0] coef = data[16*lane+:16];
+          image.coef[row/72][(row/24)%3][row%24][8*beat+lane] = int'(coef);
+        end
+      end
+    end
+    images.push_back(image);
+    current_image = images.size() - 1;
   endfunction
 
   // Write an image into memory in the layout of the interface page

@@ -77,60 +77,68 @@ class tb_meas;
   endfunction
 
   // LS estimates of one port's measurement stream, with the port's ramp still on them
-  function void stream_estimates(tb_model model, tb_slot slot, tb_user user, int unsigned sym,
-                                 ref int positions[$], ref cplx16_t h[$][MAX_ANT]);
-    int unsigned d = user.comb_factor();
-    int unsigned f = user.first_sc() + ((user.comb_offset + d - (user.first_sc() % d)) % d);
-    int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
-    positions.delete();
-    h.delete();
-    for (int k = 0; k < int'(user.pilot_count); k++) begin
-      cplx16_t row[MAX_ANT];
-      for (int a = 0; a < int'(MAX_ANT); a++) begin
-        row[a] = (a < int'(num_antennas)) ? model.ls_single(
-            slot.rx[sym][(f+k*d)*MAX_ANT+a], user.pilots[rel][k], (user.shift(0) * k) % 8) : '0;
-      end
-      positions.push_back(f + k * d);
-      h.push_back(row);
-    end
+  function void stream_estimates(tb_model model, tb_slot slot, tb_user user, int unsigned port,
+                                 int unsigned sym, ref int positions[$],
+                                 ref cplx16_t h[$][MAX_ANT]);
+    int applicable[$];
+    model.ls_port(slot, user, port, sym, positions, h, applicable, 1'b0);
   endfunction
 
   // Correlation sums of one port's measurement stream over its triples
-  function void stream_sums(tb_model model, tb_slot slot, tb_user user, int unsigned sym,
-                            output longint q0, output longint q1_re, output longint q1_im,
-                            output longint q2_re, output longint q2_im, output int triples);
+  function void stream_sums(tb_model model, tb_slot slot, tb_user user, int unsigned port,
+                            int unsigned sym, output longint q0, output longint q1_re,
+                            output longint q1_im, output longint q2_re, output longint q2_im,
+                            output int triples);
     int positions[$];
     cplx16_t h[$][MAX_ANT];
+    int spacing = int'(user.comb_factor()) * (user.group_multi ? 4 : 1);
+    int anchor = 0;
+    int second = -1;
+    bit run = 1'b0;
     q0 = 0;
     q1_re = 0;
     q1_im = 0;
     q2_re = 0;
     q2_im = 0;
     triples = 0;
-    stream_estimates(model, slot, user, sym, positions, h);
+    stream_estimates(model, slot, user, port, sym, positions, h);
 
-    // Sum the lag 0, S and 2S products of every triple
-    for (int k = 2; k < h.size(); k++) begin
-      triples++;
-      for (int a = 0; a < int'(num_antennas); a++) begin
-        longint r0 = h[k][a].re;
-        longint i0 = h[k][a].im;
-        longint r1 = h[k-1][a].re;
-        longint i1 = h[k-1][a].im;
-        longint r2 = h[k-2][a].re;
-        longint i2 = h[k-2][a].im;
-        q0 += r0 * r0 + i0 * i0;
-        q1_re += r0 * r1 + i0 * i1;
-        q1_im += i0 * r1 - r0 * i1;
-        q2_re += r0 * r2 + i0 * i2;
-        q2_im += i0 * r2 - r0 * i2;
+    // Walk the anchors and close a triple on every product of a run
+    for (int k = 1; k < positions.size(); k++) begin
+      int step = positions[k] - positions[anchor];
+      if (step < spacing) continue;
+      if (step > spacing) begin
+        anchor = k;
+        run = 1'b0;
+        continue;
       end
+      if (run) begin
+        triples++;
+        for (int a = 0; a < int'(num_antennas); a++) begin
+          longint r0 = h[k][a].re;
+          longint i0 = h[k][a].im;
+          longint r1 = h[anchor][a].re;
+          longint i1 = h[anchor][a].im;
+          longint r2 = h[second][a].re;
+          longint i2 = h[second][a].im;
+          q0 += r0 * r0 + i0 * i0;
+          q1_re += r0 * r1 + i0 * i1;
+          q1_im += i0 * r1 - r0 * i1;
+          q2_re += r0 * r2 + i0 * i2;
+          q2_im += i0 * r2 - r0 * i2;
+        end
+      end
+      second = anchor;
+      anchor = k;
+      run = 1'b1;
     end
   endfunction
 
-  // SNR and delay spread of one user at one pilot symbol
-  function tb_meas_t measure(tb_model model, tb_slot slot, tb_user user, int unsigned sym);
-    tb_meas_t result;
+  // SNR and delay spread of one port at one pilot symbol, in the units of est_meas
+  function void measure_port(tb_model model, tb_slot slot, tb_user user, int unsigned port,
+                             int unsigned sym, output int snr_value, output int delay_value,
+                             output real snr_double, output real delay_double,
+                             output bit has_triple);
     longint q0;
     longint q1_re;
     longint q1_im;
@@ -142,34 +150,31 @@ class tb_meas;
     longint num;
     longint den;
     longint dif;
-    int log2_spacing = $clog2(user.comb_factor());
-    stream_sums(model, slot, user, sym, q0, q1_re, q1_im, q2_re, q2_im, triples);
+    int multi = user.group_multi ? 1 : 0;
+    int log2_spacing = $clog2(user.comb_factor()) + 2 * multi;
+    stream_sums(model, slot, user, port, sym, q0, q1_re, q1_im, q2_re, q2_im, triples);
     a1  = magnitude(q1_re, q1_im);
     a2  = magnitude(q2_re, q2_im);
     num = 4 * a1 - a2;
     den = 3 * q0 - 4 * a1 + a2;
     dif = a1 - a2;
 
-    // SNR in 1/16 dB
-    if (num <= 0) result.snr = -2048;
-    else if (den <= 0) result.snr = 2047;
+    // SNR in 1/16 dB, less the despreading gain of a multi-port group
+    if (num <= 0) snr_value = -2048;
+    else if (den <= 0) snr_value = 2047;
     else begin
-      longint d = log2_fixed(num) - log2_fixed(den);
+      longint d = log2_fixed(num) - log2_fixed(den) - 512 * multi;
       longint snr = tb_chain::rnd(d * 49321, 18);
       if (snr > 2047) snr = 2047;
       if (snr < -2048) snr = -2048;
-      result.snr = int'(snr);
+      snr_value = int'(snr);
     end
 
     // Delay spread in units of 1/4096 of the useful symbol time
-    if (num <= 0 || dif <= 0) result.delay_spread = 0;
+    if (num <= 0 || dif <= 0) delay_value = 0;
     else begin
       longint ds = exp_fixed(922, log2_fixed(dif) - log2_fixed(num), 15 + log2_spacing);
-      result.delay_spread = (ds > 4095) ? 4095 : int'(ds);
-    end
-    foreach (result.port_snr[p]) begin
-      result.port_snr[p]   = (p == 0) ? result.snr : 0;
-      result.port_delay[p] = (p == 0) ? result.delay_spread : 0;
+      delay_value = (ds > 4095) ? 4095 : int'(ds);
     end
 
     // Same formulas in double precision on the exact sums
@@ -179,10 +184,36 @@ class tb_meas;
       real num_d = 4.0 * a1_d - a2_d;
       real den_d = 3.0 * real'(q0) - 4.0 * a1_d + a2_d;
       real dif_d = a1_d - a2_d;
-      result.has_triple = triples > 0 && num_d > 0.0 && den_d > 0.0;
-      result.snr_double = result.has_triple ? 10.0 * $log10(num_d / den_d) : 0.0;
-      result.delay_double = (result.has_triple && dif_d > 0.0) ?
-          $sqrt(dif_d / num_d) * 4096.0 / ($sqrt(2.0) * TB_PI) / real'(user.comb_factor()) : 0.0;
+      has_triple = triples > 0 && num_d > 0.0 && den_d > 0.0;
+      snr_double = has_triple ? 10.0 * $log10(num_d / den_d) - 6.0206 * real'(multi) : 0.0;
+      delay_double = (has_triple && dif_d > 0.0) ?
+          $sqrt(dif_d / num_d) * 4096.0 / ($sqrt(2.0) * TB_PI) / real'(1 << log2_spacing) : 0.0;
+    end
+  endfunction
+
+  // Measurement of a user: every port, the lowest SNR and the largest delay spread
+  function tb_meas_t measure(tb_model model, tb_slot slot, tb_user user, int unsigned sym);
+    tb_meas_t result;
+    foreach (result.port_snr[p]) begin
+      result.port_snr[p]   = 0;
+      result.port_delay[p] = 0;
+    end
+    for (int p = 0; p < int'(user.layers); p++) begin
+      real snr_double;
+      real delay_double;
+      bit  has_triple;
+      measure_port(model, slot, user, p, sym, result.port_snr[p], result.port_delay[p], snr_double,
+                   delay_double, has_triple);
+      if (p == 0) begin
+        result.snr          = result.port_snr[0];
+        result.delay_spread = result.port_delay[0];
+        result.snr_double   = snr_double;
+        result.delay_double = delay_double;
+        result.has_triple   = has_triple;
+      end else begin
+        if (result.port_snr[p] < result.snr) result.snr = result.port_snr[p];
+        if (result.port_delay[p] > result.delay_spread) result.delay_spread = result.port_delay[p];
+      end
     end
     return result;
   endfunction

@@ -54,6 +54,7 @@ class tb_model;
   function new();
     num_antennas = TCE_CFG.num_antennas;
     fsmooth      = new();
+    est          = new();
   endfunction
 
   function void forget_previous();
@@ -466,20 +467,19 @@ class tb_model;
     int          positions                    [$];
     cplx16_t     ls                           [$] [MAX_ANT];
     int          applicable                   [$];
-    if (tb_fsmooth_model::smoothed(user)) begin
+    int          kind;
+    if (est.dft_smoothed(this, slot, user, sym)) begin
       fsmooth.predict(slot, user, port, sym, out);
       return;
     end
     ls_removed(slot, user, port, sym, positions, ls, applicable);
 
     // Shape the LS estimates by the user's estimator
-    if (est != null) begin
-      int kind = est.estimator_of(this, slot, user, sym);
-      if (kind == EST_AVERAGING) est.average(positions, ls);
-      if (kind == EST_LMMSE) begin
-        est.lmmse(this, slot, user, sym, positions, ls, out);
-        return;
-      end
+    kind = est.estimator_of(this, slot, user, sym);
+    if (kind == EST_AVERAGING) est.average(positions, ls);
+    if (kind == EST_LMMSE) begin
+      est.lmmse(this, slot, user, sym, positions, ls, out);
+      return;
     end
     for (int sc = int'(a); sc <= int'(b); sc++) begin
       tb_est_t est;

@@ -104,12 +104,8 @@ class tb_report;
       beat = '0;
       if (j < symbols.size()) begin
         if (j > 0) beat[15:0] = 16'(meas.doppler_rho(weights, symbols[j-1], symbols[j]));
-        if (est.selection_in_force) begin
+        if (est.report_choice) begin
           tb_choice_t choice = est.choose(model, slot, user, symbols[j]);
-          if (user.est_policy == EST_LINEAR || user.est_policy == EST_AVERAGING) begin
-            choice.est = user.est_policy;
-            choice.reason = TB_WHY_FORCED;
-          end
           beat[18:16] = 3'(choice.est);
           beat[22:20] = 3'(choice.reason);
           beat[23] = 1'b1;

@@ -810,6 +810,7 @@ class tb_suite;
     end
     env.progress($sformatf("%0d bank image beats from %s, BANK_STATUS 0x%0h", count, path, status));
     if (!status[1]) tb_error("LMMSE banks not loaded");
+    else env.model.est.loaded_from(env.mem, base);
   endtask
 
   // Write what the double-precision model needs: users, pilots, received pilot REs, estimates

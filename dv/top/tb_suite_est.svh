@@ -14,20 +14,12 @@ class tb_est_suite;
   bit               report_dropped[int];
 
   function new(tb_suite base);
-    this.base     = base;
-    env           = base.env;
-    vif           = base.vif;
-    meas          = new();
-    est           = new(meas);
-    report        = new(env.mem, meas, est);
-    env.model.est = est;
-    follow_spec();
-  endfunction
-
-  // Keep the adaptive selection off until tce_finterp gets the measurements,
-  // because adaptive and LMMSE users stay linear and est_choice empty until then.
-  function void follow_spec();
-    est.selection_in_force = 1'b0;
+    this.base = base;
+    env       = base.env;
+    vif       = base.vif;
+    est       = env.model.est;
+    meas      = est.meas;
+    report    = new(env.mem, meas, est);
   endfunction
 
   function void progress(string message);
@@ -63,6 +55,21 @@ class tb_est_suite;
     env.axil.wr(TB_REG_BANK_ADDR_HI, 32'(BANK_IMAGE_BASE[39:32]));
     env.axil.wr(TB_REG_BANK_CTRL, 32'h1);
     start = vif.cycle;
+
+    // Expect the command to be ignored where the build has no banks
+    if (!TCE_CFG.en_lmmse) begin
+      repeat (256) @(posedge vif.clk);
+      env.axil.rd(TB_REG_BANK_STATUS, status);
+      progress($sformatf(
+               "build without LMMSE banks: BANK_STATUS %h, %0d bank read bursts",
+               status,
+               env.mem.read_bursts_by_id[DMA_RD_BANK]
+               ));
+      if (status != 0) tb_error("BANK_STATUS is not zero in a build without LMMSE banks");
+      if (env.mem.read_bursts_by_id[DMA_RD_BANK] != 0)
+        tb_error("bank image read in a build without LMMSE banks");
+      return;
+    end
     do begin
       repeat (64) @(posedge vif.clk);
       env.axil.rd(TB_REG_BANK_STATUS, status);
@@ -87,7 +94,7 @@ class tb_est_suite;
   task prepare_banks();
     logic [31:0] status;
     image = tb_est::design_image(0.0, 1.0);
-    if (est.selection_in_force && TCE_CFG.en_lmmse) load_banks(1'b1, status);
+    if (est.selection_in_force) load_banks(1'b1, status);
   endtask
 
   // ------------------------------------------------------------------
@@ -286,7 +293,7 @@ class tb_est_suite;
     logic [31:0] errors;
     logic [31:0] irq;
     int policies[$] = '{EST_LMMSE, EST_ADAPTIVE};
-    bit fails = resp != AXI_RESP_OKAY && failures < 0;
+    bit fails = resp != AXI_RESP_OKAY && failures < 0 && TCE_CFG.en_lmmse;
     base.setup(32);
     image = tb_est::design_image(0.0, 1.0);
     if (resp != AXI_RESP_OKAY) begin
@@ -327,8 +334,8 @@ class tb_est_suite;
     int policies[$] = '{EST_LMMSE, EST_ADAPTIVE, EST_LINEAR};
     tb_slot slot;
     base.setup(32);
-    if (!(est.selection_in_force && TCE_CFG.en_lmmse))
-      tb_error("LMMSE is not in force, so a load during traffic cannot be checked");
+    if (!est.selection_in_force)
+      tb_error("the estimator choice is not in force, so a load during traffic cannot be checked");
     prepare_banks();
     write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
     slot = env.gen.make_slot(env.next_slot, 32, 6, 14'b00_1000_0000_0100);
@@ -347,7 +354,7 @@ class tb_est_suite;
     fork
       begin
         base.wait_cycle(base.symbol_start(slot, 4));
-        if (est.selection_in_force && TCE_CFG.en_lmmse) begin
+        if (est.selection_in_force) begin
           image = tb_est::design_image(10.0, 0.5);
           progress("second bank load during traffic");
           load_banks(1'b1, status);
@@ -415,133 +422,214 @@ class tb_est_suite;
     if (errors < 1) tb_error("CNT_DMA_ERR not incremented by the dropped report");
   endtask
 
-  // Long report bursts ahead of a record, which must still leave within 2,000 cycles
+  // A record detected while full report bursts wait on a slow write channel
   task test_report_burst();
-    int sym;
-    base.plan_fault_slots(64, 1, 14'b00_1000_0000_0100, 1);
+    int shifts[4] = '{0, 0, 0, 0};
+    tb_user reported;
+    tb_user victim;
+    tb_slot baseline;
+    env.symbol_period = base.period_for(64) * 3;
+    env.late_margin   = base.period_for(64) / 2;
+    env.hard_reset();
+    env.configure();
     enable_reports();
-    env.mem.w_ready_percent = 4;
-    env.mem.write_latency = 100;
-    sym = base.first_data_symbol(base.fault_slot, 3);
-    base.fault_slot.sym_fault[sym] = SYMF_MISSING;
+
+    // Build one reported user on 48 PRBs and one unreported user beside it
+    baseline = env.gen.empty_slot(env.next_slot, 64, 14'b00_1000_0000_0100);
+    baseline.noise_sigma = 0.002;
+    reported = env.gen.add_user(baseline, 0, 48, 0, 0, 1, shifts, 4'b0000, RX_MMSE);
+    victim = env.gen.add_user(baseline, 48, 16, 1, 1, 1, shifts, 4'b0000, RX_MMSE);
+    env.prepare(baseline);
+    env.plan(baseline);
+    base.fault_reference = baseline;
+    base.fault_slot = base.twin_of(baseline, 40'h8000);
     env.prepare(base.fault_slot, 1'b0);
+    base.fault_slot.users[1].report_addr = '0;
+    env.write_job(base.fault_slot);
     env.plan(base.fault_slot);
-    base.expect_symbol_lost(base.fault_slot, sym, REC_SYM_MISSING);
-    base.expect_settle(REC_SYM_MISSING, base.fault_slot.slot, 1, sym + 1, 0);
-    progress(
-        $sformatf(
-        "slot %0d: symbol %0d missing, W ready 4%%, B after 100 cycles", base.fault_slot.slot, sym
-        ));
+    base.expect_record(REC_SW_ABORT_USER, base.fault_slot.slot, 1, 1);
+    base.expect_record(REC_COUNT_ABORTED, base.fault_slot.slot, 1);
+    env.user_disturbed[env.key(base.fault_slot.slot, 1)] = 1'b1;
+    progress($sformatf(
+             "slot %0d: user 0 reported on PRB 0+%0d, user 1 on PRB %0d+%0d without a report",
+             base.fault_slot.slot,
+             reported.prb_count,
+             victim.prb_start,
+             victim.prb_count
+             ));
+
+    // Hold the write channel over the first pass so that the report queue fills
+    fork
+      begin
+        base.wait_cycle(base.symbol_start(base.fault_slot, 2));
+        env.mem.w_ready_percent = 0;
+        progress("W ready held low from the first pilot symbol");
+        base.wait_cycle(base.symbol_start(base.fault_slot, 3) + env.symbol_period / 2);
+        env.mem.w_ready_percent = 4;
+        env.mem.write_latency   = 100;
+        progress("W ready 4%, B after 100 cycles, abort of user 1");
+        env.axil.wr(REG_ABORT, (32'h1 << 17) | base.fault_slot.slot);
+        base.expect_settle(REC_SW_ABORT_USER, base.fault_slot.slot, 0, 0, vif.cycle);
+        while (env.rec_mon.count_code(
+            REC_SW_ABORT_USER, base.fault_slot.slot
+        ) == 0 && vif.cycle < base.symbol_start(
+            base.fault_slot, 13
+        ))
+        @(posedge vif.clk);
+        env.mem.w_ready_percent = 85;
+        env.mem.write_latency   = 4;
+        progress("write channel back to full speed");
+      end
+    join_none
     base.finish_fault_test();
     check_reports();
-    burst_ahead_of_records();
+    bursts_ahead_of_record(REC_SW_ABORT_USER);
   endtask
 
-  // Report beats written between the detection and the write of each record
-  function void burst_ahead_of_records();
-    int unsigned worst = 0;
+  // Report bursts written between the detection and the write of a record
+  function void bursts_ahead_of_record(rec_code_e code);
+    int unsigned beat_index = 0;
+    int unsigned bursts = 0;
+    int unsigned beats = 0;
+    int unsigned longest = 0;
+    longint unsigned detected = 0;
+    longint unsigned written = 0;
     foreach (env.rec_mon.records[r]) begin
-      tb_rec_obs_t obs = env.rec_mon.records[r];
-      longint unsigned detected = env.reset_release + 2 + longint'(obs.rec.cycle);
-      int unsigned ahead = 0;
-      if (obs.rec.code >= REC_COUNT_NO_JOB) continue;
-      foreach (env.mem.write_log[i]) begin
-        tb_wr_beat_t beat = env.mem.write_log[i];
-        if (beat.id == AXI_ID_W'(DMA_WR_REPORT) && beat.cycle >= detected && beat.cycle < obs.cycle)
-          ahead++;
+      if (env.rec_mon.records[r].rec.code != code) continue;
+      detected = env.reset_release + 2 + longint'(env.rec_mon.records[r].rec.cycle);
+      written  = env.rec_mon.records[r].cycle;
+    end
+    if (written == 0) begin
+      tb_error($sformatf("no %s record, so no burst ahead of it can be measured", code.name()));
+      return;
+    end
+
+    // W beats follow the bursts in address order, so walk both logs together
+    foreach (env.mem.aw_log[i]) begin
+      tb_wr_burst_t burst = env.mem.aw_log[i];
+      longint unsigned last_cycle;
+      if (beat_index + burst.beats > env.mem.write_log.size()) break;
+      last_cycle = env.mem.write_log[beat_index+burst.beats-1].cycle;
+      if (burst.id == AXI_ID_W'(DMA_WR_REPORT) && last_cycle >= detected && last_cycle < written)
+      begin
+        bursts++;
+        beats += burst.beats;
+        if (burst.beats > int'(longest)) longest = burst.beats;
       end
-      if (ahead > worst) worst = ahead;
+      beat_index += burst.beats;
     end
     progress($sformatf(
-             "at most %0d report beats written between a record's detection and its write", worst));
-    if (worst < 16)
-      tb_error("no record waited behind a full report burst, so the case was not reached");
+             "%s written %0d cycles after detection, behind %0d report bursts (%0d beats, longest %0d)",
+             code.name(),
+             written - detected,
+             bursts,
+             beats,
+             longest
+             ));
+    if (longest < 16)
+      tb_error(
+          "no 16-beat report burst was written ahead of the record, so the case was not reached");
+    if (written - detected > 2000) tb_error("record later than 2,000 cycles behind report bursts");
   endfunction
 
-  // Measurement bias of the model against double precision and the generated channel.
-  // The bias slots are only generated and measured; two slots of the same kind run through the block.
+  // Measurement bias of the model against double precision and the generated channel, by
+  // allocation size and SNR. The bias slots are only generated and measured, and two slots of
+  // the same kind then run through the block.
   task test_meas_bias();
+    int sizes[6] = '{1, 2, 4, 8, 16, 32};
+    real snr_points[4] = '{0.0, 10.0, 20.0, 30.0};
     real spreads[4] = '{0.0, 0.2e-6, 0.5e-6, 1.0e-6};
-    real sigmas[2] = '{0.02, 0.005};
-    string dump = "build/meas_bias.dump";
-    int fd;
-    int status;
-    void'($value$plusargs("dump=%s", dump));
-    fd = $fopen(dump, "w");
-    if (fd == 0) tb_error($sformatf("cannot write %s", dump));
+    string prefix = "build/meas_bias";
+    void'($value$plusargs("dump=%s", prefix));
     base.setup(32);
-    for (int comb = 0; comb < 3; comb++) begin
-      for (int k = 0; k < 4; k++) begin
-        for (int n = 0; n < 2; n++) begin
-          real snr_double = 0.0;
-          real snr_channel = 0.0;
-          real delay_double = 0.0;
-          real delay_channel = 0.0;
-          real channel_snr = 0.0;
-          real channel_delay = 0.0;
-          int  count = 0;
-          env.gen.force_comb = comb;
-          for (int r = 0; r < 3; r++) begin
-            tb_slot slot = env.gen.make_slot(env.next_slot, 32, 8, 14'b00_1000_0000_0100);
-            slot.noise_sigma = sigmas[n];
-            foreach (slot.users[u]) spread_user(slot.users[u], spreads[k]);
-            env.model.forget_previous();
-            env.model.validate(slot);
-            env.gen.make_pilots(slot);
-            env.gen.synthesize(slot);
-            foreach (slot.users[u]) begin
-              tb_user user = slot.users[u];
-              if (!user.accepted) continue;
-              for (int s = 0; s < 14; s++) begin
-                tb_meas_t value;
-                real truth_snr;
-                real truth_delay;
-                if (!slot.pilot_mask[s]) continue;
-                value = meas.measure(env.model, slot, user, s);
-                if (!value.has_triple) continue;
-                meas.truth(slot, user, truth_snr, truth_delay);
-                write_measurement(fd, slot, user, s, spreads[k], value, truth_snr, truth_delay);
-                snr_double += real'(value.snr) / 16.0 - value.snr_double;
-                snr_channel += real'(value.snr) / 16.0 - truth_snr;
-                delay_double += real'(value.delay_spread) - value.delay_double;
-                delay_channel += real'(value.delay_spread) - truth_delay;
-                channel_snr += truth_snr;
-                channel_delay += truth_delay;
-                count++;
+    foreach (sizes[z]) begin
+      string dump = $sformatf("%s_%0d.dump", prefix, sizes[z]);
+      int fd = $fopen(dump, "w");
+      int users = 32 / sizes[z];
+      int slots = (users >= 8) ? 2 : 16 / users;
+      int status;
+      if (fd == 0) begin
+        tb_error($sformatf("cannot write %s", dump));
+        continue;
+      end
+      if (users > 8) users = 8;
+      foreach (snr_points[n]) begin
+        real snr_double = 0.0;
+        real snr_channel = 0.0;
+        real channel_snr = 0.0;
+        int  count = 0;
+        int  silent = 0;
+        for (int r = 0; r < slots; r++) begin
+          tb_slot slot = env.gen.make_slot(env.next_slot, 32, users, 14'b00_1000_0000_0100);
+          slot.noise_sigma = slot.amplitude / $sqrt($pow(10.0, snr_points[n] / 10.0));
+          foreach (slot.users[u]) begin
+            slot.users[u].prb_start = u * sizes[z];
+            slot.users[u].prb_count = sizes[z];
+            slot.users[u].comb = (u + r) % 3;
+            slot.users[u].comb_offset = 0;
+            spread_user(slot.users[u], spreads[(u+r)%4]);
+          end
+          env.model.forget_previous();
+          env.model.validate(slot);
+          env.gen.make_pilots(slot);
+          env.gen.synthesize(slot);
+
+          // Measure every accepted user at each of its pilot symbols
+          foreach (slot.users[u]) begin
+            tb_user user = slot.users[u];
+            if (!user.accepted) continue;
+            for (int s = 0; s < 14; s++) begin
+              tb_meas_t value;
+              real truth_snr;
+              real truth_delay;
+              if (!slot.pilot_mask[s]) continue;
+              value = meas.measure(env.model, slot, user, s);
+              if (!value.has_triple) begin
+                silent++;
+                continue;
               end
+              meas.truth(slot, user, truth_snr, truth_delay);
+              write_measurement(fd, slot, user, s, spreads[(u+r)%4], value, truth_snr, truth_delay);
+              snr_double += real'(value.snr) / 16.0 - value.snr_double;
+              snr_channel += real'(value.snr) / 16.0 - truth_snr;
+              channel_snr += truth_snr;
+              count++;
             end
           end
-          if (count == 0) begin
-            tb_error($sformatf("no measurement at D=%0d", 2 << comb));
-            continue;
-          end
-          progress($sformatf(
-                   "D=%0d spread %0.1f us (%0.0f units) SNR %0.1f dB, %0d measurements: snr bias %0.3f dB against double, %0.2f dB against channel; delay bias %0.2f units against double, %0.1f units against channel",
-                   2 << comb,
-                   spreads[k] / 1.0e-6,
-                   channel_delay / count,
-                   channel_snr / count,
-                   count,
-                   snr_double / count,
-                   snr_channel / count,
-                   delay_double / count,
-                   delay_channel / count
-                   ));
         end
+        if (count == 0) begin
+          progress($sformatf(
+                   "%0d PRB, SNR %0.0f dB: no finite measurement among %0d",
+                   sizes[z],
+                   snr_points[n],
+                   silent
+                   ));
+          continue;
+        end
+        progress($sformatf(
+                 "%0d PRB, SNR %0.1f dB, %0d measurements (%0d more without a finite value): snr bias %0.3f dB against double, %0.2f dB against channel",
+                 sizes[z],
+                 channel_snr / count,
+                 count,
+                 silent,
+                 snr_double / count,
+                 snr_channel / count
+                 ));
       end
-    end
-    env.gen.force_comb = -1;
-    $fclose(fd);
+      $fclose(fd);
 
-    // Compare with the measurement of the double-precision model
-    progress($sformatf("python3 dv/model/check_meas.py %s", dump));
-    $fflush();
-    status = $system($sformatf("python3 dv/model/check_meas.py %s", dump));
-    if (status != 0) tb_error("dv/model/check_meas.py failed");
+      // Compare with the measurement of the double-precision model
+      progress($sformatf("%0d PRB: python3 dv/model/check_meas.py %s", sizes[z], dump));
+      $fflush();
+      status = $system($sformatf("python3 dv/model/check_meas.py %s", dump));
+      if (status != 0) tb_error($sformatf("dv/model/check_meas.py failed on %s", dump));
+    end
+
+    // Run two slots of the same kind through the block
     env.model.forget_previous();
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = env.gen.make_slot(env.next_slot, 32, 8, 14'b00_1000_0000_0100);
-      slot.noise_sigma = sigmas[i];
+      slot.noise_sigma = (i == 0) ? 0.02 : 0.005;
       foreach (slot.users[u]) spread_user(slot.users[u], spreads[u%4]);
       env.prepare(slot);
       env.plan(slot);
@@ -555,7 +643,7 @@ class tb_est_suite;
                                   tb_meas_t value, real truth_snr, real truth_delay);
     int positions[$];
     cplx16_t h[$][MAX_ANT];
-    meas.stream_estimates(env.model, slot, user, sym, positions, h);
+    meas.stream_estimates(env.model, slot, user, 0, sym, positions, h);
     $fdisplay(fd, "meas %0d %0.3f %0.4f %0d %0d %0.4f %0.4f %0d", user.comb_factor(),
               spread * 1.0e6, slot.noise_sigma, value.snr, value.delay_spread, truth_snr,
               truth_delay, positions.size());
