@@ -452,44 +452,105 @@ The SNR and RMS delay spread of the measurement pass (doc/design/stats.rst,
 SNR and delay spread) are integer approximations of a double-precision
 formula on the same correlation sums. The run meas_bias measures their bias
 in the top-level model (tb_meas), whose values the sounding report must
-match bit for bit. It draws 8 users on a 32-PRB carrier with pilots
-{2, 11}, three slots for each comb factor, two-tap channel (0, 0.2, 0.5 and
-1 us between equal taps) and noise level (SNR about 16 dB and about
-28 dB), which gives 14 to 48 measurements a group. It writes every
-measurement with its LS estimates to a dump, and dv/model/check_meas.py
-evaluates the measurement of the double-precision model
-(tce_model.measure) on the same estimates and prints the bias per group.
-The bias against the channel uses the mean SNR per antenna and pilot RE
-and the RMS spread of the generated taps. No top-level run compares the
-block's own values yet.
+match bit for bit. For each allocation size of 1, 2, 4, 8, 16 and 32 PRBs
+and each nominal SNR of 0, 10, 20 and 30 dB it draws slots on a 32-PRB
+carrier with pilots {2, 11} and up to 8 users of that size side by side,
+with comb factors 2, 4 and 8 in turn and two-tap channels (0, 0.2, 0.5 and
+1 us between equal taps), 32 measurements a cell. It writes every
+measurement with its LS estimates to one dump per size
+(build/meas_bias_<size>.dump), and dv/model/check_meas.py evaluates the
+measurement of the double-precision model (tce_model.measure) on the same
+estimates and prints the bias per comb factor, spread and noise level. The
+bias against the channel uses the mean SNR per antenna and pilot RE of the
+generated taps. A measurement without a finite value (no triple, or a
+noise term of zero or below, which reads 2047) is left out of the means and
+counted. No top-level run compares the block's own values yet.
 
-.. list-table::
+.. list-table:: SNR bias against the double-precision formula, in dB (meas_bias)
    :header-rows: 1
 
-   * - Quantity
-     - Against
-     - Mean bias per group
-     - Run
-   * - snr
-     - double-precision model
-     - -0.009 to +0.014 dB
-     - meas_bias
-   * - delay spread
-     - double-precision model
-     - -0.38 to 0.00 units (about -3.1 ns)
-     - meas_bias
-   * - snr, SNR about 16 dB
-     - generated channel
-     - -5.2 to +0.4 dB
-     - meas_bias
-   * - snr, SNR about 28 dB
-     - generated channel
-     - -17.4 to +0.6 dB
-     - meas_bias
-   * - delay spread
-     - generated channel
-     - -10.9 to +10.8 units (about -89 to +88 ns)
-     - meas_bias
+   * - Allocation
+     - 0 dB
+     - 10 dB
+     - 20 dB
+     - 30 dB
+   * - 1 PRB
+     - -0.000
+     - -0.000
+     - -0.001
+     - -0.006
+   * - 2 PRBs
+     - +0.006
+     - -0.009
+     - +0.012
+     - +0.007
+   * - 4 PRBs
+     - -0.004
+     - -0.005
+     - -0.000
+     - +0.011
+   * - 8 PRBs
+     - +0.002
+     - -0.003
+     - +0.007
+     - +0.010
+   * - 16 PRBs
+     - -0.004
+     - +0.001
+     - +0.008
+     - +0.007
+   * - 32 PRBs
+     - +0.011
+     - -0.003
+     - -0.006
+     - +0.007
+
+The largest group mean that dv/model/check_meas.py prints against the
+double-precision model is 0.090 dB for the SNR (8 PRBs) and 0.76 units for
+the delay spread (1 PRB), over groups of 2 to 4 measurements.
+
+.. list-table:: SNR bias against the generated channel, in dB, and measurements without a finite value out of 32 (meas_bias)
+   :header-rows: 1
+
+   * - Allocation
+     - 0 dB
+     - 10 dB
+     - 20 dB
+     - 30 dB
+   * - 1 PRB
+     - -0.07 (12)
+     - -1.50 (11)
+     - -2.65 (22)
+     - -12.97 (20)
+   * - 2 PRBs
+     - +0.13 (2)
+     - -0.16 (3)
+     - -1.93 (12)
+     - -11.52 (13)
+   * - 4 PRBs
+     - -0.32 (0)
+     - +0.32 (0)
+     - +1.02 (8)
+     - -3.87 (18)
+   * - 8 PRBs
+     - -0.09 (0)
+     - +0.22 (0)
+     - +0.64 (3)
+     - -4.40 (9)
+   * - 16 PRBs
+     - -0.02 (0)
+     - +0.04 (0)
+     - -0.46 (0)
+     - -0.05 (6)
+   * - 32 PRBs
+     - +0.13 (0)
+     - -0.28 (0)
+     - -0.73 (0)
+     - -3.81 (6)
+
+At 1 PRB about a third of the measurements are at comb factor 8, which has
+no triple and always reads -2048. The cells hold 10 to 32 measurements, so a
+single wide-spread user moves a cell by a few dB at 30 dB.
 
 The integer arithmetic adds almost nothing to the formula. The formula
 itself reads the SNR low on small allocations at high SNR, most at comb
@@ -497,8 +558,8 @@ factor 8 and wide spread, because the noise term 3 Q0 - 4 a1 + a2 is then a
 small difference of large, noisy sums. With few triples the difference can
 also reach zero or below, and the SNR then reads 2047 (+127.9 dB). The run
 est_adaptive shows such cases (slot 0 user 2, at comb factor 4 and noise
-sigma 0.04, reads +127.9 dB at its first pilot symbol and 9.5, 9.4 and
-4.9 dB at the next three).
+sigma 0.04, reads +127.9 dB at its first two pilot symbols and 8.4 and
+6.3 dB at the next two).
 
 The unit testbench in dv/unit/stats checks the block's own est_meas bit for
 bit against its model and also computes the formula in double precision for
@@ -757,8 +818,8 @@ Each test is one line of dv/top/runs.txt. Run one with
        ever loaded
      - all scoreboards, linear interpolation where LMMSE is in force
    * - meas_bias
-     - measurement groups of the model (see Measurement accuracy) and two
-       slots through the block
+     - measurement groups of the model by allocation size and SNR (see
+       Measurement accuracy) and two slots through the block
      - bias figures, all scoreboards
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
      - the model's bank image loaded after reset, with no error, with
@@ -785,10 +846,13 @@ Each test is one line of dv/top/runs.txt. Run one with
        CNT_REPORT_DROP 1 and CNT_DMA_ERR at least 1 (one count a failed
        burst)
    * - report_burst
-     - REPORT_CTRL set, 1 user on a 64-PRB carrier, m_axi W ready 4% and
-       B after 100 cycles, the data symbol after the first pilot missing
-     - REC_SYM_MISSING within 2,000 cycles of detection with at least 16
-       report beats written between its detection and its write, all
+     - REPORT_CTRL set, a 64-PRB carrier with pilots {2, 11}, one reported
+       user on PRBs 0 to 47 and one unreported user on PRBs 48 to 63. In
+       the middle slot m_axi W ready is held low from symbol 2 until half
+       way through symbol 3, so that the report queue fills, then set to 4%
+       with B after 100 cycles, and user 1 is aborted in the same cycle
+     - REC_SW_ABORT_USER within 2,000 cycles of detection with a 16-beat
+       report burst written between its detection and its write, all
        reports bit for bit
 
 DFT smoothing
@@ -988,6 +1052,17 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
        one MMSE-IRC user, REPORT_CTRL and the bank address written: LMMSE
        and MMSE-IRC users rejected, the bank registers and REPORT_CTRL read
        zero, no report written
+   * - reduced_est_policies, reduced_est_adaptive
+     - reduced
+     - est_policies and est_adaptive: LMMSE users rejected, and a class
+       that names LMMSE estimated by linear interpolation (reason NO_LMMSE)
+   * - reduced_bank_load
+     - reduced
+     - bank_load: the load command ignored, BANK_STATUS zero and no read
+       with ID 2, LMMSE users rejected
+   * - reduced_report_contents
+     - reduced
+     - report_contents: REPORT_CTRL reads zero and no report is written
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol

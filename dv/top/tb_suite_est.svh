@@ -467,7 +467,11 @@ class tb_est_suite;
         base.wait_cycle(base.symbol_start(base.fault_slot, 3) + env.symbol_period / 2);
         env.mem.w_ready_percent = 4;
         env.mem.write_latency   = 100;
-        progress("W ready 4%, B after 100 cycles, abort of user 1");
+        progress("W ready 4%, B after 100 cycles");
+
+        // Abort user 1 once a 16-beat report burst is issued with none of its beats written
+        wait_full_report_burst(base.symbol_start(base.fault_slot, 12));
+        progress("abort of user 1");
         env.axil.wr(REG_ABORT, (32'h1 << 17) | base.fault_slot.slot);
         base.expect_settle(REC_SW_ABORT_USER, base.fault_slot.slot, 0, 0, vif.cycle);
         while (env.rec_mon.count_code(
@@ -484,6 +488,29 @@ class tb_est_suite;
     base.finish_fault_test();
     check_reports();
     bursts_ahead_of_record(REC_SW_ABORT_USER);
+  endtask
+
+  // Wait until the write address of a 16-beat report burst is taken before any of its data
+  task wait_full_report_burst(longint unsigned limit);
+    int unsigned checked = 0;
+    int unsigned beats_before = 0;
+    while (vif.cycle < limit) begin
+      while (checked < env.mem.aw_log.size()) begin
+        tb_wr_burst_t burst = env.mem.aw_log[checked];
+        if (burst.id == AXI_ID_W'(DMA_WR_REPORT) && burst.beats == 16 &&
+            env.mem.write_log.size() + env.mem.pending_beats.size() <= beats_before) begin
+          progress($sformatf(
+                   "16-beat report burst issued with %0d beats of earlier bursts still to write",
+                   beats_before - env.mem.write_log.size() - env.mem.pending_beats.size()
+                   ));
+          return;
+        end
+        beats_before += burst.beats;
+        checked++;
+      end
+      @(posedge vif.clk);
+    end
+    progress("no 16-beat report burst was issued in time");
   endtask
 
   // Report bursts written between the detection and the write of a record
