@@ -1255,6 +1255,12 @@ bit-identical to the model.
      - pass
      - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL
        read zero, no report write
+   * - reduced_est_policies, reduced_est_adaptive, reduced_bank_load,
+       reduced_report_contents
+     - pass
+     - LMMSE users rejected, the bank load command ignored with BANK_STATUS
+       zero and no bank read, REPORT_CTRL zero and no report write, all
+       estimates and lanes bit-exact
    * - report_contents, report_doppler, report_slverr, report_decerr
      - pass
      - every report beat bit-exact, failed reports without their header
