@@ -71,8 +71,8 @@ The top level runs end to end with no stand-ins:
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
 banks loaded over the AXI4 master, and the adaptive estimator choice. The
 bank loader, BANK_STATUS and its failure record work at the top level, but
-validation still refuses the averaging and LMMSE policies and the choice is
-switched off in tce_top, so every user that is not under DFT smoothing is
+validation still refuses the LMMSE policy and the choice is switched off in
+tce_top, so every user that is neither averaged nor under DFT smoothing is
 estimated by linear interpolation (see Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
@@ -112,7 +112,8 @@ make lint test elab formal mutants-ci
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
 | `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
 | `make mse-full` | the noise-only MSE runs at 20,480 realizations a comb factor (not in CI) |
-| `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid (not in CI) |
+| `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid, for every estimator and the adaptive choice (not in CI) |
+| `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with a search of thresholds and class map on seeds of their own (not in CI) |
 | `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not in CI) |
 
 `.ci/run` runs lint, then elab and formal beside test, then the mutants of the
@@ -144,6 +145,8 @@ the details.
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.41% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
 | Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`) |
+| Same for DFT smoothing, Pedestrian-A at 3 km/h, -5, 12.5 and 30 dB SNR (target 2) | within 0.25 dB | within 0.026 dB | `make test` (run `faded_dft`) |
+| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 0.60 dB worst with the best values found (missed), 2.52 dB with the reset values | `make adaptive-grid` |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
@@ -159,20 +162,21 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not in force at the top level:
 
-- Multi-pilot averaging and per-bundle LMMSE are built in tce_finterp and
-  pass its unit runs, but validation still refuses EST_AVERAGING and
-  EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
+- Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
+  validation still refuses EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
   MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
   and tce_ls does not read the choice, so adaptive users are never DFT
-  smoothed. `faded_averaging`, `faded_lmmse`, `faded_adaptive` and
-  `bank_traffic` are known failures for this reason.
-- Target 2 is measured for linear interpolation only. `faded_dft` fails
-  because the double-precision smoothing of dv/model does not yet follow the
-  first-port rule of doc/design/fsmooth.rst (the block matches the
-  bit-accurate model). Target 3 is not measured on the block. The selection
-  rule misses it in double precision with the model's banks: up to 2.36 dB
-  worse than the better fixed estimator with the reset thresholds and class
-  map, 0.80 dB with values tuned on another seed (`dv/model/check_adaptive.py`).
+  smoothed. `faded_lmmse`, `faded_adaptive` and `bank_traffic` are known
+  failures for this reason. `faded_averaging` fails because the faded runs
+  of the top-level model still estimate every user linearly, while
+  `est_policies` checks averaging users bit for bit.
+- Target 2 is measured on the block for linear interpolation and DFT
+  smoothing only. Target 3 is not measured on the block. The selection
+  rule misses it in double precision with the model's banks after two
+  attempts at the thresholds and class map. The adaptive MSE is up to
+  2.52 dB above that of the better fixed estimator with the reset values,
+  and up to 0.60 dB with the best values found, which are not the reset
+  values (`make adaptive-grid`, doc/verification.rst).
 - The full load of target 1 as the requirements define it (one three-layer
   user on all PRBs and the fourth layer split among 15 users at odd PRB
   boundaries) cannot be loaded, because validation refuses overlapping
@@ -194,11 +198,6 @@ Failing or missing checks:
 - `report_burst` fails: its stimulus never holds a record behind a full
   report burst, so the 2,000-cycle record bound behind a maximum-length
   report burst is not shown.
-- `formal_sva_seed1` is listed: at f81ed0e, after validation began to
-  accept multi-layer PRBs, MMSE-IRC and DFT smoothing, seed 1 loaded 2
-  contexts in its window against the run's floor of 4 (5 before). It passed
-  in the CI run of 31124f5. The cause, the random stimulus or a slower
-  context release, is not diagnosed.
 - `evm_timing_one_pilot` fails: a one-PRB user at comb 8 holds one pilot a
   symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
   the limit). It passed in one regression of this release, whose random
@@ -250,9 +249,9 @@ Failing or missing checks:
   was killed before the DFT pre-read changed the random stream of
   `ls_seed1`. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
-- Three files are past the guideline of about 600 lines of logic:
-  tce_solve_pass (862), tce_ls_est (690, after the DFT pre-read) and
-  tce_dft_reorder (619), not counting comments and blank lines.
+- Two files are past the guideline of about 600 lines of logic:
+  tce_solve_pass (862) and tce_dft_reorder (619), not counting comments and
+  blank lines.
 - Sounding reports carry no estimator choice while the choice is off in
   tce_top, so a user under DFT smoothing, or one that falls back to linear
   interpolation because its allocation is too small, is not reported as
