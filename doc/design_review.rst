@@ -115,10 +115,9 @@ Plan review
      - A context is freed only when its outputs, reports and reads have
        drained.
      - report_burst writes the reports of three slots at their own
-       addresses with m_axi W ready 4% and B after 100 cycles, while the
-       two contexts are reused, and checks every beat of every report. It is a known failure
-       (dv/known_failures.txt), because its longest report burst is 4 beats
-       and no record waits behind a full burst.
+       addresses while the two contexts are reused, with the write channel
+       held and then slowed to W ready 4% and B after 100 cycles in the
+       middle slot, and checks every beat of every report.
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
        engine.
      - Serious
@@ -341,8 +340,9 @@ doc/interface.rst) while their model and tests were written.
      - Record writes have priority, a write burst is issued only with all
        its data on chip, and at most two report bursts (32 beats) are ahead
        of a record.
-     - report_burst, a known failure: its stimulus never holds a record behind
-       a full report burst, so the case is not reached.
+     - report_burst aborts a user once a 16-beat report burst has its
+       write address taken ahead of its data, with W ready 4%, and measures
+       the abort record's latency against 2,000 cycles.
 
 DFT smoothing at the top level
 ------------------------------

@@ -1273,9 +1273,10 @@ bit-identical to the model.
      - every report beat bit-exact, failed reports without their header
        and with REC_REPORT_ERROR
    * - report_burst
-     - fail (known)
-     - every report beat bit-exact, but the longest report burst is 4 beats
-       with W ready 4%, so no record waits behind a full report burst
+     - pass
+     - REC_SW_ABORT_USER written 447 cycles after its detection behind a
+       16-beat report burst at W ready 4%, against 2,000, and every report
+       beat bit-exact
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
      - pass
      - BANK_STATUS, REC_BANK_ERROR and the retries as specified

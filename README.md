@@ -195,9 +195,6 @@ Failing or missing checks:
 - `full_load_back_to_back` fails: eight pilot symbols in a row at four
   layers on every PRB leave one pilot symbol without a mirror slot
   (CNT_MIRROR_MISS 1). Every lane is otherwise bit-exact.
-- `report_burst` fails: its stimulus never holds a record behind a full
-  report burst, so the 2,000-cycle record bound behind a maximum-length
-  report burst is not shown.
 - `evm_timing_one_pilot` fails: a one-PRB user at comb 8 holds one pilot a
   symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
   the limit). It passed in one regression of this release, whose random
