@@ -1098,6 +1098,91 @@ module tb_ls;
         released - first_read);
   endtask
 
+  // Four one-layer users on comb 2 sharing every PRB of a short carrier,
+  // users first_user to first_user + 3
+  task automatic four_users(int c, int first_user, int prbs);
+    int next_word;
+    @(negedge clk);
+    ctx_cfg[c].valid = 1'b0;
+    repeat (2) @(negedge clk);
+    ctx_cfg[c] = '0;
+    ctx_cfg[c].epoch = epoch_t'(c + 1 + first_user / 4);
+    ctx_cfg[c].slot = slot_t'(20 + first_user);
+    ctx_cfg[c].pilot_mask = 14'b00_0000_0000_0100;
+    ctx_cfg[c].carrier_prb = prb_t'(prbs);
+    carrier_prb[c] = prbs;
+    for (int u = 0; u < MAX_USERS; u++) users[c][u] = '{default: 0};
+    next_word = 0;
+    for (int u = first_user; u < first_user + 4; u++) begin
+      users[c][u].accepted = 1;
+      users[c][u].multi = 1;
+      users[c][u].first_sc = 0;
+      users[c][u].end_sc = 12 * prbs;
+      users[c][u].comb = 2;
+      users[c][u].offset = 0;
+      users[c][u].count = 6 * prbs;
+      users[c][u].layers = 1;
+      users[c][u].shift[0] = 2 * (u - first_user) + 1;
+      users[c][u].base = next_word;
+      next_word += 6 * prbs;
+      ctx_cfg[c].users[u].valid = 1'b1;
+      ctx_cfg[c].users[u].reject = REJ_NONE;
+      ctx_cfg[c].users[u].prb_start = '0;
+      ctx_cfg[c].users[u].prb_count = prb_t'(prbs);
+      ctx_cfg[c].users[u].layers = 3'd1;
+      ctx_cfg[c].users[u].comb = COMB_2;
+      ctx_cfg[c].users[u].cover_code[0] = 1'b0;
+      ctx_cfg[c].users[u].cshift[0] = 4'(users[c][u].shift[0]);
+      ctx_cfg[c].users[u].pilot_count = (SC_W + 1)'(6 * prbs);
+      ctx_cfg[c].users[u].pilot_base = SC_W'(users[c][u].base);
+      ctx_cfg[c].users[u].group_multi = 1'b1;
+    end
+    ctx_cfg[c].num_users = 5'(first_user + 4);
+    ctx_cfg[c].valid = 1'b1;
+    begin
+      bit all_ok[MAX_USERS];
+      foreach (all_ok[u]) all_ok[u] = 1;
+      plan_timing(c, all_ok);
+      publish_timing(c, 0);
+    end
+    repeat (2) @(negedge clk);
+    for (int u = first_user; u < first_user + 4; u++) send_fetch(c, u, 0, 0);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // A flush that lands while no item of the pass is in the despreading
+  // stage leaves its blocks open, and the next pass must start clean
+  task automatic run_flush_open();
+    int open_slots;
+    $display("ls: flush of a pass with despreading blocks open");
+    ready_percent = 100;
+    ring_ready_percent = 100;
+    four_users(0, 0, 12);
+    fork
+      send_symbol(0, 0, 2, 0, 1, 0);
+      begin
+        int seen_before;
+        wait (sym_event_valid);
+        seen_before = ls_seen;
+        while (ls_seen < seen_before + 10) @(posedge clk);
+        ring_ready_percent = 0;
+        repeat (40) @(posedge clk);
+        open_slots = $countones(dut.u_est.u_emit.u_calc.slot_used_q);
+        $display("ls: %0d despreading slots open when the context is flushed", open_slots);
+        if (open_slots == 0) report("the flush found no despreading block open");
+        flush_context(0);
+        ring_ready_percent = 100;
+      end
+    join
+    wait_quiet(100000);
+    while (busy[0]) @(posedge clk);
+    $display("ls: next pass with four other users");
+    stop_ctx[0] = 0;
+    four_users(0, 4, 12);
+    send_symbol(0, 0, 2, 1, 1, 0);
+    wait_quiet(100000);
+  endtask
+
   // One slot on one context
   task automatic run_slot(int c, int slot_number, int slot_index);
     int pilots;
@@ -1201,7 +1286,14 @@ module tb_ls;
     if ($test$plusargs("full")) begin
       run_full_load();
     end
-    for (int slot = 0; slot < (($test$plusargs("full")) ? 0 : SLOTS); slot++) begin
+    if ($test$plusargs("flush_open")) begin
+      run_flush_open();
+    end
+    for (
+        int slot = 0;
+        slot < (($test$plusargs("full") || $test$plusargs("flush_open")) ? 0 : SLOTS);
+        slot++
+    ) begin
       int c;
       c = slot % NUM_CTX;
       ready_percent = (slot % 4 == 0) ? 100 : $urandom_range(20, 100);
@@ -1221,7 +1313,8 @@ module tb_ls;
     $display("ls: %0d meas_est, %0d ls_est, %0d stats_re, %0d releases, %0d aborts checked",
              meas_seen, ls_seen, stats_seen, release_seen, abort_seen);
     $display("ls: passes waited %0d cycles for timing ramps", timing_waits);
-    if (!$test$plusargs("full") && timing_waits == 0) report("no pass waited for a timing ramp");
+    if (!$test$plusargs("full") && !$test$plusargs("flush_open") && timing_waits == 0)
+      report("no pass waited for a timing ramp");
     if (exp_done.size() != 0) report($sformatf("%0d pilot_done missing", exp_done.size()));
     if (exp_abort.size() != 0) report($sformatf("%0d aborts missing", exp_abort.size()));
     if (exp_rec.size() != 0) report($sformatf("%0d records missing", exp_rec.size()));

@@ -238,12 +238,12 @@ Failing or missing checks:
   elab checks one lane on its own because Yosys could not elaborate all 14.
 - Mutants: the table holds 30 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
-  `dv/known_failures.txt`. M028 is proved equivalent by `make
-  mutants-equiv`. M029 (new_sym of the LS join tag held low) and M035 (a
-  reset value of the pair check's load register) survive and are listed,
-  not waived; both look equivalent by reading, and neither is proved. M029
-  was killed before the DFT pre-read changed the random stream of
-  `ls_seed1`. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
+  `dv/known_failures.txt`. M028 and M035 (a reset value of the pair
+  check's load register) are proved equivalent by `make mutants-equiv`.
+  M029 (new_sym of the LS join tag held low) is killed by `ls_flush_open`,
+  which flushes a context while its despreading blocks are open and no RE
+  is in the despreading stage, so only the next pass's first RE can clear
+  them. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
 - Three files are past the guideline of about 600 lines of logic:
   tce_solve_pass (862), tce_ls_est (690, after the DFT pre-read) and
