@@ -247,7 +247,7 @@ Failing or missing checks:
   M029 (new_sym of the LS join tag held low) is killed by `ls_flush_open`,
   which flushes a context while its despreading blocks are open and no RE
   is in the despreading stage, so only the next pass's first RE can clear
-  them. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
+  them (the mutant trips multi_lane_has_slot_a of tce_ls_calc). M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
 - Two files are past the guideline of about 600 lines of logic:
   tce_solve_pass (862) and tce_dft_reorder (619), not counting comments and
