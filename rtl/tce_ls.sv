@@ -14,6 +14,10 @@ module tce_ls
     input ctx_cfg_t         [NUM_CTX-1:0]                ctx_cfg,
     input logic             [NUM_CTX-1:0]                ctx_flush,
     input port_timing_tab_t                              port_timing,
+    // Only the valid and estimator fields of a choice are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input est_choice_tab_t                               est_choice,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Aborted users stay in the estimation wherever their pilots are on chip
     /* verilator lint_off UNUSEDSIGNAL */
     input logic             [NUM_CTX-1:0][MAX_USERS-1:0] user_abort,
@@ -181,6 +185,30 @@ module tce_ls
     end
   end
 
+  // Choices of the adaptive users that take part in a pass
+  logic [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0] choice_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice_ready <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        for (int pidx = 0; pidx < MAX_PILOT_SYMS; pidx++) begin
+          logic ready;
+          ready = 1'b1;
+          for (int user = 0; user < MAX_USERS; user++) begin
+            if (take_part[ctx][pidx][user]
+                && (ctx_cfg[ctx].users[user].est_policy == EST_ADAPTIVE)
+                && !est_choice[ctx][user][pidx].valid) begin
+              ready = 1'b0;
+            end
+          end
+          choice_ready[ctx][pidx] <= ready;
+        end
+      end
+    end
+  end
+
   // Estimation pass
   tce_ls_est u_est (
       .clk            (clk),
@@ -192,6 +220,8 @@ module tce_ls
       .ctx_flush      (ctx_flush),
       .take_part      (take_part),
       .timing_ready   (timing_ready),
+      .choice_ready   (choice_ready),
+      .est_choice     (est_choice),
       .port_timing    (port_timing),
       .sym_event_valid(sym_event_valid),
       .sym_event      (sym_event),

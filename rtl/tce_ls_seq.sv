@@ -17,6 +17,10 @@ module tce_ls_seq
     input logic             [NUM_CTX-1:0]                                    ctx_flush,
     input logic             [NUM_CTX-1:0][         GEN_W-1:0]                gen,
     input port_timing_tab_t                                                  port_timing,
+    // Only the valid and estimator fields of a choice are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input est_choice_tab_t                                                   est_choice,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Plan of a pass
     input  logic                  plan_start,
@@ -88,7 +92,12 @@ module tce_ls_seq
   always_comb begin
     part = take_part[ctx_q][pidx_q];
     for (int user = 0; user < MAX_USERS; user++) begin
-      dft_now[user] = part[user] && (ctx_cfg[ctx_q].users[user].est_policy == EST_DFT)
+      est_policy_e policy;
+      policy = ctx_cfg[ctx_q].users[user].est_policy;
+      dft_now[user] = part[user]
+          && ((policy == EST_DFT)
+              || ((policy == EST_ADAPTIVE) && est_choice[ctx_q][user][pidx_q].valid
+                  && (est_choice[ctx_q][user][pidx_q].est == EST_DFT)))
           && (32'(ctx_cfg[ctx_q].users[user].prb_count)
               >= 32'(comb_factor(ctx_cfg[ctx_q].users[user].comb)));
     end

@@ -13,6 +13,7 @@ module tce_ls_walk
     input logic     [NUM_CTX-1:0]                                    ctx_flush,
     input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
     input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0]                timing_ready,
+    input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0]                choice_ready,
     input est_gen_t [NUM_CTX-1:0]                                    gen,
 
     input logic       sym_event_valid,
@@ -121,7 +122,7 @@ module tce_ls_walk
   assign pass_pop = (state_q == PASS_IDLE) && pass_valid;
 
   assign plan_start = (state_q == PASS_SETUP) && pass_live && pass_q.ok && setup_any
-      && timing_ready[pass_q.ctx][pass_q.pidx];
+      && timing_ready[pass_q.ctx][pass_q.pidx] && choice_ready[pass_q.ctx][pass_q.pidx];
   assign plan_cancel = (state_q == PASS_PLAN) && !pass_live;
   assign plan_ctx = pass_q.ctx;
   assign plan_pidx = pass_q.pidx;

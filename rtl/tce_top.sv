@@ -397,6 +397,7 @@ module tce_top
       .ctx_flush       (ctx_flush),
       .user_abort      (user_abort),
       .port_timing     (port_timing),
+      .est_choice      (est_choice),
       .meas_valid      (meas_valid),
       .meas_beat       (meas_beat),
       .meas_est_valid  (meas_est_valid),
@@ -436,11 +437,10 @@ module tce_top
       .busy            (unit_busy[BUSY_LS])
   );
 
-  // The selection stays off until the top-level model takes it on together
-  // with the averaging and LMMSE rows of validation
   tce_finterp #(
       .CFG         (CFG),
-      .MEAS_SUPPORT(1'b0)
+      .DFT_SUPPORT (1'b1),
+      .MEAS_SUPPORT(1'b1)
   ) u_finterp (
       .clk           (clk),
       .rst_n         (rst_sync_n),

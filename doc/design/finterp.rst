@@ -25,13 +25,13 @@ Release status
 
 The RTL of this release builds every part of this page: linear
 interpolation, multi-pilot averaging, the selection with est_choice, the
-LMMSE filter, the bank store and the bank loader. At the top level two
-things are still held back. Validation refuses LMMSE, and tce_top sets
-MEAS_SUPPORT to 0 until the top-level model takes the selection on, so no
-choice is made, est_choice stays invalid and adaptive users are estimated
-by linear interpolation without waiting. Averaging users are accepted and
-averaged. The bank registers, loads and their failure record work at the
-top level. The unit testbench (dv/unit/finterp)
+LMMSE filter, the bank store and the bank loader. In tce_top, DFT_SUPPORT
+and MEAS_SUPPORT are 1, so every accepted user gets a choice at every pilot
+symbol, adaptive users take the estimator of their class, and a DFT wish on
+fewer than D PRBs falls back to linear interpolation with EST_WHY_SMALL.
+Validation still refuses LMMSE, so at the top level a class that maps to
+LMMSE gives linear interpolation with EST_WHY_NO_BANK until the banks are
+loaded, and LMMSE once they are. The unit testbench (dv/unit/finterp)
 exercises every estimator, the selection and the loader.
 
 The unit is split into these modules:

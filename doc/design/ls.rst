@@ -67,6 +67,10 @@ Ports
      - in
      - port_timing_tab_t
      - per-port timing ramps from tce_stats
+   * - est_choice
+     - in
+     - est_choice_tab_t
+     - estimator of each adaptive user and pilot symbol, from tce_finterp
    * - meas_valid, meas_beat
      - in
      - meas_beat_t

@@ -144,7 +144,6 @@ mid-slot and an aborted user must leave no header.
 In tce_top the unit is built when CFG.en_sounding is set. It takes weight
 records in the same handshake as tce_eq, its busy bit joins the context
 release rule of tce_job, and its records enter tce_ras after those of the
-equalizer. The estimator choice input is tied to zero until tce_finterp
-exports est_choice, so the estimator bits of beats 18 + j are not yet
-present. The top-level testbench does not enable reports and has no model
-of them, so no top-level run checks a report.
+equalizer. The estimator choice comes from tce_finterp's est_choice, so
+beats 18 + j carry the estimator and reason of every pilot symbol of an
+accepted user.

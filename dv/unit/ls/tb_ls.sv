@@ -19,6 +19,7 @@ module tb_ls;
   logic             [ NUM_CTX-1:0]                ctx_flush;
   logic             [ NUM_CTX-1:0][MAX_USERS-1:0] user_abort;
   port_timing_tab_t                               port_timing;
+  est_choice_tab_t                                est_choice;
   logic                                           meas_valid;
   meas_beat_t                                     meas_beat;
   logic                                           meas_est_valid;
@@ -67,6 +68,7 @@ module tb_ls;
       .ctx_flush       (ctx_flush),
       .user_abort      (user_abort),
       .port_timing     (port_timing),
+      .est_choice      (est_choice),
       .meas_valid      (meas_valid),
       .meas_beat       (meas_beat),
       .meas_est_valid  (meas_est_valid),
@@ -589,6 +591,20 @@ module tb_ls;
       $finish;
     end
   endtask
+
+  // Give every user linear interpolation at every pilot symbol, so that no
+  // pass waits for a choice and no user is DFT-smoothed
+  always_comb begin
+    est_choice = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int u = 0; u < MAX_USERS; u++) begin
+        for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
+          est_choice[c][u][p].valid = 1'b1;
+          est_choice[c][u][p].est   = EST_LINEAR;
+        end
+      end
+    end
+  end
 
   // Check that no user of these passes is DFT-smoothed, so no pre-read runs
   always @(posedge clk) begin

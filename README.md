@@ -70,10 +70,9 @@ The top level runs end to end with no stand-ins:
 
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
 banks loaded over the AXI4 master, and the adaptive estimator choice. The
-bank loader, BANK_STATUS and its failure record work at the top level, but
-validation still refuses the LMMSE policy and the choice is switched off in
-tce_top, so every user that is neither averaged nor under DFT smoothing is
-estimated by linear interpolation (see Known issues).
+bank loader, BANK_STATUS and its failure record work at the top level, and
+the choice is in force, but validation still refuses the LMMSE policy (see
+Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
@@ -160,11 +159,8 @@ synthesis figures of single units are in doc/synthesis.rst.
 Features of the requirements that are not in force at the top level:
 
 - Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
-  validation still refuses EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
-  MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
-  and tce_ls does not read the choice, so adaptive users are never DFT
-  smoothed. `faded_averaging`, `faded_lmmse`, `faded_adaptive` and
-  `bank_traffic` are known failures for this reason.
+  validation still refuses EST_LMMSE, so only adaptive users reach it.
+  `faded_lmmse` and `bank_traffic` are known failures for this reason.
 - Target 2 is measured for linear interpolation only. `faded_dft` fails
   because the double-precision smoothing of dv/model does not yet follow the
   first-port rule of doc/design/fsmooth.rst (the block matches the
@@ -247,10 +243,6 @@ Failing or missing checks:
 - Two files are past the guideline of about 600 lines of logic:
   tce_solve_pass (862) and tce_dft_reorder (619), not counting comments and
   blank lines.
-- Sounding reports carry no estimator choice while the choice is off in
-  tce_top, so a user under DFT smoothing, or one that falls back to linear
-  interpolation because its allocation is too small, is not reported as
-  such. No run checks that field.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
