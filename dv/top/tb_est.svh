@@ -42,8 +42,8 @@ class tb_est;
   int unsigned           num_antennas;
 
   // Parts of the estimator page in force at the top level
-  bit                    selection_in_force     = 1'b0;
-  bit                    dft_wired              = 1'b0;
+  bit                    selection_in_force     = 1'b1;
+  bit                    dft_wired              = 1'b1;
   bit                    report_choice          = 1'b0;
 
   // Selection registers as the test wrote them
