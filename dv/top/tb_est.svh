@@ -44,7 +44,7 @@ class tb_est;
   // Parts of the estimator page in force at the top level
   bit                    selection_in_force     = 1'b1;
   bit                    dft_wired              = 1'b1;
-  bit                    report_choice          = 1'b0;
+  bit                    report_choice          = 1'b1;
 
   // Selection registers as the test wrote them
   int                    snr_thresh        [3];
