@@ -29,7 +29,9 @@ LMMSE filter, the bank store and the bank loader. In tce_top, DFT_SUPPORT
 and MEAS_SUPPORT are 1, so every accepted user gets a choice at every pilot
 symbol, adaptive users take the estimator of their class, and a DFT wish on
 fewer than D PRBs falls back to linear interpolation with EST_WHY_SMALL.
-Validation accepts LMMSE in builds with CFG.en_lmmse. The unit testbench (dv/unit/finterp)
+Validation still refuses LMMSE, so at the top level a class that maps to
+LMMSE gives linear interpolation with EST_WHY_NO_BANK until the banks are
+loaded, and LMMSE once they are. The unit testbench (dv/unit/finterp)
 exercises every estimator, the selection and the loader.
 
 The unit is split into these modules:

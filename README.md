@@ -71,7 +71,8 @@ The top level runs end to end with no stand-ins:
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
 banks loaded over the AXI4 master, and the adaptive estimator choice. The
 bank loader, BANK_STATUS and its failure record work at the top level, and
-validation accepts every estimator policy.
+the choice is in force, but validation still refuses the LMMSE policy (see
+Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
@@ -158,6 +159,9 @@ synthesis figures of single units are in doc/synthesis.rst.
 
 Features of the requirements that are not in force at the top level:
 
+- Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
+  validation still refuses EST_LMMSE, so only adaptive users reach it.
+  `faded_lmmse` and `bank_traffic` are known failures for this reason.
 - Target 2 is measured on the block for linear interpolation and DFT
   smoothing only. Target 3 is not measured on the block. The selection
   rule misses it in double precision with the model's banks: up to 2.36 dB
