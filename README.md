@@ -161,7 +161,11 @@ Features of the requirements that are not in force at the top level:
 
 - Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
   validation still refuses EST_LMMSE, so only adaptive users reach it.
-  `faded_lmmse` and `bank_traffic` are known failures for this reason.
+  With LMMSE accepted, `est_policies` stalled its second slot (8 users on
+  32 PRBs, two forced LMMSE users and one adaptive user choosing LMMSE):
+  one LMMSE stream stopped inside its last bundle, the ring filled and the
+  slot was flushed. The cause is not found. `faded_lmmse` and
+  `bank_traffic` are known failures for this reason.
 - Target 2 is measured on the block for linear interpolation and DFT
   smoothing only. Target 3 is not measured on the block. The selection
   rule misses it in double precision with the model's banks: up to 2.36 dB
