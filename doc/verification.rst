@@ -275,11 +275,19 @@ dv/tests/cases. ``make mse-grid`` runs every case at all eight points, four
 slots a point, on 48 realizations a case drawn with seeds 1000 above those of
 dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
 not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
-lmmse or adaptive), and only those that validation accepts give results.
-Every policy sees the same realizations and noise, so dv/model/grid_summary.py
-then gives target 2 per estimator and, where the grid holds the adaptive
-policy beside fixed ones, target 3 per point from the block's own MSEs
-(adaptive at most 0.5 dB above the better fixed estimator).
+lmmse and adaptive by default). An estimator that validation refuses
+compares no estimate and fails its points. Every policy sees the same
+realizations and noise, so dv/model/grid_summary.py then gives target 2 per
+estimator and, where the grid holds the adaptive policy beside fixed ones,
+target 3 per point from the block's own MSEs (adaptive at most 0.5 dB above
+the better fixed estimator).
+
+For a quicker look at target 3 on the block, ``check_faded.py --target3``
+takes the dump of an adaptive faded run and runs the model's four fixed
+estimators on the same received samples. A point fails when the block's
+adaptive MSE is more than 0.5 dB above the better of them. No run of make
+test calls it yet, because the faded test has no switch that passes the
+option.
 
 The last ``make mse-grid`` run, on the tree that added it, gave these
 points for linear interpolation, the one estimator that validation accepts
@@ -335,9 +343,62 @@ block's MSE minus the model's. Every difference lies within 0.017 dB.
      - -8.54 (0.000)
      - -5.51 (0.000)
 
+``make mse-grid GRID_POLICIES=dft`` on the tree of commit 7486a5f gave these
+points for DFT smoothing, in the same form. Every difference lies within
+0.011 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - 2.77 (-0.001)
+     - 2.77 (-0.001)
+     - 3.06 (-0.001)
+     - 3.73 (-0.001)
+   * - 0
+     - -2.29 (-0.001)
+     - -2.31 (-0.001)
+     - -1.21 (-0.001)
+     - -0.02 (-0.001)
+   * - 5
+     - -7.31 (-0.001)
+     - -7.31 (-0.001)
+     - -4.82 (-0.001)
+     - -1.33 (-0.001)
+   * - 10
+     - -12.31 (-0.001)
+     - -12.31 (-0.001)
+     - -7.34 (0.000)
+     - -3.81 (0.000)
+   * - 15
+     - -17.21 (0.001)
+     - -17.21 (0.000)
+     - -8.18 (0.000)
+     - -3.69 (0.000)
+   * - 20
+     - -22.15 (0.001)
+     - -22.24 (-0.002)
+     - -7.53 (0.000)
+     - -4.02 (0.000)
+   * - 25
+     - -26.90 (0.006)
+     - -26.89 (0.011)
+     - -8.44 (0.000)
+     - -2.59 (0.000)
+   * - 30
+     - -31.15 (0.011)
+     - -30.94 (0.007)
+     - -8.99 (0.000)
+     - -4.43 (0.000)
+
 Averaging, LMMSE and the adaptive choice have no block figure yet, because
-validation refuses the first two and the choice is off at the top level. DFT
-smoothing has the figures of faded_dft (see Results). The two Pedestrian-A cases give nearly
+validation refuses the first two and the choice is off at the top level. The
+two Pedestrian-A cases give nearly
 the same figures because the run draws the same noise for both and the
 interpolation error of Pedestrian-A lies far below the noise.
 

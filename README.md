@@ -145,7 +145,7 @@ the details.
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.41% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
 | Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`) |
-| Same for DFT smoothing, Pedestrian-A at 3 km/h, -5, 12.5 and 30 dB SNR (target 2) | within 0.25 dB | within 0.026 dB | `make test` (run `faded_dft`) |
+| Same for DFT smoothing (target 2) | within 0.25 dB | within 0.011 dB at every point | `make mse-grid GRID_POLICIES=dft` (32 points), `make test` (run `faded_dft`, 0.026 dB) |
 | Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 0.60 dB worst with the best values found (missed), 2.52 dB with the reset values | `make adaptive-grid` |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
@@ -176,7 +176,9 @@ Features of the requirements that are not in force at the top level:
   attempts at the thresholds and class map. The adaptive MSE is up to
   2.52 dB above that of the better fixed estimator with the reset values,
   and up to 0.60 dB with the best values found, which are not the reset
-  values (`make adaptive-grid`, doc/verification.rst).
+  values (`make adaptive-grid`, doc/verification.rst). No run of make test
+  checks target 3 on the block, because the faded test cannot yet pass
+  `--target3` to dv/model/check_faded.py.
 - The full load of target 1 as the requirements define it (one three-layer
   user on all PRBs and the fourth layer split among 15 users at odd PRB
   boundaries) cannot be loaded, because validation refuses overlapping
