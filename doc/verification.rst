@@ -466,9 +466,10 @@ With the reset map, the user at -5 dB gets averaging or DFT smoothing where
 LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
 interpolation where LMMSE is up to 1.9 dB better. The second attempt picks
 LMMSE in every class except SNR class 2 with a short delay spread, which
-gets averaging, so in effect it selects the LMMSE bank. Its misses are
-single points on single seeds (Pedestrian-A at 0 dB, SUI-5 at 30 dB), where
-averaging or linear interpolation is better at one comb factor. The class
+gets averaging, so in effect it selects the LMMSE bank. Its three misses
+are Pedestrian-A at 3 km/h and 0 dB on seeds 6 and 7, where averaging is the
+better fixed estimator, and SUI-5 at 30 dB on seed 7, where linear
+interpolation is, and in both LMMSE is chosen for part of the users. The class
 holds neither the comb factor nor the PRB count, and the measured SNR of a
 channel that the comb aliases (SUI-5 and Vehicular-B at comb factors 4 and
 8) reads low whatever the true SNR, so a class mixes users whose better
