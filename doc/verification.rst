@@ -275,11 +275,19 @@ dv/tests/cases. ``make mse-grid`` runs every case at all eight points, four
 slots a point, on 48 realizations a case drawn with seeds 1000 above those of
 dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
 not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
-lmmse or adaptive), and only those that validation accepts give results.
-Every policy sees the same realizations and noise, so dv/model/grid_summary.py
-then gives target 2 per estimator and, where the grid holds the adaptive
-policy beside fixed ones, target 3 per point from the block's own MSEs
-(adaptive at most 0.5 dB above the better fixed estimator).
+lmmse and adaptive by default). An estimator that validation refuses
+compares no estimate and fails its points. Every policy sees the same
+realizations and noise, so dv/model/grid_summary.py then gives target 2 per
+estimator and, where the grid holds the adaptive policy beside fixed ones,
+target 3 per point from the block's own MSEs (adaptive at most 0.5 dB above
+the better fixed estimator).
+
+For a quicker look at target 3 on the block, ``check_faded.py --target3``
+takes the dump of an adaptive faded run and runs the model's four fixed
+estimators on the same received samples. A point fails when the block's
+adaptive MSE is more than 0.5 dB above the better of them. No run of make
+test calls it yet, because the faded test has no switch that passes the
+option.
 
 The last ``make mse-grid`` run, on the tree that added it, gave these
 points for linear interpolation, the one estimator that validation accepts
@@ -335,9 +343,62 @@ block's MSE minus the model's. Every difference lies within 0.017 dB.
      - -8.54 (0.000)
      - -5.51 (0.000)
 
+``make mse-grid GRID_POLICIES=dft`` on the tree of commit 7486a5f gave these
+points for DFT smoothing, in the same form. Every difference lies within
+0.011 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - 2.77 (-0.001)
+     - 2.77 (-0.001)
+     - 3.06 (-0.001)
+     - 3.73 (-0.001)
+   * - 0
+     - -2.29 (-0.001)
+     - -2.31 (-0.001)
+     - -1.21 (-0.001)
+     - -0.02 (-0.001)
+   * - 5
+     - -7.31 (-0.001)
+     - -7.31 (-0.001)
+     - -4.82 (-0.001)
+     - -1.33 (-0.001)
+   * - 10
+     - -12.31 (-0.001)
+     - -12.31 (-0.001)
+     - -7.34 (0.000)
+     - -3.81 (0.000)
+   * - 15
+     - -17.21 (0.001)
+     - -17.21 (0.000)
+     - -8.18 (0.000)
+     - -3.69 (0.000)
+   * - 20
+     - -22.15 (0.001)
+     - -22.24 (-0.002)
+     - -7.53 (0.000)
+     - -4.02 (0.000)
+   * - 25
+     - -26.90 (0.006)
+     - -26.89 (0.011)
+     - -8.44 (0.000)
+     - -2.59 (0.000)
+   * - 30
+     - -31.15 (0.011)
+     - -30.94 (0.007)
+     - -8.99 (0.000)
+     - -4.43 (0.000)
+
 Averaging, LMMSE and the adaptive choice have no block figure yet, because
-validation refuses the first two and the choice is off at the top level. DFT
-smoothing has the figures of faded_dft (see Results). The two Pedestrian-A cases give nearly
+validation refuses the first two and the choice is off at the top level. The
+two Pedestrian-A cases give nearly
 the same figures because the run draws the same noise for both and the
 interpolation error of Pedestrian-A lies far below the noise.
 
@@ -358,50 +419,67 @@ dv/model/check_model.py checks the model itself and runs in CI:
   through MMSE-IRC with one co-channel interferer in the covariance.
 
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
-estimator over the grid in double precision, after an optional search of the
-thresholds and class map on a seed of its own (``--tune-seed``). It is not
-part of CI. Each grid point holds one 8-PRB user at comb factors 2, 4 and 8
-in turn with a random offset, one pilot symbol a realization. The search
-tries SNR thresholds from -5 to 30 dB in steps of 5 dB, delay thresholds of
-30, 61, 120 and 240 and every class map, and keeps the one with the least
-worst excess on the tuning seed.
+estimator over the grid in double precision. It is not part of CI. Each grid
+point holds one 8-PRB user at comb factors 2, 4 and 8 in turn with a random
+offset, one pilot symbol a realization. With ``--tune-seed`` it first
+searches the thresholds and class map on seeds of their own, pooled. The
+search tries every ordered set of three SNR thresholds from -5 to 30 dB in
+steps of 2.5 dB (equal ones allowed), delay thresholds of 2, 4, 8, 15, 30,
+45, 61, 90, 120 and 240, and every class map, and keeps the one with the
+least worst excess over the tuning points. ``make adaptive-grid`` tunes on
+seeds 1, 3 and 4 and measures the reset and tuned values on seeds 2 and 5 to
+8, at 60 realizations a point.
 
 Adaptive selection in double precision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The adaptive rule misses target 3 in double precision, before any fixed-point
-effect, both with the reset values and with values tuned on another seed.
-The table gives the runs of
-``check_adaptive.py --realizations 30 --tune-seed 1 --seed 2 --bank-delays 0.1 3.0``
-(the banks of tce_model.design_banks()) and of
-``--realizations 40 --tune-seed 3 --seed 4 --bank-delays 0.1 5.0``.
+The adaptive rule misses target 3 in double precision, before any
+fixed-point effect. Two attempts were made at the thresholds and class map,
+each tuned on named seeds and measured on five others, with the banks of
+tce_model.design_banks(). The first tuned on seed 1
+(``check_adaptive.py --realizations 60 --tune-seed 1 --seed 2 5 6 7 8``), the
+second on seeds 1, 3 and 4 pooled (``make adaptive-grid``). The worst excess
+is the largest amount by which the adaptive MSE exceeds that of the better
+fixed estimator at one point, on each measuring seed.
 
 .. list-table::
    :header-rows: 1
 
    * - Values
      - Thresholds (dB), delay, class map
-     - Worst excess over the better fixed estimator
+     - Worst excess on seeds 2, 5, 6, 7 and 8 (dB)
      - Points above 0.5 dB
-   * - reset, seed 2
+   * - reset
      - 0, 10, 20, delay 61, 0x11443232
-     - 2.36 dB (Vehicular-B at -5 dB)
-     - 20 of 32
-   * - tuned on seed 1, measured on seed 2
-     - -5, 0, 15, delay 30, 0x14424444
-     - 0.80 dB (SUI-5 at 25 dB)
-     - 5 of 32
-   * - tuned on seed 3, measured on seed 4, banks at 0.1 and 5.0 us
-     - -5, 0, 20, delay 30, 0x14424244
-     - 1.05 dB (Pedestrian-A 120 km/h at 30 dB)
-     - 6 of 32
+     - 2.33, 2.34, 2.31, 2.32, 2.52
+     - 100 of 160
+   * - first attempt, tuned on seed 1
+     - 2.5, 5, 17.5, delay 45, 0x14321244
+     - 0.60, 0.39, 0.70, 0.60, 1.12
+     - 7 of 160
+   * - second attempt, tuned on seeds 1, 3 and 4
+     - -5, -2.5, 17.5, delay 15, 0x44424444
+     - 0.40, 0.47, 0.54, 0.60, 0.45
+     - 3 of 160
 
 With the reset map, the user at -5 dB gets averaging or DFT smoothing where
 LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
-interpolation where LMMSE is up to 1.9 dB better. The class holds neither the
-comb factor nor the PRB count, and which of averaging, linear and LMMSE is
-best changes with both, so no map of this rule reaches 0.5 dB at every point
-of these runs.
+interpolation where LMMSE is up to 1.9 dB better. The second attempt picks
+LMMSE in every class except SNR class 2 with a short delay spread, which
+gets averaging, so in effect it selects the LMMSE bank. Its three misses
+are Pedestrian-A at 3 km/h and 0 dB on seeds 6 and 7, where averaging is the
+better fixed estimator, and SUI-5 at 30 dB on seed 7, where linear
+interpolation is, and in both LMMSE is chosen for part of the users. The class
+holds neither the comb factor nor the PRB count, and the measured SNR of a
+channel that the comb aliases (SUI-5 and Vehicular-B at comb factors 4 and
+8) reads low whatever the true SNR, so a class mixes users whose better
+estimator differs. The best figure is therefore 0.60 dB, against the 0.5 dB
+of target 3.
+
+The register reset values are unchanged, so the block still starts with the
+values of the first row. Software can write the values of the second attempt
+into EST_SNR_THRESH_A (0x0FD80FB0), EST_SNR_THRESH_B (0x118),
+EST_DELAY_THRESH (15) and EST_CLASS_MAP (0x44424444).
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
