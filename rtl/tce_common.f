@@ -52,6 +52,7 @@ rtl/tce_ls_rot.sv
 rtl/tce_ls_emit.sv
 rtl/tce_ls_seq.sv
 rtl/tce_ls_est.sv
+rtl/tce_ls_shared.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv
 rtl/tce_ls_meas.sv

@@ -263,13 +263,14 @@ module tce_eq_interp
     end
   end
 
-  assign done_valid           = (state_q == ST_CODE);
-  assign done_slot            = job_q.slot;
-  assign done_w               = w_q;
-  assign done_info.w_exp      = w_exp_q;
-  assign done_info.phase_step = rec0_q.phase_step;
-  assign done_info.code       = code;
-  assign done_info.fallback   = rec0_q.fallback || rec1_q.fallback;
+  assign done_valid              = (state_q == ST_CODE);
+  assign done_slot               = job_q.slot;
+  assign done_w                  = w_q;
+  assign done_info.w_exp         = w_exp_q;
+  assign done_info.phase_step    = rec0_q.phase_step;
+  assign done_info.code          = code;
+  assign done_info.fallback      = rec0_q.fallback || rec1_q.fallback;
+  assign done_info.layer_missing = rec0_q.layer_missing || rec1_q.layer_missing;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -163,6 +163,7 @@ module tce_eq_pack
         beat.tuser.sym = info.sym;
         beat.tuser.first_sc = ((k == 0) && (acc_pos_q[j] != '0)) ? acc_first_sc_q[j] : res.tag.sc;
         beat.tuser.fallback = wt.fallback;
+        beat.tuser.layer_missing = wt.layer_missing;
         for (int i = 0; i < LANES; i++) begin
           if (pos_t'(i) < lanes) begin
             beat.data[32*i+:32] = join_lane[j][LANES*k+i];

@@ -25,6 +25,7 @@ package tce_eq_pkg;
     bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
     phase_t [MAX_LAYERS-1:0]   phase_step;
     logic                      fallback;
+    logic                      layer_missing;
   } wt_word_t;
 
   // Queued data symbol
@@ -98,6 +99,7 @@ package tce_eq_pkg;
     phase_t [MAX_LAYERS-1:0] phase_step;
     code_t [MAX_LAYERS-1:0]  code;
     logic                    fallback;
+    logic                    layer_missing;
   } seg_wt_t;
 
   // Output beat

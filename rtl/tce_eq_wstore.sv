@@ -54,13 +54,14 @@ module tce_eq_wstore
 
   // Pack the stored word
   always_comb begin
-    wr_word            = '0;
-    wr_word.w          = wt_rec.w;
-    wr_word.w_exp      = wt_rec.w_exp;
-    wr_word.nv_mant    = wt_rec.nv_mant;
-    wr_word.nv_exp     = wt_rec.nv_exp;
-    wr_word.phase_step = wt_rec.phase_step;
-    wr_word.fallback   = wt_rec.fallback;
+    wr_word               = '0;
+    wr_word.w             = wt_rec.w;
+    wr_word.w_exp         = wt_rec.w_exp;
+    wr_word.nv_mant       = wt_rec.nv_mant;
+    wr_word.nv_exp        = wt_rec.nv_exp;
+    wr_word.phase_step    = wt_rec.phase_step;
+    wr_word.fallback      = wt_rec.fallback;
+    wr_word.layer_missing = wt_rec.layer_fault != '0;
   end
 
   // Share the port, writes first

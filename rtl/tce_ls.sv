@@ -228,6 +228,27 @@ module tce_ls
       .busy           (est_busy)
   );
 
+  // Users that share PRBs with a user missing its pilot data
+  logic                     shared_rec_valid;
+  logic                     shared_rec_ready;
+  rec_event_t               shared_rec_event;
+  logic       [NUM_CTX-1:0] shared_busy;
+
+  tce_ls_shared u_shared (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctx_cfg   (ctx_cfg),
+      .geo       (geo),
+      .ctx_flush (ctx_flush),
+      .seq_ready (seq_ready),
+      .meas_valid(meas_valid),
+      .meas_beat (meas_beat),
+      .rec_valid (shared_rec_valid),
+      .rec_ready (shared_rec_ready),
+      .rec_event (shared_rec_event),
+      .busy      (shared_busy)
+  );
+
   // Records of failed pilot fetches
   localparam int unsigned FETCH_REC_DEPTH = 8;
 
@@ -306,29 +327,60 @@ module tce_ls
   // Stop taking pilot beats while the queue could not take two more records
   assign fetch_rec_hold = 32'(fetch_rec_count) + 2 >= FETCH_REC_DEPTH;
 
-  // Record port, the choice held until the record is taken
-  logic use_fetch_q;
-  logic use_fetch;
-  logic held_q;
+  // Record port: fetch failures, then shared flags, then ECC faults, the
+  // choice held until the record is taken
+  typedef enum logic [1:0] {
+    REC_FROM_FETCH,
+    REC_FROM_SHARED,
+    REC_FROM_EST
+  } rec_source_e;
 
-  assign use_fetch = held_q ? use_fetch_q : fetch_rec_valid;
-  assign rec_valid = use_fetch ? fetch_rec_valid : est_rec_valid;
-  assign rec_event = use_fetch ? fetch_rec : est_rec_event;
-  assign fetch_rec_pop = use_fetch && rec_ready;
-  assign est_rec_ready = !use_fetch && rec_ready;
+  rec_source_e source_q;
+  rec_source_e source;
+  logic        held_q;
+
+  always_comb begin
+    if (held_q) begin
+      source = source_q;
+    end else if (fetch_rec_valid) begin
+      source = REC_FROM_FETCH;
+    end else if (shared_rec_valid) begin
+      source = REC_FROM_SHARED;
+    end else begin
+      source = REC_FROM_EST;
+    end
+    case (source)
+      REC_FROM_FETCH: begin
+        rec_valid = fetch_rec_valid;
+        rec_event = fetch_rec;
+      end
+      REC_FROM_SHARED: begin
+        rec_valid = shared_rec_valid;
+        rec_event = shared_rec_event;
+      end
+      default: begin
+        rec_valid = est_rec_valid;
+        rec_event = est_rec_event;
+      end
+    endcase
+  end
+
+  assign fetch_rec_pop = (source == REC_FROM_FETCH) && rec_ready;
+  assign shared_rec_ready = (source == REC_FROM_SHARED) && rec_ready;
+  assign est_rec_ready = (source == REC_FROM_EST) && rec_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q      <= 1'b0;
-      use_fetch_q <= 1'b0;
+      held_q   <= 1'b0;
+      source_q <= REC_FROM_FETCH;
     end else begin
-      held_q      <= rec_valid && !rec_ready;
-      use_fetch_q <= use_fetch;
+      held_q   <= rec_valid && !rec_ready;
+      source_q <= source;
     end
   end
 
   assign sat_event = meas_sat || est_sat;
-  assign busy = store_busy | meas_busy | est_busy;
+  assign busy = store_busy | meas_busy | est_busy | shared_busy;
 
   // --------------------------------------------------------------------------
   // Assertions

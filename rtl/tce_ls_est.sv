@@ -523,9 +523,10 @@ module tce_ls_est
   logic                    item_live;
   logic                    item_has_lanes;
   logic                    re_fault;
+  logic                    re_zeroed;
+  logic                    fault_start;
   logic    [MAX_USERS-1:0] lane_users;
   logic    [MAX_USERS-1:0] faulted_q;
-  logic    [MAX_USERS-1:0] new_faults;
   logic    [MAX_USERS-1:0] rec_pending_q;
   item_t                   rec_item_q;
   cplx16_t [  MAX_ANT-1:0] join_y;
@@ -533,6 +534,7 @@ module tce_ls_est
   assign item_has_lanes = item_head.lanes[0].valid;
   assign item_live = is_live(item_head.gen, item_head.ctx, gen_q, ctx_flush);
   assign re_fault = item_has_lanes && (rsp_head.uncorrectable != '0);
+  assign re_zeroed = rsp_head.uncorrectable != '0;
 
   always_comb begin
     lane_users = '0;
@@ -546,12 +548,16 @@ module tce_ls_est
     end
   end
 
-  assign new_faults = (re_fault && item_live && !item_head.pre)
-      ? (lane_users & ~(item_head.new_sym ? '0 : faulted_q)) : '0;
+  // Fault stage: one cycle after the join of a zeroed RE
+  logic                  fault_q;
+  item_t                 fault_item_q;
+  logic  [MAX_USERS-1:0] fault_ports_q;
 
-  // A new fault waits until the records of the previous one have left
+  assign fault_start = join_fire && re_zeroed && item_live && !item_head.pre;
+
+  // A zeroed RE waits until the fault before it has been handled
   assign join_ready = item_valid && rsp_valid && (!item_has_lanes || set_valid)
-      && !((new_faults != '0) && (rec_pending_q != '0));
+      && !(re_zeroed && !item_head.pre && (fault_q || (rec_pending_q != '0)));
   assign join_fire = join_ready;
   assign item_pop = join_fire;
   assign rsp_pop = join_fire;
@@ -559,9 +565,66 @@ module tce_ls_est
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fault_q <= 1'b0;
+    end else begin
+      fault_q <= fault_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fault_start) begin
+      fault_item_q  <= item_head;
+      fault_ports_q <= lane_users;
+    end
+  end
+
+  // Users reached by the zeroed RE: those whose allocation holds it, and
+  // with a port on it, those that overlap the allocation of the lowest port
+  // user. Users with a port on one RE have one PRB range by validation.
+  user_geo_t [MAX_USERS-1:0] fault_geo;
+  logic      [MAX_USERS-1:0] fault_part;
+  user_t                     port_user;
+  sc_t                       port_first;
+  sc_t                       port_end;
+  logic      [MAX_USERS-1:0] reached;
+  logic      [MAX_USERS-1:0] new_faults;
+  logic      [MAX_USERS-1:0] faulted_base;
+
+  assign fault_geo  = geo[fault_item_q.ctx];
+  assign fault_part = take_part[fault_item_q.ctx][fault_item_q.pidx];
+
+  always_comb begin
+    port_user = '0;
+    for (int user = MAX_USERS - 1; user >= 0; user--) begin
+      if (fault_ports_q[user]) begin
+        port_user = user_t'(user);
+      end
+    end
+    port_first = fault_geo[port_user].first_sc;
+    port_end   = fault_geo[port_user].end_sc;
+    for (int user = 0; user < MAX_USERS; user++) begin
+      logic holds;
+      logic overlaps;
+      holds = (fault_item_q.sc >= fault_geo[user].first_sc)
+          && (fault_item_q.sc < fault_geo[user].end_sc);
+      overlaps = (fault_ports_q != '0) && (fault_geo[user].first_sc < port_end)
+          && (port_first < fault_geo[user].end_sc);
+      reached[user] = fault_part[user] && fault_geo[user].inside_ok && (holds || overlaps);
+    end
+  end
+
+  assign faulted_base = fault_item_q.new_sym ? '0 : faulted_q;
+  assign new_faults   = fault_q ? (reached & ~faulted_base) : '0;
+
+  // Faults are kept per pilot symbol; a later item that starts a symbol
+  // clears them after the fault stage has added its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       faulted_q <= '0;
-    end else if (join_fire && !item_head.pre) begin
-      faulted_q <= (item_head.new_sym ? '0 : faulted_q) | new_faults;
+    end else if (join_fire && !item_head.pre && item_head.new_sym && !re_zeroed) begin
+      faulted_q <= '0;
+    end else if (fault_q) begin
+      faulted_q <= faulted_base | reached;
     end
   end
 
@@ -571,8 +634,8 @@ module tce_ls_est
       abort_valid <= 1'b0;
       abort_req   <= '0;
     end else begin
-      abort_valid     <= join_fire && (new_faults != '0);
-      abort_req.ctx   <= item_head.ctx;
+      abort_valid     <= new_faults != '0;
+      abort_req.ctx   <= fault_item_q.ctx;
       abort_req.users <= new_faults;
       abort_req.code  <= REC_ECC_PILOT;
     end
@@ -605,9 +668,9 @@ module tce_ls_est
       rec_pending_q <= '0;
       rec_item_q    <= '0;
     end else begin
-      if (join_fire && (new_faults != '0)) begin
+      if (new_faults != '0) begin
         rec_pending_q <= new_faults;
-        rec_item_q    <= item_head;
+        rec_item_q    <= fault_item_q;
       end else if (rec_valid && rec_ready) begin
         rec_pending_q <= rec_pending_q & ~rec_first;
       end
@@ -793,6 +856,7 @@ module tce_ls_est
           || ((state_q != PASS_IDLE) && (pass_q.ctx == ctx_t'(ctx)))
           || (decode_mid_valid && (decode_mid_ctx == ctx_t'(ctx)) && !ctx_flush[ctx])
           || ((rec_pending_q != '0) && (rec_item_q.ctx == ctx_t'(ctx)))
+          || (fault_q && (fault_item_q.ctx == ctx_t'(ctx)))
           || (abort_valid && (abort_req.ctx == ctx_t'(ctx)))
           || (release_now && (pass_q.ctx == ctx_t'(ctx)));
     end

@@ -765,7 +765,8 @@ package tce_pkg;
   // Output stream sideband
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic [4:0]      reserved;
+    logic [3:0]      reserved;
+    logic            layer_missing;
     logic            aborted;
     logic            erasure;
     logic            fallback;

@@ -26,5 +26,6 @@ rtl/tce_ls_meas.sv
 rtl/tce_ls_emit.sv
 rtl/tce_ls_seq.sv
 rtl/tce_ls_est.sv
+rtl/tce_ls_shared.sv
 rtl/tce_ls.sv
 dv/unit/ls/tb_ls.sv

@@ -208,6 +208,7 @@ module tb_ls;
   bit                        plan_valid       [  NUM_CTX] [     MAX_USERS] [        MAX_PORTS];
   int                        sine_q           [      257];
   int                        timing_waits;
+  int                        shared_flags;
 
   initial begin
     for (int j = 0; j <= 256; j++) begin
@@ -364,6 +365,33 @@ module tb_ls;
     bit faulted[MAX_USERS];
     groups = MAX_ANT / GROUP_ANT;
 
+    // Users that share a PRB with a user missing its pilot data
+    if (meas_on) begin
+      for (int v = 0; v < MAX_USERS; v++) begin
+        bit flagged;
+        flagged = 0;
+        if (!users[ctx][v].accepted || !ready_bits[ctx][pidx][v]) continue;
+        for (int u = 0; u < MAX_USERS; u++) begin
+          if (!users[ctx][u].accepted || ready_bits[ctx][pidx][u]) continue;
+          if (users[ctx][u].first_sc < users[ctx][v].end_sc
+              && users[ctx][v].first_sc < users[ctx][u].end_sc)
+            flagged = 1;
+        end
+        if (flagged) begin
+          rec_event_t r;
+          r = '0;
+          r.code = REC_SHARED_FLAGGED;
+          r.ctx = ctx_t'(ctx);
+          r.slot = ctx_cfg[ctx].slot;
+          r.user = user_t'(v);
+          r.sym = sym_t'(sym);
+          r.count = 1;
+          exp_rec.push_back(r);
+          shared_flags++;
+        end
+      end
+    end
+
     // Measurement pass, one beat per subcarrier and group
     if (meas_on) begin
       for (int sc = 0; sc < 12 * carrier_prb[ctx]; sc++) begin
@@ -464,10 +492,6 @@ module tb_ls;
                     ctx, lanes[j].user, apply_first) + 3 * entry.comb / 2 : sc
             );
           end
-          if (s.fault && !faulted[lanes[j].user]) begin
-            new_fault[lanes[j].user] = 1;
-            any_new = 1;
-          end
 
           block = block_ending(entry, lanes[j].k, k_first);
           if (block >= 0) begin
@@ -489,6 +513,24 @@ module tb_ls;
               e.h[a] = ramp_back(h[a], ctx, lanes[j].user, lanes[j].port, int'(e.sc));
             end
             exp_ls.push_back(e);
+          end
+        end
+        // Abort every user that the zeroed RE reaches
+        if (ring_bad[rslot][sc] != 0) begin
+          for (int u = 0; u < MAX_USERS; u++) begin
+            user_t_tb entry;
+            bit       holds;
+            bit       overlaps;
+            entry = users[ctx][u];
+            if (!entry.accepted || !ready_bits[ctx][pidx][u] || faulted[u]) continue;
+            holds = (sc >= entry.first_sc) && (sc < entry.end_sc);
+            overlaps = (lanes.size() > 0)
+                && (entry.first_sc < users[ctx][lanes[0].user].end_sc)
+                && (users[ctx][lanes[0].user].first_sc < entry.end_sc);
+            if (holds || overlaps) begin
+              new_fault[u] = 1;
+              any_new = 1;
+            end
           end
         end
         if (any_new) begin
@@ -817,6 +859,8 @@ module tb_ls;
 
             ctx_cfg[c].users[u].valid = 1'b1;
             ctx_cfg[c].users[u].reject = users[c][u].accepted ? REJ_NONE : REJ_PORT_COLLIDE;
+            ctx_cfg[c].users[u].sym_first = '0;
+            ctx_cfg[c].users[u].sym_last = sym_t'(SYMS_PER_SLOT - 1);
             ctx_cfg[c].users[u].prb_start = prb_t'(prb);
             ctx_cfg[c].users[u].prb_count = prb_t'(count);
             ctx_cfg[c].users[u].layers = 3'(layers);
@@ -1098,6 +1142,88 @@ module tb_ls;
         released - first_read);
   endtask
 
+  // Four one-layer users on comb 2 sharing every PRB of a short carrier,
+  // users first_user to first_user + 3
+  task automatic four_users(int c, int first_user, int prbs);
+    int next_word;
+    @(negedge clk);
+    ctx_cfg[c] = '0;
+    ctx_cfg[c].epoch = epoch_t'(c + 1);
+    ctx_cfg[c].slot = slot_t'(20 + first_user);
+    ctx_cfg[c].pilot_mask = 14'b00_0000_0000_0100;
+    ctx_cfg[c].carrier_prb = prb_t'(prbs);
+    carrier_prb[c] = prbs;
+    for (int u = 0; u < MAX_USERS; u++) users[c][u] = '{default: 0};
+    next_word = 0;
+    for (int u = first_user; u < first_user + 4; u++) begin
+      users[c][u].accepted = 1;
+      users[c][u].multi = 1;
+      users[c][u].first_sc = 0;
+      users[c][u].end_sc = 12 * prbs;
+      users[c][u].comb = 2;
+      users[c][u].offset = 0;
+      users[c][u].count = 6 * prbs;
+      users[c][u].layers = 1;
+      users[c][u].shift[0] = 2 * (u - first_user) + 1;
+      users[c][u].base = next_word;
+      next_word += 6 * prbs;
+      ctx_cfg[c].users[u].valid = 1'b1;
+      ctx_cfg[c].users[u].reject = REJ_NONE;
+      ctx_cfg[c].users[u].prb_start = '0;
+      ctx_cfg[c].users[u].prb_count = prb_t'(prbs);
+      ctx_cfg[c].users[u].layers = 3'd1;
+      ctx_cfg[c].users[u].comb = COMB_2;
+      ctx_cfg[c].users[u].cover_code[0] = 1'b0;
+      ctx_cfg[c].users[u].cshift[0] = 4'(users[c][u].shift[0]);
+      ctx_cfg[c].users[u].pilot_count = (SC_W + 1)'(6 * prbs);
+      ctx_cfg[c].users[u].pilot_base = SC_W'(users[c][u].base);
+      ctx_cfg[c].users[u].group_multi = 1'b1;
+    end
+    ctx_cfg[c].num_users = 5'(first_user + 4);
+    ctx_cfg[c].valid = 1'b1;
+    begin
+      bit all_ok[MAX_USERS];
+      foreach (all_ok[u]) all_ok[u] = 1;
+      plan_timing(c, all_ok);
+      publish_timing(c, 0);
+    end
+    repeat (2) @(negedge clk);
+    for (int u = first_user; u < first_user + 4; u++) send_fetch(c, u, 0, 0);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // A flush that lands while no item of the pass is in the despreading
+  // stage leaves its blocks open, and the next pass must start clean
+  task automatic run_flush_open();
+    int open_slots;
+    $display("ls: flush of a pass with despreading blocks open");
+    ready_percent = 100;
+    ring_ready_percent = 100;
+    four_users(0, 0, 12);
+    fork
+      send_symbol(0, 0, 2, 0, 1, 0);
+      begin
+        int seen_before;
+        wait (sym_event_valid);
+        seen_before = ls_seen;
+        while (ls_seen < seen_before + 10) @(posedge clk);
+        ring_ready_percent = 0;
+        repeat (40) @(posedge clk);
+        open_slots = $countones(dut.u_est.u_emit.u_calc.slot_used_q);
+        $display("ls: %0d despreading slots open when the context is flushed", open_slots);
+        if (open_slots == 0) report("the flush found no despreading block open");
+        flush_context(0);
+        ring_ready_percent = 100;
+      end
+    join
+    wait_quiet(100000);
+    while (busy[0]) @(posedge clk);
+    $display("ls: next pass with four other users");
+    four_users(0, 4, 12);
+    send_symbol(0, 0, 2, 1, 1, 0);
+    wait_quiet(100000);
+  endtask
+
   // One slot on one context
   task automatic run_slot(int c, int slot_number, int slot_index);
     int pilots;
@@ -1179,6 +1305,7 @@ module tb_ls;
     $display("ls: seed %0d, %0d slots", seed, SLOTS);
     errors = 0;
     timing_waits = 0;
+    shared_flags = 0;
     now = 0;
     ctx_cfg = '0;
     ctx_flush = '0;
@@ -1201,7 +1328,14 @@ module tb_ls;
     if ($test$plusargs("full")) begin
       run_full_load();
     end
-    for (int slot = 0; slot < (($test$plusargs("full")) ? 0 : SLOTS); slot++) begin
+    if ($test$plusargs("flush_open")) begin
+      run_flush_open();
+    end
+    for (
+        int slot = 0;
+        slot < (($test$plusargs("full") || $test$plusargs("flush_open")) ? 0 : SLOTS);
+        slot++
+    ) begin
       int c;
       c = slot % NUM_CTX;
       ready_percent = (slot % 4 == 0) ? 100 : $urandom_range(20, 100);
@@ -1221,7 +1355,9 @@ module tb_ls;
     $display("ls: %0d meas_est, %0d ls_est, %0d stats_re, %0d releases, %0d aborts checked",
              meas_seen, ls_seen, stats_seen, release_seen, abort_seen);
     $display("ls: passes waited %0d cycles for timing ramps", timing_waits);
-    if (!$test$plusargs("full") && timing_waits == 0) report("no pass waited for a timing ramp");
+    $display("ls: %0d shared-PRB flags for missing pilot data", shared_flags);
+    if (!$test$plusargs("full") && !$test$plusargs("flush_open") && timing_waits == 0)
+      report("no pass waited for a timing ramp");
     if (exp_done.size() != 0) report($sformatf("%0d pilot_done missing", exp_done.size()));
     if (exp_abort.size() != 0) report($sformatf("%0d aborts missing", exp_abort.size()));
     if (exp_rec.size() != 0) report($sformatf("%0d records missing", exp_rec.size()));
