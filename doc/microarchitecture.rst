@@ -172,7 +172,10 @@ user is aborted: by software, by an abort request from tce_ingress (pilot late
 or a faulty pilot symbol), or by tce_ls (pilot fetch error or an uncorrectable
 pilot RE). An aborted user's layers stay in the estimation and weights of the
 users that share its PRBs wherever its pilot data is on chip. Only its outputs
-are dropped, by tce_eq, and counted in count records.
+are dropped, by tce_eq, and counted in count records. Where its pilot data is
+missing, its layers reach tce_solve with a zero mean channel and layer_fault
+set, tce_eq sets TUSER bit 59 on the lanes of those segments, and tce_ls
+writes REC_SHARED_FLAGGED for the users that share its PRBs.
 
 pilot_ready[c][p][u] is set when tce_ls reports that user u's sequence for
 pilot symbol index p of context c has arrived without error. tce_ingress

@@ -94,8 +94,9 @@ Every accepted weight record is written to a single-port RAM at address
 (4 ctx + pidx) x S + seg, where S = ceil(max_prb / 2) + 2 max_users is the
 build's segment bound (169 at 273 PRBs). A word holds the 32 weight
 mantissas, w_exp, the four nv_mant and nv_exp values, the four phase steps
-and the fallback flag. The entry and the layer faults are not stored because
-the segment table gives the entry again. wt_rec_ready is high whenever the
+and the fallback flag, and a layer-missing bit that is set when any layer_fault
+bit of the record is set. The entry is not stored because the segment table
+gives it again. wt_rec_ready is high whenever the
 unit is out of reset, and a write takes the RAM port ahead of a pending read.
 
 For each context and pilot index, the unit keeps the number one above the
@@ -187,8 +188,9 @@ weight share w_exp, and nv has one exponent per layer):
 
 The result lies between m0' and m1', so it fits the mantissa width and
 never saturates. Weights are signed and nv mantissas unsigned. The phase
-steps and the fallback flag of the segment are taken from R0 and R1: the
-phase steps from R0, and fallback when either record has it set.
+steps and the two flags of the segment are taken from R0 and R1: the phase
+steps from R0, and fallback and layer missing when either record has them
+set.
 
 Noise scale
 -----------
@@ -282,6 +284,8 @@ one RE are sent in ascending order of the entry of each user's port 0.
      - Code of each valid lane, zero for lanes not valid
    * - TUSER fallback
      - The segment's fallback flag
+   * - TUSER layer missing
+     - The segment's layer-missing flag
    * - TUSER erasure
      - A valid lane comes from an RE with an uncorrectable error
    * - TUSER aborted
@@ -477,9 +481,3 @@ gives for a full-load slot, in 32,769 cycles from the first beat to the last
 pilot symbol, and the symbol after a pilot symbol waits for that pass, so the
 figure is the unit's own rate without the solver's pace. On the layout build
 eq_layout_full sends 3,120 beats of 6,240 REs in 6,247 cycles.
-
-Limitations
------------
-
-The layer_fault bits of the weight records have no output
-flag and are not used.

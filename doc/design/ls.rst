@@ -77,7 +77,7 @@ Ports
    * - abort_valid, abort_req
      - out
      - abort_req_t
-     - users faulted by an uncorrectable pilot RE, never stalled
+     - users reached by an uncorrectable pilot RE, never stalled
    * - rec_valid, rec_ready, rec_event
      - out
      - rec_event_t
@@ -116,8 +116,8 @@ earlier fetch of the same user in this context failed, the unit also writes a
 record with code REC_PILOT_ERROR, the slot of the
 context, the user, the symbol of pilot index p in the context's pilot mask
 and count 1. These records wait in an eight-entry queue and share the record
-port with the REC_ECC_PILOT records, so the two kinds can leave in either
-order. The beats of one fetch must
+port with the REC_SHARED_FLAGGED and REC_ECC_PILOT records, so the kinds can
+leave in any order. The beats of one fetch must
 not interleave with those of another, which holds because the pilot client
 has one AXI ID.
 
@@ -415,15 +415,35 @@ SYM_OK) does not wait.
 Uncorrectable pilot REs
 -----------------------
 
-When a ring response has an uncorrectable sample on an RE with at least one
-lane, every user with a lane there is faulted. The first time in a pass that a
-user is faulted, the unit sends abort_req (ctx, users, REC_ECC_PILOT), and
-one rec_event with code REC_ECC_PILOT, the slot of the context, the user,
-the symbol and count 1. Users faulted on the same RE share one abort_req,
-which leaves in the cycle after the RE is taken, and their records follow one
-at a time in user order. An RE that faults a new user waits until the records of the
-previous fault have been taken. Records of a fault that was detected are sent
-even when the context is flushed afterwards.
+When a ring response has an uncorrectable sample on an allocated RE, the
+sample is replaced by zero and the users that the RE reaches are faulted.
+These are the users that take part in the pass whose allocation holds the
+subcarrier, and, when the RE has lanes, also those whose allocation overlaps
+the allocation of the lowest user with a lane there. Users with a lane on
+one RE share one PRB range by validation, so the lowest one stands for all
+of them. The RE is taken as usual, and the reach is worked out one cycle
+later from the geometry table. The first time in a pass that a user is
+faulted, the unit sends abort_req (ctx, users, REC_ECC_PILOT) in the cycle
+after that, and one rec_event with code REC_ECC_PILOT, the slot of the
+context, the user, the symbol and count 1. Users faulted on the same RE
+share one abort_req, and their records follow one at a time in user order.
+An RE with an uncorrectable sample waits until the previous fault has been
+worked out and its records taken. Records of a fault that was detected are
+sent even when the context is flushed afterwards.
+
+Users missing their pilot data
+------------------------------
+
+At the first beat of each pilot symbol on the measurement port, the unit
+compares the users whose symbol range holds the symbol with those whose
+ready bit is set. When some users miss their sequence and others have it,
+tce_ls_shared walks the missing users one a cycle and marks every user with
+its ready bit set whose allocation overlaps a missing user's. Each marked
+user gets one rec_event with code REC_SHARED_FLAGGED, the slot of the
+context, the user, the symbol and count 1. Two such symbol starts can wait
+in a queue while an earlier walk runs. The record port takes fetch failure
+records first, then these, then the REC_ECC_PILOT records, and keeps its
+choice until the offered record is taken.
 
 Flush and busy
 --------------
