@@ -188,12 +188,11 @@ with every rounding, saturation and table left out:
 * linear interpolation with edge extrapolation, multi-pilot averaging over
   two-PRB bundles and per-bundle LMMSE with a bank matrix
   (doc/design/finterp.rst);
-* DFT smoothing with mirror extension, the sub-band rule, the window at the
-  port's cyclic shift plus its timing offset and the ramp removal of
-  doc/design/fsmooth.rst. The page's steps leave the code value
-  W[(s start) mod 8] of the sub-band's first IDFT point on every estimate,
-  while the page states that the result is the port's channel. The model
-  takes that value off, so it gives the channel;
+* DFT smoothing of doc/design/fsmooth.rst on the sequence of the DFT
+  pre-read (doc/design/ls.rst), which carries neither the code nor the ramp
+  of the group's first port: mirror extension, the sub-band rule, the window
+  at the port's relative shift and timing offset, and the rotation back of
+  the ramp and of the code value at each sub-band's first pilot;
 * the SNR and delay spread of doc/design/stats.rst (SNR and delay spread) on
   the same correlation sums, and the adaptive choice of
   doc/design/finterp.rst (Selection) with the reset thresholds and class map;
@@ -336,8 +335,9 @@ block's MSE minus the model's. Every difference lies within 0.017 dB.
      - -8.54 (0.000)
      - -5.51 (0.000)
 
-Averaging, DFT smoothing, LMMSE and the adaptive choice have no block figure
-yet, because validation refuses them. The two Pedestrian-A cases give nearly
+Averaging, LMMSE and the adaptive choice have no block figure yet, because
+validation refuses the first two and the choice is off at the top level. DFT
+smoothing has the figures of faded_dft (see Results). The two Pedestrian-A cases give nearly
 the same figures because the run draws the same noise for both and the
 interpolation error of Pedestrian-A lies far below the noise.
 
@@ -350,67 +350,74 @@ dv/model/check_model.py checks the model itself and runs in CI:
   extrapolated subcarriers against the terms of section 5.3.1 of the study,
   within 5%;
 * the noise of DFT smoothing against the study's L/M, within 5%;
+* the MSE of DFT smoothing of a one-port user on a noiseless Pedestrian-A
+  channel of 8 PRBs at comb factor 2, below -35 dB at timing offsets of 0,
+  0.25 and 1 us and every cyclic shift;
 * noiseless flat-channel 256-QAM EVM below -40 dB through MRC, MMSE and
   MMSE-IRC, with timing offsets of 0, 0.8 and -2.0 us at comb factor 4, and
   through MMSE-IRC with one co-channel interferer in the covariance.
 
-It also prints, with no check, the MSE of DFT smoothing on a noiseless
-Pedestrian-A channel of 8 PRBs at comb factor 2 with a timing offset. As
-doc/design/fsmooth.rst specifies it, the sequence is mirrored with its ramp,
-and the phase reversal at both mirror points spreads through the window into
-every subcarrier, not only the edges: -39.2 dB at no offset, -18.6 dB at
-0.25 us and -14.0 dB at 1 us. Taking the ramp off before the IDFT keeps
--39.8 dB at every offset. The faded runs compare the block with the model of
-the page as written, so this loss does not fail them. The code of a cyclic
-shift other than 0 or 4 is mirrored in the same way, and the same channel
-with no offset gives -40.1, -15.5, -16.9, -15.4, -39.4, -15.7, -17.0 and
--15.9 dB for shifts 0 to 7 (each figure from 10 realizations).
-
 dv/model/check_adaptive.py compares the adaptive choice with the better fixed
-estimator over the grid in double precision, after an optional search of the
-thresholds and class map on a seed of its own (``--tune-seed``). It is not
-part of CI. Each grid point holds one 8-PRB user at comb factors 2, 4 and 8
-in turn with a random offset, one pilot symbol a realization. The search
-tries SNR thresholds from -5 to 30 dB in steps of 5 dB, delay thresholds of
-30, 61, 120 and 240 and every class map, and keeps the one with the least
-worst excess on the tuning seed.
+estimator over the grid in double precision. It is not part of CI. Each grid
+point holds one 8-PRB user at comb factors 2, 4 and 8 in turn with a random
+offset, one pilot symbol a realization. With ``--tune-seed`` it first
+searches the thresholds and class map on seeds of their own, pooled. The
+search tries every ordered set of three SNR thresholds from -5 to 30 dB in
+steps of 2.5 dB (equal ones allowed), delay thresholds of 2, 4, 8, 15, 30,
+45, 61, 90, 120 and 240, and every class map, and keeps the one with the
+least worst excess over the tuning points. ``make adaptive-grid`` tunes on
+seeds 1, 3 and 4 and measures the reset and tuned values on seeds 2 and 5 to
+8, at 60 realizations a point.
 
 Adaptive selection in double precision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The adaptive rule misses target 3 in double precision, before any fixed-point
-effect, both with the reset values and with values tuned on another seed.
-The table gives the runs of
-``check_adaptive.py --realizations 30 --tune-seed 1 --seed 2 --bank-delays 0.1 3.0``
-(the banks of tce_model.design_banks()) and of
-``--realizations 40 --tune-seed 3 --seed 4 --bank-delays 0.1 5.0``.
+The adaptive rule misses target 3 in double precision, before any
+fixed-point effect. Two attempts were made at the thresholds and class map,
+each tuned on named seeds and measured on five others, with the banks of
+tce_model.design_banks(). The first tuned on seed 1
+(``check_adaptive.py --realizations 60 --tune-seed 1 --seed 2 5 6 7 8``), the
+second on seeds 1, 3 and 4 pooled (``make adaptive-grid``). The worst excess
+is the largest amount by which the adaptive MSE exceeds that of the better
+fixed estimator at one point, on each measuring seed.
 
 .. list-table::
    :header-rows: 1
 
    * - Values
      - Thresholds (dB), delay, class map
-     - Worst excess over the better fixed estimator
+     - Worst excess on seeds 2, 5, 6, 7 and 8 (dB)
      - Points above 0.5 dB
-   * - reset, seed 2
+   * - reset
      - 0, 10, 20, delay 61, 0x11443232
-     - 2.36 dB (Vehicular-B at -5 dB)
-     - 20 of 32
-   * - tuned on seed 1, measured on seed 2
-     - -5, 0, 15, delay 30, 0x14424444
-     - 0.80 dB (SUI-5 at 25 dB)
-     - 5 of 32
-   * - tuned on seed 3, measured on seed 4, banks at 0.1 and 5.0 us
-     - -5, 0, 20, delay 30, 0x14424244
-     - 1.05 dB (Pedestrian-A 120 km/h at 30 dB)
-     - 6 of 32
+     - 2.33, 2.34, 2.31, 2.32, 2.52
+     - 100 of 160
+   * - first attempt, tuned on seed 1
+     - 2.5, 5, 17.5, delay 45, 0x14321244
+     - 0.60, 0.39, 0.70, 0.60, 1.12
+     - 7 of 160
+   * - second attempt, tuned on seeds 1, 3 and 4
+     - -5, -2.5, 17.5, delay 15, 0x44424444
+     - 0.40, 0.47, 0.54, 0.60, 0.45
+     - 3 of 160
 
 With the reset map, the user at -5 dB gets averaging or DFT smoothing where
 LMMSE is about 2 dB better, and Pedestrian-A above 20 dB gets linear
-interpolation where LMMSE is up to 1.9 dB better. The class holds neither the
-comb factor nor the PRB count, and which of averaging, linear and LMMSE is
-best changes with both, so no map of this rule reaches 0.5 dB at every point
-of these runs.
+interpolation where LMMSE is up to 1.9 dB better. The second attempt picks
+LMMSE in every class except SNR class 2 with a short delay spread, which
+gets averaging, so in effect it selects the LMMSE bank. Its misses are
+single points on single seeds (Pedestrian-A at 0 dB, SUI-5 at 30 dB), where
+averaging or linear interpolation is better at one comb factor. The class
+holds neither the comb factor nor the PRB count, and the measured SNR of a
+channel that the comb aliases (SUI-5 and Vehicular-B at comb factors 4 and
+8) reads low whatever the true SNR, so a class mixes users whose better
+estimator differs. The best figure is therefore 0.60 dB, against the 0.5 dB
+of target 3.
+
+The register reset values are unchanged, so the block still starts with the
+values of the first row. Software can write the values of the second attempt
+into EST_SNR_THRESH_A (0x0FD80FB0), EST_SNR_THRESH_B (0x118),
+EST_DELAY_THRESH (15) and EST_CLASS_MAP (0x44424444).
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -603,9 +610,9 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
      - one faded case each, every user on that estimator policy, the
        model's banks loaded for LMMSE and adaptive users
-     - as faded_ped_a_3. All four fail while validation refuses the
-       estimator, or adaptive users get linear interpolation, or no bank
-       loader is built (dv/known_failures.txt)
+     - as faded_ped_a_3. faded_averaging, faded_lmmse and faded_adaptive
+       fail while validation refuses the estimator or adaptive users get
+       linear interpolation (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -1078,9 +1085,9 @@ bit-identical to the model.
      - fail (known)
      - the estimator is refused by validation or the choice is off
    * - faded_dft
-     - fail (known)
-     - the block matches the bit-accurate model, but the double-precision
-       smoothing of dv/model does not follow the first-port rule yet
+     - pass
+     - estimate MSE of DFT smoothing within 0.026 dB of the
+       double-precision model at -5, 12.5 and 30 dB
    * - latency
      - pass
      - 31,280 cycles from the last input beat to the last output beat at
@@ -1204,9 +1211,9 @@ bit-identical to the model.
      - pass
      - last output 52,165 and 45,279 cycles after the slot's last beat;
        first segment of pilot symbol 13 after 7,614 and 4,904 cycles
-   * - formal_sva_seed1 (unit)
-     - fails (known)
-     - 2 context loads in the window against a floor of 4, cause not found
+   * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
+     - pass
+     - 13, 11 and 6 context loads against floors of 4, 4 and 1
 
 Every fault record of these runs was written within 38 cycles of its
 detection stamp, apart from those of record_slverr and record_decerr, which
