@@ -70,10 +70,9 @@ The top level runs end to end with no stand-ins:
 
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
 banks loaded over the AXI4 master, and the adaptive estimator choice. The
-bank loader, BANK_STATUS and its failure record work at the top level, but
-validation still refuses the LMMSE policy and the choice is switched off in
-tce_top, so every user that is neither averaged nor under DFT smoothing is
-estimated by linear interpolation (see Known issues).
+bank loader, BANK_STATUS and its failure record work at the top level, and
+the choice is in force, but validation still refuses the LMMSE policy (see
+Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
@@ -145,7 +144,7 @@ the details.
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.41% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
 | Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`) |
-| Same for DFT smoothing, Pedestrian-A at 3 km/h, -5, 12.5 and 30 dB SNR (target 2) | within 0.25 dB | within 0.026 dB | `make test` (run `faded_dft`) |
+| Same for DFT smoothing (target 2) | within 0.25 dB | within 0.011 dB at every point | `make mse-grid GRID_POLICIES=dft` (32 points), `make test` (run `faded_dft`, 0.026 dB) |
 | Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 0.60 dB worst with the best values found (missed), 2.52 dB with the reset values | `make adaptive-grid` |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
@@ -163,20 +162,21 @@ synthesis figures of single units are in doc/synthesis.rst.
 Features of the requirements that are not in force at the top level:
 
 - Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
-  validation still refuses EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
-  MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
-  and tce_ls does not read the choice, so adaptive users are never DFT
-  smoothed. `faded_lmmse`, `faded_adaptive` and `bank_traffic` are known
-  failures for this reason. `faded_averaging` fails because the faded runs
-  of the top-level model still estimate every user linearly, while
-  `est_policies` checks averaging users bit for bit.
+  validation still refuses EST_LMMSE, so only adaptive users reach it.
+  With LMMSE accepted, `est_policies` stalled its second slot (8 users on
+  32 PRBs, two forced LMMSE users and one adaptive user choosing LMMSE):
+  one LMMSE stream stopped inside its last bundle, the ring filled and the
+  slot was flushed. The cause is not found. `faded_lmmse` and
+  `bank_traffic` are known failures for this reason.
 - Target 2 is measured on the block for linear interpolation and DFT
   smoothing only. Target 3 is not measured on the block. The selection
   rule misses it in double precision with the model's banks after two
   attempts at the thresholds and class map. The adaptive MSE is up to
   2.52 dB above that of the better fixed estimator with the reset values,
   and up to 0.60 dB with the best values found, which are not the reset
-  values (`make adaptive-grid`, doc/verification.rst).
+  values (`make adaptive-grid`, doc/verification.rst). No run of make test
+  checks target 3 on the block, because the faded test cannot yet pass
+  `--target3` to dv/model/check_faded.py.
 - The full load of target 1 as the requirements define it (one three-layer
   user on all PRBs and the fourth layer split among 15 users at odd PRB
   boundaries) cannot be loaded, because validation refuses overlapping
@@ -247,15 +247,11 @@ Failing or missing checks:
   M029 (new_sym of the LS join tag held low) is killed by `ls_flush_open`,
   which flushes a context while its despreading blocks are open and no RE
   is in the despreading stage, so only the next pass's first RE can clear
-  them. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
+  them (the mutant trips multi_lane_has_slot_a of tce_ls_calc). M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
 - Two files are past the guideline of about 600 lines of logic:
   tce_solve_pass (862) and tce_dft_reorder (619), not counting comments and
   blank lines.
-- Sounding reports carry no estimator choice while the choice is off in
-  tce_top, so a user under DFT smoothing, or one that falls back to linear
-  interpolation because its allocation is too small, is not reported as
-  such. No run checks that field.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
