@@ -11,6 +11,7 @@ typedef struct {
   logic signed [15:0] phase_step[MAX_LAYERS];
   bit                 fallback;
   bit                 fell_back[MAX_LAYERS];
+  bit                 layer_fault;
   longint             h_re[MAX_LAYERS][MAX_ANT];
   longint             h_im[MAX_LAYERS][MAX_ANT];
   int                 h_exp;
@@ -23,6 +24,7 @@ typedef struct {
   cplx16_t     value;
   logic [7:0]  noise;
   bit          fallback;
+  bit          missing;
 } tb_lane_t;
 
 // Segment table entry: PRBs and the (user, port) of each layer
@@ -598,6 +600,10 @@ class tb_chain;
       end
     end
     result.h_exp = in.h_exp;
+
+    // Flag a segment with a valid layer that took no part in the pass
+    result.layer_fault = 1'b0;
+    for (int l = 0; l < entry.layers; l++) if (!part[l]) result.layer_fault = 1'b1;
     return result;
   endfunction
 
@@ -704,6 +710,7 @@ class tb_chain;
         lane.value.im = 16'(sat((z_im * c - z_re * s + 16384) >>> 15, 16));
         lane.noise = noise_code(nv, nv_exp);
         lane.fallback = w0.fallback || w1.fallback;
+        lane.missing = w0.layer_fault || w1.layer_fault;
         out.push_back(lane);
       end
     end

@@ -268,12 +268,14 @@ class tb_env;
         beat.sym      = sym;
         beat.first_sc = lanes[n].sc;
         beat.fallback = 1'b0;
+        beat.missing  = 1'b0;
       end
       beat.exact[beat.lanes] = lanes[n].value;
       beat.noise[beat.lanes] = lanes[n].noise;
       beat.ideal[beat.lanes] =
           user.data[sym][(lanes[n].sc-user.first_sc())*user.layers+lanes[n].layer];
       if (lanes[n].fallback) beat.fallback = 1'b1;
+      if (lanes[n].missing) beat.missing = 1'b1;
       beat.lanes++;
       beat.last = (n == lanes.size() - 1);
       if (beat.lanes == LANES || beat.last) begin
@@ -414,6 +416,7 @@ class tb_env;
         continue;
       end
       check_beat(expected[i], got);
+      check_layer_missing(expected[i], got, disturbed);
     end
     if (observed.size() < expected.size() && !disturbed) begin
       tb_error($sformatf(
@@ -422,6 +425,38 @@ class tb_env;
                k % 16,
                observed.size(),
                expected.size()
+               ));
+    end
+  endfunction
+
+  // Beats seen with the layer missing flag
+  longint unsigned missing_beats;
+
+  // Check the layer missing flag and the reserved bits above it. A disturbed user
+  // is exempt from the flag, because its zeroed pilot RE marks layer faults
+  // that depend on which estimates used the sample.
+  function void check_layer_missing(tb_beat_t want, tb_eq_beat_t got, bit disturbed);
+    logic [63:0] bits = 64'(got.user);
+    if (bits[59]) missing_beats++;
+    if (bits[63:60] != 0) begin
+      tb_error($sformatf(
+               "slot %0d user %0d sym %0d sc %0d: reserved TUSER bits %h",
+               want.slot,
+               want.user,
+               want.sym,
+               want.first_sc,
+               bits[63:60]
+               ));
+    end
+    if (!disturbed && bits[59] != want.missing) begin
+      tb_error($sformatf(
+               "slot %0d user %0d sym %0d sc %0d: layer missing flag %0d, expected %0d",
+               want.slot,
+               want.user,
+               want.sym,
+               want.first_sc,
+               bits[59],
+               want.missing
                ));
     end
   endfunction
@@ -700,6 +735,8 @@ class tb_env;
                ));
     end
     progress($sformatf("%0d estimates checked, %0d mismatched", est_checked, est_mismatch));
+    if (missing_beats > 0)
+      progress($sformatf("%0d beats with the layer missing flag", missing_beats));
     progress($sformatf(
              "%0d beats in, %0d beats out, %0d input stall cycles",
              iq.beats_sent,

@@ -26,6 +26,7 @@ typedef struct {
   cplx16_t     exact[LANES];
   logic [7:0]  noise[LANES];
   bit          fallback;
+  bit          missing;
 } tb_beat_t;
 
 // Position classes of an estimate

@@ -1775,7 +1775,16 @@ class tb_suite;
       env.mem.add_fault(victim.pilot_addr, victim.pilot_addr + 40'h7FFF, 1'b1, 1'b0,
                         AXI_RESP_SLVERR, -1);
       expect_record(REC_PILOT_ERROR, fault_slot.slot, victim.index, 1);
-      expect_record(REC_SHARED_FLAGGED, fault_slot.slot, 0);
+
+      // Flag each user that shares a PRB with the victim once per pilot symbol
+      foreach (fault_slot.users[u]) begin
+        tb_user user = fault_slot.users[u];
+        int events = 0;
+        if (u == int'(victim.index) || !user.accepted || !overlaps(user, victim)) continue;
+        for (int sym = int'(user.sym_first); sym <= int'(user.sym_last); sym++)
+        if (fault_slot.pilot_mask[sym]) events++;
+        expect_record(REC_SHARED_FLAGGED, fault_slot.slot, u, events);
+      end
     end else begin
       expect_record(REC_SW_ABORT_USER, fault_slot.slot, victim.index, 1);
       fork
@@ -1788,11 +1797,35 @@ class tb_suite;
     end
     allow_record(REC_COUNT_ABORTED, fault_slot.slot, victim.index);
     finish_fault_test();
+    if (fetch_error && env.missing_beats == 0) tb_error("no beat carries the layer missing flag");
   endtask
 
+  function bit overlaps(tb_user a, tb_user b);
+    return a.prb_start < b.prb_start + b.prb_count && b.prb_start < a.prb_start + a.prb_count;
+  endfunction
+
+  // Users that a pilot RE replaced by zero reaches: those that take part in the
+  // pilot symbol and whose allocation holds the RE or overlaps the allocation
+  // of a user with a pilot port on it
+  function void ecc_reach(tb_slot slot, int unsigned sym, int unsigned sc, ref int users[$]);
+    users.delete();
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      bit     reached = user.covers(sc);
+      if (!eligible(user, sym) || user.absent) continue;
+      foreach (slot.users[k]) begin
+        tb_user other = slot.users[k];
+        if (!eligible(other, sym) || other.absent || other.pilot_at(sc) < 0) continue;
+        if (overlaps(user, other)) reached = 1'b1;
+      end
+      if (reached) users.push_back(u);
+    end
+  endfunction
+
   // Two-bit error at a pilot RE of a segment that two users share on two
-  // combs, in the main copy only or in both copies
-  task test_ecc_shared(bit both_copies);
+  // combs, in the main copy only or in both copies, or in both copies of an RE
+  // of the one-PRB user's segment that no port occupies
+  task test_ecc_shared(bit both_copies, bit free_re = 1'b0);
     tb_user             user;
     int                 sym;
     int unsigned        sc;
@@ -1809,16 +1842,20 @@ class tb_suite;
     fault_slot = twin_of(fault_reference, 40'h8000);
     env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
-    user = fault_slot.users[3];
+    user = fault_slot.users[free_re?5 : 3];
     sym  = first_pilot_symbol(fault_slot, 3);
-    sc   = user.first_pilot_sc();
+    sc   = free_re ? user.first_sc() : user.first_pilot_sc();
     if (both_copies) begin
+      int reached[$];
       fault_slot.erased_sym = sym;
       fault_slot.erased_sc  = sc;
-      env.user_disturbed[env.key(fault_slot.slot, 3)] = 1'b1;
-      env.twin_exempt[env.key(fault_slot.slot, 4)]    = 1'b1;
-      expect_record(REC_ECC_PILOT, fault_slot.slot, 3, 1);
-      allow_record(REC_COUNT_ABORTED, fault_slot.slot, 3);
+      ecc_reach(fault_slot, sym, sc, reached);
+      foreach (reached[i]) begin
+        env.progress($sformatf("user %0d is reached by the zeroed RE", reached[i]));
+        env.user_disturbed[env.key(fault_slot.slot, reached[i])] = 1'b1;
+        expect_record(REC_ECC_PILOT, fault_slot.slot, reached[i], 1);
+        allow_record(REC_COUNT_ABORTED, fault_slot.slot, reached[i]);
+      end
     end
     fork
       begin
@@ -2195,6 +2232,7 @@ class tb_suite;
       "noise_timing": test_noise_timing();
       "ecc_shared_mirror": test_ecc_shared(1'b0);
       "ecc_shared_both": test_ecc_shared(1'b1);
+      "ecc_free_both": test_ecc_shared(1'b1, 1'b1);
       "shared": test_shared(RX_MMSE);
       "shared_mrc": test_shared(RX_MRC);
       "shared_irc": test_shared(RX_MMSE_IRC);
