@@ -151,10 +151,9 @@ Plan review
      - abort_shared (software abort of a user that shares its PRBs, its
        pilots on chip, the other users bit-identical to the fault-free slot)
        and pilot_error_shared (its pilot fetch fails, the users that share
-       its PRBs expected to be flagged and recorded with
-       REC_SHARED_FLAGGED). pilot_error_shared is a known failure, because
-       no page specifies the flag, the record or the weights of those
-       users.
+       its PRBs are equalized with its layers at zero mean channel, get one
+       REC_SHARED_FLAGGED event per pilot symbol and carry the layer missing
+       flag on their beats).
 
 Second review
 -------------
@@ -217,7 +216,10 @@ Second review
        The ring_default and ring_layout runs of tce_ring cover every outcome
        of the mirror and reads that meet the mirror writes in one macro.
        ecc_shared_mirror and ecc_shared_both repeat both at a pilot RE of a
-       segment that two users share on two comb offsets.
+       segment that two users share on two comb offsets, and ecc_shared_both
+       expects both users aborted with REC_ECC_PILOT. ecc_free_both zeroes
+       an RE that no port occupies, which reaches only the user whose
+       allocation holds it.
 
 Review of the second-release changes
 ------------------------------------

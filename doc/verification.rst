@@ -704,13 +704,17 @@ Each test is one line of dv/top/runs.txt. Run one with
      - a user that shares PRBs aborted by software with its pilots on chip,
        or its pilot fetch failing
      - the users that share its PRBs bit-identical to the fault-free slot,
-       or flagged with REC_SHARED_FLAGGED
-   * - ecc_shared_mirror, ecc_shared_both
+       or equal to the model with the missing user's layers at zero mean
+       channel, one REC_SHARED_FLAGGED event per pilot symbol and the layer
+       missing flag (TUSER bit 59) on every beat whose weight sets have a
+       layer fault
+   * - ecc_shared_mirror, ecc_shared_both, ecc_free_both
      - ECC_INJECT mode 2 at a pilot RE of a segment that two users share on
-       two comb offsets, in the main copy or in both copies
-     - every output bit-identical, or the user with a port on that RE
-       aborted with REC_ECC_PILOT and the other user of the segment equal
-       to the model with the sample read as zero
+       two comb offsets, in the main copy or in both copies, and in both
+       copies of an RE of the one-PRB user that no port occupies
+     - every output bit-identical, or every user that the zeroed RE reaches
+       aborted with one REC_ECC_PILOT record (users 3 and 4, or user 5
+       alone) and every other user bit-identical to the fault-free slot
    * - full_load
      - 273 PRBs, 8 antennas, four layers on every PRB in eight pairs of a
        three-layer and a one-layer user, ranges starting on odd PRBs,
