@@ -1128,9 +1128,14 @@ bit-identical to the model.
        every user after the mirror correction, bit-identical to the
        fault-free slot
    * - pilot_error_shared
-     - fails (known)
-     - no page specifies the flag or record of the users that share PRBs
-       with a user whose pilot data is missing
+     - pass
+     - user 0 equal to the model with the missing user's layer at zero mean
+       channel (14,832 lanes bit-exact), REC_SHARED_FLAGGED at pilot
+       symbols 2 and 11, and 288 of its 288 beats with the layer missing
+       flag
+   * - ecc_free_both
+     - pass
+     - user 5 aborted with REC_ECC_PILOT, every other user bit-identical
    * - collinear
      - pass
      - 32 segment records: 16 by pass 0 (the two-layer user), 8 by pass 1

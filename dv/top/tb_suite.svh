@@ -1784,6 +1784,7 @@ class tb_suite;
         for (int sym = int'(user.sym_first); sym <= int'(user.sym_last); sym++)
         if (fault_slot.pilot_mask[sym]) events++;
         expect_record(REC_SHARED_FLAGGED, fault_slot.slot, u, events);
+        env.twin_exempt[env.key(fault_slot.slot, u)] = 1'b1;
       end
     end else begin
       expect_record(REC_SW_ABORT_USER, fault_slot.slot, victim.index, 1);

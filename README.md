@@ -183,8 +183,6 @@ Features of the requirements that are not in force at the top level:
   other users of the segment are equalized with the zeroed sample in their
   covariance and noise, unflagged, where the architecture asks for every
   user of the segment to be flagged and recorded.
-- No page specifies the flag, record or weights of users that share PRBs
-  with a user whose pilot data is missing (`pilot_error_shared` fails).
 
 Failing or missing checks:
 
