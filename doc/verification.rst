@@ -1129,10 +1129,9 @@ bit-identical to the model.
        fault-free slot
    * - pilot_error_shared
      - pass
-     - user 0 equal to the model with the missing user's layer at zero mean
-       channel (14,832 lanes bit-exact), REC_SHARED_FLAGGED at pilot
-       symbols 2 and 11, and 288 of its 288 beats with the layer missing
-       flag
+     - 14,832 lanes bit-exact, those of user 0 with the missing user's
+       layer at zero mean channel, REC_SHARED_FLAGGED at pilot symbols 2
+       and 11, and all 288 beats of user 0 with the layer missing flag
    * - ecc_free_both
      - pass
      - user 5 aborted with REC_ECC_PILOT, every other user bit-identical
