@@ -54,6 +54,7 @@ rtl/tce_ls_seq.sv
 rtl/tce_ls_walk.sv
 rtl/tce_ls_join.sv
 rtl/tce_ls_est.sv
+rtl/tce_ls_shared.sv
 rtl/tce_ls_fetch.sv
 rtl/tce_ls_lanes.sv
 rtl/tce_ls_meas.sv

@@ -158,6 +158,8 @@ module tce_ls_est
       .ctx_flush     (ctx_flush),
       .gen           (gen_q),
       .pass_live     (pass_live),
+      .geo           (geo),
+      .take_part     (take_part),
       .head_valid    (head_valid),
       .head_pop      (head_pop),
       .head          (head),

@@ -28,5 +28,6 @@ rtl/tce_ls_seq.sv
 rtl/tce_ls_walk.sv
 rtl/tce_ls_join.sv
 rtl/tce_ls_est.sv
+rtl/tce_ls_shared.sv
 rtl/tce_ls.sv
 dv/unit/ls/tb_ls.sv

@@ -210,6 +210,7 @@ module tb_ls;
   bit                        plan_valid       [  NUM_CTX] [     MAX_USERS] [        MAX_PORTS];
   int                        sine_q           [      257];
   int                        timing_waits;
+  int                        shared_flags;
 
   initial begin
     for (int j = 0; j <= 256; j++) begin
@@ -366,6 +367,33 @@ module tb_ls;
     bit faulted[MAX_USERS];
     groups = MAX_ANT / GROUP_ANT;
 
+    // Users that share a PRB with a user missing its pilot data
+    if (meas_on) begin
+      for (int v = 0; v < MAX_USERS; v++) begin
+        bit flagged;
+        flagged = 0;
+        if (!users[ctx][v].accepted || !ready_bits[ctx][pidx][v]) continue;
+        for (int u = 0; u < MAX_USERS; u++) begin
+          if (!users[ctx][u].accepted || ready_bits[ctx][pidx][u]) continue;
+          if (users[ctx][u].first_sc < users[ctx][v].end_sc
+              && users[ctx][v].first_sc < users[ctx][u].end_sc)
+            flagged = 1;
+        end
+        if (flagged) begin
+          rec_event_t r;
+          r = '0;
+          r.code = REC_SHARED_FLAGGED;
+          r.ctx = ctx_t'(ctx);
+          r.slot = ctx_cfg[ctx].slot;
+          r.user = user_t'(v);
+          r.sym = sym_t'(sym);
+          r.count = 1;
+          exp_rec.push_back(r);
+          shared_flags++;
+        end
+      end
+    end
+
     // Measurement pass, one beat per subcarrier and group
     if (meas_on) begin
       for (int sc = 0; sc < 12 * carrier_prb[ctx]; sc++) begin
@@ -466,10 +494,6 @@ module tb_ls;
                     ctx, lanes[j].user, apply_first) + 3 * entry.comb / 2 : sc
             );
           end
-          if (s.fault && !faulted[lanes[j].user]) begin
-            new_fault[lanes[j].user] = 1;
-            any_new = 1;
-          end
 
           block = block_ending(entry, lanes[j].k, k_first);
           if (block >= 0) begin
@@ -491,6 +515,24 @@ module tb_ls;
               e.h[a] = ramp_back(h[a], ctx, lanes[j].user, lanes[j].port, int'(e.sc));
             end
             exp_ls.push_back(e);
+          end
+        end
+        // Abort every user that the zeroed RE reaches
+        if (ring_bad[rslot][sc] != 0) begin
+          for (int u = 0; u < MAX_USERS; u++) begin
+            user_t_tb entry;
+            bit       holds;
+            bit       overlaps;
+            entry = users[ctx][u];
+            if (!entry.accepted || !ready_bits[ctx][pidx][u] || faulted[u]) continue;
+            holds = (sc >= entry.first_sc) && (sc < entry.end_sc);
+            overlaps = (lanes.size() > 0)
+                && (entry.first_sc < users[ctx][lanes[0].user].end_sc)
+                && (users[ctx][lanes[0].user].first_sc < entry.end_sc);
+            if (holds || overlaps) begin
+              new_fault[u] = 1;
+              any_new = 1;
+            end
           end
         end
         if (any_new) begin
@@ -833,6 +875,8 @@ module tb_ls;
 
             ctx_cfg[c].users[u].valid = 1'b1;
             ctx_cfg[c].users[u].reject = users[c][u].accepted ? REJ_NONE : REJ_PORT_COLLIDE;
+            ctx_cfg[c].users[u].sym_first = '0;
+            ctx_cfg[c].users[u].sym_last = sym_t'(SYMS_PER_SLOT - 1);
             ctx_cfg[c].users[u].prb_start = prb_t'(prb);
             ctx_cfg[c].users[u].prb_count = prb_t'(count);
             ctx_cfg[c].users[u].layers = 3'(layers);
@@ -1281,6 +1325,7 @@ module tb_ls;
     $display("ls: seed %0d, %0d slots", seed, SLOTS);
     errors = 0;
     timing_waits = 0;
+    shared_flags = 0;
     now = 0;
     ctx_cfg = '0;
     ctx_flush = '0;
@@ -1330,6 +1375,7 @@ module tb_ls;
     $display("ls: %0d meas_est, %0d ls_est, %0d stats_re, %0d releases, %0d aborts checked",
              meas_seen, ls_seen, stats_seen, release_seen, abort_seen);
     $display("ls: passes waited %0d cycles for timing ramps", timing_waits);
+    $display("ls: %0d shared-PRB flags for missing pilot data", shared_flags);
     if (!$test$plusargs("full") && !$test$plusargs("flush_open") && timing_waits == 0)
       report("no pass waited for a timing ramp");
     if (exp_done.size() != 0) report($sformatf("%0d pilot_done missing", exp_done.size()));
