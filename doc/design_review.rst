@@ -208,6 +208,9 @@ Second review
        and full_load with four layers on every PRB (doc/verification.rst,
        Results), both with linear interpolation. dft_full runs the same pilot
        set with DFT smoothing on four ports over four combs, and dft_single with one user on 256 PRBs, and both pass.
+       full_load_req runs it with DFT smoothing on every user of the mix
+       that target 1 names (a three-layer user on every PRB and 15
+       one-layer users on the other offset).
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
