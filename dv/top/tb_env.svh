@@ -550,12 +550,15 @@ class tb_env;
           got.last != want.last || got.port != port_t'(want.port) || got.fault) begin
         est_mismatch++;
         tb_error($sformatf(
-                 "estimate user %0d sym %0d sc %0d first %0d last %0d, expected sym %0d sc %0d first %0d last %0d",
+                 "estimate user %0d port %0d pidx %0d sym %0d sc %0d first %0d last %0d fault %0d, expected sym %0d sc %0d first %0d last %0d fault 0",
                  got.user,
+                 got.port,
+                 got.pidx,
                  got.sym,
                  got.sc,
                  got.first,
                  got.last,
+                 got.fault,
                  want.sym,
                  want.sc,
                  want.first,

@@ -1895,6 +1895,16 @@ class tb_suite;
     expect_symbol_lost(slots[1], 5, REC_SYM_MISSING);
     env.run_planned();
     finish_checks();
+
+    // Report the ECC counters, which no fault of this run should move
+    begin
+      logic [31:0] uncorrected;
+      logic [31:0] missed;
+      env.axil.rd(REG_CNT_ECC_UNCORR, uncorrected);
+      env.axil.rd(REG_CNT_MIRROR_MISS, missed);
+      env.progress($sformatf("CNT_ECC_UNCORR %0d, CNT_MIRROR_MISS %0d", uncorrected, missed));
+      if (uncorrected != 0) tb_error("an uncorrectable ring error without an injection");
+    end
   endtask
 
   // A user that shares PRBs aborted in mid-slot, its pilots on chip, or its
