@@ -1720,6 +1720,10 @@ class tb_suite;
     tb_slot slots[$];
     env.symbol_period = air_timing ? 13166 : 6552 * ((TCE_CFG.num_antennas > GROUP_ANT) ? 2 : 1) / 2 + 400;
     env.late_margin = 1000;
+
+    // Keep the watchdog out of the way, so that a slot that misses the target
+    // still finishes and its real latency is measured
+    env.deadline = 200000;
     env.hard_reset();
     env.configure();
 
@@ -1727,19 +1731,19 @@ class tb_suite;
     for (int i = 0; i < ((next_mask != 0) ? 2 : 1); i++) begin
       if (full_load_split) begin
         slots.push_back(full_load_split_slot((i == 0) ? mask : next_mask, policy_arg()));
-        env.progress($sformatf(
-                     "slot %0d: %0d users, estimator %0d, %0d segments",
-                     slots[i].slot,
-                     slots[i].users.size(),
-                     slots[i].users[0].est_policy,
-                     count_segments(
-                         slots[i]
-                     )
-                     ));
       end else begin
         slots.push_back(full_load_slot((i == 0) ? mask : next_mask, collinear));
       end
       env.prepare(slots[i]);
+      env.progress($sformatf(
+                   "slot %0d: %0d users, estimator %0d, %0d segments",
+                   slots[i].slot,
+                   slots[i].users.size(),
+                   slots[i].users[0].est_policy,
+                   count_segments(
+                       slots[i]
+                   )
+                   ));
       require_accepted(slots[i]);
       env.plan(slots[i]);
     end
