@@ -1159,6 +1159,19 @@ bit-identical to the model.
      - pass
      - 32,760 beats, last output 49,626 cycles after the last input beat
        (target 53,000), no input stall, every segment by pass 0
+   * - overlap_ranges, reduced_overlap_ranges
+     - fail (known)
+     - every output lane bit-exact (15,624), REC_COUNT_SYMBOL of each owner
+       over the REs it owns (1,920, 192 and 96 samples), but 1,200 of 4,464
+       DFT-smoothed estimates carry the fault flag with no ring error
+       injected
+   * - full_load_req
+     - fail (known)
+     - every lane seen bit-exact and no input stall, but the slot was still
+       sending when the watchdog deadline of 53,000 cycles flushed it
+       (31,334 of 32,760 beats), and the estimates carry the fault flag of
+       overlap_ranges. The run now sets the deadline out of reach, so that
+       it measures the real figure.
    * - full_load_collinear
      - pass
      - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of
