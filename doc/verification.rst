@@ -1179,6 +1179,9 @@ bit-identical to the model.
        (31,334 of 32,760 beats), and the estimates carry the fault flag of
        overlap_ranges. The run now sets the deadline out of reach, so that
        it measures the real figure.
+   * - reduced_full_load_req
+     - fail (known)
+     - not run yet; listed with full_load_req
    * - full_load_collinear
      - pass
      - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of
