@@ -625,6 +625,7 @@ class tb_fsmooth_model;
       for (int s = 0; s < width; s++) begin
         tb_est_t est;
         est.user     = keys[i] / 4;
+        est.port     = keys[i] % 4;
         est.pidx     = slot.pilot_index(sym);
         est.sym      = sym;
         est.sc       = alloc + s;
