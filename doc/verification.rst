@@ -1167,21 +1167,19 @@ bit-identical to the model.
      - 32,760 beats, last output 49,626 cycles after the last input beat
        (target 53,000), no input stall, every segment by pass 0
    * - overlap_ranges, reduced_overlap_ranges
-     - fail (known)
+     - pass on the RTL of overlapping ranges
      - every output lane bit-exact (15,624), REC_COUNT_SYMBOL of each owner
-       over the REs it owns (1,920, 192 and 96 samples), but 1,200 of 4,464
-       DFT-smoothed estimates carry the fault flag with no ring error
-       injected
+       over the REs it owns (1,920, 192 and 96 samples)
    * - full_load_req
      - fail (known)
      - every lane seen bit-exact and no input stall, but the slot was still
        sending when the watchdog deadline of 53,000 cycles flushed it
-       (31,334 of 32,760 beats), and the estimates carry the fault flag of
-       overlap_ranges. The run now sets the deadline out of reach, so that
-       it measures the real figure.
+       (31,334 of 32,760 beats). The run now sets the deadline out of
+       reach, so that it measures the real figure. With +policy=linear the
+       same mix gives 48,204 cycles.
    * - reduced_full_load_req
-     - fail (known)
-     - not run yet; listed with full_load_req
+     - pass on the RTL of overlapping ranges
+     - last output 52,828 cycles after the last input beat (target 53,000)
    * - full_load_collinear
      - pass
      - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of

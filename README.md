@@ -192,11 +192,9 @@ Features of the requirements that are not in force at the top level:
 
 Failing or missing checks:
 
-- `overlap_ranges` and `full_load_req` (and their reduced runs) fail on the
-  RTL of overlapping users with different ranges. Estimates of multi-port
-  users carry the fault flag with no ring error injected, and the full load
-  of target 1 with DFT smoothing on every user was still sending when the
-  53,000-cycle deadline flushed it. Every output lane seen is bit-exact.
+- `full_load_req` fails: the full load of target 1 with DFT smoothing on
+  every user was still sending when a 53,000-cycle deadline flushed it.
+  Every output lane seen is bit-exact.
 - `full_load_back_to_back` fails: eight pilot symbols in a row at four
   layers on every PRB leave one pilot symbol without a mirror slot
   (CNT_MIRROR_MISS 1). Every lane is otherwise bit-exact.
