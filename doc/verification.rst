@@ -1167,9 +1167,11 @@ bit-identical to the model.
      - 32,760 beats, last output 49,626 cycles after the last input beat
        (target 53,000), no input stall, every segment by pass 0
    * - overlap_ranges, reduced_overlap_ranges
-     - pass on the RTL of overlapping ranges
+     - fail, then model fixed
      - every output lane bit-exact (15,624), REC_COUNT_SYMBOL of each owner
-       over the REs it owns (1,920, 192 and 96 samples)
+       over the REs it owns (1,920, 192 and 96 samples). The 1,200
+       estimate mismatches were the smoothing model's port field, left at 0
+       for ports above 0. Not rerun since that fix.
    * - full_load_req
      - fail (known)
      - every lane seen bit-exact and no input stall, but the slot was still
@@ -1178,8 +1180,10 @@ bit-identical to the model.
        reach, so that it measures the real figure. With +policy=linear the
        same mix gives 48,204 cycles.
    * - reduced_full_load_req
-     - pass on the RTL of overlapping ranges
-     - last output 52,828 cycles after the last input beat (target 53,000)
+     - fail, then model fixed
+     - last output 52,828 cycles after the last input beat (target 53,000),
+       every lane bit-exact, and the estimate mismatches of the model's
+       port field. Not rerun since that fix.
    * - full_load_collinear
      - pass
      - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of
