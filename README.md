@@ -33,7 +33,9 @@ The top level runs end to end with no stand-ins:
 - AXI4-Lite registers, a four-entry doorbell queue, descriptor fetch and
   validation, two job contexts and per-user abort (tce_job). A PRB carries
   up to four layers (two in the layout build), of one user with up to four
-  layers or of up to four users with identical PRB ranges. Segment layer
+  layers or of up to four users. Users of one comb group that share PRBs
+  have identical PRB ranges, and users on comb groups whose pilots never
+  meet may share PRBs with any ranges. Segment layer
   entries are ordered by comb offset and effective shift, so the output does
   not depend on the order of users in the descriptor.
 - Symbol reassembly against a slot timer with detection of missing,
@@ -70,10 +72,9 @@ The top level runs end to end with no stand-ins:
 
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
 banks loaded over the AXI4 master, and the adaptive estimator choice. The
-bank loader, BANK_STATUS and its failure record work at the top level, but
-validation still refuses the LMMSE policy and the choice is switched off in
-tce_top, so every user that is neither averaged nor under DFT smoothing is
-estimated by linear interpolation (see Known issues).
+bank loader, BANK_STATUS and its failure record work at the top level, and
+the choice is in force, but validation still refuses the LMMSE policy (see
+Known issues).
 
 The build configuration is one struct in `rtl/tce_pkg.sv`. File lists select
 the default build (`rtl/tce_default.f`: 8 antennas, 4 layers, 273 PRBs,
@@ -134,6 +135,8 @@ the details.
 | Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,566 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 52,165 cycles | `make test` (run `dft_full`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 45,279 cycles | `make test` (run `dft_single`) |
+| Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 48,204 cycles, bit-exact (figure of the commit that added the run) | `make test` (run `full_load_req_linear`) |
+| Same under DFT smoothing | 53,000 cycles | missed: the deadline flushes the slot with 1,428 REs left, closing beat at 53,010 cycles | `make test` (run `full_load_req`) |
 | Same with 16 single-layer users, linear interpolation | 53,000 cycles | 31,280 cycles | `make test` (run `latency`) |
 | DFT smoothing pass of one pilot symbol at full load, first and last segment after the symbol's last beat | about 6,000 and 10,500 cycles | 7,614 and 22,284 cycles | `make test` (run `dft_full`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,904 cycles | `make test` (run `dft_single`) |
@@ -145,7 +148,7 @@ the details.
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.41% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
 | Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point | `make mse-grid` (32 points), `make test` (runs `faded_*`) |
-| Same for DFT smoothing, Pedestrian-A at 3 km/h, -5, 12.5 and 30 dB SNR (target 2) | within 0.25 dB | within 0.026 dB | `make test` (run `faded_dft`) |
+| Same for DFT smoothing (target 2) | within 0.25 dB | within 0.011 dB at every point | `make mse-grid GRID_POLICIES=dft` (32 points), `make test` (run `faded_dft`, 0.026 dB) |
 | Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 0.60 dB worst with the best values found (missed), 2.52 dB with the reset values | `make adaptive-grid` |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
@@ -163,25 +166,38 @@ synthesis figures of single units are in doc/synthesis.rst.
 Features of the requirements that are not in force at the top level:
 
 - Per-bundle LMMSE is built in tce_finterp and passes its unit runs, but
-  validation still refuses EST_LMMSE. The adaptive choice is off in tce_top (tce_finterp parameter
-  MEAS_SUPPORT 0), so adaptive users are estimated by linear interpolation,
-  and tce_ls does not read the choice, so adaptive users are never DFT
-  smoothed. `faded_lmmse`, `faded_adaptive` and `bank_traffic` are known
-  failures for this reason. `faded_averaging` fails because the faded runs
-  of the top-level model still estimate every user linearly, while
-  `est_policies` checks averaging users bit for bit.
+  validation still refuses EST_LMMSE, so only adaptive users reach it.
+  With LMMSE accepted, `est_policies` stalled its second slot (8 users on
+  32 PRBs, two forced LMMSE users and one adaptive user choosing LMMSE):
+  one LMMSE stream stopped inside its last bundle, the ring filled and the
+  slot was flushed. The cause is not found. `faded_lmmse` and
+  `bank_traffic` are known failures for this reason.
 - Target 2 is measured on the block for linear interpolation and DFT
   smoothing only. Target 3 is not measured on the block. The selection
   rule misses it in double precision with the model's banks after two
   attempts at the thresholds and class map. The adaptive MSE is up to
   2.52 dB above that of the better fixed estimator with the reset values,
   and up to 0.60 dB with the best values found, which are not the reset
-  values (`make adaptive-grid`, doc/verification.rst).
-- The full load of target 1 as the requirements define it (one three-layer
-  user on all PRBs and the fourth layer split among 15 users at odd PRB
-  boundaries) cannot be loaded, because validation refuses overlapping
-  users whose PRB ranges differ. `full_load` uses eight pairs of users with
-  identical ranges instead.
+  values (`make adaptive-grid`, doc/verification.rst). No run of make test
+  checks target 3 on the block, because the faded test cannot yet pass
+  `--target3` to dv/model/check_faded.py.
+- Target 1 is missed on the load that the requirements name (one
+  three-layer user on every PRB and the fourth layer split among 15 users at
+  odd PRB boundaries) under DFT smoothing, the slowest estimator:
+  in `full_load_req` the deadline flushes the slot with 1,428 REs not yet
+  equalized, and its closing beat leaves 53,010 cycles after the last input
+  beat. The same load under linear
+  interpolation leaves its last output after 48,204 cycles
+  (`full_load_req_linear`).
+- Under DFT smoothing with overlapping users of different PRB ranges, the
+  estimates of whole pilot symbols reach tce_stats with chan_est.fault set,
+  although no ECC error is injected (`overlap_ranges`, `full_load_req` and
+  their reduced runs). The lanes, records and counts match the model. The
+  source of the flag is not found.
+- A comb group of DFT smoothing takes its output slots first-fit in user
+  order. With different PRB ranges on one PRB, first-fit can need a fifth
+  slot although no PRB carries more than four ports. This was found by
+  reading and no run reaches it.
 - When both copies of a pilot RE hold a double-bit error, only the users
   with a port on that RE are aborted (doc/interface.rst, Ring errors). The
   other users of the segment are equalized with the zeroed sample in their
@@ -198,9 +214,9 @@ Failing or missing checks:
 - `full_load_back_to_back` fails: eight pilot symbols in a row at four
   layers on every PRB leave one pilot symbol without a mirror slot
   (CNT_MIRROR_MISS 1). Every lane is otherwise bit-exact.
-- `report_burst` fails: its stimulus never holds a record behind a full
-  report burst, so the 2,000-cycle record bound behind a maximum-length
-  report burst is not shown.
+- `report_burst` is listed: it passed (a record 447 cycles behind a
+  16-beat report burst) before the estimator choice came on, and has not
+  run since.
 - `evm_timing_one_pilot` fails: a one-PRB user at comb 8 holds one pilot a
   symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
   the limit). It passed in one regression of this release, whose random
@@ -245,20 +261,16 @@ Failing or missing checks:
   elab checks one lane on its own because Yosys could not elaborate all 14.
 - Mutants: the table holds 30 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
-  `dv/known_failures.txt`. M028 is proved equivalent by `make
-  mutants-equiv`. M029 (new_sym of the LS join tag held low) and M035 (a
-  reset value of the pair check's load register) survive and are listed,
-  not waived; both look equivalent by reading, and neither is proved. M029
-  was killed before the DFT pre-read changed the random stream of
-  `ls_seed1`. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
+  `dv/known_failures.txt`. M028 and M035 (a reset value of the pair
+  check's load register) are proved equivalent by `make mutants-equiv`.
+  M029 (new_sym of the LS join tag held low) is killed by `ls_flush_open`,
+  which flushes a context while its despreading blocks are open and no RE
+  is in the despreading stage, so only the next pass's first RE can clear
+  them (the mutant trips multi_lane_has_slot_a of tce_ls_calc). M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
 - Two files are past the guideline of about 600 lines of logic:
   tce_solve_pass (862) and tce_dft_reorder (619), not counting comments and
   blank lines.
-- Sounding reports carry no estimator choice while the choice is off in
-  tce_top, so a user under DFT smoothing, or one that falls back to linear
-  interpolation because its allocation is too small, is not reported as
-  such. No run checks that field.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
