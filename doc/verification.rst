@@ -1314,11 +1314,10 @@ bit-identical to the model.
        for ports above 0. Not rerun since that fix.
    * - full_load_req
      - fail (known)
-     - every lane seen bit-exact and no input stall, but the slot was still
-       sending when the watchdog deadline of 53,000 cycles flushed it
-       (31,334 of 32,760 beats). The run now sets the deadline out of
-       reach, so that it measures the real figure. With +policy=linear the
-       same mix gives 48,204 cycles.
+     - 32,760 beats, every lane (131,040) and estimate (52,416) bit-exact,
+       no input stall, but the last output leaves 54,435 cycles after the
+       last input beat (target 53,000), on the overlap RTL with the model's
+       port fix. With +policy=linear the same mix gives 48,204 cycles.
    * - reduced_full_load_req
      - fail, then model fixed
      - last output 52,828 cycles after the last input beat (target 53,000),
