@@ -1314,6 +1314,23 @@ bit-identical to the model.
      - pass
      - 32,760 beats, last output 49,626 cycles after the last input beat
        (target 53,000), no input stall, every segment by pass 0
+   * - overlap_ranges, reduced_overlap_ranges
+     - fail, then model fixed
+     - every output lane bit-exact (15,624), REC_COUNT_SYMBOL of each owner
+       over the REs it owns (1,920, 192 and 96 samples). The 1,200
+       estimate mismatches were the smoothing model's port field, left at 0
+       for ports above 0. Not rerun since that fix.
+   * - full_load_req
+     - fail (known)
+     - 32,760 beats, every lane (131,040) and estimate (52,416) bit-exact,
+       no input stall, but the last output leaves 54,435 cycles after the
+       last input beat (target 53,000), on the overlap RTL with the model's
+       port fix. With +policy=linear the same mix gives 48,204 cycles.
+   * - reduced_full_load_req
+     - fail, then model fixed
+     - last output 52,828 cycles after the last input beat (target 53,000),
+       every lane bit-exact, and the estimate mismatches of the model's
+       port field. Not rerun since that fix.
    * - full_load_collinear
      - pass
      - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of
