@@ -28,75 +28,109 @@ module tce_solve_lane
 
   localparam int unsigned NA = CFG.num_antennas;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LANE_IDLE,
+    LANE_PEAK,
+    LANE_SCALE,
     LANE_NORM,
     LANE_RUN,
     LANE_DONE
   } lane_state_e;
 
+  // Segment inputs as taken at the start
+  typedef struct packed {
+    cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] h_mean;
+    bfp_exp_t                              h_exp;
+    mant_t                                 noise_mant;
+    bfp_exp_t                              noise_exp;
+    cplx24_t [COV_ENTRIES-1:0]             cov;
+    bfp_exp_t                              cov_exp;
+    logic [MAX_LAYERS-1:0]                 layer_valid;
+    logic                                  irc;
+  } lane_raw_t;
+
   lane_state_e state_q;
+  lane_raw_t raw_q;
   lane_in_t seg_q;
   logic mrc_only_q;
   logic empty_q;
+  logic [15:0] largest_q;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      raw_q.h_mean      <= h_mean;
+      raw_q.h_exp       <= h_exp;
+      raw_q.noise_mant  <= noise_mant;
+      raw_q.noise_exp   <= noise_exp;
+      raw_q.cov         <= CFG.en_irc ? cov : '0;
+      raw_q.cov_exp     <= cov_exp;
+      raw_q.layer_valid <= layer_valid;
+      raw_q.irc         <= CFG.en_irc && (mode == RX_MMSE_IRC);
+      mrc_only_q        <= (mode != RX_MMSE) && (mode != RX_MMSE_IRC);
+      empty_q           <= (layer_valid == '0);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Channel normalization and noise floor
   // --------------------------------------------------------------------------
-  lane_in_t seg_in;
-  logic seg_empty;
-
-  always_comb begin
+  // Find the largest channel component
+  always_ff @(posedge clk) begin
     logic [15:0] largest;
-    int          len;
-    int          shift;
-    int          chan_exp;
-    int          floor_exp;
-    int          noise_exp_int;
     logic [15:0] mag_re;
     logic [15:0] mag_im;
-
     largest = '0;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int a = 0; a < NA; a++) begin
-        mag_re = h_mean[l][a].re[15] ? 16'(-h_mean[l][a].re) : 16'(h_mean[l][a].re);
-        mag_im = h_mean[l][a].im[15] ? 16'(-h_mean[l][a].im) : 16'(h_mean[l][a].im);
-        if (layer_valid[l] && mag_re > largest) largest = mag_re;
-        if (layer_valid[l] && mag_im > largest) largest = mag_im;
+        mag_re = raw_q.h_mean[l][a].re[15] ? 16'(-raw_q.h_mean[l][a].re) : 16'(raw_q.h_mean[l][a].re);
+        mag_im = raw_q.h_mean[l][a].im[15] ? 16'(-raw_q.h_mean[l][a].im) : 16'(raw_q.h_mean[l][a].im);
+        if (raw_q.layer_valid[l] && mag_re > largest) largest = mag_re;
+        if (raw_q.layer_valid[l] && mag_im > largest) largest = mag_im;
       end
     end
-    len = int'(bitlen(128'(largest)));
-    shift = (largest != '0 && len < 15) ? 15 - len : 0;
-    chan_exp = int'(h_exp) - shift;
+    if (state_q == LANE_PEAK) largest_q <= largest;
+  end
 
-    seg_in = '0;
-    for (int a = 0; a < MAX_ANT; a++) begin
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        if (a < NA && layer_valid[l]) begin
-          seg_in.hn[a][l].re = HN_W'(h_mean[l][a].re) <<< shift;
-          seg_in.hn[a][l].im = HN_W'(h_mean[l][a].im) <<< shift;
+  // Scale the channel and replace a noise below 2^-40 of its full scale
+  always_ff @(posedge clk) begin
+    if (state_q == LANE_SCALE) begin
+      int len;
+      int shift;
+      int chan_exp;
+      int floor_exp;
+      int noise_exp_int;
+
+      len = int'(bitlen(128'(largest_q)));
+      shift = (largest_q != '0 && len < 15) ? 15 - len : 0;
+      chan_exp = int'(raw_q.h_exp) - shift;
+
+      seg_q.hn <= '0;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        for (int l = 0; l < MAX_LAYERS; l++) begin
+          if (a < NA && raw_q.layer_valid[l]) begin
+            seg_q.hn[a][l].re <= HN_W'(raw_q.h_mean[l][a].re) <<< shift;
+            seg_q.hn[a][l].im <= HN_W'(raw_q.h_mean[l][a].im) <<< shift;
+          end
         end
       end
-    end
-    seg_in.valid = layer_valid;
-    seg_in.irc = CFG.en_irc && (mode == RX_MMSE_IRC);
-    seg_in.chan_exp = sexp_t'(chan_exp);
-    seg_in.cov_exp = sexp_t'(cov_exp);
-    seg_in.cov = CFG.en_irc ? cov : '0;
+      seg_q.valid <= raw_q.layer_valid;
+      seg_q.irc <= raw_q.irc;
+      seg_q.chan_exp <= sexp_t'(chan_exp);
+      seg_q.cov_exp <= sexp_t'(raw_q.cov_exp);
+      seg_q.cov <= raw_q.cov;
 
-    // Replace a noise below 2^-40 of the channel's full scale
-    floor_exp = 2 * chan_exp - 10;
-    noise_exp_int = int'(noise_exp);
-    seg_in.noise_mant = noise_mant;
-    seg_in.noise_exp = sexp_t'(noise_exp_int);
-    if (noise_mant == '0 || (floor_exp - noise_exp_int > 0 && int'(bitlen(
-            128'(noise_mant)
-        )) <= floor_exp - noise_exp_int)) begin
-      seg_in.noise_mant = mant_t'(1);
-      seg_in.noise_exp  = sexp_t'(floor_exp);
+      floor_exp = 2 * chan_exp - 10;
+      noise_exp_int = int'(raw_q.noise_exp);
+      if (raw_q.noise_mant == '0 || (floor_exp - noise_exp_int > 0 && int'(bitlen(
+              128'(raw_q.noise_mant)
+          )) <= floor_exp - noise_exp_int)) begin
+        seg_q.noise_mant <= mant_t'(1);
+        seg_q.noise_exp  <= sexp_t'(floor_exp);
+      end else begin
+        seg_q.noise_mant <= raw_q.noise_mant;
+        seg_q.noise_exp  <= sexp_t'(noise_exp_int);
+      end
     end
-
-    seg_empty = (layer_valid == '0);
   end
 
   // --------------------------------------------------------------------------
@@ -117,11 +151,11 @@ module tce_solve_lane
         .req_t(dot_req_t),
         .rsp_t(dot_rsp_t),
         .in_t (lane_in_t),
-        .res_t(res_t)
+        .res_t(res_t),
+        .CAND (c)
     ) u_pass (
         .clk      (clk),
         .rst_n    (rst_n),
-        .cand     (thread_t'(c)),
         .start    (thread_start[c]),
         .cancel   (cancel),
         .seg_in   (seg_q),
@@ -180,20 +214,14 @@ module tce_solve_lane
       state_q <= LANE_IDLE;
     end else begin
       unique case (state_q)
-        LANE_IDLE: if (start) state_q <= LANE_NORM;
-        LANE_NORM: state_q <= empty_q ? LANE_DONE : LANE_RUN;
-        LANE_RUN:  if (all_done) state_q <= LANE_DONE;
-        LANE_DONE: if (start) state_q <= LANE_NORM;
-        default:   state_q <= LANE_IDLE;
+        LANE_IDLE:  if (start) state_q <= LANE_PEAK;
+        LANE_PEAK:  state_q <= LANE_SCALE;
+        LANE_SCALE: state_q <= LANE_NORM;
+        LANE_NORM:  state_q <= empty_q ? LANE_DONE : LANE_RUN;
+        LANE_RUN:   if (all_done) state_q <= LANE_DONE;
+        LANE_DONE:  if (start) state_q <= LANE_PEAK;
+        default:    state_q <= LANE_IDLE;
       endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      seg_q      <= seg_in;
-      mrc_only_q <= (mode != RX_MMSE) && (mode != RX_MMSE_IRC);
-      empty_q    <= seg_empty;
     end
   end
 

@@ -24,6 +24,7 @@ package tce_solve_pkg;
   // Pivot limits: 2^14 absolute and 2^-14 of the diagonal entry
   localparam int unsigned PIVOT_MIN_LOG2 = 14;
   localparam int unsigned PIVOT_REL_LOG2 = 14;
+  localparam int PIVOT_MIN = 1 << PIVOT_MIN_LOG2;
 
   // Candidates of a segment
   localparam int unsigned CAND_PASS0 = 0;
@@ -69,6 +70,14 @@ package tce_solve_pkg;
     logic signed [HN_W-1:0] re;
   } hn_t;
 
+  // Row normalizations of a candidate
+  typedef enum logic [1:0] {
+    NORM_WHITE,
+    NORM_RIGHT,
+    NORM_LEFT,
+    NORM_WEIGHT
+  } norm_e;
+
   // Result destinations
   typedef enum logic [2:0] {
     DEST_PIVOT   = 3'd0,
@@ -93,11 +102,12 @@ package tce_solve_pkg;
     idx_t    col;
   } dot_tag_t;
 
-  // One dot product: base +/- sum of x y, then an optional division
+  // One dot product: base +/- sum of x y (or x conj(y)), then an optional division
   typedef struct packed {
     dot_tag_t           tag;
     opnd_t [TERMS-1:0]  x;
     opnd_t [TERMS-1:0]  y;
+    logic               conj;
     acc_t               base;
     logic               negate;
     post_e              post;
@@ -133,6 +143,31 @@ package tce_solve_pkg;
     sexp_t                             cov_exp;
   } lane_in_t;
 
+  // Operands and bases of the dot product pipeline
+  function automatic opnd_t opnd_fac(input fac_t value);
+    /* verilator no_inline_task */
+    opnd_t result;
+    result.re = OPND_W'(value.re);
+    result.im = OPND_W'(value.im);
+    return result;
+  endfunction
+
+  function automatic opnd_t opnd_inv(input inv_t value);
+    /* verilator no_inline_task */
+    opnd_t result;
+    result.re = value.re;
+    result.im = value.im;
+    return result;
+  endfunction
+
+  function automatic acc_t acc_mat(input mat_t value);
+    /* verilator no_inline_task */
+    acc_t result;
+    result.re = ACC_W'(value.re);
+    result.im = ACC_W'(value.im);
+    return result;
+  endfunction
+
   // Lanes needed to start a segment every SEG_CYCLES at the worst lane time
   function automatic int unsigned lane_count(input int unsigned num_antennas);
     if (num_antennas > 4) return 14;
@@ -143,25 +178,31 @@ package tce_solve_pkg;
   // The helpers below stay out of line in simulation (no_inline_task). Inlined,
   // their unrolled loops made each of the 42 solver passes several times larger.
 
-  // Leading one position plus one
+  // Leading one position plus one, by a tree of pairwise picks
   function automatic logic [7:0] bitlen(input logic [127:0] value);
     /* verilator no_inline_task */
-    logic [7:0] len;
-    len = '0;
+    logic [127:0] found;
+    logic [  6:0] position[128];
     for (int i = 0; i < 128; i++) begin
-      if (value[i]) len = 8'(i + 1);
+      found[i] = value[i];
+      position[i] = '0;
     end
-    return len;
+    for (int level = 1; level <= 7; level++) begin
+      for (int group = 0; group < (128 >> level); group++) begin
+        position[group] = found[2*group+1] ? (position[2*group+1] | 7'(1 << (level - 1)))
+                                           : position[2*group];
+        found[group] = found[2*group+1] | found[2*group];
+      end
+    end
+    return found[0] ? 8'(position[0]) + 8'd1 : '0;
   endfunction
 
   // Round half up by n bits, or shift left for n <= 0
   function automatic logic signed [127:0] rnd(input logic signed [127:0] value, input int n);
     /* verilator no_inline_task */
-    logic signed [127:0] half;
     if (n >= 1) begin
       if (n > 126) n = 126;
-      half = 128'sd1 <<< (n - 1);
-      return (value + half) >>> n;
+      return ((value >>> (n - 1)) + 128'sd1) >>> 1;
     end
     if (n < -100) n = -100;
     return value <<< (-n);
@@ -171,30 +212,23 @@ package tce_solve_pkg;
   function automatic logic signed [63:0] shift_sat(input logic signed [63:0] value, input int n,
                                                    input int width);
     /* verilator no_inline_task */
-    logic signed [63:0] result;
-    logic signed [63:0] hi;
-    logic        [63:0] abs_value;
-    int                 limit;
-    hi = (64'sd1 <<< (width - 1)) - 64'sd1;
+    logic signed [127:0] result;
+    logic signed [127:0] hi;
+    int                  left;
+    hi = (128'sd1 <<< (width - 1)) - 128'sd1;
     if (n >= 63) begin
       result = '0;
     end else if (n >= 1) begin
-      result = (value + (64'sd1 <<< (n - 1))) >>> n;
+      result = ((128'(value) >>> (n - 1)) + 128'sd1) >>> 1;
     end else begin
-      // Compare the magnitude with 2^(width - 1 + n) instead of finding its
-      // length. The length loop, unrolled for every call, ran past the
-      // elaboration unroll limit of slang.
-      abs_value = value[63] ? 64'(-value) : 64'(value);
-      limit = width - 1 + n;
-      if (value != '0 && (limit < 0 || (limit < 64 && abs_value >= (64'd1 << limit)))) begin
-        result = value[63] ? -hi - 64'sd1 : hi;
-      end else begin
-        result = value <<< (-n);
-      end
+      // Shift into a wide value and compare it at the limit. A value shifted
+      // by 64 or more lies beyond every width, so the shift stops there.
+      left   = (-n > 64) ? 64 : -n;
+      result = 128'(value) <<< left;
     end
-    if (result > hi) return hi;
-    if (result < -hi - 64'sd1) return -hi - 64'sd1;
-    return result;
+    if (result > hi) return 64'(hi);
+    if (result < -hi - 128'sd1) return 64'(-hi - 128'sd1);
+    return 64'(result);
   endfunction
 
   // Limit to a signed width

@@ -14,7 +14,7 @@ module tce_solve_rsq
 );
 
   localparam int unsigned NEWTON_STEPS = 2;
-  localparam int unsigned STAGES = 2 + 3 * NEWTON_STEPS;
+  localparam int unsigned STAGES = 3 + 3 * NEWTON_STEPS;
   localparam int unsigned SEED_ENTRIES = 64;
   localparam int unsigned X_W = 24;
   localparam logic [X_W-1:0] X_MAX = '1;
@@ -43,24 +43,31 @@ module tce_solve_rsq
 
   localparam seed_table_t SEED = seed_table();
 
-  logic [STAGES-1:0] valid_q;
-  logic [X_W-1:0] x_q[STAGES];
-  logic [RSQ_W-1:0] y_q[STAGES];
-  logic [2*RSQ_W+1:0] term_q[STAGES];
-  logic [HALF_W-1:0] half_q[STAGES];
+  localparam int unsigned DATA_STAGES = STAGES - 1;
+
+  logic [ STAGES-1:0] valid_q;
+  logic [    X_W-1:0] x_q        [DATA_STAGES];
+  logic [  RSQ_W-1:0] y_q        [DATA_STAGES];
+  logic [2*RSQ_W+1:0] term_q     [DATA_STAGES];
+  logic [ HALF_W-1:0] half_q     [DATA_STAGES];
+
+  // Find the even exponent of the pivot
+  logic [  RAW_W-1:0] pivot_q;
+  logic [        7:0] even_exp_q;
+
+  always_ff @(posedge clk) begin
+    logic [7:0] len;
+    len = bitlen(128'(pivot));
+    pivot_q    <= pivot;
+    even_exp_q <= (len[0] == 1'b1) ? len - 8'd1 : len - 8'd2;
+  end
 
   // Normalize the pivot to [1, 4) in Q2.22
   always_ff @(posedge clk) begin
-    logic [7:0] len;
-    int         even_exp;
-    len      = bitlen(128'(pivot));
-    even_exp = (((int'(len) - 1) & 1) == 0) ? int'(len) - 1 : int'(len) - 2;
-    x_q[0] <= (rnd(
-        $signed({64'd0, pivot}), even_exp - 22
-    ) > 128'(X_MAX)) ? X_MAX : X_W'(rnd(
-        $signed({64'd0, pivot}), even_exp - 22
-    ));
-    half_q[0] <= HALF_W'(even_exp >>> 1);
+    logic signed [127:0] scaled;
+    scaled = rnd($signed({64'd0, pivot_q}), int'($signed(even_exp_q)) - 22);
+    x_q[0] <= (scaled > 128'(X_MAX)) ? X_MAX : X_W'(scaled);
+    half_q[0] <= HALF_W'($signed(even_exp_q) >>> 1);
     y_q[0] <= '0;
     term_q[0] <= '0;
   end
@@ -73,7 +80,7 @@ module tce_solve_rsq
     term_q[1] <= '0;
   end
 
-  // Newton steps: S = Y Y, T = 3 - x S, Y = Y T / 2
+  // Newton steps: S = Y Y, Q = x S, Y = Y (3 - Q) / 2
   for (genvar step = 0; step < NEWTON_STEPS; step++) begin : g_newton
     localparam int unsigned S0 = 2 + 3 * step;
 
@@ -85,17 +92,16 @@ module tce_solve_rsq
     end
 
     always_ff @(posedge clk) begin
-      logic signed [127:0] scaled;
-      scaled = rnd(128'(x_q[S0]) * 128'(term_q[S0]), 22);
       x_q[S0+1]    <= x_q[S0];
       half_q[S0+1] <= half_q[S0];
       y_q[S0+1]    <= y_q[S0];
-      term_q[S0+1] <= (2 * RSQ_W + 2)'(128'(THREE) - scaled);
+      term_q[S0+1] <= (2 * RSQ_W + 2)'(rnd(128'(x_q[S0]) * 128'(term_q[S0]), 22));
     end
 
+    // Y (3 - Q) is formed as Y 3 - Y Q in one sum, which is exact
     always_ff @(posedge clk) begin
       logic signed [127:0] next;
-      next = rnd(128'(y_q[S0+1]) * $signed(128'($signed(term_q[S0+1]))), 24);
+      next = rnd(128'(y_q[S0+1]) * 128'(THREE) - 128'(y_q[S0+1]) * 128'(term_q[S0+1]), 24);
       x_q[S0+2]    <= x_q[S0+1];
       half_q[S0+2] <= half_q[S0+1];
       term_q[S0+2] <= '0;
@@ -115,7 +121,7 @@ module tce_solve_rsq
 
   assign done     = valid_q[STAGES-1];
   assign busy     = valid_q != '0;
-  assign recip    = y_q[STAGES-1];
-  assign half_exp = half_q[STAGES-1];
+  assign recip    = y_q[DATA_STAGES-1];
+  assign half_exp = half_q[DATA_STAGES-1];
 
 endmodule
