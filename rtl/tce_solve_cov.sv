@@ -7,15 +7,15 @@ module tce_solve_cov
     parameter type         in_t = lane_in_t,
     parameter int unsigned CAND = CAND_PASS0
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  logic  start,
-    input  logic  cancel,
-    input  in_t   seg_in,
-    output mat_t  rn    [MAX_ANT][MAX_ANT],
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic cancel,
+    input in_t seg_in,
+    output mat_t [MAX_ANT-1:0][MAX_ANT-1:0] rn,
     output sexp_t er,
-    output logic  fail,
-    output logic  done
+    output logic fail,
+    output logic done
 );
 
   localparam int unsigned NA = CFG.num_antennas;

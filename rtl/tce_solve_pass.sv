@@ -73,7 +73,7 @@ module tce_solve_pass
   logic fail_q;
 
   // Matrices
-  mat_t rn[MAX_ANT][MAX_ANT];
+  mat_t [MAX_ANT-1:0][MAX_ANT-1:0] rn;
   fac_t lf_q[MAX_ANT][MAX_ANT];
   inv_t kr_q[MAX_ANT][MAX_ANT];
   logic [RSQ_W-1:0] ry_q[MAX_ANT];
@@ -299,7 +299,7 @@ module tce_solve_pass
         .done  (cov_done)
     );
   end else begin : g_no_cov
-    assign rn = '{default: '0};
+    assign rn = '0;
     assign er = '0;
     assign cov_fail = 1'b0;
     assign cov_done = 1'b0;
