@@ -64,9 +64,10 @@ Operation
 ---------
 
 The unit holds a number of solver lanes (14 in a build with eight antennas,
-8 with four and 6 with two; only the eight-antenna count has been measured,
-at 53 cycles a segment for back-to-back four-layer IRC records in the rate
-phase of solve_seed1). Segment records are dealt to the lanes in
+8 with four and 6 with two). Only the eight-antenna count has been
+measured: back-to-back four-layer records take 55.8 cycles a segment with
+IRC (rate phase of solve_seed1) and 43.1 without it (solve_reduced_seed3).
+Segment records are dealt to the lanes in
 turn, and a record is accepted when the next lane in turn is free. Each
 lane solves its segment alone, so the lanes together start one segment
 every SEG_CYCLES (64) cycles as long as a lane finishes within the number
@@ -81,6 +82,15 @@ by fixed priority (pass 0 first). Every segment runs all three candidates
 to their end or to their first failing pivot, so the time a lane takes does
 not grow when a segment retries or falls back.
 
+Every step is pipelined for the 2,712 ps clock, and no step changes a
+result, only the time a lane takes. The dot product pipeline has five
+stages (operands, products, sum, scaling and rounding), and a conjugated
+operand is formed inside the product stage. The reciprocal square root
+takes nine cycles. The channel normalization, the loaded covariance, the
+Gram matrix, the row normalization and the noise variance each find a
+largest value or its leading one in a cycle of their own, ahead of the
+shift that uses it.
+
 .. list-table::
    :header-rows: 1
 
@@ -93,9 +103,16 @@ not grow when a segment retries or falls back.
      - Channel normalization and noise floor, the three candidates, their
        arbitration and the selection
    * - tce_solve_pass
-     - Sequencer and matrices of one candidate: loaded covariance, both
-       Cholesky factors and inverses, whitening, Gram matrix, weights and
-       noise variance
+     - Sequencer and matrices of one candidate: both Cholesky factors and
+       inverses, and the matrix products (whitening, Gram matrix, Z, V and U)
+   * - tce_solve_cov
+     - Loaded covariance of pass 0 or pass 1
+   * - tce_solve_gram
+     - Gram matrix plus identity, its normalization and the dead layers
+   * - tce_solve_norm
+     - Scratch rows of a product, their normalization and the weight exponent
+   * - tce_solve_nv
+     - Noise variance of each layer
    * - tce_solve_dot
      - Dot product pipeline with the division by a square root
    * - tce_solve_rsq
