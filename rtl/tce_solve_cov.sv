@@ -146,20 +146,30 @@ module tce_solve_cov
     end
 
     // Normalize one row of the Hermitian matrix
+    // The entries are picked by a compare with each constant row, because an
+    // index table looked up by row_q became a ROM above the flow's memory limit.
     if (state_q == COV_ROWS) begin
       for (int j = 0; j < MAX_ANT; j++) begin
         logic signed [DIAG_W-1:0] entry_re;
         logic signed [DIAG_W-1:0] entry_im;
+        mat_t                     entry;
         entry_re = '0;
         entry_im = '0;
-        if (idx_t'(j) == row_q) begin
-          entry_re = diag_entry(j) + loading_q;
-        end else if (irc_mode && idx_t'(j) < row_q) begin
-          entry_re = DIAG_W'(seg_in.cov[COV_INDEX[j][row_q]].re);
-          entry_im = -DIAG_W'(seg_in.cov[COV_INDEX[j][row_q]].im);
+        for (int r = 0; r < MAX_ANT; r++) begin
+          if (idx_t'(r) == row_q) begin
+            if (j == r) begin
+              entry_re = diag_entry(j) + loading_q;
+            end else if (irc_mode && j < r) begin
+              entry_re = DIAG_W'(seg_in.cov[COV_INDEX[j][r]].re);
+              entry_im = -DIAG_W'(seg_in.cov[COV_INDEX[j][r]].im);
+            end
+          end
         end
-        rn[row_q][j].re <= MAT_W'(shift_sat(entry_re, int'(shift_q), MAT_W));
-        rn[row_q][j].im <= MAT_W'(shift_sat(entry_im, int'(shift_q), MAT_W));
+        entry.re = MAT_W'(shift_sat(entry_re, int'(shift_q), MAT_W));
+        entry.im = MAT_W'(shift_sat(entry_im, int'(shift_q), MAT_W));
+        for (int r = 0; r < MAX_ANT; r++) begin
+          if (idx_t'(r) == row_q) rn[r][j] <= entry;
+        end
       end
     end
   end

@@ -147,7 +147,7 @@ the details.
 | Same for DFT smoothing, Pedestrian-A at 3 km/h, -5, 12.5 and 30 dB SNR (target 2) | within 0.25 dB | within 0.026 dB | `make test` (run `faded_dft`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 55.8 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.37 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
@@ -244,9 +244,10 @@ Failing or missing checks:
   was killed before the DFT pre-read changed the random stream of
   `ls_seed1`. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
-- Three files are past the guideline of about 600 lines of logic:
-  tce_solve_pass (862), tce_ls_est (690, after the DFT pre-read) and
-  tce_dft_reorder (619), not counting comments and blank lines.
+- Three files are at or past the guideline of about 600 lines of logic:
+  tce_ls_est (690, after the DFT pre-read), tce_dft_reorder (619) and
+  tce_solve_pass (609, after its split), not counting comments and blank
+  lines.
 - Sounding reports carry no estimator choice while the choice is off in
   tce_top, so a user under DFT smoothing, or one that falls back to linear
   interpolation because its allocation is too small, is not reported as
