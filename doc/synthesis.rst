@@ -233,12 +233,27 @@ input-to-output path has about 985 ps.
 The tce_ring and tce_ras rows were measured with the hierarchical settings
 above on the RTL that is on main. The other rows come from flat runs of early
 versions of the RTL and have not been run again. The tce_solve row is of the
-per-layer solver that the lane solver has replaced, and the lane solver has
-not been run through synthesis. tce_eq did not pass the memory check at that
+per-layer solver that the lane solver has replaced. tce_eq did not pass the memory check at that
 version. The
 tce_ls run ran out of memory on a shared machine, and the tce_stats run was
 stopped in the SHARE pass, so neither gave a result. tce_fsmooth and tce_dft
 have not been synthesized here.
+
+The lane solver is synthesized one lane at a time, flat, because the
+stock script runs SHARE in the first pass of a hierarchical run. The
+command is ``make synth SYN_TOP=tce_solve_lane SYNTH_HIERARCHICAL=0
+SYN_CORES=2`` with ``TCE_EXTRA_FILES`` set to rtl/tce_solve_pkg.sv and the
+other rtl/tce_solve_*.sv files of the lane. The lane before pipelining (its
+passes did 128-bit arithmetic in one cycle) gave no figure: a hierarchical
+run at d250970 was stopped in SHARE after 20 minutes, and a flat run was
+stopped when the pipelined lane was ready. The pipelined lane stopped three times
+at the memory check, each time on two 8-row by 768-bit memories (11b12a8,
+9df02a2 and d72d08e). The loaded covariance was made a packed array and its
+rows picked by compares with constant rows in between, but the third run
+named the source: the MRC candidate has an all-zero covariance, and its
+reads of that matrix by row were built into ROMs. No cell count or slack of
+the lane exists yet, so the target of one lane meeting 2,712 ps at the slow
+corner is not shown.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and

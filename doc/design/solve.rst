@@ -82,8 +82,9 @@ by fixed priority (pass 0 first). Every segment runs all three candidates
 to their end or to their first failing pivot, so the time a lane takes does
 not grow when a segment retries or falls back.
 
-Every step is pipelined for the 2,712 ps clock, and no step changes a
-result, only the time a lane takes. The dot product pipeline has five
+Every step is pipelined for the 2,712 ps clock (doc/synthesis.rst gives
+the timing of a lane), and the pipelining changes no result, only the time
+a lane takes. The dot product pipeline has five
 stages (operands, products, sum, scaling and rounding), and a conjugated
 operand is formed inside the product stage. The reciprocal square root
 takes nine cycles. The channel normalization, the loaded covariance, the

@@ -125,8 +125,9 @@ doc/design/fsmooth.rst give their commands).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build,
-from the runs of commit f81ed0e. doc/verification.rst gives the test plan and
-the details.
+from the runs of commit f81ed0e. The runs `full_load`, `full_load_collinear`
+and `solve_seed1` were made again at commit 01ccecf with the pipelined
+solver. doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -231,10 +232,11 @@ Failing or missing checks:
 - Timing and synthesis: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at
   the slow corner when synthesized alone (`make synth SYN_TOP=<unit>`).
   tce_ls, tce_stats, tce_eq, tce_dft, tce_fsmooth, tce_finterp's new
-  estimators, tce_report and the joint tce_solve have not been timed. In
-  tce_solve each candidate pass works on 128-bit values in one cycle, and in
-  the LMMSE filter the coefficient select and a 16x16 multiply share a
-  stage; both are likely long paths. The whole block has not been
+  estimators, tce_report and the joint tce_solve have not been timed. The
+  solver lane is pipelined (no arithmetic step of 128 bits in one cycle),
+  but its synthesis runs stopped at the memory check (doc/synthesis.rst), so
+  it has no slack figure. In the LMMSE filter the coefficient select and a
+  16x16 multiply share a stage, a likely long path. The whole block has not been
   synthesized to the end (doc/synthesis.rst gives the attempts). `make pnr`
   of the layout build did not finish.
 - The joint solver is large: 14 lanes of three candidate passes. The default
