@@ -131,8 +131,8 @@ solver. doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 49,626 cycles, no input back-pressure | `make test` (run `full_load`) |
-| Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,566 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 49,665 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,599 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 52,165 cycles | `make test` (run `dft_full`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 45,279 cycles | `make test` (run `dft_single`) |
 | Same with 16 single-layer users, linear interpolation | 53,000 cycles | 31,280 cycles | `make test` (run `latency`) |
