@@ -126,13 +126,14 @@ doc/design/fsmooth.rst give their commands).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build,
-from the runs of commit f81ed0e. doc/verification.rst gives the test plan and
-the details.
+from the runs of commit f81ed0e. The runs `full_load`, `full_load_collinear`
+and `solve_seed1` were made again at commit 01ccecf with the pipelined
+solver. doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 49,626 cycles, no input back-pressure | `make test` (run `full_load`) |
-| Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,566 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 49,665 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,599 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 52,165 cycles | `make test` (run `dft_full`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 45,279 cycles | `make test` (run `dft_single`) |
 | Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 48,204 cycles, bit-exact (figure of the commit that added the run) | `make test` (run `full_load_req_linear`) |
@@ -152,7 +153,7 @@ the details.
 | Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 0.60 dB worst with the best values found (missed), 2.52 dB with the reset values | `make adaptive-grid` |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 38 cycles and 19 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.0 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 55.8 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.37 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
@@ -248,10 +249,11 @@ Failing or missing checks:
 - Timing and synthesis: tce_ring (+633.5 ps) and tce_ras (+820.0 ps) meet at
   the slow corner when synthesized alone (`make synth SYN_TOP=<unit>`).
   tce_ls, tce_stats, tce_eq, tce_dft, tce_fsmooth, tce_finterp's new
-  estimators, tce_report and the joint tce_solve have not been timed. In
-  tce_solve each candidate pass works on 128-bit values in one cycle, and in
-  the LMMSE filter the coefficient select and a 16x16 multiply share a
-  stage; both are likely long paths. The whole block has not been
+  estimators, tce_report and the joint tce_solve have not been timed. The
+  solver lane is pipelined (no arithmetic step of 128 bits in one cycle),
+  but its synthesis runs stopped at the memory check (doc/synthesis.rst), so
+  it has no slack figure. In the LMMSE filter the coefficient select and a
+  16x16 multiply share a stage, a likely long path. The whole block has not been
   synthesized to the end (doc/synthesis.rst gives the attempts). `make pnr`
   of the layout build did not finish.
 - The joint solver is large: 14 lanes of three candidate passes. The default
@@ -266,9 +268,9 @@ Failing or missing checks:
   is in the despreading stage, so only the next pass's first RE can clear
   them (the mutant trips multi_lane_has_slot_a of tce_ls_calc). M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
-- Two files are past the guideline of about 600 lines of logic:
-  tce_solve_pass (862) and tce_dft_reorder (619), not counting comments and
-  blank lines.
+- Two files are at or past the guideline of about 600 lines of logic:
+  tce_dft_reorder (619) and tce_solve_pass (609, after its split), not
+  counting comments and blank lines.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
