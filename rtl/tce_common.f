@@ -95,6 +95,7 @@ rtl/tce_eq.sv
 rtl/tce_dft_twiddle.sv
 rtl/tce_dft_butterfly.sv
 rtl/tce_dft_stage.sv
+rtl/tce_dft_lane.sv
 rtl/tce_dft_reorder.sv
 rtl/tce_dft.sv
 rtl/tce_fsmooth_in.sv

@@ -155,4 +155,11 @@ package tce_dft_pkg;
     return floor_value;
   endfunction
 
+  // Wrap a position of the reorder memory
+  function automatic order_addr_t order_wrap(logic [ORDER_AW:0] sum);
+    if (sum >= (ORDER_AW + 1)'(ORDER_WORDS)) begin
+      return order_addr_t'(sum - (ORDER_AW + 1)'(ORDER_WORDS));
+    end
+    return order_addr_t'(sum);
+  endfunction
 endpackage

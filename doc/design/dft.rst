@@ -247,10 +247,11 @@ table, so no multiply by a signal is needed to form an angle.
 Lane stage and reorder
 ~~~~~~~~~~~~~~~~~~~~~~
 
-tce_dft_reorder tracks the digit-reversed index q of each arriving word with
+tce_dft_lane tracks the digit-reversed index q of each arriving word with
 digit counters and a per-size jump table, multiplies lanes 1 to 3 by
-W^(q), W^(2q) and W^(3q) and forms the four-point DFT across lanes. Output
-X[q + N' k2] is written to RAM (k2, p mod 4) at row p / 4, p = base + q, of
+W^(q), W^(2q) and W^(3q) and forms the four-point DFT across lanes.
+tce_dft_reorder, which holds the lane stage as a submodule, writes output
+X[q + N' k2] to RAM (k2, p mod 4) at row p / 4, p = base + q, of
 16 two-port RAMs. A word's four outputs go to four different RAMs, and a
 beat's four consecutive outputs also come from four different RAMs, so the
 memory takes one word and gives one beat a cycle. Because the words of a

@@ -12,6 +12,7 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/tce_dft_twiddle.sv
 rtl/tce_dft_butterfly.sv
 rtl/tce_dft_stage.sv
+rtl/tce_dft_lane.sv
 rtl/tce_dft_reorder.sv
 rtl/tce_dft.sv
 dv/unit/dft/tb_dft.sv

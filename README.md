@@ -250,9 +250,9 @@ Failing or missing checks:
   was killed before the DFT pre-read changed the random stream of
   `ls_seed1`. M024 (a sine table entry) is killed again by `eq_sine_sweep`. The new solver, estimator, smoothing
   merge and report units have no rows of their own yet.
-- Three files are past the guideline of about 600 lines of logic:
-  tce_solve_pass (862), tce_ls_est (690, after the DFT pre-read) and
-  tce_dft_reorder (619), not counting comments and blank lines.
+- Two files are past the guideline of about 600 lines of logic:
+  tce_solve_pass (862) and tce_ls_est (690, after the DFT pre-read), not
+  counting comments and blank lines.
 - Sounding reports carry no estimator choice while the choice is off in
   tce_top, so a user under DFT smoothing, or one that falls back to linear
   interpolation because its allocation is too small, is not reported as
