@@ -58,13 +58,13 @@ module tce_fsmooth
 
   // Delay buffers
   logic           [              FS_BANKS-1:0]                   dly_rd_en;
-  logic           [              FS_BANKS-1:0][FS_DLY_ROW_W-1:0] dly_rd_addr;
+  dly_row_t       [              FS_BANKS-1:0]                   dly_rd_addr;
   cplx16_t        [            FS_ENGINES-1:0][    FS_BANKS-1:0] dly_rd_data;
   logic                                                          dly_wr_en;
-  logic           [          FS_DLY_ROW_W-1:0]                   dly_wr_addr;
+  dly_row_t                                                      dly_wr_addr;
   cplx16_t        [            FS_ENGINES-1:0][    FS_BANKS-1:0] dly_wr_data;
   logic                                                          idft_done;
-  logic                                                          idft_parity;
+  dly_quarter_t                                                  idft_job;
 
   // Engines
   logic                                                          engine_push;
@@ -160,7 +160,7 @@ module tce_fsmooth
       .dly_rd_addr(dly_rd_addr),
       .dly_rd_data(dly_rd_data),
       .idft_done  (idft_done),
-      .idft_parity(idft_parity),
+      .idft_job   (idft_job),
       .engine_fill(engine_fill),
       .engine_push(engine_push),
       .engine_beat(engine_beat),
@@ -295,7 +295,7 @@ module tce_fsmooth
       .dly_wr_addr (dly_wr_addr),
       .dly_wr_data (dly_wr_data),
       .idft_done   (idft_done),
-      .idft_parity (idft_parity),
+      .idft_job    (idft_job),
       .out_wr_en   (out_wr_en),
       .out_wr_addr (out_wr_addr),
       .out_wr_data (out_wr_data),

@@ -17,12 +17,12 @@ module tce_fsmooth_collect
     output logic      xform_pop,
     input  fs_xform_t xform,
 
-    output logic                                     dly_wr_en,
-    output logic    [FS_DLY_ROW_W-1:0]               dly_wr_addr,
-    output cplx16_t [  FS_ENGINES-1:0][FS_BANKS-1:0] dly_wr_data,
+    output logic                                    dly_wr_en,
+    output dly_row_t                                dly_wr_addr,
+    output cplx16_t  [FS_ENGINES-1:0][FS_BANKS-1:0] dly_wr_data,
 
-    output logic idft_done,
-    output logic idft_parity,
+    output logic         idft_done,
+    output dly_quarter_t idft_job,
 
     output logic    [FS_HALVES*FS_BANKS-1:0]                   out_wr_en,
     output logic    [FS_HALVES*FS_BANKS-1:0][FS_OUT_ROW_W-1:0] out_wr_addr,
@@ -40,48 +40,48 @@ module tce_fsmooth_collect
 
   typedef logic signed [ROT_W-1:0] rot_t;
 
-  logic                                                        all_valid;
-  logic                                                        current;
+  logic                                                             all_valid;
+  logic                                                             current;
   // Only the epoch is used outside the assertions
   /* verilator lint_off UNUSEDSIGNAL */
-  fs_tag_t                                                     head_tag;
+  fs_tag_t                                                          head_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            9:0]                               beat_q;
-  sc_ext_t                                                     sc_q;
-  phase_t                                                      phase_q;
-  sc_ext_t                                                     beat_sc;
-  phase_t                                                      beat_phase;
-  logic                                                        fwd_take;
-  logic                                                        inv_take;
-  bfp_exp_t    [FS_DLY_JOBS-1:0][   MAX_ANT-1:0]               idft_exp_q;
-  logic                                                        idft_done_q;
-  logic                                                        idft_parity_q;
+  logic         [                9:0]                               beat_q;
+  sc_ext_t                                                          sc_q;
+  phase_t                                                           phase_q;
+  sc_ext_t                                                          beat_sc;
+  phase_t                                                           beat_phase;
+  logic                                                             fwd_take;
+  logic                                                             inv_take;
+  bfp_exp_t     [FS_DLY_QUARTERS-1:0][   MAX_ANT-1:0]               idft_exp_q;
+  logic                                                             idft_done_q;
+  dly_quarter_t                                                     idft_job_q;
 
   // Pipeline registers, stage numbers as in the comments
-  logic        [       STAGES:1]                               valid_q;
-  logic        [       STAGES:1]                               done_q;
-  logic        [       STAGES:1]                               half_q;
-  oslot_t      [       STAGES:1]                               slot_q;
-  group_t      [       STAGES:1]                               group_q;
-  logic        [         SC_W:0]                               keep_end_q    [STAGES+1];
-  logic        [       STAGES:1][  FS_BANKS-1:0]               keep_q;
-  sc_t         [       STAGES:1][  FS_BANKS-1:0]               point_sc_q;
-  cplx16_t     [            6:1][FS_ENGINES-1:0][FS_BANKS-1:0] raw_q;
-  logic signed [            7:1][FS_ENGINES-1:0][         7:0] drop_q;
-  logic        [            5:1][          15:0]               recip_q;
-  phase_t      [   FS_BANKS-1:0]                               phase1_q;
-  logic        [   FS_BANKS-1:0][           1:0]               quad2_q;
-  logic        [   FS_BANKS-1:0][           7:0]               rem2_q;
-  logic signed [   FS_BANKS-1:0][          15:0]               sin_near;
-  logic signed [   FS_BANKS-1:0][          15:0]               sin_far;
-  logic signed [   FS_BANKS-1:0][          15:0]               sin_near3_q;
-  logic signed [   FS_BANKS-1:0][          15:0]               sin_far3_q;
-  logic        [   FS_BANKS-1:0][           1:0]               quad3_q;
-  logic signed [   FS_BANKS-1:0][           1:0][        15:0] trig4_q;
-  logic signed [   FS_BANKS-1:0][           1:0][        15:0] trig5_q;
-  rot_t        [ FS_ENGINES-1:0][  FS_BANKS-1:0][         3:0] prod6_q;
-  cplx16_t     [ FS_ENGINES-1:0][  FS_BANKS-1:0]               rotated7_q;
-  logic                                                        sat7_q;
+  logic         [           STAGES:1]                               valid_q;
+  logic         [           STAGES:1]                               done_q;
+  logic         [           STAGES:1]                               half_q;
+  oslot_t       [           STAGES:1]                               slot_q;
+  group_t       [           STAGES:1]                               group_q;
+  logic         [             SC_W:0]                               keep_end_q  [STAGES+1];
+  logic         [           STAGES:1][  FS_BANKS-1:0]               keep_q;
+  sc_t          [           STAGES:1][  FS_BANKS-1:0]               point_sc_q;
+  cplx16_t      [                6:1][FS_ENGINES-1:0][FS_BANKS-1:0] raw_q;
+  logic signed  [                7:1][FS_ENGINES-1:0][         7:0] drop_q;
+  logic         [                5:1][          15:0]               recip_q;
+  phase_t       [       FS_BANKS-1:0]                               phase1_q;
+  logic         [       FS_BANKS-1:0][           1:0]               quad2_q;
+  logic         [       FS_BANKS-1:0][           7:0]               rem2_q;
+  logic signed  [       FS_BANKS-1:0][          15:0]               sin_near;
+  logic signed  [       FS_BANKS-1:0][          15:0]               sin_far;
+  logic signed  [       FS_BANKS-1:0][          15:0]               sin_near3_q;
+  logic signed  [       FS_BANKS-1:0][          15:0]               sin_far3_q;
+  logic         [       FS_BANKS-1:0][           1:0]               quad3_q;
+  logic signed  [       FS_BANKS-1:0][           1:0][        15:0] trig4_q;
+  logic signed  [       FS_BANKS-1:0][           1:0][        15:0] trig5_q;
+  rot_t         [     FS_ENGINES-1:0][  FS_BANKS-1:0][         3:0] prod6_q;
+  cplx16_t      [     FS_ENGINES-1:0][  FS_BANKS-1:0]               rotated7_q;
+  logic                                                             sat7_q;
 
   assign head_tag = fs_tag_t'(engine_beat[0].tag);
   assign all_valid = &engine_valid;
@@ -91,7 +91,7 @@ module tce_fsmooth_collect
   assign inv_take = engine_pop && current && !xform.forward;
   assign fwd_take = engine_pop && current && xform.forward;
   assign idft_done = idft_done_q;
-  assign idft_parity = idft_parity_q;
+  assign idft_job = idft_job_q;
 
   // Count beats within the transform
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,9 +105,8 @@ module tce_fsmooth_collect
   end
 
   // Place the IDFT output in the delay buffers
-  assign dly_wr_en = inv_take;
-  assign dly_wr_addr = FS_DLY_ROW_W'(beat_q) + (xform.half ? FS_DLY_ROW_W'(FS_DLY_HALF_ROWS) : '0)
-      + (xform.parity ? FS_DLY_ROW_W'(FS_DLY_JOB_ROWS) : '0);
+  assign dly_wr_en   = inv_take;
+  assign dly_wr_addr = xform.dly_row + dly_row_t'(beat_q);
 
   always_comb begin
     for (int e = 0; e < FS_ENGINES; e++) begin
@@ -117,15 +116,15 @@ module tce_fsmooth_collect
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idft_exp_q    <= '0;
-      idft_done_q   <= 1'b0;
-      idft_parity_q <= 1'b0;
+      idft_exp_q  <= '0;
+      idft_done_q <= 1'b0;
+      idft_job_q  <= '0;
     end else begin
-      idft_done_q   <= inv_take && engine_beat[0].last && xform.half && !pass_abort;
-      idft_parity_q <= xform.parity;
+      idft_done_q <= inv_take && engine_beat[0].last && xform.half && !pass_abort;
+      idft_job_q  <= xform.job;
       if (inv_take && engine_beat[0].first) begin
         for (int e = 0; e < FS_ENGINES; e++) begin
-          idft_exp_q[xform.parity][xform.half?e+FS_ENGINES : e] <= engine_beat[e].exp;
+          idft_exp_q[xform.job][xform.half?e+FS_ENGINES : e] <= engine_beat[e].exp;
         end
       end
     end
@@ -172,7 +171,7 @@ module tce_fsmooth_collect
     end
     for (int e = 0; e < FS_ENGINES; e++) begin
       raw_q[1][e] <= engine_beat[e].x;
-      drop_q[1][e] <= 8'sd14 + 8'(xform.shift) - 8'(idft_exp_q[xform.parity][xform.half ? e + FS_ENGINES : e])
+      drop_q[1][e] <= 8'sd14 + 8'(xform.shift) - 8'(idft_exp_q[xform.job][xform.half ? e + FS_ENGINES : e])
           - 8'(engine_beat[e].exp);
     end
     recip_q[1] <= xform.recip;

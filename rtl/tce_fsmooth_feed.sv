@@ -22,12 +22,12 @@ module tce_fsmooth_feed
     output logic    [FS_BANKS-1:0][FS_IN_ROW_W-1:0] buf_rd_addr,
     input  cplx16_t [FS_BANKS-1:0][    MAX_ANT-1:0] buf_rd_data,
 
-    output logic    [  FS_BANKS-1:0]                   dly_rd_en,
-    output logic    [  FS_BANKS-1:0][FS_DLY_ROW_W-1:0] dly_rd_addr,
-    input  cplx16_t [FS_ENGINES-1:0][    FS_BANKS-1:0] dly_rd_data,
+    output logic     [  FS_BANKS-1:0]               dly_rd_en,
+    output dly_row_t [  FS_BANKS-1:0]               dly_rd_addr,
+    input  cplx16_t  [FS_ENGINES-1:0][FS_BANKS-1:0] dly_rd_data,
 
-    input logic idft_done,
-    input logic idft_parity,
+    input logic         idft_done,
+    input dly_quarter_t idft_job,
 
     input  logic    [$clog2(QUEUE_DEPTH+1)-1:0] engine_fill,
     output logic                                engine_push,
@@ -56,112 +56,154 @@ module tce_fsmooth_feed
   typedef logic signed [FS_SC_EXT_W-1:0] index_t;
   typedef logic [FS_WINDOW_W-1:0] window_t;
 
-  feed_state_e                                   state_q;
-  logic                                          abort_pending_q;
-  logic           [ FS_GROUPS-1:0]               job_ready;
-  logic           [ FS_GROUPS-1:0][         1:0] band_next_q;
-  logic           [ FS_GROUPS-1:0]               band_done_q;
-  logic                                          job_found;
-  logic                                          job_start;
-  logic                                          fwd_start;
-  group_t                                        job_pick;
+  // Job whose IDFT is fed, waiting for its forward DFTs
+  typedef struct packed {
+    group_t             group;
+    dly_quarter_t       quarter;
+    logic               big;
+    logic [FS_PT_W-1:0] points;
+    logic [FS_NT_W-1:0] fwd_points;
+    logic [2:0]         comb_shift;
+    sc_ext_t            first_sc;
+    logic [2:0]         start;
+    logic [SC_W:0]      keep_first;
+    logic [SC_W:0]      keep_end;
+  } job_t;
+
+  // Delay buffer row of one half of a job. A job of up to FS_PT_SMALL points
+  // holds one quarter, a larger one two quarters in turn.
+  function automatic dly_row_t half_row(dly_quarter_t quarter, logic big, logic half);
+    dly_quarter_t second;
+    second = quarter + dly_quarter_t'(1);
+    if (!half) begin
+      return dly_row_t'(quarter) * dly_row_t'(FS_DLY_QUARTER_ROWS);
+    end else if (big) begin
+      return dly_row_t'(second) * dly_row_t'(FS_DLY_QUARTER_ROWS);
+    end
+    return dly_row_t'(quarter) * dly_row_t'(FS_DLY_QUARTER_ROWS)
+        + dly_row_t'(FS_DLY_QUARTER_ROWS / 2);
+  endfunction
+
+  feed_state_e                                        state_q;
+  logic                                               abort_pending_q;
+  logic           [      FS_GROUPS-1:0]               job_ready;
+  logic           [      FS_GROUPS-1:0][         1:0] band_next_q;
+  logic           [      FS_GROUPS-1:0]               band_done_q;
+  logic                                               job_found;
+  logic                                               job_start;
+  logic                                               fwd_start;
+  group_t                                             job_pick;
 
   // Job parameters
-  group_t                                        group_q;
-  logic           [           1:0]               band_q;
+  group_t                                             group_q;
+  logic           [                1:0]               band_q;
   // A job reads the plan fields of its group only
   /* verilator lint_off UNUSEDSIGNAL */
-  fs_group_info_t                                info;
-  fs_group_info_t                                fwd_info;
-  logic           [          24:0]               length_prod_q;
-  logic           [          29:0]               phase_prod_q;
+  fs_group_info_t                                     info;
+  fs_group_info_t                                     fwd_info;
+  logic           [               24:0]               length_prod_q;
+  logic           [               29:0]               phase_prod_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [   FS_PT_W-1:0]               points_q;
-  logic           [   FS_NT_W-1:0]               fwd_points_q;
-  index_t                                        start_q;
-  pilot_idx_t                                    pilots_q;
-  pilot_idx_t                                    base_q;
-  sc_ext_t                                       first_sc_q;
-  logic           [        SC_W:0]               keep_first_q;
-  logic           [        SC_W:0]               keep_end_q;
-  logic           [           2:0]               comb_shift_q;
-  logic                                          parity_q;
-  logic           [   FS_NT_W-1:0]               job_fwd_points_q;
-  logic           [           2:0]               job_comb_shift_q;
-  sc_ext_t                                       job_first_sc_q;
-  logic           [        SC_W:0]               job_keep_first_q;
-  logic           [        SC_W:0]               job_keep_end_q;
+  logic           [        FS_PT_W-1:0]               points_q;
+  logic           [        FS_NT_W-1:0]               fwd_points_q;
+  index_t                                             start_q;
+  pilot_idx_t                                         pilots_q;
+  pilot_idx_t                                         base_q;
+  sc_ext_t                                            first_sc_q;
+  logic           [             SC_W:0]               keep_first_q;
+  logic           [             SC_W:0]               keep_end_q;
+  logic           [                2:0]               comb_shift_q;
+  dly_quarter_t                                       quarter_q;
+  logic                                               big_q;
+  logic           [        FS_NT_W-1:0]               job_fwd_points_q;
+  logic           [                2:0]               job_comb_shift_q;
+  sc_ext_t                                            job_first_sc_q;
+  logic           [             SC_W:0]               job_keep_first_q;
+  logic           [             SC_W:0]               job_keep_end_q;
 
-  // Forward job, one behind the IDFT job, with its IDFT output in the other
-  // half of the delay buffer
-  logic                                          fwd_pending_q;
-  logic                                          inv_waiting_q;
-  logic           [           1:0]               idft_ready_q;
-  group_t                                        fwd_group_q;
-  logic                                          fwd_parity_q;
-  logic           [   FS_PT_W-1:0]               fwd_pt_q;
-  logic                                          hand_over;
-  logic                                          hand_req_q;
+  // Jobs whose IDFT output is on its way to the delay buffer, oldest first
+  logic                                               job_push;
+  job_t                                               job_entry;
+  logic                                               job_room;
+  logic                                               job_waiting;
+  job_t                                               job_head;
+  logic                                               job_clear;
+  // Only the queue's own checks use the count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [ FS_DLY_QUARTER_W:0]               job_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dly_quarter_t                                       row_head_q;
+  logic           [ FS_DLY_QUARTER_W:0]               quarters_used_q;
+  logic           [ FS_DLY_QUARTER_W:0]               quarters_needed;
+  logic           [FS_DLY_QUARTERS-1:0]               idft_ready_q;
+
+  // Forward job
+  group_t                                             fwd_group_q;
+  dly_quarter_t                                       fwd_quarter_q;
+  logic                                               fwd_big_q;
+  dly_row_t                                           fwd_row0_q;
+  dly_row_t                                           fwd_row1_q;
+  logic           [        FS_PT_W-1:0]               fwd_pt_q;
 
   // Transform walk
-  logic                                          half_q;
-  logic           [      PORT_W:0]               port_q;
-  logic           [           9:0]               beat_q;
-  logic           [           9:0]               beats;
-  index_t                                        index_q;
-  logic                                          issue;
-  logic                                          transform_start;
-  logic                                          transform_end;
-  logic           [INFLIGHT_W-1:0]               inflight_q;
-  logic           [           2:0]               step_q;
+  logic                                               half_q;
+  logic           [           PORT_W:0]               port_q;
+  logic           [                9:0]               beat_q;
+  logic           [                9:0]               beats;
+  index_t                                             index_q;
+  logic                                               issue;
+  logic                                               transform_start;
+  logic                                               transform_end;
+  logic           [     INFLIGHT_W-1:0]               inflight_q;
+  logic           [                2:0]               step_q;
 
   // Port window
-  fs_port_t                                      port_info;
-  phase_t                                        step_raw;
-  phase_t                                        phase_step_q;
-  logic           [ FS_WINDOW_W:0]               window_cap_q;
-  window_t                                       window_pass_q;
-  logic           [ FS_WINDOW_W:0]               window_q;
-  logic           [          15:0]               neg_step_q;
-  logic           [          15:0]               neg_comb_step_q;
-  logic           [   FS_PT_W-1:0]               code_bins_q;
-  logic           [           2:0]               code_phase_q;
-  logic           [           2:0]               fwd_start_q;
-  logic           [          27:0]               fwd_delay_prod_q;
-  logic           [          27:0]               inv_delay_prod_q;
-  logic           [   FS_NT_W-1:0]               length_q;
-  logic           [   FS_NT_W-1:0]               fwd_delay_q;
-  logic           [   FS_PT_W-1:0]               inv_delay_q;
-  logic           [   FS_NT_W-1:0]               window_start_q;
-  index_t                                        inv_start_q;
-  logic           [   FS_PT_W-1:0]               inv_base_q;
-  phase_t                                        phase_first_q;
+  fs_port_t                                           port_info;
+  phase_t                                             step_raw;
+  phase_t                                             phase_step_q;
+  logic           [      FS_WINDOW_W:0]               window_cap_q;
+  window_t                                            window_pass_q;
+  logic           [      FS_WINDOW_W:0]               window_q;
+  logic           [               15:0]               neg_step_q;
+  logic           [               15:0]               neg_comb_step_q;
+  logic           [        FS_PT_W-1:0]               code_bins_q;
+  logic           [                2:0]               code_phase_q;
+  logic           [                2:0]               fwd_start_q;
+  logic           [               27:0]               fwd_delay_prod_q;
+  logic           [               27:0]               inv_delay_prod_q;
+  logic           [        FS_NT_W-1:0]               length_q;
+  logic           [        FS_NT_W-1:0]               fwd_delay_q;
+  logic           [        FS_PT_W-1:0]               inv_delay_q;
+  logic           [        FS_NT_W-1:0]               window_start_q;
+  index_t                                             inv_start_q;
+  logic           [        FS_PT_W-1:0]               inv_base_q;
+  phase_t                                             phase_first_q;
 
   // IDFT pipeline
-  logic           [ IDFT_STAGES:1]               inv_valid_q;
-  logic           [ IDFT_STAGES:1]               inv_first_q;
-  logic           [ IDFT_STAGES:1]               inv_last_q;
-  logic           [ IDFT_STAGES:1]               inv_half_q;
-  index_t         [  FS_BANKS-1:0]               inv_index1_q;
-  pilot_idx_t     [  FS_BANKS-1:0]               inv_mirror2_q;
-  logic           [  FS_BANKS-1:0][         1:0] inv_sel3_q;
+  logic           [      IDFT_STAGES:1]               inv_valid_q;
+  logic           [      IDFT_STAGES:1]               inv_first_q;
+  logic           [      IDFT_STAGES:1]               inv_last_q;
+  logic           [      IDFT_STAGES:1]               inv_half_q;
+  index_t         [       FS_BANKS-1:0]               inv_index1_q;
+  pilot_idx_t     [       FS_BANKS-1:0]               inv_mirror2_q;
+  logic           [       FS_BANKS-1:0][         1:0] inv_sel3_q;
 
   // Forward pipeline
-  logic           [  FWD_STAGES:1]               fwd_valid_q;
-  logic           [  FWD_STAGES:1]               fwd_first_q;
-  logic           [  FWD_STAGES:1]               fwd_last_q;
-  logic           [           2:1]               fwd_half_q;
-  index_t         [  FS_BANKS-1:0]               fwd_offset1_q;
-  logic           [  FS_BANKS-1:0][ FS_NT_W-1:0] fwd_delay2_q;
-  logic           [  FS_BANKS-1:0]               fwd_inside2_q;
-  logic           [  FS_BANKS-1:0]               fwd_inside3_q;
-  logic           [  FS_BANKS-1:0][         1:0] fwd_sel3_q;
-  cplx16_t        [FS_ENGINES-1:0][FS_BANKS-1:0] fwd_value4_q;
-  fs_tag_t                                       tag_fresh;
-  fs_tag_t                                       tag_held_q;
-  fs_tag_t                                       issue_tag;
-  fs_tag_t        [ IDFT_STAGES:1]               inv_tag_q;
-  fs_tag_t        [  FWD_STAGES:1]               fwd_tag_q;
+  logic           [       FWD_STAGES:1]               fwd_valid_q;
+  logic           [       FWD_STAGES:1]               fwd_first_q;
+  logic           [       FWD_STAGES:1]               fwd_last_q;
+  logic           [                2:1]               fwd_half_q;
+  index_t         [       FS_BANKS-1:0]               fwd_offset1_q;
+  logic           [       FS_BANKS-1:0][ FS_NT_W-1:0] fwd_delay2_q;
+  logic           [       FS_BANKS-1:0]               fwd_inside2_q;
+  logic           [       FS_BANKS-1:0]               fwd_inside3_q;
+  logic           [       FS_BANKS-1:0][         1:0] fwd_sel3_q;
+  cplx16_t        [     FS_ENGINES-1:0][FS_BANKS-1:0] fwd_value4_q;
+  fs_tag_t                                            tag_fresh;
+  fs_tag_t                                            tag_held_q;
+  fs_tag_t                                            issue_tag;
+  fs_tag_t        [      IDFT_STAGES:1]               inv_tag_q;
+  fs_tag_t        [       FWD_STAGES:1]               fwd_tag_q;
 
   assign info = groups[group_q];
   assign fwd_info = groups[fwd_group_q];
@@ -213,12 +255,17 @@ module tce_fsmooth_feed
     end
   end
 
-  // Start an IDFT whenever no job waits for the forward engine time, and a
-  // forward DFT once the IDFT of its job is in the delay buffer
-  assign job_start = (state_q == FEED_IDLE) && job_found && !inv_waiting_q && !hand_req_q
+  // Start an IDFT whenever its job fits in the delay buffer, so that IDFTs
+  // run ahead of the forward DFTs in the engines, and a forward DFT once the
+  // IDFT of its job is in the delay buffer. The engines return transforms in
+  // order, so an IDFT fed behind a forward DFT waits for all of its output.
+  assign quarters_needed = (32'(groups[job_pick].band.points) > FS_PT_SMALL)
+      ? (FS_DLY_QUARTER_W + 1)'(2) : (FS_DLY_QUARTER_W + 1)'(1);
+  assign job_start = (state_q == FEED_IDLE) && job_found
+      && (32'(quarters_used_q) + 32'(quarters_needed) <= FS_DLY_QUARTERS)
       && !abort_pending_q && !pass_abort && (inflight_q == '0);
-  assign fwd_start = (state_q == FEED_IDLE) && !job_start && !hand_req_q && fwd_pending_q
-      && idft_ready_q[fwd_parity_q] && !abort_pending_q && !pass_abort && (inflight_q == '0);
+  assign fwd_start = (state_q == FEED_IDLE) && !job_start && job_waiting
+      && idft_ready_q[job_head.quarter] && !abort_pending_q && !pass_abort && (inflight_q == '0);
 
   // Walk the jobs
   assign beats = (state_q == FEED_FWD) ? 10'(fwd_points_q >> 2) : 10'(points_q >> 2);
@@ -234,47 +281,48 @@ module tce_fsmooth_feed
       abort_pending_q <= 1'b0;
       group_q         <= '0;
       band_q          <= '0;
-      parity_q        <= 1'b0;
+      quarter_q       <= '0;
+      big_q           <= 1'b0;
       half_q          <= 1'b0;
       port_q          <= '0;
       beat_q          <= '0;
       step_q          <= '0;
-      fwd_pending_q   <= 1'b0;
-      inv_waiting_q   <= 1'b0;
+      row_head_q      <= '0;
+      quarters_used_q <= '0;
       idft_ready_q    <= '0;
       fwd_group_q     <= '0;
-      fwd_parity_q    <= 1'b0;
-      hand_req_q      <= 1'b0;
+      fwd_quarter_q   <= '0;
+      fwd_big_q       <= 1'b0;
     end else begin
       if (pass_abort) begin
         abort_pending_q <= 1'b1;
       end
       if (idft_done) begin
-        idft_ready_q[idft_parity] <= 1'b1;
-      end
-      if (hand_over) begin
-        fwd_group_q  <= group_q;
-        fwd_parity_q <= parity_q;
-        hand_req_q   <= 1'b0;
+        idft_ready_q[idft_job] <= 1'b1;
       end
       unique case (state_q)
         FEED_IDLE: begin
           if (abort_pending_q) begin
             abort_pending_q <= 1'b0;
-            fwd_pending_q   <= 1'b0;
-            inv_waiting_q   <= 1'b0;
-            hand_req_q      <= 1'b0;
+            row_head_q      <= '0;
+            quarters_used_q <= '0;
             idft_ready_q    <= '0;
           end else if (job_start) begin
             group_q <= job_pick;
             band_q <= band_next_q[job_pick];
-            parity_q <= !parity_q;
-            idft_ready_q[!parity_q] <= 1'b0;
+            quarter_q <= row_head_q;
+            big_q <= quarters_needed == (FS_DLY_QUARTER_W + 1)'(2);
+            row_head_q <= row_head_q + dly_quarter_t'(quarters_needed);
+            quarters_used_q <= quarters_used_q + quarters_needed;
+            idft_ready_q[row_head_q] <= 1'b0;
             state_q <= FEED_JOB;
           end else if (fwd_start) begin
-            port_q  <= '0;
-            step_q  <= '0;
-            state_q <= FEED_PORT;
+            fwd_group_q   <= job_head.group;
+            fwd_quarter_q <= job_head.quarter;
+            fwd_big_q     <= job_head.big;
+            port_q        <= '0;
+            step_q        <= '0;
+            state_q       <= FEED_PORT;
           end
         end
         FEED_JOB: begin
@@ -292,21 +340,14 @@ module tce_fsmooth_feed
               if (abort_pending_q || pass_abort) begin
                 state_q <= FEED_IDLE;
               end else if (half_q && (state_q == FEED_INV)) begin
-                if (fwd_pending_q) begin
-                  inv_waiting_q <= 1'b1;
-                end else begin
-                  hand_req_q <= 1'b1;
-                end
-                fwd_pending_q <= 1'b1;
-                state_q       <= FEED_IDLE;
+                state_q <= FEED_IDLE;
               end else if (half_q) begin
                 port_q <= port_q + (PORT_W + 1)'(1);
                 step_q <= '0;
                 if ((port_q + (PORT_W + 1)'(1)) == fwd_info.num_ports) begin
-                  fwd_pending_q <= inv_waiting_q;
-                  hand_req_q    <= inv_waiting_q;
-                  inv_waiting_q <= 1'b0;
-                  state_q       <= FEED_IDLE;
+                  quarters_used_q <= quarters_used_q
+                      - (fwd_big_q ? (FS_DLY_QUARTER_W + 1)'(2) : (FS_DLY_QUARTER_W + 1)'(1));
+                  state_q <= FEED_IDLE;
                 end else begin
                   state_q <= FEED_PORT;
                 end
@@ -331,20 +372,53 @@ module tce_fsmooth_feed
     end
   end
 
-  // Hand the IDFT job over to the forward side once the pipelines are empty,
-  // because beats in flight still read the parameters of the previous job
-  assign hand_over = (state_q == FEED_IDLE) && hand_req_q && !abort_pending_q && !pass_abort
-      && (inflight_q == '0);
+  // Queue the job once its IDFT is fed
+  assign job_push = (state_q == FEED_INV) && issue && transform_end && half_q
+      && !abort_pending_q && !pass_abort;
+  assign job_clear = (state_q == FEED_IDLE) && abort_pending_q;
 
+  always_comb begin
+    job_entry            = '0;
+    job_entry.group      = group_q;
+    job_entry.quarter    = quarter_q;
+    job_entry.big        = big_q;
+    job_entry.points     = points_q;
+    job_entry.fwd_points = job_fwd_points_q;
+    job_entry.comb_shift = job_comb_shift_q;
+    job_entry.first_sc   = job_first_sc_q;
+    job_entry.start      = 3'(start_q);
+    job_entry.keep_first = job_keep_first_q;
+    job_entry.keep_end   = job_keep_end_q;
+  end
+
+  tce_fifo #(
+      .T    (job_t),
+      .DEPTH(FS_DLY_QUARTERS)
+  ) u_job_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (job_clear),
+      .in_valid (job_push),
+      .in_ready (job_room),
+      .in_data  (job_entry),
+      .out_valid(job_waiting),
+      .out_ready(fwd_start),
+      .out_data (job_head),
+      .count    (job_count)
+  );
+
+  // Take the forward job from the queue
   always_ff @(posedge clk) begin
-    if (hand_over) begin
-      fwd_pt_q     <= points_q;
-      fwd_points_q <= job_fwd_points_q;
-      comb_shift_q <= job_comb_shift_q;
-      first_sc_q   <= job_first_sc_q;
-      fwd_start_q  <= 3'(start_q);
-      keep_first_q <= job_keep_first_q;
-      keep_end_q   <= job_keep_end_q;
+    if (fwd_start) begin
+      fwd_pt_q     <= job_head.points;
+      fwd_points_q <= job_head.fwd_points;
+      comb_shift_q <= job_head.comb_shift;
+      first_sc_q   <= job_head.first_sc;
+      fwd_start_q  <= job_head.start;
+      keep_first_q <= job_head.keep_first;
+      keep_end_q   <= job_head.keep_end;
+      fwd_row0_q   <= half_row(job_head.quarter, job_head.big, 1'b0);
+      fwd_row1_q   <= half_row(job_head.quarter, job_head.big, 1'b1);
     end
   end
 
@@ -581,9 +655,8 @@ module tce_fsmooth_feed
       end
       if (fwd_valid_q[2] && fwd_inside2_q[j]) begin
         dly_rd_en[fwd_position[j][1:0]] = 1'b1;
-        dly_rd_addr[fwd_position[j][1:0]] = FS_DLY_ROW_W'(fwd_position[j] >> 2)
-            + (fwd_half_q[2] ? FS_DLY_ROW_W'(FS_DLY_HALF_ROWS) : '0)
-            + (fwd_parity_q ? FS_DLY_ROW_W'(FS_DLY_JOB_ROWS) : '0);
+        dly_rd_addr[fwd_position[j][1:0]] = dly_row_t'(fwd_position[j] >> 2)
+            + (fwd_half_q[2] ? fwd_row1_q : fwd_row0_q);
       end
     end
   end
@@ -636,7 +709,9 @@ module tce_fsmooth_feed
     xform = '0;
     xform.forward = (state_q == FEED_FWD);
     xform.half = half_q;
-    xform.parity = (state_q == FEED_FWD) ? fwd_parity_q : parity_q;
+    xform.job = (state_q == FEED_FWD) ? fwd_quarter_q : quarter_q;
+    xform.dly_row = (state_q == FEED_FWD) ? half_row(fwd_quarter_q, fwd_big_q, half_q) :
+        half_row(quarter_q, big_q, half_q);
     xform.job_last    = (state_q == FEED_FWD) && half_q
         && ((port_q + (PORT_W + 1)'(1)) == fwd_info.num_ports);
     xform.group = (state_q == FEED_FWD) ? fwd_group_q : group_q;
@@ -669,6 +744,16 @@ module tce_fsmooth_feed
   delay_buffer_fits_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == FEED_JOB) |-> 32'(info.band.points) <= FS_PT_MAX);
+
+  job_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_room);
+
+  quarters_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(quarters_used_q) <= FS_DLY_QUARTERS);
+
+  job_fits_quarters_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == FEED_JOB) |-> 32'(info.band.points) <= (big_q ? FS_PT_MAX : FS_PT_SMALL));
 
   forward_size_a :
   assert property (@(posedge clk) disable iff (!rst_n)

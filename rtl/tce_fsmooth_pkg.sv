@@ -20,11 +20,12 @@ package tce_fsmooth_pkg;
   localparam int unsigned FS_PILOT_W = 12;
   localparam int unsigned FS_IN_ROWS = 1024;
   localparam int unsigned FS_IN_ROW_W = $clog2(FS_IN_ROWS);
-  localparam int unsigned FS_DLY_HALF_ROWS = FS_PT_MAX / FS_BANKS;
-  localparam int unsigned FS_DLY_JOBS = 2;
-  localparam int unsigned FS_DLY_JOB_ROWS = FS_HALVES * FS_DLY_HALF_ROWS;
-  localparam int unsigned FS_DLY_ROWS = FS_DLY_JOBS * FS_DLY_JOB_ROWS;
+  localparam int unsigned FS_DLY_ROWS = 2 * FS_HALVES * FS_PT_MAX / FS_BANKS;
   localparam int unsigned FS_DLY_ROW_W = $clog2(FS_DLY_ROWS);
+  localparam int unsigned FS_DLY_QUARTERS = 4;
+  localparam int unsigned FS_DLY_QUARTER_W = $clog2(FS_DLY_QUARTERS);
+  localparam int unsigned FS_DLY_QUARTER_ROWS = FS_DLY_ROWS / FS_DLY_QUARTERS;
+  localparam int unsigned FS_PT_SMALL = FS_PT_MAX / 2;
   localparam int unsigned FS_OUT_SLOT_ROWS = 1024;
   localparam int unsigned FS_OUT_ROWS = FS_SLOTS * FS_OUT_SLOT_ROWS;
   localparam int unsigned FS_OUT_ROW_W = $clog2(FS_OUT_ROWS);
@@ -36,6 +37,8 @@ package tce_fsmooth_pkg;
   typedef logic [FS_GROUP_W-1:0] group_t;
   typedef logic [FS_SLOT_W-1:0] oslot_t;
   typedef logic [FS_EPOCH_W-1:0] fs_epoch_t;
+  typedef logic [FS_DLY_QUARTER_W-1:0] dly_quarter_t;
+  typedef logic [FS_DLY_ROW_W-1:0] dly_row_t;
 
   // One port of a comb group
   typedef struct packed {
@@ -78,7 +81,8 @@ package tce_fsmooth_pkg;
   typedef struct packed {
     logic          forward;
     logic          half;
-    logic          parity;
+    dly_quarter_t  job;
+    dly_row_t      dly_row;
     logic          job_last;
     group_t        group;
     oslot_t        slot;
