@@ -121,14 +121,12 @@ mse-grid:
 	$(PYTHON) dv/model/grid_summary.py build/mse_grid/results.tsv || status=1; \
 	echo "mse-grid: results in build/mse_grid/results.tsv"; exit $$status
 
-# DFT smoothing noise term over 20,480 flat-channel realizations, outside CI
+# DFT smoothing noise term over 20,480 flat-channel realizations, outside CI,
+# in eight parts of their own seeds (DFT_NOISE_JOBS of them at once)
+DFT_NOISE_JOBS ?= 4
 dft-noise-full:
 	$(PYTHON) scripts/regress.py dft_noise
-	@echo "dft-noise-full: dft_noise with 20,480 realizations"
-	@build/top/obj/Vtb_top +verilator+rand+reset+2 +test=dft_noise +seed=65 +realizations=20480 \
-	  > build/top/dft_noise_full.log 2>&1; \
-	grep -E "^(PASS|FAIL)|smoothing noise term" build/top/dft_noise_full.log; \
-	grep -q "^PASS" build/top/dft_noise_full.log
+	$(PYTHON) scripts/dft_noise_full.py --jobs $(DFT_NOISE_JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -216,7 +216,7 @@ class tb_dft_suite extends tb_suite;
     end
     measured = env.mse_sum[0][EST_INTERP] / real'(env.mse_count[0][EST_INTERP]) / (sigma * sigma);
     env.progress($sformatf(
-                 "smoothing noise term %0.4f of sigma^2, L/P_t %0.4f, ratio %0.4f over %0d samples",
+                 "smoothing noise term %0.6f of sigma^2, L/P_t %0.6f, ratio %0.4f over %0d samples",
                  measured,
                  expected,
                  measured / expected,
