@@ -129,7 +129,7 @@ Plan review
        {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
        linear interpolation (doc/verification.rst, Results). dft_single (one
        user on 256 PRBs) and dft_full (four ports on four combs) measure {0, 1, 2, 13} with DFT smoothing
-       (45,279 and 52,165 cycles). {2, 5, 8, 11}, {9, 10, 11, 12} and
+       (45,279 and 49,909 cycles). {2, 5, 8, 11}, {9, 10, 11, 12} and
        {2, 3, 10, 11} are not covered at full load.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
@@ -268,7 +268,7 @@ Review of the second-release changes
        level (doc/design/fsmooth.rst, Throughput). full_load measures the
        linear case at four ports on every PRB, and full_load_collinear the
        same with every segment solved by pass 1. dft_single and dft_full
-       measure the DFT cases at the top level (first segments 7,614 and 4,904
+       measure the DFT cases at the top level (first segments 6,519 and 4,904
        cycles after the pilot symbol's last beat).
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass

@@ -912,8 +912,8 @@ against a 4.2 us window) the leakage was -9.2 dB and -6.2 dB and the NMSE
 bit for bit in both runs.
 
 dft_full (four ports on four combs at full load) gives its first and last
-segments 7,614 and 22,284 cycles after the last beat of pilot symbol 13 and
-its last output 52,165 cycles after the slot's last beat.
+segments 6,519 and 19,935 cycles after the last beat of pilot symbol 13 and
+its last output 49,909 cycles after the slot's last beat (commit 768c8da).
 
 The full load of full_load is made of eight pairs of users with identical
 ranges, because validation rejects users that overlap with different PRB
@@ -1193,8 +1193,9 @@ bit-identical to the model.
        0.39 LSB rms against NumPy, EVM -80.5 dB and -55.2 dB
    * - dft_full, dft_single
      - pass
-     - last output 52,165 and 45,279 cycles after the slot's last beat;
-       first segment of pilot symbol 13 after 7,614 and 4,904 cycles
+     - last output 49,909 (commit 768c8da) and 45,279 cycles after the
+       slot's last beat; first segment of pilot symbol 13 after 6,519 and
+       4,904 cycles
    * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
      - pass
      - 13, 11 and 6 context loads against floors of 4, 4 and 1

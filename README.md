@@ -124,17 +124,18 @@ doc/design/fsmooth.rst give their commands).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build,
-from the runs of commit f81ed0e. doc/verification.rst gives the test plan and
-the details.
+from the runs of commit f81ed0e, except the `dft_full` rows and the long
+smoothing noise count, which come from commit 768c8da. doc/verification.rst
+gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 49,626 cycles, no input back-pressure | `make test` (run `full_load`) |
 | Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 49,566 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
-| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 52,165 cycles | `make test` (run `dft_full`) |
+| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 49,909 cycles | `make test` (run `dft_full`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 45,279 cycles | `make test` (run `dft_single`) |
 | Same with 16 single-layer users, linear interpolation | 53,000 cycles | 31,280 cycles | `make test` (run `latency`) |
-| DFT smoothing pass of one pilot symbol at full load, first and last segment after the symbol's last beat | about 6,000 and 10,500 cycles | 7,614 and 22,284 cycles | `make test` (run `dft_full`) |
+| DFT smoothing pass of one pilot symbol at full load, first and last segment after the symbol's last beat | about 6,000 and 10,500 cycles | 6,519 and 19,935 cycles | `make test` (run `dft_full`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,904 cycles | `make test` (run `dft_single`) |
 | Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -80.5, -79.6 and -81.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
 | Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -54.6 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
@@ -201,12 +202,16 @@ Failing or missing checks:
   estimates and stalls the rest of its slot until a ring-full flush, because
   tce_ls starts the estimation pass only for a pilot symbol of status OK.
 - DFT smoothing misses its pass budget: at full load the first and last
-  segments of a pilot symbol leave 7,614 and 22,284 cycles after its last
+  segments of a pilot symbol leave 6,519 and 19,935 cycles after its last
   beat against about 6,000 and 10,500 (`dft_full`). The last is bound by one
-  estimate a cycle into tce_stats, and a 3,072-estimate pass leaves at about
-  one estimate every 3.8 cycles for a reason not found. With pilots
-  {0, 1, 2} the passes queue, so pilot 2's first segment leaves about 24,900
-  cycles after its last beat (`dft_single`). No second attempt was made.
+  estimate a cycle into tce_stats (13,104 estimates), so the budget of the
+  last segment cannot be met without a wider estimate path. The first waits
+  for the latency of the forward DFTs of all four comb groups. On one user
+  on 256 PRBs a 3,072-estimate pass leaves at about one estimate every 3.8
+  cycles at the top level against 1.25 in the unit (`fsmooth_single`), for a
+  reason not found. With pilots {0, 1, 2} the passes queue, so pilot 2's
+  first segment leaves about 24,900 cycles after its last beat
+  (`dft_single`).
 - DFT smoothing: ports other than the first of a comb group keep a relative
   code and ramp, and the edge PRBs are about 10 to 20 dB worse than the
   inside on tapped channels (`dft_numpy`, `dft_two_ports`). The pre-read
