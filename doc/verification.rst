@@ -907,7 +907,11 @@ double-precision model.
 
 A realization in dft_noise is one flat channel coefficient of one user and
 antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
-them, and ``make dft-noise-full`` runs 20,480 outside make test.
+them, and ``make dft-noise-full`` runs 20,480 outside make test, as eight
+parts of 2,560 with seeds 6501 to 6508, four at a time (set DFT_NOISE_JOBS
+to change that). scripts/dft_noise_full.py weights each part's figure by its
+sample count, checks the sum against L / P_t within 5%, and fails when a
+part is missing, fails or prints no figure.
 
 The first and last times of dft_single and dft_full are taken on the chan_est
 probe: the first segment is complete when the last estimate of the pass's
