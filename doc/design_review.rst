@@ -115,17 +115,18 @@ Plan review
      - A context is freed only when its outputs, reports and reads have
        drained.
      - report_burst writes the reports of three slots at their own
-       addresses with m_axi W ready 4% and B after 100 cycles, while the
-       two contexts are reused, and checks every beat of every report. It is a known failure
-       (dv/known_failures.txt), because its longest report burst is 4 beats
-       and no record waits behind a full burst.
+       addresses while the two contexts are reused, with the write channel
+       held and then slowed to W ready 4% and B after 100 cycles in the
+       middle slot, and checks every beat of every report.
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
        engine.
      - Serious
      - Two DFT engines, an estimation pass in sub-band order, and solver and
        equalizer following segment by segment.
      - latency covers {0, 1, 2, 13} with single-layer users, full_load the
-       same set with four layers on every PRB, and full_load_back_to_back
+       same set with four layers on every PRB, full_load_req the same set
+       with a three-layer user on every PRB and 15 one-layer users on
+       ranges that meet at odd PRBs under DFT smoothing, and full_load_back_to_back
        {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
        linear interpolation (doc/verification.rst, Results). dft_single (one
        user on 256 PRBs) and dft_full (four ports on four combs) measure {0, 1, 2, 13} with DFT smoothing
@@ -341,8 +342,9 @@ doc/interface.rst) while their model and tests were written.
      - Record writes have priority, a write burst is issued only with all
        its data on chip, and at most two report bursts (32 beats) are ahead
        of a record.
-     - report_burst, a known failure: its stimulus never holds a record behind
-       a full report burst, so the case is not reached.
+     - report_burst aborts a user once a 16-beat report burst has its
+       write address taken ahead of its data, with W ready 4%, and measures
+       the abort record's latency against 2,000 cycles.
 
 DFT smoothing at the top level
 ------------------------------
@@ -370,3 +372,29 @@ and confirmed with the double-precision model of dv/model.
        port.
      - dft_evm, dft_evm_timing and dft_numpy (check_dft.py prints the
        error of the edge PRBs) pass: -80.5 dB and -55.2 dB EVM.
+
+Overlapping users with different PRB ranges
+-------------------------------------------
+
+This case was worked through by hand when validation began to accept users
+on comb groups whose pilots never meet with different PRB ranges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - With the earlier owner rule (the lowest user of those with the same
+       first PRB), a three-layer user on PRBs 0 to 272 and a one-layer user
+       on PRBs 19 to 36 on the other comb offset would both be owners. A
+       missing data symbol would then count the 18 shared PRBs in two count
+       records, and the sample accounting would not sum.
+     - Serious
+     - The owner of an RE is the user that precedes the others holding its
+       PRB (lower start, then higher end, then lower number), so every RE
+       has one owner and each owner's REs are one run of PRBs.
+     - overlap_ranges (data symbol 5 missing in its second slot, count
+       records per owner), job_overlap0 and job_overlap1.
