@@ -126,9 +126,8 @@ doc/design/fsmooth.rst give their commands).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build,
-from the runs of commit f81ed0e, except the `dft_full` rows and the long
-smoothing noise count, which come from commit 768c8da. doc/verification.rst
-gives the test plan and the details.
+from the runs of commit f81ed0e, except the `dft_full` rows, which come from
+commit 768c8da. doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
