@@ -1057,7 +1057,11 @@ double-precision model.
 
 A realization in dft_noise is one flat channel coefficient of one user and
 antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
-them, and ``make dft-noise-full`` runs 20,480 outside make test.
+them, and ``make dft-noise-full`` runs 20,480 outside make test, as eight
+parts of 2,560 with seeds 6501 to 6508, four at a time (set DFT_NOISE_JOBS
+to change that). scripts/dft_noise_full.py weights each part's figure by its
+sample count, checks the sum against L / P_t within 5%, and fails when a
+part is missing, fails or prints no figure.
 
 The first and last times of dft_single and dft_full are taken on the chan_est
 probe: the first segment is complete when the last estimate of the pass's
@@ -1078,8 +1082,8 @@ against a 4.2 us window) the leakage was -9.2 dB and -6.2 dB and the NMSE
 bit for bit in both runs.
 
 dft_full (four ports on four combs at full load) gives its first and last
-segments 7,614 and 22,284 cycles after the last beat of pilot symbol 13 and
-its last output 52,165 cycles after the slot's last beat.
+segments 6,519 and 19,935 cycles after the last beat of pilot symbol 13 and
+its last output 49,909 cycles after the slot's last beat (commit 768c8da).
 
 The full load of full_load is made of eight pairs of users with identical
 ranges on one comb group. The pairs use all 16 users, and the seven range
@@ -1399,8 +1403,9 @@ bit-identical to the model.
        0.39 LSB rms against NumPy, EVM -80.5 dB and -55.2 dB
    * - dft_full, dft_single
      - pass
-     - last output 52,165 and 45,279 cycles after the slot's last beat;
-       first segment of pilot symbol 13 after 7,614 and 4,904 cycles
+     - last output 49,909 (commit 768c8da) and 45,279 cycles after the
+       slot's last beat; first segment of pilot symbol 13 after 6,519 and
+       4,904 cycles
    * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
      - pass
      - 13, 11 and 6 context loads against floors of 4, 4 and 1
