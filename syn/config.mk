@@ -11,7 +11,7 @@ export TCE_BUILD TCE_TOP
 # Shared package and primitives, needed by every unit on its own
 TCE_PRIMITIVES := tce_pkg tce_fifo tce_skid tce_ram_sp tce_ram_sp_macro tce_ram_sp_tile \
   tce_ram_1r1w tce_ram_1r1w_macro tce_ram_1r1w_tile tce_secded_enc tce_secded_dec \
-  tce_reset_sync
+  tce_reset_sync tce_phase_trig
 
 # Read the design from the build's file list, or a unit from its own files
 ifeq ($(TCE_TOP),tce_top)
