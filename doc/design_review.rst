@@ -148,7 +148,7 @@ Plan review
      - Serious
      - The aborted user's layers stay in the shared estimation wherever its
        pilots are on chip. Where they are missing, the shared users are
-       flagged and recorded. The case stays in the known-issues list.
+       flagged and recorded.
      - abort_shared (software abort of a user that shares its PRBs, its
        pilots on chip, the other users bit-identical to the fault-free slot)
        and pilot_error_shared (its pilot fetch fails, the users that share
@@ -208,7 +208,9 @@ Second review
        set with DFT smoothing on four ports over four combs, and dft_single with one user on 256 PRBs, and both pass.
        full_load_req runs it with DFT smoothing on every user of the mix
        that target 1 names (a three-layer user on every PRB and 15
-       one-layer users on the other offset).
+       one-layer users on the other offset), which misses by 17 cycles and
+       is a listed known failure, and full_load_req_linear the same mix
+       under linear interpolation, which passes.
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious

@@ -255,6 +255,33 @@ reads of that matrix by row were built into ROMs. No cell count or slack of
 the lane exists yet, so the target of one lane meeting 2,712 ps at the slow
 corner is not shown.
 
+The other units were then run alone and flat at d250970 (``make synth
+SYN_TOP=<unit> SYNTH_HIERARCHICAL=0 SYN_CORES=2``), one after the other at a
+lowered priority on a machine shared with other builds. None gave a figure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outcome
+   * - tce_eq
+     - Passed the memory check and the coarse script, and was stopped by the
+       run's 75-minute limit during ABC mapping
+   * - tce_ls, tce_stats
+     - Failed at elaboration, because tce_phase_trig, which both rotate
+       through, was not read with a unit's own files. syn/config.mk now
+       reads it with the primitives; neither unit has been run again
+   * - tce_dft
+     - Failed the memory check after 8 minutes: Yosys inferred a
+       35,200-bit memory in tce_dft against the 4,096-bit limit, so a table
+       or buffer of the engine must be split or put behind a RAM wrapper
+   * - tce_fsmooth, tce_report
+     - Failed at elaboration within seconds, because each uses files of
+       another unit that ``SYN_TOP`` alone does not read (tce_fsmooth the
+       tce_dft engine and tce_eq_sine, tce_report the package
+       tce_stats_pkg). They need ``TCE_EXTRA_FILES`` and have not been run
+       again
+
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
 decoded the bank in the same cycle as it drove 32 banks. With the bank and
