@@ -395,6 +395,206 @@ class tb_est_suite;
     finish();
   endtask
 
+  // One-layer MMSE user with its own estimator on a two-tap channel
+  function tb_user report_user(tb_slot slot, int unsigned prb_start, int unsigned prb_count,
+                               int unsigned comb, int unsigned offset, int unsigned policy,
+                               real spread, real gain = 1.0);
+    int shifts[4] = '{0, 0, 0, 0};
+    tb_user user = env.gen.add_user(
+        slot, prb_start, prb_count, comb, offset, 1, shifts, 4'b0000, RX_MMSE
+    );
+    user.est_policy = policy;
+    draw_channel(user, spread, gain);
+    return user;
+  endfunction
+
+  // Draw a two-tap channel and scale it, so that the user's SNR differs from the slot's
+  function void draw_channel(tb_user user, real spread, real gain);
+    spread_user(user, spread);
+    foreach (user.taps[t]) begin
+      tb_tap_t tap = user.taps[t];
+      for (int p = 0; p < int'(MAX_LAYERS); p++) begin
+        for (int a = 0; a < int'(MAX_ANT); a++) tap.gain[p][a] = c_scale(tap.gain[p][a], gain);
+      end
+      user.taps[t] = tap;
+    end
+  endfunction
+
+  // Pilot symbols of a user whose DFT choice falls back for the allocation size
+  function int small_fallbacks(tb_slot slot, tb_user user);
+    int count = 0;
+    for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+      tb_choice_t choice;
+      if (!slot.pilot_mask[s]) continue;
+      choice = est.choose(env.model, slot, user, s);
+      if (choice.reason == TB_WHY_SMALL) count++;
+    end
+    return count;
+  endfunction
+
+  // Redraw the adaptive users until the class map wants DFT at a pilot symbol of each.
+  // Every draw validates the slot again, so the slot order check is put back each time.
+  function int draw_adaptive(tb_slot slot, tb_user adaptive[$], real spread, real gain);
+    bit had_previous = env.model.have_previous;
+    int unsigned previous = env.model.previous_slot;
+    for (int attempt = 1; attempt <= 32; attempt++) begin
+      tb_user missing[$];
+      env.model.have_previous = had_previous;
+      env.model.previous_slot = previous;
+      env.model.validate(slot);
+      env.gen.make_pilots(slot);
+      env.gen.synthesize(slot);
+      env.model.have_previous = had_previous;
+      env.model.previous_slot = previous;
+      missing.delete();
+      foreach (adaptive[i]) begin
+        if (small_fallbacks(slot, adaptive[i]) == 0) missing.push_back(adaptive[i]);
+      end
+      if (missing.size() == 0) return attempt;
+      if (attempt < 32) foreach (missing[i]) draw_channel(missing[i], spread, gain);
+    end
+    return 0;
+  endfunction
+
+  // Print the measurement and the expected choice of every user and pilot symbol
+  function int show_small_choices(tb_slot slot);
+    int fallbacks = 0;
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      est_policy_e policy = est_policy_e'(user.est_policy);
+      string outcome = "accepted";
+      if (!user.accepted) outcome = user.reject.name();
+      progress($sformatf(
+               "slot %0d user %0d: PRBs %0d+%0d, D=%0d offset %0d, %0d pilots, %s, %s",
+               slot.slot,
+               u,
+               user.prb_start,
+               user.prb_count,
+               user.comb_factor(),
+               user.comb_offset,
+               user.pilot_count,
+               policy.name(),
+               outcome
+               ));
+      if (!user.accepted) continue;
+      for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+        tb_meas_t    value;
+        tb_choice_t  choice;
+        est_policy_e used;
+        est_reason_e why;
+        if (!slot.pilot_mask[s]) continue;
+        value  = meas.measure(env.model, slot, user, s);
+        choice = est.choose(env.model, slot, user, s);
+        used   = est_policy_e'(choice.est);
+        why    = est_reason_e'(choice.reason);
+        if (choice.reason == TB_WHY_SMALL) fallbacks++;
+        progress($sformatf(
+                 "  pilot %0d: snr %0.2f dB, delay %0d units, class %0d, expect %s (%s)",
+                 s,
+                 real'(value.snr) / 16.0,
+                 value.delay_spread,
+                 choice.cls,
+                 used.name(),
+                 why.name()
+                 ));
+      end
+    end
+    return fallbacks;
+  endfunction
+
+  // Check the estimator beats of forced DFT users against the size rule alone
+  function void check_small_beats(tb_slot slot);
+    int checked = 0;
+    if (!reports_on || !TCE_CFG.en_sounding || !est.report_choice || !est.dft_wired) return;
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      addr_t base_addr = {user.report_addr[ADDR_W-1:4], 4'h0};
+      bit below = user.prb_count < user.comb_factor();
+      logic [2:0] want_est = below ? 3'(EST_LINEAR) : 3'(EST_DFT);
+      logic [2:0] want_why = below ? 3'(TB_WHY_SMALL) : 3'(TB_WHY_FORCED);
+      int j = 0;
+      if (!user.accepted || user.est_policy != EST_DFT) continue;
+      for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+        logic [127:0] beat;
+        if (!slot.pilot_mask[s]) continue;
+        beat = env.mem.read_line(base_addr + addr_t'(16 * (18 + j)));
+        checked++;
+        if (beat[18:16] != want_est || beat[22:20] != want_why || !beat[23] || !beat[32]) begin
+          tb_error($sformatf(
+                   "slot %0d user %0d on %0d PRBs at D=%0d: beat %0d holds estimator %0d reason %0d present %0b, expected %0d reason %0d",
+                   slot.slot,
+                   u,
+                   user.prb_count,
+                   user.comb_factor(),
+                   18 + j,
+                   beat[18:16],
+                   beat[22:20],
+                   beat[23],
+                   want_est,
+                   want_why
+                   ));
+        end
+        j++;
+      end
+    end
+    progress($sformatf(
+             "%0d estimator beats of forced DFT users checked against the size rule", checked));
+  endfunction
+
+  // DFT users below, at and above the comb factor, and adaptive users that want DFT,
+  // all with sounding reports
+  task test_report_small_dft();
+    real weak_spread = 2.0e-6;
+    real weak_gain = 0.08;
+    tb_user adaptive[$];
+    tb_slot slot;
+    int attempts;
+    int fallbacks;
+    env.gen.max_timing_offset = 0.5e-6;
+    base.setup(48);
+    enable_reports();
+    slot = env.gen.empty_slot(env.next_slot, 48, base.pilot_patterns[0]);
+    slot.noise_sigma = 0.005;
+
+    // Place forced DFT users below the comb factor, at it and well above it
+    void'(report_user(slot, 0, 1, 0, 1, EST_DFT, 0.5e-6));
+    void'(report_user(slot, 1, 1, 1, 2, EST_DFT, 0.5e-6));
+    void'(report_user(slot, 2, 1, 2, 5, EST_DFT, 0.5e-6));
+    void'(report_user(slot, 3, 3, 1, 0, EST_DFT, 0.5e-6));
+    void'(report_user(slot, 6, 7, 2, 3, EST_DFT, 0.5e-6));
+    void'(report_user(slot, 13, 2, 0, 0, EST_DFT, 0.5e-6));
+    void'(report_user(slot, 15, 4, 1, 1, EST_DFT, 0.5e-6));
+    void'(report_user(slot, 19, 8, 2, 6, EST_DFT, 0.5e-6));
+
+    // Place weak adaptive users with a long spread, which the reset class map sends to DFT
+    adaptive.push_back(report_user(slot, 27, 1, 0, 0, EST_ADAPTIVE, weak_spread, weak_gain));
+    adaptive.push_back(report_user(slot, 28, 3, 1, 3, EST_ADAPTIVE, weak_spread, weak_gain));
+    void'(report_user(slot, 31, 16, 0, 1, EST_DFT, 0.5e-6));
+
+    // Draw until the case is reached, then load the job from the last draw
+    attempts = draw_adaptive(slot, adaptive, weak_spread, weak_gain);
+    if (attempts == 0)
+      tb_error("no draw of 32 gave an adaptive user a DFT choice, so the case was not reached");
+    else progress($sformatf("adaptive users want DFT after %0d channel draws", attempts));
+    env.prepare(slot, 1'b0);
+    env.plan(slot);
+    progress($sformatf(
+             "slot %0d: %0d users on a %0d-PRB carrier, pilots %b, reset class map %h",
+             slot.slot,
+             slot.users.size(),
+             slot.carrier_prb,
+             slot.pilot_mask,
+             est.class_map
+             ));
+    fallbacks = show_small_choices(slot);
+    progress($sformatf("%0d pilot symbols expected with EST_WHY_SMALL", fallbacks));
+    if (fallbacks == 0) tb_error("no choice falls back for its allocation size");
+
+    env.run_planned();
+    finish();
+    check_small_beats(slot);
+  endtask
+
   // A report burst that fails for good: that report is dropped, the others stand
   task test_report_error(logic [1:0] resp);
     tb_user victim;
@@ -724,6 +924,7 @@ class tb_est_suite;
       "report_slverr":     test_report_error(AXI_RESP_SLVERR);
       "report_decerr":     test_report_error(AXI_RESP_DECERR);
       "report_burst":      test_report_burst();
+      "report_small_dft":  test_report_small_dft();
       "meas_bias":         test_meas_bias();
       "reduced_features":  test_reduced_features();
       default:             tb_error($sformatf("unknown test %s", test));
