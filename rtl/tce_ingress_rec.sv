@@ -268,7 +268,9 @@ module tce_ingress_rec
           eligible_q  <= eligible_next;
           waiting_q   <= waiting_next;
           first_sym_q <= first_sym_next;
-          state_q     <= ST_OWN;
+
+          // Skip the owner and range steps for records that count no samples
+          state_q     <= by_owner_next ? ST_OWN : ST_EMIT;
         end
         ST_OWN: begin
           own_first_q <= own_first_next;
