@@ -193,7 +193,7 @@ def run_tests(tree, build_root, only=None, parallel=None, quiet=False, jobs=None
             return jobs
         if top_level:
             return min(8, max(4, share))
-        return min(4, share)
+        return min(4, max(2, share))
 
     def run_task(name, top, run_name, plusargs):
         status, log = run(tree, name, top, run_name, plusargs, build_root, timeout)
