@@ -117,11 +117,23 @@ make lint test elab formal mutants-ci
 | `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with a search of thresholds and class map on seeds of their own (not in CI) |
 | `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not in CI) |
 
-`.ci/run` runs lint, then elab and formal beside test, then the mutants of the
-units in `dv/mutants/units.txt`, taking the mutant baseline from the runs of
-make test. Runs outside CI: `make mse-full`, `make mse-grid`, `make coverage`, the long DFT
-sweeps and the long DFT smoothing noise count (doc/design/dft.rst and
-doc/design/fsmooth.rst give their commands).
+`.ci/run` runs the four lint checks side by side, then elab and formal beside
+test, then the mutants of the units in `dv/mutants/units.txt`, taking the
+mutant baseline from the runs of make test. make test and the mutants use
+every core: the top-level builds start first, and each test's runs start as
+soon as it is built. When ccache is installed, the C++ of every build goes
+through it (cache in build/ccache), so a mutant rebuilds only the files its
+change touches. Runs outside CI, each a make target:
+
+| Target | What it runs |
+|---|---|
+| `make mse-full` | the noise-only MSE runs at 20,480 realizations a comb factor |
+| `make mse-grid` | target 2 over the whole grid |
+| `make adaptive-grid` | target 3 in double precision |
+| `make dft-noise-full` | the DFT smoothing noise term over 20,480 realizations in eight parts (`DFT_NOISE_JOBS` at once) |
+| `make coverage` | line and branch coverage |
+
+The long DFT sweeps are run by hand (doc/design/dft.rst gives the command).
 
 ## Measured results
 
@@ -275,7 +287,20 @@ Failing or missing checks:
   merge and report units have no rows of their own yet.
 - One file is past the guideline of about 600 lines of logic:
   tce_solve_pass (609, after its split), not counting comments and blank
-  lines.
+  lines. The package tce_pkg holds 838 such lines of types and functions.
+- tce_ls_est has no assertion block since its split, and the RE owner logic
+  of tce_eq_flush and tce_ingress_rec has no assertion that the owned ranges
+  are disjoint and cover every allocated PRB. The event queue of
+  tce_ls_shared is two deep, and only an assertion guards its overflow.
+- Checks that are weaker than the specification: `report_burst` holds one
+  16-beat report burst ahead of the record, not the two that the
+  specification allows; no run compares est_choice or est_meas directly
+  (they are seen through the estimates and report beats); the layer missing
+  flag is not checked on aborted users, and REC_SHARED_FLAGGED is checked by
+  its summed count, not by the symbol of each record; the model's LMMSE
+  ignores the fault flag.
+- tce_dft failed the synthesis memory check: Yosys inferred a 35,200-bit
+  memory in it, against the 4,096-bit limit (doc/synthesis.rst).
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
