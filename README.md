@@ -317,9 +317,11 @@ Failing or missing checks:
   stall tce_ls, and a missing estimate beat holds its segment with no
   time-out. tce_report stalls the weight records about four cycles each when
   reports are on.
-- A full `.ci/run` took 46 minutes on an 8-core machine for this release
-  (256 checks), over the aim of about 30: the default top level with the
-  joint solver takes several minutes to build, and the top-level suite has
-  grown with the multi-layer, smoothing, faded and report runs.
+- A full `.ci/run` in a fresh clone took 43 minutes on an 8-core machine at
+  commit b44d158 (276 checks passed, 0 failed), over the aim of about 30:
+  make test took about 27 minutes and the mutants 16, with other jobs on the
+  machine for part of the run. The heavy unit testbenches (tce_stats, tce_ls,
+  tce_solve) finish their builds late, so their runs end the test step, and
+  each mutant rebuilds its unit testbench.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
