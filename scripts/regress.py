@@ -133,6 +133,7 @@ class Scheduler:
         self.heap = []
         self.open = 0
         self.order = 0
+        self.error = None
         self.lock = threading.Condition()
 
     def push(self, priority, task):
@@ -152,6 +153,9 @@ class Scheduler:
                 _, _, task = heapq.heappop(self.heap)
             try:
                 task()
+            except BaseException as error:  # noqa: BLE001
+                with self.lock:
+                    self.error = self.error or error
             finally:
                 with self.lock:
                     self.open -= 1
@@ -163,6 +167,10 @@ class Scheduler:
             thread.start()
         for thread in threads:
             thread.join()
+
+        # A task that crashed fails the whole regression, as an unfinished run must
+        if self.error is not None:
+            raise self.error
 
 
 def run_tests(tree, build_root, only=None, parallel=None, quiet=False, jobs=None, extra_flags=(),
