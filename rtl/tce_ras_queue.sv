@@ -144,7 +144,8 @@ module tce_ras_queue
   assign append = event_valid && !match_found && (occupancy < PTR_W'(DEPTH));
   assign record_lost = event_valid && !match_found && (occupancy == PTR_W'(DEPTH));
 
-  // Coalesce or append
+  // Coalesce or append. A coalesced record keeps the lowest symbol of its
+  // events, because two units can count one owner's symbols out of order.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < DEPTH; i++) begin
@@ -153,6 +154,9 @@ module tce_ras_queue
     end else if (event_valid) begin
       if (match_found) begin
         entry_q[match_index].count <= coalesced_count[match_index];
+        if (event_data.sym < entry_q[match_index].sym) begin
+          entry_q[match_index].sym <= event_data.sym;
+        end
       end else if (append) begin
         entry_q[tail_q[INDEX_W-1:0]] <= '{
             code: event_data.code,

@@ -93,7 +93,10 @@ write has left two unsent entries with the same key, the older one takes the
 event. The event's
 increment is 1 for a fault code (below 0x40) and the event's count for a count
 code. On a match, the increment is added to the entry's count, saturating at
-all ones, and nothing else of the entry changes. Otherwise a new entry is
+all ones, the entry's sym becomes the lower of its sym and the event's, and
+nothing else of the entry changes. The lower symbol is kept because
+tce_ingress and tce_eq count the symbols of one owner after a flush and can
+send their events in either order. Otherwise a new entry is
 appended at the tail with count equal to the increment, the event's cycle
 stamp, slot, sym, code and all_users, and user forced to zero when all_users
 is set. When the queue already holds 32 entries and nothing matches, the

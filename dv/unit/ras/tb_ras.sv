@@ -154,6 +154,7 @@ module tb_ras;
         longint unsigned sum;
         sum = longint'(queue[i].count) + longint'(increment_of(event_data));
         queue[i].count = (sum > 64'hFFFF_FFFF) ? '1 : sum[31:0];
+        if (event_data.sym < queue[i].sym) queue[i].sym = event_data.sym;
         coalesced++;
         return;
       end
