@@ -475,6 +475,7 @@ module tce_eq
       .carried_count(carried_count),
       .commit_valid (rec_start),
       .commit_ctx   (rec_ctx),
+      .commit_sym   (rec_sym),
       .commit_count (rec_count),
       .end_valid    (end_done),
       .end_ctx      (end_done_ctx),

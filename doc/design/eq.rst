@@ -333,23 +333,32 @@ The owner of an RE is defined in doc/interface.rst (Sample accounting).
 Every RE of a segment has the same owner, the segment user that precedes
 the others, and a user owns the PRBs from own_first = max(prb_start,
 prb_start + prb_count of every valid user that precedes it) to its end. For
-each context and owner the unit keeps an open count of samples:
+each context, data symbol and owner the unit keeps an open count of samples
+(2 x 14 x 16 counts of 15 bits):
 
-* it grows by the owner's received samples, num_antennas times its owned
+* it is set to the owner's received samples, num_antennas times its owned
   subcarriers below N, when a data symbol of the context that lies in the
   owner's symbol range is queued;
 * it shrinks by num_antennas for every RE of the owner's segments that
   gains its first lane in a beat formed by the packers (a beat that is
-  formed is always sent, since a flush closes packets behind it);
-* it shrinks by the counts of each REC_COUNT_ABORTED record set when the
-  scheduler commits it.
+  formed is always sent, since a flush closes packets behind it). The
+  packers finish the symbols of a context in order, so these lanes belong
+  to the lowest queued symbol whose end marker has not reached them;
+* it shrinks by the counts of the symbol's REC_COUNT_ABORTED record set when
+  the scheduler commits it, which can be before or after the symbol's end
+  marker reaches the packers.
 
-On ctx_flush[c] the open counts of context c are copied and cleared, and one
-REC_COUNT_FLUSHED record is sent for each owner with a nonzero count, in
-ascending user order, with the context's slot and the lowest data symbol of
-the context that was queued and whose end marker had not reached the
-packers. Lanes that were waiting in a packer for their beat are discarded by
-the flush, so their REs stay in the flushed count. Every received RE of a
+The counts of a symbol reach zero once its end marker has passed and its
+aborted counts are committed. On ctx_flush[c] the counts of context c stop
+changing, and the unit walks them owner by owner in ascending user order,
+one symbol a cycle (224 cycles for a context, plus the time each record
+waits at the port). For each owner with a nonzero total it sends one
+REC_COUNT_FLUSHED record with the context's slot, the total over the
+owner's symbols and the lowest symbol whose count is nonzero. This is the
+record that one event per owner and symbol would coalesce into. The counts
+of the context are cleared when the walk ends. Lanes that were waiting in a
+packer for their beat are discarded by the flush, so their REs stay in the
+flushed count. Every received RE of a
 queued data symbol is therefore carried by a lane, or counted once in a
 REC_COUNT_ABORTED or a REC_COUNT_FLUSHED record. Data symbols whose events
 tce_eq did not queue are counted by tce_ingress. Flushed and aborted records
@@ -360,8 +369,8 @@ Flush
 -----
 
 On ctx_flush[c] the queued and current symbols of context c are dropped,
-busy[c] is low from the next cycle once its REC_COUNT_FLUSHED records have
-been sent, and no ring slot of context c is released. Reads of the context already issued are completed, and so are
+busy[c] is low from the cycle after the walk of its counts has ended and its
+last REC_COUNT_FLUSHED record has been taken, and no ring slot of context c is released. Reads of the context already issued are completed, and so are
 the remaining reads of a segment whose reads had started, and their results
 are discarded. Every queue entry, segment and end marker carries the
 context's epoch, so work of a flushed context is recognized and dropped even

@@ -859,6 +859,7 @@ module tb_eq;
   int lane_pos[int];
   bit carried_re[int];
   int flushed_count[int];
+  int flushed_sym[int];
   int aborted_count[int];
   bit late_shared[int];
   int open_count[int];
@@ -986,6 +987,8 @@ module tb_eq;
         if (!aborted_count.exists(u)) aborted_count[u] = 0;
         if (rec_event.code == REC_COUNT_FLUSHED) flushed_count[u] += int'(rec_event.count);
         else aborted_count[u] += int'(rec_event.count);
+        if (rec_event.code == REC_COUNT_FLUSHED && !flushed_sym.exists(u))
+          flushed_sym[u] = int'(rec_event.sym);
       end
       if (rec_event.code != REC_COUNT_ABORTED
           && !(rec_event.code == REC_COUNT_FLUSHED && int'(rec_event.slot) == flushed_slot)) begin
@@ -1214,6 +1217,7 @@ module tb_eq;
     foreach (s.users[u]) begin
       int owner;
       int expected_count;
+      int expected_sym;
       int got;
       owner = u;
       foreach (s.users[v]) begin
@@ -1221,6 +1225,7 @@ module tb_eq;
       end
       if (owner != u) continue;
       expected_count = 0;
+      expected_sym   = -1;
       for (int t = s.users[u].sym_first; t <= s.users[u].sym_last; t++) begin
         int stop;
         if (s.pilot_mask[t] || !ev_cycle.exists(beat_key(s.slot_num, t))) continue;
@@ -1228,7 +1233,10 @@ module tb_eq;
         stop = 12 * (s.users[u].prb_start + s.users[u].prb_count);
         if (stop > s.num_sc[t]) stop = s.num_sc[t];
         for (int sc = 12 * s.users[u].prb_start; sc < stop; sc++) begin
-          if (!carried_re.exists(t * 4096 + sc)) expected_count += NUM_ANT;
+          if (!carried_re.exists(t * 4096 + sc)) begin
+            expected_count += NUM_ANT;
+            if (expected_sym < 0) expected_sym = t;
+          end
         end
       end
       got = (flushed_count.exists(u) ? flushed_count[u] : 0) +
@@ -1238,6 +1246,16 @@ module tb_eq;
       if (got != expected_count) begin
         fail($sformatf(
              "flushed slot owner %0d: %0d samples in records, %0d expected", u, got, expected_count
+             ));
+      end
+
+      // Check the symbol of the flushed count, the owner's first symbol with a sample left
+      if (flushed_sym.exists(u) && aborted_count[u] == 0 && flushed_sym[u] != expected_sym) begin
+        fail($sformatf(
+             "flushed slot owner %0d: flushed count under symbol %0d, expected %0d",
+             u,
+             flushed_sym[u],
+             expected_sym
              ));
       end
     end
