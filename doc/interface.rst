@@ -227,8 +227,9 @@ Count records
 
 A count record counts REs times CFG.num_antennas, for one owner, symbol and
 cause. Records coalesce per slot, user and code (see Records), so a record
-can hold the counts of several symbols and then carries the symbol of its
-first one.
+can hold the counts of several symbols and then carries the lowest of them.
+A REC_COUNT_FLUSHED record of an owner therefore carries the lowest data
+symbol in which the owner has an RE that the record counts.
 
 .. list-table::
    :header-rows: 1
@@ -853,7 +854,7 @@ of one owner and symbol that will not be equalized for one cause (see Sample
 accounting), and is written within 2,000 cycles of the end of that symbol, or
 for REC_COUNT_FLUSHED within 2,000 cycles of the flush. At most one record is
 open for a slot, user and code: events that match a record still on chip are
-added to its count. REC_ECC_PILOT and REC_SHARED_FLAGGED follow the rules
+added to its count, and the record keeps the lowest symbol of its events. REC_ECC_PILOT and REC_SHARED_FLAGGED follow the rules
 under Ring errors and Users that share PRBs. Records are written in the
 order in which their first event was detected. Arithmetic saturation and corrected ECC errors are
 counted in registers and never make records.
