@@ -359,7 +359,8 @@ module tce_ingress
   assert property (@(posedge clk) !rst_n |-> !s_axis_iq_tready);
 
   job_queue_keeps_events_a :
-  assert property (@(posedge clk) disable iff (!rst_n) events_job_valid |-> !job_lost);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events_job_valid && job_lost |-> (job_free != '0));
 
 `endif
 

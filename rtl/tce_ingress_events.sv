@@ -36,10 +36,10 @@ module tce_ingress_events
   logic        [NUM_BANKS-1:0]            done_q;
   logic        [NUM_BANKS-1:0][RES_W-1:0] resolved_q;
   logic        [NUM_BANKS-1:0][ SYMS-1:0] known_q;
-  sym_status_e                            status_q      [NUM_BANKS][SYMS];
-  rslot_t                                 rslot_q       [NUM_BANKS][SYMS];
-  logic                                   in_ring_q     [NUM_BANKS][SYMS];
-  beats_t                                 beats_q       [NUM_BANKS][SYMS];
+  sym_status_e                            status_q         [NUM_BANKS][SYMS];
+  rslot_t                                 rslot_q          [NUM_BANKS][SYMS];
+  logic                                   in_ring_q        [NUM_BANKS][SYMS];
+  beats_t                                 beats_q          [NUM_BANKS][SYMS];
   logic                                   track_bank_q;
   logic                                   emit_bank_q;
   sym_t                                   emit_sym_q;
@@ -53,6 +53,11 @@ module tce_ingress_events
   logic        [     SYMS-1:0]            pilots_below;
   logic                                   emit_pilot;
   logic                                   emit_last;
+  logic        [NUM_BANKS-1:0]            flush_new;
+  rec_job_t    [NUM_BANKS-1:0]            flush_new_job;
+  logic        [NUM_BANKS-1:0]            flush_taken;
+  logic        [NUM_BANKS-1:0]            flush_wait_q;
+  rec_job_t    [NUM_BANKS-1:0]            flush_wait_job_q;
 
   assign track_bank = track_bank_q;
 
@@ -214,14 +219,44 @@ module tce_ingress_events
       if (emit_bank_q == 1'(bank)) begin
         waiting = ~((SYMS'(1) << emit_sym_q) - SYMS'(1));
       end
-      flush_job[bank] = '0;
-      flush_job[bank].kind = JOB_FLUSH;
-      flush_job[bank].ctx = bind_q[bank].ctx;
-      flush_job[bank].epoch = bind_q[bank].epoch;
-      flush_job[bank].slot = bind_q[bank].slot;
-      flush_job[bank].syms = waiting & ~bind_q[bank].pilot_mask;
-      flush_valid[bank] = bind_q[bank].has_job && !flushed_q[bank] && !done_q[bank] &&
-          ctx_flush[bind_q[bank].ctx] && (flush_job[bank].syms != '0);
+      flush_new_job[bank] = '0;
+      flush_new_job[bank].kind = JOB_FLUSH;
+      flush_new_job[bank].ctx = bind_q[bank].ctx;
+      flush_new_job[bank].epoch = bind_q[bank].epoch;
+      flush_new_job[bank].slot = bind_q[bank].slot;
+      flush_new_job[bank].syms = waiting & ~bind_q[bank].pilot_mask;
+      flush_new[bank] = bind_q[bank].has_job && !flushed_q[bank] && !done_q[bank] &&
+          ctx_flush[bind_q[bank].ctx] && (flush_new_job[bank].syms != '0);
+    end
+  end
+
+  // Offer each flush job until the record job queue takes it. The queue
+  // places the emitter's job first and the banks in order, so the room left
+  // for a bank is known here.
+  always_comb begin
+    logic [6:0] ahead;
+    ahead = 7'(job_valid);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      flush_valid[bank] = flush_wait_q[bank] || flush_new[bank];
+      flush_job[bank] = flush_wait_q[bank] ? flush_wait_job_q[bank] : flush_new_job[bank];
+      flush_taken[bank] = flush_valid[bank] && (ahead < 7'(job_free));
+      ahead = ahead + 7'(flush_valid[bank]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_wait_q     <= '0;
+      flush_wait_job_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (flush_valid[bank] && !flush_taken[bank]) begin
+          flush_wait_q[bank]     <= 1'b1;
+          flush_wait_job_q[bank] <= flush_job[bank];
+        end else begin
+          flush_wait_q[bank] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -236,6 +271,11 @@ module tce_ingress_events
     if (sym_event_valid && sym_event.has_job) begin
       busy[sym_event.ctx] = 1'b1;
     end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (flush_wait_q[bank]) begin
+        busy[flush_wait_job_q[bank].ctx] = 1'b1;
+      end
+    end
   end
 
 `ifndef SYNTHESIS
@@ -246,6 +286,9 @@ module tce_ingress_events
   results_in_track_or_closing_bank_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     result_a_valid |-> (RES_W'(result_a.sym) < RES_W'(SYMS)));
+
+  flush_wait_not_overrun_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (flush_wait_q & flush_new) == '0);
 
   events_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
