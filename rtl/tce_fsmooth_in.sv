@@ -332,7 +332,8 @@ module tce_fsmooth_in
     end
   end
 
-  // Pick the lowest free output slots, in port order
+  // Pick the lowest free output slots, in port order. Groups arrive in order
+  // of allocation start, so this is first-fit over intervals.
   always_comb begin
     for (int s = 0; s < FS_SLOTS; s++) begin
       slot_free[s] = holder_end_q[s] <= group_q[setup_group_q].alloc_first;
@@ -460,6 +461,24 @@ module tce_fsmooth_in
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && seq.last && (active_q || seq.first)
       |-> 32'(beat_index) + 1 == 32'(ctx_cfg[seq.ctx].users[lead].pilot_count));
+
+  // Groups must reach their slots in order of allocation start, because the
+  // lowest free slots then never need more than the ports on one PRB.
+  logic [SC_W:0] setup_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_first_q <= '0;
+    end else if (abort || pass_done) begin
+      setup_first_q <= '0;
+    end else if (setup_state_q == SETUP_SLOTS) begin
+      setup_first_q <= group_q[setup_group_q].alloc_first;
+    end
+  end
+
+  slots_in_start_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (setup_state_q == SETUP_SLOTS) |-> group_q[setup_group_q].alloc_first >= setup_first_q);
 `endif
 
 endmodule
