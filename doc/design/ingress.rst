@@ -248,7 +248,11 @@ symbols is counted once whether or not its beats arrive.
 User records are formed only while ctx_cfg of the job's context is valid and
 has the epoch captured at the binding; otherwise only the fault record is
 written. When the queue is full, jobs that arrive from the symbol tracker
-are lost, and the event emitter waits instead of dropping anything. The
+are lost, and the event emitter waits instead of dropping anything. A flush
+job that finds no room is held and offered again in every cycle until the
+queue takes it, so its counts are never lost. The queue places the emitter's
+job first and then the flush jobs of the two slots, so the event table knows
+in the same cycle whether a flush job was taken. The
 tracker adds at most two jobs a cycle, the emitter waits for four free
 entries, and the queue only fills when a source changes slot or symbol
 fields on nearly every beat.
@@ -371,8 +375,9 @@ Known limits
 
 * A symbol still open at a tick ends LATE, even inside its window, because
   the slot field check is made against the new timer slot.
-* When the record job queue is full, jobs from the symbol tracker or from a
-  flush are lost and nothing counts them. The queue only fills when slot or symbol fields
+* When the record job queue is full, jobs from the symbol tracker are lost
+  and nothing counts them (their fault records, and the REC_COUNT_NO_JOB
+  counts, whose samples CNT_DROPPED also holds). The queue only fills when slot or symbol fields
   change on nearly every beat.
 * busy is held for both contexts while any record job is pending.
 * A symbol that a tick closes as LATE is not walked after the tick, so its
