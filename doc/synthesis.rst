@@ -194,11 +194,11 @@ input-to-output path has about 985 ps.
      - wr input through the mirror slot lookup to the mirror_miss_inc output
      - ``make synth SYN_TOP=tce_ring`` at 764df59
    * - tce_ras
-     - 31,612
+     - 31,239
      - 0
-     - +820.0
-     - rec_valid input to rec_ready output
-     - ``make synth SYN_TOP=tce_ras`` at 1b669d5
+     - +677.1
+     - ctrl input (rec_base) to u_queue.req_addr_q
+     - ``make synth SYN_TOP=tce_ras`` at 0766074
    * - tce_job
      - 60,444
      - 8
