@@ -48,7 +48,7 @@ module tce_dft
     supported = 1'b0;
     lookup    = plan_idx_t'(NUM_PLANS);
     for (int plan = 0; plan < NUM_PLANS; plan++) begin
-      if (in_beat.points == PLAN[plan].points) begin
+      if (in_beat.points == PLAN_POINTS[plan]) begin
         supported = 1'b1;
         lookup    = plan_idx_t'(plan);
       end
@@ -58,7 +58,7 @@ module tce_dft
     first_info.unsupported = !supported;
     first_info.tag         = in_beat.tag;
     first_info.exp         = '0;
-    first_info.words       = supported ? PLAN[lookup].words : words_t'(1);
+    first_info.words       = supported ? PLAN_WORDS[lookup] : words_t'(1);
   end
 
   // Widen the four points, or zero them for an unsupported size

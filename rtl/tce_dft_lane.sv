@@ -135,9 +135,11 @@ module tce_dft_lane
 
   always_ff @(posedge clk) begin
     if (in_valid_q && in_sof_q) begin
-      cur_radix     <= PLAN[in_info_q.plan].radix;
-      cur_jump      <= PLAN[in_info_q.plan].jump;
-      cur_jump_step <= PLAN[in_info_q.plan].jump_step;
+      for (int stage = 0; stage < DFT_STAGES; stage++) begin
+        cur_radix[stage]     <= PLAN_RADIX[stage][in_info_q.plan];
+        cur_jump[stage]      <= PLAN_JUMP[stage][in_info_q.plan];
+        cur_jump_step[stage] <= PLAN_JUMP_STEP[stage][in_info_q.plan];
+      end
     end
   end
 

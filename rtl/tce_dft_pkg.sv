@@ -68,17 +68,6 @@ package tce_dft_pkg;
     logic [9:0] a1024;
   } turn_t;
 
-  typedef struct packed {
-    logic [11:0]                        points;
-    words_t                             words;
-    logic [DFT_STAGES-1:0][RADIX_W-1:0] radix;
-    logic [DFT_STAGES-1:0][WORDS_W-1:0] stride;
-    logic [DFT_STAGES-1:0][WORDS_W-1:0] groups;
-    turn_t [DFT_STAGES-1:0]             step;
-    logic [DFT_STAGES-1:0][JUMP_W-1:0]  jump;
-    turn_t [DFT_STAGES-1:0]             jump_step;
-  } dft_plan_t;
-
   // Frame fields that travel with the first word through every stage
   typedef struct packed {
     plan_idx_t   plan;

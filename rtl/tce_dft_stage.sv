@@ -89,7 +89,7 @@ module tce_dft_stage
     end
   end
 
-  assign wr_radix = PLAN[wr_info.plan].radix[STAGE];
+  assign wr_radix = PLAN_RADIX[STAGE][wr_info.plan];
   assign wr_mag_total = (wr_sof ? '0 : wr_mag) | word_magnitude(wr_word);
   assign wr_any_total = (!wr_sof && wr_any) || (wr_word != '0);
   assign wr_eof = wr_valid && ((wr_sof ? '0 : wr_count) == wr_info.words - 1'b1);
@@ -140,9 +140,9 @@ module tce_dft_stage
       records[rec_wr_idx].info   <= wr_info;
       records[rec_wr_idx].base   <= wr_ptr;
       records[rec_wr_idx].radix  <= wr_radix;
-      records[rec_wr_idx].stride <= PLAN[wr_info.plan].stride[STAGE];
-      records[rec_wr_idx].groups <= PLAN[wr_info.plan].groups[STAGE];
-      records[rec_wr_idx].step   <= PLAN[wr_info.plan].step[STAGE];
+      records[rec_wr_idx].stride <= PLAN_STRIDE[STAGE][wr_info.plan];
+      records[rec_wr_idx].groups <= PLAN_GROUPS[STAGE][wr_info.plan];
+      records[rec_wr_idx].step   <= PLAN_STEP[STAGE][wr_info.plan];
       records[rec_wr_idx].shift  <= '0;
     end
     if (wr_eof) begin

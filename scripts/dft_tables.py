@@ -22,6 +22,7 @@ CIRCLES = (1024, 729, 125)
 FULL_CIRCLE = CIRCLES[0] * CIRCLES[1] * CIRCLES[2]
 COEF_ONE = 1 << 16
 OUTPUT = pathlib.Path("rtl/tce_dft_rom_pkg.sv")
+TABLE_CHUNK = 128
 
 
 def supported_sizes():
@@ -160,6 +161,47 @@ def sv_array(name, values, width, per_line=8):
     return lines
 
 
+def sv_table(kind, name, values, width, signed=False):
+    form = (lambda v: f"{width}'sd{v}" if v >= 0 else f"-{width}'sd{-v}") if signed else \
+        (lambda v: f"{width}'d{v}")
+    lines = [f"  localparam {kind} {name}[NUM_PLANS+1] = '{{"]
+    for i in range(0, len(values), 8):
+        tail = "," if i + 8 < len(values) else ""
+        lines.append("      " + ", ".join(form(v) for v in values[i:i + 8]) + tail)
+    lines.append("  };")
+    return lines
+
+
+def sv_stage_table(kind, name, rows, width, signed=False):
+    form = (lambda v: f"{width}'({v})") if signed else (lambda v: f"{width}'d{v}")
+    lines = [f"  localparam {kind} {name}[DFT_STAGES][NUM_PLANS+1] = '{{"]
+    for stage in range(STAGES):
+        values = [row[stage] for row in rows]
+        lines.append("      '{")
+        for i in range(0, len(values), 8):
+            tail = "," if i + 8 < len(values) else ""
+            lines.append("          " + ", ".join(form(v) for v in values[i:i + 8]) + tail)
+        lines.append("      }" + ("," if stage + 1 < STAGES else ""))
+    lines.append("  };")
+    return lines
+
+
+def sv_chunked(name, values, width):
+    chunks = (len(values) + TABLE_CHUNK - 1) // TABLE_CHUNK
+    padded = values + [0] * (chunks * TABLE_CHUNK - len(values))
+    lines = [f"  localparam logic signed [{width - 1}:0] {name}[{chunks}][{TABLE_CHUNK}] = '{{"]
+    for c in range(chunks):
+        lines.append("      '{")
+        part = padded[c * TABLE_CHUNK:(c + 1) * TABLE_CHUNK]
+        for i in range(0, len(part), 8):
+            tail = "," if i + 8 < len(part) else ""
+            lines.append("          " + ", ".join(
+                f"{width}'sd{v}" if v >= 0 else f"-{width}'sd{-v}" for v in part[i:i + 8]) + tail)
+        lines.append("      }" + ("," if c + 1 < chunks else ""))
+    lines.append("  };")
+    return lines
+
+
 def write(plans, path):
     lines = [
         "// DFT plan and twiddle tables",
@@ -170,35 +212,27 @@ def write(plans, path):
         "",
         f"  localparam int unsigned NUM_PLANS = {len(plans)};",
         "",
-        "  // One row a supported size, then the row of an unsupported size",
-        "  localparam dft_plan_t PLAN[NUM_PLANS+1] = '{",
     ]
-    rows = []
-    for p in plans + [None]:
-        if p is None:
-            p = {"points": 0, "words": 1, "radix": [1] * STAGES, "groups": [1] * STAGES,
-                 "stride": [1] * STAGES, "step": [(0, 0, 0)] * STAGES,
-                 "jump": [0] * STAGES,
-                 "jump_step": [(0, 0, 0)] * STAGES}
+    unsupported = {"points": 0, "words": 1, "radix": [1] * STAGES, "groups": [1] * STAGES,
+                   "stride": [1] * STAGES, "step": [(0, 0, 0)] * STAGES,
+                   "jump": [0] * STAGES, "jump_step": [(0, 0, 0)] * STAGES}
+    rows = plans + [unsupported]
 
-        def vec(values, width):
-            return "{" + ", ".join(f"{width}'d{v}" for v in reversed(values)) + "}"
-
-        def svec(values, width):
-            return "{" + ", ".join(f"{width}'({v})" for v in reversed(values)) + "}"
-
-        rows.append(
-            "      '{"
-            f"points: 12'd{p['points']}, words: 10'd{p['words']}, "
-            f"radix: {vec(p['radix'], 3)}, "
-            f"stride: {vec(p['stride'], 10)}, "
-            f"groups: {vec(p['groups'], 10)}, "
-            f"step: {vec([pack_step(s) for s in p['step']], 27)}, "
-            f"jump: {svec(p['jump'], 11)}, "
-            f"jump_step: {vec([pack_step(s) for s in p['jump_step']], 27)}"
-            "}")
-    lines.append(",\n".join(rows))
-    lines.append("  };")
+    # Yosys turns each table read into a ROM, and the flow refuses a ROM over
+    # 4,096 bits, so the plan is written one field and one stage a table.
+    lines.append("  // Plan fields, one entry a supported size, then that of an unsupported size.")
+    lines.append("  // Each field and stage is a table of its own, to keep every ROM under 4,096 bits.")
+    lines += sv_table("logic [11:0]", "PLAN_POINTS", [p["points"] for p in rows], 12)
+    lines += sv_table("words_t", "PLAN_WORDS", [p["words"] for p in rows], 10)
+    lines += sv_stage_table("radix_t", "PLAN_RADIX", [p["radix"] for p in rows], 3)
+    lines += sv_stage_table("words_t", "PLAN_STRIDE", [p["stride"] for p in rows], 10)
+    lines += sv_stage_table("words_t", "PLAN_GROUPS", [p["groups"] for p in rows], 10)
+    lines += sv_stage_table("turn_t", "PLAN_STEP",
+                            [[pack_step(s) for s in p["step"]] for p in rows], 27)
+    lines += sv_stage_table("logic [JUMP_W-1:0]", "PLAN_JUMP", [p["jump"] for p in rows], 11,
+                            signed=True)
+    lines += sv_stage_table("turn_t", "PLAN_JUMP_STEP",
+                            [[pack_step(s) for s in p["jump_step"]] for p in rows], 27)
     lines.append("")
 
     # butterfly coefficients by radix and output index
@@ -224,15 +258,20 @@ def write(plans, path):
     lines.append("")
 
     quarter = [coef(math.sin(2 * math.pi * i / 1024)) for i in range(257)]
-    lines.append("  // Quarter-wave sine of the 1,024-point circle, Q2.16")
-    lines += sv_array("TW_SIN_1024", quarter, 18)
+    lines.append(f"  // Quarter-wave sine of the 1,024-point circle, Q2.16, in rows of {TABLE_CHUNK}")
+    lines += sv_chunked("TW_SIN_1024", quarter, 18)
     for circle in CIRCLES[1:]:
         half = circle // 2 + 1
-        lines.append(f"  // Half circle of the {circle}-point circle, Q2.16")
-        lines += sv_array(f"TW_COS_{circle}", [coef(math.cos(2 * math.pi * i / circle))
-                                               for i in range(half)], 18)
-        lines += sv_array(f"TW_SIN_{circle}", [coef(math.sin(2 * math.pi * i / circle))
-                                               for i in range(half)], 18)
+        cosine = [coef(math.cos(2 * math.pi * i / circle)) for i in range(half)]
+        sine = [coef(math.sin(2 * math.pi * i / circle)) for i in range(half)]
+        if half > TABLE_CHUNK:
+            lines.append(f"  // Half circle of the {circle}-point circle, Q2.16, in rows of {TABLE_CHUNK}")
+            lines += sv_chunked(f"TW_COS_{circle}", cosine, 18)
+            lines += sv_chunked(f"TW_SIN_{circle}", sine, 18)
+        else:
+            lines.append(f"  // Half circle of the {circle}-point circle, Q2.16")
+            lines += sv_array(f"TW_COS_{circle}", cosine, 18)
+            lines += sv_array(f"TW_SIN_{circle}", sine, 18)
     lines.append("")
     lines.append("endpackage")
     path.write_text("\n".join(lines) + "\n")
