@@ -165,9 +165,12 @@ module tce_dma_wr_chan
     end
   end
 
+  // Hold the buffer in a register-file macro. At exactly 4,096 bits it would
+  // otherwise be built from flops, about 22,700 cells a channel.
   tce_ram_1r1w #(
       .WIDTH(AXI_DATA_W),
-      .DEPTH(RAM_DEPTH)
+      .DEPTH(RAM_DEPTH),
+      .MACRO(1'b1)
   ) u_buffer (
       .clk    (clk),
       .wr_en  (data_take),

@@ -1,7 +1,12 @@
 // Two-port RAM wrapper, one read and one write
 module tce_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256
+    parameter int unsigned DEPTH = 256,
+    // A buffer of up to 4,096 bits is flops unless it asks for macros. Only
+    // the synthesis view reads this.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit          MACRO = (WIDTH * DEPTH > 4096)
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                     clk,
     input  logic                     wr_en,
@@ -52,9 +57,7 @@ module tce_ram_1r1w #(
 
 `else
 
-  localparam int unsigned MAX_FLOP_BITS = 4096;
-
-  if (WIDTH * DEPTH > MAX_FLOP_BITS) begin : g_macro
+  if (MACRO || (WIDTH * DEPTH > 4096)) begin : g_macro
 
     tce_ram_1r1w_macro #(
         .WIDTH(WIDTH),
