@@ -466,22 +466,25 @@ module tce_job_check
           job_q.job_id   <= hdr2.job_id;
           job_q.deadline <= hdr2.deadline;
         end else if (beat_q < BEAT_W'(DESC_BEATS)) begin
-          if (!user_beat[0]) begin
-            job_q.users[beat_user].prb_start <= user_a.prb_start;
-            job_q.users[beat_user].prb_count <= user_a.prb_count;
-            job_q.users[beat_user].sym_first <= user_a.sym_first;
-            job_q.users[beat_user].sym_last <= user_a.sym_last;
-            job_q.users[beat_user].layers <= user_a.layers;
-            job_q.users[beat_user].comb <= comb_e'(user_a.comb);
-            job_q.users[beat_user].comb_offset <= user_a.comb_offset;
-            job_q.users[beat_user].cover_code <= user_a.cover_code;
-            job_q.users[beat_user].cshift <= user_a.cshift;
-            job_q.users[beat_user].rx_mode <= rx_mode_e'(user_a.rx_mode);
-            job_q.users[beat_user].est_policy <= est_policy_e'(user_a.est_policy);
-            end_q[beat_user] <= END_W'(user_a.prb_start) + END_W'(user_a.prb_count);
-          end else begin
-            job_q.users[beat_user].pilot_addr  <= user_b.pilot_addr[ADDR_W-1:0];
-            job_q.users[beat_user].report_addr <= user_b.report_addr[ADDR_W-1:0];
+          // Capture the two beats of each user
+          for (int u = 0; u < MAX_USERS; u++) begin
+            if ((beat_user == user_t'(u)) && !user_beat[0]) begin
+              job_q.users[u].prb_start <= user_a.prb_start;
+              job_q.users[u].prb_count <= user_a.prb_count;
+              job_q.users[u].sym_first <= user_a.sym_first;
+              job_q.users[u].sym_last <= user_a.sym_last;
+              job_q.users[u].layers <= user_a.layers;
+              job_q.users[u].comb <= comb_e'(user_a.comb);
+              job_q.users[u].comb_offset <= user_a.comb_offset;
+              job_q.users[u].cover_code <= user_a.cover_code;
+              job_q.users[u].cshift <= user_a.cshift;
+              job_q.users[u].rx_mode <= rx_mode_e'(user_a.rx_mode);
+              job_q.users[u].est_policy <= est_policy_e'(user_a.est_policy);
+              end_q[u] <= END_W'(user_a.prb_start) + END_W'(user_a.prb_count);
+            end else if (beat_user == user_t'(u)) begin
+              job_q.users[u].pilot_addr  <= user_b.pilot_addr[ADDR_W-1:0];
+              job_q.users[u].report_addr <= user_b.report_addr[ADDR_W-1:0];
+            end
           end
         end
       end
@@ -496,34 +499,41 @@ module tce_job_check
         job_q.causal <= job_q.causal || (32'(need) > CFG.ring_symbols);
       end
 
-      // Users beyond num_users are cleared
-      if ((state_q == ST_USER_LOAD) && (5'(user_q) >= job_q.num_users)) begin
-        job_q.users[user_q] <= '0;
-      end
+      // Write each user on a compare with its own index. A write indexed by
+      // user_q builds a decoder and mask across all 16 users for every field.
+      for (int u = 0; u < MAX_USERS; u++) begin
+        if ((state_q == ST_USER_LOAD) && (5'(user_q) >= job_q.num_users)
+            && (user_q == user_t'(u))) begin
+          job_q.users[u] <= '0;
+        end
 
-      if ((state_q == ST_USER_FINAL) && !abandon && (final_accept || rec_ready)) begin
-        if (final_accept) begin
-          job_q.users[user_q].valid       <= 1'b1;
-          job_q.users[user_q].reject      <= REJ_NONE;
-          job_q.users[user_q].pilot_count <= final_count;
-          job_q.users[user_q].pilot_base  <= SC_W'(store_used_q);
-          job_q.users[user_q].group_multi <= (cur_q.layers > 3'd1) || (group_q != '0);
-          for (int k = 0; k < MAX_USERS; k++) begin
-            if (group_q[k]) begin
-              job_q.users[k].group_multi <= 1'b1;
+        if ((state_q == ST_USER_FINAL) && !abandon && (final_accept || rec_ready)) begin
+          if (user_q == user_t'(u)) begin
+            if (final_accept) begin
+              job_q.users[u].valid       <= 1'b1;
+              job_q.users[u].reject      <= REJ_NONE;
+              job_q.users[u].pilot_count <= final_count;
+              job_q.users[u].pilot_base  <= SC_W'(store_used_q);
+              job_q.users[u].group_multi <= (cur_q.layers > 3'd1) || (group_q != '0);
+              accepted_q[u]              <= 1'b1;
+              pidx_q[u]                  <= cur_pidx_q;
+            end else begin
+              job_q.users[u].valid       <= 1'b0;
+              job_q.users[u].reject      <= final_code;
+              job_q.users[u].pilot_count <= '0;
+              job_q.users[u].pilot_base  <= '0;
+              job_q.users[u].group_multi <= 1'b0;
+              rejected_q[u]              <= 1'b1;
             end
           end
-          accepted_q[user_q] <= 1'b1;
-          pidx_q[user_q]     <= cur_pidx_q;
-          store_used_q       <= store_used_q + STORE_W'(final_count);
-        end else begin
-          job_q.users[user_q].valid       <= 1'b0;
-          job_q.users[user_q].reject      <= final_code;
-          job_q.users[user_q].pilot_count <= '0;
-          job_q.users[user_q].pilot_base  <= '0;
-          job_q.users[user_q].group_multi <= 1'b0;
-          rejected_q[user_q]              <= 1'b1;
+          if (final_accept && group_q[u]) begin
+            job_q.users[u].group_multi <= 1'b1;
+          end
         end
+      end
+
+      if ((state_q == ST_USER_FINAL) && !abandon && final_accept) begin
+        store_used_q <= store_used_q + STORE_W'(final_count);
       end
 
       if (seg_done && (state_q == ST_SEG_WAIT)) begin
