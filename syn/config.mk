@@ -11,16 +11,20 @@ export TCE_BUILD TCE_TOP
 # Shared package and primitives, needed by every unit on its own
 TCE_PRIMITIVES := tce_pkg tce_fifo tce_skid tce_ram_sp tce_ram_sp_macro tce_ram_sp_tile \
   tce_ram_1r1w tce_ram_1r1w_macro tce_ram_1r1w_tile tce_secded_enc tce_secded_dec \
-  tce_reset_sync tce_phase_trig
+  tce_reset_sync tce_phase_trig tce_eq_sine
+
+# Files of other units that a unit reads when it is synthesized alone
+TCE_NEEDS_tce_fsmooth := $(wildcard $(TCE_ROOT)/rtl/tce_dft*.sv)
+TCE_NEEDS_tce_report := $(TCE_ROOT)/rtl/tce_stats_pkg.sv
 
 # Read the design from the build's file list, or a unit from its own files
 ifeq ($(TCE_TOP),tce_top)
   TCE_FILES := $(addprefix $(TCE_ROOT)/,$(shell grep -E '^rtl/.*\.sv$$' $(TCE_ROOT)/rtl/tce_common.f)) \
     $(addprefix $(TCE_ROOT)/,$(TCE_EXTRA_FILES))
 else
-  TCE_FILES := $(addprefix $(TCE_ROOT)/rtl/,$(addsuffix .sv,$(TCE_PRIMITIVES))) \
-    $(sort $(wildcard $(TCE_ROOT)/rtl/$(TCE_TOP).sv $(TCE_ROOT)/rtl/$(TCE_TOP)_*.sv)) \
-    $(addprefix $(TCE_ROOT)/,$(TCE_EXTRA_FILES))
+  TCE_FILES := $(sort $(addprefix $(TCE_ROOT)/rtl/,$(addsuffix .sv,$(TCE_PRIMITIVES))) \
+    $(wildcard $(TCE_ROOT)/rtl/$(TCE_TOP).sv $(TCE_ROOT)/rtl/$(TCE_TOP)_*.sv) \
+    $(TCE_NEEDS_$(TCE_TOP)) $(addprefix $(TCE_ROOT)/,$(TCE_EXTRA_FILES)))
 endif
 TCE_DEFINES := $(patsubst +define+%,-D%,$(shell grep -E '^\+define\+' $(TCE_ROOT)/rtl/tce_$(TCE_BUILD).f))
 
