@@ -7,6 +7,7 @@ class tb_sym_job;
   longint unsigned earliest;
   int unsigned     beats;
   int unsigned     sent;
+  bit              open_end;
 endclass
 
 class tb_iq_driver;
@@ -58,6 +59,7 @@ class tb_iq_driver;
       job.slot_field = slot.wrong_slot[s] ? (slot.slot + 1) % 256 : slot.slot;
       job.beats      = count;
       job.earliest   = start + longint'(s) * period + offset;
+      job.open_end   = slot.open_end[s];
       if (slot.sym_fault[s] == SYMF_LATE) begin
         job.earliest = start + longint'(s + 1) * period + longint'(slot.fault_arg[s]);
       end
@@ -149,7 +151,7 @@ class tb_iq_driver;
         vif.iq_tvalid <= 1'b1;
         vif.iq_tdata  <= beat_data(current, current.sent);
         vif.iq_tuser  <= tuser;
-        vif.iq_tlast  <= (current.sent == current.beats - 1);
+        vif.iq_tlast  <= (current.sent == current.beats - 1) && !current.open_end;
       end else begin
         vif.iq_tvalid <= 1'b0;
         vif.iq_tlast  <= 1'b0;

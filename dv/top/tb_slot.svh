@@ -205,6 +205,9 @@ class tb_slot;
   int                   fault_arg           [SYMS_PER_SLOT];
   bit                   wrong_slot          [SYMS_PER_SLOT];
 
+  // Symbols sent without TLAST, so that the next symbol's first beat ends them
+  bit                   open_end            [SYMS_PER_SLOT];
+
   // Received samples
   cplx16_t              rx                  [SYMS_PER_SLOT] [$];
 
@@ -228,6 +231,7 @@ class tb_slot;
       sym_fault[s]  = SYMF_NONE;
       fault_arg[s]  = 0;
       wrong_slot[s] = 1'b0;
+      open_end[s]   = 1'b0;
     end
   endfunction
 

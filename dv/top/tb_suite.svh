@@ -935,6 +935,7 @@ class tb_suite;
       twin.sym_fault[s]  = SYMF_NONE;
       twin.fault_arg[s]  = 0;
       twin.wrong_slot[s] = 1'b0;
+      twin.open_end[s]   = 1'b0;
     end
     return twin;
   endfunction

@@ -45,7 +45,7 @@ module tb_top;
   assign vif.est       = u_top.chan_est;
 
   tb_env env;
-  tb_dft_suite suite;
+  tb_corner_suite suite;
 
   initial begin
     automatic string test;

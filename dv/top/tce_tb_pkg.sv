@@ -34,4 +34,5 @@ package tce_tb_pkg;
   `include "tb_suite.svh"
   `include "tb_suite_est.svh"
   `include "tb_suite_dft.svh"
+  `include "tb_suite_corner.svh"
 endpackage
