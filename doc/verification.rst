@@ -959,6 +959,64 @@ Each test is one line of dv/top/runs.txt. Run one with
      - every estimate, lane and report beat bit for bit, and beat 18 + j of
        each forced DFT user read against the size rule: linear with
        EST_WHY_SMALL (6) below D, DFT with EST_WHY_FORCED (0) from D on
+   * - lmmse_multi
+     - banks loaded with the model's image, two slots on a 48-PRB carrier
+       (pilots {2, 5, 8, 11}, then {0, 1, 2, 13}) with six forced LMMSE
+       users of 1 to 12 PRBs, most starting or ending on odd PRBs, beside a
+       linear user and an adaptive user whose classes all map to LMMSE,
+       m_axis_eq ready 60% with a 700-cycle stall every 3,000
+     - every user accepted, all scoreboards, every estimate bit for bit,
+       last output of each slot after its last input beat
+   * - adaptive_small_b2b
+     - adaptive users with SNR thresholds 5, 15 and 25 dB and class map
+       0x42341412, pilots {0, 1, 2, 3} and then {10, 11, 12, 13}: two slots
+       of one user on a one-PRB carrier at a symbol period of 30 cycles, so
+       that one user's measurements arrive less than 32 cycles apart, then
+       four slots on a two-PRB carrier at 56 cycles, with one two-PRB user
+       or two one-PRB users
+     - all scoreboards, every estimate bit for bit with the choice that the
+       model makes at each pilot symbol, no ring-full flush
+   * - dft_slot_ranges
+     - DFT smoothing at D = 4 on a 36-PRB carrier: two ports on PRBs 0 to 7,
+       two ports on 28 to 35, a group of two one-port users on 20 to 31 and
+       one port on 4 to 23, in that user order, so that output slots taken
+       first-fit in user order would need a fifth slot while no PRB carries
+       more than four ports; the second slot puts the first and third groups
+       on one offset
+     - all scoreboards, every estimate bit for bit
+   * - flush_record_full, flush_record_dup
+     - eight users on a 16-PRB carrier, pilots {2, 11}. In the middle slot
+       data symbols 3 to 10 are missing or one beat long and sent at once,
+       then 600 one-beat duplicates of symbols 3 and 4 change the symbol
+       field on every beat, m_axi W ready is held low from 200 cycles before
+       them to the end of the slot, and the whole slot is aborted in
+       mid-burst
+     - sample accounting of every slot once the W channel is released, the
+       slot after it bit-identical, REC_COUNT_FLUSHED and CNT_REC_LOST
+       printed; flush_record_dup (+count_duplicates) also requires
+       REC_SYM_DUP to count every duplicate taken before the abort
+   * - mix_256_b2b
+     - one user on 256 PRBs and 15 one-PRB users at D = 2, 4 and 8 on
+       PRBs 256 to 270 (the slot's limit of 16 users), every user on DFT
+       smoothing, two slots at 13,166 cycles a symbol with pilots
+       {10, 11, 12, 13} and then {0, 1, 2, 3}, and ECC_INJECT mode 2 on the
+       main copy of subcarrier 100 in the eighth pilot symbol in a row
+     - every lane and estimate bit-identical to the model, CNT_MIRROR_MISS
+       0, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0, pass times and last output of
+       each slot
+   * - pilot_first_missing_ecc
+     - four users on a 16-PRB carrier, pilots {2, 11}. In the middle slot
+       data symbol 1 stops after half its beats without TLAST, so the first
+       beat of pilot symbol 2 ends it, and ECC_INJECT mode 2 hits the main
+       copy of a pilot RE in the upper half of the highest user
+     - REC_SYM_SHORT settled by that beat, REC_COUNT_SYMBOL of each owner,
+       CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0, every user
+       bit-identical to the fault-free slot outside symbol 1
+   * - dft_full_4port
+     - 273 PRBs, one user with four ports (shifts 0, 2, 4 and 6) on comb 2
+       offset 0 over every PRB, DFT smoothing, pilots {0, 1, 2, 13}
+     - last output within 53,000 cycles of the last input beat, no input
+       stall, every lane and estimate bit for bit
 
 DFT smoothing
 -------------

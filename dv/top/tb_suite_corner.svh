@@ -226,6 +226,8 @@ class tb_corner_suite extends tb_dft_suite;
     int unsigned            dup_beats = 600;
     int                     last_short = -1;
     longint unsigned        burst_start;
+    longint unsigned        burst_beats = 0;
+    longint unsigned        dups_before_abort = 0;
     logic            [31:0] lost;
     plan_fault_slots(16, 8, 14'b00_1000_0000_0100);
     for (int s = 3; s <= 10; s++) begin
@@ -278,8 +280,17 @@ class tb_corner_suite extends tb_dft_suite;
         wait_cycle(burst_start - 200);
         env.mem.w_ready_percent = 0;
         env.progress("W ready held low");
+        wait_cycle(burst_start);
+        burst_beats = env.iq.beats_sent;
         wait_cycle(burst_start + dup_beats / 2);
-        env.progress($sformatf("abort of slot %0d in mid-burst", fault_slot.slot));
+
+        // Count the duplicates taken before the abort, less the four one-beat symbols
+        dups_before_abort = env.iq.beats_sent - burst_beats - 4;
+        env.progress($sformatf(
+                     "abort of slot %0d in mid-burst, after %0d duplicates",
+                     fault_slot.slot,
+                     dups_before_abort
+                     ));
         env.axil.wr(REG_ABORT, 32'h100 | fault_slot.slot);
         wait_cycle(symbol_start(fault_slot, 14) + 200);
         env.mem.w_ready_percent = 85;
@@ -288,21 +299,28 @@ class tb_corner_suite extends tb_dft_suite;
     join_none
     finish_fault_test();
 
-    // Report the flushed counts and the records the on-chip queue lost
+    // Report the flushed counts and the records the on-chip queue lost, and
+    // with +count_duplicates check that every duplicate before the abort is counted
     begin
       longint unsigned flushed = 0;
+      longint unsigned duplicates = 0;
       foreach (env.rec_mon.records[i]) begin
         record_t rec = env.rec_mon.records[i].rec;
-        if (rec.code == REC_COUNT_FLUSHED && rec.slot == slot_t'(fault_slot.slot))
-          flushed += rec.count;
+        if (rec.slot != slot_t'(fault_slot.slot)) continue;
+        if (rec.code == REC_COUNT_FLUSHED) flushed += rec.count;
+        if (rec.code == REC_SYM_DUP) duplicates += rec.count;
       end
       env.axil.rd(REG_CNT_REC_LOST, lost);
       env.progress($sformatf(
-                   "slot %0d: %0d samples in REC_COUNT_FLUSHED records, CNT_REC_LOST %0d",
+                   "slot %0d: %0d samples in REC_COUNT_FLUSHED records, REC_SYM_DUP counts %0d of at least %0d duplicates, CNT_REC_LOST %0d",
                    fault_slot.slot,
                    flushed,
+                   duplicates,
+                   dups_before_abort,
                    lost
                    ));
+      if ($test$plusargs("count_duplicates") && duplicates + 1 < dups_before_abort)
+        tb_error("REC_SYM_DUP counts fewer duplicates than arrived before the abort");
     end
   endtask
 
