@@ -13,6 +13,13 @@ Streams
 
 Every internal stream uses valid and ready, with the payload held stable while
 valid is high and ready is low, unless the table says that it cannot stall.
+There are two exceptions. A stalled transfer that belongs to a context (its
+payload has a ctx field, and an estimation read belongs to the context of its
+pass) may be dropped in the cycle of that context's ctx_flush pulse or in the
+cycle after it. tce_job withdraws its descriptor and pilot fetch requests
+during a soft reset. Every other stalled transfer, such as an equalizer read,
+a ring response or a DMA client transfer, stays until it is taken. The
+top-level testbench binds tce_stream_check to each stream to check this.
 A stream that cannot stall has a valid signal only, and its consumer accepts a
 transfer in every cycle.
 
