@@ -50,7 +50,7 @@ corners.
      - Meaning
    * - SYN_TOP
      - tce_top
-     - Top of ``synth``. A unit is read with tce_pkg, the primitives and its own files (rtl/<unit>.sv and rtl/<unit>_*.sv).
+     - Top of ``synth``. A unit is read with tce_pkg, the primitives and its own files (rtl/<unit>.sv and rtl/<unit>_*.sv), and with the files of other units that it uses, which syn/config.mk lists as ``TCE_NEEDS_<unit>`` (tce_fsmooth reads tce_dft, tce_report reads tce_stats_pkg).
    * - PNR_TOP
      - tce_top
      - Top of ``pnr``. A unit alone can be laid out at the layout build when the whole block is too large for the machine.
@@ -103,7 +103,14 @@ the make command line.
 Arrays over 4,096 bits must be behind the RAM wrappers, which tile the ASAP7
 fakeram7 and fakeregfile macros. The flow stops on any other memory over
 ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits), and that includes a constant table
-that Yosys turns into a ROM, so a table must be split below that size. The
+that Yosys turns into a ROM, so a table must be split below that size. Yosys
+builds one ROM for every read of a table with a signal index, as wide as the
+whole entry, even when only one field of a struct entry is used. A table is
+therefore split into tables of one field each, or into rows that are read
+with a constant row index and muxed after the read, as in
+rtl/tce_dft_rom_pkg.sv. A wrapper of 4,096 bits or less is built from flops
+unless its instance sets ``MACRO``, which the DMA write buffers do because a
+32 by 128-bit buffer in flops took about 22,700 cells. The
 macros are passed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. They have no
 GDS, which ``GDS_ALLOW_EMPTY = fake.*`` allows. Macros are placed with a 2 um
 halo.
@@ -176,7 +183,10 @@ Results
 
 Slack is the worst setup slack at WC before placement. A unit synthesized
 alone has the port budgets of the table above at its own ports, so an
-input-to-output path has about 985 ps.
+input-to-output path has about 985 ps. Runs with ``ABC_AREA=1`` map with
+the stock flow's area script, because the speed script spent over 12
+minutes on the first tce_dft butterfly alone on a loaded machine. Their slack comes
+from a mapping that does not aim at timing.
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +197,18 @@ input-to-output path has about 985 ps.
      - Worst setup slack (ps)
      - Worst path
      - Measured by
+   * - tce_dma
+     - 23,161
+     - 10
+     - +799.5
+     - quiesce input to rd_req_ready output
+     - ``make synth SYN_TOP=tce_dma`` at 8bb924b
+   * - tce_job
+     - 72,643
+     - 8
+     - +1,220.9
+     - u_seg.e_entry_q to u_seg.s_entry_q (the layer sort)
+     - ``make synth SYN_TOP=tce_job`` at a8d11a0
    * - tce_ring
      - 107,761
      - 304
@@ -199,18 +221,6 @@ input-to-output path has about 985 ps.
      - +677.1
      - ctrl input (rec_base) to u_queue.req_addr_q
      - ``make synth SYN_TOP=tce_ras`` at 0766074
-   * - tce_job
-     - 60,444
-     - 8
-     - +1,168.7
-     - unit_busy input to u_regs.jobs_done_q
-     - ``make synth SYN_TOP=tce_job`` at 0f4a518, flat
-   * - tce_dma
-     - 69,232
-     - 4
-     - +729.0
-     - quiesce input to rd_req_ready output
-     - ``make synth SYN_TOP=tce_dma`` at 0f4a518, flat, ABC without a delay target
    * - tce_ingress
      - 31,023
      - 0
@@ -230,14 +240,53 @@ input-to-output path has about 985 ps.
      - slot_issued_q through the h_mean select and the serial hmax search to u_pivot.tag_q
      - ``make synth SYN_TOP=tce_solve`` at 0f4a518, flat
 
-The tce_ring and tce_ras rows were measured with the hierarchical settings
-above on the RTL that is on main. The other rows come from flat runs of early
-versions of the RTL and have not been run again. The tce_solve row is of the
-per-layer solver that the lane solver has replaced. tce_eq did not pass the memory check at that
-version. The
-tce_ls run ran out of memory on a shared machine, and the tce_stats run was
-stopped in the SHARE pass, so neither gave a result. tce_fsmooth and tce_dft
-have not been synthesized here.
+The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
+hierarchical settings above on RTL that is on main. The tce_ingress,
+tce_finterp and tce_solve rows come from flat runs of earlier versions of
+the RTL and have not been run again. The tce_solve row is of the per-layer
+solver that the lane solver has replaced.
+
+Size of the DMA and the job unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units were synthesized before and after their changes with the same
+settings (``make synth SYN_TOP=<unit>``, hierarchical, speed script).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at d454b02
+     - Cells after
+     - Slack before and after (ps)
+   * - tce_dma
+     - 68,549
+     - 23,161 (8bb924b)
+     - +791.8 and +799.5
+   * - tce_job
+     - 74,174
+     - 72,643 (a8d11a0)
+     - +1,254.8 and +1,220.9
+
+Of the DMA's cells, 45,508 were its two write buffers. Each is 32 beats of
+128 bits, exactly 4,096 bits, so the wrapper built it from flops with a
+write decoder and a 32-way read mux. Each now sits in three
+fakeregfile_32x46 macros. The rest of the DMA (about 23,000 cells) is
+mostly its four-deep output FIFOs, one for each read client and one for
+the write data, about 2,250 flops in all.
+
+The job unit holds a job context three times in flops, once for each of
+the two contexts and once for the copy under validation, 2,836 bits each.
+Of the 6,500 flops in tce_job itself (29,317 cells), 5,672 are the two
+contexts, and of the 3,217 flops in tce_job_check (22,184 cells), 2,836 are
+the copy. Each bit costs a reset flop, the inverter of its QN output, its
+load mux and a share of the fanout buffers. Writes indexed by the descriptor
+beat's user and by user_q built a decoder and a mask across all 16 users for
+each field. Writing each user on a compare with its own index removed them,
+but ABC had already shared most of that logic, so the change saves only
+1,531 cells. Building the job straight into the free context would remove
+most of the copy. That changes what ctx_cfg shows for a free context during
+validation, so it needs the top-level runs, and it has not been done.
 
 The lane solver is synthesized one lane at a time, flat, because the
 stock script runs SHARE in the first pass of a hierarchical run. The
@@ -269,18 +318,28 @@ lowered priority on a machine shared with other builds. None gave a figure:
        run's 75-minute limit during ABC mapping
    * - tce_ls, tce_stats
      - Failed at elaboration, because tce_phase_trig, which both rotate
-       through, was not read with a unit's own files. syn/config.mk now
-       reads it with the primitives; neither unit has been run again
+       through, was not read with a unit's own files
    * - tce_dft
      - Failed the memory check after 8 minutes: Yosys inferred a
-       35,200-bit memory in tce_dft against the 4,096-bit limit, so a table
-       or buffer of the engine must be split or put behind a RAM wrapper
+       35,200-bit memory in tce_dft against the 4,096-bit limit
    * - tce_fsmooth, tce_report
      - Failed at elaboration within seconds, because each uses files of
-       another unit that ``SYN_TOP`` alone does not read (tce_fsmooth the
+       another unit that ``SYN_TOP`` alone did not read (tce_fsmooth the
        tce_dft engine and tce_eq_sine, tce_report the package
-       tce_stats_pkg). They need ``TCE_EXTRA_FILES`` and have not been run
-       again
+       tce_stats_pkg)
+
+syn/config.mk now reads tce_phase_trig and tce_eq_sine with the primitives
+and the files of other units that a unit needs, and all six of these units
+pass elaboration with the flow's read_slang settings. The 35,200-bit memory
+was the plan table of tce_dft, 64 rows of the whole 550-bit plan entry,
+built once for every stage, the lane and the size lookup. The twiddle
+tables gave 36 more memories of 9,216 bits (512 rows of 18 bits), four in
+each of the nine twiddle generators, that the check would have refused
+next. With the tables split (rtl/tce_dft_rom_pkg.sv), the largest memory
+that Yosys infers in tce_dft is 2,304 bits, and ``make synth
+SYN_TOP=tce_dft`` at fc63770 passed the memory check and the coarse script
+in about 20 minutes. That run was stopped in ABC after 12 minutes on the
+first of the six butterflies with the speed script.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
@@ -320,6 +379,11 @@ the fine optimization after 72 minutes, at 15.9 GB, while other builds ran.
 That RTL still has the per-layer solver and no DFT smoothing in tce_top, so
 even a finished run would not have described the present block. No cell
 count or slack of the whole block exists.
+
+The whole block was not synthesized again this time. The new solver had not
+reached main, so a run would again not have described the block, and the
+machine had less than 1 GB of memory free for much of the session while the
+last flat run needed 15.9 GB.
 
 To check the layout flow and its
 report end to end, the smallest unit was taken through

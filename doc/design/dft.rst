@@ -345,7 +345,9 @@ and T729(b) and T125(c) made the same way,
 
 and w.im is negated for the forward transform. rtl/tce_dft_rom_pkg.sv holds
 the tables in folded form (quarter wave for 1,024, half circle for 729 and
-125), which gives the same values.
+125), which gives the same values. The tables of 1,024 and 729 are held in
+rows of 128 entries and the plan in one table per field and stage, so that
+no ROM that synthesis builds from them is over 4,096 bits.
 
 Lane stage and output
 ~~~~~~~~~~~~~~~~~~~~~
