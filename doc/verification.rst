@@ -1014,7 +1014,8 @@ Each test is one line of dv/top/runs.txt. Run one with
        bit-identical to the fault-free slot outside symbol 1
    * - dft_full_4port
      - 273 PRBs, one user with four ports (shifts 0, 2, 4 and 6) on comb 2
-       offset 0 over every PRB, DFT smoothing, pilots {0, 1, 2, 13}
+       offset 0 over every PRB, DFT smoothing, pilots {0, 1, 2, 13},
+       symbols 6,952 cycles apart as in dft_full
      - last output within 53,000 cycles of the last input beat, no input
        stall, every lane and estimate bit for bit
 
@@ -1415,6 +1416,48 @@ bit-identical to the model.
        pilots {10, 11, 12, 13} and 3,313 cycles after that of the slot with
        {0, 1, 2, 3}, no input stall, every lane bit-exact and the two-bit
        error corrected from the mirror, but CNT_MIRROR_MISS is 1
+   * - lmmse_multi
+     - fail (known)
+     - run at commits d454b02 and 04978a9: validation rejects the six forced LMMSE users
+       of each slot; the adaptive user that chooses LMMSE and the linear
+       user are bit-exact (1,440 estimates, 3,600 lanes)
+   * - adaptive_small_b2b
+     - fail (known)
+     - run at commits d454b02 and 04978a9: the one-PRB carrier at 30 cycles a symbol and
+       the single two-PRB user pass; with two one-PRB users on the two-PRB
+       carrier one user gets no estimate, REC_RING_FULL flushes the slot and
+       the next slot ends by REC_DEADLINE
+   * - dft_slot_ranges
+     - pass
+     - run at commits d454b02 and 04978a9: 5,472 estimates and 20,064 lanes bit-exact
+   * - flush_record_full
+     - pass
+     - run at commit 04978a9: every one of the 14,976 data samples of the
+       aborted slot equalized or counted, 2,496 of them in REC_COUNT_FLUSHED,
+       CNT_REC_LOST 0. At d454b02, before the held flush job, no
+       REC_COUNT_FLUSHED was written and those 2,496 samples went uncounted
+   * - flush_record_dup
+     - fail (known)
+     - run at commit 04978a9: REC_SYM_DUP counts 31 of at least 296
+       duplicates taken before the abort, the rest lost in the full ingress
+       record job queue; sample accounting as flush_record_full
+   * - mix_256_b2b
+     - fail (known)
+     - run at commits d454b02 and 04978a9: 65,040 lanes and 26,016 estimates bit-exact,
+       no input stall, last output 17,462 and 3,288 cycles after the last
+       input beat of each slot, first segment of the eighth pilot symbol
+       39,195 cycles after its last beat, CNT_MIRROR_MISS 1, CNT_ECC_CORR 2
+   * - pilot_first_missing_ecc
+     - pass
+     - run at commits d454b02 and 04978a9: REC_SYM_SHORT detected 5 cycles after the
+       first beat of the pilot symbol, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0,
+       CNT_MIRROR_MISS 0, 330 beats identical to the fault-free slot
+   * - dft_full_4port
+     - pass
+     - run at commits d454b02 and 04978a9: last output 52,740 cycles after the last input
+       beat (target 53,000), no input stall, 131,040 lanes and 52,416
+       estimates bit-exact; the last estimate of pilot symbol 2 leaves
+       51,787 cycles after its last beat
    * - reduced_clean, reduced_back_to_back, reduced_sym_missing,
        reduced_abort_user
      - pass
