@@ -75,7 +75,8 @@ module tce_ls_walk
   assign pass_in.sym = sym_event.sym;
   assign pass_in.pidx = sym_event.pidx;
   assign pass_in.rslot = sym_event.rslot;
-  assign pass_in.ok = sym_event.status == SYM_OK;
+  // A long symbol keeps its expected beats, so its pass runs as for OK
+  assign pass_in.ok = (sym_event.status == SYM_OK) || (sym_event.status == SYM_LONG);
   assign pass_push = sym_event_valid && sym_event.has_job && sym_event.is_pilot
       && sym_event.in_ring && !ctx_flush[sym_event.ctx];
 

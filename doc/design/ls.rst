@@ -286,7 +286,8 @@ Estimation pass
 
 On a sym_event with is_pilot and in_ring set for a context that is valid,
 the unit queues an estimation pass. Passes run one at a time in arrival order.
-When the status is not SYM_OK, the users were aborted by tce_ingress, so the
+A symbol of status SYM_LONG kept its expected beats, so its pass runs as for
+SYM_OK. For any other status the users were aborted by tce_ingress, so the
 pass reads nothing and only releases the ring slot.
 
 A pass walks the subcarriers from 0 to the highest subcarrier of any accepted
@@ -450,8 +451,8 @@ such user. Those entries are written about 50 cycles after the last beat of
 the symbol's measurement pass, so the wait is short and the rotation never
 depends on when the pass starts. A pass with a later pidx does not wait. A
 user that took part in no measurement pass of its first pilot symbol has no
-valid entry and its estimates are rotated by zero. A skipped pass (status not
-SYM_OK) does not wait.
+valid entry and its estimates are rotated by zero. A skipped pass (status other
+than SYM_OK and SYM_LONG) does not wait.
 
 Uncorrectable pilot REs
 -----------------------
