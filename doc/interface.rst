@@ -298,11 +298,13 @@ Ring errors
 
 Every stored sample carries seven SECDED check bits. Besides this main copy,
 the block keeps a second copy, the mirror, of each pilot symbol from its first
-beat until the end of its estimation pass. There are three mirror slots. A
-pilot symbol whose first beat finds all three taken is stored without a mirror
-copy and increments CNT_MIRROR_MISS once. The estimation pass reads the main
-copy and, where the symbol has one, the mirror copy of every pilot RE it
-uses, and each antenna sample read is counted once, as follows.
+stored beat until the last ring read of its estimation pass. The first stored
+beat takes the mirror slot, whichever subcarrier and antenna group it carries.
+There are three mirror slots. A pilot symbol whose first stored beat finds all
+three taken is stored without a mirror copy and increments CNT_MIRROR_MISS
+once. The estimation pass reads the main copy and, where the symbol has one,
+the mirror copy of every RE it uses, and each antenna sample is counted once,
+as follows.
 
 .. list-table::
    :header-rows: 1
@@ -314,9 +316,14 @@ uses, and each antenna sample read is counted once, as follows.
      - Counter
    * - any
      - no error
-     - any
+     - no error, or none kept
      - the stored sample
      - none
+   * - pilot
+     - no error
+     - one or two bits in error
+     - the stored sample
+     - CNT_ECC_CORR
    * - any
      - one bit in error
      - any
@@ -354,9 +361,17 @@ run without the error. An RE of the pilot symbol that no port occupies still
 enters the noise and covariance of its segment, so its zero is a fault of
 the users whose allocation contains it.
 
-An error in the mirror copy alone is neither seen nor counted. A pilot symbol
-releases its mirror slot when its estimation pass ends, when the pass is
-skipped, or when its context is flushed.
+An error in the mirror copy alone is counted in CNT_ECC_CORR, because the
+sample that the pass uses is good. The DFT pre-read of a pass (doc/design/ls.rst)
+reads the pilot REs of smoothed users before the normal read takes them
+again. The pre-read counts no error, so each erroneous sample is counted by
+the normal read alone, once per pass. When the context is flushed between
+the two reads, the error is not counted.
+
+A pilot symbol releases its mirror slot, and its ring slot, when the last
+ring read of its estimation pass has returned, when the pass is skipped, or
+when its context is flushed. The pass's later work (smoothing, statistics,
+solve) no longer needs either.
 
 ECC_INJECT flips check bits as they are written, so that each outcome above
 can be reached. A write with the arm bit set arms the injection from the next

@@ -522,6 +522,7 @@ module tce_ingress_track
       ring_wr.rslot <= open_rslot_d;
       ring_wr.sc <= sc_t'(store_index >> (GROUPS - 1));
       ring_wr.group <= beat_user.group && (GROUPS == 2);
+      ring_wr.first <= store_beat && (store_index == '0);
       ring_wr.sample <= beat_data;
       meas_valid <= store_beat && open_pilot_d;
       meas_beat.ctx <= bind_d.ctx;

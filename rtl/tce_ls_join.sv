@@ -23,6 +23,7 @@ module tce_ls_join
     output logic                        rd_req_valid,
     input  logic                        rd_req_ready,
     output ring_rd_req_t                rd_req,
+    output logic                        rd_req_silent,
     input  logic                        rd_rsp_valid,
     output logic                        rd_rsp_ready,
     input  ring_rd_rsp_t                rd_rsp,
@@ -78,6 +79,9 @@ module tce_ls_join
       && (!head_has_lanes || fetch_push_ready);
   assign rd_req.rslot = head.walk.rslot;
   assign rd_req.sc = head.walk.sc;
+
+  // Leave the ECC count of a pre-read word to the normal read of the same RE
+  assign rd_req_silent = head.walk.pre;
   assign issue = rd_req_valid && rd_req_ready;
   assign head_pop = issue || (head_valid && !queue_live);
   assign pre_issue = issue && head.walk.pre;

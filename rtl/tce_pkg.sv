@@ -351,6 +351,7 @@ package tce_pkg;
     rslot_t                          rslot;
     sc_t                             sc;
     logic                            group;
+    logic                            first;
     cplx16_t [GROUP_ANT-1:0] sample;
   } ring_wr_t;
 

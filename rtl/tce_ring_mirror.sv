@@ -10,6 +10,7 @@ module tce_ring_mirror
     input logic run,
     input logic wr_valid,
     input logic wr_pilot,
+    input logic wr_first,
     input ctx_t wr_ctx,
     input rslot_t wr_rslot,
     input sc_t wr_sc,
@@ -100,8 +101,8 @@ module tce_ring_mirror
     end
   end
 
-  // Start a pilot symbol at its first beat
-  assign wr_start = run && wr_valid && wr_pilot && (wr_sc == '0) && !wr_group;
+  // Start a pilot symbol at its first stored beat
+  assign wr_start = run && wr_valid && wr_pilot && wr_first;
 
   always_comb begin
     free_first = '0;

@@ -13,6 +13,7 @@ module tce_ring_port
     input  logic                                                       req_valid,
     output logic                                                       req_ready,
     input  ring_rd_req_t                                               req,
+    input  logic                                                       req_silent,
     output logic                                                       pend_valid,
     output logic                                                       pend_issue,
     output ring_rd_req_t                                               pend_req,
@@ -44,15 +45,19 @@ module tce_ring_port
   ring_rd_req_t                           q_req_q;
   logic         [ BANK_W-1:0]             q_bank_q;
   logic         [  ROW_W-1:0]             q_row_q;
+  logic                                   q_silent_q;
   logic                                   r_valid_q;
   logic         [ BANK_W-1:0]             r_bank_q;
+  logic                                   r_counted_q;
   logic                                   d_valid_q;
+  logic                                   d_counted_q;
   logic         [NUM_ANT-1:0][CODE_W-1:0] d_code_q;
   logic         [NUM_ANT-1:0][      31:0] dec_data;
   logic         [NUM_ANT-1:0]             dec_corr;
   logic         [NUM_ANT-1:0]             dec_uncorr;
   logic         [NUM_ANT-1:0][      31:0] mirror_data;
   logic         [NUM_ANT-1:0]             mirror_good;
+  logic         [NUM_ANT-1:0]             mirror_error;
   logic         [NUM_ANT-1:0]             use_mirror;
   logic         [NUM_ANT-1:0][      31:0] out_data;
   logic         [NUM_ANT-1:0]             out_corr;
@@ -79,15 +84,17 @@ module tce_ring_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_valid_q <= 1'b0;
-      q_req_q   <= '0;
-      q_bank_q  <= '0;
-      q_row_q   <= '0;
+      q_valid_q  <= 1'b0;
+      q_req_q    <= '0;
+      q_bank_q   <= '0;
+      q_row_q    <= '0;
+      q_silent_q <= 1'b0;
     end else if (req_fire) begin
-      q_valid_q <= 1'b1;
-      q_req_q   <= req;
-      q_bank_q  <= req_bank;
-      q_row_q   <= req_row;
+      q_valid_q  <= 1'b1;
+      q_req_q    <= req;
+      q_bank_q   <= req_bank;
+      q_row_q    <= req_row;
+      q_silent_q <= req_silent;
     end else if (grant) begin
       q_valid_q <= 1'b0;
     end
@@ -104,15 +111,19 @@ module tce_ring_port
   // Track the RAM access and capture its bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_bank_q  <= '0;
-      d_valid_q <= 1'b0;
+      r_valid_q   <= 1'b0;
+      r_bank_q    <= '0;
+      r_counted_q <= 1'b0;
+      d_valid_q   <= 1'b0;
+      d_counted_q <= 1'b0;
     end else begin
-      r_valid_q <= grant;
+      r_valid_q   <= grant;
+      r_counted_q <= grant && !q_silent_q;
       if (grant) begin
         r_bank_q <= q_bank_q;
       end
-      d_valid_q <= r_valid_q;
+      d_valid_q   <= r_valid_q;
+      d_counted_q <= r_counted_q;
     end
   end
 
@@ -140,11 +151,7 @@ module tce_ring_port
     logic                           d_mirror_q;
     logic [NUM_ANT-1:0][CODE_W-1:0] d_mirror_code_q;
     logic [NUM_ANT-1:0]             mirror_uncorr;
-    // A mirror word replaces only an uncorrectable main word, so its own
-    // corrected flag is not needed.
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [NUM_ANT-1:0]             mirror_corr;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -173,22 +180,26 @@ module tce_ring_port
       );
     end
 
-    assign mirror_good = d_mirror_q ? ~mirror_uncorr : '0;
+    assign mirror_good  = d_mirror_q ? ~mirror_uncorr : '0;
+    assign mirror_error = d_mirror_q ? (mirror_corr | mirror_uncorr) : '0;
   end else begin : g_no_mirror
     logic unused_mirror;
 
     assign unused_mirror = mirror_take ^ (^mirror_rdata);
     assign mirror_data   = '0;
     assign mirror_good   = '0;
+    assign mirror_error  = '0;
   end
 
   // Take the mirror word where the main word is uncorrectable
   assign use_mirror = dec_uncorr & mirror_good;
 
+  // Flag a sample once, as corrected whenever either copy had an error and
+  // the sample delivered is good, so an error of the mirror alone is seen
   always_comb begin
     for (int ant = 0; ant < NUM_ANT; ant++) begin
       out_data[ant]   = use_mirror[ant] ? mirror_data[ant] : dec_data[ant];
-      out_corr[ant]   = dec_corr[ant] || use_mirror[ant];
+      out_corr[ant]   = dec_corr[ant] || use_mirror[ant] || (mirror_error[ant] && !dec_uncorr[ant]);
       out_uncorr[ant] = dec_uncorr[ant] && !use_mirror[ant];
     end
   end
@@ -202,11 +213,12 @@ module tce_ring_port
     end
   end
 
-  // Count error events of this cycle
+  // Count error events of this cycle, skipping silent reads because their
+  // requester reads the same words again later
   always_comb begin
     corr_count   = '0;
     uncorr_count = '0;
-    if (d_valid_q) begin
+    if (d_valid_q && d_counted_q) begin
       for (int ant = 0; ant < NUM_ANT; ant++) begin
         corr_count   = corr_count + 4'(out_corr[ant]);
         uncorr_count = uncorr_count + 4'(out_uncorr[ant]);

@@ -139,6 +139,7 @@ module tce_top
   logic                                                                 est_rd_req_valid;
   logic                                                                 est_rd_req_ready;
   ring_rd_req_t                                                         est_rd_req;
+  logic                                                                 est_rd_req_silent;
   logic                                                                 est_rd_rsp_valid;
   logic                                                                 est_rd_rsp_ready;
   ring_rd_rsp_t                                                         est_rd_rsp;
@@ -362,6 +363,7 @@ module tce_top
       .est_req_valid  (est_rd_req_valid),
       .est_req_ready  (est_rd_req_ready),
       .est_req        (est_rd_req),
+      .est_req_silent (est_rd_req_silent),
       .est_rsp_valid  (est_rd_rsp_valid),
       .est_rsp_ready  (est_rd_rsp_ready),
       .est_rsp        (est_rd_rsp),
@@ -412,6 +414,7 @@ module tce_top
       .rd_req_valid    (est_rd_req_valid),
       .rd_req_ready    (est_rd_req_ready),
       .rd_req          (est_rd_req),
+      .rd_req_silent   (est_rd_req_silent),
       .rd_rsp_valid    (est_rd_rsp_valid),
       .rd_rsp_ready    (est_rd_rsp_ready),
       .rd_rsp          (est_rd_rsp),

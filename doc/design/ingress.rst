@@ -123,7 +123,9 @@ beat index i counting the stored beats from 0:
    * - i + 1 = E without TLAST
      - LONG with E beats kept, the rest dropped until the next symbol start
 
-A stored beat i is written to the ring with sc = i / G and group = i mod G.
+A stored beat i is written to the ring with sc = i / G and group = i mod G,
+and with first set on the first stored beat of the symbol, which gives the
+ring's pilot mirror its symbol start.
 A symbol still open at a tick ends LATE, because its remaining beats carry
 the old slot number, and the rest of its beats are dropped. You must
 therefore let symbol 13 end before the next tick.

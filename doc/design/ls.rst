@@ -95,6 +95,11 @@ Ports
      - out, in
      - ring_rd_req_t, ring_rd_rsp_t
      - estimation reads of the ring
+   * - rd_req_silent
+     - out
+     - 1
+     - held with rd_req, set on pre-read requests so that their ECC errors
+       are not counted
    * - rslot_release
      - out
      - [20]
@@ -402,7 +407,8 @@ the group has the same host sequence, so the values of the lowest user
 stand for all of them. c, h and z count in sat_event. The pre-read sends no ls_est,
 stats_re, abort or record and releases no ring slot. An uncorrectable RE is
 handled by the normal estimation pass that follows, which reads the same RE
-again. Corrected errors of a pilot RE are therefore counted by both reads.
+again. Every pre-read request is sent with rd_req_silent set, so the ring
+counts the errors of those words only at the normal read.
 
 The normal estimation pass starts once the last beat of the pre-read has
 been taken. It is unchanged by the pre-read, so it still sends ls_est for

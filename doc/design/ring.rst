@@ -9,9 +9,9 @@ tce_secded_enc. One write port takes the beats of tce_ingress and never
 stalls. Two read ports, one for the estimation pass of tce_ls (est) and one
 for tce_eq (eq), each return a whole RE (every antenna of one subcarrier) per
 request. A second copy of each pilot symbol, the pilot mirror, is kept in
-three mirror slots of their own until the symbol's estimation pass ends, and
-the est port falls back to it when the main copy of a sample is
-uncorrectable.
+three mirror slots of their own until the last ring read of the symbol's
+estimation pass, and the est port falls back to it when the main copy of a
+sample is uncorrectable.
 
 Ports
 -----
@@ -30,7 +30,8 @@ Ports
    * - wr_valid, wr
      - in
      - ring_wr_t
-     - one beat of tce_ingress a cycle, never stalled
+     - one beat of tce_ingress a cycle, never stalled, with first set on the
+       first stored beat of a symbol
    * - meas_valid, meas_beat
      - in
      - meas_beat_t
@@ -38,7 +39,7 @@ Ports
    * - rslot_release
      - in
      - MAX_RING bits
-     - end of the estimation pass of a ring slot, from tce_ls
+     - last ring read of the estimation pass of a ring slot, from tce_ls
    * - ctx_flush
      - in
      - NUM_CTX bits
@@ -47,6 +48,10 @@ Ports
      - in, out
      - ring_rd_req_t, ring_rd_rsp_t
      - estimation reads, valid and ready on both
+   * - est_req_silent
+     - in
+     - 1
+     - held with est_req, the read's errors are flagged but not counted
    * - eq_req, eq_rsp
      - in, out
      - ring_rd_req_t, ring_rd_rsp_t
@@ -173,14 +178,15 @@ it copies and the context of its symbol.
 
    * - Event
      - Action
-   * - pilot beat (meas_valid) at subcarrier 0 of group 0
+   * - pilot beat (meas_valid) with wr.first set
      - symbol start: the rslot keeps the mirror slot it already holds,
        otherwise takes the lowest free one; with none free, the symbol
        has no mirror copy and mirror_miss_inc pulses once
    * - pilot beat whose rslot holds a mirror slot
      - the beat's code words are queued in the mirror write queue
    * - rslot_release of an rslot that holds a mirror slot
-     - the mirror slot is freed (end of the estimation pass, or a skipped pass)
+     - the mirror slot is freed (last ring read of the estimation pass, or a
+       skipped pass)
    * - ctx_flush
      - every mirror slot of that context is freed
    * - data beat written to an rslot that holds a mirror slot
@@ -209,9 +215,14 @@ antenna of the response is then chosen as follows.
      - corrected
      - uncorrectable
    * - no error
-     - any
+     - no error, or not read
      - main
      - 0
+     - 0
+   * - no error
+     - one or two bits in error
+     - main
+     - 1
      - 0
    * - one bit in error
      - any
@@ -229,8 +240,15 @@ antenna of the response is then chosen as follows.
      - 0
      - 1
 
-The eq port never reads the mirror. A mirror word is counted only when it is
-taken, so errors in the mirror alone are not counted.
+The eq port never reads the mirror. Each antenna of a response is flagged
+once, so an error in the mirror word alone shows as corrected, and an error
+in both words as one corrected or one uncorrectable sample.
+
+The symbol start comes from wr.first, which tce_ingress sets on the first
+beat that it stores of a symbol, so the mirror does not depend on the
+subcarrier or group of that beat. Beats of a symbol that found no free slot
+are not copied, even when a slot is freed before the symbol ends, because a
+partial copy would be taken for REs it never received.
 
 Error correction
 ----------------
@@ -238,7 +256,10 @@ Error correction
 Every read decodes all antennas through tce_secded_dec. ecc_corr_inc and
 ecc_uncorr_inc give the number of corrected and uncorrectable samples
 delivered in the previous cycle, which is counted when the word is read, not
-when the response is taken. The outputs are four bits wide and two reads can
+when the response is taken. A read of the est port with est_req_silent set
+is flagged in its response as usual but adds nothing to the counts. tce_ls
+sets it on the DFT pre-read, because the normal read of the same pass reads
+those words again, so every stored word's error is counted once. The outputs are four bits wide and two reads can
 decode 16 errors in one cycle, so any count above 15 is carried into the
 following cycles, and the carry saturates at 255.
 
@@ -286,7 +307,11 @@ seeds in the default and layout builds.
    * - mirror
      - double errors in the main copy of pilot REs corrected from the
        mirror, in the mirror alone, in both copies, single errors in either
-       copy, and a pilot symbol with no free mirror slot
+       copy, a pilot symbol with no free mirror slot, a symbol whose first
+       stored beat is above subcarrier 0, and a silent read before the
+       counted read of the same errors
+   * - silent reads
+     - a quarter of the random est reads marked silent
    * - mirror slots
      - three pilot symbols in flight, release at the end of each estimation
        pass, a fourth symbol finding no slot, a slot reused after its release,

@@ -534,6 +534,7 @@ module tb_ingress_core
           wr.rslot = m_rslot;
           wr.sc = sc;
           wr.group = (G == 2) ? d_user.group : 1'b0;
+          wr.first = m_index == 0;
           wr.sample = d_data;
           exp_wr.push_back(wr);
           if (m_pilot) begin

@@ -34,6 +34,7 @@ module tb_ls;
   logic                                           rd_req_valid;
   logic                                           rd_req_ready;
   ring_rd_req_t                                   rd_req;
+  logic                                           rd_req_silent;
   logic                                           rd_rsp_valid;
   logic                                           rd_rsp_ready;
   ring_rd_rsp_t                                   rd_rsp;
@@ -83,6 +84,7 @@ module tb_ls;
       .rd_req_valid    (rd_req_valid),
       .rd_req_ready    (rd_req_ready),
       .rd_req          (rd_req),
+      .rd_req_silent   (rd_req_silent),
       .rd_rsp_valid    (rd_rsp_valid),
       .rd_rsp_ready    (rd_rsp_ready),
       .rd_rsp          (rd_rsp),

@@ -27,6 +27,7 @@ module tb_ring_core
     logic [31:0] sample[NUM_ANT];
     bit                           known[NUM_ANT];
     int                           error[NUM_ANT];
+    bit                           counted;
   } expect_t;
 
   typedef enum int {
@@ -50,6 +51,7 @@ module tb_ring_core
   logic                        est_req_valid;
   logic                        est_req_ready;
   ring_rd_req_t                est_req;
+  logic                        est_req_silent;
   logic                        est_rsp_valid;
   logic                        est_rsp_ready;
   ring_rd_rsp_t                est_rsp;
@@ -77,6 +79,7 @@ module tb_ring_core
       .est_req_valid  (est_req_valid),
       .est_req_ready  (est_req_ready),
       .est_req        (est_req),
+      .est_req_silent (est_req_silent),
       .est_rsp_valid  (est_rsp_valid),
       .est_rsp_ready  (est_rsp_ready),
       .est_rsp        (est_rsp),
@@ -153,22 +156,27 @@ module tb_ring_core
     return -1;
   endfunction
 
-  // The est port takes an uncorrectable word from a good mirror word
-  function automatic expect_t snapshot(ring_rd_req_t req, bit use_mirror);
+  // The est port takes an uncorrectable word from a good mirror word, and
+  // flags an error of the mirror word alone as corrected
+  function automatic expect_t snapshot(ring_rd_req_t req, bit use_mirror, bit counted);
     expect_t item;
     int slot;
     item.rslot = int'(req.rslot);
     item.sc = int'(req.sc);
+    item.counted = counted;
     slot = use_mirror ? mirror_of(item.rslot) : -1;
     for (int ant = 0; ant < NUM_ANT; ant++) begin
+      bit mirror_read;
       item.sample[ant] = model_sample[item.rslot][item.sc][ant];
-      item.known[ant]  = model_known[item.rslot][item.sc][ant];
-      item.error[ant]  = model_error[item.rslot][item.sc][ant];
-      if (item.error[ant] == 2 && slot >= 0 && mirror_known[slot][item.sc][ant] &&
-          mirror_error[slot][item.sc][ant] < 2) begin
+      item.known[ant] = model_known[item.rslot][item.sc][ant];
+      item.error[ant] = model_error[item.rslot][item.sc][ant];
+      mirror_read = slot >= 0 && mirror_known[slot][item.sc][ant];
+      if (item.error[ant] == 2 && mirror_read && mirror_error[slot][item.sc][ant] < 2) begin
         item.sample[ant] = mirror_sample[slot][item.sc][ant];
         item.error[ant]  = 1;
         mirror_taken++;
+      end else if (item.error[ant] == 0 && mirror_read && mirror_error[slot][item.sc][ant] > 0) begin
+        item.error[ant] = 1;
       end
     end
     return item;
@@ -182,7 +190,7 @@ module tb_ring_core
     int slot;
     bit start;
     hit   = wr_valid ? mirror_of(int'(wr.rslot)) : -1;
-    start = wr_valid && meas_valid && wr.sc == 0 && wr.group == 0;
+    start = wr_valid && meas_valid && wr.first;
     slot  = -1;
     foreach (set_slot[index]) begin
       set_slot[index]   = 0;
@@ -227,8 +235,8 @@ module tb_ring_core
 
   task automatic check_rsp(string port, expect_t item, ring_rd_rsp_t rsp);
     for (int ant = 0; ant < NUM_ANT; ant++) begin
-      if (rsp.corrected[ant]) corr_seen++;
-      if (rsp.uncorrectable[ant]) uncorr_seen++;
+      if (rsp.corrected[ant] && item.counted) corr_seen++;
+      if (rsp.uncorrectable[ant] && item.counted) uncorr_seen++;
       if (!item.known[ant]) continue;
       if (rsp.corrected[ant] != (item.error[ant] == 1) ||
           rsp.uncorrectable[ant] != (item.error[ant] == 2)) begin
@@ -287,8 +295,9 @@ module tb_ring_core
       arm_prev = ctrl.ecc_inject_arm;
 
       // Record accepted reads
-      if (est_req_valid && est_req_ready) est_expect.push_back(snapshot(est_req, 1));
-      if (eq_req_valid && eq_req_ready) eq_expect.push_back(snapshot(eq_req, 0));
+      if (est_req_valid && est_req_ready)
+        est_expect.push_back(snapshot(est_req, 1, !est_req_silent));
+      if (eq_req_valid && eq_req_ready) eq_expect.push_back(snapshot(eq_req, 0, 1));
 
       // Check responses in order
       if (est_rsp_valid && est_rsp_ready) begin
@@ -370,6 +379,7 @@ module tb_ring_core
     wr.rslot = rslot_t'(wr_rslot);
     wr.sc = sc_t'(wr_sc);
     wr.group = logic'(wr_group);
+    wr.first = 1'b0;
     for (int lane = 0; lane < GROUP_ANT; lane++) wr.sample[lane] = $urandom;
     wr_group++;
     if (wr_group == NUM_GROUPS) begin
@@ -411,13 +421,17 @@ module tb_ring_core
       rslot_release = '0;
       ctx_flush = '0;
       est_req_valid = 1'b0;
+      est_req_silent = 1'b0;
       eq_req_valid = 1'b0;
       wr_group = 0;
     end else
     if (phase == PHASE_MANUAL) begin
     end else if (phase != PHASE_IDLE) begin
       drive_write();
-      if (!est_req_valid || est_taken) new_read(est_req_valid, est_req);
+      if (!est_req_valid || est_taken) begin
+        new_read(est_req_valid, est_req);
+        est_req_silent = ($urandom_range(3) == 0);
+      end
       if (!eq_req_valid || eq_taken) new_read(eq_req_valid, eq_req);
       est_rsp_ready = ($urandom_range(99) >= bp_rate);
       eq_rsp_ready  = ($urandom_range(99) >= bp_rate);
@@ -508,11 +522,12 @@ module tb_ring_core
   endtask
 
   // Drive one beat, a pilot beat when pilot is set
-  task automatic put_beat(int rslot, int sc, int group, bit pilot, int ctx);
+  task automatic put_beat(int rslot, int sc, int group, bit pilot, int ctx, bit first);
     wr_valid = 1'b1;
     wr.rslot = rslot_t'(rslot);
     wr.sc = sc_t'(sc);
     wr.group = logic'(group);
+    wr.first = first;
     for (int lane = 0; lane < GROUP_ANT; lane++) wr.sample[lane] = $urandom;
     meas_valid = pilot;
     meas_beat = '0;
@@ -531,9 +546,9 @@ module tb_ring_core
   int written_sc;
   int pilot_gap_percent;
 
-  task automatic write_pilot(int rslot, int ctx, int count);
-    written_sc = -1;
-    for (int sc = 0; sc < count; sc++) begin
+  task automatic write_pilot(int rslot, int ctx, int count, int first_sc = 0);
+    written_sc = first_sc - 1;
+    for (int sc = first_sc; sc < count; sc++) begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
         while ($urandom_range(
             99
@@ -541,7 +556,7 @@ module tb_ring_core
           stop_beats();
           @(negedge clk);
         end
-        put_beat(rslot, sc, group, 1'b1, ctx);
+        put_beat(rslot, sc, group, 1'b1, ctx, sc == first_sc && group == 0);
         @(negedge clk);
       end
       written_sc = sc;
@@ -560,8 +575,10 @@ module tb_ring_core
 
   // Read count subcarriers of a ring slot in order, optionally behind the
   // writer, and release the slot once every response is in
-  task automatic est_pass(int rslot, int count, bit behind_writer, bit release_slot);
-    for (int sc = 0; sc < count; sc++) begin
+  task automatic est_pass(int rslot, int count, bit behind_writer, bit release_slot,
+                          bit silent = 1'b0, int first_sc = 0);
+    est_req_silent = silent;
+    for (int sc = first_sc; sc < count; sc++) begin
       while (behind_writer && written_sc < sc) begin
         est_req_valid = 1'b0;
         @(negedge clk);
@@ -571,7 +588,8 @@ module tb_ring_core
       est_req.sc = sc_t'(sc);
       do @(negedge clk); while (!est_taken);
     end
-    est_req_valid = 1'b0;
+    est_req_valid  = 1'b0;
+    est_req_silent = 1'b0;
     while (est_expect.size() != 0) @(negedge clk);
     if (release_slot) begin
       rslot_release[rslot] = 1'b1;
@@ -587,6 +605,7 @@ module tb_ring_core
 
   task automatic est_hammer(int rslot, int target);
     int target_reads = 0;
+    est_req_silent = 1'b0;
     while (!hammer_stop) begin
       if (written_sc < 0) begin
         est_req_valid = 1'b0;
@@ -658,10 +677,40 @@ module tb_ring_core
 
     // Each outcome of one injection
     mirror_case("two bits in the main copy taken from the mirror", rslots[0], 2, 0, 1, 0, 1);
-    mirror_case("two bits in the mirror copy alone", rslots[1], 2, 1, 0, 0, 0);
+    mirror_case("two bits in the mirror copy alone", rslots[1], 2, 1, 1, 0, 0);
     mirror_case("two bits in both copies", rslots[2], 2, 2, 0, 1, 0);
     mirror_case("one bit in both copies", rslots[3], 1, 3, 1, 0, 0);
-    mirror_case("one bit in the mirror copy alone", rslots[4], 1, 1, 0, 0, 0);
+    mirror_case("one bit in the mirror copy alone", rslots[4], 1, 1, 1, 0, 0);
+
+    // A pre-read before the normal read counts its errors only once
+    corr_before   = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before  = mirror_taken;
+    arm_injection(1, 0, 2);
+    write_pilot(rslots[0], 0, count);
+    est_pass(rslots[0], count, 1'b0, 1'b0, 1'b1);
+    est_pass(rslots[0], count, 1'b0, 1'b1);
+    expect_outcome("one bit read by a pre-read and the normal read", corr_before, uncorr_before,
+                   taken_before, 1, 0, 0);
+    corr_before   = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before  = mirror_taken;
+    arm_injection(2, 2, 2);
+    write_pilot(rslots[1], 0, count);
+    est_pass(rslots[1], count, 1'b0, 1'b0, 1'b1);
+    est_pass(rslots[1], count, 1'b0, 1'b1);
+    expect_outcome("two bits in both copies read twice", corr_before, uncorr_before, taken_before,
+                   0, 1, 0);
+
+    // A symbol whose first stored beat is not subcarrier 0 gets its slot there
+    corr_before   = corr_seen;
+    uncorr_before = uncorr_seen;
+    taken_before  = mirror_taken;
+    arm_injection(2, 0, count - 2);
+    write_pilot(rslots[2], 1, count, 5);
+    est_pass(rslots[2], count, 1'b0, 1'b1, 1'b0, 5);
+    expect_outcome("first stored beat above subcarrier 0", corr_before, uncorr_before, taken_before,
+                   1, 0, 1);
 
     // A whole symbol with an error at its last subcarrier
     corr_before   = corr_seen;
@@ -749,7 +798,7 @@ module tb_ring_core
     ctx_flush[1] = 1'b1;
     @(negedge clk);
     ctx_flush = '0;
-    put_beat(rslots[2], 0, 0, 1'b0, 0);
+    put_beat(rslots[2], 0, 0, 1'b0, 0, 1'b1);
     @(negedge clk);
     stop_beats();
     miss_before = miss_expected;
@@ -793,6 +842,7 @@ module tb_ring_core
     rslot_release = '0;
     ctx_flush = '0;
     est_req_valid = 1'b0;
+    est_req_silent = 1'b0;
     eq_req_valid = 1'b0;
     est_rsp_ready = 1'b1;
     eq_rsp_ready = 1'b1;
@@ -840,7 +890,7 @@ module tb_ring_core
     forget_model();
     phase = PHASE_MANUAL;
     rst_n = 1'b1;
-    put_beat(0, 0, 0, 1'b1, 0);
+    put_beat(0, 0, 0, 1'b1, 0, 1'b1);
     est_req_valid = 1'b1;
     est_req = '0;
     eq_req_valid = 1'b1;
