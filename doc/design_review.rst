@@ -292,6 +292,19 @@ Review of the second-release changes
        mirror with no mirror miss. The error is corrected, but one pilot
        symbol of the run finds no free mirror slot (CNT_MIRROR_MISS 1), so
        the run is a known failure.
+   * - A mirror slot held to the end of the estimation pass lives as long
+       as the solve under DFT smoothing, so back-to-back pilots {10, 11, 12,
+       13} then {0, 1, 2, 3} would need five slots.
+     - Moderate
+     - The mirror slot and the ring slot of a pilot symbol are freed when
+       the last ring read of its pass has returned (the pre-read and the
+       normal read), not when its records leave.
+     - full_load_back_to_back and mix_256_b2b. The first still finds no
+       free mirror slot once, and the second did before this change,
+       because the passes themselves fall behind one pilot symbol per
+       13,166 cycles: at four ports tce_stats takes one
+       stats_re about every 5.9 cycles, so a linear pass takes about 19,200
+       cycles, and the ring read that feeds it cannot end sooner.
 
 Estimators, measurements and reports of the third release
 ---------------------------------------------------------

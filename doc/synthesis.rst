@@ -210,11 +210,11 @@ from a mapping that does not aim at timing.
      - u_seg.e_entry_q to u_seg.s_entry_q (the layer sort)
      - ``make synth SYN_TOP=tce_job`` at a8d11a0
    * - tce_ring
-     - 107,761
+     - 109,207
      - 304
-     - +633.5
+     - +779.4
      - wr input through the mirror slot lookup to the mirror_miss_inc output
-     - ``make synth SYN_TOP=tce_ring`` at 764df59
+     - ``make synth SYN_TOP=tce_ring`` at 277cb36
    * - tce_ras
      - 31,239
      - 0
@@ -348,7 +348,11 @@ row worked out at queue entry and the bank selects registered, the first
 attempt gave -294.1 ps: the path went from the head register through one
 unbuffered inverter that drove the write data pins of 64 macros (2,060 ps)
 and back to the head register. Holding the write data once per antenna group
-and bank quarter gives +633.5 ps. tce_ras failed by 34.9 ps on the path from
+and bank quarter gave +633.5 ps. At 277cb36 the two read ports hold 30,674
+(eq) and 34,165 (est) cells, the mirror 21,410 and the write queue with the
+bank drive 22,958. Most of a read port is its bank select, a 32-to-1
+multiplexer on each of the 312 code bits of an RE, and the est port also
+decodes the mirror word. tce_ras failed by 34.9 ps on the path from
 the rec_base input through the record address adder to the wr_req output.
 The address is now registered.
 
