@@ -131,11 +131,13 @@ module tce_stats
 
   localparam int unsigned RES_W = 20;
 
-  logic                    cov_seg_start;
+  logic                    res_open;
   logic                    cov_re_valid;
+  logic                    cov_re_first;
+  logic                    cov_re_last;
   logic                    cov_re_free;
-  logic signed [RES_W-1:0] cov_re_real   [MAX_ANT];
-  logic signed [RES_W-1:0] cov_re_imag   [MAX_ANT];
+  logic signed [RES_W-1:0] cov_re_real  [MAX_ANT];
+  logic signed [RES_W-1:0] cov_re_imag  [MAX_ANT];
   logic                    resid_valid;
   logic                    resid_ready;
   logic                    cov_done;
@@ -171,8 +173,10 @@ module tce_stats
       .res_free_res   (res_in.free_res),
       .res_present    (res_in.present),
       .res_fault      (res_in.fault),
-      .cov_seg_start  (cov_seg_start),
+      .res_open       (res_open),
       .cov_re_valid   (cov_re_valid),
+      .cov_re_first   (cov_re_first),
+      .cov_re_last    (cov_re_last),
       .cov_re_free    (cov_re_free),
       .cov_re_real    (cov_re_real),
       .cov_re_imag    (cov_re_imag),
@@ -257,11 +261,13 @@ module tce_stats
         .ctx_cfg        (ctx_cfg),
         .ctx_flush      (ctx_flush),
         .re_valid       (cov_re_valid),
+        .re_first       (cov_re_first),
+        .re_last        (cov_re_last),
         .re_free        (cov_re_free),
         .re_real        (cov_re_real),
         .re_imag        (cov_re_imag),
-        .seg_start      (cov_seg_start),
-        .close_valid    (resid_valid),
+        .close_valid    (res_open),
+        .close_take     (resid_valid && resid_ready),
         .close_ctx      (res_in.ctx),
         .close_sym      (res_in.sym),
         .close_seg      (res_in.seg),
@@ -304,7 +310,7 @@ module tce_stats
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
-      unused_cov = cov_seg_start ^ cov_re_valid ^ cov_re_free;
+      unused_cov = res_open ^ cov_re_valid ^ cov_re_first ^ cov_re_last ^ cov_re_free;
       for (int a = 0; a < MAX_ANT; a++)
       unused_cov = unused_cov ^ (^cov_re_real[a]) ^ (^cov_re_imag[a]);
     end

@@ -12,15 +12,15 @@ module tce_stats_cov
 
     // Residual of one RE of the segment being walked
     input logic                    re_valid,
+    input logic                    re_first,
+    input logic                    re_last,
     input logic                    re_free,
     input logic signed [RES_W-1:0] re_real [MAX_ANT],
     input logic signed [RES_W-1:0] re_imag [MAX_ANT],
 
-    // Start of a segment's residual pass
-    input logic seg_start,
-
-    // Segment close, held until done
+    // Segment close, held from the end of the walk until taken
     input  logic                      close_valid,
+    input  logic                      close_take,
     input  ctx_t                      close_ctx,
     input  sym_t                      close_sym,
     input  seg_t                      close_seg,
@@ -99,6 +99,8 @@ module tce_stats_cov
   // Products of every antenna pair
   // --------------------------------------------------------------------------
   logic prod_valid_q;
+  logic prod_first_q;
+  logic prod_last_q;
   logic prod_free_q;
   // Keep the products packed, so synthesis maps them to registers and never
   // infers a memory from the unrolled writes
@@ -117,15 +119,16 @@ module tce_stats_cov
       prod_q[k][0] <= PROD_W'(ar * br) + PROD_W'(ai * bi);
       prod_q[k][1] <= PROD_W'(ai * br) - PROD_W'(ar * bi);
     end
-    prod_free_q <= re_free;
+    prod_free_q  <= re_free;
+    prod_first_q <= re_first;
+    prod_last_q  <= re_last;
   end
 
   // --------------------------------------------------------------------------
-  // Segment sums, port REs and free REs apart
+  // Segment sums, port REs and free REs apart, restarted by the first RE
   // --------------------------------------------------------------------------
   cov_acc_t port_sum_q;
   cov_acc_t free_sum_q;
-  logic     clear_sums;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,14 +142,15 @@ module tce_stats_cov
     if (!rst_n) begin
       port_sum_q <= '0;
       free_sum_q <= '0;
-    end else if (clear_sums) begin
-      port_sum_q <= '0;
-      free_sum_q <= '0;
     end else if (prod_valid_q) begin
       for (int k = 0; k < ENTRIES; k++) begin
         for (int c = 0; c < 2; c++) begin
-          if (prod_free_q) free_sum_q[k][c] <= free_sum_q[k][c] + ACC_W'(prod_q[k][c]);
-          else port_sum_q[k][c] <= port_sum_q[k][c] + ACC_W'(prod_q[k][c]);
+          acc_t port_base;
+          acc_t free_base;
+          port_base = prod_first_q ? '0 : port_sum_q[k][c];
+          free_base = prod_first_q ? '0 : free_sum_q[k][c];
+          free_sum_q[k][c] <= free_base + (prod_free_q ? ACC_W'(prod_q[k][c]) : '0);
+          port_sum_q[k][c] <= port_base + (prod_free_q ? '0 : ACC_W'(prod_q[k][c]));
         end
       end
     end
@@ -179,8 +183,14 @@ module tce_stats_cov
   logic       [       3:0] step_q;
   logic                    flush_close;
   logic                    first_pilot;
+  logic                    sums_done;
 
   assign flush_close = close_valid && ctx_flush[close_ctx];
+
+  // The close starts with the last product of the segment, because the first
+  // product of the next segment may restart the sums one cycle later
+  assign sums_done = (state_q == C_IDLE) && prod_valid_q && prod_last_q && close_valid
+                  && !flush_close;
 
   // The first pilot symbol of the segment restarts the sums
   always_comb begin
@@ -207,14 +217,14 @@ module tce_stats_cov
       .wr_en  (wr_en),
       .wr_addr(addr_q),
       .wr_data(wr_word),
-      .rd_en  ((state_q == C_IDLE) && close_valid && !flush_close),
+      .rd_en  (sums_done),
       .rd_addr({close_ctx, close_seg}),
       .rd_data(rd_word)
   );
 
   // Capture the close
   always_ff @(posedge clk) begin
-    if ((state_q == C_IDLE) && close_valid) begin
+    if (sums_done) begin
       logic [5:0] lanes_total;
       logic [5:0] layers;
       lanes_total = 6'(close_port_res);
@@ -232,8 +242,7 @@ module tce_stats_cov
   end
 
   // Add the pass to the slot sums
-  assign clear_sums = seg_start;
-  assign wr_en = (state_q == C_ADD) && present_q;
+  assign wr_en   = (state_q == C_ADD) && present_q;
   assign wr_word = {total_q, dof_q};
 
   always_comb begin
@@ -338,12 +347,12 @@ module tce_stats_cov
     if (!rst_n) begin
       state_q <= C_IDLE;
       step_q  <= '0;
-    end else if ((state_q != C_IDLE) && !close_valid) begin
+    end else if ((state_q != C_IDLE) && (!close_valid || flush_close || close_take)) begin
       state_q <= C_IDLE;
     end else begin
       case (state_q)
         C_IDLE: begin
-          if (close_valid && !flush_close) state_q <= C_ADD;
+          if (sums_done) state_q <= C_ADD;
         end
         C_ADD:   state_q <= C_SHIFT;
         C_SHIFT: begin
@@ -366,7 +375,7 @@ module tce_stats_cov
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) done_q <= 1'b0;
-    else done_q <= (state_q == C_DONE) && close_valid;
+    else done_q <= (state_q == C_DONE) && close_valid && !close_take && !flush_close;
   end
 
   assign close_done = done_q && close_valid;
@@ -377,9 +386,9 @@ module tce_stats_cov
   assert property (@(posedge clk) disable iff (!rst_n)
     (state_q == C_ADD) && present_q |-> dof_q != '0);
 
-  no_residual_while_closing_a :
+  one_close_at_a_time_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (state_q != C_IDLE) && (state_q != C_DONE) |-> !prod_valid_q);
+    prod_valid_q && prod_last_q && close_valid |-> state_q == C_IDLE);
 `endif
 
 endmodule

@@ -31,8 +31,10 @@ module tce_stats_resid
     output logic             [           4:0] res_free_res,
     output logic             [MAX_LAYERS-1:0] res_present,
     output logic             [MAX_LAYERS-1:0] res_fault,
-    output logic                              cov_seg_start,
+    output logic                              res_open,
     output logic                              cov_re_valid,
+    output logic                              cov_re_first,
+    output logic                              cov_re_last,
     output logic                              cov_re_free,
     output logic signed      [     RES_W-1:0] cov_re_real    [MAX_ANT],
     output logic signed      [     RES_W-1:0] cov_re_imag    [MAX_ANT],
@@ -43,12 +45,14 @@ module tce_stats_resid
   localparam int unsigned NUM_ANT = CFG.num_antennas;
   localparam int unsigned SUM_W = 21;
   localparam int unsigned RE_W = 5;
-  localparam int unsigned BUF_DEPTH = 64;
+  localparam int unsigned BUF_SLOTS = 4;
+  localparam int unsigned BUF_DEPTH = BUF_SLOTS * 32;
   localparam int unsigned RECIP_FRAC = 22;
   localparam int unsigned ENERGY_W = 48;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [RE_W-1:0] re_count_t;
+  typedef logic [$clog2(BUF_SLOTS)-1:0] buf_slot_t;
 
   typedef struct packed {
     logic [MAX_LAYERS-1:0]    mask;
@@ -80,30 +84,38 @@ module tce_stats_resid
   seg_t       seg_idx_q;
   logic       entry_valid_q;
   logic       entry_wait_q;
+  logic       wait_next_q;
   seg_entry_t entry_q;
+  logic       next_valid_q;
+  seg_entry_t next_entry_q;
   re_count_t  re_count_q;
-  logic       half_q;
+  buf_slot_t  in_slot_q;
 
   logic       start_pass;
   logic       beat_ok;
   logic       accept;
   logic       seg_close;
-  logic       b_free;
+  logic       close_now;
+  logic       s_free;
+  logic       more_seg;
   re_count_t  seg_len;
   logic       flush_pass;
 
   assign flush_pass = pass_q && ctx_flush[pass_ctx_q];
   assign start_pass = !pass_q && stats_re_valid && !ctx_flush[stats_re.ctx];
-  assign seg_len    = re_count_t'(12 * int'(entry_q.prb_count));
-  assign seg_close  = re_count_q == seg_len - re_count_t'(1);
-  assign beat_ok    = pass_q && entry_valid_q && !flush_pass && (!seg_close || b_free);
+  assign seg_len = re_count_t'(12 * int'(entry_q.prb_count));
+  assign seg_close = re_count_q == seg_len - re_count_t'(1);
+  assign beat_ok = pass_q && entry_valid_q && !flush_pass && (!seg_close || s_free);
   assign stats_re_ready = beat_ok;
   assign accept = stats_re_valid && beat_ok;
+  assign close_now = accept && seg_close;
+  assign more_seg = 9'(seg_idx_q) + 9'd1 < ctx_cfg[pass_ctx_q].num_seg;
 
-  // Request the next table entry
-  assign seg_req_valid = pass_q && !entry_valid_q && !entry_wait_q && !flush_pass;
-  assign seg_req.ctx   = pass_ctx_q;
-  assign seg_req.seg   = seg_idx_q;
+  // Fetch the entry of the segment, then the one after it
+  assign seg_req_valid = pass_q && !entry_wait_q && !flush_pass
+                      && (!entry_valid_q || (!next_valid_q && more_seg));
+  assign seg_req.ctx = pass_ctx_q;
+  assign seg_req.seg = entry_valid_q ? seg_idx_q + seg_t'(1) : seg_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,41 +126,52 @@ module tce_stats_resid
       seg_idx_q     <= '0;
       entry_valid_q <= 1'b0;
       entry_wait_q  <= 1'b0;
+      wait_next_q   <= 1'b0;
+      next_valid_q  <= 1'b0;
       re_count_q    <= '0;
-      half_q        <= 1'b0;
+      in_slot_q     <= '0;
     end else if (flush_pass) begin
       pass_q        <= 1'b0;
       entry_valid_q <= 1'b0;
       entry_wait_q  <= 1'b0;
+      next_valid_q  <= 1'b0;
     end else begin
       if (start_pass) begin
-        pass_q      <= 1'b1;
-        pass_ctx_q  <= stats_re.ctx;
-        pass_pidx_q <= stats_re.pidx;
-        pass_sym_q  <= stats_re.sym;
-        seg_idx_q   <= '0;
-        re_count_q  <= '0;
+        pass_q       <= 1'b1;
+        pass_ctx_q   <= stats_re.ctx;
+        pass_pidx_q  <= stats_re.pidx;
+        pass_sym_q   <= stats_re.sym;
+        seg_idx_q    <= '0;
+        re_count_q   <= '0;
+        next_valid_q <= 1'b0;
       end
-      if (seg_req_valid && seg_req_grant) entry_wait_q <= 1'b1;
+      if (seg_req_valid && seg_req_grant) begin
+        entry_wait_q <= 1'b1;
+        wait_next_q  <= entry_valid_q && !close_now;
+      end
       if (entry_wait_q) begin
-        entry_wait_q  <= 1'b0;
-        entry_valid_q <= 1'b1;
+        entry_wait_q <= 1'b0;
+        if (!wait_next_q) entry_valid_q <= 1'b1;
+        else if (!close_now) next_valid_q <= 1'b1;
       end
       if (accept) begin
         re_count_q <= re_count_q + re_count_t'(1);
         if (seg_close) begin
           re_count_q    <= '0;
-          entry_valid_q <= 1'b0;
-          half_q        <= !half_q;
+          entry_valid_q <= next_valid_q || (entry_wait_q && wait_next_q);
+          next_valid_q  <= 1'b0;
+          in_slot_q     <= in_slot_q + buf_slot_t'(1);
           seg_idx_q     <= seg_idx_q + seg_t'(1);
-          if (9'(seg_idx_q) + 9'd1 == ctx_cfg[pass_ctx_q].num_seg) pass_q <= 1'b0;
+          if (!more_seg) pass_q <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (entry_wait_q) entry_q <= seg_entry;
+    if (entry_wait_q && (!wait_next_q || close_now)) entry_q <= seg_entry;
+    else if (close_now) entry_q <= next_entry_q;
+    if (entry_wait_q && wait_next_q && !close_now) next_entry_q <= seg_entry;
   end
 
   // --------------------------------------------------------------------------
@@ -217,11 +240,11 @@ module tce_stats_resid
     end
   end
 
-  // Buffer the RE for the residual pass
-  buf_word_t       buf_wr;
-  buf_word_t       buf_rd;
-  logic            buf_rd_en;
-  logic      [5:0] buf_rd_addr;
+  // Buffer the RE for the residual pass, one slot a segment
+  buf_word_t                         buf_wr;
+  buf_word_t                         buf_rd;
+  logic                              buf_rd_en;
+  logic      [$clog2(BUF_DEPTH)-1:0] buf_rd_addr;
 
   always_comb begin
     buf_wr.y = stats_re.y;
@@ -235,7 +258,7 @@ module tce_stats_resid
   ) u_buf (
       .clk    (clk),
       .wr_en  (accept),
-      .wr_addr({half_q, re_count_q}),
+      .wr_addr({in_slot_q, re_count_q}),
       .wr_data(buf_wr),
       .rd_en  (buf_rd_en),
       .rd_addr(buf_rd_addr),
@@ -243,79 +266,106 @@ module tce_stats_resid
   );
 
   // --------------------------------------------------------------------------
-  // Residual pass over the closed segment
+  // Closed segments: reference, walk and result stages
   // --------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    B_IDLE,
-    B_REF,
-    B_WALK,
-    B_DRAIN,
-    B_PUSH
-  } b_state_e;
+  typedef struct packed {
+    ctx_t                  ctx;
+    pidx_t                 pidx;
+    sym_t                  sym;
+    seg_t                  seg;
+    seg_entry_t            entry;
+    logic                  pass_end;
+    buf_slot_t             slot;
+    logic                  bank;
+    re_count_t             len;
+    logic [MAX_LAYERS-1:0] present;
+    logic [MAX_LAYERS-1:0] fault;
+    re_count_t             port_res;
+    re_count_t             free_res;
+  } seg_tag_t;
 
-  b_state_e                                 b_state_q;
-  ctx_t                                     b_ctx_q;
-  pidx_t                                    b_pidx_q;
-  sym_t                                     b_sym_q;
-  seg_t                                     b_seg_q;
-  seg_entry_t                               b_entry_q;
-  logic                                     b_pass_end_q;
-  logic                                     b_half_q;
-  re_count_t                                b_len_q;
-  sum_t       [MAX_LAYERS-1:0][MAX_ANT-1:0] b_sum_re_q;
-  sum_t       [MAX_LAYERS-1:0][MAX_ANT-1:0] b_sum_im_q;
-  logic       [MAX_LAYERS-1:0][   RE_W-1:0] b_lanes_q;
-  logic       [MAX_LAYERS-1:0]              b_fault_q;
-  re_count_t                                b_port_res_q;
-  re_count_t                                b_free_res_q;
-  logic                                     b_flush;
+  // Reference stage, one closed segment
+  logic                                   s_valid_q;
+  seg_tag_t                               s_tag_q;
+  sum_t     [MAX_LAYERS-1:0][MAX_ANT-1:0] s_sum_re_q;
+  sum_t     [MAX_LAYERS-1:0][MAX_ANT-1:0] s_sum_im_q;
+  logic     [MAX_LAYERS-1:0][   RE_W-1:0] s_lanes_q;
+  logic                                   s_bank_q;
+  logic                                   s_flush;
+  logic                                   s_ready_q;
+  logic                                   s_move;
 
-  assign b_free  = b_state_q == B_IDLE;
-  assign b_flush = (b_state_q != B_IDLE) && ctx_flush[b_ctx_q];
+  // Walk stage
+  logic                                   w_valid_q;
+  seg_tag_t                               w_tag_q;
+  logic                                   w_flush;
+  logic                                   w_end;
+
+  // Result stage
+  logic                                   r_valid_q;
+  logic                                   r_full_q;
+  // The buffer slot, bank and length of a result are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_tag_t                               r_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   r_flush;
+  logic                                   r_free;
+
+  assign s_flush = s_valid_q && ctx_flush[s_tag_q.ctx];
+  assign w_flush = w_valid_q && ctx_flush[w_tag_q.ctx];
+  assign r_flush = r_valid_q && ctx_flush[r_tag_q.ctx];
+  assign s_free  = !s_valid_q || s_flush;
+  assign r_free  = !r_valid_q || r_flush || (res_valid && res_ready);
 
   // Hand the closed segment over, including the closing RE
   always_ff @(posedge clk) begin
-    if (accept && seg_close) begin
-      b_ctx_q      <= pass_ctx_q;
-      b_pidx_q     <= pass_pidx_q;
-      b_sym_q      <= pass_sym_q;
-      b_seg_q      <= seg_idx_q;
-      b_entry_q    <= entry_q;
-      b_pass_end_q <= 9'(seg_idx_q) + 9'd1 == ctx_cfg[pass_ctx_q].num_seg;
-      b_half_q     <= half_q;
-      b_len_q      <= seg_len;
+    if (close_now) begin
+      s_tag_q.ctx      <= pass_ctx_q;
+      s_tag_q.pidx     <= pass_pidx_q;
+      s_tag_q.sym      <= pass_sym_q;
+      s_tag_q.seg      <= seg_idx_q;
+      s_tag_q.entry    <= entry_q;
+      s_tag_q.pass_end <= !more_seg;
+      s_tag_q.slot     <= in_slot_q;
+      s_tag_q.bank     <= s_bank_q;
+      s_tag_q.len      <= seg_len;
       for (int l = 0; l < MAX_LAYERS; l++) begin
-        b_lanes_q[l] <= lanes_q[l] + RE_W'(layer_hit[l]);
-        b_fault_q[l] <= fault_a_q[l] || (layer_hit[l] && stats_re.fault);
+        s_lanes_q[l]       <= lanes_q[l] + RE_W'(layer_hit[l]);
+        s_tag_q.present[l] <= (lanes_q[l] + RE_W'(layer_hit[l])) != '0;
+        s_tag_q.fault[l]   <= fault_a_q[l] || (layer_hit[l] && stats_re.fault);
         for (int a = 0; a < MAX_ANT; a++) begin
-          b_sum_re_q[l][a] <= sum_re_q[l][a]
+          s_sum_re_q[l][a] <= sum_re_q[l][a]
                             + (layer_hit[l] ? SUM_W'(stats_re.h_ls[layer_lane[l]][a].re) : '0);
-          b_sum_im_q[l][a] <= sum_im_q[l][a]
+          s_sum_im_q[l][a] <= sum_im_q[l][a]
                             + (layer_hit[l] ? SUM_W'(stats_re.h_ls[layer_lane[l]][a].im) : '0);
         end
       end
-      b_port_res_q <= port_res_q + re_count_t'(stats_re.port_valid != '0);
-      b_free_res_q <= free_res_q + re_count_t'(stats_re.port_valid == '0);
+      s_tag_q.port_res <= port_res_q + re_count_t'(stats_re.port_valid != '0);
+      s_tag_q.free_res <= free_res_q + re_count_t'(stats_re.port_valid == '0);
     end
   end
 
-  // Reference of each layer, one layer a cycle
-  logic        [           1:0]              ref_layer_q;
-  logic                                      ref_prod_valid_q;
-  logic        [           1:0]              ref_prod_layer_q;
-  logic signed [    SUM_W+23:0]              ref_prod_re_q    [MAX_ANT];
-  logic signed [    SUM_W+23:0]              ref_prod_im_q    [MAX_ANT];
-  cplx16_t     [MAX_LAYERS-1:0][MAX_ANT-1:0] ref_q;
-  logic                                      ref_sat_q;
+  // Reference of each layer, one layer a cycle, into the bank of the segment.
+  // Two banks let the next segment's reference be formed during a walk.
+  logic        [       1:0]                              ref_layer_q;
+  logic                                                  ref_run_q;
+  logic                                                  ref_prod_valid_q;
+  logic        [       1:0]                              ref_prod_layer_q;
+  logic                                                  ref_prod_last_q;
+  logic signed [SUM_W+23:0]                              ref_prod_re_q    [MAX_ANT];
+  logic signed [SUM_W+23:0]                              ref_prod_im_q    [MAX_ANT];
+  cplx16_t     [       1:0][MAX_LAYERS-1:0][MAX_ANT-1:0] ref_q;
+  logic                                                  ref_sat_q;
 
   always_ff @(posedge clk) begin
     logic [22:0] scale;
-    scale = RECIP[7'(b_lanes_q[ref_layer_q])];
+    scale = RECIP[7'(s_lanes_q[ref_layer_q])];
     for (int a = 0; a < MAX_ANT; a++) begin
-      ref_prod_re_q[a] <= (SUM_W + 24)'(b_sum_re_q[ref_layer_q][a]) * $signed({1'b0, scale});
-      ref_prod_im_q[a] <= (SUM_W + 24)'(b_sum_im_q[ref_layer_q][a]) * $signed({1'b0, scale});
+      ref_prod_re_q[a] <= (SUM_W + 24)'(s_sum_re_q[ref_layer_q][a]) * $signed({1'b0, scale});
+      ref_prod_im_q[a] <= (SUM_W + 24)'(s_sum_im_q[ref_layer_q][a]) * $signed({1'b0, scale});
     end
     ref_prod_layer_q <= ref_layer_q;
+    ref_prod_last_q  <= ref_layer_q == 2'(MAX_LAYERS - 1);
   end
 
   function automatic logic [16:0] round_sat(input logic signed [SUM_W+23:0] value, input int n);
@@ -334,43 +384,157 @@ module tce_stats_resid
         logic [16:0] im;
         re = round_sat(ref_prod_re_q[a], RECIP_FRAC);
         im = round_sat(ref_prod_im_q[a], RECIP_FRAC);
-        ref_q[ref_prod_layer_q][a].re <= re[15:0];
-        ref_q[ref_prod_layer_q][a].im <= im[15:0];
+        ref_q[s_tag_q.bank][ref_prod_layer_q][a].re <= re[15:0];
+        ref_q[s_tag_q.bank][ref_prod_layer_q][a].im <= im[15:0];
         if ((re[16] || im[16]) && a < NUM_ANT) ref_sat_q <= 1'b1;
       end
     end
   end
 
-  // Walk the buffered REs, one lane a cycle
-  re_count_t                  walk_re_q;
-  logic                       walk_have_q;
-  logic                       walk_rd_q;
-  logic      [MAX_LAYERS-1:0] walk_left_q;
-  buf_word_t                  walk_word_q;
-  logic                       walk_issue;
-  logic      [           1:0] walk_layer;
-  logic                       walk_last_term;
-  logic                       walk_done_q;
-
-  always_comb begin
-    walk_layer = '0;
-    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
-      if (walk_left_q[l]) walk_layer = 2'(l);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_valid_q        <= 1'b0;
+      s_bank_q         <= 1'b0;
+      s_ready_q        <= 1'b0;
+      ref_run_q        <= 1'b0;
+      ref_layer_q      <= '0;
+      ref_prod_valid_q <= 1'b0;
+    end else begin
+      ref_prod_valid_q <= ref_run_q && !s_flush;
+      if (ref_run_q) begin
+        ref_layer_q <= ref_layer_q + 2'd1;
+        if (ref_layer_q == 2'(MAX_LAYERS - 1)) ref_run_q <= 1'b0;
+      end
+      if (ref_prod_valid_q && ref_prod_last_q && !s_flush) s_ready_q <= 1'b1;
+      if (close_now) begin
+        s_valid_q   <= 1'b1;
+        s_bank_q    <= !s_bank_q;
+        s_ready_q   <= 1'b0;
+        ref_run_q   <= 1'b1;
+        ref_layer_q <= '0;
+      end else if (s_move || s_flush) begin
+        s_valid_q <= 1'b0;
+        s_ready_q <= 1'b0;
+        ref_run_q <= 1'b0;
+      end
     end
   end
 
-  assign walk_issue     = (b_state_q == B_WALK) && walk_have_q;
-  assign walk_last_term = (walk_left_q & ~(MAX_LAYERS'(1) << walk_layer)) == '0;
-  assign buf_rd_en      = (b_state_q == B_WALK) && !walk_have_q && !walk_rd_q && !walk_done_q;
-  assign buf_rd_addr    = {b_half_q, walk_re_q};
+  // Walk the buffered REs, one lane a cycle. A word is read while the last
+  // lane of the word before it issues, so the walk has no gap between REs.
+  re_count_t                  w_re_q;
+  logic                       w_fresh_q;
+  logic                       w_have_q;
+  buf_word_t                  w_word_q;
+  logic      [MAX_LAYERS-1:0] w_left_q;
+  buf_word_t                  cur_word;
+  logic      [MAX_LAYERS-1:0] cur_left;
+  logic      [           1:0] cur_layer;
+  logic                       cur_last_term;
+  logic                       cur_last_re;
+  logic                       walk_issue;
 
-  // Ramp stage 1: angle of the lane's port at the RE's subcarrier
-  localparam int unsigned RAMP_STAGES = 4;
+  assign cur_word = w_fresh_q ? buf_rd : w_word_q;
+  assign cur_left = w_fresh_q ? buf_rd.mask : w_left_q;
 
+  always_comb begin
+    cur_layer = '0;
+    for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
+      if (cur_left[l]) cur_layer = 2'(l);
+    end
+  end
+
+  assign cur_last_term = (cur_left & ~(MAX_LAYERS'(1) << cur_layer)) == '0;
+  assign cur_last_re = w_re_q == w_tag_q.len - re_count_t'(1);
+
+  // The last lane of a segment waits for the result stage
+  assign walk_issue = w_valid_q && !w_flush && (w_fresh_q || w_have_q)
+                   && !(cur_last_term && cur_last_re && !r_free);
+  assign w_end = walk_issue && cur_last_term && cur_last_re;
+  assign s_move = s_valid_q && s_ready_q && !s_flush && (!w_valid_q || w_flush || w_end);
+
+  assign buf_rd_en = s_move || (walk_issue && cur_last_term && !cur_last_re);
+  assign buf_rd_addr = s_move ? {s_tag_q.slot, re_count_t'(0)}
+                              : {w_tag_q.slot, w_re_q + re_count_t'(1)};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_re_q    <= '0;
+      w_fresh_q <= 1'b0;
+      w_have_q  <= 1'b0;
+      w_left_q  <= '0;
+    end else begin
+      w_fresh_q <= buf_rd_en;
+      if (s_move) begin
+        w_valid_q <= 1'b1;
+        w_re_q    <= '0;
+        w_have_q  <= 1'b0;
+      end else if (w_flush || w_end) begin
+        w_valid_q <= 1'b0;
+        w_have_q  <= 1'b0;
+      end else if (walk_issue) begin
+        w_have_q <= !cur_last_term;
+        w_left_q <= cur_left & ~(MAX_LAYERS'(1) << cur_layer);
+        if (cur_last_term) w_re_q <= w_re_q + re_count_t'(1);
+      end else if (w_fresh_q) begin
+        w_have_q <= 1'b1;
+        w_left_q <= cur_left;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_move) w_tag_q <= s_tag_q;
+    if (w_fresh_q) w_word_q <= buf_rd;
+  end
+
+  // Walk stage 0: the lane's tags and samples
   typedef struct packed {
+    ctx_t                  ctx;
+    logic                  bank;
+    logic [1:0]            layer;
+    user_t                 user;
+    port_t                 port;
+    sc_t                   sc;
     logic                  first;
     logic                  last;
     logic                  free;
+    logic                  seg_first;
+    logic                  seg_last;
+    cplx16_t               pilot;
+    cplx16_t [MAX_ANT-1:0] y;
+  } lane_t;
+
+  logic  t0_valid_q;
+  lane_t t0_q;
+
+  always_ff @(posedge clk) begin
+    t0_q.ctx       <= w_tag_q.ctx;
+    t0_q.bank      <= w_tag_q.bank;
+    t0_q.layer     <= cur_layer;
+    t0_q.user      <= w_tag_q.entry.layer_user[cur_layer];
+    t0_q.port      <= w_tag_q.entry.layer_port[cur_layer];
+    t0_q.sc        <= sc_t'(12 * int'(w_tag_q.entry.prb_first)) + sc_t'(w_re_q);
+    t0_q.first     <= cur_left == cur_word.mask;
+    t0_q.last      <= cur_last_term;
+    t0_q.free      <= cur_word.mask == '0;
+    t0_q.seg_first <= w_re_q == '0;
+    t0_q.seg_last  <= cur_last_re;
+    t0_q.pilot     <= cur_word.pilot[cur_layer];
+    t0_q.y         <= cur_word.y;
+  end
+
+  // Walk stage 1: angle of the lane's port at the RE's subcarrier
+  localparam int unsigned RAMP_STAGES = 4;
+
+  typedef struct packed {
+    ctx_t                  ctx;
+    logic                  first;
+    logic                  last;
+    logic                  free;
+    logic                  seg_first;
+    logic                  seg_last;
     cplx16_t               pilot;
     cplx16_t [MAX_ANT-1:0] y;
   } ramp_t;
@@ -379,27 +543,27 @@ module tce_stats_resid
   ramp_t        [RAMP_STAGES-1:0] ramp_q;
   cplx16_t      [    MAX_ANT-1:0] ref1_q;
   logic         [           15:0] theta_q;
-  sc_t                            walk_sc;
   port_timing_t                   walk_timing;
   phase_t                         walk_step;
 
-  assign walk_sc = sc_t'(12 * int'(b_entry_q.prb_first)) + sc_t'(walk_re_q);
-  assign walk_timing = port_timing[b_ctx_q][b_entry_q.layer_user[walk_layer]]
-                                  [b_entry_q.layer_port[walk_layer]];
-  assign walk_step = walk_timing.valid ? walk_timing.phase_step : '0;
+  assign walk_timing = port_timing[t0_q.ctx][t0_q.user][t0_q.port];
+  assign walk_step   = walk_timing.valid ? walk_timing.phase_step : '0;
 
   always_ff @(posedge clk) begin
-    theta_q         <= 16'(walk_step * $signed({1'b0, walk_sc}));
-    ramp_q[0].first <= walk_left_q == walk_word_q.mask;
-    ramp_q[0].last  <= walk_last_term;
-    ramp_q[0].free  <= walk_word_q.mask == '0;
-    ramp_q[0].pilot <= walk_word_q.pilot[walk_layer];
-    ramp_q[0].y     <= walk_word_q.y;
-    ref1_q          <= ref_q[walk_layer];
+    theta_q             <= 16'(walk_step * $signed({1'b0, t0_q.sc}));
+    ramp_q[0].ctx       <= t0_q.ctx;
+    ramp_q[0].first     <= t0_q.first;
+    ramp_q[0].last      <= t0_q.last;
+    ramp_q[0].free      <= t0_q.free;
+    ramp_q[0].seg_first <= t0_q.seg_first;
+    ramp_q[0].seg_last  <= t0_q.seg_last;
+    ramp_q[0].pilot     <= t0_q.pilot;
+    ramp_q[0].y         <= t0_q.y;
+    ref1_q              <= ref_q[t0_q.bank][t0_q.layer];
     for (int s = 1; s < RAMP_STAGES; s++) ramp_q[s] <= ramp_q[s-1];
   end
 
-  // Ramp stages 2 to 4: turn the reference forward
+  // Walk stages 2 to 4: turn the reference forward
   cplx16_t [MAX_ANT-1:0] turned_q;
   logic                  turn_sat;
   logic                  ramp_sat_q;
@@ -418,12 +582,15 @@ module tce_stats_resid
 
   // Term stage: one lane's turned reference times its pilot
   logic                      term_valid_q;
+  ctx_t                      term_ctx_q;
   logic                      term_first_q;
   logic                      term_last_q;
   logic                      term_free_q;
+  logic                      term_seg_first_q;
+  logic                      term_seg_last_q;
   cplx16_t     [MAX_ANT-1:0] term_y_q;
-  logic signed [       32:0] term_re_q    [MAX_ANT];
-  logic signed [       32:0] term_im_q    [MAX_ANT];
+  logic signed [       32:0] term_re_q        [MAX_ANT];
+  logic signed [       32:0] term_im_q        [MAX_ANT];
   ramp_t                     ramp_out;
 
   assign ramp_out = ramp_q[RAMP_STAGES-1];
@@ -442,19 +609,25 @@ module tce_stats_resid
         term_im_q[a] <= 33'($signed(r.re) * $signed(p.im)) + 33'($signed(r.im) * $signed(p.re));
       end
     end
-    term_first_q <= ramp_out.first;
-    term_last_q  <= ramp_out.last;
-    term_free_q  <= ramp_out.free;
-    term_y_q     <= ramp_out.y;
+    term_ctx_q       <= ramp_out.ctx;
+    term_first_q     <= ramp_out.first;
+    term_last_q      <= ramp_out.last;
+    term_free_q      <= ramp_out.free;
+    term_seg_first_q <= ramp_out.seg_first;
+    term_seg_last_q  <= ramp_out.seg_last;
+    term_y_q         <= ramp_out.y;
   end
 
   // Residual stage: subtract the rounded terms
   logic                    resid_valid_q;
+  ctx_t                    resid_ctx_q;
   logic                    resid_free_q;
-  logic signed [RES_W-1:0] resid_re_q    [MAX_ANT];
-  logic signed [RES_W-1:0] resid_im_q    [MAX_ANT];
-  logic signed [RES_W-1:0] acc_re_q      [MAX_ANT];
-  logic signed [RES_W-1:0] acc_im_q      [MAX_ANT];
+  logic                    resid_seg_first_q;
+  logic                    resid_seg_last_q;
+  logic signed [RES_W-1:0] resid_re_q        [MAX_ANT];
+  logic signed [RES_W-1:0] resid_im_q        [MAX_ANT];
+  logic signed [RES_W-1:0] acc_re_q          [MAX_ANT];
+  logic signed [RES_W-1:0] acc_im_q          [MAX_ANT];
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
@@ -478,156 +651,135 @@ module tce_stats_resid
         resid_im_q[a] <= '0;
       end
     end
-    resid_free_q <= term_free_q;
+    resid_ctx_q       <= term_ctx_q;
+    resid_free_q      <= term_free_q;
+    resid_seg_first_q <= term_seg_first_q;
+    resid_seg_last_q  <= term_seg_last_q;
   end
 
   // Energy stage
   logic                sq_valid_q;
+  ctx_t                sq_ctx_q;
   logic                sq_free_q;
-  logic [        39:0] sq_q          [MAX_ANT];
+  logic                sq_seg_first_q;
+  logic                sq_seg_last_q;
+  logic [        39:0] sq_q            [MAX_ANT];
   logic [ENERGY_W-1:0] energy_port_q;
   logic [ENERGY_W-1:0] energy_free_q;
+  logic [ENERGY_W-1:0] r_energy_port_q;
+  logic [ENERGY_W-1:0] r_energy_free_q;
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
       sq_q[a] <= 40'($signed(resid_re_q[a]) * $signed(resid_re_q[a])) +
           40'($signed(resid_im_q[a]) * $signed(resid_im_q[a]));
     end
-    sq_free_q <= resid_free_q;
+    sq_ctx_q       <= resid_ctx_q;
+    sq_free_q      <= resid_free_q;
+    sq_seg_first_q <= resid_seg_first_q;
+    sq_seg_last_q  <= resid_seg_last_q;
   end
 
+  // Stages in flight of a flushed context are dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      t0_valid_q    <= 1'b0;
       ramp_valid_q  <= '0;
       term_valid_q  <= 1'b0;
       resid_valid_q <= 1'b0;
       sq_valid_q    <= 1'b0;
     end else begin
-      ramp_valid_q  <= {ramp_valid_q[RAMP_STAGES-2:0], walk_issue} & {RAMP_STAGES{!b_flush}};
-      term_valid_q  <= ramp_valid_q[RAMP_STAGES-1] && !b_flush;
-      resid_valid_q <= term_valid_q && term_last_q && !b_flush;
-      sq_valid_q    <= resid_valid_q && !b_flush;
+      t0_valid_q <= walk_issue;
+      ramp_valid_q[0] <= t0_valid_q && !ctx_flush[t0_q.ctx];
+      for (int s = 1; s < RAMP_STAGES; s++) begin
+        ramp_valid_q[s] <= ramp_valid_q[s-1] && !ctx_flush[ramp_q[s-1].ctx];
+      end
+      term_valid_q  <= ramp_valid_q[RAMP_STAGES-1] && !ctx_flush[ramp_out.ctx];
+      resid_valid_q <= term_valid_q && term_last_q && !ctx_flush[term_ctx_q];
+      sq_valid_q    <= resid_valid_q && !ctx_flush[resid_ctx_q];
     end
   end
 
   always_ff @(posedge clk) begin
     logic [ENERGY_W-1:0] total;
+    logic [ENERGY_W-1:0] port_next;
+    logic [ENERGY_W-1:0] free_next;
     total = '0;
     for (int a = 0; a < MAX_ANT; a++) total = total + ENERGY_W'(sq_q[a]);
-    if (b_state_q == B_REF) begin
-      energy_port_q <= '0;
-      energy_free_q <= '0;
-    end else if (sq_valid_q) begin
-      if (sq_free_q) energy_free_q <= energy_free_q + total;
-      else energy_port_q <= energy_port_q + total;
+    port_next = (sq_seg_first_q ? '0 : energy_port_q) + (sq_free_q ? '0 : total);
+    free_next = (sq_seg_first_q ? '0 : energy_free_q) + (sq_free_q ? total : '0);
+    if (sq_valid_q) begin
+      energy_port_q <= port_next;
+      energy_free_q <= free_next;
+      if (sq_seg_last_q) begin
+        r_energy_port_q <= port_next;
+        r_energy_free_q <= free_next;
+      end
     end
   end
 
-  // Residual pass sequencer
-  logic [3:0] drain_q;
+  // Result stage: tags from the end of the walk, sums from the energy stage
+  logic sq_live;
+
+  assign sq_live = sq_valid_q && !ctx_flush[sq_ctx_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_state_q        <= B_IDLE;
-      ref_layer_q      <= '0;
-      ref_prod_valid_q <= 1'b0;
-      walk_re_q        <= '0;
-      walk_have_q      <= 1'b0;
-      walk_rd_q        <= 1'b0;
-      walk_left_q      <= '0;
-      walk_done_q      <= 1'b0;
-      drain_q          <= '0;
-    end else if (b_flush) begin
-      b_state_q        <= B_IDLE;
-      ref_prod_valid_q <= 1'b0;
-      walk_have_q      <= 1'b0;
-      walk_rd_q        <= 1'b0;
+      r_valid_q <= 1'b0;
+      r_full_q  <= 1'b0;
     end else begin
-      ref_prod_valid_q <= b_state_q == B_REF;
-      walk_rd_q        <= buf_rd_en;
-      case (b_state_q)
-        B_IDLE: begin
-          if (accept && seg_close) begin
-            b_state_q   <= B_REF;
-            ref_layer_q <= '0;
-          end
-        end
-        B_REF: begin
-          ref_layer_q <= ref_layer_q + 2'd1;
-          if (ref_layer_q == 2'(MAX_LAYERS - 1)) begin
-            b_state_q   <= B_WALK;
-            walk_re_q   <= '0;
-            walk_have_q <= 1'b0;
-            walk_done_q <= 1'b0;
-          end
-        end
-        B_WALK: begin
-          if (walk_rd_q) begin
-            walk_have_q <= 1'b1;
-            walk_left_q <= buf_rd.mask;
-          end
-          if (walk_issue) begin
-            walk_left_q <= walk_left_q & ~(MAX_LAYERS'(1) << walk_layer);
-            if (walk_last_term) begin
-              walk_have_q <= 1'b0;
-              walk_re_q   <= walk_re_q + re_count_t'(1);
-              if (walk_re_q == b_len_q - re_count_t'(1)) begin
-                walk_done_q <= 1'b1;
-                b_state_q   <= B_DRAIN;
-                drain_q     <= '0;
-              end
-            end
-          end
-        end
-        B_DRAIN: begin
-          drain_q <= drain_q + 4'd1;
-          if (drain_q == 4'(RAMP_STAGES + 6)) b_state_q <= B_PUSH;
-        end
-        B_PUSH: begin
-          if (res_ready) b_state_q <= B_IDLE;
-        end
-        default: b_state_q <= B_IDLE;
-      endcase
+      if (w_end) begin
+        r_valid_q <= 1'b1;
+        r_full_q  <= 1'b0;
+      end else if (r_flush || (res_valid && res_ready)) begin
+        r_valid_q <= 1'b0;
+        r_full_q  <= 1'b0;
+      end else if (sq_live && sq_seg_last_q && r_valid_q) begin
+        r_full_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_rd_q) walk_word_q <= buf_rd;
+    if (w_end) r_tag_q <= w_tag_q;
   end
 
   // --------------------------------------------------------------------------
   // Result
   // --------------------------------------------------------------------------
-  assign res_valid       = (b_state_q == B_PUSH) && !b_flush;
-  assign cov_seg_start   = b_state_q == B_REF;
-  assign cov_re_valid    = resid_valid_q;
+  assign res_valid       = r_full_q && !r_flush;
+  assign res_open        = r_valid_q && !r_flush;
+  assign cov_re_valid    = resid_valid_q && !ctx_flush[resid_ctx_q];
+  assign cov_re_first    = resid_seg_first_q;
+  assign cov_re_last     = resid_seg_last_q;
   assign cov_re_free     = resid_free_q;
   assign cov_re_real     = resid_re_q;
   assign cov_re_imag     = resid_im_q;
-  assign res_ctx         = b_ctx_q;
-  assign res_pidx        = b_pidx_q;
-  assign res_sym         = b_sym_q;
-  assign res_seg         = b_seg_q;
-  assign res_entry       = b_entry_q;
-  assign res_pass_end    = b_pass_end_q;
-  assign res_energy_port = energy_port_q;
-  assign res_energy_free = energy_free_q;
-  assign res_port_res    = b_port_res_q;
-  assign res_free_res    = b_free_res_q;
-  assign res_fault       = b_fault_q;
-
-  always_comb begin
-    for (int l = 0; l < MAX_LAYERS; l++) res_present[l] = b_lanes_q[l] != '0;
-  end
+  assign res_ctx         = r_tag_q.ctx;
+  assign res_pidx        = r_tag_q.pidx;
+  assign res_sym         = r_tag_q.sym;
+  assign res_seg         = r_tag_q.seg;
+  assign res_entry       = r_tag_q.entry;
+  assign res_pass_end    = r_tag_q.pass_end;
+  assign res_energy_port = r_energy_port_q;
+  assign res_energy_free = r_energy_free_q;
+  assign res_port_res    = r_tag_q.port_res;
+  assign res_free_res    = r_tag_q.free_res;
+  assign res_present     = r_tag_q.present;
+  assign res_fault       = r_tag_q.fault;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sat_event <= 1'b0;
     else sat_event <= ref_sat_q || ramp_sat_q;
   end
 
+  // A context is busy while any stage holds one of its segments
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = (pass_q && pass_ctx_q == ctx_t'(c)) || (!b_free && b_ctx_q == ctx_t'(c));
+      busy[c] = (pass_q && pass_ctx_q == ctx_t'(c))
+             || (s_valid_q && s_tag_q.ctx == ctx_t'(c))
+             || (w_valid_q && w_tag_q.ctx == ctx_t'(c))
+             || (r_valid_q && r_tag_q.ctx == ctx_t'(c));
     end
   end
 
@@ -644,12 +796,22 @@ module tce_stats_resid
 
   pass_end_on_last_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> stats_re.last == (seg_close
-                                 && (9'(seg_idx_q) + 9'd1 == ctx_cfg[pass_ctx_q].num_seg)));
+    accept |-> stats_re.last == (seg_close && !more_seg));
 
   pass_tags_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept |-> stats_re.ctx == pass_ctx_q && stats_re.pidx == pass_pidx_q);
+
+  input_slot_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> !(s_valid_q && s_tag_q.slot == in_slot_q) && !(w_valid_q && w_tag_q.slot == in_slot_q));
+
+  result_sums_in_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_live && sq_seg_last_q |-> r_valid_q && !r_full_q);
+
+  walk_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(w_fresh_q && w_have_q));
 `endif
 
 endmodule

@@ -444,10 +444,21 @@ Ordering and buffering
 ----------------------
 
 stats_re and chan_est are handled by two independent paths, so a lag of
-chan_est behind stats_re never stalls tce_ls. The covariance of a segment is
-finished within about 15 cycles of the segment's residual pass and queued
-beside its result. The RE path buffers two
-segments of REs and keeps up to 256 finished segment results. The channel
+chan_est behind stats_re never stalls tce_ls. The RE path takes one RE a
+cycle and fetches the next segment's entry while the current one is
+received. A closed segment moves through three stages, each holding one
+segment: the reference stage forms the four layer references (6 cycles),
+the walk stage reads the buffered REs back and issues one lane a cycle (an
+RE without lanes takes one cycle), and the result stage holds the tags until
+the residual sums and the covariance are done. Two reference banks let the
+next segment's references be formed during a walk, and the RE buffer has
+four segment slots, so a segment is received while the two before it are in
+the reference and walk stages. The RE path therefore keeps pace with the
+estimation pass, which also spends one cycle a lane. The walk holds the last
+lane of a segment until the result stage is free, which costs cycles only
+for segments shorter than about 20 lanes. The covariance of a segment is
+finished about 15 cycles after its last residual and queued beside its
+result. Up to 256 finished segment results are kept. The channel
 path accumulates up to eight consecutive segments at once, because the
 streams of different ports may be up to a few segments apart. A chan_est
 beat beyond that window waits. The window fetches segment entries only up to
