@@ -418,3 +418,38 @@ on comb groups whose pilots never meet with different PRB ranges.
        has one owner and each owner's REs are one run of PRBs.
      - overlap_ranges (data symbol 5 missing in its second slot, count
        records per owner), job_overlap0 and job_overlap1.
+
+Estimate path under DFT smoothing
+---------------------------------
+
+This case was raised when the plan's estimate path was read again after
+the second build, and confirmed with the full-load smoothing runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Under DFT smoothing the engines emit port by port, so at 273 PRBs no
+       segment record completed until the last port's transforms ended, and
+       with storage for a few segments emission stalled at the solver's
+       rate. The estimates also went into tce_stats one a cycle, and the
+       residual pass took about three cycles a pilot RE, so the last
+       segment of a full-load pass left 19,935 cycles after the pilot
+       symbol's last beat and full_load_req missed target 1 by 17 cycles.
+     - Moderate
+     - tce_fsmooth sends its estimates PRB by PRB with every port of the
+       PRB, two subcarriers a transfer, and the estimate merge and
+       tce_stats take two estimates a cycle into segment sums that do not
+       depend on the order of the streams. The residual pass takes one lane
+       a cycle with no gap between REs or segments. The merge takes the
+       estimates it drops as they come, so the linear estimates of a
+       DFT-smoothed user never pace it.
+     - dft_full, dft_single and full_load_req (doc/design/fsmooth.rst,
+       Throughput) pass bit for bit, with the last output 46,179, 36,703
+       and 46,918 cycles after the last input beat. The last segment of
+       dft_full still leaves 15,604 cycles after the pilot symbol's last
+       beat against about 13,000.

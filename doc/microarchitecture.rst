@@ -72,9 +72,9 @@ transfer in every cycle.
      - stats_re_t
      - yes
    * - channel estimates
-     - tce_finterp
+     - tce_finterp, tce_fsmooth (through the estimate merge)
      - tce_stats
-     - chan_est_t
+     - chan_pair_t, one or two estimates of a stream a transfer
      - yes
    * - segment records
      - tce_stats

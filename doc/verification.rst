@@ -42,7 +42,8 @@ to tce_stats, by hierarchical reference.
      - m_axis_eq sink with random and periodic back-pressure
    * - tb_est_monitor
      - tb_mon.svh
-     - Monitor of the chan_est probe
+     - Monitor of the chan_est probe, which records the one or two
+       estimates of each transfer in subcarrier order
    * - tb_rec_monitor
      - tb_mon.svh
      - Reads the record ring from the memory model, checks the sequence

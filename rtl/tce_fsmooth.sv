@@ -17,9 +17,9 @@ module tce_fsmooth
     output logic      seq_ready,
     input  comb_seq_t seq,
 
-    output logic      chan_est_valid,
-    input  logic      chan_est_ready,
-    output chan_est_t chan_est,
+    output logic       chan_est_valid,
+    input  logic       chan_est_ready,
+    output chan_pair_t chan_est,
 
     output logic              fallback_valid,
     output fsmooth_fallback_t fallback,

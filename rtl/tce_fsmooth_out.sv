@@ -26,9 +26,9 @@ module tce_fsmooth_out
     output logic    [FS_HALVES*FS_BANKS-1:0][FS_OUT_ROW_W-1:0] out_rd_addr,
     input  cplx16_t [FS_HALVES*FS_BANKS-1:0][  FS_ENGINES-1:0] out_rd_data,
 
-    output logic      chan_est_valid,
-    input  logic      chan_est_ready,
-    output chan_est_t chan_est,
+    output logic       chan_est_valid,
+    input  logic       chan_est_ready,
+    output chan_pair_t chan_est,
 
     output logic pass_done,
     output logic busy
@@ -67,9 +67,9 @@ module tce_fsmooth_out
   logic                            flush;
   logic                            issue;
   logic                            read_valid_q;
-  chan_est_t                       read_est_q;
-  logic       [               1:0] read_phase_q;
-  chan_est_t                       out_data;
+  chan_pair_t                      read_est_q;
+  logic                            read_phase_q;
+  chan_pair_t                      out_data;
   logic                            out_ready;
   logic       [       COUNT_W-1:0] out_count;
   logic                            pass_done_q;
@@ -132,13 +132,13 @@ module tce_fsmooth_out
     end
   end
 
-  // Walk the PRBs
+  // Walk the PRBs, two subcarriers of one port a cycle
   assign emit_sc = sc_t'(prb_first) + sc_t'(offset_q);
   assign issue   = (state_q == SEQ_EMIT) && (32'(out_count) + 32'(read_valid_q) < OUT_DEPTH);
 
   always_comb begin
     head_pop = '0;
-    if ((state_q == SEQ_EMIT) && issue && (offset_q == 4'(PRB_SC - 1))
+    if ((state_q == SEQ_EMIT) && issue && (offset_q == 4'(PRB_SC - 2))
         && ((emit_left_q & ~(FS_SLOTS'(1) << emit_slot)) == '0)) begin
       for (int s = 0; s < FS_SLOTS; s++) begin
         head_pop[s] = member[s] && (head[s].alloc_end == prb_end);
@@ -175,7 +175,7 @@ module tce_fsmooth_out
         end
         default: begin
           if (issue) begin
-            if (offset_q == 4'(PRB_SC - 1)) begin
+            if (offset_q == 4'(PRB_SC - 2)) begin
               offset_q <= '0;
               emit_left_q[emit_slot] <= 1'b0;
               if ((emit_left_q & ~(FS_SLOTS'(1) << emit_slot)) == '0) begin
@@ -183,7 +183,7 @@ module tce_fsmooth_out
                 state_q <= SEQ_CHECK;
               end
             end else begin
-              offset_q <= offset_q + 4'd1;
+              offset_q <= offset_q + 4'd2;
             end
           end
         end
@@ -191,13 +191,16 @@ module tce_fsmooth_out
     end
   end
 
-  // Read both antenna halves of the subcarrier
+  // Read both antenna halves of the two subcarriers, which sit in
+  // neighbouring banks of one row because emit_sc is even
   always_comb begin
     out_rd_en   = '0;
     out_rd_addr = '0;
     for (int h = 0; h < FS_HALVES; h++) begin
-      out_rd_en[{h[0], emit_sc[1:0]}]   = issue;
-      out_rd_addr[{h[0], emit_sc[1:0]}] = {emit_slot, 10'(emit_sc >> 2)};
+      for (int k = 0; k < 2; k++) begin
+        out_rd_en[{h[0], emit_sc[1], k[0]}]   = issue;
+        out_rd_addr[{h[0], emit_sc[1], k[0]}] = {emit_slot, 10'(emit_sc >> 2)};
+      end
     end
   end
 
@@ -211,31 +214,38 @@ module tce_fsmooth_out
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      read_est_q       <= '0;
-      read_est_q.ctx   <= pass_ctx;
-      read_est_q.user  <= head[emit_slot].user;
-      read_est_q.port  <= head[emit_slot].port;
-      read_est_q.pidx  <= pass_pidx;
-      read_est_q.sym   <= pass_sym;
-      read_est_q.sc    <= emit_sc;
-      read_est_q.first <= (SC_W + 1)'(emit_sc) == head[emit_slot].alloc_first;
-      read_est_q.last  <= (SC_W + 1)'(emit_sc) + (SC_W + 1)'(1) == head[emit_slot].alloc_end;
-      read_est_q.fault <= groups[head[emit_slot].group].fault;
-      read_phase_q     <= emit_sc[1:0];
+      read_est_q     <= '0;
+      read_est_q.two <= 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        read_est_q.est[k].ctx <= pass_ctx;
+        read_est_q.est[k].user <= head[emit_slot].user;
+        read_est_q.est[k].port <= head[emit_slot].port;
+        read_est_q.est[k].pidx <= pass_pidx;
+        read_est_q.est[k].sym <= pass_sym;
+        read_est_q.est[k].sc <= emit_sc + sc_t'(k);
+        read_est_q.est[k].first <= (SC_W + 1)'(emit_sc) + (SC_W + 1)'(k)
+                                == head[emit_slot].alloc_first;
+        read_est_q.est[k].last  <= (SC_W + 1)'(emit_sc) + (SC_W + 1)'(k + 1)
+                                == head[emit_slot].alloc_end;
+        read_est_q.est[k].fault <= groups[head[emit_slot].group].fault;
+      end
+      read_phase_q <= emit_sc[1];
     end
   end
 
   always_comb begin
     out_data = read_est_q;
-    for (int h = 0; h < FS_HALVES; h++) begin
-      for (int e = 0; e < FS_ENGINES; e++) begin
-        out_data.h[h*FS_ENGINES+e] = out_rd_data[{h[0], read_phase_q}][e];
+    for (int k = 0; k < 2; k++) begin
+      for (int h = 0; h < FS_HALVES; h++) begin
+        for (int e = 0; e < FS_ENGINES; e++) begin
+          out_data.est[k].h[h*FS_ENGINES+e] = out_rd_data[{h[0], read_phase_q, k[0]}][e];
+        end
       end
     end
   end
 
   tce_fifo #(
-      .T    (chan_est_t),
+      .T    (chan_pair_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_queue (
       .clk      (clk),
@@ -266,6 +276,9 @@ module tce_fsmooth_out
 
   holders_fit_a :
   assert property (@(posedge clk) disable iff (!rst_n) (holder_valid & ~holder_room) == '0);
+
+  even_offset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !offset_q[0]);
 
   members_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == SEQ_EMIT) |-> emit_left_q != '0);

@@ -450,6 +450,13 @@ package tce_pkg;
     cplx16_t [MAX_ANT-1:0] h;
   } chan_est_t;
 
+  // Two estimates of one stream at consecutive subcarriers of one PRB, est[0]
+  // the lower. est[1] is valid only when two is set.
+  typedef struct packed {
+    logic            two;
+    chan_est_t [1:0] est;
+  } chan_pair_t;
+
   // Comb group pilot sequence for DFT smoothing, one pilot RE of every
   // antenna a beat in increasing sc. The ports of the group are still mixed.
   typedef struct packed {

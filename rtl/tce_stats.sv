@@ -18,7 +18,7 @@ module tce_stats
     input  stats_re_t                      stats_re,
     input  logic                           chan_est_valid,
     output logic                           chan_est_ready,
-    input  chan_est_t                      chan_est,
+    input  chan_pair_t                     chan_est,
     output logic                           seg_rd_valid,
     output seg_rd_req_t                    seg_rd_req,
     input  seg_entry_t                     seg_rd_entry,

@@ -13,7 +13,7 @@ module tce_stats_chan
     input  logic                               fin_waiting,
     input  logic                               chan_est_valid,
     output logic                               chan_est_ready,
-    input  chan_est_t                          chan_est,
+    input  chan_pair_t                         chan_est,
     output logic                               seg_req_valid,
     output seg_rd_req_t                        seg_req,
     input  logic                               seg_req_grant,
@@ -42,11 +42,12 @@ module tce_stats_chan
   typedef logic [GEN_W-1:0] gen_t;
 
   typedef struct packed {
-    slot_t                 slot;
-    logic [1:0]            layer;
-    gen_t                  gen;
-    logic                  fault;
-    cplx16_t [MAX_ANT-1:0] h;
+    slot_t                      slot;
+    logic [1:0]                 layer;
+    gen_t                       gen;
+    logic                       fault;
+    logic                       two;
+    cplx16_t [1:0][MAX_ANT-1:0] h;
   } beat_t;
 
   // --------------------------------------------------------------------------
@@ -72,11 +73,27 @@ module tce_stats_chan
   logic                                         start_pass;
   logic                                         same_pass;
 
-  // Segments close by count, so first, last and sym of a beat are not read.
+  // Segments close by count, so last and sym are not read, and the second
+  // estimate of a pair shares the tags of the first.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                         unused_tags;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_tags = ^{chan_est.last, chan_est.sym};
+  chan_est_t                                    est;
+
+  assign est = chan_est.est[0];
+  assign unused_tags = ^{
+    est.last,
+    est.sym,
+    chan_est.est[1].ctx,
+    chan_est.est[1].user,
+    chan_est.est[1].port,
+    chan_est.est[1].pidx,
+    chan_est.est[1].sym,
+    chan_est.est[1].sc,
+    chan_est.est[1].first,
+    chan_est.est[1].last,
+    chan_est.est[1].fault
+  };
   logic window_empty;
   logic need_fill;
   logic stray;
@@ -94,10 +111,9 @@ module tce_stats_chan
   logic               done_q;
   logic               repeat_first;
 
-  assign repeat_first = chan_est.first && seen_q[{chan_est.user, chan_est.port}];
-  assign same_pass = pass_q && chan_est.ctx == pass_ctx_q && chan_est.pidx == pass_pidx_q
-                  && !repeat_first;
-  assign start_pass   = chan_est_valid && !ctx_flush[chan_est.ctx] && !same_pass
+  assign repeat_first = est.first && seen_q[{est.user, est.port}];
+  assign same_pass = pass_q && est.ctx == pass_ctx_q && est.pidx == pass_pidx_q && !repeat_first;
+  assign start_pass   = chan_est_valid && !ctx_flush[est.ctx] && !same_pass
                      && window_empty && !flush_pass && !started_q;
 
   // --------------------------------------------------------------------------
@@ -119,15 +135,15 @@ module tce_stats_chan
       sc_t last;
       first = sc_t'(12 * int'(slot_entry_q[s].prb_first));
       last  = first + sc_t'(12 * int'(slot_entry_q[s].prb_count));
-      if (slot_valid_q[s] && chan_est.sc >= first && chan_est.sc < last) begin
+      if (slot_valid_q[s] && est.sc >= first && est.sc < last) begin
         hit      = 1'b1;
         hit_slot = slot_t'(s);
       end
     end
     for (int l = MAX_LAYERS - 1; l >= 0; l--) begin
       if (slot_entry_q[hit_slot].layer_valid[l]
-          && slot_entry_q[hit_slot].layer_user[l] == chan_est.user
-          && slot_entry_q[hit_slot].layer_port[l] == chan_est.port) begin
+          && slot_entry_q[hit_slot].layer_user[l] == est.user
+          && slot_entry_q[hit_slot].layer_port[l] == est.port) begin
         hit_layer    = 2'(l);
         hit_layer_ok = 1'b1;
       end
@@ -149,12 +165,12 @@ module tce_stats_chan
   assign need_fill = chan_est_valid && same_pass && !hit && !fill_wait_q && !flush_pass
                   && (used_q < (WSLOT_W + 1)'(WINDOW))
                   && (9'(fill_seg_q) < ctx_cfg[pass_ctx_q].num_seg)
-                  && ((used_q == '0) || (chan_est.sc >= tail_end))
+                  && ((used_q == '0) || (est.sc >= tail_end))
                   && ((used_q != '0) || fin_waiting);
 
   // A beat below the newest segment that no slot holds cannot occur
   assign stray = chan_est_valid && same_pass && !hit && !fill_wait_q && (used_q != '0)
-              && (chan_est.sc < tail_end);
+              && (est.sc < tail_end);
 
   assign seg_req_valid = need_fill;
   assign seg_req.ctx = pass_ctx_q;
@@ -185,8 +201,8 @@ module tce_stats_chan
     end else begin
       if (start_pass) begin
         pass_q      <= 1'b1;
-        pass_ctx_q  <= chan_est.ctx;
-        pass_pidx_q <= chan_est.pidx;
+        pass_ctx_q  <= est.ctx;
+        pass_pidx_q <= est.pidx;
         fill_seg_q  <= '0;
       end
       if (seg_req_valid && seg_req_grant) fill_wait_q <= 1'b1;
@@ -220,8 +236,8 @@ module tce_stats_chan
       if (start_pass) begin
         seen_q    <= '0;
         started_q <= 1'b1;
-      end else if (take && chan_est.first) begin
-        seen_q[{chan_est.user, chan_est.port}] <= 1'b1;
+      end else if (take && est.first) begin
+        seen_q[{est.user, est.port}] <= 1'b1;
       end
       if (pass_done || flush_pass) started_q <= 1'b0;
     end
@@ -235,7 +251,7 @@ module tce_stats_chan
   end
 
   assign take = chan_est_valid && same_pass && !flush_pass && hit && hit_layer_ok;
-  assign chan_est_ready = take || (chan_est_valid && ctx_flush[chan_est.ctx]);
+  assign chan_est_ready = take || (chan_est_valid && ctx_flush[est.ctx]);
 
   // --------------------------------------------------------------------------
   // Estimates of the window's layers
@@ -249,45 +265,57 @@ module tce_stats_chan
     push_beat.slot  = hit_slot;
     push_beat.layer = hit_layer;
     push_beat.gen   = gen_q;
-    push_beat.fault = chan_est.fault;
-    push_beat.h     = chan_est.h;
+    push_beat.fault = est.fault || (chan_est.two && chan_est.est[1].fault);
+    push_beat.two   = chan_est.two;
+    push_beat.h[0]  = est.h;
+    push_beat.h[1]  = chan_est.two ? chan_est.est[1].h : '0;
   end
 
   // Register the beat, antennas of the build only
-  logic                  d1_valid_q;
-  beat_t                 d1_beat_q;
-  logic                  d2_valid_q;
-  beat_t                 d2_beat_q;
-  cplx16_t [MAX_ANT-1:0] d2_h_q;
+  logic                       d1_valid_q;
+  beat_t                      d1_beat_q;
+  logic                       d2_valid_q;
+  beat_t                      d2_beat_q;
+  cplx16_t [1:0][MAX_ANT-1:0] d2_h_q;
 
   always_ff @(posedge clk) begin
     d1_beat_q <= push_beat;
     d2_beat_q <= d1_beat_q;
-    for (int a = 0; a < MAX_ANT; a++) begin
-      d2_h_q[a] <= (a < NUM_ANT) ? d1_beat_q.h[a] : '0;
+    for (int k = 0; k < 2; k++) begin
+      for (int a = 0; a < MAX_ANT; a++) begin
+        d2_h_q[k][a] <= (a < NUM_ANT) ? d1_beat_q.h[k][a] : '0;
+      end
     end
   end
 
-  // Square and add
-  logic                  d3_valid_q;
-  beat_t                 d3_beat_q;
-  cplx16_t [MAX_ANT-1:0] d3_h_q;
-  logic    [       31:0] d3_sq_q     [MAX_ANT];
-  logic                  d4_valid_q;
-  // Only the tags of the last stage's beat are used, its samples are in d4_h_q.
+  // Square both estimates, and add the pair per antenna
+  logic                   d3_valid_q;
+  beat_t                  d3_beat_q;
+  logic signed [S1_W-1:0] d3_h_re_q   [MAX_ANT];
+  logic signed [S1_W-1:0] d3_h_im_q   [MAX_ANT];
+  logic        [    32:0] d3_sq_q     [MAX_ANT];
+  logic                   d4_valid_q;
+  // Only the tags of the last stage's beat are used, its sums are in d4_h_*.
   /* verilator lint_off UNUSEDSIGNAL */
-  beat_t                 d4_beat_q;
+  beat_t                  d4_beat_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  cplx16_t [MAX_ANT-1:0] d4_h_q;
-  logic    [   S2_W-1:0] d4_energy_q;
+  logic signed [S1_W-1:0] d4_h_re_q   [MAX_ANT];
+  logic signed [S1_W-1:0] d4_h_im_q   [MAX_ANT];
+  logic        [S2_W-1:0] d4_energy_q;
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < MAX_ANT; a++) begin
-      d3_sq_q[a] <= 32'($signed(d2_h_q[a].re) * $signed(d2_h_q[a].re)) +
-          32'($signed(d2_h_q[a].im) * $signed(d2_h_q[a].im));
+      logic [31:0] sq0;
+      logic [31:0] sq1;
+      sq0 = 32'($signed(d2_h_q[0][a].re) * $signed(d2_h_q[0][a].re)) +
+          32'($signed(d2_h_q[0][a].im) * $signed(d2_h_q[0][a].im));
+      sq1 = 32'($signed(d2_h_q[1][a].re) * $signed(d2_h_q[1][a].re)) +
+          32'($signed(d2_h_q[1][a].im) * $signed(d2_h_q[1][a].im));
+      d3_sq_q[a]   <= 33'(sq0) + 33'(sq1);
+      d3_h_re_q[a] <= S1_W'($signed(d2_h_q[0][a].re)) + S1_W'($signed(d2_h_q[1][a].re));
+      d3_h_im_q[a] <= S1_W'($signed(d2_h_q[0][a].im)) + S1_W'($signed(d2_h_q[1][a].im));
     end
     d3_beat_q <= d2_beat_q;
-    d3_h_q    <= d2_h_q;
   end
 
   always_ff @(posedge clk) begin
@@ -296,7 +324,8 @@ module tce_stats_chan
     for (int a = 0; a < MAX_ANT; a++) total = total + S2_W'(d3_sq_q[a]);
     d4_energy_q <= total;
     d4_beat_q   <= d3_beat_q;
-    d4_h_q      <= d3_h_q;
+    d4_h_re_q   <= d3_h_re_q;
+    d4_h_im_q   <= d3_h_im_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,8 +376,8 @@ module tce_stats_chan
       logic signed [S1_W-1:0] im;
       re                              = $signed(old[2*a*S1_W+:S1_W]);
       im                              = $signed(old[(2*a+1)*S1_W+:S1_W]);
-      acc_wr_data[2*a*S1_W+:S1_W]     = re + S1_W'($signed(d4_h_q[a].re));
-      acc_wr_data[(2*a+1)*S1_W+:S1_W] = im + S1_W'($signed(d4_h_q[a].im));
+      acc_wr_data[2*a*S1_W+:S1_W]     = re + d4_h_re_q[a];
+      acc_wr_data[(2*a+1)*S1_W+:S1_W] = im + d4_h_im_q[a];
     end
     acc_wr_data[CHAN_WORD_W-1-:S2_W] = old[CHAN_WORD_W-1-:S2_W] + d4_energy_q;
   end
@@ -392,7 +421,7 @@ module tce_stats_chan
       end
       if (acc_live) begin
         slot_count_q[d4_beat_q.slot][d4_beat_q.layer]
-          <= slot_count_q[d4_beat_q.slot][d4_beat_q.layer] + 5'd1;
+          <= slot_count_q[d4_beat_q.slot][d4_beat_q.layer] + 5'd1 + 5'(d4_beat_q.two);
         if (d4_beat_q.fault) slot_fault_q[d4_beat_q.slot][d4_beat_q.layer] <= 1'b1;
       end
     end
@@ -419,7 +448,7 @@ module tce_stats_chan
   // Assertions
   chan_est_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chan_est_valid && !chan_est_ready && !ctx_flush[chan_est.ctx]
+    chan_est_valid && !chan_est_ready && !ctx_flush[est.ctx]
     |=> chan_est_valid || ctx_flush != '0);
 
   window_bounded_a :
@@ -430,7 +459,12 @@ module tce_stats_chan
 
   count_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acc_live |-> slot_count_q[d4_beat_q.slot][d4_beat_q.layer] < 5'd24);
+    acc_live |-> 6'(slot_count_q[d4_beat_q.slot][d4_beat_q.layer]) + 6'(d4_beat_q.two) < 6'd24);
+
+  pair_in_one_prb_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chan_est_valid && chan_est.two
+    |-> chan_est.est[1].sc == est.sc + sc_t'(1) && !est.sc[0] && !chan_est.est[1].first);
 `endif
 
 endmodule

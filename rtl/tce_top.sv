@@ -159,13 +159,13 @@ module tce_top
   stats_re_t                                                            stats_re;
   logic                                                                 chan_est_valid;
   logic                                                                 chan_est_ready;
-  chan_est_t                                                            chan_est;
+  chan_pair_t                                                           chan_est;
   logic                                                                 interp_est_valid;
   logic                                                                 interp_est_ready;
   chan_est_t                                                            interp_est;
   logic                                                                 smooth_est_valid;
   logic                                                                 smooth_est_ready;
-  chan_est_t                                                            smooth_est;
+  chan_pair_t                                                           smooth_est;
   logic                                                                 comb_seq_valid;
   logic                                                                 comb_seq_ready;
   comb_seq_t                                                            comb_seq;

@@ -43,8 +43,8 @@ Ports
      - every RE of the estimation pass
    * - chan_est_valid, chan_est_ready, chan_est
      - in, out, in
-     - chan_est_t
-     - channel estimates from tce_finterp
+     - chan_pair_t
+     - channel estimates from the estimate merge, one or two a transfer
    * - seg_rd_valid, seg_rd_req, seg_rd_entry
      - out, out, in
      - seg_rd_req_t, seg_entry_t
@@ -458,9 +458,15 @@ estimation pass, which also spends one cycle a lane. The walk holds the last
 lane of a segment until the result stage is free, which costs cycles only
 for segments shorter than about 20 lanes. The covariance of a segment is
 finished about 15 cycles after its last residual and queued beside its
-result. Up to 256 finished segment results are kept. The channel
-path accumulates up to eight consecutive segments at once, because the
-streams of different ports may be up to a few segments apart. A chan_est
+result. Up to 256 finished segment results are kept.
+
+The channel path takes one chan_est transfer a cycle. A transfer with two
+set carries two estimates of one stream at an even subcarrier and the next
+one, which lie in one PRB and therefore in one segment and layer, and both
+are added in the same cycle. The sums are exact, so the result does not
+depend on how the estimates are paired or on the order of the streams. The
+channel path accumulates up to eight consecutive segments at once, because
+the streams of different ports may be up to a few segments apart. A chan_est
 beat beyond that window waits. The window fetches segment entries only up to
 the segment of a waiting beat, and an empty window is refilled only while
 the record assembly waits for a channel segment. A new channel pass starts

@@ -67,11 +67,13 @@ class tb_est_monitor;
     forever begin
       @(posedge vif.clk);
       if (vif.rst_n && vif.est_valid && vif.est_ready) begin
-        tb_est_obs_t obs;
-        obs.est   = vif.est;
-        obs.cycle = vif.cycle;
-        seen.push_back(obs);
-        count++;
+        for (int k = 0; k < (vif.est.two ? 2 : 1); k++) begin
+          tb_est_obs_t obs;
+          obs.est   = vif.est.est[k];
+          obs.cycle = vif.cycle;
+          seen.push_back(obs);
+          count++;
+        end
       end
     end
   endtask

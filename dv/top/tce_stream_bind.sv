@@ -126,7 +126,7 @@ bind tce_top tce_stream_check #(
 
 bind tce_top tce_stream_check #(
     .NAME  ("tce_top.smooth_est"),
-    .WIDTH ($bits(tce_pkg::chan_est_t)),
+    .WIDTH ($bits(tce_pkg::chan_pair_t)),
     .TAGGED(1'b1)
 ) u_check_smooth_est (
     .clk      (clk),
@@ -134,14 +134,14 @@ bind tce_top tce_stream_check #(
     .valid    (smooth_est_valid),
     .ready    (smooth_est_ready),
     .payload  (smooth_est),
-    .ctx      (smooth_est.ctx),
+    .ctx      (smooth_est.est[0].ctx),
     .ctx_flush(ctx_flush),
     .withdraw (1'b0)
 );
 
 bind tce_top tce_stream_check #(
     .NAME  ("tce_top.chan_est"),
-    .WIDTH ($bits(tce_pkg::chan_est_t)),
+    .WIDTH ($bits(tce_pkg::chan_pair_t)),
     .TAGGED(1'b1)
 ) u_check_chan_est (
     .clk      (clk),
@@ -149,7 +149,7 @@ bind tce_top tce_stream_check #(
     .valid    (chan_est_valid),
     .ready    (chan_est_ready),
     .payload  (chan_est),
-    .ctx      (chan_est.ctx),
+    .ctx      (chan_est.est[0].ctx),
     .ctx_flush(ctx_flush),
     .withdraw (1'b0)
 );

@@ -38,7 +38,7 @@ interface tce_tb_if
   // Estimate stream probe
   logic                    est_valid;
   logic                    est_ready;
-  chan_est_t               est;
+  chan_pair_t              est;
 
   // Count every cycle from time zero
   longint unsigned         cycle = 0;

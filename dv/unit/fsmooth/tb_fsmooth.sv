@@ -696,6 +696,7 @@ module tb_fsmooth;
   comb_seq_t                       seq;
   logic                            chan_est_valid;
   logic                            chan_est_ready;
+  chan_pair_t                      chan_pair;
   chan_est_t                       chan_est;
   logic                            fallback_valid;
   fsmooth_fallback_t               fallback;
@@ -719,7 +720,7 @@ module tb_fsmooth;
       .seq           (seq),
       .chan_est_valid(chan_est_valid),
       .chan_est_ready(chan_est_ready),
-      .chan_est      (chan_est),
+      .chan_est      (chan_pair),
       .fallback_valid(fallback_valid),
       .fallback      (fallback),
       .sat_event     (sat_event),
@@ -767,88 +768,91 @@ module tb_fsmooth;
 
   // Check every estimate against the model
   always @(posedge clk) begin
-    if (rst_n && chan_est_valid && chan_est_ready) begin
-      int key;
-      key = int'(chan_est.user) * 4 + int'(chan_est.port);
-      outputs_seen++;
-      if (first_output_cycle < 0) first_output_cycle = cycle;
-      last_output_cycle = cycle;
-      if (quiet_after_flush) begin
-        fail("estimate after the flush or reset");
-      end else if (!checking) begin
-        fail("estimate when none is expected");
-      end else if (!model.expected.exists(key) || model.expected[key].size() == 0) begin
-        fail($sformatf(
-             "unexpected estimate user %0d port %0d sc %0d",
-             chan_est.user,
-             chan_est.port,
-             chan_est.sc
-             ));
-      end else begin
-        fs_expect_t item;
-        int prb;
-        item = model.take(key);
-        prb  = int'(chan_est.sc) / 12;
-        if (prb < last_prb_seen) begin
-          fail($sformatf("PRB %0d after PRB %0d", prb, last_prb_seen));
-        end
-        last_prb_seen = prb;
-        if (int'(chan_est.sc) != item.sc || chan_est.first != item.first
-            || chan_est.last != item.last || chan_est.fault != item.fault) begin
+    // Check both estimates of a pair in subcarrier order
+    if (rst_n && chan_est_valid && chan_est_ready)
+      for (int k = 0; k < (chan_pair.two ? 2 : 1); k++) begin
+        int key;
+        chan_est = chan_pair.est[k];
+        key = int'(chan_est.user) * 4 + int'(chan_est.port);
+        outputs_seen++;
+        if (first_output_cycle < 0) first_output_cycle = cycle;
+        last_output_cycle = cycle;
+        if (quiet_after_flush) begin
+          fail("estimate after the flush or reset");
+        end else if (!checking) begin
+          fail("estimate when none is expected");
+        end else if (!model.expected.exists(key) || model.expected[key].size() == 0) begin
           fail($sformatf(
-               "user %0d port %0d: sc %0d first %0d last %0d fault %0d, expected %0d %0d %0d %0d",
+               "unexpected estimate user %0d port %0d sc %0d",
                chan_est.user,
                chan_est.port,
-               chan_est.sc,
-               chan_est.first,
-               chan_est.last,
-               chan_est.fault,
-               item.sc,
-               item.first,
-               item.last,
-               item.fault
+               chan_est.sc
                ));
-        end
-        if (chan_est.ctx != model_ctx || chan_est.pidx != pidx_t'(1) || chan_est.sym != sym_t'(5))
-        begin
-          fail("tags differ from the pass");
-        end
-        for (int a = 0; a < MAX_ANT; a++) begin
-          real d_re;
-          real d_im;
-          d_re = real'($signed(chan_est.h[a].re)) - item.re[a];
-          d_im = real'($signed(chan_est.h[a].im)) - item.im[a];
-          error_sum += d_re * d_re + d_im * d_im;
-          error_count += 2;
-          if (d_re > error_peak) error_peak = int'(d_re);
-          if (-d_re > error_peak) error_peak = int'(-d_re);
-          if (d_im > error_peak) error_peak = int'(d_im);
-          if (-d_im > error_peak) error_peak = int'(-d_im);
-          if (d_re > MAX_ERROR_LSB || d_re < -MAX_ERROR_LSB || d_im > MAX_ERROR_LSB
-              || d_im < -MAX_ERROR_LSB) begin
+        end else begin
+          fs_expect_t item;
+          int prb;
+          item = model.take(key);
+          prb  = int'(chan_est.sc) / 12;
+          if (prb < last_prb_seen) begin
+            fail($sformatf("PRB %0d after PRB %0d", prb, last_prb_seen));
+          end
+          last_prb_seen = prb;
+          if (int'(chan_est.sc) != item.sc || chan_est.first != item.first
+            || chan_est.last != item.last || chan_est.fault != item.fault) begin
             fail($sformatf(
-                 "user %0d port %0d sc %0d antenna %0d: (%0d, %0d), model (%0.1f, %0.1f)",
+                 "user %0d port %0d: sc %0d first %0d last %0d fault %0d, expected %0d %0d %0d %0d",
                  chan_est.user,
                  chan_est.port,
                  chan_est.sc,
-                 a,
-                 int'($signed(
-                     chan_est.h[a].re
-                 )),
-                 int'($signed(
-                     chan_est.h[a].im
-                 )),
-                 item.re[a],
-                 item.im[a]
+                 chan_est.first,
+                 chan_est.last,
+                 chan_est.fault,
+                 item.sc,
+                 item.first,
+                 item.last,
+                 item.fault
                  ));
           end
-          d_re = real'($signed(chan_est.h[a].re)) - item.true_re[a];
-          d_im = real'($signed(chan_est.h[a].im)) - item.true_im[a];
-          true_error_sum += d_re * d_re + d_im * d_im;
-          true_error_count++;
+          if (chan_est.ctx != model_ctx || chan_est.pidx != pidx_t'(1) || chan_est.sym != sym_t'(5))
+        begin
+            fail("tags differ from the pass");
+          end
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real d_re;
+            real d_im;
+            d_re = real'($signed(chan_est.h[a].re)) - item.re[a];
+            d_im = real'($signed(chan_est.h[a].im)) - item.im[a];
+            error_sum += d_re * d_re + d_im * d_im;
+            error_count += 2;
+            if (d_re > error_peak) error_peak = int'(d_re);
+            if (-d_re > error_peak) error_peak = int'(-d_re);
+            if (d_im > error_peak) error_peak = int'(d_im);
+            if (-d_im > error_peak) error_peak = int'(-d_im);
+            if (d_re > MAX_ERROR_LSB || d_re < -MAX_ERROR_LSB || d_im > MAX_ERROR_LSB
+              || d_im < -MAX_ERROR_LSB) begin
+              fail($sformatf(
+                   "user %0d port %0d sc %0d antenna %0d: (%0d, %0d), model (%0.1f, %0.1f)",
+                   chan_est.user,
+                   chan_est.port,
+                   chan_est.sc,
+                   a,
+                   int'($signed(
+                       chan_est.h[a].re
+                   )),
+                   int'($signed(
+                       chan_est.h[a].im
+                   )),
+                   item.re[a],
+                   item.im[a]
+                   ));
+            end
+            d_re = real'($signed(chan_est.h[a].re)) - item.true_re[a];
+            d_im = real'($signed(chan_est.h[a].im)) - item.true_im[a];
+            true_error_sum += d_re * d_re + d_im * d_im;
+            true_error_count++;
+          end
         end
       end
-    end
     if (rst_n && fallback_valid) begin
       fallbacks_seen++;
       if (model.fallback_masks.size() == 0 || model.fallback_masks[0] != int'(fallback.users)) begin

@@ -47,7 +47,7 @@ module tb_stats;
   stats_re_t                      stats_re;
   logic                           chan_est_valid;
   logic                           chan_est_ready;
-  chan_est_t                      chan_est;
+  chan_pair_t                     chan_est;
   logic                           seg_rd_valid;
   seg_rd_req_t                    seg_rd_req;
   seg_entry_t                     seg_rd_entry;
@@ -1219,8 +1219,10 @@ module tb_stats;
     stats_re_valid = 1'b0;
   endtask
 
+  // Send two estimates of a stream in one beat where they share a PRB and the
+  // first is at an even subcarrier, in about half of those cases
   task automatic send_ce();
-    foreach (ce_q[i]) begin
+    for (int i = 0; i < ce_q.size(); i++) begin
       @(negedge clk);
       while (urand(
           0, 99
@@ -1229,7 +1231,17 @@ module tb_stats;
         @(negedge clk);
       end
       chan_est_valid = 1'b1;
-      chan_est = ce_q[i];
+      chan_est = '0;
+      chan_est.est[0] = ce_q[i];
+      if (i + 1 < ce_q.size() && ce_q[i].sc[0] == 1'b0 && !ce_q[i].last
+          && ce_q[i+1].user == ce_q[i].user && ce_q[i+1].port == ce_q[i].port
+          && ce_q[i+1].sc == ce_q[i].sc + 1 && urand(
+              0, 1
+          ) == 1) begin
+        chan_est.two = 1'b1;
+        chan_est.est[1] = ce_q[i+1];
+        i++;
+      end
       #1;
       while (!chan_est_ready) begin
         @(negedge clk);
