@@ -403,6 +403,7 @@ module tce_stats
       .head_count     (head_count),
       .head_fault     (head_fault),
       .head_release   (head_release),
+      .chan_taken     (chan_est_valid && chan_est_ready),
       .pass_done      (pass_done),
       .fin_rd_en      (fin_rd_en),
       .fin_rd_layer   (fin_rd_layer),

@@ -3,7 +3,8 @@ module tce_stats_finish
   import tce_pkg::*;
 #(
     parameter tce_cfg_t    CFG         = TCE_CFG,
-    parameter int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40
+    parameter int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40,
+    parameter int unsigned STALL_LIMIT = 16384
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -35,6 +36,7 @@ module tce_stats_finish
     input  logic             [ MAX_LAYERS-1:0][4:0] head_count,
     input  logic             [ MAX_LAYERS-1:0]      head_fault,
     output logic                                    head_release,
+    input  logic                                    chan_taken,
     output logic                                    pass_done,
     output logic                                    fin_rd_en,
     output logic             [            1:0]      fin_rd_layer,
@@ -117,22 +119,40 @@ module tce_stats_finish
                        || (((head_ctx != res_ctx) || (head_pidx != res_pidx))
                            && (res_present != '0)));
 
+  logic [MAX_LAYERS-1:0] short_layer;
+
   always_comb begin
     counts_done = 1'b1;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      if (res_present[l] && (head_count[l] != 5'(12 * int'(res_entry.prb_count)))) begin
-        counts_done = 1'b0;
-      end
+      short_layer[l] = res_present[l] && (head_count[l] != 5'(12 * int'(res_entry.prb_count)));
+      if (short_layer[l]) counts_done = 1'b0;
     end
   end
 
   logic start;
   logic skip;
+  logic stalled;
+  logic timed_out;
+  logic [$clog2(STALL_LIMIT+1)-1:0] stall_q;
 
   assign skip  = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
               && (res_present == '0);
   assign start = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
-              && (res_present != '0) && head_match && counts_done;
+              && (res_present != '0) && head_match && (counts_done || timed_out);
+
+  // A segment whose channel estimates stop coming is finished without them
+  // once no estimate has been taken for STALL_LIMIT cycles, so that a lost
+  // estimate cannot hold the pass until the watchdog. Its short layers leave
+  // as layers that did not take part.
+  assign stalled   = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
+                  && (res_present != '0) && head_match && !counts_done && !chan_taken;
+  assign timed_out = 32'(stall_q) == STALL_LIMIT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall_q <= '0;
+    else if (!stalled || start) stall_q <= '0;
+    else if (!timed_out) stall_q <= stall_q + ($clog2(STALL_LIMIT + 1))'(1);
+  end
 
   // --------------------------------------------------------------------------
   // Slot noise sums per context and segment
@@ -209,12 +229,12 @@ module tce_stats_finish
       cur_entry_q   <= res_entry;
       cur_end_q     <= res_pass_end;
       cur_first_q   <= first_pilot;
-      cur_present_q <= res_present;
+      cur_present_q <= res_present & ~short_layer;
       cur_cov_q     <= res_cov;
       cur_cov_exp_q <= res_cov_exp;
       for (int l = 0; l < MAX_LAYERS; l++) begin
         cur_fault_q[l] <= res_entry.layer_valid[l]
-                       && (res_fault[l] || head_fault[l] || !res_present[l]);
+                       && (res_fault[l] || head_fault[l] || !res_present[l] || short_layer[l]);
       end
       // Count the degrees of freedom of this pass
       if (lanes_total > 6'($countones(res_present))) begin

@@ -473,7 +473,15 @@ the record assembly waits for a channel segment. A new channel pass starts
 once the records of the previous pass are done, or on a repeated first
 estimate of a stream, so that consecutive passes with the same ctx and pidx
 (a context reused for slots of one pilot symbol) are kept apart. Records
-leave in segment order. The final
+leave in segment order.
+
+A segment whose residual result is ready and whose channel sums are short
+for some layer waits for the missing estimates. When no chan_est transfer is
+taken for 16,384 cycles during that wait, the segment is finished without
+them: each short layer is treated as a layer that does not take part (zero
+mean channel, no spread term, layer_fault set), and the other layers are
+finished as usual. A lost estimate therefore holds its pass for at most
+that long, and a flush of the context ends the wait at once. The final
 record of a pass is held until the last segment of the pass is finished, so
 that last can be set on it.
 
@@ -530,7 +538,9 @@ delay spread vary. The Doppler check sees only channels that change little
 between the two pilot symbols, so most rho values are at or near full scale.
 
 Three further slots reuse one context with a single pilot symbol, so that
-consecutive passes carry the same tags. The testbench does not cover comb
+consecutive passes carry the same tags. The last of them loses one channel
+estimate inside a stream, and its segment must come out after the wait with
+that layer faulted and without mean or spread. The testbench does not cover comb
 factor 8, users sharing a comb offset on one RE, the layout build's two
 antennas, the reduced build (covered only by the top_reduced runs), a lag of
 chan_est behind stats_re of more than a few segments, or the saturation

@@ -332,6 +332,7 @@ module tb_stats;
   bit  physical;
   // Noiseless slot: no residual and a constant channel, so the noise is zero
   bit  quiet;
+  bit  drop_one;
   int  quiet_records;
   int  noise_amp;
 
@@ -812,6 +813,19 @@ module tb_stats;
       end
     end
 
+    // Lose one estimate inside a stream, so that its segment is finished
+    // without the layer once the channel path has waited out its limit
+    if (drop_one && ce_q.size() > 2) begin
+      int victim;
+      victim = urand(0, ce_q.size() - 1);
+      while (victim < ce_q.size() && (ce_q[victim].first || ce_q[victim].last)) victim++;
+      if (victim < ce_q.size()) begin
+        $display("Estimate of user %0d port %0d at sc %0d is lost", ce_q[victim].user,
+                 ce_q[victim].port, ce_q[victim].sc);
+        ce_q.delete(victim);
+      end
+    end
+
     // Expected records
     for (int s = 0; s < num_seg; s++) begin
       seg_rec_t rec;
@@ -980,10 +994,11 @@ module tb_stats;
         if (l >= seg_layers[s] || !present[l]) continue;
         begin
           longint s1_re[MAX_ANT], s1_im[MAX_ANT], s2, sq;
-          int u, p;
-          u  = seg_user[s][l];
-          p  = seg_port[s][l];
+          int u, p, taken;
+          u = seg_user[s][l];
+          p = seg_port[s][l];
           s2 = 0;
+          taken = 0;
           for (int a = 0; a < MAX_ANT; a++) begin
             s1_re[a] = 0;
             s1_im[a] = 0;
@@ -994,6 +1009,7 @@ module tb_stats;
             if (ce_q[i].sc < 12 * seg_prb_first[s] || ce_q[i].sc >= 12 * (seg_prb_first[s] + pc))
               continue;
             if (ce_q[i].fault) fault[l] = 1;
+            taken++;
             for (int a = 0; a < NA; a++) begin
               hr = $signed(ce_q[i].h[a].re);
               hi = $signed(ce_q[i].h[a].im);
@@ -1007,10 +1023,23 @@ module tb_stats;
             sq += s1_re[a] * s1_re[a] + s1_im[a] * s1_im[a];
             m8_re[l][a] = rnd(s1_re[a] * 5592405, 17 + pc);
             m8_im[l][a] = rnd(s1_im[a] * 5592405, 17 + pc);
-            mag_or |= (m8_re[l][a] < 0 ? -m8_re[l][a] : m8_re[l][a]);
-            mag_or |= (m8_im[l][a] < 0 ? -m8_im[l][a] : m8_im[l][a]);
           end
           x_spread[l] = 12 * pc * s2 - sq;
+          // A short layer leaves as one that did not take part
+          if (taken != 12 * pc) begin
+            fault[l] = 1;
+            x_spread[l] = 0;
+            for (int a = 0; a < MAX_ANT; a++) begin
+              m8_re[l][a] = 0;
+              m8_im[l][a] = 0;
+            end
+          end
+        end
+      end
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          mag_or |= (m8_re[l][a] < 0 ? -m8_re[l][a] : m8_re[l][a]);
+          mag_or |= (m8_im[l][a] < 0 ? -m8_im[l][a] : m8_im[l][a]);
         end
       end
       b = bitlen(mag_or);
@@ -1408,7 +1437,7 @@ module tb_stats;
   task automatic wait_drain();
     int n;
     n = 0;
-    while ((exp_q.size() != 0 || busy != '0) && n < 20000) begin
+    while ((exp_q.size() != 0 || busy != '0) && n < 40000) begin
       @(posedge clk);
       n++;
     end
@@ -1509,8 +1538,10 @@ module tb_stats;
       make_scenario(0);
       $display("Reused context, slot %0d: %0d users, %0d segments", slot, num_users, num_seg);
       measure(0, 0, 1);
+      drop_one = slot == 2;
       run_pass(0, 0, pilot_syms[0], 1, -1);
       wait_drain();
+      drop_one = 0;
     end
 
     $display("%0t Flush in mid-pass", $time);
