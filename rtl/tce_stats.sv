@@ -37,6 +37,7 @@ module tce_stats
 
   localparam int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40;
   localparam int unsigned RESULT_DEPTH = 256;
+  localparam int unsigned RECORD_DEPTH = 64;
   localparam int unsigned GEN_W = 2;
 
   typedef logic [GEN_W-1:0] gen_t;
@@ -368,8 +369,11 @@ module tce_stats
   // --------------------------------------------------------------------------
   // Records
   // --------------------------------------------------------------------------
-  logic               finish_sat;
-  logic [NUM_CTX-1:0] finish_busy;
+  logic                   fin_rec_valid;
+  logic                   fin_rec_ready;
+  seg_rec_t               fin_rec;
+  logic                   finish_sat;
+  logic     [NUM_CTX-1:0] finish_busy;
 
   tce_stats_finish #(
       .CFG        (CFG),
@@ -408,12 +412,66 @@ module tce_stats
       .fin_rd_en      (fin_rd_en),
       .fin_rd_layer   (fin_rd_layer),
       .fin_rd_data    (fin_rd_data),
-      .seg_rec_valid  (seg_rec_valid),
-      .seg_rec_ready  (seg_rec_ready),
-      .seg_rec        (seg_rec),
+      .seg_rec_valid  (fin_rec_valid),
+      .seg_rec_ready  (fin_rec_ready),
+      .seg_rec        (fin_rec),
       .sat_event      (finish_sat),
       .busy           (finish_busy)
   );
+
+  // --------------------------------------------------------------------------
+  // Record queue
+  // --------------------------------------------------------------------------
+  // Queue finished records ahead of the solver, so that its 64 cycles a
+  // segment do not hold the channel window and, through it, the estimates.
+  // Records of a flushed context are dropped at the head by their generation.
+  typedef struct packed {
+    gen_t     gen;
+    seg_rec_t rec;
+  } rec_entry_t;
+
+  rec_entry_t                                                          rec_in;
+  logic                                                                rec_head_valid;
+  rec_entry_t                                                          rec_head;
+  logic                                                                rec_stale;
+  logic       [$clog2(RECORD_DEPTH+1)-1:0]                             rec_count;
+  logic       [               NUM_CTX-1:0][$clog2(RECORD_DEPTH+1)-1:0] rec_queued_q;
+
+  assign rec_in.gen = gen_q[fin_rec.ctx];
+  assign rec_in.rec = fin_rec;
+
+  tce_fifo #(
+      .T    (rec_entry_t),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (fin_rec_valid),
+      .in_ready (fin_rec_ready),
+      .in_data  (rec_in),
+      .out_valid(rec_head_valid),
+      .out_ready(rec_stale || seg_rec_ready),
+      .out_data (rec_head),
+      .count    (rec_count)
+  );
+
+  assign rec_stale = rec_head_valid && ((rec_head.gen != gen_q[rec_head.rec.ctx])
+                                        || ctx_flush[rec_head.rec.ctx]);
+  assign seg_rec_valid = rec_head_valid && !rec_stale;
+  assign seg_rec = rec_head.rec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_queued_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        rec_queued_q[c] <= rec_queued_q[c] + ($clog2(RECORD_DEPTH + 1))'(
+            fin_rec_valid && fin_rec_ready && fin_rec.ctx == ctx_t'(c)) - ($clog2(RECORD_DEPTH + 1))
+            '(rec_head_valid && (rec_stale || seg_rec_ready) && rec_head.rec.ctx == ctx_t'(c));
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Saturation and busy
@@ -445,7 +503,7 @@ module tce_stats
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       busy[c] = timing_busy[c] || quality_busy[c] || doppler_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
-             || (queued_q[c] != '0);
+             || (queued_q[c] != '0) || (rec_queued_q[c] != '0);
     end
   end
 
@@ -454,6 +512,9 @@ module tce_stats
   seg_rd_one_owner_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_rd_valid |-> 32'(seg_rd_req.seg) < 32'(ctx_cfg[seg_rd_req.ctx].num_seg));
+
+  records_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rec_count) <= RECORD_DEPTH);
 
   results_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(res_count) <= RESULT_DEPTH);

@@ -475,6 +475,11 @@ estimate of a stream, so that consecutive passes with the same ctx and pidx
 (a context reused for slots of one pilot symbol) are kept apart. Records
 leave in segment order.
 
+Finished records wait for tce_solve in a queue of 64 records, so the
+solver's 64 cycles a segment do not hold the channel window and, through it,
+the estimates. Records of a flushed context are dropped at the head of the
+queue and are never sent.
+
 A segment whose residual result is ready and whose channel sums are short
 for some layer waits for the missing estimates. When no chan_est transfer is
 taken for 16,384 cycles during that wait, the segment is finished without
