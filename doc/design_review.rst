@@ -447,9 +447,11 @@ the second build, and confirmed with the full-load smoothing runs.
        depend on the order of the streams. The residual pass takes one lane
        a cycle with no gap between REs or segments. The merge takes the
        estimates it drops as they come, so the linear estimates of a
-       DFT-smoothed user never pace it.
-     - dft_full, dft_single and full_load_req (doc/design/fsmooth.rst,
-       Throughput) pass bit for bit, with the last output 46,179, 36,703
-       and 46,918 cycles after the last input beat. The last segment of
-       dft_full still leaves 15,604 cycles after the pilot symbol's last
-       beat against about 13,000.
+       DFT-smoothed user never pace it. Finished records wait for the
+       solver in a queue of 64.
+     - dft_full, dft_full_4port, dft_single and full_load_req
+       (doc/design/fsmooth.rst, Throughput) pass bit for bit, with the last
+       output 46,182, 45,407, 36,706 and 46,921 cycles after the last input
+       beat. The last estimates of dft_full and dft_full_4port still leave
+       15,604 and 14,378 cycles after the pilot symbol's last beat against
+       about 13,000, set by the smoothing engines.
