@@ -1308,6 +1308,75 @@ class tb_suite;
     end
   endtask
 
+  // One error at a pilot RE that the block takes back whole, counted once in
+  // CNT_ECC_CORR: a one-bit error under DFT smoothing, which the pre-read and
+  // the normal read both read, or a two-bit error in the mirror copy alone
+  task test_ecc_counted(bit dft);
+    int sym;
+    int pick = -1;
+    tb_user user;
+    int unsigned sc;
+    logic [31:0] corrected;
+    logic [31:0] uncorrected;
+    string what;
+    string copy;
+    env.symbol_period = period_for(16) * 3;
+    env.late_margin   = period_for(16) / 2;
+    env.hard_reset();
+    env.configure();
+    if (dft) begin
+      tb_user smoothed_user;
+      fault_reference = env.gen.empty_slot(env.next_slot, 16, 14'b00_1000_0000_0100);
+      smoothed_user =
+          env.gen.add_user(fault_reference, 0, 12, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE);
+      smoothed_user.est_policy = EST_DFT;
+      void'(env.gen.add_user(fault_reference, 12, 4, 0, 1, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    end else begin
+      fault_reference = env.gen.make_slot(env.next_slot, 16, 4, 14'b00_1000_0000_0100);
+    end
+    fault_reference.noise_sigma = 0.002;
+    env.prepare(fault_reference);
+    env.plan(fault_reference);
+    fault_slot = twin_of(fault_reference, 40'h8000);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+
+    // Take a user whose pilot REs the pre-read reads when smoothing is on
+    foreach (fault_slot.users[u]) begin
+      if (pick < 0 && fault_slot.users[u].accepted && (!dft || tb_fsmooth_model::smoothed(
+              fault_slot.users[u]
+          )))
+        pick = u;
+    end
+    if (pick < 0) begin
+      tb_error("no accepted user for the injection");
+      return;
+    end
+    user = fault_slot.users[pick];
+    sym = first_pilot_symbol(fault_slot, 3);
+    sc = user.first_sc() + ((user.comb_offset + user.comb_factor() -
+                            (user.first_sc() % user.comb_factor())) % user.comb_factor());
+    what = "two-bit error";
+    copy = "mirror copy";
+    if (dft) begin
+      what = "one-bit error";
+      copy = "main copy, DFT smoothing";
+    end
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, sym) - 16);
+        env.progress($sformatf(
+                     "%s armed for sc %0d of symbol %0d, user %0d, %s", what, sc, sym, pick, copy));
+        env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | (dft ? 32'h5 : 32'h16));
+      end
+    join_none
+    finish_fault_test();
+    env.axil.rd(REG_CNT_ECC_CORR, corrected);
+    env.axil.rd(REG_CNT_ECC_UNCORR, uncorrected);
+    env.progress($sformatf("CNT_ECC_CORR %0d, CNT_ECC_UNCORR %0d", corrected, uncorrected));
+    if (corrected != 1 || uncorrected != 0) tb_error("the error is not counted exactly once");
+  endtask
+
   // Users on disjoint PRBs with different symbol ranges
   task test_symbol_ranges();
     tb_slot slot;
@@ -2384,6 +2453,8 @@ class tb_suite;
       "soft_reset": test_soft_reset();
       "deadline": test_deadline();
       "ecc_pilot_mirror": test_ecc(1'b1, 1'b0);
+      "ecc_dft_counted": test_ecc_counted(1'b1);
+      "ecc_mirror_alone": test_ecc_counted(1'b0);
       "pilots_2_11": test_pilots_2_11();
       "late_pilots": test_late_pilots();
       "pilot_long": test_symbol_fault(SYMF_LONG, 1'b1);
