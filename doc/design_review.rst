@@ -299,12 +299,12 @@ Review of the second-release changes
      - The mirror slot and the ring slot of a pilot symbol are freed when
        the last ring read of its pass has returned (the pre-read and the
        normal read), not when its records leave.
-     - full_load_back_to_back and mix_256_b2b. The first still finds no
-       free mirror slot once, and the second did before this change,
-       because the passes themselves fall behind one pilot symbol per
-       13,166 cycles: at four ports tce_stats takes one
-       stats_re about every 5.9 cycles, so a linear pass takes about 19,200
-       cycles, and the ring read that feeds it cannot end sooner.
+     - full_load_back_to_back and mix_256_b2b. Three slots hold only while
+       the passes keep pace with one pilot symbol per 13,166 cycles, which
+       also took the pipelined residual pass of tce_stats: before it, tce_stats
+       took one stats_re about every 5.9 cycles at four ports, a linear pass
+       took about 19,200 cycles, and one pilot symbol of each run found no
+       free mirror slot.
 
 Estimators, measurements and reports of the third release
 ---------------------------------------------------------
