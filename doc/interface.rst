@@ -731,8 +731,10 @@ supported where the build has the IRC covariance path (CFG.en_irc, set in
 the default build) and refused as unsupported elsewhere. Receiver code 3 is
 always refused.
 
-This release supports the estimators adaptive, linear, averaging and DFT.
-LMMSE is refused as unsupported, and estimator codes 5 to 7 always are.
+The estimators adaptive, linear, averaging and DFT are supported in every
+build. LMMSE is supported where the build has the LMMSE banks (CFG.en_lmmse,
+set in the default build) and refused as unsupported elsewhere. Estimator
+codes 5 to 7 are always refused.
 
 The DFT estimator adds no rule of its own. A user with the DFT estimator on
 fewer PRBs than its comb factor D has fewer than 12 pilots and is accepted,

@@ -71,6 +71,7 @@ module tce_finterp
   logic                                     lmmse_idle;
   logic                                     lmmse_pick;
   ctx_t                                     lmmse_pick_ctx;
+  logic                                     lmmse_lower;
   logic                                     stream_done;
   ctx_t                                     stream_done_ctx;
   logic        [NUM_CTX-1:0]                clear;
@@ -168,8 +169,10 @@ module tce_finterp
         .busy           (lmmse_busy)
     );
 
+    assign lmmse_lower = lmmse_est.sc <= lin_est.sc;
+
     // Wait until every LMMSE choice made so far has been used
-    assign load_hold = (pending_q != '0) || !lmmse_idle;
+    assign load_hold   = (pending_q != '0) || !lmmse_idle;
 
     tce_finterp_load u_load (
         .clk          (clk),
@@ -206,6 +209,7 @@ module tce_finterp
     assign lmmse_sat = 1'b0;
     assign lmmse_idle = 1'b1;
     assign lmmse_busy = '0;
+    assign lmmse_lower = 1'b0;
     assign stream_done = 1'b0;
     assign stream_done_ctx = '0;
     assign bank_status = '0;
@@ -233,13 +237,34 @@ module tce_finterp
     end
   end
 
-  // Merge the two outputs, holding the grant while an output waits
-  logic lock_q;
-  logic lock_lmmse_q;
-  logic turn_lmmse_q;
-  logic pick_lmmse;
+  // Merge the two outputs in the order of the estimation pass, holding the
+  // grant while an output waits
+  logic  lock_q;
+  logic  lock_lmmse_q;
+  ctx_t  sent_ctx_q;
+  pidx_t sent_pidx_q;
+  logic  lmmse_first;
+  logic  pick_lmmse;
 
-  assign pick_lmmse = lock_q ? lock_lmmse_q : (lmmse_valid && (!lin_valid || turn_lmmse_q));
+  // Take the pass of the last output first, and within a pass the lower
+  // subcarrier. A closed LMMSE bundle must not be passed by the linear
+  // outputs of later estimates, because the merge in front of the statistics
+  // holds only a few PRBs ahead of the oldest one it waits for.
+  always_comb begin
+    logic same_pass;
+    logic lin_current;
+    logic lmmse_current;
+    same_pass = (lin_est.ctx == lmmse_est.ctx) && (lin_est.pidx == lmmse_est.pidx);
+    lin_current = (lin_est.ctx == sent_ctx_q) && (lin_est.pidx == sent_pidx_q);
+    lmmse_current = (lmmse_est.ctx == sent_ctx_q) && (lmmse_est.pidx == sent_pidx_q);
+    if (same_pass) begin
+      lmmse_first = lmmse_lower;
+    end else begin
+      lmmse_first = lmmse_current && !lin_current;
+    end
+  end
+
+  assign pick_lmmse = lock_q ? lock_lmmse_q : (lmmse_valid && (!lin_valid || lmmse_first));
   assign chan_est_valid = pick_lmmse ? lmmse_valid : lin_valid;
   assign chan_est = pick_lmmse ? lmmse_est : lin_est;
   assign lin_ready = chan_est_ready && !pick_lmmse;
@@ -250,12 +275,14 @@ module tce_finterp
     if (!rst_n) begin
       lock_q       <= 1'b0;
       lock_lmmse_q <= 1'b0;
-      turn_lmmse_q <= 1'b0;
+      sent_ctx_q   <= '0;
+      sent_pidx_q  <= '0;
     end else begin
       lock_q       <= chan_est_valid && !chan_est_ready;
       lock_lmmse_q <= pick_lmmse;
       if (chan_est_valid && chan_est_ready) begin
-        turn_lmmse_q <= !pick_lmmse;
+        sent_ctx_q  <= chan_est.ctx;
+        sent_pidx_q <= chan_est.pidx;
       end
     end
   end

@@ -6,7 +6,7 @@ module tce_job
     parameter type               axil_req_t    = tce_pkg::axil_req_t,
     parameter type               axil_rsp_t    = tce_pkg::axil_rsp_t,
     parameter bit                IRC_SUPPORT   = 1'b1,
-    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_1111,
+    parameter logic        [7:0] EST_SUPPORT   = 8'b0001_1111,
     parameter int unsigned       LAYER_SUPPORT = CFG.num_layers
 ) (
     input  logic                                                          clk,

@@ -5,7 +5,7 @@ module tce_job_own
 #(
     parameter tce_cfg_t          CFG           = tce_pkg::TCE_CFG,
     parameter bit                IRC_SUPPORT   = 1'b1,
-    parameter logic        [7:0] EST_SUPPORT   = 8'b0000_1111,
+    parameter logic        [7:0] EST_SUPPORT   = 8'b0001_1111,
     parameter int unsigned       LAYER_SUPPORT = CFG.num_layers
 ) (
     input  logic                             clk,

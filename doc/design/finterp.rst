@@ -29,9 +29,9 @@ LMMSE filter, the bank store and the bank loader. In tce_top, DFT_SUPPORT
 and MEAS_SUPPORT are 1, so every accepted user gets a choice at every pilot
 symbol, adaptive users take the estimator of their class, and a DFT wish on
 fewer than D PRBs falls back to linear interpolation with EST_WHY_SMALL.
-Validation still refuses LMMSE, so at the top level a class that maps to
-LMMSE gives linear interpolation with EST_WHY_NO_BANK until the banks are
-loaded, and LMMSE once they are. The unit testbench (dv/unit/finterp)
+Validation accepts LMMSE in builds with CFG.en_lmmse, and a forced or
+adaptive LMMSE user gets linear interpolation with EST_WHY_NO_BANK until the
+banks are loaded. The unit testbench (dv/unit/finterp)
 exercises every estimator, the selection and the loader.
 
 The unit is split into these modules:
@@ -362,6 +362,16 @@ estimators of the streams. chan_est is ordered per stream. Across streams it
 follows the order of the LS estimates, except that an averaging or LMMSE
 stream lags by up to one bundle, because a bundle is complete only when the
 stream's first estimate beyond it (or its last estimate) arrives.
+
+LMMSE bundles leave their own filter and meet the linear and averaging
+outputs at the output. When both offer a transfer, the one of the pass
+(context and pilot index) of the last transfer sent goes first, and within
+one pass the one on the lower subcarrier, the LMMSE one on a tie. The
+outputs therefore stay within about one bundle of subcarrier order, and an
+LMMSE bundle is not left behind by the linear outputs of the estimates that
+follow it. This matters because the merge in front of tce_stats takes
+transfers only within a window of seven PRBs (doc/design/fsmooth.rst,
+Estimate merge), and a transfer beyond it holds every transfer behind it.
 
 .. list-table::
    :header-rows: 1

@@ -47,9 +47,10 @@ run the checks of a later release, as the unit testbench does.
      - 1
      - RX_MMSE_IRC is accepted (only when CFG.en_irc is also set)
    * - EST_SUPPORT
-     - 8'b0000_1111
+     - 8'b0001_1111
      - Bit e set accepts est_policy e (EST_ADAPTIVE, EST_LINEAR,
-       EST_AVERAGING and EST_DFT). Bit 4 (EST_LMMSE) also needs CFG.en_lmmse
+       EST_AVERAGING, EST_DFT and EST_LMMSE). Bit 4 (EST_LMMSE) also needs
+       CFG.en_lmmse
    * - LAYER_SUPPORT
      - CFG.num_layers
      - Layers a PRB may carry, the layer limit of validation, taken as the

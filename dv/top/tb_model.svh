@@ -46,7 +46,7 @@ class tb_model;
 
   // Receivers and estimators of this release
   bit                    irc_support    = 1'b1;
-  logic            [7:0] est_support    = 8'b0000_1111;
+  logic            [7:0] est_support    = 8'b0001_1111;
   tb_fsmooth_model       fsmooth;
 
   // Estimator choice and the estimators besides linear interpolation
