@@ -24,12 +24,13 @@ module tce_finterp_select
     output logic            [NUM_CTX-1:0] clear
 );
 
-  localparam int unsigned SCAN_W = 1 + USER_W;
+  localparam int unsigned OWED_N = NUM_CTX * MAX_USERS;
+  localparam int unsigned OWED_W = $bits(ctx_t) + USER_W;
   localparam int unsigned MAP_W = 4;
 
-  typedef logic [SCAN_W-1:0] scan_t;
+  typedef logic [OWED_W-1:0] owed_t;
 
-  // Scanned entry
+  // Measurement being chosen for
   typedef struct packed {
     ctx_t                    ctx;
     user_t                   user;
@@ -40,7 +41,7 @@ module tce_finterp_select
     logic                    group_multi;
     logic signed [SNR_W-1:0] snr;
     logic [SPREAD_W-1:0]     delay_spread;
-  } scan_entry_t;
+  } pick_entry_t;
 
   // Clear conditions of each context
   logic   [NUM_CTX-1:0] clear_ctx;
@@ -66,55 +67,95 @@ module tce_finterp_select
     end
   end
 
-  // Step through every context and user, one a cycle
-  scan_t scan_q;
+  // Flag every new measurement until its choice is taken
+  logic  [OWED_N-1:0] seen_valid_q;
+  pidx_t [OWED_N-1:0] seen_pidx_q;
+  logic  [OWED_N-1:0] owed_q;
+  logic  [OWED_N-1:0] fresh;
+  logic  [OWED_N-1:0] owed;
+  logic  [OWED_N-1:0] take;
+  logic               take_any;
+  owed_t              take_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_q <= '0;
-    end else begin
-      scan_q <= scan_q + scan_t'(1);
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      for (int user = 0; user < MAX_USERS; user++) begin
+        int unsigned index;
+        index = ctx * MAX_USERS + user;
+        fresh[index] = est_meas[ctx][user].valid && !clear_ctx[ctx]
+            && (!seen_valid_q[index] || (seen_pidx_q[index] != est_meas[ctx][user].pidx));
+        owed[index] = (owed_q[index] && !clear_ctx[ctx]) || fresh[index];
+      end
     end
   end
 
-  // Stage 1: pick up a new measurement
-  ctx_t        scan_ctx;
-  user_t       scan_user;
+  // Take the lowest owed entry
+  always_comb begin
+    take_any   = 1'b0;
+    take_index = '0;
+    for (int index = OWED_N - 1; index >= 0; index--) begin
+      if (owed[index]) begin
+        take_any   = 1'b1;
+        take_index = owed_t'(index);
+      end
+    end
+    take = '0;
+    take[take_index] = take_any;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_valid_q <= '0;
+      seen_pidx_q  <= '0;
+      owed_q       <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        for (int user = 0; user < MAX_USERS; user++) begin
+          seen_valid_q[ctx*MAX_USERS+user] <= est_meas[ctx][user].valid;
+          seen_pidx_q[ctx*MAX_USERS+user]  <= est_meas[ctx][user].pidx;
+        end
+      end
+      owed_q <= owed & ~take;
+    end
+  end
+
+  // Stage 1: pick up the measurement
+  ctx_t        pick_ctx;
+  user_t       pick_user;
   /* verilator lint_off UNUSEDSIGNAL */
   // A few fields of the user entry are read here
-  user_cfg_t   scan_cfg;
+  user_cfg_t   pick_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  est_meas_t   scan_meas;
-  logic        scan_new;
+  est_meas_t   pick_meas;
+  logic        pick_new;
   logic        s1_valid_q;
-  scan_entry_t s1_q;
+  pick_entry_t s1_q;
 
-  assign scan_ctx = scan_q[SCAN_W-1];
-  assign scan_user = scan_q[USER_W-1:0];
-  assign scan_cfg = ctx_cfg[scan_ctx].users[scan_user];
-  assign scan_meas = est_meas[scan_ctx][scan_user];
-  assign scan_new  = scan_meas.valid && scan_cfg.valid && (scan_cfg.reject == REJ_NONE)
-      && !est_choice[scan_ctx][scan_user][scan_meas.pidx].valid && !clear_ctx[scan_ctx];
+  assign {pick_ctx, pick_user} = take_index;
+  assign pick_cfg = ctx_cfg[pick_ctx].users[pick_user];
+  assign pick_meas = est_meas[pick_ctx][pick_user];
+  assign pick_new  = take_any && pick_meas.valid && pick_cfg.valid && (pick_cfg.reject == REJ_NONE)
+      && !est_choice[pick_ctx][pick_user][pick_meas.pidx].valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= scan_new;
+      s1_valid_q <= pick_new;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scan_new) begin
-      s1_q.ctx          <= scan_ctx;
-      s1_q.user         <= scan_user;
-      s1_q.pidx         <= scan_meas.pidx;
-      s1_q.epoch        <= ctx_cfg[scan_ctx].epoch;
-      s1_q.policy       <= scan_cfg.est_policy;
-      s1_q.too_small    <= scan_cfg.prb_count < prb_t'(comb_factor(scan_cfg.comb));
-      s1_q.group_multi  <= scan_cfg.group_multi;
-      s1_q.snr          <= scan_meas.snr;
-      s1_q.delay_spread <= scan_meas.delay_spread;
+    if (pick_new) begin
+      s1_q.ctx          <= pick_ctx;
+      s1_q.user         <= pick_user;
+      s1_q.pidx         <= pick_meas.pidx;
+      s1_q.epoch        <= ctx_cfg[pick_ctx].epoch;
+      s1_q.policy       <= pick_cfg.est_policy;
+      s1_q.too_small    <= pick_cfg.prb_count < prb_t'(comb_factor(pick_cfg.comb));
+      s1_q.group_multi  <= pick_cfg.group_multi;
+      s1_q.snr          <= pick_meas.snr;
+      s1_q.delay_spread <= pick_meas.delay_spread;
     end
   end
 
@@ -184,6 +225,10 @@ module tce_finterp_select
   choice_code_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid_q |-> (s1_choice.est >= EST_LINEAR) && (s1_choice.est <= EST_LMMSE));
+
+  // A measurement is replaced only after its choice was taken
+  owed_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (owed_q & fresh) == '0);
 
   no_rewrite_a :
   assert property (@(posedge clk) disable iff (!rst_n)

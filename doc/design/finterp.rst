@@ -142,10 +142,16 @@ Selection
 ---------
 
 Every pilot symbol of every accepted user gets one choice, held in
-est_choice[ctx][user][pidx]. The choice is made once est_meas[ctx][user] is
-valid and holds that pidx, within 40 cycles of it. An entry of context c is
-cleared in the cycle after ctx_flush[c], while ctx_cfg[c].valid is low and in
-the cycle after ctx_cfg[c].epoch changes.
+est_choice[ctx][user][pidx]. A measurement is new when est_meas[ctx][user]
+turns valid or changes its pidx. The unit flags every new measurement until
+its choice is made and takes one flagged entry a cycle, context 0 and the
+lowest user first, so the choice is written two cycles after the
+measurement when no other is flagged. tce_stats writes at most one entry a
+cycle, so no flag waits longer than that. Where several entries change in
+one cycle, an entry must not change again before its turn, and an assertion
+checks it. A flag and an entry of context c are cleared in the cycle after
+ctx_flush[c], while ctx_cfg[c].valid is low and in the cycle after
+ctx_cfg[c].epoch changes.
 
 The measured values give two classes. The SNR class is the number of the
 three SNR thresholds T0, T1 and T2 that the measured SNR reaches or exceeds

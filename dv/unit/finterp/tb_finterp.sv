@@ -881,6 +881,62 @@ module tb_finterp;
     $display("  [%0t] reset", $time);
   endtask
 
+  // One user measured on consecutive cycles and several users in one cycle,
+  // each measurement getting a choice of its own
+  task automatic meas_burst();
+    est_choice_t burst_expect[int];
+    int          wrong;
+    @(negedge clk);
+    for (int user = 0; user < MAX_USERS; user++) ctx_cfg[0].users[user] = '0;
+    ctx_cfg[0].valid = 1'b1;
+    ctx_cfg[0].epoch = ctx_cfg[0].epoch + epoch_t'(1);
+    est_meas[0] = '0;
+    for (int user = 0; user < 6; user++) begin
+      ctx_cfg[0].users[user].valid = 1'b1;
+      ctx_cfg[0].users[user].prb_start = prb_t'(2 * user);
+      ctx_cfg[0].users[user].prb_count = prb_t'(2);
+      ctx_cfg[0].users[user].est_policy = (user == 5) ? EST_LMMSE : EST_ADAPTIVE;
+      ctx_cfg[0].users[user].comb = comb_e'($urandom_range(0, 2));
+    end
+    repeat (2) @(negedge clk);
+    for (int step = 0; step < 14; step++) begin
+      for (int user = 0; user < 6; user++) begin
+        est_meas_t meas;
+        int        pidx;
+        // User 0 takes a new pilot index in each of four cycles, and the
+        // others take theirs together, twice, once every turn has come
+        if (user == 0 && step >= 4) continue;
+        if (user != 0 && step != 0 && step != 12) continue;
+        pidx = (user == 0) ? step : step / 12;
+        meas.valid = 1'b1;
+        meas.pidx = pidx_t'(pidx);
+        meas.snr = SNR_W'($urandom_range(0, 1000) - 300);
+        meas.delay_spread = SPREAD_W'($urandom_range(0, 150));
+        est_meas[0][user] = meas;
+        burst_expect[choice_key(1'b0, user_t'(user), pidx_t'(pidx))] =
+            model_choice(ctx_cfg[0].users[user], meas);
+      end
+      @(negedge clk);
+    end
+    repeat (40) @(negedge clk);
+    wrong = 0;
+    foreach (burst_expect[key]) begin
+      est_choice_t seen;
+      seen = est_choice[0][(key>>2)&15][key&3];
+      if (seen !== burst_expect[key]) begin
+        $display("  error: burst choice of user %0d pidx %0d is %h, expected %h", (key >> 2) & 15,
+                 key & 3, seen, burst_expect[key]);
+        wrong++;
+      end
+    end
+    errors += wrong;
+    $display("finterp: %0d choices of a measurement burst checked, %0d wrong", burst_expect.size(),
+             wrong);
+    ctx_cfg[0].valid = 1'b0;
+    est_meas[0] = '0;
+    repeat (2) @(negedge clk);
+  endtask
+
   always @(posedge clk) begin
     cycle_count++;
     if (cycle_count > WATCHDOG_CYCLES) begin
@@ -967,6 +1023,7 @@ module tb_finterp;
       end
     end
     wait_drain(400000);
+    meas_burst();
 
     // A failed load, and a second command during it
     begin
