@@ -342,6 +342,11 @@ class tb_est_suite;
     slot.noise_sigma = 0.01;
     foreach (slot.users[u]) slot.users[u].est_policy = policies[u%policies.size()];
     env.symbol_period = base.period_for(32) * 4;
+    env.late_margin   = env.symbol_period / 4;
+
+    // Give the slot timer the longer symbols, or every symbol arrives late
+    env.axil.wr(REG_SYMBOL_PERIOD, env.symbol_period);
+    env.axil.wr(REG_LATE_MARGIN, env.late_margin);
     env.prepare(slot);
     env.plan(slot);
 
