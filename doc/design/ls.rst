@@ -421,7 +421,9 @@ which holds the normal pass of the same pilot symbol as well.
 An adaptive user's choice is read when the pass starts. The pass waits
 until the est_choice entry of every adaptive user taking part is valid for
 the pass's context and pilot index, in the same way as it waits for the
-timing ramps.
+timing ramps. A flush of the context ends either wait, the deadline
+watchdog's included, and the pass is dropped with nothing sent, so its
+samples are counted by the flush records.
 
 Timing ramp removal
 -------------------

@@ -11,6 +11,7 @@ module tb_ls;
   localparam int unsigned SLOTS = 60;
   localparam longint WATCHDOG_CYCLES = 3000000;
   localparam longint STALL_CYCLES = 100000;
+  localparam int CHOICE_WAIT_CYCLES = 5000;
   localparam int unsigned NUM_RSLOT = 8;
 
   logic                                           clk;
@@ -637,13 +638,16 @@ module tb_ls;
   endtask
 
   // Give every user linear interpolation at every pilot symbol, so that no
-  // pass waits for a choice and no user is DFT-smoothed
+  // pass waits for a choice and no user is DFT-smoothed, except for the
+  // users whose choice a run withholds
+  bit withhold_choice[NUM_CTX][MAX_USERS];
+
   always_comb begin
     est_choice = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int u = 0; u < MAX_USERS; u++) begin
         for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
-          est_choice[c][u][p].valid = 1'b1;
+          est_choice[c][u][p].valid = !withhold_choice[c][u];
           est_choice[c][u][p].est   = EST_LINEAR;
         end
       end
@@ -1246,6 +1250,38 @@ module tb_ls;
     wait_quiet(100000);
   endtask
 
+  // A pass whose adaptive user never gets a choice waits until its context
+  // is flushed, and the next pass of the context runs normally
+  task automatic run_choice_flush();
+    int seen_before;
+    $display("ls: pass waiting for a choice that never comes");
+    ready_percent = 100;
+    ring_ready_percent = 100;
+    four_users(0, 0, 12);
+    withhold_choice[0][1] = 1;
+    seen_before = ls_seen;
+    send_symbol(0, 0, 2, 0, 1, 0);
+    repeat (CHOICE_WAIT_CYCLES) @(posedge clk);
+    if (ls_seen != seen_before) report("ls_est sent while a choice was missing");
+    if (dut.u_est.u_walk.state_q != dut.u_est.u_walk.PASS_SETUP) begin
+      report($sformatf("pass in state %0d, not waiting for the choice", dut.u_est.u_walk.state_q));
+    end
+    $display("ls: pass held %0d cycles after its symbol, flushing the context", CHOICE_WAIT_CYCLES);
+    flush_context(0);
+    if (dut.u_est.u_walk.state_q != dut.u_est.u_walk.PASS_IDLE) begin
+      report($sformatf("pass in state %0d after the flush", dut.u_est.u_walk.state_q));
+    end
+    withhold_choice[0][1] = 0;
+    wait_quiet(100000);
+    $display("ls: next pass with four other users, every choice given");
+    stop_ctx[0] = 0;
+    four_users(0, 4, 12);
+    send_symbol(0, 0, 2, 1, 1, 0);
+    wait_quiet(100000);
+    $display("ls: %0d ls_est after the flush", ls_seen - seen_before);
+    if (ls_seen == seen_before) report("the pass after the flush sent no ls_est");
+  endtask
+
   // One slot on one context
   task automatic run_slot(int c, int slot_number, int slot_index);
     int pilots;
@@ -1322,7 +1358,10 @@ module tb_ls;
 
   initial begin
     int seed;
+    bit directed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    directed = $test$plusargs("full") || $test$plusargs("flush_open") ||
+        $test$plusargs("choice_flush");
     void'($urandom(seed));
     $display("ls: seed %0d, %0d slots", seed, SLOTS);
     errors = 0;
@@ -1353,11 +1392,10 @@ module tb_ls;
     if ($test$plusargs("flush_open")) begin
       run_flush_open();
     end
-    for (
-        int slot = 0;
-        slot < (($test$plusargs("full") || $test$plusargs("flush_open")) ? 0 : SLOTS);
-        slot++
-    ) begin
+    if ($test$plusargs("choice_flush")) begin
+      run_choice_flush();
+    end
+    for (int slot = 0; slot < (directed ? 0 : SLOTS); slot++) begin
       int c;
       c = slot % NUM_CTX;
       ready_percent = (slot % 4 == 0) ? 100 : $urandom_range(20, 100);
@@ -1378,8 +1416,7 @@ module tb_ls;
              meas_seen, ls_seen, stats_seen, release_seen, abort_seen);
     $display("ls: passes waited %0d cycles for timing ramps", timing_waits);
     $display("ls: %0d shared-PRB flags for missing pilot data", shared_flags);
-    if (!$test$plusargs("full") && !$test$plusargs("flush_open") && timing_waits == 0)
-      report("no pass waited for a timing ramp");
+    if (!directed && timing_waits == 0) report("no pass waited for a timing ramp");
     if (exp_done.size() != 0) report($sformatf("%0d pilot_done missing", exp_done.size()));
     if (exp_abort.size() != 0) report($sformatf("%0d aborts missing", exp_abort.size()));
     if (exp_rec.size() != 0) report($sformatf("%0d records missing", exp_rec.size()));
