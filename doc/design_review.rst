@@ -289,9 +289,8 @@ Review of the second-release changes
        the end of an estimation pass. full_load_back_to_back runs eight
        pilot symbols in a row at four ports and air timing, breaks the main
        copy of a pilot RE of the eighth, and expects it corrected from the
-       mirror with no mirror miss. The error is corrected, but one pilot
-       symbol of the run finds no free mirror slot (CNT_MIRROR_MISS 1), so
-       the run is a known failure.
+       mirror with no mirror miss. It passes with CNT_MIRROR_MISS 0 since
+       the residual pass of tce_stats keeps pace with the estimation pass.
    * - A mirror slot held to the end of the estimation pass lives as long
        as the solve under DFT smoothing, so back-to-back pilots {10, 11, 12,
        13} then {0, 1, 2, 3} would need five slots.
@@ -455,3 +454,46 @@ the second build, and confirmed with the full-load smoothing runs.
        beat. The last estimates of dft_full and dft_full_4port still leave
        15,604 and 14,378 cycles after the pilot symbol's last beat against
        about 13,000, set by the smoothing engines.
+
+Per-user timing and the adaptive choice
+---------------------------------------
+
+These cases were raised by a reading of the changed plan after the second
+build, with a small double-precision model of the edge extension. The fixes
+are in the plan but not yet in the RTL, so no run covers them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Four layers of one user on one comb-2 group, 48 PRBs, noiseless flat
+       channel and a 1 us offset (0.377 rad a pilot). Despreading over four
+       pilots with the ramp on leaked each port into the others at about
+       -8 dB in all, and an extension re-spread with each port's ramp moved
+       the kink to the wrap of the IDFT, so edge-segment EVM came near
+       -14 dB.
+     - Serious
+     - The timing offset is measured per user over its ports. tce_ls removes
+       the ramp of the group's first user before despreading and before the
+       shared IDFT, other users keep only their relative ramp, and the
+       extension is re-spread per port with its own code and relative ramp.
+     - Not built. The runs planned are noiseless flat and Pedestrian-A
+       channels with two to four ports of one user on one group at comb 2,
+       4 and 8 and offsets up to the limit, edge segments checked on their
+       own, under DFT smoothing and linear interpolation.
+   * - A choice gated on Doppler has no measurement at a slot's first pilot
+       symbol, so every user fell back to its default (6.7 dB worse than
+       fixed DFT smoothing with pilots {0, 1, 2, 13} at -5 dB on
+       Pedestrian-A 3 km/h). A bias table indexed by delay spread alone
+       cannot choose right at both 12 and 144 PRBs.
+     - Serious
+     - The choice is by predicted MSE from SNR and delay spread, with a bias
+       table indexed by estimator, comb factor, port count, allocation-size
+       class and delay spread. Doppler is reported only.
+     - Not built. make adaptive-grid measures the present rule in double
+       precision; the target 3 points on a first pilot symbol, on one-pilot
+       slots and at 12 and 144 PRBs are planned with the new rule.

@@ -1284,6 +1284,20 @@ writer. Every
 output lane and every estimate compared in the passing runs was
 bit-identical to the model.
 
+A full ``.ci/run`` at commit 0ce4f63 passed every run of make test except
+the two listed known failures, evm_timing_one_pilot and flush_record_dup.
+Its figures for the runs that changed since the table below was made are
+these: lmmse_multi and adaptive_small_b2b pass; mix_256_b2b passes with
+CNT_MIRROR_MISS 0 and CNT_ECC_CORR 1; full_load_back_to_back passes with
+CNT_MIRROR_MISS 0 and last outputs 13,528 and 3,313 cycles after each
+slot's last beat; the last output of full_load, full_load_req_linear,
+full_load_req, dft_full, dft_full_4port and dft_single leaves 43,959,
+43,949, 46,921, 46,182, 45,407 and 36,706 cycles after the last input beat.
+The unit run ls_choice_flush holds back the choice of one adaptive user,
+checks that its pass sends nothing for 5,000 cycles, flushes the context
+and checks that the next pass runs. The README gives the other figures of
+that run.
+
 .. list-table::
    :header-rows: 1
 
