@@ -292,7 +292,9 @@ the specification:
   of tce_eq_flush and tce_ingress_rec has no assertion that the owned ranges
   are disjoint and cover every allocated PRB. The event queue of
   tce_ls_shared is two deep, and only an assertion guards its overflow.
-- Mutants: the table holds 30 rows. M018 and M025 survive and are the two
+- Mutants: the table holds 29 rows, one short of the 30 that sign-off asks
+  for. M012 left it because the faster segment time-out of tce_stats rewrote
+  its line, and no row was drawn in its place this release. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
   mutants-equiv`. The solver, estimator, smoothing merge and report units
