@@ -195,13 +195,9 @@ missed:
   scaling multiply, one stage each, so no tool has synthesized it, make elab
   checks one lane on its own beside a port-only stand-in in tce_top, and the
   default top level takes about 4 minutes to build on an idle machine and up
-  to 17 on a loaded one. A redesign in 18-bit block floating point (48
-  complex 18x18 multipliers on 12 engines, 53.2 cycles a segment in its unit
-  run, noiseless EVM of -78 to -81 dB at the top level) was specified and
-  built but is not in this release: its unit runs still disagree with its
-  model in the saturation flag of segments whose weight exponent sits at its
-  lower limit, and its reduced-build, layout-build, elaboration and
-  synthesis checks were not run.
+  to 17 on a loaded one. The datapath that the architecture sizes for the
+  chip (18-bit mantissas at every multiplier input, about 32 to 48 complex
+  multipliers shared by the segments in flight) is not in this release.
 - Target 3 is not measured on the block. The selection rule misses it in
   double precision with the model's banks after two attempts at the
   thresholds and class map: the adaptive MSE is up to 2.52 dB above that of
@@ -293,8 +289,8 @@ the specification:
   are disjoint and cover every allocated PRB. The event queue of
   tce_ls_shared is two deep, and only an assertion guards its overflow.
 - Mutants: the table holds 29 rows, one short of the 30 that sign-off asks
-  for. M012 left it because the faster segment time-out of tce_stats rewrote
-  its line, and no row was drawn in its place this release. M018 and M025 survive and are the two
+  for. M012 left it because the segment time-out of tce_stats rewrote its
+  line, and no row was drawn in its place this release. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
   mutants-equiv`. The solver, estimator, smoothing merge and report units
@@ -311,6 +307,12 @@ the specification:
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
-- CI_TIME_PLACEHOLDER
+- A full `.ci/run` in a fresh clone (../shared beside it, empty HOME) took
+  47 minutes on an 8-core machine at commit 0ce4f63, over the aim of about
+  30: lint 4 of 4, make test 253 passed and 0 failed with the two known
+  failures aside (about 29 minutes, elab and formal beside it), and the
+  mutants 25 passed and 1 failed, because M012's line was gone. That row
+  left the table in the next commit, and `make mutants-ci` on that commit,
+  with the baseline of the same make test, gave 25 passed and 0 failed.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
