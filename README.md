@@ -307,7 +307,7 @@ the specification:
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
-- A full `.ci/run` in a fresh clone (../shared beside it, empty HOME) took
+- A full `.ci/run` in a fresh clone with an empty HOME took
   47 minutes on an 8-core machine at commit 0ce4f63, over the aim of about
   30: lint 4 of 4, make test 253 passed and 0 failed with the two known
   failures aside (about 29 minutes, elab and formal beside it), and the
