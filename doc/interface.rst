@@ -989,7 +989,11 @@ zero.
 
 A segment of two PRBs gives two equal SINR entries. The phase step gives the
 port's timing offset as -phase_step / (2^16 x 30 kHz), about -0.509 ns a
-unit. The SNR and delay spread are those of the measurement pass
+unit. The block measures one timing offset per user, over all of its ports,
+at the user's first pilot symbol of the slot, so every port below the
+user's layer count carries the same phase step and has bit 64+q set, or none
+has. Internally the ramps are held in the same form, one entry per context,
+user and port, with the user's phase step repeated on each of its ports. The SNR and delay spread are those of the measurement pass
 (doc/design/stats.rst, SNR and delay spread), and rho is the time
 correlation of the segment mean channels between consecutive pilot symbols
 (doc/design/stats.rst, Doppler). The post-equalization SINR of a layer is

@@ -66,7 +66,8 @@ Ports
    * - port_timing
      - in
      - port_timing_tab_t
-     - per-port timing ramps from tce_stats
+     - timing ramps from tce_stats, one phase step per user held on each of
+       its ports
    * - est_choice
      - in
      - est_choice_tab_t
@@ -234,8 +235,11 @@ received sample y and the user's pilot value p at pilot index k:
 
    * - Step
      - Value
+   * - ramp-free pilot
+     - p' = p rotated forward by the ramp of the RE's first user (Timing
+       ramp removal), and p' = p in the measurement pass
    * - conjugate product
-     - z = S(R_15(y conj(p))), per component
+     - z = S(R_15(y conj(p'))), per component
    * - code removal
      - q = z conj(W[m]), exact, up to 32 bits per component
    * - single-port estimate
@@ -326,7 +330,7 @@ Unused lanes are zero. For every lane estimate it sends one ls_est, in
 subcarrier order and then lane order, carrying the estimate's position in sc.
 An estimate has its fault flag set when any RE summed into it had an
 uncorrectable sample. Every estimate of the estimation pass, on ls_est and in
-h_ls, has its port's timing ramp removed as described below.
+h_ls, is free of its port's timing ramp, as described below.
 
 A stats_re of a despread lane waits until its block estimate exists, so
 stats_re runs up to 3D + 1 REs behind the ring reads. ls_est and stats_re are
@@ -391,16 +395,19 @@ comb_seq_t on comb_seq:
      - an uncorrectable sample on the RE
    * - z
      - the single-port estimate of the group's first port (port 0 of its
-       lowest user) at the RE, for each antenna, with that port's timing ramp
-       removed, as below
+       lowest user) at the RE, for each antenna, with the lowest user's
+       timing ramp removed before the code, as below
 
 With y as in stats_re (uncorrectable samples replaced by zero), p the pilot
-value of the group's lowest user at k and m = (s k) mod 8 for the effective
-shift s of its port 0, the steps of Arithmetic give the conjugate product
-c = S(R_15(y conj(p))) and h = S(R_15(c conj(W[m]))). z is h rotated back by
-the timing ramp of that port at the RE's subcarrier, by the rule of Timing
-ramp removal. For a group of one port, z is the estimate that the normal
-pass gives the port.
+value of the group's lowest user at k, p' that value rotated forward by the
+lowest user's ramp at the RE's subcarrier (Timing ramp removal) and
+m = (s k) mod 8 for the effective shift s of its port 0, the steps of
+Arithmetic give the conjugate product c = S(R_15(y conj(p'))) and
+z = S(R_15(c conj(W[m]))). The sequence therefore carries the code of each
+port relative to the group's first port and, for a port of another user,
+that user's ramp relative to the lowest user. A group of one user carries
+no ramp. For a group of one port, z is the estimate that the normal pass
+gives the port, bit for bit.
 
 The ports of a group separate in the delay domain only when every user of
 the group has the same host sequence, so the values of the lowest user
@@ -428,28 +435,58 @@ samples are counted by the flush records.
 Timing ramp removal
 -------------------
 
-tce_stats measures the timing ramp of every port at the user's first pilot
-symbol of the slot and holds it in port_timing for the rest of the slot. The
-estimation pass removes that ramp from each of its estimates, so that every
-estimator, the segment mean and the weights work on a channel without the
-ramp. The measurement pass does not rotate its estimates, because they are
-what the ramp is measured from.
+tce_stats measures one timing ramp per user, over all of its ports, at the
+user's first pilot symbol of the slot, and holds it in port_timing for the
+rest of the slot, with the same phase step on every port of the user. The
+estimation pass takes the ramp off in two places, so that every estimator,
+the segment mean and the weights work on a channel without it:
 
-For an estimate of (ctx, u, p) at position sc (the sc field of its ls_est,
-an absolute subcarrier of the carrier), the phase step ps is
-port_timing[ctx][u][p].phase_step when that entry is valid and zero
-otherwise. The angle is theta = (ps sc) mod 2^16 in units of 2^-16 turn, and
-cos and sin come from the quarter-wave table and index rule of the tce_eq
-page (i = ((theta + 32) >> 6) mod 1024). The estimate h becomes h (cos - j
-sin), with
+1. Before despreading, on every RE. The RE's first user is the user of its
+   lane 0, which is the lowest user taking part in the RE's comb group. The
+   pilot value of every lane is rotated forward by the first user's ramp at
+   the RE's subcarrier, so the conjugate product z has that ramp removed. The
+   codes of the group stay orthogonal over a block for every port of the
+   first user, whatever its offset.
+2. After despreading, on the estimates of the other users of the group.
+   Each is rotated back by its user's ramp relative to the first user, at the
+   estimate's position.
 
-* re = S((h.re cos + h.im sin + 2^14) >> 15),
-* im = S((h.im cos - h.re sin + 2^14) >> 15),
+The measurement pass rotates nothing, because the ramp is measured from its
+estimates.
 
-where S saturates to 16 bits signed and counts in sat_event where the
-estimate leaves. The h_ls lanes of stats_re carry the same rotated value as
-the estimate's ls_est. They are rotated at the estimate's position, not at
-the RE's subcarrier.
+With ps(u) the phase step of user u (port_timing[ctx][u][0].phase_step when
+valid, and zero otherwise), every rotation uses an angle
+theta = (g sc) mod 2^16 in units of 2^-16 turn, where sc is an absolute
+carrier subcarrier and g a phase step, and takes cos and sin from the
+quarter-wave table and index rule of the tce_eq page
+(i = ((theta + 32) >> 6) mod 1024). A rotation by g = 0 leaves the value
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rotation
+     - g
+     - sc
+     - Result for a value v
+   * - pilot, forward
+     - ps(first user of the RE)
+     - the RE's subcarrier
+     - re = S((v.re cos - v.im sin + 2^14) >> 15),
+       im = S((v.im cos + v.re sin + 2^14) >> 15)
+   * - estimate, back
+     - (ps(u) - ps(first user)) mod 2^16, signed
+     - the estimate's position (the sc field of its ls_est)
+     - re = S((v.re cos + v.im sin + 2^14) >> 15),
+       im = S((v.im cos - v.re sin + 2^14) >> 15)
+
+S saturates to 16 bits signed and counts in sat_event, for a pilot on a lane
+that is present and for an estimate where it leaves. The full pilot value
+sent in stats_re is formed from p, not from p', because tce_stats puts each
+port's whole ramp back on its reference itself. The h_ls lanes of stats_re
+carry the same value as the estimate's ls_est. Every port of a group of one
+user has g = 0 in the second rotation, so its estimates are not rotated
+after despreading.
 
 The first pilot index of user u is the number of bits of pilot_mask below
 its sym_first. An estimation pass whose pidx is the first pilot index of at
@@ -459,8 +496,60 @@ such user. Those entries are written about 50 cycles after the last beat of
 the symbol's measurement pass, so the wait is short and the rotation never
 depends on when the pass starts. A pass with a later pidx does not wait. A
 user that took part in no measurement pass of its first pilot symbol has no
-valid entry and its estimates are rotated by zero. A skipped pass (status other
-than SYM_OK and SYM_LONG) does not wait.
+valid entry and a phase step of zero. A skipped pass (status other than
+SYM_OK and SYM_LONG) does not wait.
+
+Users of different offsets in one group
+---------------------------------------
+
+Only the first user's ramp comes off before despreading, so the ports of
+another user in the same comb group keep a relative ramp across each block
+of four pilots. Over a block, that ramp turns by phi(u) = 2 pi D g(u) / 2^16
+radians a pilot, with g(u) = ps(u) - ps(first user) wrapped to a signed
+16-bit value. With G(a) = (1/4) sum over i = 0 to 3 of exp(j a i) and
+delta = (s_q - s_p) mod 8 for the effective shifts of two ports q and p of
+the group, a flat channel gives:
+
+* the despread estimate of port p holds |G(pi delta / 4 + phi(u_q))|^2 of the
+  power of port q, which is zero when u_q is the first user;
+* the estimate of a port of user u is scaled by |G(phi(u))|, a real gain
+  after the rotation back at the estimate's position (the block centre), and
+  is exact for the first user.
+
+This leakage is the specified limit for users of different offsets that
+share a group. The block adds only its quantization to it. It depends on the
+shift spacing delta and on the sign of the relative offset, and is about
+phi^2 / 2 at delta = 2 or 6 and phi^2 / 4 at delta = 4. The relative offsets
+at which it reaches -20 and -30 dB are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Comb factor D
+     - One port at -20 dB, worst delta
+     - One port at -30 dB, worst delta
+     - Three ports in all at -30 dB
+   * - 2
+     - 354 ns
+     - 116 ns
+     - 75 ns
+   * - 4
+     - 177 ns
+     - 58 ns
+     - 38 ns
+   * - 8
+     - 88 ns
+     - 29 ns
+     - 19 ns
+
+You should therefore place users whose offsets differ by more than these
+values on different comb offsets, or accept the leakage. The DFT pre-read
+sequence carries the same relative ramps, and tce_fsmooth places each port's
+window by it (doc/design/fsmooth.rst). The ports of the first user never leak
+into each other through the ramp. The ports of another user do, by the same
+rule, because their relative ramp comes off only after despreading.
+The leakage that a delay spread beyond the shift spacing gives is a property
+of the codes and is not part of this limit.
 
 Uncorrectable pilot REs
 -----------------------

@@ -1,7 +1,7 @@
 tce_stats
 =========
 
-tce_stats measures each port's timing ramp during the measurement pass and
+tce_stats measures each user's timing ramp during the measurement pass and
 publishes it on port_timing, and builds one segment record per segment and
 pilot symbol during the estimation pass. A record holds the segment mean
 channel of every layer, the noise variance of the segment, the 8x8
@@ -56,7 +56,8 @@ Ports
    * - port_timing
      - out
      - port_timing_tab_t
-     - per-port timing ramps of both contexts, to tce_ls
+     - timing ramps of both contexts, one phase step per user held on each
+       of its ports, to tce_ls
    * - est_meas
      - out
      - est_meas_tab_t
@@ -89,23 +90,30 @@ NA is the build's antenna count, and only antennas below NA are used.
 Timing ramp
 -----------
 
-Each (user, port) of the measurement pass is a stream of estimates at
-increasing subcarriers. The position spacing S is D for a user whose comb
-group has one port and 4D for a multi-port group (group_multi), so
-log2(S) = log2(D) + 2 group_multi. The stream keeps an anchor: its subcarrier
-and its estimate for each antenna group. For an estimate at subcarrier sc:
+A user's ports share its timing offset, so the ramp is measured once per
+user, over all of its ports, and every port gets the same phase step. Each
+(user, port) of the measurement pass is a stream of estimates at increasing
+subcarriers. The position spacing S is D for a user whose comb group has one
+port and 4D for a multi-port group (group_multi), so
+log2(S) = log2(D) + 2 group_multi. The stream keeps an anchor: its
+subcarrier and its estimate for each antenna group. For an estimate at
+subcarrier sc:
 
-* with first set, the estimate becomes the anchor and the correlation sum is
-  cleared;
+* with first set, the estimate becomes the anchor and the stream's
+  correlation sum is cleared;
 * when sc - anchor = S, the products h(sc) conj(h(anchor)) over the beat's
-  antennas are added to the sum, and the estimate becomes the anchor;
+  antennas are added to the stream's sum, and the estimate becomes the
+  anchor;
 * when sc - anchor < S (the last block of a despread group, which overlaps
   the one before), the estimate is ignored;
 * when sc - anchor > S, the estimate becomes the anchor without a product.
 
 Both antenna group beats of a position follow the same rule, and the anchor
-subcarrier moves on the beat of the last group. The sum C has 48-bit signed
-components. With last set on the last group's beat, C goes to a vectoring
+subcarrier moves on the beat of the last group. The stream sums have 48-bit
+signed components. The user's sum C is the sum of the stream sums of its
+ports 0 to layers - 1, exact in 48 bits. tce_ls sends the last estimates of
+a user's ports on one beat in port order, and when the stream of port
+layers - 1 ends (last set on the last group's beat), C goes to a vectoring
 CORDIC:
 
 1. If C is zero the angle is zero. Otherwise, with
@@ -119,17 +127,27 @@ CORDIC:
 4. The angle is rnd(z, 4) taken modulo 2^16 as a signed 16-bit value, in
    units of 2^-16 turn.
 
-A stream with no two estimates S apart leaves C at zero and gets a phase step
-of zero, so its ramp stays in its estimates. A one-PRB user at comb factor 8,
-whose 12 subcarriers hold one pilot, is such a stream.
-
 The phase step is rnd(angle, log2(S)), so that h[sc + 1] is close to
-h[sc] exp(j 2 pi phase_step / 2^16). It is stored in
-port_timing[ctx][user][port], and valid is set, when the pass is the user's
-first pilot symbol, whose pidx is the number of bits of pilot_mask below
-sym_first. Later pilot symbols are measured the same way but do not change
-the stored value, so every pilot symbol of the slot uses one ramp. The entry
-is written 24 cycles after the last estimate of the stream.
+h[sc] exp(j 2 pi phase_step / 2^16). When the pass is the user's first pilot
+symbol, whose pidx is the number of bits of pilot_mask below sym_first, it
+is stored in port_timing[ctx][user][p] with valid set for every port p below
+layers, in one cycle, 24 cycles after the last estimate of the user. Entries
+of ports at or above layers stay not valid. Later pilot symbols are measured
+the same way but do not change the stored value, so every pilot symbol of
+the slot uses one ramp.
+
+For one user, the despread estimates of all its ports carry the same ramp,
+even where the measurement pass leaks one port into another, so each
+stream's products turn by S phase steps and the sum over the ports adds
+their energy without changing the angle. A user that shares its comb group
+with users of other offsets also takes in their leakage, within the limit of
+doc/design/ls.rst (Users of different offsets in one group).
+
+A user with no two estimates S apart on any port leaves C at zero and gets
+a phase step of zero, so its ramp stays in its estimates. A one-PRB user at
+comb factor 8, whose 12 subcarriers hold one pilot, is such a user. It
+cannot have a second port, because a multi-port group needs four pilots, so
+measuring over the ports does not help it.
 
 Every entry of context c, valid and phase_step, is cleared in the cycle
 after ctx_flush[c], while ctx_cfg[c].valid is low, and in the cycle after
@@ -142,6 +160,61 @@ theta(sc) = (phase_step sc) mod 2^16 in units of 2^-16 turn, with sc the
 absolute subcarrier index. Its cos and sin come from the quarter-wave table
 and index rule of the tce_eq page (i = ((theta + 32) >> 6) mod 1024), the
 same rule that tce_ls and tce_eq use, so the three units agree bit for bit.
+
+Measurable offsets
+~~~~~~~~~~~~~~~~~~
+
+The angle of C covers S subcarriers, so a timing offset tau is measured
+without ambiguity only while 2 pi S tau 30 kHz stays within half a turn.
+The specified limit is half of that range, |tau| <= 1 / (4 S x 30 kHz),
+which leaves the other half for the channel's mean delay and for noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Comb factor D
+     - Limit, one-port group (S = D)
+     - Limit, multi-port group (S = 4D)
+   * - 2
+     - 4.17 us
+     - 1.04 us
+   * - 4
+     - 2.08 us
+     - 0.52 us
+   * - 8
+     - 1.04 us
+     - 0.26 us
+
+Interference in the measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The measurement runs on LS estimates during the symbol's arrival, before any
+interference rejection, so an unscheduled interferer enters every estimate
+at its full power. Its terms in C have zero mean, because its symbols are
+not the user's pilots, so they add no bias to the phase step but a random
+error. With N the number of products in C (positions times antennas times
+ports) and rho the ratio of the user's power to the interference-plus-noise
+power in one estimate, the error of the phase step has a standard deviation
+of about sqrt((1 / rho + 1 / (2 rho^2)) / N) / S radians a subcarrier.
+The ramp left on the channel after removal, a slope of delta radians a
+subcarrier, is not followed by the segment mean, so it limits the
+post-equalization SINR of a segment of W subcarriers to about
+12 / (delta^2 W^2). Because the residuals put back the measured ramp, they
+also keep part of the user's own channel, which MMSE-IRC then partly nulls.
+For one user on 48 PRBs at comb 2 with eight antennas (N = 2,296), W = 24
+and an interferer 6 dB below the user this gives a limit near 28 dB, and
+with the interferer as strong as the user near 21 dB, up to 9 dB below the
+IRC SINR with the ramp known.
+
+No cure fits the budget. Rejecting the interferer before the measurement
+needs its covariance, which the statistics form only in the estimation pass
+from residuals that need the ramp. Measuring after that pass would repeat
+the estimation pass of every user's first pilot symbol, and with four pilot
+symbols in a row the passes already take about a symbol time each, so a
+repeated pass would hold the ring and mirror slots past what three mirror
+slots cover. You should expect the limit above when an interferer is strong
+against a user, and use a larger allocation or more antennas, which raise N,
+where that matters.
 
 SNR and delay spread
 --------------------
