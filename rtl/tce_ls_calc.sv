@@ -16,6 +16,7 @@ module tce_ls_calc
     input cplx16_t   [      NANT-1:0] in_y,
     input lane_t     [PORT_LANES-1:0] in_lanes,
     input cplx16_t   [PORT_LANES-1:0] in_pilot,
+    input cplx16_t   [PORT_LANES-1:0] in_pilot_ramp,
 
     output logic                                 out_valid,
     output calc_tag_t                            out_tag,
@@ -57,6 +58,7 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   cplx16_t   [      NANT-1:0]                 y0_q;
   cplx16_t   [PORT_LANES-1:0]                 pilot0_q;
+  cplx16_t   [PORT_LANES-1:0]                 pilot_ramp0_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,10 +72,11 @@ module tce_ls_calc
   end
 
   always_ff @(posedge clk) begin
-    tag_q[0]   <= in_tag;
-    lanes_q[0] <= in_lanes;
-    y0_q       <= in_y;
-    pilot0_q   <= in_pilot;
+    tag_q[0]      <= in_tag;
+    lanes_q[0]    <= in_lanes;
+    y0_q          <= in_y;
+    pilot0_q      <= in_pilot;
+    pilot_ramp0_q <= in_pilot_ramp;
     for (int stage = 1; stage < STAGES; stage++) begin
       tag_q[stage]   <= tag_q[stage-1];
       lanes_q[stage] <= lanes_q[stage-1];
@@ -91,10 +94,10 @@ module tce_ls_calc
     y1_q <= y0_q;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       for (int ant = 0; ant < NANT; ant++) begin
-        prod1_q[lane][ant][0] <= product_t'(y0_q[ant].re) * product_t'(pilot0_q[lane].re);
-        prod1_q[lane][ant][1] <= product_t'(y0_q[ant].im) * product_t'(pilot0_q[lane].im);
-        prod1_q[lane][ant][2] <= product_t'(y0_q[ant].im) * product_t'(pilot0_q[lane].re);
-        prod1_q[lane][ant][3] <= product_t'(y0_q[ant].re) * product_t'(pilot0_q[lane].im);
+        prod1_q[lane][ant][0] <= product_t'(y0_q[ant].re) * product_t'(pilot_ramp0_q[lane].re);
+        prod1_q[lane][ant][1] <= product_t'(y0_q[ant].im) * product_t'(pilot_ramp0_q[lane].im);
+        prod1_q[lane][ant][2] <= product_t'(y0_q[ant].im) * product_t'(pilot_ramp0_q[lane].re);
+        prod1_q[lane][ant][3] <= product_t'(y0_q[ant].re) * product_t'(pilot_ramp0_q[lane].im);
       end
       // p W[m] is p conj(W[-m])
       pilot_rot1_q[lane] <= rotate(pilot0_q[lane], 3'(-lanes_q[0][lane].code));

@@ -76,6 +76,74 @@ module tce_ls_emit
     return (item_gen == current[ctx]) && !flush[ctx];
   endfunction
 
+  // Phase step of a user, zero where its entry is not valid
+  function automatic phase_t user_step(port_timing_tab_t timing, ctx_t ctx, user_t user);
+    return timing[ctx][user][0].valid ? timing[ctx][user][0].phase_step : '0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Ramp of the RE's first user onto the pilots
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    gen_t                     gen;
+    calc_tag_t                tag;
+    cplx16_t [MAX_ANT-1:0]    y;
+    lane_t [PORT_LANES-1:0]   lanes;
+    cplx16_t [PORT_LANES-1:0] pilot;
+  } join_item_t;
+
+  join_item_t                       join_item;
+  join_item_t                       ramp_item;
+  logic                             ramp_valid;
+  phase_t     [PORT_LANES-1:0]      ramp_step;
+  logic       [PORT_LANES-1:0]      ramp_present;
+  sc_t        [PORT_LANES-1:0]      ramp_pos;
+  cplx16_t    [PORT_LANES-1:0][0:0] ramp_pilot_in;
+  cplx16_t    [PORT_LANES-1:0][0:0] ramp_pilot;
+  logic                             ramp_sat;
+
+  always_comb begin
+    join_item.gen   = join_gen;
+    join_item.tag   = join_tag;
+    join_item.y     = join_y;
+    join_item.lanes = join_lanes;
+    join_item.pilot = join_pilot;
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      ramp_step[lane]        = user_step(port_timing, join_tag.ctx, join_lanes[0].user);
+      ramp_present[lane]     = join_lanes[lane].valid;
+      ramp_pos[lane]         = join_tag.sc;
+      ramp_pilot_in[lane][0] = join_pilot[lane];
+    end
+  end
+
+  tce_ls_rot #(
+      .T      (join_item_t),
+      .NLANE  (PORT_LANES),
+      .NANT   (1),
+      .FORWARD(1'b1)
+  ) u_ramp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (join_fire),
+      .in_data  (join_item),
+      .in_step  (ramp_step),
+      .in_emit  (ramp_present),
+      .in_pos   (ramp_pos),
+      .in_h     (ramp_pilot_in),
+      .out_valid(ramp_valid),
+      .out_data (ramp_item),
+      .out_h    (ramp_pilot),
+      .out_sat  (ramp_sat)
+  );
+
+  cplx16_t [PORT_LANES-1:0] calc_pilot_ramp;
+
+  always_comb begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      calc_pilot_ramp[lane] = ramp_pilot[lane][0];
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Arithmetic
   // --------------------------------------------------------------------------
@@ -84,10 +152,15 @@ module tce_ls_emit
   localparam int unsigned CALC_STAGES = 6;
   gen_t [CALC_STAGES-1:0] calc_gen_q;
 
+  logic [CALC_STAGES-1:0] ramp_sat_q;
+  logic                   calc_raw_sat;
+
   always_ff @(posedge clk) begin
-    calc_gen_q[0] <= join_gen;
+    calc_gen_q[0] <= ramp_item.gen;
+    ramp_sat_q[0] <= ramp_sat;
     for (int stage = 1; stage < CALC_STAGES; stage++) begin
       calc_gen_q[stage] <= calc_gen_q[stage-1];
+      ramp_sat_q[stage] <= ramp_sat_q[stage-1];
     end
   end
 
@@ -133,11 +206,12 @@ module tce_ls_emit
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_flush     ('0),
-      .in_valid      (join_fire),
-      .in_tag        (join_tag),
-      .in_y          (join_y),
-      .in_lanes      (join_lanes),
-      .in_pilot      (join_pilot),
+      .in_valid      (ramp_valid),
+      .in_tag        (ramp_item.tag),
+      .in_y          (ramp_item.y),
+      .in_lanes      (ramp_item.lanes),
+      .in_pilot      (ramp_item.pilot),
+      .in_pilot_ramp (calc_pilot_ramp),
       .out_valid     (raw_valid),
       .out_tag       (raw.tag),
       .out_y         (raw.y),
@@ -149,30 +223,41 @@ module tce_ls_emit
       .out_fault     (raw.fault),
       .out_apply_ptr (raw.apply_ptr),
       .out_write_ptr (raw.write_ptr),
-      .out_sat       (raw.sat),
+      .out_sat       (calc_raw_sat),
       .busy          (calc_busy)
   );
 
   assign raw.gen = calc_gen_q[CALC_STAGES-1];
+  assign raw.sat = calc_raw_sat || ramp_sat_q[CALC_STAGES-1];
 
-  // Remove each port's timing ramp
+  // Take each user's ramp relative to the first user off its estimates
+  phase_t [PORT_LANES-1:0] relative_step;
+
+  always_comb begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      relative_step[lane] = user_step(port_timing, raw.tag.ctx, raw.lanes[lane].user) -
+          user_step(port_timing, raw.tag.ctx, raw.lanes[0].user);
+    end
+  end
+
   tce_ls_rot #(
-      .T(calc_out_t)
+      .T      (calc_out_t),
+      .NLANE  (PORT_LANES),
+      .NANT   (MAX_ANT),
+      .FORWARD(1'b0)
   ) u_rot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .port_timing(port_timing),
-      .in_valid   (raw_valid),
-      .in_data    (raw),
-      .in_ctx     (raw.tag.ctx),
-      .in_lanes   (raw.lanes),
-      .in_emit    (raw.emit),
-      .in_pos     (raw.pos),
-      .in_h       (raw_h),
-      .out_valid  (calc_valid),
-      .out_data   (calc_out),
-      .out_h      (calc_h),
-      .out_sat    (rot_sat)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (raw_valid),
+      .in_data  (raw),
+      .in_step  (relative_step),
+      .in_emit  (raw.emit),
+      .in_pos   (raw.pos),
+      .in_h     (raw_h),
+      .out_valid(calc_valid),
+      .out_data (calc_out),
+      .out_h    (calc_h),
+      .out_sat  (rot_sat)
   );
 
   assign calc_tag        = calc_out.tag;

@@ -337,6 +337,7 @@ module tce_ls_meas
       .in_y          (delay_item.beat.sample),
       .in_lanes      (delay_item.lanes),
       .in_pilot      (pilot),
+      .in_pilot_ramp (pilot),
       .out_valid     (calc_valid),
       .out_tag       (calc_out_tag),
       .out_y         (calc_y),

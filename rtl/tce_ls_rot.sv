@@ -1,38 +1,39 @@
-// Timing ramp removal of the estimation pass
+// Timing ramp rotation
 module tce_ls_rot
   import tce_pkg::*;
   import tce_ls_pkg::*;
 #(
-    parameter type T = logic
+    parameter type         T       = logic,
+    parameter int unsigned NLANE   = PORT_LANES,
+    parameter int unsigned NANT    = MAX_ANT,
+    parameter bit          FORWARD = 1'b0
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input port_timing_tab_t port_timing,
+    input logic clk,
+    input logic rst_n,
 
-    input logic                                  in_valid,
-    input T                                      in_data,
-    input ctx_t                                  in_ctx,
-    input lane_t   [PORT_LANES-1:0]              in_lanes,
-    input logic    [PORT_LANES-1:0]              in_emit,
-    input sc_t     [PORT_LANES-1:0]              in_pos,
-    input cplx16_t [PORT_LANES-1:0][MAX_ANT-1:0] in_h,
+    input logic                          in_valid,
+    input T                              in_data,
+    input phase_t  [NLANE-1:0]           in_step,
+    input logic    [NLANE-1:0]           in_emit,
+    input sc_t     [NLANE-1:0]           in_pos,
+    input cplx16_t [NLANE-1:0][NANT-1:0] in_h,
 
-    output logic                                  out_valid,
-    output T                                      out_data,
-    output cplx16_t [PORT_LANES-1:0][MAX_ANT-1:0] out_h,
-    output logic                                  out_sat
+    output logic                          out_valid,
+    output T                              out_data,
+    output cplx16_t [NLANE-1:0][NANT-1:0] out_h,
+    output logic                          out_sat
 );
 
-  localparam int unsigned STAGES = 4;
+  localparam int unsigned STAGES = 5;
   localparam int unsigned PROD_W = 32;
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
   // Payload and valid beside the rotation
-  logic    [STAGES-1:0]                              valid_q;
-  T        [STAGES-1:0]                              data_q;
-  logic    [STAGES-1:0][PORT_LANES-1:0]              emit_q;
-  cplx16_t [       1:0][PORT_LANES-1:0][MAX_ANT-1:0] h_q;
+  logic    [STAGES-1:0]                      valid_q;
+  T        [STAGES-1:0]                      data_q;
+  logic    [STAGES-1:0][NLANE-1:0]           emit_q;
+  cplx16_t [       3:0][NLANE-1:0][NANT-1:0] h_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,29 +46,37 @@ module tce_ls_rot
   always_ff @(posedge clk) begin
     data_q <= {data_q[STAGES-2:0], in_data};
     emit_q <= {emit_q[STAGES-2:0], in_emit};
-    h_q    <= {h_q[0], in_h};
+    h_q    <= {h_q[2:0], in_h};
   end
 
-  // Stage 1: ramp angle at the estimate's position
-  logic [PORT_LANES-1:0][15:0] theta_q;
+  // Stage 1: register the steps
+  phase_t [NLANE-1:0] step_q;
+  sc_t    [NLANE-1:0] pos_q;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
-      port_timing_t entry;
-      phase_t step;
-      entry = port_timing[in_ctx][in_lanes[lane].user][in_lanes[lane].port];
-      step  = entry.valid ? entry.phase_step : '0;
-      theta_q[lane] <= 16'(step * $signed({1'b0, in_pos[lane]}));
-    end
+    step_q <= in_step;
+    pos_q  <= in_pos;
   end
 
-  // Stage 2: cos and sin
-  logic signed [PORT_LANES-1:0][15:0] cos_value;
-  logic signed [PORT_LANES-1:0][15:0] sin_value;
-  logic signed [PORT_LANES-1:0][15:0] cos_q;
-  logic signed [PORT_LANES-1:0][15:0] sin_q;
+  // Stage 2: angle at the position, and whether the step is zero
+  logic [NLANE-1:0][     15:0] theta_q;
+  logic [      2:0][NLANE-1:0] still_q;
 
-  for (genvar lane = 0; lane < PORT_LANES; lane++) begin : g_trig
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
+      theta_q[lane]    <= 16'(step_q[lane] * $signed({1'b0, pos_q[lane]}));
+      still_q[0][lane] <= step_q[lane] == '0;
+    end
+    still_q[2:1] <= still_q[1:0];
+  end
+
+  // Stage 3: cos and sin
+  logic signed [NLANE-1:0][15:0] cos_value;
+  logic signed [NLANE-1:0][15:0] sin_value;
+  logic signed [NLANE-1:0][15:0] cos_q;
+  logic signed [NLANE-1:0][15:0] sin_q;
+
+  for (genvar lane = 0; lane < NLANE; lane++) begin : g_trig
     tce_phase_trig u_trig (
         .theta    (theta_q[lane]),
         .cos_value(cos_value[lane]),
@@ -80,14 +89,14 @@ module tce_ls_rot
     sin_q <= sin_value;
   end
 
-  // Stage 3: products of h (cos - j sin)
-  prod_t [PORT_LANES-1:0][MAX_ANT-1:0][3:0] prod_q;
+  // Stage 4: products, h (cos + j sin) forward and h (cos - j sin) back
+  prod_t [NLANE-1:0][NANT-1:0][3:0] prod_q;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
-      for (int ant = 0; ant < MAX_ANT; ant++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
+      for (int ant = 0; ant < NANT; ant++) begin
         cplx16_t h;
-        h = h_q[1][lane][ant];
+        h = h_q[2][lane][ant];
         prod_q[lane][ant][0] <= PROD_W'(h.re) * PROD_W'($signed(cos_q[lane]));
         prod_q[lane][ant][1] <= PROD_W'(h.im) * PROD_W'($signed(sin_q[lane]));
         prod_q[lane][ant][2] <= PROD_W'(h.im) * PROD_W'($signed(cos_q[lane]));
@@ -96,7 +105,7 @@ module tce_ls_rot
     end
   end
 
-  // Stage 4: round and saturate
+  // Stage 5: round and saturate, or pass the value when the step is zero
   function automatic logic [16:0] round_sat15(input logic signed [PROD_W:0] value);
     logic signed [PROD_W:0] shifted;
     shifted = (value + (PROD_W + 1)'(16384)) >>> 15;
@@ -110,15 +119,28 @@ module tce_ls_rot
   always_ff @(posedge clk) begin
     logic sat;
     sat = 1'b0;
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
-      for (int ant = 0; ant < MAX_ANT; ant++) begin
-        logic [16:0] re;
-        logic [16:0] im;
-        re = round_sat15((PROD_W + 1)'(prod_q[lane][ant][0]) + (PROD_W + 1)'(prod_q[lane][ant][1]));
-        im = round_sat15((PROD_W + 1)'(prod_q[lane][ant][2]) - (PROD_W + 1)'(prod_q[lane][ant][3]));
-        out_h[lane][ant].re <= re[15:0];
-        out_h[lane][ant].im <= im[15:0];
-        if (emit_q[STAGES-2][lane] && (re[16] || im[16])) sat = 1'b1;
+    for (int lane = 0; lane < NLANE; lane++) begin
+      for (int ant = 0; ant < NANT; ant++) begin
+        logic signed [PROD_W:0] sum_re;
+        logic signed [PROD_W:0] sum_im;
+        logic        [    16:0] re;
+        logic        [    16:0] im;
+        if (FORWARD) begin
+          sum_re = (PROD_W + 1)'(prod_q[lane][ant][0]) - (PROD_W + 1)'(prod_q[lane][ant][1]);
+          sum_im = (PROD_W + 1)'(prod_q[lane][ant][2]) + (PROD_W + 1)'(prod_q[lane][ant][3]);
+        end else begin
+          sum_re = (PROD_W + 1)'(prod_q[lane][ant][0]) + (PROD_W + 1)'(prod_q[lane][ant][1]);
+          sum_im = (PROD_W + 1)'(prod_q[lane][ant][2]) - (PROD_W + 1)'(prod_q[lane][ant][3]);
+        end
+        re = round_sat15(sum_re);
+        im = round_sat15(sum_im);
+        if (still_q[2][lane]) begin
+          out_h[lane][ant] <= h_q[3][lane][ant];
+        end else begin
+          out_h[lane][ant].re <= re[15:0];
+          out_h[lane][ant].im <= im[15:0];
+          if (emit_q[STAGES-2][lane] && (re[16] || im[16])) sat = 1'b1;
+        end
       end
     end
     sat_q <= sat;

@@ -192,19 +192,72 @@ module tce_ls_seq
 
   typedef logic signed [31:0] product_t;
 
+  // Lowest user's ramp onto its pilot
+  typedef struct packed {
+    logic [GEN_W-1:0]      gen;
+    ctx_t                  ctx;
+    pidx_t                 pidx;
+    sym_t                  sym;
+    sc_t                   sc;
+    logic                  fault;
+    lane_t                 lane;
+    cplx16_t [MAX_ANT-1:0] y;
+  } push_item_t;
+
+  push_item_t            push_item;
+  push_item_t            ramp_item;
+  logic                  ramp_valid;
+  phase_t     [0:0]      ramp_step;
+  sc_t        [0:0]      ramp_pos;
+  cplx16_t    [0:0][0:0] ramp_pilot_in;
+  cplx16_t    [0:0][0:0] ramp_pilot;
+  logic                  ramp_sat;
+
+  always_comb begin
+    push_item.gen = push_gen;
+    push_item.ctx = push_ctx;
+    push_item.pidx = push_pidx;
+    push_item.sym = push_sym;
+    push_item.sc = push_sc;
+    push_item.fault = push_fault;
+    push_item.lane = push_lane;
+    push_item.y = push_y;
+    ramp_step[0]        = port_timing[push_ctx][push_lane.user][0].valid
+        ? port_timing[push_ctx][push_lane.user][0].phase_step : '0;
+    ramp_pos[0] = push_sc;
+    ramp_pilot_in[0][0] = push_pilot;
+  end
+
+  tce_ls_rot #(
+      .T      (push_item_t),
+      .NLANE  (1),
+      .NANT   (1),
+      .FORWARD(1'b1)
+  ) u_ramp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_data  (push_item),
+      .in_step  (ramp_step),
+      .in_emit  (1'b1),
+      .in_pos   (ramp_pos),
+      .in_h     (ramp_pilot_in),
+      .out_valid(ramp_valid),
+      .out_data (ramp_item),
+      .out_h    (ramp_pilot),
+      .out_sat  (ramp_sat)
+  );
+
   logic                          s1_valid_q;
-  user_t                         s1_lead_q;
-  user_t                         s2_lead_q;
   seq_entry_t                    s1_entry_q;
   product_t   [MAX_ANT-1:0][3:0] s1_product_q;
+  logic                          s1_sat_q;
   logic                          s2_valid_q;
   seq_entry_t                    s2_entry_q;
   logic                          s2_sat_q;
   logic       [        2:0]      s1_code_q;
-  logic       [        2:0]      s2_code_q;
   logic                          s3_valid_q;
   seq_entry_t                    s3_entry_q;
-  user_t                         s3_lead_q;
   logic                          s3_sat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,7 +266,7 @@ module tce_ls_seq
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= push;
+      s1_valid_q <= ramp_valid;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
     end
@@ -221,33 +274,36 @@ module tce_ls_seq
 
   // Stage 1: tags and exact products
   always_ff @(posedge clk) begin
-    s1_lead_q                 <= push_lane.user;
-    s1_code_q                 <= push_lane.code;
-    s1_entry_q.gen            <= push_gen;
-    s1_entry_q.beat.ctx       <= push_ctx;
-    s1_entry_q.beat.pidx      <= push_pidx;
-    s1_entry_q.beat.sym       <= push_sym;
-    s1_entry_q.beat.users     <= group_q[push_lane.user] & smoothed_q;
-    s1_entry_q.beat.sc        <= push_sc;
-    s1_entry_q.beat.first     <= push_lane.k == '0;
-    s1_entry_q.beat.last      <= push_lane.tail_end;
-    s1_entry_q.beat.pass_last <= push_sc == last_q;
-    s1_entry_q.beat.fault     <= push_fault;
+    cplx16_t pilot;
+    pilot = ramp_pilot[0][0];
+    s1_sat_q                  <= ramp_sat;
+    s1_code_q                 <= ramp_item.lane.code;
+    s1_entry_q.gen            <= ramp_item.gen;
+    s1_entry_q.beat.ctx       <= ramp_item.ctx;
+    s1_entry_q.beat.pidx      <= ramp_item.pidx;
+    s1_entry_q.beat.sym       <= ramp_item.sym;
+    s1_entry_q.beat.users     <= group_q[ramp_item.lane.user] & smoothed_q;
+    s1_entry_q.beat.sc        <= ramp_item.sc;
+    s1_entry_q.beat.first     <= ramp_item.lane.k == '0;
+    s1_entry_q.beat.last      <= ramp_item.lane.tail_end;
+    s1_entry_q.beat.pass_last <= ramp_item.sc == last_q;
+    s1_entry_q.beat.fault     <= ramp_item.fault;
     s1_entry_q.beat.z         <= '0;
     for (int ant = 0; ant < MAX_ANT; ant++) begin
-      s1_product_q[ant][0] <= product_t'(push_y[ant].re) * product_t'(push_pilot.re);
-      s1_product_q[ant][1] <= product_t'(push_y[ant].im) * product_t'(push_pilot.im);
-      s1_product_q[ant][2] <= product_t'(push_y[ant].im) * product_t'(push_pilot.re);
-      s1_product_q[ant][3] <= product_t'(push_y[ant].re) * product_t'(push_pilot.im);
+      s1_product_q[ant][0] <= product_t'(ramp_item.y[ant].re) * product_t'(pilot.re);
+      s1_product_q[ant][1] <= product_t'(ramp_item.y[ant].im) * product_t'(pilot.im);
+      s1_product_q[ant][2] <= product_t'(ramp_item.y[ant].im) * product_t'(pilot.re);
+      s1_product_q[ant][3] <= product_t'(ramp_item.y[ant].re) * product_t'(pilot.im);
     end
   end
 
   // Stage 2: round and saturate y conj(p)
+  logic [2:0] s2_code_q;
+
   always_ff @(posedge clk) begin
     logic any_sat;
-    any_sat = 1'b0;
+    any_sat = s1_sat_q;
     s2_entry_q <= s1_entry_q;
-    s2_lead_q  <= s1_lead_q;
     s2_code_q  <= s1_code_q;
     for (int ant = 0; ant < MAX_ANT; ant++) begin
       logic [16:0] re;
@@ -266,7 +322,6 @@ module tce_ls_seq
     logic any_sat;
     any_sat = 1'b0;
     s3_entry_q <= s2_entry_q;
-    s3_lead_q  <= s2_lead_q;
     for (int ant = 0; ant < MAX_ANT; ant++) begin
       rot_t        q;
       logic [16:0] re;
@@ -281,53 +336,7 @@ module tce_ls_seq
     s3_sat_q <= any_sat;
   end
 
-  // Stages 4 to 7: rotate back by the ramp of the group's first port
-  logic                                     rot_valid;
-  seq_entry_t                               rot_out;
-  lane_t      [PORT_LANES-1:0]              rot_lanes;
-  cplx16_t    [PORT_LANES-1:0][MAX_ANT-1:0] rot_h;
-  // Only lane 0 of the shared rotator carries a value
-  /* verilator lint_off UNUSEDSIGNAL */
-  cplx16_t    [PORT_LANES-1:0][MAX_ANT-1:0] rot_result;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sc_t        [PORT_LANES-1:0]              rot_pos;
-  logic                                     rot_sat;
-  seq_entry_t                               rotated;
-
-  always_comb begin
-    rot_lanes         = '0;
-    rot_lanes[0].user = s3_lead_q;
-    rot_h             = '0;
-    rot_h[0]          = s3_entry_q.beat.z;
-    rot_pos           = '0;
-    rot_pos[0]        = s3_entry_q.beat.sc;
-  end
-
-  tce_ls_rot #(
-      .T(seq_entry_t)
-  ) u_rot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .port_timing(port_timing),
-      .in_valid   (s3_valid_q),
-      .in_data    (s3_entry_q),
-      .in_ctx     (s3_entry_q.beat.ctx),
-      .in_lanes   (rot_lanes),
-      .in_emit    (PORT_LANES'(1)),
-      .in_pos     (rot_pos),
-      .in_h       (rot_h),
-      .out_valid  (rot_valid),
-      .out_data   (rot_out),
-      .out_h      (rot_result),
-      .out_sat    (rot_sat)
-  );
-
-  always_comb begin
-    rotated        = rot_out;
-    rotated.beat.z = rot_result[0];
-  end
-
-  assign sat_event = (s2_valid_q && s2_sat_q) || (s3_valid_q && s3_sat_q) || rot_sat;
+  assign sat_event = (s2_valid_q && s2_sat_q) || (s3_valid_q && s3_sat_q);
 
   // --------------------------------------------------------------------------
   // Output queue, stale beats dropped at its head
@@ -350,9 +359,9 @@ module tce_ls_seq
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (rot_valid),
+      .in_valid (s3_valid_q),
       .in_ready (fifo_in_ready),
-      .in_data  (rotated),
+      .in_data  (s3_entry_q),
       .out_valid(fifo_valid),
       .out_ready(fifo_pop),
       .out_data (fifo_head),
@@ -392,7 +401,7 @@ module tce_ls_seq
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   seq_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_valid |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> fifo_in_ready);
 
   occupancy_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_q) <= SEQ_DEPTH);

@@ -40,11 +40,11 @@ module tce_stats_timing
     logic [2:0] shift;
     logic    triple;
     logic    multi;
+    logic    last_port;
   } beat_tag_t;
 
   typedef struct packed {
     user_t user;
-    port_t port;
     pidx_t pidx;
   } cordic_tag_t;
 
@@ -173,18 +173,19 @@ module tce_stats_timing
   end
 
   always_ff @(posedge clk) begin
-    tag_q[0].ctx        <= meas_est.ctx;
-    tag_q[0].user       <= meas_est.user;
-    tag_q[0].port       <= meas_est.port;
-    tag_q[0].pidx       <= meas_est.pidx;
-    tag_q[0].corr       <= do_corr;
-    tag_q[0].clear      <= meas_est.first;
+    tag_q[0].ctx <= meas_est.ctx;
+    tag_q[0].user <= meas_est.user;
+    tag_q[0].port <= meas_est.port;
+    tag_q[0].pidx <= meas_est.pidx;
+    tag_q[0].corr <= do_corr;
+    tag_q[0].clear <= meas_est.first;
     tag_q[0].final_beat <= meas_est.last && last_group;
-    tag_q[0].group      <= meas_est.group;
-    tag_q[0].shift      <= shift;
-    tag_q[0].triple     <= do_corr && run_q[stream];
-    tag_q[0].multi      <= ctx_cfg[meas_est.ctx].users[meas_est.user].group_multi;
-    h1_q                <= meas_est.h;
+    tag_q[0].group <= meas_est.group;
+    tag_q[0].shift <= shift;
+    tag_q[0].triple <= do_corr && run_q[stream];
+    tag_q[0].multi <= ctx_cfg[meas_est.ctx].users[meas_est.user].group_multi;
+    tag_q[0].last_port  <= 3'(meas_est.port) + 3'd1 >= ctx_cfg[meas_est.ctx].users[meas_est.user].layers;
+    h1_q <= meas_est.h;
     for (int s = 1; s < 3; s++) tag_q[s] <= tag_q[s-1];
   end
 
@@ -405,6 +406,36 @@ module tce_stats_timing
   end
 
   // --------------------------------------------------------------------------
+  // User sums over the ports
+  // --------------------------------------------------------------------------
+  // The last estimates of a user's ports leave tce_ls on one beat in port
+  // order, so one running sum covers every user.
+  logic                    stream_done;
+  logic signed [ACC_W-1:0] user_re_q;
+  logic signed [ACC_W-1:0] user_im_q;
+  logic signed [ACC_W-1:0] user_re;
+  logic signed [ACC_W-1:0] user_im;
+
+  assign stream_done = valid_q[2] && tag_q[2].final_beat && !ctx_flush[tag_q[2].ctx];
+
+  always_comb begin
+    if (tag_q[2].port == '0) begin
+      user_re = sum_re;
+      user_im = sum_im;
+    end else begin
+      user_re = user_re_q + sum_re;
+      user_im = user_im_q + sum_im;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stream_done) begin
+      user_re_q <= user_re;
+      user_im_q <= user_im;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Angle and phase step
   // --------------------------------------------------------------------------
   cordic_tag_t               cordic_in_tag;
@@ -415,7 +446,6 @@ module tce_stats_timing
   logic        [NUM_CTX-1:0] cordic_busy;
 
   assign cordic_in_tag.user = tag_q[2].user;
-  assign cordic_in_tag.port = tag_q[2].port;
   assign cordic_in_tag.pidx = tag_q[2].pidx;
 
   tce_stats_cordic_vec #(
@@ -424,11 +454,11 @@ module tce_stats_timing
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (ctx_flush),
-      .in_valid (valid_q[2] && tag_q[2].final_beat && !ctx_flush[tag_q[2].ctx]),
+      .in_valid (stream_done && tag_q[2].last_port),
       .in_ctx   (tag_q[2].ctx),
       .in_tag   (cordic_in_tag),
-      .in_re    (sum_re),
-      .in_im    (sum_im),
+      .in_re    (user_re),
+      .in_im    (user_im),
       .in_shift (tag_q[2].shift),
       .out_valid(cordic_valid),
       .out_ctx  (cordic_ctx),
@@ -464,8 +494,12 @@ module tce_stats_timing
           port_timing[c] <= '0;
         end else if (cordic_valid && (cordic_ctx == ctx_t'(c))
                      && (cordic_tag.pidx == first_pidx)) begin
-          port_timing[c][cordic_tag.user][cordic_tag.port].valid      <= 1'b1;
-          port_timing[c][cordic_tag.user][cordic_tag.port].phase_step <= cordic_phase;
+          for (int p = 0; p < MAX_PORTS; p++) begin
+            if (p < int'(ctx_cfg[c].users[cordic_tag.user].layers)) begin
+              port_timing[c][cordic_tag.user][p].valid      <= 1'b1;
+              port_timing[c][cordic_tag.user][p].phase_step <= cordic_phase;
+            end
+          end
         end
       end
     end
@@ -481,10 +515,35 @@ module tce_stats_timing
   end
 
 `ifndef SYNTHESIS
+  // Last stream of each user, for the port order check
+  logic  done_valid_q;
+  ctx_t  done_ctx_q;
+  user_t done_user_q;
+  port_t done_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_ctx_q   <= '0;
+      done_user_q  <= '0;
+      done_port_q  <= '0;
+    end else if (stream_done) begin
+      done_valid_q <= !tag_q[2].last_port;
+      done_ctx_q   <= tag_q[2].ctx;
+      done_user_q  <= tag_q[2].user;
+      done_port_q  <= tag_q[2].port;
+    end
+  end
+
   // Assertions
   group_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     meas_est_valid |-> 32'(meas_est.group) < NUM_GROUPS);
+
+  user_ports_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_done && (tag_q[2].port != '0) |-> done_valid_q && (done_ctx_q == tag_q[2].ctx)
+        && (done_user_q == tag_q[2].user) && (done_port_q + port_t'(1) == tag_q[2].port));
 `endif
 
 endmodule

@@ -411,7 +411,7 @@ gives the port, bit for bit.
 
 The ports of a group separate in the delay domain only when every user of
 the group has the same host sequence, so the values of the lowest user
-stand for all of them. c, h and z count in sat_event. The pre-read sends no ls_est,
+stand for all of them. p', c and z count in sat_event. The pre-read sends no ls_est,
 stats_re, abort or record and releases no ring slot. An uncorrectable RE is
 handled by the normal estimation pass that follows, which reads the same RE
 again. Every pre-read request is sent with rd_req_silent set, so the ring
@@ -600,6 +600,17 @@ withdrawn. The estimation side lowers its part of busy[c] in the cycle after the
 flush, and the measurement side once its pipeline has drained, within 64
 cycles. A flush never releases a ring slot. The pilot store contents of a
 flushed context are kept.
+
+Leakage run
+-----------
+
+The run ls_leak gives one user four ports (effective shifts 0, 2, 4 and 6)
+on one comb-2 group of 24 PRBs, a flat noiseless channel on eight antennas
+and a phase step of 1,966 (1 us). Besides the bit-accurate checks of every
+output, it compares each port's ls_est with the true channel. Every port
+must come within -40 dB. make test RUNS=ls_leak measured -56.2, -54.3, -53.9
+and -55.1 dB for the four ports, where despreading with the ramp on, in
+double precision on the same samples, gives -8.6, -7.2, -6.2 and -6.0 dB.
 
 Throughput
 ----------

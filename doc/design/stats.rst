@@ -615,6 +615,13 @@ have random noise and a second tap of random gain and delay, so the SNR and
 delay spread vary. The Doppler check sees only channels that change little
 between the two pilot symbols, so most rho values are at or near full scale.
 
+The run stats_leak measures one user of four ports (effective shifts 0, 2,
+4 and 6) on one comb-2 group of 24 PRBs at a phase step of 1,966 (1 us),
+with noiseless estimates built as the measurement pass despreads them, with
+every port's ramp on and its leakage into the others. Every port must get
+the same valid phase step within one unit of 1,966, and make test
+RUNS=stats_leak gave exactly 1,966 on all four.
+
 Three further slots reuse one context with a single pilot symbol, so that
 consecutive passes carry the same tags. The last of them loses one channel
 estimate inside a stream, and its segment must come out after the wait with

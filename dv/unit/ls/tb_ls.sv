@@ -212,6 +212,15 @@ module tb_ls;
   int                        tb_step          [  NUM_CTX] [     MAX_USERS] [        MAX_PORTS];
   bit                        plan_valid       [  NUM_CTX] [     MAX_USERS] [        MAX_PORTS];
   int                        sine_q           [      257];
+
+  // Noiseless channel of the leakage run, and its error sums per port
+  bit                        leak_on;
+  real                       leak_h_re        [MAX_PORTS] [       MAX_ANT];
+  real                       leak_h_im        [MAX_PORTS] [       MAX_ANT];
+  real                       leak_err         [MAX_PORTS];
+  real                       leak_pow         [MAX_PORTS];
+  cplx16_t                   fixed_samples    [   MAX_SC] [       MAX_ANT];
+  bit                        fixed_on;
   int                        timing_waits;
   int                        shared_flags;
 
@@ -221,12 +230,15 @@ module tb_ls;
     end
   end
 
-  // Rotate an estimate back by its port's ramp at position sc
-  function automatic cplx16_t ramp_back(cplx16_t h, int ctx, int u, int p, int sc);
+  // Phase step of a user, zero where its entry is not valid
+  function automatic int user_step(int ctx, int u);
+    return plan_valid[ctx][u][0] ? tb_step[ctx][u][0] : 0;
+  endfunction
+
+  // Cosine and sine of the ramp of step g at carrier subcarrier sc
+  function automatic void ramp_trig(int g, int sc, output longint c, output longint sn);
     int theta, i, r;
-    longint c, sn;
-    cplx16_t v;
-    theta = plan_valid[ctx][u][p] ? (tb_step[ctx][u][p] * sc) & 16'hFFFF : 0;
+    theta = (g * sc) & 16'hFFFF;
     i = ((theta + 32) >> 6) & 1023;
     r = i & 255;
     case (i >> 8)
@@ -247,18 +259,47 @@ module tb_ls;
         sn = -sine_q[256-r];
       end
     endcase
+  endfunction
+
+  // Rotate a pilot forward by step g, unchanged for a zero step
+  function automatic cplx16_t ramp_forward(cplx16_t v, int g, int sc);
+    longint c, sn;
+    cplx16_t result;
+    if ((g & 16'hFFFF) == 0) return v;
+    ramp_trig(g, sc, c, sn);
+    result.re = 16'(sat16((longint'(v.re) * c - longint'(v.im) * sn + 16384) >>> 15));
+    result.im = 16'(sat16((longint'(v.im) * c + longint'(v.re) * sn + 16384) >>> 15));
+    return result;
+  endfunction
+
+  // Rotate an estimate back by step g at position sc, unchanged for a zero step
+  function automatic cplx16_t ramp_back(cplx16_t h, int g, int sc);
+    longint c, sn;
+    cplx16_t v;
+    if ((g & 16'hFFFF) == 0) return h;
+    ramp_trig(g, sc, c, sn);
     v.re = 16'(sat16((longint'(h.re) * c + longint'(h.im) * sn + 16384) >>> 15));
     v.im = 16'(sat16((longint'(h.im) * c - longint'(h.re) * sn + 16384) >>> 15));
     return v;
+  endfunction
+
+  // Ramp of user u relative to the first user of its group
+  function automatic int relative_step(int ctx, int u, int first);
+    return user_step(ctx, u) - user_step(ctx, first);
   endfunction
 
   // Plan the ramps of a slot, and clear the table until the measurement
   task automatic plan_timing(int c, bit fetch0_ok[MAX_USERS]);
     port_timing[c] = '0;
     for (int u = 0; u < MAX_USERS; u++) begin
+      int step;
+      bit valid;
+      step  = $urandom_range(0, 4000) - 2000;
+      valid = fetch0_ok[u] || ($urandom_range(0, 1) == 0);
+      if ($urandom_range(0, 7) == 0) step = 0;
       for (int p = 0; p < MAX_PORTS; p++) begin
-        tb_step[c][u][p] = $urandom_range(0, 4000) - 2000;
-        plan_valid[c][u][p] = fetch0_ok[u] || ($urandom_range(0, 1) == 0);
+        tb_step[c][u][p] = step;
+        plan_valid[c][u][p] = valid && (p < users[c][u].layers);
       end
     end
   endtask
@@ -322,6 +363,7 @@ module tb_ls;
         int      sc;
         cplx16_t y;
         cplx16_t z;
+        cplx16_t pilot;
         wide_t   q;
         sc = sc_of(ctx, u, k);
         y  = samples[sc][ant_first+a];
@@ -329,7 +371,13 @@ module tb_ls;
           if (ring_bad[rslot][sc] != 0) fault = 1;
           if (ring_bad[rslot][sc][ant_first+a]) y = '0;
         end
-        z = conj_mult(y, store[ctx][pidx][(entry.base+k)%PILOT_STORE_WORDS]);
+        pilot = store[ctx][pidx][(entry.base+k)%PILOT_STORE_WORDS];
+        if (use_ring) begin
+          lane_tb_t here[$];
+          lanes_at(ctx, pidx, sc, here);
+          pilot = ramp_forward(pilot, user_step(ctx, here[0].user), sc);
+        end
+        z = conj_mult(y, pilot);
         q = code_removal(z, (entry.shift[p] * k) % 8);
         sum.re += q.re;
         sum.im += q.im;
@@ -490,9 +538,9 @@ module tb_ls;
           for (int a = 0; a < MAX_ANT; a++) begin
             s.h_ls[j][a] = ramp_back(
                 h[a],
-                ctx,
-                lanes[j].user,
-                lanes[j].port,
+                relative_step(
+                    ctx, lanes[j].user, lanes[0].user
+                ),
                 entry.multi ? sc_of(
                     ctx, lanes[j].user, apply_first) + 3 * entry.comb / 2 : sc
             );
@@ -515,7 +563,8 @@ module tb_ls;
             e.last = (lanes[j].k == entry.count - 1);
             e.fault = fault;
             for (int a = 0; a < MAX_ANT; a++) begin
-              e.h[a] = ramp_back(h[a], ctx, lanes[j].user, lanes[j].port, int'(e.sc));
+              e.h[a] =
+                  ramp_back(h[a], relative_step(ctx, lanes[j].user, lanes[0].user), int'(e.sc));
             end
             exp_ls.push_back(e);
           end
@@ -685,6 +734,15 @@ module tb_ls;
       end
       if (ls_est_valid && ls_est_ready) begin
         ls_seen++;
+        if (leak_on) begin
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real dr, di;
+            dr = real'($signed(ls_est.h[a].re)) - leak_h_re[ls_est.port][a];
+            di = real'($signed(ls_est.h[a].im)) - leak_h_im[ls_est.port][a];
+            leak_err[ls_est.port] += dr * dr + di * di;
+            leak_pow[ls_est.port] += leak_h_re[ls_est.port][a] ** 2 + leak_h_im[ls_est.port][a] ** 2;
+          end
+        end
         if (exp_ls.size() == 0) report("unexpected ls_est");
         else begin
           ls_est_t e;
@@ -933,6 +991,10 @@ module tb_ls;
       for (int i = 0; i < 4; i++) begin
         cplx16_t v;
         v = random_sample(($urandom_range(0, 7) == 0) ? 0 : 23170);
+        if (leak_on) begin
+          v.re = ($urandom_range(0, 1) == 0) ? 16'sd23170 : -16'sd23170;
+          v.im = ($urandom_range(0, 1) == 0) ? 16'sd23170 : -16'sd23170;
+        end
         data[32*i+:32] = v;
         if (fault_kind == 0) store[c][pidx][(users[c][u].base+4*b+i)%PILOT_STORE_WORDS] = v;
       end
@@ -971,10 +1033,11 @@ module tb_ls;
     level = ($urandom_range(0, 5) == 0) ? 0 : 16000;
     for (int sc = 0; sc < 12 * carrier_prb[c]; sc++) begin
       for (int a = 0; a < MAX_ANT; a++) begin
-        samples[sc][a] = random_sample(level);
+        samples[sc][a] = fixed_on ? fixed_samples[sc][a] : random_sample(level);
         ring_data[rslot][sc][a] = samples[sc][a];
       end
       ring_bad[rslot][sc] = ($urandom_range(0, 150) == 0) ? MAX_ANT'($urandom_range(1, 255)) : '0;
+      if (fixed_on) ring_bad[rslot][sc] = '0;
     end
     model_symbol(c, pidx, sym, rslot, samples, status_ok, 1);
     if (status_ok || 1) begin
@@ -1282,6 +1345,157 @@ module tb_ls;
     if (ls_seen == seen_before) report("the pass after the flush sent no ls_est");
   endtask
 
+  // One user of four ports on one comb-2 group, a flat noiseless channel and
+  // a 1 us timing offset (phase step 1966), as the estimation pass sees it
+  task automatic run_leak();
+    localparam int PRBS = 24;
+    localparam int STEP = 1966;
+    int  shifts    [        4] = '{0, 2, 4, 6};
+    real old_err   [MAX_PORTS];
+    real old_pow   [MAX_PORTS];
+    real total_db;
+    real worst_db;
+    real worst_old;
+    $display("ls: four ports of one user on comb 2, 1 us offset, noiseless");
+    leak_on = 1;
+    ready_percent = 100;
+    ring_ready_percent = 100;
+    @(negedge clk);
+    ctx_cfg[0] = '0;
+    ctx_cfg[0].epoch = 3'd2;
+    ctx_cfg[0].slot = 8'd3;
+    ctx_cfg[0].pilot_mask = 14'b00_0000_0000_0100;
+    ctx_cfg[0].carrier_prb = prb_t'(PRBS);
+    carrier_prb[0] = PRBS;
+    for (int u = 0; u < MAX_USERS; u++) users[0][u] = '{default: 0};
+    users[0][0].accepted = 1;
+    users[0][0].multi = 1;
+    users[0][0].first_sc = 0;
+    users[0][0].end_sc = 12 * PRBS;
+    users[0][0].comb = 2;
+    users[0][0].offset = 0;
+    users[0][0].count = 6 * PRBS;
+    users[0][0].layers = 4;
+    users[0][0].base = 0;
+    ctx_cfg[0].users[0].valid = 1'b1;
+    ctx_cfg[0].users[0].reject = REJ_NONE;
+    ctx_cfg[0].users[0].prb_count = prb_t'(PRBS);
+    ctx_cfg[0].users[0].layers = 3'd4;
+    ctx_cfg[0].users[0].comb = COMB_2;
+    for (int p = 0; p < 4; p++) begin
+      users[0][0].shift[p] = shifts[p];
+      ctx_cfg[0].users[0].cover_code[p] = p[1];
+      ctx_cfg[0].users[0].cshift[p] = 4'((shifts[p] - 4 * p[1] + 8) % 8);
+    end
+    ctx_cfg[0].users[0].pilot_count = (SC_W + 1)'(6 * PRBS);
+    ctx_cfg[0].users[0].pilot_base = '0;
+    ctx_cfg[0].users[0].group_multi = 1'b1;
+    ctx_cfg[0].num_users = 5'd1;
+    ctx_cfg[0].valid = 1'b1;
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      tb_step[0][0][p] = STEP;
+      plan_valid[0][0][p] = 1;
+    end
+    publish_timing(0, 0);
+    repeat (2) @(negedge clk);
+    send_fetch(0, 0, 0, 0);
+    repeat (4) @(negedge clk);
+
+    // Draw the channel of each port and antenna
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      leak_err[p] = 0.0;
+      leak_pow[p] = 0.0;
+      old_err[p]  = 0.0;
+      old_pow[p]  = 0.0;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        leak_h_re[p][a] = real'($urandom_range(0, 7000)) - 3500.0;
+        leak_h_im[p][a] = real'($urandom_range(0, 7000)) - 3500.0;
+      end
+    end
+
+    // Build the received pilots with the ramp on
+    for (int sc = 0; sc < MAX_SC; sc++) begin
+      for (int a = 0; a < MAX_ANT; a++) fixed_samples[sc][a] = '0;
+    end
+    for (int k = 0; k < 6 * PRBS; k++) begin
+      int  sc;
+      real ramp;
+      real pr, pi_;
+      sc   = 2 * k;
+      ramp = 2.0 * 3.14159265358979 * STEP * sc / 65536.0;
+      pr   = real'($signed(store[0][0][k].re)) / 32768.0;
+      pi_  = real'($signed(store[0][0][k].im)) / 32768.0;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        real yr, yi;
+        yr = 0.0;
+        yi = 0.0;
+        for (int p = 0; p < 4; p++) begin
+          real w, ar, ai, br, bi;
+          w  = 3.14159265358979 * ((shifts[p] * k) % 8) / 4.0 + ramp;
+          ar = leak_h_re[p][a] * $cos(w) - leak_h_im[p][a] * $sin(w);
+          ai = leak_h_re[p][a] * $sin(w) + leak_h_im[p][a] * $cos(w);
+          br = ar * pr - ai * pi_;
+          bi = ar * pi_ + ai * pr;
+          yr += br;
+          yi += bi;
+        end
+        fixed_samples[sc][a].re = 16'($rtoi(yr + ((yr < 0.0) ? -0.5 : 0.5)));
+        fixed_samples[sc][a].im = 16'($rtoi(yi + ((yi < 0.0) ? -0.5 : 0.5)));
+      end
+    end
+
+    // Error of the former order, despreading with the ramp on, in double
+    for (int b = 0; b < (6 * PRBS) / 4; b++) begin
+      real centre;
+      centre = 2.0 * 3.14159265358979 * STEP * (8 * b + 3) / 65536.0;
+      for (int p = 0; p < 4; p++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          real sr, si, er, ei;
+          sr = 0.0;
+          si = 0.0;
+          for (int k = 4 * b; k < 4 * b + 4; k++) begin
+            real yr, yi, pr, pi_, zr, zi, w;
+            yr  = real'($signed(fixed_samples[2*k][a].re));
+            yi  = real'($signed(fixed_samples[2*k][a].im));
+            pr  = real'($signed(store[0][0][k].re)) / 32768.0;
+            pi_ = real'($signed(store[0][0][k].im)) / 32768.0;
+            zr  = yr * pr + yi * pi_;
+            zi  = yi * pr - yr * pi_;
+            w   = 3.14159265358979 * ((shifts[p] * k) % 8) / 4.0;
+            sr += (zr * $cos(w) + zi * $sin(w)) / 4.0;
+            si += (zi * $cos(w) - zr * $sin(w)) / 4.0;
+          end
+          er = sr * $cos(centre) + si * $sin(centre) - leak_h_re[p][a];
+          ei = si * $cos(centre) - sr * $sin(centre) - leak_h_im[p][a];
+          old_err[p] += er * er + ei * ei;
+          old_pow[p] += leak_h_re[p][a] ** 2 + leak_h_im[p][a] ** 2;
+        end
+      end
+    end
+
+    fixed_on = 1;
+    send_symbol(0, 0, 2, 0, 1, 0);
+    wait_quiet(100000);
+    fixed_on  = 0;
+    leak_on   = 0;
+
+    worst_db  = -200.0;
+    worst_old = -200.0;
+    for (int p = 0; p < 4; p++) begin
+      real now_db, old_db;
+      now_db = 10.0 * $log10(leak_err[p] / leak_pow[p] + 1.0e-20);
+      old_db = 10.0 * $log10(old_err[p] / old_pow[p]);
+      $display(
+          "ls: port %0d (shift %0d): error %.1f dB, %.1f dB with the ramp on while despreading", p,
+          shifts[p], now_db, old_db);
+      if (now_db > worst_db) worst_db = now_db;
+      if (old_db > worst_old) worst_old = old_db;
+      if (leak_pow[p] == 0.0) report($sformatf("no estimate of port %0d", p));
+    end
+    $display("ls: worst port %.1f dB against %.1f dB before", worst_db, worst_old);
+    if (worst_db > -40.0) report($sformatf("leakage %.1f dB above -40 dB", worst_db));
+  endtask
+
   // One slot on one context
   task automatic run_slot(int c, int slot_number, int slot_index);
     int pilots;
@@ -1361,7 +1575,7 @@ module tb_ls;
     bit directed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     directed = $test$plusargs("full") || $test$plusargs("flush_open") ||
-        $test$plusargs("choice_flush");
+        $test$plusargs("choice_flush") || $test$plusargs("leak");
     void'($urandom(seed));
     $display("ls: seed %0d, %0d slots", seed, SLOTS);
     errors = 0;
@@ -1372,6 +1586,8 @@ module tb_ls;
     ctx_flush = '0;
     user_abort = '0;
     port_timing = '0;
+    leak_on = 0;
+    fixed_on = 0;
     meas_valid = 1'b0;
     meas_beat = '0;
     sym_event_valid = 1'b0;
@@ -1394,6 +1610,9 @@ module tb_ls;
     end
     if ($test$plusargs("choice_flush")) begin
       run_choice_flush();
+    end
+    if ($test$plusargs("leak")) begin
+      run_leak();
     end
     for (int slot = 0; slot < (directed ? 0 : SLOTS); slot++) begin
       int c;

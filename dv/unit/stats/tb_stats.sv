@@ -333,6 +333,8 @@ module tb_stats;
   // Noiseless slot: no residual and a constant channel, so the noise is zero
   bit  quiet;
   bit  drop_one;
+  // One user of four ports on comb 2 at 1 us, measured with the ramp on
+  bit  leak;
   int  quiet_records;
   int  noise_amp;
 
@@ -350,9 +352,17 @@ module tb_stats;
   // Users on PRB ranges of their own or sharing one on another comb offset
   task automatic make_scenario(int c);
     int prb;
-    num_users = urand(1, 4);
+    num_users = leak ? 1 : urand(1, 4);
     prb = urand(0, 3);
-    for (int u = 0; u < num_users; u++) begin
+    for (int u = 0; u < num_users && leak; u++) begin
+      users[u].prb_start = 0;
+      users[u].prb_count = 24;
+      users[u].layers = 4;
+      users[u].comb_log2 = 1;
+      users[u].offset = 0;
+      users[u].multi = 1;
+    end
+    for (int u = 0; u < num_users && !leak; u++) begin
       if (u > 0 && !physical && users[u-1].layers < 4 && urand(
               0, 2
           ) == 0 && (u < 2 || users[u-2].prb_start != users[u-1].prb_start)) begin
@@ -412,7 +422,11 @@ module tb_stats;
       ctx_cfg[c].users[u].comb = comb_e'(users[u].comb_log2 - 1);
       ctx_cfg[c].users[u].comb_offset = 3'(users[u].offset);
       ctx_cfg[c].users[u].group_multi = users[u].multi;
-      for (int p = 0; p < MAX_PORTS; p++) phase_true[u][p] = urand(-1600, 1600);
+      begin
+        int step;
+        step = leak ? 1966 : urand(-1600, 1600);
+        for (int p = 0; p < MAX_PORTS; p++) phase_true[u][p] = step;
+      end
     end
     for (int s = 0; s < num_seg; s++) begin
       seg_entry_t e;
@@ -469,12 +483,40 @@ module tb_stats;
     return (sc % (1 << users[u].comb_log2)) == users[u].offset;
   endfunction
 
+  // Despread estimate of port p at block position pos with every port's ramp
+  // on, as the measurement pass of tce_ls gives it for effective shifts 2p
+  task automatic leak_estimate(int u, int p, int pos, int ant, output cplx16_t h);
+    real sr, si;
+    int d;
+    d  = 1 << users[u].comb_log2;
+    sr = 0.0;
+    si = 0.0;
+    for (int i = 0; i < 4; i++) begin
+      int k;
+      int sc;
+      sc = pos - 3 * d / 2 + i * d;
+      k  = (sc - 12 * users[u].prb_start) / d;
+      for (int q = 0; q < users[u].layers; q++) begin
+        real w;
+        w = 3.14159265358979 * real'(((2 * q - 2 * p) * k) & 7) / 4.0
+            + 2.0 * 3.14159265358979 * real'(phase_true[u][q] * sc) / 65536.0
+            + 0.4 * ant + 1.1 * q;
+        sr += 3000.0 * $cos(w) / 4.0;
+        si += 3000.0 * $sin(w) / 4.0;
+      end
+    end
+    h.re = 16'($rtoi(sr));
+    h.im = 16'($rtoi(si));
+  endtask
+
   // --------------------------------------------------------------------------
   // Measurement pass
   // --------------------------------------------------------------------------
   task automatic measure(int c, int pidx, bit store);
     meas_est_t beats      [        $];
     int        pos_count  [MAX_USERS];
+    longint    user_re;
+    longint    user_im;
     real       tap_gain;
     int        tap_delay;
     int        meas_noise;
@@ -503,6 +545,9 @@ module tb_stats;
       tap_gain = physical ? 0.0 : urand(0, 60) / 100.0;
       tap_delay = urand(0, 40);
       meas_noise = physical ? 300 : urand(20, 4000);
+      if (leak) meas_noise = 0;
+      user_re = 0;
+      user_im = 0;
       for (int p = 0; p < users[u].layers; p++) begin
         longint acc_re, acc_im;
         int      anchor_sc;
@@ -548,6 +593,7 @@ module tb_stats;
                               urand(-meas_noise, meas_noise));
               m.h[a].im = 16'($rtoi(12000.0 * $sin(ang) + 9000.0 * tap_gain * $sin(ang + tap)) +
                               urand(-meas_noise, meas_noise));
+              if (leak) leak_estimate(u, p, positions[i], a + 4 * g, m.h[a]);
             end
             // Anchor rule of the model
             distance = positions[i] - anchor_sc;
@@ -597,10 +643,18 @@ module tb_stats;
             beats.push_back(m);
           end
         end
-        if (store) phase_model[c][u][p] = int'(rnd(vector_angle(acc_re, acc_im), shift));
+        user_re += acc_re;
+        user_im += acc_im;
         quality_model(q0, q1r, q1i, q2r, q2i, users[u].multi, shift, port_snr, port_spread);
         if (port_snr < exp_snr[u]) exp_snr[u] = port_snr;
         if (port_spread > exp_spread[u]) exp_spread[u] = port_spread;
+      end
+      // One ramp per user, over its ports
+      if (store) begin
+        for (int p = 0; p < users[u].layers; p++) begin
+          phase_model[c][u][p] = int
+              '(rnd(vector_angle(user_re, user_im), users[u].comb_log2 + (users[u].multi ? 2 : 0)));
+        end
       end
     end
     // Send in subcarrier order, never stalled
@@ -1484,10 +1538,39 @@ module tb_stats;
     chan_est = '0;
     valid_pct = 100;
     ready_pct = 100;
+    leak = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
+    if ($test$plusargs("leak")) begin
+      int worst;
+      $display("Four ports of one user on comb 2 at 1 us, noiseless, despread with the ramp on");
+      leak = 1;
+      make_scenario(0);
+      measure(0, 0, 1);
+      run_pass(0, 0, pilot_syms[0], 1, -1);
+      wait_drain();
+      worst = 0;
+      for (int p = 0; p < 4; p++) begin
+        int step;
+        step = int'($signed(port_timing[0][0][p].phase_step));
+        $display("port %0d: phase step %0d, valid %b, true 1966", p, step,
+                 port_timing[0][0][p].valid);
+        if (step - 1966 > worst) worst = step - 1966;
+        if (1966 - step > worst) worst = 1966 - step;
+        if (!port_timing[0][0][p].valid) errors++;
+      end
+      if (worst > 1) begin
+        $display("ERROR: phase step off by %0d units", worst);
+        errors++;
+      end
+      $display("checked %0d records", checked);
+      if (checked == 0) errors++;
+      if (errors == 0) $display("PASS tb_stats");
+      else $display("FAIL tb_stats (%0d errors)", errors);
+      $finish;
+    end
     for (int slot = 0; slot < 12; slot++) begin
       int c;
       int absent;
