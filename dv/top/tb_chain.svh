@@ -160,28 +160,31 @@ class tb_chain;
     return angle;
   endfunction
 
-  // Phase step of one port from the estimates of its first pilot symbol
+  // Phase step of a user from the estimates of all its ports at its first pilot symbol; every
+  // port gets the same value, so the port argument only names the caller's entry
   function int phase_step(tb_model model, tb_slot slot, tb_user user, int unsigned port,
                           int unsigned sym);
-    int      positions                                                       [$];
-    cplx16_t values                                                          [$] [MAX_ANT];
-    int      applicable                                                      [$];
-    int      spacing = int'(user.comb_factor()) * (user.group_multi ? 4 : 1);
-    int      anchor = 0;
-    longint  c_re = 0;
-    longint  c_im = 0;
-    model.ls_port(slot, user, port, sym, positions, values, applicable, 1'b0);
-    for (int i = 1; i < positions.size(); i++) begin
-      if (positions[i] - positions[anchor] == spacing) begin
-        for (int a = 0; a < int'(num_antennas); a++) begin
-          cplx16_t h = values[i][a];
-          cplx16_t g = values[anchor][a];
-          c_re += longint'(h.re) * g.re + longint'(h.im) * g.im;
-          c_im += longint'(h.im) * g.re - longint'(h.re) * g.im;
+    int     spacing = int'(user.comb_factor()) * (user.group_multi ? 4 : 1);
+    longint c_re = 0;
+    longint c_im = 0;
+    for (int p = 0; p < int'(user.layers); p++) begin
+      int      positions                                                       [$];
+      cplx16_t values                                                          [$] [MAX_ANT];
+      int      applicable                                                      [$];
+      int      anchor = 0;
+      model.ls_port(slot, user, p, sym, positions, values, applicable, 1'b0);
+      for (int i = 1; i < positions.size(); i++) begin
+        if (positions[i] - positions[anchor] == spacing) begin
+          for (int a = 0; a < int'(num_antennas); a++) begin
+            cplx16_t h = values[i][a];
+            cplx16_t g = values[anchor][a];
+            c_re += longint'(h.re) * g.re + longint'(h.im) * g.im;
+            c_im += longint'(h.im) * g.re - longint'(h.re) * g.im;
+          end
+          anchor = i;
+        end else if (positions[i] - positions[anchor] > spacing) begin
+          anchor = i;
         end
-        anchor = i;
-      end else if (positions[i] - positions[anchor] > spacing) begin
-        anchor = i;
       end
     end
     return int'(rnd(vector_angle(c_re, c_im), $clog2(spacing)));

@@ -413,6 +413,13 @@ class tb_fsmooth_model;
     return user.est_policy == EST_DFT && user.prb_count >= user.comb_factor();
   endfunction
 
+  // Group sequence at one pilot: the first port's estimate with the first user's ramp taken off
+  // its pilot value before the conjugate product
+  static function cplx16_t group_sample(cplx16_t y, tb_user lead, cplx16_t pilot, int k, int sc);
+    return single_estimate(y, tb_model::ramp_apply(pilot, port_step(lead, 0), sc),
+                           (lead.shift(0) * k) % 8);
+  endfunction
+
   // Phase step of a port from the timing table
   static function int port_step(tb_user user, int unsigned port);
     return user.phase_step[port];
@@ -453,15 +460,7 @@ class tb_fsmooth_model;
       cplx16_t row[MAX_ANT];
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(first+k*d)*MAX_ANT+ant] : '0;
-        row[ant] = tb_model::ramp_remove(
-            single_estimate(
-                y, lead.pilots[rel][k], (lead.shift(0) * k) % 8
-            ),
-            port_step(
-                lead, 0
-            ),
-            first + k * d
-        );
+        row[ant] = group_sample(y, lead, lead.pilots[rel][k], k, first + k * d);
         digest = digest * 31 + row[ant].re * 7 + row[ant].im;
       end
       z.push_back(row);

@@ -355,6 +355,35 @@ class tb_model;
     return out;
   endfunction
 
+  // Rotate a pilot value forward by a ramp
+  static function cplx16_t ramp_apply(cplx16_t v, int step, int unsigned sc);
+    longint  c;
+    longint  s;
+    cplx16_t out;
+    ramp_cs(ramp_angle(step, sc), c, s);
+    out.re = sat16((longint'(v.re) * c - longint'(v.im) * s + 16384) >>> 15);
+    out.im = sat16((longint'(v.im) * c + longint'(v.re) * s + 16384) >>> 15);
+    return out;
+  endfunction
+
+  // Lowest accepted user of a user's comb group, whose ramp comes off before despreading
+  static function tb_user first_user(tb_slot slot, tb_user user);
+    foreach (slot.users[u]) begin
+      tb_user other = slot.users[u];
+      if (!other.accepted) continue;
+      if (other.comb != user.comb || other.comb_offset != user.comb_offset) continue;
+      if (other.prb_start != user.prb_start || other.prb_count != user.prb_count) continue;
+      return other;
+    end
+    return user;
+  endfunction
+
+  // Ramp of a user relative to the first user of its group, wrapped to 16 bits signed
+  static function int relative_step(tb_slot slot, tb_user user);
+    logic signed [15:0] g = 16'(user.phase_step[0] - first_user(slot, user).phase_step[0]);
+    return int'(g);
+  endfunction
+
   static function int unsigned recip(int unsigned n);
     return (2 * 65536 / n + 1) / 2;
   endfunction
@@ -412,19 +441,21 @@ class tb_model;
     int unsigned f = user.first_pilot_sc();
     int unsigned rel = slot.pilot_index(sym) - slot.first_pilot_index(user);
     int          count = int'(user.pilot_count);
+    int          lead_step = estimation ? first_user(slot, user).phase_step[0] : 0;
     longint      qr                                                         [$][MAX_ANT];
     longint      qi                                                         [$][MAX_ANT];
     positions.delete();
     values.delete();
     applicable.delete();
     for (int k = 0; k < count; k++) begin
-      longint row_re[MAX_ANT];
-      longint row_im[MAX_ANT];
+      longint  row_re[MAX_ANT];
+      longint  row_im[MAX_ANT];
+      cplx16_t pilot = ramp_apply(user.pilots[rel][k], lead_step, f + k * d);
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(f+k*d)*MAX_ANT+ant] : '0;
         if (estimation && ant == 0 && int'(sym) == slot.erased_sym && int'(f + k * d) == slot.erased_sc)
           y = '0;
-        code_product(y, user.pilots[rel][k], (user.shift(port) * k) % 8, row_re[ant], row_im[ant]);
+        code_product(y, pilot, (user.shift(port) * k) % 8, row_re[ant], row_im[ant]);
       end
       qr.push_back(row_re);
       qi.push_back(row_im);
@@ -462,14 +493,17 @@ class tb_model;
     end
   endfunction
 
-  // Estimates of the estimation pass, with the port's ramp removed
+  // Estimates of the estimation pass: the first user's ramp came off the pilots, and the
+  // relative ramp of another user of the group comes off after despreading
   function void ls_removed(tb_slot slot, tb_user user, int unsigned port, int unsigned sym,
                            ref int positions[$], ref cplx16_t values[$][MAX_ANT],
                            ref int applicable[$]);
+    int g = relative_step(slot, user);
     ls_port(slot, user, port, sym, positions, values, applicable);
+    if (g == 0) return;
     foreach (values[i]) begin
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
-        values[i][ant] = ramp_remove(values[i][ant], user.phase_step[port], positions[i]);
+        values[i][ant] = ramp_remove(values[i][ant], g, positions[i]);
       end
     end
   endfunction

@@ -298,18 +298,8 @@ class tb_dft_suite extends tb_suite;
         for (int k = 0; k < int'(lead.pilot_count); k++) begin
           $fwrite(fd, "z %0d", k);
           for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-            cplx16_t z = tb_model::ramp_remove(
-                tb_fsmooth_model::single_estimate(
-                    slot.rx[s][(first+k*d)*MAX_ANT+ant],
-                    lead.pilots[rel][k],
-                    (lead.shift(
-                        0) * k) % 8
-                ),
-                tb_fsmooth_model::port_step(
-                    lead, 0
-                ),
-                first + k * d
-            );
+            cplx16_t z = tb_fsmooth_model::group_sample(slot.rx[s][(first+k*d)*MAX_ANT+ant], lead,
+                                                        lead.pilots[rel][k], k, first + k * d);
             int re = z.re;
             int im = z.im;
             $fwrite(fd, " %0d %0d", re, im);
