@@ -416,8 +416,8 @@ class tb_fsmooth_model;
   // Group sequence at one pilot: the first port's estimate with the first user's ramp taken off
   // its pilot value before the conjugate product
   static function cplx16_t group_sample(cplx16_t y, tb_user lead, cplx16_t pilot, int k, int sc);
-    return single_estimate(y, tb_model::ramp_apply(pilot, port_step(lead, 0), sc),
-                           (lead.shift(0) * k) % 8);
+    cplx16_t turned = (port_step(lead, 0) == 0) ? pilot : tb_model::ramp_apply(pilot, port_step(lead, 0), sc);
+    return single_estimate(y, turned, (lead.shift(0) * k) % 8);
   endfunction
 
   // Phase step of a port from the timing table

@@ -450,7 +450,8 @@ class tb_model;
     for (int k = 0; k < count; k++) begin
       longint  row_re[MAX_ANT];
       longint  row_im[MAX_ANT];
-      cplx16_t pilot = ramp_apply(user.pilots[rel][k], lead_step, f + k * d);
+      cplx16_t pilot = (lead_step == 0) ? user.pilots[rel][k] :
+          ramp_apply(user.pilots[rel][k], lead_step, f + k * d);
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(f+k*d)*MAX_ANT+ant] : '0;
         if (estimation && ant == 0 && int'(sym) == slot.erased_sym && int'(f + k * d) == slot.erased_sc)
