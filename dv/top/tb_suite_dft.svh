@@ -529,6 +529,138 @@ class tb_dft_suite extends tb_suite;
     check_double(slot);
   endtask
 
+  // ----------------------------------------------------------------------
+  // Per-user timing ramp on comb groups of several ports
+  // ----------------------------------------------------------------------
+
+  // Largest offset that a multi-port group measures, a quarter turn over its 4D spacing
+  static function real offset_limit(int unsigned d);
+    return 1.0 / (16.0 * real'(d) * SC_SPACING);
+  endfunction
+
+  // Estimate error of every port of the slot's users at the two PRBs at each edge of the
+  // allocation and inside it, from the model's estimates, which the scoreboard holds equal to
+  // the block's, against the true channel with the measured ramp removed
+  function void edge_errors(tb_slot slot, real bound, ref int failures);
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      if (!user.accepted) continue;
+      for (int p = 0; p < int'(user.layers); p++) begin
+        real err  [2] = '{0.0, 0.0};
+        real power[2] = '{0.0, 0.0};
+        real nmse [2];
+        for (int s = 0; s < 14; s++) begin
+          tb_est_t ests[$];
+          if (!slot.pilot_mask[s] || s < int'(user.sym_first) || s > int'(user.sym_last)) continue;
+          env.model.predict_estimates(slot, user, p, s, ests);
+          foreach (ests[e]) begin
+            int edge = (ests[e].sc < int'(user.first_sc()) + 24 || ests[e].sc >= int'(user.end_sc()) - 24);
+            for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+              cplx_t truth = removed_truth(slot, user, p, a, ests[e].sc);
+              cplx_t value = c_make(real'(ests[e].h[a].re), real'(ests[e].h[a].im));
+              err[edge] += c_abs2(c_sub(value, truth));
+              power[edge] += c_abs2(truth);
+            end
+          end
+        end
+        foreach (nmse[k]) nmse[k] = (power[k] > 0.0) ? to_db(err[k] / power[k] + 1.0e-30) : -300.0;
+        env.progress($sformatf(
+                     "slot %0d user %0d port %0d (shift %0d, D=%0d, %0d ports, offset %0.3f us): estimate NMSE %0.1f dB inside, %0.1f dB at the edge PRBs",
+                     slot.slot, u, p, user.shift(p), user.comb_factor(), user.layers,
+                     user.timing_offset * 1.0e6, nmse[0], nmse[1]));
+        if (nmse[1] > bound || nmse[0] > bound) failures++;
+      end
+    end
+  endfunction
+
+  // Groups of two, three and four ports of one user at comb 2, 4 and 8, one slot per
+  // rotation of the combs, every effective shift as port 0 over the run, offsets from half
+  // the limit of the group to just below it
+  task test_timing_ports(int unsigned policy, bit selective);
+    tb_slot slots[3];
+    int     failures = 0;
+    real    evm;
+    env.gen.force_modulation = 8;
+    if (selective) begin
+      env.gen.chan_kind    = CHAN_TAPS;
+      env.gen.tap_delay    = '{0.0, 0.11e-6, 0.19e-6, 0.41e-6};
+      env.gen.tap_power_db = '{0.0, -9.7, -19.2, -22.8};
+    end
+    setup(72);
+    foreach (slots[i]) begin
+      slots[i] = empty_dft_slot(72, (i == 1) ? 14'b00_1000_0000_0100 : 14'b00_1001_0010_0100);
+      for (int u = 0; u < 3; u++) begin
+        int unsigned comb = (i + u) % 3;
+        int unsigned ports = u + 2;
+        int unsigned base = (3 * i + u + (selective ? 4 : 0)) % 8;
+        int          spacing = (ports == 2) ? 4 : 2;
+        int          shifts[4] = '{0, 0, 0, 0};
+        logic [3:0]  covers = '0;
+        tb_user      user;
+        real         limit = offset_limit(2 << comb);
+        for (int p = 0; p < int'(ports); p++) begin
+          int s = (int'(base) + spacing * p) % 8;
+
+          // Give odd users their upper shifts by the cover code
+          if (u % 2 == 1 && s >= 4) begin
+            covers[p] = 1'b1;
+            s -= 4;
+          end
+          shifts[p] = s;
+        end
+        user = env.gen.add_user(slots[i], 24 * u, 24, comb, env.rng.range(0, (2 << comb) - 1),
+                                ports, shifts, covers, RX_MMSE);
+        user.est_policy    = policy;
+        user.timing_offset = ((env.rng.range(0, 1) == 0) ? -1.0 : 1.0) * limit *
+            (0.5 + 0.49 * env.rng.uniform());
+      end
+      launch(slots[i], 0.0);
+      require_accepted(slots[i]);
+    end
+    env.run_planned();
+    finish_checks();
+    report_model();
+    foreach (slots[i]) edge_errors(slots[i], selective ? 0.0 : -40.0, failures);
+    if (failures > 0) tb_error($sformatf("%0d ports with an estimate NMSE above -40 dB", failures));
+    evm = to_db(env.err_ideal_power / env.ideal_power);
+    env.progress($sformatf("EVM %0.2f dB%s", evm, selective ? "" : " against -40 dB"));
+    if (env.lanes_checked == 0 || (!selective && evm > -40.0)) tb_error("EVM above -40 dB");
+  endtask
+
+  // Two users of different offsets on one group: one port each at shifts 0 and 4, and two
+  // ports each at shifts 0 and 4 and 2 and 6, with the relative offsets of the -30 dB row of
+  // the leakage limit
+  task test_timing_users(int unsigned policy);
+    tb_slot slot;
+    tb_user first;
+    tb_user second;
+    int     failures = 0;
+    int     one[4] = '{0, 0, 0, 0};
+    int     four[4] = '{4, 0, 0, 0};
+    int     pair_a[4] = '{0, 4, 0, 0};
+    int     pair_b[4] = '{2, 6, 0, 0};
+    env.gen.force_modulation = 8;
+    setup(72);
+    slot   = empty_dft_slot(72, 14'b00_1000_0000_0100);
+    first  = env.gen.add_user(slot, 0, 36, 0, 1, 1, one, 4'b0000, RX_MMSE);
+    second = env.gen.add_user(slot, 0, 36, 0, 1, 1, four, 4'b0000, RX_MMSE);
+    first.timing_offset  = 0.4e-6;
+    second.timing_offset = 0.4e-6 - 116.0e-9;
+    first  = env.gen.add_user(slot, 36, 36, 1, 2, 2, pair_a, 4'b0000, RX_MMSE);
+    second = env.gen.add_user(slot, 36, 36, 1, 2, 2, pair_b, 4'b0000, RX_MMSE);
+    first.timing_offset  = -0.2e-6;
+    second.timing_offset = -0.2e-6 + 38.0e-9;
+    foreach (slot.users[u]) slot.users[u].est_policy = policy;
+    launch(slot, 0.0);
+    require_accepted(slot);
+    env.run_planned();
+    finish_checks();
+    report_model();
+    edge_errors(slot, 0.0, failures);
+    env.progress($sformatf("EVM %0.2f dB", to_db(env.err_ideal_power / env.ideal_power)));
+    if (env.lanes_checked == 0) tb_error("no lane was checked");
+  endtask
+
   task run_test(string test);
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
@@ -546,6 +678,12 @@ class tb_dft_suite extends tb_suite;
       "dft_overrun":    test_dft_overrun();
       "dft_evm":        test_dft_evm(0.0);
       "dft_evm_timing": test_dft_evm(2.0e-6);
+      "timing_ports_linear": test_timing_ports(EST_LINEAR, 1'b0);
+      "timing_ports_dft": test_timing_ports(EST_DFT, 1'b0);
+      "timing_ports_ped_a_linear": test_timing_ports(EST_LINEAR, 1'b1);
+      "timing_ports_ped_a_dft": test_timing_ports(EST_DFT, 1'b1);
+      "timing_users_linear": test_timing_users(EST_LINEAR);
+      "timing_users_dft": test_timing_users(EST_DFT);
       default:          super.run_test(test);
     endcase
   endtask
