@@ -481,10 +481,13 @@ are in the plan but not yet in the RTL, so no run covers them yet.
        the ramp of the group's first user before despreading and before the
        shared IDFT, other users keep only their relative ramp, and the
        extension is re-spread per port with its own code and relative ramp.
-     - Not built. The runs planned are noiseless flat and Pedestrian-A
-       channels with two to four ports of one user on one group at comb 2,
-       4 and 8 and offsets up to the limit, edge segments checked on their
-       own, under DFT smoothing and linear interpolation.
+     - Despreading: ls_leak (four ports at 1 us, every port within -53.9 dB
+       of the true channel against -6.0 to -8.6 dB with the ramp on) and
+       stats_leak (one phase step of 1,966 on all four ports). The top-level
+       runs timing_ports_linear, timing_ports_dft, timing_ports_ped_a_linear
+       and timing_ports_ped_a_dft cover two to four ports at comb 2, 4 and 8
+       up to the offset limit, edge segments on their own. The per-port
+       extension is not built.
    * - A choice gated on Doppler has no measurement at a slot's first pilot
        symbol, so every user fell back to its default (6.7 dB worse than
        fixed DFT smoothing with pilots {0, 1, 2, 13} at -5 dB on
@@ -497,3 +500,87 @@ are in the plan but not yet in the RTL, so no run covers them yet.
      - Not built. make adaptive-grid measures the present rule in double
        precision; the target 3 points on a first pilot symbol, on one-pilot
        slots and at 12 and 144 PRBs are planned with the new rule.
+
+Per-user timing ramp
+--------------------
+
+These cases were worked through the per-user ramp of doc/design/ls.rst
+(Timing ramp removal) and doc/design/stats.rst (Timing ramp) before the RTL
+was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Two one-layer users share a comb-2 group with offsets of +1 us and
+       -1 us (phase steps 1,966 and -1,966). The first user's ramp comes
+       off the pilots, so the second user's port despreads with 3,932 units
+       (0.754 rad a pilot) still on it. Its estimate is scaled by
+       |G(0.754)| (-3.4 dB) and it leaks into a port two shifts away at
+       -11.3 dB, and at -4.0 dB into a port six shifts away.
+     - Moderate
+     - The leakage between users of different offsets is the specified
+       limit, with its formula and a table of relative offsets against the
+       shift spacing (doc/design/ls.rst, Users of different offsets in one
+       group). The first user's ports are exact, and tce_fsmooth places the
+       other user's window by its relative ramp.
+     - timing_users_linear and timing_users_dft, two pairs of users on one
+       group each, at relative offsets from the -30 dB columns (116 ns at
+       comb 2 and 38 ns at comb 4).
+   * - A four-port group at comb 8 with a 0.5 us offset. The correlation of
+       despread estimates spans S = 32 subcarriers, so its angle is about
+       3.0 rad, and noise or the channel's mean delay carries it past half a
+       turn, which gives a phase step of the wrong sign.
+     - Serious
+     - The measurable range and the specified limit of 1 / (4 S x 30 kHz)
+       are stated (doc/design/stats.rst, Measurable offsets), 0.26 us for a
+       multi-port group at comb 8 and 1.04 us at comb 2.
+     - timing_ports_linear and timing_ports_dft draw offsets up to the
+       limit of each group.
+   * - A rotation by a zero phase step still went through the table, whose
+       value at angle zero is 32,767, so every value lost up to one unit,
+       and the pre-read sequence of a one-port group no longer equalled the
+       estimate of the normal pass.
+     - Minor
+     - A rotation with a zero step leaves the value unchanged, for the
+       pilot, the relative rotation and the pre-read.
+     - ls_seed1 to ls_seed6 give one user in eight a zero step and check
+       every output bit for bit. dft_two_ports and dft_evm_timing check
+       the comb sequence through the smoothed estimates.
+   * - One sum per user needs the last estimates of all its ports. With two
+       antenna groups, beats of group 0 and group 1 interleave with other
+       ports, so a sum closed on the first port's last estimate would miss
+       the others.
+     - Minor
+     - The sum is closed on the stream of port layers - 1. tce_ls sends the
+       last estimates of a user's ports on one beat in lane order, and an
+       assertion checks that they reach tce_stats_timing in port order.
+     - stats_seed1 and stats_seed5 (beats in port and group order),
+       stats_leak, and every top-level run with the assertion on.
+   * - An unscheduled interferer as strong as the user, one user on 48 PRBs
+       at comb 2 and eight antennas. The measurement takes in the
+       interferer at full power, because it runs on LS estimates before any
+       interference rejection, so the phase step has a random error of
+       about 0.013 rad a subcarrier. That leaves about 0.15 rad across half
+       a segment, which limits the SINR to about 21 dB and costs up to 9 dB
+       of IRC gain.
+     - Moderate
+     - No cure fits the budget. Rejecting the interferer first needs the
+       covariance, which needs the ramp, and measuring after the estimation
+       pass would repeat the pass of every first pilot symbol. The error
+       and its limit are stated (doc/design/stats.rst, Interference in the
+       measurement).
+     - irc_gain, whose model gives 27.7 dB of IRC SINR with the ramp
+       measured through an interferer 6 dB below the user and 30.5 dB with
+       the ramp known.
+   * - A one-PRB user at comb 8 has one pilot a symbol. Summing over the
+       user's ports does not help, because a multi-port group needs four
+       pilots, so such a user has one port.
+     - Moderate
+     - None. The ramp stays on the estimates of such a user, as
+       doc/design/stats.rst states.
+     - evm_timing_one_pilot stays a known failure.

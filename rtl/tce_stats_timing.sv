@@ -409,29 +409,49 @@ module tce_stats_timing
   // User sums over the ports
   // --------------------------------------------------------------------------
   // The last estimates of a user's ports leave tce_ls on one beat in port
-  // order, so one running sum covers every user.
+  // order, so one running sum covers every user. Each stream sum is
+  // registered before it is added, to keep the accumulator add, this add and
+  // the CORDIC's normalization in separate cycles.
   logic                    stream_done;
+  logic                    done_q;
+  beat_tag_t               done_tag_q;
+  logic signed [ACC_W-1:0] done_re_q;
+  logic signed [ACC_W-1:0] done_im_q;
+  logic                    user_valid_q;
+  // The tag is copied whole and read in part
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_tag_t               user_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [ACC_W-1:0] user_re_q;
   logic signed [ACC_W-1:0] user_im_q;
-  logic signed [ACC_W-1:0] user_re;
-  logic signed [ACC_W-1:0] user_im;
 
   assign stream_done = valid_q[2] && tag_q[2].final_beat && !ctx_flush[tag_q[2].ctx];
 
-  always_comb begin
-    if (tag_q[2].port == '0) begin
-      user_re = sum_re;
-      user_im = sum_im;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q       <= 1'b0;
+      user_valid_q <= 1'b0;
     end else begin
-      user_re = user_re_q + sum_re;
-      user_im = user_im_q + sum_im;
+      done_q       <= stream_done;
+      user_valid_q <= done_q && done_tag_q.last_port && !ctx_flush[done_tag_q.ctx];
     end
   end
 
+  // Register the stream sum
   always_ff @(posedge clk) begin
     if (stream_done) begin
-      user_re_q <= user_re;
-      user_im_q <= user_im;
+      done_tag_q <= tag_q[2];
+      done_re_q  <= sum_re;
+      done_im_q  <= sum_im;
+    end
+  end
+
+  // Add it to the user's sum
+  always_ff @(posedge clk) begin
+    if (done_q) begin
+      user_tag_q <= done_tag_q;
+      user_re_q  <= (done_tag_q.port == '0) ? done_re_q : user_re_q + done_re_q;
+      user_im_q  <= (done_tag_q.port == '0) ? done_im_q : user_im_q + done_im_q;
     end
   end
 
@@ -445,8 +465,8 @@ module tce_stats_timing
   phase_t                    cordic_phase;
   logic        [NUM_CTX-1:0] cordic_busy;
 
-  assign cordic_in_tag.user = tag_q[2].user;
-  assign cordic_in_tag.pidx = tag_q[2].pidx;
+  assign cordic_in_tag.user = user_tag_q.user;
+  assign cordic_in_tag.pidx = user_tag_q.pidx;
 
   tce_stats_cordic_vec #(
       .tag_t(cordic_tag_t)
@@ -454,12 +474,12 @@ module tce_stats_timing
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (ctx_flush),
-      .in_valid (stream_done && tag_q[2].last_port),
-      .in_ctx   (tag_q[2].ctx),
+      .in_valid (user_valid_q && !ctx_flush[user_tag_q.ctx]),
+      .in_ctx   (user_tag_q.ctx),
       .in_tag   (cordic_in_tag),
-      .in_re    (user_re),
-      .in_im    (user_im),
-      .in_shift (tag_q[2].shift),
+      .in_re    (user_re_q),
+      .in_im    (user_im_q),
+      .in_shift (user_tag_q.shift),
       .out_valid(cordic_valid),
       .out_ctx  (cordic_ctx),
       .out_tag  (cordic_tag),
@@ -507,7 +527,9 @@ module tce_stats_timing
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = cordic_busy[c] || (quality_valid && (quality_sums.ctx == ctx_t'(c)));
+      busy[c] = cordic_busy[c] || (quality_valid && (quality_sums.ctx == ctx_t'(c)))
+          || (done_q && (done_tag_q.ctx == ctx_t'(c)))
+          || (user_valid_q && (user_tag_q.ctx == ctx_t'(c)));
       for (int s = 0; s < 3; s++) begin
         if (valid_q[s] && tag_q[s].ctx == ctx_t'(c)) busy[c] = 1'b1;
       end
@@ -516,22 +538,22 @@ module tce_stats_timing
 
 `ifndef SYNTHESIS
   // Last stream of each user, for the port order check
-  logic  done_valid_q;
-  ctx_t  done_ctx_q;
-  user_t done_user_q;
-  port_t done_port_q;
+  logic  order_valid_q;
+  ctx_t  order_ctx_q;
+  user_t order_user_q;
+  port_t order_port_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid_q <= 1'b0;
-      done_ctx_q   <= '0;
-      done_user_q  <= '0;
-      done_port_q  <= '0;
+      order_valid_q <= 1'b0;
+      order_ctx_q   <= '0;
+      order_user_q  <= '0;
+      order_port_q  <= '0;
     end else if (stream_done) begin
-      done_valid_q <= !tag_q[2].last_port;
-      done_ctx_q   <= tag_q[2].ctx;
-      done_user_q  <= tag_q[2].user;
-      done_port_q  <= tag_q[2].port;
+      order_valid_q <= !tag_q[2].last_port;
+      order_ctx_q   <= tag_q[2].ctx;
+      order_user_q  <= tag_q[2].user;
+      order_port_q  <= tag_q[2].port;
     end
   end
 
@@ -542,8 +564,8 @@ module tce_stats_timing
 
   user_ports_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stream_done && (tag_q[2].port != '0) |-> done_valid_q && (done_ctx_q == tag_q[2].ctx)
-        && (done_user_q == tag_q[2].user) && (done_port_q + port_t'(1) == tag_q[2].port));
+    stream_done && (tag_q[2].port != '0) |-> order_valid_q && (order_ctx_q == tag_q[2].ctx)
+        && (order_user_q == tag_q[2].user) && (order_port_q + port_t'(1) == tag_q[2].port));
 `endif
 
 endmodule

@@ -131,7 +131,7 @@ The phase step is rnd(angle, log2(S)), so that h[sc + 1] is close to
 h[sc] exp(j 2 pi phase_step / 2^16). When the pass is the user's first pilot
 symbol, whose pidx is the number of bits of pilot_mask below sym_first, it
 is stored in port_timing[ctx][user][p] with valid set for every port p below
-layers, in one cycle, 24 cycles after the last estimate of the user. Entries
+layers, in one cycle, 26 cycles after the last estimate of the user. Entries
 of ports at or above layers stay not valid. Later pilot symbols are measured
 the same way but do not change the stored value, so every pilot symbol of
 the slot uses one ramp.
