@@ -554,12 +554,12 @@ class tb_dft_suite extends tb_suite;
           if (!slot.pilot_mask[s] || s < int'(user.sym_first) || s > int'(user.sym_last)) continue;
           env.model.predict_estimates(slot, user, p, s, ests);
           foreach (ests[e]) begin
-            int edge = (ests[e].sc < int'(user.first_sc()) + 24 || ests[e].sc >= int'(user.end_sc()) - 24);
+            int at_edge = (ests[e].sc < int'(user.first_sc()) + 24 || ests[e].sc >= int'(user.end_sc()) - 24);
             for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
               cplx_t truth = removed_truth(slot, user, p, a, ests[e].sc);
               cplx_t value = c_make(real'(ests[e].h[a].re), real'(ests[e].h[a].im));
-              err[edge] += c_abs2(c_sub(value, truth));
-              power[edge] += c_abs2(truth);
+              err[at_edge] += c_abs2(c_sub(value, truth));
+              power[at_edge] += c_abs2(truth);
             end
           end
         end
