@@ -1126,6 +1126,36 @@ double-precision model.
        with random cyclic shifts, every user with the DFT estimator, timing
        offsets of zero or up to 2 us
      - all scoreboards, EVM below -40 dB
+   * - timing_ports_linear, timing_ports_dft
+     - three slots on a 72-PRB carrier, each with one user of two, three and
+       four ports on 24 PRBs at comb factors 2, 4 and 8 in turn, so that
+       every port count meets every comb factor, port 0 on every effective
+       shift over the run and cover codes on half the users, a timing offset
+       of half to 0.99 of the group's limit of doc/design/stats.rst
+       (Measurable offsets) of either sign, noiseless flat channel, 256-QAM,
+       MMSE, linear interpolation or DFT smoothing
+     - all scoreboards, EVM below -40 dB, and the estimate NMSE of every port
+       below -40 dB over its two edge PRBs at each side and over the inside,
+       each printed
+   * - timing_ports_ped_a_linear, timing_ports_ped_a_dft
+     - as timing_ports_linear and timing_ports_dft on Pedestrian-A taps
+     - all scoreboards, the edge and inside NMSE of every port printed
+   * - timing_users_linear, timing_users_dft
+     - two users of one port each at shifts 0 and 4 on 36 PRBs at comb 2
+       with offsets 116 ns apart, and two users of two ports each at shifts
+       0 and 4 and 2 and 6 on 36 PRBs at comb 4 with offsets 38 ns apart
+       (the -30 dB relative offsets of doc/design/ls.rst, Users of different
+       offsets in one group), noiseless flat channel
+     - all scoreboards, the edge and inside NMSE of every port and the EVM
+       printed
+
+The estimate NMSE of the timing runs is computed from the model's estimates,
+which the estimate scoreboard holds bit-identical to the block's, against
+the true channel with the measured ramp removed. dv/model/check_model.py
+also checks in double precision that a port of a group of two to four ports
+of one user at 30 dB, with an offset of 0.9 of the group's limit, is within
+1 dB of a one-port group on a flat channel and within 1 dB of the same group
+without an offset on Pedestrian-A taps.
 
 A realization in dft_noise is one flat channel coefficient of one user and
 antenna in one pilot symbol, as in the MSE runs. runs.txt uses 1,024 of
