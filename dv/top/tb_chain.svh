@@ -168,9 +168,9 @@ class tb_chain;
     longint c_re = 0;
     longint c_im = 0;
     for (int p = 0; p < int'(user.layers); p++) begin
-      int      positions                                                       [$];
-      cplx16_t values                                                          [$] [MAX_ANT];
-      int      applicable                                                      [$];
+      int      positions  [$];
+      cplx16_t values     [$] [MAX_ANT];
+      int      applicable [$];
       int      anchor = 0;
       model.ls_port(slot, user, p, sym, positions, values, applicable, 1'b0);
       for (int i = 1; i < positions.size(); i++) begin

@@ -416,7 +416,11 @@ class tb_fsmooth_model;
   // Group sequence at one pilot: the first port's estimate with the first user's ramp taken off
   // its pilot value before the conjugate product
   static function cplx16_t group_sample(cplx16_t y, tb_user lead, cplx16_t pilot, int k, int sc);
-    cplx16_t turned = (port_step(lead, 0) == 0) ? pilot : tb_model::ramp_apply(pilot, port_step(lead, 0), sc);
+    cplx16_t turned = (port_step(
+        lead, 0
+    ) == 0) ? pilot : tb_model::ramp_apply(
+        pilot, port_step(lead, 0), sc
+    );
     return single_estimate(y, turned, (lead.shift(0) * k) % 8);
   endfunction
 
@@ -461,7 +465,7 @@ class tb_fsmooth_model;
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(first+k*d)*MAX_ANT+ant] : '0;
         row[ant] = group_sample(y, lead, lead.pilots[rel][k], k, first + k * d);
-        digest = digest * 31 + row[ant].re * 7 + row[ant].im;
+        digest   = digest * 31 + row[ant].re * 7 + row[ant].im;
       end
       z.push_back(row);
     end

@@ -298,8 +298,9 @@ class tb_dft_suite extends tb_suite;
         for (int k = 0; k < int'(lead.pilot_count); k++) begin
           $fwrite(fd, "z %0d", k);
           for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
-            cplx16_t z = tb_fsmooth_model::group_sample(slot.rx[s][(first+k*d)*MAX_ANT+ant], lead,
-                                                        lead.pilots[rel][k], k, first + k * d);
+            cplx16_t z = tb_fsmooth_model::group_sample(
+                slot.rx[s][(first+k*d)*MAX_ANT+ant], lead, lead.pilots[rel][k], k, first + k * d
+            );
             int re = z.re;
             int im = z.im;
             $fwrite(fd, " %0d %0d", re, im);
@@ -566,8 +567,18 @@ class tb_dft_suite extends tb_suite;
         foreach (nmse[k]) nmse[k] = (power[k] > 0.0) ? to_db(err[k] / power[k] + 1.0e-30) : -300.0;
         env.progress($sformatf(
                      "slot %0d user %0d port %0d (shift %0d, D=%0d, %0d ports, offset %0.3f us): estimate NMSE %0.1f dB inside, %0.1f dB at the edge PRBs",
-                     slot.slot, u, p, user.shift(p), user.comb_factor(), user.layers,
-                     user.timing_offset * 1.0e6, nmse[0], nmse[1]));
+                     slot.slot,
+                     u,
+                     p,
+                     user.shift(
+                         p
+                     ),
+                     user.comb_factor(),
+                     user.layers,
+                     user.timing_offset * 1.0e6,
+                     nmse[0],
+                     nmse[1]
+                     ));
         if (nmse[1] > bound || nmse[0] > bound) failures++;
       end
     end
@@ -577,7 +588,7 @@ class tb_dft_suite extends tb_suite;
   // rotation of the combs, every effective shift as port 0 over the run, offsets from half
   // the limit of the group to just below it
   task test_timing_ports(int unsigned policy, bit selective);
-    tb_slot slots[3];
+    tb_slot slots        [3];
     int     failures = 0;
     real    evm;
     env.gen.force_modulation = 8;
@@ -590,14 +601,14 @@ class tb_dft_suite extends tb_suite;
     foreach (slots[i]) begin
       slots[i] = empty_dft_slot(72, (i == 1) ? 14'b00_1000_0000_0100 : 14'b00_1001_0010_0100);
       for (int u = 0; u < 3; u++) begin
-        int unsigned comb = (i + u) % 3;
-        int unsigned ports = u + 2;
-        int unsigned base = (3 * i + u + (selective ? 4 : 0)) % 8;
-        int          spacing = (ports == 2) ? 4 : 2;
-        int          shifts[4] = '{0, 0, 0, 0};
-        logic [3:0]  covers = '0;
-        tb_user      user;
-        real         limit = offset_limit(2 << comb);
+        int unsigned       comb = (i + u) % 3;
+        int unsigned       ports = u + 2;
+        int unsigned       base = (3 * i + u + (selective ? 4 : 0)) % 8;
+        int                spacing = (ports == 2) ? 4 : 2;
+        int                shifts                                       [4] = '{0, 0, 0, 0};
+        logic        [3:0] covers = '0;
+        tb_user            user;
+        real               limit = offset_limit(2 << comb);
         for (int p = 0; p < int'(ports); p++) begin
           int s = (int'(base) + spacing * p) % 8;
 
@@ -608,9 +619,20 @@ class tb_dft_suite extends tb_suite;
           end
           shifts[p] = s;
         end
-        user = env.gen.add_user(slots[i], 24 * u, 24, comb, env.rng.range(0, (2 << comb) - 1),
-                                ports, shifts, covers, RX_MMSE);
-        user.est_policy    = policy;
+        user = env.gen.add_user(
+            slots[i],
+            24 * u,
+            24,
+            comb,
+            env.rng.range(
+                0, (2 << comb) - 1
+            ),
+            ports,
+            shifts,
+            covers,
+            RX_MMSE
+        );
+        user.est_policy = policy;
         user.timing_offset = ((env.rng.range(0, 1) == 0) ? -1.0 : 1.0) * limit *
             (0.5 + 0.49 * env.rng.uniform());
       end
@@ -635,20 +657,20 @@ class tb_dft_suite extends tb_suite;
     tb_user first;
     tb_user second;
     int     failures = 0;
-    int     one[4] = '{0, 0, 0, 0};
-    int     four[4] = '{4, 0, 0, 0};
-    int     pair_a[4] = '{0, 4, 0, 0};
-    int     pair_b[4] = '{2, 6, 0, 0};
+    int     one          [4] = '{0, 0, 0, 0};
+    int     four         [4] = '{4, 0, 0, 0};
+    int     pair_a       [4] = '{0, 4, 0, 0};
+    int     pair_b       [4] = '{2, 6, 0, 0};
     env.gen.force_modulation = 8;
     setup(72);
-    slot   = empty_dft_slot(72, 14'b00_1000_0000_0100);
-    first  = env.gen.add_user(slot, 0, 36, 0, 1, 1, one, 4'b0000, RX_MMSE);
+    slot = empty_dft_slot(72, 14'b00_1000_0000_0100);
+    first = env.gen.add_user(slot, 0, 36, 0, 1, 1, one, 4'b0000, RX_MMSE);
     second = env.gen.add_user(slot, 0, 36, 0, 1, 1, four, 4'b0000, RX_MMSE);
-    first.timing_offset  = 0.4e-6;
+    first.timing_offset = 0.4e-6;
     second.timing_offset = 0.4e-6 - 116.0e-9;
-    first  = env.gen.add_user(slot, 36, 36, 1, 2, 2, pair_a, 4'b0000, RX_MMSE);
+    first = env.gen.add_user(slot, 36, 36, 1, 2, 2, pair_a, 4'b0000, RX_MMSE);
     second = env.gen.add_user(slot, 36, 36, 1, 2, 2, pair_b, 4'b0000, RX_MMSE);
-    first.timing_offset  = -0.2e-6;
+    first.timing_offset = -0.2e-6;
     second.timing_offset = -0.2e-6 + 38.0e-9;
     foreach (slot.users[u]) slot.users[u].est_policy = policy;
     launch(slot, 0.0);
@@ -665,26 +687,26 @@ class tb_dft_suite extends tb_suite;
     int unsigned realizations = 2048;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
-      "dft_mixed":      test_dft_mixed();
-      "dft_factor7":    test_dft_factor(7);
-      "dft_factor13":   test_dft_factor(13);
-      "dft_one_prb":    test_dft_one_prb();
-      "dft_offset":     test_dft_offset();
-      "dft_noise":      test_dft_noise(realizations);
-      "dft_numpy":      test_dft_numpy();
-      "dft_single":     test_dft_single();
-      "dft_full":       test_dft_full();
-      "dft_two_ports":  test_dft_two_ports();
-      "dft_overrun":    test_dft_overrun();
-      "dft_evm":        test_dft_evm(0.0);
-      "dft_evm_timing": test_dft_evm(2.0e-6);
-      "timing_ports_linear": test_timing_ports(EST_LINEAR, 1'b0);
-      "timing_ports_dft": test_timing_ports(EST_DFT, 1'b0);
+      "dft_mixed":                 test_dft_mixed();
+      "dft_factor7":               test_dft_factor(7);
+      "dft_factor13":              test_dft_factor(13);
+      "dft_one_prb":               test_dft_one_prb();
+      "dft_offset":                test_dft_offset();
+      "dft_noise":                 test_dft_noise(realizations);
+      "dft_numpy":                 test_dft_numpy();
+      "dft_single":                test_dft_single();
+      "dft_full":                  test_dft_full();
+      "dft_two_ports":             test_dft_two_ports();
+      "dft_overrun":               test_dft_overrun();
+      "dft_evm":                   test_dft_evm(0.0);
+      "dft_evm_timing":            test_dft_evm(2.0e-6);
+      "timing_ports_linear":       test_timing_ports(EST_LINEAR, 1'b0);
+      "timing_ports_dft":          test_timing_ports(EST_DFT, 1'b0);
       "timing_ports_ped_a_linear": test_timing_ports(EST_LINEAR, 1'b1);
-      "timing_ports_ped_a_dft": test_timing_ports(EST_DFT, 1'b1);
-      "timing_users_linear": test_timing_users(EST_LINEAR);
-      "timing_users_dft": test_timing_users(EST_DFT);
-      default:          super.run_test(test);
+      "timing_ports_ped_a_dft":    test_timing_ports(EST_DFT, 1'b1);
+      "timing_users_linear":       test_timing_users(EST_LINEAR);
+      "timing_users_dft":          test_timing_users(EST_DFT);
+      default:                     super.run_test(test);
     endcase
   endtask
 endclass
