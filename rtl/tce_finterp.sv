@@ -239,28 +239,51 @@ module tce_finterp
 
   // Merge the two outputs in the order of the estimation pass, holding the
   // grant while an output waits
-  logic  lock_q;
-  logic  lock_lmmse_q;
-  ctx_t  sent_ctx_q;
-  pidx_t sent_pidx_q;
-  logic  lmmse_first;
-  logic  pick_lmmse;
+  localparam int unsigned ORDER_W = 3;
 
-  // Take the pass of the last output first, and within a pass the lower
-  // subcarrier. A closed LMMSE bundle must not be passed by the linear
-  // outputs of later estimates, because the merge in front of the statistics
-  // holds only a few PRBs ahead of the oldest one it waits for.
+  logic                                                 lock_q;
+  logic                                                 lock_lmmse_q;
+  logic                                                 in_pass_valid_q;
+  ctx_t                                                 in_ctx_q;
+  pidx_t                                                in_pidx_q;
+  logic  [ORDER_W-1:0]                                  order_next_q;
+  logic  [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][ORDER_W-1:0] order_q;
+  logic                                                 lmmse_first;
+  logic                                                 pick_lmmse;
+
+  // Number the passes as their estimates arrive
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_pass_valid_q <= 1'b0;
+      in_ctx_q        <= '0;
+      in_pidx_q       <= '0;
+      order_next_q    <= '0;
+      order_q         <= '0;
+    end else if (ls_est_valid && ls_est_ready) begin
+      if (!in_pass_valid_q || (ls_est.ctx != in_ctx_q) || (ls_est.pidx != in_pidx_q)) begin
+        order_q[ls_est.ctx][ls_est.pidx] <= order_next_q;
+        order_next_q <= order_next_q + ORDER_W'(1);
+      end
+      in_pass_valid_q <= 1'b1;
+      in_ctx_q        <= ls_est.ctx;
+      in_pidx_q       <= ls_est.pidx;
+    end
+  end
+
+  // Take the older pass first, and within a pass the lower subcarrier. A
+  // closed LMMSE bundle must not be passed by the linear outputs of later
+  // estimates, because the merge in front of the statistics holds only a few
+  // PRBs ahead of the oldest one it waits for. The pass numbers wrap, which
+  // is safe while fewer than four passes are in flight.
   always_comb begin
-    logic same_pass;
-    logic lin_current;
-    logic lmmse_current;
+    logic               same_pass;
+    logic [ORDER_W-1:0] distance;
     same_pass = (lin_est.ctx == lmmse_est.ctx) && (lin_est.pidx == lmmse_est.pidx);
-    lin_current = (lin_est.ctx == sent_ctx_q) && (lin_est.pidx == sent_pidx_q);
-    lmmse_current = (lmmse_est.ctx == sent_ctx_q) && (lmmse_est.pidx == sent_pidx_q);
+    distance  = order_q[lmmse_est.ctx][lmmse_est.pidx] - order_q[lin_est.ctx][lin_est.pidx];
     if (same_pass) begin
       lmmse_first = lmmse_lower;
     end else begin
-      lmmse_first = lmmse_current && !lin_current;
+      lmmse_first = distance[ORDER_W-1];
     end
   end
 
@@ -275,15 +298,9 @@ module tce_finterp
     if (!rst_n) begin
       lock_q       <= 1'b0;
       lock_lmmse_q <= 1'b0;
-      sent_ctx_q   <= '0;
-      sent_pidx_q  <= '0;
     end else begin
       lock_q       <= chan_est_valid && !chan_est_ready;
       lock_lmmse_q <= pick_lmmse;
-      if (chan_est_valid && chan_est_ready) begin
-        sent_ctx_q  <= chan_est.ctx;
-        sent_pidx_q <= chan_est.pidx;
-      end
     end
   end
 

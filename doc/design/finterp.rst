@@ -370,9 +370,11 @@ stream lags by up to one bundle, because a bundle is complete only when the
 stream's first estimate beyond it (or its last estimate) arrives.
 
 LMMSE bundles leave their own filter and meet the linear and averaging
-outputs at the output. When both offer a transfer, the one of the pass
-(context and pilot index) of the last transfer sent goes first, and within
-one pass the one on the lower subcarrier, the LMMSE one on a tie. The
+outputs at the output. When both offer a transfer, the one of the older pass
+(context and pilot index, in the order in which the passes' first LS
+estimates arrived) goes first, and within one pass the one on the lower
+subcarrier, the LMMSE one on a tie. A grant is held while its transfer
+waits. The
 outputs therefore stay within about one bundle of subcarrier order, and an
 LMMSE bundle is not left behind by the linear outputs of the estimates that
 follow it. This matters because the merge in front of tce_stats takes
@@ -419,6 +421,14 @@ random thresholds and class maps on seeds 2 and 3, flushes, resets in
 mid-traffic, a load that fails on one beat and a second load command during
 it. It does not load banks while LMMSE streams are running, so the wait of
 step 2 under Bank store and load is checked only by its assertions.
+
+At the end of every seed, 40 rounds send a linear pass of context 1, a
+one- or two-PRB LMMSE pass of context 0 and a linear pass of context 0 back
+to back, with ready high in 20 to 60 % of cycles. Whenever both outputs
+offer transfers of different passes and no grant is held, the testbench
+checks that the older pass is sent, and it fails if no LMMSE pass ever met
+a later linear pass (seed 1 had 252 such meetings). The rule that the pass of
+the last transfer goes first failed this check.
 
 Flush and busy
 --------------

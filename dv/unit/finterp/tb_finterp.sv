@@ -78,10 +78,10 @@ module tb_finterp;
     bit        sat;
   } expect_t;
 
-  expect_t expected         [int] [$];
-  ls_est_t collected        [int] [$];
-  expect_t received         [int] [$];
-  int      collected_mode   [int];
+  expect_t expected          [int] [$];
+  ls_est_t collected         [int] [$];
+  expect_t received          [int] [$];
+  int      collected_mode    [int];
   int      expected_count;
   int      average_percent;
   int      adaptive_percent;
@@ -91,6 +91,13 @@ module tb_finterp;
   int      flushes;
   int      resets;
   int      accepted_count;
+  int      input_pass_count;
+  bit      input_pass_seen;
+  ctx_t    input_ctx;
+  pidx_t   input_pidx;
+  int      pass_number       [int];
+  int      order_cases;
+  int      order_lmmse_older;
 
   function automatic int recip(int n);
     return (2 * 65536 + n) / (2 * n);
@@ -666,6 +673,67 @@ module tb_finterp;
     end
   endtask
 
+  // Queue one single-port stream on a comb of two
+  task automatic queue_stream(ctx_t ctx, user_t user, pidx_t pidx, int first_prb, int prb_count);
+    int pos  [$];
+    int a_re;
+    int a_im;
+    make_positions(12 * first_prb, 12 * (first_prb + prb_count) - 1, 2, 0, pos);
+    a_re = $urandom_range(0, 4000) - 2000;
+    a_im = $urandom_range(0, 4000) - 2000;
+    foreach (pos[i]) begin
+      ls_est_t item;
+      item = '0;
+      item.ctx = ctx;
+      item.user = user;
+      item.pidx = pidx;
+      item.sym = sym_t'(pidx);
+      item.sc = sc_t'(pos[i]);
+      item.first = (i == 0);
+      item.last = (i == pos.size() - 1);
+      for (int ant = 0; ant < MAX_ANT; ant++) begin
+        item.h[ant] = random_h(0, pos[i], a_re + 100 * ant, 3, a_im, -2);
+      end
+      send_queue.push_back(item);
+    end
+  endtask
+
+  // Three passes back to back: a linear pass of context 1, then an LMMSE and
+  // a linear pass of context 0, so that the LMMSE pass meets the linear
+  // outputs of both its neighbours at the merge
+  task automatic order_case(int lmmse_prbs, int linear_prbs);
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      while (busy[ctx]) @(posedge clk);
+      clear_choices(ctx_t'(ctx));
+      ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
+      for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
+    end
+    ctx_cfg[1].users[0].valid = 1'b1;
+    ctx_cfg[1].users[0].prb_count = prb_t'(linear_prbs);
+    ctx_cfg[1].users[0].est_policy = EST_LINEAR;
+    ctx_cfg[0].users[0].valid = 1'b1;
+    ctx_cfg[0].users[0].prb_count = prb_t'(lmmse_prbs);
+    ctx_cfg[0].users[0].est_policy = EST_LMMSE;
+    ctx_cfg[0].users[1].valid = 1'b1;
+    ctx_cfg[0].users[1].prb_start = prb_t'(lmmse_prbs);
+    ctx_cfg[0].users[1].prb_count = prb_t'(linear_prbs);
+    ctx_cfg[0].users[1].est_policy = EST_LINEAR;
+    begin
+      est_meas_t meas;
+      meas = '0;
+      meas.valid = 1'b1;
+      meas.pidx = pidx_t'(1);
+      meas.snr = SNR_W'(200);
+      meas.delay_spread = SPREAD_W'(20);
+      meas_events.push_back('{due: cycle_count, ctx: 1'b0, user: user_t'(0), meas: meas});
+    end
+    repeat (2) @(posedge clk);
+    queue_stream(1'b1, user_t'(0), pidx_t'(0), 0, linear_prbs);
+    queue_stream(1'b0, user_t'(0), pidx_t'(1), 0, lmmse_prbs);
+    queue_stream(1'b0, user_t'(1), pidx_t'(2), lmmse_prbs, linear_prbs);
+    wait_drain(100000);
+  endtask
+
   // Driver
   int valid_percent;
   int ready_percent;
@@ -702,6 +770,32 @@ module tb_finterp;
       if (ls_est_valid && ls_est_ready && !ctx_flush[ls_est.ctx]) begin
         accepted_count++;
         model_accept(ls_est, stream_mode(ls_est));
+      end
+      if (ls_est_valid && ls_est_ready) begin
+        if (!input_pass_seen || ls_est.ctx != input_ctx || ls_est.pidx != input_pidx) begin
+          input_pass_count++;
+          pass_number[{ls_est.ctx, ls_est.pidx}] = input_pass_count;
+        end
+        input_pass_seen = 1'b1;
+        input_ctx = ls_est.ctx;
+        input_pidx = ls_est.pidx;
+      end
+      if (chan_est_valid && chan_est_ready && dut.lin_valid && dut.lmmse_valid && !dut.lock_q
+          && ({dut.lin_est.ctx, dut.lin_est.pidx} != {dut.lmmse_est.ctx, dut.lmmse_est.pidx})) begin
+        int lin_pass;
+        int lmmse_pass;
+        lin_pass   = pass_number[{dut.lin_est.ctx, dut.lin_est.pidx}];
+        lmmse_pass = pass_number[{dut.lmmse_est.ctx, dut.lmmse_est.pidx}];
+        order_cases++;
+        if (lmmse_pass < lin_pass) order_lmmse_older++;
+        if ((chan_est.ctx != ((lin_pass < lmmse_pass) ? dut.lin_est.ctx : dut.lmmse_est.ctx))
+            || (chan_est.pidx != ((lin_pass < lmmse_pass) ? dut.lin_est.pidx : dut.lmmse_est.pidx)))
+            begin
+          $display("  error: pass %0d sent ahead of pass %0d",
+                   (lin_pass < lmmse_pass) ? lmmse_pass : lin_pass,
+                   (lin_pass < lmmse_pass) ? lin_pass : lmmse_pass);
+          errors++;
+        end
       end
       if (chan_est_valid && chan_est_ready) begin
         expect_t seen;
@@ -1089,6 +1183,25 @@ module tb_finterp;
       repeat (8) @(posedge clk);
     end
     repeat (8) @(posedge clk);
+
+    // Passes that meet at the merge out of order
+    begin
+      int cases_before;
+      int older_before;
+      cases_before  = order_cases;
+      older_before  = order_lmmse_older;
+      valid_percent = 100;
+      for (int round = 0; round < 40; round++) begin
+        ready_percent = $urandom_range(20, 60);
+        order_case($urandom_range(1, 2), $urandom_range(2, 12));
+      end
+      $display("finterp: %0d merges between passes, %0d with the LMMSE pass older",
+               order_cases - cases_before, order_lmmse_older - older_before);
+      if (order_lmmse_older == older_before) begin
+        $display("  error: no LMMSE pass met a later linear pass at the merge");
+        errors++;
+      end
+    end
 
     errors += dma_errors;
     if (busy !== '0) begin
