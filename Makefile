@@ -29,7 +29,7 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
-.PHONY: mse-full mse-grid adaptive-grid dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+.PHONY: mse-full mse-grid adaptive-grid adaptive-table dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
 	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
@@ -121,13 +121,20 @@ mse-grid:
 	$(PYTHON) dv/model/grid_summary.py build/mse_grid/results.tsv || status=1; \
 	echo "mse-grid: results in build/mse_grid/results.tsv"; exit $$status
 
-# Adaptive selection against the better fixed estimator in double precision,
-# tuned on seeds 1, 3 and 4 and measured on seeds 2 and 5 to 8, outside CI
-ADAPTIVE_REALIZATIONS ?= 60
+# Adaptive choice by predicted MSE against the better fixed estimator in double
+# precision, outside CI, with the reset values of dv/tests/cases/est_rule.txt on
+# seeds other than the one they were derived on. adaptive-table derives them
+# again and rewrites that file.
+ADAPTIVE_REALIZATIONS ?= 18
 adaptive-grid:
 	@mkdir -p build/adaptive_grid
-	$(PYTHON) dv/model/check_adaptive.py --realizations $(ADAPTIVE_REALIZATIONS) --tune-seed 1 3 4 \
-	  --seed 2 5 6 7 8 | tee build/adaptive_grid/check_adaptive.log
+	$(PYTHON) dv/model/check_adaptive.py --realizations $(ADAPTIVE_REALIZATIONS) --seed 2 5 6 \
+	  --cache build/adaptive_grid | tee build/adaptive_grid/check_adaptive.log
+
+adaptive-table:
+	@mkdir -p build/adaptive_grid
+	$(PYTHON) dv/model/check_adaptive.py --realizations $(ADAPTIVE_REALIZATIONS) --derive-seed 1 \
+	  --method noiseless --write-table --seed 2 --cache build/adaptive_grid | tee build/adaptive_grid/adaptive_table.log
 
 # DFT smoothing noise term over 20,480 flat-channel realizations, outside CI,
 # in eight parts of their own seeds (DFT_NOISE_JOBS of them at once)

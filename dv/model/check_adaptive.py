@@ -14,6 +14,7 @@ import numpy as np
 import tce_model
 
 MARGIN_DB = 0.5
+HIGH_SNR_DB = 10.0
 FIXED = ("linear", "averaging", "dft", "lmmse")
 GRID_SIZES = (12, 144)
 GRID_PORTS = (1, 2, 4)
@@ -130,20 +131,29 @@ def derive(records, method):
 
     With method "noiseless" the part above the noise term is the error of the
     same estimator on the noiseless samples, which is exact for every one of
-    them because each is linear in its input. With "excess" it is the error
-    on the noisy samples less the rule's noise term at the measured SNR. A
+    them because each is linear in its input. "noiseless-high" takes the same
+    error from the realizations measured at HIGH_SNR_DB or more only, where
+    the spread class follows the channel and the LMMSE bank is the one
+    designed for little noise, and "lmmse-high" does so for LMMSE alone,
+    whose bias depends on the bank. With "excess" it is the error on the noisy
+    samples less the rule's noise term at the measured SNR. A
     cell without realizations takes the nearest spread class, then the
     nearest size class, of the same comb and port class.
     """
     sums = np.zeros((96, 4))
-    counts = np.zeros(96)
+    counts = np.zeros((96, 4))
     for record in records:
         index = cell_of(record)
         if index is None:
             continue
-        counts[index] += 1
+        high = record["measured"][1] >= HIGH_SNR_DB
         for column, name in enumerate(FIXED):
-            if method == "noiseless":
+            if method == "noiseless-high" and not high:
+                continue
+            if method == "lmmse-high" and name == "lmmse" and not high:
+                continue
+            counts[index, column] += 1
+            if method != "excess":
                 sums[index, column] += record["biases"][column]
             else:
                 sums[index, column] += record["errors"][column] - noise_power(record, name)
@@ -152,12 +162,13 @@ def derive(records, method):
         base = index & ~15
         zc, sc = (index >> 2) & 3, index & 3
         order = sorted(range(16), key=lambda other: (abs((other >> 2) - zc), abs((other & 3) - sc), other))
-        source = next((base + other for other in order if counts[base + other]), None)
-        if source is None:
-            continue
-        mean = np.maximum(sums[source] / counts[source], 10.0 ** (-63.75 / 10.0))
-        table[index] = np.clip(np.round(-4.0 * 10.0 * np.log10(mean)), 0, 255).astype(int)
-    return table, counts
+        for column in range(4):
+            source = next((base + other for other in order if counts[base + other, column]), None)
+            if source is None:
+                continue
+            mean = max(sums[source, column] / counts[source, column], 10.0 ** (-63.75 / 10.0))
+            table[index, column] = int(np.clip(np.round(-40.0 * np.log10(mean)), 0, 255))
+    return table, counts[:, 0]
 
 
 def write_table(table, counts, path, seeds, realizations, method):
@@ -223,7 +234,7 @@ def main():
     parser.add_argument("--derive-seed", type=int, nargs="+", help="derive the bias table on these seeds first")
     parser.add_argument("--write-table", action="store_true", help=f"write the derived table to {TABLE}")
     parser.add_argument("--table", default=str(TABLE), help="bias table to measure when none is derived")
-    parser.add_argument("--method", choices=("noiseless", "excess"), default="noiseless",
+    parser.add_argument("--method", choices=("noiseless", "noiseless-high", "lmmse-high", "excess"), default="noiseless",
                         help="how the derivation takes the part of the MSE above the noise term")
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--cache", help="keep the drawn realizations in this folder and reuse them")

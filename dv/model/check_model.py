@@ -94,6 +94,36 @@ def evm_flat(rng, receiver, offset, prbs=8, comb=4, interferer=False):
     return 10.0 * np.log10(np.mean(np.abs(out - data) ** 2) / np.mean(np.abs(data) ** 2))
 
 
+def group_mse(rng, model, comb, ports, offset, snr_db, estimator, prbs=24, realizations=4):
+    """MSE of the ports of a one-user group with a timing offset in seconds, against the true channels."""
+    first_sc = 48
+    count_sc = 12 * prbs
+    subcarriers = np.arange(first_sc, first_sc + count_sc)
+    ramp = np.exp(-2j * np.pi * tce_model.SC_SPACING * subcarriers * offset)[:, None]
+    total = 0.0
+    for _ in range(realizations):
+        base = int(rng.integers(0, 8))
+        spacing = {1: 8, 2: 4, 3: 2, 4: 2}[ports]
+        shifts = [(base + spacing * port) % 8 for port in range(ports)]
+        comb_offset = int(rng.integers(0, comb))
+        positions = tce_model.pilot_positions(first_sc, count_sc, comb, comb_offset)
+        pilots = np.exp(1j * np.pi / 4 * (2 * rng.integers(0, 4, len(positions)) + 1))
+        if model == "flat":
+            channels = [ramp * ((rng.normal(size=8) + 1j * rng.normal(size=8)) / np.sqrt(2))[None, :]
+                        for _ in shifts]
+        else:
+            channels = [ramp * tce_model.channel_response(rng, model, 8, subcarriers, [0.0])[0] for _ in shifts]
+        received = sum(channel[positions - first_sc] * (pilots * tce_model.code(shift, len(positions)))[:, None]
+                       for channel, shift in zip(channels, shifts))
+        sigma = 10.0 ** (-snr_db / 20.0)
+        received = received + sigma * (rng.normal(size=received.shape) + 1j * rng.normal(size=received.shape)) / np.sqrt(2)
+        outs, step, _ = tce_model.estimate_group(received, pilots, first_sc, count_sc, comb, comb_offset, shifts,
+                                                 estimator)
+        total += np.mean([np.mean(np.abs(out * tce_model.ramp(step, subcarriers)[:, None] - channel) ** 2)
+                          for out, channel in zip(outs, channels)])
+    return 10.0 * np.log10(total / realizations)
+
+
 def main():
     rng = np.random.default_rng(1)
     failed = 0
@@ -135,6 +165,24 @@ def main():
     ok = evm < -40.0
     failed += not ok
     print(f"irc with a co-channel interferer: worst EVM {evm:.1f} dB {'ok' if ok else 'off'}", flush=True)
+    # Check a port of a one-user group of two to four ports against a one-port group on a flat
+    # channel, and against the same group without offset on Pedestrian-A, where despreading over
+    # four pilots costs the group its own loss whatever the offset
+    for model in ("flat", "ped_a"):
+        for estimator in ("linear", "dft"):
+            for comb in (2, 4, 8):
+                offset = 0.9 / (16.0 * comb * tce_model.SC_SPACING)
+                seed = int(rng.integers(0, 1 << 30))
+                single = group_mse(np.random.default_rng(seed), model, comb, 1, offset, 30.0, estimator)
+                for ports in (2, 3, 4):
+                    value = group_mse(np.random.default_rng(seed), model, comb, ports, offset, 30.0, estimator)
+                    still = group_mse(np.random.default_rng(seed), model, comb, ports, 0.0, 30.0, estimator)
+                    reference = single if model == "flat" else still
+                    ok = value <= reference + 1.0
+                    failed += not ok
+                    print(f"{model} {estimator} D={comb} {ports} ports at 30 dB, offset {offset * 1e6:.2f} us: "
+                          f"{value:.1f} dB, without offset {still:.1f} dB, one port {single:.1f} dB "
+                          f"{'ok' if ok else 'off'}", flush=True)
     print(("PASS" if failed == 0 else "FAIL") + " check_model")
     return 1 if failed else 0
 

@@ -1,6 +1,7 @@
 """Double-precision model of Tornio-CE"""
 
 import math
+import pathlib
 
 import numpy as np
 
@@ -507,14 +508,33 @@ def shift_spacing(shifts):
     return min(min((a - b) % 8, (b - a) % 8) for a in shifts for b in shifts if a != b)
 
 
-def port_extension(positions, port_values, shifts, count):
-    """Edge extension of a group sequence, each port's estimates extended flat and re-spread with its code."""
+def port_extension(group, shifts, comb, steps=None):
+    """Per-port edge extension of a group sequence, as doc/design/fsmooth.rst (Per-port extension) builds it.
+
+    group is the sequence in the frame of the group's first port. Each port is
+    despread over the four pilots of the block that holds the mirror index of
+    an extension point, turned by its relative ramp to the point and re-spread
+    with its relative code. steps are the ports' relative ramps in turns a
+    subcarrier, zero for the ports of one user.
+    """
+    count = group.shape[0]
+    relative = [(shift - shifts[0]) % 8 for shift in shifts]
+    steps = steps if steps is not None else [0.0] * len(shifts)
+
     def extend(index):
-        side = 0 if index < 0 else -1
+        mirrored = mirror(index, count)
+        if index < 0:
+            first = min(4 * (mirrored >> 2), count - 4)
+        else:
+            first = max(count - 4 - 4 * ((count - 1 - mirrored) >> 2), 0)
+        block = np.arange(first, first + 4)
+        distance = comb * (index - first) - 3 * comb / 2
         total = 0.0
-        for shift, (places, values) in zip(shifts, port_values):
-            total = total + values[side] * np.exp(1j * np.pi * ((shift * index) % 8) / 4.0)
-        return total
+        for shift, step in zip(relative, steps):
+            despread_sum = (group[block] * np.exp(-1j * np.pi * ((shift * block) % 8) / 4.0)[:, None]).sum(axis=0)
+            turned = despread_sum * np.exp(2j * np.pi * step * distance)
+            total = total + turned * np.exp(1j * np.pi * ((shift * index) % 8) / 4.0)
+        return total / 4.0
     return extend
 
 
@@ -555,13 +575,8 @@ def estimate_group(received, pilots, first_sc, count_sc, comb, offset, shifts, e
             out = lmmse(places, values, first_sc, count_sc, comb, offset % comb, banks[bank][comb])
         elif used == "dft":
             relative = (shifts[index] - shifts[0]) % 8
-            extension = None
-            if multi and edge == "port":
-                extension = port_extension(positions, port_values, shifts, len(positions))
             group = flat * np.conj(code(shifts[0], len(positions)))[:, None]
-            if extension is not None:
-                base = extension
-                extension = lambda k, base=base: base(k) * np.exp(-1j * np.pi * ((shifts[0] * k) % 8) / 4.0)
+            extension = port_extension(group, shifts, comb) if multi and edge == "port" else None
             out = dft_smoothing(group, positions[0], first_sc // 12, count_sc // 12, comb, relative, 0.0,
                                 spacing=shift_spacing(shifts), extension=extension)
         else:
@@ -732,15 +747,26 @@ def bias_index(comb, multi, prb_count, spread):
     return 32 * comb_class(comb) + 16 * int(multi) + 4 * size_class(prb_count) + spread
 
 
-def read_bias_table(path):
+RULE_FILE = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "est_rule.txt"
+
+
+def read_bias_table(path=RULE_FILE):
     """Bias bytes a[index][estimator] (bias -a/4 dB) from the file that check_adaptive.py writes."""
+    return read_rule(path)[0]
+
+
+def read_rule(path=RULE_FILE):
+    """Bias bytes and the LMMSE gains in dB by bank and comb class (-g/4 dB) of the reset values."""
     table = np.zeros((96, 4), int)
+    gains = np.zeros((8, 3))
     with open(path) as handle:
         for line in handle:
             fields = line.split("#", 1)[0].split()
             if len(fields) == 6 and fields[0] == "bias":
                 table[int(fields[1])] = [int(value) for value in fields[2:]]
-    return table
+            elif len(fields) == 4 and fields[0] == "gain":
+                gains[int(fields[1]), int(fields[2])] = -int(fields[3]) / 4.0
+    return table, gains
 
 
 def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_loaded=True, window=512,

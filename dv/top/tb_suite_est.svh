@@ -914,8 +914,21 @@ class tb_est_suite;
     finish();
   endtask
 
+  // Target 3 of the choice rule in double precision on a few points of the grid, with the
+  // reset values of the bias table and seeds other than those it was derived on
+  task test_adaptive_model();
+    string command = {"python3 dv/model/check_adaptive.py --seed 9 --realizations 6 --workers 2",
+                      " --cases ped_a_3 veh_b_120 --snr -5 10 30 --sizes 12 144 --ports 1 2"};
+    int status;
+    progress(command);
+    $fflush();
+    status = $system(command);
+    if (status != 0) tb_error("the adaptive choice misses target 3 in double precision");
+  endtask
+
   task run_test(string test);
     case (test)
+      "adaptive_model":    test_adaptive_model();
       "est_policies":      test_policies(1'b0);
       "est_adaptive":      test_policies(1'b1);
       "est_unloaded":      test_unloaded();
