@@ -120,11 +120,16 @@ module tce_stats_finish
                            && (res_present != '0)));
 
   logic [MAX_LAYERS-1:0] short_layer;
+  logic                  headless;
+
+  // With no head, the segment has no channel sums at all
+  assign headless = !head_valid;
 
   always_comb begin
     counts_done = 1'b1;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      short_layer[l] = res_present[l] && (head_count[l] != 5'(12 * int'(res_entry.prb_count)));
+      short_layer[l] = res_present[l]
+                    && (headless || (head_count[l] != 5'(12 * int'(res_entry.prb_count))));
       if (short_layer[l]) counts_done = 1'b0;
     end
   end
@@ -138,14 +143,18 @@ module tce_stats_finish
   assign skip  = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
               && (res_present == '0);
   assign start = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
-              && (res_present != '0) && head_match && (counts_done || timed_out);
+              && (res_present != '0)
+              && ((head_match && (counts_done || timed_out)) || (headless && timed_out));
 
   // A segment whose channel estimates stop coming is finished without them
   // once no estimate has been taken for STALL_LIMIT cycles, so that a lost
   // estimate cannot hold the pass until the watchdog. Its short layers leave
-  // as layers that did not take part.
+  // as layers that did not take part. The window stays empty when every
+  // estimate of the last segments of a pass is lost, so the wait is timed
+  // without a head as well.
   assign stalled   = (state_q == F_IDLE) && res_valid && !flush_res && !head_stale
-                  && (res_present != '0) && head_match && !counts_done && !chan_taken;
+                  && (res_present != '0) && (head_match || headless) && !counts_done
+                  && !chan_taken;
   assign timed_out = 32'(stall_q) == STALL_LIMIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,8 +224,15 @@ module tce_stats_finish
   logic       [       E_W-1:0] energy_acc_q;
   logic       [       D_W-1:0] dof_acc_q;
   logic       [           2:0] step_q;
+  logic                        cur_headless_q;
 
   assign cur_flush = (state_q != F_IDLE) && ctx_flush[cur_ctx_q];
+
+  // Keep a segment started without a head from releasing one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cur_headless_q <= 1'b0;
+    else if (start) cur_headless_q <= headless;
+  end
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -234,7 +250,8 @@ module tce_stats_finish
       cur_cov_exp_q <= res_cov_exp;
       for (int l = 0; l < MAX_LAYERS; l++) begin
         cur_fault_q[l] <= res_entry.layer_valid[l]
-                       && (res_fault[l] || head_fault[l] || !res_present[l] || short_layer[l]);
+                       && (res_fault[l] || (head_fault[l] && !headless) || !res_present[l]
+                           || short_layer[l]);
       end
       // Count the degrees of freedom of this pass
       if (lanes_total > 6'($countones(res_present))) begin
@@ -664,7 +681,8 @@ module tce_stats_finish
   assign head_release = ((state_q == F_IDLE)
                          && (head_stale || (skip && head_match)
                              || (head_valid && ctx_flush[head_ctx])))
-                     || ((state_q == F_LAYER) && (step_q == 3'(MAX_LAYERS + 2)) && !cur_flush);
+                     || ((state_q == F_LAYER) && (step_q == 3'(MAX_LAYERS + 2)) && !cur_flush
+                         && !cur_headless_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sat_event <= 1'b0;

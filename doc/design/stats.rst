@@ -485,8 +485,12 @@ for some layer waits for the missing estimates. When no chan_est transfer is
 taken for 16,384 cycles during that wait, the segment is finished without
 them: each short layer is treated as a layer that does not take part (zero
 mean channel, no spread term, layer_fault set), and the other layers are
-finished as usual. A lost estimate therefore holds its pass for at most
-that long, and a flush of the context ends the wait at once. The final
+finished as usual. The same time-out applies while the channel window is
+empty, which happens when every estimate of the last segments of a pass is
+lost, because the window fetches a segment only for an estimate that
+arrives. Such a segment is finished with every present layer short, and no
+window entry is released for it. A lost estimate therefore holds its pass
+for at most that long, and a flush of the context ends the wait at once. The final
 record of a pass is held until the last segment of the pass is finished, so
 that last can be set on it.
 
@@ -530,7 +534,12 @@ units, about 0.8 us). One slot has no residual and a channel that is
 constant over each user's allocation, and its records must carry zero noise.
 The second measurement of each slot uses another ramp, which must not change the
 records. Some passes leave one user out, and some REs and estimates carry
-fault flags. Valid gaps and seg_rec back-pressure are random, a flush hits
+fault flags. One pass loses one estimate inside a stream, and another loses
+every estimate of its last segment, so that its record waits with an empty
+channel window. Both segments must leave with their short layers faulted
+(the second about 16,600 cycles after its pass started, on seed 1). With
+the time-out taken only while the window holds the segment, the second
+record never came. Valid gaps and seg_rec back-pressure are random, a flush hits
 the first context in mid-pass and the other context then runs alone, and a
 reset in mid-traffic is followed by a measurement beat in the first cycle
 after it.

@@ -333,6 +333,7 @@ module tb_stats;
   // Noiseless slot: no residual and a constant channel, so the noise is zero
   bit  quiet;
   bit  drop_one;
+  bit  drop_tail;
   int  quiet_records;
   int  noise_amp;
 
@@ -824,6 +825,18 @@ module tb_stats;
                  ce_q[victim].port, ce_q[victim].sc);
         ce_q.delete(victim);
       end
+    end
+
+    // Lose every estimate of the last segment, so that the channel window is
+    // empty while its record waits
+    if (drop_tail && num_seg > 1) begin
+      chan_est_t kept[$];
+      int tail_sc;
+      tail_sc = 12 * seg_prb_first[num_seg-1];
+      foreach (ce_q[i]) if (int'(ce_q[i].sc) < tail_sc) kept.push_back(ce_q[i]);
+      $display("Estimates from sc %0d on are lost (%0d of %0d)", tail_sc,
+               ce_q.size() - kept.size(), ce_q.size());
+      ce_q = kept;
     end
 
     // Expected records
@@ -1542,6 +1555,22 @@ module tb_stats;
       run_pass(0, 0, pilot_syms[0], 1, -1);
       wait_drain();
       drop_one = 0;
+    end
+
+    // The last segment of a pass without any estimate, finished by the time-out
+    begin
+      time started;
+      valid_pct = 100;
+      ready_pct = 100;
+      make_scenario(0);
+      $display("Lost tail: %0d users, %0d segments", num_users, num_seg);
+      measure(0, 0, 1);
+      drop_tail = 1;
+      started   = $time;
+      run_pass(0, 0, pilot_syms[0], 1, -1);
+      wait_drain();
+      drop_tail = 0;
+      $display("Lost tail: records done %0d cycles after the pass started", ($time - started) / 10);
     end
 
     $display("%0t Flush in mid-pass", $time);
