@@ -459,8 +459,8 @@ Per-user timing and the adaptive choice
 ---------------------------------------
 
 These cases were raised by a reading of the changed plan after the second
-build, with a small double-precision model of the edge extension. The fixes
-are in the plan but not yet in the RTL, so no run covers them yet.
+build, with a small double-precision model of the edge extension. Each
+row names the runs that cover the part of its fix that is built.
 
 .. list-table::
    :header-rows: 1
@@ -483,11 +483,15 @@ are in the plan but not yet in the RTL, so no run covers them yet.
        extension is re-spread per port with its own code and relative ramp.
      - Despreading: ls_leak (four ports at 1 us, every port within -53.9 dB
        of the true channel against -6.0 to -8.6 dB with the ramp on) and
-       stats_leak (one phase step of 1,966 on all four ports). The top-level
-       runs timing_ports_linear, timing_ports_dft, timing_ports_ped_a_linear
-       and timing_ports_ped_a_dft cover two to four ports at comb 2, 4 and 8
-       up to the offset limit, edge segments on their own. The per-port
-       extension is not built.
+       stats_leak (one phase step of 1,966 on all four ports).
+       timing_ports_linear passes with every port of two, three and
+       four-port groups at comb 2, 4 and 8, offsets of 0.16 to 0.89 us,
+       between -52.0 and -68.4 dB NMSE at the edge PRBs (EVM -53.9 dB).
+       timing_ports_dft is a known failure until the per-port extension is
+       built, because the mirrored sequence gives three and four-port groups
+       -2 to -35 dB while every estimate is bit-exact.
+       timing_ports_ped_a_linear and timing_ports_ped_a_dft cover the
+       Pedestrian-A channel.
    * - A choice gated on Doppler has no measurement at a slot's first pilot
        symbol, so every user fell back to its default (6.7 dB worse than
        fixed DFT smoothing with pilots {0, 1, 2, 13} at -5 dB on
