@@ -643,6 +643,7 @@ class tb_dft_suite extends tb_suite;
     finish_checks();
     report_model();
     foreach (slots[i]) edge_errors(slots[i], selective ? 0.0 : -40.0, failures);
+    if (policy == EST_DFT) foreach (slots[i]) check_double(slots[i]);
     if (failures > 0) tb_error($sformatf("%0d ports with an estimate NMSE above -40 dB", failures));
     evm = to_db(env.err_ideal_power / env.ideal_power);
     env.progress($sformatf("EVM %0.2f dB%s", evm, selective ? "" : " against -40 dB"));
@@ -679,6 +680,7 @@ class tb_dft_suite extends tb_suite;
     finish_checks();
     report_model();
     edge_errors(slot, 0.0, failures);
+    if (policy == EST_DFT) check_double(slot);
     env.progress($sformatf("EVM %0.2f dB", to_db(env.err_ideal_power / env.ideal_power)));
     if (env.lanes_checked == 0) tb_error("no lane was checked");
   endtask
