@@ -329,7 +329,7 @@ class tb_dft_suite extends tb_suite;
       $fwrite(fd, "truth %0d %0d", index, sc);
       for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
         cplx_t truth = c_scale(
-            c_mul(user.response(0, ant, sc), c_expj(angle)), slot.amplitude * 32768.0
+            c_mul(user.response(port, ant, sc), c_expj(angle)), slot.amplitude * 32768.0
         );
         $fwrite(fd, " %0.3f %0.3f", truth.re, truth.im);
       end
@@ -339,7 +339,7 @@ class tb_dft_suite extends tb_suite;
     // Dump the model's own estimates instead, to check the model alone
     if ($test$plusargs("dump_model")) begin
       tb_est_t ests[$];
-      env.model.predict_estimates(slot, user, 0, sym, ests);
+      env.model.predict_estimates(slot, user, port, sym, ests);
       foreach (ests[i]) begin
         $fwrite(fd, "est %0d %0d", index, ests[i].sc);
         for (int ant = 0; ant < int'(TCE_CFG.num_antennas); ant++) begin
@@ -354,6 +354,14 @@ class tb_dft_suite extends tb_suite;
     end else begin
       foreach (env.est_mon.seen[i]) begin
         chan_est_t got = env.est_mon.seen[i].est;
+        tb_slot    owner = null;
+
+        // Take an estimate for the last slot whose tick came before it
+        foreach (env.slots[k]) begin
+          if (env.iq.tick_cycle[env.slots[k].slot] <= env.est_mon.seen[i].cycle)
+            owner = env.slots[k];
+        end
+        if (owner != slot) continue;
         if (got.user != user_t'(user.index) || got.port != port_t'(port) || got.sym != sym_t'(sym))
           continue;
         $fwrite(fd, "est %0d %0d", index, got.sc);
