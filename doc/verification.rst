@@ -1564,6 +1564,31 @@ that run.
      - last output 49,909 (commit 768c8da) and 45,279 cycles after the
        slot's last beat; first segment of pilot symbol 13 after 6,519 and
        4,904 cycles
+   * - timing_ports_linear
+     - pass
+     - run on the per-user timing RTL (``make test RUNS=timing_ports_linear``):
+       82,944 lanes and 25,920 estimates bit-exact, EVM -53.87 dB, every
+       port of the 2, 3 and 4-port groups at offsets of 0.16 to 0.89 us
+       between -52.0 and -68.4 dB NMSE at the edge PRBs and -55.9 to
+       -68.4 dB inside
+   * - timing_ports_ped_a_linear
+     - pass
+     - bit-exact; ports of multi-port groups -17 to -42 dB NMSE on
+       noiseless Pedestrian-A, the loss of interpolating over 4D
+   * - timing_users_linear
+     - pass
+     - bit-exact; the first user of the comb-2 group -32.7 dB with the
+       second user 116 ns away, the second user -54.3 dB, the comb-4 users
+       38 ns apart -32.9 to -37.0 dB, EVM -33.5 dB
+   * - timing_users_dft
+     - pass
+     - bit-exact, check_dft.py 0.49 LSB rms and every NMSE within 0.25 dB of
+       double precision; two-port users at comb 4 read -10 dB at their edge
+       PRBs with the mirrored extension
+   * - timing_ports_dft
+     - fail (known)
+     - bit-exact, but groups of three and four ports read -2 to -35 dB NMSE
+       and the EVM is -18.95 dB with the mirrored extension
    * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
      - pass
      - 13, 11 and 6 context loads against floors of 4, 4 and 1
