@@ -1575,6 +1575,10 @@ that run.
      - pass
      - bit-exact; ports of multi-port groups -17 to -42 dB NMSE on
        noiseless Pedestrian-A, the loss of interpolating over 4D
+   * - timing_ports_ped_a_dft
+     - pass
+     - bit-exact, check_dft.py 0.42 to 0.45 LSB rms and every port's NMSE
+       within 0.25 dB of double precision
    * - timing_users_linear
      - pass
      - bit-exact; the first user of the comb-2 group -32.7 dB with the
@@ -1587,8 +1591,9 @@ that run.
        PRBs with the mirrored extension
    * - timing_ports_dft
      - fail (known)
-     - bit-exact, but groups of three and four ports read -2 to -35 dB NMSE
-       and the EVM is -18.95 dB with the mirrored extension
+     - bit-exact and within 0.25 dB of double precision (check_dft.py), but
+       groups of three and four ports read -2 to -35 dB NMSE against the
+       true channel and the EVM is -18.95 dB with the mirrored extension
    * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
      - pass
      - 13, 11 and 6 context loads against floors of 4, 4 and 1
