@@ -30,8 +30,16 @@ typedef struct {
   int                 nv_exp[MAX_LAYERS];
   bit                 fallback;
   bit                 fell_back[MAX_LAYERS];
+  bit                 saturated;
   int                 candidate;
 } tb_solution_t;
+
+// Block floating point matrix: mantissas with an exponent per row or column
+typedef struct {
+  wide_t re[8][8];
+  wide_t im[8][8];
+  int    exp[8];
+} tb_bfp_t;
 
 class tb_solver;
   int unsigned na;
@@ -39,7 +47,7 @@ class tb_solver;
 
   function new();
     na = TCE_CFG.num_antennas;
-    for (int i = 16; i < 64; i++) seed_table[i] = isqrt((wide_t'(1) <<< 51) / wide_t'(2 * i + 1));
+    for (int i = 16; i < 64; i++) seed_table[i] = isqrt((wide_t'(1) <<< 37) / wide_t'(2 * i + 1));
   endfunction
 
   // ------------------------------------------------------------------
@@ -52,16 +60,35 @@ class tb_solver;
     return root;
   endfunction
 
-  static function wide_t rnd(wide_t value, int bits);
-    if (bits <= 0) return value <<< (-bits);
-    if (bits > 126) bits = 126;
-    return (value + (wide_t'(1) <<< (bits - 1))) >>> bits;
+  static function wide_t mag(wide_t value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  static function wide_t max_of(wide_t a, wide_t b);
+    return a > b ? a : b;
+  endfunction
+
+  static function wide_t cmag(wide_t re, wide_t im);
+    return max_of(mag(re), mag(im));
   endfunction
 
   static function int bitlen(wide_t value);
     int length = 0;
     for (int i = 0; i < 127; i++) if (value[i]) length = i + 1;
     return value < 0 ? 127 : length;
+  endfunction
+
+  // A right shift past 126 bits and a left shift past 125 give the same result as at
+  // those lengths for every value the solver forms, and keep the 128-bit sign intact.
+  static function wide_t rnd(wide_t value, int bits);
+    if (bits == 0 || value == 0) return value;
+    if (bits < 0) begin
+      if (bitlen(mag(value)) - bits > 125)
+        return value < 0 ? -(wide_t'(1) <<< 125) : wide_t'(1) <<< 125;
+      return value <<< (-bits);
+    end
+    if (bits > 126) bits = 126;
+    return (value + (wide_t'(1) <<< (bits - 1))) >>> bits;
   endfunction
 
   static function wide_t sat(wide_t value, int width);
@@ -72,88 +99,137 @@ class tb_solver;
     return value;
   endfunction
 
-  static function wide_t mag(wide_t value);
-    return value < 0 ? -value : value;
+  // Take a set of values to 18-bit mantissas with one shared exponent
+  static function int normalize(ref wide_t vr[$], ref wide_t vi[$], ref int ve[$]);
+    int shared = 0;
+    bit any = 1'b0;
+    foreach (vr[k]) begin
+      wide_t top = cmag(vr[k], vi[k]);
+      if (top == 0) continue;
+      if (!any || ve[k] + bitlen(top) > shared) shared = ve[k] + bitlen(top);
+      any = 1'b1;
+    end
+    if (!any) return 0;
+    shared -= 17;
+    foreach (vr[k]) begin
+      vr[k] = sat(rnd(vr[k], shared - ve[k]), 18);
+      vi[k] = sat(rnd(vi[k], shared - ve[k]), 18);
+    end
+    return shared;
   endfunction
 
-  static function wide_t max_of(wide_t a, wide_t b);
-    return a > b ? a : b;
+  static function void clear(ref tb_bfp_t m);
+    for (int i = 0; i < 8; i++) begin
+      m.exp[i] = 0;
+      for (int j = 0; j < 8; j++) begin
+        m.re[i][j] = 0;
+        m.im[i][j] = 0;
+      end
+    end
   endfunction
 
-  // Reciprocal square root of a pivot, 1 / sqrt(d) close to y 2^(-23-h)
+  // Reciprocal square root of a pivot, 1 / sqrt(d) close to y 2^(-16-h)
   function void rsq(wide_t d, output wide_t y, output int h);
     int    b = bitlen(d);
     int    e = ((b - 1) % 2 == 0) ? b - 1 : b - 2;
     wide_t x;
     h = e / 2;
-    x = rnd(d, e - 22);
-    if (x > (wide_t'(1) <<< 24) - 1) x = (wide_t'(1) <<< 24) - 1;
-    y = seed_table[int'(x>>>18)];
+    x = rnd(d, e - 15);
+    if (x > (wide_t'(1) <<< 17) - 1) x = (wide_t'(1) <<< 17) - 1;
+    y = seed_table[int'(x>>>11)];
     for (int step = 0; step < 2; step++) begin
-      wide_t s = rnd(y * y, 23);
-      wide_t q = rnd(x * s, 22);
-      wide_t t = 3 * (wide_t'(1) <<< 23) - q;
-      y = rnd(y * t, 24);
+      wide_t s = rnd(y * y, 16);
+      wide_t q = rnd(x * s, 15);
+      wide_t t = 3 * (wide_t'(1) <<< 16) - q;
+      if (t < 0) t = 0;
+      if (t > (wide_t'(1) <<< 18) - 1) t = (wide_t'(1) <<< 18) - 1;
+      y = rnd(y * t, 17);
       if (y < 0) y = 0;
-      if (y > (wide_t'(1) <<< 24) - 1) y = (wide_t'(1) <<< 24) - 1;
+      if (y > (wide_t'(1) <<< 17) - 1) y = (wide_t'(1) <<< 17) - 1;
     end
   endfunction
 
   // ------------------------------------------------------------------
-  // Cholesky factor in Q.22 of a Hermitian matrix in Q.44, 0 when a pivot fails
+  // Cholesky factor of a matrix of exponent ex, 0 when it fails
   // ------------------------------------------------------------------
-  function bit factor(int n, ref wide_t mr[8][8], ref wide_t mi[8][8], ref wide_t lr[8][8],
-                      ref wide_t li[8][8], ref wide_t y[8], ref int h[8]);
-    for (int i = 0; i < 8; i++) begin
-      for (int j = 0; j < 8; j++) begin
-        lr[i][j] = 0;
-        li[i][j] = 0;
-      end
-    end
+  function bit factor(int n, int ex, ref wide_t mr[8][8], ref wide_t mi[8][8], ref tb_bfp_t l,
+                      ref wide_t y[8], ref int h[8]);
+    clear(l);
     for (int j = 0; j < n; j++) begin
       wide_t pr[8];
       wide_t pi[8];
-      wide_t d;
+      wide_t top = 0;
+      int    shift;
+      wide_t cr[$];
+      wide_t ci[$];
+      int    ce[$];
+
+      // Subtract the earlier columns, each term rounded to the last bit of the matrix
       for (int i = j; i < n; i++) begin
         pr[i] = mr[i][j];
         pi[i] = mi[i][j];
         for (int k = 0; k < j; k++) begin
-          pr[i] -= lr[i][k] * lr[j][k] + li[i][k] * li[j][k];
-          pi[i] -= li[i][k] * lr[j][k] - lr[i][k] * li[j][k];
+          int down = ex - 2 * l.exp[k];
+          pr[i] -= rnd(l.re[i][k] * l.re[j][k] + l.im[i][k] * l.im[j][k], down);
+          pi[i] -= rnd(l.im[i][k] * l.re[j][k] - l.re[i][k] * l.im[j][k], down);
         end
+        top = max_of(top, cmag(pr[i], pi[i]));
       end
-      d = pr[j];
-      if (d < (wide_t'(1) <<< 14) || (d <<< 14) < mr[j][j]) return 1'b0;
-      rsq(d, y[j], h[j]);
+
+      // Test the pivot
+      if (pr[j] < (wide_t'(1) <<< 12) || (pr[j] <<< 14) < mr[j][j]) return 1'b0;
+      rsq(pr[j], y[j], h[j]);
+
+      // Divide the column by the square root of the pivot
+      shift = bitlen(top) - 17;
+      if (shift < 0) shift = 0;
       for (int i = j; i < n; i++) begin
-        lr[i][j] = sat(rnd(pr[i] * y[j], 23 + h[j]), 24);
-        li[i][j] = sat(rnd(pi[i] * y[j], 23 + h[j]), 24);
+        cr.push_back(sat(rnd(pr[i], shift), 18) * y[j]);
+        ci.push_back(sat(rnd(pi[i], shift), 18) * y[j]);
+        ce.push_back(shift - 16 - h[j] + ex / 2);
+      end
+      l.exp[j] = normalize(cr, ci, ce);
+      if (l.exp[j] > ex / 2) return 1'b0;
+      for (int i = j; i < n; i++) begin
+        l.re[i][j] = cr[i-j];
+        l.im[i][j] = ci[i-j];
       end
     end
     return 1'b1;
   endfunction
 
-  // Inverse of the factor in Q.16
-  function void invert(int n, ref wide_t lr[8][8], ref wide_t li[8][8], ref wide_t y[8],
-                       ref int h[8], ref wide_t kr[8][8], ref wide_t ki[8][8]);
-    for (int i = 0; i < 8; i++) begin
-      for (int j = 0; j < 8; j++) begin
-        kr[i][j] = 0;
-        ki[i][j] = 0;
-      end
-    end
-    for (int i = 0; i < n; i++) kr[i][i] = sat(rnd(y[i], h[i] - 15), 32);
-    for (int i = 1; i < n; i++) begin
+  // Inverse of the factor, row by row
+  function void invert(int n, int ex, ref tb_bfp_t l, ref wide_t y[8], ref int h[8],
+                       ref tb_bfp_t k);
+    clear(k);
+    for (int i = 0; i < n; i++) begin
+      wide_t ur[$];
+      wide_t ui[$];
+      int    ue[$];
+      int    shared;
       for (int j = 0; j < i; j++) begin
+        int    top = l.exp[j] + k.exp[j];
         wide_t nr = 0;
         wide_t ni = 0;
-        for (int k = j; k < i; k++) begin
-          nr += lr[i][k] * kr[k][j] - li[i][k] * ki[k][j];
-          ni += lr[i][k] * ki[k][j] + li[i][k] * kr[k][j];
+        for (int m = j; m < i; m++) if (l.exp[m] + k.exp[m] > top) top = l.exp[m] + k.exp[m];
+        for (int m = j; m < i; m++) begin
+          int down = top - l.exp[m] - k.exp[m];
+          nr += rnd(l.re[i][m] * k.re[m][j] - l.im[i][m] * k.im[m][j], down);
+          ni += rnd(l.re[i][m] * k.im[m][j] + l.im[i][m] * k.re[m][j], down);
         end
-        kr[i][j] = sat(rnd(-(nr * y[i]), 23 + h[i]), 32);
-        ki[i][j] = sat(rnd(-(ni * y[i]), 23 + h[i]), 32);
+        ur.push_back(-nr);
+        ui.push_back(-ni);
+        ue.push_back(top);
       end
+      ur.push_back(1);
+      ui.push_back(0);
+      ue.push_back(0);
+      shared = normalize(ur, ui, ue);
+      for (int j = 0; j <= i; j++) begin
+        k.re[i][j] = sat(rnd(ur[j] * y[i], 17), 18);
+        k.im[i][j] = sat(rnd(ui[j] * y[i], 17), 18);
+      end
+      k.exp[i] = shared + 1 - h[i] - ex / 2;
     end
   endfunction
 
@@ -163,45 +239,40 @@ class tb_solver;
   function bit candidate(int kind, tb_solve_in_t in, ref wide_t hn_re[MAX_ANT][MAX_LAYERS],
                          ref wide_t hn_im[MAX_ANT][MAX_LAYERS], input int eh, input wide_t nm,
                          input int ne, output tb_solution_t sol, output bit dead[MAX_LAYERS]);
-    wide_t rr [8][8];
-    wide_t ri [8][8];
-    wide_t lr [8][8];
-    wide_t li [8][8];
-    wide_t kr [8][8];
-    wide_t ki [8][8];
-    wide_t y  [8];
-    int    h  [8];
-    int    er = 0;
-    wide_t ar [8][8];
-    wide_t ai [8][8];
-    wide_t mr [8][8];
-    wide_t mi [8][8];
-    wide_t lmr[8][8];
-    wide_t lmi[8][8];
-    wide_t kmr[8][8];
-    wide_t kmi[8][8];
-    wide_t ym [8];
-    int    hm [8];
-    wide_t zr [8][8];
-    wide_t zi [8][8];
-    wide_t vr [8][8];
-    wide_t vi [8][8];
-    wide_t ur [8][8];
-    wide_t ui [8][8];
-    wide_t top;
-    int    sa;
-    int    ea;
-    int    g;
-    int    gp;
-    int    q;
-    int    km;
-    int    em;
-    int    sz;
-    int    sv;
-    int    eu;
-    wide_t mu = 0;
+    wide_t   rr      [8] [8];
+    wide_t   ri      [8] [8];
+    wide_t   mr      [8] [8];
+    wide_t   mi      [8] [8];
+    tb_bfp_t lc;
+    tb_bfp_t kc;
+    tb_bfp_t lg;
+    tb_bfp_t kg;
+    wide_t   y       [8];
+    int      h       [8];
+    wide_t   ar      [8] [8];
+    wide_t   ai      [8] [8];
+    wide_t   zr      [8] [8];
+    wide_t   zi      [8] [8];
+    wide_t   vr      [8] [8];
+    wide_t   vi      [8] [8];
+    wide_t   ur      [8] [8];
+    wide_t   ui      [8] [8];
+    int      u_exp   [8];
+    wide_t   qr      [$];
+    wide_t   qi      [$];
+    int      qe      [$];
+    int      ea;
+    int      ez;
+    int      ev;
+    int      bg;
+    int      top_exp;
+    int      em;
+    bit      any;
+    int      ew;
+    wide_t   largest;
 
     foreach (dead[l]) dead[l] = 1'b0;
+    sol.saturated = 1'b0;
     for (int i = 0; i < 8; i++) begin
       for (int j = 0; j < 8; j++) begin
         rr[i][j] = 0;
@@ -213,17 +284,18 @@ class tb_solver;
 
     // Covariance inverse factor, or the identity of the MRC candidate
     if (kind == 2) begin
+      clear(kc);
       for (int i = 0; i < 8; i++) begin
-        for (int j = 0; j < 8; j++) begin
-          kr[i][j] = (i == j) ? (wide_t'(1) <<< 16) : 0;
-          ki[i][j] = 0;
-        end
+        kc.re[i][i] = wide_t'(1) <<< 16;
+        kc.exp[i]   = -16;
       end
     end else begin
       int    ef;
+      int    er;
+      int    q;
+      int    shift;
       wide_t load;
-      wide_t largest = 0;
-      int    kr_shift;
+      largest = 0;
       if (in.mode == SOLVE_IRC) begin
         ef = in.cov_exp;
         for (int i = 0; i < int'(na); i++) begin
@@ -252,44 +324,41 @@ class tb_solver;
       end
       q = bitlen(largest);
       if (q == 0) return 1'b0;
-      kr_shift = (((ef + q) % 2) == 0) ? q - 44 : q - 43;
+      shift = (((ef + q) % 2) == 0) ? q - 32 : q - 31;
       for (int i = 0; i < int'(na); i++) begin
         for (int j = 0; j < int'(na); j++) begin
-          rr[i][j] = sat(rnd(rr[i][j], kr_shift), 48);
-          ri[i][j] = sat(rnd(ri[i][j], kr_shift), 48);
+          rr[i][j] = sat(rnd(rr[i][j], shift), 36);
+          ri[i][j] = sat(rnd(ri[i][j], shift), 36);
         end
       end
-      er = ef + kr_shift + 44;
-      if (!factor(na, rr, ri, lr, li, y, h)) return 1'b0;
-      invert(na, lr, li, y, h, kr, ki);
+      er = ef + shift;
+      if (!factor(na, er, rr, ri, lc, y, h)) return 1'b0;
+      invert(na, er, lc, y, h, kc);
     end
 
-    // Whitened channel
-    top = 0;
+    // Whitened channel, one exponent a row before normalization
     for (int a = 0; a < int'(na); a++) begin
       for (int l = 0; l < int'(MAX_LAYERS); l++) begin
-        ar[a][l] = 0;
-        ai[a][l] = 0;
+        wide_t sr = 0;
+        wide_t si = 0;
         for (int k = 0; k <= a; k++) begin
-          ar[a][l] += kr[a][k] * hn_re[k][l] - ki[a][k] * hn_im[k][l];
-          ai[a][l] += kr[a][k] * hn_im[k][l] + ki[a][k] * hn_re[k][l];
+          sr += kc.re[a][k] * hn_re[k][l] - kc.im[a][k] * hn_im[k][l];
+          si += kc.re[a][k] * hn_im[k][l] + kc.im[a][k] * hn_re[k][l];
         end
-        top = max_of(top, max_of(mag(ar[a][l]), mag(ai[a][l])));
+        qr.push_back(sr);
+        qi.push_back(si);
+        qe.push_back(kc.exp[a] + eh);
       end
     end
-    sa = bitlen(top) - 23;
-    if (sa < 0) sa = 0;
+    ea = normalize(qr, qi, qe);
     for (int a = 0; a < int'(na); a++) begin
       for (int l = 0; l < int'(MAX_LAYERS); l++) begin
-        ar[a][l] = sat(rnd(ar[a][l], sa), 24);
-        ai[a][l] = sat(rnd(ai[a][l], sa), 24);
+        ar[a][l] = qr[a*MAX_LAYERS+l];
+        ai[a][l] = qi[a*MAX_LAYERS+l];
       end
     end
-    ea = sa - 16 + eh - er / 2;
 
     // Gram matrix plus identity, or its diagonal
-    g  = 2 * ea;
-    gp = (kind < 2 && g < -40) ? -40 : g;
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int m = 0; m < int'(MAX_LAYERS); m++) begin
         wide_t gr = 0;
@@ -298,35 +367,33 @@ class tb_solver;
           gr += ar[a][l] * ar[a][m] + ai[a][l] * ai[a][m];
           gi += ar[a][l] * ai[a][m] - ai[a][l] * ar[a][m];
         end
-        if (kind < 2 && g < -40) begin
-          gr = rnd(gr, -40 - g);
-          gi = rnd(gi, -40 - g);
-        end
-        if (kind == 2 && l != m) begin
-          gr = 0;
-          gi = 0;
-        end
-        mr[l][m] = gr <<< 16;
-        mi[l][m] = gi <<< 16;
+        mr[l][m] = gr;
+        mi[l][m] = gi;
       end
-      if (kind < 2) mr[l][l] += rnd(wide_t'(1) <<< 16, gp);
     end
-    top = 0;
-    for (int l = 0; l < int'(MAX_LAYERS); l++) if (in.valid[l]) top = max_of(top, mr[l][l]);
-    q = bitlen(top);
-    if (kind < 2 && q == 0) return 1'b0;
-    km = (((gp + q) % 2) == 0) ? q - 44 : q - 43;
+    largest = 0;
+    for (int l = 0; l < int'(MAX_LAYERS); l++) if (in.valid[l]) largest = max_of(largest, mr[l][l]);
+    bg = bitlen(largest);
+    if (kind == 2) top_exp = 2 * ea + bg;
+    else if (bg > 0 && 2 * ea + bg > 1) top_exp = 2 * ea + bg;
+    else top_exp = 1;
+    em = (top_exp % 2 == 0) ? top_exp - 32 : top_exp - 31;
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int m = 0; m < int'(MAX_LAYERS); m++) begin
-        mr[l][m] = sat(rnd(mr[l][m], km), 48);
-        mi[l][m] = sat(rnd(mi[l][m], km), 48);
+        if (kind == 2 && l != m) begin
+          mr[l][m] = 0;
+          mi[l][m] = 0;
+        end else begin
+          wide_t one = (kind < 2 && l == m) ? rnd(1, em) : 0;
+          mr[l][m] = sat(rnd(mr[l][m], em - 2 * ea) + one, 36);
+          mi[l][m] = sat(rnd(mi[l][m], em - 2 * ea), 36);
+        end
       end
     end
-    em = gp - 16 + km + 44;
 
     // Replace the rows of invalid and dead layers
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
-      if (kind == 2 && in.valid[l] && mr[l][l] < (wide_t'(1) <<< 14)) dead[l] = 1'b1;
+      if (kind == 2 && in.valid[l] && mr[l][l] < (wide_t'(1) <<< 12)) dead[l] = 1'b1;
       if (!in.valid[l] || dead[l]) begin
         for (int m = 0; m < int'(MAX_LAYERS); m++) begin
           mr[l][m] = 0;
@@ -334,76 +401,117 @@ class tb_solver;
           mr[m][l] = 0;
           mi[m][l] = 0;
         end
-        mr[l][l] = wide_t'(1) <<< 43;
+        mr[l][l] = wide_t'(1) <<< 31;
       end
     end
-    if (!factor(MAX_LAYERS, mr, mi, lmr, lmi, ym, hm) && kind < 2) return 1'b0;
-    invert(MAX_LAYERS, lmr, lmi, ym, hm, kmr, kmi);
+    if (!factor(MAX_LAYERS, em, mr, mi, lg, y, h)) begin
+      if (kind < 2) return 1'b0;
+      tb_error("solver model: a pivot of the MRC candidate failed");
+    end
+    invert(MAX_LAYERS, em, lg, y, h, kg);
 
-    // Weights
-    top = 0;
+    // Z = An^H Kr, aligned over the rows of Kr
+    qr.delete();
+    qi.delete();
+    qe.delete();
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int a = 0; a < int'(na); a++) begin
-        zr[l][a] = 0;
-        zi[l][a] = 0;
+        int    top = ea + kc.exp[a];
+        wide_t sr = 0;
+        wide_t si = 0;
+        for (int i = a; i < int'(na); i++) if (ea + kc.exp[i] > top) top = ea + kc.exp[i];
         for (int i = a; i < int'(na); i++) begin
-          zr[l][a] += ar[i][l] * kr[i][a] + ai[i][l] * ki[i][a];
-          zi[l][a] += ar[i][l] * ki[i][a] - ai[i][l] * kr[i][a];
+          int down = top - ea - kc.exp[i];
+          sr += rnd(ar[i][l] * kc.re[i][a] + ai[i][l] * kc.im[i][a], down);
+          si += rnd(ar[i][l] * kc.im[i][a] - ai[i][l] * kc.re[i][a], down);
         end
-        top = max_of(top, max_of(mag(zr[l][a]), mag(zi[l][a])));
+        qr.push_back(sr);
+        qi.push_back(si);
+        qe.push_back(top);
       end
     end
-    sz = bitlen(top) - 23;
-    if (sz < 0) sz = 0;
+    ez = normalize(qr, qi, qe);
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int a = 0; a < int'(na); a++) begin
-        zr[l][a] = sat(rnd(zr[l][a], sz), 24);
-        zi[l][a] = sat(rnd(zi[l][a], sz), 24);
+        zr[l][a] = qr[l*na+a];
+        zi[l][a] = qi[l*na+a];
       end
     end
-    top = 0;
+
+    // V = Km Zn
+    qr.delete();
+    qi.delete();
+    qe.delete();
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int a = 0; a < int'(na); a++) begin
-        vr[l][a] = 0;
-        vi[l][a] = 0;
+        wide_t sr = 0;
+        wide_t si = 0;
         for (int k = 0; k <= l; k++) begin
-          vr[l][a] += kmr[l][k] * zr[k][a] - kmi[l][k] * zi[k][a];
-          vi[l][a] += kmr[l][k] * zi[k][a] + kmi[l][k] * zr[k][a];
+          sr += kg.re[l][k] * zr[k][a] - kg.im[l][k] * zi[k][a];
+          si += kg.re[l][k] * zi[k][a] + kg.im[l][k] * zr[k][a];
         end
-        top = max_of(top, max_of(mag(vr[l][a]), mag(vi[l][a])));
+        qr.push_back(sr);
+        qi.push_back(si);
+        qe.push_back(kg.exp[l] + ez);
       end
     end
-    sv = bitlen(top) - 23;
-    if (sv < 0) sv = 0;
+    ev = normalize(qr, qi, qe);
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int a = 0; a < int'(na); a++) begin
-        vr[l][a] = sat(rnd(vr[l][a], sv), 24);
-        vi[l][a] = sat(rnd(vi[l][a], sv), 24);
+        vr[l][a] = qr[l*na+a];
+        vi[l][a] = qi[l*na+a];
       end
     end
+
+    // U = Km^H Vn, aligned over the rows of Km
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      u_exp[l] = kg.exp[l] + ev;
+      for (int k = l; k < int'(MAX_LAYERS); k++)
+      if (kg.exp[k] + ev > u_exp[l]) u_exp[l] = kg.exp[k] + ev;
       for (int a = 0; a < int'(na); a++) begin
         ur[l][a] = 0;
         ui[l][a] = 0;
         for (int k = l; k < int'(MAX_LAYERS); k++) begin
-          ur[l][a] += kmr[k][l] * vr[k][a] + kmi[k][l] * vi[k][a];
-          ui[l][a] += kmr[k][l] * vi[k][a] - kmi[k][l] * vr[k][a];
+          int down = u_exp[l] - kg.exp[k] - ev;
+          ur[l][a] += rnd(kg.re[k][l] * vr[k][a] + kg.im[k][l] * vi[k][a], down);
+          ui[l][a] += rnd(kg.re[k][l] * vi[k][a] - kg.im[k][l] * vr[k][a], down);
         end
-        if (in.valid[l] && !dead[l]) mu = max_of(mu, max_of(mag(ur[l][a]), mag(ui[l][a])));
       end
     end
-    eu = sz + sv - 48 - em + ea - er / 2;
+
+    // Weight exponent from the largest live entry
+    any = 1'b0;
+    ew  = 0;
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      if (!in.valid[l] || dead[l]) continue;
+      for (int a = 0; a < int'(na); a++) begin
+        wide_t top = cmag(ur[l][a], ui[l][a]);
+        if (top == 0) continue;
+        if (!any || u_exp[l] + bitlen(top) > ew) ew = u_exp[l] + bitlen(top);
+        any = 1'b1;
+      end
+    end
     sol.w_exp = 0;
-    if (mu > 0) begin
-      sol.w_exp = eu + bitlen(mu) - 14;
-      if (sol.w_exp > 63) sol.w_exp = 63;
+    if (any) begin
+      sol.w_exp = ew - 14;
+      if (sol.w_exp > 63) begin
+        sol.w_exp = 63;
+        sol.saturated = 1'b1;
+      end
       if (sol.w_exp < -64) sol.w_exp = -64;
     end
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int a = 0; a < int'(MAX_ANT); a++) begin
-        bit used = mu > 0 && in.valid[l] && !dead[l] && a < int'(na);
-        sol.w_re[l][a] = used ? 16'(sat(rnd(ur[l][a], sol.w_exp - eu), 16)) : '0;
-        sol.w_im[l][a] = used ? 16'(sat(rnd(ui[l][a], sol.w_exp - eu), 16)) : '0;
+        bit used = any && in.valid[l] && !dead[l] && a < int'(na);
+        sol.w_re[l][a] = '0;
+        sol.w_im[l][a] = '0;
+        if (used) begin
+          wide_t wr = rnd(ur[l][a], sol.w_exp - u_exp[l]);
+          wide_t wi = rnd(ui[l][a], sol.w_exp - u_exp[l]);
+          if (sat(wr, 16) != wr || sat(wi, 16) != wi) sol.saturated = 1'b1;
+          sol.w_re[l][a] = 16'(sat(wr, 16));
+          sol.w_im[l][a] = 16'(sat(wi, 16));
+        end
       end
     end
 
@@ -411,7 +519,8 @@ class tb_solver;
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       wide_t s = 0;
       wide_t v;
-      int    ev;
+      int    fs = 2 * kg.exp[l];
+      int    e;
       sol.nv_mant[l] = 0;
       sol.nv_exp[l]  = 0;
       if (!in.valid[l]) continue;
@@ -420,15 +529,18 @@ class tb_solver;
         sol.nv_exp[l]  = 63;
         continue;
       end
-      for (int k = l; k < int'(MAX_LAYERS); k++) s += kmr[k][l] * kmr[k][l] + kmi[k][l] * kmi[k][l];
+      for (int k = l; k < int'(MAX_LAYERS); k++) if (2 * kg.exp[k] > fs) fs = 2 * kg.exp[k];
+      for (int k = l; k < int'(MAX_LAYERS); k++) begin
+        s += rnd(kg.re[k][l] * kg.re[k][l] + kg.im[k][l] * kg.im[k][l], fs - 2 * kg.exp[k]);
+      end
       if (kind < 2) begin
-        v  = s;
-        ev = -32 - em;
+        v = s;
+        e = fs;
       end else begin
-        int s1 = bitlen(s) - 16;
+        int s1 = bitlen(s) - 17;
         if (s1 < 0) s1 = 0;
-        v  = rnd(s, s1) * nm;
-        ev = s1 - 32 - em + ne;
+        v = rnd(s, s1) * nm;
+        e = fs + s1 + ne;
       end
       if (v != 0) begin
         int    shift = bitlen(v) - 16;
@@ -437,12 +549,13 @@ class tb_solver;
           m = wide_t'(1) <<< 15;
           shift++;
         end
-        if (ev + shift > 63) begin
+        if (e + shift > 63) begin
           sol.nv_mant[l] = 65535;
           sol.nv_exp[l]  = 63;
-        end else if (ev + shift >= -64) begin
+          sol.saturated  = 1'b1;
+        end else if (e + shift >= -64) begin
           sol.nv_mant[l] = int'(m);
-          sol.nv_exp[l]  = ev + shift;
+          sol.nv_exp[l]  = e + shift;
         end
       end
     end
@@ -482,6 +595,7 @@ class tb_solver;
     end
     sol.w_exp     = 0;
     sol.fallback  = 1'b0;
+    sol.saturated = 1'b0;
     sol.candidate = -1;
     if (!any) return sol;
 
