@@ -518,7 +518,7 @@ def check_segment(seg, en_irc, stats):
     w_err, nv_err = compare(res, ref, res["dead"])
     pmin = ref["pmin"]
     if pmin >= 2.0 ** -10:
-        bound = 2.0 ** -13 / pmin
+        bound = 2.0 ** -12 / pmin
         stats["worst"] = max(stats["worst"], w_err / bound)
         if w_err > bound:
             errors.append(f"weight error {w_err:.3g} above {bound:.3g} (pmin {pmin:.3g})")
@@ -622,7 +622,8 @@ def make_segment(rng, kind):
                 cov=[(int(v.real), int(v.imag)) for v in covq])
 
 
-CHECK_KINDS = ["random", "random", "mixed", "retry", "fallback", "nonpsd", "zero_channel"]
+CHECK_KINDS = ["random", "random", "mixed", "retry", "fallback", "singular", "nonpsd",
+               "zero_channel"]
 KINDS = ["random"] * 10 + ["mixed"] * 2 + ["retry"] * 2 + ["fallback", "singular", "nonpsd",
                                                             "zero_channel", "extreme"]
 

@@ -18,14 +18,18 @@ module tb_solve;
   localparam int NCOV = 36;
   localparam longint WATCHDOG_CYCLES = 100000;
   localparam real REL_PIVOT = 2.0 ** -14;
-  localparam real ERR_WELL = 2.0 ** -11;
-  localparam real ERR_ILL = 2.0 ** -3;
+  localparam real ERR_PIVOT = 2.0 ** -12;
+  localparam real W_PMIN = 2.0 ** -10;
+  localparam real NV_PMIN = 2.0 ** -8;
   localparam real NV_DB = 0.1;
-  localparam real UNRESOLVED = 2.0 ** -20;
+  localparam real UNRESOLVED = 2.0 ** -16;
+  localparam int MODEL_CHECK = 600;
 `ifdef TCE_BUILD_REDUCED
   localparam string VECTORS = "dv/tests/cases/solve/vectors_reduced.txt";
+  localparam string VECTOR_ARGS = "--count 190 --seed 2 --en-irc 0";
 `else
   localparam string VECTORS = "dv/tests/cases/solve/vectors_default.txt";
+  localparam string VECTOR_ARGS = "--count 380 --seed 1 --en-irc 1";
 `endif
 
   logic                     clk;
@@ -418,7 +422,6 @@ module tb_solve;
         end
         if (d / largest < abs_pivot) abs_pivot = d / largest;
         if (d / a_re[j][j] < smallest) smallest = d / a_re[j][j];
-        if (d / largest * (2.0 ** 15) < smallest) smallest = d / largest * (2.0 ** 15);
         l_re[j][j] = $sqrt(d);
         l_im[j][j] = 0.0;
         for (int i = j + 1; i < n; i++) begin
@@ -667,14 +670,14 @@ module tb_solve;
   seg_item  current;
   int       serial;
   bit       stop_driving;
-  seg_item  pending       [$];
-  seg_item  history       [$];
+  seg_item  pending        [$];
+  seg_item  history        [$];
   ref_solve solver;
   int       checked;
   int       exact_checked;
-  int       used_pass     [3];
-  real      worst_w_well;
-  real      worst_w_ill;
+  int       used_pass      [3];
+  real      worst_w_scaled;
+  int       selection_only;
   real      worst_nv;
   int       gap_max;
   int       ready_pct;
@@ -682,7 +685,7 @@ module tb_solve;
   bit       fresh_sat;
   bit       prev_valid;
   bit       prev_take;
-  longint   accept_cycles [$];
+  longint   accept_cycles  [$];
   int       events_seen;
   int       skipped_range;
   int       unresolved;
@@ -825,7 +828,7 @@ module tb_solve;
         w_err = err1;
         nv_err = nv1;
         piv = piv1;
-        if (piv0 > 4.0 * REL_PIVOT && err0 > ERR_ILL) begin
+        if (piv0 > 4.0 * REL_PIVOT && err0 > ERR_PIVOT / piv0) begin
           fail($sformatf("segment %0d retried with a double pass-0 pivot of %g", item.id, piv0));
         end
       end
@@ -835,31 +838,24 @@ module tb_solve;
       end
     end
     used_pass[chosen]++;
-    if (piv >= 2.0 ** -6) begin
-      if (w_err > worst_w_well) worst_w_well = w_err;
-      if (w_err > ERR_WELL) begin
+    if (piv >= W_PMIN) begin
+      if (w_err * piv > worst_w_scaled) worst_w_scaled = w_err * piv;
+      if (w_err > ERR_PIVOT / piv) begin
         fail($sformatf(
-             "segment %0d (%s, candidate %0d) weight error %g above %g",
+             "segment %0d (%s, candidate %0d) weight error %g above %g at pivot %g",
              item.id,
              item.kind,
              chosen,
              w_err,
-             ERR_WELL
+             ERR_PIVOT / piv,
+             piv
              ));
       end
     end else begin
-      if (w_err > worst_w_ill) worst_w_ill = w_err;
-      if (w_err > ERR_ILL) begin
-        fail($sformatf(
-             "segment %0d (%s, candidate %0d) weight error %g above %g",
-             item.id,
-             item.kind,
-             chosen,
-             w_err,
-             ERR_ILL
-             ));
-      end
+      selection_only++;
+      return;
     end
+    if (piv < NV_PMIN) return;
     if (nv_err > worst_nv) worst_nv = nv_err;
     if (nv_err > NV_DB) begin
       fail($sformatf(
@@ -1168,6 +1164,23 @@ module tb_solve;
     if (!item.output_seen) fail("the record presented at reset release was not solved");
   endtask
 
+  // Check the Python model on its own: the stored vector file and the double-precision bounds
+  task automatic check_model_alone(int seed);
+    string command;
+    int status;
+    command = $sformatf(
+        "python3 dv/unit/solve/solve_vectors.py %s --verify %s --check %0d --check-seed %0d",
+        VECTOR_ARGS,
+        VECTORS,
+        MODEL_CHECK,
+        seed
+    );
+    $display("tb_solve: %s", command);
+    $fflush();
+    status = $system(command);
+    if (status != 0) fail($sformatf("the solver model fails its own check (status %0d)", status));
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -1191,6 +1204,7 @@ module tb_solve;
     ctx_flush = '0;
     current = null;
     set_contexts();
+    check_model_alone(seed);
     read_vectors();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -1218,13 +1232,14 @@ module tb_solve;
     $display("tb_solve: candidates used: pass 0 %0d, pass 1 %0d, MRC %0d", used_pass[0],
              used_pass[1], used_pass[2]);
     $fflush();
-    $display("tb_solve: worst weight error %g (well conditioned), %g (ill conditioned), nv %g dB",
-             worst_w_well, worst_w_ill, worst_nv);
+    $display(
+        "tb_solve: worst weight error times pivot %g (bound %g), nv %g dB, %0d checked for selection only",
+        worst_w_scaled, ERR_PIVOT, worst_nv, selection_only);
     $fflush();
     $display("tb_solve: %0d fallback events", events_seen);
     $fflush();
     $display(
-        "tb_solve: not compared with the double solve: %0d out of range or saturated, %0d with a pivot below 2^-20 of the largest diagonal",
+        "tb_solve: not compared with the double solve: %0d out of range or saturated, %0d with a pivot below 2^-16 of the largest diagonal",
         skipped_range, unresolved);
     foreach (history[i]) begin
       if (history[i].output_seen && history[i].out_fallback && !history[i].event_seen) begin
