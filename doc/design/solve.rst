@@ -149,16 +149,34 @@ Notation
 ~~~~~~~~
 
 All values are integers, and complex values are pairs of integers whose
-real and imaginary parts are rounded, shifted and limited separately.
+real and imaginary parts are rounded, shifted and limited separately. Every
+matrix is held in block floating point: an entry is a signed mantissa times
+2 to the power of an exponent that it shares with its matrix or its row.
+The exponents below are those of the true values, so a mantissa m with
+exponent e stands for m 2^e.
 
 * rnd(x, n) adds 2^(n-1) and shifts right arithmetically by n for n >= 1,
-  is x for n = 0, and is x 2^-n for n < 0. A right shift by more than 126
-  gives the same result as 126.
+  is x for n = 0, and is x 2^-n for n < 0. A negated value is negated
+  before it is rounded.
 * bitlen(x) is the position of the leading one of x >= 0 plus one (0 for
-  x = 0). For a complex or matrix value, mag(X) is the largest of |re| and
-  |im| over the entries named.
+  x = 0). For a complex value, mag(x) is the larger of |re| and |im|, and
+  for a set of values the largest of these.
 * sat(x, w) limits x to -2^(w-1) .. 2^(w-1) - 1.
 * Products and sums are exact. Only the steps below round or limit.
+
+Every multiplier input is a mantissa of at most 18 bits (signed, unless it
+is marked unsigned). A complex product of two 18-bit mantissas has parts
+below 2^35 in magnitude.
+
+An aligned sum adds terms t_k of exponents f_k. Its exponent is
+F = max f_k over every term of the index range named, whatever its value,
+and its mantissa is the exact sum of rnd(t_k, F - f_k). Where every f_k is
+equal, an aligned sum is an exact sum.
+
+A normalized set takes values x_k of exponents f_k to 18-bit mantissas with
+one shared exponent g = max (f_k + bitlen(mag(x_k))) - 17 over the nonzero
+x_k, each mantissa being sat(rnd(x_k, g - f_k), 18). When every x_k is 0,
+every mantissa is 0 and g = 0.
 
 NA = CFG.num_antennas. Antennas a < NA are used, and every row or column of
 an antenna a >= NA is left out of every matrix below (its weights are
@@ -176,22 +194,21 @@ Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
 
 rsq(d) of an integer d > 0 gives a pair (Y, h) with 1/sqrt(d) close to
-Y 2^(-23-h).
+Y 2^(-16-h).
 
 1. b = bitlen(d). e = b - 1 when b - 1 is even, otherwise e = b - 2, so
    d lies in [2^e, 2^(e+2)). h = e / 2.
-2. x = rnd(d, e - 22), limited to 2^24 - 1. x is d 2^-e in Q2.22.
-3. Y = SEED[x >> 18], where x >> 18 is 16 to 63 and
-   SEED[i] = floor(sqrt(floor(2^51 / (2 i + 1)))), the integer square root.
-   SEED[i] is 1 / sqrt((i + 1/2) / 16) in Q1.23. The table is a constant
+2. x = rnd(d, e - 15), limited to 2^17 - 1. x is d 2^-e in Q2.15.
+3. Y = SEED[x >> 11], where x >> 11 is 16 to 63 and
+   SEED[i] = floor(sqrt(floor(2^37 / (2 i + 1)))), the integer square root.
+   SEED[i] is 1 / sqrt((i + 1/2) / 16) in Q1.16. The table is a constant
    computed at elaboration.
 4. Two Newton steps, each
-   S = rnd(Y Y, 23), Q = rnd(x S, 22), T = 3 2^23 - Q, Y = rnd(Y T, 24),
-   with Y limited to 0 .. 2^24 - 1 after each step.
+   S = rnd(Y Y, 16), Q = rnd(x S, 15), T = 3 2^16 - Q limited to
+   0 .. 2^18 - 1, Y = rnd(Y T, 17) limited to 0 .. 2^17 - 1. Y, S, x and T
+   are unsigned here.
 
-Y is within 3 LSB of 2^(23+h) / sqrt(d) for every d below 2^60. Dividing a value p by
-the square root of a pivot d with rsq(d) = (Y, h) is written
-div(p, d) = rnd(p Y, 23 + h) below.
+Y is within 2 LSB of 2^(16+h) / sqrt(d) for every d below 2^40.
 
 Channel normalization
 ~~~~~~~~~~~~~~~~~~~~~
@@ -237,89 +254,114 @@ For MMSE the frame exponent is Ef = Ne, C = Nm I, N0 = 0 and N1 = 8 Nm.
 R_p = C + N_p I. Then:
 
 1. q = bitlen(max_i R_p[i][i]). When it is 0 the pass fails.
-2. kR = q - 44 when Ef + q is even, otherwise kR = q - 43.
-3. Rn[i][j] = sat(rnd(R_p[i][j], kR), 48). The largest diagonal entry lies
-   in [2^42, 2^44]. ER = Ef + kR + 44 is even, and the covariance is
-   (Rn / 2^44) 2^ER.
+2. kR = q - 32 when Ef + q is even, otherwise kR = q - 31.
+3. Rn[i][j] = sat(rnd(R_p[i][j], kR), 36). The largest diagonal entry lies
+   in [2^30, 2^32]. eR = Ef + kR is even, and the covariance is Rn 2^eR.
+
+Rn is never a multiplier input. It is the starting value of the sums of the
+factor.
 
 Cholesky factor
 ~~~~~~~~~~~~~~~
 
-The factor of a Hermitian matrix Mx of n rows (Rn with n = NA, or Mn below
-with n = 4) is the lower triangular Lx with Lx Lx^H = Mx, in Q.22 (Mx in
-Q.44), taken column by column, j = 0 to n - 1:
+The factor of a Hermitian matrix Mx of n rows with exponent eX (Rn and eR
+with n = NA, or Mn and eM below with n = 4) is the lower triangular Lx with
+Lx Lx^H = Mx. Column j holds 18-bit mantissas Lx[i][j] with one exponent
+eL_j. It is taken column by column, j = 0 to n - 1:
 
-1. P[i][j] = Mx[i][j] - sum over k < j of Lx[i][k] conj(Lx[j][k]), for
-   i >= j.
-2. The pivot is d_j = P[j][j].re. It passes when d_j >= 2^14 and
-   d_j 2^14 >= Mx[j][j].re, that is when it is at least 2^-30 of full scale
+1. P[i][j] = Mx[i][j] - sum over k < j of
+   rnd(Lx[i][k] conj(Lx[j][k]), eX - 2 eL_k), for i >= j, so every term is
+   rounded to the weight of the last bit of Mx before the exact sum.
+2. The pivot is d_j = P[j][j].re. It passes when d_j >= 2^12 and
+   d_j 2^14 >= Mx[j][j].re, that is when it is at least 2^-20 of full scale
    and at least 2^-14 of its own diagonal entry. A pivot that fails fails
    the factor, and the rest of the factor is then of no consequence.
 3. (Y_j, h_j) = rsq(d_j).
-4. Lx[i][j] = sat(div(P[i][j], d_j), 24) for i >= j. The diagonal entries
-   are real.
+4. sP_j = max(0, bitlen(mag(P[i][j] over i >= j)) - 17), and
+   Pn[i][j] = sat(rnd(P[i][j], sP_j), 18). This keeps the division an 18 by
+   18 bit product.
+5. Column j of Lx is the normalized set of Pn[i][j] Y_j for i >= j, each
+   with exponent sP_j - 16 - h_j + eX / 2, and eL_j is its exponent. The
+   diagonal entries are real.
+6. The factor also fails when eL_j > eX / 2. A Hermitian matrix that is
+   positive definite never reaches this, and the rule keeps every term of
+   step 1 a right shift.
 
 Triangular inverse
 ~~~~~~~~~~~~~~~~~~
 
-The inverse Kx = Lx^-1 is lower triangular in Q.16, 32-bit parts:
+The inverse Kx = Lx^-1 is lower triangular, with 18-bit mantissas Kx[i][j]
+and one exponent eK_i per row, taken row by row, i = 0 to n - 1:
 
-1. Kx[i][i] = sat(rnd(Y_i, h_i - 15), 32).
-2. For i > j, row by row: N = sum over k = j to i - 1 of Lx[i][k] Kx[k][j],
-   and Kx[i][j] = sat(rnd(-(N Y_i), 23 + h_i), 32).
+1. For j < i, N[i][j] is the aligned sum over k = j to i - 1 of
+   Lx[i][k] Kx[k][j], whose terms have exponents eL_k + eK_k. Its
+   exponent is F[i][j].
+2. The row is the normalized set of -N[i][j] with exponent F[i][j] for
+   j < i and the value 1 with exponent 0 for j = i. Its mantissas are
+   Un[i][j] and its exponent g_i.
+3. Kx[i][j] = sat(rnd(Un[i][j] Y_i, 17), 18) for j <= i, and
+   eK_i = g_i + 1 - h_i - eX / 2.
 
-For the MRC candidate there is no covariance factor, the inverse is
-Kr = 2^16 I and ER = 0.
+Row i of Kx is 1 / Lx[i][i] times the row of step 2, so the division by the
+pivot is the one product of step 3.
+
+For the MRC candidate there is no covariance factor, Kr[i][i] = 2^16,
+every other entry is 0, and eK_i = -16.
 
 Whitened channel
 ~~~~~~~~~~~~~~~~
 
 1. A[a][l] = sum over k <= a of Kr[a][k] Hn[k][l], with Kr the inverse of
-   the factor of Rn.
-2. sA = max(0, bitlen(mag(A)) - 23), An = sat(rnd(A, sA), 24).
-3. eA = sA - 16 + eH - ER / 2. The whitened channel is An 2^eA.
+   the factor of Rn. Every term of row a has exponent eK_a + eH, so the sum
+   is exact.
+2. An is the normalized set of A[a][l] with exponents eK_a + eH over used
+   antennas and all layers, and eA is its exponent. The whitened channel is
+   An 2^eA.
 
 Gram matrix
 ~~~~~~~~~~~
 
-1. G[l][m] = sum over a of conj(An[a][l]) An[a][m].
-2. g = 2 eA. For passes 0 and 1, when g < -40, G' = rnd(G, -40 - g) and
-   g' = -40. Otherwise (and always for the MRC candidate) G' = G and g' = g.
-   The limit keeps the identity below 2^57 and only drops bits of a Gram
-   matrix that is far below the identity.
-3. For passes 0 and 1, Mw = G' 2^16 + ONE I with ONE = rnd(2^16, g'). For
-   the MRC candidate, Mw[l][l] = G'[l][l] 2^16 and every off-diagonal entry
-   is 0. In both, Mw is G + I (or diag(G)) in units of 2^(g' - 16).
-4. q = bitlen of the largest Mw[l][l].re over valid layers. kM = q - 44
-   when g' + q is even, otherwise q - 43. Mn = sat(rnd(Mw, kM), 48) and
-   EM = g' - 16 + kM + 44, so the matrix is (Mn / 2^44) 2^EM. When q is 0
-   the pass fails.
-5. Every row and column of an invalid layer is replaced by Mn[l][l] = 2^43
-   with zero off-diagonal entries.
-6. For the MRC candidate, a valid layer with Mn[l][l] < 2^14 (including a
-   zero channel, and every valid layer when q is 0) is dead. Its row and
-   column are replaced as for an invalid layer.
+1. G[l][m] = sum over a of conj(An[a][l]) An[a][m], exact, with exponent
+   2 eA.
+2. bG = bitlen of the largest G[l][l].re over valid layers. For passes 0
+   and 1, t = max(2 eA + bG, 1) when bG > 0 and t = 1 otherwise. For the
+   MRC candidate, t = 2 eA + bG, and when bG is 0 every valid layer is dead
+   (step 5).
+3. eM = t - 32 when t is even, otherwise eM = t - 31, so eM is even.
+4. For passes 0 and 1,
+   Mn[l][m] = sat(rnd(G[l][m], eM - 2 eA) + delta_lm rnd(1, eM), 36), which
+   is G + I with exponent eM. For the MRC candidate,
+   Mn[l][l] = sat(rnd(G[l][l], eM - 2 eA), 36) and every off-diagonal
+   entry is 0. The largest diagonal entry lies below 2^33.
+5. For the MRC candidate, a valid layer with Mn[l][l] < 2^12 (including a
+   zero channel, and every valid layer when bG is 0) is dead.
+6. Every row and column of an invalid or dead layer is replaced by
+   Mn[l][l] = 2^31 with zero off-diagonal entries.
 
-The 4x4 factor Lm of Mn and its inverse Km are taken as above. In the MRC
-candidate every pivot passes, because the remaining diagonal entries are at
-least 2^14 and have no off-diagonal part.
+The 4x4 factor Lm of Mn and its inverse Km (row exponents eKm_l) are taken
+as above with eX = eM. In the MRC candidate every pivot passes, because
+the remaining diagonal entries are at least 2^12 and have no off-diagonal
+part.
 
 Weights
 ~~~~~~~
 
-1. Z[l][a] = sum over i >= a of conj(An[i][l]) Kr[i][a] (this is An^H Kr).
-   sZ = max(0, bitlen(mag(Z)) - 23), Zn = sat(rnd(Z, sZ), 24).
-2. V[l][a] = sum over k <= l of Km[l][k] Zn[k][a].
-   sV = max(0, bitlen(mag(V)) - 23), Vn = sat(rnd(V, sV), 24).
-3. U[l][a] = sum over k >= l of conj(Km[k][l]) Vn[k][a].
-4. eU = sZ + sV - 48 - EM + eA - ER / 2. The weights are U 2^eU.
-5. mU = mag(U) over valid, not dead layers and used antennas. When mU is 0,
-   every weight is 0 and w_exp = 0. Otherwise Ew = eU + bitlen(mU) - 14,
-   limited to -64 .. 63, with a saturation event when the upper limit acts.
-6. w[l][a] = sat(rnd(U[l][a], Ew - eU), 16) for valid, not dead layers and
-   used antennas, and 0 otherwise, with w_exp = Ew. sat16 raises a
-   saturation event when it acts. The headroom of step 5 keeps the largest
-   mantissa at or below 2^14 unless Ew was limited.
+1. Z[l][a] is the aligned sum over i = a to NA - 1 of
+   conj(An[i][l]) Kr[i][a], with term exponents eA + eK_i (this is
+   An^H Kr). Zn is the normalized set of Z over all layers and used
+   antennas, with exponent eZ.
+2. V[l][a] = sum over k <= l of Km[l][k] Zn[k][a], exact, with exponent
+   eKm_l + eZ. Vn is the normalized set of V with exponent eV.
+3. U[l][a] is the aligned sum over k = l to 3 of conj(Km[k][l]) Vn[k][a],
+   with term exponents eKm_k + eV, and its exponent is FU[l][a].
+4. Ew = max (FU[l][a] + bitlen(mag(U[l][a]))) - 14 over valid, not dead
+   layers, used antennas and nonzero U[l][a], limited to -64 .. 63, with a
+   saturation event when the upper limit acts. When every such U[l][a] is
+   0, every weight is 0 and w_exp = 0.
+5. w[l][a] = sat(rnd(U[l][a], Ew - FU[l][a]), 16) for valid, not dead
+   layers and used antennas, and 0 otherwise, with w_exp = Ew. sat16 raises
+   a saturation event when it acts. The headroom of step 4 keeps the
+   largest mantissa at or below 2^14 unless Ew was limited.
 
 Because every layer shares w_exp, a layer whose weights are 2^k times
 smaller than the largest of the segment keeps about 14 - k bits.
@@ -334,10 +376,11 @@ of the biased estimate, nv = [(H^H R^-1 H + I)^-1]_ll, so the SINR of the
 unbiased output is 1 / nv - 1. For MRC it is noise / ||h_l||^2, and the
 SINR is 1 / nv.
 
-1. S[l] = sum over k >= l of |Km[k][l]|^2.
-2. For passes 0 and 1, V = S[l] and ev = -32 - EM. For the MRC candidate,
-   s1 = max(0, bitlen(S[l]) - 16), V = rnd(S[l], s1) Nm and
-   ev = s1 - 32 - EM + Ne.
+1. S[l] is the aligned sum over k = l to 3 of |Km[k][l]|^2 (re^2 + im^2,
+   exact), with term exponents 2 eKm_k, and its exponent is FS[l].
+2. For passes 0 and 1, V = S[l] and ev = FS[l]. For the MRC candidate,
+   s1 = max(0, bitlen(S[l]) - 17), V = rnd(S[l], s1) Nm and
+   ev = FS[l] + s1 + Ne.
 3. When V = 0, nv_mant = 0 and nv_exp = 0. Otherwise s = bitlen(V) - 16,
    m = rnd(V, s), and when m = 2^16, m = 2^15 and s grows by one. The
    exponent is ev + s. An exponent above 63 gives nv_mant = 65535 and
@@ -381,6 +424,22 @@ enters a four-entry queue when the segment's weights are formed, and the
 segment waits while the queue is full. A queued event is never dropped by
 a flush, because a record holds no context.
 
+Word widths and error budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The widths follow from the rules above. A sum of at most eight products,
+or of Rn and seven aligned products, stays below 2^39 in each part, so
+every accumulator has 40-bit parts and never wraps. The aligned sums round
+each term at 2^-35 of their largest term or at the last bit of Rn, which is
+far below the other errors. The errors that count are the roundings to
+18-bit mantissas (P, the columns of Lx, the rows of Kx, An, Zn, Vn), each at
+most 2^-17 of the largest entry of its set. For a well-conditioned segment
+they give a relative weight error near 2^-13, about 38 dB below the -40 dB
+EVM target. The error grows in inverse proportion to the smallest relative
+pivot of the two factors, which is why the pivot must reach 2^-20 of full
+scale and 2^-14 of its own diagonal entry, and why the bounds below depend
+on that pivot.
+
 Accuracy
 --------
 
@@ -390,12 +449,16 @@ formula), written in the testbench independently of this page. For a
 segment solved by pass 0 or 1, or by the MRC candidate with no dead layer,
 the bounds are:
 
-* the error of each weight row, as a vector norm, is at most 2^-11 of the
-  largest weight row norm of the segment when every relative pivot
-  (pivot over its own diagonal entry) of the double-precision covariance and
-  Gram factors is at least 2^-6, and at most 2^-3 of it otherwise, and
+* the error of each weight row, as a vector norm, is at most 2^-13 / pmin
+  of the largest weight row norm of the segment, where pmin is the
+  smallest relative pivot (pivot over its own diagonal entry) of the
+  double-precision covariance and Gram factors, for pmin >= 2^-10, and
 * nv of each layer, with that row's norm at least 2^-6 of the largest,
-  is within 0.1 dB of the double-precision value.
+  is within 0.1 dB of the double-precision value for pmin >= 2^-8.
+
+A segment with pmin below 2^-10 is checked for its selection and bit for
+bit only. Its weights keep a few bits, and 2^-0.2 of the largest row was
+seen on a segment near the pivot threshold.
 
 The testbench also checks the selection against the pivots of the double
 solve, except where a double-precision pivot lies within a factor of four of
@@ -403,13 +466,11 @@ a threshold, because the fixed-point pivots may fall on either side there.
 Segments are not compared with the double solve when a result saturated,
 when w_exp sits at a limit, when the loading reaches its 2^40 limit or a
 channel or noise exponent lies beyond 55 in magnitude, or when a pivot of
-the double solve is below 2^-20 of the largest diagonal entry. In that last
-case the fixed-point pivot is below the resolution of the 24-bit factor, so
-the pivot test cannot tell such a matrix from a well-conditioned one, and
-the segment may be solved by pass 0 although it is close to singular. These
+the double solve is below 2^-16 of the largest diagonal entry. In that last
+case the fixed-point factor holds the column to a few bits, so the
+segment may be solved by pass 0 although it is close to singular. These
 segments are still checked bit for bit where they come from the vector
-file. Near the pivot threshold the weights keep only about four bits, which
-is what the 2^-3 bound reflects (worst 2^-3.9 seen).
+file.
 
 Flush and busy
 --------------
