@@ -16,11 +16,6 @@ computation without whitening and with the Gram matrix cut to its diagonal.
 Reciprocals and reciprocal square roots come from a constant seed table and
 Newton steps.
 
-Every segment is solved three ways side by side: with the normal loading
-(pass 0), with the heavier loading (pass 1), and as MRC (the MRC candidate).
-The first of these whose pivots pass is used, so a retry or a fallback
-never costs a solver slot.
-
 Ports
 -----
 
@@ -63,34 +58,71 @@ Ports
 Operation
 ---------
 
-The unit holds a number of solver lanes (14 in a build with eight antennas,
-8 with four and 6 with two). Only the eight-antenna count has been
-measured: back-to-back four-layer records take 55.8 cycles a segment with
-IRC (rate phase of solve_seed1) and 43.1 without it (solve_reduced_seed3).
-Segment records are dealt to the lanes in
-turn, and a record is accepted when the next lane in turn is free. Each
-lane solves its segment alone, so the lanes together start one segment
-every SEG_CYCLES (64) cycles as long as a lane finishes within the number
-of lanes times 64 cycles. Weight records leave in the order the segment
-records arrived, because the lanes are read out in the same turn.
+The datapath is a set of engines (12 in a build with eight antennas, 7 with
+four and 4 with two). Each engine holds eight candidate threads and gives
+them turns in a fixed order, one operation a cycle, so a thread issues one
+operation every eight cycles and its result is written back before its next
+turn. Because the turns never collide, there is no scoreboard, stall or
+bypass inside an engine, and a thread takes exactly the same time whatever
+the other threads do.
 
-A lane runs its three candidates (pass 0, pass 1 and the MRC candidate) at
-the same time, each on a sequencer of its own with its own reciprocal
-square root pipeline. The three sequencers share the lane's dot product
-pipeline, which takes one dot product of up to eight complex terms a cycle,
-by fixed priority (pass 0 first). Every segment runs all three candidates
-to their end or to their first failing pivot, so the time a lane takes does
-not grow when a segment retries or falls back.
+Every segment is solved three ways at once, each by a thread of its own:
+with the normal loading (pass 0), with the heavier loading (pass 1), and as
+MRC (the MRC candidate). The first of these whose pivots pass is used, so a
+retry or a fallback never costs a solver slot. A segment record is taken
+into a table of 64 entries, its inputs are normalized once, and its
+candidate threads are started in any free slots of any engines. A thread
+that fails a pivot ends at once and frees its slot.
 
-Every step is pipelined for the 2,712 ps clock (doc/synthesis.rst gives
-the timing of a lane), and the pipelining changes no result, only the time
-a lane takes. The dot product pipeline has five
-stages (operands, products, sum, scaling and rounding), and a conjugated
-operand is formed inside the product stage. The reciprocal square root
-takes nine cycles. The channel normalization, the loaded covariance, the
-Gram matrix, the row normalization and the noise variance each find a
-largest value or its leading one in a cycle of their own, ahead of the
-shift that uses it.
+An operation is one of a small set, applied to one word of eight complex
+18-bit mantissas or to one half of it: a multiply-add of a column or row by
+a scalar (the sums of the factors, their inverses, Z, V and U), a dot
+product of four terms (A and the Gram matrix), a pivot step, a column or row
+scaling by a reciprocal square root, and the rounding of a finished set to
+its shared exponent. Each engine has four complex multipliers, built as
+sixteen real 18 by 18 bit multipliers, which also serve the scalings (eight
+real-by-complex products) and the noise products. Each engine has one
+reciprocal square root pipeline of six 18 by 18 bit or smaller products,
+one a stage.
+
+An engine pipeline has eight stages: context and memory read, operand
+selection and leading-one count, the maximum of a set, rounding to
+mantissas, the products, the aligned sums, the maximum of the results, and
+the final rounding with the write-back. No stage holds both a multiply and
+an add, and no carry-propagate add is wider than 40 bits.
+
+The work of one four-layer MMSE-IRC segment at eight antennas is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Complex multiply-adds, both passes and the MRC candidate
+     - 1,552, plus 200 real-by-complex scalings
+   * - Engine operations, pass 0, pass 1 and MRC candidate
+     - 307, 307 and 86
+   * - Complex multipliers
+     - 48 (192 real multipliers), plus 72 real multipliers in the reciprocal
+       square roots
+   * - Multiplier use at one segment every 64 cycles
+     - 51 percent
+   * - Engine turns used at one segment every 64 cycles
+     - 91 percent
+   * - Time of a pass thread
+     - 2,456 cycles
+   * - Segments in flight at one segment every 64 cycles
+     - about 38 (96 thread slots)
+
+Matrix state sits in memories of each engine, behind tce_ram_1r1w: the
+factor columns, An, Zn and Vn (RAM A, 256 words of 288 bits), the inverse
+rows and a second copy of An (RAM B, 128 words), the raw sums (two halves
+of 128 words of 320 bits) and the thread inputs (8 words). The thread
+context (position in the program, exponents and flags) and the reciprocal
+square roots are held in flops, each under 4,096 bits an engine. The
+results of each candidate go over a shared bus, one word a cycle, to the
+weight and status memories of the segment table, and weight records leave
+in the order the segment records arrived.
 
 .. list-table::
    :header-rows: 1
@@ -98,28 +130,22 @@ shift that uses it.
    * - Module
      - Function
    * - tce_solve
-     - Mode of the segment, dispatch to the lanes, collection in order,
-       fallback events, flush and busy
-   * - tce_solve_lane
-     - Channel normalization and noise floor, the three candidates, their
-       arbitration and the selection
-   * - tce_solve_pass
-     - Sequencer and matrices of one candidate: both Cholesky factors and
-       inverses, and the matrix products (whitening, Gram matrix, Z, V and U)
-   * - tce_solve_cov
-     - Loaded covariance of pass 0 or pass 1
-   * - tce_solve_gram
-     - Gram matrix plus identity, its normalization and the dead layers
-   * - tce_solve_norm
-     - Scratch rows of a product, their normalization and the weight exponent
-   * - tce_solve_nv
-     - Noise variance of each layer
-   * - tce_solve_dot
-     - Dot product pipeline with the division by a square root
+     - Mode of the segment, segment table, thread dispatch, result bus,
+       selection, emission in order, fallback events, flush and busy
+   * - tce_solve_front
+     - Channel normalization, noise floor and the loading and shift of each
+       pass
+   * - tce_solve_engine
+     - Eight thread contexts, their turns, the memories and the write-back
+   * - tce_solve_prog
+     - The program of a candidate: the operation of a turn and the next
+       position
+   * - tce_solve_alu
+     - The engine datapath from the operands to the written results
    * - tce_solve_rsq
      - Reciprocal square root by seed table and two Newton steps
    * - tce_solve_pkg
-     - Widths, request and result types, rounding functions
+     - Widths, word layouts, thread context and result types
 
 The tags ctx, pidx, sym, seg, the segment entry, phase_step, layer_fault
 and last are copied unchanged from seg_rec to wt_rec. Every other field of
@@ -137,10 +163,8 @@ segment:
 Every layer of a segment therefore gets a row of the same joint solve. The
 strongest mode is used because a joint MMSE solve needs every layer of the
 segment, and a user that asked for MRC loses nothing by sharing it. In a
-build with CFG.en_irc = 0 the covariance path is removed by generate (the
-covariance factor becomes a single pivot of the diagonal noise matrix), cov
-and cov_exp are not read, and a user in RX_MMSE_IRC mode is solved as
-RX_MMSE.
+build with CFG.en_irc = 0, cov and cov_exp are not read and a user in
+RX_MMSE_IRC mode is solved as RX_MMSE.
 
 Arithmetic
 ----------
@@ -435,7 +459,7 @@ far below the other errors. The errors that count are the roundings to
 18-bit mantissas (P, the columns of Lx, the rows of Kx, An, Zn, Vn), each at
 most 2^-17 of the largest entry of its set. For a well-conditioned segment
 they give a relative weight error near 2^-13, about 38 dB below the -40 dB
-EVM target. The error grows in inverse proportion to the smallest relative
+EVM target, which is also the rounding of the 16-bit weights themselves. The error grows in inverse proportion to the smallest relative
 pivot of the two factors, which is why the pivot must reach 2^-20 of full
 scale and 2^-14 of its own diagonal entry, and why the bounds below depend
 on that pivot.
@@ -449,7 +473,7 @@ formula), written in the testbench independently of this page. For a
 segment solved by pass 0 or 1, or by the MRC candidate with no dead layer,
 the bounds are:
 
-* the error of each weight row, as a vector norm, is at most 2^-13 / pmin
+* the error of each weight row, as a vector norm, is at most 2^-12 / pmin
   of the largest weight row norm of the segment, where pmin is the
   smallest relative pivot (pivot over its own diagonal entry) of the
   double-precision covariance and Gram factors, for pmin >= 2^-10, and
