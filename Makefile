@@ -69,21 +69,14 @@ test:
 
 # Undriven and multiply driven bits come from Verilator on the synthesis view.
 # Latches, loops and conflicting drivers come from Yosys.
-# Modules that tce_top instantiates many times are checked once as tops of
-# their own and stand as port-only stand-ins in the check of tce_top, because
-# the front end elaborates every instance separately (14 solver lanes held
-# 9 GB in Yosys).
-ELAB_SEPARATE := tce_solve_lane
-
 elab: check-files
 	@mkdir -p build/elab
-	@for top in $(ELAB_SEPARATE) $(TOP) $(UNWIRED_TOPS); do \
+	@for top in $(TOP) $(UNWIRED_TOPS); do \
 	  echo "elab: driver check of the synthesis view, top $$top"; \
 	  verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-UNDRIVEN -Werror-UNDRIVEN \
 	    -Werror-MULTIDRIVEN -f rtl/tce_default.f $(MACROS) --top-module $$top || exit 1; \
-	  stubs=""; [ "$$top" = "$(TOP)" ] && stubs="$(ELAB_SEPARATE)"; \
 	  echo "elab: yosys, top $$top"; \
-	  ELAB_TOP=$$top ELAB_STUBS="$$stubs" TMPDIR=/tmp yosys -q -l build/elab/yosys_$$top.log -c syn/elab.tcl \
+	  ELAB_TOP=$$top TMPDIR=/tmp yosys -q -l build/elab/yosys_$$top.log -c syn/elab.tcl \
 	    || exit 1; \
 	done
 

@@ -66,13 +66,10 @@ rtl/tce_ring_addr.sv
 rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_rsq.sv
-rtl/tce_solve_dot.sv
-rtl/tce_solve_cov.sv
-rtl/tce_solve_gram.sv
-rtl/tce_solve_norm.sv
-rtl/tce_solve_nv.sv
-rtl/tce_solve_pass.sv
-rtl/tce_solve_lane.sv
+rtl/tce_solve_prog.sv
+rtl/tce_solve_alu.sv
+rtl/tce_solve_engine.sv
+rtl/tce_solve_front.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cov.sv
 rtl/tce_stats_doppler.sv

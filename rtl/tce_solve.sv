@@ -22,13 +22,20 @@ module tce_solve
     output logic       [NUM_CTX-1:0] busy
 );
 
-  localparam int unsigned NUM_LANES = lane_count(CFG.num_antennas);
-  localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam int unsigned ENGINES = engine_count(CFG.num_antennas);
+  localparam int unsigned ENG_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam int unsigned REC_DEPTH = 4;
   localparam int unsigned LCOUNT_W = $clog2(MAX_LAYERS + 1);
-  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(NUM_LANES - 1);
+  localparam int unsigned RES_AW = SEGS_W + 2;
+  localparam int unsigned FRONT_CYCLES = 3;
 
-  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [ENG_W-1:0] eng_t;
+
+  typedef enum logic [1:0] {
+    MODE_MRC,
+    MODE_MMSE,
+    MODE_IRC
+  } mode_e;
 
   // Tags copied from the segment record to the weight record
   typedef struct packed {
@@ -40,12 +47,23 @@ module tce_solve
     phase_t [MAX_LAYERS-1:0] phase_step;
     logic [MAX_LAYERS-1:0]   layer_fault;
     logic                    last;
-  } lane_tag_t;
+  } seg_tag_t;
+
+  // Status of a candidate
+  typedef struct packed {
+    logic                      sat;
+    logic [MAX_LAYERS-1:0]     dead;
+    bfp_exp_t                  w_exp;
+    mant_t [MAX_LAYERS-1:0]    nv_mant;
+    bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
+  } cand_status_t;
+
+  typedef cplx16_t [MAX_ANT-1:0] wrow_t;
 
   // --------------------------------------------------------------------------
   // Segment mode from the users of the valid layers
   // --------------------------------------------------------------------------
-  rx_mode_e seg_mode;
+  mode_e seg_mode;
 
   always_comb begin
     logic irc_any;
@@ -64,89 +82,319 @@ module tce_solve
         endcase
       end
     end
-    if (irc_any && CFG.en_irc) seg_mode = RX_MMSE_IRC;
-    else if (mmse_any) seg_mode = RX_MMSE;
-    else seg_mode = RX_MRC;
+    if (irc_any && CFG.en_irc) seg_mode = MODE_IRC;
+    else if (mmse_any) seg_mode = MODE_MMSE;
+    else seg_mode = MODE_MRC;
   end
 
   // --------------------------------------------------------------------------
-  // Dispatch to the lanes in turn
+  // Segment table
   // --------------------------------------------------------------------------
-  logic      [NUM_LANES-1:0] lane_busy_q;
-  logic      [NUM_LANES-1:0] lane_drop_q;
-  lane_tag_t                 lane_tag_q  [NUM_LANES];
-  lane_t                     disp_q;
-  lane_t                     coll_q;
-  logic                      alive_q;
-  logic                      accept;
+  logic     [SEGS-1:0]                 entry_valid_q;
+  logic     [SEGS-1:0]                 entry_drop_q;
+  logic     [SEGS-1:0]                 entry_ctx_q;
+  logic     [SEGS-1:0]                 entry_empty_q;
+  logic     [SEGS-1:0][           1:0] entry_mode_q;
+  logic     [SEGS-1:0][           2:0] entry_done_q;
+  logic     [SEGS-1:0][           2:0] entry_fail_q;
+  logic     [SEGS-1:0][MAX_LAYERS-1:0] entry_layers_q;
+  seg_idx_t                            tail_q;
+  seg_idx_t                            head_q;
 
-  assign seg_rec_ready = alive_q && !lane_busy_q[disp_q];
+  // --------------------------------------------------------------------------
+  // Front end and dispatch
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    FE_IDLE,
+    FE_PREP,
+    FE_DISPATCH
+  } fe_state_e;
+
+  fe_state_e                   fe_state_q;
+  logic       [           1:0] fe_wait_q;
+  logic       [           1:0] fe_cand_q;
+  mode_e                       fe_mode_q;
+  logic                        fe_ctx_q;
+  logic       [MAX_LAYERS-1:0] fe_valid_q;
+  logic                        alive_q;
+  logic                        accept;
+  thread_in_t [           2:0] fe_thread;
+  sexp_t      [           1:0] fe_frame;
+  logic       [           1:0] fe_no_diag;
+
+  assign seg_rec_ready = alive_q && fe_state_q == FE_IDLE && !entry_valid_q[tail_q];
   assign accept = seg_rec_valid && seg_rec_ready;
 
-  logic      [ NUM_LANES-1:0] lane_done;
-  cand_res_t                  lane_res     [NUM_LANES];
-  logic      [MAX_LAYERS-1:0] lane_fallback[NUM_LANES];
+  tce_solve_front #(
+      .CFG(CFG)
+  ) u_front (
+      .clk        (clk),
+      .start      (accept),
+      .h_mean     (seg_rec.h_mean),
+      .h_exp      (seg_rec.h_exp),
+      .noise_mant (seg_rec.noise_mant),
+      .noise_exp  (seg_rec.noise_exp),
+      .cov        (seg_rec.cov),
+      .cov_exp    (seg_rec.cov_exp),
+      .layer_valid(seg_rec.entry.layer_valid),
+      .irc        (seg_mode == MODE_IRC),
+      .thread     (fe_thread),
+      .cov_frame  (fe_frame),
+      .no_diag    (fe_no_diag)
+  );
 
-  for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane
-    tce_solve_lane #(
-        .CFG  (CFG),
-        .res_t(cand_res_t)
-    ) u_lane (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .start      (accept && disp_q == lane_t'(k)),
-        .cancel     (lane_drop_q[k]),
-        .h_mean     (seg_rec.h_mean),
-        .h_exp      (seg_rec.h_exp),
-        .noise_mant (seg_rec.noise_mant),
-        .noise_exp  (seg_rec.noise_exp),
-        .cov        (seg_rec.cov),
-        .cov_exp    (seg_rec.cov_exp),
-        .layer_valid(seg_rec.entry.layer_valid),
-        .mode       (seg_mode),
-        .done       (lane_done[k]),
-        .res        (lane_res[k]),
-        .fallback   (lane_fallback[k])
+  // Find a free slot
+  logic      [ENGINES-1:0][SLOTS-1:0] eng_free;
+  logic                               slot_found;
+  eng_t                               slot_eng;
+  slot_idx_t                          slot_idx;
+
+  always_comb begin
+    slot_found = 1'b0;
+    slot_eng   = '0;
+    slot_idx   = '0;
+    for (int e = ENGINES - 1; e >= 0; e--) begin
+      for (int s = SLOTS - 1; s >= 0; s--) begin
+        if (eng_free[e][s]) begin
+          slot_found = 1'b1;
+          slot_eng   = eng_t'(e);
+          slot_idx   = slot_idx_t'(s);
+        end
+      end
+    end
+  end
+
+  logic dispatch;
+  thread_ctx_t start_ctx;
+
+  assign dispatch = fe_state_q == FE_DISPATCH && slot_found;
+
+  always_comb begin
+    logic pass;
+    pass = fe_cand_q != 2'(CAND_MRC);
+    start_ctx = '0;
+    start_ctx.active = 1'b1;
+    start_ctx.cand = fe_cand_q;
+    start_ctx.seg = tail_q;
+    start_ctx.valid = fe_valid_q;
+    start_ctx.phase = pass ? PH_CHOL : PH_A;
+    start_ctx.fail = pass && fe_no_diag[fe_cand_q[0]];
+    start_ctx.ex = pass ? fe_frame[fe_cand_q[0]] : '0;
+    start_ctx.eh = fe_thread[CAND_MRC].chan_exp;
+    for (int a = 0; a < MAX_ANT; a++) start_ctx.ekr[a] = pass ? '0 : sexp_t'(-16);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+      fe_state_q <= FE_IDLE;
+      fe_wait_q <= '0;
+      fe_cand_q <= '0;
+      fe_mode_q <= MODE_MRC;
+      fe_ctx_q <= '0;
+      fe_valid_q <= '0;
+      tail_q <= '0;
+    end else begin
+      alive_q <= 1'b1;
+      unique case (fe_state_q)
+        FE_IDLE: begin
+          if (accept) begin
+            fe_mode_q  <= seg_mode;
+            fe_ctx_q   <= seg_rec.ctx;
+            fe_valid_q <= seg_rec.entry.layer_valid;
+            fe_wait_q  <= 2'(FRONT_CYCLES - 1);
+            fe_cand_q  <= (seg_mode == MODE_MRC) ? 2'(CAND_MRC) : 2'(CAND_PASS0);
+            if (seg_rec.entry.layer_valid == '0) begin
+              tail_q <= tail_q + seg_idx_t'(1);
+            end else begin
+              fe_state_q <= FE_PREP;
+            end
+          end
+        end
+        FE_PREP: begin
+          if (fe_wait_q == '0) fe_state_q <= FE_DISPATCH;
+          else fe_wait_q <= fe_wait_q - 2'd1;
+        end
+        FE_DISPATCH: begin
+          if (dispatch) begin
+            if (fe_cand_q == 2'(CAND_MRC)) begin
+              fe_state_q <= FE_IDLE;
+              tail_q <= tail_q + seg_idx_t'(1);
+            end else begin
+              fe_cand_q <= fe_cand_q + 2'd1;
+            end
+          end
+        end
+        default: fe_state_q <= FE_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Engines and the result bus
+  // --------------------------------------------------------------------------
+  logic      [ENGINES-1:0] res_valid;
+  logic      [ENGINES-1:0] res_ready;
+  res_word_t               res_word  [ENGINES];
+  eng_t                    rr_q;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    tce_solve_engine #(
+        .CFG(CFG)
+    ) u_engine (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .start     (dispatch && slot_eng == eng_t'(e)),
+        .start_slot(slot_idx),
+        .start_ctx (start_ctx),
+        .start_in  (fe_thread[fe_cand_q]),
+        .free      (eng_free[e]),
+        .res_valid (res_valid[e]),
+        .res_ready (res_ready[e]),
+        .res       (res_word[e])
     );
   end
 
-  // In a build without the covariance path these fields are not read
-  if (!CFG.en_irc) begin : g_no_cov
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_cov;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_cov = ^{seg_rec.cov, seg_rec.cov_exp};
+  // Grant the bus round robin
+  logic      bus_valid;
+  res_word_t bus_word;
+  eng_t      bus_eng;
+
+  always_comb begin
+    bus_valid = 1'b0;
+    bus_eng   = rr_q;
+    for (int n = ENGINES - 1; n >= 0; n--) begin
+      eng_t e;
+      e = eng_t'((int'(rr_q) + n) % ENGINES);
+      if (res_valid[e]) begin
+        bus_valid = 1'b1;
+        bus_eng   = e;
+      end
+    end
+    res_ready = '0;
+    if (bus_valid) res_ready[bus_eng] = 1'b1;
+    bus_word = res_word[bus_eng];
   end
 
+  // Store the results
+  logic         [RES_AW-1:0] res_wr_addr;
+  cand_status_t              bus_status;
+
+  assign res_wr_addr = {bus_word.seg, bus_word.cand};
+  assign bus_status = '{
+          sat: bus_word.sat,
+          dead: bus_word.dead,
+          w_exp: bus_word.w_exp,
+          nv_mant: bus_word.nv_mant,
+          nv_exp: bus_word.nv_exp
+      };
+
+  logic     [RES_AW-1:0] res_rd_addr;
+  logic                  res_rd;
+  seg_tag_t              in_tag;
+
+  assign in_tag = '{
+          ctx: seg_rec.ctx,
+          pidx: seg_rec.pidx,
+          sym: seg_rec.sym,
+          seg: seg_rec.seg,
+          entry: seg_rec.entry,
+          phase_step: seg_rec.phase_step,
+          layer_fault: seg_rec.layer_fault,
+          last: seg_rec.last
+      };
+  wrow_t        [MAX_LAYERS-1:0] rd_rows;
+  cand_status_t                  rd_status;
+  seg_tag_t                      rd_tag;
+
+  for (genvar l = 0; l < MAX_LAYERS; l++) begin : g_wrow
+    tce_ram_1r1w #(
+        .WIDTH($bits(wrow_t)),
+        .DEPTH(SEGS * 4)
+    ) u_wrow (
+        .clk    (clk),
+        .wr_en  (bus_valid && !bus_word.status && bus_word.layer == 2'(l)),
+        .wr_addr(res_wr_addr),
+        .wr_data(bus_word.w),
+        .rd_en  (res_rd),
+        .rd_addr(res_rd_addr),
+        .rd_data(rd_rows[l])
+    );
+  end
+
+  tce_ram_1r1w #(
+      .WIDTH($bits(cand_status_t)),
+      .DEPTH(SEGS * 4)
+  ) u_status (
+      .clk    (clk),
+      .wr_en  (bus_valid && bus_word.status),
+      .wr_addr(res_wr_addr),
+      .wr_data(bus_status),
+      .rd_en  (res_rd),
+      .rd_addr(res_rd_addr),
+      .rd_data(rd_status)
+  );
+
+  tce_ram_1r1w #(
+      .WIDTH($bits(seg_tag_t)),
+      .DEPTH(SEGS)
+  ) u_tag (
+      .clk    (clk),
+      .wr_en  (accept),
+      .wr_addr(tail_q),
+      .wr_data(in_tag),
+      .rd_en  (res_rd),
+      .rd_addr(head_q),
+      .rd_data(rd_tag)
+  );
+
   // --------------------------------------------------------------------------
-  // Collection in order
+  // Selection and emission in order
   // --------------------------------------------------------------------------
-  logic                       out_valid_q;
-  wt_rec_t                    out_q;
-  logic                       out_take;
-  logic                       head_ready;
-  logic                       head_drop;
-  logic                       head_emit;
-  logic                       rec_in_ready;
-  lane_tag_t                  head_tag;
-  cand_res_t                  head_res;
-  logic      [MAX_LAYERS-1:0] head_fallback;
+  logic                     head_ready;
+  logic                     head_drop;
+  logic    [           1:0] head_cand;
+  logic                     read_q;
+  logic    [           1:0] read_cand_q;
+  logic                     read_empty_q;
+  logic                     read_fallback_q;
+  logic                     read_mrc_q;
+  logic                     read_drop_q;
+  logic                     out_valid_q;
+  wt_rec_t                  out_q;
+  logic                     out_take;
+  logic                     rec_in_ready;
+  logic    [MAX_LAYERS-1:0] emit_fallback;
+  logic                     emit;
 
   assign out_take = out_valid_q && wt_rec_ready;
-  assign head_tag = lane_tag_q[coll_q];
-  assign head_res = lane_res[coll_q];
 
-  // The lane has already turned fail and dead into the fallback flags
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_head = ^{head_res.fail, head_res.dead};
-  assign head_fallback = lane_fallback[coll_q];
-  assign head_ready = lane_busy_q[coll_q] && lane_done[coll_q];
-  assign head_drop = head_ready && lane_drop_q[coll_q];
-  assign head_emit = head_ready && !lane_drop_q[coll_q] && !ctx_flush[head_tag.ctx]
-                  && (!out_valid_q || out_take)
-                  && (head_fallback == '0 || rec_in_ready);
+  always_comb begin
+    logic [2:0] need;
+    unique case (entry_mode_q[head_q])
+      2'(MODE_MRC): need = 3'b100;
+      default: need = 3'b111;
+    endcase
+    head_ready = entry_valid_q[head_q] &&
+        (entry_empty_q[head_q] || (entry_done_q[head_q] & need) == need);
+    head_drop = entry_drop_q[head_q] || ctx_flush[entry_ctx_q[head_q]];
+    if (entry_mode_q[head_q] == 2'(MODE_MRC)) head_cand = 2'(CAND_MRC);
+    else if (!entry_fail_q[head_q][CAND_PASS0]) head_cand = 2'(CAND_PASS0);
+    else if (!entry_fail_q[head_q][CAND_PASS1]) head_cand = 2'(CAND_PASS1);
+    else head_cand = 2'(CAND_MRC);
+  end
+
+  // Read one record at a time, once the output and the event queue are free
+  assign res_rd = head_ready && !head_drop && !read_q && !out_valid_q && rec_in_ready;
+  assign res_rd_addr = {head_q, head_cand};
+
+  always_comb begin
+    emit_fallback = '0;
+    if (!read_empty_q && read_mrc_q) emit_fallback = rd_status.dead & rd_tag.entry.layer_valid;
+    else if (!read_empty_q && read_fallback_q) emit_fallback = rd_tag.entry.layer_valid;
+  end
+
+  assign emit = read_q && !read_drop_q && !ctx_flush[rd_tag.ctx];
 
   // Build the fallback event
   rec_event_t fallback_event;
@@ -156,15 +404,15 @@ module tce_solve
     logic                found;
     fallback_event = '0;
     fallback_event.code = REC_FALLBACK;
-    fallback_event.ctx = head_tag.ctx;
-    fallback_event.slot = ctx_cfg[head_tag.ctx].slot;
-    fallback_event.sym = head_tag.sym;
+    fallback_event.ctx = rd_tag.ctx;
+    fallback_event.slot = ctx_cfg[rd_tag.ctx].slot;
+    fallback_event.sym = rd_tag.sym;
     count = '0;
     found = 1'b0;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      if (head_fallback[l]) begin
+      if (emit_fallback[l]) begin
         count = count + LCOUNT_W'(1);
-        if (!found) fallback_event.user = head_tag.entry.layer_user[l];
+        if (!found) fallback_event.user = rd_tag.entry.layer_user[l];
         found = 1'b1;
       end
     end
@@ -180,7 +428,7 @@ module tce_solve
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (head_emit && head_fallback != '0),
+      .in_valid (emit && emit_fallback != '0),
       .in_ready (rec_in_ready),
       .in_data  (fallback_event),
       .out_valid(rec_valid),
@@ -190,40 +438,73 @@ module tce_solve
   );
 
   // --------------------------------------------------------------------------
-  // Lane bookkeeping
+  // Table bookkeeping
   // --------------------------------------------------------------------------
+  logic release_head;
+
+  assign release_head = res_rd || (head_ready && head_drop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q <= 1'b0;
-      lane_busy_q <= '0;
-      lane_drop_q <= '0;
-      disp_q <= '0;
-      coll_q <= '0;
+      entry_valid_q <= '0;
+      entry_drop_q <= '0;
+      entry_ctx_q <= '0;
+      entry_empty_q <= '0;
+      entry_mode_q <= '0;
+      entry_done_q <= '0;
+      entry_fail_q <= '0;
+      entry_layers_q <= '0;
+      head_q <= '0;
+      read_q <= 1'b0;
+      read_cand_q <= '0;
+      read_empty_q <= 1'b0;
+      read_fallback_q <= 1'b0;
+      read_mrc_q <= 1'b0;
+      read_drop_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
-
       // Drop held segments on a flush
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (lane_busy_q[k] && ctx_flush[lane_tag_q[k].ctx]) lane_drop_q[k] <= 1'b1;
+      for (int s = 0; s < SEGS; s++) begin
+        if (entry_valid_q[s] && ctx_flush[entry_ctx_q[s]]) entry_drop_q[s] <= 1'b1;
       end
 
-      // Start a lane
+      // Open an entry
       if (accept) begin
-        lane_busy_q[disp_q] <= 1'b1;
-        lane_drop_q[disp_q] <= ctx_flush[seg_rec.ctx];
-        disp_q <= (disp_q == LAST_LANE) ? '0 : disp_q + lane_t'(1);
+        entry_valid_q[tail_q] <= 1'b1;
+        entry_drop_q[tail_q] <= ctx_flush[seg_rec.ctx];
+        entry_ctx_q[tail_q] <= seg_rec.ctx;
+        entry_empty_q[tail_q] <= seg_rec.entry.layer_valid == '0;
+        entry_mode_q[tail_q] <= 2'(seg_mode);
+        entry_done_q[tail_q] <= '0;
+        entry_fail_q[tail_q] <= '0;
+        entry_layers_q[tail_q] <= seg_rec.entry.layer_valid;
       end
 
-      // Release the head lane
-      if (head_drop || head_emit) begin
-        lane_busy_q[coll_q] <= 1'b0;
-        lane_drop_q[coll_q] <= 1'b0;
-        coll_q <= (coll_q == LAST_LANE) ? '0 : coll_q + lane_t'(1);
+      // Record the end of a candidate
+      if (bus_valid && bus_word.status) begin
+        entry_done_q[bus_word.seg][bus_word.cand] <= 1'b1;
+        entry_fail_q[bus_word.seg][bus_word.cand] <= bus_word.fail;
+      end
+
+      // Release the head entry
+      if (release_head) begin
+        entry_valid_q[head_q] <= 1'b0;
+        head_q <= head_q + seg_idx_t'(1);
+      end
+
+      read_q <= res_rd;
+      if (res_rd) begin
+        read_cand_q <= head_cand;
+        read_empty_q <= entry_empty_q[head_q];
+        read_mrc_q <= head_cand == 2'(CAND_MRC) && entry_mode_q[head_q] == 2'(MODE_MRC);
+        read_fallback_q <= head_cand == 2'(CAND_MRC) && entry_mode_q[head_q] != 2'(MODE_MRC);
+        read_drop_q <= 1'b0;
+      end else if (read_q) begin
+        read_drop_q <= 1'b0;
       end
 
       // Output register
-      if (head_emit) begin
+      if (emit) begin
         out_valid_q <= 1'b1;
       end else if (out_take || (out_valid_q && ctx_flush[out_q.ctx])) begin
         out_valid_q <= 1'b0;
@@ -232,32 +513,27 @@ module tce_solve
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      lane_tag_q[disp_q] <= '{
-          ctx: seg_rec.ctx,
-          pidx: seg_rec.pidx,
-          sym: seg_rec.sym,
-          seg: seg_rec.seg,
-          entry: seg_rec.entry,
-          phase_step: seg_rec.phase_step,
-          layer_fault: seg_rec.layer_fault,
-          last: seg_rec.last
-      };
-    end
-    if (head_emit) begin
-      out_q.ctx         <= head_tag.ctx;
-      out_q.pidx        <= head_tag.pidx;
-      out_q.sym         <= head_tag.sym;
-      out_q.seg         <= head_tag.seg;
-      out_q.entry       <= head_tag.entry;
-      out_q.w           <= head_res.w;
-      out_q.w_exp       <= head_res.w_exp;
-      out_q.nv_mant     <= head_res.nv_mant;
-      out_q.nv_exp      <= head_res.nv_exp;
-      out_q.phase_step  <= head_tag.phase_step;
-      out_q.layer_fault <= head_tag.layer_fault;
-      out_q.fallback    <= head_fallback != '0;
-      out_q.last        <= head_tag.last;
+    if (emit) begin
+      out_q.ctx <= rd_tag.ctx;
+      out_q.pidx <= rd_tag.pidx;
+      out_q.sym <= rd_tag.sym;
+      out_q.seg <= rd_tag.seg;
+      out_q.entry <= rd_tag.entry;
+      out_q.phase_step <= rd_tag.phase_step;
+      out_q.layer_fault <= rd_tag.layer_fault;
+      out_q.last <= rd_tag.last;
+      out_q.fallback <= emit_fallback != '0;
+      if (read_empty_q) begin
+        out_q.w <= '0;
+        out_q.w_exp <= '0;
+        out_q.nv_mant <= '0;
+        out_q.nv_exp <= '0;
+      end else begin
+        out_q.w <= rd_rows;
+        out_q.w_exp <= rd_status.w_exp;
+        out_q.nv_mant <= rd_status.nv_mant;
+        out_q.nv_exp <= rd_status.nv_exp;
+      end
     end
   end
 
@@ -273,19 +549,22 @@ module tce_solve
     if (!rst_n) begin
       sat_event <= 1'b0;
       sent_q <= '0;
+      rr_q <= '0;
     end else begin
-      sat_event <= head_emit && head_res.sat;
+      sat_event <= emit && !read_empty_q && rd_status.sat;
       for (int c = 0; c < NUM_CTX; c++) begin
         sent_q[c] <= out_take && (out_q.ctx == ctx_t'(c));
       end
+      if (bus_valid) rr_q <= (bus_eng == eng_t'(ENGINES - 1)) ? '0 : bus_eng + eng_t'(1);
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = sent_q[c] || (out_valid_q && out_q.ctx == ctx_t'(c));
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (lane_busy_q[k] && lane_tag_q[k].ctx == ctx_t'(c)) busy[c] = 1'b1;
+      busy[c] = sent_q[c] || (out_valid_q && out_q.ctx == ctx_t'(c)) ||
+          (read_q && rd_tag.ctx == ctx_t'(c));
+      for (int s = 0; s < SEGS; s++) begin
+        if (entry_valid_q[s] && entry_ctx_q[s] == ctx_t'(c)) busy[c] = 1'b1;
       end
     end
   end
@@ -309,14 +588,19 @@ module tce_solve
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_flush[wt_rec.ctx] && wt_rec_valid |=> !wt_rec_valid);
 
-  collect_from_busy_lane_a :
-  assert property (@(posedge clk) disable iff (!rst_n) head_emit |-> lane_busy_q[coll_q]);
+  result_for_open_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid |-> entry_valid_q[bus_word.seg]);
 
-  dispatch_to_free_lane_a :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !lane_busy_q[disp_q]);
+  emit_into_free_output_a :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !out_valid_q);
 
   rec_queue_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rec_count) <= REC_DEPTH);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_entry = ^{entry_layers_q, read_cand_q, fe_mode_q, fe_ctx_q};
 `endif
 
 endmodule

@@ -3,255 +3,253 @@ package tce_solve_pkg;
 
   import tce_pkg::*;
 
-  localparam int unsigned TERMS = MAX_ANT;
-  localparam int unsigned OPND_W = 32;
-  localparam int unsigned ACC_W = 72;
-  localparam int unsigned RAW_W = 64;
-  localparam int unsigned MAT_W = 48;
-  localparam int unsigned FAC_W = 24;
-  localparam int unsigned INV_W = 32;
-  localparam int unsigned NORM_W = 24;
-  localparam int unsigned HN_W = 17;
-  localparam int unsigned RSQ_W = 24;
-  localparam int unsigned HALF_W = 6;
-  localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned MAN_W = 18;
+  localparam int unsigned RAW_W = 40;
+  localparam int unsigned BASE_W = 36;
+  localparam int unsigned REC_W = 17;
+  localparam int unsigned HALF_W = 5;
   localparam int unsigned SEXP_W = 12;
-  localparam int unsigned NUM_THREADS = 3;
-  localparam int unsigned THREAD_W = 2;
-  localparam int unsigned IDX_W = 3;
+  localparam int unsigned LOAD_W = 41;
   localparam int unsigned COV_ENTRIES = 36;
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_IDX_W = 3;
+  localparam int unsigned CMUL_LANES = 4;
+  localparam int unsigned SEGS = 64;
+  localparam int unsigned SEGS_W = 6;
+  localparam int unsigned SHIFT_MAX = 40;
 
-  // Pivot limits: 2^14 absolute and 2^-14 of the diagonal entry
-  localparam int unsigned PIVOT_MIN_LOG2 = 14;
+  // Pivot limits: 2^12 absolute and 2^-14 of the diagonal entry
+  localparam int unsigned PIVOT_MIN_LOG2 = 12;
   localparam int unsigned PIVOT_REL_LOG2 = 14;
-  localparam int PIVOT_MIN = 1 << PIVOT_MIN_LOG2;
 
   // Candidates of a segment
   localparam int unsigned CAND_PASS0 = 0;
   localparam int unsigned CAND_PASS1 = 1;
   localparam int unsigned CAND_MRC = 2;
 
+  // Words of a slot in RAM A (factor columns, An, Zn, Vn, scaled pivot column)
+  localparam int unsigned A_LX = 0;
+  localparam int unsigned A_AN = 8;
+  localparam int unsigned A_ZN = 12;
+  localparam int unsigned A_VN = 16;
+  localparam int unsigned A_PN = 20;
+  localparam int unsigned A_WORDS = 32;
+
+  // Words of a slot in RAM B (inverse rows of R and M, An)
+  localparam int unsigned B_KR = 0;
+  localparam int unsigned B_KM = 8;
+  localparam int unsigned B_AN = 12;
+  localparam int unsigned B_WORDS = 16;
+
+  // Words of a slot in the raw RAM (sum column, layer rows, Gram columns)
+  localparam int unsigned W_SUM = 0;
+  localparam int unsigned W_ROW = 1;
+  localparam int unsigned W_GRAM = 5;
+  localparam int unsigned W_WORDS = 16;
+
   typedef logic signed [SEXP_W-1:0] sexp_t;
-  typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [THREAD_W-1:0] thread_t;
+  typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
+  typedef logic [SEGS_W-1:0] seg_idx_t;
 
   typedef struct packed {
-    logic signed [OPND_W-1:0] im;
-    logic signed [OPND_W-1:0] re;
-  } opnd_t;
-
-  typedef struct packed {
-    logic signed [ACC_W-1:0] im;
-    logic signed [ACC_W-1:0] re;
-  } acc_t;
+    logic signed [MAN_W-1:0] im;
+    logic signed [MAN_W-1:0] re;
+  } cman_t;
 
   typedef struct packed {
     logic signed [RAW_W-1:0] im;
     logic signed [RAW_W-1:0] re;
-  } raw_t;
+  } craw_t;
 
+  typedef cman_t [MAX_ANT-1:0] mword_t;
+  typedef craw_t [CMUL_LANES-1:0] rhalf_t;
+
+  // Steps of a candidate program
+  typedef enum logic [3:0] {
+    PH_CHOL,
+    PH_INV,
+    PH_A,
+    PH_RNDA,
+    PH_GRAM,
+    PH_Z,
+    PH_RNDZ,
+    PH_V,
+    PH_RNDV,
+    PH_U,
+    PH_RNDW,
+    PH_SQ,
+    PH_NV,
+    PH_FAIL,
+    PH_END
+  } phase_e;
+
+  typedef enum logic [4:0] {
+    OP_NOP,
+    OP_BASE,
+    OP_CHOL,
+    OP_PIVOT,
+    OP_WAIT,
+    OP_SCALE,
+    OP_INV,
+    OP_ROWFIN,
+    OP_DOTA,
+    OP_AMRC,
+    OP_RNDA,
+    OP_DOTG,
+    OP_Z,
+    OP_ZMRC,
+    OP_RNDZ,
+    OP_V,
+    OP_RNDV,
+    OP_U,
+    OP_RNDW,
+    OP_SQ,
+    OP_NV,
+    OP_FAIL
+  } op_e;
+
+  // Thread input, one copy per candidate
   typedef struct packed {
-    logic signed [MAT_W-1:0] im;
-    logic signed [MAT_W-1:0] re;
-  } mat_t;
+    cman_t [MAX_LAYERS-1:0][MAX_ANT-1:0] hn;
+    cplx24_t [COV_ENTRIES-1:0]           cov;
+    logic                                irc;
+    logic [LOAD_W-1:0]                   load;
+    sexp_t                               kr;
+    mant_t                               noise_mant;
+    sexp_t                               noise_exp;
+    sexp_t                               chan_exp;
+  } thread_in_t;
 
+  // Thread context, read at each turn of its slot
   typedef struct packed {
-    logic signed [FAC_W-1:0] im;
-    logic signed [FAC_W-1:0] re;
-  } fac_t;
+    logic                   active;
+    logic [1:0]             cand;
+    seg_idx_t               seg;
+    logic [MAX_LAYERS-1:0]  valid;
+    logic [MAX_LAYERS-1:0]  dead;
+    phase_e                 phase;
+    logic                   fac;
+    logic [2:0]             step;
+    logic [2:0]             j;
+    logic [2:0]             k;
+    logic                   h;
+    logic                   fail;
+    logic                   sat;
+    sexp_t                  ex;
+    sexp_t [MAX_ANT-1:0]    el;
+    sexp_t [MAX_ANT-1:0]    ekr;
+    sexp_t [MAX_LAYERS-1:0] ekm;
+    sexp_t                  eh;
+    sexp_t                  ea;
+    sexp_t                  ez;
+    sexp_t                  ev;
+    sexp_t                  ew;
+    sexp_t                  smax;
+    logic                   snz;
+    logic [5:0]             sp;
+    logic [BASE_W-1:0]      diag;
+    logic [5:0]             bg;
+  } thread_ctx_t;
 
+  // Result word from a thread to the segment table
   typedef struct packed {
-    logic signed [INV_W-1:0] im;
-    logic signed [INV_W-1:0] re;
-  } inv_t;
+    seg_idx_t                  seg;
+    logic [1:0]                cand;
+    logic                      status;
+    logic [1:0]                layer;
+    cplx16_t [MAX_ANT-1:0]     w;
+    logic                      fail;
+    logic                      sat;
+    logic [MAX_LAYERS-1:0]     dead;
+    bfp_exp_t                  w_exp;
+    mant_t [MAX_LAYERS-1:0]    nv_mant;
+    bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
+  } res_word_t;
 
-  typedef struct packed {
-    logic signed [HN_W-1:0] im;
-    logic signed [HN_W-1:0] re;
-  } hn_t;
+  // Engines needed to start a segment every SEG_CYCLES with every candidate
+  function automatic int unsigned engine_count(input int unsigned num_antennas);
+    if (num_antennas > 4) return 12;
+    if (num_antennas > 2) return 7;
+    return 4;
+  endfunction
 
-  // Row normalizations of a candidate
-  typedef enum logic [1:0] {
-    NORM_WHITE,
-    NORM_RIGHT,
-    NORM_LEFT,
-    NORM_WEIGHT
-  } norm_e;
+  // Reciprocal square root seeds, 1 / sqrt((i + 1/2) / 16) in Q1.16
+  function automatic logic [REC_W-1:0] rsq_seed(input int unsigned index);
+    longint unsigned value;
+    longint unsigned root;
+    value = (64'd1 << 37) / (2 * longint'(index) + 1);
+    root  = 0;
+    for (int b = 20; b >= 0; b--) begin
+      if ((root + (64'd1 << b)) * (root + (64'd1 << b)) <= value) root = root + (64'd1 << b);
+    end
+    return REC_W'(root);
+  endfunction
 
-  // Result destinations
-  typedef enum logic [2:0] {
-    DEST_PIVOT   = 3'd0,
-    DEST_FACTOR  = 3'd1,
-    DEST_INVERSE = 3'd2,
-    DEST_SCRATCH = 3'd3,
-    DEST_GRAM    = 3'd4,
-    DEST_NOISE   = 3'd5
-  } dest_e;
-
-  // Operation after the sum
-  typedef enum logic [1:0] {
-    POST_RAW    = 2'd0,
-    POST_DIV    = 2'd1,
-    POST_NEGDIV = 2'd2
-  } post_e;
-
-  typedef struct packed {
-    thread_t thread;
-    dest_e   dest;
-    idx_t    row;
-    idx_t    col;
-  } dot_tag_t;
-
-  // One dot product: base +/- sum of x y (or x conj(y)), then an optional division
-  typedef struct packed {
-    dot_tag_t           tag;
-    opnd_t [TERMS-1:0]  x;
-    opnd_t [TERMS-1:0]  y;
-    logic               conj;
-    acc_t               base;
-    logic               negate;
-    post_e              post;
-    logic [RSQ_W-1:0]   scale;
-    logic [SHIFT_W-1:0] shift;
-  } dot_req_t;
-
-  typedef struct packed {
-    dot_tag_t tag;
-    acc_t     value;
-  } dot_rsp_t;
-
-  // Outcome of one candidate
-  typedef struct packed {
-    logic                                  fail;
-    logic                                  sat;
-    logic [MAX_LAYERS-1:0]                 dead;
-    cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] w;
-    bfp_exp_t                              w_exp;
-    mant_t [MAX_LAYERS-1:0]                nv_mant;
-    bfp_exp_t [MAX_LAYERS-1:0]             nv_exp;
-  } cand_res_t;
-
-  // Segment inputs of a lane after channel normalization
-  typedef struct packed {
-    hn_t [MAX_ANT-1:0][MAX_LAYERS-1:0] hn;
-    logic [MAX_LAYERS-1:0]             valid;
-    logic                              irc;
-    logic [MANT_W-1:0]                 noise_mant;
-    sexp_t                             noise_exp;
-    sexp_t                             chan_exp;
-    cplx24_t [COV_ENTRIES-1:0]         cov;
-    sexp_t                             cov_exp;
-  } lane_in_t;
-
-  // Operands and bases of the dot product pipeline
-  function automatic opnd_t opnd_fac(input fac_t value);
-    /* verilator no_inline_task */
-    opnd_t result;
-    result.re = OPND_W'(value.re);
-    result.im = OPND_W'(value.im);
+  // Leading one position plus one
+  function automatic logic [6:0] bitlen(input logic [63:0] value);
+    logic [6:0] result;
+    result = '0;
+    for (int b = 0; b < 64; b++) begin
+      if (value[b]) result = 7'(b + 1);
+    end
     return result;
   endfunction
 
-  function automatic opnd_t opnd_inv(input inv_t value);
-    /* verilator no_inline_task */
-    opnd_t result;
-    result.re = value.re;
-    result.im = value.im;
-    return result;
-  endfunction
-
-  function automatic acc_t acc_mat(input mat_t value);
-    /* verilator no_inline_task */
-    acc_t result;
-    result.re = ACC_W'(value.re);
-    result.im = ACC_W'(value.im);
-    return result;
-  endfunction
-
-  // Lanes needed to start a segment every SEG_CYCLES at the worst lane time
-  function automatic int unsigned lane_count(input int unsigned num_antennas);
-    if (num_antennas > 4) return 14;
-    if (num_antennas > 2) return 8;
-    return 6;
-  endfunction
-
-  // The helpers below stay out of line in simulation (no_inline_task). Inlined,
-  // their unrolled loops made each of the 42 solver passes several times larger.
-
-  // Leading one position plus one, by a tree of pairwise picks
-  function automatic logic [7:0] bitlen(input logic [127:0] value);
-    /* verilator no_inline_task */
-    logic [127:0] found;
-    logic [  6:0] position[128];
-    for (int i = 0; i < 128; i++) begin
-      found[i] = value[i];
-      position[i] = '0;
-    end
-    for (int level = 1; level <= 7; level++) begin
-      for (int group = 0; group < (128 >> level); group++) begin
-        position[group] = found[2*group+1] ? (position[2*group+1] | 7'(1 << (level - 1)))
-                                           : position[2*group];
-        found[group] = found[2*group+1] | found[2*group];
-      end
-    end
-    return found[0] ? 8'(position[0]) + 8'd1 : '0;
-  endfunction
-
-  // Round half up by n bits, or shift left for n <= 0
-  function automatic logic signed [127:0] rnd(input logic signed [127:0] value, input int n);
-    /* verilator no_inline_task */
-    if (n >= 1) begin
-      if (n > 126) n = 126;
-      return ((value >>> (n - 1)) + 128'sd1) >>> 1;
-    end
-    if (n < -100) n = -100;
-    return value <<< (-n);
-  endfunction
-
-  // Round by n bits, or shift left for n <= 0, and limit to a signed width
-  function automatic logic signed [63:0] shift_sat(input logic signed [63:0] value, input int n,
-                                                   input int width);
-    /* verilator no_inline_task */
-    logic signed [127:0] result;
-    logic signed [127:0] hi;
-    int                  left;
-    hi = (128'sd1 <<< (width - 1)) - 128'sd1;
-    if (n >= 63) begin
-      result = '0;
-    end else if (n >= 1) begin
-      result = ((128'(value) >>> (n - 1)) + 128'sd1) >>> 1;
-    end else begin
-      // Shift into a wide value and compare it at the limit. A value shifted
-      // by 64 or more lies beyond every width, so the shift stops there.
-      left   = (-n > 64) ? 64 : -n;
-      result = 128'(value) <<< left;
-    end
-    if (result > hi) return 64'(hi);
-    if (result < -hi - 128'sd1) return 64'(-hi - 128'sd1);
-    return 64'(result);
-  endfunction
-
-  // Limit to a signed width
-  function automatic logic signed [127:0] sat(input logic signed [127:0] value, input int width);
-    /* verilator no_inline_task */
-    logic signed [127:0] hi;
-    logic signed [127:0] lo;
-    hi = (128'sd1 <<< (width - 1)) - 128'sd1;
-    lo = -(128'sd1 <<< (width - 1));
-    if (value > hi) return hi;
-    if (value < lo) return lo;
-    return value;
-  endfunction
-
-  // Largest component magnitude
-  function automatic logic [127:0] magnitude(input logic signed [127:0] re,
-                                             input logic signed [127:0] im);
-    /* verilator no_inline_task */
-    logic [127:0] abs_re;
-    logic [127:0] abs_im;
-    abs_re = re[127] ? 128'(-re) : 128'(re);
-    abs_im = im[127] ? 128'(-im) : 128'(im);
+  function automatic logic [RAW_W-1:0] mag_raw(input craw_t value);
+    logic [RAW_W-1:0] abs_re;
+    logic [RAW_W-1:0] abs_im;
+    abs_re = value.re[RAW_W-1] ? RAW_W'(-value.re) : RAW_W'(value.re);
+    abs_im = value.im[RAW_W-1] ? RAW_W'(-value.im) : RAW_W'(value.im);
     return (abs_re > abs_im) ? abs_re : abs_im;
+  endfunction
+
+  // Round half up by n >= 0 bits, capped where every 40-bit value rounds to 0
+  function automatic logic signed [RAW_W-1:0] rnd_right(input logic signed [RAW_W-1:0] value,
+                                                        input int unsigned n);
+    logic signed [RAW_W:0] wide;
+    if (n == 0) return value;
+    if (n > SHIFT_MAX) return '0;
+    wide = ((RAW_W + 1)'(value) >>> (n - 1)) + (RAW_W + 1)'(1);
+    return RAW_W'(wide >>> 1);
+  endfunction
+
+  // Round by n bits (left shift for n < 0) and limit to a signed width
+  function automatic logic signed [RAW_W-1:0] rnd_sat(input logic signed [RAW_W-1:0] value,
+                                                      input int n, input int unsigned width);
+    logic signed [RAW_W+SHIFT_MAX:0] wide;
+    logic signed [RAW_W+SHIFT_MAX:0] hi;
+    hi = ((RAW_W + SHIFT_MAX + 1)'(1) <<< (width - 1)) - 1;
+    if (n >= 0) begin
+      wide = (RAW_W + SHIFT_MAX + 1)'(rnd_right(value, n));
+    end else begin
+      wide = (RAW_W + SHIFT_MAX + 1)'(value) <<< ((-n > SHIFT_MAX) ? SHIFT_MAX : -n);
+    end
+    if (wide > hi) return RAW_W'(hi);
+    if (wide < -hi - 1) return RAW_W'(-hi - 1);
+    return RAW_W'(wide);
+  endfunction
+
+  function automatic cman_t cman_of(input craw_t value, input int n);
+    cman_t result;
+    result.re = MAN_W'(rnd_sat(value.re, n, MAN_W));
+    result.im = MAN_W'(rnd_sat(value.im, n, MAN_W));
+    return result;
+  endfunction
+
+  function automatic craw_t craw_of(input cman_t value);
+    craw_t result;
+    result.re = RAW_W'(value.re);
+    result.im = RAW_W'(value.im);
+    return result;
+  endfunction
+
+  function automatic sexp_t smax2(input sexp_t a, input sexp_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Half of the word that a row or column range starts in
+  function automatic logic first_half(input int unsigned index);
+    return index >= CMUL_LANES;
   endfunction
 
 endpackage

@@ -1,7 +1,6 @@
 # Elaboration check of the default build
 set build [expr {[info exists ::env(ELAB_LIST)] ? $::env(ELAB_LIST) : "rtl/tce_default.f"}]
 set top [expr {[info exists ::env(ELAB_TOP)] ? $::env(ELAB_TOP) : "tce_top"}]
-set stubs [expr {[info exists ::env(ELAB_STUBS)] ? $::env(ELAB_STUBS) : ""}]
 
 # Load the macros as black boxes from the PDK views
 if {![info exists ::env(FLOW_HOME)]} {
@@ -31,39 +30,7 @@ proc expand_list {path} {
   return $entries
 }
 
-# Replace each stubbed module by its port list with every output tied to zero.
-# Each stubbed module is checked in an elaboration of its own.
-set entries {}
-foreach entry [expand_list $build] {
-  set module [file rootname [file tail $entry]]
-  if {[lsearch -exact $stubs $module] < 0} {
-    lappend entries $entry
-  }
-}
-foreach module $stubs {
-  set handle [open rtl/$module.sv]
-  set text [read $handle]
-  close $handle
-  set start [string first "module $module" $text]
-  set end [string first "\n);" $text $start]
-  if {$start < 0 || $end < 0} {
-    puts "elab: no port list found for the stub of $module"
-    exit 1
-  }
-  set header [string range $text $start [expr {$end + 3}]]
-  set body ""
-  foreach line [split $header "\n"] {
-    if {[regexp {^\s*output\s.*?(\w+)\s*,?\s*$} $line -> port]} {
-      append body "  assign $port = '0;\n"
-    }
-  }
-  set stub build/elab/${module}_stub.sv
-  set handle [open $stub w]
-  puts $handle "$header\n$body\nendmodule"
-  close $handle
-  lappend entries $stub
-  puts "elab: $module stands as a port-only stand-in with its outputs tied to zero"
-}
+set entries [expand_list $build]
 
 # Read and elaborate the synthesis view
 yosys read_slang -DSYNTHESIS -Werror=unassigned-variable -Werror=unconnected-port \

@@ -1239,9 +1239,8 @@ module tb_solve;
 
   initial begin
     #(64'd10 * WATCHDOG_CYCLES * 4);
-    $display("tb_solve: lanes busy %b drop %b done %b dispatch %0d collect %0d out %0d ready %0d",
-             u_dut.lane_busy_q, u_dut.lane_drop_q, u_dut.lane_done, u_dut.disp_q, u_dut.coll_q,
-             u_dut.out_valid_q, seg_rec_ready);
+    $display("tb_solve: entries %b head %0d tail %0d out %0d ready %0d", u_dut.entry_valid_q,
+             u_dut.head_q, u_dut.tail_q, u_dut.out_valid_q, seg_rec_ready);
     $display("FAIL tb_solve: watchdog");
     $finish;
   end

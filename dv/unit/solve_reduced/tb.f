@@ -10,13 +10,10 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_solve_rsq.sv
-rtl/tce_solve_dot.sv
-rtl/tce_solve_cov.sv
-rtl/tce_solve_gram.sv
-rtl/tce_solve_norm.sv
-rtl/tce_solve_nv.sv
-rtl/tce_solve_pass.sv
-rtl/tce_solve_lane.sv
+rtl/tce_solve_prog.sv
+rtl/tce_solve_alu.sv
+rtl/tce_solve_engine.sv
+rtl/tce_solve_front.sv
 rtl/tce_solve.sv
 dv/unit/solve/tb_solve.sv
 dv/unit/solve_reduced/tb_solve_reduced.sv
