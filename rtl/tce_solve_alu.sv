@@ -90,6 +90,7 @@ module tce_solve_alu
 
   function automatic sexp_t range_max(input sexp_t [MAX_ANT-1:0] values, input int lo,
                                       input int hi);
+    /* verilator no_inline_task */
     sexp_t result;
     result = sexp_t'(-(1 << (SEXP_W - 1)));
     for (int i = 0; i < MAX_ANT; i++) begin
@@ -99,28 +100,36 @@ module tce_solve_alu
   endfunction
 
   function automatic logic [5:0] shift_of(input int value);
+    /* verilator no_inline_task */
     if (value <= 0) return '0;
     if (value > SHIFT_MAX) return 6'(SHIFT_MAX);
     return 6'(value);
   endfunction
 
-  // Round a wide covariance value and limit it to the base width
+  // Round a wide covariance value and limit it to the base width. A left shift
+  // that reaches the width saturates.
   function automatic logic signed [RAW_W-1:0] base_rnd(input logic signed [BASE_IN_W-1:0] value,
                                                        input int n);
-    logic signed [BASE_IN_W+SHIFT_MAX:0] wide;
-    logic signed [BASE_IN_W+SHIFT_MAX:0] hi;
-    hi = ((BASE_IN_W + SHIFT_MAX + 1)'(1) <<< (BASE_W - 1)) - 1;
+    /* verilator no_inline_task */
+    logic signed [         63:0] wide;
+    logic signed [         63:0] hi;
+    logic        [BASE_IN_W-1:0] size;
+    hi = (64'sd1 <<< (BASE_W - 1)) - 64'sd1;
     if (n >= 1) begin
-      wide = (((BASE_IN_W + SHIFT_MAX + 1)'(value) >>> (n - 1)) + 1) >>> 1;
+      wide = ((64'(value) >>> (n - 1)) + 64'sd1) >>> 1;
     end else begin
-      wide = (BASE_IN_W + SHIFT_MAX + 1)'(value) <<< ((-n > SHIFT_MAX) ? SHIFT_MAX : -n);
+      size = value[BASE_IN_W-1] ? BASE_IN_W'(~value) : BASE_IN_W'(value);
+      if (value == '0) wide = '0;
+      else if (int'(bitlen(64'(size))) - n >= BASE_W) wide = value[BASE_IN_W-1] ? -hi - 64'sd1 : hi;
+      else wide = 64'(value) <<< (-n);
     end
     if (wide > hi) return RAW_W'(hi);
-    if (wide < -hi - 1) return RAW_W'(-hi - 1);
+    if (wide < -hi - 64'sd1) return RAW_W'(-hi - 64'sd1);
     return RAW_W'(wide);
   endfunction
 
   function automatic logic [6:0] bits_of(input craw_t value);
+    /* verilator no_inline_task */
     return bitlen(64'(mag_raw(value)));
   endfunction
 
@@ -128,7 +137,7 @@ module tce_solve_alu
   // Operands
   // --------------------------------------------------------------------------
   logic mrc;
-  logic [2:0] size;
+  logic [3:0] size;
   sexp_t gram_exp;
   sexp_t [MAX_ANT-1:0] step_exp;
   sexp_t [MAX_ANT-1:0] ekm8;
@@ -140,7 +149,7 @@ module tce_solve_alu
   end
 
   assign mrc  = (in_ctx.cand == 2'(CAND_MRC));
-  assign size = in_ctx.fac ? 3'(MAX_LAYERS) : 3'(NA);
+  assign size = in_ctx.fac ? 4'(MAX_LAYERS) : 4'(NA);
 
   // Exponent of G + I, even
   always_comb begin

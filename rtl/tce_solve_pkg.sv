@@ -187,6 +187,7 @@ package tce_solve_pkg;
 
   // Leading one position plus one
   function automatic logic [6:0] bitlen(input logic [63:0] value);
+    /* verilator no_inline_task */
     logic [6:0] result;
     result = '0;
     for (int b = 0; b < 64; b++) begin
@@ -196,6 +197,7 @@ package tce_solve_pkg;
   endfunction
 
   function automatic logic [RAW_W-1:0] mag_raw(input craw_t value);
+    /* verilator no_inline_task */
     logic [RAW_W-1:0] abs_re;
     logic [RAW_W-1:0] abs_im;
     abs_re = value.re[RAW_W-1] ? RAW_W'(-value.re) : RAW_W'(value.re);
@@ -206,6 +208,7 @@ package tce_solve_pkg;
   // Round half up by n >= 0 bits, capped where every 40-bit value rounds to 0
   function automatic logic signed [RAW_W-1:0] rnd_right(input logic signed [RAW_W-1:0] value,
                                                         input int unsigned n);
+    /* verilator no_inline_task */
     logic signed [RAW_W:0] wide;
     if (n == 0) return value;
     if (n > SHIFT_MAX) return '0;
@@ -213,23 +216,31 @@ package tce_solve_pkg;
     return RAW_W'(wide >>> 1);
   endfunction
 
-  // Round by n bits (left shift for n < 0) and limit to a signed width
+  // Round by n bits (left shift for n < 0) and limit to a signed width. A left
+  // shift that reaches the width saturates, which keeps the arithmetic in 64 bits.
   function automatic logic signed [RAW_W-1:0] rnd_sat(input logic signed [RAW_W-1:0] value,
                                                       input int n, input int unsigned width);
-    logic signed [RAW_W+SHIFT_MAX:0] wide;
-    logic signed [RAW_W+SHIFT_MAX:0] hi;
-    hi = ((RAW_W + SHIFT_MAX + 1)'(1) <<< (width - 1)) - 1;
+    /* verilator no_inline_task */
+    logic signed [     63:0] wide;
+    logic signed [     63:0] hi;
+    logic        [RAW_W-1:0] size;
+    hi = (64'sd1 <<< (width - 1)) - 64'sd1;
     if (n >= 0) begin
-      wide = (RAW_W + SHIFT_MAX + 1)'(rnd_right(value, n));
+      wide = 64'(rnd_right(value, n));
     end else begin
-      wide = (RAW_W + SHIFT_MAX + 1)'(value) <<< ((-n > SHIFT_MAX) ? SHIFT_MAX : -n);
+      size = value[RAW_W-1] ? RAW_W'(~value) : RAW_W'(value);
+      if (value == '0) wide = '0;
+      else if (int'(bitlen(64'(size))) - n >= int'(width))
+        wide = value[RAW_W-1] ? -hi - 64'sd1 : hi;
+      else wide = 64'(value) <<< (-n);
     end
     if (wide > hi) return RAW_W'(hi);
-    if (wide < -hi - 1) return RAW_W'(-hi - 1);
+    if (wide < -hi - 64'sd1) return RAW_W'(-hi - 64'sd1);
     return RAW_W'(wide);
   endfunction
 
   function automatic cman_t cman_of(input craw_t value, input int n);
+    /* verilator no_inline_task */
     cman_t result;
     result.re = MAN_W'(rnd_sat(value.re, n, MAN_W));
     result.im = MAN_W'(rnd_sat(value.im, n, MAN_W));
@@ -237,6 +248,7 @@ package tce_solve_pkg;
   endfunction
 
   function automatic craw_t craw_of(input cman_t value);
+    /* verilator no_inline_task */
     craw_t result;
     result.re = RAW_W'(value.re);
     result.im = RAW_W'(value.im);
@@ -244,11 +256,13 @@ package tce_solve_pkg;
   endfunction
 
   function automatic sexp_t smax2(input sexp_t a, input sexp_t b);
+    /* verilator no_inline_task */
     return (a > b) ? a : b;
   endfunction
 
   // Half of the word that a row or column range starts in
   function automatic logic first_half(input int unsigned index);
+    /* verilator no_inline_task */
     return index >= CMUL_LANES;
   endfunction
 
