@@ -446,20 +446,6 @@ module tce_solve_engine
   end
 
 `ifndef SYNTHESIS
-  bit trace;
-  initial trace = $test$plusargs("solve_trace");
-  always @(posedge clk) begin
-    if (trace && alu_valid && alu_ctx.seg < 2) begin
-      $display(
-          "T %0t s%0d seg%0d c%0d %s j%0d k%0d h%0d fail%0d ex%0d el0 %0d ekr0 %0d ekm0 %0d ea%0d ez%0d ev%0d ew%0d smax%0d snz%0d sp%0d diag%0d bg%0d lo0 %0d,%0d w0 %0d,%0d res%0d",
-          $time, alu_slot, alu_ctx.seg, alu_ctx.cand, alu_op.name(), alu_ctx.j, alu_ctx.k,
-          alu_ctx.h, alu_ctx.fail, alu_ctx.ex, alu_ctx.el[0], alu_ctx.ekr[0], alu_ctx.ekm[0],
-          alu_ctx.ea, alu_ctx.ez, alu_ctx.ev, alu_ctx.ew, alu_ctx.smax, alu_ctx.snz, alu_ctx.sp,
-          alu_ctx.diag, alu_ctx.bg, alu_lo[0].re, alu_lo[0].im, alu_word[0].re, alu_word[0].im,
-          alu_res);
-    end
-  end
-
   start_free_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !ctx_q[start_slot].active);
 
