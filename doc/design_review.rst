@@ -289,9 +289,21 @@ Review of the second-release changes
        the end of an estimation pass. full_load_back_to_back runs eight
        pilot symbols in a row at four ports and air timing, breaks the main
        copy of a pilot RE of the eighth, and expects it corrected from the
-       mirror with no mirror miss. The error is corrected, but one pilot
-       symbol of the run finds no free mirror slot (CNT_MIRROR_MISS 1), so
-       the run is a known failure.
+       mirror with no mirror miss. It passes with CNT_MIRROR_MISS 0 since
+       the residual pass of tce_stats keeps pace with the estimation pass.
+   * - A mirror slot held to the end of the estimation pass lives as long
+       as the solve under DFT smoothing, so back-to-back pilots {10, 11, 12,
+       13} then {0, 1, 2, 3} would need five slots.
+     - Moderate
+     - The mirror slot and the ring slot of a pilot symbol are freed when
+       the last ring read of its pass has returned (the pre-read and the
+       normal read), not when its records leave.
+     - full_load_back_to_back and mix_256_b2b. Three slots hold only while
+       the passes keep pace with one pilot symbol per 13,166 cycles, which
+       also took the pipelined residual pass of tce_stats: before it, tce_stats
+       took one stats_re about every 5.9 cycles at four ports, a linear pass
+       took about 19,200 cycles, and one pilot symbol of each run found no
+       free mirror slot.
 
 Estimators, measurements and reports of the third release
 ---------------------------------------------------------
@@ -405,3 +417,83 @@ on comb groups whose pilots never meet with different PRB ranges.
        has one owner and each owner's REs are one run of PRBs.
      - overlap_ranges (data symbol 5 missing in its second slot, count
        records per owner), job_overlap0 and job_overlap1.
+
+Estimate path under DFT smoothing
+---------------------------------
+
+This case was raised when the plan's estimate path was read again after
+the second build, and confirmed with the full-load smoothing runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Under DFT smoothing the engines emit port by port, so at 273 PRBs no
+       segment record completed until the last port's transforms ended, and
+       with storage for a few segments emission stalled at the solver's
+       rate. The estimates also went into tce_stats one a cycle, and the
+       residual pass took about three cycles a pilot RE, so the last
+       segment of a full-load pass left 19,935 cycles after the pilot
+       symbol's last beat and full_load_req missed target 1 by 17 cycles.
+     - Moderate
+     - tce_fsmooth sends its estimates PRB by PRB with every port of the
+       PRB, two subcarriers a transfer, and the estimate merge and
+       tce_stats take two estimates a cycle into segment sums that do not
+       depend on the order of the streams. The residual pass takes one lane
+       a cycle with no gap between REs or segments. The merge takes the
+       estimates it drops as they come, so the linear estimates of a
+       DFT-smoothed user never pace it. Finished records wait for the
+       solver in a queue of 64.
+     - dft_full, dft_full_4port, dft_single and full_load_req
+       (doc/design/fsmooth.rst, Throughput) pass bit for bit, with the last
+       output 46,182, 45,407, 36,706 and 46,921 cycles after the last input
+       beat. The last estimates of dft_full and dft_full_4port still leave
+       15,604 and 14,378 cycles after the pilot symbol's last beat against
+       about 13,000, set by the smoothing engines.
+
+Per-user timing and the adaptive choice
+---------------------------------------
+
+These cases were raised by a reading of the changed plan after the second
+build, with a small double-precision model of the edge extension. The fixes
+are in the plan but not yet in the RTL, so no run covers them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Four layers of one user on one comb-2 group, 48 PRBs, noiseless flat
+       channel and a 1 us offset (0.377 rad a pilot). Despreading over four
+       pilots with the ramp on leaked each port into the others at about
+       -8 dB in all, and an extension re-spread with each port's ramp moved
+       the kink to the wrap of the IDFT, so edge-segment EVM came near
+       -14 dB.
+     - Serious
+     - The timing offset is measured per user over its ports. tce_ls removes
+       the ramp of the group's first user before despreading and before the
+       shared IDFT, other users keep only their relative ramp, and the
+       extension is re-spread per port with its own code and relative ramp.
+     - Not built. The runs planned are noiseless flat and Pedestrian-A
+       channels with two to four ports of one user on one group at comb 2,
+       4 and 8 and offsets up to the limit, edge segments checked on their
+       own, under DFT smoothing and linear interpolation.
+   * - A choice gated on Doppler has no measurement at a slot's first pilot
+       symbol, so every user fell back to its default (6.7 dB worse than
+       fixed DFT smoothing with pilots {0, 1, 2, 13} at -5 dB on
+       Pedestrian-A 3 km/h). A bias table indexed by delay spread alone
+       cannot choose right at both 12 and 144 PRBs.
+     - Serious
+     - The choice is by predicted MSE from SNR and delay spread, with a bias
+       table indexed by estimator, comb factor, port count, allocation-size
+       class and delay spread. Doppler is reported only.
+     - Not built. make adaptive-grid measures the present rule in double
+       precision; the target 3 points on a first pilot symbol, on one-pilot
+       slots and at 12 and 144 PRBs are planned with the new rule.

@@ -227,8 +227,9 @@ Count records
 
 A count record counts REs times CFG.num_antennas, for one owner, symbol and
 cause. Records coalesce per slot, user and code (see Records), so a record
-can hold the counts of several symbols and then carries the symbol of its
-first one.
+can hold the counts of several symbols and then carries the lowest of them.
+A REC_COUNT_FLUSHED record of an owner therefore carries the lowest data
+symbol in which the owner has an RE that the record counts.
 
 .. list-table::
    :header-rows: 1
@@ -297,11 +298,13 @@ Ring errors
 
 Every stored sample carries seven SECDED check bits. Besides this main copy,
 the block keeps a second copy, the mirror, of each pilot symbol from its first
-beat until the end of its estimation pass. There are three mirror slots. A
-pilot symbol whose first beat finds all three taken is stored without a mirror
-copy and increments CNT_MIRROR_MISS once. The estimation pass reads the main
-copy and, where the symbol has one, the mirror copy of every pilot RE it
-uses, and each antenna sample read is counted once, as follows.
+stored beat until the last ring read of its estimation pass. The first stored
+beat takes the mirror slot, whichever subcarrier and antenna group it carries.
+There are three mirror slots. A pilot symbol whose first stored beat finds all
+three taken is stored without a mirror copy and increments CNT_MIRROR_MISS
+once. The estimation pass reads the main copy and, where the symbol has one,
+the mirror copy of every RE it uses, and each antenna sample is counted once,
+as follows.
 
 .. list-table::
    :header-rows: 1
@@ -313,9 +316,14 @@ uses, and each antenna sample read is counted once, as follows.
      - Counter
    * - any
      - no error
-     - any
+     - no error, or none kept
      - the stored sample
      - none
+   * - pilot
+     - no error
+     - one or two bits in error
+     - the stored sample
+     - CNT_ECC_CORR
    * - any
      - one bit in error
      - any
@@ -353,9 +361,17 @@ run without the error. An RE of the pilot symbol that no port occupies still
 enters the noise and covariance of its segment, so its zero is a fault of
 the users whose allocation contains it.
 
-An error in the mirror copy alone is neither seen nor counted. A pilot symbol
-releases its mirror slot when its estimation pass ends, when the pass is
-skipped, or when its context is flushed.
+An error in the mirror copy alone is counted in CNT_ECC_CORR, because the
+sample that the pass uses is good. The DFT pre-read of a pass (doc/design/ls.rst)
+reads the pilot REs of smoothed users before the normal read takes them
+again. The pre-read counts no error, so each erroneous sample is counted by
+the normal read alone, once per pass. When the context is flushed between
+the two reads, the error is not counted.
+
+A pilot symbol releases its mirror slot, and its ring slot, when the last
+ring read of its estimation pass has returned, when the pass is skipped, or
+when its context is flushed. The pass's later work (smoothing, statistics,
+solve) no longer needs either.
 
 ECC_INJECT flips check bits as they are written, so that each outcome above
 can be reached. A write with the arm bit set arms the injection from the next
@@ -715,8 +731,10 @@ supported where the build has the IRC covariance path (CFG.en_irc, set in
 the default build) and refused as unsupported elsewhere. Receiver code 3 is
 always refused.
 
-This release supports the estimators adaptive, linear, averaging and DFT.
-LMMSE is refused as unsupported, and estimator codes 5 to 7 always are.
+The estimators adaptive, linear, averaging and DFT are supported in every
+build. LMMSE is supported where the build has the LMMSE banks (CFG.en_lmmse,
+set in the default build) and refused as unsupported elsewhere. Estimator
+codes 5 to 7 are always refused.
 
 The DFT estimator adds no rule of its own. A user with the DFT estimator on
 fewer PRBs than its comb factor D has fewer than 12 pilots and is accepted,
@@ -853,7 +871,7 @@ of one owner and symbol that will not be equalized for one cause (see Sample
 accounting), and is written within 2,000 cycles of the end of that symbol, or
 for REC_COUNT_FLUSHED within 2,000 cycles of the flush. At most one record is
 open for a slot, user and code: events that match a record still on chip are
-added to its count. REC_ECC_PILOT and REC_SHARED_FLAGGED follow the rules
+added to its count, and the record keeps the lowest symbol of its events. REC_ECC_PILOT and REC_SHARED_FLAGGED follow the rules
 under Ring errors and Users that share PRBs. Records are written in the
 order in which their first event was detected. Arithmetic saturation and corrected ECC errors are
 counted in registers and never make records.

@@ -42,7 +42,8 @@ to tce_stats, by hierarchical reference.
      - m_axis_eq sink with random and periodic back-pressure
    * - tb_est_monitor
      - tb_mon.svh
-     - Monitor of the chan_est probe
+     - Monitor of the chan_est probe, which records the one or two
+       estimates of each transfer in subcarrier order
    * - tb_rec_monitor
      - tb_mon.svh
      - Reads the record ring from the memory model, checks the sequence
@@ -959,6 +960,65 @@ Each test is one line of dv/top/runs.txt. Run one with
      - every estimate, lane and report beat bit for bit, and beat 18 + j of
        each forced DFT user read against the size rule: linear with
        EST_WHY_SMALL (6) below D, DFT with EST_WHY_FORCED (0) from D on
+   * - lmmse_multi
+     - banks loaded with the model's image, two slots on a 48-PRB carrier
+       (pilots {2, 5, 8, 11}, then {0, 1, 2, 13}) with six forced LMMSE
+       users of 1 to 12 PRBs, most starting or ending on odd PRBs, beside a
+       linear user and an adaptive user whose classes all map to LMMSE,
+       m_axis_eq ready 60% with a 700-cycle stall every 3,000
+     - every user accepted, all scoreboards, every estimate bit for bit,
+       last output of each slot after its last input beat
+   * - adaptive_small_b2b
+     - adaptive users with SNR thresholds 5, 15 and 25 dB and class map
+       0x42341412, pilots {0, 1, 2, 3} and then {10, 11, 12, 13}: two slots
+       of one user on a one-PRB carrier at a symbol period of 30 cycles, so
+       that one user's measurements arrive less than 32 cycles apart, then
+       four slots on a two-PRB carrier at 56 cycles, with one two-PRB user
+       or two one-PRB users
+     - all scoreboards, every estimate bit for bit with the choice that the
+       model makes at each pilot symbol, no ring-full flush
+   * - dft_slot_ranges
+     - DFT smoothing at D = 4 on a 36-PRB carrier: two ports on PRBs 0 to 7,
+       two ports on 28 to 35, a group of two one-port users on 20 to 31 and
+       one port on 4 to 23, in that user order, so that output slots taken
+       first-fit in user order would need a fifth slot while no PRB carries
+       more than four ports; the second slot puts the first and third groups
+       on one offset
+     - all scoreboards, every estimate bit for bit
+   * - flush_record_full, flush_record_dup
+     - eight users on a 16-PRB carrier, pilots {2, 11}. In the middle slot
+       data symbols 3 to 10 are missing or one beat long and sent at once,
+       then 600 one-beat duplicates of symbols 3 and 4 change the symbol
+       field on every beat, m_axi W ready is held low from 200 cycles before
+       them to the end of the slot, and the whole slot is aborted in
+       mid-burst
+     - sample accounting of every slot once the W channel is released, the
+       slot after it bit-identical, REC_COUNT_FLUSHED and CNT_REC_LOST
+       printed; flush_record_dup (+count_duplicates) also requires
+       REC_SYM_DUP to count every duplicate taken before the abort
+   * - mix_256_b2b
+     - one user on 256 PRBs and 15 one-PRB users at D = 2, 4 and 8 on
+       PRBs 256 to 270 (the slot's limit of 16 users), every user on DFT
+       smoothing, two slots at 13,166 cycles a symbol with pilots
+       {10, 11, 12, 13} and then {0, 1, 2, 3}, and ECC_INJECT mode 2 on the
+       main copy of subcarrier 100 in the eighth pilot symbol in a row
+     - every lane and estimate bit-identical to the model, CNT_MIRROR_MISS
+       0, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0, pass times and last output of
+       each slot
+   * - pilot_first_missing_ecc
+     - four users on a 16-PRB carrier, pilots {2, 11}. In the middle slot
+       data symbol 1 stops after half its beats without TLAST, so the first
+       beat of pilot symbol 2 ends it, and ECC_INJECT mode 2 hits the main
+       copy of a pilot RE in the upper half of the highest user
+     - REC_SYM_SHORT settled by that beat, REC_COUNT_SYMBOL of each owner,
+       CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0, every user
+       bit-identical to the fault-free slot outside symbol 1
+   * - dft_full_4port
+     - 273 PRBs, one user with four ports (shifts 0, 2, 4 and 6) on comb 2
+       offset 0 over every PRB, DFT smoothing, pilots {0, 1, 2, 13},
+       symbols 6,952 cycles apart as in dft_full
+     - last output within 53,000 cycles of the last input beat, no input
+       stall, every lane and estimate bit for bit
 
 DFT smoothing
 -------------
@@ -1224,6 +1284,20 @@ writer. Every
 output lane and every estimate compared in the passing runs was
 bit-identical to the model.
 
+A full ``.ci/run`` at commit 0ce4f63 passed every run of make test except
+the two listed known failures, evm_timing_one_pilot and flush_record_dup.
+Its figures for the runs that changed since the table below was made are
+these: lmmse_multi and adaptive_small_b2b pass; mix_256_b2b passes with
+CNT_MIRROR_MISS 0 and CNT_ECC_CORR 1; full_load_back_to_back passes with
+CNT_MIRROR_MISS 0 and last outputs 13,528 and 3,313 cycles after each
+slot's last beat; the last output of full_load, full_load_req_linear,
+full_load_req, dft_full, dft_full_4port and dft_single leaves 43,959,
+43,949, 46,921, 46,182, 45,407 and 36,706 cycles after the last input beat.
+The unit run ls_choice_flush holds back the choice of one adaptive user,
+checks that its pass sends nothing for 5,000 cycles, flushes the context
+and checks that the next pass runs. The README gives the other figures of
+that run.
+
 .. list-table::
    :header-rows: 1
 
@@ -1357,6 +1431,48 @@ bit-identical to the model.
        pilots {10, 11, 12, 13} and 3,313 cycles after that of the slot with
        {0, 1, 2, 3}, no input stall, every lane bit-exact and the two-bit
        error corrected from the mirror, but CNT_MIRROR_MISS is 1
+   * - lmmse_multi
+     - fail (known)
+     - run at commits d454b02 and 04978a9: validation rejects the six forced LMMSE users
+       of each slot; the adaptive user that chooses LMMSE and the linear
+       user are bit-exact (1,440 estimates, 3,600 lanes)
+   * - adaptive_small_b2b
+     - fail (known)
+     - run at commits d454b02 and 04978a9: the one-PRB carrier at 30 cycles a symbol and
+       the single two-PRB user pass; with two one-PRB users on the two-PRB
+       carrier one user gets no estimate, REC_RING_FULL flushes the slot and
+       the next slot ends by REC_DEADLINE
+   * - dft_slot_ranges
+     - pass
+     - run at commits d454b02 and 04978a9: 5,472 estimates and 20,064 lanes bit-exact
+   * - flush_record_full
+     - pass
+     - run at commit 04978a9: every one of the 14,976 data samples of the
+       aborted slot equalized or counted, 2,496 of them in REC_COUNT_FLUSHED,
+       CNT_REC_LOST 0. At d454b02, before the held flush job, no
+       REC_COUNT_FLUSHED was written and those 2,496 samples went uncounted
+   * - flush_record_dup
+     - fail (known)
+     - run at commit 04978a9: REC_SYM_DUP counts 31 of at least 296
+       duplicates taken before the abort, the rest lost in the full ingress
+       record job queue; sample accounting as flush_record_full
+   * - mix_256_b2b
+     - fail (known)
+     - run at commits d454b02 and 04978a9: 65,040 lanes and 26,016 estimates bit-exact,
+       no input stall, last output 17,462 and 3,288 cycles after the last
+       input beat of each slot, first segment of the eighth pilot symbol
+       39,195 cycles after its last beat, CNT_MIRROR_MISS 1, CNT_ECC_CORR 2
+   * - pilot_first_missing_ecc
+     - pass
+     - run at commits d454b02 and 04978a9: REC_SYM_SHORT detected 5 cycles after the
+       first beat of the pilot symbol, CNT_ECC_CORR 1, CNT_ECC_UNCORR 0,
+       CNT_MIRROR_MISS 0, 330 beats identical to the fault-free slot
+   * - dft_full_4port
+     - pass
+     - run at commits d454b02 and 04978a9: last output 52,740 cycles after the last input
+       beat (target 53,000), no input stall, 131,040 lanes and 52,416
+       estimates bit-exact; the last estimate of pilot symbol 2 leaves
+       51,787 cycles after its last beat
    * - reduced_clean, reduced_back_to_back, reduced_sym_missing,
        reduced_abort_user
      - pass

@@ -18,7 +18,7 @@ module tce_stats
     input  stats_re_t                      stats_re,
     input  logic                           chan_est_valid,
     output logic                           chan_est_ready,
-    input  chan_est_t                      chan_est,
+    input  chan_pair_t                     chan_est,
     output logic                           seg_rd_valid,
     output seg_rd_req_t                    seg_rd_req,
     input  seg_entry_t                     seg_rd_entry,
@@ -37,6 +37,7 @@ module tce_stats
 
   localparam int unsigned CHAN_WORD_W = MAX_ANT * 2 * 21 + 40;
   localparam int unsigned RESULT_DEPTH = 256;
+  localparam int unsigned RECORD_DEPTH = 64;
   localparam int unsigned GEN_W = 2;
 
   typedef logic [GEN_W-1:0] gen_t;
@@ -131,11 +132,13 @@ module tce_stats
 
   localparam int unsigned RES_W = 20;
 
-  logic                    cov_seg_start;
+  logic                    res_open;
   logic                    cov_re_valid;
+  logic                    cov_re_first;
+  logic                    cov_re_last;
   logic                    cov_re_free;
-  logic signed [RES_W-1:0] cov_re_real   [MAX_ANT];
-  logic signed [RES_W-1:0] cov_re_imag   [MAX_ANT];
+  logic signed [RES_W-1:0] cov_re_real  [MAX_ANT];
+  logic signed [RES_W-1:0] cov_re_imag  [MAX_ANT];
   logic                    resid_valid;
   logic                    resid_ready;
   logic                    cov_done;
@@ -171,8 +174,10 @@ module tce_stats
       .res_free_res   (res_in.free_res),
       .res_present    (res_in.present),
       .res_fault      (res_in.fault),
-      .cov_seg_start  (cov_seg_start),
+      .res_open       (res_open),
       .cov_re_valid   (cov_re_valid),
+      .cov_re_first   (cov_re_first),
+      .cov_re_last    (cov_re_last),
       .cov_re_free    (cov_re_free),
       .cov_re_real    (cov_re_real),
       .cov_re_imag    (cov_re_imag),
@@ -257,11 +262,13 @@ module tce_stats
         .ctx_cfg        (ctx_cfg),
         .ctx_flush      (ctx_flush),
         .re_valid       (cov_re_valid),
+        .re_first       (cov_re_first),
+        .re_last        (cov_re_last),
         .re_free        (cov_re_free),
         .re_real        (cov_re_real),
         .re_imag        (cov_re_imag),
-        .seg_start      (cov_seg_start),
-        .close_valid    (resid_valid),
+        .close_valid    (res_open),
+        .close_take     (resid_valid && resid_ready),
         .close_ctx      (res_in.ctx),
         .close_sym      (res_in.sym),
         .close_seg      (res_in.seg),
@@ -304,7 +311,7 @@ module tce_stats
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
-      unused_cov = cov_seg_start ^ cov_re_valid ^ cov_re_free;
+      unused_cov = res_open ^ cov_re_valid ^ cov_re_first ^ cov_re_last ^ cov_re_free;
       for (int a = 0; a < MAX_ANT; a++)
       unused_cov = unused_cov ^ (^cov_re_real[a]) ^ (^cov_re_imag[a]);
     end
@@ -362,8 +369,11 @@ module tce_stats
   // --------------------------------------------------------------------------
   // Records
   // --------------------------------------------------------------------------
-  logic               finish_sat;
-  logic [NUM_CTX-1:0] finish_busy;
+  logic                   fin_rec_valid;
+  logic                   fin_rec_ready;
+  seg_rec_t               fin_rec;
+  logic                   finish_sat;
+  logic     [NUM_CTX-1:0] finish_busy;
 
   tce_stats_finish #(
       .CFG        (CFG),
@@ -397,16 +407,71 @@ module tce_stats
       .head_count     (head_count),
       .head_fault     (head_fault),
       .head_release   (head_release),
+      .chan_taken     (chan_est_valid && chan_est_ready),
       .pass_done      (pass_done),
       .fin_rd_en      (fin_rd_en),
       .fin_rd_layer   (fin_rd_layer),
       .fin_rd_data    (fin_rd_data),
-      .seg_rec_valid  (seg_rec_valid),
-      .seg_rec_ready  (seg_rec_ready),
-      .seg_rec        (seg_rec),
+      .seg_rec_valid  (fin_rec_valid),
+      .seg_rec_ready  (fin_rec_ready),
+      .seg_rec        (fin_rec),
       .sat_event      (finish_sat),
       .busy           (finish_busy)
   );
+
+  // --------------------------------------------------------------------------
+  // Record queue
+  // --------------------------------------------------------------------------
+  // Queue finished records ahead of the solver, so that its 64 cycles a
+  // segment do not hold the channel window and, through it, the estimates.
+  // Records of a flushed context are dropped at the head by their generation.
+  typedef struct packed {
+    gen_t     gen;
+    seg_rec_t rec;
+  } rec_entry_t;
+
+  rec_entry_t                                                          rec_in;
+  logic                                                                rec_head_valid;
+  rec_entry_t                                                          rec_head;
+  logic                                                                rec_stale;
+  logic       [$clog2(RECORD_DEPTH+1)-1:0]                             rec_count;
+  logic       [               NUM_CTX-1:0][$clog2(RECORD_DEPTH+1)-1:0] rec_queued_q;
+
+  assign rec_in.gen = gen_q[fin_rec.ctx];
+  assign rec_in.rec = fin_rec;
+
+  tce_fifo #(
+      .T    (rec_entry_t),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (fin_rec_valid),
+      .in_ready (fin_rec_ready),
+      .in_data  (rec_in),
+      .out_valid(rec_head_valid),
+      .out_ready(rec_stale || seg_rec_ready),
+      .out_data (rec_head),
+      .count    (rec_count)
+  );
+
+  assign rec_stale = rec_head_valid && ((rec_head.gen != gen_q[rec_head.rec.ctx])
+                                        || ctx_flush[rec_head.rec.ctx]);
+  assign seg_rec_valid = rec_head_valid && !rec_stale;
+  assign seg_rec = rec_head.rec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_queued_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        rec_queued_q[c] <= rec_queued_q[c] + ($clog2(RECORD_DEPTH + 1))'(
+            fin_rec_valid && fin_rec_ready && fin_rec.ctx == ctx_t'(c)) - ($clog2(RECORD_DEPTH + 1))
+            '(rec_head_valid && (rec_stale || seg_rec_ready) && rec_head.rec.ctx == ctx_t'(c));
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Saturation and busy
@@ -438,7 +503,7 @@ module tce_stats
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       busy[c] = timing_busy[c] || quality_busy[c] || doppler_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
-             || (queued_q[c] != '0);
+             || (queued_q[c] != '0) || (rec_queued_q[c] != '0);
     end
   end
 
@@ -447,6 +512,9 @@ module tce_stats
   seg_rd_one_owner_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_rd_valid |-> 32'(seg_rd_req.seg) < 32'(ctx_cfg[seg_rd_req.ctx].num_seg));
+
+  records_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rec_count) <= RECORD_DEPTH);
 
   results_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(res_count) <= RESULT_DEPTH);

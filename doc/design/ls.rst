@@ -95,6 +95,11 @@ Ports
      - out, in
      - ring_rd_req_t, ring_rd_rsp_t
      - estimation reads of the ring
+   * - rd_req_silent
+     - out
+     - 1
+     - held with rd_req, set on pre-read requests so that their ECC errors
+       are not counted
    * - rslot_release
      - out
      - [20]
@@ -286,7 +291,8 @@ Estimation pass
 
 On a sym_event with is_pilot and in_ring set for a context that is valid,
 the unit queues an estimation pass. Passes run one at a time in arrival order.
-When the status is not SYM_OK, the users were aborted by tce_ingress, so the
+A symbol of status SYM_LONG kept its expected beats, so its pass runs as for
+SYM_OK. For any other status the users were aborted by tce_ingress, so the
 pass reads nothing and only releases the ring slot.
 
 A pass walks the subcarriers from 0 to the highest subcarrier of any accepted
@@ -401,7 +407,8 @@ the group has the same host sequence, so the values of the lowest user
 stand for all of them. c, h and z count in sat_event. The pre-read sends no ls_est,
 stats_re, abort or record and releases no ring slot. An uncorrectable RE is
 handled by the normal estimation pass that follows, which reads the same RE
-again. Corrected errors of a pilot RE are therefore counted by both reads.
+again. Every pre-read request is sent with rd_req_silent set, so the ring
+counts the errors of those words only at the normal read.
 
 The normal estimation pass starts once the last beat of the pre-read has
 been taken. It is unchanged by the pre-read, so it still sends ls_est for
@@ -414,7 +421,9 @@ which holds the normal pass of the same pilot symbol as well.
 An adaptive user's choice is read when the pass starts. The pass waits
 until the est_choice entry of every adaptive user taking part is valid for
 the pass's context and pilot index, in the same way as it waits for the
-timing ramps.
+timing ramps. A flush of the context ends either wait, the deadline
+watchdog's included, and the pass is dropped with nothing sent, so its
+samples are counted by the flush records.
 
 Timing ramp removal
 -------------------
@@ -450,8 +459,8 @@ such user. Those entries are written about 50 cycles after the last beat of
 the symbol's measurement pass, so the wait is short and the rotation never
 depends on when the pass starts. A pass with a later pidx does not wait. A
 user that took part in no measurement pass of its first pilot symbol has no
-valid entry and its estimates are rotated by zero. A skipped pass (status not
-SYM_OK) does not wait.
+valid entry and its estimates are rotated by zero. A skipped pass (status other
+than SYM_OK and SYM_LONG) does not wait.
 
 Uncorrectable pilot REs
 -----------------------

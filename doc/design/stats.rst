@@ -43,8 +43,8 @@ Ports
      - every RE of the estimation pass
    * - chan_est_valid, chan_est_ready, chan_est
      - in, out, in
-     - chan_est_t
-     - channel estimates from tce_finterp
+     - chan_pair_t
+     - channel estimates from the estimate merge, one or two a transfer
    * - seg_rd_valid, seg_rd_req, seg_rd_entry
      - out, out, in
      - seg_rd_req_t, seg_entry_t
@@ -444,19 +444,49 @@ Ordering and buffering
 ----------------------
 
 stats_re and chan_est are handled by two independent paths, so a lag of
-chan_est behind stats_re never stalls tce_ls. The covariance of a segment is
-finished within about 15 cycles of the segment's residual pass and queued
-beside its result. The RE path buffers two
-segments of REs and keeps up to 256 finished segment results. The channel
-path accumulates up to eight consecutive segments at once, because the
-streams of different ports may be up to a few segments apart. A chan_est
+chan_est behind stats_re never stalls tce_ls. The RE path takes one RE a
+cycle and fetches the next segment's entry while the current one is
+received. A closed segment moves through three stages, each holding one
+segment: the reference stage forms the four layer references (6 cycles),
+the walk stage reads the buffered REs back and issues one lane a cycle (an
+RE without lanes takes one cycle), and the result stage holds the tags until
+the residual sums and the covariance are done. Two reference banks let the
+next segment's references be formed during a walk, and the RE buffer has
+four segment slots, so a segment is received while the two before it are in
+the reference and walk stages. The RE path therefore keeps pace with the
+estimation pass, which also spends one cycle a lane. The walk holds the last
+lane of a segment until the result stage is free, which costs cycles only
+for segments shorter than about 20 lanes. The covariance of a segment is
+finished about 15 cycles after its last residual and queued beside its
+result. Up to 256 finished segment results are kept.
+
+The channel path takes one chan_est transfer a cycle. A transfer with two
+set carries two estimates of one stream at an even subcarrier and the next
+one, which lie in one PRB and therefore in one segment and layer, and both
+are added in the same cycle. The sums are exact, so the result does not
+depend on how the estimates are paired or on the order of the streams. The
+channel path accumulates up to eight consecutive segments at once, because
+the streams of different ports may be up to a few segments apart. A chan_est
 beat beyond that window waits. The window fetches segment entries only up to
 the segment of a waiting beat, and an empty window is refilled only while
 the record assembly waits for a channel segment. A new channel pass starts
 once the records of the previous pass are done, or on a repeated first
 estimate of a stream, so that consecutive passes with the same ctx and pidx
 (a context reused for slots of one pilot symbol) are kept apart. Records
-leave in segment order. The final
+leave in segment order.
+
+Finished records wait for tce_solve in a queue of 64 records, so the
+solver's 64 cycles a segment do not hold the channel window and, through it,
+the estimates. Records of a flushed context are dropped at the head of the
+queue and are never sent.
+
+A segment whose residual result is ready and whose channel sums are short
+for some layer waits for the missing estimates. When no chan_est transfer is
+taken for 16,384 cycles during that wait, the segment is finished without
+them: each short layer is treated as a layer that does not take part (zero
+mean channel, no spread term, layer_fault set), and the other layers are
+finished as usual. A lost estimate therefore holds its pass for at most
+that long, and a flush of the context ends the wait at once. The final
 record of a pass is held until the last segment of the pass is finished, so
 that last can be set on it.
 
@@ -513,7 +543,9 @@ delay spread vary. The Doppler check sees only channels that change little
 between the two pilot symbols, so most rho values are at or near full scale.
 
 Three further slots reuse one context with a single pilot symbol, so that
-consecutive passes carry the same tags. The testbench does not cover comb
+consecutive passes carry the same tags. The last of them loses one channel
+estimate inside a stream, and its segment must come out after the wait with
+that layer faulted and without mean or spread. The testbench does not cover comb
 factor 8, users sharing a comb offset on one RE, the layout build's two
 antennas, the reduced build (covered only by the top_reduced runs), a lag of
 chan_est behind stats_re of more than a few segments, or the saturation
