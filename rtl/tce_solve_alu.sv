@@ -422,7 +422,6 @@ module tce_solve_alu
   logic                        pivot_ok3_q;
   logic  [MAX_LAYERS-1:0][5:0] s13_q;
   logic                        clamp3_q;
-  logic                        floor3_q;
 
   always_ff @(posedge clk) begin
     int best;
@@ -452,7 +451,6 @@ module tce_solve_alu
         int ew;
         ew = int'(c2_q.ctx.smax) - 14;
         clamp3_q <= c2_q.ctx.snz && ew > 63;
-        floor3_q <= c2_q.ctx.snz && ew < -64;
         if (!c2_q.ctx.snz) g3_q <= '0;
         else if (ew > 63) g3_q <= sexp_t'(63);
         else if (ew < -64) g3_q <= sexp_t'(-64);
@@ -511,13 +509,11 @@ module tce_solve_alu
             n = int'(g3_q) - int'(d3_q.exps[e]);
             re16 = rnd_sat(d3_q.raw[e].re, n, 16);
             im16 = rnd_sat(d3_q.raw[e].im, n, 16);
-            // The headroom of w_exp leaves no room for saturation unless w_exp was
-            // raised to its lower limit, so only then are the limited values compared.
-            if (floor3_q && (re16 != rnd_sat(
+            if (re16 != rnd_sat(
                     d3_q.raw[e].re, n, RAW_W
                 ) || im16 != rnd_sat(
                     d3_q.raw[e].im, n, RAW_W
-                ) || n < -SHIFT_MAX)) begin
+                )) begin
               saturated = 1'b1;
             end
             word[e].re = MAN_W'(re16);
