@@ -67,6 +67,10 @@ rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_rsq.sv
 rtl/tce_solve_prog.sv
+rtl/tce_solve_operand.sv
+rtl/tce_solve_round.sv
+rtl/tce_solve_mac.sv
+rtl/tce_solve_result.sv
 rtl/tce_solve_alu.sv
 rtl/tce_solve_engine.sv
 rtl/tce_solve_front.sv

@@ -166,6 +166,44 @@ package tce_solve_pkg;
     bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
   } res_word_t;
 
+  localparam int unsigned REALS = 4 * CMUL_LANES;
+  localparam int unsigned PROD_W = 2 * MAN_W;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [MAN_W-1:0] real_t;
+
+  // Operation carried down the engine pipeline
+  typedef struct packed {
+    op_e         op;
+    logic        first;
+    logic        last;
+    slot_idx_t   slot;
+    thread_ctx_t ctx;
+  } alu_ctl_t;
+
+  // Operands and values carried down the engine pipeline
+  typedef struct packed {
+    cman_t [CMUL_LANES-1:0]     x;
+    cman_t [CMUL_LANES-1:0]     y;
+    logic                       conj;
+    logic                       neg;
+    logic [CMUL_LANES-1:0][5:0] shift;
+    rhalf_t                     acc;
+    rhalf_t                     base;
+    craw_t [MAX_ANT-1:0]        raw;
+    sexp_t [MAX_ANT-1:0]        exps;
+    logic [MAX_ANT-1:0]         mask;
+    logic [REC_W-1:0]           recip;
+    logic [HALF_W-1:0]          half;
+    logic [2:0]                 entry;
+    mant_t                      nm;
+    sexp_t                      ne;
+    sexp_t                      g;
+    logic [5:0]                 sp;
+    logic                       pivot_ok;
+    logic [MAX_LAYERS-1:0][5:0] s1;
+  } alu_data_t;
+
   // Engines needed to start a segment every SEG_CYCLES with every candidate
   function automatic int unsigned engine_count(input int unsigned num_antennas);
     if (num_antennas > 4) return 12;
@@ -203,6 +241,11 @@ package tce_solve_pkg;
     abs_re = value.re[RAW_W-1] ? RAW_W'(-value.re) : RAW_W'(value.re);
     abs_im = value.im[RAW_W-1] ? RAW_W'(-value.im) : RAW_W'(value.im);
     return (abs_re > abs_im) ? abs_re : abs_im;
+  endfunction
+
+  function automatic logic [6:0] bits_of(input craw_t value);
+    /* verilator no_inline_task */
+    return bitlen(64'(mag_raw(value)));
   endfunction
 
   // Round half up by n >= 0 bits, capped where every 40-bit value rounds to 0

@@ -141,7 +141,15 @@ in the order the segment records arrived.
      - The program of a candidate: the operation of a turn and the next
        position
    * - tce_solve_alu
-     - The engine datapath from the operands to the written results
+     - The engine datapath, a chain of the four modules below
+   * - tce_solve_operand
+     - Operand selection and the starting values of the sums
+   * - tce_solve_round
+     - The maximum of a set and the rounding to mantissas
+   * - tce_solve_mac
+     - The products and the aligned sums
+   * - tce_solve_result
+     - The maximum of the results, the final rounding and the write-back
    * - tce_solve_rsq
      - Reciprocal square root by seed table and two Newton steps
    * - tce_solve_pkg

@@ -10,6 +10,10 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_solve_rsq.sv
 rtl/tce_solve_prog.sv
+rtl/tce_solve_operand.sv
+rtl/tce_solve_round.sv
+rtl/tce_solve_mac.sv
+rtl/tce_solve_result.sv
 rtl/tce_solve_alu.sv
 rtl/tce_solve_engine.sv
 rtl/tce_solve_front.sv

@@ -1,0 +1,127 @@
+// Solver products and aligned sums
+module tce_solve_mac
+  import tce_pkg::*;
+  import tce_solve_pkg::*;
+(
+    input  logic                    clk,
+    input  alu_ctl_t                in_ctl,
+    input  alu_data_t               in_data,
+    input  real_t     [  REALS-1:0] in_ma,
+    input  real_t     [  REALS-1:0] in_mb,
+    input  mword_t                  in_word,
+    input  logic                    in_sat,
+    output alu_ctl_t                out_ctl,
+    output alu_data_t               out_data,
+    output craw_t     [MAX_ANT-1:0] out_raw,
+    output mword_t                  out_word,
+    output logic                    out_sat
+);
+
+  alu_ctl_t              c5_q;
+  alu_data_t             d5_q;
+
+  // --------------------------------------------------------------------------
+  // Products
+  // --------------------------------------------------------------------------
+  prod_t     [REALS-1:0] p5_q;
+  mword_t                word5_q;
+  logic                  sat5_q;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < REALS; r++) p5_q[r] <= in_ma[r] * in_mb[r];
+    word5_q <= in_word;
+    sat5_q <= in_sat;
+    c5_q <= in_ctl;
+    d5_q <= in_data;
+  end
+
+  // --------------------------------------------------------------------------
+  // Sums
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    craw_t [MAX_ANT-1:0] result;
+    craw_t [CMUL_LANES-1:0] prod;
+    result = d5_q.raw;
+    for (int e = 0; e < CMUL_LANES; e++) begin
+      if (d5_q.conj) begin
+        prod[e].re = RAW_W'(p5_q[4*e]) + RAW_W'(p5_q[4*e+1]);
+        prod[e].im = RAW_W'(p5_q[4*e+3]) - RAW_W'(p5_q[4*e+2]);
+      end else begin
+        prod[e].re = RAW_W'(p5_q[4*e]) - RAW_W'(p5_q[4*e+1]);
+        prod[e].im = RAW_W'(p5_q[4*e+2]) + RAW_W'(p5_q[4*e+3]);
+      end
+    end
+
+    unique case (c5_q.op)
+      OP_CHOL, OP_INV, OP_Z, OP_V, OP_U: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          craw_t init;
+          craw_t term;
+          term.re = rnd_right(prod[e].re, int'(d5_q.shift[e]));
+          term.im = rnd_right(prod[e].im, int'(d5_q.shift[e]));
+          if (c5_q.first) init = (c5_q.op == OP_CHOL) ? d5_q.base[e] : '0;
+          else init = d5_q.acc[e];
+          if (d5_q.neg) begin
+            result[e].re = init.re - term.re;
+            result[e].im = init.im - term.im;
+          end else begin
+            result[e].re = init.re + term.re;
+            result[e].im = init.im + term.im;
+          end
+        end
+      end
+      OP_SQ: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          logic signed [RAW_W-1:0] term;
+          term = rnd_right(prod[e].re, int'(d5_q.shift[e]));
+          result[e] = d5_q.acc[e];
+          if (e == int'(c5_q.ctx.j)) result[e] = '{re: term, im: '0};
+          else if (e < int'(c5_q.ctx.j)) result[e].re = d5_q.acc[e].re + term;
+        end
+      end
+      OP_DOTA, OP_DOTG: begin
+        craw_t sum;
+        sum = c5_q.first ? '0 : d5_q.acc[d5_q.entry[1:0]];
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          sum.re = sum.re + prod[e].re;
+          sum.im = sum.im + prod[e].im;
+        end
+        for (int e = 0; e < CMUL_LANES; e++) result[e] = d5_q.acc[e];
+        result[d5_q.entry[1:0]] = sum;
+      end
+      OP_SCALE: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          result[e].re = RAW_W'(p5_q[2*e]);
+          result[e].im = RAW_W'(p5_q[2*e+1]);
+        end
+      end
+      OP_NV: begin
+        for (int e = 0; e < MAX_LAYERS; e++) begin
+          if (c5_q.ctx.cand != 2'(CAND_MRC)) result[e].re = d5_q.raw[e].re;
+          else if (word5_q[e].re == MAN_W'(1 << 17)) result[e].re = RAW_W'(d5_q.nm) <<< 17;
+          else result[e].re = RAW_W'(p5_q[e]);
+          result[e].im = '0;
+        end
+      end
+      default: ;
+    endcase
+
+    out_raw  <= result;
+    out_word <= word5_q;
+
+    // Round the inverse row
+    if (c5_q.op == OP_ROWFIN) begin
+      for (int e = 0; e < MAX_ANT; e++) begin
+        craw_t value;
+        value.re = RAW_W'(p5_q[2*e]);
+        value.im = RAW_W'(p5_q[2*e+1]);
+        out_word[e] <= d5_q.mask[e] ? cman_of(value, 17) : '0;
+      end
+    end
+    out_sat  <= sat5_q;
+    out_ctl  <= c5_q;
+    out_data <= d5_q;
+  end
+
+
+endmodule

@@ -1,0 +1,350 @@
+// Solver operand selection
+module tce_solve_operand
+  import tce_pkg::*;
+  import tce_solve_pkg::*;
+#(
+    parameter tce_cfg_t CFG = TCE_CFG
+) (
+    input  logic                     clk,
+    input  op_e                      in_op,
+    input  logic                     in_first,
+    input  logic                     in_last,
+    input  slot_idx_t                in_slot,
+    input  thread_ctx_t              in_ctx,
+    input  mword_t                   in_a,
+    input  mword_t                   in_b,
+    input  rhalf_t                   in_lo,
+    input  rhalf_t                   in_hi,
+    // The channel exponent of the thread input is taken from the context
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  thread_in_t               in_thread,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [ REC_W-1:0] in_recip,
+    input  logic        [HALF_W-1:0] in_half,
+    output alu_ctl_t                 out_ctl,
+    output alu_data_t                out_data
+);
+
+  localparam int unsigned NA = CFG.num_antennas;
+  localparam logic signed [RAW_W-1:0] DEAD_DIAG = RAW_W'(1) <<< 31;
+  localparam int unsigned BASE_IN_W = 48;
+
+  function automatic sexp_t range_max(input sexp_t [MAX_ANT-1:0] values, input int lo,
+                                      input int hi);
+    /* verilator no_inline_task */
+    sexp_t result;
+    result = sexp_t'(-(1 << (SEXP_W - 1)));
+    for (int i = 0; i < MAX_ANT; i++) begin
+      if (i >= lo && i <= hi && values[i] > result) result = values[i];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [5:0] shift_of(input int value);
+    /* verilator no_inline_task */
+    if (value <= 0) return '0;
+    if (value > SHIFT_MAX) return 6'(SHIFT_MAX);
+    return 6'(value);
+  endfunction
+
+  // Round a wide covariance value and limit it to the base width. A left shift
+  // that reaches the width saturates.
+  function automatic logic signed [RAW_W-1:0] base_rnd(input logic signed [BASE_IN_W-1:0] value,
+                                                       input int n);
+    /* verilator no_inline_task */
+    logic signed [         63:0] wide;
+    logic signed [         63:0] hi;
+    logic        [BASE_IN_W-1:0] size;
+    hi = (64'sd1 <<< (BASE_W - 1)) - 64'sd1;
+    if (n >= 1) begin
+      wide = ((64'(value) >>> (n - 1)) + 64'sd1) >>> 1;
+    end else begin
+      size = value[BASE_IN_W-1] ? BASE_IN_W'(~value) : BASE_IN_W'(value);
+      if (value == '0) wide = '0;
+      else if (int'(bitlen(64'(size))) - n >= BASE_W) wide = value[BASE_IN_W-1] ? -hi - 64'sd1 : hi;
+      else wide = 64'(value) <<< (-n);
+    end
+    if (wide > hi) return RAW_W'(hi);
+    if (wide < -hi - 64'sd1) return RAW_W'(-hi - 64'sd1);
+    return RAW_W'(wide);
+  endfunction
+
+  logic mrc;
+  logic [3:0] size;
+  sexp_t gram_exp;
+  sexp_t [MAX_ANT-1:0] step_exp;
+  sexp_t [MAX_ANT-1:0] ekm8;
+
+  always_comb begin
+    for (int i = 0; i < MAX_ANT; i++) begin
+      ekm8[i] = (i < MAX_LAYERS) ? in_ctx.ekm[i%MAX_LAYERS] : sexp_t'(-(1 << (SEXP_W - 1)));
+    end
+  end
+
+  assign mrc  = (in_ctx.cand == 2'(CAND_MRC));
+  assign size = in_ctx.fac ? 4'(MAX_LAYERS) : 4'(NA);
+
+  // Exponent of G + I, even
+  always_comb begin
+    int t;
+    if (mrc) t = 2 * int'(in_ctx.ea) + int'(in_ctx.bg);
+    else if (in_ctx.bg != '0)
+      t = (2 * int'(in_ctx.ea) + int'(in_ctx.bg) > 1) ? 2 * int'(in_ctx.ea) + int'(in_ctx.bg) : 1;
+    else t = 1;
+    gram_exp = sexp_t'(t[0] ? t - 31 : t - 32);
+  end
+
+  // Exponents of the terms of the current triangular inverse
+  always_comb begin
+    for (int i = 0; i < MAX_ANT; i++) begin
+      step_exp[i] = sexp_t'(int'(in_ctx.el[i]) +
+                            (in_ctx.fac ? int'(in_ctx.ekm[i%MAX_LAYERS]) : int'(in_ctx.ekr[i])));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alu_data_t d;
+    int    j;
+    int    k;
+    int    h;
+    int    base_shift;
+    d = '0;
+    j = int'(in_ctx.j);
+    k = int'(in_ctx.k);
+    h = int'(in_ctx.h);
+    d.recip = in_recip;
+    d.half = in_half;
+    d.raw = {in_hi, in_lo};
+    d.acc = in_ctx.h ? in_hi : in_lo;
+    d.nm = in_thread.noise_mant;
+    d.ne = in_thread.noise_exp;
+
+    unique case (in_op)
+      OP_BASE, OP_CHOL: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_a[CMUL_LANES*h+e];
+          d.y[e] = in_a[j];
+          d.shift[e] = shift_of(int'(in_ctx.ex) - 2 * int'(in_ctx.el[k]));
+        end
+        d.conj = 1'b1;
+        d.neg  = 1'b1;
+        // Column j of the loaded covariance or of the Gram matrix plus identity
+        for (int e = 0; e < MAX_ANT; e++) begin
+          logic signed [BASE_IN_W-1:0] re;
+          logic signed [BASE_IN_W-1:0] im;
+          craw_t value;
+          re = '0;
+          im = '0;
+          value = '0;
+          if (!in_ctx.fac) begin
+            if (e == j) begin
+              if (in_thread.irc) begin
+                int idx;
+                idx = 8 * j - (j * (j - 1)) / 2;
+                re  = (in_thread.cov[idx].re < 0) ? '0 : BASE_IN_W'(in_thread.cov[idx].re);
+              end else begin
+                re = BASE_IN_W'(in_thread.noise_mant);
+              end
+              re = re + BASE_IN_W'(in_thread.load);
+            end else if (e > j && in_thread.irc) begin
+              int idx;
+              idx = 8 * j - (j * (j - 1)) / 2 + (e - j);
+              re  = BASE_IN_W'(in_thread.cov[idx].re);
+              im  = -BASE_IN_W'(in_thread.cov[idx].im);
+            end
+            value.re = base_rnd(re, int'(in_thread.kr));
+            value.im = base_rnd(im, int'(in_thread.kr));
+          end else if (e < MAX_LAYERS) begin
+            base_shift = int'(gram_exp) - 2 * int'(in_ctx.ea);
+            if (!in_ctx.valid[e] || !in_ctx.valid[j]) begin
+              value.re = (e == j) ? DEAD_DIAG : '0;
+            end else if (mrc) begin
+              if (e == j) begin
+                value.re = rnd_sat(in_lo[e].re, base_shift, BASE_W);
+                if (in_ctx.bg == '0 || value.re < (RAW_W'(1) <<< PIVOT_MIN_LOG2)) begin
+                  value.re = DEAD_DIAG;
+                end
+              end
+            end else begin
+              logic signed [RAW_W-1:0] ident;
+              ident = '0;
+              if (e == j) begin
+                if (gram_exp <= 0) ident = RAW_W'(1) <<< (-int'(gram_exp));
+                else if (gram_exp == 1) ident = RAW_W'(1);
+              end
+              value.re = rnd_sat(rnd_sat(in_lo[e].re, base_shift, RAW_W) + ident, 0, BASE_W);
+              value.im = rnd_sat(in_lo[e].im, base_shift, BASE_W);
+            end
+          end
+          if (e / CMUL_LANES == h) d.base[e%CMUL_LANES] = value;
+          d.raw[e] = (in_op == OP_BASE) ? value : d.raw[e];
+        end
+      end
+
+      OP_PIVOT: begin
+        for (int e = 0; e < MAX_ANT; e++) d.mask[e] = (e >= j) && (e < int'(size));
+      end
+
+      OP_SCALE: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          d.raw[e]  = craw_of(in_a[e]);
+          d.mask[e] = (e >= j) && (e < int'(size));
+        end
+      end
+
+      OP_INV: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_b[CMUL_LANES*h+e];
+          d.y[e] = in_a[j];
+          d.shift[e] =
+              shift_of(int'(range_max(step_exp, CMUL_LANES * h + e, j - 1)) - int'(step_exp[k]));
+        end
+      end
+
+      OP_ROWFIN: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          d.mask[e] = (e <= j);
+          if (e < j) begin
+            d.raw[e].re = (e < CMUL_LANES) ? -in_lo[e%CMUL_LANES].re : -in_hi[e%CMUL_LANES].re;
+            d.raw[e].im = (e < CMUL_LANES) ? -in_lo[e%CMUL_LANES].im : -in_hi[e%CMUL_LANES].im;
+            d.exps[e]   = range_max(step_exp, e, j - 1);
+          end else if (e == j) begin
+            d.raw[e]  = '{re: RAW_W'(1), im: '0};
+            d.exps[e] = '0;
+          end else begin
+            d.raw[e] = '0;
+          end
+        end
+      end
+
+      OP_DOTA: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_b[CMUL_LANES*h+e];
+          d.y[e] = in_thread.hn[j][CMUL_LANES*h+e];
+        end
+        d.acc = (k >= CMUL_LANES) ? in_hi : in_lo;
+        d.entry = 3'(k);
+        d.exps[0] = sexp_t'(int'(in_ctx.ekr[k]) + int'(in_ctx.eh));
+        d.mask[0] = 1'b1;
+      end
+
+      OP_AMRC: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          d.raw[e] = craw_of(in_thread.hn[j][e]);
+          d.raw[e].re = d.raw[e].re <<< 16;
+          d.raw[e].im = d.raw[e].im <<< 16;
+          d.exps[e] = sexp_t'(int'(in_ctx.eh) - 16);
+          d.mask[e] = (e < NA);
+        end
+      end
+
+      OP_RNDA, OP_RNDZ, OP_RNDV, OP_RNDW: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          unique case (in_op)
+            OP_RNDA: d.exps[e] = sexp_t'((mrc ? -16 : int'(in_ctx.ekr[e])) + int'(in_ctx.eh));
+            OP_RNDZ:
+            d.exps[e] =
+                sexp_t'(int'(in_ctx.ea) + (mrc ? -16 : int'(range_max(in_ctx.ekr, e, NA - 1))));
+            OP_RNDV: d.exps[e] = sexp_t'(int'(in_ctx.ekm[j]) + int'(in_ctx.ez));
+            default:
+            d.exps[e] = sexp_t'(int'(in_ctx.ev) + int'(range_max(ekm8, j, MAX_LAYERS - 1)));
+          endcase
+          d.mask[e] = (e < NA) && (in_op != OP_RNDW || (in_ctx.valid[j] && !in_ctx.dead[j]));
+        end
+      end
+
+      OP_DOTG: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_b[CMUL_LANES*h+e];
+          d.y[e] = in_a[CMUL_LANES*h+e];
+        end
+        d.conj  = 1'b1;
+        d.entry = 3'(k);
+        d.acc   = in_lo;
+      end
+
+      OP_Z: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_b[CMUL_LANES*h+e];
+          d.y[e] = in_a[k];
+          d.shift[e] = shift_of(
+              int'(range_max(in_ctx.ekr, CMUL_LANES * h + e, NA - 1)) - int'(in_ctx.ekr[k]));
+          d.exps[e] =
+              sexp_t'(int'(in_ctx.ea) + int'(range_max(in_ctx.ekr, CMUL_LANES * h + e, NA - 1)));
+          d.mask[e] = (CMUL_LANES * h + e < NA);
+        end
+        d.conj = 1'b1;
+      end
+
+      OP_ZMRC: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          d.raw[e].re = RAW_W'(in_a[e].re) <<< 16;
+          d.raw[e].im = -(RAW_W'(in_a[e].im) <<< 16);
+          d.exps[e]   = sexp_t'(int'(in_ctx.ea) - 16);
+          d.mask[e]   = (e < NA);
+        end
+      end
+
+      OP_V: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_a[CMUL_LANES*h+e];
+          d.y[e] = in_b[k];
+          d.exps[e] = sexp_t'(int'(in_ctx.ekm[j]) + int'(in_ctx.ez));
+          d.mask[e] = (CMUL_LANES * h + e < NA);
+        end
+      end
+
+      OP_U: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_a[CMUL_LANES*h+e];
+          d.y[e] = in_b[j];
+          d.shift[e] = shift_of(int'(range_max(ekm8, j, MAX_LAYERS - 1)) - int'(in_ctx.ekm[k]));
+          d.exps[e] = sexp_t'(int'(in_ctx.ev) + int'(range_max(ekm8, j, MAX_LAYERS - 1)));
+          d.mask[e] = (CMUL_LANES * h + e < NA) && in_ctx.valid[j] && !in_ctx.dead[j];
+        end
+        d.conj = 1'b1;
+      end
+
+      OP_SQ: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          d.x[e] = in_b[e];
+          d.y[e] = in_b[e];
+          d.shift[e] =
+              shift_of(2 * (int'(range_max(ekm8, e, MAX_LAYERS - 1)) - int'(in_ctx.ekm[j])));
+        end
+        d.conj = 1'b1;
+        d.acc  = in_lo;
+      end
+
+      OP_NV: begin
+        for (int e = 0; e < MAX_LAYERS; e++) begin
+          d.exps[e] = sexp_t'(2 * int'(range_max(ekm8, e, MAX_LAYERS - 1)));
+        end
+      end
+
+      default: ;
+    endcase
+    out_data <= d;
+  end
+
+  always_ff @(posedge clk) begin
+    out_ctl.op <= in_op;
+    out_ctl.first <= in_first;
+    out_ctl.last <= in_last;
+    out_ctl.slot <= in_slot;
+    out_ctl.ctx <= in_ctx;
+    if ((in_op == OP_BASE || (in_op == OP_CHOL && in_first)) && in_ctx.fac) begin
+      out_ctl.ctx.ex <= gram_exp;
+    end
+    if (in_op == OP_BASE || (in_op == OP_CHOL && in_first)) begin
+      if (in_ctx.fac && mrc && in_ctx.valid[in_ctx.j[1:0]]) begin
+        logic signed [RAW_W-1:0] diag;
+        diag = rnd_sat(in_lo[in_ctx.j[1:0]].re, int'(gram_exp) - 2 * int'(in_ctx.ea), BASE_W);
+        if (in_ctx.bg == '0 || diag < (RAW_W'(1) <<< PIVOT_MIN_LOG2)) begin
+          out_ctl.ctx.dead[in_ctx.j[1:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,259 @@
+// Solver set maxima and write-back
+module tce_solve_result
+  import tce_pkg::*;
+  import tce_solve_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  alu_ctl_t                  in_ctl,
+    input  alu_data_t                 in_data,
+    input  craw_t       [MAX_ANT-1:0] in_raw,
+    input  mword_t                    in_word,
+    input  logic                      in_sat,
+    output logic                      out_valid,
+    output op_e                       out_op,
+    output slot_idx_t                 out_slot,
+    output thread_ctx_t               out_ctx,
+    output logic                      out_lo_we,
+    output logic                      out_hi_we,
+    output rhalf_t                    out_lo,
+    output rhalf_t                    out_hi,
+    output mword_t                    out_word,
+    output logic                      out_fail,
+    output logic                      out_res,
+    output res_word_t                 out_res_word
+);
+
+  alu_ctl_t                        c7_q;
+
+  // --------------------------------------------------------------------------
+  // Set maxima and final rounding
+  // --------------------------------------------------------------------------
+  craw_t     [   MAX_ANT-1:0]      r7_q;
+  mword_t                          word7_q;
+  logic                            sat7_q;
+  sexp_t                           fmax7_q;
+  logic                            fnz7_q;
+  logic      [           6:0]      blen7_q;
+  logic      [MAX_LAYERS-1:0][6:0] vlen7_q;
+  // Each operation reads only its own fields of the carried data
+  /* verilator lint_off UNUSEDSIGNAL */
+  alu_data_t                       d7_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    int   best;
+    logic found;
+    best  = -100000;
+    found = 1'b0;
+    unique case (in_ctl.op)
+      OP_SCALE: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          if (in_data.mask[e] && int'(bits_of(in_raw[e])) > best) best = int'(bits_of(in_raw[e]));
+        end
+      end
+      OP_DOTA: begin
+        if (bits_of(in_raw[in_data.entry[1:0]]) != '0) begin
+          found = 1'b1;
+          best  = int'(in_data.exps[0]) + int'(bits_of(in_raw[in_data.entry[1:0]]));
+        end
+      end
+      OP_AMRC, OP_ZMRC, OP_Z, OP_V, OP_U: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          if ((e < CMUL_LANES || in_ctl.op == OP_AMRC || in_ctl.op == OP_ZMRC) && in_data.mask[e] &&
+              bits_of(
+                  in_raw[e]
+              ) != '0 && int'(in_data.exps[e]) + int'(bits_of(
+                  in_raw[e]
+              )) > best) begin
+            found = 1'b1;
+            best  = int'(in_data.exps[e]) + int'(bits_of(in_raw[e]));
+          end
+        end
+      end
+      default: ;
+    endcase
+    fmax7_q <= sexp_t'(best);
+    fnz7_q  <= found;
+    blen7_q <= 7'(best);
+    for (int e = 0; e < MAX_LAYERS; e++) vlen7_q[e] <= bits_of(in_raw[e]);
+    r7_q <= in_raw;
+    word7_q <= in_word;
+    sat7_q <= in_sat;
+    c7_q <= in_ctl;
+    d7_q <= in_data;
+  end
+
+  // Control of the stages
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  always_comb begin
+    thread_ctx_t ctx;
+    int j;
+    int g;
+    int f;
+    logic signed [SEXP_W-1:0] ek;
+    int ev;
+    int s;
+    logic signed [RAW_W-1:0] m;
+    logic [5:0] len;
+    mword_t word;
+    g = 0;
+    f = 0;
+    ek = 0;
+    ev = 0;
+    s = 0;
+    m = '0;
+    len = '0;
+    word = '0;
+    ctx = c7_q.ctx;
+    j = int'(c7_q.ctx.j);
+    out_valid = in_valid;
+    out_op = c7_q.op;
+    out_slot = c7_q.slot;
+    out_lo_we = 1'b0;
+    out_hi_we = 1'b0;
+    out_lo = r7_q[CMUL_LANES-1:0];
+    out_hi = r7_q[MAX_ANT-1:CMUL_LANES];
+    out_word = word7_q;
+    out_fail = 1'b0;
+    out_res = 1'b0;
+    out_res_word = '0;
+    out_res_word.seg = ctx.seg;
+    out_res_word.cand = ctx.cand;
+    out_res_word.layer = 2'(j);
+
+    unique case (c7_q.op)
+      OP_BASE: begin
+        out_lo_we = 1'b1;
+        out_hi_we = 1'b1;
+        ctx.diag  = BASE_W'(r7_q[0].re);
+      end
+      OP_CHOL: begin
+        out_lo_we = !ctx.h;
+        out_hi_we = ctx.h;
+        out_hi = r7_q[CMUL_LANES-1:0];
+        if (c7_q.first && j / CMUL_LANES == int'(ctx.h)) begin
+          ctx.diag = BASE_W'(d7_q.base[j%CMUL_LANES].re);
+        end
+      end
+      OP_INV, OP_Z, OP_V, OP_U, OP_SQ: begin
+        out_lo_we = !ctx.h || c7_q.op == OP_SQ;
+        out_hi_we = ctx.h && c7_q.op != OP_SQ;
+        out_hi = r7_q[CMUL_LANES-1:0];
+      end
+      OP_DOTA, OP_DOTG: begin
+        out_lo_we = (d7_q.entry < 3'(CMUL_LANES));
+        out_hi_we = (d7_q.entry >= 3'(CMUL_LANES));
+        out_hi = r7_q[CMUL_LANES-1:0];
+        if (c7_q.op == OP_DOTG && c7_q.last && ctx.k == ctx.j && ctx.valid[ctx.j[1:0]]) begin
+          len = 6'(bits_of(r7_q[d7_q.entry[1:0]]));
+          if (len > ctx.bg) ctx.bg = len;
+        end
+      end
+      OP_AMRC, OP_ZMRC: begin
+        out_lo_we = 1'b1;
+        out_hi_we = 1'b1;
+      end
+      OP_PIVOT: begin
+        ctx.sp   = d7_q.sp;
+        out_fail = !d7_q.pivot_ok;
+      end
+      OP_SCALE: begin
+        f = int'(ctx.sp) - 16 - int'(d7_q.half) + (int'(ctx.ex) >>> 1);
+        g = f + int'(blen7_q) - 17;
+        for (int e = 0; e < MAX_ANT; e++) begin
+          if (d7_q.mask[e]) word[e] = cman_of(r7_q[e], int'(blen7_q) - 17);
+        end
+        out_word  = word;
+        ctx.el[j] = sexp_t'(g);
+        if (g > (int'(ctx.ex) >>> 1)) out_fail = 1'b1;
+      end
+      OP_ROWFIN: begin
+        ek = sexp_t'(int'(d7_q.g) + 1 - int'(d7_q.half) - (int'(ctx.ex) >>> 1));
+        if (ctx.fac) ctx.ekm[j%MAX_LAYERS] = ek;
+        else ctx.ekr[j] = ek;
+      end
+      OP_RNDA: ctx.ea = d7_q.g;
+      OP_RNDZ: ctx.ez = d7_q.g;
+      OP_RNDV: ctx.ev = d7_q.g;
+      OP_RNDW: begin
+        ctx.ew  = d7_q.g;
+        ctx.sat = ctx.sat || sat7_q;
+        out_res = 1'b1;
+        for (int e = 0; e < MAX_ANT; e++) begin
+          out_res_word.w[e].re = word7_q[e].re[15:0];
+          out_res_word.w[e].im = word7_q[e].im[15:0];
+        end
+      end
+      OP_NV: begin
+        out_res = 1'b1;
+        out_res_word.status = 1'b1;
+        for (int e = 0; e < MAX_LAYERS; e++) begin
+          ev = int'(d7_q.exps[e]);
+          if (ctx.cand == 2'(CAND_MRC)) ev = ev + int'(d7_q.s1[e]) + int'(d7_q.ne);
+          s = int'(vlen7_q[e]) - 16;
+          m = rnd_sat(r7_q[e].re, s, RAW_W);
+          if (m == (RAW_W'(1) <<< 16)) begin
+            m = RAW_W'(1) <<< 15;
+            s = s + 1;
+          end
+          if (!ctx.valid[e]) begin
+            out_res_word.nv_mant[e] = '0;
+            out_res_word.nv_exp[e]  = '0;
+          end else if (ctx.dead[e]) begin
+            out_res_word.nv_mant[e] = '1;
+            out_res_word.nv_exp[e]  = bfp_exp_t'(63);
+          end else if (r7_q[e].re == '0) begin
+            out_res_word.nv_mant[e] = '0;
+            out_res_word.nv_exp[e]  = '0;
+          end else if (ev + s > 63) begin
+            out_res_word.nv_mant[e] = '1;
+            out_res_word.nv_exp[e] = bfp_exp_t'(63);
+            ctx.sat = 1'b1;
+          end else if (ev + s < -64) begin
+            out_res_word.nv_mant[e] = '0;
+            out_res_word.nv_exp[e]  = '0;
+          end else begin
+            out_res_word.nv_mant[e] = mant_t'(m);
+            out_res_word.nv_exp[e]  = bfp_exp_t'(ev + s);
+          end
+        end
+        out_res_word.w_exp = bfp_exp_t'(ctx.ew);
+        out_res_word.sat = ctx.sat;
+        out_res_word.dead = ctx.dead;
+        ctx.active = 1'b0;
+      end
+      OP_FAIL: begin
+        out_res = 1'b1;
+        out_res_word.status = 1'b1;
+        out_res_word.fail = 1'b1;
+        ctx.active = 1'b0;
+      end
+      default: ;
+    endcase
+
+    // Fold the set maximum of the last operation on each entry
+    if (c7_q.last && fnz7_q &&
+        (c7_q.op == OP_DOTA || c7_q.op == OP_AMRC || c7_q.op == OP_Z ||
+         c7_q.op == OP_ZMRC || c7_q.op == OP_V || c7_q.op == OP_U)) begin
+      if (!ctx.snz || fmax7_q > ctx.smax) ctx.smax = fmax7_q;
+      ctx.snz = 1'b1;
+    end
+    if (c7_q.last && (c7_q.op == OP_RNDA || c7_q.op == OP_RNDZ || c7_q.op == OP_RNDV)) begin
+      ctx.snz  = 1'b0;
+      ctx.smax = '0;
+    end
+    if (out_fail) ctx.fail = 1'b1;
+    out_ctx = ctx;
+  end
+
+`ifndef SYNTHESIS
+  valid_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> c7_q.ctx.active);
+`endif
+
+endmodule

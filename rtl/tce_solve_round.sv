@@ -1,0 +1,184 @@
+// Solver normalized sets and rounding
+module tce_solve_round
+  import tce_pkg::*;
+  import tce_solve_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  in_valid,
+    input  alu_ctl_t              in_ctl,
+    input  alu_data_t             in_data,
+    // Pivot to the reciprocal square root
+    output logic                  rsq_start,
+    output logic      [RAW_W-1:0] rsq_pivot,
+    output slot_idx_t             rsq_slot,
+    output logic      [      2:0] rsq_index,
+    // Multiplier operands, rounded words and the data carried on
+    output alu_ctl_t              out_ctl,
+    output alu_data_t             out_data,
+    output real_t     [REALS-1:0] out_ma,
+    output real_t     [REALS-1:0] out_mb,
+    output mword_t                out_word,
+    output logic                  out_sat
+);
+
+  alu_ctl_t                        c3_q;
+  alu_data_t                       d3_q;
+
+  // --------------------------------------------------------------------------
+  // Normalized sets: exponent and shifts
+  // --------------------------------------------------------------------------
+  sexp_t                           g3_q;
+  logic      [           5:0]      sp3_q;
+  logic                            pivot_ok3_q;
+  logic      [MAX_LAYERS-1:0][5:0] s13_q;
+  logic                            clamp3_q;
+
+  always_ff @(posedge clk) begin
+    int best;
+    int len;
+    best = -100000;
+    unique case (in_ctl.op)
+      OP_PIVOT: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          len = int'(bits_of(in_data.raw[e]));
+          if (in_data.mask[e] && len > best) best = len;
+        end
+        sp3_q <= (best > 17) ? 6'(best - 17) : '0;
+      end
+      OP_ROWFIN: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          len = int'(bits_of(in_data.raw[e]));
+          if (in_data.mask[e] && len != 0 && int'(in_data.exps[e]) + len > best) begin
+            best = int'(in_data.exps[e]) + len;
+          end
+        end
+        g3_q <= sexp_t'(best - 17);
+      end
+      OP_RNDA, OP_RNDZ, OP_RNDV: begin
+        g3_q <= in_ctl.ctx.snz ? sexp_t'(int'(in_ctl.ctx.smax) - 17) : '0;
+      end
+      OP_RNDW: begin
+        int ew;
+        ew = int'(in_ctl.ctx.smax) - 14;
+        clamp3_q <= in_ctl.ctx.snz && ew > 63;
+        if (!in_ctl.ctx.snz) g3_q <= '0;
+        else if (ew > 63) g3_q <= sexp_t'(63);
+        else if (ew < -64) g3_q <= sexp_t'(-64);
+        else g3_q <= sexp_t'(ew);
+      end
+      OP_NV: begin
+        for (int e = 0; e < MAX_LAYERS; e++) begin
+          len = int'(bits_of(in_data.raw[e]));
+          s13_q[e] <= (len > 17) ? 6'(len - 17) : '0;
+        end
+      end
+      default: ;
+    endcase
+    pivot_ok3_q <= (in_data.raw[in_ctl.ctx.j].re >= (RAW_W'(1) <<< PIVOT_MIN_LOG2)) &&
+        ((64'(in_data.raw[in_ctl.ctx.j].re) <<< PIVOT_REL_LOG2) >= 64'(in_ctl.ctx.diag));
+    c3_q <= in_ctl;
+    d3_q <= in_data;
+  end
+
+  assign rsq_start = in_valid && in_ctl.op == OP_PIVOT &&
+      (in_data.raw[in_ctl.ctx.j].re >= (RAW_W'(1) <<< PIVOT_MIN_LOG2));
+  assign rsq_pivot = in_data.raw[in_ctl.ctx.j].re;
+  assign rsq_slot = in_ctl.slot;
+  assign rsq_index = in_ctl.ctx.j;
+
+  // --------------------------------------------------------------------------
+  // Rounding to mantissas and the multiplier operands
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    mword_t word;
+    logic   saturated;
+    word = '0;
+    saturated = c3_q.op == OP_RNDW && clamp3_q;
+    unique case (c3_q.op)
+      OP_PIVOT: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          if (d3_q.mask[e]) word[e] = cman_of(d3_q.raw[e], int'(sp3_q));
+        end
+      end
+      OP_ROWFIN, OP_RNDA, OP_RNDZ, OP_RNDV: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          if (d3_q.mask[e]) word[e] = cman_of(d3_q.raw[e], int'(g3_q) - int'(d3_q.exps[e]));
+        end
+      end
+      OP_RNDW: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          if (d3_q.mask[e]) begin
+            int n;
+            logic signed [RAW_W-1:0] re16;
+            logic signed [RAW_W-1:0] im16;
+            n = int'(g3_q) - int'(d3_q.exps[e]);
+            re16 = rnd_sat(d3_q.raw[e].re, n, 16);
+            im16 = rnd_sat(d3_q.raw[e].im, n, 16);
+            if (re16 != rnd_sat(
+                    d3_q.raw[e].re, n, RAW_W
+                ) || im16 != rnd_sat(
+                    d3_q.raw[e].im, n, RAW_W
+                )) begin
+              saturated = 1'b1;
+            end
+            word[e].re = MAN_W'(re16);
+            word[e].im = MAN_W'(im16);
+          end
+        end
+      end
+      OP_NV: begin
+        for (int e = 0; e < MAX_LAYERS; e++) begin
+          word[e].re = MAN_W'(rnd_right(d3_q.raw[e].re, int'(s13_q[e])));
+        end
+      end
+      default: ;
+    endcase
+
+    // Route the operands to the sixteen real multipliers
+    for (int r = 0; r < REALS; r++) begin
+      out_ma[r] <= '0;
+      out_mb[r] <= '0;
+    end
+    unique case (c3_q.op)
+      OP_SCALE, OP_ROWFIN: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          cman_t value;
+          value = (c3_q.op == OP_SCALE) ? cman_of(d3_q.raw[e], 0) : word[e];
+          out_ma[2*e]   <= value.re;
+          out_ma[2*e+1] <= value.im;
+          out_mb[2*e]   <= MAN_W'(d3_q.recip);
+          out_mb[2*e+1] <= MAN_W'(d3_q.recip);
+        end
+      end
+      OP_NV: begin
+        for (int e = 0; e < MAX_LAYERS; e++) begin
+          out_ma[e] <= word[e].re;
+          out_mb[e] <= MAN_W'(d3_q.nm);
+        end
+      end
+      default: begin
+        for (int e = 0; e < CMUL_LANES; e++) begin
+          out_ma[4*e]   <= d3_q.x[e].re;
+          out_mb[4*e]   <= d3_q.y[e].re;
+          out_ma[4*e+1] <= d3_q.x[e].im;
+          out_mb[4*e+1] <= d3_q.y[e].im;
+          out_ma[4*e+2] <= d3_q.x[e].re;
+          out_mb[4*e+2] <= d3_q.y[e].im;
+          out_ma[4*e+3] <= d3_q.x[e].im;
+          out_mb[4*e+3] <= d3_q.y[e].re;
+        end
+      end
+    endcase
+    out_word <= word;
+    out_sat <= saturated;
+    out_ctl <= c3_q;
+    out_data <= d3_q;
+    out_data.g <= g3_q;
+    out_data.sp <= sp3_q;
+    out_data.pivot_ok <= pivot_ok3_q;
+    out_data.s1 <= s13_q;
+  end
+
+
+endmodule
