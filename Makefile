@@ -33,7 +33,7 @@ SLANG_LINT := slang -Werror --error-limit=50
 	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
-	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count> | synth | pnr"
+	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count> [UNIT=<unit>] | synth | pnr"
 	@echo "make formal | coverage"
 
 # Fail early and by name when a design file is missing
@@ -137,7 +137,7 @@ mutants-ci:
 	$(PYTHON) scripts/mutants.py run --reuse-baseline
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw $(N)
+	$(PYTHON) scripts/mutants.py draw $(N) $(if $(UNIT),--unit $(UNIT))
 
 # Equivalence proofs of surviving mutants
 mutants-equiv:

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into dv/mutants/table.tsv, or run them.
 
-draw N  picks N new lines across the unit files, half control and half
-        datapath, with shuf on a seeded byte stream, and appends rows.
+draw N  picks N new lines across the unit files (or those of one unit with
+        --unit), half control and half datapath, with shuf on a seeded byte
+        stream, and appends rows.
 run     applies each row of a unit listed in dv/mutants/units.txt to a copy
         of the tree and runs the row's test there.
 equiv   proves each row with an eqy file formal/mutant_<id>.eqy equivalent.
@@ -131,10 +132,12 @@ def operators(code):
     return faults
 
 
-def candidates():
+def candidates(unit=None):
     """Return control and datapath lines as (file, line number, text)."""
     control, datapath = [], []
     for path in unit_files():
+        if unit and unit_of(path) != unit:
+            continue
         in_block_comment = False
         in_sim_only = 0
         for number, line in enumerate(path.read_text().splitlines(), start=1):
@@ -191,10 +194,10 @@ def default_run(unit):
     return unit
 
 
-def draw(count):
+def draw(count, unit=None):
     rows = read_table()
     taken = {(row[1], int(row[2])) for row in rows}
-    control, datapath = candidates()
+    control, datapath = candidates(unit)
     seed = f"tornio-ce-mutants-{len(rows)}"
     picks = []
     for pool, wanted, tag in ((control, (count + 1) // 2, "c"), (datapath, count // 2, "d")):
@@ -367,13 +370,14 @@ def main():
     parser.add_argument("mode", choices=["draw", "run", "equiv"])
     parser.add_argument("count", nargs="?", type=int, default=0)
     parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
+    parser.add_argument("--unit", choices=UNITS, help="draw only from the files of this unit")
     parser.add_argument("--reuse-baseline", action="store_true",
                         help="take passing baseline runs from build/results.tsv of make test")
     args = parser.parse_args()
     if args.mode == "draw":
         if args.count <= 0:
             parser.error("draw needs a positive count")
-        draw(args.count)
+        draw(args.count, args.unit)
         return 0
     if args.mode == "equiv":
         return equiv()
