@@ -91,36 +91,49 @@ mantissas, the products, the aligned sums, the maximum of the results, and
 the final rounding with the write-back. No stage holds both a multiply and
 an add, and no carry-propagate add is wider than 40 bits.
 
-The work of one four-layer MMSE-IRC segment at eight antennas is:
+The work of one four-layer MMSE-IRC segment at eight antennas, with its
+three candidates, is given below. A complex multiply-add is counted where the
+formulas of Arithmetic need a product (a square of the noise sums counts as
+one), and the operations are those of tce_solve_prog.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Complex multiply-adds, both passes and the MRC candidate
-     - 1,552, plus 200 real-by-complex scalings
-   * - Engine operations, pass 0, pass 1 and MRC candidate
-     - 307, 307 and 86
+   * - Complex multiply-adds of a segment
+     - 1,552 (726 for each pass and 100 for the MRC candidate)
+   * - Real-by-complex scalings by a reciprocal square root
+     - 92 for each pass
+   * - Engine operations of pass 0, pass 1 and the MRC candidate
+     - 307, 307 and 82
    * - Complex multipliers
-     - 48 (192 real multipliers), plus 72 real multipliers in the reciprocal
-       square roots
+     - 48 on 12 engines (192 real 18 by 18 bit multipliers), plus 72 real
+       multipliers in the reciprocal square roots
    * - Multiplier use at one segment every 64 cycles
-     - 51 percent
+     - 51 percent (1,552 of 48 x 64)
    * - Engine turns used at one segment every 64 cycles
-     - 91 percent
+     - 91 percent (696 of 12 x 64)
    * - Time of a pass thread
-     - 2,456 cycles
+     - 2,456 cycles (307 turns of 8 cycles)
    * - Segments in flight at one segment every 64 cycles
-     - about 38 (96 thread slots)
+     - about 38, in 96 thread slots
 
-Matrix state sits in memories of each engine, behind tce_ram_1r1w: the
-factor columns, An, Zn and Vn (RAM A, 256 words of 288 bits), the inverse
-rows and a second copy of An (RAM B, 128 words), the raw sums (two halves
-of 128 words of 320 bits) and the thread inputs (8 words). The thread
-context (position in the program, exponents and flags) and the reciprocal
-square roots are held in flops, each under 4,096 bits an engine. The
-results of each candidate go over a shared bus, one word a cycle, to the
+A pass thread needs 726 multiply-adds as follows: 84 for the factor of Rn,
+84 for its inverse, 144 for A, 80 for the Gram matrix, 10 each for the
+factor of Mn and its inverse, 144 for Z, 80 each for V and U, and 10 for
+the noise sums. The MRC candidate needs 32 each for the Gram diagonal, V and
+U, and 4 for the noise sums.
+
+The matrix state of the segments in flight is far above 4,096 bits, so it
+is held in RAM wrappers (tce_ram_1r1w) in each engine: the factor columns,
+An, Zn and Vn (RAM A, 256 words of 288 bits), the inverse rows and a second
+copy of An (RAM B, 128 words of 288 bits), the raw sums (two halves of 128
+words of 320 bits) and the thread inputs (8 words). The weights, candidate
+status and tags of the segment table are held in RAM wrappers too. Only the
+thread context (position in the program, exponents and flags) and the
+reciprocal square roots are held in flops, each under 4,096 bits an engine.
+The results of each candidate go over a shared bus, one word a cycle, to the
 weight and status memories of the segment table, and weight records leave
 in the order the segment records arrived.
 
