@@ -44,7 +44,10 @@ Plan review
        record it does not expect, so the fault-free runs (clean,
        back_to_back, selective, comb_offset) show that no segment falls
        back. collinear reaches the heavier loading and the MRC fallback of
-       the solver at the top level, with their flags and records.
+       the solver at the top level, with their flags and records (16, 8
+       and 8 of its 32 segments by pass 0, pass 1 and the MRC candidate).
+       solve_seed1, solve_seed7 and solve_reduced_seed3 check the selection
+       against the pivots of a double-precision solve.
    * - Ports separated only by cyclic shift were separated only inside DFT
        smoothing, so linear interpolation and the measurement saw the
        mixture.
@@ -274,10 +277,18 @@ Review of the second-release changes
        cases and the linear case at four ports.
      - fsmooth_full and fsmooth_single measure the DFT smoothing pass at unit
        level (doc/design/fsmooth.rst, Throughput). full_load measures the
-       linear case at four ports on every PRB, and full_load_collinear the
-       same with every segment solved by pass 1. dft_single and dft_full
-       measure the DFT cases at the top level (first segments 6,519 and 4,904
-       cycles after the pilot symbol's last beat).
+       linear case at four ports on every PRB (last output 45,644 cycles
+       after the last input beat). The three candidates of a segment are
+       solved side by side, and solve_seed1 measures 53.2, 48.8 and 41.1
+       cycles a segment at full load when every segment is solved by pass
+       0, by the retry and by the MRC fallback. full_load_collinear runs
+       nearly collinear users on every PRB: 558 of its 576 segments are
+       solved by the retry and 18 by the normal loading, as in the model,
+       and the last output leaves 45,639 cycles after the last input beat.
+       It is a known failure, because it still expects the retry on every
+       segment. dft_single and dft_full measure the DFT cases at the top
+       level (first segments 6,519 and 4,904 cycles after the pilot
+       symbol's last beat).
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
        about a symbol time, so with eight pilot symbols in a row a pass
        outlasted its symbol and the third pilot symbol found no free mirror
