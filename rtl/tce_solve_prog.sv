@@ -27,11 +27,17 @@ module tce_solve_prog
     return WIDE && x >= 3'(CMUL_LANES);
   endfunction
 
+  // Give the term range a value on every path, because a variable left unassigned
+  // on some path of an always_comb holds its value and forms a loop in synthesis
   always_comb begin
+    logic [2:0] k_first;
+    logic [2:0] k_last;
     op = OP_NOP;
     first = 1'b0;
     last = 1'b0;
     next = ctx;
+    k_first = '0;
+    k_last = '0;
 
     if (!ctx.active || ctx.phase == PH_END) begin
       op = OP_NOP;
@@ -230,8 +236,6 @@ module tce_solve_prog
 
         // V = Km Zn and U = Km^H Vn, rows l = j over terms k
         PH_V, PH_U: begin
-          logic [2:0] k_first;
-          logic [2:0] k_last;
           op = (ctx.phase == PH_V) ? OP_V : OP_U;
           if (ctx.phase == PH_V) begin
             k_first = mrc ? ctx.j : 3'd0;
