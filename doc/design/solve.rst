@@ -460,6 +460,14 @@ segment's result is chosen as follows.
      - MRC candidate
      - set
 
+Note that for two nearly collinear layers the pivot of the second is the
+difference of two numbers close to its own diagonal entry. The rounding of
+the first column, above all the reciprocal square root of the first pivot,
+moves it by up to about one relative threshold (2^-14 of the diagonal), so
+whether such a segment is solved by pass 0 or by the retry can depend on
+that rounding. A test that must reach the retry on every segment needs pass
+0 pivots well below the threshold, for example exactly collinear channels.
+
 A layer falls back when it is dead, or when it is valid and the segment
 fell back from MMSE or IRC to the MRC candidate. When any layer falls back,
 one REC_FALLBACK event goes to tce_ras with the context's slot number, the
