@@ -233,18 +233,11 @@ from a mapping that does not aim at timing.
      - +689.2
      - ctx_flush input to ls_est_ready output
      - ``make synth SYN_TOP=tce_finterp`` at 0f4a518, flat
-   * - tce_solve
-     - 110,877
-     - 0
-     - -2,368.1
-     - slot_issued_q through the h_mean select and the serial hmax search to u_pivot.tag_q
-     - ``make synth SYN_TOP=tce_solve`` at 0f4a518, flat
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
-hierarchical settings above on RTL that is on main. The tce_ingress,
-tce_finterp and tce_solve rows come from flat runs of earlier versions of
-the RTL and have not been run again. The tce_solve row is of the per-layer
-solver that the lane solver has replaced.
+hierarchical settings above on RTL that is on main. The tce_ingress and
+tce_finterp rows come from flat runs of earlier versions of the RTL and
+have not been run again. tce_solve has no row (see below).
 
 Size of the DMA and the job unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -288,23 +281,18 @@ but ABC had already shared most of that logic, so the change saves only
 most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
-The lane solver is synthesized one lane at a time, flat, because the
-stock script runs SHARE in the first pass of a hierarchical run. The
-command is ``make synth SYN_TOP=tce_solve_lane SYNTH_HIERARCHICAL=0
-SYN_CORES=2`` with ``TCE_EXTRA_FILES`` set to rtl/tce_solve_pkg.sv and the
-other rtl/tce_solve_*.sv files of the lane. The lane before pipelining (its
-passes did 128-bit arithmetic in one cycle) gave no figure: a hierarchical
-run at d250970 was stopped in SHARE after 20 minutes, and a flat run was
-stopped when the pipelined lane was ready. The pipelined lane stopped three times
-at the memory check, each time on two 8-row by 768-bit memories (11b12a8,
-9df02a2 and d72d08e). The loaded covariance was made a packed array and its
-rows picked by compares with constant rows in between, but the third run
-named the source: the MRC candidate has an all-zero covariance, and its
-reads of that matrix by row were built into ROMs. No cell count or slack of
-the lane exists yet, so the target of one lane meeting 2,712 ps at the slow
-corner is not shown.
+The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
+all) has no figure yet. Its run is ``make synth SYN_TOP=tce_solve
+SYNTH_HIERARCHICAL=0 SYN_CORES=2``, flat, because a hierarchical run goes
+through SHARE. A hierarchical run of the same datapath before the loop fix
+of tce_solve_prog took 18 minutes to read and canonicalize the design and
+was stopped at the start of the coarse script, so that the synthesis slot
+of the shared machine went to the whole-block elaboration check. The
+target of the solver meeting 2,712 ps at the slow corner is therefore not
+shown. The lane solver that it replaced never gave a cell count or slack, because
+each of its runs stopped in SHARE or at the memory check.
 
-The other units were then run alone and flat at d250970 (``make synth
+The other units were run alone and flat at d250970 (``make synth
 SYN_TOP=<unit> SYNTH_HIERARCHICAL=0 SYN_CORES=2``), one after the other at a
 lowered priority on a machine shared with other builds. None gave a figure:
 
