@@ -344,6 +344,17 @@ decodes the mirror word. tce_ras failed by 34.9 ps on the path from
 the rec_base input through the record address adder to the wr_req output.
 The address is now registered.
 
+``make synth SYN_TOP=tce_eq`` at 43c7d60 (hierarchical, speed script) gave
+no figure. It passed the coarse script in 18 minutes at 3.0 GB. ABC then
+spent 18 minutes on tce_eq_flush (245,990 gates in) and was stopped after
+24 minutes on tce_eq_interp (227,560 gates in), 60 minutes after the start.
+Each of the 448 open counts of tce_eq_flush (two contexts, 14 symbols and 16
+owners, 15 bits each) had two subtractors of its own, although the commit
+and the carried lane each hit one row or one entry a cycle. tce_eq_interp
+aligns and interpolates all 64 weight parts of a segment at once, each with
+its own multiply, although each segment of a data symbol takes at least 12
+cycles to equalize.
+
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in
 the coarse optimization loop of ``synth -flatten`` at 2.5 GB and was stopped
@@ -372,10 +383,9 @@ That RTL still has the per-layer solver and no DFT smoothing in tce_top, so
 even a finished run would not have described the present block. No cell
 count or slack of the whole block exists.
 
-The whole block was not synthesized again this time. The new solver had not
-reached main, so a run would again not have described the block, and the
-machine had less than 1 GB of memory free for much of the session while the
-last flat run needed 15.9 GB.
+The whole block has not been synthesized with the engine solver. The
+synthesis lock was taken by unit runs for the whole time that the engine
+solver was on main, and the last flat run of the block needed 15.9 GB.
 
 To check the layout flow and its
 report end to end, the smallest unit was taken through
