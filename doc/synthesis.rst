@@ -329,6 +329,17 @@ SYN_TOP=tce_dft`` at fc63770 passed the memory check and the coarse script
 in about 20 minutes. That run was stopped in ABC after 12 minutes on the
 first of the six butterflies with the speed script.
 
+``make synth SYN_TOP=tce_ls`` at 9f750aa, with the per-user timing ramp,
+passed elaboration, the memory check and the coarse script, and was ended
+by a signal from outside the flow during the technology mapping, about 50
+minutes after it started on a loaded machine. tce_ls therefore has no cell
+count or slack yet. The paths that the ramp adds are each one multiply or
+one add a stage: the pilot rotation and the relative rotation take the
+step lookup, the angle product (16 by 13 bits), the table, the 16 by 16-bit
+products and the rounding in five registered stages, and tce_stats_timing
+adds each stream sum to the user's sum in a stage of its own ahead of the
+CORDIC.
+
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
 decoded the bank in the same cycle as it drove 32 banks. With the bank and
