@@ -946,8 +946,14 @@ zero.
      - Field
    * - 11:0
      - SNR, signed, in units of 1/16 dB per pilot RE
+   * - 13:12
+     - SNR state: 0 valid, 1 none (no three estimates in a row), 2 low
+       (below -20 dB or not measurable), 3 high (above 50 dB)
    * - 27:16
      - RMS delay spread, in units of 1/4096 of the useful symbol time
+   * - 29:28
+     - delay spread state: 0 valid, 1 none, 3 high (above the measurable
+       range)
    * - 32
      - 1, the beat is written
 
@@ -958,6 +964,9 @@ zero.
      - Field
    * - 15:0
      - rho against pilot symbol j - 1, in units of 2^-15 (zero for j = 0)
+   * - 19
+     - rho_valid, rho was measured (low for j = 0 and for a user without a
+       correlation)
    * - 18:16
      - estimator used: 1 linear, 2 averaging, 3 DFT, 4 LMMSE
    * - 22:20
@@ -990,7 +999,9 @@ zero.
 A segment of two PRBs gives two equal SINR entries. The phase step gives the
 port's timing offset as -phase_step / (2^16 x 30 kHz), about -0.509 ns a
 unit. The SNR and delay spread are those of the measurement pass
-(doc/design/stats.rst, SNR and delay spread), and rho is the time
+(doc/design/stats.rst, SNR and delay spread). A field whose state is not
+valid holds the fixed value that the state table of that page gives and is
+not a measurement. rho is the time
 correlation of the segment mean channels between consecutive pilot symbols
 (doc/design/stats.rst, Doppler). The post-equalization SINR of a layer is
 1 / (nv_mant x 2^nv_exp), with nv as the solver page defines it.
@@ -1210,30 +1221,13 @@ all ones and are cleared by reset.
        A write takes effect at the next DFT smoothing pass. The running pass
        keeps the value it started with.
    * - 0x0B0
-     - EST_SNR_THRESH_A
+     - EST_RULE
      - RW
-     - 0x00A00000
-     - 11:0 T0 and 27:16 T1, SNR thresholds of the adaptive selection,
-       signed, in units of 1/16 dB as the measured SNR
-       (doc/design/stats.rst). The reset values are 0 and 10 dB.
-   * - 0x0B4
-     - EST_SNR_THRESH_B
-     - RW
-     - 0x140
-     - 11:0 T2, the third SNR threshold, reset value 20 dB
-   * - 0x0B8
-     - EST_DELAY_THRESH
-     - RW
-     - 61
-     - 11:0 RMS delay spread threshold of the adaptive selection, in units
-       of 1/4096 of the useful symbol time as the measured delay spread.
-       The reset value is about 0.5 us.
-   * - 0x0BC
-     - EST_CLASS_MAP
-     - RW
-     - 0x11443232
-     - 4c+3:4c estimator of class c for adaptive users, as the descriptor's
-       estimator codes 1 to 4 (doc/design/finterp.rst gives the classes)
+     - 2
+     - 2:0 default estimator of an adaptive user whose SNR or delay spread
+       cannot be measured, as the descriptor's estimator codes 1 to 4
+       (doc/design/finterp.rst, Selection). A code outside 1 to 4 reads as
+       linear. Read at each choice.
    * - 0x0C0
      - BANK_ADDR_LO
      - RW
@@ -1271,6 +1265,21 @@ all ones and are cleared by reset.
      - RO
      - 0
      - sounding reports dropped after write errors
+   * - 0x0E0 + 4 j, j = 0 to 5
+     - EST_LMMSE_GAIN
+     - RW
+     - rtl/tce_est_rule_pkg.sv
+     - byte k (bits 8k+7:8k) is the noise gain g of bank b and comb class
+       dc with 4 j + k = 3 b + dc, as -g/4 dB. Read at each choice.
+   * - 0x400 + 4 i, i = 0 to 95
+     - EST_BIAS
+     - RW
+     - rtl/tce_est_rule_pkg.sv
+     - bias a of the predicted MSE for index i = 32 dc + 16 pc + 4 zc + sc,
+       as -a/4 dB: byte 0 linear, byte 1 averaging, byte 2 DFT, byte 3
+       LMMSE (doc/design/finterp.rst, Selection). Read at each choice, so
+       a write takes effect from the next choice on, and a choice made in
+       the cycle of the write may see either value.
 
 Requests that meet
 ------------------

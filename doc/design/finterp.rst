@@ -27,7 +27,7 @@ The RTL of this release builds every part of this page: linear
 interpolation, multi-pilot averaging, the selection with est_choice, the
 LMMSE filter, the bank store and the bank loader. In tce_top, DFT_SUPPORT
 and MEAS_SUPPORT are 1, so every accepted user gets a choice at every pilot
-symbol, adaptive users take the estimator of their class, and a DFT wish on
+symbol, adaptive users take the estimator of smallest predicted MSE, and a DFT wish on
 fewer than D PRBs falls back to linear interpolation with EST_WHY_SMALL.
 Validation accepts LMMSE in builds with CFG.en_lmmse, and a forced or
 adaptive LMMSE user gets linear interpolation with EST_WHY_NO_BANK until the
@@ -45,7 +45,7 @@ The unit is split into these modules:
      - Stream routing, the wait for a choice, the output merge and the
        count of pending LMMSE choices
    * - tce_finterp_select
-     - Classes, class map, fallbacks and the est_choice table
+     - Index classes, predicted MSE, fallbacks and the est_choice table
    * - tce_finterp_avg
      - Bundle means of averaging streams, and the pass-through of linear
        streams
@@ -112,7 +112,8 @@ Ports
    * - ctrl
      - in
      - tce_ctrl_t
-     - selection thresholds, class map, bank address and load command
+     - default estimator, bias table, LMMSE gains, DFT window, bank address
+       and load command
    * - bank_status
      - out
      - bank_status_t
@@ -145,28 +146,117 @@ Every pilot symbol of every accepted user gets one choice, held in
 est_choice[ctx][user][pidx]. A measurement is new when est_meas[ctx][user]
 turns valid or changes its pidx. The unit flags every new measurement until
 its choice is made and takes one flagged entry a cycle, context 0 and the
-lowest user first, so the choice is written two cycles after the
-measurement when no other is flagged. tce_stats writes at most one entry a
-cycle, so no flag waits longer than that. Where several entries change in
-one cycle, an entry must not change again before its turn, and an assertion
-checks it. A flag and an entry of context c are cleared in the cycle after
-ctx_flush[c], while ctx_cfg[c].valid is low and in the cycle after
-ctx_cfg[c].epoch changes.
+lowest user first. The choice is written four cycles after the measurement
+when no other is flagged. tce_stats writes at most one entry a cycle, so no
+flag waits longer than that. Where several entries change in one cycle, an
+entry must not change again before its turn, and an assertion checks it. A
+flag and an entry of context c are cleared in the cycle after ctx_flush[c],
+while ctx_cfg[c].valid is low and in the cycle after ctx_cfg[c].epoch
+changes.
 
-The measured values give two classes. The SNR class is the number of the
-three SNR thresholds T0, T1 and T2 that the measured SNR reaches or exceeds
-(0 to 3, signed compare). The delay class is 1 when the measured RMS delay
-spread reaches or exceeds the delay threshold and 0 otherwise. The class is
-2 x SNR class + delay class (0 to 7). The thresholds are read when the choice
-is made and are in the units of est_meas (doc/design/stats.rst): 1/16 dB for
-the SNR and 1/4096 of the useful symbol time for the delay spread. The delay
-spread that tce_stats can measure is limited by the estimate spacing, so
-with the reset threshold a stream at comb factor 8 never has delay class 1.
+An adaptive user takes the estimator with the smallest predicted MSE among
+those that are available to it. The prediction follows the closed-form
+noise terms of the Pilot-based uplink OFDMA channel estimation study
+(sections 3.2.2, 4.2.1, 4.2.2 and 5.2.2) and adds a bias from a table that
+software can load. All values are in units of 1/16 dB relative to the
+channel power of an RE.
 
-The wanted estimator is the user's est_policy when that is not
-EST_ADAPTIVE. An adaptive user takes the 4-bit field of EST_CLASS_MAP at bit
-4 x class, and a field outside 1 to 4 reads as EST_LINEAR. The wanted
-estimator is then replaced by EST_LINEAR in the cases below, checked in this
+Index classes
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Bits
+     - Value
+   * - comb class dc
+     - 2
+     - 0, 1, 2 for comb factor D = 2, 4, 8
+   * - port class pc
+     - 1
+     - group_multi of the user (several ports on the comb group)
+   * - size class zc
+     - 2
+     - 0 for prb_count 1 to 2, 1 for 3 to 8, 2 for 9 to 32, 3 for 33 to 273
+   * - spread class sc
+     - 2
+     - with n = delay_spread << log2(S), 0 for n < 16, 1 for n < 64, 2 for
+       n < 256, 3 for n >= 256 or ds_state high
+   * - SNR band sb
+     - 2
+     - the number of 0, 160 and 320 (0, 10 and 20 dB) that snr reaches, 3
+       when snr_state is high
+
+S is the estimate spacing of the measurement (D, or 4D with group_multi).
+
+Noise term
+~~~~~~~~~~
+
+The noise term of estimator e is Ne = G - snr, with G its noise gain in
+units of 1/16 dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimator
+     - G
+   * - linear (1)
+     - GL[dc][pc][zc], a constant table
+   * - averaging (2)
+     - GA[dc][pc][zc], a constant table
+   * - DFT (3)
+     - GD[dc], a constant table, plus W(FSMOOTH_WINDOW)
+   * - LMMSE (4)
+     - -4 g, with g the byte of EST_LMMSE_GAIN for the bank and dc
+
+GL and GA are the white-noise gains of linear interpolation and averaging as
+the study gives them for one PUSC tile and one AMC subchannel, taken over a
+whole allocation of r = 1, 5, 17 and 95 PRBs for zc = 0 to 3 and averaged
+over the S estimate offsets. An output between two estimates a fraction t of
+their spacing from the lower one has the gain (1 - t)^2 + t^2, an output a
+distance t spacings beyond an edge estimate (1 + t)^2 + t^2, a lone estimate
+1, and each estimate carries 1/4 of the RE noise when pc is 1. Averaging
+first replaces every estimate by the mean of the n estimates in its
+two-PRB bundle, which divides the gain of each end by its own n, and the
+allocation starts on a bundle boundary for this computation. GD is
+10 log10(D x 512 / 4096) in 1/16 dB, the study's L/M for the reset window,
+and W(x) = rnd(48 (L(x) - 2304), 8) corrects it for another window, with
+L of doc/design/stats.rst (48 / 256 is 16 x 10 log10(2) / 256, rounded to
+1/256). The tables are constants of rtl/tce_est_rule_pkg.sv, generated by
+scripts/gen_est_rule.py, which computes them exactly from these rules.
+
+Predicted MSE
+~~~~~~~~~~~~~
+
+The bias of estimator e is Be = -4 a, with a the byte of the EST_BIAS
+register for (dc, pc, zc, sc) and e (doc/interface.rst, Registers). The
+predicted MSE is
+
+* Be when snr_state is high (the noise term is below the measurable range),
+* otherwise max(Ne, Be) + SP[min(127, |Ne - Be| >> 2)], with
+  SP[k] = round(16 x 10 log10(1 + 10^(-(4 k + 2) / 160))), which is the
+  power sum of the two terms.
+
+The estimators available to an adaptive user are linear and averaging
+always, DFT when DFT_SUPPORT is 1 and prb_count >= D, and LMMSE when
+CFG.en_lmmse is 1, pc is 0 and BANK_STATUS bit 1 is set. The choice is the
+available estimator with the smallest predicted MSE, the lower estimator
+code on a tie, with reason EST_WHY_PREDICTED (1). Doppler is not used.
+
+The measurement is taken as not possible when snr_state is none or low or
+ds_state is none. The user then gets the default estimator of EST_RULE with
+reason EST_WHY_UNMEASURED (7), unless a fallback below applies to it.
+
+An LMMSE choice, adaptive or forced, uses bank 2 sb + (sc >= 2), with sb and
+sc taken as 0 when their measurement is not possible.
+
+Forced estimators and fallbacks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A user whose est_policy is not EST_ADAPTIVE wants that estimator. The wanted
+estimator of a forced user, or the default estimator of an unmeasured
+adaptive user, is replaced by EST_LINEAR in the cases below, checked in this
 order, and the reason is recorded.
 
 .. list-table::
@@ -174,10 +264,11 @@ order, and the reason is recorded.
 
    * - Case
      - Reason
-   * - est_policy is not EST_ADAPTIVE and no case below applies
+   * - forced and no case below applies
      - EST_WHY_FORCED (0)
-   * - adaptive and no case below applies
-     - EST_WHY_CLASS (1)
+   * - adaptive with a measurement that is not possible, and no case below
+       applies
+     - EST_WHY_UNMEASURED (7)
    * - wanted EST_DFT and the build has no DFT smoothing wired in
        (parameter DFT_SUPPORT of tce_finterp is 0)
      - EST_WHY_NO_DFT (2)
@@ -191,10 +282,21 @@ order, and the reason is recorded.
    * - wanted EST_LMMSE and BANK_STATUS bit 1 (banks loaded) is clear
      - EST_WHY_NO_BANK (5)
 
-An LMMSE choice uses bank number class. est_choice holds valid, the
-estimator used (est, values 1 to 4), the reason, the class and the bank.
-tce_ls waits for the entry of an adaptive user before its estimation pass
-(doc/design/ls.rst), so the entry is there before the pass in every case.
+est_choice holds valid, the estimator used (est, values 1 to 4), the reason,
+the bank, the spread class and the SNR band. tce_ls waits for the entry of
+an adaptive user before its estimation pass (doc/design/ls.rst), so the
+entry is there before the pass in every case.
+
+Reset values of the table
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values of EST_BIAS and EST_LMMSE_GAIN are the constants of
+rtl/tce_est_rule_pkg.sv. The gains are the white-noise gains of the model's
+eight banks, (1 / 24) of the sum of the squared coefficients of the columns
+of one comb offset, averaged over the offsets. The biases are the mean MSE
+above the noise term of each estimator, in double precision, over the target
+grid of faded channels and SNRs on seeds of their own, per index class, and
+they are checked on other seeds against target 3 (doc/verification.rst).
 
 A stream whose user has est_policy EST_LINEAR or EST_AVERAGING uses that
 estimator and never waits. A stream whose user has EST_ADAPTIVE or EST_LMMSE

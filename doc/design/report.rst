@@ -38,11 +38,11 @@ Ports
    * - quality_valid, quality
      - in
      - port_quality_t
-     - SNR and delay spread of one port, never stalled
+     - SNR and delay spread of one port with their states, never stalled
    * - doppler_valid, doppler
      - in
      - doppler_t
-     - rho of one user after a pass, never stalled
+     - rho of one user after a pass with rho_valid, never stalled
    * - wt_valid, wt_ready, wt_rec
      - in, out, in
      - wt_rec_t

@@ -147,97 +147,137 @@ SNR and delay spread
 --------------------
 
 The measurement pass also gives every (user, port) stream an SNR and an RMS
-delay spread, from the correlation of its LS estimates at lags 0, S and 2S.
-No DFT is used, so the values are ready a few tens of cycles after the
-stream's last estimate, well before the estimation pass of the symbol. The
-estimates of the measurement pass still carry the port's ramp, which changes
-the phase of a correlation but not its magnitude.
+delay spread, from its LS estimates at lags 0, S and 2S. No DFT is used, so
+the values are ready a few tens of cycles after the stream's last estimate,
+well before the estimation pass of the symbol. The estimates of the
+measurement pass still carry the port's ramp. The measurement uses only
+magnitudes of correlations, which the ramp does not change.
 
-Each stream keeps a second anchor, the estimate before the anchor, and a run
-flag. The run flag is cleared with every anchor that is not reached by a
-product (first, or a gap) and set by a product. An estimate whose rule gives
-a product while the run flag is set closes a triple (sc - 2S, sc - S, sc). For
-every triple, over the beat's antennas below NA,
+Each stream keeps its own two anchors (the last two estimates) and a run
+flag, with the same rule as the timing ramp: the run flag is cleared with
+every anchor that is not reached by a product (first, or a gap) and set by a
+product. An estimate whose rule gives a product while the run flag is set
+closes a triple with h0 = h(sc), h1 = h(sc - S) and h2 = h(sc - 2S). For every
+triple, over the beat's antennas below NA, the stream adds
 
-* Q0 is increased by the sum of |h(sc)|^2,
-* Q1 by the sum of h(sc) conj(h(sc - S)),
-* Q2 by the sum of h(sc) conj(h(sc - 2S)),
+* |h0|^2 to P0,
+* |h0|^2 + 4 |h1|^2 + |h2|^2 to PW,
+* h0 conj(h1) + h1 conj(h2) to B,
+* h0 conj(h2) to C,
 
-each exact in 48 bits, and cleared with the stream's first estimate. Every
-sum thus covers the same triples, and their count cancels. The timing sum C
-of the previous section is not changed by this.
-
-With last set, the magnitudes a1 = mag(Q1) and a2 = mag(Q2) are formed. For a
-complex sum q, mag(q) is 0 when q is zero, and otherwise steps 1 to 3 of the
-timing CORDIC are run on q, giving x after the last step and the shift k of
-step 1, and mag(q) = rnd(x 39797, 16) 2^k. The constant 39797 is 2^16
+and counts the triple in T. Every sum is exact (52-bit signed components)
+and is cleared with the stream's first estimate. With last set, b = mag(B)
+and c = mag(C) are formed. For a complex sum q, mag(q) is 0 when q is zero,
+and otherwise steps 1 to 3 of the timing CORDIC are run on q, giving x after
+the last step and the shift k of step 1, and mag(q) = rnd(x 39797, 16) 2^k. The constant 39797 is 2^16
 divided by the CORDIC gain of 16 steps (1.6467603), rounded.
 
-The channel's frequency correlation falls as 1 - x m^2 at lag m S for small
-lags, so with P the channel power and N the noise power of an estimate,
-Q0 = P + N, a1 = P (1 - x) and a2 = P (1 - 4x), in units of the triple count.
-Hence, with exact signed integers,
+Noise comes from the second difference along frequency. For a ramp w the sum
+over the triples of |h0 - 2 w h1 + w^2 h2|^2 is never negative, and with w
+taken from the angle of B it is at most E = PW - 4 b + 2 c, so E is never
+negative either, apart from the rounding of mag. E holds 6 N per triple and
+antenna plus the channel's curvature over 2S, and 6 P0 - E holds 6 P. Hence,
+with exact signed integers,
 
-* num = 4 a1 - a2, which is 3P,
-* den = 3 Q0 - 4 a1 + a2, which is 3N,
-* dif = a1 - a2, which is 3Px.
+* den = E = PW - 4 b + 2 c,
+* num = 6 P0 - den.
 
 Values on a log2 scale use L(v), defined for v > 0 in units of 1/256: with
-b = bitlen(v) and f the six bits below the leading one (v shifted right by
-b - 7, or left by 7 - b, taking bits 5:0), L(v) = 256 (b - 1) + LT[f] with
-LT[f] = round(256 log2(1 + f / 64)). Going back uses XT[f] =
+b' = bitlen(v) and f the six bits below the leading one (v shifted right by
+b' - 7, or left by 7 - b', taking bits 5:0), L(v) = 256 (b' - 1) + LT[f]
+with LT[f] = round(256 log2(1 + f / 64)). Going back uses XT[f] =
 round(2^15 2^(f / 64)), for f from 0 to 63.
 
-The SNR of a stream, in units of 1/16 dB, is
+The SNR of a stream is d = L(num) - L(den) - 512 group_multi and
+snr = rnd(d 49321, 18), in units of 1/16 dB. The term 512 group_multi takes
+off the gain of 4 (6.02 dB) that despreading over a block of four pilots
+gives the estimates of a multi-port group, so that the SNR is that of one
+pilot RE (|h|^2 over the noise variance of a sample). The factor 49321 is
+2^18 times 10 log10(2) 16 / 256. The SNR state is decided in this order:
 
-* -2048 when num <= 0,
-* 2047 when num > 0 and den <= 0,
-* otherwise d = L(num) - L(den) - 512 group_multi, and
-  snr = rnd(d 49321, 18) limited to -2048 to 2047.
+.. list-table::
+   :header-rows: 1
 
-The term 512 group_multi takes off the gain of 4 (6.02 dB) that despreading
-over a block of four pilots gives the estimates of a multi-port group, so
-that the SNR is that of one pilot RE (|h|^2 over the noise variance of a
-sample). The factor 49321 is 2^18 times 10 log10(2) 16 / 256.
+   * - snr_state
+     - Condition
+     - snr field
+   * - 1, none
+     - T = 0 (no three estimates at spacing S in a row)
+     - 0
+   * - 3, high
+     - den <= 0, or snr > 800 (50 dB)
+     - 800
+   * - 2, low
+     - num <= 0, or snr < -320 (-20 dB)
+     - -320
+   * - 0, valid
+     - otherwise
+     - snr
 
-The delay spread of a stream, in units of 1/4096 of the useful symbol time
-(about 8.14 ns, the unit of FSMOOTH_WINDOW), is
+The delay spread uses the lags S and 2S only, which carry no noise on
+average. With a1 = rnd(b, 1) (the mean of the two lag-S products) and
+a2 = c, the correlation is modelled as exp(-3 g) at lag 2S against lag S,
+which holds for every spread up to the measurable limit, and
 
-* 0 when num <= 0 or dif <= 0,
-* otherwise, with e = L(dif) - L(num), v = e >>> 1, i = -(v >>> 8) and
-  f = (v & 255) >> 2, ds = rnd(922 XT[f], 15 + i + log2(S)), limited to
-  4095.
+* u = a1 - a2, exact,
+* when a1 >= 2 a2: e2 = L(a1) - L(a2), and g is e2 ln(2) / 768,
+* when a1 < 2 a2 and u > 0: e = L(u) - L(a1) (negative), and
+  log2(3 g) = (e + K[i]) / 256 with i = min(127, (-e) >> 4) and
+  K[i] = round(256 log2(-ln(1 - t) / t)) at t = 2^(-(16 i + 8) / 256).
 
-The constant 922 is 4096 / (sqrt(2) pi) rounded, so that
-ds = sqrt(x) 922 / S units. Because a2 is never negative, x is at most 1/4 and
-the largest delay spread that can be measured is about 461 / S units, or
-3,750 / S ns (1,876 ns at comb factor 2 with one port, 117 ns at comb factor 8
-with several ports). A larger spread reads as that limit or lower.
-A stream with no triple (fewer than three estimates at spacing S, such as a
-one-PRB user at comb factor 8, or a multi-port group on one PRB) has num = 0
-and reads as snr = -2048 (-128 dB) and a delay spread of 0.
+The normalized spread, in units of 1/4096 of the useful symbol time times S,
+is n = 4096 sqrt(g) / (sqrt(2) pi). In integers:
 
-The SNR reads low on small allocations at high SNR. The formula assumes that
-the correlation falls quadratically up to lag 2S. A channel whose delay
-spread is not small against 1 / (2 pi S) of the useful symbol time also has
-a fourth-order term y m^4, which adds 12 P y to den, and at high SNR that
-term outweighs 3N. With few triples, den is also a small difference of large sums whose
-own spread is comparable to 3N, and it can reach zero or below, so the SNR
-reads 2047. The effect is largest at comb factor 8 with a wide spread. It is
-a property of the formula, not of the integer arithmetic, and the block
-keeps it. You should allow for it when you set the SNR thresholds of the
-adaptive selection (doc/design/finterp.rst), because a user with a wide
-delay spread on a few PRBs can fall into a lower SNR class than its true SNR
-gives. The bias of snr and delay spread against a double-precision model of
-the same formulas, and against the true channel, is given in
-doc/verification.rst (Measurement accuracy).
+* with e2: v = L(e2) >>> 1 (e2 >= 1), i' = v >>> 8, f = (v & 255) >> 2,
+  n = rnd(443 XT[f], 19 - i'), where 443 is 16 x 4096 sqrt(ln(2) / 768) /
+  (sqrt(2) pi) rounded;
+* with e: v = (e + K[i]) >>> 1, i' = -(v >>> 8), f = (v & 255) >> 2,
+  n = rnd(532 XT[f], 15 + i'), where 532 is 4096 / (sqrt(6) pi) rounded.
+
+The delay spread is ds = rnd(n, log2(S)) in units of 1/4096 of the useful
+symbol time (about 8.14 ns, the unit of FSMOOTH_WINDOW). Its state is
+decided in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ds_state
+     - Condition
+     - delay_spread field
+   * - 1, none
+     - T = 0
+     - 0
+   * - 3, high
+     - a2 = 0 while a1 > 0, or a1 >= 64 a2 (e2 >= 1536)
+     - rnd(1085, log2(S))
+   * - 0, valid, zero
+     - u <= 0 (also a1 = a2 = 0)
+     - 0
+   * - 0, valid
+     - otherwise
+     - ds
+
+The largest spread that can be measured is thus 1,085 / S units, where the
+lag-2S correlation has fallen to 1/64 of the lag-S one (4.4 us at comb factor
+2 with one port, 276 ns at comb factor 8 with several ports). A larger spread
+reads as high, never as a number.
+
+Accuracy
+~~~~~~~~
+
+The SNR reads low, never high on average, because the curvature of the
+channel over 2S adds to den. The excess is the channel power times
+(2 pi S Df)^4 m4 / 6 per RE, with Df = 30 kHz and m4 the fourth central
+moment of the delay profile, so at high SNR the SNR of a stream with a wide
+spread saturates near -10 log10((2 pi S Df)^4 m4 / 6). With few triples the
+SNR also varies from pilot symbol to pilot symbol.
 
 Measurements for selection
 --------------------------
 
 tce_stats exports est_meas (est_meas_tab_t of tce_pkg), one entry per
 context and user. It holds the user's measurements of its latest pilot
-symbol, which tce_finterp compares with its selection thresholds.
+symbol, which the estimator choice of tce_finterp reads.
 
 .. list-table::
    :header-rows: 1
@@ -252,57 +292,76 @@ symbol, which tce_finterp compares with its selection thresholds.
    * - pidx
      - 2
      - pilot index of the measured pilot symbol
+   * - snr_state
+     - 2
+     - state of the user's SNR, as in SNR and delay spread
    * - snr
      - 12, signed
-     - SNR per pilot RE in units of 1/16 dB, the lowest snr of the user's
-       ports
+     - SNR per pilot RE in units of 1/16 dB
+   * - ds_state
+     - 2
+     - state of the user's delay spread
    * - delay_spread
      - 12
-     - RMS delay spread in units of 1/4096 of the useful symbol time, the
-       largest delay spread of the user's ports
+     - RMS delay spread in units of 1/4096 of the useful symbol time
+
+The user's values are formed over its ports (0 to layers - 1). Its SNR is
+the lowest valid snr of its ports, with the state none if any port has none,
+else low if any port is low, else valid if any port is valid, else high. Its
+delay spread is the largest valid delay spread of its ports, with the state
+none if any port has none, else high if any port is high, else valid. The
+field of a state other than valid is the one that the state tables give.
 
 Every user that takes part in a measurement pass gets an entry for that
 pilot symbol, because tce_ls sends a stream with first and last for each of
-its ports. A user's entry is written once every port of the user (ports 0 to
-layers - 1) has finished its stream of the pilot symbol, with all fields in
-one cycle and at most 64 cycles after the last estimate of the user. Until
-then the entry keeps the previous pilot symbol's values. A consumer that
-needs the values of a given pilot symbol waits for valid with that pidx.
-The entries of context c are cleared exactly as port_timing is. The
-per-port snr and delay spread of every pilot symbol are also kept for the
-sounding report.
+its ports. A user's entry is written once every port of the user has
+finished its stream of the pilot symbol, with all fields in one cycle and at
+most 64 cycles after the last estimate of the user. Until then the entry
+keeps the previous pilot symbol's values. A consumer that needs the values
+of a given pilot symbol waits for valid with that pidx. The entries of
+context c are cleared exactly as port_timing is. The per-port values and
+states of every pilot symbol are also kept for the sounding report.
 
 Doppler
 -------
 
 Each user gets a time correlation between consecutive pilot symbols of the
 slot from its segment mean channels. Every segment record that is sent also
-stores, per layer and antenna below NA, m = sat8(rnd(h_mean, 8)) per
-component (limited to -128 to 127), in a table indexed by context, segment
-and layer. When a record of pilot index p > 0 is sent, each valid layer l of
-the segment whose layer_fault is low in both records is compared with the
-stored values of the same context, segment and layer from pilot index
-p - 1, before they are replaced. Stored values count only when they were
-written since the context was last loaded, which a valid bit per context and
-segment records, so neither a reset nor an earlier slot can supply them. For the layer's user, over the antennas,
+stores, per layer and antenna below NA, m = sat10(rnd(h_mean, 6)) per
+component (limited to -512 to 511) and, per segment, x = h_exp + 6, in a
+table indexed by context, segment and layer. When a record of pilot index
+p > 0 is sent, each valid layer l of the segment whose layer_fault is low in
+both records is compared with the stored values of the same context, segment
+and layer from pilot index p - 1, before they are replaced. Stored values
+count only when they were written since the context was last loaded, which
+a valid bit per context and segment records, so neither a reset nor an
+earlier slot can supply them.
 
-* DC is increased by m_p conj(m_(p-1)),
-* D0 by |m_(p-1)|^2 and D1 by |m_p|^2,
+For the layer's user three terms are formed over the antennas, each exact,
+with an exponent: the cross term m_p conj(m_(p-1)) with exponent
+x_p + x_(p-1), the old power |m_(p-1)|^2 with 2 x_(p-1) and the new power
+|m_p|^2 with 2 x_p. Each term (q, t) goes into its own block floating-point
+sum (A, X), which is cleared with the first record of the pass: an empty
+sum becomes (q, t), a sum with X <= t becomes (rnd(A, t - X) + q, t), and
+otherwise (A + rnd(q, X - t), X), where a shift above 63 gives zero. The
+cross sum has one exponent for its two components. The sums therefore weigh
+every segment by its own power, and the scale of a segment mean may change
+between the two pilot symbols.
 
-all exact, and cleared with the first record of the pass. The mantissas are
-used without h_exp, so every segment enters with about the same weight, and
-a segment whose mean changes scale between the two pilot symbols biases the
-result low.
-
-With the last record of the pass, every user with DC, D0 and D1 all nonzero
+With the last record of the pass, every user whose three sums are nonzero
 gets rho = rnd(XT[f], i) limited to 32767, with
-e = 2 L(mag(DC)) - L(D0) - L(D1), v = e >>> 1, i = -(v >>> 8) and
-f = (v & 255) >> 2, and rho = 32767 when v > 0. Other users get rho = 0.
-rho is the magnitude of the correlation coefficient in units of 2^-15. For
-a Jakes spectrum rho is close to J0(2 pi fd dt), with dt the time between the
-two pilot symbols (dt = 35.7 us times their symbol distance), from which
-software takes the Doppler frequency fd. rho is kept per context, user and
-pilot index for the sounding report, and rho of pilot index 0 is zero.
+e = 2 L(mag(DC)) - L(D0) - L(D1) + 256 (2 X_C - X_0 - X_1), v = e >>> 1,
+i = -(v >>> 8) and f = (v & 255) >> 2, and rho = 32767 when v > 0. Here DC,
+D0 and D1 are the mantissas of the cross, old and new sums and X_C, X_0 and
+X_1 their exponents. Other users get rho = 0 with rho_valid low, so a user
+without a correlation reads as not measured rather than as a channel that
+changed completely. rho is the magnitude of the correlation coefficient in
+units of 2^-15. For a Jakes spectrum rho is close to J0(2 pi fd dt), with
+dt the time between the two pilot symbols (dt = 35.7 us times their symbol
+distance), from which software takes the Doppler frequency fd. rho and
+rho_valid are kept per context, user and pilot index for the sounding
+report, and pilot index 0 has rho_valid low. The estimator choice does not
+use rho.
 
 Segments of the estimation pass
 -------------------------------
