@@ -1,3 +1,4 @@
+rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
@@ -80,6 +81,7 @@ rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_quality.sv
+rtl/tce_stats_quality_sums.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv

@@ -13,10 +13,11 @@ module tce_finterp_select
 
     input est_meas_tab_t est_meas,
 
-    input logic [2:0][SNR_W-1:0] snr_thresh,
-    input logic [SPREAD_W-1:0] delay_thresh,
-    input logic [31:0] class_map,
-    input logic banks_loaded,
+    input est_policy_e                            est_default,
+    input logic        [EST_BIAS_WORDS-1:0][31:0] est_bias,
+    input logic        [EST_GAIN_WORDS-1:0][31:0] est_lmmse_gain,
+    input logic        [              11:0]       fsmooth_window,
+    input logic                                   banks_loaded,
 
     output est_choice_tab_t               est_choice,
     output logic                          lmmse_pick,
@@ -26,9 +27,12 @@ module tce_finterp_select
 
   localparam int unsigned OWED_N = NUM_CTX * MAX_USERS;
   localparam int unsigned OWED_W = $bits(ctx_t) + USER_W;
-  localparam int unsigned MAP_W = 4;
+  localparam int unsigned NUM_EST = 4;
+  localparam int unsigned MSE_W = 13;
+  localparam logic [11:0] WINDOW_LOG_RESET = 12'd2304;
 
   typedef logic [OWED_W-1:0] owed_t;
+  typedef logic signed [MSE_W-1:0] mse_t;
 
   // Measurement being chosen for
   typedef struct packed {
@@ -39,9 +43,46 @@ module tce_finterp_select
     est_policy_e             policy;
     logic                    too_small;
     logic                    group_multi;
+    logic [1:0]              comb_class;
+    logic [1:0]              size_class;
+    meas_state_e             snr_state;
     logic signed [SNR_W-1:0] snr;
+    meas_state_e             ds_state;
     logic [SPREAD_W-1:0]     delay_spread;
   } pick_entry_t;
+
+  // Classes and terms of one choice
+  typedef struct packed {
+    ctx_t                          ctx;
+    user_t                         user;
+    pidx_t                         pidx;
+    epoch_t                        epoch;
+    est_policy_e                   policy;
+    logic                          too_small;
+    logic                          group_multi;
+    logic                          unmeasured;
+    logic                          snr_high;
+    logic [1:0]                    spread_class;
+    logic [1:0]                    snr_band;
+    logic [EST_CLASS_W-1:0]        bank;
+    logic [NUM_EST-1:0][MSE_W-1:0] noise;
+    logic [NUM_EST-1:0][MSE_W-1:0] bias;
+  } term_entry_t;
+
+  typedef struct packed {
+    ctx_t                          ctx;
+    user_t                         user;
+    pidx_t                         pidx;
+    epoch_t                        epoch;
+    est_policy_e                   policy;
+    logic                          too_small;
+    logic                          group_multi;
+    logic                          unmeasured;
+    logic [1:0]                    spread_class;
+    logic [1:0]                    snr_band;
+    logic [EST_CLASS_W-1:0]        bank;
+    logic [NUM_EST-1:0][MSE_W-1:0] mse;
+  } mse_entry_t;
 
   // Clear conditions of each context
   logic   [NUM_CTX-1:0] clear_ctx;
@@ -137,13 +178,13 @@ module tce_finterp_select
   assign pick_new  = take_any && pick_meas.valid && pick_cfg.valid && (pick_cfg.reject == REJ_NONE)
       && !est_choice[pick_ctx][pick_user][pick_meas.pidx].valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= pick_new;
-    end
-  end
+  // Size class of an allocation
+  function automatic logic [1:0] size_class(prb_t prb_count);
+    if (prb_count <= prb_t'(2)) return 2'd0;
+    if (prb_count <= prb_t'(8)) return 2'd1;
+    if (prb_count <= prb_t'(32)) return 2'd2;
+    return 2'd3;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (pick_new) begin
@@ -154,56 +195,189 @@ module tce_finterp_select
       s1_q.policy       <= pick_cfg.est_policy;
       s1_q.too_small    <= pick_cfg.prb_count < prb_t'(comb_factor(pick_cfg.comb));
       s1_q.group_multi  <= pick_cfg.group_multi;
+      s1_q.comb_class   <= 2'(comb_log2(pick_cfg.comb) - 3'd1);
+      s1_q.size_class   <= size_class(pick_cfg.prb_count);
+      s1_q.snr_state    <= pick_meas.snr_state;
       s1_q.snr          <= pick_meas.snr;
+      s1_q.ds_state     <= pick_meas.ds_state;
       s1_q.delay_spread <= pick_meas.delay_spread;
     end
   end
 
-  // Stage 2: class, wish and fallback
-  logic        [EST_CLASS_W-1:0] s1_class;
-  est_policy_e                   s1_wish;
-  est_choice_t                   s1_choice;
-  logic        [      MAP_W-1:0] map_field;
+  // Correct the DFT noise gain for the window in use
+  logic signed [MSE_W-1:0] window_fix_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_fix_q <= '0;
+    end else begin
+      logic        [ 3:0] len;
+      logic        [ 5:0] fraction;
+      logic        [ 5:0] aligned;
+      logic signed [12:0] window_log;
+      logic signed [19:0] scaled;
+      len = '0;
+      for (int i = 0; i < 12; i++) begin
+        if (fsmooth_window[i]) len = 4'(i + 1);
+      end
+      aligned = (len >= 4'd7) ? 6'(fsmooth_window >> (len - 4'd7)) : 6'(fsmooth_window << (4'd7 - len));
+      fraction = aligned;
+      window_log = $signed({1'b0, 4'(len - 4'd1), 8'd0}) +
+          13'(tce_est_rule_pkg::LOG_FRACTION[fraction]) - 13'(WINDOW_LOG_RESET);
+      scaled = 20'(window_log) * 20'sd48;
+      window_fix_q <= (len == '0) ? '0 : MSE_W'((scaled + 20'sd128) >>> 8);
+    end
+  end
+
+  // Stage 2: classes, noise terms and biases
+  logic        s2_valid_q;
+  term_entry_t s2_q;
+
+  always_ff @(posedge clk) begin
+    logic        [      1:0] spread_class;
+    logic        [      1:0] snr_band;
+    logic        [      6:0] index;
+    logic        [     31:0] bias_word;
+    logic        [      4:0] gain_index;
+    logic        [      7:0] gain_byte;
+    logic signed [MSE_W-1:0] snr;
+    if (s1_q.ds_state == MEAS_HIGH) spread_class = 2'd3;
+    else if (s1_q.delay_spread >= SPREAD_W'(64)) spread_class = 2'd3;
+    else if (s1_q.delay_spread >= SPREAD_W'(32)) spread_class = 2'd2;
+    else if (s1_q.delay_spread >= SPREAD_W'(16)) spread_class = 2'd1;
+    else spread_class = 2'd0;
+    if (s1_q.ds_state == MEAS_NONE) spread_class = 2'd0;
+    if (s1_q.snr_state == MEAS_HIGH) begin
+      snr_band = 2'd3;
+    end else if (s1_q.snr_state == MEAS_VALID) begin
+      snr_band = 2'(s1_q.snr >= 12'sd0) + 2'(s1_q.snr >= 12'sd160) + 2'(s1_q.snr >= 12'sd320);
+    end else begin
+      snr_band = 2'd0;
+    end
+    index = {s1_q.comb_class, s1_q.group_multi, s1_q.size_class, spread_class};
+    bias_word = est_bias[index];
+    gain_index = 5'(3 * int'({snr_band, spread_class >= 2'd2})) + 5'(s1_q.comb_class);
+    gain_byte = est_lmmse_gain[gain_index[4:2]][8*gain_index[1:0]+:8];
+    snr = MSE_W'(s1_q.snr);
+
+    s2_q.ctx <= s1_q.ctx;
+    s2_q.user <= s1_q.user;
+    s2_q.pidx <= s1_q.pidx;
+    s2_q.epoch <= s1_q.epoch;
+    s2_q.policy <= s1_q.policy;
+    s2_q.too_small <= s1_q.too_small;
+    s2_q.group_multi <= s1_q.group_multi;
+    s2_q.unmeasured   <= (s1_q.snr_state == MEAS_NONE) || (s1_q.snr_state == MEAS_LOW)
+        || (s1_q.ds_state == MEAS_NONE);
+    s2_q.snr_high <= s1_q.snr_state == MEAS_HIGH;
+    s2_q.spread_class <= spread_class;
+    s2_q.snr_band <= snr_band;
+    s2_q.bank <= {snr_band, spread_class >= 2'd2};
+    s2_q.noise[0] <= MSE_W'(tce_est_rule_pkg::GAIN_LINEAR[s1_q.comb_class][s1_q.group_multi][s1_q.size_class])
+        - snr;
+    s2_q.noise[1] <= MSE_W'(tce_est_rule_pkg::GAIN_AVERAGING[s1_q.comb_class][s1_q.group_multi][s1_q.size_class])
+        - snr;
+    s2_q.noise[2] <= MSE_W'(tce_est_rule_pkg::GAIN_DFT[s1_q.comb_class]) + window_fix_q - snr;
+    s2_q.noise[3] <= -(MSE_W'(gain_byte) <<< 2) - snr;
+    for (int e = 0; e < NUM_EST; e++) s2_q.bias[e] <= -(MSE_W'(bias_word[8*e+:8]) <<< 2);
+  end
+
+  // Stage 3: predicted MSE, the power sum of noise and bias
+  logic       s3_valid_q;
+  mse_entry_t s3_q;
+
+  always_ff @(posedge clk) begin
+    s3_q.ctx          <= s2_q.ctx;
+    s3_q.user         <= s2_q.user;
+    s3_q.pidx         <= s2_q.pidx;
+    s3_q.epoch        <= s2_q.epoch;
+    s3_q.policy       <= s2_q.policy;
+    s3_q.too_small    <= s2_q.too_small;
+    s3_q.group_multi  <= s2_q.group_multi;
+    s3_q.unmeasured   <= s2_q.unmeasured;
+    s3_q.spread_class <= s2_q.spread_class;
+    s3_q.snr_band     <= s2_q.snr_band;
+    s3_q.bank         <= s2_q.bank;
+    for (int e = 0; e < NUM_EST; e++) begin
+      mse_t noise;
+      mse_t bias;
+      mse_t larger;
+      mse_t gap;
+      logic [6:0] step;
+      noise  = mse_t'(s2_q.noise[e]);
+      bias   = mse_t'(s2_q.bias[e]);
+      larger = (noise > bias) ? noise : bias;
+      gap    = (noise > bias) ? (noise - bias) : (bias - noise);
+      step   = ((gap >>> 2) > mse_t'(127)) ? 7'd127 : 7'(gap >>> 2);
+      if (s2_q.snr_high) s3_q.mse[e] <= bias;
+      else s3_q.mse[e] <= larger + mse_t'(tce_est_rule_pkg::POWER_SUM[step]);
+    end
+  end
+
+  // Stage 4: smallest predicted MSE, wish and fallback
+  logic        [NUM_EST-1:0] available;
+  est_policy_e               s3_wish;
+  est_choice_t               s3_choice;
 
   always_comb begin
-    logic [1:0] snr_class;
-    snr_class = 2'(s1_q.snr >= $signed(snr_thresh[0])) + 2'(s1_q.snr >= $signed(snr_thresh[1])) +
-        2'(s1_q.snr >= $signed(snr_thresh[2]));
-    s1_class = {snr_class, s1_q.delay_spread >= delay_thresh};
-    map_field = class_map[MAP_W*s1_class+:MAP_W];
-
-    if (s1_q.policy != EST_ADAPTIVE) begin
-      s1_wish = s1_q.policy;
-    end else if ((map_field >= MAP_W'(EST_LINEAR)) && (map_field <= MAP_W'(EST_LMMSE))) begin
-      s1_wish = est_policy_e'(map_field[2:0]);
-    end else begin
-      s1_wish = EST_LINEAR;
+    logic [1:0] best;
+    available[0] = 1'b1;
+    available[1] = 1'b1;
+    available[2] = DFT_SUPPORT && !s3_q.too_small;
+    available[3] = CFG.en_lmmse && !s3_q.group_multi && banks_loaded;
+    best = 2'd0;
+    for (int e = 1; e < NUM_EST; e++) begin
+      if (available[e] && ($signed(s3_q.mse[e]) < $signed(s3_q.mse[best]))) best = 2'(e);
     end
 
-    s1_choice.valid     = 1'b1;
-    s1_choice.est_class = s1_class;
-    s1_choice.bank      = s1_class;
-    s1_choice.est       = EST_LINEAR;
-    if ((s1_wish == EST_DFT) && !DFT_SUPPORT) begin
-      s1_choice.reason = EST_WHY_NO_DFT;
-    end else if ((s1_wish == EST_DFT) && s1_q.too_small) begin
-      s1_choice.reason = EST_WHY_SMALL;
-    end else if ((s1_wish == EST_LMMSE) && !CFG.en_lmmse) begin
-      s1_choice.reason = EST_WHY_NO_LMMSE;
-    end else if ((s1_wish == EST_LMMSE) && s1_q.group_multi) begin
-      s1_choice.reason = EST_WHY_DESPREAD;
-    end else if ((s1_wish == EST_LMMSE) && !banks_loaded) begin
-      s1_choice.reason = EST_WHY_NO_BANK;
+    if (s3_q.policy != EST_ADAPTIVE) begin
+      s3_wish = s3_q.policy;
+    end else if (s3_q.unmeasured) begin
+      s3_wish = ((est_default >= EST_LINEAR) && (est_default <= EST_LMMSE)) ? est_default : EST_LINEAR;
     end else begin
-      s1_choice.est    = s1_wish;
-      s1_choice.reason = (s1_q.policy == EST_ADAPTIVE) ? EST_WHY_CLASS : EST_WHY_FORCED;
+      s3_wish = est_policy_e'(3'(best) + 3'd1);
+    end
+
+    s3_choice.valid        = 1'b1;
+    s3_choice.bank         = s3_q.bank;
+    s3_choice.spread_class = s3_q.spread_class;
+    s3_choice.snr_band     = s3_q.snr_band;
+    s3_choice.est          = EST_LINEAR;
+    if ((s3_wish == EST_DFT) && !DFT_SUPPORT) begin
+      s3_choice.reason = EST_WHY_NO_DFT;
+    end else if ((s3_wish == EST_DFT) && s3_q.too_small) begin
+      s3_choice.reason = EST_WHY_SMALL;
+    end else if ((s3_wish == EST_LMMSE) && !CFG.en_lmmse) begin
+      s3_choice.reason = EST_WHY_NO_LMMSE;
+    end else if ((s3_wish == EST_LMMSE) && s3_q.group_multi) begin
+      s3_choice.reason = EST_WHY_DESPREAD;
+    end else if ((s3_wish == EST_LMMSE) && !banks_loaded) begin
+      s3_choice.reason = EST_WHY_NO_BANK;
+    end else begin
+      s3_choice.est = s3_wish;
+      if (s3_q.policy != EST_ADAPTIVE) s3_choice.reason = EST_WHY_FORCED;
+      else if (s3_q.unmeasured) s3_choice.reason = EST_WHY_UNMEASURED;
+      else s3_choice.reason = EST_WHY_PREDICTED;
+    end
+  end
+
+  // Carry the stage valids, dropping a choice whose context is cleared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= pick_new;
+      s2_valid_q <= s1_valid_q && !clear_ctx[s1_q.ctx];
+      s3_valid_q <= s2_valid_q && !clear_ctx[s2_q.ctx];
     end
   end
 
   assign clear = clear_ctx;
-  assign lmmse_pick = s1_valid_q && !clear_ctx[s1_q.ctx] && (s1_q.epoch == ctx_cfg[s1_q.ctx].epoch)
-      && (s1_choice.est == EST_LMMSE);
-  assign lmmse_pick_ctx = s1_q.ctx;
+  assign lmmse_pick = s3_valid_q && !clear_ctx[s3_q.ctx] && (s3_q.epoch == ctx_cfg[s3_q.ctx].epoch)
+      && (s3_choice.est == EST_LMMSE);
+  assign lmmse_pick_ctx = s3_q.ctx;
 
   // Choice table
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,9 +387,9 @@ module tce_finterp_select
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         if (clear_ctx[ctx]) begin
           est_choice[ctx] <= '0;
-        end else if (s1_valid_q && (s1_q.ctx == ctx_t'(ctx))
-                     && (s1_q.epoch == ctx_cfg[ctx].epoch)) begin
-          est_choice[ctx][s1_q.user][s1_q.pidx] <= s1_choice;
+        end else if (s3_valid_q && (s3_q.ctx == ctx_t'(ctx))
+                     && (s3_q.epoch == ctx_cfg[ctx].epoch)) begin
+          est_choice[ctx][s3_q.user][s3_q.pidx] <= s3_choice;
         end
       end
     end
@@ -224,7 +398,7 @@ module tce_finterp_select
 `ifndef SYNTHESIS
   choice_code_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid_q |-> (s1_choice.est >= EST_LINEAR) && (s1_choice.est <= EST_LMMSE));
+      s3_valid_q |-> (s3_choice.est >= EST_LINEAR) && (s3_choice.est <= EST_LMMSE));
 
   // A measurement is replaced only after its choice was taken
   owed_kept_a :
@@ -232,7 +406,7 @@ module tce_finterp_select
 
   no_rewrite_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid_q && !clear_ctx[s1_q.ctx] |-> !est_choice[s1_q.ctx][s1_q.user][s1_q.pidx].valid);
+      s3_valid_q && !clear_ctx[s3_q.ctx] |-> !est_choice[s3_q.ctx][s3_q.user][s3_q.pidx].valid);
 `endif
 
 endmodule

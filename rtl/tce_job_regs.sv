@@ -88,10 +88,7 @@ module tce_job_regs
   logic  [              1:0] ecc_mode_q;
   logic  [              1:0] ecc_copy_q;
   logic  [             11:0] fsmooth_window_q;
-  logic  [             31:0] est_snr_a_q;
-  logic  [             31:0] est_snr_b_q;
-  logic  [             31:0] est_delay_q;
-  logic  [             31:0] est_class_map_q;
+  logic  [              2:0] est_default_q;
   logic  [             31:0] bank_addr_lo_q;
   logic  [              7:0] bank_addr_hi_q;
   logic                      bank_load_q;
@@ -175,12 +172,55 @@ module tce_job_regs
     end
   end
 
+  // Bias table and LMMSE gains of the estimator choice
+  localparam int unsigned BIAS_INDEX_W = $clog2(EST_BIAS_WORDS);
+  localparam int unsigned GAIN_INDEX_W = $clog2(EST_GAIN_WORDS);
+
+  logic [EST_BIAS_WORDS-1:0][31:0] est_bias_q;
+  logic [EST_GAIN_WORDS-1:0][31:0] est_gain_q;
+  logic                            bias_rd_hit;
+  logic                            gain_rd_hit;
+  logic [  BIAS_INDEX_W-1:0]       bias_rd_index;
+  logic [  GAIN_INDEX_W-1:0]       gain_rd_index;
+  logic                            bias_wr_hit;
+  logic                            gain_wr_hit;
+  logic [  BIAS_INDEX_W-1:0]       bias_wr_index;
+  logic [  GAIN_INDEX_W-1:0]       gain_wr_index;
+
+  assign bias_rd_index = BIAS_INDEX_W'((s_axil_req.ar_addr - REG_EST_BIAS) >> 2);
+  assign gain_rd_index = GAIN_INDEX_W'((s_axil_req.ar_addr - REG_EST_LMMSE_GAIN) >> 2);
+  assign bias_rd_hit = (s_axil_req.ar_addr >= REG_EST_BIAS)
+      && (s_axil_req.ar_addr < REG_EST_BIAS + AXIL_ADDR_W'(4 * EST_BIAS_WORDS))
+      && (s_axil_req.ar_addr[1:0] == 2'b00);
+  assign gain_rd_hit = (s_axil_req.ar_addr >= REG_EST_LMMSE_GAIN)
+      && (s_axil_req.ar_addr < REG_EST_LMMSE_GAIN + AXIL_ADDR_W'(4 * EST_GAIN_WORDS))
+      && (s_axil_req.ar_addr[1:0] == 2'b00);
+  assign bias_wr_index = BIAS_INDEX_W'((wr_addr - REG_EST_BIAS) >> 2);
+  assign gain_wr_index = GAIN_INDEX_W'((wr_addr - REG_EST_LMMSE_GAIN) >> 2);
+  assign bias_wr_hit = (wr_addr >= REG_EST_BIAS)
+      && (wr_addr < REG_EST_BIAS + AXIL_ADDR_W'(4 * EST_BIAS_WORDS)) && (wr_addr[1:0] == 2'b00);
+  assign gain_wr_hit = (wr_addr >= REG_EST_LMMSE_GAIN)
+      && (wr_addr < REG_EST_LMMSE_GAIN + AXIL_ADDR_W'(4 * EST_GAIN_WORDS))
+      && (wr_addr[1:0] == 2'b00);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_bias_q <= tce_est_rule_pkg::BIAS_RESET;
+      est_gain_q <= tce_est_rule_pkg::LMMSE_GAIN_RESET;
+    end else if (wr_fire) begin
+      if (bias_wr_hit)
+        est_bias_q[bias_wr_index] <= merge(est_bias_q[bias_wr_index], w_data_q, wr_mask);
+      if (gain_wr_hit)
+        est_gain_q[gain_wr_index] <= merge(est_gain_q[gain_wr_index], w_data_q, wr_mask);
+    end
+  end
+
   // Read data
   always_comb begin
     rd_value = '0;
     case (s_axil_req.ar_addr)
-      REG_ID:               rd_value = TCE_ID_VALUE;
-      REG_CTRL:             rd_value = {30'd0, srst_q, enable_q};
+      REG_ID:              rd_value = TCE_ID_VALUE;
+      REG_CTRL:            rd_value = {30'd0, srst_q, enable_q};
       REG_STATUS: begin
         rd_value[NUM_CTX-1:0]       = ctx_valid;
         rd_value[NUM_CTX+1:NUM_CTX] = ctx_loaded;
@@ -188,56 +228,55 @@ module tce_job_regs
         rd_value[5]                 = dma_idle;
         rd_value[8+:QUEUE_COUNT_W]  = queue_count_q;
       end
-      REG_IRQ_ENABLE:       rd_value = 32'(irq_enable_q);
-      REG_IRQ_STATUS:       rd_value = 32'(irq_status_q);
-      REG_DOORBELL_LO:      rd_value = doorbell_lo_q;
-      REG_DOORBELL_HI:      rd_value = 32'(doorbell_hi_q);
+      REG_IRQ_ENABLE:      rd_value = 32'(irq_enable_q);
+      REG_IRQ_STATUS:      rd_value = 32'(irq_status_q);
+      REG_DOORBELL_LO:     rd_value = doorbell_lo_q;
+      REG_DOORBELL_HI:     rd_value = 32'(doorbell_hi_q);
       REG_QUEUE_STATUS: begin
         rd_value[QUEUE_COUNT_W-1:0] = queue_count_q;
         rd_value[8]                 = queue_full;
         rd_value[QUEUE_OVF_BIT]     = queue_ovf_q;
       end
-      REG_SLOT_TIMER:       rd_value = 32'(timer_slot_q);
-      REG_SYMBOL_PERIOD:    rd_value = symbol_period_q;
-      REG_LATE_MARGIN:      rd_value = late_margin_q;
-      REG_DEADLINE:         rd_value = deadline_q;
-      REG_RETRY_LIMIT:      rd_value = 32'(retry_limit_q);
-      REG_JOB_STATUS:       rd_value = job_status_q;
-      REG_REJECT:           rd_value = 32'(reject_reason_q);
-      REG_REC_BASE_LO:      rd_value = rec_base_lo_q;
-      REG_REC_BASE_HI:      rd_value = 32'(rec_base_hi_q);
-      REG_REC_SIZE:         rd_value = 32'(rec_size_q);
-      REG_REC_WR_PTR:       rd_value = 32'(stat.rec_wr_ptr);
-      REG_REC_RD_PTR:       rd_value = 32'(rec_rd_ptr_q);
-      REG_CNT_ECC_CORR:     rd_value = stat.cnt_ecc_corr;
-      REG_CNT_ECC_UNCORR:   rd_value = stat.cnt_ecc_uncorr;
-      REG_CNT_SATURATE:     rd_value = stat.cnt_saturate;
-      REG_CNT_DROPPED:      rd_value = stat.cnt_dropped;
-      REG_CNT_IDLE:         rd_value = stat.cnt_idle;
-      REG_CNT_REC_LOST:     rd_value = stat.cnt_rec_lost;
-      REG_CNT_JOBS_DONE:    rd_value = jobs_done_q;
-      REG_CNT_JOBS_REJ:     rd_value = jobs_rej_q;
-      REG_CNT_DMA_ERR:      rd_value = stat.cnt_dma_err;
-      REG_CNT_MIRROR_MISS:  rd_value = stat.cnt_mirror_miss;
-      REG_FSMOOTH_WINDOW:   rd_value = 32'(fsmooth_window_q);
-      REG_EST_SNR_THRESH_A: rd_value = est_snr_a_q;
-      REG_EST_SNR_THRESH_B: rd_value = est_snr_b_q;
-      REG_EST_DELAY_THRESH: rd_value = est_delay_q;
-      REG_EST_CLASS_MAP:    rd_value = est_class_map_q;
-      REG_BANK_ADDR_LO:     rd_value = LMMSE ? bank_addr_lo_q : '0;
-      REG_BANK_ADDR_HI:     rd_value = LMMSE ? 32'(bank_addr_hi_q) : '0;
-      REG_BANK_STATUS:      rd_value = LMMSE ? 32'(stat.bank_status) : '0;
-      REG_REPORT_CTRL:      rd_value = 32'(report_enable_q);
-      REG_CNT_REPORTS:      rd_value = stat.cnt_reports;
-      REG_CNT_REPORT_DROP:  rd_value = stat.cnt_report_drop;
+      REG_SLOT_TIMER:      rd_value = 32'(timer_slot_q);
+      REG_SYMBOL_PERIOD:   rd_value = symbol_period_q;
+      REG_LATE_MARGIN:     rd_value = late_margin_q;
+      REG_DEADLINE:        rd_value = deadline_q;
+      REG_RETRY_LIMIT:     rd_value = 32'(retry_limit_q);
+      REG_JOB_STATUS:      rd_value = job_status_q;
+      REG_REJECT:          rd_value = 32'(reject_reason_q);
+      REG_REC_BASE_LO:     rd_value = rec_base_lo_q;
+      REG_REC_BASE_HI:     rd_value = 32'(rec_base_hi_q);
+      REG_REC_SIZE:        rd_value = 32'(rec_size_q);
+      REG_REC_WR_PTR:      rd_value = 32'(stat.rec_wr_ptr);
+      REG_REC_RD_PTR:      rd_value = 32'(rec_rd_ptr_q);
+      REG_CNT_ECC_CORR:    rd_value = stat.cnt_ecc_corr;
+      REG_CNT_ECC_UNCORR:  rd_value = stat.cnt_ecc_uncorr;
+      REG_CNT_SATURATE:    rd_value = stat.cnt_saturate;
+      REG_CNT_DROPPED:     rd_value = stat.cnt_dropped;
+      REG_CNT_IDLE:        rd_value = stat.cnt_idle;
+      REG_CNT_REC_LOST:    rd_value = stat.cnt_rec_lost;
+      REG_CNT_JOBS_DONE:   rd_value = jobs_done_q;
+      REG_CNT_JOBS_REJ:    rd_value = jobs_rej_q;
+      REG_CNT_DMA_ERR:     rd_value = stat.cnt_dma_err;
+      REG_CNT_MIRROR_MISS: rd_value = stat.cnt_mirror_miss;
+      REG_FSMOOTH_WINDOW:  rd_value = 32'(fsmooth_window_q);
+      REG_EST_RULE:        rd_value = 32'(est_default_q);
+      REG_BANK_ADDR_LO:    rd_value = LMMSE ? bank_addr_lo_q : '0;
+      REG_BANK_ADDR_HI:    rd_value = LMMSE ? 32'(bank_addr_hi_q) : '0;
+      REG_BANK_STATUS:     rd_value = LMMSE ? 32'(stat.bank_status) : '0;
+      REG_REPORT_CTRL:     rd_value = 32'(report_enable_q);
+      REG_CNT_REPORTS:     rd_value = stat.cnt_reports;
+      REG_CNT_REPORT_DROP: rd_value = stat.cnt_report_drop;
       REG_ECC_INJECT: begin
         rd_value[1:0]         = ecc_mode_q;
         rd_value[ECC_ARM_BIT] = ecc_armed_q;
         rd_value[5:4]         = ecc_copy_q;
         rd_value[16+:SC_W]    = ecc_sc_q;
       end
-      default:              rd_value = '0;
+      default:             rd_value = '0;
     endcase
+    if (bias_rd_hit) rd_value = est_bias_q[bias_rd_index];
+    if (gain_rd_hit) rd_value = est_gain_q[gain_rd_index];
   end
 
   // Read channel
@@ -273,10 +312,7 @@ module tce_job_regs
       ecc_mode_q           <= '0;
       ecc_copy_q           <= '0;
       fsmooth_window_q     <= FSMOOTH_WINDOW_RESET;
-      est_snr_a_q          <= EST_SNR_THRESH_A_RESET;
-      est_snr_b_q          <= EST_SNR_THRESH_B_RESET;
-      est_delay_q          <= EST_DELAY_THRESH_RESET;
-      est_class_map_q      <= EST_CLASS_MAP_RESET;
+      est_default_q        <= EST_RULE_RESET[2:0];
       bank_addr_lo_q       <= '0;
       bank_addr_hi_q       <= '0;
       bank_load_q          <= 1'b0;
@@ -352,16 +388,9 @@ module tce_job_regs
           REG_REPORT_CTRL: begin
             if (w_strb_q[0]) report_enable_q <= w_data_q[0] && REPORTS;
           end
-          REG_EST_SNR_THRESH_A: begin
-            est_snr_a_q <= merge(est_snr_a_q, w_data_q, wr_mask) & 32'h0FFF_0FFF;
+          REG_EST_RULE: begin
+            if (w_strb_q[0]) est_default_q <= w_data_q[2:0];
           end
-          REG_EST_SNR_THRESH_B: begin
-            est_snr_b_q <= merge(est_snr_b_q, w_data_q, wr_mask) & 32'h0000_0FFF;
-          end
-          REG_EST_DELAY_THRESH: begin
-            est_delay_q <= merge(est_delay_q, w_data_q, wr_mask) & 32'h0000_0FFF;
-          end
-          REG_EST_CLASS_MAP: est_class_map_q <= merge(est_class_map_q, w_data_q, wr_mask);
           REG_BANK_ADDR_LO: begin
             if (LMMSE) begin
               bank_addr_lo_q <= merge(bank_addr_lo_q, w_data_q, wr_mask) & 32'hFFFF_FFF0;
@@ -521,11 +550,9 @@ module tce_job_regs
     ctrl.fsmooth_window     = fsmooth_window_q;
     ctrl.ecc_inject_sc      = ecc_sc_q;
     ctrl.ecc_inject_arm     = ecc_arm_pulse_q;
-    ctrl.est_snr_thresh[0]  = est_snr_a_q[SNR_W-1:0];
-    ctrl.est_snr_thresh[1]  = est_snr_a_q[16+:SNR_W];
-    ctrl.est_snr_thresh[2]  = est_snr_b_q[SNR_W-1:0];
-    ctrl.est_delay_thresh   = est_delay_q[SPREAD_W-1:0];
-    ctrl.est_class_map      = est_class_map_q;
+    ctrl.est_default        = est_policy_e'(est_default_q);
+    ctrl.est_lmmse_gain     = est_gain_q;
+    ctrl.est_bias           = est_bias_q;
     ctrl.bank_addr          = {bank_addr_hi_q, bank_addr_lo_q[31:4], 4'd0};
     ctrl.bank_load          = bank_load_q;
     ctrl.bank_ignored_clear = bank_ignored_clear_q;

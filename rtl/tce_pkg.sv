@@ -548,10 +548,23 @@ package tce_pkg;
   localparam int unsigned SNR_W = 12;
   localparam int unsigned SPREAD_W = 12;
 
+  // State of a measurement, and the field value of each state that is not valid
+  typedef enum logic [1:0] {
+    MEAS_VALID = 2'd0,
+    MEAS_NONE  = 2'd1,
+    MEAS_LOW   = 2'd2,
+    MEAS_HIGH  = 2'd3
+  } meas_state_e;
+
+  localparam logic signed [SNR_W-1:0] SNR_LOW_LIMIT = -12'sd320;
+  localparam logic signed [SNR_W-1:0] SNR_HIGH_LIMIT = 12'sd800;
+
   typedef struct packed {
     logic                    valid;
     pidx_t                   pidx;
+    meas_state_e             snr_state;
     logic signed [SNR_W-1:0] snr;
+    meas_state_e             ds_state;
     logic [SPREAD_W-1:0]     delay_spread;
   } est_meas_t;
 
@@ -559,24 +572,30 @@ package tce_pkg;
 
   // Estimator choice per context, user and pilot index
   typedef enum logic [2:0] {
-    EST_WHY_FORCED   = 3'd0,
-    EST_WHY_CLASS    = 3'd1,
-    EST_WHY_NO_DFT   = 3'd2,
-    EST_WHY_NO_LMMSE = 3'd3,
-    EST_WHY_DESPREAD = 3'd4,
-    EST_WHY_NO_BANK  = 3'd5,
-    EST_WHY_SMALL    = 3'd6
+    EST_WHY_FORCED     = 3'd0,
+    EST_WHY_PREDICTED  = 3'd1,
+    EST_WHY_NO_DFT     = 3'd2,
+    EST_WHY_NO_LMMSE   = 3'd3,
+    EST_WHY_DESPREAD   = 3'd4,
+    EST_WHY_NO_BANK    = 3'd5,
+    EST_WHY_SMALL      = 3'd6,
+    EST_WHY_UNMEASURED = 3'd7
   } est_reason_e;
 
   localparam int unsigned EST_CLASS_W = 3;
   localparam int unsigned LMMSE_BANKS = 8;
 
+  // Bias table of the estimator choice, one word of four bytes per index
+  localparam int unsigned EST_BIAS_WORDS = 96;
+  localparam int unsigned EST_GAIN_WORDS = 6;
+
   typedef struct packed {
     logic                   valid;
     est_policy_e            est;
     est_reason_e            reason;
-    logic [EST_CLASS_W-1:0] est_class;
     logic [EST_CLASS_W-1:0] bank;
+    logic [1:0]             spread_class;
+    logic [1:0]             snr_band;
   } est_choice_t;
 
   typedef est_choice_t [NUM_CTX-1:0][MAX_USERS-1:0][MAX_PILOT_SYMS-1:0] est_choice_tab_t;
@@ -828,10 +847,9 @@ package tce_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DMA_ERR = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_MIRROR_MISS = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_FSMOOTH_WINDOW = 12'h0A0;
-  localparam logic [AXIL_ADDR_W-1:0] REG_EST_SNR_THRESH_A = 12'h0B0;
-  localparam logic [AXIL_ADDR_W-1:0] REG_EST_SNR_THRESH_B = 12'h0B4;
-  localparam logic [AXIL_ADDR_W-1:0] REG_EST_DELAY_THRESH = 12'h0B8;
-  localparam logic [AXIL_ADDR_W-1:0] REG_EST_CLASS_MAP = 12'h0BC;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EST_RULE = 12'h0B0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EST_LMMSE_GAIN = 12'h0E0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EST_BIAS = 12'h400;
   localparam logic [AXIL_ADDR_W-1:0] REG_BANK_ADDR_LO = 12'h0C0;
   localparam logic [AXIL_ADDR_W-1:0] REG_BANK_ADDR_HI = 12'h0C4;
   localparam logic [AXIL_ADDR_W-1:0] REG_BANK_CTRL = 12'h0C8;
@@ -857,38 +875,35 @@ package tce_pkg;
   localparam logic [31:0] LATE_MARGIN_RESET = 32'd2048;
   localparam logic [31:0] DEADLINE_RESET = 32'd53000;
   localparam logic [31:0] RETRY_LIMIT_RESET = 32'd2;
-  localparam logic [31:0] EST_SNR_THRESH_A_RESET = 32'h00A0_0000;
-  localparam logic [31:0] EST_SNR_THRESH_B_RESET = 32'h0000_0140;
-  localparam logic [31:0] EST_DELAY_THRESH_RESET = 32'd61;
-  localparam logic [31:0] EST_CLASS_MAP_RESET = 32'h1144_3232;
+  localparam logic [31:0] EST_RULE_RESET = 32'd2;
 
 
   // --------------------------------------------------------------------------
   // Register fields seen by the units, and status returned to the registers
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic                  enable;
-    logic [31:0]           symbol_period;
-    logic [31:0]           late_margin;
-    logic [31:0]           deadline;
-    logic [3:0]            retry_limit;
-    slot_t                 timer_slot;
-    logic                  timer_slot_write;
-    addr_t                 rec_base;
-    logic [15:0]           rec_size;
-    logic [15:0]           rec_rd_ptr;
-    logic [1:0]            ecc_inject_mode;
-    logic [1:0]            ecc_inject_copy;
-    sc_t                   ecc_inject_sc;
-    logic                  ecc_inject_arm;
-    logic [11:0]           fsmooth_window;
-    logic [2:0][SNR_W-1:0] est_snr_thresh;
-    logic [SPREAD_W-1:0]   est_delay_thresh;
-    logic [31:0]           est_class_map;
-    addr_t                 bank_addr;
-    logic                  bank_load;
-    logic                  bank_ignored_clear;
-    logic                  report_enable;
+    logic                            enable;
+    logic [31:0]                     symbol_period;
+    logic [31:0]                     late_margin;
+    logic [31:0]                     deadline;
+    logic [3:0]                      retry_limit;
+    slot_t                           timer_slot;
+    logic                            timer_slot_write;
+    addr_t                           rec_base;
+    logic [15:0]                     rec_size;
+    logic [15:0]                     rec_rd_ptr;
+    logic [1:0]                      ecc_inject_mode;
+    logic [1:0]                      ecc_inject_copy;
+    sc_t                             ecc_inject_sc;
+    logic                            ecc_inject_arm;
+    logic [11:0]                     fsmooth_window;
+    est_policy_e                     est_default;
+    logic [EST_GAIN_WORDS-1:0][31:0] est_lmmse_gain;
+    logic [EST_BIAS_WORDS-1:0][31:0] est_bias;
+    addr_t                           bank_addr;
+    logic                            bank_load;
+    logic                            bank_ignored_clear;
+    logic                            report_enable;
   } tce_ctrl_t;
 
   // ECC_INJECT copy codes

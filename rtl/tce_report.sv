@@ -253,7 +253,9 @@ module tce_report
       12'(MEAS_BEAT) + {8'd0, ordinal, quality_out.port}
     );
     quality_entry.data[11:0] = quality_out.snr;
+    quality_entry.data[13:12] = quality_out.snr_state;
     quality_entry.data[27:16] = quality_out.delay_spread;
+    quality_entry.data[29:28] = quality_out.ds_state;
     quality_entry.data[32] = 1'b1;
   end
 
@@ -280,6 +282,7 @@ module tce_report
     doppler_entry.addr = beat_addr(cfg.users[doppler_out.user].report_addr[ADDR_W-1:4],
                                    12'(DOPPLER_BEAT) + 12'(ordinal));
     doppler_entry.data[15:0] = (ordinal == '0) ? '0 : doppler_out.rho;
+    doppler_entry.data[19] = (ordinal != '0) && doppler_out.rho_valid;
     if (choice.valid) begin
       doppler_entry.data[18:16] = choice.est;
       doppler_entry.data[22:20] = choice.reason;

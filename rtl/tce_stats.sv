@@ -73,8 +73,11 @@ module tce_stats
   // Timing ramps
   // --------------------------------------------------------------------------
   logic       [NUM_CTX-1:0] timing_busy;
+  // The SNR and delay spread take their own sums from the estimates
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                     quality_sums_valid;
   meas_sums_t               quality_sums;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tce_stats_timing #(
       .CFG(CFG)
@@ -96,17 +99,19 @@ module tce_stats
   // --------------------------------------------------------------------------
   logic [NUM_CTX-1:0] quality_busy;
 
-  tce_stats_quality u_quality (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctx_cfg    (ctx_cfg),
-      .ctx_flush  (ctx_flush),
-      .sums_valid (quality_sums_valid),
-      .sums       (quality_sums),
-      .port_valid (port_quality_valid),
-      .port_result(port_quality),
-      .est_meas   (est_meas),
-      .busy       (quality_busy)
+  tce_stats_quality #(
+      .CFG(CFG)
+  ) u_quality (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .meas_est_valid(meas_est_valid),
+      .meas_est      (meas_est),
+      .port_valid    (port_quality_valid),
+      .port_result   (port_quality),
+      .est_meas      (est_meas),
+      .busy          (quality_busy)
   );
 
   // --------------------------------------------------------------------------

@@ -20,42 +20,103 @@ module tce_stats_doppler
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
-  localparam int unsigned MANT8_W = MAX_LAYERS * MAX_ANT * 16;
-  localparam int unsigned TERM_W = 20;
-  localparam int unsigned ACC_W = 32;
+  localparam int unsigned MANT_BITS = 10;
+  localparam int unsigned MANT_ROUND = 16 - MANT_BITS;
+  localparam int unsigned MEANS_W = MAX_LAYERS * MAX_ANT * 2 * MANT_BITS;
+  localparam int unsigned TERM_W = 24;
+  localparam int unsigned MERGE_W = TERM_W + 2;
+  localparam int unsigned ACC_W = 40;
+  localparam int unsigned SCALE_W = 8;
 
-  typedef logic signed [7:0] mant8_t;
+  typedef logic signed [MANT_BITS-1:0] mant_t;
+  typedef logic signed [SCALE_W-1:0] scale_t;
 
   typedef struct packed {
     epoch_t                epoch;
     pidx_t                 pidx;
+    bfp_exp_t              scale;
     logic [MAX_LAYERS-1:0] usable;
-    logic [MANT8_W-1:0]    mant;
+    logic [MEANS_W-1:0]    mant;
   } stored_t;
 
+  // Block floating-point sum, the cross term with one exponent for both parts
   typedef struct packed {
-    logic signed [ACC_W-1:0] dc_re;
-    logic signed [ACC_W-1:0] dc_im;
-    logic [ACC_W-1:0]        d0;
-    logic [ACC_W-1:0]        d1;
+    logic                    used;
+    logic signed [ACC_W-1:0] re;
+    logic signed [ACC_W-1:0] im;
+    scale_t                  scale;
+  } bfp_sum_t;
+
+  typedef struct packed {
+    bfp_sum_t dc;
+    bfp_sum_t d0;
+    bfp_sum_t d1;
   } user_sums_t;
 
   typedef struct packed {
-    user_t            user;
-    logic [ACC_W-1:0] d0;
-    logic [ACC_W-1:0] d1;
+    logic signed [MERGE_W-1:0] dc_re;
+    logic signed [MERGE_W-1:0] dc_im;
+    logic signed [MERGE_W-1:0] d0;
+    logic signed [MERGE_W-1:0] d1;
+  } layer_terms_t;
+
+  typedef struct packed {
+    user_t                   user;
+    logic signed [ACC_W-1:0] d0;
+    logic signed [ACC_W-1:0] d1;
+    scale_t                  scale;
   } mag_tag_t;
 
-  // Round a mean mantissa to eight bits
-  function automatic mant8_t round8(input logic signed [15:0] value);
+  // Round a mean mantissa to ten bits
+  function automatic mant_t round_mant(input logic signed [15:0] value);
     logic signed [16:0] rounded;
-    rounded = (17'(value) + 17'sd128) >>> 8;
-    if (rounded > 17'sd127) return 8'sd127;
-    return mant8_t'(rounded);
+    rounded = (17'(value) + 17'sd32) >>> MANT_ROUND;
+    if (rounded > 17'sd511) return 10'sd511;
+    return mant_t'(rounded);
   endfunction
 
-  function automatic logic signed [TERM_W-1:0] wide(input mant8_t value);
+  function automatic logic signed [TERM_W-1:0] wide(input mant_t value);
     return TERM_W'(value);
+  endfunction
+
+  // Round a mantissa right by a shift, zero past 63
+  function automatic logic signed [ACC_W-1:0] shift_round(logic signed [ACC_W-1:0] value,
+                                                          logic [SCALE_W-1:0] shift);
+    logic signed [ACC_W:0] wider;
+    if (shift == '0) return value;
+    if (shift > SCALE_W'(63)) return '0;
+    wider = (ACC_W + 1)'(value) + ((ACC_W + 1)'(1) <<< (shift - 1'b1));
+    return ACC_W'(wider >>> shift);
+  endfunction
+
+  // Add a term with its exponent to a block floating-point sum
+  function automatic bfp_sum_t add_term(bfp_sum_t sum, logic signed [MERGE_W-1:0] term_re,
+                                        logic signed [MERGE_W-1:0] term_im, scale_t scale);
+    bfp_sum_t next;
+    next.used = 1'b1;
+    if (!sum.used) begin
+      next.re    = ACC_W'(term_re);
+      next.im    = ACC_W'(term_im);
+      next.scale = scale;
+    end else if (sum.scale <= scale) begin
+      next.re    = shift_round(sum.re, SCALE_W'(scale - sum.scale)) + ACC_W'(term_re);
+      next.im    = shift_round(sum.im, SCALE_W'(scale - sum.scale)) + ACC_W'(term_im);
+      next.scale = scale;
+    end else begin
+      next.re    = sum.re + shift_round(ACC_W'(term_re), SCALE_W'(sum.scale - scale));
+      next.im    = sum.im + shift_round(ACC_W'(term_im), SCALE_W'(sum.scale - scale));
+      next.scale = sum.scale;
+    end
+    return next;
+  endfunction
+
+  function automatic user_sums_t add_layer(user_sums_t sums, layer_terms_t terms,
+                                           bfp_exp_t new_scale, bfp_exp_t old_scale);
+    user_sums_t next;
+    next.dc = add_term(sums.dc, terms.dc_re, terms.dc_im, scale_t'(new_scale) + scale_t'(old_scale));
+    next.d0 = add_term(sums.d0, terms.d0, '0, scale_t'(old_scale) <<< 1);
+    next.d1 = add_term(sums.d1, terms.d1, '0, scale_t'(new_scale) <<< 1);
+    return next;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -70,17 +131,20 @@ module tce_stats_doppler
   epoch_t                        s1_epoch_q;
   logic    [     MAX_LAYERS-1:0] s1_usable_q;
   user_t   [     MAX_LAYERS-1:0] s1_user_q;
-  logic    [        MANT8_W-1:0] s1_mant_q;
+  logic    [        MEANS_W-1:0] s1_mant_q;
+  bfp_exp_t                      s1_scale_q;
 
   always_comb begin
     wr_word       = '0;
     wr_word.epoch = ctx_cfg[rec.ctx].epoch;
     wr_word.pidx  = rec.pidx;
+    wr_word.scale = rec.h_exp + bfp_exp_t'(MANT_ROUND);
     for (int l = 0; l < MAX_LAYERS; l++) begin
       wr_word.usable[l] = rec.entry.layer_valid[l] && !rec.layer_fault[l];
       for (int a = 0; a < MAX_ANT; a++) begin
-        wr_word.mant[(l*MAX_ANT+a)*16+:8]   = round8(rec.h_mean[l][a].re);
-        wr_word.mant[(l*MAX_ANT+a)*16+8+:8] = round8(rec.h_mean[l][a].im);
+        wr_word.mant[(l*MAX_ANT+a)*2*MANT_BITS+:MANT_BITS] = round_mant(rec.h_mean[l][a].re);
+        wr_word.mant[(l*MAX_ANT+a)*2*MANT_BITS+MANT_BITS+:MANT_BITS] =
+            round_mant(rec.h_mean[l][a].im);
       end
     end
   end
@@ -136,6 +200,7 @@ module tce_stats_doppler
     s1_usable_q <= wr_word.usable;
     s1_user_q   <= rec.entry.layer_user;
     s1_mant_q   <= wr_word.mant;
+    s1_scale_q  <= wr_word.scale;
   end
 
   // --------------------------------------------------------------------------
@@ -148,10 +213,12 @@ module tce_stats_doppler
   logic                                     s2_last_q;
   logic        [MAX_LAYERS-1:0]             s2_use_q;
   user_t       [MAX_LAYERS-1:0]             s2_user_q;
+  bfp_exp_t                                 s2_new_scale_q;
+  bfp_exp_t                                 s2_old_scale_q;
   logic signed [MAX_LAYERS-1:0][TERM_W-1:0] s2_dc_re_q;
   logic signed [MAX_LAYERS-1:0][TERM_W-1:0] s2_dc_im_q;
-  logic        [MAX_LAYERS-1:0][TERM_W-1:0] s2_d0_q;
-  logic        [MAX_LAYERS-1:0][TERM_W-1:0] s2_d1_q;
+  logic signed [MAX_LAYERS-1:0][TERM_W-1:0] s2_d0_q;
+  logic signed [MAX_LAYERS-1:0][TERM_W-1:0] s2_d1_q;
 
   assign old_word = rd_word;
 
@@ -171,24 +238,26 @@ module tce_stats_doppler
     s2_pidx_q <= s1_pidx_q;
     s2_last_q <= s1_last_q;
     s2_user_q <= s1_user_q;
+    s2_new_scale_q <= s1_scale_q;
+    s2_old_scale_q <= old_word.scale;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       logic signed [TERM_W-1:0] dc_re;
       logic signed [TERM_W-1:0] dc_im;
-      logic [TERM_W-1:0] d0;
-      logic [TERM_W-1:0] d1;
+      logic signed [TERM_W-1:0] d0;
+      logic signed [TERM_W-1:0] d1;
       dc_re = '0;
       dc_im = '0;
       d0 = '0;
       d1 = '0;
       for (int a = 0; a < NUM_ANT; a++) begin
-        mant8_t new_re;
-        mant8_t new_im;
-        mant8_t old_re;
-        mant8_t old_im;
-        new_re = s1_mant_q[(l*MAX_ANT+a)*16+:8];
-        new_im = s1_mant_q[(l*MAX_ANT+a)*16+8+:8];
-        old_re = old_word.mant[(l*MAX_ANT+a)*16+:8];
-        old_im = old_word.mant[(l*MAX_ANT+a)*16+8+:8];
+        mant_t new_re;
+        mant_t new_im;
+        mant_t old_re;
+        mant_t old_im;
+        new_re = s1_mant_q[(l*MAX_ANT+a)*2*MANT_BITS+:MANT_BITS];
+        new_im = s1_mant_q[(l*MAX_ANT+a)*2*MANT_BITS+MANT_BITS+:MANT_BITS];
+        old_re = old_word.mant[(l*MAX_ANT+a)*2*MANT_BITS+:MANT_BITS];
+        old_im = old_word.mant[(l*MAX_ANT+a)*2*MANT_BITS+MANT_BITS+:MANT_BITS];
         dc_re = dc_re + wide(new_re) * wide(old_re) + wide(new_im) * wide(old_im);
         dc_im = dc_im + wide(new_im) * wide(old_re) - wide(new_re) * wide(old_im);
         d0 = d0 + TERM_W'(wide(old_re) * wide(old_re)) + TERM_W'(wide(old_im) * wide(old_im));
@@ -209,9 +278,11 @@ module tce_stats_doppler
   ctx_t                        s3_ctx_q;
   pidx_t                       s3_pidx_q;
   logic                        s3_last_q;
-  logic       [MAX_LAYERS-1:0] s3_owner_q;
-  user_t      [MAX_LAYERS-1:0] s3_user_q;
-  user_sums_t [MAX_LAYERS-1:0] s3_sums_q;
+  logic         [MAX_LAYERS-1:0] s3_owner_q;
+  user_t        [MAX_LAYERS-1:0] s3_user_q;
+  layer_terms_t [MAX_LAYERS-1:0] s3_sums_q;
+  bfp_exp_t                      s3_new_scale_q;
+  bfp_exp_t                      s3_old_scale_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,18 +297,20 @@ module tce_stats_doppler
     s3_pidx_q <= s2_pidx_q;
     s3_last_q <= s2_last_q;
     s3_user_q <= s2_user_q;
+    s3_new_scale_q <= s2_new_scale_q;
+    s3_old_scale_q <= s2_old_scale_q;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      logic       owner;
-      user_sums_t merged;
+      logic         owner;
+      layer_terms_t merged;
       owner  = s2_use_q[l];
       merged = '0;
       for (int k = 0; k < MAX_LAYERS; k++) begin
         if (s2_use_q[k] && (s2_user_q[k] == s2_user_q[l])) begin
           if (k < l) owner = 1'b0;
-          merged.dc_re = merged.dc_re + ACC_W'($signed(s2_dc_re_q[k]));
-          merged.dc_im = merged.dc_im + ACC_W'($signed(s2_dc_im_q[k]));
-          merged.d0    = merged.d0 + ACC_W'(s2_d0_q[k]);
-          merged.d1    = merged.d1 + ACC_W'(s2_d1_q[k]);
+          merged.dc_re = merged.dc_re + MERGE_W'(s2_dc_re_q[k]);
+          merged.dc_im = merged.dc_im + MERGE_W'(s2_dc_im_q[k]);
+          merged.d0    = merged.d0 + MERGE_W'(s2_d0_q[k]);
+          merged.d1    = merged.d1 + MERGE_W'(s2_d1_q[k]);
         end
       end
       s3_owner_q[l] <= owner;
@@ -273,10 +346,8 @@ module tce_stats_doppler
         next = acc_q;
         for (int l = 0; l < MAX_LAYERS; l++) begin
           if (s3_owner_q[l]) begin
-            next[s3_user_q[l]].dc_re = next[s3_user_q[l]].dc_re + s3_sums_q[l].dc_re;
-            next[s3_user_q[l]].dc_im = next[s3_user_q[l]].dc_im + s3_sums_q[l].dc_im;
-            next[s3_user_q[l]].d0    = next[s3_user_q[l]].d0 + s3_sums_q[l].d0;
-            next[s3_user_q[l]].d1    = next[s3_user_q[l]].d1 + s3_sums_q[l].d1;
+            next[s3_user_q[l]] = add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q,
+                                           s3_old_scale_q);
           end
         end
         acc_ctx_q <= s3_ctx_q;
@@ -299,10 +370,8 @@ module tce_stats_doppler
       next = acc_q;
       for (int l = 0; l < MAX_LAYERS; l++) begin
         if (s3_owner_q[l]) begin
-          next[s3_user_q[l]].dc_re = next[s3_user_q[l]].dc_re + s3_sums_q[l].dc_re;
-          next[s3_user_q[l]].dc_im = next[s3_user_q[l]].dc_im + s3_sums_q[l].dc_im;
-          next[s3_user_q[l]].d0    = next[s3_user_q[l]].d0 + s3_sums_q[l].d0;
-          next[s3_user_q[l]].d1    = next[s3_user_q[l]].d1 + s3_sums_q[l].d1;
+          next[s3_user_q[l]] = add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q,
+                                         s3_old_scale_q);
         end
       end
       snap_q <= next;
@@ -336,8 +405,10 @@ module tce_stats_doppler
 
   assign mag_in_tag = '{
           user: drain_user_q,
-          d0: snap_q[drain_user_q].d0,
-          d1: snap_q[drain_user_q].d1
+          d0: snap_q[drain_user_q].d0.re,
+          d1: snap_q[drain_user_q].d1.re,
+          scale: (snap_q[drain_user_q].dc.scale <<< 1) - snap_q[drain_user_q].d0.scale
+              - snap_q[drain_user_q].d1.scale
       };
 
   tce_stats_cordic_mag #(
@@ -349,8 +420,8 @@ module tce_stats_doppler
       .in_valid (drain_q),
       .in_ctx   (snap_ctx_q),
       .in_tag   (mag_in_tag),
-      .in_re    (SUM_W'(snap_q[drain_user_q].dc_re)),
-      .in_im    (SUM_W'(snap_q[drain_user_q].dc_im)),
+      .in_re    (SUM_W'(snap_q[drain_user_q].dc.re)),
+      .in_im    (SUM_W'(snap_q[drain_user_q].dc.im)),
       .out_valid(mag_valid),
       .out_ctx  (mag_ctx),
       .out_tag  (mag_tag),
@@ -391,8 +462,9 @@ module tce_stats_doppler
         (LOG_W + 3)'(LOG_TABLE[log_index(MAG_W'(mag_tag.d1), d1_len)]);
     r1_ctx_q  <= mag_ctx;
     r1_user_q <= mag_tag.user;
-    r1_zero_q <= (mag == '0) || (mag_tag.d0 == '0) || (mag_tag.d1 == '0);
-    r1_log_q  <= (mag_log <<< 1) - d0_log - d1_log;
+    if (mag_valid) $display("DBG dut u%0d mag %0d d0 %0d d1 %0d scale %0d", mag_tag.user, mag, mag_tag.d0, mag_tag.d1, mag_tag.scale);
+    r1_zero_q <= (mag == '0) || (mag_tag.d0 <= '0) || (mag_tag.d1 <= '0);
+    r1_log_q  <= (mag_log <<< 1) - d0_log - d1_log + ((LOG_W + 3)'(mag_tag.scale) <<< 8);
   end
 
   // Go back from the log
@@ -418,6 +490,7 @@ module tce_stats_doppler
     doppler.ctx  <= r1_ctx_q;
     doppler.user <= r1_user_q;
     doppler.pidx <= snap_pidx_q;
+    doppler.rho_valid <= !r1_zero_q;
     if (r1_zero_q) doppler.rho <= '0;
     else if ((half > 0) || (value > 17'd32767)) doppler.rho <= RHO_W'(32767);
     else doppler.rho <= RHO_W'(value);

@@ -21,13 +21,38 @@ package tce_stats_pkg;
     logic signed [SUM_W-1:0] q2_im;
   } meas_sums_t;
 
+  // Second-difference sums of one measurement stream
+  localparam int unsigned TRIPLE_COUNT_W = 12;
+
+  typedef struct packed {
+    ctx_t       ctx;
+    user_t      user;
+    port_t      port;
+    pidx_t      pidx;
+    logic [2:0] shift;
+    logic       multi;
+  } triple_tag_t;
+
+  typedef struct packed {
+    triple_tag_t               tag;
+    logic [TRIPLE_COUNT_W-1:0] triples;
+    logic [SUM_W-1:0]          p0;
+    logic [SUM_W-1:0]          pw;
+    logic signed [SUM_W-1:0]   b_re;
+    logic signed [SUM_W-1:0]   b_im;
+    logic signed [SUM_W-1:0]   c_re;
+    logic signed [SUM_W-1:0]   c_im;
+  } triple_sums_t;
+
   // SNR and delay spread of one stream
   typedef struct packed {
     ctx_t                    ctx;
     user_t                   user;
     port_t                   port;
     pidx_t                   pidx;
+    meas_state_e             snr_state;
     logic signed [SNR_W-1:0] snr;
+    meas_state_e             ds_state;
     logic [SPREAD_W-1:0]     delay_spread;
   } port_quality_t;
 
@@ -38,6 +63,7 @@ package tce_stats_pkg;
     ctx_t             ctx;
     user_t            user;
     pidx_t            pidx;
+    logic             rho_valid;
     logic [RHO_W-1:0] rho;
   } doppler_t;
 
@@ -191,6 +217,13 @@ package tce_stats_pkg;
   function automatic logic [5:0] log_index(input logic [MAG_W-1:0] value, input logic [6:0] len);
     if (len >= 7'd7) return 6'(value >> (len - 7'd7));
     else return 6'(value << (7'd7 - len));
+  endfunction
+
+  // Log2 in units of 1/256 of a value above zero
+  function automatic logic [LOG_W-1:0] log2_fix(input logic [MAG_W-1:0] value);
+    logic [6:0] len;
+    len = bitlen_mag(value);
+    return LOG_W'({len - 7'd1, 8'd0}) + LOG_W'(LOG_TABLE[log_index(value, len)]);
   endfunction
 
 endpackage

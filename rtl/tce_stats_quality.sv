@@ -2,153 +2,130 @@
 module tce_stats_quality
   import tce_pkg::*;
   import tce_stats_pkg::*;
-(
+#(
+    parameter tce_cfg_t CFG = TCE_CFG
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  ctx_cfg_t      [NUM_CTX-1:0] ctx_cfg,
     input  logic          [NUM_CTX-1:0] ctx_flush,
-    input  logic                        sums_valid,
-    input  meas_sums_t                  sums,
+    input  logic                        meas_est_valid,
+    input  meas_est_t                   meas_est,
     output logic                        port_valid,
     output port_quality_t               port_result,
     output est_meas_tab_t               est_meas,
     output logic          [NUM_CTX-1:0] busy
 );
 
-  localparam int unsigned STAGES = 6;
+  localparam int unsigned STAGES = 9;
   localparam int unsigned VALUE_W = MAG_W + 2;
+  localparam int unsigned DIFF_W = LOG_W + 2;
   localparam logic [15:0] DB_SCALE = 16'd49321;
-  localparam logic [9:0] SPREAD_SCALE = 10'd922;
-  localparam logic signed [SNR_W-1:0] SNR_MIN = -(SNR_W'(1) << (SNR_W - 1));
-  localparam logic signed [SNR_W-1:0] SNR_MAX = (SNR_W'(1) << (SNR_W - 1)) - 1;
+  localparam logic [8:0] WIDE_SCALE = 9'd443;
+  localparam logic [9:0] NARROW_SCALE = 10'd532;
+  localparam logic [10:0] SPREAD_LIMIT = 11'd1085;
+  localparam logic signed [DIFF_W-1:0] HIGH_RATIO = DIFF_W'(1536);
 
   typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
 
   typedef struct packed {
-    ctx_t             ctx;
-    user_t            user;
-    port_t            port;
-    pidx_t            pidx;
-    logic [2:0]       shift;
-    logic             multi;
-    logic [SUM_W-1:0] q0;
+    triple_tag_t               tag;
+    logic [TRIPLE_COUNT_W-1:0] triples;
+    logic [SUM_W-1:0]          p0;
+    logic [SUM_W-1:0]          pw;
   } mag_tag_t;
 
-  typedef struct packed {
-    ctx_t       ctx;
-    user_t      user;
-    port_t      port;
-    pidx_t      pidx;
-    logic [2:0] shift;
-    logic       multi;
-  } tag_t;
+  // --------------------------------------------------------------------------
+  // Triple sums
+  // --------------------------------------------------------------------------
+  logic                       sums_valid;
+  triple_sums_t               sums;
+  logic         [NUM_CTX-1:0] sums_busy;
+
+  tce_stats_quality_sums #(
+      .CFG(CFG)
+  ) u_sums (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_cfg       (ctx_cfg),
+      .ctx_flush     (ctx_flush),
+      .meas_est_valid(meas_est_valid),
+      .meas_est      (meas_est),
+      .sums_valid    (sums_valid),
+      .sums          (sums),
+      .busy          (sums_busy)
+  );
 
   // --------------------------------------------------------------------------
-  // Magnitudes of Q1 and Q2
+  // Magnitudes of B and C
   // --------------------------------------------------------------------------
   mag_tag_t               mag_in_tag;
-  logic                   a1_valid;
-  ctx_t                   a1_ctx;
-  mag_tag_t               a1_tag;
-  logic     [  MAG_W-1:0] a1;
-  logic     [  MAG_W-1:0] a2;
-  logic     [NUM_CTX-1:0] a1_busy;
-  logic     [NUM_CTX-1:0] a2_busy;
+  logic                   b_valid;
+  ctx_t                   b_ctx;
+  mag_tag_t               b_tag;
+  logic     [  MAG_W-1:0] b_mag;
+  logic     [  MAG_W-1:0] c_mag;
+  logic     [NUM_CTX-1:0] b_busy;
+  logic     [NUM_CTX-1:0] c_busy;
 
-  assign mag_in_tag = '{
-          ctx: sums.ctx,
-          user: sums.user,
-          port: sums.port,
-          pidx: sums.pidx,
-          shift: sums.shift,
-          multi: sums.multi,
-          q0: sums.q0
-      };
+  assign mag_in_tag = '{tag: sums.tag, triples: sums.triples, p0: sums.p0, pw: sums.pw};
 
   tce_stats_cordic_mag #(
       .tag_t(mag_tag_t)
-  ) u_mag1 (
+  ) u_mag_b (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (ctx_flush),
       .in_valid (sums_valid),
-      .in_ctx   (sums.ctx),
+      .in_ctx   (sums.tag.ctx),
       .in_tag   (mag_in_tag),
-      .in_re    (sums.q1_re),
-      .in_im    (sums.q1_im),
-      .out_valid(a1_valid),
-      .out_ctx  (a1_ctx),
-      .out_tag  (a1_tag),
-      .out_mag  (a1),
-      .busy     (a1_busy)
+      .in_re    (sums.b_re),
+      .in_im    (sums.b_im),
+      .out_valid(b_valid),
+      .out_ctx  (b_ctx),
+      .out_tag  (b_tag),
+      .out_mag  (b_mag),
+      .busy     (b_busy)
   );
 
   // The second magnitude runs in lock step and needs no tags
   /* verilator lint_off UNUSEDSIGNAL */
-  logic a2_valid;
-  ctx_t a2_ctx;
-  logic a2_tag;
+  logic c_valid;
+  ctx_t c_ctx;
+  logic c_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tce_stats_cordic_mag #(
       .tag_t(logic)
-  ) u_mag2 (
+  ) u_mag_c (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (ctx_flush),
       .in_valid (sums_valid),
-      .in_ctx   (sums.ctx),
+      .in_ctx   (sums.tag.ctx),
       .in_tag   (1'b0),
-      .in_re    (sums.q2_re),
-      .in_im    (sums.q2_im),
-      .out_valid(a2_valid),
-      .out_ctx  (a2_ctx),
-      .out_tag  (a2_tag),
-      .out_mag  (a2),
-      .busy     (a2_busy)
+      .in_re    (sums.c_re),
+      .in_im    (sums.c_im),
+      .out_valid(c_valid),
+      .out_ctx  (c_ctx),
+      .out_tag  (c_tag),
+      .out_mag  (c_mag),
+      .busy     (c_busy)
   );
 
   // --------------------------------------------------------------------------
   // Arithmetic pipeline
   // --------------------------------------------------------------------------
   logic        [STAGES-1:0] valid_q;
-  tag_t                     tag_q           [STAGES];
-
-  value_t                   num_q;
-  value_t                   q0x3_q;
-  value_t                   dif_q;
-  value_t                   num2_q;
-  value_t                   den_q;
-  value_t                   dif2_q;
-
-  logic                     num_pos_q;
-  logic                     den_pos_q;
-  logic                     dif_pos_q;
-  logic        [       6:0] num_len_q;
-  logic        [       6:0] den_len_q;
-  logic        [       6:0] dif_len_q;
-  logic        [       5:0] num_idx_q;
-  logic        [       5:0] den_idx_q;
-  logic        [       5:0] dif_idx_q;
-
-  logic                     num_pos2_q;
-  logic                     den_pos2_q;
-  logic                     dif_pos2_q;
-  logic signed [ LOG_W+1:0] snr_log_q;
-  logic signed [ LOG_W+1:0] spread_log_q;
-
-  logic                     num_pos3_q;
-  logic                     den_pos3_q;
-  logic                     dif_pos3_q;
-  logic signed [      31:0] snr_scaled_q;
-  logic        [      25:0] spread_scaled_q;
-  logic        [       6:0] spread_shift_q;
+  triple_tag_t              tag_q   [STAGES];
+  logic        [STAGES-1:0] none_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q[0] <= a1_valid && !ctx_flush[a1_ctx];
+      valid_q[0] <= b_valid && !ctx_flush[b_ctx];
       for (int s = 1; s < STAGES; s++) begin
         valid_q[s] <= valid_q[s-1] && !ctx_flush[tag_q[s-1].ctx];
       end
@@ -156,122 +133,226 @@ module tce_stats_quality
   end
 
   always_ff @(posedge clk) begin
-    tag_q[0] <= '{
-        ctx: a1_tag.ctx,
-        user: a1_tag.user,
-        port: a1_tag.port,
-        pidx: a1_tag.pidx,
-        shift: a1_tag.shift,
-        multi: a1_tag.multi
-    };
-    for (int s = 1; s < STAGES; s++) tag_q[s] <= tag_q[s-1];
+    tag_q[0]  <= b_tag.tag;
+    none_q[0] <= (b_tag.triples == '0);
+    for (int s = 1; s < STAGES; s++) begin
+      tag_q[s]  <= tag_q[s-1];
+      none_q[s] <= none_q[s-1];
+    end
   end
 
-  // Form 3P, three times Q0 and 3Px
+  // Form the noise term, six times the power and the lag magnitudes
+  value_t den_q;
+  value_t p0x6_q;
+  value_t a1_q;
+  value_t a2_q;
+
   always_ff @(posedge clk) begin
-    num_q  <= (value_t'(a1) <<< 2) - value_t'(a2);
-    q0x3_q <= value_t'(a1_tag.q0) + (value_t'(a1_tag.q0) <<< 1);
-    dif_q  <= value_t'(a1) - value_t'(a2);
+    den_q  <= value_t'(b_tag.pw) - (value_t'(b_mag) <<< 2) + (value_t'(c_mag) <<< 1);
+    p0x6_q <= (value_t'(b_tag.p0) <<< 2) + (value_t'(b_tag.p0) <<< 1);
+    a1_q   <= (value_t'(b_mag) + value_t'(1)) >>> 1;
+    a2_q   <= value_t'(c_mag);
   end
 
-  // Form 3N
+  // Form the signal term and the lag difference
+  value_t num_q;
+  value_t den2_q;
+  value_t a1_2_q;
+  value_t a2_2_q;
+  value_t gap_q;
+  logic   wide_q;
+
   always_ff @(posedge clk) begin
-    num2_q <= num_q;
-    den_q  <= q0x3_q - num_q;
-    dif2_q <= dif_q;
+    num_q  <= p0x6_q - den_q;
+    den2_q <= den_q;
+    a1_2_q <= a1_q;
+    a2_2_q <= a2_q;
+    gap_q  <= a1_q - a2_q;
+    wide_q <= a1_q >= (a2_q <<< 1);
   end
 
-  // Find the leading ones
+  // Take the logs
+  logic             num_pos_q;
+  logic             den_pos_q;
+  logic             gap_pos_q;
+  logic             a1_pos_q;
+  logic             a2_pos_q;
+  logic             wide2_q;
+  logic [LOG_W-1:0] num_log_q;
+  logic [LOG_W-1:0] den_log_q;
+  logic [LOG_W-1:0] a1_log_q;
+  logic [LOG_W-1:0] a2_log_q;
+  logic [LOG_W-1:0] gap_log_q;
+
   always_ff @(posedge clk) begin
-    logic [MAG_W-1:0] num_mag;
-    logic [MAG_W-1:0] den_mag;
-    logic [MAG_W-1:0] dif_mag;
-    num_mag = MAG_W'(num2_q);
-    den_mag = MAG_W'(den_q);
-    dif_mag = MAG_W'(dif2_q);
-    num_pos_q <= (num2_q > 0);
-    den_pos_q <= (den_q > 0);
-    dif_pos_q <= (dif2_q > 0);
-    num_len_q <= bitlen_mag(num_mag);
-    den_len_q <= bitlen_mag(den_mag);
-    dif_len_q <= bitlen_mag(dif_mag);
-    num_idx_q <= log_index(num_mag, bitlen_mag(num_mag));
-    den_idx_q <= log_index(den_mag, bitlen_mag(den_mag));
-    dif_idx_q <= log_index(dif_mag, bitlen_mag(dif_mag));
+    num_pos_q <= num_q > 0;
+    den_pos_q <= den2_q > 0;
+    gap_pos_q <= gap_q > 0;
+    a1_pos_q  <= a1_2_q > 0;
+    a2_pos_q  <= a2_2_q > 0;
+    wide2_q   <= wide_q;
+    num_log_q <= log2_fix(MAG_W'(num_q));
+    den_log_q <= log2_fix(MAG_W'(den2_q));
+    a1_log_q  <= log2_fix(MAG_W'(a1_2_q));
+    a2_log_q  <= log2_fix(MAG_W'(a2_2_q));
+    gap_log_q <= log2_fix(MAG_W'(gap_q));
   end
 
   // Take the log differences
-  always_ff @(posedge clk) begin
-    logic signed [LOG_W+1:0] num_log;
-    logic signed [LOG_W+1:0] den_log;
-    logic signed [LOG_W+1:0] dif_log;
-    num_log = (LOG_W + 2)'({num_len_q - 7'd1, 8'd0}) + (LOG_W + 2)'(LOG_TABLE[num_idx_q]);
-    den_log = (LOG_W + 2)'({den_len_q - 7'd1, 8'd0}) + (LOG_W + 2)'(LOG_TABLE[den_idx_q]);
-    dif_log = (LOG_W + 2)'({dif_len_q - 7'd1, 8'd0}) + (LOG_W + 2)'(LOG_TABLE[dif_idx_q]);
-    num_pos2_q   <= num_pos_q;
-    den_pos2_q   <= den_pos_q;
-    dif_pos2_q   <= dif_pos_q;
-    snr_log_q    <= num_log - den_log - (tag_q[2].multi ? (LOG_W + 2)'(512) : '0);
-    spread_log_q <= dif_log - num_log;
-  end
-
-  // Scale to dB and go back from the log of the spread
-  always_ff @(posedge clk) begin
-    logic signed [LOG_W+1:0] half;
-    logic signed [LOG_W+1:0] whole;
-    logic        [      5:0] frac;
-    half  = spread_log_q >>> 1;
-    whole = half >>> 8;
-    frac  = 6'(half[7:0] >> 2);
-    num_pos3_q      <= num_pos2_q;
-    den_pos3_q      <= den_pos2_q;
-    dif_pos3_q      <= dif_pos2_q;
-    snr_scaled_q    <= 32'(snr_log_q) * $signed({16'd0, DB_SCALE});
-    spread_scaled_q <= 26'(SPREAD_SCALE) * 26'(EXP_TABLE[frac]);
-    spread_shift_q  <= 7'(15 - 32'(whole)) + 7'(tag_q[3].shift);
-  end
-
-  // Round and limit
-  logic signed [SNR_W-1:0] snr_out_q;
-  logic [SPREAD_W-1:0] spread_out_q;
+  logic  num_pos2_q;
+  logic  den_pos2_q;
+  logic  gap_pos2_q;
+  logic  a1_pos2_q;
+  logic  a2_pos2_q;
+  logic  wide3_q;
+  diff_t snr_log_q;
+  diff_t ratio_log_q;
+  diff_t gap_ratio_q;
 
   always_ff @(posedge clk) begin
-    logic signed [31:0] snr_round;
-    logic        [63:0] spread_round;
-    snr_round = (snr_scaled_q + 32'sd131072) >>> 18;
-    if (!num_pos3_q) begin
-      snr_out_q <= SNR_MIN;
-    end else if (!den_pos3_q) begin
-      snr_out_q <= SNR_MAX;
-    end else if (snr_round < 32'(SNR_MIN)) begin
-      snr_out_q <= SNR_MIN;
-    end else if (snr_round > 32'(SNR_MAX)) begin
-      snr_out_q <= SNR_MAX;
-    end else begin
-      snr_out_q <= SNR_W'(snr_round);
-    end
+    num_pos2_q  <= num_pos_q;
+    den_pos2_q  <= den_pos_q;
+    gap_pos2_q  <= gap_pos_q;
+    a1_pos2_q   <= a1_pos_q;
+    a2_pos2_q   <= a2_pos_q;
+    wide3_q     <= wide2_q;
+    snr_log_q   <= diff_t'(num_log_q) - diff_t'(den_log_q) - (tag_q[2].multi ? diff_t'(512) : '0);
+    ratio_log_q <= diff_t'(a1_log_q) - diff_t'(a2_log_q);
+    gap_ratio_q <= diff_t'(gap_log_q) - diff_t'(a1_log_q);
+  end
 
-    if (spread_shift_q > 7'd40) begin
-      spread_round = '0;
+  // Scale to dB, take the log of the wide ratio and correct the narrow one
+  logic                    num_pos3_q;
+  logic                    den_pos3_q;
+  logic                    gap_pos3_q;
+  logic                    spread_high_q;
+  logic                    wide4_q;
+  logic signed [     31:0] snr_scaled_q;
+  logic        [LOG_W-1:0] ratio_log2_q;
+  diff_t                   narrow_half_q;
+
+  always_ff @(posedge clk) begin
+    logic  [6:0] index;
+    diff_t       corrected;
+    index = ((-gap_ratio_q) >>> 4) > diff_t'(127) ? 7'd127 : 7'((-gap_ratio_q) >>> 4);
+    corrected = gap_ratio_q + diff_t'(tce_est_rule_pkg::SPREAD_FIX[index]);
+    num_pos3_q <= num_pos2_q;
+    den_pos3_q <= den_pos2_q;
+    gap_pos3_q <= gap_pos2_q;
+    spread_high_q <= (a1_pos2_q && !a2_pos2_q) || (wide3_q && a2_pos2_q && ratio_log_q >= HIGH_RATIO);
+    wide4_q <= wide3_q;
+    snr_scaled_q <= 32'(snr_log_q) * $signed({16'd0, DB_SCALE});
+    ratio_log2_q <= log2_fix(MAG_W'((ratio_log_q > 0) ? ratio_log_q : diff_t'(1)));
+    narrow_half_q <= corrected >>> 1;
+  end
+
+  // Go back from the logs of the spread
+  logic               num_pos4_q;
+  logic               den_pos4_q;
+  logic               gap_pos4_q;
+  logic               spread_high2_q;
+  logic signed [31:0] snr_round_q;
+  logic        [25:0] spread_scaled_q;
+  logic        [ 7:0] spread_shift_q;
+
+  always_ff @(posedge clk) begin
+    logic  [LOG_W-1:0] wide_half;
+    logic  [      6:0] wide_whole;
+    diff_t             narrow_whole;
+    wide_half    = ratio_log2_q >> 1;
+    wide_whole   = 7'(wide_half >> 8);
+    narrow_whole = narrow_half_q >>> 8;
+    num_pos4_q     <= num_pos3_q;
+    den_pos4_q     <= den_pos3_q;
+    gap_pos4_q     <= gap_pos3_q;
+    spread_high2_q <= spread_high_q;
+    snr_round_q    <= (snr_scaled_q + 32'sd131072) >>> 18;
+    if (wide4_q) begin
+      spread_scaled_q <= 26'(WIDE_SCALE) * 26'(EXP_TABLE[wide_half[7:2]]);
+      spread_shift_q  <= 8'(19) - 8'(wide_whole);
     end else begin
-      spread_round = (64'(spread_scaled_q) + (64'd1 << (spread_shift_q - 7'd1))) >> spread_shift_q;
-    end
-    if (!num_pos3_q || !dif_pos3_q) begin
-      spread_out_q <= '0;
-    end else if (spread_round > 64'((1 << SPREAD_W) - 1)) begin
-      spread_out_q <= '1;
-    end else begin
-      spread_out_q <= SPREAD_W'(spread_round);
+      spread_scaled_q <= 26'(NARROW_SCALE) * 26'(EXP_TABLE[narrow_half_q[7:2]]);
+      spread_shift_q  <= 8'(15) + 8'(-narrow_whole);
     end
   end
 
-  assign port_valid               = valid_q[STAGES-1];
-  assign port_result.ctx          = tag_q[STAGES-1].ctx;
-  assign port_result.user         = tag_q[STAGES-1].user;
-  assign port_result.port         = tag_q[STAGES-1].port;
-  assign port_result.pidx         = tag_q[STAGES-1].pidx;
-  assign port_result.snr          = snr_out_q;
-  assign port_result.delay_spread = spread_out_q;
+  // Round the normalized spread and decide the SNR state
+  meas_state_e             snr_state_q;
+  logic signed [SNR_W-1:0] snr_q;
+  logic                    gap_pos5_q;
+  logic                    spread_high3_q;
+  logic        [     10:0] normalized_q;
+
+  always_ff @(posedge clk) begin
+    logic [31:0] rounded;
+    if (spread_shift_q > 8'd40) begin
+      rounded = '0;
+    end else if (spread_shift_q == '0) begin
+      rounded = 32'(spread_scaled_q);
+    end else begin
+      rounded = 32'((64'(spread_scaled_q) + (64'd1 << (spread_shift_q - 8'd1))) >> spread_shift_q);
+    end
+    normalized_q   <= (rounded > 32'(SPREAD_LIMIT)) ? SPREAD_LIMIT : 11'(rounded);
+    gap_pos5_q     <= gap_pos4_q;
+    spread_high3_q <= spread_high2_q;
+    if (none_q[5]) begin
+      snr_state_q <= MEAS_NONE;
+      snr_q       <= '0;
+    end else if (!den_pos4_q || (snr_round_q > 32'(SNR_HIGH_LIMIT))) begin
+      snr_state_q <= MEAS_HIGH;
+      snr_q       <= SNR_HIGH_LIMIT;
+    end else if (!num_pos4_q || (snr_round_q < 32'(SNR_LOW_LIMIT))) begin
+      snr_state_q <= MEAS_LOW;
+      snr_q       <= SNR_LOW_LIMIT;
+    end else begin
+      snr_state_q <= MEAS_VALID;
+      snr_q       <= SNR_W'(snr_round_q);
+    end
+  end
+
+  // Divide by the spacing and decide the spread state
+  function automatic logic [SPREAD_W-1:0] spacing_round(logic [10:0] value, logic [2:0] shift);
+    logic [11:0] half;
+    half = (shift == '0) ? '0 : (12'd1 << (shift - 3'd1));
+    return SPREAD_W'((12'(value) + half) >> shift);
+  endfunction
+
+  meas_state_e                snr_state2_q;
+  logic signed [   SNR_W-1:0] snr2_q;
+  meas_state_e                ds_state_q;
+  logic        [SPREAD_W-1:0] ds_q;
+
+  always_ff @(posedge clk) begin
+    snr_state2_q <= snr_state_q;
+    snr2_q       <= snr_q;
+    if (none_q[6]) begin
+      ds_state_q <= MEAS_NONE;
+      ds_q       <= '0;
+    end else if (spread_high3_q) begin
+      ds_state_q <= MEAS_HIGH;
+      ds_q       <= spacing_round(SPREAD_LIMIT, tag_q[6].shift);
+    end else if (!gap_pos5_q) begin
+      ds_state_q <= MEAS_VALID;
+      ds_q       <= '0;
+    end else begin
+      ds_state_q <= MEAS_VALID;
+      ds_q       <= spacing_round(normalized_q, tag_q[6].shift);
+    end
+  end
+
+  // Register the port result
+  always_ff @(posedge clk) begin
+    port_result.ctx          <= tag_q[7].ctx;
+    port_result.user         <= tag_q[7].user;
+    port_result.port         <= tag_q[7].port;
+    port_result.pidx         <= tag_q[7].pidx;
+    port_result.snr_state    <= snr_state2_q;
+    port_result.snr          <= snr2_q;
+    port_result.ds_state     <= ds_state_q;
+    port_result.delay_spread <= ds_q;
+  end
+
+  assign port_valid = valid_q[STAGES-1];
 
   // --------------------------------------------------------------------------
   // Per-user table
@@ -279,9 +360,53 @@ module tce_stats_quality
   typedef struct packed {
     logic [2:0]              count;
     pidx_t                   pidx;
+    meas_state_e             snr_state;
     logic signed [SNR_W-1:0] snr;
+    meas_state_e             ds_state;
     logic [SPREAD_W-1:0]     delay_spread;
   } user_acc_t;
+
+  // Rank of an SNR state, the state of the user being the highest rank of its ports
+  function automatic logic [1:0] snr_rank(meas_state_e state);
+    case (state)
+      MEAS_NONE:  return 2'd3;
+      MEAS_LOW:   return 2'd2;
+      MEAS_VALID: return 2'd1;
+      default:    return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] ds_rank(meas_state_e state);
+    case (state)
+      MEAS_NONE: return 2'd2;
+      MEAS_HIGH: return 2'd1;
+      default:   return 2'd0;
+    endcase
+  endfunction
+
+  // Only the values and states of a result are merged
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic user_acc_t merge_port(user_acc_t current, port_quality_t result);
+    user_acc_t next;
+    next = current;
+    next.count = current.count + 3'd1;
+    if (snr_rank(result.snr_state) > snr_rank(current.snr_state)) begin
+      next.snr_state = result.snr_state;
+      next.snr       = result.snr;
+    end else if ((result.snr_state == MEAS_VALID) && (current.snr_state == MEAS_VALID)
+                 && (result.snr < current.snr)) begin
+      next.snr = result.snr;
+    end
+    if (ds_rank(result.ds_state) > ds_rank(current.ds_state)) begin
+      next.ds_state     = result.ds_state;
+      next.delay_spread = result.delay_spread;
+    end else if ((result.ds_state == MEAS_VALID) && (current.ds_state == MEAS_VALID)
+                 && (result.delay_spread > current.delay_spread)) begin
+      next.delay_spread = result.delay_spread;
+    end
+    return next;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   user_acc_t [NUM_CTX-1:0][MAX_USERS-1:0] acc_q;
   epoch_t    [NUM_CTX-1:0]                epoch_q;
@@ -304,19 +429,19 @@ module tce_stats_quality
           if ((current.count == '0) || (current.pidx != port_result.pidx)) begin
             next.count        = 3'd1;
             next.pidx         = port_result.pidx;
+            next.snr_state    = port_result.snr_state;
             next.snr          = port_result.snr;
+            next.ds_state     = port_result.ds_state;
             next.delay_spread = port_result.delay_spread;
           end else begin
-            next.count = current.count + 3'd1;
-            next.pidx = current.pidx;
-            next.snr = (port_result.snr < current.snr) ? port_result.snr : current.snr;
-            next.delay_spread = (port_result.delay_spread > current.delay_spread)
-                              ? port_result.delay_spread : current.delay_spread;
+            next = merge_port(current, port_result);
           end
           if (next.count >= ctx_cfg[c].users[port_result.user].layers) begin
             est_meas[c][port_result.user].valid        <= 1'b1;
             est_meas[c][port_result.user].pidx         <= next.pidx;
+            est_meas[c][port_result.user].snr_state    <= next.snr_state;
             est_meas[c][port_result.user].snr          <= next.snr;
+            est_meas[c][port_result.user].ds_state     <= next.ds_state;
             est_meas[c][port_result.user].delay_spread <= next.delay_spread;
             next.count = '0;
           end
@@ -328,7 +453,7 @@ module tce_stats_quality
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = a1_busy[c] || a2_busy[c];
+      busy[c] = sums_busy[c] || b_busy[c] || c_busy[c];
       for (int s = 0; s < STAGES; s++) begin
         if (valid_q[s] && tag_q[s].ctx == ctx_t'(c)) busy[c] = 1'b1;
       end
@@ -338,7 +463,11 @@ module tce_stats_quality
 `ifndef SYNTHESIS
   // Assertions
   mag_lock_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n) a1_valid == a2_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid == c_valid);
+
+  snr_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_valid |-> (port_result.snr >= SNR_LOW_LIMIT) && (port_result.snr <= SNR_HIGH_LIMIT));
 `endif
 
 endmodule

@@ -40,10 +40,7 @@
 #define TCE_REG_CNT_MIRROR_MISS 0x084u
 #define TCE_REG_ECC_INJECT     0x090u
 #define TCE_REG_FSMOOTH_WINDOW 0x0A0u
-#define TCE_REG_EST_SNR_THRESH_A 0x0B0u
-#define TCE_REG_EST_SNR_THRESH_B 0x0B4u
-#define TCE_REG_EST_DELAY_THRESH 0x0B8u
-#define TCE_REG_EST_CLASS_MAP    0x0BCu
+#define TCE_REG_EST_RULE         0x0B0u
 #define TCE_REG_BANK_ADDR_LO     0x0C0u
 #define TCE_REG_BANK_ADDR_HI     0x0C4u
 #define TCE_REG_BANK_CTRL        0x0C8u
@@ -51,6 +48,8 @@
 #define TCE_REG_REPORT_CTRL    0x0D0u
 #define TCE_REG_CNT_REPORTS    0x0D4u
 #define TCE_REG_CNT_REPORT_DROP 0x0D8u
+#define TCE_REG_EST_LMMSE_GAIN(j) (0x0E0u + 4u * (j))
+#define TCE_REG_EST_BIAS(i)       (0x400u + 4u * (i))
 
 /* Reset values */
 #define TCE_SLOT_TIMER_RESET    0xFFu
@@ -59,10 +58,7 @@
 #define TCE_DEADLINE_RESET      53000u
 #define TCE_RETRY_LIMIT_RESET   2u
 #define TCE_FSMOOTH_WINDOW_RESET 512u
-#define TCE_EST_SNR_THRESH_A_RESET 0x00A00000u
-#define TCE_EST_SNR_THRESH_B_RESET 0x140u
-#define TCE_EST_DELAY_THRESH_RESET 61u
-#define TCE_EST_CLASS_MAP_RESET    0x11443232u
+#define TCE_EST_RULE_RESET       2u
 
 /* CTRL */
 #define TCE_CTRL_ENABLE     (1u << 0)
@@ -144,16 +140,17 @@
 #define TCE_ECC_INJECT_SC_SHIFT   16
 #define TCE_ECC_INJECT_SC_MASK    0x0FFF0000u
 
-/* EST_SNR_THRESH_A holds T0 and T1, EST_SNR_THRESH_B holds T2, in 1/16 dB */
-#define TCE_EST_SNR_T0_SHIFT      0
-#define TCE_EST_SNR_T1_SHIFT      16
-#define TCE_EST_SNR_T2_SHIFT      0
-#define TCE_EST_SNR_T_MASK        0xFFFu
-#define TCE_EST_DELAY_THRESH_MASK 0xFFFu
+/* EST_RULE default estimator of an unmeasured adaptive user */
+#define TCE_EST_RULE_DEFAULT_MASK 0x7u
 
-/* EST_CLASS_MAP, class c = 2 x SNR class + delay class */
-#define TCE_EST_CLASS_SHIFT(c) (4u * (c))
-#define TCE_EST_CLASS_MASK     0xFu
+/* EST_BIAS index and bytes, a bias of -a/4 dB */
+#define TCE_EST_BIAS_INDEX(dc, pc, zc, sc) (32u * (dc) + 16u * (pc) + 4u * (zc) + (sc))
+#define TCE_EST_BIAS_SHIFT(est)            (8u * ((est) - 1u))
+#define TCE_EST_BIAS_WORDS                 96u
+
+/* EST_LMMSE_GAIN byte 3 b + dc, a gain of -g/4 dB */
+#define TCE_EST_GAIN_BYTE(bank, dc) (3u * (bank) + (dc))
+#define TCE_EST_GAIN_WORDS          6u
 
 /* Estimator codes, as in the descriptor and the class map */
 #define TCE_EST_ADAPTIVE  0u

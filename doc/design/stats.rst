@@ -234,7 +234,8 @@ is n = 4096 sqrt(g) / (sqrt(2) pi). In integers:
 * with e: v = (e + K[i]) >>> 1, i' = -(v >>> 8), f = (v & 255) >> 2,
   n = rnd(532 XT[f], 15 + i'), where 532 is 4096 / (sqrt(6) pi) rounded.
 
-The delay spread is ds = rnd(n, log2(S)) in units of 1/4096 of the useful
+Here a shift above 40 gives zero, and n is limited to 1,085. The delay
+spread is ds = rnd(n, log2(S)) in units of 1/4096 of the useful
 symbol time (about 8.14 ns, the unit of FSMOOTH_WINDOW). Its state is
 decided in this order:
 
@@ -248,7 +249,7 @@ decided in this order:
      - T = 0
      - 0
    * - 3, high
-     - a2 = 0 while a1 > 0, or a1 >= 64 a2 (e2 >= 1536)
+     - a2 = 0 while a1 > 0, or a1 >= 2 a2 with e2 >= 1536
      - rnd(1085, log2(S))
    * - 0, valid, zero
      - u <= 0 (also a1 = a2 = 0)
@@ -258,7 +259,7 @@ decided in this order:
      - ds
 
 The largest spread that can be measured is thus 1,085 / S units, where the
-lag-2S correlation has fallen to 1/64 of the lag-S one (4.4 us at comb factor
+lag-2S correlation has fallen to about 1/64 of the lag-S one (4.4 us at comb factor
 2 with one port, 276 ns at comb factor 8 with several ports). A larger spread
 reads as high, never as a number.
 

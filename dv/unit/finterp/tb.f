@@ -1,3 +1,4 @@
+rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
 rtl/tce_ram_1r1w.sv
 rtl/tce_ram_1r1w_macro.sv

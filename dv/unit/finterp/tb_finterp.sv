@@ -374,22 +374,77 @@ module tb_finterp;
   endfunction
 
   // Choice of one user and pilot symbol, from the selection rule of the design page
+  function automatic int log_window(int window);
+    int len, f;
+    len = 0;
+    for (int i = 0; i < 12; i++) if (window & (1 << i)) len = i + 1;
+    if (len == 0) return 0;
+    f = (len >= 7) ? ((window >> (len - 7)) & 63) : ((window << (7 - len)) & 63);
+    return 256 * (len - 1) + int'($floor(256.0 * $ln(1.0 + f / 64.0) / $ln(2.0) + 0.5)) - 2304;
+  endfunction
+
+  function automatic int power_sum(int gap);
+    int k;
+    k = (gap >> 2) > 127 ? 127 : (gap >> 2);
+    return int'($floor(16.0 * 10.0 * $log10(1.0 + $pow(10.0, -(4.0 * k + 2.0) / 160.0)) + 0.5));
+  endfunction
+
   function automatic est_choice_t model_choice(user_cfg_t user, est_meas_t meas);
     est_choice_t choice;
-    int          snr_class;
-    int          field;
+    int          dc, pc, zc, sc, sb, index, bank, gain_byte, window_fix;
+    int          noise[4], bias[4], mse[4];
+    bit          unmeasured;
+    bit          available[4];
+    int          best;
     est_policy_e wish;
-    snr_class = 0;
-    for (int i = 0; i < 3; i++) begin
-      if ($signed(meas.snr) >= $signed(ctrl.est_snr_thresh[i])) snr_class++;
+    dc = int'(comb_log2(user.comb)) - 1;
+    pc = int'(user.group_multi);
+    zc = (user.prb_count <= 2) ? 0 : (user.prb_count <= 8) ? 1 : (user.prb_count <= 32) ? 2 : 3;
+    if (meas.ds_state == MEAS_NONE) sc = 0;
+    else if (meas.ds_state == MEAS_HIGH || meas.delay_spread >= 64) sc = 3;
+    else if (meas.delay_spread >= 32) sc = 2;
+    else if (meas.delay_spread >= 16) sc = 1;
+    else sc = 0;
+    if (meas.snr_state == MEAS_HIGH) sb = 3;
+    else if (meas.snr_state == MEAS_VALID)
+      sb = int'($signed(meas.snr) >= 0) + int'($signed(meas.snr) >= 160) + int'($signed(meas.snr) >= 320);
+    else sb = 0;
+    bank = 2 * sb + ((sc >= 2) ? 1 : 0);
+    index = 32 * dc + 16 * pc + 4 * zc + sc;
+    gain_byte = int'(ctrl.est_lmmse_gain[(3*bank+dc)/4][8*((3*bank+dc)%4)+:8]);
+    window_fix = (ctrl.fsmooth_window == 0) ? 0 : int'(rnd_model(longint'(log_window(int'(ctrl.fsmooth_window))) * 48, 8));
+    noise[0] = int'(tce_est_rule_pkg::GAIN_LINEAR[dc][pc][zc]) - int'($signed(meas.snr));
+    noise[1] = int'(tce_est_rule_pkg::GAIN_AVERAGING[dc][pc][zc]) - int'($signed(meas.snr));
+    noise[2] = int'(tce_est_rule_pkg::GAIN_DFT[dc]) + window_fix - int'($signed(meas.snr));
+    noise[3] = -4 * gain_byte - int'($signed(meas.snr));
+    for (int e = 0; e < 4; e++) begin
+      bias[e] = -4 * int'(ctrl.est_bias[index][8*e+:8]);
+      if (meas.snr_state == MEAS_HIGH) mse[e] = bias[e];
+      else begin
+        int larger, gap;
+        larger = (noise[e] > bias[e]) ? noise[e] : bias[e];
+        gap = (noise[e] > bias[e]) ? noise[e] - bias[e] : bias[e] - noise[e];
+        mse[e] = larger + power_sum(gap);
+      end
     end
+    available[0] = 1;
+    available[1] = 1;
+    available[2] = 0;
+    available[3] = TCE_CFG.en_lmmse && !user.group_multi && banks_loaded;
+    best = 0;
+    for (int e = 1; e < 4; e++) if (available[e] && mse[e] < mse[best]) best = e;
+    unmeasured = meas.snr_state == MEAS_NONE || meas.snr_state == MEAS_LOW
+        || meas.ds_state == MEAS_NONE;
+    choice = '0;
     choice.valid = 1;
-    choice.est_class = 3'(2 * snr_class + ((meas.delay_spread >= ctrl.est_delay_thresh) ? 1 : 0));
-    choice.bank = choice.est_class;
-    field = int'(ctrl.est_class_map[4*choice.est_class+:4]);
+    choice.bank = 3'(bank);
+    choice.spread_class = 2'(sc);
+    choice.snr_band = 2'(sb);
     if (user.est_policy != EST_ADAPTIVE) wish = user.est_policy;
-    else if (field >= 1 && field <= 4) wish = est_policy_e'(field);
-    else wish = EST_LINEAR;
+    else if (unmeasured)
+      wish = (ctrl.est_default >= EST_LINEAR && ctrl.est_default <= EST_LMMSE) ? ctrl.est_default
+          : EST_LINEAR;
+    else wish = est_policy_e'(best + 1);
     choice.est = EST_LINEAR;
     if (wish == EST_DFT) choice.reason = EST_WHY_NO_DFT;
     else if (wish == EST_LMMSE && !TCE_CFG.en_lmmse) choice.reason = EST_WHY_NO_LMMSE;
@@ -397,9 +452,36 @@ module tb_finterp;
     else if (wish == EST_LMMSE && !banks_loaded) choice.reason = EST_WHY_NO_BANK;
     else begin
       choice.est = wish;
-      choice.reason = (user.est_policy == EST_ADAPTIVE) ? EST_WHY_CLASS : EST_WHY_FORCED;
+      if (user.est_policy != EST_ADAPTIVE) choice.reason = EST_WHY_FORCED;
+      else if (unmeasured) choice.reason = EST_WHY_UNMEASURED;
+      else choice.reason = EST_WHY_PREDICTED;
     end
     return choice;
+  endfunction
+
+  function automatic longint rnd_model(longint value, int shift);
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
+  // Random measurement, mostly valid, with each state of the stats page
+  function automatic est_meas_t random_meas(int pidx);
+    est_meas_t meas;
+    int        pick;
+    meas = '0;
+    meas.valid = 1'b1;
+    meas.pidx = pidx_t'(pidx);
+    pick = $urandom_range(0, 9);
+    meas.snr_state = (pick == 0) ? MEAS_NONE : (pick == 1) ? MEAS_LOW : (pick == 2) ? MEAS_HIGH
+        : MEAS_VALID;
+    meas.snr = SNR_W'($urandom_range(0, 1120) - 320);
+    if (meas.snr_state == MEAS_LOW) meas.snr = SNR_LOW_LIMIT;
+    if (meas.snr_state == MEAS_HIGH) meas.snr = SNR_HIGH_LIMIT;
+    if (meas.snr_state == MEAS_NONE) meas.snr = '0;
+    pick = $urandom_range(0, 9);
+    meas.ds_state = (pick == 0) ? MEAS_NONE : (pick == 1) ? MEAS_HIGH : MEAS_VALID;
+    meas.delay_spread = SPREAD_W'($urandom_range(0, 120));
+    if (meas.ds_state == MEAS_NONE) meas.delay_spread = '0;
+    return meas;
   endfunction
 
   // Measurement written by the statistics some cycles after a pass starts
@@ -601,10 +683,7 @@ module tb_finterp;
           3'($urandom_range(0, comb_factor(ctx_cfg[ctx].users[user].comb) - 1));
       begin
         est_meas_t meas;
-        meas.valid = 1'b1;
-        meas.pidx = pidx_t'(pass_index % 4);
-        meas.snr = SNR_W'($urandom_range(0, 1000) - 300);
-        meas.delay_spread = SPREAD_W'($urandom_range(0, 150));
+        meas = random_meas(pass_index % 4);
         meas_events.push_back('{due: cycle_count + $urandom_range(2, 60), ctx: ctx,
                               user: user_t'(user), meas: meas});
       end
@@ -1002,10 +1081,7 @@ module tb_finterp;
         if (user == 0 && step >= 4) continue;
         if (user != 0 && step != 0 && step != 12) continue;
         pidx = (user == 0) ? step : step / 12;
-        meas.valid = 1'b1;
-        meas.pidx = pidx_t'(pidx);
-        meas.snr = SNR_W'($urandom_range(0, 1000) - 300);
-        meas.delay_spread = SPREAD_W'($urandom_range(0, 150));
+        meas = random_meas(pidx);
         est_meas[0][user] = meas;
         burst_expect[choice_key(1'b0, user_t'(user), pidx_t'(pidx))] =
             model_choice(ctx_cfg[0].users[user], meas);
@@ -1056,21 +1132,18 @@ module tb_finterp;
     expected_count = 0;
     est_meas = '0;
     ctrl = '0;
-    ctrl.est_snr_thresh[0] = EST_SNR_THRESH_A_RESET[SNR_W-1:0];
-    ctrl.est_snr_thresh[1] = EST_SNR_THRESH_A_RESET[16+:SNR_W];
-    ctrl.est_snr_thresh[2] = EST_SNR_THRESH_B_RESET[SNR_W-1:0];
-    ctrl.est_delay_thresh = EST_DELAY_THRESH_RESET[SPREAD_W-1:0];
-    ctrl.est_class_map = EST_CLASS_MAP_RESET;
-
-    // Draw the thresholds and class map on every seed but the first
+    ctrl.est_default = est_policy_e'(EST_RULE_RESET[2:0]);
+    ctrl.est_bias = tce_est_rule_pkg::BIAS_RESET;
+    ctrl.est_lmmse_gain = tce_est_rule_pkg::LMMSE_GAIN_RESET;
+    ctrl.fsmooth_window = FSMOOTH_WINDOW_RESET;
+    // Draw the bias table, gains, window and default on every seed but the first
     if (seed != 1) begin
-      ctrl.est_snr_thresh[0] = SNR_W'($urandom_range(0, 400) - 200);
-      ctrl.est_snr_thresh[1] = SNR_W'($urandom_range(0, 400));
-      ctrl.est_snr_thresh[2] = SNR_W'($urandom_range(200, 700));
-      ctrl.est_delay_thresh = SPREAD_W'($urandom_range(0, 150));
-      ctrl.est_class_map = $urandom();
-      $display("finterp: class map %h, delay threshold %0d", ctrl.est_class_map,
-               ctrl.est_delay_thresh);
+      for (int i = 0; i < EST_BIAS_WORDS; i++) ctrl.est_bias[i] = $urandom();
+      for (int j = 0; j < EST_GAIN_WORDS; j++) ctrl.est_lmmse_gain[j] = $urandom();
+      ctrl.fsmooth_window = 12'($urandom_range(64, 2048));
+      ctrl.est_default = est_policy_e'($urandom_range(0, 7));
+      $display("finterp: random bias table, window %0d, default %0d", ctrl.fsmooth_window,
+               ctrl.est_default);
     end
     in_reset = 1'b0;
     rst_n = 1'b0;

@@ -1,3 +1,4 @@
+rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_job_pkg.sv

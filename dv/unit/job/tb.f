@@ -1,6 +1,7 @@
 --unroll-count 4
 --unroll-stmts 200
 rtl/tce_lint.vlt
+rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
 rtl/tce_job_pkg.sv
 rtl/tce_fifo.sv

@@ -1,4 +1,5 @@
 rtl/tce_lint.vlt
+rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
 rtl/tce_stats_pkg.sv
 rtl/tce_fifo.sv

@@ -1,4 +1,5 @@
 rtl/tce_lint.vlt
+rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
 rtl/tce_stats_pkg.sv
 rtl/tce_fifo.sv
@@ -13,6 +14,7 @@ rtl/tce_phase_trig.sv
 rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_quality.sv
+rtl/tce_stats_quality_sums.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv
 rtl/tce_stats_resid.sv

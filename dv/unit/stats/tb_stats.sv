@@ -208,53 +208,138 @@ module tb_stats;
     return longint'($floor(32768.0 * $pow(2.0, f / 64.0) + 0.5));
   endfunction
 
+  // Correction of the delay spread model, as the stats page defines it
+  function automatic longint spread_fix(int index);
+    real u;
+    u = $pow(2.0, -(16.0 * index + 8.0) / 256.0);
+    return longint'($floor(256.0 * $ln(-$ln(1.0 - u) / u) / $ln(2.0) + 0.5));
+  endfunction
+
+  function automatic longint rnd_limited(longint value, longint shift);
+    if (shift > 40) return 0;
+    return rnd(value, int'(shift));
+  endfunction
+
   // SNR and delay spread of one stream from its triple sums
-  task automatic quality_model(longint q0, longint q1r, longint q1i, longint q2r, longint q2i,
-                               bit multi, int shift, output int snr, output int spread);
-    longint a1, a2, num, den, dif, d, e, v, i, f, value;
-    a1  = vector_mag(q1r, q1i);
-    a2  = vector_mag(q2r, q2i);
-    num = 4 * a1 - a2;
-    den = 3 * q0 - 4 * a1 + a2;
-    dif = a1 - a2;
-    if (num <= 0) snr = -2048;
-    else if (den <= 0) snr = 2047;
-    else begin
+  task automatic quality_model(longint triples, longint p0, longint pw, longint br, longint bi,
+                               longint cr, longint ci, bit multi, int shift,
+                               output meas_state_e snr_state, output int snr,
+                               output meas_state_e ds_state, output int spread);
+    longint b, cm, den, num, a1, a2, u, d, value, n;
+    b   = vector_mag(br, bi);
+    cm  = vector_mag(cr, ci);
+    den = pw - 4 * b + 2 * cm;
+    num = 6 * p0 - den;
+    a1  = rnd(b, 1);
+    a2  = cm;
+    u   = a1 - a2;
+    value = 0;
+    if (num > 0 && den > 0) begin
       d = log_value(num) - log_value(den) - (multi ? 512 : 0);
       value = rnd(d * 49321, 18);
-      snr = int'(value < -2048 ? -2048 : (value > 2047 ? 2047 : value));
     end
-    if (num <= 0 || dif <= 0) spread = 0;
-    else begin
-      e = log_value(dif) - log_value(num);
-      v = e >>> 1;
+    if (triples == 0) begin
+      snr_state = MEAS_NONE;
+      snr = 0;
+    end else if (den <= 0 || value > 800) begin
+      snr_state = MEAS_HIGH;
+      snr = 800;
+    end else if (num <= 0 || value < -320) begin
+      snr_state = MEAS_LOW;
+      snr = -320;
+    end else begin
+      snr_state = MEAS_VALID;
+      snr = int'(value);
+    end
+    n = 0;
+    if (a1 >= 2 * a2 && a2 > 0) begin
+      longint e2, v, i, f;
+      e2 = log_value(a1) - log_value(a2);
+      v = log_value(e2) >>> 1;
+      i = v >>> 8;
+      f = (v & 255) >> 2;
+      n = rnd_limited(443 * exp_table(int'(f)), 19 - i);
+    end else if (u > 0 && a2 > 0) begin
+      longint e, v, i, f, index;
+      e = log_value(u) - log_value(a1);
+      index = ((-e) >>> 4) > 127 ? 127 : ((-e) >>> 4);
+      v = (e + spread_fix(int'(index))) >>> 1;
       i = -(v >>> 8);
       f = (v & 255) >> 2;
-      value = (15 + i + shift > 40) ? 0 : rnd(922 * exp_table(int'(f)), int'(15 + i + shift));
-      spread = int'(value > 4095 ? 4095 : value);
+      n = rnd_limited(532 * exp_table(int'(f)), 15 + i);
+    end
+    if (n > 1085) n = 1085;
+    if (triples == 0) begin
+      ds_state = MEAS_NONE;
+      spread = 0;
+    end else if ((a1 > 0 && a2 == 0) || (a1 >= 2 * a2 && a2 > 0
+                                         && log_value(a1) - log_value(a2) >= 1536)) begin
+      ds_state = MEAS_HIGH;
+      spread = int'(rnd(1085, shift));
+    end else if (u <= 0) begin
+      ds_state = MEAS_VALID;
+      spread = 0;
+    end else begin
+      ds_state = MEAS_VALID;
+      spread = int'(rnd(n, shift));
     end
     // Compare with the same formula in double precision
-    if (num > 0 && den > 0 && snr > -2048 && snr < 2047) begin
-      real snr_dp, ra1, ra2;
-      ra1 = $sqrt(real'(q1r) * real'(q1r) + real'(q1i) * real'(q1i));
-      ra2 = $sqrt(real'(q2r) * real'(q2r) + real'(q2i) * real'(q2i));
-      snr_dp = 10.0 * $log10((4.0 * ra1 - ra2) / (3.0 * real'(q0) - 4.0 * ra1 + ra2)) -
-          (multi ? 10.0 * $log10(4.0) : 0.0);
-      if (snr_dp >= -5.0 && snr_dp <= 30.0) begin
-        snr_err_sum += snr / 16.0 - snr_dp;
-        if (real_abs(snr / 16.0 - snr_dp) > snr_err_max)
-          snr_err_max = real_abs(snr / 16.0 - snr_dp);
-        quality_compared++;
+    if (snr_state == MEAS_VALID) begin
+      real snr_dp, rb, rc, rden;
+      rb = $sqrt(real'(br) * real'(br) + real'(bi) * real'(bi));
+      rc = $sqrt(real'(cr) * real'(cr) + real'(ci) * real'(ci));
+      rden = real'(pw) - 4.0 * rb + 2.0 * rc;
+      if (rden > 0.0 && 6.0 * real'(p0) > rden) begin
+        snr_dp = 10.0 * $log10((6.0 * real'(p0) - rden) / rden) - (multi ? 10.0 * $log10(4.0) : 0.0);
+        if (snr_dp >= -5.0 && snr_dp <= 30.0) begin
+          snr_err_sum += snr / 16.0 - snr_dp;
+          if (real_abs(snr / 16.0 - snr_dp) > snr_err_max) snr_err_max = real_abs(snr / 16.0 - snr_dp);
+          quality_compared++;
+        end
       end
-      if (dif > 0 && ra1 > ra2) begin
-        real spread_dp;
-        spread_dp = $sqrt((ra1 - ra2) / (4.0 * ra1 - ra2)) * 4096.0 /
+      if (ds_state == MEAS_VALID && u > 0 && a2 > 0) begin
+        real spread_dp, ra1;
+        ra1 = rb / 2.0;
+        spread_dp = 4096.0 * $sqrt($ln(ra1 / rc) / 3.0) /
             ($sqrt(2.0) * 3.14159265358979 * real'(1 << shift));
         spread_err_sum += spread - spread_dp;
-        if (real_abs(spread - spread_dp) > spread_err_max)
-          spread_err_max = real_abs(spread - spread_dp);
+        if (real_abs(spread - spread_dp) > spread_err_max) spread_err_max = real_abs(spread - spread_dp);
         spread_compared++;
       end
+    end
+  endtask
+
+  // Merge a port into its user, as the stats page ranks the states
+  function automatic int snr_rank(meas_state_e state);
+    case (state)
+      MEAS_NONE:  return 3;
+      MEAS_LOW:   return 2;
+      MEAS_VALID: return 1;
+      default:    return 0;
+    endcase
+  endfunction
+
+  function automatic int ds_rank(meas_state_e state);
+    case (state)
+      MEAS_NONE: return 2;
+      MEAS_HIGH: return 1;
+      default:   return 0;
+    endcase
+  endfunction
+
+  task automatic merge_user(int u, int p, meas_state_e snr_state, int snr, meas_state_e ds_state,
+                            int spread);
+    if (p == 0 || snr_rank(snr_state) > snr_rank(exp_snr_state[u])) begin
+      exp_snr_state[u] = snr_state;
+      exp_snr[u] = snr;
+    end else if (snr_state == MEAS_VALID && exp_snr_state[u] == MEAS_VALID && snr < exp_snr[u]) begin
+      exp_snr[u] = snr;
+    end
+    if (p == 0 || ds_rank(ds_state) > ds_rank(exp_ds_state[u])) begin
+      exp_ds_state[u] = ds_state;
+      exp_spread[u] = spread;
+    end else if (ds_state == MEAS_VALID && exp_ds_state[u] == MEAS_VALID && spread > exp_spread[u]) begin
+      exp_spread[u] = spread;
     end
   endtask
 
@@ -338,8 +423,10 @@ module tb_stats;
   int  noise_amp;
 
   // Measurement model state
-  int  exp_snr           [MAX_USERS];
-  int  exp_spread        [MAX_USERS];
+  int          exp_snr           [MAX_USERS];
+  int          exp_spread        [MAX_USERS];
+  meas_state_e exp_snr_state     [MAX_USERS];
+  meas_state_e exp_ds_state      [MAX_USERS];
   int  quality_compared;
   int  spread_compared;
   int  meas_checked;
@@ -499,7 +586,7 @@ module tb_stats;
         for (int sc = first_sc; sc < 12 * (users[u].prb_start + users[u].prb_count); sc += d)
         positions.push_back(sc);
       end
-      exp_snr[u] = 2047;
+      exp_snr[u] = 0;
       exp_spread[u] = 0;
       tap_gain = physical ? 0.0 : urand(0, 60) / 100.0;
       tap_delay = urand(0, 40);
@@ -509,17 +596,21 @@ module tb_stats;
         int      anchor_sc;
         cplx16_t anchor_h  [2][4];
         cplx16_t anchor2_h [2][4];
-        longint q0, q1r, q1i, q2r, q2i;
+        longint triples, p0, pw, br, bi, cr, ci;
         bit run;
         int port_snr;
         int port_spread;
+        meas_state_e port_snr_state;
+        meas_state_e port_ds_state;
         int shift;
         bit have;
-        q0 = 0;
-        q1r = 0;
-        q1i = 0;
-        q2r = 0;
-        q2i = 0;
+        triples = 0;
+        p0 = 0;
+        pw = 0;
+        br = 0;
+        bi = 0;
+        cr = 0;
+        ci = 0;
         run = 0;
         shift = users[u].comb_log2 + (users[u].multi ? 2 : 0);
         acc_re = 0;
@@ -564,27 +655,29 @@ module tb_stats;
             end else if (distance == (1 << shift)) begin
               for (int a = 0; a < 4; a++) begin
                 if (a + 4 * g < NA) begin
-                  longint hr, hi, ar, ai, br, bi;
+                  longint hr, hi, ar, ai, ob_r, ob_i;
                   hr = $signed(m.h[a].re);
                   hi = $signed(m.h[a].im);
                   ar = $signed(anchor_h[g][a].re);
                   ai = $signed(anchor_h[g][a].im);
-                  br = $signed(anchor2_h[g][a].re);
-                  bi = $signed(anchor2_h[g][a].im);
+                  ob_r = $signed(anchor2_h[g][a].re);
+                  ob_i = $signed(anchor2_h[g][a].im);
                   acc_re += hr * ar + hi * ai;
                   acc_im += hi * ar - hr * ai;
                   if (run) begin
-                    q0 += hr * hr + hi * hi;
-                    q1r += hr * ar + hi * ai;
-                    q1i += hi * ar - hr * ai;
-                    q2r += hr * br + hi * bi;
-                    q2i += hi * br - hr * bi;
+                    p0 += hr * hr + hi * hi;
+                    pw += hr * hr + hi * hi + 4 * (ar * ar + ai * ai) + ob_r * ob_r + ob_i * ob_i;
+                    br += hr * ar + hi * ai + ar * ob_r + ai * ob_i;
+                    bi += hi * ar - hr * ai + ai * ob_r - ar * ob_i;
+                    cr += hr * ob_r + hi * ob_i;
+                    ci += hi * ob_r - hr * ob_i;
                   end
                 end
                 anchor2_h[g][a] = anchor_h[g][a];
                 anchor_h[g][a]  = m.h[a];
               end
               if (g == NUM_GROUPS - 1) begin
+                if (run) triples++;
                 anchor_sc = positions[i];
                 run = 1;
               end
@@ -599,9 +692,9 @@ module tb_stats;
           end
         end
         if (store) phase_model[c][u][p] = int'(rnd(vector_angle(acc_re, acc_im), shift));
-        quality_model(q0, q1r, q1i, q2r, q2i, users[u].multi, shift, port_snr, port_spread);
-        if (port_snr < exp_snr[u]) exp_snr[u] = port_snr;
-        if (port_spread > exp_spread[u]) exp_spread[u] = port_spread;
+        quality_model(triples, p0, pw, br, bi, cr, ci, users[u].multi, shift, port_snr_state,
+                      port_snr, port_ds_state, port_spread);
+        merge_user(u, p, port_snr_state, port_snr, port_ds_state, port_spread);
       end
     end
     // Send in subcarrier order, never stalled
@@ -631,22 +724,28 @@ module tb_stats;
       if (u < num_users) begin
         want.valid = 1'b1;
         want.pidx = pidx_t'(pidx);
+        want.snr_state = exp_snr_state[u];
         want.snr = SNR_W'(exp_snr[u]);
+        want.ds_state = exp_ds_state[u];
         want.delay_spread = SPREAD_W'(exp_spread[u]);
       end
       if (est_meas[c][u] !== want) begin
         if (errors < 20)
           $display(
-              "ERROR: est_meas ctx %0d user %0d: %b %0d %0d %0d, expected %b %0d %0d %0d",
+              "ERROR: est_meas ctx %0d user %0d: %b %0d %0d/%0d %0d/%0d, expected %b %0d %0d/%0d %0d/%0d",
               c,
               u,
               est_meas[c][u].valid,
               est_meas[c][u].pidx,
+              est_meas[c][u].snr_state,
               est_meas[c][u].snr,
+              est_meas[c][u].ds_state,
               est_meas[c][u].delay_spread,
               want.valid,
               want.pidx,
+              want.snr_state,
               want.snr,
+              want.ds_state,
               want.delay_spread
           );
         errors++;
@@ -1298,30 +1397,84 @@ module tb_stats;
   always @(posedge clk) seg_rec_ready <= urand(0, 99) < ready_pct;
 
   // Doppler model: eight-bit means of the previous pilot symbol per context and segment
+  // Block floating-point sum of the Doppler page
+  typedef struct {
+    bit     used;
+    longint re;
+    longint im;
+    int     scale;
+  } bfp_t;
+
   bit     dop_stored  [  NUM_CTX] [256];
   int     dop_epoch   [  NUM_CTX] [256];
   int     dop_pidx    [  NUM_CTX] [256];
   bit     dop_usable  [  NUM_CTX] [256] [MAX_LAYERS];
   int     dop_mant    [  NUM_CTX] [256] [MAX_LAYERS] [MAX_ANT][2];
-  longint dop_dc_re   [MAX_USERS];
-  longint dop_dc_im   [MAX_USERS];
-  longint dop_d0      [MAX_USERS];
-  longint dop_d1      [MAX_USERS];
+  int     dop_scale   [  NUM_CTX] [256];
+  bfp_t   dop_dc      [MAX_USERS];
+  bfp_t   dop_d0      [MAX_USERS];
+  bfp_t   dop_d1      [MAX_USERS];
   int     dop_exp     [        $];
   int     dop_checked;
   int     dop_errors;
   int     dop_nonzero;
 
-  function automatic int round8(int value);
+  function automatic int round10(int value);
     int r;
-    r = int'(rnd(value, 8));
-    return (r > 127) ? 127 : r;
+    r = int'(rnd(value, 6));
+    return (r > 511) ? 511 : r;
+  endfunction
+
+  function automatic longint shift_down(longint value, int shift);
+    if (shift > 63) return 0;
+    return rnd(value, shift);
+  endfunction
+
+  function automatic bfp_t bfp_add(bfp_t sum, longint re, longint im, int scale);
+    bfp_t next;
+    next.used = 1;
+    if (!sum.used) begin
+      next.re = re;
+      next.im = im;
+      next.scale = scale;
+    end else if (sum.scale <= scale) begin
+      next.re = shift_down(sum.re, scale - sum.scale) + re;
+      next.im = shift_down(sum.im, scale - sum.scale) + im;
+      next.scale = scale;
+    end else begin
+      next.re = sum.re + shift_down(re, sum.scale - scale);
+      next.im = sum.im + shift_down(im, sum.scale - scale);
+      next.scale = sum.scale;
+    end
+    return next;
+  endfunction
+
+  function automatic bfp_t bfp_empty();
+    bfp_t empty;
+    empty.used = 0;
+    empty.re = 0;
+    empty.im = 0;
+    empty.scale = 0;
+    return empty;
   endfunction
 
   task automatic doppler_model(seg_rec_t e);
     int c, g, m[MAX_LAYERS][MAX_ANT][2];
     bit usable[MAX_LAYERS];
     bit previous;
+    longint layer_dc_re[MAX_USERS];
+    longint layer_dc_im[MAX_USERS];
+    longint layer_d0[MAX_USERS];
+    longint layer_d1[MAX_USERS];
+    bit layer_used[MAX_USERS];
+    int layer_xc, layer_x0, layer_x1;
+    for (int u = 0; u < MAX_USERS; u++) begin
+      layer_dc_re[u] = 0;
+      layer_dc_im[u] = 0;
+      layer_d0[u] = 0;
+      layer_d1[u] = 0;
+      layer_used[u] = 0;
+    end
     c = int'(e.ctx);
     g = int'(e.seg);
     previous = dop_stored[c][g] && e.pidx != 0 && dop_epoch[c][g] == int'(ctx_cfg[c].epoch)
@@ -1329,25 +1482,49 @@ module tb_stats;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       usable[l] = e.entry.layer_valid[l] && !e.layer_fault[l];
       for (int a = 0; a < MAX_ANT; a++) begin
-        m[l][a][0] = round8(int'($signed(e.h_mean[l][a].re)));
-        m[l][a][1] = round8(int'($signed(e.h_mean[l][a].im)));
+        m[l][a][0] = round10(int'($signed(e.h_mean[l][a].re)));
+        m[l][a][1] = round10(int'($signed(e.h_mean[l][a].im)));
       end
       if (previous && usable[l] && dop_usable[c][g][l]) begin
-        int u;
+        int u, xn, xo;
+        longint dc_re, dc_im, d0, d1;
         u = int'(e.entry.layer_user[l]);
+        xn = int'($signed(e.h_exp)) + 6;
+        xo = dop_scale[c][g];
+        dc_re = 0;
+        dc_im = 0;
+        d0 = 0;
+        d1 = 0;
         for (int a = 0; a < NA; a++) begin
           longint nr, ni, orr, oi;
           nr  = m[l][a][0];
           ni  = m[l][a][1];
           orr = dop_mant[c][g][l][a][0];
           oi  = dop_mant[c][g][l][a][1];
-          dop_dc_re[u] += nr * orr + ni * oi;
-          dop_dc_im[u] += ni * orr - nr * oi;
-          dop_d0[u] += orr * orr + oi * oi;
-          dop_d1[u] += nr * nr + ni * ni;
+          dc_re += nr * orr + ni * oi;
+          dc_im += ni * orr - nr * oi;
+          d0 += orr * orr + oi * oi;
+          d1 += nr * nr + ni * ni;
         end
+        layer_dc_re[u] += dc_re;
+        layer_dc_im[u] += dc_im;
+        layer_d0[u] += d0;
+        layer_d1[u] += d1;
+        layer_used[u] = 1;
+        layer_xc = xn + xo;
+        layer_x0 = 2 * xo;
+        layer_x1 = 2 * xn;
       end
     end
+    // The layers of a user in one record share the record's exponents
+    for (int u = 0; u < MAX_USERS; u++) begin
+      if (layer_used[u]) begin
+        dop_dc[u] = bfp_add(dop_dc[u], layer_dc_re[u], layer_dc_im[u], layer_xc);
+        dop_d0[u] = bfp_add(dop_d0[u], layer_d0[u], 0, layer_x0);
+        dop_d1[u] = bfp_add(dop_d1[u], layer_d1[u], 0, layer_x1);
+      end
+    end
+    dop_scale[c][g]  = int'($signed(e.h_exp)) + 6;
     dop_stored[c][g] = 1;
     dop_epoch[c][g]  = int'(ctx_cfg[c].epoch);
     dop_pidx[c][g]   = int'(e.pidx);
@@ -1356,11 +1533,15 @@ module tb_stats;
     if (e.last) begin
       for (int u = 0; u < MAX_USERS; u++) begin
         int rho;
+        int rho_valid;
         rho = 0;
-        if ((dop_dc_re[u] != 0 || dop_dc_im[u] != 0) && dop_d0[u] != 0 && dop_d1[u] != 0) begin
+        rho_valid = 0;
+        if ((dop_dc[u].re != 0 || dop_dc[u].im != 0) && dop_d0[u].re > 0 && dop_d1[u].re > 0) begin
           longint ev, v, i, f, value;
-          ev = 2 * log_value(vector_mag(dop_dc_re[u], dop_dc_im[u])) - log_value(dop_d0[u]) -
-              log_value(dop_d1[u]);
+          rho_valid = 1;
+          $display("DBG model u%0d dc %0d,%0d s%0d d0 %0d s%0d d1 %0d s%0d", u, dop_dc[u].re, dop_dc[u].im, dop_dc[u].scale, dop_d0[u].re, dop_d0[u].scale, dop_d1[u].re, dop_d1[u].scale);
+          ev = 2 * log_value(vector_mag(dop_dc[u].re, dop_dc[u].im)) - log_value(dop_d0[u].re) -
+              log_value(dop_d1[u].re) + 256 * (2 * dop_dc[u].scale - dop_d0[u].scale - dop_d1[u].scale);
           v = ev >>> 1;
           if (v > 0) rho = 32767;
           else begin
@@ -1370,11 +1551,11 @@ module tb_stats;
             rho = int'(value > 32767 ? 32767 : value);
           end
         end
-        dop_exp.push_back((int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 16) | rho);
-        dop_dc_re[u] = 0;
-        dop_dc_im[u] = 0;
-        dop_d0[u] = 0;
-        dop_d1[u] = 0;
+        dop_exp.push_back((int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 17) | (rho_valid << 16)
+                          | rho);
+        dop_dc[u] = bfp_empty();
+        dop_d0[u] = bfp_empty();
+        dop_d1[u] = bfp_empty();
       end
     end
   endtask
@@ -1382,10 +1563,9 @@ module tb_stats;
   task automatic doppler_reset(int c);
     for (int g = 0; g < 256; g++) dop_stored[c][g] = 0;
     for (int u = 0; u < MAX_USERS; u++) begin
-      dop_dc_re[u] = 0;
-      dop_dc_im[u] = 0;
-      dop_d0[u] = 0;
-      dop_d1[u] = 0;
+      dop_dc[u] = bfp_empty();
+      dop_d0[u] = bfp_empty();
+      dop_d1[u] = bfp_empty();
     end
     dop_exp.delete();
   endtask
@@ -1393,8 +1573,8 @@ module tb_stats;
   always @(posedge clk) begin
     if (rst_n && doppler_valid) begin
       int seen;
-      seen = (int'(doppler.ctx) << 24) | (int'(doppler.user) << 20) | (int'(doppler.pidx) << 16)
-           | int'(doppler.rho);
+      seen = (int'(doppler.ctx) << 24) | (int'(doppler.user) << 20) | (int'(doppler.pidx) << 17)
+           | (int'(doppler.rho_valid) << 16) | int'(doppler.rho);
       if (dop_exp.size() == 0) begin
         $display("ERROR: unexpected Doppler output %h", seen);
         dop_errors++;
