@@ -29,7 +29,7 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
-.PHONY: mse-full mse-grid adaptive-grid adaptive-table dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
+.PHONY: mse-full mse-grid adaptive-grid adaptive-table meas-accuracy dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
 	mutants mutants-ci mutants-draw mutants-equiv formal coverage
 
 help:
@@ -135,6 +135,12 @@ adaptive-table:
 	@mkdir -p build/adaptive_grid
 	$(PYTHON) dv/model/check_adaptive.py --realizations $(ADAPTIVE_REALIZATIONS) --derive-seed 1 \
 	  --method noiseless --write-table --seed 2 --cache build/adaptive_grid | tee build/adaptive_grid/adaptive_table.log
+
+# Range and accuracy of the SNR and delay spread measurement in double
+# precision, outside CI
+meas-accuracy:
+	@mkdir -p build/meas_accuracy
+	cd dv/model && $(PYTHON) meas_accuracy.py --realizations 40 | tee ../../build/meas_accuracy/meas_accuracy.log
 
 # DFT smoothing noise term over 20,480 flat-channel realizations, outside CI,
 # in eight parts of their own seeds (DFT_NOISE_JOBS of them at once)

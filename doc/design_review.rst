@@ -494,6 +494,8 @@ are in the plan but not yet in the RTL, so no run covers them yet.
      - The choice is by predicted MSE from SNR and delay spread, with a bias
        table indexed by estimator, comb factor, port count, allocation-size
        class and delay spread. Doppler is reported only.
-     - Not built. make adaptive-grid measures the present rule in double
-       precision; the target 3 points on a first pilot symbol, on one-pilot
-       slots and at 12 and 144 PRBs are planned with the new rule.
+     - Built (tce_finterp_select, EST_BIAS and EST_LMMSE_GAIN). The
+       finterp unit runs and finterp_rule check every choice against a model
+       of the rule. make adaptive-grid measures target 3 in double precision
+       with the reset table on one-pilot slots at 2, 8, 12 and 144 PRBs and
+       one to four ports, and it is still missed (doc/verification.rst).

@@ -235,16 +235,18 @@ module tce_finterp_select
 
   always_ff @(posedge clk) begin
     logic        [      1:0] spread_class;
+    logic        [     16:0] normalized;
     logic        [      1:0] snr_band;
     logic        [      6:0] index;
     logic        [     31:0] bias_word;
     logic        [      4:0] gain_index;
     logic        [      7:0] gain_byte;
     logic signed [MSE_W-1:0] snr;
+    normalized = 17'(s1_q.delay_spread) << (3'(s1_q.comb_class) + 3'd1 + {1'b0, s1_q.group_multi, 1'b0});
     if (s1_q.ds_state == MEAS_HIGH) spread_class = 2'd3;
-    else if (s1_q.delay_spread >= SPREAD_W'(64)) spread_class = 2'd3;
-    else if (s1_q.delay_spread >= SPREAD_W'(32)) spread_class = 2'd2;
-    else if (s1_q.delay_spread >= SPREAD_W'(16)) spread_class = 2'd1;
+    else if (normalized >= 17'd256) spread_class = 2'd3;
+    else if (normalized >= 17'd64) spread_class = 2'd2;
+    else if (normalized >= 17'd16) spread_class = 2'd1;
     else spread_class = 2'd0;
     if (s1_q.ds_state == MEAS_NONE) spread_class = 2'd0;
     if (s1_q.snr_state == MEAS_HIGH) begin

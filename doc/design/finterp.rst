@@ -181,12 +181,14 @@ Index classes
      - 0 for prb_count 1 to 2, 1 for 3 to 8, 2 for 9 to 32, 3 for 33 to 273
    * - spread class sc
      - 2
-     - 0 for delay_spread < 16, 1 for < 32, 2 for < 64, 3 for 64 or more
-       or ds_state high
+     - with n = delay_spread << log2(S), 0 for n < 16, 1 for n < 64, 2 for
+       n < 256, 3 for n >= 256 or ds_state high
    * - SNR band sb
      - 2
      - the number of 0, 160 and 320 (0, 10 and 20 dB) that snr reaches, 3
        when snr_state is high
+
+S is the estimate spacing of the measurement (D, or 4D with group_multi).
 
 Noise term
 ~~~~~~~~~~
@@ -323,12 +325,15 @@ Reset values of the table
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reset values of EST_BIAS and EST_LMMSE_GAIN are the constants of
-rtl/tce_est_rule_pkg.sv. The gains are the white-noise gains of the model's
-eight banks, (1 / 24) of the sum of the squared coefficients of the columns
-of one comb offset, averaged over the offsets. The biases are the mean MSE
-above the noise term of each estimator, in double precision, over the target
-grid of faded channels and SNRs on seeds of their own, per index class, and
-they are checked on other seeds against target 3 (doc/verification.rst).
+rtl/tce_est_rule_pkg.sv, which scripts/gen_est_rule.py writes from
+dv/tests/cases/est_rule.txt. That file is derived in double precision by
+make adaptive-table on a seed of its own. Each bias byte is the mean MSE of
+the estimator on the noiseless realizations of its index class, over the
+faded channel cases of target 3, -5 to 30 dB, 2, 8, 12 and 144 PRBs and one
+to four ports, and the gains are those of the model's eight banks, (1 / 24)
+of the sum of the squared coefficients of the columns of one comb offset,
+averaged over the offsets. A class that no realization reached takes the
+bytes of its nearest spread class, then of its nearest size class.
 
 A stream whose user has est_policy EST_LINEAR or EST_AVERAGING uses that
 estimator and never waits. A stream whose user has EST_ADAPTIVE or EST_LMMSE
@@ -551,9 +556,14 @@ answering three beats in four cycles.
 
 The testbench checks every chan_est and every choice against a model of
 this page, with averaging, adaptive, forced LMMSE and DFT users mixed,
-random thresholds and class maps on seeds 2 and 3, flushes, resets in
-mid-traffic, a load that fails on one beat and a second load command during
-it. It does not load banks while LMMSE streams are running, so the wait of
+measurements in every state, the reset table on seed 1 and random bias
+tables, LMMSE gains, windows and default estimators on seeds 2 and 3,
+flushes, resets in mid-traffic, a load that fails on one beat and a second
+load command during it. The run finterp_rule adds 200 rounds of 16 users
+of every size, comb and port class measured in one cycle, with the reset
+table and random tables in turn, and checks each est_choice entry against
+the model and that the rule picked linear interpolation and averaging and
+gave the reasons EST_WHY_PREDICTED and EST_WHY_UNMEASURED. It does not load banks while LMMSE streams are running, so the wait of
 step 2 under Bank store and load is checked only by its assertions.
 
 At the end of every seed, 40 rounds send a linear pass of context 1, a

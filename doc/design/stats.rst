@@ -270,8 +270,198 @@ The SNR reads low, never high on average, because the curvature of the
 channel over 2S adds to den. The excess is the channel power times
 (2 pi S Df)^4 m4 / 6 per RE, with Df = 30 kHz and m4 the fourth central
 moment of the delay profile, so at high SNR the SNR of a stream with a wide
-spread saturates near -10 log10((2 pi S Df)^4 m4 / 6). With few triples the
-SNR also varies from pilot symbol to pilot symbol.
+spread saturates near -10 log10((2 pi S Df)^4 m4 / 6). On Vehicular-B and
+SUI-5 the SNR therefore reads at most about 8 and 2 dB at comb factor 2 and
+20 and 7 dB at comb factor 8, whatever the true SNR. That reading is still
+the right input for the choice, because the curvature it holds is the error
+that an interpolator makes between the pilots. With few triples the SNR also
+varies from pilot symbol to pilot symbol. A noiseless channel reads as high
+or above about 45 dB, because the rounding of mag limits den.
+
+The table gives a double-precision model of this section on the faded
+channel cases with eight antennas, one port at offset 0 and a 0.5 us timing
+offset (make meas-accuracy, 40 realizations a cell, 8 at 273 PRBs). The
+true SNR is that of the mean channel power, so the spread includes the
+fading of each realization. A one-PRB user at comb factor 8 has no triple
+and reads none, and at -5 dB up to a third of the readings on one or two
+PRBs are low. The delay spread reads 4 to 20 units on Pedestrian-A (46 ns
+rms, 5.6 units) above 10 dB and 10 to 120 units at -5 dB, where the lags are
+dominated by noise on small allocations.
+
+.. list-table:: SNR reading minus the true SNR in dB, mean and standard deviation, and readings not valid
+   :header-rows: 1
+
+   * - Channel
+     - D
+     - SNR
+     - 1 PRB
+     - 2 PRBs
+     - 8 PRBs
+     - 32 PRBs
+     - 273 PRBs
+     - Not valid
+   * - Pedestrian-A 3 km/h
+     - 2
+     - -5
+     - -0.7, 4.1
+     - +0.1, 2.8
+     - +0.1, 1.6
+     - +0.1, 1.2
+     - +0.0, 1.2
+     - 3 of 40 at 1 PRB; 1 of 40 at 2 PRBs
+   * - Pedestrian-A 3 km/h
+     - 2
+     - 10
+     - -0.2, 2.4
+     - +0.1, 1.7
+     - +0.1, 1.9
+     - +0.0, 1.2
+     - -1.2, 1.4
+     - 0
+   * - Pedestrian-A 3 km/h
+     - 2
+     - 30
+     - +0.0, 1.6
+     - -0.1, 1.8
+     - -0.2, 1.4
+     - -0.3, 1.3
+     - +0.4, 1.3
+     - 0
+   * - Pedestrian-A 3 km/h
+     - 8
+     - -5
+     - none
+     - +2.2, 3.9
+     - -0.6, 3.5
+     - -0.7, 3.0
+     - -0.1, 0.9
+     - 40 of 40 at 1 PRB; 11 of 40 at 2 PRBs; 1 of 40 at 8 PRBs
+   * - Pedestrian-A 3 km/h
+     - 8
+     - 10
+     - none
+     - -0.7, 2.4
+     - -0.4, 1.6
+     - -0.1, 1.4
+     - +0.6, 1.2
+     - 40 of 40 at 1 PRB
+   * - Pedestrian-A 3 km/h
+     - 8
+     - 30
+     - none
+     - -0.1, 2.4
+     - -0.8, 1.6
+     - -0.8, 1.4
+     - -0.5, 1.4
+     - 40 of 40 at 1 PRB
+   * - Vehicular-B 120 km/h
+     - 2
+     - -5
+     - -0.8, 4.4
+     - -1.0, 2.9
+     - -0.9, 1.7
+     - -0.8, 1.2
+     - -1.3, 1.3
+     - 3 of 40 at 1 PRB; 1 of 40 at 2 PRBs
+   * - Vehicular-B 120 km/h
+     - 2
+     - 10
+     - -4.0, 1.8
+     - -3.5, 1.8
+     - -4.2, 1.0
+     - -4.0, 1.4
+     - -4.9, 1.6
+     - 0
+   * - Vehicular-B 120 km/h
+     - 2
+     - 30
+     - -21.8, 1.7
+     - -21.5, 2.1
+     - -20.6, 1.5
+     - -21.3, 1.6
+     - -21.7, 1.4
+     - 0
+   * - Vehicular-B 120 km/h
+     - 8
+     - -5
+     - none
+     - +2.3, 4.2
+     - -0.6, 2.6
+     - -0.5, 2.5
+     - -0.0, 0.8
+     - 40 of 40 at 1 PRB; 13 of 40 at 2 PRBs; 1 of 40 at 8 PRBs
+   * - Vehicular-B 120 km/h
+     - 8
+     - 10
+     - none
+     - -0.7, 2.7
+     - -0.6, 1.2
+     - -0.7, 1.0
+     - -0.7, 1.2
+     - 40 of 40 at 1 PRB
+   * - Vehicular-B 120 km/h
+     - 8
+     - 30
+     - none
+     - -10.3, 2.6
+     - -10.7, 1.3
+     - -10.7, 1.7
+     - -10.4, 1.1
+     - 40 of 40 at 1 PRB
+   * - SUI-5
+     - 2
+     - -5
+     - -0.6, 3.3
+     - -2.9, 3.4
+     - -2.9, 2.9
+     - -2.7, 1.9
+     - -1.8, 1.6
+     - 3 of 40 at 1 PRB; 3 of 40 at 2 PRBs; 1 of 40 at 8 PRBs
+   * - SUI-5
+     - 2
+     - 10
+     - -9.1, 2.0
+     - -8.8, 1.6
+     - -8.5, 1.9
+     - -8.7, 1.5
+     - -8.8, 1.6
+     - 0
+   * - SUI-5
+     - 2
+     - 30
+     - -27.4, 1.6
+     - -28.3, 1.9
+     - -27.9, 2.3
+     - -27.9, 1.7
+     - -28.4, 1.6
+     - 0
+   * - SUI-5
+     - 8
+     - -5
+     - none
+     - +3.1, 4.2
+     - -1.4, 3.6
+     - -1.4, 2.0
+     - -1.2, 1.4
+     - 40 of 40 at 1 PRB; 6 of 40 at 2 PRBs; 1 of 40 at 8 PRBs
+   * - SUI-5
+     - 8
+     - 10
+     - none
+     - -5.8, 2.4
+     - -4.8, 1.4
+     - -5.2, 1.2
+     - -4.8, 1.0
+     - 40 of 40 at 1 PRB
+   * - SUI-5
+     - 8
+     - 30
+     - none
+     - -23.5, 2.6
+     - -23.1, 1.7
+     - -23.0, 1.8
+     - -21.9, 1.2
+     - 40 of 40 at 1 PRB
 
 Measurements for selection
 --------------------------
@@ -610,6 +800,15 @@ a model of the Doppler sums and checks each rho output. The measured users
 have random noise and a second tap of random gain and delay, so the SNR and
 delay spread vary. The Doppler check sees only channels that change little
 between the two pilot symbols, so most rho values are at or near full scale.
+
+The run stats_meas_range measures one user alone on chosen allocations and
+checks est_meas bit for bit against the model and its states and SNR
+against the true SNR of the stimulus. Its cases are one and two PRBs at 30
+and -5 dB, two PRBs at comb factor 8 (one triple), one PRB at comb factor 8
+(state none), 273 PRBs at 30 and -5 dB, at comb factor 8 and with two ports,
+273 PRBs with a second tap, a noiseless constant channel (a zero noise term,
+state high) and a spread beyond the measurable range (delay spread state
+high).
 
 Three further slots reuse one context with a single pilot symbol, so that
 consecutive passes carry the same tags. The last of them loses one channel

@@ -401,10 +401,12 @@ module tb_finterp;
     pc = int'(user.group_multi);
     zc = (user.prb_count <= 2) ? 0 : (user.prb_count <= 8) ? 1 : (user.prb_count <= 32) ? 2 : 3;
     if (meas.ds_state == MEAS_NONE) sc = 0;
-    else if (meas.ds_state == MEAS_HIGH || meas.delay_spread >= 64) sc = 3;
-    else if (meas.delay_spread >= 32) sc = 2;
-    else if (meas.delay_spread >= 16) sc = 1;
-    else sc = 0;
+    else if (meas.ds_state == MEAS_HIGH) sc = 3;
+    else begin
+      int normalized;
+      normalized = int'(meas.delay_spread) << (dc + 1 + 2 * pc);
+      sc = (normalized >= 256) ? 3 : (normalized >= 64) ? 2 : (normalized >= 16) ? 1 : 0;
+    end
     if (meas.snr_state == MEAS_HIGH) sb = 3;
     else if (meas.snr_state == MEAS_VALID)
       sb = int'($signed(meas.snr) >= 0) + int'($signed(meas.snr) >= 160) + int'($signed(meas.snr) >= 320);
@@ -1107,6 +1109,84 @@ module tb_finterp;
     repeat (2) @(negedge clk);
   endtask
 
+  // Many users of every size, comb and port class measured at once, with the
+  // reset table and random tables in turn, each choice against the model
+  task automatic rule_sweep(int rounds);
+    int wrong;
+    int checked;
+    int picked[8];
+    int reasons[8];
+    wrong = 0;
+    checked = 0;
+    for (int k = 0; k < 8; k++) begin
+      picked[k]  = 0;
+      reasons[k] = 0;
+    end
+    for (int round = 0; round < rounds; round++) begin
+      est_choice_t expect_choice[MAX_USERS];
+      @(negedge clk);
+      if (round % 2 == 0) begin
+        ctrl.est_bias = tce_est_rule_pkg::BIAS_RESET;
+        ctrl.est_lmmse_gain = tce_est_rule_pkg::LMMSE_GAIN_RESET;
+        ctrl.fsmooth_window = FSMOOTH_WINDOW_RESET;
+        ctrl.est_default = est_policy_e'(EST_RULE_RESET[2:0]);
+      end else begin
+        for (int i = 0; i < EST_BIAS_WORDS; i++) ctrl.est_bias[i] = $urandom();
+        for (int j = 0; j < EST_GAIN_WORDS; j++) ctrl.est_lmmse_gain[j] = $urandom();
+        ctrl.fsmooth_window = 12'($urandom_range(1, 4095));
+        ctrl.est_default = est_policy_e'($urandom_range(0, 7));
+      end
+      ctx_cfg[0] = '0;
+      ctx_cfg[0].valid = 1'b1;
+      ctx_cfg[0].epoch = epoch_t'(round + 1);
+      est_meas[0] = '0;
+      for (int user = 0; user < MAX_USERS; user++) begin
+        int size_pick;
+        size_pick = $urandom_range(0, 3);
+        ctx_cfg[0].users[user].valid = 1'b1;
+        ctx_cfg[0].users[user].prb_count = prb_t'((size_pick == 0) ? $urandom_range(1, 2)
+            : (size_pick == 1) ? $urandom_range(3, 8) : (size_pick == 2) ? $urandom_range(9, 32)
+            : $urandom_range(33, 273));
+        ctx_cfg[0].users[user].est_policy = ($urandom_range(0, 7) == 0)
+            ? est_policy_e'($urandom_range(1, 4)) : EST_ADAPTIVE;
+        ctx_cfg[0].users[user].comb = comb_e'($urandom_range(0, 2));
+        ctx_cfg[0].users[user].group_multi = $urandom_range(0, 2) == 0;
+      end
+      repeat (2) @(negedge clk);
+      for (int user = 0; user < MAX_USERS; user++) begin
+        est_meas_t meas;
+        meas = random_meas(0);
+        est_meas[0][user] = meas;
+        expect_choice[user] = model_choice(ctx_cfg[0].users[user], meas);
+      end
+      repeat (MAX_USERS + 8) @(negedge clk);
+      for (int user = 0; user < MAX_USERS; user++) begin
+        if (est_choice[0][user][0] !== expect_choice[user]) begin
+          if (wrong < 10)
+            $display("  error: rule round %0d user %0d: choice %h, expected %h", round, user,
+                     est_choice[0][user][0], expect_choice[user]);
+          wrong++;
+        end
+        picked[int'(expect_choice[user].est)]++;
+        reasons[int'(expect_choice[user].reason)]++;
+        checked++;
+      end
+      ctx_cfg[0].valid = 1'b0;
+      est_meas[0] = '0;
+      repeat (2) @(negedge clk);
+    end
+    errors += wrong;
+    $display("finterp: rule sweep, %0d choices checked, %0d wrong", checked, wrong);
+    $display("finterp: rule sweep picks linear %0d, averaging %0d, DFT %0d, LMMSE %0d", picked[1],
+             picked[2], picked[3], picked[4]);
+    $display("finterp: rule sweep reasons forced %0d, predicted %0d, unmeasured %0d, fallbacks %0d",
+             reasons[0], reasons[1], reasons[7], checked - reasons[0] - reasons[1] - reasons[7]);
+    if (picked[1] == 0 || picked[2] == 0 || reasons[1] == 0 || reasons[7] == 0) begin
+      $display("  error: the rule sweep did not reach every estimator and reason it should");
+      errors++;
+    end
+  endtask
+
   always @(posedge clk) begin
     cycle_count++;
     if (cycle_count > WATCHDOG_CYCLES) begin
@@ -1191,6 +1271,10 @@ module tb_finterp;
     end
     wait_drain(400000);
     meas_burst();
+    if ($test$plusargs("rule_sweep")) begin
+      if (!bank_status.loaded) load_banks(-1, 1);
+      rule_sweep(200);
+    end
 
     // A failed load, and a second command during it
     begin
@@ -1237,7 +1321,12 @@ module tb_finterp;
       int busy_cycles;
       average_percent = (mode == 1) ? 100 : 0;
       adaptive_percent = (mode == 2) ? 100 : 0;
-      ctrl.est_class_map = (mode == 2) ? 32'h4444_4444 : ctrl.est_class_map;
+      // Make LMMSE the smallest prediction, and the default, for the LMMSE mode
+      if (mode == 2) begin
+        for (int i = 0; i < EST_BIAS_WORDS; i++) ctrl.est_bias[i] = 32'hFF00_0000;
+        for (int j = 0; j < EST_GAIN_WORDS; j++) ctrl.est_lmmse_gain[j] = 32'hFFFF_FFFF;
+        ctrl.est_default = EST_LMMSE;
+      end
       build_pass(1'b0, 0);
       build_pass(1'b1, 1);
       start_outputs = outputs_seen;

@@ -225,7 +225,7 @@ module tb_report;
         port_timing[c][u][q].phase_step = phase_t'($urandom);
       end
       for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
-        est_choice[c][u][p] = est_choice_t'(13'($urandom));
+        est_choice[c][u][p] = est_choice_t'($bits(est_choice_t)'($urandom));
         est_choice[c][u][p].valid = urand(0, 3) != 0;
       end
     end
@@ -262,11 +262,15 @@ module tb_report;
         quality.user = user_t'(u);
         quality.port = port_t'(q);
         quality.pidx = pidx_t'(p);
-        quality.snr = SNR_W'(urand(-2048, 2047));
-        quality.delay_spread = SPREAD_W'(urand(0, 4095));
+        quality.snr = SNR_W'(urand(-320, 800));
+        quality.snr_state = meas_state_e'(urand(0, 3));
+        quality.delay_spread = SPREAD_W'(urand(0, 542));
+        quality.ds_state = meas_state_e'(urand(0, 3));
         data = '0;
         data[11:0] = quality.snr;
+        data[13:12] = quality.snr_state;
         data[27:16] = quality.delay_spread;
+        data[29:28] = quality.ds_state;
         data[32] = 1'b1;
         expect_beat(c, u, 2 + 4 * p + q, data);
       end
@@ -341,8 +345,10 @@ module tb_report;
       doppler.user = user_t'(u);
       doppler.pidx = pidx_t'(p);
       doppler.rho = RHO_W'($urandom);
+      doppler.rho_valid = 1'($urandom);
       data = '0;
       data[15:0] = (p == 0) ? '0 : doppler.rho;
+      data[19] = (p != 0) && doppler.rho_valid;
       if (est_choice[c][u][p].valid) begin
         data[18:16] = est_choice[c][u][p].est;
         data[22:20] = est_choice[c][u][p].reason;

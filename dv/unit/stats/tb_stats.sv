@@ -427,6 +427,14 @@ module tb_stats;
   int          exp_spread        [MAX_USERS];
   meas_state_e exp_snr_state     [MAX_USERS];
   meas_state_e exp_ds_state      [MAX_USERS];
+
+  // Directed measurement ranges
+  bit          range_mode;
+  real         range_tap_gain;
+  int          range_tap_delay;
+  int          range_noise;
+  real         chan_amp = 12000.0;
+  int          range_checked;
   int  quality_compared;
   int  spread_compared;
   int  meas_checked;
@@ -591,6 +599,11 @@ module tb_stats;
       tap_gain = physical ? 0.0 : urand(0, 60) / 100.0;
       tap_delay = urand(0, 40);
       meas_noise = physical ? 300 : urand(20, 4000);
+      if (range_mode) begin
+        tap_gain = range_tap_gain;
+        tap_delay = range_tap_delay;
+        meas_noise = range_noise;
+      end
       for (int p = 0; p < users[u].layers; p++) begin
         longint acc_re, acc_im;
         int      anchor_sc;
@@ -636,9 +649,9 @@ module tb_stats;
               ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * positions[i]) / 65536.0
                   + 0.3 * a + 1.1 * p;
               tap = -2.0 * 3.14159265358979 * real'(tap_delay * positions[i]) / 4096.0 + 0.7 * a;
-              m.h[a].re = 16'($rtoi(12000.0 * $cos(ang) + 9000.0 * tap_gain * $cos(ang + tap)) +
+              m.h[a].re = 16'($rtoi(chan_amp * $cos(ang) + 0.75 * chan_amp * tap_gain * $cos(ang + tap)) +
                               urand(-meas_noise, meas_noise));
-              m.h[a].im = 16'($rtoi(12000.0 * $sin(ang) + 9000.0 * tap_gain * $sin(ang + tap)) +
+              m.h[a].im = 16'($rtoi(chan_amp * $sin(ang) + 0.75 * chan_amp * tap_gain * $sin(ang + tap)) +
                               urand(-meas_noise, meas_noise));
             end
             // Anchor rule of the model
@@ -1641,6 +1654,87 @@ module tb_stats;
     end
   endtask
 
+  // One measurement pass of one user with a chosen size, comb, noise and channel
+  task automatic range_case(string name, int prbs, int comb_shift, bit multi, real snr_db,
+                            real tap_gain, int tap_delay, meas_state_e want_snr,
+                            meas_state_e want_ds, real tolerance_db);
+    int        c;
+    real       snr_true;
+    real       got_snr;
+    est_meas_t got;
+    c = range_checked % 2;
+    num_users = 1;
+    users[0].prb_start = 0;
+    users[0].prb_count = prbs;
+    users[0].layers = multi ? 2 : 1;
+    users[0].comb_log2 = comb_shift;
+    users[0].offset = 0;
+    users[0].multi = multi;
+    epoch_count[c]++;
+    ctx_cfg[c] = '0;
+    ctx_cfg[c].valid = 1'b1;
+    ctx_cfg[c].loaded = 1'b1;
+    ctx_cfg[c].epoch = epoch_t'(epoch_count[c]);
+    ctx_cfg[c].pilot_mask = 14'b1;
+    ctx_cfg[c].users[0].valid = 1'b1;
+    ctx_cfg[c].users[0].prb_start = '0;
+    ctx_cfg[c].users[0].prb_count = prb_t'(prbs);
+    ctx_cfg[c].users[0].sym_last = 4'd13;
+    ctx_cfg[c].users[0].layers = 3'(users[0].layers);
+    ctx_cfg[c].users[0].comb = comb_e'(comb_shift - 1);
+    ctx_cfg[c].users[0].group_multi = multi;
+    for (int p = 0; p < MAX_PORTS; p++) phase_true[0][p] = urand(-800, 800);
+    repeat (3) @(posedge clk);
+    // Uniform noise of amplitude A has variance A^2 / 3 a component
+    chan_amp = (snr_db < 0.0) ? 4000.0 : 12000.0;
+    range_tap_gain = tap_gain;
+    range_tap_delay = tap_delay;
+    range_noise = (snr_db > 90.0) ? 0 :
+        $rtoi($sqrt(1.5 * chan_amp * chan_amp * $pow(10.0, -snr_db / 10.0)) + 0.5);
+    snr_true = 10.0 * $log10(chan_amp * chan_amp * (1.0 + 0.5625 * tap_gain * tap_gain)
+                             / (range_noise == 0 ? 1.0e-9 : 2.0 * range_noise * range_noise / 3.0));
+    measure(c, 0, 1);
+    got = est_meas[c][0];
+    got_snr = real'(int'(got.snr)) / 16.0;
+    if (got.snr_state != want_snr || got.ds_state != want_ds) begin
+      $display("ERROR: %s: states %0d and %0d, expected %0d and %0d", name, got.snr_state,
+               got.ds_state, want_snr, want_ds);
+      errors++;
+    end else if (want_snr == MEAS_VALID && real_abs(got_snr - snr_true) > tolerance_db) begin
+      $display("ERROR: %s: SNR %0.2f dB against %0.2f dB, tolerance %0.1f dB", name, got_snr,
+               snr_true, tolerance_db);
+      errors++;
+    end
+    $display("range %s: %0d PRB, comb %0d, multi %0d, true %0.2f dB, SNR %0.2f dB state %0d, delay spread %0d state %0d",
+             name, prbs, 1 << comb_shift, multi, snr_true, got_snr, got.snr_state,
+             got.delay_spread, got.ds_state);
+    range_checked++;
+  endtask
+
+  // Measurement ranges of the stats page, then the end of the run
+  task automatic run_ranges();
+    range_mode = 1;
+    range_checked = 0;
+    range_case("one_prb_30db", 1, 1, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 6.0);
+    range_case("one_prb_m5db", 1, 1, 0, -5.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 6.0);
+    range_case("two_prb_30db", 2, 1, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 4.0);
+    range_case("two_prb_m5db", 2, 1, 0, -5.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 4.0);
+    range_case("two_prb_comb8", 2, 3, 0, 20.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 8.0);
+    range_case("one_prb_comb8", 1, 3, 0, 20.0, 0.0, 0, MEAS_NONE, MEAS_NONE, 0.0);
+    range_case("full_30db", 273, 1, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_m5db", 273, 1, 0, -5.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_comb8_30db", 273, 3, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_multi_10db", 273, 1, 1, 10.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_tap_20db", 273, 1, 0, 20.0, 0.6, 30, MEAS_VALID, MEAS_VALID, 3.0);
+    range_case("zero_noise", 8, 1, 0, 100.0, 0.0, 0, MEAS_HIGH, MEAS_VALID, 0.0);
+    range_case("wide_spread", 64, 2, 0, 30.0, 1.0, 600, MEAS_VALID, MEAS_HIGH, 40.0);
+    range_mode = 0;
+    $display("checked %0d directed measurement cases", range_checked);
+    if (errors == 0 && range_checked == 13) $display("PASS tb_stats");
+    else $display("FAIL tb_stats (%0d errors)", errors);
+    $finish;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
@@ -1680,6 +1774,8 @@ module tb_stats;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    range_mode = 0;
+    if ($test$plusargs("meas_range")) run_ranges();
 
     for (int slot = 0; slot < 12; slot++) begin
       int c;
