@@ -113,7 +113,8 @@ module tce_stats_doppler
   function automatic user_sums_t add_layer(user_sums_t sums, layer_terms_t terms,
                                            bfp_exp_t new_scale, bfp_exp_t old_scale);
     user_sums_t next;
-    next.dc = add_term(sums.dc, terms.dc_re, terms.dc_im, scale_t'(new_scale) + scale_t'(old_scale));
+    next.dc =
+        add_term(sums.dc, terms.dc_re, terms.dc_im, scale_t'(new_scale) + scale_t'(old_scale));
     next.d0 = add_term(sums.d0, terms.d0, '0, scale_t'(old_scale) <<< 1);
     next.d1 = add_term(sums.d1, terms.d1, '0, scale_t'(new_scale) <<< 1);
     return next;
@@ -122,17 +123,17 @@ module tce_stats_doppler
   // --------------------------------------------------------------------------
   // Store the means and read those of the previous pilot symbol
   // --------------------------------------------------------------------------
-  stored_t                       wr_word;
-  logic    [$bits(stored_t)-1:0] rd_word;
-  logic                          s1_valid_q;
-  ctx_t                          s1_ctx_q;
-  pidx_t                         s1_pidx_q;
-  logic                          s1_last_q;
-  epoch_t                        s1_epoch_q;
-  logic    [     MAX_LAYERS-1:0] s1_usable_q;
-  user_t   [     MAX_LAYERS-1:0] s1_user_q;
-  logic    [        MEANS_W-1:0] s1_mant_q;
-  bfp_exp_t                      s1_scale_q;
+  stored_t                        wr_word;
+  logic     [$bits(stored_t)-1:0] rd_word;
+  logic                           s1_valid_q;
+  ctx_t                           s1_ctx_q;
+  pidx_t                          s1_pidx_q;
+  logic                           s1_last_q;
+  epoch_t                         s1_epoch_q;
+  logic     [     MAX_LAYERS-1:0] s1_usable_q;
+  user_t    [     MAX_LAYERS-1:0] s1_user_q;
+  logic     [        MEANS_W-1:0] s1_mant_q;
+  bfp_exp_t                       s1_scale_q;
 
   always_comb begin
     wr_word       = '0;
@@ -234,7 +235,7 @@ module tce_stats_doppler
     logic previous;
     previous = s1_seen_q && (s1_pidx_q != '0) && (old_word.epoch == s1_epoch_q)
              && (old_word.pidx == s1_pidx_q - pidx_t'(1));
-    s2_ctx_q  <= s1_ctx_q;
+    s2_ctx_q <= s1_ctx_q;
     s2_pidx_q <= s1_pidx_q;
     s2_last_q <= s1_last_q;
     s2_user_q <= s1_user_q;
@@ -274,10 +275,10 @@ module tce_stats_doppler
   // --------------------------------------------------------------------------
   // Merge the layers of one user
   // --------------------------------------------------------------------------
-  logic                        s3_valid_q;
-  ctx_t                        s3_ctx_q;
-  pidx_t                       s3_pidx_q;
-  logic                        s3_last_q;
+  logic                          s3_valid_q;
+  ctx_t                          s3_ctx_q;
+  pidx_t                         s3_pidx_q;
+  logic                          s3_last_q;
   logic         [MAX_LAYERS-1:0] s3_owner_q;
   user_t        [MAX_LAYERS-1:0] s3_user_q;
   layer_terms_t [MAX_LAYERS-1:0] s3_sums_q;
@@ -293,7 +294,7 @@ module tce_stats_doppler
   end
 
   always_ff @(posedge clk) begin
-    s3_ctx_q  <= s2_ctx_q;
+    s3_ctx_q <= s2_ctx_q;
     s3_pidx_q <= s2_pidx_q;
     s3_last_q <= s2_last_q;
     s3_user_q <= s2_user_q;
@@ -307,10 +308,10 @@ module tce_stats_doppler
       for (int k = 0; k < MAX_LAYERS; k++) begin
         if (s2_use_q[k] && (s2_user_q[k] == s2_user_q[l])) begin
           if (k < l) owner = 1'b0;
-          merged.dc_re = merged.dc_re + MERGE_W'(s2_dc_re_q[k]);
-          merged.dc_im = merged.dc_im + MERGE_W'(s2_dc_im_q[k]);
-          merged.d0    = merged.d0 + MERGE_W'(s2_d0_q[k]);
-          merged.d1    = merged.d1 + MERGE_W'(s2_d1_q[k]);
+          merged.dc_re = merged.dc_re + MERGE_W'($signed(s2_dc_re_q[k]));
+          merged.dc_im = merged.dc_im + MERGE_W'($signed(s2_dc_im_q[k]));
+          merged.d0    = merged.d0 + MERGE_W'($signed(s2_d0_q[k]));
+          merged.d1    = merged.d1 + MERGE_W'($signed(s2_d1_q[k]));
         end
       end
       s3_owner_q[l] <= owner;
@@ -346,8 +347,8 @@ module tce_stats_doppler
         next = acc_q;
         for (int l = 0; l < MAX_LAYERS; l++) begin
           if (s3_owner_q[l]) begin
-            next[s3_user_q[l]] = add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q,
-                                           s3_old_scale_q);
+            next[s3_user_q[l]] =
+                add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
           end
         end
         acc_ctx_q <= s3_ctx_q;
@@ -370,8 +371,8 @@ module tce_stats_doppler
       next = acc_q;
       for (int l = 0; l < MAX_LAYERS; l++) begin
         if (s3_owner_q[l]) begin
-          next[s3_user_q[l]] = add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q,
-                                         s3_old_scale_q);
+          next[s3_user_q[l]] =
+              add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
         end
       end
       snap_q <= next;
@@ -407,8 +408,13 @@ module tce_stats_doppler
           user: drain_user_q,
           d0: snap_q[drain_user_q].d0.re,
           d1: snap_q[drain_user_q].d1.re,
-          scale: (snap_q[drain_user_q].dc.scale <<< 1) - snap_q[drain_user_q].d0.scale
-              - snap_q[drain_user_q].d1.scale
+          scale:
+          (
+          snap_q[drain_user_q].dc.scale <<< 1
+          ) -
+          snap_q[drain_user_q].d0.scale
+          -
+          snap_q[drain_user_q].d1.scale
       };
 
   tce_stats_cordic_mag #(
@@ -462,7 +468,6 @@ module tce_stats_doppler
         (LOG_W + 3)'(LOG_TABLE[log_index(MAG_W'(mag_tag.d1), d1_len)]);
     r1_ctx_q  <= mag_ctx;
     r1_user_q <= mag_tag.user;
-    if (mag_valid) $display("DBG dut u%0d mag %0d d0 %0d d1 %0d scale %0d", mag_tag.user, mag, mag_tag.d0, mag_tag.d1, mag_tag.scale);
     r1_zero_q <= (mag == '0) || (mag_tag.d0 <= '0) || (mag_tag.d1 <= '0);
     r1_log_q  <= (mag_log <<< 1) - d0_log - d1_log + ((LOG_W + 3)'(mag_tag.scale) <<< 8);
   end
@@ -487,7 +492,7 @@ module tce_stats_doppler
     if (shift > 7'd17) value = '0;
     else if (shift == '0) value = 17'(EXP_TABLE[6'(half[7:0]>>2)]);
     else value = 17'((32'(EXP_TABLE[6'(half[7:0]>>2)]) + (32'd1 << (shift - 7'd1))) >> shift);
-    doppler.ctx  <= r1_ctx_q;
+    doppler.ctx <= r1_ctx_q;
     doppler.user <= r1_user_q;
     doppler.pidx <= snap_pidx_q;
     doppler.rho_valid <= !r1_zero_q;

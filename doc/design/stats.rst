@@ -528,10 +528,12 @@ count only when they were written since the context was last loaded, which
 a valid bit per context and segment records, so neither a reset nor an
 earlier slot can supply them.
 
-For the layer's user three terms are formed over the antennas, each exact,
-with an exponent: the cross term m_p conj(m_(p-1)) with exponent
-x_p + x_(p-1), the old power |m_(p-1)|^2 with 2 x_(p-1) and the new power
-|m_p|^2 with 2 x_p. Each term (q, t) goes into its own block floating-point
+For each user three terms are formed over the antennas and over the
+user's compared layers of the record, each exact, with an exponent: the
+cross term m_p conj(m_(p-1)) with exponent x_p + x_(p-1), the old power
+|m_(p-1)|^2 with 2 x_(p-1) and the new power |m_p|^2 with 2 x_p. The layers
+of one record share its exponents, so they are summed before the user's
+sums are updated, once per record. Each term (q, t) goes into its own block floating-point
 sum (A, X), which is cleared with the first record of the pass: an empty
 sum becomes (q, t), a sum with X <= t becomes (rnd(A, t - X) + q, t), and
 otherwise (A + rnd(q, X - t), X), where a shift above 63 gives zero. The

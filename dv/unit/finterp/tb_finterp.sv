@@ -391,10 +391,10 @@ module tb_finterp;
 
   function automatic est_choice_t model_choice(user_cfg_t user, est_meas_t meas);
     est_choice_t choice;
-    int          dc, pc, zc, sc, sb, index, bank, gain_byte, window_fix;
-    int          noise[4], bias[4], mse[4];
+    int dc, pc, zc, sc, sb, index, bank, gain_byte, window_fix;
+    int noise[4], bias[4], mse[4];
     bit          unmeasured;
-    bit          available[4];
+    bit          available  [4];
     int          best;
     est_policy_e wish;
     dc = int'(comb_log2(user.comb)) - 1;
@@ -409,12 +409,19 @@ module tb_finterp;
     end
     if (meas.snr_state == MEAS_HIGH) sb = 3;
     else if (meas.snr_state == MEAS_VALID)
-      sb = int'($signed(meas.snr) >= 0) + int'($signed(meas.snr) >= 160) + int'($signed(meas.snr) >= 320);
+      sb = int'($signed(
+          meas.snr
+      ) >= 0) + int'($signed(
+          meas.snr
+      ) >= 160) + int'($signed(
+          meas.snr
+      ) >= 320);
     else sb = 0;
     bank = 2 * sb + ((sc >= 2) ? 1 : 0);
     index = 32 * dc + 16 * pc + 4 * zc + sc;
     gain_byte = int'(ctrl.est_lmmse_gain[(3*bank+dc)/4][8*((3*bank+dc)%4)+:8]);
-    window_fix = (ctrl.fsmooth_window == 0) ? 0 : int'(rnd_model(longint'(log_window(int'(ctrl.fsmooth_window))) * 48, 8));
+    window_fix = (ctrl.fsmooth_window == 0) ? 0 :
+        int'(rnd_model(longint'(log_window(int'(ctrl.fsmooth_window))) * 48, 8));
     noise[0] = int'(tce_est_rule_pkg::GAIN_LINEAR[dc][pc][zc]) - int'($signed(meas.snr));
     noise[1] = int'(tce_est_rule_pkg::GAIN_AVERAGING[dc][pc][zc]) - int'($signed(meas.snr));
     noise[2] = int'(tce_est_rule_pkg::GAIN_DFT[dc]) + window_fix - int'($signed(meas.snr));
@@ -1114,9 +1121,9 @@ module tb_finterp;
   task automatic rule_sweep(int rounds);
     int wrong;
     int checked;
-    int picked[8];
-    int reasons[8];
-    wrong = 0;
+    int picked  [8];
+    int reasons [8];
+    wrong   = 0;
     checked = 0;
     for (int k = 0; k < 8; k++) begin
       picked[k]  = 0;
@@ -1144,11 +1151,11 @@ module tb_finterp;
         int size_pick;
         size_pick = $urandom_range(0, 3);
         ctx_cfg[0].users[user].valid = 1'b1;
-        ctx_cfg[0].users[user].prb_count = prb_t'((size_pick == 0) ? $urandom_range(1, 2)
-            : (size_pick == 1) ? $urandom_range(3, 8) : (size_pick == 2) ? $urandom_range(9, 32)
-            : $urandom_range(33, 273));
-        ctx_cfg[0].users[user].est_policy = ($urandom_range(0, 7) == 0)
-            ? est_policy_e'($urandom_range(1, 4)) : EST_ADAPTIVE;
+        ctx_cfg[0].users[user].prb_count = prb_t
+            '((size_pick == 0) ? $urandom_range(1, 2) : (size_pick == 1) ? $urandom_range(3, 8) :
+              (size_pick == 2) ? $urandom_range(9, 32) : $urandom_range(33, 273));
+        ctx_cfg[0].users[user].est_policy = ($urandom_range(0, 7) == 0) ?
+            est_policy_e'($urandom_range(1, 4)) : EST_ADAPTIVE;
         ctx_cfg[0].users[user].comb = comb_e'($urandom_range(0, 2));
         ctx_cfg[0].users[user].group_multi = $urandom_range(0, 2) == 0;
       end
@@ -1163,8 +1170,13 @@ module tb_finterp;
       for (int user = 0; user < MAX_USERS; user++) begin
         if (est_choice[0][user][0] !== expect_choice[user]) begin
           if (wrong < 10)
-            $display("  error: rule round %0d user %0d: choice %h, expected %h", round, user,
-                     est_choice[0][user][0], expect_choice[user]);
+            $display(
+                "  error: rule round %0d user %0d: choice %h, expected %h",
+                round,
+                user,
+                est_choice[0][user][0],
+                expect_choice[user]
+            );
           wrong++;
         end
         picked[int'(expect_choice[user].est)]++;
@@ -1319,7 +1331,7 @@ module tb_finterp;
     for (int mode = 0; mode < 3; mode++) begin
       int start_outputs;
       int busy_cycles;
-      average_percent = (mode == 1) ? 100 : 0;
+      average_percent  = (mode == 1) ? 100 : 0;
       adaptive_percent = (mode == 2) ? 100 : 0;
       // Make LMMSE the smallest prediction, and the default, for the LMMSE mode
       if (mode == 2) begin

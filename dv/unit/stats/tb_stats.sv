@@ -226,13 +226,13 @@ module tb_stats;
                                output meas_state_e snr_state, output int snr,
                                output meas_state_e ds_state, output int spread);
     longint b, cm, den, num, a1, a2, u, d, value, n;
-    b   = vector_mag(br, bi);
-    cm  = vector_mag(cr, ci);
+    b = vector_mag(br, bi);
+    cm = vector_mag(cr, ci);
     den = pw - 4 * b + 2 * cm;
     num = 6 * p0 - den;
-    a1  = rnd(b, 1);
-    a2  = cm;
-    u   = a1 - a2;
+    a1 = rnd(b, 1);
+    a2 = cm;
+    u = a1 - a2;
     value = 0;
     if (num > 0 && den > 0) begin
       d = log_value(num) - log_value(den) - (multi ? 512 : 0);
@@ -255,10 +255,10 @@ module tb_stats;
     if (a1 >= 2 * a2 && a2 > 0) begin
       longint e2, v, i, f;
       e2 = log_value(a1) - log_value(a2);
-      v = log_value(e2) >>> 1;
-      i = v >>> 8;
-      f = (v & 255) >> 2;
-      n = rnd_limited(443 * exp_table(int'(f)), 19 - i);
+      v  = log_value(e2) >>> 1;
+      i  = v >>> 8;
+      f  = (v & 255) >> 2;
+      n  = rnd_limited(443 * exp_table(int'(f)), 19 - i);
     end else if (u > 0 && a2 > 0) begin
       longint e, v, i, f, index;
       e = log_value(u) - log_value(a1);
@@ -271,29 +271,34 @@ module tb_stats;
     if (n > 1085) n = 1085;
     if (triples == 0) begin
       ds_state = MEAS_NONE;
-      spread = 0;
-    end else if ((a1 > 0 && a2 == 0) || (a1 >= 2 * a2 && a2 > 0
-                                         && log_value(a1) - log_value(a2) >= 1536)) begin
+      spread   = 0;
+    end else if ((a1 > 0 && a2 == 0) || (a1 >= 2 * a2 && a2 > 0 && log_value(
+            a1
+        ) - log_value(
+            a2
+        ) >= 1536)) begin
       ds_state = MEAS_HIGH;
-      spread = int'(rnd(1085, shift));
+      spread   = int'(rnd(1085, shift));
     end else if (u <= 0) begin
       ds_state = MEAS_VALID;
-      spread = 0;
+      spread   = 0;
     end else begin
       ds_state = MEAS_VALID;
-      spread = int'(rnd(n, shift));
+      spread   = int'(rnd(n, shift));
     end
     // Compare with the same formula in double precision
     if (snr_state == MEAS_VALID) begin
       real snr_dp, rb, rc, rden;
-      rb = $sqrt(real'(br) * real'(br) + real'(bi) * real'(bi));
-      rc = $sqrt(real'(cr) * real'(cr) + real'(ci) * real'(ci));
+      rb   = $sqrt(real'(br) * real'(br) + real'(bi) * real'(bi));
+      rc   = $sqrt(real'(cr) * real'(cr) + real'(ci) * real'(ci));
       rden = real'(pw) - 4.0 * rb + 2.0 * rc;
       if (rden > 0.0 && 6.0 * real'(p0) > rden) begin
-        snr_dp = 10.0 * $log10((6.0 * real'(p0) - rden) / rden) - (multi ? 10.0 * $log10(4.0) : 0.0);
+        snr_dp = 10.0 * $log10((6.0 * real'(p0) - rden) / rden) -
+            (multi ? 10.0 * $log10(4.0) : 0.0);
         if (snr_dp >= -5.0 && snr_dp <= 30.0) begin
           snr_err_sum += snr / 16.0 - snr_dp;
-          if (real_abs(snr / 16.0 - snr_dp) > snr_err_max) snr_err_max = real_abs(snr / 16.0 - snr_dp);
+          if (real_abs(snr / 16.0 - snr_dp) > snr_err_max)
+            snr_err_max = real_abs(snr / 16.0 - snr_dp);
           quality_compared++;
         end
       end
@@ -303,7 +308,8 @@ module tb_stats;
         spread_dp = 4096.0 * $sqrt($ln(ra1 / rc) / 3.0) /
             ($sqrt(2.0) * 3.14159265358979 * real'(1 << shift));
         spread_err_sum += spread - spread_dp;
-        if (real_abs(spread - spread_dp) > spread_err_max) spread_err_max = real_abs(spread - spread_dp);
+        if (real_abs(spread - spread_dp) > spread_err_max)
+          spread_err_max = real_abs(spread - spread_dp);
         spread_compared++;
       end
     end
@@ -337,7 +343,7 @@ module tb_stats;
     end
     if (p == 0 || ds_rank(ds_state) > ds_rank(exp_ds_state[u])) begin
       exp_ds_state[u] = ds_state;
-      exp_spread[u] = spread;
+      exp_spread[u]   = spread;
     end else if (ds_state == MEAS_VALID && exp_ds_state[u] == MEAS_VALID && spread > exp_spread[u]) begin
       exp_spread[u] = spread;
     end
@@ -411,22 +417,22 @@ module tb_stats;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  int  epoch_count       [  NUM_CTX];
-  real noise_ratio_sum;
-  int  noise_ratio_count;
-  bit  physical;
+  int          epoch_count        [  NUM_CTX];
+  real         noise_ratio_sum;
+  int          noise_ratio_count;
+  bit          physical;
   // Noiseless slot: no residual and a constant channel, so the noise is zero
-  bit  quiet;
-  bit  drop_one;
-  bit  drop_tail;
-  int  quiet_records;
-  int  noise_amp;
+  bit          quiet;
+  bit          drop_one;
+  bit          drop_tail;
+  int          quiet_records;
+  int          noise_amp;
 
   // Measurement model state
-  int          exp_snr           [MAX_USERS];
-  int          exp_spread        [MAX_USERS];
-  meas_state_e exp_snr_state     [MAX_USERS];
-  meas_state_e exp_ds_state      [MAX_USERS];
+  int          exp_snr            [MAX_USERS];
+  int          exp_spread         [MAX_USERS];
+  meas_state_e exp_snr_state      [MAX_USERS];
+  meas_state_e exp_ds_state       [MAX_USERS];
 
   // Directed measurement ranges
   bit          range_mode;
@@ -435,13 +441,13 @@ module tb_stats;
   int          range_noise;
   real         chan_amp = 12000.0;
   int          range_checked;
-  int  quality_compared;
-  int  spread_compared;
-  int  meas_checked;
-  real snr_err_sum;
-  real snr_err_max;
-  real spread_err_sum;
-  real spread_err_max;
+  int          quality_compared;
+  int          spread_compared;
+  int          meas_checked;
+  real         snr_err_sum;
+  real         snr_err_max;
+  real         spread_err_sum;
+  real         spread_err_max;
 
   // Users on PRB ranges of their own or sharing one on another comb offset
   task automatic make_scenario(int c);
@@ -600,8 +606,8 @@ module tb_stats;
       tap_delay = urand(0, 40);
       meas_noise = physical ? 300 : urand(20, 4000);
       if (range_mode) begin
-        tap_gain = range_tap_gain;
-        tap_delay = range_tap_delay;
+        tap_gain   = range_tap_gain;
+        tap_delay  = range_tap_delay;
         meas_noise = range_noise;
       end
       for (int p = 0; p < users[u].layers; p++) begin
@@ -649,10 +655,10 @@ module tb_stats;
               ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * positions[i]) / 65536.0
                   + 0.3 * a + 1.1 * p;
               tap = -2.0 * 3.14159265358979 * real'(tap_delay * positions[i]) / 4096.0 + 0.7 * a;
-              m.h[a].re = 16'($rtoi(chan_amp * $cos(ang) + 0.75 * chan_amp * tap_gain * $cos(ang + tap)) +
-                              urand(-meas_noise, meas_noise));
-              m.h[a].im = 16'($rtoi(chan_amp * $sin(ang) + 0.75 * chan_amp * tap_gain * $sin(ang + tap)) +
-                              urand(-meas_noise, meas_noise));
+              m.h[a].re = 16'($rtoi(chan_amp * $cos(ang) + 0.75 * chan_amp * tap_gain *
+                                    $cos(ang + tap)) + urand(-meas_noise, meas_noise));
+              m.h[a].im = 16'($rtoi(chan_amp * $sin(ang) + 0.75 * chan_amp * tap_gain *
+                                    $sin(ang + tap)) + urand(-meas_noise, meas_noise));
             end
             // Anchor rule of the model
             distance = positions[i] - anchor_sc;
@@ -669,10 +675,10 @@ module tb_stats;
               for (int a = 0; a < 4; a++) begin
                 if (a + 4 * g < NA) begin
                   longint hr, hi, ar, ai, ob_r, ob_i;
-                  hr = $signed(m.h[a].re);
-                  hi = $signed(m.h[a].im);
-                  ar = $signed(anchor_h[g][a].re);
-                  ai = $signed(anchor_h[g][a].im);
+                  hr   = $signed(m.h[a].re);
+                  hi   = $signed(m.h[a].im);
+                  ar   = $signed(anchor_h[g][a].re);
+                  ai   = $signed(anchor_h[g][a].im);
                   ob_r = $signed(anchor2_h[g][a].re);
                   ob_i = $signed(anchor2_h[g][a].im);
                   acc_re += hr * ar + hi * ai;
@@ -1418,19 +1424,19 @@ module tb_stats;
     int     scale;
   } bfp_t;
 
-  bit     dop_stored  [  NUM_CTX] [256];
-  int     dop_epoch   [  NUM_CTX] [256];
-  int     dop_pidx    [  NUM_CTX] [256];
-  bit     dop_usable  [  NUM_CTX] [256] [MAX_LAYERS];
-  int     dop_mant    [  NUM_CTX] [256] [MAX_LAYERS] [MAX_ANT][2];
-  int     dop_scale   [  NUM_CTX] [256];
-  bfp_t   dop_dc      [MAX_USERS];
-  bfp_t   dop_d0      [MAX_USERS];
-  bfp_t   dop_d1      [MAX_USERS];
-  int     dop_exp     [        $];
-  int     dop_checked;
-  int     dop_errors;
-  int     dop_nonzero;
+  bit   dop_stored  [  NUM_CTX] [256];
+  int   dop_epoch   [  NUM_CTX] [256];
+  int   dop_pidx    [  NUM_CTX] [256];
+  bit   dop_usable  [  NUM_CTX] [256] [MAX_LAYERS];
+  int   dop_mant    [  NUM_CTX] [256] [MAX_LAYERS] [MAX_ANT][2];
+  int   dop_scale   [  NUM_CTX] [256];
+  bfp_t dop_dc      [MAX_USERS];
+  bfp_t dop_d0      [MAX_USERS];
+  bfp_t dop_d1      [MAX_USERS];
+  int   dop_exp     [        $];
+  int   dop_checked;
+  int   dop_errors;
+  int   dop_nonzero;
 
   function automatic int round10(int value);
     int r;
@@ -1552,9 +1558,9 @@ module tb_stats;
         if ((dop_dc[u].re != 0 || dop_dc[u].im != 0) && dop_d0[u].re > 0 && dop_d1[u].re > 0) begin
           longint ev, v, i, f, value;
           rho_valid = 1;
-          $display("DBG model u%0d dc %0d,%0d s%0d d0 %0d s%0d d1 %0d s%0d", u, dop_dc[u].re, dop_dc[u].im, dop_dc[u].scale, dop_d0[u].re, dop_d0[u].scale, dop_d1[u].re, dop_d1[u].scale);
           ev = 2 * log_value(vector_mag(dop_dc[u].re, dop_dc[u].im)) - log_value(dop_d0[u].re) -
-              log_value(dop_d1[u].re) + 256 * (2 * dop_dc[u].scale - dop_d0[u].scale - dop_d1[u].scale);
+              log_value(dop_d1[u].re) +
+              256 * (2 * dop_dc[u].scale - dop_d0[u].scale - dop_d1[u].scale);
           v = ev >>> 1;
           if (v > 0) rho = 32767;
           else begin
@@ -1564,8 +1570,8 @@ module tb_stats;
             rho = int'(value > 32767 ? 32767 : value);
           end
         end
-        dop_exp.push_back((int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 17) | (rho_valid << 16)
-                          | rho);
+        dop_exp.push_back(
+            (int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 17) | (rho_valid << 16) | rho);
         dop_dc[u] = bfp_empty();
         dop_d0[u] = bfp_empty();
         dop_d1[u] = bfp_empty();
@@ -1705,9 +1711,10 @@ module tb_stats;
                snr_true, tolerance_db);
       errors++;
     end
-    $display("range %s: %0d PRB, comb %0d, multi %0d, true %0.2f dB, SNR %0.2f dB state %0d, delay spread %0d state %0d",
-             name, prbs, 1 << comb_shift, multi, snr_true, got_snr, got.snr_state,
-             got.delay_spread, got.ds_state);
+    $display(
+        "range %s: %0d PRB, comb %0d, multi %0d, true %0.2f dB, SNR %0.2f dB state %0d, delay spread %0d state %0d",
+        name, prbs, 1 << comb_shift, multi, snr_true, got_snr, got.snr_state, got.delay_spread,
+        got.ds_state);
     range_checked++;
   endtask
 
