@@ -1691,7 +1691,8 @@ module tb_stats;
     ctx_cfg[c].users[0].group_multi = multi;
     for (int p = 0; p < MAX_PORTS; p++) phase_true[0][p] = urand(-800, 800);
     repeat (3) @(posedge clk);
-    // Uniform noise of amplitude A has variance A^2 / 3 a component
+    // Uniform noise of amplitude A has variance A^2 / 3 a component. A tap of
+    // gain 4/3 at a quarter turn a spacing cancels the lag-2S correlation.
     chan_amp = (snr_db < 0.0) ? 4000.0 : 12000.0;
     range_tap_gain = tap_gain;
     range_tap_delay = tap_delay;
@@ -1699,6 +1700,8 @@ module tb_stats;
         $rtoi($sqrt(1.5 * chan_amp * chan_amp * $pow(10.0, -snr_db / 10.0)) + 0.5);
     snr_true = 10.0 * $log10(chan_amp * chan_amp * (1.0 + 0.5625 * tap_gain * tap_gain)
                              / (range_noise == 0 ? 1.0e-9 : 2.0 * range_noise * range_noise / 3.0));
+    // Despread estimates of a multi-port group carry the noise of four REs
+    if (multi) snr_true -= 10.0 * $log10(4.0);
     measure(c, 0, 1);
     got = est_meas[c][0];
     got_snr = real'(int'(got.snr)) / 16.0;
@@ -1734,7 +1737,7 @@ module tb_stats;
     range_case("full_multi_10db", 273, 1, 1, 10.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
     range_case("full_tap_20db", 273, 1, 0, 20.0, 0.6, 30, MEAS_VALID, MEAS_VALID, 3.0);
     range_case("zero_noise", 8, 1, 0, 100.0, 0.0, 0, MEAS_HIGH, MEAS_VALID, 0.0);
-    range_case("wide_spread", 64, 2, 0, 30.0, 1.0, 600, MEAS_VALID, MEAS_HIGH, 40.0);
+    range_case("wide_spread", 64, 2, 0, 30.0, 1.3333, 256, MEAS_VALID, MEAS_HIGH, 40.0);
     range_mode = 0;
     $display("checked %0d directed measurement cases", range_checked);
     if (errors == 0 && range_checked == 13) $display("PASS tb_stats");
