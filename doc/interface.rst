@@ -1317,9 +1317,11 @@ Requests that meet
    * - a report burst fails for good and the slot is flushed before the
        record is written
      - the report is dropped and REC_REPORT_ERROR is still written
-   * - threshold or class map written while jobs run
-     - a choice made after the write uses the new value; choices already
-       made keep theirs
+   * - EST_RULE, EST_LMMSE_GAIN, EST_BIAS or FSMOOTH_WINDOW written while
+       jobs run
+     - a choice made after the write uses the new value, and a choice made
+       in the cycle of the write may see either; choices already made keep
+       theirs
    * - BANK_CTRL load command while a load is in progress
      - ignored, BANK_STATUS bit 3 set; the running load continues
    * - BANK_CTRL load command while jobs run

@@ -152,7 +152,7 @@
 #define TCE_EST_GAIN_BYTE(bank, dc) (3u * (bank) + (dc))
 #define TCE_EST_GAIN_WORDS          6u
 
-/* Estimator codes, as in the descriptor and the class map */
+/* Estimator codes, as in the descriptor and EST_RULE */
 #define TCE_EST_ADAPTIVE  0u
 #define TCE_EST_LINEAR    1u
 #define TCE_EST_AVERAGING 2u
