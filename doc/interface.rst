@@ -1277,9 +1277,7 @@ all ones and are cleared by reset.
      - rtl/tce_est_rule_pkg.sv
      - bias a of the predicted MSE for index i = 32 dc + 16 pc + 4 zc + sc,
        as -a/4 dB: byte 0 linear, byte 1 averaging, byte 2 DFT, byte 3
-       LMMSE (doc/design/finterp.rst, Selection). Read at each choice, so
-       a write takes effect from the next choice on, and a choice made in
-       the cycle of the write may see either value.
+       LMMSE (doc/design/finterp.rst, Selection). Read at each choice.
 
 Requests that meet
 ------------------
