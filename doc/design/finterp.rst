@@ -218,8 +218,10 @@ their spacing from the lower one has the gain (1 - t)^2 + t^2, an output a
 distance t spacings beyond an edge estimate (1 + t)^2 + t^2, a lone estimate
 1, and each estimate carries 1/4 of the RE noise when pc is 1. Averaging
 first replaces every estimate by the mean of the n estimates in its
-two-PRB bundle, which divides the gain of each end by its own n, and the
-allocation starts on a bundle boundary for this computation. GD is
+two-PRB bundle. An output between two means of different bundles has the
+gain (1 - t)^2 / n_a + t^2 / n_b (and likewise beyond an edge), and an
+output whose two ends lie in one bundle is that bundle's mean, with the gain
+1 / n. The allocation starts on a bundle boundary for this computation. GD is
 10 log10(D x 512 / 4096) in 1/16 dB, the study's L/M for the reset window,
 and W(x) = rnd(48 (L(x) - 2304), 8) corrects it for another window, with
 L of doc/design/stats.rst (48 / 256 is 16 x 10 log10(2) / 256, rounded to
