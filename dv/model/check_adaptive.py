@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
-"""Adaptive selection against the better fixed estimator in double precision"""
+"""Adaptive choice by predicted MSE against the better fixed estimator in double precision"""
 
 import argparse
-import itertools
+import collections
+import multiprocessing
+import pathlib
+import pickle
 import sys
+import zlib
 
 import numpy as np
 
@@ -11,183 +15,252 @@ import tce_model
 
 MARGIN_DB = 0.5
 FIXED = ("linear", "averaging", "dft", "lmmse")
-DELAY_THRESHOLDS = (2, 4, 8, 15, 30, 45, 61, 90, 120, 240)
+GRID_SIZES = (12, 144)
+GRID_PORTS = (1, 2, 4)
+DERIVE_SIZES = (2, 8, 12, 144)
+TABLE = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "est_rule.txt"
+BANKS = tce_model.design_banks()
+LMMSE_GAINS = tce_model.bank_gains_db(BANKS)
 
 
-def collect(rng, case, snr_db, realizations, prbs=8, combs=(2, 4, 8)):
-    """Per realization: measured SNR and delay spread, and the error power of every fixed estimator."""
+def port_shifts(rng, ports):
+    """Effective shifts of one user's ports, orthogonal over a block of four pilots."""
+    base = int(rng.integers(0, 8))
+    spacing = {1: 8, 2: 4, 3: 2, 4: 2}[ports]
+    return [(base + spacing * port) % 8 for port in range(ports)]
+
+
+def realization(rng, case, snr_db, prbs, ports, comb, noiseless):
+    """Measurements and the error of every fixed estimator for one pilot symbol of one user."""
     model, doppler = tce_model.CASES[case]
     delays = tce_model.CHANNELS[model][0]
-    snr = 10.0 ** (snr_db / 10.0)
     first_sc = 48
     count_sc = 12 * prbs
+    offset = int(rng.integers(0, comb))
+    shifts = port_shifts(rng, ports)
     subcarriers = np.arange(first_sc, first_sc + count_sc)
-    records = []
-    for index in range(realizations):
-        comb = combs[index % len(combs)]
-        offset = int(rng.integers(0, comb))
-        gains = tce_model.tap_gains(rng, model, 8, [0.0], doppler)
-        channel = tce_model.response_from_taps(gains, delays, subcarriers)[0]
-        positions = tce_model.pilot_positions(first_sc, count_sc, comb, offset)
-        pilots = np.exp(1j * np.pi / 4 * (2 * rng.integers(0, 4, len(positions)) + 1))
-        noise = (rng.normal(size=(len(positions), 8)) + 1j * rng.normal(size=(len(positions), 8)))
-        received = channel[positions - first_sc] * pilots[:, None] + noise / np.sqrt(2.0 * snr)
-        estimates = tce_model.ls_estimate(received, pilots)
-        measured_snr, measured_delay = tce_model.measure(positions, estimates, comb)
-        errors = []
-        for name in FIXED:
-            out, step, _ = tce_model.estimate_user(received, pilots, first_sc, count_sc, comb, offset,
-                                                   estimator=name)
-            out = out * tce_model.ramp(step, subcarriers)[:, None]
-            errors.append(np.mean(np.abs(out - channel) ** 2))
-        records.append((measured_snr, measured_delay, comb, prbs, np.array(errors)))
-    return records
+    channels = [tce_model.response_from_taps(tce_model.tap_gains(rng, model, 8, [0.0], doppler), delays,
+                                             subcarriers)[0] for _ in shifts]
+    positions = tce_model.pilot_positions(first_sc, count_sc, comb, offset)
+    pilots = np.exp(1j * np.pi / 4 * (2 * rng.integers(0, 4, len(positions)) + 1))
+    clean = sum(channel[positions - first_sc] * (pilots * tce_model.code(shift, len(positions)))[:, None]
+                for channel, shift in zip(channels, shifts))
+    sigma = 10.0 ** (-snr_db / 20.0)
+    noise = (rng.normal(size=clean.shape) + 1j * rng.normal(size=clean.shape)) * sigma / np.sqrt(2.0)
+    received = clean + noise
+
+    # Measure every port as the measurement pass does and combine them for the user
+    measured = []
+    for shift in shifts:
+        own = received / pilots[:, None] * np.conj(tce_model.code(shift, len(positions)))[:, None]
+        if ports == 1:
+            measured.append(tce_model.measure_states(positions, own, comb))
+        else:
+            places, values = tce_model.despread(own, positions, comb)
+            measured.append(tce_model.measure_states(places, values, 4 * comb, True))
+    user = tce_model.user_states(measured)
+    _, _, bank = tce_model.choose_by_mse(user, comb, ports > 1, prbs, np.zeros((96, 4), int), LMMSE_GAINS)
+
+    # Run every fixed estimator, and on the noiseless samples for the bias
+    errors, biases = [], []
+    step = None
+    for name in FIXED:
+        outs, step, _ = tce_model.estimate_group(received, pilots, first_sc, count_sc, comb, offset, shifts, name,
+                                                 step, BANKS, bank)
+        errors.append(np.mean([np.mean(np.abs(out * tce_model.ramp(step, subcarriers)[:, None] - channel) ** 2)
+                               for out, channel in zip(outs, channels)]))
+        if noiseless:
+            outs, _, _ = tce_model.estimate_group(clean, pilots, first_sc, count_sc, comb, offset, shifts, name,
+                                                  step, BANKS, bank)
+            biases.append(np.mean([np.mean(np.abs(out * tce_model.ramp(step, subcarriers)[:, None] - channel) ** 2)
+                                   for out, channel in zip(outs, channels)]))
+    return {"measured": user, "comb": comb, "ports": ports, "prbs": prbs, "bank": bank, "snr_db": snr_db,
+            "errors": np.array(errors), "biases": np.array(biases)}
 
 
-def classes(records, thresholds, delay_threshold):
-    snr = np.array([record[0] for record in records])
-    delay = np.array([record[1] for record in records])
-    return 2 * sum((snr >= threshold).astype(int) for threshold in thresholds) + (delay >= delay_threshold)
+def draw_point(job):
+    """Every realization of one grid point, combs in turn, from a generator of the seed and point."""
+    seed, index, case, snr_db, prbs, ports, count, noiseless = job
+    rng = np.random.default_rng([seed, index])
+    combs = [comb for comb in tce_model.COMBS if ports == 1 or 12 * prbs // comb >= 4]
+    return [realization(rng, case, snr_db, prbs, ports, combs[k % len(combs)], noiseless) for k in range(count)]
 
 
-def evaluate(points, thresholds, delay_threshold, class_map):
-    """MSE in dB of every fixed estimator and of the adaptive choice, per grid point."""
-    results = []
-    for records in points:
-        errors = np.array([record[4] for record in records])
-        picks = []
-        for record, klass in zip(records, classes(records, thresholds, delay_threshold)):
-            code = (class_map >> (4 * klass)) & 15
-            name = tce_model.POLICY_NAMES.get(code, "linear")
-            if name == "dft" and record[3] < record[2]:
-                name = "linear"
-            picks.append(FIXED.index(name))
-        adaptive = errors[np.arange(len(records)), picks].mean()
-        results.append((10.0 * np.log10(errors.mean(axis=0)), 10.0 * np.log10(adaptive), picks))
-    return results
+def draw(seed, points, realizations, noiseless, workers, cache=None):
+    """Realizations of every point, kept in the cache folder when one is given."""
+    key = f"{seed}_{realizations}_{int(noiseless)}_{zlib.crc32(repr(points).encode()):08x}"
+    path = pathlib.Path(cache) / f"draw_{key}.pickle" if cache else None
+    if path and path.exists():
+        print(f"check_adaptive: seed {seed} taken from {path}", flush=True)
+        return pickle.loads(path.read_bytes())
+    jobs = [(seed, index, case, snr_db, prbs, ports, realizations, noiseless)
+            for index, (case, snr_db, prbs, ports) in enumerate(points)]
+    with multiprocessing.Pool(workers) as pool:
+        result = pool.map(draw_point, jobs)
+    if path:
+        path.parent.mkdir(parents=True, exist_ok=True)
+        path.write_bytes(pickle.dumps(result))
+    return result
 
 
-def worst_excess(results):
-    return max(adaptive - fixed.min() for fixed, adaptive, _ in results)
+def cell_of(record):
+    """Bias index of a realization, or None where the user falls back for want of a measurement."""
+    snr_state, _, ds_state, delay = record["measured"]
+    if snr_state in ("none", "low") or ds_state == "none":
+        return None
+    multi = record["ports"] > 1
+    spacing = 4 * record["comb"] if multi else record["comb"]
+    spread = tce_model.spread_class(delay, ds_state, spacing)
+    return tce_model.bias_index(record["comb"], multi, record["prbs"], spread)
 
 
-def tune(points, levels, delay_thresholds):
-    """Thresholds, delay threshold and class map with the least worst excess over the points.
+def noise_power(record, name):
+    """Noise term of the rule for one estimator of a realization, as a power."""
+    snr_state, snr, _, _ = record["measured"]
+    if snr_state == "high":
+        return 0.0
+    comb = record["comb"]
+    gain = tce_model.gain_db(name, comb, record["ports"] > 1, record["prbs"],
+                             lmmse_gain_db=LMMSE_GAINS[record["bank"], tce_model.comb_class(comb)])
+    return 10.0 ** ((gain - snr) / 10.0)
 
-    Every class map is tried for every ordered set of three SNR thresholds
-    drawn from levels (equal ones allowed) and every delay threshold.
+
+def derive(records, method):
+    """Bias bytes a[index][estimator] from the mean MSE above the noise term in each cell.
+
+    With method "noiseless" the part above the noise term is the error of the
+    same estimator on the noiseless samples, which is exact for every one of
+    them because each is linear in its input. With "excess" it is the error
+    on the noisy samples less the rule's noise term at the measured SNR. A
+    cell without realizations takes the nearest spread class, then the
+    nearest size class, of the same comb and port class.
     """
-    errors = [np.array([record[4] for record in records]) for records in points]
-    snr = [np.array([record[0] for record in records]) for records in points]
-    delay = [np.array([record[1] for record in records]) for records in points]
-    scale = np.array([1.0 / (len(error) * error.mean(axis=0).min()) for error in errors])
-    halves = np.array(list(itertools.product(range(4), repeat=4)))
-    bins = len(levels) + 1
-    best = (np.inf, None)
-    for delay_threshold in delay_thresholds:
-
-        # Sum the errors per point, delay class and SNR bin, cumulative over the bins
-        cumulative = np.zeros((len(points), 2, bins, 4))
-        for index in range(len(points)):
-            level = np.searchsorted(levels, snr[index], side="right")
-            long_delay = (delay[index] >= delay_threshold).astype(int)
-            np.add.at(cumulative[index], (long_delay, level), errors[index])
-        cumulative = np.cumsum(cumulative, axis=2)
-        total = cumulative[:, :, -1]
-
-        # Try every class map for each set of SNR thresholds
-        for low, middle, high in itertools.combinations_with_replacement(range(len(levels)), 3):
-            below = [cumulative[:, :, low], cumulative[:, :, middle], cumulative[:, :, high]]
-            per_snr = [below[0], below[1] - below[0], below[2] - below[1], total - below[2]]
-            sums = np.stack([per_snr[klass // 2][:, klass % 2] for klass in range(8)], axis=1)
-            first = sum(sums[:, klass, halves[:, klass]] for klass in range(4))
-            second = sum(sums[:, 4 + klass, halves[:, klass]] for klass in range(4))
-            ratio = (first[:, :, None] + second[:, None, :]) * scale[:, None, None]
-            worst = ratio.max(axis=0)
-            pick = np.unravel_index(np.argmin(worst), worst.shape)
-            if worst[pick] < best[0]:
-                codes = list(halves[pick[0]]) + list(halves[pick[1]])
-                class_map = sum(int(code + 1) << (4 * klass) for klass, code in enumerate(codes))
-                thresholds = (float(levels[low]), float(levels[middle]), float(levels[high]))
-                best = (float(worst[pick]), (thresholds, delay_threshold, class_map))
-    return 10.0 * np.log10(best[0]), best[1]
+    sums = np.zeros((96, 4))
+    counts = np.zeros(96)
+    for record in records:
+        index = cell_of(record)
+        if index is None:
+            continue
+        counts[index] += 1
+        for column, name in enumerate(FIXED):
+            if method == "noiseless":
+                sums[index, column] += record["biases"][column]
+            else:
+                sums[index, column] += record["errors"][column] - noise_power(record, name)
+    table = np.zeros((96, 4), int)
+    for index in range(96):
+        base = index & ~15
+        zc, sc = (index >> 2) & 3, index & 3
+        order = sorted(range(16), key=lambda other: (abs((other >> 2) - zc), abs((other & 3) - sc), other))
+        source = next((base + other for other in order if counts[base + other]), None)
+        if source is None:
+            continue
+        mean = np.maximum(sums[source] / counts[source], 10.0 ** (-63.75 / 10.0))
+        table[index] = np.clip(np.round(-4.0 * 10.0 * np.log10(mean)), 0, 255).astype(int)
+    return table, counts
 
 
-def report(label, grid, results, seed, realizations, thresholds, delay_threshold, class_map):
-    """Print every point and return the number of points above the margin."""
-    print(f"check_adaptive: {label} values on seed {seed}, {realizations} realizations a point, "
-          f"thresholds {thresholds} dB, delay {delay_threshold}, class map 0x{class_map:08X}", flush=True)
-    print(f"{'case':>10} {'SNR':>5} " + " ".join(f"{name:>9}" for name in FIXED)
+def write_table(table, counts, path, seeds, realizations, method):
+    """Write the reset values of EST_BIAS and EST_LMMSE_GAIN as the testbench reads them."""
+    gains = np.clip(np.round(-4.0 * LMMSE_GAINS), 0, 255).astype(int)
+    with open(path, "w") as handle:
+        handle.write(f"# Reset values of EST_BIAS and EST_LMMSE_GAIN, generated by dv/model/check_adaptive.py "
+                     f"--derive-seed {' '.join(str(seed) for seed in seeds)} --realizations {realizations} "
+                     f"--method {method} --write-table\n")
+        handle.write("# bias <index 32 dc + 16 pc + 4 zc + sc> <a of linear, averaging, DFT, LMMSE, bias -a/4 dB>"
+                     "  # realizations of the cell\n")
+        for index in range(96):
+            handle.write(f"bias {index:2d} " + " ".join(f"{value:3d}" for value in table[index])
+                         + f"  # {int(counts[index])}\n")
+        handle.write("# gain <bank> <comb class> <g, noise gain -g/4 dB of tce_model.design_banks()>\n")
+        for bank in range(len(BANKS)):
+            for dc in range(len(tce_model.COMBS)):
+                handle.write(f"gain {bank} {dc} {gains[bank, dc]:3d}\n")
+
+
+def evaluate(point_records, table):
+    """MSE in dB of every fixed estimator and of the choice, and the choice counts."""
+    errors = np.array([record["errors"] for record in point_records])
+    picks = []
+    for record in point_records:
+        name, _, bank = tce_model.choose_by_mse(record["measured"], record["comb"], record["ports"] > 1,
+                                                record["prbs"], table, LMMSE_GAINS)
+        if name == "lmmse" and bank != record["bank"]:
+            raise RuntimeError("the bank of the choice differs from the one the realization used")
+        picks.append(FIXED.index(name))
+    adaptive = errors[np.arange(len(picks)), picks].mean()
+    return 10.0 * np.log10(errors.mean(axis=0)), 10.0 * np.log10(adaptive), picks
+
+
+def report(seed, points, draws, table):
+    """Print every point and return the worst excess and the number of points above the margin."""
+    print(f"{'case':>10} {'SNR':>5} {'PRB':>4} {'ports':>5} " + " ".join(f"{name:>9}" for name in FIXED)
           + f" {'adaptive':>9} {'excess':>7}", flush=True)
     misses = 0
-    for (case, snr_db), (fixed, adaptive, picks) in zip(grid, results):
+    worst = -np.inf
+    for (case, snr_db, prbs, ports), records in zip(points, draws):
+        fixed, adaptive, picks = evaluate(records, table)
         excess = adaptive - fixed.min()
+        worst = max(worst, excess)
         verdict = "ok" if excess <= MARGIN_DB else "off"
         misses += verdict == "off"
         counts = ",".join(f"{FIXED[code]}:{picks.count(code)}" for code in sorted(set(picks)))
-        print(f"{case:>10} {snr_db:5.1f} " + " ".join(f"{value:9.2f}" for value in fixed)
+        print(f"{case:>10} {snr_db:5.1f} {prbs:4d} {ports:5d} " + " ".join(f"{value:9.2f}" for value in fixed)
               + f" {adaptive:9.2f} {excess:7.2f}  {verdict}  {counts}", flush=True)
-    print(f"{label}, seed {seed}: worst excess of adaptive over the better fixed estimator "
-          f"{worst_excess(results):.2f} dB against {MARGIN_DB} dB, {misses} of {len(grid)} points off",
-          flush=True)
-    return misses
+    print(f"seed {seed}: worst excess of adaptive over the better fixed estimator {worst:.2f} dB against "
+          f"{MARGIN_DB} dB, {misses} of {len(points)} points off", flush=True)
+    return worst, misses
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, nargs="+", default=[2000], help="seeds to measure on")
-    parser.add_argument("--realizations", type=int, default=60)
+    parser.add_argument("--seed", type=int, nargs="+", default=[2], help="seeds to measure on")
+    parser.add_argument("--realizations", type=int, default=12, help="realizations a point, combs in turn")
     parser.add_argument("--snr", type=float, nargs="*", default=tce_model.SNR_GRID_DB)
     parser.add_argument("--cases", nargs="*", default=list(tce_model.CASES))
-    parser.add_argument("--tune-seed", type=int, nargs="+",
-                        help="tune thresholds and class map on these seeds, pooled, first")
-    parser.add_argument("--tune-step", type=float, default=2.5, help="SNR threshold step of the search, dB")
-    parser.add_argument("--values", nargs=5, metavar=("T0", "T1", "T2", "DELAY", "MAP"),
-                        help="measure these thresholds (dB), delay threshold and class map (hex)")
-    parser.add_argument("--no-reset", action="store_true", help="leave out the reset values")
-    parser.add_argument("--bank-delays", type=float, nargs=2, metavar=("SHORT", "LONG"),
-                        help="design delays of the banks of delay classes 0 and 1, in us")
+    parser.add_argument("--sizes", type=int, nargs="*", default=list(GRID_SIZES))
+    parser.add_argument("--ports", type=int, nargs="*", default=list(GRID_PORTS))
+    parser.add_argument("--derive-seed", type=int, nargs="+", help="derive the bias table on these seeds first")
+    parser.add_argument("--write-table", action="store_true", help=f"write the derived table to {TABLE}")
+    parser.add_argument("--table", default=str(TABLE), help="bias table to measure when none is derived")
+    parser.add_argument("--method", choices=("noiseless", "excess"), default="noiseless",
+                        help="how the derivation takes the part of the MSE above the noise term")
+    parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--cache", help="keep the drawn realizations in this folder and reuse them")
     args = parser.parse_args()
-    if args.bank_delays:
-        tce_model.BANK_DESIGN = [(snr_db, delay * 1.0e-6) for snr_db, _ in tce_model.BANK_DESIGN[::2]
-                                 for delay in args.bank_delays]
-        print(f"check_adaptive: bank delays {args.bank_delays} us", flush=True)
-    grid = [(case, snr_db) for case in args.cases for snr_db in args.snr]
-    settings = []
-    if not args.no_reset:
-        settings.append(("reset", tce_model.SNR_THRESHOLDS_DB, tce_model.DELAY_THRESHOLD, tce_model.CLASS_MAP))
-    if args.values:
-        thresholds = tuple(float(value) for value in args.values[:3])
-        settings.append(("given", thresholds, int(args.values[3]), int(args.values[4], 16)))
 
-    # Tune on seeds of their own
-    if args.tune_seed:
-        points = [[] for _ in grid]
-        for seed in args.tune_seed:
-            rng = np.random.default_rng(seed)
-            print(f"check_adaptive: drawing tuning seed {seed}", flush=True)
-            for index, (case, snr_db) in enumerate(grid):
-                points[index] += collect(rng, case, snr_db, args.realizations)
-        print(f"check_adaptive: tuning on {len(grid)} points, {len(points[0])} realizations a point", flush=True)
-        levels = np.arange(-5.0, 30.0 + args.tune_step / 2, args.tune_step)
-        score, (thresholds, delay_threshold, class_map) = tune(points, levels, DELAY_THRESHOLDS)
-        print(f"tuned: thresholds {thresholds} dB, delay {delay_threshold}, class map 0x{class_map:08X}, "
-              f"worst excess {score:.2f} dB on the tuning seed", flush=True)
-        settings.append(("tuned", thresholds, delay_threshold, class_map))
+    # Derive the table on seeds of its own
+    if args.derive_seed:
+        points = [(case, snr_db, prbs, ports) for case in tce_model.CASES for snr_db in tce_model.SNR_GRID_DB
+                  for prbs in DERIVE_SIZES for ports in GRID_PORTS]
+        records = []
+        for seed in args.derive_seed:
+            print(f"check_adaptive: deriving on seed {seed}, {len(points)} points, {args.realizations} "
+                  f"realizations a point", flush=True)
+            for point in draw(seed, points, args.realizations, True, args.workers, args.cache):
+                records += point
+        table, counts = derive(records, args.method)
+        if args.write_table:
+            write_table(table, counts, args.table, args.derive_seed, args.realizations, args.method)
+            print(f"check_adaptive: table written to {args.table}", flush=True)
+    else:
+        table = tce_model.read_bias_table(args.table)
+        print(f"check_adaptive: table read from {args.table}", flush=True)
 
-    # Measure every setting on the other seeds
+    # Measure on the other seeds
+    points = [(case, snr_db, prbs, ports) for case in args.cases for snr_db in args.snr for prbs in args.sizes
+              for ports in args.ports]
     misses = 0
+    worst = -np.inf
     for seed in args.seed:
-        rng = np.random.default_rng(seed)
-        print(f"check_adaptive: drawing seed {seed}", flush=True)
-        points = [collect(rng, case, snr_db, args.realizations) for case, snr_db in grid]
-        for label, thresholds, delay_threshold, class_map in settings:
-            results = evaluate(points, thresholds, delay_threshold, class_map)
-            missed = report(label, grid, results, seed, args.realizations, thresholds, delay_threshold,
-                            class_map)
-            if label == settings[-1][0]:
-                misses += missed
-    print(("PASS" if misses == 0 else "FAIL") + f" check_adaptive ({misses} points off)", flush=True)
+        print(f"check_adaptive: measuring on seed {seed}, {len(points)} points, {args.realizations} realizations "
+              f"a point", flush=True)
+        draws = draw(seed, points, args.realizations, False, args.workers, args.cache)
+        seed_worst, seed_misses = report(seed, points, draws, table)
+        worst = max(worst, seed_worst)
+        misses += seed_misses
+    print(("PASS" if misses == 0 else "FAIL") + f" check_adaptive (worst excess {worst:.2f} dB, {misses} points off)",
+          flush=True)
     return 1 if misses else 0
 
 

@@ -272,11 +272,12 @@ def mirror(index, count):
 
 
 def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, spacing=8,
-                  window_len=512):
+                  window_len=512, extension=None):
     """DFT smoothing of one port from its comb group's sequence z[k, antenna].
 
     shift and step are the port's relative to the group's first port, whose code
-    and ramp the sequence no longer carries.
+    and ramp the sequence no longer carries. extension(k) gives the sequence at
+    a pilot index k outside it, and mirroring is used without it.
     """
     plan = dft_subbands(comb, prb_count)
     if plan is None:
@@ -291,7 +292,11 @@ def dft_smoothing(sequence, first_sc, prb_start, prb_count, comb, shift, step, s
     out = np.zeros((12 * prb_count, sequence.shape[1]), complex)
     bounds = [0] + splits + [12 * prb_count]
     for band, start in enumerate(starts):
-        taps = sequence[[mirror(start + i, count) for i in range(points)]]
+        indices = start + np.arange(points)
+        taps = sequence[[mirror(index, count) for index in indices]]
+        if extension is not None:
+            for place in np.flatnonzero((indices < 0) | (indices >= count)):
+                taps[place] = extension(int(indices[place]))
         delay = np.fft.ifft(taps, axis=0) * points
         to_forward = int(round(forward * ((-step) % 1.0))) % forward
         to_idft = int(round(points * ((-comb * step) % 1.0))) % points
@@ -349,6 +354,13 @@ def measure(positions, estimates, spacing, multi_port=False):
     snr = 128.0 if den <= 0 else 10.0 * np.log10(num / den) - (10.0 * np.log10(4.0) if multi_port else 0.0)
     delay = 0.0 if dif <= 0 else np.sqrt(dif / num) * 4096.0 / (np.sqrt(2.0) * np.pi * spacing)
     return snr, delay
+
+
+def measure_flagged(positions, estimates, spacing, multi_port=False):
+    """SNR, delay spread and whether each could be measured: no triple or no noise term flags the SNR."""
+    snr, delay = measure(positions, estimates, spacing, multi_port)
+    measured = -128.0 < snr < 128.0
+    return snr, delay, measured, snr > -128.0
 
 
 def choose(snr, delay, comb, prb_count, thresholds=SNR_THRESHOLDS_DB, delay_threshold=DELAY_THRESHOLD,
@@ -464,3 +476,305 @@ def estimate_user(received, pilots, first_sc, count_sc, comb, offset, shift=0, e
 def noise_terms(comb):
     """Noise-only MSE terms over sigma^2/A^2: pilot, interpolated, extrapolated."""
     return 1.0, (2 * comb - 1) / (3 * comb), (8 * comb - 1) / (3 * comb)
+
+
+# ----------------------------------------------------------------------
+# Comb group of one user with several ports
+# ----------------------------------------------------------------------
+
+def group_step(positions, sequence, shifts, comb):
+    """One ramp for every port of a user, from the products of its despread estimates summed over ports."""
+    if len(shifts) == 1:
+        return phase_step(positions, sequence * np.conj(code(shifts[0], len(positions)))[:, None], comb)
+    total = 0.0j
+    for shift in shifts:
+        places, values = despread(sequence * np.conj(code(shift, len(positions)))[:, None], positions, comb)
+        anchor = 0
+        for index in range(1, len(places)):
+            gap = places[index] - places[anchor]
+            if gap == 4 * comb:
+                total += np.vdot(values[anchor], values[index])
+                anchor = index
+            elif gap > 4 * comb:
+                anchor = index
+    return 0.0 if total == 0 else np.angle(total) / (2.0 * np.pi * 4 * comb)
+
+
+def shift_spacing(shifts):
+    """Smallest cyclic distance between the shifts of a group, in eighths of the symbol, 8 for one port."""
+    if len(shifts) == 1:
+        return 8
+    return min(min((a - b) % 8, (b - a) % 8) for a in shifts for b in shifts if a != b)
+
+
+def port_extension(positions, port_values, shifts, count):
+    """Edge extension of a group sequence, each port's estimates extended flat and re-spread with its code."""
+    def extend(index):
+        side = 0 if index < 0 else -1
+        total = 0.0
+        for shift, (places, values) in zip(shifts, port_values):
+            total = total + values[side] * np.exp(1j * np.pi * ((shift * index) % 8) / 4.0)
+        return total
+    return extend
+
+
+def estimate_group(received, pilots, first_sc, count_sc, comb, offset, shifts, estimator="linear", step=None,
+                   banks=None, bank=0, edge="port"):
+    """Ramp-free estimates of every port of a one-user comb group, the ramp step and the estimator used.
+
+    received holds y[k, antenna] at the group's pilot REs. A group of one port
+    is estimated at every pilot, a group of several from the estimates
+    despread over blocks of four pilots with the user's ramp removed first.
+    edge is "port" for the per-port extension of DFT smoothing and "mirror"
+    for the mirrored group sequence.
+    """
+    positions = pilot_positions(first_sc, count_sc, comb, offset)[:len(pilots)]
+    sequence = received / pilots[:, None]
+    if step is None:
+        step = group_step(positions, sequence, shifts, comb)
+    flat = sequence * ramp(-step, positions)[:, None]
+    multi = len(shifts) > 1
+    port_values = []
+    for shift in shifts:
+        own = flat * np.conj(code(shift, len(positions)))[:, None]
+        port_values.append(despread(own, positions, comb) if multi else (positions, own))
+    used = estimator
+    if used == "dft" and count_sc // 12 < comb:
+        used = "linear"
+    if used == "lmmse" and multi:
+        used = "linear"
+    outputs = []
+    for index, (places, values) in enumerate(port_values):
+        if used == "linear":
+            out = interpolate(places, values, first_sc, count_sc)
+        elif used == "averaging":
+            out = averaging(places, values, first_sc, count_sc)
+        elif used == "lmmse":
+            if banks is None:
+                banks = design_banks()
+            out = lmmse(places, values, first_sc, count_sc, comb, offset % comb, banks[bank][comb])
+        elif used == "dft":
+            relative = (shifts[index] - shifts[0]) % 8
+            extension = None
+            if multi and edge == "port":
+                extension = port_extension(positions, port_values, shifts, len(positions))
+            group = flat * np.conj(code(shifts[0], len(positions)))[:, None]
+            if extension is not None:
+                base = extension
+                extension = lambda k, base=base: base(k) * np.exp(-1j * np.pi * ((shifts[0] * k) % 8) / 4.0)
+            out = dft_smoothing(group, positions[0], first_sc // 12, count_sc // 12, comb, relative, 0.0,
+                                spacing=shift_spacing(shifts), extension=extension)
+        else:
+            raise ValueError(f"unknown estimator {estimator}")
+        outputs.append(out)
+    return outputs, step, used
+
+
+# ----------------------------------------------------------------------
+# Measurement states and the choice by predicted MSE
+# ----------------------------------------------------------------------
+
+SNR_HIGH_DB = 50.0
+SNR_LOW_DB = -20.0
+SPREAD_HIGH = 1085.0
+SNR_BANDS_DB = (0.0, 10.0, 20.0)
+COMBS = (2, 4, 8)
+RULE_SIZES = (1, 5, 17, 95)
+DEFAULT_ESTIMATOR = "averaging"
+
+
+def measure_states(positions, estimates, spacing, multi_port=False):
+    """SNR and delay spread of one stream with their states, from the second difference and lags S and 2S.
+
+    Returns (snr_state, snr in dB, ds_state, delay spread in units of 1/4096
+    symbol); a state is "valid", "none", "low" or "high", and the value of a
+    state other than valid is the one its state table gives.
+    """
+    power0 = weighted = 0.0
+    lag1 = lag2 = 0.0j
+    triples = 0
+    previous = None
+    anchor = 0
+    run = False
+    for index in range(1, len(positions)):
+        gap = positions[index] - positions[anchor]
+        if gap == spacing:
+            if run:
+                h0, h1, h2 = estimates[index], estimates[anchor], estimates[previous]
+                power0 += np.vdot(h0, h0).real
+                weighted += (np.vdot(h0, h0) + 4 * np.vdot(h1, h1) + np.vdot(h2, h2)).real
+                lag1 += np.vdot(h1, h0) + np.vdot(h2, h1)
+                lag2 += np.vdot(h2, h0)
+                triples += 1
+            previous, anchor, run = anchor, index, True
+        elif gap > spacing:
+            anchor, run = index, False
+    if triples == 0:
+        return "none", 0.0, "none", 0.0
+    b = abs(lag1)
+    c = abs(lag2)
+    den = weighted - 4 * b + 2 * c
+    num = 6 * power0 - den
+    if den <= 0:
+        snr_state, snr = "high", SNR_HIGH_DB
+    else:
+        snr = 10.0 * np.log10(num / den) - (10.0 * np.log10(4.0) if multi_port else 0.0) if num > 0 else -np.inf
+        if snr > SNR_HIGH_DB:
+            snr_state, snr = "high", SNR_HIGH_DB
+        elif num <= 0 or snr < SNR_LOW_DB:
+            snr_state, snr = "low", SNR_LOW_DB
+        else:
+            snr_state = "valid"
+    a1 = b / 2.0
+    a2 = c
+    if (a2 == 0 and a1 > 0) or (a1 > 0 and a1 >= 64 * a2):
+        return snr_state, snr, "high", SPREAD_HIGH / spacing
+    if a1 - a2 <= 0:
+        return snr_state, snr, "valid", 0.0
+    g = np.log(a1 / a2) / 3.0
+    return snr_state, snr, "valid", 4096.0 * np.sqrt(g) / (np.sqrt(2.0) * np.pi) / spacing
+
+
+def user_states(ports):
+    """One user's SNR and delay spread from the (snr_state, snr, ds_state, ds) of each of its ports."""
+    snr_states = [port[0] for port in ports]
+    ds_states = [port[2] for port in ports]
+    valid_snr = [port[1] for port in ports if port[0] == "valid"]
+    valid_ds = [port[3] for port in ports if port[2] == "valid"]
+    snr_state = next(state for state in ("none", "low", "valid", "high") if state in snr_states)
+    ds_state = next(state for state in ("none", "high", "valid") if state in ds_states)
+    snr = min(valid_snr) if snr_state == "valid" else {"none": 0.0, "low": SNR_LOW_DB, "high": SNR_HIGH_DB}[snr_state]
+    spacing_ds = max(valid_ds) if ds_state == "valid" else None
+    return snr_state, snr, ds_state, spacing_ds
+
+
+def comb_class(comb):
+    return COMBS.index(comb)
+
+
+def size_class(prb_count):
+    return sum(prb_count >= edge for edge in (3, 9, 33))
+
+
+def spread_class(delay, ds_state, spacing):
+    if ds_state == "high":
+        return 3
+    return sum(delay * spacing >= edge for edge in (16, 64, 256))
+
+
+def snr_band(snr, snr_state):
+    if snr_state == "high":
+        return 3
+    return sum(snr >= edge for edge in SNR_BANDS_DB)
+
+
+def rule_gain(comb, multi, prb_count, averaging=False):
+    """White-noise gain of linear interpolation or averaging over an allocation, by the rule of the study.
+
+    Between two estimates t of a spacing from the lower one the gain is
+    (1 - t)^2 + t^2, t spacings beyond an edge estimate (1 + t)^2 + t^2, a
+    lone estimate 1; averaging divides each end by the estimate count of its
+    bundle. The mean is taken over every subcarrier and every estimate offset.
+    """
+    spacing = 4 * comb if multi else comb
+    count_sc = 12 * prb_count
+    total = 0.0
+    for offset in range(spacing):
+        places = np.arange(offset, count_sc, spacing)
+        if len(places) == 0:
+            places = np.array([count_sc - 1])
+        bundles = places // BUNDLE_SC
+        share = np.array([np.sum(bundles == bundle) for bundle in bundles]) if averaging else np.ones(len(places))
+        for sc in range(count_sc):
+            if len(places) == 1:
+                total += 1.0 / share[0]
+                continue
+            if sc < places[0]:
+                t = (places[0] - sc) / spacing
+                total += (1 + t) ** 2 / share[0] + t ** 2 / share[1]
+            elif sc > places[-1]:
+                t = (sc - places[-1]) / spacing
+                total += (1 + t) ** 2 / share[-1] + t ** 2 / share[-2]
+            else:
+                low = min(np.searchsorted(places, sc, side="right") - 1, len(places) - 2)
+                t = (sc - places[low]) / spacing
+                total += (1 - t) ** 2 / share[low] + t ** 2 / share[low + 1]
+    return total / (spacing * count_sc) * (0.25 if multi else 1.0)
+
+
+_GAINS = {}
+
+
+def gain_db(estimator, comb, multi, prb_count, window=512, lmmse_gain_db=None):
+    """Noise gain G of an estimator in dB, as the selection rule defines it."""
+    if estimator == "dft":
+        return 10.0 * np.log10(comb * 512 / 4096) + 10.0 * np.log10(window / 512)
+    if estimator == "lmmse":
+        return lmmse_gain_db
+    key = (estimator, comb, multi, size_class(prb_count))
+    if key not in _GAINS:
+        _GAINS[key] = 10.0 * np.log10(rule_gain(comb, multi, RULE_SIZES[key[3]], estimator == "averaging"))
+    return _GAINS[key]
+
+
+def bank_gains_db(banks):
+    """Noise gain of every bank and comb factor: the squared coefficients of one offset over 24, mean over offsets."""
+    gains = np.zeros((len(banks), len(COMBS)))
+    for bank, matrices in enumerate(banks):
+        for index, comb in enumerate(COMBS):
+            matrix = matrices[comb]
+            values = [np.sum(matrix[:, offset::comb] ** 2) / BUNDLE_SC for offset in range(comb)]
+            gains[bank, index] = 10.0 * np.log10(np.mean(values))
+    return gains
+
+
+def bias_index(comb, multi, prb_count, spread):
+    return 32 * comb_class(comb) + 16 * int(multi) + 4 * size_class(prb_count) + spread
+
+
+def read_bias_table(path):
+    """Bias bytes a[index][estimator] (bias -a/4 dB) from the file that check_adaptive.py writes."""
+    table = np.zeros((96, 4), int)
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 6 and fields[0] == "bias":
+                table[int(fields[1])] = [int(value) for value in fields[2:]]
+    return table
+
+
+def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_loaded=True, window=512,
+                  default=DEFAULT_ESTIMATOR, dft_wired=True):
+    """Estimator, reason and bank of an adaptive user by the rule of predicted MSE.
+
+    measured is the user's (snr_state, snr, ds_state, ds). The reason is
+    "predicted" or "unmeasured", and the fallbacks of a default estimator
+    follow the forced rule.
+    """
+    snr_state, snr, ds_state, delay = measured
+    spacing = 4 * comb if multi else comb
+    possible = snr_state not in ("none", "low") and ds_state != "none"
+    spread = spread_class(delay, ds_state, spacing) if possible else 0
+    band = snr_band(snr, snr_state) if possible else 0
+    bank = 2 * band + (spread >= 2)
+    if not possible:
+        wanted = default
+        if wanted == "dft" and (not dft_wired or prb_count < comb):
+            wanted = "linear"
+        if wanted == "lmmse" and (multi or not banks_loaded):
+            wanted = "linear"
+        return wanted, "unmeasured", bank
+    available = ["linear", "averaging"]
+    if dft_wired and prb_count >= comb:
+        available.append("dft")
+    if not multi and banks_loaded:
+        available.append("lmmse")
+    scores = []
+    for name in available:
+        bias = -table[bias_index(comb, multi, prb_count, spread)][ESTIMATORS.index(name)] / 4.0
+        if snr_state == "high":
+            scores.append(bias)
+            continue
+        noise = gain_db(name, comb, multi, prb_count, window, lmmse_gains[bank, comb_class(comb)]) - snr
+        scores.append(10.0 * np.log10(10.0 ** (noise / 10.0) + 10.0 ** (bias / 10.0)))
+    return available[int(np.argmin(scores))], "predicted", bank
