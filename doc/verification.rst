@@ -124,6 +124,16 @@ Every test runs these checks when its traffic has drained.
 * Estimate stream. Every chan_est transfer is compared bit for bit with the
   LS and interpolation model, per user, port and pilot symbol, including
   first, last and fault.
+* Estimator choice. Every est_choice entry of tce_finterp that turns valid or
+  changes is compared with the model's choice of doc/design/finterp.rst
+  (Selection) for its user and pilot index, in slot order: the estimator,
+  the reason, the bank, the spread class and the SNR band. The model takes
+  the bit-accurate measurement of doc/design/stats.rst (SNR and delay spread)
+  with its states, the noise gains computed from the rule, and the EST_BIAS,
+  EST_LMMSE_GAIN and EST_RULE values that the test wrote, or the reset values
+  of dv/tests/cases/est_rule.txt. An entry that never comes, or comes for a
+  user and pilot index the model does not expect, fails the run. A user that
+  a fault disturbs may skip its entries.
 * Records. The records written to the ring are summed by code, slot and user
   and compared with the records the test expects, with their counts where
   the specification fixes them. REC_FALLBACK records are expected where the
@@ -529,12 +539,28 @@ with comb factors 2, 4 and 8 in turn and two-tap channels (0, 0.2, 0.5 and
 1 us between equal taps), 32 measurements a cell. It writes every
 measurement with its LS estimates to one dump per size
 (build/meas_bias_<size>.dump), and dv/model/check_meas.py evaluates the
-measurement of the double-precision model (tce_model.measure) on the same
-estimates and prints the bias per comb factor, spread and noise level. The
-bias against the channel uses the mean SNR per antenna and pilot RE of the
-generated taps. A measurement without a finite value (no triple, or a
-noise term of zero or below, which reads 2047) is left out of the means and
-counted. No top-level run compares the block's own values yet.
+measurement of the double-precision model (tce_model.measure_states) on the
+same estimates and prints the bias per comb factor, spread and noise level.
+The bias against the channel uses the mean SNR per antenna and pilot RE of
+the generated taps. A measurement whose state is not valid is left out of
+the means and counted.
+
+check_meas.py also checks every measurement on its own and fails the run on
+any of these:
+
+* an SNR state that differs from double precision, unless the
+  double-precision SNR lies within 0.1 dB of -20 or 50 dB;
+* a delay spread state that differs;
+* an SNR more than 0.2 dB from double precision where both are valid and the
+  double-precision SNR is below 30 dB (above it the noise term is a small
+  difference of large sums, which the magnitude steps move);
+* a delay spread more than 3% plus one unit from double precision where both
+  are valid.
+
+The block's own values leave it in the sounding report, which the report
+scoreboard compares bit for bit with the model, so the meas_* runs with
+reports on check the block against double precision through the model.
+These bounds are the verification's own, not the specification's.
 
 .. list-table:: SNR bias against the double-precision formula, in dB (meas_bias)
    :header-rows: 1
@@ -914,7 +940,39 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - meas_bias
      - measurement groups of the model by allocation size and SNR (see
        Measurement accuracy) and two slots through the block
-     - bias figures, all scoreboards
+     - bias figures, all scoreboards, and check_meas.py on every
+       measurement
+   * - meas_1prb_low, meas_1prb_high, meas_2prb_low, meas_2prb_high
+     - two slots of adaptive users of one or two PRBs side by side on a
+       24-PRB carrier at comb factors 2, 4 and 8 in turn, two-tap channels
+       of 0 to 0.9 us, at -5 or 30 dB, reports on
+     - all scoreboards, so every port's SNR, delay spread and states leave
+       the block in its report bit for bit and every choice matches, and
+       check_meas.py on the model's measurements
+   * - meas_273prb_low, meas_273prb_high
+     - as meas_1prb_low with one user on all 273 PRBs
+     - as meas_1prb_low
+   * - meas_zero_noise
+     - users of four PRBs on a noiseless flat channel, so the noise term of
+       the SNR is zero
+     - as meas_1prb_low, and the SNR state high where double precision
+       gives it
+   * - meas_interferer
+     - users of eight PRBs at 20 dB with an unscheduled QPSK interferer as
+       strong as the users on every RE
+     - as meas_1prb_low
+   * - est_rule_registers
+     - EST_RULE, EST_LMMSE_GAIN and EST_BIAS read after reset, then random
+       biases and default written and read back, then three slots of
+       adaptive users
+     - every register at the reset value of dv/tests/cases/est_rule.txt,
+       every choice as the model makes it
+   * - faded_adaptive_target3
+     - as faded_adaptive on Pedestrian-A at 3 km/h, with check_faded.py
+       --target3
+     - target 2 of the adaptive estimates, and target 3 of the block's
+       adaptive MSE against the model's better fixed estimator on the same
+       samples
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
      - the model's bank image loaded after reset, with no error, with
        persistent SLVERR or DECERR on the bank reads of one 4 KB page, or

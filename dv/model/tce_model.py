@@ -1,6 +1,7 @@
 """Double-precision model of Tornio-CE"""
 
 import math
+import pathlib
 
 import numpy as np
 
@@ -431,6 +432,7 @@ def qam(rng, bits, count):
 
 ESTIMATORS = ("linear", "averaging", "dft", "lmmse")
 BANKS = None
+RULE = None
 
 
 def estimate_user(received, pilots, first_sc, count_sc, comb, offset, shift=0, estimator="linear",
@@ -443,13 +445,15 @@ def estimate_user(received, pilots, first_sc, count_sc, comb, offset, shift=0, e
     its estimator from the SNR and delay spread of these pilots.
     """
     global BANKS
+    global RULE
     positions = pilot_positions(first_sc, count_sc, comb, offset)[:len(pilots)]
     estimates = ls_estimate(received, pilots, shift)
     if step is None:
         step = phase_step(positions, estimates, comb)
     flat = estimates * ramp(-step, positions)[:, None]
-    snr, delay = measure(positions, estimates, comb)
-    wanted, klass = choose(snr, delay, comb, count_sc // 12)
+    RULE = RULE or read_rule()
+    measured = user_states([measure_states(positions, estimates, comb)])
+    wanted, _, klass = choose_by_mse(measured, comb, False, count_sc // 12, RULE[0], RULE[1])
     if estimator == "adaptive":
         estimator = wanted
     if estimator == "dft" and count_sc // 12 < comb:
@@ -732,15 +736,26 @@ def bias_index(comb, multi, prb_count, spread):
     return 32 * comb_class(comb) + 16 * int(multi) + 4 * size_class(prb_count) + spread
 
 
-def read_bias_table(path):
+RULE_FILE = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "est_rule.txt"
+
+
+def read_bias_table(path=RULE_FILE):
     """Bias bytes a[index][estimator] (bias -a/4 dB) from the file that check_adaptive.py writes."""
+    return read_rule(path)[0]
+
+
+def read_rule(path=RULE_FILE):
+    """Bias bytes and the LMMSE gains in dB by bank and comb class (-g/4 dB) of the reset values."""
     table = np.zeros((96, 4), int)
+    gains = np.zeros((8, 3))
     with open(path) as handle:
         for line in handle:
             fields = line.split("#", 1)[0].split()
             if len(fields) == 6 and fields[0] == "bias":
                 table[int(fields[1])] = [int(value) for value in fields[2:]]
-    return table
+            elif len(fields) == 4 and fields[0] == "gain":
+                gains[int(fields[1]), int(fields[2])] = -int(fields[3]) / 4.0
+    return table, gains
 
 
 def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_loaded=True, window=512,

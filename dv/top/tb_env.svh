@@ -8,6 +8,7 @@ class tb_env;
   tb_iq_driver      iq;
   tb_eq_sink        sink;
   tb_est_monitor    est_mon;
+  tb_choice_monitor choice_mon;
   tb_rec_monitor    rec_mon;
   tb_gen            gen;
   tb_model          model;
@@ -51,18 +52,19 @@ class tb_env;
   bit               measure_mse;
 
   function new(virtual tce_tb_if vif, string name, bit [63:0] seed);
-    this.vif  = vif;
-    this.name = name;
-    rng       = new(seed);
-    mem       = new(vif, rng);
-    axil      = new(vif, rng);
-    iq        = new(vif, rng);
-    sink      = new(vif, rng);
-    est_mon   = new(vif);
-    rec_mon   = new(mem, axil);
-    gen       = new(rng);
-    model     = new();
-    chain     = new();
+    this.vif   = vif;
+    this.name  = name;
+    rng        = new(seed);
+    mem        = new(vif, rng);
+    axil       = new(vif, rng);
+    iq         = new(vif, rng);
+    sink       = new(vif, rng);
+    est_mon    = new(vif);
+    choice_mon = new(vif);
+    rec_mon    = new(mem, axil);
+    gen        = new(rng);
+    model      = new();
+    chain      = new();
   endfunction
 
   function void progress(string message);
@@ -83,6 +85,7 @@ class tb_env;
       iq.run();
       sink.run();
       est_mon.run();
+      choice_mon.run();
       watchdog();
     join_none
   endtask
@@ -516,6 +519,80 @@ class tb_env;
       ideal_power += c_abs2(want.ideal[lane]);
       if (component > worst_data_error) worst_data_error = component;
     end
+  endfunction
+
+  // Compare every est_choice entry with the model's choice, per user and pilot index in slot
+  // order; a user that a fault disturbs may skip its entries
+  function void check_choices();
+    tb_choice_t want        [int] [$];
+    bit         skip        [int] [$];
+    int         taken       [int];
+    int         checked = 0;
+    int         wrong = 0;
+    foreach (slots[i]) begin
+      tb_slot slot = slots[i];
+      if (!slot.has_job || !slot.job_valid) continue;
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        if (!user.accepted) continue;
+        for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
+          int k = est_key(u, 0, slot.pilot_index(s));
+          if (!slot.pilot_mask[s]) continue;
+          want[k].push_back(model.est.choose(model, slot, user, s));
+          skip[k].push_back(user_disturbed.exists(key(slot.slot, u)) || user.absent);
+        end
+      end
+    end
+    foreach (choice_mon.seen[i]) begin
+      tb_choice_obs_t got = choice_mon.seen[i];
+      int k = est_key(got.user, 0, got.pidx);
+      tb_choice_t wanted_choice;
+      if (!taken.exists(k)) taken[k] = 0;
+      if (!want.exists(k) || taken[k] >= want[k].size()) begin
+        wrong++;
+        tb_error($sformatf(
+                 "est_choice of ctx %0d user %0d pidx %0d written at cycle %0d, none expected",
+                 got.ctx,
+                 got.user,
+                 got.pidx,
+                 got.cycle
+                 ));
+        continue;
+      end
+      wanted_choice = want[k][taken[k]];
+      taken[k]++;
+      if (skip[k][taken[k]-1]) continue;
+      checked++;
+      if (int'(got.entry.est) != wanted_choice.est || int'(got.entry.reason) != wanted_choice.reason ||
+          int'(got.entry.bank) != wanted_choice.bank || int'(got.entry.spread_class) != wanted_choice.spread ||
+          int'(got.entry.snr_band) != wanted_choice.band) begin
+        wrong++;
+        tb_error($sformatf(
+                 "est_choice user %0d pidx %0d: est %0d reason %0d bank %0d spread %0d band %0d, expected %0d %0d %0d %0d %0d",
+                 got.user,
+                 got.pidx,
+                 got.entry.est,
+                 got.entry.reason,
+                 got.entry.bank,
+                 got.entry.spread_class,
+                 got.entry.snr_band,
+                 wanted_choice.est,
+                 wanted_choice.reason,
+                 wanted_choice.bank,
+                 wanted_choice.spread,
+                 wanted_choice.band
+                 ));
+      end
+    end
+    foreach (want[k]) begin
+      int left = want[k].size() - (taken.exists(k) ? taken[k] : 0);
+      for (int j = want[k].size() - left; j < want[k].size(); j++) begin
+        if (skip[k][j]) continue;
+        wrong++;
+        tb_error($sformatf("est_choice of user %0d pidx %0d never written", k / 64, k % 16));
+      end
+    end
+    progress($sformatf("%0d estimator choices checked, %0d differ from the model", checked, wrong));
   endfunction
 
   function int est_key(int unsigned user, int unsigned port, int unsigned pidx);

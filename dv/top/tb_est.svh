@@ -3,23 +3,22 @@
 typedef struct {
   int est;
   int reason;
-  int cls;
+  int spread;
+  int band;
   int bank;
 } tb_choice_t;
 
 // Reason codes of a choice, registers and reset values of the interface page
 localparam int TB_BANKS = 8;
 localparam int TB_WHY_FORCED = 0;
-localparam int TB_WHY_CLASS = 1;
+localparam int TB_WHY_PREDICTED = 1;
 localparam int TB_WHY_NO_DFT = 2;
 localparam int TB_WHY_NO_LMMSE = 3;
 localparam int TB_WHY_DESPREAD = 4;
 localparam int TB_WHY_NO_BANK = 5;
 localparam int TB_WHY_SMALL = 6;
-localparam logic [11:0] TB_REG_EST_SNR_THRESH_A = 12'h0B0;
-localparam logic [11:0] TB_REG_EST_SNR_THRESH_B = 12'h0B4;
-localparam logic [11:0] TB_REG_EST_DELAY_THRESH = 12'h0B8;
-localparam logic [11:0] TB_REG_EST_CLASS_MAP = 12'h0BC;
+localparam int TB_WHY_UNMEASURED = 7;
+localparam logic [11:0] TB_REG_EST_RULE = 12'h0B0;
 localparam logic [11:0] TB_REG_BANK_ADDR_LO = 12'h0C0;
 localparam logic [11:0] TB_REG_BANK_ADDR_HI = 12'h0C4;
 localparam logic [11:0] TB_REG_BANK_CTRL = 12'h0C8;
@@ -27,10 +26,10 @@ localparam logic [11:0] TB_REG_BANK_STATUS = 12'h0CC;
 localparam logic [11:0] TB_REG_REPORT_CTRL = 12'h0D0;
 localparam logic [11:0] TB_REG_CNT_REPORTS = 12'h0D4;
 localparam logic [11:0] TB_REG_CNT_REPORT_DROP = 12'h0D8;
-localparam logic [31:0] TB_SNR_THRESH_A_RESET = 32'h00A0_0000;
-localparam logic [31:0] TB_SNR_THRESH_B_RESET = 32'h0000_0140;
-localparam logic [31:0] TB_DELAY_THRESH_RESET = 32'd61;
-localparam logic [31:0] TB_CLASS_MAP_RESET = 32'h1144_3232;
+localparam logic [11:0] TB_REG_EST_LMMSE_GAIN = 12'h0E0;
+localparam logic [11:0] TB_REG_EST_BIAS = 12'h400;
+localparam logic [31:0] TB_EST_RULE_RESET = 32'd2;
+localparam string TB_EST_RULE_FILE = "dv/tests/cases/est_rule.txt";
 
 // One LMMSE bank image: bank, comb factor index, output row, weight column
 typedef struct {int coef[TB_BANKS][3][24][24];} tb_bank_image_t;
@@ -38,41 +37,140 @@ typedef struct {int coef[TB_BANKS][3][24][24];} tb_bank_image_t;
 localparam addr_t BANK_IMAGE_BASE = 40'h00_5000_0000;
 
 class tb_est;
-  tb_meas                meas;
-  int unsigned           num_antennas;
+  tb_meas         meas;
+  int unsigned    num_antennas;
 
   // Parts of the estimator page in force at the top level
-  bit                    selection_in_force     = 1'b1;
-  bit                    dft_wired              = 1'b1;
-  bit                    report_choice          = 1'b1;
+  bit             selection_in_force                    = 1'b1;
+  bit             dft_wired                             = 1'b1;
+  bit             report_choice                         = 1'b1;
 
-  // Selection registers as the test wrote them
-  int                    snr_thresh        [3];
-  int                    delay_thresh;
-  logic           [31:0] class_map;
+  // Selection registers as the test wrote them: default estimator, LMMSE gain bytes by bank
+  // and comb class, bias bytes by index and estimator
+  int             default_est;
+  int             lmmse_gain        [TB_BANKS] [3];
+  int             bias              [      96] [4];
+  int             reset_gain        [TB_BANKS] [3];
+  int             reset_bias        [      96] [4];
+
+  // Constant noise gains of the rule in 1/16 dB, and the power-sum table
+  int             gain_linear       [       3] [2] [4];
+  int             gain_average      [       3] [2] [4];
+  int             gain_dft          [       3];
+  int             power_sum         [     128];
 
   // Bank images loaded so far, and the one in use for each slot and pilot index
-  tb_bank_image_t        images            [$];
-  int                    current_image          = -1;
-  int                    image_at[int];
+  tb_bank_image_t images            [       $];
+  int             current_image                         = -1;
+  int             image_at[int];
 
   function new();
+    int sizes[4] = '{1, 5, 17, 95};
     meas         = new();
     num_antennas = TCE_CFG.num_antennas;
-    set_thresholds(TB_SNR_THRESH_A_RESET, TB_SNR_THRESH_B_RESET, TB_DELAY_THRESH_RESET,
-                   TB_CLASS_MAP_RESET);
+    default_est  = int'(TB_EST_RULE_RESET);
+    read_reset_values();
+    lmmse_gain = reset_gain;
+    bias       = reset_bias;
+    for (int dc = 0; dc < 3; dc++) begin
+      gain_dft[dc] = db16(real'(2 << dc) * 512.0 / 4096.0);
+      for (int pc = 0; pc < 2; pc++) begin
+        for (int zc = 0; zc < 4; zc++) begin
+          gain_linear[dc][pc][zc]  = db16(rule_gain(2 << dc, pc, sizes[zc], 1'b0));
+          gain_average[dc][pc][zc] = db16(rule_gain(2 << dc, pc, sizes[zc], 1'b1));
+        end
+      end
+    end
+    for (int k = 0; k < 128; k++) begin
+      power_sum[k] =
+          int'($floor(160.0 * $log10(1.0 + $pow(10.0, -real'(4 * k + 2) / 160.0)) + 0.5));
+    end
   endfunction
 
-  function void set_thresholds(logic [31:0] word_a, logic [31:0] word_b, logic [31:0] delay_word,
-                               logic [31:0] map);
-    logic signed [11:0] t0 = word_a[11:0];
-    logic signed [11:0] t1 = word_a[27:16];
-    logic signed [11:0] t2 = word_b[11:0];
-    snr_thresh[0] = int'(t0);
-    snr_thresh[1] = int'(t1);
-    snr_thresh[2] = int'(t2);
-    delay_thresh  = int'(delay_word[11:0]);
-    class_map     = map;
+  // A power ratio in units of 1/16 dB
+  static function int db16(real ratio);
+    return int'($floor(160.0 * $log10(ratio) + 0.5));
+  endfunction
+
+  // White-noise gain of linear interpolation or averaging over r PRBs, by the rule of the
+  // estimator page, mean over every subcarrier and estimate offset
+  static function real rule_gain(int d, int pc, int r, bit averaging);
+    int  spacing = (pc != 0) ? 4 * d : d;
+    int  count = 12 * r;
+    real total = 0.0;
+    for (int o = 0; o < spacing; o++) begin
+      int  places[$];
+      real share [$];
+      for (int x = o; x < count; x += spacing) places.push_back(x);
+      if (places.size() == 0) places.push_back(count - 1);
+      foreach (places[i]) begin
+        int n = 0;
+        foreach (places[j]) if (places[j] / 24 == places[i] / 24) n++;
+        share.push_back(averaging ? real'(n) : 1.0);
+      end
+      for (int x = 0; x < count; x++) begin
+        int  last = places.size() - 1;
+        real t;
+        if (places.size() == 1) begin
+          total += 1.0 / share[0];
+        end else if (x < places[0]) begin
+          t = real'(places[0] - x) / real'(spacing);
+          total += (1.0 + t) * (1.0 + t) / share[0] + t * t / share[1];
+        end else if (x > places[last]) begin
+          t = real'(x - places[last]) / real'(spacing);
+          total += (1.0 + t) * (1.0 + t) / share[last] + t * t / share[last-1];
+        end else begin
+          int low = 0;
+          while (low < last - 1 && places[low+1] <= x) low++;
+          t = real'(x - places[low]) / real'(spacing);
+          total += (1.0 - t) * (1.0 - t) / share[low] + t * t / share[low+1];
+        end
+      end
+    end
+    return total / real'(spacing * count) * ((pc != 0) ? 0.25 : 1.0);
+  endfunction
+
+  // Reset values of EST_BIAS and EST_LMMSE_GAIN from the derivation file
+  function void read_reset_values();
+    int    fd = $fopen(TB_EST_RULE_FILE, "r");
+    string line;
+    foreach (reset_bias[i, e]) reset_bias[i][e] = 0;
+    foreach (reset_gain[b, d]) reset_gain[b][d] = 0;
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", TB_EST_RULE_FILE));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      int i;
+      int a0;
+      int a1;
+      int a2;
+      int a3;
+      string kind;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "bias %d %d %d %d %d", i, a0, a1, a2, a3) == 5) begin
+        reset_bias[i] = '{a0, a1, a2, a3};
+      end else if ($sscanf(line, "gain %d %d %d", i, a0, a1) == 3) begin
+        reset_gain[i][a0] = a1;
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  // Register words of the table: EST_LMMSE_GAIN j and EST_BIAS i
+  function logic [31:0] gain_word(int j);
+    logic [31:0] word = '0;
+    for (int k = 0; k < 4; k++) begin
+      int n = 4 * j + k;
+      if (n < 3 * TB_BANKS) word[8*k+:8] = 8'(lmmse_gain[n/3][n%3]);
+    end
+    return word;
+  endfunction
+
+  function logic [31:0] bias_word(int i);
+    return {8'(bias[i][3]), 8'(bias[i][2]), 8'(bias[i][1]), 8'(bias[i][0])};
   endfunction
 
   function int image_for(tb_slot slot, int unsigned pidx);
@@ -83,16 +181,80 @@ class tb_est;
   // ------------------------------------------------------------------
   // Choice per user and pilot symbol
   // ------------------------------------------------------------------
+
+  // Index classes of a user and its measurement
+  function void classes(tb_user user, tb_meas_t value, output int dc, output int pc, output int zc,
+                        output int sc, output int sb);
+    int log2_spacing = $clog2(user.comb_factor()) + (user.group_multi ? 2 : 0);
+    int n = value.delay_spread << log2_spacing;
+    dc = $clog2(user.comb_factor()) - 1;
+    pc = user.group_multi ? 1 : 0;
+    zc = (user.prb_count <= 2) ? 0 : ((user.prb_count <= 8) ? 1 : ((user.prb_count <= 32) ? 2 : 3));
+    if (value.ds_state == TB_STATE_HIGH || n >= 256) sc = 3;
+    else sc = (n < 16) ? 0 : ((n < 64) ? 1 : 2);
+    if (value.snr_state == TB_STATE_HIGH) sb = 3;
+    else sb = (value.snr >= 0 ? 1 : 0) + (value.snr >= 160 ? 1 : 0) + (value.snr >= 320 ? 1 : 0);
+  endfunction
+
+  // Predicted MSE of one estimator in 1/16 dB
+  function int predicted(int e, tb_meas_t value, int dc, int pc, int zc, int sc, int bank,
+                         int unsigned window);
+    int b = -4 * bias[32*dc+16*pc+4*zc+sc][e-1];
+    int g;
+    int n;
+    int gap;
+    if (value.snr_state == TB_STATE_HIGH) return b;
+    case (e)
+      EST_LINEAR: g = gain_linear[dc][pc][zc];
+      EST_AVERAGING: g = gain_average[dc][pc][zc];
+      EST_DFT: g = gain_dft[dc] + int'(tb_chain::rnd(48 * (meas.log2_fixed(window) - 2304), 8));
+      default: g = -4 * lmmse_gain[bank][dc];
+    endcase
+    n   = g - value.snr;
+    gap = (n > b) ? n - b : b - n;
+    gap = gap >> 2;
+    if (gap > 127) gap = 127;
+    return ((n > b) ? n : b) + power_sum[gap];
+  endfunction
+
   function tb_choice_t choose(tb_model model, tb_slot slot, tb_user user, int unsigned sym);
     tb_choice_t choice;
-    tb_meas_t   value = meas.measure(model, slot, user, sym);
-    int         snr_class = 0;
-    bit         adaptive = user.est_policy == EST_ADAPTIVE;
-    for (int t = 0; t < 3; t++) if (value.snr >= snr_thresh[t]) snr_class++;
-    choice.cls    = 2 * snr_class + ((value.delay_spread >= delay_thresh) ? 1 : 0);
-    choice.bank   = choice.cls;
-    choice.reason = adaptive ? TB_WHY_CLASS : TB_WHY_FORCED;
-    choice.est    = adaptive ? int'(class_map[4*choice.cls+:4]) : int'(user.est_policy);
+    tb_meas_t value = meas.measure(model, slot, user, sym);
+    bit adaptive = user.est_policy == EST_ADAPTIVE;
+    bit         possible = value.snr_state != TB_STATE_NONE && value.snr_state != TB_STATE_LOW &&
+                           value.ds_state != TB_STATE_NONE;
+    bit loaded = image_for(slot, slot.pilot_index(sym)) >= 0;
+    int dc;
+    int pc;
+    int zc;
+    classes(user, value, dc, pc, zc, choice.spread, choice.band);
+    if (!possible) begin
+      choice.spread = 0;
+      choice.band   = 0;
+    end
+    choice.bank = 2 * choice.band + ((choice.spread >= 2) ? 1 : 0);
+
+    // Take the least predicted MSE among the estimators available to an adaptive user
+    if (adaptive && possible) begin
+      int best = 0;
+      int best_value = 0;
+      choice.reason = TB_WHY_PREDICTED;
+      for (int e = EST_LINEAR; e <= EST_LMMSE; e++) begin
+        int score;
+        if (e == EST_DFT && (!dft_wired || user.prb_count < user.comb_factor())) continue;
+        if (e == EST_LMMSE && (!TCE_CFG.en_lmmse || pc != 0 || !loaded)) continue;
+        score =
+            predicted(e, value, dc, pc, zc, choice.spread, choice.bank, model.fsmooth.window_len);
+        if (best == 0 || score < best_value) begin
+          best       = e;
+          best_value = score;
+        end
+      end
+      choice.est = best;
+      return choice;
+    end
+    choice.reason = adaptive ? TB_WHY_UNMEASURED : TB_WHY_FORCED;
+    choice.est    = adaptive ? default_est : int'(user.est_policy);
     if (choice.est < 1 || choice.est > 4) choice.est = EST_LINEAR;
 
     // Replace what the build or the banks cannot give
@@ -108,7 +270,7 @@ class tb_est;
     end else if (choice.est == EST_LMMSE && user.group_multi) begin
       choice.est    = EST_LINEAR;
       choice.reason = TB_WHY_DESPREAD;
-    end else if (choice.est == EST_LMMSE && image_for(slot, slot.pilot_index(sym)) < 0) begin
+    end else if (choice.est == EST_LMMSE && !loaded) begin
       choice.est    = EST_LINEAR;
       choice.reason = TB_WHY_NO_BANK;
     end
@@ -337,4 +499,51 @@ class tb_est;
       end
     end
   endfunction
+endclass
+
+// One est_choice entry as it was written
+typedef struct {
+  int              ctx;
+  int              user;
+  int              pidx;
+  est_choice_t     entry;
+  longint unsigned cycle;
+} tb_choice_obs_t;
+
+// Monitor of the est_choice table: every entry that turns valid or changes while valid
+class tb_choice_monitor;
+  virtual tce_tb_if vif;
+  tb_choice_obs_t   seen[$];
+
+  function new(virtual tce_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  task run();
+    est_choice_tab_t last = '0;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        last = '0;
+        continue;
+      end
+      if (vif.est_choice == last) continue;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int u = 0; u < MAX_USERS; u++) begin
+          for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
+            est_choice_t now = vif.est_choice[c][u][p];
+            tb_choice_obs_t obs;
+            if (!now.valid || now == last[c][u][p]) continue;
+            obs.ctx   = c;
+            obs.user  = u;
+            obs.pidx  = p;
+            obs.entry = now;
+            obs.cycle = vif.cycle;
+            seen.push_back(obs);
+          end
+        end
+      end
+      last = vif.est_choice;
+    end
+  endtask
 endclass

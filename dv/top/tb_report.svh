@@ -92,7 +92,9 @@ class tb_report;
         if (j < symbols.size() && q < int'(user.layers)) begin
           tb_meas_t value = meas.measure(model, slot, user, symbols[j]);
           beat[11:0] = 12'(value.port_snr[q]);
+          beat[13:12] = 2'(value.port_snr_state[q]);
           beat[27:16] = 12'(value.port_delay[q]);
+          beat[29:28] = 2'(value.port_ds_state[q]);
           beat[32] = 1'b1;
         end
         report.beats.push_back(beat);
@@ -103,7 +105,11 @@ class tb_report;
     for (int j = 0; j < 4; j++) begin
       beat = '0;
       if (j < symbols.size()) begin
-        if (j > 0) beat[15:0] = 16'(meas.doppler_rho(weights, symbols[j-1], symbols[j]));
+        if (j > 0) begin
+          bit rho_valid;
+          beat[15:0] = 16'(meas.doppler_rho(weights, symbols[j-1], symbols[j], rho_valid));
+          beat[19]   = rho_valid;
+        end
         if (est.report_choice) begin
           tb_choice_t choice = est.choose(model, slot, user, symbols[j]);
           beat[18:16] = 3'(choice.est);

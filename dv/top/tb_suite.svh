@@ -367,6 +367,7 @@ class tb_suite;
 
   task finish_checks();
     if (env.check_estimates) env.check_estimates_stream();
+    if (env.check_estimates) env.check_choices();
     env.check_outputs();
     expect_rejects();
     expect_fallbacks();
@@ -770,6 +771,7 @@ class tb_suite;
     write_faded_dump(dump, snr_db, policy);
     command = $sformatf("python3 dv/model/check_faded.py %s", dump);
     if (results != "") command = {command, " --results ", results};
+    if ($test$plusargs("target3")) command = {command, " --target3"};
     env.progress(command);
     status = $system(command);
     if (status != 0) tb_error("estimate MSE not within 0.25 dB of the double-precision model");

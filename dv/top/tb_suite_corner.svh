@@ -96,7 +96,7 @@ class tb_corner_suite extends tb_dft_suite;
     // Load the banks and send every adaptive class to LMMSE
     more.image = tb_est::design_image(0.0, 1.0);
     more.load_banks(1'b1, status);
-    more.write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
+    more.write_rule_lmmse();
 
     foreach (slots[i]) begin
       slots[i] = env.gen.empty_slot(env.next_slot, 48, masks[i]);
@@ -136,7 +136,7 @@ class tb_corner_suite extends tb_dft_suite;
     env.hard_reset();
     env.configure();
     more.prepare_banks();
-    more.write_thresholds(80, 240, 400, 40, 32'h4234_1412);
+    more.write_rule_mixed();
 
     for (int carrier = 1; carrier <= 2; carrier++) begin
       if (carrier == 2) begin

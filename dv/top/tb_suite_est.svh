@@ -29,22 +29,71 @@ class tb_est_suite;
   // ------------------------------------------------------------------
   // Registers and banks
   // ------------------------------------------------------------------
-  task write_thresholds(int t0, int t1, int t2, int delay, logic [31:0] map);
-    logic [31:0] word_a = {4'h0, 12'(t1), 4'h0, 12'(t0)};
-    logic [31:0] word_b = {20'h0, 12'(t2)};
-    env.axil.wr(TB_REG_EST_SNR_THRESH_A, word_a);
-    env.axil.wr(TB_REG_EST_SNR_THRESH_B, word_b);
-    env.axil.wr(TB_REG_EST_DELAY_THRESH, 32'(delay));
-    env.axil.wr(TB_REG_EST_CLASS_MAP, map);
-    est.set_thresholds(word_a, word_b, 32'(delay), map);
-    progress($sformatf(
-             "SNR thresholds %0d, %0d, %0d (1/16 dB), delay threshold %0d, class map %h",
-             t0,
-             t1,
-             t2,
-             delay,
-             map
-             ));
+  // Write the choice registers from the model's copy of them
+  task write_rule();
+    env.axil.wr(TB_REG_EST_RULE, 32'(est.default_est));
+    for (int j = 0; j < 6; j++) env.axil.wr(TB_REG_EST_LMMSE_GAIN + 12'(4 * j), est.gain_word(j));
+    for (int i = 0; i < 96; i++) env.axil.wr(TB_REG_EST_BIAS + 12'(4 * i), est.bias_word(i));
+  endtask
+
+  // Make every adaptive user take LMMSE where it is available, and as its default
+  task write_rule_lmmse();
+    est.default_est = EST_LMMSE;
+    foreach (est.bias[i]) est.bias[i] = '{0, 0, 0, 255};
+    foreach (est.lmmse_gain[b, d]) est.lmmse_gain[b][d] = 255;
+    write_rule();
+    progress("choice registers: every adaptive user on LMMSE where it is available");
+  endtask
+
+  // Random biases, so that every estimator wins somewhere, and a random default
+  task write_rule_mixed();
+    est.default_est = env.rng.range(1, 4);
+    foreach (est.bias[i]) begin
+      for (int e = 0; e < 4; e++) est.bias[i][e] = env.rng.range(0, 140);
+    end
+    write_rule();
+    progress($sformatf("choice registers: random biases, default estimator %0d", est.default_est));
+  endtask
+
+  // Check the reset values of the choice registers, then write and read back random values
+  task check_rule_registers();
+    logic [31:0] value;
+    int          bad = 0;
+    env.axil.rd(TB_REG_EST_RULE, value);
+    if (value != TB_EST_RULE_RESET) begin
+      bad++;
+      progress($sformatf("EST_RULE reads %h after reset, expected %h", value, TB_EST_RULE_RESET));
+    end
+    for (int j = 0; j < 6; j++) begin
+      env.axil.rd(TB_REG_EST_LMMSE_GAIN + 12'(4 * j), value);
+      if (value != est.gain_word(j)) begin
+        bad++;
+        progress($sformatf(
+                 "EST_LMMSE_GAIN %0d reads %h after reset, expected %h", j, value, est.gain_word(j)
+                 ));
+      end
+    end
+    for (int i = 0; i < 96; i++) begin
+      env.axil.rd(TB_REG_EST_BIAS + 12'(4 * i), value);
+      if (value != est.bias_word(i)) begin
+        bad++;
+        progress($sformatf(
+                 "EST_BIAS %0d reads %h after reset, expected %h", i, value, est.bias_word(i)));
+      end
+    end
+    if (bad > 0)
+      tb_error($sformatf(
+               "%0d choice registers differ from the reset values of %s", bad, TB_EST_RULE_FILE));
+    else
+      progress($sformatf(
+               "EST_RULE, EST_LMMSE_GAIN and EST_BIAS hold the reset values of %s", TB_EST_RULE_FILE
+               ));
+    write_rule_mixed();
+    for (int i = 0; i < 96; i++) begin
+      env.axil.rd(TB_REG_EST_BIAS + 12'(4 * i), value);
+      if (value != est.bias_word(i))
+        tb_error($sformatf("EST_BIAS %0d reads %h, written %h", i, value, est.bias_word(i)));
+    end
   endtask
 
   // Write the image, command the load and wait for its end
@@ -149,14 +198,17 @@ class tb_est_suite;
           value  = meas.measure(env.model, slot, user, s);
           choice = est.choose(env.model, slot, user, s);
           progress($sformatf(
-                   "slot %0d user %0d D=%0d pilot %0d: snr %0.2f dB, delay %0d units, class %0d, policy %0d, estimator %0d (reason %0d)",
+                   "slot %0d user %0d D=%0d pilot %0d: snr %0.2f dB (state %0d), delay %0d units (state %0d), spread class %0d, band %0d, policy %0d, estimator %0d (reason %0d)",
                    slot.slot,
                    u,
                    user.comb_factor(),
                    s,
                    real'(value.snr) / 16.0,
+                   value.snr_state,
                    value.delay_spread,
-                   choice.cls,
+                   value.ds_state,
+                   choice.spread,
+                   choice.band,
                    user.est_policy,
                    est.estimator_of(
                        env.model, slot, user, s
@@ -251,7 +303,7 @@ class tb_est_suite;
     prepare_banks();
     if (adaptive_only) begin
       policies = '{EST_ADAPTIVE};
-      write_thresholds(80, 240, 400, 40, 32'h4234_1412);
+      write_rule_mixed();
     end else begin
       policies = '{EST_LINEAR, EST_AVERAGING, EST_LMMSE, EST_ADAPTIVE};
     end
@@ -277,7 +329,7 @@ class tb_est_suite;
     int policies[$] = '{EST_LMMSE, EST_ADAPTIVE, EST_LINEAR};
     base.setup(32);
     image = tb_est::design_image(0.0, 1.0);
-    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
+    write_rule_lmmse();
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = policy_slot(32, 6, policies, 0.01);
       env.plan(slot);
@@ -318,7 +370,7 @@ class tb_est_suite;
     end else if (errors != 0) begin
       tb_error("CNT_DMA_ERR counts a load that completed");
     end
-    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
+    write_rule_lmmse();
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = policy_slot(32, 6, policies, 0.01);
       env.plan(slot);
@@ -337,7 +389,7 @@ class tb_est_suite;
     if (!est.selection_in_force)
       tb_error("the estimator choice is not in force, so a load during traffic cannot be checked");
     prepare_banks();
-    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
+    write_rule_lmmse();
     slot = env.gen.make_slot(env.next_slot, 32, 6, 14'b00_1000_0000_0100);
     slot.noise_sigma = 0.01;
     foreach (slot.users[u]) slot.users[u].est_policy = policies[u%policies.size()];
@@ -494,11 +546,12 @@ class tb_est_suite;
         why    = est_reason_e'(choice.reason);
         if (choice.reason == TB_WHY_SMALL) fallbacks++;
         progress($sformatf(
-                 "  pilot %0d: snr %0.2f dB, delay %0d units, class %0d, expect %s (%s)",
+                 "  pilot %0d: snr %0.2f dB, delay %0d units, spread class %0d, band %0d, expect %s (%s)",
                  s,
                  real'(value.snr) / 16.0,
                  value.delay_spread,
-                 choice.cls,
+                 choice.spread,
+                 choice.band,
                  used.name(),
                  why.name()
                  ));
@@ -584,12 +637,11 @@ class tb_est_suite;
     env.prepare(slot, 1'b0);
     env.plan(slot);
     progress($sformatf(
-             "slot %0d: %0d users on a %0d-PRB carrier, pilots %b, reset class map %h",
+             "slot %0d: %0d users on a %0d-PRB carrier, pilots %b, reset choice registers",
              slot.slot,
              slot.users.size(),
              slot.carrier_prb,
-             slot.pilot_mask,
-             est.class_map
+             slot.pilot_mask
              ));
     fallbacks = show_small_choices(slot);
     progress($sformatf("%0d pilot symbols expected with EST_WHY_SMALL", fallbacks));
@@ -816,14 +868,14 @@ class tb_est_suite;
               real truth_delay;
               if (!slot.pilot_mask[s]) continue;
               value = meas.measure(env.model, slot, user, s);
-              if (!value.has_triple) begin
+              meas.truth(slot, user, truth_snr, truth_delay);
+              write_measurement(fd, slot, user, s, spreads[(u+r)%4], value, truth_snr, truth_delay);
+              if (value.port_snr_state[0] != TB_STATE_VALID) begin
                 silent++;
                 continue;
               end
-              meas.truth(slot, user, truth_snr, truth_delay);
-              write_measurement(fd, slot, user, s, spreads[(u+r)%4], value, truth_snr, truth_delay);
-              snr_double += real'(value.snr) / 16.0 - value.snr_double;
-              snr_channel += real'(value.snr) / 16.0 - truth_snr;
+              snr_double += real'(value.port_snr[0]) / 16.0 - value.snr_double;
+              snr_channel += real'(value.port_snr[0]) / 16.0 - truth_snr;
               channel_snr += truth_snr;
               count++;
             end
@@ -839,7 +891,7 @@ class tb_est_suite;
           continue;
         end
         progress($sformatf(
-                 "%0d PRB, SNR %0.1f dB, %0d measurements (%0d more without a finite value): snr bias %0.3f dB against double, %0.2f dB against channel",
+                 "%0d PRB, SNR %0.1f dB, %0d measurements (%0d more with a state other than valid): snr bias %0.3f dB against double, %0.2f dB against channel",
                  sizes[z],
                  channel_snr / count,
                  count,
@@ -870,15 +922,87 @@ class tb_est_suite;
     finish();
   endtask
 
+  // Measurements of one kind through the block, with reports on so that every port's SNR, delay
+  // spread and states leave the block, and the model's values against double precision. Users
+  // of prb_count PRBs at comb factors 2, 4 and 8 in turn fill the carrier; a zero noise term
+  // comes from a noiseless channel that is flat in frequency.
+  task test_meas_case(int unsigned prb_count, real snr_db, bit zero_noise, bit interferer);
+    int unsigned carrier = (prb_count >= 24) ? prb_count : 24;
+    int unsigned users = carrier / prb_count;
+    string       dump = $sformatf("build/top/%s_meas.dump", env.name);
+    int          fd;
+    int          status;
+    if (users > 8) users = 8;
+    base.setup(carrier);
+    enable_reports();
+    fd = $fopen(dump, "w");
+    for (int r = 0; r < 2; r++) begin
+      tb_slot slot = env.gen.empty_slot(env.next_slot, carrier, 14'b00_1000_0000_0100);
+      for (int u = 0; u < int'(users); u++) begin
+        tb_user user = report_user(
+            slot,
+            u * prb_count,
+            prb_count,
+            (u + r) % 3,
+            0,
+            EST_ADAPTIVE,
+            zero_noise ? 0.0 : 0.3e-6 * real'(u % 4)
+        );
+        if (zero_noise) spread_user(user, 0.0);
+      end
+      slot.noise_sigma = zero_noise ? 0.0 : slot.amplitude / $sqrt($pow(10.0, snr_db / 10.0));
+      if (interferer) begin
+        slot.interferer_amplitude = slot.amplitude;
+        foreach (slot.interferer_gain[a])
+        slot.interferer_gain[a] = c_expj(2.0 * TB_PI * env.rng.uniform());
+      end
+      env.prepare(slot);
+      env.plan(slot);
+      progress($sformatf(
+               "slot %0d: %0d users of %0d PRBs, %s, %s",
+               slot.slot,
+               users,
+               prb_count,
+               zero_noise ? "no noise" : $sformatf(
+                   "%0.1f dB", snr_db
+               ),
+               interferer ? "an unscheduled interferer as strong as the users" : "no interferer"
+               ));
+      foreach (slot.users[u]) begin
+        tb_user user = slot.users[u];
+        if (!user.accepted) continue;
+        for (int sym = 0; sym < 14; sym++) begin
+          tb_meas_t value;
+          real      truth_snr;
+          real      truth_delay;
+          if (!slot.pilot_mask[sym]) continue;
+          value = meas.measure(env.model, slot, user, sym);
+          meas.truth(slot, user, truth_snr, truth_delay);
+          write_measurement(fd, slot, user, sym, 0.0, value, truth_snr, truth_delay);
+        end
+      end
+    end
+    $fclose(fd);
+    show_choices();
+    env.run_planned();
+    finish();
+    progress($sformatf("python3 dv/model/check_meas.py %s", dump));
+    $fflush();
+    status = $system($sformatf("python3 dv/model/check_meas.py %s", dump));
+    if (status != 0) tb_error("the model's measurements differ from double precision");
+  endtask
+
   // One measurement with the stream it came from, for dv/model/check_meas.py
   function void write_measurement(int fd, tb_slot slot, tb_user user, int unsigned sym, real spread,
                                   tb_meas_t value, real truth_snr, real truth_delay);
     int positions[$];
     cplx16_t h[$][MAX_ANT];
     meas.stream_estimates(env.model, slot, user, 0, sym, positions, h);
-    $fdisplay(fd, "meas %0d %0.3f %0.4f %0d %0d %0.4f %0.4f %0d", user.comb_factor(),
-              spread * 1.0e6, slot.noise_sigma, value.snr, value.delay_spread, truth_snr,
-              truth_delay, positions.size());
+    $fdisplay(fd, "meas %0d %0.3f %0.4f %0d %0d %0.4f %0.4f %0d %0d %0d %0d %0d",
+              user.comb_factor(), spread * 1.0e6, slot.noise_sigma, value.port_snr[0],
+              value.port_delay[0], truth_snr, truth_delay, positions.size(),
+              value.port_snr_state[0], value.port_ds_state[0], user.group_multi ? 1 : 0,
+              user.prb_count);
     foreach (positions[i]) begin
       string line = $sformatf("pos %0d", positions[i]);
       for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
@@ -903,7 +1027,7 @@ class tb_est_suite;
         tb_error($sformatf("bank register %h reads %h", address, value));
     end
     enable_reports();
-    write_thresholds(-2048, -2048, -2048, 0, 32'h4444_4444);
+    write_rule_lmmse();
     image = tb_est::design_image(0.0, 1.0);
     for (int i = 0; i < 2; i++) begin
       tb_slot slot = policy_slot(24, 6, policies, 0.01, 4);
@@ -931,6 +1055,19 @@ class tb_est_suite;
       "report_burst":      test_report_burst();
       "report_small_dft":  test_report_small_dft();
       "meas_bias":         test_meas_bias();
+      "est_rule_registers": begin
+        base.setup(32);
+        check_rule_registers();
+        test_policies(1'b1);
+      end
+      "meas_1prb_low":     test_meas_case(1, -5.0, 1'b0, 1'b0);
+      "meas_1prb_high":    test_meas_case(1, 30.0, 1'b0, 1'b0);
+      "meas_2prb_low":     test_meas_case(2, -5.0, 1'b0, 1'b0);
+      "meas_2prb_high":    test_meas_case(2, 30.0, 1'b0, 1'b0);
+      "meas_273prb_low":   test_meas_case(273, -5.0, 1'b0, 1'b0);
+      "meas_273prb_high":  test_meas_case(273, 30.0, 1'b0, 1'b0);
+      "meas_zero_noise":   test_meas_case(4, 0.0, 1'b1, 1'b0);
+      "meas_interferer":   test_meas_case(8, 20.0, 1'b0, 1'b1);
       "reduced_features":  test_reduced_features();
       default:             tb_error($sformatf("unknown test %s", test));
     endcase

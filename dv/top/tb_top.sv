@@ -40,9 +40,12 @@ module tb_top;
   );
 
   // Probe the estimate stream into tce_stats
-  assign vif.est_valid = u_top.chan_est_valid;
-  assign vif.est_ready = u_top.chan_est_ready;
-  assign vif.est       = u_top.chan_est;
+  assign vif.est_valid  = u_top.chan_est_valid;
+  assign vif.est_ready  = u_top.chan_est_ready;
+  assign vif.est        = u_top.chan_est;
+
+  // Probe the estimator choice table of tce_finterp
+  assign vif.est_choice = u_top.u_finterp.est_choice;
 
   tb_env env;
   tb_corner_suite suite;

@@ -40,6 +40,9 @@ interface tce_tb_if
   logic                    est_ready;
   chan_pair_t              est;
 
+  // Estimator choice probe
+  est_choice_tab_t         est_choice;
+
   // Count every cycle from time zero
   longint unsigned         cycle = 0;
 
