@@ -511,14 +511,33 @@ def shift_spacing(shifts):
     return min(min((a - b) % 8, (b - a) % 8) for a in shifts for b in shifts if a != b)
 
 
-def port_extension(positions, port_values, shifts, count):
-    """Edge extension of a group sequence, each port's estimates extended flat and re-spread with its code."""
+def port_extension(group, shifts, comb, steps=None):
+    """Per-port edge extension of a group sequence, as doc/design/fsmooth.rst (Per-port extension) builds it.
+
+    group is the sequence in the frame of the group's first port. Each port is
+    despread over the four pilots of the block that holds the mirror index of
+    an extension point, turned by its relative ramp to the point and re-spread
+    with its relative code. steps are the ports' relative ramps in turns a
+    subcarrier, zero for the ports of one user.
+    """
+    count = group.shape[0]
+    relative = [(shift - shifts[0]) % 8 for shift in shifts]
+    steps = steps if steps is not None else [0.0] * len(shifts)
+
     def extend(index):
-        side = 0 if index < 0 else -1
+        mirrored = mirror(index, count)
+        if index < 0:
+            first = min(4 * (mirrored >> 2), count - 4)
+        else:
+            first = max(count - 4 - 4 * ((count - 1 - mirrored) >> 2), 0)
+        block = np.arange(first, first + 4)
+        distance = comb * (index - first) - 3 * comb / 2
         total = 0.0
-        for shift, (places, values) in zip(shifts, port_values):
-            total = total + values[side] * np.exp(1j * np.pi * ((shift * index) % 8) / 4.0)
-        return total
+        for shift, step in zip(relative, steps):
+            despread_sum = (group[block] * np.exp(-1j * np.pi * ((shift * block) % 8) / 4.0)[:, None]).sum(axis=0)
+            turned = despread_sum * np.exp(2j * np.pi * step * distance)
+            total = total + turned * np.exp(1j * np.pi * ((shift * index) % 8) / 4.0)
+        return total / 4.0
     return extend
 
 
@@ -559,13 +578,8 @@ def estimate_group(received, pilots, first_sc, count_sc, comb, offset, shifts, e
             out = lmmse(places, values, first_sc, count_sc, comb, offset % comb, banks[bank][comb])
         elif used == "dft":
             relative = (shifts[index] - shifts[0]) % 8
-            extension = None
-            if multi and edge == "port":
-                extension = port_extension(positions, port_values, shifts, len(positions))
             group = flat * np.conj(code(shifts[0], len(positions)))[:, None]
-            if extension is not None:
-                base = extension
-                extension = lambda k, base=base: base(k) * np.exp(-1j * np.pi * ((shifts[0] * k) % 8) / 4.0)
+            extension = port_extension(group, shifts, comb) if multi and edge == "port" else None
             out = dft_smoothing(group, positions[0], first_sc // 12, count_sc // 12, comb, relative, 0.0,
                                 spacing=shift_spacing(shifts), extension=extension)
         else:

@@ -78,10 +78,10 @@ module tb_finterp;
     bit        sat;
   } expect_t;
 
-  expect_t expected         [int] [$];
-  ls_est_t collected        [int] [$];
-  expect_t received         [int] [$];
-  int      collected_mode   [int];
+  expect_t expected          [int] [$];
+  ls_est_t collected         [int] [$];
+  expect_t received          [int] [$];
+  int      collected_mode    [int];
   int      expected_count;
   int      average_percent;
   int      adaptive_percent;
@@ -91,6 +91,13 @@ module tb_finterp;
   int      flushes;
   int      resets;
   int      accepted_count;
+  int      input_pass_count;
+  bit      input_pass_seen;
+  ctx_t    input_ctx;
+  pidx_t   input_pidx;
+  int      pass_number       [int];
+  int      order_cases;
+  int      order_lmmse_older;
 
   function automatic int recip(int n);
     return (2 * 65536 + n) / (2 * n);
@@ -367,22 +374,77 @@ module tb_finterp;
   endfunction
 
   // Choice of one user and pilot symbol, from the selection rule of the design page
+  function automatic int log_window(int window);
+    int len, f;
+    len = 0;
+    for (int i = 0; i < 12; i++) if (window & (1 << i)) len = i + 1;
+    if (len == 0) return 0;
+    f = (len >= 7) ? ((window >> (len - 7)) & 63) : ((window << (7 - len)) & 63);
+    return 256 * (len - 1) + int'($floor(256.0 * $ln(1.0 + f / 64.0) / $ln(2.0) + 0.5)) - 2304;
+  endfunction
+
+  function automatic int power_sum(int gap);
+    int k;
+    k = (gap >> 2) > 127 ? 127 : (gap >> 2);
+    return int'($floor(16.0 * 10.0 * $log10(1.0 + $pow(10.0, -(4.0 * k + 2.0) / 160.0)) + 0.5));
+  endfunction
+
   function automatic est_choice_t model_choice(user_cfg_t user, est_meas_t meas);
     est_choice_t choice;
-    int          snr_class;
-    int          field;
+    int          dc, pc, zc, sc, sb, index, bank, gain_byte, window_fix;
+    int          noise[4], bias[4], mse[4];
+    bit          unmeasured;
+    bit          available[4];
+    int          best;
     est_policy_e wish;
-    snr_class = 0;
-    for (int i = 0; i < 3; i++) begin
-      if ($signed(meas.snr) >= $signed(ctrl.est_snr_thresh[i])) snr_class++;
+    dc = int'(comb_log2(user.comb)) - 1;
+    pc = int'(user.group_multi);
+    zc = (user.prb_count <= 2) ? 0 : (user.prb_count <= 8) ? 1 : (user.prb_count <= 32) ? 2 : 3;
+    if (meas.ds_state == MEAS_NONE) sc = 0;
+    else if (meas.ds_state == MEAS_HIGH || meas.delay_spread >= 64) sc = 3;
+    else if (meas.delay_spread >= 32) sc = 2;
+    else if (meas.delay_spread >= 16) sc = 1;
+    else sc = 0;
+    if (meas.snr_state == MEAS_HIGH) sb = 3;
+    else if (meas.snr_state == MEAS_VALID)
+      sb = int'($signed(meas.snr) >= 0) + int'($signed(meas.snr) >= 160) + int'($signed(meas.snr) >= 320);
+    else sb = 0;
+    bank = 2 * sb + ((sc >= 2) ? 1 : 0);
+    index = 32 * dc + 16 * pc + 4 * zc + sc;
+    gain_byte = int'(ctrl.est_lmmse_gain[(3*bank+dc)/4][8*((3*bank+dc)%4)+:8]);
+    window_fix = (ctrl.fsmooth_window == 0) ? 0 : int'(rnd_model(longint'(log_window(int'(ctrl.fsmooth_window))) * 48, 8));
+    noise[0] = int'(tce_est_rule_pkg::GAIN_LINEAR[dc][pc][zc]) - int'($signed(meas.snr));
+    noise[1] = int'(tce_est_rule_pkg::GAIN_AVERAGING[dc][pc][zc]) - int'($signed(meas.snr));
+    noise[2] = int'(tce_est_rule_pkg::GAIN_DFT[dc]) + window_fix - int'($signed(meas.snr));
+    noise[3] = -4 * gain_byte - int'($signed(meas.snr));
+    for (int e = 0; e < 4; e++) begin
+      bias[e] = -4 * int'(ctrl.est_bias[index][8*e+:8]);
+      if (meas.snr_state == MEAS_HIGH) mse[e] = bias[e];
+      else begin
+        int larger, gap;
+        larger = (noise[e] > bias[e]) ? noise[e] : bias[e];
+        gap = (noise[e] > bias[e]) ? noise[e] - bias[e] : bias[e] - noise[e];
+        mse[e] = larger + power_sum(gap);
+      end
     end
+    available[0] = 1;
+    available[1] = 1;
+    available[2] = 0;
+    available[3] = TCE_CFG.en_lmmse && !user.group_multi && banks_loaded;
+    best = 0;
+    for (int e = 1; e < 4; e++) if (available[e] && mse[e] < mse[best]) best = e;
+    unmeasured = meas.snr_state == MEAS_NONE || meas.snr_state == MEAS_LOW
+        || meas.ds_state == MEAS_NONE;
+    choice = '0;
     choice.valid = 1;
-    choice.est_class = 3'(2 * snr_class + ((meas.delay_spread >= ctrl.est_delay_thresh) ? 1 : 0));
-    choice.bank = choice.est_class;
-    field = int'(ctrl.est_class_map[4*choice.est_class+:4]);
+    choice.bank = 3'(bank);
+    choice.spread_class = 2'(sc);
+    choice.snr_band = 2'(sb);
     if (user.est_policy != EST_ADAPTIVE) wish = user.est_policy;
-    else if (field >= 1 && field <= 4) wish = est_policy_e'(field);
-    else wish = EST_LINEAR;
+    else if (unmeasured)
+      wish = (ctrl.est_default >= EST_LINEAR && ctrl.est_default <= EST_LMMSE) ? ctrl.est_default
+          : EST_LINEAR;
+    else wish = est_policy_e'(best + 1);
     choice.est = EST_LINEAR;
     if (wish == EST_DFT) choice.reason = EST_WHY_NO_DFT;
     else if (wish == EST_LMMSE && !TCE_CFG.en_lmmse) choice.reason = EST_WHY_NO_LMMSE;
@@ -390,9 +452,36 @@ module tb_finterp;
     else if (wish == EST_LMMSE && !banks_loaded) choice.reason = EST_WHY_NO_BANK;
     else begin
       choice.est = wish;
-      choice.reason = (user.est_policy == EST_ADAPTIVE) ? EST_WHY_CLASS : EST_WHY_FORCED;
+      if (user.est_policy != EST_ADAPTIVE) choice.reason = EST_WHY_FORCED;
+      else if (unmeasured) choice.reason = EST_WHY_UNMEASURED;
+      else choice.reason = EST_WHY_PREDICTED;
     end
     return choice;
+  endfunction
+
+  function automatic longint rnd_model(longint value, int shift);
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
+  // Random measurement, mostly valid, with each state of the stats page
+  function automatic est_meas_t random_meas(int pidx);
+    est_meas_t meas;
+    int        pick;
+    meas = '0;
+    meas.valid = 1'b1;
+    meas.pidx = pidx_t'(pidx);
+    pick = $urandom_range(0, 9);
+    meas.snr_state = (pick == 0) ? MEAS_NONE : (pick == 1) ? MEAS_LOW : (pick == 2) ? MEAS_HIGH
+        : MEAS_VALID;
+    meas.snr = SNR_W'($urandom_range(0, 1120) - 320);
+    if (meas.snr_state == MEAS_LOW) meas.snr = SNR_LOW_LIMIT;
+    if (meas.snr_state == MEAS_HIGH) meas.snr = SNR_HIGH_LIMIT;
+    if (meas.snr_state == MEAS_NONE) meas.snr = '0;
+    pick = $urandom_range(0, 9);
+    meas.ds_state = (pick == 0) ? MEAS_NONE : (pick == 1) ? MEAS_HIGH : MEAS_VALID;
+    meas.delay_spread = SPREAD_W'($urandom_range(0, 120));
+    if (meas.ds_state == MEAS_NONE) meas.delay_spread = '0;
+    return meas;
   endfunction
 
   // Measurement written by the statistics some cycles after a pass starts
@@ -594,10 +683,7 @@ module tb_finterp;
           3'($urandom_range(0, comb_factor(ctx_cfg[ctx].users[user].comb) - 1));
       begin
         est_meas_t meas;
-        meas.valid = 1'b1;
-        meas.pidx = pidx_t'(pass_index % 4);
-        meas.snr = SNR_W'($urandom_range(0, 1000) - 300);
-        meas.delay_spread = SPREAD_W'($urandom_range(0, 150));
+        meas = random_meas(pass_index % 4);
         meas_events.push_back('{due: cycle_count + $urandom_range(2, 60), ctx: ctx,
                               user: user_t'(user), meas: meas});
       end
@@ -666,6 +752,67 @@ module tb_finterp;
     end
   endtask
 
+  // Queue one single-port stream on a comb of two
+  task automatic queue_stream(ctx_t ctx, user_t user, pidx_t pidx, int first_prb, int prb_count);
+    int pos  [$];
+    int a_re;
+    int a_im;
+    make_positions(12 * first_prb, 12 * (first_prb + prb_count) - 1, 2, 0, pos);
+    a_re = $urandom_range(0, 4000) - 2000;
+    a_im = $urandom_range(0, 4000) - 2000;
+    foreach (pos[i]) begin
+      ls_est_t item;
+      item = '0;
+      item.ctx = ctx;
+      item.user = user;
+      item.pidx = pidx;
+      item.sym = sym_t'(pidx);
+      item.sc = sc_t'(pos[i]);
+      item.first = (i == 0);
+      item.last = (i == pos.size() - 1);
+      for (int ant = 0; ant < MAX_ANT; ant++) begin
+        item.h[ant] = random_h(0, pos[i], a_re + 100 * ant, 3, a_im, -2);
+      end
+      send_queue.push_back(item);
+    end
+  endtask
+
+  // Three passes back to back: a linear pass of context 1, then an LMMSE and
+  // a linear pass of context 0, so that the LMMSE pass meets the linear
+  // outputs of both its neighbours at the merge
+  task automatic order_case(int lmmse_prbs, int linear_prbs);
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      while (busy[ctx]) @(posedge clk);
+      clear_choices(ctx_t'(ctx));
+      ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
+      for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
+    end
+    ctx_cfg[1].users[0].valid = 1'b1;
+    ctx_cfg[1].users[0].prb_count = prb_t'(linear_prbs);
+    ctx_cfg[1].users[0].est_policy = EST_LINEAR;
+    ctx_cfg[0].users[0].valid = 1'b1;
+    ctx_cfg[0].users[0].prb_count = prb_t'(lmmse_prbs);
+    ctx_cfg[0].users[0].est_policy = EST_LMMSE;
+    ctx_cfg[0].users[1].valid = 1'b1;
+    ctx_cfg[0].users[1].prb_start = prb_t'(lmmse_prbs);
+    ctx_cfg[0].users[1].prb_count = prb_t'(linear_prbs);
+    ctx_cfg[0].users[1].est_policy = EST_LINEAR;
+    begin
+      est_meas_t meas;
+      meas = '0;
+      meas.valid = 1'b1;
+      meas.pidx = pidx_t'(1);
+      meas.snr = SNR_W'(200);
+      meas.delay_spread = SPREAD_W'(20);
+      meas_events.push_back('{due: cycle_count, ctx: 1'b0, user: user_t'(0), meas: meas});
+    end
+    repeat (2) @(posedge clk);
+    queue_stream(1'b1, user_t'(0), pidx_t'(0), 0, linear_prbs);
+    queue_stream(1'b0, user_t'(0), pidx_t'(1), 0, lmmse_prbs);
+    queue_stream(1'b0, user_t'(1), pidx_t'(2), lmmse_prbs, linear_prbs);
+    wait_drain(100000);
+  endtask
+
   // Driver
   int valid_percent;
   int ready_percent;
@@ -702,6 +849,32 @@ module tb_finterp;
       if (ls_est_valid && ls_est_ready && !ctx_flush[ls_est.ctx]) begin
         accepted_count++;
         model_accept(ls_est, stream_mode(ls_est));
+      end
+      if (ls_est_valid && ls_est_ready) begin
+        if (!input_pass_seen || ls_est.ctx != input_ctx || ls_est.pidx != input_pidx) begin
+          input_pass_count++;
+          pass_number[{ls_est.ctx, ls_est.pidx}] = input_pass_count;
+        end
+        input_pass_seen = 1'b1;
+        input_ctx = ls_est.ctx;
+        input_pidx = ls_est.pidx;
+      end
+      if (chan_est_valid && chan_est_ready && dut.lin_valid && dut.lmmse_valid && !dut.lock_q
+          && ({dut.lin_est.ctx, dut.lin_est.pidx} != {dut.lmmse_est.ctx, dut.lmmse_est.pidx})) begin
+        int lin_pass;
+        int lmmse_pass;
+        lin_pass   = pass_number[{dut.lin_est.ctx, dut.lin_est.pidx}];
+        lmmse_pass = pass_number[{dut.lmmse_est.ctx, dut.lmmse_est.pidx}];
+        order_cases++;
+        if (lmmse_pass < lin_pass) order_lmmse_older++;
+        if ((chan_est.ctx != ((lin_pass < lmmse_pass) ? dut.lin_est.ctx : dut.lmmse_est.ctx))
+            || (chan_est.pidx != ((lin_pass < lmmse_pass) ? dut.lin_est.pidx : dut.lmmse_est.pidx)))
+            begin
+          $display("  error: pass %0d sent ahead of pass %0d",
+                   (lin_pass < lmmse_pass) ? lmmse_pass : lin_pass,
+                   (lin_pass < lmmse_pass) ? lin_pass : lmmse_pass);
+          errors++;
+        end
       end
       if (chan_est_valid && chan_est_ready) begin
         expect_t seen;
@@ -908,10 +1081,7 @@ module tb_finterp;
         if (user == 0 && step >= 4) continue;
         if (user != 0 && step != 0 && step != 12) continue;
         pidx = (user == 0) ? step : step / 12;
-        meas.valid = 1'b1;
-        meas.pidx = pidx_t'(pidx);
-        meas.snr = SNR_W'($urandom_range(0, 1000) - 300);
-        meas.delay_spread = SPREAD_W'($urandom_range(0, 150));
+        meas = random_meas(pidx);
         est_meas[0][user] = meas;
         burst_expect[choice_key(1'b0, user_t'(user), pidx_t'(pidx))] =
             model_choice(ctx_cfg[0].users[user], meas);
@@ -962,21 +1132,18 @@ module tb_finterp;
     expected_count = 0;
     est_meas = '0;
     ctrl = '0;
-    ctrl.est_snr_thresh[0] = EST_SNR_THRESH_A_RESET[SNR_W-1:0];
-    ctrl.est_snr_thresh[1] = EST_SNR_THRESH_A_RESET[16+:SNR_W];
-    ctrl.est_snr_thresh[2] = EST_SNR_THRESH_B_RESET[SNR_W-1:0];
-    ctrl.est_delay_thresh = EST_DELAY_THRESH_RESET[SPREAD_W-1:0];
-    ctrl.est_class_map = EST_CLASS_MAP_RESET;
-
-    // Draw the thresholds and class map on every seed but the first
+    ctrl.est_default = est_policy_e'(EST_RULE_RESET[2:0]);
+    ctrl.est_bias = tce_est_rule_pkg::BIAS_RESET;
+    ctrl.est_lmmse_gain = tce_est_rule_pkg::LMMSE_GAIN_RESET;
+    ctrl.fsmooth_window = FSMOOTH_WINDOW_RESET;
+    // Draw the bias table, gains, window and default on every seed but the first
     if (seed != 1) begin
-      ctrl.est_snr_thresh[0] = SNR_W'($urandom_range(0, 400) - 200);
-      ctrl.est_snr_thresh[1] = SNR_W'($urandom_range(0, 400));
-      ctrl.est_snr_thresh[2] = SNR_W'($urandom_range(200, 700));
-      ctrl.est_delay_thresh = SPREAD_W'($urandom_range(0, 150));
-      ctrl.est_class_map = $urandom();
-      $display("finterp: class map %h, delay threshold %0d", ctrl.est_class_map,
-               ctrl.est_delay_thresh);
+      for (int i = 0; i < EST_BIAS_WORDS; i++) ctrl.est_bias[i] = $urandom();
+      for (int j = 0; j < EST_GAIN_WORDS; j++) ctrl.est_lmmse_gain[j] = $urandom();
+      ctrl.fsmooth_window = 12'($urandom_range(64, 2048));
+      ctrl.est_default = est_policy_e'($urandom_range(0, 7));
+      $display("finterp: random bias table, window %0d, default %0d", ctrl.fsmooth_window,
+               ctrl.est_default);
     end
     in_reset = 1'b0;
     rst_n = 1'b0;
@@ -1089,6 +1256,25 @@ module tb_finterp;
       repeat (8) @(posedge clk);
     end
     repeat (8) @(posedge clk);
+
+    // Passes that meet at the merge out of order
+    begin
+      int cases_before;
+      int older_before;
+      cases_before  = order_cases;
+      older_before  = order_lmmse_older;
+      valid_percent = 100;
+      for (int round = 0; round < 40; round++) begin
+        ready_percent = $urandom_range(20, 60);
+        order_case($urandom_range(1, 2), $urandom_range(2, 12));
+      end
+      $display("finterp: %0d merges between passes, %0d with the LMMSE pass older",
+               order_cases - cases_before, order_lmmse_older - older_before);
+      if (order_lmmse_older == older_before) begin
+        $display("  error: no LMMSE pass met a later linear pass at the merge");
+        errors++;
+      end
+    end
 
     errors += dma_errors;
     if (busy !== '0) begin
