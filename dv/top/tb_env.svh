@@ -526,6 +526,7 @@ class tb_env;
   function void check_choices();
     tb_choice_t want        [int] [$];
     bit         skip        [int] [$];
+    int         owner       [int] [$];
     int         taken       [int];
     int         checked = 0;
     int         wrong = 0;
@@ -540,6 +541,7 @@ class tb_env;
           if (!slot.pilot_mask[s]) continue;
           want[k].push_back(model.est.choose(model, slot, user, s));
           skip[k].push_back(user_disturbed.exists(key(slot.slot, u)) || user.absent);
+          owner[k].push_back(slot.slot);
         end
       end
     end
@@ -568,7 +570,8 @@ class tb_env;
           int'(got.entry.snr_band) != wanted_choice.band) begin
         wrong++;
         tb_error($sformatf(
-                 "est_choice user %0d pidx %0d: est %0d reason %0d bank %0d spread %0d band %0d, expected %0d %0d %0d %0d %0d",
+                 "est_choice slot %0d user %0d pidx %0d: est %0d reason %0d bank %0d spread %0d band %0d, expected %0d %0d %0d %0d %0d",
+                 owner[k][taken[k]-1],
                  got.user,
                  got.pidx,
                  got.entry.est,
