@@ -280,16 +280,23 @@ class tb_chain;
     slot_weights(model, slot, segs, all);
     out.delete();
     foreach (segs[g]) begin
-      int first = -1;
+      int layer_of[MAX_LAYERS];
+      foreach (layer_of[p]) layer_of[p] = -1;
       for (int l = 0; l < segs[g].layers; l++)
-      if (segs[g].user[l] == int'(user.index) && segs[g].port[l] == 0) first = l;
-      if (first < 0) continue;
+      if (segs[g].user[l] == int'(user.index)) layer_of[segs[g].port[l]] = l;
+      if (layer_of[0] < 0) continue;
+
+      // Put the user's layers in port order, port 0 first
       foreach (all[g][sym]) begin
         tb_weights_t w = all[g][sym];
-        w.h_re[0]    = all[g][sym].h_re[first];
-        w.h_im[0]    = all[g][sym].h_im[first];
-        w.nv_mant[0] = all[g][sym].nv_mant[first];
-        w.nv_exp[0]  = all[g][sym].nv_exp[first];
+        for (int p = 0; p < int'(user.layers); p++) begin
+          foreach (w.h_re[p][a]) begin
+            w.h_re[p][a] = (layer_of[p] < 0) ? 0 : all[g][sym].h_re[layer_of[p]][a];
+            w.h_im[p][a] = (layer_of[p] < 0) ? 0 : all[g][sym].h_im[layer_of[p]][a];
+          end
+        end
+        w.nv_mant[0] = all[g][sym].nv_mant[layer_of[0]];
+        w.nv_exp[0] = all[g][sym].nv_exp[layer_of[0]];
         out[segs[g].prb_first][sym] = w;
       end
     end

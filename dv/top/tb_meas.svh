@@ -348,10 +348,10 @@ class tb_meas;
     end
   endfunction
 
-  // Correlation of a user's segment means between consecutive pilot symbols, and whether it
-  // could be formed
+  // Correlation of a user's segment means between consecutive pilot symbols over its layers,
+  // and whether it could be formed
   function int doppler_rho(ref tb_weights_t weights[int][int], input int previous,
-                           input int current, output bit valid);
+                           input int current, input int layers, output bit valid);
     longint dc_re = 0;
     longint dc_im = 0;
     longint d0 = 0;
@@ -376,15 +376,17 @@ class tb_meas;
       if (!weights[prb].exists(previous) || !weights[prb].exists(current)) continue;
       xp = weights[prb][previous].h_exp + 6;
       xq = weights[prb][current].h_exp + 6;
-      for (int a = 0; a < int'(num_antennas); a++) begin
-        longint pr = sat10(tb_chain::rnd(weights[prb][previous].h_re[0][a], 6));
-        longint pi = sat10(tb_chain::rnd(weights[prb][previous].h_im[0][a], 6));
-        longint cr = sat10(tb_chain::rnd(weights[prb][current].h_re[0][a], 6));
-        longint ci = sat10(tb_chain::rnd(weights[prb][current].h_im[0][a], 6));
-        cross_re += cr * pr + ci * pi;
-        cross_im += ci * pr - cr * pi;
-        old_power += pr * pr + pi * pi;
-        new_power += cr * cr + ci * ci;
+      for (int l = 0; l < layers; l++) begin
+        for (int a = 0; a < int'(num_antennas); a++) begin
+          longint pr = sat10(tb_chain::rnd(weights[prb][previous].h_re[l][a], 6));
+          longint pi = sat10(tb_chain::rnd(weights[prb][previous].h_im[l][a], 6));
+          longint cr = sat10(tb_chain::rnd(weights[prb][current].h_re[l][a], 6));
+          longint ci = sat10(tb_chain::rnd(weights[prb][current].h_im[l][a], 6));
+          cross_re += cr * pr + ci * pi;
+          cross_im += ci * pr - cr * pi;
+          old_power += pr * pr + pi * pi;
+          new_power += cr * cr + ci * ci;
+        end
       end
       bfp_add(dc_re, dc_im, xc, used_c, cross_re, cross_im, xq + xp);
       bfp_add(d0, zero, x0, used_0, old_power, none, 2 * xp);

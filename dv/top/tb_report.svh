@@ -107,8 +107,9 @@ class tb_report;
       if (j < symbols.size()) begin
         if (j > 0) begin
           bit rho_valid;
-          beat[15:0] = 16'(meas.doppler_rho(weights, symbols[j-1], symbols[j], rho_valid));
-          beat[19]   = rho_valid;
+          beat[15:0] =
+              16'(meas.doppler_rho(weights, symbols[j-1], symbols[j], user.layers, rho_valid));
+          beat[19] = rho_valid;
         end
         if (est.report_choice) begin
           tb_choice_t choice = est.choose(model, slot, user, symbols[j]);
