@@ -949,6 +949,9 @@ class tb_est_suite;
             zero_noise ? 0.0 : 0.3e-6 * real'(u % 4)
         );
         if (zero_noise) spread_user(user, 0.0);
+
+        // Keep the reports of the two slots apart
+        user.report_addr = addr_t'(40'h00_4000_0000 + (16 * r + u) * 40'h1000);
       end
       slot.noise_sigma = zero_noise ? 0.0 : slot.amplitude / $sqrt($pow(10.0, snr_db / 10.0));
       if (interferer) begin
