@@ -722,6 +722,12 @@ def rule_gain(comb, multi, prb_count, averaging=False):
 
 _GAINS = {}
 
+# Averaging gains GA of doc/design/finterp.rst (Noise term) in 1/16 dB, by comb class, port class
+# and size class; two ends in one bundle hold the same mean, so they do not add as independent
+AVERAGING_GAINS = (((-125, -161, -170, -173), (-116, -156, -173, -179)),
+                   ((-76, -115, -124, -127), (-96, -114, -134, -142)),
+                   ((-20, -60, -76, -83), (-96, -84, -106, -121)))
+
 
 def gain_db(estimator, comb, multi, prb_count, window=512, lmmse_gain_db=None):
     """Noise gain G of an estimator in dB, as the selection rule defines it."""
@@ -729,6 +735,8 @@ def gain_db(estimator, comb, multi, prb_count, window=512, lmmse_gain_db=None):
         return 10.0 * np.log10(comb * 512 / 4096) + 10.0 * np.log10(window / 512)
     if estimator == "lmmse":
         return lmmse_gain_db
+    if estimator == "averaging":
+        return AVERAGING_GAINS[comb_class(comb)][int(multi)][size_class(prb_count)] / 16.0
     key = (estimator, comb, multi, size_class(prb_count))
     if key not in _GAINS:
         _GAINS[key] = 10.0 * np.log10(rule_gain(comb, multi, RULE_SIZES[key[3]], estimator == "averaging"))

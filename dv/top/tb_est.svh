@@ -53,7 +53,8 @@ class tb_est;
   int             reset_gain        [TB_BANKS] [3];
   int             reset_bias        [      96] [4];
 
-  // Constant noise gains of the rule in 1/16 dB, and the power-sum table
+  // Constant noise gains of the rule in 1/16 dB, GL and GA as the estimator page lists them,
+  // and the power-sum table
   int             gain_linear       [       3] [2] [4];
   int             gain_average      [       3] [2] [4];
   int             gain_dft          [       3];
@@ -71,13 +72,25 @@ class tb_est;
     default_est  = int'(TB_EST_RULE_RESET);
     read_reset_values();
     lmmse_gain = reset_gain;
-    bias       = reset_bias;
+    bias = reset_bias;
+    gain_linear = '{
+        '{'{-6, -17, -19, -20}, '{-99, -108, -119, -123}},
+        '{'{7, -18, -24, -26}, '{-96, -95, -114, -122}},
+        '{'{-3, -12, -23, -27}, '{-96, -84, -106, -121}}
+    };
+    gain_average = '{
+        '{'{-125, -161, -170, -173}, '{-116, -156, -173, -179}},
+        '{'{-76, -115, -124, -127}, '{-96, -114, -134, -142}},
+        '{'{-20, -60, -76, -83}, '{-96, -84, -106, -121}}
+    };
+
+    // Check the linear gains of the page's table against its rule
     for (int dc = 0; dc < 3; dc++) begin
       gain_dft[dc] = db16(real'(2 << dc) * 512.0 / 4096.0);
       for (int pc = 0; pc < 2; pc++) begin
         for (int zc = 0; zc < 4; zc++) begin
-          gain_linear[dc][pc][zc]  = db16(rule_gain(2 << dc, pc, sizes[zc], 1'b0));
-          gain_average[dc][pc][zc] = db16(rule_gain(2 << dc, pc, sizes[zc], 1'b1));
+          if (db16(rule_gain(2 << dc, pc, sizes[zc], 1'b0)) != gain_linear[dc][pc][zc])
+            tb_error($sformatf("GL[%0d][%0d][%0d] differs from its rule", dc, pc, zc));
         end
       end
     end
