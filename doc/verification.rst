@@ -498,9 +498,10 @@ two variants of them on the same draws.
      - 50
 
 ``make adaptive-grid`` gives, with the reset values, a worst excess of
-1.59 dB on seed 2, 2.19 dB on seed 5 and 2.15 dB on seed 6 (47, 45 and
-42 points of 192 above 0.5 dB), and the run adaptive_model gives
-1.90 dB over its 24 points on seed 9. The best figure against the 0.5 dB
+1.59 dB on seed 2, 2.19 dB on seed 5 and 2.15 dB on seed 6 (45, 42 and
+40 points of 192 above 0.5 dB), and the run adaptive_model gives
+1.46 dB over its 24 points on seed 9, with the averaging gains of the
+estimator page's table. The best figure against the 0.5 dB
 of target 3 is therefore 1.59 dB on the seed it was first measured on, and
 up to 2.19 dB on the others.
 
