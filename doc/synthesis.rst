@@ -233,18 +233,11 @@ from a mapping that does not aim at timing.
      - +689.2
      - ctx_flush input to ls_est_ready output
      - ``make synth SYN_TOP=tce_finterp`` at 0f4a518, flat
-   * - tce_solve
-     - 110,877
-     - 0
-     - -2,368.1
-     - slot_issued_q through the h_mean select and the serial hmax search to u_pivot.tag_q
-     - ``make synth SYN_TOP=tce_solve`` at 0f4a518, flat
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
-hierarchical settings above on RTL that is on main. The tce_ingress,
-tce_finterp and tce_solve rows come from flat runs of earlier versions of
-the RTL and have not been run again. The tce_solve row is of the per-layer
-solver that the lane solver has replaced.
+hierarchical settings above on RTL that is on main. The tce_ingress and
+tce_finterp rows come from flat runs of earlier versions of the RTL and
+have not been run again. tce_solve has no row (see below).
 
 Size of the DMA and the job unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -288,23 +281,18 @@ but ABC had already shared most of that logic, so the change saves only
 most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
-The lane solver is synthesized one lane at a time, flat, because the
-stock script runs SHARE in the first pass of a hierarchical run. The
-command is ``make synth SYN_TOP=tce_solve_lane SYNTH_HIERARCHICAL=0
-SYN_CORES=2`` with ``TCE_EXTRA_FILES`` set to rtl/tce_solve_pkg.sv and the
-other rtl/tce_solve_*.sv files of the lane. The lane before pipelining (its
-passes did 128-bit arithmetic in one cycle) gave no figure: a hierarchical
-run at d250970 was stopped in SHARE after 20 minutes, and a flat run was
-stopped when the pipelined lane was ready. The pipelined lane stopped three times
-at the memory check, each time on two 8-row by 768-bit memories (11b12a8,
-9df02a2 and d72d08e). The loaded covariance was made a packed array and its
-rows picked by compares with constant rows in between, but the third run
-named the source: the MRC candidate has an all-zero covariance, and its
-reads of that matrix by row were built into ROMs. No cell count or slack of
-the lane exists yet, so the target of one lane meeting 2,712 ps at the slow
-corner is not shown.
+The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
+all) has no figure yet. Its run is ``make synth SYN_TOP=tce_solve
+SYNTH_HIERARCHICAL=0 SYN_CORES=2``, flat, because a hierarchical run goes
+through SHARE. A hierarchical run of the same datapath before the loop fix
+of tce_solve_prog took 18 minutes to read and canonicalize the design and
+was stopped at the start of the coarse script, so that the synthesis slot
+of the shared machine went to the whole-block elaboration check. The
+target of the solver meeting 2,712 ps at the slow corner is therefore not
+shown. The lane solver that it replaced never gave a cell count or slack, because
+each of its runs stopped in SHARE or at the memory check.
 
-The other units were then run alone and flat at d250970 (``make synth
+The other units were run alone and flat at d250970 (``make synth
 SYN_TOP=<unit> SYNTH_HIERARCHICAL=0 SYN_CORES=2``), one after the other at a
 lowered priority on a machine shared with other builds. None gave a figure:
 
@@ -356,6 +344,17 @@ decodes the mirror word. tce_ras failed by 34.9 ps on the path from
 the rec_base input through the record address adder to the wr_req output.
 The address is now registered.
 
+``make synth SYN_TOP=tce_eq`` at 43c7d60 (hierarchical, speed script) gave
+no figure. It passed the coarse script in 18 minutes at 3.0 GB. ABC then
+spent 18 minutes on tce_eq_flush (245,990 gates in) and was stopped after
+24 minutes on tce_eq_interp (227,560 gates in), 60 minutes after the start.
+Each of the 448 open counts of tce_eq_flush (two contexts, 14 symbols and 16
+owners, 15 bits each) had two subtractors of its own, although the commit
+and the carried lane each hit one row or one entry a cycle. tce_eq_interp
+aligns and interpolates all 64 weight parts of a segment at once, each with
+its own multiply, although each segment of a data symbol takes at least 12
+cycles to equalize.
+
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in
 the coarse optimization loop of ``synth -flatten`` at 2.5 GB and was stopped
@@ -384,10 +383,9 @@ That RTL still has the per-layer solver and no DFT smoothing in tce_top, so
 even a finished run would not have described the present block. No cell
 count or slack of the whole block exists.
 
-The whole block was not synthesized again this time. The new solver had not
-reached main, so a run would again not have described the block, and the
-machine had less than 1 GB of memory free for much of the session while the
-last flat run needed 15.9 GB.
+The whole block has not been synthesized with the engine solver. The
+synthesis lock was taken by unit runs for the whole time that the engine
+solver was on main, and the last flat run of the block needed 15.9 GB.
 
 To check the layout flow and its
 report end to end, the smallest unit was taken through
