@@ -119,8 +119,12 @@ Every test runs these checks when its traffic has drained.
   flags (fallback included), every lane bit for bit, and every noise scale
   code. A beat can only match a single slot and user, and the model orders a
   user's beats by symbol, then subcarrier, then layer, so a beat that
-  crosses a tag or leaves the order fails. The EVM of the model's own lanes
-  against the data sent is printed as a check of the model itself.
+  crosses a tag or leaves the order fails. The beats that an aborted or
+  flushed user sends before it stops are compared in the same way, the
+  layer missing flag included, except for users that a pilot RE replaced by
+  zero reaches, because which of their estimates used the zero depends on
+  timing. The EVM of the model's own lanes against the data sent is
+  printed as a check of the model itself.
 * Estimate stream. Every chan_est transfer is compared bit for bit with the
   LS and interpolation model, per user, port and pilot symbol, including
   first, last and fault.
@@ -863,7 +867,9 @@ Each test is one line of dv/top/runs.txt. Run one with
        or equal to the model with the missing user's layers at zero mean
        channel, one REC_SHARED_FLAGGED event per pilot symbol and the layer
        missing flag (TUSER bit 59) on every beat whose weight sets have a
-       layer fault
+       layer fault. Each REC_SHARED_FLAGGED record must carry the symbol of
+       the first pilot symbol whose event it holds, detected within 20
+       cycles of that symbol's first beat
    * - ecc_shared_mirror, ecc_shared_both, ecc_free_both
      - ECC_INJECT mode 2 at a pilot RE of a segment that two users share on
        two comb offsets, in the main copy or in both copies, and in both

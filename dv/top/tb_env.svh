@@ -288,6 +288,10 @@ class tb_env;
   // Users whose output the test expects to be missing or cut
   bit user_disturbed[int];
 
+  // Users whose layer missing flag is not compared, because a pilot RE
+  // replaced by zero marks layer faults that depend on which estimates used it
+  bit missing_exempt[int];
+
   // Users checked against the model but left out of the comparison with the
   // fault-free slot, because the specified fault changes them
   bit twin_exempt[int];
@@ -416,7 +420,7 @@ class tb_env;
         continue;
       end
       check_beat(expected[i], got);
-      check_layer_missing(expected[i], got, disturbed);
+      check_layer_missing(expected[i], got, missing_exempt.exists(k));
     end
     if (observed.size() < expected.size() && !disturbed) begin
       tb_error($sformatf(
@@ -432,10 +436,8 @@ class tb_env;
   // Beats seen with the layer missing flag
   longint unsigned missing_beats;
 
-  // Check the layer missing flag and the reserved bits above it. A disturbed user
-  // is exempt from the flag, because its zeroed pilot RE marks layer faults
-  // that depend on which estimates used the sample.
-  function void check_layer_missing(tb_beat_t want, tb_eq_beat_t got, bit disturbed);
+  // Check the layer missing flag and the reserved bits above it
+  function void check_layer_missing(tb_beat_t want, tb_eq_beat_t got, bit exempt);
     logic [63:0] bits = 64'(got.user);
     if (bits[59]) missing_beats++;
     if (bits[63:60] != 0) begin
@@ -448,7 +450,7 @@ class tb_env;
                bits[63:60]
                ));
     end
-    if (!disturbed && bits[59] != want.missing) begin
+    if (!exempt && bits[59] != want.missing) begin
       tb_error($sformatf(
                "slot %0d user %0d sym %0d sc %0d: layer missing flag %0d, expected %0d",
                want.slot,

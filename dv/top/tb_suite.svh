@@ -1266,6 +1266,7 @@ class tb_suite;
     sym = on_pilot ? first_pilot_symbol(fault_slot, 3) : first_data_symbol(fault_slot, 4);
     sc = user.first_sc() + ((user.comb_offset + user.comb_factor() - (user.first_sc() % user.comb_factor())) % user.comb_factor());
     if (lost) env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
+    if (lost && on_pilot) env.missing_exempt[env.key(fault_slot.slot, user.index)] = 1'b1;
     if (on_pilot && both_copies) begin
       expect_record(REC_ECC_PILOT, fault_slot.slot, user.index, 1);
       expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
@@ -2027,8 +2028,68 @@ class tb_suite;
     end
     allow_record(REC_COUNT_ABORTED, fault_slot.slot, victim.index);
     finish_fault_test();
+    if (fetch_error) check_shared_flagged(fault_slot, victim);
     if (fetch_error && env.missing_beats == 0) tb_error("no beat carries the layer missing flag");
   endtask
+
+  // Match the REC_SHARED_FLAGGED records of each user that shares a PRB with
+  // the victim to its pilot symbols in order: a record carries the symbol of
+  // its first event, detected at that symbol's first beat, and holds as many
+  // events as its count
+  function void check_shared_flagged(tb_slot slot, tb_user victim);
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      int     pilots               [$];
+      int     next = 0;
+      if (u == int'(victim.index) || !user.accepted || !overlaps(user, victim)) continue;
+      for (int sym = int'(user.sym_first); sym <= int'(user.sym_last); sym++)
+      if (slot.pilot_mask[sym]) pilots.push_back(sym);
+      foreach (env.rec_mon.records[i]) begin
+        record_t         rec = env.rec_mon.records[i].rec;
+        longint unsigned detected = env.reset_release + 2 + longint'(rec.cycle);
+        longint unsigned first_beat;
+        int              k;
+        if (rec.code != REC_SHARED_FLAGGED || rec.slot != slot_t'(slot.slot)) continue;
+        if (rec.user != user_t'(u)) continue;
+        if (next >= pilots.size()) begin
+          tb_error($sformatf(
+                   "slot %0d user %0d: REC_SHARED_FLAGGED beyond its %0d pilot symbols",
+                   slot.slot,
+                   u,
+                   pilots.size()
+                   ));
+          break;
+        end
+        k = int'(slot.slot) * 16 + pilots[next];
+        first_beat = env.iq.first_beat_cycle.exists(k) ? env.iq.first_beat_cycle[k] : 0;
+        env.progress($sformatf(
+                     "slot %0d user %0d: REC_SHARED_FLAGGED symbol %0d count %0d, detected %0d cycles after the first beat of pilot symbol %0d",
+                     slot.slot,
+                     u,
+                     rec.sym,
+                     rec.count,
+                     longint'(detected) - longint'(first_beat),
+                     pilots[next]
+                     ));
+        if (rec.sym != sym_t'(pilots[next]))
+          tb_error($sformatf(
+                   "slot %0d user %0d: REC_SHARED_FLAGGED symbol %0d, expected %0d",
+                   slot.slot,
+                   u,
+                   rec.sym,
+                   pilots[next]
+                   ));
+        if (first_beat == 0 || detected < first_beat || detected > first_beat + 20)
+          tb_error($sformatf(
+                   "slot %0d user %0d: REC_SHARED_FLAGGED not detected at the first beat of symbol %0d",
+                   slot.slot,
+                   u,
+                   pilots[next]
+                   ));
+        next += int'(rec.count);
+      end
+    end
+  endfunction
 
   function bit overlaps(tb_user a, tb_user b);
     return a.prb_start < b.prb_start + b.prb_count && b.prb_start < a.prb_start + a.prb_count;
@@ -2083,6 +2144,7 @@ class tb_suite;
       foreach (reached[i]) begin
         env.progress($sformatf("user %0d is reached by the zeroed RE", reached[i]));
         env.user_disturbed[env.key(fault_slot.slot, reached[i])] = 1'b1;
+        env.missing_exempt[env.key(fault_slot.slot, reached[i])] = 1'b1;
         expect_record(REC_ECC_PILOT, fault_slot.slot, reached[i], 1);
         allow_record(REC_COUNT_ABORTED, fault_slot.slot, reached[i]);
       end
