@@ -1025,8 +1025,30 @@ Each test is one line of dv/top/runs.txt. Run one with
        mid-burst
      - sample accounting of every slot once the W channel is released, the
        slot after it bit-identical, REC_COUNT_FLUSHED and CNT_REC_LOST
-       printed; flush_record_dup (+count_duplicates) also requires
-       REC_SYM_DUP to count every duplicate taken before the abort
+       printed. flush_record_dup (+count_duplicates) also requires
+       REC_SYM_MISSING and REC_SYM_SHORT to count four symbols each,
+       CNT_REC_LOST 0, and REC_SYM_DUP to count at least the duplicates
+       taken before the ABORT write (less one) and at most those taken
+       until 32 cycles after it, because the flush reaches tce_ingress a
+       few cycles after the write
+   * - record_queue_counts
+     - 16 users on a 32-PRB carrier, pilots {2, 11}. In the middle slot
+       m_axi W ready is held low from symbol 3 to 200 cycles after the
+       slot, 15 users are aborted by one ABORT write early in symbol 3, and
+       data symbols 6 and 8 are missing, so that the abort records,
+       REC_SYM_MISSING and the REC_COUNT_SYMBOL records of the 16 owners
+       fill the 32 entries of the tce_ras queue before the REC_COUNT_ABORTED
+       records are due
+     - every record present, CNT_REC_LOST 0 and the sample accounting of
+       every slot closed, the slot after it bit-identical
+   * - ecc_pilot_last
+     - four users on a 16-PRB carrier, pilots {2, 11}, ECC_INJECT mode 2
+       on both copies of the last pilot RE of the allocation that ends
+       highest, in pilot symbol 11, so that the zeroed sample is among the
+       last REs of the estimation pass
+     - REC_ECC_PILOT for each user that the RE reaches, CNT_ECC_UNCORR 1,
+       no REC_DEADLINE and no REC_COUNT_FLUSHED (the slot ends without a
+       flush), sample accounting closed, every other user bit-identical
    * - mix_256_b2b
      - one user on 256 PRBs and 15 one-PRB users at D = 2, 4 and 8 on
        PRBs 256 to 270 (the slot's limit of 16 users), every user on DFT

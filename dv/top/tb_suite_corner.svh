@@ -228,6 +228,7 @@ class tb_corner_suite extends tb_dft_suite;
     longint unsigned        burst_start;
     longint unsigned        burst_beats = 0;
     longint unsigned        dups_before_abort = 0;
+    longint unsigned        dups_after_abort = 0;
     logic            [31:0] lost;
     plan_fault_slots(16, 8, 14'b00_1000_0000_0100);
     for (int s = 3; s <= 10; s++) begin
@@ -284,7 +285,8 @@ class tb_corner_suite extends tb_dft_suite;
         burst_beats = env.iq.beats_sent;
         wait_cycle(burst_start + dup_beats / 2);
 
-        // Count the duplicates taken before the abort, less the four one-beat symbols
+        // Count the duplicates taken before the abort, less the four one-beat
+        // symbols, and those taken until the flush has surely reached tce_ingress
         dups_before_abort = env.iq.beats_sent - burst_beats - 4;
         env.progress($sformatf(
                      "abort of slot %0d in mid-burst, after %0d duplicates",
@@ -292,6 +294,8 @@ class tb_corner_suite extends tb_dft_suite;
                      dups_before_abort
                      ));
         env.axil.wr(REG_ABORT, 32'h100 | fault_slot.slot);
+        repeat (32) @(posedge vif.clk);
+        dups_after_abort = env.iq.beats_sent - burst_beats - 4;
         wait_cycle(symbol_start(fault_slot, 14) + 200);
         env.mem.w_ready_percent = 85;
         env.progress("W ready released");
@@ -300,28 +304,187 @@ class tb_corner_suite extends tb_dft_suite;
     finish_fault_test();
 
     // Report the flushed counts and the records the on-chip queue lost, and
-    // with +count_duplicates check that every duplicate before the abort is counted
+    // with +count_duplicates check that the symbol tracker kept every record:
+    // four missing and four short symbols, and every duplicate before the abort
     begin
       longint unsigned flushed = 0;
       longint unsigned duplicates = 0;
+      longint unsigned missing = 0;
+      longint unsigned short_symbols = 0;
       foreach (env.rec_mon.records[i]) begin
         record_t rec = env.rec_mon.records[i].rec;
         if (rec.slot != slot_t'(fault_slot.slot)) continue;
         if (rec.code == REC_COUNT_FLUSHED) flushed += rec.count;
         if (rec.code == REC_SYM_DUP) duplicates += rec.count;
+        if (rec.code == REC_SYM_MISSING) missing += rec.count;
+        if (rec.code == REC_SYM_SHORT) short_symbols += rec.count;
       end
       env.axil.rd(REG_CNT_REC_LOST, lost);
       env.progress($sformatf(
-                   "slot %0d: %0d samples in REC_COUNT_FLUSHED records, REC_SYM_DUP counts %0d of at least %0d duplicates, CNT_REC_LOST %0d",
+                   "slot %0d: %0d samples in REC_COUNT_FLUSHED records, REC_SYM_MISSING %0d, REC_SYM_SHORT %0d, REC_SYM_DUP %0d (%0d duplicates before the abort write, %0d until 32 cycles after it), CNT_REC_LOST %0d",
                    fault_slot.slot,
                    flushed,
+                   missing,
+                   short_symbols,
                    duplicates,
                    dups_before_abort,
+                   dups_after_abort,
                    lost
                    ));
-      if ($test$plusargs("count_duplicates") && duplicates + 1 < dups_before_abort)
-        tb_error("REC_SYM_DUP counts fewer duplicates than arrived before the abort");
+      if ($test$plusargs("count_duplicates")) begin
+        if (duplicates + 1 < dups_before_abort)
+          tb_error("REC_SYM_DUP counts fewer duplicates than arrived before the abort");
+        if (duplicates > dups_after_abort)
+          tb_error("REC_SYM_DUP counts duplicates that arrived after the flush");
+        if (lost != 0) tb_error("records were lost with the tce_ras queue in use");
+        if (missing != 4 || short_symbols != 4)
+          tb_error("REC_SYM_MISSING and REC_SYM_SHORT do not count four symbols each");
+      end
     end
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Record queue full while count records are due
+  // ----------------------------------------------------------------------
+
+  // With the W channel held low, the aborts of 15 of the 16 users and their
+  // REC_COUNT_ABORTED records take 30 of the 32 entries of the tce_ras queue,
+  // and two missing data symbols then bring REC_SYM_MISSING and a
+  // REC_COUNT_SYMBOL record for each of the 16 owners, in either order.
+  task test_record_queue_counts();
+    int unsigned        missing         [2];
+    logic        [31:0] abort_mask = '0;
+    logic        [31:0] lost;
+    plan_fault_slots(32, 16, 14'b00_1000_0000_0100);
+    missing[0] = first_data_symbol(fault_slot, 6);
+    missing[1] = first_data_symbol(fault_slot, missing[0] + 2);
+    foreach (missing[i]) fault_slot.sym_fault[missing[i]] = SYMF_MISSING;
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    show_users(fault_slot);
+
+    // Expect an abort and an aborted count for every user but the last
+    foreach (fault_slot.users[u]) begin
+      if (u == fault_slot.users.size() - 1) continue;
+      abort_mask |= 32'h1 << (16 + u);
+      expect_record(REC_SW_ABORT_USER, fault_slot.slot, u, 1);
+      expect_record(REC_COUNT_ABORTED, fault_slot.slot, u);
+      env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
+    end
+    foreach (missing[i]) expect_symbol_lost(fault_slot, missing[i], REC_SYM_MISSING);
+    env.progress($sformatf(
+                 "slot %0d: %0d users aborted at symbol 3, data symbols %0d and %0d missing",
+                 fault_slot.slot,
+                 $countones(
+                     abort_mask
+                 ),
+                 missing[0],
+                 missing[1]
+                 ));
+
+    // Hold W low over the aborts and the missing symbols
+    check_latency = 1'b0;
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, 3));
+        env.mem.w_ready_percent = 0;
+        env.progress("W ready held low");
+        wait_cycle(symbol_start(fault_slot, 3) + 100);
+        env.axil.wr(REG_ABORT, abort_mask | fault_slot.slot);
+        env.progress($sformatf("abort of users %04h of slot %0d", abort_mask >> 16, fault_slot.slot
+                     ));
+        wait_cycle(symbol_start(fault_slot, 14) + 200);
+        env.mem.w_ready_percent = 85;
+        env.progress("W ready released");
+      end
+    join_none
+    finish_fault_test();
+
+    // Check that no record was lost, because the slot's 16 fault records fit
+    // in the queue ahead of its count records
+    env.axil.rd(REG_CNT_REC_LOST, lost);
+    env.progress($sformatf("CNT_REC_LOST %0d", lost));
+    if (lost != 0) tb_error("records were lost");
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Estimate lost at the end of an estimation pass
+  // ----------------------------------------------------------------------
+
+  // Both copies of the last pilot RE of the highest allocation break in the
+  // slot's last pilot symbol, so the zeroed sample is the last RE of the pass
+  task test_ecc_pilot_last();
+    int            sym;
+    int            sc = -1;
+    int            reached     [$];
+    tb_user        user = null;
+    logic   [31:0] uncorrected;
+    longint        latency;
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    show_users(fault_slot);
+
+    // Pick the last pilot RE of the user that ends highest
+    foreach (fault_slot.users[u]) begin
+      if (!fault_slot.users[u].accepted) continue;
+      if (user == null || fault_slot.users[u].end_sc() > user.end_sc()) user = fault_slot.users[u];
+    end
+    sym = 13;
+    while (sym > 0 && !fault_slot.pilot_mask[sym]) sym--;
+    for (int n = int'(user.end_sc()) - 1; n >= int'(user.first_sc()); n--) begin
+      if (user.pilot_at(n) >= 0) begin
+        sc = n;
+        break;
+      end
+    end
+    if (sc < 0) tb_error("the highest user has no pilot RE");
+
+    // Expect the users that the zeroed RE reaches to be aborted, and no flush
+    fault_slot.erased_sym = sym;
+    fault_slot.erased_sc  = sc;
+    ecc_reach(fault_slot, sym, sc, reached);
+    foreach (reached[i]) begin
+      env.progress($sformatf("user %0d is reached by the zeroed RE", reached[i]));
+      env.user_disturbed[env.key(fault_slot.slot, reached[i])] = 1'b1;
+      env.missing_exempt[env.key(fault_slot.slot, reached[i])] = 1'b1;
+      expect_record(REC_ECC_PILOT, fault_slot.slot, reached[i], 1);
+      allow_record(REC_COUNT_ABORTED, fault_slot.slot, reached[i]);
+    end
+    fork
+      begin
+        wait_cycle(symbol_start(fault_slot, sym) - 16);
+        env.progress($sformatf(
+                     "two-bit error armed for sc %0d of pilot symbol %0d (user %0d), both copies",
+                     sc,
+                     sym,
+                     user.index
+                     ));
+        env.axil.wr(REG_ECC_INJECT, (32'(sc) << 16) | 32'h20 | 32'h6);
+      end
+    join_none
+    finish_fault_test();
+
+    // Check that the slot ended on its own
+    env.axil.rd(REG_CNT_ECC_UNCORR, uncorrected);
+    latency = slot_latency(fault_slot);
+    env.progress($sformatf(
+                 "CNT_ECC_UNCORR %0d, REC_DEADLINE %0d, REC_COUNT_FLUSHED %0d",
+                 uncorrected,
+                 env.rec_mon.count_code(
+                     REC_DEADLINE, fault_slot.slot
+                 ),
+                 env.rec_mon.count_code(
+                     REC_COUNT_FLUSHED, fault_slot.slot
+                 )
+                 ));
+    if (uncorrected != 1) tb_error("uncorrectable count is not 1");
+    if (env.rec_mon.count_code(
+            REC_DEADLINE, fault_slot.slot
+        ) != 0 || env.rec_mon.count_code(
+            REC_COUNT_FLUSHED, fault_slot.slot
+        ) != 0)
+      tb_error("the slot with the zeroed last pilot RE was flushed");
   endtask
 
   // ----------------------------------------------------------------------
@@ -481,6 +644,8 @@ class tb_corner_suite extends tb_dft_suite;
       "adaptive_small_b2b":      test_adaptive_small();
       "dft_slot_ranges":         test_dft_slot_ranges();
       "flush_record_full":       test_flush_record_full();
+      "record_queue_counts":     test_record_queue_counts();
+      "ecc_pilot_last":          test_ecc_pilot_last();
       "mix_256_b2b":             test_mix_256();
       "pilot_first_missing_ecc": test_pilot_open_start();
       "dft_full_4port":          test_dft_full_4port();
