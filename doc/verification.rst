@@ -905,9 +905,11 @@ Each test is one line of dv/top/runs.txt. Run one with
        owns
    * - full_load_collinear
      - as full_load, with flat channels of unit gain and the one-layer user
-       of each pair on the first layer's channel disturbed by 60 dB, noise
-       sigma 0.001, in MMSE-IRC where validation accepts it
-     - as full_load, and every segment of every pilot symbol solved by pass 1
+       of each pair on exactly the first layer's channel, in MMSE-IRC where
+       validation accepts it. In the pilot symbols the pilot REs carry no
+       noise and the free REs carry noise on antenna 0 alone (see below)
+     - as full_load, and every segment of every pilot symbol solved by pass
+       1, with the model's pivot margins printed
    * - full_load_back_to_back
      - two full-load slots at the air interface's 13,166 cycles a symbol,
        pilots {10, 11, 12, 13} and then {0, 1, 2, 3}, and ECC_INJECT mode 2
@@ -1217,14 +1219,37 @@ segments. full_load_req runs the mix that target 1 names, which needs
 overlapping users with different ranges on two comb groups. Its 14 inner
 boundaries on odd PRBs give 151 segments.
 
-Pass 0 of the solver fails on two nearly collinear layers when the layer's
-SNR summed over the antennas exceeds about 2^14 (42 dB), and pass 1, loaded
-with eight times the noise, fails above about 51.5 dB. The estimation noise
-of the two layers makes their estimates differ even when their channels
-agree, which moves the first threshold up by about 2 dB in a two-PRB segment
-and 4 dB in a single-PRB one. Noise sigma 0.001 at amplitude 0.125 (51 dB
-over eight antennas) puts every segment between the two, and sigma 0.0002
-puts it above both.
+The solver passes a pivot at 2^-14 of its own diagonal entry or more
+(doc/design/solve.rst, Cholesky factor). In the Gram matrix plus identity,
+the second of two collinear layers keeps a pivot of about 2, so its relative
+pivot is about 2 / (1 + g), with g the whitened gain of the layer summed
+over the antennas. Pass 0 therefore fails above g of about 2^15, and pass 1
+fails once its heavier loading still leaves g above that. The computed
+pivot of the collinear layer is the difference of two numbers near its
+diagonal entry, and the rounding of the first column of the factor, above
+all the reciprocal square root of the first pivot (exact to 1 or 2 LSB of
+17 bits), moves it by up to about one threshold. A segment must therefore
+lie far inside that window. In collinear the estimation noise of the two
+users makes their estimates differ, and noise sigma 0.001 puts each segment
+of the nearly collinear pair at pass 1 and sigma 0.0002 above both limits.
+
+full_load_collinear gives the one-layer user of each pair exactly the
+channel of the first layer and keeps the noise off the pilot REs of its
+pilot symbols, so that the two estimates stay exactly collinear. Each free
+RE of a pilot symbol (the odd subcarriers) carries noise on antenna 0 alone,
+at 0.00412 of full scale with a random phase, which gives the noise
+variance of the segment and a covariance that is zero except on antenna 0.
+Antennas 1 to 7 then hold only the loading, so the whitened gain falls by
+about 120 from pass 0 to pass 1, against about 8.5 with noise on every
+antenna. The gain of pass 0 lies just above 2^20 (2^20.1 in a single-PRB
+segment and 2^20.4 in a two-PRB one), where the first pivot lies in the
+lower half of the reciprocal square root's input range and is rounded most
+finely. In double precision the relative pivot of the collinear layer is
+then 0.03 and 0.024 of the threshold with the normal loading and 3.6 and
+2.8 with the heavier one, and the run prints the largest and smallest
+ratios that the model computed. With noise on every antenna of the free
+REs, Gaussian or white across the antennas, one or two of the 576 segments
+passed at pass 0.
 
 Other builds
 ------------
@@ -1476,8 +1501,12 @@ that run.
        port field. Not rerun since that fix.
    * - full_load_collinear
      - pass
-     - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of
-       576 segment records solved by pass 1 in MMSE-IRC
+     - run on the solver of 18-bit block floating point (commit e7d18fd
+       and this testbench): 32,760 beats, every lane (131,040) and estimate
+       (52,416) bit-exact, last output 45,643 cycles after the last input
+       beat (target 53,000), no input stall, 576 of 576 segment records
+       solved by pass 1 in MMSE-IRC, pass 0 failing at up to 0.798 of the
+       pivot threshold and pass 1 passing at 1.977 or more
    * - full_load_back_to_back
      - fails (known)
      - last output 18,967 cycles after the last input beat of the slot with

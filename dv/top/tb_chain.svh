@@ -52,6 +52,11 @@ class tb_chain;
   // Segments of MMSE or IRC mode solved by pass 0, pass 1 and the MRC candidate
   int unsigned solved_by[3];
 
+  // Pivot margins over these segments: the largest ratio of a pivot to its
+  // threshold at which pass 0 failed, and the smallest of a pass 1 that passed
+  real pass0_fail_ratio = 0.0;
+  real pass1_pass_ratio = 1.0e30;
+
   // Arctangent table in units of 2^-20 turn
   int atan_table[16] = '{
       131072,
@@ -581,6 +586,10 @@ class tb_chain;
     in.mode       = mode;
     sol           = solver.solve_segment(in);
     if (mode != SOLVE_MRC && sol.candidate >= 0) solved_by[sol.candidate]++;
+    if (mode != SOLVE_MRC && sol.candidate > 0 && solver.pivot_ratio_of[0] > pass0_fail_ratio)
+      pass0_fail_ratio = solver.pivot_ratio_of[0];
+    if (mode != SOLVE_MRC && sol.candidate == 1 && solver.pivot_ratio_of[1] < pass1_pass_ratio)
+      pass1_pass_ratio = solver.pivot_ratio_of[1];
     result.sym       = sym;
     result.w_re      = sol.w_re;
     result.w_im      = sol.w_im;

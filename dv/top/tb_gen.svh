@@ -342,7 +342,9 @@ class tb_gen;
       bit pilot_sym = slot.is_pilot_symbol(sym);
       int unsigned pidx = slot.pilot_index(sym);
       cplx_t sum[];
+      bit carries_pilot[];
       sum = new[nsc * MAX_ANT];
+      carries_pilot = new[nsc];
       foreach (sum[i]) sum[i] = c_make(0.0, 0.0);
       slot.rx[sym].delete();
       foreach (slot.users[u]) begin
@@ -361,6 +363,7 @@ class tb_gen;
                 if (k < user.sequence_count && rel < MAX_PILOT_SYMS && k < user.pilots[rel].size()) begin
                   cplx_t code = c_expj(TB_PI * real'((user.shift(p) * k) % 8) / 4.0);
                   t = c_scale(c_mul(c_from16(user.pilots[rel][k]), code), slot.amplitude);
+                  carries_pilot[sc] = 1'b1;
                 end
               end
             end else if (active) begin
@@ -385,10 +388,18 @@ class tb_gen;
           sum[sc*MAX_ANT+a] = c_add(sum[sc*MAX_ANT+a], c_mul(slot.interferer_gain[a], s));
         end
       end
-      for (int i = 0; i < int'(nsc * MAX_ANT); i++) begin
-        cplx_t y = sum[i];
-        if (slot.noise_sigma > 0.0) y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));
-        slot.rx[sym].push_back(c_to16(y));
+      for (int sc = 0; sc < int'(nsc); sc++) begin
+        real phase = (slot.shaped_pilot_noise && pilot_sym) ? 2.0 * TB_PI * rng.uniform() : 0.0;
+        for (int a = 0; a < int'(MAX_ANT); a++) begin
+          cplx_t y = sum[sc*MAX_ANT+a];
+          if (slot.shaped_pilot_noise && pilot_sym) begin
+            if (!carries_pilot[sc] && a == 0)
+              y = c_add(y, c_scale(c_expj(phase), slot.noise_sigma));
+          end else if (slot.noise_sigma > 0.0) begin
+            y = c_add(y, gauss_cplx(slot.noise_sigma * slot.noise_sigma));
+          end
+          slot.rx[sym].push_back(c_to16(y));
+        end
       end
     end
   endfunction

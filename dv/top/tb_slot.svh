@@ -196,6 +196,12 @@ class tb_slot;
   real                  noise_sigma                              = 0.0;
   int unsigned          qam_bits                                 = 8;
 
+  // In pilot symbols, leave the noise off the REs that carry a pilot and put
+  // the noise of each free RE on antenna 0 alone, at noise_sigma with a
+  // random phase. The estimates are then exact, and the covariance of the
+  // free REs is zero but for antenna 0, which holds eight times the noise.
+  bit                   shaped_pilot_noise                       = 1'b0;
+
   // Unscheduled interferer on every RE of the carrier, QPSK at this amplitude
   real                  interferer_amplitude                     = 0.0;
   cplx_t                interferer_gain     [      MAX_ANT];

@@ -43,7 +43,12 @@ typedef struct {
 
 class tb_solver;
   int unsigned na;
-  wide_t       seed_table[64];
+  wide_t       seed_table    [64];
+
+  // Smallest pivot over its threshold in the factors of the last candidate,
+  // taken at the failing pivot when a factor fails
+  real         pivot_ratio;
+  real         pivot_ratio_of[ 3];
 
   function new();
     na = TCE_CFG.num_antennas;
@@ -177,6 +182,9 @@ class tb_solver;
       end
 
       // Test the pivot
+      if (mr[j][j] > 0 && real'(pr[j] <<< 14) / real'(mr[j][j]) < pivot_ratio)
+        pivot_ratio = real'(pr[j] <<< 14) / real'(mr[j][j]);
+      if (real'(pr[j]) / 4096.0 < pivot_ratio) pivot_ratio = real'(pr[j]) / 4096.0;
       if (pr[j] < (wide_t'(1) <<< 12) || (pr[j] <<< 14) < mr[j][j]) return 1'b0;
       rsq(pr[j], y[j], h[j]);
 
@@ -616,11 +624,16 @@ class tb_solver;
     end
 
     // Take pass 0, pass 1 or the MRC candidate
+    pivot_ratio_of = '{0.0, 0.0, 0.0};
     if (in.mode != SOLVE_MRC) begin
+      pivot_ratio = 1.0e30;
       passed = candidate(0, in, hn_re, hn_im, eh, nm, ne, sol, dead);
+      pivot_ratio_of[0] = pivot_ratio;
       sol.candidate = 0;
       if (!passed) begin
+        pivot_ratio = 1.0e30;
         passed = candidate(1, in, hn_re, hn_im, eh, nm, ne, sol, dead);
+        pivot_ratio_of[1] = pivot_ratio;
         sol.candidate = 1;
       end
     end

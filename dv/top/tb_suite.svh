@@ -1720,17 +1720,27 @@ class tb_suite;
       one = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000,
                              mode);
 
-      // Give every layer a flat channel of unit gain on each antenna and the one-layer
-      // user the first layer's channel, disturbed by 60 dB, so that only pass 1 passes
+      // Give every layer a flat channel of unit gain on each antenna and the
+      // one-layer user exactly the first layer's channel
       if (collinear) begin
         for (int a = 0; a < int'(MAX_ANT); a++) begin
           for (int p = 0; p < 3; p++)
           three.taps[0].gain[p][a] = c_expj(2.0 * TB_PI * env.rng.uniform());
-          one.taps[0].gain[0][a] = c_add(three.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
+          one.taps[0].gain[0][a] = three.taps[0].gain[0][a];
         end
       end
     end
-    slot.noise_sigma = collinear ? 0.001 : 0.002;
+
+    // Give the collinear load exact estimates and noise on the free pilot REs
+    // of antenna 0 alone. Antennas 1 to 7 then carry only the loading, which
+    // divides the whitened gain by about 120 from pass 0 to pass 1, so the
+    // collinear layer's relative pivot, about 2 over that gain, lies near 0.03
+    // of 2^-14 with the normal loading and near 3 with the heavier one. The
+    // gain of pass 0 sits just above 2^20, where the first pivot's reciprocal
+    // square root is most exact, because its rounding moves the computed
+    // collinear pivot by up to about one threshold.
+    slot.noise_sigma        = collinear ? 0.00412 : 0.002;
+    slot.shaped_pilot_noise = collinear;
     return slot;
   endfunction
 
@@ -1857,8 +1867,16 @@ class tb_suite;
                  env.chain.solved_by[1],
                  env.chain.solved_by[2]
                  ));
-    if (collinear && (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0))
-      tb_error("a segment of the collinear full load was not solved by pass 1");
+    if (collinear) begin
+      env.progress($sformatf(
+                   "pivot over threshold: pass 0 failed at up to %0.3f, pass 1 passed at %0.3f or more",
+                   env.chain.pass0_fail_ratio,
+                   env.chain.pass1_pass_ratio
+                   ));
+      if (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0)
+        tb_error("a segment of the collinear full load was not solved by pass 1");
+      if (env.chain.solved_by[1] == 0) tb_error("no segment of the collinear full load was solved");
+    end
     if (next_mask != 0) begin
       logic [31:0] corrected;
       logic [31:0] uncorrected;
