@@ -1463,7 +1463,9 @@ that run.
      - pass
      - 14,832 lanes bit-exact, those of user 0 with the missing user's
        layer at zero mean channel, REC_SHARED_FLAGGED at pilot symbols 2
-       and 11, and all 288 beats of user 0 with the layer missing flag
+       and 11, and all 288 beats of user 0 with the layer missing flag. At
+       commit aee1f48 each of the two REC_SHARED_FLAGGED records carries its
+       pilot symbol and is detected 6 cycles after that symbol's first beat
    * - ecc_free_both
      - pass
      - user 5 aborted with REC_ECC_PILOT, every other user bit-identical
@@ -1535,9 +1537,23 @@ that run.
        REC_COUNT_FLUSHED was written and those 2,496 samples went uncounted
    * - flush_record_dup
      - fail (known)
-     - run at commit 04978a9: REC_SYM_DUP counts 31 of at least 296
-       duplicates taken before the abort, the rest lost in the full ingress
-       record job queue; sample accounting as flush_record_full
+     - run at commit 700843f: REC_SYM_DUP counts 31 of at least 296
+       duplicates taken before the ABORT write (331 until 32 cycles after
+       it), the rest lost in the full ingress record job queue;
+       REC_SYM_MISSING and REC_SYM_SHORT count four symbols each,
+       CNT_REC_LOST 0, sample accounting as flush_record_full
+   * - record_queue_counts
+     - fail (known)
+     - run at commit 700843f: the 15 REC_SW_ABORT_USER records,
+       REC_SYM_MISSING and the 16 REC_COUNT_SYMBOL records fill the queue,
+       every REC_COUNT_ABORTED record is lost (CNT_REC_LOST 120), and the
+       slot accounts for 13,056 of its 34,560 data samples
+   * - ecc_pilot_last
+     - pass
+     - run at commit 700843f: user 3 reached and aborted with REC_ECC_PILOT,
+       CNT_ECC_UNCORR 1, last output 108 cycles after the slot's last input
+       beat, no REC_DEADLINE and no REC_COUNT_FLUSHED, every other user
+       bit-identical
    * - mix_256_b2b
      - fail (known)
      - run at commits d454b02 and 04978a9: 65,040 lanes and 26,016 estimates bit-exact,
