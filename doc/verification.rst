@@ -977,9 +977,11 @@ Each test is one line of dv/top/runs.txt. Run one with
        user on PRBs 0 to 47 and one unreported user on PRBs 48 to 63. In
        the middle slot m_axi W ready is held low from symbol 2 until half
        way through symbol 3, so that the report queue fills, then set to 4%
-       with B after 100 cycles, and user 1 is aborted in the same cycle
-     - REC_SW_ABORT_USER within 2,000 cycles of detection with a 16-beat
-       report burst written between its detection and its write, all
+       with B after 100 cycles, and user 1 is aborted once two 16-beat
+       report bursts are issued and not yet written out
+     - REC_SW_ABORT_USER within 2,000 cycles of detection with two 16-beat
+       report bursts (32 beats, the most that doc/interface.rst allows
+       ahead of a record) written between its detection and its write, all
        reports bit for bit
    * - report_small_dft
      - REPORT_CTRL set, one slot on a 48-PRB carrier with pilots
@@ -1610,11 +1612,10 @@ that run.
      - every report beat bit-exact, failed reports without their header
        and with REC_REPORT_ERROR
    * - report_burst
-     - listed
-     - passed before the estimator choice came on: REC_SW_ABORT_USER
-       written 447 cycles after its detection behind a 16-beat report burst
-       at W ready 4%, against 2,000, and every report beat bit-exact. It
-       has not run since, so it stays in dv/known_failures.txt
+     - pass
+     - REC_SW_ABORT_USER written 804 cycles after its detection behind two
+       16-beat report bursts (32 beats) at W ready 4%, against 2,000, and
+       every report beat bit-exact
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
      - pass
      - BANK_STATUS, REC_BANK_ERROR and the retries as specified

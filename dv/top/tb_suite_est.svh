@@ -674,7 +674,7 @@ class tb_est_suite;
         env.mem.write_latency   = 100;
         progress("W ready 4%, B after 100 cycles");
 
-        // Abort user 1 once a 16-beat report burst is issued with none of its beats written
+        // Abort user 1 once two 16-beat report bursts are issued and not yet written out
         wait_full_report_burst(base.symbol_start(base.fault_slot, 12));
         progress("abort of user 1");
         env.axil.wr(REG_ABORT, (32'h1 << 17) | base.fault_slot.slot);
@@ -695,27 +695,34 @@ class tb_est_suite;
     bursts_ahead_of_record(REC_SW_ABORT_USER);
   endtask
 
-  // Wait until the write address of a 16-beat report burst is taken before any of its data
+  // Wait until two 16-beat report bursts have their write addresses taken
+  // and their data not yet written out, the most that a record can follow
   task wait_full_report_burst(longint unsigned limit);
-    int unsigned checked = 0;
-    int unsigned beats_before = 0;
     while (vif.cycle < limit) begin
-      while (checked < env.mem.aw_log.size()) begin
-        tb_wr_burst_t burst = env.mem.aw_log[checked];
+      int unsigned offset = 0;
+      int unsigned open = 0;
+      int unsigned unwritten = 0;
+      int unsigned written = env.mem.write_log.size() + env.mem.pending_beats.size();
+      foreach (env.mem.aw_log[i]) begin
+        tb_wr_burst_t burst = env.mem.aw_log[i];
         if (burst.id == AXI_ID_W'(DMA_WR_REPORT) && burst.beats == 16 &&
-            env.mem.write_log.size() + env.mem.pending_beats.size() <= beats_before) begin
-          progress($sformatf(
-                   "16-beat report burst issued with %0d beats of earlier bursts still to write",
-                   beats_before - env.mem.write_log.size() - env.mem.pending_beats.size()
-                   ));
-          return;
+            offset + burst.beats > written) begin
+          open++;
+          unwritten += (offset >= written) ? burst.beats : offset + burst.beats - written;
         end
-        beats_before += burst.beats;
-        checked++;
+        offset += burst.beats;
+      end
+      if (open >= 2) begin
+        progress($sformatf(
+                 "%0d 16-beat report bursts issued with %0d of their beats still to write",
+                 open,
+                 unwritten
+                 ));
+        return;
       end
       @(posedge vif.clk);
     end
-    progress("no 16-beat report burst was issued in time");
+    progress("two 16-beat report bursts were not open at once in time");
   endtask
 
   // Report bursts written between the detection and the write of a record
@@ -724,6 +731,7 @@ class tb_est_suite;
     int unsigned bursts = 0;
     int unsigned beats = 0;
     int unsigned longest = 0;
+    int unsigned full_bursts = 0;
     longint unsigned detected = 0;
     longint unsigned written = 0;
     foreach (env.rec_mon.records[r]) begin
@@ -747,6 +755,7 @@ class tb_est_suite;
         bursts++;
         beats += burst.beats;
         if (burst.beats > int'(longest)) longest = burst.beats;
+        if (burst.beats == 16) full_bursts++;
       end
       beat_index += burst.beats;
     end
@@ -758,9 +767,9 @@ class tb_est_suite;
              beats,
              longest
              ));
-    if (longest < 16)
+    if (full_bursts < 2)
       tb_error(
-          "no 16-beat report burst was written ahead of the record, so the case was not reached");
+          "fewer than two 16-beat report bursts were written ahead of the record, so the case was not reached");
     if (written - detected > 2000) tb_error("record later than 2,000 cycles behind report bursts");
   endfunction
 
