@@ -1466,7 +1466,7 @@ that run.
      - 14,832 lanes bit-exact, those of user 0 with the missing user's
        layer at zero mean channel, REC_SHARED_FLAGGED at pilot symbols 2
        and 11, and all 288 beats of user 0 with the layer missing flag. At
-       commit aee1f48 each of the two REC_SHARED_FLAGGED records carries its
+       commit 5901b50 each of the two REC_SHARED_FLAGGED records carries its
        pilot symbol and is detected 6 cycles after that symbol's first beat
    * - ecc_free_both
      - pass
@@ -1505,8 +1505,8 @@ that run.
        port field. Not rerun since that fix.
    * - full_load_collinear
      - pass
-     - run on the solver of 18-bit block floating point (commit e7d18fd
-       and this testbench): 32,760 beats, every lane (131,040) and estimate
+     - run at commit 5901b50, on the solver of 18-bit block floating
+       point: 32,760 beats, every lane (131,040) and estimate
        (52,416) bit-exact, last output 45,643 cycles after the last input
        beat (target 53,000), no input stall, 576 of 576 segment records
        solved by pass 1 in MMSE-IRC, pass 0 failing at up to 0.798 of the
@@ -1539,20 +1539,20 @@ that run.
        REC_COUNT_FLUSHED was written and those 2,496 samples went uncounted
    * - flush_record_dup
      - fail (known)
-     - run at commit 700843f: REC_SYM_DUP counts 31 of at least 296
+     - run at commit 5901b50: REC_SYM_DUP counts 31 of at least 296
        duplicates taken before the ABORT write (331 until 32 cycles after
        it), the rest lost in the full ingress record job queue;
        REC_SYM_MISSING and REC_SYM_SHORT count four symbols each,
        CNT_REC_LOST 0, sample accounting as flush_record_full
    * - record_queue_counts
      - fail (known)
-     - run at commit 700843f: the 15 REC_SW_ABORT_USER records,
+     - run at commit 5901b50: the 15 REC_SW_ABORT_USER records,
        REC_SYM_MISSING and the 16 REC_COUNT_SYMBOL records fill the queue,
        every REC_COUNT_ABORTED record is lost (CNT_REC_LOST 120), and the
        slot accounts for 13,056 of its 34,560 data samples
    * - ecc_pilot_last
      - pass
-     - run at commit 700843f: user 3 reached and aborted with REC_ECC_PILOT,
+     - run at commit 5901b50: user 3 reached and aborted with REC_ECC_PILOT,
        CNT_ECC_UNCORR 1, last output 108 cycles after the slot's last input
        beat, no REC_DEADLINE and no REC_COUNT_FLUSHED, every other user
        bit-identical
