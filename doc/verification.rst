@@ -119,8 +119,12 @@ Every test runs these checks when its traffic has drained.
   flags (fallback included), every lane bit for bit, and every noise scale
   code. A beat can only match a single slot and user, and the model orders a
   user's beats by symbol, then subcarrier, then layer, so a beat that
-  crosses a tag or leaves the order fails. The EVM of the model's own lanes
-  against the data sent is printed as a check of the model itself.
+  crosses a tag or leaves the order fails. The beats that an aborted or
+  flushed user sends before it stops are compared in the same way, the
+  layer missing flag included, except for users that a pilot RE replaced by
+  zero reaches, because which of their estimates used the zero depends on
+  timing. The EVM of the model's own lanes against the data sent is
+  printed as a check of the model itself.
 * Estimate stream. Every chan_est transfer is compared bit for bit with the
   LS and interpolation model, per user, port and pilot symbol, including
   first, last and fault.
@@ -890,7 +894,9 @@ Each test is one line of dv/top/runs.txt. Run one with
        or equal to the model with the missing user's layers at zero mean
        channel, one REC_SHARED_FLAGGED event per pilot symbol and the layer
        missing flag (TUSER bit 59) on every beat whose weight sets have a
-       layer fault
+       layer fault. Each REC_SHARED_FLAGGED record must carry the symbol of
+       the first pilot symbol whose event it holds, detected within 20
+       cycles of that symbol's first beat
    * - ecc_shared_mirror, ecc_shared_both, ecc_free_both
      - ECC_INJECT mode 2 at a pilot RE of a segment that two users share on
        two comb offsets, in the main copy or in both copies, and in both
@@ -926,9 +932,11 @@ Each test is one line of dv/top/runs.txt. Run one with
        owns
    * - full_load_collinear
      - as full_load, with flat channels of unit gain and the one-layer user
-       of each pair on the first layer's channel disturbed by 60 dB, noise
-       sigma 0.001, in MMSE-IRC where validation accepts it
-     - as full_load, and every segment of every pilot symbol solved by pass 1
+       of each pair on exactly the first layer's channel, in MMSE-IRC where
+       validation accepts it. In the pilot symbols the pilot REs carry no
+       noise and the free REs carry noise on antenna 0 alone (see below)
+     - as full_load, and every segment of every pilot symbol solved by pass
+       1, with the model's pivot margins printed
    * - full_load_back_to_back
      - two full-load slots at the air interface's 13,166 cycles a symbol,
        pilots {10, 11, 12, 13} and then {0, 1, 2, 3}, and ECC_INJECT mode 2
@@ -1028,9 +1036,11 @@ Each test is one line of dv/top/runs.txt. Run one with
        user on PRBs 0 to 47 and one unreported user on PRBs 48 to 63. In
        the middle slot m_axi W ready is held low from symbol 2 until half
        way through symbol 3, so that the report queue fills, then set to 4%
-       with B after 100 cycles, and user 1 is aborted in the same cycle
-     - REC_SW_ABORT_USER within 2,000 cycles of detection with a 16-beat
-       report burst written between its detection and its write, all
+       with B after 100 cycles, and user 1 is aborted once two 16-beat
+       report bursts are issued and not yet written out
+     - REC_SW_ABORT_USER within 2,000 cycles of detection with two 16-beat
+       report bursts (32 beats, the most that doc/interface.rst allows
+       ahead of a record) written between its detection and its write, all
        reports bit for bit
    * - report_small_dft
      - REPORT_CTRL set, one slot on a 48-PRB carrier with pilots
@@ -1078,8 +1088,30 @@ Each test is one line of dv/top/runs.txt. Run one with
        mid-burst
      - sample accounting of every slot once the W channel is released, the
        slot after it bit-identical, REC_COUNT_FLUSHED and CNT_REC_LOST
-       printed; flush_record_dup (+count_duplicates) also requires
-       REC_SYM_DUP to count every duplicate taken before the abort
+       printed. flush_record_dup (+count_duplicates) also requires
+       REC_SYM_MISSING and REC_SYM_SHORT to count four symbols each,
+       CNT_REC_LOST 0, and REC_SYM_DUP to count at least the duplicates
+       taken before the ABORT write (less one) and at most those taken
+       until 32 cycles after it, because the flush reaches tce_ingress a
+       few cycles after the write
+   * - record_queue_counts
+     - 16 users on a 32-PRB carrier, pilots {2, 11}. In the middle slot
+       m_axi W ready is held low from symbol 3 to 200 cycles after the
+       slot, 15 users are aborted by one ABORT write early in symbol 3, and
+       data symbols 6 and 8 are missing, so that the abort records,
+       REC_SYM_MISSING and the REC_COUNT_SYMBOL records of the 16 owners
+       fill the 32 entries of the tce_ras queue before the REC_COUNT_ABORTED
+       records are due
+     - every record present, CNT_REC_LOST 0 and the sample accounting of
+       every slot closed, the slot after it bit-identical
+   * - ecc_pilot_last
+     - four users on a 16-PRB carrier, pilots {2, 11}, ECC_INJECT mode 2
+       on both copies of the last pilot RE of the allocation that ends
+       highest, in pilot symbol 11, so that the zeroed sample is among the
+       last REs of the estimation pass
+     - REC_ECC_PILOT for each user that the RE reaches, CNT_ECC_UNCORR 1,
+       no REC_DEADLINE and no REC_COUNT_FLUSHED (the slot ends without a
+       flush), sample accounting closed, every other user bit-identical
    * - mix_256_b2b
      - one user on 256 PRBs and 15 one-PRB users at D = 2, 4 and 8 on
        PRBs 256 to 270 (the slot's limit of 16 users), every user on DFT
@@ -1248,14 +1280,37 @@ segments. full_load_req runs the mix that target 1 names, which needs
 overlapping users with different ranges on two comb groups. Its 14 inner
 boundaries on odd PRBs give 151 segments.
 
-Pass 0 of the solver fails on two nearly collinear layers when the layer's
-SNR summed over the antennas exceeds about 2^14 (42 dB), and pass 1, loaded
-with eight times the noise, fails above about 51.5 dB. The estimation noise
-of the two layers makes their estimates differ even when their channels
-agree, which moves the first threshold up by about 2 dB in a two-PRB segment
-and 4 dB in a single-PRB one. Noise sigma 0.001 at amplitude 0.125 (51 dB
-over eight antennas) puts every segment between the two, and sigma 0.0002
-puts it above both.
+The solver passes a pivot at 2^-14 of its own diagonal entry or more
+(doc/design/solve.rst, Cholesky factor). In the Gram matrix plus identity,
+the second of two collinear layers keeps a pivot of about 2, so its relative
+pivot is about 2 / (1 + g), with g the whitened gain of the layer summed
+over the antennas. Pass 0 therefore fails above g of about 2^15, and pass 1
+fails once its heavier loading still leaves g above that. The computed
+pivot of the collinear layer is the difference of two numbers near its
+diagonal entry, and the rounding of the first column of the factor, above
+all the reciprocal square root of the first pivot (exact to 1 or 2 LSB of
+17 bits), moves it by up to about one threshold. A segment must therefore
+lie far inside that window. In collinear the estimation noise of the two
+users makes their estimates differ, and noise sigma 0.001 puts each segment
+of the nearly collinear pair at pass 1 and sigma 0.0002 above both limits.
+
+full_load_collinear gives the one-layer user of each pair exactly the
+channel of the first layer and keeps the noise off the pilot REs of its
+pilot symbols, so that the two estimates stay exactly collinear. Each free
+RE of a pilot symbol (the odd subcarriers) carries noise on antenna 0 alone,
+at 0.00412 of full scale with a random phase, which gives the noise
+variance of the segment and a covariance that is zero except on antenna 0.
+Antennas 1 to 7 then hold only the loading, so the whitened gain falls by
+about 120 from pass 0 to pass 1, against about 8.5 with noise on every
+antenna. The gain of pass 0 lies just above 2^20 (2^20.1 in a single-PRB
+segment and 2^20.4 in a two-PRB one), where the first pivot lies in the
+lower half of the reciprocal square root's input range and is rounded most
+finely. In double precision the relative pivot of the collinear layer is
+then 0.03 and 0.024 of the threshold with the normal loading and 3.6 and
+2.8 with the heavier one, and the run prints the largest and smallest
+ratios that the model computed. With noise on every antenna of the free
+REs, Gaussian or white across the antennas, one or two of the 576 segments
+passed at pass 0.
 
 Other builds
 ------------
@@ -1469,7 +1524,9 @@ that run.
      - pass
      - 14,832 lanes bit-exact, those of user 0 with the missing user's
        layer at zero mean channel, REC_SHARED_FLAGGED at pilot symbols 2
-       and 11, and all 288 beats of user 0 with the layer missing flag
+       and 11, and all 288 beats of user 0 with the layer missing flag. At
+       commit 5901b50 each of the two REC_SHARED_FLAGGED records carries its
+       pilot symbol and is detected 6 cycles after that symbol's first beat
    * - ecc_free_both
      - pass
      - user 5 aborted with REC_ECC_PILOT, every other user bit-identical
@@ -1507,8 +1564,12 @@ that run.
        port field. Not rerun since that fix.
    * - full_load_collinear
      - pass
-     - 32,760 beats, 49,566 cycles (target 53,000), no input stall, 576 of
-       576 segment records solved by pass 1 in MMSE-IRC
+     - run at commit 5901b50, on the solver of 18-bit block floating
+       point: 32,760 beats, every lane (131,040) and estimate
+       (52,416) bit-exact, last output 45,643 cycles after the last input
+       beat (target 53,000), no input stall, 576 of 576 segment records
+       solved by pass 1 in MMSE-IRC, pass 0 failing at up to 0.798 of the
+       pivot threshold and pass 1 passing at 1.977 or more
    * - full_load_back_to_back
      - fails (known)
      - last output 18,967 cycles after the last input beat of the slot with
@@ -1537,9 +1598,23 @@ that run.
        REC_COUNT_FLUSHED was written and those 2,496 samples went uncounted
    * - flush_record_dup
      - fail (known)
-     - run at commit 04978a9: REC_SYM_DUP counts 31 of at least 296
-       duplicates taken before the abort, the rest lost in the full ingress
-       record job queue; sample accounting as flush_record_full
+     - run at commit 5901b50: REC_SYM_DUP counts 31 of at least 296
+       duplicates taken before the ABORT write (331 until 32 cycles after
+       it), the rest lost in the full ingress record job queue;
+       REC_SYM_MISSING and REC_SYM_SHORT count four symbols each,
+       CNT_REC_LOST 0, sample accounting as flush_record_full
+   * - record_queue_counts
+     - fail (known)
+     - run at commit 5901b50: the 15 REC_SW_ABORT_USER records,
+       REC_SYM_MISSING and the 16 REC_COUNT_SYMBOL records fill the queue,
+       every REC_COUNT_ABORTED record is lost (CNT_REC_LOST 120), and the
+       slot accounts for 13,056 of its 34,560 data samples
+   * - ecc_pilot_last
+     - pass
+     - run at commit 5901b50: user 3 reached and aborted with REC_ECC_PILOT,
+       CNT_ECC_UNCORR 1, last output 108 cycles after the slot's last input
+       beat, no REC_DEADLINE and no REC_COUNT_FLUSHED, every other user
+       bit-identical
    * - mix_256_b2b
      - fail (known)
      - run at commits d454b02 and 04978a9: 65,040 lanes and 26,016 estimates bit-exact,
@@ -1596,11 +1671,10 @@ that run.
      - every report beat bit-exact, failed reports without their header
        and with REC_REPORT_ERROR
    * - report_burst
-     - listed
-     - passed before the estimator choice came on: REC_SW_ABORT_USER
-       written 447 cycles after its detection behind a 16-beat report burst
-       at W ready 4%, against 2,000, and every report beat bit-exact. It
-       has not run since, so it stays in dv/known_failures.txt
+     - pass
+     - REC_SW_ABORT_USER written 804 cycles after its detection behind two
+       16-beat report bursts (32 beats) at W ready 4%, against 2,000, and
+       every report beat bit-exact
    * - bank_load, bank_slverr, bank_decerr, bank_decerr_retry
      - pass
      - BANK_STATUS, REC_BANK_ERROR and the retries as specified
