@@ -1655,7 +1655,39 @@ that run.
        this release say; all estimates and lanes bit-exact
    * - meas_bias
      - pass
-     - the figures of Measurement accuracy
+     - the figures of Measurement accuracy; check_meas.py passed on every
+       measurement of the six sizes, states included (run on the
+       measurement-state RTL, ``make test RUNS=meas_bias``)
+   * - est_rule_registers, clean, est_policies, report_contents,
+       report_doppler, adaptive_small_b2b
+     - pass
+     - run on the measurement-state RTL: every est_choice entry equal to
+       the model, every reset value of the choice registers equal to
+       dv/tests/cases/est_rule.txt, every report beat bit-exact, states
+       and rho_valid included
+   * - meas_1prb_high, meas_zero_noise, meas_interferer, meas_273prb_high
+     - see below
+     - every choice equal to the model (32, 24, 12 and 4 entries) and
+       check_meas.py passed on every measurement (largest differences
+       0.060, 0.000, 0.052 and 0.030 dB in SNR and 0.53, 0.00, 0.44 and
+       0.53 units in delay spread); meas_zero_noise reads the SNR state
+       high on all 24 measurements and meas_1prb_high none on the ten at
+       comb factor 8. After the report address fix of the testbench,
+       meas_1prb_high, meas_zero_noise and meas_interferer pass with every
+       report beat bit-exact (meas_273prb_high was not rerun)
+   * - faded_adaptive
+     - fail (known)
+     - run on the measurement-state RTL: every choice (36) and estimate
+       equal to the bit-accurate model, but at 30 dB the double-precision
+       model chooses otherwise for some user and pilot symbol, and its MSE
+       differs from the block's by 0.44 dB (-2.08 against -1.64 dB)
+   * - faded_adaptive_target3
+     - fail (known)
+     - 36 choices equal to the model, and the double-precision MSE differs
+       by 0.56 dB at 12.5 dB for the same reason as faded_adaptive; the
+       block's adaptive MSE exceeds
+       the better fixed estimator by 1.26 dB at 12.5 dB and 1.41 dB at
+       30 dB on Pedestrian-A at 3 km/h (12 realizations), against 0.5 dB
    * - reduced_features
      - pass
      - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL
