@@ -52,6 +52,11 @@ class tb_chain;
   // Segments of MMSE or IRC mode solved by pass 0, pass 1 and the MRC candidate
   int unsigned solved_by[3];
 
+  // Pivot margins over these segments: the largest ratio of a pivot to its
+  // threshold at which pass 0 failed, and the smallest of a pass 1 that passed
+  real pass0_fail_ratio = 0.0;
+  real pass1_pass_ratio = 1.0e30;
+
   // Arctangent table in units of 2^-20 turn
   int atan_table[16] = '{
       131072,
@@ -283,16 +288,23 @@ class tb_chain;
     slot_weights(model, slot, segs, all);
     out.delete();
     foreach (segs[g]) begin
-      int first = -1;
+      int layer_of[MAX_LAYERS];
+      foreach (layer_of[p]) layer_of[p] = -1;
       for (int l = 0; l < segs[g].layers; l++)
-      if (segs[g].user[l] == int'(user.index) && segs[g].port[l] == 0) first = l;
-      if (first < 0) continue;
+      if (segs[g].user[l] == int'(user.index)) layer_of[segs[g].port[l]] = l;
+      if (layer_of[0] < 0) continue;
+
+      // Put the user's layers in port order, port 0 first
       foreach (all[g][sym]) begin
         tb_weights_t w = all[g][sym];
-        w.h_re[0]    = all[g][sym].h_re[first];
-        w.h_im[0]    = all[g][sym].h_im[first];
-        w.nv_mant[0] = all[g][sym].nv_mant[first];
-        w.nv_exp[0]  = all[g][sym].nv_exp[first];
+        for (int p = 0; p < int'(user.layers); p++) begin
+          foreach (w.h_re[p][a]) begin
+            w.h_re[p][a] = (layer_of[p] < 0) ? 0 : all[g][sym].h_re[layer_of[p]][a];
+            w.h_im[p][a] = (layer_of[p] < 0) ? 0 : all[g][sym].h_im[layer_of[p]][a];
+          end
+        end
+        w.nv_mant[0] = all[g][sym].nv_mant[layer_of[0]];
+        w.nv_exp[0] = all[g][sym].nv_exp[layer_of[0]];
         out[segs[g].prb_first][sym] = w;
       end
     end
@@ -584,6 +596,10 @@ class tb_chain;
     in.mode       = mode;
     sol           = solver.solve_segment(in);
     if (mode != SOLVE_MRC && sol.candidate >= 0) solved_by[sol.candidate]++;
+    if (mode != SOLVE_MRC && sol.candidate > 0 && solver.pivot_ratio_of[0] > pass0_fail_ratio)
+      pass0_fail_ratio = solver.pivot_ratio_of[0];
+    if (mode != SOLVE_MRC && sol.candidate == 1 && solver.pivot_ratio_of[1] < pass1_pass_ratio)
+      pass1_pass_ratio = solver.pivot_ratio_of[1];
     result.sym       = sym;
     result.w_re      = sol.w_re;
     result.w_im      = sol.w_im;

@@ -367,6 +367,7 @@ class tb_suite;
 
   task finish_checks();
     if (env.check_estimates) env.check_estimates_stream();
+    if (env.check_estimates) env.check_choices();
     env.check_outputs();
     expect_rejects();
     expect_fallbacks();
@@ -770,6 +771,7 @@ class tb_suite;
     write_faded_dump(dump, snr_db, policy);
     command = $sformatf("python3 dv/model/check_faded.py %s", dump);
     if (results != "") command = {command, " --results ", results};
+    if ($test$plusargs("target3")) command = {command, " --target3"};
     env.progress(command);
     status = $system(command);
     if (status != 0) tb_error("estimate MSE not within 0.25 dB of the double-precision model");
@@ -1266,6 +1268,7 @@ class tb_suite;
     sym = on_pilot ? first_pilot_symbol(fault_slot, 3) : first_data_symbol(fault_slot, 4);
     sc = user.first_sc() + ((user.comb_offset + user.comb_factor() - (user.first_sc() % user.comb_factor())) % user.comb_factor());
     if (lost) env.user_disturbed[env.key(fault_slot.slot, user.index)] = 1'b1;
+    if (lost && on_pilot) env.missing_exempt[env.key(fault_slot.slot, user.index)] = 1'b1;
     if (on_pilot && both_copies) begin
       expect_record(REC_ECC_PILOT, fault_slot.slot, user.index, 1);
       expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
@@ -1719,17 +1722,27 @@ class tb_suite;
       one = env.gen.add_user(slot, starts[i], last - starts[i], 0, 0, 1, '{6, 0, 0, 0}, 4'b0000,
                              mode);
 
-      // Give every layer a flat channel of unit gain on each antenna and the one-layer
-      // user the first layer's channel, disturbed by 60 dB, so that only pass 1 passes
+      // Give every layer a flat channel of unit gain on each antenna and the
+      // one-layer user exactly the first layer's channel
       if (collinear) begin
         for (int a = 0; a < int'(MAX_ANT); a++) begin
           for (int p = 0; p < 3; p++)
           three.taps[0].gain[p][a] = c_expj(2.0 * TB_PI * env.rng.uniform());
-          one.taps[0].gain[0][a] = c_add(three.taps[0].gain[0][a], env.gen.gauss_cplx(1.0e-6));
+          one.taps[0].gain[0][a] = three.taps[0].gain[0][a];
         end
       end
     end
-    slot.noise_sigma = collinear ? 0.001 : 0.002;
+
+    // Give the collinear load exact estimates and noise on the free pilot REs
+    // of antenna 0 alone. Antennas 1 to 7 then carry only the loading, which
+    // divides the whitened gain by about 120 from pass 0 to pass 1, so the
+    // collinear layer's relative pivot, about 2 over that gain, lies near 0.03
+    // of 2^-14 with the normal loading and near 3 with the heavier one. The
+    // gain of pass 0 sits just above 2^20, where the first pivot's reciprocal
+    // square root is most exact, because its rounding moves the computed
+    // collinear pivot by up to about one threshold.
+    slot.noise_sigma        = collinear ? 0.00412 : 0.002;
+    slot.shaped_pilot_noise = collinear;
     return slot;
   endfunction
 
@@ -1856,8 +1869,16 @@ class tb_suite;
                  env.chain.solved_by[1],
                  env.chain.solved_by[2]
                  ));
-    if (collinear && (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0))
-      tb_error("a segment of the collinear full load was not solved by pass 1");
+    if (collinear) begin
+      env.progress($sformatf(
+                   "pivot over threshold: pass 0 failed at up to %0.3f, pass 1 passed at %0.3f or more",
+                   env.chain.pass0_fail_ratio,
+                   env.chain.pass1_pass_ratio
+                   ));
+      if (env.chain.solved_by[0] != 0 || env.chain.solved_by[2] != 0)
+        tb_error("a segment of the collinear full load was not solved by pass 1");
+      if (env.chain.solved_by[1] == 0) tb_error("no segment of the collinear full load was solved");
+    end
     if (next_mask != 0) begin
       logic [31:0] corrected;
       logic [31:0] uncorrected;
@@ -2027,8 +2048,68 @@ class tb_suite;
     end
     allow_record(REC_COUNT_ABORTED, fault_slot.slot, victim.index);
     finish_fault_test();
+    if (fetch_error) check_shared_flagged(fault_slot, victim);
     if (fetch_error && env.missing_beats == 0) tb_error("no beat carries the layer missing flag");
   endtask
+
+  // Match the REC_SHARED_FLAGGED records of each user that shares a PRB with
+  // the victim to its pilot symbols in order: a record carries the symbol of
+  // its first event, detected at that symbol's first beat, and holds as many
+  // events as its count
+  function void check_shared_flagged(tb_slot slot, tb_user victim);
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      int     pilots               [$];
+      int     next = 0;
+      if (u == int'(victim.index) || !user.accepted || !overlaps(user, victim)) continue;
+      for (int sym = int'(user.sym_first); sym <= int'(user.sym_last); sym++)
+      if (slot.pilot_mask[sym]) pilots.push_back(sym);
+      foreach (env.rec_mon.records[i]) begin
+        record_t         rec = env.rec_mon.records[i].rec;
+        longint unsigned detected = env.reset_release + 2 + longint'(rec.cycle);
+        longint unsigned first_beat;
+        int              k;
+        if (rec.code != REC_SHARED_FLAGGED || rec.slot != slot_t'(slot.slot)) continue;
+        if (rec.user != user_t'(u)) continue;
+        if (next >= pilots.size()) begin
+          tb_error($sformatf(
+                   "slot %0d user %0d: REC_SHARED_FLAGGED beyond its %0d pilot symbols",
+                   slot.slot,
+                   u,
+                   pilots.size()
+                   ));
+          break;
+        end
+        k = int'(slot.slot) * 16 + pilots[next];
+        first_beat = env.iq.first_beat_cycle.exists(k) ? env.iq.first_beat_cycle[k] : 0;
+        env.progress($sformatf(
+                     "slot %0d user %0d: REC_SHARED_FLAGGED symbol %0d count %0d, detected %0d cycles after the first beat of pilot symbol %0d",
+                     slot.slot,
+                     u,
+                     rec.sym,
+                     rec.count,
+                     longint'(detected) - longint'(first_beat),
+                     pilots[next]
+                     ));
+        if (rec.sym != sym_t'(pilots[next]))
+          tb_error($sformatf(
+                   "slot %0d user %0d: REC_SHARED_FLAGGED symbol %0d, expected %0d",
+                   slot.slot,
+                   u,
+                   rec.sym,
+                   pilots[next]
+                   ));
+        if (first_beat == 0 || detected < first_beat || detected > first_beat + 20)
+          tb_error($sformatf(
+                   "slot %0d user %0d: REC_SHARED_FLAGGED not detected at the first beat of symbol %0d",
+                   slot.slot,
+                   u,
+                   pilots[next]
+                   ));
+        next += int'(rec.count);
+      end
+    end
+  endfunction
 
   function bit overlaps(tb_user a, tb_user b);
     return a.prb_start < b.prb_start + b.prb_count && b.prb_start < a.prb_start + a.prb_count;
@@ -2083,6 +2164,7 @@ class tb_suite;
       foreach (reached[i]) begin
         env.progress($sformatf("user %0d is reached by the zeroed RE", reached[i]));
         env.user_disturbed[env.key(fault_slot.slot, reached[i])] = 1'b1;
+        env.missing_exempt[env.key(fault_slot.slot, reached[i])] = 1'b1;
         expect_record(REC_ECC_PILOT, fault_slot.slot, reached[i], 1);
         allow_record(REC_COUNT_ABORTED, fault_slot.slot, reached[i]);
       end

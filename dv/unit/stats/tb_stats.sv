@@ -208,53 +208,144 @@ module tb_stats;
     return longint'($floor(32768.0 * $pow(2.0, f / 64.0) + 0.5));
   endfunction
 
+  // Correction of the delay spread model, as the stats page defines it
+  function automatic longint spread_fix(int index);
+    real u;
+    u = $pow(2.0, -(16.0 * index + 8.0) / 256.0);
+    return longint'($floor(256.0 * $ln(-$ln(1.0 - u) / u) / $ln(2.0) + 0.5));
+  endfunction
+
+  function automatic longint rnd_limited(longint value, longint shift);
+    if (shift > 40) return 0;
+    return rnd(value, int'(shift));
+  endfunction
+
   // SNR and delay spread of one stream from its triple sums
-  task automatic quality_model(longint q0, longint q1r, longint q1i, longint q2r, longint q2i,
-                               bit multi, int shift, output int snr, output int spread);
-    longint a1, a2, num, den, dif, d, e, v, i, f, value;
-    a1  = vector_mag(q1r, q1i);
-    a2  = vector_mag(q2r, q2i);
-    num = 4 * a1 - a2;
-    den = 3 * q0 - 4 * a1 + a2;
-    dif = a1 - a2;
-    if (num <= 0) snr = -2048;
-    else if (den <= 0) snr = 2047;
-    else begin
+  task automatic quality_model(longint triples, longint p0, longint pw, longint br, longint bi,
+                               longint cr, longint ci, bit multi, int shift,
+                               output meas_state_e snr_state, output int snr,
+                               output meas_state_e ds_state, output int spread);
+    longint b, cm, den, num, a1, a2, u, d, value, n;
+    b = vector_mag(br, bi);
+    cm = vector_mag(cr, ci);
+    den = pw - 4 * b + 2 * cm;
+    num = 6 * p0 - den;
+    a1 = rnd(b, 1);
+    a2 = cm;
+    u = a1 - a2;
+    value = 0;
+    if (num > 0 && den > 0) begin
       d = log_value(num) - log_value(den) - (multi ? 512 : 0);
       value = rnd(d * 49321, 18);
-      snr = int'(value < -2048 ? -2048 : (value > 2047 ? 2047 : value));
     end
-    if (num <= 0 || dif <= 0) spread = 0;
-    else begin
-      e = log_value(dif) - log_value(num);
-      v = e >>> 1;
+    if (triples == 0) begin
+      snr_state = MEAS_NONE;
+      snr = 0;
+    end else if (den <= 0 || value > 800) begin
+      snr_state = MEAS_HIGH;
+      snr = 800;
+    end else if (num <= 0 || value < -320) begin
+      snr_state = MEAS_LOW;
+      snr = -320;
+    end else begin
+      snr_state = MEAS_VALID;
+      snr = int'(value);
+    end
+    n = 0;
+    if (a1 >= 2 * a2 && a2 > 0) begin
+      longint e2, v, i, f;
+      e2 = log_value(a1) - log_value(a2);
+      v  = log_value(e2) >>> 1;
+      i  = v >>> 8;
+      f  = (v & 255) >> 2;
+      n  = rnd_limited(443 * exp_table(int'(f)), 19 - i);
+    end else if (u > 0 && a2 > 0) begin
+      longint e, v, i, f, index;
+      e = log_value(u) - log_value(a1);
+      index = ((-e) >>> 4) > 127 ? 127 : ((-e) >>> 4);
+      v = (e + spread_fix(int'(index))) >>> 1;
       i = -(v >>> 8);
       f = (v & 255) >> 2;
-      value = (15 + i + shift > 40) ? 0 : rnd(922 * exp_table(int'(f)), int'(15 + i + shift));
-      spread = int'(value > 4095 ? 4095 : value);
+      n = rnd_limited(532 * exp_table(int'(f)), 15 + i);
+    end
+    if (n > 1085) n = 1085;
+    if (triples == 0) begin
+      ds_state = MEAS_NONE;
+      spread   = 0;
+    end else if ((a1 > 0 && a2 == 0) || (a1 >= 2 * a2 && a2 > 0 && log_value(
+            a1
+        ) - log_value(
+            a2
+        ) >= 1536)) begin
+      ds_state = MEAS_HIGH;
+      spread   = int'(rnd(1085, shift));
+    end else if (u <= 0) begin
+      ds_state = MEAS_VALID;
+      spread   = 0;
+    end else begin
+      ds_state = MEAS_VALID;
+      spread   = int'(rnd(n, shift));
     end
     // Compare with the same formula in double precision
-    if (num > 0 && den > 0 && snr > -2048 && snr < 2047) begin
-      real snr_dp, ra1, ra2;
-      ra1 = $sqrt(real'(q1r) * real'(q1r) + real'(q1i) * real'(q1i));
-      ra2 = $sqrt(real'(q2r) * real'(q2r) + real'(q2i) * real'(q2i));
-      snr_dp = 10.0 * $log10((4.0 * ra1 - ra2) / (3.0 * real'(q0) - 4.0 * ra1 + ra2)) -
-          (multi ? 10.0 * $log10(4.0) : 0.0);
-      if (snr_dp >= -5.0 && snr_dp <= 30.0) begin
-        snr_err_sum += snr / 16.0 - snr_dp;
-        if (real_abs(snr / 16.0 - snr_dp) > snr_err_max)
-          snr_err_max = real_abs(snr / 16.0 - snr_dp);
-        quality_compared++;
+    if (snr_state == MEAS_VALID) begin
+      real snr_dp, rb, rc, rden;
+      rb   = $sqrt(real'(br) * real'(br) + real'(bi) * real'(bi));
+      rc   = $sqrt(real'(cr) * real'(cr) + real'(ci) * real'(ci));
+      rden = real'(pw) - 4.0 * rb + 2.0 * rc;
+      if (rden > 0.0 && 6.0 * real'(p0) > rden) begin
+        snr_dp = 10.0 * $log10((6.0 * real'(p0) - rden) / rden) -
+            (multi ? 10.0 * $log10(4.0) : 0.0);
+        if (snr_dp >= -5.0 && snr_dp <= 30.0) begin
+          snr_err_sum += snr / 16.0 - snr_dp;
+          if (real_abs(snr / 16.0 - snr_dp) > snr_err_max)
+            snr_err_max = real_abs(snr / 16.0 - snr_dp);
+          quality_compared++;
+        end
       end
-      if (dif > 0 && ra1 > ra2) begin
-        real spread_dp;
-        spread_dp = $sqrt((ra1 - ra2) / (4.0 * ra1 - ra2)) * 4096.0 /
+      if (ds_state == MEAS_VALID && u > 0 && a2 > 0) begin
+        real spread_dp, ra1;
+        ra1 = rb / 2.0;
+        spread_dp = 4096.0 * $sqrt($ln(ra1 / rc) / 3.0) /
             ($sqrt(2.0) * 3.14159265358979 * real'(1 << shift));
         spread_err_sum += spread - spread_dp;
         if (real_abs(spread - spread_dp) > spread_err_max)
           spread_err_max = real_abs(spread - spread_dp);
         spread_compared++;
       end
+    end
+  endtask
+
+  // Merge a port into its user, as the stats page ranks the states
+  function automatic int snr_rank(meas_state_e state);
+    case (state)
+      MEAS_NONE:  return 3;
+      MEAS_LOW:   return 2;
+      MEAS_VALID: return 1;
+      default:    return 0;
+    endcase
+  endfunction
+
+  function automatic int ds_rank(meas_state_e state);
+    case (state)
+      MEAS_NONE: return 2;
+      MEAS_HIGH: return 1;
+      default:   return 0;
+    endcase
+  endfunction
+
+  task automatic merge_user(int u, int p, meas_state_e snr_state, int snr, meas_state_e ds_state,
+                            int spread);
+    if (p == 0 || snr_rank(snr_state) > snr_rank(exp_snr_state[u])) begin
+      exp_snr_state[u] = snr_state;
+      exp_snr[u] = snr;
+    end else if (snr_state == MEAS_VALID && exp_snr_state[u] == MEAS_VALID && snr < exp_snr[u]) begin
+      exp_snr[u] = snr;
+    end
+    if (p == 0 || ds_rank(ds_state) > ds_rank(exp_ds_state[u])) begin
+      exp_ds_state[u] = ds_state;
+      exp_spread[u]   = spread;
+    end else if (ds_state == MEAS_VALID && exp_ds_state[u] == MEAS_VALID && spread > exp_spread[u]) begin
+      exp_spread[u] = spread;
     end
   endtask
 
@@ -326,29 +417,39 @@ module tb_stats;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  int  epoch_count       [  NUM_CTX];
-  real noise_ratio_sum;
-  int  noise_ratio_count;
-  bit  physical;
+  int          epoch_count        [  NUM_CTX];
+  real         noise_ratio_sum;
+  int          noise_ratio_count;
+  bit          physical;
   // Noiseless slot: no residual and a constant channel, so the noise is zero
-  bit  quiet;
-  bit  drop_one;
-  bit  drop_tail;
+  bit          quiet;
+  bit          drop_one;
+  bit          drop_tail;
   // One user of four ports on comb 2 at 1 us, measured with the ramp on
-  bit  leak;
-  int  quiet_records;
-  int  noise_amp;
+  bit          leak;
+  int          quiet_records;
+  int          noise_amp;
 
   // Measurement model state
-  int  exp_snr           [MAX_USERS];
-  int  exp_spread        [MAX_USERS];
-  int  quality_compared;
-  int  spread_compared;
-  int  meas_checked;
-  real snr_err_sum;
-  real snr_err_max;
-  real spread_err_sum;
-  real spread_err_max;
+  int          exp_snr            [MAX_USERS];
+  int          exp_spread         [MAX_USERS];
+  meas_state_e exp_snr_state      [MAX_USERS];
+  meas_state_e exp_ds_state       [MAX_USERS];
+
+  // Directed measurement ranges
+  bit          range_mode;
+  real         range_tap_gain;
+  int          range_tap_delay;
+  int          range_noise;
+  real         chan_amp = 12000.0;
+  int          range_checked;
+  int          quality_compared;
+  int          spread_compared;
+  int          meas_checked;
+  real         snr_err_sum;
+  real         snr_err_max;
+  real         spread_err_sum;
+  real         spread_err_max;
 
   // Users on PRB ranges of their own or sharing one on another comb offset
   task automatic make_scenario(int c);
@@ -541,12 +642,17 @@ module tb_stats;
         for (int sc = first_sc; sc < 12 * (users[u].prb_start + users[u].prb_count); sc += d)
         positions.push_back(sc);
       end
-      exp_snr[u] = 2047;
+      exp_snr[u] = 0;
       exp_spread[u] = 0;
       tap_gain = physical ? 0.0 : urand(0, 60) / 100.0;
       tap_delay = urand(0, 40);
       meas_noise = physical ? 300 : urand(20, 4000);
       if (leak) meas_noise = 0;
+      if (range_mode) begin
+        tap_gain   = range_tap_gain;
+        tap_delay  = range_tap_delay;
+        meas_noise = range_noise;
+      end
       user_re = 0;
       user_im = 0;
       for (int p = 0; p < users[u].layers; p++) begin
@@ -554,17 +660,21 @@ module tb_stats;
         int      anchor_sc;
         cplx16_t anchor_h  [2][4];
         cplx16_t anchor2_h [2][4];
-        longint q0, q1r, q1i, q2r, q2i;
+        longint triples, p0, pw, br, bi, cr, ci;
         bit run;
         int port_snr;
         int port_spread;
+        meas_state_e port_snr_state;
+        meas_state_e port_ds_state;
         int shift;
         bit have;
-        q0 = 0;
-        q1r = 0;
-        q1i = 0;
-        q2r = 0;
-        q2i = 0;
+        triples = 0;
+        p0 = 0;
+        pw = 0;
+        br = 0;
+        bi = 0;
+        cr = 0;
+        ci = 0;
         run = 0;
         shift = users[u].comb_log2 + (users[u].multi ? 2 : 0);
         acc_re = 0;
@@ -590,10 +700,10 @@ module tb_stats;
               ang = 2.0 * 3.14159265358979 * real'(phase_true[u][p] * positions[i]) / 65536.0
                   + 0.3 * a + 1.1 * p;
               tap = -2.0 * 3.14159265358979 * real'(tap_delay * positions[i]) / 4096.0 + 0.7 * a;
-              m.h[a].re = 16'($rtoi(12000.0 * $cos(ang) + 9000.0 * tap_gain * $cos(ang + tap)) +
-                              urand(-meas_noise, meas_noise));
-              m.h[a].im = 16'($rtoi(12000.0 * $sin(ang) + 9000.0 * tap_gain * $sin(ang + tap)) +
-                              urand(-meas_noise, meas_noise));
+              m.h[a].re = 16'($rtoi(chan_amp * $cos(ang) + 0.75 * chan_amp * tap_gain *
+                                    $cos(ang + tap)) + urand(-meas_noise, meas_noise));
+              m.h[a].im = 16'($rtoi(chan_amp * $sin(ang) + 0.75 * chan_amp * tap_gain *
+                                    $sin(ang + tap)) + urand(-meas_noise, meas_noise));
               if (leak) leak_estimate(u, p, positions[i], a + 4 * g, m.h[a]);
             end
             // Anchor rule of the model
@@ -610,27 +720,29 @@ module tb_stats;
             end else if (distance == (1 << shift)) begin
               for (int a = 0; a < 4; a++) begin
                 if (a + 4 * g < NA) begin
-                  longint hr, hi, ar, ai, br, bi;
-                  hr = $signed(m.h[a].re);
-                  hi = $signed(m.h[a].im);
-                  ar = $signed(anchor_h[g][a].re);
-                  ai = $signed(anchor_h[g][a].im);
-                  br = $signed(anchor2_h[g][a].re);
-                  bi = $signed(anchor2_h[g][a].im);
+                  longint hr, hi, ar, ai, ob_r, ob_i;
+                  hr   = $signed(m.h[a].re);
+                  hi   = $signed(m.h[a].im);
+                  ar   = $signed(anchor_h[g][a].re);
+                  ai   = $signed(anchor_h[g][a].im);
+                  ob_r = $signed(anchor2_h[g][a].re);
+                  ob_i = $signed(anchor2_h[g][a].im);
                   acc_re += hr * ar + hi * ai;
                   acc_im += hi * ar - hr * ai;
                   if (run) begin
-                    q0 += hr * hr + hi * hi;
-                    q1r += hr * ar + hi * ai;
-                    q1i += hi * ar - hr * ai;
-                    q2r += hr * br + hi * bi;
-                    q2i += hi * br - hr * bi;
+                    p0 += hr * hr + hi * hi;
+                    pw += hr * hr + hi * hi + 4 * (ar * ar + ai * ai) + ob_r * ob_r + ob_i * ob_i;
+                    br += hr * ar + hi * ai + ar * ob_r + ai * ob_i;
+                    bi += hi * ar - hr * ai + ai * ob_r - ar * ob_i;
+                    cr += hr * ob_r + hi * ob_i;
+                    ci += hi * ob_r - hr * ob_i;
                   end
                 end
                 anchor2_h[g][a] = anchor_h[g][a];
                 anchor_h[g][a]  = m.h[a];
               end
               if (g == NUM_GROUPS - 1) begin
+                if (run) triples++;
                 anchor_sc = positions[i];
                 run = 1;
               end
@@ -646,9 +758,9 @@ module tb_stats;
         end
         user_re += acc_re;
         user_im += acc_im;
-        quality_model(q0, q1r, q1i, q2r, q2i, users[u].multi, shift, port_snr, port_spread);
-        if (port_snr < exp_snr[u]) exp_snr[u] = port_snr;
-        if (port_spread > exp_spread[u]) exp_spread[u] = port_spread;
+        quality_model(triples, p0, pw, br, bi, cr, ci, users[u].multi, shift, port_snr_state,
+                      port_snr, port_ds_state, port_spread);
+        merge_user(u, p, port_snr_state, port_snr, port_ds_state, port_spread);
       end
       // One ramp per user, over its ports
       if (store) begin
@@ -685,22 +797,28 @@ module tb_stats;
       if (u < num_users) begin
         want.valid = 1'b1;
         want.pidx = pidx_t'(pidx);
+        want.snr_state = exp_snr_state[u];
         want.snr = SNR_W'(exp_snr[u]);
+        want.ds_state = exp_ds_state[u];
         want.delay_spread = SPREAD_W'(exp_spread[u]);
       end
       if (est_meas[c][u] !== want) begin
         if (errors < 20)
           $display(
-              "ERROR: est_meas ctx %0d user %0d: %b %0d %0d %0d, expected %b %0d %0d %0d",
+              "ERROR: est_meas ctx %0d user %0d: %b %0d %0d/%0d %0d/%0d, expected %b %0d %0d/%0d %0d/%0d",
               c,
               u,
               est_meas[c][u].valid,
               est_meas[c][u].pidx,
+              est_meas[c][u].snr_state,
               est_meas[c][u].snr,
+              est_meas[c][u].ds_state,
               est_meas[c][u].delay_spread,
               want.valid,
               want.pidx,
+              want.snr_state,
               want.snr,
+              want.ds_state,
               want.delay_spread
           );
         errors++;
@@ -1352,30 +1470,84 @@ module tb_stats;
   always @(posedge clk) seg_rec_ready <= urand(0, 99) < ready_pct;
 
   // Doppler model: eight-bit means of the previous pilot symbol per context and segment
-  bit     dop_stored  [  NUM_CTX] [256];
-  int     dop_epoch   [  NUM_CTX] [256];
-  int     dop_pidx    [  NUM_CTX] [256];
-  bit     dop_usable  [  NUM_CTX] [256] [MAX_LAYERS];
-  int     dop_mant    [  NUM_CTX] [256] [MAX_LAYERS] [MAX_ANT][2];
-  longint dop_dc_re   [MAX_USERS];
-  longint dop_dc_im   [MAX_USERS];
-  longint dop_d0      [MAX_USERS];
-  longint dop_d1      [MAX_USERS];
-  int     dop_exp     [        $];
-  int     dop_checked;
-  int     dop_errors;
-  int     dop_nonzero;
+  // Block floating-point sum of the Doppler page
+  typedef struct {
+    bit     used;
+    longint re;
+    longint im;
+    int     scale;
+  } bfp_t;
 
-  function automatic int round8(int value);
+  bit   dop_stored  [  NUM_CTX] [256];
+  int   dop_epoch   [  NUM_CTX] [256];
+  int   dop_pidx    [  NUM_CTX] [256];
+  bit   dop_usable  [  NUM_CTX] [256] [MAX_LAYERS];
+  int   dop_mant    [  NUM_CTX] [256] [MAX_LAYERS] [MAX_ANT][2];
+  int   dop_scale   [  NUM_CTX] [256];
+  bfp_t dop_dc      [MAX_USERS];
+  bfp_t dop_d0      [MAX_USERS];
+  bfp_t dop_d1      [MAX_USERS];
+  int   dop_exp     [        $];
+  int   dop_checked;
+  int   dop_errors;
+  int   dop_nonzero;
+
+  function automatic int round10(int value);
     int r;
-    r = int'(rnd(value, 8));
-    return (r > 127) ? 127 : r;
+    r = int'(rnd(value, 6));
+    return (r > 511) ? 511 : r;
+  endfunction
+
+  function automatic longint shift_down(longint value, int shift);
+    if (shift > 63) return 0;
+    return rnd(value, shift);
+  endfunction
+
+  function automatic bfp_t bfp_add(bfp_t sum, longint re, longint im, int scale);
+    bfp_t next;
+    next.used = 1;
+    if (!sum.used) begin
+      next.re = re;
+      next.im = im;
+      next.scale = scale;
+    end else if (sum.scale <= scale) begin
+      next.re = shift_down(sum.re, scale - sum.scale) + re;
+      next.im = shift_down(sum.im, scale - sum.scale) + im;
+      next.scale = scale;
+    end else begin
+      next.re = sum.re + shift_down(re, sum.scale - scale);
+      next.im = sum.im + shift_down(im, sum.scale - scale);
+      next.scale = sum.scale;
+    end
+    return next;
+  endfunction
+
+  function automatic bfp_t bfp_empty();
+    bfp_t empty;
+    empty.used = 0;
+    empty.re = 0;
+    empty.im = 0;
+    empty.scale = 0;
+    return empty;
   endfunction
 
   task automatic doppler_model(seg_rec_t e);
     int c, g, m[MAX_LAYERS][MAX_ANT][2];
     bit usable[MAX_LAYERS];
     bit previous;
+    longint layer_dc_re[MAX_USERS];
+    longint layer_dc_im[MAX_USERS];
+    longint layer_d0[MAX_USERS];
+    longint layer_d1[MAX_USERS];
+    bit layer_used[MAX_USERS];
+    int layer_xc, layer_x0, layer_x1;
+    for (int u = 0; u < MAX_USERS; u++) begin
+      layer_dc_re[u] = 0;
+      layer_dc_im[u] = 0;
+      layer_d0[u] = 0;
+      layer_d1[u] = 0;
+      layer_used[u] = 0;
+    end
     c = int'(e.ctx);
     g = int'(e.seg);
     previous = dop_stored[c][g] && e.pidx != 0 && dop_epoch[c][g] == int'(ctx_cfg[c].epoch)
@@ -1383,25 +1555,49 @@ module tb_stats;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       usable[l] = e.entry.layer_valid[l] && !e.layer_fault[l];
       for (int a = 0; a < MAX_ANT; a++) begin
-        m[l][a][0] = round8(int'($signed(e.h_mean[l][a].re)));
-        m[l][a][1] = round8(int'($signed(e.h_mean[l][a].im)));
+        m[l][a][0] = round10(int'($signed(e.h_mean[l][a].re)));
+        m[l][a][1] = round10(int'($signed(e.h_mean[l][a].im)));
       end
       if (previous && usable[l] && dop_usable[c][g][l]) begin
-        int u;
+        int u, xn, xo;
+        longint dc_re, dc_im, d0, d1;
         u = int'(e.entry.layer_user[l]);
+        xn = int'($signed(e.h_exp)) + 6;
+        xo = dop_scale[c][g];
+        dc_re = 0;
+        dc_im = 0;
+        d0 = 0;
+        d1 = 0;
         for (int a = 0; a < NA; a++) begin
           longint nr, ni, orr, oi;
           nr  = m[l][a][0];
           ni  = m[l][a][1];
           orr = dop_mant[c][g][l][a][0];
           oi  = dop_mant[c][g][l][a][1];
-          dop_dc_re[u] += nr * orr + ni * oi;
-          dop_dc_im[u] += ni * orr - nr * oi;
-          dop_d0[u] += orr * orr + oi * oi;
-          dop_d1[u] += nr * nr + ni * ni;
+          dc_re += nr * orr + ni * oi;
+          dc_im += ni * orr - nr * oi;
+          d0 += orr * orr + oi * oi;
+          d1 += nr * nr + ni * ni;
         end
+        layer_dc_re[u] += dc_re;
+        layer_dc_im[u] += dc_im;
+        layer_d0[u] += d0;
+        layer_d1[u] += d1;
+        layer_used[u] = 1;
+        layer_xc = xn + xo;
+        layer_x0 = 2 * xo;
+        layer_x1 = 2 * xn;
       end
     end
+    // The layers of a user in one record share the record's exponents
+    for (int u = 0; u < MAX_USERS; u++) begin
+      if (layer_used[u]) begin
+        dop_dc[u] = bfp_add(dop_dc[u], layer_dc_re[u], layer_dc_im[u], layer_xc);
+        dop_d0[u] = bfp_add(dop_d0[u], layer_d0[u], 0, layer_x0);
+        dop_d1[u] = bfp_add(dop_d1[u], layer_d1[u], 0, layer_x1);
+      end
+    end
+    dop_scale[c][g]  = int'($signed(e.h_exp)) + 6;
     dop_stored[c][g] = 1;
     dop_epoch[c][g]  = int'(ctx_cfg[c].epoch);
     dop_pidx[c][g]   = int'(e.pidx);
@@ -1410,11 +1606,15 @@ module tb_stats;
     if (e.last) begin
       for (int u = 0; u < MAX_USERS; u++) begin
         int rho;
+        int rho_valid;
         rho = 0;
-        if ((dop_dc_re[u] != 0 || dop_dc_im[u] != 0) && dop_d0[u] != 0 && dop_d1[u] != 0) begin
+        rho_valid = 0;
+        if ((dop_dc[u].re != 0 || dop_dc[u].im != 0) && dop_d0[u].re > 0 && dop_d1[u].re > 0) begin
           longint ev, v, i, f, value;
-          ev = 2 * log_value(vector_mag(dop_dc_re[u], dop_dc_im[u])) - log_value(dop_d0[u]) -
-              log_value(dop_d1[u]);
+          rho_valid = 1;
+          ev = 2 * log_value(vector_mag(dop_dc[u].re, dop_dc[u].im)) - log_value(dop_d0[u].re) -
+              log_value(dop_d1[u].re) +
+              256 * (2 * dop_dc[u].scale - dop_d0[u].scale - dop_d1[u].scale);
           v = ev >>> 1;
           if (v > 0) rho = 32767;
           else begin
@@ -1424,11 +1624,11 @@ module tb_stats;
             rho = int'(value > 32767 ? 32767 : value);
           end
         end
-        dop_exp.push_back((int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 16) | rho);
-        dop_dc_re[u] = 0;
-        dop_dc_im[u] = 0;
-        dop_d0[u] = 0;
-        dop_d1[u] = 0;
+        dop_exp.push_back(
+            (int'(e.ctx) << 24) | (u << 20) | (int'(e.pidx) << 17) | (rho_valid << 16) | rho);
+        dop_dc[u] = bfp_empty();
+        dop_d0[u] = bfp_empty();
+        dop_d1[u] = bfp_empty();
       end
     end
   endtask
@@ -1436,10 +1636,9 @@ module tb_stats;
   task automatic doppler_reset(int c);
     for (int g = 0; g < 256; g++) dop_stored[c][g] = 0;
     for (int u = 0; u < MAX_USERS; u++) begin
-      dop_dc_re[u] = 0;
-      dop_dc_im[u] = 0;
-      dop_d0[u] = 0;
-      dop_d1[u] = 0;
+      dop_dc[u] = bfp_empty();
+      dop_d0[u] = bfp_empty();
+      dop_d1[u] = bfp_empty();
     end
     dop_exp.delete();
   endtask
@@ -1447,8 +1646,8 @@ module tb_stats;
   always @(posedge clk) begin
     if (rst_n && doppler_valid) begin
       int seen;
-      seen = (int'(doppler.ctx) << 24) | (int'(doppler.user) << 20) | (int'(doppler.pidx) << 16)
-           | int'(doppler.rho);
+      seen = (int'(doppler.ctx) << 24) | (int'(doppler.user) << 20) | (int'(doppler.pidx) << 17)
+           | (int'(doppler.rho_valid) << 16) | int'(doppler.rho);
       if (dop_exp.size() == 0) begin
         $display("ERROR: unexpected Doppler output %h", seen);
         dop_errors++;
@@ -1515,6 +1714,91 @@ module tb_stats;
     end
   endtask
 
+  // One measurement pass of one user with a chosen size, comb, noise and channel
+  task automatic range_case(string name, int prbs, int comb_shift, bit multi, real snr_db,
+                            real tap_gain, int tap_delay, meas_state_e want_snr,
+                            meas_state_e want_ds, real tolerance_db);
+    int        c;
+    real       snr_true;
+    real       got_snr;
+    est_meas_t got;
+    c = range_checked % 2;
+    num_users = 1;
+    users[0].prb_start = 0;
+    users[0].prb_count = prbs;
+    users[0].layers = multi ? 2 : 1;
+    users[0].comb_log2 = comb_shift;
+    users[0].offset = 0;
+    users[0].multi = multi;
+    epoch_count[c]++;
+    ctx_cfg[c] = '0;
+    ctx_cfg[c].valid = 1'b1;
+    ctx_cfg[c].loaded = 1'b1;
+    ctx_cfg[c].epoch = epoch_t'(epoch_count[c]);
+    ctx_cfg[c].pilot_mask = 14'b1;
+    ctx_cfg[c].users[0].valid = 1'b1;
+    ctx_cfg[c].users[0].prb_start = '0;
+    ctx_cfg[c].users[0].prb_count = prb_t'(prbs);
+    ctx_cfg[c].users[0].sym_last = 4'd13;
+    ctx_cfg[c].users[0].layers = 3'(users[0].layers);
+    ctx_cfg[c].users[0].comb = comb_e'(comb_shift - 1);
+    ctx_cfg[c].users[0].group_multi = multi;
+    for (int p = 0; p < MAX_PORTS; p++) phase_true[0][p] = urand(-800, 800);
+    repeat (3) @(posedge clk);
+    // Uniform noise of amplitude A has variance A^2 / 3 a component. A tap of
+    // gain 4/3 at a quarter turn a spacing cancels the lag-2S correlation.
+    chan_amp = (snr_db < 0.0) ? 4000.0 : 12000.0;
+    range_tap_gain = tap_gain;
+    range_tap_delay = tap_delay;
+    range_noise = (snr_db > 90.0) ? 0 :
+        $rtoi($sqrt(1.5 * chan_amp * chan_amp * $pow(10.0, -snr_db / 10.0)) + 0.5);
+    snr_true = 10.0 * $log10(chan_amp * chan_amp * (1.0 + 0.5625 * tap_gain * tap_gain)
+                             / (range_noise == 0 ? 1.0e-9 : 2.0 * range_noise * range_noise / 3.0));
+    // Despread estimates of a multi-port group carry the noise of four REs
+    if (multi) snr_true -= 10.0 * $log10(4.0);
+    measure(c, 0, 1);
+    got = est_meas[c][0];
+    got_snr = real'(int'(got.snr)) / 16.0;
+    if (got.snr_state != want_snr || got.ds_state != want_ds) begin
+      $display("ERROR: %s: states %0d and %0d, expected %0d and %0d", name, got.snr_state,
+               got.ds_state, want_snr, want_ds);
+      errors++;
+    end else if (want_snr == MEAS_VALID && real_abs(got_snr - snr_true) > tolerance_db) begin
+      $display("ERROR: %s: SNR %0.2f dB against %0.2f dB, tolerance %0.1f dB", name, got_snr,
+               snr_true, tolerance_db);
+      errors++;
+    end
+    $display(
+        "range %s: %0d PRB, comb %0d, multi %0d, true %0.2f dB, SNR %0.2f dB state %0d, delay spread %0d state %0d",
+        name, prbs, 1 << comb_shift, multi, snr_true, got_snr, got.snr_state, got.delay_spread,
+        got.ds_state);
+    range_checked++;
+  endtask
+
+  // Measurement ranges of the stats page, then the end of the run
+  task automatic run_ranges();
+    range_mode = 1;
+    range_checked = 0;
+    range_case("one_prb_30db", 1, 1, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 6.0);
+    range_case("one_prb_m5db", 1, 1, 0, -5.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 6.0);
+    range_case("two_prb_30db", 2, 1, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 4.0);
+    range_case("two_prb_m5db", 2, 1, 0, -5.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 4.0);
+    range_case("two_prb_comb8", 2, 3, 0, 20.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 8.0);
+    range_case("one_prb_comb8", 1, 3, 0, 20.0, 0.0, 0, MEAS_NONE, MEAS_NONE, 0.0);
+    range_case("full_30db", 273, 1, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_m5db", 273, 1, 0, -5.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_comb8_30db", 273, 3, 0, 30.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_multi_10db", 273, 1, 1, 10.0, 0.0, 0, MEAS_VALID, MEAS_VALID, 1.0);
+    range_case("full_tap_20db", 273, 1, 0, 20.0, 0.6, 30, MEAS_VALID, MEAS_VALID, 3.0);
+    range_case("zero_noise", 8, 1, 0, 100.0, 0.0, 0, MEAS_HIGH, MEAS_VALID, 0.0);
+    range_case("wide_spread", 64, 2, 0, 30.0, 1.3333, 256, MEAS_VALID, MEAS_HIGH, 40.0);
+    range_mode = 0;
+    $display("checked %0d directed measurement cases", range_checked);
+    if (errors == 0 && range_checked == 13) $display("PASS tb_stats");
+    else $display("FAIL tb_stats (%0d errors)", errors);
+    $finish;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
@@ -1555,6 +1839,8 @@ module tb_stats;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    range_mode = 0;
+    if ($test$plusargs("meas_range")) run_ranges();
 
     if ($test$plusargs("leak")) begin
       int worst;
