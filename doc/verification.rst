@@ -137,8 +137,10 @@ Every test runs these checks when its traffic has drained.
 * Sample accounting, in every run. Over the run, the samples sent plus
   those of data symbols that never arrived (missing symbols and the rest of
   short ones) must equal the equalized samples, the pilot samples, CNT_IDLE,
-  CNT_DROPPED and the counts of the count records (REC_COUNT_NO_JOB left
-  out, because its samples are in CNT_DROPPED too). Per slot, every sample
+  CNT_DROPPED, the counts of the count records (REC_COUNT_NO_JOB left out,
+  because its samples are in CNT_DROPPED too) and the counts of
+  REC_SYM_LONG, which are the samples of the beats beyond a long symbol's
+  length. Per slot, every sample
   of a data symbol inside an active user's allocation must be equalized or
   counted in a count record of that slot. An equalized sample is one whose
   RE has at least one output lane that is not a closing beat, erasures
@@ -772,7 +774,8 @@ Each test is one line of dv/top/runs.txt. Run one with
        against 53,000
    * - sym_missing, sym_duplicate, sym_short, sym_long, sym_late
      - one data symbol of the middle slot broken
-     - records and counts, other symbols bit-identical
+     - records and counts (REC_SYM_LONG as for pilot_long), other symbols
+       bit-identical
    * - pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate
      - one pilot symbol broken
      - REC_PILOT_LOST per user, next slot bit-identical
@@ -816,8 +819,10 @@ Each test is one line of dv/top/runs.txt. Run one with
        the middle slot until past its deadline
      - REC_DEADLINE, closing beats, next slot bit-identical
    * - pilot_long
-     - a pilot symbol 7 beats too long
-     - REC_SYM_LONG, every user equalized as in the fault-free slot
+     - a pilot symbol 7 beats too long, with TLAST on its last beat
+     - REC_SYM_LONG counting the samples of the 7 extra beats (28 at eight
+       antennas) within 20 cycles of that beat, the extra beats outside
+       CNT_DROPPED, every user equalized as in the fault-free slot
    * - desc_decerr, pilot_slverr_retry, record_decerr_retry
      - DECERR on every descriptor beat, and two failures that the retries
        recover on a user's pilots and on the record ring

@@ -259,6 +259,7 @@ class tb_suite;
     longint unsigned        counted = 0;
     longint unsigned        never_sent = 0;
     longint unsigned        equalized = 0;
+    longint unsigned        beyond = 0;
     longint unsigned        sent = env.iq.samples_sent - env.account_samples + extra_samples;
     longint unsigned        total;
     int unsigned            packet_lanes                                                     [int];
@@ -293,9 +294,11 @@ class tb_suite;
       slot_equalized[k>>16] += TCE_CFG.num_antennas;
     end
 
-    // Count records; those of slots without a job count CNT_DROPPED samples again
+    // Count records; those of slots without a job count CNT_DROPPED samples again.
+    // REC_SYM_LONG counts the samples of the beats beyond a symbol's length.
     for (int i = int'(env.account_record); i < env.rec_mon.records.size(); i++) begin
       record_t rec = env.rec_mon.records[i].rec;
+      if (rec.code == REC_SYM_LONG) beyond += rec.count;
       if (rec.code <= REC_COUNT_NO_JOB) continue;
       counted += rec.count;
       if (!slot_counted.exists(rec.slot)) slot_counted[rec.slot] = 0;
@@ -335,16 +338,17 @@ class tb_suite;
       end
     end
 
-    total = equalized + pilots + idle + dropped + counted;
+    total = equalized + pilots + idle + dropped + counted + beyond;
     env.progress($sformatf(
-                 "samples in %0d (and %0d never sent): equalized %0d, pilots %0d, idle %0d, dropped %0d, count records %0d",
+                 "samples in %0d (and %0d never sent): equalized %0d, pilots %0d, idle %0d, dropped %0d, count records %0d, long symbols %0d",
                  sent,
                  never_sent,
                  equalized,
                  pilots,
                  idle,
                  dropped,
-                 counted
+                 counted,
+                 beyond
                  ));
     if (total != sent + never_sent) begin
       tb_error($sformatf(
@@ -949,6 +953,11 @@ class tb_suite;
     return 12 * env.model.own_first(slot, user);
   endfunction
 
+  // Samples of one input beat
+  function int unsigned beat_samples();
+    return (env.iq.groups == 2) ? GROUP_ANT : TCE_CFG.num_antennas;
+  endfunction
+
   // Records of a data symbol lost whole for every owner
   function void expect_symbol_lost(tb_slot slot, int unsigned sym, rec_code_e code);
     expect_record(code, slot.slot, 0, 1);
@@ -1049,22 +1058,24 @@ class tb_suite;
     end else begin
       case (kind)
         SYMF_MISSING: expect_symbol_lost(fault_slot, sym, REC_SYM_MISSING);
-        SYMF_LATE:    expect_symbol_lost(fault_slot, sym, REC_SYM_LATE);
+        SYMF_LATE: expect_symbol_lost(fault_slot, sym, REC_SYM_LATE);
         SYMF_DUPLICATE: expect_record(REC_SYM_DUP, fault_slot.slot, 0, 1);
-        SYMF_LONG:    expect_record(REC_SYM_LONG, fault_slot.slot, 0, 1);
+        SYMF_LONG:
+        expect_record(REC_SYM_LONG, fault_slot.slot, 0, fault_slot.fault_arg[sym] * beat_samples());
         SYMF_SHORT: begin
-        int unsigned kept = fault_slot.fault_arg[sym] / env.iq.groups;
-        expect_record(REC_SYM_SHORT, fault_slot.slot, 0, 1);
-        foreach (fault_slot.users[u]) begin
-          tb_user user = fault_slot.users[u];
-          int unsigned low = owned_low(fault_slot, user);
-          int unsigned high = user.end_sc();
-          int unsigned boundary = (kept < low) ? low : (kept > high ? high : kept);
-          if (eligible(user, sym) && high > boundary) begin
-            expect_record(REC_COUNT_SYMBOL, fault_slot.slot, u, (high - boundary) * TCE_CFG.num_antennas);
+          int unsigned kept = fault_slot.fault_arg[sym] / env.iq.groups;
+          expect_record(REC_SYM_SHORT, fault_slot.slot, 0, 1);
+          foreach (fault_slot.users[u]) begin
+            tb_user user = fault_slot.users[u];
+            int unsigned low = owned_low(fault_slot, user);
+            int unsigned high = user.end_sc();
+            int unsigned boundary = (kept < low) ? low : (kept > high ? high : kept);
+            if (eligible(user, sym) && high > boundary) begin
+              expect_record(REC_COUNT_SYMBOL, fault_slot.slot, u,
+                            (high - boundary) * TCE_CFG.num_antennas);
+            end
           end
         end
-      end
         default: ;
       endcase
     end
@@ -1087,8 +1098,7 @@ class tb_suite;
         case (kind)
           SYMF_MISSING: expect_settle(code, fault_slot.slot, 1, sym + 1, 0);
           SYMF_SHORT: expect_settle(code, fault_slot.slot, 2, sym, 0);
-          SYMF_LONG:
-          expect_settle(code, fault_slot.slot, 1, sym, env.iq.expected_beats(fault_slot));
+          SYMF_LONG: expect_settle(code, fault_slot.slot, 2, sym, 0);
           SYMF_LATE:
           expect_settle(code, fault_slot.slot, 0, sym, symbol_start(fault_slot, sym + 1
                         ) + env.late_margin + 1);
