@@ -155,9 +155,9 @@ described under Records.
      - REC_SYM_SHORT, and count records
    * - long
      - no TLAST at the expected beat count
-     - the expected beats are kept, the rest dropped until the next symbol
-       start
-     - REC_SYM_LONG
+     - the expected beats are kept, and the rest up to the symbol's end are
+       not stored but counted in its record
+     - REC_SYM_LONG, with the samples of the extra beats
    * - late
      - last beat after the window above, a symbol still in progress at the
        next slot_tick, or a slot field different from the timer's slot
@@ -210,11 +210,15 @@ Every input sample ends in exactly one of these places:
 * counted in a count record of the RE's owner, when it belongs to a data
   symbol, lies inside the allocation of an active user and is not
   equalized;
+* counted in the REC_SYM_LONG record of its symbol, when it belongs to a
+  beat beyond the expected count of a long symbol of a bound slot, up to the
+  end of that symbol (its TLAST, the first beat of another symbol or the
+  next slot_tick);
 * dropped (CNT_DROPPED), for every other sample.
 
 The dropped samples are those of a slot without a job (also counted per
 symbol in REC_COUNT_NO_JOB), of a duplicate or wrong-slot symbol, the beats
-beyond the expected count of a symbol, and the samples outside every active
+of a long symbol that arrive after the slot_tick, and the samples outside every active
 user's allocation in a symbol that is not stored, or in the part of a symbol
 after it stopped being stored (a late symbol, the beats after a misplaced
 group field, a symbol that found no ring slot, and every symbol of a flushed
@@ -838,8 +842,20 @@ The block writes 16-byte records into a ring in host memory at REC_BASE, of
 REC_SIZE entries. REC_WR_PTR and REC_RD_PTR are free-running 16-bit entry
 counts, and entry n is at REC_BASE + 16 (n mod REC_SIZE). REC_SIZE must be a
 power of two. The ring is full when REC_WR_PTR - REC_RD_PTR equals REC_SIZE,
-and records then wait on chip. When the on-chip queue is full as well, a new
-record is lost, CNT_REC_LOST is incremented and IRQ_STATUS bit 2 is set.
+and records then wait on chip. When the on-chip queue of 32 records is full
+as well, a new fault record that matches no record on chip is lost,
+CNT_REC_LOST is incremented and IRQ_STATUS bit 2 is set. A record that
+carries samples (a count record or REC_SYM_LONG) is never lost in that way.
+It waits until a record write completes, and every record event behind it
+waits too, so the block needs software to keep reading the ring. The events of
+tce_ingress's symbol tracker (duplicate, wrong-slot, no-job, pilot-late and
+long-symbol records) cannot wait, because the sample input is never stalled.
+One that finds no room in the ingress record queue is added to a queued
+event of the same code and slot, and for duplicate, wrong-slot and
+pilot-late records also of the same symbol, with the lowest symbol kept as
+in coalescing. Only when that queue holds 32 events of other keys is the
+event lost and counted in CNT_REC_LOST, which needs the record path to stay
+blocked for many symbols.
 
 .. list-table:: Record
    :header-rows: 1
@@ -858,7 +874,8 @@ record is lost, CNT_REC_LOST is incremented and IRQ_STATUS bit 2 is set.
      - flags, bit 27 set when the record applies to every user of the slot,
        bits 26:24 zero
    * - 63:32
-     - count of samples (count records), or of coalesced events (fault records)
+     - count of samples (count records and REC_SYM_LONG), or of coalesced
+       events (other fault records)
    * - 95:64
      - cycle of the first detection, from a free-running counter
    * - 127:96
@@ -866,7 +883,12 @@ record is lost, CNT_REC_LOST is incremented and IRQ_STATUS bit 2 is set.
 
 Fault records have codes below 0x40 and count records codes from 0x40; the
 codes are listed in tce_pkg (rec_code_e) and in sw/tce_regs.h. A fault record
-is written within 2,000 cycles of detection. A count record counts the samples
+is written within 2,000 cycles of detection, except that REC_SYM_LONG is
+written within 2,000 cycles of the end of its symbol, because it carries the
+samples of every extra beat. A REC_SYM_LONG record is written for every
+symbol found long in a bound slot, also when the slot is flushed later, and
+its count can be zero when the next symbol starts right after the expected
+count. A count record counts the samples
 of one owner and symbol that will not be equalized for one cause (see Sample
 accounting), and is written within 2,000 cycles of the end of that symbol, or
 for REC_COUNT_FLUSHED within 2,000 cycles of the flush. At most one record is
@@ -1172,7 +1194,7 @@ all ones and are cleared by reset.
      - CNT_REC_LOST
      - RO
      - 0
-     - records lost with the queue full
+     - fault records lost with the queues full (see Records)
    * - 0x078
      - CNT_JOBS_DONE
      - RO

@@ -77,6 +77,7 @@ module tce_ingress_formal
   rec_event_t               rec_event;
   logic       [        2:0] idle_inc;
   logic       [        2:0] drop_inc;
+  logic                     rec_lost;
   logic                     ring_full;
   logic       [NUM_CTX-1:0] busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,6 +140,7 @@ module tce_ingress_formal
       .rec_event       (rec_event),
       .idle_inc        (idle_inc),
       .drop_inc        (drop_inc),
+      .rec_lost        (rec_lost),
       .ring_full       (ring_full),
       .busy            (busy)
   );
@@ -585,13 +587,23 @@ module tce_ingress_formal
   ready_out_of_reset_a :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_iq_tready);
 
-  // Every beat is stored or counted as dropped, once
+  // Every beat is stored, counted as dropped or counted as a long symbol's
+  // extra beat, once
+  logic extra_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) extra_beat_q <= 1'b0;
+    else extra_beat_q <= u_ingress.u_track.long_beat;
+  end
+
   beat_accounted_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ring_wr_valid || (drop_inc != '0)) == beat_valid_qq);
+    (ring_wr_valid || (drop_inc != '0) || extra_beat_q) == beat_valid_qq);
 
   beat_not_twice_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ring_wr_valid && (drop_inc != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ring_wr_valid, (drop_inc != '0), extra_beat_q}
+  ));
 
   // Ring writes only for beats that the model stores, at the model's position
   write_only_stored_a :

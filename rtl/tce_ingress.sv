@@ -36,83 +36,89 @@ module tce_ingress
     output rec_event_t                                                   rec_event,
     output logic       [         2:0]                                    idle_inc,
     output logic       [         2:0]                                    drop_inc,
+    output logic                                                         rec_lost,
     output logic                                                         ring_full,
     output logic       [ NUM_CTX-1:0]                                    busy
 );
 
   localparam int unsigned RING = CFG.ring_symbols;
   localparam int unsigned JOB_DEPTH = 32;
+  localparam int unsigned JOB_PORTS = TRACK_PORTS + 1 + EVENT_BANKS;
+  localparam int unsigned JOB_RESERVE = 8;
+  localparam int unsigned FREE_W = $clog2(JOB_DEPTH) + 1;
 
   // Input stage
-  logic                                beat_valid_q;
-  logic        [  GROUP_ANT-1:0][31:0] beat_data_q;
+  logic                                      beat_valid_q;
+  logic        [  GROUP_ANT-1:0][      31:0] beat_data_q;
   // The reserved TUSER bits are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  iq_tuser_t                           beat_user_q;
+  iq_tuser_t                                 beat_user_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                beat_last_q;
-  logic                                tick_q;
-  logic                                timer_write_q;
-  slot_t                               timer_value_q;
+  logic                                      beat_last_q;
+  logic                                      tick_q;
+  logic                                      timer_write_q;
+  slot_t                                     timer_value_q;
 
   // Slot timer, binding and users
-  slot_t                               timer_slot_q;
-  logic        [      CYC_W-1:0]       beat_time;
-  logic        [      WIN_W-1:0]       open_window;
-  slot_bind_t                          bind_q;
-  logic                                flushed_q;
-  slot_bind_t                          new_bind;
-  beats_t                              new_expected;
-  slot_t                               new_slot;
-  logic                                next_loaded;
-  logic        [  MAX_USERS-1:0]       late_users;
-  logic        [  MAX_USERS-1:0]       sym_users;
-  logic        [  MAX_USERS-1:0]       active_users;
-  pidx_t                               start_pidx;
-  prb_t                                pos_prb;
-  logic                                in_alloc;
+  slot_t                                     timer_slot_q;
+  logic        [      CYC_W-1:0]             beat_time;
+  logic        [      WIN_W-1:0]             open_window;
+  slot_bind_t                                bind_q;
+  logic                                      flushed_q;
+  slot_bind_t                                new_bind;
+  beats_t                                    new_expected;
+  slot_t                                     new_slot;
+  logic                                      next_loaded;
+  logic        [  MAX_USERS-1:0]             late_users;
+  logic        [  MAX_USERS-1:0]             sym_users;
+  logic        [  MAX_USERS-1:0]             active_users;
+  pidx_t                                     start_pidx;
+  prb_t                                      pos_prb;
+  logic                                      in_alloc;
 
   // Ring slots
-  logic        [       RING-1:0]       free;
-  logic        [    NUM_CTX-1:0]       ctx_valid;
-  logic        [       RING-1:0]       alloc_hot;
-  logic        [       RING-1:0]       self_free;
-  ctx_t                                alloc_ctx;
-  rslot_t                              alloc_index;
-  logic                                alloc_found;
-  logic                                last_free;
+  logic        [       RING-1:0]             free;
+  logic        [    NUM_CTX-1:0]             ctx_valid;
+  logic        [       RING-1:0]             alloc_hot;
+  logic        [       RING-1:0]             self_free;
+  ctx_t                                      alloc_ctx;
+  rslot_t                                    alloc_index;
+  logic                                      alloc_found;
+  logic                                      last_free;
 
   // Tracker decisions
-  sym_t                                open_sym_d;
-  logic                                open_bank_d;
-  logic                                open_valid;
-  logic                                start_valid;
-  logic                                result_a_valid;
-  sym_result_t                         result_a;
-  logic                                result_b_valid;
-  sym_result_t                         result_b;
-  logic                                track_bank;
-  logic        [TRACK_PORTS-1:0]       push_valid;
-  rec_job_t    [TRACK_PORTS-1:0]       push_data;
-  logic                                late_next;
+  sym_t                                      open_sym_d;
+  logic                                      open_bank_d;
+  logic                                      open_valid;
+  logic                                      start_valid;
+  logic                                      result_a_valid;
+  sym_result_t                               result_a;
+  logic                                      result_b_valid;
+  sym_result_t                               result_b;
+  logic                                      track_bank;
+  logic        [TRACK_PORTS-1:0]             push_valid;
+  rec_job_t    [TRACK_PORTS-1:0]             push_data;
+  logic                                      late_next;
 
   // Outputs of the sample path
-  logic                                late_valid_q;
-  abort_req_t                          late_req_q;
-  logic                                lost_valid;
-  logic                                lost_ack;
-  abort_req_t                          lost_req;
-  logic        [            5:0]       job_free;
-  logic                                job_lost;
-  logic                                job_out_valid;
-  logic                                job_out_ready;
-  rec_job_t                            job_out;
-  logic                                events_job_valid;
-  rec_job_t                            events_job;
-  logic        [EVENT_BANKS-1:0]       flush_valid;
-  rec_job_t    [EVENT_BANKS-1:0]       flush_job;
-  logic        [    NUM_CTX-1:0]       events_busy;
-  logic                                rec_busy;
+  logic                                      late_valid_q;
+  abort_req_t                                late_req_q;
+  logic                                      lost_valid;
+  logic                                      lost_ack;
+  abort_req_t                                lost_req;
+  logic        [            5:0]             job_free;
+  logic                                      job_lost;
+  logic        [  JOB_PORTS-1:0][FREE_W-1:0] job_reserve;
+  logic        [  JOB_PORTS-1:0]             job_merge_ok;
+  logic                                      job_out_valid;
+  logic                                      job_out_ready;
+  rec_job_t                                  job_out;
+  logic                                      events_job_valid;
+  rec_job_t                                  events_job;
+  logic        [EVENT_BANKS-1:0]             flush_valid;
+  rec_job_t    [EVENT_BANKS-1:0]             flush_job;
+  logic        [    NUM_CTX-1:0]             events_busy;
+  logic                                      rec_busy;
 
   // Take every beat while out of reset
   assign s_axis_iq_tready = rst_n;
@@ -276,22 +282,46 @@ module tce_ingress
       .busy           (events_busy)
   );
 
-  // Record jobs, emitter first
+  // Record jobs, emitter first. Tracker jobs cannot wait, because the input
+  // is never stalled, so one that finds no room is merged into a queued job
+  // of its key. Duplicate and wrong-slot jobs leave the last entries to the
+  // jobs that carry counts or aborts.
+  always_comb begin
+    job_reserve  = '0;
+    job_merge_ok = '0;
+    for (int port = 0; port < TRACK_PORTS; port++) begin
+      job_merge_ok[1+EVENT_BANKS+port] = 1'b1;
+      if (push_data[port].kind inside {JOB_DUP, JOB_WRONG_SLOT}) begin
+        job_reserve[1+EVENT_BANKS+port] = FREE_W'(JOB_RESERVE);
+      end
+    end
+  end
+
   tce_ingress_jobq #(
-      .T    (rec_job_t),
       .DEPTH(JOB_DEPTH),
-      .PUSH (TRACK_PORTS + 1 + EVENT_BANKS)
+      .PUSH (JOB_PORTS)
   ) u_jobq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid({push_valid, flush_valid, events_job_valid}),
-      .push_data ({push_data, flush_job, events_job}),
-      .free      (job_free),
-      .lost      (job_lost),
-      .out_valid (job_out_valid),
-      .out_ready (job_out_ready),
-      .out_data  (job_out)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  ({push_valid, flush_valid, events_job_valid}),
+      .push_data   ({push_data, flush_job, events_job}),
+      .push_reserve(job_reserve),
+      .push_merge  (job_merge_ok),
+      .free        (job_free),
+      .lost        (job_lost),
+      .out_valid   (job_out_valid),
+      .out_ready   (job_out_ready),
+      .out_data    (job_out)
   );
+
+  // Count a tracker job that found neither room nor a job to merge into
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_lost <= 1'b0;
+    end else begin
+      rec_lost <= job_lost;
+    end
+  end
 
   tce_ingress_rec #(
       .CFG(CFG)
@@ -359,8 +389,7 @@ module tce_ingress
   assert property (@(posedge clk) !rst_n |-> !s_axis_iq_tready);
 
   job_queue_keeps_events_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    events_job_valid && job_lost |-> (job_free != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) events_job_valid |-> (job_free != '0));
 
 `endif
 

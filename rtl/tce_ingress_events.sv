@@ -177,7 +177,7 @@ module tce_ingress_events
       job             <= '0;
     end else begin
       sym_event_valid <= emit;
-      job_valid <= emit && emit_live && (emit_status != SYM_OK);
+      job_valid <= emit && emit_live && !(emit_status inside {SYM_OK, SYM_LONG});
       if (emit) begin
         sym_event.ctx <= emit_bind.ctx;
         sym_event.has_job <= emit_live;
@@ -198,7 +198,7 @@ module tce_ingress_events
         job.status <= emit_status;
         job.is_pilot <= emit_pilot;
         job.first <= 1'b0;
-        job.beats <= known_q[emit_bank_q][emit_sym_q] ? 16'(beats_q[emit_bank_q][emit_sym_q]) : '0;
+        job.beats <= known_q[emit_bank_q][emit_sym_q] ? JOB_BEATS_W'(beats_q[emit_bank_q][emit_sym_q]) : '0;
         job.users <= '0;
         if (emit_last) begin
           emit_bank_q <= !emit_bank_q;

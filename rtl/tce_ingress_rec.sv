@@ -40,43 +40,45 @@ module tce_ingress_rec
     ST_ABORT
   } state_e;
 
-  state_e                              state_q;
-  rec_job_t                            job_q;
-  logic                                step_q;
-  user_t                               user_q;
-  logic                                users_live_q;
-  logic       [MAX_USERS-1:0]          lost_mask_q;
-  logic       [MAX_USERS-1:0][PRB_W:0] bounds_q;
-  logic       [      PRB_W:0]          own_first_q;
-  logic       [      PRB_W:0]          own_end_q;
-  logic                                by_owner_q;
-  logic                                eligible_q;
-  logic       [    SCX_W-1:0]          lo_q;
-  logic       [    SCX_W-1:0]          hi_q;
-  logic       [          3:0]          waiting_q;
-  sym_t                                first_sym_q;
-  logic       [  FLUSH_W-1:0]          flushed_sc_q;
-  logic                                head_valid;
-  rec_event_t                          head_event;
-  logic                                user_valid;
-  rec_event_t                          user_event;
-  logic       [    SCX_W-1:0]          kept_sc;
-  logic       [    SCX_W-1:0]          clamped;
-  logic       [    SCX_W-1:0]          lost_sc;
-  logic                                lost_fault;
-  logic                                user_loop;
-  logic                                ctx_live;
+  state_e                                 state_q;
+  rec_job_t                               job_q;
+  logic                                   step_q;
+  logic       [JOB_EVENTS_W-1:0]          repeat_q;
+  logic                                   head_again;
+  user_t                                  user_q;
+  logic                                   users_live_q;
+  logic       [   MAX_USERS-1:0]          lost_mask_q;
+  logic       [   MAX_USERS-1:0][PRB_W:0] bounds_q;
+  logic       [         PRB_W:0]          own_first_q;
+  logic       [         PRB_W:0]          own_end_q;
+  logic                                   by_owner_q;
+  logic                                   eligible_q;
+  logic       [       SCX_W-1:0]          lo_q;
+  logic       [       SCX_W-1:0]          hi_q;
+  logic       [             3:0]          waiting_q;
+  sym_t                                   first_sym_q;
+  logic       [     FLUSH_W-1:0]          flushed_sc_q;
+  logic                                   head_valid;
+  rec_event_t                             head_event;
+  logic                                   user_valid;
+  rec_event_t                             user_event;
+  logic       [       SCX_W-1:0]          kept_sc;
+  logic       [       SCX_W-1:0]          clamped;
+  logic       [       SCX_W-1:0]          lost_sc;
+  logic                                   lost_fault;
+  logic                                   user_loop;
+  logic                                   ctx_live;
   // Only the PRB range, symbol range and valid bit of a user are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  user_cfg_t                           ucfg_next;
+  user_cfg_t                              ucfg_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                eligible_next;
-  logic                                by_owner_next;
-  logic       [      PRB_W:0]          own_first_next;
-  logic       [      PRB_W:0]          own_end_next;
-  logic       [     SYMS-1:0]          range_next;
-  logic       [          3:0]          waiting_next;
-  sym_t                                first_sym_next;
+  logic                                   eligible_next;
+  logic                                   by_owner_next;
+  logic       [         PRB_W:0]          own_first_next;
+  logic       [         PRB_W:0]          own_end_next;
+  logic       [        SYMS-1:0]          range_next;
+  logic       [             3:0]          waiting_next;
+  sym_t                                   first_sym_next;
 
   // Fault records at the head of a job
   always_comb begin
@@ -89,13 +91,17 @@ module tce_ingress_rec
     head_event.count = 32'd1;
     case (job_q.kind)
       JOB_SYMBOL: begin
-        head_valid = !step_q && (job_q.status inside {SYM_MISSING, SYM_SHORT, SYM_LONG, SYM_LATE});
+        head_valid = !step_q && (job_q.status inside {SYM_MISSING, SYM_SHORT, SYM_LATE});
         case (job_q.status)
           SYM_MISSING: head_event.code = REC_SYM_MISSING;
           SYM_SHORT:   head_event.code = REC_SYM_SHORT;
-          SYM_LONG:    head_event.code = REC_SYM_LONG;
           default:     head_event.code = REC_SYM_LATE;
         endcase
+      end
+      JOB_LONG: begin
+        head_valid = !step_q;
+        head_event.code = REC_SYM_LONG;
+        head_event.count = 32'(job_q.beats) << LANE_SHIFT;
       end
       JOB_DUP: begin
         head_valid = !step_q;
@@ -121,6 +127,10 @@ module tce_ingress_rec
       end
     endcase
   end
+
+  // Send a merged fault job once for each of its events
+  assign head_again = !step_q && (job_q.kind inside {JOB_DUP, JOB_WRONG_SLOT}) &&
+      (32'(repeat_q) + 32'd1 < 32'(job_q.events));
 
   // Decide whether the job needs one record per user
   assign lost_fault = job_q.status inside {SYM_MISSING, SYM_SHORT, SYM_LATE, SYM_FLUSHED};
@@ -218,6 +228,7 @@ module tce_ingress_rec
       state_q      <= ST_IDLE;
       job_q        <= '0;
       step_q       <= 1'b0;
+      repeat_q     <= '0;
       user_q       <= '0;
       users_live_q <= 1'b0;
       lost_mask_q  <= '0;
@@ -237,13 +248,16 @@ module tce_ingress_rec
           if (job_valid) begin
             job_q       <= job;
             step_q      <= 1'b0;
+            repeat_q    <= '0;
             user_q      <= '0;
             lost_mask_q <= '0;
             state_q     <= ST_HEAD;
           end
         end
         ST_HEAD: begin
-          if (!head_valid || rec_ready) begin
+          if (head_valid && rec_ready && head_again) begin
+            repeat_q <= repeat_q + 1'b1;
+          end else if (!head_valid || rec_ready) begin
             if (step_q == 1'(HEAD_STEPS - 1)) begin
               users_live_q <= user_loop;
               state_q <= user_loop ? ST_LOAD : ST_IDLE;

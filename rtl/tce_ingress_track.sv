@@ -73,58 +73,63 @@ module tce_ingress_track
   localparam int unsigned PORT_EXTRA = 2;
 
   // Slot binding
-  sym_t                       next_sym_q;
-  beats_t                     expected_q;
-  logic                       no_job_told_q;
+  sym_t                         next_sym_q;
+  beats_t                       expected_q;
+  logic                         no_job_told_q;
 
   // Open symbol
-  logic                       open_q;
-  slot_t                      open_slot_q;
-  sym_t                       open_sym_q;
-  logic                       storing_q;
-  logic                       counting_q;
-  logic                       open_bank_q;
-  rslot_t                     open_rslot_q;
-  logic                       open_pilot_q;
-  pidx_t                      open_pidx_q;
-  beats_t                     index_q;
-  prb_t                       prb_q;
-  logic       [          3:0] sc_in_prb_q;
-  logic       [         15:0] count_q;
-  logic                       walk_q;
-  logic       [MAX_USERS-1:0] active_q;
+  logic                         open_q;
+  slot_t                        open_slot_q;
+  sym_t                         open_sym_q;
+  logic                         storing_q;
+  logic                         counting_q;
+  logic                         open_bank_q;
+  rslot_t                       open_rslot_q;
+  logic                         open_pilot_q;
+  pidx_t                        open_pidx_q;
+  beats_t                       index_q;
+  prb_t                         prb_q;
+  logic       [            3:0] sc_in_prb_q;
+  logic       [           15:0] count_q;
+  logic                         walk_q;
+  logic       [  MAX_USERS-1:0] active_q;
+  logic                         long_q;
+  logic       [JOB_BEATS_W-1:0] extra_q;
 
 
   // Tracker decisions
-  logic                       drop_beat;
-  logic                       walk_beat;
-  logic                       ring_full_next;
+  logic                         drop_beat;
+  logic                         walk_beat;
+  logic                         long_beat;
+  logic                         ring_full_next;
 
   // Next state of the tracker
-  logic                       open_d;
-  slot_t                      open_slot_d;
-  logic                       storing_d;
-  logic                       counting_d;
-  rslot_t                     open_rslot_d;
-  logic                       open_pilot_d;
-  pidx_t                      open_pidx_d;
-  beats_t                     index_d;
-  logic       [         15:0] count_d;
-  logic                       walk_d;
-  slot_bind_t                 bind_d;
-  logic                       flushed_d;
-  sym_t                       next_sym_d;
-  beats_t                     expected_d;
-  logic                       no_job_told_d;
-  slot_t                      timer_slot_d;
+  logic                         open_d;
+  slot_t                        open_slot_d;
+  logic                         storing_d;
+  logic                         counting_d;
+  rslot_t                       open_rslot_d;
+  logic                         open_pilot_d;
+  pidx_t                        open_pidx_d;
+  beats_t                       index_d;
+  logic       [           15:0] count_d;
+  logic                         walk_d;
+  logic                         long_d;
+  logic       [JOB_BEATS_W-1:0] extra_d;
+  slot_bind_t                   bind_d;
+  logic                         flushed_d;
+  sym_t                         next_sym_d;
+  beats_t                       expected_d;
+  logic                         no_job_told_d;
+  slot_t                        timer_slot_d;
 
 
-  logic                       store_beat;
-  logic                       flush_hit;
-  logic                       beat_start;
-  beats_t                     store_index;
-  logic                       walk_odd;
-  logic       [          3:0] pos_sc_in_prb;
+  logic                         store_beat;
+  logic                         flush_hit;
+  logic                         beat_start;
+  beats_t                       store_index;
+  logic                         walk_odd;
+  logic       [            3:0] pos_sc_in_prb;
 
   assign alloc_ctx = bind_d.ctx;
   assign active_users = beat_start ? sym_users : active_q;
@@ -160,6 +165,8 @@ module tce_ingress_track
     index_d        = index_q;
     count_d        = count_q;
     walk_d         = walk_q;
+    long_d         = long_q;
+    extra_d        = extra_q;
     bind_d         = bind_q;
     flushed_d      = flushed_q;
     next_sym_d     = next_sym_q;
@@ -180,6 +187,7 @@ module tce_ingress_track
     store_index    = '0;
     walk_odd       = 1'b0;
     walk_beat      = 1'b0;
+    long_beat      = 1'b0;
     alloc_hot      = '0;
     self_free      = '0;
     ring_full_next = 1'b0;
@@ -189,6 +197,7 @@ module tce_ingress_track
     job.ctx        = bind_q.ctx;
     job.epoch      = bind_q.epoch;
     job.slot       = bind_q.slot;
+    job.events     = JOB_EVENTS_W'(1);
 
     // End the stored symbol of a flushed context
     if (flush_hit) begin
@@ -227,11 +236,19 @@ module tce_ingress_track
         push_data[PORT_END] = job;
         push_data[PORT_END].kind = JOB_NO_JOB;
         push_data[PORT_END].sym = open_sym_q;
-        push_data[PORT_END].beats = count_q;
+        push_data[PORT_END].beats = JOB_BEATS_W'(count_q);
         push_data[PORT_END].first = !no_job_told_q;
+      end
+      if (open_d && long_d) begin
+        push_valid[PORT_END] = 1'b1;
+        push_data[PORT_END] = job;
+        push_data[PORT_END].kind = JOB_LONG;
+        push_data[PORT_END].sym = open_sym_q;
+        push_data[PORT_END].beats = extra_d;
       end
       storing_d     = 1'b0;
       counting_d    = 1'b0;
+      long_d        = 1'b0;
       walk_d        = 1'b0;
       open_valid    = 1'b1;
       bind_d        = new_bind;
@@ -271,12 +288,20 @@ module tce_ingress_track
           push_data[PORT_END] = job;
           push_data[PORT_END].kind = JOB_NO_JOB;
           push_data[PORT_END].sym = open_sym_q;
-          push_data[PORT_END].beats = count_q;
+          push_data[PORT_END].beats = JOB_BEATS_W'(count_q);
           push_data[PORT_END].first = !no_job_told_d;
           no_job_told_d = 1'b1;
         end
+        if (long_d) begin
+          push_valid[PORT_END] = 1'b1;
+          push_data[PORT_END] = job;
+          push_data[PORT_END].kind = JOB_LONG;
+          push_data[PORT_END].sym = open_sym_q;
+          push_data[PORT_END].beats = extra_d;
+        end
         storing_d  = 1'b0;
         counting_d = 1'b0;
+        long_d     = 1'b0;
       end
 
       // Classify a new symbol
@@ -289,6 +314,7 @@ module tce_ingress_track
         open_pidx_d  = start_pidx;
         index_d      = '0;
         count_d      = '0;
+        extra_d      = '0;
         walk_d       = 1'b0;
         wrong        = (beat_user.slot != timer_slot_d) || (beat_user.sym > sym_t'(LAST_SYM));
         if (wrong) begin
@@ -406,6 +432,7 @@ module tce_ingress_track
                 beats: index_d
             };
             storing_d = 1'b0;
+            long_d = 1'b1;
           end
         end
       end
@@ -418,7 +445,13 @@ module tce_ingress_track
       end else begin
         walk_odd = store_index[0];
       end
-      drop_beat  = !store_beat;
+      drop_beat = !store_beat;
+
+      // Count the beats beyond the expected count for the long-symbol record
+      if (long_d && !store_beat) begin
+        long_beat = 1'b1;
+        extra_d   = (extra_d == '1) ? extra_d : extra_d + 1'b1;
+      end
 
       // Count the beats of a symbol without a job
       count_next = (count_d == '1) ? count_d : count_d + 16'd1;
@@ -434,10 +467,17 @@ module tce_ingress_track
           push_data[PORT_EXTRA] = job;
           push_data[PORT_EXTRA].kind = JOB_NO_JOB;
           push_data[PORT_EXTRA].sym = open_sym_d;
-          push_data[PORT_EXTRA].beats = count_d;
+          push_data[PORT_EXTRA].beats = JOB_BEATS_W'(count_d);
           push_data[PORT_EXTRA].first = !no_job_told_d;
           no_job_told_d = 1'b1;
           counting_d = 1'b0;
+        end else if (long_d) begin
+          push_valid[PORT_EXTRA] = 1'b1;
+          push_data[PORT_EXTRA] = job;
+          push_data[PORT_EXTRA].kind = JOB_LONG;
+          push_data[PORT_EXTRA].sym = open_sym_d;
+          push_data[PORT_EXTRA].beats = extra_d;
+          long_d = 1'b0;
         end
       end
     end
@@ -460,6 +500,8 @@ module tce_ingress_track
       sc_in_prb_q   <= '0;
       count_q       <= '0;
       walk_q        <= 1'b0;
+      long_q        <= 1'b0;
+      extra_q       <= '0;
       active_q      <= '0;
       bind_q        <= '0;
       bind_q.slot   <= '1;
@@ -481,6 +523,8 @@ module tce_ingress_track
       index_q       <= index_d;
       count_q       <= count_d;
       walk_q        <= walk_d;
+      long_q        <= long_d;
+      extra_q       <= extra_d;
       bind_q        <= bind_d;
       flushed_q     <= flushed_d;
       next_sym_q    <= next_sym_d;
@@ -533,7 +577,8 @@ module tce_ingress_track
       meas_beat.last <= (index_d == expected_d);
       meas_beat.sample <= beat_data;
       idle_inc <= (store_beat && !in_alloc) ? 3'(LANES_USED) : 3'd0;
-      drop_inc <= (beat_valid && drop_beat && !(walk_beat && in_alloc)) ? 3'(LANES_USED) : 3'd0;
+      drop_inc <= (beat_valid && drop_beat && !long_beat && !(walk_beat && in_alloc)) ?
+          3'(LANES_USED) : 3'd0;
       ring_full <= ring_full_next;
     end
   end
@@ -547,6 +592,9 @@ module tce_ingress_track
 
   stored_slot_owned_a :
   assert property (@(posedge clk) disable iff (!rst_n) store_beat |-> !free[RING_W'(open_rslot_d)] || alloc_hot[RING_W'(open_rslot_d)]);
+
+  long_not_counting_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(long_q && counting_q));
 
   one_result_port_each_a :
   assert property (@(posedge clk) disable iff (!rst_n)

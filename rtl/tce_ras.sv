@@ -33,6 +33,7 @@ module tce_ras
     input logic                   mirror_miss_inc,
     input logic [            2:0] idle_inc,
     input logic [            2:0] drop_inc,
+    input logic                   ingress_rec_lost,
     input logic                   dma_error_event,
 
     input logic ring_full,
@@ -60,8 +61,10 @@ module tce_ras
   logic       [           31:0]       cycle_q;
 
   // Internal record events
-  logic                               deadline_pending_q;
-  rec_event_t                         deadline_event_q;
+  logic       [    NUM_CTX-1:0]       deadline_pending_q;
+  rec_event_t [    NUM_CTX-1:0]       deadline_event_q;
+  logic                               deadline_overrun;
+  ctx_t                               deadline_ctx;
   logic                               ring_full_pending_q;
   rec_event_t                         ring_full_event_q;
   logic                               take_deadline;
@@ -107,6 +110,7 @@ module tce_ras
 
   // Queue status
   logic       [           15:0]       wr_ptr;
+  logic                               event_wait;
   logic                               record_lost;
   logic                               records_written;
   logic                               ring_blocked;
@@ -132,15 +136,20 @@ module tce_ras
   // --------------------------------------------------------------------------
   // Event arbitration
   // --------------------------------------------------------------------------
-  assign take_deadline  = live_q && deadline_pending_q;
-  assign take_ring_full = live_q && ring_full_pending_q && !deadline_pending_q;
+  // A record that waits for room in the queue holds the accepted stage, and
+  // every source waits behind it
+  assign take_deadline = live_q && (deadline_pending_q != '0) && !event_wait;
+  assign take_ring_full = live_q && ring_full_pending_q && (deadline_pending_q == '0) &&
+      !event_wait;
+  assign deadline_ctx = deadline_pending_q[0] ? ctx_t'(0) : ctx_t'(1);
 
   always_comb begin
     rec_ready = '0;
     external_found = 1'b0;
     external_event = rec_event[0];
     for (int s = 0; s < NUM_REC_SRC; s++) begin
-      if (live_q && !deadline_pending_q && !ring_full_pending_q && !external_found) begin
+      if (live_q && (deadline_pending_q == '0) && !ring_full_pending_q && !event_wait &&
+          !external_found) begin
         rec_ready[s] = 1'b1;
         if (rec_valid[s]) begin
           external_found = 1'b1;
@@ -155,11 +164,11 @@ module tce_ras
       accepted_valid_q <= 1'b0;
       accepted_q       <= '0;
       accepted_cycle_q <= '0;
-    end else begin
+    end else if (!event_wait) begin
       accepted_valid_q <= take_deadline || take_ring_full || external_found;
       accepted_cycle_q <= cycle_q;
       if (take_deadline) begin
-        accepted_q <= deadline_event_q;
+        accepted_q <= deadline_event_q[deadline_ctx];
       end else if (take_ring_full) begin
         accepted_q <= ring_full_event_q;
       end else if (external_found) begin
@@ -189,6 +198,7 @@ module tce_ras
       .wr_rsp_ready   (wr_rsp_ready),
       .wr_rsp         (wr_rsp),
       .wr_ptr         (wr_ptr),
+      .event_wait     (event_wait),
       .record_lost    (record_lost),
       .records_written(records_written),
       .ring_blocked   (ring_blocked)
@@ -225,9 +235,13 @@ module tce_ras
     end
   end
 
-  // Fire one context a cycle, context 0 first
-  assign fire = (|expired) && !deadline_pending_q;
+  // Fire one context every other cycle, context 0 first. The flush does not
+  // wait for the deadline record, so a context that fires again while its
+  // last record still waits for the queue loses that record.
+  assign fire = (|expired) && !flush_req_valid_q;
   assign fire_ctx = expired[0] ? ctx_t'(0) : ctx_t'(1);
+  assign deadline_overrun = fire && deadline_pending_q[fire_ctx] &&
+      !(take_deadline && (deadline_ctx == fire_ctx));
 
   // Track which context was loaded first
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,17 +274,20 @@ module tce_ras
       flush_req_valid_q   <= 1'b0;
       flush_req_ctx_q     <= '0;
       flush_oldest_q      <= 1'b0;
-      deadline_pending_q  <= 1'b0;
+      deadline_pending_q  <= '0;
       deadline_event_q    <= '0;
       ring_full_pending_q <= 1'b0;
       ring_full_event_q   <= '0;
     end else begin
       flush_req_valid_q <= fire;
       flush_oldest_q    <= ring_full;
+      if (take_deadline) begin
+        deadline_pending_q[deadline_ctx] <= 1'b0;
+      end
       if (fire) begin
         flush_req_ctx_q <= fire_ctx;
-        deadline_pending_q <= 1'b1;
-        deadline_event_q <= '{
+        deadline_pending_q[fire_ctx] <= 1'b1;
+        deadline_event_q[fire_ctx] <= '{
             code: REC_DEADLINE,
             ctx: fire_ctx,
             slot: watch_slot_q[fire_ctx],
@@ -279,8 +296,6 @@ module tce_ras
             sym: watch_sym_q[fire_ctx],
             count: 32'd1
         };
-      end else if (take_deadline) begin
-        deadline_pending_q <= 1'b0;
       end
 
       if (ring_full) begin
@@ -335,18 +350,21 @@ module tce_ras
       irq_rec_lost_q    <= 1'b0;
       irq_dma_error_q   <= 1'b0;
     end else begin
-      cnt_ecc_corr_q    <= saturating_add(cnt_ecc_corr_q, COUNTER_W'(ecc_corr_inc));
-      cnt_ecc_uncorr_q  <= saturating_add(cnt_ecc_uncorr_q, COUNTER_W'(ecc_uncorr_inc));
+      cnt_ecc_corr_q <= saturating_add(cnt_ecc_corr_q, COUNTER_W'(ecc_corr_inc));
+      cnt_ecc_uncorr_q <= saturating_add(cnt_ecc_uncorr_q, COUNTER_W'(ecc_uncorr_inc));
       cnt_mirror_miss_q <= saturating_add(cnt_mirror_miss_q, COUNTER_W'(mirror_miss_inc));
-      cnt_saturate_q    <= saturating_add(cnt_saturate_q, COUNTER_W'(sat_count));
-      cnt_dropped_q     <= saturating_add(cnt_dropped_q, COUNTER_W'(drop_inc));
-      cnt_idle_q        <= saturating_add(cnt_idle_q, COUNTER_W'(idle_inc));
-      cnt_rec_lost_q    <= saturating_add(cnt_rec_lost_q, COUNTER_W'(record_lost));
-      cnt_dma_err_q     <= saturating_add(cnt_dma_err_q, COUNTER_W'(dma_error_event));
-      irq_record_q      <= records_written;
-      irq_rec_full_q    <= ring_blocked;
-      irq_rec_lost_q    <= record_lost;
-      irq_dma_error_q   <= dma_error_event;
+      cnt_saturate_q <= saturating_add(cnt_saturate_q, COUNTER_W'(sat_count));
+      cnt_dropped_q <= saturating_add(cnt_dropped_q, COUNTER_W'(drop_inc));
+      cnt_idle_q <= saturating_add(cnt_idle_q, COUNTER_W'(idle_inc));
+      cnt_rec_lost_q <= saturating_add(
+          cnt_rec_lost_q,
+          COUNTER_W'(record_lost) + COUNTER_W'(deadline_overrun) + COUNTER_W'(ingress_rec_lost)
+      );
+      cnt_dma_err_q <= saturating_add(cnt_dma_err_q, COUNTER_W'(dma_error_event));
+      irq_record_q <= records_written;
+      irq_rec_full_q <= ring_blocked;
+      irq_rec_lost_q <= record_lost || deadline_overrun || ingress_rec_lost;
+      irq_dma_error_q <= dma_error_event;
     end
   end
 
@@ -376,8 +394,14 @@ module tce_ras
   flush_is_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) flush_req_valid |=> !flush_req_valid);
 
-  deadline_taken_next_a :
-  assert property (@(posedge clk) disable iff (!rst_n) deadline_pending_q |=> !deadline_pending_q);
+  deadline_taken_unless_waiting_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deadline_pending_q != '0) && !event_wait |-> take_deadline);
+
+  waiting_stage_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) event_wait |=> accepted_valid_q && $stable(
+      accepted_q
+  ));
 
   ready_needs_live_a :
   assert property (@(posedge clk) disable iff (!rst_n) |rec_ready |-> live_q);

@@ -32,6 +32,7 @@ module tce_ras_queue
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [15:0] wr_ptr,
+    output logic        event_wait,
     output logic        record_lost,
     output logic        records_written,
     output logic        ring_blocked
@@ -80,6 +81,7 @@ module tce_ras_queue
   logic          [  DEPTH-1:0]       key_match;
   logic                              match_found;
   logic          [INDEX_W-1:0]       match_index;
+  logic                              carries_samples;
   logic          [       31:0]       increment;
   logic          [  DEPTH-1:0][31:0] coalesced_count;
   logic                              append;
@@ -132,7 +134,11 @@ module tce_ras_queue
     end
   end
 
-  assign increment = (8'(event_data.code) < COUNT_CODE_FIRST) ? 32'd1 : event_data.count;
+  // Count records and the long-symbol record add their samples, other fault
+  // records one event
+  assign carries_samples = (8'(event_data.code) >= COUNT_CODE_FIRST) ||
+      (event_data.code == REC_SYM_LONG);
+  assign increment = carries_samples ? event_data.count : 32'd1;
 
   // Add the increment to every entry in parallel, to keep the adder off the
   // match path
@@ -141,8 +147,12 @@ module tce_ras_queue
     assign sum = {1'b0, entry_q[i].count} + {1'b0, increment};
     assign coalesced_count[i] = sum[32] ? '1 : sum[31:0];
   end
+  // A record that carries samples waits for room instead of being lost
   assign append = event_valid && !match_found && (occupancy < PTR_W'(DEPTH));
-  assign record_lost = event_valid && !match_found && (occupancy == PTR_W'(DEPTH));
+  assign event_wait = event_valid && !match_found && (occupancy == PTR_W'(DEPTH)) &&
+      carries_samples;
+  assign record_lost = event_valid && !match_found && (occupancy == PTR_W'(DEPTH)) &&
+      !carries_samples;
 
   // Coalesce or append. A coalesced record keeps the lowest symbol of its
   // events, because two units can count one owner's symbols out of order.

@@ -101,6 +101,7 @@ module tce_top
   logic                                                                 mirror_miss_inc;
   logic            [            2:0]                                    idle_inc;
   logic            [            2:0]                                    drop_inc;
+  logic                                                                 ingress_rec_lost;
   logic                                                                 dma_error_event;
 
   // DMA read clients
@@ -277,37 +278,38 @@ module tce_top
   tce_ras #(
       .CFG(CFG)
   ) u_ras (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .ctrl           (ctrl),
-      .stat           (ras_stat),
-      .ctx_cfg        (ctx_cfg),
-      .ctx_flush      (ctx_flush),
-      .sym_event_valid(sym_event_valid),
-      .sym_event      (sym_event),
-      .rec_valid      (rec_valid),
-      .rec_ready      (rec_ready),
-      .rec_event      (rec_event),
-      .sat_event      (sat_event),
-      .ecc_corr_inc   (ecc_corr_inc),
-      .ecc_uncorr_inc (ecc_uncorr_inc),
-      .mirror_miss_inc(mirror_miss_inc),
-      .idle_inc       (idle_inc),
-      .drop_inc       (drop_inc),
-      .dma_error_event(dma_error_event),
-      .ring_full      (ring_full),
-      .flush_req_valid(flush_req_valid),
-      .flush_req_ctx  (flush_req_ctx),
-      .flush_oldest   (flush_oldest),
-      .wr_req_valid   (dma_wr_req_valid[DMA_WR_RECORD]),
-      .wr_req_ready   (dma_wr_req_ready[DMA_WR_RECORD]),
-      .wr_req         (dma_wr_req[DMA_WR_RECORD]),
-      .wr_data_valid  (dma_wr_data_valid[DMA_WR_RECORD]),
-      .wr_data_ready  (dma_wr_data_ready[DMA_WR_RECORD]),
-      .wr_data        (dma_wr_data[DMA_WR_RECORD]),
-      .wr_rsp_valid   (dma_wr_rsp_valid[DMA_WR_RECORD]),
-      .wr_rsp_ready   (dma_wr_rsp_ready[DMA_WR_RECORD]),
-      .wr_rsp         (dma_wr_rsp[DMA_WR_RECORD])
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ctrl            (ctrl),
+      .stat            (ras_stat),
+      .ctx_cfg         (ctx_cfg),
+      .ctx_flush       (ctx_flush),
+      .sym_event_valid (sym_event_valid),
+      .sym_event       (sym_event),
+      .rec_valid       (rec_valid),
+      .rec_ready       (rec_ready),
+      .rec_event       (rec_event),
+      .sat_event       (sat_event),
+      .ecc_corr_inc    (ecc_corr_inc),
+      .ecc_uncorr_inc  (ecc_uncorr_inc),
+      .mirror_miss_inc (mirror_miss_inc),
+      .idle_inc        (idle_inc),
+      .drop_inc        (drop_inc),
+      .ingress_rec_lost(ingress_rec_lost),
+      .dma_error_event (dma_error_event),
+      .ring_full       (ring_full),
+      .flush_req_valid (flush_req_valid),
+      .flush_req_ctx   (flush_req_ctx),
+      .flush_oldest    (flush_oldest),
+      .wr_req_valid    (dma_wr_req_valid[DMA_WR_RECORD]),
+      .wr_req_ready    (dma_wr_req_ready[DMA_WR_RECORD]),
+      .wr_req          (dma_wr_req[DMA_WR_RECORD]),
+      .wr_data_valid   (dma_wr_data_valid[DMA_WR_RECORD]),
+      .wr_data_ready   (dma_wr_data_ready[DMA_WR_RECORD]),
+      .wr_data         (dma_wr_data[DMA_WR_RECORD]),
+      .wr_rsp_valid    (dma_wr_rsp_valid[DMA_WR_RECORD]),
+      .wr_rsp_ready    (dma_wr_rsp_ready[DMA_WR_RECORD]),
+      .wr_rsp          (dma_wr_rsp[DMA_WR_RECORD])
   );
 
   // --------------------------------------------------------------------------
@@ -344,6 +346,7 @@ module tce_top
       .rec_event       (rec_event[REC_SRC_INGRESS]),
       .idle_inc        (idle_inc),
       .drop_inc        (drop_inc),
+      .rec_lost        (ingress_rec_lost),
       .ring_full       (ring_full),
       .busy            (unit_busy[BUSY_INGRESS])
   );

@@ -121,13 +121,19 @@ beat index i counting the stored beats from 0:
    * - TLAST with i + 1 < E
      - SHORT with i + 1 beats kept
    * - i + 1 = E without TLAST
-     - LONG with E beats kept, the rest dropped until the next symbol start
+     - LONG with E beats kept, the rest counted as extra beats until the
+       symbol ends
 
 A stored beat i is written to the ring with sc = i / G and group = i mod G,
 and with first set on the first stored beat of the symbol, which gives the
 ring's pilot mirror its symbol start.
 A symbol still open at a tick ends LATE, because its remaining beats carry
-the old slot number, and the rest of its beats are dropped. You must
+the old slot number, and the rest of its beats are dropped.
+
+A LONG symbol ends at its TLAST, at the first beat of another symbol or at
+the tick, whichever comes first. Every beat after the expected count up to
+that point is an extra beat, and the beats that arrive after the tick are
+dropped. You must
 therefore let symbol 13 end before the next tick.
 
 An in-order symbol of a slot without a job is dropped whole. Its result,
@@ -198,15 +204,18 @@ Records
 
 Records are formed from a job queue of 32 entries by one writer, at one
 record event a cycle at most, lowest user first. Each record has ctx and
-slot of its symbol. Fault records have all_users set, user 0 and count 1.
+slot of its symbol. Fault records have all_users set, user 0 and count 1,
+except REC_SYM_LONG, whose count is extra beats x lanes.
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
      - Records
-   * - MISSING, SHORT, LONG, LATE of a bound slot
-     - REC_SYM_MISSING, REC_SYM_SHORT, REC_SYM_LONG or REC_SYM_LATE
+   * - MISSING, SHORT, LATE of a bound slot
+     - REC_SYM_MISSING, REC_SYM_SHORT or REC_SYM_LATE
+   * - end of a LONG symbol of a bound slot
+     - REC_SYM_LONG with count = extra beats x lanes, from the symbol tracker
    * - the same on a data symbol, or FLUSHED for lack of a ring slot
      - REC_COUNT_SYMBOL for each counted user with a nonzero count
    * - the same on a pilot symbol
@@ -249,15 +258,40 @@ symbols is counted once whether or not its beats arrive.
 
 User records are formed only while ctx_cfg of the job's context is valid and
 has the epoch captured at the binding; otherwise only the fault record is
-written. When the queue is full, jobs that arrive from the symbol tracker
-are lost, and the event emitter waits instead of dropping anything. A flush
-job that finds no room is held and offered again in every cycle until the
-queue takes it, so its counts are never lost. The queue places the emitter's
-job first and then the flush jobs of the two slots, so the event table knows
-in the same cycle whether a flush job was taken. The
-tracker adds at most two jobs a cycle, the emitter waits for four free
-entries, and the queue only fills when a source changes slot or symbol
-fields on nearly every beat.
+written.
+
+The queue places the emitter's job first, then the flush jobs of the two
+slots and then the tracker's jobs, so the event table knows in the same
+cycle whether a flush job was taken. The emitter waits for four free
+entries, and a flush job that finds no room is held and offered again in
+every cycle until the queue takes it, so neither is ever lost. The tracker
+adds up to three jobs a cycle and cannot wait, because the input is never
+stalled. Its duplicate and wrong-slot jobs are queued only while more than
+eight entries stay free, which keeps the last entries for the jobs that
+carry counts or aborts. A tracker job that is not queued is merged into a
+queued job that the writer has not taken yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Key of the queued job
+     - Merge
+   * - duplicate, wrong slot
+     - kind, ctx, epoch, slot and symbol
+     - event counts added, the writer sends the fault record once an event
+   * - pilot late
+     - kind, ctx, epoch, slot and symbol
+     - user masks ORed
+   * - no job, long symbol
+     - kind, ctx, epoch and slot
+     - beat counts added (18 bits, saturating), the first-symbol flag ORed,
+       the lower symbol kept
+
+A tracker job that finds neither room nor a job of its key is lost, and
+rec_lost pulses so that tce_ras counts it in CNT_REC_LOST. That needs 32
+queued jobs of other keys, which only a record path blocked for many symbols
+or a stream of wrong-slot beats with changing slot fields produces.
 
 Sample counters
 ---------------
@@ -284,8 +318,9 @@ dropped.
 
 drop_inc counts the samples of every other beat that is not stored: each
 beat of a slot without a job, of a duplicate or wrong-slot symbol, the beats
-beyond the expected count, and the walked beats outside every active user's
-allocation. Both counters are registered one cycle after the beat is
+of a LONG symbol after the tick, and the walked beats outside every active
+user's allocation. The extra beats of a LONG symbol are not counted there,
+because its REC_SYM_LONG record counts them. Both counters are registered one cycle after the beat is
 tracked.
 
 Flush
@@ -321,7 +356,8 @@ Latency
    * - tick on slot_tick to the last event of the old slot
      - up to 17
    * - record job to record event
-     - 1 for a fault record, then four cycles a user
+     - 1 for a fault record (one a cycle for a merged job's events), then
+       four cycles a user
 
 Reset
 -----
@@ -356,6 +392,10 @@ drop_inc and ring_full. The testbench runs the default and the layout build
    * - slot timer write
      - SLOT_TIMER written in mid-slot, so the rest of the slot carries the
        new number and the job loaded for the old next slot misses its slot
+   * - duplicates with the records held
+     - 120 one-beat duplicates of the data symbols below 5, after symbol 5, while
+       rec_ready is low, so the record job queue fills and the tracker's
+       jobs merge (the phase fails if none merged)
    * - ring exhaustion
      - readers that never release, until symbols find no ring slot, then
        recovery
@@ -377,10 +417,9 @@ Known limits
 
 * A symbol still open at a tick ends LATE, even inside its window, because
   the slot field check is made against the new timer slot.
-* When the record job queue is full, jobs from the symbol tracker are lost
-  and nothing counts them (their fault records, and the REC_COUNT_NO_JOB
-  counts, whose samples CNT_DROPPED also holds). The queue only fills when slot or symbol fields
-  change on nearly every beat.
+* A tracker job that finds the record job queue full with jobs of other
+  keys is lost and only CNT_REC_LOST counts it. For a REC_SYM_LONG record
+  its extra beats then go uncounted.
 * busy is held for both contexts while any record job is pending.
 * A symbol that a tick closes as LATE is not walked after the tick, so its
   remaining beats are all counted in drop_inc, although its count record

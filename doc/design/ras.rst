@@ -53,6 +53,10 @@ Ports
      - in
      - 3 each
      - idle and dropped sample counts of the cycle
+   * - ingress_rec_lost
+     - in
+     - 1
+     - pulse for a record job that tce_ingress could neither queue nor merge
    * - dma_error_event
      - in
      - 1
@@ -77,9 +81,10 @@ Ports
 Record events
 -------------
 
-tce_ras accepts one record event a cycle. The internal sources come first,
+tce_ras accepts one record event a cycle while no accepted event waits for
+room (below). The internal sources come first,
 because a flush is the most serious event and both are rare,
-the deadline record and then the ring-full record. The rec_event ports follow
+the deadline records (context 0 first) and then the ring-full record. The rec_event ports follow
 in source index order (job, ingress, LS, solver, equalizer, bank loader, report writer). rec_ready is high for the
 highest-priority valid source, so a source is never refused when it is the
 first valid one. The cycle stamp of an event is the value of a free-running
@@ -91,7 +96,8 @@ is code, slot and all_users, plus user when all_users is low. An entry
 matches when its key is equal and it has not been sent yet. When a failed
 write has left two unsent entries with the same key, the older one takes the
 event. The event's
-increment is 1 for a fault code (below 0x40) and the event's count for a count
+increment is the event's count for a record that carries samples, which is a
+count code (0x40 and above) or REC_SYM_LONG, and 1 for every other fault
 code. On a match, the increment is added to the entry's count, saturating at
 all ones, the entry's sym becomes the lower of its sym and the event's, and
 nothing else of the entry changes. The lower symbol is kept because
@@ -99,8 +105,13 @@ tce_ingress and tce_eq count the symbols of one owner after a flush and can
 send their events in either order. Otherwise a new entry is
 appended at the tail with count equal to the increment, the event's cycle
 stamp, slot, sym, code and all_users, and user forced to zero when all_users
-is set. When the queue already holds 32 entries and nothing matches, the
-event is lost: cnt_rec_lost is increased and irq_rec_lost pulses.
+is set. When the queue already holds 32 entries and nothing matches, a fault
+event is lost: cnt_rec_lost is increased and irq_rec_lost pulses. An event
+that carries samples is not lost. It stays in the accepted stage and is
+matched again in every cycle until an entry leaves the queue, and meanwhile
+rec_ready is low for every source and no internal event is taken. The wait
+ends with the next good write response, so it lasts as long as the record
+ring is full or the write channel holds the batch in flight.
 
 An entry is sent when the write request that carries it is accepted by
 tce_dma. An event matched in that same cycle is still added to it.
@@ -149,7 +160,7 @@ of at most L cycles and W beats taken at one a cycle, the write request of a
 record is accepted within 2 L + 200 cycles of its event. With L up to 800
 cycles this meets the 2,000-cycle requirement. The bound assumes that the ring
 has room, that no record write fails, that no hold-off is running and that the
-queue does not overflow. Four report bursts that are already issued can delay
+queue does not fill. Four report bursts that are already issued can delay
 the record's W beats by up to 64 cycles, which is inside the 200.
 
 The queue drains at most 32 records per write response latency, so a
@@ -178,7 +189,8 @@ counts in the cycle after its input.
    * - cnt_idle
      - idle_inc
    * - cnt_rec_lost
-     - 1 for each lost record
+     - 1 for each lost fault record, each deadline record overwritten before it
+       was taken, and each ingress_rec_lost pulse
    * - cnt_dma_err
      - 1 for each dma_error_event pulse
 
@@ -198,8 +210,12 @@ high for one cycle with flush_req_ctx set to the context, the timer is
 disarmed, and a REC_DEADLINE event is raised (slot and symbol of the arming
 event, all_users set, count 1). flush_req_valid is high ctrl.deadline + 2
 cycles after the cycle of the symbol event. Only one context fires at a time,
-context 0 first, and the other fires two cycles later. The deadline event is
-accepted into the queue in the cycle in which flush_req_valid is high.
+context 0 first, and the other fires two cycles later. Each context has its
+own pending deadline event, which is accepted in the cycle in which
+flush_req_valid is high unless an event with samples waits for room. The
+flush never waits for its record. When a context fires again while its last
+deadline event is still pending, that event is lost and counted in
+cnt_rec_lost.
 
 A ring_full pulse makes flush_oldest pulse in the next cycle and raises a
 REC_RING_FULL event with all_users set and the slot of the oldest valid
@@ -220,8 +236,8 @@ after reset is accepted in the second.
 Verification
 ------------
 
-The testbench in dv/unit/ras models the queue, the watchdog and the counters
-from this page and checks every record beat (key, count, cycle stamp and
+The testbench in dv/unit/ras models the queue, the accepted stage, the
+watchdog and the counters from this page and checks every record beat (key, count, cycle stamp and
 sequence number), the batch address and size, the flush pulses, the lost
 count and the interrupt pulses. It drives all five sources with random valid,
 a write client with random ready, latency and error responses, a software
@@ -246,5 +262,10 @@ and validity changes, and resets in mid-traffic.
      - a four-entry ring and many keys, so the queue overflows
    * - ras_write_errors
      - 40% of record writes fail
+   * - ras_count_wait
+     - forty keys at 8 % events a source, and the write request held off for
+       3,000 of every 8,000 cycles, so the queue fills while count events
+       are due. The samples written in count records must equal the samples
+       accepted, and a count event must have waited for room
 
 Counter saturation is not reached in simulation, and it is not tested.

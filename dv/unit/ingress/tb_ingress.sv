@@ -60,6 +60,7 @@ module tb_ingress_core
   rec_event_t                                                   rec_event;
   logic       [         2:0]                                    idle_inc;
   logic       [         2:0]                                    drop_inc;
+  logic                                                         rec_lost;
   logic                                                         ring_full;
   logic       [ NUM_CTX-1:0]                                    busy;
 
@@ -94,6 +95,7 @@ module tb_ingress_core
       .rec_event       (rec_event),
       .idle_inc        (idle_inc),
       .drop_inc        (drop_inc),
+      .rec_lost        (rec_lost),
       .ring_full       (ring_full),
       .busy            (busy)
   );
@@ -128,6 +130,8 @@ module tb_ingress_core
   bit                 m_walk;
   user_cfg_t          m_users     [MAX_USERS];
   bit                 m_counting;
+  bit                 m_long;
+  int                 m_extra;
   int                 m_rslot;
   bit                 m_pilot;
   int                 m_pidx;
@@ -240,7 +244,6 @@ module tb_ingress_core
         case (status)
           SYM_MISSING: add_rec(REC_SYM_MISSING, ctx, slot, 1, 0, sym, 1);
           SYM_SHORT: add_rec(REC_SYM_SHORT, ctx, slot, 1, 0, sym, 1);
-          SYM_LONG: add_rec(REC_SYM_LONG, ctx, slot, 1, 0, sym, 1);
           SYM_LATE: add_rec(REC_SYM_LATE, ctx, slot, 1, 0, sym, 1);
           default: ;
         endcase
@@ -343,6 +346,7 @@ module tb_ingress_core
     m_storing = 0;
     m_walk = 0;
     m_counting = 0;
+    m_long = 0;
     m_emit_ptr = 0;
     foreach (m_known[sym]) m_known[sym] = 0;
     foreach (m_free[slot]) m_free[slot] = 1;
@@ -419,9 +423,12 @@ module tb_ingress_core
       if (m_open && m_counting) begin
         job_records("nojob", m_bind.ctx, m_bind.slot, m_open_sym, SYM_OK, 0, m_count, !m_told, 0);
       end
+      if (m_open && m_long)
+        add_rec(REC_SYM_LONG, m_bind.ctx, m_bind.slot, 1, 0, m_open_sym, m_extra * SAMPLES);
       m_storing  = 0;
       m_walk     = 0;
       m_counting = 0;
+      m_long     = 0;
       emit_upto(14);
       m_bind = '{has_job: 0, ctx: 0, epoch: 0, slot: new_slot, mask: 0, expected: 0};
       foreach (m_users[user]) m_users[user] = '0;
@@ -463,8 +470,11 @@ module tb_ingress_core
           job_records("nojob", m_bind.ctx, m_bind.slot, m_open_sym, SYM_OK, 0, m_count, !m_told, 0);
           m_told = 1;
         end
+        if (m_long)
+          add_rec(REC_SYM_LONG, m_bind.ctx, m_bind.slot, 1, 0, m_open_sym, m_extra * SAMPLES);
         m_storing  = 0;
         m_counting = 0;
+        m_long     = 0;
       end
       if (start) begin
         m_open = 1;
@@ -555,6 +565,8 @@ module tb_ingress_core
                    m_index);
           end else if (m_index == m_bind.expected) begin
             m_storing = 0;
+            m_long = 1;
+            m_extra = 0;
             result(m_open_sym, SYM_LONG, m_rslot, 1, m_index);
           end
         end
@@ -565,6 +577,11 @@ module tb_ingress_core
         lost = prb_in_alloc(m_index / G / 12, m_open_sym);
         m_index++;
       end
+      // Beats beyond the expected count go to the long-symbol record
+      if (m_long && !stored) begin
+        m_extra++;
+        lost = 1;
+      end
       if (!stored && !lost) exp_drop += SAMPLES;
       if (m_counting && m_count < 65535) m_count++;
       if (d_last) begin
@@ -573,6 +590,9 @@ module tb_ingress_core
           job_records("nojob", m_bind.ctx, m_bind.slot, m_open_sym, SYM_OK, 0, m_count, !m_told, 0);
           m_told = 1;
           m_counting = 0;
+        end else if (m_long) begin
+          add_rec(REC_SYM_LONG, m_bind.ctx, m_bind.slot, 1, 0, m_open_sym, m_extra * SAMPLES);
+          m_long = 0;
         end
       end
     end
@@ -841,6 +861,8 @@ module tb_ingress_core
   int fault_chance;
   int job_chance;
   int timer_write_slot;
+  bit dup_storm;
+  localparam int STORM_BEATS = 120;
 
   always @(posedge clk) now++;
 
@@ -897,6 +919,20 @@ module tb_ingress_core
       for (int index = 0; index < beats; index++) begin
         send_beat(field_slot, sym, index % G, index == beats - 1, rate);
       end
+    end
+    // One-beat duplicates of two symbols while the records are held, so that
+    // the record job queue fills and the tracker jobs merge
+    if (dup_storm && sym == 5) begin
+      int storm_syms[$];
+      // Take data symbols, because the testbench does not apply the aborts
+      // that a pilot duplicate requests, so each would abort its users again
+      for (int below = 0; below < 5; below++) if (!m_bind.mask[below]) storm_syms.push_back(below);
+      rec_stall = 1'b1;
+      for (int index = 0; index < STORM_BEATS; index++) begin
+        send_beat(field_slot, storm_syms[index%storm_syms.size()], 0, 1'b1, 100);
+      end
+      repeat (50) @(negedge clk);
+      rec_stall = 1'b0;
     end
   endtask
 
@@ -1021,7 +1057,12 @@ module tb_ingress_core
   endtask
 
   // Record back-pressure
-  always @(negedge clk) rec_ready = ($urandom_range(99) < 70);
+  bit rec_stall;
+  int merges_seen;
+
+  always @(negedge clk) rec_ready = !rec_stall && ($urandom_range(99) < 70);
+
+  always @(posedge clk) if (rst_n) merges_seen += $countones(dut.u_jobq.merged);
 
   task automatic run_phase(string name, int slots, int rate, int faults, int flushes, int jobs,
                            int release_max);
@@ -1071,6 +1112,14 @@ module tb_ingress_core
     run_phase("flushes and slots without a job", 6, 90, 10, 40, 60, 300);
     timer_write_slot = (slot_number + 2) % 256;
     run_phase("slot timer write", 4, 100, 0, 0, 100, 200);
+    dup_storm = 1'b1;
+    run_phase("duplicates with the records held", 1, 100, 0, 0, 100, 200);
+    dup_storm = 1'b0;
+    $display("[%0t] %0d tracker jobs merged", $time, merges_seen);
+    if (merges_seen == 0) begin
+      errors++;
+      $display("ERROR no tracker job merged while the records were held");
+    end
     drain(2000);
     compare_totals("first part");
     check_ring_empty("first part");

@@ -27,6 +27,7 @@ module tb_ras;
   logic         [            2:0] idle_inc;
   logic         [            2:0] drop_inc;
   logic                           dma_error_event;
+  logic                           ingress_rec_lost;
   logic                           ring_full;
   logic                           flush_req_valid;
   ctx_t                           flush_req_ctx;
@@ -42,37 +43,38 @@ module tb_ras;
   dma_wr_rsp_t                    wr_rsp;
 
   tce_ras u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctrl           (ctrl),
-      .stat           (stat),
-      .ctx_cfg        (ctx_cfg),
-      .ctx_flush      (ctx_flush),
-      .sym_event_valid(sym_event_valid),
-      .sym_event      (sym_event),
-      .rec_valid      (rec_valid),
-      .rec_ready      (rec_ready),
-      .rec_event      (rec_event),
-      .sat_event      (sat_event),
-      .ecc_corr_inc   (ecc_corr_inc),
-      .ecc_uncorr_inc (ecc_uncorr_inc),
-      .mirror_miss_inc(mirror_miss_inc),
-      .idle_inc       (idle_inc),
-      .drop_inc       (drop_inc),
-      .dma_error_event(dma_error_event),
-      .ring_full      (ring_full),
-      .flush_req_valid(flush_req_valid),
-      .flush_req_ctx  (flush_req_ctx),
-      .flush_oldest   (flush_oldest),
-      .wr_req_valid   (wr_req_valid),
-      .wr_req_ready   (wr_req_ready),
-      .wr_req         (wr_req),
-      .wr_data_valid  (wr_data_valid),
-      .wr_data_ready  (wr_data_ready),
-      .wr_data        (wr_data),
-      .wr_rsp_valid   (wr_rsp_valid),
-      .wr_rsp_ready   (wr_rsp_ready),
-      .wr_rsp         (wr_rsp)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl            (ctrl),
+      .stat            (stat),
+      .ctx_cfg         (ctx_cfg),
+      .ctx_flush       (ctx_flush),
+      .sym_event_valid (sym_event_valid),
+      .sym_event       (sym_event),
+      .rec_valid       (rec_valid),
+      .rec_ready       (rec_ready),
+      .rec_event       (rec_event),
+      .sat_event       (sat_event),
+      .ecc_corr_inc    (ecc_corr_inc),
+      .ecc_uncorr_inc  (ecc_uncorr_inc),
+      .mirror_miss_inc (mirror_miss_inc),
+      .idle_inc        (idle_inc),
+      .drop_inc        (drop_inc),
+      .ingress_rec_lost(ingress_rec_lost),
+      .dma_error_event (dma_error_event),
+      .ring_full       (ring_full),
+      .flush_req_valid (flush_req_valid),
+      .flush_req_ctx   (flush_req_ctx),
+      .flush_oldest    (flush_oldest),
+      .wr_req_valid    (wr_req_valid),
+      .wr_req_ready    (wr_req_ready),
+      .wr_req          (wr_req),
+      .wr_data_valid   (wr_data_valid),
+      .wr_data_ready   (wr_data_ready),
+      .wr_data         (wr_data),
+      .wr_rsp_valid    (wr_rsp_valid),
+      .wr_rsp_ready    (wr_rsp_ready),
+      .wr_rsp          (wr_rsp)
   );
 
   always #5 clk = !clk;
@@ -138,8 +140,13 @@ module tb_ras;
   int unsigned        coalesced;
   logic        [31:0] dut_cycle;
 
+  // Count records and the long-symbol record carry samples
+  function automatic bit carries_samples(rec_event_t event_data);
+    return (8'(event_data.code) >= 8'h40) || (event_data.code == REC_SYM_LONG);
+  endfunction
+
   function automatic logic [31:0] increment_of(rec_event_t event_data);
-    return (8'(event_data.code) < 8'h40) ? 32'd1 : event_data.count;
+    return carries_samples(event_data) ? event_data.count : 32'd1;
   endfunction
 
   function automatic bit same_key(entry_t entry, rec_event_t event_data);
@@ -148,7 +155,9 @@ module tb_ras;
         (event_data.all_users || entry.user == event_data.user);
   endfunction
 
-  task automatic model_event(rec_event_t event_data, logic [31:0] stamp);
+  // Place an accepted event; a record with samples that finds the queue full
+  // waits in the accepted stage and is offered again
+  function automatic bit model_event(rec_event_t event_data, logic [31:0] stamp);
     for (int i = sent; i < queue.size(); i++) begin
       if (same_key(queue[i], event_data)) begin
         longint unsigned sum;
@@ -156,10 +165,11 @@ module tb_ras;
         queue[i].count = (sum > 64'hFFFF_FFFF) ? '1 : sum[31:0];
         if (event_data.sym < queue[i].sym) queue[i].sym = event_data.sym;
         coalesced++;
-        return;
+        return 1;
       end
     end
     if (queue.size() == QUEUE_DEPTH) begin
+      if (carries_samples(event_data)) return 0;
       model_lost++;
     end else begin
       entry_t entry;
@@ -173,7 +183,8 @@ module tb_ras;
       entry.accept_cycle = cycle;
       queue.push_back(entry);
     end
-  endtask
+    return 1;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Host ring and DMA client model
@@ -190,6 +201,7 @@ module tb_ras;
   int unsigned            irq_full_seen;
   int unsigned            responses_good;
   bit                     hold_consumer;
+  bit                     small_counts;
 
   // --------------------------------------------------------------------------
   // Watchdog model
@@ -200,6 +212,13 @@ module tb_ras;
   sym_t                   watch_sym          [NUM_CTX];
   int unsigned            flushes_seen;
   bit                     ring_full_pending;
+  bit                     deadline_pending   [NUM_CTX];
+  rec_event_t             deadline_event     [NUM_CTX];
+  bit                     stage_wait;
+  int unsigned            wait_cycles;
+  longint unsigned        samples_accepted;
+  longint unsigned        samples_written;
+  int unsigned            hold_writes;
   rec_event_t             ring_full_event;
   bit                     ring_full_seen;
   int unsigned            newest;
@@ -231,6 +250,10 @@ module tb_ras;
       valid_before[c] = 1'b0;
     end
     ring_full_pending = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) deadline_pending[c] = 1'b0;
+    stage_wait = 1'b0;
+    samples_accepted = 0;
+    samples_written = 0;
     newest = 0;
     sum_ecc_corr = 0;
     sum_ecc_uncorr = 0;
@@ -263,7 +286,8 @@ module tb_ras;
     event_data.all_users = (rnd() % 4 == 0);
     event_data.user = user_t'(rnd() % key_range);
     event_data.sym = sym_t'(rnd() % 14);
-    event_data.count = (rnd() % 8 == 0) ? 32'hFFFF_FFF0 + 32'(rnd() % 16) : 32'(rnd_range(1, 3276));
+    event_data.count = (!small_counts && rnd() % 8 == 0) ? 32'hFFFF_FFF0 + 32'(rnd() % 16) :
+        32'(rnd_range(1, 3276));
     return event_data;
   endfunction
 
@@ -292,6 +316,7 @@ module tb_ras;
       idle_inc <= '0;
       drop_inc <= '0;
       dma_error_event <= 1'b0;
+      ingress_rec_lost <= 1'b0;
       ctrl.rec_rd_ptr <= '0;
       if (event_after_reset) begin
         rec_valid[1] <= 1'b1;
@@ -300,9 +325,14 @@ module tb_ras;
       end
     end else begin
       // Match the event accepted in the previous cycle, as the queue does
+      stage_wait = 1'b0;
       if (delayed_valid) begin
-        model_event(delayed_event, delayed_stamp);
-        delayed_valid = 1'b0;
+        if (model_event(delayed_event, delayed_stamp)) begin
+          delayed_valid = 1'b0;
+        end else begin
+          stage_wait = 1'b1;
+          wait_cycles++;
+        end
       end
 
       // Record write request
@@ -378,7 +408,12 @@ module tb_ras;
         if (wr_rsp.error) begin
           sent = 0;
         end else begin
-          for (int i = 0; i < batch; i++) void'(queue.pop_front());
+          for (int i = 0; i < batch; i++) begin
+            entry_t done;
+            done = queue.pop_front();
+            if (8'(done.code) >= 8'h40 || done.code == REC_SYM_LONG)
+              samples_written += longint'(done.count);
+          end
           sent = 0;
           seq += batch;
           responses_good++;
@@ -395,10 +430,12 @@ module tb_ras;
           dma_state = 3;
         end
       end
-      wr_req_ready  <= (rnd() % 100) < 60;
+      // Hold the write channel off for a stretch of every 8,000 cycles
+      wr_req_ready  <= ((rnd() % 100) < 60) && !(traffic_on && (cycle % 8000 < hold_writes));
       wr_data_ready <= (rnd() % 100) < 70;
 
-      // Internal events, accepted ahead of the sources
+      // Deadline records, one pending for each context. A context that
+      // fires again while its last record still waits loses that record.
       if (flush_req_valid) begin
         rec_event_t event_data;
         event_data.code = REC_DEADLINE;
@@ -408,9 +445,21 @@ module tb_ras;
         event_data.user = '0;
         event_data.sym = watch_sym[flush_req_ctx];
         event_data.count = 1;
+        if (deadline_pending[flush_req_ctx]) model_lost++;
+        deadline_pending[flush_req_ctx] = 1'b1;
+        deadline_event[flush_req_ctx]   = event_data;
+      end
+
+      // Internal events, accepted ahead of the sources while nothing waits
+      if (stage_wait) begin
+        if (rec_ready != '0) fail("source served while a record waits for room");
+      end else if (deadline_pending[0] || deadline_pending[1]) begin
+        int unsigned c;
+        c = deadline_pending[0] ? 0 : 1;
         delayed_valid = 1'b1;
-        delayed_event = event_data;
+        delayed_event = deadline_event[c];
         delayed_stamp = dut_cycle;
+        deadline_pending[c] = 1'b0;
         if (rec_ready != '0) fail("source served while a deadline record waits");
       end else if (ring_full_pending) begin
         delayed_valid = 1'b1;
@@ -419,6 +468,7 @@ module tb_ras;
         ring_full_pending = 1'b0;
         if (rec_ready != '0) fail("source served while a ring-full record waits");
       end
+      if (ingress_rec_lost) model_lost++;
 
       // Source handshakes
       for (int s = 0; s < NUM_REC_SRC; s++) begin
@@ -427,6 +477,7 @@ module tb_ras;
             if (rec_valid[t]) fail("source priority violated");
           end
           if (delayed_valid) fail("two events accepted in one cycle");
+          if (carries_samples(rec_event[s])) samples_accepted += longint'(rec_event[s].count);
           delayed_valid = 1'b1;
           delayed_event = rec_event[s];
           delayed_stamp = dut_cycle;
@@ -527,6 +578,7 @@ module tb_ras;
       idle_inc <= 3'(rnd());
       drop_inc <= 3'(rnd());
       dma_error_event <= (rnd() % 50 == 0);
+      ingress_rec_lost <= traffic_on && (rnd() % 5000 == 0);
       ring_full <= traffic_on && (rnd() % 3000 == 0);
       ctx_flush <= '0;
       sym_event_valid <= 1'b0;
@@ -582,6 +634,8 @@ module tb_ras;
     name = "ras";
     void'($value$plusargs("name=%s", name));
     use_reset = $test$plusargs("reset");
+    small_counts = $test$plusargs("small_counts");
+    if (!$value$plusargs("hold_writes=%d", hold_writes)) hold_writes = 0;
     check_timing = $test$plusargs("timing");
     rng_state = seed * 32'h9E37_79B9 + 32'd7;
 
@@ -638,7 +692,14 @@ module tb_ras;
     if (queue.size() != 0) fail($sformatf("%0d records never written", queue.size()));
     if (stat.cnt_rec_lost != 32'(model_lost))
       fail($sformatf("cnt_rec_lost %0d, expected %0d", stat.cnt_rec_lost, model_lost));
-    if (irq_lost_seen != model_lost) fail("irq_rec_lost pulses");
+    // Two losses in one cycle make one interrupt pulse
+    if (irq_lost_seen > model_lost || (model_lost != 0 && irq_lost_seen == 0))
+      fail($sformatf("%0d irq_rec_lost pulses for %0d lost records", irq_lost_seen, model_lost));
+    if (small_counts && samples_written != samples_accepted)
+      fail($sformatf(
+           "%0d samples written in records, %0d accepted", samples_written, samples_accepted));
+    if ($test$plusargs("expect_wait") && wait_cycles == 0)
+      fail("no record with samples waited for room");
     if (stat.rec_wr_ptr != seq[15:0]) fail("rec_wr_ptr");
     if (irq_record_seen != responses_good) fail("irq_record pulses");
     if ($test$plusargs("expect_full") && irq_full_seen == 0) fail("irq_rec_full never pulsed");
@@ -648,6 +709,8 @@ module tb_ras;
     $display("  %0d records checked, %0d coalesced, %0d lost, %0d deadline flushes",
              records_checked, coalesced, model_lost, flushes_seen);
     $display("  longest wait from event to write request: %0d cycles", max_latency);
+    $display("  %0d cycles with a record waiting for room, %0d samples accepted, %0d written",
+             wait_cycles, samples_accepted, samples_written);
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s (%0d errors)", name, errors);
     $finish;
