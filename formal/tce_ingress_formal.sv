@@ -601,9 +601,8 @@ module tce_ingress_formal
     (ring_wr_valid || (drop_inc != '0) || extra_beat_q) == beat_valid_qq);
 
   beat_not_twice_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ring_wr_valid, (drop_inc != '0), extra_beat_q}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ring_wr_valid && (drop_inc != '0)) && !(extra_beat_q && (ring_wr_valid || (drop_inc != '0))));
 
   // Ring writes only for beats that the model stores, at the model's position
   write_only_stored_a :

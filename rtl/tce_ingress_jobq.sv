@@ -42,12 +42,12 @@ module tce_ingress_jobq
   assign out_data = mem_q[head_q];
   assign pop = out_valid && out_ready;
 
-  // Mark the jobs that a merge may change. The head is left out while the
-  // writer takes it, because the merge would be lost.
+  // Mark the jobs that a merge may change. The head is left out, because the
+  // writer may take it in the same cycle and the merge would be lost.
   for (genvar i = 0; i < DEPTH; i++) begin : g_held
     logic [PTR_W-1:0] distance;
     assign distance = PTR_W'(i) - head_q;
-    assign held[i]  = (COUNT_W'(distance) < count_q) && !(pop && (distance == '0));
+    assign held[i]  = (COUNT_W'(distance) < count_q) && (distance != '0);
   end
 
   // Place each push behind the earlier ones while room lasts

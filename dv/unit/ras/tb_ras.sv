@@ -210,6 +210,10 @@ module tb_ras;
   int unsigned            watch_due          [NUM_CTX];
   slot_t                  watch_slot         [NUM_CTX];
   sym_t                   watch_sym          [NUM_CTX];
+  bit                     prev_armed         [NUM_CTX];
+  int unsigned            prev_due           [NUM_CTX];
+  slot_t                  prev_slot          [NUM_CTX];
+  sym_t                   prev_sym           [NUM_CTX];
   int unsigned            flushes_seen;
   bit                     ring_full_pending;
   bit                     deadline_pending   [NUM_CTX];
@@ -247,6 +251,7 @@ module tb_ras;
     host_ring.delete();
     for (int c = 0; c < NUM_CTX; c++) begin
       watch_armed[c]  = 1'b0;
+      prev_armed[c]   = 1'b0;
       valid_before[c] = 1'b0;
     end
     ring_full_pending = 1'b0;
@@ -440,10 +445,12 @@ module tb_ras;
         rec_event_t event_data;
         event_data.code = REC_DEADLINE;
         event_data.ctx = flush_req_ctx;
-        event_data.slot = watch_slot[flush_req_ctx];
+        event_data.slot = prev_armed[flush_req_ctx] ? prev_slot[flush_req_ctx] :
+            watch_slot[flush_req_ctx];
         event_data.all_users = 1'b1;
         event_data.user = '0;
-        event_data.sym = watch_sym[flush_req_ctx];
+        event_data.sym = prev_armed[flush_req_ctx] ? prev_sym[flush_req_ctx] :
+            watch_sym[flush_req_ctx];
         event_data.count = 1;
         if (deadline_pending[flush_req_ctx]) model_lost++;
         deadline_pending[flush_req_ctx] = 1'b1;
@@ -512,7 +519,14 @@ module tb_ras;
         if (ctx_cfg[c].valid && !valid_before[c]) newest = c;
         valid_before[c] = ctx_cfg[c].valid;
       end
-      if (flush_req_valid) begin
+      // A context armed again in the cycle in which it fired keeps its new
+      // arming, and the flush belongs to the old one
+      if (flush_req_valid && prev_armed[flush_req_ctx]) begin
+        flushes_seen++;
+        if (prev_due[flush_req_ctx] > cycle || prev_due[flush_req_ctx] + 2 < cycle)
+          fail($sformatf("flush of context %0d off its earlier arming", flush_req_ctx));
+        prev_armed[flush_req_ctx] = 1'b0;
+      end else if (flush_req_valid) begin
         flushes_seen++;
         if (!watch_armed[flush_req_ctx] || watch_due[flush_req_ctx] > cycle)
           fail($sformatf("flush of context %0d not due", flush_req_ctx));
@@ -529,9 +543,19 @@ module tb_ras;
           fail($sformatf("deadline flush of context %0d missing", c));
           watch_armed[c] = 1'b0;
         end
+        if (prev_armed[c] && cycle > prev_due[c] + 2) begin
+          fail($sformatf("deadline flush of context %0d missing", c));
+          prev_armed[c] = 1'b0;
+        end
         if (ctx_flush[c] || !ctx_cfg[c].valid) watch_armed[c] = 1'b0;
       end
       if (sym_event_valid && sym_event.has_job && sym_event.slot_end) begin
+        if (watch_armed[sym_event.ctx] && watch_due[sym_event.ctx] <= cycle + 1) begin
+          prev_armed[sym_event.ctx] = 1'b1;
+          prev_due[sym_event.ctx]   = watch_due[sym_event.ctx];
+          prev_slot[sym_event.ctx]  = watch_slot[sym_event.ctx];
+          prev_sym[sym_event.ctx]   = watch_sym[sym_event.ctx];
+        end
         watch_armed[sym_event.ctx] = 1'b1;
         watch_due[sym_event.ctx]   = cycle + ctrl.deadline + 2;
         watch_slot[sym_event.ctx]  = sym_event.slot;
