@@ -255,7 +255,7 @@ and validity changes, and resets in mid-traffic.
      - three resets in mid-traffic, an event in the first cycle after each
    * - ras_record_timing
      - write response latency up to 800 cycles, longest wait checked
-       below 2,000 cycles (1,128 measured)
+       below 2,000 cycles (859 measured)
    * - ras_coalesce_timing
      - one key per source, so nearly every event coalesces
    * - ras_overflow
