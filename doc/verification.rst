@@ -1435,10 +1435,12 @@ that run.
      - pass
      - records and counts as specified, sample accounting closed, other
        users and the next slot bit-identical
-   * - pilot_long
-     - fails (known)
-     - a third of the estimates of the long pilot symbol are lost and the
-       slot stalls until a ring-full flush
+   * - sym_long, pilot_long
+     - pass
+     - run at commit 00a3c22, with the ingress and record queue fix:
+       REC_SYM_LONG counts 28 samples, detected 3 cycles after the TLAST
+       beat of the long symbol and written 15 to 16 cycles after it,
+       CNT_DROPPED 0, sample accounting closed
    * - desc_slverr, desc_decerr, desc_decerr_retry, pilot_slverr,
        pilot_decerr, pilot_slverr_retry, record_slverr, record_decerr,
        record_decerr_retry
@@ -1543,18 +1545,19 @@ that run.
        CNT_REC_LOST 0. At d454b02, before the held flush job, no
        REC_COUNT_FLUSHED was written and those 2,496 samples went uncounted
    * - flush_record_dup
-     - fail (known)
-     - run at commit 5901b50: REC_SYM_DUP counts 31 of at least 296
-       duplicates taken before the ABORT write (331 until 32 cycles after
-       it), the rest lost in the full ingress record job queue;
-       REC_SYM_MISSING and REC_SYM_SHORT count four symbols each,
-       CNT_REC_LOST 0, sample accounting as flush_record_full
+     - pass
+     - run at commit 00a3c22, with the ingress and record queue fix:
+       REC_SYM_DUP counts 297 against 296 duplicates taken before the ABORT
+       write and 331 until 32 cycles after it, REC_SYM_MISSING and
+       REC_SYM_SHORT count four symbols each, CNT_REC_LOST 0. At 5901b50,
+       before that fix, it counted 31
    * - record_queue_counts
-     - fail (known)
-     - run at commit 5901b50: the 15 REC_SW_ABORT_USER records,
-       REC_SYM_MISSING and the 16 REC_COUNT_SYMBOL records fill the queue,
-       every REC_COUNT_ABORTED record is lost (CNT_REC_LOST 120), and the
-       slot accounts for 13,056 of its 34,560 data samples
+     - pass
+     - run at commit 00a3c22, with the ingress and record queue fix: every
+       record present, CNT_REC_LOST 0, sample accounting closed. At 5901b50,
+       before that fix, every REC_COUNT_ABORTED record was lost
+       (CNT_REC_LOST 120) and the slot accounted for 13,056 of its 34,560
+       data samples
    * - ecc_pilot_last
      - pass
      - run at commit 5901b50: user 3 reached and aborted with REC_ECC_PILOT,
