@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Write the estimator choice tables rtl/tce_est_rule_pkg.sv."""
+
+import argparse
+import math
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+
+COMBS = (2, 4, 8)
+SIZE_PRBS = (1, 5, 17, 95)
+BUNDLE_SC = 24
+WINDOW_RESET = 512
+BANKS = 8
+
+
+def db16(value):
+    return int(round(160.0 * math.log10(value)))
+
+
+def linear_gain(positions, sc):
+    """Noise gain of linear interpolation with edge extrapolation at one output."""
+    if len(positions) == 1:
+        return 1.0, None
+    spacing = positions[1] - positions[0]
+    if sc <= positions[0]:
+        t = (positions[0] - sc) / spacing
+        return None, (0, 1, 1.0 + t, -t)
+    if sc >= positions[-1]:
+        t = (sc - positions[-1]) / spacing
+        return None, (len(positions) - 1, len(positions) - 2, 1.0 + t, -t)
+    low = int(np.searchsorted(positions, sc, side="right")) - 1
+    t = (sc - positions[low]) / spacing
+    return None, (low, low + 1, 1.0 - t, t)
+
+
+def noise_gain(spacing, offset, prbs, averaging):
+    """Mean white-noise gain over an allocation of prbs PRBs starting at subcarrier 0."""
+    count = 12 * prbs
+    positions = np.arange(offset, count, spacing)
+    if len(positions) == 0:
+        positions = np.array([min(offset, count - 1)])
+    bundle = positions // BUNDLE_SC
+    members = {b: int(np.sum(bundle == b)) for b in set(bundle.tolist())}
+    total = 0.0
+    for sc in range(count):
+        lone, pair = linear_gain(positions, sc)
+        if lone is not None:
+            total += 1.0 / members[bundle[0]] if averaging else 1.0
+            continue
+        first, second, weight_a, weight_b = pair
+        if not averaging:
+            total += weight_a ** 2 + weight_b ** 2
+        elif bundle[first] == bundle[second]:
+            total += (weight_a + weight_b) ** 2 / members[bundle[first]]
+        else:
+            total += weight_a ** 2 / members[bundle[first]] + weight_b ** 2 / members[bundle[second]]
+    return total / count
+
+
+def gain_table(averaging):
+    """G[dc][pc][zc] in 1/16 dB."""
+    table = []
+    for comb in COMBS:
+        rows = []
+        for multi in (0, 1):
+            spacing = comb * (4 if multi else 1)
+            scale = 0.25 if multi else 1.0
+            row = []
+            for prbs in SIZE_PRBS:
+                gains = [noise_gain(spacing, offset, prbs, averaging) for offset in range(spacing)]
+                row.append(db16(scale * float(np.mean(gains))))
+            rows.append(row)
+        table.append(rows)
+    return table
+
+
+def dft_table():
+    return [db16(comb * WINDOW_RESET / 4096.0) for comb in COMBS]
+
+
+def power_sum_table():
+    return [int(round(16.0 * 10.0 * math.log10(1.0 + 10.0 ** (-(4 * k + 2) / 160.0)))) for k in range(128)]
+
+
+def spread_table():
+    """K[i] = round(256 log2(-ln(1 - t) / t)) at t = 2^(-(16 i + 8) / 256)."""
+    values = []
+    for index in range(128):
+        t = 2.0 ** (-(16 * index + 8) / 256.0)
+        values.append(int(round(256.0 * math.log2(-math.log(1.0 - t) / t))))
+    return values
+
+
+def lmmse_gains():
+    """Byte g = round(-4 x 10 log10(gain)) per bank and comb class, from the model's banks."""
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "model"))
+    import tce_model
+    gains = []
+    for matrices in tce_model.design_banks():
+        for comb in COMBS:
+            matrix = matrices[comb]
+            per_offset = [np.sum(matrix[:, offset::comb] ** 2) / BUNDLE_SC for offset in range(comb)]
+            gains.append(min(255, max(0, int(round(-4.0 * 10.0 * math.log10(np.mean(per_offset)))))))
+    return gains
+
+
+def read_reset_table(path):
+    """Reset bytes of EST_BIAS and EST_LMMSE_GAIN from the double-precision derivation."""
+    biases = {}
+    gains = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if fields[0] == "bias":
+            biases[int(fields[1])] = [int(value) for value in fields[2:6]]
+        elif fields[0] == "gain":
+            gains[3 * int(fields[1]) + int(fields[2])] = int(fields[3])
+    if sorted(biases) != list(range(96)) or sorted(gains) != list(range(3 * BANKS)):
+        sys.exit(f"gen_est_rule: {path} does not hold 96 bias rows and {3 * BANKS} gains")
+    return [biases[index] for index in range(96)], [gains[index] for index in range(3 * BANKS)]
+
+
+def bytes_word(values):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & 255) << (8 * index)
+    return word
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="rtl/tce_est_rule_pkg.sv")
+    parser.add_argument("--table", default="dv/tests/cases/est_rule.txt",
+                        help="reset values derived in double precision by dv/model/check_adaptive.py")
+    args = parser.parse_args()
+    linear = gain_table(False)
+    averaging = gain_table(True)
+    lines = [
+        "// Estimator choice tables",
+        "// Generated by scripts/gen_est_rule.py from dv/tests/cases/est_rule.txt. Do not edit by hand.",
+        "package tce_est_rule_pkg;",
+        "",
+    ]
+    lines.append("  // Noise gain of linear interpolation in 1/16 dB, by comb, port and size class")
+    lines.append("  localparam logic signed [11:0] GAIN_LINEAR[3][2][4] = '{")
+    lines.append(",\n".join("      '{" + ", ".join("'{" + ", ".join(f"-12'sd{-v}" if v < 0 else f"12'sd{v}"
+                                                                    for v in row) + "}" for row in rows) + "}"
+                            for rows in linear))
+    lines.append("  };")
+    lines.append("")
+    lines.append("  // Noise gain of averaging in 1/16 dB, by comb, port and size class")
+    lines.append("  localparam logic signed [11:0] GAIN_AVERAGING[3][2][4] = '{")
+    lines.append(",\n".join("      '{" + ", ".join("'{" + ", ".join(f"-12'sd{-v}" if v < 0 else f"12'sd{v}"
+                                                                    for v in row) + "}" for row in rows) + "}"
+                            for rows in averaging))
+    lines.append("  };")
+    lines.append("")
+    lines.append("  // Noise gain of DFT smoothing at the reset window in 1/16 dB, by comb")
+    lines.append("  localparam logic signed [11:0] GAIN_DFT[3] = '{"
+                 + ", ".join(f"-12'sd{-v}" if v < 0 else f"12'sd{v}" for v in dft_table()) + "};")
+    lines.append("")
+    lines.append("  // Power sum of two terms in 1/16 dB, by their difference in 1/4 dB")
+    lines.append("  localparam logic [5:0] POWER_SUM[128] = '{")
+    lines.append(",\n".join(f"      6'd{v}" for v in power_sum_table()))
+    lines.append("  };")
+    lines.append("")
+    lines.append("  // Correction of the delay spread model in 1/256 of log2")
+    lines.append("  localparam logic [8:0] SPREAD_FIX[128] = '{")
+    lines.append(",\n".join(f"      9'd{v}" for v in spread_table()))
+    lines.append("  };")
+    lines.append("")
+    lines.append("  // round(256 log2(1 + f / 64)), for the DFT window")
+    lines.append("  localparam logic [7:0] LOG_FRACTION[64] = '{")
+    lines.append(",\n".join(f"      8'd{int(round(256.0 * math.log2(1.0 + f / 64.0)))}" for f in range(64)))
+    lines.append("  };")
+    lines.append("")
+    biases, gains = read_reset_table(args.table)
+    if gains != lmmse_gains():
+        print("gen_est_rule: the table's LMMSE gains differ from those of the model's banks", flush=True)
+    lines.append("  // Reset values of EST_LMMSE_GAIN, byte 3 b + dc")
+    lines.append("  localparam logic [5:0][31:0] LMMSE_GAIN_RESET = '{")
+    words = [bytes_word(gains[4 * j:4 * j + 4]) for j in range(6)]
+    lines.append(",\n".join(f"      32'h{word:08x}" for word in reversed(words)))
+    lines.append("  };")
+    lines.append("")
+    lines.append("  // Reset values of EST_BIAS, one word per index")
+    lines.append("  localparam logic [95:0][31:0] BIAS_RESET = '{")
+    lines.append(",\n".join(f"      32'h{bytes_word(values):08x}" for values in reversed(biases)))
+    lines.append("  };")
+    lines.append("")
+    lines.append("endpackage")
+    path = pathlib.Path(args.out)
+    path.write_text("\n".join(lines) + "\n")
+    subprocess.run(["verible-verilog-format", "--inplace", str(path)], check=True)
+    print(f"gen_est_rule: linear {linear}", flush=True)
+    print(f"gen_est_rule: averaging {averaging}", flush=True)
+    print(f"gen_est_rule: dft {dft_table()}", flush=True)
+    print(f"gen_est_rule: lmmse gains {gains}", flush=True)
+    print(f"gen_est_rule: wrote {path}", flush=True)
+
+
+if __name__ == "__main__":
+    main()
