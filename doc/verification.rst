@@ -147,8 +147,10 @@ Every test runs these checks when its traffic has drained.
 * Sample accounting, in every run. Over the run, the samples sent plus
   those of data symbols that never arrived (missing symbols and the rest of
   short ones) must equal the equalized samples, the pilot samples, CNT_IDLE,
-  CNT_DROPPED and the counts of the count records (REC_COUNT_NO_JOB left
-  out, because its samples are in CNT_DROPPED too). Per slot, every sample
+  CNT_DROPPED, the counts of the count records (REC_COUNT_NO_JOB left out,
+  because its samples are in CNT_DROPPED too) and the counts of
+  REC_SYM_LONG, which are the samples of the beats beyond a long symbol's
+  length. Per slot, every sample
   of a data symbol inside an active user's allocation must be equalized or
   counted in a count record of that slot. An equalized sample is one whose
   RE has at least one output lane that is not a closing beat, erasures
@@ -799,7 +801,8 @@ Each test is one line of dv/top/runs.txt. Run one with
        against 53,000
    * - sym_missing, sym_duplicate, sym_short, sym_long, sym_late
      - one data symbol of the middle slot broken
-     - records and counts, other symbols bit-identical
+     - records and counts (REC_SYM_LONG as for pilot_long), other symbols
+       bit-identical
    * - pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate
      - one pilot symbol broken
      - REC_PILOT_LOST per user, next slot bit-identical
@@ -843,8 +846,10 @@ Each test is one line of dv/top/runs.txt. Run one with
        the middle slot until past its deadline
      - REC_DEADLINE, closing beats, next slot bit-identical
    * - pilot_long
-     - a pilot symbol 7 beats too long
-     - REC_SYM_LONG, every user equalized as in the fault-free slot
+     - a pilot symbol 7 beats too long, with TLAST on its last beat
+     - REC_SYM_LONG counting the samples of the 7 extra beats (28 at eight
+       antennas) within 20 cycles of that beat, the extra beats outside
+       CNT_DROPPED, every user equalized as in the fault-free slot
    * - desc_decerr, pilot_slverr_retry, record_decerr_retry
      - DECERR on every descriptor beat, and two failures that the retries
        recover on a user's pilots and on the record ring
@@ -1519,10 +1524,12 @@ that run.
      - pass
      - records and counts as specified, sample accounting closed, other
        users and the next slot bit-identical
-   * - pilot_long
-     - fails (known)
-     - a third of the estimates of the long pilot symbol are lost and the
-       slot stalls until a ring-full flush
+   * - sym_long, pilot_long
+     - pass
+     - run at commit 00a3c22, with the ingress and record queue fix:
+       REC_SYM_LONG counts 28 samples, detected 3 cycles after the TLAST
+       beat of the long symbol and written 15 to 16 cycles after it,
+       CNT_DROPPED 0, sample accounting closed
    * - desc_slverr, desc_decerr, desc_decerr_retry, pilot_slverr,
        pilot_decerr, pilot_slverr_retry, record_slverr, record_decerr,
        record_decerr_retry
@@ -1627,18 +1634,19 @@ that run.
        CNT_REC_LOST 0. At d454b02, before the held flush job, no
        REC_COUNT_FLUSHED was written and those 2,496 samples went uncounted
    * - flush_record_dup
-     - fail (known)
-     - run at commit 5901b50: REC_SYM_DUP counts 31 of at least 296
-       duplicates taken before the ABORT write (331 until 32 cycles after
-       it), the rest lost in the full ingress record job queue;
-       REC_SYM_MISSING and REC_SYM_SHORT count four symbols each,
-       CNT_REC_LOST 0, sample accounting as flush_record_full
+     - pass
+     - run at commit 00a3c22, with the ingress and record queue fix:
+       REC_SYM_DUP counts 297 against 296 duplicates taken before the ABORT
+       write and 331 until 32 cycles after it, REC_SYM_MISSING and
+       REC_SYM_SHORT count four symbols each, CNT_REC_LOST 0. At 5901b50,
+       before that fix, it counted 31
    * - record_queue_counts
-     - fail (known)
-     - run at commit 5901b50: the 15 REC_SW_ABORT_USER records,
-       REC_SYM_MISSING and the 16 REC_COUNT_SYMBOL records fill the queue,
-       every REC_COUNT_ABORTED record is lost (CNT_REC_LOST 120), and the
-       slot accounts for 13,056 of its 34,560 data samples
+     - pass
+     - run at commit 00a3c22, with the ingress and record queue fix: every
+       record present, CNT_REC_LOST 0, sample accounting closed. At 5901b50,
+       before that fix, every REC_COUNT_ABORTED record was lost
+       (CNT_REC_LOST 120) and the slot accounted for 13,056 of its 34,560
+       data samples
    * - ecc_pilot_last
      - pass
      - run at commit 5901b50: user 3 reached and aborted with REC_ECC_PILOT,
