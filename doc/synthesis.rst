@@ -178,6 +178,57 @@ parasitics and propagated clocks:
 Its log is build/syn/pnr/logs/asap7/tce_top_layout/base/5_4_pnr_report.log,
 next to the logs of every flow step.
 
+Elaboration check
+-----------------
+
+``make elab`` reads tce_top of the default build with Yosys (syn/elab.tcl)
+and fails on a latch, a combinational loop or a net with conflicting
+drivers. Before Yosys runs, Verilator lints the synthesis view
+(``-DSYNTHESIS``) with UNDRIVEN and MULTIDRIVEN as errors, so an undriven or
+multiply driven bit stops the target first. The script runs these steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Commands
+     - Fails on
+   * - Read
+     - ``read_slang --keep-hierarchy``, ``hierarchy -check``
+     - a missing module, an unassigned variable or an unconnected port
+   * - Processes
+     - ``select -assert-none p:*``
+     - a process that the front end left unconverted
+   * - Latches
+     - ``select -assert-none`` on the latch cell types
+     - any latch
+   * - Modules
+     - ``check -assert``
+     - a loop, a conflicting driver or an undriven wire inside any module
+   * - Across modules
+     - ``select``, ``delete``, ``flatten``, ``setundef``, ``check -assert``
+     - a loop that passes through module ports
+
+For the check across modules, each module keeps only the cells that lie on a
+path through logic other than flops from its input ports or the ports of its
+submodules to its output ports or the ports of its submodules. Every loop
+that crosses a module boundary is made of such paths, so the flattened
+remainder still holds it, and a loop inside one module is found by the
+module check. The wires that the removed flops drove are tied to zero before
+this check, which cuts no loop.
+
+The front end elaborates every instance as a module of its own, so the twelve
+solver engines are read twelve times. Without ``--keep-hierarchy`` it builds
+the whole block into one module of 1,156,721 cells and 28.4 million wire bits
+at 7a9c954, of which the twelve solver ALUs hold 876,600 (73,050 each), and
+``proc`` on that module went past 11.7 GB before it was stopped. The script
+does not run ``proc``, because the front end leaves no process and ``proc``
+still took about 4 minutes on the hierarchical design. A check of the whole
+flattened block went past 10 GB in 5 minutes and was stopped, and
+``opt_clean`` before it took 10 minutes, 145 seconds of them on the two
+tce_ls_calc instances, whose indexed accumulator writes build 1.6 million wire
+bits each.
+
 Results
 -------
 

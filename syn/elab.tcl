@@ -32,19 +32,37 @@ proc expand_list {path} {
 
 set entries [expand_list $build]
 
-# Read and elaborate the synthesis view
+# Read and elaborate the synthesis view. The hierarchy is kept, because a
+# flat read builds every instance into one module of over a million cells.
 yosys read_slang -DSYNTHESIS -Werror=unassigned-variable -Werror=unconnected-port \
-  {*}$entries --top $top
+  --keep-hierarchy {*}$entries --top $top
 yosys hierarchy -check -top $top
-yosys proc
+
+# Check that the front end left no process. proc is not run, because it
+# indexes every cell even when there is nothing to convert.
+yosys select -assert-none p:*
 
 # List latches, then fail if there is one
 puts "elab: latches found:"
 yosys select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
-# Loops, undriven and multiply driven nets
-yosys flatten
+# Check loops and conflicting drivers inside each module
 yosys check -assert
 yosys stat
+
+# Keep only the logic on combinational paths between the ports of each module
+# and the ports of its submodules, then flatten it and look for loops across
+# modules. A flat check of every cell went past 10 GB. The wires that the
+# removed flops drove are tied to zero, which cuts no loop.
+set flops {$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre}
+yosys select -set boundary i:* o:* t:tce_* %x1
+yosys select -set forward @boundary %co*:-$flops
+yosys select -set backward @boundary %ci*:-$flops
+yosys select -set drop_cells @forward @backward %i %n c:* %i t:tce_* %d
+yosys select -set drop_wires @forward @backward %u @boundary %u %n w:* %i
+yosys delete @drop_cells @drop_wires
+yosys flatten
+yosys setundef -undriven -zero
+yosys check -assert
 puts "elab: $top has no latch, combinational loop, undriven or multiply driven net"
