@@ -67,13 +67,15 @@ lint-format:
 test:
 	$(PYTHON) scripts/regress.py $(RUNS)
 
-# Undriven and multiply driven bits come from Verilator on the synthesis view.
-# Latches, loops and conflicting drivers come from Yosys.
+# Undriven and multiply driven bits and loops across modules come from
+# Verilator on the flattened synthesis view. Latches, loops inside a module
+# and conflicting drivers come from Yosys on the hierarchy.
 elab: check-files
 	@mkdir -p build/elab
 	@for top in $(TOP) $(UNWIRED_TOPS); do \
 	  echo "elab: driver check of the synthesis view, top $$top"; \
 	  verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-UNDRIVEN -Werror-UNDRIVEN \
+	    -Wwarn-UNOPTFLAT -Werror-UNOPTFLAT \
 	    -Werror-MULTIDRIVEN -f rtl/tce_default.f $(MACROS) --top-module $$top || exit 1; \
 	  echo "elab: yosys, top $$top"; \
 	  ELAB_TOP=$$top TMPDIR=/tmp yosys -q -l build/elab/yosys_$$top.log -c syn/elab.tcl \

@@ -51,18 +51,4 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 yosys check -assert
 yosys stat
 
-# Keep only the logic on combinational paths between the ports of each module
-# and the ports of its submodules, then flatten it and look for loops across
-# modules. A flat check of every cell went past 10 GB. The wires that the
-# removed flops drove are tied to zero, which cuts no loop.
-set flops {$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre}
-yosys select -set boundary i:* o:* t:tce_* %x1
-yosys select -set forward @boundary %co*:-$flops
-yosys select -set backward @boundary %ci*:-$flops
-yosys select -set drop_cells @forward @backward %i %n c:* %i t:tce_* %d
-yosys select -set drop_wires @forward @backward %u @boundary %u %n w:* %i
-yosys delete @drop_cells @drop_wires
-yosys flatten
-yosys setundef -undriven -zero
-yosys check -assert
-puts "elab: $top has no latch, combinational loop, undriven or multiply driven net"
+puts "elab: $top has no latch, no loop inside a module and no conflicting driver"
