@@ -528,6 +528,7 @@ class tb_env;
   function void check_choices();
     tb_choice_t want        [int] [$];
     bit         skip        [int] [$];
+    bit         loose       [int];
     int         owner       [int] [$];
     int         taken       [int];
     int         checked = 0;
@@ -544,6 +545,7 @@ class tb_env;
           want[k].push_back(model.est.choose(model, slot, user, s));
           skip[k].push_back(user_disturbed.exists(key(slot.slot, u)) || user.absent);
           owner[k].push_back(slot.slot);
+          if (skip[k][$]) loose[k] = 1'b1;
         end
       end
     end
@@ -552,6 +554,13 @@ class tb_env;
       int k = est_key(got.user, 0, got.pidx);
       tb_choice_t wanted_choice;
       if (!taken.exists(k)) taken[k] = 0;
+
+      // Skip the entries of a user and pilot index that a fault disturbed in
+      // any slot, because an entry skipped in one slot shifts the slot order
+      if (loose.exists(k)) begin
+        taken[k]++;
+        continue;
+      end
       if (!want.exists(k) || taken[k] >= want[k].size()) begin
         wrong++;
         tb_error($sformatf(
@@ -591,6 +600,7 @@ class tb_env;
     end
     foreach (want[k]) begin
       int left = want[k].size() - (taken.exists(k) ? taken[k] : 0);
+      if (loose.exists(k)) continue;
       for (int j = want[k].size() - left; j < want[k].size(); j++) begin
         if (skip[k][j]) continue;
         wrong++;

@@ -22,7 +22,7 @@ s_axis_iq -> tce_ingress ----------------> tce_ring (SECDED sample ring + pilot 
                 |     +--> tce_finterp -----> tce_fsmooth_merge    ^
                 |                                 |                | weights
                 +-------------------------> tce_stats -------> tce_solve
-                                                  |  (14 lanes)
+                                                  |  (12 engines)
                                                   +--> tce_report
 ```
 
@@ -47,9 +47,12 @@ The top level runs end to end with no stand-ins:
   corrected from the mirror. Each stored word's corrected error is counted
   once, and errors of the mirror copy alone are counted too (tce_ring).
 - Least-squares pilot estimates with cover and cyclic-shift despreading over
-  blocks of four pilots, removal of each port's timing ramp before
-  estimation, and a pre-read of the comb group sequences for DFT smoothing
-  (tce_ls). A long pilot symbol is estimated as a good one.
+  blocks of four pilots, and a pre-read of the comb group sequences for DFT
+  smoothing (tce_ls). The timing ramp of each RE's first user is taken off
+  the pilot before despreading, so the ports of that user stay orthogonal
+  under any measurable offset, and other users' ports keep only their
+  ramp relative to it, a leakage that doc/design/ls.rst gives as a limit
+  against the shift spacing. A long pilot symbol is estimated as a good one.
 - Linear interpolation with edge extrapolation (tce_finterp), and DFT
   smoothing with edge extension, a delay window per port and a sub-band
   split on four tce_dft engines (tce_fsmooth). tce_fsmooth_merge hands each
@@ -57,15 +60,18 @@ The top level runs end to end with no stand-ins:
   two a cycle. tce_dft is a
   streaming mixed-radix DFT and IDFT of every size 12 x 2^a x 3^b x 5^c up
   to 3,072 at four points a cycle.
-- Per-port timing ramps, residuals with each port's ramp put back, noise
-  variance, segment mean channels, the 8x8 interference-plus-noise
-  covariance per segment, and the per-port SNR and RMS delay spread and
-  per-user Doppler measurements (tce_stats). The residual walk takes one
+- One timing ramp per user measured over its ports, residuals with each
+  port's ramp put back, noise variance, segment mean channels, the 8x8
+  interference-plus-noise covariance per segment, and the per-port SNR and
+  RMS delay spread and per-user Doppler measurements, each with a state
+  that says when it could not be measured (tce_stats). The residual walk takes one
   antenna lane a cycle, so it keeps pace with the estimation pass.
 - Joint MMSE-IRC, diagonal-noise MMSE and MRC weights of up to four layers
-  by Cholesky factors in block floating point, with a heavier-loading retry
-  and an MRC fallback that cost no solver slot (tce_solve, 14 lanes of three
-  candidate sequencers). The reduced build has no IRC path.
+  by Cholesky factors in 18-bit block floating point, with a heavier-loading
+  retry and an MRC fallback that cost no solver slot (tce_solve: 12 engines
+  of four complex 18 by 18 bit multipliers each, shared by the segments in
+  flight, with their matrix state in RAM wrappers). The reduced build has no
+  IRC path.
 - Time interpolation of weights, one RE a cycle through 32 complex MACs,
   timing ramp restoration at the carrier subcarrier, noise scale, output
   packing of one to four layers, and counts of flushed symbols (tce_eq).
@@ -75,9 +81,14 @@ The top level runs end to end with no stand-ins:
   record queue, counters and a deadline watchdog (tce_ras).
 
 tce_finterp also holds multi-pilot averaging, per-bundle LMMSE from eight
-banks loaded over the AXI4 master, and the adaptive estimator choice, which
-follows every measurement of each adaptive user. Every estimator policy is
-accepted by validation in the builds that have it.
+banks loaded over the AXI4 master, and the adaptive estimator choice. For
+each adaptive user and pilot symbol it predicts the MSE of every estimator
+from the measured SNR (the reference study's noise terms) plus a bias from
+a table that software can load (EST_BIAS, indexed by comb factor, port
+count, allocation size and delay spread class), and takes the smallest. A
+user whose SNR or delay spread cannot be measured takes its default
+estimator (EST_RULE). Every estimator policy is accepted by validation in
+the builds that have it.
 
 Every top-level build binds a hold check to each valid/ready stream between
 units and to the transform engine streams, so a stalled transfer that
@@ -114,7 +125,7 @@ make lint test elab formal mutants-ci
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default, reduced and layout builds (tce_top), and a Verible format check |
 | `make test` | every unit test and top-level run, directed and random on fixed seeds, with assertions on |
-| `make elab` | Yosys reads tce_top and checks for latches, loops, undriven and multiply driven nets; tce_solve_lane is checked once as a top of its own and stands as a port-only module with tied outputs in the check of tce_top, because each of its 14 instances would otherwise be elaborated separately |
+| `make elab` | Yosys reads the whole tce_top with every instance and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
@@ -190,129 +201,135 @@ synthesis figures of single units are in doc/synthesis.rst.
 Features of the requirements that are not in force, and targets that are
 missed:
 
-- The solver is not sized for a chip. Each of its 14 lanes holds a dot
-  product of eight complex products on 32-bit operands and a 72 by 25 bit
-  scaling multiply, one stage each, so no tool has synthesized it, make elab
-  checks one lane on its own beside a port-only stand-in in tce_top, and the
-  default top level takes about 4 minutes to build on an idle machine and up
-  to 17 on a loaded one. The datapath that the architecture sizes for the
-  chip (18-bit mantissas at every multiplier input, about 32 to 48 complex
-  multipliers shared by the segments in flight) is not in this release.
-- Target 3 is not measured on the block. The selection rule misses it in
-  double precision with the model's banks after two attempts at the
-  thresholds and class map: the adaptive MSE is up to 2.52 dB above that of
-  the better fixed estimator with the reset values, and up to 0.60 dB with
-  the best values found, which are not the reset values (`make
-  adaptive-grid`, doc/verification.rst). The rule by predicted MSE that the
-  architecture now gives is not built.
+- Target 3 is missed. The choice by predicted MSE with the reset values of
+  the bias table (derived on seed 1 in double precision) is up to 1.59 dB
+  worse than the better fixed estimator on seed 2, and 2.19 and 2.15 dB on
+  seeds 5 and 6, against 0.5 dB, after two attempts at the table (`make
+  adaptive-grid`, doc/verification.rst gives the derivations). On the block,
+  `faded_adaptive_target3` gives 1.26 and 1.41 dB at 12.5 and 30 dB. A table
+  cell mixes channels whose delay spread reads the same, one LMMSE byte
+  covers all eight banks, the DFT noise term ignores the narrower window of
+  multi-port groups, and the SNR reading saturates on wide channels at high
+  SNR (about 8 dB on Vehicular-B at comb 2), because the channel's curvature
+  between pilots counts as noise.
 - Target 2 is measured over the whole grid on the block for linear
-  interpolation and DFT smoothing only. Averaging, LMMSE and adaptive are
-  checked by the short runs of make test (`faded_averaging`, `faded_lmmse`,
-  `faded_adaptive`).
-- Despreading still runs with each port's timing ramp on the samples, so
-  ports of one comb group leak into each other under a timing offset (about
-  -8 dB in all for four ports at comb 2 and 1 us). DFT smoothing mirrors the
-  group sequence at the edges, so ports other than the first keep a
-  relative code and ramp, and the edge PRBs are about 10 to 20 dB worse than
-  the inside on tapped channels (`dft_numpy`, `dft_two_ports`). The per-user
-  timing offset and the per-port edge extension are not built.
-- DFT smoothing misses its pass budget: at full load the first segment and
-  the last estimate of a pilot symbol leave 6,471 and 15,604 cycles after its
-  last beat against about 6,000 and 13,000 (`dft_full`), and 5,328 and 14,378
-  with four ports of one user on every PRB (`dft_full_4port`), after two
-  attempts. The estimate path now takes two estimates a cycle, so the
-  smoothing engines bound the pass. Target 1 holds with margin on every
+  interpolation and DFT smoothing only, in an earlier release. Averaging,
+  LMMSE and adaptive are checked by the short runs of make test, and
+  `faded_adaptive` fails (below).
+- Users of different timing offsets on one comb group leak into each other,
+  because only the first user's ramp is taken off before despreading. The
+  limit is specified against the shift spacing (doc/design/ls.rst), about
+  -30 dB for one port at 116 ns of relative offset at comb 2, 58 ns at
+  comb 4 and 29 ns at comb 8. A multi-port group's offset can be measured up
+  to 1.04, 0.52 and 0.26 us at comb 2, 4 and 8.
+- The timing ramp is measured through an unscheduled interferer, because
+  rejecting it needs the covariance, which needs the ramp. With the
+  interferer as strong as the user this limits the SINR to about 21 dB and
+  costs up to 9 dB of IRC gain in the model (doc/design/stats.rst).
+- DFT smoothing misses its pass budget at full load after two attempts: the
+  first segment and the last estimate of a pilot symbol leave 6,471 and
+  15,604 cycles after its last beat against about 6,000 and 13,000
+  (`dft_full`, previous release), and 5,340 and 14,525 with four ports of one
+  user on every PRB (`dft_full_4port`). Target 1 holds with margin on every
   full-load run (Measured results).
+- With four ports of one user at comb 8 on Pedestrian-A, the edge PRBs of DFT
+  smoothing stay at about -14 dB NMSE, because four ports leave a window of
+  128 samples (unit run `fsmooth_ports_c8`).
 - tce_stats keeps a channel window of eight segments, not the per-context
-  store of every open segment that the architecture gives, so estimates of a
-  smoothing pass are taken in any port order only within that window.
-- The SNR measurement reads far low on small allocations at high SNR (down
-  to -17 dB against the channel at 28 dB) and reads +127.9 dB when its noise
-  term is zero or negative. The delay spread cannot be measured above about
-  461/S units, and ports without three estimates in a row read -128 dB. The
-  Doppler correlation works on 8-bit segment means and ignores the exponent.
-  The timing ramp is measured through an unscheduled interferer, which costs
-  up to 9 dB of IRC gain in the model when the interferer is as strong as
-  the user.
+  store of every open segment that the architecture gives.
+- The size of the RTL is about twice what was expected: rtl/ holds about
+  36,300 lines of SystemVerilog without the generated tables (41,200 with
+  them), against 16,000 to 20,000.
 
 Failing runs (dv/known_failures.txt):
 
 - `evm_timing_one_pilot`: a one-PRB user at comb 8 holds one pilot a
   symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
   the limit).
-- `flush_record_dup`: when the ingress record job queue is full, jobs of the
-  symbol tracker (duplicate, wrong-slot, no-job and pilot-late records) are
-  lost without a count, so REC_SYM_DUP counts 31 of about 300 duplicates. No
-  sample goes uncounted, because flush jobs wait for room.
+- `adaptive_model` and `faded_adaptive_target3`: target 3 (above).
+- `faded_adaptive`: the block's choices equal the bit-accurate model, but the
+  double-precision choice, which takes exact noise gains and measurements,
+  differs near ties at 30 dB on SUI-5, and one different choice moves the
+  point by 0.44 dB against 0.25 dB.
+- `dft_overrun`: for a forced DFT user the block writes est_choice with SNR
+  band 3 and bank 6 at its first two pilot symbols, where the model finds the
+  SNR not measurable and expects band and bank 0. Every estimate and output
+  lane is bit-exact, and the cause was not found.
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
 
+- The solver, tce_ls, tce_stats, tce_eq, tce_fsmooth, tce_ingress,
+  tce_report, tce_finterp and tce_dft have no synthesis figure: their runs
+  were stopped in ABC or in the coarse script (tce_eq after 60 minutes in
+  ABC on tce_eq_flush and tce_eq_interp, tce_ls after 50 minutes, tce_finterp
+  after 42), or not run (doc/synthesis.rst). tce_ring (109,207 cells beside
+  304 macros, +779.4 ps), tce_ras (31,239 cells, +677.1 ps), tce_dma (23,161
+  cells and 10 macros, +799.5 ps) and tce_job (72,643 cells, +1,220.9 ps)
+  meet at the slow corner when synthesized alone, in the previous release.
+  The whole block has not been synthesized, and `make pnr` of the layout
+  build did not finish. tce_eq_interp aligns and multiplies all 64 weight
+  parts of a segment at once with a multiplier each, tce_ls_calc builds
+  wide write multiplexers from indexed accumulator writes, and the quality
+  sums of tce_stats put a 16x16 multiply and up to three adds in one stage.
+  tce_job holds a job context three times in flops, and the bias table adds
+  3,264 flops and a 96-way multiplexer to tce_job_regs.
+- `make elab` checks loops across modules with Verilator on the flattened
+  synthesis view (UNOPTFLAT as an error), which is conservative at the level
+  of whole variables, and runs the Yosys checks module by module, because a
+  flat Yosys check of the block with the engine solver went past 10 GB.
 - Three mirror slots hold only while the estimation passes keep pace with
-  the symbols. A pass that falls behind by more than a symbol (a slow
-  statistics path did it before this release) holds a fourth pilot symbol
-  without a slot, which is counted in CNT_MIRROR_MISS.
-- A count record lost because the tce_ras queue is full loses its samples
-  from the accounting, and only CNT_REC_LOST counts it.
+  the symbols. A pass that falls behind by more than a symbol holds a fourth
+  pilot symbol without a slot, which is counted in CNT_MIRROR_MISS.
+- A tracker job that finds the ingress record job queue full of 32 jobs of
+  other keys is lost and only CNT_REC_LOST counts it. A lost REC_SYM_LONG
+  then leaves its extra beats uncounted. A fault record that finds the
+  tce_ras queue full with no record of its key on chip is lost and counted
+  the same way.
+- A count record waits in tce_ras for as long as the host record ring is
+  full. That wait ends only when software reads the ring, not by a flush or
+  the deadline watchdog.
 - A segment of tce_stats that waits for a lost channel estimate is finished
-  after 16,384 idle cycles with its short layers faulted. A lost estimate at
-  the very end of a pass, while the channel window is empty, still waits for
-  a flush or the deadline watchdog. Only the stats unit testbench reaches
-  the time-out.
-- tce_finterp sends the output of the pass it sent last first. When its two
-  outputs come from two passes that both differ from that one, the linear
-  output goes first, so an older LMMSE pass could be overtaken. This was
-  found by reading and no run reaches it.
+  after 16,384 idle cycles with its layers faulted. Only the stats unit
+  testbench reaches the time-out, because no stimulus that the
+  specification allows loses an estimate (`ecc_pilot_last` is the nearest).
+- tce_finterp sends the older of two passes first when both of its outputs
+  are valid. A linear output of a later pass can still leave first while the
+  older LMMSE output is not yet valid. This was found by reading.
+- In `full_load_collinear` every segment's first attempt fails its pivot
+  test by rounding, at up to 0.798 of the threshold, not by a wide margin.
+  With noise on every antenna one or two of 576 segments pass at the first
+  attempt whatever the noise level.
+- The SNR and delay spread cannot be measured on one PRB at comb 8, and up to
+  a third of readings at -5 dB on one or two PRBs are flagged as not
+  measurable (`make meas-accuracy`). The LMMSE noise gains are registers,
+  so software must keep them consistent with the banks it loads.
 - tce_stats queues up to 64 finished segment records ahead of the solver in
   a RAM, which gave no measured gain in the full-load runs.
 - The reach of a zeroed pilot RE is taken from the allocation of the lowest
   user with a port on it, which is exact because validation gives every
   user of a comb group that overlaps the same PRB range.
-- Timing and synthesis (`make synth SYN_TOP=<unit>`, doc/synthesis.rst):
-  tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
-  cells, +677.1 ps), tce_dma (23,161 cells and 10 macros, +799.5 ps) and
-  tce_job (72,643 cells, +1,220.9 ps) meet at the slow corner when
-  synthesized alone. tce_job holds a job context three times in flops.
-  tce_dft now passes the memory check but its synthesis was stopped in ABC,
-  so it has no figure. tce_ls, tce_stats, tce_eq, tce_fsmooth, tce_ingress,
-  tce_report and the solver have not been timed, and the tce_finterp figure
-  predates this release's changes. In the LMMSE filter the coefficient
-  select and a 16x16 multiply share a stage, a likely long path. The whole
-  block has not been synthesized, and `make pnr` of the layout build did
-  not finish. tce_eq's flushed-sample counts per symbol and owner add about
-  6,700 flops.
-- One file is past the guideline of about 600 lines of logic:
-  tce_solve_pass (609), not counting comments and blank lines. The package
-  tce_pkg holds over 800 such lines of types and functions.
+- Files past the guideline of about 600 lines of logic, not counting
+  comments and blank lines: tce_fsmooth_feed (751), tce_stats_resid (705),
+  tce_stats_finish (612) and tce_top (604). The package tce_pkg holds 854
+  such lines of types and functions.
 - tce_ls_est has no assertion block since its split, and the RE owner logic
   of tce_eq_flush and tce_ingress_rec has no assertion that the owned ranges
   are disjoint and cover every allocated PRB. The event queue of
   tce_ls_shared is two deep, and only an assertion guards its overflow.
-- Mutants: the table holds 29 rows, one short of the 30 that sign-off asks
-  for. M012 left it because the segment time-out of tce_stats rewrote its
-  line, and no row was drawn in its place this release. M018 and M025 survive and are the two
+- Mutants: the table holds 33 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
-  mutants-equiv`. The solver, estimator, smoothing merge and report units
-  have no rows of their own.
-- `report_burst` holds one 16-beat report burst ahead of the record, not the
-  two that the specification allows. No run compares est_choice or est_meas
-  directly (they are seen through the estimates and report beats). The
-  layer missing flag is not checked on aborted users, and
-  REC_SHARED_FLAGGED is checked by its summed count, not by the symbol of
-  each record. The model's LMMSE ignores the fault flag.
+  mutants-equiv`. The estimator, smoothing merge and report units have no
+  rows of their own.
+- The est_choice check skips every entry of a user and pilot index that a
+  fault disturbed in any slot of the run, because the monitor matches
+  entries by slot order. The model's LMMSE ignores the fault flag.
 - `make coverage` was not rerun on this release. Its last figures (94.2% of
   lines and 95.8% of branches) were merged from three runs on an older tree,
   and the test plan's cover points are counted from logs, not measured as
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
-- A full `.ci/run` in a fresh clone with an empty HOME took
-  47 minutes on an 8-core machine at commit 0ce4f63, over the aim of about
-  30: lint 4 of 4, make test 253 passed and 0 failed with the two known
-  failures aside (about 29 minutes, elab and formal beside it), and the
-  mutants 25 passed and 1 failed, because M012's line was gone. That row
-  left the table in the next commit, and `make mutants-ci` on that commit,
-  with the baseline of the same make test, gave 25 passed and 0 failed.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
