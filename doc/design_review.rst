@@ -497,3 +497,82 @@ are in the plan but not yet in the RTL, so no run covers them yet.
      - Not built. make adaptive-grid measures the present rule in double
        precision; the target 3 points on a first pilot symbol, on one-pilot
        slots and at 12 and 144 PRBs are planned with the new rule.
+
+Per-port edge extension
+-----------------------
+
+These cases were worked through the per-port extension of
+doc/design/fsmooth.rst while it was specified, and checked with the
+double-precision model dv/unit/fsmooth/edge_model.py.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Four layers of one user at effective shifts 1, 3, 5 and 7 on one
+       comb-2 group of 48 PRBs (P = 288, one sub-band of P_t = 360 from
+       k0 = -36), noiseless flat channel. z carries port 1 with the relative
+       code j^k. Mirroring sets z[-1] = z[1] = j h_1 where the code goes on
+       as j^-1 h_1 = -j h_1, so at both edges the phase of every port but
+       port 0 turns back. The model gave -22 to -24 dB over the allocation
+       and -12 to -14 dB over the two PRBs at each edge, and -21 to -24 dB
+       on Pedestrian-A.
+     - Serious
+     - A group of several ports is extended port by port. Block 0 (pilots 0
+       to 3) despreads to A_1 = sum of J(-2k) z[k] = 4 h_1, because the
+       other relative codes sum to zero over four pilots, and x(-1) is the
+       sum over the ports of J(s'_p k) A_p / 4 at k = -1, which gives
+       -j h_1 for port 1. The flat case is then exact up to rounding, and
+       Pedestrian-A reaches -42 to -48 dB (edges -35 to -39 dB, against
+       -37 dB for one port).
+     - fsmooth_ports_c2, fsmooth_ports_c4 and fsmooth_ports_c8, with the
+       edge PRBs checked on their own and an edge EVM below -40 dB on the
+       flat channel.
+   * - Four ports at comb 2 with cshift 0, 3, 6 and 9 on 52 PRBs
+       (P_t = 360). The codes of shifts 3 and 1 (9 mod 8) have a period of
+       8 pilots, and with an IDFT size that is not a multiple of the code
+       period the window position s P_t / 8 falls between bins, so the
+       window of step 4 cannot cut a port out without loss.
+     - Minor
+     - Such a group never reaches the unit. Validation rejects a shift above
+       7 and two ports of different parity, so 0 and 3 are refused. In an
+       accepted group the code of port 0 is removed, every relative shift
+       is even, and the code period of 1, 2 or 4 pilots divides every
+       P_t of the table (multiples of 24), so c = s' P_t / 8 is whole (for
+       s' = 6 at P_t = 360, c = 270). Only a relative ramp has a
+       fractional position, which is rounded to the nearest bin.
+     - job_rules0 and job_rules1 (shift above 7, ports not orthogonal);
+       fsmooth_ports_c2 with port 0 at every odd shift; the assertion
+       that P_t is a multiple of 8 in tce_fsmooth_feed.
+   * - Two users on one comb-2 group at shifts 0 and 4, the second 1 us
+       later than the first (relative phase step -1,966, 0.377 rad a
+       pilot). Despreading under the relative ramp leaks the second port
+       into the first port's block estimate, so the first port's
+       extension points are off by that leakage. On a flat channel the
+       first port fell from -43.8 dB with mirroring to -30.9 dB, while the
+       second rose from -24.0 to -37.6 dB.
+     - Moderate
+     - No fix in this release. The leakage is that of despreading under a
+       relative ramp, which the plan makes a specified limit against the
+       shift spacing, and at 0.25 us both ports stay within 1.4 dB of
+       mirroring over the allocation, and the second gains 4 dB at the
+       edges. The
+       limit is stated in doc/design/fsmooth.rst.
+     - fsmooth_ports_users reports both ports at 0.25 us and 1 us.
+   * - The extension is built per job before its IDFT, so a multi-port job
+       with edge points holds the engines for n (B + X) cycles. Four ports
+       on one comb-2 group at 273 PRBs have two edges of 12 points and
+       four blocks each, about 150 cycles, and the widest edge of the table
+       (57 points at 77 PRBs, 15 blocks, four ports) about 300. A group of
+       one port must not change at all.
+     - Minor
+     - dft_full_4port stood at 45,407 cycles against 53,000, so the build
+       fits the budget. A group of one port takes no extension step and
+       keeps the mirror path, so dft_full, dft_single and full_load_req
+       are unchanged.
+     - dft_full_4port, dft_full, dft_single and full_load_req with their
+       figures; the one-port fsmooth runs unchanged.
