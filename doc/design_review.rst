@@ -547,7 +547,8 @@ double-precision model dv/unit/fsmooth/edge_model.py.
        fractional position, which is rounded to the nearest bin.
      - job_rules0 and job_rules1 (shift above 7, ports not orthogonal);
        fsmooth_ports_c2 with port 0 at every odd shift; the assertion
-       that P_t is a multiple of 8 in tce_fsmooth_feed.
+       that P_t is a multiple of 8 and every relative shift even in
+       tce_fsmooth_ext.
    * - Two users on one comb-2 group at shifts 0 and 4, the second 1 us
        later than the first (relative phase step -1,966, 0.377 rad a
        pilot). Despreading under the relative ramp leaks the second port
@@ -564,11 +565,11 @@ double-precision model dv/unit/fsmooth/edge_model.py.
        limit is stated in doc/design/fsmooth.rst.
      - fsmooth_ports_users reports both ports at 0.25 us and 1 us.
    * - The extension is built per job before its IDFT, so a multi-port job
-       with edge points holds the engines for n (B + X) cycles. Four ports
-       on one comb-2 group at 273 PRBs have two edges of 12 points and
-       four blocks each, about 150 cycles, and the widest edge of the table
-       (57 points at 77 PRBs, 15 blocks, four ports) about 300. A group of
-       one port must not change at all.
+       with edge points holds the feed for (n + 1) X + (n + 2) B cycles.
+       Four ports on one comb-2 group at 273 PRBs have two edges of 12
+       points and four blocks each, about 190 cycles, and the widest edge
+       of the table (57 points at 77 PRBs, 15 blocks, four ports) about
+       380. A group of one port must not change at all.
      - Minor
      - dft_full_4port stood at 45,407 cycles against 53,000, so the build
        fits the budget. A group of one port takes no extension step and

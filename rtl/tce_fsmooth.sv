@@ -105,6 +105,8 @@ module tce_fsmooth
   logic                                                          done_valid;
   fs_done_t                                                      done;
   logic                                                          feed_busy;
+  logic                                                          feed_sat;
+  logic                                                          collect_sat;
   logic                                                          collect_busy;
   logic                                                          out_busy;
 
@@ -167,8 +169,11 @@ module tce_fsmooth
       .xform_room (32'(xform_count) < XFORM_QUEUE - 1),
       .xform_push (xform_push),
       .xform      (xform_in),
-      .busy       (feed_busy)
+      .busy       (feed_busy),
+      .sat_event  (feed_sat)
   );
+
+  assign sat_event = collect_sat || feed_sat;
 
   // Take the fullest engine queue for the credit check
   always_comb begin
@@ -301,7 +306,7 @@ module tce_fsmooth
       .out_wr_data (out_wr_data),
       .done_valid  (done_valid),
       .done        (done),
-      .sat_event   (sat_event),
+      .sat_event   (collect_sat),
       .busy        (collect_busy)
   );
 

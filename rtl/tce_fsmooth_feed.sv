@@ -37,7 +37,8 @@ module tce_fsmooth_feed
     output logic      xform_push,
     output fs_xform_t xform,
 
-    output logic busy
+    output logic busy,
+    output logic sat_event
 );
 
   localparam int unsigned IDFT_STAGES = 3;
@@ -50,7 +51,8 @@ module tce_fsmooth_feed
     FEED_JOB  = 3'd1,
     FEED_INV  = 3'd2,
     FEED_PORT = 3'd3,
-    FEED_FWD  = 3'd4
+    FEED_FWD  = 3'd4,
+    FEED_EXT  = 3'd5
   } feed_state_e;
 
   typedef logic signed [FS_SC_EXT_W-1:0] index_t;
@@ -208,6 +210,27 @@ module tce_fsmooth_feed
   assign info = groups[group_q];
   assign fwd_info = groups[fwd_group_q];
 
+  // Per-port extension
+  logic                                       multi_q;
+  index_t                                     total_last;
+  logic                                       ext_needed;
+  logic                                       ext_start;
+  logic                                       ext_started_q;
+  logic                                       ext_abort;
+  logic                                       ext_busy;
+  logic    [     PORT_W:0]                    ext_ports_q;
+  logic    [MAX_PORTS-1:0][              2:0] ext_shifts_q;
+  phase_t  [MAX_PORTS-1:0]                    ext_steps_q;
+  logic    [ FS_BANKS-1:0]                    ext_buf_rd_en;
+  logic    [ FS_BANKS-1:0][  FS_IN_ROW_W-1:0] ext_buf_rd_addr;
+  logic    [ FS_BANKS-1:0]                    ext_rd_en;
+  logic    [ FS_BANKS-1:0][ FS_EXT_ROW_W-1:0] ext_rd_addr;
+  cplx16_t [ FS_BANKS-1:0][      MAX_ANT-1:0] ext_rd_data;
+  logic    [ FS_BANKS-1:0]                    inv_ext2_q;
+  logic    [ FS_BANKS-1:0][FS_EXT_ADDR_W-1:0] inv_ext_addr2_q;
+  logic    [ FS_BANKS-1:0]                    inv_ext3_q;
+  logic    [ FS_BANKS-1:0][              1:0] inv_ext_sel3_q;
+
   // Pick the lowest group among those with the lowest sub-band whose pilots
   // have arrived, so that the first sub-band of every group is done early
   always_comb begin
@@ -328,7 +351,14 @@ module tce_fsmooth_feed
         FEED_JOB: begin
           half_q  <= 1'b0;
           beat_q  <= '0;
-          state_q <= (abort_pending_q || pass_abort) ? FEED_IDLE : FEED_INV;
+          state_q <= (abort_pending_q || pass_abort) ? FEED_IDLE : FEED_EXT;
+        end
+        FEED_EXT: begin
+          if (abort_pending_q || pass_abort) begin
+            state_q <= FEED_IDLE;
+          end else if (!ext_needed || (ext_started_q && !ext_busy)) begin
+            state_q <= FEED_INV;
+          end
         end
         FEED_INV, FEED_FWD: begin
           if (abort_pending_q && (beat_q == '0)) begin
@@ -430,6 +460,7 @@ module tce_fsmooth_feed
       job_comb_shift_q <= comb_log2(info.comb);
       start_q <= index_t'($signed(info.band.start[band_q]));
       pilots_q <= info.complete ? info.pilots : received[group_q];
+      multi_q <= info.num_ports > 3'd1;
       base_q <= info.base;
       job_first_sc_q <= sc_ext_t'(info.first_sc) + (sc_ext_t'($signed(
           info.band.start[band_q]
@@ -515,6 +546,65 @@ module tce_fsmooth_feed
     end
   end
 
+  // Build the extension points of a multi-port job before its IDFT
+  always_ff @(posedge clk) begin
+    if (state_q == FEED_JOB) begin
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        phase_t step;
+        phase_t lead;
+        step = port_timing[pass_ctx][info.ports[p].user][info.ports[p].port].valid
+            ? port_timing[pass_ctx][info.ports[p].user][info.ports[p].port].phase_step : '0;
+        lead = port_timing[pass_ctx][info.ports[0].user][0].valid
+            ? port_timing[pass_ctx][info.ports[0].user][0].phase_step : '0;
+        ext_shifts_q[p] <= (32'(p) < 32'(info.num_ports)) ? info.ports[p].shift - info.ports[0].shift
+            : '0;
+        ext_steps_q[p] <= (32'(p) < 32'(info.num_ports)) ? step - lead : '0;
+      end
+      ext_ports_q <= (PORT_W + 1)'(info.num_ports);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_started_q <= 1'b0;
+    end else begin
+      ext_started_q <= (state_q == FEED_EXT) && (ext_started_q || ext_start);
+    end
+  end
+
+  // A job that starts before its group's last pilot has arrived ends below the
+  // received count, so it has no upper extension and its lower edge blocks lie
+  // below that count too. The received count then stands for the pilot count.
+  assign total_last = index_t'(pilots_q) - index_t'(1);
+  assign ext_needed = multi_q
+      && ((start_q < 0) || (start_q + index_t'(points_q) > index_t'(pilots_q)));
+  assign ext_start = (state_q == FEED_EXT) && ext_needed && !ext_started_q
+      && !abort_pending_q && !pass_abort;
+  assign ext_abort = pass_abort || ((state_q == FEED_EXT) && abort_pending_q);
+
+  tce_fsmooth_ext u_ext (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (ext_start),
+      .abort      (ext_abort),
+      .base       (base_q),
+      .pilots     (pilots_q),
+      .comb_shift (job_comb_shift_q),
+      .first_index(start_q),
+      .points     (points_q),
+      .num_ports  (ext_ports_q),
+      .shifts     (ext_shifts_q),
+      .steps      (ext_steps_q),
+      .buf_rd_en  (ext_buf_rd_en),
+      .buf_rd_addr(ext_buf_rd_addr),
+      .buf_rd_data(buf_rd_data),
+      .ext_rd_en  (ext_rd_en),
+      .ext_rd_addr(ext_rd_addr),
+      .ext_rd_data(ext_rd_data),
+      .busy       (ext_busy),
+      .sat_event  (sat_event)
+  );
+
   // Tag every beat of a transform as its first beat
   always_comb begin
     tag_fresh         = '0;
@@ -589,24 +679,39 @@ module tce_fsmooth_feed
         mirrored = inv_index1_q[j];
       end
       inv_mirror2_q[j] <= base_q + pilot_idx_t'(mirrored);
+      inv_ext2_q[j] <= multi_q && ((inv_index1_q[j] < 0) || (inv_index1_q[j] > total_last));
+      inv_ext_addr2_q[j] <= (inv_index1_q[j] < 0) ? FS_EXT_ADDR_W'(inv_index1_q[j] - start_q)
+          : FS_EXT_ADDR_W'(FS_EXT_HALF) + FS_EXT_ADDR_W'(index_t'(points_q) - index_t'(1)
+          - (inv_index1_q[j] - start_q));
     end
   end
 
-  // IDFT stage 3: read the four banks
+  // IDFT stage 3: read the four banks, or the builder's block while it runs
   always_comb begin
     buf_rd_en   = '0;
     buf_rd_addr = '0;
+    ext_rd_en   = '0;
+    ext_rd_addr = '0;
     if (inv_valid_q[2]) begin
       for (int j = 0; j < FS_BANKS; j++) begin
         buf_rd_en[inv_mirror2_q[j][1:0]]   = 1'b1;
         buf_rd_addr[inv_mirror2_q[j][1:0]] = inv_mirror2_q[j][FS_PILOT_W-1:2];
+        if (inv_ext2_q[j]) begin
+          ext_rd_en[inv_ext_addr2_q[j][1:0]]   = 1'b1;
+          ext_rd_addr[inv_ext_addr2_q[j][1:0]] = inv_ext_addr2_q[j][FS_EXT_ADDR_W-1:2];
+        end
       end
+    end else if (state_q == FEED_EXT) begin
+      buf_rd_en   = ext_buf_rd_en;
+      buf_rd_addr = ext_buf_rd_addr;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < FS_BANKS; j++) begin
-      inv_sel3_q[j] <= inv_mirror2_q[j][1:0];
+      inv_sel3_q[j]     <= inv_mirror2_q[j][1:0];
+      inv_ext3_q[j]     <= inv_ext2_q[j];
+      inv_ext_sel3_q[j] <= inv_ext_addr2_q[j][1:0];
     end
   end
 
@@ -696,7 +801,9 @@ module tce_fsmooth_feed
         engine_beat[e].first   = inv_first_q[IDFT_STAGES];
         engine_beat[e].last    = inv_last_q[IDFT_STAGES];
         for (int j = 0; j < FS_BANKS; j++) begin
-          engine_beat[e].x[j] = buf_rd_data[inv_sel3_q[j]][inv_half_q[IDFT_STAGES] ? e + FS_ENGINES : e];
+          engine_beat[e].x[j] = inv_ext3_q[j]
+              ? ext_rd_data[inv_ext_sel3_q[j]][inv_half_q[IDFT_STAGES] ? e + FS_ENGINES : e]
+              : buf_rd_data[inv_sel3_q[j]][inv_half_q[IDFT_STAGES] ? e + FS_ENGINES : e];
         end
       end
     end
@@ -726,7 +833,7 @@ module tce_fsmooth_feed
     xform.shift = fwd_info.band.shift;
   end
 
-  assign busy = (state_q != FEED_IDLE) || (inflight_q != '0);
+  assign busy = (state_q != FEED_IDLE) || (inflight_q != '0) || ext_busy;
 
   // Check invariants
 `ifndef SYNTHESIS

@@ -31,6 +31,10 @@ package tce_fsmooth_pkg;
   localparam int unsigned FS_OUT_ROW_W = $clog2(FS_OUT_ROWS);
   localparam int unsigned FS_WINDOW_W = 12;
   localparam int unsigned FS_EPOCH_W = 3;
+  localparam int unsigned FS_EXT_HALF = 64;
+  localparam int unsigned FS_EXT_ADDR_W = $clog2(2 * FS_EXT_HALF);
+  localparam int unsigned FS_EXT_ROWS = 2 * FS_EXT_HALF / FS_BANKS;
+  localparam int unsigned FS_EXT_ROW_W = $clog2(FS_EXT_ROWS);
 
   typedef logic signed [FS_SC_EXT_W-1:0] sc_ext_t;
   typedef logic [FS_PILOT_W-1:0] pilot_idx_t;

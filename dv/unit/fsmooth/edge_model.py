@@ -163,10 +163,89 @@ def figures(seed):
             print(f"  per-port {line[1]}", flush=True)
 
 
+# Error bounds in LSB of the Q1.15 estimate, those of doc/design/fsmooth.rst
+RMS_BOUND = 4.0
+PEAK_BOUND = 24.0
+
+
+def read_dump(path):
+    """Passes of a +dump file: groups with their ports and z, and the estimates."""
+    passes = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "pass":
+            passes.append({"groups": [], "estimates": {}})
+        elif fields[0] == "group":
+            comb, prb_start, prbs, first, window, pilots = map(int, fields[1:])
+            passes[-1]["groups"].append(dict(comb=comb, prb_start=prb_start, prbs=prbs,
+                                             first=first, window=window, pilots=pilots,
+                                             ports=[], z=[]))
+        elif fields[0] == "port":
+            passes[-1]["groups"][-1]["ports"].append(tuple(map(int, fields[1:])))
+        elif fields[0] == "z":
+            values = list(map(int, fields[1:]))
+            passes[-1]["groups"][-1]["z"].append([complex(values[2 * a], values[2 * a + 1])
+                                                  for a in range(len(values) // 2)])
+        elif fields[0] == "est":
+            user, port, sc = map(int, fields[1:4])
+            values = list(map(int, fields[4:]))
+            passes[-1]["estimates"][(user, port, sc)] = np.array(
+                [complex(values[2 * a], values[2 * a + 1]) for a in range(len(values) // 2)])
+        else:
+            raise ValueError(f"unparsed line in {path}: {line}")
+    return passes
+
+
+def check(path):
+    """Compare every estimate of a dump with the model, return the number of failures."""
+    passes = read_dump(path)
+    if not passes:
+        print(f"FAIL {path}: no pass in the dump")
+        return 1
+    total = 0.0
+    count = 0
+    peak = 0.0
+    missing = 0
+    for index, item in enumerate(passes):
+        for group in item["groups"]:
+            z = np.array(group["z"])
+            shifts = [port[2] for port in group["ports"]]
+            steps = [port[3] for port in group["ports"]]
+            alloc = 12 * group["prb_start"]
+            if plan(group["comb"], group["prbs"]) is None:
+                continue
+            est = smooth(z, group["comb"], group["prbs"], group["first"], alloc, group["window"],
+                         steps, shifts)
+            est = np.clip(est.real, -32768, 32767) + 1j * np.clip(est.imag, -32768, 32767)
+            for number, (user, port, _, _) in enumerate(group["ports"]):
+                for offset in range(12 * group["prbs"]):
+                    seen = item["estimates"].get((user, port, alloc + offset))
+                    if seen is None:
+                        missing += 1
+                        continue
+                    error = seen - est[number, offset]
+                    parts = np.concatenate([error.real, error.imag])
+                    total += float(np.sum(parts ** 2))
+                    count += parts.size
+                    peak = max(peak, float(np.max(np.abs(parts))))
+        print(f"pass {index}: {len(item['groups'])} groups compared", flush=True)
+    rms = np.sqrt(total / count) if count else float("inf")
+    print(f"{path}: rms {rms:.2f} LSB, peak {peak:.1f} LSB over {count} components, "
+          f"{missing} estimates missing")
+    failed = missing > 0 or count == 0 or rms > RMS_BOUND or peak > PEAK_BOUND
+    print(("FAIL " if failed else "PASS ") + f"edge_model check of {path}")
+    return int(failed)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--check", metavar="DUMP", help="compare the estimates of a +dump file")
     args = parser.parse_args()
+    if args.check:
+        sys.exit(check(args.check))
     print("MSE in dB over the allocation / over the two PRBs at each edge, 48 PRBs")
     figures(args.seed)
 

@@ -113,6 +113,46 @@ package tb_fsmooth_pkg;
       end
     endfunction
 
+    // Pedestrian-A taps (0, 110, 190 and 410 ns at 0, -9.7, -19.2 and -22.8 dB)
+    function void pedestrian_a(real amplitude);
+      real power [MAX_TAPS];
+      real total;
+      num_taps = 4;
+      tap_delay[0] = 0.0;
+      tap_delay[1] = 13.5;
+      tap_delay[2] = 23.3;
+      tap_delay[3] = 50.4;
+      power[0] = 1.0;
+      power[1] = 0.1072;
+      power[2] = 0.0120;
+      power[3] = 0.0052;
+      total = 1.1244;
+      for (int p = 0; p < 4; p++) begin
+        for (int t = 0; t < num_taps; t++) begin
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real scale;
+            scale = amplitude * $sqrt(power[t] / total / 2.0);
+            gain_re[p][t][a] = scale * gaussian();
+            gain_im[p][t][a] = scale * gaussian();
+          end
+        end
+      end
+    endfunction
+
+    // Make the channel flat with a random phase on every port and antenna
+    function void flat_phases(real amplitude);
+      num_taps = 1;
+      tap_delay[0] = 0.0;
+      for (int p = 0; p < 4; p++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          real angle;
+          angle = 2.0 * PI * uniform();
+          gain_re[p][0][a] = amplitude * $cos(angle);
+          gain_im[p][0][a] = amplitude * $sin(angle);
+        end
+      end
+    endfunction
+
     function int shift(int p);
       return (cshift[p] + 4 * cover_bit[p]) % 8;
     endfunction
@@ -182,6 +222,7 @@ package tb_fsmooth_pkg;
     bit  first;
     bit  last;
     bit  fault;
+    bit  at_edge;
     real re[MAX_ANT];
     real im[MAX_ANT];
     real true_re[MAX_ANT];
@@ -560,14 +601,25 @@ package tb_fsmooth_pkg;
           end
         end
         for (int i = 0; i < idft_points; i++) begin
-          int k;
-          k = mirror(start + i, group.pilots);
+          int  k;
+          real x_re[MAX_ANT];
+          real x_im[MAX_ANT];
+          k = start + i;
+          if (shifts.size() > 1 && (k < 0 || k > group.pilots - 1)) begin
+            extension_point(group, k, x_re, x_im);
+          end else begin
+            k = mirror(k, group.pilots);
+            for (int a = 0; a < MAX_ANT; a++) begin
+              x_re[a] = group.z_re[k][a];
+              x_im[a] = group.z_im[k][a];
+            end
+          end
           for (int m = 0; m < idft_points; m++) begin
             int w;
             w = int'((longint'(i) * m) % idft_points);
             for (int a = 0; a < MAX_ANT; a++) begin
-              h_re[m][a] += group.z_re[k][a] * tw_re[w] - group.z_im[k][a] * tw_im[w];
-              h_im[m][a] += group.z_re[k][a] * tw_im[w] + group.z_im[k][a] * tw_re[w];
+              h_re[m][a] += x_re[a] * tw_re[w] - x_im[a] * tw_im[w];
+              h_im[m][a] += x_re[a] * tw_im[w] + x_im[a] * tw_re[w];
             end
           end
         end
@@ -585,6 +637,68 @@ package tb_fsmooth_pkg;
             end
           end
         end
+      end
+    endfunction
+
+    // Despread each port over the edge block, continue it beyond the edge and sum
+    function void extension_point(fs_group group, int k, output real x_re[MAX_ANT],
+                                  output real x_im[MAX_ANT]);
+      int j;
+      int first;
+      int distance;
+      j = mirror(k, group.pilots);
+      if (k < 0) begin
+        first = 4 * (j / 4);
+        if (first > group.pilots - 4) first = group.pilots - 4;
+      end else begin
+        first = group.pilots - 4 - 4 * ((group.pilots - 1 - j) / 4);
+        if (first < 0) first = 0;
+      end
+      distance = group.comb * (k - first) - 3 * group.comb / 2;
+      for (int a = 0; a < MAX_ANT; a++) begin
+        x_re[a] = 0.0;
+        x_im[a] = 0.0;
+      end
+      foreach (group.users[i]) begin
+        fs_user u;
+        u = group.users[i];
+        for (int p = 0; p < u.layers; p++) begin
+          int  shift;
+          int  step;
+          real spread;
+          real ramp;
+          shift = (u.shift(p) - group.users[0].shift(0)) & 7;
+          step  = wrap16(u.phase_step[p] - group.users[0].phase_step[0]);
+          ramp  = 0.0;
+          if (step != 0) begin
+            ramp = 2.0 * PI * real'((((step * distance) & 16'hFFFF) + 32) >> 6 & 10'h3FF) / 1024.0;
+          end
+          spread = 2.0 * PI * real'((shift * k) & 7) / 8.0;
+          for (int a = 0; a < MAX_ANT; a++) begin
+            real a_re;
+            real a_im;
+            real angle;
+            a_re = 0.0;
+            a_im = 0.0;
+            for (int n = first; n < first + 4; n++) begin
+              real code;
+              code = -2.0 * PI * real'((shift * n) & 7) / 8.0;
+              a_re += group.z_re[n][a] * $cos(code) - group.z_im[n][a] * $sin(code);
+              a_im += group.z_re[n][a] * $sin(code) + group.z_im[n][a] * $cos(code);
+            end
+            angle = ramp + spread;
+            x_re[a] += (a_re * $cos(angle) - a_im * $sin(angle)) / 4.0;
+            x_im[a] += (a_re * $sin(angle) + a_im * $cos(angle)) / 4.0;
+          end
+        end
+      end
+      for (int a = 0; a < MAX_ANT; a++) begin
+        void'(clamp(x_re[a]));
+        void'(clamp(x_im[a]));
+        if (x_re[a] > 32767.0) x_re[a] = 32767.0;
+        if (x_re[a] < -32768.0) x_re[a] = -32768.0;
+        if (x_im[a] > 32767.0) x_im[a] = 32767.0;
+        if (x_im[a] < -32768.0) x_im[a] = -32768.0;
       end
     endfunction
 
@@ -636,6 +750,7 @@ package tb_fsmooth_pkg;
         item.first = (sc == group.alloc_first);
         item.last  = (sc == group.alloc_end - 1);
         item.fault = any_fault;
+        item.at_edge = (sc < group.alloc_first + 2 * 12) || (sc >= group.alloc_end - 2 * 12);
         for (int a = 0; a < MAX_ANT; a++) begin
           real sum_re;
           real sum_im;
@@ -754,6 +869,15 @@ module tb_fsmooth;
   int      last_prb_seen;
   bit      quiet_after_flush;
   ctx_t    model_ctx;
+  real     edge_error         [int];
+  real     edge_power         [int];
+  real     inside_error       [int];
+  real     inside_power       [int];
+  bit      edge_report;
+  real     edge_bound_db;
+  real     worst_edge_db;
+  int      dump_file;
+  int      dump_passes;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -793,6 +917,13 @@ module tb_fsmooth;
           int prb;
           item = model.take(key);
           prb  = int'(chan_est.sc) / 12;
+          if (dump_file != 0) begin
+            $fwrite(dump_file, "est %0d %0d %0d", chan_est.user, chan_est.port, chan_est.sc);
+            for (int a = 0; a < MAX_ANT; a++) begin
+              $fwrite(dump_file, " %0d %0d", $signed(chan_est.h[a].re), $signed(chan_est.h[a].im));
+            end
+            $fwrite(dump_file, "\n");
+          end
           if (prb < last_prb_seen) begin
             fail($sformatf("PRB %0d after PRB %0d", prb, last_prb_seen));
           end
@@ -850,6 +981,14 @@ module tb_fsmooth;
             d_im = real'($signed(chan_est.h[a].im)) - item.true_im[a];
             true_error_sum += d_re * d_re + d_im * d_im;
             true_error_count++;
+            if (item.at_edge) begin
+              edge_error[key] += d_re * d_re + d_im * d_im;
+              edge_power[key] += item.true_re[a] * item.true_re[a] + item.true_im[a] * item.true_im[a];
+            end else begin
+              inside_error[key] += d_re * d_re + d_im * d_im;
+              inside_power[key] += item.true_re[a] * item.true_re[a]
+                  + item.true_im[a] * item.true_im[a];
+            end
           end
         end
       end
@@ -946,15 +1085,46 @@ module tb_fsmooth;
   endtask
 
   // Run a pass and wait until every estimate has been checked
+  // Write the groups of a pass for the NumPy model
+  function automatic void dump_pass(fs_pass pass);
+    if (dump_file == 0) return;
+    $fwrite(dump_file, "pass %0d\n", dump_passes++);
+    foreach (pass.groups[g]) begin
+      fs_group group;
+      group = pass.groups[g];
+      $fwrite(dump_file, "group %0d %0d %0d %0d %0d %0d\n", group.comb, group.alloc_first / 12,
+              (group.alloc_end - group.alloc_first) / 12, group.first_sc, pass.window,
+              group.pilots);
+      foreach (group.users[i]) begin
+        for (int p = 0; p < group.users[i].layers; p++) begin
+          $fwrite(dump_file, "port %0d %0d %0d %0d\n", group.users[i].user, p,
+                  group.users[i].shift(p), group.users[i].phase_step[p]);
+        end
+      end
+      for (int k = 0; k < group.pilots; k++) begin
+        $fwrite(dump_file, "z");
+        for (int a = 0; a < MAX_ANT; a++) begin
+          $fwrite(dump_file, " %0d %0d", group.z_re[k][a], group.z_im[k][a]);
+        end
+        $fwrite(dump_file, "\n");
+      end
+    end
+  endfunction
+
   task automatic run_pass(fs_pass pass, string label);
     longint start;
     int expected_total;
     load(pass);
+    dump_pass(pass);
     expected_total = pending();
     $display("%s: %0d groups, %0d beats, %0d estimates expected", label, pass.groups.size(),
              pass.beats.size(), expected_total);
     first_output_cycle = -1;
     last_prb_seen = 0;
+    edge_error.delete();
+    edge_power.delete();
+    inside_error.delete();
+    inside_power.delete();
     sat_cycles = 0;
     checking = 1;
     start = cycle;
@@ -993,6 +1163,7 @@ module tb_fsmooth;
            "%s: sat_event in %0d cycles with every component inside full scale", label, sat_cycles
            ));
     end
+    report_edges(label);
     if (expected_total > 0) begin
       $display(
           "%s: first estimate %0d and last %0d cycles after the first beat, %0d and %0d after the last beat",
@@ -1000,6 +1171,32 @@ module tb_fsmooth;
           first_output_cycle - last_input_cycle, last_output_cycle - last_input_cycle);
     end
   endtask
+
+  // Give each port's error against the channel at its edge PRBs and inside
+  function automatic void report_edges(string label);
+    foreach (edge_error[key]) begin
+      real edge_db;
+      real inside_db;
+      if (edge_power[key] <= 0.0 || !inside_power.exists(key) || inside_power[key] <= 0.0) continue;
+      edge_db   = 10.0 * $log10(edge_error[key] / edge_power[key] + 1e-30);
+      inside_db = 10.0 * $log10(inside_error[key] / inside_power[key] + 1e-30);
+      if (edge_db > worst_edge_db) worst_edge_db = edge_db;
+      if (edge_report) begin
+        $display("%s: user %0d port %0d: edge PRBs %0.1f dB, inside %0.1f dB against the channel",
+                 label, key / 4, key % 4, edge_db, inside_db);
+        if (edge_bound_db < 0.0 && edge_db > edge_bound_db) begin
+          fail($sformatf(
+               "%s: user %0d port %0d edge EVM %0.1f dB above %0.1f dB",
+               label,
+               key / 4,
+               key % 4,
+               edge_db,
+               edge_bound_db
+               ));
+        end
+      end
+    end
+  endfunction
 
   function automatic void report_errors(string label);
     if (error_count > 0) begin
@@ -1312,6 +1509,114 @@ module tb_fsmooth;
     gap_percent   = 0;
   endtask
 
+  // Groups of two to four ports of one user, every relative shift set on every
+  // shift of port 0, one group on each of eight PRB regions
+  task automatic test_ports(int comb);
+    int sets[7][4] = '{
+        '{0, 2, 0, 0},
+        '{0, 4, 0, 0},
+        '{0, 6, 0, 0},
+        '{0, 2, 4, 0},
+        '{0, 2, 6, 0},
+        '{0, 4, 6, 0},
+        '{0, 2, 4, 6}
+    };
+    int sizes[7] = '{2, 2, 2, 3, 3, 3, 4};
+    edge_report = 1;
+    for (int set = 0; set < 7; set++) begin
+      for (int flat = 1; flat >= 0; flat--) begin
+        fs_pass pass;
+        pass = new((2 * set + flat) % 2, FSMOOTH_WINDOW_RESET);
+        for (int base = 0; base < 8; base++) begin
+          fs_user u;
+          u = new(base, 2 + 33 * base, 30, comb, base % comb, sizes[set]);
+          for (int p = 0; p < sizes[set]; p++) begin
+            int shift;
+            shift = (base + sets[set][p]) % 8;
+            u.cshift[p] = shift % 4;
+            u.cover_bit[p] = shift / 4;
+            u.phase_step[p] = 150 * (base - 4);
+          end
+          if (flat == 1) u.flat_phases(0.2);
+          else u.pedestrian_a(0.15);
+          pass.users.push_back(u);
+        end
+        edge_bound_db = (flat == 1) ? -40.0 : 0.0;
+        run_pass(pass, $sformatf(
+                 "D=%0d, %0d ports at relative shifts %0d %0d %0d %0d, %s",
+                 comb,
+                 sizes[set],
+                 sets[set][0],
+                 sets[set][1],
+                 sets[set][2],
+                 sets[set][3],
+                 (flat == 1) ? "flat" : "Pedestrian-A"
+                 ));
+      end
+    end
+    edge_bound_db = 0.0;
+    $display("ports D=%0d: worst edge EVM %0.1f dB", comb, worst_edge_db);
+  endtask
+
+  // Two users on one comb-2 group whose timing offsets differ
+  task automatic test_ports_users();
+    int offsets[2] = '{491, 1966};
+    edge_report = 1;
+    foreach (offsets[o]) begin
+      for (int flat = 1; flat >= 0; flat--) begin
+        fs_pass pass;
+        fs_user first;
+        fs_user second;
+        pass = new(o % 2, FSMOOTH_WINDOW_RESET);
+        first = new(1, 30, 48, 2, 1, 1);
+        second = new(4, 30, 48, 2, 1, 2);
+        second.cshift[0] = 2;
+        second.cshift[1] = 2;
+        second.cover_bit[1] = 1;
+        first.phase_step[0] = 200;
+        second.phase_step[0] = 200 - offsets[o];
+        second.phase_step[1] = 200 - offsets[o];
+        if (flat == 1) begin
+          first.flat_phases(0.2);
+          second.flat_phases(0.2);
+        end else begin
+          first.pedestrian_a(0.15);
+          second.pedestrian_a(0.15);
+        end
+        pass.users.push_back(first);
+        pass.users.push_back(second);
+        run_pass(pass, $sformatf(
+                 "two users, relative phase step %0d, %s",
+                 -offsets[o],
+                 (flat == 1) ? "flat" : "Pedestrian-A"
+                 ));
+      end
+    end
+  endtask
+
+  // The widest edges of the table, four ports on 77 PRBs at D = 2 and 45 at D = 4
+  task automatic test_ports_wide();
+    int combs [2] = '{2, 4};
+    int counts[2] = '{77, 45};
+    edge_report = 1;
+    foreach (combs[c]) begin
+      fs_pass pass;
+      fs_user u;
+      pass = new(c, FSMOOTH_WINDOW_RESET);
+      u = new(6, 100, counts[c], combs[c], 0, 4);
+      for (int p = 0; p < 4; p++) begin
+        u.cshift[p] = (1 + 2 * p) % 4;
+        u.cover_bit[p] = ((1 + 2 * p) % 8) / 4;
+        u.phase_step[p] = -700;
+      end
+      u.flat_phases(0.2);
+      pass.users.push_back(u);
+      edge_bound_db = -40.0;
+      run_pass(pass, $sformatf("four ports on %0d PRBs at D=%0d", counts[c], combs[c]));
+    end
+    edge_bound_db = 0.0;
+  endtask
+
   // Noise-only estimates on a flat channel against the term L/M
   task automatic test_noise(int realizations);
     fs_pass pass;
@@ -1342,10 +1647,25 @@ module tb_fsmooth;
   initial begin
     int seed;
     int realizations;
+    int comb_arg;
+    string dump_name;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("realizations=%d", realizations)) realizations = 8;
     if (!$value$plusargs("reports=%d", max_reports)) max_reports = 20;
+    if (!$value$plusargs("comb=%d", comb_arg)) comb_arg = 2;
+    dump_file = 0;
+    dump_passes = 0;
+    // Check the multi-port runs against the NumPy model too
+    if (test_name.substr(0, 4) == "ports") begin
+      dump_name = $sformatf("build/fsmooth/%s_%0d_dump.txt", test_name, seed);
+    end
+    void'($value$plusargs("dump=%s", dump_name));
+    if (dump_name != "") begin
+      dump_file = $fopen(dump_name, "w");
+      if (dump_file == 0) fail($sformatf("cannot open %s", dump_name));
+      else $display("tb_fsmooth: writing the passes and estimates to %s", dump_name);
+    end
     void'($urandom(seed));
     model = new();
     errors = 0;
@@ -1363,6 +1683,9 @@ module tb_fsmooth;
     gap_percent = 0;
     quiet_after_flush = 0;
     stop_driver = 0;
+    edge_report = 0;
+    edge_bound_db = 0.0;
+    worst_edge_db = -400.0;
     ctx_cfg = '0;
     ctx_flush = '0;
     port_timing = '0;
@@ -1387,6 +1710,9 @@ module tb_fsmooth;
       "reset": test_abort(1);
       "flush_burst": test_flush_burst();
       "random": test_random(6);
+      "ports": test_ports(comb_arg);
+      "ports_users": test_ports_users();
+      "ports_wide": test_ports_wide();
       "noise": begin
         if (realizations > 8) begin
           $display("noise: long count of %0d realizations, a run outside make test", realizations);
@@ -1396,6 +1722,13 @@ module tb_fsmooth;
       default: fail($sformatf("no test named %s", test_name));
     endcase
     report_errors(test_name);
+    if (dump_file != 0) begin
+      int status;
+      $fclose(dump_file);
+      $display("python3 dv/unit/fsmooth/edge_model.py --check %s", dump_name);
+      status = $system($sformatf("python3 dv/unit/fsmooth/edge_model.py --check %s", dump_name));
+      if (status != 0) fail("the NumPy model check of the estimates failed");
+    end
     if (errors == 0) begin
       $display("PASS tb_fsmooth %s: %0d estimates checked", test_name, outputs_seen);
     end else begin
