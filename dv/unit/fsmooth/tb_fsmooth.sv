@@ -920,7 +920,11 @@ module tb_fsmooth;
           if (dump_file != 0) begin
             $fwrite(dump_file, "est %0d %0d %0d", chan_est.user, chan_est.port, chan_est.sc);
             for (int a = 0; a < MAX_ANT; a++) begin
-              $fwrite(dump_file, " %0d %0d", $signed(chan_est.h[a].re), $signed(chan_est.h[a].im));
+              int value_re;
+              int value_im;
+              value_re = int'($signed(chan_est.h[a].re));
+              value_im = int'($signed(chan_est.h[a].im));
+              $fwrite(dump_file, " %0d %0d", value_re, value_im);
             end
             $fwrite(dump_file, "\n");
           end
@@ -1654,7 +1658,7 @@ module tb_fsmooth;
     if (!$value$plusargs("realizations=%d", realizations)) realizations = 8;
     if (!$value$plusargs("reports=%d", max_reports)) max_reports = 20;
     if (!$value$plusargs("comb=%d", comb_arg)) comb_arg = 2;
-    dump_file = 0;
+    dump_file   = 0;
     dump_passes = 0;
     // Check the multi-port runs against the NumPy model too
     if (test_name.substr(0, 4) == "ports") begin
