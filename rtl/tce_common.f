@@ -1,3 +1,4 @@
+rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
 rtl/tce_eq_pkg.sv
 rtl/tce_ingress_pkg.sv
@@ -66,13 +67,14 @@ rtl/tce_ring_addr.sv
 rtl/tce_ring_mirror.sv
 rtl/tce_ring_port.sv
 rtl/tce_solve_rsq.sv
-rtl/tce_solve_dot.sv
-rtl/tce_solve_cov.sv
-rtl/tce_solve_gram.sv
-rtl/tce_solve_norm.sv
-rtl/tce_solve_nv.sv
-rtl/tce_solve_pass.sv
-rtl/tce_solve_lane.sv
+rtl/tce_solve_prog.sv
+rtl/tce_solve_operand.sv
+rtl/tce_solve_round.sv
+rtl/tce_solve_mac.sv
+rtl/tce_solve_result.sv
+rtl/tce_solve_alu.sv
+rtl/tce_solve_engine.sv
+rtl/tce_solve_front.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_cov.sv
 rtl/tce_stats_doppler.sv
@@ -80,6 +82,7 @@ rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_quality.sv
+rtl/tce_stats_quality_sums.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv
