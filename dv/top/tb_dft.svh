@@ -490,6 +490,79 @@ class tb_fsmooth_model;
     foreach (cache[key][user.index*4+port][i]) out.push_back(cache[key][user.index*4+port][i]);
   endfunction
 
+  // Multiply by exp(j pi m / 4) for an even m, exactly
+  static function void turn_even(int m, longint re, longint im, output longint out_re,
+                                 output longint out_im);
+    case (modulo(m, 8))
+      0: begin
+        out_re = re;
+        out_im = im;
+      end
+      2: begin
+        out_re = -im;
+        out_im = re;
+      end
+      4: begin
+        out_re = -re;
+        out_im = -im;
+      end
+      default: begin
+        out_re = im;
+        out_im = -re;
+      end
+    endcase
+  endfunction
+
+  // Extension point of a multi-port group at pilot index k outside the sequence, with mirror
+  // index j: each port despread over the edge block of j, turned by its relative ramp to k and
+  // re-spread with its relative code
+  function void extension_point(ref cplx16_t z[$][MAX_ANT], input int ant, input int k,
+                                input int j, input int pilots, input int d, ref int shifts[$],
+                                ref int steps[$], output longint out_re, output longint out_im);
+    int     block = (k < 0) ? (j >> 2) : ((pilots - 1 - j) >> 2);
+    int     f = (k < 0) ? ((4 * block < pilots - 4) ? 4 * block : pilots - 4) :
+        ((pilots - 4 - 4 * block > 0) ? pilots - 4 - 4 * block : 0);
+    int     distance = d * (k - f) - 3 * d / 2;
+    longint sum_re = 0;
+    longint sum_im = 0;
+    foreach (shifts[p]) begin
+      int     rel = modulo(shifts[p] - shifts[0], 8);
+      int     ps = wrap16(steps[p] - steps[0]);
+      longint a_re = 0;
+      longint a_im = 0;
+      longint r_re;
+      longint r_im;
+      longint t_re;
+      longint t_im;
+
+      // Despread the edge block
+      for (int i = f; i < f + 4; i++) begin
+        longint v_re;
+        longint v_im;
+        turn_even(-rel * i, z[i][ant].re, z[i][ant].im, v_re, v_im);
+        a_re += v_re;
+        a_im += v_im;
+      end
+
+      // Turn by the relative ramp to the point and re-spread
+      if (ps == 0) begin
+        r_re = a_re;
+        r_im = a_im;
+      end else begin
+        longint c;
+        longint s;
+        tb_model::ramp_cs((ps * distance) & 16'hFFFF, c, s);
+        r_re = tb_model::rnd(a_re * c - a_im * s, 15);
+        r_im = tb_model::rnd(a_im * c + a_re * s, 15);
+      end
+      turn_even(rel * k, r_re, r_im, t_re, t_im);
+      sum_re += t_re;
+      sum_im += t_im;
+    end
+    out_re = tb_model::sat16(tb_model::rnd(sum_re, 2));
+    out_im = tb_model::sat16(tb_model::rnd(sum_im, 2));
+  endfunction
+
   // Smooth every port of a comb group
   function void smooth_group(tb_slot slot, ref tb_user members[$], input int unsigned sym,
                              input int first, ref cplx16_t z[$][MAX_ANT],
@@ -551,7 +624,8 @@ class tb_fsmooth_model;
       longint u_im                                                   [MAX_ANT] [];
       int     e1                                                     [MAX_ANT];
 
-      // Extend the sequence by mirroring and take it to the delay domain
+      // Extend the sequence, by mirroring for one port and port by port for several, and
+      // take it to the delay domain
       for (int ant = 0; ant < int'(num_antennas); ant++) begin
         longint x_re[];
         longint x_im[];
@@ -559,10 +633,15 @@ class tb_fsmooth_model;
         x_im = new[points];
         for (int i = 0; i < points; i++) begin
           int k = k0 + i;
-          if (k < 0) k = (-k < pilots - 1) ? -k : pilots - 1;
-          else if (k > pilots - 1) k = (2 * (pilots - 1) - k > 0) ? 2 * (pilots - 1) - k : 0;
-          x_re[i] = z[k][ant].re;
-          x_im[i] = z[k][ant].im;
+          int j = k;
+          if (k < 0) j = (-k < pilots - 1) ? -k : pilots - 1;
+          else if (k > pilots - 1) j = (2 * (pilots - 1) - k > 0) ? 2 * (pilots - 1) - k : 0;
+          if (keys.size() > 1 && j != k) begin
+            extension_point(z, ant, k, j, pilots, d, shifts, steps, x_re[i], x_im[i]);
+          end else begin
+            x_re[i] = z[j][ant].re;
+            x_im[i] = z[j][ant].im;
+          end
         end
         tb_dft_model::transform(points, 1'b1, x_re, x_im, u_re[ant], u_im[ant], e1[ant]);
         transforms++;
