@@ -416,7 +416,11 @@ class tb_fsmooth_model;
   // Group sequence at one pilot: the first port's estimate with the first user's ramp taken off
   // its pilot value before the conjugate product
   static function cplx16_t group_sample(cplx16_t y, tb_user lead, cplx16_t pilot, int k, int sc);
-    cplx16_t turned = (port_step(lead, 0) == 0) ? pilot : tb_model::ramp_apply(pilot, port_step(lead, 0), sc);
+    cplx16_t turned = (port_step(
+        lead, 0
+    ) == 0) ? pilot : tb_model::ramp_apply(
+        pilot, port_step(lead, 0), sc
+    );
     return single_estimate(y, turned, (lead.shift(0) * k) % 8);
   endfunction
 
@@ -461,7 +465,7 @@ class tb_fsmooth_model;
       for (int ant = 0; ant < int'(MAX_ANT); ant++) begin
         cplx16_t y = (ant < int'(num_antennas)) ? slot.rx[sym][(first+k*d)*MAX_ANT+ant] : '0;
         row[ant] = group_sample(y, lead, lead.pilots[rel][k], k, first + k * d);
-        digest = digest * 31 + row[ant].re * 7 + row[ant].im;
+        digest   = digest * 31 + row[ant].re * 7 + row[ant].im;
       end
       z.push_back(row);
     end
@@ -493,7 +497,9 @@ class tb_fsmooth_model;
   // Multiply by exp(j pi m / 4) for an even m, exactly
   static function void turn_even(int m, longint re, longint im, output longint out_re,
                                  output longint out_im);
-    case (modulo(m, 8))
+    case (modulo(
+        m, 8
+    ))
       0: begin
         out_re = re;
         out_im = im;
@@ -516,13 +522,13 @@ class tb_fsmooth_model;
   // Extension point of a multi-port group at pilot index k outside the sequence, with mirror
   // index j: each port despread over the edge block of j, turned by its relative ramp to k and
   // re-spread with its relative code
-  function void extension_point(ref cplx16_t z[$][MAX_ANT], input int ant, input int k,
-                                input int j, input int pilots, input int d, ref int shifts[$],
-                                ref int steps[$], output longint out_re, output longint out_im);
-    int     block = (k < 0) ? (j >> 2) : ((pilots - 1 - j) >> 2);
+  function void extension_point(ref cplx16_t z[$][MAX_ANT], input int ant, input int k, input int j,
+                                input int pilots, input int d, ref int shifts[$], ref int steps[$],
+                                output longint out_re, output longint out_im);
+    int block = (k < 0) ? (j >> 2) : ((pilots - 1 - j) >> 2);
     int     f = (k < 0) ? ((4 * block < pilots - 4) ? 4 * block : pilots - 4) :
         ((pilots - 4 - 4 * block > 0) ? pilots - 4 - 4 * block : 0);
-    int     distance = d * (k - f) - 3 * d / 2;
+    int distance = d * (k - f) - 3 * d / 2;
     longint sum_re = 0;
     longint sum_im = 0;
     foreach (shifts[p]) begin
