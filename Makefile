@@ -98,12 +98,14 @@ mse-full:
 	  grep -q "^PASS" build/top/$$1_full.log || exit 1; done
 
 # Estimate MSE on faded channels against the double-precision model, every
-# case, SNR point and estimator of the build, outside CI. The channels are drawn
+# case, SNR point and estimator of the build, outside CI, for three users of one
+# port and a fourth with a group of GRID_GROUP_PORTS ports. The channels are drawn
 # afresh with seeds other than those of dv/tests/cases.
 GRID_CASES := ped_a_3 ped_a_120 veh_b_120 sui_5
 GRID_POLICIES ?= linear averaging dft lmmse adaptive
 GRID_SLOTS ?= 4
 GRID_REALIZATIONS ?= 48
+GRID_GROUP_PORTS ?= 4
 mse-grid:
 	$(PYTHON) scripts/regress.py faded_ped_a_3
 	@mkdir -p build/mse_grid && rm -f build/mse_grid/results.tsv
@@ -114,6 +116,7 @@ mse-grid:
 	  build/top/obj/Vtb_top +verilator+rand+reset+2 +test=faded +seed=101 \
 	    +channel=build/mse_grid/faded_$$case.txt +dump=build/mse_grid/$${case}_$$policy.dump \
 	    +results=build/mse_grid/results.tsv +policy=$$policy +slots_per_snr=$(GRID_SLOTS) \
+	    +group_ports=$(GRID_GROUP_PORTS) \
 	    > $$log 2>&1 || status=1; \
 	  sed -n '/SNR dB/,/check_faded/p' $$log; \
 	  grep -q "^FAIL" $$log && status=1; grep -q "^PASS" $$log || status=1; \

@@ -49,7 +49,10 @@ def read_dump(path):
                 slots[-1]["users"][values[0]] = {
                     "realization": values[1], "prb_start": values[2], "prb_count": values[3], "comb": values[4],
                     "offset": values[5], "shift": values[6], "step": values[7], "accepted": values[8],
-                    "timing": float(fields[10]), "pilots": collections.defaultdict(dict)}
+                    "timing": float(fields[10]), "pilots": collections.defaultdict(dict), "shifts": [values[6]]}
+                if len(fields) > 11:
+                    layers = int(fields[11])
+                    slots[-1]["users"][values[0]]["shifts"] = [int(value) for value in fields[12:12 + layers]]
             elif kind == "pilot":
                 user, index, k, real, imag = (int(value) for value in fields[1:])
                 slots[-1]["users"][user]["pilots"][index][k] = complex(real, imag) / FULL_SCALE
@@ -66,7 +69,34 @@ def read_dump(path):
 
 def true_channel(gains, delays, realization, sym, subcarriers, antennas, timing=0.0):
     ramp = np.exp(-2j * np.pi * tce_model.SC_SPACING * np.outer(subcarriers, np.asarray(delays) + timing))
-    return ramp @ gains[realization, sym, :, :antennas]
+    return ramp @ gains[realization % gains.shape[0], sym, :, :antennas]
+
+
+def group_choice(received, pilots, user):
+    """Estimator of an adaptive group by the class map: the lowest SNR and widest spread of its ports."""
+    comb = user["comb"]
+    positions = tce_model.pilot_positions(12 * user["prb_start"], 12 * user["prb_count"], comb, user["offset"])
+    positions = positions[:len(pilots)]
+    snrs, spreads = [], []
+    for shift in user["shifts"]:
+        own = received / pilots[:, None] * np.conj(tce_model.code(shift, len(positions)))[:, None]
+        places, values = tce_model.despread(own, positions, comb)
+        snr, delay = tce_model.measure(places, values, 4 * comb, True)
+        snrs.append(snr)
+        spreads.append(delay)
+    return tce_model.choose(min(snrs), max(spreads), comb, user["prb_count"])[0]
+
+
+def group_estimates(received, pilots, user, policy, step):
+    """Model estimates of every port of a group of several ports, with the ramp put back."""
+    first_sc = 12 * user["prb_start"]
+    count_sc = 12 * user["prb_count"]
+    subcarriers = np.arange(first_sc, first_sc + count_sc)
+    if policy == "adaptive":
+        policy = group_choice(received, pilots, user)
+    outs, step, _ = tce_model.estimate_group(received, pilots, first_sc, count_sc, user["comb"], user["offset"],
+                                             user["shifts"], policy, step)
+    return [out * tce_model.ramp(step, subcarriers)[:, None] for out in outs], step
 
 
 def main():
@@ -109,27 +139,36 @@ def main():
                 positions = tce_model.pilot_positions(first_sc, count_sc, user["comb"], user["offset"])
                 positions = positions[:len(pilots)]
                 received = np.array([slot["rx"][(sym, sc)] for sc in positions]) / FULL_SCALE
-                model, step, used = tce_model.estimate_user(received, pilots, first_sc, count_sc, user["comb"],
-                                                      user["offset"], user["shift"], policy, step)
-                model = model * tce_model.ramp(step, subcarriers)[:, None] / slot["amplitude"]
+                if len(user["shifts"]) > 1:
+                    models, step = group_estimates(received, pilots, user, policy, step)
+                    models = [model / slot["amplitude"] for model in models]
+                else:
+                    model, step, used = tce_model.estimate_user(received, pilots, first_sc, count_sc, user["comb"],
+                                                                user["offset"], user["shift"], policy, step)
+                    models = [model * tce_model.ramp(step, subcarriers)[:, None] / slot["amplitude"]]
 
-                # Put the block's own ramp back on its estimates
-                seen = estimates.get((slot_index, user_index, 0, pidx), {})
-                if sorted(seen) != list(subcarriers):
-                    print(f"slot {slot_index} user {user_index} pidx {pidx}: {len(seen)} estimates, "
-                          f"expected {count_sc}", flush=True)
-                    failures += 1
+                # Put the block's own ramp back on the estimates of every port
+                for port, model in enumerate(models):
+                    seen = estimates.get((slot_index, user_index, port, pidx), {})
+                    if sorted(seen) != list(subcarriers):
+                        print(f"slot {slot_index} user {user_index} port {port} pidx {pidx}: {len(seen)} "
+                              f"estimates, expected {count_sc}", flush=True)
+                        failures += 1
+                        continue
+                    angle = (user["step"] * subcarriers) % 65536 / 65536.0
+                    block = np.array([seen[sc] for sc in subcarriers]) / FULL_SCALE
+                    block = block * np.exp(2j * np.pi * angle)[:, None] / slot["amplitude"]
+                    truth = true_channel(gains, delays, user["realization"] + port, sym, subcarriers, antennas,
+                                         user["timing"])
+                    point = (slot["snr"], len(models) > 1)
+                    error_hw[point] += np.sum(np.abs(block - truth) ** 2)
+                    error_dp[point] += np.sum(np.abs(model - truth) ** 2)
+                    count[point] += truth.size
+                if len(models) > 1:
                     continue
-                angle = (user["step"] * subcarriers) % 65536 / 65536.0
-                block = np.array([seen[sc] for sc in subcarriers]) / FULL_SCALE
-                block = block * np.exp(2j * np.pi * angle)[:, None] / slot["amplitude"]
-
                 truth = true_channel(gains, delays, user["realization"], sym, subcarriers, antennas,
                                      user["timing"])
-                point = slot["snr"]
-                error_hw[point] += np.sum(np.abs(block - truth) ** 2)
-                error_dp[point] += np.sum(np.abs(model - truth) ** 2)
-                count[point] += truth.size
+                point = (slot["snr"], False)
 
                 # Run every fixed estimator of the model on the same samples
                 if target3:
@@ -140,7 +179,7 @@ def main():
                         error_fixed[point][index] += np.sum(np.abs(fixed - truth) ** 2)
 
     # Compare per SNR point
-    print(f"{'SNR dB':>7} {'block MSE dB':>13} {'model MSE dB':>13} {'difference dB':>14}", flush=True)
+    print(f"{'SNR dB':>7} {'ports':>6} {'block MSE dB':>13} {'model MSE dB':>13} {'difference dB':>14}", flush=True)
     lines = []
     for point in sorted(count):
         mse_hw = 10.0 * np.log10(error_hw[point] / count[point])
@@ -148,20 +187,24 @@ def main():
         difference = mse_hw - mse_dp
         verdict = "ok" if abs(difference) <= TOLERANCE_DB else "off"
         failures += verdict == "off"
-        print(f"{point:7.1f} {mse_hw:13.2f} {mse_dp:13.2f} {difference:14.3f}  {verdict}", flush=True)
-        lines.append(f"{case}\t{policy}\t{point:.1f}\t{mse_hw:.3f}\t{mse_dp:.3f}\t{difference:.3f}\t{verdict}\n")
+        kind = "group" if point[1] else "one"
+        print(f"{point[0]:7.1f} {kind:>6} {mse_hw:13.2f} {mse_dp:13.2f} {difference:14.3f}  {verdict}", flush=True)
+        label = policy if not point[1] else f"{policy}_group"
+        lines.append(f"{case}\t{label}\t{point[0]:.1f}\t{mse_hw:.3f}\t{mse_dp:.3f}\t{difference:.3f}\t{verdict}\n")
 
     # Compare the block's adaptive choice with the model's better fixed estimator
     if target3:
         print(f"{'SNR dB':>7} {'adaptive dB':>12} " + " ".join(f"{name:>9}" for name in FIXED)
               + f" {'excess dB':>10}", flush=True)
         for point in sorted(count):
+            if point[1]:
+                continue
             adaptive = 10.0 * np.log10(error_hw[point] / count[point])
             fixed = 10.0 * np.log10(error_fixed[point] / count[point])
             excess = adaptive - fixed.min()
             verdict = "ok" if excess <= MARGIN_DB else "off"
             failures += verdict == "off"
-            print(f"{point:7.1f} {adaptive:12.2f} " + " ".join(f"{value:9.2f}" for value in fixed)
+            print(f"{point[0]:7.1f} {adaptive:12.2f} " + " ".join(f"{value:9.2f}" for value in fixed)
                   + f" {excess:10.2f}  {verdict}", flush=True)
     if not count:
         print("no estimates compared", flush=True)

@@ -704,6 +704,7 @@ class tb_suite;
     string       results = "";
     real         max_offset = 0.0;
     string       banks = "dv/tests/cases/lmmse_banks.txt";
+    int          group_ports = 1;
     string       command;
     real         snr_db                                       [$];
     est_policy_e policy_code;
@@ -717,6 +718,11 @@ class tb_suite;
     void'($value$plusargs("results=%s", results));
     void'($value$plusargs("max_offset=%f", max_offset));
     void'($value$plusargs("banks=%s", banks));
+    void'($value$plusargs("group_ports=%d", group_ports));
+    if (group_ports > 1) begin
+      carrier = 32;
+      users   = 4;
+    end
     case (policy)
       "averaging": policy_code = EST_AVERAGING;
       "dft":       policy_code = EST_DFT;
@@ -757,6 +763,16 @@ class tb_suite;
           user.comb        = u % 3;
           user.comb_offset = env.rng.range(0, int'(user.comb_factor()) - 1);
           user.est_policy  = policy_code;
+
+          // Give the fourth user, at comb 2, a group of several ports on orthogonal shifts
+          if (u == 3) begin
+            int base = env.rng.range(0, 7);
+            int spacing = (group_ports == 2) ? 4 : 2;
+            user.layers     = group_ports;
+            user.rx_mode    = RX_MMSE;
+            user.cover_code = '0;
+            for (int p = 0; p < 4; p++) user.cshift[p] = 4'((base + spacing * p) % 8);
+          end
         end
         env.prepare(slot);
         env.plan(slot);
@@ -832,9 +848,11 @@ class tb_suite;
       // Users and their host pilot values
       foreach (slot.users[u]) begin
         tb_user user = slot.users[u];
-        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.6e", u, user.realization,
-                  user.prb_start, user.prb_count, user.comb_factor(), user.comb_offset, user.shift(
-                  0), user.phase_step[0], user.accepted, user.timing_offset);
+        $fdisplay(fd, "user %0d %0d %0d %0d %0d %0d %0d %0d %0d %0.6e %0d %0d %0d %0d %0d", u,
+                  user.realization, user.prb_start, user.prb_count, user.comb_factor(),
+                  user.comb_offset, user.shift(0), user.phase_step[0], user.accepted,
+                  user.timing_offset, user.layers, user.shift(0), user.shift(1), user.shift(2),
+                  user.shift(3));
         for (int p = 0; p < $countones(slot.pilot_mask) && p < int'(MAX_PILOT_SYMS); p++) begin
           foreach (user.pilots[p][k]) begin
             sample = user.pilots[p][k];
