@@ -274,8 +274,11 @@ make test runs faded_ped_a_3, faded_ped_a_120, faded_veh_b_120 and
 faded_sui_5 at -5, 12.5 and 30 dB, one slot a point, on the files in
 dv/tests/cases. ``make mse-grid`` runs every case at all eight points, four
 slots a point, on 48 realizations a case drawn with seeds 1000 above those of
-dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
-not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
+dv/tests/cases, and collects the points in build/mse_grid/results.tsv. Each
+of its runs carries a fourth user with a group of GRID_GROUP_PORTS ports of
+one user (four by default) at comb 2, whose points are kept apart under the
+estimator's name with the suffix _group, so target 2 covers a faded
+multi-port group too. It is not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
 lmmse and adaptive by default). An estimator that validation refuses
 compares no estimate and fails its points. Every policy sees the same
 realizations and noise, so dv/model/grid_summary.py then gives target 2 per
@@ -731,6 +734,14 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - faded_timing
      - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
      - as faded_ped_a_120
+   * - faded_group, faded_group_linear
+     - as faded_ped_a_3 and faded_veh_b_120 on a 32-PRB carrier, with a
+       fourth user on PRBs 24 to 31 at comb 2 that holds a group of four
+       (faded_group, DFT smoothing) or three (faded_group_linear, linear
+       interpolation) ports on orthogonal shifts, each port on its own
+       realization of the file
+     - as faded_ped_a_3, with the ports of the group compared with
+       tce_model.estimate_group as a point of their own
    * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
      - one faded case each, every user on that estimator policy, the
        model's banks loaded for LMMSE and adaptive users
