@@ -63,6 +63,23 @@ def plan(d, n):
     raise ValueError(f"no sub-band plan for D={d}, {n} PRBs")
 
 
+def extension_point(z, k, j, d, steps, shifts):
+    """Per-port extension point at pilot index k with mirror index j, relative shifts and steps."""
+    pilots = z.shape[0]
+    if k < 0:
+        first = min(4 * (j >> 2), pilots - 4)
+    else:
+        first = max(pilots - 4 - 4 * ((pilots - 1 - j) >> 2), 0)
+    block = np.arange(first, first + 4)
+    distance = d * (k - first) - 3 * d / 2
+    total = np.zeros(z.shape[1], complex)
+    for step, shift in zip(steps, shifts):
+        despread = (z[block] * np.exp(-1j * np.pi * ((shift * block) % 8) / 4.0)[:, None]).sum(axis=0)
+        turned = despread * np.exp(2j * np.pi * ((step * distance) % 65536) / 65536.0)
+        total += turned * np.exp(1j * np.pi * ((shift * k) % 8) / 4.0)
+    return total / 4.0
+
+
 def smooth(z, d, n, first, alloc, window, steps, shifts):
     """Estimates [port][subcarrier of the allocation, antenna] in LSB of Q1.15."""
     points, starts, splits = plan(d, n)
@@ -83,10 +100,14 @@ def smooth(z, d, n, first, alloc, window, steps, shifts):
     steps = [(step - steps[0] + 32768) % 65536 - 32768 for step in steps]
     bounds = [0] + splits + [12 * n]
     for b, k0 in enumerate(starts):
-        index = np.arange(k0, k0 + points)
-        index = np.where(index < 0, np.minimum(-index, pilots - 1), index)
-        index = np.where(index > pilots - 1, np.maximum(2 * (pilots - 1) - index, 0), index)
-        delay = np.fft.ifft(z[index], axis=0) * points
+        wanted = np.arange(k0, k0 + points)
+        index = np.where(wanted < 0, np.minimum(-wanted, pilots - 1), wanted)
+        index = np.where(wanted > pilots - 1, np.maximum(2 * (pilots - 1) - wanted, 0), index)
+        taps = z[index].astype(complex)
+        if len(shifts) > 1:
+            for place in np.flatnonzero(index != wanted):
+                taps[place] = extension_point(z, int(wanted[place]), int(index[place]), d, steps, shifts)
+        delay = np.fft.ifft(taps, axis=0) * points
         for port, (step, shift) in enumerate(zip(steps, shifts)):
             t_forward = (forward * ((-step) % 65536) + 32768) >> 16
             t_pilot = (points * ((-d * step) % 65536) + 32768) >> 16
