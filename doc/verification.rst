@@ -1601,10 +1601,11 @@ that run.
        double precision; two-port users at comb 4 read -10 dB at their edge
        PRBs with the mirrored extension
    * - timing_ports_dft
-     - fail (known)
-     - bit-exact and within 0.25 dB of double precision (check_dft.py), but
-       groups of three and four ports read -2 to -35 dB NMSE against the
-       true channel and the EVM is -18.95 dB with the mirrored extension
+     - pass
+     - with the per-port edge extension, bit-exact, -50.0 to -58.8 dB NMSE
+       for every port, edge PRBs included, and EVM -52.98 dB (run on the
+       extension RTL); with the mirrored extension it failed at -2 to
+       -35 dB for groups of three and four ports
    * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
      - pass
      - 13, 11 and 6 context loads against floors of 4, 4 and 1
