@@ -295,8 +295,11 @@ make test runs faded_ped_a_3, faded_ped_a_120, faded_veh_b_120 and
 faded_sui_5 at -5, 12.5 and 30 dB, one slot a point, on the files in
 dv/tests/cases. ``make mse-grid`` runs every case at all eight points, four
 slots a point, on 48 realizations a case drawn with seeds 1000 above those of
-dv/tests/cases, and collects the points in build/mse_grid/results.tsv. It is
-not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
+dv/tests/cases, and collects the points in build/mse_grid/results.tsv. Each
+of its runs carries a fourth user with a group of GRID_GROUP_PORTS ports of
+one user (four by default) at comb 2, whose points are kept apart under the
+estimator's name with the suffix _group, so target 2 covers a faded
+multi-port group too. It is not part of CI. GRID_POLICIES names the estimators (linear, averaging, dft,
 lmmse and adaptive by default). An estimator that validation refuses
 compares no estimate and fails its points. Every policy sees the same
 realizations and noise, so dv/model/grid_summary.py then gives target 2 per
@@ -787,6 +790,14 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - faded_timing
      - as faded_ped_a_120, with a timing offset per user drawn up to 2 us
      - as faded_ped_a_120
+   * - faded_group, faded_group_linear
+     - as faded_ped_a_3 and faded_veh_b_120 on a 32-PRB carrier, with a
+       fourth user on PRBs 24 to 31 at comb 2 that holds a group of four
+       (faded_group, DFT smoothing) or three (faded_group_linear, linear
+       interpolation) ports on orthogonal shifts, each port on its own
+       realization of the file
+     - as faded_ped_a_3, with the ports of the group compared with
+       tce_model.estimate_group as a point of their own
    * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
      - one faded case each, every user on that estimator policy, the
        model's banks loaded for LMMSE and adaptive users
@@ -1780,10 +1791,11 @@ that run.
        double precision; two-port users at comb 4 read -10 dB at their edge
        PRBs with the mirrored extension
    * - timing_ports_dft
-     - fail (known)
-     - bit-exact and within 0.25 dB of double precision (check_dft.py), but
-       groups of three and four ports read -2 to -35 dB NMSE against the
-       true channel and the EVM is -18.95 dB with the mirrored extension
+     - pass
+     - with the per-port edge extension, bit-exact, -50.0 to -58.8 dB NMSE
+       for every port, edge PRBs included, and EVM -52.98 dB (run on the
+       extension RTL); with the mirrored extension it failed at -2 to
+       -35 dB for groups of three and four ports
    * - formal_sva_seed1, formal_sva_seed2, formal_sva_flush_at_tick (unit)
      - pass
      - 13, 11 and 6 context loads against floors of 4, 4 and 1
