@@ -607,8 +607,7 @@ Per-port edge extension
 
 These cases were worked through the per-port extension of
 doc/design/fsmooth.rst while it was specified, and checked with the
-double-precision model dv/unit/fsmooth/edge_model.py. The extension is not
-yet in the RTL, so the runs named below do not exist yet.
+double-precision model dv/unit/fsmooth/edge_model.py.
 
 .. list-table::
    :header-rows: 1
