@@ -498,9 +498,10 @@ row names the runs that cover the part of its fix that is built.
        timing_ports_linear passes with every port of two, three and
        four-port groups at comb 2, 4 and 8, offsets of 0.16 to 0.89 us,
        between -52.0 and -68.4 dB NMSE at the edge PRBs (EVM -53.9 dB).
-       timing_ports_dft is a known failure until the per-port extension is
-       built, because the mirrored sequence gives three and four-port groups
-       -2 to -35 dB while every estimate is bit-exact.
+       timing_ports_dft passes with the per-port extension (every port
+       between -50 and -59 dB NMSE, EVM -53.0 dB). Before it, the mirrored
+       sequence gave three and four-port groups -2 to -35 dB while every
+       estimate was bit-exact.
        timing_ports_ped_a_linear and timing_ports_ped_a_dft cover the
        Pedestrian-A channel.
    * - A choice gated on Doppler has no measurement at a slot's first pilot
