@@ -54,8 +54,12 @@ The top level runs end to end with no stand-ins:
   ramp relative to it, a leakage that doc/design/ls.rst gives as a limit
   against the shift spacing. A long pilot symbol is estimated as a good one.
 - Linear interpolation with edge extrapolation (tce_finterp), and DFT
-  smoothing with edge extension, a delay window per port and a sub-band
-  split on four tce_dft engines (tce_fsmooth). tce_fsmooth_merge hands each
+  smoothing with a delay window per port and a sub-band split on four
+  tce_dft engines (tce_fsmooth). A one-port comb group is extended at the
+  allocation edges by mirroring. A group of several ports is extended port
+  by port: each port's despread edge estimates are continued, re-spread with
+  its own code and relative ramp and summed, so the group keeps one shared
+  IDFT and no port gets a phase kink at the edge. tce_fsmooth_merge hands each
   user's estimates from its own estimator to tce_stats, the smoothed ones
   two a cycle. tce_dft is a
   streaming mixed-radix DFT and IDFT of every size 12 x 2^a x 3^b x 5^c up
