@@ -181,11 +181,14 @@ next to the logs of every flow step.
 Elaboration check
 -----------------
 
-``make elab`` reads tce_top of the default build with Yosys (syn/elab.tcl)
-and fails on a latch, a combinational loop or a net with conflicting
-drivers. Before Yosys runs, Verilator lints the synthesis view
-(``-DSYNTHESIS``) with UNDRIVEN and MULTIDRIVEN as errors, so an undriven or
-multiply driven bit stops the target first. The script runs these steps:
+``make elab`` checks the whole tce_top of the default build, every instance
+included, in two tools. Verilator lints the flattened synthesis view
+(``-DSYNTHESIS``) with UNDRIVEN, MULTIDRIVEN and UNOPTFLAT as errors, so an
+undriven or multiply driven bit or a combinational loop through any number
+of modules stops the target first. UNOPTFLAT works on whole variables, so it
+can also flag a loop that exists only between different bits of one
+variable, which then has to be split. Yosys then reads the hierarchy
+(syn/elab.tcl) and runs these steps:
 
 .. list-table::
    :header-rows: 1
@@ -205,17 +208,11 @@ multiply driven bit stops the target first. The script runs these steps:
    * - Modules
      - ``check -assert``
      - a loop, a conflicting driver or an undriven wire inside any module
-   * - Across modules
-     - ``select``, ``delete``, ``flatten``, ``setundef``, ``check -assert``
-     - a loop that passes through module ports
 
-For the check across modules, each module keeps only the cells that lie on a
-path through logic other than flops from its input ports or the ports of its
-submodules to its output ports or the ports of its submodules. Every loop
-that crosses a module boundary is made of such paths, so the flattened
-remainder still holds it, and a loop inside one module is found by the
-module check. The wires that the removed flops drove are tied to zero before
-this check, which cuts no loop.
+A loop across modules was first looked for in Yosys on a flattened copy that
+kept only the logic between module ports, but the selection of that logic
+ran for over 4 minutes on the block without finishing, so Verilator's flat
+check takes that part.
 
 The front end elaborates every instance as a module of its own, so the twelve
 solver engines are read twelve times. Without ``--keep-hierarchy`` it builds
