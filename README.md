@@ -255,10 +255,15 @@ Failing runs (dv/known_failures.txt):
   double-precision choice, which takes exact noise gains and measurements,
   differs near ties at 30 dB on SUI-5, and one different choice moves the
   point by 0.44 dB against 0.25 dB.
-- `dft_overrun`: for a forced DFT user the block writes est_choice with SNR
-  band 3 and bank 6 at its first two pilot symbols, where the model finds the
-  SNR not measurable and expects band and bank 0. Every estimate and output
-  lane is bit-exact, and the cause was not found.
+- `dft_overrun` and `layout_faded`: for a forced user (DFT smoothing, and
+  linear interpolation in the layout build) the block writes est_choice with
+  SNR band 3 and bank 6 at some pilot symbols, where the model finds the
+  measurement not possible and expects band and bank 0. Every estimate and
+  output lane is bit-exact, and the cause was not found.
+- `report_small_dft`: the choice by predicted MSE never offers DFT smoothing
+  to an allocation below the comb factor, so no adaptive user reaches the
+  small-allocation fallback that the run looks for. The run needs a forced
+  DFT user, or an unmeasured adaptive user whose default is DFT smoothing.
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
