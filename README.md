@@ -255,11 +255,16 @@ Failing runs (dv/known_failures.txt):
   double-precision choice, which takes exact noise gains and measurements,
   differs near ties at 30 dB on SUI-5, and one different choice moves the
   point by 0.44 dB against 0.25 dB.
-- `dft_overrun` and `layout_faded`: for a forced user (DFT smoothing, and
-  linear interpolation in the layout build) the block writes est_choice with
-  SNR band 3 and bank 6 at some pilot symbols, where the model finds the
-  measurement not possible and expects band and bank 0. Every estimate and
-  output lane is bit-exact, and the cause was not found.
+- `dft_overrun`, `layout_faded`, `meas_1prb_low` and `meas_2prb_low`: the
+  block writes est_choice with SNR band 3 where the model finds the SNR not
+  measurable (state low or none) and expects band 0. For the forced users of
+  the first two runs only the est_choice fields differ, and every estimate
+  and output lane is bit-exact. For the adaptive users of the last two, at
+  -5 dB on one and two PRBs, the block then chooses by predicted MSE where
+  the model takes the default estimator, so the estimates differ too. This
+  is one disagreement in the SNR state of low readings, and its cause was
+  not found. A low reading that the block reports as a high band is the kind
+  of saturated number that the choice must never take as real.
 - `report_small_dft`: the choice by predicted MSE never offers DFT smoothing
   to an allocation below the comb factor, so no adaptive user reaches the
   small-allocation fallback that the run looks for. The run needs a forced
