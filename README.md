@@ -160,38 +160,38 @@ The long DFT sweeps are run by hand (doc/design/dft.rst gives the command).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build,
-from the runs of commit 0ce4f63 in a full `.ci/run`. doc/verification.rst gives the test plan and the details.
+from the runs of a full `.ci/run` of commit 0a220a8 (the commits after it change only the list of known failures and documents). doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 43,959 cycles, no input back-pressure | `make test` (run `full_load`) |
-| Same with nearly collinear users, so that every segment is solved by the retry | 53,000 cycles | 43,893 cycles | `make test` (run `full_load_collinear`) |
-| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,182 cycles | `make test` (run `dft_full`) |
-| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 45,407 cycles | `make test` (run `dft_full_4port`) |
-| Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 36,706 cycles | `make test` (run `dft_single`) |
-| Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 43,949 cycles, no input back-pressure | `make test` (run `full_load_req_linear`) |
-| Same under DFT smoothing | 53,000 cycles | 46,921 cycles, no input back-pressure | `make test` (run `full_load_req`) |
-| Same on the reduced build under DFT smoothing | 53,000 cycles | 46,350 cycles | `make test` (run `reduced_full_load_req`) |
-| Same with 16 single-layer users, linear interpolation | 53,000 cycles | 25,076 cycles | `make test` (run `latency`) |
-| Eight pilot symbols in a row ({10, 11, 12, 13} then {0, 1, 2, 3}) at four layers on every PRB, with a double-bit error at a pilot RE of the eighth | no mirror miss, error corrected | CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, last outputs 13,528 and 3,313 cycles after each slot's last beat | `make test` (run `full_load_back_to_back`) |
-| DFT smoothing pass of one pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,471 and 15,604 cycles (missed) | `make test` (run `dft_full`) |
-| Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,328 and 14,378 cycles (missed) | `make test` (run `dft_full_4port`) |
-| Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,892 cycles | `make test` (run `dft_single`) |
-| Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -80.5, -79.6 and -81.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,647 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,647 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,749 cycles | `make test` (run `dft_full`) |
+| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 47,238 cycles | `make test` (run `dft_full_4port`) |
+| Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,052 cycles | `make test` (run `dft_single`) |
+| Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 45,640 cycles, no input back-pressure | `make test` (run `full_load_req_linear`) |
+| Same under DFT smoothing | 53,000 cycles | 48,544 cycles, no input back-pressure | `make test` (run `full_load_req`) |
+| Same on the reduced build under DFT smoothing | 53,000 cycles | 48,539 cycles | `make test` (run `reduced_full_load_req`) |
+| Same with 16 single-layer users, linear interpolation | 53,000 cycles | 25,532 cycles | `make test` (run `latency`) |
+| Eight pilot symbols in a row ({10, 11, 12, 13} then {0, 1, 2, 3}) at four layers on every PRB, with a double-bit error at a pilot RE of the eighth | no mirror miss, error corrected | CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, last outputs 15,325 and 3,313 cycles after each slot's last beat | `make test` (run `full_load_back_to_back`) |
+| DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,546 and 15,833 cycles (missed) | `make test` (run `dft_full`) |
+| Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,340 and 14,525 cycles (missed) | `make test` (run `dft_full_4port`) |
+| Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,894 cycles | `make test` (run `dft_single`) |
+| Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -79.9, -78.2 and -79.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
 | Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -54.6 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
-| Same through DFT smoothing, without and with timing offsets | below -40 dB | -80.5 and -55.2 dB | `make test` (runs `dft_evm`, `dft_evm_timing`) |
+| Same through DFT smoothing, without and with timing offsets | below -40 dB | -79.8 and -55.2 dB | `make test` (runs `dft_evm`, `dft_evm_timing`) |
 | Post-equalization SINR gain of MMSE-IRC over diagonal-noise MMSE against a strong unscheduled interferer | the double-precision model's gain (6.91 dB) within 2.1 dB | 7.63 dB | `make test` (run `irc_gain`) |
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 4.2% (the extrapolated terms, over 2,048 to 14,336 samples a run; the others within 1.3%) | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`); `make mse-full` with 20,480 realizations a comb factor was not rerun |
-| DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.41% (393,216 samples) | `make test` (run `dft_noise`) |
+| DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.42% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
 | Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point (earlier release) | `make mse-grid` (32 points, not rerun), `make test` (runs `faded_*`) |
 | Same for DFT smoothing (target 2) | within 0.25 dB | within 0.011 dB at every point (earlier release) | `make mse-grid GRID_POLICIES=dft` (32 points, not rerun), `make test` (run `faded_dft`) |
-| Same for averaging, LMMSE and the adaptive choice, short runs (target 2) | within 0.25 dB | pass | `make test` (runs `faded_averaging`, `faded_lmmse`, `faded_adaptive`) |
-| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 0.60 dB worst with the best values found (missed), 2.52 dB with the reset values | `make adaptive-grid` (earlier release) |
-| Record latency behind a 16-beat sounding report burst, write channel ready 4% of cycles | 2,000 cycles | 241 cycles | `make test` (run `report_burst`) |
-| Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, and in `flush_record_full`, whose write channel is held off for 18,344 cycles, 18,140 | `make test` (fault runs) |
+| Same for averaging and LMMSE, short runs (target 2) | within 0.25 dB | pass | `make test` (runs `faded_averaging`, `faded_lmmse`, `faded_adaptive`) |
+| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 2.19 and 2.15 dB on seeds 2, 5 and 6 with the reset values (missed) | `make adaptive-grid` |
+| Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
+| Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 55.8 cycles a segment, also when every segment retries | `make test` (run `solve_seed1`) |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.2 cycles a segment, 48.8 when every segment retries, 41.1 on the MRC fallback | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,770 cycles | `make test` (run `eq_full`) |
