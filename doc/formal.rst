@@ -181,7 +181,7 @@ depth in cycles from reset, counted from the first cycle after reset.
      - abc bmc3
      - bounded, depth 16
      - pass
-     - 166 s
+     - 234 s
    * - ingress events
      - event_in_order_a, event_of_open_slot_a, event_binding_a,
        two_slots_at_most_a, slot_emitted_in_bound_a,

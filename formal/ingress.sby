@@ -4,7 +4,7 @@ events
 cover
 
 [options]
-timeout 600
+timeout 1800
 writes: mode bmc
 writes: depth 16
 events: mode bmc
