@@ -345,5 +345,13 @@ the specification:
   cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
+- A full `.ci/run` in a fresh clone with an empty HOME took 49 minutes on an
+  8-core machine at commit 0a220a8, over the aim of about 30: lint and make
+  test about 28 minutes (elab, 26 minutes, and formal beside it) and the
+  mutants about 20. make test gave 279 passed and 4 failed, the four runs
+  that are now listed above, and formal 2 of 7, because two proofs did not
+  read the estimator table package and the ingress write proof passed its
+  10-minute limit beside make test. Both were fixed and each proof passed
+  alone afterwards. The mutants gave 29 passed and 0 failed.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
