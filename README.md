@@ -262,9 +262,14 @@ Failing runs (dv/known_failures.txt):
   and output lane is bit-exact. For the adaptive users of the last two, at
   -5 dB on one and two PRBs, the block then chooses by predicted MSE where
   the model takes the default estimator, so the estimates differ too. This
-  is one disagreement in the SNR state of low readings, and its cause was
-  not found. A low reading that the block reports as a high band is the kind
-  of saturated number that the choice must never take as real.
+  is one disagreement in the SNR state of low readings. By reading, its cause
+  is in tce_stats_quality: the high state is taken when the rounded SNR
+  passes 50 dB before num is tested, and when num is zero or negative that
+  SNR comes from the log of its wrapped magnitude, so a low reading is
+  reported as high. Testing num first is the likely fix, which was not made
+  or run in this release. A low reading that the block reports as a high
+  band is the kind of saturated number that the choice must never take as
+  real.
 - `report_small_dft`: the choice by predicted MSE never offers DFT smoothing
   to an allocation below the comb factor, so no adaptive user reaches the
   small-allocation fallback that the run looks for. The run needs a forced
