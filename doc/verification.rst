@@ -1059,15 +1059,17 @@ Each test is one line of dv/top/runs.txt. Run one with
        ahead of a record) written between its detection and its write, all
        reports bit for bit
    * - report_small_dft
-     - REPORT_CTRL set, one slot on a 48-PRB carrier with pilots
-       {2, 5, 8, 11}, users with the DFT estimator on fewer PRBs than their
-       comb factor (1 PRB at D = 2, 4 and 8, 3 PRBs at D = 4 and 7 at
-       D = 8), at the limit (n = D) and on 16 PRBs at D = 2, and two
-       adaptive users below D at D = 2 and 4 with the reset class map. The
-       adaptive users get a two-tap channel of 2 us at 22 dB below the
-       others, redrawn until the model wants DFT for each at one pilot
-       symbol at least
-     - every estimate, lane and report beat bit for bit, and beat 18 + j of
+     - REPORT_CTRL set and EST_RULE set to DFT smoothing, one slot on a
+       48-PRB carrier with pilots {2, 5, 8, 11}, users with the DFT
+       estimator on fewer PRBs than their comb factor (1 PRB at D = 2, 4
+       and 8, 3 PRBs at D = 4 and 7 at D = 8), at the limit (n = D) and on
+       16 PRBs at D = 2, and two adaptive users on one PRB at D = 8 (one
+       pilot a symbol each). The adaptive users cannot be
+       measured, so they want their default estimator, and the choice by
+       predicted MSE never offers DFT smoothing below D, so this is the only
+       way an adaptive user reaches the size fallback
+     - every estimate, lane and report beat bit for bit, the model's choice
+       of every adaptive user at EST_WHY_SMALL (6), and beat 18 + j of
        each forced DFT user read against the size rule: linear with
        EST_WHY_SMALL (6) below D, DFT with EST_WHY_FORCED (0) from D on
    * - lmmse_multi

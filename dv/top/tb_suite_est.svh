@@ -489,30 +489,6 @@ class tb_est_suite;
     return count;
   endfunction
 
-  // Redraw the adaptive users until the class map wants DFT at a pilot symbol of each.
-  // Every draw validates the slot again, so the slot order check is put back each time.
-  function int draw_adaptive(tb_slot slot, tb_user adaptive[$], real spread, real gain);
-    bit had_previous = env.model.have_previous;
-    int unsigned previous = env.model.previous_slot;
-    for (int attempt = 1; attempt <= 32; attempt++) begin
-      tb_user missing[$];
-      env.model.have_previous = had_previous;
-      env.model.previous_slot = previous;
-      env.model.validate(slot);
-      env.gen.make_pilots(slot);
-      env.gen.synthesize(slot);
-      env.model.have_previous = had_previous;
-      env.model.previous_slot = previous;
-      missing.delete();
-      foreach (adaptive[i]) begin
-        if (small_fallbacks(slot, adaptive[i]) == 0) missing.push_back(adaptive[i]);
-      end
-      if (missing.size() == 0) return attempt;
-      if (attempt < 32) foreach (missing[i]) draw_channel(missing[i], spread, gain);
-    end
-    return 0;
-  endfunction
-
   // Print the measurement and the expected choice of every user and pilot symbol
   function int show_small_choices(tb_slot slot);
     int fallbacks = 0;
@@ -599,18 +575,21 @@ class tb_est_suite;
              "%0d estimator beats of forced DFT users checked against the size rule", checked));
   endfunction
 
-  // DFT users below, at and above the comb factor, and adaptive users that want DFT,
-  // all with sounding reports
+  // DFT users below, at and above the comb factor, and unmeasured adaptive users whose
+  // default is DFT, all with sounding reports.
+  // The choice by predicted MSE never offers DFT below the comb factor, so an adaptive user
+  // reaches the size fallback only through the default estimator. One PRB at D = 8 holds at
+  // most two pilots, too few for the SNR and delay spread, so those users are never measured.
   task test_report_small_dft();
-    real weak_spread = 2.0e-6;
-    real weak_gain = 0.08;
     tb_user adaptive[$];
     tb_slot slot;
-    int attempts;
     int fallbacks;
     env.gen.max_timing_offset = 0.5e-6;
     base.setup(48);
     enable_reports();
+    est.default_est = EST_DFT;
+    write_rule();
+    progress("choice registers: reset biases, default estimator DFT smoothing");
     slot = env.gen.empty_slot(env.next_slot, 48, base.pilot_patterns[0]);
     slot.noise_sigma = 0.005;
 
@@ -624,20 +603,15 @@ class tb_est_suite;
     void'(report_user(slot, 15, 4, 1, 1, EST_DFT, 0.5e-6));
     void'(report_user(slot, 19, 8, 2, 6, EST_DFT, 0.5e-6));
 
-    // Place weak adaptive users with a long spread, which the reset class map sends to DFT
-    adaptive.push_back(report_user(slot, 27, 1, 0, 0, EST_ADAPTIVE, weak_spread, weak_gain));
-    adaptive.push_back(report_user(slot, 28, 3, 1, 3, EST_ADAPTIVE, weak_spread, weak_gain));
+    // Place adaptive users on one PRB at D = 8
+    adaptive.push_back(report_user(slot, 27, 1, 2, 0, EST_ADAPTIVE, 0.5e-6));
+    adaptive.push_back(report_user(slot, 28, 1, 2, 5, EST_ADAPTIVE, 0.5e-6));
     void'(report_user(slot, 31, 16, 0, 1, EST_DFT, 0.5e-6));
 
-    // Draw until the case is reached, then load the job from the last draw
-    attempts = draw_adaptive(slot, adaptive, weak_spread, weak_gain);
-    if (attempts == 0)
-      tb_error("no draw of 32 gave an adaptive user a DFT choice, so the case was not reached");
-    else progress($sformatf("adaptive users want DFT after %0d channel draws", attempts));
-    env.prepare(slot, 1'b0);
+    env.prepare(slot);
     env.plan(slot);
     progress($sformatf(
-             "slot %0d: %0d users on a %0d-PRB carrier, pilots %b, reset choice registers",
+             "slot %0d: %0d users on a %0d-PRB carrier, pilots %b",
              slot.slot,
              slot.users.size(),
              slot.carrier_prb,
@@ -646,6 +620,15 @@ class tb_est_suite;
     fallbacks = show_small_choices(slot);
     progress($sformatf("%0d pilot symbols expected with EST_WHY_SMALL", fallbacks));
     if (fallbacks == 0) tb_error("no choice falls back for its allocation size");
+
+    // Check that the model sends every adaptive user to the size fallback
+    foreach (adaptive[i]) begin
+      if (small_fallbacks(slot, adaptive[i]) == 0)
+        tb_error($sformatf(
+                 "adaptive user on PRB %0d is measured or keeps DFT, so the case is not reached",
+                 adaptive[i].prb_start
+                 ));
+    end
 
     env.run_planned();
     finish();
