@@ -73,18 +73,18 @@ def true_channel(gains, delays, realization, sym, subcarriers, antennas, timing=
 
 
 def group_choice(received, pilots, user):
-    """Estimator of an adaptive group by the class map: the lowest SNR and widest spread of its ports."""
+    """Estimator of an adaptive group by predicted MSE, from the measurements of its ports combined."""
     comb = user["comb"]
     positions = tce_model.pilot_positions(12 * user["prb_start"], 12 * user["prb_count"], comb, user["offset"])
     positions = positions[:len(pilots)]
-    snrs, spreads = [], []
+    measured = []
     for shift in user["shifts"]:
         own = received / pilots[:, None] * np.conj(tce_model.code(shift, len(positions)))[:, None]
         places, values = tce_model.despread(own, positions, comb)
-        snr, delay = tce_model.measure(places, values, 4 * comb, True)
-        snrs.append(snr)
-        spreads.append(delay)
-    return tce_model.choose(min(snrs), max(spreads), comb, user["prb_count"])[0]
+        measured.append(tce_model.measure_states(places, values, 4 * comb, True))
+    tce_model.RULE = tce_model.RULE or tce_model.read_rule()
+    return tce_model.choose_by_mse(tce_model.user_states(measured), comb, True, user["prb_count"],
+                                   tce_model.RULE[0], tce_model.RULE[1])[0]
 
 
 def group_estimates(received, pilots, user, policy, step):
