@@ -130,14 +130,19 @@ Every test runs these checks when its traffic has drained.
   first, last and fault.
 * Estimator choice. Every est_choice entry of tce_finterp that turns valid or
   changes is compared with the model's choice of doc/design/finterp.rst
-  (Selection) for its user and pilot index, in slot order: the estimator,
+  (Selection) for its slot, user and pilot index. The slot of an entry is
+  ctx_cfg.slot of its context in the cycle it is written, because the
+  entry itself carries no slot. The compared fields are the estimator,
   the reason, the bank, the spread class and the SNR band. The model takes
   the bit-accurate measurement of doc/design/stats.rst (SNR and delay spread)
   with its states, the noise gains computed from the rule, and the EST_BIAS,
   EST_LMMSE_GAIN and EST_RULE values that the test wrote, or the reset values
   of dv/tests/cases/est_rule.txt. An entry that never comes, or comes for a
-  user and pilot index the model does not expect, fails the run. A user that
-  a fault disturbs may skip its entries.
+  slot, user and pilot index the model does not expect, fails the run. The
+  entries of a user in a slot that a fault disturbed are not compared, and
+  may be missing. Where a slot number comes back in one run (after a reset)
+  and one of its slots was disturbed, that user and pilot index is not
+  compared in either slot, because the matching then relies on order.
 * Records. The records written to the ring are summed by code, slot and user
   and compared with the records the test expects, with their counts where
   the specification fixes them. REC_FALLBACK records are expected where the

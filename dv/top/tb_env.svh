@@ -523,16 +523,18 @@ class tb_env;
     end
   endfunction
 
-  // Compare every est_choice entry with the model's choice, per user and pilot index in slot
-  // order; a user that a fault disturbs may skip its entries
+  // Compare every est_choice entry with the model's choice for its slot, user and pilot index.
+  // The slot of an entry is that of its context when the entry is written.
   function void check_choices();
     tb_choice_t want        [int] [$];
     bit         skip        [int] [$];
     bit         loose       [int];
-    int         owner       [int] [$];
     int         taken       [int];
     int         checked = 0;
+    int         skipped = 0;
     int         wrong = 0;
+
+    // Collect the model's choices in slot order
     foreach (slots[i]) begin
       tb_slot slot = slots[i];
       if (!slot.has_job || !slot.job_valid) continue;
@@ -540,32 +542,43 @@ class tb_env;
         tb_user user = slot.users[u];
         if (!user.accepted) continue;
         for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++) begin
-          int k = est_key(u, 0, slot.pilot_index(s));
+          int k = choice_key(slot.slot, u, slot.pilot_index(s));
           if (!slot.pilot_mask[s]) continue;
           want[k].push_back(model.est.choose(model, slot, user, s));
           skip[k].push_back(user_disturbed.exists(key(slot.slot, u)) || user.absent);
-          owner[k].push_back(slot.slot);
-          if (skip[k][$]) loose[k] = 1'b1;
         end
       end
     end
+
+    // Match loosely where a slot number comes back after a disturbed slot of that number,
+    // because a skipped entry there shifts the order of the later slot's entries
+    foreach (skip[k]) begin
+      if (skip[k].size() < 2) continue;
+      foreach (skip[k][j]) if (skip[k][j]) loose[k] = 1'b1;
+    end
+
     foreach (choice_mon.seen[i]) begin
       tb_choice_obs_t got = choice_mon.seen[i];
-      int k = est_key(got.user, 0, got.pidx);
+      int k = choice_key(got.slot, got.user, got.pidx);
       tb_choice_t wanted_choice;
       if (!taken.exists(k)) taken[k] = 0;
-
-      // Skip the entries of a user and pilot index that a fault disturbed in
-      // any slot, because an entry skipped in one slot shifts the slot order
       if (loose.exists(k)) begin
         taken[k]++;
+        skipped++;
+        continue;
+      end
+
+      // Take any number of entries of a disturbed user
+      if (want.exists(k) && taken[k] >= want[k].size() && skip[k][$]) begin
+        skipped++;
         continue;
       end
       if (!want.exists(k) || taken[k] >= want[k].size()) begin
         wrong++;
         tb_error($sformatf(
-                 "est_choice of ctx %0d user %0d pidx %0d written at cycle %0d, none expected",
+                 "est_choice of ctx %0d slot %0d user %0d pidx %0d written at cycle %0d, none expected",
                  got.ctx,
+                 got.slot,
                  got.user,
                  got.pidx,
                  got.cycle
@@ -574,7 +587,10 @@ class tb_env;
       end
       wanted_choice = want[k][taken[k]];
       taken[k]++;
-      if (skip[k][taken[k]-1]) continue;
+      if (skip[k][taken[k]-1]) begin
+        skipped++;
+        continue;
+      end
       checked++;
       if (int'(got.entry.est) != wanted_choice.est || int'(got.entry.reason) != wanted_choice.reason ||
           int'(got.entry.bank) != wanted_choice.bank || int'(got.entry.spread_class) != wanted_choice.spread ||
@@ -582,7 +598,7 @@ class tb_env;
         wrong++;
         tb_error($sformatf(
                  "est_choice slot %0d user %0d pidx %0d: est %0d reason %0d bank %0d spread %0d band %0d, expected %0d %0d %0d %0d %0d",
-                 owner[k][taken[k]-1],
+                 got.slot,
                  got.user,
                  got.pidx,
                  got.entry.est,
@@ -598,16 +614,30 @@ class tb_env;
                  ));
       end
     end
+
+    // Report the entries that never came
     foreach (want[k]) begin
       int left = want[k].size() - (taken.exists(k) ? taken[k] : 0);
       if (loose.exists(k)) continue;
       for (int j = want[k].size() - left; j < want[k].size(); j++) begin
         if (skip[k][j]) continue;
         wrong++;
-        tb_error($sformatf("est_choice of user %0d pidx %0d never written", k / 64, k % 16));
+        tb_error(
+            $sformatf(
+            "est_choice of slot %0d user %0d pidx %0d never written", k / 256, (k / 16) % 16, k % 16
+            ));
       end
     end
-    progress($sformatf("%0d estimator choices checked, %0d differ from the model", checked, wrong));
+    progress($sformatf(
+             "%0d estimator choices checked, %0d of disturbed users skipped, %0d differ from the model",
+             checked,
+             skipped,
+             wrong
+             ));
+  endfunction
+
+  function int choice_key(int unsigned slot, int unsigned user, int unsigned pidx);
+    return (int'(slot) * 16 + int'(user)) * 16 + int'(pidx);
   endfunction
 
   function int est_key(int unsigned user, int unsigned port, int unsigned pidx);

@@ -517,6 +517,7 @@ endclass
 // One est_choice entry as it was written
 typedef struct {
   int              ctx;
+  int              slot;
   int              user;
   int              pidx;
   est_choice_t     entry;
@@ -548,6 +549,7 @@ class tb_choice_monitor;
             tb_choice_obs_t obs;
             if (!now.valid || now == last[c][u][p]) continue;
             obs.ctx   = c;
+            obs.slot  = int'(vif.ctx_slot[c]);
             obs.user  = u;
             obs.pidx  = p;
             obs.entry = now;

@@ -47,6 +47,11 @@ module tb_top;
   // Probe the estimator choice table of tce_finterp
   assign vif.est_choice = u_top.u_finterp.est_choice;
 
+  // Probe the slot of each context, which names the slot of a choice entry
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_slot
+    assign vif.ctx_slot[c] = 8'(u_top.u_finterp.ctx_cfg[c].slot);
+  end
+
   tb_env env;
   tb_corner_suite suite;
 

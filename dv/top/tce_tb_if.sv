@@ -42,6 +42,7 @@ interface tce_tb_if
 
   // Estimator choice probe
   est_choice_tab_t         est_choice;
+  logic            [  7:0] ctx_slot   [NUM_CTX];
 
   // Count every cycle from time zero
   longint unsigned         cycle = 0;
