@@ -41,7 +41,6 @@ module tce_fsmooth_feed
     output logic sat_event
 );
 
-  localparam int unsigned IDFT_STAGES = 3;
   localparam int unsigned FWD_STAGES = 4;
   localparam int unsigned INFLIGHT_W = 4;
   localparam int unsigned PORT_STEPS = 6;
@@ -86,150 +85,123 @@ module tce_fsmooth_feed
         + dly_row_t'(FS_DLY_QUARTER_ROWS / 2);
   endfunction
 
-  feed_state_e                                        state_q;
-  logic                                               abort_pending_q;
-  logic           [      FS_GROUPS-1:0]               job_ready;
-  logic           [      FS_GROUPS-1:0][         1:0] band_next_q;
-  logic           [      FS_GROUPS-1:0]               band_done_q;
-  logic                                               job_found;
-  logic                                               job_start;
-  logic                                               fwd_start;
-  group_t                                             job_pick;
+  feed_state_e                               state_q;
+  logic                                      abort_pending_q;
+  logic           [      FS_GROUPS-1:0]      job_ready;
+  logic           [      FS_GROUPS-1:0][1:0] band_next_q;
+  logic           [      FS_GROUPS-1:0]      band_done_q;
+  logic                                      job_found;
+  logic                                      job_start;
+  logic                                      fwd_start;
+  group_t                                    job_pick;
 
   // Job parameters
-  group_t                                             group_q;
-  logic           [                1:0]               band_q;
+  group_t                                    group_q;
+  logic           [                1:0]      band_q;
   // A job reads the plan fields of its group only
   /* verilator lint_off UNUSEDSIGNAL */
-  fs_group_info_t                                     info;
-  fs_group_info_t                                     fwd_info;
-  logic           [               24:0]               length_prod_q;
-  logic           [               29:0]               phase_prod_q;
+  fs_group_info_t                            info;
+  fs_group_info_t                            fwd_info;
+  logic           [               24:0]      length_prod_q;
+  logic           [               29:0]      phase_prod_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [        FS_PT_W-1:0]               points_q;
-  logic           [        FS_NT_W-1:0]               fwd_points_q;
-  index_t                                             start_q;
-  pilot_idx_t                                         pilots_q;
-  pilot_idx_t                                         base_q;
-  sc_ext_t                                            first_sc_q;
-  logic           [             SC_W:0]               keep_first_q;
-  logic           [             SC_W:0]               keep_end_q;
-  logic           [                2:0]               comb_shift_q;
-  dly_quarter_t                                       quarter_q;
-  logic                                               big_q;
-  logic           [        FS_NT_W-1:0]               job_fwd_points_q;
-  logic           [                2:0]               job_comb_shift_q;
-  sc_ext_t                                            job_first_sc_q;
-  logic           [             SC_W:0]               job_keep_first_q;
-  logic           [             SC_W:0]               job_keep_end_q;
+  logic           [        FS_PT_W-1:0]      points_q;
+  logic           [        FS_NT_W-1:0]      fwd_points_q;
+  index_t                                    start_q;
+  pilot_idx_t                                pilots_q;
+  pilot_idx_t                                base_q;
+  sc_ext_t                                   first_sc_q;
+  logic           [             SC_W:0]      keep_first_q;
+  logic           [             SC_W:0]      keep_end_q;
+  logic           [                2:0]      comb_shift_q;
+  dly_quarter_t                              quarter_q;
+  logic                                      big_q;
+  logic           [        FS_NT_W-1:0]      job_fwd_points_q;
+  logic           [                2:0]      job_comb_shift_q;
+  sc_ext_t                                   job_first_sc_q;
+  logic           [             SC_W:0]      job_keep_first_q;
+  logic           [             SC_W:0]      job_keep_end_q;
 
   // Jobs whose IDFT output is on its way to the delay buffer, oldest first
-  logic                                               job_push;
-  job_t                                               job_entry;
-  logic                                               job_room;
-  logic                                               job_waiting;
-  job_t                                               job_head;
-  logic                                               job_clear;
+  logic                                      job_push;
+  job_t                                      job_entry;
+  logic                                      job_room;
+  logic                                      job_waiting;
+  job_t                                      job_head;
+  logic                                      job_clear;
   // Only the queue's own checks use the count
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [ FS_DLY_QUARTER_W:0]               job_count;
+  logic           [ FS_DLY_QUARTER_W:0]      job_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  dly_quarter_t                                       row_head_q;
-  logic           [ FS_DLY_QUARTER_W:0]               quarters_used_q;
-  logic           [ FS_DLY_QUARTER_W:0]               quarters_needed;
-  logic           [FS_DLY_QUARTERS-1:0]               idft_ready_q;
+  dly_quarter_t                              row_head_q;
+  logic           [ FS_DLY_QUARTER_W:0]      quarters_used_q;
+  logic           [ FS_DLY_QUARTER_W:0]      quarters_needed;
+  logic           [FS_DLY_QUARTERS-1:0]      idft_ready_q;
 
   // Forward job
-  group_t                                             fwd_group_q;
-  dly_quarter_t                                       fwd_quarter_q;
-  logic                                               fwd_big_q;
-  dly_row_t                                           fwd_row0_q;
-  dly_row_t                                           fwd_row1_q;
-  logic           [        FS_PT_W-1:0]               fwd_pt_q;
+  group_t                                    fwd_group_q;
+  dly_quarter_t                              fwd_quarter_q;
+  logic                                      fwd_big_q;
+  dly_row_t                                  fwd_row0_q;
+  dly_row_t                                  fwd_row1_q;
+  logic           [        FS_PT_W-1:0]      fwd_pt_q;
 
   // Transform walk
-  logic                                               half_q;
-  logic           [           PORT_W:0]               port_q;
-  logic           [                9:0]               beat_q;
-  logic           [                9:0]               beats;
-  index_t                                             index_q;
-  logic                                               issue;
-  logic                                               transform_start;
-  logic                                               transform_end;
-  logic           [     INFLIGHT_W-1:0]               inflight_q;
-  logic           [                2:0]               step_q;
+  logic                                      half_q;
+  logic           [           PORT_W:0]      port_q;
+  logic           [                9:0]      beat_q;
+  logic           [                9:0]      beats;
+  logic                                      issue;
+  logic                                      transform_start;
+  logic                                      transform_end;
+  logic           [     INFLIGHT_W-1:0]      inflight_q;
+  logic           [                2:0]      step_q;
 
   // Port window
-  fs_port_t                                           port_info;
-  phase_t                                             step_raw;
-  phase_t                                             phase_step_q;
-  logic           [      FS_WINDOW_W:0]               window_cap_q;
-  window_t                                            window_pass_q;
-  logic           [      FS_WINDOW_W:0]               window_q;
-  logic           [               15:0]               neg_step_q;
-  logic           [               15:0]               neg_comb_step_q;
-  logic           [        FS_PT_W-1:0]               code_bins_q;
-  logic           [                2:0]               code_phase_q;
-  logic           [                2:0]               fwd_start_q;
-  logic           [               27:0]               fwd_delay_prod_q;
-  logic           [               27:0]               inv_delay_prod_q;
-  logic           [        FS_NT_W-1:0]               length_q;
-  logic           [        FS_NT_W-1:0]               fwd_delay_q;
-  logic           [        FS_PT_W-1:0]               inv_delay_q;
-  logic           [        FS_NT_W-1:0]               window_start_q;
-  index_t                                             inv_start_q;
-  logic           [        FS_PT_W-1:0]               inv_base_q;
-  phase_t                                             phase_first_q;
+  fs_port_t                                  port_info;
+  phase_t                                    step_raw;
+  phase_t                                    phase_step_q;
+  logic           [      FS_WINDOW_W:0]      window_cap_q;
+  window_t                                   window_pass_q;
+  logic           [      FS_WINDOW_W:0]      window_q;
+  logic           [               15:0]      neg_step_q;
+  logic           [               15:0]      neg_comb_step_q;
+  logic           [        FS_PT_W-1:0]      code_bins_q;
+  logic           [                2:0]      code_phase_q;
+  logic           [                2:0]      fwd_start_q;
+  logic           [               27:0]      fwd_delay_prod_q;
+  logic           [               27:0]      inv_delay_prod_q;
+  logic           [        FS_NT_W-1:0]      length_q;
+  logic           [        FS_NT_W-1:0]      fwd_delay_q;
+  logic           [        FS_PT_W-1:0]      inv_delay_q;
+  logic           [        FS_NT_W-1:0]      window_start_q;
+  index_t                                    inv_start_q;
+  logic           [        FS_PT_W-1:0]      inv_base_q;
+  phase_t                                    phase_first_q;
 
-  // IDFT pipeline
-  logic           [      IDFT_STAGES:1]               inv_valid_q;
-  logic           [      IDFT_STAGES:1]               inv_first_q;
-  logic           [      IDFT_STAGES:1]               inv_last_q;
-  logic           [      IDFT_STAGES:1]               inv_half_q;
-  index_t         [       FS_BANKS-1:0]               inv_index1_q;
-  pilot_idx_t     [       FS_BANKS-1:0]               inv_mirror2_q;
-  logic           [       FS_BANKS-1:0][         1:0] inv_sel3_q;
-
-  // Forward pipeline
-  logic           [       FWD_STAGES:1]               fwd_valid_q;
-  logic           [       FWD_STAGES:1]               fwd_first_q;
-  logic           [       FWD_STAGES:1]               fwd_last_q;
-  logic           [                2:1]               fwd_half_q;
-  index_t         [       FS_BANKS-1:0]               fwd_offset1_q;
-  logic           [       FS_BANKS-1:0][ FS_NT_W-1:0] fwd_delay2_q;
-  logic           [       FS_BANKS-1:0]               fwd_inside2_q;
-  logic           [       FS_BANKS-1:0]               fwd_inside3_q;
-  logic           [       FS_BANKS-1:0][         1:0] fwd_sel3_q;
-  cplx16_t        [     FS_ENGINES-1:0][FS_BANKS-1:0] fwd_value4_q;
-  fs_tag_t                                            tag_fresh;
-  fs_tag_t                                            tag_held_q;
-  fs_tag_t                                            issue_tag;
-  fs_tag_t        [      IDFT_STAGES:1]               inv_tag_q;
-  fs_tag_t        [       FWD_STAGES:1]               fwd_tag_q;
+  // Beat tags
+  fs_tag_t                                   tag_fresh;
+  fs_tag_t                                   tag_held_q;
+  fs_tag_t                                   issue_tag;
 
   assign info = groups[group_q];
   assign fwd_info = groups[fwd_group_q];
 
   // Per-port extension
-  logic                                       multi_q;
-  index_t                                     total_last;
-  logic                                       ext_needed;
-  logic                                       ext_start;
-  logic                                       ext_started_q;
-  logic                                       ext_abort;
-  logic                                       ext_busy;
-  logic    [     PORT_W:0]                    ext_ports_q;
-  logic    [MAX_PORTS-1:0][              2:0] ext_shifts_q;
-  phase_t  [MAX_PORTS-1:0]                    ext_steps_q;
-  logic    [ FS_BANKS-1:0]                    ext_buf_rd_en;
-  logic    [ FS_BANKS-1:0][  FS_IN_ROW_W-1:0] ext_buf_rd_addr;
-  logic    [ FS_BANKS-1:0]                    ext_rd_en;
-  logic    [ FS_BANKS-1:0][ FS_EXT_ROW_W-1:0] ext_rd_addr;
-  cplx16_t [ FS_BANKS-1:0][      MAX_ANT-1:0] ext_rd_data;
-  logic    [ FS_BANKS-1:0]                    inv_ext2_q;
-  logic    [ FS_BANKS-1:0][FS_EXT_ADDR_W-1:0] inv_ext_addr2_q;
-  logic    [ FS_BANKS-1:0]                    inv_ext3_q;
-  logic    [ FS_BANKS-1:0][              1:0] inv_ext_sel3_q;
+  logic                                      multi_q;
+  logic                                      ext_needed;
+  logic                                      ext_start;
+  logic                                      ext_started_q;
+  logic                                      ext_abort;
+  logic                                      ext_busy;
+  logic    [     PORT_W:0]                   ext_ports_q;
+  logic    [MAX_PORTS-1:0][             2:0] ext_shifts_q;
+  phase_t  [MAX_PORTS-1:0]                   ext_steps_q;
+  logic    [ FS_BANKS-1:0]                   ext_buf_rd_en;
+  logic    [ FS_BANKS-1:0][ FS_IN_ROW_W-1:0] ext_buf_rd_addr;
+  logic    [ FS_BANKS-1:0]                   ext_rd_en;
+  logic    [ FS_BANKS-1:0][FS_EXT_ROW_W-1:0] ext_rd_addr;
+  cplx16_t [ FS_BANKS-1:0][     MAX_ANT-1:0] ext_rd_data;
 
   // Pick the lowest group among those with the lowest sub-band whose pilots
   // have arrived, so that the first sub-band of every group is done early
@@ -575,7 +547,6 @@ module tce_fsmooth_feed
   // A job that starts before its group's last pilot has arrived ends below the
   // received count, so it has no upper extension and its lower edge blocks lie
   // below that count too. The received count then stands for the pilot count.
-  assign total_last = index_t'(pilots_q) - index_t'(1);
   assign ext_needed = multi_q
       && ((start_q < 0) || (start_q + index_t'(points_q) > index_t'(pilots_q)));
   assign ext_start = (state_q == FEED_EXT) && ext_needed && !ext_started_q
@@ -631,183 +602,46 @@ module tce_fsmooth_feed
     end
   end
 
-  // Step the first pilot index of each beat
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      index_q <= transform_end ? '0 : index_q + index_t'(FS_BANKS);
-    end else if (state_q == FEED_JOB || state_q == FEED_PORT) begin
-      index_q <= '0;
-    end
-  end
-
-  // IDFT stage 1: pilot indices of the beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inv_valid_q <= '0;
-    end else begin
-      inv_valid_q <= {inv_valid_q[IDFT_STAGES-1:1], issue && (state_q == FEED_INV)};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    inv_first_q <= {inv_first_q[IDFT_STAGES-1:1], beat_q == '0};
-    inv_last_q  <= {inv_last_q[IDFT_STAGES-1:1], beat_q == beats - 10'd1};
-    inv_half_q  <= {inv_half_q[IDFT_STAGES-1:1], half_q};
-    inv_tag_q   <= {inv_tag_q[IDFT_STAGES-1:1], issue_tag};
-    for (int j = 0; j < FS_BANKS; j++) begin
-      inv_index1_q[j] <= start_q + index_q + index_t'(j);
-    end
-  end
-
-  // IDFT stage 2: mirror indices outside the allocation, then add the base
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < FS_BANKS; j++) begin
-      index_t mirrored;
-      index_t last_pilot;
-      last_pilot = index_t'(pilots_q) - index_t'(1);
-      if (inv_index1_q[j] < 0) begin
-        mirrored = -inv_index1_q[j];
-        if (mirrored > last_pilot) begin
-          mirrored = last_pilot;
-        end
-      end else if (inv_index1_q[j] > last_pilot) begin
-        mirrored = (last_pilot <<< 1) - inv_index1_q[j];
-        if (mirrored < 0) begin
-          mirrored = '0;
-        end
-      end else begin
-        mirrored = inv_index1_q[j];
-      end
-      inv_mirror2_q[j] <= base_q + pilot_idx_t'(mirrored);
-      inv_ext2_q[j] <= multi_q && ((inv_index1_q[j] < 0) || (inv_index1_q[j] > total_last));
-      inv_ext_addr2_q[j] <= (inv_index1_q[j] < 0) ? FS_EXT_ADDR_W'(inv_index1_q[j] - start_q)
-          : FS_EXT_ADDR_W'(FS_EXT_HALF) + FS_EXT_ADDR_W'(index_t'(points_q) - index_t'(1)
-          - (inv_index1_q[j] - start_q));
-    end
-  end
-
-  // IDFT stage 3: read the four banks, or the builder's block while it runs
-  always_comb begin
-    buf_rd_en   = '0;
-    buf_rd_addr = '0;
-    ext_rd_en   = '0;
-    ext_rd_addr = '0;
-    if (inv_valid_q[2]) begin
-      for (int j = 0; j < FS_BANKS; j++) begin
-        buf_rd_en[inv_mirror2_q[j][1:0]]   = 1'b1;
-        buf_rd_addr[inv_mirror2_q[j][1:0]] = inv_mirror2_q[j][FS_PILOT_W-1:2];
-        if (inv_ext2_q[j]) begin
-          ext_rd_en[inv_ext_addr2_q[j][1:0]]   = 1'b1;
-          ext_rd_addr[inv_ext_addr2_q[j][1:0]] = inv_ext_addr2_q[j][FS_EXT_ADDR_W-1:2];
-        end
-      end
-    end else if (state_q == FEED_EXT) begin
-      buf_rd_en   = ext_buf_rd_en;
-      buf_rd_addr = ext_buf_rd_addr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < FS_BANKS; j++) begin
-      inv_sel3_q[j]     <= inv_mirror2_q[j][1:0];
-      inv_ext3_q[j]     <= inv_ext2_q[j];
-      inv_ext_sel3_q[j] <= inv_ext_addr2_q[j][1:0];
-    end
-  end
-
-  // Forward stage 1: offset of each point from the window start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_valid_q <= '0;
-    end else begin
-      fwd_valid_q <= {fwd_valid_q[FWD_STAGES-1:1], issue && (state_q == FEED_FWD)};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fwd_first_q <= {fwd_first_q[FWD_STAGES-1:1], beat_q == '0};
-    fwd_last_q  <= {fwd_last_q[FWD_STAGES-1:1], beat_q == beats - 10'd1};
-    fwd_half_q  <= {fwd_half_q[1], half_q};
-    fwd_tag_q   <= {fwd_tag_q[FWD_STAGES-1:1], issue_tag};
-    for (int j = 0; j < FS_BANKS; j++) begin
-      fwd_offset1_q[j] <= index_q + index_t'(j) - index_t'(window_start_q);
-    end
-  end
-
-  // Forward stage 2: wrap the offset and test it against the window
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < FS_BANKS; j++) begin
-      index_t offset;
-      offset = fwd_offset1_q[j];
-      if (offset < 0) begin
-        offset = offset + index_t'(fwd_points_q);
-      end
-      fwd_delay2_q[j]  <= FS_NT_W'(offset);
-      fwd_inside2_q[j] <= offset < index_t'(length_q);
-    end
-  end
-
-  // Forward stage 3: read the IDFT output inside the window
-  logic [FS_BANKS-1:0][FS_NT_W:0] fwd_position;
-
-  always_comb begin
-    dly_rd_en   = '0;
-    dly_rd_addr = '0;
-    for (int j = 0; j < FS_BANKS; j++) begin
-      fwd_position[j] = (FS_NT_W + 1)'(inv_base_q) + (FS_NT_W + 1)'(fwd_delay2_q[j]);
-      if (fwd_position[j] >= (FS_NT_W + 1)'(fwd_pt_q)) begin
-        fwd_position[j] = fwd_position[j] - (FS_NT_W + 1)'(fwd_pt_q);
-      end
-      if (fwd_valid_q[2] && fwd_inside2_q[j]) begin
-        dly_rd_en[fwd_position[j][1:0]] = 1'b1;
-        dly_rd_addr[fwd_position[j][1:0]] = dly_row_t'(fwd_position[j] >> 2)
-            + (fwd_half_q[2] ? fwd_row1_q : fwd_row0_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < FS_BANKS; j++) begin
-      fwd_sel3_q[j]    <= fwd_position[j][1:0];
-      fwd_inside3_q[j] <= fwd_inside2_q[j];
-    end
-  end
-
-  // Forward stage 4: zero the points outside the window
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < FS_ENGINES; e++) begin
-      for (int j = 0; j < FS_BANKS; j++) begin
-        fwd_value4_q[e][j] <= fwd_inside3_q[j] ? dly_rd_data[e][fwd_sel3_q[j]] : '0;
-      end
-    end
-  end
-
-  // Push the beat to the four engines
-  always_comb begin
-    engine_push = inv_valid_q[IDFT_STAGES] || fwd_valid_q[FWD_STAGES];
-    for (int e = 0; e < FS_ENGINES; e++) begin
-      engine_beat[e] = '0;
-      if (fwd_valid_q[FWD_STAGES]) begin
-        engine_beat[e].inverse = 1'b0;
-        engine_beat[e].points  = DFT_SIZE_W'(fwd_points_q);
-        engine_beat[e].tag     = fwd_tag_q[FWD_STAGES];
-        engine_beat[e].first   = fwd_first_q[FWD_STAGES];
-        engine_beat[e].last    = fwd_last_q[FWD_STAGES];
-        engine_beat[e].x       = fwd_value4_q[e];
-      end else begin
-        engine_beat[e].inverse = 1'b1;
-        engine_beat[e].points  = DFT_SIZE_W'(points_q);
-        engine_beat[e].tag     = inv_tag_q[IDFT_STAGES];
-        engine_beat[e].first   = inv_first_q[IDFT_STAGES];
-        engine_beat[e].last    = inv_last_q[IDFT_STAGES];
-        for (int j = 0; j < FS_BANKS; j++) begin
-          engine_beat[e].x[j] = inv_ext3_q[j]
-              ? ext_rd_data[inv_ext_sel3_q[j]][inv_half_q[IDFT_STAGES] ? e + FS_ENGINES : e]
-              : buf_rd_data[inv_sel3_q[j]][inv_half_q[IDFT_STAGES] ? e + FS_ENGINES : e];
-        end
-      end
-    end
-  end
+  // Read the pilots, extension points and IDFT output of each beat
+  tce_fsmooth_read u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue          (issue),
+      .inverse        (state_q == FEED_INV),
+      .forward        (state_q == FEED_FWD),
+      .transform_end  (transform_end),
+      .index_clear    (state_q == FEED_JOB || state_q == FEED_PORT),
+      .first_beat     (beat_q == '0),
+      .last_beat      (beat_q == beats - 10'd1),
+      .half           (half_q),
+      .issue_tag      (issue_tag),
+      .first_index    (start_q),
+      .pilots         (pilots_q),
+      .base           (base_q),
+      .multi_port     (multi_q),
+      .points         (points_q),
+      .fwd_points     (fwd_points_q),
+      .fwd_idft_points(fwd_pt_q),
+      .window_start   (window_start_q),
+      .window_length  (length_q),
+      .idft_base      (inv_base_q),
+      .fwd_row0       (fwd_row0_q),
+      .fwd_row1       (fwd_row1_q),
+      .ext_active     (state_q == FEED_EXT),
+      .ext_buf_rd_en  (ext_buf_rd_en),
+      .ext_buf_rd_addr(ext_buf_rd_addr),
+      .ext_rd_en      (ext_rd_en),
+      .ext_rd_addr    (ext_rd_addr),
+      .ext_rd_data    (ext_rd_data),
+      .buf_rd_en      (buf_rd_en),
+      .buf_rd_addr    (buf_rd_addr),
+      .buf_rd_data    (buf_rd_data),
+      .dly_rd_en      (dly_rd_en),
+      .dly_rd_addr    (dly_rd_addr),
+      .dly_rd_data    (dly_rd_data),
+      .engine_push    (engine_push),
+      .engine_beat    (engine_beat)
+  );
 
   // Describe each transform to the collector
   assign xform_push = transform_start;
@@ -837,10 +671,6 @@ module tce_fsmooth_feed
 
   // Check invariants
 `ifndef SYNTHESIS
-  one_pipeline_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(inv_valid_q[IDFT_STAGES] && fwd_valid_q[FWD_STAGES]));
-
   inflight_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight_q) <= FWD_STAGES + 1);
 
