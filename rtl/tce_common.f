@@ -104,6 +104,8 @@ rtl/tce_solve.sv
 rtl/tce_eq.sv
 rtl/tce_dft_twiddle.sv
 rtl/tce_dft_butterfly.sv
+rtl/tce_dft_input.sv
+rtl/tce_dft_space.sv
 rtl/tce_dft_stage.sv
 rtl/tce_dft_lane.sv
 rtl/tce_dft_reorder.sv

@@ -64,22 +64,19 @@ module tce_dft_lane
   order_addr_t                               wr_pos;
   order_addr_t                               frame_base;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-      in_sof_q   <= 1'b0;
-    end else begin
-      in_valid_q <= in_valid;
-      in_sof_q   <= in_valid && in_sof;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      in_info_q <= in_info;
-      in_word_q <= in_word;
-    end
-  end
+  // Register the incoming word
+  tce_dft_input u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_sof   (in_sof),
+      .in_info  (in_info),
+      .in_word  (in_word),
+      .out_valid(in_valid_q),
+      .out_sof  (in_sof_q),
+      .out_info (in_info_q),
+      .out_word (in_word_q)
+  );
 
   // Step the digit-reversed index, fastest digit last
   always_comb begin

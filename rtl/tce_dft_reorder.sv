@@ -112,11 +112,8 @@ module tce_dft_reorder
   shift_t                                       store_shift;
   record_t    [REC_DEPTH-1:0]                   records;
   logic       [   REC_AW-1:0]                   rec_wr_idx;
-  rec_count_t                                   rec_alloc;
   rec_count_t                                   rec_done;
   rec_count_t                                   rec_read;
-  buf_count_t                                   used;
-  buf_count_t                                   used_next;
   logic                                         frame_free;
   words_t                                       frame_words;
 
@@ -190,25 +187,21 @@ module tce_dft_reorder
     end
   end
 
-  // Track memory and record space, with the free count in a register
-  assign used_next = used + buf_count_t'(in_valid) - (frame_free ? buf_count_t'(frame_words) : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      used       <= '0;
-      free_words <= buf_count_t'(ORDER_WORDS);
-      rec_alloc  <= '0;
-    end else begin
-      used       <= used_next;
-      free_words <= buf_count_t'(ORDER_WORDS) - used_next;
-      if (in_valid && in_sof) begin
-        rec_alloc <= rec_alloc + 1'b1;
-      end
-    end
-  end
-
-  assign free_frames = rec_count_t'(REC_DEPTH) - (rec_alloc - rec_read);
-
+  // Track memory and record space
+  tce_dft_space #(
+      .WORDS(ORDER_WORDS)
+  ) u_space (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_sof     (in_sof),
+      .frame_free (frame_free),
+      .frame_words(frame_words),
+      .rec_done   (rec_done),
+      .rec_read   (rec_read),
+      .free_words (free_words),
+      .free_frames(free_frames)
+  );
   // --------------------------------------------------------------------------
   // Read in natural order, four outputs a beat
   // --------------------------------------------------------------------------
@@ -422,14 +415,6 @@ module tce_dft_reorder
 `ifndef SYNTHESIS
   push_accepted_a :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> fifo_in_ready);
-
-  used_in_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      used <= buf_count_t'(ORDER_WORDS) && free_words == buf_count_t'(ORDER_WORDS) - used);
-
-  records_in_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rec_alloc - rec_read) <= rec_count_t'(REC_DEPTH));
 
   exponent_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)

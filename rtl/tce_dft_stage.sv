@@ -60,11 +60,8 @@ module tce_dft_stage
   logic                       wr_eof;
   record_t    [REC_DEPTH-1:0] records;
   logic       [   REC_AW-1:0] rec_wr_idx;
-  rec_count_t                 rec_alloc;
   rec_count_t                 rec_done;
   rec_count_t                 rec_read;
-  buf_count_t                 used;
-  buf_count_t                 used_next;
   logic                       frame_free;
   words_t                     frame_words;
   radix_t                     wr_radix;
@@ -72,22 +69,18 @@ module tce_dft_stage
   logic       [          4:0] wr_len;
 
   // Register the incoming word
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_valid <= 1'b0;
-      wr_sof   <= 1'b0;
-    end else begin
-      wr_valid <= in_valid;
-      wr_sof   <= in_valid && in_sof;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      wr_info <= in_info;
-      wr_word <= in_word;
-    end
-  end
+  tce_dft_input u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_sof   (in_sof),
+      .in_info  (in_info),
+      .in_word  (in_word),
+      .out_valid(wr_valid),
+      .out_sof  (wr_sof),
+      .out_info (wr_info),
+      .out_word (wr_word)
+  );
 
   assign wr_radix = PLAN_RADIX[STAGE][wr_info.plan];
   assign wr_mag_total = (wr_sof ? '0 : wr_mag) | word_magnitude(wr_word);
@@ -152,25 +145,21 @@ module tce_dft_stage
     end
   end
 
-  // Track buffer and record space, with the free count in a register
-  assign used_next = used + buf_count_t'(in_valid) - (frame_free ? buf_count_t'(frame_words) : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      used       <= '0;
-      free_words <= buf_count_t'(BUF_WORDS);
-      rec_alloc  <= '0;
-    end else begin
-      used       <= used_next;
-      free_words <= buf_count_t'(BUF_WORDS) - used_next;
-      if (in_valid && in_sof) begin
-        rec_alloc <= rec_alloc + 1'b1;
-      end
-    end
-  end
-
-  assign free_frames = rec_count_t'(REC_DEPTH) - (rec_alloc - rec_read);
-
+  // Track buffer and record space
+  tce_dft_space #(
+      .WORDS(BUF_WORDS)
+  ) u_space (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_sof     (in_sof),
+      .frame_free (frame_free),
+      .frame_words(frame_words),
+      .rec_done   (rec_done),
+      .rec_read   (rec_read),
+      .free_words (free_words),
+      .free_frames(free_frames)
+  );
 
   // --------------------------------------------------------------------------
   // Read side
@@ -494,14 +483,6 @@ module tce_dft_stage
 
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  used_in_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      used <= buf_count_t'(BUF_WORDS) && free_words == buf_count_t'(BUF_WORDS) - used);
-
-  records_in_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rec_alloc - rec_read) <= rec_count_t'(REC_DEPTH));
-
   serializer_free_at_load_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ser_load |-> !ser_busy || (ser_k == ser_radix - 1'b1));
@@ -509,10 +490,6 @@ module tce_dft_stage
   credit_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       words_in_flight <= out_free_words + buf_count_t'(out_valid));
-
-  first_word_starts_record_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_sof |->
-      (rec_alloc - rec_done) != '0);
 `endif
 
 endmodule

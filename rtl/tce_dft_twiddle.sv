@@ -38,27 +38,11 @@ module tce_dft_twiddle
   // Read a chunked table. Each row is read with a constant row index and
   // the rows are muxed after, because Yosys would otherwise build one ROM
   // of the whole table, over the flow's 4,096-bit limit.
-  function automatic coef_t sin_1024(logic [8:0] index);
+  function automatic coef_t read_rows(coef_t rows[3][128], logic [8:0] index);
     case (index[8:7])
-      2'd0: return TW_SIN_1024[0][index[6:0]];
-      2'd1: return TW_SIN_1024[1][index[6:0]];
-      default: return TW_SIN_1024[2][index[6:0]];
-    endcase
-  endfunction
-
-  function automatic coef_t cos_729(logic [8:0] index);
-    case (index[8:7])
-      2'd0: return TW_COS_729[0][index[6:0]];
-      2'd1: return TW_COS_729[1][index[6:0]];
-      default: return TW_COS_729[2][index[6:0]];
-    endcase
-  endfunction
-
-  function automatic coef_t sin_729(logic [8:0] index);
-    case (index[8:7])
-      2'd0: return TW_SIN_729[0][index[6:0]];
-      2'd1: return TW_SIN_729[1][index[6:0]];
-      default: return TW_SIN_729[2][index[6:0]];
+      2'd0: return rows[0][index[6:0]];
+      2'd1: return rows[1][index[6:0]];
+      default: return rows[2][index[6:0]];
     endcase
   endfunction
 
@@ -68,8 +52,8 @@ module tce_dft_twiddle
     coef_t near;
     coef_t far;
     index = {1'b0, turn.a1024[7:0]};
-    near  = sin_1024(index);
-    far   = sin_1024(9'd256 - index);
+    near  = read_rows(TW_SIN_1024, index);
+    far   = read_rows(TW_SIN_1024, 9'd256 - index);
     case (turn.a1024[9:8])
       2'd0: begin
         turn_1024.re = far;
@@ -100,8 +84,8 @@ module tce_dft_twiddle
     upper_125   = turn.c125 > 7'd62;
     index_729   = upper_729 ? 9'(10'd729 - turn.b729) : turn.b729[8:0];
     index_125   = upper_125 ? 6'(7'd125 - turn.c125) : turn.c125[5:0];
-    turn_729.re = cos_729(index_729);
-    turn_729.im = upper_729 ? -sin_729(index_729) : sin_729(index_729);
+    turn_729.re = read_rows(TW_COS_729, index_729);
+    turn_729.im = upper_729 ? -read_rows(TW_SIN_729, index_729) : read_rows(TW_SIN_729, index_729);
     turn_125.re = TW_COS_125[index_125];
     turn_125.im = upper_125 ? -TW_SIN_125[index_125] : TW_SIN_125[index_125];
   end

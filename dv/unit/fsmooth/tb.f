@@ -19,6 +19,8 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/tce_eq_sine.sv
 rtl/tce_dft_twiddle.sv
 rtl/tce_dft_butterfly.sv
+rtl/tce_dft_input.sv
+rtl/tce_dft_space.sv
 rtl/tce_dft_stage.sv
 rtl/tce_dft_lane.sv
 rtl/tce_dft_reorder.sv
