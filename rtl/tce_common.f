@@ -12,6 +12,7 @@ rtl/tce_fsmooth_table_pkg.sv
 rtl/tce_fsmooth_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
+rtl/tce_flush_generation.sv
 rtl/tce_ram_sp_macro.sv
 rtl/tce_ram_sp_tile.sv
 rtl/tce_ram_sp.sv

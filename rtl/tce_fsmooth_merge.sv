@@ -77,20 +77,17 @@ module tce_fsmooth_merge
     need_t smooth_got;
   } prb_count_t;
 
-  // Flush generations
+  // Count the flushes of each context
   gen_t [NUM_CTX-1:0] gen_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (ctx_flush[ctx]) begin
-          gen_q[ctx] <= gen_q[ctx] + GEN_W'(1);
-        end
-      end
-    end
-  end
+  tce_flush_generation #(
+      .WIDTH(GEN_W)
+  ) u_generation (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ctx_flush),
+      .generation(gen_q)
+  );
 
   function automatic logic is_live(gen_t gen, ctx_t ctx, gen_t [NUM_CTX-1:0] current,
                                    logic [NUM_CTX-1:0] flush);

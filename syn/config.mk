@@ -9,7 +9,7 @@ TCE_TOP ?= tce_top
 export TCE_BUILD TCE_TOP
 
 # Shared package and primitives, needed by every unit on its own
-TCE_PRIMITIVES := tce_est_rule_pkg tce_pkg tce_fifo tce_skid tce_ram_sp tce_ram_sp_macro tce_ram_sp_tile \
+TCE_PRIMITIVES := tce_est_rule_pkg tce_pkg tce_fifo tce_skid tce_flush_generation tce_ram_sp tce_ram_sp_macro tce_ram_sp_tile \
   tce_ram_1r1w tce_ram_1r1w_macro tce_ram_1r1w_tile tce_secded_enc tce_secded_dec \
   tce_reset_sync tce_phase_trig tce_eq_sine
 
