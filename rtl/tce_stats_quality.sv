@@ -295,10 +295,12 @@ module tce_stats_quality
     normalized_q   <= (rounded > 32'(SPREAD_LIMIT)) ? SPREAD_LIMIT : 11'(rounded);
     gap_pos5_q     <= gap_pos4_q;
     spread_high3_q <= spread_high2_q;
+    // Read the SNR only when num is positive, because the log of a
+    // negative num is taken of its wrapped magnitude and reads high
     if (none_q[5]) begin
       snr_state_q <= MEAS_NONE;
       snr_q       <= '0;
-    end else if (!den_pos4_q || (snr_round_q > 32'(SNR_HIGH_LIMIT))) begin
+    end else if (!den_pos4_q || (num_pos4_q && (snr_round_q > 32'(SNR_HIGH_LIMIT)))) begin
       snr_state_q <= MEAS_HIGH;
       snr_q       <= SNR_HIGH_LIMIT;
     end else if (!num_pos4_q || (snr_round_q < 32'(SNR_LOW_LIMIT))) begin
