@@ -278,7 +278,7 @@ pilot RE (|h|^2 over the noise variance of a sample). The factor 49321 is
      - T = 0 (no three estimates at spacing S in a row)
      - 0
    * - 3, high
-     - den <= 0, or snr > 800 (50 dB)
+     - den <= 0, or num > 0 and snr > 800 (50 dB)
      - 800
    * - 2, low
      - num <= 0, or snr < -320 (-20 dB)
