@@ -12,6 +12,7 @@ rtl/tce_fsmooth_table_pkg.sv
 rtl/tce_fsmooth_pkg.sv
 rtl/tce_fifo.sv
 rtl/tce_skid.sv
+rtl/tce_flush_generation.sv
 rtl/tce_ram_sp_macro.sv
 rtl/tce_ram_sp_tile.sv
 rtl/tce_ram_sp.sv
@@ -104,12 +105,15 @@ rtl/tce_solve.sv
 rtl/tce_eq.sv
 rtl/tce_dft_twiddle.sv
 rtl/tce_dft_butterfly.sv
+rtl/tce_dft_input.sv
+rtl/tce_dft_space.sv
 rtl/tce_dft_stage.sv
 rtl/tce_dft_lane.sv
 rtl/tce_dft_reorder.sv
 rtl/tce_dft.sv
 rtl/tce_fsmooth_in.sv
 rtl/tce_fsmooth_ext.sv
+rtl/tce_fsmooth_read.sv
 rtl/tce_fsmooth_feed.sv
 rtl/tce_fsmooth_collect.sv
 rtl/tce_fsmooth_out.sv

@@ -19,6 +19,8 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/tce_eq_sine.sv
 rtl/tce_dft_twiddle.sv
 rtl/tce_dft_butterfly.sv
+rtl/tce_dft_input.sv
+rtl/tce_dft_space.sv
 rtl/tce_dft_stage.sv
 rtl/tce_dft_lane.sv
 rtl/tce_dft_reorder.sv
@@ -26,6 +28,7 @@ rtl/tce_dft.sv
 rtl/tce_fsmooth_in.sv
 rtl/tce_phase_trig.sv
 rtl/tce_fsmooth_ext.sv
+rtl/tce_fsmooth_read.sv
 rtl/tce_fsmooth_feed.sv
 rtl/tce_fsmooth_collect.sv
 rtl/tce_fsmooth_out.sv
