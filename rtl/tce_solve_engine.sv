@@ -71,6 +71,7 @@ module tce_solve_engine
   logic [B_AW-1:0] b_rd_addr;
   logic [W_AW-1:0] w_rd_addr;
 
+  // Read words of the operation in turn, one case for each RAM
   always_comb begin
     int a_idx;
     int b_idx;
@@ -79,48 +80,33 @@ module tce_solve_engine
     int k;
     j = int'(ctx0.j);
     k = int'(ctx0.k);
-    a_idx = A_PN;
-    b_idx = B_KR;
-    w_idx = W_SUM;
+
     unique case (op0)
-      OP_CHOL: begin
-        a_idx = A_LX + k;
-        w_idx = (first0 && ctx0.fac) ? W_GRAM + j : W_SUM;
-      end
-      OP_BASE: w_idx = W_GRAM;
-      OP_INV: begin
-        a_idx = A_LX + k;
-        b_idx = (ctx0.fac ? B_KM : B_KR) + k;
-      end
-      OP_DOTA: begin
-        b_idx = B_KR + k;
-        w_idx = W_ROW + j;
-      end
-      OP_DOTG: begin
-        a_idx = A_AN + k;
-        b_idx = B_AN + j;
-        w_idx = W_GRAM + j;
-      end
-      OP_Z: begin
-        a_idx = A_AN + j;
-        b_idx = B_KR + k;
-        w_idx = W_ROW + j;
-      end
-      OP_ZMRC: a_idx = A_AN + j;
-      OP_V: begin
-        a_idx = A_ZN + k;
-        b_idx = B_KM + j;
-        w_idx = W_ROW + j;
-      end
-      OP_U: begin
-        a_idx = A_VN + k;
-        b_idx = B_KM + k;
-        w_idx = W_ROW + j;
-      end
-      OP_SQ: b_idx = B_KM + j;
-      OP_RNDA, OP_RNDZ, OP_RNDV, OP_RNDW: w_idx = W_ROW + j;
-      default: ;
+      OP_CHOL, OP_INV: a_idx = A_LX + k;
+      OP_DOTG: a_idx = A_AN + k;
+      OP_Z, OP_ZMRC: a_idx = A_AN + j;
+      OP_V: a_idx = A_ZN + k;
+      OP_U: a_idx = A_VN + k;
+      default: a_idx = A_PN;
     endcase
+
+    unique case (op0)
+      OP_INV: b_idx = (ctx0.fac ? B_KM : B_KR) + k;
+      OP_DOTA, OP_Z: b_idx = B_KR + k;
+      OP_DOTG: b_idx = B_AN + j;
+      OP_V, OP_SQ: b_idx = B_KM + j;
+      OP_U: b_idx = B_KM + k;
+      default: b_idx = B_KR;
+    endcase
+
+    unique case (op0)
+      OP_BASE: w_idx = W_GRAM;
+      OP_CHOL: w_idx = (first0 && ctx0.fac) ? W_GRAM + j : W_SUM;
+      OP_DOTG: w_idx = W_GRAM + j;
+      OP_DOTA, OP_Z, OP_V, OP_U, OP_RNDA, OP_RNDZ, OP_RNDV, OP_RNDW: w_idx = W_ROW + j;
+      default: w_idx = W_SUM;
+    endcase
+
     a_rd_addr = A_AW'(int'(turn_q) * A_WORDS + a_idx);
     b_rd_addr = B_AW'(int'(turn_q) * B_WORDS + b_idx);
     w_rd_addr = W_AW'(int'(turn_q) * W_WORDS + w_idx);

@@ -27,6 +27,54 @@ module tce_solve_prog
     return WIDE && x >= 3'(CMUL_LANES);
   endfunction
 
+  // Phase that follows the last layer row of a phase
+  function automatic phase_e phase_after(input phase_e phase);
+    unique case (phase)
+      PH_A: return PH_RNDA;
+      PH_RNDA: return PH_GRAM;
+      PH_GRAM: return PH_CHOL;
+      PH_Z: return PH_RNDZ;
+      PH_RNDZ: return PH_V;
+      PH_V: return PH_RNDV;
+      PH_RNDV: return PH_U;
+      PH_U: return PH_RNDW;
+      PH_RNDW: return PH_SQ;
+      PH_SQ: return PH_NV;
+      default: return PH_END;
+    endcase
+  endfunction
+
+  // Move to the next layer row, or to the next phase after the last one
+  function automatic thread_ctx_t next_row(input thread_ctx_t current);
+    thread_ctx_t result;
+    result = current;
+    if (current.j == LAST_LAYER) begin
+      result.j = '0;
+      result.phase = phase_after(current.phase);
+    end else begin
+      result.j = current.j + 3'd1;
+    end
+    return result;
+  endfunction
+
+  // Move to the other half, then to the next term, then to the next row
+  function automatic thread_ctx_t next_term(input thread_ctx_t current, input logic split,
+                                            input logic k_end, input logic [2:0] k_restart);
+    thread_ctx_t result;
+    result = current;
+    if (!current.h && split) begin
+      result.h = 1'b1;
+    end else if (!k_end) begin
+      result.h = 1'b0;
+      result.k = current.k + 3'd1;
+    end else begin
+      result   = next_row(current);
+      result.h = 1'b0;
+      result.k = (current.j == LAST_LAYER) ? 3'd0 : k_restart;
+    end
+    return result;
+  endfunction
+
   // Give the term range a value on every path, because a variable left unassigned
   // on some path of an always_comb holds its value and forms a loop in synthesis
   always_comb begin
@@ -106,51 +154,36 @@ module tce_solve_prog
             op = OP_ROWFIN;
             next.k = '0;
             next.h = 1'b0;
+            next.step = 3'd0;
             if (ctx.j == last_idx) begin
               next.j = '0;
-              next.step = 3'd0;
               next.phase = ctx.fac ? PH_Z : PH_A;
             end else begin
               next.j = ctx.j + 3'd1;
-              next.step = 3'd0;
             end
           end
         end
 
-        // Whiten the channel, A = Kr Hn
-        PH_A: begin
+        // Whiten the channel (A = Kr Hn), and form Z = An^H Kr, rows l = j over antennas i = k
+        PH_A, PH_Z: begin
           if (mrc) begin
-            op   = OP_AMRC;
+            op   = (ctx.phase == PH_A) ? OP_AMRC : OP_ZMRC;
             last = 1'b1;
-            if (ctx.j == LAST_LAYER) begin
-              next.j = '0;
-              next.phase = PH_RNDA;
-            end else begin
-              next.j = ctx.j + 3'd1;
-            end
+            next = next_row(ctx);
           end else begin
-            op = OP_DOTA;
-            first = (ctx.h == 1'b0);
-            last = (ctx.h == top_half(ctx.k));
-            if (ctx.h == 1'b0 && top_half(ctx.k)) begin
-              next.h = 1'b1;
+            op = (ctx.phase == PH_A) ? OP_DOTA : OP_Z;
+            if (ctx.phase == PH_A) begin
+              first = (ctx.h == 1'b0);
+              last  = (ctx.h == top_half(ctx.k));
             end else begin
-              next.h = 1'b0;
-              if (ctx.k == LAST_ANT) begin
-                next.k = '0;
-                if (ctx.j == LAST_LAYER) begin
-                  next.j = '0;
-                  next.phase = PH_RNDA;
-                end else begin
-                  next.j = ctx.j + 3'd1;
-                end
-              end else begin
-                next.k = ctx.k + 3'd1;
-              end
+              first = (ctx.k == (ctx.h ? 3'(CMUL_LANES) : 3'd0));
+              last  = (ctx.k == LAST_ANT);
             end
+            next = next_term(ctx, top_half(ctx.k), ctx.k == LAST_ANT, 3'd0);
           end
         end
 
+        // Round a result row
         PH_RNDA, PH_RNDZ, PH_RNDV, PH_RNDW: begin
           unique case (ctx.phase)
             PH_RNDA: op = OP_RNDA;
@@ -159,19 +192,9 @@ module tce_solve_prog
             default: op = OP_RNDW;
           endcase
           last   = (ctx.j == LAST_LAYER);
+          next   = next_row(ctx);
           next.k = '0;
           next.h = 1'b0;
-          if (ctx.j == LAST_LAYER) begin
-            next.j = '0;
-            unique case (ctx.phase)
-              PH_RNDA: next.phase = PH_GRAM;
-              PH_RNDZ: next.phase = PH_V;
-              PH_RNDV: next.phase = PH_U;
-              default: next.phase = PH_SQ;
-            endcase
-          end else begin
-            next.j = ctx.j + 3'd1;
-          end
         end
 
         // Gram matrix by columns, G[l][m] with l = k and m = j
@@ -179,58 +202,10 @@ module tce_solve_prog
           op = OP_DOTG;
           first = (ctx.h == 1'b0);
           last = (ctx.h == WIDE);
-          if (ctx.h == 1'b0 && WIDE) begin
-            next.h = 1'b1;
-          end else begin
-            next.h = 1'b0;
-            if (mrc || ctx.k == LAST_LAYER) begin
-              if (ctx.j == LAST_LAYER) begin
-                next.phase = PH_CHOL;
-                next.fac = 1'b1;
-                next.j = '0;
-                next.k = '0;
-                next.step = 3'd0;
-              end else begin
-                next.j = ctx.j + 3'd1;
-                next.k = ctx.j + 3'd1;
-              end
-            end else begin
-              next.k = ctx.k + 3'd1;
-            end
-          end
-        end
-
-        // Z = An^H Kr, rows l = j over antennas i = k
-        PH_Z: begin
-          if (mrc) begin
-            op   = OP_ZMRC;
-            last = 1'b1;
-            if (ctx.j == LAST_LAYER) begin
-              next.j = '0;
-              next.phase = PH_RNDZ;
-            end else begin
-              next.j = ctx.j + 3'd1;
-            end
-          end else begin
-            op = OP_Z;
-            first = (ctx.k == (ctx.h ? 3'(CMUL_LANES) : 3'd0));
-            last = (ctx.k == LAST_ANT);
-            if (ctx.h == 1'b0 && top_half(ctx.k)) begin
-              next.h = 1'b1;
-            end else begin
-              next.h = 1'b0;
-              if (ctx.k == LAST_ANT) begin
-                next.k = '0;
-                if (ctx.j == LAST_LAYER) begin
-                  next.j = '0;
-                  next.phase = PH_RNDZ;
-                end else begin
-                  next.j = ctx.j + 3'd1;
-                end
-              end else begin
-                next.k = ctx.k + 3'd1;
-              end
-            end
+          next = next_term(ctx, WIDE, mrc || ctx.k == LAST_LAYER, ctx.j + 3'd1);
+          if (next.phase == PH_CHOL) begin
+            next.fac  = 1'b1;
+            next.step = 3'd0;
           end
         end
 
@@ -245,36 +220,15 @@ module tce_solve_prog
             k_last  = mrc ? ctx.j : LAST_LAYER;
           end
           first = (ctx.k == k_first);
-          last  = (ctx.k == k_last);
-          if (ctx.h == 1'b0 && WIDE) begin
-            next.h = 1'b1;
-          end else begin
-            next.h = 1'b0;
-            if (ctx.k == k_last) begin
-              if (ctx.j == LAST_LAYER) begin
-                next.j = '0;
-                next.k = '0;
-                next.phase = (ctx.phase == PH_V) ? PH_RNDV : PH_RNDW;
-              end else begin
-                next.j = ctx.j + 3'd1;
-                if (ctx.phase == PH_V) next.k = mrc ? ctx.j + 3'd1 : 3'd0;
-                else next.k = ctx.j + 3'd1;
-              end
-            end else begin
-              next.k = ctx.k + 3'd1;
-            end
-          end
+          last = (ctx.k == k_last);
+          next = next_term(ctx, WIDE, ctx.k == k_last,
+                           (ctx.phase == PH_V && !mrc) ? 3'd0 : ctx.j + 3'd1);
         end
 
         // Column sums of |Km|^2, row k = j
         PH_SQ: begin
-          op = OP_SQ;
-          if (ctx.j == LAST_LAYER) begin
-            next.j = '0;
-            next.phase = PH_NV;
-          end else begin
-            next.j = ctx.j + 3'd1;
-          end
+          op   = OP_SQ;
+          next = next_row(ctx);
         end
 
         PH_NV: begin
