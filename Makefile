@@ -161,26 +161,35 @@ mutants-draw:
 mutants-equiv:
 	$(PYTHON) scripts/mutants.py equiv
 
-# Each formal task is <sby file>:<task>, run one after the other. A task that
-# fails, errs or times out fails the target.
-FORMAL_TASKS := finterp:prove finterp:cover job:bmc job:cover \
-	ingress:writes ingress:events ingress:cover
+# Each formal task is <sby file>:<task>, listed longest first and run
+# FORMAL_JOBS at a time. A task that fails, errs or times out fails the target.
+FORMAL_TASKS := ingress:writes ingress:events job:cover finterp:cover job:bmc \
+	ingress:cover finterp:prove
+FORMAL_JOBS ?= 2
+FORMAL_RESULTS := $(addprefix build/formal/,$(addsuffix .result,$(subst :,-,$(FORMAL_TASKS))))
 
 formal:
-	@mkdir -p build/formal
-	@passed=0; failed=0; start=$$SECONDS; \
-	for entry in $(FORMAL_TASKS); do \
-	  name=$${entry%%:*}; task=$${entry##*:}; log=build/formal/$$name-$$task.log; \
-	  echo "formal: $$name $$task"; \
-	  if (cd formal && sby -f --prefix ../build/formal/$$name $$name.sby $$task) > $$log 2>&1; then \
-	    passed=$$((passed + 1)); echo "PASS formal_$${name}_$$task"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL formal_$${name}_$$task (see $$log)"; \
-	  fi; \
-	  grep -h "summary: Elapsed clock time" $$log | tail -n 1; \
+	@mkdir -p build/formal && rm -f $(FORMAL_RESULTS)
+	@start=$$SECONDS; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_RESULTS); \
+	passed=0; failed=0; \
+	for result in $(FORMAL_RESULTS); do \
+	  if [ "$$(cat $$result 2>/dev/null)" = pass ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "formal run time $$((SECONDS - start)) s"; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Run one task and keep its outcome, so that the other tasks still run
+build/formal/%.result:
+	@name=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); log=build/formal/$*.log; \
+	echo "formal: $$name $$task"; \
+	if (cd formal && sby -f --prefix ../build/formal/$$name $$name.sby $$task) > $$log 2>&1; then \
+	  echo pass > $@; echo "PASS formal_$${name}_$$task"; \
+	else \
+	  echo fail > $@; echo "FAIL formal_$${name}_$$task (see $$log)"; \
+	fi; \
+	grep -h "summary: Elapsed clock time" $$log | tail -n 1
 
 # Line and branch coverage of rtl/ over every unit and top-level run
 coverage:

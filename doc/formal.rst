@@ -14,9 +14,11 @@ Running
 -------
 
 ``make formal`` runs every task in the list ``FORMAL_TASKS`` of the Makefile,
-one after the other, and prints ``PASS formal_<file>_<task>`` or
-``FAIL formal_<file>_<task>`` for each, then a line with the counts and the
-run time. A task fails when its assertion fails, when a cover statement is not
+two at a time (``FORMAL_JOBS``), and prints ``PASS formal_<file>_<task>`` or
+``FAIL formal_<file>_<task>`` for each as it ends, then a line with the counts
+and the run time. The list starts with the longest task (ingress writes), so
+the other six run beside it and the target takes about as long as that task
+alone. A task fails when its assertion fails, when a cover statement is not
 reached, when the tools report an error, and when it runs out of time. Work
 directories and logs go to build/formal/.
 
