@@ -266,7 +266,7 @@ def run_row(row, root, timeout):
     if reason:
         return identifier, reason
     results = regress.run_tests(target / "tree", target / "build", [run_name], parallel=1,
-                                quiet=True, jobs=1, extra_flags=["-Wno-fatal"], timeout=timeout)
+                                quiet=True, jobs=2, extra_flags=["-Wno-fatal"], timeout=timeout)
     status = results.get(run_name, "fail")
     return identifier, {"pass": "survived", "fail": "killed", "nobuild": "no build",
                         "timeout": "time-out"}[status]
@@ -283,6 +283,10 @@ def run(reuse=False, only=()):
     print(f"{len(rows)} mutants of units {', '.join(sorted(units)) or '(none)'}")
     root = pathlib.Path("build/mutants").resolve()
     known = regress.read_known(pathlib.Path(".").resolve())
+
+    # Share the compiler cache of make test, so that a mutant recompiles only
+    # the C++ that its line changes
+    regress.use_compiler_cache(pathlib.Path(".").resolve())
     passed = failed = 0
 
     # The unmutated tree must pass every run first. Runs that the last make test
@@ -305,8 +309,17 @@ def run(reuse=False, only=()):
         timeouts[run_name] = int(max(60, 5 * regress.DURATIONS.get(run_name, 60)))
         print(f"baseline {run_name}: {baseline.get(run_name)}, time-out {timeouts[run_name]} s")
 
+    # Start the mutants of the largest test builds first
+    test_of = {run[0]: name for name, folder, _ in regress.find_tests(pathlib.Path("."))
+               for run in regress.read_runs(name, folder)}
+
+    def build_size(row):
+        obj = pathlib.Path("build") / test_of.get(row[6], row[6]) / "obj"
+        return sum(path.stat().st_size for path in obj.glob("*.cpp"))
+
     outcomes = {}
-    live_rows = [row for row in rows if baseline.get(row[6]) == "pass"]
+    live_rows = sorted((row for row in rows if baseline.get(row[6]) == "pass"), key=build_size,
+                       reverse=True)
     for row in rows:
         if baseline.get(row[6]) != "pass":
             outcomes[row[0]] = "baseline fails"
