@@ -270,11 +270,12 @@ from a mapping that does not aim at timing.
      - ctrl input (rec_base) to u_queue.req_addr_q
      - ``make synth SYN_TOP=tce_ras`` at 0766074
    * - tce_ingress
-     - 31,023
+     - 76,875
      - 0
-     - +530.3
-     - ctx_cfg input to idle_inc
-     - ``make synth SYN_TOP=tce_ingress`` at abc0ca5, flat
+     - -279.5
+     - ctx_cfg input through the job queue's entry write (u_jobq.mem_q)
+     - ``make synth SYN_TOP=tce_ingress SYNTH_HIERARCHICAL=0 SYN_CORES=2
+       ABC_AREA=1`` at 61d1074, flat, area script
    * - tce_finterp
      - 60,017
      - 12
@@ -283,9 +284,17 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_finterp`` at 0f4a518, flat
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
-hierarchical settings above on RTL that is on main. The tce_ingress and
-tce_finterp rows come from flat runs of earlier versions of the RTL and
-have not been run again. tce_solve has no row (see below).
+hierarchical settings above on RTL that is on main. The tce_finterp row comes
+from a flat run of an earlier version of the RTL and has not been run again.
+tce_solve has no row (see below).
+
+tce_ingress fails at the slow corner. Its worst path starts at the ctx_cfg
+input, with the 813.6 ps input budget, and takes about 2,100 ps of logic
+through an add chain to the entry registers of the record job queue
+(u_jobq.mem_q). Its worst path between flops, from u_track.timer_slot_q to the
+same registers, meets with +294.9 ps. The run took 65 minutes in Yosys on the
+loaded machine, 634 s of it in ABC. It replaces the earlier flat figure of
+31,023 cells and +530.3 ps, measured at abc0ca5.
 
 Size of the DMA and the job unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
