@@ -17,7 +17,13 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
     "--x-assign", "unique", "--x-initial", "unique",
     "-CFLAGS", "-O1",
+    "--output-groups", "8",
 ]
+# Unit testbenches keep their reference models in loops over every context,
+# user and symbol. Verilator unrolls those loops into single C++ functions of
+# up to 18 MB (tb_ingress), which take most of a unit build, so unit tests are
+# built with a lower unroll limit.
+UNIT_FLAGS = ["--unroll-stmts", "1000"]
 WAIVERS = "rtl/tce_lint.vlt"
 # Wall-clock limits: the default top level with the 14 solver lanes took up to
 # 17 minutes to build on a loaded machine, and the longest runs over ten
@@ -77,7 +83,9 @@ def build(tree, name, folder, top, build_root, jobs, extra_flags=()):
     out = build_root / name
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
-    command = ["verilator", *VERILATOR_FLAGS, *extra_flags, "-j", str(jobs), "--Mdir", str(out / "obj"),
+    unit_flags = UNIT_FLAGS if top != "tb_top" else []
+    command = ["verilator", *VERILATOR_FLAGS, *unit_flags, *extra_flags, "-j", str(jobs),
+               "--Mdir", str(out / "obj"),
                "--top-module", top, WAIVERS, "-f", str(folder.relative_to(tree) / "tb.f")]
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
