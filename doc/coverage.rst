@@ -148,5 +148,30 @@ failed, as it does in ``make test``. Their points are counted.
 The statistics unit misses the line target. The 11 user cover points were all
 hit. tce_dft and tce_fsmooth are not in the design yet, so they are not in the
 figures. A full ``make coverage`` took over an hour on the shared machine,
-almost all of it in the C++ builds of the instrumented tests, so it is too
-long for the per-landing CI run.
+almost all of it in the C++ builds of the instrumented tests.
+
+A rerun of ``make coverage`` (``--parallel 3``) on commit 61d1074 was started
+and stopped after 44 minutes, when 5 of the 21 instrumented builds were done
+(dma, dft, eq_layout, formal_sva and fsmooth) and no run had started. The
+machine allows three Verilator builds at a time across all users, and the
+run shared them with the CI run measured in doc/verification.rst and with
+other builds. The figures above are therefore still those of the older tree,
+and no figure was measured on 61d1074.
+
+Coverage in CI
+--------------
+
+``make coverage`` is not part of ``.ci/run``. It builds every test a second
+time with instrumentation, and ``.ci/run`` does not yet meet its time aim
+without it (doc/verification.rst).
+
+The cheaper way is to instrument the builds of ``make test`` itself
+(``--coverage-line --coverage-user``) and write one data file a run, so that
+coverage needs no builds of its own. The cost is then the slower build and
+run of every test, and the merge and report. On tb_ingress, built with
+``--unroll-stmts 1000`` and ``-O1``, instrumentation took the C++ from 12.1 to
+13.4 MB, and ingress_default0 took 3.8 to 4.3 s of CPU time in three runs
+against 5.2 to 5.9 s without it, so it did not slow that run. The top-level
+runs, 5,129 of the 5,593 s of run time of ``make test`` in the CI run at
+99247d5, were not measured with instrumentation, so the cost for the whole of
+``make test`` is not known, and coverage stays out of CI until it is.

@@ -1428,6 +1428,113 @@ layout_late_pilots checks that pilots {9, 10, 11, 12} and {10, 11, 12, 13}
 are rejected, with REC_JOB_INVALID and the slot counted as a slot without a
 job.
 
+Continuous integration
+----------------------
+
+``.ci/run`` runs every check of a landing in a fresh clone and ends with the
+counts of passed and failed checks. It installs its packages, starts ``make
+elab`` and ``make formal`` in the background, runs the model check, the four
+lint targets side by side, ``make test`` and ``make mutants-ci``, and then
+waits for the two background targets. Each step prints the seconds since the
+start (``ci: make test done at <seconds> s``), so you can read the share of
+each step from the log.
+
+The elaboration check and the longest proof are single-threaded jobs of
+several minutes of CPU time. They keep normal priority, and ``make test`` and
+the mutants run at ``nice -n 10``, because beside a full ``make test`` at
+equal priority the elaboration check got about a third of a core and
+finished last. ``make formal`` runs two proofs at a time.
+
+Most of ``make elab`` is the Yosys part. In a run of syn/elab.tcl alone with
+time stamps on the loaded machine at 61d1074, the front end's PROC_MUX and
+OPT_EXPR passes took 316 and 484 s and ``check`` over 500 s of wall time. The
+twelve solver engines (tce_solve_operand, tce_solve_round and
+tce_solve_result) took most of PROC_MUX and ``check`` and half of OPT_EXPR,
+and the two tce_ls_calc instances took 180 s of OPT_EXPR.
+
+Builds
+~~~~~~
+
+scripts/regress.py starts the three top-level builds first, because they are
+the longest, then the unit builds, and runs each test's runs as soon as its
+build is done, the longest first. Verilator groups the generated C++ of every
+build into eight files (``--output-groups 8``) whatever the number of compile
+jobs, so that the same sources give the same files in ``make test`` and in a
+mutant run.
+
+Unit tests are built with ``--unroll-stmts 1000``. Their reference models loop
+over every context, user and symbol, and with the default limit Verilator
+unrolled those loops into single C++ functions. tb_ingress gave two of 17.8 MB
+each, 46.7 MB of C++ in all, and compiling one of them took 1,301 s on the
+loaded machine. With the lower limit its C++ is 12.1 MB and the whole build
+compiled in 208 s with three jobs on the same machine. ingress_default0
+printed the same lines, in 5.2 to 5.9 s of CPU time against 3.7 to 4.2 s with
+the default limit. The unit runs took 464 of the 5,593 s of run time of
+``make test`` in the CI run at 99247d5, so their slowdown costs far less than
+the builds save. Top-level builds keep the default limit, because their C++
+has no function of that size (the largest file is 2.3 MB) and the change in
+their run time was not measured.
+
+Mutants
+~~~~~~~
+
+``make mutants-ci`` takes the baseline of each mutant's run from the results
+of ``make test`` and builds each mutant in a copy of the tree with the
+compiler cache of ``make test`` (build/ccache), so that a group of C++ that
+the mutated line leaves unchanged can be taken from the cache instead of
+compiled again. Before, every mutant compiled its whole unit test alone with
+one job, which took up to 875 s for tb_ingress. The mutants of the largest
+unit builds start first, eight at a time with two compile jobs each. No
+mutant run of this session was timed with the shared cache, so how many
+groups a mutant takes from it is not measured.
+
+Times
+~~~~~
+
+The table gives the wall-clock time of each step of two runs of ``.ci/run``
+in a fresh clone with an empty HOME on the shared 8-core, 24 GB machine. The
+first ran commit 99247d5. The second ran the scripts described above, those
+of 29ae970, on the RTL of 61d1074, while other builds and two syntheses kept the
+load average at 13 to 23 and every Verilator build waited for one of the three
+build slots that the machine shares among its users. Elaboration and the
+proofs run beside the other steps, so the total is not their sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - 99247d5
+     - 29ae970 scripts
+   * - Packages and model check
+     - 43 s
+     - 70 s
+   * - Lint, four targets side by side
+     - 32 s
+     - 171 s
+   * - ``make elab``, beside the other steps
+     - 1,575 s
+     - 1,967 s
+   * - ``make formal``, beside the other steps
+     - 909 s
+     - 727 s
+   * - ``make test``
+     - 1,408 s
+     - no valid time
+   * - ``make mutants-ci``
+     - 1,149 s
+     - not run
+   * - Whole run
+     - 2,799 s
+     - not measured
+
+In the second run six builds (top, top_layout, dft, eq, eq_layout and
+finterp) passed the 40-minute build time-out of scripts/regress.py while they
+waited for a build slot, so ``make test`` has no valid time and the run was
+stopped before the mutants. The builds that ran passed their runs, the
+top-level runs of the reduced build included. The aim of about 30 minutes is
+therefore not shown to be met. ``make formal`` alone with two tasks at a time
+took 1,065 s on the same loaded machine and 536 s of CPU time.
+
 Cover points
 ------------
 
