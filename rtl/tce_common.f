@@ -93,6 +93,10 @@ rtl/tce_ras.sv
 rtl/tce_ingress.sv
 rtl/tce_ring.sv
 rtl/tce_ls.sv
+rtl/tce_finterp_pkg.sv
+rtl/tce_finterp_state.sv
+rtl/tce_finterp_open.sv
+rtl/tce_finterp_output.sv
 rtl/tce_finterp_avg.sv
 rtl/tce_finterp_select.sv
 rtl/tce_finterp_lmmse.sv

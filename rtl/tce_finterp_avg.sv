@@ -1,6 +1,7 @@
 // Bundle averaging front end
 module tce_finterp_avg
   import tce_pkg::*;
+  import tce_finterp_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -19,22 +20,13 @@ module tce_finterp_avg
     output logic [NUM_CTX-1:0] busy
 );
 
-  localparam int unsigned KEY_W = USER_W + PORT_W;
-  localparam int unsigned STREAMS = 1 << KEY_W;
-  localparam int unsigned BUNDLE_W = 8;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned SUM_W = 20;
   localparam int unsigned RECIP_W = 18;
   localparam int unsigned PROD_W = SUM_W + RECIP_W;
   localparam int unsigned FRAC_BITS = 16;
-  localparam int unsigned OPEN_W = KEY_W + 1;
   localparam int unsigned MAX_COUNT = 12;
 
-  // Bundle of a subcarrier, sc / 24 for every sc below 4,096
-  localparam int unsigned BUNDLE_MUL = 2731;
-
-  typedef logic [KEY_W-1:0] key_t;
-  typedef logic [BUNDLE_W-1:0] bundle_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef sum_t [MAX_ANT-1:0][1:0] sum_vec_t;
@@ -74,7 +66,6 @@ module tce_finterp_avg
     sum_vec_t   total;
   } token_t;
 
-
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef prod_t [MAX_ANT-1:0][1:0] prod_vec_t;
 
@@ -92,12 +83,6 @@ module tce_finterp_avg
 
   localparam recip_table_t AVG_RECIP = make_recip_table();
 
-  function automatic bundle_t bundle_of(sc_t sc);
-    logic [SC_W+11:0] product;
-    product = (SC_W + 12)'(sc) * (SC_W + 12)'(BUNDLE_MUL);
-    return bundle_t'(product >> 16);
-  endfunction
-
   // Pipeline control
   logic advance;
   logic pipe_en;
@@ -110,41 +95,32 @@ module tce_finterp_avg
   // --------------------------------------------------------------------------
   // Stage A: stream state and bundle close
   // --------------------------------------------------------------------------
-  logic                     in_ready_q;
-  logic                     a_valid_q;
-  ls_est_t                  a_item_q;
-  logic                     a_average_q;
-  bundle_t                  a_bundle_q;
-  logic                     a_phase_q;
-  logic                     a_fresh_q;
-  logic                     a_bypass_q;
-  avg_state_t               a_bypass_state_q;
-  avg_state_t               a_prev_hold_q;
-  logic       [STATE_W-1:0] state_rd_data;
-  avg_state_t               a_prev;
-  avg_state_t               a_cur;
-  token_t                   a_close_prev;
-  token_t                   a_close_cur;
-  token_t                   a_pass;
-  token_t                   a_token;
-  logic                     a_has_prev_close;
-  logic                     a_has_cur_close;
-  logic       [        1:0] a_tokens;
-  logic                     a_kill;
-  logic                     a_issue;
-  logic                     a_leave;
-  logic                     a_writes;
-  logic                     accept;
-  key_t                     in_key;
-  key_t                     a_key;
+  logic             in_ready_q;
+  logic             a_valid_q;
+  ls_est_t          a_item_q;
+  logic             a_average_q;
+  bundle_t          a_bundle_q;
+  logic             a_phase_q;
+  avg_state_t       a_prev;
+  avg_state_t       a_cur;
+  token_t           a_close_prev;
+  token_t           a_close_cur;
+  token_t           a_pass;
+  token_t           a_token;
+  logic             a_has_prev_close;
+  logic             a_has_cur_close;
+  logic       [1:0] a_tokens;
+  logic             a_kill;
+  logic             a_issue;
+  logic             a_leave;
+  logic             a_writes;
+  logic             accept;
 
-  logic                     t_valid_q;
-  logic                     t_free;
+  logic             t_valid_q;
+  logic             t_free;
 
-  assign in_key = {in_item.user, in_item.port};
-  assign a_key = {a_item_q.user, a_item_q.port};
-  assign a_kill = a_valid_q && ctx_flush[a_item_q.ctx];
-  assign accept = in_valid && in_ready;
+  assign a_kill   = a_valid_q && ctx_flush[a_item_q.ctx];
+  assign accept   = in_valid && in_ready;
   assign in_ready = in_ready_q && (!a_valid_q || a_leave);
 
   // Hold the input off during reset
@@ -154,14 +130,6 @@ module tce_finterp_avg
     end else begin
       in_ready_q <= 1'b1;
     end
-  end
-
-  // Keep the RAM word, which is valid only in the cycle after the read
-  assign a_prev = a_bypass_q ? a_bypass_state_q :
-      a_fresh_q ? avg_state_t'(state_rd_data) : a_prev_hold_q;
-
-  always_ff @(posedge clk) begin
-    a_prev_hold_q <= a_prev;
   end
 
   // Update the open bundle
@@ -195,40 +163,41 @@ module tce_finterp_avg
     a_has_cur_close  = a_average_q && a_item_q.last;
   end
 
+  // Token of a closed bundle
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tags of the item and the bundle fields of the state are read
+  function automatic token_t bundle_token(ls_est_t item, avg_state_t state, logic last);
+    token_t token;
+    token.tag.ctx    = item.ctx;
+    token.tag.user   = item.user;
+    token.tag.port   = item.port;
+    token.tag.pidx   = item.pidx;
+    token.tag.sym    = item.sym;
+    token.tag.pos_lo = state.first_pos;
+    token.tag.pos_hi = state.last_pos;
+    token.tag.two    = state.count != count_t'(1);
+    token.tag.first  = !state.emitted;
+    token.tag.last   = last;
+    token.tag.fault  = state.fault;
+    token.count      = state.count;
+    token.total      = state.total;
+    return token;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Form the tokens
   always_comb begin
-    a_close_prev.tag.ctx    = a_item_q.ctx;
-    a_close_prev.tag.user   = a_item_q.user;
-    a_close_prev.tag.port   = a_item_q.port;
-    a_close_prev.tag.pidx   = a_item_q.pidx;
-    a_close_prev.tag.sym    = a_item_q.sym;
-    a_close_prev.tag.pos_lo = a_prev.first_pos;
-    a_close_prev.tag.pos_hi = a_prev.last_pos;
-    a_close_prev.tag.two    = a_prev.count != count_t'(1);
-    a_close_prev.tag.first  = !a_prev.emitted;
-    a_close_prev.tag.last   = 1'b0;
-    a_close_prev.tag.fault  = a_prev.fault;
-    a_close_prev.count      = a_prev.count;
-    a_close_prev.total      = a_prev.total;
+    a_close_prev      = bundle_token(a_item_q, a_prev, 1'b0);
+    a_close_cur       = bundle_token(a_item_q, a_cur, 1'b1);
 
-    a_close_cur             = a_close_prev;
-    a_close_cur.tag.pos_lo  = a_cur.first_pos;
-    a_close_cur.tag.pos_hi  = a_cur.last_pos;
-    a_close_cur.tag.two     = a_cur.count != count_t'(1);
-    a_close_cur.tag.first   = !a_cur.emitted;
-    a_close_cur.tag.last    = 1'b1;
-    a_close_cur.tag.fault   = a_cur.fault;
-    a_close_cur.count       = a_cur.count;
-    a_close_cur.total       = a_cur.total;
-
-    a_pass                  = a_close_prev;
-    a_pass.tag.pos_lo       = a_item_q.sc;
-    a_pass.tag.pos_hi       = a_item_q.sc;
-    a_pass.tag.two          = 1'b0;
-    a_pass.tag.first        = a_item_q.first;
-    a_pass.tag.last         = a_item_q.last;
-    a_pass.tag.fault        = a_item_q.fault;
-    a_pass.count            = count_t'(1);
+    a_pass            = a_close_prev;
+    a_pass.tag.pos_lo = a_item_q.sc;
+    a_pass.tag.pos_hi = a_item_q.sc;
+    a_pass.tag.two    = 1'b0;
+    a_pass.tag.first  = a_item_q.first;
+    a_pass.tag.last   = a_item_q.last;
+    a_pass.tag.fault  = a_item_q.fault;
+    a_pass.count      = count_t'(1);
     for (int ant = 0; ant < MAX_ANT; ant++) begin
       a_pass.total[ant][0] = sum_t'(a_item_q.h[ant].re);
       a_pass.total[ant][1] = sum_t'(a_item_q.h[ant].im);
@@ -251,43 +220,37 @@ module tce_finterp_avg
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid_q  <= 1'b0;
-      a_fresh_q  <= 1'b0;
-      a_bypass_q <= 1'b0;
-      a_phase_q  <= 1'b0;
-    end else begin
-      a_fresh_q <= accept;
-      if (in_ready) begin
-        a_valid_q  <= in_valid && !ctx_flush[in_item.ctx];
-        a_bypass_q <= a_writes && (a_key == in_key);
-        a_phase_q  <= 1'b0;
-      end else if (a_issue) begin
-        a_phase_q <= 1'b1;
-      end
+      a_valid_q <= 1'b0;
+      a_phase_q <= 1'b0;
+    end else if (in_ready) begin
+      a_valid_q <= in_valid && !ctx_flush[in_item.ctx];
+      a_phase_q <= 1'b0;
+    end else if (a_issue) begin
+      a_phase_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      a_item_q         <= in_item;
-      a_average_q      <= in_average;
-      a_bundle_q       <= bundle_of(in_item.sc);
-      a_bypass_state_q <= a_cur;
+      a_item_q    <= in_item;
+      a_average_q <= in_average;
+      a_bundle_q  <= bundle_of(in_item.sc);
     end
   end
 
-  // Stream state RAM, written as each averaging item leaves stage A
-  tce_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(STREAMS)
-  ) u_state_ram (
+  // Stream state, written as each averaging item leaves stage A
+  tce_finterp_state #(
+      .WIDTH(STATE_W)
+  ) u_state (
       .clk    (clk),
-      .wr_en  (a_writes),
-      .wr_addr(a_key),
-      .wr_data(a_cur),
+      .rst_n  (rst_n),
+      .step   (in_ready),
       .rd_en  (accept),
-      .rd_addr(in_key),
-      .rd_data(state_rd_data)
+      .rd_key (stream_key(in_item.user, in_item.port)),
+      .wr_en  (a_writes),
+      .wr_key (stream_key(a_item_q.user, a_item_q.port)),
+      .wr_data(a_cur),
+      .rd_data(a_prev)
   );
 
   // --------------------------------------------------------------------------
@@ -319,14 +282,20 @@ module tce_finterp_avg
   logic       m1_valid_q;
   point_tag_t m1_tag_q;
   prod_vec_t  m1_prod_q;
+  logic       m2_valid_q;
+  point_tag_t m2_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m1_valid_q <= 1'b0;
-    end else if (pipe_en) begin
-      m1_valid_q <= t_valid_q && !t_kill;
-    end else if (m1_valid_q && ctx_flush[m1_tag_q.ctx]) begin
-      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+    end else begin
+      m1_valid_q <= stage_valid(
+          pipe_en, m1_valid_q, ctx_flush[m1_tag_q.ctx], t_valid_q, ctx_flush[t_token_q.tag.ctx]
+      );
+      m2_valid_q <= stage_valid(
+          pipe_en, m2_valid_q, ctx_flush[m2_tag_q.ctx], m1_valid_q, ctx_flush[m1_tag_q.ctx]
+      );
     end
   end
 
@@ -345,10 +314,8 @@ module tce_finterp_avg
   // --------------------------------------------------------------------------
   // Stage M2: rounded mean
   // --------------------------------------------------------------------------
-  logic                     m2_valid_q;
-  point_tag_t               m2_tag_q;
-  cplx16_t    [MAX_ANT-1:0] m2_mean_q;
-  prod_t                    m1_rounded [MAX_ANT][2];
+  cplx16_t [MAX_ANT-1:0] m2_mean_q;
+  prod_t                 m1_rounded[MAX_ANT][2];
 
   // The floor reciprocal keeps every mean inside 16 bits, so no saturation
   always_comb begin
@@ -356,16 +323,6 @@ module tce_finterp_avg
       for (int part = 0; part < 2; part++) begin
         m1_rounded[ant][part] = (m1_prod_q[ant][part] + prod_t'(1 << (FRAC_BITS - 1))) >>> FRAC_BITS;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m2_valid_q <= 1'b0;
-    end else if (pipe_en) begin
-      m2_valid_q <= m1_valid_q && !ctx_flush[m1_tag_q.ctx];
-    end else if (m2_valid_q && ctx_flush[m2_tag_q.ctx]) begin
-      m2_valid_q <= 1'b0;
     end
   end
 
@@ -440,36 +397,30 @@ module tce_finterp_avg
   // --------------------------------------------------------------------------
   // Open streams and busy
   // --------------------------------------------------------------------------
-  logic [NUM_CTX-1:0][OPEN_W-1:0] open_q;
+  logic [NUM_CTX-1:0] open;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (ctx_flush[ctx]) begin
-          open_q[ctx] <= '0;
-        end else if (a_leave && !a_kill && (a_item_q.ctx == ctx_t'(ctx))) begin
-          if (a_item_q.first && !a_item_q.last) begin
-            open_q[ctx] <= open_q[ctx] + OPEN_W'(1);
-          end else if (!a_item_q.first && a_item_q.last) begin
-            open_q[ctx] <= open_q[ctx] - OPEN_W'(1);
-          end
-        end
-      end
-    end
-  end
+  tce_finterp_open u_open (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx_flush(ctx_flush),
+      .step     (a_leave && !a_kill),
+      .ctx      (a_item_q.ctx),
+      .first    (a_item_q.first),
+      .last     (a_item_q.last),
+      .open     (open)
+  );
 
-  always_comb begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      busy[ctx] = (open_q[ctx] != '0)
-          || (a_valid_q && (a_item_q.ctx == ctx_t'(ctx)))
-          || (t_valid_q && (t_token_q.tag.ctx == ctx_t'(ctx)))
-          || (m1_valid_q && (m1_tag_q.ctx == ctx_t'(ctx)))
-          || (m2_valid_q && (m2_tag_q.ctx == ctx_t'(ctx)))
-          || (out_valid_q && (out_q.ctx == ctx_t'(ctx)));
-    end
-  end
+  assign busy = open | ctx_mask(
+      a_valid_q, a_item_q.ctx
+  ) | ctx_mask(
+      t_valid_q, t_token_q.tag.ctx
+  ) | ctx_mask(
+      m1_valid_q, m1_tag_q.ctx
+  ) | ctx_mask(
+      m2_valid_q, m2_tag_q.ctx
+  ) | ctx_mask(
+      out_valid_q, out_q.ctx
+  );
 
   // --------------------------------------------------------------------------
   // Assertions

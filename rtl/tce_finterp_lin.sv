@@ -1,6 +1,7 @@
 // Linear interpolation core
 module tce_finterp_lin
   import tce_pkg::*;
+  import tce_finterp_pkg::*;
 #(
     // Streams are sized for the fixed limits, so no build field is needed
     /* verilator lint_off UNUSEDPARAM */
@@ -25,8 +26,6 @@ module tce_finterp_lin
     output logic [NUM_CTX-1:0] busy
 );
 
-  localparam int unsigned KEY_W = USER_W + PORT_W;
-  localparam int unsigned STREAMS = 1 << KEY_W;
   localparam int unsigned SPAN_W = 6;
   localparam int unsigned RECIP_W = 17;
   localparam int unsigned OFFSET_W = SC_W + 1;
@@ -34,10 +33,8 @@ module tce_finterp_lin
   localparam int unsigned DIFF_W = 17;
   localparam int unsigned PROD_W = DIFF_W + FRAC_W;
   localparam int unsigned FRAC_BITS = 16;
-  localparam int unsigned OPEN_W = KEY_W + 1;
   localparam int signed MAX_OFFSET = 63;
 
-  typedef logic [KEY_W-1:0] key_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef diff_t [MAX_ANT-1:0][1:0] diff_vec_t;
 
@@ -72,15 +69,7 @@ module tce_finterp_lin
 
   // One output in flight
   typedef struct packed {
-    ctx_t                  ctx;
-    user_t                 user;
-    port_t                 port;
-    pidx_t                 pidx;
-    sym_t                  sym;
-    sc_t                   sc;
-    logic                  first;
-    logic                  last;
-    logic                  fault;
+    est_tag_t              tag;
     cplx16_t [MAX_ANT-1:0] h0;
   } out_tag_t;
 
@@ -98,10 +87,6 @@ module tce_finterp_lin
 
   localparam recip_table_t RECIP = make_recip_table();
 
-  function automatic sc_t alloc_base(prb_t prb);
-    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
-  endfunction
-
   // Pipeline control
   logic advance;
   logic out_valid_q;
@@ -111,29 +96,20 @@ module tce_finterp_lin
   // --------------------------------------------------------------------------
   // Stage A: input and state read
   // --------------------------------------------------------------------------
-  logic                        in_ready_q;
-  logic                        a_fresh_q;
-  stream_state_t               a_prev_hold_q;
-  logic                        a_valid_q;
-  ls_est_t                     a_item_q;
-  logic                        a_bypass_q;
-  stream_state_t               a_bypass_state_q;
-  logic                        a_leave;
-  logic                        a_accept;
-  logic                        a_kill;
-  logic          [STATE_W-1:0] state_rd_data;
-  stream_state_t               a_prev;
-  stream_state_t               a_new_state;
-  key_t                        in_key;
-  key_t                        a_key;
+  logic          in_ready_q;
+  logic          a_valid_q;
+  ls_est_t       a_item_q;
+  logic          a_leave;
+  logic          a_accept;
+  logic          a_kill;
+  stream_state_t a_prev;
+  stream_state_t a_new_state;
 
-  logic                        a_needs_job;
-  logic                        j_valid_q;
-  logic                        j_take;
-  logic                        j_free;
+  logic          a_needs_job;
+  logic          j_valid_q;
+  logic          j_take;
+  logic          j_free;
 
-  assign in_key = {ls_est.user, ls_est.port};
-  assign a_key = {a_item_q.user, a_item_q.port};
   assign a_kill = a_valid_q && ctx_flush[a_item_q.ctx];
   assign a_accept = ls_est_valid && ls_est_ready;
 
@@ -156,51 +132,33 @@ module tce_finterp_lin
   assign a_new_state.fault = a_item_q.fault;
   assign a_new_state.h = a_item_q.h;
 
-  // The RAM output is valid only in the first cycle, so it is kept
-  assign a_prev = a_bypass_q ? a_bypass_state_q :
-      a_fresh_q ? stream_state_t'(state_rd_data) : a_prev_hold_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_fresh_q <= 1'b0;
-    end else begin
-      a_fresh_q <= a_accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    a_prev_hold_q <= a_prev;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_valid_q  <= 1'b0;
-      a_bypass_q <= 1'b0;
+      a_valid_q <= 1'b0;
     end else if (ls_est_ready) begin
-      a_valid_q  <= ls_est_valid && !ctx_flush[ls_est.ctx];
-      a_bypass_q <= a_leave && !a_kill && (a_key == in_key);
+      a_valid_q <= ls_est_valid && !ctx_flush[ls_est.ctx];
     end
   end
 
   always_ff @(posedge clk) begin
     if (a_accept) begin
-      a_item_q         <= ls_est;
-      a_bypass_state_q <= a_new_state;
+      a_item_q <= ls_est;
     end
   end
 
-  // Stream state RAM, written as each item leaves stage A
-  tce_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(STREAMS)
-  ) u_state_ram (
+  // Stream state, written as each item leaves stage A
+  tce_finterp_state #(
+      .WIDTH(STATE_W)
+  ) u_state (
       .clk    (clk),
-      .wr_en  (a_leave && !a_kill),
-      .wr_addr(a_key),
-      .wr_data(a_new_state),
+      .rst_n  (rst_n),
+      .step   (ls_est_ready),
       .rd_en  (a_accept),
-      .rd_addr(in_key),
-      .rd_data(state_rd_data)
+      .rd_key (stream_key(ls_est.user, ls_est.port)),
+      .wr_en  (a_leave && !a_kill),
+      .wr_key (stream_key(a_item_q.user, a_item_q.port)),
+      .wr_data(a_new_state),
+      .rd_data(a_prev)
   );
 
   // --------------------------------------------------------------------------
@@ -296,23 +254,28 @@ module tce_finterp_lin
   // --------------------------------------------------------------------------
   // Stage E1: fraction
   // --------------------------------------------------------------------------
-  logic                       e1_valid_q;
-  out_tag_t                   e1_tag_q;
-  diff_vec_t                  e1_diff_q;
-  logic signed [  FRAC_W-1:0] e1_frac_q;
-  out_tag_t                   e0_tag;
-  logic signed [OFFSET_W-1:0] e0_offset;
-  logic signed [  FRAC_W-1:0] e0_frac_full;
+  typedef logic signed [PROD_W-1:0] prod_t;
 
-  assign e0_tag.ctx = e0_job_q.ctx;
-  assign e0_tag.user = e0_job_q.user;
-  assign e0_tag.port = e0_job_q.port;
-  assign e0_tag.pidx = e0_job_q.pidx;
-  assign e0_tag.sym = e0_job_q.sym;
-  assign e0_tag.sc = e0_sc_q;
-  assign e0_tag.first = (e0_sc_q == e0_job_q.alloc_first);
-  assign e0_tag.last = (e0_sc_q == e0_job_q.alloc_last);
-  assign e0_tag.fault = e0_job_q.fault;
+  logic                            e1_valid_q;
+  out_tag_t                        e1_tag_q;
+  diff_vec_t                       e1_diff_q;
+  logic signed [  FRAC_W-1:0]      e1_frac_q;
+  out_tag_t                        e0_tag;
+  logic signed [OFFSET_W-1:0]      e0_offset;
+  logic signed [  FRAC_W-1:0]      e0_frac_full;
+  logic                            e2_valid_q;
+  out_tag_t                        e2_tag_q;
+  prod_t       [ MAX_ANT-1:0][1:0] e2_prod_q;
+
+  assign e0_tag.tag.ctx = e0_job_q.ctx;
+  assign e0_tag.tag.user = e0_job_q.user;
+  assign e0_tag.tag.port = e0_job_q.port;
+  assign e0_tag.tag.pidx = e0_job_q.pidx;
+  assign e0_tag.tag.sym = e0_job_q.sym;
+  assign e0_tag.tag.sc = e0_sc_q;
+  assign e0_tag.tag.first = (e0_sc_q == e0_job_q.alloc_first);
+  assign e0_tag.tag.last = (e0_sc_q == e0_job_q.alloc_last);
+  assign e0_tag.tag.fault = e0_job_q.fault;
   assign e0_tag.h0 = e0_job_q.h0;
 
   // A held stream uses offset zero, its difference is zero anyway
@@ -322,10 +285,14 @@ module tce_finterp_lin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e1_valid_q <= 1'b0;
-    end else if (advance) begin
-      e1_valid_q <= e0_valid_q && !e0_kill;
-    end else if (e1_valid_q && ctx_flush[e1_tag_q.ctx]) begin
-      e1_valid_q <= 1'b0;
+      e2_valid_q <= 1'b0;
+    end else begin
+      e1_valid_q <= stage_valid(
+          advance, e1_valid_q, ctx_flush[e1_tag_q.tag.ctx], e0_valid_q, ctx_flush[e0_job_q.ctx]
+      );
+      e2_valid_q <= stage_valid(
+          advance, e2_valid_q, ctx_flush[e2_tag_q.tag.ctx], e1_valid_q, ctx_flush[e1_tag_q.tag.ctx]
+      );
     end
   end
 
@@ -340,22 +307,6 @@ module tce_finterp_lin
   // --------------------------------------------------------------------------
   // Stage E2: products
   // --------------------------------------------------------------------------
-  typedef logic signed [PROD_W-1:0] prod_t;
-
-  logic                        e2_valid_q;
-  out_tag_t                    e2_tag_q;
-  prod_t    [MAX_ANT-1:0][1:0] e2_prod_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e2_valid_q <= 1'b0;
-    end else if (advance) begin
-      e2_valid_q <= e1_valid_q && !ctx_flush[e1_tag_q.ctx];
-    end else if (e2_valid_q && ctx_flush[e2_tag_q.ctx]) begin
-      e2_valid_q <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (advance) begin
       e2_tag_q <= e1_tag_q;
@@ -376,125 +327,83 @@ module tce_finterp_lin
   typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Saturate to 16 bits, the flag in bit 16
-  function automatic logic [16:0] saturate16(sum_t value);
-    if (value > sum_t'(32767)) begin
-      return {1'b1, 16'h7fff};
-    end else if (value < -sum_t'(32768)) begin
-      return {1'b1, 16'h8000};
-    end
-    return {1'b0, value[15:0]};
-  endfunction
-
   chan_est_t e3_out;
   logic      e3_sat;
 
   always_comb begin
     logic        [MAX_ANT-1:0][1:0] sat_flags;
+    cplx16_t     [MAX_ANT-1:0]      h;
     step_t                          step;
     sum_t                           total;
     logic signed [       15:0]      base;
     logic        [       16:0]      limited;
-    e3_out.ctx   = e2_tag_q.ctx;
-    e3_out.user  = e2_tag_q.user;
-    e3_out.port  = e2_tag_q.port;
-    e3_out.pidx  = e2_tag_q.pidx;
-    e3_out.sym   = e2_tag_q.sym;
-    e3_out.sc    = e2_tag_q.sc;
-    e3_out.first = e2_tag_q.first;
-    e3_out.last  = e2_tag_q.last;
-    e3_out.fault = e2_tag_q.fault;
     for (int ant = 0; ant < MAX_ANT; ant++) begin
       for (int part = 0; part < 2; part++) begin
         step = step_t'((e2_prod_q[ant][part] + prod_t'(1 << (FRAC_BITS - 1))) >>> FRAC_BITS);
         base = (part == 0) ? e2_tag_q.h0[ant].re : e2_tag_q.h0[ant].im;
         total = sum_t'(base) + sum_t'(step);
-        limited = saturate16(total);
+        limited = saturate16(SAT_IN_W'(total));
         sat_flags[ant][part] = limited[16];
         if (part == 0) begin
-          e3_out.h[ant].re = limited[15:0];
+          h[ant].re = limited[15:0];
         end else begin
-          e3_out.h[ant].im = limited[15:0];
+          h[ant].im = limited[15:0];
         end
       end
     end
+    e3_out = tagged_est(e2_tag_q.tag, h);
     e3_sat = |sat_flags;
   end
 
-  chan_est_t out_q;
-  logic      out_sat_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_sat_q   <= 1'b0;
-    end else if (advance) begin
-      out_valid_q <= e2_valid_q && !ctx_flush[e2_tag_q.ctx];
-      out_sat_q   <= e2_valid_q && e3_sat;
-    end else if (out_valid_q && ctx_flush[out_q.ctx]) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      out_q <= e3_out;
-    end
-  end
-
-  // A transfer of a context is withheld in its flush cycle
-  assign chan_est_valid = out_valid_q && !ctx_flush[out_q.ctx];
-  assign chan_est       = out_q;
-
-  // Count the saturation once, when the output leaves
-  assign sat_event      = chan_est_valid && chan_est_ready && out_sat_q;
+  tce_finterp_output u_output (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx_flush(ctx_flush),
+      .advance  (advance),
+      .in_valid (e2_valid_q),
+      .in_est   (e3_out),
+      .in_sat   (e3_sat),
+      .held     (out_valid_q),
+      .out_valid(chan_est_valid),
+      .out_ready(chan_est_ready),
+      .out_est  (chan_est),
+      .sat_event(sat_event)
+  );
 
   // --------------------------------------------------------------------------
   // Open streams and busy
   // --------------------------------------------------------------------------
-  logic [NUM_CTX-1:0][OPEN_W-1:0] open_q;
+  logic [NUM_CTX-1:0] open;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (ctx_flush[ctx]) begin
-          open_q[ctx] <= '0;
-        end else if (a_leave && !a_kill && (a_item_q.ctx == ctx_t'(ctx))) begin
-          if (a_item_q.first && !a_item_q.last) begin
-            open_q[ctx] <= open_q[ctx] + OPEN_W'(1);
-          end else if (!a_item_q.first && a_item_q.last) begin
-            open_q[ctx] <= open_q[ctx] - OPEN_W'(1);
-          end
-        end
-      end
-    end
-  end
+  tce_finterp_open u_open (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx_flush(ctx_flush),
+      .step     (a_leave && !a_kill),
+      .ctx      (a_item_q.ctx),
+      .first    (a_item_q.first),
+      .last     (a_item_q.last),
+      .open     (open)
+  );
 
-  always_comb begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      busy[ctx] = (open_q[ctx] != '0)
-          || (a_valid_q && (a_item_q.ctx == ctx_t'(ctx)))
-          || (j_valid_q && (j_job_q.ctx == ctx_t'(ctx)))
-          || (e0_valid_q && (e0_job_q.ctx == ctx_t'(ctx)))
-          || (e1_valid_q && (e1_tag_q.ctx == ctx_t'(ctx)))
-          || (e2_valid_q && (e2_tag_q.ctx == ctx_t'(ctx)))
-          || (out_valid_q && (out_q.ctx == ctx_t'(ctx)));
-    end
-  end
+  assign busy = open | ctx_mask(
+      a_valid_q, a_item_q.ctx
+  ) | ctx_mask(
+      j_valid_q, j_job_q.ctx
+  ) | ctx_mask(
+      e0_valid_q, e0_job_q.ctx
+  ) | ctx_mask(
+      e1_valid_q, e1_tag_q.tag.ctx
+  ) | ctx_mask(
+      e2_valid_q, e2_tag_q.tag.ctx
+  ) | ctx_mask(
+      out_valid_q, chan_est.ctx
+  );
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  chan_est_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chan_est_valid && !chan_est_ready
-      |=> (chan_est_valid && $stable(
-      chan_est
-  )) || ctx_flush[chan_est.ctx]);
-
   ls_est_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) ls_est_valid |-> !$isunknown(ls_est.ctx));
 
@@ -511,11 +420,6 @@ module tce_finterp_lin
   assert property (@(posedge clk) disable iff (!rst_n)
       a_valid_q && !a_kill && a_needs_job
       |-> (a_item_q.sc >= a_job.alloc_first) && (a_item_q.sc <= a_job.alloc_last));
-
-  open_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      a_leave && !a_kill && !a_item_q.first && a_item_q.last
-      |-> open_q[a_item_q.ctx] != '0);
 `endif
 
 endmodule

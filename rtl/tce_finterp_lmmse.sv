@@ -1,6 +1,7 @@
 // Per-bundle LMMSE filter
 module tce_finterp_lmmse
   import tce_pkg::*;
+  import tce_finterp_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -34,8 +35,6 @@ module tce_finterp_lmmse
   localparam int unsigned JOBS = 4;
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned TAPS = 12;
-  localparam int unsigned BUNDLE_SC = 24;
-  localparam int unsigned BUNDLE_W = 8;
   localparam int unsigned K_W = 5;
   localparam int unsigned TAP_W = 4;
   localparam int unsigned COEF_W = 16;
@@ -43,10 +42,8 @@ module tce_finterp_lmmse
   localparam int unsigned PART_W = 34;
   localparam int unsigned TOTAL_W = 36;
   localparam int unsigned FRAC_BITS = 14;
-  localparam int unsigned BUNDLE_MUL = 2731;
   localparam int unsigned ROWS_PER_BANK = 72;
 
-  typedef logic [BUNDLE_W-1:0] bundle_t;
   typedef logic [K_W-1:0] k_t;
   typedef cplx16_t [TAPS-1:0][MAX_ANT-1:0] taps_t;
 
@@ -81,31 +78,8 @@ module tce_finterp_lmmse
     logic                   fault;
   } job_t;
 
-  // Output tags through the filter
-  typedef struct packed {
-    ctx_t  ctx;
-    user_t user;
-    port_t port;
-    pidx_t pidx;
-    sym_t  sym;
-    sc_t   sc;
-    logic  first;
-    logic  last;
-    logic  fault;
-  } tag_t;
-
-  function automatic bundle_t bundle_of(sc_t sc);
-    logic [SC_W+11:0] product;
-    product = (SC_W + 12)'(sc) * (SC_W + 12)'(BUNDLE_MUL);
-    return bundle_t'(product >> 16);
-  endfunction
-
   function automatic sc_t bundle_base(bundle_t bundle);
     return sc_t'({bundle, 4'b0000}) + sc_t'({bundle, 3'b000});
-  endfunction
-
-  function automatic sc_t alloc_base(prb_t prb);
-    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
   endfunction
 
   // Job queue state
@@ -454,11 +428,11 @@ module tce_finterp_lmmse
   // --------------------------------------------------------------------------
   // Stage R: coefficient row
   // --------------------------------------------------------------------------
-  tag_t                  r_tag_q;
-  logic                  r_fresh_q;
-  logic [BANK_ROW_W-1:0] r_hold_q;
-  logic [BANK_ROW_W-1:0] r_row;
-  tag_t                  f0_tag;
+  est_tag_t                  r_tag_q;
+  logic                      r_fresh_q;
+  logic     [BANK_ROW_W-1:0] r_hold_q;
+  logic     [BANK_ROW_W-1:0] r_row;
+  est_tag_t                  f0_tag;
 
   assign f0_tag.ctx   = f0_job.ctx;
   assign f0_tag.user  = f0_job.user;
@@ -483,11 +457,7 @@ module tce_finterp_lmmse
       r_fresh_q <= 1'b0;
     end else begin
       r_fresh_q <= f0_issue;
-      if (advance) begin
-        r_valid_q <= f0_issue;
-      end else if (r_valid_q && ctx_flush[r_tag_q.ctx]) begin
-        r_valid_q <= 1'b0;
-      end
+      r_valid_q <= stage_valid(advance, r_valid_q, ctx_flush[r_tag_q.ctx], f0_issue, 1'b0);
     end
   end
 
@@ -504,15 +474,15 @@ module tce_finterp_lmmse
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [COEF_W-1:0] coef_t;
 
-  logic                               p_valid_q;
-  tag_t                               p_tag_q;
-  prod_t [TAPS-1:0][MAX_ANT-1:0][1:0] p_prod_q;
-  coef_t [TAPS-1:0]                   r_coef;
+  logic                                  p_valid_q;
+  est_tag_t                              p_tag_q;
+  prod_t    [TAPS-1:0][MAX_ANT-1:0][1:0] p_prod_q;
+  coef_t    [TAPS-1:0]                   r_coef;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Only the comb factor and offset are read here
 
-  job_t                               r_job;
+  job_t                                  r_job;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -530,16 +500,6 @@ module tce_finterp_lmmse
       end else begin
         r_coef[tap] = '0;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p_valid_q <= 1'b0;
-    end else if (advance) begin
-      p_valid_q <= r_valid_q && !ctx_flush[r_tag_q.ctx];
-    end else if (p_valid_q && ctx_flush[p_tag_q.ctx]) begin
-      p_valid_q <= 1'b0;
     end
   end
 
@@ -562,17 +522,21 @@ module tce_finterp_lmmse
 
   typedef logic signed [PART_W-1:0] part_t;
 
-  logic                                 s_valid_q;
-  tag_t                                 s_tag_q;
-  part_t [GROUPS-1:0][MAX_ANT-1:0][1:0] s_part_q;
+  logic                                    s_valid_q;
+  est_tag_t                                s_tag_q;
+  part_t    [GROUPS-1:0][MAX_ANT-1:0][1:0] s_part_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      p_valid_q <= 1'b0;
       s_valid_q <= 1'b0;
-    end else if (advance) begin
-      s_valid_q <= p_valid_q && !ctx_flush[p_tag_q.ctx];
-    end else if (s_valid_q && ctx_flush[s_tag_q.ctx]) begin
-      s_valid_q <= 1'b0;
+    end else begin
+      p_valid_q <= stage_valid(
+          advance, p_valid_q, ctx_flush[p_tag_q.ctx], r_valid_q, ctx_flush[r_tag_q.ctx]
+      );
+      s_valid_q <= stage_valid(
+          advance, s_valid_q, ctx_flush[s_tag_q.ctx], p_valid_q, ctx_flush[p_tag_q.ctx]
+      );
     end
   end
 
@@ -599,19 +563,11 @@ module tce_finterp_lmmse
   logic      o_sat;
 
   always_comb begin
-    logic        [MAX_ANT-1:0][1:0] sat_flags;
-    total_t                         total;
-    total_t                         rounded;
-    logic signed [       15:0]      value;
-    o_est.ctx   = s_tag_q.ctx;
-    o_est.user  = s_tag_q.user;
-    o_est.port  = s_tag_q.port;
-    o_est.pidx  = s_tag_q.pidx;
-    o_est.sym   = s_tag_q.sym;
-    o_est.sc    = s_tag_q.sc;
-    o_est.first = s_tag_q.first;
-    o_est.last  = s_tag_q.last;
-    o_est.fault = s_tag_q.fault;
+    logic    [MAX_ANT-1:0][1:0] sat_flags;
+    cplx16_t [MAX_ANT-1:0]      h;
+    total_t                     total;
+    total_t                     rounded;
+    logic    [       16:0]      limited;
     for (int ant = 0; ant < MAX_ANT; ant++) begin
       for (int part = 0; part < 2; part++) begin
         total = '0;
@@ -619,50 +575,33 @@ module tce_finterp_lmmse
           total = total + total_t'(s_part_q[group][ant][part]);
         end
         rounded = (total + total_t'(1 << (FRAC_BITS - 1))) >>> FRAC_BITS;
-        if (rounded > total_t'(32767)) begin
-          value = 16'sh7fff;
-          sat_flags[ant][part] = 1'b1;
-        end else if (rounded < -total_t'(32768)) begin
-          value = -16'sh8000;
-          sat_flags[ant][part] = 1'b1;
-        end else begin
-          value = rounded[15:0];
-          sat_flags[ant][part] = 1'b0;
-        end
+        limited = saturate16(SAT_IN_W'(rounded));
+        sat_flags[ant][part] = limited[16];
         if (part == 0) begin
-          o_est.h[ant].re = value;
+          h[ant].re = limited[15:0];
         end else begin
-          o_est.h[ant].im = value;
+          h[ant].im = limited[15:0];
         end
       end
     end
+    o_est = tagged_est(s_tag_q, h);
     o_sat = |sat_flags;
   end
 
-  chan_est_t out_q;
-  logic      out_sat_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_sat_q   <= 1'b0;
-    end else if (advance) begin
-      out_valid_q <= s_valid_q && !ctx_flush[s_tag_q.ctx];
-      out_sat_q   <= s_valid_q && o_sat;
-    end else if (out_valid_q && ctx_flush[out_q.ctx]) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      out_q <= o_est;
-    end
-  end
-
-  assign out_valid = out_valid_q && !ctx_flush[out_q.ctx];
-  assign out_est   = out_q;
-  assign sat_event = out_valid && out_ready && out_sat_q;
+  tce_finterp_output u_output (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx_flush(ctx_flush),
+      .advance  (advance),
+      .in_valid (s_valid_q),
+      .in_est   (o_est),
+      .in_sat   (o_sat),
+      .held     (out_valid_q),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_est  (out_est),
+      .sat_event(sat_event)
+  );
 
   // --------------------------------------------------------------------------
   // Busy and idle
@@ -680,18 +619,14 @@ module tce_finterp_lmmse
   end
 
   always_comb begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      busy[ctx] = (i_valid_q && (i_item_q.ctx == ctx_t'(ctx)))
-          || (r_valid_q && (r_tag_q.ctx == ctx_t'(ctx)))
-          || (p_valid_q && (p_tag_q.ctx == ctx_t'(ctx)))
-          || (s_valid_q && (s_tag_q.ctx == ctx_t'(ctx)))
-          || (out_valid_q && (out_q.ctx == ctx_t'(ctx)));
-      for (int s = 0; s < SLOTS; s++) begin
-        busy[ctx] = busy[ctx] || (slot_q[s].valid && (slot_q[s].ctx == ctx_t'(ctx)));
-      end
-      for (int j = 0; j < JOBS; j++) begin
-        busy[ctx] = busy[ctx] || (job_used[j] && job_q[j].live && (job_q[j].ctx == ctx_t'(ctx)));
-      end
+    busy = ctx_mask(i_valid_q, i_item_q.ctx) | ctx_mask(r_valid_q, r_tag_q.ctx) |
+        ctx_mask(p_valid_q, p_tag_q.ctx) | ctx_mask(s_valid_q, s_tag_q.ctx) |
+        ctx_mask(out_valid_q, out_est.ctx);
+    for (int s = 0; s < SLOTS; s++) begin
+      busy = busy | ctx_mask(slot_q[s].valid, slot_q[s].ctx);
+    end
+    for (int j = 0; j < JOBS; j++) begin
+      busy = busy | ctx_mask(job_used[j] && job_q[j].live, job_q[j].ctx);
     end
   end
 
@@ -702,12 +637,6 @@ module tce_finterp_lmmse
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  out_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> (out_valid && $stable(
-      out_est
-  )) || ctx_flush[out_est.ctx]);
-
   slot_found_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_valid_q && !i_kill |-> (i_item_q.first ? free_found : i_found));

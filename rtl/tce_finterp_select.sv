@@ -34,15 +34,20 @@ module tce_finterp_select
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic signed [MSE_W-1:0] mse_t;
 
+  // User and pass of one choice
+  typedef struct packed {
+    ctx_t        ctx;
+    user_t       user;
+    pidx_t       pidx;
+    epoch_t      epoch;
+    est_policy_e policy;
+    logic        too_small;
+    logic        group_multi;
+  } pick_tag_t;
+
   // Measurement being chosen for
   typedef struct packed {
-    ctx_t                    ctx;
-    user_t                   user;
-    pidx_t                   pidx;
-    epoch_t                  epoch;
-    est_policy_e             policy;
-    logic                    too_small;
-    logic                    group_multi;
+    pick_tag_t               tag;
     logic [1:0]              comb_class;
     logic [1:0]              size_class;
     meas_state_e             snr_state;
@@ -51,36 +56,24 @@ module tce_finterp_select
     logic [SPREAD_W-1:0]     delay_spread;
   } pick_entry_t;
 
-  // Classes and terms of one choice
+  // Classes of one choice
   typedef struct packed {
-    ctx_t                          ctx;
-    user_t                         user;
-    pidx_t                         pidx;
-    epoch_t                        epoch;
-    est_policy_e                   policy;
-    logic                          too_small;
-    logic                          group_multi;
-    logic                          unmeasured;
+    pick_tag_t              tag;
+    logic                   unmeasured;
+    logic [1:0]             spread_class;
+    logic [1:0]             snr_band;
+    logic [EST_CLASS_W-1:0] bank;
+  } class_entry_t;
+
+  typedef struct packed {
+    class_entry_t                  head;
     logic                          snr_high;
-    logic [1:0]                    spread_class;
-    logic [1:0]                    snr_band;
-    logic [EST_CLASS_W-1:0]        bank;
     logic [NUM_EST-1:0][MSE_W-1:0] noise;
     logic [NUM_EST-1:0][MSE_W-1:0] bias;
   } term_entry_t;
 
   typedef struct packed {
-    ctx_t                          ctx;
-    user_t                         user;
-    pidx_t                         pidx;
-    epoch_t                        epoch;
-    est_policy_e                   policy;
-    logic                          too_small;
-    logic                          group_multi;
-    logic                          unmeasured;
-    logic [1:0]                    spread_class;
-    logic [1:0]                    snr_band;
-    logic [EST_CLASS_W-1:0]        bank;
+    class_entry_t                  head;
     logic [NUM_EST-1:0][MSE_W-1:0] mse;
   } mse_entry_t;
 
@@ -188,19 +181,19 @@ module tce_finterp_select
 
   always_ff @(posedge clk) begin
     if (pick_new) begin
-      s1_q.ctx          <= pick_ctx;
-      s1_q.user         <= pick_user;
-      s1_q.pidx         <= pick_meas.pidx;
-      s1_q.epoch        <= ctx_cfg[pick_ctx].epoch;
-      s1_q.policy       <= pick_cfg.est_policy;
-      s1_q.too_small    <= pick_cfg.prb_count < prb_t'(comb_factor(pick_cfg.comb));
-      s1_q.group_multi  <= pick_cfg.group_multi;
-      s1_q.comb_class   <= 2'(comb_log2(pick_cfg.comb) - 3'd1);
-      s1_q.size_class   <= size_class(pick_cfg.prb_count);
-      s1_q.snr_state    <= pick_meas.snr_state;
-      s1_q.snr          <= pick_meas.snr;
-      s1_q.ds_state     <= pick_meas.ds_state;
-      s1_q.delay_spread <= pick_meas.delay_spread;
+      s1_q.tag.ctx         <= pick_ctx;
+      s1_q.tag.user        <= pick_user;
+      s1_q.tag.pidx        <= pick_meas.pidx;
+      s1_q.tag.epoch       <= ctx_cfg[pick_ctx].epoch;
+      s1_q.tag.policy      <= pick_cfg.est_policy;
+      s1_q.tag.too_small   <= pick_cfg.prb_count < prb_t'(comb_factor(pick_cfg.comb));
+      s1_q.tag.group_multi <= pick_cfg.group_multi;
+      s1_q.comb_class      <= 2'(comb_log2(pick_cfg.comb) - 3'd1);
+      s1_q.size_class      <= size_class(pick_cfg.prb_count);
+      s1_q.snr_state       <= pick_meas.snr_state;
+      s1_q.snr             <= pick_meas.snr;
+      s1_q.ds_state        <= pick_meas.ds_state;
+      s1_q.delay_spread    <= pick_meas.delay_spread;
     end
   end
 
@@ -211,21 +204,12 @@ module tce_finterp_select
     if (!rst_n) begin
       window_fix_q <= '0;
     end else begin
-      logic        [ 3:0] len;
-      logic        [ 5:0] fraction;
-      logic        [ 5:0] aligned;
       logic signed [12:0] window_log;
       logic signed [19:0] scaled;
-      len = '0;
-      for (int i = 0; i < 12; i++) begin
-        if (fsmooth_window[i]) len = 4'(i + 1);
-      end
-      aligned = (len >= 4'd7) ? 6'(fsmooth_window >> (len - 4'd7)) : 6'(fsmooth_window << (4'd7 - len));
-      fraction = aligned;
-      window_log = $signed({1'b0, 4'(len - 4'd1), 8'd0}) +
-          13'(tce_est_rule_pkg::LOG_FRACTION[fraction]) - 13'(WINDOW_LOG_RESET);
+      window_log = 13'(tce_stats_pkg::log2_fix((tce_stats_pkg::MAG_W)'(fsmooth_window))) -
+          13'(WINDOW_LOG_RESET);
       scaled = 20'(window_log) * 20'sd48;
-      window_fix_q <= (len == '0) ? '0 : MSE_W'((scaled + 20'sd128) >>> 8);
+      window_fix_q <= (fsmooth_window == '0) ? '0 : MSE_W'((scaled + 20'sd128) >>> 8);
     end
   end
 
@@ -242,7 +226,7 @@ module tce_finterp_select
     logic        [      4:0] gain_index;
     logic        [      7:0] gain_byte;
     logic signed [MSE_W-1:0] snr;
-    normalized = 17'(s1_q.delay_spread) << (3'(s1_q.comb_class) + 3'd1 + {1'b0, s1_q.group_multi, 1'b0});
+    normalized = 17'(s1_q.delay_spread) << (3'(s1_q.comb_class) + 3'd1 + {1'b0, s1_q.tag.group_multi, 1'b0});
     if (s1_q.ds_state == MEAS_HIGH) spread_class = 2'd3;
     else if (normalized >= 17'd256) spread_class = 2'd3;
     else if (normalized >= 17'd64) spread_class = 2'd2;
@@ -256,28 +240,22 @@ module tce_finterp_select
     end else begin
       snr_band = 2'd0;
     end
-    index = {s1_q.comb_class, s1_q.group_multi, s1_q.size_class, spread_class};
+    index = {s1_q.comb_class, s1_q.tag.group_multi, s1_q.size_class, spread_class};
     bias_word = est_bias[index];
     gain_index = 5'(3 * int'({snr_band, spread_class >= 2'd2})) + 5'(s1_q.comb_class);
     gain_byte = est_lmmse_gain[gain_index[4:2]][8*gain_index[1:0]+:8];
     snr = MSE_W'(s1_q.snr);
 
-    s2_q.ctx <= s1_q.ctx;
-    s2_q.user <= s1_q.user;
-    s2_q.pidx <= s1_q.pidx;
-    s2_q.epoch <= s1_q.epoch;
-    s2_q.policy <= s1_q.policy;
-    s2_q.too_small <= s1_q.too_small;
-    s2_q.group_multi <= s1_q.group_multi;
-    s2_q.unmeasured   <= (s1_q.snr_state == MEAS_NONE) || (s1_q.snr_state == MEAS_LOW)
+    s2_q.head.tag <= s1_q.tag;
+    s2_q.head.unmeasured <= (s1_q.snr_state == MEAS_NONE) || (s1_q.snr_state == MEAS_LOW)
         || (s1_q.ds_state == MEAS_NONE);
+    s2_q.head.spread_class <= spread_class;
+    s2_q.head.snr_band <= snr_band;
+    s2_q.head.bank <= {snr_band, spread_class >= 2'd2};
     s2_q.snr_high <= s1_q.snr_state == MEAS_HIGH;
-    s2_q.spread_class <= spread_class;
-    s2_q.snr_band <= snr_band;
-    s2_q.bank <= {snr_band, spread_class >= 2'd2};
-    s2_q.noise[0] <= MSE_W'(tce_est_rule_pkg::GAIN_LINEAR[s1_q.comb_class][s1_q.group_multi][s1_q.size_class])
+    s2_q.noise[0] <= MSE_W'(tce_est_rule_pkg::GAIN_LINEAR[s1_q.comb_class][s1_q.tag.group_multi][s1_q.size_class])
         - snr;
-    s2_q.noise[1] <= MSE_W'(tce_est_rule_pkg::GAIN_AVERAGING[s1_q.comb_class][s1_q.group_multi][s1_q.size_class])
+    s2_q.noise[1] <= MSE_W'(tce_est_rule_pkg::GAIN_AVERAGING[s1_q.comb_class][s1_q.tag.group_multi][s1_q.size_class])
         - snr;
     s2_q.noise[2] <= MSE_W'(tce_est_rule_pkg::GAIN_DFT[s1_q.comb_class]) + window_fix_q - snr;
     s2_q.noise[3] <= -(MSE_W'(gain_byte) <<< 2) - snr;
@@ -289,17 +267,7 @@ module tce_finterp_select
   mse_entry_t s3_q;
 
   always_ff @(posedge clk) begin
-    s3_q.ctx          <= s2_q.ctx;
-    s3_q.user         <= s2_q.user;
-    s3_q.pidx         <= s2_q.pidx;
-    s3_q.epoch        <= s2_q.epoch;
-    s3_q.policy       <= s2_q.policy;
-    s3_q.too_small    <= s2_q.too_small;
-    s3_q.group_multi  <= s2_q.group_multi;
-    s3_q.unmeasured   <= s2_q.unmeasured;
-    s3_q.spread_class <= s2_q.spread_class;
-    s3_q.snr_band     <= s2_q.snr_band;
-    s3_q.bank         <= s2_q.bank;
+    s3_q.head <= s2_q.head;
     for (int e = 0; e < NUM_EST; e++) begin
       mse_t noise;
       mse_t bias;
@@ -325,40 +293,40 @@ module tce_finterp_select
     logic [1:0] best;
     available[0] = 1'b1;
     available[1] = 1'b1;
-    available[2] = DFT_SUPPORT && !s3_q.too_small;
-    available[3] = CFG.en_lmmse && !s3_q.group_multi && banks_loaded;
+    available[2] = DFT_SUPPORT && !s3_q.head.tag.too_small;
+    available[3] = CFG.en_lmmse && !s3_q.head.tag.group_multi && banks_loaded;
     best = 2'd0;
     for (int e = 1; e < NUM_EST; e++) begin
       if (available[e] && ($signed(s3_q.mse[e]) < $signed(s3_q.mse[best]))) best = 2'(e);
     end
 
-    if (s3_q.policy != EST_ADAPTIVE) begin
-      s3_wish = s3_q.policy;
-    end else if (s3_q.unmeasured) begin
+    if (s3_q.head.tag.policy != EST_ADAPTIVE) begin
+      s3_wish = s3_q.head.tag.policy;
+    end else if (s3_q.head.unmeasured) begin
       s3_wish = ((est_default >= EST_LINEAR) && (est_default <= EST_LMMSE)) ? est_default : EST_LINEAR;
     end else begin
       s3_wish = est_policy_e'(3'(best) + 3'd1);
     end
 
     s3_choice.valid        = 1'b1;
-    s3_choice.bank         = s3_q.bank;
-    s3_choice.spread_class = s3_q.spread_class;
-    s3_choice.snr_band     = s3_q.snr_band;
+    s3_choice.bank         = s3_q.head.bank;
+    s3_choice.spread_class = s3_q.head.spread_class;
+    s3_choice.snr_band     = s3_q.head.snr_band;
     s3_choice.est          = EST_LINEAR;
     if ((s3_wish == EST_DFT) && !DFT_SUPPORT) begin
       s3_choice.reason = EST_WHY_NO_DFT;
-    end else if ((s3_wish == EST_DFT) && s3_q.too_small) begin
+    end else if ((s3_wish == EST_DFT) && s3_q.head.tag.too_small) begin
       s3_choice.reason = EST_WHY_SMALL;
     end else if ((s3_wish == EST_LMMSE) && !CFG.en_lmmse) begin
       s3_choice.reason = EST_WHY_NO_LMMSE;
-    end else if ((s3_wish == EST_LMMSE) && s3_q.group_multi) begin
+    end else if ((s3_wish == EST_LMMSE) && s3_q.head.tag.group_multi) begin
       s3_choice.reason = EST_WHY_DESPREAD;
     end else if ((s3_wish == EST_LMMSE) && !banks_loaded) begin
       s3_choice.reason = EST_WHY_NO_BANK;
     end else begin
       s3_choice.est = s3_wish;
-      if (s3_q.policy != EST_ADAPTIVE) s3_choice.reason = EST_WHY_FORCED;
-      else if (s3_q.unmeasured) s3_choice.reason = EST_WHY_UNMEASURED;
+      if (s3_q.head.tag.policy != EST_ADAPTIVE) s3_choice.reason = EST_WHY_FORCED;
+      else if (s3_q.head.unmeasured) s3_choice.reason = EST_WHY_UNMEASURED;
       else s3_choice.reason = EST_WHY_PREDICTED;
     end
   end
@@ -371,15 +339,15 @@ module tce_finterp_select
       s3_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= pick_new;
-      s2_valid_q <= s1_valid_q && !clear_ctx[s1_q.ctx];
-      s3_valid_q <= s2_valid_q && !clear_ctx[s2_q.ctx];
+      s2_valid_q <= s1_valid_q && !clear_ctx[s1_q.tag.ctx];
+      s3_valid_q <= s2_valid_q && !clear_ctx[s2_q.head.tag.ctx];
     end
   end
 
   assign clear = clear_ctx;
-  assign lmmse_pick = s3_valid_q && !clear_ctx[s3_q.ctx] && (s3_q.epoch == ctx_cfg[s3_q.ctx].epoch)
+  assign lmmse_pick = s3_valid_q && !clear_ctx[s3_q.head.tag.ctx] && (s3_q.head.tag.epoch == ctx_cfg[s3_q.head.tag.ctx].epoch)
       && (s3_choice.est == EST_LMMSE);
-  assign lmmse_pick_ctx = s3_q.ctx;
+  assign lmmse_pick_ctx = s3_q.head.tag.ctx;
 
   // Choice table
   always_ff @(posedge clk or negedge rst_n) begin
@@ -389,9 +357,9 @@ module tce_finterp_select
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         if (clear_ctx[ctx]) begin
           est_choice[ctx] <= '0;
-        end else if (s3_valid_q && (s3_q.ctx == ctx_t'(ctx))
-                     && (s3_q.epoch == ctx_cfg[ctx].epoch)) begin
-          est_choice[ctx][s3_q.user][s3_q.pidx] <= s3_choice;
+        end else if (s3_valid_q && (s3_q.head.tag.ctx == ctx_t'(ctx))
+                     && (s3_q.head.tag.epoch == ctx_cfg[ctx].epoch)) begin
+          est_choice[ctx][s3_q.head.tag.user][s3_q.head.tag.pidx] <= s3_choice;
         end
       end
     end
@@ -408,7 +376,7 @@ module tce_finterp_select
 
   no_rewrite_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid_q && !clear_ctx[s3_q.ctx] |-> !est_choice[s3_q.ctx][s3_q.user][s3_q.pidx].valid);
+      s3_valid_q && !clear_ctx[s3_q.head.tag.ctx] |-> !est_choice[s3_q.head.tag.ctx][s3_q.head.tag.user][s3_q.head.tag.pidx].valid);
 `endif
 
 endmodule

@@ -173,11 +173,6 @@ def main():
     lines.append(",\n".join(f"      9'd{v}" for v in spread_table()))
     lines.append("  };")
     lines.append("")
-    lines.append("  // round(256 log2(1 + f / 64)), for the DFT window")
-    lines.append("  localparam logic [7:0] LOG_FRACTION[64] = '{")
-    lines.append(",\n".join(f"      8'd{int(round(256.0 * math.log2(1.0 + f / 64.0)))}" for f in range(64)))
-    lines.append("  };")
-    lines.append("")
     biases, gains = read_reset_table(args.table)
     if gains != lmmse_gains():
         print("gen_est_rule: the table's LMMSE gains differ from those of the model's banks", flush=True)

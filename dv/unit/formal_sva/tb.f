@@ -1,5 +1,6 @@
 rtl/tce_est_rule_pkg.sv
 rtl/tce_pkg.sv
+rtl/tce_stats_pkg.sv
 rtl/tce_ingress_pkg.sv
 rtl/tce_job_pkg.sv
 rtl/tce_ingress_jobq.sv
@@ -30,6 +31,10 @@ rtl/tce_job_pair.sv
 rtl/tce_job_pilot.sv
 rtl/tce_job_seg.sv
 rtl/tce_job.sv
+rtl/tce_finterp_pkg.sv
+rtl/tce_finterp_state.sv
+rtl/tce_finterp_open.sv
+rtl/tce_finterp_output.sv
 rtl/tce_finterp_avg.sv
 rtl/tce_finterp_select.sv
 rtl/tce_finterp_lmmse.sv
