@@ -271,27 +271,91 @@ module tce_finterp
     end
   end
 
-  // Take the older pass first, and within a pass the lower subcarrier. A
-  // closed LMMSE bundle must not be passed by the linear outputs of later
-  // estimates, because the merge in front of the statistics holds only a few
-  // PRBs ahead of the oldest one it waits for. The pass numbers wrap, which
-  // is safe while fewer than four passes are in flight.
-  always_comb begin
-    logic               same_pass;
-    logic [ORDER_W-1:0] distance;
-    same_pass = (lin_est.ctx == lmmse_est.ctx) && (lin_est.pidx == lmmse_est.pidx);
-    distance  = order_q[lmmse_est.ctx][lmmse_est.pidx] - order_q[lin_est.ctx][lin_est.pidx];
-    if (same_pass) begin
-      lmmse_first = lmmse_lower;
+  // Count the open streams of each pass on both sides of the merge, from the
+  // first estimate taken to the last output sent
+  localparam int unsigned STREAM_W = USER_W + PORT_W + 1;
+
+  logic [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][STREAM_W-1:0] lin_open_q;
+  logic [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][STREAM_W-1:0] lmmse_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lin_open_q   <= '0;
+      lmmse_open_q <= '0;
     end else begin
-      lmmse_first = distance[ORDER_W-1];
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        for (int pidx = 0; pidx < MAX_PILOT_SYMS; pidx++) begin
+          logic opens;
+          opens = ls_est_valid && ls_est_ready && ls_est.first && (ls_est.ctx == ctx_t'(ctx))
+              && (ls_est.pidx == pidx_t'(pidx));
+          if (ctx_flush[ctx]) begin
+            lin_open_q[ctx][pidx]   <= '0;
+            lmmse_open_q[ctx][pidx] <= '0;
+          end else begin
+            lin_open_q[ctx][pidx] <= lin_open_q[ctx][pidx] + STREAM_W'(opens && !lmmse)
+                - STREAM_W'(lin_valid && lin_ready && lin_est.last && (lin_est.ctx == ctx_t'(ctx))
+                && (lin_est.pidx == pidx_t'(pidx)));
+            lmmse_open_q[ctx][pidx] <= lmmse_open_q[ctx][pidx] + STREAM_W'(opens && lmmse)
+                - STREAM_W'(lmmse_valid && lmmse_out_ready && lmmse_est.last
+                && (lmmse_est.ctx == ctx_t'(ctx)) && (lmmse_est.pidx == pidx_t'(pidx)));
+          end
+        end
+      end
     end
   end
 
-  assign pick_lmmse = lock_q ? lock_lmmse_q : (lmmse_valid && (!lin_valid || lmmse_first));
-  assign chan_est_valid = pick_lmmse ? lmmse_valid : lin_valid;
+  // Hold an output while the other side still has a stream of an older
+  // pass, because the merge in front of the statistics takes the passes one
+  // at a time and would wait for the older one forever. The pass numbers
+  // wrap, which is safe while fewer than four passes are in flight.
+  function automatic logic pass_older(logic [ORDER_W-1:0] order, logic [ORDER_W-1:0] than);
+    logic [ORDER_W-1:0] distance;
+    distance = order - than;
+    return distance[ORDER_W-1];
+  endfunction
+
+  logic lin_hold;
+  logic lmmse_hold;
+
+  always_comb begin
+    lin_hold   = 1'b0;
+    lmmse_hold = 1'b0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      for (int pidx = 0; pidx < MAX_PILOT_SYMS; pidx++) begin
+        if ((lmmse_open_q[ctx][pidx] != '0) && pass_older(
+                order_q[ctx][pidx], order_q[lin_est.ctx][lin_est.pidx]
+            )) begin
+          lin_hold = 1'b1;
+        end
+        if ((lin_open_q[ctx][pidx] != '0) && pass_older(
+                order_q[ctx][pidx], order_q[lmmse_est.ctx][lmmse_est.pidx]
+            )) begin
+          lmmse_hold = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Take the older pass first, and within a pass the lower subcarrier. A
+  // closed LMMSE bundle must not be passed by the linear outputs of later
+  // estimates, because the merge in front of the statistics holds only a few
+  // PRBs ahead of the oldest one it waits for.
+  always_comb begin
+    logic same_pass;
+    same_pass = (lin_est.ctx == lmmse_est.ctx) && (lin_est.pidx == lmmse_est.pidx);
+    if (same_pass) begin
+      lmmse_first = lmmse_lower;
+    end else begin
+      lmmse_first =
+          pass_older(order_q[lmmse_est.ctx][lmmse_est.pidx], order_q[lin_est.ctx][lin_est.pidx]);
+    end
+  end
+
+  assign pick_lmmse = lock_q ? lock_lmmse_q :
+      (lmmse_valid && !lmmse_hold && (!lin_valid || lin_hold || lmmse_first));
+  assign chan_est_valid = pick_lmmse ? lmmse_valid : (lin_valid && !lin_hold);
   assign chan_est = pick_lmmse ? lmmse_est : lin_est;
-  assign lin_ready = chan_est_ready && !pick_lmmse;
+  assign lin_ready = chan_est_ready && !pick_lmmse && !lin_hold;
   assign lmmse_out_ready = chan_est_ready && pick_lmmse;
   assign sat_event = lin_sat || lmmse_sat;
 
@@ -308,9 +372,39 @@ module tce_finterp
   assign busy = avg_busy | lin_busy | lmmse_busy;
 
 `ifndef SYNTHESIS
+  // Keep the pass of the last transfer for the order check
+  logic               sent_valid_q;
+  logic [ORDER_W-1:0] sent_order_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid_q <= 1'b0;
+      sent_order_q <= '0;
+    end else if (chan_est_valid && chan_est_ready) begin
+      sent_valid_q <= 1'b1;
+      sent_order_q <= order_q[chan_est.ctx][chan_est.pidx];
+    end
+  end
+
   pending_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       stream_done && !clear[stream_done_ctx] |-> pending_q[stream_done_ctx] != '0);
+
+  pass_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_est_valid && chan_est_ready && sent_valid_q
+      |-> !pass_older(
+      order_q[chan_est.ctx][chan_est.pidx], sent_order_q
+  ));
+
+  lin_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lin_valid && lin_ready && lin_est.last |-> lin_open_q[lin_est.ctx][lin_est.pidx] != '0);
+
+  lmmse_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lmmse_valid && lmmse_out_ready && lmmse_est.last
+      |-> lmmse_open_q[lmmse_est.ctx][lmmse_est.pidx] != '0);
 
   lmmse_single_port_a :
   assert property (@(posedge clk) disable iff (!rst_n)

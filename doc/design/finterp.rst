@@ -55,6 +55,17 @@ The unit is split into these modules:
      - Bundle collection, the bank store and the per-bundle filter
    * - tce_finterp_load
      - Bank loads on the DMA_RD_BANK client
+   * - tce_finterp_state
+     - Stream state RAM of tce_finterp_avg and tce_finterp_lin, with the
+       forwarding of a write to a read of the same stream
+   * - tce_finterp_open
+     - Count of open streams per context, for busy
+   * - tce_finterp_output
+     - Output register of tce_finterp_lin and tce_finterp_lmmse, with the
+       withheld transfer in a flush cycle and the saturation event
+   * - tce_finterp_pkg
+     - Stream key, bundle and allocation arithmetic, the estimate tags and
+       the 16-bit saturation shared by the modules above
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -511,16 +522,26 @@ stream lags by up to one bundle, because a bundle is complete only when the
 stream's first estimate beyond it (or its last estimate) arrives.
 
 LMMSE bundles leave their own filter and meet the linear and averaging
-outputs at the output. When both offer a transfer, the one of the older pass
-(context and pilot index, in the order in which the passes' first LS
-estimates arrived) goes first, and within one pass the one on the lower
-subcarrier, the LMMSE one on a tie. A grant is held while its transfer
-waits. The
+outputs at the output. Passes leave chan_est in the order in which their
+first LS estimates arrived, so no transfer of a pass is sent after a
+transfer of a later pass. This order is required, because the merge in front
+of tce_stats takes one estimation pass at a time (doc/design/fsmooth.rst,
+Estimate merge), and a transfer of a later pass at its input would wait
+there forever, together with the rest of the older pass behind it.
+
+The unit counts, for each context and pilot index, the streams that have
+taken their first estimate and not yet sent their last transfer, separately
+for the linear side (linear and averaging streams) and the LMMSE side. An
+output of either side is held while the other side has an open stream of an
+older pass. When both sides offer a transfer that is not held, the one of the
+older pass goes first, and within one pass the one on the lower subcarrier,
+the LMMSE one on a tie. A grant is held while its transfer waits. The
 outputs therefore stay within about one bundle of subcarrier order, and an
 LMMSE bundle is not left behind by the linear outputs of the estimates that
-follow it. This matters because the merge in front of tce_stats takes
-transfers only within a window of seven PRBs (doc/design/fsmooth.rst,
-Estimate merge), and a transfer beyond it holds every transfer behind it.
+follow it. This matters also within a pass, because the merge takes
+transfers only within a window of seven PRBs, and a transfer beyond it holds
+every transfer behind it. Pass numbers are kept modulo 8, which is exact
+while fewer than four passes are in the unit.
 
 .. list-table::
    :header-rows: 1
@@ -574,7 +595,11 @@ to back, with ready high in 20 to 60 % of cycles. Whenever both outputs
 offer transfers of different passes and no grant is held, the testbench
 checks that the older pass is sent, and it fails if no LMMSE pass ever met
 a later linear pass (seed 1 had 252 such meetings). The rule that the pass of
-the last transfer goes first failed this check.
+the last transfer goes first failed this check. In these rounds it also
+checks every transfer against the order of the passes, and it reports the
+cycles in which a linear output was held behind an older LMMSE pass. The
+assertion pass_order_a checks the same order in every run that contains the
+unit.
 
 Flush and busy
 --------------

@@ -97,6 +97,9 @@ module tb_finterp;
   pidx_t   input_pidx;
   int      pass_number       [int];
   int      order_cases;
+  bit      order_check;
+  int      order_last_sent;
+  int      order_holds;
   int      order_lmmse_older;
 
   function automatic int recip(int n);
@@ -885,6 +888,17 @@ module tb_finterp;
           errors++;
         end
       end
+      // Check that no transfer goes back to an older pass
+      if (order_check && chan_est_valid && chan_est_ready) begin
+        int sent_pass;
+        sent_pass = pass_number[{chan_est.ctx, chan_est.pidx}];
+        if (sent_pass < order_last_sent) begin
+          $display("  error: pass %0d sent after pass %0d", sent_pass, order_last_sent);
+          errors++;
+        end
+        order_last_sent = sent_pass;
+      end
+      if (order_check && dut.lin_valid && dut.lin_hold) order_holds++;
       if (chan_est_valid && chan_est_ready) begin
         expect_t seen;
         int      key;
@@ -1365,12 +1379,17 @@ module tb_finterp;
       cases_before  = order_cases;
       older_before  = order_lmmse_older;
       valid_percent = 100;
+      order_check   = 1'b1;
       for (int round = 0; round < 40; round++) begin
-        ready_percent = $urandom_range(20, 60);
+        ready_percent   = $urandom_range(20, 60);
+        order_last_sent = 0;
         order_case($urandom_range(1, 2), $urandom_range(2, 12));
       end
+      order_check = 1'b0;
       $display("finterp: %0d merges between passes, %0d with the LMMSE pass older",
                order_cases - cases_before, order_lmmse_older - older_before);
+      $display("finterp: %0d cycles with a linear output held behind an older LMMSE pass",
+               order_holds);
       if (order_lmmse_older == older_before) begin
         $display("  error: no LMMSE pass met a later linear pass at the merge");
         errors++;
