@@ -348,6 +348,15 @@ of the sum of the squared coefficients of the columns of one comb offset,
 averaged over the offsets. A class that no realization reached takes the
 bytes of its nearest spread class, then of its nearest size class.
 
+The table is held in flops in tce_job_regs (96 words of 32 bits, below the
+4,096 bits above which an array must sit behind a RAM wrapper). A RAM would
+not hold the reset values, and doc/interface.rst requires every register to
+read its reset value and to accept a write with any byte strobes from the
+first cycle after a reset. It would therefore need a flag per word that is
+not yet written, the reset constants as a second read path, a read before
+every partial write, and an arbiter between the choice and AXI4-Lite reads,
+which can both read the table in one cycle.
+
 A stream whose user has est_policy EST_LINEAR or EST_AVERAGING uses that
 estimator and never waits. A stream whose user has EST_ADAPTIVE or EST_LMMSE
 uses the estimator of its est_choice entry. Its first estimate is held on
