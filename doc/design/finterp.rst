@@ -295,8 +295,11 @@ The measurement is taken as not possible when snr_state is none or low or
 ds_state is none. The user then gets the default estimator of EST_RULE with
 reason EST_WHY_UNMEASURED (7), unless a fallback below applies to it.
 
-An LMMSE choice, adaptive or forced, uses bank 2 sb + (sc >= 2), with sb and
-sc taken as 0 when their measurement is not possible.
+An LMMSE choice, adaptive or forced, uses bank 2 sb + (sc >= 2). Each class
+follows its own state: sb is 0 when snr_state is none or low, and sc is 0
+when ds_state is none. A user whose SNR cannot be measured but whose delay
+spread can therefore keeps the spread class of its delay spread, in the bank
+and in the spread_class field of est_choice.
 
 Forced estimators and fallbacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
