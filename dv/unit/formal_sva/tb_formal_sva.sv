@@ -575,6 +575,8 @@ module tb_formal_sva;
   end
 
   task automatic finterp_run();
+    int last_ctx;
+    last_ctx   = -1;
     fi_rst_n   = 1'b0;
     fi_valid   = 1'b0;
     fi_est     = '0;
@@ -590,7 +592,17 @@ module tb_formal_sva;
     fi_rst_n <= 1'b1;
     @(posedge clk);
     for (int stream = 0; stream < 60 * episodes; stream++) begin
-      finterp_stream(draw(NUM_CTX), draw(MAX_USERS), draw(MAX_PORTS));
+      int ctx;
+      ctx = draw(NUM_CTX);
+
+      // Passes run one at a time, so wait for the earlier pass of a context to leave
+      if (ctx != last_ctx) begin
+        while (u_finterp_formal.busy[ctx]) begin
+          @(negedge clk);
+        end
+      end
+      last_ctx = ctx;
+      finterp_stream(ctx, draw(MAX_USERS), draw(MAX_PORTS));
     end
     repeat (100) @(posedge clk);
     $display("finterp: %0d outputs, %0d flushes", fi_outputs, fi_flushes);
