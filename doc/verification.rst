@@ -317,16 +317,27 @@ the better fixed estimator).
 For a quicker look at target 3 on the block, ``check_faded.py --target3``
 takes the dump of an adaptive faded run and runs the model's four fixed
 estimators on the same received samples. A point fails when the block's
-adaptive MSE is more than 0.5 dB above the better of them. No run of make
-test calls it yet, because the faded test has no switch that passes the
-option.
+adaptive MSE is more than 0.5 dB above the better of them. The run
+faded_adaptive_target3 passes that option with +target3.
 
-The last ``make mse-grid`` run, on the tree that added it, gave these
-points for linear interpolation, the one estimator that validation accepts
-in this release. The MSE is that of the block, and the difference is the
-block's MSE minus the model's. Every difference lies within 0.017 dB.
+Results over the whole grid
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
+The grid below was measured on the block at commit 61d1074 with ``make
+mse-grid GRID_POLICIES="averaging lmmse adaptive linear dft"``: four slots a
+point, 48 realizations a case on seed 1000 and a group of four ports at comb
+2. A case and estimator took 3 to 24 minutes on the loaded machine, and the
+grid took about 1 h 50 min in all. To finish in time, the loop of the target was
+stopped after linear interpolation on veh_b_120, and the five remaining runs
+(sui_5 under linear interpolation and every case under DFT smoothing) were
+started side by side with the target's own command line into the same
+folder. dv/model/grid_summary.py then read the collected points.
+
+Each cell gives the MSE of the three one-port users of the block in dB, the
+block's MSE minus the model's in parentheses, and the same difference for
+the group of four ports. A point marked off misses target 2 (0.25 dB).
+
+.. list-table:: Linear interpolation (make mse-grid)
    :header-rows: 1
 
    * - SNR (dB)
@@ -335,51 +346,47 @@ block's MSE minus the model's. Every difference lies within 0.017 dB.
      - veh_b_120
      - sui_5
    * - -5
-     - 3.88 (-0.001)
-     - 3.89 (-0.001)
-     - 4.16 (-0.001)
-     - 4.34 (-0.001)
+     - 3.86 (-0.001), group -0.001
+     - 3.86 (-0.001), group -0.001
+     - 4.15 (0.000), group -0.001
+     - 4.35 (0.000), group -0.001
    * - 0
-     - -1.18 (0.000)
-     - -1.18 (-0.001)
-     - -0.24 (-0.001)
-     - 0.22 (-0.001)
+     - -1.16 (-0.001), group -0.001
+     - -1.16 (-0.001), group -0.001
+     - -0.25 (0.000), group -0.001
+     - 0.59 (0.000), group -0.001
    * - 5
-     - -6.19 (-0.001)
-     - -6.19 (-0.001)
-     - -3.99 (-0.001)
-     - -2.24 (-0.001)
+     - -6.18 (0.000), group 0.000
+     - -6.18 (-0.001), group -0.001
+     - -4.21 (0.000), group -0.001
+     - -2.73 (0.000), group 0.000
    * - 10
-     - -11.22 (0.000)
-     - -11.22 (-0.001)
-     - -6.69 (0.000)
-     - -4.48 (0.000)
+     - -11.16 (0.000), group -0.001
+     - -11.16 (-0.001), group 0.001
+     - -6.28 (-0.001), group -0.001
+     - -4.28 (0.000), group -0.001
    * - 15
-     - -16.14 (0.001)
-     - -16.14 (0.001)
-     - -7.68 (0.000)
-     - -5.63 (0.000)
+     - -16.16 (-0.001), group 0.000
+     - -16.15 (0.001), group -0.002
+     - -6.83 (0.000), group -0.001
+     - -4.05 (0.000), group -0.001
    * - 20
-     - -21.17 (0.000)
-     - -21.17 (-0.001)
-     - -7.11 (0.000)
-     - -5.18 (0.000)
+     - -21.18 (-0.001), group -0.001
+     - -21.18 (-0.001), group 0.002
+     - -8.27 (0.000), group 0.000
+     - -5.24 (0.000), group 0.000
    * - 25
-     - -26.12 (0.006)
-     - -26.10 (0.009)
-     - -8.06 (0.000)
-     - -4.58 (0.000)
+     - -26.16 (0.004), group 0.015
+     - -26.16 (0.000), group 0.015
+     - -8.02 (0.000), group 0.000
+     - -5.24 (0.000), group 0.000
    * - 30
-     - -31.10 (0.017)
-     - -31.10 (0.013)
-     - -8.54 (0.000)
-     - -5.51 (0.000)
+     - -31.00 (0.019), group 0.019
+     - -31.02 (0.011), group 0.022
+     - -7.36 (0.000), group 0.000
+     - -4.32 (0.000), group -0.001
 
-``make mse-grid GRID_POLICIES=dft`` on the tree of commit 7486a5f gave these
-points for DFT smoothing, in the same form. Every difference lies within
-0.011 dB.
-
-.. list-table::
+.. list-table:: Multi-pilot averaging (make mse-grid)
    :header-rows: 1
 
    * - SNR (dB)
@@ -388,51 +395,282 @@ points for DFT smoothing, in the same form. Every difference lies within
      - veh_b_120
      - sui_5
    * - -5
-     - 2.77 (-0.001)
-     - 2.77 (-0.001)
-     - 3.06 (-0.001)
-     - 3.73 (-0.001)
+     - -1.68 (-0.001), group 0.000
+     - -1.59 (-0.001), group -0.001
+     - -0.47 (0.000), group -0.001
+     - -0.07 (0.000), group 0.000
    * - 0
-     - -2.29 (-0.001)
-     - -2.31 (-0.001)
-     - -1.21 (-0.001)
-     - -0.02 (-0.001)
+     - -7.02 (0.000), group -0.001
+     - -7.03 (-0.001), group -0.001
+     - -4.27 (0.000), group -0.001
+     - -1.14 (0.000), group 0.000
    * - 5
-     - -7.31 (-0.001)
-     - -7.31 (-0.001)
-     - -4.82 (-0.001)
-     - -1.33 (-0.001)
+     - -12.21 (-0.001), group 0.001
+     - -12.24 (0.000), group -0.001
+     - -6.93 (0.000), group -0.001
+     - -3.09 (0.000), group 0.000
    * - 10
-     - -12.31 (-0.001)
-     - -12.31 (-0.001)
-     - -7.34 (0.000)
-     - -3.81 (0.000)
+     - -16.56 (0.000), group 0.000
+     - -16.62 (-0.002), group -0.001
+     - -7.19 (0.000), group -0.001
+     - -3.77 (-0.001), group 0.000
    * - 15
-     - -17.21 (0.001)
-     - -17.21 (0.000)
-     - -8.18 (0.000)
-     - -3.69 (0.000)
+     - -20.74 (-0.001), group -0.004
+     - -20.76 (0.002), group 0.000
+     - -6.99 (0.000), group -0.001
+     - -2.12 (0.000), group 0.000
    * - 20
-     - -22.15 (0.001)
-     - -22.24 (-0.002)
-     - -7.53 (0.000)
-     - -4.02 (0.000)
+     - -23.16 (0.001), group 0.001
+     - -23.39 (0.001), group 0.001
+     - -8.22 (0.000), group 0.000
+     - -3.65 (0.000), group 0.000
    * - 25
-     - -26.90 (0.006)
-     - -26.89 (0.011)
-     - -8.44 (0.000)
-     - -2.59 (0.000)
+     - -24.62 (0.002), group 0.003
+     - -25.11 (-0.001), group 0.002
+     - -7.82 (0.001), group -0.001
+     - -4.03 (-0.001), group 0.000
    * - 30
-     - -31.15 (0.011)
-     - -30.94 (0.007)
-     - -8.99 (0.000)
-     - -4.43 (0.000)
+     - -25.46 (0.001), group 0.002
+     - -25.50 (-0.001), group 0.003
+     - -7.19 (0.001), group -0.001
+     - -2.20 (0.000), group 0.000
 
-Averaging, LMMSE and the adaptive choice have no block figure yet, because
-validation refuses the first two and the choice is off at the top level. The
-two Pedestrian-A cases give nearly
-the same figures because the run draws the same noise for both and the
-interpolation error of Pedestrian-A lies far below the noise.
+.. list-table:: DFT smoothing (make mse-grid)
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - 2.71 (-0.001), group -0.001
+     - 2.70 (-0.001), group -0.001
+     - 3.03 (-0.001), group -0.001
+     - 3.46 (0.000), group -0.001
+   * - 0
+     - -2.30 (-0.001), group 0.000
+     - -2.31 (-0.001), group -0.002
+     - -1.25 (-0.001), group -0.001
+     - 0.57 (0.000), group -0.001
+   * - 5
+     - -7.38 (0.000), group -0.001
+     - -7.38 (-0.001), group -0.001
+     - -5.11 (0.000), group -0.001
+     - -2.42 (0.000), group -0.001
+   * - 10
+     - -12.18 (-0.001), group -0.001
+     - -12.19 (-0.001), group 0.001
+     - -6.85 (-0.001), group -0.001
+     - -3.20 (-0.001), group 0.000
+   * - 15
+     - -17.20 (-0.002), group 0.000
+     - -17.23 (0.002), group 0.000
+     - -7.35 (0.000), group -0.001
+     - -2.44 (0.000), group -0.001
+   * - 20
+     - -22.12 (0.000), group 0.005
+     - -22.14 (0.002), group 0.000
+     - -8.70 (0.000), group 0.000
+     - -4.09 (0.000), group 0.000
+   * - 25
+     - -26.89 (0.002), group 0.011
+     - -26.94 (0.002), group 0.023
+     - -8.42 (0.000), group 0.000
+     - -3.85 (0.000), group -0.001
+   * - 30
+     - -31.09 (0.020), group 0.030
+     - -31.26 (0.008), group 0.029
+     - -7.87 (0.000), group -0.001
+     - -2.63 (0.000), group -0.001
+
+.. list-table:: LMMSE (make mse-grid)
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - -2.19 (0.000), group -0.001
+     - -2.27 (0.000), group -0.001
+     - -1.97 (0.000), group -0.001
+     - -0.83 (0.305, off), group 0.000
+   * - 0
+     - -4.98 (-0.075), group -0.001
+     - -5.13 (0.000), group -0.001
+     - -3.38 (0.000), group -0.001
+     - -1.68 (0.023), group -0.001
+   * - 5
+     - -8.84 (0.000), group -0.001
+     - -8.78 (0.000), group 0.000
+     - -5.61 (0.041), group 0.000
+     - -3.65 (0.000), group -0.001
+   * - 10
+     - -12.10 (0.437, off), group 0.001
+     - -12.37 (0.331, off), group 0.000
+     - -6.10 (0.000), group -0.001
+     - -4.01 (-0.114), group 0.000
+   * - 15
+     - -17.82 (0.001), group 0.002
+     - -16.29 (3.403, off), group 0.000
+     - -5.90 (0.000), group 0.000
+     - -3.88 (0.000), group 0.000
+   * - 20
+     - -19.95 (3.576, off), group 0.003
+     - -23.59 (0.004), group 0.002
+     - -6.96 (0.000), group 0.000
+     - -5.18 (0.000), group 0.000
+   * - 25
+     - -27.82 (0.002), group 0.026
+     - -21.27 (6.584, off), group 0.025
+     - -6.96 (-0.003), group 0.000
+     - -4.30 (-0.025), group 0.000
+   * - 30
+     - -32.66 (0.028), group 0.019
+     - -32.78 (0.020), group 0.012
+     - -6.11 (0.000), group -0.001
+     - -3.98 (0.000), group -0.001
+
+.. list-table:: The adaptive choice (make mse-grid)
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - -2.24 (0.000), group -0.001
+     - -2.42 (0.000), group -0.001
+     - -1.98 (0.000), group 0.000
+     - -0.81 (0.216), group 0.000
+   * - 0
+     - -6.56 (-0.273, off), group -0.001
+     - -6.66 (-0.003), group 0.000
+     - -3.80 (0.000), group -0.001
+     - -1.72 (0.012), group 0.000
+   * - 5
+     - -11.21 (-0.005), group -0.001
+     - -11.44 (-0.001), group -0.001
+     - -6.59 (0.029), group 0.000
+     - -3.70 (0.049), group -0.001
+   * - 10
+     - -15.68 (0.047), group 0.003
+     - -16.01 (0.007), group -0.002
+     - -7.32 (0.000), group -0.001
+     - -4.59 (-0.057), group -0.001
+   * - 15
+     - -18.73 (0.001), group 0.000
+     - -19.23 (0.017), group 0.000
+     - -7.26 (0.000), group 0.000
+     - -3.65 (0.000), group 0.000
+   * - 20
+     - -22.50 (-0.002), group -0.084
+     - -22.88 (-0.199), group 0.003
+     - -8.45 (0.000), group 0.000
+     - -4.87 (0.000), group 0.000
+   * - 25
+     - -26.03 (0.055), group 0.390, off
+     - -26.13 (0.105), group 0.025
+     - -8.22 (0.000), group 0.000
+     - -4.91 (-0.008), group -0.001
+   * - 30
+     - -31.24 (0.129), group -4.705, off
+     - -31.26 (0.013), group -1.698, off
+     - -7.56 (-0.001), group -0.001
+     - -3.77 (-0.005), group -0.001
+
+Linear interpolation, averaging and DFT smoothing meet target 2 at every
+point, one port and group, within 0.030 dB. The points that miss it are
+these. At all of them except the LMMSE point of sui_5, the block's choices
+and estimates equal the bit-accurate model, so the difference lies between
+the bit-accurate and the double-precision measurement.
+
+* LMMSE on ped_a_3 at 10 and 20 dB and on ped_a_120 at 10, 15 and 25 dB
+  (0.33 to 6.58 dB). At each, one user at D = 8 has a delay spread of 7.5
+  to 7.9 units in double precision, which the block reads as 8 whole units.
+  n = 64 then gives spread class 2 and a bank of the 3 us design where the
+  model takes class 1 and the 0.1 us design. The 3 us banks at D = 8 give
+  -4 to -6 dB MSE on Pedestrian-A at every SNR, so that one pilot symbol
+  moves the point by up to 6.6 dB.
+* LMMSE on sui_5 at -5 dB (0.31 dB). Two users read a low SNR, which
+  tce_stats reported as high at 61d1074, so the block took bank 6 where the
+  model takes bank 0. With the SNR state fixed (commit 4ba4645), the same
+  run gives -1.13 dB against -1.13 dB, and the adaptive run of sui_5 agrees
+  at every point (the target's command lines on commit 2ed8aba).
+* Adaptive, one port, on ped_a_3 at 0 dB (-0.27 dB). The double-precision
+  choice takes exact measurements and noise gains and differs from the
+  block's near a tie, as in faded_adaptive.
+* Adaptive group on ped_a_3 at 25 and 30 dB and on ped_a_120 at 30 dB (up
+  to 4.71 dB). The double-precision model reads the group's delay spread
+  at 8.1 to 8.5 units (class 2, where averaging is predicted best) where
+  the block and the bit-accurate model take class 1 (linear interpolation).
+  The cause of a difference of more than one unit was not found. These
+  group figures come from check_faded.py with the group's choice by
+  predicted MSE, run again on the dumps of the grid. At 61d1074 the check
+  chose a group's estimator by the class map of an earlier rule, which put
+  the failing group points at 15, 20 and 25 dB on ped_a_3 and at 10, 15 and
+  20 dB on ped_a_120 (worst 1.78 dB).
+
+Target 3 on the block compares the adaptive MSE of the one-port users with
+the best of the block's four fixed estimators at the same point, because
+grid_summary.py does not pair the group points. 13 of the 32 points lie
+more than 0.5 dB above it, and the worst is 2.01 dB (ped_a_3 at 15 dB). On
+Pedestrian-A the choice takes linear interpolation or LMMSE where averaging
+or LMMSE with another bank is better, which agrees with the misses of the
+bias table in double precision (Adaptive selection in double precision).
+Each cell gives the excess in dB and the better fixed estimator.
+
+.. list-table:: Target 3 on the block, adaptive MSE above the better fixed estimator in dB (make mse-grid)
+   :header-rows: 1
+
+   * - SNR (dB)
+     - ped_a_3
+     - ped_a_120
+     - veh_b_120
+     - sui_5
+   * - -5
+     - -0.05 (lmmse)
+     - -0.14 (lmmse)
+     - -0.01 (lmmse)
+     - 0.02 (lmmse)
+   * - 0
+     - 0.45 (averaging)
+     - 0.38 (averaging)
+     - 0.47 (averaging)
+     - -0.04 (lmmse)
+   * - 5
+     - 0.99 (averaging, off)
+     - 0.80 (averaging, off)
+     - 0.35 (averaging)
+     - -0.05 (lmmse)
+   * - 10
+     - 0.88 (averaging, off)
+     - 0.61 (averaging, off)
+     - -0.12 (averaging)
+     - -0.31 (linear)
+   * - 15
+     - 2.01 (averaging, off)
+     - 1.54 (averaging, off)
+     - 0.09 (dft)
+     - 0.41 (linear)
+   * - 20
+     - 0.66 (averaging, off)
+     - 0.71 (lmmse, off)
+     - 0.25 (dft)
+     - 0.37 (linear)
+   * - 25
+     - 1.80 (lmmse, off)
+     - 0.81 (dft, off)
+     - 0.20 (dft)
+     - 0.33 (linear)
+   * - 30
+     - 1.41 (lmmse, off)
+     - 1.52 (lmmse, off)
+     - 0.31 (dft)
+     - 0.55 (linear, off)
 
 Model checks
 ~~~~~~~~~~~~
