@@ -339,15 +339,23 @@ most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
-all) has no figure yet. Its run is ``make synth SYN_TOP=tce_solve
-SYNTH_HIERARCHICAL=0 SYN_CORES=2``, flat, because a hierarchical run goes
-through SHARE. A hierarchical run of the same datapath before the loop fix
-of tce_solve_prog took 18 minutes to read and canonicalize the design and
-was stopped at the start of the coarse script, so that the synthesis slot
-of the shared machine went to the whole-block elaboration check. The
-target of the solver meeting 2,712 ps at the slow corner is therefore not
-shown. The lane solver that it replaced never gave a cell count or slack, because
-each of its runs stopped in SHARE or at the memory check.
+all) has no figure yet, so the solver meeting 2,712 ps at the slow corner is
+not shown. Its run is ``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0
+SYN_CORES=2 ABC_AREA=1``, flat, because a hierarchical run goes through
+SHARE. At 61d1074 that run read and canonicalized the design in 7 minutes
+into a checkpoint of 318 MB, passed the memory check and the coarse script
+after 38 minutes, and was stopped after 58 minutes in the first OPT_EXPR
+pass of the fine script, at 8.9 GB, because it could not have reached ABC
+within its 80-minute limit. Nearly all of the unit is the twelve engine
+datapaths, which the front end elaborates twelve times. In each engine the
+rounding stage builds a separate 64-bit rounder for every operation that
+rounds a component, up to six for one component, because ``-noshare`` keeps
+the flow from sharing operators across branches. The leading-one count
+walks a 64-step chain after forming the magnitude, and the maxima of a set
+are eight-step compare chains, so those stages are also likely to be the
+longest paths. A run of tce_solve_engine alone (``SYN_TOP=tce_solve_engine``
+with the other solver files in ``TCE_EXTRA_FILES``) waited 55 minutes for a
+synthesis slot on the shared machine and was withdrawn before it started.
 
 The other units were run alone and flat at d250970 (``make synth
 SYN_TOP=<unit> SYNTH_HIERARCHICAL=0 SYN_CORES=2``), one after the other at a
