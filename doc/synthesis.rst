@@ -426,7 +426,9 @@ spent 18 minutes on tce_eq_flush (245,990 gates in) and was stopped after
 24 minutes on tce_eq_interp (227,560 gates in), 60 minutes after the start.
 Each of the 448 open counts of tce_eq_flush (two contexts, 14 symbols and 16
 owners, 15 bits each) had two subtractors of its own, although the commit
-and the carried lane each hit one row or one entry a cycle. tce_eq_interp
+and the carried lane each hit one row or one entry a cycle. They now share
+one subtractor for each owner and one for the carried entry, which has not
+been synthesized. tce_eq_interp
 aligns and interpolates all 64 weight parts of a segment at once, each with
 its own multiply, although each segment of a data symbol takes at least 12
 cycles to equalize.

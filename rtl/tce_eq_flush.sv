@@ -68,6 +68,9 @@ module tce_eq_flush
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                valid_q;
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                owner_q;
   left_t      [MAX_USERS-1:0]                               accept_add;
+  logic                                                     carried_in_commit;
+  left_t      [MAX_USERS-1:0]                               commit_next;
+  left_t                                                    carried_next;
 
   // Find the owned PRBs of every user in two register steps. A context's
   // users change only when it is loaded, long before its first data symbol.
@@ -139,6 +142,21 @@ module tce_eq_flush
     end
   end
 
+  // Subtract the commit and the carried lane from the entries they hit. Each
+  // hits one row or entry a cycle, so the table is read here and shares one
+  // subtractor per owner instead of one per entry.
+  always_comb begin
+    left_t carried_lane;
+    carried_lane = left_t'(carried_count) << ANT_SHIFT;
+    carried_in_commit = carried_valid && commit_valid && (carried_ctx == commit_ctx)
+        && (lowest[carried_ctx] == commit_sym);
+    for (int u = 0; u < MAX_USERS; u++) begin
+      commit_next[u] = left_q[commit_ctx][commit_sym][u] - commit_count[u]
+          - ((carried_in_commit && (carried_owner == user_t'(u))) ? carried_lane : '0);
+    end
+    carried_next = left_q[carried_ctx][lowest[carried_ctx]][carried_owner] - carried_lane;
+  end
+
   // Keep the open counts of each symbol and owner. Carried lanes belong to the
   // lowest unfinished symbol because the packers finish symbols in order.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,10 +195,10 @@ module tce_eq_flush
               hit_commit = commit_valid && (commit_ctx == ctx_t'(c)) && (commit_sym == sym_t'(t));
               if (hit_accept) begin
                 left_q[c][t][u] <= accept_add[u];
-              end else if (hit_carried || hit_commit) begin
-                left_q[c][t][u] <= left_q[c][t][u]
-                    - (hit_carried ? (left_t'(carried_count) << ANT_SHIFT) : '0)
-                    - (hit_commit ? commit_count[u] : '0);
+              end else if (hit_commit) begin
+                left_q[c][t][u] <= commit_next[u];
+              end else if (hit_carried) begin
+                left_q[c][t][u] <= carried_next;
               end
             end
             if (accept_valid && (accept_ctx == ctx_t'(c)) && (accept_sym == sym_t'(t))) begin
