@@ -92,9 +92,13 @@ module tce_eq
   logic       [     NUM_SLOTS-1:0][    MAX_LAYERS-1:0]          slot_out_mask;
   wmat_t      [     NUM_SLOTS-1:0]                              slot_w_q;
   seg_wt_t    [     NUM_SLOTS-1:0]                              slot_wt_q;
+  logic                                                         interp_part;
+  slot_idx_t                                                    interp_part_slot;
+  logic       [       LAYER_W-1:0]                              interp_part_layer;
+  logic                                                         interp_part_half;
+  cplx16_t    [      HALF_ANT-1:0]                              interp_part_w;
   logic                                                         interp_done;
   slot_idx_t                                                    interp_slot;
-  wmat_t                                                        interp_w;
   seg_wt_t                                                      interp_info;
   logic                                                         pack_slot_free;
   slot_idx_t                                                    pack_slot_idx;
@@ -228,9 +232,21 @@ module tce_eq
     end
   end
 
+  // Fill a slot's weights four at a time, then its segment fields
   always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        for (int h = 0; h < 2; h++) begin
+          if (interp_part && (interp_part_slot == slot_idx_t'(i))
+              && (interp_part_layer == LAYER_W'(l)) && (interp_part_half == h[0])) begin
+            for (int a = 0; a < HALF_ANT; a++) begin
+              slot_w_q[i][l][HALF_ANT*h+a] <= interp_part_w[a];
+            end
+          end
+        end
+      end
+    end
     if (interp_done) begin
-      slot_w_q[interp_slot]  <= interp_w;
       slot_wt_q[interp_slot] <= interp_info;
     end
   end
@@ -286,9 +302,13 @@ module tce_eq
       .rd_pidx   (wrd_pidx),
       .rd_seg    (wrd_seg),
       .rd_data   (wrd_data),
+      .part_valid(interp_part),
+      .part_slot (interp_part_slot),
+      .part_layer(interp_part_layer),
+      .part_half (interp_part_half),
+      .part_w    (interp_part_w),
       .done_valid(interp_done),
       .done_slot (interp_slot),
-      .done_w    (interp_w),
       .done_info (interp_info)
   );
 

@@ -3,86 +3,111 @@ module tce_eq_interp
   import tce_pkg::*;
   import tce_eq_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      job_valid,
-    output logic      job_ready,
-    input  prep_job_t job,
-    output logic      rd_valid,
-    input  logic      rd_ready,
-    output ctx_t      rd_ctx,
-    output pidx_t     rd_pidx,
-    output seg_t      rd_seg,
-    input  wt_word_t  rd_data,
-    output logic      done_valid,
-    output slot_idx_t done_slot,
-    output wmat_t     done_w,
-    output seg_wt_t   done_info
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     job_valid,
+    output logic                     job_ready,
+    input  prep_job_t                job,
+    output logic                     rd_valid,
+    input  logic                     rd_ready,
+    output ctx_t                     rd_ctx,
+    output pidx_t                    rd_pidx,
+    output seg_t                     rd_seg,
+    input  wt_word_t                 rd_data,
+    output logic                     part_valid,
+    output slot_idx_t                part_slot,
+    output logic      [ LAYER_W-1:0] part_layer,
+    output logic                     part_half,
+    output cplx16_t   [HALF_ANT-1:0] part_w,
+    output logic                     done_valid,
+    output slot_idx_t                done_slot,
+    output seg_wt_t                  done_info
 );
 
   localparam int unsigned MAX_SHIFT = 17;
   localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned EXT_W = MANT_W + 1;
   localparam int unsigned DIFF_W = MANT_W + 1;
   localparam int unsigned PROD_W = DIFF_W + 17;
+  localparam int unsigned MULTIPLIERS = 2 * HALF_ANT;
+  localparam int unsigned WEIGHT_STEPS = MAX_LAYERS * MAX_ANT / HALF_ANT;
+  localparam int unsigned NV_STEP = WEIGHT_STEPS;
+  localparam int unsigned STEP_W = $clog2(WEIGHT_STEPS + 1);
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_READ0,
-    ST_READ1,
-    ST_CAPTURE1,
-    ST_ALIGN,
-    ST_MULTIPLY,
-    ST_SUM,
-    ST_CODE
-  } state_e;
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_SECOND,
+    RD_CAPTURE
+  } read_state_e;
 
-  typedef logic signed [MANT_W-1:0] smant_t;
+  typedef logic signed [EXT_W-1:0] ext_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic [STEP_W-1:0] step_t;
 
-  state_e                                       state_q;
-  prep_job_t                                    job_q;
-  logic                                         capture0_q;
-  wt_word_t                                     rec0_q;
+  // Record reads
+  read_state_e                                read_state_q;
+  // The first record is read from the job before it is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  prep_job_t                                  job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       capture0_q;
+  wt_word_t                                   rec0_q;
   // The phase steps are taken from the first record alone
   /* verilator lint_off UNUSEDSIGNAL */
-  wt_word_t                                     rec1_q;
+  wt_word_t                                   rec1_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  bfp_exp_t                                     w_exp_q;
-  bfp_exp_t  [MAX_LAYERS-1:0]                   nv_exp_q;
-  smant_t    [MAX_LAYERS-1:0][MAX_ANT-1:0][1:0] w0_q;
-  smant_t    [MAX_LAYERS-1:0][MAX_ANT-1:0][1:0] w1_q;
-  mant_t     [MAX_LAYERS-1:0]                   nv0_q;
-  mant_t     [MAX_LAYERS-1:0]                   nv1_q;
-  prod_t     [MAX_LAYERS-1:0][MAX_ANT-1:0][1:0] w_prod_q;
-  prod_t     [MAX_LAYERS-1:0]                   nv_prod_q;
-  wmat_t                                        w_q;
-  mant_t     [MAX_LAYERS-1:0]                   nv_q;
-  code_t     [MAX_LAYERS-1:0]                   code;
+  logic                                       start;
 
-  // Align a signed mantissa by a rounded right shift
-  function automatic smant_t align_signed(smant_t value, logic [SHIFT_W-1:0] shift);
+  // Step sequencer
+  logic                                       run_q;
+  step_t                                      step_q;
+  slot_idx_t                                  run_slot_q;
+  logic        [           15:0]              run_alpha_q;
+  logic                                       read_room;
+  logic        [    LAYER_W-1:0]              step_layer;
+  logic                                       step_half;
+
+  // Aligned operands of the current step
+  bfp_exp_t                                   w_exp_max;
+  bfp_exp_t    [ MAX_LAYERS-1:0]              nv_exp_max;
+  logic        [MULTIPLIERS-1:0]              lane_signed;
+  mant_t       [MULTIPLIERS-1:0]              lane_m0;
+  mant_t       [MULTIPLIERS-1:0]              lane_m1;
+  logic        [MULTIPLIERS-1:0][SHIFT_W-1:0] lane_gap0;
+  logic        [MULTIPLIERS-1:0][SHIFT_W-1:0] lane_gap1;
+
+  // Pipeline registers
+  logic                                       align_valid_q;
+  step_t                                      align_step_q;
+  slot_idx_t                                  align_slot_q;
+  logic        [           15:0]              align_alpha_q;
+  ext_t        [MULTIPLIERS-1:0]              align0_q;
+  ext_t        [MULTIPLIERS-1:0]              align1_q;
+  logic                                       scale_valid_q;
+  step_t                                      scale_step_q;
+  slot_idx_t                                  scale_slot_q;
+  mant_t       [MULTIPLIERS-1:0]              base_q;
+  prod_t       [MULTIPLIERS-1:0]              prod_q;
+  mant_t       [MULTIPLIERS-1:0]              sum;
+  logic                                       nv_valid_q;
+  slot_idx_t                                  nv_slot_q;
+  mant_t       [ MAX_LAYERS-1:0]              nv_q;
+  seg_wt_t                                    info_q;
+  bfp_exp_t    [ MAX_LAYERS-1:0]              info_nv_exp_q;
+
+  // Align a mantissa by a rounded right shift, arithmetic when signed
+  function automatic ext_t align(mant_t value, logic is_signed, logic [SHIFT_W-1:0] shift);
     logic signed [MANT_W+1:0] biased;
     int unsigned              amount;
-    amount = (32'(shift) > MAX_SHIFT) ? MAX_SHIFT : 32'(shift);
+    ext_t                     extended;
+    extended = {is_signed && value[MANT_W-1], value};
+    amount   = (32'(shift) > MAX_SHIFT) ? MAX_SHIFT : 32'(shift);
     if (amount == 0) begin
-      return value;
+      return extended;
     end
-    biased = (MANT_W + 2)'(value) + ((MANT_W + 2)'(1) <<< (amount - 1));
+    biased = (MANT_W + 2)'(extended) + ((MANT_W + 2)'(1) <<< (amount - 1));
     biased = biased >>> amount;
-    return biased[MANT_W-1:0];
-  endfunction
-
-  // Align an unsigned mantissa by a rounded right shift
-  function automatic mant_t align_unsigned(mant_t value, logic [SHIFT_W-1:0] shift);
-    logic        [MANT_W+1:0] biased;
-    int unsigned              amount;
-    amount = (32'(shift) > MAX_SHIFT) ? MAX_SHIFT : 32'(shift);
-    if (amount == 0) begin
-      return value;
-    end
-    biased = (MANT_W + 2)'(value) + ((MANT_W + 2)'(1) << (amount - 1));
-    biased = biased >> amount;
-    return biased[MANT_W-1:0];
+    return biased[EXT_W-1:0];
   endfunction
 
   // Scale a difference by the interpolation fraction
@@ -140,44 +165,40 @@ module tce_eq_interp
     return code_t'(value);
   endfunction
 
-  assign job_ready = (state_q == ST_IDLE);
-  assign rd_valid  = (state_q == ST_READ0) || (state_q == ST_READ1);
-  assign rd_ctx    = job_q.ctx;
-  assign rd_pidx   = (state_q == ST_READ0) ? job_q.pidx0 : job_q.pidx1;
-  assign rd_seg    = job_q.seg;
+  // Read the next pair once the step that last needs the first record is
+  // under way. Its data then lands after that step has taken its operands.
+  assign read_room = !run_q || (step_q >= step_t'(NV_STEP - 1));
+  assign rd_valid  = ((read_state_q == RD_IDLE) && job_valid && read_room)
+      || (read_state_q == RD_SECOND);
+  assign job_ready = (read_state_q == RD_IDLE) && read_room && rd_ready;
+  assign rd_ctx = (read_state_q == RD_IDLE) ? job.ctx : job_q.ctx;
+  assign rd_pidx = (read_state_q == RD_IDLE) ? job.pidx0 : job_q.pidx1;
+  assign rd_seg = (read_state_q == RD_IDLE) ? job.seg : job_q.seg;
+  assign start = (read_state_q == RD_CAPTURE);
 
-  // Sequence one segment
+  // Sequence the reads of one segment
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= ST_IDLE;
-      job_q      <= '0;
-      capture0_q <= 1'b0;
+      read_state_q <= RD_IDLE;
+      job_q        <= '0;
+      capture0_q   <= 1'b0;
     end else begin
       capture0_q <= 1'b0;
-      unique case (state_q)
-        ST_IDLE: begin
-          if (job_valid) begin
-            job_q   <= job;
-            state_q <= ST_READ0;
+      unique case (read_state_q)
+        RD_IDLE: begin
+          if (job_valid && job_ready) begin
+            job_q        <= job;
+            capture0_q   <= 1'b1;
+            read_state_q <= RD_SECOND;
           end
         end
-        ST_READ0: begin
+        RD_SECOND: begin
           if (rd_ready) begin
-            capture0_q <= 1'b1;
-            state_q    <= ST_READ1;
+            read_state_q <= RD_CAPTURE;
           end
         end
-        ST_READ1: begin
-          if (rd_ready) begin
-            state_q <= ST_CAPTURE1;
-          end
-        end
-        ST_CAPTURE1: state_q <= ST_ALIGN;
-        ST_ALIGN:    state_q <= ST_MULTIPLY;
-        ST_MULTIPLY: state_q <= ST_SUM;
-        ST_SUM:      state_q <= ST_CODE;
-        ST_CODE:     state_q <= ST_IDLE;
-        default:     state_q <= ST_IDLE;
+        RD_CAPTURE: read_state_q <= RD_IDLE;
+        default:    read_state_q <= RD_IDLE;
       endcase
     end
   end
@@ -187,100 +208,193 @@ module tce_eq_interp
     if (capture0_q) begin
       rec0_q <= rd_data;
     end
-    if (state_q == ST_CAPTURE1) begin
+    if (start) begin
       rec1_q <= rd_data;
     end
   end
 
-  // Align both records to the larger exponent
-  always_ff @(posedge clk) begin
-    if (state_q == ST_ALIGN) begin
-      w_exp_q <= exp_max(rec0_q.w_exp, rec1_q.w_exp);
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        for (int a = 0; a < MAX_ANT; a++) begin
-          w0_q[l][a][0] <= align_signed(
-              rec0_q.w[l][a].re, exp_gap(exp_max(rec0_q.w_exp, rec1_q.w_exp), rec0_q.w_exp)
-          );
-          w0_q[l][a][1] <= align_signed(
-              rec0_q.w[l][a].im, exp_gap(exp_max(rec0_q.w_exp, rec1_q.w_exp), rec0_q.w_exp)
-          );
-          w1_q[l][a][0] <= align_signed(
-              rec1_q.w[l][a].re, exp_gap(exp_max(rec0_q.w_exp, rec1_q.w_exp), rec1_q.w_exp)
-          );
-          w1_q[l][a][1] <= align_signed(
-              rec1_q.w[l][a].im, exp_gap(exp_max(rec0_q.w_exp, rec1_q.w_exp), rec1_q.w_exp)
-          );
+  // Step through the weights four at a time, then the noise variances
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q       <= 1'b0;
+      step_q      <= '0;
+      run_slot_q  <= '0;
+      run_alpha_q <= '0;
+    end else begin
+      if (start) begin
+        run_q       <= 1'b1;
+        step_q      <= '0;
+        run_slot_q  <= job_q.slot;
+        run_alpha_q <= job_q.alpha;
+      end else if (run_q) begin
+        step_q <= step_q + step_t'(1);
+        if (step_q == step_t'(NV_STEP)) begin
+          run_q <= 1'b0;
         end
-        nv_exp_q[l] <= exp_max(rec0_q.nv_exp[l], rec1_q.nv_exp[l]);
-        nv0_q[l] <= align_unsigned(
-            rec0_q.nv_mant[l],
-            exp_gap(
-                exp_max(rec0_q.nv_exp[l], rec1_q.nv_exp[l]), rec0_q.nv_exp[l])
-        );
-        nv1_q[l] <= align_unsigned(
-            rec1_q.nv_mant[l],
-            exp_gap(
-                exp_max(rec0_q.nv_exp[l], rec1_q.nv_exp[l]), rec1_q.nv_exp[l])
-        );
       end
     end
   end
 
-  // Scale the differences
-  always_ff @(posedge clk) begin
-    if (state_q == ST_MULTIPLY) begin
+  // Select the operands of the step
+  assign step_layer = LAYER_W'(step_q >> 1);
+  assign step_half  = step_q[0];
+
+  always_comb begin
+    w_exp_max = exp_max(rec0_q.w_exp, rec1_q.w_exp);
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      nv_exp_max[l] = exp_max(rec0_q.nv_exp[l], rec1_q.nv_exp[l]);
+    end
+    lane_signed = '1;
+    lane_m0     = '0;
+    lane_m1     = '0;
+    lane_gap0   = '0;
+    lane_gap1   = '0;
+    if (step_q == step_t'(NV_STEP)) begin
+      lane_signed = '0;
       for (int l = 0; l < MAX_LAYERS; l++) begin
-        for (int a = 0; a < MAX_ANT; a++) begin
-          for (int part = 0; part < 2; part++) begin
-            w_prod_q[l][a][part] <=
-                scale_diff(DIFF_W'(w1_q[l][a][part]) - DIFF_W'(w0_q[l][a][part]), job_q.alpha);
-          end
-        end
-        nv_prod_q[l] <= scale_diff(
-            $signed({1'b0, nv1_q[l]}) - $signed({1'b0, nv0_q[l]}), job_q.alpha
-        );
+        lane_m0[l]   = rec0_q.nv_mant[l];
+        lane_m1[l]   = rec1_q.nv_mant[l];
+        lane_gap0[l] = exp_gap(nv_exp_max[l], rec0_q.nv_exp[l]);
+        lane_gap1[l] = exp_gap(nv_exp_max[l], rec1_q.nv_exp[l]);
+      end
+    end else begin
+      for (int a = 0; a < HALF_ANT; a++) begin
+        lane_m0[2*a]     = rec0_q.w[step_layer][HALF_ANT*int'(step_half)+a].re;
+        lane_m0[2*a+1]   = rec0_q.w[step_layer][HALF_ANT*int'(step_half)+a].im;
+        lane_m1[2*a]     = rec1_q.w[step_layer][HALF_ANT*int'(step_half)+a].re;
+        lane_m1[2*a+1]   = rec1_q.w[step_layer][HALF_ANT*int'(step_half)+a].im;
+        lane_gap0[2*a]   = exp_gap(w_exp_max, rec0_q.w_exp);
+        lane_gap0[2*a+1] = exp_gap(w_exp_max, rec0_q.w_exp);
+        lane_gap1[2*a]   = exp_gap(w_exp_max, rec1_q.w_exp);
+        lane_gap1[2*a+1] = exp_gap(w_exp_max, rec1_q.w_exp);
+      end
+    end
+  end
+
+  // Align both records to the larger exponent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_valid_q <= 1'b0;
+    end else begin
+      align_valid_q <= run_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_q) begin
+      align_step_q  <= step_q;
+      align_slot_q  <= run_slot_q;
+      align_alpha_q <= run_alpha_q;
+      for (int i = 0; i < MULTIPLIERS; i++) begin
+        align0_q[i] <= align(lane_m0[i], lane_signed[i], lane_gap0[i]);
+        align1_q[i] <= align(lane_m1[i], lane_signed[i], lane_gap1[i]);
+      end
+    end
+  end
+
+  // Keep the segment fields beside the noise step
+  always_ff @(posedge clk) begin
+    if (run_q && (step_q == step_t'(NV_STEP))) begin
+      info_q.w_exp         <= w_exp_max;
+      info_q.phase_step    <= rec0_q.phase_step;
+      info_q.code          <= '0;
+      info_q.fallback      <= rec0_q.fallback || rec1_q.fallback;
+      info_q.layer_missing <= rec0_q.layer_missing || rec1_q.layer_missing;
+      info_nv_exp_q        <= nv_exp_max;
+    end
+  end
+
+  // Scale the differences
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_valid_q <= 1'b0;
+    end else begin
+      scale_valid_q <= align_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (align_valid_q) begin
+      scale_step_q <= align_step_q;
+      scale_slot_q <= align_slot_q;
+      for (int i = 0; i < MULTIPLIERS; i++) begin
+        base_q[i] <= align0_q[i][MANT_W-1:0];
+        prod_q[i] <= scale_diff(DIFF_W'(align1_q[i]) - DIFF_W'(align0_q[i]), align_alpha_q);
       end
     end
   end
 
   // Add the rounded steps
+  always_comb begin
+    for (int i = 0; i < MULTIPLIERS; i++) begin
+      sum[i] = base_q[i] + MANT_W'(round_fraction(prod_q[i]));
+    end
+  end
+
+  assign part_valid = scale_valid_q && (scale_step_q != step_t'(NV_STEP));
+  assign part_slot  = scale_slot_q;
+  assign part_layer = LAYER_W'(scale_step_q >> 1);
+  assign part_half  = scale_step_q[0];
+
+  always_comb begin
+    for (int a = 0; a < HALF_ANT; a++) begin
+      part_w[a].re = sum[2*a];
+      part_w[a].im = sum[2*a+1];
+    end
+  end
+
+  // Hold the noise variances for their codes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nv_valid_q <= 1'b0;
+    end else begin
+      nv_valid_q <= scale_valid_q && (scale_step_q == step_t'(NV_STEP));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (state_q == ST_SUM) begin
+    if (scale_valid_q && (scale_step_q == step_t'(NV_STEP))) begin
+      nv_slot_q <= scale_slot_q;
       for (int l = 0; l < MAX_LAYERS; l++) begin
-        for (int a = 0; a < MAX_ANT; a++) begin
-          w_q[l][a].re <= w0_q[l][a][0] + MANT_W'(round_fraction(w_prod_q[l][a][0]));
-          w_q[l][a].im <= w0_q[l][a][1] + MANT_W'(round_fraction(w_prod_q[l][a][1]));
-        end
-        nv_q[l] <= nv0_q[l] + MANT_W'(round_fraction(nv_prod_q[l]));
+        nv_q[l] <= sum[l];
       end
     end
   end
 
   // Code the noise variances
   always_comb begin
+    done_info = info_q;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      code[l] = noise_code(nv_q[l], nv_exp_q[l]);
+      done_info.code[l] = noise_code(nv_q[l], info_nv_exp_q[l]);
     end
   end
 
-  assign done_valid              = (state_q == ST_CODE);
-  assign done_slot               = job_q.slot;
-  assign done_w                  = w_q;
-  assign done_info.w_exp         = w_exp_q;
-  assign done_info.phase_step    = rec0_q.phase_step;
-  assign done_info.code          = code;
-  assign done_info.fallback      = rec0_q.fallback || rec1_q.fallback;
-  assign done_info.layer_missing = rec0_q.layer_missing || rec1_q.layer_missing;
+  assign done_valid = nv_valid_q;
+  assign done_slot  = nv_slot_q;
 
 `ifndef SYNTHESIS
   // Assertions
   job_only_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && job_ready |=> (state_q == ST_READ0));
+    job_valid && job_ready |-> (read_state_q == RD_IDLE) && rd_valid);
 
   alpha_below_one_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_valid && job_ready && (job.pidx0 == job.pidx1) |-> (job.alpha == '0));
+
+  first_record_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    capture0_q |-> !run_q || (step_q == step_t'(NV_STEP)));
+
+  second_record_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !run_q);
+
+  step_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) run_q |-> (step_q <= step_t'(NV_STEP)));
+
+  one_segment_in_noise_stages_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_q && (step_q == step_t'(NV_STEP)) |-> !(align_valid_q && (align_step_q == step_t'(NV_STEP))));
 `endif
 
 endmodule

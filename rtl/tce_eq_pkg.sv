@@ -12,6 +12,8 @@ package tce_eq_pkg;
   localparam int unsigned CREDITS = 24;
   localparam int unsigned SYMQ_DEPTH = 32;
   localparam int unsigned SAMPLE_W = 15;
+  localparam int unsigned HALF_ANT = MAX_ANT / 2;
+  localparam int unsigned LAYER_W = $clog2(MAX_LAYERS);
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [CODE_W-1:0] code_t;

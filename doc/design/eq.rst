@@ -97,7 +97,9 @@ mantissas, w_exp, the four nv_mant and nv_exp values, the four phase steps
 and the fallback flag, and a layer-missing bit that is set when any layer_fault
 bit of the record is set. The entry is not stored because the segment table
 gives it again. wt_rec_ready is high whenever the
-unit is out of reset, and a write takes the RAM port ahead of a pending read.
+unit is out of reset, and a write takes the RAM port ahead of a pending read. At
+273 PRBs the RAM holds 1,352 words of 1,189 bits (1.6 Mbit) in a tce_ram_sp,
+which maps it to macros.
 
 For each context and pilot index, the unit keeps the number one above the
 highest segment index written since the context was loaded. Because records
@@ -191,6 +193,26 @@ never saturates. Weights are signed and nv mantissas unsigned. The phase
 steps and the two flags of the segment are taken from R0 and R1: the phase
 steps from R0, and fallback and layer missing when either record has them
 set.
+
+The interpolation is needed once for every segment of every data symbol,
+because a depends on the symbol. One interpolation takes 68 products of a
+17-bit difference and the 17-bit coefficient (64 weight parts and four noise
+variances). At full load a slot has 10 data symbols of up to 169 segments,
+which is 1,690 interpolations in the 32,760 cycles that its REs take at one
+a cycle, or 19.4 cycles each. The shortest segment is one PRB of 12 REs, so
+the interpolator must keep up with one segment in 12 cycles, which needs at
+least six multipliers.
+
+The interpolator therefore has eight multipliers and works in nine steps of
+one cycle. It reads R0 and R1 from the weight store into registers, then
+takes the four weights of one layer at four antennas in each of eight steps
+(their real and imaginary parts on the eight multipliers), and the four noise
+variances in the ninth step. A step passes through three register stages
+(alignment, product, sum), and its four weights are written into the
+segment's slot as they leave. R0 of the next segment is read during the last
+two steps. The interpolator finishes one segment every 10 cycles, and a
+segment's weights and noise codes are in its slot 15 cycles after the
+interpolator takes it.
 
 Noise scale
 -----------
@@ -387,9 +409,9 @@ Timing
 
 The datapath from a ring response to the packers is 12 cycles, a
 register stage in front of the packers adds one, and the beat register and
-the output queue add at least two more. The time interpolation of a segment takes 8
-cycles and runs ahead of the reads of the previous segment, with four
-segments in flight at most. The scheduler spends four cycles on a segment
+the output queue add at least two more. The time interpolation of a segment
+takes 15 cycles, one segment every 10 cycles, and runs ahead of the reads of
+the previous segment, with four segments in flight at most. The scheduler spends four cycles on a segment
 that it reads and three on one that it skips. Up to 24 ring reads are in
 flight, which covers a ring latency of about 8 cycles at full rate. With no
 back-pressure the unit reads one RE a cycle whatever the number of users in a
