@@ -427,11 +427,21 @@ spent 18 minutes on tce_eq_flush (245,990 gates in) and was stopped after
 Each of the 448 open counts of tce_eq_flush (two contexts, 14 symbols and 16
 owners, 15 bits each) had two subtractors of its own, although the commit
 and the carried lane each hit one row or one entry a cycle. They now share
-one subtractor for each owner and one for the carried entry, which has not
-been synthesized. tce_eq_interp
-aligns and interpolates all 64 weight parts of a segment at once, each with
+one subtractor for each owner and one for the carried entry. tce_eq_interp
+aligned and interpolated all 64 weight parts of a segment at once, each with
 its own multiply, although each segment of a data symbol takes at least 12
-cycles to equalize.
+cycles to equalize. It now takes four complex weights a cycle on eight
+multipliers (doc/design/eq.rst gives the sizing).
+
+With both changes, ``make synth SYN_TOP=tce_eq SYNTH_HIERARCHICAL=0
+SYN_CORES=2 ABC_AREA=1`` at c186241 (flat, area script) still gave no
+figure. It passed the memory check and the coarse script in 18 minutes, and
+ABC, which maps the whole flat unit in one run, was killed by the kernel
+when the machine ran out of memory, after 23 minutes at 12.3 GB, while
+three other synthesis runs were active. The MAC array (128 products of 16 by
+16 bits) and the four segment slots of 1,024 weight bits each are still in
+that one ABC run. A hierarchical run, in which ABC maps each module alone,
+was not made again.
 
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in
