@@ -499,11 +499,11 @@ testbench models with random latency, and every ready input can be stalled.
      - RE a cycle
    * - 1
      - 15,600
-     - 15,609
+     - 15,611
      - 0.999
    * - 4
      - 15,600
-     - 15,617
+     - 15,613
      - 0.999
 
 The full-load run eq_full sends 32,760 beats, the count that doc/interface.rst
