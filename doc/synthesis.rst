@@ -394,6 +394,19 @@ SYN_TOP=tce_dft`` at fc63770 passed the memory check and the coarse script
 in about 20 minutes. That run was stopped in ABC after 12 minutes on the
 first of the six butterflies with the speed script.
 
+The stages of tce_dft now share their word input register and their space
+count (tce_dft_input and tce_dft_space), and the twiddle generator reads its
+three chunked tables through one function. Yosys maps that function to the
+same 13 ROMs of one row each as before. ``make synth SYN_TOP=tce_dft
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` at 398c01f, with the area
+script, waited about 100 minutes for a synthesis slot on the shared machine.
+It then passed the coarse script of the flattened design and the memory
+check in about 25 minutes at 4.5 GB, and was in the fine script, ahead of
+ABC, when this page was last changed, so tce_dft still has no cell count or
+slack. The run of tce_fsmooth, which
+carries four tce_dft engines, was to follow it and has not been started.
+tce_fsmooth has therefore never been synthesized.
+
 ``make synth SYN_TOP=tce_ls`` at 9f750aa, with the per-user timing ramp,
 passed elaboration, the memory check and the coarse script, and was ended
 by a signal from outside the flow during the technology mapping, about 50

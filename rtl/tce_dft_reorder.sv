@@ -202,6 +202,7 @@ module tce_dft_reorder
       .free_words (free_words),
       .free_frames(free_frames)
   );
+
   // --------------------------------------------------------------------------
   // Read in natural order, four outputs a beat
   // --------------------------------------------------------------------------
