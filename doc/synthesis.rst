@@ -285,7 +285,13 @@ from a mapping that does not aim at timing.
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
 hierarchical settings above on RTL that is on main. The tce_finterp row comes
-from a flat run of an earlier version of the RTL and has not been run again.
+from a flat run of an earlier version of the RTL. A flat run with the area
+script on the current RTL (``make synth SYN_TOP=tce_finterp
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` on the unit files of f1d7ccc)
+passed the memory check and the coarse script and then failed in ABC, which
+ended with status 9 after 52 minutes of Yosys at a peak of 4.6 GB on the
+loaded machine, so it gave no figure. tce_report was not run again, because
+its run was to follow that one and there was no time left for it.
 tce_solve has no row (see below).
 
 tce_ingress fails at the slow corner. Its worst path starts at the ctx_cfg
