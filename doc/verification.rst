@@ -1532,8 +1532,8 @@ solve, solve_model and solve_reduced) passed the 40-minute build time-out of
 scripts/regress.py while they waited for a build slot, so ``make test`` has no
 valid time and the run was stopped at the start of the mutants. The 100 runs
 of the other twelve builds passed, the top-level runs of the reduced build
-included, and the dft and eq_layout unit tests passed their 11 runs in a
-separate run of the same scripts. The aim of about 30 minutes is therefore not
+included, and the dft, eq, eq_layout and finterp unit tests passed their 39
+runs in a separate run of the same scripts. The aim of about 30 minutes is therefore not
 shown to be met. ``make formal`` alone with two tasks at a time
 took 1,065 s on the same loaded machine and 536 s of CPU time.
 
