@@ -133,12 +133,25 @@ module tce_ls
       .est_rd_data     (est_rd_data)
   );
 
+  // Flush generations mark the items of a flushed context in both passes
+  est_gen_t [NUM_CTX-1:0] generation;
+
+  tce_flush_generation #(
+      .WIDTH(EST_GEN_W)
+  ) u_generation (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ctx_flush),
+      .generation(generation)
+  );
+
   // Measurement pass
   tce_ls_meas u_meas (
       .clk           (clk),
       .rst_n         (rst_n),
       .geo           (geo),
       .ctx_flush     (ctx_flush),
+      .gen           (generation),
       .seq_ready     (seq_ready),
       .meas_valid    (meas_valid),
       .meas_beat     (meas_beat),
@@ -219,6 +232,7 @@ module tce_ls
       .last_sc        (last_sc),
       .any_user       (any_user),
       .ctx_flush      (ctx_flush),
+      .gen            (generation),
       .take_part      (take_part),
       .timing_ready   (timing_ready),
       .choice_ready   (choice_ready),

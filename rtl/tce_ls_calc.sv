@@ -48,17 +48,21 @@ module tce_ls_calc
     acc_part_t re;
   } acc_t;
 
-  // Stage valid flags and tags
-  logic      [    STAGES-1:0]                 valid_q;
-  calc_tag_t [    STAGES-1:0]                 tag_q;
-  lane_t     [    STAGES-1:0][PORT_LANES-1:0] lanes_q;
+  // Running sum of one despreading block
+  typedef struct packed {
+    logic            fault;
+    acc_t [NANT-1:0] total;
+  } block_t;
 
-  // --------------------------------------------------------------------------
-  // Stage 0: input register
-  // --------------------------------------------------------------------------
-  cplx16_t   [      NANT-1:0]                 y0_q;
-  cplx16_t   [PORT_LANES-1:0]                 pilot0_q;
-  cplx16_t   [PORT_LANES-1:0]                 pilot_ramp0_q;
+  // Stage valid flags, tags and samples
+  logic      [STAGES-1:0]                 valid_q;
+  calc_tag_t [STAGES-1:0]                 tag_q;
+  lane_t     [STAGES-1:0][PORT_LANES-1:0] lanes_q;
+  cplx16_t   [STAGES-1:0][      NANT-1:0] y_q;
+
+  // Full pilot values and saturation from stage 2 on
+  cplx16_t   [STAGES-1:2][PORT_LANES-1:0] pilot_full_q;
+  logic      [STAGES-1:2]                 sat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,32 +76,46 @@ module tce_ls_calc
   end
 
   always_ff @(posedge clk) begin
-    tag_q[0]      <= in_tag;
-    lanes_q[0]    <= in_lanes;
-    y0_q          <= in_y;
-    pilot0_q      <= in_pilot;
-    pilot_ramp0_q <= in_pilot_ramp;
+    tag_q[0]   <= in_tag;
+    lanes_q[0] <= in_lanes;
+    y_q[0]     <= in_y;
     for (int stage = 1; stage < STAGES; stage++) begin
       tag_q[stage]   <= tag_q[stage-1];
       lanes_q[stage] <= lanes_q[stage-1];
+      y_q[stage]     <= y_q[stage-1];
     end
+    for (int stage = 3; stage < STAGES; stage++) begin
+      pilot_full_q[stage] <= pilot_full_q[stage-1];
+    end
+    for (int stage = 3; stage < STAGES - 1; stage++) begin
+      sat_q[stage] <= sat_q[stage-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 0: input register
+  // --------------------------------------------------------------------------
+  cplx16_t [PORT_LANES-1:0] pilot0_q;
+  cplx16_t [PORT_LANES-1:0] pilot_ramp0_q;
+
+  always_ff @(posedge clk) begin
+    pilot0_q      <= in_pilot;
+    pilot_ramp0_q <= in_pilot_ramp;
   end
 
   // --------------------------------------------------------------------------
   // Stage 1: conjugate products and pilot code products
   // --------------------------------------------------------------------------
   product_t [PORT_LANES-1:0][NANT-1:0][3:0] prod1_q;
-  cplx16_t  [      NANT-1:0]                y1_q;
   rot_t     [PORT_LANES-1:0]                pilot_rot1_q;
 
   always_ff @(posedge clk) begin
-    y1_q <= y0_q;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       for (int ant = 0; ant < NANT; ant++) begin
-        prod1_q[lane][ant][0] <= product_t'(y0_q[ant].re) * product_t'(pilot_ramp0_q[lane].re);
-        prod1_q[lane][ant][1] <= product_t'(y0_q[ant].im) * product_t'(pilot_ramp0_q[lane].im);
-        prod1_q[lane][ant][2] <= product_t'(y0_q[ant].im) * product_t'(pilot_ramp0_q[lane].re);
-        prod1_q[lane][ant][3] <= product_t'(y0_q[ant].re) * product_t'(pilot_ramp0_q[lane].im);
+        prod1_q[lane][ant][0] <= product_t'(y_q[0][ant].re) * product_t'(pilot_ramp0_q[lane].re);
+        prod1_q[lane][ant][1] <= product_t'(y_q[0][ant].im) * product_t'(pilot_ramp0_q[lane].im);
+        prod1_q[lane][ant][2] <= product_t'(y_q[0][ant].im) * product_t'(pilot_ramp0_q[lane].re);
+        prod1_q[lane][ant][3] <= product_t'(y_q[0][ant].re) * product_t'(pilot_ramp0_q[lane].im);
       end
       // p W[m] is p conj(W[-m])
       pilot_rot1_q[lane] <= rotate(pilot0_q[lane], 3'(-lanes_q[0][lane].code));
@@ -108,48 +126,35 @@ module tce_ls_calc
   // Stage 2: z and the full pilot value
   // --------------------------------------------------------------------------
   cplx16_t [PORT_LANES-1:0][NANT-1:0] z2_q;
-  cplx16_t [      NANT-1:0]           y2_q;
-  cplx16_t [PORT_LANES-1:0]           pilot_full2_q;
-  logic                               sat2_q;
 
   always_ff @(posedge clk) begin
-    logic [16:0] part;
-    logic        sat;
+    rounded_t rounded;
+    logic     sat;
     sat = 1'b0;
-    y2_q <= y1_q;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       for (int ant = 0; ant < NANT; ant++) begin
-        part =
-            round_sat(acc_part_t'(prod1_q[lane][ant][0]) + acc_part_t'(prod1_q[lane][ant][1]), 15);
-        z2_q[lane][ant].re <= part[15:0];
-        sat = sat || (part[16] && lanes_q[1][lane].valid);
-        part =
-            round_sat(acc_part_t'(prod1_q[lane][ant][2]) - acc_part_t'(prod1_q[lane][ant][3]), 15);
-        z2_q[lane][ant].im <= part[15:0];
-        sat = sat || (part[16] && lanes_q[1][lane].valid);
+        rounded = round_cplx(
+          acc_part_t'(prod1_q[lane][ant][0]) + acc_part_t'(prod1_q[lane][ant][1]),
+          acc_part_t'(prod1_q[lane][ant][2]) - acc_part_t'(prod1_q[lane][ant][3]),
+          15
+        );
+        z2_q[lane][ant] <= rounded.value;
+        sat = sat || (rounded.sat && lanes_q[1][lane].valid);
       end
-      part = round_sat(acc_part_t'(pilot_rot1_q[lane].re), 15);
-      pilot_full2_q[lane].re <= part[15:0];
-      sat  = sat || (part[16] && lanes_q[1][lane].valid && FULL_PILOT_SAT);
-      part = round_sat(acc_part_t'(pilot_rot1_q[lane].im), 15);
-      pilot_full2_q[lane].im <= part[15:0];
-      sat = sat || (part[16] && lanes_q[1][lane].valid && FULL_PILOT_SAT);
+      rounded =
+          round_cplx(acc_part_t'(pilot_rot1_q[lane].re), acc_part_t'(pilot_rot1_q[lane].im), 15);
+      pilot_full_q[2][lane] <= rounded.value;
+      sat = sat || (rounded.sat && lanes_q[1][lane].valid && FULL_PILOT_SAT);
     end
-    sat2_q <= sat && valid_q[1];
+    sat_q[2] <= sat && valid_q[1];
   end
 
   // --------------------------------------------------------------------------
   // Stage 3: code removal
   // --------------------------------------------------------------------------
-  rot_t    [PORT_LANES-1:0][NANT-1:0] rot3_q;
-  cplx16_t [      NANT-1:0]           y3_q;
-  cplx16_t [PORT_LANES-1:0]           pilot_full3_q;
-  logic                               sat3_q;
+  rot_t [PORT_LANES-1:0][NANT-1:0] rot3_q;
 
   always_ff @(posedge clk) begin
-    y3_q          <= y2_q;
-    pilot_full3_q <= pilot_full2_q;
-    sat3_q        <= sat2_q;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       for (int ant = 0; ant < NANT; ant++) begin
         rot3_q[lane][ant] <= rotate(z2_q[lane][ant], lanes_q[2][lane].code);
@@ -160,23 +165,22 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 4: despread slots and accumulation
   // --------------------------------------------------------------------------
-  logic  [DESPREAD_SLOTS-1:0]                                         slot_used_q;
-  logic  [DESPREAD_SLOTS-1:0]                                         slot_closing_q;
-  user_t [DESPREAD_SLOTS-1:0]                                         slot_user_q;
-  port_t [DESPREAD_SLOTS-1:0]                                         slot_port_q;
-  seq_t  [DESPREAD_SLOTS-1:0][             1:0]                       slot_ptr_q;
-  acc_t  [DESPREAD_SLOTS-1:0][             1:0][NGROUP-1:0][NANT-1:0] acc_q;
-  logic  [DESPREAD_SLOTS-1:0][             1:0][NGROUP-1:0]           acc_fault_q;
+  logic   [DESPREAD_SLOTS-1:0]                               slot_used_q;
+  logic   [DESPREAD_SLOTS-1:0]                               slot_closing_q;
+  user_t  [DESPREAD_SLOTS-1:0]                               slot_user_q;
+  port_t  [DESPREAD_SLOTS-1:0]                               slot_port_q;
+  seq_t   [DESPREAD_SLOTS-1:0][             1:0]             slot_ptr_q;
+  block_t [DESPREAD_SLOTS-1:0][             1:0][NGROUP-1:0] block_q;
 
-  logic  [DESPREAD_SLOTS-1:0]                                         slot_used_next;
-  logic  [DESPREAD_SLOTS-1:0]                                         slot_closing_next;
-  user_t [DESPREAD_SLOTS-1:0]                                         slot_user_next;
-  port_t [DESPREAD_SLOTS-1:0]                                         slot_port_next;
-  logic  [    PORT_LANES-1:0][SLOT_INDEX_W-1:0]                       lane_slot;
-  logic  [    PORT_LANES-1:0]                                         lane_slot_found;
-  logic  [       GROUP_W-1:0]                                         group4;
-  logic                                                               stage4_live;
-  logic                                                               slot_live;
+  logic   [DESPREAD_SLOTS-1:0]                               slot_used_next;
+  logic   [DESPREAD_SLOTS-1:0]                               slot_closing_next;
+  user_t  [DESPREAD_SLOTS-1:0]                               slot_user_next;
+  port_t  [DESPREAD_SLOTS-1:0]                               slot_port_next;
+  logic   [    PORT_LANES-1:0][SLOT_INDEX_W-1:0]             lane_slot;
+  logic   [    PORT_LANES-1:0]                               lane_slot_found;
+  logic   [       GROUP_W-1:0]                               group4;
+  logic                                                      stage4_live;
+  logic                                                      slot_live;
 
   assign group4 = (NGROUP > 1) ? GROUP_W'(tag_q[3].group) : '0;
   assign stage4_live = valid_q[3] && !ctx_flush[tag_q[3].ctx];
@@ -252,69 +256,66 @@ module tce_ls_calc
     lane_slot_found_q <= lane_slot_found;
   end
 
-  // Accumulate, and capture the value of each block that ends here
-  acc_t    [PORT_LANES-1:0][NANT-1:0] acc4_q;
-  logic    [PORT_LANES-1:0]           emit4_q;
-  logic    [PORT_LANES-1:0]           fault4_q;
-  seq_t    [PORT_LANES-1:0]           apply4_q;
-  seq_t    [PORT_LANES-1:0]           write4_q;
-  rot_t    [PORT_LANES-1:0][NANT-1:0] rot4_q;
-  cplx16_t [      NANT-1:0]           y4_q;
-  cplx16_t [PORT_LANES-1:0]           pilot_full4_q;
-  logic                               sat4_q;
+  // Add a lane to a block sum, or start the block with it
+  function automatic block_t block_add(block_t held, logic clear, logic fault,
+                                       rot_t [NANT-1:0] value);
+    block_t result;
+    result.fault = fault || (!clear && held.fault);
+    for (int ant = 0; ant < NANT; ant++) begin
+      result.total[ant].re = (clear ? '0 : held.total[ant].re) + acc_part_t'(value[ant].re);
+      result.total[ant].im = (clear ? '0 : held.total[ant].im) + acc_part_t'(value[ant].im);
+    end
+    return result;
+  endfunction
 
-  // Pointers and fault flags are data, written before they are read
-  always_ff @(posedge clk) begin
-    if (stage4_live) begin
-      for (int lane = 0; lane < PORT_LANES; lane++) begin
-        lane_t entry;
-        logic  own_parity;
-        entry      = lanes_q[3][lane];
-        own_parity = entry.block_parity;
-        if (entry.valid && entry.multi && lane_slot_found_q[lane]) begin
-          if (entry.k[1:0] == 2'd0) begin
-            slot_ptr_q[lane_slot_q[lane]][own_parity] <= tag_q[3].seq;
-          end
-          if (entry.reg_add) begin
-            acc_fault_q[lane_slot_q[lane]][own_parity][group4] <= tag_q[3].re_fault
-                || (!entry.reg_clear && acc_fault_q[lane_slot_q[lane]][own_parity][group4]);
-          end
-          if (entry.tail_add) begin
-            acc_fault_q[lane_slot_q[lane]][entry.last_parity][group4] <= tag_q[3].re_fault
-                || (!entry.tail_clear
-                    && acc_fault_q[lane_slot_q[lane]][entry.last_parity][group4]);
-          end
-        end
-      end
+  // Sums of each lane's regular block and tail block
+  block_t [PORT_LANES-1:0] reg_next;
+  block_t [PORT_LANES-1:0] tail_next;
+  logic   [PORT_LANES-1:0] lane_write;
+
+  always_comb begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      lane_t entry;
+      entry = lanes_q[3][lane];
+      reg_next[lane] = block_add(
+        block_q[lane_slot_q[lane]][entry.block_parity][group4],
+        entry.reg_clear,
+        tag_q[3].re_fault,
+        rot3_q[lane]
+      );
+      tail_next[lane] = block_add(
+        block_q[lane_slot_q[lane]][entry.last_parity][group4],
+        entry.tail_clear,
+        tag_q[3].re_fault,
+        rot3_q[lane]
+      );
+      lane_write[lane] = stage4_live && entry.valid && entry.multi && lane_slot_found_q[lane];
     end
   end
 
+  // Write each block sum and pointer from the lane that holds its slot.
+  // Every entry compares its own index, which keeps the write multiplexers
+  // to one per entry; a later lane and the tail block take precedence, as
+  // in the order of the lanes.
   always_ff @(posedge clk) begin
-    if (stage4_live) begin
-      for (int lane = 0; lane < PORT_LANES; lane++) begin
-        lane_t entry;
-        entry = lanes_q[3][lane];
-        if (entry.valid && entry.multi && lane_slot_found_q[lane]) begin
-          for (int ant = 0; ant < NANT; ant++) begin
-            if (entry.reg_add) begin
-              acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].re <=
-                  (entry.reg_clear ? '0 :
-                   acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].re)
-                  + acc_part_t'(rot3_q[lane][ant].re);
-              acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].im <=
-                  (entry.reg_clear ? '0 :
-                   acc_q[lane_slot_q[lane]][entry.block_parity][group4][ant].im)
-                  + acc_part_t'(rot3_q[lane][ant].im);
-            end
-            if (entry.tail_add) begin
-              acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].re <=
-                  (entry.tail_clear ? '0 :
-                   acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].re)
-                  + acc_part_t'(rot3_q[lane][ant].re);
-              acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].im <=
-                  (entry.tail_clear ? '0 :
-                   acc_q[lane_slot_q[lane]][entry.last_parity][group4][ant].im)
-                  + acc_part_t'(rot3_q[lane][ant].im);
+    for (int slot = 0; slot < DESPREAD_SLOTS; slot++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        for (int lane = 0; lane < PORT_LANES; lane++) begin
+          lane_t entry;
+          logic  hit;
+          entry = lanes_q[3][lane];
+          hit   = lane_write[lane] && (lane_slot_q[lane] == SLOT_INDEX_W'(slot));
+          if (hit && (entry.k[1:0] == 2'd0) && (entry.block_parity == 1'(parity))) begin
+            slot_ptr_q[slot][parity] <= tag_q[3].seq;
+          end
+          for (int group = 0; group < NGROUP; group++) begin
+            if (hit && (group4 == GROUP_W'(group))) begin
+              if (entry.reg_add && (entry.block_parity == 1'(parity))) begin
+                block_q[slot][parity][group] <= reg_next[lane];
+              end
+              if (entry.tail_add && (entry.last_parity == 1'(parity))) begin
+                block_q[slot][parity][group] <= tail_next[lane];
+              end
             end
           end
         end
@@ -323,37 +324,39 @@ module tce_ls_calc
   end
 
   // Block sums that complete on this RE
+  typedef struct packed {
+    logic emit;
+    logic fault;
+    seq_t apply_ptr;
+    seq_t write_ptr;
+  } lane_result_t;
+
+  acc_t         [PORT_LANES-1:0][NANT-1:0] acc4_q;
+  rot_t         [PORT_LANES-1:0][NANT-1:0] rot4_q;
+  lane_result_t [PORT_LANES-1:0]           result4_q;
+
   always_ff @(posedge clk) begin
-    y4_q          <= y3_q;
-    pilot_full4_q <= pilot_full3_q;
-    sat4_q        <= sat3_q;
-    rot4_q        <= rot3_q;
+    rot4_q <= rot3_q;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
-      lane_t entry;
-      logic  parity;
-      logic  clear;
+      lane_t  entry;
+      logic   parity;
+      block_t ending;
       entry  = lanes_q[3][lane];
       parity = entry.reg_end ? entry.block_parity : entry.last_parity;
-      clear  = entry.reg_end ? entry.reg_clear : entry.tail_clear;
-      emit4_q[lane] <= entry.valid && (!entry.multi || entry.reg_end || entry.tail_end);
+      ending = entry.reg_end ? reg_next[lane] : tail_next[lane];
+      result4_q[lane].emit <= entry.valid && (!entry.multi || entry.reg_end || entry.tail_end);
+      acc4_q[lane] <= ending.total;
       if (entry.multi) begin
-        fault4_q[lane] <= tag_q[3].re_fault
-            || (!clear && acc_fault_q[lane_slot_q[lane]][parity][group4]);
+        result4_q[lane].fault <= ending.fault;
         // A block whose first applicable pilot is this RE has no pointer stored yet
-        write4_q[lane] <= ((entry.k[1:0] == 2'd0) && (parity == entry.block_parity))
+        result4_q[lane].write_ptr <= ((entry.k[1:0] == 2'd0) && (parity == entry.block_parity))
             ? tag_q[3].seq : slot_ptr_q[lane_slot_q[lane]][parity];
-        apply4_q[lane] <= (entry.k[1:0] == 2'd0) ? tag_q[3].seq
+        result4_q[lane].apply_ptr <= (entry.k[1:0] == 2'd0) ? tag_q[3].seq
             : slot_ptr_q[lane_slot_q[lane]][entry.block_parity];
       end else begin
-        fault4_q[lane] <= tag_q[3].re_fault;
-        write4_q[lane] <= tag_q[3].seq;
-        apply4_q[lane] <= tag_q[3].seq;
-      end
-      for (int ant = 0; ant < NANT; ant++) begin
-        acc4_q[lane][ant].re <= (clear ? '0 : acc_q[lane_slot_q[lane]][parity][group4][ant].re)
-            + acc_part_t'(rot3_q[lane][ant].re);
-        acc4_q[lane][ant].im <= (clear ? '0 : acc_q[lane_slot_q[lane]][parity][group4][ant].im)
-            + acc_part_t'(rot3_q[lane][ant].im);
+        result4_q[lane].fault <= tag_q[3].re_fault;
+        result4_q[lane].write_ptr <= tag_q[3].seq;
+        result4_q[lane].apply_ptr <= tag_q[3].seq;
       end
     end
   end
@@ -361,26 +364,15 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 5: rounding
   // --------------------------------------------------------------------------
-  cplx16_t [PORT_LANES-1:0][NANT-1:0] h5_q;
-  logic    [PORT_LANES-1:0]           emit5_q;
-  logic    [PORT_LANES-1:0]           fault5_q;
-  seq_t    [PORT_LANES-1:0]           apply5_q;
-  seq_t    [PORT_LANES-1:0]           write5_q;
-  sc_t     [PORT_LANES-1:0]           pos5_q;
-  cplx16_t [      NANT-1:0]           y5_q;
-  cplx16_t [PORT_LANES-1:0]           pilot_full5_q;
-  logic                               sat5_q;
+  cplx16_t      [PORT_LANES-1:0][NANT-1:0] h5_q;
+  sc_t          [PORT_LANES-1:0]           pos5_q;
+  lane_result_t [PORT_LANES-1:0]           result5_q;
 
   always_ff @(posedge clk) begin
-    logic [16:0] part;
-    logic        sat;
-    sat = sat4_q;
-    y5_q          <= y4_q;
-    pilot_full5_q <= pilot_full4_q;
-    emit5_q       <= emit4_q;
-    fault5_q      <= fault4_q;
-    apply5_q      <= apply4_q;
-    write5_q      <= write4_q;
+    rounded_t rounded;
+    logic     sat;
+    sat = sat_q[4];
+    result5_q <= result4_q;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       lane_t entry;
       entry = lanes_q[4][lane];
@@ -388,38 +380,37 @@ module tce_ls_calc
       pos5_q[lane] <= entry.multi ? tag_q[4].sc - (sc_t'(3) << entry.comb_log2 >> 1) : tag_q[4].sc;
       for (int ant = 0; ant < NANT; ant++) begin
         if (entry.multi) begin
-          part = round_sat(acc4_q[lane][ant].re, 17);
+          rounded = round_cplx(acc4_q[lane][ant].re, acc4_q[lane][ant].im, 17);
         end else begin
-          part = round_sat(acc_part_t'(rot4_q[lane][ant].re), 15);
+          rounded =
+              round_cplx(acc_part_t'(rot4_q[lane][ant].re), acc_part_t'(rot4_q[lane][ant].im), 15);
         end
-        h5_q[lane][ant].re <= part[15:0];
-        sat = sat || (part[16] && emit4_q[lane]);
-        if (entry.multi) begin
-          part = round_sat(acc4_q[lane][ant].im, 17);
-        end else begin
-          part = round_sat(acc_part_t'(rot4_q[lane][ant].im), 15);
-        end
-        h5_q[lane][ant].im <= part[15:0];
-        sat = sat || (part[16] && emit4_q[lane]);
+        h5_q[lane][ant] <= rounded.value;
+        sat = sat || (rounded.sat && result4_q[lane].emit);
       end
     end
-    sat5_q <= sat && valid_q[4];
+    sat_q[5] <= sat && valid_q[4];
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign out_valid      = valid_q[5];
   assign out_tag        = tag_q[5];
-  assign out_y          = y5_q;
+  assign out_y          = y_q[5];
   assign out_lanes      = lanes_q[5];
-  assign out_pilot_full = pilot_full5_q;
-  assign out_emit       = emit5_q;
+  assign out_pilot_full = pilot_full_q[5];
   assign out_h          = h5_q;
   assign out_pos        = pos5_q;
-  assign out_fault      = fault5_q;
-  assign out_apply_ptr  = apply5_q;
-  assign out_write_ptr  = write5_q;
-  assign out_sat        = sat5_q && valid_q[5];
+
+  always_comb begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      out_emit[lane]      = result5_q[lane].emit;
+      out_fault[lane]     = result5_q[lane].fault;
+      out_apply_ptr[lane] = result5_q[lane].apply_ptr;
+      out_write_ptr[lane] = result5_q[lane].write_ptr;
+    end
+  end
+  assign out_sat = sat_q[5] && valid_q[5];
 
   // Busy per context
   always_comb begin

@@ -10,6 +10,7 @@ module tce_ls_est
     input sc_t              [NUM_CTX-1:0]                                    last_sc,
     input logic             [NUM_CTX-1:0]                                    any_user,
     input logic             [NUM_CTX-1:0]                                    ctx_flush,
+    input est_gen_t         [NUM_CTX-1:0]                                    gen,
     input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
     input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0]                timing_ready,
     input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0]                choice_ready,
@@ -63,21 +64,6 @@ module tce_ls_est
   localparam int unsigned LS_DEPTH = 64;
   localparam int unsigned HELD_W = 8;
 
-  // Flush generations
-  est_gen_t [NUM_CTX-1:0] gen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (ctx_flush[ctx]) begin
-          gen_q[ctx] <= gen_q[ctx] + EST_GEN_W'(1);
-        end
-      end
-    end
-  end
-
   // Pass control and subcarrier walk
   logic                         plan_start;
   logic                         plan_cancel;
@@ -109,7 +95,7 @@ module tce_ls_est
       .take_part      (take_part),
       .timing_ready   (timing_ready),
       .choice_ready   (choice_ready),
-      .gen            (gen_q),
+      .gen            (gen),
       .sym_event_valid(sym_event_valid),
       .sym_event      (sym_event),
       .plan_start     (plan_start),
@@ -157,7 +143,7 @@ module tce_ls_est
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_flush     (ctx_flush),
-      .gen           (gen_q),
+      .gen           (gen),
       .pass_live     (pass_live),
       .geo           (geo),
       .take_part     (take_part),
@@ -224,7 +210,7 @@ module tce_ls_est
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_flush     (ctx_flush),
-      .gen           (gen_q),
+      .gen           (gen),
       .port_timing   (port_timing),
       .join_fire     (join_fire && !item_head.pre),
       .join_gen      (item_head.gen),
@@ -260,7 +246,7 @@ module tce_ls_est
       .geo           (geo),
       .take_part     (take_part),
       .ctx_flush     (ctx_flush),
-      .gen           (gen_q),
+      .gen           (gen),
       .port_timing   (port_timing),
       .est_choice    (est_choice),
       .plan_start    (plan_start),

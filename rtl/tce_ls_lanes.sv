@@ -26,36 +26,16 @@ module tce_ls_lanes
 
   localparam int unsigned BASE_W = 7;
 
-  // Lane fields of one user, before its ports are placed
-  typedef struct packed {
-    logic            multi;
-    logic [2:0]      comb_log2;
-    logic [SC_W-1:0] k;
-    logic [3:0][2:0] code;
-    word_t           word;
-    logic            reg_add;
-    logic            reg_clear;
-    logic            reg_end;
-    logic            tail_add;
-    logic            tail_clear;
-    logic            tail_end;
-    logic            block_parity;
-    logic            last_parity;
-    logic            emit_first;
-    logic            emit_last;
-    logic            slot_open;
-    logic            slot_close;
-  } user_pre_t;
-
   // --------------------------------------------------------------------------
   // Stage 1: pilot RE test per user
   // --------------------------------------------------------------------------
-  logic                           s1_valid_q;
-  T                               s1_data_q;
-  logic      [MAX_USERS-1:0]      s1_hit_q;
-  logic                           s1_allocated_q;
-  user_pre_t [MAX_USERS-1:0]      s1_pre_q;
-  logic      [MAX_USERS-1:0][2:0] s1_layers_q;
+  logic                                      s1_valid_q;
+  T                                          s1_data_q;
+  logic  [MAX_USERS-1:0]                     s1_hit_q;
+  logic                                      s1_allocated_q;
+  lane_t [MAX_USERS-1:0]                     s1_pre_q;
+  logic  [MAX_USERS-1:0][MAX_PORTS-1:0][2:0] s1_code_q;
+  logic  [MAX_USERS-1:0][          2:0]      s1_layers_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,6 +62,7 @@ module tce_ls_lanes
       logic      [SC_W-1:0] k;
       logic      [SC_W-1:0] block;
       logic                 last;
+      lane_t                pre;
       entry      = in_geo[user];
       in_alloc   = entry.inside_ok && (in_sc >= entry.first_sc) && (in_sc < entry.end_sc);
       k          = (in_sc - entry.first_pilot) >> entry.comb_log2;
@@ -91,31 +72,34 @@ module tce_ls_lanes
       s1_hit_q[user] <= in_alloc && in_part[user]
           && ((in_sc & entry.comb_mask) == sc_t'(entry.offset)) && (COUNT_W'(k) < entry.count);
       s1_layers_q[user] <= entry.layers;
-      s1_pre_q[user].multi <= entry.multi;
-      s1_pre_q[user].comb_log2 <= entry.comb_log2;
-      s1_pre_q[user].k <= k;
       for (int port = 0; port < MAX_PORTS; port++) begin
-        s1_pre_q[user].code[port] <= 3'(entry.shift[port] * k[2:0]);
+        s1_code_q[user][port] <= 3'(entry.shift[port] * k[2:0]);
       end
-      s1_pre_q[user].word <= entry.base + word_t'(k);
-      s1_pre_q[user].reg_add <= block < entry.last_block;
-      s1_pre_q[user].reg_clear <= (block < entry.last_block) && (k[1:0] == 2'd0);
-      s1_pre_q[user].reg_end <= (block < entry.last_block) && (k[1:0] == 2'd3);
-      s1_pre_q[user].tail_add <= COUNT_W'(k) + COUNT_W'(4) >= entry.count;
-      s1_pre_q[user].tail_clear <= COUNT_W'(k) + COUNT_W'(4) == entry.count;
-      s1_pre_q[user].tail_end <= last;
-      s1_pre_q[user].block_parity <= block[0];
-      s1_pre_q[user].last_parity <= entry.last_block[0];
-      s1_pre_q[user].slot_open <= entry.multi && (k == '0);
-      s1_pre_q[user].slot_close <= entry.multi && last;
+
+      // Lane fields of the user, placed on its ports in stage 2
+      pre              = '0;
+      pre.multi        = entry.multi;
+      pre.comb_log2    = entry.comb_log2;
+      pre.k            = k;
+      pre.word         = entry.base + word_t'(k);
+      pre.reg_add      = block < entry.last_block;
+      pre.reg_clear    = (block < entry.last_block) && (k[1:0] == 2'd0);
+      pre.reg_end      = (block < entry.last_block) && (k[1:0] == 2'd3);
+      pre.tail_add     = COUNT_W'(k) + COUNT_W'(4) >= entry.count;
+      pre.tail_clear   = COUNT_W'(k) + COUNT_W'(4) == entry.count;
+      pre.tail_end     = last;
+      pre.block_parity = block[0];
+      pre.last_parity  = entry.last_block[0];
+      pre.slot_open    = entry.multi && (k == '0);
+      pre.slot_close   = entry.multi && last;
       if (entry.multi) begin
-        s1_pre_q[user].emit_first <= ((block == '0) && (k[1:0] == 2'd3)
-                                      && (block < entry.last_block))
+        pre.emit_first = ((block == '0) && (k[1:0] == 2'd3) && (block < entry.last_block))
             || (last && (entry.last_block == '0));
       end else begin
-        s1_pre_q[user].emit_first <= k == '0;
+        pre.emit_first = k == '0;
       end
-      s1_pre_q[user].emit_last <= last;
+      pre.emit_last = last;
+      s1_pre_q[user] <= pre;
     end
     s1_allocated_q <= any_inside;
   end
@@ -174,26 +158,11 @@ module tce_ls_lanes
         offset = BASE_W'(lane) - lane_base[user];
         if (s1_hit_q[user] && (BASE_W'(lane) >= lane_base[user])
             && (offset < BASE_W'(s1_layers_q[user]))) begin
-          placed.valid        = 1'b1;
-          placed.user         = user_t'(user);
-          placed.port         = port_t'(offset);
-          placed.multi        = s1_pre_q[user].multi;
-          placed.comb_log2    = s1_pre_q[user].comb_log2;
-          placed.k            = s1_pre_q[user].k;
-          placed.code         = s1_pre_q[user].code[port_t'(offset)];
-          placed.word         = s1_pre_q[user].word;
-          placed.reg_add      = s1_pre_q[user].reg_add;
-          placed.reg_clear    = s1_pre_q[user].reg_clear;
-          placed.reg_end      = s1_pre_q[user].reg_end;
-          placed.tail_add     = s1_pre_q[user].tail_add;
-          placed.tail_clear   = s1_pre_q[user].tail_clear;
-          placed.tail_end     = s1_pre_q[user].tail_end;
-          placed.block_parity = s1_pre_q[user].block_parity;
-          placed.last_parity  = s1_pre_q[user].last_parity;
-          placed.emit_first   = s1_pre_q[user].emit_first;
-          placed.emit_last    = s1_pre_q[user].emit_last;
-          placed.slot_open    = s1_pre_q[user].slot_open;
-          placed.slot_close   = s1_pre_q[user].slot_close;
+          placed       = s1_pre_q[user];
+          placed.valid = 1'b1;
+          placed.user  = user_t'(user);
+          placed.port  = port_t'(offset);
+          placed.code  = s1_code_q[user][port_t'(offset)];
         end
       end
       out_lanes[lane] <= placed;

@@ -7,6 +7,7 @@ module tce_ls_meas
     input logic                                                      rst_n,
     input ctx_geo_t [NUM_CTX-1:0]                                    geo,
     input logic     [NUM_CTX-1:0]                                    ctx_flush,
+    input est_gen_t [NUM_CTX-1:0]                                    gen,
     input logic     [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] seq_ready,
 
     input logic       meas_valid,
@@ -31,12 +32,10 @@ module tce_ls_meas
   localparam int unsigned DELAY = 12;
   localparam int unsigned DELAY_DEPTH = 16;
   localparam int unsigned STAMP_W = 5;
-  localparam int unsigned GEN_W = 2;
   localparam int unsigned MERGE_DEPTH = 8;
   localparam int unsigned HELD_W = 6;
 
   typedef logic [STAMP_W-1:0] stamp_t;
-  typedef logic [GEN_W-1:0] gen_t;
 
   typedef struct packed {
     meas_beat_t             beat;
@@ -44,23 +43,8 @@ module tce_ls_meas
     logic                   new_sym;
     lane_t [PORT_LANES-1:0] lanes;
     stamp_t                 stamp;
-    gen_t                   gen;
+    est_gen_t               gen;
   } delayed_t;
-
-  // Flush generations mark items of a flushed context
-  gen_t [NUM_CTX-1:0] gen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (ctx_flush[ctx]) begin
-          gen_q[ctx] <= gen_q[ctx] + GEN_W'(1);
-        end
-      end
-    end
-  end
 
   stamp_t now_q;
 
@@ -119,7 +103,7 @@ module tce_ls_meas
     meas_beat_t beat;
     logic       new_sc;
     logic       new_sym;
-    gen_t       gen;
+    est_gen_t   gen;
   } decode_t;
 
   logic    s1_valid_q;
@@ -138,7 +122,7 @@ module tce_ls_meas
     s1_item_q.beat    <= meas_beat;
     s1_item_q.new_sc  <= new_sc;
     s1_item_q.new_sym <= new_sym;
-    s1_item_q.gen     <= gen_q[meas_beat.ctx];
+    s1_item_q.gen     <= gen[meas_beat.ctx];
   end
 
   logic                     decode_mid_valid;
@@ -275,7 +259,7 @@ module tce_ls_meas
 
   assign delay_due = delay_valid && (stamp_t'(now_q - delay_item.stamp) >= stamp_t'(DELAY));
   assign delay_pop = delay_due;
-  assign delay_live = delay_due && (delay_item.gen == gen_q[delay_item.beat.ctx])
+  assign delay_live = delay_due && (delay_item.gen == gen[delay_item.beat.ctx])
       && !ctx_flush[delay_item.beat.ctx];
 
   // Lanes fill from lane 0
@@ -357,7 +341,7 @@ module tce_ls_meas
   // Output merge
   // --------------------------------------------------------------------------
   typedef struct packed {
-    gen_t      gen;
+    est_gen_t  gen;
     meas_est_t est;
   } merge_item_t;
 
@@ -374,7 +358,7 @@ module tce_ls_meas
   always_comb begin
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       merge_mask[lane]           = calc_valid && calc_emit[lane];
-      merge_data[lane].gen       = gen_q[calc_out_tag.ctx];
+      merge_data[lane].gen       = gen[calc_out_tag.ctx];
       merge_data[lane].est.ctx   = calc_out_tag.ctx;
       merge_data[lane].est.user  = calc_lanes[lane].user;
       merge_data[lane].est.port  = calc_lanes[lane].port;
@@ -403,7 +387,7 @@ module tce_ls_meas
   );
 
   // Estimates of a context flushed while they waited are dropped here
-  assign meas_est_valid = merge_valid && (merge_out.gen == gen_q[merge_out.est.ctx])
+  assign meas_est_valid = merge_valid && (merge_out.gen == gen[merge_out.est.ctx])
       && !ctx_flush[merge_out.est.ctx];
   assign meas_est = merge_out.est;
 

@@ -77,10 +77,12 @@ package tce_ls_pkg;
     seq_t  seq;
   } calc_tag_t;
 
-  // Estimation pass walk and read items
+  // Flush generation of a context, counted in tce_ls for both passes
   localparam int unsigned EST_GEN_W = 2;
 
   typedef logic [EST_GEN_W-1:0] est_gen_t;
+
+  // Estimation pass walk and read items
 
   typedef struct packed {
     est_gen_t gen;
@@ -182,6 +184,25 @@ package tce_ls_pkg;
       return {1'b1, 16'h8000};
     end
     return {1'b0, shifted[15:0]};
+  endfunction
+
+  typedef struct packed {
+    logic    sat;
+    cplx16_t value;
+  } rounded_t;
+
+  // Round both parts, flagging saturation of either
+  function automatic rounded_t round_cplx(logic signed [ACC_W-1:0] re, logic signed [ACC_W-1:0] im,
+                                          int unsigned n);
+    logic     [16:0] part_re;
+    logic     [16:0] part_im;
+    rounded_t        result;
+    part_re         = round_sat(re, n);
+    part_im         = round_sat(im, n);
+    result.value.re = part_re[15:0];
+    result.value.im = part_im[15:0];
+    result.sat      = part_re[16] || part_im[16];
+    return result;
   endfunction
 
 endpackage

@@ -20,7 +20,8 @@ The unit is split into these modules:
    * - Module
      - Function
    * - tce_ls
-     - The two passes, the wait for the timing ramps and the record merge
+     - The two passes, their flush generations, the wait for the timing ramps
+       and the record merge
    * - tce_ls_store
      - Pilot sequence store and pilot_done
    * - tce_ls_users
@@ -28,7 +29,7 @@ The unit is split into these modules:
    * - tce_ls_meas
      - Measurement pass
    * - tce_ls_est
-     - Estimation pass, flush generations and busy
+     - Estimation pass and its busy
    * - tce_ls_walk
      - Pass queue, pass control, the subcarrier walk and its lane decode
    * - tce_ls_join
@@ -259,6 +260,12 @@ first pilot plus 3D/2, and it leaves when its last pilot is processed.
 Validation rejects a multi-port group with fewer than four pilots. The
 estimate applicable at pilot k, used in stats_re, is that of block k / 4 for
 k < 4L and that of block L for k >= 4L.
+
+The running sums sit in tce_ls_calc in one register per despread slot, block
+parity and antenna group, where a slot is held by one (user, port) from its
+first pilot to its last. Each register compares the slot, parity and group of
+every lane with its own and takes the sum of the lane that matches, so no
+write is indexed across the whole array.
 
 first is set on the first estimate of a (user, port) in the pass and last on
 its last one. sat_event is high for one cycle for every beat or RE in which

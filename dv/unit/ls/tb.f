@@ -1,5 +1,6 @@
 rtl/tce_pkg.sv
 rtl/tce_fifo.sv
+rtl/tce_flush_generation.sv
 rtl/tce_ram_1r1w.sv
 rtl/tce_ram_1r1w_macro.sv
 rtl/tce_ram_1r1w_tile.sv
