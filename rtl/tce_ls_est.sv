@@ -283,4 +283,44 @@ module tce_ls_est
 
   assign busy = walk_busy | join_busy | ls_busy | seq_busy;
 
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  head_pop_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+
+  pre_issue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_issue |-> seq_room);
+
+  window_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(win_count) <= WINDOW);
+
+  ls_free_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ls_free) <= LS_DEPTH);
+
+  fs_pass_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_pass_valid && !fs_pass_ready |=> fs_pass_valid || plan_cancel);
+
+  rec_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready |=> rec_valid);
+
+  abort_has_users_a :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> abort_req.users != '0);
+
+  // A context must read busy while any of its outputs waits
+  ls_est_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_est_valid |-> busy[ls_est.ctx]);
+
+  stats_re_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_re_valid |-> busy[stats_re.ctx]);
+
+  comb_seq_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_seq_valid |-> busy[comb_seq.ctx]);
+
+  fs_pass_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_pass_valid |-> busy[fs_pass.ctx]);
+`endif
+
 endmodule
