@@ -424,6 +424,14 @@ products and the rounding in five registered stages, and tce_stats_timing
 adds each stream sum to the user's sum in a stage of its own ahead of the
 CORDIC.
 
+Each despread sum register of tce_ls_calc is now written on a compare of its
+own slot, parity and antenna group with those of every lane, instead of
+through writes indexed across the whole sum array (doc/design/ls.rst). The
+flat area run of the new RTL (``make synth SYN_TOP=tce_ls
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``) was queued behind four other
+unit runs for the two synthesis slots of the shared machine and did not start
+in this release, so tce_ls still has no cell count or slack.
+
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
 decoded the bank in the same cycle as it drove 32 banks. With the bank and
