@@ -285,7 +285,13 @@ from a mapping that does not aim at timing.
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
 hierarchical settings above on RTL that is on main. The tce_finterp row comes
-from a flat run of an earlier version of the RTL and has not been run again.
+from a flat run of an earlier version of the RTL. A flat run with the area
+script on the current RTL (``make synth SYN_TOP=tce_finterp
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` on the unit files of f1d7ccc)
+passed the memory check and the coarse script and then failed in ABC, which
+ended with status 9 after 52 minutes of Yosys at a peak of 4.6 GB on the
+loaded machine, so it gave no figure. tce_report was not run again, because
+its run was to follow that one and there was no time left for it.
 tce_solve has no row (see below).
 
 tce_ingress fails at the slow corner. Its worst path starts at the ctx_cfg
@@ -339,15 +345,23 @@ most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
-all) has no figure yet. Its run is ``make synth SYN_TOP=tce_solve
-SYNTH_HIERARCHICAL=0 SYN_CORES=2``, flat, because a hierarchical run goes
-through SHARE. A hierarchical run of the same datapath before the loop fix
-of tce_solve_prog took 18 minutes to read and canonicalize the design and
-was stopped at the start of the coarse script, so that the synthesis slot
-of the shared machine went to the whole-block elaboration check. The
-target of the solver meeting 2,712 ps at the slow corner is therefore not
-shown. The lane solver that it replaced never gave a cell count or slack, because
-each of its runs stopped in SHARE or at the memory check.
+all) has no figure yet, so the solver meeting 2,712 ps at the slow corner is
+not shown. Its run is ``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0
+SYN_CORES=2 ABC_AREA=1``, flat, because a hierarchical run goes through
+SHARE. At 61d1074 that run read and canonicalized the design in 7 minutes
+into a checkpoint of 318 MB, passed the memory check and the coarse script
+after 38 minutes, and was stopped after 58 minutes in the first OPT_EXPR
+pass of the fine script, at 8.9 GB, because it could not have reached ABC
+within its 80-minute limit. Nearly all of the unit is the twelve engine
+datapaths, which the front end elaborates twelve times. In each engine the
+rounding stage builds a separate 64-bit rounder for every operation that
+rounds a component, up to six for one component, because ``-noshare`` keeps
+the flow from sharing operators across branches. The leading-one count
+walks a 64-step chain after forming the magnitude, and the maxima of a set
+are eight-step compare chains, so those stages are also likely to be the
+longest paths. A run of tce_solve_engine alone (``SYN_TOP=tce_solve_engine``
+with the other solver files in ``TCE_EXTRA_FILES``) waited 55 minutes for a
+synthesis slot on the shared machine and was withdrawn before it started.
 
 The other units were run alone and flat at d250970 (``make synth
 SYN_TOP=<unit> SYNTH_HIERARCHICAL=0 SYN_CORES=2``), one after the other at a
@@ -386,6 +400,19 @@ SYN_TOP=tce_dft`` at fc63770 passed the memory check and the coarse script
 in about 20 minutes. That run was stopped in ABC after 12 minutes on the
 first of the six butterflies with the speed script.
 
+The stages of tce_dft now share their word input register and their space
+count (tce_dft_input and tce_dft_space), and the twiddle generator reads its
+three chunked tables through one function. Yosys maps that function to the
+same 13 ROMs of one row each as before. ``make synth SYN_TOP=tce_dft
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` at 398c01f, with the area
+script, waited about 100 minutes for a synthesis slot on the shared machine.
+It then passed the coarse script of the flattened design and the memory
+check in about 25 minutes at 4.5 GB, and was in the fine script, ahead of
+ABC, when this page was last changed, so tce_dft still has no cell count or
+slack. The run of tce_fsmooth, which
+carries four tce_dft engines, was to follow it and has not been started.
+tce_fsmooth has therefore never been synthesized.
+
 ``make synth SYN_TOP=tce_ls`` at 9f750aa, with the per-user timing ramp,
 passed elaboration, the memory check and the coarse script, and was ended
 by a signal from outside the flow during the technology mapping, about 50
@@ -396,6 +423,14 @@ step lookup, the angle product (16 by 13 bits), the table, the 16 by 16-bit
 products and the rounding in five registered stages, and tce_stats_timing
 adds each stream sum to the user's sum in a stage of its own ahead of the
 CORDIC.
+
+Each despread sum register of tce_ls_calc is now written on a compare of its
+own slot, parity and antenna group with those of every lane, instead of
+through writes indexed across the whole sum array (doc/design/ls.rst). The
+flat area run of the new RTL (``make synth SYN_TOP=tce_ls
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``) was queued behind four other
+unit runs for the two synthesis slots of the shared machine and did not start
+in this release, so tce_ls still has no cell count or slack.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
@@ -418,10 +453,22 @@ spent 18 minutes on tce_eq_flush (245,990 gates in) and was stopped after
 24 minutes on tce_eq_interp (227,560 gates in), 60 minutes after the start.
 Each of the 448 open counts of tce_eq_flush (two contexts, 14 symbols and 16
 owners, 15 bits each) had two subtractors of its own, although the commit
-and the carried lane each hit one row or one entry a cycle. tce_eq_interp
-aligns and interpolates all 64 weight parts of a segment at once, each with
+and the carried lane each hit one row or one entry a cycle. They now share
+one subtractor for each owner and one for the carried entry. tce_eq_interp
+aligned and interpolated all 64 weight parts of a segment at once, each with
 its own multiply, although each segment of a data symbol takes at least 12
-cycles to equalize.
+cycles to equalize. It now takes four complex weights a cycle on eight
+multipliers (doc/design/eq.rst gives the sizing).
+
+With both changes, ``make synth SYN_TOP=tce_eq SYNTH_HIERARCHICAL=0
+SYN_CORES=2 ABC_AREA=1`` at c186241 (flat, area script) still gave no
+figure. It passed the memory check and the coarse script in 18 minutes, and
+ABC, which maps the whole flat unit in one run, was killed by the kernel
+when the machine ran out of memory, after 23 minutes at 12.3 GB, while
+three other synthesis runs were active. The MAC array (128 products of 16 by
+16 bits) and the four segment slots of 1,024 weight bits each are still in
+that one ABC run. A hierarchical run, in which ABC maps each module alone,
+was not made again.
 
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in
