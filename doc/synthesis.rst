@@ -354,12 +354,15 @@ after 38 minutes, and was stopped after 58 minutes in the first OPT_EXPR
 pass of the fine script, at 8.9 GB, because it could not have reached ABC
 within its 80-minute limit. Nearly all of the unit is the twelve engine
 datapaths, which the front end elaborates twelve times. In each engine the
-rounding stage builds a separate 64-bit rounder for every operation that
+rounding stage built a separate 64-bit rounder for every operation that
 rounds a component, up to six for one component, because ``-noshare`` keeps
 the flow from sharing operators across branches. The leading-one count
-walks a 64-step chain after forming the magnitude, and the maxima of a set
-are eight-step compare chains, so those stages are also likely to be the
-longest paths. A run of tce_solve_engine alone (``SYN_TOP=tce_solve_engine``
+walked a 64-step chain after forming the magnitude, and the maxima of a set
+were eight-step compare chains, so those stages were also likely to be the
+longest paths. Each component is now rounded once and limited to the width
+of its operation afterwards, the leading-one count smears the ones
+complement of a value, and the maxima are found in a tree of pairs. The
+whole unit has not been synthesized with these changes. A run of tce_solve_engine alone (``SYN_TOP=tce_solve_engine``
 with the other solver files in ``TCE_EXTRA_FILES``) waited 55 minutes for a
 synthesis slot on the shared machine and was withdrawn before it started.
 

@@ -32,12 +32,15 @@ module tce_solve_operand
   function automatic sexp_t range_max(input sexp_t [MAX_ANT-1:0] values, input int lo,
                                       input int hi);
     /* verilator no_inline_task */
-    sexp_t result;
-    result = sexp_t'(-(1 << (SEXP_W - 1)));
+    sum_exp_t [MAX_ANT-1:0] wide;
+    logic     [MAX_ANT-1:0] flags;
+    set_max_t               largest;
     for (int i = 0; i < MAX_ANT; i++) begin
-      if (i >= lo && i <= hi && values[i] > result) result = values[i];
+      wide[i]  = sum_exp_t'(values[i]);
+      flags[i] = i >= lo && i <= hi;
     end
-    return result;
+    largest = set_max(wide, flags);
+    return largest.found ? sexp_t'(largest.value) : sexp_t'(-(1 << (SEXP_W - 1)));
   endfunction
 
   function automatic logic [5:0] shift_of(input int value);

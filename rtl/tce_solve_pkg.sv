@@ -48,6 +48,13 @@ package tce_solve_pkg;
   localparam int unsigned W_WORDS = 16;
 
   typedef logic signed [SEXP_W-1:0] sexp_t;
+  typedef logic signed [SEXP_W+1:0] sum_exp_t;
+
+  // Largest flagged value of a set
+  typedef struct packed {
+    logic     found;
+    sum_exp_t value;
+  } set_max_t;
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [SEGS_W-1:0] seg_idx_t;
 
@@ -223,29 +230,52 @@ package tce_solve_pkg;
     return REC_W'(root);
   endfunction
 
-  // Leading one position plus one
-  function automatic logic [6:0] bitlen(input logic [63:0] value);
+  // Ones from bit 0 up to the leading one, in log depth
+  function automatic logic [63:0] smear(input logic [63:0] value);
     /* verilator no_inline_task */
-    logic [6:0] result;
-    result = '0;
-    for (int b = 0; b < 64; b++) begin
-      if (value[b]) result = 7'(b + 1);
+    logic [63:0] result;
+    result = value;
+    for (int s = 1; s < 64; s *= 2) result = result | (result >> s);
+    return result;
+  endfunction
+
+  // Length of a run of ones from bit 0, encoded from its top bit
+  function automatic logic [6:0] smear_len(input logic [63:0] ones);
+    /* verilator no_inline_task */
+    logic [63:0] lead;
+    logic [ 6:0] result;
+    lead = ones & ~(ones >> 1);
+    for (int k = 0; k < 7; k++) begin
+      logic [63:0] mask;
+      for (int p = 0; p < 64; p++) mask[p] = 1'(((p + 1) >> k) & 1);
+      result[k] = |(lead & mask);
     end
     return result;
   endfunction
 
-  function automatic logic [RAW_W-1:0] mag_raw(input craw_t value);
+  // Leading one position plus one
+  function automatic logic [6:0] bitlen(input logic [63:0] value);
     /* verilator no_inline_task */
-    logic [RAW_W-1:0] abs_re;
-    logic [RAW_W-1:0] abs_im;
-    abs_re = value.re[RAW_W-1] ? RAW_W'(-value.re) : RAW_W'(value.re);
-    abs_im = value.im[RAW_W-1] ? RAW_W'(-value.im) : RAW_W'(value.im);
-    return (abs_re > abs_im) ? abs_re : abs_im;
+    return smear_len(smear(value));
   endfunction
 
+  // Smear of the magnitude of a signed value. The magnitude is not formed,
+  // because its carry chain was the longest part of a leading-one count.
+  function automatic logic [RAW_W-1:0] mag_smear(input logic signed [RAW_W-1:0] value);
+    /* verilator no_inline_task */
+    logic [RAW_W-1:0] ones;
+    logic [RAW_W-1:0] spread;
+    ones   = value[RAW_W-1] ? ~value : value;
+    spread = RAW_W'(smear(64'(ones)));
+    // Carry a negative power of two into the next bit
+    if (value[RAW_W-1] && spread == ones) return {spread[RAW_W-2:0], 1'b1};
+    return spread;
+  endfunction
+
+  // Leading one position plus one of the larger magnitude of a complex value
   function automatic logic [6:0] bits_of(input craw_t value);
     /* verilator no_inline_task */
-    return bitlen(64'(mag_raw(value)));
+    return smear_len(64'(mag_smear(value.re) | mag_smear(value.im)));
   endfunction
 
   // Round half up by n >= 0 bits, capped where every 40-bit value rounds to 0
@@ -296,6 +326,23 @@ package tce_solve_pkg;
     result.re = RAW_W'(value.re);
     result.im = RAW_W'(value.im);
     return result;
+  endfunction
+
+  // Largest of the flagged values, found in a tree of pairs to keep the compare
+  // chain three deep
+  function automatic set_max_t set_max(input sum_exp_t [MAX_ANT-1:0] values,
+                                       input logic [MAX_ANT-1:0] flags);
+    /* verilator no_inline_task */
+    set_max_t node[2*MAX_ANT];
+    for (int e = 0; e < MAX_ANT; e++) node[MAX_ANT+e] = '{found: flags[e], value: values[e]};
+    for (int i = MAX_ANT - 1; i >= 1; i--) begin
+      if (!node[2*i+1].found || (node[2*i].found && node[2*i].value >= node[2*i+1].value)) begin
+        node[i] = node[2*i];
+      end else begin
+        node[i] = node[2*i+1];
+      end
+    end
+    return node[1];
   endfunction
 
   function automatic sexp_t smax2(input sexp_t a, input sexp_t b);

@@ -43,41 +43,47 @@ module tce_solve_result
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    int   best;
-    logic found;
-    best  = -100000;
+    sexp_t                       best;
+    logic                        found;
+    logic     [MAX_ANT-1:0][6:0] len;
+    sum_exp_t [MAX_ANT-1:0]      lengths;
+    sum_exp_t [MAX_ANT-1:0]      tops;
+    logic     [MAX_ANT-1:0]      counted;
+    set_max_t                    largest;
+    largest = '0;
+    for (int e = 0; e < MAX_ANT; e++) begin
+      len[e] = bits_of(in_raw[e]);
+      counted[e] = (e < CMUL_LANES || in_ctl.op == OP_AMRC || in_ctl.op == OP_ZMRC) &&
+          in_data.mask[e] && len[e] != '0;
+      lengths[e] = sum_exp_t'(len[e]);
+      tops[e] = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(len[e]);
+    end
+
+    // An empty set gives the value of a search that starts from -100000
+    best  = sexp_t'(-100000);
     found = 1'b0;
     unique case (in_ctl.op)
       OP_SCALE: begin
-        for (int e = 0; e < MAX_ANT; e++) begin
-          if (in_data.mask[e] && int'(bits_of(in_raw[e])) > best) best = int'(bits_of(in_raw[e]));
-        end
+        largest = set_max(lengths, in_data.mask);
+        if (largest.found) best = sexp_t'(largest.value);
       end
       OP_DOTA: begin
-        if (bits_of(in_raw[in_data.entry[1:0]]) != '0) begin
+        if (len[in_data.entry[1:0]] != '0) begin
           found = 1'b1;
-          best  = int'(in_data.exps[0]) + int'(bits_of(in_raw[in_data.entry[1:0]]));
+          best  = sexp_t'(int'(in_data.exps[0]) + int'(len[in_data.entry[1:0]]));
         end
       end
       OP_AMRC, OP_ZMRC, OP_Z, OP_V, OP_U: begin
-        for (int e = 0; e < MAX_ANT; e++) begin
-          if ((e < CMUL_LANES || in_ctl.op == OP_AMRC || in_ctl.op == OP_ZMRC) && in_data.mask[e] &&
-              bits_of(
-                  in_raw[e]
-              ) != '0 && int'(in_data.exps[e]) + int'(bits_of(
-                  in_raw[e]
-              )) > best) begin
-            found = 1'b1;
-            best  = int'(in_data.exps[e]) + int'(bits_of(in_raw[e]));
-          end
-        end
+        largest = set_max(tops, counted);
+        found   = largest.found;
+        if (largest.found) best = sexp_t'(largest.value);
       end
       default: ;
     endcase
-    fmax7_q <= sexp_t'(best);
+    fmax7_q <= best;
     fnz7_q  <= found;
     blen7_q <= 7'(best);
-    for (int e = 0; e < MAX_LAYERS; e++) vlen7_q[e] <= bits_of(in_raw[e]);
+    for (int e = 0; e < MAX_LAYERS; e++) vlen7_q[e] <= len[e];
     r7_q <= in_raw;
     word7_q <= in_word;
     sat7_q <= in_sat;

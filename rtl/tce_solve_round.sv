@@ -34,25 +34,27 @@ module tce_solve_round
   logic                            clamp3_q;
 
   always_ff @(posedge clk) begin
-    int best;
-    int len;
-    best = -100000;
+    logic     [MAX_ANT-1:0][6:0] len;
+    sum_exp_t [MAX_ANT-1:0]      lengths;
+    sum_exp_t [MAX_ANT-1:0]      tops;
+    logic     [MAX_ANT-1:0]      counted;
+    set_max_t                    largest;
+    largest = '0;
+    for (int e = 0; e < MAX_ANT; e++) begin
+      len[e] = bits_of(in_data.raw[e]);
+      counted[e] = in_data.mask[e] && len[e] != '0;
+      lengths[e] = sum_exp_t'(len[e]);
+      tops[e] = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(len[e]);
+    end
     unique case (in_ctl.op)
       OP_PIVOT: begin
-        for (int e = 0; e < MAX_ANT; e++) begin
-          len = int'(bits_of(in_data.raw[e]));
-          if (in_data.mask[e] && len > best) best = len;
-        end
-        sp3_q <= (best > 17) ? 6'(best - 17) : '0;
+        largest = set_max(lengths, in_data.mask);
+        sp3_q <= (largest.found && largest.value > sum_exp_t'(17)) ? 6'(largest.value - sum_exp_t'(17)) : '0;
       end
       OP_ROWFIN: begin
-        for (int e = 0; e < MAX_ANT; e++) begin
-          len = int'(bits_of(in_data.raw[e]));
-          if (in_data.mask[e] && len != 0 && int'(in_data.exps[e]) + len > best) begin
-            best = int'(in_data.exps[e]) + len;
-          end
-        end
-        g3_q <= sexp_t'(best - 17);
+        // An empty set gives the exponent of a search that starts from -100000
+        largest = set_max(tops, counted);
+        g3_q <= largest.found ? sexp_t'(largest.value - sum_exp_t'(17)) : sexp_t'(-100000 - 17);
       end
       OP_RNDA, OP_RNDZ, OP_RNDV: begin
         g3_q <= in_ctl.ctx.snz ? sexp_t'(int'(in_ctl.ctx.smax) - 17) : '0;
@@ -68,8 +70,7 @@ module tce_solve_round
       end
       OP_NV: begin
         for (int e = 0; e < MAX_LAYERS; e++) begin
-          len = int'(bits_of(in_data.raw[e]));
-          s13_q[e] <= (len > 17) ? 6'(len - 17) : '0;
+          s13_q[e] <= (len[e] > 7'd17) ? 6'(len[e] - 7'd17) : '0;
         end
       end
       default: ;
@@ -90,50 +91,43 @@ module tce_solve_round
   // Rounding to mantissas and the multiplier operands
   // --------------------------------------------------------------------------
 
+  // Round every component once, with the shift of the operation, and limit the
+  // result to the width of the operation afterwards. This keeps one shifter a
+  // component, because the flow does not share the shifters of separate branches.
   always_ff @(posedge clk) begin
     mword_t word;
     logic   saturated;
     word = '0;
     saturated = c3_q.op == OP_RNDW && clamp3_q;
-    unique case (c3_q.op)
-      OP_PIVOT: begin
-        for (int e = 0; e < MAX_ANT; e++) begin
-          if (d3_q.mask[e]) word[e] = cman_of(d3_q.raw[e], int'(sp3_q));
+    for (int e = 0; e < MAX_ANT; e++) begin
+      int n;
+      craw_t rounded;
+      cman_t limited;
+      if (c3_q.op == OP_PIVOT) n = int'(sp3_q);
+      else if (c3_q.op == OP_NV && e < MAX_LAYERS) n = int'(s13_q[e%MAX_LAYERS]);
+      else n = int'(g3_q) - int'(d3_q.exps[e]);
+      rounded.re = rnd_sat(d3_q.raw[e].re, n, RAW_W);
+      rounded.im = rnd_sat(d3_q.raw[e].im, n, RAW_W);
+      limited = cman_of(rounded, 0);
+      unique case (c3_q.op)
+        OP_PIVOT, OP_ROWFIN, OP_RNDA, OP_RNDZ, OP_RNDV: begin
+          if (d3_q.mask[e]) word[e] = limited;
         end
-      end
-      OP_ROWFIN, OP_RNDA, OP_RNDZ, OP_RNDV: begin
-        for (int e = 0; e < MAX_ANT; e++) begin
-          if (d3_q.mask[e]) word[e] = cman_of(d3_q.raw[e], int'(g3_q) - int'(d3_q.exps[e]));
-        end
-      end
-      OP_RNDW: begin
-        for (int e = 0; e < MAX_ANT; e++) begin
+        OP_RNDW: begin
           if (d3_q.mask[e]) begin
-            int n;
-            logic signed [RAW_W-1:0] re16;
-            logic signed [RAW_W-1:0] im16;
-            n = int'(g3_q) - int'(d3_q.exps[e]);
-            re16 = rnd_sat(d3_q.raw[e].re, n, 16);
-            im16 = rnd_sat(d3_q.raw[e].im, n, 16);
-            if (re16 != rnd_sat(
-                    d3_q.raw[e].re, n, RAW_W
-                ) || im16 != rnd_sat(
-                    d3_q.raw[e].im, n, RAW_W
-                )) begin
+            word[e].re = MAN_W'(rnd_sat(rounded.re, 0, 16));
+            word[e].im = MAN_W'(rnd_sat(rounded.im, 0, 16));
+            if (RAW_W'(word[e].re) != rounded.re || RAW_W'(word[e].im) != rounded.im) begin
               saturated = 1'b1;
             end
-            word[e].re = MAN_W'(re16);
-            word[e].im = MAN_W'(im16);
           end
         end
-      end
-      OP_NV: begin
-        for (int e = 0; e < MAX_LAYERS; e++) begin
-          word[e].re = MAN_W'(rnd_right(d3_q.raw[e].re, int'(s13_q[e])));
+        OP_NV: begin
+          if (e < MAX_LAYERS) word[e].re = MAN_W'(rounded.re);
         end
-      end
-      default: ;
-    endcase
+        default: ;
+      endcase
+    end
 
     // Route the operands to the sixteen real multipliers
     for (int r = 0; r < REALS; r++) begin
