@@ -791,8 +791,8 @@ def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_lo
     snr_state, snr, ds_state, delay = measured
     spacing = 4 * comb if multi else comb
     possible = snr_state not in ("none", "low") and ds_state != "none"
-    spread = spread_class(delay, ds_state, spacing) if possible else 0
-    band = snr_band(snr, snr_state) if possible else 0
+    spread = spread_class(delay, ds_state, spacing) if ds_state != "none" else 0
+    band = snr_band(snr, snr_state) if snr_state not in ("none", "low") else 0
     bank = 2 * band + (spread >= 2)
     if not possible:
         wanted = default

@@ -241,10 +241,10 @@ class tb_est;
     int pc;
     int zc;
     classes(user, value, dc, pc, zc, choice.spread, choice.band);
-    if (!possible) begin
-      choice.spread = 0;
-      choice.band   = 0;
-    end
+
+    // Zero each class whose own measurement is not possible
+    if (value.snr_state == TB_STATE_NONE || value.snr_state == TB_STATE_LOW) choice.band = 0;
+    if (value.ds_state == TB_STATE_NONE) choice.spread = 0;
     choice.bank = 2 * choice.band + ((choice.spread >= 2) ? 1 : 0);
 
     // Take the least predicted MSE among the estimators available to an adaptive user
