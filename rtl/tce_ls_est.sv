@@ -10,6 +10,7 @@ module tce_ls_est
     input sc_t              [NUM_CTX-1:0]                                    last_sc,
     input logic             [NUM_CTX-1:0]                                    any_user,
     input logic             [NUM_CTX-1:0]                                    ctx_flush,
+    input est_gen_t         [NUM_CTX-1:0]                                    gen,
     input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] take_part,
     input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0]                timing_ready,
     input logic             [NUM_CTX-1:0][MAX_PILOT_SYMS-1:0]                choice_ready,
@@ -63,21 +64,6 @@ module tce_ls_est
   localparam int unsigned LS_DEPTH = 64;
   localparam int unsigned HELD_W = 8;
 
-  // Flush generations
-  est_gen_t [NUM_CTX-1:0] gen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (ctx_flush[ctx]) begin
-          gen_q[ctx] <= gen_q[ctx] + EST_GEN_W'(1);
-        end
-      end
-    end
-  end
-
   // Pass control and subcarrier walk
   logic                         plan_start;
   logic                         plan_cancel;
@@ -109,7 +95,7 @@ module tce_ls_est
       .take_part      (take_part),
       .timing_ready   (timing_ready),
       .choice_ready   (choice_ready),
-      .gen            (gen_q),
+      .gen            (gen),
       .sym_event_valid(sym_event_valid),
       .sym_event      (sym_event),
       .plan_start     (plan_start),
@@ -157,7 +143,7 @@ module tce_ls_est
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_flush     (ctx_flush),
-      .gen           (gen_q),
+      .gen           (gen),
       .pass_live     (pass_live),
       .geo           (geo),
       .take_part     (take_part),
@@ -224,7 +210,7 @@ module tce_ls_est
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_flush     (ctx_flush),
-      .gen           (gen_q),
+      .gen           (gen),
       .port_timing   (port_timing),
       .join_fire     (join_fire && !item_head.pre),
       .join_gen      (item_head.gen),
@@ -260,7 +246,7 @@ module tce_ls_est
       .geo           (geo),
       .take_part     (take_part),
       .ctx_flush     (ctx_flush),
-      .gen           (gen_q),
+      .gen           (gen),
       .port_timing   (port_timing),
       .est_choice    (est_choice),
       .plan_start    (plan_start),
@@ -296,5 +282,45 @@ module tce_ls_est
   );
 
   assign busy = walk_busy | join_busy | ls_busy | seq_busy;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  head_pop_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+
+  pre_issue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_issue |-> seq_room);
+
+  window_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(win_count) <= WINDOW);
+
+  ls_free_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ls_free) <= LS_DEPTH);
+
+  fs_pass_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_pass_valid && !fs_pass_ready |=> fs_pass_valid || plan_cancel);
+
+  rec_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready |=> rec_valid);
+
+  abort_has_users_a :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> abort_req.users != '0);
+
+  // A context must read busy while any of its outputs waits
+  ls_est_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_est_valid |-> busy[ls_est.ctx]);
+
+  stats_re_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_re_valid |-> busy[stats_re.ctx]);
+
+  comb_seq_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_seq_valid |-> busy[comb_seq.ctx]);
+
+  fs_pass_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_pass_valid |-> busy[fs_pass.ctx]);
+`endif
 
 endmodule
