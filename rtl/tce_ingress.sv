@@ -98,6 +98,8 @@ module tce_ingress
   logic                                      track_bank;
   logic        [TRACK_PORTS-1:0]             push_valid;
   rec_job_t    [TRACK_PORTS-1:0]             push_data;
+  logic        [TRACK_PORTS-1:0]             push_valid_q;
+  rec_job_t    [TRACK_PORTS-1:0]             push_data_q;
   logic                                      late_next;
 
   // Outputs of the sample path
@@ -282,6 +284,20 @@ module tce_ingress
       .busy           (events_busy)
   );
 
+  // Register the tracker jobs. Their counts come from the context through an
+  // add, and the queue's merge adds again, which is too much for one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= '0;
+    end else begin
+      push_valid_q <= push_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    push_data_q <= push_data;
+  end
+
   // Record jobs, emitter first. Tracker jobs cannot wait, because the input
   // is never stalled, so one that finds no room is merged into a queued job
   // of its key. Duplicate and wrong-slot jobs leave the last entries to the
@@ -291,7 +307,7 @@ module tce_ingress
     job_merge_ok = '0;
     for (int port = 0; port < TRACK_PORTS; port++) begin
       job_merge_ok[1+EVENT_BANKS+port] = 1'b1;
-      if (push_data[port].kind inside {JOB_DUP, JOB_WRONG_SLOT}) begin
+      if (push_data_q[port].kind inside {JOB_DUP, JOB_WRONG_SLOT}) begin
         job_reserve[1+EVENT_BANKS+port] = FREE_W'(JOB_RESERVE);
       end
     end
@@ -303,8 +319,8 @@ module tce_ingress
   ) u_jobq (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid  ({push_valid, flush_valid, events_job_valid}),
-      .push_data   ({push_data, flush_job, events_job}),
+      .push_valid  ({push_valid_q, flush_valid, events_job_valid}),
+      .push_data   ({push_data_q, flush_job, events_job}),
       .push_reserve(job_reserve),
       .push_merge  (job_merge_ok),
       .free        (job_free),
@@ -378,7 +394,7 @@ module tce_ingress
     if (abort_valid) begin
       busy[abort_req.ctx] = 1'b1;
     end
-    if (job_out_valid || rec_busy) begin
+    if (job_out_valid || rec_busy || (push_valid_q != '0)) begin
       busy = '1;
     end
   end
