@@ -302,6 +302,12 @@ same registers, meets with +294.9 ps. The run took 65 minutes in Yosys on the
 loaded machine, 634 s of it in ABC. It replaces the earlier flat figure of
 31,023 cells and +530.3 ps, measured at abc0ca5.
 
+The tracker's record jobs are now registered before they enter the job queue,
+which puts a flop between the add that forms a job's count from the context
+and the add of the queue's merge. The ingress unit runs and the top-level
+record, flush and fault runs pass with the extra stage (``make test``), but
+the unit has not been synthesized again, so the fix is not shown by a figure.
+
 Size of the DMA and the job unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
