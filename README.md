@@ -139,13 +139,14 @@ make lint test elab formal mutants-ci
 | `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with a search of thresholds and class map on seeds of their own (not in CI) |
 | `make synth`, `make pnr` | synthesis of the default build and layout of the layout build (not in CI) |
 
-`.ci/run` runs the four lint checks side by side, then elab and formal beside
-test, then the mutants of the units in `dv/mutants/units.txt`, taking the
-mutant baseline from the runs of make test. make test and the mutants use
-every core: the top-level builds start first, and each test's runs start as
-soon as it is built. When ccache is installed, the C++ of every build goes
-through it (cache in build/ccache), so a mutant rebuilds only the files its
-change touches. Runs outside CI, each a make target:
+`.ci/run` starts elab and formal first, runs the four lint checks side by
+side, then make test and the mutants of the units in `dv/mutants/units.txt`
+at a lower priority, taking the mutant baseline from the runs of make test.
+make test and the mutants use every core: the top-level builds start first,
+and each test's runs start as soon as it is built. When ccache is installed,
+the C++ of every build goes through it (cache in build/ccache), and every
+build groups its C++ into eight files, so a mutant recompiles only the groups
+its change touches. Runs outside CI, each a make target:
 
 | Target | What it runs |
 |---|---|
@@ -205,21 +206,41 @@ synthesis figures of single units are in doc/synthesis.rst.
 Features of the requirements that are not in force, and targets that are
 missed:
 
-- Target 3 is missed. The choice by predicted MSE with the reset values of
-  the bias table (derived on seed 1 in double precision) is up to 1.59 dB
+- Target 3 is missed. In double precision the choice by predicted MSE with
+  the reset values of the bias table (derived on seed 1) is up to 1.59 dB
   worse than the better fixed estimator on seed 2, and 2.19 and 2.15 dB on
   seeds 5 and 6, against 0.5 dB, after two attempts at the table (`make
-  adaptive-grid`, doc/verification.rst gives the derivations). On the block,
-  `faded_adaptive_target3` gives 1.26 and 1.41 dB at 12.5 and 30 dB. A table
-  cell mixes channels whose delay spread reads the same, one LMMSE byte
-  covers all eight banks, the DFT noise term ignores the narrower window of
-  multi-port groups, and the SNR reading saturates on wide channels at high
-  SNR (about 8 dB on Vehicular-B at comb 2), because the channel's curvature
-  between pilots counts as noise.
-- Target 2 is measured over the whole grid on the block for linear
-  interpolation and DFT smoothing only, in an earlier release. Averaging,
-  LMMSE and adaptive are checked by the short runs of make test, and
-  `faded_adaptive` fails (below).
+  adaptive-grid`). On the block 13 of the 32 grid points miss, worst
+  2.01 dB on Pedestrian-A at 3 km/h and 15 dB (`make mse-grid`, one-port
+  users). A table cell mixes channels whose delay spread reads the same, one
+  LMMSE byte covers all eight banks, the DFT noise term ignores the narrower
+  window of multi-port groups, and the SNR reading saturates on wide
+  channels at high SNR (about 8 dB on Vehicular-B at comb 2), because the
+  channel's curvature between pilots counts as noise.
+- Target 2 is met over the whole grid by linear interpolation, averaging and
+  DFT smoothing (within 0.030 dB, `make mse-grid` at 61d1074) and missed at
+  six LMMSE points and four adaptive points (doc/verification.rst gives each
+  point). At D = 8 the block reads a delay spread of 7.5 to 7.9 units as 8
+  and takes the long-delay bank, which is poor on narrow channels (up to
+  6.58 dB). For four-port groups the double-precision model reads the delay
+  spread more than one unit above the block at high SNR, and the cause was
+  not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
+  state fault, which is fixed. The grid was run at 61d1074, before that
+  fix, and was not run again.
+- No unit of the estimation path has a synthesis figure: tce_solve, tce_eq,
+  tce_ls, tce_stats, tce_fsmooth, tce_dft, tce_finterp (only an old figure)
+  and tce_report. Their flat runs with the area script were stopped at their
+  time limit (tce_solve at 58 minutes in the fine script at 8.9 GB), killed
+  by the kernel for lack of memory in ABC (tce_eq at 12.3 GB, tce_finterp at
+  4.6 GB) or did not get a synthesis slot on the shared machine
+  (doc/synthesis.rst). The whole block has not been synthesized, and `make
+  pnr` of the layout build did not finish. The solver therefore does not
+  show slack of zero or better at the slow corner, and by reading several
+  of its engine stages chain three to five arithmetic steps.
+- tce_ingress failed by 279.5 ps at the slow corner in its unit run at
+  61d1074, from the ctx_cfg input through the tracker's count and the job
+  queue's merge add. The tracker's jobs are now registered before the queue,
+  which was run (`make test`) but not synthesized again.
 - Users of different timing offsets on one comb group leak into each other,
   because only the first user's ramp is taken off before despreading. The
   limit is specified against the shift spacing (doc/design/ls.rst), about
@@ -231,18 +252,20 @@ missed:
   interferer as strong as the user this limits the SINR to about 21 dB and
   costs up to 9 dB of IRC gain in the model (doc/design/stats.rst).
 - DFT smoothing misses its pass budget at full load after two attempts: the
-  first segment and the last estimate of a pilot symbol leave 6,471 and
-  15,604 cycles after its last beat against about 6,000 and 13,000
-  (`dft_full`, previous release), and 5,340 and 14,525 with four ports of one
-  user on every PRB (`dft_full_4port`). Target 1 holds with margin on every
-  full-load run (Measured results).
+  first segment and the last estimate of a pilot symbol leave 6,546 and
+  15,833 cycles after its last beat against about 6,000 and 13,000
+  (`dft_full`), and 5,340 and 14,525 with four ports of one user on every
+  PRB (`dft_full_4port`). Target 1 holds with margin on every full-load run
+  (Measured results).
 - With four ports of one user at comb 8 on Pedestrian-A, the edge PRBs of DFT
   smoothing stay at about -14 dB NMSE, because four ports leave a window of
   128 samples (unit run `fsmooth_ports_c8`).
 - tce_stats keeps a channel window of eight segments, not the per-context
-  store of every open segment that the architecture gives.
+  store of every open segment that the architecture gives. The store would
+  hold about 500 kbit behind the RAM wrappers with a read-modify-write
+  accumulate at two estimates a cycle, and was not started.
 - The size of the RTL is about twice what was expected: rtl/ holds about
-  36,300 lines of SystemVerilog without the generated tables (41,200 with
+  36,700 lines of SystemVerilog without the generated tables (41,500 with
   them), against 16,000 to 20,000.
 
 Failing runs (dv/known_failures.txt):
@@ -255,44 +278,27 @@ Failing runs (dv/known_failures.txt):
   double-precision choice, which takes exact noise gains and measurements,
   differs near ties at 30 dB on SUI-5, and one different choice moves the
   point by 0.44 dB against 0.25 dB.
-- `dft_overrun`, `layout_faded`, `meas_1prb_low` and `meas_2prb_low`: the
-  block writes est_choice with SNR band 3 where the model finds the SNR not
-  measurable (state low or none) and expects band 0. For the forced users of
-  the first two runs only the est_choice fields differ, and every estimate
-  and output lane is bit-exact. For the adaptive users of the last two, at
-  -5 dB on one and two PRBs, the block then chooses by predicted MSE where
-  the model takes the default estimator, so the estimates differ too. This
-  is one disagreement in the SNR state of low readings. By reading, its cause
-  is in tce_stats_quality: the high state is taken when the rounded SNR
-  passes 50 dB before num is tested, and when num is zero or negative that
-  SNR comes from the log of its wrapped magnitude, so a low reading is
-  reported as high. Testing num first is the likely fix, which was not made
-  or run in this release. A low reading that the block reports as a high
-  band is the kind of saturated number that the choice must never take as
-  real.
-- `report_small_dft`: the choice by predicted MSE never offers DFT smoothing
-  to an allocation below the comb factor, so no adaptive user reaches the
-  small-allocation fallback that the run looks for. The run needs a forced
-  DFT user, or an unmeasured adaptive user whose default is DFT smoothing.
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
 
-- The solver, tce_ls, tce_stats, tce_eq, tce_fsmooth, tce_ingress,
-  tce_report, tce_finterp and tce_dft have no synthesis figure: their runs
-  were stopped in ABC or in the coarse script (tce_eq after 60 minutes in
-  ABC on tce_eq_flush and tce_eq_interp, tce_ls after 50 minutes, tce_finterp
-  after 42), or not run (doc/synthesis.rst). tce_ring (109,207 cells beside
-  304 macros, +779.4 ps), tce_ras (31,239 cells, +677.1 ps), tce_dma (23,161
-  cells and 10 macros, +799.5 ps) and tce_job (72,643 cells, +1,220.9 ps)
-  meet at the slow corner when synthesized alone, in the previous release.
-  The whole block has not been synthesized, and `make pnr` of the layout
-  build did not finish. tce_eq_interp aligns and multiplies all 64 weight
-  parts of a segment at once with a multiplier each, tce_ls_calc builds
-  wide write multiplexers from indexed accumulator writes, and the quality
-  sums of tce_stats put a 16x16 multiply and up to three adds in one stage.
-  tce_job holds a job context three times in flops, and the bias table adds
-  3,264 flops and a 96-way multiplexer to tce_job_regs.
+- tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
+  cells, +677.1 ps), tce_dma (23,161 cells and 10 macros, +799.5 ps) and
+  tce_job (72,643 cells, +1,220.9 ps) meet at the slow corner when
+  synthesized alone, in an earlier release. tce_job holds a job context
+  three times in flops, and the bias table adds 3,264 flops and a 96-way
+  multiplexer to tce_job_regs, which stays in flops because every register
+  must read its reset value and take any byte strobes from the first cycle
+  after reset (doc/design/finterp.rst).
+- Two arrays over 4,096 bits sit in flops: the 448 open flushed-sample
+  counts of tce_eq_flush (6,720 bits, with several read ports) and the block
+  sums of each tce_ls_calc instance (about 4,490 bits, written by up to four
+  lanes a cycle).
+- The statistics unit's shared anchor module, the removal of the unused
+  quality sums of tce_stats_timing, the register between the 16x16 products
+  and the adds of the quality sums, and the split of tce_stats_resid and
+  tce_stats_finish were written but not landed, because their last fix was
+  not run.
 - `make elab` checks loops across modules with Verilator on the flattened
   synthesis view (UNOPTFLAT as an error), which is conservative at the level
   of whole variables, and runs the Yosys checks module by module, because a
@@ -312,9 +318,11 @@ the specification:
   after 16,384 idle cycles with its layers faulted. Only the stats unit
   testbench reaches the time-out, because no stimulus that the
   specification allows loses an estimate (`ecc_pilot_last` is the nearest).
-- tce_finterp sends the older of two passes first when both of its outputs
-  are valid. A linear output of a later pass can still leave first while the
-  older LMMSE output is not yet valid. This was found by reading.
+- tce_finterp numbers its passes modulo 8, which is safe only while fewer
+  than four passes are in the unit. Its shared stages (tce_finterp_state,
+  tce_finterp_open, tce_finterp_output) were checked by the unit and
+  top-level runs, and an equivalence proof against the old code did not
+  finish in 10 minutes.
 - In `full_load_collinear` every segment's first attempt fails its pivot
   test by rounding, at up to 0.798 of the threshold, not by a wide margin.
   With noise on every antenna one or two of 576 segments pass at the first
@@ -329,34 +337,33 @@ the specification:
   user with a port on it, which is exact because validation gives every
   user of a comb group that overlaps the same PRB range.
 - Files past the guideline of about 600 lines of logic, not counting
-  comments and blank lines: tce_fsmooth_feed (751), tce_stats_resid (705),
-  tce_stats_finish (612) and tce_top (604). The package tce_pkg holds 854
-  such lines of types and functions.
-- tce_ls_est has no assertion block since its split, and the RE owner logic
-  of tce_eq_flush and tce_ingress_rec has no assertion that the owned ranges
-  are disjoint and cover every allocated PRB. The event queue of
-  tce_ls_shared is two deep, and only an assertion guards its overflow.
+  comments and blank lines: tce_stats_resid (705), tce_stats_finish (612)
+  and tce_top (604). The package tce_pkg holds 854 such lines of types and
+  functions.
+- The RE owner logic of tce_eq_flush and tce_ingress_rec has no assertion
+  that the owned ranges are disjoint and cover every allocated PRB. The
+  event queue of tce_ls_shared is two deep, and only an assertion guards its
+  overflow.
 - Mutants: the table holds 33 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
   mutants-equiv`. The estimator, smoothing merge and report units have no
   rows of their own.
-- The est_choice check skips every entry of a user and pilot index that a
-  fault disturbed in any slot of the run, because the monitor matches
-  entries by slot order. The model's LMMSE ignores the fault flag.
-- `make coverage` was not rerun on this release. Its last figures (94.2% of
-  lines and 95.8% of branches) were merged from three runs on an older tree,
-  and the test plan's cover points are counted from logs, not measured as
-  cover properties.
+- The est_choice check matches entries by the slot of their context, probed
+  when the entry is written, and skips only the entries of a slot that a
+  fault disturbed. Where a slot number repeats in one run after a disturbed
+  slot of that number, it falls back to matching by order. The model's
+  LMMSE ignores the fault flag.
+- `make coverage` is not in CI and was not rerun on this release: a rerun was
+  stopped after 44 minutes with 5 of its 21 instrumented builds done. Its
+  last figures (94.2% of lines and 95.8% of branches) were merged from three
+  runs on an older tree, and the test plan's cover points are counted from
+  logs, not measured as cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
-- A full `.ci/run` in a fresh clone with an empty HOME took 49 minutes on an
-  8-core machine at commit 0a220a8, over the aim of about 30: lint and make
-  test about 28 minutes (elab, 26 minutes, and formal beside it) and the
-  mutants about 20. make test gave 279 passed and 4 failed, the four runs
-  that are now listed above, and formal 2 of 7, because two proofs did not
-  read the estimator table package and the ingress write proof passed its
-  10-minute limit beside make test. Both were fixed and each proof passed
-  alone afterwards. The mutants gave 29 passed and 0 failed.
+- A full `.ci/run` in a fresh clone with an empty HOME took 47 minutes on an
+  8-core machine at 99247d5, over the aim of about 30. Its steps have since
+  been reordered and its builds share more of their C++ (doc/verification.rst),
+  and the time of a whole run on the current tree is given there.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
