@@ -282,6 +282,13 @@ from a mapping that does not aim at timing.
      - +689.2
      - ctx_flush input to ls_est_ready output
      - ``make synth SYN_TOP=tce_finterp`` at 0f4a518, flat
+   * - tce_report
+     - 42,218
+     - 4
+     - -121.4
+     - ctx_cfg input to the wr_data output, through no flop
+     - ``make synth SYN_TOP=tce_report SYNTH_HIERARCHICAL=0 SYN_CORES=1
+       ABC_AREA=1`` at 3866a4c, flat, area script
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
 hierarchical settings above on RTL that is on main. The tce_finterp row comes
@@ -307,6 +314,14 @@ which puts a flop between the add that forms a job's count from the context
 and the add of the queue's merge. The ingress unit runs and the top-level
 record, flush and fault runs pass with the extra stage (``make test``), but
 the unit has not been synthesized again, so the fix is not shown by a figure.
+
+tce_report fails by 121.4 ps on a path that enters at ctx_cfg and leaves at
+wr_data without a flop, so the unit run gives it about 1,035 ps between the
+two port budgets for about 1,150 ps of logic. The report's write data is
+formed from the context in the cycle it is offered to the DMA. Registering
+the write data, with a skid buffer to keep the handshake, would fix it and
+was not done. The run took about 4 minutes in Yosys at 640 MB, beside a CI
+run. Its worst path between flops was not read.
 
 Size of the DMA and the job unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
