@@ -228,8 +228,8 @@ missed:
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
 - No unit of the estimation path has a synthesis figure: tce_solve, tce_eq,
-  tce_ls, tce_stats, tce_fsmooth, tce_dft, tce_finterp (only an old figure)
-  and tce_report. Their flat runs with the area script were stopped at their
+  tce_ls, tce_stats, tce_fsmooth, tce_dft and tce_finterp (only an old
+  figure). Their flat runs with the area script were stopped at their
   time limit (tce_solve at 58 minutes in the fine script at 8.9 GB), killed
   by the kernel for lack of memory in ABC (tce_eq at 12.3 GB, tce_finterp at
   4.6 GB) or did not get a synthesis slot on the shared machine
@@ -237,6 +237,11 @@ missed:
   pnr` of the layout build did not finish. The solver therefore does not
   show slack of zero or better at the slow corner, and by reading several
   of its engine stages chain three to five arithmetic steps.
+- tce_report fails by 121.4 ps at the slow corner in its unit run (42,218
+  cells and 4 macros, `make synth SYN_TOP=tce_report` at 3866a4c), on a
+  path from the ctx_cfg input to the wr_data output through no flop, because
+  the report's write data is formed from the context in the cycle it is
+  offered to the DMA.
 - tce_ingress failed by 279.5 ps at the slow corner in its unit run at
   61d1074, from the ctx_cfg input through the tracker's count and the job
   queue's merge add. The tracker's jobs are now registered before the queue,
