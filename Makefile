@@ -180,11 +180,13 @@ formal:
 	echo "formal run time $$((SECONDS - start)) s"; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# Run one task and keep its outcome, so that the other tasks still run
+# Run one task and keep its outcome, so that the other tasks still run. Each
+# task gets a prefix of its own, because sby -f removes the status database
+# that the tasks of one file would otherwise share while another task uses it.
 build/formal/%.result:
 	@name=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); log=build/formal/$*.log; \
 	echo "formal: $$name $$task"; \
-	if (cd formal && sby -f --prefix ../build/formal/$$name $$name.sby $$task) > $$log 2>&1; then \
+	if (cd formal && sby -f --prefix ../build/formal/$* $$name.sby $$task) > $$log 2>&1; then \
 	  echo pass > $@; echo "PASS formal_$${name}_$$task"; \
 	else \
 	  echo fail > $@; echo "FAIL formal_$${name}_$$task (see $$log)"; \

@@ -239,6 +239,17 @@ package tce_solve_pkg;
     return result;
   endfunction
 
+  // Bit positions p whose length p + 1 has bit k set, one mask for each k
+  localparam logic [6:0][63:0] LEN_MASK = {
+    64'h8000000000000000,
+    64'h7fffffff80000000,
+    64'h7fff80007fff8000,
+    64'h7f807f807f807f80,
+    64'h7878787878787878,
+    64'h6666666666666666,
+    64'h5555555555555555
+  };
+
   // Length of a run of ones from bit 0, encoded from its top bit
   function automatic logic [6:0] smear_len(input logic [63:0] ones);
     /* verilator no_inline_task */
@@ -246,9 +257,7 @@ package tce_solve_pkg;
     logic [ 6:0] result;
     lead = ones & ~(ones >> 1);
     for (int k = 0; k < 7; k++) begin
-      logic [63:0] mask;
-      for (int p = 0; p < 64; p++) mask[p] = 1'(((p + 1) >> k) & 1);
-      result[k] = |(lead & mask);
+      result[k] = |(lead & LEN_MASK[k]);
     end
     return result;
   endfunction
