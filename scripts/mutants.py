@@ -303,10 +303,12 @@ def run(reuse=False, only=()):
     if missing:
         baseline.update(regress.run_tests(pathlib.Path(".").resolve(), root / "baseline", missing,
                                           quiet=True))
-    # A mutant that runs far longer than its baseline counts as a time-out
+    # A mutant that runs far longer than its baseline counts as a time-out. The
+    # floor leaves a hung mutant time to reach its testbench's cycle watchdog,
+    # which needs a minute or more for the unit runs on a loaded machine.
     timeouts = {}
     for run_name in needed:
-        timeouts[run_name] = int(max(60, 5 * regress.DURATIONS.get(run_name, 60)))
+        timeouts[run_name] = int(max(300, 10 * regress.DURATIONS.get(run_name, 60)))
         print(f"baseline {run_name}: {baseline.get(run_name)}, time-out {timeouts[run_name]} s")
 
     # Start the mutants of the largest test builds first
