@@ -161,20 +161,20 @@ The long DFT sweeps are run by hand (doc/design/dft.rst gives the command).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build,
-from the runs of a full `.ci/run` of commit 0a220a8 (the commits after it change only the list of known failures and documents). doc/verification.rst gives the test plan and the details.
+from the runs of a full `.ci/run` of commit 2ddd30e. doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,647 cycles, no input back-pressure | `make test` (run `full_load`) |
-| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,647 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
-| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,749 cycles | `make test` (run `dft_full`) |
-| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 47,238 cycles | `make test` (run `dft_full_4port`) |
-| Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,052 cycles | `make test` (run `dft_single`) |
-| Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 45,640 cycles, no input back-pressure | `make test` (run `full_load_req_linear`) |
-| Same under DFT smoothing | 53,000 cycles | 48,544 cycles, no input back-pressure | `make test` (run `full_load_req`) |
-| Same on the reduced build under DFT smoothing | 53,000 cycles | 48,539 cycles | `make test` (run `reduced_full_load_req`) |
-| Same with 16 single-layer users, linear interpolation | 53,000 cycles | 25,532 cycles | `make test` (run `latency`) |
-| Eight pilot symbols in a row ({10, 11, 12, 13} then {0, 1, 2, 3}) at four layers on every PRB, with a double-bit error at a pilot RE of the eighth | no mirror miss, error corrected | CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, last outputs 15,325 and 3,313 cycles after each slot's last beat | `make test` (run `full_load_back_to_back`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,654 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,654 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,756 cycles | `make test` (run `dft_full`) |
+| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 47,245 cycles | `make test` (run `dft_full_4port`) |
+| Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,059 cycles | `make test` (run `dft_single`) |
+| Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 45,647 cycles, no input back-pressure | `make test` (run `full_load_req_linear`) |
+| Same under DFT smoothing | 53,000 cycles | 48,551 cycles, no input back-pressure | `make test` (run `full_load_req`) |
+| Same on the reduced build under DFT smoothing | 53,000 cycles | 48,546 cycles | `make test` (run `reduced_full_load_req`) |
+| Same with 16 single-layer users, linear interpolation | 53,000 cycles | 25,530 cycles | `make test` (run `latency`) |
+| Eight pilot symbols in a row ({10, 11, 12, 13} then {0, 1, 2, 3}) at four layers on every PRB, with a double-bit error at a pilot RE of the eighth | no mirror miss, error corrected | CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, last outputs 15,293 and 3,320 cycles after each slot's last beat | `make test` (run `full_load_back_to_back`) |
 | DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,546 and 15,833 cycles (missed) | `make test` (run `dft_full`) |
 | Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,340 and 14,525 cycles (missed) | `make test` (run `dft_full_4port`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,894 cycles | `make test` (run `dft_single`) |
@@ -185,17 +185,17 @@ from the runs of a full `.ci/run` of commit 0a220a8 (the commits after it change
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 4.2% (the extrapolated terms, over 2,048 to 14,336 samples a run; the others within 1.3%) | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`); `make mse-full` with 20,480 realizations a comb factor was not rerun |
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.42% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
-| Estimate MSE of linear interpolation against the double-precision model, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR (target 2) | within 0.25 dB | within 0.017 dB at every point (earlier release) | `make mse-grid` (32 points, not rerun), `make test` (runs `faded_*`) |
-| Same for DFT smoothing (target 2) | within 0.25 dB | within 0.011 dB at every point (earlier release) | `make mse-grid GRID_POLICIES=dft` (32 points, not rerun), `make test` (run `faded_dft`) |
-| Same for averaging and LMMSE, short runs (target 2) | within 0.25 dB | pass | `make test` (runs `faded_averaging`, `faded_lmmse`, `faded_adaptive`) |
+| Estimate MSE against the double-precision model of the same estimator, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR, one-port users and a four-port group (target 2) | within 0.25 dB | linear interpolation, averaging and DFT smoothing within 0.030 dB at every point; LMMSE off at 6 points (up to 6.58 dB) and adaptive at 4 (up to 4.71 dB), missed | `make mse-grid` at 61d1074 (doc/verification.rst gives every point) |
+| Same, short runs (target 2) | within 0.25 dB | pass, but for `faded_adaptive` (listed) | `make test` (runs `faded_*`) |
+| Adaptive MSE above that of the better fixed estimator on the block, same grid, one-port users (target 3) | at most 0.5 dB | 13 of 32 points off, worst 2.01 dB (missed) | `make mse-grid` at 61d1074 |
 | Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 2.19 and 2.15 dB on seeds 2, 5 and 6 with the reset values (missed) | `make adaptive-grid` |
 | Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.2 cycles a segment, 48.8 when every segment retries, 41.1 on the MRC fallback | `make test` (run `solve_seed1`) |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 52.5 cycles a segment, 46.6 when every segment retries, 40.1 on the MRC fallback | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
-| Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,770 cycles | `make test` (run `eq_full`) |
+| Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
 bit-identical to the reference model written from the specification. The
