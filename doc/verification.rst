@@ -1748,27 +1748,35 @@ proofs run beside the other steps, so the total is not their sum.
    * - Step
      - 99247d5
      - 29ae970 scripts
+     - 2ddd30e
    * - Packages and model check
      - 43 s
      - 70 s
+     - 48 s
    * - Lint, four targets side by side
      - 32 s
      - 171 s
+     - 41 s
    * - ``make elab``, beside the other steps
      - 1,575 s
      - 1,967 s
+     - 780 s
    * - ``make formal``, beside the other steps
      - 909 s
      - 727 s
+     - 406 s
    * - ``make test``
      - 1,408 s
      - no valid time
+     - 1,554 s
    * - ``make mutants-ci``
      - 1,149 s
      - not run
+     - 211 s
    * - Whole run
      - 2,799 s
      - not measured
+     - 1,854 s
 
 In the second run nine builds (top, top_layout, dft, eq, eq_layout, finterp,
 solve, solve_model and solve_reduced) passed the 40-minute build time-out of
@@ -1779,6 +1787,14 @@ included, and the dft, eq, eq_layout and finterp unit tests passed their 39
 runs in a separate run of the same scripts. The aim of about 30 minutes is therefore not
 shown to be met. ``make formal`` alone with two tasks at a time
 took 1,065 s on the same loaded machine and 536 s of CPU time.
+
+The third run, of 2ddd30e, had the machine to itself and gave 326 passed and
+0 failed. Its elaboration check is shorter than before because the solver's
+rounding and bit length were rewritten in that release, and its mutants
+take far less time because each recompiles only the C++ groups of its line.
+make test took longer than at 99247d5 at the lower priority. Each mutant run
+has at least 300 s of wall-clock time, and ten times its baseline, so that
+a hung mutant reaches its testbench's cycle watchdog.
 
 Cover points
 ------------

@@ -366,9 +366,14 @@ the specification:
   logs, not measured as cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
-- A full `.ci/run` in a fresh clone with an empty HOME took 47 minutes on an
-  8-core machine at 99247d5, over the aim of about 30. Its steps have since
-  been reordered and its builds share more of their C++ (doc/verification.rst),
-  and the time of a whole run on the current tree is given there.
+- A full `.ci/run` in a fresh clone with an empty HOME took 1,854 s (31
+  minutes) on an otherwise idle 8-core machine at 2ddd30e, against the aim
+  of about 30: make test 1,554 s, the mutants 211 s, with elab (780 s) and
+  formal (406 s) beside them. It gave 326 passed and 0 failed. The run
+  before it, at 3866a4c, failed make elab (a mask loop of the solver's bit
+  length passed the front end's unroll limit), one proof (two proofs of one
+  file shared a status database that `sby -f` removed) and two mutants
+  (a 60 s wall-clock floor ended them before their watchdogs), which
+  2ddd30e fixes.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
