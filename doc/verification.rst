@@ -1789,10 +1789,11 @@ shown to be met. ``make formal`` alone with two tasks at a time
 took 1,065 s on the same loaded machine and 536 s of CPU time.
 
 The third run, of 2ddd30e, had the machine to itself and gave 326 passed and
-0 failed. Its elaboration check is shorter than before because the solver's
-rounding and bit length were rewritten in that release, and its mutants
-take far less time because each recompiles only the C++ groups of its line.
-make test took longer than at 99247d5 at the lower priority. Each mutant run
+0 failed. Between it and 99247d5 the solver's rounding and bit length were
+rewritten, and the mutants were given the compiler cache and fixed C++
+groups. How much of the shorter elaboration check and mutant step each
+change gave was not measured, nor why make test took 1,554 s against
+1,408 s. Each mutant run
 has at least 300 s of wall-clock time, and ten times its baseline, so that
 a hung mutant reaches its testbench's cycle watchdog.
 
