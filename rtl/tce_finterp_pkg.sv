@@ -32,10 +32,6 @@ package tce_finterp_pkg;
     return {user, port};
   endfunction
 
-  function automatic sc_t alloc_base(prb_t prb);
-    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
-  endfunction
-
   function automatic bundle_t bundle_of(sc_t sc);
     logic [SC_W+11:0] product;
     product = (SC_W + 12)'(sc) * (SC_W + 12)'(BUNDLE_MUL);

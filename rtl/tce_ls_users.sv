@@ -14,10 +14,6 @@ module tce_ls_users
     output logic     [NUM_CTX-1:0] any_user
 );
 
-  function automatic sc_t alloc_base(prb_t prb);
-    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
-  endfunction
-
   // The context entries are static while a context is in use, so the derived
   // values are simply registered every cycle
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1009,6 +1009,11 @@ package tce_pkg;
     return 4'd1 << comb_log2(comb);
   endfunction
 
+  // First subcarrier of a PRB, 12 x prb
+  function automatic sc_t alloc_base(prb_t prb);
+    return sc_t'({prb, 3'b000}) + sc_t'({prb, 2'b00});
+  endfunction
+
   // User v precedes user u: lower start, then higher end, then lower number
   function automatic logic user_precedes(prb_t v_start, prb_t v_count, user_t v, prb_t u_start,
                                          prb_t u_count, user_t u);
