@@ -29,7 +29,8 @@ Ports
    * - slot_tick
      - in
      - 1
-     - One-cycle strobe at each slot boundary
+     - One-cycle strobe at each slot boundary. Successive slot_tick pulses
+       must be at least 24 cycles apart.
    * - s_axis_iq_tvalid, tready, tdata, tuser, tlast
      - in (tready out)
      - 1, 1, 128, 16, 1
@@ -65,7 +66,7 @@ after the synchronized reset ends, which is the third rising edge of clk after
 rst_n rises.
 
 AXI has no way to abandon a burst, so you must assert rst_n together with the
-reset of the m_axi and m_axis_eq peers. To reset the block alone while the
+reset of the m_axi, m_axis_eq and s_axil peers. To reset the block alone while the
 peers keep running, use the soft reset (CTRL bit 1). The soft reset stops
 fetching jobs, lets the AXI4 master finish every burst it has issued and absorb every
 outstanding response (a write burst is issued only with all its data on chip,
@@ -161,7 +162,8 @@ described under Records.
    * - late
      - last beat after the window above, a symbol still in progress at the
        next slot_tick, or a slot field different from the timer's slot
-     - the whole symbol is dropped
+     - the whole symbol is dropped, and its beats after the tick are
+       dropped with it and add no event
      - REC_SYM_LATE, and count records
    * - no ring slot
      - the ring has no free slot at the symbol's first beat
@@ -271,8 +273,8 @@ software abort, the watchdog deadline, a ring with no free slot for an
 arriving symbol (the oldest context is flushed) and a soft reset (both
 contexts are flushed). Output lanes sent before the flush stand, each open
 packet is closed as Equalized output describes, and nothing more of the
-slot is equalized. Every RE of a data symbol of the slot that no lane
-carried is then counted once: in REC_COUNT_SYMBOL when its symbol had been
+slot is equalized. For a slot that has started, every RE of a data symbol of
+the slot that no lane carried is then counted once: in REC_COUNT_SYMBOL when its symbol had been
 decided missing, late, short or without a ring slot before the flush, in
 REC_COUNT_ABORTED when its symbol had been equalized to the end before the
 flush, and in REC_COUNT_FLUSHED otherwise. That holds whether the RE's
@@ -295,7 +297,7 @@ Inside an active user's allocation they are accounted by REC_COUNT_FLUSHED
 (data symbols) or as pilots (pilot symbols), and outside they are dropped.
 A flush of a slot whose symbols have all arrived changes only the REs that
 were stored and not yet equalized. A flush of a context whose slot has not
-started yet leaves that slot without a job.
+started yet leaves that slot without a job and writes no count record for it.
 
 Ring errors
 -----------
@@ -377,8 +379,9 @@ ring read of its estimation pass has returned, when the pass is skipped, or
 when its context is flushed. The pass's later work (smoothing, statistics,
 solve) no longer needs either.
 
-ECC_INJECT flips check bits as they are written, so that each outcome above
-can be reached. A write with the arm bit set arms the injection from the next
+ECC_INJECT flips code bits 0 and 1 of the stored word as it is written, so
+that each outcome above can be reached. These are the two lowest bits of the
+sample's I value, so the stored sample itself changes. A write with the arm bit set arms the injection from the next
 cycle, and the next ring write of the programmed subcarrier then has code bit
 0 (mode 1) or code bits 0 and 1 (mode 2) inverted in the sample of antenna
 lane 0 of its beat. The copy field selects the main copy, the mirror copy or
@@ -603,7 +606,8 @@ user's pilot values p[k] for k = 0 to N - 1, where N counts the subcarriers
 sc of the user's allocation with sc mod D equal to the comb offset, four values a beat,
 value k in bits 32(k mod 4)+31 to 32(k mod 4) of beat k/4, as cplx16 with I
 low. The block generates no pilot sequence: the values, including any
-constant-modulus scaling, come from the host.
+constant-modulus scaling, come from the host. Users of one comb group must
+give the same sequence values.
 
 LMMSE banks
 -----------
@@ -1082,7 +1086,7 @@ all ones and are cleared by reset.
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x20
      - 0 and 1 context valid, 2 and 3 context loaded, 4 soft reset in
        progress, 5 AXI4 master idle (no burst outstanding or waiting), 10:8 doorbell queue count
    * - 0x00C
@@ -1127,17 +1131,18 @@ all ones and are cleared by reset.
      - SYMBOL_PERIOD
      - RW
      - 13166
-     - cycles per symbol window
+     - 31:0 cycles per symbol window
    * - 0x02C
      - LATE_MARGIN
      - RW
      - 2048
-     - cycles a symbol may end after its window
+     - 31:0 cycles a symbol may end after its window
    * - 0x030
      - DEADLINE
      - RW
      - 53000
-     - cycles after a slot's last symbol event at which the slot is flushed
+     - 31:0 cycles after a slot's last symbol event at which the slot is
+       flushed
    * - 0x034
      - RETRY_LIMIT
      - RW
@@ -1148,7 +1153,8 @@ all ones and are cleared by reset.
      - RO
      - 0
      - 7:0 slot of the last job, 8 accepted, 9 rejected, 12 context,
-       31:16 users rejected
+       31:16 users rejected. For a job rejected whole, bits 31:16 are zero
+       and bit 12 has no meaning.
    * - 0x03C
      - REJECT
      - RO
@@ -1361,8 +1367,9 @@ Requests that meet
    * - BANK_ADDR written during a load
      - the running load keeps the address it started with
    * - soft reset during a load
-     - the load fails as under LMMSE banks when the soft reset stops one of
-       its bursts, and completes otherwise; BANK_STATUS tells which
+     - the load fails (BANK_STATUS bit 2, one REC_BANK_ERROR, no CNT_DMA_ERR
+       or IRQ_STATUS bit 7) when the soft reset stops one of its bursts, and
+       completes otherwise
    * - REC_RD_PTR written beyond REC_WR_PTR
      - the ring is treated as holding REC_WR_PTR - REC_RD_PTR modulo 2^16
        entries; software must not do this

@@ -238,6 +238,7 @@ JOB_STATUS
 
 At the end of validation, JOB_STATUS takes the slot, bit 8 accepted, bit 9
 rejected, bit 12 the context, and bits 31:16 the mask of rejected users.
+For a job rejected whole, bits 31:16 are zero and bit 12 has no meaning.
 REJECT takes the job code, or zero for an accepted job.
 
 Segment table

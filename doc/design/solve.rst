@@ -471,8 +471,9 @@ that rounding. A test that must reach the retry on every segment needs pass
 A layer falls back when it is dead, or when it is valid and the segment
 fell back from MMSE or IRC to the MRC candidate. When any layer falls back,
 one REC_FALLBACK event goes to tce_ras with the context's slot number, the
-user of the lowest layer that fell back, the record's symbol, all_users
-low and count equal to the number of layers that fell back. The event
+user of the lowest layer that fell back, the record's symbol and all_users
+low. Each event counts one in the record, whatever the number of layers
+that fell back. The event
 enters a four-entry queue when the segment's weights are formed, and the
 segment waits while the queue is full. A queued event is never dropped by
 a flush, because a record holds no context.
