@@ -18,9 +18,10 @@ foreach net [$block getNets] {
 }
 
 # Count the router's DRC violations
-set drc_count 0
+set drc_count "unknown"
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
+  set drc_count 0
   set channel [open $drc_file r]
   foreach line [split [read $channel] "\n"] {
     if {[string match "*violation type*" $line]} {
@@ -30,12 +31,18 @@ if {[file exists $drc_file]} {
   close $channel
 } else {
   puts "pnr: $drc_file is missing"
-  set drc_count -1
 }
 
 # Extract parasitics from the routed wires
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
+
+# Hand them to OpenSTA, which sees only what is read from a SPEF file.
+# The one extracted RC corner is applied to both timing corners.
+set spef_file $::env(RESULTS_DIR)/5_4_pnr_report.spef
+write_spef $spef_file
+read_spef $spef_file
+report_parasitic_annotation
 
 # Report the worst paths at both corners
 foreach corner {WC BC} {
@@ -44,7 +51,7 @@ foreach corner {WC BC} {
 }
 
 puts [format "pnr: routed nets %d of %d" $routed_nets $signal_nets]
-puts [format "pnr: DRC violations %d" $drc_count]
+puts "pnr: DRC violations $drc_count"
 foreach corner {WC BC} {
   set setup [sta::worst_slack -max -corner $corner]
   set hold [sta::worst_slack -min -corner $corner]

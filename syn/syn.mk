@@ -5,6 +5,7 @@ PNR_TOP ?= tce_top
 SYN_WORK ?= build/syn
 SYN_CORES ?= 4
 PNR_CORES ?= 2
+PNR_SUMMARY = $(SYN_WORK)/pnr/$(PNR_TOP)_layout_summary.txt
 
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk)
@@ -33,4 +34,7 @@ pnr: syn-check-flow
 	@echo "pnr: extraction and OpenSTA at the slow and fast corners"
 	set -o pipefail; $(SYN_FLOW) WORK_HOME=$(abspath $(SYN_WORK)/pnr) TCE_BUILD=layout TCE_TOP=$(PNR_TOP) \
 	  NUM_CORES=$(PNR_CORES) RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
-	  RUN_LOG_NAME_STEM=5_4_pnr_report run | grep '^pnr:'
+	  RUN_LOG_NAME_STEM=5_4_pnr_report run | grep '^pnr:' | tee $(PNR_SUMMARY)
+	@echo "pnr: checking routed nets, DRC count and the four slacks"
+	awk -f syn/pnr_check.awk $(PNR_SUMMARY)
+
