@@ -55,6 +55,12 @@ else
 endif
 export ADDER_MAP_FILE :=
 
+# Map the solver engines once. The front end builds a module for every
+# instance, so the copies are merged into one before synthesis. This is only
+# valid because every engine gets the same parameters.
+export TCE_MERGE_MODULES ?= tce_solve_engine
+export SYNTH_CANONICALIZE_TCL = $(TCE_SYN_DIR)/merge_copies.tcl
+
 # RAM macros instantiated by the RAM wrappers
 TCE_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
   fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46

@@ -1,0 +1,21 @@
+# Merge the copies of repeated modules
+
+foreach base [env_var_or_empty TCE_MERGE_MODULES] {
+  set copies [lsort -dictionary [tee -q -s result.string select -list-mod "$base\$*"]]
+  if {[llength $copies] == 0} {
+    continue
+  }
+
+  # Keep the first copy under the plain name and point every instance at it
+  yosys rename [lindex $copies 0] $base
+  foreach copy $copies {
+    chtype -map $copy $base
+  }
+
+  # Keep it a module so that it is mapped once, also in a flat run
+  setattr -mod -set keep_hierarchy 1 $base
+  puts "merge: $base from [llength $copies] copies"
+}
+
+# Drop the copies that are no longer instantiated
+hierarchy -top $::env(DESIGN_NAME)
