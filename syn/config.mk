@@ -80,3 +80,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# A unit laid out alone has its internal buses as pins. Place them on two
+# layers each way, because M4 and M5 alone hold too few at a unit's die size.
+ifneq ($(TCE_TOP),tce_top)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+endif
