@@ -38,3 +38,25 @@ pnr: syn-check-flow
 	@echo "pnr: checking routed nets, DRC count and the four slacks"
 	awk -f syn/pnr_check.awk $(PNR_SUMMARY)
 
+# Gate-level reset check of a synthesized netlist in Icarus Verilog
+GATE_TOP ?= tce_top
+GATE_NETLIST ?= $(SYN_WORK)/synth/results/asap7/$(GATE_TOP)_default/base/1_2_yosys.v
+GATE_WORK = build/gate/$(GATE_TOP)
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GATE_PACKAGES = $(filter %_pkg.sv,$(shell grep -E '^rtl/.*\.sv$$' rtl/tce_common.f))
+
+.PHONY: gate
+
+gate: syn-check-flow
+	@test -f "$(GATE_NETLIST)" || { echo "gate: FAIL, no netlist at $(GATE_NETLIST)"; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "gate: FAIL, no ASAP7 cell models under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+ifeq ($(GATE_TOP),tce_top)
+	@echo "gate: reading the AXI handshake bits from tce_pkg"
+	verilator --binary -Wno-fatal --Mdir $(GATE_WORK)/fields --top-module tce_top_fields \
+	  $(GATE_PACKAGES) dv/gate/tce_top_fields.sv > $(GATE_WORK)/fields.log 2>&1
+	$(GATE_WORK)/fields/Vtce_top_fields > $(GATE_WORK)/fields.txt
+endif
+	$(PYTHON) dv/gate/gate_tb.py --netlist $(GATE_NETLIST) --top $(GATE_TOP) --work $(GATE_WORK) \
+	  $(if $(filter tce_top,$(GATE_TOP)),--fields $(GATE_WORK)/fields.txt) \
+	  --models $(GATE_CELLS) $(wildcard rtl/macros/*.sv)
