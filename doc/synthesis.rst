@@ -16,10 +16,16 @@ syn/, and the Makefile includes syn/syn.mk:
      - Clock and port constraints
    * - syn/synth_report.tcl
      - Post-synthesis OpenSTA report
+   * - syn/merge_copies.tcl
+     - Merge of the repeated solver engines before synthesis
    * - syn/pnr_report.tcl
      - Post-route extraction and OpenSTA report
+   * - syn/pnr_check.awk
+     - Pass or fail of ``pnr`` on the report's figures
    * - syn/syn.mk
-     - The make targets ``synth`` and ``pnr``
+     - The make targets ``synth``, ``pnr`` and ``gate``
+   * - dv/gate/
+     - Gate-level reset check of a synthesized netlist
 
 You need OpenROAD-flow-scripts with Yosys and its slang front end, and
 ``FLOW_HOME`` must point at its ``flow`` directory. Every output goes to
@@ -34,13 +40,22 @@ the LMMSE banks and sounding reports) and times the netlist at the slow corner.
 8-symbol ring, selected by ``+define+TCE_BUILD_LAYOUT`` in rtl/tce_layout.f)
 through floorplan, placement, clock tree synthesis, global and detailed
 routing, then extracts the routed parasitics and times the layout at both
-corners.
+corners. It fails unless every signal net is routed, the router reports no
+DRC violation, and the worst setup and hold slack at WC and at BC are all
+zero or better.
+
+The layout build of tce_top is far larger than 40,000 cells (tce_ras alone
+has 31,569), so it is laid out unit by unit (``PNR_TOP=<unit>``) with the same syn/config.mk and
+syn/constraint.sdc. A unit alone has every bus to its neighbours as pins,
+which sets the size of its die rather than its cells, so the unit runs lower
+``CORE_UTILIZATION`` (see Results).
 
 .. code-block:: sh
 
    make synth
    make synth SYN_TOP=tce_eq     # one unit alone, default build
    make pnr PNR_CORES=2
+   make pnr PNR_TOP=tce_ras CORE_UTILIZATION=15
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +115,19 @@ memory that way. ``SYNTH_ARGS``, ``SYNTH_HIERARCHICAL`` and
 ``SYNTH_MINIMUM_KEEP_SIZE`` are set with ``?=``, so you can override them on
 the make command line.
 
+The front end builds a module of its own for every instance, named after
+the instance (``tce_solve_engine$tce_solve.g_engine[0].u_engine``), so the
+twelve solver engines would be optimized and mapped twelve times. The flow's
+``SYNTH_CANONICALIZE_TCL`` hook runs syn/merge_copies.tcl after reading,
+which points every instance of a module named in ``TCE_MERGE_MODULES``
+(default ``tce_solve_engine``) at one copy, names it after the module and
+marks it ``keep_hierarchy``. The engine is then mapped once, also in a flat
+run, and the netlist instantiates it twelve times. This is only correct
+while every instance gets the same parameters, which holds for the engines.
+No optimization crosses the engine's ports. The canonicalize log prints
+``merge: tce_solve_engine from 12 copies``, and ``TCE_MERGE_MODULES=`` on
+the command line turns the merge off.
+
 Arrays over 4,096 bits must be behind the RAM wrappers, which tile the ASAP7
 fakeram7 and fakeregfile macros. The flow stops on any other memory over
 ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits), and that includes a constant table
@@ -117,6 +145,11 @@ halo.
 
 Two corners are loaded, WC (slow, 0.63 V, 100 C) for setup and BC (fast,
 0.77 V, 25 C) for hold. The flow optimizes at WC.
+
+A unit laid out alone places its pins on M4 and M6 (left and right edges)
+and on M5 and M7 (top and bottom). On M4 and M5 alone, the 10,239 pins of
+tce_ras would need a die of about five times the area that its cells need
+at the default utilization.
 
 Constraints
 -----------
@@ -165,8 +198,12 @@ report therefore drops recovery and removal checks and the paths that start
 at ``rst_n`` or at the reset synchronizer. The layout times all of them.
 
 ``make pnr`` prints the routed nets, the router's DRC count, and the worst
-setup and hold slack at each corner, from the routed database with extracted
-parasitics and propagated clocks:
+setup and hold slack at each corner, from the routed database with
+propagated clocks. OpenRCX extracts the routed wires, and its SPEF is written
+to build/syn/pnr/results/asap7/<top>_layout/base/5_4_pnr_report.spef and read
+back into OpenSTA before any path is timed, because OpenSTA does not see
+what OpenRCX keeps on the database. The rules have one RC corner, which is
+applied to both timing corners.
 
 .. code-block:: text
 
@@ -176,7 +213,49 @@ parasitics and propagated clocks:
    pnr: BC worst setup slack <slack> ps, worst hold slack <slack> ps
 
 Its log is build/syn/pnr/logs/asap7/tce_top_layout/base/5_4_pnr_report.log,
-next to the logs of every flow step.
+next to the logs of every flow step. syn/pnr_check.awk then reads these four
+lines and fails the target on a net left unrouted, a DRC violation, a
+negative slack, a missing DRC report or any figure it cannot read:
+
+.. code-block:: text
+
+   pnr check: PASS, every net routed, no DRC violation, no negative slack at WC or BC
+
+Gate-level check
+----------------
+
+``make gate`` starts a synthesized netlist from X in Icarus Verilog, holds
+every input at zero and ``rst_n`` low for 16 cycles, and then checks for 64
+cycles that every control output is known (neither X nor Z). The flops of
+the ASAP7 cell models start at X, and the macro models in rtl/macros/ start
+with unknown contents. The cell models are read in place from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. Their timing checks and
+delays are ignored, so the check is functional.
+
+.. code-block:: sh
+
+   make synth && make gate
+   make gate GATE_TOP=tce_ras \
+     GATE_NETLIST=build/syn/pnr/results/asap7/tce_ras_layout/base/1_2_yosys.v
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Control outputs checked
+   * - tce_top
+     - s_axis_iq_tready, m_axis_eq_tvalid, irq, the ``aw_ready``,
+       ``w_ready``, ``b_valid``, ``ar_ready`` and ``r_valid`` bits of
+       s_axil_rsp, and the ``aw_valid``, ``w_valid``, ``b_ready``,
+       ``ar_valid`` and ``r_ready`` bits of m_axi_req
+   * - A unit
+     - Every output whose name ends in ``valid`` or ``ready``
+
+The bit of each AXI field in the flattened struct ports of tce_top is read
+from tce_pkg by dv/gate/tce_top_fields.sv, which Verilator runs first.
+``GATE_NETLIST`` defaults to the netlist of ``make synth``
+(build/syn/synth/results/asap7/<top>_default/base/1_2_yosys.v). The
+testbench and the log are in build/gate/<top>/. The target is not in CI.
 
 Elaboration check
 -----------------
