@@ -195,6 +195,9 @@ class tb_model;
     for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++)
     in_range[s] = slot.pilot_mask[s];
     if (in_range == 0) return REJ_NO_PILOT;
+
+    // Refuse a multi-port group under four pilots, which tce_ls cannot despread
+    if (user.layers > 1 && pilot_count(user) < 4) return REJ_UNSUPPORTED;
     return REJ_NONE;
   endfunction
 
@@ -221,6 +224,7 @@ class tb_model;
           if (!orthogonal(user.shift(p), other.shift(q))) return REJ_NOT_ORTHO;
         end
       end
+      if (pilot_count(user) < 4) return REJ_UNSUPPORTED;
     end
     return REJ_NONE;
   endfunction
