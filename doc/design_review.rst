@@ -121,6 +121,9 @@ Plan review
        addresses while the two contexts are reused, with the write channel
        held and then slowed to W ready 4% and B after 100 cycles in the
        middle slot, and checks every beat of every report.
+       report_release_a to report_release_e check that a context with
+       reports enabled is still freed when a pilot symbol has no pass, at
+       the deadline flush, after a whole-slot abort and after a soft reset.
    * - The latency budget held only for pilots {2, 5, 8, 11} with one DFT
        engine.
      - Serious

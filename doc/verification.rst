@@ -103,6 +103,13 @@ to tce_stats, by hierarchical reference.
    * - tb_dft_suite
      - tb_suite_dft.svh
      - The DFT smoothing tests, an extension of tb_suite
+   * - tb_release_suite
+     - tb_suite_release.svh
+     - Context release, the next job of a context after a fault, and
+       validation of small comb groups. Its runs push each job only once no
+       context is valid, so every job uses context 0, and close each slot
+       with a tick of its own, so the release after every slot is checked
+       through STATUS
 
 The user generator randomizes each user once with randomize() and sizes its
 arrays afterwards. Sample-level draws use a xorshift generator seeded from
@@ -1396,6 +1403,89 @@ Each test is one line of dv/top/runs.txt. Run one with
        symbols 6,952 cycles apart as in dft_full
      - last output within 53,000 cycles of the last input beat, no input
        stall, every lane and estimate bit for bit
+   * - pilot_cut_next_job, pilot_open_next_job, pilot_late_next_job
+     - three jobs on a 4-PRB carrier, each pushed once no context is valid,
+       so all use context 0, and each slot closed by a tick of its own: two
+       one-layer users on PRB 0 at comb 2 offset 1 (shifts 1 and 3, pilots
+       {2}, noiseless), then one user on PRBs 1 to 3 whose pilot symbol 2
+       ends with TLAST after 40 of its 96 beats, ends without TLAST at the
+       first beat of symbol 3, or ends after its window, then the first job
+       again
+     - REC_PILOT_LOST for the cut job, the third job bit-identical to the
+       first and to the model, and the context free within DEADLINE plus
+       4,000 cycles of each closing tick
+   * - abort_pilot_next_job, soft_reset_pilot_next_job
+     - three one-layer users of one comb group on PRB 0 with pilots
+       {1, 6, 11}, then eight pairs of copies in context 0: one flushed by a
+       whole-slot abort or a soft reset 96, 84 and so on down to 12 cycles
+       before the last beat of pilot symbol 1, and one left clean
+     - every clean copy bit-identical to the first job and to the model,
+       the soft reset complete, every context free after its slot
+   * - deadline_stats_finish, deadline_seg_rec_held
+     - one job a slot in context 0 on a 3-PRB carrier, one user with two
+       layers (shifts 0 and 2), pilots {1, 13}, only symbols 1 and 13 sent,
+       and DEADLINE written before each job, one value a slot (240 to 250,
+       and 251 to 253)
+     - REC_DEADLINE settled DEADLINE cycles after the last beat of symbol
+       13, REC_COUNT_SYMBOL of the twelve missing data symbols, the sample
+       accounting closed and the context free within 20,000 cycles of each
+       closing tick, with no assertion firing
+   * - report_release_a to report_release_e
+     - one job on a 3-PRB carrier with REPORT_CTRL set, a report address of
+       zero and DEADLINE 3,000: (a) pilots {1, 10, 11} and user symbols 5
+       to 12, (b) pilots {1, 10, 13} and user symbols 0 to 11, (c) pilots
+       {4} with symbol 4 missing, (d) pilots {1, 9, 12} and a whole-slot
+       abort in symbol 6, (e) as (d) with a soft reset instead
+     - the context free within DEADLINE plus 4,000 cycles of the slot's
+       closing tick, REC_PILOT_LOST in (c), and in (e) CTRL bit 1 and
+       STATUS bit 4 clear and IRQ_STATUS bit 6 set after the soft reset
+   * - job_passed
+     - twelve ticks 40 cycles apart, then a job for slot 6 loads in slot 11
+       and two more ticks follow
+     - REC_JOB_LATE for slot 6 and the context free 300 cycles after the
+       second tick
+   * - group_few_pilots
+     - three jobs on a 2-PRB carrier with pilots {2, 8}, one a slot in
+       context 0: a two-layer user at comb 4 with three pilots, a two-layer
+       user at comb 8 with one pilot, and two one-layer users of one comb
+       group at comb 8 with two pilots
+     - JOB_STATUS bits 31:16 and REC_USER_INVALID for every user that
+       validation refuses, because a multi-port comb group needs four
+       pilots, and all scoreboards for the users it accepts
+   * - ring_full_smoothing
+     - one MMSE user with four ports (shifts 0, 2, 4 and 6) at comb 2 on
+       every PRB of a 16-PRB carrier under DFT smoothing, two slots with
+       pilots {10, 11, 12, 13} and then {0, 1, 2, 3} at 392 cycles a symbol
+     - REC_RING_FULL, the sample accounting closed, no assertion firing
+   * - first_pilot_lost_stats
+     - the first job after reset, one user with four layers at comb 4
+       offset 3 on a 3-PRB carrier, pilots {3, 10}, user symbols 2 to 10,
+       symbol 3 missing
+     - REC_PILOT_LOST and the count records of the aborted user, no
+       REC_FALLBACK and no assertion firing
+   * - ecc_data_record
+     - as ecc_data
+     - as ecc_data, and one REC_ECC_DATA record for the slot within 2,000
+       cycles of its detection
+   * - bank_load_stop
+     - RETRY_LIMIT 1 and a bank load whose burst at image beat 256 returns
+       SLVERR on every attempt
+     - BANK_STATUS failed, REC_BANK_ERROR, CNT_DMA_ERR and IRQ_STATUS bit 7,
+       and no read burst of image beats 864 and up after the failing
+       response
+   * - evm_irc_zero_cov
+     - two one-layer MMSE-IRC users at comb 8, user 0 on PRBs 2 and 3 at
+       offset 6 and user 1 on PRBs 0 to 2 at offset 7, on a 5-PRB carrier
+       with pilots {2, 8, 13}, flat noiseless channels and 256-QAM, so PRB
+       2 is a segment with one pilot RE of each user
+     - all scoreboards, and the EVM of each user below -40 dB
+   * - evm_weak_user
+     - two one-layer MMSE users on every PRB of a 4-PRB carrier at comb 2,
+       offsets 0 and 1, pilots {1, 4}, noiseless 256-QAM. The strong user's
+       channel is 0.1 v with v_a = exp(j 2 pi 0.37 a) on antenna a, and the
+       weak user's is 30 dB (first slot) or 40 dB (second slot) lower with
+       correlation 0.99 to v
+     - all scoreboards, and the EVM of the strong user below -40 dB
 
 DFT smoothing
 -------------

@@ -69,6 +69,9 @@ class tb_axi_mem;
   tb_wr_beat_t              pending_beats     [            $];
   tb_wr_beat_t              write_log         [            $];
   tb_wr_burst_t             aw_log            [            $];
+  tb_rd_burst_t             ar_log            [            $];
+  longint unsigned          ar_log_cycle      [            $];
+  longint unsigned          last_read_error;
   longint unsigned          aw_cycle          [            $];
 
   // Statistics
@@ -193,12 +196,15 @@ class tb_axi_mem;
       burst.ready_cycle = vif.cycle +
           longint'(rng.range(read_latency_min, read_latency_max) + delay);
       reads.push_back(burst);
+      ar_log.push_back(burst);
+      ar_log_cycle.push_back(vif.cycle);
       read_bursts++;
       outstanding_reads++;
     end
 
     // Retire read beats
     if (rsp.r_valid && req.r_ready) begin
+      if (rsp.r.resp != AXI_RESP_OKAY) last_read_error = vif.cycle;
       reads[0].sent++;
       if (reads[0].sent == reads[0].beats) begin
         void'(reads.pop_front());

@@ -1282,7 +1282,7 @@ class tb_suite;
 
   // Two-bit error on a data RE or a pilot RE
   // Two-bit error on a data RE, or on a pilot RE in the main copy or in both copies
-  task test_ecc(bit on_pilot, bit both_copies = 1'b1);
+  task test_ecc(bit on_pilot, bit both_copies = 1'b1, bit want_record = 1'b0);
     int sym;
     tb_user user;
     int unsigned sc;
@@ -1301,6 +1301,7 @@ class tb_suite;
       expect_record(REC_ECC_PILOT, fault_slot.slot, user.index, 1);
       expect_record(REC_COUNT_ABORTED, fault_slot.slot, user.index);
     end
+    if (!on_pilot) foreach (fault_slot.users[u]) allow_record(REC_ECC_DATA, fault_slot.slot, u);
     fork
       begin
         wait_cycle(symbol_start(fault_slot, sym) - 16);
@@ -1336,6 +1337,15 @@ class tb_suite;
       end
       env.progress($sformatf("%0d beats flagged as erasure", flagged));
       if (flagged != 1) tb_error("the erased RE is not flagged exactly once");
+      if (want_record && env.rec_mon.count_code(REC_ECC_DATA, fault_slot.slot) != 1) begin
+        tb_error($sformatf(
+                 "%0d REC_ECC_DATA records for slot %0d, expected 1",
+                 env.rec_mon.count_code(
+                     REC_ECC_DATA, fault_slot.slot
+                 ),
+                 fault_slot.slot
+                 ));
+      end
     end
   endtask
 

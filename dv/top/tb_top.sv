@@ -53,7 +53,7 @@ module tb_top;
   end
 
   tb_env env;
-  tb_corner_suite suite;
+  tb_release_suite suite;
 
   initial begin
     automatic string test;

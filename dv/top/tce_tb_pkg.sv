@@ -35,4 +35,5 @@ package tce_tb_pkg;
   `include "tb_suite_est.svh"
   `include "tb_suite_dft.svh"
   `include "tb_suite_corner.svh"
+  `include "tb_suite_release.svh"
 endpackage

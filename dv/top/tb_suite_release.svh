@@ -1,0 +1,748 @@
+// Context release and fault containment runs
+
+class tb_release_suite extends tb_corner_suite;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  // DEADLINE to write before the job of a slot, by slot number
+  int unsigned     slot_deadline[int];
+
+  // Cycles after a slot's closing tick within which its context must be free
+  int unsigned     release_margin      = 4000;
+
+  // Cycle at which each slot's context was seen free, by slot number
+  longint unsigned released_at[int];
+
+  // Read STATUS until no context is valid, or give up at the limit
+  task wait_free(longint unsigned limit, output bit free, output logic [31:0] status);
+    free = 1'b0;
+    forever begin
+      env.axil.rd(REG_STATUS, status);
+      if (status[1:0] == 2'b00) begin
+        free = 1'b1;
+        return;
+      end
+      if (vif.cycle >= limit) return;
+      repeat (50) @(posedge vif.clk);
+      env.rec_mon.service();
+    end
+  endtask
+
+  // Compare JOB_STATUS with the model's validation of a slot's job
+  task check_job_status(tb_slot slot);
+    logic [31:0] job_status;
+    logic [15:0] rejected = '0;
+    env.axil.rd(REG_JOB_STATUS, job_status);
+    foreach (slot.users[u]) begin
+      if (u < int'(slot.num_users_field) && !slot.users[u].accepted) rejected[u] = 1'b1;
+    end
+    env.progress(
+        $sformatf(
+        "slot %0d: JOB_STATUS %h, users rejected by the model %h", slot.slot, job_status, rejected
+        ));
+    if (job_status[7:0] != 8'(slot.slot) || !job_status[8] || job_status[31:16] != rejected) begin
+      tb_error($sformatf(
+               "slot %0d: JOB_STATUS %h, expected slot %0d accepted with users %h rejected",
+               slot.slot,
+               job_status,
+               slot.slot,
+               rejected
+               ));
+    end
+  endtask
+
+  // Run slots one at a time. Each job is pushed once no context is valid, so
+  // every job lands in context 0, its slot starts once it has loaded, and a
+  // tick of its own ends the slot. The next slot number is left without a job.
+  // A context that stays valid ends the sequence, because the drain after it
+  // would wait for the test watchdog.
+  task run_serial(tb_slot order[$], output bit ok);
+    logic [31:0] status;
+    bit free;
+    ok = 1'b0;
+    env.first_tick_delay = 300;
+    foreach (order[i]) begin
+      tb_slot slot = order[i];
+      longint unsigned limit;
+      longint unsigned closing;
+      int waited = 0;
+
+      // Wait for the previous job's context
+      if (slot.slot != env.next_slot)
+        tb_error($sformatf(
+                 "slot %0d planned when the timer reaches slot %0d", slot.slot, env.next_slot));
+      if (slot_deadline.exists(slot.slot)) begin
+        env.deadline = slot_deadline[slot.slot];
+        env.axil.wr(REG_DEADLINE, env.deadline);
+      end
+
+      // Push the job and wait until it has loaded
+      env.push_doorbell(slot);
+      do begin
+        repeat (20) @(posedge vif.clk);
+        env.axil.rd(REG_STATUS, status);
+        waited++;
+      end while (status[3:2] == 2'b00 && waited < 200);
+      if (status[3:2] == 2'b00) tb_error($sformatf("job of slot %0d did not load", slot.slot));
+      check_job_status(slot);
+
+      // Start the slot and close it with a tick of its own
+      env.plan(slot);
+      void'(env.pending_jobs.pop_back());
+      closing = env.next_tick;
+      env.iq.schedule_tick(closing);
+      env.next_tick += longint'(SYMS_PER_SLOT * env.symbol_period);
+      env.next_slot = (slot.slot + 2) % 256;
+      env.progress($sformatf(
+                   "slot %0d: job loaded, STATUS %h, DEADLINE %0d", slot.slot, status, env.deadline
+                   ));
+
+      // Check the release after the slot
+      while (!env.iq.idle()) begin
+        repeat (100) @(posedge vif.clk);
+        env.rec_mon.service();
+      end
+      limit = closing + env.deadline + release_margin;
+      wait_free(limit, free, status);
+      if (free) begin
+        released_at[slot.slot] = vif.cycle;
+        env.progress($sformatf(
+                     "slot %0d: context free %0d cycles after its closing tick",
+                     slot.slot,
+                     vif.cycle - closing
+                     ));
+      end else begin
+        tb_error($sformatf(
+                 "slot %0d: context still valid %0d cycles after its closing tick, STATUS %h",
+                 slot.slot,
+                 vif.cycle - closing,
+                 status
+                 ));
+        return;
+      end
+    end
+    ok = 1'b1;
+  endtask
+
+  // ----------------------------------------------------------------------
+  // A pilot symbol cut short, then the next job of the same context
+  // ----------------------------------------------------------------------
+
+  // One-layer users sharing PRB 0 at comb 2 offset 1, two of them with
+  // shifts 1 and 3 or three with shifts 0, 2 and 4
+  function tb_slot shared_prb_slot(int unsigned number, logic [13:0] mask, int unsigned users);
+    tb_slot slot = env.gen.empty_slot(number, 4, mask);
+    int shifts[3] = '{1, 3, 5};
+    if (users == 3) shifts = '{0, 2, 4};
+    for (int u = 0; u < int'(users); u++) begin
+      void'(env.gen.add_user(slot, 0, 1, 0, 1, 1, '{shifts[u], 0, 0, 0}, 4'b0000, RX_MMSE));
+    end
+    slot.noise_sigma = 0.0;
+    return slot;
+  endfunction
+
+  // Job A, job B whose only pilot symbol is cut (short, open or late), then
+  // job C equal to A, all in context 0
+  task test_pilot_cut(string mode);
+    bit ok;
+    tb_slot first;
+    tb_slot broken;
+    tb_slot again;
+    tb_slot order[$];
+    logic [13:0] mask = 14'b00_0000_0000_0100;
+    int sym = 2;
+    env.symbol_period = period_for(4) * 3;
+    env.late_margin   = period_for(4) / 2;
+    env.deadline      = 3000;
+    env.hard_reset();
+    env.configure();
+
+    // Job A and its copy C
+    first = shared_prb_slot(env.next_slot, mask, 2);
+    env.prepare(first);
+    require_accepted(first);
+    again = twin_of(first);
+    again.slot = first.slot + 4;
+
+    // Job B
+    broken = env.gen.empty_slot(first.slot + 2, 4, mask);
+    void'(env.gen.add_user(broken, 1, 3, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    broken.noise_sigma = 0.0;
+    broken.sym_fault[sym] = (mode == "late") ? SYMF_LATE : SYMF_SHORT;
+    broken.fault_arg[sym] = (mode == "late") ? env.late_margin / 2 : 40;
+    broken.open_end[sym] = mode == "open";
+    env.prepare(broken);
+    env.prepare(again, 1'b0);
+    env.progress($sformatf(
+                 "slots %0d, %0d and %0d in context 0, pilot symbol %0d of slot %0d cut (%s)",
+                 first.slot,
+                 broken.slot,
+                 again.slot,
+                 sym,
+                 broken.slot,
+                 mode
+                 ));
+
+    // Expect the pilot symbol lost, and allow the deadline flush of a slot
+    // whose only pilot symbol is lost
+    expect_pilot_lost(broken, sym, (mode == "late") ? REC_SYM_LATE : REC_SYM_SHORT);
+    allow_record(REC_DEADLINE, broken.slot, 0);
+    mark_flushed(broken);
+
+    order.push_back(first);
+    order.push_back(broken);
+    order.push_back(again);
+    run_serial(order, ok);
+    if (!ok) return;
+    env.run_planned();
+    finish_checks();
+    env.compare_twins(first, again);
+  endtask
+
+  // Job A with three users of one comb group on PRB 0 and pilots {1, 6, 11},
+  // then pairs of jobs in context 0: a copy of A flushed by a whole-slot abort
+  // or a soft reset in the beats of pilot symbol 1, and a copy of A that must
+  // equal A. The flush is written from 96 down to 12 cycles before the
+  // symbol's last beat.
+  task test_flush_pilot_cut(bit soft_reset);
+    bit ok;
+    tb_slot first;
+    tb_slot order[$];
+    logic [13:0] mask = 14'b00_1000_0100_0010;
+    int lead[$] = '{96, 84, 72, 60, 48, 36, 24, 12};
+    env.symbol_period = period_for(4) * 3;
+    env.late_margin   = period_for(4) / 2;
+    env.deadline      = 3000;
+    env.hard_reset();
+    env.configure();
+    first = shared_prb_slot(env.next_slot, mask, 3);
+    env.prepare(first);
+    require_accepted(first);
+    order.push_back(first);
+    foreach (lead[i]) begin
+      tb_slot broken = twin_of(first, 40'h8000);
+      tb_slot again = twin_of(first);
+      broken.slot = first.slot + 4 * i + 2;
+      again.slot  = first.slot + 4 * i + 4;
+      env.prepare(broken, 1'b0);
+      env.prepare(again, 1'b0);
+      if (!soft_reset) expect_record(REC_SW_ABORT_SLOT, broken.slot, 0, 1);
+      mark_flushed(broken);
+      foreach (broken.users[u]) env.user_disturbed[env.key(broken.slot, u)] = 1'b1;
+      order.push_back(broken);
+      order.push_back(again);
+
+      // Flush slot broken a given number of cycles before the last beat of symbol 1
+      fork
+        automatic tb_slot target = broken;
+        automatic int unsigned ahead = lead[i];
+        begin
+          logic [31:0] ctrl;
+          int polls = 0;
+          while (!env.iq.tick_cycle.exists(target.slot)) @(posedge vif.clk);
+          wait_cycle(symbol_start(target, 1) + 8 + env.iq.expected_beats(target) - ahead);
+          env.progress($sformatf(
+                       "%s %0d cycles before the last beat of pilot symbol 1 of slot %0d",
+                       soft_reset ? "soft reset" : "whole-slot abort",
+                       ahead,
+                       target.slot
+                       ));
+          if (!soft_reset) begin
+            env.axil.wr(REG_ABORT, 32'h100 | target.slot);
+          end else begin
+            env.axil.wr(REG_CTRL, 32'h3);
+            do begin
+              env.axil.rd(REG_CTRL, ctrl);
+              polls++;
+            end while (ctrl[1] && polls < 5000);
+            if (ctrl[1]) tb_error("soft reset did not complete");
+            env.model.forget_previous();
+          end
+        end
+      join_none
+    end
+    env.progress(
+        $sformatf(
+        "%0d flushed copies of slot %0d, each followed by a clean copy", lead.size(), first.slot));
+    run_serial(order, ok);
+    if (!ok) return;
+    env.run_planned();
+    finish_checks();
+    for (int i = 2; i < order.size(); i += 2) env.compare_twins(first, order[i]);
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Deadline flush against the last segment record of a pass
+  // ----------------------------------------------------------------------
+
+  // One slot a DEADLINE value from first to last. Only pilot symbols 1 and 13
+  // are sent, so symbol 13 settles eleven missing data symbols.
+  task test_deadline_sweep(int unsigned deadline_first, int unsigned deadline_last);
+    bit ok;
+    tb_slot order[$];
+    env.symbol_period = period_for(3);
+    env.late_margin   = period_for(3) / 4;
+    env.deadline      = deadline_first;
+    env.hard_reset();
+    env.configure();
+    release_margin = 20000;
+    for (int unsigned d = deadline_first; d <= deadline_last; d++) begin
+      tb_slot slot = env.gen.empty_slot((2 * order.size()) % 256, 3, 14'b10_0000_0000_0010);
+      void'(env.gen.add_user(slot, 0, 3, 0, 0, 2, '{0, 2, 0, 0}, 4'b0000, RX_MMSE));
+      slot.noise_sigma = 0.0;
+      for (int s = 0; s < 13; s++) if (s != 1) slot.sym_fault[s] = SYMF_MISSING;
+      env.prepare(slot);
+      require_accepted(slot);
+      slot_deadline[slot.slot] = d;
+      expect_record(REC_SYM_MISSING, slot.slot, 0);
+      expect_record(REC_COUNT_SYMBOL, slot.slot, 0, 12 * slot.num_sc() * TCE_CFG.num_antennas);
+      expect_record(REC_DEADLINE, slot.slot, 0, 1);
+      expect_settle(REC_DEADLINE, slot.slot, 2, 13, d + 5);
+      mark_flushed(slot);
+      order.push_back(slot);
+    end
+    env.progress($sformatf(
+                 "%0d slots with DEADLINE %0d to %0d", order.size(), deadline_first, deadline_last
+                 ));
+    run_serial(order, ok);
+    if (!ok) return;
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Contexts of jobs loaded with REPORT_CTRL set
+  // ----------------------------------------------------------------------
+
+  // One job with reports enabled and a report address of zero, in one of
+  // five cases: a to c end on the slot's own work or the deadline flush,
+  // d and e on a whole-slot abort and a soft reset at symbol 6
+  task test_report_release(string which);
+    bit ok;
+    tb_slot slot;
+    tb_slot order[$];
+    tb_user user;
+    logic [13:0] mask;
+    int unsigned first_sym = 0;
+    int unsigned last_sym = 13;
+    case (which)
+      "a": begin
+        mask = 14'b00_1100_0000_0010;
+        first_sym = 5;
+        last_sym = 12;
+      end
+      "b": begin
+        mask = 14'b10_0100_0000_0010;
+        last_sym = 11;
+      end
+      "c": mask = 14'b00_0000_0001_0000;
+      default: mask = 14'b01_0010_0000_0010;
+    endcase
+    env.symbol_period = period_for(3) * 3;
+    env.late_margin   = period_for(3) / 2;
+    env.deadline      = 3000;
+    env.hard_reset();
+    env.configure();
+    env.axil.wr(REG_REPORT_CTRL, 32'h1);
+
+    slot = env.gen.empty_slot(env.next_slot, 3, mask);
+    user = env.gen.add_user(slot, 0, 3, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE);
+    user.sym_first   = first_sym;
+    user.sym_last    = last_sym;
+    user.report_addr = '0;
+    slot.noise_sigma = 0.0;
+    if (which == "c") slot.sym_fault[4] = SYMF_MISSING;
+    env.prepare(slot);
+    require_accepted(slot);
+    env.progress($sformatf(
+                 "case %s: pilots %b, user symbols %0d to %0d", which, mask, first_sym, last_sym));
+
+    // The deadline flush may end a slot whose passes have all run
+    allow_record(REC_DEADLINE, slot.slot, 0);
+    mark_flushed(slot);
+    case (which)
+      "c": expect_pilot_lost(slot, 4, REC_SYM_MISSING);
+      "d": begin
+        expect_record(REC_SW_ABORT_SLOT, slot.slot, 0, 1);
+        env.user_disturbed[env.key(slot.slot, 0)] = 1'b1;
+      end
+      "e": env.user_disturbed[env.key(slot.slot, 0)] = 1'b1;
+      default: ;
+    endcase
+
+    // Flush the slot while symbol 6 arrives
+    if (which == "d" || which == "e") begin
+      fork
+        begin
+          logic [31:0] ctrl;
+          logic [31:0] status;
+          logic [31:0] irq_status;
+          int polls = 0;
+          while (!env.iq.tick_cycle.exists(slot.slot)) @(posedge vif.clk);
+          wait_cycle(symbol_start(slot, 6) + 40);
+          if (which == "d") begin
+            env.progress($sformatf("whole-slot abort of slot %0d in symbol 6", slot.slot));
+            env.axil.wr(REG_ABORT, 32'h100 | slot.slot);
+          end else begin
+            env.progress($sformatf("soft reset in symbol 6 of slot %0d", slot.slot));
+            env.axil.wr(REG_CTRL, 32'h3);
+            do begin
+              repeat (20) @(posedge vif.clk);
+              env.axil.rd(REG_CTRL, ctrl);
+              polls++;
+            end while (ctrl[1] && polls < 500);
+            env.axil.rd(REG_STATUS, status);
+            env.axil.rd(REG_IRQ_STATUS, irq_status);
+            env.progress(
+                $sformatf(
+                "after the soft reset: CTRL %h, STATUS %h, IRQ_STATUS %h", ctrl, status, irq_status
+                ));
+            if (ctrl[1]) tb_error("CTRL bit 1 still set 10,000 cycles after the soft reset");
+            if (status[4]) tb_error("STATUS bit 4 still set after the soft reset");
+            if (!irq_status[IRQ_SOFT_RESET])
+              tb_error("IRQ_STATUS bit 6 not set after the soft reset");
+            env.model.forget_previous();
+          end
+        end
+      join_none
+    end
+
+    order.push_back(slot);
+    run_serial(order, ok);
+    if (!ok) return;
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // A job for a slot that has already passed
+  // ----------------------------------------------------------------------
+
+  // Twelve ticks take the timer to slot 11, then a job for slot 6 loads
+  task test_job_passed();
+    tb_slot slot;
+    logic [31:0] status;
+    logic [31:0] job_status;
+    int waited = 0;
+    setup(2);
+    for (int t = 0; t < 12; t++) env.iq.schedule_tick(vif.cycle + 100 + 40 * t);
+    while (!env.iq.idle()) @(posedge vif.clk);
+    env.progress("twelve ticks sent, the timer is in slot 11");
+
+    slot = env.gen.empty_slot(6, 2, 14'b00_0000_0000_0100);
+    void'(env.gen.add_user(slot, 0, 2, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    env.prepare(slot);
+    env.push_doorbell(slot);
+    do begin
+      repeat (20) @(posedge vif.clk);
+      env.axil.rd(REG_JOB_STATUS, job_status);
+      waited++;
+    end while (!job_status[8] && waited < 200);
+    env.axil.rd(REG_STATUS, status);
+    env.progress($sformatf(
+                 "job for slot 6 pushed in slot 11: JOB_STATUS %h, STATUS %h", job_status, status));
+    if (!job_status[8] || job_status[7:0] != 8'd6) tb_error("job for slot 6 not accepted");
+    expect_record(REC_JOB_LATE, 6, 0);
+
+    // Two more ticks, then the context must be free
+    env.iq.schedule_tick(vif.cycle + 40);
+    env.iq.schedule_tick(vif.cycle + 80);
+    while (!env.iq.idle()) @(posedge vif.clk);
+    repeat (300) @(posedge vif.clk);
+    env.axil.rd(REG_STATUS, status);
+    env.rec_mon.service();
+    env.progress($sformatf("300 cycles after the second tick: STATUS %h", status));
+    if (status[1:0] != 2'b00)
+      tb_error($sformatf("context of the job for slot 6 still valid, STATUS %h", status));
+    repeat (200) @(posedge vif.clk);
+    env.rec_mon.service();
+    check_records();
+    report_record_latency();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Multi-port comb groups with fewer than four pilots
+  // ----------------------------------------------------------------------
+
+  // Three jobs of one slot each: a two-port user with three pilots, a
+  // two-port user with one pilot, and two one-port users of one comb group
+  // with two pilots
+  task test_group_few_pilots();
+    bit ok;
+    tb_slot order[$];
+    env.symbol_period = period_for(2) * 3;
+    env.late_margin   = period_for(2) / 2;
+    env.deadline      = 3000;
+    env.hard_reset();
+    env.configure();
+    for (int i = 0; i < 3; i++) begin
+      tb_slot slot = env.gen.empty_slot(2 * i, 2, 14'b00_0001_0000_0100);
+      case (i)
+        0: void'(env.gen.add_user(slot, 0, 1, 1, 0, 2, '{0, 4, 0, 0}, 4'b0000, RX_MMSE));
+        1: void'(env.gen.add_user(slot, 1, 1, 2, 3, 2, '{0, 4, 0, 0}, 4'b0000, RX_MMSE));
+        default: begin
+          void'(env.gen.add_user(slot, 0, 1, 2, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+          void'(env.gen.add_user(slot, 0, 1, 2, 0, 1, '{4, 0, 0, 0}, 4'b0000, RX_MMSE));
+        end
+      endcase
+      slot.noise_sigma = 0.0;
+      env.prepare(slot);
+      show_users(slot);
+      order.push_back(slot);
+    end
+    run_serial(order, ok);
+    if (!ok) return;
+    env.run_planned();
+    finish_checks();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Ring full under DFT smoothing of a four-port group
+  // ----------------------------------------------------------------------
+
+  // Pilots {10, 11, 12, 13} and then {0, 1, 2, 3} back to back, so that a
+  // symbol of the second slot finds no ring slot and the first is flushed
+  task test_ring_full_smoothing();
+    tb_slot slots[2];
+    logic [13:0] masks[2] = '{14'b11_1100_0000_0000, 14'b00_0000_0000_1111};
+    env.symbol_period = 392;
+    env.late_margin   = 98;
+    env.hard_reset();
+    env.configure();
+    foreach (slots[i]) begin
+      tb_user user;
+      slots[i] = env.gen.empty_slot(env.next_slot, 16, masks[i]);
+      user = env.gen.add_user(slots[i], 0, 16, 0, 0, 4, '{0, 2, 4, 6}, 4'b0000, RX_MMSE);
+      user.est_policy = EST_DFT;
+      slots[i].noise_sigma = 0.002;
+      env.prepare(slots[i]);
+      require_accepted(slots[i]);
+      env.plan(slots[i]);
+    end
+
+    // Allow the flush of the first slot and the symbol lost in the second
+    foreach (slots[i]) begin
+      allow_record(REC_RING_FULL, slots[i].slot, 0);
+      allow_record(REC_COUNT_SYMBOL, slots[i].slot, 0);
+      env.user_disturbed[env.key(slots[i].slot, 0)] = 1'b1;
+    end
+    mark_flushed(slots[0]);
+    check_latency = 1'b0;
+    env.run_planned();
+    finish_checks();
+    if (env.rec_mon.count_code(REC_RING_FULL) == 0) tb_error("no REC_RING_FULL record");
+  endtask
+
+  // ----------------------------------------------------------------------
+  // First pilot symbol lost in the first job after reset
+  // ----------------------------------------------------------------------
+
+  // A four-layer user whose first pilot symbol is missing, so its second
+  // pass has no earlier pass of the job to start the residual sums
+  task test_first_pilot_lost_stats();
+    tb_slot slot;
+    tb_user user;
+    env.symbol_period = period_for(3) * 3;
+    env.late_margin   = period_for(3) / 2;
+    env.hard_reset();
+    env.configure();
+    slot = env.gen.empty_slot(env.next_slot, 3, 14'b00_0100_0000_1000);
+    user = env.gen.add_user(slot, 0, 3, 1, 3, 4, '{0, 2, 4, 6}, 4'b0000, RX_MMSE);
+    user.sym_first = 2;
+    user.sym_last = 10;
+    slot.noise_sigma = 0.002;
+    slot.sym_fault[3] = SYMF_MISSING;
+    env.prepare(slot);
+    require_accepted(slot);
+    env.plan(slot);
+    expect_pilot_lost(slot, 3, REC_SYM_MISSING);
+    env.run_planned();
+    finish_checks();
+    if (env.rec_mon.count_code(REC_FALLBACK, slot.slot) != 0)
+      tb_error(
+          $sformatf(
+          "REC_FALLBACK written for slot %0d, whose only user was aborted at symbol 3", slot.slot));
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Failed bank load
+  // ----------------------------------------------------------------------
+
+  // Every attempt of one burst in the first 864 beats of the image fails
+  // with RETRY_LIMIT 1. Bursts of the first half already queued may still be
+  // read, but none of the loader's second request (beats 864 and up).
+  task test_bank_load_stop();
+    tb_est_suite more = new(this);
+    logic [31:0] status;
+    logic [31:0] errors;
+    logic [31:0] irq_status;
+    addr_t second_half = BANK_IMAGE_BASE + addr_t'(864 * 16);
+    int later = 0;
+    int upper = 0;
+    setup(32);
+    env.axil.wr(REG_RETRY_LIMIT, 32'h1);
+    more.image = tb_est::design_image(0.0, 1.0);
+    env.mem.add_fault(BANK_IMAGE_BASE + 40'h1000, BANK_IMAGE_BASE + 40'h10FF, 1'b1, 1'b0,
+                      AXI_RESP_SLVERR, -1, 0, DMA_RD_BANK);
+    env.progress("SLVERR on every attempt of the bank burst at image beat 256, RETRY_LIMIT 1");
+    more.load_banks(1'b0, status);
+    repeat (4000) @(posedge vif.clk);
+    env.axil.rd(REG_CNT_DMA_ERR, errors);
+    env.axil.rd(REG_IRQ_STATUS, irq_status);
+    expect_record(REC_BANK_ERROR, 0, 0, 1);
+    if (errors < 1) tb_error("CNT_DMA_ERR not incremented by the failed load");
+    if (!irq_status[IRQ_DMA_ERROR]) tb_error("IRQ_STATUS bit 7 not set after the failed load");
+
+    // Count the image reads issued after the failing response
+    foreach (env.mem.ar_log[i]) begin
+      if (env.mem.ar_log[i].id != AXI_ID_W'(DMA_RD_BANK)) continue;
+      if (env.mem.ar_log_cycle[i] <= env.mem.last_read_error) continue;
+      later++;
+      if (env.mem.ar_log[i].addr >= second_half) upper++;
+    end
+    env.progress($sformatf(
+                 "CNT_DMA_ERR %0d, IRQ_STATUS %h, %0d bank bursts after the failure, %0d of them in image beats 864 and up",
+                 errors,
+                 irq_status,
+                 later,
+                 upper
+                 ));
+    if (upper != 0)
+      tb_error($sformatf(
+               "%0d bank bursts of image beats 864 and up read after the load failed", upper));
+    env.rec_mon.service();
+    check_records();
+    report_record_latency();
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Noiseless EVM of two solver cases
+  // ----------------------------------------------------------------------
+
+  // EVM of every accepted user against the symbols sent, from the beats the
+  // model expects and the beats seen
+  function void check_user_evm(real limit_db, int only_user = -1);
+    tb_eq_beat_t observed[int][$];
+    foreach (env.sink.beats[i]) begin
+      tb_eq_beat_t beat = env.sink.beats[i];
+      observed[env.key(beat.user.slot, beat.id)].push_back(beat);
+    end
+    foreach (env.predicted[k]) begin
+      real error = 0.0;
+      real power = 0.0;
+      real evm;
+      if (only_user >= 0 && k % 16 != only_user) continue;
+      if (!observed.exists(k)) continue;
+      for (int b = 0; b < env.predicted[k].size() && b < observed[k].size(); b++) begin
+        for (int lane = 0; lane < int'(env.predicted[k][b].lanes); lane++) begin
+          cplx16_t raw = observed[k][b].data[32*lane+:32];
+          cplx_t   value = c_make(real'(raw.re) / 8192.0, real'(raw.im) / 8192.0);
+          error += c_abs2(c_sub(value, env.predicted[k][b].ideal[lane]));
+          power += c_abs2(env.predicted[k][b].ideal[lane]);
+        end
+      end
+      evm = to_db(error / power);
+      env.progress($sformatf("slot %0d user %0d: EVM %0.2f dB", k / 16, k % 16, evm));
+      if (evm > limit_db)
+        tb_error($sformatf(
+                 "slot %0d user %0d: EVM %0.2f dB, above %0.1f dB", k / 16, k % 16, evm, limit_db));
+    end
+  endfunction
+
+  // MMSE-IRC with PRB 2 a segment of its own, one pilot RE of each user
+  task test_evm_irc_zero_cov();
+    tb_slot slot;
+    setup(5);
+    slot = env.gen.empty_slot(env.next_slot, 5, 14'b10_0001_0000_0100);
+    void'(env.gen.add_user(slot, 2, 2, 2, 6, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC));
+    void'(env.gen.add_user(slot, 0, 3, 2, 7, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE_IRC));
+    slot.noise_sigma = 0.0;
+    slot.qam_bits    = 8;
+    env.prepare(slot);
+    require_accepted(slot);
+    show_users(slot);
+    env.plan(slot);
+    env.run_planned();
+    finish_checks();
+    check_user_evm(-40.0);
+  endtask
+
+  // A strong user with channel 0.1 v, v_a = exp(j 2 pi 0.37 a), beside a
+  // user 30 dB or 40 dB weaker whose channel has correlation 0.99 with v
+  task test_evm_weak_user();
+    real weak_db[2] = '{30.0, 40.0};
+    setup(4);
+    foreach (weak_db[i]) begin
+      tb_slot slot = env.gen.empty_slot(env.next_slot, 4, 14'b00_0000_0001_0010);
+      tb_user strong_user = env.gen.add_user(slot, 0, 4, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE);
+      tb_user weak_user = env.gen.add_user(slot, 0, 4, 0, 1, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE);
+      cplx_t other[MAX_ANT];
+      cplx_t projection = c_make(0.0, 0.0);
+      real norm = 0.0;
+      real scale = 0.1 * $pow(10.0, -weak_db[i] / 20.0);
+
+      // Draw a direction orthogonal to v of the same norm
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        strong_user.taps[0].gain[0][a] = c_scale(c_expj(2.0 * TB_PI * 0.37 * real'(a)), 0.1);
+        other[a] = env.gen.gauss_cplx(1.0);
+      end
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        projection =
+            c_add(projection, c_mul(c_conj(c_expj(2.0 * TB_PI * 0.37 * real'(a))), other[a]));
+      end
+      projection = c_scale(projection, 1.0 / real'(MAX_ANT));
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        other[a] = c_sub(other[a], c_mul(projection, c_expj(2.0 * TB_PI * 0.37 * real'(a))));
+        norm += c_abs2(other[a]);
+      end
+      norm = $sqrt(norm / real'(MAX_ANT));
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        cplx_t along = c_scale(c_expj(2.0 * TB_PI * 0.37 * real'(a)), 0.99);
+        cplx_t across = c_scale(other[a], $sqrt(1.0 - 0.99 * 0.99) / norm);
+        weak_user.taps[0].gain[0][a] = c_scale(c_add(along, across), scale);
+      end
+      slot.noise_sigma = 0.0;
+      slot.qam_bits    = 8;
+      env.prepare(slot);
+      require_accepted(slot);
+      env.plan(slot);
+      env.progress($sformatf(
+                   "slot %0d: weak user %0.0f dB below the strong one", slot.slot, weak_db[i]));
+    end
+    env.run_planned();
+    finish_checks();
+    check_user_evm(-40.0, 0);
+  endtask
+
+  task run_test(string test);
+    case (test)
+      "pilot_cut_next_job":        test_pilot_cut("short");
+      "pilot_open_next_job":       test_pilot_cut("open");
+      "pilot_late_next_job":       test_pilot_cut("late");
+      "abort_pilot_next_job":      test_flush_pilot_cut(1'b0);
+      "soft_reset_pilot_next_job": test_flush_pilot_cut(1'b1);
+      "deadline_stats_finish": begin
+        int unsigned first = 240;
+        int unsigned last = 250;
+        void'($value$plusargs("deadline_first=%d", first));
+        void'($value$plusargs("deadline_last=%d", last));
+        test_deadline_sweep(first, last);
+      end
+      "report_release_a":          test_report_release("a");
+      "report_release_b":          test_report_release("b");
+      "report_release_c":          test_report_release("c");
+      "report_release_d":          test_report_release("d");
+      "report_release_e":          test_report_release("e");
+      "job_passed":                test_job_passed();
+      "group_few_pilots":          test_group_few_pilots();
+      "ring_full_smoothing":       test_ring_full_smoothing();
+      "first_pilot_lost_stats":    test_first_pilot_lost_stats();
+      "ecc_data_record":           test_ecc(1'b0, 1'b1, 1'b1);
+      "bank_load_stop":            test_bank_load_stop();
+      "evm_irc_zero_cov":          test_evm_irc_zero_cov();
+      "evm_weak_user":             test_evm_weak_user();
+      default:                     super.run_test(test);
+    endcase
+  endtask
+endclass
