@@ -105,13 +105,16 @@ module tce_report
   logic   [NUM_CTX-1:0][MAX_USERS-1:0] dropped_q;
   logic   [NUM_CTX-1:0][MAX_USERS-1:0] need_record_q;
   logic   [NUM_CTX-1:0]                done_q;
+  logic   [NUM_CTX-1:0]                ended_q;
+  logic   [NUM_CTX-1:0]                owned;
   logic   [NUM_CTX-1:0]                live;
+  logic   [NUM_CTX-1:0][         13:0] user_syms;
   logic   [NUM_CTX-1:0][MAX_USERS-1:0] wanted;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      live[c] = ctx_cfg[c].valid && enabled_q[c] && !fresh_q[c] && !ctx_flush[c]
-              && (epoch_q[c] == ctx_cfg[c].epoch);
+      owned[c] = ctx_cfg[c].valid && enabled_q[c] && !fresh_q[c] && (epoch_q[c] == ctx_cfg[c].epoch);
+      live[c] = owned[c] && !ctx_flush[c] && !ended_q[c];
       for (int u = 0; u < MAX_USERS; u++) begin
         wanted[c][u] = live[c] && ctx_cfg[c].users[u].valid
                      && (ctx_cfg[c].users[u].reject == REJ_NONE)
@@ -388,7 +391,9 @@ module tce_report
     if (wt_valid && wt_ready) hold_rec_q <= wt_rec;
   end
 
-  // Count the finished estimation passes of each context
+  // Count the finished estimation passes of each context. A flush ends the
+  // context's reporting until it is loaded again, because the context stays
+  // valid with the same epoch until it is released.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       passes_q  <= '0;
@@ -396,6 +401,7 @@ module tce_report
       enabled_q <= '0;
       epoch_q   <= '0;
       fresh_q   <= '0;
+      ended_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         epoch_q[c] <= ctx_cfg[c].epoch;
@@ -405,8 +411,12 @@ module tce_report
           passes_q[c]  <= '0;
           enabled_q[c] <= report_enable && CFG.en_sounding;
           fresh_q[c]   <= 1'b1;
-        end else if (wt_valid && wt_ready && wt_rec.last && (wt_rec.ctx == ctx_t'(c))) begin
-          passes_q[c] <= passes_q[c] + 3'd1;
+          ended_q[c]   <= 1'b0;
+        end else begin
+          if (ctx_flush[c]) ended_q[c] <= 1'b1;
+          if (wt_valid && wt_ready && wt_rec.last && (wt_rec.ctx == ctx_t'(c))) begin
+            passes_q[c] <= passes_q[c] + 3'd1;
+          end
         end
       end
     end
@@ -450,6 +460,22 @@ module tce_report
   out_count_t [NUM_CTX-1:0][MAX_USERS-1:0] outstanding_q;
   logic       [NUM_CTX-1:0]                ctx_quiet;
 
+  // Pilot symbols that an accepted user holds. Only these get an estimation
+  // pass, so a mask bit outside every user's range is not waited for.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      user_syms[c] = '0;
+      for (int u = 0; u < MAX_USERS; u++) begin
+        for (int i = 0; i < 14; i++) begin
+          if (ctx_cfg[c].users[u].valid && (4'(i) >= ctx_cfg[c].users[u].sym_first)
+              && (4'(i) <= ctx_cfg[c].users[u].sym_last)) begin
+            user_syms[c][i] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_quiet[c] = 1'b1;
@@ -457,8 +483,9 @@ module tce_report
         if (outstanding_q[c][u] != '0) ctx_quiet[c] = 1'b0;
       end
       header_phase[c] = live[c] && !done_q[c] &&
-          (passes_q[c] == mask_total(ctx_cfg[c].pilot_mask)) && ctx_quiet[c] && !entry_out_valid &&
-          !hold_q && !quality_out_valid && !doppler_out_valid && !pend_q && (send_q == SEND_IDLE);
+          (passes_q[c] == mask_total(ctx_cfg[c].pilot_mask & user_syms[c])) && ctx_quiet[c] &&
+          !entry_out_valid && !hold_q && !quality_out_valid && !doppler_out_valid && !pend_q &&
+          (send_q == SEND_IDLE);
     end
     header_start = 1'b0;
     header_ctx   = '0;
@@ -587,9 +614,9 @@ module tce_report
   logic report_done;
   logic report_drop;
 
-  assign report_drop = rsp_fire && live[rsp_tag.ctx] && wr_rsp.error
+  assign report_drop = rsp_fire && owned[rsp_tag.ctx] && wr_rsp.error
                      && !dropped_q[rsp_tag.ctx][rsp_tag.user];
-  assign report_done = rsp_fire && live[rsp_tag.ctx] && !wr_rsp.error && rsp_tag.header;
+  assign report_done = rsp_fire && owned[rsp_tag.ctx] && !wr_rsp.error && rsp_tag.header;
 
   assign rsp_tag = tag_t'(wr_rsp.tag);
   assign wr_rsp_ready = 1'b1;
@@ -611,9 +638,9 @@ module tce_report
           down = rsp_fire && (rsp_tag.ctx == ctx_t'(c)) && (rsp_tag.user == user_t'(u));
           outstanding_q[c][u] <= outstanding_q[c][u] + out_count_t'(up) - out_count_t'(down);
         end
+        if (!owned[c]) dropped_q[c] <= '0;
         if (!live[c]) begin
-          dropped_q[c] <= '0;
-          done_q[c]    <= 1'b0;
+          done_q[c] <= 1'b0;
         end else if (header_phase[c] && !header_start) begin
           done_q[c] <= 1'b1;
         end

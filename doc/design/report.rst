@@ -96,8 +96,10 @@ Headers
 -------
 
 A context enters its header phase when it has seen as many weight records
-with last as its pilot mask has bits, the queues, the held record and the
-burst buffer are empty, and none of its writes is outstanding. It then sends
+with last as its pilot mask has bits inside the symbol range of an accepted
+user, the queues, the held record and the burst buffer are empty, and none
+of its writes is outstanding. A mask bit that no accepted user's range holds
+gets no estimation pass, so it is not counted. It then sends
 beats 0 and 1 as one burst for every reported user that is not aborted, in
 user order. When the last header response has returned the context is done,
 and busy falls.
@@ -120,7 +122,10 @@ record of it waits.
 Flush and reset
 ---------------
 
-A flush or reload of a context ends its reporting at once. Its queued
+A flush or reload of a context ends its reporting at once. A flushed context
+stays valid with the same epoch until tce_job releases it, so the unit keeps
+a flushed bit per context, cleared when the context is released or loaded
+again, and the context does not report in between. Its queued
 entries are dropped at the head of the queue, a burst that has not been
 requested is dropped, and bursts already requested are completed, so busy
 stays high until their responses have returned. Every control register is
@@ -139,7 +144,10 @@ else is written, that a context is busy while any of its writes is
 outstanding, and the two counters. One slot has
 reports off, and every fourth slot makes one user's first beats fail, which
 must give exactly one REC_REPORT_ERROR record and no header. A flush in
-mid-slot and an aborted user must leave no header.
+mid-slot and an aborted user must leave no header, and a context that stays
+valid after its flush must not be busy once its writes have returned. A
+slot with a pilot mask bit outside every user's range must write every
+header after the passes of the other two pilot symbols.
 
 In tce_top the unit is built when CFG.en_sounding is set. It takes weight
 records in the same handshake as tce_eq, its busy bit joins the context

@@ -552,6 +552,53 @@ module tb_report;
       end
     end
 
+    // A flush that leaves the context valid, as tce_job holds it until the
+    // release, must end its reporting for good
+    clear_image();
+    report_enable = 1'b1;
+    make_slot(1, 0);
+    $display("%0t Flush in mid-slot with the context kept valid", $time);
+    repeat (3) @(negedge clk);
+    send_quality(1, 0);
+    send_records(1, 0);
+    @(negedge clk);
+    ctx_flush[1] = 1'b1;
+    @(negedge clk);
+    ctx_flush[1] = 1'b0;
+    wait_idle(1);
+    for (int u = 0; u < num_users; u++) begin
+      if (ctx_cfg[1].users[u].report_addr != '0 && memory.exists(
+              ctx_cfg[1].users[u].report_addr
+          )) begin
+        $display("ERROR: header written after a flush");
+        errors++;
+      end
+    end
+    release_ctx(1);
+
+    // A pilot symbol outside every user's range gets no pass, so the
+    // headers follow the passes of the two pilot symbols the users hold
+    clear_image();
+    report_enable = 1'b1;
+    make_slot(0, 0);
+    ctx_cfg[0].pilot_mask = '0;
+    pilots[1] = urand(pilots[0] + 1, 12);
+    ctx_cfg[0].pilot_mask[pilots[0]] = 1'b1;
+    ctx_cfg[0].pilot_mask[pilots[1]] = 1'b1;
+    ctx_cfg[0].pilot_mask[13] = 1'b1;
+    for (int u = 0; u < num_users; u++) ctx_cfg[0].users[u].sym_last = 4'(pilots[1]);
+    $display("%0t Pilot mask bit 13 outside every user's range", $time);
+    repeat (3) @(negedge clk);
+    for (int p = 0; p < 2; p++) begin
+      send_quality(0, p);
+      send_records(0, p);
+      send_doppler(0, p);
+    end
+    expect_headers(0);
+    wait_idle(0);
+    check_image(0, "unheld pilot symbol");
+    release_ctx(0);
+
     // An aborted user gets no header
     clear_image();
     report_enable = 1'b1;
