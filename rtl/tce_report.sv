@@ -443,6 +443,7 @@ module tce_report
   logic                                       header_q;
   logic                                       entry_stale;
   logic                                       entry_joins;
+  logic                                       beat_take;
 
   assign entry_stale = !wanted[entry_out.ctx][entry_out.user]
                      || (entry_out.epoch != ctx_cfg[entry_out.ctx].epoch);
@@ -578,7 +579,7 @@ module tce_report
           end
         end
         default: begin
-          if (wr_data_ready) begin
+          if (beat_take) begin
             data_index_q <= data_index_q + 1'b1;
             if (32'(data_index_q) + 1 == 32'(pend_count_q)) begin
               send_q <= SEND_IDLE;
@@ -597,13 +598,37 @@ module tce_report
   end
 
   assign wr_req_valid = (send_q == SEND_REQ);
-  assign wr_req.addr = pend_head_q.addr;
+  assign wr_req.addr  = pend_head_q.addr;
   assign wr_req.beats = DMA_LEN_W'(pend_count_q);
-  assign wr_req.tag = DMA_TAG_W'({header_q, pend_head_q.ctx, pend_head_q.user});
+  assign wr_req.tag   = DMA_TAG_W'({header_q, pend_head_q.ctx, pend_head_q.user});
 
-  assign wr_data_valid = (send_q == SEND_DATA);
-  assign wr_data.data = header_q ? header_data[data_index_q[0]] : pend_data_q[data_index_q];
-  assign wr_data.last = 32'(data_index_q) + 1 == 32'(pend_count_q);
+  // Register the write data. The header beats come from the context, and
+  // forming them in the cycle they are offered made a path from ctx_cfg to
+  // wr_data through no flop.
+  dma_wr_data_t beat;
+  dma_wr_data_t out_q;
+  logic         out_valid_q;
+
+  assign beat.data = header_q ? header_data[data_index_q[0]] : pend_data_q[data_index_q];
+  assign beat.last = 32'(data_index_q) + 1 == 32'(pend_count_q);
+  assign beat_take = (send_q == SEND_DATA) && (!out_valid_q || wr_data_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (beat_take) begin
+      out_valid_q <= 1'b1;
+    end else if (wr_data_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take) out_q <= beat;
+  end
+
+  assign wr_data_valid = out_valid_q;
+  assign wr_data       = out_q;
 
   // --------------------------------------------------------------------------
   // Responses

@@ -117,32 +117,52 @@ module tb_report;
     rec_ready     <= urand(0, 3) != 0;
   end
 
-  // Take requests and their data beats, one request at a time
+  // Queue requests as they are accepted. A request may be accepted before the
+  // last data beat of the burst ahead of it, as tce_dma allows.
+  dma_req_t req_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      req_q.push_back(wr_req);
+      outstanding[wr_req.tag[USER_W]]++;
+    end
+  end
+
+  // Take the data beats of each request in order
   initial begin
     forever begin
       dma_req_t     req;
       bit           failed;
       pending_rsp_t rsp;
+      int           beat;
       @(posedge clk);
-      if (!(rst_n && wr_req_valid && wr_req_ready)) continue;
-      req = wr_req;
+      if (!(rst_n && wr_data_valid && wr_data_ready)) continue;
+      if (req_q.size() == 0) begin
+        $display("ERROR: data beat without a request");
+        errors++;
+        continue;
+      end
+      req = req_q[0];
       failed = 0;
-      outstanding[req.tag[USER_W]]++;
-      for (int b = 0; b < int'(req.beats); b++) begin
+      beat = 0;
+      forever begin
         addr_t address;
-        do @(posedge clk); while (!(wr_data_valid && wr_data_ready));
-        address = req.addr + addr_t'(16 * b);
+        address = req.addr + addr_t'(16 * beat);
         if (address >= error_base && address < error_limit) failed = 1;
         else begin
           memory[address] = wr_data.data;
           if (write_count.exists(address)) write_count[address]++;
           else write_count[address] = 1;
         end
-        if (wr_data.last !== (b == int'(req.beats) - 1)) begin
-          $display("ERROR: last flag wrong on beat %0d of %0d", b, req.beats);
+        if (wr_data.last !== (beat == int'(req.beats) - 1)) begin
+          $display("ERROR: last flag wrong on beat %0d of %0d", beat, req.beats);
           errors++;
         end
+        beat++;
+        if (beat == int'(req.beats)) break;
+        do @(posedge clk); while (!(wr_data_valid && wr_data_ready));
       end
+      void'(req_q.pop_front());
       rsp.tag   = req.tag;
       rsp.error = failed;
       rsp.due   = cycle + urand(2, 40);
