@@ -106,6 +106,7 @@ module tce_report
   logic   [NUM_CTX-1:0][MAX_USERS-1:0] need_record_q;
   logic   [NUM_CTX-1:0]                done_q;
   logic   [NUM_CTX-1:0]                ended_q;
+  logic   [NUM_CTX-1:0]                bound_q;
   logic   [NUM_CTX-1:0]                owned;
   logic   [NUM_CTX-1:0]                live;
   logic   [NUM_CTX-1:0][         13:0] user_syms;
@@ -391,9 +392,10 @@ module tce_report
     if (wt_valid && wt_ready) hold_rec_q <= wt_rec;
   end
 
-  // Count the finished estimation passes of each context. A flush ends the
-  // context's reporting until it is loaded again, because the context stays
-  // valid with the same epoch until it is released.
+  // Count the finished estimation passes of each context. A flush, or a
+  // missed slot that clears loaded, ends the context's reporting until it is
+  // loaded again, because the context stays valid with the same epoch until
+  // it is released.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       passes_q  <= '0;
@@ -402,6 +404,7 @@ module tce_report
       epoch_q   <= '0;
       fresh_q   <= '0;
       ended_q   <= '0;
+      bound_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         epoch_q[c] <= ctx_cfg[c].epoch;
@@ -412,8 +415,10 @@ module tce_report
           enabled_q[c] <= report_enable && CFG.en_sounding;
           fresh_q[c]   <= 1'b1;
           ended_q[c]   <= 1'b0;
+          bound_q[c]   <= 1'b0;
         end else begin
-          if (ctx_flush[c]) ended_q[c] <= 1'b1;
+          if (ctx_cfg[c].loaded) bound_q[c] <= 1'b1;
+          if (ctx_flush[c] || (bound_q[c] && !ctx_cfg[c].loaded)) ended_q[c] <= 1'b1;
           if (wt_valid && wt_ready && wt_rec.last && (wt_rec.ctx == ctx_t'(c))) begin
             passes_q[c] <= passes_q[c] + 3'd1;
           end
@@ -712,7 +717,7 @@ module tce_report
   // --------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = (live[c] && !done_q[c]) || !ctx_quiet[c] || (pend_q && pend_head_q.ctx == ctx_t'(c))
+      busy[c] = (live[c] && bound_q[c] && !done_q[c]) || !ctx_quiet[c] || (pend_q && pend_head_q.ctx == ctx_t'(c))
               || (hold_q && hold_rec_q.ctx == ctx_t'(c))
               || (entry_out_valid && entry_out.ctx == ctx_t'(c)) || (entry_count > 1)
               || (need_record_q[c] != '0);

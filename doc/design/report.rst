@@ -114,7 +114,7 @@ the slot of the context's load. A good header response counts a finished report.
 Records leave one at a time, and a record is still written after its
 context has been flushed.
 
-busy[c] is high while the context reports and is not done, while any write
+busy[c] is high while the context reports, has been loaded and is not done, while any write
 of it is outstanding, while the held record, the burst buffer or the queue
 head belong to it, while the queue holds more than one entry, and while a
 record of it waits.
@@ -122,10 +122,14 @@ record of it waits.
 Flush and reset
 ---------------
 
-A flush or reload of a context ends its reporting at once. A flushed context
-stays valid with the same epoch until tce_job releases it, so the unit keeps
-a flushed bit per context, cleared when the context is released or loaded
-again, and the context does not report in between. Its queued
+A flush or reload of a context ends its reporting at once, and so does a
+missed slot, which clears ctx_cfg.loaded of a context that was loaded. A
+flushed or missed context stays valid with the same epoch until tce_job
+releases it, so the unit keeps an ended bit per context, cleared when the
+context is released or loaded again, and the context does not report in
+between. A context that has not been loaded yet has no report work, so its
+reporting holds busy only once ctx_cfg.loaded has been seen, and a context
+that misses its slot before it is loaded is never held. Its queued
 entries are dropped at the head of the queue, a burst that has not been
 requested is dropped, and bursts already requested are completed, so busy
 stays high until their responses have returned. Every control register is
@@ -145,7 +149,8 @@ outstanding, and the two counters. One slot has
 reports off, and every fourth slot makes one user's first beats fail, which
 must give exactly one REC_REPORT_ERROR record and no header. A flush in
 mid-slot and an aborted user must leave no header, and a context that stays
-valid after its flush must not be busy once its writes have returned. A
+valid after its flush must not be busy once its writes have returned, nor
+must a context that misses its slot before or after it is loaded. A
 slot with a pilot mask bit outside every user's range must write every
 header after the passes of the other two pilot symbols.
 

@@ -596,6 +596,26 @@ module tb_report;
     end
     release_ctx(1);
 
+    // A context that misses its slot before or after it is loaded has no
+    // report work
+    for (int loaded_first = 0; loaded_first < 2; loaded_first++) begin
+      clear_image();
+      report_enable = 1'b1;
+      make_slot(0, 0);
+      $display("%0t Slot missed %0s the context is loaded", $time,
+               (loaded_first != 0) ? "after" : "before");
+      ctx_cfg[0].loaded = 1'(loaded_first);
+      repeat (3) @(negedge clk);
+      ctx_cfg[0].loaded = 1'b0;
+      repeat (3) @(negedge clk);
+      wait_idle(0);
+      if (memory.size() != 0) begin
+        $display("ERROR: report written for a missed slot");
+        errors++;
+      end
+      release_ctx(0);
+    end
+
     // A pilot symbol outside every user's range gets no pass, so the
     // headers follow the passes of the two pilot symbols the users hold
     clear_image();
