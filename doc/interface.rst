@@ -790,7 +790,7 @@ on another comb offset whose ranges start and end on odd PRBs. Users of one
 comb group that overlap must have identical ranges, because their ports are
 despread together over blocks of four pilots.
 
-Third, the totals. The layer load of u is the largest number of layers on
+Third, the totals and the comb group. The layer load of u is the largest number of layers on
 one PRB of u's range, counting L_u and the layers of every accepted user
 below u whose range holds that PRB.
 
@@ -804,6 +804,10 @@ below u whose range holds that PRB.
      - layer load above the layer limit
      - REJ_LAYERS
    * - 2
+     - N below 4, and L > 1 or u is in one comb group with an accepted
+       user below u that overlaps it
+     - REJ_UNSUPPORTED
+   * - 3
      - the pilot store would overflow (below)
      - REJ_PILOT_COUNT
 
@@ -812,12 +816,19 @@ symbol, N = floor((12 n - f + D - 1) / D) with f = (o - 4 (s mod 2) [D = 8])
 mod D. The pilot store overflows when N plus the pilot counts of the
 accepted users below u exceeds 4,096.
 
+Rule 2 rejects the user whose own ports, or whose joining, would make a comb
+group of several ports with fewer than four pilots. The ports of such a
+group are despread over blocks of four pilots (doc/design/ls.rst), so a
+shorter group would get no estimate. Users of one comb group that overlap
+have the same PRB range and therefore the same N, and the users already
+accepted in the group keep their single port.
+
 The accepted mixes are therefore these. A PRB carries at most the layer
 limit of layers, of one user or of up to four users. Users that share a PRB
 have the same symbol range, and users of one comb group that share a PRB
 have the same PRB range. The ports of users on one comb group are pairwise
-orthogonal, and users on different comb groups of a PRB have pilot REs that
-never meet.
+orthogonal, a comb group of several ports has at least four pilots, and
+users on different comb groups of a PRB have pilot REs that never meet.
 
 A rejected user writes REC_USER_INVALID with its user number, symbol 0,
 count 1 and all_users clear, and its bit is set in JOB_STATUS bits 31:16.

@@ -120,6 +120,7 @@ module tce_job_check
   logic         [            SC_W:0]                     final_count;
   logic                                                  final_accept;
   logic                                                  final_store_over;
+  logic                                                  final_sparse_group;
 
   assign hdr            = desc_hdr_t'(desc_rsp.data);
   assign hdr2           = desc_hdr2_t'(desc_rsp.data);
@@ -422,6 +423,10 @@ module tce_job_check
   assign final_store_over = (STORE_W'(store_used_q) + STORE_W'(final_count))
       > STORE_W'(PILOT_STORE_WORDS);
 
+  // A multi-port group is despread over blocks of four pilots
+  assign final_sparse_group = ((cur_q.layers > 3'd1) || (group_q != '0))
+      && (final_count < (SC_W + 1)'(4));
+
   always_comb begin
     if (local_code_q != REJ_NONE) begin
       final_code = local_code_q;
@@ -429,6 +434,8 @@ module tce_job_check
       final_code = pair_code_q;
     end else if (32'(max_load_q) > LAYER_LIMIT) begin
       final_code = REJ_LAYERS;
+    end else if (final_sparse_group) begin
+      final_code = REJ_UNSUPPORTED;
     end else if (final_store_over) begin
       final_code = REJ_PILOT_COUNT;
     end else begin

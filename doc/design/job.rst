@@ -207,7 +207,10 @@ only where a range starts, so the schedule sums, at u's own first PRB and at
 the first PRB of every accepted user below u that starts inside u's range,
 L_u and the layers of every accepted user whose range holds that PRB, and
 keeps the largest sum. The sum is an adder tree over the 16 users' range
-tests, so no table is searched. The load limit is CFG.num_layers, so the
+tests, so no table is searched. The same schedule marks the accepted users
+of u's comb group that overlap it, and in the decision cycle a user with
+fewer than four pilots is rejected as unsupported when it has several ports
+or that mark is set. The load limit is CFG.num_layers, so the
 build decides how many layers share a PRB and no parameter of the unit does.
 
 A rejected user has users[u].valid low and users[u].reject set to its
@@ -466,7 +469,8 @@ descriptor beats.
        each build, four users sharing PRBs, users on other comb groups with
        other PRB ranges, a layer load that peaks inside a range, the full
        load of one three-layer user and 15 odd-bounded one-layer users,
-       a pilot store filled exactly,
+       a pilot store filled exactly, multi-port groups of one and of two
+       users on three and on four pilots,
        slot order across the wrap, the ring need and the descriptor's
        causal bit. REJECT code 6 needs a ring below 16 symbols, so the
        default build of this testbench never reaches it.

@@ -139,6 +139,13 @@ function automatic bit m_same_group(m_user_s a, m_user_s b);
   return m_overlap(a, b) && a.comb == b.comb && a.comb_offset == b.comb_offset;
 endfunction
 
+// An accepted user below u is in u's comb group and overlaps it
+function automatic bit m_joins_group(m_job_s job, bit accepted[16], int unsigned u);
+  for (int unsigned k = 0; k < u; k++)
+  if (accepted[k] && m_same_group(job.users[u], job.users[k])) return 1;
+  return 0;
+endfunction
+
 function automatic int unsigned m_pair_code(m_user_s x, m_user_s y);
   int unsigned min_size;
   bit          meet;
@@ -237,6 +244,8 @@ function automatic m_result_s m_validate(m_job_s job, bit prev_valid, int unsign
         if (load > max_load) max_load = load;
       end
       if (max_load > build.num_layers) code = M_LAYERS;
+      else if (m_pilot_count(x) < 4 && (x.layers > 1 || m_joins_group(job, r.accepted, u)))
+        code = M_UNSUPPORTED;
       else if (store + m_pilot_count(x) > 4096) code = M_PILOT_COUNT;
     end
     r.code[u] = code;
