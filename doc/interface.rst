@@ -115,7 +115,9 @@ binds the new slot to the loaded context whose job has that slot number, if
 there is one. A job must therefore be loaded (STATUS) before the tick that
 starts its slot. A job that loads after its slot has started misses that
 slot: its context is released when the slot ends and a REC_JOB_LATE record is
-written.
+written. A job whose slot is not 1 to 127 slots after the timer's slot when
+it loads has started or passed, and one whose slot has passed is released at
+once with REC_JOB_LATE.
 
 Symbol checks
 -------------

@@ -35,6 +35,7 @@ module tce_job
     output logic        [ NUM_CTX-1:0][     MAX_USERS-1:0]                user_abort,
     output logic        [ NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][MAX_USERS-1:0] pilot_ready,
     input  logic        [NUM_BUSY-1:0][       NUM_CTX-1:0]                unit_busy,
+    input  logic                                                          slot_tick,
     input  logic                                                          sym_event_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the slot end is used here; the other fields serve the data path.
@@ -148,6 +149,13 @@ module tce_job
   logic        [            NUM_CTX-1:0]                                         pend_any;
   logic                                                                          oldest_any;
   ctx_t                                                                          oldest_loaded;
+
+  // Slot timer copy and the last slot that ended
+  slot_t                                                                         timer_slot_q;
+  slot_t                                                                         ended_slot_q;
+  logic                                                                          ended_valid_q;
+  slot_t                                                                         check_ahead;
+  logic                                                                          check_passed;
 
   // Register file
   tce_job_regs #(
@@ -316,6 +324,37 @@ module tce_job
     end
   end
 
+  // Keep the timer's slot as tce_ingress does, and the last slot whose end
+  // event went by. The end event of a slot can come before the tick that
+  // starts the next one, so a job of the timer's own slot may have passed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_slot_q  <= '1;
+      ended_slot_q  <= '0;
+      ended_valid_q <= 1'b0;
+    end else begin
+      if (slot_tick) begin
+        timer_slot_q <= ctrl.timer_slot_write ? ctrl.timer_slot : timer_slot_q + slot_t'(1);
+      end else if (ctrl.timer_slot_write) begin
+        timer_slot_q <= ctrl.timer_slot;
+      end
+
+      if (ctrl.timer_slot_write) begin
+        ended_valid_q <= 1'b0;
+      end else if (sym_event_valid && sym_event.slot_end) begin
+        ended_slot_q  <= sym_event.slot;
+        ended_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // Decide at load whether the job's slot has passed, with the window of the
+  // slot-order check
+  assign check_ahead = check_job.slot - timer_slot_q;
+  assign check_passed = (check_ahead > slot_t'(127)) || ((check_ahead == '0)
+      && ((ended_valid_q && (ended_slot_q == check_job.slot))
+          || (sym_event_valid && sym_event.slot_end && (sym_event.slot == check_job.slot))));
+
   // Oldest loaded context for the ring-full flush
   always_comb begin
     oldest_any    = ctx_q[0].loaded || ctx_q[1].loaded;
@@ -361,7 +400,7 @@ module tce_job
           ctx_q[c].slot_ended <= 1'b0;
           ctx_q[c].epoch      <= ctx_q[c].epoch + epoch_t'(1);
           flushed_q[c]        <= 1'b0;
-          missed_q[c]         <= 1'b0;
+          missed_q[c]         <= check_passed;
           pilot_load_q[c]     <= 1'b1;
         end else if (release_now[c]) begin
           ctx_q[c].valid      <= 1'b0;
@@ -568,6 +607,8 @@ module tce_job
             && !ctx_q[c].slot_ended && !missed_q[c] && !flushed_q[c] && !flush_now[c]
             && !release_now[c] && (ctx_q[c].slot == sym_event.slot);
 
+        late = late || (check_commit && (check_ctx == ctx_t'(c)) && check_passed);
+
         user_pend_q[c] <= (user_pend_q[c] & ~take_user[c]) | fresh;
         slot_pend_q[c] <= (slot_pend_q[c] && !take_slot[c])
             || (sw_match[c] && sw_abort_whole && flush_now[c]);
@@ -575,6 +616,8 @@ module tce_job
 
         if (ctx_q[c].valid) begin
           pend_slot_q[c] <= ctx_q[c].slot;
+        end else if (check_commit && (check_ctx == ctx_t'(c))) begin
+          pend_slot_q[c] <= check_job.slot;
         end
       end
     end

@@ -222,6 +222,7 @@ module tce_top
       .user_abort         (user_abort),
       .pilot_ready        (pilot_ready),
       .unit_busy          (unit_busy),
+      .slot_tick          (slot_tick),
       .sym_event_valid    (sym_event_valid),
       .sym_event          (sym_event),
       .abort_ingress_valid(abort_ingress_valid),

@@ -91,6 +91,9 @@ The ports are those of tce_top. The table gives their use in this unit.
    * - unit_busy
      - in
      - Busy levels of every unit, per context
+   * - slot_tick
+     - in
+     - Slot boundary strobe, for the unit's copy of the slot timer
    * - sym_event
      - in
      - Symbol events, used for slot_end
@@ -141,8 +144,8 @@ behaviour that is particular to this unit.
      - A write starts a software abort (see Aborts). Reads return zero.
    * - SLOT_TIMER
      - A write drives ctrl.timer_slot and pulses ctrl.timer_slot_write.
-       Reads return the last value written (reset 0xFF), because the unit
-       does not see slot_tick.
+       Reads return the last value written (reset 0xFF), because
+       tce_job_regs does not see slot_tick.
    * - ECC_INJECT
      - A write drives the mode and subcarrier fields, and a write with bit 2
        set pulses ctrl.ecc_inject_arm for one cycle. Bit 2 reads the value
@@ -280,6 +283,13 @@ microarchitecture page describes.
 * slot_ended is set by a symbol event with slot_end, has_job high and ctx c.
 * A symbol event with slot_end, has_job low and the slot of a valid context
   marks that context as missed and writes REC_JOB_LATE with all_users set.
+* A job whose slot has passed when it starts loading is marked missed at
+  once and writes REC_JOB_LATE, and it fetches no pilots. Its slot has
+  passed when it is 128 to 255 slots after the timer's slot, or when it is
+  the timer's slot and a slot_end event of that slot has gone by since the
+  last SLOT_TIMER write. The unit keeps its own copy of the timer, which
+  follows slot_tick and SLOT_TIMER as tce_ingress does, because the end
+  event of a slot can come before the tick that starts the next one.
 * The context is released when it is ended, missed or flushed, no pilot
   request of it is waiting to be sent, every pilot read that it sent has
   completed (a pilot_done came back for it), no abort or late record of it is waiting
@@ -479,7 +489,8 @@ descriptor beats.
        landing in the release cycle, and a pilot fetch error
    * - job_flush
      - flush_oldest with one and two loaded contexts, a flush request of a
-       free context, and a missed slot
+       free context, a missed slot, a job for a slot five slots behind the
+       timer, and a job for the timer's slot after its end event
    * - job_srst
      - Soft reset during a descriptor fetch with a job loaded, then a job
        with the slot order forgotten

@@ -274,6 +274,7 @@ module tb_formal_sva;
   logic                                    job_pilot_done_valid;
   pilot_done_t                             job_pilot_done;
   logic        [NUM_BUSY-1:0][NUM_CTX-1:0] job_busy;
+  logic                                    job_slot_tick;
   logic                                    job_event_valid;
   sym_event_t                              job_event;
   logic                                    job_flush_req;
@@ -296,6 +297,7 @@ module tb_formal_sva;
       .pilot_done_valid   (job_pilot_done_valid),
       .pilot_done         (job_pilot_done),
       .unit_busy          (job_busy),
+      .slot_tick          (job_slot_tick),
       .sym_event_valid    (job_event_valid),
       .sym_event          (job_event),
       .abort_ingress_valid(1'b0),
@@ -397,6 +399,7 @@ module tb_formal_sva;
     job_flush_req        = 1'b0;
     job_flush_oldest     = 1'b0;
     job_event_valid      = 1'b0;
+    job_slot_tick        = draw(150) == 0;
     job_pilot_done_valid = 1'b0;
     // Raise a busy bit less often the more units there are, so that all bits
     // of a context are low in about one cycle of thirteen for any NUM_BUSY.

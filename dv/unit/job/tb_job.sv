@@ -34,6 +34,7 @@ module tb_job;
   logic                                                          pilot_done_valid;
   pilot_done_t                                                   pilot_done;
   logic        [NUM_BUSY-1:0][       NUM_CTX-1:0]                unit_busy;
+  logic                                                          slot_tick;
   logic                                                          sym_event_valid;
   sym_event_t                                                    sym_event;
   logic                                                          abort_ingress_valid;
@@ -101,6 +102,7 @@ module tb_job;
         .user_abort         (d_user_abort[d]),
         .pilot_ready        (d_pilot_ready[d]),
         .unit_busy          (unit_busy),
+        .slot_tick          (slot_tick),
         .sym_event_valid    (sym_event_valid),
         .sym_event          (sym_event),
         .abort_ingress_valid(abort_ingress_valid),
@@ -388,11 +390,26 @@ module tb_job;
     end
   end
 
+  // Slot timer as the block keeps it
+  int timer_slot;
+
   task automatic axil_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     int ticket;
     axil_cmds.push_back('{1'b1, addr, data, strb});
     ticket = ++axil_issued;
     wait (axil_completed >= ticket);
+    if (addr == REG_SLOT_TIMER && strb[0]) timer_slot = int'(data[7:0]);
+  endtask
+
+  // Pulse slot_tick until the timer reaches a slot
+  task automatic tick_to(int slot);
+    while (timer_slot != slot) begin
+      @(negedge clk);
+      slot_tick = 1'b1;
+      @(negedge clk);
+      slot_tick  = 1'b0;
+      timer_slot = (timer_slot + 1) % 256;
+    end
   endtask
 
   task automatic axil_read(logic [11:0] addr, output logic [31:0] data);
@@ -423,6 +440,7 @@ module tb_job;
     axil_req            = '0;
     stat                = '0;
     unit_busy           = '0;
+    slot_tick           = 1'b0;
     sym_event_valid     = 1'b0;
     sym_event           = '0;
     abort_ingress_valid = 1'b0;
@@ -442,6 +460,7 @@ module tb_job;
   task automatic do_reset(int hold);
     rst_n = 1'b0;
     clear_inputs();
+    timer_slot = 255;
     wait_cycles(hold);
     #2 rst_n = 1'b1;
   endtask
@@ -464,12 +483,19 @@ module tb_job;
 
   longint unsigned next_desc_addr = 64'h10_0000;
 
-  task automatic ring_doorbell(m_job_s job, bit desc_error = 0);
+  task automatic ring_doorbell(m_job_s job, bit desc_error = 0, bit keep_timer = 0);
     logic [127:0]    beats[34];
     longint unsigned a;
     a = next_desc_addr;
     next_desc_addr += 64'h300;
     if (next_desc_addr > 64'hF0_0000_0000) next_desc_addr = 64'h10_0000;
+    // Keep the timer well before the slot of a job that can be accepted
+    if (!keep_timer && (!prev_valid || ((job.slot - prev_slot + 256) % 256 inside {[1 : 127]})))
+    begin
+      int ahead;
+      ahead = (job.slot - timer_slot + 256) % 256;
+      if (ahead < 32 || ahead > 127) tick_to((job.slot + 192) % 256);
+    end
     m_encode(job, beats);
     for (int b = 0; b < 34; b++) begin
       mem[(a>>4)+b] = beats[b];
@@ -2018,6 +2044,49 @@ module tb_job;
     end
   endtask
 
+  // Push a job whose slot has passed, which must be released at once with a
+  // late record and no pilot fetch
+  task automatic late_job(m_job_s job, bit end_first);
+    int     rec_before;
+    int     pilot_before;
+    int     c;
+    longint t0;
+    bit     rose;
+    if (end_first) begin
+      @(negedge clk);
+      sym_event_valid    = 1'b1;
+      sym_event          = '0;
+      sym_event.has_job  = 1'b0;
+      sym_event.slot     = job.slot[7:0];
+      sym_event.sym      = 4'd13;
+      sym_event.slot_end = 1'b1;
+      @(negedge clk);
+      sym_event_valid = 1'b0;
+    end
+    rec_before = rec_log.size();
+    pilot_before = pilot_log.size();
+    c = !ctx_cfg[0].valid ? 0 : 1;
+    ring_doorbell(job, 0, 1);
+    t0   = cycle;
+    rose = 0;
+    while (cycle - t0 < 2000) begin
+      @(negedge clk);
+      if (ctx_cfg[c].valid) rose = 1;
+      if (rose && !ctx_cfg[c].valid) break;
+    end
+    if (rose) epoch_seen[c]++;
+    if (!rose) fail("late job never loaded");
+    else if (ctx_cfg[c].valid) fail("late job not released");
+    wait_cycles(20);
+    if (pilot_log.size() != pilot_before) fail("late job fetched pilots");
+    if (rec_log.size() != rec_before + 1 || rec_log[$].code != REC_JOB_LATE
+        || rec_log[$].slot != job.slot[7:0] || !rec_log[$].all_users)
+      fail("late job record");
+    prev_valid = 1;
+    prev_slot  = job.slot;
+    last_slot  = job.slot;
+  endtask
+
   // Watchdog flushes
   task automatic test_flush();
     m_job_s job;
@@ -2082,6 +2151,16 @@ module tb_job;
           || rec_log[$].slot != job.slot[7:0])
         fail("late record");
     end
+
+    $display("[%0d] job for a slot that has passed", cycle);
+    job = plain_job();
+    tick_to((job.slot + 5) % 256);
+    late_job(job, 0);
+
+    $display("[%0d] job for the timer's slot after its end event", cycle);
+    job = plain_job();
+    tick_to(job.slot);
+    late_job(job, 1);
 
     $display("[%0d] flush_oldest with one loaded context", cycle);
     job = plain_job();
