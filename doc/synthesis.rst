@@ -197,7 +197,8 @@ placement the reset net has no buffer tree, so its slew is meaningless. The
 report therefore drops recovery and removal checks and the paths that start
 at ``rst_n`` or at the reset synchronizer. The layout times all of them.
 
-``make pnr`` prints the routed nets, the router's DRC count, and the worst
+``make pnr`` prints the routed nets, the cells other than fill and tap
+cells, the router's DRC count, and the worst
 setup and hold slack at each corner, from the routed database with
 propagated clocks. OpenRCX extracts the routed wires, and its SPEF is written
 to build/syn/pnr/results/asap7/<top>_layout/base/5_4_pnr_report.spef and read
@@ -208,6 +209,7 @@ applied to both timing corners.
 .. code-block:: text
 
    pnr: routed nets <routed> of <signal nets>
+   pnr: cells <count> (macros <count>)
    pnr: DRC violations <count>
    pnr: WC worst setup slack <slack> ps, worst hold slack <slack> ps
    pnr: BC worst setup slack <slack> ps, worst hold slack <slack> ps

@@ -17,6 +17,20 @@ foreach net [$block getNets] {
   }
 }
 
+# Count the cells, leaving out fill and tap cells
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+}
+
 # Count the router's DRC violations
 set drc_count "unknown"
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
@@ -51,6 +65,7 @@ foreach corner {WC BC} {
 }
 
 puts [format "pnr: routed nets %d of %d" $routed_nets $signal_nets]
+puts [format "pnr: cells %d (macros %d)" $cells $macros]
 puts "pnr: DRC violations $drc_count"
 foreach corner {WC BC} {
   set setup [sta::worst_slack -max -corner $corner]
