@@ -1,7 +1,11 @@
 # Merge the copies of repeated modules
 
+# Filter the module list here, because a select that matches nothing
+# returns its warning text instead of an empty list.
+set modules [tee -q -s result.string select -list-mod *]
+
 foreach base [env_var_or_empty TCE_MERGE_MODULES] {
-  set copies [lsort -dictionary [tee -q -s result.string select -list-mod "$base\$*"]]
+  set copies [lsort -dictionary [lsearch -all -inline -glob $modules "$base\$*"]]
   if {[llength $copies] == 0} {
     continue
   }
