@@ -177,8 +177,10 @@ Every test runs these checks when its traffic has drained.
   disabled fails on any report write.
 * Ports. Concurrent assertions in tb_top check that every output is quiet
   in reset and that m_axis_eq, m_axi and the s_axil responses hold their
-  payload while stalled. The driver fails the test when s_axis_iq_tready is
-  low out of reset.
+  payload while stalled. The probed chan_est stream must hold too, except
+  that a flush of the estimate's context in the stall cycle or the next may
+  drop it. The driver fails the test when s_axis_iq_tready is low out of
+  reset.
 * Watchdog. A test that runs past its cycle budget fails.
 
 Fault tests run three slots with the same samples and no reset between
@@ -1415,10 +1417,11 @@ Each test is one line of dv/top/runs.txt. Run one with
        first and to the model, and the context free within DEADLINE plus
        4,000 cycles of each closing tick
    * - abort_pilot_next_job, soft_reset_pilot_next_job
-     - three one-layer users of one comb group on PRB 0 with pilots
-       {1, 6, 11}, then eight pairs of copies in context 0: one flushed by a
-       whole-slot abort or a soft reset 96, 84 and so on down to 12 cycles
-       before the last beat of pilot symbol 1, and one left clean
+     - the first job of pilot_cut_next_job with pilots {1, 6, 11}, then
+       four pairs of jobs in context 0: three one-layer users of one comb
+       group on PRB 0 flushed by a whole-slot abort or a soft reset 96, 60,
+       36 or 12 cycles before the last beat of pilot symbol 1, and a copy
+       of the first job
      - every clean copy bit-identical to the first job and to the model,
        the soft reset complete, every context free after its slot
    * - deadline_stats_finish, deadline_seg_rec_held
@@ -1457,6 +1460,14 @@ Each test is one line of dv/top/runs.txt. Run one with
        every PRB of a 16-PRB carrier under DFT smoothing, two slots with
        pilots {10, 11, 12, 13} and then {0, 1, 2, 3} at 392 cycles a symbol
      - REC_RING_FULL, the sample accounting closed, no assertion firing
+   * - abort_smoothing
+     - six pairs of slots with one MMSE user with four ports (shifts 0, 2, 4
+       and 6) at comb 2 on every PRB of a 24-PRB carrier under DFT
+       smoothing, pilots {10, 11, 12, 13} and then {0, 1, 2, 3}, and a
+       whole-slot abort of the first slot of each pair at a random cycle of
+       the second
+     - all scoreboards for the second slot of each pair, the sample
+       accounting closed, no assertion firing
    * - first_pilot_lost_stats
      - the first job after reset, one user with four layers at comb 4
        offset 3 on a 3-PRB carrier, pilots {3, 10}, user symbols 2 to 10,

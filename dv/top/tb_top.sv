@@ -151,11 +151,22 @@ module tb_top;
   else tb_error("s_axil R changed while stalled");
 
   // Estimate stream held while stalled
+  // A flush of the estimate's context in the stall cycle or the next may drop
+  // it, as for every tagged stream between units.
+  logic [NUM_CTX-1:0] est_flush_q;
+  ctx_t               est_ctx_q;
+
+  always @(posedge clk) begin
+    est_flush_q <= u_top.ctx_flush;
+    est_ctx_q   <= vif.est.est[0].ctx;
+  end
+
   a_est_stable :
   assert property (@(posedge clk) disable iff (!vif.rst_n)
-                   vif.est_valid && !vif.est_ready |=> vif.est_valid && $stable(
+                   vif.est_valid && !vif.est_ready |=> est_flush_q[est_ctx_q] ||
+                   u_top.ctx_flush[est_ctx_q] || (vif.est_valid && $stable(
       vif.est
-  ))
+  )))
   else tb_error("chan_est changed while stalled");
 
 endmodule
