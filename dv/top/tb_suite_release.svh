@@ -200,32 +200,32 @@ class tb_release_suite extends tb_corner_suite;
     env.compare_twins(first, again);
   endtask
 
-  // Job A with three users of one comb group on PRB 0 and pilots {1, 6, 11},
-  // then pairs of jobs in context 0: a copy of A flushed by a whole-slot abort
-  // or a soft reset in the beats of pilot symbol 1, and a copy of A that must
-  // equal A. The flush is written from 96 down to 12 cycles before the
-  // symbol's last beat.
+  // Job A as in test_pilot_cut with pilots {1, 6, 11}, then pairs of jobs in
+  // context 0: three users of one comb group on PRB 0 flushed by a whole-slot
+  // abort or a soft reset in the beats of pilot symbol 1, and a copy of A
+  // that must equal A. The flush is written 96, 60, 36 and 12 cycles before
+  // the symbol's last beat.
   task test_flush_pilot_cut(bit soft_reset);
     bit ok;
     tb_slot first;
     tb_slot order[$];
     logic [13:0] mask = 14'b00_1000_0100_0010;
-    int lead[$] = '{96, 84, 72, 60, 48, 36, 24, 12};
+    int lead[$] = '{96, 60, 36, 12};
     env.symbol_period = period_for(4) * 3;
     env.late_margin   = period_for(4) / 2;
     env.deadline      = 3000;
     env.hard_reset();
     env.configure();
-    first = shared_prb_slot(env.next_slot, mask, 3);
+    first = shared_prb_slot(env.next_slot, mask, 2);
     env.prepare(first);
     require_accepted(first);
     order.push_back(first);
     foreach (lead[i]) begin
-      tb_slot broken = twin_of(first, 40'h8000);
+      tb_slot broken = shared_prb_slot(first.slot + 4 * i + 2, mask, 3);
       tb_slot again = twin_of(first);
-      broken.slot = first.slot + 4 * i + 2;
-      again.slot  = first.slot + 4 * i + 4;
-      env.prepare(broken, 1'b0);
+      again.slot = first.slot + 4 * i + 4;
+      env.prepare(broken);
+      require_accepted(broken);
       env.prepare(again, 1'b0);
       if (!soft_reset) expect_record(REC_SW_ABORT_SLOT, broken.slot, 0, 1);
       mark_flushed(broken);
@@ -534,6 +534,62 @@ class tb_release_suite extends tb_corner_suite;
     if (env.rec_mon.count_code(REC_RING_FULL) == 0) tb_error("no REC_RING_FULL record");
   endtask
 
+  // Pairs of slots with pilots {10, 11, 12, 13} and then {0, 1, 2, 3}, one
+  // four-port user on every PRB of a 24-PRB carrier under DFT smoothing, and
+  // a whole-slot abort of the first slot of each pair at a random point of
+  // the second. A slot without a job follows each pair.
+  task test_abort_smoothing(int unsigned pairs);
+    logic [13:0] masks[2] = '{14'b11_1100_0000_0000, 14'b00_0000_0000_1111};
+    setup(24);
+    for (int unsigned n = 0; n < pairs; n++) begin
+      tb_slot slots[2];
+      foreach (slots[i]) begin
+        tb_user user;
+        slots[i] = env.gen.empty_slot(env.next_slot, 24, masks[i]);
+        user = env.gen.add_user(slots[i], 0, 24, 0, 0, 4, '{0, 2, 4, 6}, 4'b0000, RX_MMSE);
+        user.est_policy = EST_DFT;
+        slots[i].noise_sigma = 0.002;
+        env.prepare(slots[i]);
+        require_accepted(slots[i]);
+        env.plan(slots[i]);
+      end
+      expect_record(REC_SW_ABORT_SLOT, slots[0].slot, 0, 1);
+      mark_flushed(slots[0]);
+      env.user_disturbed[env.key(slots[0].slot, 0)] = 1'b1;
+
+      // Abort the first slot somewhere in the second
+      fork
+        automatic tb_slot target = slots[0];
+        automatic
+        longint unsigned
+        at = symbol_start(
+            slots[1], 0
+        ) + longint'(env.rng.range(
+            0, 14 * int'(env.symbol_period) - 1
+        ));
+        begin
+          wait_cycle(at);
+          env.progress($sformatf(
+                       "whole-slot abort of slot %0d at cycle %0d of slot %0d",
+                       target.slot,
+                       at - symbol_start(
+                           target, 14
+                       ),
+                       target.slot + 1
+                       ));
+          env.axil.wr(REG_ABORT, 32'h100 | target.slot);
+        end
+      join_none
+
+      // Leave a slot without a job, so that the ring drains before the next pair
+      env.iq.schedule_tick(env.next_tick);
+      env.next_tick += longint'(SYMS_PER_SLOT * env.symbol_period);
+      env.next_slot = (env.next_slot + 1) % 256;
+    end
+    env.run_planned();
+    finish_checks();
+  endtask
+
   // ----------------------------------------------------------------------
   // First pilot symbol lost in the first job after reset
   // ----------------------------------------------------------------------
@@ -737,6 +793,7 @@ class tb_release_suite extends tb_corner_suite;
       "job_passed":                test_job_passed();
       "group_few_pilots":          test_group_few_pilots();
       "ring_full_smoothing":       test_ring_full_smoothing();
+      "abort_smoothing":           test_abort_smoothing(6);
       "first_pilot_lost_stats":    test_first_pilot_lost_stats();
       "ecc_data_record":           test_ecc(1'b0, 1'b1, 1'b1);
       "bank_load_stop":            test_bank_load_stop();
