@@ -364,12 +364,12 @@ from a mapping that does not aim at timing.
      - ctx_flush input to ls_est_ready output
      - ``make synth SYN_TOP=tce_finterp`` at 0f4a518, flat
    * - tce_report
-     - 42,218
+     - 45,822
      - 4
-     - -121.4
-     - ctx_cfg input to the wr_data output, through no flop
+     - +353.6
+     - ctx_cfg input to the wr_req register (the report address of a header)
      - ``make synth SYN_TOP=tce_report SYNTH_HIERARCHICAL=0 SYN_CORES=1
-       ABC_AREA=1`` at 3866a4c, flat, area script
+       ABC_AREA=1`` at 8ccc414, flat, area script
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
 hierarchical settings above on RTL that is on main. The tce_finterp row comes
@@ -378,9 +378,7 @@ script on the current RTL (``make synth SYN_TOP=tce_finterp
 SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` on the unit files of f1d7ccc)
 passed the memory check and the coarse script and then failed in ABC, which
 ended with status 9 after 52 minutes of Yosys at a peak of 4.6 GB on the
-loaded machine, so it gave no figure. tce_report was not run again, because
-its run was to follow that one and there was no time left for it.
-tce_solve has no row (see below).
+loaded machine, so it gave no figure. tce_solve has no row (see below).
 
 tce_ingress fails at the slow corner. Its worst path starts at the ctx_cfg
 input, with the 813.6 ps input budget, and takes about 2,100 ps of logic
@@ -396,13 +394,14 @@ and the add of the queue's merge. The ingress unit runs and the top-level
 record, flush and fault runs pass with the extra stage (``make test``), but
 the unit has not been synthesized again, so the fix is not shown by a figure.
 
-tce_report fails by 121.4 ps on a path that enters at ctx_cfg and leaves at
-wr_data without a flop, so the unit run gives it about 1,035 ps between the
-two port budgets for about 1,150 ps of logic. The report's write data is
-formed from the context in the cycle it is offered to the DMA. Registering
-the write data, with a skid buffer to keep the handshake, would fix it and
-was not done. The run took about 4 minutes in Yosys at 640 MB, beside a CI
-run. Its worst path between flops was not read.
+tce_report meets with +353.6 ps. Its write data now leaves through an output
+register, which removed the path from ctx_cfg to wr_data through no flop
+that failed by 121.4 ps at 3866a4c (42,218 cells). The register adds about
+3,600 cells. The worst path between flops, from hold_layer_q to the write
+data of the entry queue's register-file macro, has +972.3 ps. The run took
+about 90 seconds in Yosys at 680 MB. The tce_report changes after 8ccc414
+only add the loaded and ended bits of each context to its busy term and were
+not synthesized.
 
 Size of the DMA and the job unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -88,7 +88,10 @@ belong to the same context and user, continue its addresses and the burst
 holds fewer than 16 beats. A burst is sent when the next entry does not join
 or the queue is empty, so bursts grow only when the write client is slower
 than the results. The request (tag: header flag, context, user) goes first,
-then the data beats from a 16-beat buffer. Entries of a user that is no
+then the data beats from a 16-beat buffer. Each beat passes through an
+output register, which takes a new beat in the cycle its old one is taken,
+so a burst still moves one beat a cycle. The next request can be accepted
+while the last beat of a burst waits in that register. Entries of a user that is no
 longer reported, or of an older epoch, are dropped at the head of the queue,
 and so is a burst that has not been requested yet.
 

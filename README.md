@@ -238,11 +238,6 @@ missed:
   pnr` of the layout build did not finish. The solver therefore does not
   show slack of zero or better at the slow corner, and by reading several
   of its engine stages chain three to five arithmetic steps.
-- tce_report fails by 121.4 ps at the slow corner in its unit run (42,218
-  cells and 4 macros, `make synth SYN_TOP=tce_report` at 3866a4c), on a
-  path from the ctx_cfg input to the wr_data output through no flop, because
-  the report's write data is formed from the context in the cycle it is
-  offered to the DMA.
 - tce_ingress failed by 279.5 ps at the slow corner in its unit run at
   61d1074, from the ctx_cfg input through the tracker's count and the job
   queue's merge add. The tracker's jobs are now registered before the queue,
