@@ -633,12 +633,16 @@ complement value with 14 fraction bits, in beat 3r + j / 8 at bits
 A load is in progress while BANK_STATUS bit 0 is set. At the command, bit 1
 (loaded) and bit 2 (failed) clear. Once every LMMSE choice made before the
 command has been used, the image is read, and bit 1 sets when every beat has
-returned without error. A burst that still returns SLVERR or DECERR after
-RETRY_LIMIT retries fails the load: the rest of the image is not read, bit 2
-sets, bit 0 clears, CNT_DMA_ERR increments, IRQ_STATUS bit 7 sets, and one
-REC_BANK_ERROR record is written (slot 0, user 0, symbol 0, flags bit 27 set,
-count 1). The banks are then partly overwritten, and LMMSE stays unused
-until a later load completes.
+returned without error. The image is read as two requests of 864 beats, and
+the second request is issued only after every beat of the first has returned
+without error. A burst that still returns SLVERR or DECERR after RETRY_LIMIT
+retries fails the load. The request in progress is read to its end and its
+beats are dropped, and no further request is issued, so a failure in beats 0
+to 863 leaves beats 864 to 1,727 unread. Bit 2 then sets, bit 0 clears,
+CNT_DMA_ERR increments, IRQ_STATUS bit 7 sets, and one REC_BANK_ERROR record
+is written (slot 0, user 0, symbol 0, flags bit 27 set, count 1). The banks
+are then partly overwritten, and LMMSE stays unused until a later load
+completes.
 
 Validation
 ----------

@@ -58,11 +58,14 @@ module tce_finterp_load
   logic                                       ignored_q;
   logic                                       rec_valid_q;
   logic                                       take;
+  logic                                       first_end;
   logic                                       last_beat;
 
   assign rsp_ready = 1'b1;
   assign take = rsp_valid && (state_q == LOAD_READ);
-  assign last_beat = take && (received_q == COUNT_W'(BANK_IMAGE_BEATS - 1));
+  assign first_end = take && (received_q == COUNT_W'(REQ_BEATS - 1));
+  assign last_beat = (first_end && (failed_q || rsp.error)) ||
+      (take && (received_q == COUNT_W'(BANK_IMAGE_BEATS - 1)));
 
   // Command, wait for the filter to let go, read, finish
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,14 +109,15 @@ module tce_finterp_load
           end
         end
         default: begin
-          // Both requests are always issued, so a failed load still takes
-          // every beat it is owed
+          // Ask for the second half only once the first has come back clean.
+          // A failure in the first half still ends at its last beat, because
+          // the DMA returns every beat of an accepted request.
           if (req_valid_q && req_ready) begin
-            if (req_index_q == 1'b0) begin
-              req_index_q <= 1'b1;
-            end else begin
-              req_valid_q <= 1'b0;
-            end
+            req_valid_q <= 1'b0;
+            req_index_q <= 1'b1;
+          end
+          if (first_end && !failed_q && !rsp.error) begin
+            req_valid_q <= 1'b1;
           end
           if (take) begin
             received_q <= received_q + COUNT_W'(1);
@@ -183,6 +187,13 @@ module tce_finterp_load
   rows_complete_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_beat && !failed_q && !rsp.error |-> 32'(row_q) == BANK_ROWS - 1);
+
+  no_request_after_failure_a :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !failed_q);
+
+  one_request_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_index_q |-> received_q == COUNT_W'(REQ_BEATS));
 
   no_record_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n)

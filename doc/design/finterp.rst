@@ -514,12 +514,15 @@ A load runs in three steps.
    or until its context is flushed or released.
 3. It reads the 1,728 beats of the image on DMA_RD_BANK in two requests of
    864 beats, and writes each row into the bank store as its third beat
-   arrives. When every beat has returned without error, bit 1 is set and bit
-   0 cleared.
+   arrives. The second request is issued only after the last beat of the
+   first has returned, and only if no beat of the first had the error flag.
+   When every beat has returned without error, bit 1 is set and bit 0
+   cleared.
 
 A response with the error flag (a burst that failed after RETRY_LIMIT
-retries) fails the load. The loader issues no further request, takes and
-drops the outstanding responses, sets bit 2, clears bit 0 and sends one
+retries) fails the load. The DMA returns every beat of an accepted request,
+so the loader takes and drops the rest of the request in progress and then
+issues no further request. It sets bit 2, clears bit 0 and sends one
 REC_BANK_ERROR. Bit 1 stays clear, so LMMSE is not chosen until a later load
 completes.
 

@@ -995,7 +995,11 @@ module tb_finterp;
   // Load the banks and wait for the outcome
   task automatic load_banks(int error_at, bit expect_ok);
     int cycles;
+    int requests_before;
+    int requests_expected;
     error_beat = error_at;
+    requests_before = bank_requests;
+    requests_expected = (error_at >= 0 && error_at < BANK_IMAGE_BEATS / 2) ? 1 : 2;
     @(negedge clk);
     ctrl.bank_load = 1'b1;
     @(negedge clk);
@@ -1010,7 +1014,15 @@ module tb_finterp;
       errors++;
     end
     banks_loaded = bank_status.loaded;
-    $display("  [%0t] banks %s in %0d cycles", $time, expect_ok ? "loaded" : "failed", cycles);
+
+    // Check that a failed first half stops the load before the second request
+    if (bank_requests - requests_before != requests_expected) begin
+      $display("  error: %0d bank read requests for a load with an error at beat %0d, expected %0d",
+               bank_requests - requests_before, error_at, requests_expected);
+      errors++;
+    end
+    $display("  [%0t] banks %s in %0d cycles, %0d requests", $time,
+             expect_ok ? "loaded" : "failed", cycles, bank_requests - requests_before);
   endtask
 
   task automatic wait_drain(int limit);
@@ -1044,6 +1056,7 @@ module tb_finterp;
   // Reset in mid-traffic, with the next pass offered from the first cycle
   task automatic do_reset(ctx_t ctx, int pass_index);
     int accepted_before;
+    bit waits;
     @(negedge clk);
     in_reset = 1'b1;
     rst_n = 1'b0;
@@ -1061,6 +1074,7 @@ module tb_finterp;
     build_pass(ctx, pass_index);
     ls_est = send_queue[0];
     ls_est_valid = 1'b1;
+    waits = waits_for_choice(send_queue[0]);
     accepted_before = accepted_count;
     rst_n = 1'b1;
     in_reset = 1'b0;
@@ -1069,8 +1083,9 @@ module tb_finterp;
     // transfer completes on the second
     repeat (2) @(posedge clk);
     #1;
-    // An adaptive stream waits for its measurement, which comes later
-    if (accepted_count != accepted_before + 1 && !waits_for_choice(send_queue[0])) begin
+    // Exempt an adaptive stream, because its measurement can arrive in these
+    // two cycles and the choice follows a few cycles later
+    if (accepted_count != accepted_before + 1 && !waits) begin
       $display("  error: no ls_est transfer in the first cycle after reset");
       errors++;
     end
@@ -1333,6 +1348,10 @@ module tb_finterp;
         $display("  error: ignored flag not cleared");
         errors++;
       end
+      load_banks(-1, 1);
+
+      // Fail the second half, which is read to its end
+      load_banks(BANK_IMAGE_BEATS / 2 + 100, 0);
       load_banks(-1, 1);
     end
 
