@@ -38,9 +38,6 @@ module tce_finterp_lmmse
   localparam int unsigned K_W = 5;
   localparam int unsigned TAP_W = 4;
   localparam int unsigned COEF_W = 16;
-  localparam int unsigned PROD_W = 32;
-  localparam int unsigned PART_W = 34;
-  localparam int unsigned TOTAL_W = 36;
   localparam int unsigned FRAC_BITS = 14;
   localparam int unsigned ROWS_PER_BANK = 72;
 
@@ -469,20 +466,23 @@ module tce_finterp_lmmse
   end
 
   // --------------------------------------------------------------------------
-  // Stage P: coefficient select and products
+  // Stages P and S: products and partial sums, one filter an antenna
   // --------------------------------------------------------------------------
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [COEF_W-1:0] coef_t;
 
-  logic                                  p_valid_q;
-  est_tag_t                              p_tag_q;
-  prod_t    [TAPS-1:0][MAX_ANT-1:0][1:0] p_prod_q;
-  coef_t    [TAPS-1:0]                   r_coef;
+  logic                             p_valid_q;
+  est_tag_t                         p_tag_q;
+  coef_t    [   TAPS-1:0]           r_coef;
+  cplx16_t  [MAX_ANT-1:0][TAPS-1:0] r_taps;
+  logic                             s_valid_q;
+  est_tag_t                         s_tag_q;
+  cplx16_t  [MAX_ANT-1:0]           h;
+  logic     [MAX_ANT-1:0][     1:0] sat_flags;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Only the comb factor and offset are read here
 
-  job_t                                  r_job;
+  job_t                             r_job;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -503,28 +503,31 @@ module tce_finterp_lmmse
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      p_tag_q <= r_tag_q;
+  // Read the job's taps through one multiplexer
+  always_comb begin
+    taps_t taps;
+    taps = job_taps_q[r_idx_q];
+    for (int ant = 0; ant < MAX_ANT; ant++) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        for (int ant = 0; ant < MAX_ANT; ant++) begin
-          p_prod_q[tap][ant][0] <= prod_t'(r_coef[tap]) * prod_t'(job_taps_q[r_idx_q][tap][ant].re);
-          p_prod_q[tap][ant][1] <= prod_t'(r_coef[tap]) * prod_t'(job_taps_q[r_idx_q][tap][ant].im);
-        end
+        r_taps[ant][tap] = taps[tap][ant];
       end
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Stage S: partial sums of three taps
-  // --------------------------------------------------------------------------
-  localparam int unsigned GROUPS = TAPS / 3;
-
-  typedef logic signed [PART_W-1:0] part_t;
-
-  logic                                    s_valid_q;
-  est_tag_t                                s_tag_q;
-  part_t    [GROUPS-1:0][MAX_ANT-1:0][1:0] s_part_q;
+  for (genvar ant = 0; ant < MAX_ANT; ant++) begin : g_mac
+    tce_finterp_mac #(
+        .TAPS     (TAPS),
+        .COEF_W   (COEF_W),
+        .FRAC_BITS(FRAC_BITS)
+    ) u_mac (
+        .clk      (clk),
+        .advance  (advance),
+        .coef     (r_coef),
+        .taps     (r_taps[ant]),
+        .h        (h[ant]),
+        .saturated(sat_flags[ant])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,51 +545,19 @@ module tce_finterp_lmmse
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      p_tag_q <= r_tag_q;
       s_tag_q <= p_tag_q;
-      for (int group = 0; group < GROUPS; group++) begin
-        for (int ant = 0; ant < MAX_ANT; ant++) begin
-          for (int part = 0; part < 2; part++) begin
-            s_part_q[group][ant][part] <= part_t'(p_prod_q[3*group][ant][part])
-                + part_t'(p_prod_q[3*group+1][ant][part]) + part_t'(p_prod_q[3*group+2][ant][part]);
-          end
-        end
-      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Stage O: total, rounding and saturation
   // --------------------------------------------------------------------------
-  typedef logic signed [TOTAL_W-1:0] total_t;
-
   chan_est_t o_est;
   logic      o_sat;
 
-  always_comb begin
-    logic    [MAX_ANT-1:0][1:0] sat_flags;
-    cplx16_t [MAX_ANT-1:0]      h;
-    total_t                     total;
-    total_t                     rounded;
-    logic    [       16:0]      limited;
-    for (int ant = 0; ant < MAX_ANT; ant++) begin
-      for (int part = 0; part < 2; part++) begin
-        total = '0;
-        for (int group = 0; group < GROUPS; group++) begin
-          total = total + total_t'(s_part_q[group][ant][part]);
-        end
-        rounded = (total + total_t'(1 << (FRAC_BITS - 1))) >>> FRAC_BITS;
-        limited = saturate16(SAT_IN_W'(rounded));
-        sat_flags[ant][part] = limited[16];
-        if (part == 0) begin
-          h[ant].re = limited[15:0];
-        end else begin
-          h[ant].im = limited[15:0];
-        end
-      end
-    end
-    o_est = tagged_est(s_tag_q, h);
-    o_sat = |sat_flags;
-  end
+  assign o_est = tagged_est(s_tag_q, h);
+  assign o_sat = |sat_flags;
 
   tce_finterp_output u_output (
       .clk      (clk),

@@ -19,6 +19,7 @@ rtl/tce_finterp_open.sv
 rtl/tce_finterp_output.sv
 rtl/tce_finterp_avg.sv
 rtl/tce_finterp_select.sv
+rtl/tce_finterp_mac.sv
 rtl/tce_finterp_lmmse.sv
 rtl/tce_finterp_load.sv
 rtl/tce_finterp_lin.sv
