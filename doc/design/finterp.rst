@@ -53,6 +53,9 @@ The unit is split into these modules:
      - Linear interpolation and edge extrapolation
    * - tce_finterp_lmmse
      - Bundle collection, the bank store and the per-bundle filter
+   * - tce_finterp_mac
+     - Products, sums and rounding of the LMMSE filter for one antenna
+       (eight instances)
    * - tce_finterp_load
      - Bank loads on the DMA_RD_BANK client
    * - tce_finterp_state
