@@ -45,7 +45,7 @@ GATE_WORK = build/gate/$(GATE_TOP)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_PACKAGES = $(filter %_pkg.sv,$(shell grep -E '^rtl/.*\.sv$$' rtl/tce_common.f))
 
-.PHONY: gate
+.PHONY: gate gate-top
 
 gate: syn-check-flow
 	@test -f "$(GATE_NETLIST)" || { echo "gate: FAIL, no netlist at $(GATE_NETLIST)"; exit 1; }
@@ -60,3 +60,12 @@ endif
 	$(PYTHON) dv/gate/gate_tb.py --netlist $(GATE_NETLIST) --top $(GATE_TOP) --work $(GATE_WORK) \
 	  $(if $(filter tce_top,$(GATE_TOP)),--fields $(GATE_WORK)/fields.txt) \
 	  --models $(GATE_CELLS) $(wildcard rtl/macros/*.sv)
+
+# One top-level run with the netlist of GATE_TOP in place of its RTL
+GATE_TEST ?= $(if $(filter tce_top,$(GATE_TOP)),top,top_layout)
+GATE_RUN ?= $(if $(filter tce_top,$(GATE_TOP)),clean,layout_clean)
+
+gate-top: syn-check-flow
+	@test -f "$(GATE_NETLIST)" || { echo "gate-top: FAIL, no netlist at $(GATE_NETLIST)"; exit 1; }
+	$(PYTHON) dv/gate/gate_top.py --unit $(GATE_TOP) --netlist $(GATE_NETLIST) \
+	  --test $(GATE_TEST) --run $(GATE_RUN) --work build/gate/top_$(GATE_TOP)
