@@ -23,7 +23,7 @@ syn/, and the Makefile includes syn/syn.mk:
    * - syn/pnr_check.awk
      - Pass or fail of ``pnr`` on the report's figures
    * - syn/syn.mk
-     - The make targets ``synth``, ``pnr`` and ``gate``
+     - The make targets ``synth``, ``pnr``, ``gate`` and ``gate-top``
    * - dv/gate/
      - Gate-level reset check of a synthesized netlist
 
@@ -258,6 +258,24 @@ from tce_pkg by dv/gate/tce_top_fields.sv, which Verilator runs first.
 ``GATE_NETLIST`` defaults to the netlist of ``make synth``
 (build/syn/synth/results/asap7/<top>_default/base/1_2_yosys.v). The
 testbench and the log are in build/gate/<top>/. The target is not in CI.
+
+``make gate-top`` runs one top-level test with the netlist of ``GATE_TOP``
+in place of its RTL. For a unit it takes the layout build's testbench
+(dv/top_layout, run ``layout_clean``), and for tce_top the default one
+(dv/top, run ``clean``), which you can change with ``GATE_TEST`` and
+``GATE_RUN``. The unit's own RTL files are left out, and a wrapper with the
+RTL's header and port types instantiates the netlist. Verilator does not
+take the primitive tables of the ASAP7 cell models, so the cells are
+modelled from the functions in the liberty files, which Yosys writes to
+build/gate/top_<top>/cells.v. A netlist of tce_top is run without the
+stream checks that dv/top binds into tce_top, because it does not keep the
+nets they watch. The target builds the top level with Verilator, so it
+needs a top-level build slot on a shared machine.
+
+.. code-block:: sh
+
+   make gate-top GATE_TOP=tce_ras \
+     GATE_NETLIST=build/syn/pnr/results/asap7/tce_ras_layout/base/1_2_yosys.v
 
 Elaboration check
 -----------------

@@ -138,7 +138,7 @@ make lint test elab formal mutants-ci
 | `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid, for every estimator and the adaptive choice (not in CI) |
 | `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with a search of thresholds and class map on seeds of their own (not in CI) |
 | `make synth`, `make pnr` | synthesis of the default build, and layout of the layout build unit by unit (`PNR_TOP=<unit>`, one syn/config.mk and syn/constraint.sdc), which fails unless every net is routed with no DRC violation and no negative setup or hold slack at WC and BC (not in CI) |
-| `make gate` | the synthesized netlist started from X in Icarus Verilog, with every control output known after reset (not in CI) |
+| `make gate`, `make gate-top` | the synthesized netlist started from X in Icarus Verilog, with every control output known after reset, and one top-level run with a netlist in place of its RTL (not in CI) |
 
 `.ci/run` starts elab and formal first, runs the four lint checks side by
 side, then make test and the mutants of the units in `dv/mutants/units.txt`
@@ -265,11 +265,9 @@ missed:
   store of every open segment that the architecture gives. The store would
   hold about 500 kbit behind the RAM wrappers with a read-modify-write
   accumulate at two estimates a cycle, and was not started.
-- The synthesized netlist has not been run through a top-level test. No
-  netlist of tce_top exists, and the top-level testbench runs only in
-  Verilator and binds stream checks to nets inside tce_top, which a
-  netlist does not keep. `make gate` (the X start and reset check) has run
-  only on unit netlists, and never on tce_top.
+- No netlist of tce_top exists, so neither `make gate` nor `make gate-top`
+  has run on the whole block. Both have run only on unit netlists
+  (doc/synthesis.rst).
 - The size of the RTL is about twice what was expected: rtl/ holds about
   36,700 lines of SystemVerilog without the generated tables (41,500 with
   them), against 16,000 to 20,000.
