@@ -277,6 +277,23 @@ needs a top-level build slot on a shared machine.
    make gate-top GATE_TOP=tce_ras \
      GATE_NETLIST=build/syn/pnr/results/asap7/tce_ras_layout/base/1_2_yosys.v
 
+Only unit netlists have been checked, because no netlist of tce_top exists:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Check
+     - Result
+   * - tce_ras, layout build, synthesized by ``make pnr PNR_TOP=tce_ras`` at
+       5c30f96
+     - ``make gate GATE_TOP=tce_ras``
+     - Pass, with rec_ready, flush_req_valid, wr_req_valid, wr_data_valid
+       and wr_rsp_ready known from the first cycle after reset
+   * - Same
+     - ``make gate-top GATE_TOP=tce_ras``
+     - Pass, run ``layout_clean``
+
 Elaboration check
 -----------------
 
