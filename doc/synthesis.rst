@@ -386,12 +386,19 @@ from a mapping that does not aim at timing.
      - ctrl input (rec_base) to u_queue.req_addr_q
      - ``make synth SYN_TOP=tce_ras`` at 0766074
    * - tce_ingress
-     - 76,875
+     - 78,092
      - 0
-     - -279.5
-     - ctx_cfg input through the job queue's entry write (u_jobq.mem_q)
+     - +524.4
+     - ctx_flush input to the entries of the record job queue (u_jobq.mem_q)
      - ``make synth SYN_TOP=tce_ingress SYNTH_HIERARCHICAL=0 SYN_CORES=2
-       ABC_AREA=1`` at 61d1074, flat, area script
+       ABC_AREA=1`` at 5c30f96, flat, area script
+   * - tce_dft
+     - 1,994,099
+     - 314
+     - not measured
+     - not measured
+     - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
+       hierarchical, area script
    * - tce_finterp
      - 60,017
      - 12
@@ -415,19 +422,24 @@ passed the memory check and the coarse script and then failed in ABC, which
 ended with status 9 after 52 minutes of Yosys at a peak of 4.6 GB on the
 loaded machine, so it gave no figure. tce_solve has no row (see below).
 
-tce_ingress fails at the slow corner. Its worst path starts at the ctx_cfg
-input, with the 813.6 ps input budget, and takes about 2,100 ps of logic
-through an add chain to the entry registers of the record job queue
-(u_jobq.mem_q). Its worst path between flops, from u_track.timer_slot_q to the
-same registers, meets with +294.9 ps. The run took 65 minutes in Yosys on the
-loaded machine, 634 s of it in ABC. It replaces the earlier flat figure of
-31,023 cells and +530.3 ps, measured at abc0ca5.
+tce_ingress meets at the slow corner. Its worst path enters at ctx_flush
+with the 813.6 ps input budget and ends at the entry registers of the record
+job queue, and its worst path between flops, from u_rec.bounds_q to
+u_rec.eligible_q, meets with +1,114.6 ps. The register stage between the
+tracker's record jobs and the queue removed the failing path of 61d1074 (ctx_cfg
+through the tracker's count and the queue's merge add, -279.5 ps). The run took
+2 minutes in Yosys at a peak of 1.6 GB.
 
-The tracker's record jobs are now registered before they enter the job queue,
-which puts a flop between the add that forms a job's count from the context
-and the add of the queue's merge. The ingress unit runs and the top-level
-record, flush and fault runs pass with the extra stage (``make test``), but
-the unit has not been synthesized again, so the fix is not shown by a figure.
+tce_dft has a cell count but no slack. Its hierarchical run mapped the
+engine in 42 minutes of Yosys at a peak of 4.5 GB. The six butterflies hold
+about 219,000 cells each and the nine twiddle generators about 38,000 each,
+because every butterfly lane multiplies 23-bit pair sums and 22-bit words by
+18-bit coefficients (twelve products a lane). The timing step that follows was
+killed by the kernel (status 137) while it timed the 2.0 million cells, so
+the engine meeting 2,712 ps is not shown. A flat run of the same RTL with the
+area script (``make synth SYN_TOP=tce_dft SYNTH_HIERARCHICAL=0 SYN_CORES=2
+ABC_AREA=1``) reached ABC after 7 minutes and failed there after 21 minutes,
+with ABC at a peak of 16.8 GB.
 
 tce_report meets with +353.6 ps. Its write data now leaves through an output
 register, which removed the path from ctx_cfg to wr_data through no flop
@@ -517,40 +529,15 @@ lowered priority on a machine shared with other builds. None gave a figure:
    * - tce_ls, tce_stats
      - Failed at elaboration, because tce_phase_trig, which both rotate
        through, was not read with a unit's own files
-   * - tce_dft
-     - Failed the memory check after 8 minutes: Yosys inferred a
-       35,200-bit memory in tce_dft against the 4,096-bit limit
-   * - tce_fsmooth, tce_report
-     - Failed at elaboration within seconds, because each uses files of
-       another unit that ``SYN_TOP`` alone did not read (tce_fsmooth the
-       tce_dft engine and tce_eq_sine, tce_report the package
-       tce_stats_pkg)
+   * - tce_report
+     - Failed at elaboration within seconds, because it uses the package
+       tce_stats_pkg of another unit, which ``SYN_TOP`` alone did not read
 
 syn/config.mk now reads tce_phase_trig and tce_eq_sine with the primitives
-and the files of other units that a unit needs, and all six of these units
-pass elaboration with the flow's read_slang settings. The 35,200-bit memory
-was the plan table of tce_dft, 64 rows of the whole 550-bit plan entry,
-built once for every stage, the lane and the size lookup. The twiddle
-tables gave 36 more memories of 9,216 bits (512 rows of 18 bits), four in
-each of the nine twiddle generators, that the check would have refused
-next. With the tables split (rtl/tce_dft_rom_pkg.sv), the largest memory
-that Yosys infers in tce_dft is 2,304 bits, and ``make synth
-SYN_TOP=tce_dft`` at fc63770 passed the memory check and the coarse script
-in about 20 minutes. That run was stopped in ABC after 12 minutes on the
-first of the six butterflies with the speed script.
-
-The stages of tce_dft now share their word input register and their space
-count (tce_dft_input and tce_dft_space), and the twiddle generator reads its
-three chunked tables through one function. Yosys maps that function to the
-same 13 ROMs of one row each as before. ``make synth SYN_TOP=tce_dft
-SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` at 398c01f, with the area
-script, waited about 100 minutes for a synthesis slot on the shared machine.
-It then passed the coarse script of the flattened design and the memory
-check in about 25 minutes at 4.5 GB, and was in the fine script, ahead of
-ABC, when this page was last changed, so tce_dft still has no cell count or
-slack. The run of tce_fsmooth, which
-carries four tce_dft engines, was to follow it and has not been started.
-tce_fsmooth has therefore never been synthesized.
+and the files of other units that a unit needs, and these units pass
+elaboration with the flow's read_slang settings. The largest memory that
+Yosys infers in tce_dft is 2,304 bits, because its plan and twiddle tables
+are split into rows of one field each (rtl/tce_dft_rom_pkg.sv).
 
 ``make synth SYN_TOP=tce_ls`` at 9f750aa, with the per-user timing ramp,
 passed elaboration, the memory check and the coarse script, and was ended

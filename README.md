@@ -228,20 +228,20 @@ missed:
   not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
-- No unit of the estimation path has a synthesis figure: tce_solve, tce_eq,
-  tce_ls, tce_stats, tce_fsmooth, tce_dft and tce_finterp (only an old
-  figure). Their flat runs with the area script were stopped at their
-  time limit (tce_solve at 58 minutes in the fine script at 8.9 GB), killed
-  by the kernel for lack of memory in ABC (tce_eq at 12.3 GB, tce_finterp at
-  4.6 GB) or did not get a synthesis slot on the shared machine
-  (doc/synthesis.rst). The whole block has not been synthesized, and `make
-  pnr` of the layout build did not finish. The solver therefore does not
-  show slack of zero or better at the slow corner, and by reading several
-  of its engine stages chain three to five arithmetic steps.
-- tce_ingress failed by 279.5 ps at the slow corner in its unit run at
-  61d1074, from the ctx_cfg input through the tracker's count and the job
-  queue's merge add. The tracker's jobs are now registered before the queue,
-  which was run (`make test`) but not synthesized again.
+- tce_solve, tce_eq, tce_ls and tce_stats have no synthesis figure. Their
+  flat runs with the area script were stopped at their time limit
+  (tce_solve at 58 minutes in the fine script at 8.9 GB), killed by the
+  kernel for lack of memory in ABC (tce_eq at 12.3 GB) or did not get a
+  synthesis slot on the shared machine (doc/synthesis.rst). The whole block
+  has not been synthesized, and `make pnr` of the layout build did not
+  finish. The solver therefore does not show slack of zero or better at the
+  slow corner, and by reading several of its engine stages chain three to
+  five arithmetic steps.
+- tce_dft has no slack figure. Its hierarchical run maps the engine to
+  1,994,099 cells and 314 macros, but the timing step was killed by the
+  kernel while it timed them (doc/synthesis.rst). Each butterfly lane
+  multiplies 23-bit pair sums and 22-bit words by 18-bit coefficients, wider
+  than the 18 by 18 bits that a product between two registers may have.
 - Users of different timing offsets on one comb group leak into each other,
   because only the first user's ramp is taken off before despreading. The
   limit is specified against the shift spacing (doc/design/ls.rst), about
@@ -294,6 +294,10 @@ the specification:
   multiplexer to tce_job_regs, which stays in flops because every register
   must read its reset value and take any byte strobes from the first cycle
   after reset (doc/design/finterp.rst).
+- The LMMSE filter of tce_finterp keeps the taps of its four collection
+  slots and of its four queued bundles in flops (12,288 bits each), each
+  indexed by a signal, where arrays over 4,096 bits belong behind the RAM
+  wrappers.
 - Two arrays over 4,096 bits sit in flops: the 448 open flushed-sample
   counts of tce_eq_flush (6,720 bits, with several read ports) and the block
   sums of each tce_ls_calc instance (about 4,490 bits, written by up to four
