@@ -331,6 +331,25 @@ module tce_stats_doppler
   logic                       drain_q;
   user_t                      drain_user_q;
 
+  // A flush of the context in the sums clears them, while a record of
+  // another context in the same cycle still starts its own sums
+  user_sums_t [MAX_USERS-1:0] acc_base;
+  user_sums_t [MAX_USERS-1:0] acc_next;
+  logic                       s3_live;
+
+  assign s3_live  = s3_valid_q && !ctx_flush[s3_ctx_q];
+  assign acc_base = ctx_flush[acc_ctx_q] ? '0 : acc_q;
+
+  always_comb begin
+    acc_next = acc_base;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (s3_owner_q[l]) begin
+        acc_next[s3_user_q[l]] =
+            add_layer(acc_next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_q        <= '0;
@@ -340,17 +359,7 @@ module tce_stats_doppler
       snap_pidx_q  <= '0;
     end else begin
       snap_start_q <= 1'b0;
-      if (ctx_flush[acc_ctx_q]) begin
-        acc_q <= '0;
-      end else if (s3_valid_q) begin
-        user_sums_t [MAX_USERS-1:0] next;
-        next = acc_q;
-        for (int l = 0; l < MAX_LAYERS; l++) begin
-          if (s3_owner_q[l]) begin
-            next[s3_user_q[l]] =
-                add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
-          end
-        end
+      if (s3_live) begin
         acc_ctx_q <= s3_ctx_q;
         if (s3_last_q) begin
           acc_q        <= '0;
@@ -358,25 +367,17 @@ module tce_stats_doppler
           snap_ctx_q   <= s3_ctx_q;
           snap_pidx_q  <= s3_pidx_q;
         end else begin
-          acc_q <= next;
+          acc_q <= acc_next;
         end
+      end else if (ctx_flush[acc_ctx_q]) begin
+        acc_q <= '0;
       end
     end
   end
 
   // Keep the finished pass while its users drain one a cycle
   always_ff @(posedge clk) begin
-    if (s3_valid_q && s3_last_q) begin
-      user_sums_t [MAX_USERS-1:0] next;
-      next = acc_q;
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        if (s3_owner_q[l]) begin
-          next[s3_user_q[l]] =
-              add_layer(next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
-        end
-      end
-      snap_q <= next;
-    end
+    if (s3_live && s3_last_q) snap_q <= acc_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

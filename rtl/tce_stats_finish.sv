@@ -581,10 +581,20 @@ module tce_stats_finish
   logic     out_valid_q;
   logic     out_take;
   logic     build_sat_q;
+  logic     pend_drop;
+  logic     out_drop;
+  logic     pend_live;
+  logic     out_free;
 
   assign out_take      = out_valid_q && seg_rec_ready;
   assign seg_rec_valid = out_valid_q;
   assign seg_rec       = out_q;
+
+  // Records of a flushed context are dropped whatever the state
+  assign pend_drop     = pend_valid_q && ctx_flush[pend_q.ctx];
+  assign out_drop      = out_valid_q && ctx_flush[out_q.ctx];
+  assign pend_live     = pend_valid_q && !pend_drop;
+  assign out_free      = !out_valid_q || out_take || out_drop;
 
   // Pass end of a segment that sends no record
   logic skip_end;
@@ -602,7 +612,8 @@ module tce_stats_finish
       build_sat_q  <= 1'b0;
     end else begin
       build_sat_q <= 1'b0;
-      if (out_take) out_valid_q <= 1'b0;
+      if (out_take || out_drop) out_valid_q <= 1'b0;
+      if (pend_drop) pend_valid_q <= 1'b0;
       if (cur_flush) begin
         state_q <= F_IDLE;
       end else begin
@@ -610,7 +621,7 @@ module tce_stats_finish
           F_IDLE: begin
             step_q <= '0;
             if (start) state_q <= F_READ;
-            else if (skip_end && pend_valid_q) state_q <= F_LAST;
+            else if (skip_end && pend_live) state_q <= F_LAST;
           end
           F_READ: begin
             step_q <= step_q + 3'd1;
@@ -625,21 +636,24 @@ module tce_stats_finish
           F_SUM:      state_q <= F_NORM;
           F_NORM:     state_q <= F_BUILD;
           F_BUILD: begin
-            if (!pend_valid_q) begin
+            if (!pend_live) begin
               pend_q       <= build;
               pend_valid_q <= 1'b1;
               build_sat_q  <= build_sat;
               state_q      <= cur_end_q ? F_LAST : F_IDLE;
-            end else if (!out_valid_q || out_take) begin
-              out_q       <= pend_q;
-              out_valid_q <= 1'b1;
-              pend_q      <= build;
-              build_sat_q <= build_sat;
-              state_q     <= cur_end_q ? F_LAST : F_IDLE;
+            end else if (out_free) begin
+              out_q        <= pend_q;
+              out_valid_q  <= 1'b1;
+              pend_q       <= build;
+              pend_valid_q <= 1'b1;
+              build_sat_q  <= build_sat;
+              state_q      <= cur_end_q ? F_LAST : F_IDLE;
             end
           end
           F_LAST: begin
-            if (!out_valid_q || out_take) begin
+            if (!pend_live) begin
+              state_q <= F_IDLE;
+            end else if (out_free) begin
               out_q        <= pend_q;
               out_q.last   <= 1'b1;
               out_valid_q  <= 1'b1;
@@ -650,10 +664,6 @@ module tce_stats_finish
           default:    state_q <= F_IDLE;
         endcase
       end
-
-      // Drop held records of a flushed context
-      if (pend_valid_q && ctx_flush[pend_q.ctx] && state_q != F_BUILD) pend_valid_q <= 1'b0;
-      if (out_valid_q && ctx_flush[out_q.ctx]) out_valid_q <= 1'b0;
     end
   end
 

@@ -869,6 +869,9 @@ the first context in mid-pass and the other context then runs alone, and a
 reset in mid-traffic is followed by a measurement beat in the first cycle
 after it.
 
+A second flush lands in the cycle in which a record is built while the
+record before it is held, and busy must be low 80 cycles later.
+
 After every measurement pass the testbench compares est_meas of every user
 with its model, and for every record of the second pilot symbol it updates
 a model of the Doppler sums and checks each rho output. The measured users

@@ -1975,6 +1975,48 @@ module tb_stats;
     run_pass(1, 0, pilot_syms[0], 1, -1);
     wait_drain();
 
+    // Flush the context in the cycle that builds a record while the record
+    // before it is still held
+    $display("%0t Flush while a record is built", $time);
+    begin
+      bit hit;
+      hit = 0;
+      for (int attempt = 0; attempt < 8 && !hit; attempt++) begin
+        make_scenario(0);
+        measure(0, 0, 1);
+        estimation(0, 0, pilot_syms[0], 1, -1);
+        fork
+          send_re();
+          send_ce();
+        join_none
+        for (int n = 0; n < 40000 && !hit && (exp_q.size() != 0 || busy != '0); n++) begin
+          @(negedge clk);
+          // State 7 is F_BUILD of tce_stats_finish
+          hit = (4'(u_dut.u_finish.state_q) == 4'd7) && u_dut.u_finish.pend_valid_q;
+        end
+        disable fork;
+        stats_re_valid = 1'b0;
+        chan_est_valid = 1'b0;
+        ctx_flush[0]   = 1'b1;
+        @(negedge clk);
+        ctx_flush[0] = 1'b0;
+        exp_q.delete();
+        doppler_reset(0);
+        repeat (80) @(posedge clk);
+        if (busy != '0) begin
+          $display("ERROR: busy %b after a flush in the record build (attempt %0d)", busy, attempt);
+          errors++;
+          rst_n = 1'b0;
+          repeat (2) @(posedge clk);
+          rst_n = 1'b1;
+        end
+      end
+      if (!hit) begin
+        $display("ERROR: no record was built with the one before it held");
+        errors++;
+      end
+    end
+
     $display("%0t Reset in mid-traffic", $time);
     make_scenario(0);
     measure(0, 0, 1);
