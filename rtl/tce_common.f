@@ -77,6 +77,7 @@ rtl/tce_solve_alu.sv
 rtl/tce_solve_engine.sv
 rtl/tce_solve_front.sv
 rtl/tce_stats_chan.sv
+rtl/tce_stats_seen.sv
 rtl/tce_stats_cov.sv
 rtl/tce_stats_doppler.sv
 rtl/tce_stats_cordic_mag.sv

@@ -55,6 +55,7 @@ module tce_stats
     seg_t                  seg;
     seg_entry_t            entry;
     logic                  pass_end;
+    logic                  first;
     logic [47:0]           energy_port;
     logic [47:0]           energy_free;
     logic [4:0]            port_res;
@@ -194,6 +195,24 @@ module tce_stats
   assign res_in_valid = resid_valid && cov_done;
   assign resid_ready  = res_in_ready && cov_done && cov_in_ready;
 
+  // Restart the slot sums on the first pass of a segment that runs in the job
+  logic seg_seen;
+
+  tce_stats_seen u_seen (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx_cfg  (ctx_cfg),
+      .ctx_flush(ctx_flush),
+      .rd_ctx   (res_in.ctx),
+      .rd_seg   (res_in.seg),
+      .seen     (seg_seen),
+      .set      (resid_valid && resid_ready && (res_in.present != '0)),
+      .set_ctx  (res_in.ctx),
+      .set_seg  (res_in.seg)
+  );
+
+  assign res_in.first = !seg_seen;
+
   assign res_in.gen   = gen_q[res_in.ctx];
 
   // Count flushes, so that queued results of a flushed context are dropped
@@ -262,28 +281,26 @@ module tce_stats
         .CFG  (CFG),
         .RES_W(RES_W)
     ) u_cov (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .ctx_cfg        (ctx_cfg),
-        .ctx_flush      (ctx_flush),
-        .re_valid       (cov_re_valid),
-        .re_first       (cov_re_first),
-        .re_last        (cov_re_last),
-        .re_free        (cov_re_free),
-        .re_real        (cov_re_real),
-        .re_imag        (cov_re_imag),
-        .close_valid    (res_open),
-        .close_take     (resid_valid && resid_ready),
-        .close_ctx      (res_in.ctx),
-        .close_sym      (res_in.sym),
-        .close_seg      (res_in.seg),
-        .close_sym_first(res_in.entry.sym_first),
-        .close_port_res (res_in.port_res),
-        .close_free_res (res_in.free_res),
-        .close_present  (res_in.present),
-        .close_done     (cov_done),
-        .cov            (cov_in.cov),
-        .cov_exp        (cov_in.cov_exp)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .ctx_flush     (ctx_flush),
+        .re_valid      (cov_re_valid),
+        .re_first      (cov_re_first),
+        .re_last       (cov_re_last),
+        .re_free       (cov_re_free),
+        .re_real       (cov_re_real),
+        .re_imag       (cov_re_imag),
+        .close_valid   (res_open),
+        .close_take    (resid_valid && resid_ready),
+        .close_ctx     (res_in.ctx),
+        .close_seg     (res_in.seg),
+        .close_first   (res_in.first),
+        .close_port_res(res_in.port_res),
+        .close_free_res(res_in.free_res),
+        .close_present (res_in.present),
+        .close_done    (cov_done),
+        .cov           (cov_in.cov),
+        .cov_exp       (cov_in.cov_exp)
     );
 
     tce_fifo #(
@@ -386,7 +403,6 @@ module tce_stats
   ) u_finish (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ctx_cfg        (ctx_cfg),
       .ctx_flush      (ctx_flush),
       .port_timing    (port_timing),
       .res_valid      (res_out_valid && !res_stale),
@@ -397,6 +413,7 @@ module tce_stats
       .res_seg        (res_out.seg),
       .res_entry      (res_out.entry),
       .res_pass_end   (res_out.pass_end),
+      .res_first      (res_out.first),
       .res_energy_port(res_out.energy_port),
       .res_energy_free(res_out.energy_free),
       .res_port_res   (res_out.port_res),

@@ -5,10 +5,9 @@ module tce_stats_cov
     parameter tce_cfg_t    CFG   = TCE_CFG,
     parameter int unsigned RES_W = 20
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg,
-    input logic     [NUM_CTX-1:0] ctx_flush,
+    input logic               clk,
+    input logic               rst_n,
+    input logic [NUM_CTX-1:0] ctx_flush,
 
     // Residual of one RE of the segment being walked
     input logic                    re_valid,
@@ -22,9 +21,8 @@ module tce_stats_cov
     input  logic                      close_valid,
     input  logic                      close_take,
     input  ctx_t                      close_ctx,
-    input  sym_t                      close_sym,
     input  seg_t                      close_seg,
-    input  sym_t                      close_sym_first,
+    input  logic                      close_first,
     input  logic     [           4:0] close_port_res,
     input  logic     [           4:0] close_free_res,
     input  logic     [MAX_LAYERS-1:0] close_present,
@@ -182,7 +180,6 @@ module tce_stats_cov
   logic       [       5:0] shift_q;
   logic       [       3:0] step_q;
   logic                    flush_close;
-  logic                    first_pilot;
   logic                    sums_done;
 
   assign flush_close = close_valid && ctx_flush[close_ctx];
@@ -191,23 +188,6 @@ module tce_stats_cov
   // product of the next segment may restart the sums one cycle later
   assign sums_done = (state_q == C_IDLE) && prod_valid_q && prod_last_q && close_valid
                   && !flush_close;
-
-  // The first pilot symbol of the segment restarts the sums
-  always_comb begin
-    logic [13:0] mask;
-    logic        found;
-    sym_t        first_sym;
-    mask = ctx_cfg[close_ctx].pilot_mask;
-    found = 1'b0;
-    first_sym = '0;
-    for (int s = 0; s < 14; s++) begin
-      if (!found && mask[s] && (sym_t'(s) >= close_sym_first)) begin
-        first_sym = sym_t'(s);
-        found = 1'b1;
-      end
-    end
-    first_pilot = !found || (first_sym == close_sym);
-  end
 
   tce_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -230,7 +210,7 @@ module tce_stats_cov
       lanes_total = 6'(close_port_res);
       layers      = 6'($countones(close_present));
       addr_q     <= {close_ctx, close_seg};
-      first_q    <= first_pilot;
+      first_q    <= close_first;
       present_q  <= close_present != '0;
       use_port_q <= lanes_total > layers;
       if (lanes_total > layers) begin

@@ -8,7 +8,6 @@ module tce_stats_finish
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    input  ctx_cfg_t         [    NUM_CTX-1:0]      ctx_cfg,
     input  logic             [    NUM_CTX-1:0]      ctx_flush,
     input  port_timing_tab_t                        port_timing,
     // RE results
@@ -20,6 +19,7 @@ module tce_stats_finish
     input  seg_t                                    res_seg,
     input  seg_entry_t                              res_entry,
     input  logic                                    res_pass_end,
+    input  logic                                    res_first,
     input  logic             [           47:0]      res_energy_port,
     input  logic             [           47:0]      res_energy_free,
     input  logic             [            4:0]      res_port_res,
@@ -171,24 +171,6 @@ module tce_stats_finish
   logic               acc_wr_en;
   logic [E_W+D_W-1:0] acc_wr_data;
   logic [    SEG_W:0] acc_addr_q;
-  logic               first_pilot;
-
-  // The first pilot symbol of the segment restarts the sums
-  always_comb begin
-    logic [13:0] mask;
-    logic        found;
-    sym_t        first_sym;
-    mask = ctx_cfg[res_ctx].pilot_mask;
-    found = 1'b0;
-    first_sym = '0;
-    for (int s = 0; s < 14; s++) begin
-      if (!found && mask[s] && (sym_t'(s) >= res_entry.sym_first)) begin
-        first_sym = sym_t'(s);
-        found = 1'b1;
-      end
-    end
-    first_pilot = !found || (first_sym == res_sym);
-  end
 
   assign acc_rd_en = start;
 
@@ -244,7 +226,7 @@ module tce_stats_finish
       cur_seg_q     <= res_seg;
       cur_entry_q   <= res_entry;
       cur_end_q     <= res_pass_end;
-      cur_first_q   <= first_pilot;
+      cur_first_q   <= res_first;
       cur_present_q <= res_present & ~short_layer;
       cur_cov_q     <= res_cov;
       cur_cov_exp_q <= res_cov_exp;

@@ -667,9 +667,14 @@ offset would hold part of the port's own channel. E_port is the sum of
 |y|^2 to E_free. N counts the REs with lanes, F the REs
 without, and P the layers that take part. When N > P the pass contributes
 E_port + E_free with N - P + F degrees of freedom, and otherwise only E_free
-with F. The contribution replaces the segment's slot sums on its first pilot
-symbol (the lowest pilot symbol of pilot_mask at or after the entry's
-sym_first) and is added to them on later ones, giving E_acc and D_acc.
+with F. The contribution replaces the segment's slot sums on the first pass
+of the job that runs for the segment and sends its record, and is added to
+them on later passes, giving E_acc and D_acc. A pass is first when no earlier
+pass of the job has written the segment's sums, whatever pilot symbols the
+mask holds, so a job whose first pilot symbol is lost starts its sums afresh
+on the next pass that runs. A table of one bit per context and segment marks
+the segments whose sums have been written, and it is cleared for a context
+on a flush, when the context is not valid, and when its epoch changes.
 
 A PRB carries at most four layers, so N + F = 12 pc and P <= 4 give at least
 eight degrees of freedom in every pass, and D_acc is never zero. A segment
@@ -870,7 +875,10 @@ reset in mid-traffic is followed by a measurement beat in the first cycle
 after it.
 
 A second flush lands in the cycle in which a record is built while the
-record before it is held, and busy must be low 80 cycles later.
+record before it is held, and busy must be low 80 cycles later. Two slots on
+one context then run the first pass of a job, and in the next job only the
+pass of the second pilot symbol, whose records must carry sums started
+afresh rather than added to those of the job before.
 
 After every measurement pass the testbench compares est_meas of every user
 with its model, and for every record of the second pilot symbol it updates

@@ -19,6 +19,7 @@ rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_chan.sv
+rtl/tce_stats_seen.sv
 rtl/tce_stats_cov.sv
 rtl/tce_stats_doppler.sv
 rtl/tce_stats_finish.sv

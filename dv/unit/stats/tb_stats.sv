@@ -2017,6 +2017,25 @@ module tb_stats;
       end
     end
 
+    // A job whose first estimation pass never runs, on a context whose slot
+    // sums still hold the last job's, must start its sums afresh
+    $display("%0t First pilot symbol lost", $time);
+    for (int slot = 0; slot < 2; slot++) begin
+      valid_pct = 100;
+      ready_pct = 100;
+      make_scenario(1);
+      $display("Lost first pilot, slot %0d: %0d users, %0d segments", slot, num_users, num_seg);
+      if (slot == 0) begin
+        measure(1, 0, 1);
+        run_pass(1, 0, pilot_syms[0], 1, -1);
+      end else begin
+        measure(1, 0, 1);
+        measure(1, 1, 0);
+        run_pass(1, 1, pilot_syms[1], 1, -1);
+      end
+      wait_drain();
+    end
+
     $display("%0t Reset in mid-traffic", $time);
     make_scenario(0);
     measure(0, 0, 1);
