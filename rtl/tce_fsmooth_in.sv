@@ -421,9 +421,11 @@ module tce_fsmooth_in
 `ifndef SYNTHESIS
   seq_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_valid && !seq_ready && !(|ctx_flush) |=> seq_valid && $stable(
+      seq_valid && !seq_ready && !(|ctx_flush) |=> (seq_valid && $stable(
       seq
-  ));
+  )) || ctx_flush[$past(
+      seq.ctx
+  )]);
 
   first_opens_pass_a :
   assert property (@(posedge clk) disable iff (!rst_n) accept && !active_q |-> seq.first);

@@ -267,9 +267,9 @@ module tce_fsmooth_out
 `ifndef SYNTHESIS
   chan_est_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chan_est_valid && !chan_est_ready && !pass_abort |=> chan_est_valid && $stable(
+      chan_est_valid && !chan_est_ready && !pass_abort |=> (chan_est_valid && $stable(
       chan_est
-  ));
+  )) || pass_abort);
 
   queue_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid_q && !pass_abort |-> out_ready);

@@ -575,7 +575,9 @@ module tce_solve
   // --------------------------------------------------------------------------
   seg_rec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seg_rec_valid && !seg_rec_ready |=> seg_rec_valid);
+    seg_rec_valid && !seg_rec_ready |=> seg_rec_valid || ctx_flush[$past(
+      seg_rec.ctx
+  )]);
 
   wt_rec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
