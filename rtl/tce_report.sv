@@ -607,9 +607,8 @@ module tce_report
   assign wr_req.beats = DMA_LEN_W'(pend_count_q);
   assign wr_req.tag   = DMA_TAG_W'({header_q, pend_head_q.ctx, pend_head_q.user});
 
-  // Register the write data. The header beats come from the context, and
-  // forming them in the cycle they are offered made a path from ctx_cfg to
-  // wr_data through no flop.
+  // Register the write data. The header beats are formed from ctx_cfg, and
+  // the port budgets leave no room for that logic between ctx_cfg and wr_data.
   dma_wr_data_t beat;
   dma_wr_data_t out_q;
   logic         out_valid_q;
