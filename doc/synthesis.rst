@@ -399,12 +399,6 @@ from a mapping that does not aim at timing.
      - not measured
      - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
        hierarchical, area script
-   * - tce_finterp
-     - 60,017
-     - 12
-     - +689.2
-     - ctx_flush input to ls_est_ready output
-     - ``make synth SYN_TOP=tce_finterp`` at 0f4a518, flat
    * - tce_report
      - 45,822
      - 4
@@ -414,13 +408,28 @@ from a mapping that does not aim at timing.
        ABC_AREA=1`` at 8ccc414, flat, area script
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
-hierarchical settings above on RTL that is on main. The tce_finterp row comes
-from a flat run of an earlier version of the RTL. A flat run with the area
-script on the current RTL (``make synth SYN_TOP=tce_finterp
-SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` on the unit files of f1d7ccc)
-passed the memory check and the coarse script and then failed in ABC, which
-ended with status 9 after 52 minutes of Yosys at a peak of 4.6 GB on the
-loaded machine, so it gave no figure. tce_solve has no row (see below).
+hierarchical settings above on RTL that is on main. tce_solve has no row
+(see below).
+
+tce_finterp has no current figure. Its hierarchical run with the area script
+(``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` on the unit files
+of 5c30f96 with the bank loader of 77d29fc) failed in ABC with status B after
+11 minutes of Yosys at a peak of 4.2 GB, on tce_finterp_lmmse, which held all
+192 filter products and their sums in one module. The filter of each antenna
+is now a module of its own (tce_finterp_mac). The same run of that RTL
+(53f22e5) waited for a synthesis slot from 02:55 UTC on the shared machine and
+had not started when this page was last changed.
+
+tce_fsmooth has never been synthesized. Its four tce_dft engines of about
+2.0 million cells each do not fit a run of the whole unit on the machine. A
+hierarchical run with the butterfly stages and the output lane of every
+engine left out (``make synth SYN_TOP=tce_fsmooth SYN_CORES=2 ABC_AREA=1
+SYNTH_BLACKBOXES="tce_dft_stage tce_dft_lane"`` on the unit files of
+5c30f96) stopped within a minute, because the stock script needs a cost for
+every module that it may keep and has none for a black box. The stock
+flow's OpenROAD steps also refuse to link a netlist with an instance of a
+module that has no body, so such a run needs empty modules read ahead of the
+netlist before it can be timed. No further run was made.
 
 tce_ingress meets at the slow corner. Its worst path enters at ctx_flush
 with the 813.6 ps input budget and ends at the entry registers of the record

@@ -242,6 +242,12 @@ missed:
   kernel while it timed them (doc/synthesis.rst). Each butterfly lane
   multiplies 23-bit pair sums and 22-bit words by 18-bit coefficients, wider
   than the 18 by 18 bits that a product between two registers may have.
+- tce_finterp and tce_fsmooth have no current synthesis figure. The
+  hierarchical run of tce_finterp failed in ABC on the LMMSE filter, which
+  is now split into one module an antenna, and that RTL has not been run.
+  tce_fsmooth has never been synthesized, because its four DFT engines do
+  not fit a unit run and the stock flow can neither map nor time the unit
+  with the engines left out as black boxes (doc/synthesis.rst).
 - Users of different timing offsets on one comb group leak into each other,
   because only the first user's ramp is taken off before despreading. The
   limit is specified against the shift spacing (doc/design/ls.rst), about
