@@ -368,11 +368,11 @@ from a mapping that does not aim at timing.
      - quiesce input to rd_req_ready output
      - ``make synth SYN_TOP=tce_dma`` at 8bb924b
    * - tce_job
-     - 72,643
+     - 97,635
      - 8
-     - +1,220.9
-     - u_seg.e_entry_q to u_seg.s_entry_q (the layer sort)
-     - ``make synth SYN_TOP=tce_job`` at a8d11a0
+     - +1,104.9
+     - unit_busy input to u_regs.jobs_done_q (CNT_JOBS_DONE)
+     - ``make synth SYN_TOP=tce_job`` at ce79215
    * - tce_ring
      - 109,207
      - 304
@@ -408,8 +408,13 @@ from a mapping that does not aim at timing.
        ABC_AREA=1`` at 8ccc414, flat, area script
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
-hierarchical settings above on RTL that is on main. tce_solve has no row
-(see below).
+hierarchical settings above on RTL that is on main. The tce_job run took
+about 3 minutes in Yosys at 330 MB. Its modules are tce_job itself (29,373
+cells), tce_job_regs (30,230), tce_job_check (25,647), tce_job_seg (6,625)
+and tce_job_pilot (5,760), and its worst path between flops, in the layer
+sort of tce_job_seg, has +1,203.3 ps. The unit was 72,643 cells at a8d11a0,
+and the growth was not broken down by change. tce_solve has no row (see
+below).
 
 tce_finterp has no current figure. Its hierarchical run with the area script
 (``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` on the unit files

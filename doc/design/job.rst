@@ -510,7 +510,7 @@ caught only after the job_rules runs gained a job that fills the store to
 exactly PILOT_STORE_WORDS.
 
 The unit alone was synthesized with the stock flow (make synth with
-SYN_TOP=tce_job): 60,865 cells with 8 RAM macros, and a worst setup slack of
-+1,162 ps at the slow corner before placement, on the path from unit_busy to
-CNT_JOBS_DONE. The worst path between flops has +1,690 ps. No layout of the
-unit was run.
+SYN_TOP=tce_job at ce79215): 97,635 cells with 8 RAM macros, and a worst
+setup slack of +1,104.9 ps at the slow corner before placement, on the path
+from unit_busy to CNT_JOBS_DONE. The worst path between flops has
++1,203.3 ps. No layout of the unit was run.

@@ -293,10 +293,11 @@ Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
 
 - tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
-  cells, +677.1 ps), tce_dma (23,161 cells and 10 macros, +799.5 ps) and
-  tce_job (72,643 cells, +1,220.9 ps) meet at the slow corner when
-  synthesized alone, in an earlier release. tce_job holds a job context
-  three times in flops, and the bias table adds 3,264 flops and a 96-way
+  cells, +677.1 ps) and tce_dma (23,161 cells and 10 macros, +799.5 ps)
+  meet at the slow corner when synthesized alone, in an earlier release,
+  and tce_job (97,635 cells, +1,104.9 ps, at ce79215) in this one. tce_job
+  holds a job context three times in flops, and the bias table adds 3,264
+  flops and a 96-way
   multiplexer to tce_job_regs, which stays in flops because every register
   must read its reset value and take any byte strobes from the first cycle
   after reset (doc/design/finterp.rst).
