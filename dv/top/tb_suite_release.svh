@@ -6,13 +6,10 @@ class tb_release_suite extends tb_corner_suite;
   endfunction
 
   // DEADLINE to write before the job of a slot, by slot number
-  int unsigned     slot_deadline[int];
+  int unsigned slot_deadline[int];
 
   // Cycles after a slot's closing tick within which its context must be free
-  int unsigned     release_margin      = 4000;
-
-  // Cycle at which each slot's context was seen free, by slot number
-  longint unsigned released_at[int];
+  int unsigned release_margin      = 4000;
 
   // Read STATUS until no context is valid, or give up at the limit
   task wait_free(longint unsigned limit, output bit free, output logic [31:0] status);
@@ -68,7 +65,7 @@ class tb_release_suite extends tb_corner_suite;
       longint unsigned closing;
       int waited = 0;
 
-      // Wait for the previous job's context
+      // Check the slot number and set DEADLINE
       if (slot.slot != env.next_slot)
         tb_error($sformatf(
                  "slot %0d planned when the timer reaches slot %0d", slot.slot, env.next_slot));
@@ -106,7 +103,6 @@ class tb_release_suite extends tb_corner_suite;
       limit = closing + env.deadline + release_margin;
       wait_free(limit, free, status);
       if (free) begin
-        released_at[slot.slot] = vif.cycle;
         env.progress($sformatf(
                      "slot %0d: context free %0d cycles after its closing tick",
                      slot.slot,
