@@ -642,9 +642,40 @@ The whole block has not been synthesized with the engine solver. The
 synthesis lock was taken by unit runs for the whole time that the engine
 solver was on main, and the last flat run of the block needed 15.9 GB.
 
-To check the layout flow and its
-report end to end, the smallest unit was taken through
-``make pnr PNR_TOP=tce_reset_sync CORE_UTILIZATION=2``:
+Layout
+~~~~~~
+
+The layout build is laid out unit by unit. No unit has finished ``make pnr``
+in this release, so the layout build has no routed figure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outcome
+   * - tce_ras
+     - ``make pnr PNR_TOP=tce_ras PNR_CORES=2 CORE_UTILIZATION=15`` on the RTL
+       of 5c30f96, with the pins on M4 to M7 as syn/config.mk now places
+       them. Synthesis gave 31,569 cells and no macro, and the floorplan
+       held 35,217 cells other than tap cells, 3,675 of them tie cells. Placement, clock tree synthesis and global
+       routing passed. Detailed routing had reached 30% of its first pass,
+       with 2,299 violations still open and 8.3 GB in use, after 20 minutes,
+       when this page was last changed. No routed nets, DRC count or slack
+       exist yet.
+   * - tce_dma, tce_job, tce_ring
+     - Not started, because the one layout slot of the shared machine was
+       held by tce_ras. These are the units expected to fit in memory at
+       the layout build (tce_dma has 23,161 cells at the default build).
+   * - tce_ingress, tce_ls, tce_stats, tce_finterp, tce_fsmooth, tce_dft,
+       tce_solve, tce_eq, tce_report
+     - Not started. The estimation path has no synthesis figure yet, and
+       a unit past about 60,000 cells needs about 18 GB to route, which
+       does not fit beside the two synthesis slots of a 24 GB machine.
+
+To check the layout flow and its report end to end, the smallest unit was
+taken through ``make pnr PNR_TOP=tce_reset_sync CORE_UTILIZATION=2`` before
+the report read the extracted parasitics, so the slacks below are those of
+ideal wires. That run has not been repeated with the present report:
 
 .. list-table::
    :header-rows: 1

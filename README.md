@@ -196,6 +196,7 @@ from the runs of a full `.ci/run` of commit 2ddd30e. doc/verification.rst gives 
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 52.5 cycles a segment, 46.6 when every segment retries, 40.1 on the MRC fallback | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
+| Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | no unit finished; tce_ras was in detailed routing | `make pnr PNR_TOP=tce_ras CORE_UTILIZATION=15` on the RTL of 5c30f96 |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
@@ -233,8 +234,7 @@ missed:
   (tce_solve at 58 minutes in the fine script at 8.9 GB), killed by the
   kernel for lack of memory in ABC (tce_eq at 12.3 GB) or did not get a
   synthesis slot on the shared machine (doc/synthesis.rst). The whole block
-  has not been synthesized, and `make pnr` of the layout build did not
-  finish. The solver therefore does not show slack of zero or better at the
+  has not been synthesized. The solver therefore does not show slack of zero or better at the
   slow corner, and by reading several of its engine stages chain three to
   five arithmetic steps.
 - tce_dft has no slack figure. Its hierarchical run maps the engine to
@@ -271,6 +271,12 @@ missed:
   store of every open segment that the architecture gives. The store would
   hold about 500 kbit behind the RAM wrappers with a read-modify-write
   accumulate at two estimates a cycle, and was not started.
+- The layout build has no routed figure. It is laid out unit by unit, and
+  no unit finished `make pnr` in this release: tce_ras was still in
+  detailed routing (30% of the first pass, 2,299 violations open), and
+  every other unit was not started, because the one layout slot was taken
+  and the units past about 60,000 cells need about 18 GB to route
+  (doc/synthesis.rst).
 - No netlist of tce_top exists, so neither `make gate` nor `make gate-top`
   has run on the whole block. Both have run only on unit netlists
   (doc/synthesis.rst).
