@@ -41,53 +41,52 @@ module tce_solve_mac
   always_ff @(posedge clk) begin
     craw_t [MAX_ANT-1:0] result;
     craw_t [CMUL_LANES-1:0] prod;
+    craw_t [CMUL_LANES-1:0] addend;
+    craw_t [CMUL_LANES-1:0] term;
+    craw_t [CMUL_LANES-1:0] lane;
+    craw_t dot;
+    logic dot_op;
+    logic sq_op;
     result = d5_q.raw;
+    dot_op = c5_q.op == OP_DOTA || c5_q.op == OP_DOTG;
+    sq_op  = c5_q.op == OP_SQ;
+
+    // Form the complex products, conjugating the second operand on request
     for (int e = 0; e < CMUL_LANES; e++) begin
-      if (d5_q.conj) begin
-        prod[e].re = RAW_W'(p5_q[4*e]) + RAW_W'(p5_q[4*e+1]);
-        prod[e].im = RAW_W'(p5_q[4*e+3]) - RAW_W'(p5_q[4*e+2]);
-      end else begin
-        prod[e].re = RAW_W'(p5_q[4*e]) - RAW_W'(p5_q[4*e+1]);
-        prod[e].im = RAW_W'(p5_q[4*e+2]) + RAW_W'(p5_q[4*e+3]);
-      end
+      prod[e].re = RAW_W'(p5_q[4*e]) + (d5_q.conj ? RAW_W'(p5_q[4*e+1]) : ~RAW_W'(p5_q[4*e+1])) +
+          RAW_W'(!d5_q.conj);
+      prod[e].im = RAW_W'(p5_q[4*e+3]) + (d5_q.conj ? ~RAW_W'(p5_q[4*e+2]) : RAW_W'(p5_q[4*e+2])) +
+          RAW_W'(d5_q.conj);
     end
 
+    // Select the addend of each lane ahead of its adder
+    for (int e = 0; e < CMUL_LANES; e++) begin
+      addend[e] = d5_q.acc[e];
+      if (dot_op) addend[e] = (e == 0 && !c5_q.first) ? d5_q.acc[d5_q.entry[1:0]] : '0;
+      else if (sq_op) addend[e] = (e == int'(c5_q.ctx.j)) ? '0 : d5_q.acc[e];
+      else if (c5_q.first) addend[e] = (c5_q.op == OP_CHOL) ? d5_q.base[e] : '0;
+    end
+
+    // Align the products and add them, one adder a lane
+    for (int e = 0; e < CMUL_LANES; e++) begin
+      term[e].re = rnd_right(prod[e].re, int'(d5_q.shift[e]));
+      term[e].im = sq_op ? '0 : rnd_right(prod[e].im, int'(d5_q.shift[e]));
+      if (sq_op && e > int'(c5_q.ctx.j)) term[e] = '0;
+      lane[e].re = addend[e].re + (d5_q.neg ? ~term[e].re : term[e].re) + RAW_W'(d5_q.neg);
+      lane[e].im = addend[e].im + (d5_q.neg ? ~term[e].im : term[e].im) + RAW_W'(d5_q.neg);
+    end
+
+    // Sum the lanes of a dot product
+    dot.re = (lane[0].re + lane[1].re) + (lane[2].re + lane[3].re);
+    dot.im = (lane[0].im + lane[1].im) + (lane[2].im + lane[3].im);
+
     unique case (c5_q.op)
-      OP_CHOL, OP_INV, OP_Z, OP_V, OP_U: begin
-        for (int e = 0; e < CMUL_LANES; e++) begin
-          craw_t init;
-          craw_t term;
-          term.re = rnd_right(prod[e].re, int'(d5_q.shift[e]));
-          term.im = rnd_right(prod[e].im, int'(d5_q.shift[e]));
-          if (c5_q.first) init = (c5_q.op == OP_CHOL) ? d5_q.base[e] : '0;
-          else init = d5_q.acc[e];
-          if (d5_q.neg) begin
-            result[e].re = init.re - term.re;
-            result[e].im = init.im - term.im;
-          end else begin
-            result[e].re = init.re + term.re;
-            result[e].im = init.im + term.im;
-          end
-        end
-      end
-      OP_SQ: begin
-        for (int e = 0; e < CMUL_LANES; e++) begin
-          logic signed [RAW_W-1:0] term;
-          term = rnd_right(prod[e].re, int'(d5_q.shift[e]));
-          result[e] = d5_q.acc[e];
-          if (e == int'(c5_q.ctx.j)) result[e] = '{re: term, im: '0};
-          else if (e < int'(c5_q.ctx.j)) result[e].re = d5_q.acc[e].re + term;
-        end
+      OP_CHOL, OP_INV, OP_Z, OP_V, OP_U, OP_SQ: begin
+        for (int e = 0; e < CMUL_LANES; e++) result[e] = lane[e];
       end
       OP_DOTA, OP_DOTG: begin
-        craw_t sum;
-        sum = c5_q.first ? '0 : d5_q.acc[d5_q.entry[1:0]];
-        for (int e = 0; e < CMUL_LANES; e++) begin
-          sum.re = sum.re + prod[e].re;
-          sum.im = sum.im + prod[e].im;
-        end
         for (int e = 0; e < CMUL_LANES; e++) result[e] = d5_q.acc[e];
-        result[d5_q.entry[1:0]] = sum;
+        result[d5_q.entry[1:0]] = dot;
       end
       OP_SCALE: begin
         for (int e = 0; e < MAX_ANT; e++) begin

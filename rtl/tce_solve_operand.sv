@@ -50,26 +50,46 @@ module tce_solve_operand
     return 6'(value);
   endfunction
 
-  // Round a wide covariance value and limit it to the base width. A left shift
-  // that reaches the width saturates.
+  // Round a base value by n bits (left shift for n < 0) and limit it to the raw
+  // width. Every base value goes through this one rounder and is limited to the
+  // base width afterwards, which gives the same result as rounding to the base
+  // width directly.
   function automatic logic signed [RAW_W-1:0] base_rnd(input logic signed [BASE_IN_W-1:0] value,
-                                                       input int n);
+                                                       input sum_exp_t n);
     /* verilator no_inline_task */
-    logic signed [         63:0] wide;
-    logic signed [         63:0] hi;
+    logic        [          5:0] right;
+    logic        [          5:0] left;
+    logic signed [  BASE_IN_W:0] wide;
+    logic signed [BASE_IN_W-1:0] shifted;
     logic        [BASE_IN_W-1:0] size;
-    hi = (64'sd1 <<< (BASE_W - 1)) - 64'sd1;
+    logic signed [    RAW_W-1:0] hi;
+    hi = RAW_W'((64'sd1 <<< (RAW_W - 1)) - 64'sd1);
     if (n >= 1) begin
-      wide = ((64'(value) >>> (n - 1)) + 64'sd1) >>> 1;
+      right = (n > sum_exp_t'(BASE_IN_W)) ? 6'(BASE_IN_W) : 6'(n - sum_exp_t'(1));
+      wide = ((BASE_IN_W + 1)'(value) >>> right) + (BASE_IN_W + 1)'(1);
+      shifted = BASE_IN_W'(wide >>> 1);
+      if (n > sum_exp_t'(BASE_IN_W)) shifted = '0;
     end else begin
-      size = value[BASE_IN_W-1] ? BASE_IN_W'(~value) : BASE_IN_W'(value);
-      if (value == '0) wide = '0;
-      else if (int'(bitlen(64'(size))) - n >= BASE_W) wide = value[BASE_IN_W-1] ? -hi - 64'sd1 : hi;
-      else wide = 64'(value) <<< (-n);
+      size = value[BASE_IN_W-1] ? ~value : value;
+      left = (n < -sum_exp_t'(RAW_W)) ? 6'(RAW_W) : 6'(-n);
+      if (value == '0) shifted = '0;
+      else if (int'(bitlen(64'(size))) + int'(left) >= RAW_W)
+        return value[BASE_IN_W-1] ? -hi - RAW_W'(1) : hi;
+      else shifted = value <<< left;
     end
-    if (wide > hi) return RAW_W'(hi);
-    if (wide < -hi - 64'sd1) return RAW_W'(-hi - 64'sd1);
-    return RAW_W'(wide);
+    if (shifted > BASE_IN_W'(hi)) return hi;
+    if (shifted < -BASE_IN_W'(hi) - BASE_IN_W'(1)) return -hi - RAW_W'(1);
+    return RAW_W'(shifted);
+  endfunction
+
+  // Limit a raw value to the base width
+  function automatic logic signed [RAW_W-1:0] base_sat(input logic signed [RAW_W-1:0] value);
+    /* verilator no_inline_task */
+    logic signed [RAW_W-1:0] hi;
+    hi = (RAW_W'(1) <<< (BASE_W - 1)) - RAW_W'(1);
+    if (value > hi) return hi;
+    if (value < -hi - RAW_W'(1)) return -hi - RAW_W'(1);
+    return value;
   endfunction
 
   logic mrc;
@@ -110,8 +130,9 @@ module tce_solve_operand
     int    j;
     int    k;
     int    h;
-    int    base_shift;
+    logic  pivot_dead;
     d = '0;
+    pivot_dead = 1'b0;
     j = int'(in_ctx.j);
     k = int'(in_ctx.k);
     h = int'(in_ctx.h);
@@ -135,11 +156,16 @@ module tce_solve_operand
         for (int e = 0; e < MAX_ANT; e++) begin
           logic signed [BASE_IN_W-1:0] re;
           logic signed [BASE_IN_W-1:0] im;
+          sum_exp_t n;
+          craw_t rounded;
           craw_t value;
           re = '0;
           im = '0;
           value = '0;
+
+          // Select the value ahead of the rounder
           if (!in_ctx.fac) begin
+            n = sum_exp_t'(in_thread.kr);
             if (e == j) begin
               if (in_thread.irc) begin
                 int idx;
@@ -155,17 +181,27 @@ module tce_solve_operand
               re  = BASE_IN_W'(in_thread.cov[idx].re);
               im  = -BASE_IN_W'(in_thread.cov[idx].im);
             end
-            value.re = base_rnd(re, int'(in_thread.kr));
-            value.im = base_rnd(im, int'(in_thread.kr));
+          end else begin
+            n  = sum_exp_t'(gram_exp) - 2 * sum_exp_t'(in_ctx.ea);
+            re = BASE_IN_W'(in_lo[e%CMUL_LANES].re);
+            im = BASE_IN_W'(in_lo[e%CMUL_LANES].im);
+          end
+          rounded.re = base_rnd(re, n);
+          rounded.im = base_rnd(im, n);
+
+          // Limit the rounded value to the base width
+          if (!in_ctx.fac) begin
+            value.re = base_sat(rounded.re);
+            value.im = base_sat(rounded.im);
           end else if (e < MAX_LAYERS) begin
-            base_shift = int'(gram_exp) - 2 * int'(in_ctx.ea);
             if (!in_ctx.valid[e] || !in_ctx.valid[j]) begin
               value.re = (e == j) ? DEAD_DIAG : '0;
             end else if (mrc) begin
               if (e == j) begin
-                value.re = rnd_sat(in_lo[e].re, base_shift, BASE_W);
+                value.re = base_sat(rounded.re);
                 if (in_ctx.bg == '0 || value.re < (RAW_W'(1) <<< PIVOT_MIN_LOG2)) begin
-                  value.re = DEAD_DIAG;
+                  value.re   = DEAD_DIAG;
+                  pivot_dead = 1'b1;
                 end
               end
             end else begin
@@ -175,8 +211,8 @@ module tce_solve_operand
                 if (gram_exp <= 0) ident = RAW_W'(1) <<< (-int'(gram_exp));
                 else if (gram_exp == 1) ident = RAW_W'(1);
               end
-              value.re = rnd_sat(rnd_sat(in_lo[e].re, base_shift, RAW_W) + ident, 0, BASE_W);
-              value.im = rnd_sat(in_lo[e].im, base_shift, BASE_W);
+              value.re = base_sat(rounded.re + ident);
+              value.im = base_sat(rounded.im);
             end
           end
           if (e / CMUL_LANES == h) d.base[e%CMUL_LANES] = value;
@@ -328,9 +364,7 @@ module tce_solve_operand
       default: ;
     endcase
     out_data <= d;
-  end
 
-  always_ff @(posedge clk) begin
     out_ctl.op <= in_op;
     out_ctl.first <= in_first;
     out_ctl.last <= in_last;
@@ -338,15 +372,7 @@ module tce_solve_operand
     out_ctl.ctx <= in_ctx;
     if ((in_op == OP_BASE || (in_op == OP_CHOL && in_first)) && in_ctx.fac) begin
       out_ctl.ctx.ex <= gram_exp;
-    end
-    if (in_op == OP_BASE || (in_op == OP_CHOL && in_first)) begin
-      if (in_ctx.fac && mrc && in_ctx.valid[in_ctx.j[1:0]]) begin
-        logic signed [RAW_W-1:0] diag;
-        diag = rnd_sat(in_lo[in_ctx.j[1:0]].re, int'(gram_exp) - 2 * int'(in_ctx.ea), BASE_W);
-        if (in_ctx.bg == '0 || diag < (RAW_W'(1) <<< PIVOT_MIN_LOG2)) begin
-          out_ctl.ctx.dead[in_ctx.j[1:0]] <= 1'b1;
-        end
-      end
+      if (pivot_dead) out_ctl.ctx.dead[in_ctx.j[1:0]] <= 1'b1;
     end
   end
 

@@ -25,21 +25,22 @@ module tce_solve_result
     output res_word_t                 out_res_word
 );
 
-  alu_ctl_t                        c7_q;
+  alu_ctl_t                          c7_q;
 
   // --------------------------------------------------------------------------
   // Set maxima and final rounding
   // --------------------------------------------------------------------------
-  craw_t     [   MAX_ANT-1:0]      r7_q;
-  mword_t                          word7_q;
-  logic                            sat7_q;
-  sexp_t                           fmax7_q;
-  logic                            fnz7_q;
-  logic      [           6:0]      blen7_q;
-  logic      [MAX_LAYERS-1:0][6:0] vlen7_q;
+  craw_t       [   MAX_ANT-1:0]      r7_q;
+  mword_t                            word7_q;
+  logic                              sat7_q;
+  sexp_t                             fmax7_q;
+  logic                              fnz7_q;
+  logic        [           6:0]      blen7_q;
+  logic        [MAX_LAYERS-1:0][6:0] vlen7_q;
+  logic signed [   MAX_ANT-1:0][7:0] amount7_q;
   // Each operation reads only its own fields of the carried data
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_data_t                       d7_q;
+  alu_data_t                         d7_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
@@ -84,6 +85,12 @@ module tce_solve_result
     fnz7_q  <= found;
     blen7_q <= 7'(best);
     for (int e = 0; e < MAX_LAYERS; e++) vlen7_q[e] <= len[e];
+
+    // Select the rounding amount of each component ahead of its rounder
+    for (int e = 0; e < MAX_ANT; e++) begin
+      if (in_ctl.op == OP_NV && e < MAX_LAYERS) amount7_q[e] <= 8'(int'(len[e]) - 16);
+      else amount7_q[e] <= 8'(int'(best[6:0]) - 17);
+    end
     r7_q <= in_raw;
     word7_q <= in_word;
     sat7_q <= in_sat;
@@ -107,6 +114,7 @@ module tce_solve_result
     logic signed [RAW_W-1:0] m;
     logic [5:0] len;
     mword_t word;
+    craw_t [MAX_ANT-1:0] rounded;
     g = 0;
     f = 0;
     ek = 0;
@@ -115,6 +123,13 @@ module tce_solve_result
     m = '0;
     len = '0;
     word = '0;
+
+    // Round each component once
+    for (int e = 0; e < MAX_ANT; e++) begin
+      rounded[e].re = rnd_sat(r7_q[e].re, int'(amount7_q[e]), RAW_W);
+      rounded[e].im = rnd_sat(r7_q[e].im, int'(amount7_q[e]), RAW_W);
+    end
+
     ctx = c7_q.ctx;
     j = int'(c7_q.ctx.j);
     out_valid = in_valid;
@@ -172,7 +187,7 @@ module tce_solve_result
         f = int'(ctx.sp) - 16 - int'(d7_q.half) + (int'(ctx.ex) >>> 1);
         g = f + int'(blen7_q) - 17;
         for (int e = 0; e < MAX_ANT; e++) begin
-          if (d7_q.mask[e]) word[e] = cman_of(r7_q[e], int'(blen7_q) - 17);
+          if (d7_q.mask[e]) word[e] = cman_of(rounded[e], 0);
         end
         out_word  = word;
         ctx.el[j] = sexp_t'(g);
@@ -202,7 +217,7 @@ module tce_solve_result
           ev = int'(d7_q.exps[e]);
           if (ctx.cand == 2'(CAND_MRC)) ev = ev + int'(d7_q.s1[e]) + int'(d7_q.ne);
           s = int'(vlen7_q[e]) - 16;
-          m = rnd_sat(r7_q[e].re, s, RAW_W);
+          m = rounded[e].re;
           if (m == (RAW_W'(1) <<< 16)) begin
             m = RAW_W'(1) <<< 15;
             s = s + 1;
