@@ -321,6 +321,61 @@ package tce_solve_pkg;
     return RAW_W'(wide);
   endfunction
 
+  // Rounding amount, limited ahead of the rounder to the range in which the
+  // result still depends on it
+  typedef logic signed [6:0] amount_t;
+
+  function automatic amount_t amount_of(input int n);
+    /* verilator no_inline_task */
+    if (n > int'(SHIFT_MAX) + 1) return amount_t'(SHIFT_MAX + 1);
+    if (n < -int'(SHIFT_MAX) - 1) return -amount_t'(SHIFT_MAX + 1);
+    return amount_t'(n);
+  endfunction
+
+  // Round by a limited amount (left shift below 0), saturating at the raw
+  // width, the same as rnd_sat to RAW_W
+  function automatic logic signed [RAW_W-1:0] rnd_raw(input logic signed [RAW_W-1:0] value,
+                                                      input amount_t n);
+    /* verilator no_inline_task */
+    logic signed [RAW_W:0] wide;
+    logic [RAW_W-1:0] size;
+    logic [5:0] right;
+    logic [5:0] left;
+    logic signed [RAW_W-1:0] hi;
+    hi = RAW_W'((64'sd1 <<< (RAW_W - 1)) - 64'sd1);
+    right = (n >= amount_t'(1)) ? 6'(n - amount_t'(1)) : '0;
+    left = (n <= amount_t'(0)) ? 6'(-n) : '0;
+    if (n > amount_t'(SHIFT_MAX)) return '0;
+    if (n >= amount_t'(1)) begin
+      wide = ((RAW_W + 1)'(value) >>> right) + (RAW_W + 1)'(1);
+      return RAW_W'(wide >>> 1);
+    end
+    size = value[RAW_W-1] ? ~value : value;
+    if (value == '0) return '0;
+    if (int'(bitlen(64'(size))) + int'(left) >= RAW_W) return value[RAW_W-1] ? -hi - RAW_W'(1) : hi;
+    return value <<< left;
+  endfunction
+
+  // Limit a raw value to a signed width
+  function automatic logic signed [RAW_W-1:0] lim(input logic signed [RAW_W-1:0] value,
+                                                  input int unsigned width);
+    /* verilator no_inline_task */
+    logic signed [RAW_W-1:0] hi;
+    hi = (RAW_W'(1) <<< (width - 1)) - RAW_W'(1);
+    if (value > hi) return hi;
+    if (value < -hi - RAW_W'(1)) return -hi - RAW_W'(1);
+    return value;
+  endfunction
+
+  // Limit a raw complex value to the mantissa width
+  function automatic cman_t cman_lim(input craw_t value);
+    /* verilator no_inline_task */
+    cman_t result;
+    result.re = MAN_W'(lim(value.re, MAN_W));
+    result.im = MAN_W'(lim(value.im, MAN_W));
+    return result;
+  endfunction
+
   function automatic cman_t cman_of(input craw_t value, input int n);
     /* verilator no_inline_task */
     cman_t result;

@@ -25,22 +25,22 @@ module tce_solve_result
     output res_word_t                 out_res_word
 );
 
-  alu_ctl_t                          c7_q;
+  alu_ctl_t                        c7_q;
 
   // --------------------------------------------------------------------------
   // Set maxima and final rounding
   // --------------------------------------------------------------------------
-  craw_t       [   MAX_ANT-1:0]      r7_q;
-  mword_t                            word7_q;
-  logic                              sat7_q;
-  sexp_t                             fmax7_q;
-  logic                              fnz7_q;
-  logic        [           6:0]      blen7_q;
-  logic        [MAX_LAYERS-1:0][6:0] vlen7_q;
-  logic signed [   MAX_ANT-1:0][7:0] amount7_q;
+  craw_t     [   MAX_ANT-1:0]      r7_q;
+  mword_t                          word7_q;
+  logic                            sat7_q;
+  sexp_t                           fmax7_q;
+  logic                            fnz7_q;
+  logic      [           6:0]      blen7_q;
+  logic      [MAX_LAYERS-1:0][6:0] vlen7_q;
+  amount_t   [   MAX_ANT-1:0]      amount7_q;
   // Each operation reads only its own fields of the carried data
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_data_t                         d7_q;
+  alu_data_t                       d7_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
@@ -88,8 +88,8 @@ module tce_solve_result
 
     // Select the rounding amount of each component ahead of its rounder
     for (int e = 0; e < MAX_ANT; e++) begin
-      if (in_ctl.op == OP_NV && e < MAX_LAYERS) amount7_q[e] <= 8'(int'(len[e]) - 16);
-      else amount7_q[e] <= 8'(int'(best[6:0]) - 17);
+      if (in_ctl.op == OP_NV && e < MAX_LAYERS) amount7_q[e] <= amount_of(int'(len[e]) - 16);
+      else amount7_q[e] <= amount_of(int'(best[6:0]) - 17);
     end
     r7_q <= in_raw;
     word7_q <= in_word;
@@ -126,8 +126,8 @@ module tce_solve_result
 
     // Round each component once
     for (int e = 0; e < MAX_ANT; e++) begin
-      rounded[e].re = rnd_sat(r7_q[e].re, int'(amount7_q[e]), RAW_W);
-      rounded[e].im = rnd_sat(r7_q[e].im, int'(amount7_q[e]), RAW_W);
+      rounded[e].re = rnd_raw(r7_q[e].re, amount7_q[e]);
+      rounded[e].im = rnd_raw(r7_q[e].im, amount7_q[e]);
     end
 
     ctx = c7_q.ctx;
@@ -187,7 +187,7 @@ module tce_solve_result
         f = int'(ctx.sp) - 16 - int'(d7_q.half) + (int'(ctx.ex) >>> 1);
         g = f + int'(blen7_q) - 17;
         for (int e = 0; e < MAX_ANT; e++) begin
-          if (d7_q.mask[e]) word[e] = cman_of(rounded[e], 0);
+          if (d7_q.mask[e]) word[e] = cman_lim(rounded[e]);
         end
         out_word  = word;
         ctx.el[j] = sexp_t'(g);

@@ -106,17 +106,17 @@ module tce_solve_round
       if (c3_q.op == OP_PIVOT) n = int'(sp3_q);
       else if (c3_q.op == OP_NV && e < MAX_LAYERS) n = int'(s13_q[e%MAX_LAYERS]);
       else n = int'(g3_q) - int'(d3_q.exps[e]);
-      rounded.re = rnd_sat(d3_q.raw[e].re, n, RAW_W);
-      rounded.im = rnd_sat(d3_q.raw[e].im, n, RAW_W);
-      limited = cman_of(rounded, 0);
+      rounded.re = rnd_raw(d3_q.raw[e].re, amount_of(n));
+      rounded.im = rnd_raw(d3_q.raw[e].im, amount_of(n));
+      limited = cman_lim(rounded);
       unique case (c3_q.op)
         OP_PIVOT, OP_ROWFIN, OP_RNDA, OP_RNDZ, OP_RNDV: begin
           if (d3_q.mask[e]) word[e] = limited;
         end
         OP_RNDW: begin
           if (d3_q.mask[e]) begin
-            word[e].re = MAN_W'(rnd_sat(rounded.re, 0, 16));
-            word[e].im = MAN_W'(rnd_sat(rounded.im, 0, 16));
+            word[e].re = MAN_W'(lim(rounded.re, 16));
+            word[e].im = MAN_W'(lim(rounded.im, 16));
             if (RAW_W'(word[e].re) != rounded.re || RAW_W'(word[e].im) != rounded.im) begin
               saturated = 1'b1;
             end
@@ -138,7 +138,7 @@ module tce_solve_round
       OP_SCALE, OP_ROWFIN: begin
         for (int e = 0; e < MAX_ANT; e++) begin
           cman_t value;
-          value = (c3_q.op == OP_SCALE) ? cman_of(d3_q.raw[e], 0) : word[e];
+          value = (c3_q.op == OP_SCALE) ? cman_lim(d3_q.raw[e]) : word[e];
           out_ma[2*e]   <= value.re;
           out_ma[2*e+1] <= value.im;
           out_mb[2*e]   <= MAN_W'(d3_q.recip);

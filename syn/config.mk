@@ -17,6 +17,7 @@ TCE_PRIMITIVES := tce_est_rule_pkg tce_pkg tce_fifo tce_skid tce_flush_generatio
 TCE_NEEDS_tce_fsmooth := $(wildcard $(TCE_ROOT)/rtl/tce_dft*.sv)
 TCE_NEEDS_tce_report := $(TCE_ROOT)/rtl/tce_stats_pkg.sv
 TCE_NEEDS_tce_finterp := $(TCE_ROOT)/rtl/tce_stats_pkg.sv
+TCE_NEEDS_tce_solve_engine := $(wildcard $(TCE_ROOT)/rtl/tce_solve_*.sv)
 
 # Read the design from the build's file list, or a unit from its own files
 ifeq ($(TCE_TOP),tce_top)
