@@ -293,6 +293,15 @@ Only unit netlists have been checked, because no netlist of tce_top exists:
    * - Same
      - ``make gate-top GATE_TOP=tce_ras``
      - Pass, run ``layout_clean``
+   * - tce_job, default build, ``make synth SYN_TOP=tce_job`` at ce79215
+     - ``make gate GATE_TOP=tce_job``
+     - Pass, with desc_req_valid, desc_rsp_ready, irq, pilot_ready,
+       pilot_req_valid and rec_valid known from the first cycle after reset
+   * - tce_report, default build, ``make synth SYN_TOP=tce_report
+       SYNTH_HIERARCHICAL=0 SYN_CORES=1 ABC_AREA=1`` at 8ccc414
+     - ``make gate GATE_TOP=tce_report``
+     - Pass, with rec_valid, wr_data_valid, wr_req_valid, wr_rsp_ready and
+       wt_ready known from the first cycle after reset
 
 Elaboration check
 -----------------
