@@ -667,10 +667,11 @@ in this release, so the layout build has no routed figure:
        of 5c30f96, with the pins on M4 to M7 as syn/config.mk now places
        them. Synthesis gave 31,569 cells and no macro, and the floorplan
        held 35,217 cells other than tap cells, 3,675 of them tie cells. Placement, clock tree synthesis and global
-       routing passed. Detailed routing had reached 30% of its first pass,
-       with 2,299 violations still open and 8.3 GB in use, after 20 minutes,
-       when this page was last changed. No routed nets, DRC count or slack
-       exist yet.
+       routing passed. Detailed routing was killed by the kernel when the
+       shared machine ran out of memory, at 30% of its first pass with
+       2,299 violations open and 8.9 GB resident, after 20 minutes. It was
+       started again from the global route and was still running when this
+       page was last changed. No routed nets, DRC count or slack exist yet.
    * - tce_dma, tce_job, tce_ring
      - Not started, because the one layout slot of the shared machine was
        held by tce_ras. These are the units expected to fit in memory at

@@ -196,7 +196,7 @@ from the runs of a full `.ci/run` of commit 2ddd30e. doc/verification.rst gives 
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 52.5 cycles a segment, 46.6 when every segment retries, 40.1 on the MRC fallback | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
-| Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | no unit finished; tce_ras was in detailed routing | `make pnr PNR_TOP=tce_ras CORE_UTILIZATION=15` on the RTL of 5c30f96 |
+| Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | no unit finished; the detailed routing of tce_ras was killed for lack of memory and started again | `make pnr PNR_TOP=tce_ras CORE_UTILIZATION=15` on the RTL of 5c30f96 |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
@@ -272,8 +272,9 @@ missed:
   hold about 500 kbit behind the RAM wrappers with a read-modify-write
   accumulate at two estimates a cycle, and was not started.
 - The layout build has no routed figure. It is laid out unit by unit, and
-  no unit finished `make pnr` in this release: tce_ras was still in
-  detailed routing (30% of the first pass, 2,299 violations open), and
+  no unit finished `make pnr` in this release: the detailed routing of
+  tce_ras was killed for lack of memory on the shared machine at 30% of its
+  first pass, and its second attempt had not finished, and
   every other unit was not started, because the one layout slot was taken
   and the units past about 60,000 cells need about 18 GB to route
   (doc/synthesis.rst).
