@@ -574,6 +574,7 @@ module tce_ingress_track
       meas_beat.pidx <= open_pidx_d;
       meas_beat.sc <= sc_t'(store_index >> (GROUPS - 1));
       meas_beat.group <= beat_user.group && (GROUPS == 2);
+      meas_beat.first <= store_beat && (store_index == '0);
       meas_beat.last <= (index_d == expected_d);
       meas_beat.sample <= beat_data;
       idle_inc <= (store_beat && !in_alloc) ? 3'(LANES_USED) : 3'd0;

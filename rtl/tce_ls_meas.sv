@@ -59,31 +59,20 @@ module tce_ls_meas
   // --------------------------------------------------------------------------
   // Symbol and subcarrier tracking
   // --------------------------------------------------------------------------
-  logic seen_q;
-  logic prev_last_q;
-  ctx_t prev_ctx_q;
-  sym_t prev_sym_q;
   sc_t  prev_sc_q;
   logic new_sym;
   logic new_sc;
 
-  assign new_sym = !seen_q || prev_last_q || (meas_beat.ctx != prev_ctx_q)
-      || (meas_beat.sym != prev_sym_q);
-  assign new_sc = new_sym || (meas_beat.sc != prev_sc_q);
+  // Start a symbol only at its own first beat, because a symbol cut short
+  // never delivers the last beat that would close it.
+  assign new_sym = meas_beat.first;
+  assign new_sc  = new_sym || (meas_beat.sc != prev_sc_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen_q      <= 1'b0;
-      prev_last_q <= 1'b0;
-      prev_ctx_q  <= '0;
-      prev_sym_q  <= '0;
-      prev_sc_q   <= '0;
+      prev_sc_q <= '0;
     end else if (meas_valid) begin
-      seen_q      <= 1'b1;
-      prev_last_q <= meas_beat.last;
-      prev_ctx_q  <= meas_beat.ctx;
-      prev_sym_q  <= meas_beat.sym;
-      prev_sc_q   <= meas_beat.sc;
+      prev_sc_q <= meas_beat.sc;
     end
   end
 
@@ -447,6 +436,10 @@ module tce_ls_meas
 
   pilots_in_time_a :
   assert property (@(posedge clk) disable iff (!rst_n) set_pop |-> set_valid);
+
+  first_beat_at_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meas_valid && meas_beat.first |-> (meas_beat.sc == '0) && !meas_beat.group);
 
   delay_not_late_a :
   assert property (@(posedge clk) disable iff (!rst_n)

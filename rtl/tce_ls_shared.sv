@@ -32,29 +32,10 @@ module tce_ls_shared
     logic [MAX_USERS-1:0] part;
   } shared_event_t;
 
-  // Track symbol starts as the measurement pass does
-  logic seen_q;
-  logic prev_last_q;
-  ctx_t prev_ctx_q;
-  sym_t prev_sym_q;
+  // Symbol start from the beat itself
   logic new_sym;
 
-  assign new_sym = !seen_q || prev_last_q || (meas_beat.ctx != prev_ctx_q)
-      || (meas_beat.sym != prev_sym_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen_q      <= 1'b0;
-      prev_last_q <= 1'b0;
-      prev_ctx_q  <= '0;
-      prev_sym_q  <= '0;
-    end else if (meas_valid) begin
-      seen_q      <= 1'b1;
-      prev_last_q <= meas_beat.last;
-      prev_ctx_q  <= meas_beat.ctx;
-      prev_sym_q  <= meas_beat.sym;
-    end
-  end
+  assign new_sym = meas_beat.first;
 
   // Find the users of the starting pilot symbol that take no part
   shared_event_t                 start_event;

@@ -374,6 +374,7 @@ package tce_pkg;
     pidx_t                           pidx;
     sc_t                             sc;
     logic                            group;
+    logic                            first;
     logic                            last;
     cplx16_t [GROUP_ANT-1:0] sample;
   } meas_beat_t;

@@ -285,8 +285,10 @@ Despread sums are kept per antenna group. The pass never stalls. The first
 estimate of a beat leaves 22 cycles after the beat, and a short output queue
 sends the estimates of one beat in the following cycles, one a cycle.
 
-A beat is the first of a symbol when its context or symbol differs from the
-previous beat's or the previous beat had last set. It is the first of a
+A beat is the first of a symbol when its first flag is set, which tce_ingress
+sets on the symbol's first stored beat (subcarrier 0, group 0). The end of the
+previous symbol is never used, because a symbol that is cut short, late or
+flushed ends without a beat that has last set. A beat is the first of a
 subcarrier when it is the first of a symbol or its subcarrier differs from
 the previous beat's. Despread sums start again at the first beat of a
 symbol.

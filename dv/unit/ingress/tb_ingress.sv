@@ -553,6 +553,7 @@ module tb_ingress_core
             meas.pidx = m_pidx;
             meas.sc = sc;
             meas.group = wr.group;
+            meas.first = wr.first;
             meas.last = (m_index + 1 == m_bind.expected);
             meas.sample = d_data;
             exp_meas.push_back(meas);

@@ -1055,6 +1055,7 @@ module tb_ls;
         meas_beat.pidx = pidx_t'(pidx);
         meas_beat.sc = sc_t'(sc);
         meas_beat.group = g[0];
+        meas_beat.first = (sc == 0) && (g == 0);
         meas_beat.last = (sc == 12 * carrier_prb[c] - 1) && (g == MAX_GROUPS - 1);
         for (int a = 0; a < GROUP_ANT; a++) meas_beat.sample[a] = samples[sc][GROUP_ANT*g+a];
         @(negedge clk);
