@@ -165,22 +165,21 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 4: despread slots and accumulation
   // --------------------------------------------------------------------------
-  logic   [DESPREAD_SLOTS-1:0]                               slot_used_q;
-  logic   [DESPREAD_SLOTS-1:0]                               slot_closing_q;
-  user_t  [DESPREAD_SLOTS-1:0]                               slot_user_q;
-  port_t  [DESPREAD_SLOTS-1:0]                               slot_port_q;
-  seq_t   [DESPREAD_SLOTS-1:0][             1:0]             slot_ptr_q;
-  block_t [DESPREAD_SLOTS-1:0][             1:0][NGROUP-1:0] block_q;
+  logic  [DESPREAD_SLOTS-1:0]                   slot_used_q;
+  logic  [DESPREAD_SLOTS-1:0]                   slot_closing_q;
+  user_t [DESPREAD_SLOTS-1:0]                   slot_user_q;
+  port_t [DESPREAD_SLOTS-1:0]                   slot_port_q;
+  seq_t  [DESPREAD_SLOTS-1:0][             1:0] slot_ptr_q;
 
-  logic   [DESPREAD_SLOTS-1:0]                               slot_used_next;
-  logic   [DESPREAD_SLOTS-1:0]                               slot_closing_next;
-  user_t  [DESPREAD_SLOTS-1:0]                               slot_user_next;
-  port_t  [DESPREAD_SLOTS-1:0]                               slot_port_next;
-  logic   [    PORT_LANES-1:0][SLOT_INDEX_W-1:0]             lane_slot;
-  logic   [    PORT_LANES-1:0]                               lane_slot_found;
-  logic   [       GROUP_W-1:0]                               group4;
-  logic                                                      stage4_live;
-  logic                                                      slot_live;
+  logic  [DESPREAD_SLOTS-1:0]                   slot_used_next;
+  logic  [DESPREAD_SLOTS-1:0]                   slot_closing_next;
+  user_t [DESPREAD_SLOTS-1:0]                   slot_user_next;
+  port_t [DESPREAD_SLOTS-1:0]                   slot_port_next;
+  logic  [    PORT_LANES-1:0][SLOT_INDEX_W-1:0] lane_slot;
+  logic  [    PORT_LANES-1:0]                   lane_slot_found;
+  logic  [       GROUP_W-1:0]                   group4;
+  logic                                         stage4_live;
+  logic                                         slot_live;
 
   assign group4 = (NGROUP > 1) ? GROUP_W'(tag_q[3].group) : '0;
   assign stage4_live = valid_q[3] && !ctx_flush[tag_q[3].ctx];
@@ -268,54 +267,55 @@ module tce_ls_calc
     return result;
   endfunction
 
-  // Sums of each lane's regular block and tail block
-  block_t [PORT_LANES-1:0] reg_next;
-  block_t [PORT_LANES-1:0] tail_next;
-  logic   [PORT_LANES-1:0] lane_write;
+  // Sums of each parity, where a lane adds to the regular block, the tail
+  // block or both, and the two never share a parity
+  block_t [DESPREAD_SLOTS-1:0][    NGROUP-1:0] even_sum_q;
+  block_t [DESPREAD_SLOTS-1:0][    NGROUP-1:0] odd_sum_q;
+
+  block_t [               1:0][PORT_LANES-1:0] parity_next;
+  logic   [               1:0][PORT_LANES-1:0] parity_add;
+  logic   [    PORT_LANES-1:0]                 lane_write;
 
   always_comb begin
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       lane_t entry;
       entry = lanes_q[3][lane];
-      reg_next[lane] = block_add(
-        block_q[lane_slot_q[lane]][entry.block_parity][group4],
-        entry.reg_clear,
-        tag_q[3].re_fault,
-        rot3_q[lane]
-      );
-      tail_next[lane] = block_add(
-        block_q[lane_slot_q[lane]][entry.last_parity][group4],
-        entry.tail_clear,
-        tag_q[3].re_fault,
-        rot3_q[lane]
-      );
       lane_write[lane] = stage4_live && entry.valid && entry.multi && lane_slot_found_q[lane];
+      for (int parity = 0; parity < 2; parity++) begin
+        logic   tail;
+        logic   clear;
+        block_t held;
+        tail = entry.tail_add && (entry.last_parity == 1'(parity));
+        clear = tail ? entry.tail_clear : entry.reg_clear;
+        held  = (parity == 0) ? even_sum_q[lane_slot_q[lane]][group4]
+            : odd_sum_q[lane_slot_q[lane]][group4];
+        parity_add[parity][lane] = tail || (entry.reg_add && (entry.block_parity == 1'(parity)));
+        parity_next[parity][lane] = block_add(held, clear, tag_q[3].re_fault, rot3_q[lane]);
+      end
     end
   end
 
-  // Write each block sum and pointer from the lane that holds its slot.
-  // Every entry compares its own index, which keeps the write multiplexers
-  // to one per entry; a later lane and the tail block take precedence, as
-  // in the order of the lanes.
+  // Write each sum and pointer from the lane that holds its slot. Every entry
+  // compares its own index, so no write is indexed across the array.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < DESPREAD_SLOTS; slot++) begin
-      for (int parity = 0; parity < 2; parity++) begin
-        for (int lane = 0; lane < PORT_LANES; lane++) begin
-          lane_t entry;
-          logic  hit;
-          entry = lanes_q[3][lane];
-          hit   = lane_write[lane] && (lane_slot_q[lane] == SLOT_INDEX_W'(slot));
+      for (int lane = 0; lane < PORT_LANES; lane++) begin
+        lane_t entry;
+        logic  hit;
+        entry = lanes_q[3][lane];
+        hit   = lane_write[lane] && (lane_slot_q[lane] == SLOT_INDEX_W'(slot));
+        for (int parity = 0; parity < 2; parity++) begin
           if (hit && (entry.k[1:0] == 2'd0) && (entry.block_parity == 1'(parity))) begin
             slot_ptr_q[slot][parity] <= tag_q[3].seq;
           end
-          for (int group = 0; group < NGROUP; group++) begin
-            if (hit && (group4 == GROUP_W'(group))) begin
-              if (entry.reg_add && (entry.block_parity == 1'(parity))) begin
-                block_q[slot][parity][group] <= reg_next[lane];
-              end
-              if (entry.tail_add && (entry.last_parity == 1'(parity))) begin
-                block_q[slot][parity][group] <= tail_next[lane];
-              end
+        end
+        for (int group = 0; group < NGROUP; group++) begin
+          if (hit && (group4 == GROUP_W'(group))) begin
+            if (parity_add[0][lane]) begin
+              even_sum_q[slot][group] <= parity_next[0][lane];
+            end
+            if (parity_add[1][lane]) begin
+              odd_sum_q[slot][group] <= parity_next[1][lane];
             end
           end
         end
@@ -343,7 +343,7 @@ module tce_ls_calc
       block_t ending;
       entry  = lanes_q[3][lane];
       parity = entry.reg_end ? entry.block_parity : entry.last_parity;
-      ending = entry.reg_end ? reg_next[lane] : tail_next[lane];
+      ending = parity_next[parity][lane];
       result4_q[lane].emit <= entry.valid && (!entry.multi || entry.reg_end || entry.tail_end);
       acc4_q[lane] <= ending.total;
       if (entry.multi) begin

@@ -124,53 +124,62 @@ package tce_ls_pkg;
   endfunction
 
   // Exact product v conj(W[m]), W[m] = round(32767 exp(j pi m / 4))
-  localparam int signed CODE_UNIT = 32767;
-  localparam int signed CODE_DIAG = 23170;
+  typedef logic signed [16:0] turn_part_t;
+  typedef logic signed [17:0] diag_part_t;
+
+  // Scale by 23170 on the diagonals and by 32767 otherwise, in shifts and adds
+  function automatic rot_part_t code_scale(diag_part_t value, logic diagonal);
+    rot_part_t wide;
+    wide = rot_part_t'(value);
+    if (diagonal) begin
+      return (wide <<< 14) + (wide <<< 12) + (wide <<< 11) + (wide <<< 9) + (wide <<< 7)
+          + (wide <<< 1);
+    end
+    return (wide <<< 15) - wide;
+  endfunction
 
   function automatic rot_t rotate(cplx16_t value, logic [2:0] code);
-    rot_part_t unit_re;
-    rot_part_t unit_im;
-    rot_part_t diag_sum;
-    rot_part_t diag_diff;
-    rot_t      result;
-    unit_re   = rot_part_t'(value.re) * rot_part_t'(CODE_UNIT);
-    unit_im   = rot_part_t'(value.im) * rot_part_t'(CODE_UNIT);
-    diag_sum  = (rot_part_t'(value.re) + rot_part_t'(value.im)) * rot_part_t'(CODE_DIAG);
-    diag_diff = (rot_part_t'(value.im) - rot_part_t'(value.re)) * rot_part_t'(CODE_DIAG);
-    case (code)
-      3'd0: begin
-        result.re = unit_re;
-        result.im = unit_im;
+    turn_part_t re;
+    turn_part_t im;
+    turn_part_t neg_re;
+    turn_part_t neg_im;
+    turn_part_t turned_re;
+    turn_part_t turned_im;
+    diag_part_t sum;
+    diag_part_t diff;
+    rot_t       result;
+
+    // Negate once for every quarter turn
+    re     = turn_part_t'(value.re);
+    im     = turn_part_t'(value.im);
+    neg_re = -re;
+    neg_im = -im;
+
+    // Turn by the quarter part of the code
+    case (code[2:1])
+      2'd0: begin
+        turned_re = re;
+        turned_im = im;
       end
-      3'd1: begin
-        result.re = diag_sum;
-        result.im = diag_diff;
+      2'd1: begin
+        turned_re = im;
+        turned_im = neg_re;
       end
-      3'd2: begin
-        result.re = unit_im;
-        result.im = -unit_re;
-      end
-      3'd3: begin
-        result.re = diag_diff;
-        result.im = -diag_sum;
-      end
-      3'd4: begin
-        result.re = -unit_re;
-        result.im = -unit_im;
-      end
-      3'd5: begin
-        result.re = -diag_sum;
-        result.im = -diag_diff;
-      end
-      3'd6: begin
-        result.re = -unit_im;
-        result.im = unit_re;
+      2'd2: begin
+        turned_re = neg_re;
+        turned_im = neg_im;
       end
       default: begin
-        result.re = -diag_diff;
-        result.im = diag_sum;
+        turned_re = neg_im;
+        turned_im = re;
       end
     endcase
+
+    // Add the eighth turn on odd codes
+    sum       = diag_part_t'(turned_re) + (code[0] ? diag_part_t'(turned_im) : '0);
+    diff      = diag_part_t'(turned_im) - (code[0] ? diag_part_t'(turned_re) : '0);
+    result.re = code_scale(sum, code[0]);
+    result.im = code_scale(diff, code[0]);
     return result;
   endfunction
 
