@@ -261,11 +261,13 @@ Validation rejects a multi-port group with fewer than four pilots. The
 estimate applicable at pilot k, used in stats_re, is that of block k / 4 for
 k < 4L and that of block L for k >= 4L.
 
-The running sums sit in tce_ls_calc in one register per despread slot, block
-parity and antenna group, where a slot is held by one (user, port) from its
-first pilot to its last. Each register compares the slot, parity and group of
-every lane with its own and takes the sum of the lane that matches, so no
-write is indexed across the whole array.
+The running sums sit in tce_ls_calc in one register array per block parity,
+with one entry per despread slot and antenna group, where a slot is held by
+one (user, port) from its first pilot to its last. A pilot can belong to a
+regular block and to the tail block, and those two blocks always have
+different parities, so each lane has one adder per parity. Each entry
+compares the slot and group of every lane with its own and takes the sum of
+the lane that matches, so no write is indexed across an array.
 
 first is set on the first estimate of a (user, port) in the pass and last on
 its last one. sat_event is high for one cycle for every beat or RE in which
