@@ -562,24 +562,32 @@ elaboration with the flow's read_slang settings. The largest memory that
 Yosys infers in tce_dft is 2,304 bits, because its plan and twiddle tables
 are split into rows of one field each (rtl/tce_dft_rom_pkg.sv).
 
-``make synth SYN_TOP=tce_ls`` at 9f750aa, with the per-user timing ramp,
-passed elaboration, the memory check and the coarse script, and was ended
-by a signal from outside the flow during the technology mapping, about 50
-minutes after it started on a loaded machine. tce_ls therefore has no cell
-count or slack yet. The paths that the ramp adds are each one multiply or
-one add a stage: the pilot rotation and the relative rotation take the
-step lookup, the angle product (16 by 13 bits), the table, the 16 by 16-bit
-products and the rounding in five registered stages, and tce_stats_timing
-adds each stream sum to the user's sum in a stage of its own ahead of the
-CORDIC.
+tce_ls has no cell count or slack. ``make synth SYN_TOP=tce_ls
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` at 5c30f96 passed
+elaboration, the memory check and the coarse and fine scripts in 12
+minutes. Yosys was then killed by the kernel for lack of memory, at a peak
+of 6.8 GB, as it wrote the flat netlist out for ABC, while other synthesis
+runs and builds were active on the machine.
 
-Each despread sum register of tce_ls_calc is now written on a compare of its
-own slot, parity and antenna group with those of every lane, instead of
-through writes indexed across the whole sum array (doc/design/ls.rst). The
-flat area run of the new RTL (``make synth SYN_TOP=tce_ls
-SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``) was queued behind four other
-unit runs for the two synthesis slots of the shared machine and did not start
-in this release, so tce_ls still has no cell count or slack.
+Most of the unit is arithmetic that works on every lane and antenna of a
+pilot RE in the same cycle. It holds 372 products of 16 by 16 bits: 64 in
+the measurement instance of tce_ls_calc, 128 in its estimation instance,
+128 in the relative ramp rotation of tce_ls_emit, 16 in its pilot ramp
+rotation and 36 in tce_ls_seq. The code rotation of every lane and antenna
+chose among four constant products, two sums and four negations of 33 bits.
+It now negates the 16-bit parts once and scales in shifts and adds, which
+gives the same result at about 40% of the gates before mapping. The despread
+sums of each tce_ls_calc instance are held in one array per block parity,
+each under 4,096 bits, with one adder per lane and parity
+(doc/design/ls.rst). Together these changes remove about a quarter of the
+unmapped gates of the measurement instance.
+
+The products are the weight that remains. An estimation pass holds at most
+6,552 lane REs (four ports at comb 2), while the estimators take 13,104
+cycles for a pass of four ports, so the estimation instance and the relative
+rotation could work on one lane of eight antennas a cycle with a quarter of
+their 256 products. That restructure changes the flow control of the
+estimation pass and was not made.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and

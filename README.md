@@ -312,10 +312,8 @@ the specification:
   slots and of its four queued bundles in flops (12,288 bits each), each
   indexed by a signal, where arrays over 4,096 bits belong behind the RAM
   wrappers.
-- Two arrays over 4,096 bits sit in flops: the 448 open flushed-sample
-  counts of tce_eq_flush (6,720 bits, with several read ports) and the block
-  sums of each tce_ls_calc instance (about 4,490 bits, written by up to four
-  lanes a cycle).
+- One array over 4,096 bits sits in flops: the 448 open flushed-sample
+  counts of tce_eq_flush (6,720 bits, with several read ports).
 - The statistics unit's shared anchor module, the removal of the unused
   quality sums of tce_stats_timing, the register between the 16x16 products
   and the adds of the quality sums, and the split of tce_stats_resid and
