@@ -1314,6 +1314,30 @@ module tb_ls;
     wait_quiet(100000);
   endtask
 
+  // A flush within the beats of a pilot symbol, then the next job's pilot
+  // symbol of the same context and number
+  task automatic run_cut_open();
+    $display("ls: flush within the beats of a pilot symbol");
+    ready_percent = 100;
+    ring_ready_percent = 100;
+    four_users(0, 0, 12);
+    fork
+      send_symbol(0, 0, 2, 0, 1, 0);
+      begin
+        wait (meas_valid && (meas_beat.sc == sc_t'(40)));
+        flush_context(0);
+      end
+    join
+    wait_quiet(100000);
+    while (busy[0]) @(posedge clk);
+    $display("ls: next job's pilot symbol of the same context and number");
+    stop_ctx[0] = 0;
+    four_users(0, 4, 12);
+    send_symbol(0, 0, 2, 1, 1, 0);
+    wait_quiet(100000);
+    if (meas_seen == 0) report("no measurement estimate seen");
+  endtask
+
   // A pass whose adaptive user never gets a choice waits until its context
   // is flushed, and the next pass of the context runs normally
   task automatic run_choice_flush();
@@ -1576,7 +1600,7 @@ module tb_ls;
     bit directed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     directed = $test$plusargs("full") || $test$plusargs("flush_open") ||
-        $test$plusargs("choice_flush") || $test$plusargs("leak");
+        $test$plusargs("choice_flush") || $test$plusargs("leak") || $test$plusargs("cut_open");
     void'($urandom(seed));
     $display("ls: seed %0d, %0d slots", seed, SLOTS);
     errors = 0;
@@ -1611,6 +1635,9 @@ module tb_ls;
     end
     if ($test$plusargs("choice_flush")) begin
       run_choice_flush();
+    end
+    if ($test$plusargs("cut_open")) begin
+      run_cut_open();
     end
     if ($test$plusargs("leak")) begin
       run_leak();
