@@ -237,6 +237,13 @@ missed:
   has not been synthesized. The solver therefore does not show slack of zero or better at the
   slow corner, and by reading several of its engine stages chain three to
   five arithmetic steps.
+- tce_ls has no synthesis figure. Its flat run at 5c30f96 was killed by the
+  kernel for lack of memory as it handed the netlist to ABC, and the
+  hierarchical run of the resized unit (`make synth SYN_TOP=tce_ls
+  SYN_CORES=2 ABC_AREA=1`) did not get a synthesis slot on the shared
+  machine. The unit holds 372 products of 16 by 16 bits. The 256 of the
+  estimation pass work on four lanes of eight antennas a cycle, where one
+  lane a cycle would keep pace with the estimators (doc/synthesis.rst).
 - tce_dft has no slack figure. Its hierarchical run maps the engine to
   1,994,099 cells and 314 macros, but the timing step was killed by the
   kernel while it timed them (doc/synthesis.rst). Each butterfly lane
