@@ -36,30 +36,54 @@ module tce_eq_flush
   localparam int unsigned ANT_SHIFT = $clog2(CFG.num_antennas);
   localparam int unsigned SYMS = SYMS_PER_SLOT;
   localparam int unsigned OPEN_W = 20;
+  localparam int unsigned ROW_W = MAX_USERS * SAMPLE_W;
+  localparam int unsigned ROWS = NUM_CTX * (2 ** SYM_W);
+  localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
+  localparam int unsigned SCAN_W = $clog2(SYMS + 1);
+  localparam int unsigned SUM_W = SAMPLE_W + 2;
 
   typedef logic [SAMPLE_W-1:0] left_t;
   typedef logic [OPEN_W-1:0] open_t;
-  typedef left_t [SYMS-1:0][MAX_USERS-1:0] table_t;
+  typedef logic [ROW_ADDR_W-1:0] row_addr_t;
+  typedef logic [SCAN_W-1:0] scan_t;
 
-  // Samples of each accepted data symbol and owner not yet carried by a lane
-  // or an aborted count, and their sum over the symbols. A symbol can end
-  // before the scheduler commits its aborted counts, so its row stays open
-  // until both have happened.
-  table_t     [  NUM_CTX-1:0]                               left_q;
+  // Every row of a symbol and owner is written once into one of three RAMs:
+  // its received samples when the symbol is accepted, the aborted counts
+  // when the scheduler commits them, and the lanes carried when its end
+  // marker passes. The walk reads all three and finds what is left. A row
+  // bit marks each RAM word as written since the context was cleared.
+  logic       [  NUM_CTX-1:0][     SYMS-1:0]                added_q;
+  logic       [  NUM_CTX-1:0][     SYMS-1:0]                committed_q;
+  logic       [  NUM_CTX-1:0][     SYMS-1:0]                folded_q;
+  left_t      [  NUM_CTX-1:0][MAX_USERS-1:0]                lane_q;
+  left_t      [  NUM_CTX-1:0][MAX_USERS-1:0]                lane_next;
   open_t      [  NUM_CTX-1:0][MAX_USERS-1:0]                open_q;
   logic       [  NUM_CTX-1:0][     SYMS-1:0]                pending_q;
   sym_t       [  NUM_CTX-1:0]                               lowest;
   logic       [  NUM_CTX-1:0]                               frozen;
+  logic       [  NUM_CTX-1:0]                               live;
+  logic       [  NUM_CTX-1:0]                               clear;
+  logic                                                     fold;
+  logic       [    ROW_W-1:0]                               added_row;
+  logic       [    ROW_W-1:0]                               committed_row;
+  logic       [    ROW_W-1:0]                               carried_row;
 
-  // Walk of a flushed context, one owner a cycle
+  // Walk of a flushed context, rows first, then one owner a cycle
   logic       [  NUM_CTX-1:0]                               walk_q;
-  ctx_t                                                     walk_ctx;
+  logic                                                     walking_q;
+  ctx_t                                                     walk_ctx_q;
+  scan_t                                                    scan_row_q;
+  logic                                                     scan_done_q;
+  logic                                                     check_q;
+  sym_t                                                     check_sym_q;
+  logic       [MAX_USERS-1:0]                               left_nonzero;
+  logic       [MAX_USERS-1:0]                               found_q;
+  sym_t       [MAX_USERS-1:0]                               first_q;
   user_t                                                    user_q;
   logic                                                     offer_q;
   rec_event_t                                               offer_event_q;
   logic                                                     step;
   logic                                                     walk_done;
-  sym_t                                                     walk_first;
 
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0][MAX_USERS-1:0] precede_q;
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0][      PRB_W:0] start_q;
@@ -68,9 +92,6 @@ module tce_eq_flush
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                valid_q;
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                owner_q;
   left_t      [MAX_USERS-1:0]                               accept_add;
-  logic                                                     carried_in_commit;
-  left_t      [MAX_USERS-1:0]                               commit_next;
-  left_t                                                    carried_next;
 
   // Find the owned PRBs of every user in two register steps. A context's
   // users change only when it is loaded, long before its first data symbol.
@@ -139,44 +160,47 @@ module tce_eq_flush
         end
       end
       frozen[c] = ctx_flush[c] || walk_q[c];
+      live[c] = ctx_cfg[c].valid && !frozen[c];
+      clear[c] = (walk_done && (walk_ctx_q == ctx_t'(c)))
+          || (ctx_flush[c] && !walk_q[c] && !(ctx_cfg[c].valid && (open_q[c] != '0)))
+          || (!ctx_cfg[c].valid && !walk_q[c]);
     end
   end
 
-  // Subtract the commit and the carried lane from the entries they hit. Each
-  // hits one row or entry a cycle, so the table is read here and shares one
-  // subtractor per owner instead of one per entry.
+  // Add the carried lanes of the lowest unfinished symbol
   always_comb begin
-    left_t carried_lane;
-    carried_lane = left_t'(carried_count) << ANT_SHIFT;
-    carried_in_commit = carried_valid && commit_valid && (carried_ctx == commit_ctx)
-        && (lowest[carried_ctx] == commit_sym);
-    for (int u = 0; u < MAX_USERS; u++) begin
-      commit_next[u] = left_q[commit_ctx][commit_sym][u] - commit_count[u]
-          - ((carried_in_commit && (carried_owner == user_t'(u))) ? carried_lane : '0);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int u = 0; u < MAX_USERS; u++) begin
+        lane_next[c][u] = lane_q[c][u];
+        if (carried_valid && (carried_ctx == ctx_t'(c)) && (carried_owner == user_t'(u))) begin
+          lane_next[c][u] = lane_q[c][u] + (left_t'(carried_count) << ANT_SHIFT);
+        end
+      end
     end
-    carried_next = left_q[carried_ctx][lowest[carried_ctx]][carried_owner] - carried_lane;
   end
 
-  // Keep the open counts of each symbol and owner. Carried lanes belong to the
-  // lowest unfinished symbol because the packers finish symbols in order.
+  assign fold = end_valid && live[end_ctx] && pending_q[end_ctx][end_sym];
+
+  // Keep the symbol states, the lanes of the current symbol and the totals
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      left_q    <= '0;
-      open_q    <= '0;
-      pending_q <= '0;
+      added_q     <= '0;
+      committed_q <= '0;
+      folded_q    <= '0;
+      pending_q   <= '0;
+      lane_q      <= '0;
+      open_q      <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (walk_done && (walk_ctx == ctx_t'(c))) begin
-          left_q[c]    <= '0;
-          open_q[c]    <= '0;
-          pending_q[c] <= '0;
-        end else if (ctx_flush[c]) begin
-          pending_q[c] <= '0;
-        end else if (!ctx_cfg[c].valid && !walk_q[c]) begin
-          left_q[c]    <= '0;
-          open_q[c]    <= '0;
-          pending_q[c] <= '0;
-        end else if (!frozen[c]) begin
+        if (clear[c]) begin
+          added_q[c]     <= '0;
+          committed_q[c] <= '0;
+          folded_q[c]    <= '0;
+          pending_q[c]   <= '0;
+          lane_q[c]      <= '0;
+          open_q[c]      <= '0;
+        end else if (live[c]) begin
+          lane_q[c] <= (fold && (end_ctx == ctx_t'(c))) ? '0 : lane_next[c];
           for (int u = 0; u < MAX_USERS; u++) begin
             open_q[c][u] <= open_q[c][u]
                 + ((accept_valid && (accept_ctx == ctx_t'(c))) ? open_t'(accept_add[u]) : '0)
@@ -185,26 +209,19 @@ module tce_eq_flush
                 - ((commit_valid && (commit_ctx == ctx_t'(c))) ? open_t'(commit_count[u]) : '0);
           end
           for (int t = 0; t < SYMS; t++) begin
-            for (int u = 0; u < MAX_USERS; u++) begin
-              logic hit_accept;
-              logic hit_carried;
-              logic hit_commit;
-              hit_accept = accept_valid && (accept_ctx == ctx_t'(c)) && (accept_sym == sym_t'(t));
-              hit_carried = carried_valid && (carried_ctx == ctx_t'(c)) && (lowest[c] == sym_t'(t))
-                  && (carried_owner == user_t'(u));
-              hit_commit = commit_valid && (commit_ctx == ctx_t'(c)) && (commit_sym == sym_t'(t));
-              if (hit_accept) begin
-                left_q[c][t][u] <= accept_add[u];
-              end else if (hit_commit) begin
-                left_q[c][t][u] <= commit_next[u];
-              end else if (hit_carried) begin
-                left_q[c][t][u] <= carried_next;
-              end
-            end
             if (accept_valid && (accept_ctx == ctx_t'(c)) && (accept_sym == sym_t'(t))) begin
-              pending_q[c][t] <= 1'b1;
-            end else if (end_valid && (end_ctx == ctx_t'(c)) && (end_sym == sym_t'(t))) begin
-              pending_q[c][t] <= 1'b0;
+              added_q[c][t]     <= 1'b1;
+              committed_q[c][t] <= 1'b0;
+              folded_q[c][t]    <= 1'b0;
+              pending_q[c][t]   <= 1'b1;
+            end else begin
+              if (commit_valid && (commit_ctx == ctx_t'(c)) && (commit_sym == sym_t'(t))) begin
+                committed_q[c][t] <= 1'b1;
+              end
+              if (fold && (end_ctx == ctx_t'(c)) && (end_sym == sym_t'(t))) begin
+                folded_q[c][t]  <= 1'b1;
+                pending_q[c][t] <= 1'b0;
+              end
             end
           end
         end
@@ -212,48 +229,134 @@ module tce_eq_flush
     end
   end
 
-  // Walk the flushed context owner by owner and offer one record for each
-  // owner with samples left, under its lowest such symbol
-  assign walk_ctx  = walk_q[0] ? ctx_t'(0) : ctx_t'(1);
-  assign step      = (walk_q != '0) && !offer_q;
-  assign walk_done = step && (user_q == user_t'(MAX_USERS - 1));
+  // Symbol rows
+  tce_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
+  ) u_added (
+      .clk    (clk),
+      .wr_en  (accept_valid && live[accept_ctx]),
+      .wr_addr(row_addr_t'({accept_ctx, accept_sym})),
+      .wr_data(accept_add),
+      .rd_en  (walking_q && !scan_done_q),
+      .rd_addr(row_addr_t'({walk_ctx_q, sym_t'(scan_row_q)})),
+      .rd_data(added_row)
+  );
 
+  tce_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
+  ) u_committed (
+      .clk    (clk),
+      .wr_en  (commit_valid && live[commit_ctx]),
+      .wr_addr(row_addr_t'({commit_ctx, commit_sym})),
+      .wr_data(commit_count),
+      .rd_en  (walking_q && !scan_done_q),
+      .rd_addr(row_addr_t'({walk_ctx_q, sym_t'(scan_row_q)})),
+      .rd_data(committed_row)
+  );
+
+  tce_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
+  ) u_carried (
+      .clk    (clk),
+      .wr_en  (fold),
+      .wr_addr(row_addr_t'({end_ctx, end_sym})),
+      .wr_data(lane_next[end_ctx]),
+      .rd_en  (walking_q && !scan_done_q),
+      .rd_addr(row_addr_t'({walk_ctx_q, sym_t'(scan_row_q)})),
+      .rd_data(carried_row)
+  );
+
+  // Compare what each owner received in the checked row with what left it
   always_comb begin
-    walk_first = '0;
-    for (int t = SYMS - 1; t >= 0; t--) begin
-      if (left_q[walk_ctx][t][user_q] != '0) begin
-        walk_first = sym_t'(t);
-      end
+    for (int u = 0; u < MAX_USERS; u++) begin
+      logic [SUM_W-1:0] added;
+      logic [SUM_W-1:0] taken;
+      added = added_q[walk_ctx_q][check_sym_q] ? SUM_W'(added_row[u*SAMPLE_W+:SAMPLE_W]) : '0;
+      taken = (committed_q[walk_ctx_q][check_sym_q]
+               ? SUM_W'(committed_row[u*SAMPLE_W+:SAMPLE_W]) : '0)
+          + (folded_q[walk_ctx_q][check_sym_q] ? SUM_W'(carried_row[u*SAMPLE_W+:SAMPLE_W]) : '0)
+          + ((pending_q[walk_ctx_q][check_sym_q] && (lowest[walk_ctx_q] == check_sym_q))
+             ? SUM_W'(lane_q[walk_ctx_q][u]) : '0);
+      left_nonzero[u] = (added != taken);
     end
   end
+
+  // Walk the flushed contexts one at a time. Read every symbol row of the
+  // context to find each owner's lowest symbol with samples left, then offer
+  // one record for each owner with samples left.
+  assign step      = walking_q && scan_done_q && !check_q && (!offer_q || rec_ready);
+  assign walk_done = step && (user_q == user_t'(MAX_USERS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q        <= '0;
+      walking_q     <= 1'b0;
+      walk_ctx_q    <= '0;
+      scan_row_q    <= '0;
+      scan_done_q   <= 1'b0;
+      check_q       <= 1'b0;
+      check_sym_q   <= '0;
+      found_q       <= '0;
+      first_q       <= '0;
       user_q        <= '0;
       offer_q       <= 1'b0;
       offer_event_q <= '0;
     end else begin
+      // Start the walk of one flushed context
+      if (!walking_q && (walk_q != '0)) begin
+        walking_q  <= 1'b1;
+        walk_ctx_q <= walk_q[0] ? ctx_t'(0) : ctx_t'(1);
+      end
+
+      // Read the symbol rows
+      check_q <= walking_q && !scan_done_q;
+      check_sym_q <= sym_t'(scan_row_q);
+      if (walking_q && !scan_done_q) begin
+        scan_row_q <= scan_row_q + scan_t'(1);
+        if (scan_row_q == scan_t'(SYMS - 1)) begin
+          scan_done_q <= 1'b1;
+        end
+      end
+
+      // Note each owner's lowest symbol with samples left
+      if (check_q) begin
+        for (int u = 0; u < MAX_USERS; u++) begin
+          if (left_nonzero[u] && !found_q[u]) begin
+            found_q[u] <= 1'b1;
+            first_q[u] <= check_sym_q;
+          end
+        end
+      end
+
+      // Offer the owners' records
       if (offer_q && rec_ready) begin
         offer_q <= 1'b0;
       end
 
       if (step) begin
         user_q <= user_q + user_t'(1);
-        if (open_q[walk_ctx][user_q] != '0) begin
+        if (open_q[walk_ctx_q][user_q] != '0) begin
           offer_q <= 1'b1;
           offer_event_q <= '{
               code: REC_COUNT_FLUSHED,
-              ctx: walk_ctx,
-              slot: ctx_cfg[walk_ctx].slot,
+              ctx: walk_ctx_q,
+              slot: ctx_cfg[walk_ctx_q].slot,
               all_users: 1'b0,
               user: user_q,
-              sym: walk_first,
-              count: 32'(open_q[walk_ctx][user_q])
+              sym: first_q[user_q],
+              count: 32'(open_q[walk_ctx_q][user_q])
           };
         end
         if (walk_done) begin
-          walk_q[walk_ctx] <= 1'b0;
+          walk_q[walk_ctx_q] <= 1'b0;
+          walking_q          <= 1'b0;
+          scan_row_q         <= '0;
+          scan_done_q        <= 1'b0;
+          found_q            <= '0;
+          first_q            <= '0;
         end
       end
 
@@ -284,34 +387,22 @@ module tce_eq_flush
   ));
 
   walk_starts_at_user_zero_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (walk_q == '0) |-> (user_q == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !walking_q |-> (user_q == '0));
 
-  carried_has_row_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    carried_valid && !frozen[carried_ctx] |->
-      (left_q[carried_ctx][lowest[carried_ctx]][carried_owner] >=
-       (left_t'(carried_count) << ANT_SHIFT)));
+  end_at_lowest_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fold |-> (end_sym == lowest[end_ctx]));
 
-  for (genvar u = 0; u < MAX_USERS; u++) begin : g_commit_checks
-    commit_within_row_a :
+  walk_ctx_frozen_a :
+  assert property (@(posedge clk) disable iff (!rst_n) walking_q |-> walk_q[walk_ctx_q]);
+
+  for (genvar u = 0; u < MAX_USERS; u++) begin : g_row_checks
+    row_not_overdrawn_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && !frozen[commit_ctx] |->
-        (left_q[commit_ctx][commit_sym][u] >= commit_count[u]));
+      check_q && added_q[walk_ctx_q][check_sym_q] |->
+        (SUM_W'(added_row[u*SAMPLE_W+:SAMPLE_W]) >=
+         (committed_q[walk_ctx_q][check_sym_q] ? SUM_W'(committed_row[u*SAMPLE_W+:SAMPLE_W]) : '0)
+         + (folded_q[walk_ctx_q][check_sym_q] ? SUM_W'(carried_row[u*SAMPLE_W+:SAMPLE_W]) : '0)));
   end
-
-  function automatic open_t row_sum(table_t counts, user_t user);
-    open_t sum;
-    sum = '0;
-    for (int t = 0; t < SYMS; t++) begin
-      sum = sum + open_t'(counts[t][user]);
-    end
-    return sum;
-  endfunction
-
-  walk_counts_agree_a :
-  assert property (@(posedge clk) disable iff (!rst_n) step |-> (row_sum(
-      left_q[walk_ctx], user_q
-  ) == open_q[walk_ctx][user_q]));
 `endif
 
 endmodule
