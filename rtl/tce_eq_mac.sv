@@ -25,16 +25,18 @@ module tce_eq_mac
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
   localparam int unsigned NUM_LAYERS = CFG.num_layers;
-  localparam int unsigned PROD_W = 32;
-  localparam int unsigned SUM1_W = PROD_W + 1;
-  localparam int unsigned SUM2_W = PROD_W + 2;
-  localparam int unsigned SUM3_W = PROD_W + 3;
+  localparam int unsigned PART_W = 17;
+  localparam int unsigned PROD_W = 33;
+  localparam int unsigned SUM1_W = 33;
+  localparam int unsigned SUM2_W = SUM1_W + 1;
+  localparam int unsigned SUM3_W = SUM1_W + 2;
   localparam int unsigned WIDE_W = ACC_W + 20;
   localparam int unsigned ROT_W = PRE_W + 16;
   localparam int unsigned STAGES = 12;
   localparam int unsigned MAX_RIGHT = 37;
   localparam int unsigned MAX_LEFT = 19;
 
+  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM1_W-1:0] sum1_t;
   typedef logic signed [SUM2_W-1:0] sum2_t;
@@ -54,11 +56,14 @@ module tce_eq_mac
 
   // Datapath registers by stage
   cplx16_t  [   MAX_ANT-1:0]                      y0_q;
-  cplx16_t  [   MAX_ANT-1:0]                      y1_q;
+  part_t    [   MAX_ANT-1:0]                      y_re1_q;
+  part_t    [   MAX_ANT-1:0]                      y_sum1_q;
+  part_t    [   MAX_ANT-1:0]                      y_diff1_q;
   wmat_t                                          w1_q;
+  part_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0]      w_sum1_q;
   bfp_exp_t [           6:1]                      exp_q;
   phase_t   [MAX_LAYERS-1:0]                      phase1_q;
-  prod_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0][3:0] prod2_q;
+  prod_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0][2:0] prod2_q;
   sum1_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0][1:0] sum3_q;
   sum2_t    [MAX_LAYERS-1:0][           3:0][1:0] sum4_q;
   sum3_t    [MAX_LAYERS-1:0][           1:0][1:0] sum5_q;
@@ -121,26 +126,36 @@ module tce_eq_mac
     end
   end
 
-  // Stage 1: select the segment weights and the ramp phase
+  // Stage 1: select the segment weights and the ramp phase, and form the
+  // operand sums of a complex product on three multipliers
   always_ff @(posedge clk) begin
-    y1_q     <= y0_q;
-    w1_q     <= slot_w[tag_q[0].slot];
+    for (int a = 0; a < MAX_ANT; a++) begin
+      y_re1_q[a]   <= PART_W'(y0_q[a].re);
+      y_sum1_q[a]  <= PART_W'(y0_q[a].re) + PART_W'(y0_q[a].im);
+      y_diff1_q[a] <= PART_W'(y0_q[a].im) - PART_W'(y0_q[a].re);
+    end
+    w1_q <= slot_w[tag_q[0].slot];
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      for (int a = 0; a < MAX_ANT; a++) begin
+        w_sum1_q[l][a] <= PART_W'(slot_w[tag_q[0].slot][l][a].re)
+            + PART_W'(slot_w[tag_q[0].slot][l][a].im);
+      end
+    end
     exp_q[1] <= slot_wt[tag_q[0].slot].w_exp;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       phase1_q[l] <= phase_t'(slot_wt[tag_q[0].slot].phase_step[l] * $signed({1'b0, tag_q[0].sc}));
     end
   end
 
-  // Stage 2: products
+  // Stage 2: products yr (wr + wi), wr (yi - yr) and wi (yr + yi)
   always_ff @(posedge clk) begin
     exp_q[2] <= exp_q[1];
     for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int a = 0; a < MAX_ANT; a++) begin
         if (l < NUM_LAYERS && a < NUM_ANT) begin
-          prod2_q[l][a][0] <= PROD_W'(w1_q[l][a].re) * PROD_W'(y1_q[a].re);
-          prod2_q[l][a][1] <= PROD_W'(w1_q[l][a].im) * PROD_W'(y1_q[a].im);
-          prod2_q[l][a][2] <= PROD_W'(w1_q[l][a].re) * PROD_W'(y1_q[a].im);
-          prod2_q[l][a][3] <= PROD_W'(w1_q[l][a].im) * PROD_W'(y1_q[a].re);
+          prod2_q[l][a][0] <= PROD_W'(y_re1_q[a]) * PROD_W'(w_sum1_q[l][a]);
+          prod2_q[l][a][1] <= PROD_W'(w1_q[l][a].re) * PROD_W'(y_diff1_q[a]);
+          prod2_q[l][a][2] <= PROD_W'(w1_q[l][a].im) * PROD_W'(y_sum1_q[a]);
         end else begin
           prod2_q[l][a] <= '0;
         end
@@ -148,13 +163,14 @@ module tce_eq_mac
     end
   end
 
-  // Stage 3: complex products
+  // Stage 3: complex products. Both parts are exact and fit SUM1_W bits,
+  // because they equal wr yr - wi yi and wr yi + wi yr.
   always_ff @(posedge clk) begin
     exp_q[3] <= exp_q[2];
     for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int a = 0; a < MAX_ANT; a++) begin
-        sum3_q[l][a][0] <= SUM1_W'(prod2_q[l][a][0]) - SUM1_W'(prod2_q[l][a][1]);
-        sum3_q[l][a][1] <= SUM1_W'(prod2_q[l][a][2]) + SUM1_W'(prod2_q[l][a][3]);
+        sum3_q[l][a][0] <= SUM1_W'(prod2_q[l][a][0] - prod2_q[l][a][2]);
+        sum3_q[l][a][1] <= SUM1_W'(prod2_q[l][a][0] + prod2_q[l][a][1]);
       end
     end
   end
