@@ -42,107 +42,125 @@ module tce_eq
   localparam int unsigned FIFO_COUNT_W = $clog2(4 + 1);
   localparam int unsigned CREDIT_COUNT_W = $clog2(CREDITS + 1);
 
+  typedef enum logic [1:0] {
+    SOURCE_ABORT,
+    SOURCE_ECC,
+    SOURCE_FLUSH
+  } rec_source_e;
+
   // Context state
-  logic       [       NUM_CTX-1:0]                              ctx_dead;
-  epoch_t     [       NUM_CTX-1:0]                              ctx_epoch;
-  logic       [       NUM_CTX-1:0]                              pack_busy;
-  logic                                                         symq_push;
-  logic                                                         end_done;
-  ctx_t                                                         end_done_ctx;
-  sym_t                                                         end_done_sym;
-  sc_t                                                          symq_num_sc;
-  logic       [       NUM_CTX-1:0]                              flush_busy;
+  logic        [       NUM_CTX-1:0]                              ctx_dead;
+  epoch_t      [       NUM_CTX-1:0]                              ctx_epoch;
+  logic        [       NUM_CTX-1:0]                              pack_busy;
+  logic                                                          symq_push;
+  logic                                                          end_done;
+  ctx_t                                                          end_done_ctx;
+  sym_t                                                          end_done_sym;
+  sc_t                                                           symq_num_sc;
+  logic        [       NUM_CTX-1:0]                              flush_busy;
 
   // Flushed counts
-  logic                                                         carried_valid;
-  ctx_t                                                         carried_ctx;
-  user_t                                                        carried_owner;
-  logic       [               2:0]                              carried_count;
-  logic                                                         abort_rec_valid;
-  logic                                                         abort_rec_ready;
-  rec_event_t                                                   abort_rec_event;
-  logic                                                         flush_rec_valid;
-  logic                                                         flush_rec_ready;
-  rec_event_t                                                   flush_rec_event;
-  logic                                                         hold_flush_q;
-  logic                                                         pick_flush;
+  logic                                                          carried_valid;
+  ctx_t                                                          carried_ctx;
+  user_t                                                         carried_owner;
+  logic        [               2:0]                              carried_count;
+  logic                                                          abort_rec_valid;
+  logic                                                          abort_rec_ready;
+  rec_event_t                                                    abort_rec_event;
+  logic                                                          flush_rec_valid;
+  logic                                                          flush_rec_ready;
+  rec_event_t                                                    flush_rec_event;
+  logic                                                          ecc_rec_valid;
+  logic                                                          ecc_rec_ready;
+  rec_event_t                                                    ecc_rec_event;
+  logic                                                          hold_q;
+  rec_source_e                                                   held_q;
+  rec_source_e                                                   pick;
 
   // Scheduler outputs
-  logic                                                         accept;
-  slot_idx_t                                                    alloc_idx;
-  seg_info_t                                                    new_info;
-  prep_job_t                                                    prep_in;
-  logic                                                         prep_ready;
-  logic                                                         job_in_ready;
-  logic                                                         job_push;
-  read_job_t                                                    job_in;
+  logic                                                          accept;
+  slot_idx_t                                                     alloc_idx;
+  seg_info_t                                                     new_info;
+  prep_job_t                                                     prep_in;
+  logic                                                          prep_ready;
+  logic                                                          job_in_ready;
+  logic                                                          job_push;
+  read_job_t                                                     job_in;
 
   // Count records
-  logic                                                         rec_busy;
-  logic                                                         rec_start;
-  logic       [     MAX_USERS-1:0][      SAMPLE_W-1:0]          rec_count;
-  ctx_t                                                         rec_ctx;
-  slot_t                                                        rec_slot;
-  sym_t                                                         rec_sym;
+  logic                                                          rec_busy;
+  logic                                                          rec_start;
+  logic        [     MAX_USERS-1:0][      SAMPLE_W-1:0]          rec_count;
+  ctx_t                                                          rec_ctx;
+  slot_t                                                         rec_slot;
+  sym_t                                                          rec_sym;
 
   // Segment slots
-  logic       [     NUM_SLOTS-1:0]                              slot_free_q;
-  logic       [     NUM_SLOTS-1:0]                              slot_ready_q;
-  seg_info_t  [     NUM_SLOTS-1:0]                              slot_info_q;
-  logic       [     NUM_SLOTS-1:0][    MAX_LAYERS-1:0]          slot_out_mask;
-  wmat_t      [     NUM_SLOTS-1:0]                              slot_w_q;
-  seg_wt_t    [     NUM_SLOTS-1:0]                              slot_wt_q;
-  logic                                                         interp_part;
-  slot_idx_t                                                    interp_part_slot;
-  logic       [       LAYER_W-1:0]                              interp_part_layer;
-  logic                                                         interp_part_half;
-  cplx16_t    [      HALF_ANT-1:0]                              interp_part_w;
-  logic                                                         interp_done;
-  slot_idx_t                                                    interp_slot;
-  seg_wt_t                                                      interp_info;
-  logic                                                         pack_slot_free;
-  slot_idx_t                                                    pack_slot_idx;
+  logic        [     NUM_SLOTS-1:0]                              slot_free_q;
+  logic        [     NUM_SLOTS-1:0]                              slot_ready_q;
+  seg_info_t   [     NUM_SLOTS-1:0]                              slot_info_q;
+  logic        [     NUM_SLOTS-1:0][    MAX_LAYERS-1:0]          slot_out_mask;
+  wmat_t       [     NUM_SLOTS-1:0]                              slot_w_q;
+  seg_wt_t     [     NUM_SLOTS-1:0]                              slot_wt_q;
+  logic                                                          interp_part;
+  slot_idx_t                                                     interp_part_slot;
+  logic        [       LAYER_W-1:0]                              interp_part_layer;
+  logic                                                          interp_part_half;
+  cplx16_t     [      HALF_ANT-1:0]                              interp_part_w;
+  logic                                                          interp_done;
+  slot_idx_t                                                     interp_slot;
+  seg_wt_t                                                       interp_info;
+  logic                                                          pack_slot_free;
+  slot_idx_t                                                     pack_slot_idx;
+  logic        [     NUM_SLOTS-1:0]                              slot_ecc_q;
+  logic        [     NUM_SLOTS-1:0]                              slot_wait_q;
+  logic                                                          ecc_hold;
+  logic                                                          ecc_push_ready;
+  logic                                                          ecc_valid;
+  slot_idx_t                                                     ecc_slot;
+  logic        [  FIFO_COUNT_W-1:0]                              ecc_count;
+  logic        [       NUM_CTX-1:0]                              ecc_busy;
 
   // Weight store and interpolator
-  logic                                                         prep_valid;
-  logic                                                         prep_pop;
-  prep_job_t                                                    prep_head;
-  logic       [  FIFO_COUNT_W-1:0]                              prep_count;
-  logic                                                         wrd_valid;
-  logic                                                         wrd_ready;
-  ctx_t                                                         wrd_ctx;
-  pidx_t                                                        wrd_pidx;
-  seg_t                                                         wrd_seg;
-  wt_word_t                                                     wrd_data;
-  logic       [       NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][SEG_W:0] seg_count;
-  logic       [       NUM_CTX-1:0]                              write_busy;
+  logic                                                          prep_valid;
+  logic                                                          prep_pop;
+  prep_job_t                                                     prep_head;
+  logic        [  FIFO_COUNT_W-1:0]                              prep_count;
+  logic                                                          wrd_valid;
+  logic                                                          wrd_ready;
+  ctx_t                                                          wrd_ctx;
+  pidx_t                                                         wrd_pidx;
+  seg_t                                                          wrd_seg;
+  wt_word_t                                                      wrd_data;
+  logic        [       NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][SEG_W:0] seg_count;
+  logic        [       NUM_CTX-1:0]                              write_busy;
 
   // Reads, MAC array and packers
-  logic                                                         job_valid;
-  logic                                                         job_pop;
-  read_job_t                                                    job_head;
-  logic       [  FIFO_COUNT_W-1:0]                              job_count;
-  logic                                                         tag_push;
-  re_tag_t                                                      tag_in;
-  logic                                                         tag_in_ready;
-  logic                                                         tag_valid;
-  logic                                                         tag_pop;
-  re_tag_t                                                      tag_head;
-  logic       [CREDIT_COUNT_W-1:0]                              tag_count;
-  logic                                                         res_valid;
-  re_result_t                                                   res;
-  logic                                                         res_in_ready;
-  logic                                                         res_out_valid;
-  logic                                                         res_out_ready;
-  re_result_t                                                   res_head;
-  logic                                                         pack_valid;
-  logic                                                         pack_ready;
-  re_result_t                                                   pack_res;
-  logic       [CREDIT_COUNT_W-1:0]                              res_count;
-  logic                                                         end_valid;
+  logic                                                          job_valid;
+  logic                                                          job_pop;
+  read_job_t                                                     job_head;
+  logic        [  FIFO_COUNT_W-1:0]                              job_count;
+  logic                                                          tag_push;
+  re_tag_t                                                       tag_in;
+  logic                                                          tag_in_ready;
+  logic                                                          tag_valid;
+  logic                                                          tag_pop;
+  re_tag_t                                                       tag_head;
+  logic        [CREDIT_COUNT_W-1:0]                              tag_count;
+  logic                                                          res_valid;
+  re_result_t                                                    res;
+  logic                                                          res_in_ready;
+  logic                                                          res_out_valid;
+  logic                                                          res_out_ready;
+  re_result_t                                                    res_head;
+  logic                                                          pack_valid;
+  logic                                                          pack_ready;
+  re_result_t                                                    pack_res;
+  logic        [CREDIT_COUNT_W-1:0]                              res_count;
+  logic                                                          end_valid;
   // Only the context, epoch and ring slot of an end marker are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  re_tag_t                                                      end_tag;
+  re_tag_t                                                       end_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -159,7 +177,7 @@ module tce_eq
       .end_done_ctx(end_done_ctx),
       .pack_busy   (pack_busy),
       .write_busy  (write_busy),
-      .flush_busy  (flush_busy),
+      .flush_busy  (flush_busy | ecc_busy),
       .ctx_dead    (ctx_dead),
       .ctx_epoch   (ctx_epoch),
       .busy        (busy)
@@ -211,23 +229,81 @@ module tce_eq
     end
   end
 
-  // Allocate at the scheduler, fill at the interpolator, free at the packers
+  // Allocate at the scheduler, fill at the interpolator, free at the packers.
+  // A slot whose segment had an uncorrectable RE stays allocated until its
+  // REC_ECC_DATA record is taken, so the record fields stay in slot_info_q and
+  // a blocked record port holds the scheduler instead of losing records.
+  assign ecc_hold = pack_slot_free && slot_ecc_q[pack_slot_idx]
+      && !ctx_dead[slot_info_q[pack_slot_idx].ctx]
+      && (ctx_epoch[slot_info_q[pack_slot_idx].ctx] == slot_info_q[pack_slot_idx].epoch);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_free_q  <= '1;
       slot_ready_q <= '0;
       slot_info_q  <= '0;
+      slot_ecc_q   <= '0;
+      slot_wait_q  <= '0;
     end else begin
       if (accept) begin
         slot_free_q[alloc_idx]  <= 1'b0;
         slot_ready_q[alloc_idx] <= 1'b0;
         slot_info_q[alloc_idx]  <= new_info;
+        slot_ecc_q[alloc_idx]   <= 1'b0;
       end
       if (interp_done) begin
         slot_ready_q[interp_slot] <= 1'b1;
       end
+      if (res_valid && res.erasure) begin
+        slot_ecc_q[res.tag.slot] <= 1'b1;
+      end
       if (pack_slot_free) begin
-        slot_free_q[pack_slot_idx] <= 1'b1;
+        if (ecc_hold) begin
+          slot_wait_q[pack_slot_idx] <= 1'b1;
+        end else begin
+          slot_free_q[pack_slot_idx] <= 1'b1;
+        end
+      end
+      if (ecc_rec_valid && ecc_rec_ready) begin
+        slot_wait_q[ecc_slot] <= 1'b0;
+        slot_free_q[ecc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Queue the held slots in the order their segments finished
+  tce_fifo #(
+      .T    (slot_idx_t),
+      .DEPTH(NUM_SLOTS)
+  ) u_ecc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (ecc_hold),
+      .in_ready (ecc_push_ready),
+      .in_data  (pack_slot_idx),
+      .out_valid(ecc_valid),
+      .out_ready(ecc_rec_ready),
+      .out_data (ecc_slot),
+      .count    (ecc_count)
+  );
+
+  assign ecc_rec_valid = ecc_valid;
+  assign ecc_rec_event = '{
+          code: REC_ECC_DATA,
+          ctx: slot_info_q[ecc_slot].ctx,
+          slot: slot_info_q[ecc_slot].slot_num,
+          all_users: 1'b0,
+          user: slot_info_q[ecc_slot].owner,
+          sym: slot_info_q[ecc_slot].sym,
+          count: 32'd1
+      };
+
+  always_comb begin
+    ecc_busy = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (slot_wait_q[i]) begin
+        ecc_busy[slot_info_q[i].ctx] = 1'b1;
       end
     end
   end
@@ -507,19 +583,48 @@ module tce_eq
   );
 
   // Share the record port, keeping an offered record until it is taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_flush_q <= 1'b0;
+  always_comb begin
+    if (hold_q) begin
+      pick = held_q;
+    end else if (abort_rec_valid) begin
+      pick = SOURCE_ABORT;
+    end else if (ecc_rec_valid) begin
+      pick = SOURCE_ECC;
     end else begin
-      hold_flush_q <= pick_flush && flush_rec_valid && !rec_ready;
+      pick = SOURCE_FLUSH;
     end
   end
 
-  assign pick_flush      = hold_flush_q || !abort_rec_valid;
-  assign rec_valid       = pick_flush ? flush_rec_valid : abort_rec_valid;
-  assign rec_event       = pick_flush ? flush_rec_event : abort_rec_event;
-  assign flush_rec_ready = pick_flush && rec_ready;
-  assign abort_rec_ready = !pick_flush && rec_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      held_q <= SOURCE_ABORT;
+    end else begin
+      hold_q <= rec_valid && !rec_ready;
+      held_q <= pick;
+    end
+  end
+
+  always_comb begin
+    unique case (pick)
+      SOURCE_ABORT: begin
+        rec_valid = abort_rec_valid;
+        rec_event = abort_rec_event;
+      end
+      SOURCE_ECC: begin
+        rec_valid = ecc_rec_valid;
+        rec_event = ecc_rec_event;
+      end
+      default: begin
+        rec_valid = flush_rec_valid;
+        rec_event = flush_rec_event;
+      end
+    endcase
+  end
+
+  assign abort_rec_ready = (pick == SOURCE_ABORT) && rec_ready;
+  assign ecc_rec_ready   = (pick == SOURCE_ECC) && rec_ready;
+  assign flush_rec_ready = (pick == SOURCE_FLUSH) && rec_ready;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -535,6 +640,20 @@ module tce_eq
   prep_matches_slots_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(prep_count) <= NUM_SLOTS && 32'(job_count) <= 4);
+
+  ecc_fifo_has_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_hold |-> ecc_push_ready);
+
+  ecc_waits_are_queued_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ecc_count) == 32'($countones(
+      slot_wait_q
+  )));
+
+  rec_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_event
+  ));
 
   tags_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_count) + 32'(res_count) <= CREDITS);

@@ -437,6 +437,7 @@ module tb_eq;
   // --------------------------------------------------------------------------
   beat_s  expected         [int] [$];
   count_s expected_counts  [$];
+  count_s expected_ecc     [$];
   int     expected_sat = 0;
   int     sat_seen = 0;
   int     checked_keys     [$];
@@ -531,6 +532,18 @@ module tb_eq;
           code[l] = noise_code(m, ex);
         end
         fallback = r0.fallback || r1.fallback;
+        // A segment with an uncorrectable RE gives one record for its owner
+        for (int k = 0; k < n_re; k++) begin
+          if (s.erased[t][sc_first+k]) begin
+            count_s c;
+            c.slot  = s.slot_num;
+            c.user  = lead;
+            c.sym   = t;
+            c.count = 1;
+            expected_ecc.push_back(c);
+            break;
+          end
+        end
         // Equalize each RE and hand the lanes to the users
         for (int k = 0; k < n_re; k++) begin
           int      sc;
@@ -633,6 +646,7 @@ module tb_eq;
   int beats_seen = 0;
   int closes_seen = 0;
   int records_seen = 0;
+  int ecc_seen = 0;
   int releases_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -986,11 +1000,30 @@ module tb_eq;
         if (!flushed_count.exists(u)) flushed_count[u] = 0;
         if (!aborted_count.exists(u)) aborted_count[u] = 0;
         if (rec_event.code == REC_COUNT_FLUSHED) flushed_count[u] += int'(rec_event.count);
-        else aborted_count[u] += int'(rec_event.count);
+        else if (rec_event.code == REC_COUNT_ABORTED) aborted_count[u] += int'(rec_event.count);
         if (rec_event.code == REC_COUNT_FLUSHED && !flushed_sym.exists(u))
           flushed_sym[u] = int'(rec_event.sym);
       end
-      if (rec_event.code != REC_COUNT_ABORTED
+      if (rec_event.code == REC_ECC_DATA) begin
+        foreach (expected_ecc[i]) begin
+          if (!found && expected_ecc[i].slot == int'(rec_event.slot)
+              && expected_ecc[i].user == int'(rec_event.user)
+              && expected_ecc[i].sym == int'(rec_event.sym) && rec_event.count == 32'd1) begin
+            expected_ecc.delete(i);
+            ecc_seen++;
+            found = 1;
+            break;
+          end
+        end
+        if (!found) begin
+          fail($sformatf(
+               "unexpected REC_ECC_DATA record slot %0d user %0d sym %0d",
+               rec_event.slot,
+               rec_event.user,
+               rec_event.sym
+               ));
+        end
+      end else if (rec_event.code != REC_COUNT_ABORTED
           && !(rec_event.code == REC_COUNT_FLUSHED && int'(rec_event.slot) == flushed_slot)) begin
         fail("record code");
       end
@@ -1055,6 +1088,7 @@ module tb_eq;
     ring_reads.delete();
     expected.delete();
     expected_counts.delete();
+    expected_ecc.delete();
     open_count.delete();
     closed_key.delete();
     scn_list.delete();
@@ -1270,6 +1304,18 @@ module tb_eq;
     for (int i = expected_counts.size() - 1; i >= 0; i--) begin
       if (expected_counts[i].slot == flushed_slot) expected_counts.delete(i);
     end
+    for (int i = expected_ecc.size() - 1; i >= 0; i--) begin
+      if (expected_ecc[i].slot == flushed_slot) expected_ecc.delete(i);
+    end
+    if (expected_ecc.size() != 0) begin
+      fail($sformatf(
+           "%0d REC_ECC_DATA records missing, first user %0d sym %0d",
+           expected_ecc.size(),
+           expected_ecc[0].user,
+           expected_ecc[0].sym
+           ));
+    end
+    $display("[%0d] %0d REC_ECC_DATA records checked", cycle, ecc_seen);
     if (expected_counts.size() != 0) begin
       fail($sformatf(
            "%0d count records missing, first user %0d sym %0d count %0d",
