@@ -91,10 +91,13 @@ module tce_eq_flush
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0][      PRB_W:0] own_first_q;
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                valid_q;
   logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                owner_q;
+  sc_t        [  NUM_CTX-1:0][MAX_USERS-1:0]                first_sc_q;
+  sc_t        [  NUM_CTX-1:0][MAX_USERS-1:0]                stop_sc_q;
   left_t      [MAX_USERS-1:0]                               accept_add;
 
-  // Find the owned PRBs of every user in two register steps. A context's
-  // users change only when it is loaded, long before its first data symbol.
+  // Find the owned subcarriers of every user in three register steps. A
+  // context's users change only when it is loaded, long before its first
+  // data symbol.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       precede_q   <= '0;
@@ -103,6 +106,8 @@ module tce_eq_flush
       own_first_q <= '0;
       valid_q     <= '0;
       owner_q     <= '0;
+      first_sc_q  <= '0;
+      stop_sc_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         for (int u = 0; u < MAX_USERS; u++) begin
@@ -126,6 +131,8 @@ module tce_eq_flush
           first = bound_max(bounds);
           own_first_q[c][u] <= first;
           owner_q[c][u] <= valid_q[c][u] && (first < end_q[c][u]);
+          first_sc_q[c][u] <= sc_t'(own_first_q[c][u]) * sc_t'(SC_PER_PRB);
+          stop_sc_q[c][u] <= sc_t'(end_q[c][u]) * sc_t'(SC_PER_PRB);
         end
       end
     end
@@ -137,10 +144,8 @@ module tce_eq_flush
       sc_t first;
       sc_t stop;
       sc_t count;
-      first = sc_t'(own_first_q[accept_ctx][u]) * sc_t'(SC_PER_PRB);
-      stop = (sc_t'(ctx_cfg[accept_ctx].users[u].prb_start)
-          + sc_t'(ctx_cfg[accept_ctx].users[u].prb_count)) * sc_t'(SC_PER_PRB);
-      stop = (stop < accept_num_sc) ? stop : accept_num_sc;
+      first = first_sc_q[accept_ctx][u];
+      stop = (stop_sc_q[accept_ctx][u] < accept_num_sc) ? stop_sc_q[accept_ctx][u] : accept_num_sc;
       count = stop - first;
       accept_add[u] = '0;
       if (owner_q[accept_ctx][u] && (accept_sym >= ctx_cfg[accept_ctx].users[u].sym_first)

@@ -37,6 +37,7 @@ module tce_eq_interp
   typedef enum logic [1:0] {
     RD_IDLE,
     RD_SECOND,
+    RD_WAIT,
     RD_CAPTURE
   } read_state_e;
 
@@ -50,6 +51,7 @@ module tce_eq_interp
   /* verilator lint_off UNUSEDSIGNAL */
   prep_job_t                                  job_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       read0_q;
   logic                                       capture0_q;
   wt_word_t                                   rec0_q;
   // The phase steps are taken from the first record alone
@@ -165,9 +167,10 @@ module tce_eq_interp
     return code_t'(value);
   endfunction
 
-  // Read the next pair once the step that last needs the first record is
-  // under way. Its data then lands after that step has taken its operands.
-  assign read_room = !run_q || (step_q >= step_t'(NV_STEP - 1));
+  // Read the next pair once the step two ahead of the last that needs the
+  // first record is under way. The store answers two cycles after a read, so
+  // the data then lands after that step has taken its operands.
+  assign read_room = !run_q || (step_q >= step_t'(NV_STEP - 2));
   assign rd_valid  = ((read_state_q == RD_IDLE) && job_valid && read_room)
       || (read_state_q == RD_SECOND);
   assign job_ready = (read_state_q == RD_IDLE) && read_room && rd_ready;
@@ -181,22 +184,25 @@ module tce_eq_interp
     if (!rst_n) begin
       read_state_q <= RD_IDLE;
       job_q        <= '0;
+      read0_q      <= 1'b0;
       capture0_q   <= 1'b0;
     end else begin
-      capture0_q <= 1'b0;
+      read0_q    <= 1'b0;
+      capture0_q <= read0_q;
       unique case (read_state_q)
         RD_IDLE: begin
           if (job_valid && job_ready) begin
             job_q        <= job;
-            capture0_q   <= 1'b1;
+            read0_q      <= 1'b1;
             read_state_q <= RD_SECOND;
           end
         end
         RD_SECOND: begin
           if (rd_ready) begin
-            read_state_q <= RD_CAPTURE;
+            read_state_q <= RD_WAIT;
           end
         end
+        RD_WAIT: read_state_q <= RD_CAPTURE;
         RD_CAPTURE: read_state_q <= RD_IDLE;
         default:    read_state_q <= RD_IDLE;
       endcase

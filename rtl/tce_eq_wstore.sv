@@ -31,6 +31,10 @@ module tce_eq_wstore
   localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
   localparam int unsigned WIDTH = $bits(wt_word_t);
   localparam int unsigned COUNT_W = SEG_W + 1;
+  localparam int unsigned BANK_WORDS = 128;
+  localparam int unsigned WORD_W = $clog2(BANK_WORDS);
+  localparam int unsigned BANKS = (DEPTH + BANK_WORDS - 1) / BANK_WORDS;
+  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   logic                                                       write;
   logic                                                       ram_en;
@@ -38,7 +42,15 @@ module tce_eq_wstore
   logic     [RAM_ADDR_W-1:0]                                  wr_addr;
   logic     [RAM_ADDR_W-1:0]                                  rd_addr;
   wt_word_t                                                   wr_word;
-  logic     [     WIDTH-1:0]                                  ram_rdata;
+  logic     [    BANK_W-1:0]                                  ram_bank;
+  logic     [    WORD_W-1:0]                                  ram_word;
+  logic     [     BANKS-1:0]                                  bank_en_q;
+  logic     [     BANKS-1:0]                                  bank_we_q;
+  logic     [     BANKS-1:0][        WORD_W-1:0]              bank_word_q;
+  wt_word_t                                                   wdata_q;
+  logic     [    BANK_W-1:0]                                  rd_bank_q;
+  logic     [    BANK_W-1:0]                                  out_bank_q;
+  logic     [     BANKS-1:0][         WIDTH-1:0]              bank_rdata;
   epoch_t   [   NUM_CTX-1:0]                                  epoch_q;
   logic     [   NUM_CTX-1:0][MAX_PILOT_SYMS-1:0][COUNT_W-1:0] count_q;
 
@@ -71,19 +83,54 @@ module tce_eq_wstore
   assign ram_en   = (wt_rec_valid && wt_rec_ready) ? write : rd_valid;
   assign ram_addr = (wt_rec_valid && wt_rec_ready) ? wr_addr : rd_addr;
 
-  tce_ram_sp #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (write),
-      .addr (ram_addr),
-      .wdata(wr_word),
-      .rdata(ram_rdata)
-  );
+  assign ram_bank = BANK_W'(ram_addr >> WORD_W);
+  assign ram_word = WORD_W'(ram_addr);
 
-  assign rd_data = wt_word_t'(ram_rdata);
+  // Register the port in front of the banks, with the word address once per
+  // bank. Each copy loads only for accesses to its own bank, so synthesis
+  // keeps the copies apart. A single address drove every macro of the store
+  // and, unbuffered before placement, took about 6.7 ns.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_en_q <= '0;
+      bank_we_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        bank_en_q[b] <= ram_en && (ram_bank == BANK_W'(b));
+        bank_we_q[b] <= write && (ram_bank == BANK_W'(b));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (ram_en && (ram_bank == BANK_W'(b))) begin
+        bank_word_q[b] <= ram_word;
+      end
+    end
+    if (write) begin
+      wdata_q <= wr_word;
+    end
+    rd_bank_q  <= ram_bank;
+    out_bank_q <= rd_bank_q;
+  end
+
+  // Store banks
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    tce_ram_sp #(
+        .WIDTH(WIDTH),
+        .DEPTH(BANK_WORDS)
+    ) u_ram (
+        .clk  (clk),
+        .en   (bank_en_q[b]),
+        .we   (bank_we_q[b]),
+        .addr (bank_word_q[b]),
+        .wdata(wdata_q),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  assign rd_data = wt_word_t'(bank_rdata[out_bank_q]);
 
   // Track the segments written for each context and pilot index
   always_ff @(posedge clk or negedge rst_n) begin
