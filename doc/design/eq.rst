@@ -16,7 +16,8 @@ The unit is split into these modules:
    * - Module
      - Function
    * - tce_eq
-     - Segment slots, the FIFOs between the stages, ring slot release
+     - Segment slots, the FIFOs between the stages, ring slot release,
+       REC_ECC_DATA records and the record port
    * - tce_eq_ctx
      - Flushed contexts, the count of queued data symbols and busy
    * - tce_eq_sched
@@ -79,7 +80,8 @@ The ports are those of the tce_eq instance in tce_top.
      - Equalized output stream
    * - rec_valid, rec_ready, rec_event
      - out
-     - Count records (REC_COUNT_ABORTED)
+     - Count records (REC_COUNT_ABORTED, REC_COUNT_FLUSHED) and
+       REC_ECC_DATA fault records
    * - sat_event
      - out
      - High in a cycle with a saturated output component
@@ -98,8 +100,12 @@ and the fallback flag, and a layer-missing bit that is set when any layer_fault
 bit of the record is set. The entry is not stored because the segment table
 gives it again. wt_rec_ready is high whenever the
 unit is out of reset, and a write takes the RAM port ahead of a pending read. At
-273 PRBs the RAM holds 1,352 words of 1,189 bits (1.6 Mbit) in a tce_ram_sp,
-which maps it to macros.
+273 PRBs the store holds 1,352 words of 1,189 bits (1.6 Mbit) in eleven
+banks of 128 words, each a tce_ram_sp that maps it to macros. The port is
+registered in front of the banks, with one copy of the word address for
+each bank, because a single address driving every macro of the store could
+not be timed before placement. Read data therefore returns two cycles after
+a read is granted.
 
 For each context and pilot index, the unit keeps the number one above the
 highest segment index written since the context was loaded. Because records
@@ -209,10 +215,11 @@ takes the four weights of one layer at four antennas in each of eight steps
 (their real and imaginary parts on the eight multipliers), and the four noise
 variances in the ninth step. A step passes through three register stages
 (alignment, product, sum), and its four weights are written into the
-segment's slot as they leave. R0 of the next segment is read during the last
-two steps. The interpolator finishes one segment every 10 cycles, and a
-segment's weights and noise codes are in its slot 15 cycles after the
-interpolator takes it.
+segment's slot as they leave. R0 of the next segment is read three steps
+before the end and R1 in the step after, so both land after the steps that
+use the current records. The interpolator finishes one segment every 10
+cycles, and a segment's weights and noise codes are in its slot 16 cycles
+after the interpolator takes it.
 
 Noise scale
 -----------
@@ -233,6 +240,9 @@ Antennas above the build's count are zero. For each layer l:
 
 1. acc = sum over a of W[l][a] y[a], as an exact complex product and sum of
    integers (36 bits a component). W is used as stored, without conjugation.
+   Each complex product is formed on three multipliers of 16 by 17 bits,
+   as yr (wr + wi) minus wi (yr + yi) for the real part and yr (wr + wi)
+   plus wr (yi - yr) for the imaginary part, which gives the same integers.
 2. The value in Q3.13 is acc x 2^(w_exp - 2), where w_exp is the interpolated
    weight exponent. With s = 2 - w_exp, a positive s drops s bits by the
    rounding rule, and a negative s shifts left by -s. The result is saturated
@@ -370,11 +380,21 @@ each context, data symbol and owner the unit keeps an open count of samples
   the scheduler commits it, which can be before or after the symbol's end
   marker reaches the packers.
 
+The counts are not held as counters. Each symbol row of 16 owners is written
+once into each of three 1R1W RAMs of 32 rows by 240 bits: the received
+samples when the symbol is queued, the aborted counts when the scheduler
+commits them, and the carried lanes when the symbol's end marker reaches the
+packers. The carried lanes of the symbol that the packers are on add up in
+one register per context and owner until then. The total of each owner over
+the context's symbols is kept in a register.
+
 The counts of a symbol reach zero once its end marker has passed and its
 aborted counts are committed. On ctx_flush[c] the counts of context c stop
-changing, and the unit walks them owner by owner in ascending user order,
-one symbol a cycle (224 cycles for a context, plus the time each record
-waits at the port). For each owner with a nonzero total it sends one
+changing. The unit then reads the 14 symbol rows of the context, one a
+cycle, to find each owner's lowest symbol with samples left, and offers the
+owners' records in ascending user order, one owner a cycle (about 32 cycles
+for a context, plus the time each record waits at the port). Two flushed
+contexts are walked one after the other. For each owner with a nonzero total it sends one
 REC_COUNT_FLUSHED record with the context's slot, the total over the
 owner's symbols and the lowest symbol whose count is nonzero. This is the
 record that one event per owner and symbol would coalesce into. The counts
@@ -383,9 +403,19 @@ packer for their beat are discarded by the flush, so their REs stay in the
 flushed count. Every received RE of a
 queued data symbol is therefore carried by a lane, or counted once in a
 REC_COUNT_ABORTED or a REC_COUNT_FLUSHED record. Data symbols whose events
-tce_eq did not queue are counted by tce_ingress. Flushed and aborted records
-share the record port, and a record that is offered is held until it is
-taken.
+tce_eq did not queue are counted by tce_ingress.
+
+An RE whose ring response has an uncorrectable error on any antenna marks
+its segment. When the packers have taken the segment's last RE, one
+REC_ECC_DATA record is offered with the context's slot, the segment's owner
+and the data symbol, and count 1, and tce_ras coalesces it with other events
+of the same slot, user and code. The segment slot stays allocated until the
+record is taken, so a blocked record port holds the scheduler once all four
+slots wait, and no record is lost. A segment of a context that is dead or of
+another epoch when its last RE is packed gives no record.
+
+Aborted, REC_ECC_DATA and flushed records share the record port in that
+order of priority, and a record that is offered is held until it is taken.
 
 Flush
 -----
@@ -401,8 +431,9 @@ after the context has been reloaded.
 busy[c] is high while a symbol of context c is queued, being scheduled or in
 flight to the packers, while a beat of context c waits in the output queue or
 one of its packets is open, and for one cycle after a weight record of context
-c is written. After a flush, busy[c] stays high only while the context's
-REC_COUNT_FLUSHED records are being sent.
+c is written. It is also high while a REC_ECC_DATA record of context c
+waits. After a flush, busy[c] stays high only while the context's
+REC_COUNT_FLUSHED and REC_ECC_DATA records are being sent.
 
 Timing
 ------
@@ -410,7 +441,7 @@ Timing
 The datapath from a ring response to the packers is 12 cycles, a
 register stage in front of the packers adds one, and the beat register and
 the output queue add at least two more. The time interpolation of a segment
-takes 15 cycles, one segment every 10 cycles, and runs ahead of the reads of
+takes 16 cycles, one segment every 10 cycles, and runs ahead of the reads of
 the previous segment, with four segments in flight at most. The scheduler spends four cycles on a segment
 that it reads and three on one that it skips. Up to 24 ring reads are in
 flight, which covers a ring latency of about 8 cycles at full rate. With no
@@ -437,8 +468,8 @@ Verification
 ------------
 
 The testbench in dv/unit/eq drives random slots on both contexts against a
-model written from this page, which predicts every beat bit for bit and every
-count record. It also checks that busy is high while a data symbol event
+model written from this page, which predicts every beat bit for bit, every
+count record and every REC_ECC_DATA record. It also checks that busy is high while a data symbol event
 of the context has beats still to send. The ring, the segment table and the weight records come from
 testbench models with random latency, and every ready input can be stalled.
 
@@ -453,7 +484,8 @@ testbench models with random latency, and every ready input can be stalled.
    * - eq_mixed_shared
      - Users of 1 to 4 layers, two users sharing a segment
    * - eq_short_erasure
-     - Short symbols cut inside segments and beats, uncorrectable REs
+     - Short symbols cut inside segments and beats, uncorrectable REs and
+       their REC_ECC_DATA records
    * - eq_backpressure
      - Random stalls on m_axis_eq, the ring ports and the record port
    * - eq_causal
