@@ -353,7 +353,10 @@ as follows.
      - two bits in error
      - none kept
      - the RE is equalized with its stored bits, and every lane of it carries
-       noise scale 255 and the erasure flag
+       noise scale 255 and the erasure flag. The owner of the RE (see Sample
+       accounting) gets one REC_ECC_DATA record event with the data symbol in
+       its symbol field for each segment that holds such an RE, and the
+       events coalesce as for any fault record.
      - CNT_ECC_UNCORR
 
 A pilot RE that is replaced by zero is a fault of every user whose output
