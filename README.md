@@ -229,11 +229,10 @@ missed:
   not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
-- tce_solve, tce_eq, tce_ls and tce_stats have no synthesis figure. Their
-  flat runs with the area script were stopped at their time limit
-  (tce_solve at 58 minutes in the fine script at 8.9 GB), killed by the
-  kernel for lack of memory in ABC (tce_eq at 12.3 GB) or did not get a
-  synthesis slot on the shared machine (doc/synthesis.rst). The whole block
+- tce_solve, tce_ls and tce_stats have no synthesis figure. Their flat runs
+  with the area script were stopped at their time limit (tce_solve at 58
+  minutes in the fine script at 8.9 GB) or did not get a synthesis slot on
+  the shared machine (doc/synthesis.rst). The whole block
   has not been synthesized. The solver therefore does not show slack of zero or better at the
   slow corner, and by reading several of its engine stages chain three to
   five arithmetic steps.
@@ -319,8 +318,6 @@ the specification:
   slots and of its four queued bundles in flops (12,288 bits each), each
   indexed by a signal, where arrays over 4,096 bits belong behind the RAM
   wrappers.
-- One array over 4,096 bits sits in flops: the 448 open flushed-sample
-  counts of tce_eq_flush (6,720 bits, with several read ports).
 - The statistics unit's shared anchor module, the removal of the unused
   quality sums of tce_stats_timing, the register between the 16x16 products
   and the adds of the quality sums, and the split of tce_stats_resid and
