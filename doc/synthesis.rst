@@ -408,6 +408,12 @@ from a mapping that does not aim at timing.
      - not measured
      - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
        hierarchical, area script
+   * - tce_eq
+     - 543,016
+     - 227
+     - -5,168.9
+     - wt_rec input through the weight store's word address to 209 macros
+     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` on the unit files of 2c5d9c2
    * - tce_report
      - 45,822
      - 4
@@ -546,9 +552,6 @@ lowered priority on a machine shared with other builds. None gave a figure:
 
    * - Unit
      - Outcome
-   * - tce_eq
-     - Passed the memory check and the coarse script, and was stopped by the
-       run's 75-minute limit during ABC mapping
    * - tce_ls, tce_stats
      - Failed at elaboration, because tce_phase_trig, which both rotate
        through, was not read with a unit's own files
@@ -611,28 +614,78 @@ decodes the mirror word. tce_ras failed by 34.9 ps on the path from
 the rec_base input through the record address adder to the wr_req output.
 The address is now registered.
 
-``make synth SYN_TOP=tce_eq`` at 43c7d60 (hierarchical, speed script) gave
-no figure. It passed the coarse script in 18 minutes at 3.0 GB. ABC then
-spent 18 minutes on tce_eq_flush (245,990 gates in) and was stopped after
-24 minutes on tce_eq_interp (227,560 gates in), 60 minutes after the start.
-Each of the 448 open counts of tce_eq_flush (two contexts, 14 symbols and 16
-owners, 15 bits each) had two subtractors of its own, although the commit
-and the carried lane each hit one row or one entry a cycle. They now share
-one subtractor for each owner and one for the carried entry. tce_eq_interp
-aligned and interpolated all 64 weight parts of a segment at once, each with
-its own multiply, although each segment of a data symbol takes at least 12
-cycles to equalize. It now takes four complex weights a cycle on eight
-multipliers (doc/design/eq.rst gives the sizing).
+tce_eq is synthesized hierarchically with the speed script (``make synth
+SYN_TOP=tce_eq SYN_CORES=2``), so ABC maps each submodule alone. On the unit
+files of 2c5d9c2 the run took 30 minutes in Yosys at a peak of 2.2 GB and
+gave 543,016 cells and 227 macros, and it failed at the slow corner by
+5,168.9 ps:
 
-With both changes, ``make synth SYN_TOP=tce_eq SYNTH_HIERARCHICAL=0
-SYN_CORES=2 ABC_AREA=1`` at c186241 (flat, area script) still gave no
-figure. It passed the memory check and the coarse script in 18 minutes, and
-ABC, which maps the whole flat unit in one run, was killed by the kernel
-when the machine ran out of memory, after 23 minutes at 12.3 GB, while
-three other synthesis runs were active. The MAC array (128 products of 16 by
-16 bits) and the four segment slots of 1,024 weight bits each are still in
-that one ABC run. A hierarchical run, in which ABC maps each module alone,
-was not made again.
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path
+   * - tce_eq itself
+     - 26,425
+     - +543.6
+     - ctx_cfg input to the seg_rd_valid output
+   * - u_flush
+     - 91,004
+     - -94.1
+     - sym_event input to the open counts (open_q)
+   * - u_interp
+     - 37,814
+     - +765.8
+     - align1_q to prod_q
+   * - u_mac
+     - 291,552
+     - +913.5
+     - y1_q to prod2_q (a 16 by 16-bit product)
+   * - u_pack
+     - 36,874
+     - +1,074.7
+     - ctx_flush input to ctx_beats_q
+   * - u_res_fifo
+     - 20,080
+     - above +1,705.4
+     -
+   * - u_sched
+     - 14,291
+     - +726.6
+     - ctx_cfg input to new_info
+   * - u_wstore
+     - 24,976
+     - -5,168.9
+     - wt_rec input through the word address to addr_in of the store's
+       macros
+
+The weight store was one tce_ram_sp of 1,352 words by 1,189 bits, tiled
+from 209 fakeram7_128x64 macros, and a single unregistered address bit drove
+the address pins of all of them. Before placement that net has no buffer,
+and its driver took 6,690.7 ps. The store is now eleven banks of 128 words
+behind a registered port, with a copy of the word address for each bank that
+loads only for accesses to its own bank, so synthesis does not merge the
+copies. The open counts of tce_eq_flush failed by 94.1 ps on a path from the
+sym_event input through two multiplies by 12 to the open count registers.
+The owned subcarriers of every user are now registered ahead of it.
+
+Two earlier changes made the run fit. The 448 open flushed-sample counts of
+tce_eq_flush (6,720 bits) were flops with read-modify-write ports for the
+commit, the carried lanes and the walk. The yosys proxy put the module at
+147,000 gates before ABC, and an earlier run spent 18 minutes of ABC on it.
+Each symbol row is now written once into one of three 1R1W RAMs of 32 by 240
+bits (18 fakeregfile_32x46 macros), and the proxy gives 96,000 gates. The
+MAC array now forms each complex product on three multipliers of 16 by 17
+bits instead of four of 16 by 16 bits (96 products instead of 128), which
+takes the proxy of tce_eq_mac from 345,000 to 300,000 gates. The run above
+has the flushed-count change but not the three-multiplier MAC.
+
+The same run of 0dfc628, which has both fixes and the three-multiplier MAC,
+was still in ABC on tce_eq_mac after 40 minutes, on a machine with a load
+average near 50, when this page was last changed. The fixes of the two
+failing paths are therefore not shown by a figure yet.
 
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in
