@@ -409,11 +409,13 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
        hierarchical, area script
    * - tce_eq
-     - 543,016
+     - 508,453
      - 227
-     - -5,168.9
-     - wt_rec input through the weight store's word address to 209 macros
-     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` on the unit files of 2c5d9c2
+     - -130.7
+     - sym_event input through the received subcarrier count to the
+       flushed-sample totals (u_flush.open_q)
+     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at 0dfc628, hierarchical,
+       speed script
    * - tce_report
      - 45,822
      - 4
@@ -682,10 +684,14 @@ bits instead of four of 16 by 16 bits (96 products instead of 128), which
 takes the proxy of tce_eq_mac from 345,000 to 300,000 gates. The run above
 has the flushed-count change but not the three-multiplier MAC.
 
-The same run of 0dfc628, which has both fixes and the three-multiplier MAC,
-was still in ABC on tce_eq_mac after 40 minutes, on a machine with a load
-average near 50, when this page was last changed. The fixes of the two
-failing paths are therefore not shown by a figure yet.
+The same run at 0dfc628, which has both fixes and the three-multiplier MAC,
+took 64 minutes in Yosys at a peak of 2.0 GB on a machine with a load
+average near 50, and gave 508,453 cells and 227 macros. The weight store now
+meets with +1,061.4 ps and the MAC array (251,371 cells) with +821.1 ps. The
+unit still fails by 130.7 ps, on the path from the sym_event input through
+the received subcarrier count and the owner's samples to the open count
+totals (open_q) of tce_eq_flush. That input has the 813.6 ps budget of a
+unit run, and the worst path between flops meets with +616.1 ps.
 
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in

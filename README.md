@@ -254,12 +254,10 @@ missed:
   tce_fsmooth has never been synthesized, because its four DFT engines do
   not fit a unit run and the stock flow can neither map nor time the unit
   with the engines left out as black boxes (doc/synthesis.rst).
-- tce_eq failed by 5,168.9 ps at the slow corner in its unit run (543,016
-  cells and 227 macros, `make synth SYN_TOP=tce_eq` on the unit files of
-  2c5d9c2), because one weight store address drove 209 macros without a
-  buffer, and by 94.1 ps from the sym_event input to the flushed-sample
-  counts. Both paths are now registered and the unit runs pass, but the
-  synthesis run of the fix had not finished (doc/synthesis.rst).
+- tce_eq fails by 130.7 ps at the slow corner in its unit run (508,453
+  cells and 227 macros, `make synth SYN_TOP=tce_eq` at 0dfc628), on the
+  path from the sym_event input, with its 813.6 ps input budget, through the
+  received subcarrier count to the flushed-sample totals of tce_eq_flush.
 - Users of different timing offsets on one comb group leak into each other,
   because only the first user's ramp is taken off before despreading. The
   limit is specified against the shift spacing (doc/design/ls.rst), about
