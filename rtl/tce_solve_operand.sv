@@ -26,8 +26,6 @@ module tce_solve_operand
 );
 
   localparam int unsigned NA = CFG.num_antennas;
-  localparam logic signed [RAW_W-1:0] DEAD_DIAG = RAW_W'(1) <<< 31;
-  localparam int unsigned BASE_IN_W = 48;
 
   function automatic sexp_t range_max(input sexp_t [MAX_ANT-1:0] values, input int lo,
                                       input int hi);
@@ -48,48 +46,6 @@ module tce_solve_operand
     if (value <= 0) return '0;
     if (value > SHIFT_MAX) return 6'(SHIFT_MAX);
     return 6'(value);
-  endfunction
-
-  // Round a base value by n bits (left shift for n < 0) and limit it to the raw
-  // width. Every base value goes through this one rounder and is limited to the
-  // base width afterwards, which gives the same result as rounding to the base
-  // width directly.
-  function automatic logic signed [RAW_W-1:0] base_rnd(input logic signed [BASE_IN_W-1:0] value,
-                                                       input sum_exp_t n);
-    /* verilator no_inline_task */
-    logic        [          5:0] right;
-    logic        [          5:0] left;
-    logic signed [  BASE_IN_W:0] wide;
-    logic signed [BASE_IN_W-1:0] shifted;
-    logic        [BASE_IN_W-1:0] size;
-    logic signed [    RAW_W-1:0] hi;
-    hi = RAW_W'((64'sd1 <<< (RAW_W - 1)) - 64'sd1);
-    if (n >= 1) begin
-      right = (n > sum_exp_t'(BASE_IN_W)) ? 6'(BASE_IN_W) : 6'(n - sum_exp_t'(1));
-      wide = ((BASE_IN_W + 1)'(value) >>> right) + (BASE_IN_W + 1)'(1);
-      shifted = BASE_IN_W'(wide >>> 1);
-      if (n > sum_exp_t'(BASE_IN_W)) shifted = '0;
-    end else begin
-      size = value[BASE_IN_W-1] ? ~value : value;
-      left = (n < -sum_exp_t'(RAW_W)) ? 6'(RAW_W) : 6'(-n);
-      if (value == '0) shifted = '0;
-      else if (int'(bitlen(64'(size))) + int'(left) >= RAW_W)
-        return value[BASE_IN_W-1] ? -hi - RAW_W'(1) : hi;
-      else shifted = value <<< left;
-    end
-    if (shifted > BASE_IN_W'(hi)) return hi;
-    if (shifted < -BASE_IN_W'(hi) - BASE_IN_W'(1)) return -hi - RAW_W'(1);
-    return RAW_W'(shifted);
-  endfunction
-
-  // Limit a raw value to the base width
-  function automatic logic signed [RAW_W-1:0] base_sat(input logic signed [RAW_W-1:0] value);
-    /* verilator no_inline_task */
-    logic signed [RAW_W-1:0] hi;
-    hi = (RAW_W'(1) <<< (BASE_W - 1)) - RAW_W'(1);
-    if (value > hi) return hi;
-    if (value < -hi - RAW_W'(1)) return -hi - RAW_W'(1);
-    return value;
   endfunction
 
   logic mrc;
@@ -130,9 +86,7 @@ module tce_solve_operand
     int    j;
     int    k;
     int    h;
-    logic  pivot_dead;
     d = '0;
-    pivot_dead = 1'b0;
     j = int'(in_ctx.j);
     k = int'(in_ctx.k);
     h = int'(in_ctx.h);
@@ -152,71 +106,38 @@ module tce_solve_operand
         end
         d.conj = 1'b1;
         d.neg  = 1'b1;
-        // Column j of the loaded covariance or of the Gram matrix plus identity
+        // Column j of the loaded covariance or of the Gram matrix, rounded in the next stage
+        if (!in_ctx.fac) d.pre_shift = amount_of(int'(in_thread.kr));
+        else d.pre_shift = amount_of(int'(gram_exp) - 2 * int'(in_ctx.ea));
+        if (gram_exp <= 0) d.ident = RAW_W'(1) <<< (-int'(gram_exp));
+        else if (gram_exp == 1) d.ident = RAW_W'(1);
         for (int e = 0; e < MAX_ANT; e++) begin
-          logic signed [BASE_IN_W-1:0] re;
-          logic signed [BASE_IN_W-1:0] im;
-          sum_exp_t n;
-          craw_t rounded;
-          craw_t value;
+          logic signed [PRE_W-1:0] re;
+          logic signed [PRE_W-1:0] im;
           re = '0;
           im = '0;
-          value = '0;
-
-          // Select the value ahead of the rounder
           if (!in_ctx.fac) begin
-            n = sum_exp_t'(in_thread.kr);
             if (e == j) begin
               if (in_thread.irc) begin
                 int idx;
                 idx = 8 * j - (j * (j - 1)) / 2;
-                re  = (in_thread.cov[idx].re < 0) ? '0 : BASE_IN_W'(in_thread.cov[idx].re);
+                re  = (in_thread.cov[idx].re < 0) ? '0 : PRE_W'(in_thread.cov[idx].re);
               end else begin
-                re = BASE_IN_W'(in_thread.noise_mant);
+                re = PRE_W'(in_thread.noise_mant);
               end
-              re = re + BASE_IN_W'(in_thread.load);
+              re = re + PRE_W'(in_thread.load);
             end else if (e > j && in_thread.irc) begin
               int idx;
               idx = 8 * j - (j * (j - 1)) / 2 + (e - j);
-              re  = BASE_IN_W'(in_thread.cov[idx].re);
-              im  = -BASE_IN_W'(in_thread.cov[idx].im);
+              re  = PRE_W'(in_thread.cov[idx].re);
+              im  = -PRE_W'(in_thread.cov[idx].im);
             end
           end else begin
-            n  = sum_exp_t'(gram_exp) - 2 * sum_exp_t'(in_ctx.ea);
-            re = BASE_IN_W'(in_lo[e%CMUL_LANES].re);
-            im = BASE_IN_W'(in_lo[e%CMUL_LANES].im);
+            re = PRE_W'(in_lo[e%CMUL_LANES].re);
+            im = PRE_W'(in_lo[e%CMUL_LANES].im);
           end
-          rounded.re = base_rnd(re, n);
-          rounded.im = base_rnd(im, n);
-
-          // Limit the rounded value to the base width
-          if (!in_ctx.fac) begin
-            value.re = base_sat(rounded.re);
-            value.im = base_sat(rounded.im);
-          end else if (e < MAX_LAYERS) begin
-            if (!in_ctx.valid[e] || !in_ctx.valid[j]) begin
-              value.re = (e == j) ? DEAD_DIAG : '0;
-            end else if (mrc) begin
-              if (e == j) begin
-                value.re = base_sat(rounded.re);
-                if (in_ctx.bg == '0 || value.re < (RAW_W'(1) <<< PIVOT_MIN_LOG2)) begin
-                  value.re   = DEAD_DIAG;
-                  pivot_dead = 1'b1;
-                end
-              end
-            end else begin
-              logic signed [RAW_W-1:0] ident;
-              ident = '0;
-              if (e == j) begin
-                if (gram_exp <= 0) ident = RAW_W'(1) <<< (-int'(gram_exp));
-                else if (gram_exp == 1) ident = RAW_W'(1);
-              end
-              value.re = base_sat(rounded.re + ident);
-              value.im = base_sat(rounded.im);
-            end
-          end
-          if (e / CMUL_LANES == h) d.base[e%CMUL_LANES] = value;
-          d.raw[e] = (in_op == OP_BASE) ? value : d.raw[e];
+          d.pre[e][0] = PRE_W'(re);
+          d.pre[e][1] = im;
         end
       end
 
@@ -372,7 +293,6 @@ module tce_solve_operand
     out_ctl.ctx <= in_ctx;
     if ((in_op == OP_BASE || (in_op == OP_CHOL && in_first)) && in_ctx.fac) begin
       out_ctl.ctx.ex <= gram_exp;
-      if (pivot_dead) out_ctl.ctx.dead[in_ctx.j[1:0]] <= 1'b1;
     end
   end
 

@@ -17,6 +17,7 @@ package tce_solve_pkg;
   localparam int unsigned SEGS = 64;
   localparam int unsigned SEGS_W = 6;
   localparam int unsigned SHIFT_MAX = 40;
+  localparam int unsigned PRE_W = 42;
 
   // Pivot limits: 2^12 absolute and 2^-14 of the diagonal entry
   localparam int unsigned PIVOT_MIN_LOG2 = 12;
@@ -48,6 +49,10 @@ package tce_solve_pkg;
   localparam int unsigned W_WORDS = 16;
 
   typedef logic signed [SEXP_W-1:0] sexp_t;
+
+  // Rounding amount, limited ahead of the rounder to the range in which the
+  // result still depends on it
+  typedef logic signed [6:0] amount_t;
   typedef logic signed [SEXP_W+1:0] sum_exp_t;
 
   // Largest flagged value of a set
@@ -190,25 +195,28 @@ package tce_solve_pkg;
 
   // Operands and values carried down the engine pipeline
   typedef struct packed {
-    cman_t [CMUL_LANES-1:0]     x;
-    cman_t [CMUL_LANES-1:0]     y;
-    logic                       conj;
-    logic                       neg;
-    logic [CMUL_LANES-1:0][5:0] shift;
-    rhalf_t                     acc;
-    rhalf_t                     base;
-    craw_t [MAX_ANT-1:0]        raw;
-    sexp_t [MAX_ANT-1:0]        exps;
-    logic [MAX_ANT-1:0]         mask;
-    logic [REC_W-1:0]           recip;
-    logic [HALF_W-1:0]          half;
-    logic [2:0]                 entry;
-    mant_t                      nm;
-    sexp_t                      ne;
-    sexp_t                      g;
-    logic [5:0]                 sp;
-    logic                       pivot_ok;
-    logic [MAX_LAYERS-1:0][5:0] s1;
+    cman_t [CMUL_LANES-1:0]                    x;
+    cman_t [CMUL_LANES-1:0]                    y;
+    logic                                      conj;
+    logic                                      neg;
+    logic [CMUL_LANES-1:0][5:0]                shift;
+    rhalf_t                                    acc;
+    rhalf_t                                    base;
+    craw_t [MAX_ANT-1:0]                       raw;
+    sexp_t [MAX_ANT-1:0]                       exps;
+    logic [MAX_ANT-1:0]                        mask;
+    logic [REC_W-1:0]                          recip;
+    logic [HALF_W-1:0]                         half;
+    logic [2:0]                                entry;
+    mant_t                                     nm;
+    sexp_t                                     ne;
+    sexp_t                                     g;
+    logic [5:0]                                sp;
+    logic                                      pivot_ok;
+    logic [MAX_LAYERS-1:0][5:0]                s1;
+    logic signed [MAX_ANT-1:0][1:0][PRE_W-1:0] pre;
+    amount_t                                   pre_shift;
+    logic signed [RAW_W-1:0]                   ident;
   } alu_data_t;
 
   // Engines needed to start a segment every SEG_CYCLES with every candidate
@@ -321,14 +329,10 @@ package tce_solve_pkg;
     return RAW_W'(wide);
   endfunction
 
-  // Rounding amount, limited ahead of the rounder to the range in which the
-  // result still depends on it
-  typedef logic signed [6:0] amount_t;
-
   function automatic amount_t amount_of(input int n);
     /* verilator no_inline_task */
-    if (n > int'(SHIFT_MAX) + 1) return amount_t'(SHIFT_MAX + 1);
-    if (n < -int'(SHIFT_MAX) - 1) return -amount_t'(SHIFT_MAX + 1);
+    if (n > int'(PRE_W) + 1) return amount_t'(PRE_W + 1);
+    if (n < -int'(PRE_W) - 1) return -amount_t'(PRE_W + 1);
     return amount_t'(n);
   endfunction
 
@@ -354,6 +358,34 @@ package tce_solve_pkg;
     if (value == '0) return '0;
     if (int'(bitlen(64'(size))) + int'(left) >= RAW_W) return value[RAW_W-1] ? -hi - RAW_W'(1) : hi;
     return value <<< left;
+  endfunction
+
+  // Round a value of up to PRE_W bits by a limited amount and saturate it at
+  // the raw width. A raw value gives the same result as rnd_raw.
+  function automatic logic signed [RAW_W-1:0] rnd_pre(input logic signed [PRE_W-1:0] value,
+                                                      input amount_t n);
+    /* verilator no_inline_task */
+    logic signed [  PRE_W:0] wide;
+    logic signed [PRE_W-1:0] shifted;
+    logic        [PRE_W-1:0] size;
+    logic        [      5:0] right;
+    logic        [      5:0] left;
+    logic signed [RAW_W-1:0] hi;
+    hi = RAW_W'((64'sd1 <<< (RAW_W - 1)) - 64'sd1);
+    right = (n >= amount_t'(1)) ? 6'(n - amount_t'(1)) : '0;
+    left = (n <= amount_t'(0)) ? 6'(-n) : '0;
+    if (n > amount_t'(PRE_W)) return '0;
+    if (n >= amount_t'(1)) begin
+      wide = ((PRE_W + 1)'(value) >>> right) + (PRE_W + 1)'(1);
+      shifted = PRE_W'(wide >>> 1);
+      if (shifted > PRE_W'(hi)) return hi;
+      if (shifted < -PRE_W'(hi) - PRE_W'(1)) return -hi - RAW_W'(1);
+      return RAW_W'(shifted);
+    end
+    size = value[PRE_W-1] ? ~value : value;
+    if (value == '0) return '0;
+    if (int'(bitlen(64'(size))) + int'(left) >= RAW_W) return value[PRE_W-1] ? -hi - RAW_W'(1) : hi;
+    return RAW_W'(value) <<< left;
   endfunction
 
   // Limit a raw value to a signed width

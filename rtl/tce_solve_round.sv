@@ -21,6 +21,8 @@ module tce_solve_round
     output logic                  out_sat
 );
 
+  localparam logic signed [RAW_W-1:0] DEAD_DIAG = RAW_W'(1) <<< 31;
+
   alu_ctl_t                        c3_q;
   alu_data_t                       d3_q;
 
@@ -96,19 +98,55 @@ module tce_solve_round
   // component, because the flow does not share the shifters of separate branches.
   always_ff @(posedge clk) begin
     mword_t word;
-    logic   saturated;
+    logic saturated;
+    logic base_op;
+    logic pivot_dead;
+    craw_t [MAX_ANT-1:0] base;
+    int j;
     word = '0;
+    base = '0;
+    pivot_dead = 1'b0;
+    j = int'(c3_q.ctx.j);
     saturated = c3_q.op == OP_RNDW && clamp3_q;
+    base_op = c3_q.op == OP_BASE || c3_q.op == OP_CHOL;
     for (int e = 0; e < MAX_ANT; e++) begin
-      int n;
+      amount_t n;
+      logic signed [1:0][PRE_W-1:0] value;
       craw_t rounded;
       cman_t limited;
-      if (c3_q.op == OP_PIVOT) n = int'(sp3_q);
-      else if (c3_q.op == OP_NV && e < MAX_LAYERS) n = int'(s13_q[e%MAX_LAYERS]);
-      else n = int'(g3_q) - int'(d3_q.exps[e]);
-      rounded.re = rnd_raw(d3_q.raw[e].re, amount_of(n));
-      rounded.im = rnd_raw(d3_q.raw[e].im, amount_of(n));
+
+      // Select the value and the amount ahead of the rounder
+      if (base_op) n = d3_q.pre_shift;
+      else if (c3_q.op == OP_PIVOT) n = amount_of(int'(sp3_q));
+      else if (c3_q.op == OP_NV && e < MAX_LAYERS) n = amount_of(int'(s13_q[e%MAX_LAYERS]));
+      else n = amount_of(int'(g3_q) - int'(d3_q.exps[e]));
+      if (base_op) value = d3_q.pre[e];
+      else value = {PRE_W'(d3_q.raw[e].im), PRE_W'(d3_q.raw[e].re)};
+      rounded.re = rnd_pre(value[0], n);
+      rounded.im = rnd_pre(value[1], n);
       limited = cman_lim(rounded);
+
+      // Limit a base value to the base width
+      if (!c3_q.ctx.fac) begin
+        base[e].re = lim(rounded.re, BASE_W);
+        base[e].im = lim(rounded.im, BASE_W);
+      end else if (e < MAX_LAYERS) begin
+        if (!c3_q.ctx.valid[e%MAX_LAYERS] || !c3_q.ctx.valid[j%MAX_LAYERS]) begin
+          base[e].re = (e == j) ? DEAD_DIAG : '0;
+        end else if (c3_q.ctx.cand == 2'(CAND_MRC)) begin
+          if (e == j) begin
+            base[e].re = lim(rounded.re, BASE_W);
+            if (c3_q.ctx.bg == '0 || base[e].re < (RAW_W'(1) <<< PIVOT_MIN_LOG2)) begin
+              base[e].re = DEAD_DIAG;
+              pivot_dead = 1'b1;
+            end
+          end
+        end else begin
+          base[e].re = lim(rounded.re + ((e == j) ? d3_q.ident : '0), BASE_W);
+          base[e].im = lim(rounded.im, BASE_W);
+        end
+      end
+
       unique case (c3_q.op)
         OP_PIVOT, OP_ROWFIN, OP_RNDA, OP_RNDZ, OP_RNDV: begin
           if (d3_q.mask[e]) word[e] = limited;
@@ -165,9 +203,16 @@ module tce_solve_round
       end
     endcase
     out_word <= word;
-    out_sat <= saturated;
-    out_ctl <= c3_q;
+    out_sat  <= saturated;
+    out_ctl  <= c3_q;
     out_data <= d3_q;
+    if (base_op) begin
+      for (int e = 0; e < CMUL_LANES; e++) out_data.base[e] <= base[CMUL_LANES*int'(c3_q.ctx.h)+e];
+    end
+    if (c3_q.op == OP_BASE) out_data.raw <= base;
+    if (base_op && (c3_q.op == OP_BASE || c3_q.first) && c3_q.ctx.fac && pivot_dead) begin
+      out_ctl.ctx.dead[c3_q.ctx.j[1:0]] <= 1'b1;
+    end
     out_data.g <= g3_q;
     out_data.sp <= sp3_q;
     out_data.pivot_ok <= pivot_ok3_q;
