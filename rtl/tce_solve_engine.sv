@@ -115,35 +115,36 @@ module tce_solve_engine
   // --------------------------------------------------------------------------
   // Memories
   // --------------------------------------------------------------------------
-  logic                   a_we;
-  logic                   b_we;
-  logic                   lo_we;
-  logic                   hi_we;
-  logic        [A_AW-1:0] a_wr_addr;
-  logic        [B_AW-1:0] b_wr_addr;
-  logic        [W_AW-1:0] w_wr_addr;
-  mword_t                 a_rd;
-  mword_t                 b_rd;
-  mword_t                 b_wr_data;
-  rhalf_t                 lo_rd;
-  rhalf_t                 hi_rd;
-  thread_in_t             in_rd;
+  logic                  a_we;
+  logic                  b_we;
+  logic                  lo_we;
+  logic                  hi_we;
+  logic       [A_AW-1:0] a_wr_addr;
+  logic       [B_AW-1:0] b_wr_addr;
+  logic       [W_AW-1:0] w_wr_addr;
+  mword_t                a_rd;
+  mword_t                b_rd;
+  mword_t                b_wr_data;
+  rhalf_t                lo_rd;
+  rhalf_t                hi_rd;
+  thread_in_t            in_rd;
 
-  logic                   alu_valid;
-  op_e                    alu_op;
-  slot_idx_t              alu_slot;
+  logic                  alu_valid;
+  op_e                   alu_op;
+  slot_idx_t             alu_slot;
   // Only the result fields of the context come back from the datapath
   /* verilator lint_off UNUSEDSIGNAL */
-  thread_ctx_t            alu_ctx;
+  pipe_ctx_t             alu_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   alu_lo_we;
-  logic                   alu_hi_we;
-  rhalf_t                 alu_lo;
-  rhalf_t                 alu_hi;
-  mword_t                 alu_word;
-  logic                   alu_fail;
-  logic                   alu_res;
-  res_word_t              alu_res_word;
+  exp_wr_t               alu_exp;
+  logic                  alu_lo_we;
+  logic                  alu_hi_we;
+  rhalf_t                alu_lo;
+  rhalf_t                alu_hi;
+  mword_t                alu_word;
+  logic                  alu_fail;
+  logic                  alu_res;
+  res_word_t             alu_res_word;
 
   tce_ram_1r1w #(
       .WIDTH($bits(mword_t)),
@@ -264,6 +265,7 @@ module tce_solve_engine
       .out_op      (alu_op),
       .out_slot    (alu_slot),
       .out_ctx     (alu_ctx),
+      .out_exp     (alu_exp),
       .out_lo_we   (alu_lo_we),
       .out_hi_we   (alu_hi_we),
       .out_lo      (alu_lo),
@@ -408,18 +410,30 @@ module tce_solve_engine
         ctx_q[alu_slot].fail   <= alu_ctx.fail;
         ctx_q[alu_slot].sat    <= alu_ctx.sat;
         ctx_q[alu_slot].ex     <= alu_ctx.ex;
-        ctx_q[alu_slot].el     <= alu_ctx.el;
-        ctx_q[alu_slot].ekr    <= alu_ctx.ekr;
-        ctx_q[alu_slot].ekm    <= alu_ctx.ekm;
-        ctx_q[alu_slot].ea     <= alu_ctx.ea;
-        ctx_q[alu_slot].ez     <= alu_ctx.ez;
-        ctx_q[alu_slot].ev     <= alu_ctx.ev;
         ctx_q[alu_slot].ew     <= alu_ctx.ew;
         ctx_q[alu_slot].smax   <= alu_ctx.smax;
         ctx_q[alu_slot].snz    <= alu_ctx.snz;
         ctx_q[alu_slot].sp     <= alu_ctx.sp;
         ctx_q[alu_slot].diag   <= alu_ctx.diag;
         ctx_q[alu_slot].bg     <= alu_ctx.bg;
+      end
+
+      // Write the exponent of an operation to its own slot and entry
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alu_valid && alu_slot == slot_idx_t'(s)) begin
+          for (int e = 0; e < MAX_ANT; e++) begin
+            if (alu_ctx.j == 3'(e)) begin
+              if (alu_exp.el) ctx_q[s].el[e] <= alu_exp.value;
+              if (alu_exp.ek && !alu_ctx.fac) ctx_q[s].ekr[e] <= alu_exp.value;
+              if (alu_exp.ek && alu_ctx.fac && e < MAX_LAYERS) begin
+                ctx_q[s].ekm[e%MAX_LAYERS] <= alu_exp.value;
+              end
+            end
+          end
+          if (alu_exp.ea) ctx_q[s].ea <= alu_exp.value;
+          if (alu_exp.ez) ctx_q[s].ez <= alu_exp.value;
+          if (alu_exp.ev) ctx_q[s].ev <= alu_exp.value;
+        end
       end
 
       // Start a thread in a free slot

@@ -290,7 +290,7 @@ module tce_solve_operand
     out_ctl.first <= in_first;
     out_ctl.last <= in_last;
     out_ctl.slot <= in_slot;
-    out_ctl.ctx <= in_ctx;
+    out_ctl.ctx <= pipe_of(in_ctx);
     if ((in_op == OP_BASE || (in_op == OP_CHOL && in_first)) && in_ctx.fac) begin
       out_ctl.ctx.ex <= gram_exp;
     end

@@ -163,6 +163,65 @@ package tce_solve_pkg;
     logic [5:0]             bg;
   } thread_ctx_t;
 
+  // Context fields that the pipeline stages read after the operand stage
+  typedef struct packed {
+    logic                  active;
+    logic [1:0]            cand;
+    seg_idx_t              seg;
+    logic [MAX_LAYERS-1:0] valid;
+    logic [MAX_LAYERS-1:0] dead;
+    logic                  fac;
+    logic [2:0]            j;
+    logic [2:0]            k;
+    logic                  h;
+    logic                  fail;
+    logic                  sat;
+    sexp_t                 ex;
+    sexp_t                 ew;
+    sexp_t                 smax;
+    logic                  snz;
+    logic [5:0]            sp;
+    logic [BASE_W-1:0]     diag;
+    logic [5:0]            bg;
+  } pipe_ctx_t;
+
+  // Exponent written back by an operation, to the entry j of its context
+  typedef struct packed {
+    logic  el;
+    logic  ek;
+    logic  ea;
+    logic  ez;
+    logic  ev;
+    sexp_t value;
+  } exp_wr_t;
+
+  // Only the pipeline fields are taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pipe_ctx_t pipe_of(input thread_ctx_t ctx);
+    /* verilator no_inline_task */
+    pipe_ctx_t result;
+    result.active = ctx.active;
+    result.cand = ctx.cand;
+    result.seg = ctx.seg;
+    result.valid = ctx.valid;
+    result.dead = ctx.dead;
+    result.fac = ctx.fac;
+    result.j = ctx.j;
+    result.k = ctx.k;
+    result.h = ctx.h;
+    result.fail = ctx.fail;
+    result.sat = ctx.sat;
+    result.ex = ctx.ex;
+    result.ew = ctx.ew;
+    result.smax = ctx.smax;
+    result.snz = ctx.snz;
+    result.sp = ctx.sp;
+    result.diag = ctx.diag;
+    result.bg = ctx.bg;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Result word from a thread to the segment table
   typedef struct packed {
     seg_idx_t                  seg;
@@ -186,11 +245,11 @@ package tce_solve_pkg;
 
   // Operation carried down the engine pipeline
   typedef struct packed {
-    op_e         op;
-    logic        first;
-    logic        last;
-    slot_idx_t   slot;
-    thread_ctx_t ctx;
+    op_e       op;
+    logic      first;
+    logic      last;
+    slot_idx_t slot;
+    pipe_ctx_t ctx;
   } alu_ctl_t;
 
   // Operands and values carried down the engine pipeline

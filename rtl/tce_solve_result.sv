@@ -3,26 +3,27 @@ module tce_solve_result
   import tce_pkg::*;
   import tce_solve_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      in_valid,
-    input  alu_ctl_t                  in_ctl,
-    input  alu_data_t                 in_data,
-    input  craw_t       [MAX_ANT-1:0] in_raw,
-    input  mword_t                    in_word,
-    input  logic                      in_sat,
-    output logic                      out_valid,
-    output op_e                       out_op,
-    output slot_idx_t                 out_slot,
-    output thread_ctx_t               out_ctx,
-    output logic                      out_lo_we,
-    output logic                      out_hi_we,
-    output rhalf_t                    out_lo,
-    output rhalf_t                    out_hi,
-    output mword_t                    out_word,
-    output logic                      out_fail,
-    output logic                      out_res,
-    output res_word_t                 out_res_word
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    in_valid,
+    input  alu_ctl_t                in_ctl,
+    input  alu_data_t               in_data,
+    input  craw_t     [MAX_ANT-1:0] in_raw,
+    input  mword_t                  in_word,
+    input  logic                    in_sat,
+    output logic                    out_valid,
+    output op_e                     out_op,
+    output slot_idx_t               out_slot,
+    output pipe_ctx_t               out_ctx,
+    output exp_wr_t                 out_exp,
+    output logic                    out_lo_we,
+    output logic                    out_hi_we,
+    output rhalf_t                  out_lo,
+    output rhalf_t                  out_hi,
+    output mword_t                  out_word,
+    output logic                    out_fail,
+    output logic                    out_res,
+    output res_word_t               out_res_word
 );
 
   alu_ctl_t                        c7_q;
@@ -104,7 +105,7 @@ module tce_solve_result
   // Results
   // --------------------------------------------------------------------------
   always_comb begin
-    thread_ctx_t ctx;
+    pipe_ctx_t ctx;
     int j;
     int g;
     int f;
@@ -131,6 +132,7 @@ module tce_solve_result
     end
 
     ctx = c7_q.ctx;
+    out_exp = '0;
     j = int'(c7_q.ctx.j);
     out_valid = in_valid;
     out_op = c7_q.op;
@@ -189,18 +191,28 @@ module tce_solve_result
         for (int e = 0; e < MAX_ANT; e++) begin
           if (d7_q.mask[e]) word[e] = cman_lim(rounded[e]);
         end
-        out_word  = word;
-        ctx.el[j] = sexp_t'(g);
+        out_word = word;
+        out_exp.el = 1'b1;
+        out_exp.value = sexp_t'(g);
         if (g > (int'(ctx.ex) >>> 1)) out_fail = 1'b1;
       end
       OP_ROWFIN: begin
         ek = sexp_t'(int'(d7_q.g) + 1 - int'(d7_q.half) - (int'(ctx.ex) >>> 1));
-        if (ctx.fac) ctx.ekm[j%MAX_LAYERS] = ek;
-        else ctx.ekr[j] = ek;
+        out_exp.ek = 1'b1;
+        out_exp.value = ek;
       end
-      OP_RNDA: ctx.ea = d7_q.g;
-      OP_RNDZ: ctx.ez = d7_q.g;
-      OP_RNDV: ctx.ev = d7_q.g;
+      OP_RNDA: begin
+        out_exp.ea = 1'b1;
+        out_exp.value = d7_q.g;
+      end
+      OP_RNDZ: begin
+        out_exp.ez = 1'b1;
+        out_exp.value = d7_q.g;
+      end
+      OP_RNDV: begin
+        out_exp.ev = 1'b1;
+        out_exp.value = d7_q.g;
+      end
       OP_RNDW: begin
         ctx.ew  = d7_q.g;
         ctx.sat = ctx.sat || sat7_q;
