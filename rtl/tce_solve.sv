@@ -104,10 +104,12 @@ module tce_solve
   // --------------------------------------------------------------------------
   // Front end and dispatch
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FE_IDLE,
     FE_PREP,
-    FE_DISPATCH
+    FE_DISPATCH,
+    FE_LOAD,
+    FE_START
   } fe_state_e;
 
   fe_state_e                   fe_state_q;
@@ -164,10 +166,30 @@ module tce_solve
     end
   end
 
-  logic dispatch;
-  thread_ctx_t start_ctx;
+  logic              dispatch;
+  thread_ctx_t       start_ctx;
 
-  assign dispatch = fe_state_q == FE_DISPATCH && slot_found;
+  eng_t              fe_eng_q;
+  slot_idx_t         fe_slot_q;
+  logic        [3:0] fe_entry_q;
+  in_word_t          fe_word;
+
+  assign dispatch = fe_state_q == FE_START;
+
+  // Form the thread input word being loaded: a covariance column or a channel row
+  always_comb begin
+    int j;
+    j = int'(fe_entry_q[2:0]);
+    fe_word = '0;
+    for (int e = 0; e < MAX_ANT; e++) begin
+      if (!fe_entry_q[3]) begin
+        if (e >= j) fe_word[e] = fe_thread[CAND_MRC].cov[8*j-(j*(j-1))/2+(e-j)];
+      end else begin
+        fe_word[e].re = 24'(fe_thread[CAND_MRC].hn[fe_entry_q[1:0]][e].re);
+        fe_word[e].im = 24'(fe_thread[CAND_MRC].hn[fe_entry_q[1:0]][e].im);
+      end
+    end
+  end
 
   always_comb begin
     logic pass;
@@ -182,6 +204,11 @@ module tce_solve
     start_ctx.ex = pass ? fe_frame[fe_cand_q[0]] : '0;
     start_ctx.eh = fe_thread[CAND_MRC].chan_exp;
     for (int a = 0; a < MAX_ANT; a++) start_ctx.ekr[a] = pass ? '0 : sexp_t'(-16);
+    start_ctx.irc = fe_thread[fe_cand_q].irc;
+    start_ctx.load = fe_thread[fe_cand_q].load;
+    start_ctx.kr = fe_thread[fe_cand_q].kr;
+    start_ctx.noise_mant = fe_thread[fe_cand_q].noise_mant;
+    start_ctx.noise_exp = fe_thread[fe_cand_q].noise_exp;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,6 +220,9 @@ module tce_solve
       fe_mode_q <= MODE_MRC;
       fe_ctx_q <= '0;
       fe_valid_q <= '0;
+      fe_eng_q <= '0;
+      fe_slot_q <= '0;
+      fe_entry_q <= '0;
       tail_q <= '0;
     end else begin
       alive_q <= 1'b1;
@@ -215,14 +245,27 @@ module tce_solve
           if (fe_wait_q == '0) fe_state_q <= FE_DISPATCH;
           else fe_wait_q <= fe_wait_q - 2'd1;
         end
+        // Take a free slot and load its thread input, one word a cycle
         FE_DISPATCH: begin
-          if (dispatch) begin
-            if (fe_cand_q == 2'(CAND_MRC)) begin
-              fe_state_q <= FE_IDLE;
-              tail_q <= tail_q + seg_idx_t'(1);
-            end else begin
-              fe_cand_q <= fe_cand_q + 2'd1;
-            end
+          if (slot_found) begin
+            fe_eng_q   <= slot_eng;
+            fe_slot_q  <= slot_idx;
+            fe_entry_q <= (fe_cand_q == 2'(CAND_MRC)) ? 4'(IN_ROW) : '0;
+            fe_state_q <= FE_LOAD;
+          end
+        end
+        FE_LOAD: begin
+          if (fe_entry_q == 4'(IN_ROW + MAX_LAYERS - 1)) fe_state_q <= FE_START;
+          else if (fe_entry_q == 4'(CFG.num_antennas - 1)) fe_entry_q <= 4'(IN_ROW);
+          else fe_entry_q <= fe_entry_q + 4'd1;
+        end
+        FE_START: begin
+          if (fe_cand_q == 2'(CAND_MRC)) begin
+            fe_state_q <= FE_IDLE;
+            tail_q <= tail_q + seg_idx_t'(1);
+          end else begin
+            fe_state_q <= FE_DISPATCH;
+            fe_cand_q  <= fe_cand_q + 2'd1;
           end
         end
         default: fe_state_q <= FE_IDLE;
@@ -244,10 +287,12 @@ module tce_solve
     ) u_engine (
         .clk       (clk),
         .rst_n     (rst_n),
-        .start     (dispatch && slot_eng == eng_t'(e)),
-        .start_slot(slot_idx),
+        .start     (dispatch && fe_eng_q == eng_t'(e)),
+        .start_slot(fe_slot_q),
         .start_ctx (start_ctx),
-        .start_in  (fe_thread[fe_cand_q]),
+        .in_we     (fe_state_q == FE_LOAD && fe_eng_q == eng_t'(e)),
+        .in_entry  (fe_entry_q),
+        .in_word   (fe_word),
         .free      (eng_free[e]),
         .res_valid (res_valid[e]),
         .res_ready (res_ready[e]),

@@ -18,10 +18,7 @@ module tce_solve_alu
     input  mword_t                   in_b,
     input  rhalf_t                   in_lo,
     input  rhalf_t                   in_hi,
-    // The channel exponent of the thread input is taken from the context
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  thread_in_t               in_thread,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  in_word_t                 in_thread,
     input  logic        [ REC_W-1:0] in_recip,
     input  logic        [HALF_W-1:0] in_half,
     // Pivot to the reciprocal square root

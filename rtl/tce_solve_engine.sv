@@ -10,7 +10,9 @@ module tce_solve_engine
     input  logic                    start,
     input  slot_idx_t               start_slot,
     input  thread_ctx_t             start_ctx,
-    input  thread_in_t              start_in,
+    input  logic                    in_we,
+    input  logic        [      3:0] in_entry,
+    input  in_word_t                in_word,
     output logic        [SLOTS-1:0] free,
     output logic                    res_valid,
     input  logic                    res_ready,
@@ -70,6 +72,7 @@ module tce_solve_engine
   logic [A_AW-1:0] a_rd_addr;
   logic [B_AW-1:0] b_rd_addr;
   logic [W_AW-1:0] w_rd_addr;
+  logic [SLOT_IDX_W+3:0] in_rd_addr;
 
   // Read words of the operation in turn, one case for each RAM
   always_comb begin
@@ -107,44 +110,47 @@ module tce_solve_engine
       default: w_idx = W_SUM;
     endcase
 
-    a_rd_addr = A_AW'(int'(turn_q) * A_WORDS + a_idx);
-    b_rd_addr = B_AW'(int'(turn_q) * B_WORDS + b_idx);
-    w_rd_addr = W_AW'(int'(turn_q) * W_WORDS + w_idx);
+    // Covariance column j for a factor of Rn, channel row j otherwise
+    in_rd_addr = {turn_q, (op0 == OP_BASE || op0 == OP_CHOL) ? 1'b0 : 1'b1, ctx0.j};
+
+    a_rd_addr  = A_AW'(int'(turn_q) * A_WORDS + a_idx);
+    b_rd_addr  = B_AW'(int'(turn_q) * B_WORDS + b_idx);
+    w_rd_addr  = W_AW'(int'(turn_q) * W_WORDS + w_idx);
   end
 
   // --------------------------------------------------------------------------
   // Memories
   // --------------------------------------------------------------------------
-  logic                  a_we;
-  logic                  b_we;
-  logic                  lo_we;
-  logic                  hi_we;
-  logic       [A_AW-1:0] a_wr_addr;
-  logic       [B_AW-1:0] b_wr_addr;
-  logic       [W_AW-1:0] w_wr_addr;
-  mword_t                a_rd;
-  mword_t                b_rd;
-  mword_t                b_wr_data;
-  rhalf_t                lo_rd;
-  rhalf_t                hi_rd;
-  thread_in_t            in_rd;
+  logic                 a_we;
+  logic                 b_we;
+  logic                 lo_we;
+  logic                 hi_we;
+  logic      [A_AW-1:0] a_wr_addr;
+  logic      [B_AW-1:0] b_wr_addr;
+  logic      [W_AW-1:0] w_wr_addr;
+  mword_t               a_rd;
+  mword_t               b_rd;
+  mword_t               b_wr_data;
+  rhalf_t               lo_rd;
+  rhalf_t               hi_rd;
+  in_word_t             in_rd;
 
-  logic                  alu_valid;
-  op_e                   alu_op;
-  slot_idx_t             alu_slot;
+  logic                 alu_valid;
+  op_e                  alu_op;
+  slot_idx_t            alu_slot;
   // Only the result fields of the context come back from the datapath
   /* verilator lint_off UNUSEDSIGNAL */
-  pipe_ctx_t             alu_ctx;
+  pipe_ctx_t            alu_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  exp_wr_t               alu_exp;
-  logic                  alu_lo_we;
-  logic                  alu_hi_we;
-  rhalf_t                alu_lo;
-  rhalf_t                alu_hi;
-  mword_t                alu_word;
-  logic                  alu_fail;
-  logic                  alu_res;
-  res_word_t             alu_res_word;
+  exp_wr_t              alu_exp;
+  logic                 alu_lo_we;
+  logic                 alu_hi_we;
+  rhalf_t               alu_lo;
+  rhalf_t               alu_hi;
+  mword_t               alu_word;
+  logic                 alu_fail;
+  logic                 alu_res;
+  res_word_t            alu_res_word;
 
   tce_ram_1r1w #(
       .WIDTH($bits(mword_t)),
@@ -199,15 +205,15 @@ module tce_solve_engine
   );
 
   tce_ram_1r1w #(
-      .WIDTH($bits(thread_in_t)),
-      .DEPTH(SLOTS)
+      .WIDTH($bits(in_word_t)),
+      .DEPTH(SLOTS * IN_WORDS)
   ) u_ram_in (
       .clk    (clk),
-      .wr_en  (start),
-      .wr_addr(start_slot),
-      .wr_data(start_in),
+      .wr_en  (in_we),
+      .wr_addr({start_slot, in_entry}),
+      .wr_data(in_word),
       .rd_en  (issue0),
-      .rd_addr(turn_q),
+      .rd_addr(in_rd_addr),
       .rd_data(in_rd)
   );
 

@@ -15,10 +15,7 @@ module tce_solve_operand
     input  mword_t                   in_b,
     input  rhalf_t                   in_lo,
     input  rhalf_t                   in_hi,
-    // The channel exponent of the thread input is taken from the context
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  thread_in_t               in_thread,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  in_word_t                 in_thread,
     input  logic        [ REC_W-1:0] in_recip,
     input  logic        [HALF_W-1:0] in_half,
     output alu_ctl_t                 out_ctl,
@@ -94,8 +91,8 @@ module tce_solve_operand
     d.half = in_half;
     d.raw = {in_hi, in_lo};
     d.acc = in_ctx.h ? in_hi : in_lo;
-    d.nm = in_thread.noise_mant;
-    d.ne = in_thread.noise_exp;
+    d.nm = in_ctx.noise_mant;
+    d.ne = in_ctx.noise_exp;
 
     unique case (in_op)
       OP_BASE, OP_CHOL: begin
@@ -107,7 +104,7 @@ module tce_solve_operand
         d.conj = 1'b1;
         d.neg  = 1'b1;
         // Column j of the loaded covariance or of the Gram matrix, rounded in the next stage
-        if (!in_ctx.fac) d.pre_shift = amount_of(int'(in_thread.kr));
+        if (!in_ctx.fac) d.pre_shift = amount_of(int'(in_ctx.kr));
         else d.pre_shift = amount_of(int'(gram_exp) - 2 * int'(in_ctx.ea));
         if (gram_exp <= 0) d.ident = RAW_W'(1) <<< (-int'(gram_exp));
         else if (gram_exp == 1) d.ident = RAW_W'(1);
@@ -118,19 +115,15 @@ module tce_solve_operand
           im = '0;
           if (!in_ctx.fac) begin
             if (e == j) begin
-              if (in_thread.irc) begin
-                int idx;
-                idx = 8 * j - (j * (j - 1)) / 2;
-                re  = (in_thread.cov[idx].re < 0) ? '0 : PRE_W'(in_thread.cov[idx].re);
+              if (in_ctx.irc) begin
+                re = (in_thread[e].re < 0) ? '0 : PRE_W'(in_thread[e].re);
               end else begin
-                re = PRE_W'(in_thread.noise_mant);
+                re = PRE_W'(in_ctx.noise_mant);
               end
-              re = re + PRE_W'(in_thread.load);
-            end else if (e > j && in_thread.irc) begin
-              int idx;
-              idx = 8 * j - (j * (j - 1)) / 2 + (e - j);
-              re  = PRE_W'(in_thread.cov[idx].re);
-              im  = -PRE_W'(in_thread.cov[idx].im);
+              re = re + PRE_W'(in_ctx.load);
+            end else if (e > j && in_ctx.irc) begin
+              re = PRE_W'(in_thread[e].re);
+              im = -PRE_W'(in_thread[e].im);
             end
           end else begin
             re = PRE_W'(in_lo[e%CMUL_LANES].re);
@@ -180,7 +173,7 @@ module tce_solve_operand
       OP_DOTA: begin
         for (int e = 0; e < CMUL_LANES; e++) begin
           d.x[e] = in_b[CMUL_LANES*h+e];
-          d.y[e] = in_thread.hn[j][CMUL_LANES*h+e];
+          d.y[e] = in_chan(in_thread[CMUL_LANES*h+e]);
         end
         d.acc = (k >= CMUL_LANES) ? in_hi : in_lo;
         d.entry = 3'(k);
@@ -190,7 +183,7 @@ module tce_solve_operand
 
       OP_AMRC: begin
         for (int e = 0; e < MAX_ANT; e++) begin
-          d.raw[e] = craw_of(in_thread.hn[j][e]);
+          d.raw[e] = craw_of(in_chan(in_thread[e]));
           d.raw[e].re = d.raw[e].re <<< 16;
           d.raw[e].im = d.raw[e].im <<< 16;
           d.exps[e] = sexp_t'(int'(in_ctx.eh) - 16);

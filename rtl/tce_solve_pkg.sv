@@ -132,6 +132,20 @@ package tce_solve_pkg;
     sexp_t                               chan_exp;
   } thread_in_t;
 
+  // Thread input words of a slot: covariance columns, then channel rows
+  localparam int unsigned IN_WORDS = 16;
+  localparam int unsigned IN_ROW = 8;
+
+  typedef cplx24_t [MAX_ANT-1:0] in_word_t;
+
+  function automatic cman_t in_chan(input cplx24_t value);
+    /* verilator no_inline_task */
+    cman_t result;
+    result.re = MAN_W'(value.re);
+    result.im = MAN_W'(value.im);
+    return result;
+  endfunction
+
   // Thread context, read at each turn of its slot
   typedef struct packed {
     logic                   active;
@@ -161,6 +175,11 @@ package tce_solve_pkg;
     logic [5:0]             sp;
     logic [BASE_W-1:0]      diag;
     logic [5:0]             bg;
+    logic                   irc;
+    logic [LOAD_W-1:0]      load;
+    sexp_t                  kr;
+    mant_t                  noise_mant;
+    sexp_t                  noise_exp;
   } thread_ctx_t;
 
   // Context fields that the pipeline stages read after the operand stage
