@@ -524,26 +524,56 @@ most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
-all) has no figure yet, so the solver meeting 2,712 ps at the slow corner is
-not shown. Its run is ``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0
-SYN_CORES=2 ABC_AREA=1``, flat, because a hierarchical run goes through
-SHARE. At 61d1074 that run read and canonicalized the design in 7 minutes
-into a checkpoint of 318 MB, passed the memory check and the coarse script
-after 38 minutes, and was stopped after 58 minutes in the first OPT_EXPR
-pass of the fine script, at 8.9 GB, because it could not have reached ABC
-within its 80-minute limit. Nearly all of the unit is the twelve engine
-datapaths, which the front end elaborates twelve times. In each engine the
-rounding stage built a separate 64-bit rounder for every operation that
-rounds a component, up to six for one component, because ``-noshare`` keeps
-the flow from sharing operators across branches. The leading-one count
-walked a 64-step chain after forming the magnitude, and the maxima of a set
-were eight-step compare chains, so those stages were also likely to be the
-longest paths. Each component is now rounded once and limited to the width
-of its operation afterwards, the leading-one count smears the ones
-complement of a value, and the maxima are found in a tree of pairs. The
-whole unit has not been synthesized with these changes. A run of tce_solve_engine alone (``SYN_TOP=tce_solve_engine``
-with the other solver files in ``TCE_EXTRA_FILES``) waited 55 minutes for a
-synthesis slot on the shared machine and was withdrawn before it started.
+all) has no figure of the whole unit, so the solver meeting 2,712 ps at the
+slow corner is not shown. Its run is ``make synth SYN_TOP=tce_solve
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``, in which syn/merge_copies.tcl
+maps the twelve engine copies as one module. At a8e6caa that run read and
+merged the design in 6.5 minutes and was killed by the kernel after 29.6
+minutes in the synthesis script, in the first OPT pass of the fine script
+at a peak of 3.6 GB, while the shared machine had run out of memory (10 MB
+available at a load of 52, beside five other synthesis runs).
+
+An engine is still far larger than the architecture allows, which is about
+the size of its 16 real multipliers twice over (roughly 60,000 cells). The
+table gives the cells that a quick Yosys run of tce_solve_engine alone hands
+to ABC (``synth -top tce_solve_engine -flatten -noabc -noshare`` after
+read_slang of the solver files with ``-DSYNTHESIS``, then ``stat``). This is a
+proxy to compare versions, not a flow figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Change
+     - Proxy cells
+   * - 5c30f96
+     - before the changes below
+     - 319,876
+   * - f78ebb4
+     - one rounder a component in the operand and result stages, one adder
+       a mac lane
+     - 271,575
+   * - 543766d
+     - base values rounded in the round stage, only the read context fields
+       carried down the pipeline, thread input loaded and read by word
+     - 240,970
+
+Run alone by the same proxy at bb69b3e, the operand stage held 74,424 cells,
+the mac stage with the multipliers 64,186, the round stage 48,566, the
+result stage 41,430 and the reciprocal square root 13,712. The base
+rounders of the operand stage (about 26,000) and the selection of the thread
+input by column and row (about 14,000) were removed after that. What remains
+around the multipliers is mostly the selection of operands and rounding
+amounts for each operation, the leading-one counts and set maxima of the
+round and result stages, about 21,000 flops of pipeline copies and thread
+state, and the result queue of eight words of 367 bits.
+
+A run of the engine alone (``make synth SYN_TOP=tce_solve_engine
+SYNTH_HIERARCHICAL=0 ABC_AREA=1`` on the unit files of bb69b3e, which
+syn/config.mk reads through ``TCE_NEEDS_tce_solve_engine``) spent 51.7
+minutes in Yosys at a peak of 5.2 GB and then failed when the kernel killed
+ABC (status 9) in the same shortage of memory, so it gave no figure either.
+A run of the engine at 543766d was queued and withdrawn for lack of time.
 
 The other units were run alone and flat at d250970 (``make synth
 SYN_TOP=<unit> SYNTH_HIERARCHICAL=0 SYN_CORES=2``), one after the other at a

@@ -89,7 +89,18 @@ An engine pipeline has eight stages: context and memory read, operand
 selection and leading-one count, the maximum of a set, rounding to
 mantissas, the products, the aligned sums, the maximum of the results, and
 the final rounding with the write-back. No stage holds both a multiply and
-an add, and no carry-propagate add is wider than 40 bits.
+an add, and no carry-propagate add is wider than 43 bits (the rounding of a
+loaded diagonal).
+
+Each component has one rounder in the rounding stage and one in the final
+stage, and each lane has one adder in the sums stage. The rounding stage
+also rounds the covariance or Gram entries of a factor column, and the
+final stage rounds the scaled column and the noise values. The amount of
+every rounder is selected and limited to seven bits in the stage before
+it. The pipeline carries the position of the thread, its flags and the few
+values that the later stages read (pipe_ctx_t). An operation that forms an
+exponent hands back only that value, and the engine writes it on a compare
+of the slot and entry with their own indices.
 
 The work of one four-layer MMSE-IRC segment at eight antennas, with its
 three candidates, is given below. A complex multiply-add is counted where the
@@ -129,10 +140,20 @@ The matrix state of the segments in flight is far above 4,096 bits, so it
 is held in RAM wrappers (tce_ram_1r1w) in each engine: the factor columns,
 An, Zn and Vn (RAM A, 256 words of 288 bits), the inverse rows and a second
 copy of An (RAM B, 128 words of 288 bits), the raw sums (two halves of 128
-words of 320 bits) and the thread inputs (8 words). The weights, candidate
-status and tags of the segment table are held in RAM wrappers too. Only the
-thread context (position in the program, exponents and flags) and the
-reciprocal square roots are held in flops, each under 4,096 bits an engine.
+words of 320 bits) and the thread inputs (128 words of 384 bits). The
+weights, candidate status and tags of the segment table are held in RAM
+wrappers too. Only the thread context (position in the program, exponents,
+flags and the loading, shift and noise of its input) and the reciprocal
+square roots are held in flops, each under 4,096 bits an engine.
+
+The thread input of a slot is 16 words: the covariance columns (entries 0
+to 7, column j holding the entries j to 7 of the upper triangle) and the
+channel rows of the layers (entries 8 to 11). The front end writes them
+into the engine one word a cycle after it has taken the slot, the MRC
+candidate only the channel rows, and then starts the thread. A pass
+candidate thus takes one cycle per antenna plus six to start, and the MRC
+candidate six. A turn reads column j for a factor of Rn and row j
+otherwise.
 The results of each candidate go over a shared bus, one word a cycle, to the
 weight and status memories of the segment table, and weight records leave
 in the order the segment records arrived.

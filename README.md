@@ -166,8 +166,8 @@ from the runs of a full `.ci/run` of commit 2ddd30e. doc/verification.rst gives 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,654 cycles, no input back-pressure | `make test` (run `full_load`) |
-| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,654 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,706 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,709 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,756 cycles | `make test` (run `dft_full`) |
 | Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 47,245 cycles | `make test` (run `dft_full_4port`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,059 cycles | `make test` (run `dft_single`) |
@@ -193,7 +193,7 @@ from the runs of a full `.ci/run` of commit 2ddd30e. doc/verification.rst gives 
 | Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 52.5 cycles a segment, 46.6 when every segment retries, 40.1 on the MRC fallback | `make test` (run `solve_seed1`) |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 54.0 cycles a segment, 49.9 when every segment retries, 43.6 on the MRC fallback | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | no unit finished; the detailed routing of tce_ras was killed for lack of memory and started again | `make pnr PNR_TOP=tce_ras CORE_UTILIZATION=15` on the RTL of 5c30f96 |
@@ -230,12 +230,18 @@ missed:
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
 - tce_solve, tce_ls and tce_stats have no synthesis figure. Their flat runs
-  with the area script were stopped at their time limit (tce_solve at 58
-  minutes in the fine script at 8.9 GB) or did not get a synthesis slot on
-  the shared machine (doc/synthesis.rst). The whole block
+  with the area script were killed by the kernel when the shared machine ran
+  out of memory (tce_solve at 3.6 GB in the fine script, and its engine
+  alone in ABC) or did not get a synthesis slot on the shared machine
+  (doc/synthesis.rst). The whole block
   has not been synthesized. The solver therefore does not show slack of zero or better at the
   slow corner, and by reading several of its engine stages chain three to
   five arithmetic steps.
+- A solver engine is still far larger than its 16 real multipliers allow:
+  240,970 cells go to ABC by the Yosys proxy against an aim of about
+  60,000. Operand and rounding-amount selection per operation, the
+  leading-one counts and set maxima, and the pipeline copies make up most
+  of it (doc/synthesis.rst).
 - tce_ls has no synthesis figure. Its flat run at 5c30f96 was killed by the
   kernel for lack of memory as it handed the netlist to ABC, and the
   hierarchical run of the resized unit (`make synth SYN_TOP=tce_ls
