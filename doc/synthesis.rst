@@ -527,11 +527,11 @@ The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
 all) has no figure of the whole unit, so the solver meeting 2,712 ps at the
 slow corner is not shown. Its run is ``make synth SYN_TOP=tce_solve
 SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``, in which syn/merge_copies.tcl
-maps the twelve engine copies as one module. At a8e6caa that run read and
-merged the design in 6.5 minutes and was killed by the kernel after 29.6
-minutes in the synthesis script, in the first OPT pass of the fine script
-at a peak of 3.6 GB, while the shared machine had run out of memory (10 MB
-available at a load of 52, beside five other synthesis runs).
+maps the twelve engine copies as one module. On the unit files of 106b65a
+that run read and merged the design in 6.5 minutes and was killed by the
+kernel after 29.6 minutes in the synthesis script, in an OPT pass at a peak
+of 3.6 GB, while the shared machine had run out of memory (10 MB available
+at a load of 52).
 
 An engine is still far larger than the architecture allows, which is about
 the size of its 16 real multipliers twice over (roughly 60,000 cells). The
@@ -553,16 +553,21 @@ proxy to compare versions, not a flow figure.
      - one rounder a component in the operand and result stages, one adder
        a mac lane
      - 271,575
-   * - 543766d
+   * - bb69b3e
+     - rounding amounts limited to seven bits ahead of the rounders
+     - 269,198
+   * - 64724aa
      - base values rounded in the round stage, only the read context fields
        carried down the pipeline, thread input loaded and read by word
      - 240,970
 
 Run alone by the same proxy at bb69b3e, the operand stage held 74,424 cells,
 the mac stage with the multipliers 64,186, the round stage 48,566, the
-result stage 41,430 and the reciprocal square root 13,712. The base
-rounders of the operand stage (about 26,000) and the selection of the thread
-input by column and row (about 14,000) were removed after that. What remains
+result stage 41,430 and the reciprocal square root 13,712. Taken out of a
+copy of the operand stage, its base rounders accounted for 26,314 cells and
+the selection of the thread input by column and row for another 13,707.
+Both were replaced after that, by the rounders of the round stage and by the
+thread words, which took 28,228 cells off the engine. What remains
 around the multipliers is mostly the selection of operands and rounding
 amounts for each operation, the leading-one counts and set maxima of the
 round and result stages, about 21,000 flops of pipeline copies and thread
@@ -573,7 +578,7 @@ SYNTH_HIERARCHICAL=0 ABC_AREA=1`` on the unit files of bb69b3e, which
 syn/config.mk reads through ``TCE_NEEDS_tce_solve_engine``) spent 51.7
 minutes in Yosys at a peak of 5.2 GB and then failed when the kernel killed
 ABC (status 9) in the same shortage of memory, so it gave no figure either.
-A run of the engine at 543766d was queued and withdrawn for lack of time.
+A run of the engine at 64724aa was queued and withdrawn for lack of time.
 
 The other units were run alone and flat at d250970 (``make synth
 SYN_TOP=<unit> SYNTH_HIERARCHICAL=0 SYN_CORES=2``), one after the other at a

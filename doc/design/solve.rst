@@ -146,9 +146,9 @@ wrappers too. Only the thread context (position in the program, exponents,
 flags and the loading, shift and noise of its input) and the reciprocal
 square roots are held in flops, each under 4,096 bits an engine.
 
-The thread input of a slot is 16 words: the covariance columns (entries 0
-to 7, column j holding the entries j to 7 of the upper triangle) and the
-channel rows of the layers (entries 8 to 11). The front end writes them
+A slot has 16 words of thread input, of which 12 are used: the covariance
+columns (entries 0 to 7, column j holding the entries j to 7 of the upper
+triangle) and the channel rows of the layers (entries 8 to 11). The front end writes them
 into the engine one word a cycle after it has taken the slot, the MRC
 candidate only the channel rows, and then starts the thread. A pass
 candidate thus takes one cycle per antenna plus six to start, and the MRC
