@@ -624,10 +624,12 @@ unmapped gates of the measurement instance.
 
 The resized unit was run hierarchically with the area script (``make synth
 SYN_TOP=tce_ls SYN_CORES=2 ABC_AREA=1`` on the design files of a36171e),
-because ABC then maps each kept module alone. After 14 minutes it had passed
-elaboration, the memory check, the coarse and fine scripts and the
-flip-flop mapping at 4.4 GB, and it was in the optimization ahead of ABC
-when this page was last changed, so tce_ls still has no cell count or slack.
+because ABC then maps each kept module alone. It passed elaboration, the
+memory check, the coarse and fine scripts and the flip-flop mapping, and ABC
+mapped the smaller modules. ABC then crashed on the estimation instance of
+tce_ls_calc (status B, a segmentation fault of yosys-abc), 22 minutes after
+the start and at a reported peak of 9.4 GB against the 9 GB limit of the
+synthesis slot, so tce_ls still has no cell count or slack.
 
 The products are the weight that remains. An estimation pass holds at most
 6,552 lane REs (four ports at comb 2), while the estimators take 13,104

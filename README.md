@@ -245,8 +245,8 @@ missed:
 - tce_ls has no synthesis figure. Its flat run at 5c30f96 was killed by the
   kernel for lack of memory as it handed the netlist to ABC, and the
   hierarchical run of the resized unit (`make synth SYN_TOP=tce_ls
-  SYN_CORES=2 ABC_AREA=1`) had not reached ABC when the figures were last
-  updated. The unit holds 372 products of 16 by 16 bits. The 256 of the
+  SYN_CORES=2 ABC_AREA=1`) failed in ABC on the estimation instance of
+  tce_ls_calc at about 9.4 GB. The unit holds 372 products of 16 by 16 bits. The 256 of the
   estimation pass work on four lanes of eight antennas a cycle, where one
   lane a cycle would keep pace with the estimators (doc/synthesis.rst).
 - tce_dft has no slack figure. Its hierarchical run maps the engine to
