@@ -82,9 +82,11 @@ rtl/tce_stats_cov.sv
 rtl/tce_stats_doppler.sv
 rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
+rtl/tce_stats_noise.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_quality.sv
 rtl/tce_stats_quality_sums.sv
+rtl/tce_stats_lane.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv

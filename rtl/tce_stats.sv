@@ -447,30 +447,64 @@ module tce_stats
   // Queue finished records ahead of the solver, so that its 64 cycles a
   // segment do not hold the channel window and, through it, the estimates.
   // Records of a flushed context are dropped at the head by their generation.
+  // The covariance goes through a queue of its own beside the rest, to keep
+  // the output stage of each queue under the 4,096-bit memory limit.
   typedef struct packed {
-    gen_t     gen;
-    seg_rec_t rec;
-  } rec_entry_t;
+    gen_t                                  gen;
+    ctx_t                                  ctx;
+    pidx_t                                 pidx;
+    sym_t                                  sym;
+    seg_t                                  seg;
+    seg_entry_t                            entry;
+    cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] h_mean;
+    bfp_exp_t                              h_exp;
+    mant_t                                 noise_mant;
+    bfp_exp_t                              noise_exp;
+    phase_t [MAX_LAYERS-1:0]               phase_step;
+    logic [MAX_LAYERS-1:0]                 layer_fault;
+    logic                                  last;
+  } rec_main_t;
 
-  rec_entry_t                                                          rec_in;
-  logic                                                                rec_head_valid;
-  rec_entry_t                                                          rec_head;
-  logic                                                                rec_stale;
-  logic       [$clog2(RECORD_DEPTH+1)-1:0]                             rec_count;
-  logic       [               NUM_CTX-1:0][$clog2(RECORD_DEPTH+1)-1:0] rec_queued_q;
+  rec_main_t                                                          rec_in;
+  cov_rec_t                                                           rec_cov_in;
+  logic                                                               rec_head_valid;
+  logic                                                               rec_cov_valid;
+  rec_main_t                                                          rec_head;
+  cov_rec_t                                                           rec_cov_head;
+  logic                                                               rec_main_ready;
+  logic                                                               rec_cov_ready;
+  logic                                                               rec_stale;
+  logic      [$clog2(RECORD_DEPTH+1)-1:0]                             rec_count;
+  logic      [$clog2(RECORD_DEPTH+1)-1:0]                             rec_cov_count;
+  logic      [               NUM_CTX-1:0][$clog2(RECORD_DEPTH+1)-1:0] rec_queued_q;
 
-  assign rec_in.gen = gen_q[fin_rec.ctx];
-  assign rec_in.rec = fin_rec;
+  // Split the record between the two queues
+  assign rec_in.gen         = gen_q[fin_rec.ctx];
+  assign rec_in.ctx         = fin_rec.ctx;
+  assign rec_in.pidx        = fin_rec.pidx;
+  assign rec_in.sym         = fin_rec.sym;
+  assign rec_in.seg         = fin_rec.seg;
+  assign rec_in.entry       = fin_rec.entry;
+  assign rec_in.h_mean      = fin_rec.h_mean;
+  assign rec_in.h_exp       = fin_rec.h_exp;
+  assign rec_in.noise_mant  = fin_rec.noise_mant;
+  assign rec_in.noise_exp   = fin_rec.noise_exp;
+  assign rec_in.phase_step  = fin_rec.phase_step;
+  assign rec_in.layer_fault = fin_rec.layer_fault;
+  assign rec_in.last        = fin_rec.last;
+  assign rec_cov_in.cov     = fin_rec.cov;
+  assign rec_cov_in.cov_exp = fin_rec.cov_exp;
+  assign fin_rec_ready      = rec_main_ready && rec_cov_ready;
 
   tce_fifo #(
-      .T    (rec_entry_t),
+      .T    (rec_main_t),
       .DEPTH(RECORD_DEPTH)
   ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (fin_rec_valid),
-      .in_ready (fin_rec_ready),
+      .in_valid (fin_rec_valid && fin_rec_ready),
+      .in_ready (rec_main_ready),
       .in_data  (rec_in),
       .out_valid(rec_head_valid),
       .out_ready(rec_stale || seg_rec_ready),
@@ -478,10 +512,53 @@ module tce_stats
       .count    (rec_count)
   );
 
-  assign rec_stale = rec_head_valid && ((rec_head.gen != gen_q[rec_head.rec.ctx])
-                                        || ctx_flush[rec_head.rec.ctx]);
+  if (CFG.en_irc) begin : g_record_cov
+    tce_fifo #(
+        .T    (cov_rec_t),
+        .DEPTH(RECORD_DEPTH)
+    ) u_record_cov (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (fin_rec_valid && fin_rec_ready),
+        .in_ready (rec_cov_ready),
+        .in_data  (rec_cov_in),
+        .out_valid(rec_cov_valid),
+        .out_ready(rec_head_valid && (rec_stale || seg_rec_ready)),
+        .out_data (rec_cov_head),
+        .count    (rec_cov_count)
+    );
+  end else begin : g_no_record_cov
+    // Without the covariance the record carries zeros there
+    /* verilator lint_off UNUSEDSIGNAL */
+    cov_rec_t unused_cov_in;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_cov_in = rec_cov_in;
+    assign rec_cov_ready = 1'b1;
+    assign rec_cov_valid = rec_head_valid;
+    assign rec_cov_head  = '0;
+    assign rec_cov_count = rec_count;
+  end
+
+  // Join the two heads
+  assign seg_rec.ctx = rec_head.ctx;
+  assign seg_rec.pidx = rec_head.pidx;
+  assign seg_rec.sym = rec_head.sym;
+  assign seg_rec.seg = rec_head.seg;
+  assign seg_rec.entry = rec_head.entry;
+  assign seg_rec.h_mean = rec_head.h_mean;
+  assign seg_rec.h_exp = rec_head.h_exp;
+  assign seg_rec.noise_mant = rec_head.noise_mant;
+  assign seg_rec.noise_exp = rec_head.noise_exp;
+  assign seg_rec.cov = rec_cov_head.cov;
+  assign seg_rec.cov_exp = rec_cov_head.cov_exp;
+  assign seg_rec.phase_step = rec_head.phase_step;
+  assign seg_rec.layer_fault = rec_head.layer_fault;
+  assign seg_rec.last = rec_head.last;
+
+  assign rec_stale = rec_head_valid && ((rec_head.gen != gen_q[rec_head.ctx])
+                                        || ctx_flush[rec_head.ctx]);
   assign seg_rec_valid = rec_head_valid && !rec_stale;
-  assign seg_rec = rec_head.rec;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,7 +567,7 @@ module tce_stats
       for (int c = 0; c < NUM_CTX; c++) begin
         rec_queued_q[c] <= rec_queued_q[c] + ($clog2(RECORD_DEPTH + 1))'(
             fin_rec_valid && fin_rec_ready && fin_rec.ctx == ctx_t'(c)) - ($clog2(RECORD_DEPTH + 1))
-            '(rec_head_valid && (rec_stale || seg_rec_ready) && rec_head.rec.ctx == ctx_t'(c));
+            '(rec_head_valid && (rec_stale || seg_rec_ready) && rec_head.ctx == ctx_t'(c));
       end
     end
   end
@@ -537,6 +614,12 @@ module tce_stats
 
   records_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rec_count) <= RECORD_DEPTH);
+
+  record_cov_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_cov_valid == rec_head_valid);
+
+  record_cov_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_cov_count == rec_count);
 
   results_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(res_count) <= RESULT_DEPTH);

@@ -50,42 +50,16 @@ module tce_stats_finish
 );
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
-  localparam int unsigned ANT_LOG2 = $clog2(NUM_ANT);
   localparam int unsigned S1_W = 21;
   localparam int unsigned S2_W = 40;
   localparam int unsigned M8_W = 26;
   localparam int unsigned X_W = 46;
   localparam int unsigned E_W = 48;
   localparam int unsigned D_W = 8;
-  localparam int unsigned Q_W = 47;
-  localparam int unsigned NUM_TERMS = MAX_LAYERS + 1;
   localparam logic [22:0] RECIP_THREE = 23'd5592405;
-  localparam logic [22:0] RECIP_NINE = 23'd7456540;
 
   typedef logic signed [M8_W-1:0] m8_t;
 
-  // Reciprocal table, RECIP[n] = 2^22 / n rounded half up
-  typedef logic [22:0] recip_table_t[128];
-
-  function automatic recip_table_t make_recip_table();
-    recip_table_t table_value;
-    table_value[0] = '0;
-    for (int n = 1; n < 128; n++) begin
-      table_value[n] = 23'(((1 << 23) + n) / (2 * n));
-    end
-    return table_value;
-  endfunction
-
-  localparam recip_table_t RECIP = make_recip_table();
-
-  function automatic logic [6:0] bitlen64(input logic [63:0] value);
-    logic [6:0] len;
-    len = '0;
-    for (int i = 0; i < 64; i++) begin
-      if (value[i]) len = 7'(i + 1);
-    end
-    return len;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Head selection
@@ -364,129 +338,27 @@ module tce_stats_finish
   // --------------------------------------------------------------------------
   // Noise terms
   // --------------------------------------------------------------------------
-  logic        [         23:0] term_mant_q  [NUM_TERMS];
-  logic signed [          7:0] term_exp_q   [NUM_TERMS];
-  logic        [NUM_TERMS-1:0] term_on_q;
-  logic        [      Q_W-1:0] prod_q       [NUM_TERMS];
-  logic signed [          7:0] prod_exp_q   [NUM_TERMS];
-  logic        [NUM_TERMS-1:0] prod_on_q;
-  logic        [         50:0] total_q;
-  logic signed [          7:0] total_exp_q;
-  mant_t                       noise_mant_q;
-  bfp_exp_t                    noise_exp_q;
-  logic                        noise_sat_q;
+  mant_t    noise_mant_q;
+  bfp_exp_t noise_exp_q;
+  logic     noise_sat_q;
 
-  // The bits of m above the mantissa are zero after the rounding.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [30:0] f24(input logic [63:0] value);
-    logic [ 6:0] len;
-    logic [63:0] m;
-    int          e;
-    len = bitlen64(value);
-    if (len <= 7'd24) return {7'd0, value[23:0]};
-    e = int'(len) - 24;
-    m = (value + (64'd1 << (e - 1))) >> e;
-    if (m[24]) begin
-      m = 64'd1 << 23;
-      e = e + 1;
-    end
-    return {7'(e), m[23:0]};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Normalize every term to 24 bits
-  always_ff @(posedge clk) begin
-    if (state_q == F_TERMS) begin
-      logic [30:0] f;
-      f = f24(64'(energy_keep_q));
-      term_mant_q[0] <= f[23:0];
-      term_exp_q[0]  <= 8'(int'(f[30:24]) - 22);
-      term_on_q[0]   <= (dof_keep_q != '0) && (energy_keep_q != '0);
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        f = f24(64'(spread_q[l]));
-        term_mant_q[l+1] <= f[23:0];
-        term_exp_q[l+1]  <= 8'(int'(f[30:24]) - 28 - 2 * int'(cur_entry_q.prb_count));
-        term_on_q[l+1]   <= cur_present_q[l] && (spread_q[l] != '0);
-      end
-    end
-  end
-
-  // Multiply by the reciprocals
-  always_ff @(posedge clk) begin
-    if (state_q == F_PRODUCTS) begin
-      prod_q[0]     <= Q_W'(term_mant_q[0]) * Q_W'(RECIP[7'(dof_keep_q)]);
-      prod_exp_q[0] <= term_exp_q[0];
-      prod_on_q[0]  <= term_on_q[0];
-      for (int t = 1; t < NUM_TERMS; t++) begin
-        prod_q[t]     <= Q_W'(term_mant_q[t]) * Q_W'(RECIP_NINE);
-        prod_exp_q[t] <= term_exp_q[t];
-        prod_on_q[t]  <= term_on_q[t];
-      end
-    end
-  end
-
-  // Align to the largest exponent and add
-  always_ff @(posedge clk) begin
-    if (state_q == F_SUM) begin
-      int          emax;
-      logic        any;
-      logic [50:0] total;
-      any  = 1'b0;
-      emax = 0;
-      for (int t = 0; t < NUM_TERMS; t++) begin
-        if (prod_on_q[t] && (!any || int'(prod_exp_q[t]) > emax)) emax = int'(prod_exp_q[t]);
-        if (prod_on_q[t]) any = 1'b1;
-      end
-      total = '0;
-      for (int t = 0; t < NUM_TERMS; t++) begin
-        int sh;
-        sh = emax - int'(prod_exp_q[t]);
-        if (prod_on_q[t] && sh <= 63) begin
-          if (sh == 0) total = total + 51'(prod_q[t]);
-          else total = total + 51'((64'(prod_q[t]) + (64'd1 << (sh - 1))) >> sh);
-        end
-      end
-      total_q     <= total;
-      total_exp_q <= 8'(emax);
-    end
-  end
-
-  // Round to the 16-bit mantissa
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_ff @(posedge clk) begin
-    if (state_q == F_NORM) begin
-      logic [ 6:0] len;
-      int          s;
-      logic [63:0] m;
-      int          e;
-      len = bitlen64(64'(total_q));
-      s   = int'(len) - 16;
-      if (s > 0) m = (64'(total_q) + (64'd1 << (s - 1))) >> s;
-      else m = 64'(total_q) << (-s);
-      if (m[16]) begin
-        m = 64'd1 << 15;
-        s = s + 1;
-      end
-      e = int'(total_exp_q) + s - 30 - int'(ANT_LOG2);
-      noise_sat_q <= 1'b0;
-      if (total_q == '0) begin
-        noise_mant_q <= '0;
-        noise_exp_q  <= '0;
-      end else begin
-        noise_mant_q <= m[15:0];
-        if (e > 63) begin
-          noise_exp_q <= bfp_exp_t'(63);
-          noise_sat_q <= 1'b1;
-        end else if (e < -64) begin
-          noise_exp_q <= bfp_exp_t'(-64);
-          noise_sat_q <= 1'b1;
-        end else begin
-          noise_exp_q <= bfp_exp_t'(e);
-        end
-      end
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
+  tce_stats_noise #(
+      .CFG(CFG)
+  ) u_noise (
+      .clk        (clk),
+      .terms_en   (state_q == F_TERMS),
+      .products_en(state_q == F_PRODUCTS),
+      .sum_en     (state_q == F_SUM),
+      .norm_en    (state_q == F_NORM),
+      .energy     (energy_keep_q),
+      .dof        (dof_keep_q),
+      .spread     (spread_q),
+      .present    (cur_present_q),
+      .prb_count  (cur_entry_q.prb_count),
+      .noise_mant (noise_mant_q),
+      .noise_exp  (noise_exp_q),
+      .noise_sat  (noise_sat_q)
+  );
 
   // --------------------------------------------------------------------------
   // Record, held one behind so that the last of a pass can be marked
@@ -525,7 +397,7 @@ module tce_stats_finish
         build.phase_step[l] = layer_timing[l].phase_step;
       end
     end
-    b = int'(bitlen64(64'(mag_all)));
+    b = int'(tce_stats_pkg::bitlen64(64'(mag_all)));
     sh = b - 15;
     build.h_exp = (b == 0) ? bfp_exp_t'(-23) : bfp_exp_t'(sh - 23);
     for (int l = 0; l < MAX_LAYERS; l++) begin

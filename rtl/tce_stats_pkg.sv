@@ -226,4 +226,29 @@ package tce_stats_pkg;
     return LOG_W'({len - 7'd1, 8'd0}) + LOG_W'(LOG_TABLE[log_index(value, len)]);
   endfunction
 
+  // Bit length of an unsigned value
+  function automatic logic [6:0] bitlen64(input logic [63:0] value);
+    logic [6:0] len;
+    len = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) len = 7'(i + 1);
+    end
+    return len;
+  endfunction
+
+  // One lane of the residual walk
+  typedef struct packed {
+    ctx_t                  ctx;
+    user_t                 user;
+    port_t                 port;
+    sc_t                   sc;
+    logic                  first;
+    logic                  last;
+    logic                  free;
+    logic                  seg_first;
+    logic                  seg_last;
+    cplx16_t               pilot;
+    cplx16_t [MAX_ANT-1:0] y;
+  } stats_lane_t;
+
 endpackage

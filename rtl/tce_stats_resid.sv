@@ -48,7 +48,6 @@ module tce_stats_resid
   localparam int unsigned BUF_SLOTS = 4;
   localparam int unsigned BUF_DEPTH = BUF_SLOTS * 32;
   localparam int unsigned RECIP_FRAC = 22;
-  localparam int unsigned ENERGY_W = 48;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [RE_W-1:0] re_count_t;
@@ -490,29 +489,15 @@ module tce_stats_resid
   end
 
   // Walk stage 0: the lane's tags and samples
-  typedef struct packed {
-    ctx_t                  ctx;
-    logic                  bank;
-    logic [1:0]            layer;
-    user_t                 user;
-    port_t                 port;
-    sc_t                   sc;
-    logic                  first;
-    logic                  last;
-    logic                  free;
-    logic                  seg_first;
-    logic                  seg_last;
-    cplx16_t               pilot;
-    cplx16_t [MAX_ANT-1:0] y;
-  } lane_t;
-
-  logic  t0_valid_q;
-  lane_t t0_q;
+  logic                             t0_valid_q;
+  tce_stats_pkg::stats_lane_t       t0_q;
+  logic                             t0_bank_q;
+  logic                       [1:0] t0_layer_q;
 
   always_ff @(posedge clk) begin
     t0_q.ctx       <= w_tag_q.ctx;
-    t0_q.bank      <= w_tag_q.bank;
-    t0_q.layer     <= cur_layer;
+    t0_bank_q      <= w_tag_q.bank;
+    t0_layer_q     <= cur_layer;
     t0_q.user      <= w_tag_q.entry.layer_user[cur_layer];
     t0_q.port      <= w_tag_q.entry.layer_port[cur_layer];
     t0_q.sc        <= sc_t'(12 * int'(w_tag_q.entry.prb_first)) + sc_t'(w_re_q);
@@ -525,100 +510,7 @@ module tce_stats_resid
     t0_q.y         <= cur_word.y;
   end
 
-  // Walk stage 1: angle of the lane's port at the RE's subcarrier
-  localparam int unsigned RAMP_STAGES = 4;
-
-  typedef struct packed {
-    ctx_t                  ctx;
-    logic                  first;
-    logic                  last;
-    logic                  free;
-    logic                  seg_first;
-    logic                  seg_last;
-    cplx16_t               pilot;
-    cplx16_t [MAX_ANT-1:0] y;
-  } ramp_t;
-
-  logic         [RAMP_STAGES-1:0] ramp_valid_q;
-  ramp_t        [RAMP_STAGES-1:0] ramp_q;
-  cplx16_t      [    MAX_ANT-1:0] ref1_q;
-  logic         [           15:0] theta_q;
-  port_timing_t                   walk_timing;
-  phase_t                         walk_step;
-
-  assign walk_timing = port_timing[t0_q.ctx][t0_q.user][t0_q.port];
-  assign walk_step   = walk_timing.valid ? walk_timing.phase_step : '0;
-
-  always_ff @(posedge clk) begin
-    theta_q             <= 16'(walk_step * $signed({1'b0, t0_q.sc}));
-    ramp_q[0].ctx       <= t0_q.ctx;
-    ramp_q[0].first     <= t0_q.first;
-    ramp_q[0].last      <= t0_q.last;
-    ramp_q[0].free      <= t0_q.free;
-    ramp_q[0].seg_first <= t0_q.seg_first;
-    ramp_q[0].seg_last  <= t0_q.seg_last;
-    ramp_q[0].pilot     <= t0_q.pilot;
-    ramp_q[0].y         <= t0_q.y;
-    ref1_q              <= ref_q[t0_q.bank][t0_q.layer];
-    for (int s = 1; s < RAMP_STAGES; s++) ramp_q[s] <= ramp_q[s-1];
-  end
-
-  // Walk stages 2 to 4: turn the reference forward
-  cplx16_t [MAX_ANT-1:0] turned_q;
-  logic                  turn_sat;
-  logic                  ramp_sat_q;
-
-  tce_stats_turn #(
-      .CFG(CFG)
-  ) u_turn (
-      .clk      (clk),
-      .theta    (theta_q),
-      .ref_value(ref1_q),
-      .turned   (turned_q),
-      .sat      (turn_sat)
-  );
-
-  assign ramp_sat_q = turn_sat && ramp_valid_q[RAMP_STAGES-1] && !ramp_q[RAMP_STAGES-1].free;
-
-  // Term stage: one lane's turned reference times its pilot
-  logic                      term_valid_q;
-  ctx_t                      term_ctx_q;
-  logic                      term_first_q;
-  logic                      term_last_q;
-  logic                      term_free_q;
-  logic                      term_seg_first_q;
-  logic                      term_seg_last_q;
-  cplx16_t     [MAX_ANT-1:0] term_y_q;
-  logic signed [       32:0] term_re_q        [MAX_ANT];
-  logic signed [       32:0] term_im_q        [MAX_ANT];
-  ramp_t                     ramp_out;
-
-  assign ramp_out = ramp_q[RAMP_STAGES-1];
-
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < MAX_ANT; a++) begin
-      cplx16_t r;
-      cplx16_t p;
-      r = turned_q[a];
-      p = ramp_out.pilot;
-      if (ramp_out.free) begin
-        term_re_q[a] <= '0;
-        term_im_q[a] <= '0;
-      end else begin
-        term_re_q[a] <= 33'($signed(r.re) * $signed(p.re)) - 33'($signed(r.im) * $signed(p.im));
-        term_im_q[a] <= 33'($signed(r.re) * $signed(p.im)) + 33'($signed(r.im) * $signed(p.re));
-      end
-    end
-    term_ctx_q       <= ramp_out.ctx;
-    term_first_q     <= ramp_out.first;
-    term_last_q      <= ramp_out.last;
-    term_free_q      <= ramp_out.free;
-    term_seg_first_q <= ramp_out.seg_first;
-    term_seg_last_q  <= ramp_out.seg_last;
-    term_y_q         <= ramp_out.y;
-  end
-
-  // Residual stage: subtract the rounded terms
+  // Turn, term, residual and energy stages of each lane
   logic                    resid_valid_q;
   ctx_t                    resid_ctx_q;
   logic                    resid_free_q;
@@ -626,97 +518,43 @@ module tce_stats_resid
   logic                    resid_seg_last_q;
   logic signed [RES_W-1:0] resid_re_q        [MAX_ANT];
   logic signed [RES_W-1:0] resid_im_q        [MAX_ANT];
-  logic signed [RES_W-1:0] acc_re_q          [MAX_ANT];
-  logic signed [RES_W-1:0] acc_im_q          [MAX_ANT];
+  logic                    sq_valid_q;
+  ctx_t                    sq_ctx_q;
+  logic                    sq_seg_last_q;
+  logic        [     47:0] r_energy_port_q;
+  logic        [     47:0] r_energy_free_q;
+  logic                    ramp_sat_q;
 
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < MAX_ANT; a++) begin
-      logic signed [RES_W-1:0] base_re;
-      logic signed [RES_W-1:0] base_im;
-      logic signed [RES_W-1:0] next_re;
-      logic signed [RES_W-1:0] next_im;
-      base_re = term_first_q ? RES_W'($signed(term_y_q[a].re)) : acc_re_q[a];
-      base_im = term_first_q ? RES_W'($signed(term_y_q[a].im)) : acc_im_q[a];
-      next_re = base_re - RES_W'((term_re_q[a] + 33'sd16384) >>> 15);
-      next_im = base_im - RES_W'((term_im_q[a] + 33'sd16384) >>> 15);
-      if (term_valid_q) begin
-        acc_re_q[a] <= next_re;
-        acc_im_q[a] <= next_im;
-      end
-      if (a < NUM_ANT) begin
-        resid_re_q[a] <= next_re;
-        resid_im_q[a] <= next_im;
-      end else begin
-        resid_re_q[a] <= '0;
-        resid_im_q[a] <= '0;
-      end
-    end
-    resid_ctx_q       <= term_ctx_q;
-    resid_free_q      <= term_free_q;
-    resid_seg_first_q <= term_seg_first_q;
-    resid_seg_last_q  <= term_seg_last_q;
-  end
-
-  // Energy stage
-  logic                sq_valid_q;
-  ctx_t                sq_ctx_q;
-  logic                sq_free_q;
-  logic                sq_seg_first_q;
-  logic                sq_seg_last_q;
-  logic [        39:0] sq_q            [MAX_ANT];
-  logic [ENERGY_W-1:0] energy_port_q;
-  logic [ENERGY_W-1:0] energy_free_q;
-  logic [ENERGY_W-1:0] r_energy_port_q;
-  logic [ENERGY_W-1:0] r_energy_free_q;
-
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < MAX_ANT; a++) begin
-      sq_q[a] <= 40'($signed(resid_re_q[a]) * $signed(resid_re_q[a])) +
-          40'($signed(resid_im_q[a]) * $signed(resid_im_q[a]));
-    end
-    sq_ctx_q       <= resid_ctx_q;
-    sq_free_q      <= resid_free_q;
-    sq_seg_first_q <= resid_seg_first_q;
-    sq_seg_last_q  <= resid_seg_last_q;
-  end
-
-  // Stages in flight of a flushed context are dropped
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t0_valid_q    <= 1'b0;
-      ramp_valid_q  <= '0;
-      term_valid_q  <= 1'b0;
-      resid_valid_q <= 1'b0;
-      sq_valid_q    <= 1'b0;
-    end else begin
-      t0_valid_q <= walk_issue;
-      ramp_valid_q[0] <= t0_valid_q && !ctx_flush[t0_q.ctx];
-      for (int s = 1; s < RAMP_STAGES; s++) begin
-        ramp_valid_q[s] <= ramp_valid_q[s-1] && !ctx_flush[ramp_q[s-1].ctx];
-      end
-      term_valid_q  <= ramp_valid_q[RAMP_STAGES-1] && !ctx_flush[ramp_out.ctx];
-      resid_valid_q <= term_valid_q && term_last_q && !ctx_flush[term_ctx_q];
-      sq_valid_q    <= resid_valid_q && !ctx_flush[resid_ctx_q];
-    end
+    if (!rst_n) t0_valid_q <= 1'b0;
+    else t0_valid_q <= walk_issue;
   end
 
-  always_ff @(posedge clk) begin
-    logic [ENERGY_W-1:0] total;
-    logic [ENERGY_W-1:0] port_next;
-    logic [ENERGY_W-1:0] free_next;
-    total = '0;
-    for (int a = 0; a < MAX_ANT; a++) total = total + ENERGY_W'(sq_q[a]);
-    port_next = (sq_seg_first_q ? '0 : energy_port_q) + (sq_free_q ? '0 : total);
-    free_next = (sq_seg_first_q ? '0 : energy_free_q) + (sq_free_q ? total : '0);
-    if (sq_valid_q) begin
-      energy_port_q <= port_next;
-      energy_free_q <= free_next;
-      if (sq_seg_last_q) begin
-        r_energy_port_q <= port_next;
-        r_energy_free_q <= free_next;
-      end
-    end
-  end
+  tce_stats_lane #(
+      .CFG  (CFG),
+      .RES_W(RES_W)
+  ) u_lane (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_flush      (ctx_flush),
+      .port_timing    (port_timing),
+      .lane_valid     (t0_valid_q),
+      .lane           (t0_q),
+      .lane_ref       (ref_q[t0_bank_q][t0_layer_q]),
+      .resid_valid    (resid_valid_q),
+      .resid_ctx      (resid_ctx_q),
+      .resid_free     (resid_free_q),
+      .resid_seg_first(resid_seg_first_q),
+      .resid_seg_last (resid_seg_last_q),
+      .resid_re       (resid_re_q),
+      .resid_im       (resid_im_q),
+      .sq_valid       (sq_valid_q),
+      .sq_ctx         (sq_ctx_q),
+      .sq_seg_last    (sq_seg_last_q),
+      .energy_port    (r_energy_port_q),
+      .energy_free    (r_energy_free_q),
+      .ramp_sat       (ramp_sat_q)
+  );
 
   // Result stage: tags from the end of the walk, sums from the energy stage
   logic sq_live;

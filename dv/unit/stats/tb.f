@@ -17,11 +17,13 @@ rtl/tce_stats_quality.sv
 rtl/tce_stats_quality_sums.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv
+rtl/tce_stats_lane.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_chan.sv
 rtl/tce_stats_seen.sv
 rtl/tce_stats_cov.sv
 rtl/tce_stats_doppler.sv
+rtl/tce_stats_noise.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats.sv
 dv/unit/stats/tb_stats.sv
