@@ -638,6 +638,21 @@ rotation could work on one lane of eight antennas a cycle with a quarter of
 their 256 products. That restructure changes the flow control of the
 estimation pass and was not made.
 
+tce_stats passed elaboration with the primitives read and then failed the
+memory check on a 5,844-bit memory. It was the two-entry output stage of
+the record queue's FIFO, which held two whole segment records of 2,922 bits.
+The covariance of a record (1,735 bits) now goes through a queue of its own
+in step with the rest (1,187 bits), so the largest output stage is 3,470
+bits. tce_stats_resid and tce_stats_finish were split at the same time: the
+lane stages of the residual walk are in tce_stats_lane and the noise terms
+in tce_stats_noise. ``make synth SYN_TOP=tce_stats SYNTH_HIERARCHICAL=0
+SYN_CORES=2 ABC_AREA=1`` on the unit files of 6d8e9d6 (flat, area script, the settings with
+which the flat tce_report run finished) waited about 8 minutes for a
+synthesis slot. It then passed the memory check and the coarse script, and
+was in the optimization of the flattened netlist after technology mapping,
+ahead of ABC, 25 minutes after it started, when this page was last changed.
+tce_stats therefore has no cell count, macro count or slack yet.
+
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
 decoded the bank in the same cycle as it drove 32 banks. With the bank and

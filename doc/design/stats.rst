@@ -808,7 +808,10 @@ leave in segment order.
 Finished records wait for tce_solve in a queue of 64 records, so the
 solver's 64 cycles a segment do not hold the channel window and, through it,
 the estimates. Records of a flushed context are dropped at the head of the
-queue and are never sent.
+queue and are never sent. The covariance of a record is queued apart from
+the rest of it, in a second queue that moves in step, so that the output
+stage of each queue stays under the 4,096-bit memory limit of synthesis.
+The reduced build has no covariance queue.
 
 A segment whose residual result is ready and whose channel sums are short
 for some layer waits for the missing estimates. When no chan_est transfer is

@@ -329,10 +329,9 @@ the specification:
   indexed by a signal, where arrays over 4,096 bits belong behind the RAM
   wrappers.
 - The statistics unit's shared anchor module, the removal of the unused
-  quality sums of tce_stats_timing, the register between the 16x16 products
-  and the adds of the quality sums, and the split of tce_stats_resid and
-  tce_stats_finish were written but not landed, because their last fix was
-  not run.
+  quality sums of tce_stats_timing and the register between the 16x16
+  products and the adds of the quality sums were written but not landed,
+  because their last fix was not run.
 - `make elab` checks loops across modules with Verilator on the flattened
   synthesis view (UNOPTFLAT as an error), which is conservative at the level
   of whole variables, and runs the Yosys checks module by module, because a
@@ -371,8 +370,7 @@ the specification:
   user with a port on it, which is exact because validation gives every
   user of a comb group that overlaps the same PRB range.
 - Files past the guideline of about 600 lines of logic, not counting
-  comments and blank lines: tce_stats_resid (705), tce_stats_finish (612)
-  and tce_top (604). The package tce_pkg holds 854 such lines of types and
+  comments and blank lines: tce_top (604). The package tce_pkg holds 854 such lines of types and
   functions.
 - The RE owner logic of tce_eq_flush and tce_ingress_rec has no assertion
   that the owned ranges are disjoint and cover every allocated PRB. The
