@@ -647,11 +647,12 @@ bits. tce_stats_resid and tce_stats_finish were split at the same time: the
 lane stages of the residual walk are in tce_stats_lane and the noise terms
 in tce_stats_noise. ``make synth SYN_TOP=tce_stats SYNTH_HIERARCHICAL=0
 SYN_CORES=2 ABC_AREA=1`` on the unit files of 6d8e9d6 (flat, area script, the settings with
-which the flat tce_report run finished) waited about 8 minutes for a
-synthesis slot. It then passed the memory check and the coarse script, and
-was in the optimization of the flattened netlist after technology mapping,
-ahead of ABC, 25 minutes after it started, when this page was last changed.
-tce_stats therefore has no cell count, macro count or slack yet.
+which the flat tce_report run finished) passed the memory check and the
+coarse script. It was then killed by signal 9 in the optimization of the
+flattened netlist after technology mapping, ahead of ABC, after 20.6
+minutes of Yosys at a peak of 7.3 GB, while other synthesis runs shared the
+machine. tce_stats therefore has no cell count, macro count or slack. A
+second attempt was not made.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and

@@ -249,6 +249,9 @@ missed:
   tce_ls_calc at about 9.4 GB. The unit holds 372 products of 16 by 16 bits. The 256 of the
   estimation pass work on four lanes of eight antennas a cycle, where one
   lane a cycle would keep pace with the estimators (doc/synthesis.rst).
+- tce_stats has no synthesis figure. Its flat run with the area script
+  passed the memory check and was killed by signal 9 at 7.3 GB before ABC
+  (doc/synthesis.rst).
 - tce_dft has no slack figure. Its hierarchical run maps the engine to
   1,994,099 cells and 314 macros, but the timing step was killed by the
   kernel while it timed them (doc/synthesis.rst). Each butterfly lane
