@@ -229,7 +229,7 @@ missed:
   not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
-- tce_solve, tce_ls and tce_stats have no synthesis figure. Their flat runs
+- tce_solve and tce_ls have no synthesis figure. Their flat runs
   with the area script were killed by the kernel when the shared machine ran
   out of memory (tce_solve at 3.6 GB in the fine script, and its engine
   alone in ABC) or did not get a synthesis slot on the shared machine
