@@ -45,10 +45,10 @@ DRC violation, and the worst setup and hold slack at WC and at BC are all
 zero or better.
 
 The layout build of tce_top is far larger than 40,000 cells (tce_ras alone
-has 31,569), so it is laid out unit by unit (``PNR_TOP=<unit>``) with the same syn/config.mk and
-syn/constraint.sdc. A unit alone has every bus to its neighbours as pins,
-which sets the size of its die rather than its cells, so the unit runs lower
-``CORE_UTILIZATION`` (see Results).
+has 31,569), so it is laid out unit by unit (``PNR_TOP=<unit>``) with the
+same syn/config.mk and syn/constraint.sdc. A unit alone has every bus to its
+neighbours as pins, and the pins rather than the cells can set the size of
+its die, so a unit may need a lower ``CORE_UTILIZATION`` (see Results).
 
 .. code-block:: sh
 
