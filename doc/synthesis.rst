@@ -774,9 +774,13 @@ That RTL still has the per-layer solver and no DFT smoothing in tce_top, so
 even a finished run would not have described the present block. No cell
 count or slack of the whole block exists.
 
-The whole block has not been synthesized with the engine solver. The
-synthesis lock was taken by unit runs for the whole time that the engine
-solver was on main, and the last flat run of the block needed 15.9 GB.
+The whole block has not been synthesized with the engine solver. ``make
+synth SYN_CORES=2`` at e416943, flat with the units kept and the twelve
+engines merged into one, waited 17 minutes for a synthesis slot. Its
+canonicalize step, which merged the engines, took 4 minutes 22 seconds at a
+peak of 1.7 GB. The run was then in the coarse optimization loop of the
+flattened design, 12 minutes into the synthesis step at 2.9 GB, when this
+page was last changed, so it has given no cell count or slack.
 
 Layout
 ~~~~~~

@@ -233,8 +233,9 @@ missed:
   with the area script were killed by the kernel when the shared machine ran
   out of memory (tce_solve at 3.6 GB in the fine script, and its engine
   alone in ABC) or did not get a synthesis slot on the shared machine
-  (doc/synthesis.rst). The whole block
-  has not been synthesized. The solver therefore does not show slack of zero or better at the
+  (doc/synthesis.rst). The whole block has not been synthesized: its last
+  run, with the engines mapped once, was still in the coarse optimization
+  when this release closed. The solver therefore does not show slack of zero or better at the
   slow corner, and by reading several of its engine stages chain three to
   five arithmetic steps.
 - A solver engine is still far larger than its 16 real multipliers allow:
