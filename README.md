@@ -298,6 +298,9 @@ missed:
   every other unit was not started, because the one layout slot was taken
   and the units past about 60,000 cells need about 18 GB to route
   (doc/synthesis.rst).
+- The SPEF step of the post-route report and the pass rule of `make pnr`
+  have not run on a routed layout, because no layout routed in this
+  release. The rule was tried only on written report lines.
 - No netlist of tce_top exists, so neither `make gate` nor `make gate-top`
   has run on the whole block. Both have run only on unit netlists
   (doc/synthesis.rst).
