@@ -161,8 +161,12 @@ The long DFT sweeps are run by hand (doc/design/dft.rst gives the command).
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on the default build,
-from the runs of a full `.ci/run` of commit 2ddd30e. doc/verification.rst gives the test plan and the details.
+Each figure comes from the make target named beside it, on the default build.
+The `full_load`, `full_load_collinear` and solver rate rows were measured on
+the solver of this release. The other rows come from the runs of a full
+`.ci/run` of commit 2ddd30e and were not read again, and the runs themselves
+pass on this release, each checking the target of its row.
+doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -229,45 +233,45 @@ missed:
   not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
-- tce_solve and tce_ls have no synthesis figure. Their flat runs
-  with the area script were killed by the kernel when the shared machine ran
-  out of memory (tce_solve at 3.6 GB in the fine script, and its engine
-  alone in ABC) or did not get a synthesis slot on the shared machine
-  (doc/synthesis.rst). The whole block has not been synthesized: its last
-  run, with the engines mapped once, was still in the coarse optimization
-  when this release closed. The solver therefore does not show slack of zero or better at the
-  slow corner, and by reading several of its engine stages chain three to
-  five arithmetic steps.
-- A solver engine is still far larger than its 16 real multipliers allow:
-  240,970 cells go to ABC by the Yosys proxy against an aim of about
-  60,000. Operand and rounding-amount selection per operation, the
-  leading-one counts and set maxima, and the pipeline copies make up most
-  of it (doc/synthesis.rst).
-- tce_ls has no synthesis figure. Its flat run at 5c30f96 was killed by the
-  kernel for lack of memory as it handed the netlist to ABC, and the
-  hierarchical run of the resized unit (`make synth SYN_TOP=tce_ls
-  SYN_CORES=2 ABC_AREA=1`) failed in ABC on the estimation instance of
-  tce_ls_calc at about 9.4 GB. The unit holds 372 products of 16 by 16 bits. The 256 of the
-  estimation pass work on four lanes of eight antennas a cycle, where one
-  lane a cycle would keep pace with the estimators (doc/synthesis.rst).
-- tce_stats has no synthesis figure. Its flat run with the area script
-  passed the memory check and was killed by signal 9 at 7.3 GB before ABC
-  (doc/synthesis.rst).
-- tce_dft has no slack figure. Its hierarchical run maps the engine to
-  1,994,099 cells and 314 macros, but the timing step was killed by the
-  kernel while it timed them (doc/synthesis.rst). Each butterfly lane
-  multiplies 23-bit pair sums and 22-bit words by 18-bit coefficients, wider
-  than the 18 by 18 bits that a product between two registers may have.
-- tce_finterp and tce_fsmooth have no current synthesis figure. The
-  hierarchical run of tce_finterp failed in ABC on the LMMSE filter, which
-  is now split into one module an antenna, and that RTL has not been run.
-  tce_fsmooth has never been synthesized, because its four DFT engines do
-  not fit a unit run and the stock flow can neither map nor time the unit
-  with the engines left out as black boxes (doc/synthesis.rst).
-- tce_eq fails by 130.7 ps at the slow corner in its unit run (508,453
-  cells and 227 macros, `make synth SYN_TOP=tce_eq` at 0dfc628), on the
-  path from the sym_event input, with its 813.6 ps input budget, through the
-  received subcarrier count to the flushed-sample totals of tce_eq_flush.
+- Noiseless flat-channel 256-QAM EVM (target 2) is missed in two solver
+  cases. MMSE-IRC users whose segment holds one pilot RE of each get an
+  all-zero covariance, whose exponent defeats the noise-floor loading, so
+  the segment falls back to MRC (-19.6 and -26.4 dB, `evm_irc_zero_cov`).
+  A strong user beside a user 30 or 40 dB weaker with channel correlation
+  0.99 keeps too few weight bits under the one weight exponent of the
+  segment (-35.4 and -31.8 dB, `evm_weak_user`).
+- The estimation path is not yet synthesizable at full size on this
+  machine, and the whole block has not been synthesized. Unit by unit
+  (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
+  - tce_solve has no figure. Its flat run with the engines mapped once was
+    killed by the kernel at 3.6 GB in the fine script, and its engine alone
+    in ABC, when the shared machine ran out of memory. A solver engine
+    still hands ABC 240,970 cells by the Yosys proxy against an aim of
+    about 60,000, mostly operand and rounding-amount selection per
+    operation, leading-one counts and set maxima, and pipeline copies, and
+    by reading several engine stages chain three to five arithmetic steps.
+  - tce_ls has no figure. Its flat run was killed for lack of memory as it
+    handed the netlist to ABC, and the hierarchical run of the resized unit
+    failed in ABC on the estimation instance of tce_ls_calc at about 9.4 GB.
+    The unit holds 372 products of 16 by 16 bits, 256 of them on four lanes
+    of the estimation pass, where one lane a cycle would keep pace.
+  - tce_stats has no figure. Its flat run passed the memory check and was
+    killed by signal 9 at 7.3 GB before ABC. Several products of
+    tce_stats_finish are wider than 18 by 18 bits, and its five noise terms
+    are formed side by side rather than on one lane.
+  - tce_dft has a cell count (1,994,099 cells and 314 macros) but no slack,
+    because the timing step was killed. Each butterfly lane multiplies
+    23-bit pair sums and 22-bit words by 18-bit coefficients, wider than
+    the 18 by 18 bits that a product between two registers may have.
+  - tce_finterp and tce_fsmooth have no current figure. The LMMSE filter on
+    which tce_finterp failed in ABC is now one module an antenna, and that
+    RTL was not run. tce_fsmooth has never been synthesized.
+  - tce_eq fails by 130.7 ps (508,453 cells and 227 macros at 0dfc628), on
+    the path from the sym_event input, with its 813.6 ps input budget,
+    through the received subcarrier count to the flushed-sample totals of
+    tce_eq_flush.
+  - The run of the whole block with the engines mapped once was still in
+    the coarse optimization when this release closed, and was stopped.
 - Users of different timing offsets on one comb group leak into each other,
   because only the first user's ramp is taken off before despreading. The
   limit is specified against the shift spacing (doc/design/ls.rst), about
@@ -305,7 +309,7 @@ missed:
   has run on the whole block. Both have run only on unit netlists
   (doc/synthesis.rst).
 - The size of the RTL is about twice what was expected: rtl/ holds about
-  36,700 lines of SystemVerilog without the generated tables (41,500 with
+  37,700 lines of SystemVerilog without the generated tables (42,500 with
   them), against 16,000 to 20,000.
 
 Failing runs (dv/known_failures.txt):
@@ -318,9 +322,27 @@ Failing runs (dv/known_failures.txt):
   double-precision choice, which takes exact noise gains and measurements,
   differs near ties at 30 dB on SUI-5, and one different choice moves the
   point by 0.44 dB against 0.25 dB.
+- `evm_irc_zero_cov` and `evm_weak_user`: target 2 EVM (above).
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
+
+- The reference model applies the rule on multi-port comb groups with fewer
+  than four pilots in its own-field and pair steps, where the user checks
+  of doc/interface.rst put it after the layer load. A user that breaks both
+  rules gets REJ_UNSUPPORTED from the model and REJ_LAYERS from the block,
+  which the ports do not show, because only the reject bit and
+  REC_USER_INVALID are visible.
+- REC_COUNT_INVALID is defined in tce_pkg and sw/tce_regs.h, but no unit
+  writes it and doc/interface.rst does not describe it.
+- tce_fifo keeps its two-entry output stage as an unpacked array, which
+  Yosys infers as a memory, so a FIFO of a wide type fails the 4,096-bit
+  memory check of synthesis.
+- A pilot symbol cut short by a misplaced group field, followed by the next
+  job of its context, is not covered at the top level, because the driver
+  cannot misplace the group field. A lost first pilot symbol with stale
+  residual sums is covered by a stats unit run only, because no top-level
+  stimulus reproduced it.
 
 - tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
   cells, +677.1 ps) and tce_dma (23,161 cells and 10 macros, +799.5 ps)
