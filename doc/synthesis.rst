@@ -801,8 +801,9 @@ in this release, so the layout build has no routed figure:
        routing passed. Detailed routing was killed by the kernel when the
        shared machine ran out of memory, at 30% of its first pass with
        2,299 violations open and 8.9 GB resident, after 20 minutes. It was
-       started again from the global route and was still running when this
-       page was last changed. No routed nets, DRC count or slack exist yet.
+       started again from the global route and was killed the same way
+       after 20 minutes, at 20% of its first pass with no violation open,
+       at a peak of 8.8 GB. No routed nets, DRC count or slack exist.
    * - tce_dma, tce_job, tce_ring
      - Not started, because the one layout slot of the shared machine was
        held by tce_ras. These are the units expected to fit in memory at

@@ -298,8 +298,9 @@ missed:
 - The layout build has no routed figure. It is laid out unit by unit, and
   no unit finished `make pnr` in this release: the detailed routing of
   tce_ras was killed for lack of memory on the shared machine at 30% of its
-  first pass, and its second attempt had not finished, and
-  every other unit was not started, because the one layout slot was taken
+  first pass, and its second attempt, started from the global route, was
+  killed the same way at 20% of its first pass at 8.8 GB, and every other
+  unit was not started, because the one layout slot was taken
   and the units past about 60,000 cells need about 18 GB to route
   (doc/synthesis.rst).
 - The SPEF step of the post-route report and the pass rule of `make pnr`
