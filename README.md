@@ -423,14 +423,10 @@ the specification:
   logs, not measured as cover properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
-- A full `.ci/run` in a fresh clone with an empty HOME took 1,854 s (31
-  minutes) on an otherwise idle 8-core machine at 2ddd30e, against the aim
-  of about 30: make test 1,554 s, the mutants 211 s, with elab (780 s) and
-  formal (406 s) beside them. It gave 326 passed and 0 failed. The run
-  before it, at 3866a4c, failed make elab (a mask loop of the solver's bit
-  length passed the front end's unroll limit), one proof (two proofs of one
-  file shared a status database that `sby -f` removed) and two mutants
-  (a 60 s wall-clock floor ended them before their watchdogs), which
-  2ddd30e fixes.
+- A full `.ci/run` in a fresh clone with an empty HOME and ../shared beside
+  it took about 940 s (16 minutes) on the 8-core machine at a593546, with
+  no other build running, against the aim of about 10 minutes: make test
+  812 s and the mutants about 125 s after it, with elab (274 s) and formal
+  (134 s) beside them. It gave 347 passed and 0 failed.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
