@@ -602,41 +602,27 @@ elaboration with the flow's read_slang settings. The largest memory that
 Yosys infers in tce_dft is 2,304 bits, because its plan and twiddle tables
 are split into rows of one field each (rtl/tce_dft_rom_pkg.sv).
 
-tce_ls has no cell count or slack. ``make synth SYN_TOP=tce_ls
-SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1`` at 5c30f96 passed
-elaboration, the memory check and the coarse and fine scripts in 12
-minutes. Yosys was then killed by the kernel for lack of memory, at a peak
-of 6.8 GB, as it wrote the flat netlist out for ABC, while other synthesis
-runs and builds were active on the machine.
-
-Most of the unit is arithmetic that works on every lane and antenna of a
-pilot RE in the same cycle. It holds 372 products of 16 by 16 bits: 64 in
-the measurement instance of tce_ls_calc, 128 in its estimation instance,
-128 in the relative ramp rotation of tce_ls_emit, 16 in its pilot ramp
-rotation and 36 in tce_ls_seq. The code rotation of every lane and antenna
-chose among four constant products, two sums and four negations of 33 bits.
-It now negates the 16-bit parts once and scales in shifts and adds, which
-gives the same result at about 40% of the gates before mapping. The despread
+tce_ls holds 168 products of 16 by 16 bits: 64 in the measurement instance
+of tce_ls_calc (four lanes of four antennas), 32 in its estimation instance
+(one lane of eight antennas), 32 in the relative ramp rotation and 4 in the
+pilot ramp rotation of tce_ls_emit, and 36 in tce_ls_seq. The estimation pass
+takes the lanes of an RE one a cycle, at the rate of its pilot reads
+(doc/design/ls.rst, Lanes). The code rotation of every lane and antenna
+negates the 16-bit parts once and scales in shifts and adds, and the despread
 sums of each tce_ls_calc instance are held in one array per block parity,
-each under 4,096 bits, with one adder per lane and parity
-(doc/design/ls.rst). Together these changes remove about a quarter of the
-unmapped gates of the measurement instance.
+each under 4,096 bits, with one adder per lane and parity.
 
-The resized unit was run hierarchically with the area script (``make synth
-SYN_TOP=tce_ls SYN_CORES=2 ABC_AREA=1`` on the design files of a36171e),
-because ABC then maps each kept module alone. It passed elaboration, the
-memory check, the coarse and fine scripts and the flip-flop mapping, and ABC
-mapped the smaller modules. ABC then crashed on the estimation instance of
-tce_ls_calc (status B, a segmentation fault of yosys-abc), 22 minutes after
-the start and at a reported peak of 9.4 GB against the 9 GB limit of the
-synthesis slot, so tce_ls still has no cell count or slack.
-
-The products are the weight that remains. An estimation pass holds at most
-6,552 lane REs (four ports at comb 2), while the estimators take 13,104
-cycles for a pass of four ports, so the estimation instance and the relative
-rotation could work on one lane of eight antennas a cycle with a quarter of
-their 256 products. That restructure changes the flow control of the
-estimation pass and was not made.
+With four lanes in the estimation pass the unit held 372 products, and it
+had no cell count or slack. ``make synth SYN_TOP=tce_ls SYNTH_HIERARCHICAL=0
+SYN_CORES=2 ABC_AREA=1`` at 5c30f96 was killed by the kernel for lack of
+memory, at a peak of 6.8 GB, as it wrote the flat netlist out for ABC. The
+hierarchical run (``make synth SYN_TOP=tce_ls SYN_CORES=2 ABC_AREA=1`` on the
+design files of a36171e) crashed in ABC on the estimation instance of
+tce_ls_calc (status B), at a reported peak of 9.4 GB against the 9 GB limit
+of the synthesis slot. Before mapping, Yosys now hands ABC 207,085 cells of
+tce_ls_emit, against 801,151 with four lanes (``synth -flatten -noabc
+-noshare`` of the module alone, at a peak of 0.8 GB against 2.7 GB).
+The restructured unit has not been synthesized yet.
 
 tce_stats passed elaboration with the primitives read and then failed the
 memory check on a 5,844-bit memory. It was the two-entry output stage of

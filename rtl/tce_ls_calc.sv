@@ -3,6 +3,7 @@ module tce_ls_calc
   import tce_pkg::*;
   import tce_ls_pkg::*;
 #(
+    parameter int unsigned NLANE          = PORT_LANES,
     parameter int unsigned NANT           = GROUP_ANT,
     parameter int unsigned NGROUP         = MAX_GROUPS,
     parameter bit          FULL_PILOT_SAT = 1'b1
@@ -11,26 +12,25 @@ module tce_ls_calc
     input logic               rst_n,
     input logic [NUM_CTX-1:0] ctx_flush,
 
-    input logic                       in_valid,
-    input calc_tag_t                  in_tag,
-    input cplx16_t   [      NANT-1:0] in_y,
-    input lane_t     [PORT_LANES-1:0] in_lanes,
-    input cplx16_t   [PORT_LANES-1:0] in_pilot,
-    input cplx16_t   [PORT_LANES-1:0] in_pilot_ramp,
+    input logic                  in_valid,
+    input calc_tag_t             in_tag,
+    input cplx16_t   [ NANT-1:0] in_y,
+    input lane_t     [NLANE-1:0] in_lanes,
+    input cplx16_t   [NLANE-1:0] in_pilot,
+    input cplx16_t   [NLANE-1:0] in_pilot_ramp,
 
-    output logic                                 out_valid,
-    output calc_tag_t                            out_tag,
-    output cplx16_t   [      NANT-1:0]           out_y,
-    output lane_t     [PORT_LANES-1:0]           out_lanes,
-    output cplx16_t   [PORT_LANES-1:0]           out_pilot_full,
-    output logic      [PORT_LANES-1:0]           out_emit,
-    output cplx16_t   [PORT_LANES-1:0][NANT-1:0] out_h,
-    output sc_t       [PORT_LANES-1:0]           out_pos,
-    output logic      [PORT_LANES-1:0]           out_fault,
-    output seq_t      [PORT_LANES-1:0]           out_apply_ptr,
-    output seq_t      [PORT_LANES-1:0]           out_write_ptr,
-    output logic                                 out_sat,
-    output logic      [   NUM_CTX-1:0]           busy
+    output logic                              out_valid,
+    output calc_tag_t                         out_tag,
+    output lane_t     [  NLANE-1:0]           out_lanes,
+    output cplx16_t   [  NLANE-1:0]           out_pilot_full,
+    output logic      [  NLANE-1:0]           out_emit,
+    output cplx16_t   [  NLANE-1:0][NANT-1:0] out_h,
+    output sc_t       [  NLANE-1:0]           out_pos,
+    output logic      [  NLANE-1:0]           out_fault,
+    output seq_t      [  NLANE-1:0]           out_apply_ptr,
+    output seq_t      [  NLANE-1:0]           out_write_ptr,
+    output logic                              out_sat,
+    output logic      [NUM_CTX-1:0]           busy
 );
 
   localparam int unsigned STAGES = 6;
@@ -54,15 +54,14 @@ module tce_ls_calc
     acc_t [NANT-1:0] total;
   } block_t;
 
-  // Stage valid flags, tags and samples
-  logic      [STAGES-1:0]                 valid_q;
-  calc_tag_t [STAGES-1:0]                 tag_q;
-  lane_t     [STAGES-1:0][PORT_LANES-1:0] lanes_q;
-  cplx16_t   [STAGES-1:0][      NANT-1:0] y_q;
+  // Stage valid flags, tags and lanes
+  logic      [STAGES-1:0]            valid_q;
+  calc_tag_t [STAGES-1:0]            tag_q;
+  lane_t     [STAGES-1:0][NLANE-1:0] lanes_q;
 
   // Full pilot values and saturation from stage 2 on
-  cplx16_t   [STAGES-1:2][PORT_LANES-1:0] pilot_full_q;
-  logic      [STAGES-1:2]                 sat_q;
+  cplx16_t   [STAGES-1:2][NLANE-1:0] pilot_full_q;
+  logic      [STAGES-1:2]            sat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,11 +77,9 @@ module tce_ls_calc
   always_ff @(posedge clk) begin
     tag_q[0]   <= in_tag;
     lanes_q[0] <= in_lanes;
-    y_q[0]     <= in_y;
     for (int stage = 1; stage < STAGES; stage++) begin
       tag_q[stage]   <= tag_q[stage-1];
       lanes_q[stage] <= lanes_q[stage-1];
-      y_q[stage]     <= y_q[stage-1];
     end
     for (int stage = 3; stage < STAGES; stage++) begin
       pilot_full_q[stage] <= pilot_full_q[stage-1];
@@ -95,10 +92,12 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 0: input register
   // --------------------------------------------------------------------------
-  cplx16_t [PORT_LANES-1:0] pilot0_q;
-  cplx16_t [PORT_LANES-1:0] pilot_ramp0_q;
+  cplx16_t [ NANT-1:0] y0_q;
+  cplx16_t [NLANE-1:0] pilot0_q;
+  cplx16_t [NLANE-1:0] pilot_ramp0_q;
 
   always_ff @(posedge clk) begin
+    y0_q          <= in_y;
     pilot0_q      <= in_pilot;
     pilot_ramp0_q <= in_pilot_ramp;
   end
@@ -106,16 +105,16 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 1: conjugate products and pilot code products
   // --------------------------------------------------------------------------
-  product_t [PORT_LANES-1:0][NANT-1:0][3:0] prod1_q;
-  rot_t     [PORT_LANES-1:0]                pilot_rot1_q;
+  product_t [NLANE-1:0][NANT-1:0][3:0] prod1_q;
+  rot_t     [NLANE-1:0]                pilot_rot1_q;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       for (int ant = 0; ant < NANT; ant++) begin
-        prod1_q[lane][ant][0] <= product_t'(y_q[0][ant].re) * product_t'(pilot_ramp0_q[lane].re);
-        prod1_q[lane][ant][1] <= product_t'(y_q[0][ant].im) * product_t'(pilot_ramp0_q[lane].im);
-        prod1_q[lane][ant][2] <= product_t'(y_q[0][ant].im) * product_t'(pilot_ramp0_q[lane].re);
-        prod1_q[lane][ant][3] <= product_t'(y_q[0][ant].re) * product_t'(pilot_ramp0_q[lane].im);
+        prod1_q[lane][ant][0] <= product_t'(y0_q[ant].re) * product_t'(pilot_ramp0_q[lane].re);
+        prod1_q[lane][ant][1] <= product_t'(y0_q[ant].im) * product_t'(pilot_ramp0_q[lane].im);
+        prod1_q[lane][ant][2] <= product_t'(y0_q[ant].im) * product_t'(pilot_ramp0_q[lane].re);
+        prod1_q[lane][ant][3] <= product_t'(y0_q[ant].re) * product_t'(pilot_ramp0_q[lane].im);
       end
       // p W[m] is p conj(W[-m])
       pilot_rot1_q[lane] <= rotate(pilot0_q[lane], 3'(-lanes_q[0][lane].code));
@@ -125,13 +124,13 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 2: z and the full pilot value
   // --------------------------------------------------------------------------
-  cplx16_t [PORT_LANES-1:0][NANT-1:0] z2_q;
+  cplx16_t [NLANE-1:0][NANT-1:0] z2_q;
 
   always_ff @(posedge clk) begin
     rounded_t rounded;
     logic     sat;
     sat = 1'b0;
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       for (int ant = 0; ant < NANT; ant++) begin
         rounded = round_cplx(
           acc_part_t'(prod1_q[lane][ant][0]) + acc_part_t'(prod1_q[lane][ant][1]),
@@ -152,10 +151,10 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 3: code removal
   // --------------------------------------------------------------------------
-  rot_t [PORT_LANES-1:0][NANT-1:0] rot3_q;
+  rot_t [NLANE-1:0][NANT-1:0] rot3_q;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       for (int ant = 0; ant < NANT; ant++) begin
         rot3_q[lane][ant] <= rotate(z2_q[lane][ant], lanes_q[2][lane].code);
       end
@@ -175,8 +174,8 @@ module tce_ls_calc
   logic  [DESPREAD_SLOTS-1:0]                   slot_closing_next;
   user_t [DESPREAD_SLOTS-1:0]                   slot_user_next;
   port_t [DESPREAD_SLOTS-1:0]                   slot_port_next;
-  logic  [    PORT_LANES-1:0][SLOT_INDEX_W-1:0] lane_slot;
-  logic  [    PORT_LANES-1:0]                   lane_slot_found;
+  logic  [         NLANE-1:0][SLOT_INDEX_W-1:0] lane_slot;
+  logic  [         NLANE-1:0]                   lane_slot_found;
   logic  [       GROUP_W-1:0]                   group4;
   logic                                         stage4_live;
   logic                                         slot_live;
@@ -201,7 +200,7 @@ module tce_ls_calc
       slot_used_next    = slot_used_q & ~slot_closing_q;
       slot_closing_next = '0;
     end
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       lane_t entry;
       entry = lanes_q[2][lane];
       if (entry.valid && entry.multi) begin
@@ -247,8 +246,8 @@ module tce_ls_calc
     end
   end
 
-  logic [PORT_LANES-1:0][SLOT_INDEX_W-1:0] lane_slot_q;
-  logic [PORT_LANES-1:0]                   lane_slot_found_q;
+  logic [NLANE-1:0][SLOT_INDEX_W-1:0] lane_slot_q;
+  logic [NLANE-1:0]                   lane_slot_found_q;
 
   always_ff @(posedge clk) begin
     lane_slot_q       <= lane_slot;
@@ -269,28 +268,38 @@ module tce_ls_calc
 
   // Sums of each parity, where a lane adds to the regular block, the tail
   // block or both, and the two never share a parity
-  block_t [DESPREAD_SLOTS-1:0][    NGROUP-1:0] even_sum_q;
-  block_t [DESPREAD_SLOTS-1:0][    NGROUP-1:0] odd_sum_q;
+  block_t [DESPREAD_SLOTS-1:0][NGROUP-1:0] even_sum_q;
+  block_t [DESPREAD_SLOTS-1:0][NGROUP-1:0] odd_sum_q;
 
-  block_t [               1:0][PORT_LANES-1:0] parity_next;
-  logic   [               1:0][PORT_LANES-1:0] parity_add;
-  logic   [    PORT_LANES-1:0]                 lane_write;
+  block_t [               1:0][ NLANE-1:0] parity_next;
+  logic   [               1:0][ NLANE-1:0] parity_add;
+  logic   [         NLANE-1:0]             lane_write;
+  block_t [               1:0][ NLANE-1:0] held;
+  seq_t   [               1:0][ NLANE-1:0] held_ptr;
+
+  // Read the sums and pointers of each lane's slot
+  always_comb begin
+    for (int lane = 0; lane < NLANE; lane++) begin
+      held[0][lane]     = even_sum_q[lane_slot_q[lane]][group4];
+      held[1][lane]     = odd_sum_q[lane_slot_q[lane]][group4];
+      held_ptr[0][lane] = slot_ptr_q[lane_slot_q[lane]][0];
+      held_ptr[1][lane] = slot_ptr_q[lane_slot_q[lane]][1];
+    end
+  end
 
   always_comb begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       lane_t entry;
       entry = lanes_q[3][lane];
       lane_write[lane] = stage4_live && entry.valid && entry.multi && lane_slot_found_q[lane];
       for (int parity = 0; parity < 2; parity++) begin
-        logic   tail;
-        logic   clear;
-        block_t held;
+        logic tail;
+        logic clear;
         tail = entry.tail_add && (entry.last_parity == 1'(parity));
         clear = tail ? entry.tail_clear : entry.reg_clear;
-        held  = (parity == 0) ? even_sum_q[lane_slot_q[lane]][group4]
-            : odd_sum_q[lane_slot_q[lane]][group4];
         parity_add[parity][lane] = tail || (entry.reg_add && (entry.block_parity == 1'(parity)));
-        parity_next[parity][lane] = block_add(held, clear, tag_q[3].re_fault, rot3_q[lane]);
+        parity_next[parity][lane] =
+            block_add(held[parity][lane], clear, tag_q[3].re_fault, rot3_q[lane]);
       end
     end
   end
@@ -299,7 +308,7 @@ module tce_ls_calc
   // compares its own index, so no write is indexed across the array.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < DESPREAD_SLOTS; slot++) begin
-      for (int lane = 0; lane < PORT_LANES; lane++) begin
+      for (int lane = 0; lane < NLANE; lane++) begin
         lane_t entry;
         logic  hit;
         entry = lanes_q[3][lane];
@@ -331,13 +340,13 @@ module tce_ls_calc
     seq_t write_ptr;
   } lane_result_t;
 
-  acc_t         [PORT_LANES-1:0][NANT-1:0] acc4_q;
-  rot_t         [PORT_LANES-1:0][NANT-1:0] rot4_q;
-  lane_result_t [PORT_LANES-1:0]           result4_q;
+  acc_t         [NLANE-1:0][NANT-1:0] acc4_q;
+  rot_t         [NLANE-1:0][NANT-1:0] rot4_q;
+  lane_result_t [NLANE-1:0]           result4_q;
 
   always_ff @(posedge clk) begin
     rot4_q <= rot3_q;
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       lane_t  entry;
       logic   parity;
       block_t ending;
@@ -350,9 +359,9 @@ module tce_ls_calc
         result4_q[lane].fault <= ending.fault;
         // A block whose first applicable pilot is this RE has no pointer stored yet
         result4_q[lane].write_ptr <= ((entry.k[1:0] == 2'd0) && (parity == entry.block_parity))
-            ? tag_q[3].seq : slot_ptr_q[lane_slot_q[lane]][parity];
+            ? tag_q[3].seq : held_ptr[parity][lane];
         result4_q[lane].apply_ptr <= (entry.k[1:0] == 2'd0) ? tag_q[3].seq
-            : slot_ptr_q[lane_slot_q[lane]][entry.block_parity];
+            : held_ptr[entry.block_parity][lane];
       end else begin
         result4_q[lane].fault <= tag_q[3].re_fault;
         result4_q[lane].write_ptr <= tag_q[3].seq;
@@ -364,16 +373,16 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
   // Stage 5: rounding
   // --------------------------------------------------------------------------
-  cplx16_t      [PORT_LANES-1:0][NANT-1:0] h5_q;
-  sc_t          [PORT_LANES-1:0]           pos5_q;
-  lane_result_t [PORT_LANES-1:0]           result5_q;
+  cplx16_t      [NLANE-1:0][NANT-1:0] h5_q;
+  sc_t          [NLANE-1:0]           pos5_q;
+  lane_result_t [NLANE-1:0]           result5_q;
 
   always_ff @(posedge clk) begin
     rounded_t rounded;
     logic     sat;
     sat = sat_q[4];
     result5_q <= result4_q;
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       lane_t entry;
       entry = lanes_q[4][lane];
       // Block centre is 3D/2 below the last pilot of the block
@@ -396,14 +405,13 @@ module tce_ls_calc
 
   assign out_valid      = valid_q[5];
   assign out_tag        = tag_q[5];
-  assign out_y          = y_q[5];
   assign out_lanes      = lanes_q[5];
   assign out_pilot_full = pilot_full_q[5];
   assign out_h          = h5_q;
   assign out_pos        = pos5_q;
 
   always_comb begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
+    for (int lane = 0; lane < NLANE; lane++) begin
       out_emit[lane]      = result5_q[lane].emit;
       out_fault[lane]     = result5_q[lane].fault;
       out_apply_ptr[lane] = result5_q[lane].apply_ptr;
@@ -427,7 +435,7 @@ module tce_ls_calc
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   generate
-    for (genvar lane = 0; lane < PORT_LANES; lane++) begin : g_lane_checks
+    for (genvar lane = 0; lane < NLANE; lane++) begin : g_lane_checks
       multi_lane_has_slot_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           stage4_live && lanes_q[3][lane].valid && lanes_q[3][lane].multi

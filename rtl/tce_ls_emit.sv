@@ -14,12 +14,13 @@ module tce_ls_emit
     input logic             [NUM_CTX-1:0][GEN_W-1:0] gen,
     input port_timing_tab_t                          port_timing,
 
-    input logic                       join_fire,
-    input logic      [     GEN_W-1:0] join_gen,
-    input calc_tag_t                  join_tag,
-    input cplx16_t   [   MAX_ANT-1:0] join_y,
-    input lane_t     [PORT_LANES-1:0] join_lanes,
-    input cplx16_t   [PORT_LANES-1:0] join_pilot,
+    output logic                       join_ready,
+    input  logic                       join_fire,
+    input  logic      [     GEN_W-1:0] join_gen,
+    input  calc_tag_t                  join_tag,
+    input  cplx16_t   [   MAX_ANT-1:0] join_y,
+    input  lane_t     [PORT_LANES-1:0] join_lanes,
+    input  cplx16_t   [PORT_LANES-1:0] join_pilot,
 
     output logic      ls_est_valid,
     input  logic      ls_est_ready,
@@ -28,7 +29,6 @@ module tce_ls_emit
     input  logic      stats_re_ready,
     output stats_re_t stats_re,
 
-    output logic                          calc_valid,
     output logic [  $clog2(WINDOW+1)-1:0] win_count,
     output logic [$clog2(LS_DEPTH+1)-1:0] ls_free,
     output logic [           NUM_CTX-1:0] stats_taken,
@@ -42,23 +42,37 @@ module tce_ls_emit
   localparam int unsigned TAB_DEPTH = 1 << SEQ_W;
   localparam int unsigned TAB_W = MAX_ANT * $bits(cplx16_t) + 1;
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned LANE_W = $clog2(PORT_LANES);
+  localparam int unsigned CALC_STAGES = 6;
+  localparam int unsigned LS_LEVEL_W = $clog2(LS_DEPTH + 1);
 
   typedef logic [GEN_W-1:0] gen_t;
+  typedef logic [LANE_W-1:0] lane_index_t;
 
+  // Pilot RE, queued when it enters and read by tce_stats
   typedef struct packed {
-    gen_t                    gen;
-    ctx_t                    ctx;
-    pidx_t                   pidx;
-    sym_t                    sym;
-    sc_t                     sc;
-    logic                    last;
-    logic                    fault;
-    cplx16_t [MAX_ANT-1:0]   y;
-    logic [MAX_PORTS-1:0]    port_valid;
-    user_t [MAX_PORTS-1:0]   port_user;
-    port_t [MAX_PORTS-1:0]   port_idx;
+    gen_t                  gen;
+    ctx_t                  ctx;
+    pidx_t                 pidx;
+    sym_t                  sym;
+    sc_t                   sc;
+    logic                  last;
+    logic                  fault;
+    cplx16_t [MAX_ANT-1:0] y;
+    logic [MAX_PORTS-1:0]  port_valid;
+    user_t [MAX_PORTS-1:0] port_user;
+    port_t [MAX_PORTS-1:0] port_idx;
+  } re_entry_t;
+
+  // Lane results of a pilot RE, queued once its last lane is done
+  typedef struct packed {
     cplx16_t [MAX_PORTS-1:0] pilot;
     seq_t [MAX_PORTS-1:0]    ptr;
+  } lane_entry_t;
+
+  typedef struct packed {
+    re_entry_t   re;
+    lane_entry_t lanes;
   } window_t;
 
   typedef struct packed {
@@ -71,6 +85,14 @@ module tce_ls_emit
     cplx16_t [MAX_ANT-1:0] h;
   } tab_t;
 
+  // Fields of a lane that the arithmetic does not carry
+  typedef struct packed {
+    gen_t        gen;
+    lane_index_t index;
+    logic        last;
+    user_t       first_user;
+  } side_t;
+
   function automatic logic is_live(gen_t item_gen, ctx_t ctx, gen_t [NUM_CTX-1:0] current,
                                    logic [NUM_CTX-1:0] flush);
     return (item_gen == current[ctx]) && !flush[ctx];
@@ -82,50 +104,125 @@ module tce_ls_emit
   endfunction
 
   // --------------------------------------------------------------------------
-  // Ramp of the RE's first user onto the pilots
+  // Lanes of an RE, one a cycle
   // --------------------------------------------------------------------------
+  // The pilot reads of the join already take one cycle a lane, so one lane
+  // of arithmetic keeps pace with the pass.
   typedef struct packed {
     gen_t                     gen;
     calc_tag_t                tag;
     cplx16_t [MAX_ANT-1:0]    y;
     lane_t [PORT_LANES-1:0]   lanes;
     cplx16_t [PORT_LANES-1:0] pilot;
-  } join_item_t;
+  } held_re_t;
 
-  join_item_t                       join_item;
-  join_item_t                       ramp_item;
-  logic                             ramp_valid;
-  phase_t     [PORT_LANES-1:0]      ramp_step;
-  logic       [PORT_LANES-1:0]      ramp_present;
-  sc_t        [PORT_LANES-1:0]      ramp_pos;
-  cplx16_t    [PORT_LANES-1:0][0:0] ramp_pilot_in;
-  cplx16_t    [PORT_LANES-1:0][0:0] ramp_pilot;
-  logic                             ramp_sat;
+  logic        hold_valid_q;
+  held_re_t    hold_q;
+  lane_index_t index_q;
+  lane_t       item_lane;
+  cplx16_t     item_pilot;
+  logic        item_more;
+  logic        item_last;
 
+  // Select the lane operands
   always_comb begin
-    join_item.gen   = join_gen;
-    join_item.tag   = join_tag;
-    join_item.y     = join_y;
-    join_item.lanes = join_lanes;
-    join_item.pilot = join_pilot;
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
-      ramp_step[lane]        = user_step(port_timing, join_tag.ctx, join_lanes[0].user);
-      ramp_present[lane]     = join_lanes[lane].valid;
-      ramp_pos[lane]         = join_tag.sc;
-      ramp_pilot_in[lane][0] = join_pilot[lane];
+    item_lane = hold_q.lanes[index_q];
+    item_pilot = hold_q.pilot[index_q];
+    item_more  = (index_q != lane_index_t'(PORT_LANES - 1))
+        && hold_q.lanes[lane_index_t'(index_q + lane_index_t'(1))].valid;
+    item_last = !item_more;
+  end
+
+  logic join_lanes_fire;
+  logic sym_pending_q;
+
+  assign join_ready      = !hold_valid_q || item_last;
+  assign join_lanes_fire = join_fire && join_lanes[0].valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      index_q      <= '0;
+    end else if (join_lanes_fire) begin
+      hold_valid_q <= 1'b1;
+      index_q      <= '0;
+    end else if (hold_valid_q) begin
+      hold_valid_q <= item_more;
+      index_q      <= index_q + lane_index_t'(1);
     end
   end
 
+  // An RE without lanes goes straight to the window, so a symbol start that
+  // it carries is kept for the next RE with lanes, which clears the
+  // despreading slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_pending_q <= 1'b0;
+    end else if (join_lanes_fire) begin
+      sym_pending_q <= 1'b0;
+    end else if (join_fire && join_tag.new_sym) begin
+      sym_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (join_lanes_fire) begin
+      hold_q.gen         <= join_gen;
+      hold_q.tag         <= join_tag;
+      hold_q.tag.new_sym <= join_tag.new_sym || sym_pending_q;
+      hold_q.y           <= join_y;
+      hold_q.lanes       <= join_lanes;
+      hold_q.pilot       <= join_pilot;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ramp of the RE's first user onto the pilot
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    side_t                 side;
+    calc_tag_t             tag;
+    cplx16_t [MAX_ANT-1:0] y;
+    lane_t                 lane;
+    cplx16_t               pilot;
+  } ramp_item_t;
+
+  ramp_item_t            item;
+  ramp_item_t            ramp_item;
+  logic                  ramp_valid;
+  phase_t     [0:0]      ramp_step;
+  logic       [0:0]      ramp_present;
+  sc_t        [0:0]      ramp_pos;
+  cplx16_t    [0:0][0:0] ramp_pilot_in;
+  cplx16_t    [0:0][0:0] ramp_pilot;
+  logic                  ramp_sat;
+
+  always_comb begin
+    item.side.gen        = hold_q.gen;
+    item.side.index      = index_q;
+    item.side.last       = item_last;
+    item.side.first_user = hold_q.lanes[0].user;
+    item.tag             = hold_q.tag;
+    item.tag.new_sym     = hold_q.tag.new_sym && (index_q == '0);
+    item.y               = hold_q.y;
+    item.lane            = item_lane;
+    item.pilot           = item_pilot;
+    ramp_step[0]         = user_step(port_timing, hold_q.tag.ctx, hold_q.lanes[0].user);
+    ramp_present[0]      = item_lane.valid;
+    ramp_pos[0]          = hold_q.tag.sc;
+    ramp_pilot_in[0][0]  = item_pilot;
+  end
+
   tce_ls_rot #(
-      .T      (join_item_t),
-      .NLANE  (PORT_LANES),
+      .T      (ramp_item_t),
+      .NLANE  (1),
       .NANT   (1),
       .FORWARD(1'b1)
   ) u_ramp (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (join_fire),
-      .in_data  (join_item),
+      .in_valid (hold_valid_q),
+      .in_data  (item),
       .in_step  (ramp_step),
       .in_emit  (ramp_present),
       .in_pos   (ramp_pos),
@@ -136,70 +233,56 @@ module tce_ls_emit
       .out_sat  (ramp_sat)
   );
 
-  cplx16_t [PORT_LANES-1:0] calc_pilot_ramp;
-
-  always_comb begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
-      calc_pilot_ramp[lane] = ramp_pilot[lane][0];
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Arithmetic
   // --------------------------------------------------------------------------
   // The generation rides beside the arithmetic so that stale items are
   // counted out at the end instead of vanishing inside it.
-  localparam int unsigned CALC_STAGES = 6;
-  gen_t [CALC_STAGES-1:0] calc_gen_q;
-
-  logic [CALC_STAGES-1:0] ramp_sat_q;
-  logic                   calc_raw_sat;
+  side_t [CALC_STAGES-1:0] side_q;
+  logic  [CALC_STAGES-1:0] ramp_sat_q;
 
   always_ff @(posedge clk) begin
-    calc_gen_q[0] <= ramp_item.gen;
+    side_q[0]     <= ramp_item.side;
     ramp_sat_q[0] <= ramp_sat;
     for (int stage = 1; stage < CALC_STAGES; stage++) begin
-      calc_gen_q[stage] <= calc_gen_q[stage-1];
+      side_q[stage]     <= side_q[stage-1];
       ramp_sat_q[stage] <= ramp_sat_q[stage-1];
     end
   end
 
   typedef struct packed {
-    gen_t                     gen;
-    calc_tag_t                tag;
-    cplx16_t [MAX_ANT-1:0]    y;
-    lane_t [PORT_LANES-1:0]   lanes;
-    cplx16_t [PORT_LANES-1:0] pilot_full;
-    logic [PORT_LANES-1:0]    emit;
-    sc_t [PORT_LANES-1:0]     pos;
-    logic [PORT_LANES-1:0]    fault;
-    seq_t [PORT_LANES-1:0]    apply_ptr;
-    seq_t [PORT_LANES-1:0]    write_ptr;
-    logic                     sat;
+    ctx_t  ctx;
+    pidx_t pidx;
+    sym_t  sym;
+    seq_t  seq;
+    user_t user;
+    port_t port;
+    logic  first;
+    logic  last;
+  } calc_key_t;
+
+  typedef struct packed {
+    side_t     side;
+    calc_key_t key;
+    cplx16_t   pilot_full;
+    logic      emit;
+    sc_t       pos;
+    logic      fault;
+    seq_t      apply_ptr;
+    seq_t      write_ptr;
+    logic      sat;
   } calc_out_t;
 
-  logic                                    raw_valid;
-  calc_out_t                               raw;
-  cplx16_t   [PORT_LANES-1:0][MAX_ANT-1:0] raw_h;
-  logic      [   NUM_CTX-1:0]              calc_busy;
-
-  calc_out_t                               calc_out;
-  calc_tag_t                               calc_tag;
-  cplx16_t   [   MAX_ANT-1:0]              calc_y;
-  lane_t     [PORT_LANES-1:0]              calc_lanes;
-  cplx16_t   [PORT_LANES-1:0]              calc_pilot_full;
-  logic      [PORT_LANES-1:0]              calc_emit;
-  cplx16_t   [PORT_LANES-1:0][MAX_ANT-1:0] calc_h;
-  sc_t       [PORT_LANES-1:0]              calc_pos;
-  logic      [PORT_LANES-1:0]              calc_fault;
-  seq_t      [PORT_LANES-1:0]              calc_apply_ptr;
-  seq_t      [PORT_LANES-1:0]              calc_write_ptr;
-  gen_t                                    calc_gen;
-  logic                                    calc_sat;
-  logic                                    rot_sat;
-  logic                                    calc_live;
+  logic                                 raw_valid;
+  calc_out_t                            raw;
+  calc_tag_t                            raw_tag;
+  lane_t                                raw_lane;
+  cplx16_t   [        0:0][MAX_ANT-1:0] raw_h;
+  logic      [NUM_CTX-1:0]              calc_busy;
+  logic                                 calc_raw_sat;
 
   tce_ls_calc #(
+      .NLANE (1),
       .NANT  (MAX_ANT),
       .NGROUP(1)
   ) u_calc (
@@ -209,13 +292,12 @@ module tce_ls_emit
       .in_valid      (ramp_valid),
       .in_tag        (ramp_item.tag),
       .in_y          (ramp_item.y),
-      .in_lanes      (ramp_item.lanes),
+      .in_lanes      (ramp_item.lane),
       .in_pilot      (ramp_item.pilot),
-      .in_pilot_ramp (calc_pilot_ramp),
+      .in_pilot_ramp (ramp_pilot[0]),
       .out_valid     (raw_valid),
-      .out_tag       (raw.tag),
-      .out_y         (raw.y),
-      .out_lanes     (raw.lanes),
+      .out_tag       (raw_tag),
+      .out_lanes     (raw_lane),
       .out_pilot_full(raw.pilot_full),
       .out_emit      (raw.emit),
       .out_h         (raw_h),
@@ -227,22 +309,34 @@ module tce_ls_emit
       .busy          (calc_busy)
   );
 
-  assign raw.gen = calc_gen_q[CALC_STAGES-1];
-  assign raw.sat = calc_raw_sat || ramp_sat_q[CALC_STAGES-1];
+  assign raw.side      = side_q[CALC_STAGES-1];
+  assign raw.key.ctx   = raw_tag.ctx;
+  assign raw.key.pidx  = raw_tag.pidx;
+  assign raw.key.sym   = raw_tag.sym;
+  assign raw.key.seq   = raw_tag.seq;
+  assign raw.key.user  = raw_lane.user;
+  assign raw.key.port  = raw_lane.port;
+  assign raw.key.first = raw_lane.emit_first;
+  assign raw.key.last  = raw_lane.emit_last;
+  assign raw.sat       = calc_raw_sat || ramp_sat_q[CALC_STAGES-1];
 
-  // Take each user's ramp relative to the first user off its estimates
-  phase_t [PORT_LANES-1:0] relative_step;
+  // Take the lane user's ramp relative to the first user off its estimate
+  phase_t    [0:0]              relative_step;
+  logic                         done_valid;
+  calc_out_t                    done;
+  cplx16_t   [0:0][MAX_ANT-1:0] done_h;
+  logic                         rot_sat;
+  logic                         done_live;
 
-  always_comb begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
-      relative_step[lane] = user_step(port_timing, raw.tag.ctx, raw.lanes[lane].user) -
-          user_step(port_timing, raw.tag.ctx, raw.lanes[0].user);
-    end
-  end
+  assign relative_step[0] = user_step(
+      port_timing, raw_tag.ctx, raw_lane.user
+  ) - user_step(
+      port_timing, raw_tag.ctx, raw.side.first_user
+  );
 
   tce_ls_rot #(
       .T      (calc_out_t),
-      .NLANE  (PORT_LANES),
+      .NLANE  (1),
       .NANT   (MAX_ANT),
       .FORWARD(1'b0)
   ) u_rot (
@@ -254,26 +348,31 @@ module tce_ls_emit
       .in_emit  (raw.emit),
       .in_pos   (raw.pos),
       .in_h     (raw_h),
-      .out_valid(calc_valid),
-      .out_data (calc_out),
-      .out_h    (calc_h),
+      .out_valid(done_valid),
+      .out_data (done),
+      .out_h    (done_h),
       .out_sat  (rot_sat)
   );
 
-  assign calc_tag        = calc_out.tag;
-  assign calc_y          = calc_out.y;
-  assign calc_lanes      = calc_out.lanes;
-  assign calc_pilot_full = calc_out.pilot_full;
-  assign calc_emit       = calc_out.emit;
-  assign calc_pos        = calc_out.pos;
-  assign calc_fault      = calc_out.fault;
-  assign calc_apply_ptr  = calc_out.apply_ptr;
-  assign calc_write_ptr  = calc_out.write_ptr;
-  assign calc_gen        = calc_out.gen;
-  assign calc_sat        = calc_out.sat;
+  logic re_done;
 
-  assign calc_live       = calc_valid && is_live(calc_gen, calc_tag.ctx, gen, ctx_flush);
-  assign sat_event       = (calc_sat || rot_sat) && calc_live;
+  assign done_live = done_valid && is_live(done.side.gen, done.key.ctx, gen, ctx_flush);
+  assign re_done   = done_valid && done.side.last;
+
+  // Count a saturation once an RE, at its last lane
+  logic re_sat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      re_sat_q <= 1'b0;
+    end else if (done_valid) begin
+      re_sat_q <= !done.side.last && (re_sat_q || done.sat || rot_sat);
+    end
+  end
+
+  assign sat_event = re_done && (re_sat_q || done.sat || rot_sat) && is_live(
+      done.side.gen, done.key.ctx, gen, ctx_flush
+  );
 
   // --------------------------------------------------------------------------
   // Estimate table, one RAM per lane
@@ -282,20 +381,22 @@ module tce_ls_emit
   logic [PORT_LANES-1:0]                tab_rd_en;
   seq_t [PORT_LANES-1:0]                tab_rd_addr;
   logic [PORT_LANES-1:0][    TAB_W-1:0] tab_rd_data;
+  logic [PORT_LANES-1:0]                tab_wr_en;
+  tab_t                                 tab_wr;
+
+  assign tab_wr.fault = done.fault;
+  assign tab_wr.h     = done_h[0];
 
   for (genvar lane = 0; lane < PORT_LANES; lane++) begin : g_tab
-    tab_t tab_wr;
-
-    assign tab_wr.fault = calc_fault[lane];
-    assign tab_wr.h     = calc_h[lane];
+    assign tab_wr_en[lane] = done_valid && done.emit && (done.side.index == lane_index_t'(lane));
 
     tce_ram_1r1w #(
         .WIDTH(TAB_W),
         .DEPTH(TAB_DEPTH)
     ) u_tab (
         .clk    (clk),
-        .wr_en  (calc_valid && calc_emit[lane]),
-        .wr_addr(calc_write_ptr[lane]),
+        .wr_en  (tab_wr_en[lane]),
+        .wr_addr(done.write_ptr),
         .wr_data(tab_wr),
         .rd_en  (tab_rd_en[lane]),
         .rd_addr(tab_rd_addr[lane]),
@@ -303,15 +404,19 @@ module tce_ls_emit
     );
   end
 
-  // An RE retires its table index, and every estimate marks its own
+  // The first lane of an RE retires its table index, and every estimate
+  // marks its own
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tab_valid_q <= '0;
-    end else if (calc_valid) begin
+    end else if (done_valid) begin
       for (int lane = 0; lane < PORT_LANES; lane++) begin
-        tab_valid_q[lane][calc_tag.seq] <= 1'b0;
-        if (calc_emit[lane]) begin
-          tab_valid_q[lane][calc_write_ptr[lane]] <= 1'b1;
+        for (int entry = 0; entry < TAB_DEPTH; entry++) begin
+          if (tab_wr_en[lane] && (done.write_ptr == seq_t'(entry))) begin
+            tab_valid_q[lane][entry] <= 1'b1;
+          end else if ((done.side.index == '0) && (done.key.seq == seq_t'(entry))) begin
+            tab_valid_q[lane][entry] <= 1'b0;
+          end
         end
       end
     end
@@ -320,117 +425,190 @@ module tce_ls_emit
   // --------------------------------------------------------------------------
   // LS estimates to tce_finterp
   // --------------------------------------------------------------------------
-  logic     [PORT_LANES-1:0] ls_mask;
-  ls_item_t [PORT_LANES-1:0] ls_data;
-  logic                      ls_empty;
+  logic                      ls_push;
+  ls_item_t                  ls_in;
+  logic                      ls_in_ready;
   logic                      ls_out_valid;
   logic                      ls_out_pop;
   ls_item_t                  ls_out;
   logic                      ls_out_live;
+  logic     [LS_LEVEL_W-1:0] ls_count;
 
-  always_comb begin
-    for (int lane = 0; lane < PORT_LANES; lane++) begin
-      ls_mask[lane]           = calc_live && calc_emit[lane];
-      ls_data[lane].gen       = calc_gen;
-      ls_data[lane].est.ctx   = calc_tag.ctx;
-      ls_data[lane].est.user  = calc_lanes[lane].user;
-      ls_data[lane].est.port  = calc_lanes[lane].port;
-      ls_data[lane].est.pidx  = calc_tag.pidx;
-      ls_data[lane].est.sym   = calc_tag.sym;
-      ls_data[lane].est.sc    = calc_pos[lane];
-      ls_data[lane].est.first = calc_lanes[lane].emit_first;
-      ls_data[lane].est.last  = calc_lanes[lane].emit_last;
-      ls_data[lane].est.fault = calc_fault[lane];
-      ls_data[lane].est.h     = calc_h[lane];
-    end
-  end
+  assign ls_push         = done_live && done.emit;
+  assign ls_in.gen       = done.side.gen;
+  assign ls_in.est.ctx   = done.key.ctx;
+  assign ls_in.est.user  = done.key.user;
+  assign ls_in.est.port  = done.key.port;
+  assign ls_in.est.pidx  = done.key.pidx;
+  assign ls_in.est.sym   = done.key.sym;
+  assign ls_in.est.sc    = done.pos;
+  assign ls_in.est.first = done.key.first;
+  assign ls_in.est.last  = done.key.last;
+  assign ls_in.est.fault = done.fault;
+  assign ls_in.est.h     = done_h[0];
 
-  tce_ls_merge #(
+  tce_fifo #(
       .T    (ls_item_t),
       .DEPTH(LS_DEPTH)
-  ) u_ls_merge (
+  ) u_ls_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_mask  (ls_mask),
-      .in_data  (ls_data),
+      .flush    (1'b0),
+      .in_valid (ls_push),
+      .in_ready (ls_in_ready),
+      .in_data  (ls_in),
       .out_valid(ls_out_valid),
       .out_ready(ls_out_pop),
       .out_data (ls_out),
-      .free     (ls_free),
-      .empty    (ls_empty)
+      .count    (ls_count)
   );
 
-  assign ls_out_live  = is_live(ls_out.gen, ls_out.est.ctx, gen, ctx_flush);
+  // Leave room for four estimates of every RE in the arithmetic, less those
+  // that it has already queued, so that the read credit never shrinks
+  logic [HELD_W-1:0] pending_q;
+  logic [LANE_W-1:0] partial_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      partial_q <= '0;
+    end else begin
+      pending_q <= pending_q + HELD_W'(join_lanes_fire) - HELD_W'(re_done);
+      if (re_done) begin
+        partial_q <= '0;
+      end else if (ls_push) begin
+        partial_q <= partial_q + LANE_W'(1);
+      end
+    end
+  end
+
+  assign ls_free = LS_LEVEL_W'(LS_DEPTH - 32'(ls_count) - PORT_LANES * 32'(pending_q)
+      + 32'(partial_q));
+  assign ls_out_live = is_live(ls_out.gen, ls_out.est.ctx, gen, ctx_flush);
   assign ls_est_valid = ls_out_valid && ls_out_live;
-  assign ls_est       = ls_out.est;
-  assign ls_out_pop   = ls_out_valid && (!ls_out_live || ls_est_ready);
+  assign ls_est = ls_out.est;
+  assign ls_out_pop = ls_out_valid && (!ls_out_live || ls_est_ready);
 
   // --------------------------------------------------------------------------
   // RE window and pilot REs to tce_stats
   // --------------------------------------------------------------------------
-  window_t win_in;
-  logic    win_in_ready;
-  logic    win_valid;
-  logic    win_pop;
-  window_t win_head;
+  re_entry_t re_in;
+  logic      re_in_ready;
+  logic      re_valid;
+  re_entry_t re_head;
+  logic      win_pop;
 
   always_comb begin
-    win_in.gen   = calc_gen;
-    win_in.ctx   = calc_tag.ctx;
-    win_in.pidx  = calc_tag.pidx;
-    win_in.sym   = calc_tag.sym;
-    win_in.sc    = calc_tag.sc;
-    win_in.last  = calc_tag.re_last;
-    win_in.fault = calc_tag.re_fault;
-    win_in.y     = calc_y;
+    re_in.gen   = join_gen;
+    re_in.ctx   = join_tag.ctx;
+    re_in.pidx  = join_tag.pidx;
+    re_in.sym   = join_tag.sym;
+    re_in.sc    = join_tag.sc;
+    re_in.last  = join_tag.re_last;
+    re_in.fault = join_tag.re_fault;
+    re_in.y     = join_y;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
-      win_in.port_valid[lane] = calc_lanes[lane].valid;
-      win_in.port_user[lane]  = calc_lanes[lane].valid ? calc_lanes[lane].user : '0;
-      win_in.port_idx[lane]   = calc_lanes[lane].valid ? calc_lanes[lane].port : '0;
-      win_in.pilot[lane]      = calc_lanes[lane].valid ? calc_pilot_full[lane] : '0;
-      win_in.ptr[lane]        = calc_apply_ptr[lane];
+      re_in.port_valid[lane] = join_lanes[lane].valid;
+      re_in.port_user[lane]  = join_lanes[lane].valid ? join_lanes[lane].user : '0;
+      re_in.port_idx[lane]   = join_lanes[lane].valid ? join_lanes[lane].port : '0;
+    end
+  end
+
+  // Queue every RE of the normal pass as it is joined. The read credit
+  // counts it from its ring read until it leaves this queue.
+  tce_fifo #(
+      .T    (re_entry_t),
+      .DEPTH(WINDOW)
+  ) u_re_window (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (join_fire),
+      .in_ready (re_in_ready),
+      .in_data  (re_in),
+      .out_valid(re_valid),
+      .out_ready(win_pop),
+      .out_data (re_head),
+      .count    (win_count)
+  );
+
+  // Gather the lane results of an RE
+  cplx16_t     [      PORT_LANES-1:0] gather_pilot_q;
+  seq_t        [      PORT_LANES-1:0] gather_ptr_q;
+  lane_entry_t                        lane_in;
+  logic                               lane_in_ready;
+  logic                               lane_valid;
+  lane_entry_t                        lane_head;
+  logic        [$clog2(WINDOW+1)-1:0] lane_count;
+  logic                               lane_pop;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      if (done_valid && (done.side.index == lane_index_t'(lane))) begin
+        gather_pilot_q[lane] <= done.pilot_full;
+        gather_ptr_q[lane]   <= done.apply_ptr;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < PORT_LANES; lane++) begin
+      if (done.side.index == lane_index_t'(lane)) begin
+        lane_in.pilot[lane] = done.pilot_full;
+        lane_in.ptr[lane]   = done.apply_ptr;
+      end else begin
+        lane_in.pilot[lane] = gather_pilot_q[lane];
+        lane_in.ptr[lane]   = gather_ptr_q[lane];
+      end
     end
   end
 
   tce_fifo #(
-      .T    (window_t),
+      .T    (lane_entry_t),
       .DEPTH(WINDOW)
-  ) u_window (
+  ) u_lane_window (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (calc_valid),
-      .in_ready (win_in_ready),
-      .in_data  (win_in),
-      .out_valid(win_valid),
-      .out_ready(win_pop),
-      .out_data (win_head),
-      .count    (win_count)
+      .in_valid (re_done),
+      .in_ready (lane_in_ready),
+      .in_data  (lane_in),
+      .out_valid(lane_valid),
+      .out_ready(lane_pop),
+      .out_data (lane_head),
+      .count    (lane_count)
   );
 
   // The head leaves once every lane's estimate is in the table
-  logic head_ready;
-  logic head_live;
-  logic read_q;
-  window_t read_item_q;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic out_in_ready;
-  stats_re_t out_item;
+  logic                                win_valid;
+  window_t                             win_head;
+  logic                                head_ready;
+  logic                                head_live;
+  logic                                read_q;
+  window_t                             read_item_q;
+  logic      [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                                out_in_ready;
+  stats_re_t                           out_item;
+
+  assign win_valid      = re_valid && (!re_head.port_valid[0] || lane_valid);
+  assign win_head.re    = re_head;
+  assign win_head.lanes = lane_head;
 
   always_comb begin
     head_ready = 1'b1;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
-      if (win_head.port_valid[lane] && !tab_valid_q[lane][win_head.ptr[lane]]) begin
+      if (win_head.re.port_valid[lane] && !tab_valid_q[lane][win_head.lanes.ptr[lane]]) begin
         head_ready = 1'b0;
       end
-      tab_rd_addr[lane] = win_head.ptr[lane];
+      tab_rd_addr[lane] = win_head.lanes.ptr[lane];
     end
   end
 
-  assign head_live = is_live(win_head.gen, win_head.ctx, gen, ctx_flush);
+  assign head_live = is_live(win_head.re.gen, win_head.re.ctx, gen, ctx_flush);
   assign win_pop = win_valid && (!head_live
       || (head_ready && (32'(out_count) + 32'(read_q) < OUT_DEPTH)));
-  assign tab_rd_en = (win_pop && head_live) ? win_head.port_valid : '0;
+  assign tab_rd_en = (win_pop && head_live) ? win_head.re.port_valid : '0;
+  assign lane_pop = win_pop && win_head.re.port_valid[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,28 +625,27 @@ module tce_ls_emit
   end
 
   always_comb begin
-    out_item.ctx        = read_item_q.ctx;
-    out_item.pidx       = read_item_q.pidx;
-    out_item.sym        = read_item_q.sym;
-    out_item.sc         = read_item_q.sc;
-    out_item.last       = read_item_q.last;
-    out_item.fault      = read_item_q.fault && (read_item_q.port_valid != '0);
-    out_item.y          = read_item_q.y;
-    out_item.port_valid = read_item_q.port_valid;
-    out_item.port_user  = read_item_q.port_user;
-    out_item.port_idx   = read_item_q.port_idx;
-    out_item.pilot      = read_item_q.pilot;
+    out_item.ctx        = read_item_q.re.ctx;
+    out_item.pidx       = read_item_q.re.pidx;
+    out_item.sym        = read_item_q.re.sym;
+    out_item.sc         = read_item_q.re.sc;
+    out_item.last       = read_item_q.re.last;
+    out_item.fault      = read_item_q.re.fault && (read_item_q.re.port_valid != '0);
+    out_item.y          = read_item_q.re.y;
+    out_item.port_valid = read_item_q.re.port_valid;
+    out_item.port_user  = read_item_q.re.port_user;
+    out_item.port_idx   = read_item_q.re.port_idx;
     for (int lane = 0; lane < PORT_LANES; lane++) begin
       tab_t entry;
       entry = tab_t'(tab_rd_data[lane]);
-      out_item.h_ls[lane] = read_item_q.port_valid[lane] ? entry.h : '0;
+      out_item.pilot[lane] = read_item_q.re.port_valid[lane] ? read_item_q.lanes.pilot[lane] : '0;
+      out_item.h_ls[lane] = read_item_q.re.port_valid[lane] ? entry.h : '0;
     end
   end
 
   logic stats_out_valid;
   logic stats_out_pop;
   logic stats_out_live;
-  gen_t out_gen_q;
   typedef struct packed {
     gen_t      gen;
     stats_re_t re;
@@ -476,13 +653,7 @@ module tce_ls_emit
   stats_item_t stats_in;
   stats_item_t stats_out;
 
-  always_ff @(posedge clk) begin
-    if (win_pop) begin
-      out_gen_q <= win_head.gen;
-    end
-  end
-
-  assign stats_in.gen = out_gen_q;
+  assign stats_in.gen = read_item_q.re.gen;
   assign stats_in.re  = out_item;
 
   tce_fifo #(
@@ -509,18 +680,8 @@ module tce_ls_emit
   assign stats_taken = {NUM_CTX{stats_out_pop && stats_out_live}}
       & (NUM_CTX'(1) << stats_out.re.ctx);
 
-  // Estimates of each context in the merge
+  // Estimates of each context in the queue
   logic [NUM_CTX-1:0][HELD_W-1:0] ls_held_q;
-  logic [NUM_CTX-1:0][HELD_W-1:0] pushed;
-
-  always_comb begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      pushed[ctx] = '0;
-      for (int lane = 0; lane < PORT_LANES; lane++) begin
-        pushed[ctx] = pushed[ctx] + HELD_W'(ls_mask[lane] && (calc_tag.ctx == ctx_t'(ctx)));
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -530,7 +691,7 @@ module tce_ls_emit
         if (ctx_flush[ctx]) begin
           ls_held_q[ctx] <= '0;
         end else begin
-          ls_held_q[ctx] <= ls_held_q[ctx] + pushed[ctx]
+          ls_held_q[ctx] <= ls_held_q[ctx] + HELD_W'(ls_push && (done.key.ctx == ctx_t'(ctx)))
               - HELD_W'(ls_out_pop && ls_out_live && (ls_out.est.ctx == ctx_t'(ctx)));
         end
       end
@@ -545,8 +706,24 @@ module tce_ls_emit
 
 `ifndef SYNTHESIS
   // Assertions
+  join_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) join_lanes_fire |-> join_ready);
+
+  re_window_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) join_fire |-> re_in_ready);
+
   window_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) calc_valid |-> win_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) re_done |-> lane_in_ready);
+
+  window_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> re_valid);
+
+  ls_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(ls_count) + PORT_LANES * 32'(pending_q) <= LS_DEPTH + 32'(partial_q));
+
+  ls_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_push |-> ls_in_ready);
 
   out_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) read_q |-> out_in_ready);

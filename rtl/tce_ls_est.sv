@@ -118,10 +118,10 @@ module tce_ls_est
   );
 
   // Ring reads, pilot values and ECC faults
-  logic                               calc_valid;
   logic      [  $clog2(WINDOW+1)-1:0] win_count;
   logic      [$clog2(LS_DEPTH+1)-1:0] ls_free;
   logic                               seq_room;
+  logic                               emit_ready;
   logic                               pre_issue;
   logic                               join_fire;
   // The slot and ring slot of an item stay in the join
@@ -165,10 +165,10 @@ module tce_ls_est
       .pilot_rd_pidx (pilot_rd_pidx),
       .pilot_rd_word (pilot_rd_word),
       .pilot_rd_data (pilot_rd_data),
-      .calc_valid    (calc_valid),
       .win_count     (win_count),
       .ls_free       (ls_free),
       .seq_room      (seq_room),
+      .emit_ready    (emit_ready),
       .pre_issue     (pre_issue),
       .join_fire     (join_fire),
       .item_head     (item_head),
@@ -212,6 +212,7 @@ module tce_ls_est
       .ctx_flush     (ctx_flush),
       .gen           (gen),
       .port_timing   (port_timing),
+      .join_ready    (emit_ready),
       .join_fire     (join_fire && !item_head.pre),
       .join_gen      (item_head.gen),
       .join_tag      (join_tag),
@@ -224,7 +225,6 @@ module tce_ls_est
       .stats_re_valid(stats_re_valid),
       .stats_re_ready(stats_re_ready),
       .stats_re      (stats_re),
-      .calc_valid    (calc_valid),
       .win_count     (win_count),
       .ls_free       (ls_free),
       .stats_taken   (stats_taken),

@@ -37,10 +37,10 @@ module tce_ls_join
     output word_t   pilot_rd_word,
     input  cplx16_t pilot_rd_data,
 
-    input logic                          calc_valid,
     input logic [  $clog2(WINDOW+1)-1:0] win_count,
     input logic [$clog2(LS_DEPTH+1)-1:0] ls_free,
     input logic                          seq_room,
+    input logic                          emit_ready,
 
     output logic                       pre_issue,
     output logic                       join_fire,
@@ -222,8 +222,10 @@ module tce_ls_join
 
   assign fault_start = join_fire && re_zeroed && item_live && !item_head.pre;
 
-  // A zeroed RE waits until the fault before it has been handled
+  // A zeroed RE waits until the fault before it has been handled, and an
+  // RE with lanes until the arithmetic has taken the lanes before it
   assign join_ready = item_valid && rsp_valid && (!item_has_lanes || set_valid)
+      && (item_head.pre || !item_has_lanes || emit_ready)
       && !(re_zeroed && !item_head.pre && (fault_q || (rec_pending_q != '0)));
   assign join_fire = join_ready;
   assign item_pop = join_fire;
@@ -366,13 +368,14 @@ module tce_ls_join
     if (!rst_n) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + HELD_W'(issue && !head.walk.pre) - HELD_W'(calc_valid);
+      inflight_q <= inflight_q + HELD_W'(issue && !head.walk.pre)
+          - HELD_W'(join_fire && !item_head.pre);
     end
   end
 
-  // Every read in flight may add an RE to the window and an estimate to each
-  // lane queue. The lane credit counts four a read, so that it never shrinks
-  // while a request waits for the ring.
+  // Every read in flight may add an RE to the window and four estimates to
+  // the estimate queue. The estimate credit counts four a read, so that it
+  // never shrinks while a request waits for the ring.
   assign credit_ok = (32'(item_count) < OUTSTANDING)
       && (32'(inflight_q) + 32'(win_count) < WINDOW)
       && (PORT_LANES * (32'(inflight_q) + 1) <= 32'(ls_free));

@@ -284,7 +284,6 @@ module tce_ls_meas
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                      calc_valid;
   calc_tag_t                                 calc_out_tag;
-  cplx16_t   [ GROUP_ANT-1:0]                calc_y;
   lane_t     [PORT_LANES-1:0]                calc_lanes;
   cplx16_t   [PORT_LANES-1:0]                calc_pilot_full;
   logic      [PORT_LANES-1:0]                calc_emit;
@@ -313,7 +312,6 @@ module tce_ls_meas
       .in_pilot_ramp (pilot),
       .out_valid     (calc_valid),
       .out_tag       (calc_out_tag),
-      .out_y         (calc_y),
       .out_lanes     (calc_lanes),
       .out_pilot_full(calc_pilot_full),
       .out_emit      (calc_emit),

@@ -40,13 +40,14 @@ The unit is split into these modules:
    * - tce_ls_fetch
      - Pilot values of the lanes of an RE
    * - tce_ls_calc
-     - Conjugate products and despreading
+     - Conjugate products and despreading, on four lanes in the measurement
+       pass and on one in the estimation pass
    * - tce_ls_rot
      - Timing ramp removal
    * - tce_ls_emit
-     - ls_est and stats_re of the estimation pass
+     - Lanes of the estimation pass one a cycle, ls_est and stats_re
    * - tce_ls_merge
-     - Lane merge in RE and lane order
+     - Lane merge of the measurement pass in RE and lane order
    * - tce_ls_seq
      - DFT pre-read plan, fs_pass and comb_seq
 
@@ -267,7 +268,8 @@ one (user, port) from its first pilot to its last. A pilot can belong to a
 regular block and to the tail block, and those two blocks always have
 different parities, so each lane has one adder per parity. Each entry
 compares the slot and group of every lane with its own and takes the sum of
-the lane that matches, so no write is indexed across an array.
+the lane that matches, so no write is indexed across an array. A lane reads
+the sums of its slot through one multiplexer per parity.
 
 first is set on the first estimate of a (user, port) in the pass and last on
 its last one. sat_event is high for one cycle for every beat or RE in which
@@ -275,6 +277,46 @@ any of the steps above saturated, counting z and the full pilot value only
 on lanes that are present and h only where an estimate leaves. The
 measurement pass does not count the full pilot value, which it does not
 send.
+
+Lanes
+-----
+
+A lane is one port on one pilot RE. Each lane has one complex multiplier per
+antenna for the conjugate product, with its pilot and code selected ahead of
+it, a code removal in shifts and adds, and one adder per block parity. The
+two passes build the lanes that their rates need:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Rate it must keep
+     - Lanes
+     - Products of 16 by 16 bits
+   * - Measurement
+     - One beat of 4 antennas every cycle, never stalled, with up to four
+       lanes on one beat
+     - 4 lanes of 4 antennas
+     - 64
+   * - Estimation
+     - At most 6,552 lanes of 8 antennas a pass (four ports at comb 2 on
+       273 PRBs), read at one pilot value a cycle
+     - 1 lane of 8 antennas, with one pilot ramp and one relative ramp
+       rotation
+     - 68
+   * - DFT pre-read
+     - One RE of 8 antennas a cycle, lane 0 only
+     - 1 lane of 8 antennas
+     - 36
+
+One lane a cycle is enough for the estimation pass. The join cannot take
+lanes faster, because the pilot values of an RE are read one a cycle, and
+the consumers are slower: the estimators take about 13,100 cycles for the
+6,552 estimates of a four-port pass, and tce_stats takes one RE a cycle. A
+full-load pass therefore lasts about 6,600 cycles, against a symbol time of
+about 13,166 cycles. The measurement pass cannot stall, and one beat can
+carry four lanes, so it keeps a lane for each port of a beat rather than a
+queue in front of fewer lanes.
 
 Measurement pass
 ----------------
@@ -314,10 +356,13 @@ A pass walks the subcarriers from 0 to the highest subcarrier of any accepted
 user, one a cycle, through the lane decode. Subcarriers outside every
 allocation are dropped there, and every other one is read once, in
 increasing order, from the ring slot rslot. Pilot values are read one lane a
-cycle, so an RE with n lanes costs about n cycles. Up to eight ring reads are
-in flight, and a read is issued only when the RE window and the estimate
-queues have room for everything in flight. For every RE read it sends one
-stats_re:
+cycle, so an RE with n lanes costs about n cycles. The arithmetic then takes
+the lanes of the RE one a cycle in lane order, while the pilot values of the
+next RE are read. An RE without lanes goes straight to the RE window and
+costs the arithmetic nothing. Up to eight ring reads are in flight, and a
+read is issued only when the RE window has room for every RE in flight and
+the estimate queue has room for four estimates of every RE that has not yet
+left the arithmetic. For every RE read it sends one stats_re:
 
 .. list-table::
    :header-rows: 1

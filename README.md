@@ -250,11 +250,11 @@ missed:
     about 60,000, mostly operand and rounding-amount selection per
     operation, leading-one counts and set maxima, and pipeline copies, and
     by reading several engine stages chain three to five arithmetic steps.
-  - tce_ls has no figure. Its flat run was killed for lack of memory as it
-    handed the netlist to ABC, and the hierarchical run of the resized unit
-    failed in ABC on the estimation instance of tce_ls_calc at about 9.4 GB.
-    The unit holds 372 products of 16 by 16 bits, 256 of them on four lanes
-    of the estimation pass, where one lane a cycle would keep pace.
+  - tce_ls has no figure yet. With four lanes in its estimation pass it
+    failed for lack of memory, flat as it handed the netlist to ABC and
+    hierarchically in ABC at about 9.4 GB. The estimation pass now has one
+    lane a cycle (168 products of 16 by 16 bits in the unit, against 372),
+    and that RTL has not been synthesized.
   - tce_stats has no figure. Its flat run passed the memory check and was
     killed by signal 9 at 7.3 GB before ABC. Several products of
     tce_stats_finish are wider than 18 by 18 bits, and its five noise terms
