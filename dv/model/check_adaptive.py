@@ -15,6 +15,9 @@ import tce_model
 
 MARGIN_DB = 0.5
 HIGH_SNR_DB = 10.0
+FIT_TARGET_DB = 0.2
+FIT_WEIGHT = 0.01
+FIT_SWEEPS = 3
 FIXED = ("linear", "averaging", "dft", "lmmse")
 GRID_SIZES = (12, 144)
 GRID_PORTS = (1, 2, 4)
@@ -31,7 +34,7 @@ def port_shifts(rng, ports):
     return [(base + spacing * port) % 8 for port in range(ports)]
 
 
-def realization(rng, case, snr_db, prbs, ports, comb, noiseless):
+def realization(rng, case, snr_db, prbs, ports, comb, noiseless, bank_spread=None, rounded=False):
     """Measurements and the error of every fixed estimator for one pilot symbol of one user."""
     model, doppler = tce_model.CASES[case]
     delays = tce_model.CHANNELS[model][0]
@@ -60,7 +63,13 @@ def realization(rng, case, snr_db, prbs, ports, comb, noiseless):
             places, values = tce_model.despread(own, positions, comb)
             measured.append(tce_model.measure_states(places, values, 4 * comb, True))
     user = tce_model.user_states(measured)
-    _, _, bank = tce_model.choose_by_mse(user, comb, ports > 1, prbs, np.zeros((96, 4), int), LMMSE_GAINS)
+    _, _, bank = tce_model.choose_by_mse(user, comb, ports > 1, prbs, np.zeros((96, 4), int), LMMSE_GAINS,
+                                         bank_spread=bank_spread)
+
+    # Bank of the delay spread rounded to whole units, as the block reads it
+    whole = user[:3] + (None if user[3] is None else float(np.floor(user[3] + 0.5)),)
+    _, _, rounded_bank = tce_model.choose_by_mse(whole, comb, ports > 1, prbs, np.zeros((96, 4), int), LMMSE_GAINS,
+                                                 bank_spread=bank_spread)
 
     # Run every fixed estimator, and on the noiseless samples for the bias
     errors, biases = [], []
@@ -75,26 +84,36 @@ def realization(rng, case, snr_db, prbs, ports, comb, noiseless):
                                                   step, BANKS, bank)
             biases.append(np.mean([np.mean(np.abs(out * tce_model.ramp(step, subcarriers)[:, None] - channel) ** 2)
                                    for out, channel in zip(outs, channels)]))
+    rounded_error = errors[3]
+    if rounded and ports == 1 and rounded_bank != bank:
+        outs, _, _ = tce_model.estimate_group(received, pilots, first_sc, count_sc, comb, offset, shifts, "lmmse",
+                                              step, BANKS, rounded_bank)
+        rounded_error = np.mean(np.abs(outs[0] * tce_model.ramp(step, subcarriers)[:, None] - channels[0]) ** 2)
     return {"measured": user, "comb": comb, "ports": ports, "prbs": prbs, "bank": bank, "snr_db": snr_db,
-            "errors": np.array(errors), "biases": np.array(biases)}
+            "errors": np.array(errors), "biases": np.array(biases), "rounded_lmmse": rounded_error}
 
 
 def draw_point(job):
     """Every realization of one grid point, combs in turn, from a generator of the seed and point."""
-    seed, index, case, snr_db, prbs, ports, count, noiseless = job
+    seed, index, case, snr_db, prbs, ports, count, noiseless, bank_spread, rounded = job
     rng = np.random.default_rng([seed, index])
     combs = [comb for comb in tce_model.COMBS if ports == 1 or 12 * prbs // comb >= 4]
-    return [realization(rng, case, snr_db, prbs, ports, combs[k % len(combs)], noiseless) for k in range(count)]
+    return [realization(rng, case, snr_db, prbs, ports, combs[k % len(combs)], noiseless, bank_spread, rounded)
+            for k in range(count)]
 
 
-def draw(seed, points, realizations, noiseless, workers, cache=None):
+def draw(seed, points, realizations, noiseless, workers, cache=None, bank_spread=None, rounded=False):
     """Realizations of every point, kept in the cache folder when one is given."""
     key = f"{seed}_{realizations}_{int(noiseless)}_{zlib.crc32(repr(points).encode()):08x}"
+    if bank_spread is not None:
+        key += f"_bank{bank_spread}"
+    if rounded:
+        key += "_rounded"
     path = pathlib.Path(cache) / f"draw_{key}.pickle" if cache else None
     if path and path.exists():
         print(f"check_adaptive: seed {seed} taken from {path}", flush=True)
         return pickle.loads(path.read_bytes())
-    jobs = [(seed, index, case, snr_db, prbs, ports, realizations, noiseless)
+    jobs = [(seed, index, case, snr_db, prbs, ports, realizations, noiseless, bank_spread, rounded)
             for index, (case, snr_db, prbs, ports) in enumerate(points)]
     with multiprocessing.Pool(workers) as pool:
         result = pool.map(draw_point, jobs)
@@ -126,7 +145,7 @@ def noise_power(record, name):
     return 10.0 ** ((gain - snr) / 10.0)
 
 
-def derive(records, method):
+def derive(point_records, method):
     """Bias bytes a[index][estimator] from the mean MSE above the noise term in each cell.
 
     With method "noiseless" the part above the noise term is the error of the
@@ -138,8 +157,11 @@ def derive(records, method):
     whose bias depends on the bank. With "excess" it is the error on the noisy
     samples less the rule's noise term at the measured SNR. A
     cell without realizations takes the nearest spread class, then the
-    nearest size class, of the same comb and port class.
+    nearest size class, of the same comb and port class. "fit" starts from
+    the "noiseless" table and then moves each byte to where the adaptive
+    choice comes closest to the better fixed estimator over the points.
     """
+    records = [record for point in point_records for record in point]
     sums = np.zeros((96, 4))
     counts = np.zeros((96, 4))
     for record in records:
@@ -153,7 +175,7 @@ def derive(records, method):
             if method == "lmmse-high" and name == "lmmse" and not high:
                 continue
             counts[index, column] += 1
-            if method != "excess":
+            if method in ("noiseless", "noiseless-high", "lmmse-high", "fit"):
                 sums[index, column] += record["biases"][column]
             else:
                 sums[index, column] += record["errors"][column] - noise_power(record, name)
@@ -168,7 +190,81 @@ def derive(records, method):
                 continue
             mean = max(sums[source, column] / counts[source, column], 10.0 ** (-63.75 / 10.0))
             table[index, column] = int(np.clip(np.round(-40.0 * np.log10(mean)), 0, 255))
+    if method == "fit":
+        table = fit(point_records, table)
     return table, counts[:, 0]
+
+
+def fit(point_records, table):
+    """Move every bias byte, cell by cell, to lower the excess of the adaptive choice over the points.
+
+    Each point costs max(0, excess - FIT_TARGET_DB)^2 plus FIT_WEIGHT times
+    its excess, so the worst points count most. A user that falls back for
+    want of a measurement keeps its choice whatever the table.
+    """
+    records = [record for point in point_records for record in point]
+    point = np.concatenate([np.full(len(records_of), index) for index, records_of in enumerate(point_records)])
+    errors = np.array([record["errors"] for record in records])
+    cells = np.array([-1 if cell_of(record) is None else cell_of(record) for record in records])
+    high = np.array([record["measured"][0] == "high" for record in records])
+    noise = np.zeros((len(records), 4))
+    available = np.zeros((len(records), 4), bool)
+    fixed_pick = np.zeros(len(records), int)
+    for row, record in enumerate(records):
+        multi = record["ports"] > 1
+        available[row] = [True, True, record["prbs"] >= record["comb"], not multi]
+        if cells[row] < 0:
+            name, _, _ = tce_model.choose_by_mse(record["measured"], record["comb"], multi, record["prbs"], table,
+                                                 LMMSE_GAINS)
+            fixed_pick[row] = FIXED.index(name)
+            continue
+        for column, name in enumerate(FIXED):
+            noise[row, column] = tce_model.gain_db(
+                name, record["comb"], multi, record["prbs"],
+                lmmse_gain_db=LMMSE_GAINS[record["bank"], tce_model.comb_class(record["comb"])]) - record["measured"][1]
+    count = len(point_records)
+    best = np.stack([np.bincount(point, errors[:, column], minlength=count) for column in range(4)], 1).min(axis=1)
+
+    def picks(rows):
+        bias = -table[cells[rows]].astype(float) / 4.0
+        score = 10.0 * np.log10(10.0 ** (noise[rows] / 10.0) + 10.0 ** (bias / 10.0))
+        score = np.where(high[rows, None], bias, score)
+        return np.argmin(np.where(available[rows], score, np.inf), axis=1)
+
+    def cost(sums):
+        excess = 10.0 * np.log10(sums / best)
+        return np.sum(np.maximum(0.0, excess - FIT_TARGET_DB) ** 2) + FIT_WEIGHT * np.sum(excess)
+
+    # Start from the choice of the noiseless table
+    chosen = fixed_pick.copy()
+    measured_rows = np.flatnonzero(cells >= 0)
+    chosen[measured_rows] = picks(measured_rows)
+    taken = errors[np.arange(len(records)), chosen]
+    sums = np.bincount(point, taken, minlength=count)
+
+    # Sweep every byte of every cell over its range
+    table = table.copy()
+    for sweep in range(FIT_SWEEPS):
+        for index in range(96):
+            rows = np.flatnonzero(cells == index)
+            if len(rows) == 0:
+                continue
+            for column in range(4):
+                base = sums - np.bincount(point[rows], taken[rows], minlength=count)
+                kept, kept_cost = table[index, column], cost(sums)
+                for value in range(0, 256, 2):
+                    table[index, column] = value
+                    trial = base + np.bincount(point[rows], errors[rows, picks(rows)], minlength=count)
+                    trial_cost = cost(trial)
+                    if trial_cost < kept_cost - 1e-12:
+                        kept, kept_cost = value, trial_cost
+                table[index, column] = kept
+                taken[rows] = errors[rows, picks(rows)]
+                sums = base + np.bincount(point[rows], taken[rows], minlength=count)
+        excess = 10.0 * np.log10(sums / best)
+        print(f"check_adaptive: fit sweep {sweep + 1} of {FIT_SWEEPS}, worst excess {excess.max():.2f} dB, "
+              f"{int(np.sum(excess > MARGIN_DB))} points off", flush=True)
+    return table
 
 
 def write_table(table, counts, path, seeds, realizations, method):
@@ -189,13 +285,13 @@ def write_table(table, counts, path, seeds, realizations, method):
                 handle.write(f"gain {bank} {dc} {gains[bank, dc]:3d}\n")
 
 
-def evaluate(point_records, table):
+def evaluate(point_records, table, bank_spread=None):
     """MSE in dB of every fixed estimator and of the choice, and the choice counts."""
     errors = np.array([record["errors"] for record in point_records])
     picks = []
     for record in point_records:
         name, _, bank = tce_model.choose_by_mse(record["measured"], record["comb"], record["ports"] > 1,
-                                                record["prbs"], table, LMMSE_GAINS)
+                                                record["prbs"], table, LMMSE_GAINS, bank_spread=bank_spread)
         if name == "lmmse" and bank != record["bank"]:
             raise RuntimeError("the bank of the choice differs from the one the realization used")
         picks.append(FIXED.index(name))
@@ -203,14 +299,29 @@ def evaluate(point_records, table):
     return 10.0 * np.log10(errors.mean(axis=0)), 10.0 * np.log10(adaptive), picks
 
 
-def report(seed, points, draws, table):
+def rounding_report(seed, points, draws):
+    """Print how far the fixed LMMSE MSE of one-port points moves when the delay spread is rounded to whole units."""
+    shifts = []
+    for (case, snr_db, prbs, ports), records in zip(points, draws):
+        if ports != 1:
+            continue
+        exact = np.mean([record["errors"][3] for record in records])
+        whole = np.mean([record["rounded_lmmse"] for record in records])
+        shifts.append((abs(10.0 * np.log10(whole / exact)), case, snr_db, prbs))
+    worst = max(shifts)
+    print(f"seed {seed}: LMMSE with the delay spread rounded to whole units moves a one-port point by at most "
+          f"{worst[0]:.2f} dB ({worst[1]} at {worst[2]:.0f} dB, {worst[3]} PRBs), "
+          f"{sum(shift[0] > 0.25 for shift in shifts)} of {len(shifts)} points by more than 0.25 dB", flush=True)
+
+
+def report(seed, points, draws, table, bank_spread=None):
     """Print every point and return the worst excess and the number of points above the margin."""
     print(f"{'case':>10} {'SNR':>5} {'PRB':>4} {'ports':>5} " + " ".join(f"{name:>9}" for name in FIXED)
           + f" {'adaptive':>9} {'excess':>7}", flush=True)
     misses = 0
     worst = -np.inf
     for (case, snr_db, prbs, ports), records in zip(points, draws):
-        fixed, adaptive, picks = evaluate(records, table)
+        fixed, adaptive, picks = evaluate(records, table, bank_spread)
         excess = adaptive - fixed.min()
         worst = max(worst, excess)
         verdict = "ok" if excess <= MARGIN_DB else "off"
@@ -234,8 +345,14 @@ def main():
     parser.add_argument("--derive-seed", type=int, nargs="+", help="derive the bias table on these seeds first")
     parser.add_argument("--write-table", action="store_true", help=f"write the derived table to {TABLE}")
     parser.add_argument("--table", default=str(TABLE), help="bias table to measure when none is derived")
-    parser.add_argument("--method", choices=("noiseless", "noiseless-high", "lmmse-high", "excess"), default="noiseless",
+    parser.add_argument("--method", choices=("noiseless", "noiseless-high", "lmmse-high", "excess", "fit"),
+                        default="noiseless",
                         help="how the derivation takes the part of the MSE above the noise term")
+    parser.add_argument("--bank-spread", type=float,
+                        help="take the LMMSE bank of the long delay from this delay spread in units of 1/4096 symbol "
+                             "instead of spread class 2")
+    parser.add_argument("--rounded-spread", action="store_true",
+                        help="also give the move of the LMMSE points when the delay spread is read in whole units")
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--cache", help="keep the drawn realizations in this folder and reuse them")
     args = parser.parse_args()
@@ -244,13 +361,12 @@ def main():
     if args.derive_seed:
         points = [(case, snr_db, prbs, ports) for case in tce_model.CASES for snr_db in tce_model.SNR_GRID_DB
                   for prbs in DERIVE_SIZES for ports in GRID_PORTS]
-        records = []
+        point_records = []
         for seed in args.derive_seed:
             print(f"check_adaptive: deriving on seed {seed}, {len(points)} points, {args.realizations} "
                   f"realizations a point", flush=True)
-            for point in draw(seed, points, args.realizations, True, args.workers, args.cache):
-                records += point
-        table, counts = derive(records, args.method)
+            point_records += draw(seed, points, args.realizations, True, args.workers, args.cache, args.bank_spread)
+        table, counts = derive(point_records, args.method)
         if args.write_table:
             write_table(table, counts, args.table, args.derive_seed, args.realizations, args.method)
             print(f"check_adaptive: table written to {args.table}", flush=True)
@@ -266,8 +382,11 @@ def main():
     for seed in args.seed:
         print(f"check_adaptive: measuring on seed {seed}, {len(points)} points, {args.realizations} realizations "
               f"a point", flush=True)
-        draws = draw(seed, points, args.realizations, False, args.workers, args.cache)
-        seed_worst, seed_misses = report(seed, points, draws, table)
+        draws = draw(seed, points, args.realizations, False, args.workers, args.cache, args.bank_spread,
+                     args.rounded_spread)
+        seed_worst, seed_misses = report(seed, points, draws, table, args.bank_spread)
+        if args.rounded_spread:
+            rounding_report(seed, points, draws)
         worst = max(worst, seed_worst)
         misses += seed_misses
     print(("PASS" if misses == 0 else "FAIL") + f" check_adaptive (worst excess {worst:.2f} dB, {misses} points off)",

@@ -780,20 +780,28 @@ def read_rule(path=RULE_FILE):
     return table, gains
 
 
+def bank_delay(spread, ds_state, delay, bank_spread=None):
+    """Delay class of the LMMSE bank: spread class 2 or 3, or with bank_spread a delay spread of that many units."""
+    if bank_spread is None:
+        return int(spread >= 2)
+    return int(ds_state == "high" or (ds_state == "valid" and delay >= bank_spread))
+
+
 def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_loaded=True, window=512,
-                  default=DEFAULT_ESTIMATOR, dft_wired=True):
+                  default=DEFAULT_ESTIMATOR, dft_wired=True, bank_spread=None):
     """Estimator, reason and bank of an adaptive user by the rule of predicted MSE.
 
     measured is the user's (snr_state, snr, ds_state, ds). The reason is
     "predicted" or "unmeasured", and the fallbacks of a default estimator
-    follow the forced rule.
+    follow the forced rule. bank_spread replaces the spread class in the
+    bank's delay class by a threshold on the delay spread, for studies.
     """
     snr_state, snr, ds_state, delay = measured
     spacing = 4 * comb if multi else comb
     possible = snr_state not in ("none", "low") and ds_state != "none"
     spread = spread_class(delay, ds_state, spacing) if ds_state != "none" else 0
     band = snr_band(snr, snr_state) if snr_state not in ("none", "low") else 0
-    bank = 2 * band + (spread >= 2)
+    bank = 2 * band + bank_delay(spread, ds_state, delay, bank_spread)
     if not possible:
         wanted = default
         if wanted == "dft" and (not dft_wired or prb_count < comb):
