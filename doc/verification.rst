@@ -730,54 +730,118 @@ Adaptive selection in double precision
 
 The choice by predicted MSE misses target 3 in double precision, before any
 fixed-point effect. The worst excess is the largest amount by which the
-adaptive MSE exceeds that of the better fixed estimator at one point.
-Two derivations of the table were made on seed 1 and measured on seed 2, and
-two variants of them on the same draws.
+adaptive MSE exceeds that of the better fixed estimator at one point. Every
+table was measured at commit 85e1782 with ``check_adaptive.py --realizations
+18 --seed 2 5 6 --cache build/adaptive_grid``, with ``--derive-seed``,
+``--method`` and ``--bank-spread`` as given, on seeds that its derivation did
+not use. The first row is ``make adaptive-grid``, and the run adaptive_model
+gives 1.46 dB over its 24 points on seed 9 with the same reset values.
 
-.. list-table:: Worst excess with the bias table of each derivation (check_adaptive.py, 18 realizations a point, 192 points)
+.. list-table:: Worst excess in dB and points above 0.5 dB of 192, per seed (check_adaptive.py, 18 realizations a point)
    :header-rows: 1
 
    * - Derivation (--method)
-     - Bias of a cell
-     - Worst excess, seed 2
-     - Points above 0.5 dB
+     - Derivation seeds
+     - LMMSE bank
+     - Seed 2
+     - Seed 5
+     - Seed 6
    * - noiseless (the reset values)
-     - noiseless MSE over every realization
-     - 1.59 dB
-     - 47
+     - 1
+     - 2 sb + (sc >= 2)
+     - 1.59 (45)
+     - 2.19 (42)
+     - 2.15 (40)
    * - noiseless-high
-     - noiseless MSE over the realizations measured at 10 dB or more
-     - 2.90 dB
-     - 24
+     - 1
+     - 2 sb + (sc >= 2)
+     - 2.90 (26)
+     - 2.46 (25)
+     - 2.39 (23)
    * - lmmse-high
-     - as noiseless, the LMMSE byte as noiseless-high
-     - 1.87 dB
-     - 35
+     - 1
+     - 2 sb + (sc >= 2)
+     - 1.89 (34)
+     - 2.48 (31)
+     - 1.71 (26)
    * - excess
-     - noisy MSE less the rule's noise term at the measured SNR
-     - 3.34 dB
-     - 50
+     - 1
+     - 2 sb + (sc >= 2)
+     - 5.37 (52)
+     - 5.50 (51)
+     - 4.62 (47)
+   * - fit
+     - 1, 3, 4
+     - 2 sb + (sc >= 2)
+     - 1.25 (13)
+     - 1.52 (14)
+     - 1.64 (10)
+   * - noiseless
+     - 1
+     - delay spread 64 units or more (``--bank-spread 64``)
+     - 1.59 (42)
+     - 2.19 (39)
+     - 2.15 (35)
+   * - fit
+     - 1, 3, 4
+     - delay spread 64 units or more (``--bank-spread 64``)
+     - 1.16 (10)
+     - 1.52 (9)
+     - 1.64 (8)
 
-``make adaptive-grid`` gives, with the reset values, a worst excess of
-1.59 dB on seed 2, 2.19 dB on seed 5 and 2.15 dB on seed 6 (45, 42 and
-40 points of 192 above 0.5 dB), and the run adaptive_model gives
-1.46 dB over its 24 points on seed 9, with the averaging gains of the
-estimator page's table. The best figure against the 0.5 dB
-of target 3 is therefore 1.59 dB on the seed it was first measured on, and
-up to 2.19 dB on the others.
+The noiseless method takes each bias byte from the mean noiseless MSE of its
+cell, noiseless-high does so over the realizations measured at 10 dB or
+more, lmmse-high does so for the LMMSE byte alone, and excess takes the noisy
+MSE less the rule's noise term at the measured SNR. The fit method starts
+from the noiseless table and sweeps every byte of every cell over 0 to 254
+in steps of 2, three times, keeping the value that lowers the sum over the
+derivation points of max(0, e - 0.2)^2 + 0.01 e, with e the excess of the
+point in dB. The best figure against the 0.5 dB of target 3 is therefore a
+worst excess of 1.16, 1.52 and 1.64 dB on seeds 2, 5 and 6, with the table
+fitted on seeds 1, 3 and 4 and the bank delay class taken from the delay
+spread. With it, one-port users miss at 2, 2 and 1 points (worst 0.68, 0.95
+and 0.92 dB), and groups of two or four ports at 8, 7 and 7 (worst 1.16,
+1.52 and 1.64 dB). The reset values stay those of the noiseless method,
+because neither table meets the target.
 
-The misses have three sources. A cell of the table pools every channel whose
-measured spread falls into its spread class, so a few realizations of an
-aliased Vehicular-B or SUI-5 channel raise the bias of a cell that mostly
-holds Pedestrian-A, and the rule then prefers linear interpolation where
-DFT smoothing is better (Pedestrian-A at 25 and 30 dB with two and four
-ports, up to about 1.4 dB). The LMMSE bias is one byte for all eight banks, while
-the bias of a bank designed for -5 dB is far above that of one designed for
-25 dB, so LMMSE is rarely taken at high SNR where it is the better fixed
-estimator by about 1 dB on one port. The DFT noise gain of the rule is that
-of the reset window for one port, while a group of several ports uses a
-shorter window. Taking the bias from high-SNR realizations alone removes the
-second cause but moves SUI-5 at one port onto averaging.
+The misses that remain lie where both measurements read the same for
+channels that need different estimators, so no bias table can separate them:
+
+* Groups of several ports on Pedestrian-A at 20 to 30 dB. The SNR of a group
+  is measured on its despread estimates, 4D apart, where the curvature of
+  the channel counts as noise. At D = 8 it reads about 11 to 15 dB whatever
+  the SNR from 20 dB up, and at D = 4 it rises only from about 17 to 21 dB
+  between 20 and 30 dB. Linear interpolation is the better estimator at
+  20 dB and DFT smoothing at 30 dB (two ports on 144 PRBs, seed 2: -25.54
+  against -23.30 dB, and -29.30 against -30.03 dB), and the realizations
+  that decide it cannot be told apart.
+* One port on SUI-5 from 10 to 30 dB. Its taps at 5 and 10 us alias at every
+  comb factor, so it reads an SNR of about -3 to 8 dB and a delay spread
+  from 0 to over 100 units, as Pedestrian-A does from -5 to 5 dB. Linear
+  interpolation is better by about 2 dB on SUI-5, and averaging by about
+  6 dB on Pedestrian-A.
+
+Target 3 on groups therefore needs a group SNR that does not saturate, which
+is a change to the measurement of doc/design/stats.rst, not to the choice.
+
+LMMSE bank and the delay spread in whole units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block takes the bank of the long delay when the spread class is 2 or 3,
+that is from n = 64, which is a delay spread of 8 units at D = 8. Pedestrian-A
+reads about 4 to 8 units there, so the bank follows the rounding of the reading,
+and the LMMSE misses of target 2 on the block come from it. ``check_adaptive.py
+--rounded-spread`` reads the double-precision delay spread rounded to whole
+units, as the block does, and gives how far the fixed LMMSE MSE of the
+one-port points moves. With the class rule it moves by up to 12.10, 0.31 and
+7.57 dB on seeds 2, 5 and 6 (7, 1 and 6 of 64 points by more than 0.25 dB).
+With the bank of the long delay taken from a delay spread of 64 units
+(0.52 us) or more, or a delay spread flagged high (``--bank-spread 64``), it
+moves by at most 0.00, 0.00 and 0.07 dB. The same rule lowers the MSE of the
+fixed LMMSE estimator over the one-port points of the three seeds by 1.10,
+1.12, 1.44 and 0.29 dB on average on ped_a_3, ped_a_120, veh_b_120 and
+sui_5, and raises it at no point by more than 0.23 dB. The block does not
+have this rule yet.
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -136,7 +136,7 @@ make lint test elab formal mutants-ci
 | `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
 | `make mse-full` | the noise-only MSE runs at 20,480 realizations a comb factor (not in CI) |
 | `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid, for every estimator and the adaptive choice (not in CI) |
-| `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with a search of thresholds and class map on seeds of their own (not in CI) |
+| `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with the reset values of the bias table on seeds other than the one they were derived on (not in CI) |
 | `make synth`, `make pnr` | synthesis of the default build, and layout of the layout build unit by unit (`PNR_TOP=<unit>`, one syn/config.mk and syn/constraint.sdc), which fails unless every net is routed with no DRC violation and no negative setup or hold slack at WC and BC (not in CI) |
 | `make gate`, `make gate-top` | the synthesized netlist started from X in Icarus Verilog, with every control output known after reset, and one top-level run with a netlist in place of its RTL (not in CI) |
 
@@ -193,7 +193,7 @@ doc/verification.rst gives the test plan and the details.
 | Estimate MSE against the double-precision model of the same estimator, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR, one-port users and a four-port group (target 2) | within 0.25 dB | linear interpolation, averaging and DFT smoothing within 0.030 dB at every point; LMMSE off at 6 points (up to 6.58 dB) and adaptive at 4 (up to 4.71 dB), missed | `make mse-grid` at 61d1074 (doc/verification.rst gives every point) |
 | Same, short runs (target 2) | within 0.25 dB | pass, but for `faded_adaptive` (listed) | `make test` (runs `faded_*`) |
 | Adaptive MSE above that of the better fixed estimator on the block, same grid, one-port users (target 3) | at most 0.5 dB | 13 of 32 points off, worst 2.01 dB (missed) | `make mse-grid` at 61d1074 |
-| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 2.19 and 2.15 dB on seeds 2, 5 and 6 with the reset values (missed) | `make adaptive-grid` |
+| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 2.19 and 2.15 dB on seeds 2, 5 and 6 with the reset values, and 1.16, 1.52 and 1.64 dB with the best table and bank rule found (missed) | `make adaptive-grid`, and check_adaptive.py at 85e1782 (doc/verification.rst) |
 | Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
@@ -215,20 +215,30 @@ missed:
 - Target 3 is missed. In double precision the choice by predicted MSE with
   the reset values of the bias table (derived on seed 1) is up to 1.59 dB
   worse than the better fixed estimator on seed 2, and 2.19 and 2.15 dB on
-  seeds 5 and 6, against 0.5 dB, after two attempts at the table (`make
-  adaptive-grid`). On the block 13 of the 32 grid points miss, worst
-  2.01 dB on Pedestrian-A at 3 km/h and 15 dB (`make mse-grid`, one-port
-  users). A table cell mixes channels whose delay spread reads the same, one
-  LMMSE byte covers all eight banks, the DFT noise term ignores the narrower
-  window of multi-port groups, and the SNR reading saturates on wide
-  channels at high SNR (about 8 dB on Vehicular-B at comb 2), because the
-  channel's curvature between pilots counts as noise.
+  seeds 5 and 6, against 0.5 dB (`make adaptive-grid`). On the block 13 of
+  the 32 grid points miss, worst 2.01 dB on Pedestrian-A at 3 km/h and
+  15 dB (`make mse-grid`, one-port users). The best rule found, a table
+  fitted to the choice on seeds 1, 3 and 4 with the long-delay LMMSE bank
+  taken from a delay spread of 64 units, still misses by 1.16, 1.52 and
+  1.64 dB (0.68, 0.95 and 0.92 dB for one-port users), so the reset values
+  were kept (check_adaptive.py at 85e1782, doc/verification.rst). The
+  measurements limit it. A group's SNR is read on its despread estimates
+  4D apart, where the curvature of the channel counts as noise, so on
+  Pedestrian-A at D = 8 it reads about 11 to 15 dB from 20 to 30 dB, where
+  linear interpolation and DFT smoothing trade places. SUI-5 aliases at
+  every comb factor and reads like Pedestrian-A at -5 to 5 dB. The same
+  saturation gives about 8 dB on Vehicular-B at comb 2.
 - Target 2 is met over the whole grid by linear interpolation, averaging and
   DFT smoothing (within 0.030 dB, `make mse-grid` at 61d1074) and missed at
   six LMMSE points and four adaptive points (doc/verification.rst gives each
   point). At D = 8 the block reads a delay spread of 7.5 to 7.9 units as 8
   and takes the long-delay bank, which is poor on narrow channels (up to
-  6.58 dB). For four-port groups the double-precision model reads the delay
+  6.58 dB). In double precision, with the delay spread rounded to whole
+  units, the fixed LMMSE points move by up to 12.10 dB with this bank rule
+  and by at most 0.07 dB with the long-delay bank taken from a delay spread
+  of 64 units (`check_adaptive.py --rounded-spread`, doc/verification.rst).
+  The block and its reference model do not have that rule yet. For
+  four-port groups the double-precision model reads the delay
   spread more than one unit above the block at high SNR, and the cause was
   not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
   state fault, which is fixed. The grid was run at 61d1074, before that
