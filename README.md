@@ -227,7 +227,10 @@ missed:
   Pedestrian-A at D = 8 it reads about 11 to 15 dB from 20 to 30 dB, where
   linear interpolation and DFT smoothing trade places. SUI-5 aliases at
   every comb factor and reads like Pedestrian-A at -5 to 5 dB. The same
-  saturation gives about 8 dB on Vehicular-B at comb 2.
+  saturation gives about 8 dB on Vehicular-B at comb 2. Two weaknesses of
+  the rule, found by reading, remain beside these: the LMMSE byte of a cell
+  serves the banks of every SNR band, and the DFT noise term takes the
+  window of one port, where a group of several ports uses a narrower one.
 - Target 2 is met over the whole grid by linear interpolation, averaging and
   DFT smoothing (within 0.030 dB, `make mse-grid` at 61d1074) and missed at
   six LMMSE points and four adaptive points (doc/verification.rst gives each
