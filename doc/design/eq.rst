@@ -95,7 +95,7 @@ Weight store
 Every accepted weight record is written to a single-port RAM at address
 (4 ctx + pidx) x S + seg, where S = ceil(max_prb / 2) + 2 max_users is the
 build's segment bound (169 at 273 PRBs). A word holds the 32 weight
-mantissas, w_exp, the four nv_mant and nv_exp values, the four phase steps
+mantissas, the four w_exp, nv_mant and nv_exp values, the four phase steps
 and the fallback flag, and a layer-missing bit that is set when any layer_fault
 bit of the record is set. The entry is not stored because the segment table
 gives it again. wt_rec_ready is high whenever the
@@ -185,8 +185,9 @@ RECIP[d] = floor(65536 / d + 1/2) for d = 2 to 13, so a is an unsigned
 twice.
 
 Each interpolated value is formed from the two mantissas m0, m1 with
-exponents e0, e1, once per component (the real and imaginary parts of every
-weight share w_exp, and nv has one exponent per layer):
+exponents e0, e1, once per component (the real and imaginary parts of the
+weights of one layer share that layer's w_exp, and nv has one exponent per
+layer):
 
 1. E = max(e0, e1).
 2. Each mantissa is aligned by a right shift of d = E - ei with rounding:
@@ -243,8 +244,8 @@ Antennas above the build's count are zero. For each layer l:
    Each complex product is formed on three multipliers of 16 by 17 bits,
    as yr (wr + wi) minus wi (yr + yi) for the real part and yr (wr + wi)
    plus wr (yi - yr) for the imaginary part, which gives the same integers.
-2. The value in Q3.13 is acc x 2^(w_exp - 2), where w_exp is the interpolated
-   weight exponent. With s = 2 - w_exp, a positive s drops s bits by the
+2. The value in Q3.13 is acc x 2^(w_exp[l] - 2), where w_exp[l] is the
+   interpolated weight exponent of layer l. With s = 2 - w_exp[l], a positive s drops s bits by the
    rounding rule, and a negative s shifts left by -s. The result is saturated
    to 18 bits, which counts as a saturation.
 3. The rotation angle is phi = (phase_step[l] x sc) mod 2^16 turns / 2^16,

@@ -288,7 +288,7 @@ Channel normalization
    when Nm = 0, or when F - Ne > 0 and bitlen(Nm) <= F - Ne. Every later
    use of Nm and Ne is of these values.
 
-A segment with no valid layer gives zero weights, w_exp = 0, nv_mant = 0,
+A segment with no valid layer gives zero weights, every w_exp[l] = 0, nv_mant = 0,
 nv_exp = 0 and no fallback.
 
 Loaded covariance (passes 0 and 1)
@@ -313,7 +313,11 @@ For IRC the frame exponent is Ef = Ec, the off-diagonal entries are
 C[i][j] = X[k] for i < j and conj(X[k]) for i > j with k = 8 i - i (i - 1) / 2
 + (j - i) (i < j), and the diagonal is C[i][i] = max(X[k].re, 0) with k for
 (i, i). The loading is N0 = rnd(Nm, Ec - Ne + 4) and N1 = rnd(Nm, Ec - Ne - 3),
-each limited to 2^40.
+each limited to 2^40. When every component of X is zero, Ec is taken as
+Ne - 4 after the noise floor, for the frame and every later use, so that
+N0 = Nm and N1 = 2^7 Nm. A zero covariance has no scale of its own, and its
+record exponent would otherwise round the loading of the noise floor to
+zero.
 
 For MMSE the frame exponent is Ef = Ne, C = Nm I, N0 = 0 and N1 = 8 Nm.
 
@@ -420,17 +424,18 @@ Weights
    eKm_l + eZ. Vn is the normalized set of V with exponent eV.
 3. U[l][a] is the aligned sum over k = l to 3 of conj(Km[k][l]) Vn[k][a],
    with term exponents eKm_k + eV, and its exponent is FU[l][a].
-4. Ew = max (FU[l][a] + bitlen(mag(U[l][a]))) - 14 over valid, not dead
-   layers, used antennas and nonzero U[l][a], limited to -64 .. 63, with a
-   saturation event when the upper limit acts. When every such U[l][a] is
-   0, every weight is 0 and w_exp = 0.
-5. w[l][a] = sat(rnd(U[l][a], Ew - FU[l][a]), 16) for valid, not dead
-   layers and used antennas, and 0 otherwise, with w_exp = Ew. sat16 raises
-   a saturation event when it acts. The headroom of step 4 keeps the
-   largest mantissa at or below 2^14 unless Ew was limited.
+4. For each valid, not dead layer l, Ew[l] = max (FU[l][a] +
+   bitlen(mag(U[l][a]))) - 14 over the used antennas a with nonzero
+   U[l][a], limited to -64 .. 63, with a saturation event when the upper
+   limit acts. When every such U[l][a] of the layer is 0, and for invalid
+   and dead layers, Ew[l] = 0.
+5. w[l][a] = sat(rnd(U[l][a], Ew[l] - FU[l][a]), 16) for valid, not dead
+   layers and used antennas, and 0 otherwise, with w_exp[l] = Ew[l]. sat16
+   raises a saturation event when it acts. The headroom of step 4 keeps the
+   largest mantissa of each layer at or below 2^14 unless Ew[l] was limited.
 
-Because every layer shares w_exp, a layer whose weights are 2^k times
-smaller than the largest of the segment keeps about 14 - k bits.
+Each layer has its own exponent, so every layer's row keeps close to 15
+bits whatever the ratio of the layers' weights.
 
 Noise variance and SINR
 ~~~~~~~~~~~~~~~~~~~~~~~
