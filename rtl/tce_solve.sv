@@ -123,6 +123,7 @@ module tce_solve
   thread_in_t [           2:0] fe_thread;
   sexp_t      [           1:0] fe_frame;
   logic       [           1:0] fe_no_diag;
+  logic                        fe_cov_any_q;
 
   assign seg_rec_ready = alive_q && fe_state_q == FE_IDLE && !entry_valid_q[tail_q];
   assign accept = seg_rec_valid && seg_rec_ready;
@@ -140,6 +141,7 @@ module tce_solve
       .cov_exp    (seg_rec.cov_exp),
       .layer_valid(seg_rec.entry.layer_valid),
       .irc        (seg_mode == MODE_IRC),
+      .cov_zero   (!fe_cov_any_q),
       .thread     (fe_thread),
       .cov_frame  (fe_frame),
       .no_diag    (fe_no_diag)
@@ -173,6 +175,7 @@ module tce_solve
   slot_idx_t         fe_slot_q;
   logic        [3:0] fe_entry_q;
   in_word_t          fe_word;
+  logic              fe_word_any;
 
   assign dispatch = fe_state_q == FE_START;
 
@@ -189,6 +192,19 @@ module tce_solve
         fe_word[e].im = 24'(fe_thread[CAND_MRC].hn[fe_entry_q[1:0]][e].im);
       end
     end
+  end
+
+  // Note a nonzero covariance component of the used antennas as the words
+  // of a pass are loaded, in time for the loading at the start of pass 0
+  always_comb begin
+    fe_word_any = 1'b0;
+    for (int e = 0; e < CFG.num_antennas; e++) fe_word_any = fe_word_any || (fe_word[e] != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_cov_any_q <= 1'b0;
+    else if (accept) fe_cov_any_q <= 1'b0;
+    else if (fe_state_q == FE_LOAD && !fe_entry_q[3] && fe_word_any) fe_cov_any_q <= 1'b1;
   end
 
   always_comb begin

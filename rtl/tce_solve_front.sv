@@ -15,6 +15,7 @@ module tce_solve_front
     input  bfp_exp_t                                  cov_exp,
     input  logic       [ MAX_LAYERS-1:0]              layer_valid,
     input  logic                                      irc,
+    input  logic                                      cov_zero,
     output thread_in_t [            2:0]              thread,
     output sexp_t      [            1:0]              cov_frame,
     output logic       [            1:0]              no_diag
@@ -136,7 +137,9 @@ module tce_solve_front
       int                q;
       int                kr;
       if (base_q.irc) begin
-        frame = int'(raw_q.cov_exp);
+        // Give a zero covariance the frame of the noise, because its record
+        // exponent would round the loading of the noise floor away
+        frame = cov_zero ? int'(base_q.noise_exp) - 4 : int'(raw_q.cov_exp);
         load  = load_of(base_q.noise_mant, frame - int'(base_q.noise_exp) + ((p == 0) ? 4 : -3));
         diag  = (LOAD_W + 1)'(cov_diag_q) + (LOAD_W + 1)'(load);
       end else begin

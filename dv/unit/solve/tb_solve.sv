@@ -209,7 +209,7 @@ module tb_solve;
       if (kind == "full") layers = NL;
       item.valid = 0;
       while ($countones(item.valid) < layers) item.valid |= 1 << $urandom_range(0, NL - 1);
-      for (int l = 0; l < NL; l++) item.modes[l] = mode;
+      for (int l = 0; l < NL; l++) item.modes[l] = (kind == "zero_cov") ? 2 : mode;
       if (kind == "mixed") begin
         for (int l = 0; l < NL; l++) item.modes[l] = $urandom_range(0, 3);
       end
@@ -277,6 +277,17 @@ module tb_solve;
         for (int i = 0; i < MAX_ANT; i++) r_re[i][i] -= noise * 0.999;
       end
 
+      // Zero covariance sums, with the noise of the record or none
+      if (kind == "zero_cov") begin
+        for (int i = 0; i < MAX_ANT; i++) begin
+          for (int j = 0; j < MAX_ANT; j++) begin
+            r_re[i][j] = 0.0;
+            r_im[i][j] = 0.0;
+          end
+        end
+        if ($urandom_range(0, 1) == 1) noise = 0.0;
+      end
+
       // Quantize the channel
       peak = 0.0;
       for (int l = 0; l < NL; l++) begin
@@ -302,6 +313,7 @@ module tb_solve;
         end
       end
       item.ec = fit_exp(peak, 24);
+      if (kind == "zero_cov" && $urandom_range(0, 3) == 0) item.ec = $urandom_range(0, 40) - 20;
       k = 0;
       for (int i = 0; i < MAX_ANT; i++) begin
         for (int j = i; j < MAX_ANT; j++) begin
@@ -741,10 +753,17 @@ module tb_solve;
   // double solve does not model
   function automatic bit out_of_range(seg_item item);
     int len;
+    bit zero_cov;
     len = 0;
+    zero_cov = 1;
     for (int i = 0; i < 17; i++) if (item.nm >= (1 << i)) len = i + 1;
+    for (int k = 0; k < NCOV; k++) if (item.cov_re[k] != 0 || item.cov_im[k] != 0) zero_cov = 0;
     if (item.eh > 55 || item.eh < -55 || item.ne > 55 || item.ne < -55) return 1;
-    return item.segment_mode() == 2 && (item.ne - item.ec + 3) + len > 40;
+    return item.segment_mode() == 2 && !zero_cov && (item.ne - item.ec + 3) + len > 40;
+  endfunction
+
+  function automatic bit exp_at_limit(wt_rec_t rec);
+    return rec.w_exp == 7'sd63 || rec.w_exp == -7'sd64;
   endfunction
 
   function automatic void check_double(seg_item item, wt_rec_t rec, bit sat_seen);
@@ -763,7 +782,7 @@ module tb_solve;
     mode = item.segment_mode();
     dead = '0;
     if (item.valid == 0) return;
-    if (sat_seen || out_of_range(item) || rec.w_exp == 7'sd63 || rec.w_exp == -7'sd64) begin
+    if (sat_seen || out_of_range(item) || exp_at_limit(rec)) begin
       skipped_range++;
       return;
     end
@@ -1044,7 +1063,7 @@ module tb_solve;
   endtask
 
   task automatic run_random(int count);
-    string kinds[9] = '{
+    string kinds[10] = '{
         "random",
         "random",
         "mixed",
@@ -1053,7 +1072,8 @@ module tb_solve;
         "singular",
         "near_singular",
         "full",
-        "random"
+        "random",
+        "zero_cov"
     };
     $display("tb_solve: %0d random segments against the double-precision solve", count);
     $fflush();
@@ -1061,7 +1081,7 @@ module tb_solve;
     rec_ready_pct = 80;
     for (int i = 0; i < count; i++) begin
       seg_item item;
-      item = seg_gen::make(kinds[i%9], $urandom_range(0, 2));
+      item = seg_gen::make(kinds[i%10], $urandom_range(0, 2));
       drive(item, $urandom_range(0, 1), $urandom_range(0, 4) == 0 ? $urandom_range(1, 40) : 0);
       if (i % 100 == 99)
         $display("tb_solve: %0d random segments driven, %0d checked", i + 1, checked);
