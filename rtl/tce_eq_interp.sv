@@ -70,7 +70,7 @@ module tce_eq_interp
   logic                                       step_half;
 
   // Aligned operands of the current step
-  bfp_exp_t                                   w_exp_max;
+  bfp_exp_t    [ MAX_LAYERS-1:0]              w_exp_max;
   bfp_exp_t    [ MAX_LAYERS-1:0]              nv_exp_max;
   logic        [MULTIPLIERS-1:0]              lane_signed;
   mant_t       [MULTIPLIERS-1:0]              lane_m0;
@@ -246,8 +246,8 @@ module tce_eq_interp
   assign step_half  = step_q[0];
 
   always_comb begin
-    w_exp_max = exp_max(rec0_q.w_exp, rec1_q.w_exp);
     for (int l = 0; l < MAX_LAYERS; l++) begin
+      w_exp_max[l]  = exp_max(rec0_q.w_exp[l], rec1_q.w_exp[l]);
       nv_exp_max[l] = exp_max(rec0_q.nv_exp[l], rec1_q.nv_exp[l]);
     end
     lane_signed = '1;
@@ -269,10 +269,10 @@ module tce_eq_interp
         lane_m0[2*a+1]   = rec0_q.w[step_layer][HALF_ANT*int'(step_half)+a].im;
         lane_m1[2*a]     = rec1_q.w[step_layer][HALF_ANT*int'(step_half)+a].re;
         lane_m1[2*a+1]   = rec1_q.w[step_layer][HALF_ANT*int'(step_half)+a].im;
-        lane_gap0[2*a]   = exp_gap(w_exp_max, rec0_q.w_exp);
-        lane_gap0[2*a+1] = exp_gap(w_exp_max, rec0_q.w_exp);
-        lane_gap1[2*a]   = exp_gap(w_exp_max, rec1_q.w_exp);
-        lane_gap1[2*a+1] = exp_gap(w_exp_max, rec1_q.w_exp);
+        lane_gap0[2*a]   = exp_gap(w_exp_max[step_layer], rec0_q.w_exp[step_layer]);
+        lane_gap0[2*a+1] = exp_gap(w_exp_max[step_layer], rec0_q.w_exp[step_layer]);
+        lane_gap1[2*a]   = exp_gap(w_exp_max[step_layer], rec1_q.w_exp[step_layer]);
+        lane_gap1[2*a+1] = exp_gap(w_exp_max[step_layer], rec1_q.w_exp[step_layer]);
       end
     end
   end

@@ -61,7 +61,7 @@ module tce_eq_mac
   part_t    [   MAX_ANT-1:0]                      y_diff1_q;
   wmat_t                                          w1_q;
   part_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0]      w_sum1_q;
-  bfp_exp_t [           6:1]                      exp_q;
+  bfp_exp_t [           6:1][MAX_LAYERS-1:0]      exp_q;
   phase_t   [MAX_LAYERS-1:0]                      phase1_q;
   prod_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0][2:0] prod2_q;
   sum1_t    [MAX_LAYERS-1:0][   MAX_ANT-1:0][1:0] sum3_q;
@@ -193,11 +193,11 @@ module tce_eq_mac
     end
   end
 
-  // Stage 7: scale by 2^(w_exp - 2)
+  // Stage 7: scale each layer by 2^(w_exp - 2)
   always_ff @(posedge clk) begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int part = 0; part < 2; part++) begin
-        wide7_q[l][part] <= scale_acc(acc6_q[l][part], exp_q[6]);
+        wide7_q[l][part] <= scale_acc(acc6_q[l][part], exp_q[6][l]);
       end
     end
   end

@@ -22,7 +22,7 @@ package tce_eq_pkg;
   // Stored weight record
   typedef struct packed {
     wmat_t                     w;
-    bfp_exp_t                  w_exp;
+    bfp_exp_t [MAX_LAYERS-1:0] w_exp;
     mant_t [MAX_LAYERS-1:0]    nv_mant;
     bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
     phase_t [MAX_LAYERS-1:0]   phase_step;
@@ -97,11 +97,11 @@ package tce_eq_pkg;
 
   // Segment fields set by the time interpolator
   typedef struct packed {
-    bfp_exp_t                w_exp;
-    phase_t [MAX_LAYERS-1:0] phase_step;
-    code_t [MAX_LAYERS-1:0]  code;
-    logic                    fallback;
-    logic                    layer_missing;
+    bfp_exp_t [MAX_LAYERS-1:0] w_exp;
+    phase_t [MAX_LAYERS-1:0]   phase_step;
+    code_t [MAX_LAYERS-1:0]    code;
+    logic                      fallback;
+    logic                      layer_missing;
   } seg_wt_t;
 
   // Output beat

@@ -528,7 +528,7 @@ package tce_pkg;
     seg_t                                  seg;
     seg_entry_t                            entry;
     cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] w;
-    bfp_exp_t                              w_exp;
+    bfp_exp_t [MAX_LAYERS-1:0]             w_exp;
     mant_t [MAX_LAYERS-1:0]                nv_mant;
     bfp_exp_t [MAX_LAYERS-1:0]             nv_exp;
     phase_t [MAX_LAYERS-1:0]               phase_step;

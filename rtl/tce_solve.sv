@@ -53,7 +53,7 @@ module tce_solve
   typedef struct packed {
     logic                      sat;
     logic [MAX_LAYERS-1:0]     dead;
-    bfp_exp_t                  w_exp;
+    layer_exp_t                w_exp;
     mant_t [MAX_LAYERS-1:0]    nv_mant;
     bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
   } cand_status_t;

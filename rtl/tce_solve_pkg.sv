@@ -49,6 +49,7 @@ package tce_solve_pkg;
   localparam int unsigned W_WORDS = 16;
 
   typedef logic signed [SEXP_W-1:0] sexp_t;
+  typedef bfp_exp_t [MAX_LAYERS-1:0] layer_exp_t;
 
   // Rounding amount, limited ahead of the rounder to the range in which the
   // result still depends on it
@@ -169,7 +170,7 @@ package tce_solve_pkg;
     sexp_t                  ea;
     sexp_t                  ez;
     sexp_t                  ev;
-    sexp_t                  ew;
+    layer_exp_t             ew;
     sexp_t                  smax;
     logic                   snz;
     logic [5:0]             sp;
@@ -196,7 +197,7 @@ package tce_solve_pkg;
     logic                  fail;
     logic                  sat;
     sexp_t                 ex;
-    sexp_t                 ew;
+    layer_exp_t            ew;
     sexp_t                 smax;
     logic                  snz;
     logic [5:0]            sp;
@@ -251,7 +252,7 @@ package tce_solve_pkg;
     logic                      fail;
     logic                      sat;
     logic [MAX_LAYERS-1:0]     dead;
-    bfp_exp_t                  w_exp;
+    layer_exp_t                w_exp;
     mant_t [MAX_LAYERS-1:0]    nv_mant;
     bfp_exp_t [MAX_LAYERS-1:0] nv_exp;
   } res_word_t;

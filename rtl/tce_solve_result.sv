@@ -75,7 +75,7 @@ module tce_solve_result
           best  = sexp_t'(int'(in_data.exps[0]) + int'(len[in_data.entry[1:0]]));
         end
       end
-      OP_AMRC, OP_ZMRC, OP_Z, OP_V, OP_U: begin
+      OP_AMRC, OP_ZMRC, OP_Z, OP_V: begin
         largest = set_max(tops, counted);
         found   = largest.found;
         if (largest.found) best = sexp_t'(largest.value);
@@ -214,7 +214,7 @@ module tce_solve_result
         out_exp.value = d7_q.g;
       end
       OP_RNDW: begin
-        ctx.ew  = d7_q.g;
+        ctx.ew[j%MAX_LAYERS] = bfp_exp_t'(d7_q.g);
         ctx.sat = ctx.sat || sat7_q;
         out_res = 1'b1;
         for (int e = 0; e < MAX_ANT; e++) begin
@@ -255,7 +255,7 @@ module tce_solve_result
             out_res_word.nv_exp[e]  = bfp_exp_t'(ev + s);
           end
         end
-        out_res_word.w_exp = bfp_exp_t'(ctx.ew);
+        out_res_word.w_exp = ctx.ew;
         out_res_word.sat = ctx.sat;
         out_res_word.dead = ctx.dead;
         ctx.active = 1'b0;
@@ -272,7 +272,7 @@ module tce_solve_result
     // Fold the set maximum of the last operation on each entry
     if (c7_q.last && fnz7_q &&
         (c7_q.op == OP_DOTA || c7_q.op == OP_AMRC || c7_q.op == OP_Z ||
-         c7_q.op == OP_ZMRC || c7_q.op == OP_V || c7_q.op == OP_U)) begin
+         c7_q.op == OP_ZMRC || c7_q.op == OP_V)) begin
       if (!ctx.snz || fmax7_q > ctx.smax) ctx.smax = fmax7_q;
       ctx.snz = 1'b1;
     end

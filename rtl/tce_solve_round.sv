@@ -53,22 +53,24 @@ module tce_solve_round
         largest = set_max(lengths, in_data.mask);
         sp3_q <= (largest.found && largest.value > sum_exp_t'(17)) ? 6'(largest.value - sum_exp_t'(17)) : '0;
       end
-      OP_ROWFIN: begin
-        // An empty set gives the exponent of a search that starts from -100000
+      OP_ROWFIN, OP_RNDW: begin
         largest = set_max(tops, counted);
-        g3_q <= largest.found ? sexp_t'(largest.value - sum_exp_t'(17)) : sexp_t'(-100000 - 17);
+        if (in_ctl.op == OP_ROWFIN) begin
+          // An empty set gives the exponent of a search that starts from -100000
+          g3_q <= largest.found ? sexp_t'(largest.value - sum_exp_t'(17)) : sexp_t'(-100000 - 17);
+        end else begin
+          // Weight exponent of the layer row in turn
+          int ew;
+          ew = int'(largest.value) - 14;
+          clamp3_q <= largest.found && ew > 63;
+          if (!largest.found) g3_q <= '0;
+          else if (ew > 63) g3_q <= sexp_t'(63);
+          else if (ew < -64) g3_q <= sexp_t'(-64);
+          else g3_q <= sexp_t'(ew);
+        end
       end
       OP_RNDA, OP_RNDZ, OP_RNDV: begin
         g3_q <= in_ctl.ctx.snz ? sexp_t'(int'(in_ctl.ctx.smax) - 17) : '0;
-      end
-      OP_RNDW: begin
-        int ew;
-        ew = int'(in_ctl.ctx.smax) - 14;
-        clamp3_q <= in_ctl.ctx.snz && ew > 63;
-        if (!in_ctl.ctx.snz) g3_q <= '0;
-        else if (ew > 63) g3_q <= sexp_t'(63);
-        else if (ew < -64) g3_q <= sexp_t'(-64);
-        else g3_q <= sexp_t'(ew);
       end
       OP_NV: begin
         for (int e = 0; e < MAX_LAYERS; e++) begin

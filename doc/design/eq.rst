@@ -100,7 +100,7 @@ and the fallback flag, and a layer-missing bit that is set when any layer_fault
 bit of the record is set. The entry is not stored because the segment table
 gives it again. wt_rec_ready is high whenever the
 unit is out of reset, and a write takes the RAM port ahead of a pending read. At
-273 PRBs the store holds 1,352 words of 1,189 bits (1.6 Mbit) in eleven
+273 PRBs the store holds 1,352 words of 1,210 bits (1.6 Mbit) in eleven
 banks of 128 words, each a tce_ram_sp that maps it to macros. The port is
 registered in front of the banks, with one copy of the word address for
 each bank, because a single address driving every macro of the store could

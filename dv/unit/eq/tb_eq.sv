@@ -126,7 +126,7 @@ module tb_eq;
   // --------------------------------------------------------------------------
   typedef struct {
     cplx16_t w[MAX_LAYERS][NUM_ANT];
-    int      w_exp;
+    int      w_exp[MAX_LAYERS];
     int      nv_mant[MAX_LAYERS];
     int      nv_exp[MAX_LAYERS];
     int      ps[MAX_LAYERS];
@@ -351,8 +351,8 @@ module tb_eq;
     for (int p = 0; p < MAX_PILOT_SYMS; p++) begin
       for (int g = 0; g < s.segs.size(); g++) begin
         wrec_s r;
-        r.w_exp = chance(5) ? range(-8, 4) : range(-21, -15);
         for (int l = 0; l < MAX_LAYERS; l++) begin
+          r.w_exp[l] = chance(5) ? range(-8, 4) : range(-21, -15);
           for (int a = 0; a < NUM_ANT; a++) begin
             r.w[l][a].re = 16'(range(-32768, 32767));
             r.w[l][a].im = 16'(range(-32768, 32767));
@@ -464,7 +464,7 @@ module tb_eq;
         int lead;
         wrec_s r0, r1;
         cplx16_t w        [MAX_LAYERS] [NUM_ANT];
-        int      w_exp;
+        int      w_exp    [MAX_LAYERS];
         int      code     [MAX_LAYERS];
         bit      fallback;
         cplx16_t lanes    [ MAX_USERS] [      $];
@@ -518,14 +518,14 @@ module tb_eq;
         r0 = s.wt[pilot_index(s, t0)][g];
         r1 = s.wt[pilot_index(s, t1)][g];
         // Interpolate the weights and noise
-        w_exp = (r0.w_exp > r1.w_exp) ? r0.w_exp : r1.w_exp;
         for (int l = 0; l < MAX_LAYERS; l++) begin
           longint m;
           int     ex;
+          w_exp[l] = (r0.w_exp[l] > r1.w_exp[l]) ? r0.w_exp[l] : r1.w_exp[l];
           for (int a = 0; a < NUM_ANT; a++) begin
-            interp(64'(r0.w[l][a].re), r0.w_exp, 64'(r1.w[l][a].re), r1.w_exp, alpha, m, ex);
+            interp(64'(r0.w[l][a].re), r0.w_exp[l], 64'(r1.w[l][a].re), r1.w_exp[l], alpha, m, ex);
             w[l][a].re = 16'(m);
-            interp(64'(r0.w[l][a].im), r0.w_exp, 64'(r1.w[l][a].im), r1.w_exp, alpha, m, ex);
+            interp(64'(r0.w[l][a].im), r0.w_exp[l], 64'(r1.w[l][a].im), r1.w_exp[l], alpha, m, ex);
             w[l][a].im = 16'(m);
           end
           interp(64'(r0.nv_mant[l]), r0.nv_exp[l], 64'(r1.nv_mant[l]), r1.nv_exp[l], alpha, m, ex);
@@ -563,7 +563,7 @@ module tb_eq;
             if (int'(e.layer_port[l]) != q / MAX_LAYERS) continue;
             if (!out[l]) continue;
             u = int'(e.layer_user[l]);
-            x = equalize(w[l], w_exp, y, r0.ps[l], sc, sat);
+            x = equalize(w[l], w_exp[l], y, r0.ps[l], sc, sat);
             lanes[u].push_back(x);
             lane_sc[u].push_back(sc);
             lane_code[u].push_back(eras ? 255 : code[l]);
@@ -764,8 +764,8 @@ module tb_eq;
           r.nv_mant[l] = mant_t'(s.wt[p][g].nv_mant[l]);
           r.nv_exp[l] = bfp_exp_t'(s.wt[p][g].nv_exp[l]);
           r.phase_step[l] = phase_t'(s.wt[p][g].ps[l]);
+          r.w_exp[l] = bfp_exp_t'(s.wt[p][g].w_exp[l]);
         end
-        r.w_exp = bfp_exp_t'(s.wt[p][g].w_exp);
         r.fallback = s.wt[p][g].fallback;
         r.last = (g == s.segs.size() - 1);
         wt_rec_valid = 1'b1;

@@ -102,7 +102,7 @@ module tb_solve;
     int cov_im[NCOV];
     bit exact;
     int exp_fallback;
-    int exp_w_exp;
+    int exp_w_exp[NL];
     int exp_w_re[NL][MAX_ANT];
     int exp_w_im[NL][MAX_ANT];
     int exp_nv_mant[NL];
@@ -614,8 +614,8 @@ module tb_solve;
         if (!item.valid[l] || skip[l]) continue;
         err = 0.0;
         for (int a = 0; a < NA; a++) begin
-          err += (rec.w[l][a].re * (2.0 ** rec.w_exp) - w_re[l][a]) ** 2;
-          err += (rec.w[l][a].im * (2.0 ** rec.w_exp) - w_im[l][a]) ** 2;
+          err += (rec.w[l][a].re * (2.0 ** rec.w_exp[l]) - w_re[l][a]) ** 2;
+          err += (rec.w[l][a].im * (2.0 ** rec.w_exp[l]) - w_im[l][a]) ** 2;
         end
         if (largest > 0.0 && $sqrt(err) / largest > w_err) w_err = $sqrt(err) / largest;
         if (row_norm[l] >= largest * (2.0 ** -6) && nv[l] > 0.0) begin
@@ -657,7 +657,8 @@ module tb_solve;
         got = $fscanf(fd, "%d %d", item.h_re[l][a], item.h_im[l][a]);
       end
       for (int k = 0; k < NCOV; k++) got = $fscanf(fd, "%d %d", item.cov_re[k], item.cov_im[k]);
-      got = $fscanf(fd, "%d %d", item.exp_fallback, item.exp_w_exp);
+      got = $fscanf(fd, "%d", item.exp_fallback);
+      for (int l = 0; l < NL; l++) got = $fscanf(fd, "%d", item.exp_w_exp[l]);
       for (int l = 0; l < NL; l++) begin
         for (int a = 0; a < MAX_ANT; a++) begin
           got = $fscanf(fd, "%d %d", item.exp_w_re[l][a], item.exp_w_im[l][a]);
@@ -714,8 +715,8 @@ module tb_solve;
     int mismatches;
     mismatches = 0;
     if (rec.fallback != (item.exp_fallback != 0)) mismatches++;
-    if (int'(rec.w_exp) != item.exp_w_exp) mismatches++;
     for (int l = 0; l < NL; l++) begin
+      if (int'(rec.w_exp[l]) != item.exp_w_exp[l]) mismatches++;
       for (int a = 0; a < MAX_ANT; a++) begin
         if (int'(rec.w[l][a].re) != item.exp_w_re[l][a]) mismatches++;
         if (int'(rec.w[l][a].im) != item.exp_w_im[l][a]) mismatches++;
@@ -726,11 +727,11 @@ module tb_solve;
     if (sat_seen != item.exp_sat) mismatches++;
     if (mismatches != 0) begin
       fail($sformatf(
-           "segment %0d (vector) differs from the model in %0d fields: w_exp %0d/%0d w00 %0d,%0d/%0d,%0d nv0 %0d^%0d/%0d^%0d fb %0d/%0d sat %0d/%0d",
+           "segment %0d (vector) differs from the model in %0d fields: w_exp0 %0d/%0d w00 %0d,%0d/%0d,%0d nv0 %0d^%0d/%0d^%0d fb %0d/%0d sat %0d/%0d",
            item.id,
            mismatches,
-           rec.w_exp,
-           item.exp_w_exp,
+           rec.w_exp[0],
+           item.exp_w_exp[0],
            rec.w[0][0].re,
            rec.w[0][0].im,
            item.exp_w_re[0][0],
@@ -763,7 +764,8 @@ module tb_solve;
   endfunction
 
   function automatic bit exp_at_limit(wt_rec_t rec);
-    return rec.w_exp == 7'sd63 || rec.w_exp == -7'sd64;
+    for (int l = 0; l < NL; l++) if (rec.w_exp[l] == 7'sd63 || rec.w_exp[l] == -7'sd64) return 1;
+    return 0;
   endfunction
 
   function automatic void check_double(seg_item item, wt_rec_t rec, bit sat_seen);
