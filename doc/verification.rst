@@ -1553,14 +1553,19 @@ Each test is one line of dv/top/runs.txt. Run one with
        offset 6 and user 1 on PRBs 0 to 2 at offset 7, on a 5-PRB carrier
        with pilots {2, 8, 13}, flat noiseless channels and 256-QAM, so PRB
        2 is a segment with one pilot RE of each user
-     - all scoreboards, and the EVM of each user below -40 dB
+     - all scoreboards, the EVM of each user below -40 dB, and at least
+       one segment that the model solves from an all-zero covariance
+       without fallback
    * - evm_weak_user
      - two one-layer MMSE users on every PRB of a 4-PRB carrier at comb 2,
        offsets 0 and 1, pilots {1, 4}, noiseless 256-QAM. The strong user's
        channel is 0.1 v with v_a = exp(j 2 pi 0.37 a) on antenna a, and the
        weak user's is 30 dB (first slot) or 40 dB (second slot) lower with
        correlation 0.99 to v
-     - all scoreboards, and the EVM of the strong user below -40 dB
+     - all scoreboards, the EVM of the strong user below -40 dB, and
+       weight exponents of the two layers of a segment at least 4 apart in
+       the model. The weak user is not held to -40 dB, because the
+       quantization of its input samples alone keeps it above that
 
 DFT smoothing
 -------------

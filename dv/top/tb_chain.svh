@@ -5,7 +5,7 @@ typedef struct {
   int                 sym;
   logic signed [15:0] w_re[MAX_LAYERS][MAX_ANT];
   logic signed [15:0] w_im[MAX_LAYERS][MAX_ANT];
-  int                 w_exp;
+  int                 w_exp[MAX_LAYERS];
   int                 nv_mant[MAX_LAYERS];
   int                 nv_exp[MAX_LAYERS];
   logic signed [15:0] phase_step[MAX_LAYERS];
@@ -56,6 +56,11 @@ class tb_chain;
   // threshold at which pass 0 failed, and the smallest of a pass 1 that passed
   real pass0_fail_ratio = 0.0;
   real pass1_pass_ratio = 1.0e30;
+
+  // IRC segments solved from an all-zero covariance, and the widest gap
+  // between the weight exponents of two layers of one segment
+  int unsigned zero_cov_solves;
+  int widest_exp_gap;
 
   // Arctangent table in units of 2^-20 turn
   int atan_table[16] = '{
@@ -595,6 +600,18 @@ class tb_chain;
     in.noise_exp  = noise_exp;
     in.mode       = mode;
     sol           = solver.solve_segment(in);
+
+    // Note the solver cases of the release EVM runs
+    if (mode == SOLVE_IRC && !sol.fallback) begin
+      bit zero_cov = 1'b1;
+      foreach (in.cov_re[k]) if (in.cov_re[k] != 0 || in.cov_im[k] != 0) zero_cov = 1'b0;
+      if (zero_cov) zero_cov_solves++;
+    end
+    for (int l = 0; l < entry.layers; l++) begin
+      for (int m = 0; m < entry.layers; m++) begin
+        if (sol.w_exp[l] - sol.w_exp[m] > widest_exp_gap) widest_exp_gap = sol.w_exp[l] - sol.w_exp[m];
+      end
+    end
     if (mode != SOLVE_MRC && sol.candidate >= 0) solved_by[sol.candidate]++;
     if (mode != SOLVE_MRC && sol.candidate > 0 && solver.pivot_ratio_of[0] > pass0_fail_ratio)
       pass0_fail_ratio = solver.pivot_ratio_of[0];
@@ -713,8 +730,8 @@ class tb_chain;
         if (segs[g].user[k] == int'(user.index) && segs[g].port[k] == p) l = k;
         if (l < 0) continue;
         for (int ant = 0; ant < int'(num_antennas); ant++) begin
-          longint  wr = blend(w0.w_re[l][ant], w0.w_exp, w1.w_re[l][ant], w1.w_exp, a, w_exp);
-          longint  wi = blend(w0.w_im[l][ant], w0.w_exp, w1.w_im[l][ant], w1.w_exp, a, w_exp);
+          longint  wr = blend(w0.w_re[l][ant], w0.w_exp[l], w1.w_re[l][ant], w1.w_exp[l], a, w_exp);
+          longint  wi = blend(w0.w_im[l][ant], w0.w_exp[l], w1.w_im[l][ant], w1.w_exp[l], a, w_exp);
           cplx16_t y = slot.rx[sym][sc*MAX_ANT+ant];
           acc_re += wr * y.re - wi * y.im;
           acc_im += wr * y.im + wi * y.re;

@@ -25,7 +25,7 @@ typedef struct {
 typedef struct {
   logic signed [15:0] w_re[MAX_LAYERS][MAX_ANT];
   logic signed [15:0] w_im[MAX_LAYERS][MAX_ANT];
-  int                 w_exp;
+  int                 w_exp[MAX_LAYERS];
   int                 nv_mant[MAX_LAYERS];
   int                 nv_exp[MAX_LAYERS];
   bit                 fallback;
@@ -275,8 +275,6 @@ class tb_solver;
     int      bg;
     int      top_exp;
     int      em;
-    bit      any;
-    int      ew;
     wide_t   largest;
 
     foreach (dead[l]) dead[l] = 1'b0;
@@ -305,7 +303,11 @@ class tb_solver;
       wide_t load;
       largest = 0;
       if (in.mode == SOLVE_IRC) begin
-        ef = in.cov_exp;
+        bit zero_cov = 1'b1;
+
+        // Take a zero covariance at the noise floor's scale
+        foreach (in.cov_re[k]) if (in.cov_re[k] != 0 || in.cov_im[k] != 0) zero_cov = 1'b0;
+        ef = zero_cov ? ne - 4 : in.cov_exp;
         for (int i = 0; i < int'(na); i++) begin
           for (int j = i; j < int'(na); j++) begin
             int k = 8 * i - i * (i - 1) / 2 + (j - i);
@@ -319,7 +321,7 @@ class tb_solver;
             end
           end
         end
-        load = rnd(nm, in.cov_exp - ne + ((kind == 0) ? 4 : -3));
+        load = rnd(nm, ef - ne + ((kind == 0) ? 4 : -3));
         if (load > (wide_t'(1) <<< 40)) load = wide_t'(1) <<< 40;
       end else begin
         ef = ne;
@@ -487,10 +489,15 @@ class tb_solver;
       end
     end
 
-    // Weight exponent from the largest live entry
-    any = 1'b0;
-    ew  = 0;
+    // Weight exponent of each layer from its largest live entry
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      bit any = 1'b0;
+      int ew = 0;
+      sol.w_exp[l] = 0;
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        sol.w_re[l][a] = '0;
+        sol.w_im[l][a] = '0;
+      end
       if (!in.valid[l] || dead[l]) continue;
       for (int a = 0; a < int'(na); a++) begin
         wide_t top = cmag(ur[l][a], ui[l][a]);
@@ -498,28 +505,21 @@ class tb_solver;
         if (!any || u_exp[l] + bitlen(top) > ew) ew = u_exp[l] + bitlen(top);
         any = 1'b1;
       end
-    end
-    sol.w_exp = 0;
-    if (any) begin
-      sol.w_exp = ew - 14;
-      if (sol.w_exp > 63) begin
-        sol.w_exp = 63;
+      if (!any) continue;
+      sol.w_exp[l] = ew - 14;
+      if (sol.w_exp[l] > 63) begin
+        sol.w_exp[l]  = 63;
         sol.saturated = 1'b1;
       end
-      if (sol.w_exp < -64) sol.w_exp = -64;
-    end
-    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
-      for (int a = 0; a < int'(MAX_ANT); a++) begin
-        bit used = any && in.valid[l] && !dead[l] && a < int'(na);
-        sol.w_re[l][a] = '0;
-        sol.w_im[l][a] = '0;
-        if (used) begin
-          wide_t wr = rnd(ur[l][a], sol.w_exp - u_exp[l]);
-          wide_t wi = rnd(ui[l][a], sol.w_exp - u_exp[l]);
-          if (sat(wr, 16) != wr || sat(wi, 16) != wi) sol.saturated = 1'b1;
-          sol.w_re[l][a] = 16'(sat(wr, 16));
-          sol.w_im[l][a] = 16'(sat(wi, 16));
-        end
+      if (sol.w_exp[l] < -64) sol.w_exp[l] = -64;
+
+      // Round the layer's row to its exponent
+      for (int a = 0; a < int'(na); a++) begin
+        wide_t wr = rnd(ur[l][a], sol.w_exp[l] - u_exp[l]);
+        wide_t wi = rnd(ui[l][a], sol.w_exp[l] - u_exp[l]);
+        if (sat(wr, 16) != wr || sat(wi, 16) != wi) sol.saturated = 1'b1;
+        sol.w_re[l][a] = 16'(sat(wr, 16));
+        sol.w_im[l][a] = 16'(sat(wi, 16));
       end
     end
 
@@ -588,6 +588,7 @@ class tb_solver;
     bit           passed = 1'b0;
 
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      sol.w_exp[l]     = 0;
       sol.nv_mant[l]   = 0;
       sol.nv_exp[l]    = 0;
       sol.fell_back[l] = 1'b0;
@@ -601,7 +602,6 @@ class tb_solver;
         hmax = max_of(hmax, max_of(mag(in.h_re[l][a]), mag(in.h_im[l][a])));
       end
     end
-    sol.w_exp     = 0;
     sol.fallback  = 1'b0;
     sol.saturated = 1'b0;
     sol.candidate = -1;

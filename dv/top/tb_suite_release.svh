@@ -672,8 +672,8 @@ class tb_release_suite extends tb_corner_suite;
   // Noiseless EVM of two solver cases
   // ----------------------------------------------------------------------
 
-  // EVM of every accepted user against the symbols sent, from the beats the
-  // model expects and the beats seen
+  // EVM of every accepted user against the symbols sent, from the beats seen
+  // and from the model's lanes, held to the limit for one user or all
   function void check_user_evm(real limit_db, int only_user = -1);
     tb_eq_beat_t observed[int][$];
     foreach (env.sink.beats[i]) begin
@@ -682,21 +682,25 @@ class tb_release_suite extends tb_corner_suite;
     end
     foreach (env.predicted[k]) begin
       real error = 0.0;
+      real model_error = 0.0;
       real power = 0.0;
       real evm;
-      if (only_user >= 0 && k % 16 != only_user) continue;
       if (!observed.exists(k)) continue;
       for (int b = 0; b < env.predicted[k].size() && b < observed[k].size(); b++) begin
         for (int lane = 0; lane < int'(env.predicted[k][b].lanes); lane++) begin
           cplx16_t raw = observed[k][b].data[32*lane+:32];
+          cplx16_t exact = env.predicted[k][b].exact[lane];
           cplx_t   value = c_make(real'(raw.re) / 8192.0, real'(raw.im) / 8192.0);
+          cplx_t   model_value = c_make(real'(exact.re) / 8192.0, real'(exact.im) / 8192.0);
           error += c_abs2(c_sub(value, env.predicted[k][b].ideal[lane]));
+          model_error += c_abs2(c_sub(model_value, env.predicted[k][b].ideal[lane]));
           power += c_abs2(env.predicted[k][b].ideal[lane]);
         end
       end
       evm = to_db(error / power);
-      env.progress($sformatf("slot %0d user %0d: EVM %0.2f dB", k / 16, k % 16, evm));
-      if (evm > limit_db)
+      env.progress($sformatf("slot %0d user %0d: EVM %0.2f dB, model %0.2f dB", k / 16, k % 16, evm,
+                             to_db(model_error / power)));
+      if (evm > limit_db && (only_user < 0 || k % 16 == only_user))
         tb_error($sformatf(
                  "slot %0d user %0d: EVM %0.2f dB, above %0.1f dB", k / 16, k % 16, evm, limit_db));
     end
@@ -718,6 +722,10 @@ class tb_release_suite extends tb_corner_suite;
     env.run_planned();
     finish_checks();
     check_user_evm(-40.0);
+    env.progress($sformatf("%0d IRC solves from an all-zero covariance without fallback",
+                           env.chain.zero_cov_solves));
+    if (env.chain.zero_cov_solves == 0)
+      tb_error("no segment was solved from an all-zero IRC covariance");
   endtask
 
   // A strong user with channel 0.1 v, v_a = exp(j 2 pi 0.37 a), beside a
@@ -765,6 +773,12 @@ class tb_release_suite extends tb_corner_suite;
     env.run_planned();
     finish_checks();
     check_user_evm(-40.0, 0);
+
+    // Require weight exponents that differ between the two layers
+    env.progress($sformatf("widest gap between layer weight exponents %0d",
+                           env.chain.widest_exp_gap));
+    if (env.chain.widest_exp_gap < 4)
+      tb_error($sformatf("layer weight exponents differ by at most %0d", env.chain.widest_exp_gap));
   endtask
 
   task run_test(string test);

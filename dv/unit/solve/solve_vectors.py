@@ -159,8 +159,8 @@ def cov_index(i, j):
 def loaded_covariance(seg, cand, mode, nm, ne):
     """Rn and eR of pass 0 or 1, or None when no diagonal is found."""
     if mode == RX_IRC:
-        frame = seg["ec"]
         x = seg["cov"]
+        frame = seg["ec"] if any(v != (0, 0) for v in x) else ne - 4
         c = [[None] * NA for _ in range(NA)]
         for i in range(NA):
             for j in range(NA):
@@ -284,26 +284,25 @@ def candidate(seg, cand, mode, hn, ch_exp, nm, ne, valid):
             u[l][a], u_exp[l][a] = aligned([cmul(conj(km[k][l]), vn[k][a]) for k in ks],
                                            [km_exp[k] + e_v for k in ks])
 
-    # Weights with one shared exponent
+    # Weights with one exponent a layer
     live = [valid[l] and not dead[l] for l in range(NL)]
-    lengths = [u_exp[l][a] + mag([u[l][a]]).bit_length() for l in range(NL) if live[l]
-               for a in range(NA) if mag([u[l][a]]) > 0]
     w = [[(0, 0)] * NA for _ in range(NL)]
+    e_w = [0] * NL
     saturated = False
-    if not lengths:
-        e_w = 0
-    else:
-        e_w = max(lengths) - 14
-        if e_w > 63:
-            e_w = 63
+    for l in range(NL):
+        lengths = [u_exp[l][a] + mag([u[l][a]]).bit_length() for a in range(NA)
+                   if mag([u[l][a]]) > 0]
+        if not live[l] or not lengths:
+            continue
+        e_w[l] = max(lengths) - 14
+        if e_w[l] > 63:
+            e_w[l] = 63
             saturated = True
-        e_w = max(e_w, -64)
-        for l in range(NL):
-            if live[l]:
-                for a in range(NA):
-                    r = crnd(u[l][a], e_w - u_exp[l][a])
-                    w[l][a] = csat(r, 16)
-                    saturated |= w[l][a] != r
+        e_w[l] = max(e_w[l], -64)
+        for a in range(NA):
+            r = crnd(u[l][a], e_w[l] - u_exp[l][a])
+            w[l][a] = csat(r, 16)
+            saturated |= w[l][a] != r
 
     # Post-equalization noise of each layer
     nv = [(0, 0)] * NL
@@ -340,7 +339,7 @@ def solve(seg, en_irc):
         mode = RX_MMSE
     else:
         mode = RX_MRC
-    empty = dict(w=[[(0, 0)] * NA for _ in range(NL)], w_exp=0, nv=[(0, 0)] * NL,
+    empty = dict(w=[[(0, 0)] * NA for _ in range(NL)], w_exp=[0] * NL, nv=[(0, 0)] * NL,
                  fallback=[False] * NL, sat=False, used=None)
     if not any(valid):
         return empty
@@ -456,7 +455,7 @@ def compare(res, ref, skip):
     largest = max(norms.values(), default=0.0)
     w_err, nv_err = 0.0, 0.0
     for l in rows:
-        got = np.array([complex(*value) for value in res["w"][l]]) * 2.0 ** res["w_exp"]
+        got = np.array([complex(*value) for value in res["w"][l]]) * 2.0 ** res["w_exp"][l]
         w_err = max(w_err, np.linalg.norm(got - ref["w"][l]) / largest)
         if norms[l] >= largest * 2.0 ** -6 and ref["nv"][l] > 0:
             mant, exp = res["nv"][l]
@@ -467,10 +466,12 @@ def compare(res, ref, skip):
 
 def out_of_range(seg, mode, res):
     """Whether a limit of the page acts that the double solve does not model."""
-    if res["sat"] or res["w_exp"] in (63, -64):
+    if res["sat"] or any(e in (63, -64) for e in res["w_exp"]):
         return True
     if max(abs(seg["eh"]), abs(seg["ne"])) > 55:
         return True
+    if not any(v != (0, 0) for v in seg["cov"]):
+        return False
     return mode == RX_IRC and seg["ne"] - seg["ec"] + 3 + seg["nm"].bit_length() > 40
 
 
@@ -598,6 +599,9 @@ def make_segment(rng, kind):
         noise = 0.0 if rng.integers(0, 2) else noise
     if kind == "nonpsd":
         cov += noise * 4 * (rng.normal(size=(NA, NA)) + 1j * rng.normal(size=(NA, NA)))
+    if kind == "zero_cov":
+        cov = np.zeros((NA, NA), dtype=complex)
+        modes = [RX_IRC] * NL
     hq, eh = quantize(h.T, 16)
     upper = np.array([cov[i, j] for i in range(NA) for j in range(i, NA)])
     covq, ec = quantize(upper, 24)
@@ -623,9 +627,10 @@ def make_segment(rng, kind):
 
 
 CHECK_KINDS = ["random", "random", "mixed", "retry", "fallback", "singular", "nonpsd",
-               "zero_channel"]
+               "zero_channel", "zero_cov"]
 KINDS = ["random"] * 10 + ["mixed"] * 2 + ["retry"] * 2 + ["fallback", "singular", "nonpsd",
-                                                            "zero_channel", "extreme"]
+                                                            "zero_channel", "zero_cov",
+                                                            "extreme"]
 
 
 def vector_lines(count, seed, en_irc):
@@ -645,7 +650,7 @@ def vector_lines(count, seed, en_irc):
         for value in seg["cov"]:
             fields += list(value)
         fallback = sum(1 << l for l in range(NL) if res["fallback"][l])
-        fields += [fallback, res["w_exp"]]
+        fields += [fallback] + res["w_exp"]
         for l in range(NL):
             for a in range(NA):
                 fields += list(res["w"][l][a])

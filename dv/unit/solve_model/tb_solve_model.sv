@@ -34,7 +34,7 @@ module tb_solve_model;
       int got;
       int mismatches;
       int exp_fallback;
-      int exp_w_exp;
+      int exp_w_exp[NL];
       int exp_re;
       int exp_im;
       int exp_nv_mant[NL];
@@ -64,9 +64,11 @@ module tb_solve_model;
       sol = solver.solve_segment(in);
 
       // Compare every field
-      got = $fscanf(fd, "%d %d", exp_fallback, exp_w_exp);
+      got = $fscanf(fd, "%d", exp_fallback);
+      for (int l = 0; l < NL; l++) got = $fscanf(fd, "%d", exp_w_exp[l]);
       mismatches = 0;
-      if ((exp_fallback != 0) != sol.fallback || exp_w_exp != sol.w_exp) mismatches++;
+      if ((exp_fallback != 0) != sol.fallback) mismatches++;
+      for (int l = 0; l < NL; l++) if (exp_w_exp[l] != sol.w_exp[l]) mismatches++;
       for (int l = 0; l < NL; l++) begin
         if (exp_fallback[l] != sol.fell_back[l]) mismatches++;
         for (int a = 0; a < MAX_ANT; a++) begin
@@ -89,8 +91,8 @@ module tb_solve_model;
         differ++;
         if (differ <= 10) begin
           $display(
-              "tb_solve_model: segment %0d differs in %0d fields (w_exp %0d/%0d, nv0 %0d^%0d/%0d^%0d, fallback %0d/%0d, candidate %0d)",
-              count, mismatches, sol.w_exp, exp_w_exp, sol.nv_mant[0], sol.nv_exp[0],
+              "tb_solve_model: segment %0d differs in %0d fields (w_exp0 %0d/%0d, nv0 %0d^%0d/%0d^%0d, fallback %0d/%0d, candidate %0d)",
+              count, mismatches, sol.w_exp[0], exp_w_exp[0], sol.nv_mant[0], sol.nv_exp[0],
               exp_nv_mant[0], exp_nv_exp[0], sol.fallback, exp_fallback, sol.candidate);
         end
       end
