@@ -184,6 +184,7 @@ doc/verification.rst gives the test plan and the details.
 | Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,340 and 14,525 cycles (missed) | `make test` (run `dft_full_4port`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,894 cycles | `make test` (run `dft_single`) |
 | Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -79.9, -78.2 and -79.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
+| Same for two MMSE-IRC users with a segment of one pilot RE each, whose covariance is zero | below -40 dB | -75.4 and -78.6 dB | `make test` (run `evm_irc_zero_cov`) |
 | Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -54.6 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
 | Same through DFT smoothing, without and with timing offsets | below -40 dB | -79.8 and -55.2 dB | `make test` (runs `dft_evm`, `dft_evm_timing`) |
 | Post-equalization SINR gain of MMSE-IRC over diagonal-noise MMSE against a strong unscheduled interferer | the double-precision model's gain (6.91 dB) within 2.1 dB | 7.63 dB | `make test` (run `irc_gain`) |
@@ -246,13 +247,11 @@ missed:
   not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
-- Noiseless flat-channel 256-QAM EVM (target 2) is missed in two solver
-  cases. MMSE-IRC users whose segment holds one pilot RE of each get an
-  all-zero covariance, whose exponent defeats the noise-floor loading, so
-  the segment falls back to MRC (-19.6 and -26.4 dB, `evm_irc_zero_cov`).
-  A strong user beside a user 30 or 40 dB weaker with channel correlation
-  0.99 keeps too few weight bits under the one weight exponent of the
-  segment (-35.4 and -31.8 dB, `evm_weak_user`).
+- Noiseless flat-channel 256-QAM EVM (target 2) is missed for a strong user
+  beside a user 30 or 40 dB weaker with channel correlation 0.99 (-34.8 and
+  -32.7 dB, `evm_weak_user`). Each layer has its own weight exponent, but
+  the whitened channel and the factor of the layer Gram matrix still share
+  one exponent across layers, so the strong user's row keeps too few bits.
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
@@ -336,7 +335,7 @@ Failing runs (dv/known_failures.txt):
   double-precision choice, which takes exact noise gains and measurements,
   differs near ties at 30 dB on SUI-5, and one different choice moves the
   point by 0.44 dB against 0.25 dB.
-- `evm_irc_zero_cov` and `evm_weak_user`: target 2 EVM (above).
+- `evm_weak_user`: target 2 EVM (above).
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
