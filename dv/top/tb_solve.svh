@@ -269,7 +269,7 @@ class tb_solver;
     wide_t   qr      [$];
     wide_t   qi      [$];
     int      qe      [$];
-    int      ea;
+    int      ea      [MAX_LAYERS];
     int      ez;
     int      ev;
     int      bg;
@@ -346,9 +346,12 @@ class tb_solver;
       invert(na, er, lc, y, h, kc);
     end
 
-    // Whitened channel, one exponent a row before normalization
-    for (int a = 0; a < int'(na); a++) begin
-      for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+    // Whitened channel, one exponent a column after normalization
+    for (int l = 0; l < int'(MAX_LAYERS); l++) begin
+      qr.delete();
+      qi.delete();
+      qe.delete();
+      for (int a = 0; a < int'(na); a++) begin
         wide_t sr = 0;
         wide_t si = 0;
         for (int k = 0; k <= a; k++) begin
@@ -359,14 +362,34 @@ class tb_solver;
         qi.push_back(si);
         qe.push_back(kc.exp[a] + eh);
       end
-    end
-    ea = normalize(qr, qi, qe);
-    for (int a = 0; a < int'(na); a++) begin
-      for (int l = 0; l < int'(MAX_LAYERS); l++) begin
-        ar[a][l] = qr[a*MAX_LAYERS+l];
-        ai[a][l] = qi[a*MAX_LAYERS+l];
+      ea[l] = normalize(qr, qi, qe);
+
+      // Floor the column exponent of a pass so that its scaled identity stays within 2^32
+      if (kind < 2) begin
+        bit any_nonzero = 1'b0;
+        foreach (qr[a]) if (qr[a] != 0 || qi[a] != 0) any_nonzero = 1'b1;
+        if (!any_nonzero || ea[l] < -16) begin
+          ea[l] = -16;
+          for (int a = 0; a < int'(na); a++) begin
+            wide_t sr = 0;
+            wide_t si = 0;
+            for (int k = 0; k <= a; k++) begin
+              sr += kc.re[a][k] * hn_re[k][l] - kc.im[a][k] * hn_im[k][l];
+              si += kc.re[a][k] * hn_im[k][l] + kc.im[a][k] * hn_re[k][l];
+            end
+            qr[a] = sat(rnd(sr, -16 - kc.exp[a] - eh), 18);
+            qi[a] = sat(rnd(si, -16 - kc.exp[a] - eh), 18);
+          end
+        end
+      end
+      for (int a = 0; a < int'(na); a++) begin
+        ar[a][l] = qr[a];
+        ai[a][l] = qi[a];
       end
     end
+    qr.delete();
+    qi.delete();
+    qe.delete();
 
     // Gram matrix plus identity, or its diagonal
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
@@ -384,9 +407,7 @@ class tb_solver;
     largest = 0;
     for (int l = 0; l < int'(MAX_LAYERS); l++) if (in.valid[l]) largest = max_of(largest, mr[l][l]);
     bg = bitlen(largest);
-    if (kind == 2) top_exp = 2 * ea + bg;
-    else if (bg > 0 && 2 * ea + bg > 1) top_exp = 2 * ea + bg;
-    else top_exp = 1;
+    top_exp = (kind == 2) ? bg : (bg > 33) ? bg : 33;
     em = (top_exp % 2 == 0) ? top_exp - 32 : top_exp - 31;
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int m = 0; m < int'(MAX_LAYERS); m++) begin
@@ -394,9 +415,9 @@ class tb_solver;
           mr[l][m] = 0;
           mi[l][m] = 0;
         end else begin
-          wide_t one = (kind < 2 && l == m) ? rnd(1, em) : 0;
-          mr[l][m] = sat(rnd(mr[l][m], em - 2 * ea) + one, 36);
-          mi[l][m] = sat(rnd(mi[l][m], em - 2 * ea), 36);
+          wide_t one = (kind < 2 && l == m) ? rnd(1, em + 2 * ea[l]) : 0;
+          mr[l][m] = sat(rnd(mr[l][m], em) + one, 36);
+          mi[l][m] = sat(rnd(mi[l][m], em), 36);
         end
       end
     end
@@ -426,12 +447,12 @@ class tb_solver;
     qe.delete();
     for (int l = 0; l < int'(MAX_LAYERS); l++) begin
       for (int a = 0; a < int'(na); a++) begin
-        int    top = ea + kc.exp[a];
+        int    top = kc.exp[a];
         wide_t sr = 0;
         wide_t si = 0;
-        for (int i = a; i < int'(na); i++) if (ea + kc.exp[i] > top) top = ea + kc.exp[i];
+        for (int i = a; i < int'(na); i++) if (kc.exp[i] > top) top = kc.exp[i];
         for (int i = a; i < int'(na); i++) begin
-          int down = top - ea - kc.exp[i];
+          int down = top - kc.exp[i];
           sr += rnd(ar[i][l] * kc.re[i][a] + ai[i][l] * kc.im[i][a], down);
           si += rnd(ar[i][l] * kc.im[i][a] - ai[i][l] * kc.re[i][a], down);
         end
@@ -487,6 +508,9 @@ class tb_solver;
           ui[l][a] += rnd(kg.re[k][l] * vi[k][a] - kg.im[k][l] * vr[k][a], down);
         end
       end
+
+      // Take the column scaling of An out of the row
+      u_exp[l] -= ea[l];
     end
 
     // Weight exponent of each layer from its largest live entry
@@ -541,6 +565,7 @@ class tb_solver;
       for (int k = l; k < int'(MAX_LAYERS); k++) begin
         s += rnd(kg.re[k][l] * kg.re[k][l] + kg.im[k][l] * kg.im[k][l], fs - 2 * kg.exp[k]);
       end
+      fs -= 2 * ea[l];
       if (kind < 2) begin
         v = s;
         e = fs;
