@@ -435,8 +435,11 @@ module tce_solve_engine
                 ctx_q[s].ekm[e%MAX_LAYERS] <= alu_exp.value;
               end
             end
+            // Keep the column exponents of An in the upper entries of el
+            if (alu_exp.ea && e >= EA_ENTRY && alu_ctx.j == 3'(e - EA_ENTRY)) begin
+              ctx_q[s].el[e] <= alu_exp.value;
+            end
           end
-          if (alu_exp.ea) ctx_q[s].ea <= alu_exp.value;
           if (alu_exp.ez) ctx_q[s].ez <= alu_exp.value;
           if (alu_exp.ev) ctx_q[s].ev <= alu_exp.value;
         end

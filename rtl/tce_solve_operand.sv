@@ -50,6 +50,7 @@ module tce_solve_operand
   sexp_t gram_exp;
   sexp_t [MAX_ANT-1:0] step_exp;
   sexp_t [MAX_ANT-1:0] ekm8;
+  sexp_t [MAX_LAYERS-1:0] ea;
 
   always_comb begin
     for (int i = 0; i < MAX_ANT; i++) begin
@@ -57,16 +58,20 @@ module tce_solve_operand
     end
   end
 
+  // The column exponents of An are held in the upper column exponents of the
+  // covariance factor, which no step reads once An is formed
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) ea[l] = in_ctx.el[EA_ENTRY+l];
+  end
+
   assign mrc  = (in_ctx.cand == 2'(CAND_MRC));
   assign size = in_ctx.fac ? 4'(MAX_LAYERS) : 4'(NA);
 
-  // Exponent of G + I, even
+  // Exponent of the scaled G + I, even
   always_comb begin
     int t;
-    if (mrc) t = 2 * int'(in_ctx.ea) + int'(in_ctx.bg);
-    else if (in_ctx.bg != '0)
-      t = (2 * int'(in_ctx.ea) + int'(in_ctx.bg) > 1) ? 2 * int'(in_ctx.ea) + int'(in_ctx.bg) : 1;
-    else t = 1;
+    if (mrc || in_ctx.bg > 6'(GRAM_TOP_MIN)) t = int'(in_ctx.bg);
+    else t = GRAM_TOP_MIN;
     gram_exp = sexp_t'(t[0] ? t - 31 : t - 32);
   end
 
@@ -80,6 +85,7 @@ module tce_solve_operand
 
   always_ff @(posedge clk) begin
     alu_data_t d;
+    int    ident_exp;
     int    j;
     int    k;
     int    h;
@@ -105,9 +111,10 @@ module tce_solve_operand
         d.neg  = 1'b1;
         // Column j of the loaded covariance or of the Gram matrix, rounded in the next stage
         if (!in_ctx.fac) d.pre_shift = amount_of(int'(in_ctx.kr));
-        else d.pre_shift = amount_of(int'(gram_exp) - 2 * int'(in_ctx.ea));
-        if (gram_exp <= 0) d.ident = RAW_W'(1) <<< (-int'(gram_exp));
-        else if (gram_exp == 1) d.ident = RAW_W'(1);
+        else d.pre_shift = amount_of(int'(gram_exp));
+        ident_exp = int'(gram_exp) + 2 * int'(ea[j%MAX_LAYERS]);
+        if (ident_exp <= 0) d.ident = RAW_W'(1) <<< (-ident_exp);
+        else if (ident_exp == 1) d.ident = RAW_W'(1);
         for (int e = 0; e < MAX_ANT; e++) begin
           logic signed [PRE_W-1:0] re;
           logic signed [PRE_W-1:0] im;
@@ -195,12 +202,11 @@ module tce_solve_operand
         for (int e = 0; e < MAX_ANT; e++) begin
           unique case (in_op)
             OP_RNDA: d.exps[e] = sexp_t'((mrc ? -16 : int'(in_ctx.ekr[e])) + int'(in_ctx.eh));
-            OP_RNDZ:
-            d.exps[e] =
-                sexp_t'(int'(in_ctx.ea) + (mrc ? -16 : int'(range_max(in_ctx.ekr, e, NA - 1))));
+            OP_RNDZ: d.exps[e] = mrc ? sexp_t'(-16) : range_max(in_ctx.ekr, e, NA - 1);
             OP_RNDV: d.exps[e] = sexp_t'(int'(in_ctx.ekm[j]) + int'(in_ctx.ez));
             default:
-            d.exps[e] = sexp_t'(int'(in_ctx.ev) + int'(range_max(ekm8, j, MAX_LAYERS - 1)));
+            d.exps[e] = sexp_t'(int'(in_ctx.ev) + int'(range_max(ekm8, j, MAX_LAYERS - 1)) -
+                                int'(ea[j%MAX_LAYERS]));
           endcase
           d.mask[e] = (e < NA) && (in_op != OP_RNDW || (in_ctx.valid[j] && !in_ctx.dead[j]));
         end
@@ -222,8 +228,7 @@ module tce_solve_operand
           d.y[e] = in_a[k];
           d.shift[e] = shift_of(
               int'(range_max(in_ctx.ekr, CMUL_LANES * h + e, NA - 1)) - int'(in_ctx.ekr[k]));
-          d.exps[e] =
-              sexp_t'(int'(in_ctx.ea) + int'(range_max(in_ctx.ekr, CMUL_LANES * h + e, NA - 1)));
+          d.exps[e] = range_max(in_ctx.ekr, CMUL_LANES * h + e, NA - 1);
           d.mask[e] = (CMUL_LANES * h + e < NA);
         end
         d.conj = 1'b1;
@@ -233,7 +238,7 @@ module tce_solve_operand
         for (int e = 0; e < MAX_ANT; e++) begin
           d.raw[e].re = RAW_W'(in_a[e].re) <<< 16;
           d.raw[e].im = -(RAW_W'(in_a[e].im) <<< 16);
-          d.exps[e]   = sexp_t'(int'(in_ctx.ea) - 16);
+          d.exps[e]   = sexp_t'(-16);
           d.mask[e]   = (e < NA);
         end
       end
@@ -271,7 +276,7 @@ module tce_solve_operand
 
       OP_NV: begin
         for (int e = 0; e < MAX_LAYERS; e++) begin
-          d.exps[e] = sexp_t'(2 * int'(range_max(ekm8, e, MAX_LAYERS - 1)));
+          d.exps[e] = sexp_t'(2 * (int'(range_max(ekm8, e, MAX_LAYERS - 1)) - int'(ea[e])));
         end
       end
 

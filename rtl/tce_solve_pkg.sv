@@ -23,6 +23,14 @@ package tce_solve_pkg;
   localparam int unsigned PIVOT_MIN_LOG2 = 12;
   localparam int unsigned PIVOT_REL_LOG2 = 14;
 
+  // Lowest column exponent of An in a pass, which keeps the identity of the
+  // scaled Gram matrix at or below 2^32, and the smallest top of that matrix
+  localparam int EA_MIN = -16;
+  localparam int GRAM_TOP_MIN = 33;
+
+  // First column exponent entry of a thread that holds the exponents of An
+  localparam int unsigned EA_ENTRY = MAX_ANT - MAX_LAYERS;
+
   // Candidates of a segment
   localparam int unsigned CAND_PASS0 = 0;
   localparam int unsigned CAND_PASS1 = 1;
@@ -167,7 +175,6 @@ package tce_solve_pkg;
     sexp_t [MAX_ANT-1:0]    ekr;
     sexp_t [MAX_LAYERS-1:0] ekm;
     sexp_t                  eh;
-    sexp_t                  ea;
     sexp_t                  ez;
     sexp_t                  ev;
     layer_exp_t             ew;

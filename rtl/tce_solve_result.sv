@@ -55,8 +55,7 @@ module tce_solve_result
     largest = '0;
     for (int e = 0; e < MAX_ANT; e++) begin
       len[e] = bits_of(in_raw[e]);
-      counted[e] = (e < CMUL_LANES || in_ctl.op == OP_AMRC || in_ctl.op == OP_ZMRC) &&
-          in_data.mask[e] && len[e] != '0;
+      counted[e] = (e < CMUL_LANES || in_ctl.op == OP_ZMRC) && in_data.mask[e] && len[e] != '0;
       lengths[e] = sum_exp_t'(len[e]);
       tops[e] = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(len[e]);
     end
@@ -69,13 +68,7 @@ module tce_solve_result
         largest = set_max(lengths, in_data.mask);
         if (largest.found) best = sexp_t'(largest.value);
       end
-      OP_DOTA: begin
-        if (len[in_data.entry[1:0]] != '0) begin
-          found = 1'b1;
-          best  = sexp_t'(int'(in_data.exps[0]) + int'(len[in_data.entry[1:0]]));
-        end
-      end
-      OP_AMRC, OP_ZMRC, OP_Z, OP_V: begin
+      OP_ZMRC, OP_Z, OP_V: begin
         largest = set_max(tops, counted);
         found   = largest.found;
         if (largest.found) best = sexp_t'(largest.value);
@@ -270,13 +263,11 @@ module tce_solve_result
     endcase
 
     // Fold the set maximum of the last operation on each entry
-    if (c7_q.last && fnz7_q &&
-        (c7_q.op == OP_DOTA || c7_q.op == OP_AMRC || c7_q.op == OP_Z ||
-         c7_q.op == OP_ZMRC || c7_q.op == OP_V)) begin
+    if (c7_q.last && fnz7_q && (c7_q.op == OP_Z || c7_q.op == OP_ZMRC || c7_q.op == OP_V)) begin
       if (!ctx.snz || fmax7_q > ctx.smax) ctx.smax = fmax7_q;
       ctx.snz = 1'b1;
     end
-    if (c7_q.last && (c7_q.op == OP_RNDA || c7_q.op == OP_RNDZ || c7_q.op == OP_RNDV)) begin
+    if (c7_q.last && (c7_q.op == OP_RNDZ || c7_q.op == OP_RNDV)) begin
       ctx.snz  = 1'b0;
       ctx.smax = '0;
     end

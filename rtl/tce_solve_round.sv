@@ -53,11 +53,20 @@ module tce_solve_round
         largest = set_max(lengths, in_data.mask);
         sp3_q <= (largest.found && largest.value > sum_exp_t'(17)) ? 6'(largest.value - sum_exp_t'(17)) : '0;
       end
-      OP_ROWFIN, OP_RNDW: begin
+      OP_ROWFIN, OP_RNDA, OP_RNDW: begin
         largest = set_max(tops, counted);
         if (in_ctl.op == OP_ROWFIN) begin
           // An empty set gives the exponent of a search that starts from -100000
           g3_q <= largest.found ? sexp_t'(largest.value - sum_exp_t'(17)) : sexp_t'(-100000 - 17);
+        end else if (in_ctl.op == OP_RNDA) begin
+          // Column exponent of An, at least EA_MIN in a pass
+          if (in_ctl.ctx.cand == 2'(CAND_MRC)) begin
+            g3_q <= largest.found ? sexp_t'(largest.value - sum_exp_t'(17)) : '0;
+          end else if (!largest.found || largest.value < sum_exp_t'(EA_MIN + 17)) begin
+            g3_q <= sexp_t'(EA_MIN);
+          end else begin
+            g3_q <= sexp_t'(largest.value - sum_exp_t'(17));
+          end
         end else begin
           // Weight exponent of the layer row in turn
           int ew;
@@ -69,7 +78,7 @@ module tce_solve_round
           else g3_q <= sexp_t'(ew);
         end
       end
-      OP_RNDA, OP_RNDZ, OP_RNDV: begin
+      OP_RNDZ, OP_RNDV: begin
         g3_q <= in_ctl.ctx.snz ? sexp_t'(int'(in_ctl.ctx.smax) - 17) : '0;
       end
       OP_NV: begin

@@ -384,27 +384,36 @@ Whitened channel
 1. A[a][l] = sum over k <= a of Kr[a][k] Hn[k][l], with Kr the inverse of
    the factor of Rn. Every term of row a has exponent eK_a + eH, so the sum
    is exact.
-2. An is the normalized set of A[a][l] with exponents eK_a + eH over used
-   antennas and all layers, and eA is its exponent. The whitened channel is
-   An 2^eA.
+2. Column l of An is the normalized set of A[a][l] with exponents
+   eK_a + eH over the used antennas, and eA_l is its exponent. For passes 0
+   and 1, eA_l is raised to -16 when it is lower or when every A[a][l] is 0,
+   and the mantissas are then sat(rnd(A[a][l], -16 - eK_a - eH), 18). The
+   whitened channel of layer l is An[a][l] 2^eA_l.
+
+Every layer is scaled by its own exponent, so that a weak layer keeps its
+precision beside a strong one in the Gram matrix and its factor. With
+D = diag(2^eA_l), the steps below solve the scaled matrix
+D^-1 (A^H A + I) D^-1, and row l of the weights and the noise of layer l
+take the scaling out again as 2^(-eA_l) and 2^(-2 eA_l). The floor of -16 keeps
+the scaled identity of a pass at or below 2^32.
 
 Gram matrix
 ~~~~~~~~~~~
 
 1. G[l][m] = sum over a of conj(An[a][l]) An[a][m], exact, with exponent
-   2 eA.
+   0.
 2. bG = bitlen of the largest G[l][l].re over valid layers. For passes 0
-   and 1, t = max(2 eA + bG, 1) when bG > 0 and t = 1 otherwise. For the
-   MRC candidate, t = 2 eA + bG, and when bG is 0 every valid layer is dead
-   (step 5).
+   and 1, t = max(bG, 33). For the MRC candidate, t = bG, and when bG is 0
+   every valid layer is dead (step 5).
 3. eM = t - 32 when t is even, otherwise eM = t - 31, so eM is even.
 4. For passes 0 and 1,
-   Mn[l][m] = sat(rnd(G[l][m], eM - 2 eA) + delta_lm rnd(1, eM), 36), which
-   is G + I with exponent eM. For the MRC candidate,
-   Mn[l][l] = sat(rnd(G[l][l], eM - 2 eA), 36) and every off-diagonal
-   entry is 0. The largest diagonal entry lies below 2^33.
-5. For the MRC candidate, a valid layer with Mn[l][l] < 2^12 (including a
-   zero channel, and every valid layer when bG is 0) is dead.
+   Mn[l][m] = sat(rnd(G[l][m], eM) + delta_lm rnd(1, eM + 2 eA_l), 36),
+   which is D^-1 (A^H A + I) D^-1 with exponent eM. For the MRC candidate,
+   Mn[l][l] = sat(rnd(G[l][l], eM), 36) and every off-diagonal entry is 0.
+   The largest diagonal entry lies below 2^33.
+5. For the MRC candidate, a valid layer with Mn[l][l] < 2^12 is dead. Note
+   that with the scaling of An this holds only for a zero channel (and for
+   every valid layer when bG is 0).
 6. Every row and column of an invalid or dead layer is replaced by
    Mn[l][l] = 2^31 with zero off-diagonal entries.
 
@@ -417,13 +426,13 @@ Weights
 ~~~~~~~
 
 1. Z[l][a] is the aligned sum over i = a to NA - 1 of
-   conj(An[i][l]) Kr[i][a], with term exponents eA + eK_i (this is
-   An^H Kr). Zn is the normalized set of Z over all layers and used
+   conj(An[i][l]) Kr[i][a], with term exponents eK_i (this is
+   D^-1 A^H Kr). Zn is the normalized set of Z over all layers and used
    antennas, with exponent eZ.
 2. V[l][a] = sum over k <= l of Km[l][k] Zn[k][a], exact, with exponent
    eKm_l + eZ. Vn is the normalized set of V with exponent eV.
 3. U[l][a] is the aligned sum over k = l to 3 of conj(Km[k][l]) Vn[k][a],
-   with term exponents eKm_k + eV, and its exponent is FU[l][a].
+   with term exponents eKm_k + eV - eA_l, and its exponent is FU[l][a].
 4. For each valid, not dead layer l, Ew[l] = max (FU[l][a] +
    bitlen(mag(U[l][a]))) - 14 over the used antennas a with nonzero
    U[l][a], limited to -64 .. 63, with a saturation event when the upper
@@ -434,8 +443,8 @@ Weights
    raises a saturation event when it acts. The headroom of step 4 keeps the
    largest mantissa of each layer at or below 2^14 unless Ew[l] was limited.
 
-Each layer has its own exponent, so every layer's row keeps close to 15
-bits whatever the ratio of the layers' weights.
+Each layer has its own exponent in An and in the weights, so every layer's
+row keeps close to 15 bits whatever the ratio of the layers' channels.
 
 Noise variance and SINR
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,7 +457,7 @@ unbiased output is 1 / nv - 1. For MRC it is noise / ||h_l||^2, and the
 SINR is 1 / nv.
 
 1. S[l] is the aligned sum over k = l to 3 of |Km[k][l]|^2 (re^2 + im^2,
-   exact), with term exponents 2 eKm_k, and its exponent is FS[l].
+   exact), with term exponents 2 eKm_k - 2 eA_l, and its exponent is FS[l].
 2. For passes 0 and 1, V = S[l] and ev = FS[l]. For the MRC candidate,
    s1 = max(0, bitlen(S[l]) - 17), V = rnd(S[l], s1) Nm and
    ev = FS[l] + s1 + Ne.
@@ -525,14 +534,19 @@ Accuracy
 
 The unit testbench compares each weight record with a double-precision
 solve of the same formula with the loading of the chosen pass (or the MRC
-formula), written in the testbench independently of this page. For a
-segment solved by pass 0 or 1, or by the MRC candidate with no dead layer,
-the bounds are:
+formula), written in the testbench independently of this page. Its random
+segments include layers up to 40 dB below the first, one of them with a
+channel correlation of 0.9 to 0.995 to it, and IRC segments with an
+all-zero covariance. For a segment solved by pass 0 or 1, or by the MRC
+candidate with no dead layer, the bounds are:
 
 * the error of each weight row, as a vector norm, is at most 2^-12 / pmin
-  of the largest weight row norm of the segment, where pmin is the
-  smallest relative pivot (pivot over its own diagonal entry) of the
-  double-precision covariance and Gram factors, for pmin >= 2^-10, and
+  of the norm of that row, where pmin is the smallest relative pivot
+  (pivot over its own diagonal entry) of the double-precision covariance
+  and Gram factors, for pmin >= 2^-10. For a pass the norm is first
+  divided by sqrt(g_l) where g_l = h_l^H R^-1 h_l, the whitened energy of
+  the layer, is below 1, because the floor of eA_l leaves An a fixed
+  resolution there, and
 * nv of each layer, with that row's norm at least 2^-6 of the largest,
   is within 0.1 dB of the double-precision value for pmin >= 2^-8.
 
@@ -544,9 +558,9 @@ The testbench also checks the selection against the pivots of the double
 solve, except where a double-precision pivot lies within a factor of four of
 a threshold, because the fixed-point pivots may fall on either side there.
 Segments are not compared with the double solve when a result saturated,
-when w_exp sits at a limit, when the loading reaches its 2^40 limit or a
-channel or noise exponent lies beyond 55 in magnitude, or when a pivot of
-the double solve is below 2^-16 of the largest diagonal entry. In that last
+when a layer's w_exp sits at a limit, when the loading reaches its 2^40
+limit or a channel or noise exponent lies beyond 55 in magnitude, or when a
+pivot of the double solve is below 2^-16 of the largest diagonal entry. In that last
 case the fixed-point factor holds the column to a few bits, so the
 segment may be solved by pass 0 although it is close to singular. These
 segments are still checked bit for bit where they come from the vector

@@ -212,8 +212,17 @@ def candidate(seg, cand, mode, hn, ch_exp, nm, ne, valid):
                 acc = cadd(acc, cmul(kr[a][k], hn[k][l]))
             a_raw.append(acc)
             a_exp.append(kr_exp[a] + ch_exp)
-    flat, e_a = normalized(a_raw, a_exp)
-    an = [flat[NL * a:NL * a + NL] for a in range(NA)]
+    e_a = [0] * NL
+    an = [[None] * NL for _ in range(NA)]
+    for l in range(NL):
+        values = [a_raw[NL * a + l] for a in range(NA)]
+        exps = [a_exp[NL * a + l] for a in range(NA)]
+        col, e_a[l] = normalized(values, exps)
+        if not mrc and (e_a[l] < -16 or all(v == (0, 0) for v in values)):
+            e_a[l] = -16
+            col = [csat(crnd(v, -16 - x), 18) for v, x in zip(values, exps)]
+        for a in range(NA):
+            an[a][l] = col[a]
 
     # Gram matrix plus identity, or its diagonal
     gram = [[(0, 0)] * NL for _ in range(NL)]
@@ -225,17 +234,17 @@ def candidate(seg, cand, mode, hn, ch_exp, nm, ne, valid):
             gram[l][m] = acc
     b_g = max(gram[l][l][0] for l in range(NL) if valid[l]).bit_length()
     if mrc:
-        top = 2 * e_a + b_g
+        top = b_g
     else:
-        top = max(2 * e_a + b_g, 1) if b_g > 0 else 1
+        top = max(b_g, 33)
     e_m = top - 32 if top % 2 == 0 else top - 31
     if mrc:
-        mn = [[(sat(rnd(gram[l][l][0], e_m - 2 * e_a), 36), 0) if l == m else (0, 0)
+        mn = [[(sat(rnd(gram[l][l][0], e_m), 36), 0) if l == m else (0, 0)
                for m in range(NL)] for l in range(NL)]
     else:
-        one = rnd(1, e_m)
-        mn = [[csat((rnd(gram[l][m][0], e_m - 2 * e_a) + (one if l == m else 0),
-                     rnd(gram[l][m][1], e_m - 2 * e_a)), 36) for m in range(NL)]
+        one = [rnd(1, e_m + 2 * e_a[l]) for l in range(NL)]
+        mn = [[csat((rnd(gram[l][m][0], e_m) + (one[l] if l == m else 0),
+                     rnd(gram[l][m][1], e_m)), 36) for m in range(NL)]
               for l in range(NL)]
     dead = [mrc and valid[l] and mn[l][l][0] < (1 << 12) for l in range(NL)]
     for l in range(NL):
@@ -257,7 +266,7 @@ def candidate(seg, cand, mode, hn, ch_exp, nm, ne, valid):
         for a in range(NA):
             rows = range(a, NA)
             total, exp = aligned([cmul(conj(an[i][l]), kr[i][a]) for i in rows],
-                                 [e_a + kr_exp[i] for i in rows])
+                                 [kr_exp[i] for i in rows])
             z_raw.append(total)
             z_exp.append(exp)
     flat, e_z = normalized(z_raw, z_exp)
@@ -282,7 +291,7 @@ def candidate(seg, cand, mode, hn, ch_exp, nm, ne, valid):
         for a in range(NA):
             ks = range(l, NL)
             u[l][a], u_exp[l][a] = aligned([cmul(conj(km[k][l]), vn[k][a]) for k in ks],
-                                           [km_exp[k] + e_v for k in ks])
+                                           [km_exp[k] + e_v - e_a[l] for k in ks])
 
     # Weights with one exponent a layer
     live = [valid[l] and not dead[l] for l in range(NL)]
@@ -314,7 +323,7 @@ def candidate(seg, cand, mode, hn, ch_exp, nm, ne, valid):
             continue
         ks = range(l, NL)
         total, f_s = aligned([(km[k][l][0] ** 2 + km[k][l][1] ** 2, 0) for k in ks],
-                             [2 * km_exp[k] for k in ks])
+                             [2 * km_exp[k] - 2 * e_a[l] for k in ks])
         s_nv = total[0]
         if mrc:
             s1 = max(0, s_nv.bit_length() - 17)
@@ -410,7 +419,7 @@ def double_solve(seg, cand, mode):
             if valid[l] and energy[l] > 0:
                 w[l] = h[:, l].conj() / energy[l]
                 nv[l] = noise / energy[l]
-        return dict(w=w, nv=nv, pmin=1.0, pabs=1.0)
+        return dict(w=w, nv=nv, pmin=1.0, pabs=1.0, energy=np.ones(NL))
     if mode == RX_IRC:
         r = np.zeros((NA, NA), complex)
         for i in range(NA):
@@ -427,6 +436,8 @@ def double_solve(seg, cand, mode):
     if pivots is None:
         return None
     whitened = np.linalg.solve(r, h[:, valid])
+    energy = np.ones(NL)
+    energy[valid] = np.real(np.diag(h[:, valid].conj().T @ whitened))
     gram = h[:, valid].conj().T @ whitened + np.eye(int(valid.sum()))
     gram_pivots = double_cholesky(gram)
     if gram_pivots is None:
@@ -434,7 +445,7 @@ def double_solve(seg, cand, mode):
     inverse = np.linalg.inv(gram)
     w[valid] = inverse @ whitened.conj().T
     nv[valid] = inverse.diagonal().real
-    return dict(w=w, nv=nv, pmin=min(pivots[0], gram_pivots[0]),
+    return dict(w=w, nv=nv, energy=energy, pmin=min(pivots[0], gram_pivots[0]),
                 pabs=min(pivots[1], gram_pivots[1]))
 
 
@@ -449,14 +460,17 @@ def segment_mode(seg, en_irc):
 
 
 def compare(res, ref, skip):
-    """Largest row error over the largest row norm, and the worst nv error in dB."""
+    """Largest row error over its own row norm, and the worst nv error in dB."""
     rows = [l for l in range(NL) if np.any(ref["w"][l] != 0) and not skip[l]]
     norms = {l: np.linalg.norm(ref["w"][l]) for l in rows}
     largest = max(norms.values(), default=0.0)
     w_err, nv_err = 0.0, 0.0
     for l in rows:
         got = np.array([complex(*value) for value in res["w"][l]]) * 2.0 ** res["w_exp"][l]
-        w_err = max(w_err, np.linalg.norm(got - ref["w"][l]) / largest)
+        # A layer below unit whitened energy keeps the absolute resolution of
+        # the floor of its An exponent
+        scale = norms[l] * max(1.0, 1.0 / math.sqrt(max(ref["energy"][l], 1e-300)))
+        w_err = max(w_err, np.linalg.norm(got - ref["w"][l]) / scale)
         if norms[l] >= largest * 2.0 ** -6 and ref["nv"][l] > 0:
             mant, exp = res["nv"][l]
             nv_err = max(nv_err, abs(10 * math.log10(mant * 2.0 ** exp / ref["nv"][l]))
@@ -566,7 +580,7 @@ def quantize(values, bits):
 
 def make_segment(rng, kind):
     """Draw one segment record of the given kind."""
-    layers = int(rng.integers(1, NL + 1))
+    layers = int(rng.integers(2 if kind == "weak" else 1, NL + 1))
     valid = 0
     for l in rng.permutation(NL)[:layers]:
         valid |= 1 << int(l)
@@ -583,6 +597,19 @@ def make_segment(rng, kind):
         h[:, second] += 10.0 ** float(rng.uniform(-5, -2)) * (rng.normal(size=NA)
                                                            + 1j * rng.normal(size=NA))
         snr = float(rng.uniform(30, 45)) if kind == "retry" else float(rng.uniform(45, 70))
+        if modes[0] == RX_MRC:
+            modes = [RX_MMSE] * NL
+    if kind == "weak":
+        # Layers up to 40 dB weaker than the first, one nearly collinear with it
+        first, second = [l for l in range(NL) if valid >> l & 1][:2]
+        rho = float(rng.uniform(0.9, 0.995))
+        h[:, second] = (rho * h[:, first] * np.exp(1j * rng.uniform(0, 2 * np.pi))
+                        + np.sqrt(1 - rho ** 2) * h[:, second])
+        for l in range(NL):
+            if l != first:
+                h[:, l] *= 10.0 ** (-float(rng.uniform(0, 40)) / 20)
+        snr = float(rng.uniform(40, 70))
+        interferers = 0
         if modes[0] == RX_MRC:
             modes = [RX_MMSE] * NL
     scale = 2.0 ** float(rng.uniform(-40, 40))
@@ -627,10 +654,10 @@ def make_segment(rng, kind):
 
 
 CHECK_KINDS = ["random", "random", "mixed", "retry", "fallback", "singular", "nonpsd",
-               "zero_channel", "zero_cov"]
+               "zero_channel", "zero_cov", "weak"]
 KINDS = ["random"] * 10 + ["mixed"] * 2 + ["retry"] * 2 + ["fallback", "singular", "nonpsd",
                                                             "zero_channel", "zero_cov",
-                                                            "extreme"]
+                                                            "extreme", "weak"]
 
 
 def vector_lines(count, seed, en_irc):

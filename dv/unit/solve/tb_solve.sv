@@ -207,6 +207,7 @@ module tb_solve;
       item.kind = kind;
       layers = $urandom_range(1, NL);
       if (kind == "full") layers = NL;
+      if (kind == "weak" && layers < 2) layers = 2;
       item.valid = 0;
       while ($countones(item.valid) < layers) item.valid |= 1 << $urandom_range(0, NL - 1);
       for (int l = 0; l < NL; l++) item.modes[l] = (kind == "zero_cov") ? 2 : mode;
@@ -243,6 +244,37 @@ module tb_solve;
               eps * normal();
         end
         snr_db = (kind == "retry") ? 34.0 + 8.0 * uniform() : 50.0 + 20.0 * uniform();
+      end
+
+      // Layers up to 40 dB below the first, one of them nearly collinear with it
+      if (kind == "weak") begin
+        real phase;
+        real rho;
+        first  = -1;
+        second = -1;
+        for (int l = 0; l < NL; l++) begin
+          if (item.valid[l] && first < 0) first = l;
+          else if (item.valid[l] && second < 0) second = l;
+        end
+        phase = 6.283185307179586 * uniform();
+        rho   = 0.9 + 0.095 * uniform();
+        for (int a = 0; a < NA; a++) begin
+          h_re[second][a] = rho * (h_re[first][a] * $cos(phase) - h_im[first][a] * $sin(phase)) +
+              $sqrt(1.0 - rho * rho) * h_re[second][a];
+          h_im[second][a] = rho * (h_re[first][a] * $sin(phase) + h_im[first][a] * $cos(phase)) +
+              $sqrt(1.0 - rho * rho) * h_im[second][a];
+        end
+        for (int l = 0; l < NL; l++) begin
+          real gain;
+          gain = (l == first) ? 1.0 : 10.0 ** (-2.0 * uniform());
+          for (int a = 0; a < NA; a++) begin
+            h_re[l][a] *= gain;
+            h_im[l][a] *= gain;
+          end
+        end
+        snr_db = 40.0 + 30.0 * uniform();
+        interferers = 0;
+        if (mode == 0) for (int l = 0; l < NL; l++) item.modes[l] = 1;
       end
       noise = scale * scale * (10.0 ** (-snr_db / 10.0));
 
@@ -355,6 +387,7 @@ module tb_solve;
     real nv[NL];
     real min_rel_pivot;
     real min_abs_pivot;
+    real whitened[NL];
     bit ok;
 
     // Invert a Hermitian positive matrix in place by Gauss-Jordan
@@ -542,6 +575,7 @@ module tb_solve;
             m_re[l][m] += h_re[a][l] * g_re[a][m] + h_im[a][l] * g_im[a][m];
             m_im[l][m] += h_re[a][l] * g_im[a][m] - h_im[a][l] * g_re[a][m];
           end
+          if (l == m) whitened[l] = m_re[l][m];
           if (l == m) m_re[l][m] += 1.0;
         end
       end
@@ -581,6 +615,7 @@ module tb_solve;
       ok = 1;
       min_rel_pivot = 1.0;
       min_abs_pivot = 1.0;
+      for (int l = 0; l < NL; l++) whitened[l] = 1.0;
       for (int l = 0; l < NL; l++) begin
         real energy;
         energy = 0.0;
@@ -593,7 +628,7 @@ module tb_solve;
       end
     endfunction
 
-    // Largest row error over the largest row norm, and worst nv error in dB
+    // Largest row error over its own row norm, and worst nv error in dB
     function void compare(seg_item item, wt_rec_t rec, bit [NL-1:0] skip, output real w_err,
                           output real nv_err);
       real largest;
@@ -611,13 +646,18 @@ module tb_solve;
       for (int l = 0; l < NL; l++) begin
         real err;
         real got;
+        real norm;
         if (!item.valid[l] || skip[l]) continue;
         err = 0.0;
         for (int a = 0; a < NA; a++) begin
           err += (rec.w[l][a].re * (2.0 ** rec.w_exp[l]) - w_re[l][a]) ** 2;
           err += (rec.w[l][a].im * (2.0 ** rec.w_exp[l]) - w_im[l][a]) ** 2;
         end
-        if (largest > 0.0 && $sqrt(err) / largest > w_err) w_err = $sqrt(err) / largest;
+        // Rows of a layer below unit whitened energy keep the absolute
+        // resolution of the floor of its An exponent
+        norm = (row_norm[l] > 0.0) ? row_norm[l] : largest;
+        if (whitened[l] < 1.0) norm *= (whitened[l] > 0.0) ? 1.0 / $sqrt(whitened[l]) : 1.0e30;
+        if (norm > 0.0 && $sqrt(err) / norm > w_err) w_err = $sqrt(err) / norm;
         if (row_norm[l] >= largest * (2.0 ** -6) && nv[l] > 0.0) begin
           got = rec.nv_mant[l] * (2.0 ** rec.nv_exp[l]);
           if (got <= 0.0) nv_err = 1.0e9;
@@ -1065,7 +1105,7 @@ module tb_solve;
   endtask
 
   task automatic run_random(int count);
-    string kinds[10] = '{
+    string kinds[11] = '{
         "random",
         "random",
         "mixed",
@@ -1075,7 +1115,8 @@ module tb_solve;
         "near_singular",
         "full",
         "random",
-        "zero_cov"
+        "zero_cov",
+        "weak"
     };
     $display("tb_solve: %0d random segments against the double-precision solve", count);
     $fflush();
@@ -1083,7 +1124,7 @@ module tb_solve;
     rec_ready_pct = 80;
     for (int i = 0; i < count; i++) begin
       seg_item item;
-      item = seg_gen::make(kinds[i%10], $urandom_range(0, 2));
+      item = seg_gen::make(kinds[i%11], $urandom_range(0, 2));
       drive(item, $urandom_range(0, 1), $urandom_range(0, 4) == 0 ? $urandom_range(1, 40) : 0);
       if (i % 100 == 99)
         $display("tb_solve: %0d random segments driven, %0d checked", i + 1, checked);
