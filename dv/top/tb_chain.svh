@@ -609,7 +609,8 @@ class tb_chain;
     end
     for (int l = 0; l < entry.layers; l++) begin
       for (int m = 0; m < entry.layers; m++) begin
-        if (sol.w_exp[l] - sol.w_exp[m] > widest_exp_gap) widest_exp_gap = sol.w_exp[l] - sol.w_exp[m];
+        if (sol.w_exp[l] - sol.w_exp[m] > widest_exp_gap)
+          widest_exp_gap = sol.w_exp[l] - sol.w_exp[m];
       end
     end
     if (mode != SOLVE_MRC && sol.candidate >= 0) solved_by[sol.candidate]++;

@@ -698,8 +698,15 @@ class tb_release_suite extends tb_corner_suite;
         end
       end
       evm = to_db(error / power);
-      env.progress($sformatf("slot %0d user %0d: EVM %0.2f dB, model %0.2f dB", k / 16, k % 16, evm,
-                             to_db(model_error / power)));
+      env.progress($sformatf(
+                   "slot %0d user %0d: EVM %0.2f dB, model %0.2f dB",
+                   k / 16,
+                   k % 16,
+                   evm,
+                   to_db(
+                       model_error / power
+                   )
+                   ));
       if (evm > limit_db && (only_user < 0 || k % 16 == only_user))
         tb_error($sformatf(
                  "slot %0d user %0d: EVM %0.2f dB, above %0.1f dB", k / 16, k % 16, evm, limit_db));
@@ -722,8 +729,9 @@ class tb_release_suite extends tb_corner_suite;
     env.run_planned();
     finish_checks();
     check_user_evm(-40.0);
-    env.progress($sformatf("%0d IRC solves from an all-zero covariance without fallback",
-                           env.chain.zero_cov_solves));
+    env.progress(
+        $sformatf(
+        "%0d IRC solves from an all-zero covariance without fallback", env.chain.zero_cov_solves));
     if (env.chain.zero_cov_solves == 0)
       tb_error("no segment was solved from an all-zero IRC covariance");
   endtask
@@ -775,8 +783,8 @@ class tb_release_suite extends tb_corner_suite;
     check_user_evm(-40.0, 0);
 
     // Require weight exponents that differ between the two layers
-    env.progress($sformatf("widest gap between layer weight exponents %0d",
-                           env.chain.widest_exp_gap));
+    env.progress($sformatf("widest gap between layer weight exponents %0d", env.chain.widest_exp_gap
+                 ));
     if (env.chain.widest_exp_gap < 4)
       tb_error($sformatf("layer weight exponents differ by at most %0d", env.chain.widest_exp_gap));
   endtask
