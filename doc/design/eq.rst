@@ -245,9 +245,10 @@ Antennas above the build's count are zero. For each layer l:
    as yr (wr + wi) minus wi (yr + yi) for the real part and yr (wr + wi)
    plus wr (yi - yr) for the imaginary part, which gives the same integers.
 2. The value in Q3.13 is acc x 2^(w_exp[l] - 2), where w_exp[l] is the
-   interpolated weight exponent of layer l. With s = 2 - w_exp[l], a positive s drops s bits by the
-   rounding rule, and a negative s shifts left by -s. The result is saturated
-   to 18 bits, which counts as a saturation.
+   interpolated weight exponent of layer l. With s = 2 - w_exp[l], a
+   positive s drops s bits by the rounding rule, and a negative s shifts
+   left by -s. The result is saturated to 18 bits, which counts as a
+   saturation.
 3. The rotation angle is phi = (phase_step[l] x sc) mod 2^16 turns / 2^16,
    where sc is the RE's carrier subcarrier, counted from zero at the lowest
    subcarrier of the carrier and not from the segment or the allocation, and
