@@ -162,16 +162,17 @@ The long DFT sweeps are run by hand (doc/design/dft.rst gives the command).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build.
-The `full_load`, `full_load_collinear` and solver rate rows were measured on
-the solver of this release. The other rows come from the runs of a full
-`.ci/run` of commit 2ddd30e and were not read again, and the runs themselves
-pass on this release, each checking the target of its row.
+The `full_load`, `full_load_collinear`, `evm_irc_zero_cov`, `evm_weak_user`
+and solver rate rows were measured on the solver of this release. The other
+rows come from the runs of a full `.ci/run` of commit 2ddd30e and were not
+read again, and the runs themselves pass on this release, each checking the
+target of its row.
 doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,706 cycles, no input back-pressure | `make test` (run `full_load`) |
-| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,709 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,711 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,712 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,756 cycles | `make test` (run `dft_full`) |
 | Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 47,245 cycles | `make test` (run `dft_full_4port`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,059 cycles | `make test` (run `dft_single`) |
@@ -185,6 +186,7 @@ doc/verification.rst gives the test plan and the details.
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,894 cycles | `make test` (run `dft_single`) |
 | Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -79.9, -78.2 and -79.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
 | Same for two MMSE-IRC users with a segment of one pilot RE each, whose covariance is zero | below -40 dB | -75.4 and -78.6 dB | `make test` (run `evm_irc_zero_cov`) |
+| Same for a strong MMSE user beside a user 30 or 40 dB weaker with channel correlation 0.99 (strong user) | below -40 dB | -43.3 and -44.9 dB | `make test` (run `evm_weak_user`) |
 | Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -54.6 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
 | Same through DFT smoothing, without and with timing offsets | below -40 dB | -79.8 and -55.2 dB | `make test` (runs `dft_evm`, `dft_evm_timing`) |
 | Post-equalization SINR gain of MMSE-IRC over diagonal-noise MMSE against a strong unscheduled interferer | the double-precision model's gain (6.91 dB) within 2.1 dB | 7.63 dB | `make test` (run `irc_gain`) |
@@ -198,7 +200,7 @@ doc/verification.rst gives the test plan and the details.
 | Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 54.0 cycles a segment, 49.9 when every segment retries, 43.6 on the MRC fallback | `make test` (run `solve_seed1`) |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.7 cycles a segment, 50.3 when every segment retries, 43.5 on the MRC fallback | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | no unit finished; the detailed routing of tce_ras was killed for lack of memory and started again | `make pnr PNR_TOP=tce_ras CORE_UTILIZATION=15` on the RTL of 5c30f96 |
@@ -247,11 +249,6 @@ missed:
   not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
   state fault, which is fixed. The grid was run at 61d1074, before that
   fix, and was not run again.
-- Noiseless flat-channel 256-QAM EVM (target 2) is missed for a strong user
-  beside a user 30 or 40 dB weaker with channel correlation 0.99 (-34.8 and
-  -32.7 dB, `evm_weak_user`). Each layer has its own weight exponent, but
-  the whitened channel and the factor of the layer Gram matrix still share
-  one exponent across layers, so the strong user's row keeps too few bits.
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
@@ -335,10 +332,20 @@ Failing runs (dv/known_failures.txt):
   double-precision choice, which takes exact noise gains and measurements,
   differs near ties at 30 dB on SUI-5, and one different choice moves the
   point by 0.44 dB against 0.25 dB.
-- `evm_weak_user`: target 2 EVM (above).
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
+
+- In `evm_weak_user` the weak user itself reaches only -12.9 and -4.9 dB
+  noiseless EVM, 30 and 40 dB below the strong user at channel correlation
+  0.99, and the run does not hold it to -40 dB. Its weight row must cancel
+  the stronger user, which needs about 2^-16 of relative weight precision,
+  and at that conditioning the 18-bit sets of the solver leave its row
+  about 2^-8 off (within the page's bound of 2^-12 / pmin). The
+  double-precision weights rounded to 16 bits would reach -50 and -44 dB in
+  the bit-accurate model. The segment mean channel of the statistics also
+  holds one exponent for all layers, which keeps the weak user's estimate to
+  about 9 bits.
 
 - The reference model applies the rule on multi-port comb groups with fewer
   than four pilots in its own-field and pair steps, where the user checks
