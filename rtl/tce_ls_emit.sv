@@ -681,7 +681,7 @@ module tce_ls_emit
       & (NUM_CTX'(1) << stats_out.re.ctx);
 
   // Estimates of each context in the queue
-  logic [NUM_CTX-1:0][HELD_W-1:0] ls_held_q;
+  logic [NUM_CTX-1:0][LS_LEVEL_W-1:0] ls_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -691,8 +691,8 @@ module tce_ls_emit
         if (ctx_flush[ctx]) begin
           ls_held_q[ctx] <= '0;
         end else begin
-          ls_held_q[ctx] <= ls_held_q[ctx] + HELD_W'(ls_push && (done.key.ctx == ctx_t'(ctx)))
-              - HELD_W'(ls_out_pop && ls_out_live && (ls_out.est.ctx == ctx_t'(ctx)));
+          ls_held_q[ctx] <= ls_held_q[ctx] + LS_LEVEL_W'(ls_push && (done.key.ctx == ctx_t'(ctx)))
+              - LS_LEVEL_W'(ls_out_pop && ls_out_live && (ls_out.est.ctx == ctx_t'(ctx)));
         end
       end
     end

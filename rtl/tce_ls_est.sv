@@ -61,7 +61,9 @@ module tce_ls_est
 
   localparam int unsigned OUTSTANDING = 8;
   localparam int unsigned WINDOW = 32;
-  localparam int unsigned LS_DEPTH = 64;
+  // Hold as many estimates as four lanes of 64 held, because the
+  // estimators take them in bursts
+  localparam int unsigned LS_DEPTH = 256;
   localparam int unsigned HELD_W = 8;
 
   // Pass control and subcarrier walk
