@@ -361,8 +361,8 @@ the lanes of the RE one a cycle in lane order, while the pilot values of the
 next RE are read. An RE without lanes goes straight to the RE window and
 costs the arithmetic nothing. Up to eight ring reads are in flight, and a
 read is issued only when the RE window has room for every RE in flight and
-the estimate queue has room for four estimates of every RE that has not yet
-left the arithmetic. For every RE read it sends one stats_re:
+the estimate queue (256 estimates) has room for four estimates of every RE
+that has not yet left the arithmetic. For every RE read it sends one stats_re:
 
 .. list-table::
    :header-rows: 1
