@@ -409,12 +409,12 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
        hierarchical, area script
    * - tce_eq
-     - 508,453
+     - 510,423
      - 227
-     - -130.7
+     - -161.4
      - sym_event input through the received subcarrier count to the
        flushed-sample totals (u_flush.open_q)
-     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at 0dfc628, hierarchical,
+     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at cfbe1ba, hierarchical,
        speed script
    * - tce_report
      - 45,822
@@ -731,6 +731,15 @@ unit still fails by 130.7 ps, on the path from the sym_event input through
 the received subcarrier count and the owner's samples to the open count
 totals (open_q) of tce_eq_flush. That input has the 813.6 ps budget of a
 unit run, and the worst path between flops meets with +616.1 ps.
+
+At cfbe1ba the weight store word holds one exponent a layer (1,210 bits),
+and the time interpolation and the MAC array align and scale each layer by
+its own exponent. The same run took 30 minutes in Yosys at a peak of 2.0 GB
+and gave 510,423 cells and 227 macros. It fails by 161.4 ps on the same
+path from the sym_event input to open_q of tce_eq_flush (94,209 cells),
+which this change does not touch. The units that it changes meet: u_interp
+(38,431 cells, +800.1 ps), u_mac (248,774 cells, +847.8 ps) and u_wstore
+(29,965 cells, +1,252.3 ps).
 
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in

@@ -275,7 +275,7 @@ missed:
   - tce_finterp and tce_fsmooth have no current figure. The LMMSE filter on
     which tce_finterp failed in ABC is now one module an antenna, and that
     RTL was not run. tce_fsmooth has never been synthesized.
-  - tce_eq fails by 130.7 ps (508,453 cells and 227 macros at 0dfc628), on
+  - tce_eq fails by 161.4 ps (510,423 cells and 227 macros at cfbe1ba), on
     the path from the sym_event input, with its 813.6 ps input budget,
     through the received subcarrier count to the flushed-sample totals of
     tce_eq_flush.
