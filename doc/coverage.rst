@@ -78,6 +78,11 @@ dv/unit/formal_sva.
 Results
 -------
 
+The figures below are older than the RTL. They were measured before
+tce_dft and tce_fsmooth joined the design, and most units have changed
+since (tce_finterp had 43 line points then), so they do not describe the
+RTL in rtl/ today. No coverage figure of the current RTL exists.
+
 The figures come from three invocations of scripts/coverage.py on the
 shared build machine, merged with ``--keep``, because the first one, a full
 ``make coverage``, ran for 3,854 s and its builds of the ingress and
@@ -145,9 +150,9 @@ failed, as it does in ``make test``. Their points are counted.
      - 95.8% (1818/1898)
      - met
 
-The statistics unit misses the line target. The 11 user cover points were all
-hit. tce_dft and tce_fsmooth are not in the design yet, so they are not in the
-figures. A full ``make coverage`` took over an hour on the shared machine,
+The statistics unit missed the line target. The 11 user cover points were all
+hit. tce_dft and tce_fsmooth have no figures, because they were not yet in
+the design. A full ``make coverage`` took over an hour on the shared machine,
 almost all of it in the C++ builds of the instrumented tests.
 
 A rerun of ``make coverage`` (``--parallel 3``) on commit 61d1074 was started

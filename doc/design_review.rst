@@ -98,7 +98,13 @@ Plan review
      - Serious
      - rst_n is asserted with the peers' reset. The block alone is reset with
        the soft reset, which quiesces the ports first.
-     - hard_reset and soft_reset, each with an access in the first cycle after the reset, and job_srst and dma_reset_quiesce at unit level.
+     - hard_reset (rst_n with the memory peer reset in mid-slot, then an
+       s_axis_iq beat and a register read and write from the first cycle
+       after reset), soft_reset (CTRL bit 1 in mid-symbol with the peers
+       running), soft_reset_first_access (as soft_reset, with the end of the
+       soft reset taken from irq and the next job's doorbell written from
+       the first cycle after it, that job bit-identical to the fault-free
+       slot), and job_srst and dma_reset_quiesce at unit level.
    * - A job loaded just before its slot, or a slow pilot fetch, left the
        measurement using empty or stale sequences with no fault.
      - Serious
@@ -136,8 +142,9 @@ Plan review
        {10, 11, 12, 13} followed by {0, 1, 2, 3} at air timing, all with
        linear interpolation (doc/verification.rst, Results). dft_single (one
        user on 256 PRBs) and dft_full (four ports on four combs) measure {0, 1, 2, 13} with DFT smoothing
-       (45,279 and 49,909 cycles). {2, 5, 8, 11}, {9, 10, 11, 12} and
-       {2, 3, 10, 11} are not covered at full load.
+       (45,279 and 49,909 cycles). full_load_2_5_8_11,
+       full_load_9_10_11_12 and full_load_2_3_10_11 run the full_load mix
+       with the other three pilot sets.
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -214,9 +221,9 @@ Second review
        set with DFT smoothing on four ports over four combs, and dft_single with one user on 256 PRBs, and both pass.
        full_load_req runs it with DFT smoothing on every user of the mix
        that target 1 names (a three-layer user on every PRB and 15
-       one-layer users on the other offset), which misses by 17 cycles and
-       is a listed known failure, and full_load_req_linear the same mix
-       under linear interpolation, which passes.
+       one-layer users on the other offset), and full_load_req_linear the
+       same mix under linear interpolation. Both pass (README, Measured
+       results).
    * - A double-bit error at a pilot RE of one user changed the weights of a
        user that shares its segments on another comb, with no flag on it.
      - Serious
@@ -285,11 +292,8 @@ Review of the second-release changes
        solved side by side, and solve_seed1 measures 53.2, 48.8 and 41.1
        cycles a segment at full load when every segment is solved by pass
        0, by the retry and by the MRC fallback. full_load_collinear runs
-       nearly collinear users on every PRB: 558 of its 576 segments are
-       solved by the retry and 18 by the normal loading, as in the model,
-       and the last output leaves 45,639 cycles after the last input beat.
-       It is a known failure, because it still expects the retry on every
-       segment. dft_single and dft_full measure the DFT cases at the top
+       exactly collinear users on every PRB and passes with 576 of its 576
+       segments solved by the retry (README, Measured results). dft_single and dft_full measure the DFT cases at the top
        level (first segments 6,519 and 4,904 cycles after the pilot
        symbol's last beat).
    * - Linear interpolation at four ports takes about 13,100 cycles a pass,
@@ -342,8 +346,7 @@ doc/interface.rst) while their model and tests were written.
        only when no LMMSE choice is pending.
      - bank_traffic commands a second load between the two pilot symbols of
        a slot and expects the first image at the first pilot symbol and the
-       second image at the second. It fails until LMMSE is in force
-       (dv/known_failures.txt).
+       second image at the second, and passes.
    * - A bank read that fails after the retries leaves the banks partly
        overwritten, and LMMSE users would be filtered with them.
      - Serious

@@ -1133,6 +1133,12 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - pilot_missing, pilot_short, pilot_late_sym, pilot_duplicate
      - one pilot symbol broken
      - REC_PILOT_LOST per user, next slot bit-identical
+   * - sym_group, pilot_group
+     - the group field of one beat in the middle of a data or pilot symbol
+       set to the other group, every beat of the symbol sent with TLAST in
+       place
+     - as sym_short and pilot_short, with the beats before the misplaced
+       one kept, and REC_SYM_SHORT detected within 20 cycles of that beat
    * - missing_resize
      - a data symbol missing, then a slot with new allocation sizes
      - records, both slots against the model
@@ -1242,6 +1248,10 @@ Each test is one line of dv/top/runs.txt. Run one with
        pilots {0, 1, 2, 13}
      - no input back-pressure, last output beat within 53,000 cycles of the
        last input beat, all scoreboards
+   * - full_load_2_5_8_11, full_load_9_10_11_12, full_load_2_3_10_11
+     - as full_load with pilots {2, 5, 8, 11}, {9, 10, 11, 12} and
+       {2, 3, 10, 11} (+pilot_mask)
+     - as full_load
    * - full_load_req
      - the full load of target 1: 273 PRBs, 8 antennas, a three-layer user
        on every PRB (comb 2, offset 0) and the fourth layer split among 15
@@ -1287,6 +1297,12 @@ Each test is one line of dv/top/runs.txt. Run one with
      - CTRL bit 1 in mid-symbol 7 of the middle slot with the peers running
      - IRQ_STATUS bit 6, the slot after it bit-identical, records and
        sample accounting of the flushed slot
+   * - soft_reset_first_access
+     - as soft_reset with IRQ_ENABLE bit 6 alone, and the doorbell of the
+       next job written from the first cycle after irq rises, address and
+       data together
+     - as soft_reset, irq low before the soft reset and high within 20,000
+       cycles of it, and CTRL bit 1 clear once irq is high
    * - est_policies
      - 3 slots of 8 users on a 32-PRB carrier, policies linear, averaging,
        LMMSE and adaptive in turn, flat and two-tap channels, noise sigma
@@ -1469,14 +1485,15 @@ Each test is one line of dv/top/runs.txt. Run one with
        symbols 6,952 cycles apart as in dft_full
      - last output within 53,000 cycles of the last input beat, no input
        stall, every lane and estimate bit for bit
-   * - pilot_cut_next_job, pilot_open_next_job, pilot_late_next_job
+   * - pilot_cut_next_job, pilot_open_next_job, pilot_late_next_job,
+       pilot_group_next_job
      - three jobs on a 4-PRB carrier, each pushed once no context is valid,
        so all use context 0, and each slot closed by a tick of its own: two
        one-layer users on PRB 0 at comb 2 offset 1 (shifts 1 and 3, pilots
        {2}, noiseless), then one user on PRBs 1 to 3 whose pilot symbol 2
        ends with TLAST after 40 of its 96 beats, ends without TLAST at the
-       first beat of symbol 3, or ends after its window, then the first job
-       again
+       first beat of symbol 3, ends after its window, or has the group
+       field of beat 41 misplaced, then the first job again
      - REC_PILOT_LOST for the cut job, the third job bit-identical to the
        first and to the model, and the context free within DEADLINE plus
        4,000 cycles of each closing tick
@@ -1990,7 +2007,8 @@ covergroups, so a change of a generator can lose one without a failure.
      - clean, back_to_back
    * - both contexts in use at once
      - back_to_back, fault tests
-   * - every symbol fault on a data and on a pilot symbol
+   * - every symbol fault on a data and on a pilot symbol, the misplaced
+       group field included
      - sym_*, pilot_*
    * - every whole-job and user validation rule except REJ_PILOT_COUNT, which
        users on disjoint PRBs cannot reach

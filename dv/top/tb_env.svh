@@ -233,7 +233,7 @@ class tb_env;
   // Number of received subcarriers of a symbol as the block keeps it
   function int unsigned received_sc(tb_slot slot, int unsigned sym);
     case (slot.sym_fault[sym])
-      SYMF_SHORT: return slot.fault_arg[sym] / iq.groups;
+      SYMF_SHORT, SYMF_GROUP: return slot.fault_arg[sym] / iq.groups;
       SYMF_MISSING, SYMF_LATE: return 0;
       default: return slot.wrong_slot[sym] ? 0 : slot.num_sc();
     endcase
@@ -506,11 +506,11 @@ class tb_env;
                    want.sym,
                    want.first_sc + lane,
                    lane,
-                   raw.re,
-                   raw.im,
+                   int'(raw.re),
+                   int'(raw.im),
                    got.user.noise_scale[lane],
-                   want.exact[lane].re,
-                   want.exact[lane].im,
+                   int'(want.exact[lane].re),
+                   int'(want.exact[lane].im),
                    want.noise[lane]
                    ));
         end

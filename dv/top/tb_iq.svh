@@ -8,6 +8,7 @@ class tb_sym_job;
   int unsigned     beats;
   int unsigned     sent;
   bit              open_end;
+  int              misplaced   = -1;
 endclass
 
 class tb_iq_driver;
@@ -27,6 +28,7 @@ class tb_iq_driver;
   longint unsigned  last_beat_cycle[int];
   longint unsigned  first_beat_cycle[int];
   longint unsigned  sym_end_cycle[int];
+  longint unsigned  misplaced_cycle[int];
   longint unsigned  tick_cycle[int];
 
   tb_sym_job        current;
@@ -60,6 +62,7 @@ class tb_iq_driver;
       job.beats      = count;
       job.earliest   = start + longint'(s) * period + offset;
       job.open_end   = slot.open_end[s];
+      if (slot.sym_fault[s] == SYMF_GROUP) job.misplaced = slot.fault_arg[s];
       if (slot.sym_fault[s] == SYMF_LATE) begin
         job.earliest = start + longint'(s + 1) * period + longint'(slot.fault_arg[s]);
       end
@@ -113,6 +116,7 @@ class tb_iq_driver;
         if (vif.iq_tready) begin
           int key = int'(current.slot_field) * 16 + int'(current.sym);
           if (current.sent == 0) first_beat_cycle[key] = vif.cycle;
+          if (int'(current.sent) == current.misplaced) misplaced_cycle[key] = vif.cycle;
           current.sent++;
           beats_sent++;
           samples_sent += groups == 2 ? GROUP_ANT : TCE_CFG.num_antennas;
@@ -147,7 +151,7 @@ class tb_iq_driver;
         tuser = '0;
         tuser.slot = slot_t'(current.slot_field);
         tuser.sym = sym_t'(current.sym);
-        tuser.group = (current.sent % groups) == 1;
+        tuser.group = ((current.sent % groups) == 1) ^ (int'(current.sent) == current.misplaced);
         vif.iq_tvalid <= 1'b1;
         vif.iq_tdata  <= beat_data(current, current.sent);
         vif.iq_tuser  <= tuser;

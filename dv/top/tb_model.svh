@@ -110,6 +110,7 @@ class tb_model;
         end
       end
       if (user.reject == REJ_NONE) user.reject = check_load(slot, user, u);
+      if (user.reject == REJ_NONE) user.reject = check_group(slot, user, u);
       if (user.reject == REJ_NONE) begin
         int unsigned count = pilot_count(user);
         if (store_used + count > PILOT_STORE_WORDS) user.reject = REJ_PILOT_COUNT;
@@ -195,9 +196,6 @@ class tb_model;
     for (int s = int'(user.sym_first); s <= int'(user.sym_last); s++)
     in_range[s] = slot.pilot_mask[s];
     if (in_range == 0) return REJ_NO_PILOT;
-
-    // Refuse a multi-port group under four pilots, which tce_ls cannot despread
-    if (user.layers > 1 && pilot_count(user) < 4) return REJ_UNSUPPORTED;
     return REJ_NONE;
   endfunction
 
@@ -224,9 +222,22 @@ class tb_model;
           if (!orthogonal(user.shift(p), other.shift(q))) return REJ_NOT_ORTHO;
         end
       end
-      if (pilot_count(user) < 4) return REJ_UNSUPPORTED;
     end
     return REJ_NONE;
+  endfunction
+
+  // Refuse a comb group of several ports under four pilots, which tce_ls cannot despread
+  function reject_e check_group(tb_slot slot, tb_user user, int index);
+    bit joins = 1'b0;
+    if (pilot_count(user) >= 4) return REJ_NONE;
+    for (int k = 0; k < index; k++) begin
+      tb_user other = slot.users[k];
+      if (!other.accepted || other.comb != user.comb || other.comb_offset != user.comb_offset) continue;
+      if (user.prb_start < other.prb_start + other.prb_count &&
+          other.prb_start < user.prb_start + user.prb_count)
+        joins = 1'b1;
+    end
+    return (user.layers > 1 || joins) ? REJ_UNSUPPORTED : REJ_NONE;
   endfunction
 
   // Largest layer count on one PRB of a user, with the accepted users below it

@@ -13,7 +13,8 @@ typedef enum int {
   SYMF_DUPLICATE,
   SYMF_SHORT,
   SYMF_LONG,
-  SYMF_LATE
+  SYMF_LATE,
+  SYMF_GROUP
 } tb_sym_fault_e;
 
 // Channel tap of one user, per port and antenna

@@ -136,6 +136,7 @@ class tb_suite;
     case (entry.mode)
       1: return env.iq.first_beat_cycle.exists(k) ? env.iq.first_beat_cycle[k] + entry.extra : 0;
       2: return env.iq.sym_end_cycle.exists(k) ? env.iq.sym_end_cycle[k] + entry.extra : 0;
+      3: return env.iq.misplaced_cycle.exists(k) ? env.iq.misplaced_cycle[k] + entry.extra : 0;
       default: return entry.extra;
     endcase
   endfunction
@@ -1054,10 +1055,10 @@ class tb_suite;
     sym = on_pilot ? first_pilot_symbol(fault_slot, 3) : first_data_symbol(fault_slot, 4);
     fault_slot.sym_fault[sym] = kind;
     case (kind)
-      SYMF_SHORT: fault_slot.fault_arg[sym] = env.iq.expected_beats(fault_slot) / 2 + 1;
-      SYMF_LONG:  fault_slot.fault_arg[sym] = 7;
-      SYMF_LATE:  fault_slot.fault_arg[sym] = env.late_margin / 2;
-      default:    fault_slot.fault_arg[sym] = 0;
+      SYMF_SHORT, SYMF_GROUP: fault_slot.fault_arg[sym] = env.iq.expected_beats(fault_slot) / 2 + 1;
+      SYMF_LONG: fault_slot.fault_arg[sym] = 7;
+      SYMF_LATE: fault_slot.fault_arg[sym] = env.late_margin / 2;
+      default: fault_slot.fault_arg[sym] = 0;
     endcase
     env.prepare(fault_slot, 1'b0);
     env.plan(fault_slot);
@@ -1070,10 +1071,10 @@ class tb_suite;
                  ));
     if (on_pilot && kind != SYMF_LONG) begin
       case (kind)
-        SYMF_MISSING: expect_pilot_lost(fault_slot, sym, REC_SYM_MISSING);
-        SYMF_SHORT:   expect_pilot_lost(fault_slot, sym, REC_SYM_SHORT);
-        SYMF_LATE:    expect_pilot_lost(fault_slot, sym, REC_SYM_LATE);
-        default:      expect_pilot_lost(fault_slot, sym, REC_SYM_DUP);
+        SYMF_MISSING:           expect_pilot_lost(fault_slot, sym, REC_SYM_MISSING);
+        SYMF_SHORT, SYMF_GROUP: expect_pilot_lost(fault_slot, sym, REC_SYM_SHORT);
+        SYMF_LATE:              expect_pilot_lost(fault_slot, sym, REC_SYM_LATE);
+        default:                expect_pilot_lost(fault_slot, sym, REC_SYM_DUP);
       endcase
     end else begin
       case (kind)
@@ -1082,7 +1083,7 @@ class tb_suite;
         SYMF_DUPLICATE: expect_record(REC_SYM_DUP, fault_slot.slot, 0, 1);
         SYMF_LONG:
         expect_record(REC_SYM_LONG, fault_slot.slot, 0, fault_slot.fault_arg[sym] * beat_samples());
-        SYMF_SHORT: begin
+        SYMF_SHORT, SYMF_GROUP: begin
           int unsigned kept = fault_slot.fault_arg[sym] / env.iq.groups;
           expect_record(REC_SYM_SHORT, fault_slot.slot, 0, 1);
           foreach (fault_slot.users[u]) begin
@@ -1104,11 +1105,11 @@ class tb_suite;
     begin
       rec_code_e code;
       case (kind)
-        SYMF_MISSING: code = REC_SYM_MISSING;
-        SYMF_SHORT:   code = REC_SYM_SHORT;
-        SYMF_LONG:    code = REC_SYM_LONG;
-        SYMF_LATE:    code = REC_SYM_LATE;
-        default:      code = REC_SYM_DUP;
+        SYMF_MISSING:           code = REC_SYM_MISSING;
+        SYMF_SHORT, SYMF_GROUP: code = REC_SYM_SHORT;
+        SYMF_LONG:              code = REC_SYM_LONG;
+        SYMF_LATE:              code = REC_SYM_LATE;
+        default:                code = REC_SYM_DUP;
       endcase
       for (int pass = 0; pass < 2; pass++) begin
         if (pass == 1) begin
@@ -1118,6 +1119,7 @@ class tb_suite;
         case (kind)
           SYMF_MISSING: expect_settle(code, fault_slot.slot, 1, sym + 1, 0);
           SYMF_SHORT: expect_settle(code, fault_slot.slot, 2, sym, 0);
+          SYMF_GROUP: expect_settle(code, fault_slot.slot, 3, sym, 0);
           SYMF_LONG: expect_settle(code, fault_slot.slot, 2, sym, 0);
           SYMF_LATE:
           expect_settle(code, fault_slot.slot, 0, sym, symbol_start(fault_slot, sym + 1
@@ -2484,6 +2486,56 @@ class tb_suite;
     finish_fault_test();
   endtask
 
+  // Soft reset in mid-traffic whose end is seen on irq, with the next job's
+  // doorbell written from the first cycle after it
+  task test_soft_reset_first_access();
+    plan_fault_slots(16, 4, 14'b00_1000_0000_0100);
+    env.prepare(fault_slot, 1'b0);
+    env.plan(fault_slot);
+    foreach (fault_slot.users[u]) env.user_disturbed[env.key(fault_slot.slot, u)] = 1'b1;
+
+    mark_flushed(fault_slot);
+    fork
+      begin
+        logic [31:0] ctrl;
+        logic [31:0] irq_status;
+        longint unsigned started;
+        longint unsigned ended;
+        wait_cycle(symbol_start(fault_slot, 7) + 100);
+
+        // Leave IRQ_STATUS bit 6 alone on irq
+        env.axil.wr(REG_IRQ_ENABLE, 32'h1 << IRQ_SOFT_RESET);
+        env.axil.wr(REG_IRQ_STATUS, 32'hFF);
+        if (vif.irq) tb_error("irq high with only IRQ_ENABLE bit 6 set before the soft reset");
+        env.progress("soft reset with the peers running, its end taken from irq");
+        started = vif.cycle;
+        env.axil.wr(REG_CTRL, 32'h3);
+        while (!vif.irq && vif.cycle < started + 20000) @(posedge vif.clk);
+        ended = vif.cycle;
+        if (!vif.irq) tb_error("irq did not rise within 20,000 cycles of the soft reset");
+
+        // Write the doorbell from the first cycle after the end, address and data together
+        env.axil.max_skew = 0;
+        env.axil.wr(REG_DOORBELL_LO, fault_after.desc_addr[31:0]);
+        env.axil.wr(REG_DOORBELL_HI, 32'(fault_after.desc_addr[39:32]));
+        env.axil.max_skew = 2;
+        env.axil.rd(REG_CTRL, ctrl);
+        env.axil.rd(REG_IRQ_STATUS, irq_status);
+        env.progress($sformatf(
+                     "soft reset ended %0d cycles after the CTRL write, doorbell written from cycle %0d, CTRL %h",
+                     ended - started,
+                     ended + 1,
+                     ctrl
+                     ));
+        if (ctrl[1]) tb_error("CTRL bit 1 still set after irq rose");
+        if (!irq_status[IRQ_SOFT_RESET]) tb_error("IRQ_STATUS bit 6 not set after the soft reset");
+        env.axil.wr(REG_IRQ_ENABLE, 32'hFF);
+        env.model.forget_previous();
+      end
+    join_none
+    finish_fault_test();
+  endtask
+
   // Output stalled past the deadline of the middle slot
   task test_deadline();
     int unsigned deadline = 3000;
@@ -2551,6 +2603,8 @@ class tb_suite;
       "sym_late": test_symbol_fault(SYMF_LATE, 1'b0);
       "pilot_missing": test_symbol_fault(SYMF_MISSING, 1'b1);
       "pilot_short": test_symbol_fault(SYMF_SHORT, 1'b1);
+      "sym_group": test_symbol_fault(SYMF_GROUP, 1'b0);
+      "pilot_group": test_symbol_fault(SYMF_GROUP, 1'b1);
       "pilot_late_sym": test_symbol_fault(SYMF_LATE, 1'b1);
       "pilot_duplicate": test_symbol_fault(SYMF_DUPLICATE, 1'b1);
       "missing_resize": test_missing_then_resize();
@@ -2571,6 +2625,7 @@ class tb_suite;
       "symbol_ranges": test_symbol_ranges();
       "hard_reset": test_hard_reset();
       "soft_reset": test_soft_reset();
+      "soft_reset_first_access": test_soft_reset_first_access();
       "deadline": test_deadline();
       "ecc_pilot_mirror": test_ecc(1'b1, 1'b0);
       "ecc_dft_counted": test_ecc_counted(1'b1);
@@ -2590,7 +2645,11 @@ class tb_suite;
       "shared_irc": test_shared(RX_MMSE_IRC);
       "four_layer": test_four_layer();
       "collinear": test_collinear();
-      "full_load": test_full_load(14'b10_0000_0000_0111);
+      "full_load": begin
+        logic [13:0] mask = 14'b10_0000_0000_0111;
+        void'($value$plusargs("pilot_mask=%b", mask));
+        test_full_load(mask);
+      end
       "full_load_collinear": test_full_load(14'b10_0000_0000_0111, '0, 1'b1);
       "full_load_back_to_back":
       test_full_load(14'b11_1100_0000_0000, 14'b00_0000_0000_1111, 1'b0, 1'b1);

@@ -165,8 +165,8 @@ class tb_release_suite extends tb_corner_suite;
     broken = env.gen.empty_slot(first.slot + 2, 4, mask);
     void'(env.gen.add_user(broken, 1, 3, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
     broken.noise_sigma = 0.0;
-    broken.sym_fault[sym] = (mode == "late") ? SYMF_LATE : SYMF_SHORT;
-    broken.fault_arg[sym] = (mode == "late") ? env.late_margin / 2 : 40;
+    broken.sym_fault[sym] = (mode == "late") ? SYMF_LATE : (mode == "group") ? SYMF_GROUP : SYMF_SHORT;
+    broken.fault_arg[sym] = (mode == "late") ? env.late_margin / 2 : (mode == "group") ? 41 : 40;
     broken.open_end[sym] = mode == "open";
     env.prepare(broken);
     env.prepare(again, 1'b0);
@@ -183,6 +183,7 @@ class tb_release_suite extends tb_corner_suite;
     // Expect the pilot symbol lost, and allow the deadline flush of a slot
     // whose only pilot symbol is lost
     expect_pilot_lost(broken, sym, (mode == "late") ? REC_SYM_LATE : REC_SYM_SHORT);
+    if (mode == "group") expect_settle(REC_SYM_SHORT, broken.slot, 3, sym, 0);
     allow_record(REC_DEADLINE, broken.slot, 0);
     mark_flushed(broken);
 
@@ -794,6 +795,7 @@ class tb_release_suite extends tb_corner_suite;
       "pilot_cut_next_job":        test_pilot_cut("short");
       "pilot_open_next_job":       test_pilot_cut("open");
       "pilot_late_next_job":       test_pilot_cut("late");
+      "pilot_group_next_job":      test_pilot_cut("group");
       "abort_pilot_next_job":      test_flush_pilot_cut(1'b0);
       "soft_reset_pilot_next_job": test_flush_pilot_cut(1'b1);
       "deadline_stats_finish": begin

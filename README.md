@@ -346,23 +346,13 @@ the specification:
   the bit-accurate model. The segment mean channel of the statistics also
   holds one exponent for all layers, which keeps the weak user's estimate to
   about 9 bits.
-
-- The reference model applies the rule on multi-port comb groups with fewer
-  than four pilots in its own-field and pair steps, where the user checks
-  of doc/interface.rst put it after the layer load. A user that breaks both
-  rules gets REJ_UNSUPPORTED from the model and REJ_LAYERS from the block,
-  which the ports do not show, because only the reject bit and
-  REC_USER_INVALID are visible.
 - REC_COUNT_INVALID is defined in tce_pkg and sw/tce_regs.h, but no unit
   writes it and doc/interface.rst does not describe it.
 - tce_fifo keeps its two-entry output stage as an unpacked array, which
   Yosys infers as a memory, so a FIFO of a wide type fails the 4,096-bit
   memory check of synthesis.
-- A pilot symbol cut short by a misplaced group field, followed by the next
-  job of its context, is not covered at the top level, because the driver
-  cannot misplace the group field. A lost first pilot symbol with stale
-  residual sums is covered by a stats unit run only, because no top-level
-  stimulus reproduced it.
+- A lost first pilot symbol with stale residual sums is covered by a stats
+  unit run only, because no top-level stimulus reproduced it.
 
 - tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
   cells, +677.1 ps) and tce_dma (23,161 cells and 10 macros, +799.5 ps)
@@ -438,8 +428,10 @@ the specification:
 - `make coverage` is not in CI and was not rerun on this release: a rerun was
   stopped after 44 minutes with 5 of its 21 instrumented builds done. Its
   last figures (94.2% of lines and 95.8% of branches) were merged from three
-  runs on an older tree, and the test plan's cover points are counted from
-  logs, not measured as cover properties.
+  runs on a tree older than the RTL, before tce_dft and tce_fsmooth were in
+  the design, so no coverage figure of the current RTL exists. The test
+  plan's cover points are counted from logs, not measured as cover
+  properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
 - A full `.ci/run` in a fresh clone with an empty HOME and ../shared beside
