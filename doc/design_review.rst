@@ -144,7 +144,8 @@ Plan review
        user on 256 PRBs) and dft_full (four ports on four combs) measure {0, 1, 2, 13} with DFT smoothing
        (45,279 and 49,909 cycles). full_load_2_5_8_11,
        full_load_9_10_11_12 and full_load_2_3_10_11 run the full_load mix
-       with the other three pilot sets.
+       with the other three pilot sets (12,146, 28,677 and 20,648 cycles on
+       the RTL of 09c8617).
    * - Saturation on every RE produced several records a cycle, so records
        queued past 2,000 cycles and were lost.
      - Serious
@@ -688,3 +689,75 @@ double-precision model dv/unit/fsmooth/edge_model.py.
        are unchanged.
      - dft_full_4port, dft_full, dft_single and full_load_req with their
        figures; the one-port fsmooth runs unchanged.
+
+Review of the changes after the third build
+-------------------------------------------
+
+One reviewer read the changed parts of the plan (the per-port means kept in
+a window of eight open segments, and the rules that size each datapath to
+its work) and worked the full-load cases through them step by step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Users X (DFT smoothing) and Y (linear interpolation) share PRBs 0 to
+       272. A pass that reads every user once in subcarrier order fills the
+       window of eight segments with Y's estimates within about 192 cycles,
+       while X's wait for a whole 1,728-point sub-band, so the read stops
+       and the window never drains.
+     - Serious
+     - The pass reads the DFT-smoothed groups first (the pre-read) and then
+       every user in subcarrier order, so tce_fsmooth has all its input
+       before a linear estimate can wait on it.
+     - full_load_req_mixed, the mix of full_load_req with the three-layer
+       user on every PRB under DFT smoothing and the 15 one-layer users on
+       the other offset under linear interpolation, passes with the last
+       output 52,517 cycles after the last input beat on the RTL of
+       09c8617.
+   * - Four ports of one user on one comb-2 group at 273 PRBs. The 32
+       forward DFTs of a sub-band run four at a time, so no segment closes
+       before the last round, and with no place for the output of the first
+       28 transforms the engines stall on ports 0 to 2 and the pass
+       deadlocks.
+     - Serious
+     - tce_fsmooth keeps the smoothed estimates of a pass in a whole-pass
+       output buffer and sends every port of a PRB together.
+     - dft_full_4port and dft_single.
+   * - MMSE-IRC at 273 PRBs with pilots {2, 11} under DFT smoothing. The
+       covariance and noise sums form during the ring read, which ends
+       about 3,500 cycles into the pass, while the segment means arrive up
+       to 15,800 cycles later, and pilot 11 needs the sums and means of
+       pilot 2. A window of means has nowhere to keep them.
+     - Serious
+     - The covariance and noise sums of every segment are kept over the
+       slot, and the previous pilot symbol's means for Doppler. README
+       (Known issues) gives the window of eight segments that tce_stats
+       keeps for the means.
+     - full_load_req_2_11, the mix of full_load_req in MMSE-IRC under DFT
+       smoothing with pilots {2, 11}, every lane bit for bit against the
+       model, so the weights of both pilot symbols are checked. It passes
+       (last output 35,862 cycles after the last input beat, RTL of
+       09c8617).
+   * - The layout build kept RAM words sized for eight antennas and four
+       layers, so its weight store and record queue tiled the same macros
+       as the default build.
+     - Moderate
+     - RAM widths and depths, engine counts and the transform size limit
+       follow the configuration struct.
+     - lint-layout elaborates the layout build. Of the units, only tce_ras
+       has a cell count at the layout build (``make pnr PNR_TOP=tce_ras``,
+       31,569 cells, doc/synthesis.rst), so the sizing is not shown for the
+       others.
+   * - With fewer than four ports the solver's pace fills the queue of 64
+       segment records about 730 cycles into a pass, so the estimate stream
+       is held, and the mixed case of one user on 256 PRBs beside 17
+       one-PRB users has 18 users, above the limit of 16.
+     - Minor
+     - The queue back-pressures the merge, which target 1 absorbs because
+       the solver sets the pace. The mixed case has 15 one-PRB users.
+     - dft_full and mix_256_b2b.

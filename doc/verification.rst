@@ -1099,8 +1099,7 @@ Each test is one line of dv/top/runs.txt. Run one with
      - EVM below -40 dB
    * - evm_irc, evm_timing_irc
      - as evm and evm_timing, every user in MMSE-IRC mode
-     - EVM below -40 dB. Both fail while validation refuses MMSE-IRC,
-       because no lane is measured
+     - EVM below -40 dB
    * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5
      - faded channel files of dv/tests/cases at -5, 12.5 and 30 dB SNR
      - all scoreboards, and estimate MSE within 0.25 dB of the
@@ -1119,9 +1118,8 @@ Each test is one line of dv/top/runs.txt. Run one with
    * - faded_averaging, faded_dft, faded_lmmse, faded_adaptive
      - one faded case each, every user on that estimator policy, the
        model's banks loaded for LMMSE and adaptive users
-     - as faded_ped_a_3. faded_averaging, faded_lmmse and faded_adaptive
-       fail while validation refuses the estimator or adaptive users get
-       linear interpolation (dv/known_failures.txt)
+     - as faded_ped_a_3. faded_adaptive is a known failure
+       (dv/known_failures.txt)
    * - latency
      - 273 PRBs, 8 antennas, 16 users, pilots {0, 1, 2, 13}
      - cycles from the slot's last input beat to its last output beat,
@@ -1262,6 +1260,11 @@ Each test is one line of dv/top/runs.txt. Run one with
      - as full_load
    * - full_load_req_linear
      - as full_load_req with linear interpolation on every user
+     - as full_load
+   * - full_load_req_mixed, full_load_req_2_11
+     - as full_load_req with the three-layer user under DFT smoothing and
+       the one-layer users under linear interpolation (+first_policy), or
+       with pilots {2, 11} (+pilot_mask)
      - as full_load
    * - overlap_ranges
      - six users on a 24-PRB carrier that overlap on different comb groups
@@ -1581,8 +1584,8 @@ Each test is one line of dv/top/runs.txt. Run one with
        correlation 0.99 to v
      - all scoreboards, the EVM of the strong user below -40 dB, and
        weight exponents of the two layers of a segment at least 4 apart in
-       the model. The weak user is not held to -40 dB, because the
-       quantization of its input samples alone keeps it above that
+       the model. The weak user is not held to -40 dB (README, Known
+       issues)
 
 DFT smoothing
 -------------
@@ -2026,7 +2029,9 @@ runs.txt files, from ``python3 scripts/regress.py`` over every run at commit
 f81ed0e, and for the report runs at f4333d6, which connects the report
 writer. Every
 output lane and every estimate compared in the passing runs was
-bit-identical to the model.
+bit-identical to the model. The full ``.ci/run`` at a593546 passed every
+run that dv/known_failures.txt does not list (347 passed, 0 failed), and the
+rows that say so were not read again for figures.
 
 A full ``.ci/run`` at commit 0a220a8 gave 279 passed and 4 failed in make
 test, beside the listed known failures (evm_timing_one_pilot, adaptive_model,
@@ -2078,9 +2083,9 @@ that run.
      - pass
      - estimate MSE of linear interpolation within 0.011 dB of the
        double-precision model at -5, 12.5 and 30 dB
-   * - faded_averaging, faded_lmmse, faded_adaptive
-     - fail (known)
-     - the estimator is refused by validation or the choice is off
+   * - faded_averaging, faded_lmmse
+     - pass
+     - passes in the .ci/run at a593546, figures not read again
    * - faded_dft
      - pass
      - estimate MSE of DFT smoothing within 0.026 dB of the
@@ -2155,22 +2160,30 @@ that run.
      - 32,760 beats, last output 49,626 cycles after the last input beat
        (target 53,000), no input stall, every segment by pass 0
    * - overlap_ranges, reduced_overlap_ranges
-     - fail, then model fixed
-     - every output lane bit-exact (15,624), REC_COUNT_SYMBOL of each owner
-       over the REs it owns (1,920, 192 and 96 samples). The 1,200
-       estimate mismatches were the smoothing model's port field, left at 0
-       for ports above 0. Not rerun since that fix.
+     - pass
+     - passes in the .ci/run at a593546, figures not read again
    * - full_load_req
-     - fail (known)
-     - 32,760 beats, every lane (131,040) and estimate (52,416) bit-exact,
-       no input stall, but the last output leaves 54,435 cycles after the
-       last input beat (target 53,000), on the overlap RTL with the model's
-       port fix. With +policy=linear the same mix gives 48,204 cycles.
+     - pass
+     - passes in the .ci/run at a593546, last output 48,551 cycles after the
+       last input beat at 2ddd30e (README, Measured results)
    * - reduced_full_load_req
-     - fail, then model fixed
-     - last output 52,828 cycles after the last input beat (target 53,000),
-       every lane bit-exact, and the estimate mismatches of the model's
-       port field. Not rerun since that fix.
+     - pass
+     - passes in the .ci/run at a593546, figures not read again
+   * - sym_group, pilot_group, pilot_group_next_job,
+       soft_reset_first_access
+     - pass
+     - run on the RTL of 09c8617: REC_SYM_SHORT detected 5 cycles after the
+       misplaced beat, the next job of the context bit-identical to the
+       first, and the soft reset ending 80 cycles after the CTRL write
+   * - full_load_2_5_8_11, full_load_9_10_11_12, full_load_2_3_10_11
+     - pass
+     - run on the RTL of 09c8617: last output 12,146, 28,677 and 20,648
+       cycles after the last input beat, no input stall
+   * - full_load_req_mixed, full_load_req_2_11
+     - pass
+     - run on the RTL of 09c8617: last output 52,517 and 35,862 cycles after
+       the last input beat, no input stall, every lane and estimate
+       bit-exact
    * - full_load_collinear
      - pass
      - run at commit 5901b50, on the solver of 18-bit block floating
@@ -2180,22 +2193,14 @@ that run.
        solved by pass 1 in MMSE-IRC, pass 0 failing at up to 0.798 of the
        pivot threshold and pass 1 passing at 1.977 or more
    * - full_load_back_to_back
-     - fails (known)
-     - last output 18,967 cycles after the last input beat of the slot with
-       pilots {10, 11, 12, 13} and 3,313 cycles after that of the slot with
-       {0, 1, 2, 3}, no input stall, every lane bit-exact and the two-bit
-       error corrected from the mirror, but CNT_MIRROR_MISS is 1
+     - pass
+     - passes in the .ci/run at a593546, figures not read again
    * - lmmse_multi
-     - fail (known)
-     - run at commits d454b02 and 04978a9: validation rejects the six forced LMMSE users
-       of each slot; the adaptive user that chooses LMMSE and the linear
-       user are bit-exact (1,440 estimates, 3,600 lanes)
+     - pass
+     - passes in the .ci/run at a593546, figures not read again
    * - adaptive_small_b2b
-     - fail (known)
-     - run at commits d454b02 and 04978a9: the one-PRB carrier at 30 cycles a symbol and
-       the single two-PRB user pass; with two one-PRB users on the two-PRB
-       carrier one user gets no estimate, REC_RING_FULL flushes the slot and
-       the next slot ends by REC_DEADLINE
+     - pass
+     - passes in the .ci/run at a593546, figures not read again
    * - dft_slot_ranges
      - pass
      - run at commits d454b02 and 04978a9: 5,472 estimates and 20,064 lanes bit-exact
@@ -2226,11 +2231,8 @@ that run.
        beat, no REC_DEADLINE and no REC_COUNT_FLUSHED, every other user
        bit-identical
    * - mix_256_b2b
-     - fail (known)
-     - run at commits d454b02 and 04978a9: 65,040 lanes and 26,016 estimates bit-exact,
-       no input stall, last output 17,462 and 3,288 cycles after the last
-       input beat of each slot, first segment of the eighth pilot symbol
-       39,195 cycles after its last beat, CNT_MIRROR_MISS 1, CNT_ECC_CORR 2
+     - pass
+     - passes in the .ci/run at a593546, figures not read again
    * - pilot_first_missing_ecc
      - pass
      - run at commits d454b02 and 04978a9: REC_SYM_SHORT detected 5 cycles after the
@@ -2321,8 +2323,9 @@ that run.
      - pass
      - BANK_STATUS, REC_BANK_ERROR and the retries as specified
    * - bank_traffic
-     - fail (known)
-     - needs LMMSE in force, which validation refuses in this release
+     - pass
+     - the first image at pilot symbol 2 and the second at pilot symbol 11,
+       bit for bit, and the load ended before symbol 11
    * - dft_mixed, dft_factor7, dft_factor13, dft_one_prb, dft_offset,
        dft_numpy, dft_noise, dft_two_ports, dft_overrun, dft_evm,
        dft_evm_timing

@@ -1819,14 +1819,17 @@ class tb_suite;
       ));
     end
     foreach (slot.users[u]) slot.users[u].est_policy = policy;
+
+    // Put the three-layer user on an estimator of its own
+    if ($test$plusargs("first_policy=")) slot.users[0].est_policy = policy_arg("first_policy");
     slot.noise_sigma = 0.002;
     return slot;
   endfunction
 
   // Estimator of a run from +policy, linear when it is not given
-  function int unsigned policy_arg();
+  function int unsigned policy_arg(string name = "policy");
     string policy = "linear";
-    void'($value$plusargs("policy=%s", policy));
+    void'($value$plusargs({name, "=%s"}, policy));
     case (policy)
       "averaging": return EST_AVERAGING;
       "dft":       return EST_DFT;
@@ -2658,8 +2661,10 @@ class tb_suite;
       "irc_gain": test_irc_gain();
       "overlap_ranges": test_overlap_ranges();
       "full_load_req": begin
+        logic [13:0] mask = 14'b10_0000_0000_0111;
+        void'($value$plusargs("pilot_mask=%b", mask));
         full_load_split = 1'b1;
-        test_full_load(14'b10_0000_0000_0111);
+        test_full_load(mask);
       end
       default: begin
         tb_est_suite more = new(this);
