@@ -123,7 +123,6 @@ module tce_solve
   thread_in_t [           2:0] fe_thread;
   sexp_t      [           1:0] fe_frame;
   logic       [           1:0] fe_no_diag;
-  logic                        fe_cov_any_q;
 
   assign seg_rec_ready = alive_q && fe_state_q == FE_IDLE && !entry_valid_q[tail_q];
   assign accept = seg_rec_valid && seg_rec_ready;
@@ -141,7 +140,6 @@ module tce_solve
       .cov_exp    (seg_rec.cov_exp),
       .layer_valid(seg_rec.entry.layer_valid),
       .irc        (seg_mode == MODE_IRC),
-      .cov_zero   (!fe_cov_any_q),
       .thread     (fe_thread),
       .cov_frame  (fe_frame),
       .no_diag    (fe_no_diag)
@@ -174,37 +172,61 @@ module tce_solve
   eng_t              fe_eng_q;
   slot_idx_t         fe_slot_q;
   logic        [3:0] fe_entry_q;
-  in_word_t          fe_word;
-  logic              fe_word_any;
 
   assign dispatch = fe_state_q == FE_START;
 
-  // Form the thread input word being loaded: a covariance column or a channel row
+  // Form the thread input word being loaded: a column of the loaded covariance
+  // of the pass, rounded to its frame, or a channel row
+  in_word_t load_word;
+
   always_comb begin
-    int j;
+    int                      j;
+    amount_t                 n;
+    cplx24_t                 x;
+    logic signed [PRE_W-1:0] re;
+    logic signed [PRE_W-1:0] im;
     j = int'(fe_entry_q[2:0]);
-    fe_word = '0;
+    n = amount_of(int'(fe_thread[fe_cand_q].kr));
+    load_word = '0;
     for (int e = 0; e < MAX_ANT; e++) begin
+      x  = (e >= j) ? fe_thread[CAND_MRC].cov[(8*j-(j*(j-1))/2+(e-j))%COV_ENTRIES] : '0;
+      re = '0;
+      im = '0;
+      if (e == j) begin
+        if (fe_thread[fe_cand_q].irc) re = (x.re < 0) ? '0 : PRE_W'(x.re);
+        else re = PRE_W'(fe_thread[fe_cand_q].noise_mant);
+        re = re + PRE_W'(fe_thread[fe_cand_q].load);
+      end else if (e > j && fe_thread[fe_cand_q].irc) begin
+        re = PRE_W'(x.re);
+        im = -PRE_W'(x.im);
+      end
       if (!fe_entry_q[3]) begin
-        if (e >= j) fe_word[e] = fe_thread[CAND_MRC].cov[8*j-(j*(j-1))/2+(e-j)];
+        load_word[e].re = BASE_W'(lim(rnd_any(re, n), BASE_W));
+        load_word[e].im = BASE_W'(lim(rnd_any(im, n), BASE_W));
       end else begin
-        fe_word[e].re = 24'(fe_thread[CAND_MRC].hn[fe_entry_q[1:0]][e].re);
-        fe_word[e].im = 24'(fe_thread[CAND_MRC].hn[fe_entry_q[1:0]][e].im);
+        load_word[e].re = BASE_W'(fe_thread[CAND_MRC].hn[fe_entry_q[1:0]][e].re);
+        load_word[e].im = BASE_W'(fe_thread[CAND_MRC].hn[fe_entry_q[1:0]][e].im);
       end
     end
   end
 
-  // Note a nonzero covariance component of the used antennas as the words
-  // of a pass are loaded, in time for the loading at the start of pass 0
-  always_comb begin
-    fe_word_any = 1'b0;
-    for (int e = 0; e < CFG.num_antennas; e++) fe_word_any = fe_word_any || (fe_word[e] != '0);
-  end
+  // Register the word ahead of the engines
+  logic            load_we_q;
+  eng_t            load_eng_q;
+  slot_idx_t       load_slot_q;
+  logic      [3:0] load_entry_q;
+  in_word_t        load_word_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fe_cov_any_q <= 1'b0;
-    else if (accept) fe_cov_any_q <= 1'b0;
-    else if (fe_state_q == FE_LOAD && !fe_entry_q[3] && fe_word_any) fe_cov_any_q <= 1'b1;
+    if (!rst_n) load_we_q <= 1'b0;
+    else load_we_q <= fe_state_q == FE_LOAD;
+  end
+
+  always_ff @(posedge clk) begin
+    load_eng_q   <= fe_eng_q;
+    load_slot_q  <= fe_slot_q;
+    load_entry_q <= fe_entry_q;
+    load_word_q  <= load_word;
   end
 
   always_comb begin
@@ -220,11 +242,8 @@ module tce_solve
     start_ctx.ex = pass ? fe_frame[fe_cand_q[0]] : '0;
     start_ctx.eh = fe_thread[CAND_MRC].chan_exp;
     for (int a = 0; a < MAX_ANT; a++) start_ctx.ekr[a] = pass ? '0 : sexp_t'(-16);
-    start_ctx.irc = fe_thread[fe_cand_q].irc;
-    start_ctx.load = fe_thread[fe_cand_q].load;
-    start_ctx.kr = fe_thread[fe_cand_q].kr;
     start_ctx.noise_mant = fe_thread[fe_cand_q].noise_mant;
-    start_ctx.noise_exp = fe_thread[fe_cand_q].noise_exp;
+    start_ctx.noise_exp  = fe_thread[fe_cand_q].noise_exp;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,9 +325,10 @@ module tce_solve
         .start     (dispatch && fe_eng_q == eng_t'(e)),
         .start_slot(fe_slot_q),
         .start_ctx (start_ctx),
-        .in_we     (fe_state_q == FE_LOAD && fe_eng_q == eng_t'(e)),
-        .in_entry  (fe_entry_q),
-        .in_word   (fe_word),
+        .in_we     (load_we_q && load_eng_q == eng_t'(e)),
+        .in_slot   (load_slot_q),
+        .in_entry  (load_entry_q),
+        .in_word   (load_word_q),
         .free      (eng_free[e]),
         .res_valid (res_valid[e]),
         .res_ready (res_ready[e]),

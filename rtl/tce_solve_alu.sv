@@ -45,16 +45,12 @@ module tce_solve_alu
   alu_ctl_t c2;
   alu_ctl_t c4;
   alu_ctl_t c6;
-  alu_data_t d2;
-  alu_data_t d4;
-  alu_data_t d6;
+  opnd_t d2;
+  late_t d4;
+  late_t d6;
   logic [7:2] valid_q;
   real_t [REALS-1:0] ma4;
   real_t [REALS-1:0] mb4;
-  mword_t word4;
-  mword_t word6;
-  logic sat4;
-  logic sat6;
   craw_t [MAX_ANT-1:0] r6;
 
   // Track the valid of each stage
@@ -97,9 +93,7 @@ module tce_solve_alu
       .out_ctl  (c4),
       .out_data (d4),
       .out_ma   (ma4),
-      .out_mb   (mb4),
-      .out_word (word4),
-      .out_sat  (sat4)
+      .out_mb   (mb4)
   );
 
   // Multiply and sum
@@ -109,13 +103,9 @@ module tce_solve_alu
       .in_data (d4),
       .in_ma   (ma4),
       .in_mb   (mb4),
-      .in_word (word4),
-      .in_sat  (sat4),
       .out_ctl (c6),
       .out_data(d6),
-      .out_raw (r6),
-      .out_word(word6),
-      .out_sat (sat6)
+      .out_raw (r6)
   );
 
   // Find set maxima and write back
@@ -126,8 +116,6 @@ module tce_solve_alu
       .in_ctl      (c6),
       .in_data     (d6),
       .in_raw      (r6),
-      .in_word     (word6),
-      .in_sat      (sat6),
       .out_valid   (out_valid),
       .out_op      (out_op),
       .out_slot    (out_slot),

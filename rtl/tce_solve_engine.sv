@@ -11,6 +11,7 @@ module tce_solve_engine
     input  slot_idx_t               start_slot,
     input  thread_ctx_t             start_ctx,
     input  logic                    in_we,
+    input  slot_idx_t               in_slot,
     input  logic        [      3:0] in_entry,
     input  in_word_t                in_word,
     output logic        [SLOTS-1:0] free,
@@ -30,10 +31,25 @@ module tce_solve_engine
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int unsigned PIPE = 7;
 
-  thread_ctx_t                 ctx_q      [SLOTS];
-  logic        [    REC_W-1:0] recip_q    [SLOTS] [MAX_ANT];
-  logic        [   HALF_W-1:0] half_q     [SLOTS] [MAX_ANT];
+  localparam int unsigned RSQ_DONE = 10;
+  localparam int unsigned ALU_POS = (SLOTS - PIPE) % SLOTS;
+  localparam int unsigned RSQ_POS = (2 * SLOTS - RSQ_DONE) % SLOTS;
+
+  // The thread contexts form a ring that turns once a cycle, with the slot in
+  // turn at position 0. Each write then lands at a fixed position, except
+  // the start of a thread.
+  typedef struct packed {
+    logic [MAX_ANT-1:0][REC_W-1:0]  recip;
+    logic [MAX_ANT-1:0][HALF_W-1:0] half;
+  } slot_rsq_t;
+
+  thread_ctx_t                 ctx_ring_q [SLOTS];
+  thread_ctx_t                 ctx_next   [SLOTS];
+  slot_rsq_t                   rsq_ring_q [SLOTS];
+  slot_rsq_t                   rsq_next   [SLOTS];
   slot_idx_t                   turn_q;
+  logic        [    REC_W-1:0] recip1_q;
+  logic        [   HALF_W-1:0] half1_q;
 
   // --------------------------------------------------------------------------
   // Turn: the operation of the slot in turn and its reads
@@ -52,7 +68,7 @@ module tce_solve_engine
   logic        [  RES_CNT_W:0] reserved_q;
   logic        [RES_CNT_W-1:0] res_count;
 
-  assign ctx0 = ctx_q[turn_q];
+  assign ctx0 = ctx_ring_q[0];
 
   tce_solve_prog #(
       .NA(NA)
@@ -210,7 +226,7 @@ module tce_solve_engine
   ) u_ram_in (
       .clk    (clk),
       .wr_en  (in_we),
-      .wr_addr({start_slot, in_entry}),
+      .wr_addr({in_slot, in_entry}),
       .wr_data(in_word),
       .rd_en  (issue0),
       .rd_addr(in_rd_addr),
@@ -233,6 +249,8 @@ module tce_solve_engine
     last1_q  <= last0;
     slot1_q  <= turn_q;
     ctx1_q   <= ctx0;
+    recip1_q <= rsq_ring_q[0].recip[ctx0.j];
+    half1_q  <= rsq_ring_q[0].half[ctx0.j];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,8 +279,8 @@ module tce_solve_engine
       .in_lo       (lo_rd),
       .in_hi       (hi_rd),
       .in_thread   (in_rd),
-      .in_recip    (recip_q[slot1_q][ctx1_q.j]),
-      .in_half     (half_q[slot1_q][ctx1_q.j]),
+      .in_recip    (recip1_q),
+      .in_half     (half1_q),
       .rsq_start   (rsq_start),
       .rsq_pivot   (rsq_pivot),
       .rsq_slot    (rsq_slot),
@@ -307,12 +325,6 @@ module tce_solve_engine
       .half_exp (rsq_half)
   );
 
-  always_ff @(posedge clk) begin
-    if (rsq_done) begin
-      recip_q[rsq_done_tag.slot][rsq_done_tag.index] <= rsq_recip;
-      half_q[rsq_done_tag.slot][rsq_done_tag.index]  <= rsq_half;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Write-back
@@ -388,75 +400,102 @@ module tce_solve_engine
   // --------------------------------------------------------------------------
   // Thread contexts
   // --------------------------------------------------------------------------
+  always_comb begin
+    logic [SLOT_IDX_W-1:0] start_pos;
+    start_pos = start_slot - turn_q;
+    for (int p = 0; p < SLOTS; p++) begin
+      ctx_next[p] = ctx_ring_q[p];
+      rsq_next[p] = rsq_ring_q[p];
+    end
+
+    // Advance the thread in turn
+    if (issue0) begin
+      ctx_next[0].phase = next0.phase;
+      ctx_next[0].fac   = next0.fac;
+      ctx_next[0].step  = next0.step;
+      ctx_next[0].j     = next0.j;
+      ctx_next[0].k     = next0.k;
+      ctx_next[0].h     = next0.h;
+    end
+
+    // Take the results of the operation leaving the datapath
+    if (alu_valid) begin
+      ctx_next[ALU_POS].active = alu_ctx.active;
+      ctx_next[ALU_POS].dead   = alu_ctx.dead;
+      ctx_next[ALU_POS].fail   = alu_ctx.fail;
+      ctx_next[ALU_POS].sat    = alu_ctx.sat;
+      ctx_next[ALU_POS].ex     = alu_ctx.ex;
+      ctx_next[ALU_POS].ew     = alu_ctx.ew;
+      ctx_next[ALU_POS].smax   = alu_ctx.smax;
+      ctx_next[ALU_POS].snz    = alu_ctx.snz;
+      ctx_next[ALU_POS].sp     = alu_ctx.sp;
+      ctx_next[ALU_POS].diag   = alu_ctx.diag;
+      ctx_next[ALU_POS].bg     = alu_ctx.bg;
+
+      // Write the exponent of an operation to its own entry
+      for (int e = 0; e < MAX_ANT; e++) begin
+        if (alu_ctx.j == 3'(e)) begin
+          if (alu_exp.el) ctx_next[ALU_POS].el[e] = alu_exp.value;
+          if (alu_exp.ek && !alu_ctx.fac) ctx_next[ALU_POS].ekr[e] = alu_exp.value;
+          if (alu_exp.ek && alu_ctx.fac && e < MAX_LAYERS) begin
+            ctx_next[ALU_POS].ekm[e%MAX_LAYERS] = alu_exp.value;
+          end
+        end
+        // Keep the column exponents of An in the upper entries of el
+        if (alu_exp.ea && e >= EA_ENTRY && alu_ctx.j == 3'(e - EA_ENTRY)) begin
+          ctx_next[ALU_POS].el[e] = alu_exp.value;
+        end
+      end
+      if (alu_exp.ez) ctx_next[ALU_POS].ez = alu_exp.value;
+      if (alu_exp.ev) ctx_next[ALU_POS].ev = alu_exp.value;
+    end
+
+    // Keep the reciprocal square root of a pivot
+    for (int e = 0; e < MAX_ANT; e++) begin
+      if (rsq_done && rsq_done_tag.index == 3'(e)) begin
+        rsq_next[RSQ_POS].recip[e] = rsq_recip;
+        rsq_next[RSQ_POS].half[e]  = rsq_half;
+      end
+    end
+
+    // Start a thread in a free slot
+    for (int p = 0; p < SLOTS; p++) begin
+      if (start && start_pos == SLOT_IDX_W'(p)) ctx_next[p] = start_ctx;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_q <= '0;
       reserved_q <= '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        ctx_q[s] <= '0;
-      end
+      for (int p = 0; p < SLOTS; p++) ctx_ring_q[p] <= '0;
     end else begin
       turn_q <= turn_q + slot_idx_t'(1);
       reserved_q <= reserved_q + ((issue0 && produces0) ? 1 : 0) - ((alu_valid && alu_res) ? 1 : 0);
-
-      // Advance the thread in turn
-      if (issue0) begin
-        ctx_q[turn_q].phase <= next0.phase;
-        ctx_q[turn_q].fac   <= next0.fac;
-        ctx_q[turn_q].step  <= next0.step;
-        ctx_q[turn_q].j     <= next0.j;
-        ctx_q[turn_q].k     <= next0.k;
-        ctx_q[turn_q].h     <= next0.h;
-      end
-
-      // Take the results of the operation leaving the datapath
-      if (alu_valid) begin
-        ctx_q[alu_slot].active <= alu_ctx.active;
-        ctx_q[alu_slot].dead   <= alu_ctx.dead;
-        ctx_q[alu_slot].fail   <= alu_ctx.fail;
-        ctx_q[alu_slot].sat    <= alu_ctx.sat;
-        ctx_q[alu_slot].ex     <= alu_ctx.ex;
-        ctx_q[alu_slot].ew     <= alu_ctx.ew;
-        ctx_q[alu_slot].smax   <= alu_ctx.smax;
-        ctx_q[alu_slot].snz    <= alu_ctx.snz;
-        ctx_q[alu_slot].sp     <= alu_ctx.sp;
-        ctx_q[alu_slot].diag   <= alu_ctx.diag;
-        ctx_q[alu_slot].bg     <= alu_ctx.bg;
-      end
-
-      // Write the exponent of an operation to its own slot and entry
-      for (int s = 0; s < SLOTS; s++) begin
-        if (alu_valid && alu_slot == slot_idx_t'(s)) begin
-          for (int e = 0; e < MAX_ANT; e++) begin
-            if (alu_ctx.j == 3'(e)) begin
-              if (alu_exp.el) ctx_q[s].el[e] <= alu_exp.value;
-              if (alu_exp.ek && !alu_ctx.fac) ctx_q[s].ekr[e] <= alu_exp.value;
-              if (alu_exp.ek && alu_ctx.fac && e < MAX_LAYERS) begin
-                ctx_q[s].ekm[e%MAX_LAYERS] <= alu_exp.value;
-              end
-            end
-            // Keep the column exponents of An in the upper entries of el
-            if (alu_exp.ea && e >= EA_ENTRY && alu_ctx.j == 3'(e - EA_ENTRY)) begin
-              ctx_q[s].el[e] <= alu_exp.value;
-            end
-          end
-          if (alu_exp.ez) ctx_q[s].ez <= alu_exp.value;
-          if (alu_exp.ev) ctx_q[s].ev <= alu_exp.value;
-        end
-      end
-
-      // Start a thread in a free slot
-      if (start) ctx_q[start_slot] <= start_ctx;
+      for (int p = 0; p < SLOTS; p++) ctx_ring_q[p] <= ctx_next[(p+1)%SLOTS];
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < SLOTS; p++) rsq_ring_q[p] <= rsq_next[(p+1)%SLOTS];
+  end
+
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) free[s] = !ctx_q[s].active;
+    for (int s = 0; s < SLOTS; s++) free[s] = !ctx_ring_q[SLOT_IDX_W'(s)-turn_q].active;
   end
 
 `ifndef SYNTHESIS
   start_free_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !ctx_q[start_slot].active);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> !ctx_ring_q[start_slot-turn_q].active);
+
+  result_position_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_valid |-> alu_slot == turn_q + slot_idx_t'(ALU_POS));
+
+  rsq_position_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsq_done |-> rsq_done_tag.slot == turn_q + slot_idx_t'(RSQ_POS));
 
   start_out_of_pipe_a :
   assert property (@(posedge clk) disable iff (!rst_n)

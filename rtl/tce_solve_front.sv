@@ -15,7 +15,6 @@ module tce_solve_front
     input  bfp_exp_t                                  cov_exp,
     input  logic       [ MAX_LAYERS-1:0]              layer_valid,
     input  logic                                      irc,
-    input  logic                                      cov_zero,
     output thread_in_t [            2:0]              thread,
     output sexp_t      [            1:0]              cov_frame,
     output logic       [            1:0]              no_diag
@@ -38,6 +37,7 @@ module tce_solve_front
   raw_in_t           raw_q;
   logic       [15:0] largest_q;
   logic       [23:0] cov_diag_q;
+  logic              cov_any_q;
   thread_in_t        base_q;
 
   // Round the 16-bit noise by n bits, or shift it left, and limit it to 2^40
@@ -91,6 +91,14 @@ module tce_solve_front
     end
     largest_q  <= largest;
     cov_diag_q <= diag;
+
+    // Note a nonzero covariance component of the used antennas
+    cov_any_q  <= 1'b0;
+    for (int i = 0; i < NA; i++) begin
+      for (int k = i; k < NA; k++) begin
+        if (raw_q.cov[8*i-(i*(i-1))/2+(k-i)] != '0) cov_any_q <= 1'b1;
+      end
+    end
   end
 
   // Scale the channel and replace a noise below 2^-40 of its full scale
@@ -139,7 +147,7 @@ module tce_solve_front
       if (base_q.irc) begin
         // Give a zero covariance the frame of the noise, because its record
         // exponent would round the loading of the noise floor away
-        frame = cov_zero ? int'(base_q.noise_exp) - 4 : int'(raw_q.cov_exp);
+        frame = !cov_any_q ? int'(base_q.noise_exp) - 4 : int'(raw_q.cov_exp);
         load  = load_of(base_q.noise_mant, frame - int'(base_q.noise_exp) + ((p == 0) ? 4 : -3));
         diag  = (LOAD_W + 1)'(cov_diag_q) + (LOAD_W + 1)'(load);
       end else begin

@@ -3,34 +3,26 @@ module tce_solve_mac
   import tce_pkg::*;
   import tce_solve_pkg::*;
 (
-    input  logic                    clk,
-    input  alu_ctl_t                in_ctl,
-    input  alu_data_t               in_data,
-    input  real_t     [  REALS-1:0] in_ma,
-    input  real_t     [  REALS-1:0] in_mb,
-    input  mword_t                  in_word,
-    input  logic                    in_sat,
-    output alu_ctl_t                out_ctl,
-    output alu_data_t               out_data,
-    output craw_t     [MAX_ANT-1:0] out_raw,
-    output mword_t                  out_word,
-    output logic                    out_sat
+    input  logic                   clk,
+    input  alu_ctl_t               in_ctl,
+    input  late_t                  in_data,
+    input  real_t    [  REALS-1:0] in_ma,
+    input  real_t    [  REALS-1:0] in_mb,
+    output alu_ctl_t               out_ctl,
+    output late_t                  out_data,
+    output craw_t    [MAX_ANT-1:0] out_raw
 );
 
-  alu_ctl_t              c5_q;
-  alu_data_t             d5_q;
+  alu_ctl_t             c5_q;
+  late_t                d5_q;
 
   // --------------------------------------------------------------------------
   // Products
   // --------------------------------------------------------------------------
-  prod_t     [REALS-1:0] p5_q;
-  mword_t                word5_q;
-  logic                  sat5_q;
+  prod_t    [REALS-1:0] p5_q;
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < REALS; r++) p5_q[r] <= in_ma[r] * in_mb[r];
-    word5_q <= in_word;
-    sat5_q <= in_sat;
     c5_q <= in_ctl;
     d5_q <= in_data;
   end
@@ -47,7 +39,7 @@ module tce_solve_mac
     craw_t dot;
     logic dot_op;
     logic sq_op;
-    result = d5_q.raw;
+    result = d5_q.sum_in;
     dot_op = c5_q.op == OP_DOTA || c5_q.op == OP_DOTG;
     sq_op  = c5_q.op == OP_SQ;
 
@@ -61,10 +53,10 @@ module tce_solve_mac
 
     // Select the addend of each lane ahead of its adder
     for (int e = 0; e < CMUL_LANES; e++) begin
-      addend[e] = d5_q.acc[e];
-      if (dot_op) addend[e] = (e == 0 && !c5_q.first) ? d5_q.acc[d5_q.entry[1:0]] : '0;
-      else if (sq_op) addend[e] = (e == int'(c5_q.ctx.j)) ? '0 : d5_q.acc[e];
-      else if (c5_q.first) addend[e] = (c5_q.op == OP_CHOL) ? d5_q.base[e] : '0;
+      addend[e] = d5_q.sum_in[e];
+      if (dot_op) addend[e] = (e == 0 && !c5_q.first) ? d5_q.sum_in[d5_q.entry[1:0]] : '0;
+      else if (sq_op) addend[e] = (e == int'(c5_q.ctx.j)) ? '0 : d5_q.sum_in[e];
+      else if (c5_q.first && c5_q.op != OP_CHOL) addend[e] = '0;
     end
 
     // Align the products and add them, one adder a lane
@@ -85,7 +77,6 @@ module tce_solve_mac
         for (int e = 0; e < CMUL_LANES; e++) result[e] = lane[e];
       end
       OP_DOTA, OP_DOTG: begin
-        for (int e = 0; e < CMUL_LANES; e++) result[e] = d5_q.acc[e];
         result[d5_q.entry[1:0]] = dot;
       end
       OP_SCALE: begin
@@ -96,8 +87,8 @@ module tce_solve_mac
       end
       OP_NV: begin
         for (int e = 0; e < MAX_LAYERS; e++) begin
-          if (c5_q.ctx.cand != 2'(CAND_MRC)) result[e].re = d5_q.raw[e].re;
-          else if (word5_q[e].re == MAN_W'(1 << 17)) result[e].re = RAW_W'(d5_q.nm) <<< 17;
+          if (c5_q.ctx.cand != 2'(CAND_MRC)) result[e].re = d5_q.sum_in[e].re;
+          else if (d5_q.word[e].re == MAN_W'(1 << 17)) result[e].re = RAW_W'(d5_q.nm) <<< 17;
           else result[e].re = RAW_W'(p5_q[e]);
           result[e].im = '0;
         end
@@ -106,7 +97,7 @@ module tce_solve_mac
     endcase
 
     out_raw  <= result;
-    out_word <= word5_q;
+    out_data <= d5_q;
 
     // Round the inverse row
     if (c5_q.op == OP_ROWFIN) begin
@@ -114,13 +105,10 @@ module tce_solve_mac
         craw_t value;
         value.re = RAW_W'(p5_q[2*e]);
         value.im = RAW_W'(p5_q[2*e+1]);
-        out_word[e] <= d5_q.mask[e] ? cman_of(value, 17) : '0;
+        out_data.word[e] <= d5_q.mask[e] ? cman_of(value, 17) : '0;
       end
     end
-    out_sat  <= sat5_q;
-    out_ctl  <= c5_q;
-    out_data <= d5_q;
+    out_ctl <= c5_q;
   end
-
 
 endmodule

@@ -145,9 +145,15 @@ package tce_solve_pkg;
   localparam int unsigned IN_WORDS = 16;
   localparam int unsigned IN_ROW = 8;
 
-  typedef cplx24_t [MAX_ANT-1:0] in_word_t;
+  // Entry of a thread input word: a loaded covariance entry or a channel entry
+  typedef struct packed {
+    logic signed [BASE_W-1:0] im;
+    logic signed [BASE_W-1:0] re;
+  } cbase_t;
 
-  function automatic cman_t in_chan(input cplx24_t value);
+  typedef cbase_t [MAX_ANT-1:0] in_word_t;
+
+  function automatic cman_t in_chan(input cbase_t value);
     /* verilator no_inline_task */
     cman_t result;
     result.re = MAN_W'(value.re);
@@ -183,9 +189,6 @@ package tce_solve_pkg;
     logic [5:0]             sp;
     logic [BASE_W-1:0]      diag;
     logic [5:0]             bg;
-    logic                   irc;
-    logic [LOAD_W-1:0]      load;
-    sexp_t                  kr;
     mant_t                  noise_mant;
     sexp_t                  noise_exp;
   } thread_ctx_t;
@@ -279,31 +282,65 @@ package tce_solve_pkg;
     pipe_ctx_t ctx;
   } alu_ctl_t;
 
-  // Operands and values carried down the engine pipeline
+  // Operand stage to the set stage
   typedef struct packed {
-    cman_t [CMUL_LANES-1:0]                    x;
-    cman_t [CMUL_LANES-1:0]                    y;
-    logic                                      conj;
-    logic                                      neg;
-    logic [CMUL_LANES-1:0][5:0]                shift;
-    rhalf_t                                    acc;
-    rhalf_t                                    base;
-    craw_t [MAX_ANT-1:0]                       raw;
-    sexp_t [MAX_ANT-1:0]                       exps;
-    logic [MAX_ANT-1:0]                        mask;
-    logic [REC_W-1:0]                          recip;
-    logic [HALF_W-1:0]                         half;
-    logic [2:0]                                entry;
-    mant_t                                     nm;
-    sexp_t                                     ne;
-    sexp_t                                     g;
-    logic [5:0]                                sp;
-    logic                                      pivot_ok;
-    logic [MAX_LAYERS-1:0][5:0]                s1;
-    logic signed [MAX_ANT-1:0][1:0][PRE_W-1:0] pre;
-    amount_t                                   pre_shift;
-    logic signed [RAW_W-1:0]                   ident;
-  } alu_data_t;
+    craw_t [MAX_ANT-1:0]        value;
+    sexp_t [MAX_ANT-1:0]        exps;
+    logic [MAX_ANT-1:0]         mask;
+    cman_t [CMUL_LANES-1:0]     x;
+    cman_t [CMUL_LANES-1:0]     y;
+    logic                       conj;
+    logic                       neg;
+    logic [CMUL_LANES-1:0][5:0] shift;
+    sum_exp_t                   base_shift;
+    sum_exp_t                   ident_exp;
+    logic [REC_W-1:0]           recip;
+    logic [HALF_W-1:0]          half;
+    logic [2:0]                 entry;
+    mant_t                      nm;
+    sexp_t                      ne;
+  } opnd_t;
+
+  // Set stage to the rounding stage
+  typedef struct packed {
+    craw_t [MAX_ANT-1:0]        value;
+    sum_exp_t [MAX_ANT-1:0]     sub;
+    sum_exp_t                   shift_base;
+    sum_exp_t [MAX_ANT-1:0]     exps;
+    logic [MAX_ANT-1:0]         mask;
+    cman_t [CMUL_LANES-1:0]     x;
+    cman_t [CMUL_LANES-1:0]     y;
+    logic                       conj;
+    logic                       neg;
+    logic [CMUL_LANES-1:0][5:0] shift;
+    logic [REC_W-1:0]           recip;
+    logic [HALF_W-1:0]          half;
+    logic [2:0]                 entry;
+    mant_t                      nm;
+    sexp_t                      g;
+    logic [5:0]                 sp;
+    logic                       pivot_ok;
+    logic                       clamp;
+  } set_data_t;
+
+  // Rounding stage to the end of the pipeline
+  typedef struct packed {
+    craw_t [MAX_ANT-1:0]        sum_in;
+    mword_t                     word;
+    logic                       sat;
+    sum_exp_t [MAX_ANT-1:0]     exps;
+    logic [MAX_ANT-1:0]         mask;
+    logic                       conj;
+    logic                       neg;
+    logic [CMUL_LANES-1:0][5:0] shift;
+    logic [HALF_W-1:0]          half;
+    logic [2:0]                 entry;
+    mant_t                      nm;
+    sexp_t                      g;
+    logic [5:0]                 sp;
+    logic                       pivot_ok;
+    logic [BASE_W-1:0]          diag;
+  } late_t;
 
   // Engines needed to start a segment every SEG_CYCLES with every candidate
   function automatic int unsigned engine_count(input int unsigned num_antennas);
@@ -368,8 +405,9 @@ package tce_solve_pkg;
     /* verilator no_inline_task */
     logic [RAW_W-1:0] ones;
     logic [RAW_W-1:0] spread;
-    ones   = value[RAW_W-1] ? ~value : value;
-    spread = RAW_W'(smear(64'(ones)));
+    ones = value[RAW_W-1] ? ~value : value;
+    spread[RAW_W-1] = ones[RAW_W-1];
+    for (int i = RAW_W - 2; i >= 0; i--) spread[i] = ones[i] | spread[i+1];
     // Carry a negative power of two into the next bit
     if (value[RAW_W-1] && spread == ones) return {spread[RAW_W-2:0], 1'b1};
     return spread;
@@ -472,6 +510,86 @@ package tce_solve_pkg;
     if (value == '0) return '0;
     if (int'(bitlen(64'(size))) + int'(left) >= RAW_W) return value[PRE_W-1] ? -hi - RAW_W'(1) : hi;
     return RAW_W'(value) <<< left;
+  endfunction
+
+  // Round a value of up to PRE_W bits by a limited amount (left shift below 0)
+  // and saturate it at the raw width. The overflow of a left shift is found
+  // from the bits that it would move past the sign, with no leading-one count.
+  function automatic logic signed [RAW_W-1:0] rnd_any(input logic signed [PRE_W-1:0] value,
+                                                      input amount_t n);
+    /* verilator no_inline_task */
+    logic signed [  PRE_W:0] wide;
+    logic signed [PRE_W-1:0] shifted;
+    logic        [PRE_W-1:0] size;
+    logic        [      5:0] right;
+    logic        [      5:0] left;
+    logic                    over;
+    logic signed [RAW_W-1:0] hi;
+    hi = RAW_W'((64'sd1 <<< (RAW_W - 1)) - 64'sd1);
+    right = (n >= amount_t'(1)) ? 6'(n - amount_t'(1)) : '0;
+    left = (n <= amount_t'(0)) ? 6'(-n) : '0;
+    if (n >= amount_t'(1)) begin
+      wide = ((PRE_W + 1)'(value) >>> right) + (PRE_W + 1)'(1);
+      shifted = PRE_W'(wide >>> 1);
+      if (shifted[PRE_W-1:RAW_W-1] == '0 || shifted[PRE_W-1:RAW_W-1] == '1) return RAW_W'(shifted);
+      return shifted[PRE_W-1] ? -hi - RAW_W'(1) : hi;
+    end
+    size = value[PRE_W-1] ? ~value : value;
+    over = (left >= 6'(RAW_W)) && (value != '0);
+    for (int i = 0; i < PRE_W; i++) begin
+      if (size[i] && (i >= RAW_W - 1 || left >= 6'(RAW_W - 1 - i))) over = 1'b1;
+    end
+    if (over) return value[PRE_W-1] ? -hi - RAW_W'(1) : hi;
+    return RAW_W'(value) <<< left;
+  endfunction
+
+  // Round by a limited amount whose left shifts cannot overflow, because the
+  // amount comes from the leading-one count of the value or of its set
+  function automatic logic signed [RAW_W-1:0] rnd_fit(input logic signed [RAW_W-1:0] value,
+                                                      input amount_t n);
+    /* verilator no_inline_task */
+    logic signed [RAW_W:0] wide;
+    logic [5:0] right;
+    logic [5:0] left;
+    right = (n >= amount_t'(1)) ? 6'(n - amount_t'(1)) : '0;
+    left  = (n <= amount_t'(0)) ? 6'(-n) : '0;
+    if (n >= amount_t'(1)) begin
+      wide = ((RAW_W + 1)'(value) >>> right) + (RAW_W + 1)'(1);
+      return RAW_W'(wide >>> 1);
+    end
+    return value <<< left;
+  endfunction
+
+  // Limit a wide exponent difference to a rounding amount
+  function automatic amount_t amount_lim(input sum_exp_t n);
+    /* verilator no_inline_task */
+    if (n > sum_exp_t'(PRE_W + 1)) return amount_t'(PRE_W + 1);
+    if (n < -sum_exp_t'(PRE_W + 1)) return -amount_t'(PRE_W + 1);
+    return amount_t'(n);
+  endfunction
+
+  // Limit an exponent difference to a right shift of an aligned sum
+  function automatic logic [5:0] shift_lim(input sum_exp_t n);
+    /* verilator no_inline_task */
+    if (n <= 0) return '0;
+    if (n > sum_exp_t'(SHIFT_MAX)) return 6'(SHIFT_MAX);
+    return 6'(n);
+  endfunction
+
+  // Largest of values[e .. MAX_ANT-1] for every e, in three levels of pairs
+  function automatic sexp_t [MAX_ANT-1:0] suffix_max(input sexp_t [MAX_ANT-1:0] values);
+    /* verilator no_inline_task */
+    sexp_t [MAX_ANT-1:0] level;
+    sexp_t [MAX_ANT-1:0] next;
+    level = values;
+    for (int s = 1; s < MAX_ANT; s *= 2) begin
+      for (int e = 0; e < MAX_ANT; e++) begin
+        if (e + s < MAX_ANT && level[(e+s)%MAX_ANT] > level[e]) next[e] = level[(e+s)%MAX_ANT];
+        else next[e] = level[e];
+      end
+      level = next;
+    end
+    return level;
   endfunction
 
   // Limit a raw value to a signed width

@@ -7,10 +7,8 @@ module tce_solve_result
     input  logic                    rst_n,
     input  logic                    in_valid,
     input  alu_ctl_t                in_ctl,
-    input  alu_data_t               in_data,
+    input  late_t                   in_data,
     input  craw_t     [MAX_ANT-1:0] in_raw,
-    input  mword_t                  in_word,
-    input  logic                    in_sat,
     output logic                    out_valid,
     output op_e                     out_op,
     output slot_idx_t               out_slot,
@@ -26,22 +24,21 @@ module tce_solve_result
     output res_word_t               out_res_word
 );
 
-  alu_ctl_t                        c7_q;
+  alu_ctl_t                       c7_q;
 
   // --------------------------------------------------------------------------
   // Set maxima and final rounding
   // --------------------------------------------------------------------------
-  craw_t     [   MAX_ANT-1:0]      r7_q;
-  mword_t                          word7_q;
-  logic                            sat7_q;
-  sexp_t                           fmax7_q;
-  logic                            fnz7_q;
-  logic      [           6:0]      blen7_q;
-  logic      [MAX_LAYERS-1:0][6:0] vlen7_q;
-  amount_t   [   MAX_ANT-1:0]      amount7_q;
+  craw_t    [   MAX_ANT-1:0]      r7_q;
+  sexp_t                          fmax7_q;
+  logic                           fnz7_q;
+  logic     [           6:0]      blen7_q;
+  logic     [MAX_LAYERS-1:0][6:0] vlen7_q;
+  amount_t  [   MAX_ANT-1:0]      amount7_q;
+  logic     [           5:0]      entry_len7_q;
   // Each operation reads only its own fields of the carried data
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_data_t                       d7_q;
+  late_t                          d7_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
@@ -79,6 +76,7 @@ module tce_solve_result
     fnz7_q  <= found;
     blen7_q <= 7'(best);
     for (int e = 0; e < MAX_LAYERS; e++) vlen7_q[e] <= len[e];
+    entry_len7_q <= 6'(len[in_data.entry[1:0]]);
 
     // Select the rounding amount of each component ahead of its rounder
     for (int e = 0; e < MAX_ANT; e++) begin
@@ -86,8 +84,6 @@ module tce_solve_result
       else amount7_q[e] <= amount_of(int'(best[6:0]) - 17);
     end
     r7_q <= in_raw;
-    word7_q <= in_word;
-    sat7_q <= in_sat;
     c7_q <= in_ctl;
     d7_q <= in_data;
   end
@@ -120,8 +116,8 @@ module tce_solve_result
 
     // Round each component once
     for (int e = 0; e < MAX_ANT; e++) begin
-      rounded[e].re = rnd_raw(r7_q[e].re, amount7_q[e]);
-      rounded[e].im = rnd_raw(r7_q[e].im, amount7_q[e]);
+      rounded[e].re = rnd_fit(r7_q[e].re, amount7_q[e]);
+      rounded[e].im = rnd_fit(r7_q[e].im, amount7_q[e]);
     end
 
     ctx = c7_q.ctx;
@@ -134,7 +130,7 @@ module tce_solve_result
     out_hi_we = 1'b0;
     out_lo = r7_q[CMUL_LANES-1:0];
     out_hi = r7_q[MAX_ANT-1:CMUL_LANES];
-    out_word = word7_q;
+    out_word = d7_q.word;
     out_fail = 1'b0;
     out_res = 1'b0;
     out_res_word = '0;
@@ -146,15 +142,13 @@ module tce_solve_result
       OP_BASE: begin
         out_lo_we = 1'b1;
         out_hi_we = 1'b1;
-        ctx.diag  = BASE_W'(r7_q[0].re);
+        ctx.diag  = d7_q.diag;
       end
       OP_CHOL: begin
         out_lo_we = !ctx.h;
         out_hi_we = ctx.h;
         out_hi = r7_q[CMUL_LANES-1:0];
-        if (c7_q.first && j / CMUL_LANES == int'(ctx.h)) begin
-          ctx.diag = BASE_W'(d7_q.base[j%CMUL_LANES].re);
-        end
+        if (c7_q.first && j / CMUL_LANES == int'(ctx.h)) ctx.diag = d7_q.diag;
       end
       OP_INV, OP_Z, OP_V, OP_U, OP_SQ: begin
         out_lo_we = !ctx.h || c7_q.op == OP_SQ;
@@ -166,7 +160,7 @@ module tce_solve_result
         out_hi_we = (d7_q.entry >= 3'(CMUL_LANES));
         out_hi = r7_q[CMUL_LANES-1:0];
         if (c7_q.op == OP_DOTG && c7_q.last && ctx.k == ctx.j && ctx.valid[ctx.j[1:0]]) begin
-          len = 6'(bits_of(r7_q[d7_q.entry[1:0]]));
+          len = entry_len7_q;
           if (len > ctx.bg) ctx.bg = len;
         end
       end
@@ -208,11 +202,11 @@ module tce_solve_result
       end
       OP_RNDW: begin
         ctx.ew[j%MAX_LAYERS] = bfp_exp_t'(d7_q.g);
-        ctx.sat = ctx.sat || sat7_q;
+        ctx.sat = ctx.sat || d7_q.sat;
         out_res = 1'b1;
         for (int e = 0; e < MAX_ANT; e++) begin
-          out_res_word.w[e].re = word7_q[e].re[15:0];
-          out_res_word.w[e].im = word7_q[e].im[15:0];
+          out_res_word.w[e].re = d7_q.word[e].re[15:0];
+          out_res_word.w[e].im = d7_q.word[e].im[15:0];
         end
       end
       OP_NV: begin
@@ -220,9 +214,8 @@ module tce_solve_result
         out_res_word.status = 1'b1;
         for (int e = 0; e < MAX_LAYERS; e++) begin
           ev = int'(d7_q.exps[e]);
-          if (ctx.cand == 2'(CAND_MRC)) ev = ev + int'(d7_q.s1[e]) + int'(d7_q.ne);
-          s = int'(vlen7_q[e]) - 16;
-          m = rounded[e].re;
+          s  = int'(vlen7_q[e]) - 16;
+          m  = rounded[e].re;
           if (m == (RAW_W'(1) <<< 16)) begin
             m = RAW_W'(1) <<< 15;
             s = s + 1;

@@ -57,7 +57,7 @@ module tce_solve_rsq
   always_ff @(posedge clk) begin
     logic signed [RAW_W-1:0] scaled;
     logic [X_W-1:0] x;
-    scaled = rnd_raw(RAW_W'(pivot_q), amount_of(int'(even_q) - 15));
+    scaled = rnd_fit(RAW_W'(pivot_q), amount_of(int'(even_q) - 15));
     x = (scaled > RAW_W'(X_MAX)) ? X_MAX : X_W'(scaled);
     x_q[1] <= x;
     y_q[1] <= SEED[6'(x>>11)];
