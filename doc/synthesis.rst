@@ -526,19 +526,22 @@ validation, so it needs the top-level runs, and it has not been done.
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
 all) has no figure of the whole unit, so the solver meeting 2,712 ps at the
 slow corner is not shown. Its run is ``make synth SYN_TOP=tce_solve
-SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``, in which syn/merge_copies.tcl
-maps the twelve engine copies as one module. On the unit files of 106b65a
-that run read and merged the design in 6.5 minutes and was killed by the
-kernel after 29.6 minutes in the synthesis script, in an OPT pass at a peak
-of 3.6 GB, while the shared machine had run out of memory (10 MB available
-at a load of 52).
+SYNTH_HIERARCHICAL=0 SYN_CORES=2``, in which syn/merge_copies.tcl maps the
+twelve engine copies as one module. On the unit files of 106b65a that run
+(with ``ABC_AREA=1``) read and merged the design in 6.5 minutes and was killed by the kernel
+after 29.6 minutes in the synthesis script, in an OPT pass at a peak of
+3.6 GB, while the shared machine had run out of memory. On the files of
+2750b2d it read and merged the design in 2 minutes and was stopped after 7
+minutes of the synthesis script, in the OPT pass that follows technology
+mapping, at a peak of 4.8 GB, when the shared machine ran short of memory
+beside a layout run of 10 GB.
 
-An engine is still far larger than the architecture allows, which is about
-the size of its 16 real multipliers twice over (roughly 60,000 cells). The
-table gives the cells that a quick Yosys run of tce_solve_engine alone hands
-to ABC (``synth -top tce_solve_engine -flatten -noabc -noshare`` after
-read_slang of the solver files with ``-DSYNTHESIS``, then ``stat``). This is a
-proxy to compare versions, not a flow figure.
+An engine is larger than the architecture allows, which is about the size
+of its 16 real multipliers twice over (roughly 60,000 cells). The table
+gives the cells that a quick Yosys run of tce_solve_engine alone hands to
+ABC (``synth -top tce_solve_engine -flatten -noabc -noshare`` after
+read_slang of the solver files with ``-DSYNTHESIS``, then ``stat``). This is
+a proxy to compare versions, not a flow figure.
 
 .. list-table::
    :header-rows: 1
@@ -560,18 +563,25 @@ proxy to compare versions, not a flow figure.
      - base values rounded in the round stage, only the read context fields
        carried down the pipeline, thread input loaded and read by word
      - 240,970
+   * - 09c8617
+     - one weight exponent and one An exponent a layer
+     - 241,713
+   * - 2750b2d
+     - the range maxima of the exponents in one network, only the fields
+       read later carried between stages, the thread contexts in a ring,
+       the loaded covariance rounded once at dispatch, leading-one counts
+       by a prefix chain
+     - 177,892
 
-Run alone by the same proxy at bb69b3e, the operand stage held 74,424 cells,
-the mac stage with the multipliers 64,186, the round stage 48,566, the
-result stage 41,430 and the reciprocal square root 13,712. Taken out of a
-copy of the operand stage, its base rounders accounted for 26,314 cells and
-the selection of the thread input by column and row for another 13,707.
-Both were replaced after that, by the rounders of the round stage and by the
-thread words, which took 28,228 cells off the engine. What remains
-around the multipliers is mostly the selection of operands and rounding
-amounts for each operation, the leading-one counts and set maxima of the
-round and result stages, about 21,000 flops of pipeline copies and thread
-state, and the result queue of eight words of 367 bits.
+Run by the same proxy with the hierarchy kept at 2750b2d, the mac stage
+holds 61,435 cells, of which the sixteen 18 by 18 bit products take about
+38,000 (one such product alone is 2,378), the rounding stage 38,327, the
+result stage 26,417, the operand stage 21,856, the reciprocal square root
+13,013, the contexts, turns and write-back 10,732 and the result queue
+5,992. About 18,400 of the cells are flops. What remains above the aim is
+mostly the 32 rounders (about 730 cells each) and 16 leading-one counters of
+the rounding and result stages, the alignment shifters and adders of the
+sums, the pipeline registers and the result queue of eight words.
 
 A run of the engine alone (``make synth SYN_TOP=tce_solve_engine
 SYNTH_HIERARCHICAL=0 ABC_AREA=1`` on the unit files of bb69b3e, which

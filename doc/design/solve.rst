@@ -85,22 +85,38 @@ real-by-complex products) and the noise products. Each engine has one
 reciprocal square root pipeline of six 18 by 18 bit or smaller products,
 one a stage.
 
-An engine pipeline has eight stages: context and memory read, operand
-selection and leading-one count, the maximum of a set, rounding to
-mantissas, the products, the aligned sums, the maximum of the results, and
-the final rounding with the write-back. No stage holds both a multiply and
-an add, and no carry-propagate add is wider than 43 bits (the rounding of a
-loaded diagonal).
+An engine pipeline has eight stages: the turn with its memory reads, operand
+selection with the range maxima of the exponents, the leading-one counts
+and the maximum of a set, rounding to mantissas, the products, the aligned
+sums, the leading-one counts and the maximum of the results, and the final
+rounding with the write-back. No stage holds both a multiply and an add, and
+no carry-propagate add in an engine is wider than 41 bits.
 
-Each component has one rounder in the rounding stage and one in the final
-stage, and each lane has one adder in the sums stage. The rounding stage
-also rounds the covariance or Gram entries of a factor column, and the
-final stage rounds the scaled column and the noise values. The amount of
-every rounder is selected and limited to seven bits in the stage before
-it. The pipeline carries the position of the thread, its flags and the few
-values that the later stages read (pipe_ctx_t). An operation that forms an
-exponent hands back only that value, and the engine writes it on a compare
-of the slot and entry with their own indices.
+Every operation uses the same datapath, with its operands selected ahead of
+it. The operand stage forms the range maxima of the exponents that an
+operation needs (the alignment shifts of the inverses, Z, U and the noise
+sums, and the set exponents of the rows) in one suffix network of 17
+comparators, and passes one value of 40-bit parts an entry to the rounders:
+the column of a factor base, the raw sums, the scaled pivot column or the
+running sums. Each component has one rounder in the rounding stage and one
+in the final stage, and each lane has one multiplier, one alignment shifter
+and one adder in the sums stage. The amount of a rounder is a base of the
+operation less the entry's own part, both selected in the stage before it,
+and is limited to seven bits. Each entry has one leading-one counter in the
+set stage and one in the result stage. Because every amount comes from the
+leading-one counts of the value or of its set, no rounder of an engine
+shifts a value out of its width, so the rounders have no overflow test. The
+pipeline carries the position of the thread, its flags and, from each stage
+to the next, only the fields that later stages read. An operation that
+forms an exponent hands back only that value, and the engine writes it on a
+compare of the entry with its own index.
+
+The eight thread contexts of an engine form a ring that turns once a cycle,
+with the slot in turn at position 0. The context in turn is therefore read
+without a multiplexer, and the next position of its program is written as
+it leaves position 0. The write-back, 7 cycles after the turn, lands at
+position 1, and a reciprocal square root, 10 cycles after it, at position 6.
+Only the start of a thread writes a position given by its slot.
 
 The work of one four-layer MMSE-IRC segment at eight antennas, with its
 three candidates, is given below. A complex multiply-add is counted where the
@@ -140,17 +156,21 @@ The matrix state of the segments in flight is far above 4,096 bits, so it
 is held in RAM wrappers (tce_ram_1r1w) in each engine: the factor columns,
 An, Zn and Vn (RAM A, 256 words of 288 bits), the inverse rows and a second
 copy of An (RAM B, 128 words of 288 bits), the raw sums (two halves of 128
-words of 320 bits) and the thread inputs (128 words of 384 bits). The
+words of 320 bits) and the thread inputs (128 words of 576 bits). The
 weights, candidate status and tags of the segment table are held in RAM
-wrappers too. Only the thread context (position in the program, exponents,
-flags and the loading, shift and noise of its input) and the reciprocal
-square roots are held in flops, each under 4,096 bits an engine.
+wrappers too. Only the thread contexts (position in the program, exponents,
+flags and the noise of the input) and the reciprocal square roots are held
+in flops, each under 4,096 bits an engine.
 
-A slot has 16 words of thread input, of which 12 are used: the covariance
-columns (entries 0 to 7, column j holding the entries j to 7 of the upper
-triangle) and the channel rows of the layers (entries 8 to 11). The front end writes them
-into the engine one word a cycle after it has taken the slot, the MRC
-candidate only the channel rows, and then starts the thread. A pass
+A slot has 16 words of thread input, of which 12 are used: the columns of
+the loaded covariance Rn of the pass (entries 0 to 7, column j holding the
+entries j to 7 of the lower triangle) and the channel rows of the layers
+(entries 8 to 11). The dispatch forms each column of Rn as it loads it, from
+the covariance and the loading of the pass, with one rounder a component
+for all engines, so an engine reads Rn already rounded to the frame and
+limited to 36 bits. It writes the words into the engine one a cycle, through
+a register, after it has taken the slot, the MRC candidate only the channel
+rows, and then starts the thread. A pass
 candidate thus takes one cycle per antenna plus six to start, and the MRC
 candidate six. A turn reads column j for a factor of Rn and row j
 otherwise.
@@ -164,22 +184,26 @@ in the order the segment records arrived.
    * - Module
      - Function
    * - tce_solve
-     - Mode of the segment, segment table, thread dispatch, result bus,
-       selection, emission in order, fallback events, flush and busy
+     - Mode of the segment, segment table, thread dispatch with the rounding
+       of the loaded covariance, result bus, selection, emission in order,
+       fallback events, flush and busy
    * - tce_solve_front
      - Channel normalization, noise floor and the loading and shift of each
        pass
    * - tce_solve_engine
-     - Eight thread contexts, their turns, the memories and the write-back
+     - The ring of eight thread contexts, their turns, the memories and the
+       write-back
    * - tce_solve_prog
      - The program of a candidate: the operation of a turn and the next
        position
    * - tce_solve_alu
      - The engine datapath, a chain of the four modules below
    * - tce_solve_operand
-     - Operand selection and the starting values of the sums
+     - Operand selection, the range maxima of the exponents and the values
+       of the rounders and sums
    * - tce_solve_round
-     - The maximum of a set and the rounding to mantissas
+     - The leading-one counts and maximum of a set, the rounding to
+       mantissas and the base of a factor column
    * - tce_solve_mac
      - The products and the aligned sums
    * - tce_solve_result

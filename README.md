@@ -255,13 +255,19 @@ missed:
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
-  - tce_solve has no figure. Its flat run with the engines mapped once was
-    killed by the kernel at 3.6 GB in the fine script, and its engine alone
-    in ABC, when the shared machine ran out of memory. A solver engine
-    still hands ABC 240,970 cells by the Yosys proxy against an aim of
-    about 60,000, mostly operand and rounding-amount selection per
-    operation, leading-one counts and set maxima, and pipeline copies, and
-    by reading several engine stages chain three to five arithmetic steps.
+  - tce_solve has no figure. Its flat run with the engines mapped once
+    (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2` at
+    2750b2d) was stopped after 7 minutes, in the OPT pass after technology
+    mapping at 4.8 GB, when the shared machine ran short of memory. A
+    solver engine hands ABC 177,892 cells by the Yosys proxy (241,713
+    before the restructure of 2750b2d) against an aim of about 60,000. Its
+    16 multipliers take about 38,000 of them, and most of the rest are the
+    32 rounders and 16 leading-one counters of the rounding and result
+    stages, the alignment shifters and adders of the sums and the pipeline
+    registers. By reading, the sums stage still chains the partial-product
+    add, the alignment, the accumulation and the dot-product tree, and the
+    rounding and result stages chain a subtraction or a leading-one count
+    with a rounder, so a stage is not yet one arithmetic step.
   - tce_ls has no figure yet. With four lanes in its estimation pass it
     failed for lack of memory, flat as it handed the netlist to ABC and
     hierarchically in ABC at about 9.4 GB. The estimation pass now has one
