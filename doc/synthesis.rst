@@ -531,7 +531,7 @@ twelve engine copies as one module. On the unit files of 106b65a that run
 (with ``ABC_AREA=1``) read and merged the design in 6.5 minutes and was killed by the kernel
 after 29.6 minutes in the synthesis script, in an OPT pass at a peak of
 3.6 GB, while the shared machine had run out of memory. On the files of
-2750b2d it read and merged the design in 2 minutes and was stopped after 7
+ee836f4 it read and merged the design in 2 minutes and was stopped after 7
 minutes of the synthesis script, in the OPT pass that follows technology
 mapping, at a peak of 4.8 GB, when the shared machine ran short of memory
 beside a layout run of 10 GB.
@@ -566,14 +566,14 @@ a proxy to compare versions, not a flow figure.
    * - 09c8617
      - one weight exponent and one An exponent a layer
      - 241,713
-   * - 2750b2d
+   * - ee836f4
      - the range maxima of the exponents in one network, only the fields
        read later carried between stages, the thread contexts in a ring,
        the loaded covariance rounded once at dispatch, leading-one counts
        by a prefix chain
      - 177,892
 
-Run by the same proxy with the hierarchy kept at 2750b2d, the mac stage
+Run by the same proxy with the hierarchy kept at ee836f4, the mac stage
 holds 61,435 cells, of which the sixteen 18 by 18 bit products take about
 38,000 (one such product alone is 2,378), the rounding stage 38,327, the
 result stage 26,417, the operand stage 21,856, the reciprocal square root

@@ -257,10 +257,10 @@ missed:
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
   - tce_solve has no figure. Its flat run with the engines mapped once
     (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2` at
-    2750b2d) was stopped after 7 minutes, in the OPT pass after technology
+    ee836f4) was stopped after 7 minutes, in the OPT pass after technology
     mapping at 4.8 GB, when the shared machine ran short of memory. A
     solver engine hands ABC 177,892 cells by the Yosys proxy (241,713
-    before the restructure of 2750b2d) against an aim of about 60,000. Its
+    before the restructure of ee836f4) against an aim of about 60,000. Its
     16 multipliers take about 38,000 of them, and most of the rest are the
     32 rounders and 16 leading-one counters of the rounding and result
     stages, the alignment shifters and adders of the sums and the pipeline
