@@ -98,16 +98,19 @@ module tce_fifo #(
     // kept full ahead of the consumer to sustain one pop a cycle.
     localparam int unsigned STAGE_DEPTH = 2;
 
-    logic [COUNT_W-1:0] ram_count_q;
-    logic [        1:0] stage_count_q;
-    logic               rd_pending_q;
-    logic [        1:0] stage_claimed;
-    logic               rd_en;
-    logic [  WIDTH-1:0] rd_data;
-    T                   stage_q       [STAGE_DEPTH];
+    logic [    COUNT_W-1:0]            ram_count_q;
+    logic [            1:0]            stage_count_q;
+    logic                              rd_pending_q;
+    logic [            1:0]            stage_claimed;
+    logic                              rd_en;
+    logic [      WIDTH-1:0]            rd_data;
+
+    // Keep the stage packed. Yosys infers a memory from an unpacked stage, and
+    // a stage of a wide type then fails the 4,096-bit memory check.
+    logic [STAGE_DEPTH-1:0][WIDTH-1:0] stage_q;
 
     assign out_valid = !flush && (stage_count_q != '0);
-    assign out_data = stage_q[0];
+    assign out_data = T'(stage_q[0]);
 
     // Prefetch into the output stage
     assign stage_claimed = stage_count_q + 2'(rd_pending_q) - 2'(pop);
@@ -151,9 +154,9 @@ module tce_fifo #(
       end
       if (rd_pending_q) begin
         if (stage_count_q - 2'(pop) == 2'd0) begin
-          stage_q[0] <= T'(rd_data);
+          stage_q[0] <= rd_data;
         end else begin
-          stage_q[1] <= T'(rd_data);
+          stage_q[1] <= rd_data;
         end
       end
     end

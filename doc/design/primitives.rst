@@ -63,7 +63,9 @@ The storage is chosen from the size of the array. Up to 4,096 bits
 output in the next cycle. Above that it is a tce_ram_1r1w with a two-entry
 output stage that is kept filled ahead of the consumer. The output then shows
 a pushed entry three cycles after the push, and still sustains one pop a cycle.
-count includes the entries in flight to the output stage.
+count includes the entries in flight to the output stage. The output stage is
+a packed array of flops, so that synthesis does not infer a memory from it
+for any width of T.
 
 tce_skid
 --------
