@@ -142,13 +142,12 @@ module tce_stats
   logic                    cov_re_valid;
   logic                    cov_re_first;
   logic                    cov_re_last;
-  logic                    cov_re_free;
-  logic signed [RES_W-1:0] cov_re_real  [MAX_ANT];
-  logic signed [RES_W-1:0] cov_re_imag  [MAX_ANT];
+  logic                    cov_re_counted;
+  logic signed [RES_W-1:0] cov_re_real    [MAX_ANT];
+  logic signed [RES_W-1:0] cov_re_imag    [MAX_ANT];
   logic                    resid_valid;
   logic                    resid_ready;
   logic                    cov_done;
-  logic                    cov_in_ready;
 
   tce_stats_resid #(
       .CFG  (CFG),
@@ -184,7 +183,7 @@ module tce_stats
       .cov_re_valid   (cov_re_valid),
       .cov_re_first   (cov_re_first),
       .cov_re_last    (cov_re_last),
-      .cov_re_free    (cov_re_free),
+      .cov_re_counted (cov_re_counted),
       .cov_re_real    (cov_re_real),
       .cov_re_imag    (cov_re_imag),
       .sat_event      (resid_sat),
@@ -193,7 +192,7 @@ module tce_stats
 
   // A result is queued once its covariance is done
   assign res_in_valid = resid_valid && cov_done;
-  assign resid_ready  = res_in_ready && cov_done && cov_in_ready;
+  assign resid_ready  = res_in_ready && cov_done;
 
   // Restart the slot sums on the first pass of a segment that runs in the job
   logic seg_seen;
@@ -226,28 +225,106 @@ module tce_stats
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Covariance and the result queue
+  // --------------------------------------------------------------------------
   logic    res_out_valid;
   logic    res_out_ready;
   result_t res_out;
   logic    res_stale;
   logic    res_pop;
   logic [$clog2(RESULT_DEPTH+1)-1:0] res_count;
+  cov_rec_t cov_out;
 
-  tce_fifo #(
-      .T    (result_t),
-      .DEPTH(RESULT_DEPTH)
-  ) u_results (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (res_in_valid),
-      .in_ready (res_in_ready),
-      .in_data  (res_in),
-      .out_valid(res_out_valid),
-      .out_ready(res_out_ready),
-      .out_data (res_out),
-      .count    (res_count)
-  );
+  if (CFG.en_irc) begin : g_cov
+    typedef struct packed {
+      result_t  result;
+      cov_rec_t cov;
+    } queued_t;
+
+    cov_rec_t cov_in;
+    queued_t  queue_in;
+    queued_t  queue_out;
+
+    tce_stats_cov #(
+        .CFG  (CFG),
+        .RES_W(RES_W)
+    ) u_cov (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .ctx_flush     (ctx_flush),
+        .re_valid      (cov_re_valid),
+        .re_first      (cov_re_first),
+        .re_last       (cov_re_last),
+        .re_counted    (cov_re_counted),
+        .re_real       (cov_re_real),
+        .re_imag       (cov_re_imag),
+        .close_valid   (res_open),
+        .close_take    (resid_valid && resid_ready),
+        .close_ctx     (res_in.ctx),
+        .close_seg     (res_in.seg),
+        .close_first   (res_in.first),
+        .close_port_res(res_in.port_res),
+        .close_free_res(res_in.free_res),
+        .close_present (res_in.present),
+        .close_done    (cov_done),
+        .cov           (cov_in.cov),
+        .cov_exp       (cov_in.cov_exp)
+    );
+
+    // Queue each result with its covariance
+    assign queue_in.result = res_in;
+    assign queue_in.cov    = cov_in;
+
+    tce_fifo #(
+        .T    (queued_t),
+        .DEPTH(RESULT_DEPTH)
+    ) u_results (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (res_in_valid),
+        .in_ready (res_in_ready),
+        .in_data  (queue_in),
+        .out_valid(res_out_valid),
+        .out_ready(res_out_ready),
+        .out_data (queue_out),
+        .count    (res_count)
+    );
+
+    assign res_out = queue_out.result;
+    assign cov_out = queue_out.cov;
+  end else begin : g_no_cov
+    // Without the covariance its residual taps are left open
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_cov;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      unused_cov = res_open ^ cov_re_valid ^ cov_re_first ^ cov_re_last ^ cov_re_counted;
+      for (int a = 0; a < MAX_ANT; a++)
+      unused_cov = unused_cov ^ (^cov_re_real[a]) ^ (^cov_re_imag[a]);
+    end
+    assign cov_done = 1'b1;
+
+    tce_fifo #(
+        .T    (result_t),
+        .DEPTH(RESULT_DEPTH)
+    ) u_results (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (res_in_valid),
+        .in_ready (res_in_ready),
+        .in_data  (res_in),
+        .out_valid(res_out_valid),
+        .out_ready(res_out_ready),
+        .out_data (res_out),
+        .count    (res_count)
+    );
+
+    assign cov_out = '0;
+  end
 
   assign res_stale     = res_out_valid && (res_out.gen != gen_q[res_out.ctx]);
   assign res_out_ready = res_stale || res_pop;
@@ -265,81 +342,6 @@ module tce_stats
             ($clog2(RESULT_DEPTH + 1))'(res_out_valid && res_out_ready && res_out.ctx == ctx_t'(c));
       end
     end
-  end
-
-  // --------------------------------------------------------------------------
-  // Covariance, queued beside the results
-  // --------------------------------------------------------------------------
-  cov_rec_t cov_out;
-
-  if (CFG.en_irc) begin : g_cov
-    logic     [$clog2(RESULT_DEPTH+1)-1:0] cov_count;
-    logic                                  cov_out_valid;
-    cov_rec_t                              cov_in;
-
-    tce_stats_cov #(
-        .CFG  (CFG),
-        .RES_W(RES_W)
-    ) u_cov (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .ctx_flush     (ctx_flush),
-        .re_valid      (cov_re_valid),
-        .re_first      (cov_re_first),
-        .re_last       (cov_re_last),
-        .re_free       (cov_re_free),
-        .re_real       (cov_re_real),
-        .re_imag       (cov_re_imag),
-        .close_valid   (res_open),
-        .close_take    (resid_valid && resid_ready),
-        .close_ctx     (res_in.ctx),
-        .close_seg     (res_in.seg),
-        .close_first   (res_in.first),
-        .close_port_res(res_in.port_res),
-        .close_free_res(res_in.free_res),
-        .close_present (res_in.present),
-        .close_done    (cov_done),
-        .cov           (cov_in.cov),
-        .cov_exp       (cov_in.cov_exp)
-    );
-
-    tce_fifo #(
-        .T    (cov_rec_t),
-        .DEPTH(RESULT_DEPTH)
-    ) u_cov_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (res_in_valid && res_in_ready),
-        .in_ready (cov_in_ready),
-        .in_data  (cov_in),
-        .out_valid(cov_out_valid),
-        .out_ready(res_out_valid && res_out_ready),
-        .out_data (cov_out),
-        .count    (cov_count)
-    );
-
-`ifndef SYNTHESIS
-    cov_in_step_a :
-    assert property (@(posedge clk) disable iff (!rst_n) cov_out_valid == res_out_valid);
-
-    cov_count_a :
-    assert property (@(posedge clk) disable iff (!rst_n) cov_count == res_count);
-`endif
-  end else begin : g_no_cov
-    // Without the covariance its residual taps are left open
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_cov;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    always_comb begin
-      unused_cov = res_open ^ cov_re_valid ^ cov_re_first ^ cov_re_last ^ cov_re_free;
-      for (int a = 0; a < MAX_ANT; a++)
-      unused_cov = unused_cov ^ (^cov_re_real[a]) ^ (^cov_re_imag[a]);
-    end
-    assign cov_done = 1'b1;
-    assign cov_in_ready = 1'b1;
-    assign cov_out = '0;
   end
 
   // --------------------------------------------------------------------------
@@ -447,8 +449,6 @@ module tce_stats
   // Queue finished records ahead of the solver, so that its 64 cycles a
   // segment do not hold the channel window and, through it, the estimates.
   // Records of a flushed context are dropped at the head by their generation.
-  // The covariance goes through a queue of its own beside the rest, to keep
-  // the output stage of each queue under the 4,096-bit memory limit.
   typedef struct packed {
     gen_t                                  gen;
     ctx_t                                  ctx;
@@ -468,17 +468,13 @@ module tce_stats
   rec_main_t                                                          rec_in;
   cov_rec_t                                                           rec_cov_in;
   logic                                                               rec_head_valid;
-  logic                                                               rec_cov_valid;
   rec_main_t                                                          rec_head;
   cov_rec_t                                                           rec_cov_head;
-  logic                                                               rec_main_ready;
-  logic                                                               rec_cov_ready;
   logic                                                               rec_stale;
   logic      [$clog2(RECORD_DEPTH+1)-1:0]                             rec_count;
-  logic      [$clog2(RECORD_DEPTH+1)-1:0]                             rec_cov_count;
   logic      [               NUM_CTX-1:0][$clog2(RECORD_DEPTH+1)-1:0] rec_queued_q;
 
-  // Split the record between the two queues
+  // Tag the record with the generation of its context
   assign rec_in.gen         = gen_q[fin_rec.ctx];
   assign rec_in.ctx         = fin_rec.ctx;
   assign rec_in.pidx        = fin_rec.pidx;
@@ -494,53 +490,64 @@ module tce_stats
   assign rec_in.last        = fin_rec.last;
   assign rec_cov_in.cov     = fin_rec.cov;
   assign rec_cov_in.cov_exp = fin_rec.cov_exp;
-  assign fin_rec_ready      = rec_main_ready && rec_cov_ready;
-
-  tce_fifo #(
-      .T    (rec_main_t),
-      .DEPTH(RECORD_DEPTH)
-  ) u_records (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (fin_rec_valid && fin_rec_ready),
-      .in_ready (rec_main_ready),
-      .in_data  (rec_in),
-      .out_valid(rec_head_valid),
-      .out_ready(rec_stale || seg_rec_ready),
-      .out_data (rec_head),
-      .count    (rec_count)
-  );
 
   if (CFG.en_irc) begin : g_record_cov
+    typedef struct packed {
+      rec_main_t main;
+      cov_rec_t  cov;
+    } record_t;
+
+    record_t record_in;
+    record_t record_head;
+
+    assign record_in.main = rec_in;
+    assign record_in.cov  = rec_cov_in;
+
     tce_fifo #(
-        .T    (cov_rec_t),
+        .T    (record_t),
         .DEPTH(RECORD_DEPTH)
-    ) u_record_cov (
+    ) u_records (
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (1'b0),
-        .in_valid (fin_rec_valid && fin_rec_ready),
-        .in_ready (rec_cov_ready),
-        .in_data  (rec_cov_in),
-        .out_valid(rec_cov_valid),
-        .out_ready(rec_head_valid && (rec_stale || seg_rec_ready)),
-        .out_data (rec_cov_head),
-        .count    (rec_cov_count)
+        .in_valid (fin_rec_valid),
+        .in_ready (fin_rec_ready),
+        .in_data  (record_in),
+        .out_valid(rec_head_valid),
+        .out_ready(rec_stale || seg_rec_ready),
+        .out_data (record_head),
+        .count    (rec_count)
     );
+
+    assign rec_head     = record_head.main;
+    assign rec_cov_head = record_head.cov;
   end else begin : g_no_record_cov
     // Without the covariance the record carries zeros there
     /* verilator lint_off UNUSEDSIGNAL */
     cov_rec_t unused_cov_in;
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_cov_in = rec_cov_in;
-    assign rec_cov_ready = 1'b1;
-    assign rec_cov_valid = rec_head_valid;
-    assign rec_cov_head  = '0;
-    assign rec_cov_count = rec_count;
+
+    tce_fifo #(
+        .T    (rec_main_t),
+        .DEPTH(RECORD_DEPTH)
+    ) u_records (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (fin_rec_valid),
+        .in_ready (fin_rec_ready),
+        .in_data  (rec_in),
+        .out_valid(rec_head_valid),
+        .out_ready(rec_stale || seg_rec_ready),
+        .out_data (rec_head),
+        .count    (rec_count)
+    );
+
+    assign rec_cov_head = '0;
   end
 
-  // Join the two heads
+  // Present the head
   assign seg_rec.ctx = rec_head.ctx;
   assign seg_rec.pidx = rec_head.pidx;
   assign seg_rec.sym = rec_head.sym;
@@ -614,12 +621,6 @@ module tce_stats
 
   records_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rec_count) <= RECORD_DEPTH);
-
-  record_cov_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_cov_valid == rec_head_valid);
-
-  record_cov_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_cov_count == rec_count);
 
   results_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(res_count) <= RESULT_DEPTH);

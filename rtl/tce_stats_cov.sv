@@ -13,9 +13,9 @@ module tce_stats_cov
     input logic                    re_valid,
     input logic                    re_first,
     input logic                    re_last,
-    input logic                    re_free,
-    input logic signed [RES_W-1:0] re_real [MAX_ANT],
-    input logic signed [RES_W-1:0] re_imag [MAX_ANT],
+    input logic                    re_counted,
+    input logic signed [RES_W-1:0] re_real   [MAX_ANT],
+    input logic signed [RES_W-1:0] re_imag   [MAX_ANT],
 
     // Segment close, held from the end of the walk until taken
     input  logic                      close_valid,
@@ -33,18 +33,23 @@ module tce_stats_cov
 
   localparam int unsigned NUM_ANT = CFG.num_antennas;
   localparam int unsigned ENTRIES = 36;
+  localparam int unsigned NUM_DIAG = 8;
   localparam int unsigned ACC_W = 48;
-  localparam int unsigned PROD_W = 2 * RES_W + 1;
+  localparam int unsigned HIGH_W = 2 * (RES_W - 2) + 1;
+  localparam int unsigned LOW_W = RES_W + 5;
   localparam int unsigned D_W = 7;
   localparam int unsigned R_W = 23;
   localparam int unsigned Q_W = ACC_W + R_W + 1;
   localparam int unsigned LANE_ENTRIES = 4;
   localparam int unsigned SCALE_STEPS = ENTRIES / LANE_ENTRIES;
-  localparam int unsigned WORD_W = 2 * ENTRIES * ACC_W + D_W;
+  localparam int unsigned STORED = 2 * ENTRIES - NUM_DIAG;
+  localparam int unsigned WORD_W = STORED * ACC_W + D_W;
 
   typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
   typedef acc_t [ENTRIES-1:0][1:0] cov_acc_t;
+  typedef acc_t [STORED-1:0] stored_t;
 
   // Entry k holds R(i, j) for i <= j
   typedef struct packed {
@@ -93,16 +98,35 @@ module tce_stats_cov
     return len;
   endfunction
 
+  // Split a 20-bit residual into its top 18 bits and its two low bits, so that
+  // no product between two registers is wider than 18 by 18 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [RES_W-3:0] top(input logic signed [RES_W-1:0] value);
+    return value[RES_W-1:2];
+  endfunction
+
+  function automatic logic signed [2:0] tail(input logic signed [RES_W-1:0] value);
+    return $signed({1'b0, value[1:0]});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Low part of a product, (xh yl + xl yh) 4 + xl yl
+  function automatic low_t low_part(input logic signed [RES_W-1:0] x,
+                                    input logic signed [RES_W-1:0] y);
+    return (LOW_W'(top(x) * tail(y)) + LOW_W'(tail(x) * top(y))) * 4 + LOW_W'(tail(x) * tail(y));
+  endfunction
+
   // --------------------------------------------------------------------------
   // Products of every antenna pair
   // --------------------------------------------------------------------------
   logic prod_valid_q;
   logic prod_first_q;
   logic prod_last_q;
-  logic prod_free_q;
+  logic prod_counted_q;
   // Keep the products packed, so synthesis maps them to registers and never
-  // infers a memory from the unrolled writes
-  prod_t [ENTRIES-1:0][1:0] prod_q;
+  // infers a memory from the unrolled writes. A product is high 16 + low.
+  high_t [ENTRIES-1:0][1:0] high_q;
+  low_t [ENTRIES-1:0][1:0] low_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < ENTRIES; k++) begin
@@ -114,19 +138,26 @@ module tce_stats_cov
       ai = re_imag[PAIRS[k].i];
       br = re_real[PAIRS[k].j];
       bi = re_imag[PAIRS[k].j];
-      prod_q[k][0] <= PROD_W'(ar * br) + PROD_W'(ai * bi);
-      prod_q[k][1] <= PROD_W'(ai * br) - PROD_W'(ar * bi);
+      high_q[k][0] <= HIGH_W'(top(ar) * top(br)) + HIGH_W'(top(ai) * top(bi));
+      low_q[k][0]  <= low_part(ar, br) + low_part(ai, bi);
+      // The diagonal has no imaginary part
+      if (PAIRS[k].i == PAIRS[k].j) begin
+        high_q[k][1] <= '0;
+        low_q[k][1]  <= '0;
+      end else begin
+        high_q[k][1] <= HIGH_W'(top(ai) * top(br)) - HIGH_W'(top(ar) * top(bi));
+        low_q[k][1]  <= low_part(ai, br) - low_part(ar, bi);
+      end
     end
-    prod_free_q  <= re_free;
-    prod_first_q <= re_first;
-    prod_last_q  <= re_last;
+    prod_counted_q <= re_counted;
+    prod_first_q   <= re_first;
+    prod_last_q    <= re_last;
   end
 
   // --------------------------------------------------------------------------
-  // Segment sums, port REs and free REs apart, restarted by the first RE
+  // Segment sums, restarted by the first RE
   // --------------------------------------------------------------------------
-  cov_acc_t port_sum_q;
-  cov_acc_t free_sum_q;
+  cov_acc_t sum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,17 +169,16 @@ module tce_stats_cov
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_sum_q <= '0;
-      free_sum_q <= '0;
+      sum_q <= '0;
     end else if (prod_valid_q) begin
       for (int k = 0; k < ENTRIES; k++) begin
         for (int c = 0; c < 2; c++) begin
-          acc_t port_base;
-          acc_t free_base;
-          port_base = prod_first_q ? '0 : port_sum_q[k][c];
-          free_base = prod_first_q ? '0 : free_sum_q[k][c];
-          free_sum_q[k][c] <= free_base + (prod_free_q ? ACC_W'(prod_q[k][c]) : '0);
-          port_sum_q[k][c] <= port_base + (prod_free_q ? '0 : ACC_W'(prod_q[k][c]));
+          acc_t base;
+          acc_t term;
+          base = prod_first_q ? '0 : sum_q[k][c];
+          term = (ACC_W'(high_q[k][c]) <<< 4) + ACC_W'(low_q[k][c]);
+          if ((c == 1) && (PAIRS[k].i == PAIRS[k].j)) sum_q[k][c] <= '0;
+          else sum_q[k][c] <= base + (prod_counted_q ? term : '0);
         end
       end
     end
@@ -162,13 +192,13 @@ module tce_stats_cov
     C_ADD,
     C_SHIFT,
     C_SCALE,
+    C_SUM,
     C_ROUND,
     C_DONE
   } cov_state_e;
 
   cov_state_e              state_q;
   logic                    first_q;
-  logic                    use_port_q;
   logic                    present_q;
   logic       [   D_W-1:0] pass_dof_q;
   logic       [WORD_W-1:0] rd_word;
@@ -209,10 +239,9 @@ module tce_stats_cov
       logic [5:0] layers;
       lanes_total = 6'(close_port_res);
       layers      = 6'($countones(close_present));
-      addr_q     <= {close_ctx, close_seg};
-      first_q    <= close_first;
-      present_q  <= close_present != '0;
-      use_port_q <= lanes_total > layers;
+      addr_q    <= {close_ctx, close_seg};
+      first_q   <= close_first;
+      present_q <= close_present != '0;
       if (lanes_total > layers) begin
         pass_dof_q <= D_W'(lanes_total) - D_W'(layers) + D_W'(close_free_res);
       end else begin
@@ -223,17 +252,49 @@ module tce_stats_cov
 
   // Add the pass to the slot sums
   assign wr_en   = (state_q == C_ADD) && present_q;
-  assign wr_word = {total_q, dof_q};
+  assign wr_word = {pack_sums(total_q), dof_q};
+
+  // The RAM word leaves out the imaginary parts of the diagonal
+  function automatic stored_t pack_sums(input cov_acc_t sums);
+    stored_t packed_value;
+    int n;
+    n = 0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if ((c == 0) || (PAIRS[k].i != PAIRS[k].j)) begin
+          packed_value[n] = sums[k][c];
+          n++;
+        end
+      end
+    end
+    return packed_value;
+  endfunction
+
+  function automatic cov_acc_t unpack_sums(input stored_t packed_value);
+    cov_acc_t sums;
+    int n;
+    n = 0;
+    sums = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if ((c == 0) || (PAIRS[k].i != PAIRS[k].j)) begin
+          sums[k][c] = packed_value[n];
+          n++;
+        end
+      end
+    end
+    return sums;
+  endfunction
 
   always_comb begin
     cov_acc_t old_sum;
+    stored_t old_stored;
     logic [D_W-1:0] old_dof;
-    {old_sum, old_dof} = rd_word;
+    {old_stored, old_dof} = rd_word;
+    old_sum = unpack_sums(old_stored);
     for (int k = 0; k < ENTRIES; k++) begin
       for (int c = 0; c < 2; c++) begin
-        acc_t pass_sum;
-        pass_sum = free_sum_q[k][c] + (use_port_q ? port_sum_q[k][c] : '0);
-        total_q[k][c] = first_q ? pass_sum : pass_sum + old_sum[k][c];
+        total_q[k][c] = first_q ? sum_q[k][c] : sum_q[k][c] + old_sum[k][c];
       end
     end
     dof_q = first_q ? pass_dof_q : pass_dof_q + old_dof;
@@ -279,35 +340,78 @@ module tce_stats_cov
     end
   end
 
-  // Scale four entries a cycle, products then rounding
-  logic                  scale_valid_q;
-  logic        [    3:0] scale_step_q;
-  logic signed [Q_W-1:0] scale_q       [LANE_ENTRIES][2];
+  // Scale four entries a cycle: partial products, their sum, then rounding.
+  // A sum is split into three 16-bit parts and the reciprocal into two, so
+  // that every product between two registers fits 18 by 18 bits.
+  localparam int unsigned PARTS = 6;
 
+  typedef logic signed [30:0] part_t;
+  typedef logic signed [Q_W-1:0] q_t;
+
+  logic                                     part_valid_q;
+  logic  [             3:0]                 part_step_q;
+  part_t [LANE_ENTRIES-1:0][1:0][PARTS-1:0] part_q;
+  logic                                     scaled_valid_q;
+  logic  [             3:0]                 scaled_step_q;
+  q_t    [LANE_ENTRIES-1:0][1:0]            scaled_q;
+
+  always_ff @(posedge clk) begin
+    logic signed [11:0] recip_high;
+    logic signed [12:0] recip_low;
+    recip_high = $signed({1'b0, recip[22:12]});
+    recip_low  = $signed({1'b0, recip[11:0]});
+    for (int e = 0; e < LANE_ENTRIES; e++) begin
+      for (int c = 0; c < 2; c++) begin
+        acc_t               value;
+        logic signed [15:0] value_high;
+        logic signed [16:0] value_mid;
+        logic signed [16:0] value_low;
+        value      = keep_q[int'(step_q)*LANE_ENTRIES+e][c];
+        value_high = value[47:32];
+        value_mid  = $signed({1'b0, value[31:16]});
+        value_low  = $signed({1'b0, value[15:0]});
+        part_q[e][c][0] <= part_t'(value_high * recip_high);
+        part_q[e][c][1] <= part_t'(value_high * recip_low);
+        part_q[e][c][2] <= part_t'(value_mid * recip_high);
+        part_q[e][c][3] <= part_t'(value_mid * recip_low);
+        part_q[e][c][4] <= part_t'(value_low * recip_high);
+        part_q[e][c][5] <= part_t'(value_low * recip_low);
+      end
+    end
+    part_step_q <= step_q;
+  end
+
+  // Add the partial products
   always_ff @(posedge clk) begin
     for (int e = 0; e < LANE_ENTRIES; e++) begin
       for (int c = 0; c < 2; c++) begin
-        scale_q[e][c] <= Q_W'(keep_q[int'(step_q)*LANE_ENTRIES+e][c]) * $signed({1'b0, recip});
+        scaled_q[e][c] <= (Q_W'(part_q[e][c][0]) <<< 44) + (Q_W'(part_q[e][c][1]) <<< 32)
+                        + (Q_W'(part_q[e][c][2]) <<< 28) + (Q_W'(part_q[e][c][3]) <<< 16)
+                        + (Q_W'(part_q[e][c][4]) <<< 12) + Q_W'(part_q[e][c][5]);
       end
     end
-    scale_step_q <= step_q;
+    scaled_step_q <= part_step_q;
   end
 
+  // Round each lane and write its entry on a compare with the entry index
   always_ff @(posedge clk) begin
-    if (scale_valid_q) begin
-      for (int e = 0; e < LANE_ENTRIES; e++) begin
-        int k;
-        k = int'(scale_step_q) * LANE_ENTRIES + e;
-        for (int c = 0; c < 2; c++) begin
-          // The block exponent leaves only sign bits above bit 23
-          /* verilator lint_off UNUSEDSIGNAL */
-          logic signed [Q_W-1:0] r;
-          /* verilator lint_on UNUSEDSIGNAL */
-          r = (shift_q == '0) ? scale_q[e][c]
-            : ((scale_q[e][c] + (Q_W'(1) <<< (shift_q - 6'd1))) >>> shift_q);
-          if (int'(PAIRS[k].j) >= NUM_ANT) r = '0;
-          if (c == 0) cov[k].re <= r[23:0];
-          else cov[k].im <= r[23:0];
+    if (scaled_valid_q) begin
+      for (int k = 0; k < ENTRIES; k++) begin
+        if (int'(scaled_step_q) == k / LANE_ENTRIES) begin
+          for (int c = 0; c < 2; c++) begin
+            // The block exponent leaves only sign bits above bit 23
+            /* verilator lint_off UNUSEDSIGNAL */
+            logic signed [Q_W-1:0] shifted;
+            /* verilator lint_on UNUSEDSIGNAL */
+            logic                  round_bit;
+            logic        [   23:0] r;
+            shifted   = scaled_q[k%LANE_ENTRIES][c] >>> shift_q;
+            round_bit = (shift_q != '0) && scaled_q[k%LANE_ENTRIES][c][7'(shift_q)-7'd1];
+            r         = shifted[23:0] + 24'(round_bit);
+            if (int'(PAIRS[k].j) >= NUM_ANT) r = '0;
+            if (c == 0) cov[k].re <= r;
+            else cov[k].im <= r;
+          end
         end
       end
     end
@@ -317,9 +421,11 @@ module tce_stats_cov
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_valid_q <= 1'b0;
+      part_valid_q   <= 1'b0;
+      scaled_valid_q <= 1'b0;
     end else begin
-      scale_valid_q <= state_q == C_SCALE;
+      part_valid_q   <= state_q == C_SCALE;
+      scaled_valid_q <= part_valid_q;
     end
   end
 
@@ -341,8 +447,9 @@ module tce_stats_cov
         end
         C_SCALE: begin
           step_q <= step_q + 4'd1;
-          if (step_q == 4'(SCALE_STEPS - 1)) state_q <= C_ROUND;
+          if (step_q == 4'(SCALE_STEPS - 1)) state_q <= C_SUM;
         end
+        C_SUM:   state_q <= C_ROUND;
         C_ROUND: state_q <= C_DONE;
         C_DONE:  state_q <= C_DONE;
         default: state_q <= C_IDLE;

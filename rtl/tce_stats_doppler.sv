@@ -340,12 +340,19 @@ module tce_stats_doppler
   assign s3_live  = s3_valid_q && !ctx_flush[s3_ctx_q];
   assign acc_base = ctx_flush[acc_ctx_q] ? '0 : acc_q;
 
+  // Owners belong to different users, so each adds to the sums of its own
+  // user alone, read through one multiplexer and written on a user compare
+  user_sums_t [MAX_LAYERS-1:0] layer_next;
+
   always_comb begin
-    acc_next = acc_base;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      if (s3_owner_q[l]) begin
-        acc_next[s3_user_q[l]] =
-            add_layer(acc_next[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
+      layer_next[l] =
+          add_layer(acc_base[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
+    end
+    for (int u = 0; u < MAX_USERS; u++) begin
+      acc_next[u] = acc_base[u];
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        if (s3_owner_q[l] && (s3_user_q[l] == user_t'(u))) acc_next[u] = layer_next[l];
       end
     end
   end
@@ -516,6 +523,15 @@ module tce_stats_doppler
 
 `ifndef SYNTHESIS
   // Assertions
+  owners_distinct_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid_q |-> !(s3_owner_q[0] && s3_owner_q[1] && s3_user_q[0] == s3_user_q[1])
+      && !(s3_owner_q[0] && s3_owner_q[2] && s3_user_q[0] == s3_user_q[2])
+      && !(s3_owner_q[0] && s3_owner_q[3] && s3_user_q[0] == s3_user_q[3])
+      && !(s3_owner_q[1] && s3_owner_q[2] && s3_user_q[1] == s3_user_q[2])
+      && !(s3_owner_q[1] && s3_owner_q[3] && s3_user_q[1] == s3_user_q[3])
+      && !(s3_owner_q[2] && s3_owner_q[3] && s3_user_q[2] == s3_user_q[3]));
+
   drain_not_overrun_a :
   assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> !(s3_valid_q && s3_last_q));
 `endif

@@ -56,7 +56,6 @@ module tce_stats_finish
   localparam int unsigned X_W = 46;
   localparam int unsigned E_W = 48;
   localparam int unsigned D_W = 8;
-  localparam logic [22:0] RECIP_THREE = 23'd5592405;
 
   typedef logic signed [M8_W-1:0] m8_t;
 
@@ -64,18 +63,20 @@ module tce_stats_finish
   // --------------------------------------------------------------------------
   // Head selection
   // --------------------------------------------------------------------------
-  typedef enum logic [3:0] {
+  typedef enum logic [1:0] {
     F_IDLE,
-    F_READ,
-    F_LAYER,
-    F_TERMS,
-    F_PRODUCTS,
-    F_SUM,
-    F_NORM,
+    F_RUN,
     F_BUILD,
-    F_EMIT,
     F_LAST
   } f_state_e;
+
+  // Steps of F_RUN: the four channel words are read from step 0, the noise
+  // lane takes its terms from TERM_STEP, the mean scaling runs from H_STEP,
+  // and the noise is ready after RUN_STEPS
+  localparam int unsigned TERM_STEP = 3;
+  localparam int unsigned RELEASE_STEP = 6;
+  localparam int unsigned H_STEP = 9;
+  localparam int unsigned RUN_STEPS = 17;
 
   f_state_e state_q;
   logic     cur_flush;
@@ -179,7 +180,7 @@ module tce_stats_finish
   logic       [       D_W-1:0] pass_dof_q;
   logic       [       E_W-1:0] energy_acc_q;
   logic       [       D_W-1:0] dof_acc_q;
-  logic       [           2:0] step_q;
+  logic       [           4:0] step_q;
   logic                        cur_headless_q;
 
   assign cur_flush = (state_q != F_IDLE) && ctx_flush[cur_ctx_q];
@@ -223,7 +224,7 @@ module tce_stats_finish
   end
 
   // Add the pass to the slot sums
-  assign acc_wr_en   = (state_q == F_READ) && (step_q == 3'd0) && !cur_flush;
+  assign acc_wr_en   = (state_q == F_RUN) && (step_q == '0) && !cur_flush;
   assign acc_wr_data = {energy_acc_q, dof_acc_q};
 
   always_comb begin
@@ -251,109 +252,234 @@ module tce_stats_finish
   end
 
   // --------------------------------------------------------------------------
-  // Per-layer mean and spread
+  // Per-layer mean and spread, one channel word a cycle
   // --------------------------------------------------------------------------
-  assign fin_rd_en    = (state_q == F_READ);
+  // The mean takes S1 times 5592405 (0x555555) as 5, 0x111 and 0x1001 in
+  // shifts and adds, and each square is formed from 11- and 10-bit halves, so
+  // that no product between two registers is wider than 18 by 18 bits.
+  localparam int unsigned FIVE_W = S1_W + 3;
+  localparam int unsigned P_W = S1_W + 12;
+  localparam int unsigned W_W = S1_W + 24;
+  localparam int unsigned SQ_W = 2 * S1_W + 1;
+
+  typedef logic signed [FIVE_W-1:0] five_t;
+  typedef logic signed [P_W-1:0] p_t;
+  typedef logic signed [W_W-1:0] w_t;
+  typedef logic signed [21:0] half_t;
+
+  assign fin_rd_en    = (state_q == F_RUN) && (step_q < 5'(MAX_LAYERS));
   assign fin_rd_layer = step_q[1:0];
 
-  logic                                      lay_valid_q;
-  logic        [           1:0]              lay_layer_q;
-  logic signed [          44:0]              lay_mean_re_q[MAX_ANT];
-  logic signed [          44:0]              lay_mean_im_q[MAX_ANT];
-  logic        [          42:0]              lay_sq_q     [MAX_ANT];
-  logic        [       X_W-1:0]              lay_s2_q;
-
-  m8_t         [MAX_LAYERS-1:0][MAX_ANT-1:0] mean_re_q;
-  m8_t         [MAX_LAYERS-1:0][MAX_ANT-1:0] mean_im_q;
-  logic        [MAX_LAYERS-1:0][   M8_W-1:0] mean_or_q;
-  logic        [MAX_LAYERS-1:0][    X_W-1:0] spread_q;
-
-  // Products of the word read in the previous cycle
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < MAX_ANT; a++) begin
-      logic signed [S1_W-1:0] re;
-      logic signed [S1_W-1:0] im;
-      re = $signed(fin_rd_data[2*a*S1_W+:S1_W]);
-      im = $signed(fin_rd_data[(2*a+1)*S1_W+:S1_W]);
-      if (a < NUM_ANT) begin
-        lay_mean_re_q[a] <= 45'(re) * $signed({1'b0, RECIP_THREE});
-        lay_mean_im_q[a] <= 45'(im) * $signed({1'b0, RECIP_THREE});
-        lay_sq_q[a]      <= 43'(re * re) + 43'(im * im);
-      end else begin
-        lay_mean_re_q[a] <= '0;
-        lay_mean_im_q[a] <= '0;
-        lay_sq_q[a]      <= '0;
-      end
-    end
-    lay_s2_q <= X_W'(fin_rd_data[CHAN_WORD_W-1-:S2_W]) * X_W'(12 * int'(cur_entry_q.prb_count));
-  end
-
-  // Products are ready two cycles after the read
-  logic       rd_valid_q;
-  logic [1:0] rd_layer_q;
+  logic                                         rd_valid_q;
+  logic     [           1:0]                    rd_layer_q;
+  logic                                         a_valid_q;
+  logic     [           1:0]                    a_layer_q;
+  five_t    [   MAX_ANT-1:0][        1:0]       a_five_q;
+  half_t    [   MAX_ANT-1:0][        1:0]       a_high_q;
+  half_t    [   MAX_ANT-1:0][        1:0]       a_mid_q;
+  logic     [   MAX_ANT-1:0][        1:0][19:0] a_low_q;
+  logic     [      S2_W+1:0]                    a_s2_q;
+  logic                                         b_valid_q;
+  logic     [           1:0]                    b_layer_q;
+  p_t       [   MAX_ANT-1:0][        1:0]       b_p_q;
+  logic     [   MAX_ANT-1:0][   SQ_W-1:0]       b_sq_q;
+  logic     [       X_W-1:0]                    b_s2_q;
+  logic                                         c_valid_q;
+  logic     [           1:0]                    c_layer_q;
+  w_t       [   MAX_ANT-1:0][        1:0]       c_w_q;
+  logic     [       X_W-1:0]                    c_spread_q;
+  m8_t      [MAX_LAYERS-1:0][MAX_ANT-1:0][ 1:0] mean_q;
+  logic     [MAX_LAYERS-1:0][   M8_W-1:0]       mean_or_q;
+  logic                                         h_valid_q;
+  logic     [           1:0]                    h_layer_q;
+  logic     [           4:0]                    h_amount_q;
+  logic                                         h_zero_q;
+  bfp_exp_t                                     h_exp_q;
+  logic                                         h_sat_q;
+  m8_t      [   MAX_ANT-1:0][        1:0]       h_mean;
+  logic                                         h_sat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_q  <= 1'b0;
-      rd_layer_q  <= '0;
-      lay_valid_q <= 1'b0;
-      lay_layer_q <= '0;
+      rd_valid_q <= 1'b0;
+      rd_layer_q <= '0;
+      a_valid_q  <= 1'b0;
+      a_layer_q  <= '0;
+      b_valid_q  <= 1'b0;
+      b_layer_q  <= '0;
+      c_valid_q  <= 1'b0;
+      c_layer_q  <= '0;
     end else begin
-      rd_valid_q  <= fin_rd_en;
-      rd_layer_q  <= fin_rd_layer;
-      lay_valid_q <= rd_valid_q;
-      lay_layer_q <= rd_layer_q;
+      rd_valid_q <= fin_rd_en;
+      rd_layer_q <= fin_rd_layer;
+      a_valid_q  <= rd_valid_q;
+      a_layer_q  <= rd_layer_q;
+      b_valid_q  <= a_valid_q;
+      b_layer_q  <= a_layer_q;
+      c_valid_q  <= b_valid_q;
+      c_layer_q  <= b_layer_q;
     end
   end
 
-  // Round the mean and finish the spread
+  // Stage A: five times each sum and the partial squares
   always_ff @(posedge clk) begin
-    if (lay_valid_q) begin
-      logic [ X_W-1:0] sq_total;
-      logic [M8_W-1:0] mag_or;
-      int              n;
-      n = 17 + int'(cur_entry_q.prb_count);
-      sq_total = '0;
-      mag_or = '0;
-      for (int a = 0; a < MAX_ANT; a++) begin
-        m8_t re;
-        m8_t im;
-        re = M8_W'((lay_mean_re_q[a] + (45'sd1 <<< (n - 1))) >>> n);
-        im = M8_W'((lay_mean_im_q[a] + (45'sd1 <<< (n - 1))) >>> n);
-        if (!cur_present_q[lay_layer_q]) begin
-          re = '0;
-          im = '0;
-        end
-        mean_re_q[lay_layer_q][a] <= re;
-        mean_im_q[lay_layer_q][a] <= im;
-        mag_or = mag_or | (re[M8_W-1] ? M8_W'(-re) : M8_W'(re))
-               | (im[M8_W-1] ? M8_W'(-im) : M8_W'(im));
-        sq_total = sq_total + X_W'(lay_sq_q[a]);
+    for (int a = 0; a < MAX_ANT; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic signed [S1_W-1:0] v;
+        logic signed [    10:0] v_high;
+        logic        [     9:0] v_low;
+        v = $signed(fin_rd_data[(2*a+c)*S1_W+:S1_W]);
+        if (a >= NUM_ANT) v = '0;
+        v_high = v[S1_W-1:10];
+        v_low  = v[9:0];
+        a_five_q[a][c] <= FIVE_W'(v) + (FIVE_W'(v) <<< 2);
+        a_high_q[a][c] <= half_t'(v_high * v_high);
+        a_mid_q[a][c]  <= half_t'(v_high * $signed({1'b0, v_low}));
+        a_low_q[a][c]  <= v_low * v_low;
       end
-      mean_or_q[lay_layer_q] <= mag_or;
-      spread_q[lay_layer_q]  <= cur_present_q[lay_layer_q] ? lay_s2_q - sq_total : '0;
+    end
+    a_s2_q <= (S2_W + 2)'(fin_rd_data[CHAN_WORD_W-1-:S2_W])
+            + ((S2_W + 2)'(fin_rd_data[CHAN_WORD_W-1-:S2_W]) << 1);
+  end
+
+  // Stage B: times 0x111, the squares of each antenna, and 12 pc S2
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < MAX_ANT; a++) begin
+      logic signed [SQ_W:0] sq;
+      sq = '0;
+      for (int c = 0; c < 2; c++) begin
+        b_p_q[a][c] <= P_W'(a_five_q[a][c]) + (P_W'(a_five_q[a][c]) <<< 4)
+                     + (P_W'(a_five_q[a][c]) <<< 8);
+        sq = sq + ((SQ_W + 1)'(a_high_q[a][c]) <<< 20) + ((SQ_W + 1)'(a_mid_q[a][c]) <<< 11)
+           + (SQ_W + 1)'(a_low_q[a][c]);
+      end
+      b_sq_q[a] <= SQ_W'(sq);
+    end
+    b_s2_q <= (cur_entry_q.prb_count == 2'd2) ? (X_W'(a_s2_q) << 3) : (X_W'(a_s2_q) << 2);
+  end
+
+  // Stage C: times 0x1001, and the spread
+  always_ff @(posedge clk) begin
+    logic [X_W-1:0] sq_total;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        c_w_q[a][c] <= W_W'(b_p_q[a][c]) + (W_W'(b_p_q[a][c]) <<< 12);
+      end
+    end
+    sq_total = '0;
+    for (int a = 0; a < MAX_ANT; a++) sq_total = sq_total + X_W'(b_sq_q[a]);
+    c_spread_q <= cur_present_q[b_layer_q] ? b_s2_q - sq_total : '0;
+  end
+
+  // Stage D: round the mean to 8 fraction bits
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if (c_valid_q && (c_layer_q == 2'(l))) begin
+        logic [M8_W-1:0] mag_or;
+        mag_or = '0;
+        for (int a = 0; a < MAX_ANT; a++) begin
+          for (int c = 0; c < 2; c++) begin
+            m8_t  m;
+            logic round_bit;
+            if (cur_entry_q.prb_count == 2'd2) begin
+              m         = M8_W'(c_w_q[a][c] >>> 19);
+              round_bit = c_w_q[a][c][18];
+            end else begin
+              m         = M8_W'(c_w_q[a][c] >>> 18);
+              round_bit = c_w_q[a][c][17];
+            end
+            m = m + M8_W'(round_bit);
+            if (!cur_present_q[l]) m = '0;
+            mean_q[l][a][c] <= m;
+            mag_or = mag_or | (m[M8_W-1] ? M8_W'(-m) : M8_W'(m));
+          end
+        end
+        mean_or_q[l] <= mag_or;
+      end else if (h_valid_q && (h_layer_q == 2'(l))) begin
+        mean_q[l] <= h_mean;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Mean exponent, then every layer scaled to 16 bits one layer a cycle
+  // --------------------------------------------------------------------------
+  // Scale by a right shift of m 2^15 by the bit length b of the largest
+  // magnitude, which is m 2^(15 - b) and rounds only where b > 15.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_valid_q <= 1'b0;
+      h_layer_q <= '0;
+    end else begin
+      h_valid_q <= (state_q == F_RUN) && (step_q >= 5'(H_STEP)) && (step_q < 5'(H_STEP + MAX_LAYERS));
+      h_layer_q <= 2'(step_q - 5'(H_STEP));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == F_RUN) && (step_q == 5'(H_STEP - 1))) begin
+      logic [M8_W-1:0] mag_all;
+      logic [     6:0] b;
+      mag_all = '0;
+      for (int l = 0; l < MAX_LAYERS; l++) mag_all = mag_all | mean_or_q[l];
+      b = tce_stats_pkg::bitlen64(64'(mag_all));
+      h_amount_q <= 5'(b);
+      h_zero_q   <= b == '0;
+      h_exp_q    <= (b == '0) ? bfp_exp_t'(-23) : bfp_exp_t'(int'(b) - 38);
+      h_sat_q    <= 1'b0;
+    end else if (h_valid_q && h_sat) begin
+      h_sat_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    h_sat = 1'b0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic signed [M8_W+14:0] scaled;
+        logic signed [     17:0] r;
+        logic                    round_bit;
+        scaled    = (M8_W + 15)'(mean_q[h_layer_q][a][c]) <<< 15;
+        round_bit = (h_amount_q != '0) && scaled[6'(h_amount_q)-6'd1];
+        scaled    = scaled >>> h_amount_q;
+        r         = scaled[17:0] + 18'(round_bit);
+        if (r > 18'sd32767) begin
+          r = 18'sd32767;
+          if (!h_zero_q) h_sat = 1'b1;
+        end
+        if (h_zero_q) r = '0;
+        h_mean[a][c] = M8_W'(r);
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Noise terms
   // --------------------------------------------------------------------------
-  mant_t    noise_mant_q;
-  bfp_exp_t noise_exp_q;
-  logic     noise_sat_q;
+  mant_t          noise_mant_q;
+  bfp_exp_t       noise_exp_q;
+  logic           noise_sat_q;
+  logic           term_valid;
+  logic     [2:0] term_index;
+
+  // The residual term enters first, then each layer's spread as stage C
+  // finishes it
+  assign term_valid = (state_q == F_RUN) && (step_q >= 5'(TERM_STEP))
+                   && (step_q < 5'(TERM_STEP + MAX_LAYERS + 1)) && !cur_flush;
+  assign term_index = 3'(step_q - 5'(TERM_STEP));
 
   tce_stats_noise #(
       .CFG(CFG)
   ) u_noise (
       .clk        (clk),
-      .terms_en   (state_q == F_TERMS),
-      .products_en(state_q == F_PRODUCTS),
-      .sum_en     (state_q == F_SUM),
-      .norm_en    (state_q == F_NORM),
-      .energy     (energy_keep_q),
-      .dof        (dof_keep_q),
-      .spread     (spread_q),
-      .present    (cur_present_q),
+      .rst_n      (rst_n),
+      .cancel     (cur_flush),
+      .term_valid (term_valid),
+      .term_index (term_index),
+      .term_value ((term_index == '0) ? energy_keep_q : 48'(c_spread_q)),
+      .term_enable((term_index == '0) ? (dof_keep_q != '0) : cur_present_q[2'(term_index-3'd1)]),
+      .dof        (dof_keep_q[6:0]),
       .prb_count  (cur_entry_q.prb_count),
       .noise_mant (noise_mant_q),
       .noise_exp  (noise_exp_q),
@@ -364,7 +490,6 @@ module tce_stats_finish
   // Record, held one behind so that the last of a pass can be marked
   // --------------------------------------------------------------------------
   seg_rec_t                      build;
-  logic                          build_sat;
   port_timing_t [MAX_LAYERS-1:0] layer_timing;
 
   always_comb begin
@@ -374,11 +499,7 @@ module tce_stats_finish
   end
 
   always_comb begin
-    logic [M8_W-1:0] mag_all;
-    int              b;
-    int              sh;
     build = '0;
-    build_sat = 1'b0;
     build.ctx = cur_ctx_q;
     build.pidx = cur_pidx_q;
     build.sym = cur_sym_q;
@@ -389,42 +510,15 @@ module tce_stats_finish
     build.layer_fault = cur_fault_q;
     build.cov = cur_cov_q;
     build.cov_exp = cur_cov_exp_q;
+    build.h_exp = h_exp_q;
     build.last = 1'b0;
-    mag_all = '0;
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      mag_all = mag_all | mean_or_q[l];
       if (cur_entry_q.layer_valid[l] && layer_timing[l].valid) begin
         build.phase_step[l] = layer_timing[l].phase_step;
       end
-    end
-    b = int'(tce_stats_pkg::bitlen64(64'(mag_all)));
-    sh = b - 15;
-    build.h_exp = (b == 0) ? bfp_exp_t'(-23) : bfp_exp_t'(sh - 23);
-    for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int a = 0; a < MAX_ANT; a++) begin
-        logic signed [M8_W:0] re;
-        logic signed [M8_W:0] im;
-        if (sh > 0) begin
-          re = ((M8_W + 1)'(mean_re_q[l][a]) + ((M8_W + 1)'(1) <<< (sh - 1))) >>> sh;
-          im = ((M8_W + 1)'(mean_im_q[l][a]) + ((M8_W + 1)'(1) <<< (sh - 1))) >>> sh;
-        end else begin
-          re = (M8_W + 1)'(mean_re_q[l][a]) <<< (-sh);
-          im = (M8_W + 1)'(mean_im_q[l][a]) <<< (-sh);
-        end
-        if (re > 32767) begin
-          re = 32767;
-          build_sat = 1'b1;
-        end
-        if (im > 32767) begin
-          im = 32767;
-          build_sat = 1'b1;
-        end
-        if (b == 0) begin
-          re = '0;
-          im = '0;
-        end
-        build.h_mean[l][a].re = re[15:0];
-        build.h_mean[l][a].im = im[15:0];
+        build.h_mean[l][a].re = mean_q[l][a][0][15:0];
+        build.h_mean[l][a].im = mean_q[l][a][1][15:0];
       end
     end
   end
@@ -474,33 +568,25 @@ module tce_stats_finish
         case (state_q)
           F_IDLE: begin
             step_q <= '0;
-            if (start) state_q <= F_READ;
+            if (start) state_q <= F_RUN;
             else if (skip_end && pend_live) state_q <= F_LAST;
           end
-          F_READ: begin
-            step_q <= step_q + 3'd1;
-            if (step_q == 3'(MAX_LAYERS - 1)) state_q <= F_LAYER;
+          F_RUN: begin
+            step_q <= step_q + 5'd1;
+            if (step_q == 5'(RUN_STEPS - 1)) state_q <= F_BUILD;
           end
-          F_LAYER: begin
-            step_q <= step_q + 3'd1;
-            if (step_q == 3'(MAX_LAYERS + 2)) state_q <= F_TERMS;
-          end
-          F_TERMS:    state_q <= F_PRODUCTS;
-          F_PRODUCTS: state_q <= F_SUM;
-          F_SUM:      state_q <= F_NORM;
-          F_NORM:     state_q <= F_BUILD;
           F_BUILD: begin
             if (!pend_live) begin
               pend_q       <= build;
               pend_valid_q <= 1'b1;
-              build_sat_q  <= build_sat;
+              build_sat_q  <= h_sat_q;
               state_q      <= cur_end_q ? F_LAST : F_IDLE;
             end else if (out_free) begin
               out_q        <= pend_q;
               out_valid_q  <= 1'b1;
               pend_q       <= build;
               pend_valid_q <= 1'b1;
-              build_sat_q  <= build_sat;
+              build_sat_q  <= h_sat_q;
               state_q      <= cur_end_q ? F_LAST : F_IDLE;
             end
           end
@@ -515,7 +601,7 @@ module tce_stats_finish
               state_q      <= F_IDLE;
             end
           end
-          default:    state_q <= F_IDLE;
+          default: state_q <= F_IDLE;
         endcase
       end
     end
@@ -545,7 +631,7 @@ module tce_stats_finish
   assign head_release = ((state_q == F_IDLE)
                          && (head_stale || (skip && head_match)
                              || (head_valid && ctx_flush[head_ctx])))
-                     || ((state_q == F_LAYER) && (step_q == 3'(MAX_LAYERS + 2)) && !cur_flush
+                     || ((state_q == F_RUN) && (step_q == 5'(RELEASE_STEP)) && !cur_flush
                          && !cur_headless_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -582,7 +668,15 @@ module tce_stats_finish
 
   spread_not_negative_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lay_valid_q && cur_present_q[lay_layer_q] |-> lay_s2_q >= X_W'(lay_sq_q[0]));
+    b_valid_q && cur_present_q[b_layer_q] |-> b_s2_q >= X_W'(b_sq_q[0]));
+
+  spread_in_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    term_valid && (term_index != '0) |-> c_valid_q && (c_layer_q == 2'(term_index - 3'd1)));
+
+  segment_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == F_RUN |-> cur_entry_q.prb_count inside {2'd1, 2'd2});
 `endif
 
 endmodule

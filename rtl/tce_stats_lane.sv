@@ -15,7 +15,7 @@ module tce_stats_lane
     input  cplx16_t          [MAX_ANT-1:0] lane_ref,
     output logic                           resid_valid,
     output ctx_t                           resid_ctx,
-    output logic                           resid_free,
+    output logic                           resid_counted,
     output logic                           resid_seg_first,
     output logic                           resid_seg_last,
     output logic signed      [  RES_W-1:0] resid_re       [MAX_ANT],
@@ -39,6 +39,7 @@ module tce_stats_lane
     logic                  first;
     logic                  last;
     logic                  free;
+    logic                  counted;
     logic                  seg_first;
     logic                  seg_last;
     cplx16_t               pilot;
@@ -61,6 +62,7 @@ module tce_stats_lane
     ramp_q[0].first     <= lane.first;
     ramp_q[0].last      <= lane.last;
     ramp_q[0].free      <= lane.free;
+    ramp_q[0].counted   <= lane.counted;
     ramp_q[0].seg_first <= lane.seg_first;
     ramp_q[0].seg_last  <= lane.seg_last;
     ramp_q[0].pilot     <= lane.pilot;
@@ -92,6 +94,7 @@ module tce_stats_lane
   logic                      term_first_q;
   logic                      term_last_q;
   logic                      term_free_q;
+  logic                      term_counted_q;
   logic                      term_seg_first_q;
   logic                      term_seg_last_q;
   cplx16_t     [MAX_ANT-1:0] term_y_q;
@@ -119,6 +122,7 @@ module tce_stats_lane
     term_first_q     <= ramp_out.first;
     term_last_q      <= ramp_out.last;
     term_free_q      <= ramp_out.free;
+    term_counted_q   <= ramp_out.counted;
     term_seg_first_q <= ramp_out.seg_first;
     term_seg_last_q  <= ramp_out.seg_last;
     term_y_q         <= ramp_out.y;
@@ -128,6 +132,7 @@ module tce_stats_lane
   logic                    resid_valid_q;
   ctx_t                    resid_ctx_q;
   logic                    resid_free_q;
+  logic                    resid_counted_q;
   logic                    resid_seg_first_q;
   logic                    resid_seg_last_q;
   logic signed [RES_W-1:0] resid_re_q        [MAX_ANT];
@@ -159,26 +164,38 @@ module tce_stats_lane
     end
     resid_ctx_q       <= term_ctx_q;
     resid_free_q      <= term_free_q;
+    resid_counted_q   <= term_counted_q;
     resid_seg_first_q <= term_seg_first_q;
     resid_seg_last_q  <= term_seg_last_q;
   end
 
   // Energy stage
-  logic                sq_valid_q;
-  ctx_t                sq_ctx_q;
-  logic                sq_free_q;
-  logic                sq_seg_first_q;
-  logic                sq_seg_last_q;
-  logic [        39:0] sq_q            [MAX_ANT];
-  logic [ENERGY_W-1:0] energy_port_q;
-  logic [ENERGY_W-1:0] energy_free_q;
-  logic [ENERGY_W-1:0] r_energy_port_q;
-  logic [ENERGY_W-1:0] r_energy_free_q;
+  logic                                    sq_valid_q;
+  ctx_t                                    sq_ctx_q;
+  logic                                    sq_free_q;
+  logic                                    sq_seg_first_q;
+  logic                                    sq_seg_last_q;
+  logic        [ MAX_ANT-1:0][RES_W*2-4:0] sq_high_q;
+  logic signed [ MAX_ANT-1:0][  RES_W+5:0] sq_low_q;
+  logic        [ENERGY_W-1:0]              energy_port_q;
+  logic        [ENERGY_W-1:0]              energy_free_q;
+  logic        [ENERGY_W-1:0]              r_energy_port_q;
+  logic        [ENERGY_W-1:0]              r_energy_free_q;
 
   always_ff @(posedge clk) begin
+    // Square in parts, x^2 = 16 xh^2 + 8 xh xl + xl^2 with x = 4 xh + xl
     for (int a = 0; a < MAX_ANT; a++) begin
-      sq_q[a] <= 40'($signed(resid_re_q[a]) * $signed(resid_re_q[a])) +
-          40'($signed(resid_im_q[a]) * $signed(resid_im_q[a]));
+      logic signed [RES_W-3:0] re_high;
+      logic signed [RES_W-3:0] im_high;
+      logic signed [      2:0] re_low;
+      logic signed [      2:0] im_low;
+      re_high = resid_re_q[a][RES_W-1:2];
+      im_high = resid_im_q[a][RES_W-1:2];
+      re_low  = $signed({1'b0, resid_re_q[a][1:0]});
+      im_low  = $signed({1'b0, resid_im_q[a][1:0]});
+      sq_high_q[a] <= (RES_W * 2 - 3)'(re_high * re_high) + (RES_W * 2 - 3)'(im_high * im_high);
+      sq_low_q[a]  <= (RES_W + 6)'(re_high * re_low) * 8 + (RES_W + 6)'(im_high * im_low) * 8
+                    + (RES_W + 6)'(re_low * re_low) + (RES_W + 6)'(im_low * im_low);
     end
     sq_ctx_q       <= resid_ctx_q;
     sq_free_q      <= resid_free_q;
@@ -209,7 +226,9 @@ module tce_stats_lane
     logic [ENERGY_W-1:0] port_next;
     logic [ENERGY_W-1:0] free_next;
     total = '0;
-    for (int a = 0; a < MAX_ANT; a++) total = total + ENERGY_W'(sq_q[a]);
+    for (int a = 0; a < MAX_ANT; a++) begin
+      total = total + (ENERGY_W'(sq_high_q[a]) << 4) + ENERGY_W'($signed(sq_low_q[a]));
+    end
     port_next = (sq_seg_first_q ? '0 : energy_port_q) + (sq_free_q ? '0 : total);
     free_next = (sq_seg_first_q ? '0 : energy_free_q) + (sq_free_q ? total : '0);
     if (sq_valid_q) begin
@@ -224,7 +243,7 @@ module tce_stats_lane
 
   assign resid_valid     = resid_valid_q;
   assign resid_ctx       = resid_ctx_q;
-  assign resid_free      = resid_free_q;
+  assign resid_counted   = resid_counted_q;
   assign resid_seg_first = resid_seg_first_q;
   assign resid_seg_last  = resid_seg_last_q;
   assign resid_re        = resid_re_q;

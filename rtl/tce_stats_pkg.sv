@@ -245,6 +245,7 @@ package tce_stats_pkg;
     logic                  first;
     logic                  last;
     logic                  free;
+    logic                  counted;
     logic                  seg_first;
     logic                  seg_last;
     cplx16_t               pilot;

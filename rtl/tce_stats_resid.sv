@@ -35,7 +35,7 @@ module tce_stats_resid
     output logic                              cov_re_valid,
     output logic                              cov_re_first,
     output logic                              cov_re_last,
-    output logic                              cov_re_free,
+    output logic                              cov_re_counted,
     output logic signed      [     RES_W-1:0] cov_re_real    [MAX_ANT],
     output logic signed      [     RES_W-1:0] cov_re_imag    [MAX_ANT],
     output logic                              sat_event,
@@ -346,25 +346,62 @@ module tce_stats_resid
 
   // Reference of each layer, one layer a cycle, into the bank of the segment.
   // Two banks let the next segment's reference be formed during a walk.
-  logic        [       1:0]                              ref_layer_q;
-  logic                                                  ref_run_q;
-  logic                                                  ref_prod_valid_q;
-  logic        [       1:0]                              ref_prod_layer_q;
-  logic                                                  ref_prod_last_q;
-  logic signed [SUM_W+23:0]                              ref_prod_re_q    [MAX_ANT];
-  logic signed [SUM_W+23:0]                              ref_prod_im_q    [MAX_ANT];
-  cplx16_t     [       1:0][MAX_LAYERS-1:0][MAX_ANT-1:0] ref_q;
-  logic                                                  ref_sat_q;
+  // Each product is taken in four parts of at most 12 by 13 bits, which are
+  // added in the next stage.
+  logic        [        1:0]                                    ref_layer_q;
+  logic                                                         ref_run_q;
+  logic                                                         ref_part_valid_q;
+  logic        [        1:0]                                    ref_part_layer_q;
+  logic                                                         ref_part_last_q;
+  logic signed [MAX_ANT-1:0][           1:0][        3:0][24:0] ref_part_q;
+  logic                                                         ref_prod_valid_q;
+  logic        [        1:0]                                    ref_prod_layer_q;
+  logic                                                         ref_prod_last_q;
+  logic signed [ SUM_W+23:0]                                    ref_prod_re_q    [MAX_ANT];
+  logic signed [ SUM_W+23:0]                                    ref_prod_im_q    [MAX_ANT];
+  cplx16_t     [        1:0][MAX_LAYERS-1:0][MAX_ANT-1:0]       ref_q;
+  logic                                                         ref_sat_q;
 
   always_ff @(posedge clk) begin
-    logic [22:0] scale;
-    scale = RECIP[7'(s_lanes_q[ref_layer_q])];
+    logic        [22:0] scale;
+    logic signed [12:0] scale_high;
+    logic signed [12:0] scale_low;
+    scale      = RECIP[7'(s_lanes_q[ref_layer_q])];
+    scale_high = $signed({2'b0, scale[22:12]});
+    scale_low  = $signed({1'b0, scale[11:0]});
     for (int a = 0; a < MAX_ANT; a++) begin
-      ref_prod_re_q[a] <= (SUM_W + 24)'(s_sum_re_q[ref_layer_q][a]) * $signed({1'b0, scale});
-      ref_prod_im_q[a] <= (SUM_W + 24)'(s_sum_im_q[ref_layer_q][a]) * $signed({1'b0, scale});
+      for (int c = 0; c < 2; c++) begin
+        sum_t               value;
+        logic signed [10:0] value_high;
+        logic signed [10:0] value_low;
+        value      = (c == 0) ? s_sum_re_q[ref_layer_q][a] : s_sum_im_q[ref_layer_q][a];
+        value_high = value[SUM_W-1:10];
+        value_low  = $signed({1'b0, value[9:0]});
+        ref_part_q[a][c][0] <= 25'(value_high * scale_high);
+        ref_part_q[a][c][1] <= 25'(value_high * scale_low);
+        ref_part_q[a][c][2] <= 25'(value_low * scale_high);
+        ref_part_q[a][c][3] <= 25'(value_low * scale_low);
+      end
     end
-    ref_prod_layer_q <= ref_layer_q;
-    ref_prod_last_q  <= ref_layer_q == 2'(MAX_LAYERS - 1);
+    ref_part_layer_q <= ref_layer_q;
+    ref_part_last_q  <= ref_layer_q == 2'(MAX_LAYERS - 1);
+  end
+
+  // Add the parts
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < MAX_ANT; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic signed [SUM_W+23:0] product;
+        product = ((SUM_W + 24)'($signed(ref_part_q[a][c][0])) <<< 22) +
+            ((SUM_W + 24)'($signed(ref_part_q[a][c][1])) <<< 10) +
+            ((SUM_W + 24)'($signed(ref_part_q[a][c][2])) <<< 12) +
+            (SUM_W + 24)'($signed(ref_part_q[a][c][3]));
+        if (c == 0) ref_prod_re_q[a] <= product;
+        else ref_prod_im_q[a] <= product;
+      end
+    end
+    ref_prod_layer_q <= ref_part_layer_q;
+    ref_prod_last_q  <= ref_part_last_q;
   end
 
   function automatic logic [16:0] round_sat(input logic signed [SUM_W+23:0] value, input int n);
@@ -397,9 +434,11 @@ module tce_stats_resid
       s_ready_q        <= 1'b0;
       ref_run_q        <= 1'b0;
       ref_layer_q      <= '0;
+      ref_part_valid_q <= 1'b0;
       ref_prod_valid_q <= 1'b0;
     end else begin
-      ref_prod_valid_q <= ref_run_q && !s_flush;
+      ref_part_valid_q <= ref_run_q && !s_flush;
+      ref_prod_valid_q <= ref_part_valid_q && !s_flush;
       if (ref_run_q) begin
         ref_layer_q <= ref_layer_q + 2'd1;
         if (ref_layer_q == 2'(MAX_LAYERS - 1)) ref_run_q <= 1'b0;
@@ -488,6 +527,11 @@ module tce_stats_resid
     if (w_fresh_q) w_word_q <= buf_rd;
   end
 
+  // Count the port REs of the walked segment only where its fit leaves degrees of freedom
+  logic w_port_counted;
+
+  assign w_port_counted = 6'(w_tag_q.port_res) > 6'($countones(w_tag_q.present));
+
   // Walk stage 0: the lane's tags and samples
   logic                             t0_valid_q;
   tce_stats_pkg::stats_lane_t       t0_q;
@@ -504,6 +548,7 @@ module tce_stats_resid
     t0_q.first     <= cur_left == cur_word.mask;
     t0_q.last      <= cur_last_term;
     t0_q.free      <= cur_word.mask == '0;
+    t0_q.counted   <= (cur_word.mask == '0) || w_port_counted;
     t0_q.seg_first <= w_re_q == '0;
     t0_q.seg_last  <= cur_last_re;
     t0_q.pilot     <= cur_word.pilot[cur_layer];
@@ -513,7 +558,7 @@ module tce_stats_resid
   // Turn, term, residual and energy stages of each lane
   logic                    resid_valid_q;
   ctx_t                    resid_ctx_q;
-  logic                    resid_free_q;
+  logic                    resid_counted_q;
   logic                    resid_seg_first_q;
   logic                    resid_seg_last_q;
   logic signed [RES_W-1:0] resid_re_q        [MAX_ANT];
@@ -543,7 +588,7 @@ module tce_stats_resid
       .lane_ref       (ref_q[t0_bank_q][t0_layer_q]),
       .resid_valid    (resid_valid_q),
       .resid_ctx      (resid_ctx_q),
-      .resid_free     (resid_free_q),
+      .resid_counted  (resid_counted_q),
       .resid_seg_first(resid_seg_first_q),
       .resid_seg_last (resid_seg_last_q),
       .resid_re       (resid_re_q),
@@ -590,7 +635,7 @@ module tce_stats_resid
   assign cov_re_valid    = resid_valid_q && !ctx_flush[resid_ctx_q];
   assign cov_re_first    = resid_seg_first_q;
   assign cov_re_last     = resid_seg_last_q;
-  assign cov_re_free     = resid_free_q;
+  assign cov_re_counted  = resid_counted_q;
   assign cov_re_real     = resid_re_q;
   assign cov_re_imag     = resid_im_q;
   assign res_ctx         = r_tag_q.ctx;

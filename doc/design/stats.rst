@@ -691,7 +691,9 @@ over the REs with lanes (C_port) and over those without (C_free), using the
 same exact residuals as the noise, with 48-bit signed components. The pass
 contributes C_port + C_free when N > P and C_free otherwise, and the
 contribution replaces or is added to the segment's slot sums C_acc exactly as
-for E_acc. The diagonal has no imaginary part.
+for E_acc. The diagonal has no imaginary part. N and P are known when the
+walk of a segment starts, so the unit keeps one sum per component and adds
+an RE with lanes to it only when N > P.
 
 The record carries R(i, j) at cov[k] with k = 8 i - i (i - 1) / 2 + (j - i).
 With B the largest bitlen of |C_acc| over every component of every entry,
@@ -777,7 +779,7 @@ stats_re and chan_est are handled by two independent paths, so a lag of
 chan_est behind stats_re never stalls tce_ls. The RE path takes one RE a
 cycle and fetches the next segment's entry while the current one is
 received. A closed segment moves through three stages, each holding one
-segment: the reference stage forms the four layer references (6 cycles),
+segment: the reference stage forms the four layer references (7 cycles),
 the walk stage reads the buffered REs back and issues one lane a cycle (an
 RE without lanes takes one cycle), and the result stage holds the tags until
 the residual sums and the covariance are done. Two reference banks let the
@@ -787,8 +789,8 @@ the reference and walk stages. The RE path therefore keeps pace with the
 estimation pass, which also spends one cycle a lane. The walk holds the last
 lane of a segment until the result stage is free, which costs cycles only
 for segments shorter than about 20 lanes. The covariance of a segment is
-finished about 15 cycles after its last residual and queued beside its
-result. Up to 256 finished segment results are kept.
+finished 16 cycles after its last residual and queued with its result. Up
+to 256 finished segment results are kept.
 
 The channel path takes one chan_est transfer a cycle. A transfer with two
 set carries two estimates of one stream at an even subcarrier and the next
@@ -808,10 +810,9 @@ leave in segment order.
 Finished records wait for tce_solve in a queue of 64 records, so the
 solver's 64 cycles a segment do not hold the channel window and, through it,
 the estimates. Records of a flushed context are dropped at the head of the
-queue and are never sent. The covariance of a record is queued apart from
-the rest of it, in a second queue that moves in step, so that the output
-stage of each queue stays under the 4,096-bit memory limit of synthesis.
-The reduced build has no covariance queue.
+queue and are never sent. The covariance travels in the same entry as the
+rest of its result and of its record, and the reduced build leaves it out of
+both queues.
 
 A segment whose residual result is ready and whose channel sums are short
 for some layer waits for the missing estimates. When no chan_est transfer is
@@ -826,6 +827,55 @@ window entry is released for it. A lost estimate therefore holds its pass
 for at most that long, and a flush of the context ends the wait at once. The final
 record of a pass is held until the last segment of the pass is finished, so
 that last can be set on it.
+
+Datapath
+--------
+
+No product between two registers is wider than 18 by 18 bits, and every
+result is the exact value that the formulas above give. A product with a
+wider operand is formed from parts of the operands, which are registered and
+added in the stage after the multipliers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Product
+     - Parts
+   * - Covariance, r[i] conj(r[j])
+     - Each 20-bit residual is taken as its top 18 bits and its two low bits.
+   * - Covariance scaling, C_acc R(D_acc)
+     - Three 16-bit parts of the sum times two parts of the reciprocal
+       (11 and 12 bits).
+   * - Reference, SH R(n)
+     - An 11-bit top and a 10-bit low part of the sum times the same two
+       parts of the reciprocal.
+   * - Residual energy, abs(r)^2
+     - The top 18 bits and the two low bits of each component.
+   * - Noise terms, m R
+     - Four 12 by 12-bit parts.
+   * - Mean, S1 R3
+     - No multiplier. R3 = 0x555555 is applied as 5, 0x111 and 0x1001 in
+       shifts and adds.
+   * - Spread, abs(S1)^2 and 12 pc S2
+     - Each component of S1 in an 11-bit top and a 10-bit low part, and
+       12 pc S2 as 3 S2 shifted by pc + 1.
+
+The record assembly (tce_stats_finish) takes 19 cycles a segment. It reads
+the four channel words of a segment on consecutive cycles, and each word
+passes four stages that form its mean and its spread. The five noise terms
+share one lane, which has one shifter, one adder and one multiplier, each
+with its operands selected ahead of it. A term is normalized in the shifter
+and adder as soon as it is ready (the residual term first, then each spread
+as its word leaves the fourth stage) and multiplied by its reciprocal. Once
+the largest exponent is known, the products pass the shifter and adder again
+to be aligned and summed, and the sum passes them a third time to be rounded
+to noise_mant. The 64 mean components are scaled to 16 bits in 16 lanes, one
+layer a cycle, while the noise lane runs.
+
+One lane is enough, because the estimates of a segment take at least 24
+cycles to arrive at full load (one PRB of four ports at two estimates a
+cycle), and tce_solve takes one record every 64 cycles. At 19 cycles a
+segment the record assembly never holds the channel path at full load.
 
 Flush and busy
 --------------

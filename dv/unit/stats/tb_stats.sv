@@ -1991,8 +1991,8 @@ module tb_stats;
         join_none
         for (int n = 0; n < 40000 && !hit && (exp_q.size() != 0 || busy != '0); n++) begin
           @(negedge clk);
-          // State 7 is F_BUILD of tce_stats_finish
-          hit = (4'(u_dut.u_finish.state_q) == 4'd7) && u_dut.u_finish.pend_valid_q;
+          // State 2 is F_BUILD of tce_stats_finish
+          hit = (4'(u_dut.u_finish.state_q) == 4'd2) && u_dut.u_finish.pend_valid_q;
         end
         disable fork;
         stats_re_valid = 1'b0;
