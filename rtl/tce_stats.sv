@@ -471,6 +471,8 @@ module tce_stats
   rec_main_t                                                          rec_head;
   cov_rec_t                                                           rec_cov_head;
   logic                                                               rec_stale;
+  logic                                                               rec_take;
+  logic                                                               doppler_ready;
   logic      [$clog2(RECORD_DEPTH+1)-1:0]                             rec_count;
   logic      [               NUM_CTX-1:0][$clog2(RECORD_DEPTH+1)-1:0] rec_queued_q;
 
@@ -514,7 +516,7 @@ module tce_stats
         .in_ready (fin_rec_ready),
         .in_data  (record_in),
         .out_valid(rec_head_valid),
-        .out_ready(rec_stale || seg_rec_ready),
+        .out_ready(rec_take),
         .out_data (record_head),
         .count    (rec_count)
     );
@@ -539,7 +541,7 @@ module tce_stats
         .in_ready (fin_rec_ready),
         .in_data  (rec_in),
         .out_valid(rec_head_valid),
-        .out_ready(rec_stale || seg_rec_ready),
+        .out_ready(rec_take),
         .out_data (rec_head),
         .count    (rec_count)
     );
@@ -565,16 +567,18 @@ module tce_stats
 
   assign rec_stale = rec_head_valid && ((rec_head.gen != gen_q[rec_head.ctx])
                                         || ctx_flush[rec_head.ctx]);
-  assign seg_rec_valid = rec_head_valid && !rec_stale;
+  // Send a record only while the Doppler path can take it
+  assign seg_rec_valid = rec_head_valid && !rec_stale && doppler_ready;
+  assign rec_take = rec_head_valid && (rec_stale || (seg_rec_ready && doppler_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_queued_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        rec_queued_q[c] <= rec_queued_q[c] + ($clog2(RECORD_DEPTH + 1))'(
-            fin_rec_valid && fin_rec_ready && fin_rec.ctx == ctx_t'(c)) - ($clog2(RECORD_DEPTH + 1))
-            '(rec_head_valid && (rec_stale || seg_rec_ready) && rec_head.ctx == ctx_t'(c));
+        rec_queued_q[c] <= rec_queued_q[c] + ($clog2(RECORD_DEPTH + 1))
+            '(fin_rec_valid && fin_rec_ready && fin_rec.ctx == ctx_t'(c)) -
+            ($clog2(RECORD_DEPTH + 1))'(rec_take && rec_head.ctx == ctx_t'(c));
       end
     end
   end
@@ -599,6 +603,7 @@ module tce_stats
       .rst_n        (rst_n),
       .ctx_cfg      (ctx_cfg),
       .ctx_flush    (ctx_flush),
+      .rec_ready    (doppler_ready),
       .rec_valid    (seg_rec_valid && seg_rec_ready),
       .rec          (seg_rec),
       .doppler_valid(doppler_valid),

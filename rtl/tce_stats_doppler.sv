@@ -9,6 +9,7 @@ module tce_stats_doppler
     input  logic                   rst_n,
     input  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg,
     input  logic     [NUM_CTX-1:0] ctx_flush,
+    output logic                   rec_ready,
     input  logic                   rec_valid,
     // Only the means, tags and faults of a record are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -193,15 +194,47 @@ module tce_stats_doppler
   end
 
   always_ff @(posedge clk) begin
-    s1_ctx_q    <= rec.ctx;
-    s1_seen_q   <= seen_q[rec.ctx][rec.seg];
-    s1_pidx_q   <= rec.pidx;
-    s1_last_q   <= rec.last;
-    s1_epoch_q  <= wr_word.epoch;
-    s1_usable_q <= wr_word.usable;
-    s1_user_q   <= rec.entry.layer_user;
-    s1_mant_q   <= wr_word.mant;
-    s1_scale_q  <= wr_word.scale;
+    if (rec_valid) begin
+      s1_ctx_q    <= rec.ctx;
+      s1_seen_q   <= seen_q[rec.ctx][rec.seg];
+      s1_pidx_q   <= rec.pidx;
+      s1_last_q   <= rec.last;
+      s1_epoch_q  <= wr_word.epoch;
+      s1_usable_q <= wr_word.usable;
+      s1_user_q   <= rec.entry.layer_user;
+      s1_mant_q   <= wr_word.mant;
+      s1_scale_q  <= wr_word.scale;
+    end
+  end
+
+  // Take the layers one a cycle. The RAM word is held from the cycle after
+  // the read, because the read data lasts one cycle only. A new record is
+  // taken in the cycle of the last layer.
+  localparam int unsigned LOOP_LAST = MAX_LAYERS + 1;
+
+  logic [        2:0] phase_q;
+  logic               loop_live_q;
+  logic [MEANS_W-1:0] old_mant_q;
+  logic [        1:0] layer;
+
+  assign rec_ready = (phase_q == '0) || (phase_q == 3'(LOOP_LAST));
+  assign layer     = 2'(phase_q - 3'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q     <= '0;
+      loop_live_q <= 1'b0;
+    end else begin
+      if (rec_valid) begin
+        phase_q     <= 3'd1;
+        loop_live_q <= !ctx_flush[rec.ctx];
+      end else if (phase_q == 3'(LOOP_LAST)) begin
+        phase_q <= '0;
+      end else if (phase_q != '0) begin
+        phase_q <= phase_q + 3'd1;
+      end
+      if (!rec_valid && loop_live_q && ctx_flush[s1_ctx_q]) loop_live_q <= 1'b0;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -227,48 +260,60 @@ module tce_stats_doppler
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q && !ctx_flush[s1_ctx_q];
+      s2_valid_q <= (phase_q == 3'(LOOP_LAST)) && loop_live_q && !ctx_flush[s1_ctx_q];
     end
   end
 
+  // Tags and the use of each layer, with the RAM word
   always_ff @(posedge clk) begin
-    logic previous;
-    previous = s1_seen_q && (s1_pidx_q != '0) && (old_word.epoch == s1_epoch_q)
-             && (old_word.pidx == s1_pidx_q - pidx_t'(1));
-    s2_ctx_q <= s1_ctx_q;
-    s2_pidx_q <= s1_pidx_q;
-    s2_last_q <= s1_last_q;
-    s2_user_q <= s1_user_q;
-    s2_new_scale_q <= s1_scale_q;
-    s2_old_scale_q <= old_word.scale;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      logic signed [TERM_W-1:0] dc_re;
-      logic signed [TERM_W-1:0] dc_im;
-      logic signed [TERM_W-1:0] d0;
-      logic signed [TERM_W-1:0] d1;
-      dc_re = '0;
-      dc_im = '0;
-      d0 = '0;
-      d1 = '0;
-      for (int a = 0; a < NUM_ANT; a++) begin
-        mant_t new_re;
-        mant_t new_im;
-        mant_t old_re;
-        mant_t old_im;
-        new_re = s1_mant_q[(l*MAX_ANT+a)*2*MANT_BITS+:MANT_BITS];
-        new_im = s1_mant_q[(l*MAX_ANT+a)*2*MANT_BITS+MANT_BITS+:MANT_BITS];
-        old_re = old_word.mant[(l*MAX_ANT+a)*2*MANT_BITS+:MANT_BITS];
-        old_im = old_word.mant[(l*MAX_ANT+a)*2*MANT_BITS+MANT_BITS+:MANT_BITS];
-        dc_re = dc_re + wide(new_re) * wide(old_re) + wide(new_im) * wide(old_im);
-        dc_im = dc_im + wide(new_im) * wide(old_re) - wide(new_re) * wide(old_im);
-        d0 = d0 + TERM_W'(wide(old_re) * wide(old_re)) + TERM_W'(wide(old_im) * wide(old_im));
-        d1 = d1 + TERM_W'(wide(new_re) * wide(new_re)) + TERM_W'(wide(new_im) * wide(new_im));
+    if (s1_valid_q) begin
+      logic previous;
+      previous = s1_seen_q && (s1_pidx_q != '0) && (old_word.epoch == s1_epoch_q)
+               && (old_word.pidx == s1_pidx_q - pidx_t'(1));
+      s2_ctx_q       <= s1_ctx_q;
+      s2_pidx_q      <= s1_pidx_q;
+      s2_last_q      <= s1_last_q;
+      s2_user_q      <= s1_user_q;
+      s2_new_scale_q <= s1_scale_q;
+      s2_old_scale_q <= old_word.scale;
+      old_mant_q     <= old_word.mant;
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        s2_use_q[l] <= previous && s1_usable_q[l] && old_word.usable[l];
       end
-      s2_use_q[l]   <= previous && s1_usable_q[l] && old_word.usable[l];
-      s2_dc_re_q[l] <= dc_re;
-      s2_dc_im_q[l] <= dc_im;
-      s2_d0_q[l]    <= d0;
-      s2_d1_q[l]    <= d1;
+    end
+  end
+
+  // Terms of one layer a cycle, written on a compare with the layer index
+  always_ff @(posedge clk) begin
+    logic signed [TERM_W-1:0] dc_re;
+    logic signed [TERM_W-1:0] dc_im;
+    logic signed [TERM_W-1:0] d0;
+    logic signed [TERM_W-1:0] d1;
+    dc_re = '0;
+    dc_im = '0;
+    d0 = '0;
+    d1 = '0;
+    for (int a = 0; a < NUM_ANT; a++) begin
+      mant_t new_re;
+      mant_t new_im;
+      mant_t old_re;
+      mant_t old_im;
+      new_re = s1_mant_q[(int'(layer)*MAX_ANT+a)*2*MANT_BITS+:MANT_BITS];
+      new_im = s1_mant_q[(int'(layer)*MAX_ANT+a)*2*MANT_BITS+MANT_BITS+:MANT_BITS];
+      old_re = old_mant_q[(int'(layer)*MAX_ANT+a)*2*MANT_BITS+:MANT_BITS];
+      old_im = old_mant_q[(int'(layer)*MAX_ANT+a)*2*MANT_BITS+MANT_BITS+:MANT_BITS];
+      dc_re = dc_re + wide(new_re) * wide(old_re) + wide(new_im) * wide(old_im);
+      dc_im = dc_im + wide(new_im) * wide(old_re) - wide(new_re) * wide(old_im);
+      d0 = d0 + TERM_W'(wide(old_re) * wide(old_re)) + TERM_W'(wide(old_im) * wide(old_im));
+      d1 = d1 + TERM_W'(wide(new_re) * wide(new_re)) + TERM_W'(wide(new_im) * wide(new_im));
+    end
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if ((phase_q >= 3'd2) && (layer == 2'(l))) begin
+        s2_dc_re_q[l] <= dc_re;
+        s2_dc_im_q[l] <= dc_im;
+        s2_d0_q[l]    <= d0;
+        s2_d1_q[l]    <= d1;
+      end
     end
   end
 
@@ -513,7 +558,7 @@ module tce_stats_doppler
     for (int c = 0; c < NUM_CTX; c++) begin
       busy[c] = mag_busy[c] || (drain_q && (snap_ctx_q == ctx_t'(c)))
               || (snap_start_q && (snap_ctx_q == ctx_t'(c)))
-              || (s1_valid_q && (s1_ctx_q == ctx_t'(c)))
+              || ((phase_q != '0) && (s1_ctx_q == ctx_t'(c)))
               || (s2_valid_q && (s2_ctx_q == ctx_t'(c)))
               || (s3_valid_q && (s3_ctx_q == ctx_t'(c)))
               || (r1_valid_q && (r1_ctx_q == ctx_t'(c)))

@@ -877,6 +877,10 @@ cycles to arrive at full load (one PRB of four ports at two estimates a
 cycle), and tce_solve takes one record every 64 cycles. At 19 cycles a
 segment the record assembly never holds the channel path at full load.
 
+The Doppler terms of a sent record are formed one layer a cycle, so the
+Doppler path takes a record every five cycles. seg_rec_valid is held low
+while it is busy, and a record therefore leaves at most every five cycles.
+
 Flush and busy
 --------------
 
