@@ -423,6 +423,14 @@ from a mapping that does not aim at timing.
      - ctx_cfg input to the wr_req register (the report address of a header)
      - ``make synth SYN_TOP=tce_report SYNTH_HIERARCHICAL=0 SYN_CORES=1
        ABC_AREA=1`` at 8ccc414, flat, area script
+   * - tce_stats
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     - ``make synth SYN_TOP=tce_stats SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at
+       94fd938, flat, speed script, stopped by the machine's memory guard in
+       the fine script (see below)
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
 hierarchical settings above on RTL that is on main. The tce_job run took
@@ -634,21 +642,66 @@ tce_ls_emit, against 801,151 with four lanes (``synth -flatten -noabc
 -noshare`` of the module alone, at a peak of 0.8 GB against 2.7 GB).
 The restructured unit has not been synthesized yet.
 
-tce_stats passed elaboration with the primitives read and then failed the
-memory check on a 5,844-bit memory. It was the two-entry output stage of
-the record queue's FIFO, which held two whole segment records of 2,922 bits.
-The covariance of a record (1,735 bits) now goes through a queue of its own
-in step with the rest (1,187 bits), so the largest output stage is 3,470
-bits. tce_stats_resid and tce_stats_finish were split at the same time: the
-lane stages of the residual walk are in tce_stats_lane and the noise terms
-in tce_stats_noise. ``make synth SYN_TOP=tce_stats SYNTH_HIERARCHICAL=0
-SYN_CORES=2 ABC_AREA=1`` on the unit files of 6d8e9d6 (flat, area script, the settings with
-which the flat tce_report run finished) passed the memory check and the
-coarse script. It was then killed by signal 9 in the optimization of the
-flattened netlist after technology mapping, ahead of ABC, after 20.6
-minutes of Yosys at a peak of 7.3 GB, while other synthesis runs shared the
-machine. tce_stats therefore has no cell count, macro count or slack. A
-second attempt was not made.
+tce_stats was run flat with the speed script (``make synth SYN_TOP=tce_stats
+SYNTH_HIERARCHICAL=0 SYN_CORES=2``) on the unit files of fd91ff4, started on
+an idle machine. It passed the memory check and the coarse and fine scripts, handed
+the flattened module to ABC after 50 minutes of Yosys at 7.3 GB, and was
+stopped after 80 minutes, 30 of them in ABC at 2.1 GB, without a figure.
+
+The unit was then restructured to products of at most 18 by 18 bits between
+registers, one noise lane and one queue for the results and one for the
+records, each with its covariance (doc/design/stats.rst, Datapath). The
+table gives the cells that Yosys hands to ABC for each changed submodule
+alone (``synth -top <module> -flatten -noabc -noshare`` and ``stat`` after
+read_slang of the unit files with ``-DSYNTHESIS`` and empty macro modules).
+It is a proxy to compare versions, not a flow figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - fd91ff4
+     - 94fd938
+     - Change
+   * - tce_stats_cov
+     - 653,082
+     - 574,881
+     - one sum per entry, no imaginary sums on the diagonal, products and
+       scaling in parts of at most 18 by 18 bits
+   * - tce_stats_doppler
+     - 343,185
+     - 174,863
+     - one layer a cycle, user sums written on a compare with the user
+   * - tce_stats_resid, with tce_stats_lane
+     - 275,156
+     - 279,717
+     - reference and energy products in parts
+   * - tce_stats_lane
+     - 189,034
+     - 187,776
+     - energy squares in parts
+   * - tce_stats_finish, with tce_stats_noise
+     - 163,712
+     - 99,143
+     - mean by shifts and adds, squares in parts, mean scaling one layer a
+       cycle
+   * - tce_stats_noise
+     - 28,328
+     - 7,263
+     - one lane for the five terms
+
+tce_stats_chan (71,174), tce_stats_timing (114,369) and tce_stats_quality
+(206,814) are unchanged.
+
+Over the seven submodules of the unit, the proxy falls from 1,827,492 to
+1,520,961 cells. The flat run of the restructured unit (``make synth
+SYN_TOP=tce_stats SYNTH_HIERARCHICAL=0 SYN_CORES=2`` on the unit files of
+94fd938) was started at 07:40 UTC beside a layout run at 10.5 GB. It passed
+the memory check and the coarse script and was in the technology mapping of
+the fine script after 4.9 minutes at 6.2 GB, where the run of fd91ff4 was
+after about 7 minutes, when the machine's memory guard stopped it with 1.4 GB
+left on the machine. tce_stats therefore still has no cell count, macro count
+or slack.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and

@@ -916,7 +916,7 @@ In every fourth slot the REs are built from a channel without ramp, each
 port's ramp at its absolute subcarrier and uniform noise, with h_ls the
 ramp-free LS estimate, as tce_ls sends it. The mean measured noise of those
 records must lie within 0.85 to 1.18 times the true noise variance (make test
-RUNS=stats_seed1 measured 0.996 over 43 records, with phase steps up to 1,600
+RUNS=stats_seed1 measured 0.988 over 29 records, with phase steps up to 1,600
 units, about 0.8 us). One slot has no residual and a channel that is
 constant over each user's allocation, and its records must carry zero noise.
 The second measurement of each slot uses another ramp, which must not change the

@@ -273,10 +273,12 @@ missed:
     hierarchically in ABC at about 9.4 GB. The estimation pass now has one
     lane a cycle (168 products of 16 by 16 bits in the unit, against 372),
     and that RTL has not been synthesized.
-  - tce_stats has no figure. Its flat run passed the memory check and was
-    killed by signal 9 at 7.3 GB before ABC. Several products of
-    tce_stats_finish are wider than 18 by 18 bits, and its five noise terms
-    are formed side by side rather than on one lane.
+  - tce_stats has no figure. Its flat run at fd91ff4 was stopped after 80
+    minutes, 30 of them in ABC. The restructured unit (products of at most
+    18 by 18 bits, one noise lane, one queue each for results and records)
+    hands ABC about 17% fewer cells by the Yosys proxy, and its flat run was
+    stopped by the machine's memory guard after 5 minutes at 6.2 GB, beside
+    a layout run at 10.5 GB.
   - tce_dft has a cell count (1,994,099 cells and 314 macros) but no slack,
     because the timing step was killed. Each butterfly lane multiplies
     23-bit pair sums and 22-bit words by 18-bit coefficients, wider than
@@ -357,9 +359,6 @@ the specification:
   about 9 bits.
 - REC_COUNT_INVALID is defined in tce_pkg and sw/tce_regs.h, but no unit
   writes it and doc/interface.rst does not describe it.
-- tce_fifo keeps its two-entry output stage as an unpacked array, which
-  Yosys infers as a memory, so a FIFO of a wide type fails the 4,096-bit
-  memory check of synthesis.
 - A lost first pilot symbol with stale residual sums is covered by a stats
   unit run only, because no top-level stimulus reproduced it.
 
