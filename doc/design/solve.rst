@@ -86,11 +86,11 @@ reciprocal square root pipeline of six 18 by 18 bit or smaller products,
 one a stage.
 
 An engine pipeline has eight stages: the turn with its memory reads, operand
-selection with the range maxima of the exponents, the leading-one counts
-and the maximum of a set, rounding to mantissas, the products, the aligned
-sums, the leading-one counts and the maximum of the results, and the final
-rounding with the write-back. No stage holds both a multiply and an add, and
-no carry-propagate add in an engine is wider than 41 bits.
+selection with the range maxima of the exponents, the set stage with the
+leading-one counts and the maximum of a set, rounding to mantissas, the
+products, the aligned sums, the leading-one counts and the maximum of the
+results, and the final rounding with the write-back. No stage holds both a
+multiply and an add.
 
 Every operation uses the same datapath, with its operands selected ahead of
 it. The operand stage forms the range maxima of the exponents that an
@@ -103,9 +103,10 @@ in the final stage, and each lane has one multiplier, one alignment shifter
 and one adder in the sums stage. The amount of a rounder is a base of the
 operation less the entry's own part, both selected in the stage before it,
 and is limited to seven bits. Each entry has one leading-one counter in the
-set stage and one in the result stage. Because every amount comes from the
-leading-one counts of the value or of its set, no rounder of an engine
-shifts a value out of its width, so the rounders have no overflow test. The
+set stage and one in the result stage. Every amount comes from a
+leading-one count of the value, of its set or of the largest diagonal of
+its matrix, so no rounder of an engine shifts a significant bit out of its
+width, and the rounders have no overflow test. The
 pipeline carries the position of the thread, its flags and, from each stage
 to the next, only the fields that later stages read. An operation that
 forms an exponent hands back only that value, and the engine writes it on a
