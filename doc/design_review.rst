@@ -151,7 +151,11 @@ Plan review
      - Serious
      - Saturation and corrected errors go to counters, and records are
        coalesced per slot, user and code.
-     - ras_coalesce_timing and ras_overflow. Not yet covered at the top level: no run drives saturating full-scale input.
+     - ras_coalesce_timing and ras_overflow at unit level. At the top level
+       saturate drives two slots at 1.5 times full scale (9,097 and 2,936
+       of 21,504 samples clipped) and passes with every lane and estimate
+       bit-exact, CNT_SATURATE 1,000 and no record, on the RTL of 2208fd1.
+       Repeated ECC injection at the top level is not covered.
    * - Ring slots share macros at their edges, so a read could lose hundreds
        of cycles to a write in the same macro.
      - Minor

@@ -1084,6 +1084,10 @@ Each test is one line of dv/top/runs.txt. Run one with
        pilot amplitude 0.125, offset 0, 16 users of 2 PRBs, 4 pilot symbols
      - MSE at pilot, interpolated and extrapolated subcarriers over sigma^2/A^2
        against 1, (2D-1)/(3D) and (8D-1)/(3D), each within 5%
+   * - saturate
+     - 2 slots of 4 to 8 random users on a 16-PRB carrier at 1.5 times full
+       scale, so that many input samples clip
+     - all scoreboards, CNT_SATURATE above 0 and no record
    * - evm
      - noiseless flat channel, 256-QAM, MRC
      - EVM below -40 dB
@@ -2175,6 +2179,11 @@ that run.
      - run on the RTL of 09c8617: REC_SYM_SHORT detected 5 cycles after the
        misplaced beat, the next job of the context bit-identical to the
        first, and the soft reset ending 80 cycles after the CTRL write
+   * - saturate
+     - pass
+     - run on the RTL of 2208fd1: 9,097 and 2,936 of 21,504 samples
+       clipped, 2,640 lanes and 1,056 estimates bit-exact, CNT_SATURATE
+       1,000, no record
    * - full_load_2_5_8_11, full_load_9_10_11_12, full_load_2_3_10_11
      - pass
      - run on the RTL of 09c8617: last output 12,146, 28,677 and 20,648

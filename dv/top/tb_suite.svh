@@ -398,6 +398,45 @@ class tb_suite;
     finish_checks();
   endtask
 
+  // Input at 1.5 times full scale, so that most samples clip and the LS
+  // products and weights run into their limits on every RE
+  task test_saturate();
+    logic [31:0] saturated;
+    setup(16);
+    for (int i = 0; i < 2; i++) begin
+      tb_slot slot = env.gen.make_slot(env.next_slot, 16, env.rng.range(4, 8), pick_pattern());
+      int unsigned clipped = 0;
+      int unsigned samples = 0;
+      slot.amplitude   = 1.5;
+      slot.noise_sigma = 0.002;
+      env.prepare(slot);
+
+      // Count the clipped input samples
+      foreach (slot.rx[sym]) begin
+        foreach (slot.rx[sym][k]) begin
+          int re = int'(slot.rx[sym][k].re);
+          int im = int'(slot.rx[sym][k].im);
+          samples++;
+          if (re >= 32767 || re <= -32768 || im >= 32767 || im <= -32768) clipped++;
+        end
+      end
+      env.plan(slot);
+      env.progress($sformatf(
+                   "slot %0d: %0d users, pilots %b, %0d of %0d samples clipped",
+                   slot.slot,
+                   slot.users.size(),
+                   slot.pilot_mask,
+                   clipped,
+                   samples
+                   ));
+    end
+    env.run_planned();
+    finish_checks();
+    env.axil.rd(REG_CNT_SATURATE, saturated);
+    env.progress($sformatf("CNT_SATURATE %0d, no record expected", saturated));
+    if (saturated == 0) tb_error("CNT_SATURATE is 0 after input beyond full scale");
+  endtask
+
   // Pilots {2, 11}, which need causal hold when the ring is too small for them
   task test_pilots_2_11();
     setup(32);
@@ -2569,6 +2608,7 @@ class tb_suite;
     void'($value$plusargs("realizations=%d", realizations));
     case (test)
       "clean": test_clean(2, 32);
+      "saturate": test_saturate();
       "back_to_back": test_clean(4, 24);
       "backpressure": test_backpressure();
       "linear": test_linear();
