@@ -95,6 +95,15 @@ module tce_eq_flush
   sc_t        [  NUM_CTX-1:0][MAX_USERS-1:0]                stop_sc_q;
   left_t      [MAX_USERS-1:0]                               accept_add;
 
+  // Accepted symbol, one cycle behind the symbol event
+  logic                                                     accept_q;
+  ctx_t                                                     accept_ctx_q;
+  sym_t                                                     accept_sym_q;
+  sc_t                                                      accept_num_sc_q;
+  logic       [MAX_USERS-1:0]                               accept_in_range_q;
+  logic                                                     accept_nonzero;
+  logic       [  NUM_CTX-1:0]                               adding;
+
   // Find the owned subcarriers of every user in three register steps. A
   // context's users change only when it is loaded, long before its first
   // data symbol.
@@ -138,22 +147,49 @@ module tce_eq_flush
     end
   end
 
-  // Received samples of each owner in an accepted symbol
+  // Register the accepted symbol ahead of the counts. It is added one cycle
+  // late even if its context is flushed in that cycle, because it was live
+  // when the event arrived.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q          <= 1'b0;
+      accept_ctx_q      <= '0;
+      accept_sym_q      <= '0;
+      accept_num_sc_q   <= '0;
+      accept_in_range_q <= '0;
+    end else begin
+      accept_q <= accept_valid && live[accept_ctx];
+      if (accept_valid) begin
+        accept_ctx_q    <= accept_ctx;
+        accept_sym_q    <= accept_sym;
+        accept_num_sc_q <= accept_num_sc;
+        for (int u = 0; u < MAX_USERS; u++) begin
+          accept_in_range_q[u] <= owner_q[accept_ctx][u]
+              && (accept_sym >= ctx_cfg[accept_ctx].users[u].sym_first)
+              && (accept_sym <= ctx_cfg[accept_ctx].users[u].sym_last);
+        end
+      end
+    end
+  end
+
+  // Received samples of each owner in the accepted symbol
   always_comb begin
     for (int u = 0; u < MAX_USERS; u++) begin
       sc_t first;
       sc_t stop;
       sc_t count;
-      first = first_sc_q[accept_ctx][u];
-      stop = (stop_sc_q[accept_ctx][u] < accept_num_sc) ? stop_sc_q[accept_ctx][u] : accept_num_sc;
+      first = first_sc_q[accept_ctx_q][u];
+      stop = (stop_sc_q[accept_ctx_q][u] < accept_num_sc_q) ? stop_sc_q[accept_ctx_q][u]
+          : accept_num_sc_q;
       count = stop - first;
       accept_add[u] = '0;
-      if (owner_q[accept_ctx][u] && (accept_sym >= ctx_cfg[accept_ctx].users[u].sym_first)
-          && (accept_sym <= ctx_cfg[accept_ctx].users[u].sym_last) && (stop > first)) begin
+      if (accept_in_range_q[u] && (stop > first)) begin
         accept_add[u] = left_t'(count) << ANT_SHIFT;
       end
     end
   end
+
+  assign accept_nonzero = accept_q && (accept_add != '0);
 
   // Lowest unfinished symbol of each context, the one the packers are on
   always_comb begin
@@ -166,8 +202,9 @@ module tce_eq_flush
       end
       frozen[c] = ctx_flush[c] || walk_q[c];
       live[c] = ctx_cfg[c].valid && !frozen[c];
+      adding[c] = accept_nonzero && (accept_ctx_q == ctx_t'(c));
       clear[c] = (walk_done && (walk_ctx_q == ctx_t'(c)))
-          || (ctx_flush[c] && !walk_q[c] && !(ctx_cfg[c].valid && (open_q[c] != '0)))
+          || (ctx_flush[c] && !walk_q[c] && !(ctx_cfg[c].valid && ((open_q[c] != '0) || adding[c])))
           || (!ctx_cfg[c].valid && !walk_q[c]);
     end
   end
@@ -204,22 +241,25 @@ module tce_eq_flush
           pending_q[c]   <= '0;
           lane_q[c]      <= '0;
           open_q[c]      <= '0;
-        end else if (live[c]) begin
-          lane_q[c] <= (fold && (end_ctx == ctx_t'(c))) ? '0 : lane_next[c];
+        end else begin
+          if (live[c]) begin
+            lane_q[c] <= (fold && (end_ctx == ctx_t'(c))) ? '0 : lane_next[c];
+          end
           for (int u = 0; u < MAX_USERS; u++) begin
             open_q[c][u] <= open_q[c][u]
-                + ((accept_valid && (accept_ctx == ctx_t'(c))) ? open_t'(accept_add[u]) : '0)
-                - ((carried_valid && (carried_ctx == ctx_t'(c)) && (carried_owner == user_t'(u)))
-                   ? (open_t'(carried_count) << ANT_SHIFT) : '0)
-                - ((commit_valid && (commit_ctx == ctx_t'(c))) ? open_t'(commit_count[u]) : '0);
+                + ((accept_q && (accept_ctx_q == ctx_t'(c))) ? open_t'(accept_add[u]) : '0)
+                - ((live[c] && carried_valid && (carried_ctx == ctx_t'(c))
+                    && (carried_owner == user_t'(u))) ? (open_t'(carried_count) << ANT_SHIFT) : '0)
+                - ((live[c] && commit_valid && (commit_ctx == ctx_t'(c)))
+                   ? open_t'(commit_count[u]) : '0);
           end
           for (int t = 0; t < SYMS; t++) begin
-            if (accept_valid && (accept_ctx == ctx_t'(c)) && (accept_sym == sym_t'(t))) begin
+            if (accept_q && (accept_ctx_q == ctx_t'(c)) && (accept_sym_q == sym_t'(t))) begin
               added_q[c][t]     <= 1'b1;
               committed_q[c][t] <= 1'b0;
               folded_q[c][t]    <= 1'b0;
               pending_q[c][t]   <= 1'b1;
-            end else begin
+            end else if (live[c]) begin
               if (commit_valid && (commit_ctx == ctx_t'(c)) && (commit_sym == sym_t'(t))) begin
                 committed_q[c][t] <= 1'b1;
               end
@@ -240,8 +280,8 @@ module tce_eq_flush
       .DEPTH(ROWS)
   ) u_added (
       .clk    (clk),
-      .wr_en  (accept_valid && live[accept_ctx]),
-      .wr_addr(row_addr_t'({accept_ctx, accept_sym})),
+      .wr_en  (accept_q),
+      .wr_addr(row_addr_t'({accept_ctx_q, accept_sym_q})),
       .wr_data(accept_add),
       .rd_en  (walking_q && !scan_done_q),
       .rd_addr(row_addr_t'({walk_ctx_q, sym_t'(scan_row_q)})),
@@ -366,7 +406,7 @@ module tce_eq_flush
       end
 
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_flush[c] && ctx_cfg[c].valid && (open_q[c] != '0)) begin
+        if (ctx_flush[c] && ctx_cfg[c].valid && ((open_q[c] != '0) || adding[c])) begin
           walk_q[c] <= 1'b1;
         end
       end
@@ -393,6 +433,14 @@ module tce_eq_flush
 
   walk_starts_at_user_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n) !walking_q |-> (user_q == '0));
+
+  accept_before_commit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_q && commit_valid |-> !((commit_ctx == accept_ctx_q) && (commit_sym == accept_sym_q)));
+
+  accept_before_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_q && fold |-> !((end_ctx == accept_ctx_q) && (end_sym == accept_sym_q)));
 
   end_at_lowest_a :
   assert property (@(posedge clk) disable iff (!rst_n) fold |-> (end_sym == lowest[end_ctx]));
