@@ -148,7 +148,9 @@ module tce_finterp
     logic [ BANK_ROW_W-1:0] bank_wr_data;
     logic                   load_hold;
 
-    tce_finterp_lmmse u_lmmse (
+    tce_finterp_lmmse #(
+        .CFG(CFG)
+    ) u_lmmse (
         .clk            (clk),
         .rst_n          (rst_n),
         .ctx_cfg        (ctx_cfg),

@@ -2,7 +2,9 @@
 module tce_finterp_lmmse
   import tce_pkg::*;
   import tce_finterp_pkg::*;
-(
+#(
+    parameter tce_cfg_t CFG = tce_pkg::TCE_CFG
+) (
     input logic clk,
     input logic rst_n,
 
@@ -40,9 +42,14 @@ module tce_finterp_lmmse
   localparam int unsigned COEF_W = 16;
   localparam int unsigned FRAC_BITS = 14;
   localparam int unsigned ROWS_PER_BANK = 72;
+  localparam int unsigned NUM_ANT = CFG.num_antennas;
+  localparam int unsigned BUFFERS = SLOTS + JOBS;
+  localparam int unsigned BUFFER_W = $clog2(BUFFERS);
+  localparam int unsigned TAP_WORD_W = NUM_ANT * $bits(cplx16_t);
 
   typedef logic [K_W-1:0] k_t;
-  typedef cplx16_t [TAPS-1:0][MAX_ANT-1:0] taps_t;
+  typedef logic [BUFFER_W-1:0] buffer_t;
+  typedef logic [TAP_WORD_W-1:0] tap_word_t;
 
   // Bundle being collected for one stream
   typedef struct packed {
@@ -53,6 +60,7 @@ module tce_finterp_lmmse
     port_t                  port;
     logic [EST_CLASS_W-1:0] bank;
     bundle_t                bundle;
+    buffer_t                buffer;
     logic                   fault;
   } slot_t;
 
@@ -72,6 +80,7 @@ module tce_finterp_lmmse
     sc_t                    base;
     k_t                     k_lo;
     k_t                     k_hi;
+    buffer_t                buffer;
     logic                   fault;
   } job_t;
 
@@ -80,24 +89,23 @@ module tce_finterp_lmmse
   endfunction
 
   // Job queue state
-  job_t  [ JOBS-1:0] job_q;
-  taps_t [ JOBS-1:0] job_taps_q;
-  logic  [  JOB_W:0] job_count;
-  logic  [JOB_W-1:0] wr_ptr_q;
-  logic  [JOB_W-1:0] issue_ptr_q;
-  logic  [JOB_W-1:0] free_ptr_q;
-  logic  [  JOB_W:0] issued_q;
-  logic              jobs_free;
-  logic              pop;
-  logic              f0_active;
-  logic              f0_done;
-  k_t                f0_k_q;
-  logic              r_valid_q;
-  logic  [JOB_W-1:0] r_idx_q;
+  job_t [ JOBS-1:0] job_q;
+  logic [  JOB_W:0] job_count;
+  logic [JOB_W-1:0] wr_ptr_q;
+  logic [JOB_W-1:0] issue_ptr_q;
+  logic [JOB_W-1:0] free_ptr_q;
+  logic [  JOB_W:0] issued_q;
+  logic             jobs_free;
+  logic             pop;
+  logic             f0_active;
+  logic             f0_done;
+  k_t               f0_k_q;
+  logic             r_valid_q;
+  logic [JOB_W-1:0] r_idx_q;
 
   // Pipeline control
-  logic              advance;
-  logic              out_valid_q;
+  logic             advance;
+  logic             out_valid_q;
 
   assign advance = !out_valid_q || out_ready || ctx_flush[out_est.ctx];
 
@@ -105,7 +113,6 @@ module tce_finterp_lmmse
   // Collection slots
   // --------------------------------------------------------------------------
   slot_t     [      SLOTS-1:0] slot_q;
-  taps_t     [      SLOTS-1:0] taps_q;
   logic                        in_ready_q;
   logic                        i_valid_q;
   ls_est_t                     i_item_q;
@@ -124,8 +131,12 @@ module tce_finterp_lmmse
   logic                        i_write;
   logic                        i_leave;
   job_t                        push_job;
-  taps_t                       push_taps;
-  taps_t                       new_taps;
+  logic                        i_opens;
+  buffer_t                     i_buffer;
+  buffer_t                     free_buffer;
+  logic                        buffer_found;
+  logic      [    BUFFERS-1:0] buffer_used_q;
+  logic      [       TAPS-1:0] tap_wr_en;
   /* verilator lint_off UNUSEDSIGNAL */
 
   // A few fields of the user entry are read here
@@ -197,17 +208,28 @@ module tce_finterp_lmmse
     i_tap = TAP_W'(inside_offset >> comb_log2(i_user.comb));
   end
 
-  // Take the estimate into the bundle, holding it over the taps above it,
-  // and over every tap when it opens the bundle
+  // A bundle opens on a stream's first estimate and on the first estimate
+  // past the slot's bundle, and takes a free tap buffer
+  assign i_opens = i_item_q.first || close_old || !slot_q[i_slot].open;
+
   always_comb begin
-    logic opens;
-    opens = i_item_q.first || close_old || !slot_q[i_slot].open;
-    for (int tap = 0; tap < TAPS; tap++) begin
-      if (opens || (TAP_W'(tap) >= i_tap)) begin
-        new_taps[tap] = i_item_q.h;
-      end else begin
-        new_taps[tap] = taps_q[i_slot][tap];
+    buffer_found = 1'b0;
+    free_buffer  = '0;
+    for (int b = BUFFERS - 1; b >= 0; b--) begin
+      if (!buffer_used_q[b]) begin
+        buffer_found = 1'b1;
+        free_buffer  = buffer_t'(b);
       end
+    end
+  end
+
+  assign i_buffer = i_opens ? free_buffer : slot_q[i_slot].buffer;
+
+  // Write the estimate to its tap and the taps above it, and to every tap
+  // when it opens the bundle
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      tap_wr_en[tap] = i_write && (i_opens || (TAP_W'(tap) >= i_tap));
     end
   end
 
@@ -239,9 +261,7 @@ module tce_finterp_lmmse
     // Only the bank, bundle, fault and open fields are read here
     slot_t src;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic  opens;
     src = slot_q[i_slot];
-    opens = i_item_q.first || close_old || !src.open;
     push_job.live = 1'b1;
     push_job.ctx = i_item_q.ctx;
     push_job.user = i_item_q.user;
@@ -253,15 +273,15 @@ module tce_finterp_lmmse
     push_job.alloc_first = alloc_base(i_user.prb_start);
     push_job.alloc_last = alloc_base(i_user.prb_start) + alloc_base(i_user.prb_count) - sc_t'(1);
     if (i_phase_q || close_old) begin
-      push_job.bank  = src.bank;
-      push_job.base  = bundle_base(src.bundle);
-      push_job.fault = src.fault;
-      push_taps      = taps_q[i_slot];
+      push_job.bank   = src.bank;
+      push_job.base   = bundle_base(src.bundle);
+      push_job.buffer = src.buffer;
+      push_job.fault  = src.fault;
     end else begin
-      push_job.bank  = i_item_q.first ? i_bank_q : src.bank;
-      push_job.base  = bundle_base(i_bundle);
-      push_job.fault = i_item_q.fault || (!opens && src.fault);
-      push_taps      = new_taps;
+      push_job.bank   = i_item_q.first ? i_bank_q : src.bank;
+      push_job.base   = bundle_base(i_bundle);
+      push_job.buffer = i_buffer;
+      push_job.fault  = i_item_q.fault || (!i_opens && src.fault);
     end
     push_job.k_lo = (push_job.alloc_first > push_job.base) ?
         k_t'(push_job.alloc_first - push_job.base) : '0;
@@ -287,10 +307,11 @@ module tce_finterp_lmmse
         slot_q[i_slot].user   <= i_item_q.user;
         slot_q[i_slot].port   <= i_item_q.port;
         slot_q[i_slot].bundle <= i_bundle;
+        slot_q[i_slot].buffer <= i_buffer;
         if (i_item_q.first) begin
           slot_q[i_slot].bank <= i_bank_q;
         end
-        if (i_item_q.first || close_old || !slot_q[i_slot].open) begin
+        if (i_opens) begin
           slot_q[i_slot].fault <= i_item_q.fault;
         end else begin
           slot_q[i_slot].fault <= slot_q[i_slot].fault || i_item_q.fault;
@@ -306,9 +327,23 @@ module tce_finterp_lmmse
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (i_write) begin
-      taps_q[i_slot] <= new_taps;
+  // Hold a tap buffer from its bundle's first estimate until its job leaves
+  // the queue, or until a flush drops its slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_used_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_q[s].valid && ctx_flush[slot_q[s].ctx]) begin
+          buffer_used_q[slot_q[s].buffer] <= 1'b0;
+        end
+      end
+      if (pop) begin
+        buffer_used_q[job_q[free_ptr_q].buffer] <= 1'b0;
+      end
+      if (i_write && i_opens) begin
+        buffer_used_q[free_buffer] <= 1'b1;
+      end
     end
   end
 
@@ -373,10 +408,83 @@ module tce_finterp_lmmse
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      job_taps_q[wr_ptr_q] <= push_taps;
+  // --------------------------------------------------------------------------
+  // Tap store
+  // --------------------------------------------------------------------------
+  // One RAM a tap, one word a buffer, so that a bundle's taps are read in
+  // one cycle. The writes are registered, and each tap keeps its own copy of
+  // the write address, which loads only when that tap is written, because a
+  // shared address would drive every macro of the store without a buffer.
+  logic      [ TAPS-1:0] tap_wr_en_q;
+  buffer_t   [ TAPS-1:0] tap_wr_buffer_q;
+  tap_word_t             tap_wr_data_q;
+  buffer_t               tap_rd_buffer_q;
+  tap_word_t [ TAPS-1:0] tap_rd_data;
+  logic      [ TAPS-1:0] tap_bypass_q;
+  tap_word_t             tap_bypass_data_q;
+  logic      [JOB_W-1:0] issue_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_wr_en_q <= '0;
+    end else begin
+      tap_wr_en_q <= tap_wr_en;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      if (tap_wr_en[tap]) begin
+        tap_wr_buffer_q[tap] <= i_buffer;
+      end
+    end
+    if (i_write) begin
+      tap_wr_data_q <= tap_word_t'(i_item_q.h);
+    end
+  end
+
+  // Read the buffer of the job at F0 in every cycle, and take a write of
+  // that buffer in the same cycle from the write register
+  assign issue_next = f0_done ? issue_ptr_q + JOB_W'(1) : issue_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_rd_buffer_q <= '0;
+    end else if (push && (wr_ptr_q == issue_next)) begin
+      tap_rd_buffer_q <= push_job.buffer;
+    end else begin
+      tap_rd_buffer_q <= job_q[issue_next].buffer;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_bypass_q <= '0;
+    end else begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        tap_bypass_q[tap] <= tap_wr_en_q[tap] && (tap_wr_buffer_q[tap] == tap_rd_buffer_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tap_bypass_data_q <= tap_wr_data_q;
+  end
+
+  for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+    tce_ram_1r1w #(
+        .WIDTH(TAP_WORD_W),
+        .DEPTH(BUFFERS),
+        .MACRO(1'b1)
+    ) u_tap_ram (
+        .clk    (clk),
+        .wr_en  (tap_wr_en_q[tap]),
+        .wr_addr(tap_wr_buffer_q[tap]),
+        .wr_data(tap_wr_data_q),
+        .rd_en  (1'b1),
+        .rd_addr(tap_rd_buffer_q),
+        .rd_data(tap_rd_data[tap])
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -503,13 +611,31 @@ module tce_finterp_lmmse
     end
   end
 
-  // Read the job's taps through one multiplexer
+  // Take the taps read for this output, or keep those of a held output
+  tap_word_t [TAPS-1:0] r_words;
+  tap_word_t [TAPS-1:0] r_words_hold_q;
+
   always_comb begin
-    taps_t taps;
-    taps = job_taps_q[r_idx_q];
-    for (int ant = 0; ant < MAX_ANT; ant++) begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      if (!r_fresh_q) begin
+        r_words[tap] = r_words_hold_q[tap];
+      end else if (tap_bypass_q[tap]) begin
+        r_words[tap] = tap_bypass_data_q;
+      end else begin
+        r_words[tap] = tap_rd_data[tap];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_words_hold_q <= r_words;
+  end
+
+  always_comb begin
+    r_taps = '0;
+    for (int ant = 0; ant < NUM_ANT; ant++) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        r_taps[ant][tap] = taps[tap][ant];
+        r_taps[ant][tap] = r_words[tap][ant*$bits(cplx16_t)+:$bits(cplx16_t)];
       end
     end
   end
@@ -615,6 +741,13 @@ module tce_finterp_lmmse
   single_port_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_valid_q && !i_kill |-> !i_user.group_multi);
+
+  buffer_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) i_write && i_opens |-> buffer_found);
+
+  buffer_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_write && !i_opens |-> buffer_used_q[slot_q[i_slot].buffer]);
 
   tap_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
