@@ -52,97 +52,127 @@ module tce_eq_flush
   // when the scheduler commits them, and the lanes carried when its end
   // marker passes. The walk reads all three and finds what is left. A row
   // bit marks each RAM word as written since the context was cleared.
-  logic       [  NUM_CTX-1:0][     SYMS-1:0]                added_q;
-  logic       [  NUM_CTX-1:0][     SYMS-1:0]                committed_q;
-  logic       [  NUM_CTX-1:0][     SYMS-1:0]                folded_q;
-  left_t      [  NUM_CTX-1:0][MAX_USERS-1:0]                lane_q;
-  left_t      [  NUM_CTX-1:0][MAX_USERS-1:0]                lane_next;
-  open_t      [  NUM_CTX-1:0][MAX_USERS-1:0]                open_q;
-  logic       [  NUM_CTX-1:0][     SYMS-1:0]                pending_q;
-  sym_t       [  NUM_CTX-1:0]                               lowest;
-  logic       [  NUM_CTX-1:0]                               frozen;
-  logic       [  NUM_CTX-1:0]                               live;
-  logic       [  NUM_CTX-1:0]                               clear;
-  logic                                                     fold;
-  logic       [    ROW_W-1:0]                               added_row;
-  logic       [    ROW_W-1:0]                               committed_row;
-  logic       [    ROW_W-1:0]                               carried_row;
+  logic       [  NUM_CTX-1:0][     SYMS-1:0] added_q;
+  logic       [  NUM_CTX-1:0][     SYMS-1:0] committed_q;
+  logic       [  NUM_CTX-1:0][     SYMS-1:0] folded_q;
+  left_t      [  NUM_CTX-1:0][MAX_USERS-1:0] lane_q;
+  left_t      [  NUM_CTX-1:0][MAX_USERS-1:0] lane_next;
+  open_t      [  NUM_CTX-1:0][MAX_USERS-1:0] open_q;
+  logic       [  NUM_CTX-1:0][     SYMS-1:0] pending_q;
+  sym_t       [  NUM_CTX-1:0]                lowest;
+  logic       [  NUM_CTX-1:0]                frozen;
+  logic       [  NUM_CTX-1:0]                live;
+  logic       [  NUM_CTX-1:0]                clear;
+  logic                                      fold;
+  logic       [    ROW_W-1:0]                added_row;
+  logic       [    ROW_W-1:0]                committed_row;
+  logic       [    ROW_W-1:0]                carried_row;
 
   // Walk of a flushed context, rows first, then one owner a cycle
-  logic       [  NUM_CTX-1:0]                               walk_q;
-  logic                                                     walking_q;
-  ctx_t                                                     walk_ctx_q;
-  scan_t                                                    scan_row_q;
-  logic                                                     scan_done_q;
-  logic                                                     check_q;
-  sym_t                                                     check_sym_q;
-  logic       [MAX_USERS-1:0]                               left_nonzero;
-  logic       [MAX_USERS-1:0]                               found_q;
-  sym_t       [MAX_USERS-1:0]                               first_q;
-  user_t                                                    user_q;
-  logic                                                     offer_q;
-  rec_event_t                                               offer_event_q;
-  logic                                                     step;
-  logic                                                     walk_done;
+  logic       [  NUM_CTX-1:0]                walk_q;
+  logic                                      walking_q;
+  ctx_t                                      walk_ctx_q;
+  scan_t                                     scan_row_q;
+  logic                                      scan_done_q;
+  logic                                      check_q;
+  sym_t                                      check_sym_q;
+  logic       [MAX_USERS-1:0]                left_nonzero;
+  logic       [MAX_USERS-1:0]                found_q;
+  sym_t       [MAX_USERS-1:0]                first_q;
+  user_t                                     user_q;
+  logic                                      offer_q;
+  rec_event_t                                offer_event_q;
+  logic                                      step;
+  logic                                      walk_done;
 
-  logic       [  NUM_CTX-1:0][MAX_USERS-1:0][MAX_USERS-1:0] precede_q;
-  logic       [  NUM_CTX-1:0][MAX_USERS-1:0][      PRB_W:0] start_q;
-  logic       [  NUM_CTX-1:0][MAX_USERS-1:0][      PRB_W:0] end_q;
-  logic       [  NUM_CTX-1:0][MAX_USERS-1:0][      PRB_W:0] own_first_q;
-  logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                valid_q;
-  logic       [  NUM_CTX-1:0][MAX_USERS-1:0]                owner_q;
-  sc_t        [  NUM_CTX-1:0][MAX_USERS-1:0]                first_sc_q;
-  sc_t        [  NUM_CTX-1:0][MAX_USERS-1:0]                stop_sc_q;
-  left_t      [MAX_USERS-1:0]                               accept_add;
+  // Owner search, one context a cycle
+  logic                                      turn_q;
+  ctx_t                                      search_ctx_q;
+  ctx_t                                      own_ctx_q;
+  logic       [MAX_USERS-1:0][MAX_USERS-1:0] precede_q;
+  logic       [MAX_USERS-1:0][      PRB_W:0] start_q;
+  logic       [MAX_USERS-1:0][      PRB_W:0] end_q;
+  logic       [MAX_USERS-1:0]                valid_q;
+  logic       [MAX_USERS-1:0][      PRB_W:0] own_first_q;
+  logic       [MAX_USERS-1:0][      PRB_W:0] own_end_q;
+  logic       [MAX_USERS-1:0]                own_valid_q;
+  logic       [  NUM_CTX-1:0][MAX_USERS-1:0] owner_q;
+  sc_t        [  NUM_CTX-1:0][MAX_USERS-1:0] first_sc_q;
+  sc_t        [  NUM_CTX-1:0][MAX_USERS-1:0] stop_sc_q;
+  left_t      [MAX_USERS-1:0]                accept_add;
 
   // Accepted symbol, one cycle behind the symbol event
-  logic                                                     accept_q;
-  ctx_t                                                     accept_ctx_q;
-  sym_t                                                     accept_sym_q;
-  sc_t                                                      accept_num_sc_q;
-  logic       [MAX_USERS-1:0]                               accept_in_range_q;
-  logic                                                     accept_nonzero;
-  logic       [  NUM_CTX-1:0]                               adding;
+  logic                                      accept_q;
+  ctx_t                                      accept_ctx_q;
+  sym_t                                      accept_sym_q;
+  sc_t                                       accept_num_sc_q;
+  logic       [MAX_USERS-1:0]                accept_in_range_q;
+  logic                                      accept_nonzero;
+  logic       [  NUM_CTX-1:0]                adding;
 
-  // Find the owned subcarriers of every user in three register steps. A
-  // context's users change only when it is loaded, long before its first
-  // data symbol.
+  // Find the owned subcarriers of every user in three register steps, for
+  // the two contexts in turn. A context's users change only when it is
+  // loaded, long before its first data symbol. Precedence is a total order,
+  // so each pair of users is compared once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      precede_q   <= '0;
-      start_q     <= '0;
-      end_q       <= '0;
-      own_first_q <= '0;
-      valid_q     <= '0;
-      owner_q     <= '0;
-      first_sc_q  <= '0;
-      stop_sc_q   <= '0;
+      turn_q       <= 1'b0;
+      search_ctx_q <= '0;
+      own_ctx_q    <= '0;
+      precede_q    <= '0;
+      start_q      <= '0;
+      end_q        <= '0;
+      valid_q      <= '0;
+      own_first_q  <= '0;
+      own_end_q    <= '0;
+      own_valid_q  <= '0;
+      owner_q      <= '0;
+      first_sc_q   <= '0;
+      stop_sc_q    <= '0;
     end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        for (int u = 0; u < MAX_USERS; u++) begin
-          logic [MAX_USERS-1:0][PRB_W:0] bounds;
-          logic [      PRB_W:0]          first;
-          valid_q[c][u] <= ctx_cfg[c].users[u].valid;
-          start_q[c][u] <= {1'b0, ctx_cfg[c].users[u].prb_start};
-          end_q[c][u] <= {1'b0, ctx_cfg[c].users[u].prb_start} + {1'b0, ctx_cfg[c].users[u].prb_count};
-          for (int v = 0; v < MAX_USERS; v++) begin
-            precede_q[c][u][v] <= ctx_cfg[c].users[u].valid && ctx_cfg[c].users[v].valid && (v != u)
-                && user_precedes(
-                ctx_cfg[c].users[v].prb_start,
-                ctx_cfg[c].users[v].prb_count,
-                user_t'(v),
-                ctx_cfg[c].users[u].prb_start,
-                ctx_cfg[c].users[u].prb_count,
-                user_t'(u)
-            );
-            bounds[v] = precede_q[c][u][v] ? end_q[c][v] : start_q[c][u];
-          end
-          first = bound_max(bounds);
-          own_first_q[c][u] <= first;
-          owner_q[c][u] <= valid_q[c][u] && (first < end_q[c][u]);
-          first_sc_q[c][u] <= sc_t'(own_first_q[c][u]) * sc_t'(SC_PER_PRB);
-          stop_sc_q[c][u] <= sc_t'(end_q[c][u]) * sc_t'(SC_PER_PRB);
+      // Compare the users of one context
+      turn_q       <= !turn_q;
+      search_ctx_q <= ctx_t'(turn_q);
+      for (int u = 0; u < MAX_USERS; u++) begin
+        valid_q[u] <= ctx_cfg[turn_q].users[u].valid;
+        start_q[u] <= {1'b0, ctx_cfg[turn_q].users[u].prb_start};
+        end_q[u] <= {1'b0, ctx_cfg[turn_q].users[u].prb_start}
+            + {1'b0, ctx_cfg[turn_q].users[u].prb_count};
+        precede_q[u][u] <= 1'b0;
+        for (int v = u + 1; v < MAX_USERS; v++) begin
+          logic both;
+          logic u_first;
+          both = ctx_cfg[turn_q].users[u].valid && ctx_cfg[turn_q].users[v].valid;
+          u_first = user_precedes(
+            ctx_cfg[turn_q].users[u].prb_start,
+            ctx_cfg[turn_q].users[u].prb_count,
+            user_t'(u),
+            ctx_cfg[turn_q].users[v].prb_start,
+            ctx_cfg[turn_q].users[v].prb_count,
+            user_t'(v)
+          );
+          precede_q[v][u] <= both && u_first;
+          precede_q[u][v] <= both && !u_first;
         end
+      end
+
+      // Start of each user's owned range
+      own_ctx_q <= search_ctx_q;
+      for (int u = 0; u < MAX_USERS; u++) begin
+        logic [MAX_USERS-1:0][PRB_W:0] bounds;
+        for (int v = 0; v < MAX_USERS; v++) begin
+          bounds[v] = precede_q[u][v] ? end_q[v] : start_q[u];
+        end
+        own_first_q[u] <= bound_max(bounds);
+        own_end_q[u]   <= end_q[u];
+        own_valid_q[u] <= valid_q[u];
+      end
+
+      // Keep the owned subcarriers of the context
+      for (int u = 0; u < MAX_USERS; u++) begin
+        owner_q[own_ctx_q][u] <= own_valid_q[u] && (own_first_q[u] < own_end_q[u]);
+        first_sc_q[own_ctx_q][u] <= sc_t'(own_first_q[u]) * sc_t'(SC_PER_PRB);
+        stop_sc_q[own_ctx_q][u] <= sc_t'(own_end_q[u]) * sc_t'(SC_PER_PRB);
       end
     end
   end
@@ -164,8 +194,7 @@ module tce_eq_flush
         accept_sym_q    <= accept_sym;
         accept_num_sc_q <= accept_num_sc;
         for (int u = 0; u < MAX_USERS; u++) begin
-          accept_in_range_q[u] <= owner_q[accept_ctx][u]
-              && (accept_sym >= ctx_cfg[accept_ctx].users[u].sym_first)
+          accept_in_range_q[u] <= (accept_sym >= ctx_cfg[accept_ctx].users[u].sym_first)
               && (accept_sym <= ctx_cfg[accept_ctx].users[u].sym_last);
         end
       end
@@ -183,7 +212,7 @@ module tce_eq_flush
           : accept_num_sc_q;
       count = stop - first;
       accept_add[u] = '0;
-      if (accept_in_range_q[u] && (stop > first)) begin
+      if (owner_q[accept_ctx_q][u] && accept_in_range_q[u] && (stop > first)) begin
         accept_add[u] = left_t'(count) << ANT_SHIFT;
       end
     end

@@ -390,6 +390,14 @@ packers. The carried lanes of the symbol that the packers are on add up in
 one register per context and owner until then. The total of each owner over
 the context's symbols is kept in a register.
 
+The owned PRBs of every user are worked out in three register steps, for
+the two contexts in alternate cycles, so a change of ctx_cfg takes up to
+four cycles to reach them. The received samples of a queued symbol are added
+to the totals one cycle after its event, from registers of its subcarrier
+count and symbol-range test, to keep the sym_event input off the adders of
+the totals. An add that was live when its event arrived is still made when
+the context is flushed in the next cycle, and that flush walks the context.
+
 The counts of a symbol reach zero once its end marker has passed and its
 aborted counts are committed. On ctx_flush[c] the counts of context c stop
 changing. The unit then reads the 14 symbol rows of the context, one a
