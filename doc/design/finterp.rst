@@ -583,6 +583,18 @@ measured at the top level. An LMMSE bundle sends its outputs one a cycle from
 a queue of four closed bundles, and up to four LMMSE streams can be open at
 once, which is the most ports a PRB carries.
 
+The taps of the open and queued bundles are held in eight tap buffers, one
+for each collection slot and each queue entry. Every tap position m has a
+tce_ram_1r1w of its own with one word per buffer, which holds the estimates
+of the build's antennas, so the filter reads all taps of a bundle in one
+cycle. A bundle takes a free buffer when it opens, and an estimate is written
+to its tap and to every tap above it, or to every tap when it opens the
+bundle. This gives the nearest-estimate fill of the positions with no
+estimate. The buffer passes to the queue entry when the bundle closes, and is
+freed when the entry leaves the queue or a flush drops the slot. Writes are
+registered, with one copy of the buffer address for each tap RAM, and the
+filter takes a write that meets its read from the write register.
+
 Stream state (the last position, its estimate and its fault flag, and for
 averaging the bundle sums) is held per (user, port) in RAMs of 64 entries.
 The state of a stream is replaced by its first position, so no state has to
