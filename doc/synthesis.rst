@@ -409,13 +409,13 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
        hierarchical, area script
    * - tce_eq
-     - 510,423
+     - 509,773
      - 227
-     - -161.4
-     - sym_event input through the received subcarrier count to the
-       flushed-sample totals (u_flush.open_q)
-     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at cfbe1ba, hierarchical,
-       speed script
+     - +205.2
+     - ctx_flush input to the flushed-sample totals (u_flush.open_q)
+     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at 5eb2828 (the
+       tce_eq_flush change of 4b1b3ce on fd91ff4), hierarchical, speed
+       script
    * - tce_report
      - 45,822
      - 4
@@ -806,6 +806,70 @@ path from the sym_event input to open_q of tce_eq_flush (94,209 cells),
 which this change does not touch. The units that it changes meet: u_interp
 (38,431 cells, +800.1 ps), u_mac (248,774 cells, +847.8 ps) and u_wstore
 (29,965 cells, +1,252.3 ps).
+
+The accepted symbol, its received subcarrier count and each owner's
+symbol-range test are now registered in tce_eq_flush, and the samples are
+added to the totals one cycle later (doc/design/eq.rst, Records). The same
+run at 5eb2828, which has that change on the RTL of fd91ff4 before the
+per-layer exponent, took 41 minutes in Yosys at a peak of 2.0 GB and meets at the slow corner with
++205.2 ps, at 509,773 cells and 227 macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path
+   * - tce_eq itself
+     - 26,762
+     - +543.3
+     - ctx_cfg input to the seg_rd_valid output
+   * - u_flush
+     - 93,685
+     - +205.2
+     - ctx_flush input to the open count totals (open_q)
+   * - u_interp
+     - 37,018
+     - +865.1
+     - align0_q to prod_q
+   * - u_mac
+     - 251,353
+     - +821.1
+     - w1_q to prod2_q
+   * - u_pack
+     - 37,198
+     - +1,083.6
+     - ctx_flush input to ctx_beats_q
+   * - u_res_fifo
+     - 20,080
+     - above +1,907.6
+     -
+   * - u_sched
+     - 14,390
+     - +764.8
+     - ctx_cfg input to new_info
+   * - u_wstore
+     - 29,287
+     - +1,061.4
+     - u_interp.step_q to the bank word register (bank_word_q)
+
+The worst path between flops, from the register in front of the packers
+(u_res_skid) through the carried lanes to open_q, meets with +620.1 ps.
+The RTL with both the registered accept and the per-layer exponent, and
+with the owner search below, has not been synthesized.
+
+tce_eq_flush holds no multiplier, yet it is the second largest module of
+the unit. By the Yosys proxy (``synth -flatten -noabc -noshare`` of the
+module alone) it held 97,700 gates, about 65,000 of them in the owner
+search, which compared every ordered pair of users and took a 16-way
+maximum for every user of both contexts in every cycle. The search now
+compares each pair once and serves the two contexts in alternate cycles,
+which gives 61,800 gates by the same proxy (534af5d). By the same proxy a
+registered product of 16 by 17 bits alone takes about 2,070 gates, so the
+96 products of the MAC array make up about two thirds of its 302,000 gates
+(534af5d). The rest holds the 16 products of the phase rotation, the sums
+over the antennas, the exponent shift and the saturation.
 
 No figures exist yet for the whole block. A flat ``make pnr`` of the layout
 build (``SYNTH_ARGS="-noabc -noshare"``, commit 288a1f8) spent 57 minutes in

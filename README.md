@@ -288,10 +288,6 @@ missed:
   - tce_finterp and tce_fsmooth have no current figure. The LMMSE filter on
     which tce_finterp failed in ABC is now one module an antenna, and that
     RTL was not run. tce_fsmooth has never been synthesized.
-  - tce_eq fails by 161.4 ps (510,423 cells and 227 macros at cfbe1ba), on
-    the path from the sym_event input, with its 813.6 ps input budget,
-    through the received subcarrier count to the flushed-sample totals of
-    tce_eq_flush.
   - The run of the whole block with the engines mapped once was still in
     the coarse optimization when this release closed, and was stopped.
 - Users of different timing offsets on one comb group leak into each other,
@@ -367,16 +363,13 @@ the specification:
 - tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
   cells, +677.1 ps) and tce_dma (23,161 cells and 10 macros, +799.5 ps)
   meet at the slow corner when synthesized alone, in an earlier release,
-  and tce_job (97,635 cells, +1,104.9 ps, at ce79215) in this one. tce_job
+  and tce_job (97,635 cells, +1,104.9 ps, at ce79215) and tce_eq (509,773
+  cells and 227 macros, +205.2 ps, at 5eb2828) in this one. tce_job
   holds a job context three times in flops, and the bias table adds 3,264
   flops and a 96-way
   multiplexer to tce_job_regs, which stays in flops because every register
   must read its reset value and take any byte strobes from the first cycle
   after reset (doc/design/finterp.rst).
-- The LMMSE filter of tce_finterp keeps the taps of its four collection
-  slots and of its four queued bundles in flops (12,288 bits each), each
-  indexed by a signal, where arrays over 4,096 bits belong behind the RAM
-  wrappers.
 - The statistics unit's shared anchor module, the removal of the unused
   quality sums of tce_stats_timing and the register between the 16x16
   products and the adds of the quality sums were written but not landed,
