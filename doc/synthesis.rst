@@ -703,8 +703,10 @@ SYN_TOP=tce_stats SYNTH_HIERARCHICAL=0 SYN_CORES=2`` on the unit files of
 the memory check and the coarse script and was in the technology mapping of
 the fine script after 4.9 minutes at 6.2 GB, where the run of fd91ff4 was
 after about 7 minutes, when the machine's memory guard stopped it with 1.4 GB
-left on the machine. tce_stats therefore still has no cell count, macro count
-or slack.
+left on the machine. A second run of the same unit files, started at 07:56
+UTC with the layout run at 12.5 GB, was stopped by the guard the same way
+after 2.7 minutes at 4.2 GB. tce_stats therefore still has no cell count,
+macro count or slack.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and

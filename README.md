@@ -278,9 +278,10 @@ missed:
   - tce_stats has no figure. Its flat run at fd91ff4 was stopped after 80
     minutes, 30 of them in ABC. The restructured unit (products of at most
     18 by 18 bits, one noise lane, one queue each for results and records)
-    hands ABC about 17% fewer cells by the Yosys proxy, and its flat run was
-    stopped by the machine's memory guard after 5 minutes at 6.2 GB, beside
-    a layout run at 10.5 GB.
+    hands ABC about 17% fewer cells by the Yosys proxy, and both of its flat
+    runs were stopped by the machine's memory guard, after 5 minutes at
+    6.2 GB and after 3 minutes at 4.2 GB, beside a layout run of 10.5 to
+    12.5 GB.
   - tce_dft has a cell count (1,994,099 cells and 314 macros) but no slack,
     because the timing step was killed. Each butterfly lane multiplies
     23-bit pair sums and 22-bit words by 18-bit coefficients, wider than
