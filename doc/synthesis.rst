@@ -708,6 +708,16 @@ UTC with the layout run at 12.5 GB, was stopped by the guard the same way
 after 2.7 minutes at 4.2 GB. tce_stats therefore still has no cell count,
 macro count or slack.
 
+The record assembly alone, with its noise lane (``make synth
+SYN_TOP=tce_stats_finish SYNTH_HIERARCHICAL=0 SYN_CORES=2
+SYN_WORK=build/syn_finish TCE_EXTRA_FILES="rtl/tce_stats_pkg.sv
+rtl/tce_stats_noise.sv"`` at c2ee97f, in the small synthesis slot), took 4.2
+minutes of Yosys at 0.6 GB and gave 114,616 cells and 4 macros. It meets at
+the slow corner with +455.7 ps, on the path from the res_seg input with its
+813.6 ps budget to the pass_done output. Its worst path between registers,
+from the slot noise sums RAM through the accumulate add to energy_keep_q,
+has +913.2 ps.
+
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
 decoded the bank in the same cycle as it drove 32 banks. With the bank and

@@ -281,7 +281,8 @@ missed:
     hands ABC about 17% fewer cells by the Yosys proxy, and both of its flat
     runs were stopped by the machine's memory guard, after 5 minutes at
     6.2 GB and after 3 minutes at 4.2 GB, beside a layout run of 10.5 to
-    12.5 GB.
+    12.5 GB. Its record assembly alone (tce_stats_finish with the noise
+    lane) meets with +455.7 ps at 114,616 cells.
   - tce_dft has a cell count (1,994,099 cells and 314 macros) but no slack,
     because the timing step was killed. Each butterfly lane multiplies
     23-bit pair sums and 22-bit words by 18-bit coefficients, wider than
