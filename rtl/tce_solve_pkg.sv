@@ -430,86 +430,11 @@ package tce_solve_pkg;
     return RAW_W'(wide >>> 1);
   endfunction
 
-  // Round by n bits (left shift for n < 0) and limit to a signed width. A left
-  // shift that reaches the width saturates, which keeps the arithmetic in 64 bits.
-  function automatic logic signed [RAW_W-1:0] rnd_sat(input logic signed [RAW_W-1:0] value,
-                                                      input int n, input int unsigned width);
-    /* verilator no_inline_task */
-    logic signed [     63:0] wide;
-    logic signed [     63:0] hi;
-    logic        [RAW_W-1:0] size;
-    hi = (64'sd1 <<< (width - 1)) - 64'sd1;
-    if (n >= 0) begin
-      wide = 64'(rnd_right(value, n));
-    end else begin
-      size = value[RAW_W-1] ? RAW_W'(~value) : RAW_W'(value);
-      if (value == '0) wide = '0;
-      else if (int'(bitlen(64'(size))) - n >= int'(width))
-        wide = value[RAW_W-1] ? -hi - 64'sd1 : hi;
-      else wide = 64'(value) <<< (-n);
-    end
-    if (wide > hi) return RAW_W'(hi);
-    if (wide < -hi - 64'sd1) return RAW_W'(-hi - 64'sd1);
-    return RAW_W'(wide);
-  endfunction
-
   function automatic amount_t amount_of(input int n);
     /* verilator no_inline_task */
     if (n > int'(PRE_W) + 1) return amount_t'(PRE_W + 1);
     if (n < -int'(PRE_W) - 1) return -amount_t'(PRE_W + 1);
     return amount_t'(n);
-  endfunction
-
-  // Round by a limited amount (left shift below 0), saturating at the raw
-  // width, the same as rnd_sat to RAW_W
-  function automatic logic signed [RAW_W-1:0] rnd_raw(input logic signed [RAW_W-1:0] value,
-                                                      input amount_t n);
-    /* verilator no_inline_task */
-    logic signed [RAW_W:0] wide;
-    logic [RAW_W-1:0] size;
-    logic [5:0] right;
-    logic [5:0] left;
-    logic signed [RAW_W-1:0] hi;
-    hi = RAW_W'((64'sd1 <<< (RAW_W - 1)) - 64'sd1);
-    right = (n >= amount_t'(1)) ? 6'(n - amount_t'(1)) : '0;
-    left = (n <= amount_t'(0)) ? 6'(-n) : '0;
-    if (n > amount_t'(SHIFT_MAX)) return '0;
-    if (n >= amount_t'(1)) begin
-      wide = ((RAW_W + 1)'(value) >>> right) + (RAW_W + 1)'(1);
-      return RAW_W'(wide >>> 1);
-    end
-    size = value[RAW_W-1] ? ~value : value;
-    if (value == '0) return '0;
-    if (int'(bitlen(64'(size))) + int'(left) >= RAW_W) return value[RAW_W-1] ? -hi - RAW_W'(1) : hi;
-    return value <<< left;
-  endfunction
-
-  // Round a value of up to PRE_W bits by a limited amount and saturate it at
-  // the raw width. A raw value gives the same result as rnd_raw.
-  function automatic logic signed [RAW_W-1:0] rnd_pre(input logic signed [PRE_W-1:0] value,
-                                                      input amount_t n);
-    /* verilator no_inline_task */
-    logic signed [  PRE_W:0] wide;
-    logic signed [PRE_W-1:0] shifted;
-    logic        [PRE_W-1:0] size;
-    logic        [      5:0] right;
-    logic        [      5:0] left;
-    logic signed [RAW_W-1:0] hi;
-    hi = RAW_W'((64'sd1 <<< (RAW_W - 1)) - 64'sd1);
-    right = (n >= amount_t'(1)) ? 6'(n - amount_t'(1)) : '0;
-    left = (n <= amount_t'(0)) ? 6'(-n) : '0;
-    if (n > amount_t'(PRE_W)) return '0;
-    if (n >= amount_t'(1)) begin
-      wide = ((PRE_W + 1)'(value) >>> right) + (PRE_W + 1)'(1);
-      shifted = PRE_W'(wide >>> 1);
-      if (shifted > PRE_W'(hi)) return hi;
-      if (shifted < -PRE_W'(hi) - PRE_W'(1)) return -hi - RAW_W'(1);
-      return RAW_W'(shifted);
-    end
-    size = value[PRE_W-1] ? ~value : value;
-    if (value == '0) return '0;
-    if (int'(bitlen(64'(size))) + int'(left) >= RAW_W) return value[PRE_W-1] ? -hi - RAW_W'(1) : hi;
-    return RAW_W'(value) <<< left;
   endfunction
 
   // Round a value of up to PRE_W bits by a limited amount (left shift below 0)
@@ -592,15 +517,17 @@ package tce_solve_pkg;
     return level;
   endfunction
 
-  // Limit a raw value to a signed width
+  // Limit a raw value to a signed width, which it fits when every bit from
+  // the sign of the width up equals the sign
   function automatic logic signed [RAW_W-1:0] lim(input logic signed [RAW_W-1:0] value,
                                                   input int unsigned width);
     /* verilator no_inline_task */
     logic signed [RAW_W-1:0] hi;
+    logic signed [RAW_W-1:0] upper;
     hi = (RAW_W'(1) <<< (width - 1)) - RAW_W'(1);
-    if (value > hi) return hi;
-    if (value < -hi - RAW_W'(1)) return -hi - RAW_W'(1);
-    return value;
+    upper = value >>> (width - 1);
+    if (upper == '0 || upper == '1) return value;
+    return value[RAW_W-1] ? -hi - RAW_W'(1) : hi;
   endfunction
 
   // Limit a raw complex value to the mantissa width
@@ -612,19 +539,12 @@ package tce_solve_pkg;
     return result;
   endfunction
 
-  function automatic cman_t cman_of(input craw_t value, input int n);
+  // Round right by n bits and limit to the mantissa width
+  function automatic cman_t cman_of(input craw_t value, input int unsigned n);
     /* verilator no_inline_task */
     cman_t result;
-    result.re = MAN_W'(rnd_sat(value.re, n, MAN_W));
-    result.im = MAN_W'(rnd_sat(value.im, n, MAN_W));
-    return result;
-  endfunction
-
-  function automatic craw_t craw_of(input cman_t value);
-    /* verilator no_inline_task */
-    craw_t result;
-    result.re = RAW_W'(value.re);
-    result.im = RAW_W'(value.im);
+    result.re = MAN_W'(lim(rnd_right(value.re, n), MAN_W));
+    result.im = MAN_W'(lim(rnd_right(value.im, n), MAN_W));
     return result;
   endfunction
 
@@ -643,17 +563,6 @@ package tce_solve_pkg;
       end
     end
     return node[1];
-  endfunction
-
-  function automatic sexp_t smax2(input sexp_t a, input sexp_t b);
-    /* verilator no_inline_task */
-    return (a > b) ? a : b;
-  endfunction
-
-  // Half of the word that a row or column range starts in
-  function automatic logic first_half(input int unsigned index);
-    /* verilator no_inline_task */
-    return index >= CMUL_LANES;
   endfunction
 
 endpackage
