@@ -545,7 +545,7 @@ after 7 and 3 minutes of the synthesis script, at a peak of 4.8 and 4.9 GB,
 when the shared machine ran short of memory beside a layout run of 10.8 GB.
 Neither gave a cell count or a slack. The flat run holds one engine and the
 rest of tce_solve, which by the proxy below is 122,486 cells without its
-engines.
+engines at ee836f4.
 
 An engine is larger than the architecture allows, which is about the size
 of its 16 real multipliers twice over (roughly 60,000 cells). The table
@@ -583,11 +583,14 @@ a proxy to compare versions, not a flow figure.
        the loaded covariance rounded once at dispatch, leading-one counts
        by a prefix chain
      - 177,892
+   * - 77ee783
+     - limits by the upper bits of a value instead of two compares
+     - 172,862
 
-Run by the same proxy with the hierarchy kept at ee836f4, the mac stage
-holds 61,435 cells, of which the sixteen 18 by 18 bit products take about
-38,000 (one such product alone is 2,378), the rounding stage 38,327, the
-result stage 26,417, the operand stage 21,856, the reciprocal square root
+Run by the same proxy with the hierarchy kept at 77ee783, the mac stage
+holds 60,731 cells, of which the sixteen 18 by 18 bit products take about
+38,000 (one such product alone is 2,378), the rounding stage 35,411, the
+result stage 25,009, the operand stage 21,856, the reciprocal square root
 13,013, the contexts, turns and write-back 10,732 and the result queue
 5,992. About 18,400 of the cells are flops. What remains above the aim is
 mostly the 32 rounders (about 730 cells each) and 16 leading-one counters of

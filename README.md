@@ -260,16 +260,16 @@ missed:
     ee836f4) was stopped twice in the OPT pass after technology mapping, at
     4.8 and 4.9 GB, when the shared machine ran short of memory beside a
     layout run, and gave no cell count or slack. A solver engine hands ABC
-    177,892 cells by the Yosys proxy (241,713 before the restructure of
-    ee836f4) against an aim of about 60,000, and the rest of tce_solve
-    another 122,486. The 16 multipliers of an engine take about 38,000 of
-    its cells, and most of the rest are the 32 rounders and 16 leading-one
-    counters of the rounding and result stages, the alignment shifters and
-    adders of the sums and the pipeline registers. By reading, the sums
-    stage still chains the partial-product add, the alignment, the
-    accumulation and the dot-product tree, and the rounding and result
-    stages chain a subtraction or a leading-one count with a rounder, so a
-    stage is not yet one arithmetic step.
+    172,862 cells by the Yosys proxy at 77ee783 (241,713 before the
+    restructure of ee836f4) against an aim of about 60,000, and the rest of
+    tce_solve another 122,486 at ee836f4. The 16 multipliers of an engine
+    take about 38,000 of its cells, and most of the rest are the 32 rounders
+    and 16 leading-one counters of the rounding and result stages, the
+    alignment shifters and adders of the sums and the pipeline registers. By
+    reading, the sums stage still chains the partial-product add, the
+    alignment, the accumulation and the dot-product tree, and the rounding
+    and result stages chain a subtraction or a leading-one count with a
+    rounder, so a stage is not yet one arithmetic step.
   - tce_ls has no figure yet. With four lanes in its estimation pass it
     failed for lack of memory, flat as it handed the netlist to ABC and
     hierarchically in ABC at about 9.4 GB. The estimation pass now has one
