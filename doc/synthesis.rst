@@ -536,16 +536,16 @@ all) has no figure of the whole unit, so the solver meeting 2,712 ps at the
 slow corner is not shown. Its run is ``make synth SYN_TOP=tce_solve
 SYNTH_HIERARCHICAL=0 SYN_CORES=2``, in which syn/merge_copies.tcl maps the
 twelve engine copies as one module. On the unit files of 106b65a that run
-(with ``ABC_AREA=1``) read and merged the design in 6.5 minutes and was killed by the kernel
-after 29.6 minutes in the synthesis script, in an OPT pass at a peak of
-3.6 GB, while the shared machine had run out of memory. On the files of
-ee836f4 it was run twice. Each time it read and merged the design in about
-2 minutes and was stopped in the OPT pass that follows technology mapping,
-after 7 and 3 minutes of the synthesis script, at a peak of 4.8 and 4.9 GB,
-when the shared machine ran short of memory beside a layout run of 10.8 GB.
-Neither gave a cell count or a slack. The flat run holds one engine and the
-rest of tce_solve, which by the proxy below is 122,486 cells without its
-engines at ee836f4.
+(with ``ABC_AREA=1``) read and merged the design in 6.5 minutes and was
+killed by the kernel after 29.6 minutes in the synthesis script, in an OPT
+pass at a peak of 3.6 GB, while the shared machine had run out of memory. On
+the files of ee836f4 it was run twice. Each time it read and merged the
+design in about 2 minutes and was stopped in the OPT pass that follows
+technology mapping, after 7 and 3 minutes of the synthesis script, at a peak
+of 4.8 and 4.9 GB, when the shared machine ran short of memory beside a
+layout run of 10.8 GB. Neither gave a cell count or a slack. The flat run
+holds one engine and the rest of tce_solve, which the proxy below puts at
+122,486 cells at ee836f4 when the engines are left as black boxes.
 
 An engine is larger than the architecture allows, which is about the size
 of its 16 real multipliers twice over (roughly 60,000 cells). The table
