@@ -112,6 +112,7 @@ rtl/tce_report.sv
 rtl/tce_solve.sv
 rtl/tce_eq.sv
 rtl/tce_dft_twiddle.sv
+rtl/tce_dft_rotate.sv
 rtl/tce_dft_butterfly.sv
 rtl/tce_dft_input.sv
 rtl/tce_dft_space.sv

@@ -18,11 +18,11 @@ module tce_dft_lane
     output fcplx_t      [WORD_LANES-1:0] out_lanes
 );
 
-  localparam int unsigned TW_PROD_W = DATA_W + COEF_W;
   localparam int unsigned Z_W = DATA_W + 1;
-  localparam int unsigned WR_DEPTH = 12;
   localparam int unsigned TW_AT = 3;
   localparam int unsigned ROT_AT = TW_AT + TW_LATENCY;
+  localparam int unsigned ROT_LATENCY = 4;
+  localparam int unsigned WR_DEPTH = ROT_AT + ROT_LATENCY + 2;
   localparam int unsigned LAST = WR_DEPTH - 1;
 
   typedef logic signed [Z_W-1:0] zval_t;
@@ -143,29 +143,28 @@ module tce_dft_lane
   // --------------------------------------------------------------------------
   // Lane twiddles and the radix-4 across lanes
   // --------------------------------------------------------------------------
-  logic        [ WR_DEPTH-1:0] wr_valid;
-  wr_tag_t     [ WR_DEPTH-1:1] wr_tag;
-  logic                        place_sof;
-  logic                        place_eof;
-  dft_info_t                   place_info;
-  order_addr_t                 place_base;
-  words_t                      place_index;
-  dword_t      [     ROT_AT:1] wr_word;
-  turn_t                       turn_1;
-  turn_t                       turn_1_d;
-  turn_t                       turn_2;
-  turn_t                       turn_1_dd;
-  turn_t                       turn_2_d;
-  turn_t                       turn_3;
-  ccoef_t      [          3:1] twiddle;
-  logic signed [TW_PROD_W-1:0] rot_prod    [4][4];
-  dcplx_t                      rot_lane0;
-  zcplx_t      [          3:0] rot_z;
-  ycplx_t                      sum_02;
-  ycplx_t                      diff_02;
-  ycplx_t                      sum_13;
-  ycplx_t                      diff_13;
-  fcplx_t      [          3:0] lane_out;
+  logic        [   WR_DEPTH-1:0] wr_valid;
+  wr_tag_t     [   WR_DEPTH-1:1] wr_tag;
+  logic                          place_sof;
+  logic                          place_eof;
+  dft_info_t                     place_info;
+  order_addr_t                   place_base;
+  words_t                        place_index;
+  dword_t      [       ROT_AT:1] wr_word;
+  turn_t                         turn_1;
+  turn_t                         turn_1_d;
+  turn_t                         turn_2;
+  turn_t                         turn_1_dd;
+  turn_t                         turn_2_d;
+  turn_t                         turn_3;
+  ccoef_t      [            3:1] twiddle;
+  dcplx_t      [ROT_LATENCY-1:0] rot_lane0;
+  zcplx_t      [            3:0] rot_z;
+  ycplx_t                        sum_02;
+  ycplx_t                        diff_02;
+  ycplx_t                        sum_13;
+  ycplx_t                        diff_13;
+  fcplx_t      [            3:0] lane_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,30 +222,26 @@ module tce_dft_lane
       .twiddle(twiddle[3])
   );
 
-  // Rotate lanes 1 to 3
+  // Rotate lanes 1 to 3, and delay lane 0 to match
   always_ff @(posedge clk) begin
-    rot_lane0 <= wr_word[ROT_AT][0];
-    for (int lane = 1; lane < 4; lane++) begin
-      rot_prod[lane][0] <= wr_word[ROT_AT][lane].re * twiddle[lane].re;
-      rot_prod[lane][1] <= wr_word[ROT_AT][lane].im * twiddle[lane].im;
-      rot_prod[lane][2] <= wr_word[ROT_AT][lane].re * twiddle[lane].im;
-      rot_prod[lane][3] <= wr_word[ROT_AT][lane].im * twiddle[lane].re;
-    end
+    rot_lane0 <= {rot_lane0[ROT_LATENCY-2:0], wr_word[ROT_AT][0]};
   end
 
-  always_ff @(posedge clk) begin
-    logic signed [TW_PROD_W:0] rot_re;
-    logic signed [TW_PROD_W:0] rot_im;
-    rot_z[0].re <= zval_t'(rot_lane0.re);
-    rot_z[0].im <= zval_t'(rot_lane0.im);
-    for (int lane = 1; lane < 4; lane++) begin
-      rot_re = (TW_PROD_W + 1)'(rot_prod[lane][0]) - (TW_PROD_W + 1)'(rot_prod[lane][1]) +
-          ((TW_PROD_W + 1)'(1) <<< (COEF_FRAC - 1));
-      rot_im = (TW_PROD_W + 1)'(rot_prod[lane][2]) + (TW_PROD_W + 1)'(rot_prod[lane][3]) +
-          ((TW_PROD_W + 1)'(1) <<< (COEF_FRAC - 1));
-      rot_z[lane].re <= zval_t'(rot_re >>> COEF_FRAC);
-      rot_z[lane].im <= zval_t'(rot_im >>> COEF_FRAC);
-    end
+  assign rot_z[0].re = zval_t'(rot_lane0[ROT_LATENCY-1].re);
+  assign rot_z[0].im = zval_t'(rot_lane0[ROT_LATENCY-1].im);
+
+  for (genvar lane = 1; lane < 4; lane++) begin : g_rotate
+    tce_dft_rotate #(
+        .IN_W (DATA_W),
+        .OUT_W(Z_W)
+    ) u_rotate (
+        .clk    (clk),
+        .in_re  (wr_word[ROT_AT][lane].re),
+        .in_im  (wr_word[ROT_AT][lane].im),
+        .twiddle(twiddle[lane]),
+        .out_re (rot_z[lane].re),
+        .out_im (rot_z[lane].im)
+    );
   end
 
   // Add across lanes, one bit wider than the rotated lanes
@@ -283,7 +278,7 @@ module tce_dft_lane
     lane_out[0].im <= a_im + c_im;
     lane_out[2].re <= a_re - c_re;
     lane_out[2].im <= a_im - c_im;
-    if (wr_tag[ROT_AT+2].info.inverse) begin
+    if (wr_tag[ROT_AT+ROT_LATENCY].info.inverse) begin
       lane_out[1].re <= b_re - d_im;
       lane_out[1].im <= b_im + d_re;
       lane_out[3].re <= b_re + d_im;
@@ -306,11 +301,6 @@ module tce_dft_lane
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  // The tag pipeline must end in the cycle of the last lane stage
-  if (WR_DEPTH != ROT_AT + 4) begin : g_depth_check
-    $error("tce_dft_lane: WR_DEPTH %0d must be ROT_AT + 4 (%0d)", WR_DEPTH, ROT_AT + 4);
-  end
-
 `ifndef SYNTHESIS
   output_follows_input_a :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_q |-> ##(WR_DEPTH) out_valid);

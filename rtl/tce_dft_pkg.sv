@@ -21,7 +21,7 @@ package tce_dft_pkg;
   localparam int unsigned IEXP_W = 8;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned JUMP_W = 11;
-  localparam int unsigned TW_LATENCY = 5;
+  localparam int unsigned TW_LATENCY = 7;
 
   typedef logic signed [DATA_W-1:0] dval_t;
   typedef logic signed [COEF_W-1:0] coef_t;
@@ -42,8 +42,10 @@ package tce_dft_pkg;
 
   typedef dcplx_t [WORD_LANES-1:0] dword_t;
 
-  // Pair sums and differences, one bit wider than the data
-  typedef logic signed [DATA_W:0] pair_t;
+  // Pair sums and differences. A stage that forms pairs leaves 3 guard bits,
+  // so its words lie within +-2^18 and a pair within +-2^19.
+  localparam int unsigned PAIR_W = DATA_W - 1;
+  typedef logic signed [PAIR_W-1:0] pair_t;
   typedef struct packed {
     pair_t im;
     pair_t re;
@@ -103,6 +105,18 @@ package tce_dft_pkg;
       acc |= magnitude(word[lane].re) | magnitude(word[lane].im);
     end
     return acc;
+  endfunction
+
+  function automatic logic word_in_pair_range(dword_t word);
+    logic fits;
+    fits = 1'b1;
+    for (int lane = 0; lane < WORD_LANES; lane++) begin
+      if (word[lane].re > dval_t'(1 << 18) || word[lane].re < -dval_t'(1 << 18) ||
+          word[lane].im > dval_t'(1 << 18) || word[lane].im < -dval_t'(1 << 18)) begin
+        fits = 1'b0;
+      end
+    end
+    return fits;
   endfunction
 
   function automatic logic [4:0] bit_length(logic [FINAL_W-2:0] value);

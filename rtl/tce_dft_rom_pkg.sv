@@ -2111,115 +2111,18 @@ package tce_dft_rom_pkg;
       }
   };
 
-  // Butterfly pair coefficients, index 5 (radix - 1) + k, Q2.16
-  localparam logic signed [17:0] BFLY_COS1[25] = '{
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd65536,
-      -18'sd32768,
-      -18'sd32768,
-      18'sd0,
-      18'sd0,
-      18'sd65536,
-      18'sd0,
-      -18'sd65536,
-      18'sd0,
-      18'sd0,
-      18'sd65536,
-      18'sd20252,
-      -18'sd53020,
-      -18'sd53020,
-      18'sd20252
-  };
-  localparam logic signed [17:0] BFLY_COS2[25] = '{
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd65536,
-      -18'sd53020,
-      18'sd20252,
-      18'sd20252,
-      -18'sd53020
-  };
-  localparam logic signed [17:0] BFLY_SIN1[25] = '{
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd56756,
-      -18'sd56756,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd65536,
-      18'sd0,
-      -18'sd65536,
-      18'sd0,
-      18'sd0,
-      18'sd62328,
-      18'sd38521,
-      -18'sd38521,
-      -18'sd62328
-  };
-  localparam logic signed [17:0] BFLY_SIN2[25] = '{
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd0,
-      18'sd38521,
-      -18'sd62328,
-      18'sd62328,
-      -18'sd38521
-  };
+  // Butterfly constants, Q2.16. Each output of radix 3 and 5 is formed from
+  // these, which gives exactly the products by the rounded coefficients.
+  localparam int BFLY_CA = 36636;
+  localparam int BFLY_CU = 38521;
+  localparam int BFLY_CV = 23807;
+  localparam int BFLY_CW = 100849;
+  localparam int BFLY_C3 = 56756;
+
+  // Stages that some plan runs at radix 5, and stages that some plan follows
+  // with a radix above 1 and so has twiddles other than 1
+  localparam logic [DFT_STAGES-1:0] STAGE_RADIX5 = 6'b011110;
+  localparam logic [DFT_STAGES-1:0] STAGE_ROTATES = 6'b011111;
 
   // Quarter-wave sine of the 1,024-point circle, Q2.16, in rows of 128
   localparam logic signed [17:0] TW_SIN_1024[3][128] = '{

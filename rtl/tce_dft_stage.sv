@@ -460,7 +460,10 @@ module tce_dft_stage
   // --------------------------------------------------------------------------
   // Butterfly arithmetic and twiddle
   // --------------------------------------------------------------------------
-  tce_dft_butterfly u_butterfly (
+  tce_dft_butterfly #(
+      .RADIX5(STAGE_RADIX5[STAGE]),
+      .ROTATE(STAGE_ROTATES[STAGE])
+  ) u_butterfly (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ser_busy),
@@ -486,6 +489,14 @@ module tce_dft_stage
   serializer_free_at_load_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ser_load |-> !ser_busy || (ser_k == ser_radix - 1'b1));
+
+  // A radix of 3 or more must leave every word within +-2^18, or the pairs
+  // overflow
+  pair_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      norm_valid && norm_token.radix >= 3'd3 |-> word_in_pair_range(
+      norm_word
+  ));
 
   credit_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)

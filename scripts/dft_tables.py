@@ -202,6 +202,47 @@ def sv_chunked(name, values, width):
     return lines
 
 
+def butterfly_constants():
+    """Return the constants of the exact radix-3 and radix-5 forms, checked against the rounded
+    coefficients that the specification gives for every output."""
+    c1, c2 = coef(math.cos(2 * math.pi / 5)), coef(math.cos(4 * math.pi / 5))
+    s1, s2 = coef(math.sin(2 * math.pi / 5)), coef(math.sin(4 * math.pi / 5))
+    c3, s3 = coef(math.cos(2 * math.pi / 3)), coef(math.sin(2 * math.pi / 3))
+    if c1 + c2 != -COEF_ONE // 2 or (c1 - c2) % 2 or c3 != -COEF_ONE // 2:
+        sys.exit("dft_tables: the rounded cosines do not fit the exact forms")
+    consts = {"CA": (c1 - c2) // 2, "CU": s2, "CV": s1 - s2, "CW": s1 + s2, "C3": s3}
+    rng = np.random.default_rng(2)
+    for r in (3, 5):
+        for k in range(r):
+            cos_k = [coef(math.cos(2 * math.pi * p * k / r)) for p in (1, 2)]
+            sin_k = [coef(math.sin(2 * math.pi * p * k / r)) for p in (1, 2)]
+            if r == 3:
+                cos_k[1] = sin_k[1] = 0
+            for s_1, s_2, d_1, d_2 in rng.integers(-(1 << 19), 1 << 19, size=(64, 4)).tolist():
+                if r == 3:
+                    s_2 = d_2 = 0
+                want_a = cos_k[0] * s_1 + cos_k[1] * s_2
+                want_b = sin_k[0] * d_1 + sin_k[1] * d_2
+                q, e, f = s_1 + s_2, s_1 - s_2, d_1 + d_2
+                if k == 0:
+                    got_a, got_b = q * COEF_ONE, 0
+                elif r == 3:
+                    got_a, got_b = -q * COEF_ONE // 2, consts["C3"] * d_1 * (1 if k == 1 else -1)
+                else:
+                    sign_a = 1 if k in (1, 4) else -1
+                    got_a = -q * COEF_ONE // 4 + sign_a * consts["CA"] * e
+                    if k in (1, 4):
+                        got_b = consts["CU"] * f + consts["CV"] * d_1
+                    else:
+                        got_b = consts["CU"] * f - consts["CW"] * d_2
+                    if k in (3, 4):
+                        got_b = -got_b
+                if (got_a, got_b) != (want_a, want_b):
+                    sys.exit(f"dft_tables: exact form of radix {r}, output {k} differs")
+    print(f"  butterfly constants {consts} checked against the rounded coefficients")
+    return consts
+
+
 def write(plans, path):
     lines = [
         "// DFT plan and twiddle tables",
@@ -235,26 +276,22 @@ def write(plans, path):
                             [[pack_step(s) for s in p["jump_step"]] for p in rows], 27)
     lines.append("")
 
-    # butterfly coefficients by radix and output index
-    cos1, cos2, sin1, sin2 = [], [], [], []
-    for r in range(1, 6):
-        for k in range(5):
-            pairs = (r - 1) // 2
-            c = [0, 0]
-            s = [0, 0]
-            for pidx in range(pairs):
-                theta = 2 * math.pi * (pidx + 1) * k / r
-                c[pidx] = coef(math.cos(theta)) if k < r else 0
-                s[pidx] = coef(math.sin(theta)) if k < r else 0
-            cos1.append(c[0])
-            cos2.append(c[1])
-            sin1.append(s[0])
-            sin2.append(s[1])
-    lines.append("  // Butterfly pair coefficients, index 5 (radix - 1) + k, Q2.16")
-    lines += sv_array("BFLY_COS1", cos1, 18)
-    lines += sv_array("BFLY_COS2", cos2, 18)
-    lines += sv_array("BFLY_SIN1", sin1, 18)
-    lines += sv_array("BFLY_SIN2", sin2, 18)
+    # Constants of the butterfly's exact forms
+    lines.append("  // Butterfly constants, Q2.16. Each output of radix 3 and 5 is formed from")
+    lines.append("  // these, which gives exactly the products by the rounded coefficients.")
+    for name, value in butterfly_constants().items():
+        lines.append(f"  localparam int BFLY_{name} = {value};")
+    lines.append("")
+
+    # Which stages build radix 5 and the rotation, from the plans
+    radix5 = [any(p["radix"][s] == 5 for p in plans) for s in range(STAGES)]
+    rotates = [any(any(r > 1 for r in p["radix"][s + 1:]) for p in plans) for s in range(STAGES)]
+    lines.append("  // Stages that some plan runs at radix 5, and stages that some plan follows")
+    lines.append("  // with a radix above 1 and so has twiddles other than 1")
+    bits = "".join("1" if b else "0" for b in reversed(radix5))
+    lines.append(f"  localparam logic [DFT_STAGES-1:0] STAGE_RADIX5 = {STAGES}'b{bits};")
+    bits = "".join("1" if b else "0" for b in reversed(rotates))
+    lines.append(f"  localparam logic [DFT_STAGES-1:0] STAGE_ROTATES = {STAGES}'b{bits};")
     lines.append("")
 
     quarter = [coef(math.sin(2 * math.pi * i / 1024)) for i in range(257)]

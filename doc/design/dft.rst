@@ -232,6 +232,57 @@ next transform's reads as soon as the previous transform's last read has
 issued, and when the radix drops it waits r_old - r_new cycles so that the
 serializer finishes the previous group first.
 
+The butterfly has no multiplier. The pair sums are multiplied by five
+constants in canonical signed digits (shifts and adds), and each output
+selects and signs those products (see Butterfly forms). A stage builds the
+radix-5 constants only where some plan runs radix 5 (stages 2 to 5), and
+stage 6 has no rotation, because its group is a whole sub-transform and its
+twiddle is exactly 1. Both facts are written into the plan table by the
+script.
+
+Butterfly forms
+~~~~~~~~~~~~~~~
+
+With the pair values of step 2 of Stages below, q = s1 + s2,
+e = s1 - s2 and f = d1 + d2, the butterfly forms A and B of output k from
+the constants CA = 36,636, CU = 38,521, CV = 23,807, CW = 100,849 and
+C3 = 56,756:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Radix
+     - k
+     - A
+     - B (inverse, negated for the forward transform)
+   * - 3
+     - 0, 1, 2
+     - 65,536 q, -32,768 q, -32,768 q
+     - 0, C3 d1, -C3 d1
+   * - 4
+     - 0, 1, 2, 3
+     - 65,536 q, 0, -65,536 q, 0
+     - 0, 65,536 f, 0, -65,536 f
+   * - 5
+     - 0
+     - 65,536 q
+     - 0
+   * - 5
+     - 1, 4
+     - -16,384 q + CA e
+     - CU f + CV d1, negated for k = 4
+   * - 5
+     - 2, 3
+     - -16,384 q - CA e
+     - CU f - CW d2, negated for k = 3
+
+These are the sums of step 2 rearranged, so they are exact. They hold
+because the rounded radix-5 cosines 20,252 and -53,020 add up to exactly
+-32,768, and scripts/dft_tables.py checks every form against the rounded
+coefficients before it writes the constants. A word of a stage that forms
+pairs lies within +-2^18 after its shift, which an assertion checks, so
+the pairs are kept at 21 bits.
+
 Twiddles
 ~~~~~~~~
 
@@ -240,15 +291,25 @@ Every angle that any size needs is a multiple of one turn over
 each of the circles of 1,024, 729 and 125 points, which add separately and
 need only compares on 729 and 125. tce_dft_twiddle looks up each residue in
 its own table (quarter-wave sine for 1,024, half circle for 729 and 125,
-18-bit Q2.16) and multiplies the three values in two rounded steps. Each
-stage steps its angle by adding a per-size residue triple from the plan
-table, so no multiply by a signal is needed to form an angle.
+18-bit Q2.16) and multiplies the three values in two rounded steps, each a
+complex product of three real products. Each stage steps its angle by
+adding a per-size residue triple from the plan table, so no multiply by a
+signal is needed to form an angle.
+
+A rotation by a twiddle (tce_dft_rotate) also takes three real products,
+k1 = a (c + d), k2 = d (a + b) and k3 = c (b - a) for data c + jd and
+twiddle a + jb, so that the real part is k1 - k2 and the imaginary part
+k1 + k3. The wide operand of each product is split 18 bits from its top,
+and the two partial products are registered and added in the next cycle,
+so that no product between registers is wider than 18 by 18 bits. Every
+one of these forms is exact, and the result equals the four-product
+rotation of the Arithmetic section bit for bit.
 
 Lane stage and reorder
 ~~~~~~~~~~~~~~~~~~~~~~
 
 tce_dft_lane tracks the digit-reversed index q of each arriving word with
-digit counters and a per-size jump table, multiplies lanes 1 to 3 by
+digit counters and a per-size jump table, rotates lanes 1 to 3 by
 W^(q), W^(2q) and W^(3q) and forms the four-point DFT across lanes.
 tce_dft_reorder, which holds the lane stage as a submodule, writes output
 X[q + N' k2] to RAM (k2, p mod 4) at row p / 4, p = base + q, of
@@ -405,37 +466,34 @@ rounds up to 32,768 is held at 32,767, which is within the bound.
 Resources
 ---------
 
-.. list-table:: Multipliers per engine
+.. list-table:: Products per engine
    :header-rows: 1
 
    * - Where
      - Count
      - Size
-   * - Butterflies, 6 stages x 4 lanes x 8
-     - 192
-     - 23 x 18
-   * - Stage twiddle rotation, 6 stages x 4 lanes x 4
-     - 96
-     - 22 x 18
-   * - Twiddle generators, 9 x 8
-     - 72
+   * - Stage twiddle rotation, stages 1 to 5 x 4 lanes x 3, each split in two
+     - 60 + 60
+     - 18 x 18 and 18 x 6
+   * - Lane rotation, 3 lanes x 3, each split in two
+     - 9 + 9
+     - 18 x 18 and 18 x 6
+   * - Twiddle generators, 8 x 6
+     - 48
      - 18 x 18
-   * - Lane rotation, 3 lanes x 4
-     - 12
-     - 22 x 18
-   * - Total
-     - 372
+   * - Butterflies, constants in shifts and adds, per lane and part
+     - C3 in every stage, CA, CU, CV and CW in stages 2 to 5
+     - up to 22 bits by 17
+   * - Total products between signals
+     - 186
      -
 
-Every multiplier output is registered, and every adder stage adds at most
-three operands of up to 44 bits. The elaboration check of syn/elab.tcl run
-with ELAB_TOP=tce_dft finds no latch, loop, undriven or multiply driven net
-and counts 378 $mul cells, the 372 above and one constant multiply by 5 a
-stage in the coefficient index. make elab itself reads tce_top, which does
-not hold the engine. Four engines hold 1,488 multipliers. The
-butterflies of a radix-2 or radix-4 stage multiply by 0 and 1 only, so a
-design with fixed radices per stage could drop most of them. The generic
-stage keeps every radix on every stage so that any plan fits.
+Every product is registered. A constant product adds up to seven shifted
+copies of its operand in one cycle, and every other adder stage adds at most
+three operands of up to 41 bits and a rounding constant. The elaboration check of syn/elab.tcl run with
+ELAB_TOP=tce_dft finds no latch, loop, undriven or multiply driven net and
+counts 186 $mul cells. make elab itself reads tce_top, which does not hold
+the engine. Four engines hold 744 products.
 
 .. list-table:: Memories per engine
    :header-rows: 1
@@ -457,8 +515,7 @@ stage keeps every radix on every stage so that any plan fits.
      - about 11,000
 
 One engine holds about 2.15 Mbit of RAM, four engines about 8.6 Mbit. The
-constant tables (plan, butterfly coefficients and the three twiddle circles)
-are logic, about 20 kbit of table a twiddle generator.
+constant tables (plan and the three twiddle circles) are logic, about 20 kbit of table a twiddle generator.
 
 Verification
 ------------

@@ -18,6 +18,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/tce_eq_sine.sv
 rtl/tce_dft_twiddle.sv
+rtl/tce_dft_rotate.sv
 rtl/tce_dft_butterfly.sv
 rtl/tce_dft_input.sv
 rtl/tce_dft_space.sv
