@@ -155,7 +155,7 @@ Latency
 ~~~~~~~
 
 From the first input beat of a transform to its first output beat, with the
-engine empty and out_ready high, the latency is about (K + 1) N / 4 + 100
+engine empty and out_ready high, the latency is about (K + 1) N / 4 + 120
 cycles, where K is the number of radix stages that the size uses (1 for
 N = 12, 5 for N = 3,072, at most 6). A stage that a size leaves at radix 1
 passes each word on as soon as it is written.
@@ -166,11 +166,11 @@ passes each word on as soon as it is written.
    * - Case
      - Result
    * - N = 12 (K = 1), first input beat to first output beat
-     - 105 cycles
+     - 120 cycles
    * - N = 384 (K = 4)
-     - 583 cycles
+     - 598 cycles
    * - N = 3,072 (K = 5)
-     - 4,715 cycles
+     - 4,730 cycles
    * - 400 transforms of N = 12 back to back
      - 4.000 points a cycle in and out
    * - 6 transforms of N = 3,072 back to back
@@ -455,10 +455,10 @@ that the testbench checks on every transform is:
      - Worst measured (dft_seed1 to dft_seed3, three more seeds, a sweep of 2,000 transforms)
    * - RMS error over the 2N components of a transform
      - 0.5 LSB
-     - 0.38 LSB
+     - 0.39 LSB
    * - Largest error of any component
      - 2.0 LSB
-     - 1.37 LSB
+     - 1.44 LSB
 
 Output rounding alone contributes about 0.29 LSB RMS. A positive output that
 rounds up to 32,768 is held at 32,767, which is within the bound.
