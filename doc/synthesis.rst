@@ -407,7 +407,27 @@ from a mapping that does not aim at timing.
      - not measured
      - not measured
      - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
+       hierarchical, area script, on the RTL before the present engine
+   * - tce_dft_butterfly, the radix-5 butterfly of stages 2 to 5 with its
+       rotation and twiddle generator
+     - 152,927
+     - 0
+     - +965.9
+     - in_turn input through the 729-point table to g_rotate.u_twiddle.rom_729_q
+     - ``make synth SYN_TOP=tce_dft_butterfly SYN_CORES=2 ABC_AREA=1
+       TCE_EXTRA_FILES="rtl/tce_dft_pkg.sv rtl/tce_dft_rom_pkg.sv
+       rtl/tce_dft_twiddle.sv rtl/tce_dft_rotate.sv"`` at a6a9ad8,
        hierarchical, area script
+   * - tce_dft_stage, stage 2 (radix 5 and rotation)
+     - 175,886
+     - 39
+     - -3.4
+     - out_free_words input to the read address of the stage buffer
+     - ``make synth SYN_TOP=tce_dft_stage SYN_CORES=2 ABC_AREA=1
+       VERILOG_TOP_PARAMS="STAGE 1" TCE_EXTRA_FILES="rtl/tce_dft_pkg.sv
+       rtl/tce_dft_rom_pkg.sv rtl/tce_dft_butterfly.sv rtl/tce_dft_twiddle.sv
+       rtl/tce_dft_rotate.sv rtl/tce_dft_input.sv rtl/tce_dft_space.sv"`` at
+       a6a9ad8, hierarchical, area script
    * - tce_eq
      - 509,773
      - 227
@@ -450,16 +470,19 @@ is now a module of its own (tce_finterp_mac). The same run of that RTL
 (53f22e5) waited for a synthesis slot from 02:55 UTC on the shared machine and
 had not started when this page was last changed.
 
-tce_fsmooth has never been synthesized. Its four tce_dft engines of about
-2.0 million cells each do not fit a run of the whole unit on the machine. A
-hierarchical run with the butterfly stages and the output lane of every
-engine left out (``make synth SYN_TOP=tce_fsmooth SYN_CORES=2 ABC_AREA=1
-SYNTH_BLACKBOXES="tce_dft_stage tce_dft_lane"`` on the unit files of
-5c30f96) stopped within a minute, because the stock script needs a cost for
-every module that it may keep and has none for a black box. The stock
-flow's OpenROAD steps also refuse to link a netlist with an instance of a
-module that has no body, so such a run needs empty modules read ahead of the
-netlist before it can be timed. No further run was made.
+tce_fsmooth has never been synthesized, and no run of the present RTL was
+made. A run of the unit carries four engines beside its own logic, and the
+engine alone has not finished a run on this machine. Every engine rotates
+23 complex values a cycle at 22 by 18 bits (four lanes in each of stages 1
+to 5 and three in the lane stage), and the arithmetic of doc/design/dft.rst
+fixes those products bit for bit, so they stay however the engine is
+arranged. A unit that fits needs an engine with a narrower datapath, which
+changes the engine's results and so its specification. With the RTL of
+5c30f96, a hierarchical run with the butterfly stages and the output lane
+of every engine left out (``make synth SYN_TOP=tce_fsmooth SYN_CORES=2
+ABC_AREA=1 SYNTH_BLACKBOXES="tce_dft_stage tce_dft_lane"``) stopped within
+a minute, because the stock script needs a cost for every module that it
+may keep and has none for a black box.
 
 tce_ingress meets at the slow corner. Its worst path enters at ctx_flush
 with the 813.6 ps input budget and ends at the entry registers of the record
@@ -469,16 +492,41 @@ tracker's record jobs and the queue removed the failing path of 61d1074 (ctx_cfg
 through the tracker's count and the queue's merge add, -279.5 ps). The run took
 2 minutes in Yosys at a peak of 1.6 GB.
 
-tce_dft has a cell count but no slack. Its hierarchical run mapped the
-engine in 42 minutes of Yosys at a peak of 4.5 GB. The six butterflies hold
-about 219,000 cells each and the nine twiddle generators about 38,000 each,
-because every butterfly lane multiplies 23-bit pair sums and 22-bit words by
-18-bit coefficients (twelve products a lane). The timing step that follows was
-killed by the kernel (status 137) while it timed the 2.0 million cells, so
-the engine meeting 2,712 ps is not shown. A flat run of the same RTL with the
-area script (``make synth SYN_TOP=tce_dft SYNTH_HIERARCHICAL=0 SYN_CORES=2
-ABC_AREA=1``) reached ABC after 7 minutes and failed there after 21 minutes,
-with ABC at a peak of 16.8 GB.
+tce_dft has no figure of its present RTL. Its butterflies form every
+radix-3 and radix-5 output from five constant products in shifts and adds,
+its rotations and twiddle generators take three real products a complex
+product, each split so that none is wider than 18 by 18 bits, and its last
+stage has no rotation (doc/design/dft.rst). By the quick Yosys proxy this
+hands ABC about 35% fewer cells than the RTL of 5c30f96, whose six
+butterflies held about 219,000 cells each and nine twiddle generators about
+38,000 each after mapping, and whose flat run (``make synth SYN_TOP=tce_dft
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``) failed in ABC at a peak of
+16.8 GB. The hierarchical run with the area script
+(``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` on the engine files
+of a6a9ad8) went through the coarse and fine scripts in 35 minutes of Yosys
+at a peak of 2.9 GB and had mapped the top module and the first butterfly in
+ABC when the machine's memory guard stopped it, because a layout run beside
+it had left 1.4 GB free. The second run waited 20 minutes for a synthesis
+slot and was withdrawn, because it could not have finished before this
+release closed.
+
+The largest submodule was run alone in the small slot. It is the butterfly
+of stages 2 to 5 with the radix-5 constants, its four rotations and its
+twiddle generator, 152,927 cells, and it meets with +965.9 ps. Its worst
+path enters at in_turn with the 813.6 ps input budget, which inside the
+engine starts at a register of the stage. Its worst path between flops, an
+18 by 18 product of the twiddle generator, has +1,656.2 ps. The run took 8
+minutes in Yosys at 950 MB.
+
+A whole radix-5 stage (the second, with its stage buffer of 39 macros, its
+records, read walk and serializer beside the butterfly) has 175,886 cells,
+of which the butterfly holds 141,967 and the stage logic 28,350. It fails
+by 3.4 ps on a path that enters at out_free_words with the 813.6 ps input
+budget and reaches the read address of the buffer through the credit
+compare. Inside the engine out_free_words is a register of the next stage,
+so the path there has the input budget to spare. Its worst path between
+flops, from the record read pointer to the buffer's read address, has
++549.7 ps. The run took 8 minutes in Yosys at 960 MB.
 
 tce_report meets with +353.6 ps. Its write data now leaves through an output
 register, which removed the path from ctx_cfg to wr_data through no flop

@@ -490,10 +490,11 @@ Resources
 
 Every product is registered. A constant product adds up to seven shifted
 copies of its operand in one cycle, and every other adder stage adds at most
-three operands of up to 41 bits and a rounding constant. The elaboration check of syn/elab.tcl run with
-ELAB_TOP=tce_dft finds no latch, loop, undriven or multiply driven net and
-counts 186 $mul cells. make elab itself reads tce_top, which does not hold
-the engine. Four engines hold 744 products.
+three operands of up to 41 bits and a rounding constant. The elaboration
+check of syn/elab.tcl run with ELAB_TOP=tce_dft finds no latch, loop,
+undriven or multiply driven net and counts 186 $mul cells. make elab itself
+reads tce_top, which does not hold the engine. Four engines hold 744
+products.
 
 .. list-table:: Memories per engine
    :header-rows: 1
@@ -515,7 +516,8 @@ the engine. Four engines hold 744 products.
      - about 11,000
 
 One engine holds about 2.15 Mbit of RAM, four engines about 8.6 Mbit. The
-constant tables (plan and the three twiddle circles) are logic, about 20 kbit of table a twiddle generator.
+constant tables (plan and the three twiddle circles) are logic, about 20 kbit
+of table a twiddle generator.
 
 Verification
 ------------
@@ -585,6 +587,8 @@ build/dft/obj/Vtb_dft +verilator+rand+reset+2 +test=sweep +count=2000 +seed=N.
 It runs random sizes and directions with input gaps and output stalls in
 groups of 50.
 
-The engine has not been synthesized, so the 2,712 ps clock is a design
-target met by construction (registered multipliers, one add of up to three
-operands a stage) and not a timing result.
+The whole engine has no synthesis figure yet (doc/synthesis.rst gives its
+runs). Its largest submodule, the radix-5 butterfly with its four rotations
+and its twiddle generator, meets 2,712 ps at the slow corner with
++965.9 ps when it is synthesized alone, and its worst path between flops, a
+product of the twiddle generator, has +1,656.2 ps.
