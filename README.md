@@ -174,18 +174,18 @@ doc/verification.rst gives the test plan and the details.
 | Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,711 cycles, no input back-pressure | `make test` (run `full_load`) |
 | Same with pilots {2, 5, 8, 11}, {9, 10, 11, 12} and {2, 3, 10, 11}, measured on the RTL of 09c8617 | 53,000 cycles | 12,146, 28,677 and 20,648 cycles, no input back-pressure | `make test` (runs `full_load_2_5_8_11`, `full_load_9_10_11_12`, `full_load_2_3_10_11`) |
 | Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,712 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
-| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 45,997 cycles | `make test` (run `dft_full`) |
-| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 46,669 cycles | `make test` (run `dft_full_4port`) |
-| Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,092 cycles | `make test` (run `dft_single`) |
+| Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,005 cycles | `make test` (run `dft_full`) |
+| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 46,676 cycles | `make test` (run `dft_full_4port`) |
+| Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,100 cycles | `make test` (run `dft_single`) |
 | Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 45,647 cycles, no input back-pressure | `make test` (run `full_load_req_linear`) |
-| Same under DFT smoothing | 53,000 cycles | 48,688 cycles, no input back-pressure | `make test` (run `full_load_req`) |
-| Same with the three-layer user under DFT smoothing and the one-layer users under linear interpolation | 53,000 cycles | 52,541 cycles, no input back-pressure | `make test` (run `full_load_req_mixed`) |
-| Same under DFT smoothing with pilots {2, 11} | 53,000 cycles | 35,866 cycles, no input back-pressure | `make test` (run `full_load_req_2_11`) |
+| Same under DFT smoothing | 53,000 cycles | 48,691 cycles, no input back-pressure | `make test` (run `full_load_req`) |
+| Same with the three-layer user under DFT smoothing and the one-layer users under linear interpolation | 53,000 cycles | 52,549 cycles, no input back-pressure | `make test` (run `full_load_req_mixed`) |
+| Same under DFT smoothing with pilots {2, 11} | 53,000 cycles | 35,868 cycles, no input back-pressure | `make test` (run `full_load_req_2_11`) |
 | Same on the reduced build under DFT smoothing | 53,000 cycles | 48,689 cycles | `make test` (run `reduced_full_load_req`) |
 | Same with 16 single-layer users, linear interpolation | 53,000 cycles | 25,530 cycles | `make test` (run `latency`) |
 | Eight pilot symbols in a row ({10, 11, 12, 13} then {0, 1, 2, 3}) at four layers on every PRB, with a double-bit error at a pilot RE of the eighth | no mirror miss, error corrected | CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, last outputs 15,293 and 3,320 cycles after each slot's last beat | `make test` (run `full_load_back_to_back`) |
-| DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,576 and 15,067 cycles (missed) | `make test` (run `dft_full`) |
-| Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,370 and 13,903 cycles (missed) | `make test` (run `dft_full_4port`) |
+| DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,576 and 15,069 cycles (missed) | `make test` (run `dft_full`) |
+| Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,370 and 13,905 cycles (missed) | `make test` (run `dft_full_4port`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,909 cycles | `make test` (run `dft_single`) |
 | Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -79.9, -78.2 and -79.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
 | Same for two MMSE-IRC users with a segment of one pilot RE each, whose covariance is zero | below -40 dB | -75.4 and -78.6 dB | `make test` (run `evm_irc_zero_cov`) |
@@ -317,8 +317,8 @@ missed:
   costs up to 9 dB of IRC gain in the model (doc/design/stats.rst).
 - DFT smoothing misses its pass budget at full load after two attempts: the
   first segment and the last estimate of a pilot symbol leave 6,576 and
-  15,067 cycles after its last beat against about 6,000 and 13,000
-  (`dft_full`), and 5,370 and 13,903 with four ports of one user on every
+  15,069 cycles after its last beat against about 6,000 and 13,000
+  (`dft_full`), and 5,370 and 13,905 with four ports of one user on every
   PRB (`dft_full_4port`). Target 1 holds with margin on every full-load run
   (Measured results).
 - With four ports of one user at comb 8 on Pedestrian-A, the edge PRBs of DFT
