@@ -181,7 +181,7 @@ doc/verification.rst gives the test plan and the details.
 | Same under DFT smoothing | 53,000 cycles | 48,691 cycles, no input back-pressure | `make test` (run `full_load_req`) |
 | Same with the three-layer user under DFT smoothing and the one-layer users under linear interpolation | 53,000 cycles | 52,549 cycles, no input back-pressure | `make test` (run `full_load_req_mixed`) |
 | Same under DFT smoothing with pilots {2, 11} | 53,000 cycles | 35,868 cycles, no input back-pressure | `make test` (run `full_load_req_2_11`) |
-| Same on the reduced build under DFT smoothing | 53,000 cycles | 48,689 cycles | `make test` (run `reduced_full_load_req`) |
+| Same on the reduced build under DFT smoothing | 53,000 cycles | 48,692 cycles | `make test` (run `reduced_full_load_req`) |
 | Same with 16 single-layer users, linear interpolation | 53,000 cycles | 25,530 cycles | `make test` (run `latency`) |
 | Eight pilot symbols in a row ({10, 11, 12, 13} then {0, 1, 2, 3}) at four layers on every PRB, with a double-bit error at a pilot RE of the eighth | no mirror miss, error corrected | CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, last outputs 15,293 and 3,320 cycles after each slot's last beat | `make test` (run `full_load_back_to_back`) |
 | DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,576 and 15,069 cycles (missed) | `make test` (run `dft_full`) |
