@@ -283,8 +283,8 @@ Lanes
 
 A lane is one port on one pilot RE. Each lane has one complex multiplier per
 antenna for the conjugate product, with its pilot and code selected ahead of
-it, a code removal in shifts and adds, and one adder per block parity. The
-two passes build the lanes that their rates need:
+it, a code removal in shifts and adds, and one adder per block parity. Each
+pass builds the lanes that its rate needs:
 
 .. list-table::
    :header-rows: 1
@@ -311,8 +311,8 @@ two passes build the lanes that their rates need:
 
 One lane a cycle is enough for the estimation pass. The join cannot take
 lanes faster, because the pilot values of an RE are read one a cycle, and
-the consumers are slower: the estimators take about 13,100 cycles for the
-6,552 estimates of a four-port pass, and tce_stats takes one RE a cycle. A
+the consumers are slower: the estimators take about 13,100 cycles for a pass
+at four ports, and tce_stats takes one RE a cycle. A
 full-load pass therefore lasts about 6,600 cycles, against a symbol time of
 about 13,166 cycles. The measurement pass cannot stall, and one beat can
 carry four lanes, so it keeps a lane for each port of a beat rather than a
