@@ -436,6 +436,14 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at 5eb2828 (the
        tce_eq_flush change of 4b1b3ce on fd91ff4), hierarchical, speed
        script
+   * - tce_ls_emit (estimation pass of tce_ls)
+     - 225,233
+     - 66
+     - +752.6
+     - gen input to the stats_taken output
+     - ``make synth SYN_TOP=tce_ls_emit TCE_EXTRA_FILES="rtl/tce_ls_pkg.sv
+       rtl/tce_ls_calc.sv rtl/tce_ls_rot.sv" SYN_CORES=2`` at 09c8617,
+       hierarchical, speed script
    * - tce_report
      - 45,822
      - 4
@@ -694,7 +702,19 @@ tce_ls_calc (status B), at a reported peak of 9.4 GB against the 9 GB limit
 of the synthesis slot. Before mapping, Yosys now hands ABC 207,085 cells of
 tce_ls_emit, against 801,151 with four lanes (``synth -flatten -noabc
 -noshare`` of the module alone, at a peak of 0.8 GB against 2.7 GB).
-The restructured unit has not been synthesized yet.
+
+The restructured unit still has no cell count or slack. ``make synth
+SYN_TOP=tce_ls SYN_CORES=2`` at 09c8617 (hierarchical, speed script) was
+stopped by the machine's memory guard with signal 15 two minutes after it
+started, at a peak of 2.4 GB in the technology mapping of Yosys, while a
+layout run held about 12 GB of the shared machine. The estimation pass, the
+part that failed before, was synthesized alone (``make synth
+SYN_TOP=tce_ls_emit TCE_EXTRA_FILES="rtl/tce_ls_pkg.sv rtl/tce_ls_calc.sv
+rtl/tce_ls_rot.sv" SYN_CORES=2`` at 09c8617, hierarchical, speed script, in
+10 minutes of Yosys at a peak of 0.86 GB). It meets at the slow corner with
+225,233 cells and 66 macros. Its estimation instance of tce_ls_calc has
+114,931 cells and +855.7 ps between flops, and its two ramp rotations have
+63,623 and 12,656 cells.
 
 tce_stats was run flat with the speed script (``make synth SYN_TOP=tce_stats
 SYNTH_HIERARCHICAL=0 SYN_CORES=2``) on the unit files of fd91ff4, started on
