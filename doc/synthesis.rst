@@ -428,6 +428,16 @@ from a mapping that does not aim at timing.
        rtl/tce_dft_rom_pkg.sv rtl/tce_dft_butterfly.sv rtl/tce_dft_twiddle.sv
        rtl/tce_dft_rotate.sv rtl/tce_dft_input.sv rtl/tce_dft_space.sv"`` at
        a6a9ad8, hierarchical, area script
+   * - tce_dft_reorder, the lane stage and the natural-order output
+     - 182,216
+     - 80
+     - +1,285.9
+     - u_space record count to the free_frames output
+     - ``make synth SYN_TOP=tce_dft_reorder SYN_CORES=2 ABC_AREA=1
+       TCE_EXTRA_FILES="rtl/tce_dft_pkg.sv rtl/tce_dft_rom_pkg.sv
+       rtl/tce_dft_lane.sv rtl/tce_dft_twiddle.sv rtl/tce_dft_rotate.sv
+       rtl/tce_dft_input.sv rtl/tce_dft_space.sv"`` at a6a9ad8,
+       hierarchical, area script
    * - tce_eq
      - 509,773
      - 227
@@ -534,7 +544,12 @@ budget and reaches the read address of the buffer through the credit
 compare. Inside the engine out_free_words is a register of the next stage,
 so the path there has the input budget to spare. Its worst path between
 flops, from the record read pointer to the buffer's read address, has
-+549.7 ps. The run took 8 minutes in Yosys at 960 MB.
++549.7 ps. The run took 8 minutes in Yosys at 960 MB. The output side
+(tce_dft_reorder with the lane stage, its three twiddle generators and
+three rotations, and the 16 reorder RAMs in 80 macros) has 182,216 cells,
+147,456 of them in the lane stage, and meets with +1,285.9 ps, and its
+worst path between flops has +1,611.8 ps. That run took 3 minutes in Yosys
+at 530 MB.
 
 tce_report meets with +353.6 ps. Its write data now leaves through an output
 register, which removed the path from ctx_cfg to wr_data through no flop
