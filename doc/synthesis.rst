@@ -432,7 +432,7 @@ from a mapping that does not aim at timing.
      - 182,216
      - 80
      - +1,285.9
-     - u_space record count to the free_frames output
+     - record read count (rec_read) to the free_frames output
      - ``make synth SYN_TOP=tce_dft_reorder SYN_CORES=2 ABC_AREA=1
        TCE_EXTRA_FILES="rtl/tce_dft_pkg.sv rtl/tce_dft_rom_pkg.sv
        rtl/tce_dft_lane.sv rtl/tce_dft_twiddle.sv rtl/tce_dft_rotate.sv
