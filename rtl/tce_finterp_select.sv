@@ -31,6 +31,10 @@ module tce_finterp_select
   localparam int unsigned MSE_W = 13;
   localparam logic [11:0] WINDOW_LOG_RESET = 12'd2304;
 
+  // Long-delay banks from 64 units (0.52 us) whatever the spacing, so that a
+  // narrow channel at D = 8 stays well clear of the threshold
+  localparam logic [SPREAD_W-1:0] BANK_SPREAD = SPREAD_W'(64);
+
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic signed [MSE_W-1:0] mse_t;
 
@@ -221,6 +225,7 @@ module tce_finterp_select
     logic        [      1:0] spread_class;
     logic        [     16:0] normalized;
     logic        [      1:0] snr_band;
+    logic                    bank_delay;
     logic        [      6:0] index;
     logic        [     31:0] bias_word;
     logic        [      4:0] gain_index;
@@ -240,9 +245,11 @@ module tce_finterp_select
     end else begin
       snr_band = 2'd0;
     end
+    bank_delay = (s1_q.ds_state == MEAS_HIGH)
+        || ((s1_q.ds_state == MEAS_VALID) && (s1_q.delay_spread >= BANK_SPREAD));
     index = {s1_q.comb_class, s1_q.tag.group_multi, s1_q.size_class, spread_class};
     bias_word = est_bias[index];
-    gain_index = 5'(3 * int'({snr_band, spread_class >= 2'd2})) + 5'(s1_q.comb_class);
+    gain_index = 5'(3 * int'({snr_band, bank_delay})) + 5'(s1_q.comb_class);
     gain_byte = est_lmmse_gain[gain_index[4:2]][8*gain_index[1:0]+:8];
     snr = MSE_W'(s1_q.snr);
 
@@ -251,7 +258,7 @@ module tce_finterp_select
         || (s1_q.ds_state == MEAS_NONE);
     s2_q.head.spread_class <= spread_class;
     s2_q.head.snr_band <= snr_band;
-    s2_q.head.bank <= {snr_band, spread_class >= 2'd2};
+    s2_q.head.bank <= {snr_band, bank_delay};
     s2_q.snr_high <= s1_q.snr_state == MEAS_HIGH;
     s2_q.noise[0] <= MSE_W'(tce_est_rule_pkg::GAIN_LINEAR[s1_q.comb_class][s1_q.tag.group_multi][s1_q.size_class])
         - snr;

@@ -298,11 +298,15 @@ The measurement is taken as not possible when snr_state is none or low or
 ds_state is none. The user then gets the default estimator of EST_RULE with
 reason EST_WHY_UNMEASURED (7), unless a fallback below applies to it.
 
-An LMMSE choice, adaptive or forced, uses bank 2 sb + (sc >= 2). Each class
-follows its own state: sb is 0 when snr_state is none or low, and sc is 0
-when ds_state is none. A user whose SNR cannot be measured but whose delay
-spread can therefore keeps the spread class of its delay spread, in the bank
-and in the spread_class field of est_choice.
+An LMMSE choice, adaptive or forced, uses bank 2 sb + d. The delay class d
+is 1 when ds_state is high, or when it is valid and delay_spread is 64 or
+more (0.52 us), and 0 otherwise. It is compared in units of the measurement,
+not scaled by S, because a threshold on n would fall at 8 units at D = 8,
+inside the range that narrow channels read there. Each class follows its
+own state: sb is 0 when snr_state is none or low, and sc and d are 0 when
+ds_state is none. A user whose SNR cannot be measured but whose delay spread
+can therefore keeps the spread class and the delay class of its delay
+spread, in the bank and in the spread_class field of est_choice.
 
 Forced estimators and fallbacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -34,7 +34,7 @@ def port_shifts(rng, ports):
     return [(base + spacing * port) % 8 for port in range(ports)]
 
 
-def realization(rng, case, snr_db, prbs, ports, comb, noiseless, bank_spread=None, rounded=False):
+def realization(rng, case, snr_db, prbs, ports, comb, noiseless, bank_spread=tce_model.BANK_SPREAD, rounded=False):
     """Measurements and the error of every fixed estimator for one pilot symbol of one user."""
     model, doppler = tce_model.CASES[case]
     delays = tce_model.CHANNELS[model][0]
@@ -102,11 +102,11 @@ def draw_point(job):
             for k in range(count)]
 
 
-def draw(seed, points, realizations, noiseless, workers, cache=None, bank_spread=None, rounded=False):
+def draw(seed, points, realizations, noiseless, workers, cache=None, bank_spread=tce_model.BANK_SPREAD,
+         rounded=False):
     """Realizations of every point, kept in the cache folder when one is given."""
     key = f"{seed}_{realizations}_{int(noiseless)}_{zlib.crc32(repr(points).encode()):08x}"
-    if bank_spread is not None:
-        key += f"_bank{bank_spread}"
+    key += "_class" if bank_spread is None else f"_bank{bank_spread:g}"
     if rounded:
         key += "_rounded"
     path = pathlib.Path(cache) / f"draw_{key}.pickle" if cache else None
@@ -285,7 +285,7 @@ def write_table(table, counts, path, seeds, realizations, method):
                 handle.write(f"gain {bank} {dc} {gains[bank, dc]:3d}\n")
 
 
-def evaluate(point_records, table, bank_spread=None):
+def evaluate(point_records, table, bank_spread=tce_model.BANK_SPREAD):
     """MSE in dB of every fixed estimator and of the choice, and the choice counts."""
     errors = np.array([record["errors"] for record in point_records])
     picks = []
@@ -314,7 +314,7 @@ def rounding_report(seed, points, draws):
           f"{sum(shift[0] > 0.25 for shift in shifts)} of {len(shifts)} points by more than 0.25 dB", flush=True)
 
 
-def report(seed, points, draws, table, bank_spread=None):
+def report(seed, points, draws, table, bank_spread=tce_model.BANK_SPREAD):
     """Print every point and return the worst excess and the number of points above the margin."""
     print(f"{'case':>10} {'SNR':>5} {'PRB':>4} {'ports':>5} " + " ".join(f"{name:>9}" for name in FIXED)
           + f" {'adaptive':>9} {'excess':>7}", flush=True)
@@ -348,14 +348,18 @@ def main():
     parser.add_argument("--method", choices=("noiseless", "noiseless-high", "lmmse-high", "excess", "fit"),
                         default="noiseless",
                         help="how the derivation takes the part of the MSE above the noise term")
-    parser.add_argument("--bank-spread", type=float,
-                        help="take the LMMSE bank of the long delay from this delay spread in units of 1/4096 symbol "
-                             "instead of spread class 2")
+    parser.add_argument("--bank-spread", type=float, default=tce_model.BANK_SPREAD,
+                        help="delay spread in units of 1/4096 symbol from which the LMMSE bank of the long delay "
+                             "is taken")
+    parser.add_argument("--bank-class", action="store_true",
+                        help="take the LMMSE bank of the long delay from spread class 2 or 3 instead")
     parser.add_argument("--rounded-spread", action="store_true",
                         help="also give the move of the LMMSE points when the delay spread is read in whole units")
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--cache", help="keep the drawn realizations in this folder and reuse them")
     args = parser.parse_args()
+    if args.bank_class:
+        args.bank_spread = None
 
     # Derive the table on seeds of its own
     if args.derive_seed:

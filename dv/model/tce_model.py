@@ -598,6 +598,7 @@ SPREAD_HIGH = 1085.0
 SNR_BANDS_DB = (0.0, 10.0, 20.0)
 COMBS = (2, 4, 8)
 RULE_SIZES = (1, 5, 17, 95)
+BANK_SPREAD = 64.0
 DEFAULT_ESTIMATOR = "averaging"
 
 
@@ -780,21 +781,21 @@ def read_rule(path=RULE_FILE):
     return table, gains
 
 
-def bank_delay(spread, ds_state, delay, bank_spread=None):
-    """Delay class of the LMMSE bank: spread class 2 or 3, or with bank_spread a delay spread of that many units."""
+def bank_delay(spread, ds_state, delay, bank_spread=BANK_SPREAD):
+    """Delay class of the LMMSE bank from the delay spread, or with bank_spread None from spread class 2 or 3."""
     if bank_spread is None:
         return int(spread >= 2)
     return int(ds_state == "high" or (ds_state == "valid" and delay >= bank_spread))
 
 
 def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_loaded=True, window=512,
-                  default=DEFAULT_ESTIMATOR, dft_wired=True, bank_spread=None):
+                  default=DEFAULT_ESTIMATOR, dft_wired=True, bank_spread=BANK_SPREAD):
     """Estimator, reason and bank of an adaptive user by the rule of predicted MSE.
 
     measured is the user's (snr_state, snr, ds_state, ds). The reason is
     "predicted" or "unmeasured", and the fallbacks of a default estimator
-    follow the forced rule. bank_spread replaces the spread class in the
-    bank's delay class by a threshold on the delay spread, for studies.
+    follow the forced rule. bank_spread is the delay spread threshold of
+    the long-delay banks, and None takes the spread class instead.
     """
     snr_state, snr, ds_state, delay = measured
     spacing = 4 * comb if multi else comb
