@@ -708,7 +708,7 @@ in a slot with one pilot symbol. Every realization is measured by the
 second-difference SNR and the lag S and 2S delay spread of
 doc/design/stats.rst with their states (tce_model.measure_states), combined
 over the user's ports, and the choice takes the noise gains of the rule
-computed from its definition, the LMMSE bank of 2 sb + (sc >= 2) and the bias
+computed from its definition, the LMMSE bank of the rule and the bias
 table of dv/tests/cases/est_rule.txt, quantized as the registers hold it.
 
 The reset values of EST_BIAS and EST_LMMSE_GAIN in dv/tests/cases/est_rule.txt
@@ -731,11 +731,13 @@ Adaptive selection in double precision
 The choice by predicted MSE misses target 3 in double precision, before any
 fixed-point effect. The worst excess is the largest amount by which the
 adaptive MSE exceeds that of the better fixed estimator at one point. Every
-table was measured at commit 85e1782 with ``check_adaptive.py --realizations
-18 --seed 2 5 6 --cache build/adaptive_grid``, with ``--derive-seed``,
-``--method`` and ``--bank-spread`` as given, on seeds that its derivation did
-not use. The first row is ``make adaptive-grid``, and the run adaptive_model
-gives 1.46 dB over its 24 points on seed 9 with the same reset values.
+row was measured at commit 1b593d6 with ``check_adaptive.py --realizations
+18 --seed 2 5 6 --cache build/adaptive_grid``, with ``--derive-seed`` and
+``--method`` as given, and ``--bank-class`` where the LMMSE bank takes its
+delay class from spread class 2 or 3 instead of the delay spread of the
+rule, on seeds that its derivation did not use. The first row is ``make
+adaptive-grid``, and the run adaptive_model gives 1.46 dB over its 24 points
+on seed 9 with the same reset values.
 
 .. list-table:: Worst excess in dB and points above 0.5 dB of 192, per seed (check_adaptive.py, 18 realizations a point)
    :header-rows: 1
@@ -748,7 +750,13 @@ gives 1.46 dB over its 24 points on seed 9 with the same reset values.
      - Seed 6
    * - noiseless (the reset values)
      - 1
-     - 2 sb + (sc >= 2)
+     - delay spread 64 units or more
+     - 1.59 (42)
+     - 2.19 (39)
+     - 2.15 (35)
+   * - noiseless
+     - 1
+     - spread class 2 or 3
      - 1.59 (45)
      - 2.19 (42)
      - 2.15 (40)
@@ -772,19 +780,13 @@ gives 1.46 dB over its 24 points on seed 9 with the same reset values.
      - 4.62 (47)
    * - fit
      - 1, 3, 4
-     - 2 sb + (sc >= 2)
+     - spread class 2 or 3
      - 1.25 (13)
      - 1.52 (14)
      - 1.64 (10)
-   * - noiseless
-     - 1
-     - delay spread 64 units or more (``--bank-spread 64``)
-     - 1.59 (42)
-     - 2.19 (39)
-     - 2.15 (35)
    * - fit
      - 1, 3, 4
-     - delay spread 64 units or more (``--bank-spread 64``)
+     - delay spread 64 units or more
      - 1.16 (10)
      - 1.52 (9)
      - 1.64 (8)
@@ -798,11 +800,10 @@ in steps of 2, three times, keeping the value that lowers the sum over the
 derivation points of max(0, e - 0.2)^2 + 0.01 e, with e the excess of the
 point in dB. The best figure against the 0.5 dB of target 3 is therefore a
 worst excess of 1.16, 1.52 and 1.64 dB on seeds 2, 5 and 6, with the table
-fitted on seeds 1, 3 and 4 and the bank delay class taken from the delay
-spread. With it, one-port users miss at 2, 2 and 1 points (worst 0.68, 0.95
+fitted on seeds 1, 3 and 4 and the bank rule of the block. With it, one-port users miss at 2, 2 and 1 points (worst 0.68, 0.95
 and 0.92 dB), and groups of two or four ports at 8, 7 and 7 (worst 1.16,
 1.52 and 1.64 dB). The reset values stay those of the noiseless method,
-because neither table meets the target.
+because no fitted table meets the target.
 
 The misses that remain lie where both measurements read the same for
 channels that need different estimators, so no bias table can separate them:
@@ -827,21 +828,33 @@ is a change to the measurement of doc/design/stats.rst, not to the choice.
 LMMSE bank and the delay spread in whole units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block takes the bank of the long delay when the spread class is 2 or 3,
-that is from n = 64, which is a delay spread of 8 units at D = 8. Pedestrian-A
-reads about 4 to 8 units there, so the bank follows the rounding of the reading,
-and the LMMSE misses of target 2 on the block come from it. ``check_adaptive.py
---rounded-spread`` reads the double-precision delay spread rounded to whole
-units, as the block does, and gives how far the fixed LMMSE MSE of the
-one-port points moves. With the class rule it moves by up to 12.10, 0.31 and
-7.57 dB on seeds 2, 5 and 6 (7, 1 and 6 of 64 points by more than 0.25 dB).
-With the bank of the long delay taken from a delay spread of 64 units
-(0.52 us) or more, or a delay spread flagged high (``--bank-spread 64``), it
-moves by at most 0.00, 0.00 and 0.07 dB. The same rule lowers the MSE of the
-fixed LMMSE estimator over the one-port points of the three seeds by 1.10,
-1.12, 1.44 and 0.29 dB on average on ped_a_3, ped_a_120, veh_b_120 and
-sui_5, and raises it at no point by more than 0.23 dB. The block does not
-have this rule yet.
+The block takes the bank of the long delay from a delay spread of 64 units
+(0.52 us) or more, or a delay spread flagged high (doc/design/finterp.rst,
+Selection). A delay class from spread class 2 or 3 would fall at n = 64,
+which is a delay spread of 8 units at D = 8, where Pedestrian-A reads about
+4 to 8 units, so the bank would follow the rounding of the reading.
+``check_adaptive.py --rounded-spread`` reads the double-precision delay
+spread rounded to whole units, as the block does, and gives how far the
+fixed LMMSE MSE of the one-port points moves. With the rule of the block it
+moves by at most 0.00, 0.00 and 0.07 dB on seeds 2, 5 and 6, and with
+``--bank-class`` by up to 12.10, 0.31 and 7.57 dB (7, 1 and 6 of 64 points
+by more than 0.25 dB). Against ``--bank-class``, the rule of the block also
+lowers the MSE of the fixed LMMSE estimator over the one-port points of the
+three seeds by 1.10, 1.12, 1.44 and 0.29 dB on average on ped_a_3,
+ped_a_120, veh_b_120 and sui_5, and raises it at no point by more than
+0.23 dB. The LMMSE results of ``make mse-grid`` above were measured with
+the class rule.
+
+``make mse-grid`` with every estimator, run with the bank rule of 1b593d6 on
+the tree of 1eb63be and the same bank rule in the bit-accurate model, gives
+the following. Linear interpolation, averaging, DFT smoothing and LMMSE meet
+target 2 at every point, one port and group, within 0.084 dB. The adaptive
+choice misses it at three points: one port on ped_a_120 at 15 dB
+(-0.373 dB), and the group at 30 dB on ped_a_3 (-4.665 dB) and ped_a_120
+(-0.748 dB). Target 3 on the block, compared as above, misses at 14 of the
+32 points, worst 2.16 dB on ped_a_3 at 15 dB: at 0 to 30 dB on ped_a_120
+except 5 dB, at 10 to 30 dB on ped_a_3, and at 15, 20 and 30 dB on sui_5
+(0.53 to 0.66 dB). Vehicular-B meets it at every point (at most 0.42 dB).
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2297,18 +2310,16 @@ that run.
        meas_1prb_high, meas_zero_noise and meas_interferer pass with every
        report beat bit-exact (meas_273prb_high was not rerun)
    * - faded_adaptive
-     - fail (known)
-     - run on the measurement-state RTL: every choice (36) and estimate
-       equal to the bit-accurate model, but at 30 dB the double-precision
-       model chooses otherwise for some user and pilot symbol, and its MSE
-       differs from the block's by 0.44 dB (-2.08 against -1.64 dB)
+     - pass
+     - run with the bank rule of 1b593d6: every choice (36) and estimate
+       equal to the bit-accurate model, and the double-precision MSE within
+       0.10 dB of the block's (0.098 dB at 12.5 dB)
    * - faded_adaptive_target3
      - fail (known)
-     - 36 choices equal to the model, and the double-precision MSE differs
-       by 0.56 dB at 12.5 dB for the same reason as faded_adaptive; the
-       block's adaptive MSE exceeds
-       the better fixed estimator by 1.26 dB at 12.5 dB and 1.41 dB at
-       30 dB on Pedestrian-A at 3 km/h (12 realizations), against 0.5 dB
+     - run with the bank rule of 1b593d6: 36 choices equal to the model and
+       the double-precision MSE within 0.03 dB, but the block's adaptive MSE
+       exceeds the better fixed estimator by 0.96 dB at 12.5 dB and 1.66 dB
+       at 30 dB on Pedestrian-A at 3 km/h (12 realizations), against 0.5 dB
    * - reduced_features
      - pass
      - LMMSE and MMSE-IRC users rejected, bank registers and REPORT_CTRL

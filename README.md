@@ -196,10 +196,10 @@ doc/verification.rst gives the test plan and the details.
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 4.2% (the extrapolated terms, over 2,048 to 14,336 samples a run; the others within 1.3%) | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`); `make mse-full` with 20,480 realizations a comb factor was not rerun |
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.42% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
-| Estimate MSE against the double-precision model of the same estimator, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR, one-port users and a four-port group (target 2) | within 0.25 dB | linear interpolation, averaging and DFT smoothing within 0.030 dB at every point; LMMSE off at 6 points (up to 6.58 dB) and adaptive at 4 (up to 4.71 dB), missed | `make mse-grid` at 61d1074 (doc/verification.rst gives every point) |
-| Same, short runs (target 2) | within 0.25 dB | pass, but for `faded_adaptive` (listed) | `make test` (runs `faded_*`) |
-| Adaptive MSE above that of the better fixed estimator on the block, same grid, one-port users (target 3) | at most 0.5 dB | 13 of 32 points off, worst 2.01 dB (missed) | `make mse-grid` at 61d1074 |
-| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 2.19 and 2.15 dB on seeds 2, 5 and 6 with the reset values, and 1.16, 1.52 and 1.64 dB with the best table and bank rule found (missed) | `make adaptive-grid`, and check_adaptive.py at 85e1782 (doc/verification.rst) |
+| Estimate MSE against the double-precision model of the same estimator, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR, one-port users and a four-port group (target 2) | within 0.25 dB | linear interpolation, averaging, DFT smoothing and LMMSE within 0.084 dB at every point; adaptive off at 3 (0.37 dB on one port, up to 4.67 dB on the group), missed | `make mse-grid` with the bank rule of 1b593d6 (doc/verification.rst) |
+| Same, short runs (target 2) | within 0.25 dB | pass | `make test` (runs `faded_*`) |
+| Adaptive MSE above that of the better fixed estimator on the block, same grid, one-port users (target 3) | at most 0.5 dB | 14 of 32 points off, worst 2.16 dB (missed) | `make mse-grid` with the bank rule of 1b593d6 |
+| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 2.19 and 2.15 dB on seeds 2, 5 and 6 with the reset values, and 1.16, 1.52 and 1.64 dB with the best table found (missed) | `make adaptive-grid`, and check_adaptive.py at 1b593d6 (doc/verification.rst) |
 | Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
@@ -221,13 +221,14 @@ missed:
 - Target 3 is missed. In double precision the choice by predicted MSE with
   the reset values of the bias table (derived on seed 1) is up to 1.59 dB
   worse than the better fixed estimator on seed 2, and 2.19 and 2.15 dB on
-  seeds 5 and 6, against 0.5 dB (`make adaptive-grid`). On the block 13 of
-  the 32 grid points miss, worst 2.01 dB on Pedestrian-A at 3 km/h and
+  seeds 5 and 6, against 0.5 dB (`make adaptive-grid`). On the block 14 of
+  the 32 grid points miss, worst 2.16 dB on Pedestrian-A at 3 km/h and
   15 dB (`make mse-grid`, one-port users). The best rule found, a table
   fitted to the choice on seeds 1, 3 and 4 with the long-delay LMMSE bank
   taken from a delay spread of 64 units, still misses by 1.16, 1.52 and
   1.64 dB (0.68, 0.95 and 0.92 dB for one-port users), so the reset values
-  were kept (check_adaptive.py at 85e1782, doc/verification.rst). The
+  stay derived from the noiseless MSE (check_adaptive.py at 1b593d6,
+  doc/verification.rst). The
   measurements limit it. A group's SNR is read on its despread estimates
   4D apart, where the curvature of the channel counts as noise, so on
   Pedestrian-A at D = 8 it reads about 11 to 15 dB from 20 to 30 dB, where
@@ -237,21 +238,16 @@ missed:
   the rule, found by reading, remain beside these: the LMMSE byte of a cell
   serves the banks of every SNR band, and the DFT noise term takes the
   window of one port, where a group of several ports uses a narrower one.
-- Target 2 is met over the whole grid by linear interpolation, averaging and
-  DFT smoothing (within 0.030 dB, `make mse-grid` at 61d1074) and missed at
-  six LMMSE points and four adaptive points (doc/verification.rst gives each
-  point). At D = 8 the block reads a delay spread of 7.5 to 7.9 units as 8
-  and takes the long-delay bank, which is poor on narrow channels (up to
-  6.58 dB). In double precision, with the delay spread rounded to whole
-  units, the fixed LMMSE points move by up to 12.10 dB with this bank rule
-  and by at most 0.07 dB with the long-delay bank taken from a delay spread
-  of 64 units (`check_adaptive.py --rounded-spread`, doc/verification.rst).
-  The block and its reference model do not have that rule yet. For
-  four-port groups the double-precision model reads the delay
-  spread more than one unit above the block at high SNR, and the cause was
-  not found (up to 4.71 dB). The sui_5 LMMSE point at -5 dB was the SNR
-  state fault, which is fixed. The grid was run at 61d1074, before that
-  fix, and was not run again.
+- Target 2 is met over the whole grid by linear interpolation, averaging,
+  DFT smoothing and LMMSE (within 0.084 dB) and missed at three adaptive
+  points: one port on Pedestrian-A at 120 km/h and 15 dB (0.37 dB), and the
+  four-port group at 30 dB on Pedestrian-A at 3 and 120 km/h (4.67 and
+  0.75 dB), where the double-precision model read the group's delay spread
+  more than one unit above the block at 61d1074, and the cause was not
+  found (`make mse-grid` with the bank rule of 1b593d6,
+  doc/verification.rst). The long-delay LMMSE bank is taken from a delay
+  spread of 64 units, so a reading rounded to whole units no longer changes
+  the bank of a narrow channel at D = 8.
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
@@ -353,10 +349,6 @@ Failing runs (dv/known_failures.txt):
   symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
   the limit).
 - `adaptive_model` and `faded_adaptive_target3`: target 3 (above).
-- `faded_adaptive`: the block's choices equal the bit-accurate model, but the
-  double-precision choice, which takes exact noise gains and measurements,
-  differs near ties at 30 dB on SUI-5, and one different choice moves the
-  point by 0.44 dB against 0.25 dB.
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
