@@ -18,6 +18,7 @@ localparam int TB_WHY_DESPREAD = 4;
 localparam int TB_WHY_NO_BANK = 5;
 localparam int TB_WHY_SMALL = 6;
 localparam int TB_WHY_UNMEASURED = 7;
+localparam int TB_LONG_DELAY_SPREAD = 64;
 localparam logic [11:0] TB_REG_EST_RULE = 12'h0B0;
 localparam logic [11:0] TB_REG_BANK_ADDR_LO = 12'h0C0;
 localparam logic [11:0] TB_REG_BANK_ADDR_HI = 12'h0C4;
@@ -237,6 +238,7 @@ class tb_est;
     bit         possible = value.snr_state != TB_STATE_NONE && value.snr_state != TB_STATE_LOW &&
                            value.ds_state != TB_STATE_NONE;
     bit loaded = image_for(slot, slot.pilot_index(sym)) >= 0;
+    bit long_delay;
     int dc;
     int pc;
     int zc;
@@ -245,7 +247,11 @@ class tb_est;
     // Zero each class whose own measurement is not possible
     if (value.snr_state == TB_STATE_NONE || value.snr_state == TB_STATE_LOW) choice.band = 0;
     if (value.ds_state == TB_STATE_NONE) choice.spread = 0;
-    choice.bank = 2 * choice.band + ((choice.spread >= 2) ? 1 : 0);
+
+    // Take the delay class of the bank from the delay spread as measured
+    long_delay = value.ds_state == TB_STATE_HIGH ||
+        (value.ds_state == TB_STATE_VALID && value.delay_spread >= TB_LONG_DELAY_SPREAD);
+    choice.bank = 2 * choice.band + (long_delay ? 1 : 0);
 
     // Take the least predicted MSE among the estimators available to an adaptive user
     if (adaptive && possible) begin

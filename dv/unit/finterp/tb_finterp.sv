@@ -395,6 +395,7 @@ module tb_finterp;
   function automatic est_choice_t model_choice(user_cfg_t user, est_meas_t meas);
     est_choice_t choice;
     int dc, pc, zc, sc, sb, index, bank, gain_byte, window_fix;
+    bit long_delay;
     int noise[4], bias[4], mse[4];
     bit          unmeasured;
     bit          available  [4];
@@ -420,7 +421,12 @@ module tb_finterp;
           meas.snr
       ) >= 320);
     else sb = 0;
-    bank = 2 * sb + ((sc >= 2) ? 1 : 0);
+
+    // Take the delay class of the bank from the delay spread as measured
+    long_delay = meas.ds_state == MEAS_HIGH ||
+        (meas.ds_state == MEAS_VALID && int'(meas.delay_spread) >= 64);
+    bank = 2 * sb + (long_delay ? 1 : 0);
+
     index = 32 * dc + 16 * pc + 4 * zc + sc;
     gain_byte = int'(ctrl.est_lmmse_gain[(3*bank+dc)/4][8*((3*bank+dc)%4)+:8]);
     window_fix = (ctrl.fsmooth_window == 0) ? 0 :
