@@ -420,6 +420,8 @@ module tce_finterp_lmmse
   tap_word_t             tap_wr_data_q;
   buffer_t               tap_rd_buffer_q;
   tap_word_t [ TAPS-1:0] tap_rd_data;
+  buffer_t               tap_rd_buffer_next;
+  logic      [ TAPS-1:0] tap_match_q;
   logic      [ TAPS-1:0] tap_bypass_q;
   tap_word_t             tap_bypass_data_q;
   logic      [JOB_W-1:0] issue_next;
@@ -447,23 +449,22 @@ module tce_finterp_lmmse
   // that buffer in the same cycle from the write register
   assign issue_next = f0_done ? issue_ptr_q + JOB_W'(1) : issue_ptr_q;
 
+  assign tap_rd_buffer_next = (push && (wr_ptr_q == issue_next)) ? push_job.buffer
+      : job_q[issue_next].buffer;
+
+  // Compare the write and read buffers a cycle ahead, because the read
+  // address register drives every macro of the store without a buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_rd_buffer_q <= '0;
-    end else if (push && (wr_ptr_q == issue_next)) begin
-      tap_rd_buffer_q <= push_job.buffer;
+      tap_match_q     <= '0;
+      tap_bypass_q    <= '0;
     end else begin
-      tap_rd_buffer_q <= job_q[issue_next].buffer;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_bypass_q <= '0;
-    end else begin
+      tap_rd_buffer_q <= tap_rd_buffer_next;
       for (int tap = 0; tap < TAPS; tap++) begin
-        tap_bypass_q[tap] <= tap_wr_en_q[tap] && (tap_wr_buffer_q[tap] == tap_rd_buffer_q);
+        tap_match_q[tap] <= tap_wr_en[tap] && (i_buffer == tap_rd_buffer_next);
       end
+      tap_bypass_q <= tap_match_q;
     end
   end
 
