@@ -446,6 +446,14 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at 5eb2828 (the
        tce_eq_flush change of 4b1b3ce on fd91ff4), hierarchical, speed
        script
+   * - tce_finterp
+     - 908,920
+     - 130
+     - -599.4
+     - read buffer register of the LMMSE tap RAMs (u_lmmse.tap_rd_buffer_q)
+       to the tap bypass flags (tap_bypass_q)
+     - ``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` at
+       ca1cc5f (the unit files of 7b72723), hierarchical, area script
    * - tce_ls_emit (estimation pass of tce_ls)
      - 225,233
      - 66
@@ -479,14 +487,48 @@ sort of tce_job_seg, has +1,203.3 ps. The unit was 72,643 cells at a8d11a0,
 and the growth was not broken down by change. tce_solve has no row (see
 below).
 
-tce_finterp has no current figure. Its hierarchical run with the area script
-(``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` on the unit files
-of 5c30f96 with the bank loader of 77d29fc) failed in ABC with status B after
-11 minutes of Yosys at a peak of 4.2 GB, on tce_finterp_lmmse, which held all
-192 filter products and their sums in one module. The filter of each antenna
-is now a module of its own (tce_finterp_mac). The same run of that RTL
-(53f22e5) waited for a synthesis slot from 02:55 UTC on the shared machine and
-had not started when this page was last changed.
+tce_finterp failed in ABC with status B in a hierarchical run with the area
+script (``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` on the
+unit files of 5c30f96 with the bank loader of 77d29fc), after 11 minutes of
+Yosys at a peak of 4.2 GB, on tce_finterp_lmmse, which held all 192 filter
+products and their sums in one module. The filter of each antenna is now a
+module of its own (tce_finterp_mac), and the taps of the collection slots
+and the queued bundles, which were 2 x 12,288 bits of flops, sit in twelve
+tce_ram_1r1w of eight words (72 fakeregfile_32x46 macros,
+doc/design/finterp.rst). A first run of this RTL at 3d96bbb passed the
+memory check and was stopped by a SIGTERM from outside the flow, in ABC
+after 6.8 minutes of Yosys at 1.7 GB. The same run at ca1cc5f, whose unit
+files are those of 7b72723, took 19.7 minutes in Yosys at a peak of 2.1 GB
+and gave 908,920 cells and 130 macros. It fails at the slow corner by
+599.4 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+   * - tce_finterp_mac (each of eight)
+     - 88,600
+   * - tce_finterp_lin
+     - 73,519
+   * - tce_finterp_avg
+     - 67,347
+   * - tce_finterp_lmmse, without its filters
+     - 25,888
+   * - tce_finterp_select
+     - 16,658
+   * - the rest
+     - 16,708
+
+The failing path starts at the read buffer register of the tap RAMs, whose
+output is one inverter that drives the read address of all 72 tap macros
+(2,326 ps) and the compares of the twelve bypass flags. The read address
+pins themselves meet with +118.5 ps. The compares now use the next read
+buffer and the write enables one cycle ahead (a registered match flag for
+each tap), so that register drives only the macros. That change was not
+synthesized. u_lin meets with +522.6 ps, u_avg with +251.9 ps and u_select
+with +768.3 ps, the first two on the ctx_flush input to the read enable of
+their state RAM macros.
 
 tce_fsmooth has never been synthesized, and no run of the present RTL was
 made. A run of the unit carries four engines beside its own logic, and the

@@ -297,9 +297,11 @@ missed:
     specified arithmetic fixes bit for bit, so a unit that fits the machine
     needs a narrower engine datapath, and that changes the engine's
     specified results.
-  - tce_finterp has no current figure. The LMMSE filter on which
-    tce_finterp failed in ABC is now one module an antenna, and that RTL
-    was not run.
+  - tce_finterp fails by 599.4 ps (908,920 cells and 130 macros at
+    ca1cc5f, the unit files of 7b72723), from the read buffer register of
+    the LMMSE tap RAMs, which drives the read address of all 72 tap macros,
+    through the bypass compares. The compares now sit a cycle ahead, and
+    that RTL has not been synthesized.
   - The run of the whole block with the engines mapped once was still in
     the coarse optimization when this release closed, and was stopped.
 - Users of different timing offsets on one comb group leak into each other,
