@@ -1050,8 +1050,8 @@ page was last changed, so it has given no cell count or slack.
 Layout
 ~~~~~~
 
-The layout build is laid out unit by unit. No unit has finished ``make pnr``
-in this release, so the layout build has no routed figure:
+The layout build is laid out unit by unit. One unit, tce_ras, has been
+routed, and it fails ``make pnr`` by 3.0 ps of hold slack at the fast corner:
 
 .. list-table::
    :header-rows: 1
@@ -1059,16 +1059,22 @@ in this release, so the layout build has no routed figure:
    * - Unit
      - Outcome
    * - tce_ras
-     - ``make pnr PNR_TOP=tce_ras PNR_CORES=2 CORE_UTILIZATION=15`` on the RTL
-       of 5c30f96, with the pins on M4 to M7 as syn/config.mk now places
-       them. Synthesis gave 31,569 cells and no macro, and the floorplan
-       held 35,217 cells other than tap cells, 3,675 of them tie cells. Placement, clock tree synthesis and global
-       routing passed. Detailed routing was killed by the kernel when the
-       shared machine ran out of memory, at 30% of its first pass with
-       2,299 violations open and 8.9 GB resident, after 20 minutes. It was
-       started again from the global route and was killed the same way
-       after 20 minutes, at 20% of its first pass with no violation open,
-       at a peak of 8.8 GB. No routed nets, DRC count or slack exist.
+     - ``make pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15`` at
+       fd91ff4, on a machine shared with synthesis runs. Synthesis gave
+       31,569 cells and no macro. Every one of the 38,372 nets is routed and
+       the router reports no DRC violation after six passes of detailed
+       routing. After extraction the worst setup and hold slacks are
+       +49.9 ps and +54.7 ps at WC and +880.0 ps and -3.0 ps at BC, so the
+       run fails its pass rule. The failing hold path runs between two
+       flops of the DMA error counter (cnt_dma_err_q[29] to
+       cnt_dma_err_q[31]) through two gates, where 50 ps of clock
+       uncertainty and about 10 ps of skew exceed the fast-corner delay.
+       The flow repairs hold before routing with no margin, and the
+       extracted wires leave this path 3 ps short. The run took 2 hours
+       50 minutes, 67 minutes of it in detailed routing at a peak of
+       13.1 GB. The worst setup path leaves through the rec_ready output
+       with its 813.6 ps budget. A rerun with a hold margin for the
+       repair (``HOLD_SLACK_MARGIN`` of the stock flow) has not been made.
    * - tce_dma, tce_job, tce_ring
      - Not started, because the one layout slot of the shared machine was
        held by tce_ras. These are the units expected to fit in memory at

@@ -492,8 +492,8 @@ Every product is registered. A constant product adds up to seven shifted
 copies of its operand in one cycle, and every other adder stage adds at most
 three operands of up to 41 bits and a rounding constant. The elaboration
 check of syn/elab.tcl run with ELAB_TOP=tce_dft finds no latch, loop,
-undriven or multiply driven net and counts 186 $mul cells. make elab itself
-reads tce_top, which does not hold the engine. Four engines hold 744
+undriven or multiply driven net and counts 186 $mul cells. make elab reads
+the engines as part of tce_top, through tce_fsmooth. Four engines hold 744
 products.
 
 .. list-table:: Memories per engine

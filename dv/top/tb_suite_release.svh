@@ -739,7 +739,7 @@ class tb_release_suite extends tb_corner_suite;
 
   // A strong user with channel 0.1 v, v_a = exp(j 2 pi 0.37 a), beside a
   // user 30 dB or 40 dB weaker whose channel has correlation 0.99 with v
-  task test_evm_weak_user();
+  task test_evm_weak_user(int checked_user = 0);
     real weak_db[2] = '{30.0, 40.0};
     setup(4);
     foreach (weak_db[i]) begin
@@ -781,7 +781,7 @@ class tb_release_suite extends tb_corner_suite;
     end
     env.run_planned();
     finish_checks();
-    check_user_evm(-40.0, 0);
+    check_user_evm(-40.0, checked_user);
 
     // Require weight exponents that differ between the two layers
     env.progress($sformatf("widest gap between layer weight exponents %0d", env.chain.widest_exp_gap
@@ -819,6 +819,7 @@ class tb_release_suite extends tb_corner_suite;
       "bank_load_stop":            test_bank_load_stop();
       "evm_irc_zero_cov":          test_evm_irc_zero_cov();
       "evm_weak_user":             test_evm_weak_user();
+      "evm_weak_user_weak":        test_evm_weak_user(1);
       default:                     super.run_test(test);
     endcase
   endtask

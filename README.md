@@ -206,7 +206,7 @@ doc/verification.rst gives the test plan and the details.
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.7 cycles a segment, 50.3 when every segment retries, 43.5 on the MRC fallback | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
-| Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | no unit finished; the detailed routing of tce_ras was killed for lack of memory and started again | `make pnr PNR_TOP=tce_ras CORE_UTILIZATION=15` on the RTL of 5c30f96 |
+| Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | tce_ras: 38,372 of 38,372 nets routed, 0 DRC violations, setup +49.9 ps and hold +54.7 ps at WC, setup +880.0 ps and hold -3.0 ps at BC (missed); no other unit run | `make pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15` at fd91ff4 |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
@@ -248,6 +248,19 @@ missed:
   doc/verification.rst). The long-delay LMMSE bank is taken from a delay
   spread of 64 units, so a reading rounded to whole units no longer changes
   the bank of a narrow channel at D = 8.
+- Noiseless flat-channel 256-QAM EVM (target 2) is missed for a weak user
+  beside a strong one. In `evm_weak_user` the user 30 and 40 dB below the
+  other at channel correlation 0.99 reaches only -12.9 and -4.9 dB, while
+  the strong user meets the target (-43.3 and -44.9 dB). `evm_weak_user`
+  holds only the strong user to -40 dB, and `evm_weak_user_weak`, which
+  holds the weak user, fails (listed). The weak user's weight row must cancel
+  the stronger user, which needs about 2^-16 of relative weight precision,
+  and at that conditioning the 18-bit sets of the solver leave its row
+  about 2^-8 off (within the page's bound of 2^-12 / pmin). The
+  double-precision weights rounded to 16 bits would reach -50 and -44 dB in
+  the bit-accurate model. The segment mean channel of the statistics also
+  holds one exponent for all layers, which keeps the weak user's estimate to
+  about 9 bits.
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
@@ -327,17 +340,17 @@ missed:
   store of every open segment that the architecture gives. The store would
   hold about 500 kbit behind the RAM wrappers with a read-modify-write
   accumulate at two estimates a cycle, and was not started.
-- The layout build has no routed figure. It is laid out unit by unit, and
-  no unit finished `make pnr` in this release: the detailed routing of
-  tce_ras was killed for lack of memory on the shared machine at 30% of its
-  first pass, and its second attempt, started from the global route, was
-  killed the same way at 20% of its first pass at 8.8 GB, and every other
-  unit was not started, because the one layout slot was taken
-  and the units past about 60,000 cells need about 18 GB to route
+- The layout build does not pass `make pnr`. It is laid out unit by unit,
+  and only tce_ras has been routed (`make pnr PNR_TOP=tce_ras PNR_CORES=3
+  CORE_UTILIZATION=15` at fd91ff4): every net is routed with no DRC
+  violation and the extracted setup and hold slacks are +49.9 and +54.7 ps
+  at WC and +880.0 ps at BC setup, but BC hold fails by 3.0 ps on a
+  two-gate path of the DMA error counter, so the run fails its pass rule.
+  The flow repairs hold before routing with no margin. A rerun with a hold
+  margin was not made in this release, because the run takes nearly three
+  hours. The other units were not started, because the one layout slot was
+  taken and the units past about 60,000 cells need about 18 GB to route
   (doc/synthesis.rst).
-- The SPEF step of the post-route report and the pass rule of `make pnr`
-  have not run on a routed layout, because no layout routed in this
-  release. The rule was tried only on written report lines.
 - No netlist of tce_top exists, so neither `make gate` nor `make gate-top`
   has run on the whole block. Both have run only on unit netlists
   (doc/synthesis.rst).
@@ -351,20 +364,12 @@ Failing runs (dv/known_failures.txt):
   symbol, so its timing ramp cannot be measured (doc/design/stats.rst states
   the limit).
 - `adaptive_model` and `faded_adaptive_target3`: target 3 (above).
+- `evm_weak_user_weak`: target 2 EVM of the weak user beside a strong one
+  (above).
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
 
-- In `evm_weak_user` the weak user itself reaches only -12.9 and -4.9 dB
-  noiseless EVM, 30 and 40 dB below the strong user at channel correlation
-  0.99, and the run does not hold it to -40 dB. Its weight row must cancel
-  the stronger user, which needs about 2^-16 of relative weight precision,
-  and at that conditioning the 18-bit sets of the solver leave its row
-  about 2^-8 off (within the page's bound of 2^-12 / pmin). The
-  double-precision weights rounded to 16 bits would reach -50 and -44 dB in
-  the bit-accurate model. The segment mean channel of the statistics also
-  holds one exponent for all layers, which keeps the weak user's estimate to
-  about 9 bits.
 - REC_COUNT_INVALID is defined in tce_pkg and sw/tce_regs.h, but no unit
   writes it and doc/interface.rst does not describe it.
 - A lost first pilot symbol with stale residual sums is covered by a stats
