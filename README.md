@@ -171,9 +171,9 @@ doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,711 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,719 cycles, no input back-pressure | `make test` (run `full_load`) |
 | Same with pilots {2, 5, 8, 11}, {9, 10, 11, 12} and {2, 3, 10, 11}, measured on the RTL of 09c8617 | 53,000 cycles | 12,146, 28,677 and 20,648 cycles, no input back-pressure | `make test` (runs `full_load_2_5_8_11`, `full_load_9_10_11_12`, `full_load_2_3_10_11`) |
-| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,712 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,720 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,005 cycles | `make test` (run `dft_full`) |
 | Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 46,676 cycles | `make test` (run `dft_full_4port`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,100 cycles | `make test` (run `dft_single`) |
@@ -429,6 +429,10 @@ the specification:
 - Files past the guideline of about 600 lines of logic, not counting
   comments and blank lines: tce_top (604). The package tce_pkg holds 854 such lines of types and
   functions.
+- The owner state of tce_eq_flush takes a context's user table some cycles
+  after validation loads it, which is safe only because users are loaded
+  long before the first data symbol of the context. No assertion or run
+  checks a data symbol event a few cycles after the load.
 - The RE owner logic of tce_eq_flush and tce_ingress_rec has no assertion
   that the owned ranges are disjoint and cover every allocated PRB. The
   event queue of tce_ls_shared is two deep, and only an assertion guards its
