@@ -846,6 +846,16 @@ the slow corner with +455.7 ps, on the path from the res_seg input with its
 from the slot noise sums RAM through the accumulate add to energy_keep_q,
 has +913.2 ps.
 
+The Doppler path alone (``make synth SYN_TOP=tce_stats_doppler
+SYNTH_HIERARCHICAL=0 SYN_CORES=2 SYN_WORK=build/syn_doppler
+TCE_EXTRA_FILES="rtl/tce_stats_pkg.sv rtl/tce_stats_cordic_mag.sv"`` at
+7e1d48a, in the small synthesis slot) gave 202,921 cells and 44 macros and
+fails at the slow corner by 690.2 ps. The path runs from the ctx_flush input
+with its 813.6 ps budget through the clearing of the user sums, the read of
+one user's sums and the block floating-point add of a layer to acc_q. The
+same update meets between registers with only +4.2 ps (acc_ctx_q to acc_q),
+because it selects, shifts and adds in one cycle.
+
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
 decoded the bank in the same cycle as it drove 32 banks. With the bank and

@@ -292,7 +292,10 @@ missed:
     runs were stopped by the machine's memory guard, after 5 minutes at
     6.2 GB and after 3 minutes at 4.2 GB, beside a layout run of 10.5 to
     12.5 GB. Its record assembly alone (tce_stats_finish with the noise
-    lane) meets with +455.7 ps at 114,616 cells.
+    lane) meets with +455.7 ps at 114,616 cells. Its Doppler path alone
+    (tce_stats_doppler, 202,921 cells) fails by 690.2 ps, from ctx_flush
+    through the clearing and the block floating-point add of the user sums
+    to acc_q, which meets between registers with only +4.2 ps.
   - tce_dft has no figure of its present RTL, whose butterflies hold no
     multiplier and whose products are at most 18 by 18 bits. Its run was
     stopped in ABC by the machine's memory guard while a layout run held
