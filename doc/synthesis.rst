@@ -645,8 +645,22 @@ most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
-all) has no figure of the whole unit, so the solver meeting 2,712 ps at the
-slow corner is not shown. Its run is ``make synth SYN_TOP=tce_solve
+all) has a figure of the whole unit, and it fails 2,712 ps at the slow corner
+by far. ``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at
+b6fa625 (the solver files of 1357330) gave 2,189,489 cells and 450 macros
+(444 fakeregfile_128x64 and 6 fakeregfile_32x46), of which each engine holds
+175,690 cells and tce_solve outside the engines 81,209. Yosys took 16 minutes
+at a peak of 4.8 GB. The timing step ran out of its 9 GB address space once
+and then passed with 16 GB. The worst setup slack at WC is -44,690.1 ps, on
+the path from fe_cand_q[1] of the dispatch to the starting context of an
+engine (g_engine[0].u_engine ctx0). Nearly all of that delay is two
+unbuffered gates of the dispatch that drive the start of the thread context
+in all twelve engines, about 20 and 25 ns each, because the netlist before
+placement has no fanout buffering. The start of every engine needs a
+registered copy of its own so that no dispatch net fans out to the twelve
+engines. The worst path between flops inside an engine was not read out.
+
+Its run is ``make synth SYN_TOP=tce_solve
 SYNTH_HIERARCHICAL=0 SYN_CORES=2``, in which syn/merge_copies.tcl maps the
 twelve engine copies as one module. On the unit files of 106b65a that run
 (with ``ABC_AREA=1``) read and merged the design in 6.5 minutes and was

@@ -264,11 +264,13 @@ missed:
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
-  - tce_solve has no figure. Its flat run with the engines mapped once
-    (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2` at
-    ee836f4) was stopped twice in the OPT pass after technology mapping, at
-    4.8 and 4.9 GB, when the shared machine ran short of memory beside a
-    layout run, and gave no cell count or slack. A solver engine hands ABC
+  - tce_solve fails timing by far. Its flat run with the engines mapped
+    once (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2` at
+    b6fa625) gave 2,189,489 cells and 450 macros and a worst setup slack of
+    -44,690.1 ps at WC, on two unbuffered dispatch gates that drive the
+    starting thread context of all twelve engines (doc/synthesis.rst). Each
+    engine holds 175,690 cells. Two earlier runs at ee836f4 were stopped
+    for lack of memory beside a layout run. A solver engine hands ABC
     172,862 cells by the Yosys proxy at 77ee783 (241,713 before the
     restructure of ee836f4) against an aim of about 60,000, and the rest of
     tce_solve another 122,486 at ee836f4. The 16 multipliers of an engine
