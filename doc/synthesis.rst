@@ -454,6 +454,14 @@ from a mapping that does not aim at timing.
        to the tap bypass flags (tap_bypass_q)
      - ``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` at
        ca1cc5f (the unit files of 7b72723), hierarchical, area script
+   * - tce_ls
+     - 763,964
+     - 340
+     - -3,288.5
+     - pilot_rsp input to the write address of a pilot store macro
+       (u_store), and -2,387.8 ps between flops on the same address
+     - ``make synth SYN_TOP=tce_ls SYN_CORES=2`` on the design files of
+       09c8617, hierarchical, speed script
    * - tce_ls_emit (estimation pass of tce_ls)
      - 225,233
      - 66
@@ -774,9 +782,18 @@ of the synthesis slot. Before mapping, Yosys now hands ABC 207,085 cells of
 tce_ls_emit, against 801,151 with four lanes (``synth -flatten -noabc
 -noshare`` of the module alone, at a peak of 0.8 GB against 2.7 GB).
 
-The restructured unit still has no cell count or slack. ``make synth
-SYN_TOP=tce_ls SYN_CORES=2`` at 09c8617 (hierarchical, speed script) was
-stopped by the machine's memory guard with signal 15 two minutes after it
+The restructured unit has a figure and fails at the slow corner. ``make
+synth SYN_TOP=tce_ls SYN_CORES=2`` on the design files of 09c8617
+(hierarchical, speed script) took 34 minutes of Yosys at a peak of 2.6 GB
+and gave 763,964 cells, 340 macros and -3,288.5 ps. The failing paths end
+at the write address of the pilot store macros in tce_ls_store, from the
+pilot_rsp input and from the store's beat register (-2,387.8 ps), because
+the address is computed in the cycle that writes it. Registering the
+computed address ahead of the macro is the mend, and it has not been made.
+The measurement pass (u_meas, 312,031 cells) misses by 23.0 ps from the
+ctx_flush input to its slot registers, and the estimation pass (u_est.u_emit
++908.3 ps, u_est.u_seq +715.1 ps) meets. The first run of the same command
+was stopped by the machine's memory guard with signal 15 two minutes after it
 started, at a peak of 2.4 GB in the technology mapping of Yosys, while a
 layout run held about 12 GB of the shared machine. The estimation pass, the
 part that failed before, was synthesized alone (``make synth
