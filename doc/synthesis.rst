@@ -1122,9 +1122,10 @@ routed, and it fails ``make pnr`` by 3.0 ps of hold slack at the fast corner:
        the layout build (tce_dma has 23,161 cells at the default build).
    * - tce_ingress, tce_ls, tce_stats, tce_finterp, tce_fsmooth, tce_dft,
        tce_solve, tce_eq, tce_report
-     - Not started. The estimation path has no synthesis figure yet, and
-       a unit past about 60,000 cells needs about 18 GB to route, which
-       does not fit beside the two synthesis slots of a 24 GB machine.
+     - Not started. Several of these have no synthesis figure yet or fail
+       timing when synthesized alone, and a unit past about 60,000 cells
+       needs about 18 GB to route, which does not fit beside the two
+       synthesis slots of a 24 GB machine.
 
 To check the layout flow and its report end to end, the smallest unit was
 taken through ``make pnr PNR_TOP=tce_reset_sync CORE_UTILIZATION=2`` before
