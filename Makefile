@@ -155,7 +155,7 @@ mutants-ci:
 	$(PYTHON) scripts/mutants.py run --reuse-baseline
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw $(N) $(if $(UNIT),--unit $(UNIT))
+	$(PYTHON) scripts/mutants.py draw $(N) $(if $(UNIT),--unit $(UNIT)) $(if $(RUN),--run $(RUN))
 
 # Equivalence proofs of surviving mutants
 mutants-equiv:

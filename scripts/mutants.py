@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into dv/mutants/table.tsv, or run them.
 
-draw N  picks N new lines across the unit files (or those of one unit with
-        --unit), half control and half datapath, with shuf on a seeded byte
-        stream, and appends rows.
+draw N  picks N new lines across the unit files (or those of one unit or
+        block with --unit, such as ls or fsmooth_merge), half control and
+        half datapath, with shuf on a seeded byte stream, and appends rows.
+        --run names the test run of the new rows, for a block that only the
+        top level instantiates.
 run     applies each row of a unit listed in dv/mutants/units.txt to a copy
         of the tree and runs the row's test there.
 equiv   proves each row with an eqy file formal/mutant_<id>.eqy equivalent.
@@ -22,12 +24,13 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import regress  # noqa: E402
 
 UNITS = ["job", "dma", "ras", "ingress", "ring", "ls", "dft", "fsmooth", "finterp", "stats",
-         "solve", "eq"]
+         "solve", "eq", "report"]
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 UNIT_LIST = pathlib.Path("dv/mutants/units.txt")
 HEADER = [
-    "# Deliberate one-line bugs for mutation testing. Each row is applied only to a copy of",
-    "# the tree under build/mutants/, and the named test run must fail on that copy.",
+    "# Deliberate one-line bugs, planted to test the tests. No row is a fault of the design.",
+    "# Each row is applied only to a copy of the tree under build/mutants/, and the named",
+    "# test run must fail on that copy.",
     "# Columns: id, file, line, old text, new text, unit, test run.",
 ]
 SKIP_START = re.compile(r"^\s*(logic|input|output|inout|localparam|parameter|typedef|wire|reg|"
@@ -132,11 +135,17 @@ def operators(code):
     return faults
 
 
+def in_block(path, block):
+    """Tell whether a file belongs to a unit or block (tce_<block>.sv or tce_<block>_*.sv)."""
+    stem = pathlib.Path(path).stem
+    return stem == f"tce_{block}" or stem.startswith(f"tce_{block}_")
+
+
 def candidates(unit=None):
     """Return control and datapath lines as (file, line number, text)."""
     control, datapath = [], []
     for path in unit_files():
-        if unit and unit_of(path) != unit:
+        if unit and not in_block(path, unit):
             continue
         in_block_comment = False
         in_sim_only = 0
@@ -194,10 +203,13 @@ def default_run(unit):
     return unit
 
 
-def draw(count, unit=None):
+def draw(count, unit=None, run_name=None):
     rows = read_table()
     taken = {(row[1], int(row[2])) for row in rows}
     control, datapath = candidates(unit)
+    if not control and not datapath:
+        print(f"no lines to draw from for {unit}")
+        return 1
     seed = f"tornio-ce-mutants-{len(rows)}"
     picks = []
     for pool, wanted, tag in ((control, (count + 1) // 2, "c"), (datapath, count // 2, "d")):
@@ -217,7 +229,8 @@ def draw(count, unit=None):
         new_line = new_code + line[len(code):]
         unit = unit_of(file)
         identifier = f"M{next_id + len(new_rows):03d}"
-        new_rows.append([identifier, file, str(number), line, new_line, unit, default_run(unit)])
+        new_rows.append([identifier, file, str(number), line, new_line, unit,
+                         run_name or default_run(unit)])
         print(f"{identifier} {file}:{number} {name}")
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with open(TABLE, "a") as handle:
@@ -226,6 +239,7 @@ def draw(count, unit=None):
         for row in new_rows:
             handle.write("\t".join(row) + "\n")
     print(f"appended {len(new_rows)} rows to {TABLE}")
+    return 0
 
 
 def copy_tree(target):
@@ -385,15 +399,15 @@ def main():
     parser.add_argument("mode", choices=["draw", "run", "equiv"])
     parser.add_argument("count", nargs="?", type=int, default=0)
     parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
-    parser.add_argument("--unit", choices=UNITS, help="draw only from the files of this unit")
+    parser.add_argument("--unit", help="draw only from the files of this unit or block")
+    parser.add_argument("--run", help="test run of the new rows (default: the unit's first run)")
     parser.add_argument("--reuse-baseline", action="store_true",
                         help="take passing baseline runs from build/results.tsv of make test")
     args = parser.parse_args()
     if args.mode == "draw":
         if args.count <= 0:
             parser.error("draw needs a positive count")
-        draw(args.count, args.unit)
-        return 0
+        return draw(args.count, args.unit, args.run)
     if args.mode == "equiv":
         return equiv()
     return run(args.reuse_baseline, set(args.only))
