@@ -178,14 +178,17 @@ module tce_ls_calc
   logic  [         NLANE-1:0]                   lane_slot_found;
   logic  [       GROUP_W-1:0]                   group4;
   logic                                         stage4_live;
-  logic                                         slot_live;
+  logic                                         slot_valid;
 
   assign group4 = (NGROUP > 1) ? GROUP_W'(tag_q[3].group) : '0;
   assign stage4_live = valid_q[3] && !ctx_flush[tag_q[3].ctx];
-  assign slot_live = valid_q[2] && !ctx_flush[tag_q[2].ctx];
+  assign slot_valid = valid_q[2];
 
   // Slot lookup and allocation, one stage ahead of the sums to keep the
-  // search and the accumulator add in separate cycles
+  // search and the accumulator add in separate cycles. The search ignores
+  // ctx_flush to keep that input off its chain of lanes. A flushed item takes
+  // the clearing branch of the register below and leaves no lane for the
+  // sums, so nothing it found is used.
   always_comb begin
     slot_used_next    = slot_used_q;
     slot_closing_next = slot_closing_q;
@@ -193,10 +196,10 @@ module tce_ls_calc
     slot_port_next    = slot_port_q;
     lane_slot         = '0;
     lane_slot_found   = '0;
-    if (slot_live && tag_q[2].new_sym) begin
+    if (slot_valid && tag_q[2].new_sym) begin
       slot_used_next    = '0;
       slot_closing_next = '0;
-    end else if (slot_live && tag_q[2].new_sc) begin
+    end else if (slot_valid && tag_q[2].new_sc) begin
       slot_used_next    = slot_used_q & ~slot_closing_q;
       slot_closing_next = '0;
     end
@@ -211,7 +214,7 @@ module tce_ls_calc
             lane_slot_found[lane] = 1'b1;
           end
         end
-        if (!lane_slot_found[lane] && entry.slot_open && slot_live && tag_q[2].new_sc) begin
+        if (!lane_slot_found[lane] && entry.slot_open && slot_valid && tag_q[2].new_sc) begin
           for (int slot = 0; slot < DESPREAD_SLOTS; slot++) begin
             if (!slot_used_next[slot] && !lane_slot_found[lane]) begin
               lane_slot[lane]       = SLOT_INDEX_W'(slot);
@@ -222,7 +225,7 @@ module tce_ls_calc
             end
           end
         end
-        if (lane_slot_found[lane] && entry.slot_close && slot_live) begin
+        if (lane_slot_found[lane] && entry.slot_close && slot_valid) begin
           slot_closing_next[lane_slot[lane]] = 1'b1;
         end
       end
@@ -235,10 +238,10 @@ module tce_ls_calc
       slot_closing_q <= '0;
       slot_user_q    <= '0;
       slot_port_q    <= '0;
-    end else if (valid_q[2] && ctx_flush[tag_q[2].ctx]) begin
+    end else if (slot_valid && ctx_flush[tag_q[2].ctx]) begin
       slot_used_q    <= '0;
       slot_closing_q <= '0;
-    end else if (slot_live) begin
+    end else if (slot_valid) begin
       slot_used_q    <= slot_used_next;
       slot_closing_q <= slot_closing_next;
       slot_user_q    <= slot_user_next;

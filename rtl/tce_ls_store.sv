@@ -48,7 +48,7 @@ module tce_ls_store
   logic                     accept;
   logic                     stale;
   logic                     write_beat;
-  word_t                    beat_base;
+  word_t                    pilot_base;
   bank_t                    write_bank;
   logic       [BEATS_W-1:0] beat_q;
   logic                     error_q;
@@ -62,8 +62,7 @@ module tce_ls_store
   assign accept = pilot_rsp_valid && ready_q;
   assign stale = !ctx_cfg[tag.ctx].valid || (tag.epoch != ctx_cfg[tag.ctx].epoch);
   assign write_beat = accept && !stale && !pilot_rsp.error;
-  assign beat_base = word_t'(ctx_cfg[tag.ctx].users[tag.user].pilot_base)
-      + word_t'({beat_q, 2'b00});
+  assign pilot_base = word_t'(ctx_cfg[tag.ctx].users[tag.user].pilot_base);
   assign write_bank = bank_t'({tag.ctx, tag.pidx});
 
   // Accept responses once out of reset
@@ -162,16 +161,55 @@ module tce_ls_store
     est_bank_q  <= est_bank;
   end
 
+  // Row and value of each RAM for this beat
+  row_t [SUB_BANKS-1:0]              write_row;
+  logic [SUB_BANKS-1:0][VALUE_W-1:0] write_value;
+
+  always_comb begin
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      logic [1:0] value_index;
+      logic       wrapped;
+      // Value i of a beat lands in RAM (base + i) mod 4, one row further on
+      // when that wraps past RAM 3
+      value_index      = 2'(sub) - pilot_base[1:0];
+      wrapped          = 2'(sub) < pilot_base[1:0];
+      write_row[sub]   = row_t'(pilot_base >> 2) + row_t'(beat_q) + row_t'(wrapped);
+      write_value[sub] = pilot_rsp.data[32*value_index+:VALUE_W];
+    end
+  end
+
+  // Register the write of each bank on its own enable, which keeps synthesis
+  // from merging the copies, so each drives only the macros of its bank. The
+  // write lands a cycle after the beat and still ahead of every read, because
+  // reads wait for the ready bit that the last beat sets.
+  logic [BANKS-1:0]                             bank_write_q;
+  row_t [BANKS-1:0][SUB_BANKS-1:0]              bank_row_q;
+  logic [BANKS-1:0][SUB_BANKS-1:0][VALUE_W-1:0] bank_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_write_q[bank] <= write_beat && (write_bank == bank_t'(bank));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (write_beat && (write_bank == bank_t'(bank))) begin
+        bank_row_q[bank]   <= write_row;
+        bank_value_q[bank] <= write_value;
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar sub = 0; sub < SUB_BANKS; sub++) begin : g_sub
-      logic  [1:0] value_index;
-      word_t       word;
-      logic        meas_hit;
-      logic        est_hit;
+      logic meas_hit;
+      logic est_hit;
 
-      // Value i of a beat lands in RAM (base + i) mod 4
-      assign value_index = 2'(sub) - beat_base[1:0];
-      assign word = beat_base + word_t'(value_index);
       assign meas_hit = meas_rd_valid && (meas_bank == bank_t'(bank))
           && (meas_rd_word[1:0] == 2'(sub));
       assign est_hit = est_rd_valid && (est_bank == bank_t'(bank)) && (est_rd_word[1:0] == 2'(sub));
@@ -181,9 +219,9 @@ module tce_ls_store
           .DEPTH(ROWS)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (write_beat && (write_bank == bank_t'(bank))),
-          .wr_addr(row_t'(word >> 2)),
-          .wr_data(pilot_rsp.data[32*value_index+:VALUE_W]),
+          .wr_en  (bank_write_q[bank]),
+          .wr_addr(bank_row_q[bank][sub]),
+          .wr_data(bank_value_q[bank][sub]),
           .rd_en  (meas_hit || est_hit),
           .rd_addr(meas_hit ? row_t'(meas_rd_word >> 2) : row_t'(est_rd_word >> 2)),
           .rd_data(rd_data[bank][sub])
