@@ -166,14 +166,11 @@ module tce_solve
     end
   end
 
-  logic              dispatch;
   thread_ctx_t       start_ctx;
 
   eng_t              fe_eng_q;
   slot_idx_t         fe_slot_q;
   logic        [3:0] fe_entry_q;
-
-  assign dispatch = fe_state_q == FE_START;
 
   // Form the thread input word being loaded: a column of the loaded covariance
   // of the pass, rounded to its frame, or a channel row
@@ -211,22 +208,27 @@ module tce_solve
   end
 
   // Register the word ahead of the engines
-  logic            load_we_q;
-  eng_t            load_eng_q;
-  slot_idx_t       load_slot_q;
-  logic      [3:0] load_entry_q;
-  in_word_t        load_word_q;
+  logic      [ENGINES-1:0] load_we_q;
+  slot_idx_t               load_slot_q [ENGINES];
+  logic      [        3:0] load_entry_q[ENGINES];
+  in_word_t                load_word_q;
 
+  // Give each engine a strobe and address of its own, loaded only for its own
+  // writes. This keeps synthesis from merging the copies back into one net
+  // that fans out to every engine.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) load_we_q <= 1'b0;
-    else load_we_q <= fe_state_q == FE_LOAD;
+    if (!rst_n) load_we_q <= '0;
+    else for (int e = 0; e < ENGINES; e++) load_we_q[e] <= fe_state_q == FE_LOAD && fe_eng_q == eng_t'(e);
   end
 
   always_ff @(posedge clk) begin
-    load_eng_q   <= fe_eng_q;
-    load_slot_q  <= fe_slot_q;
-    load_entry_q <= fe_entry_q;
-    load_word_q  <= load_word;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (fe_state_q == FE_LOAD && fe_eng_q == eng_t'(e)) begin
+        load_slot_q[e]  <= fe_slot_q;
+        load_entry_q[e] <= fe_entry_q;
+      end
+    end
+    load_word_q <= load_word;
   end
 
   always_comb begin
@@ -244,6 +246,30 @@ module tce_solve
     for (int a = 0; a < MAX_ANT; a++) start_ctx.ekr[a] = pass ? '0 : sexp_t'(-16);
     start_ctx.noise_mant = fe_thread[fe_cand_q].noise_mant;
     start_ctx.noise_exp  = fe_thread[fe_cand_q].noise_exp;
+  end
+
+  // Register the start of each engine
+  logic                      start_next;
+  logic        [ENGINES-1:0] start_q;
+  slot_idx_t                 start_slot_q[ENGINES];
+  thread_ctx_t               start_ctx_q [ENGINES];
+
+  // Load the copy in the last load cycle, so that the thread starts in the
+  // cycle of FE_START. Only the copy of the engine taking the thread loads.
+  assign start_next = fe_state_q == FE_LOAD && fe_entry_q == 4'(IN_ROW + MAX_LAYERS - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_q <= '0;
+    else for (int e = 0; e < ENGINES; e++) start_q[e] <= start_next && fe_eng_q == eng_t'(e);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      if (start_next && fe_eng_q == eng_t'(e)) begin
+        start_slot_q[e] <= fe_slot_q;
+        start_ctx_q[e]  <= start_ctx;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,12 +348,12 @@ module tce_solve
     ) u_engine (
         .clk       (clk),
         .rst_n     (rst_n),
-        .start     (dispatch && fe_eng_q == eng_t'(e)),
-        .start_slot(fe_slot_q),
-        .start_ctx (start_ctx),
-        .in_we     (load_we_q && load_eng_q == eng_t'(e)),
-        .in_slot   (load_slot_q),
-        .in_entry  (load_entry_q),
+        .start     (start_q[e]),
+        .start_slot(start_slot_q[e]),
+        .start_ctx (start_ctx_q[e]),
+        .in_we     (load_we_q[e]),
+        .in_slot   (load_slot_q[e]),
+        .in_entry  (load_entry_q[e]),
         .in_word   (load_word_q),
         .free      (eng_free[e]),
         .res_valid (res_valid[e]),
