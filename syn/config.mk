@@ -84,7 +84,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Repair hold with a margin, because the extracted parasitics after routing
 # can take a few picoseconds from a path that was repaired to zero
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 8
 
 # A unit laid out alone has its internal buses as pins. Place them on two
 # layers each way, because M4 and M5 alone hold too few at a unit's die size.
