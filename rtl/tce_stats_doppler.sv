@@ -28,6 +28,7 @@ module tce_stats_doppler
   localparam int unsigned MERGE_W = TERM_W + 2;
   localparam int unsigned ACC_W = 40;
   localparam int unsigned SCALE_W = 8;
+  localparam int unsigned SHIFT_W = 6;
 
   typedef logic signed [MANT_BITS-1:0] mant_t;
   typedef logic signed [SCALE_W-1:0] scale_t;
@@ -40,18 +41,17 @@ module tce_stats_doppler
     logic [MEANS_W-1:0]    mant;
   } stored_t;
 
-  // Block floating-point sum, the cross term with one exponent for both parts
+  // Pass sums of one user. The cross sum has one exponent for both parts,
+  // and the power sums have no imaginary part.
   typedef struct packed {
     logic                    used;
-    logic signed [ACC_W-1:0] re;
-    logic signed [ACC_W-1:0] im;
-    scale_t                  scale;
-  } bfp_sum_t;
-
-  typedef struct packed {
-    bfp_sum_t dc;
-    bfp_sum_t d0;
-    bfp_sum_t d1;
+    logic signed [ACC_W-1:0] dc_re;
+    logic signed [ACC_W-1:0] dc_im;
+    logic signed [ACC_W-1:0] d0;
+    logic signed [ACC_W-1:0] d1;
+    scale_t                  dc_scale;
+    scale_t                  d0_scale;
+    scale_t                  d1_scale;
   } user_sums_t;
 
   typedef struct packed {
@@ -80,45 +80,88 @@ module tce_stats_doppler
     return TERM_W'(value);
   endfunction
 
-  // Round a mantissa right by a shift, zero past 63
-  function automatic logic signed [ACC_W-1:0] shift_round(logic signed [ACC_W-1:0] value,
-                                                          logic [SCALE_W-1:0] shift);
-    logic signed [ACC_W:0] wider;
-    if (shift == '0) return value;
-    if (shift > SCALE_W'(63)) return '0;
-    wider = (ACC_W + 1)'(value) + ((ACC_W + 1)'(1) <<< (shift - 1'b1));
-    return ACC_W'(wider >>> shift);
-  endfunction
+  // One mantissa of a block floating-point add, with the operand to round
+  // selected ahead of the shifter
+  typedef struct packed {
+    logic signed [ACC_W-1:0] keep;
+    logic signed [ACC_W-1:0] shift_in;
+    logic [SHIFT_W-1:0]      shift;
+  } align_t;
 
-  // Add a term with its exponent to a block floating-point sum
-  function automatic bfp_sum_t add_term(bfp_sum_t sum, logic signed [MERGE_W-1:0] term_re,
-                                        logic signed [MERGE_W-1:0] term_im, scale_t scale);
-    bfp_sum_t next;
-    next.used = 1'b1;
-    if (!sum.used) begin
-      next.re    = ACC_W'(term_re);
-      next.im    = ACC_W'(term_im);
-      next.scale = scale;
-    end else if (sum.scale <= scale) begin
-      next.re    = shift_round(sum.re, SCALE_W'(scale - sum.scale)) + ACC_W'(term_re);
-      next.im    = shift_round(sum.im, SCALE_W'(scale - sum.scale)) + ACC_W'(term_im);
-      next.scale = scale;
+  typedef struct packed {
+    logic signed [ACC_W-1:0] keep;
+    logic signed [ACC_W-1:0] shifted;
+    logic                    round_bit;
+  } aligned_t;
+
+  typedef struct packed {
+    align_t dc_re;
+    align_t dc_im;
+    align_t d0;
+    align_t d1;
+    scale_t dc_scale;
+    scale_t d0_scale;
+    scale_t d1_scale;
+  } lane_align_t;
+
+  typedef struct packed {
+    aligned_t dc_re;
+    aligned_t dc_im;
+    aligned_t d0;
+    aligned_t d1;
+    scale_t   dc_scale;
+    scale_t   d0_scale;
+    scale_t   d1_scale;
+  } lane_shift_t;
+
+  // Pick the side to round. A 40-bit mantissa rounded by 40 or more is zero,
+  // which also covers the rule that a shift above 63 gives zero.
+  function automatic align_t pick(input logic used, input logic signed [ACC_W-1:0] sum,
+                                  input scale_t sum_scale, input logic signed [MERGE_W-1:0] term,
+                                  input scale_t term_scale);
+    align_t               picked;
+    logic   [SCALE_W-1:0] diff;
+    picked = '0;
+    if (!used) begin
+      picked.keep = ACC_W'(term);
+    end else if (sum_scale <= term_scale) begin
+      diff        = SCALE_W'(term_scale - sum_scale);
+      picked.keep = ACC_W'(term);
+      if (diff < SCALE_W'(ACC_W)) begin
+        picked.shift_in = sum;
+        picked.shift    = SHIFT_W'(diff);
+      end
     end else begin
-      next.re    = sum.re + shift_round(ACC_W'(term_re), SCALE_W'(sum.scale - scale));
-      next.im    = sum.im + shift_round(ACC_W'(term_im), SCALE_W'(sum.scale - scale));
-      next.scale = sum.scale;
+      diff        = SCALE_W'(sum_scale - term_scale);
+      picked.keep = sum;
+      if (diff < SCALE_W'(ACC_W)) begin
+        picked.shift_in = ACC_W'(term);
+        picked.shift    = SHIFT_W'(diff);
+      end
     end
-    return next;
+    return picked;
   endfunction
 
-  function automatic user_sums_t add_layer(user_sums_t sums, layer_terms_t terms,
-                                           bfp_exp_t new_scale, bfp_exp_t old_scale);
-    user_sums_t next;
-    next.dc =
-        add_term(sums.dc, terms.dc_re, terms.dc_im, scale_t'(new_scale) + scale_t'(old_scale));
-    next.d0 = add_term(sums.d0, terms.d0, '0, scale_t'(old_scale) <<< 1);
-    next.d1 = add_term(sums.d1, terms.d1, '0, scale_t'(new_scale) <<< 1);
-    return next;
+  function automatic scale_t larger(input logic used, input scale_t sum_scale,
+                                    input scale_t term_scale);
+    if (used && (sum_scale > term_scale)) return sum_scale;
+    return term_scale;
+  endfunction
+
+  // Shift right and keep the last bit shifted out, so that the rounding
+  // rides on the carry of the add
+  function automatic aligned_t shift_part(input align_t picked);
+    aligned_t shifted;
+    shifted.keep      = picked.keep;
+    shifted.shifted   = picked.shift_in >>> picked.shift;
+    shifted.round_bit = (picked.shift != '0) && picked.shift_in[picked.shift-SHIFT_W'(1)];
+    return shifted;
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] add_part(input aligned_t part);
+    logic [ACC_W:0] total;
+    total = {part.keep, 1'b1} + {part.shifted, part.round_bit};
+    return ACC_W'(total >> 1);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -363,10 +406,12 @@ module tce_stats_doppler
       s3_sums_q[l]  <= merged;
     end
   end
-
   // --------------------------------------------------------------------------
   // User sums of the pass
   // --------------------------------------------------------------------------
+  // A record updates the sums of its owner layers in four cycles: read,
+  // align, shift and add. Records are at least five cycles apart, so a read
+  // always sees the write of the record before.
   user_sums_t [MAX_USERS-1:0] acc_q;
   user_sums_t [MAX_USERS-1:0] snap_q;
   ctx_t                       acc_ctx_q;
@@ -376,60 +421,184 @@ module tce_stats_doppler
   logic                       drain_q;
   user_t                      drain_user_q;
 
-  // A flush of the context in the sums clears them, while a record of
-  // another context in the same cycle still starts its own sums
-  user_sums_t [MAX_USERS-1:0] acc_base;
-  user_sums_t [MAX_USERS-1:0] acc_next;
   logic                       s3_live;
+  logic                       acc_flush;
 
-  assign s3_live  = s3_valid_q && !ctx_flush[s3_ctx_q];
-  assign acc_base = ctx_flush[acc_ctx_q] ? '0 : acc_q;
+  assign s3_live   = s3_valid_q && !ctx_flush[s3_ctx_q];
+  assign acc_flush = ctx_flush[acc_ctx_q];
 
-  // Owners belong to different users, so each adds to the sums of its own
-  // user alone, read through one multiplexer and written on a user compare
-  user_sums_t [MAX_LAYERS-1:0] layer_next;
+  // Read the sums of each owner through one multiplexer per layer
+  logic                          rd_valid_q;
+  logic                          rd_clear_q;
+  ctx_t                          rd_ctx_q;
+  pidx_t                         rd_pidx_q;
+  logic                          rd_last_q;
+  logic         [MAX_LAYERS-1:0] rd_owner_q;
+  user_t        [MAX_LAYERS-1:0] rd_user_q;
+  layer_terms_t [MAX_LAYERS-1:0] rd_terms_q;
+  user_sums_t   [MAX_LAYERS-1:0] rd_sums_q;
+  scale_t                        rd_dc_scale_q;
+  scale_t                        rd_d0_scale_q;
+  scale_t                        rd_d1_scale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      acc_ctx_q  <= '0;
+    end else begin
+      rd_valid_q <= s3_live;
+      if (s3_live) acc_ctx_q <= s3_ctx_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_live) begin
+      rd_clear_q    <= acc_flush;
+      rd_ctx_q      <= s3_ctx_q;
+      rd_pidx_q     <= s3_pidx_q;
+      rd_last_q     <= s3_last_q;
+      rd_owner_q    <= s3_owner_q;
+      rd_user_q     <= s3_user_q;
+      rd_terms_q    <= s3_sums_q;
+      rd_dc_scale_q <= scale_t'(s3_new_scale_q) + scale_t'(s3_old_scale_q);
+      rd_d0_scale_q <= scale_t'(s3_old_scale_q) <<< 1;
+      rd_d1_scale_q <= scale_t'(s3_new_scale_q) <<< 1;
+      for (int l = 0; l < MAX_LAYERS; l++) rd_sums_q[l] <= acc_q[s3_user_q[l]];
+    end
+  end
+
+  // Select the operands of each shifter and adder
+  logic                         al_valid_q;
+  ctx_t                         al_ctx_q;
+  pidx_t                        al_pidx_q;
+  logic                         al_last_q;
+  logic        [MAX_LAYERS-1:0] al_owner_q;
+  user_t       [MAX_LAYERS-1:0] al_user_q;
+  lane_align_t [MAX_LAYERS-1:0] al_lane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_valid_q <= 1'b0;
+    end else begin
+      al_valid_q <= rd_valid_q && !ctx_flush[rd_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    al_ctx_q   <= rd_ctx_q;
+    al_pidx_q  <= rd_pidx_q;
+    al_last_q  <= rd_last_q;
+    al_owner_q <= rd_owner_q;
+    al_user_q  <= rd_user_q;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      logic used;
+      used = rd_sums_q[l].used && !rd_clear_q;
+      al_lane_q[l].dc_re <= pick(
+          used, rd_sums_q[l].dc_re, rd_sums_q[l].dc_scale, rd_terms_q[l].dc_re, rd_dc_scale_q
+      );
+      al_lane_q[l].dc_im <= pick(
+          used, rd_sums_q[l].dc_im, rd_sums_q[l].dc_scale, rd_terms_q[l].dc_im, rd_dc_scale_q
+      );
+      al_lane_q[l].d0 <= pick(
+          used, rd_sums_q[l].d0, rd_sums_q[l].d0_scale, rd_terms_q[l].d0, rd_d0_scale_q
+      );
+      al_lane_q[l].d1 <= pick(
+          used, rd_sums_q[l].d1, rd_sums_q[l].d1_scale, rd_terms_q[l].d1, rd_d1_scale_q
+      );
+      al_lane_q[l].dc_scale <= larger(used, rd_sums_q[l].dc_scale, rd_dc_scale_q);
+      al_lane_q[l].d0_scale <= larger(used, rd_sums_q[l].d0_scale, rd_d0_scale_q);
+      al_lane_q[l].d1_scale <= larger(used, rd_sums_q[l].d1_scale, rd_d1_scale_q);
+    end
+  end
+
+  // Shift the operand to round
+  logic                         sh_valid_q;
+  ctx_t                         sh_ctx_q;
+  pidx_t                        sh_pidx_q;
+  logic                         sh_last_q;
+  logic        [MAX_LAYERS-1:0] sh_owner_q;
+  user_t       [MAX_LAYERS-1:0] sh_user_q;
+  lane_shift_t [MAX_LAYERS-1:0] sh_lane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_valid_q <= 1'b0;
+    end else begin
+      sh_valid_q <= al_valid_q && !ctx_flush[al_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sh_ctx_q   <= al_ctx_q;
+    sh_pidx_q  <= al_pidx_q;
+    sh_last_q  <= al_last_q;
+    sh_owner_q <= al_owner_q;
+    sh_user_q  <= al_user_q;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      sh_lane_q[l].dc_re    <= shift_part(al_lane_q[l].dc_re);
+      sh_lane_q[l].dc_im    <= shift_part(al_lane_q[l].dc_im);
+      sh_lane_q[l].d0       <= shift_part(al_lane_q[l].d0);
+      sh_lane_q[l].d1       <= shift_part(al_lane_q[l].d1);
+      sh_lane_q[l].dc_scale <= al_lane_q[l].dc_scale;
+      sh_lane_q[l].d0_scale <= al_lane_q[l].d0_scale;
+      sh_lane_q[l].d1_scale <= al_lane_q[l].d1_scale;
+    end
+  end
+
+  // Add, and write each owner's sums on a compare with its user
+  logic                        sh_live;
+  user_sums_t [MAX_LAYERS-1:0] lane_sum;
+  user_sums_t [ MAX_USERS-1:0] acc_next;
+
+  assign sh_live = sh_valid_q && !ctx_flush[sh_ctx_q];
 
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      layer_next[l] =
-          add_layer(acc_base[s3_user_q[l]], s3_sums_q[l], s3_new_scale_q, s3_old_scale_q);
+      lane_sum[l].used     = 1'b1;
+      lane_sum[l].dc_re    = add_part(sh_lane_q[l].dc_re);
+      lane_sum[l].dc_im    = add_part(sh_lane_q[l].dc_im);
+      lane_sum[l].d0       = add_part(sh_lane_q[l].d0);
+      lane_sum[l].d1       = add_part(sh_lane_q[l].d1);
+      lane_sum[l].dc_scale = sh_lane_q[l].dc_scale;
+      lane_sum[l].d0_scale = sh_lane_q[l].d0_scale;
+      lane_sum[l].d1_scale = sh_lane_q[l].d1_scale;
     end
     for (int u = 0; u < MAX_USERS; u++) begin
-      acc_next[u] = acc_base[u];
+      acc_next[u] = acc_q[u];
       for (int l = 0; l < MAX_LAYERS; l++) begin
-        if (s3_owner_q[l] && (s3_user_q[l] == user_t'(u))) acc_next[u] = layer_next[l];
+        if (sh_owner_q[l] && (sh_user_q[l] == user_t'(u))) acc_next[u] = lane_sum[l];
       end
     end
   end
 
+  // A flush of the context in the sums clears them at once and drops the
+  // record in flight, which belongs to the same context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_q        <= '0;
-      acc_ctx_q    <= '0;
       snap_start_q <= 1'b0;
       snap_ctx_q   <= '0;
       snap_pidx_q  <= '0;
     end else begin
       snap_start_q <= 1'b0;
-      if (s3_live) begin
-        acc_ctx_q <= s3_ctx_q;
-        if (s3_last_q) begin
+      if (acc_flush) begin
+        acc_q <= '0;
+      end else if (sh_live) begin
+        if (sh_last_q) begin
           acc_q        <= '0;
           snap_start_q <= 1'b1;
-          snap_ctx_q   <= s3_ctx_q;
-          snap_pidx_q  <= s3_pidx_q;
+          snap_ctx_q   <= sh_ctx_q;
+          snap_pidx_q  <= sh_pidx_q;
         end else begin
           acc_q <= acc_next;
         end
-      end else if (ctx_flush[acc_ctx_q]) begin
-        acc_q <= '0;
       end
     end
   end
 
   // Keep the finished pass while its users drain one a cycle
   always_ff @(posedge clk) begin
-    if (s3_live && s3_last_q) snap_q <= acc_next;
+    if (sh_live && sh_last_q) snap_q <= acc_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -459,15 +628,15 @@ module tce_stats_doppler
 
   assign mag_in_tag = '{
           user: drain_user_q,
-          d0: snap_q[drain_user_q].d0.re,
-          d1: snap_q[drain_user_q].d1.re,
+          d0: snap_q[drain_user_q].d0,
+          d1: snap_q[drain_user_q].d1,
           scale:
           (
-          snap_q[drain_user_q].dc.scale <<< 1
+          snap_q[drain_user_q].dc_scale <<< 1
           ) -
-          snap_q[drain_user_q].d0.scale
+          snap_q[drain_user_q].d0_scale
           -
-          snap_q[drain_user_q].d1.scale
+          snap_q[drain_user_q].d1_scale
       };
 
   tce_stats_cordic_mag #(
@@ -479,8 +648,8 @@ module tce_stats_doppler
       .in_valid (drain_q),
       .in_ctx   (snap_ctx_q),
       .in_tag   (mag_in_tag),
-      .in_re    (SUM_W'(snap_q[drain_user_q].dc.re)),
-      .in_im    (SUM_W'(snap_q[drain_user_q].dc.im)),
+      .in_re    (SUM_W'(snap_q[drain_user_q].dc_re)),
+      .in_im    (SUM_W'(snap_q[drain_user_q].dc_im)),
       .out_valid(mag_valid),
       .out_ctx  (mag_ctx),
       .out_tag  (mag_tag),
@@ -561,6 +730,9 @@ module tce_stats_doppler
               || ((phase_q != '0) && (s1_ctx_q == ctx_t'(c)))
               || (s2_valid_q && (s2_ctx_q == ctx_t'(c)))
               || (s3_valid_q && (s3_ctx_q == ctx_t'(c)))
+              || (rd_valid_q && (rd_ctx_q == ctx_t'(c)))
+              || (al_valid_q && (al_ctx_q == ctx_t'(c)))
+              || (sh_valid_q && (sh_ctx_q == ctx_t'(c)))
               || (r1_valid_q && (r1_ctx_q == ctx_t'(c)))
               || (doppler_valid && (doppler.ctx == ctx_t'(c)));
     end
@@ -578,7 +750,11 @@ module tce_stats_doppler
       && !(s3_owner_q[2] && s3_owner_q[3] && s3_user_q[2] == s3_user_q[3]));
 
   drain_not_overrun_a :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> !(s3_valid_q && s3_last_q));
+  assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> !(sh_valid_q && sh_last_q));
+
+  one_update_at_a_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid_q |-> !(rd_valid_q || al_valid_q || sh_valid_q));
 `endif
 
 endmodule
