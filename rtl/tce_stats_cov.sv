@@ -40,9 +40,9 @@ module tce_stats_cov
   localparam int unsigned D_W = 7;
   localparam int unsigned R_W = 23;
   localparam int unsigned Q_W = ACC_W + R_W + 1;
-  localparam int unsigned LANE_ENTRIES = 4;
-  localparam int unsigned SCALE_STEPS = ENTRIES / LANE_ENTRIES;
   localparam int unsigned STORED = 2 * ENTRIES - NUM_DIAG;
+  localparam int unsigned SCALE_LANES = 8;
+  localparam int unsigned SCALE_STEPS = STORED / SCALE_LANES;
   localparam int unsigned WORD_W = STORED * ACC_W + D_W;
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -74,6 +74,33 @@ module tce_stats_cov
   endfunction
 
   localparam pair_table_t PAIRS = make_pairs();
+
+  // Stored component n is part c of entry k, without the imaginary parts of
+  // the diagonal
+  typedef struct packed {
+    logic [5:0] k;
+    logic       c;
+  } comp_t;
+
+  typedef comp_t [2*ENTRIES-NUM_DIAG-1:0] comp_table_t;
+
+  function automatic comp_table_t make_comps();
+    comp_table_t table_value;
+    int n;
+    n = 0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if ((c == 0) || (PAIRS[k].i != PAIRS[k].j)) begin
+          table_value[n].k = 6'(k);
+          table_value[n].c = 1'(c);
+          n++;
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam comp_table_t COMPS = make_comps();
 
   // Reciprocal table, RECIP[n] = 2^22 / n rounded half up
   typedef logic [R_W-1:0] recip_table_t[128];
@@ -193,6 +220,7 @@ module tce_stats_cov
     C_SHIFT,
     C_SCALE,
     C_SUM,
+    C_ALIGN,
     C_ROUND,
     C_DONE
   } cov_state_e;
@@ -208,7 +236,7 @@ module tce_stats_cov
   cov_acc_t                total_q;
   logic       [   D_W-1:0] dof_q;
   logic       [       5:0] shift_q;
-  logic       [       3:0] step_q;
+  logic       [       2:0] step_q;
   logic                    flush_close;
   logic                    sums_done;
 
@@ -300,12 +328,13 @@ module tce_stats_cov
     dof_q = first_q ? pass_dof_q : pass_dof_q + old_dof;
   end
 
-  cov_acc_t           keep_q;
-  logic     [D_W-1:0] keep_dof_q;
+  // Keep the slot sums in the order in which the lanes scale them
+  acc_t [SCALE_STEPS-1:0][SCALE_LANES-1:0] keep_q;
+  logic [        D_W-1:0]                  keep_dof_q;
 
   always_ff @(posedge clk) begin
     if (state_q == C_ADD) begin
-      keep_q     <= total_q;
+      keep_q     <= pack_sums(total_q);
       keep_dof_q <= dof_q;
     end
   end
@@ -317,14 +346,14 @@ module tce_stats_cov
   assign recip = RECIP[keep_dof_q];
 
   always_comb begin
+    stored_t kept;
+    kept      = keep_q;
     magnitude = '0;
-    for (int k = 0; k < ENTRIES; k++) begin
-      for (int c = 0; c < 2; c++) begin
-        if (int'(PAIRS[k].j) < NUM_ANT) begin
-          acc_t value;
-          value = keep_q[k][c];
-          magnitude = magnitude | Q_W'($unsigned(value[ACC_W-1] ? -value : value));
-        end
+    for (int n = 0; n < STORED; n++) begin
+      if (int'(PAIRS[COMPS[n].k].j) < NUM_ANT) begin
+        acc_t value;
+        value = kept[n];
+        magnitude = magnitude | Q_W'($unsigned(value[ACC_W-1] ? -value : value));
       end
     end
   end
@@ -340,82 +369,98 @@ module tce_stats_cov
     end
   end
 
-  // Scale four entries a cycle: partial products, their sum, then rounding.
-  // A sum is split into three 16-bit parts and the reciprocal into two, so
-  // that every product between two registers fits 18 by 18 bits.
+  // Scale eight sums a cycle: partial products, their sum, the shift and
+  // the rounding. A sum is split into three 16-bit parts and the reciprocal
+  // into two, so that every product between two registers fits 18 by 18 bits.
   localparam int unsigned PARTS = 6;
 
   typedef logic signed [30:0] part_t;
   typedef logic signed [Q_W-1:0] q_t;
 
-  logic                                     part_valid_q;
-  logic  [             3:0]                 part_step_q;
-  part_t [LANE_ENTRIES-1:0][1:0][PARTS-1:0] part_q;
-  logic                                     scaled_valid_q;
-  logic  [             3:0]                 scaled_step_q;
-  q_t    [LANE_ENTRIES-1:0][1:0]            scaled_q;
+  acc_t  [SCALE_LANES-1:0]                        lane_value;
+  logic                                           part_valid_q;
+  logic  [            2:0]                        part_step_q;
+  part_t [SCALE_LANES-1:0][      PARTS-1:0]       part_q;
+  logic                                           scaled_valid_q;
+  logic  [            2:0]                        scaled_step_q;
+  q_t    [SCALE_LANES-1:0]                        scaled_q;
+  logic                                           align_valid_q;
+  logic  [            2:0]                        align_step_q;
+  logic  [SCALE_LANES-1:0][           23:0]       align_q;
+  logic  [SCALE_LANES-1:0]                        align_round_q;
+  logic  [SCALE_STEPS-1:0][SCALE_LANES-1:0][23:0] mant_q;
+
+  // Read the sums of this step
+  assign lane_value = keep_q[step_q];
 
   always_ff @(posedge clk) begin
     logic signed [11:0] recip_high;
     logic signed [12:0] recip_low;
     recip_high = $signed({1'b0, recip[22:12]});
     recip_low  = $signed({1'b0, recip[11:0]});
-    for (int e = 0; e < LANE_ENTRIES; e++) begin
-      for (int c = 0; c < 2; c++) begin
-        acc_t               value;
-        logic signed [15:0] value_high;
-        logic signed [16:0] value_mid;
-        logic signed [16:0] value_low;
-        value      = keep_q[int'(step_q)*LANE_ENTRIES+e][c];
-        value_high = value[47:32];
-        value_mid  = $signed({1'b0, value[31:16]});
-        value_low  = $signed({1'b0, value[15:0]});
-        part_q[e][c][0] <= part_t'(value_high * recip_high);
-        part_q[e][c][1] <= part_t'(value_high * recip_low);
-        part_q[e][c][2] <= part_t'(value_mid * recip_high);
-        part_q[e][c][3] <= part_t'(value_mid * recip_low);
-        part_q[e][c][4] <= part_t'(value_low * recip_high);
-        part_q[e][c][5] <= part_t'(value_low * recip_low);
-      end
+    for (int e = 0; e < SCALE_LANES; e++) begin
+      logic signed [15:0] value_high;
+      logic signed [16:0] value_mid;
+      logic signed [16:0] value_low;
+      value_high = lane_value[e][47:32];
+      value_mid  = $signed({1'b0, lane_value[e][31:16]});
+      value_low  = $signed({1'b0, lane_value[e][15:0]});
+      part_q[e][0] <= part_t'(value_high * recip_high);
+      part_q[e][1] <= part_t'(value_high * recip_low);
+      part_q[e][2] <= part_t'(value_mid * recip_high);
+      part_q[e][3] <= part_t'(value_mid * recip_low);
+      part_q[e][4] <= part_t'(value_low * recip_high);
+      part_q[e][5] <= part_t'(value_low * recip_low);
     end
     part_step_q <= step_q;
   end
 
   // Add the partial products
   always_ff @(posedge clk) begin
-    for (int e = 0; e < LANE_ENTRIES; e++) begin
-      for (int c = 0; c < 2; c++) begin
-        scaled_q[e][c] <= (Q_W'(part_q[e][c][0]) <<< 44) + (Q_W'(part_q[e][c][1]) <<< 32)
-                        + (Q_W'(part_q[e][c][2]) <<< 28) + (Q_W'(part_q[e][c][3]) <<< 16)
-                        + (Q_W'(part_q[e][c][4]) <<< 12) + Q_W'(part_q[e][c][5]);
-      end
+    for (int e = 0; e < SCALE_LANES; e++) begin
+      scaled_q[e] <= (Q_W'(part_q[e][0]) <<< 44) + (Q_W'(part_q[e][1]) <<< 32)
+                   + (Q_W'(part_q[e][2]) <<< 28) + (Q_W'(part_q[e][3]) <<< 16)
+                   + (Q_W'(part_q[e][4]) <<< 12) + Q_W'(part_q[e][5]);
     end
     scaled_step_q <= part_step_q;
   end
 
-  // Round each lane and write its entry on a compare with the entry index
+  // Shift each lane by the block exponent
   always_ff @(posedge clk) begin
-    if (scaled_valid_q) begin
-      for (int k = 0; k < ENTRIES; k++) begin
-        if (int'(scaled_step_q) == k / LANE_ENTRIES) begin
-          for (int c = 0; c < 2; c++) begin
-            // The block exponent leaves only sign bits above bit 23
-            /* verilator lint_off UNUSEDSIGNAL */
-            logic signed [Q_W-1:0] shifted;
-            /* verilator lint_on UNUSEDSIGNAL */
-            logic                  round_bit;
-            logic        [   23:0] r;
-            shifted   = scaled_q[k%LANE_ENTRIES][c] >>> shift_q;
-            round_bit = (shift_q != '0) && scaled_q[k%LANE_ENTRIES][c][7'(shift_q)-7'd1];
-            r         = shifted[23:0] + 24'(round_bit);
-            if (int'(PAIRS[k].j) >= NUM_ANT) r = '0;
-            if (c == 0) cov[k].re <= r;
-            else cov[k].im <= r;
-          end
+    for (int e = 0; e < SCALE_LANES; e++) begin
+      // The block exponent leaves only sign bits above bit 23
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [Q_W-1:0] shifted;
+      /* verilator lint_on UNUSEDSIGNAL */
+      shifted = scaled_q[e] >>> shift_q;
+      align_q[e]       <= shifted[23:0];
+      align_round_q[e] <= (shift_q != '0) && scaled_q[e][7'(shift_q)-7'd1];
+    end
+    align_step_q <= scaled_step_q;
+  end
+
+  // Round each lane and write it on a compare with the step
+  always_ff @(posedge clk) begin
+    if (align_valid_q) begin
+      for (int s = 0; s < SCALE_STEPS; s++) begin
+        if (align_step_q == 3'(s)) begin
+          for (int e = 0; e < SCALE_LANES; e++) mant_q[s][e] <= align_q[e] + 24'(align_round_q[e]);
         end
       end
     end
     if (state_q == C_DONE) cov_exp <= zero_q ? '0 : bfp_exp_t'(int'(shift_q) - 52);
+  end
+
+  // Place the mantissas, with zero for the imaginary parts of the diagonal
+  // and for antennas that the build leaves out
+  always_comb begin
+    cov = '0;
+    for (int n = 0; n < STORED; n++) begin
+      if (int'(PAIRS[COMPS[n].k].j) < NUM_ANT) begin
+        if (COMPS[n].c == 1'b0) cov[COMPS[n].k].re = mant_q[n/SCALE_LANES][n%SCALE_LANES];
+        else cov[COMPS[n].k].im = mant_q[n/SCALE_LANES][n%SCALE_LANES];
+      end
+    end
   end
 
   // Sequence
@@ -423,9 +468,11 @@ module tce_stats_cov
     if (!rst_n) begin
       part_valid_q   <= 1'b0;
       scaled_valid_q <= 1'b0;
+      align_valid_q  <= 1'b0;
     end else begin
       part_valid_q   <= state_q == C_SCALE;
       scaled_valid_q <= part_valid_q;
+      align_valid_q  <= scaled_valid_q;
     end
   end
 
@@ -446,10 +493,11 @@ module tce_stats_cov
           step_q  <= '0;
         end
         C_SCALE: begin
-          step_q <= step_q + 4'd1;
-          if (step_q == 4'(SCALE_STEPS - 1)) state_q <= C_SUM;
+          step_q <= step_q + 3'd1;
+          if (step_q == 3'(SCALE_STEPS - 1)) state_q <= C_SUM;
         end
-        C_SUM:   state_q <= C_ROUND;
+        C_SUM:   state_q <= C_ALIGN;
+        C_ALIGN: state_q <= C_ROUND;
         C_ROUND: state_q <= C_DONE;
         C_DONE:  state_q <= C_DONE;
         default: state_q <= C_IDLE;
