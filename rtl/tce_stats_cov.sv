@@ -34,9 +34,13 @@ module tce_stats_cov
   localparam int unsigned NUM_ANT = CFG.num_antennas;
   localparam int unsigned ENTRIES = 36;
   localparam int unsigned NUM_DIAG = 8;
+  localparam int unsigned NUM_OFF = ENTRIES - NUM_DIAG;
   localparam int unsigned ACC_W = 48;
   localparam int unsigned HIGH_W = 2 * (RES_W - 2) + 1;
   localparam int unsigned LOW_W = RES_W + 5;
+  localparam int unsigned PAIR_W = RES_W + 1;
+  localparam int unsigned CROSS_W = 2 * (RES_W - 2);
+  localparam int unsigned CROSS_LOW_W = RES_W + 6;
   localparam int unsigned D_W = 7;
   localparam int unsigned R_W = 23;
   localparam int unsigned Q_W = ACC_W + R_W + 1;
@@ -46,6 +50,10 @@ module tce_stats_cov
   localparam int unsigned WORD_W = STORED * ACC_W + D_W;
 
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [RES_W-1:0] res_t;
+  typedef logic signed [PAIR_W-1:0] pair_sum_t;
+  typedef logic signed [CROSS_W-1:0] cross_t;
+  typedef logic signed [CROSS_LOW_W-1:0] cross_low_t;
   typedef logic signed [HIGH_W-1:0] high_t;
   typedef logic signed [LOW_W-1:0] low_t;
   typedef acc_t [ENTRIES-1:0][1:0] cov_acc_t;
@@ -102,6 +110,42 @@ module tce_stats_cov
 
   localparam comp_table_t COMPS = make_comps();
 
+  // Entries off the diagonal, and the entry of each antenna's diagonal
+  typedef struct packed {
+    logic [2:0] i;
+    logic [2:0] j;
+    logic [5:0] k;
+  } off_pair_t;
+
+  typedef off_pair_t [NUM_OFF-1:0] off_table_t;
+  typedef logic [NUM_DIAG-1:0][5:0] diag_table_t;
+
+  function automatic off_table_t make_off_pairs();
+    off_table_t table_value;
+    int n;
+    n = 0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (PAIRS[k].i != PAIRS[k].j) begin
+        table_value[n].i = PAIRS[k].i;
+        table_value[n].j = PAIRS[k].j;
+        table_value[n].k = 6'(k);
+        n++;
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic diag_table_t make_diag_entries();
+    diag_table_t table_value;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (PAIRS[k].i == PAIRS[k].j) table_value[PAIRS[k].i] = 6'(k);
+    end
+    return table_value;
+  endfunction
+
+  localparam off_table_t OFF_PAIRS = make_off_pairs();
+  localparam diag_table_t DIAG_ENTRY = make_diag_entries();
+
   // Reciprocal table, RECIP[n] = 2^22 / n rounded half up
   typedef logic [R_W-1:0] recip_table_t[128];
 
@@ -125,60 +169,112 @@ module tce_stats_cov
     return len;
   endfunction
 
-  // Split a 20-bit residual into its top 18 bits and its two low bits, so that
-  // no product between two registers is wider than 18 by 18 bits
+  // Split a residual into its top 18 bits and its two low bits, and a
+  // pre-added pair into its top 18 bits and its three low bits, so that no
+  // product between two registers is wider than 18 by 18 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [RES_W-3:0] top(input logic signed [RES_W-1:0] value);
+  function automatic logic signed [RES_W-3:0] top(input res_t value);
     return value[RES_W-1:2];
   endfunction
 
-  function automatic logic signed [2:0] tail(input logic signed [RES_W-1:0] value);
+  function automatic logic signed [2:0] tail(input res_t value);
     return $signed({1'b0, value[1:0]});
+  endfunction
+
+  function automatic logic signed [RES_W-3:0] pair_top(input pair_sum_t value);
+    return value[RES_W:3];
+  endfunction
+
+  function automatic logic signed [3:0] pair_tail(input pair_sum_t value);
+    return $signed({1'b0, value[2:0]});
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Low part of a product, (xh yl + xl yh) 4 + xl yl
-  function automatic low_t low_part(input logic signed [RES_W-1:0] x,
-                                    input logic signed [RES_W-1:0] y);
+  // Low part of a square, (xh yl + xl yh) 4 + xl yl
+  function automatic low_t low_part(input res_t x, input res_t y);
     return (LOW_W'(top(x) * tail(y)) + LOW_W'(tail(x) * top(y))) * 4 + LOW_W'(tail(x) * tail(y));
+  endfunction
+
+  // Low part of a residual times a pair, (xh yl) 4 + (xl yh) 8 + xl yl
+  function automatic cross_low_t cross_low(input res_t x, input pair_sum_t y);
+    return (CROSS_LOW_W'(top(x) * pair_tail(y)) <<< 2) +
+        (CROSS_LOW_W'(tail(x) * pair_top(y)) <<< 3) + CROSS_LOW_W'(tail(x) * pair_tail(y));
   endfunction
 
   // --------------------------------------------------------------------------
   // Products of every antenna pair
   // --------------------------------------------------------------------------
-  logic prod_valid_q;
-  logic prod_first_q;
-  logic prod_last_q;
-  logic prod_counted_q;
-  // Keep the products packed, so synthesis maps them to registers and never
-  // infers a memory from the unrolled writes. A product is high 16 + low.
-  high_t [ENTRIES-1:0][1:0] high_q;
-  low_t [ENTRIES-1:0][1:0] low_q;
+  // Form the sum and difference of each residual's parts
+  logic                    pre_valid_q;
+  logic                    pre_first_q;
+  logic                    pre_last_q;
+  logic                    pre_counted_q;
+  res_t      [MAX_ANT-1:0] pre_re_q;
+  res_t      [MAX_ANT-1:0] pre_im_q;
+  pair_sum_t [MAX_ANT-1:0] pre_sum_q;
+  pair_sum_t [MAX_ANT-1:0] pre_diff_q;
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      logic signed [RES_W-1:0] ar;
-      logic signed [RES_W-1:0] ai;
-      logic signed [RES_W-1:0] br;
-      logic signed [RES_W-1:0] bi;
-      ar = re_real[PAIRS[k].i];
-      ai = re_imag[PAIRS[k].i];
-      br = re_real[PAIRS[k].j];
-      bi = re_imag[PAIRS[k].j];
-      high_q[k][0] <= HIGH_W'(top(ar) * top(br)) + HIGH_W'(top(ai) * top(bi));
-      low_q[k][0]  <= low_part(ar, br) + low_part(ai, bi);
-      // The diagonal has no imaginary part
-      if (PAIRS[k].i == PAIRS[k].j) begin
-        high_q[k][1] <= '0;
-        low_q[k][1]  <= '0;
+    for (int a = 0; a < MAX_ANT; a++) begin
+      pre_re_q[a]   <= re_real[a];
+      pre_im_q[a]   <= re_imag[a];
+      pre_sum_q[a]  <= PAIR_W'(re_real[a]) + PAIR_W'(re_imag[a]);
+      pre_diff_q[a] <= PAIR_W'(re_real[a]) - PAIR_W'(re_imag[a]);
+    end
+    pre_counted_q <= re_counted;
+    pre_first_q   <= re_first;
+    pre_last_q    <= re_last;
+  end
+
+  // An entry off the diagonal, r[i] conj(r[j]) with r[i] = a + jb and
+  // r[j] = c + jd, takes three products: k1 = c (a + b), k2 = a (c + d) and
+  // k3 = b (c - d). Its real part is k1 - k3 and its imaginary part k1 - k2.
+  // A product of an RE that is not counted is held at zero.
+  logic                           prod_valid_q;
+  logic                           prod_first_q;
+  logic                           prod_last_q;
+  high_t      [NUM_DIAG-1:0]      diag_high_q;
+  low_t       [NUM_DIAG-1:0]      diag_low_q;
+  cross_t     [ NUM_OFF-1:0][2:0] off_high_q;
+  cross_low_t [ NUM_OFF-1:0][2:0] off_low_q;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NUM_DIAG; a++) begin
+      if (pre_counted_q) begin
+        diag_high_q[a] <= HIGH_W'(top(
+            pre_re_q[a]
+        ) * top(
+            pre_re_q[a]
+        )) + HIGH_W'(top(
+            pre_im_q[a]
+        ) * top(
+            pre_im_q[a]
+        ));
+        diag_low_q[a] <= low_part(pre_re_q[a], pre_re_q[a]) + low_part(pre_im_q[a], pre_im_q[a]);
       end else begin
-        high_q[k][1] <= HIGH_W'(top(ai) * top(br)) - HIGH_W'(top(ar) * top(bi));
-        low_q[k][1]  <= low_part(ai, br) - low_part(ar, bi);
+        diag_high_q[a] <= '0;
+        diag_low_q[a]  <= '0;
       end
     end
-    prod_counted_q <= re_counted;
-    prod_first_q   <= re_first;
-    prod_last_q    <= re_last;
+    for (int n = 0; n < NUM_OFF; n++) begin
+      int i;
+      int j;
+      i = int'(OFF_PAIRS[n].i);
+      j = int'(OFF_PAIRS[n].j);
+      if (pre_counted_q) begin
+        off_high_q[n][0] <= CROSS_W'(top(pre_re_q[j]) * pair_top(pre_sum_q[i]));
+        off_high_q[n][1] <= CROSS_W'(top(pre_re_q[i]) * pair_top(pre_sum_q[j]));
+        off_high_q[n][2] <= CROSS_W'(top(pre_im_q[i]) * pair_top(pre_diff_q[j]));
+        off_low_q[n][0]  <= cross_low(pre_re_q[j], pre_sum_q[i]);
+        off_low_q[n][1]  <= cross_low(pre_re_q[i], pre_sum_q[j]);
+        off_low_q[n][2]  <= cross_low(pre_im_q[i], pre_diff_q[j]);
+      end else begin
+        off_high_q[n] <= '0;
+        off_low_q[n]  <= '0;
+      end
+    end
+    prod_first_q <= pre_first_q;
+    prod_last_q  <= pre_last_q;
   end
 
   // --------------------------------------------------------------------------
@@ -188,25 +284,35 @@ module tce_stats_cov
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pre_valid_q  <= 1'b0;
       prod_valid_q <= 1'b0;
     end else begin
-      prod_valid_q <= re_valid;
+      pre_valid_q  <= re_valid;
+      prod_valid_q <= pre_valid_q;
     end
   end
 
+  // Add every term of an entry part in one sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_q <= '0;
     end else if (prod_valid_q) begin
-      for (int k = 0; k < ENTRIES; k++) begin
-        for (int c = 0; c < 2; c++) begin
-          acc_t base;
-          acc_t term;
-          base = prod_first_q ? '0 : sum_q[k][c];
-          term = (ACC_W'(high_q[k][c]) <<< 4) + ACC_W'(low_q[k][c]);
-          if ((c == 1) && (PAIRS[k].i == PAIRS[k].j)) sum_q[k][c] <= '0;
-          else sum_q[k][c] <= base + (prod_counted_q ? term : '0);
-        end
+      for (int a = 0; a < NUM_DIAG; a++) begin
+        int k;
+        k = int'(DIAG_ENTRY[a]);
+        sum_q[k][0] <= (prod_first_q ? '0 : sum_q[k][0]) + (ACC_W'(diag_high_q[a]) <<< 4)
+                     + ACC_W'(diag_low_q[a]);
+        sum_q[k][1] <= '0;
+      end
+      for (int n = 0; n < NUM_OFF; n++) begin
+        int k;
+        k = int'(OFF_PAIRS[n].k);
+        sum_q[k][0] <= (prod_first_q ? '0 : sum_q[k][0]) + (ACC_W'(off_high_q[n][0]) <<< 5)
+                     - (ACC_W'(off_high_q[n][2]) <<< 5) + ACC_W'(off_low_q[n][0])
+                     - ACC_W'(off_low_q[n][2]);
+        sum_q[k][1] <= (prod_first_q ? '0 : sum_q[k][1]) + (ACC_W'(off_high_q[n][0]) <<< 5)
+                     - (ACC_W'(off_high_q[n][1]) <<< 5) + ACC_W'(off_low_q[n][0])
+                     - ACC_W'(off_low_q[n][1]);
       end
     end
   end
@@ -220,7 +326,6 @@ module tce_stats_cov
     C_SHIFT,
     C_SCALE,
     C_SUM,
-    C_ALIGN,
     C_ROUND,
     C_DONE
   } cov_state_e;
@@ -369,9 +474,9 @@ module tce_stats_cov
     end
   end
 
-  // Scale eight sums a cycle: partial products, their sum, the shift and
-  // the rounding. A sum is split into three 16-bit parts and the reciprocal
-  // into two, so that every product between two registers fits 18 by 18 bits.
+  // Scale eight sums a cycle: partial products, their sum, then rounding.
+  // A sum is split into three 16-bit parts and the reciprocal into two, so
+  // that every product between two registers fits 18 by 18 bits.
   localparam int unsigned PARTS = 6;
 
   typedef logic signed [30:0] part_t;
@@ -384,10 +489,6 @@ module tce_stats_cov
   logic                                           scaled_valid_q;
   logic  [            2:0]                        scaled_step_q;
   q_t    [SCALE_LANES-1:0]                        scaled_q;
-  logic                                           align_valid_q;
-  logic  [            2:0]                        align_step_q;
-  logic  [SCALE_LANES-1:0][           23:0]       align_q;
-  logic  [SCALE_LANES-1:0]                        align_round_q;
   logic  [SCALE_STEPS-1:0][SCALE_LANES-1:0][23:0] mant_q;
 
   // Read the sums of this step
@@ -425,26 +526,19 @@ module tce_stats_cov
     scaled_step_q <= part_step_q;
   end
 
-  // Shift each lane by the block exponent
+  // Shift and round each lane, and write it on a compare with the step
   always_ff @(posedge clk) begin
-    for (int e = 0; e < SCALE_LANES; e++) begin
-      // The block exponent leaves only sign bits above bit 23
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [Q_W-1:0] shifted;
-      /* verilator lint_on UNUSEDSIGNAL */
-      shifted = scaled_q[e] >>> shift_q;
-      align_q[e]       <= shifted[23:0];
-      align_round_q[e] <= (shift_q != '0) && scaled_q[e][7'(shift_q)-7'd1];
-    end
-    align_step_q <= scaled_step_q;
-  end
-
-  // Round each lane and write it on a compare with the step
-  always_ff @(posedge clk) begin
-    if (align_valid_q) begin
-      for (int s = 0; s < SCALE_STEPS; s++) begin
-        if (align_step_q == 3'(s)) begin
-          for (int e = 0; e < SCALE_LANES; e++) mant_q[s][e] <= align_q[e] + 24'(align_round_q[e]);
+    if (scaled_valid_q) begin
+      for (int e = 0; e < SCALE_LANES; e++) begin
+        // The block exponent leaves only sign bits above bit 23
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic signed [Q_W-1:0] shifted;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic                  round_bit;
+        shifted   = scaled_q[e] >>> shift_q;
+        round_bit = (shift_q != '0) && scaled_q[e][7'(shift_q)-7'd1];
+        for (int s = 0; s < SCALE_STEPS; s++) begin
+          if (scaled_step_q == 3'(s)) mant_q[s][e] <= shifted[23:0] + 24'(round_bit);
         end
       end
     end
@@ -468,11 +562,9 @@ module tce_stats_cov
     if (!rst_n) begin
       part_valid_q   <= 1'b0;
       scaled_valid_q <= 1'b0;
-      align_valid_q  <= 1'b0;
     end else begin
       part_valid_q   <= state_q == C_SCALE;
       scaled_valid_q <= part_valid_q;
-      align_valid_q  <= scaled_valid_q;
     end
   end
 
@@ -496,8 +588,7 @@ module tce_stats_cov
           step_q <= step_q + 3'd1;
           if (step_q == 3'(SCALE_STEPS - 1)) state_q <= C_SUM;
         end
-        C_SUM:   state_q <= C_ALIGN;
-        C_ALIGN: state_q <= C_ROUND;
+        C_SUM:   state_q <= C_ROUND;
         C_ROUND: state_q <= C_DONE;
         C_DONE:  state_q <= C_DONE;
         default: state_q <= C_IDLE;
