@@ -455,13 +455,13 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` at
        ca1cc5f (the unit files of 7b72723), hierarchical, area script
    * - tce_ls
-     - 763,964
+     - 767,423
      - 340
-     - -3,288.5
-     - pilot_rsp input to the write address of a pilot store macro
-       (u_store), and -2,387.8 ps between flops on the same address
-     - ``make synth SYN_TOP=tce_ls SYN_CORES=2`` on the design files of
-       09c8617, hierarchical, speed script
+     - +631.4
+     - ctx_flush input to the busy output, and +715.2 ps between flops
+       (u_est.u_seq)
+     - ``make synth SYN_TOP=tce_ls SYN_CORES=2 SYN_WORK=build/syn_ls`` at
+       bbf50a6, hierarchical, speed script
    * - tce_ls_emit (estimation pass of tce_ls)
      - 225,233
      - 66
@@ -782,24 +782,67 @@ of the synthesis slot. Before mapping, Yosys now hands ABC 207,085 cells of
 tce_ls_emit, against 801,151 with four lanes (``synth -flatten -noabc
 -noshare`` of the module alone, at a peak of 0.8 GB against 2.7 GB).
 
-The restructured unit has a figure and fails at the slow corner. ``make
-synth SYN_TOP=tce_ls SYN_CORES=2`` on the design files of 09c8617
-(hierarchical, speed script) took 34 minutes of Yosys at a peak of 2.6 GB
-and gave 763,964 cells, 340 macros and -3,288.5 ps. The failing paths end
-at the write address of the pilot store macros in tce_ls_store, from the
-pilot_rsp input and from the store's beat register (-2,387.8 ps), because
-the address is computed in the cycle that writes it. Registering the
-computed address ahead of the macro is the mend, and it has not been made.
-The measurement pass (u_meas, 312,031 cells) misses by 23.0 ps from the
-ctx_flush input to its slot registers, and the estimation pass (u_est.u_emit
-+908.3 ps, u_est.u_seq +715.1 ps) meets. The first run of the same command
-was stopped by the machine's memory guard with signal 15 two minutes after it
-started, at a peak of 2.4 GB in the technology mapping of Yosys, while a
-layout run held about 12 GB of the shared machine. The estimation pass, the
-part that failed before, was synthesized alone (``make synth
-SYN_TOP=tce_ls_emit TCE_EXTRA_FILES="rtl/tce_ls_pkg.sv rtl/tce_ls_calc.sv
-rtl/tce_ls_rot.sv" SYN_CORES=2`` at 09c8617, hierarchical, speed script, in
-10 minutes of Yosys at a peak of 0.86 GB). It meets at the slow corner with
+The restructured unit meets at the slow corner. ``make synth SYN_TOP=tce_ls
+SYN_CORES=2 SYN_WORK=build/syn_ls`` at bbf50a6 (hierarchical, speed script,
+run on 2026-12-23) took 45 minutes of Yosys at a peak of 2.6 GB beside other
+synthesis runs and gave 767,423 cells, 340 macros and +631.4 ps. Its
+submodules have these worst endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path
+   * - tce_ls itself
+     - 5,261
+     - +631.4
+     - ctx_flush input to the busy output
+   * - u_meas
+     - 311,887
+     - +718.2
+     - code removal stage of u_calc (lanes_q to rot3_q)
+   * - u_est.u_emit
+     - 224,592
+     - +715.6
+     - code removal stage of u_calc (lanes_q to rot3_q)
+   * - u_est.u_seq
+     - 103,380
+     - +715.1
+     - s2_code_q to s3_entry_q
+   * - u_est.u_join
+     - 36,775
+     - +1,265.9
+     - ctx_flush input to the item queue
+   * - u_est.u_walk
+     - 34,183
+     - +1,168.3
+     - plan_ctx to the pilot RE test of u_lanes (s1_hit_q)
+   * - u_store
+     - 29,636
+     - +1,117.2
+     - pilot_rsp input to the registered write row (bank_row_q)
+   * - u_users
+     - 17,524
+     - +833.7
+     - ctx_cfg input to the geometry table (geo)
+   * - u_shared
+     - 4,185
+     - +1,105.9
+     - meas_beat input to the event queue
+
+The same run (``make synth SYN_TOP=tce_ls SYN_CORES=2``) on the design files
+of 09c8617 gave 763,964 cells and -3,288.5 ps, at the write address of the pilot store macros, which was
+computed from pilot_rsp and the beat count in the cycle that wrote it and
+drove every macro of the store. tce_ls_store now registers the row, value
+and enable of each bank ahead of its macros, so the write lands one cycle
+after the beat. The measurement pass missed by 23.0 ps in that run, from the
+ctx_flush input through the despread slot search of tce_ls_calc, which no
+longer reads ctx_flush. The estimation pass was also synthesized alone
+(``make synth SYN_TOP=tce_ls_emit TCE_EXTRA_FILES="rtl/tce_ls_pkg.sv
+rtl/tce_ls_calc.sv rtl/tce_ls_rot.sv" SYN_CORES=2`` at 09c8617, hierarchical,
+speed script, in 10 minutes of Yosys at a peak of 0.86 GB). It meets with
 225,233 cells and 66 macros. Its estimation instance of tce_ls_calc has
 114,931 cells and +855.7 ps between flops, and its two ramp rotations have
 63,623 and 12,656 cells.

@@ -281,12 +281,10 @@ missed:
     alignment, the accumulation and the dot-product tree, and the rounding
     and result stages chain a subtraction or a leading-one count with a
     rounder, so a stage is not yet one arithmetic step.
-  - tce_ls fails by 3,288.5 ps (763,964 cells and 340 macros, `make synth
-    SYN_TOP=tce_ls SYN_CORES=2` on the design files of 09c8617), on the
-    write address of the pilot store macros, which is computed in the cycle
-    that writes it, and its measurement pass misses by 23.0 ps. Its
-    estimation pass now takes one lane a cycle (168 products of 16 by 16
-    bits in the unit, against 372) and meets.
+  - tce_ls now meets with +631.4 ps at WC (767,423 cells and 340 macros,
+    `make synth SYN_TOP=tce_ls SYN_CORES=2 SYN_WORK=build/syn_ls` at
+    bbf50a6), after its pilot store write was registered ahead of the
+    macros. It has not been laid out.
   - tce_stats has no figure. Its flat run at fd91ff4 was stopped after 80
     minutes, 30 of them in ABC. The restructured unit (products of at most
     18 by 18 bits, one noise lane, one queue each for results and records)
