@@ -833,9 +833,9 @@ submodules have these worst endpoints:
      - meas_beat input to the event queue
 
 The same run (``make synth SYN_TOP=tce_ls SYN_CORES=2``) on the design files
-of 09c8617 gave 763,964 cells and -3,288.5 ps, at the write address of the pilot store macros, which was
-computed from pilot_rsp and the beat count in the cycle that wrote it and
-drove every macro of the store. tce_ls_store now registers the row, value
+of 09c8617 gave 763,964 cells and -3,288.5 ps, at the write address of the
+pilot store macros, which was computed from pilot_rsp and the beat count in
+the cycle that wrote it and drove every macro of the store. tce_ls_store now registers the row, value
 and enable of each bank ahead of its macros, so the write lands one cycle
 after the beat. The measurement pass missed by 23.0 ps in that run, from the
 ctx_flush input through the despread slot search of tce_ls_calc, which no
