@@ -68,27 +68,36 @@ module tce_solve_front
     end
   end
 
-  // Find the largest channel component and the largest covariance diagonal
+  // Find the leading bits of the channel and the largest covariance diagonal
+  // Only the bit length of the largest channel component is used, and the
+  // OR of the magnitudes has the same bit length, so no compare chain is built.
   always_ff @(posedge clk) begin
     logic [15:0] largest;
     logic [15:0] mag_re;
     logic [15:0] mag_im;
     logic [23:0] diag;
+    logic [23:0] level[8];
     largest = '0;
-    diag = '0;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int a = 0; a < NA; a++) begin
         mag_re = raw_q.h_mean[l][a].re[15] ? 16'(-raw_q.h_mean[l][a].re) : 16'(raw_q.h_mean[l][a].re);
         mag_im = raw_q.h_mean[l][a].im[15] ? 16'(-raw_q.h_mean[l][a].im) : 16'(raw_q.h_mean[l][a].im);
-        if (raw_q.layer_valid[l] && mag_re > largest) largest = mag_re;
-        if (raw_q.layer_valid[l] && mag_im > largest) largest = mag_im;
+        if (raw_q.layer_valid[l]) largest = largest | mag_re | mag_im;
       end
     end
-    for (int i = 0; i < NA; i++) begin
+
+    // Reduce the diagonal in a tree of compares
+    for (int i = 0; i < 8; i++) begin
       logic signed [23:0] value;
-      value = raw_q.cov[8*i-(i*(i-1))/2].re;
-      if (!value[23] && 24'(value) > diag) diag = 24'(value);
+      value = (i < NA) ? raw_q.cov[8*i-(i*(i-1))/2].re : '0;
+      level[i] = value[23] ? '0 : 24'(value);
     end
+    for (int width = 4; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = (level[2*i] > level[2*i+1]) ? level[2*i] : level[2*i+1];
+      end
+    end
+    diag = level[0];
     largest_q  <= largest;
     cov_diag_q <= diag;
 
