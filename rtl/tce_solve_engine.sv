@@ -27,7 +27,7 @@ module tce_solve_engine
   localparam int unsigned A_AW = $clog2(SLOTS * A_WORDS);
   localparam int unsigned B_AW = $clog2(SLOTS * B_WORDS);
   localparam int unsigned W_AW = $clog2(SLOTS * W_WORDS);
-  localparam int unsigned RES_DEPTH = 8;
+  localparam int unsigned RES_DEPTH = 4;
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int unsigned PIPE = 7;
 

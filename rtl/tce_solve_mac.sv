@@ -35,6 +35,7 @@ module tce_solve_mac
     craw_t [CMUL_LANES-1:0] prod;
     craw_t [CMUL_LANES-1:0] addend;
     craw_t [CMUL_LANES-1:0] term;
+    craw_t [CMUL_LANES-1:0] carry;
     craw_t [CMUL_LANES-1:0] lane;
     craw_t dot;
     logic dot_op;
@@ -59,13 +60,25 @@ module tce_solve_mac
       else if (c5_q.first && c5_q.op != OP_CHOL) addend[e] = '0;
     end
 
-    // Align the products and add them, one adder a lane
+    // Align the products and add them, one adder a lane. The round bit of
+    // the alignment leaves the shifter below the product and enters the lane
+    // adder as its carry, inverted for a subtraction, so the alignment needs
+    // no adder of its own.
     for (int e = 0; e < CMUL_LANES; e++) begin
-      term[e].re = rnd_right(prod[e].re, int'(d5_q.shift[e]));
-      term[e].im = sq_op ? '0 : rnd_right(prod[e].im, int'(d5_q.shift[e]));
-      if (sq_op && e > int'(c5_q.ctx.j)) term[e] = '0;
-      lane[e].re = addend[e].re + (d5_q.neg ? ~term[e].re : term[e].re) + RAW_W'(d5_q.neg);
-      lane[e].im = addend[e].im + (d5_q.neg ? ~term[e].im : term[e].im) + RAW_W'(d5_q.neg);
+      logic [RAW_W:0] aligned_re;
+      logic [RAW_W:0] aligned_im;
+      logic           keep_re;
+      logic           keep_im;
+      aligned_re = $signed({prod[e].re, 1'b0}) >>> d5_q.shift[e];
+      aligned_im = $signed({prod[e].im, 1'b0}) >>> d5_q.shift[e];
+      keep_re = !(sq_op && e > int'(c5_q.ctx.j));
+      keep_im = keep_re && !sq_op;
+      term[e].re = keep_re ? aligned_re[RAW_W:1] : '0;
+      term[e].im = keep_im ? aligned_im[RAW_W:1] : '0;
+      carry[e].re = RAW_W'((keep_re && aligned_re[0]) ^ d5_q.neg);
+      carry[e].im = RAW_W'((keep_im && aligned_im[0]) ^ d5_q.neg);
+      lane[e].re = addend[e].re + (d5_q.neg ? ~term[e].re : term[e].re) + carry[e].re;
+      lane[e].im = addend[e].im + (d5_q.neg ? ~term[e].im : term[e].im) + carry[e].im;
     end
 
     // Sum the lanes of a dot product

@@ -62,6 +62,9 @@ package tce_solve_pkg;
   // Rounding amount, limited ahead of the rounder to the range in which the
   // result still depends on it
   typedef logic signed [6:0] amount_t;
+
+  // Rounding amount of the final rounding, which stays within -17 to 24
+  typedef logic signed [5:0] near_t;
   typedef logic signed [SEXP_W+1:0] sum_exp_t;
 
   // Largest flagged value of a set
@@ -479,6 +482,22 @@ package tce_solve_pkg;
     right = (n >= amount_t'(1)) ? 6'(n - amount_t'(1)) : '0;
     left  = (n <= amount_t'(0)) ? 6'(-n) : '0;
     if (n >= amount_t'(1)) begin
+      wide = ((RAW_W + 1)'(value) >>> right) + (RAW_W + 1)'(1);
+      return RAW_W'(wide >>> 1);
+    end
+    return value <<< left;
+  endfunction
+
+  // Round by a small amount, with shifts of at most 31 bits
+  function automatic logic signed [RAW_W-1:0] rnd_near(input logic signed [RAW_W-1:0] value,
+                                                       input near_t n);
+    /* verilator no_inline_task */
+    logic signed [RAW_W:0] wide;
+    logic [4:0] right;
+    logic [4:0] left;
+    right = (n >= near_t'(1)) ? 5'(n - near_t'(1)) : '0;
+    left  = (n <= near_t'(0)) ? 5'(-n) : '0;
+    if (n >= near_t'(1)) begin
       wide = ((RAW_W + 1)'(value) >>> right) + (RAW_W + 1)'(1);
       return RAW_W'(wide >>> 1);
     end

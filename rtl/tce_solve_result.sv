@@ -34,7 +34,7 @@ module tce_solve_result
   logic                           fnz7_q;
   logic     [           6:0]      blen7_q;
   logic     [MAX_LAYERS-1:0][6:0] vlen7_q;
-  amount_t  [   MAX_ANT-1:0]      amount7_q;
+  near_t    [   MAX_ANT-1:0]      amount7_q;
   logic     [           5:0]      entry_len7_q;
   // Each operation reads only its own fields of the carried data
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,10 +78,13 @@ module tce_solve_result
     for (int e = 0; e < MAX_LAYERS; e++) vlen7_q[e] <= len[e];
     entry_len7_q <= 6'(len[in_data.entry[1:0]]);
 
-    // Select the rounding amount of each component ahead of its rounder
+    // Select the rounding amount of each component ahead of its rounder. Only
+    // a scaling (a product of at most 35 bits less 17) and the noise variance
+    // (a sum of at most 40 bits less 16) read the rounded values, so the
+    // amount is kept to six bits.
     for (int e = 0; e < MAX_ANT; e++) begin
-      if (in_ctl.op == OP_NV && e < MAX_LAYERS) amount7_q[e] <= amount_of(int'(len[e]) - 16);
-      else amount7_q[e] <= amount_of(int'(best[6:0]) - 17);
+      if (in_ctl.op == OP_NV && e < MAX_LAYERS) amount7_q[e] <= near_t'(len[e]) - near_t'(16);
+      else amount7_q[e] <= near_t'(best[5:0]) - near_t'(17);
     end
     r7_q <= in_raw;
     c7_q <= in_ctl;
@@ -116,8 +119,8 @@ module tce_solve_result
 
     // Round each component once
     for (int e = 0; e < MAX_ANT; e++) begin
-      rounded[e].re = rnd_fit(r7_q[e].re, amount7_q[e]);
-      rounded[e].im = rnd_fit(r7_q[e].im, amount7_q[e]);
+      rounded[e].re = rnd_near(r7_q[e].re, amount7_q[e]);
+      rounded[e].im = rnd_near(r7_q[e].im, amount7_q[e]);
     end
 
     ctx = c7_q.ctx;
