@@ -92,7 +92,7 @@ module tce_solve_mac
       OP_DOTA, OP_DOTG: begin
         result[d5_q.entry[1:0]] = dot;
       end
-      OP_SCALE: begin
+      OP_SCALE, OP_ROWFIN: begin
         for (int e = 0; e < MAX_ANT; e++) begin
           result[e].re = RAW_W'(p5_q[2*e]);
           result[e].im = RAW_W'(p5_q[2*e+1]);
@@ -111,17 +111,7 @@ module tce_solve_mac
 
     out_raw  <= result;
     out_data <= d5_q;
-
-    // Round the inverse row
-    if (c5_q.op == OP_ROWFIN) begin
-      for (int e = 0; e < MAX_ANT; e++) begin
-        craw_t value;
-        value.re = RAW_W'(p5_q[2*e]);
-        value.im = RAW_W'(p5_q[2*e+1]);
-        out_data.word[e] <= d5_q.mask[e] ? cman_of(value, 17) : '0;
-      end
-    end
-    out_ctl <= c5_q;
+    out_ctl  <= c5_q;
   end
 
 endmodule

@@ -79,11 +79,12 @@ module tce_solve_result
     entry_len7_q <= 6'(len[in_data.entry[1:0]]);
 
     // Select the rounding amount of each component ahead of its rounder. Only
-    // a scaling (a product of at most 35 bits less 17) and the noise variance
-    // (a sum of at most 40 bits less 16) read the rounded values, so the
-    // amount is kept to six bits.
+    // a scaling (a product of at most 35 bits less 17), an inverse row (17)
+    // and the noise variance (a sum of at most 40 bits less 16) read the
+    // rounded values, so the amount is kept to six bits.
     for (int e = 0; e < MAX_ANT; e++) begin
       if (in_ctl.op == OP_NV && e < MAX_LAYERS) amount7_q[e] <= near_t'(len[e]) - near_t'(16);
+      else if (in_ctl.op == OP_ROWFIN) amount7_q[e] <= near_t'(17);
       else amount7_q[e] <= near_t'(best[5:0]) - near_t'(17);
     end
     r7_q <= in_raw;
@@ -187,6 +188,10 @@ module tce_solve_result
         if (g > (int'(ctx.ex) >>> 1)) out_fail = 1'b1;
       end
       OP_ROWFIN: begin
+        for (int e = 0; e < MAX_ANT; e++) begin
+          if (d7_q.mask[e]) word[e] = cman_lim(rounded[e]);
+        end
+        out_word = word;
         ek = sexp_t'(int'(d7_q.g) + 1 - int'(d7_q.half) - (int'(ctx.ex) >>> 1));
         out_exp.ek = 1'b1;
         out_exp.value = ek;
