@@ -613,15 +613,12 @@ the bit-accurate and the double-precision measurement.
   choice takes exact measurements and noise gains and differs from the
   block's near a tie, as in faded_adaptive.
 * Adaptive group on ped_a_3 at 25 and 30 dB and on ped_a_120 at 30 dB (up
-  to 4.71 dB). The double-precision model reads the group's delay spread
-  at 8.1 to 8.5 units (class 2, where averaging is predicted best) where
-  the block and the bit-accurate model take class 1 (linear interpolation).
-  The cause of a difference of more than one unit was not found. These
-  group figures come from check_faded.py with the group's choice by
-  predicted MSE, run again on the dumps of the grid. At 61d1074 the check
-  chose a group's estimator by the class map of an earlier rule, which put
-  the failing group points at 15, 20 and 25 dB on ped_a_3 and at 10, 15 and
-  20 dB on ped_a_120 (worst 1.78 dB).
+  to 4.71 dB). The model was at fault (Adaptive choice of the model,
+  below). These group figures come from check_faded.py with the group's
+  choice by predicted MSE, run again on the dumps of the grid. At 61d1074
+  the check chose a group's estimator by the class map of an earlier rule,
+  which put the failing group points at 15, 20 and 25 dB on ped_a_3 and at
+  10, 15 and 20 dB on ped_a_120 (worst 1.78 dB).
 
 Target 3 on the block compares the adaptive MSE of the one-port users with
 the best of the block's four fixed estimators at the same point, because
@@ -735,9 +732,12 @@ row was measured at commit 1b593d6 with ``check_adaptive.py --realizations
 18 --seed 2 5 6 --cache build/adaptive_grid``, with ``--derive-seed`` and
 ``--method`` as given, and ``--bank-class`` where the LMMSE bank takes its
 delay class from spread class 2 or 3 instead of the delay spread of the
-rule, on seeds that its derivation did not use. The first row is ``make
-adaptive-grid``, and the run adaptive_model gives 1.46 dB over its 24 points
-on seed 9 with the same reset values.
+rule, on seeds that its derivation did not use. Those rows score the
+choice in double precision. The first row and the last two were measured
+after the model took the scoring of the rule (Adaptive choice of the model),
+the first with ``make adaptive-grid``. The run adaptive_model gives 1.46 dB
+over its 24 points on seed 9 with the same reset values, with either
+scoring.
 
 .. list-table:: Worst excess in dB and points above 0.5 dB of 192, per seed (check_adaptive.py, 18 realizations a point)
    :header-rows: 1
@@ -751,9 +751,9 @@ on seed 9 with the same reset values.
    * - noiseless (the reset values)
      - 1
      - delay spread 64 units or more
-     - 1.59 (42)
-     - 2.19 (39)
-     - 2.15 (35)
+     - 1.59 (41)
+     - 1.71 (40)
+     - 1.85 (34)
    * - noiseless
      - 1
      - spread class 2 or 3
@@ -790,6 +790,18 @@ on seed 9 with the same reset values.
      - 1.16 (10)
      - 1.52 (9)
      - 1.64 (8)
+   * - noiseless, a table for each SNR band
+     - 1
+     - delay spread 64 units or more
+     - 1.59 (17)
+     - 1.52 (17)
+     - 1.64 (13)
+   * - noiseless, a table for each SNR band
+     - 1, 3, 4
+     - delay spread 64 units or more
+     - 1.59 (17)
+     - 1.52 (17)
+     - 1.64 (13)
 
 The noiseless method takes each bias byte from the mean noiseless MSE of its
 cell, noiseless-high does so over the realizations measured at 10 dB or
@@ -804,6 +816,20 @@ fitted on seeds 1, 3 and 4 and the bank rule of the block. With it, one-port use
 and 0.92 dB), and groups of two or four ports at 8, 7 and 7 (worst 1.16,
 1.52 and 1.64 dB). The reset values stay those of the noiseless method,
 because no fitted table meets the target.
+
+The last two rows take one table of bias bytes for each SNR band of the
+measured SNR (``--bias-bands``, 384 cells of the noiseless method), so that
+the LMMSE byte belongs to the bank of its band and a channel that reads a
+high SNR is not averaged with one whose curvature reads as noise. They were
+measured with ``check_adaptive.py --realizations 18 --derive-seed 1 --method
+noiseless --bias-bands --seed 2 5 6 --cache build/adaptive_grid``, and with
+``--derive-seed 1 3 4``. With a table derived on seed 1, 9, 9 and 5
+one-port points stay off on seeds 2, 5 and 6 (29, 28 and 25 with the reset
+values), worst 1.41 dB. All of them lie on SUI-5 at 10 to 30 dB except one
+Pedestrian-A point of seed 5 (0.52 dB). The groups keep 8 misses on every
+seed, with the same worst excess as the fitted table. The rule
+therefore does not meet target 3 either, and the reset values and the rule
+of doc/design/finterp.rst are unchanged.
 
 The misses that remain lie where both measurements read the same for
 channels that need different estimators, so no bias table can separate them:
@@ -843,7 +869,9 @@ lowers the MSE of the fixed LMMSE estimator over the one-port points of the
 three seeds by 1.10, 1.12, 1.44 and 0.29 dB on average on ped_a_3,
 ped_a_120, veh_b_120 and sui_5, and raises it at no point by more than
 0.23 dB. The LMMSE results of ``make mse-grid`` above were measured with
-the class rule.
+the class rule. These figures are those of 1b593d6. The model's choice now
+reads the delay spread in whole units itself (Adaptive choice of the
+model), so ``--rounded-spread`` no longer moves any point.
 
 ``make mse-grid`` with every estimator, run with the bank rule of 1b593d6 on
 the tree of 1eb63be and the same bank rule in the bit-accurate model, gives
@@ -855,6 +883,51 @@ choice misses it at three points: one port on ped_a_120 at 15 dB
 32 points, worst 2.16 dB on ped_a_3 at 15 dB: at 0 to 30 dB on ped_a_120
 except 5 dB, at 10 to 30 dB on ped_a_3, and at 15, 20 and 30 dB on sui_5
 (0.53 to 0.66 dB). Vehicular-B meets it at every point (at most 0.42 dB).
+
+Adaptive choice of the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive misses of target 2 came from the double-precision model, not
+from the block. With sounding reports enabled in a faded run, every port of
+the four-port group reported the delay spread and SNR that the model reads,
+within the rounding of the fields (the model's 8.14 to 8.54 units were
+reported as 8 and 9). Such a group falls in spread class 2, where the reset
+bias bytes of its four estimators are equal and lie more than 24 dB above
+every noise term, so the power sum adds nothing in 1/16 dB. The rule of
+doc/design/finterp.rst then gives the same score to all of them and takes linear interpolation, the lowest
+code. The model added the terms exactly, so averaging won by a few
+thousandths of a dB. tce_model.choose_by_mse now reads the SNR in 1/16 dB
+and the delay spread in whole units, as est_meas holds them, and scores with
+the table gains, the power sum table SP and the tie rule of the page.
+
+The points were run again with the command line of ``make mse-grid``
+(adaptive, GRID_SLOTS = 4, four-port group, the channel files of seed 1000),
+narrowed to two SNR points each with +snr_first, +snr_step and +snr_count.
+The whole grid was not run again.
+
+.. list-table:: Adaptive runs after the model fix, block MSE minus model MSE in dB (check_faded.py)
+   :header-rows: 1
+
+   * - Case
+     - SNR (dB)
+     - One port
+     - Group of four ports
+   * - ped_a_3
+     - 25
+     - 0.029
+     - 0.007
+   * - ped_a_3
+     - 30
+     - 0.077
+     - 0.027
+   * - ped_a_120
+     - 15
+     - -0.112
+     - 0.000
+   * - ped_a_120
+     - 30
+     - 0.019
+     - 0.041
 
 IRC gain against an interferer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

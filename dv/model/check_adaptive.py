@@ -107,6 +107,9 @@ def draw(seed, points, realizations, noiseless, workers, cache=None, bank_spread
     """Realizations of every point, kept in the cache folder when one is given."""
     key = f"{seed}_{realizations}_{int(noiseless)}_{zlib.crc32(repr(points).encode()):08x}"
     key += "_class" if bank_spread is None else f"_bank{bank_spread:g}"
+
+    # Keep draws apart from those of the earlier scoring in double precision, whose banks differ
+    key += "_rule16"
     if rounded:
         key += "_rounded"
     path = pathlib.Path(cache) / f"draw_{key}.pickle" if cache else None
@@ -123,7 +126,15 @@ def draw(seed, points, realizations, noiseless, workers, cache=None, bank_spread
     return result
 
 
-def cell_of(record):
+def band_of(measured, bands):
+    """SNR band whose bias table a user takes, 0 when the table has one band."""
+    snr_state, snr = measured[:2]
+    if bands == 1 or snr_state in ("none", "low"):
+        return 0
+    return tce_model.snr_band(snr, snr_state)
+
+
+def cell_of(record, bands=1):
     """Bias index of a realization, or None where the user falls back for want of a measurement."""
     snr_state, _, ds_state, delay = record["measured"]
     if snr_state in ("none", "low") or ds_state == "none":
@@ -131,7 +142,7 @@ def cell_of(record):
     multi = record["ports"] > 1
     spacing = 4 * record["comb"] if multi else record["comb"]
     spread = tce_model.spread_class(delay, ds_state, spacing)
-    return tce_model.bias_index(record["comb"], multi, record["prbs"], spread)
+    return 96 * band_of(record["measured"], bands) + tce_model.bias_index(record["comb"], multi, record["prbs"], spread)
 
 
 def noise_power(record, name):
@@ -145,7 +156,7 @@ def noise_power(record, name):
     return 10.0 ** ((gain - snr) / 10.0)
 
 
-def derive(point_records, method):
+def derive(point_records, method, bands=1):
     """Bias bytes a[index][estimator] from the mean MSE above the noise term in each cell.
 
     With method "noiseless" the part above the noise term is the error of the
@@ -157,15 +168,16 @@ def derive(point_records, method):
     whose bias depends on the bank. With "excess" it is the error on the noisy
     samples less the rule's noise term at the measured SNR. A
     cell without realizations takes the nearest spread class, then the
-    nearest size class, of the same comb and port class. "fit" starts from
+    nearest size class, of the same comb and port class, and with several
+    SNR bands the nearest band after that. "fit" starts from
     the "noiseless" table and then moves each byte to where the adaptive
     choice comes closest to the better fixed estimator over the points.
     """
     records = [record for point in point_records for record in point]
-    sums = np.zeros((96, 4))
-    counts = np.zeros((96, 4))
+    sums = np.zeros((96 * bands, 4))
+    counts = np.zeros((96 * bands, 4))
     for record in records:
-        index = cell_of(record)
+        index = cell_of(record, bands)
         if index is None:
             continue
         high = record["measured"][1] >= HIGH_SNR_DB
@@ -179,13 +191,15 @@ def derive(point_records, method):
                 sums[index, column] += record["biases"][column]
             else:
                 sums[index, column] += record["errors"][column] - noise_power(record, name)
-    table = np.zeros((96, 4), int)
-    for index in range(96):
-        base = index & ~15
+    table = np.zeros((96 * bands, 4), int)
+    for index in range(96 * bands):
+        band, base = index // 96, index % 96 & ~15
         zc, sc = (index >> 2) & 3, index & 3
-        order = sorted(range(16), key=lambda other: (abs((other >> 2) - zc), abs((other & 3) - sc), other))
+        order = sorted(((other_band, other) for other_band in range(bands) for other in range(16)),
+                       key=lambda item: (abs(item[0] - band), abs((item[1] >> 2) - zc), abs((item[1] & 3) - sc), item))
         for column in range(4):
-            source = next((base + other for other in order if counts[base + other, column]), None)
+            source = next((96 * other_band + base + other for other_band, other in order
+                           if counts[96 * other_band + base + other, column]), None)
             if source is None:
                 continue
             mean = max(sums[source, column] / counts[source, column], 10.0 ** (-63.75 / 10.0))
@@ -288,10 +302,13 @@ def write_table(table, counts, path, seeds, realizations, method):
 def evaluate(point_records, table, bank_spread=tce_model.BANK_SPREAD):
     """MSE in dB of every fixed estimator and of the choice, and the choice counts."""
     errors = np.array([record["errors"] for record in point_records])
+    bands = len(table) // 96
     picks = []
     for record in point_records:
+        band = band_of(record["measured"], bands)
         name, _, bank = tce_model.choose_by_mse(record["measured"], record["comb"], record["ports"] > 1,
-                                                record["prbs"], table, LMMSE_GAINS, bank_spread=bank_spread)
+                                                record["prbs"], table[96 * band:96 * band + 96], LMMSE_GAINS,
+                                                bank_spread=bank_spread)
         if name == "lmmse" and bank != record["bank"]:
             raise RuntimeError("the bank of the choice differs from the one the realization used")
         picks.append(FIXED.index(name))
@@ -355,11 +372,16 @@ def main():
                         help="take the LMMSE bank of the long delay from spread class 2 or 3 instead")
     parser.add_argument("--rounded-spread", action="store_true",
                         help="also give the move of the LMMSE points when the delay spread is read in whole units")
+    parser.add_argument("--bias-bands", action="store_true",
+                        help="derive one bias table for each SNR band and take the band of the measured SNR")
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--cache", help="keep the drawn realizations in this folder and reuse them")
     args = parser.parse_args()
     if args.bank_class:
         args.bank_spread = None
+    bands = len(tce_model.SNR_BANDS_DB) + 1 if args.bias_bands else 1
+    if args.bias_bands and (not args.derive_seed or args.write_table or args.method == "fit"):
+        parser.error("--bias-bands needs --derive-seed and takes neither --write-table nor --method fit")
 
     # Derive the table on seeds of its own
     if args.derive_seed:
@@ -370,7 +392,7 @@ def main():
             print(f"check_adaptive: deriving on seed {seed}, {len(points)} points, {args.realizations} "
                   f"realizations a point", flush=True)
             point_records += draw(seed, points, args.realizations, True, args.workers, args.cache, args.bank_spread)
-        table, counts = derive(point_records, args.method)
+        table, counts = derive(point_records, args.method, bands)
         if args.write_table:
             write_table(table, counts, args.table, args.derive_seed, args.realizations, args.method)
             print(f"check_adaptive: table written to {args.table}", flush=True)

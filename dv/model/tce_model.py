@@ -788,6 +788,31 @@ def bank_delay(spread, ds_state, delay, bank_spread=BANK_SPREAD):
     return int(ds_state == "high" or (ds_state == "valid" and delay >= bank_spread))
 
 
+def log_fixed(value):
+    """L(v) of doc/design/stats.rst in 1/256 of a bit, from the leading one and six bits below it."""
+    value = int(value)
+    length = value.bit_length()
+    bits = value >> (length - 7) if length >= 7 else value << (7 - length)
+    return 256 * (length - 1) + int(np.floor(256.0 * np.log2(1.0 + (bits & 63) / 64.0) + 0.5))
+
+
+# Power sum SP[k] of the predicted MSE in 1/16 dB
+POWER_SUM = [int(np.floor(16.0 * 10.0 * np.log10(1.0 + 10.0 ** (-(4 * k + 2) / 160.0)) + 0.5)) for k in range(128)]
+
+
+def whole(value):
+    return int(np.floor(value + 0.5))
+
+
+def rule_gain_16(estimator, comb, multi, prb_count, window, lmmse_gain_db):
+    """Noise gain G of the rule in 1/16 dB, as the tables and registers hold it."""
+    if estimator == "dft":
+        return whole(160.0 * np.log10(comb * 512 / 4096)) + whole(48 * (log_fixed(window) - 2304) / 256.0)
+    if estimator == "lmmse":
+        return -4 * int(np.clip(whole(-4.0 * lmmse_gain_db), 0, 255))
+    return whole(16.0 * gain_db(estimator, comb, multi, prb_count))
+
+
 def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_loaded=True, window=512,
                   default=DEFAULT_ESTIMATOR, dft_wired=True, bank_spread=BANK_SPREAD):
     """Estimator, reason and bank of an adaptive user by the rule of predicted MSE.
@@ -799,9 +824,14 @@ def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_lo
     """
     snr_state, snr, ds_state, delay = measured
     spacing = 4 * comb if multi else comb
+
+    # Read the measurement in the units of est_meas, as the rule does
+    snr_16 = whole(16.0 * snr)
+    if ds_state == "valid":
+        delay = float(whole(delay))
     possible = snr_state not in ("none", "low") and ds_state != "none"
     spread = spread_class(delay, ds_state, spacing) if ds_state != "none" else 0
-    band = snr_band(snr, snr_state) if snr_state not in ("none", "low") else 0
+    band = snr_band(snr_16 / 16.0, snr_state) if snr_state not in ("none", "low") else 0
     bank = 2 * band + bank_delay(spread, ds_state, delay, bank_spread)
     if not possible:
         wanted = default
@@ -815,12 +845,14 @@ def choose_by_mse(measured, comb, multi, prb_count, table, lmmse_gains, banks_lo
         available.append("dft")
     if not multi and banks_loaded:
         available.append("lmmse")
+
+    # Score in 1/16 dB with the power sum table, the lower estimator code winning a tie
     scores = []
     for name in available:
-        bias = -table[bias_index(comb, multi, prb_count, spread)][ESTIMATORS.index(name)] / 4.0
+        bias = -4 * int(table[bias_index(comb, multi, prb_count, spread)][ESTIMATORS.index(name)])
         if snr_state == "high":
             scores.append(bias)
             continue
-        noise = gain_db(name, comb, multi, prb_count, window, lmmse_gains[bank, comb_class(comb)]) - snr
-        scores.append(10.0 * np.log10(10.0 ** (noise / 10.0) + 10.0 ** (bias / 10.0)))
+        noise = rule_gain_16(name, comb, multi, prb_count, window, lmmse_gains[bank, comb_class(comb)]) - snr_16
+        scores.append(max(noise, bias) + POWER_SUM[min(127, abs(noise - bias) >> 2)])
     return available[int(np.argmin(scores))], "predicted", bank

@@ -196,10 +196,10 @@ doc/verification.rst gives the test plan and the details.
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 4.2% (the extrapolated terms, over 2,048 to 14,336 samples a run; the others within 1.3%) | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`); `make mse-full` with 20,480 realizations a comb factor was not rerun |
 | DFT smoothing noise term against L/M, flat channel, top level | within 5% | 0.42% (393,216 samples) | `make test` (run `dft_noise`) |
 | Smoothed estimates against a NumPy double-precision model of the smoothing page | within quantization (4 LSB rms, 24 LSB peak) | 0.39 LSB rms | `make test` (run `dft_numpy`) |
-| Estimate MSE against the double-precision model of the same estimator, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR, one-port users and a four-port group (target 2) | within 0.25 dB | linear interpolation, averaging, DFT smoothing and LMMSE within 0.084 dB at every point; adaptive off at 3 (0.37 dB on one port, up to 4.67 dB on the group), missed | `make mse-grid` with the bank rule of 1b593d6 (doc/verification.rst) |
+| Estimate MSE against the double-precision model of the same estimator, Pedestrian-A at 3 and 120 km/h, Vehicular-B at 120 km/h, SUI-5, -5 to 30 dB SNR, one-port users and a four-port group (target 2) | within 0.25 dB | linear interpolation, averaging, DFT smoothing and LMMSE within 0.084 dB at every point; adaptive off at 3 (0.37 dB on one port, up to 4.67 dB on the group), all three from the model's scoring and within 0.112 dB after its fix on two-point runs | `make mse-grid` with the bank rule of 1b593d6, and its command line narrowed to two SNR points (doc/verification.rst) |
 | Same, short runs (target 2) | within 0.25 dB | pass | `make test` (runs `faded_*`) |
 | Adaptive MSE above that of the better fixed estimator on the block, same grid, one-port users (target 3) | at most 0.5 dB | 14 of 32 points off, worst 2.16 dB (missed) | `make mse-grid` with the bank rule of 1b593d6 |
-| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 2.19 and 2.15 dB on seeds 2, 5 and 6 with the reset values, and 1.16, 1.52 and 1.64 dB with the best table found (missed) | `make adaptive-grid`, and check_adaptive.py at 1b593d6 (doc/verification.rst) |
+| Adaptive MSE above that of the better fixed estimator, double precision, same grid (target 3) | at most 0.5 dB | 1.59, 1.71 and 1.85 dB on seeds 2, 5 and 6 with the reset values, and 1.16, 1.52 and 1.64 dB with the best table found (missed) | `make adaptive-grid`, and check_adaptive.py at 1b593d6 (doc/verification.rst) |
 | Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
@@ -220,15 +220,17 @@ missed:
 
 - Target 3 is missed. In double precision the choice by predicted MSE with
   the reset values of the bias table (derived on seed 1) is up to 1.59 dB
-  worse than the better fixed estimator on seed 2, and 2.19 and 2.15 dB on
+  worse than the better fixed estimator on seed 2, and 1.71 and 1.85 dB on
   seeds 5 and 6, against 0.5 dB (`make adaptive-grid`). On the block 14 of
   the 32 grid points miss, worst 2.16 dB on Pedestrian-A at 3 km/h and
   15 dB (`make mse-grid`, one-port users). The best rule found, a table
   fitted to the choice on seeds 1, 3 and 4 with the long-delay LMMSE bank
   taken from a delay spread of 64 units, still misses by 1.16, 1.52 and
   1.64 dB (0.68, 0.95 and 0.92 dB for one-port users), so the reset values
-  stay derived from the noiseless MSE (check_adaptive.py at 1b593d6,
-  doc/verification.rst). The
+  stay derived from the noiseless MSE (check_adaptive.py at 1b593d6, which
+  still scored the choice in double precision, doc/verification.rst). A
+  bias table for each SNR band misses by 1.59, 1.52 and 1.64 dB
+  (`check_adaptive.py --bias-bands`), so the rule is unchanged. The
   measurements limit it. A group's SNR is read on its despread estimates
   4D apart, where the curvature of the channel counts as noise, so on
   Pedestrian-A at D = 8 it reads about 11 to 15 dB from 20 to 30 dB, where
@@ -239,15 +241,16 @@ missed:
   serves the banks of every SNR band, and the DFT noise term takes the
   window of one port, where a group of several ports uses a narrower one.
 - Target 2 is met over the whole grid by linear interpolation, averaging,
-  DFT smoothing and LMMSE (within 0.084 dB) and missed at three adaptive
-  points: one port on Pedestrian-A at 120 km/h and 15 dB (0.37 dB), and the
+  DFT smoothing and LMMSE (within 0.084 dB, `make mse-grid` with the bank
+  rule of 1b593d6). Its last whole grid missed at three adaptive points:
+  one port on Pedestrian-A at 120 km/h and 15 dB (0.37 dB), and the
   four-port group at 30 dB on Pedestrian-A at 3 and 120 km/h (4.67 and
-  0.75 dB), where the double-precision model read the group's delay spread
-  more than one unit above the block at 61d1074, and the cause was not
-  found (`make mse-grid` with the bank rule of 1b593d6,
-  doc/verification.rst). The long-delay LMMSE bank is taken from a delay
-  spread of 64 units, so a reading rounded to whole units no longer changes
-  the bank of a narrow channel at D = 8.
+  0.75 dB). The double-precision model was at fault. It scored the choice
+  exactly, where the rule ties in 1/16 dB and takes the lower estimator
+  code, and the block's reported delay spread and SNR agree with the
+  model's. With the model scoring as the rule does, those points run on
+  two SNR points each agree within 0.112 dB (doc/verification.rst,
+  Adaptive choice of the model). The whole grid has not been run again.
 - Noiseless flat-channel 256-QAM EVM (target 2) is missed for a weak user
   beside a strong one. In `evm_weak_user` the user 30 and 40 dB below the
   other at channel correlation 0.99 reaches only -12.9 and -4.9 dB, while
