@@ -655,18 +655,64 @@ validation, so it needs the top-level runs, and it has not been done.
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
 all) has a figure of the whole unit, and it fails 2,712 ps at the slow corner
 by far. ``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at
-b6fa625 (the solver files of 1357330) gave 2,189,489 cells and 450 macros
-(444 fakeregfile_128x64 and 6 fakeregfile_32x46), of which each engine holds
-175,690 cells and tce_solve outside the engines 81,209. Yosys took 16 minutes
-at a peak of 4.8 GB. The timing step ran out of its 9 GB address space once
-and then passed with 16 GB. The worst setup slack at WC is -44,690.1 ps, on
-the path from fe_cand_q[1] of the dispatch to the starting context of an
-engine (g_engine[0].u_engine ctx0). Nearly all of that delay is two
-unbuffered gates of the dispatch that drive the start of the thread context
-in all twelve engines, about 20 and 25 ns each, because the netlist before
-placement has no fanout buffering. The start of every engine needs a
-registered copy of its own so that no dispatch net fans out to the twelve
-engines. The worst path between flops inside an engine was not read out.
+4639ecd (2026-12-23, the solver files of 4733bd0) gave 2,196,968 cells and
+450 macros (444 fakeregfile_128x64 and 6 fakeregfile_32x46), of which each
+engine holds 175,936 cells and tce_solve outside the engines 85,736. Yosys
+took 21 minutes at a peak of 4.8 GB, and the timing step held 12.7 GB. The
+results are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Worst setup slack at WC (ps)
+     - Worst path
+   * - tce_solve
+     - -16,366.3
+     - u_front.raw_q to u_front.largest_q, the largest channel component
+       found by a chain of 64 compares in one cycle
+   * - tce_solve outside u_front
+     - -2,129.3
+     - From u_front.raw_q[5] (bit 0 of the covariance exponent) through the
+       frame and shift of the pass to the rounding of the loaded covariance
+       at load_word_q
+   * - One engine, between registers
+     - -353.3
+     - From the set stage register (u_alu.u_round.d3_q) to the diagonal
+       of a factor column in u_alu.u_round.out_data, through the amount,
+       the rounder, the add of the identity and the limit
+   * - One engine, sums stage
+     - -347.6
+     - To the sums (u_alu.u_mac.out_raw) at the end of the sums stage
+
+The engine figures come from OpenSTA on the engine module of that netlist
+alone, with the clock and uncertainty of syn/constraint.sdc and no port
+delays, because the unit report gives one line for the top only.
+
+4733bd0 gives every engine its start strobe, slot and context, and its
+thread input write strobe, slot and entry, from registers of its own that
+load only for that engine. At b6fa625 the unit failed by -44,690.1 ps,
+because two unbuffered gates of the dispatch drove the starting context of
+all twelve engines (fe_cand_q[1] to g_engine[0].u_engine ctx0), and that
+path is gone. The thread input word (load_word_q) is still one register
+that drives the input RAM of all twelve engines, one macro data pin a bit
+in each.
+
+The compare chain of u_front has since been replaced by an OR of the
+channel bits and a compare tree (be4d86d), which has not been synthesized.
+To mend the path to load_word_q, the rounding amount of the loaded
+covariance (from the shift of the pass) must be registered ahead of the
+rounders of the dispatch. It can be taken one cycle early, because the
+dispatch always spends a cycle in FE_DISPATCH before it loads. In an
+engine, the diagonal can be taken from the registered start values of the
+sums one stage later instead of after the rounder, and the sums stage now
+has no round increment (069f35b). Neither engine path has been timed since.
+
+Two earlier runs of the same command on the files of 4733bd0, beside a
+layout run, were stopped by the machine's memory guard, the first as Yosys
+handed the flattened module to ABC after 11 minutes at 4.8 GB, the second 2
+minutes into the synthesis script at 4.3 GB. The restructured engine of
+7e88895 has not been synthesized.
 
 Its run is ``make synth SYN_TOP=tce_solve
 SYNTH_HIERARCHICAL=0 SYN_CORES=2``, in which syn/merge_copies.tcl maps the
@@ -721,16 +767,34 @@ a proxy to compare versions, not a flow figure.
    * - 77ee783
      - limits by the upper bits of a value instead of two compares
      - 172,862
+   * - 069f35b
+     - the round bit of the alignment taken as the carry of the lane adder,
+       six-bit amounts for the final rounding, a result queue of four words
+     - 165,676
+   * - 7e88895
+     - inverse rows rounded by the final rounding instead of their own
+       rounders in the sums stage
+     - 163,750
 
-Run by the same proxy with the hierarchy kept at 77ee783, the mac stage
-holds 60,731 cells, of which the sixteen 18 by 18 bit products take about
-38,000 (one such product alone is 2,378), the rounding stage 35,411, the
-result stage 25,009, the operand stage 21,856, the reciprocal square root
-13,013, the contexts, turns and write-back 10,732 and the result queue
-5,992. About 18,400 of the cells are flops. What remains above the aim is
-mostly the 32 rounders (about 730 cells each) and 16 leading-one counters of
-the rounding and result stages, the alignment shifters and adders of the
-sums, the pipeline registers and the result queue of eight words.
+Run by the same proxy with the hierarchy kept (and ``--keep-hierarchy`` for
+read_slang) at 7e88895, the mac stage holds 56,418 cells, of which the
+sixteen 18 by 18 bit products take about 38,000 (one such product alone is
+2,378), the rounding stage 35,411, the result stage 23,501, the operand
+stage 21,856, the reciprocal square root 13,013, the contexts, turns and
+write-back 10,714 and the result queue 2,813. About 16,900 of the cells are
+flops. What remains above the aim is mostly the 16 rounders and 8
+leading-one counters of the rounding stage (about 16,600 of its cells are
+multiplexers), the 16 rounders and 8 counters of the result stage, the
+alignment shifters and adders of the sums and the pipeline registers.
+
+A stage of the engine is not yet one arithmetic step. The write-back of an
+operation lands seven cycles after its turn, one cycle before the next turn
+of its thread, so another stage needs a ring of more than eight thread
+slots. That lengthens every thread and raises the segments in flight, which
+the 64 entries of the segment table then limit, so it has not been done.
+By reading, the sums stage chains the partial-product add, the alignment,
+the lane adder and the dot-product tree, and the rounding stage chains the
+subtraction of the amount with a rounder and the add of the identity.
 
 A run of the engine alone (``make synth SYN_TOP=tce_solve_engine
 SYNTH_HIERARCHICAL=0 ABC_AREA=1`` on the unit files of bb69b3e, which

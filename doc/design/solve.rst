@@ -102,7 +102,8 @@ running sums. Each component has one rounder in the rounding stage and one
 in the final stage, and each lane has one multiplier, one alignment shifter
 and one adder in the sums stage. The amount of a rounder is a base of the
 operation less the entry's own part, both selected in the stage before it,
-and is limited to seven bits. Each entry has one leading-one counter in the
+and is limited to seven bits. The final stage rounds only scalings, inverse
+rows and noise variances, so its amounts are limited to six bits. Each entry has one leading-one counter in the
 set stage and one in the result stage. Every amount comes from a
 leading-one count of the value, of its set or of the largest diagonal of
 its matrix, so no rounder of an engine shifts a significant bit out of its

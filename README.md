@@ -269,21 +269,20 @@ missed:
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
   - tce_solve fails timing by far. Its flat run with the engines mapped
     once (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2` at
-    b6fa625) gave 2,189,489 cells and 450 macros and a worst setup slack of
-    -44,690.1 ps at WC, on two unbuffered dispatch gates that drive the
-    starting thread context of all twelve engines (doc/synthesis.rst). Each
-    engine holds 175,690 cells. Two earlier runs at ee836f4 were stopped
-    for lack of memory beside a layout run. A solver engine hands ABC
-    172,862 cells by the Yosys proxy at 77ee783 (241,713 before the
-    restructure of ee836f4) against an aim of about 60,000, and the rest of
-    tce_solve another 122,486 at ee836f4. The 16 multipliers of an engine
-    take about 38,000 of its cells, and most of the rest are the 32 rounders
-    and 16 leading-one counters of the rounding and result stages, the
-    alignment shifters and adders of the sums and the pipeline registers. By
-    reading, the sums stage still chains the partial-product add, the
-    alignment, the accumulation and the dot-product tree, and the rounding
-    and result stages chain a subtraction or a leading-one count with a
-    rounder, so a stage is not yet one arithmetic step.
+    4639ecd, with the start of every engine registered on its own) gave
+    2,196,968 cells and 450 macros and a worst setup slack of -16,366.3 ps
+    at WC, on the compare chain that finds the largest channel component in
+    tce_solve_front, which has since been replaced and not synthesized.
+    Outside the front end the dispatch fails by 2,129.3 ps, from the
+    covariance exponent to the rounding of the loaded covariance, and an
+    engine fails by 353.3 ps in its rounding stage and by 347.6 ps in its
+    sums stage (doc/synthesis.rst). A solver engine hands ABC 163,750 cells
+    by the Yosys proxy at 7e88895 against an aim of about 60,000. The 16
+    multipliers of an engine take about 38,000 of its cells, and most of
+    the rest are the rounders and leading-one counters of the rounding and
+    result stages, the alignment shifters and adders of the sums and the
+    pipeline registers. A stage is not yet one arithmetic step, because
+    another stage needs a ring of more than eight thread slots.
   - tce_ls now meets with +631.4 ps at WC (767,423 cells and 340 macros,
     `make synth SYN_TOP=tce_ls SYN_CORES=2 SYN_WORK=build/syn_ls` at
     bbf50a6), after its pilot store write was registered ahead of the
