@@ -482,9 +482,9 @@ from a mapping that does not aim at timing.
      - not measured
      - not measured
      - not measured
-     - ``make synth SYN_TOP=tce_stats SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at
-       94fd938, flat, speed script, stopped by the machine's memory guard in
-       the fine script (see below)
+     - ``make synth SYN_TOP=tce_stats SYN_CORES=2`` on the unit files of
+       433d1d1, hierarchical, speed script, stopped by the machine's memory
+       guard in ABC (see below)
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
 hierarchical settings above on RTL that is on main. The tce_job run took
@@ -986,13 +986,52 @@ has +913.2 ps.
 
 The Doppler path alone (``make synth SYN_TOP=tce_stats_doppler
 SYNTH_HIERARCHICAL=0 SYN_CORES=2 SYN_WORK=build/syn_doppler
-TCE_EXTRA_FILES="rtl/tce_stats_pkg.sv rtl/tce_stats_cordic_mag.sv"`` at
-7e1d48a, in the small synthesis slot) gave 202,921 cells and 44 macros and
-fails at the slow corner by 690.2 ps. The path runs from the ctx_flush input
-with its 813.6 ps budget through the clearing of the user sums, the read of
-one user's sums and the block floating-point add of a layer to acc_q. The
-same update meets between registers with only +4.2 ps (acc_ctx_q to acc_q),
-because it selects, shifts and adds in one cycle.
+TCE_EXTRA_FILES="rtl/tce_stats_pkg.sv rtl/tce_stats_cordic_mag.sv"``, in the
+small synthesis slot) first gave 202,921 cells and 44 macros at 7e1d48a and
+failed at the slow corner by 690.2 ps, from the ctx_flush input through the
+clearing of the user sums, the read of one user's sums and the block
+floating-point add of a layer to acc_q, all in one cycle. The update of the
+user sums now takes four cycles (read, operand selection, shift and add), and
+a flush clears the sums at their registers and drops the record in flight.
+The same command on the Doppler file of 5c89dcc, run on 2026-12-23, took 14.7
+minutes of Yosys at 0.7 GB and gave 171,851 cells and 44 macros. It meets at
+the slow corner with +267.8 ps, on the path between registers from
+drain_user_q through the read of the finished pass into the magnitude CORDIC
+(u_mag.y_q). The worst path from an input, rec to s1_seen_q, has +366.2 ps.
+
+The covariance was then cut further, measured with the same proxy on
+2026-12-23 (module tce_stats_cov with tce_pkg and the RAM wrappers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - Change
+   * - 10caffc
+     - 574,881
+     - none since 94fd938
+   * - 47cad21
+     - 573,676
+     - the 64 stored sums scaled eight a step in eight lanes, each with one
+       shifter and one rounding add, where every one of the 72 entry parts
+       had a shifter of its own
+   * - 433d1d1
+     - 502,361
+     - three products for an entry off the diagonal instead of four, so 100
+       residual products of 18 by 18 bits instead of 128
+
+Two hierarchical runs of the whole unit (``make synth SYN_TOP=tce_stats
+SYN_CORES=2``) were made on 2026-12-23, and the machine's memory guard
+stopped both while the layout run and other synthesis runs held most of the
+memory. The run at 10caffc, started at 18:23 UTC, was stopped after 20.5
+minutes of Yosys at a peak of 5.4 GB, in the technology mapping of the fine
+script, with 1.6 GB left on the machine. The run of the unit files of
+433d1d1, with the Doppler and covariance changes above, started at 19:57 UTC
+and was stopped after 31.6 minutes at a peak of 5.3 GB, while the layout run
+held 12.2 GB. It was in ABC after 26 minutes and had mapped the top module,
+the RAM tiles, the two queues and tce_stats_chan. tce_stats therefore still
+has no cell count, macro count or slack.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and

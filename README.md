@@ -287,17 +287,16 @@ missed:
     `make synth SYN_TOP=tce_ls SYN_CORES=2 SYN_WORK=build/syn_ls` at
     bbf50a6), after its pilot store write was registered ahead of the
     macros. It has not been laid out.
-  - tce_stats has no figure. Its flat run at fd91ff4 was stopped after 80
-    minutes, 30 of them in ABC. The restructured unit (products of at most
-    18 by 18 bits, one noise lane, one queue each for results and records)
-    hands ABC about 17% fewer cells by the Yosys proxy, and both of its flat
-    runs were stopped by the machine's memory guard, after 5 minutes at
-    6.2 GB and after 3 minutes at 4.2 GB, beside a layout run of 10.5 to
-    12.5 GB. Its record assembly alone (tce_stats_finish with the noise
-    lane) meets with +455.7 ps at 114,616 cells. Its Doppler path alone
-    (tce_stats_doppler, 202,921 cells) fails by 690.2 ps, from ctx_flush
-    through the clearing and the block floating-point add of the user sums
-    to acc_q, which meets between registers with only +4.2 ps.
+  - tce_stats has no figure. Its hierarchical runs at 10caffc and on the
+    unit files of 433d1d1 were both stopped by the machine's memory guard,
+    after 20 and 32 minutes of Yosys at 5.4 and 5.3 GB, beside the layout
+    run. Its record assembly alone (tce_stats_finish with the noise lane)
+    meets with +455.7 ps at 114,616 cells, and its Doppler path alone
+    (tce_stats_doppler) meets with +267.8 ps at 171,851 cells. Its
+    covariance (tce_stats_cov) hands ABC 502,361 cells by the Yosys proxy,
+    against 574,881 before it took three products for an entry off the
+    diagonal and one shifter for each of eight scaling lanes. The make
+    commands are in doc/synthesis.rst.
   - tce_dft has no figure of its present RTL, whose butterflies hold no
     multiplier and whose products are at most 18 by 18 bits. Its run was
     stopped in ABC by the machine's memory guard while a layout run held
