@@ -30,11 +30,11 @@ VERILATOR_LINT := verilator --lint-only -Wall rtl/tce_lint.vlt
 SLANG_LINT := slang -Werror --error-limit=50
 
 .PHONY: mse-full mse-grid adaptive-grid adaptive-table meas-accuracy dft-noise-full help check-files lint $(addprefix lint-,$(BUILDS)) lint-format test elab \
-	mutants mutants-ci mutants-draw mutants-equiv formal coverage
+	mutants mutants-ci mutants-draw mutants-equiv formal coverage coverage-all
 
 help:
-	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count> [UNIT=<unit>] | synth | pnr"
-	@echo "make formal | coverage"
+	@echo "make lint | test [RUNS=<run names>] | elab | mutants | mutants-draw N=<count> [UNIT=<unit>] [RUN=<run>] | synth | pnr"
+	@echo "make formal | coverage | coverage-all"
 
 # Fail early and by name when a design file is missing
 check-files:
@@ -148,7 +148,7 @@ dft-noise-full:
 	$(PYTHON) scripts/dft_noise_full.py --jobs $(DFT_NOISE_JOBS)
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run $(if $(ONLY),--only $(ONLY))
 
 # CI runs this right after make test, whose passing runs serve as the baseline
 mutants-ci:
@@ -193,9 +193,15 @@ build/formal/%.result:
 	fi; \
 	grep -h "summary: Elapsed clock time" $$log | tail -n 1
 
-# Line and branch coverage of rtl/ over every unit and top-level run
+# Line and branch coverage of rtl/ over every top-level run and the unit
+# tests that reach lines the top level cannot (UNIT_TESTS of scripts/coverage.py).
+# coverage-all adds every other unit test, to check that choice.
+COVERAGE_JOBS ?= 6
 coverage:
-	$(PYTHON) scripts/coverage.py --build build/coverage --quick-build
+	$(PYTHON) scripts/coverage.py --build build/coverage --parallel $(COVERAGE_JOBS)
+
+coverage-all:
+	$(PYTHON) scripts/coverage.py --build build/coverage --parallel $(COVERAGE_JOBS) --all
 
 # Synthesis and layout targets (synth, pnr)
 include syn/syn.mk
