@@ -2077,6 +2077,77 @@ change gave was not measured, nor why make test took 1,554 s against
 has at least 300 s of wall-clock time, and ten times its baseline, so that
 a hung mutant reaches its testbench's cycle watchdog.
 
+Mutant table
+------------
+
+dv/mutants/table.tsv holds deliberate one-line bugs, planted in copies of the
+RTL to check that the tests catch them (dv/mutants/README.rst). No row is a
+fault of the design. The table holds 39 rows. A row is killed when its test
+run fails on the mutated copy. M018 and M025 survive and are the two waivers
+that sign-off allows, and M028 and M035 are proved equivalent by ``make
+mutants-equiv``. dv/known_failures.txt gives the reason of each.
+
+Rows M040 to M045 were drawn for the three blocks that had no rows, two each
+and in this order: ``make mutants-draw N=2 UNIT=finterp``, ``make
+mutants-draw N=2 UNIT=fsmooth_merge RUN=dft_mixed`` and ``make mutants-draw
+N=2 UNIT=report``. tce_fsmooth_merge is instantiated only by tce_top, so its
+rows name the top-level run dft_mixed, which mixes linear and DFT users in
+three slots. The table was committed before any of them ran. tce_report
+joined dv/mutants/units.txt with them, because its unit runs pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test run
+     - Result
+   * - M040
+     - tce_finterp_lmmse.sv 549
+     - first flag of an LMMSE tag forced low
+     - finterp_seed1
+     - killed
+   * - M041
+     - tce_finterp.sv 330
+     - linear output never held behind an older LMMSE pass
+     - finterp_seed1
+     - survived
+   * - M042
+     - tce_fsmooth_merge.sv 364
+     - start condition of a pass inverted
+     - dft_mixed
+     - not run
+   * - M043
+     - tce_fsmooth_merge.sv 376
+     - smoothed drop flag set at a pass start
+     - dft_mixed
+     - not run
+   * - M044
+     - tce_report.sv 626
+     - write data valid kept high after its beat is taken
+     - report_seed1
+     - killed
+   * - M045
+     - tce_report.sv 250
+     - pilot ordinal forced to all ones
+     - report_seed1
+     - killed
+
+The four unit rows were run with ``make mutants ONLY="M040 M041 M044
+M045"``. M041 also passes finterp_seed2, finterp_seed3 and finterp_rule, run
+by hand on its mutated copy. The order rounds of tb_finterp use an LMMSE pass
+of one or two PRBs, a single bundle whose outputs are offered before those of
+the later linear pass, so the older-first choice alone keeps the passes in
+order and the hold is never needed. The testbench counts the cycles in which
+the hold acts (1,890 on the design, 0 on the mutant) but does not check that
+count. A test that kills M041 needs an older LMMSE pass of several bundles
+with a gap in its output while the later linear pass offers transfers. No
+such test exists yet, so M041 is listed in dv/known_failures.txt as a test
+gap, not as a waiver. M042 and M043 need two mutated top-level builds, which
+could not be built while the layout run held the machine's memory. They run
+in ``make mutants-ci`` like every row of tce_fsmooth.
+
 Cover points
 ------------
 

@@ -133,7 +133,8 @@ make lint test elab formal mutants-ci
 | `make formal` | SymbiYosys proofs of ingress reassembly, job ordering and flush bounds (doc/formal.rst) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make mutants-equiv` | eqy proofs that the surviving mutants with a `formal/mutant_<id>.eqy` file are equivalent to the design |
-| `make coverage` | line and branch coverage of rtl/ over every run (doc/coverage.rst, not in CI) |
+| `make coverage` | line and branch coverage of rtl/ over every top-level run and the unit tests that reach lines the top level cannot (doc/coverage.rst, not in CI) |
+| `make coverage-all` | the same over every unit test as well |
 | `make mse-full` | the noise-only MSE runs at 20,480 realizations a comb factor (not in CI) |
 | `make mse-grid` | estimate MSE of the block against the double-precision model on the four faded channel cases over the whole SNR grid, for every estimator and the adaptive choice (not in CI) |
 | `make adaptive-grid` | the adaptive choice against the better fixed estimator in double precision over the same grid, with the reset values of the bias table on seeds other than the one they were derived on (not in CI) |
@@ -441,22 +442,24 @@ the specification:
   that the owned ranges are disjoint and cover every allocated PRB. The
   event queue of tce_ls_shared is two deep, and only an assertion guards its
   overflow.
-- Mutants: the table holds 33 rows. M018 and M025 survive and are the two
+- Mutants: the table holds 39 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
-  mutants-equiv`. The estimator, smoothing merge and report units have no
-  rows of their own.
+  mutants-equiv`. M041 (tce_finterp) survives every finterp run and has no
+  test yet, so it is listed as a test gap, not as a waiver. M042 and M043
+  (tce_fsmooth_merge, run dft_mixed) have not been run outside CI.
 - The est_choice check matches entries by the slot of their context, probed
   when the entry is written, and skips only the entries of a slot that a
   fault disturbed. Where a slot number repeats in one run after a disturbed
   slot of that number, it falls back to matching by order. The model's
   LMMSE ignores the fault flag.
-- `make coverage` is not in CI and was not rerun on this release: a rerun was
-  stopped after 44 minutes with 5 of its 21 instrumented builds done. Its
-  last figures (94.2% of lines and 95.8% of branches) were merged from three
-  runs on a tree older than the RTL, before tce_dft and tce_fsmooth were in
-  the design, so no coverage figure of the current RTL exists. The test
-  plan's cover points are counted from logs, not measured as cover
+- `make coverage` is not in CI, because it could not be shown to finish in
+  about 25 minutes on this machine. `make coverage-all` on the RTL of
+  4d40f11 took about 83 minutes beside syntheses and a layout run, and gave
+  96.4% of lines and 96.6% of branches, with every unit at or above 90%
+  (doc/coverage.rst). The 28 runs of the reduced and layout builds are not
+  in that figure, because the memory guard killed their instrumented builds.
+  The test plan's cover points are counted from logs, not measured as cover
   properties.
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
