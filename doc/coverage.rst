@@ -83,8 +83,9 @@ harnesses, reached in the runs of dv/unit/formal_sva.
 Results
 -------
 
-The figures below are of the RTL of commit 4d40f11, the first coverage
-figures of the current RTL. They come from ``make coverage-all`` on the
+The figures below are of the RTL of commit 4d40f11. tce_stats_cov and
+tce_stats_doppler changed after it, so the stats row does not describe
+those two files as they are now. They come from ``make coverage-all`` on the
 shared 8-core machine while syntheses and a layout run held most of its
 memory. The memory guard killed the instrumented builds of dv/top_reduced,
 dv/top_layout and dv/unit/fsmooth. The fsmooth unit test was built and run
