@@ -841,8 +841,13 @@ added in the stage after the multipliers:
 
    * - Product
      - Parts
-   * - Covariance, r[i] conj(r[j])
+   * - Covariance diagonal, r[i] conj(r[i])
      - Each 20-bit residual is taken as its top 18 bits and its two low bits.
+   * - Covariance off the diagonal, r[i] conj(r[j])
+     - With r[i] = a + jb and r[j] = c + jd, three products k1 = c (a + b),
+       k2 = a (c + d) and k3 = b (c - d) give the real part k1 - k3 and the
+       imaginary part k1 - k2. Each 21-bit sum or difference is taken as its
+       top 18 bits and its three low bits.
    * - Covariance scaling, C_acc R(D_acc)
      - Three 16-bit parts of the sum times two parts of the reciprocal
        (11 and 12 bits).
