@@ -70,6 +70,7 @@ module tce_fsmooth_in
   /* verilator lint_off UNUSEDSIGNAL */
   user_cfg_t                                lead_cfg;
   user_cfg_t                                setup_cfg;
+  band_t                                    setup_band;
   logic           [$clog2(FS_GROUPS+1)-1:0] setup_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -213,10 +214,8 @@ module tce_fsmooth_in
         group_q[setup_group_q].alloc_end <=
             ((SC_W + 1)'(setup_cfg.prb_start) + (SC_W + 1)'(setup_cfg.prb_count))
             * (SC_W + 1)'(SC_PER_PRB);
-        group_q[setup_group_q].band <= band_lookup(setup_cfg.comb, setup_cfg.prb_count);
-        group_q[setup_group_q].fallback <= (band_lookup(
-            setup_cfg.comb, setup_cfg.prb_count
-        ).count == 3'd0);
+        group_q[setup_group_q].band <= setup_band;
+        group_q[setup_group_q].fallback <= (setup_band.count == 3'd0);
       end
       if (setup_state_q == SETUP_PORTS) begin
         for (int l = 0; l < MAX_LAYERS; l++) begin
@@ -299,6 +298,8 @@ module tce_fsmooth_in
     end
     setup_cfg = ctx_cfg[ctx_q].users[setup_user];
   end
+
+  assign setup_band = band_lookup(setup_cfg.comb, setup_cfg.prb_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -116,18 +116,65 @@ package tce_fsmooth_pkg;
     logic [SC_W:0] keep_end;
   } fs_done_t;
 
+  // Read one word of a sub-band table. Each row is read with a constant row
+  // index and the rows are muxed after, because Yosys would otherwise build
+  // one ROM of the whole table, over the flow's 4,096-bit limit.
+  function automatic band_word_t band_word(band_word_t rows[BAND_ROWS][BAND_ROW_LEN],
+                                           logic [8:0] index);
+    case (index[8:7])
+      2'd0: return rows[0][index[6:0]];
+      2'd1: return rows[1][index[6:0]];
+      default: return rows[2][index[6:0]];
+    endcase
+  endfunction
+
   // Sub-band plan of an allocation, zero count for no plan
   function automatic band_t band_lookup(comb_e comb, prb_t prb_count);
-    band_t entry;
+    band_t            entry;
+    logic       [8:0] index;
+    band_word_t [4:0] words;
     entry = '0;
+    words = '0;
+    index = 9'(32'(prb_count) - 1);
     if (prb_count != '0 && 32'(prb_count) <= MAX_PRB) begin
       unique case (comb)
-        COMB_2:  entry = BAND_COMB2[32'(prb_count)-1];
-        COMB_4:  entry = BAND_COMB4[32'(prb_count)-1];
-        COMB_8:  entry = BAND_COMB8[32'(prb_count)-1];
-        default: entry = '0;
+        COMB_2: begin
+          words[0] = band_word(BAND_COMB2_WORD0, index);
+          words[1] = band_word(BAND_COMB2_WORD1, index);
+          words[2] = band_word(BAND_COMB2_WORD2, index);
+          words[3] = band_word(BAND_COMB2_WORD3, index);
+          words[4] = band_word(BAND_COMB2_WORD4, index);
+        end
+        COMB_4: begin
+          words[0] = band_word(BAND_COMB4_WORD0, index);
+          words[1] = band_word(BAND_COMB4_WORD1, index);
+          words[2] = band_word(BAND_COMB4_WORD2, index);
+          words[3] = band_word(BAND_COMB4_WORD3, index);
+          words[4] = band_word(BAND_COMB4_WORD4, index);
+        end
+        COMB_8: begin
+          words[0] = band_word(BAND_COMB8_WORD0, index);
+          words[1] = band_word(BAND_COMB8_WORD1, index);
+          words[2] = band_word(BAND_COMB8_WORD2, index);
+          words[3] = band_word(BAND_COMB8_WORD3, index);
+          words[4] = band_word(BAND_COMB8_WORD4, index);
+        end
+        default: words = '0;
       endcase
     end
+
+    // Unpack the fields, first field lowest
+    entry.count    = words[0][2:0];
+    entry.points   = words[0][13:3];
+    entry.shift    = words[0][17:14];
+    entry.start[0] = words[1][11:0];
+    entry.start[1] = words[1][23:12];
+    entry.start[2] = words[2][11:0];
+    entry.start[3] = words[2][23:12];
+    entry.split[0] = words[3][11:0];
+    entry.split[1] = words[3][23:12];
+    entry.split[2] = words[4][11:0];
+    entry.recip    = words[4][27:12];
     return entry;
   endfunction
 

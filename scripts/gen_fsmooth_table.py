@@ -105,20 +105,46 @@ def check_cover(comb, prbs, item, edge):
         assert item["points"] * comb <= BAND_POINTS
 
 
-FIELDS = (("count", 3), ("points", 11), ("start", 12, MAX_BANDS), ("split", 12, MAX_BANDS - 1),
-          ("recip", 16), ("shift", 4))
-ENTRY_W = sum(field[1] * (field[2] if len(field) > 2 else 1) for field in FIELDS)
+WORD_W = 28
+ROW_LEN = 128
+ROWS = -(-MAX_PRB // ROW_LEN)
+PER_LINE = 6
+
+# Fields of each table word, lowest first. Every table word is WORD_W bits
+# and every table row ROW_LEN words, so that no ROM built from one row
+# exceeds the flow's 4,096 bits.
+WORDS = ((("count", 3), ("points", 11), ("shift", 4)),
+         (("start", 0, 12), ("start", 1, 12)),
+         (("start", 2, 12), ("start", 3, 12)),
+         (("split", 0, 12), ("split", 1, 12)),
+         (("split", 2, 12), ("recip", 16)))
 
 
-def format_entry(item):
-    """Return one entry as a band_t literal with its PRB count."""
+def word_value(item, word):
+    """Pack the fields of one table word of an entry, first field lowest."""
     value = 0
-    for field in FIELDS:
-        name, width = field[0], field[1]
-        values = reversed(item[name]) if len(field) > 2 else [item[name]]
-        for part in values:
-            value = (value << width) | (part & ((1 << width) - 1))
-    return f"band_t'({ENTRY_W}'h{value:0{(ENTRY_W + 3) // 4}x})"
+    position = 0
+    for field in word:
+        width = field[-1]
+        part = item[field[0]][field[1]] if len(field) == 3 else item[field[0]]
+        value |= (part & ((1 << width) - 1)) << position
+        position += width
+    assert position <= WORD_W
+    return value
+
+
+def table_lines(name, values):
+    """Return the lines of one table of ROWS rows of ROW_LEN words."""
+    values = values + [0] * (ROWS * ROW_LEN - len(values))
+    lines = [f"  localparam band_word_t {name}[BAND_ROWS][BAND_ROW_LEN] = '{{"]
+    rows = []
+    for row in range(ROWS):
+        chunk = [f"{WORD_W}'h{value:07x}" for value in values[row * ROW_LEN:(row + 1) * ROW_LEN]]
+        text = [", ".join(chunk[i:i + PER_LINE]) for i in range(0, ROW_LEN, PER_LINE)]
+        rows.append("      '{\n          " + ",\n          ".join(text) + "\n      }")
+    lines.append(",\n".join(rows))
+    lines.append("  };")
+    return lines
 
 
 def main():
@@ -131,13 +157,23 @@ def main():
         "package tce_fsmooth_table_pkg;",
         "",
         "  typedef struct packed {",
-        "    logic [2:0]         count;",
-        "    logic [10:0]        points;",
-        "    logic [3:0][11:0]   start;",
-        "    logic [2:0][11:0]   split;",
-        "    logic [15:0]        recip;",
-        "    logic [3:0]         shift;",
+        "    logic [2:0]       count;",
+        "    logic [10:0]      points;",
+        "    logic [3:0][11:0] start;",
+        "    logic [2:0][11:0] split;",
+        "    logic [15:0]      recip;",
+        "    logic [3:0]       shift;",
         "  } band_t;",
+        "",
+        f"  localparam int unsigned BAND_WORD_W = {WORD_W};",
+        f"  localparam int unsigned BAND_ROWS = {ROWS};",
+        f"  localparam int unsigned BAND_ROW_LEN = {ROW_LEN};",
+        "",
+        "  typedef logic [BAND_WORD_W-1:0] band_word_t;",
+        "",
+        "  // Table words of entry n - 1 for n PRBs, in rows of BAND_ROW_LEN entries:",
+        "  // word 0 count, points and shift, words 1 and 2 start[0] to start[3],",
+        "  // words 3 and 4 split[0] to split[2] and recip, first field lowest",
         "",
     ]
     total = {count: 0 for count in range(MAX_BANDS + 1)}
@@ -145,11 +181,10 @@ def main():
         items = [entry(comb, prbs) for prbs in range(1, MAX_PRB + 1)]
         for item in items:
             total[item["count"]] += 1
-        lines.append(f"  // Comb factor {comb}, entry n - 1 for n PRBs")
-        lines.append(f"  localparam band_t BAND_COMB{comb}[{MAX_PRB}] = '{{")
-        body = [f"      {format_entry(item)}" for item in items]
-        lines.append(",\n".join(body))
-        lines.append("  };")
+        lines.append(f"  // Comb factor {comb}")
+        for index, word in enumerate(WORDS):
+            values = [word_value(item, word) for item in items]
+            lines.extend(table_lines(f"BAND_COMB{comb}_WORD{index}", values))
         lines.append("")
     lines.append("endpackage")
     path = pathlib.Path(args.out)
