@@ -57,9 +57,18 @@ module tce_finterp
   logic                                     lmmse;
   logic                                     avg_ready;
   logic                                     lmmse_ready;
+  logic                                     avg_out_valid;
+  logic                                     avg_out_ready;
+  ls_est_t                                  avg_out;
   logic                                     point_valid;
   logic                                     point_ready;
   ls_est_t                                  point;
+  logic        [        1:0]                slice_valid_q;
+  ls_est_t     [        1:0]                slice_q;
+  logic        [NUM_CTX-1:0]                slice_busy;
+  logic                                     head_live;
+  logic                                     tail_live;
+  logic                                     in_live;
   logic                                     lin_valid;
   logic                                     lin_ready;
   chan_est_t                                lin_est;
@@ -120,11 +129,57 @@ module tce_finterp
       .in_ready  (avg_ready),
       .in_item   (ls_est),
       .in_average(average),
-      .out_valid (point_valid),
-      .out_ready (point_ready),
-      .out_item  (point),
+      .out_valid (avg_out_valid),
+      .out_ready (avg_out_ready),
+      .out_item  (avg_out),
       .busy      (avg_busy)
   );
+
+  // Register the ready between the averaging and linear streams. Without
+  // this slice ls_est_ready followed ctx_flush and chan_est_ready through
+  // both pipelines in one cycle. An entry of a flushed context is dropped
+  // in the flush cycle, as in the pipelines on either side.
+  assign avg_out_ready = !slice_valid_q[1];
+  assign point_valid = slice_valid_q[0];
+  assign point = slice_q[0];
+
+  assign head_live = slice_valid_q[0] && !point_ready && !ctx_flush[slice_q[0].ctx];
+  assign tail_live = slice_valid_q[1] && !ctx_flush[slice_q[1].ctx];
+  assign in_live = avg_out_valid && avg_out_ready && !ctx_flush[avg_out.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_valid_q <= '0;
+    end else if (head_live) begin
+      slice_valid_q <= {tail_live || in_live, 1'b1};
+    end else if (tail_live) begin
+      slice_valid_q <= {in_live, 1'b1};
+    end else begin
+      slice_valid_q <= {1'b0, in_live};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_live) begin
+      if (!tail_live) begin
+        slice_q[1] <= avg_out;
+      end
+    end else if (tail_live) begin
+      slice_q[0] <= slice_q[1];
+      slice_q[1] <= avg_out;
+    end else begin
+      slice_q[0] <= avg_out;
+    end
+  end
+
+  always_comb begin
+    slice_busy = '0;
+    for (int e = 0; e < 2; e++) begin
+      if (slice_valid_q[e]) begin
+        slice_busy[slice_q[e].ctx] = 1'b1;
+      end
+    end
+  end
 
   tce_finterp_lin u_lin (
       .clk           (clk),
@@ -371,9 +426,12 @@ module tce_finterp
     end
   end
 
-  assign busy = avg_busy | lin_busy | lmmse_busy;
+  assign busy = avg_busy | slice_busy | lin_busy | lmmse_busy;
 
 `ifndef SYNTHESIS
+  slice_filled_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_valid_q[1] |-> slice_valid_q[0]);
+
   // Keep the pass of the last transfer for the order check
   logic               sent_valid_q;
   logic [ORDER_W-1:0] sent_order_q;

@@ -42,8 +42,9 @@ The unit is split into these modules:
    * - Module
      - Function
    * - tce_finterp
-     - Stream routing, the wait for a choice, the output merge and the
-       count of pending LMMSE choices
+     - Stream routing, the wait for a choice, the register slice between
+       tce_finterp_avg and tce_finterp_lin, the output merge and the count
+       of pending LMMSE choices
    * - tce_finterp_select
      - Index classes, predicted MSE, fallbacks and the est_choice table
    * - tce_finterp_avg
@@ -572,10 +573,11 @@ while fewer than four passes are in the unit.
      - First output after the estimate that completes a range
      - Extra delay
    * - linear
-     - at least 10 cycles (5 in tce_finterp_avg, 5 in tce_finterp_lin)
+     - at least 11 cycles (5 in tce_finterp_avg, 1 in the register slice,
+       5 in tce_finterp_lin)
      - none
    * - averaging
-     - at least 10 cycles
+     - at least 11 cycles
      - up to one bundle of the pass (24 subcarriers)
    * - LMMSE
      - at least 6 cycles (input, job queue, row read, products, partial
@@ -606,8 +608,8 @@ be cleared between passes. Estimation passes arrive one at a time, so the
 same (user, port) of two contexts never overlap.
 
 The unit testbench (dv/unit/finterp, run finterp_seed1) measures the rate
-with ready always high: 1,368 linear outputs of two passes left in 1,380
-cycles, and 1,056 averaging outputs in 1,073 cycles. A load of the eight
+with ready always high: 228 linear outputs left in 228 cycles, and 588
+averaging outputs in 588 cycles. A load of the eight
 banks took about 2,300 cycles there, with the testbench's DMA model
 answering three beats in four cycles.
 
