@@ -447,13 +447,48 @@ from a mapping that does not aim at timing.
        tce_eq_flush change of 4b1b3ce on fd91ff4), hierarchical, speed
        script
    * - tce_finterp
-     - 908,920
+     - 557,229
      - 130
-     - -599.4
-     - read buffer register of the LMMSE tap RAMs (u_lmmse.tap_rd_buffer_q)
-       to the tap bypass flags (tap_bypass_q)
-     - ``make synth SYN_TOP=tce_finterp SYN_CORES=2 ABC_AREA=1`` at
-       ca1cc5f (the unit files of 7b72723), hierarchical, area script
+     - +144.0
+     - LMMSE row index (u_lmmse.r_idx_q) to the products of each filter
+       (u_mac.prod_q)
+     - ``make synth SYN_TOP=tce_finterp SYN_CORES=2`` on the unit files of
+       1e86542, hierarchical, speed script
+   * - tce_fsmooth_in, group capture and sub-band setup
+     - 43,253
+     - 128
+     - +626.0
+     - ctx_flush input to the holder output
+     - ``make synth SYN_TOP=tce_fsmooth_in SYN_CORES=2
+       TCE_EXTRA_FILES="rtl/tce_fsmooth_table_pkg.sv
+       rtl/tce_fsmooth_pkg.sv"`` on the unit files of 9aa3a22,
+       hierarchical, speed script
+   * - tce_fsmooth_feed, with the per-port extension and the delay buffer
+       reads
+     - 161,230
+     - 24
+     - +452.5
+     - groups input to the forward job register (fwd_group_q)
+     - ``make synth SYN_TOP=tce_fsmooth_feed SYN_CORES=2
+       TCE_EXTRA_FILES="rtl/tce_fsmooth_table_pkg.sv rtl/tce_fsmooth_pkg.sv
+       rtl/tce_fsmooth_ext.sv rtl/tce_fsmooth_read.sv"`` at 10caffc,
+       hierarchical, speed script
+   * - tce_fsmooth_collect, ramp removal and scaling
+     - 178,412
+     - 0
+     - +577.1
+     - xform input to the dly_wr_addr output
+     - ``make synth SYN_TOP=tce_fsmooth_collect SYN_CORES=2
+       TCE_EXTRA_FILES="rtl/tce_fsmooth_table_pkg.sv
+       rtl/tce_fsmooth_pkg.sv"`` at 10caffc, hierarchical, speed script
+   * - tce_fsmooth_out, output order
+     - 30,099
+     - 0
+     - +933.7
+     - pass_active input to the busy output
+     - ``make synth SYN_TOP=tce_fsmooth_out SYN_CORES=2
+       TCE_EXTRA_FILES="rtl/tce_fsmooth_table_pkg.sv
+       rtl/tce_fsmooth_pkg.sv"`` at 10caffc, hierarchical, speed script
    * - tce_ls
      - 767,423
      - 340
@@ -528,29 +563,56 @@ and gave 908,920 cells and 130 macros. It fails at the slow corner by
    * - the rest
      - 16,708
 
-The failing path starts at the read buffer register of the tap RAMs, whose
-output is one inverter that drives the read address of all 72 tap macros
-(2,326 ps) and the compares of the twelve bypass flags. The read address
-pins themselves meet with +118.5 ps. The compares now use the next read
-buffer and the write enables one cycle ahead (a registered match flag for
-each tap), so that register drives only the macros. That change was not
-synthesized. u_lin meets with +522.6 ps, u_avg with +251.9 ps and u_select
-with +768.3 ps, the first two on the ctx_flush input to the read enable of
-their state RAM macros.
+The failing path started at the read buffer register of the tap RAMs, whose
+output was one inverter that drove the read address of all 72 tap macros
+(2,326 ps) and the compares of the twelve bypass flags. The compares now use
+the next read buffer and the write enables one cycle ahead (a registered
+match flag for each tap), so that register drives only the macros. The run
+at 10caffc, which has that change, used the speed script and took 38
+minutes in Yosys at a peak of 1.8 GB. The tap read address now meets with
++222.9 ps, which is also the worst path between flops. One endpoint still
+fails, by 345.6 ps. Its path runs from the ctx_flush input through the
+ready of u_lin and the whole pipeline of u_avg to the ls_est_ready output,
+which leaves about 985 ps between the two port budgets. The next worst
+endpoints meet with +189.3 ps. u_avg meets with +199.8 ps, u_lin with
++583.6 ps and u_select with +827.5 ps. A two-entry register slice between
+u_avg and u_lin now gives u_avg a registered ready (doc/design/finterp.rst),
+so ls_est_ready no longer depends on the ready of u_lin. The same run on
+the unit files of 1e86542, which has the slice, took 53 minutes in Yosys
+at a peak of 1.8 GB and meets with +144.0 ps at 557,229 cells and 130
+macros. Its worst path runs between flops, from the LMMSE row index to the
+products of the filters. u_avg meets with +498.5 ps, u_lin with +673.5 ps
+and u_select with +855.8 ps, and ls_est_ready is no longer among the
+worst endpoints.
 
-tce_fsmooth has never been synthesized, and no run of the present RTL was
-made. A run of the unit carries four engines beside its own logic, and the
-engine alone has not finished a run on this machine. Every engine rotates
-23 complex values a cycle at 22 by 18 bits (four lanes in each of stages 1
-to 5 and three in the lane stage), and the arithmetic of doc/design/dft.rst
-fixes those products bit for bit, so they stay however the engine is
-arranged. A unit that fits needs an engine with a narrower datapath, which
-changes the engine's results and so its specification. With the RTL of
-5c30f96, a hierarchical run with the butterfly stages and the output lane
-of every engine left out (``make synth SYN_TOP=tce_fsmooth SYN_CORES=2
-ABC_AREA=1 SYNTH_BLACKBOXES="tce_dft_stage tce_dft_lane"``) stopped within
-a minute, because the stock script needs a cost for every module that it
-may keep and has none for a black box.
+tce_fsmooth has no figure of the whole unit. Its own modules meet at the
+slow corner when each is synthesized alone (see the table above), and
+tce_fsmooth_collect took 40 minutes of Yosys at a peak of 0.9 GB, most of
+it in ABC on its 64 rotation products and 32 rounding shifters in one
+module. The first run of tce_fsmooth_in stopped at the memory check,
+because Yosys built a ROM of 512 entries by up to 90 bits from each comb
+factor's sub-band table. The table is now stored in rows of 128 entries of
+28 bits (doc/design/fsmooth.rst, Sub-band table), and no ROM built from it
+exceeds 4,096 bits. tce_fsmooth and tce_top read the same table, so a run of
+either would have stopped at that check before this change. This was found
+by the run of tce_fsmooth_in, not by a run of either.
+
+The four engines of tce_fsmooth get the same parameters, so you can map
+the engine once with ``TCE_MERGE_MODULES=tce_dft`` on the command line.
+The run ``make synth SYN_TOP=tce_fsmooth SYN_CORES=2 ABC_AREA=1
+TCE_MERGE_MODULES=tce_dft`` on the unit files of 9aa3a22 printed
+``merge: tce_dft from 4 copies`` and reached ABC after 41 minutes, at a
+peak of 5.3 GB. The machine's memory guard stopped it in ABC of the engine
+when a layout run started. The engine alone (``make synth SYN_TOP=tce_dft
+SYN_CORES=2`` at 10caffc, speed script) was stopped the same way in ABC of
+its 39th module, the first twiddle generator, after 37 minutes at a peak of
+2.9 GB. Its butterflies, rotations and stages had been mapped in the 28
+minutes of ABC before that. No cell count or slack of the present engine or
+of the unit exists. A run of the unit holds over 5 GB for more than 41
+minutes before its mapping starts.
+
+The runs of tce_finterp, tce_fsmooth, its modules and tce_dft at 10caffc,
+9aa3a22 and 1e86542 were made on 2026-12-23.
 
 tce_ingress meets at the slow corner. Its worst path enters at ctx_flush
 with the 813.6 ps input budget and ends at the entry registers of the record

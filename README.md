@@ -176,7 +176,7 @@ doc/verification.rst gives the test plan and the details.
 | Same with pilots {2, 5, 8, 11}, {9, 10, 11, 12} and {2, 3, 10, 11}, measured on the RTL of 09c8617 | 53,000 cycles | 12,146, 28,677 and 20,648 cycles, no input back-pressure | `make test` (runs `full_load_2_5_8_11`, `full_load_9_10_11_12`, `full_load_2_3_10_11`) |
 | Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,720 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,005 cycles | `make test` (run `dft_full`) |
-| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 46,676 cycles | `make test` (run `dft_full_4port`) |
+| Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 46,661 cycles | `make test` (run `dft_full_4port`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,100 cycles | `make test` (run `dft_single`) |
 | Same with the load that target 1 names (a three-layer user on every PRB, 15 one-layer users at odd PRB boundaries), linear interpolation | 53,000 cycles | 45,647 cycles, no input back-pressure | `make test` (run `full_load_req_linear`) |
 | Same under DFT smoothing | 53,000 cycles | 48,691 cycles, no input back-pressure | `make test` (run `full_load_req`) |
@@ -185,8 +185,8 @@ doc/verification.rst gives the test plan and the details.
 | Same on the reduced build under DFT smoothing | 53,000 cycles | 48,692 cycles | `make test` (run `reduced_full_load_req`) |
 | Same with 16 single-layer users, linear interpolation | 53,000 cycles | 25,530 cycles | `make test` (run `latency`) |
 | Eight pilot symbols in a row ({10, 11, 12, 13} then {0, 1, 2, 3}) at four layers on every PRB, with a double-bit error at a pilot RE of the eighth | no mirror miss, error corrected | CNT_MIRROR_MISS 0, CNT_ECC_CORR 1, last outputs 15,293 and 3,320 cycles after each slot's last beat | `make test` (run `full_load_back_to_back`) |
-| DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,576 and 15,069 cycles (missed) | `make test` (run `dft_full`) |
-| Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,370 and 13,905 cycles (missed) | `make test` (run `dft_full_4port`) |
+| DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,576 and 15,063 cycles (missed) | `make test` (run `dft_full`) |
+| Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,370 and 13,891 cycles (missed) | `make test` (run `dft_full_4port`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,909 cycles | `make test` (run `dft_single`) |
 | Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -79.9, -78.2 and -79.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
 | Same for two MMSE-IRC users with a segment of one pilot RE each, whose covariance is zero | below -40 dB | -75.4 and -78.6 dB | `make test` (run `evm_irc_zero_cov`) |
@@ -299,27 +299,23 @@ missed:
     diagonal and one shifter for each of eight scaling lanes. The make
     commands are in doc/synthesis.rst.
   - tce_dft has no figure of its present RTL, whose butterflies hold no
-    multiplier and whose products are at most 18 by 18 bits. Its run was
-    stopped in ABC by the machine's memory guard while a layout run held
-    most of the memory, and the second run found no synthesis slot in
-    time. Its largest submodule, the radix-5 butterfly with its rotations
-    and twiddle generator, has 152,927 cells and meets with +965.9 ps, and
-    a whole radix-5 stage run alone (175,886 cells, 39 macros) fails by
-    3.4 ps only on a path from an input port with the 813.6 ps budget, which
-    a register drives inside the engine. The last figure of the whole
-    engine, 1,994,099 cells and 314 macros without a slack, is of the RTL
-    of 5c30f96.
-  - tce_fsmooth has never been synthesized, and no run was made, because it
-    carries four engines and the engine alone has not finished a run. Each
-    engine rotates 23 complex values a cycle at 22 by 18 bits, which its
-    specified arithmetic fixes bit for bit, so a unit that fits the machine
-    needs a narrower engine datapath, and that changes the engine's
-    specified results.
-  - tce_finterp fails by 599.4 ps (908,920 cells and 130 macros at
-    ca1cc5f, the unit files of 7b72723), from the read buffer register of
-    the LMMSE tap RAMs, which drives the read address of all 72 tap macros,
-    through the bypass compares. The compares now sit a cycle ahead, and
-    that RTL has not been synthesized.
+    multiplier and whose products are at most 18 by 18 bits. Its run at
+    10caffc was stopped by the machine's memory guard in ABC of its 39th
+    module after 37 minutes at 2.9 GB. Its largest submodule, the radix-5
+    butterfly with its rotations and twiddle generator, has 152,927 cells
+    and meets with +965.9 ps, and a whole radix-5 stage run alone (175,886
+    cells, 39 macros) fails by 3.4 ps only on a path from an input port
+    with the 813.6 ps budget, which a register drives inside the engine.
+    The last figure of the whole engine, 1,994,099 cells and 314 macros
+    without a slack, is of the RTL of 5c30f96.
+  - tce_fsmooth has no figure of the whole unit. Its own modules meet when
+    each is synthesized alone: tce_fsmooth_in (43,253 cells, +626.0 ps),
+    tce_fsmooth_feed (161,230 cells, +452.5 ps), tce_fsmooth_collect
+    (178,412 cells, +577.1 ps) and tce_fsmooth_out (30,099 cells,
+    +933.7 ps). The run of the unit with its four engines mapped once
+    (`TCE_MERGE_MODULES=tce_dft`, area script) reached ABC after 41
+    minutes at 5.3 GB and was stopped there by the memory guard
+    (doc/synthesis.rst).
   - The run of the whole block with the engines mapped once was still in
     the coarse optimization when this release closed, and was stopped.
 - Users of different timing offsets on one comb group leak into each other,
@@ -334,8 +330,8 @@ missed:
   costs up to 9 dB of IRC gain in the model (doc/design/stats.rst).
 - DFT smoothing misses its pass budget at full load after two attempts: the
   first segment and the last estimate of a pilot symbol leave 6,576 and
-  15,069 cycles after its last beat against about 6,000 and 13,000
-  (`dft_full`), and 5,370 and 13,905 with four ports of one user on every
+  15,063 cycles after its last beat against about 6,000 and 13,000
+  (`dft_full`), and 5,370 and 13,891 with four ports of one user on every
   PRB (`dft_full_4port`). Target 1 holds with margin on every full-load run
   (Measured results).
 - With four ports of one user at comb 8 on Pedestrian-A, the edge PRBs of DFT
@@ -383,8 +379,10 @@ the specification:
 - tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
   cells, +677.1 ps) and tce_dma (23,161 cells and 10 macros, +799.5 ps)
   meet at the slow corner when synthesized alone, in an earlier release,
-  and tce_job (97,635 cells, +1,104.9 ps, at ce79215) and tce_eq (509,773
-  cells and 227 macros, +205.2 ps, at 5eb2828) in this one. tce_job
+  and tce_job (97,635 cells, +1,104.9 ps, at ce79215), tce_eq (509,773
+  cells and 227 macros, +205.2 ps, at 5eb2828) and tce_finterp (557,229
+  cells and 130 macros, +144.0 ps, on the unit files of 1e86542) in
+  this one. tce_job
   holds a job context three times in flops, and the bias table adds 3,264
   flops and a 96-way
   multiplexer to tce_job_regs, which stays in flops because every register
