@@ -604,7 +604,7 @@ TCE_MERGE_MODULES=tce_dft`` on the unit files of 9aa3a22 printed
 ``merge: tce_dft from 4 copies`` and reached ABC after 41 minutes, at a
 peak of 5.3 GB. The machine's memory guard stopped it in ABC of the engine
 when a layout run started. The engine alone (``make synth SYN_TOP=tce_dft
-SYN_CORES=2`` at 10caffc, speed script) was stopped the same way in ABC of
+SYN_CORES=2`` at 10caffc, speed script) was also stopped by the guard in ABC of
 its 39th module, the first twiddle generator, after 37 minutes at a peak of
 2.9 GB. Its butterflies, rotations and stages had been mapped in the 28
 minutes of ABC before that. No cell count or slack of the present engine or
