@@ -1676,6 +1676,34 @@ Each test is one line of dv/top/runs.txt. Run one with
        weight exponents of the two layers of a segment at least 4 apart in
        the model. The weak user is not held to -40 dB (README, Known
        issues)
+   * - evm_irc_rounding, evm_mmse_rounding
+     - three one-layer users at comb 8 on a 5-PRB carrier with pilots
+       {0}, in MMSE-IRC and in MMSE on the same seed: user 0 on PRBs 0 and
+       1 at offset 7, user 1 on PRBs 3 and 4 at offset 2 and user 2 on
+       PRBs 1 and 2 at offset 3. The channels are flat and noiseless on
+       antennas 0 and 1 only (user 0 -0.007908 + 0.092689j and -0.113168 +
+       0.043691j, user 1 0.114026 - 0.084961j and -0.061857 + 0.032295j,
+       user 2 0.072605 - 0.011663j and 0.035828 + 0.083992j), at a slot
+       amplitude of 1.0, so users 0 and 2 have correlation 0.995 on the
+       shared PRB 1. That segment's covariance holds only the rounding of
+       its three pilot REs. Eight slots, each with its own data and with
+       constant-modulus pilots at random phases, because QPSK pilots leave
+       residuals that round to exactly zero here
+     - all scoreboards and the EVM of every user below -40 dB
+   * - eq_early_data
+     - four jobs on a 4-PRB carrier with pilots {3, 10}, alternating
+       between the two contexts, with memory reads answered after one
+       cycle. Each job is pushed once the input of the slot before has
+       ended, STATUS is read back to back, and slot_tick follows the read
+       that shows the new context loaded, with the first beat of data
+       symbol 0 in the cycle after the tick. Symbol 0 of the second and
+       fourth jobs is short (two subcarriers). The third and fourth jobs
+       have three users on shared PRBs whose owners differ from those of
+       the context's previous job, and the third is aborted whole once
+       its symbol 0 has been stored
+     - all scoreboards, the short-symbol records, and the sample
+       accounting of every slot, which takes the flushed counts of the
+       third from the owners of its own job
 
 DFT smoothing
 -------------
@@ -1942,6 +1970,12 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
    * - reduced_report_contents
      - reduced
      - report_contents: REPORT_CTRL reads zero and no report is written
+   * - layout_evm_irc_rounding_v, layout_evm_mmse_rounding_v
+     - layout
+     - evm_irc_rounding_v and evm_mmse_rounding_v: the users of
+       evm_irc_rounding with user 0 on 0.1 v, v_a = exp(j 2 pi 0.37 a),
+       user 2 on 0.995 (0.1 v) + 0.0999 (0.1 w) with w_a = (-1)^a v_a, and
+       user 1 on a random flat channel, each user's EVM below -40 dB
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol
@@ -2239,6 +2273,19 @@ that run.
    * - evm_irc, evm_timing_irc
      - pass
      - EVM -81.4 dB, and -54.6 dB with offsets up to 2 us
+   * - evm_irc_rounding, layout_evm_irc_rounding_v
+     - fail (listed)
+     - users 0 and 2 at -33.5 and -31.8 dB in the worst of 8 slots, and
+       -35.6 and -36.2 dB on the layout build, 2 of 8 slots above -40 dB in
+       each run, bit-exact to the model
+   * - evm_mmse_rounding, layout_evm_mmse_rounding_v
+     - pass
+     - worst user -48.0 dB, and -43.8 dB on the layout build
+   * - eq_early_data
+     - pass
+     - symbol 0 from the cycle after the tick, which follows the load by
+       one STATUS read and the first pilot read of the job by about 16
+       cycles, bit-exact, sample accounting closed in every slot
    * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5,
        faded_timing, reduced_faded, layout_faded
      - pass

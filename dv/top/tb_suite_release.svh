@@ -790,6 +790,223 @@ class tb_release_suite extends tb_corner_suite;
       tb_error($sformatf("layer weight exponents differ by at most %0d", env.chain.widest_exp_gap));
   endtask
 
+  // ----------------------------------------------------------------------
+  // Noiseless IRC with a covariance of input rounding only
+  // ----------------------------------------------------------------------
+
+  // Three one-layer users at comb 8 on a 5-PRB carrier with pilots {0}. Users 0
+  // and 2 share PRB 1, so the covariance of that segment holds only the rounding
+  // of its three pilot REs. The received level is the channel times a unit-power
+  // symbol (slot amplitude 1.0), because the channels are given at full scale.
+  // The outcome depends on the pilot and data values, so every slot draws its
+  // own, with constant-modulus pilots at random phases, and a gap after each
+  // slot lets the next job load before its tick.
+  task test_evm_rounding_cov(int unsigned rx_mode, bit along_v);
+    int unsigned slots = 8;
+    cplx_t given[3][2] = '{
+        '{c_make(-0.007908, 0.092689), c_make(-0.113168, 0.043691)},
+        '{c_make(0.114026, -0.084961), c_make(-0.061857, 0.032295)},
+        '{c_make(0.072605, -0.011663), c_make(0.035828, 0.083992)}
+    };
+    void'($value$plusargs("slots=%d", slots));
+    setup(5);
+    env.slot_gap = 6000;
+    env.progress($sformatf(
+                 "receiver %0d, channels %s, %0d slots",
+                 rx_mode,
+                 along_v ? "along v and w" : "as given",
+                 slots
+                 ));
+    for (int i = 0; i < int'(slots); i++) begin
+      tb_slot slot = env.gen.empty_slot(env.next_slot, 5, 14'b00_0000_0000_0001);
+      tb_user users[3];
+      cplx_t  inner = c_make(0.0, 0.0);
+      real    norm0 = 0.0;
+      real    norm2 = 0.0;
+      users[0] = env.gen.add_user(slot, 0, 2, 2, 7, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode);
+      users[1] = env.gen.add_user(slot, 3, 2, 2, 2, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode);
+      users[2] = env.gen.add_user(slot, 1, 2, 2, 3, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode);
+
+      // Set the channels of antennas 0 and 1, or the pair along v and w
+      for (int a = 0; a < int'(MAX_ANT); a++) begin
+        cplx_t v = c_scale(c_expj(2.0 * TB_PI * 0.37 * real'(a)), 0.1);
+        cplx_t w = (a % 2 == 0) ? v : c_scale(v, -1.0);
+        if (along_v) begin
+          users[0].taps[0].gain[0][a] = v;
+          users[1].taps[0].gain[0][a] = c_scale(users[1].taps[0].gain[0][a], 0.1 / $sqrt(2.0));
+          users[2].taps[0].gain[0][a] = c_add(c_scale(v, 0.995), c_scale(w, 0.0999));
+        end else begin
+          foreach (users[u]) users[u].taps[0].gain[0][a] = (a < 2) ? given[u][a] : c_make(0.0, 0.0);
+        end
+        inner =
+            c_add(inner, c_mul(c_conj(users[0].taps[0].gain[0][a]), users[2].taps[0].gain[0][a]));
+        norm0 += c_abs2(users[0].taps[0].gain[0][a]);
+        norm2 += c_abs2(users[2].taps[0].gain[0][a]);
+      end
+      slot.amplitude   = 1.0;
+      slot.noise_sigma = 0.0;
+      slot.qam_bits    = 8;
+      env.prepare(slot);
+      require_accepted(slot);
+      if (i == 0) show_users(slot);
+
+      // Redraw every pilot at a random phase and rebuild the samples. QPSK pilots
+      // leave residuals that round to exactly zero, which hides the case.
+      foreach (slot.users[u]) begin
+        foreach (slot.users[u].pilots[p, k]) begin
+          real phase = 2.0 * TB_PI * env.rng.uniform();
+          slot.users[u].pilots[p][k].re = 16'(int'(32767.0 * $cos(phase)));
+          slot.users[u].pilots[p][k].im = 16'(int'(32767.0 * $sin(phase)));
+        end
+      end
+      env.gen.synthesize(slot);
+      env.write_job(slot);
+      env.plan(slot);
+      env.progress($sformatf(
+                   "slot %0d: channel correlation of users 0 and 2 %0.4f",
+                   slot.slot,
+                   $sqrt(
+                       c_abs2(inner) / (norm0 * norm2)
+                   )
+                   ));
+    end
+    env.run_planned();
+    finish_checks();
+    check_user_evm(-40.0);
+    env.progress($sformatf("%0d IRC solves from an all-zero covariance", env.chain.zero_cov_solves
+                 ));
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Data symbols right after the job load
+  // ----------------------------------------------------------------------
+
+  // Shared PRBs with owners that differ from the earlier job of the context
+  function tb_slot early_shared_slot(bit second);
+    tb_slot slot = env.gen.empty_slot(env.next_slot, 4, 14'b00_0100_0000_1000);
+    if (!second) begin
+      void'(env.gen.add_user(slot, 1, 3, 1, 1, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 0, 2, 2, 4, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 3, 1, 2, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    end else begin
+      void'(env.gen.add_user(slot, 0, 2, 1, 2, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 1, 2, 1, 0, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+      void'(env.gen.add_user(slot, 3, 1, 2, 5, 1, '{0, 0, 0, 0}, 4'b0000, RX_MMSE));
+    end
+    slot.noise_sigma = 0.002;
+    env.prepare(slot);
+    return slot;
+  endfunction
+
+  // Records of a short data symbol 0 that keeps its first beats
+  function void expect_short_first(tb_slot slot, int unsigned beats);
+    int unsigned kept = beats / env.iq.groups;
+    slot.sym_fault[0] = SYMF_SHORT;
+    slot.fault_arg[0] = beats;
+    expect_record(REC_SYM_SHORT, slot.slot, 0, 1);
+    foreach (slot.users[u]) begin
+      tb_user user = slot.users[u];
+      int unsigned low = owned_low(slot, user);
+      int unsigned high = user.end_sc();
+      int unsigned boundary = (kept < low) ? low : (kept > high ? high : kept);
+      if (eligible(user, 0) && high > boundary)
+        expect_record(REC_COUNT_SYMBOL, slot.slot, u, (high - boundary) * TCE_CFG.num_antennas);
+    end
+  endfunction
+
+  // Push a job, read STATUS back to back until a context newly shows loaded,
+  // and start its slot in the next cycle with symbol 0 one cycle after the tick
+  task start_when_loaded(tb_slot slot);
+    logic [31:0] status;
+    logic [1:0] known;
+    longint unsigned pushed;
+    longint unsigned tick;
+    longint unsigned first_pilot = 0;
+    longint unsigned last_pilot = 0;
+    int reads = 0;
+    env.axil.rd(REG_STATUS, status);
+    known = status[3:2];
+    env.push_doorbell(slot);
+    pushed = vif.cycle;
+    do begin
+      env.axil.rd(REG_STATUS, status);
+      known &= status[3:2];
+      reads++;
+    end while ((status[3:2] & ~known) == 2'b00 && reads < 4000);
+    if ((status[3:2] & ~known) == 2'b00) begin
+      tb_error($sformatf("job of slot %0d did not load", slot.slot));
+      return;
+    end
+    tick = vif.cycle;
+    foreach (env.mem.ar_log[i]) begin
+      if (env.mem.ar_log[i].id != AXI_ID_W'(DMA_RD_PILOT) || env.mem.ar_log_cycle[i] <= pushed)
+        continue;
+      if (first_pilot == 0) first_pilot = env.mem.ar_log_cycle[i];
+      last_pilot = env.mem.ar_log_cycle[i];
+    end
+    slot.has_job = 1'b1;
+    env.slots.push_back(slot);
+    env.iq.schedule_slot(slot, tick, env.symbol_period, 1);
+    env.next_tick = tick + longint'(SYMS_PER_SLOT * env.symbol_period);
+    env.next_slot = (slot.slot + 1) % 256;
+    env.progress($sformatf(
+                 "slot %0d: doorbell done at %0d, pilot reads issued at %0d to %0d, STATUS %h read at %0d, tick at %0d, symbol 0 from %0d",
+                 slot.slot,
+                 pushed,
+                 first_pilot,
+                 last_pilot,
+                 status,
+                 vif.cycle,
+                 tick,
+                 tick + 1
+                 ));
+  endtask
+
+  task wait_input_done();
+    while (!env.iq.idle()) begin
+      repeat (50) @(posedge vif.clk);
+      env.rec_mon.service();
+    end
+  endtask
+
+  // Four jobs that alternate between the two contexts, each started as soon as
+  // STATUS shows it loaded, with data symbols 0 to 2 ahead of the pilots {3, 10}.
+  // The second and fourth start with a short symbol 0 of two subcarriers, and
+  // the third is aborted after its symbol 0, so its flushed counts come from the
+  // owners of the reloaded context.
+  task test_eq_early_data();
+    tb_slot order[4];
+    setup(4);
+    env.mem.read_latency_min = 1;
+    env.mem.read_latency_max = 1;
+    env.mem.ar_ready_percent = 100;
+    env.mem.r_valid_percent  = 100;
+    env.axil.max_skew        = 0;
+    for (int i = 0; i < 4; i++) begin
+      wait_input_done();
+      if (i % 2 == 0 && i > 0) order[i] = early_shared_slot(1'b0);
+      else if (i == 3) order[i] = early_shared_slot(1'b1);
+      else order[i] = random_slot(4, env.rng.range(2, 4), 14'b00_0100_0000_1000);
+      if (i % 2 == 1) expect_short_first(order[i], 2 * env.iq.groups);
+      show_users(order[i]);
+      start_when_loaded(order[i]);
+
+      // Abort the third slot once its symbol 0 has been stored
+      if (i == 2) begin
+        wait_cycle(env.iq.tick_cycle[order[i].slot] + longint'(env.iq.expected_beats(order[i]
+                   )) + 20);
+        env.progress($sformatf("abort of slot %0d after its symbol 0", order[i].slot));
+        env.axil.wr(REG_ABORT, 32'h100 | order[i].slot);
+        expect_record(REC_SW_ABORT_SLOT, order[i].slot, 0, 1);
+        mark_flushed(order[i]);
+        foreach (order[i].users[u]) env.user_disturbed[env.key(order[i].slot, u)] = 1'b1;
+      end
+    end
+    wait_input_done();
+    env.run_planned();
+    finish_checks();
+  endtask
+
   task run_test(string test);
     case (test)
       "pilot_cut_next_job":        test_pilot_cut("short");
@@ -820,6 +1037,11 @@ class tb_release_suite extends tb_corner_suite;
       "evm_irc_zero_cov":          test_evm_irc_zero_cov();
       "evm_weak_user":             test_evm_weak_user();
       "evm_weak_user_weak":        test_evm_weak_user(1);
+      "evm_irc_rounding":          test_evm_rounding_cov(RX_MMSE_IRC, 1'b0);
+      "evm_mmse_rounding":         test_evm_rounding_cov(RX_MMSE, 1'b0);
+      "evm_irc_rounding_v":        test_evm_rounding_cov(RX_MMSE_IRC, 1'b1);
+      "evm_mmse_rounding_v":       test_evm_rounding_cov(RX_MMSE, 1'b1);
+      "eq_early_data":             test_eq_early_data();
       default:                     super.run_test(test);
     endcase
   endtask

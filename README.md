@@ -265,6 +265,18 @@ missed:
   the bit-accurate model. The segment mean channel of the statistics also
   holds one exponent for all layers, which keeps the weak user's estimate to
   about 9 bits.
+- Noiseless flat-channel 256-QAM EVM (target 2) is also missed by MMSE-IRC
+  on a segment whose covariance holds only the rounding of the input. In
+  `evm_irc_rounding` two users at channel correlation 0.995 share a PRB whose
+  segment holds three pilot REs, and with pilots at random phases 2 of 8
+  slots reach only -33.5 and -31.8 dB. On the layout build
+  `layout_evm_irc_rounding_v` reaches -35.6 and -36.2 dB in 2 of 8 slots.
+  MMSE on the same inputs stays below -43.8 dB (`evm_mmse_rounding`,
+  `layout_evm_mmse_rounding_v`). Pass 0 of the solver loads such a
+  covariance with one sixteenth of the measured noise, which leaves the
+  whitened channels of the two users badly conditioned. With QPSK pilots the
+  residuals of this layout round to exactly zero, and the zero-covariance
+  rule then holds the target.
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
@@ -367,6 +379,8 @@ Failing runs (dv/known_failures.txt):
 - `adaptive_model` and `faded_adaptive_target3`: target 3 (above).
 - `evm_weak_user_weak`: target 2 EVM of the weak user beside a strong one
   (above).
+- `evm_irc_rounding` and `layout_evm_irc_rounding_v`: target 2 EVM of
+  MMSE-IRC on a covariance of input rounding (above).
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
@@ -434,8 +448,13 @@ the specification:
   functions.
 - The owner state of tce_eq_flush takes a context's user table some cycles
   after validation loads it, which is safe only because users are loaded
-  long before the first data symbol of the context. No assertion or run
-  checks a data symbol event a few cycles after the load.
+  long before the first data symbol of the context. No assertion checks it.
+  `eq_early_data` sends slot_tick as soon as STATUS shows the job loaded and
+  a short data symbol 0 right after the tick, which ends about 24 cycles
+  after the job's first pilot read, and it passes with one of its slots
+  flushed after that symbol. The interface allows no earlier data symbol,
+  because a job must be loaded before its tick, and it is loaded only once
+  the pilots of its first pilot symbol are on chip (doc/design/job.rst).
 - The RE owner logic of tce_eq_flush and tce_ingress_rec has no assertion
   that the owned ranges are disjoint and cover every allocated PRB. The
   event queue of tce_ls_shared is two deep, and only an assertion guards its
