@@ -2277,16 +2277,16 @@ that run.
      - fail (listed)
      - users 0 and 2 at -33.5 and -31.8 dB in the worst of 8 slots, and
        -35.6 and -36.2 dB on the layout build, 2 of 8 slots above -40 dB in
-       each run, bit-exact to the model (main at aab14af with these runs
+       each run, bit-exact to the model (main at 8053e1a with these runs
        added)
    * - evm_mmse_rounding, layout_evm_mmse_rounding_v
      - pass
-     - worst user -48.0 dB, and -43.8 dB on the layout build (aab14af)
+     - worst user -48.0 dB, and -43.8 dB on the layout build (8053e1a)
    * - eq_early_data
      - pass
      - symbol 0 from the cycle after the tick, which follows the load by
        one STATUS read and the first pilot read of the job by 16 to 20
-       cycles, bit-exact, sample accounting closed in every slot (aab14af)
+       cycles, bit-exact, sample accounting closed in every slot (8053e1a)
    * - faded_ped_a_3, faded_ped_a_120, faded_veh_b_120, faded_sui_5,
        faded_timing, reduced_faded, layout_faded
      - pass
