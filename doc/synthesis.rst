@@ -762,10 +762,10 @@ in each.
 
 The compare chain of u_front has since been replaced by an OR of the
 channel bits and a compare tree (be4d86d), which has not been synthesized.
-To mend the path to load_word_q, the rounding amount of the loaded
-covariance (from the shift of the pass) must be registered ahead of the
-rounders of the dispatch. It can be taken one cycle early, because the
-dispatch always spends a cycle in FE_DISPATCH before it loads. In an
+The dispatch now registers the loading and the shift of the pass one cycle
+ahead of the rounders of the loaded covariance, which it can do because it
+always spends a cycle in FE_DISPATCH before it loads, and that change has
+not been synthesized either. In an
 engine, the diagonal can be taken from the registered start values of the
 sums one stage later instead of after the rounder, and the sums stage now
 has no round increment (069f35b). Neither engine path has been timed since.

@@ -172,6 +172,18 @@ module tce_solve
   slot_idx_t         fe_slot_q;
   logic        [3:0] fe_entry_q;
 
+  // Register the loading and shift of the candidate a cycle ahead. The
+  // dispatch spends a cycle in FE_DISPATCH before every load, so both are in
+  // place for the first word, and the rounders no longer follow the frame
+  // logic of the front end in the same cycle.
+  logic    [LOAD_W-1:0] load_q;
+  amount_t              load_shift_q;
+
+  always_ff @(posedge clk) begin
+    load_q       <= fe_thread[fe_cand_q].load;
+    load_shift_q <= amount_of(int'(fe_thread[fe_cand_q].kr));
+  end
+
   // Form the thread input word being loaded: a column of the loaded covariance
   // of the pass, rounded to its frame, or a channel row
   in_word_t load_word;
@@ -183,7 +195,7 @@ module tce_solve
     logic signed [PRE_W-1:0] re;
     logic signed [PRE_W-1:0] im;
     j = int'(fe_entry_q[2:0]);
-    n = amount_of(int'(fe_thread[fe_cand_q].kr));
+    n = load_shift_q;
     load_word = '0;
     for (int e = 0; e < MAX_ANT; e++) begin
       x  = (e >= j) ? fe_thread[CAND_MRC].cov[(8*j-(j*(j-1))/2+(e-j))%COV_ENTRIES] : '0;
@@ -192,7 +204,7 @@ module tce_solve
       if (e == j) begin
         if (fe_thread[fe_cand_q].irc) re = (x.re < 0) ? '0 : PRE_W'(x.re);
         else re = PRE_W'(fe_thread[fe_cand_q].noise_mant);
-        re = re + PRE_W'(fe_thread[fe_cand_q].load);
+        re = re + PRE_W'(load_q);
       end else if (e > j && fe_thread[fe_cand_q].irc) begin
         re = PRE_W'(x.re);
         im = -PRE_W'(x.im);

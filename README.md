@@ -287,7 +287,8 @@ missed:
     at WC, on the compare chain that finds the largest channel component in
     tce_solve_front, which has since been replaced and not synthesized.
     Outside the front end the dispatch fails by 2,129.3 ps, from the
-    covariance exponent to the rounding of the loaded covariance, and an
+    covariance exponent to the rounding of the loaded covariance (now
+    registered between them, not synthesized), and an
     engine fails by 353.3 ps in its rounding stage and by 347.6 ps in its
     sums stage (doc/synthesis.rst). A solver engine hands ABC 163,750 cells
     by the Yosys proxy at 7e88895 against an aim of about 60,000. The 16
