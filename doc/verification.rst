@@ -940,18 +940,18 @@ symbol on every RE of every symbol at amplitude 0.0625 through a channel of
 its own, 16 dB above the noise on each antenna. Both channels are drawn once
 with a fixed seed and scaled to unit mean gain, and the file holds them.
 
-The script models the same algorithms in double precision over 200 slots:
-LS estimates, the timing ramp measured at the first pilot symbol and removed,
+The script models the same algorithms in double precision over 200 slots: LS
+estimates, the timing ramp measured at the first pilot symbol and removed,
 linear interpolation, the statistics' reference, residuals with the ramp put
 back and free REs taken whole, the covariance and noise summed over the pilot
 symbols so far, the weights of solver pass 0 (MMSE-IRC with a loading of 1/16
-of the noise, or diagonal-noise MMSE), linear time interpolation of the
-weights and the ramp restored on the output. The post-equalization SINR of a
-slot is fitted from its lanes and the symbols sent, and the gain is the IRC
-SINR minus the MMSE SINR of the same samples. The file holds the mean gain,
-its spread over slots, the number of slot pairs the run averages and the
-tolerance, three times the spread of that average rounded up to 0.1 dB and at
-least 1 dB.
+of the noise but at least 2^-30, or diagonal-noise MMSE), linear time
+interpolation of the weights and the ramp restored on the output. The
+post-equalization SINR of a slot is fitted from its lanes and the symbols
+sent, and the gain is the IRC SINR minus the MMSE SINR of the same samples.
+The file holds the mean gain, its spread over slots, the number of slot pairs
+the run averages and the tolerance, three times the spread of that average
+rounded up to 0.1 dB and at least 1 dB.
 
 The run sends each slot twice, first with the user in MMSE-IRC and then the
 same samples with the user in MMSE, checks both against the bit-accurate

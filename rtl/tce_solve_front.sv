@@ -23,6 +23,10 @@ module tce_solve_front
   localparam int unsigned NA = CFG.num_antennas;
   localparam logic [LOAD_W-1:0] LOAD_MAX = LOAD_W'(1) << 40;
 
+  // Hold the IRC loading at one LSB of the input squared, because a covariance
+  // measured from rounding alone is small and often rank deficient
+  localparam int IRC_FLOOR_EXP = -30;
+
   typedef struct packed {
     cplx16_t [MAX_LAYERS-1:0][MAX_ANT-1:0] h_mean;
     bfp_exp_t                              h_exp;
@@ -149,6 +153,7 @@ module tce_solve_front
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       logic [LOAD_W-1:0] load;
+      logic [LOAD_W-1:0] floor;
       logic [  LOAD_W:0] diag;
       int                frame;
       int                q;
@@ -158,10 +163,13 @@ module tce_solve_front
         // exponent would round the loading of the noise floor away
         frame = !cov_any_q ? int'(base_q.noise_exp) - 4 : int'(raw_q.cov_exp);
         load  = load_of(base_q.noise_mant, frame - int'(base_q.noise_exp) + ((p == 0) ? 4 : -3));
-        diag  = (LOAD_W + 1)'(cov_diag_q) + (LOAD_W + 1)'(load);
+        floor = load_of(mant_t'(1), frame - IRC_FLOOR_EXP - ((p == 0) ? 0 : 7));
+        if (floor > load) load = floor;
+        diag = (LOAD_W + 1)'(cov_diag_q) + (LOAD_W + 1)'(load);
       end else begin
         frame = int'(base_q.noise_exp);
         load  = (p == 0) ? '0 : LOAD_W'(base_q.noise_mant) << 3;
+        floor = '0;
         diag  = (LOAD_W + 1)'(base_q.noise_mant) + (LOAD_W + 1)'(load);
       end
       q = int'(bitlen(64'(diag)));

@@ -320,7 +320,8 @@ nv_exp = 0 and no fallback.
 Loaded covariance (passes 0 and 1)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Pass p uses the loading lambda_p times the noise variance:
+Pass p uses the loading lambda_p times the noise variance, and for IRC
+never less than the floor Q_p:
 
 .. list-table::
    :header-rows: 1
@@ -328,22 +329,44 @@ Pass p uses the loading lambda_p times the noise variance:
    * - Mode
      - lambda_0 (pass 0)
      - lambda_1 (pass 1)
+     - Q_0 (pass 0)
+     - Q_1 (pass 1)
    * - IRC
      - 2^-4
      - 2^3
+     - 2^-30
+     - 2^-23
    * - MMSE
      - 0
      - 2^3
+     - none
+     - none
 
 For IRC the frame exponent is Ef = Ec, the off-diagonal entries are
 C[i][j] = X[k] for i < j and conj(X[k]) for i > j with k = 8 i - i (i - 1) / 2
 + (j - i) (i < j), and the diagonal is C[i][i] = max(X[k].re, 0) with k for
-(i, i). The loading is N0 = rnd(Nm, Ec - Ne + 4) and N1 = rnd(Nm, Ec - Ne - 3),
+(i, i). The loading is
+
+  N0 = max(rnd(Nm, Ec - Ne + 4), rnd(1, Ec + 30)),
+  N1 = max(rnd(Nm, Ec - Ne - 3), rnd(1, Ec + 23)),
+
 each limited to 2^40. When every component of X is zero, Ec is taken as
-Ne - 4 after the noise floor, for the frame and every later use, so that
-N0 = Nm and N1 = 2^7 Nm. A zero covariance has no scale of its own, and its
-record exponent would otherwise round the loading of the noise floor to
+Ne - 4 after the noise floor, for the frame and every later use, so that the
+first terms are Nm and 2^7 Nm. A zero covariance has no scale of its own, and
+its record exponent would otherwise round the loading of the noise floor to
 zero.
+
+Q_0 is 2^-30 of full scale squared, the power of one LSB of the 16-bit
+input, and Q_1 is 2^7 times as much. No covariance can be measured below the
+rounding of the input, whose power is at most half an LSB squared a sample.
+On a noiseless input the covariance sums hold nothing but that rounding,
+often from a few REs, so they are small and rank deficient. Loaded with a
+fraction of the measured noise alone, such a covariance can raise the
+condition of the whitened channel by several octaves. The 18-bit solve of
+two nearly collinear layers then misses the EVM target, where MMSE on the
+same input meets it. The floor keeps the loaded covariance close to white in
+that case. Real noise and interference lie far above it, so that a
+covariance measured from them keeps its full rejection.
 
 For MMSE the frame exponent is Ef = Ne, C = Nm I, N0 = 0 and N1 = 8 Nm.
 
@@ -562,9 +585,11 @@ The unit testbench compares each weight record with a double-precision
 solve of the same formula with the loading of the chosen pass (or the MRC
 formula), written in the testbench independently of this page. Its random
 segments include layers up to 40 dB below the first, one of them with a
-channel correlation of 0.9 to 0.995 to it, and IRC segments with an
-all-zero covariance. For a segment solved by pass 0 or 1, or by the MRC
-candidate with no dead layer, the bounds are:
+channel correlation of 0.9 to 0.995 to it, IRC segments with an all-zero
+covariance, and noiseless IRC segments with a layer pair of correlation 0.99
+to 0.999 whose covariance holds only the rounding of the input. For a
+segment solved by pass 0 or 1, or by the MRC candidate with no dead layer,
+the bounds are:
 
 * the error of each weight row, as a vector norm, is at most 2^-12 / pmin
   of the norm of that row, where pmin is the smallest relative pivot
@@ -591,6 +616,13 @@ case the fixed-point factor holds the column to a few bits, so the
 segment may be solved by pass 0 although it is close to singular. These
 segments are still checked bit for bit where they come from the vector
 file.
+
+The testbench also solves 16 noiseless IRC segments of two layers on
+antennas 0 and 1 with a channel correlation of about 0.995, whose covariance
+is the outer product of one rounding step of the input (up to one LSB a
+part) and whose noise is a sixteenth of its trace. For each layer it forms
+the EVM from the weights, the channels and the rounding noise of the input
+(2^-30 / 6 a sample and antenna), and requires it to be below -40 dB.
 
 Flush and busy
 --------------

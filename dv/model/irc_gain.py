@@ -14,7 +14,6 @@ PILOTS = (2, 11)
 AMPLITUDE = 0.125
 INTERFERER = 0.0625
 NOISE_SIGMA = 0.01
-IRC_LOADING = 1.0 / 16.0
 REALIZATIONS = 200
 SLOT_PAIRS = 8
 
@@ -35,7 +34,7 @@ def qam256(rng, shape):
 def weights(mean, cov, noise, irc):
     """Weight row of one layer with the loading of the first solver pass."""
     if irc:
-        return tce_model.irc_weights(mean[:, None], cov, IRC_LOADING * noise)[0]
+        return tce_model.irc_weights(mean[:, None], cov, tce_model.irc_loading(noise))[0]
     return tce_model.mmse_weights(mean[:, None], noise)[0]
 
 

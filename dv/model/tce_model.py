@@ -404,6 +404,15 @@ def mmse_weights(channel, noise):
     return np.linalg.solve(gram + noise * np.eye(layers), channel.conj().T)
 
 
+IRC_LOADING = (2.0 ** -4, 2.0 ** 3)
+IRC_LOADING_FLOOR = (2.0 ** -30, 2.0 ** -23)
+
+
+def irc_loading(noise, solver_pass=0):
+    """Diagonal loading of an IRC solver pass, never below the floor of that pass."""
+    return max(IRC_LOADING[solver_pass] * noise, IRC_LOADING_FLOOR[solver_pass])
+
+
 def irc_weights(channel, covariance, loading=0.0):
     """MMSE-IRC weights (H^H R^-1 H + I)^-1 H^H R^-1 with R loaded on its diagonal."""
     loaded = covariance + loading * np.eye(covariance.shape[0])

@@ -301,6 +301,7 @@ class tb_solver;
       int    q;
       int    shift;
       wide_t load;
+      wide_t floor;
       largest = 0;
       if (in.mode == SOLVE_IRC) begin
         bit zero_cov = 1'b1;
@@ -321,7 +322,11 @@ class tb_solver;
             end
           end
         end
-        load = rnd(nm, ef - ne + ((kind == 0) ? 4 : -3));
+        load  = rnd(nm, ef - ne + ((kind == 0) ? 4 : -3));
+
+        // Hold the loading at its floor of 2^-30, or 2^-23 for pass 1
+        floor = rnd(1, ef + 30 - ((kind == 0) ? 0 : 7));
+        if (floor > load) load = floor;
         if (load > (wide_t'(1) <<< 40)) load = wide_t'(1) <<< 40;
       end else begin
         ef = ne;

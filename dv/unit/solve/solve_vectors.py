@@ -12,6 +12,7 @@ NA = 8
 NL = 4
 SEED = [math.isqrt((1 << 37) // (2 * i + 1)) for i in range(64)]
 RX_MRC, RX_MMSE, RX_IRC = 0, 1, 2
+IRC_FLOOR_EXP = -30
 
 
 def rnd(x, n):
@@ -156,11 +157,18 @@ def cov_index(i, j):
     return 8 * i - i * (i - 1) // 2 + (j - i)
 
 
+def irc_loading(seg, nm, ne):
+    """Frame exponent and the loading of passes 0 and 1 before the 2^40 limit."""
+    frame = seg["ec"] if any(v != (0, 0) for v in seg["cov"]) else ne - 4
+    return frame, [max(rnd(nm, frame - ne + 4), rnd(1, frame - IRC_FLOOR_EXP)),
+                   max(rnd(nm, frame - ne - 3), rnd(1, frame - IRC_FLOOR_EXP - 7))]
+
+
 def loaded_covariance(seg, cand, mode, nm, ne):
     """Rn and eR of pass 0 or 1, or None when no diagonal is found."""
     if mode == RX_IRC:
         x = seg["cov"]
-        frame = seg["ec"] if any(v != (0, 0) for v in x) else ne - 4
+        frame, loads = irc_loading(seg, nm, ne)
         c = [[None] * NA for _ in range(NA)]
         for i in range(NA):
             for j in range(NA):
@@ -170,8 +178,7 @@ def loaded_covariance(seg, cand, mode, nm, ne):
                     c[i][j] = conj(x[cov_index(j, i)])
                 else:
                     c[i][j] = (max(x[cov_index(i, i)][0], 0), 0)
-        shift = frame - ne + (4 if cand == 0 else -3)
-        load = min(rnd(nm, shift), 1 << 40)
+        load = min(loads[cand], 1 << 40)
     else:
         frame = ne
         c = [[(nm if i == j else 0, 0) for j in range(NA)] for i in range(NA)]
@@ -362,6 +369,7 @@ def solve(seg, en_irc):
     floor = 2 * ch_exp - 10
     if nm == 0 or (floor - ne > 0 and nm.bit_length() <= floor - ne):
         nm, ne = 1, floor
+    load_limit = mode == RX_IRC and max(irc_loading(seg, nm, ne)[1]) > 1 << 40
     if mode == RX_MRC:
         res = candidate(seg, "mrc", mode, hn, ch_exp, nm, ne, valid)
         res["fallback"] = res["dead"]
@@ -372,10 +380,12 @@ def solve(seg, en_irc):
         if res is not None:
             res["fallback"] = [False] * NL
             res["used"] = cand
+            res["load_limit"] = load_limit
             return res
     res = candidate(seg, "mrc", mode, hn, ch_exp, nm, ne, valid)
     res["fallback"] = valid
     res["used"] = "mrc"
+    res["load_limit"] = load_limit
     return res
 
 
@@ -427,7 +437,8 @@ def double_solve(seg, cand, mode):
                 r[i, j] = complex(*seg["cov"][cov_index(i, j)]) * 2.0 ** seg["ec"]
                 r[j, i] = np.conj(r[i, j])
             r[i, i] = max(r[i, i].real, 0.0)
-        load = noise * (2.0 ** -4 if cand == 0 else 8.0)
+        load = max(noise * (2.0 ** -4 if cand == 0 else 8.0),
+                   2.0 ** (IRC_FLOOR_EXP + (0 if cand == 0 else 7)))
     else:
         r = noise * np.eye(NA, dtype=complex)
         load = 0.0 if cand == 0 else 8.0 * noise
@@ -484,9 +495,7 @@ def out_of_range(seg, mode, res):
         return True
     if max(abs(seg["eh"]), abs(seg["ne"])) > 55:
         return True
-    if not any(v != (0, 0) for v in seg["cov"]):
-        return False
-    return mode == RX_IRC and seg["ne"] - seg["ec"] + 3 + seg["nm"].bit_length() > 40
+    return res.get("load_limit", False)
 
 
 REL_PIVOT = 2.0 ** -14
@@ -629,6 +638,21 @@ def make_segment(rng, kind):
     if kind == "zero_cov":
         cov = np.zeros((NA, NA), dtype=complex)
         modes = [RX_IRC] * NL
+    if kind == "rounding":
+        # Noiseless input with nearly collinear layers, whose covariance sums
+        # hold the rounding of a few REs of the 16-bit input
+        if layers >= 2:
+            first, second = [l for l in range(NL) if valid >> l & 1][:2]
+            rho = float(rng.uniform(0.99, 0.999))
+            h[:, second] = (rho * h[:, first] * np.exp(1j * rng.uniform(0, 2 * np.pi))
+                            + np.sqrt(1 - rho ** 2) * h[:, second])
+        h *= 2.0 ** float(rng.uniform(-5, -2)) / np.max(np.abs(h))
+        cov = np.zeros((NA, NA), dtype=complex)
+        for _ in range(int(rng.integers(1, 3))):
+            step = (rng.uniform(-1, 1, NA) + 1j * rng.uniform(-1, 1, NA)) * 2.0 ** -15
+            cov += np.outer(step, step.conj()) / 2
+        noise = np.trace(cov).real / (2 * NA)
+        modes = [RX_IRC] * NL
     hq, eh = quantize(h.T, 16)
     upper = np.array([cov[i, j] for i in range(NA) for j in range(i, NA)])
     covq, ec = quantize(upper, 24)
@@ -654,10 +678,10 @@ def make_segment(rng, kind):
 
 
 CHECK_KINDS = ["random", "random", "mixed", "retry", "fallback", "singular", "nonpsd",
-               "zero_channel", "zero_cov", "weak"]
+               "zero_channel", "zero_cov", "weak", "rounding"]
 KINDS = ["random"] * 10 + ["mixed"] * 2 + ["retry"] * 2 + ["fallback", "singular", "nonpsd",
                                                             "zero_channel", "zero_cov",
-                                                            "extreme", "weak"]
+                                                            "extreme", "weak", "rounding"]
 
 
 def vector_lines(count, seed, en_irc):

@@ -24,6 +24,7 @@ module tb_solve;
   localparam real NV_DB = 0.1;
   localparam real UNRESOLVED = 2.0 ** -16;
   localparam int MODEL_CHECK = 600;
+  localparam int IRC_FLOOR_EXP = -30;
 `ifdef TCE_BUILD_REDUCED
   localparam string VECTORS = "dv/tests/cases/solve/vectors_reduced.txt";
   localparam string VECTOR_ARGS = "--count 190 --seed 2 --en-irc 0";
@@ -201,7 +202,7 @@ module tb_solve;
       int interferers;
       int first;
       int second;
-      int k;
+      int steps;
 
       item = new();
       item.kind = kind;
@@ -210,7 +211,8 @@ module tb_solve;
       if (kind == "weak" && layers < 2) layers = 2;
       item.valid = 0;
       while ($countones(item.valid) < layers) item.valid |= 1 << $urandom_range(0, NL - 1);
-      for (int l = 0; l < NL; l++) item.modes[l] = (kind == "zero_cov") ? 2 : mode;
+      for (int l = 0; l < NL; l++)
+      item.modes[l] = (kind == "zero_cov" || kind == "rounding") ? 2 : mode;
       if (kind == "mixed") begin
         for (int l = 0; l < NL; l++) item.modes[l] = $urandom_range(0, 3);
       end
@@ -218,6 +220,9 @@ module tb_solve;
       inr_db = 45.0 * uniform();
       interferers = $urandom_range(0, 3);
       scale = 2.0 ** (-40.0 + 80.0 * uniform());
+
+      // Keep a retry or fallback near full scale, where its noise lies above the IRC loading floor
+      if (kind == "retry" || kind == "fallback") scale = 2.0 ** (-2.0 + 4.0 * uniform());
       for (int l = 0; l < NL; l++) begin
         for (int a = 0; a < MAX_ANT; a++) begin
           h_re[l][a] = (a < NA) ? normal() * scale / $sqrt(2.0) : 0.0;
@@ -320,6 +325,75 @@ module tb_solve;
         if ($urandom_range(0, 1) == 1) noise = 0.0;
       end
 
+      // Noiseless input, nearly collinear layers and the rounding of a few REs
+      if (kind == "rounding") begin
+        real rho;
+        real phase;
+        first  = -1;
+        second = -1;
+        for (int l = 0; l < NL; l++) begin
+          if (item.valid[l] && first < 0) first = l;
+          else if (item.valid[l] && second < 0) second = l;
+        end
+        if (second >= 0) begin
+          phase = 6.283185307179586 * uniform();
+          rho   = 0.99 + 0.009 * uniform();
+          for (int a = 0; a < NA; a++) begin
+            h_re[second][a] = rho * (h_re[first][a] * $cos(phase) - h_im[first][a] * $sin(phase)) +
+                $sqrt(1.0 - rho * rho) * h_re[second][a];
+            h_im[second][a] = rho * (h_re[first][a] * $sin(phase) + h_im[first][a] * $cos(phase)) +
+                $sqrt(1.0 - rho * rho) * h_im[second][a];
+          end
+        end
+        peak = 0.0;
+        for (int l = 0; l < NL; l++) begin
+          for (int a = 0; a < NA; a++) begin
+            if (absr(h_re[l][a]) > peak) peak = absr(h_re[l][a]);
+            if (absr(h_im[l][a]) > peak) peak = absr(h_im[l][a]);
+          end
+        end
+        scale = (2.0 ** (-5.0 + 3.0 * uniform())) / peak;
+        for (int l = 0; l < NL; l++) begin
+          for (int a = 0; a < NA; a++) begin
+            h_re[l][a] *= scale;
+            h_im[l][a] *= scale;
+          end
+        end
+        for (int i = 0; i < MAX_ANT; i++) begin
+          for (int j = 0; j < MAX_ANT; j++) begin
+            r_re[i][j] = 0.0;
+            r_im[i][j] = 0.0;
+          end
+        end
+        steps = $urandom_range(1, 2);
+        for (int n = 0; n < steps; n++) begin
+          for (int a = 0; a < MAX_ANT; a++) begin
+            v_re[a] = (a < NA) ? (2.0 * uniform() - 1.0) * (2.0 ** -15) : 0.0;
+            v_im[a] = (a < NA) ? (2.0 * uniform() - 1.0) * (2.0 ** -15) : 0.0;
+          end
+          for (int i = 0; i < MAX_ANT; i++) begin
+            for (int j = 0; j < MAX_ANT; j++) begin
+              r_re[i][j] += 0.5 * (v_re[i] * v_re[j] + v_im[i] * v_im[j]);
+              r_im[i][j] += 0.5 * (v_im[i] * v_re[j] - v_re[i] * v_im[j]);
+            end
+          end
+        end
+        noise = 0.0;
+        for (int i = 0; i < NA; i++) noise += r_re[i][i] / (2.0 * NA);
+      end
+
+      quantize(item, h_re, h_im, r_re, r_im, noise);
+      item.exact = 0;
+      return item;
+    endfunction
+
+    // Quantize a drawn segment into record fields
+    static function void quantize(seg_item item, real h_re[NL][MAX_ANT], real h_im[NL][MAX_ANT],
+                                  real r_re[MAX_ANT][MAX_ANT], real r_im[MAX_ANT][MAX_ANT],
+                                  real noise);
+      real peak;
+      int  k;
+
       // Quantize the channel
       peak = 0.0;
       for (int l = 0; l < NL; l++) begin
@@ -345,7 +419,8 @@ module tb_solve;
         end
       end
       item.ec = fit_exp(peak, 24);
-      if (kind == "zero_cov" && $urandom_range(0, 3) == 0) item.ec = $urandom_range(0, 40) - 20;
+      if (item.kind == "zero_cov" && $urandom_range(0, 3) == 0)
+        item.ec = $urandom_range(0, 40) - 20;
       k = 0;
       for (int i = 0; i < MAX_ANT; i++) begin
         for (int j = i; j < MAX_ANT; j++) begin
@@ -370,6 +445,72 @@ module tb_solve;
         item.ne = -20;
         item.ec = 0;
       end
+    endfunction
+
+    // Noiseless segment of two nearly collinear layers on antennas 0 and 1,
+    // whose covariance holds the rounding step of one pair of REs
+    static function seg_item noiseless(int index);
+      seg_item item;
+      real     h_re   [     NL] [MAX_ANT];
+      real     h_im   [     NL] [MAX_ANT];
+      real     r_re   [MAX_ANT] [MAX_ANT];
+      real     r_im   [MAX_ANT] [MAX_ANT];
+      real     step_re[      2];
+      real     step_im[      2];
+      real     noise;
+      real     cosine;
+      real     sine;
+      item = new();
+      item.kind = "noiseless";
+      item.valid = 4'b0011;
+      for (int l = 0; l < NL; l++) item.modes[l] = 2;
+      for (int l = 0; l < NL; l++) begin
+        for (int a = 0; a < MAX_ANT; a++) begin
+          h_re[l][a] = 0.0;
+          h_im[l][a] = 0.0;
+        end
+      end
+
+      // Take the channels of a default or a two-antenna case
+      if (index % 2 == 0) begin
+        h_re[0][0] = -0.007908;
+        h_im[0][0] = 0.092689;
+        h_re[0][1] = -0.113168;
+        h_im[0][1] = 0.043691;
+        h_re[1][0] = 0.072605;
+        h_im[1][0] = -0.011663;
+        h_re[1][1] = 0.035828;
+        h_im[1][1] = 0.083992;
+      end else begin
+        cosine = $cos(6.283185307179586 * 0.37);
+        sine = $sin(6.283185307179586 * 0.37);
+        h_re[0][0] = 0.1;
+        h_re[0][1] = 0.1 * cosine;
+        h_im[0][1] = 0.1 * sine;
+        h_re[1][0] = 0.1 * (0.995 + 0.0999);
+        h_re[1][1] = 0.1 * (0.995 - 0.0999) * cosine;
+        h_im[1][1] = 0.1 * (0.995 - 0.0999) * sine;
+      end
+
+      // Form the covariance of one rounding step of up to one LSB a part
+      for (int a = 0; a < 2; a++) begin
+        real n;
+        n = real'(2 * index + a + 1);
+        step_re[a] = (2.0 * (0.6180339887 * n - $floor(0.6180339887 * n)) - 1.0) * (2.0 ** -15);
+        step_im[a] = (2.0 * (0.4142135623 * n - $floor(0.4142135623 * n)) - 1.0) * (2.0 ** -15);
+      end
+      for (int i = 0; i < MAX_ANT; i++) begin
+        for (int j = 0; j < MAX_ANT; j++) begin
+          r_re[i][j] = 0.0;
+          r_im[i][j] = 0.0;
+          if (i < 2 && j < 2) begin
+            r_re[i][j] = 0.5 * (step_re[i] * step_re[j] + step_im[i] * step_im[j]);
+            r_im[i][j] = 0.5 * (step_im[i] * step_re[j] - step_re[i] * step_im[j]);
+          end
+        end
+      end
+      noise = (r_re[0][0] + r_re[1][1]) / 16.0;
+      quantize(item, h_re, h_im, r_re, r_im, noise);
       item.exact = 0;
       return item;
     endfunction
@@ -524,6 +665,8 @@ module tb_solve;
       int k;
       load(item);
       loading = noise * ((pass == 0) ? (irc ? 2.0 ** -4 : 0.0) : 8.0);
+      if (irc && loading < 2.0 ** (IRC_FLOOR_EXP + ((pass == 0) ? 0 : 7)))
+        loading = 2.0 ** (IRC_FLOOR_EXP + ((pass == 0) ? 0 : 7));
       for (int i = 0; i < NA; i++) begin
         for (int j = 0; j < NA; j++) begin
           r_re[i][j] = 0.0;
@@ -800,7 +943,56 @@ module tb_solve;
     for (int i = 0; i < 17; i++) if (item.nm >= (1 << i)) len = i + 1;
     for (int k = 0; k < NCOV; k++) if (item.cov_re[k] != 0 || item.cov_im[k] != 0) zero_cov = 0;
     if (item.eh > 55 || item.eh < -55 || item.ne > 55 || item.ne < -55) return 1;
-    return item.segment_mode() == 2 && !zero_cov && (item.ne - item.ec + 3) + len > 40;
+    if (item.segment_mode() != 2) return 0;
+    if (zero_cov) begin
+      solver.load(item);
+      return solver.noise < 2.0 ** (IRC_FLOOR_EXP - 13);
+    end
+    return (item.ne - item.ec + 3) + len > 40 || item.ec < IRC_FLOOR_EXP + 7 - 40;
+  endfunction
+
+  // EVM of each layer of a noiseless segment from its weights and channel, with
+  // the rounding noise of a 16-bit input sample on every antenna
+  function automatic void check_noiseless(seg_item item, wt_rec_t rec);
+    for (int l = 0; l < NL; l++) begin
+      real gain_re[NL];
+      real gain_im[NL];
+      real weight_power;
+      real error;
+      real evm_db;
+      if (!item.valid[l]) continue;
+      weight_power = 0.0;
+      for (int m = 0; m < NL; m++) begin
+        gain_re[m] = 0.0;
+        gain_im[m] = 0.0;
+      end
+      for (int a = 0; a < NA; a++) begin
+        real w_re;
+        real w_im;
+        w_re = real'(rec.w[l][a].re) * (2.0 ** rec.w_exp[l]);
+        w_im = real'(rec.w[l][a].im) * (2.0 ** rec.w_exp[l]);
+        weight_power += w_re * w_re + w_im * w_im;
+        for (int m = 0; m < NL; m++) begin
+          real h_re;
+          real h_im;
+          if (!item.valid[m]) continue;
+          h_re = real'(item.h_re[m][a]) * (2.0 ** item.eh);
+          h_im = real'(item.h_im[m][a]) * (2.0 ** item.eh);
+          gain_re[m] += w_re * h_re - w_im * h_im;
+          gain_im[m] += w_re * h_im + w_im * h_re;
+        end
+      end
+      error = weight_power * (2.0 ** -30) / 6.0;
+      for (int m = 0; m < NL; m++) begin
+        if (m != l) error += gain_re[m] * gain_re[m] + gain_im[m] * gain_im[m];
+      end
+      evm_db = 10.0 * $log10(error / (gain_re[l] * gain_re[l] + gain_im[l] * gain_im[l]));
+      $display("tb_solve: noiseless segment %0d layer %0d EVM %.1f dB", item.id, l, evm_db);
+      if (evm_db > -40.0) begin
+        fail($sformatf(
+             "noiseless segment %0d layer %0d EVM %.1f dB, above -40 dB", item.id, l, evm_db));
+      end
+    end
   endfunction
 
   function automatic bit exp_at_limit(wt_rec_t rec);
@@ -956,6 +1148,7 @@ module tb_solve;
           item.output_seen  = 1;
           item.out_fallback = wt_rec.fallback;
           if (item.exact) check_exact(item, wt_rec, fresh_sat);
+          if (item.kind == "noiseless") check_noiseless(item, wt_rec);
           check_double(item, wt_rec, fresh_sat);
           checked++;
         end
@@ -1104,8 +1297,18 @@ module tb_solve;
     wait_idle();
   endtask
 
+  // Noiseless IRC segments of two nearly collinear layers
+  task automatic run_noiseless(int count);
+    $display("tb_solve: %0d noiseless IRC segments held to an EVM of -40 dB", count);
+    $fflush();
+    ready_pct = 90;
+    rec_ready_pct = 90;
+    for (int i = 0; i < count; i++) drive(seg_gen::noiseless(i), $urandom_range(0, 1), 0);
+    wait_idle();
+  endtask
+
   task automatic run_random(int count);
-    string kinds[11] = '{
+    string kinds[12] = '{
         "random",
         "random",
         "mixed",
@@ -1116,7 +1319,8 @@ module tb_solve;
         "full",
         "random",
         "zero_cov",
-        "weak"
+        "weak",
+        "rounding"
     };
     $display("tb_solve: %0d random segments against the double-precision solve", count);
     $fflush();
@@ -1124,7 +1328,7 @@ module tb_solve;
     rec_ready_pct = 80;
     for (int i = 0; i < count; i++) begin
       seg_item item;
-      item = seg_gen::make(kinds[i%11], $urandom_range(0, 2));
+      item = seg_gen::make(kinds[i%12], $urandom_range(0, 2));
       drive(item, $urandom_range(0, 1), $urandom_range(0, 4) == 0 ? $urandom_range(1, 40) : 0);
       if (i % 100 == 99)
         $display("tb_solve: %0d random segments driven, %0d checked", i + 1, checked);
@@ -1281,6 +1485,7 @@ module tb_solve;
     if (!$value$plusargs("flush=%d", flush_count)) flush_count = 60;
 
     run_vectors(vec_first, vec_count);
+    run_noiseless(16);
     run_random(random_count);
     run_rate("full", rate_count);
     run_rate("retry", rate_count);

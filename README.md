@@ -163,8 +163,9 @@ The long DFT sweeps are run by hand (doc/design/dft.rst gives the command).
 ## Measured results
 
 Each figure comes from the make target named beside it, on the default build.
-The `full_load`, `full_load_collinear`, `evm_irc_zero_cov`, `evm_weak_user`
-and solver rate rows were measured on the solver of this release. The other
+The `full_load`, `full_load_collinear`, `evm_irc_zero_cov`, `evm_weak_user`,
+`irc_gain` and solver rate rows, and the MMSE-IRC figures of `evm_irc` and
+`evm_timing_irc`, were measured on the solver of this release. The other
 rows come from the runs of a full `.ci/run` of commit 2ddd30e and were not
 read again, and the runs themselves pass on this release, each checking the
 target of its row.
@@ -188,10 +189,11 @@ doc/verification.rst gives the test plan and the details.
 | DFT smoothing pass of the slot's last pilot symbol at full load, first segment and last estimate after the symbol's last beat | about 6,000 and 13,000 cycles | 6,576 and 15,063 cycles (missed) | `make test` (run `dft_full`) |
 | Same for four ports of one user on every PRB | about 6,000 and 13,000 cycles | 5,370 and 13,891 cycles (missed) | `make test` (run `dft_full_4port`) |
 | Same for one user on 256 PRBs, first segment | about 10,750 cycles | 4,909 cycles | `make test` (run `dft_single`) |
-| Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -79.9, -78.2 and -79.4 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
-| Same for two MMSE-IRC users with a segment of one pilot RE each, whose covariance is zero | below -40 dB | -75.4 and -78.6 dB | `make test` (run `evm_irc_zero_cov`) |
+| Noiseless flat-channel 256-QAM EVM through MRC, MMSE and MMSE-IRC | below -40 dB | -79.9, -78.2 and -79.7 dB | `make test` (runs `evm`, `evm_mmse`, `evm_irc`) |
+| Same for two MMSE-IRC users with a segment of one pilot RE each, whose covariance is zero | below -40 dB | -75.1 and -79.4 dB | `make test` (run `evm_irc_zero_cov`) |
+| Same for 16 two-user MMSE-IRC segments at channel correlation 0.995 whose covariance holds only the rounding of the input, unit level | below -40 dB | -42.1 dB at worst | `make test` (run `solve_seed1`) |
 | Same for a strong MMSE user beside a user 30 or 40 dB weaker with channel correlation 0.99 (strong user) | below -40 dB | -43.3 and -44.9 dB | `make test` (run `evm_weak_user`) |
-| Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -54.6 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
+| Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -55.0 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
 | Same through DFT smoothing, without and with timing offsets | below -40 dB | -79.8 and -55.2 dB | `make test` (runs `dft_evm`, `dft_evm_timing`) |
 | Post-equalization SINR gain of MMSE-IRC over diagonal-noise MMSE against a strong unscheduled interferer | the double-precision model's gain (6.91 dB) within 2.1 dB | 7.63 dB | `make test` (run `irc_gain`) |
 | Noise-only MSE at pilots, interpolated and extrapolated, D = 2, 4, 8, offset 0, relative to the reference study's terms | within 5% | within 4.2% (the extrapolated terms, over 2,048 to 14,336 samples a run; the others within 1.3%) | `make test` (runs `mse_d2`, `mse_d4`, `mse_d8`); `make mse-full` with 20,480 realizations a comb factor was not rerun |
@@ -204,7 +206,7 @@ doc/verification.rst gives the test plan and the details.
 | Record latency behind two 16-beat sounding report bursts, write channel ready 4% of cycles | 2,000 cycles | 782 cycles | `make test` (run `report_burst`) |
 | Fault record latency after detection, and detection after the stimulus event | 2,000 cycles | 33 cycles and 15 cycles at most; in `record_slverr` and `record_decerr`, whose record writes fail on purpose, 13,216 cycles, in `flush_record_full` and `flush_record_dup`, whose write channel is held off for 18,344 cycles, 18,140, and in `record_queue_counts`, whose write channel is held off until the record queue is full, 33,924 | `make test` (fault runs) |
 | Input back-pressure | none | none in every run | `make test` |
-| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 53.7 cycles a segment, 50.3 when every segment retries, 43.5 on the MRC fallback | `make test` (run `solve_seed1`) |
+| Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 55.1 cycles a segment, 53.0 on segments drawn to retry, 43.0 on segments drawn to fall back | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
 | Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | tce_ras: 38,372 of 38,372 nets routed, 0 DRC violations, setup +49.9 ps and hold +54.7 ps at WC, setup +880.0 ps and hold -3.0 ps at BC (missed); no other unit run | `make pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15` at fd91ff4 |
