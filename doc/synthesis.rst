@@ -1299,8 +1299,8 @@ page was last changed, so it has given no cell count or slack.
 Layout
 ~~~~~~
 
-The layout build is laid out unit by unit. One unit, tce_ras, has been
-routed, and it fails ``make pnr`` by 3.0 ps of hold slack at the fast corner:
+The layout build is laid out unit by unit. One unit, tce_ras, passes
+``make pnr``:
 
 .. list-table::
    :header-rows: 1
@@ -1308,22 +1308,21 @@ routed, and it fails ``make pnr`` by 3.0 ps of hold slack at the fast corner:
    * - Unit
      - Outcome
    * - tce_ras
-     - ``make pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15`` at
-       fd91ff4, on a machine shared with synthesis runs. Synthesis gave
-       31,569 cells and no macro. Every one of the 38,372 nets is routed and
-       the router reports no DRC violation after six passes of detailed
-       routing. After extraction the worst setup and hold slacks are
-       +49.9 ps and +54.7 ps at WC and +880.0 ps and -3.0 ps at BC, so the
-       run fails its pass rule. The failing hold path runs between two
-       flops of the DMA error counter (cnt_dma_err_q[29] to
-       cnt_dma_err_q[31]) through two gates, where 50 ps of clock
-       uncertainty and about 10 ps of skew exceed the fast-corner delay.
-       The flow repairs hold before routing with no margin, and the
-       extracted wires leave this path 3 ps short. The run took 2 hours
-       50 minutes, 67 minutes of it in detailed routing at a peak of
-       13.1 GB. The worst setup path leaves through the rec_ready output
-       with its 813.6 ps budget. A rerun with a hold margin for the
-       repair (``HOLD_SLACK_MARGIN`` of the stock flow) has not been made.
+     - ``make pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15`` on the
+       design files of 10caffc with the hold margin of 4639ecd
+       (``HOLD_SLACK_MARGIN`` of 8 ps), 2026-12-23, on a machine shared with
+       synthesis runs. It passes: all 40,001 nets are routed, the router
+       reports no DRC violation, and after extraction the worst setup and
+       hold slacks are +55.7 ps and +71.5 ps at WC and +877.6 ps and +3.9 ps
+       at BC. The layout holds 39,813 cells and no macro, of which 4,956 are
+       hold buffers that the clock tree step inserted to reach the 8 ps
+       margin at BC. The worst setup path leaves through the rec_ready
+       output with its 813.6 ps budget. The run took 2 hours 41 minutes,
+       61.5 minutes of it in detailed routing at a peak of 13.3 GB. The same
+       run with a margin of 20 ps stopped in the clock tree step at the
+       resizer's buffer limit (RSZ-0060) after 7,596 hold buffers, and the
+       run at fd91ff4 with no margin failed by 3.0 ps of hold at BC after
+       extraction.
    * - tce_dma, tce_job, tce_ring
      - Not started, because the one layout slot of the shared machine was
        held by tce_ras. These are the units expected to fit in memory at

@@ -2274,11 +2274,10 @@ that run.
      - pass
      - EVM -81.4 dB, and -54.6 dB with offsets up to 2 us
    * - evm_irc_rounding, layout_evm_irc_rounding_v
-     - fail (listed)
-     - users 0 and 2 at -33.5 and -31.8 dB in the worst of 8 slots, and
-       -35.6 and -36.2 dB on the layout build, 2 of 8 slots above -40 dB in
-       each run, bit-exact to the model (main at 8053e1a with these runs
-       added)
+     - pass
+     - worst users 0 and 2 at -47.6 and -44.9 dB, and -47.6 and -47.8 dB
+       on the layout build, bit-exact to the model (9ef089e, with the
+       loading floor of the solver)
    * - evm_mmse_rounding, layout_evm_mmse_rounding_v
      - pass
      - worst user -48.0 dB, and -43.8 dB on the layout build (8053e1a)

@@ -209,7 +209,7 @@ doc/verification.rst gives the test plan and the details.
 | Solver rate, back-to-back four-layer MMSE-IRC segments at eight antennas, unit level | one segment every 64 cycles | 55.1 cycles a segment, 53.0 on segments drawn to retry, 43.0 on segments drawn to fall back | `make test` (run `solve_seed1`) |
 | DFT engine rate, back-to-back transforms of 12 and 3,072 points | 4 points a cycle | 4.000 in and out | `make test` (run `dft_seed1`) |
 | DFT accuracy against a double-precision transform and numpy.fft | 0.5 LSB RMS, 2.0 LSB peak (doc/design/dft.rst) | 0.38 LSB RMS, 1.33 LSB peak | `make test` (runs `dft_seed1` to `dft_seed3`) |
-| Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | tce_ras: 38,372 of 38,372 nets routed, 0 DRC violations, setup +49.9 ps and hold +54.7 ps at WC, setup +880.0 ps and hold -3.0 ps at BC (missed); no other unit run | `make pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15` at fd91ff4 |
+| Layout build through `make pnr`, unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | as stated | tce_ras passes: 40,001 of 40,001 nets routed, 0 DRC violations, setup +55.7 ps and hold +71.5 ps at WC, setup +877.6 ps and hold +3.9 ps at BC; no other unit run | `make pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15` on the design files of 10caffc with the hold margin of 4639ecd |
 | Equalizer output at full load, four layers on every PRB, unit level | 32,760 beats a slot at one RE a cycle | 32,760 beats in 32,769 cycles | `make test` (run `eq_full`) |
 
 Every output lane and every channel estimate compared at the top level is
@@ -267,18 +267,6 @@ missed:
   the bit-accurate model. The segment mean channel of the statistics also
   holds one exponent for all layers, which keeps the weak user's estimate to
   about 9 bits.
-- Noiseless flat-channel 256-QAM EVM (target 2) is also missed by MMSE-IRC
-  on a segment whose covariance holds only the rounding of the input. In
-  `evm_irc_rounding` two users at channel correlation 0.995 share a PRB whose
-  segment holds three pilot REs, and with pilots at random phases 2 of 8
-  slots reach only -33.5 and -31.8 dB. On the layout build
-  `layout_evm_irc_rounding_v` reaches -35.6 and -36.2 dB in 2 of 8 slots.
-  MMSE on the same inputs stays below -43.8 dB (`evm_mmse_rounding`,
-  `layout_evm_mmse_rounding_v`). Pass 0 of the solver loads such a
-  covariance with one sixteenth of the measured noise, which leaves the
-  whitened channels of the two users badly conditioned. With QPSK pilots the
-  residuals of this layout round to exactly zero, and the zero-covariance
-  rule then holds the target.
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
@@ -356,17 +344,15 @@ missed:
   store of every open segment that the architecture gives. The store would
   hold about 500 kbit behind the RAM wrappers with a read-modify-write
   accumulate at two estimates a cycle, and was not started.
-- The layout build does not pass `make pnr`. It is laid out unit by unit,
-  and only tce_ras has been routed (`make pnr PNR_TOP=tce_ras PNR_CORES=3
-  CORE_UTILIZATION=15` at fd91ff4): every net is routed with no DRC
-  violation and the extracted setup and hold slacks are +49.9 and +54.7 ps
-  at WC and +880.0 ps at BC setup, but BC hold fails by 3.0 ps on a
-  two-gate path of the DMA error counter, so the run fails its pass rule.
-  The flow repairs hold before routing with no margin. A rerun with a hold
-  margin was not made in this release, because the run takes nearly three
-  hours. The other units were not started, because the one layout slot was
-  taken and the units past about 60,000 cells need about 18 GB to route
-  (doc/synthesis.rst).
+- The layout build does not pass `make pnr` as a whole. It is laid out
+  unit by unit, and only tce_ras has been laid out. tce_ras passes (`make
+  pnr PNR_TOP=tce_ras PNR_CORES=3 CORE_UTILIZATION=15` on the design files
+  of 10caffc with the 8 ps hold margin of 4639ecd): every net is routed with
+  no DRC violation, and the extracted setup and hold slacks are +55.7 and
+  +71.5 ps at WC and +877.6 and +3.9 ps at BC. The run took 2 hours
+  41 minutes and 13.3 GB. The other units were not started, because the one
+  layout run held the memory that the synthesis runs needed, and the units
+  past about 60,000 cells need about 18 GB to route (doc/synthesis.rst).
 - No netlist of tce_top exists, so neither `make gate` nor `make gate-top`
   has run on the whole block. Both have run only on unit netlists
   (doc/synthesis.rst).
@@ -382,8 +368,6 @@ Failing runs (dv/known_failures.txt):
 - `adaptive_model` and `faded_adaptive_target3`: target 3 (above).
 - `evm_weak_user_weak`: target 2 EVM of the weak user beside a strong one
   (above).
-- `evm_irc_rounding` and `layout_evm_irc_rounding_v`: target 2 EVM of
-  MMSE-IRC on a covariance of input rounding (above).
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
