@@ -715,9 +715,18 @@ most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
-all) has a figure of the whole unit, and it fails 2,712 ps at the slow corner
-by far. ``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at
-4639ecd (2026-12-23, the solver files of 4733bd0) gave 2,196,968 cells and
+all) fails 2,712 ps at the slow corner by 203.7 ps. ``make synth
+SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at 9ef089e (2026-12-23)
+gave 2,037,460 cells and 450 macros. Yosys took 17.5 minutes at a peak
+of 4.7 GB, and the timing step was started only once 14 GB were free. The
+worst path, -203.7 ps in every engine, runs from the operand stage register
+(u_alu.u_operand.out_data) to the set stage register of the rounding stage
+(u_alu.u_round.d3_q). The figures below are of the earlier run at 4639ecd,
+before the front end, the dispatch and the engine were changed as described
+after the table.
+
+``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at
+4639ecd (the solver files of 4733bd0) gave 2,196,968 cells and
 450 macros (444 fakeregfile_128x64 and 6 fakeregfile_32x46), of which each
 engine holds 175,936 cells and tce_solve outside the engines 85,736. Yosys
 took 21 minutes at a peak of 4.8 GB, and the timing step held 12.7 GB. The
@@ -761,20 +770,21 @@ that drives the input RAM of all twelve engines, one macro data pin a bit
 in each.
 
 The compare chain of u_front has since been replaced by an OR of the
-channel bits and a compare tree (be4d86d), which has not been synthesized.
-The dispatch now registers the loading and the shift of the pass one cycle
-ahead of the rounders of the loaded covariance, which it can do because it
-always spends a cycle in FE_DISPATCH before it loads, and that change has
-not been synthesized either. In an
-engine, the diagonal can be taken from the registered start values of the
-sums one stage later instead of after the rounder, and the sums stage now
-has no round increment (069f35b). Neither engine path has been timed since.
+channel bits and a compare tree (be4d86d). The dispatch now registers the
+loading and the shift of the pass one cycle ahead of the rounders of the
+loaded covariance, which it can do because it always spends a cycle in
+FE_DISPATCH before it loads (b765487). The sums stage has no round increment
+and the inverse rows are rounded in the final stage (069f35b, 7e88895). The
+run at 9ef089e holds all of these, and neither the front end nor the
+dispatch path appears among its worst paths. In an engine, the diagonal
+can be taken from the registered start values of the sums one stage later
+instead of after the rounder, which is the next mend of its worst path.
 
 Two earlier runs of the same command on the files of 4733bd0, beside a
 layout run, were stopped by the machine's memory guard, the first as Yosys
 handed the flattened module to ABC after 11 minutes at 4.8 GB, the second 2
 minutes into the synthesis script at 4.3 GB. The restructured engine of
-7e88895 has not been synthesized.
+7e88895 is in the run at 9ef089e above.
 
 Its run is ``make synth SYN_TOP=tce_solve
 SYNTH_HIERARCHICAL=0 SYN_CORES=2``, in which syn/merge_copies.tcl maps the

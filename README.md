@@ -270,17 +270,13 @@ missed:
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
-  - tce_solve fails timing by far. Its flat run with the engines mapped
-    once (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2` at
-    4639ecd, with the start of every engine registered on its own) gave
-    2,196,968 cells and 450 macros and a worst setup slack of -16,366.3 ps
-    at WC, on the compare chain that finds the largest channel component in
-    tce_solve_front, which has since been replaced and not synthesized.
-    Outside the front end the dispatch fails by 2,129.3 ps, from the
-    covariance exponent to the rounding of the loaded covariance (now
-    registered between them, not synthesized), and an
-    engine fails by 353.3 ps in its rounding stage and by 347.6 ps in its
-    sums stage (doc/synthesis.rst). A solver engine hands ABC 163,750 cells
+  - tce_solve fails timing by 203.7 ps. Its flat run with the engines
+    mapped once (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0
+    SYN_CORES=2` at 9ef089e) gave 2,037,460 cells and 450 macros, with the
+    worst path in every engine from the operand stage register to the set
+    register of the rounding stage (doc/synthesis.rst). The run at 4639ecd
+    failed by 16,366.3 ps in the front end and by 2,129.3 ps in the
+    dispatch, both since mended. A solver engine hands ABC 163,750 cells
     by the Yosys proxy at 7e88895 against an aim of about 60,000. The 16
     multipliers of an engine take about 38,000 of its cells, and most of
     the rest are the rounders and leading-one counters of the rounding and
