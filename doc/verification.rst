@@ -2151,12 +2151,12 @@ joined dv/mutants/units.txt with them, because its unit runs pass.
      - tce_fsmooth_merge.sv 364
      - start condition of a pass inverted
      - dft_mixed
-     - not run
+     - killed
    * - M043
      - tce_fsmooth_merge.sv 376
      - smoothed drop flag set at a pass start
      - dft_mixed
-     - not run
+     - killed
    * - M044
      - tce_report.sv 626
      - write data valid kept high after its beat is taken
@@ -2178,9 +2178,8 @@ the hold acts (1,890 on the design, 0 on the mutant) but does not check that
 count. A test that kills M041 needs an older LMMSE pass of several bundles
 with a gap in its output while the later linear pass offers transfers. No
 such test exists yet, so M041 is listed in dv/known_failures.txt as a test
-gap, not as a waiver. M042 and M043 need two mutated top-level builds, which
-could not be built while the layout run held the machine's memory. They run
-in ``make mutants-ci`` like every row of tce_fsmooth.
+gap, not as a waiver. M042 and M043 were run with ``make mutants
+ONLY="M042 M043"`` at 9ef089e, and dft_mixed kills both.
 
 Cover points
 ------------

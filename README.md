@@ -447,7 +447,8 @@ the specification:
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
   mutants-equiv`. M041 (tce_finterp) survives every finterp run and has no
   test yet, so it is listed as a test gap, not as a waiver. M042 and M043
-  (tce_fsmooth_merge, run dft_mixed) have not been run outside CI.
+  (tce_fsmooth_merge) are killed by dft_mixed (`make mutants ONLY="M042
+  M043"` at 9ef089e).
 - The est_choice check matches entries by the slot of their context, probed
   when the entry is written, and skips only the entries of a slot that a
   fault disturbed. Where a slot number repeats in one run after a disturbed
