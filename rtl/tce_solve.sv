@@ -166,18 +166,18 @@ module tce_solve
     end
   end
 
-  thread_ctx_t       start_ctx;
+  thread_ctx_t              start_ctx;
 
-  eng_t              fe_eng_q;
-  slot_idx_t         fe_slot_q;
-  logic        [3:0] fe_entry_q;
+  eng_t                     fe_eng_q;
+  slot_idx_t                fe_slot_q;
+  logic        [       3:0] fe_entry_q;
 
   // Register the loading and shift of the candidate a cycle ahead. The
   // dispatch spends a cycle in FE_DISPATCH before every load, so both are in
   // place for the first word, and the rounders no longer follow the frame
   // logic of the front end in the same cycle.
-  logic    [LOAD_W-1:0] load_q;
-  amount_t              load_shift_q;
+  logic        [LOAD_W-1:0] load_q;
+  amount_t                  load_shift_q;
 
   always_ff @(posedge clk) begin
     load_q       <= fe_thread[fe_cand_q].load;
@@ -230,7 +230,9 @@ module tce_solve
   // that fans out to every engine.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) load_we_q <= '0;
-    else for (int e = 0; e < ENGINES; e++) load_we_q[e] <= fe_state_q == FE_LOAD && fe_eng_q == eng_t'(e);
+    else
+      for (int e = 0; e < ENGINES; e++)
+      load_we_q[e] <= fe_state_q == FE_LOAD && fe_eng_q == eng_t'(e);
   end
 
   always_ff @(posedge clk) begin
