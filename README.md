@@ -465,9 +465,9 @@ the specification:
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
 - A full `.ci/run` in a fresh clone with an empty HOME and ../shared beside
-  it took about 890 s (15 minutes) on the 8-core machine at 8c732d9, with
+  it took about 1,300 s (22 minutes) on the 8-core machine at 704ffdb, with
   no other build running, against the aim of about 10 minutes: make test
-  757 s and the mutants about 126 s after it, with elab (162 s) and formal
-  (103 s) beside them. It gave 360 passed and 0 failed.
+  979 s and the mutants about 317 s after it, with elab (230 s) and formal
+  (165 s) beside them. It gave 370 passed and 0 failed.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
