@@ -1073,9 +1073,10 @@ bursts already issued are completed.
 
 A context is released only when every report of its job has been written or
 dropped and the responses of every issued report burst have returned, so a
-report never lands at the address of a later job. A slot whose last
-estimation pass never runs (its pilot symbol is lost for every user) holds
-its context until the deadline flush.
+report never lands at the address of a later job. A slot in which the
+estimation pass of a pilot symbol that an accepted user holds never runs (the
+symbol is missing, short, late or finds no ring slot) holds its context until
+the deadline flush.
 
 Registers
 ---------
