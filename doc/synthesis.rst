@@ -439,13 +439,12 @@ from a mapping that does not aim at timing.
        rtl/tce_dft_input.sv rtl/tce_dft_space.sv"`` at a6a9ad8,
        hierarchical, area script
    * - tce_eq
-     - 509,773
+     - 479,302
      - 227
-     - +205.2
+     - +274.2
      - ctx_flush input to the flushed-sample totals (u_flush.open_q)
-     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at 5eb2828 (the
-       tce_eq_flush change of 4b1b3ce on fd91ff4), hierarchical, speed
-       script
+     - ``make synth SYN_TOP=tce_eq SYN_CORES=2`` at 9733562, hierarchical,
+       speed script
    * - tce_finterp
      - 557,229
      - 130
@@ -1255,8 +1254,15 @@ per-layer exponent, took 41 minutes in Yosys at a peak of 2.0 GB and meets at th
 
 The worst path between flops, from the register in front of the packers
 (u_res_skid) through the carried lanes to open_q, meets with +620.1 ps.
-The RTL with both the registered accept and the per-layer exponent, and
-with the owner search below, has not been synthesized.
+The same run at 9733562, which has the registered accept, the per-layer
+exponent and the owner search below, took 23 minutes in Yosys at a peak of
+1.9 GB and meets with +274.2 ps, at 479,302 cells and 227 macros. Its
+instances are tce_eq itself (26,978 cells, +543.9 ps, ctx_cfg input to the
+seg_rd_valid output), u_flush (63,482 cells, +274.2 ps, ctx_flush input to
+open_q), u_interp (38,431 cells, +800.1 ps, align1_q to prod_q), u_mac
+(248,765 cells, +847.8 ps, w_sum1_q to prod2_q), u_pack (37,198 cells,
++1,089.0 ps), u_res_fifo (20,080 cells, above +1,923.0 ps), u_sched
+(14,403 cells, +790.9 ps) and u_wstore (29,965 cells, +1,251.2 ps).
 
 tce_eq_flush holds no multiplier, yet it is the second largest module of
 the unit. By the Yosys proxy (``synth -flatten -noabc -noshare`` of the

@@ -376,8 +376,8 @@ the specification:
 - tce_ring (109,207 cells beside 304 macros, +779.4 ps), tce_ras (31,239
   cells, +677.1 ps) and tce_dma (23,161 cells and 10 macros, +799.5 ps)
   meet at the slow corner when synthesized alone, in an earlier release,
-  and tce_job (97,635 cells, +1,104.9 ps, at ce79215), tce_eq (509,773
-  cells and 227 macros, +205.2 ps, at 5eb2828) and tce_finterp (557,229
+  and tce_job (97,635 cells, +1,104.9 ps, at ce79215), tce_eq (479,302
+  cells and 227 macros, +274.2 ps, at 9733562) and tce_finterp (557,229
   cells and 130 macros, +144.0 ps, on the unit files of 1e86542) in
   this one. tce_job
   holds a job context three times in flops, and the bias table adds 3,264
