@@ -632,10 +632,24 @@ offer transfers of different passes and no grant is held, the testbench
 checks that the older pass is sent, and it fails if no LMMSE pass ever met
 a later linear pass (seed 1 had 252 such meetings). The rule that the pass of
 the last transfer goes first failed this check. In these rounds it also
-checks every transfer against the order of the passes, and it reports the
-cycles in which a linear output was held behind an older LMMSE pass. The
+checks that no transfer goes back to an older pass and that none is sent
+while a stream of an older pass still has transfers to send, and it reports
+the cycles in which a linear output was held behind an older LMMSE pass. The
 assertion pass_order_a checks the same order in every run that contains the
 unit.
+
+The run finterp_lmmse_gap leaves out the 400 random passes and adds 300
+rounds in which an LMMSE pass of 1 to 16 PRBs, on any comb and offset and
+starting on one of the first four PRBs, is sent first or between the two
+linear passes. The later linear pass of context 0 is averaged in half of the
+rounds, ready is high in 20 to 100 % of cycles, the input is idle in some
+cycles in a quarter of the rounds, and a third of the rounds flush context 1
+while the passes drain. The run applies the order checks above and fails if
+no later linear output ever waited beside an older LMMSE stream with
+transfers left. It also counts the cycles of such a wait in which the
+LMMSE side offers nothing, which are the only cycles in which the linear
+hold can decide the order. Seed 5 had 37,049 cycles
+of waiting and none of the second kind (doc/verification.rst, Mutant table).
 
 Flush and busy
 --------------

@@ -10,6 +10,7 @@ module tb_finterp;
 
   localparam int unsigned PASSES = 400;
   localparam longint WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned GAP_ROUNDS = 300;
 
   logic                          clk;
   logic                          rst_n;
@@ -101,6 +102,9 @@ module tb_finterp;
   int      order_last_sent;
   int      order_holds;
   int      order_lmmse_older;
+  int      stream_pass       [int];
+  int      lmmse_meetings;
+  int      lmmse_gaps;
 
   function automatic int recip(int n);
     return (2 * 65536 + n) / (2 * n);
@@ -353,6 +357,18 @@ module tb_finterp;
       collected[key].delete();
       match_stream(key);
     end
+  endfunction
+
+  // Count the streams of passes older than the given one that have transfers left
+  function automatic int older_streams_left(int pass, bit lmmse_only);
+    int count;
+    count = 0;
+    foreach (expected[key]) begin
+      if (expected[key].size() == 0 || !stream_pass.exists(key)) continue;
+      if (lmmse_only && !(collected_mode.exists(key) && collected_mode[key] >= 2)) continue;
+      if (stream_pass[key] < pass) count++;
+    end
+    return count;
   endfunction
 
   // Compare what has arrived of a stream with what the model expects
@@ -770,12 +786,13 @@ module tb_finterp;
     end
   endtask
 
-  // Queue one single-port stream on a comb of two
-  task automatic queue_stream(ctx_t ctx, user_t user, pidx_t pidx, int first_prb, int prb_count);
+  // Queue one single-port stream on one comb
+  task automatic queue_stream(ctx_t ctx, user_t user, pidx_t pidx, int first_prb, int prb_count,
+                              int comb = 2, int offset = 0);
     int pos  [$];
     int a_re;
     int a_im;
-    make_positions(12 * first_prb, 12 * (first_prb + prb_count) - 1, 2, 0, pos);
+    make_positions(12 * first_prb, 12 * (first_prb + prb_count) - 1, comb, offset, pos);
     a_re = $urandom_range(0, 4000) - 2000;
     a_im = $urandom_range(0, 4000) - 2000;
     foreach (pos[i]) begin
@@ -831,6 +848,53 @@ module tb_finterp;
     wait_drain(100000);
   endtask
 
+  // An LMMSE pass of several bundles on any comb, placed first or between two
+  // linear passes, so that the later linear outputs are offered while the
+  // LMMSE filter moves from one bundle to the next
+  task automatic gap_case(int lmmse_prbs, int linear_prbs, int arrangement);
+    int        lmmse_start;
+    comb_e     comb;
+    int        offset;
+    est_meas_t meas;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      while (busy[ctx]) @(posedge clk);
+      clear_choices(ctx_t'(ctx));
+      ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
+      for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
+    end
+    lmmse_start = $urandom_range(0, 3);
+    comb = comb_e'($urandom_range(0, 2));
+    offset = $urandom_range(0, comb_factor(comb) - 1);
+    ctx_cfg[1].users[0].valid = 1'b1;
+    ctx_cfg[1].users[0].prb_count = prb_t'(linear_prbs);
+    ctx_cfg[1].users[0].est_policy = EST_LINEAR;
+    ctx_cfg[0].users[0].valid = 1'b1;
+    ctx_cfg[0].users[0].prb_start = prb_t'(lmmse_start);
+    ctx_cfg[0].users[0].prb_count = prb_t'(lmmse_prbs);
+    ctx_cfg[0].users[0].comb = comb;
+    ctx_cfg[0].users[0].comb_offset = 3'(offset);
+    ctx_cfg[0].users[0].est_policy = EST_LMMSE;
+    ctx_cfg[0].users[1].valid = 1'b1;
+    ctx_cfg[0].users[1].prb_start = prb_t'(lmmse_start + lmmse_prbs);
+    ctx_cfg[0].users[1].prb_count = prb_t'(linear_prbs);
+    ctx_cfg[0].users[1].est_policy = ($urandom_range(0, 1) == 0) ? EST_LINEAR : EST_AVERAGING;
+    meas = random_meas(1);
+    meas_events.push_back('{due: cycle_count, ctx: 1'b0, user: user_t'(0), meas: meas});
+    repeat (2) @(posedge clk);
+
+    // Queue the passes in the order of the arrangement
+    if (arrangement == 0) queue_stream(1'b1, user_t'(0), pidx_t'(0), 0, linear_prbs);
+    queue_stream(1'b0, user_t'(0), pidx_t'(1), lmmse_start, lmmse_prbs, comb_factor(comb), offset);
+    if (arrangement == 1) queue_stream(1'b1, user_t'(0), pidx_t'(0), 0, linear_prbs);
+    queue_stream(1'b0, user_t'(1), pidx_t'(2), lmmse_start + lmmse_prbs, linear_prbs);
+    if (arrangement == 2) queue_stream(1'b1, user_t'(0), pidx_t'(0), 0, linear_prbs);
+    if ($urandom_range(0, 2) == 0) begin
+      repeat ($urandom_range(5, 150)) @(posedge clk);
+      do_flush(1'b1);
+    end
+    wait_drain(100000);
+  endtask
+
   // Driver
   int valid_percent;
   int ready_percent;
@@ -876,6 +940,10 @@ module tb_finterp;
         input_pass_seen = 1'b1;
         input_ctx = ls_est.ctx;
         input_pidx = ls_est.pidx;
+        if (ls_est.first) begin
+          stream_pass[key_of(ls_est.ctx, ls_est.user, ls_est.port)] =
+              pass_number[{ls_est.ctx, ls_est.pidx}];
+        end
       end
       if (chan_est_valid && chan_est_ready && dut.lin_valid && dut.lmmse_valid && !dut.lock_q
           && ({dut.lin_est.ctx, dut.lin_est.pidx} != {dut.lmmse_est.ctx, dut.lmmse_est.pidx})) begin
@@ -903,6 +971,25 @@ module tb_finterp;
           errors++;
         end
         order_last_sent = sent_pass;
+
+        // Check that every older pass has sent all of its transfers
+        if (older_streams_left(sent_pass, 1'b0) > 0) begin
+          $display(
+              "  [%0t] error: pass %0d sent while %0d streams of older passes have transfers left",
+              $time, sent_pass, older_streams_left(sent_pass, 1'b0));
+          errors++;
+        end
+      end
+
+      // Count the cycles in which a later linear output meets an older LMMSE
+      // stream with transfers left, and those in which that stream offers none
+      if (order_check && dut.lin_valid) begin
+        int lin_pass;
+        lin_pass = pass_number[{dut.lin_est.ctx, dut.lin_est.pidx}];
+        if (older_streams_left(lin_pass, 1'b1) > 0) begin
+          lmmse_meetings++;
+          if (!dut.lmmse_valid) lmmse_gaps++;
+        end
       end
       if (order_check && dut.lin_valid && dut.lin_hold) order_holds++;
       if (chan_est_valid && chan_est_ready) begin
@@ -1244,9 +1331,13 @@ module tb_finterp;
 
   initial begin
     int seed;
+    bit gap_mode;
+    int pass_count;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("finterp: seed %0d, %0d passes", seed, PASSES);
+    gap_mode   = $test$plusargs("lmmse_gap");
+    pass_count = gap_mode ? 1 : PASSES;
+    $display("finterp: seed %0d, %0d passes", seed, pass_count);
     errors = 0;
     ctx_cfg = '0;
     ctx_flush = '0;
@@ -1291,7 +1382,7 @@ module tb_finterp;
     build_pass(1'b0, 0);
     wait_drain(200000);
 
-    for (int pass = 1; pass < PASSES; pass++) begin
+    for (int pass = 1; pass < pass_count; pass++) begin
       ctx_t ctx;
       int   action;
       ctx = ctx_t'(pass % 2);
@@ -1417,6 +1508,36 @@ module tb_finterp;
                order_holds);
       if (order_lmmse_older == older_before) begin
         $display("  error: no LMMSE pass met a later linear pass at the merge");
+        errors++;
+      end
+    end
+
+    // LMMSE passes of several bundles ahead of linear passes
+    if (gap_mode) begin
+      int meetings_before;
+      int gaps_before;
+      int holds_before;
+      meetings_before = lmmse_meetings;
+      gaps_before = lmmse_gaps;
+      holds_before = order_holds;
+      order_check = 1'b1;
+      for (int round = 0; round < GAP_ROUNDS; round++) begin
+        valid_percent   = ($urandom_range(0, 3) == 0) ? $urandom_range(50, 99) : 100;
+        ready_percent   = $urandom_range(20, 100);
+        order_last_sent = 0;
+        gap_case($urandom_range(1, 16), $urandom_range(2, 12), $urandom_range(0, 2));
+        if ((round + 1) % 50 == 0) begin
+          $display("  gap round %0d: %0d outputs checked, %0d flushes, %0d errors", round + 1,
+                   outputs_seen, flushes, errors);
+        end
+      end
+      order_check = 1'b0;
+      $display("finterp: %0d cycles with a later linear output beside an older LMMSE stream",
+               lmmse_meetings - meetings_before);
+      $display("finterp: %0d of them held, %0d with no LMMSE output offered",
+               order_holds - holds_before, lmmse_gaps - gaps_before);
+      if (lmmse_meetings == meetings_before) begin
+        $display("  error: no later linear output met an older LMMSE stream");
         errors++;
       end
     end
