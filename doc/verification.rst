@@ -2145,7 +2145,7 @@ joined dv/mutants/units.txt with them, because its unit runs pass.
    * - M041
      - tce_finterp.sv 330
      - linear output never held behind an older LMMSE pass
-     - finterp_seed1
+     - finterp_lmmse_gap
      - survived
    * - M042
      - tce_fsmooth_merge.sv 364
@@ -2170,16 +2170,29 @@ joined dv/mutants/units.txt with them, because its unit runs pass.
 
 The four unit rows were run with ``make mutants ONLY="M040 M041 M044
 M045"``. M041 also passes finterp_seed2, finterp_seed3 and finterp_rule, run
-by hand on its mutated copy. The order rounds of tb_finterp use an LMMSE pass
-of one or two PRBs, a single bundle whose outputs are offered before those of
-the later linear pass, so the older-first choice alone keeps the passes in
-order and the hold is never needed. The testbench counts the cycles in which
-the hold acts (1,890 on the design, 0 on the mutant) but does not check that
-count. A test that kills M041 needs an older LMMSE pass of several bundles
-with a gap in its output while the later linear pass offers transfers. No
-such test exists yet, so M041 is listed in dv/known_failures.txt as a test
-gap, not as a waiver. M042 and M043 were run with ``make mutants
-ONLY="M042 M043"`` at 9ef089e, and dft_mixed kills both.
+by hand on its mutated copy. Its row now names finterp_lmmse_gap, which
+sends LMMSE passes of up to nine bundles ahead of linear passes under
+back-pressure (doc/design/finterp.rst, Ordering and throughput), and ``make
+mutants ONLY="M041"`` shows that M041 survives that run too.
+
+The hold that M041 removes can decide the order only in a cycle in which
+the linear side offers a transfer of a later pass while an older LMMSE
+stream still has transfers to send but offers none. Such a cycle is not
+reached from the unit's ports while the input keeps the pass order of the
+specification. Passes arrive one at a time, so every bundle of the older
+LMMSE pass is closed before the first estimate of the later pass arrives.
+With the filter idle, the last bundle reaches the output 6 cycles after it
+closes, ahead of the first linear output of the later pass, which needs at
+least 11 cycles. With the filter busy, the closed bundles leave back to
+back, so the LMMSE output stays occupied until the stream ends. This is an
+argument from the stated latencies, backed by the counts of the run, and
+not a proof. On seed 5, finterp_lmmse_gap counted 37,049 cycles in which a
+later linear output waited beside an older LMMSE stream, and in none of them
+did the LMMSE side offer nothing, on the design and on the mutant alike. An
+eqy proof would need the pass order of the input as an assumption, so no
+proof is given, and M041 stays in dv/known_failures.txt as a surviving
+mutant. It is not one of the two waivers. M042 and M043 were run with
+``make mutants ONLY="M042 M043"`` at 9ef089e, and dft_mixed kills both.
 
 Cover points
 ------------

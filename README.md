@@ -445,8 +445,11 @@ the specification:
 - Mutants: the table holds 39 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
-  mutants-equiv`. M041 (tce_finterp) survives every finterp run and has no
-  test yet, so it is listed as a test gap, not as a waiver. M042 and M043
+  mutants-equiv`. M041 (tce_finterp) survives every finterp run, the
+  several-bundle LMMSE run finterp_lmmse_gap included, because its linear
+  hold is not reached from the unit's ports while passes arrive one at a
+  time (doc/verification.rst, Mutant table). It is listed in
+  `dv/known_failures.txt` and is not a waiver. M042 and M043
   (tce_fsmooth_merge) are killed by dft_mixed (`make mutants ONLY="M042
   M043"` at 9ef089e).
 - The est_choice check matches entries by the slot of their context, probed
