@@ -674,8 +674,8 @@ class tb_release_suite extends tb_corner_suite;
   // ----------------------------------------------------------------------
 
   // EVM of every accepted user against the symbols sent, from the beats seen
-  // and from the model's lanes, held to the limit for one user or all
-  function void check_user_evm(real limit_db, int only_user = -1);
+  // and from the model's lanes, by slot and user
+  function void measure_user_evm(ref real evm[int], ref real model_evm[int]);
     tb_eq_beat_t observed[int][$];
     foreach (env.sink.beats[i]) begin
       tb_eq_beat_t beat = env.sink.beats[i];
@@ -685,7 +685,6 @@ class tb_release_suite extends tb_corner_suite;
       real error = 0.0;
       real model_error = 0.0;
       real power = 0.0;
-      real evm;
       if (!observed.exists(k)) continue;
       for (int b = 0; b < env.predicted[k].size() && b < observed[k].size(); b++) begin
         for (int lane = 0; lane < int'(env.predicted[k][b].lanes); lane++) begin
@@ -698,19 +697,24 @@ class tb_release_suite extends tb_corner_suite;
           power += c_abs2(env.predicted[k][b].ideal[lane]);
         end
       end
-      evm = to_db(error / power);
-      env.progress($sformatf(
-                   "slot %0d user %0d: EVM %0.2f dB, model %0.2f dB",
-                   k / 16,
-                   k % 16,
-                   evm,
-                   to_db(
-                       model_error / power
-                   )
-                   ));
-      if (evm > limit_db && (only_user < 0 || k % 16 == only_user))
+      evm[k] = to_db(error / power);
+      model_evm[k] = to_db(model_error / power);
+    end
+  endfunction
+
+  // Print the EVM of every user and hold one user or all to the limit
+  function void check_user_evm(real limit_db, int only_user = -1);
+    real evm[int];
+    real model_evm[int];
+    measure_user_evm(evm, model_evm);
+    foreach (evm[k]) begin
+      env.progress(
+          $sformatf(
+          "slot %0d user %0d: EVM %0.2f dB, model %0.2f dB", k / 16, k % 16, evm[k], model_evm[k]));
+      if (evm[k] > limit_db && (only_user < 0 || k % 16 == only_user))
         tb_error($sformatf(
-                 "slot %0d user %0d: EVM %0.2f dB, above %0.1f dB", k / 16, k % 16, evm, limit_db));
+                 "slot %0d user %0d: EVM %0.2f dB, above %0.1f dB", k / 16, k % 16, evm[k], limit_db
+                 ));
     end
   endfunction
 
@@ -794,6 +798,21 @@ class tb_release_suite extends tb_corner_suite;
   // Noiseless IRC with a covariance of input rounding only
   // ----------------------------------------------------------------------
 
+  // Redraw every pilot at a random phase and rebuild the samples and the job.
+  // QPSK pilots leave residuals that round to exactly zero, which hides the
+  // rounding cases.
+  function void draw_phase_pilots(tb_slot slot);
+    foreach (slot.users[u]) begin
+      foreach (slot.users[u].pilots[p, k]) begin
+        real phase = 2.0 * TB_PI * env.rng.uniform();
+        slot.users[u].pilots[p][k].re = 16'(int'(32767.0 * $cos(phase)));
+        slot.users[u].pilots[p][k].im = 16'(int'(32767.0 * $sin(phase)));
+      end
+    end
+    env.gen.synthesize(slot);
+    env.write_job(slot);
+  endfunction
+
   // Three one-layer users at comb 8 on a 5-PRB carrier with pilots {0}. Users 0
   // and 2 share PRB 1, so the covariance of that segment holds only the rounding
   // of its three pilot REs. The received level is the channel times a unit-power
@@ -850,17 +869,7 @@ class tb_release_suite extends tb_corner_suite;
       require_accepted(slot);
       if (i == 0) show_users(slot);
 
-      // Redraw every pilot at a random phase and rebuild the samples. QPSK pilots
-      // leave residuals that round to exactly zero, which hides the case.
-      foreach (slot.users[u]) begin
-        foreach (slot.users[u].pilots[p, k]) begin
-          real phase = 2.0 * TB_PI * env.rng.uniform();
-          slot.users[u].pilots[p][k].re = 16'(int'(32767.0 * $cos(phase)));
-          slot.users[u].pilots[p][k].im = 16'(int'(32767.0 * $sin(phase)));
-        end
-      end
-      env.gen.synthesize(slot);
-      env.write_job(slot);
+      draw_phase_pilots(slot);
       env.plan(slot);
       env.progress($sformatf(
                    "slot %0d: channel correlation of users 0 and 2 %0.4f",
@@ -875,6 +884,191 @@ class tb_release_suite extends tb_corner_suite;
     check_user_evm(-40.0);
     env.progress($sformatf("%0d IRC solves from an all-zero covariance", env.chain.zero_cov_solves
                  ));
+  endtask
+
+  // ----------------------------------------------------------------------
+  // Noiseless EVM of two nearly collinear users
+  // ----------------------------------------------------------------------
+
+  // Two one-layer users on every PRB of a 4-PRB carrier at comb 2, offsets 0
+  // and 1, pilots {2, 9}. User 0 is on 0.2 v and user 1 on
+  // 0.2 (c v + sqrt(1 - c^2) w), with v_a = exp(j 2 pi 0.37 a) and
+  // w_a = (-1)^a v_a, so the two channels have correlation c on any even
+  // number of antennas.
+  function tb_slot collinear_slot(real correlation, int unsigned rx_mode);
+    tb_slot slot = env.gen.empty_slot(env.next_slot, 4, 14'b00_0010_0000_0100);
+    tb_user users[2];
+    users[0] = env.gen.add_user(slot, 0, 4, 0, 0, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode);
+    users[1] = env.gen.add_user(slot, 0, 4, 0, 1, 1, '{0, 0, 0, 0}, 4'b0000, rx_mode);
+    for (int a = 0; a < int'(MAX_ANT); a++) begin
+      cplx_t v = c_expj(2.0 * TB_PI * 0.37 * real'(a));
+      cplx_t w = (a % 2 == 0) ? v : c_scale(v, -1.0);
+      users[0].taps[0].gain[0][a] = c_scale(v, 0.2);
+      users[1].taps[0].gain[0][a] = c_scale(
+          c_add(c_scale(v, correlation), c_scale(w, $sqrt(1.0 - correlation * correlation))), 0.2);
+    end
+    slot.amplitude   = 1.0;
+    slot.noise_sigma = 0.0;
+    slot.qam_bits    = 8;
+    env.prepare(slot);
+    require_accepted(slot);
+    draw_phase_pilots(slot);
+    return slot;
+  endfunction
+
+  // Correlation of the two users' channels over the antennas in use
+  function real channel_correlation(tb_slot slot);
+    cplx_t inner = c_make(0.0, 0.0);
+    real   norm0 = 0.0;
+    real   norm1 = 0.0;
+    for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+      cplx_t h0 = slot.users[0].taps[0].gain[0][a];
+      cplx_t h1 = slot.users[1].taps[0].gain[0][a];
+      inner = c_add(inner, c_mul(c_conj(h0), h1));
+      norm0 += c_abs2(h0);
+      norm1 += c_abs2(h1);
+    end
+    return $sqrt(c_abs2(inner) / (norm0 * norm1));
+  endfunction
+
+  // EVM of each of the two users of a slot after a zero-forcing solve in double
+  // precision from the true channels, applied to the same 16-bit input
+  // samples. The rounding of the input is then the only error.
+  function void exact_user_evm(tb_slot slot, ref real evm[int]);
+    real    error[2] = '{0.0, 0.0};
+    real    power[2] = '{0.0, 0.0};
+    tb_user pair [2];
+    int     low;
+    int     high;
+    pair[0] = slot.users[0];
+    pair[1] = slot.users[1];
+    low     = int'(pair[0].first_sc());
+    high    = int'(pair[0].end_sc());
+    for (int sym = 0; sym < int'(SYMS_PER_SLOT); sym++) begin
+      if (slot.pilot_mask[sym]) continue;
+      for (int sc = low; sc < high; sc++) begin
+        cplx_t gram[2][2];
+        cplx_t matched[2];
+        real det;
+        cplx_t solved[2];
+        foreach (matched[i]) matched[i] = c_make(0.0, 0.0);
+        foreach (gram[i, j]) gram[i][j] = c_make(0.0, 0.0);
+
+        // Sum the Gram matrix and the matched filter outputs
+        for (int a = 0; a < int'(TCE_CFG.num_antennas); a++) begin
+          cplx_t y = c_from16(slot.rx[sym][sc*MAX_ANT+a]);
+          cplx_t h[2];
+          foreach (h[u]) h[u] = c_scale(pair[u].response(0, a, sc), slot.amplitude);
+          foreach (matched[i]) matched[i] = c_add(matched[i], c_mul(c_conj(h[i]), y));
+          foreach (gram[i, j]) gram[i][j] = c_add(gram[i][j], c_mul(c_conj(h[i]), h[j]));
+        end
+
+        // Invert the Hermitian 2x2 Gram matrix, whose determinant is real
+        det = gram[0][0].re * gram[1][1].re - c_abs2(gram[0][1]);
+        solved[0] = c_scale(
+            c_sub(c_scale(matched[0], gram[1][1].re), c_mul(gram[0][1], matched[1])), 1.0 / det);
+        solved[1] = c_scale(
+            c_sub(c_scale(matched[1], gram[0][0].re), c_mul(gram[1][0], matched[0])), 1.0 / det);
+        foreach (solved[u]) begin
+          cplx_t sent = pair[u].data[sym][sc-low];
+          error[u] += c_abs2(c_sub(solved[u], sent));
+          power[u] += c_abs2(sent);
+        end
+      end
+    end
+    foreach (error[u]) evm[env.key(slot.slot, u)] = to_db(error[u] / power[u]);
+  endfunction
+
+  // One job for each correlation and receiver, the receivers of one
+  // correlation on the same samples. SYMBOL_PERIOD, LATE_MARGIN, DEADLINE and
+  // the estimator registers keep their reset values. Every user must reach
+  // -40 dB wherever the exact solve reaches -60 dB, and no segment may fall
+  // back.
+  task test_evm_collinear(real correlations[$], int unsigned rx_modes[$]);
+    tb_slot jobs          [$];
+    real    correlation_of[int];
+    real    evm           [int];
+    real    model_evm     [int];
+    real    exact_evm     [int];
+    int     failures = 0;
+    env.hard_reset();
+    env.configure();
+    env.watchdog_limit = longint'(correlations.size() * rx_modes.size() + 3) * SYMS_PER_SLOT *
+        env.symbol_period;
+
+    // Plan one job a receiver, the later ones copies of the first
+    foreach (correlations[i]) begin
+      tb_slot first = collinear_slot(correlations[i], rx_modes[0]);
+      if (i == 0) show_users(first);
+      foreach (rx_modes[m]) begin
+        tb_slot slot = first;
+        if (m > 0) begin
+          slot = twin_of(first);
+          foreach (slot.users[u]) slot.users[u].rx_mode = rx_modes[m];
+          env.prepare(slot, 1'b0);
+          require_accepted(slot);
+        end
+        env.plan(slot);
+        correlation_of[slot.slot] = correlations[i];
+        jobs.push_back(slot);
+        env.progress($sformatf(
+                     "slot %0d: receiver %0d, channel correlation %0.4f",
+                     slot.slot,
+                     rx_modes[m],
+                     channel_correlation(
+                         slot
+                     )
+                     ));
+      end
+    end
+    env.run_planned();
+    finish_checks();
+
+    // Measure the block and the exact solve
+    measure_user_evm(evm, model_evm);
+    foreach (jobs[j]) exact_user_evm(jobs[j], exact_evm);
+
+    // Check for fallback records and flags
+    foreach (jobs[j]) begin
+      int flagged = 0;
+      int records = env.rec_mon.count_code(REC_FALLBACK, jobs[j].slot);
+      foreach (env.sink.beats[i]) begin
+        if (env.sink.beats[i].user.slot == slot_t'(jobs[j].slot) && env.sink.beats[i].user.fallback)
+          flagged++;
+      end
+      if (records != 0 || flagged != 0)
+        tb_error($sformatf(
+                 "slot %0d: %0d REC_FALLBACK records and %0d beats with the fallback flag",
+                 jobs[j].slot,
+                 records,
+                 flagged
+                 ));
+    end
+
+    // Print the table and apply the rule
+    env.progress("correlation  receiver  user  EVM (dB)  model (dB)  exact solve (dB)  result");
+    foreach (jobs[j]) begin
+      foreach (jobs[j].users[u]) begin
+        int    k = env.key(jobs[j].slot, u);
+        bit    held = exact_evm[k] <= -60.0;
+        bit    seen = evm.exists(k);
+        string result = !held ? "not held" : (seen && evm[k] < -40.0) ? "pass" : "fail";
+        env.progress($sformatf(
+                     "%11.4f  %8s  %4d  %8.2f  %10.2f  %16.2f  %s",
+                     correlation_of[jobs[j].slot],
+                     (jobs[j].users[u].rx_mode == RX_MMSE_IRC) ? "IRC" : "MMSE",
+                     u,
+                     seen ? evm[k] : 0.0,
+                     seen ? model_evm[k] : 0.0,
+                     exact_evm[k],
+                     result
+                     ));
+        if (held && !seen) tb_error($sformatf("slot %0d user %0d: no output", jobs[j].slot, u));
+        if (result == "fail") failures++;
+      end
+    end
+    if (failures > 0)
+      tb_error($sformatf("%0d users above -40 dB where the exact solve reaches -60 dB", failures));
   endtask
 
   // ----------------------------------------------------------------------
@@ -1009,11 +1203,11 @@ class tb_release_suite extends tb_corner_suite;
 
   task run_test(string test);
     case (test)
-      "pilot_cut_next_job":        test_pilot_cut("short");
-      "pilot_open_next_job":       test_pilot_cut("open");
-      "pilot_late_next_job":       test_pilot_cut("late");
-      "pilot_group_next_job":      test_pilot_cut("group");
-      "abort_pilot_next_job":      test_flush_pilot_cut(1'b0);
+      "pilot_cut_next_job": test_pilot_cut("short");
+      "pilot_open_next_job": test_pilot_cut("open");
+      "pilot_late_next_job": test_pilot_cut("late");
+      "pilot_group_next_job": test_pilot_cut("group");
+      "abort_pilot_next_job": test_flush_pilot_cut(1'b0);
       "soft_reset_pilot_next_job": test_flush_pilot_cut(1'b1);
       "deadline_stats_finish": begin
         int unsigned first = 240;
@@ -1022,27 +1216,31 @@ class tb_release_suite extends tb_corner_suite;
         void'($value$plusargs("deadline_last=%d", last));
         test_deadline_sweep(first, last);
       end
-      "report_release_a":          test_report_release("a");
-      "report_release_b":          test_report_release("b");
-      "report_release_c":          test_report_release("c");
-      "report_release_d":          test_report_release("d");
-      "report_release_e":          test_report_release("e");
-      "job_passed":                test_job_passed();
-      "group_few_pilots":          test_group_few_pilots();
-      "ring_full_smoothing":       test_ring_full_smoothing();
-      "abort_smoothing":           test_abort_smoothing(6);
-      "first_pilot_lost_stats":    test_first_pilot_lost_stats();
-      "ecc_data_record":           test_ecc(1'b0, 1'b1, 1'b1);
-      "bank_load_stop":            test_bank_load_stop();
-      "evm_irc_zero_cov":          test_evm_irc_zero_cov();
-      "evm_weak_user":             test_evm_weak_user();
-      "evm_weak_user_weak":        test_evm_weak_user(1);
-      "evm_irc_rounding":          test_evm_rounding_cov(RX_MMSE_IRC, 1'b0);
-      "evm_mmse_rounding":         test_evm_rounding_cov(RX_MMSE, 1'b0);
-      "evm_irc_rounding_v":        test_evm_rounding_cov(RX_MMSE_IRC, 1'b1);
-      "evm_mmse_rounding_v":       test_evm_rounding_cov(RX_MMSE, 1'b1);
-      "eq_early_data":             test_eq_early_data();
-      default:                     super.run_test(test);
+      "report_release_a": test_report_release("a");
+      "report_release_b": test_report_release("b");
+      "report_release_c": test_report_release("c");
+      "report_release_d": test_report_release("d");
+      "report_release_e": test_report_release("e");
+      "job_passed": test_job_passed();
+      "group_few_pilots": test_group_few_pilots();
+      "ring_full_smoothing": test_ring_full_smoothing();
+      "abort_smoothing": test_abort_smoothing(6);
+      "first_pilot_lost_stats": test_first_pilot_lost_stats();
+      "ecc_data_record": test_ecc(1'b0, 1'b1, 1'b1);
+      "bank_load_stop": test_bank_load_stop();
+      "evm_irc_zero_cov": test_evm_irc_zero_cov();
+      "evm_weak_user": test_evm_weak_user();
+      "evm_weak_user_weak": test_evm_weak_user(1);
+      "evm_irc_rounding": test_evm_rounding_cov(RX_MMSE_IRC, 1'b0);
+      "evm_mmse_rounding": test_evm_rounding_cov(RX_MMSE, 1'b0);
+      "evm_irc_rounding_v": test_evm_rounding_cov(RX_MMSE_IRC, 1'b1);
+      "evm_mmse_rounding_v": test_evm_rounding_cov(RX_MMSE, 1'b1);
+      "evm_collinear": test_evm_collinear('{0.999}, '{RX_MMSE, RX_MMSE_IRC});
+      "evm_collinear_sweep":
+      test_evm_collinear('{0.995, 0.998, 0.999, 0.9995}, '{RX_MMSE, RX_MMSE_IRC});
+      "evm_collinear_mmse": test_evm_collinear('{0.998, 0.999}, '{RX_MMSE});
+      "eq_early_data": test_eq_early_data();
+      default: super.run_test(test);
     endcase
   endtask
 endclass
