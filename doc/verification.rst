@@ -1690,6 +1690,22 @@ Each test is one line of dv/top/runs.txt. Run one with
        constant-modulus pilots at random phases, because QPSK pilots leave
        residuals that round to exactly zero here
      - all scoreboards and the EVM of every user below -40 dB
+   * - evm_collinear, evm_collinear_sweep
+     - two one-layer users on every PRB of a 4-PRB carrier at comb 2,
+       offsets 0 and 1, shift and cover 0, linear interpolation, pilots
+       {2, 9} and symbols 0 to 13, with every register at its reset value.
+       User 0 is on 0.2 v and user 1 on 0.2 (c v + sqrt(1 - c^2) w), with
+       v_a = exp(j 2 pi 0.37 a) and w_a = (-1)^a v_a, so their channels
+       have correlation c. The input is noiseless 256-QAM at a slot
+       amplitude of 1.0, with constant-modulus pilots at random phases.
+       Each c is one MMSE job and one MMSE-IRC job on the same samples, one
+       slot each, at c = 0.999 in evm_collinear and at 0.995, 0.998, 0.999
+       and 0.9995 in evm_collinear_sweep
+     - all scoreboards, no REC_FALLBACK record and no beat with the
+       fallback flag, and a table of the EVM of each user beside that of a
+       zero-forcing solve in double precision from the true channels on the
+       same 16-bit input. A user whose exact-solve EVM is -60 dB or lower
+       must reach -40 dB
    * - eq_early_data
      - four jobs on a 4-PRB carrier with pilots {3, 10}, alternating
        between the two contexts, with memory reads answered after one
@@ -1976,6 +1992,13 @@ The model takes the antennas, layers, PRBs and ring size from TCE_CFG.
        evm_irc_rounding with user 0 on 0.1 v, v_a = exp(j 2 pi 0.37 a),
        user 2 on 0.995 (0.1 v) + 0.0999 (0.1 w) with w_a = (-1)^a v_a, and
        user 1 on a random flat channel, each user's EVM below -40 dB
+   * - layout_evm_collinear
+     - layout
+     - evm_collinear on antennas 0 and 1, where v and w are still
+       orthogonal
+   * - reduced_evm_collinear
+     - reduced
+     - evm_collinear at c = 0.998 and 0.999 with MMSE only
 
 The ring need counts the data symbols before the first pilot, which wait for
 it in both kinds of time interpolation, and a job whose first pilot symbol
@@ -2293,6 +2316,22 @@ that run.
    * - evm_mmse_rounding, layout_evm_mmse_rounding_v
      - pass
      - worst user -48.0 dB, and -43.8 dB on the layout build (8053e1a)
+   * - evm_collinear_sweep
+     - fail (known)
+     - EVM of the worse user, MMSE and MMSE-IRC, against the exact solve:
+       -47.4 and -57.6 dB against -73.2 dB at c = 0.995, -41.5 and -51.1
+       against -69.4 dB at 0.998, -37.3 and -43.7 against -66.0 dB at
+       0.999, and -29.8 and -38.0 against -63.1 dB at 0.9995. Every lane
+       is bit-exact to the model and no segment falls back. The run takes
+       442 s (``make test RUNS=evm_collinear_sweep`` at f2c4d15)
+   * - evm_collinear, layout_evm_collinear, reduced_evm_collinear
+     - fail (known)
+     - at c = 0.999, MMSE -31.1 dB and MMSE-IRC -45.0 dB against -66.2 dB
+       of the exact solve, -34.3 and -38.2 dB against -60.2 dB on two
+       antennas, and MMSE -35.9 dB against -65.9 dB on the reduced build,
+       which passes at c = 0.998 with -40.4 dB. Every lane is bit-exact to
+       the model (``make test RUNS="evm_collinear layout_evm_collinear
+       reduced_evm_collinear"`` at f2c4d15)
    * - eq_early_data
      - pass
      - symbol 0 from the cycle after the tick, which follows the load by
