@@ -985,12 +985,13 @@ class tb_release_suite extends tb_corner_suite;
   // -40 dB wherever the exact solve reaches -60 dB, and no segment may fall
   // back.
   task test_evm_collinear(real correlations[$], int unsigned rx_modes[$]);
-    tb_slot jobs          [$];
-    real    correlation_of[int];
-    real    evm           [int];
-    real    model_evm     [int];
-    real    exact_evm     [int];
+    tb_slot jobs           [$];
+    real    correlation_of [int];
+    real    evm            [int];
+    real    model_evm      [int];
+    real    exact_evm      [int];
     int     failures = 0;
+    int     held_users = 0;
     env.hard_reset();
     env.configure();
     env.watchdog_limit = longint'(correlations.size() * rx_modes.size() + 3) * SYMS_PER_SLOT *
@@ -1064,11 +1065,15 @@ class tb_release_suite extends tb_corner_suite;
                      result
                      ));
         if (held && !seen) tb_error($sformatf("slot %0d user %0d: no output", jobs[j].slot, u));
+        if (held) held_users++;
         if (result == "fail") failures++;
       end
     end
     if (failures > 0)
       tb_error($sformatf("%0d users above -40 dB where the exact solve reaches -60 dB", failures));
+
+    // Fail a run in which the rule held no user, because it then checked nothing
+    if (held_users == 0) tb_error("no user's exact solve reaches -60 dB, so no EVM was held");
   endtask
 
   // ----------------------------------------------------------------------
