@@ -2323,7 +2323,7 @@ that run.
        against -69.4 dB at 0.998, -37.3 and -43.7 against -66.0 dB at
        0.999, and -29.8 and -38.0 against -63.1 dB at 0.9995. Every lane
        is bit-exact to the model and no segment falls back. The run takes
-       442 s (``make test RUNS=evm_collinear_sweep`` at f2c4d15)
+       372 s (``make test RUNS=evm_collinear_sweep`` at aac4231)
    * - evm_collinear, layout_evm_collinear, reduced_evm_collinear
      - fail (known)
      - at c = 0.999, MMSE -31.1 dB and MMSE-IRC -45.0 dB against -66.2 dB
@@ -2331,7 +2331,7 @@ that run.
        antennas, and MMSE -35.9 dB against -65.9 dB on the reduced build,
        which passes at c = 0.998 with -40.4 dB. Every lane is bit-exact to
        the model (``make test RUNS="evm_collinear layout_evm_collinear
-       reduced_evm_collinear"`` at f2c4d15)
+       reduced_evm_collinear"`` at aac4231)
    * - eq_early_data
      - pass
      - symbol 0 from the cycle after the tick, which follows the load by
