@@ -165,7 +165,9 @@ The long DFT sweeps are run by hand (doc/design/dft.rst gives the command).
 Each figure comes from the make target named beside it, on the default build.
 The `full_load`, `full_load_collinear`, `evm_irc_zero_cov`, `evm_weak_user`,
 `irc_gain` and solver rate rows, and the MMSE-IRC figures of `evm_irc` and
-`evm_timing_irc`, were measured on the solver of this release. The other
+`evm_timing_irc`, were measured on the solver of this release, and the
+`evm_collinear` rows at aac4231 (`make test RUNS="evm_collinear
+evm_collinear_sweep"`). The other
 rows come from the runs of a full `.ci/run` of commit 2ddd30e and were not
 read again, and the runs themselves pass on this release, each checking the
 target of its row.
@@ -193,6 +195,8 @@ doc/verification.rst gives the test plan and the details.
 | Same for two MMSE-IRC users with a segment of one pilot RE each, whose covariance is zero | below -40 dB | -75.1 and -79.4 dB | `make test` (run `evm_irc_zero_cov`) |
 | Same for 16 two-user MMSE-IRC segments at channel correlation 0.995 whose covariance holds only the rounding of the input, unit level | below -40 dB | -42.1 dB at worst | `make test` (run `solve_seed1`) |
 | Same for a strong MMSE user beside a user 30 or 40 dB weaker with channel correlation 0.99 (strong user) | below -40 dB | -43.3 and -44.9 dB | `make test` (run `evm_weak_user`) |
+| Same for two users of equal power at channel correlation 0.999, MMSE and MMSE-IRC, where an exact solve of the same input reaches -66 dB | below -40 dB | -31.2 and -45.0 dB at worst (missed for MMSE) | `make test` (run `evm_collinear`) |
+| Same at correlation 0.995, 0.998 and 0.9995, MMSE and MMSE-IRC | below -40 dB | -47.5 and -57.6, -41.5 and -51.1, -29.8 and -38.0 dB at worst (missed at 0.9995) | `make test` (run `evm_collinear_sweep`) |
 | Same with timing offsets up to 2 us | below -40 dB | -58.7, -55.7 and -55.0 dB | `make test` (runs `evm_timing`, `evm_timing_mmse`, `evm_timing_irc`) |
 | Same through DFT smoothing, without and with timing offsets | below -40 dB | -79.8 and -55.2 dB | `make test` (runs `dft_evm`, `dft_evm_timing`) |
 | Post-equalization SINR gain of MMSE-IRC over diagonal-noise MMSE against a strong unscheduled interferer | the double-precision model's gain (6.91 dB) within 2.1 dB | 7.63 dB | `make test` (run `irc_gain`) |
@@ -254,19 +258,38 @@ missed:
   model's. With the model scoring as the rule does, those points run on
   two SNR points each agree within 0.112 dB (doc/verification.rst,
   Adaptive choice of the model). The whole grid has not been run again.
-- Noiseless flat-channel 256-QAM EVM (target 2) is missed for a weak user
-  beside a strong one. In `evm_weak_user` the user 30 and 40 dB below the
-  other at channel correlation 0.99 reaches only -12.9 and -4.9 dB, while
-  the strong user meets the target (-43.3 and -44.9 dB). `evm_weak_user`
-  holds only the strong user to -40 dB, and `evm_weak_user_weak`, which
-  holds the weak user, fails (listed). The weak user's weight row must cancel
-  the stronger user, which needs about 2^-16 of relative weight precision,
-  and at that conditioning the 18-bit sets of the solver leave its row
-  about 2^-8 off (within the page's bound of 2^-12 / pmin). The
-  double-precision weights rounded to 16 bits would reach -50 and -44 dB in
-  the bit-accurate model. The segment mean channel of the statistics also
-  holds one exponent for all layers, which keeps the weak user's estimate to
-  about 9 bits.
+- Noiseless flat-channel 256-QAM EVM (target 2) is missed for nearly
+  collinear users. Two users of equal power at channel correlation 0.999
+  reach -31.2 and -31.1 dB with MMSE and -45.0 and -45.2 dB with MMSE-IRC,
+  where a double-precision zero-forcing solve of the same 16-bit input
+  reaches -66.4 and -66.2 dB (`make test`, run `evm_collinear`). At 0.9995
+  MMSE gives -29.8 dB and MMSE-IRC -38.0 dB against -63.1 dB
+  (`evm_collinear_sweep`), on two antennas at 0.999 -34.3 and -38.2 dB
+  against -60.2 dB (`layout_evm_collinear`), and on the reduced build at
+  0.999 -35.9 dB against -65.9 dB (`reduced_evm_collinear`). At 0.995 and
+  0.998 both receivers meet the target. The MMSE figure at 0.999 lies
+  between -31 and -37 dB with other random data. A weak user beside a
+  strong one misses it the same way: in `evm_weak_user` the user 30 and
+  40 dB below the other at correlation 0.99 reaches only -12.9 and -4.9 dB,
+  while the strong user meets the target (-43.3 and -44.9 dB), and
+  `evm_weak_user_weak`, which holds the weak user, fails. Every lane of
+  these runs is bit-exact to the model, and the loss is within the
+  solver's own bound of 2^-12 / pmin (doc/design/solve.rst, Accuracy). Its
+  cause is the relative precision of the Gram solve. The Gram matrix of two
+  layers at correlation c has a condition number near (1 + c) / (1 - c),
+  about 2,000 at 0.999, and the rounding of the Gram factor, its reciprocal
+  square roots, its inverse and Zn to 18-bit sets adds errors of about
+  2^-17 of each set's largest entry, which the solve multiplies by that
+  condition number. The mend is to hold those sets to more bits and to form
+  V from the wider inverse, while the covariance factor, An, Vn and U keep
+  18 bits. Each product of those steps then takes two or three 18 by 18 bit
+  multiplications, about 50 to 64 more engine turns a pass by a count of the
+  operations of tce_solve_prog, with the rate kept only if the added work
+  fits the turns left at one segment every 64 cycles. It changes the
+  arithmetic page, both bit-accurate models and the engine datapath and
+  program together, and has not been built. The segment mean channel of
+  the statistics also holds one exponent for all layers, which keeps the
+  weak user's estimate to about 9 bits.
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
@@ -364,6 +387,9 @@ Failing runs (dv/known_failures.txt):
 - `adaptive_model` and `faded_adaptive_target3`: target 3 (above).
 - `evm_weak_user_weak`: target 2 EVM of the weak user beside a strong one
   (above).
+- `evm_collinear`, `evm_collinear_sweep`, `layout_evm_collinear` and
+  `reduced_evm_collinear`: target 2 EVM of two nearly collinear users of
+  equal power (above).
 
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
