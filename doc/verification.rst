@@ -2278,6 +2278,12 @@ The unit run ls_choice_flush holds back the choice of one adaptive user,
 checks that its pass sends nothing for 5,000 cycles, flushes the context
 and checks that the next pass runs. The README gives the other figures of
 that run.
+The unit run finterp_bank_hazard commands a bank load while the outputs of
+an LMMSE stream chosen before it are held by chan_est back-pressure, queued
+behind another pass or not yet computed. It checks that those outputs use
+the old banks, that the image is read only after they have left, and that
+later choices take linear interpolation during the load and the new banks
+after it (doc/design/finterp.rst, Ordering and throughput).
 
 .. list-table::
    :header-rows: 1

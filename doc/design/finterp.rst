@@ -622,8 +622,9 @@ load command during it. The run finterp_rule adds 200 rounds of 16 users
 of every size, comb and port class measured in one cycle, with the reset
 table and random tables in turn, and checks each est_choice entry against
 the model and that the rule picked linear interpolation and averaging and
-gave the reasons EST_WHY_PREDICTED and EST_WHY_UNMEASURED. It does not load banks while LMMSE streams are running, so the wait of
-step 2 under Bank store and load is checked only by its assertions.
+gave the reasons EST_WHY_PREDICTED and EST_WHY_UNMEASURED. These runs load
+the banks only while no LMMSE stream is running. The wait of step 2 under
+Bank store and load is covered by the run finterp_bank_hazard below.
 
 At the end of every seed, 40 rounds send a linear pass of context 1, a
 one- or two-PRB LMMSE pass of context 0 and a linear pass of context 0 back
@@ -650,6 +651,24 @@ transfers left. It also counts the cycles of such a wait in which the
 LMMSE side offers nothing, which are the only cycles in which the linear
 hold can decide the order. Seed 5 had 37,049 cycles
 of waiting and none of the second kind (doc/verification.rst, Mutant table).
+
+The run finterp_bank_hazard leaves out the 400 random passes and adds 150
+rounds in which a bank load is commanded while a forced LMMSE stream of
+context 0 still has outputs to send. Just before the command the testbench
+writes a new image to its memory model, with every coefficient changed. In
+a third of the rounds chan_est_ready is held low from the stream's last
+estimate for 0 to 300 or 2,500 to 4,000 cycles. In another third the stream
+waits behind a linear pass of 8 to 24 PRBs of context 1, with ready high in
+10 to 40 % of cycles. In the last third the command follows a random
+estimate of the stream other than its last, and on seed 6 it arrived before
+the last estimate in 40 of the 50 rounds. Every output of the stream is checked against the
+model with the old banks. The run fails if the image is read or BANK_STATUS
+bit 1 sets while one of those outputs is unsent, and if a command finds
+none unsent. A user measured after the command must get linear
+interpolation with EST_WHY_NO_BANK, and a user measured after the load must
+get LMMSE with the new banks. Seed 6 had 6,808 outputs unsent at the 150
+commands and at least 12 in every round, and in the 26 rounds with the
+longer stop the load ended at least 2,324 cycles after ready was released.
 
 Flush and busy
 --------------

@@ -11,6 +11,7 @@ module tb_finterp;
   localparam int unsigned PASSES = 400;
   localparam longint WATCHDOG_CYCLES = 2000000;
   localparam int unsigned GAP_ROUNDS = 300;
+  localparam int unsigned HAZARD_ROUNDS = 150;
 
   logic                          clk;
   logic                          rst_n;
@@ -245,14 +246,19 @@ module tb_finterp;
   endfunction
 
   // LMMSE bank image as the block reads it
-  logic  [127:0] bank_image    [BANK_IMAGE_BEATS];
+  logic  [127:0] bank_image      [BANK_IMAGE_BEATS];
   bit            banks_loaded;
   int            lmmse_streams;
   addr_t         bank_base;
 
-  function automatic int coefficient(int bank, int comb_code, int k, int column);
+  // Image before the last load command, for the streams chosen ahead of it
+  logic  [127:0] old_image       [BANK_IMAGE_BEATS];
+  bit            old_bank_streams[int];
+
+  function automatic int coefficient(int bank, int comb_code, int k, int column, bit old);
     int row;
     row = 72 * bank + 24 * comb_code + k;
+    if (old) return int'($signed(old_image[3*row+column/8][16*(column%8)+:16]));
     return int'($signed(bank_image[3*row+column/8][16*(column%8)+:16]));
   endfunction
 
@@ -264,7 +270,9 @@ module tb_finterp;
     int        comb;
     int        offset;
     int        taps;
+    bit        old;
     user = ctx_cfg[items[0].ctx].users[items[0].user];
+    old = old_bank_streams.exists(key_of(items[0].ctx, items[0].user, items[0].port));
     first_sc = 12 * int'(user.prb_start);
     last_sc = first_sc + 12 * int'(user.prb_count) - 1;
     comb = comb_factor(user.comb);
@@ -326,7 +334,7 @@ module tb_finterp;
           total_im = 0;
           for (int m = 0; m < taps; m++) begin
             longint c;
-            c = coefficient(bank, int'(user.comb), k, offset + comb * m);
+            c = coefficient(bank, int'(user.comb), k, offset + comb * m, old);
             total_re += c * x[m][ant].re;
             total_im += c * x[m][ant].im;
           end
@@ -925,11 +933,24 @@ module tb_finterp;
     chan_est_ready <= ($urandom_range(1, 100) <= ready_percent);
   end
 
+  // Bank load against the outputs of one LMMSE stream
+  int hazard_key = -1;
+  int hazard_total;
+  int hazard_inputs;
+  int hazard_sent;
+  bit hazard_watch;
+  bit hazard_commanded;
+  bit hazard_reported;
+  bit hazard_loaded_before;
+  int hazard_unsent_at_command;
+  int hazard_early_reads;
+
   // Monitor and scoreboard
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin
       if (ls_est_valid && ls_est_ready && !ctx_flush[ls_est.ctx]) begin
         accepted_count++;
+        if (key_of(ls_est.ctx, ls_est.user, ls_est.port) == hazard_key) hazard_inputs++;
         model_accept(ls_est, stream_mode(ls_est));
       end
       if (ls_est_valid && ls_est_ready) begin
@@ -997,6 +1018,7 @@ module tb_finterp;
         int      key;
         key = key_of(chan_est.ctx, chan_est.user, chan_est.port);
         outputs_seen++;
+        if (key == hazard_key) hazard_sent++;
         seen.est = chan_est;
         seen.sat = sat_event;
         received[key].push_back(seen);
@@ -1018,6 +1040,23 @@ module tb_finterp;
           clear_choices(ctx_t'(ctx));
         end
       end
+
+      // Record what is left of the LMMSE stream when the command is taken
+      if (hazard_watch && !hazard_commanded && ctrl.bank_load) begin
+        hazard_commanded = 1'b1;
+        hazard_unsent_at_command = hazard_total - hazard_sent;
+      end
+
+      // Check that the image is neither read nor loaded while the stream has outputs left
+      if (hazard_commanded && !hazard_reported && hazard_total > hazard_sent
+          && (bank_req_valid || (bank_status.loaded && !hazard_loaded_before))) begin
+        $display("  [%0t] error: bank %s with %0d LMMSE outputs of an older choice unsent", $time,
+                 bank_req_valid ? "image read" : "load complete", hazard_total - hazard_sent);
+        hazard_reported = 1'b1;
+        hazard_early_reads++;
+        errors++;
+      end
+      hazard_loaded_before = bank_status.loaded;
     end
   end
 
@@ -1185,6 +1224,130 @@ module tb_finterp;
     $display("  [%0t] reset", $time);
   endtask
 
+  // A bank load commanded while an LMMSE stream chosen before it has outputs
+  // left, held by chan_est_ready low (arrangement 0), queued behind a linear
+  // pass of context 1 (1) or still taking estimates (2)
+  task automatic hazard_case(int arrangement, int hold);
+    int        lmmse_start;
+    int        lmmse_prbs;
+    int        linear_prbs;
+    int        wait_prbs;
+    int        late_prbs;
+    int        estimates;
+    int        trigger;
+    comb_e     comb;
+    int        offset;
+    est_meas_t meas;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      while (busy[ctx]) @(posedge clk);
+      clear_choices(ctx_t'(ctx));
+      ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
+      for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
+    end
+    if (!bank_status.loaded) load_banks(-1, 1);
+    old_bank_streams.delete();
+
+    // Place the users
+    lmmse_start = $urandom_range(0, 3);
+    lmmse_prbs = (arrangement == 1) ? $urandom_range(1, 4) : $urandom_range(2, 8);
+    linear_prbs = $urandom_range(8, 24);
+    wait_prbs = $urandom_range(1, 4);
+    late_prbs = $urandom_range(2, 6);
+    comb = comb_e'($urandom_range(0, 2));
+    offset = $urandom_range(0, comb_factor(comb) - 1);
+    ctx_cfg[1].users[0].valid = 1'b1;
+    ctx_cfg[1].users[0].prb_count = prb_t'(linear_prbs);
+    ctx_cfg[1].users[0].est_policy = EST_LINEAR;
+    ctx_cfg[0].users[0].valid = 1'b1;
+    ctx_cfg[0].users[0].prb_start = prb_t'(lmmse_start);
+    ctx_cfg[0].users[0].prb_count = prb_t'(lmmse_prbs);
+    ctx_cfg[0].users[0].comb = comb;
+    ctx_cfg[0].users[0].comb_offset = 3'(offset);
+    ctx_cfg[0].users[0].est_policy = EST_LMMSE;
+    ctx_cfg[0].users[1].valid = 1'b1;
+    ctx_cfg[0].users[1].prb_start = prb_t'(lmmse_start + lmmse_prbs);
+    ctx_cfg[0].users[1].prb_count = prb_t'(wait_prbs);
+    ctx_cfg[0].users[1].est_policy = EST_LMMSE;
+    ctx_cfg[0].users[2].valid = 1'b1;
+    ctx_cfg[0].users[2].prb_start = prb_t'(lmmse_start + lmmse_prbs + wait_prbs);
+    ctx_cfg[0].users[2].prb_count = prb_t'(late_prbs);
+    ctx_cfg[0].users[2].comb = comb_e'($urandom_range(0, 2));
+    ctx_cfg[0].users[2].est_policy = EST_LMMSE;
+    meas = random_meas(1);
+    meas_events.push_back('{due: cycle_count, ctx: 1'b0, user: user_t'(0), meas: meas});
+    repeat (2) @(posedge clk);
+
+    // Queue the LMMSE stream, behind the linear pass in arrangement 1
+    hazard_key = key_of(1'b0, user_t'(0), port_t'(0));
+    hazard_total = 12 * lmmse_prbs;
+    hazard_inputs = 0;
+    hazard_sent = 0;
+    hazard_commanded = 1'b0;
+    hazard_reported = 1'b0;
+    valid_percent = 100;
+    ready_percent = (arrangement == 1) ? $urandom_range(10, 40) : $urandom_range(10, 60);
+    if (arrangement == 1) queue_stream(1'b1, user_t'(0), pidx_t'(0), 0, linear_prbs);
+    queue_stream(1'b0, user_t'(0), pidx_t'(1), lmmse_start, lmmse_prbs, comb_factor(comb), offset);
+    estimates = 0;
+    foreach (send_queue[i]) if (send_queue[i].ctx == 0) estimates++;
+    trigger = (arrangement == 2) ? $urandom_range(1, estimates - 1) : estimates;
+
+    // Wait for the trigger estimate, then stop the output in arrangement 0
+    while (hazard_inputs < trigger) @(negedge clk);
+    if (arrangement == 0) ready_percent = 0;
+    if (arrangement != 2) repeat ($urandom_range(0, 8)) @(negedge clk);
+
+    // Swap the image in memory and command the load
+    old_image = bank_image;
+    old_bank_streams[hazard_key] = 1'b1;
+    for (int beat = 0; beat < BANK_IMAGE_BEATS; beat++) begin
+      for (int column = 0; column < 8; column++) begin
+        logic [15:0] value;
+        value = 16'($urandom_range(0, 12000) - 6000);
+        if (value == old_image[beat][16*column+:16]) value = value + 16'd1;
+        bank_image[beat][16*column+:16] = value;
+      end
+    end
+    banks_loaded = 1'b0;
+    hazard_watch = 1'b1;
+    fork
+      load_banks(-1, 1);
+      begin
+        while (!hazard_commanded) @(negedge clk);
+        $display(
+            "  [%0t] load command with %0d of %0d LMMSE outputs unsent, %0d of %0d estimates in, output stopped for %0d cycles",
+            $time, hazard_unsent_at_command, hazard_total, hazard_inputs, estimates,
+            (arrangement == 0) ? hold : 0);
+        if (hazard_unsent_at_command == 0) begin
+          $display("  error: every LMMSE output had left before the load command");
+          errors++;
+        end
+
+        // Measure a user while the load waits, which must not take LMMSE
+        meas = random_meas(2);
+        meas_events.push_back('{due: cycle_count + 2, ctx: 1'b0, user: user_t'(1), meas: meas});
+        queue_stream(1'b0, user_t'(1), pidx_t'(2), lmmse_start + lmmse_prbs, wait_prbs);
+        if (arrangement == 0) repeat (hold) @(negedge clk);
+        ready_percent = $urandom_range(20, 100);
+      end
+    join
+    if (hazard_total > hazard_sent) begin
+      $display("  error: load ended with %0d LMMSE outputs of the older choice unsent",
+               hazard_total - hazard_sent);
+      errors++;
+    end
+    hazard_watch = 1'b0;
+
+    // Measure a user after the load, which takes the new banks
+    meas = random_meas(3);
+    meas_events.push_back('{due: cycle_count, ctx: 1'b0, user: user_t'(2), meas: meas});
+    repeat (2) @(posedge clk);
+    queue_stream(1'b0, user_t'(2), pidx_t'(3), lmmse_start + lmmse_prbs + wait_prbs, late_prbs,
+                 comb_factor(ctx_cfg[0].users[2].comb), 0);
+    wait_drain(100000);
+    hazard_key = -1;
+  endtask
+
   // One user measured on consecutive cycles and several users in one cycle,
   // each measurement getting a choice of its own
   task automatic meas_burst();
@@ -1332,11 +1495,13 @@ module tb_finterp;
   initial begin
     int seed;
     bit gap_mode;
+    bit hazard_mode;
     int pass_count;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    gap_mode   = $test$plusargs("lmmse_gap");
-    pass_count = gap_mode ? 1 : PASSES;
+    gap_mode    = $test$plusargs("lmmse_gap");
+    hazard_mode = $test$plusargs("bank_hazard");
+    pass_count  = (gap_mode || hazard_mode) ? 1 : PASSES;
     $display("finterp: seed %0d, %0d passes", seed, pass_count);
     errors = 0;
     ctx_cfg = '0;
@@ -1538,6 +1703,52 @@ module tb_finterp;
                order_holds - holds_before, lmmse_gaps - gaps_before);
       if (lmmse_meetings == meetings_before) begin
         $display("  error: no later linear output met an older LMMSE stream");
+        errors++;
+      end
+    end
+
+    // Bank loads against the queued outputs of an older LMMSE choice
+    if (hazard_mode) begin
+      int unsent_total;
+      int fewest;
+      int waiting_linear;
+      int late_lmmse;
+      unsent_total = 0;
+      fewest = 1 << 30;
+      waiting_linear = 0;
+      late_lmmse = 0;
+      for (int round = 0; round < HAZARD_ROUNDS; round++) begin
+        int arrangement;
+        int hold;
+        arrangement = round % 3;
+        hold = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 300) : $urandom_range(2500, 4000);
+        hazard_case(arrangement, hold);
+        unsent_total += hazard_unsent_at_command;
+        if (arrangement != 2 && hazard_unsent_at_command < fewest) begin
+          fewest = hazard_unsent_at_command;
+        end
+
+        // Check the choices made during and after the load
+        if (est_choice[0][1][2].est == EST_LINEAR && est_choice[0][1][2].reason == EST_WHY_NO_BANK)
+          waiting_linear++;
+        if (est_choice[0][2][3].est == EST_LMMSE) late_lmmse++;
+        if ((round + 1) % 10 == 0) begin
+          $display("  hazard round %0d: %0d outputs checked, %0d errors", round + 1, outputs_seen,
+                   errors);
+        end
+      end
+      $display(
+          "finterp: %0d LMMSE outputs unsent at %0d load commands, fewest %0d after the last estimate",
+          unsent_total, HAZARD_ROUNDS, fewest);
+      $display("finterp: %0d bank reads or loads ahead of those outputs", hazard_early_reads);
+      $display("finterp: %0d users measured during the load got linear, %0d after it got LMMSE",
+               waiting_linear, late_lmmse);
+      if (unsent_total == 0) begin
+        $display("  error: no load command met an unsent LMMSE output");
+        errors++;
+      end
+      if (waiting_linear != HAZARD_ROUNDS || late_lmmse != HAZARD_ROUNDS) begin
+        $display("  error: choices around the load differ from EST_WHY_NO_BANK and LMMSE");
         errors++;
       end
     end
