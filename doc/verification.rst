@@ -2192,8 +2192,8 @@ joined dv/mutants/units.txt with them, because its unit runs pass.
      - killed
 
 The four unit rows were run with ``make mutants ONLY="M040 M041 M044
-M045"``. M041 also passes finterp_seed2, finterp_seed3 and finterp_rule, run
-by hand on its mutated copy. Its row now names finterp_lmmse_gap, which
+M045"``. M041 also passes finterp_seed2, finterp_seed3, finterp_rule and
+finterp_bank_hazard, run by hand on its mutated copy. Its row now names finterp_lmmse_gap, which
 sends LMMSE passes of up to nine bundles ahead of linear passes under
 back-pressure (doc/design/finterp.rst, Ordering and throughput), and ``make
 mutants ONLY="M041"`` shows that M041 survives that run too.
