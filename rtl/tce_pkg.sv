@@ -200,8 +200,7 @@ package tce_pkg;
     REC_COUNT_NO_JOB   = 8'h40,
     REC_COUNT_SYMBOL   = 8'h41,
     REC_COUNT_ABORTED  = 8'h42,
-    REC_COUNT_FLUSHED  = 8'h43,
-    REC_COUNT_INVALID  = 8'h44
+    REC_COUNT_FLUSHED  = 8'h43
   } rec_code_e;
 
   // User rejection reasons (descriptor validation)

@@ -216,7 +216,6 @@
 #define TCE_REC_COUNT_SYMBOL   0x41u
 #define TCE_REC_COUNT_ABORTED  0x42u
 #define TCE_REC_COUNT_FLUSHED  0x43u
-#define TCE_REC_COUNT_INVALID  0x44u
 
 /* User rejection reasons, as held in the job context */
 #define TCE_REJ_NONE         0u

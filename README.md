@@ -394,8 +394,6 @@ Failing runs (dv/known_failures.txt):
 Weaknesses found by reading or by probes, and checks that are weaker than
 the specification:
 
-- REC_COUNT_INVALID is defined in tce_pkg and sw/tce_regs.h, but no unit
-  writes it and doc/interface.rst does not describe it.
 - A lost first pilot symbol with stale residual sums is covered by a stats
   unit run only, because no top-level stimulus reproduced it.
 
@@ -453,7 +451,7 @@ the specification:
   user with a port on it, which is exact because validation gives every
   user of a comb group that overlaps the same PRB range.
 - Files past the guideline of about 600 lines of logic, not counting
-  comments and blank lines: tce_top (604). The package tce_pkg holds 854 such lines of types and
+  comments and blank lines: tce_top (604). The package tce_pkg holds 853 such lines of types and
   functions.
 - The owner state of tce_eq_flush takes a context's user table some cycles
   after validation loads it, which is safe only because users are loaded
