@@ -453,7 +453,78 @@ module tce_eq_flush
   end
 
 `ifndef SYNTHESIS
+  // Users table behind each context's owner state
+  typedef logic [MAX_USERS-1:0][2*PRB_W:0] owner_users_t;
+
+  owner_users_t [NUM_CTX-1:0]                users_now;
+  owner_users_t                              search_users_q;
+  owner_users_t                              own_users_q;
+  owner_users_t [NUM_CTX-1:0]                taken_users_q;
+  logic         [NUM_CTX-1:0]                taken;
+  logic         [NUM_CTX-1:0]                taken_q;
+  logic         [NUM_CTX-1:0][MAX_USERS-1:0] user_valid;
+  run_bounds_t  [NUM_CTX-1:0]                user_start;
+  run_bounds_t  [NUM_CTX-1:0]                user_finish;
+  run_bounds_t  [NUM_CTX-1:0]                owned_first;
+  run_bounds_t  [NUM_CTX-1:0]                owned_stop;
+  logic         [NUM_CTX-1:0]                owners_checked_q;
+  logic         [NUM_CTX-1:0]                owners_disjoint_q;
+  logic         [NUM_CTX-1:0]                owners_cover_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int u = 0; u < MAX_USERS; u++) begin
+        users_now[c][u] = {
+          ctx_cfg[c].users[u].valid, ctx_cfg[c].users[u].prb_start, ctx_cfg[c].users[u].prb_count
+        };
+        user_valid[c][u] = ctx_cfg[c].users[u].valid;
+        user_start[c][u] = 16'(ctx_cfg[c].users[u].prb_start) * 16'(SC_PER_PRB);
+        user_finish[c][u] = (16'(ctx_cfg[c].users[u].prb_start)
+            + 16'(ctx_cfg[c].users[u].prb_count)) * 16'(SC_PER_PRB);
+        owned_first[c][u] = 16'(first_sc_q[c][u]);
+        owned_stop[c][u] = 16'(stop_sc_q[c][u]);
+      end
+      taken[c] = (taken_users_q[c] == users_now[c]);
+    end
+  end
+
+  // Follow the users table through the owner search, and check each owner
+  // table once, in the cycle it has taken a new users table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_users_q    <= '0;
+      own_users_q       <= '0;
+      taken_users_q     <= '0;
+      taken_q           <= '0;
+      owners_checked_q  <= '0;
+      owners_disjoint_q <= '0;
+      owners_cover_q    <= '0;
+    end else begin
+      search_users_q <= users_now[turn_q];
+      own_users_q <= search_users_q;
+      taken_users_q[own_ctx_q] <= own_users_q;
+      taken_q <= taken;
+      owners_checked_q <= taken & ~taken_q;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (taken[c] && !taken_q[c]) begin
+          owners_disjoint_q[c] <= owned_disjoint(owner_q[c], owned_first[c], owned_stop[c]);
+          owners_cover_q[c] <= owned_cover(
+              user_valid[c],
+              user_start[c],
+              user_finish[c],
+              owner_q[c],
+              owned_first[c],
+              owned_stop[c]
+          );
+        end
+      end
+    end
+  end
+
   // Assertions
+  owners_taken_before_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_q |-> taken[accept_ctx_q]);
+
   rec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_valid && !rec_ready |=> rec_valid && $stable(
@@ -476,6 +547,15 @@ module tce_eq_flush
 
   walk_ctx_frozen_a :
   assert property (@(posedge clk) disable iff (!rst_n) walking_q |-> walk_q[walk_ctx_q]);
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_owner_checks
+    owners_disjoint_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owners_checked_q[c] |-> owners_disjoint_q[c]);
+
+    owners_cover_a :
+    assert property (@(posedge clk) disable iff (!rst_n) owners_checked_q[c] |-> owners_cover_q[c]);
+  end
 
   for (genvar u = 0; u < MAX_USERS; u++) begin : g_row_checks
     row_not_overdrawn_a :

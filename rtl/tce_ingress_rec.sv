@@ -319,7 +319,70 @@ module tce_ingress_rec
   end
 
 `ifndef SYNTHESIS
+  // Owned runs of the job's users, noted as the user loop forms them
+  logic        [MAX_USERS-1:0] note_valid_q;
+  logic        [MAX_USERS-1:0] note_owned_q;
+  run_bounds_t                 note_start_q;
+  run_bounds_t                 note_finish_q;
+  run_bounds_t                 note_first_q;
+  run_bounds_t                 note_stop_q;
+  logic                        note_whole_q;
+  logic                        loop_end;
+  logic                        owners_checked_q;
+  logic                        owners_disjoint_q;
+  logic                        owners_cover_q;
+
+  assign loop_end = (state_q == ST_EMIT) && (!user_valid || rec_ready)
+      && (user_q == user_t'(MAX_USERS - 1));
+
+  // Check the owned runs once a job, after its last user. The check is
+  // skipped when the context changed during the loop, because the runs then
+  // come from two users tables.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_valid_q      <= '0;
+      note_owned_q      <= '0;
+      note_start_q      <= '0;
+      note_finish_q     <= '0;
+      note_first_q      <= '0;
+      note_stop_q       <= '0;
+      note_whole_q      <= 1'b0;
+      owners_checked_q  <= 1'b0;
+      owners_disjoint_q <= 1'b0;
+      owners_cover_q    <= 1'b0;
+    end else begin
+      if (state_q == ST_IDLE) begin
+        note_whole_q <= 1'b1;
+      end else if ((state_q == ST_LOAD) || (state_q == ST_OWN)) begin
+        note_whole_q <= note_whole_q && ctx_live;
+      end
+
+      if (state_q == ST_OWN) begin
+        note_valid_q[user_q]  <= ucfg_next.valid;
+        note_owned_q[user_q]  <= ucfg_next.valid && (own_first_next < own_end_q);
+        note_start_q[user_q]  <= 16'(ucfg_next.prb_start);
+        note_finish_q[user_q] <= 16'(own_end_q);
+        note_first_q[user_q]  <= 16'(own_first_next);
+        note_stop_q[user_q]   <= 16'(own_end_q);
+      end
+
+      owners_checked_q <= loop_end && by_owner_q && note_whole_q;
+      if (loop_end && by_owner_q && note_whole_q) begin
+        owners_disjoint_q <= owned_disjoint(note_owned_q, note_first_q, note_stop_q);
+        owners_cover_q <= owned_cover(
+            note_valid_q, note_start_q, note_finish_q, note_owned_q, note_first_q, note_stop_q
+        );
+      end
+    end
+  end
+
   // Assertions
+  owners_disjoint_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owners_checked_q |-> owners_disjoint_q);
+
+  owners_cover_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owners_checked_q |-> owners_cover_q);
+
   rec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_valid && !rec_ready |=> rec_valid && $stable(

@@ -1053,4 +1053,57 @@ package tce_pkg;
     return level[0];
   endfunction
 
+`ifndef SYNTHESIS
+  // Owner checks for assertions
+  typedef logic [MAX_USERS-1:0][15:0] run_bounds_t;
+
+  // Return low when two owned runs overlap
+  function automatic logic owned_disjoint(logic [MAX_USERS-1:0] owned, run_bounds_t first,
+                                          run_bounds_t stop);
+    for (int u = 0; u < MAX_USERS; u++) begin
+      for (int v = u + 1; v < MAX_USERS; v++) begin
+        if (owned[u] && owned[v] && (first[u] < stop[v]) && (first[v] < stop[u])) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Return low when an owned run leaves its allocation or an allocated unit
+  // has no owner. A gap in the owned runs can open only at the start of an
+  // allocation or at the stop of an owned run, so only those points are probed.
+  function automatic logic owned_cover(logic [MAX_USERS-1:0] valid, run_bounds_t start,
+                                       run_bounds_t finish, logic [MAX_USERS-1:0] owned,
+                                       run_bounds_t first, run_bounds_t stop);
+    logic [2*MAX_USERS-1:0]       probe_valid;
+    logic [2*MAX_USERS-1:0][15:0] probe;
+    for (int u = 0; u < MAX_USERS; u++) begin
+      if (owned[u] && !(valid[u] && (start[u] <= first[u]) && (first[u] < stop[u])
+          && (stop[u] <= finish[u]))) begin
+        return 1'b0;
+      end
+      probe_valid[u] = valid[u] && (start[u] < finish[u]);
+      probe[u] = start[u];
+      probe_valid[MAX_USERS+u] = owned[u];
+      probe[MAX_USERS+u] = stop[u];
+    end
+
+    for (int p = 0; p < 2 * MAX_USERS; p++) begin
+      logic allocated;
+      logic covered;
+      allocated = 1'b0;
+      covered   = 1'b0;
+      for (int u = 0; u < MAX_USERS; u++) begin
+        allocated |= valid[u] && (start[u] <= probe[p]) && (probe[p] < finish[u]);
+        covered |= owned[u] && (first[u] <= probe[p]) && (probe[p] < stop[u]);
+      end
+      if (probe_valid[p] && allocated && !covered) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+`endif
+
 endpackage

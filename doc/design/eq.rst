@@ -392,7 +392,10 @@ the context's symbols is kept in a register.
 
 The owned PRBs of every user are worked out in three register steps, for
 the two contexts in alternate cycles, so a change of ctx_cfg takes up to
-four cycles to reach them. The received samples of a queued symbol are added
+four cycles to reach them. This is safe because a context is loaded long
+before its first data symbol, and an assertion stops a simulation in which
+a symbol is counted before the owned PRBs of its context's users are in
+place. The received samples of a queued symbol are added
 to the totals one cycle after its event, from registers of its subcarrier
 count and symbol-range test, to keep the sym_event input off the adders of
 the totals. An add that was live when its event arrived is still made when

@@ -451,21 +451,31 @@ the specification:
   user with a port on it, which is exact because validation gives every
   user of a comb group that overlaps the same PRB range.
 - Files past the guideline of about 600 lines of logic, not counting
-  comments and blank lines: tce_top (604). The package tce_pkg holds 853 such lines of types and
+  comments and blank lines: tce_top (604). The package tce_pkg holds 897 such lines of types and
   functions.
 - The owner state of tce_eq_flush takes a context's user table some cycles
   after validation loads it, which is safe only because users are loaded
-  long before the first data symbol of the context. No assertion checks it.
+  long before the first data symbol of the context. The assertion
+  owners_taken_before_count_a stops a simulation in which the samples of a
+  symbol are counted before the owner state has taken its context's users
+  table. It only detects the hazard in simulation, and the logic does not
+  hold such a symbol back.
   `eq_early_data` sends slot_tick as soon as STATUS shows the job loaded and
   a short data symbol 0 right after the tick, which ends about 24 cycles
   after the job's first pilot read, and it passes with one of its slots
   flushed after that symbol. The interface allows no earlier data symbol,
   because a job must be loaded before its tick, and it is loaded only once
   the pilots of its first pilot symbol are on chip (doc/design/job.rst).
-- The RE owner logic of tce_eq_flush and tce_ingress_rec has no assertion
-  that the owned ranges are disjoint and cover every allocated PRB. The
-  event queue of tce_ls_shared is two deep, and only an assertion guards its
-  overflow.
+- The RE owner logic of tce_eq_flush and tce_ingress_rec is checked in
+  simulation only, with no formal proof. The assertions owners_disjoint_a and
+  owners_cover_a check that no PRB of a context has two owners and that every
+  PRB of an accepted user has one. tce_eq_flush checks each owner table once,
+  when it has taken a new users table, and tce_ingress_rec checks the owned
+  runs of each record job that counts by owner, after its last user. Users
+  that share PRBs in a comb group meet both checks as stated, because the
+  shared PRBs go to the user that precedes the others.
+- The event queue of tce_ls_shared is two deep, and only an assertion guards
+  its overflow.
 - Mutants: the table holds 39 rows. M018 and M025 survive and are the two
   waivers that sign-off allows, each with its reason in
   `dv/known_failures.txt`. M028 and M035 are proved equivalent by `make
