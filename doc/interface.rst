@@ -905,8 +905,81 @@ blocked for many symbols.
    * - 127:96
      - sequence number of the record
 
-Fault records have codes below 0x40 and count records codes from 0x40; the
-codes are listed in tce_pkg (rec_code_e) and in sw/tce_regs.h. A fault record
+Fault records have codes below 0x40 and count records codes from 0x40. The
+codes are listed below, in tce_pkg (rec_code_e) and in sw/tce_regs.h, and
+the sections named give the fields of each.
+
+.. list-table:: Record codes
+   :header-rows: 1
+
+   * - Code
+     - Value
+     - Written for
+   * - REC_NO_JOB
+     - 0x01
+     - a slot without a job, once (Symbol checks)
+   * - REC_JOB_INVALID
+     - 0x02
+     - a job that fails validation (Job checks)
+   * - REC_USER_INVALID
+     - 0x03
+     - a user that fails validation (User checks)
+   * - REC_SYM_MISSING, REC_SYM_SHORT, REC_SYM_LONG, REC_SYM_DUP,
+       REC_SYM_LATE
+     - 0x04 to 0x08
+     - a symbol of those kinds (Symbol checks)
+   * - REC_PILOT_LATE
+     - 0x09
+     - a user whose pilot sequence is not on chip at its pilot symbol
+   * - REC_PILOT_LOST
+     - 0x0A
+     - a user whose pilot symbol is missing, short, late, duplicated or
+       finds no ring slot
+   * - REC_DESC_ERROR, REC_PILOT_ERROR
+     - 0x0B, 0x0C
+     - a descriptor or pilot fetch that failed (AXI4 master)
+   * - REC_BANK_ERROR
+     - 0x0D
+     - a bank load that failed (LMMSE banks)
+   * - REC_REPORT_ERROR
+     - 0x0E
+     - a sounding report that was dropped (Sounding reports)
+   * - REC_ECC_PILOT, REC_ECC_DATA
+     - 0x0F, 0x10
+     - an uncorrectable error at a pilot or data RE (Ring errors)
+   * - REC_DEADLINE
+     - 0x11
+     - a slot flushed by the watchdog
+   * - REC_RING_FULL
+     - 0x12
+     - a context flushed because a symbol found no ring slot
+   * - REC_SW_ABORT_USER
+     - 0x13
+     - a user aborted by an ABORT write
+   * - REC_SW_ABORT_SLOT
+     - 0x14
+     - a slot flushed by an ABORT write with bit 8 set
+   * - REC_FALLBACK
+     - 0x15
+     - a segment whose weights fell back to MRC
+   * - REC_SHARED_FLAGGED
+     - 0x16
+     - a user that shares PRBs with a user missing its pilot data (Users
+       that share PRBs)
+   * - REC_JOB_LATE
+     - 0x17
+     - a job that misses its slot (Slot timer)
+   * - REC_COUNT_NO_JOB, REC_COUNT_SYMBOL, REC_COUNT_ABORTED,
+       REC_COUNT_FLUSHED
+     - 0x40 to 0x43
+     - samples that will not be equalized (Sample accounting)
+
+REC_DEADLINE carries the slot and the symbol of the slot's last symbol event,
+user 0 and all_users set. REC_SW_ABORT_USER carries the user with all_users
+clear, and REC_SW_ABORT_SLOT user 0 with all_users set, both with symbol 0.
+REC_FALLBACK carries the user of the lowest layer that fell back and the
+pilot symbol of the segment, with all_users clear, and its count is the
+number of such segments. A fault record
 is written within 2,000 cycles of detection, except that REC_SYM_LONG is
 written within 2,000 cycles of the end of its symbol, because it carries the
 samples of every extra beat. A REC_SYM_LONG record is written for every
