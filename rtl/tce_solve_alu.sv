@@ -52,6 +52,7 @@ module tce_solve_alu
   real_t [REALS-1:0] ma4;
   real_t [REALS-1:0] mb4;
   craw_t [MAX_ANT-1:0] r6;
+  logic [BASE_W-1:0] diag6;
 
   // Track the valid of each stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,7 +106,8 @@ module tce_solve_alu
       .in_mb   (mb4),
       .out_ctl (c6),
       .out_data(d6),
-      .out_raw (r6)
+      .out_raw (r6),
+      .out_diag(diag6)
   );
 
   // Find set maxima and write back
@@ -116,6 +118,7 @@ module tce_solve_alu
       .in_ctl      (c6),
       .in_data     (d6),
       .in_raw      (r6),
+      .in_diag     (diag6),
       .out_valid   (out_valid),
       .out_op      (out_op),
       .out_slot    (out_slot),

@@ -10,21 +10,38 @@ module tce_solve_mac
     input  real_t    [  REALS-1:0] in_mb,
     output alu_ctl_t               out_ctl,
     output late_t                  out_data,
-    output craw_t    [MAX_ANT-1:0] out_raw
+    output craw_t    [MAX_ANT-1:0] out_raw,
+    output logic     [ BASE_W-1:0] out_diag
 );
 
-  alu_ctl_t             c5_q;
-  late_t                d5_q;
+  alu_ctl_t              c5_q;
+  late_t                 d5_q;
+  logic     [BASE_W-1:0] diag5_q;
 
   // --------------------------------------------------------------------------
   // Products
   // --------------------------------------------------------------------------
-  prod_t    [REALS-1:0] p5_q;
+  prod_t    [ REALS-1:0] p5_q;
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < REALS; r++) p5_q[r] <= in_ma[r] * in_mb[r];
     c5_q <= in_ctl;
-    d5_q <= in_data;
+  end
+
+  // Add the identity to the diagonal of a Gram column and keep the diagonal.
+  // A factor column holds its diagonal in lane j % 4 of its start values.
+  always_ff @(posedge clk) begin
+    int                      j;
+    logic signed [RAW_W-1:0] ident_sum;
+    late_t                   data;
+    j = int'(in_ctl.ctx.j) % CMUL_LANES;
+    data = in_data;
+    ident_sum = lim(in_data.sum_in[j].re + in_data.ident, BASE_W);
+    for (int e = 0; e < CMUL_LANES; e++) begin
+      if (in_data.ident_add && e == j) data.sum_in[e].re = ident_sum;
+    end
+    d5_q <= data;
+    diag5_q <= BASE_W'(data.sum_in[j].re);
   end
 
   // --------------------------------------------------------------------------
@@ -111,6 +128,7 @@ module tce_solve_mac
 
     out_raw  <= result;
     out_data <= d5_q;
+    out_diag <= diag5_q;
     out_ctl  <= c5_q;
   end
 

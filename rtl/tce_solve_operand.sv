@@ -209,6 +209,22 @@ module tce_solve_operand
     end
   end
 
+  // Count the leading ones of every value here rather than in the set stage,
+  // whose compare tree would otherwise not fit the cycle. The count is kept
+  // less the offset of the set exponent (14 for a weight row, 17 otherwise),
+  // so the set stage takes that exponent from its maximum with no subtraction.
+  lead_t [MAX_ANT-1:0] lead;
+  logic  [MAX_ANT-1:0] nonzero;
+
+  always_comb begin
+    for (int e = 0; e < MAX_ANT; e++) begin
+      logic [6:0] len;
+      len = bits_of(value[e]);
+      nonzero[e] = len != '0;
+      lead[e] = lead_t'(len) - ((in_op == OP_RNDW) ? lead_t'(14) : lead_t'(17));
+    end
+  end
+
   // Multiplier operands, one complex pair a lane
   cman_t [CMUL_LANES-1:0] x;
   cman_t [CMUL_LANES-1:0] y;
@@ -234,6 +250,8 @@ module tce_solve_operand
   always_ff @(posedge clk) begin
     out_data.value <= value;
     out_data.exps <= exps;
+    out_data.lead <= lead;
+    out_data.nonzero <= nonzero;
     out_data.mask <= mask;
     out_data.x <= x;
     out_data.y <= y;

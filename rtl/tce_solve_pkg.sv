@@ -67,6 +67,9 @@ package tce_solve_pkg;
   typedef logic signed [5:0] near_t;
   typedef logic signed [SEXP_W+1:0] sum_exp_t;
 
+  // Leading-one count of a value less the offset of its set exponent
+  typedef logic signed [7:0] lead_t;
+
   // Largest flagged value of a set
   typedef struct packed {
     logic     found;
@@ -289,6 +292,8 @@ package tce_solve_pkg;
   typedef struct packed {
     craw_t [MAX_ANT-1:0]        value;
     sexp_t [MAX_ANT-1:0]        exps;
+    lead_t [MAX_ANT-1:0]        lead;
+    logic [MAX_ANT-1:0]         nonzero;
     logic [MAX_ANT-1:0]         mask;
     cman_t [CMUL_LANES-1:0]     x;
     cman_t [CMUL_LANES-1:0]     y;
@@ -342,7 +347,8 @@ package tce_solve_pkg;
     sexp_t                      g;
     logic [5:0]                 sp;
     logic                       pivot_ok;
-    logic [BASE_W-1:0]          diag;
+    logic signed [RAW_W-1:0]    ident;
+    logic                       ident_add;
   } late_t;
 
   // Engines needed to start a segment every SEG_CYCLES with every candidate

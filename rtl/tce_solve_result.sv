@@ -9,6 +9,7 @@ module tce_solve_result
     input  alu_ctl_t                in_ctl,
     input  late_t                   in_data,
     input  craw_t     [MAX_ANT-1:0] in_raw,
+    input  logic      [ BASE_W-1:0] in_diag,
     output logic                    out_valid,
     output op_e                     out_op,
     output slot_idx_t               out_slot,
@@ -36,6 +37,7 @@ module tce_solve_result
   logic     [MAX_LAYERS-1:0][6:0] vlen7_q;
   near_t    [   MAX_ANT-1:0]      amount7_q;
   logic     [           5:0]      entry_len7_q;
+  logic     [    BASE_W-1:0]      diag7_q;
   // Each operation reads only its own fields of the carried data
   /* verilator lint_off UNUSEDSIGNAL */
   late_t                          d7_q;
@@ -88,6 +90,7 @@ module tce_solve_result
       else amount7_q[e] <= near_t'(best[5:0]) - near_t'(17);
     end
     r7_q <= in_raw;
+    diag7_q <= in_diag;
     c7_q <= in_ctl;
     d7_q <= in_data;
   end
@@ -146,13 +149,13 @@ module tce_solve_result
       OP_BASE: begin
         out_lo_we = 1'b1;
         out_hi_we = 1'b1;
-        ctx.diag  = d7_q.diag;
+        ctx.diag  = diag7_q;
       end
       OP_CHOL: begin
         out_lo_we = !ctx.h;
         out_hi_we = ctx.h;
         out_hi = r7_q[CMUL_LANES-1:0];
-        if (c7_q.first && j / CMUL_LANES == int'(ctx.h)) ctx.diag = d7_q.diag;
+        if (c7_q.first && j / CMUL_LANES == int'(ctx.h)) ctx.diag = diag7_q;
       end
       OP_INV, OP_Z, OP_V, OP_U, OP_SQ: begin
         out_lo_we = !ctx.h || c7_q.op == OP_SQ;

@@ -32,7 +32,6 @@ module tce_solve_round
   assign pivot2 = in_data.value[in_ctl.ctx.j].re;
 
   always_ff @(posedge clk) begin
-    logic     [MAX_ANT-1:0][6:0] len;
     sum_exp_t [MAX_ANT-1:0]      keys;
     logic     [MAX_ANT-1:0]      flags;
     set_max_t                    largest;
@@ -41,16 +40,15 @@ module tce_solve_round
     logic                        mrc;
     mrc = in_ctl.ctx.cand == 2'(CAND_MRC);
 
-    // Count the leading ones once an entry
+    // Place the counts of the operand stage at their exponents
     for (int e = 0; e < MAX_ANT; e++) begin
-      len[e] = bits_of(in_data.value[e]);
-      s1[e]  = (len[e] > 7'd17) ? 6'(len[e] - 7'd17) : '0;
+      s1[e] = (in_data.lead[e] > lead_t'(0)) ? 6'(in_data.lead[e]) : '0;
       if (in_ctl.op == OP_PIVOT) begin
-        keys[e]  = sum_exp_t'(len[e]);
+        keys[e]  = sum_exp_t'(in_data.lead[e]);
         flags[e] = in_data.mask[e];
       end else begin
-        keys[e]  = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(len[e]);
-        flags[e] = in_data.mask[e] && len[e] != '0;
+        keys[e]  = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(in_data.lead[e]);
+        flags[e] = in_data.mask[e] && in_data.nonzero[e];
       end
     end
     largest = set_max(keys, flags);
@@ -59,27 +57,25 @@ module tce_solve_round
     g = d3_q.g;
     unique case (in_ctl.op)
       OP_PIVOT: begin
-        d3_q.sp <= (largest.found && largest.value > sum_exp_t'(17)) ?
-            6'(largest.value - sum_exp_t'(17)) : '0;
+        d3_q.sp <= (largest.found && largest.value > sum_exp_t'(0)) ? 6'(largest.value) : '0;
       end
       // An empty set gives the exponent of a search that starts from -100000
-      OP_ROWFIN:
-      g = largest.found ? sexp_t'(largest.value - sum_exp_t'(17)) : sexp_t'(-100000 - 17);
+      OP_ROWFIN: g = largest.found ? sexp_t'(largest.value) : sexp_t'(-100000 - 17);
       // Column exponent of An, at least EA_MIN in a pass
       OP_RNDA: begin
         if (in_ctl.ctx.cand == 2'(CAND_MRC)) begin
-          g = largest.found ? sexp_t'(largest.value - sum_exp_t'(17)) : '0;
-        end else if (!largest.found || largest.value < sum_exp_t'(EA_MIN + 17)) begin
+          g = largest.found ? sexp_t'(largest.value) : '0;
+        end else if (!largest.found || largest.value < sum_exp_t'(EA_MIN)) begin
           g = sexp_t'(EA_MIN);
         end else begin
-          g = sexp_t'(largest.value - sum_exp_t'(17));
+          g = sexp_t'(largest.value);
         end
       end
       OP_RNDZ, OP_RNDV: g = in_ctl.ctx.snz ? in_ctl.ctx.smax - sexp_t'(17) : '0;
       // Weight exponent of the layer row in turn
       OP_RNDW: begin
         sum_exp_t ew;
-        ew = largest.value - sum_exp_t'(14);
+        ew = largest.value;
         d3_q.clamp <= largest.found && ew > sum_exp_t'(63);
         if (!largest.found) g = '0;
         else if (ew > sum_exp_t'(63)) g = sexp_t'(63);
@@ -109,8 +105,7 @@ module tce_solve_round
     end
     if (in_ctl.op == OP_BASE || in_ctl.op == OP_CHOL) d3_q.shift_base <= in_data.base_shift;
     else if (in_ctl.op == OP_PIVOT) begin
-      d3_q.shift_base <= (largest.found && largest.value > sum_exp_t'(17)) ?
-          largest.value - sum_exp_t'(17) : '0;
+      d3_q.shift_base <= (largest.found && largest.value > sum_exp_t'(0)) ? largest.value : '0;
     end else if (in_ctl.op == OP_NV) d3_q.shift_base <= '0;
     else d3_q.shift_base <= sum_exp_t'(g);
 
@@ -148,6 +143,7 @@ module tce_solve_round
   mword_t               word;
   logic                 saturated;
   logic                 pivot_dead;
+  logic                 ident_add;
 
   // Round every component once with the amount of its entry
   always_comb begin
@@ -159,13 +155,14 @@ module tce_solve_round
     end
   end
 
-  // Limit the base values of a factor column
+  // Limit the base values of a factor column. The diagonal of a pass is
+  // passed on unlimited, because the product stage adds the identity to it
+  // and limits it there to keep the adder out of this stage.
   always_comb begin
     int j;
-    logic signed [RAW_W-1:0] diag_sum;
     j = int'(c3_q.ctx.j);
     pivot_dead = 1'b0;
-    diag_sum = rounded[j%MAX_LAYERS].re + ident3_q;
+    ident_add = 1'b0;
     for (int e = 0; e < MAX_ANT; e++) begin
       base[e] = '0;
       // A covariance column arrives rounded and limited at dispatch
@@ -183,8 +180,9 @@ module tce_solve_round
             end
           end
         end else begin
-          base[e].re = lim((e == j) ? diag_sum : rounded[e].re, BASE_W);
+          base[e].re = (e == j) ? rounded[e].re : lim(rounded[e].re, BASE_W);
           base[e].im = lim(rounded[e].im, BASE_W);
+          if (e == j) ident_add = 1'b1;
         end
       end
     end
@@ -218,8 +216,6 @@ module tce_solve_round
 
   always_ff @(posedge clk) begin
     logic base_op;
-    int   j;
-    j = int'(c3_q.ctx.j);
     base_op = c3_q.op == OP_BASE || (c3_q.op == OP_CHOL && c3_q.first);
 
     // Route the operands to the sixteen real multipliers
@@ -265,7 +261,8 @@ module tce_solve_round
         out_data.sum_in[e] <= d3_q.value[e];
       end
     end
-    out_data.diag <= BASE_W'(base[j].re);
+    out_data.ident <= ident3_q;
+    out_data.ident_add <= base_op && ident_add;
     out_data.word <= word;
     out_data.sat <= saturated;
     out_data.exps <= d3_q.exps;
