@@ -98,9 +98,14 @@ module tce_solve_mac
       lane[e].im = addend[e].im + (d5_q.neg ? ~term[e].im : term[e].im) + carry[e].im;
     end
 
-    // Sum the lanes of a dot product
-    dot.re = (lane[0].re + lane[1].re) + (lane[2].re + lane[3].re);
-    dot.im = (lane[0].im + lane[1].im) + (lane[2].im + lane[3].im);
+    // Sum a dot product from the aligned terms in one tree. Summing the lane
+    // results instead would chain a third carry-propagate adder in this
+    // stage. A dot product never subtracts, and only its first lane has an
+    // addend.
+    dot.re = addend[0].re + term[0].re + term[1].re + term[2].re + term[3].re +
+        carry[0].re + carry[1].re + carry[2].re + carry[3].re;
+    dot.im = addend[0].im + term[0].im + term[1].im + term[2].im + term[3].im +
+        carry[0].im + carry[1].im + carry[2].im + carry[3].im;
 
     unique case (c5_q.op)
       OP_CHOL, OP_INV, OP_Z, OP_V, OP_U, OP_SQ: begin
