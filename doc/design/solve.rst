@@ -86,11 +86,11 @@ reciprocal square root pipeline of six 18 by 18 bit or smaller products,
 one a stage.
 
 An engine pipeline has eight stages: the turn with its memory reads, operand
-selection with the range maxima of the exponents, the set stage with the
-leading-one counts and the maximum of a set, rounding to mantissas, the
-products, the aligned sums, the leading-one counts and the maximum of the
-results, and the final rounding with the write-back. No stage holds both a
-multiply and an add.
+selection with the range maxima of the exponents and the leading-one counts
+of the values, the set stage with the maximum of a set, rounding to
+mantissas, the products with the identity of a Gram column, the aligned
+sums, the leading-one counts and the maximum of the results, and the final
+rounding with the write-back. No stage chains a multiply and an add.
 
 Every operation uses the same datapath, with its operands selected ahead of
 it. The operand stage forms the range maxima of the exponents that an
@@ -100,11 +100,17 @@ comparators, and passes one value of 40-bit parts an entry to the rounders:
 the column of a factor base, the raw sums, the scaled pivot column or the
 running sums. Each component has one rounder in the rounding stage and one
 in the final stage, and each lane has one multiplier, one alignment shifter
-and one adder in the sums stage. The amount of a rounder is a base of the
+and one adder in the sums stage. A dot product adds the aligned terms of the
+four lanes in one adder tree of its own rather than the lane sums. The amount of a rounder is a base of the
 operation less the entry's own part, both selected in the stage before it,
 and is limited to seven bits. The final stage rounds only scalings, inverse
-rows and noise variances, so its amounts are limited to six bits. Each entry has one leading-one counter in the
-set stage and one in the result stage. Every amount comes from a
+rows and noise variances, so its amounts are limited to six bits. Each
+entry has one leading-one counter in the operand stage and one in the result
+stage. The operand stage keeps each count less the offset of the set
+exponent (14 for a weight row and 17 otherwise), so the set stage takes the
+exponent from its maximum without a subtraction. The diagonal of a Gram
+column leaves the rounding stage unlimited, and the product stage adds the
+identity to it and limits it to 36 bits. Every amount comes from a
 leading-one count of the value, of its set or of the largest diagonal of
 its matrix, so no rounder of an engine shifts a significant bit out of its
 width, and the rounders have no overflow test. The
@@ -201,13 +207,13 @@ in the order the segment records arrived.
    * - tce_solve_alu
      - The engine datapath, a chain of the four modules below
    * - tce_solve_operand
-     - Operand selection, the range maxima of the exponents and the values
-       of the rounders and sums
+     - Operand selection, the range maxima of the exponents, the values
+       of the rounders and sums and their leading-one counts
    * - tce_solve_round
-     - The leading-one counts and maximum of a set, the rounding to
-       mantissas and the base of a factor column
+     - The maximum of a set, the rounding to mantissas and the base of a
+       factor column
    * - tce_solve_mac
-     - The products and the aligned sums
+     - The products, the identity of a Gram column and the aligned sums
    * - tce_solve_result
      - The maximum of the results, the final rounding and the write-back
    * - tce_solve_rsq
