@@ -44,14 +44,14 @@ module tce_solve_result
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    sexp_t                       best;
+    logic     [        6:0]      length;
     logic                        found;
     logic     [MAX_ANT-1:0][6:0] len;
     sum_exp_t [MAX_ANT-1:0]      lengths;
     sum_exp_t [MAX_ANT-1:0]      tops;
     logic     [MAX_ANT-1:0]      counted;
+    set_max_t                    longest;
     set_max_t                    largest;
-    largest = '0;
     for (int e = 0; e < MAX_ANT; e++) begin
       len[e] = bits_of(in_raw[e]);
       counted[e] = (e < CMUL_LANES || in_ctl.op == OP_ZMRC) && in_data.mask[e] && len[e] != '0;
@@ -59,24 +59,17 @@ module tce_solve_result
       tops[e] = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(len[e]);
     end
 
-    // An empty set gives the value of a search that starts from -100000
-    best  = sexp_t'(-100000);
-    found = 1'b0;
-    unique case (in_ctl.op)
-      OP_SCALE: begin
-        largest = set_max(lengths, in_data.mask);
-        if (largest.found) best = sexp_t'(largest.value);
-      end
-      OP_ZMRC, OP_Z, OP_V: begin
-        largest = set_max(tops, counted);
-        found   = largest.found;
-        if (largest.found) best = sexp_t'(largest.value);
-      end
-      default: ;
-    endcase
-    fmax7_q <= best;
+    // Keep the longest value of a scaling apart from the largest top of a
+    // sum, so that the wide compares of the tops reach only the set maximum
+    // and not the rounding amounts. An empty set gives the value of a search
+    // that starts from -100000.
+    longest = set_max(lengths, in_data.mask);
+    largest = set_max(tops, counted);
+    length  = longest.found ? 7'(longest.value) : 7'(-100000);
+    found   = largest.found && (in_ctl.op == OP_ZMRC || in_ctl.op == OP_Z || in_ctl.op == OP_V);
+    fmax7_q <= found ? sexp_t'(largest.value) : sexp_t'(-100000);
     fnz7_q  <= found;
-    blen7_q <= 7'(best);
+    blen7_q <= length;
     for (int e = 0; e < MAX_LAYERS; e++) vlen7_q[e] <= len[e];
     entry_len7_q <= 6'(len[in_data.entry[1:0]]);
 
@@ -87,7 +80,7 @@ module tce_solve_result
     for (int e = 0; e < MAX_ANT; e++) begin
       if (in_ctl.op == OP_NV && e < MAX_LAYERS) amount7_q[e] <= near_t'(len[e]) - near_t'(16);
       else if (in_ctl.op == OP_ROWFIN) amount7_q[e] <= near_t'(17);
-      else amount7_q[e] <= near_t'(best[5:0]) - near_t'(17);
+      else amount7_q[e] <= near_t'(length[5:0]) - near_t'(17);
     end
     r7_q <= in_raw;
     diag7_q <= in_diag;
