@@ -79,3 +79,30 @@ foreach unit [lsort [dict keys $unit_cells]] {
     puts [format "synth: unit %s cells %d no constrained endpoint" $unit $cells]
   }
 }
+
+# Take the worst endpoint of each register from the same endpoints, with bit
+# indices and cell suffixes dropped, so that the stages of a repeated module
+# show once each
+set register_slack [dict create]
+set register_path [dict create]
+foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $path_limit \
+                -endpoint_path_count 1 -sort_by_slack] {
+  set end_name [get_full_name [get_property $path endpoint]]
+  set register [regsub -all {\[[0-9]+\]} $end_name {}]
+  set register [regsub -all {\$_[A-Z0-9_]+_} $register {}]
+  set register [regsub {/[A-Za-z_0-9]+$} $register {}]
+  if {![dict exists $register_slack $register]} {
+    dict set register_slack $register [get_property $path slack]
+    dict set register_path $register "[get_full_name [get_property $path startpoint]] to $end_name"
+  }
+}
+
+set shown 0
+foreach register [dict keys $register_slack] {
+  if {$shown >= 30} {
+    break
+  }
+  puts [format "synth: register %s worst setup slack WC %.1f ps, %s" $register \
+          [dict get $register_slack $register] [dict get $register_path $register]]
+  incr shown
+}
