@@ -714,13 +714,58 @@ most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
-all) fails 2,712 ps at the slow corner by 203.7 ps. ``make synth
-SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at 9ef089e (2026-12-23)
-gave 2,037,460 cells and 450 macros. Yosys took 17.5 minutes at a peak
-of 4.7 GB, and the timing step was started only once 14 GB were free. The
-worst path, -203.7 ps in every engine, runs from the operand stage register
-(u_alu.u_operand.out_data) to the set stage register of the rounding stage
-(u_alu.u_round.d3_q). The figures below are of the earlier run at 4639ecd,
+all) fails 2,712 ps at the slow corner by 199.1 ps. ``make synth
+SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at fd0cc70 gave
+1,990,108 cells and 450 macros. Yosys took 14 minutes at a peak of 4.7 GB.
+The worst path, -199.1 ps, runs from the result queue count of an engine
+(g_engine[3].u_engine/u_res_fifo.count) through the round-robin choice of
+the result bus to the candidate status of the segment table
+(entry_fail_q). About 1.5 ns of it lies in two gates of that choice that
+drive many loads, which are not buffered before placement. The worst endpoint of each register
+of that netlist, which syn/synth_report.tcl reports, gives the stages that
+fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Worst path
+     - Worst setup slack at WC (ps)
+   * - Result bus of tce_solve
+     - An engine's u_res_fifo.count to entry_fail_q (to entry_done_q at
+       -193.1)
+     - -199.1
+   * - Operand stage
+     - A read of u_ram_hi to the leading-one counts in
+       u_alu.u_operand.out_data
+     - -159.3
+   * - Sums stage
+     - u_alu.u_mac.d5_q to u_alu.u_mac.out_raw
+     - -138.6
+   * - Operand stage
+     - The thread context (ctx1_q) to the alignment shifts in
+       u_alu.u_operand.out_data
+     - -127.4
+   * - Final rounding
+     - u_alu.u_result.amount7_q to the result queue (u_res_fifo), and to the
+       thread contexts (ctx0) at -100.8
+     - -116.0
+   * - Maximum of the results
+     - u_alu.u_mac.out_raw to u_alu.u_result.fmax7_q
+     - -101.6
+   * - Rounding stage
+     - u_alu.u_round.d3_q to u_alu.u_round.out_data and out_ma
+     - -93.7
+   * - Set stage
+     - u_alu.u_operand.out_data to u_alu.u_round.d3_q
+     - +287.8
+
+The set stage now has room for the encoding of the leading-one counts, so
+the counters can be split, with the smear of each magnitude in the operand
+stage and its encoding in the set stage. The result bus needs a register
+between the choice of the engine and the segment table.
+
+The figures below are of the earlier run at 4639ecd,
 before the front end, the dispatch and the engine were changed as described
 after the table.
 
@@ -774,16 +819,14 @@ loading and the shift of the pass one cycle ahead of the rounders of the
 loaded covariance, which it can do because it always spends a cycle in
 FE_DISPATCH before it loads (b765487). The sums stage has no round increment
 and the inverse rows are rounded in the final stage (069f35b, 7e88895). The
-run at 9ef089e holds all of these, and neither the front end nor the
-dispatch path appears among its worst paths. In an engine, the diagonal
-can be taken from the registered start values of the sums one stage later
-instead of after the rounder, which is the next mend of its worst path.
+run at fd0cc70 holds all of these, and neither the front end nor the
+dispatch path appears among its worst paths.
 
 Two earlier runs of the same command on the files of 4733bd0, beside a
 layout run, were stopped by the machine's memory guard, the first as Yosys
 handed the flattened module to ABC after 11 minutes at 4.8 GB, the second 2
 minutes into the synthesis script at 4.3 GB. The restructured engine of
-7e88895 is in the run at 9ef089e above.
+7e88895 is in the run at fd0cc70 above.
 
 Its run is ``make synth SYN_TOP=tce_solve
 SYNTH_HIERARCHICAL=0 SYN_CORES=2``, in which syn/merge_copies.tcl maps the
@@ -863,9 +906,13 @@ operation lands seven cycles after its turn, one cycle before the next turn
 of its thread, so another stage needs a ring of more than eight thread
 slots. That lengthens every thread and raises the segments in flight, which
 the 64 entries of the segment table then limit, so it has not been done.
-By reading, the sums stage chains the partial-product add, the alignment,
-the lane adder and the dot-product tree, and the rounding stage chains the
-subtraction of the amount with a rounder and the add of the identity.
+By reading, the sums stage chains the partial-product add, the alignment
+and the lane adder, or for a dot product one adder tree of the aligned
+terms, and the rounding stage chains the subtraction of the amount with a
+rounder. The operand stage counts the leading ones for the set stage, the
+product stage adds the identity to the diagonal of a Gram column, and the
+rounding amounts of the result stage come from the maximum of a scaling
+alone.
 
 A run of the engine alone (``make synth SYN_TOP=tce_solve_engine
 SYNTH_HIERARCHICAL=0 ABC_AREA=1`` on the unit files of bb69b3e, which

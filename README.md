@@ -293,11 +293,13 @@ missed:
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
-  - tce_solve fails timing by 203.7 ps. Its flat run with the engines
+  - tce_solve fails timing by 199.1 ps. Its flat run with the engines
     mapped once (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0
-    SYN_CORES=2` at 9ef089e) gave 2,037,460 cells and 450 macros, with the
-    worst path in every engine from the operand stage register to the set
-    register of the rounding stage (doc/synthesis.rst). The run at 4639ecd
+    SYN_CORES=2` at fd0cc70) gave 1,990,108 cells and 450 macros, with the
+    worst path from the result queue of an engine through the choice of
+    the result bus to the segment table. In every engine the operand,
+    sums, rounding and result stages fail by 94 to 159 ps
+    (doc/synthesis.rst). The run at 4639ecd
     failed by 16,366.3 ps in the front end and by 2,129.3 ps in the
     dispatch, both since mended. A solver engine hands ABC 163,750 cells
     by the Yosys proxy at 7e88895 against an aim of about 60,000. The 16
