@@ -720,10 +720,11 @@ SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at fd0cc70 gave
 The worst path, -199.1 ps, runs from the result queue count of an engine
 (g_engine[3].u_engine/u_res_fifo.count) through the round-robin choice of
 the result bus to the candidate status of the segment table
-(entry_fail_q). About 1.5 ns of it lies in two gates of that choice that
-drive many loads, which are not buffered before placement. The worst endpoint of each register
-of that netlist, which syn/synth_report.tcl reports, gives the stages that
-fail:
+(entry_fail_q). About 1.5 ns of it lies in one bit of the segment index of
+the chosen word, which a single inverter drives to the write address of 36
+RAM macros and to the decoder of the table, unbuffered before placement.
+The worst endpoint of each register of that netlist, which
+syn/synth_report.tcl reports, gives the stages that fail:
 
 .. list-table::
    :header-rows: 1
@@ -762,12 +763,12 @@ fail:
 
 The set stage now has room for the encoding of the leading-one counts, so
 the counters can be split, with the smear of each magnitude in the operand
-stage and its encoding in the set stage. The result bus needs a register
-between the choice of the engine and the segment table.
+stage and its encoding in the set stage. A register for the chosen result
+word ahead of the RAMs and the segment table would take the macro load out
+of the result bus path.
 
-The figures below are of the earlier run at 4639ecd,
-before the front end, the dispatch and the engine were changed as described
-after the table.
+The figures below are of the earlier run at 4639ecd, before the front end,
+the dispatch and the engine were changed as described after the table.
 
 ``make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at
 4639ecd (the solver files of 4733bd0) gave 2,196,968 cells and
