@@ -397,17 +397,32 @@ module tce_solve
     bus_word = res_word[bus_eng];
   end
 
+  // Register the granted word. The segment index of the word fans out to the
+  // write address of every result RAM and to the decode of the table, so it
+  // leaves a register rather than the round-robin choice.
+  logic      bus_valid_q;
+  res_word_t bus_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bus_valid_q <= 1'b0;
+    else bus_valid_q <= bus_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (bus_valid) bus_word_q <= bus_word;
+  end
+
   // Store the results
   logic         [RES_AW-1:0] res_wr_addr;
   cand_status_t              bus_status;
 
-  assign res_wr_addr = {bus_word.seg, bus_word.cand};
+  assign res_wr_addr = {bus_word_q.seg, bus_word_q.cand};
   assign bus_status = '{
-          sat: bus_word.sat,
-          dead: bus_word.dead,
-          w_exp: bus_word.w_exp,
-          nv_mant: bus_word.nv_mant,
-          nv_exp: bus_word.nv_exp
+          sat: bus_word_q.sat,
+          dead: bus_word_q.dead,
+          w_exp: bus_word_q.w_exp,
+          nv_mant: bus_word_q.nv_mant,
+          nv_exp: bus_word_q.nv_exp
       };
 
   logic     [RES_AW-1:0] res_rd_addr;
@@ -434,9 +449,9 @@ module tce_solve
         .DEPTH(SEGS * 4)
     ) u_wrow (
         .clk    (clk),
-        .wr_en  (bus_valid && !bus_word.status && bus_word.layer == 2'(l)),
+        .wr_en  (bus_valid_q && !bus_word_q.status && bus_word_q.layer == 2'(l)),
         .wr_addr(res_wr_addr),
-        .wr_data(bus_word.w),
+        .wr_data(bus_word_q.w),
         .rd_en  (res_rd),
         .rd_addr(res_rd_addr),
         .rd_data(rd_rows[l])
@@ -448,7 +463,7 @@ module tce_solve
       .DEPTH(SEGS * 4)
   ) u_status (
       .clk    (clk),
-      .wr_en  (bus_valid && bus_word.status),
+      .wr_en  (bus_valid_q && bus_word_q.status),
       .wr_addr(res_wr_addr),
       .wr_data(bus_status),
       .rd_en  (res_rd),
@@ -602,9 +617,9 @@ module tce_solve
       end
 
       // Record the end of a candidate
-      if (bus_valid && bus_word.status) begin
-        entry_done_q[bus_word.seg][bus_word.cand] <= 1'b1;
-        entry_fail_q[bus_word.seg][bus_word.cand] <= bus_word.fail;
+      if (bus_valid_q && bus_word_q.status) begin
+        entry_done_q[bus_word_q.seg][bus_word_q.cand] <= 1'b1;
+        entry_fail_q[bus_word_q.seg][bus_word_q.cand] <= bus_word_q.fail;
       end
 
       // Release the head entry
@@ -713,6 +728,10 @@ module tce_solve
 
   result_for_open_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n) bus_valid |-> entry_valid_q[bus_word.seg]);
+
+  stored_for_open_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bus_valid_q |-> entry_valid_q[bus_word_q.seg] && !entry_done_q[bus_word_q.seg][bus_word_q.cand]);
 
   emit_into_free_output_a :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> !out_valid_q);
