@@ -253,6 +253,16 @@ module tce_solve_engine
     half1_q  <= rsq_ring_q[0].half[ctx0.j];
   end
 
+  // Add the step exponents of the factor in turn here, because the operand
+  // stage chains their sums into its range maxima and alignment shifts
+  sexp_t [MAX_ANT-1:0] step_exp1_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MAX_ANT; i++) begin
+      step_exp1_q[i] <= ctx0.el[i] + (ctx0.fac ? ctx0.ekm[i%MAX_LAYERS] : ctx0.ekr[i]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid1_q <= 1'b0;
     else valid1_q <= issue0;
@@ -281,6 +291,7 @@ module tce_solve_engine
       .in_thread   (in_rd),
       .in_recip    (recip1_q),
       .in_half     (half1_q),
+      .in_step_exp (step_exp1_q),
       .rsq_start   (rsq_start),
       .rsq_pivot   (rsq_pivot),
       .rsq_slot    (rsq_slot),

@@ -5,21 +5,22 @@ module tce_solve_operand
 #(
     parameter tce_cfg_t CFG = TCE_CFG
 ) (
-    input  logic                     clk,
-    input  op_e                      in_op,
-    input  logic                     in_first,
-    input  logic                     in_last,
-    input  slot_idx_t                in_slot,
-    input  thread_ctx_t              in_ctx,
-    input  mword_t                   in_a,
-    input  mword_t                   in_b,
-    input  rhalf_t                   in_lo,
-    input  rhalf_t                   in_hi,
-    input  in_word_t                 in_thread,
-    input  logic        [ REC_W-1:0] in_recip,
-    input  logic        [HALF_W-1:0] in_half,
-    output alu_ctl_t                 out_ctl,
-    output opnd_t                    out_data
+    input  logic                      clk,
+    input  op_e                       in_op,
+    input  logic                      in_first,
+    input  logic                      in_last,
+    input  slot_idx_t                 in_slot,
+    input  thread_ctx_t               in_ctx,
+    input  mword_t                    in_a,
+    input  mword_t                    in_b,
+    input  rhalf_t                    in_lo,
+    input  rhalf_t                    in_hi,
+    input  in_word_t                  in_thread,
+    input  logic        [  REC_W-1:0] in_recip,
+    input  logic        [ HALF_W-1:0] in_half,
+    input  sexp_t       [MAX_ANT-1:0] in_step_exp,
+    output alu_ctl_t                  out_ctl,
+    output opnd_t                     out_data
 );
 
   localparam int unsigned NA = CFG.num_antennas;
@@ -56,7 +57,6 @@ module tce_solve_operand
   end
 
   // Range maxima of the exponents of the operation, one network for every op
-  sexp_t [MAX_ANT-1:0] step_exp;
   sexp_t [MAX_ANT-1:0] ekm8;
   sexp_t [MAX_ANT-1:0] range_in;
   sexp_t [MAX_ANT-1:0] range_max;
@@ -64,9 +64,8 @@ module tce_solve_operand
   always_comb begin
     for (int i = 0; i < MAX_ANT; i++) begin
       ekm8[i] = (i < MAX_LAYERS) ? in_ctx.ekm[i%MAX_LAYERS] : EXP_MIN;
-      step_exp[i] = in_ctx.el[i] + (in_ctx.fac ? in_ctx.ekm[i%MAX_LAYERS] : in_ctx.ekr[i]);
       unique case (in_op)
-        OP_INV, OP_ROWFIN: range_in[i] = (i < j) ? step_exp[i] : EXP_MIN;
+        OP_INV, OP_ROWFIN: range_in[i] = (i < j) ? in_step_exp[i] : EXP_MIN;
         OP_RNDZ, OP_Z: range_in[i] = (i < NA) ? in_ctx.ekr[i] : EXP_MIN;
         default: range_in[i] = ekm8[i];
       endcase
@@ -88,7 +87,7 @@ module tce_solve_operand
         end
         OP_INV: begin
           minuend = sum_exp_t'(range_max[CMUL_LANES*h+e]);
-          subtrahend = sum_exp_t'(step_exp[k]);
+          subtrahend = sum_exp_t'(in_step_exp[k]);
         end
         OP_Z: begin
           minuend = sum_exp_t'(range_max[CMUL_LANES*h+e]);
@@ -209,20 +208,13 @@ module tce_solve_operand
     end
   end
 
-  // Count the leading ones of every value here rather than in the set stage,
-  // whose compare tree would otherwise not fit the cycle. The count is kept
-  // less the offset of the set exponent (14 for a weight row, 17 otherwise),
-  // so the set stage takes that exponent from its maximum with no subtraction.
-  lead_t [MAX_ANT-1:0] lead;
-  logic  [MAX_ANT-1:0] nonzero;
+  // Smear the magnitude of every value here and leave the encode of its
+  // length to the set stage. The smear is the deep part of a leading-one
+  // count, and the set stage has the slack for the encode.
+  logic [MAX_ANT-1:0][RAW_W-1:0] spread;
 
   always_comb begin
-    for (int e = 0; e < MAX_ANT; e++) begin
-      logic [6:0] len;
-      len = bits_of(value[e]);
-      nonzero[e] = len != '0;
-      lead[e] = lead_t'(len) - ((in_op == OP_RNDW) ? lead_t'(14) : lead_t'(17));
-    end
+    for (int e = 0; e < MAX_ANT; e++) spread[e] = cplx_smear(value[e]);
   end
 
   // Multiplier operands, one complex pair a lane
@@ -250,8 +242,7 @@ module tce_solve_operand
   always_ff @(posedge clk) begin
     out_data.value <= value;
     out_data.exps <= exps;
-    out_data.lead <= lead;
-    out_data.nonzero <= nonzero;
+    out_data.spread <= spread;
     out_data.mask <= mask;
     out_data.x <= x;
     out_data.y <= y;

@@ -290,23 +290,22 @@ package tce_solve_pkg;
 
   // Operand stage to the set stage
   typedef struct packed {
-    craw_t [MAX_ANT-1:0]        value;
-    sexp_t [MAX_ANT-1:0]        exps;
-    lead_t [MAX_ANT-1:0]        lead;
-    logic [MAX_ANT-1:0]         nonzero;
-    logic [MAX_ANT-1:0]         mask;
-    cman_t [CMUL_LANES-1:0]     x;
-    cman_t [CMUL_LANES-1:0]     y;
-    logic                       conj;
-    logic                       neg;
-    logic [CMUL_LANES-1:0][5:0] shift;
-    sum_exp_t                   base_shift;
-    sum_exp_t                   ident_exp;
-    logic [REC_W-1:0]           recip;
-    logic [HALF_W-1:0]          half;
-    logic [2:0]                 entry;
-    mant_t                      nm;
-    sexp_t                      ne;
+    craw_t [MAX_ANT-1:0]           value;
+    sexp_t [MAX_ANT-1:0]           exps;
+    logic [MAX_ANT-1:0][RAW_W-1:0] spread;
+    logic [MAX_ANT-1:0]            mask;
+    cman_t [CMUL_LANES-1:0]        x;
+    cman_t [CMUL_LANES-1:0]        y;
+    logic                          conj;
+    logic                          neg;
+    logic [CMUL_LANES-1:0][5:0]    shift;
+    sum_exp_t                      base_shift;
+    sum_exp_t                      ident_exp;
+    logic [REC_W-1:0]              recip;
+    logic [HALF_W-1:0]             half;
+    logic [2:0]                    entry;
+    mant_t                         nm;
+    sexp_t                         ne;
   } opnd_t;
 
   // Set stage to the rounding stage
@@ -426,6 +425,24 @@ package tce_solve_pkg;
   function automatic logic [6:0] bits_of(input craw_t value);
     /* verilator no_inline_task */
     return smear_len(64'(mag_smear(value.re) | mag_smear(value.im)));
+  endfunction
+
+  // Smear of the larger magnitude of a complex value
+  function automatic logic [RAW_W-1:0] cplx_smear(input craw_t value);
+    /* verilator no_inline_task */
+    return mag_smear(value.re) | mag_smear(value.im);
+  endfunction
+
+  // Length of a smear less an offset. Each bit of the result is an OR of the
+  // one-hot top of the smear, so the offset costs no adder.
+  function automatic lead_t smear_lead(input logic [RAW_W-1:0] ones, input int offset);
+    /* verilator no_inline_task */
+    logic  [RAW_W-1:0] top;
+    lead_t             result;
+    top = ones & ~(ones >> 1);
+    result = ones[0] ? '0 : lead_t'(-offset);
+    for (int p = 0; p < RAW_W; p++) result = result | ({8{top[p]}} & lead_t'(p + 1 - offset));
+    return result;
   endfunction
 
   // Round half up by n >= 0 bits, capped where every 40-bit value rounds to 0

@@ -32,6 +32,7 @@ module tce_solve_round
   assign pivot2 = in_data.value[in_ctl.ctx.j].re;
 
   always_ff @(posedge clk) begin
+    lead_t    [MAX_ANT-1:0]      lead;
     sum_exp_t [MAX_ANT-1:0]      keys;
     logic     [MAX_ANT-1:0]      flags;
     set_max_t                    largest;
@@ -40,15 +41,22 @@ module tce_solve_round
     logic                        mrc;
     mrc = in_ctl.ctx.cand == 2'(CAND_MRC);
 
-    // Place the counts of the operand stage at their exponents
+    // Encode the smears of the operand stage less the offset of the set
+    // exponent (14 for a weight row, 17 otherwise)
     for (int e = 0; e < MAX_ANT; e++) begin
-      s1[e] = (in_data.lead[e] > lead_t'(0)) ? 6'(in_data.lead[e]) : '0;
+      if (in_ctl.op == OP_RNDW) lead[e] = smear_lead(in_data.spread[e], 14);
+      else lead[e] = smear_lead(in_data.spread[e], 17);
+    end
+
+    // Place the counts at their exponents
+    for (int e = 0; e < MAX_ANT; e++) begin
+      s1[e] = (lead[e] > lead_t'(0)) ? 6'(lead[e]) : '0;
       if (in_ctl.op == OP_PIVOT) begin
-        keys[e]  = sum_exp_t'(in_data.lead[e]);
+        keys[e]  = sum_exp_t'(lead[e]);
         flags[e] = in_data.mask[e];
       end else begin
-        keys[e]  = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(in_data.lead[e]);
-        flags[e] = in_data.mask[e] && in_data.nonzero[e];
+        keys[e]  = sum_exp_t'(in_data.exps[e]) + sum_exp_t'(lead[e]);
+        flags[e] = in_data.mask[e] && in_data.spread[e][0];
       end
     end
     largest = set_max(keys, flags);
