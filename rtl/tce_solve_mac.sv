@@ -23,8 +23,19 @@ module tce_solve_mac
   // --------------------------------------------------------------------------
   prod_t    [ REALS-1:0] p5_q;
 
+  // Invert the product that the complex sum subtracts here, where the flag
+  // is a register, rather than behind its fanout in the sums stage. The
+  // scalings and the noise products read the products as they are.
   always_ff @(posedge clk) begin
-    for (int r = 0; r < REALS; r++) p5_q[r] <= in_ma[r] * in_mb[r];
+    logic flip;
+    flip = in_ctl.op != OP_SCALE && in_ctl.op != OP_ROWFIN && in_ctl.op != OP_NV;
+    for (int r = 0; r < REALS; r++) begin
+      prod_t product;
+      product = in_ma[r] * in_mb[r];
+      if (flip && r % 4 == 1 && !in_data.conj) product = ~product;
+      if (flip && r % 4 == 2 && in_data.conj) product = ~product;
+      p5_q[r] <= product;
+    end
     c5_q <= in_ctl;
   end
 
@@ -63,10 +74,8 @@ module tce_solve_mac
 
     // Form the complex products, conjugating the second operand on request
     for (int e = 0; e < CMUL_LANES; e++) begin
-      prod[e].re = RAW_W'(p5_q[4*e]) + (d5_q.conj ? RAW_W'(p5_q[4*e+1]) : ~RAW_W'(p5_q[4*e+1])) +
-          RAW_W'(!d5_q.conj);
-      prod[e].im = RAW_W'(p5_q[4*e+3]) + (d5_q.conj ? ~RAW_W'(p5_q[4*e+2]) : RAW_W'(p5_q[4*e+2])) +
-          RAW_W'(d5_q.conj);
+      prod[e].re = RAW_W'(p5_q[4*e]) + RAW_W'(p5_q[4*e+1]) + RAW_W'(!d5_q.conj);
+      prod[e].im = RAW_W'(p5_q[4*e+3]) + RAW_W'(p5_q[4*e+2]) + RAW_W'(d5_q.conj);
     end
 
     // Select the addend of each lane ahead of its adder
