@@ -85,30 +85,39 @@ real-by-complex products) and the noise products. Each engine has one
 reciprocal square root pipeline of six 18 by 18 bit or smaller products,
 one a stage.
 
-An engine pipeline has eight stages: the turn with its memory reads, operand
-selection with the range maxima of the exponents and the leading-one counts
-of the values, the set stage with the maximum of a set, rounding to
-mantissas, the products with the identity of a Gram column, the aligned
-sums, the leading-one counts and the maximum of the results, and the final
-rounding with the write-back. No stage chains a multiply and an add.
+An engine pipeline has eight stages: the turn with its memory reads and the
+sums of the step exponents, operand selection with the range maxima of the
+exponents and the smears of the values, the set stage with the leading-one
+counts and the maximum of a set, rounding to mantissas, the products with
+the identity of a Gram column, the aligned sums, the leading-one counts and
+the maximum of the results, and the final rounding with the write-back. No
+stage chains a multiply and an add.
 
 Every operation uses the same datapath, with its operands selected ahead of
 it. The operand stage forms the range maxima of the exponents that an
 operation needs (the alignment shifts of the inverses, Z, U and the noise
 sums, and the set exponents of the rows) in one suffix network of 17
-comparators, and passes one value of 40-bit parts an entry to the rounders:
+comparators. The step exponents that feed the network for the inverses
+(the column exponent of a factor plus the row exponent of its inverse) are
+added in the turn stage from the context in turn. The operand stage passes one value of 40-bit parts an entry to the rounders:
 the column of a factor base, the raw sums, the scaled pivot column or the
 running sums. Each component has one rounder in the rounding stage and one
 in the final stage, and each lane has one multiplier, one alignment shifter
 and one adder in the sums stage. A dot product adds the aligned terms of the
-four lanes in one adder tree of its own rather than the lane sums. The amount of a rounder is a base of the
+four lanes in one adder tree of its own rather than the lane sums. The
+product stage inverts the partial product that a complex product subtracts
+(the imaginary cross term when the second operand is conjugated, the real
+one otherwise), so the sums stage adds the four parts of a lane with only a
+carry in that depends on the operation. The amount of a rounder is a base of the
 operation less the entry's own part, both selected in the stage before it,
 and is limited to seven bits. The final stage rounds only scalings, inverse
 rows and noise variances, so its amounts are limited to six bits. Each
-entry has one leading-one counter in the operand stage and one in the result
-stage. The operand stage keeps each count less the offset of the set
-exponent (14 for a weight row and 17 otherwise), so the set stage takes the
-exponent from its maximum without a subtraction. The diagonal of a Gram
+entry has one leading-one counter in the set stage and one in the result
+stage. The operand stage forms the smear of each value (every bit at and
+below the leading one of its larger magnitude set), and the set stage
+encodes the length of the smear less the offset of the set exponent (14 for
+a weight row and 17 otherwise) in one step, so it takes the exponent from
+its maximum without a subtraction. The diagonal of a Gram
 column leaves the rounding stage unlimited, and the product stage adds the
 identity to it and limits it to 36 bits. Every amount comes from a
 leading-one count of the value, of its set or of the largest diagonal of
@@ -184,7 +193,11 @@ candidate six. A turn reads column j for a factor of Rn and row j
 otherwise.
 The results of each candidate go over a shared bus, one word a cycle, to the
 weight and status memories of the segment table, and weight records leave
-in the order the segment records arrived.
+in the order the segment records arrived. The bus grants one engine a cycle
+round robin. The granted word is registered, and the memories and the
+candidate status of the table are written from that register in the next
+cycle, because its segment index drives every result memory and the
+decode of the table.
 
 .. list-table::
    :header-rows: 1
@@ -208,10 +221,10 @@ in the order the segment records arrived.
      - The engine datapath, a chain of the four modules below
    * - tce_solve_operand
      - Operand selection, the range maxima of the exponents, the values
-       of the rounders and sums and their leading-one counts
+       of the rounders and sums and their smears
    * - tce_solve_round
-     - The maximum of a set, the rounding to mantissas and the base of a
-       factor column
+     - The leading-one counts and maximum of a set, the rounding to
+       mantissas and the base of a factor column
    * - tce_solve_mac
      - The products, the identity of a Gram column and the aligned sums
    * - tce_solve_result
