@@ -714,17 +714,15 @@ most of the copy. That changes what ctx_cfg shows for a free context during
 validation, so it needs the top-level runs, and it has not been done.
 
 The engine solver (12 engines with 48 complex 18 by 18 bit multipliers in
-all) fails 2,712 ps at the slow corner by 199.1 ps. ``make synth
-SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at fd0cc70 gave
-1,990,108 cells and 450 macros. Yosys took 14 minutes at a peak of 4.7 GB.
-The worst path, -199.1 ps, runs from the result queue count of an engine
-(g_engine[3].u_engine/u_res_fifo.count) through the round-robin choice of
-the result bus to the candidate status of the segment table
-(entry_fail_q). About 1.5 ns of it lies in one bit of the segment index of
-the chosen word, which a single inverter drives to the write address of 36
-RAM macros and to the decoder of the table, unbuffered before placement.
-The worst endpoint of each register of that netlist, which
-syn/synth_report.tcl reports, gives the stages that fail:
+all) meets 2,712 ps at the slow corner with +5.6 ps. ``make synth
+SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0 SYN_CORES=2`` at 2e274e8 gave
+2,003,307 cells and 450 macros. Yosys took 15 minutes at a peak of 4.7 GB.
+The worst path runs from the ring position of an engine
+(g_engine[11].u_engine/turn_q) through the search for a free thread slot
+to the dispatch (fe_slot_q). About 1 ns of it lies in one inverter that
+drives the position to the slot logic of the engine, unbuffered before
+placement. The worst endpoint of each register of that netlist, which
+syn/synth_report.tcl reports, is given below by stage:
 
 .. list-table::
    :header-rows: 1
@@ -732,40 +730,44 @@ syn/synth_report.tcl reports, gives the stages that fail:
    * - Stage
      - Worst path
      - Worst setup slack at WC (ps)
-   * - Result bus of tce_solve
-     - An engine's u_res_fifo.count to entry_fail_q (to entry_done_q at
-       -193.1)
-     - -199.1
-   * - Operand stage
-     - A read of u_ram_hi to the leading-one counts in
-       u_alu.u_operand.out_data
-     - -159.3
+   * - Dispatch of tce_solve
+     - An engine's turn_q to fe_slot_q
+     - +5.6
+   * - Read of the segment table
+     - head_q to the read address of the weight and status RAMs
+     - +14.7
+   * - Rounding stage
+     - u_alu.u_round.d3_q to u_alu.u_round.out_ma, and to out_data at
+       +100.2
+     - +61.1
    * - Sums stage
-     - u_alu.u_mac.d5_q to u_alu.u_mac.out_raw
-     - -138.6
-   * - Operand stage
-     - The thread context (ctx1_q) to the alignment shifts in
-       u_alu.u_operand.out_data
-     - -127.4
+     - u_alu.u_mac.p5_q to u_alu.u_mac.out_raw
+     - +84.8
    * - Final rounding
-     - u_alu.u_result.amount7_q to the result queue (u_res_fifo), and to the
-       thread contexts (ctx0) at -100.8
-     - -116.0
+     - u_alu.u_result.amount7_q to the thread contexts (ctx0), and to the
+       result queue (u_res_fifo) at +121.9
+     - +87.1
+   * - Operand stage
+     - The operation (op1_q) to the alignment shifts in
+       u_alu.u_operand.out_data
+     - +113.2
    * - Maximum of the results
      - u_alu.u_mac.out_raw to u_alu.u_result.fmax7_q
-     - -101.6
-   * - Rounding stage
-     - u_alu.u_round.d3_q to u_alu.u_round.out_data and out_ma
-     - -93.7
+     - +118.2
    * - Set stage
-     - u_alu.u_operand.out_data to u_alu.u_round.d3_q
-     - +287.8
+     - u_alu.u_operand.out_ctl to u_alu.u_round.d3_q
+     - +288.0
 
-The set stage now has room for the encoding of the leading-one counts, so
-the counters can be split, with the smear of each magnitude in the operand
-stage and its encoding in the set stage. A register for the chosen result
-word ahead of the RAMs and the segment table would take the macro load out
-of the result bus path.
+The result bus, the candidate status of the segment table (entry_done_q and
+entry_fail_q) and the product stage have no endpoint among the 20,000 worst,
+so each meets with more than +343.9 ps. Against the run at fd0cc70, which
+failed by 199.1 ps in the result bus, the granted result word is registered
+ahead of the segment table, the set stage encodes the leading-one counts
+from smears formed in the operand stage, the turn stage adds the step
+exponents, and the product stage inverts the subtracted partial product
+(tce_solve, Operation). The rounding, final rounding and result maximum
+stages were not changed. Their figures differ from that run because ABC
+mapped a different engine.
 
 The figures below are of the earlier run at 4639ecd, before the front end,
 the dispatch and the engine were changed as described after the table.
@@ -910,8 +912,8 @@ the 64 entries of the segment table then limit, so it has not been done.
 By reading, the sums stage chains the partial-product add, the alignment
 and the lane adder, or for a dot product one adder tree of the aligned
 terms, and the rounding stage chains the subtraction of the amount with a
-rounder. The operand stage counts the leading ones for the set stage, the
-product stage adds the identity to the diagonal of a Gram column, and the
+rounder. The operand stage smears each value for the leading-one count of
+the set stage, the product stage adds the identity to the diagonal of a Gram column, and the
 rounding amounts of the result stage come from the maximum of a scaling
 alone.
 

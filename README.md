@@ -175,7 +175,7 @@ doc/verification.rst gives the test plan and the details.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,719 cycles, no input back-pressure | `make test` (run `full_load`) |
+| Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,720 cycles, no input back-pressure | `make test` (run `full_load`) |
 | Same with pilots {2, 5, 8, 11}, {9, 10, 11, 12} and {2, 3, 10, 11}, measured on the RTL of 09c8617 | 53,000 cycles | 12,146, 28,677 and 20,648 cycles, no input back-pressure | `make test` (runs `full_load_2_5_8_11`, `full_load_9_10_11_12`, `full_load_2_3_10_11`) |
 | Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,720 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,005 cycles | `make test` (run `dft_full`) |
@@ -293,13 +293,13 @@ missed:
 - The estimation path is not yet synthesizable at full size on this
   machine, and the whole block has not been synthesized. Unit by unit
   (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
-  - tce_solve fails timing by 199.1 ps. Its flat run with the engines
+  - tce_solve meets with +5.6 ps at WC. Its flat run with the engines
     mapped once (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0
-    SYN_CORES=2` at fd0cc70) gave 1,990,108 cells and 450 macros, with the
-    worst path from the result queue of an engine through the choice of
-    the result bus to the segment table. In every engine the operand,
-    sums, rounding and result stages fail by 94 to 159 ps
-    (doc/synthesis.rst). The run at 4639ecd
+    SYN_CORES=2` at 2e274e8) gave 2,003,307 cells and 450 macros, with the
+    worst path from the ring position of an engine through the search for
+    a free thread slot to the dispatch. Every stage of the engines meets
+    with at least +61.1 ps (doc/synthesis.rst), and the margin before
+    placement is small. It has not been laid out. The run at 4639ecd
     failed by 16,366.3 ps in the front end and by 2,129.3 ps in the
     dispatch, both since mended. A solver engine hands ABC 163,750 cells
     by the Yosys proxy at 7e88895 against an aim of about 60,000. The 16
