@@ -97,36 +97,36 @@ Every operation uses the same datapath, with its operands selected ahead of
 it. The operand stage forms the range maxima of the exponents that an
 operation needs (the alignment shifts of the inverses, Z, U and the noise
 sums, and the set exponents of the rows) in one suffix network of 17
-comparators. The step exponents that feed the network for the inverses
-(the column exponent of a factor plus the row exponent of its inverse) are
-added in the turn stage from the context in turn. The operand stage passes one value of 40-bit parts an entry to the rounders:
-the column of a factor base, the raw sums, the scaled pivot column or the
-running sums. Each component has one rounder in the rounding stage and one
-in the final stage, and each lane has one multiplier, one alignment shifter
-and one adder in the sums stage. A dot product adds the aligned terms of the
-four lanes in one adder tree of its own rather than the lane sums. The
-product stage inverts the partial product that a complex product subtracts
-(the imaginary cross term when the second operand is conjugated, the real
-one otherwise), so the sums stage adds the four parts of a lane with only a
-carry in that depends on the operation. The amount of a rounder is a base of the
-operation less the entry's own part, both selected in the stage before it,
-and is limited to seven bits. The final stage rounds only scalings, inverse
-rows and noise variances, so its amounts are limited to six bits. Each
-entry has one leading-one counter in the set stage and one in the result
-stage. The operand stage forms the smear of each value (every bit at and
-below the leading one of its larger magnitude set), and the set stage
+comparators. The step exponents that feed the network for the inverses (the
+column exponent of a factor plus the row exponent of its inverse) are added
+in the turn stage from the context in turn. The operand stage passes one
+value of 40-bit parts an entry to the rounders: the column of a factor base,
+the raw sums, the scaled pivot column or the running sums. Each component
+has one rounder in the rounding stage and one in the final stage, and each
+lane has one multiplier, one alignment shifter and one adder in the sums
+stage. A dot product adds the aligned terms of the four lanes in one adder
+tree of its own rather than the lane sums. The product stage inverts the
+partial product that a complex product subtracts (the term taken from the
+imaginary part when the second operand is conjugated, and from the real part
+otherwise), so the sums stage adds the four parts of a lane with only a
+carry in that depends on the operation. The amount of a rounder is a base of
+the operation less the entry's own part, both selected in the stage before
+it, and is limited to seven bits. The final stage rounds only scalings,
+inverse rows and noise variances, so its amounts are limited to six bits.
+Each entry has one leading-one counter in the set stage and one in the
+result stage. The operand stage forms the smear of each value (every bit at
+and below the leading one of its larger magnitude set), and the set stage
 encodes the length of the smear less the offset of the set exponent (14 for
 a weight row and 17 otherwise) in one step, so it takes the exponent from
-its maximum without a subtraction. The diagonal of a Gram
-column leaves the rounding stage unlimited, and the product stage adds the
-identity to it and limits it to 36 bits. Every amount comes from a
-leading-one count of the value, of its set or of the largest diagonal of
-its matrix, so no rounder of an engine shifts a significant bit out of its
-width, and the rounders have no overflow test. The
-pipeline carries the position of the thread, its flags and, from each stage
-to the next, only the fields that later stages read. An operation that
-forms an exponent hands back only that value, and the engine writes it on a
-compare of the entry with its own index.
+its maximum without a subtraction. The diagonal of a Gram column leaves the
+rounding stage unlimited, and the product stage adds the identity to it and
+limits it to 36 bits. Every amount comes from a leading-one count of the
+value, of its set or of the largest diagonal of its matrix, so no rounder of
+an engine shifts a significant bit out of its width, and the rounders have
+no overflow test. The pipeline carries the position of the thread, its flags
+and, from each stage to the next, only the fields that later stages read. An
+operation that forms an exponent hands back only that value, and the engine
+writes it on a compare of the entry with its own index.
 
 The eight thread contexts of an engine form a ring that turns once a cycle,
 with the slot in turn at position 0. The context in turn is therefore read
