@@ -177,7 +177,7 @@ doc/verification.rst gives the test plan and the details.
 |---|---|---|---|
 | Last output after a slot's last input beat, 273 PRBs, 8 antennas, four layers on every PRB, pilots {0, 1, 2, 13}, linear interpolation, 16 users in eight shared pairs | 53,000 cycles | 45,720 cycles, no input back-pressure | `make test` (run `full_load`) |
 | Same with pilots {2, 5, 8, 11}, {9, 10, 11, 12} and {2, 3, 10, 11}, measured on the RTL of 09c8617 | 53,000 cycles | 12,146, 28,677 and 20,648 cycles, no input back-pressure | `make test` (runs `full_load_2_5_8_11`, `full_load_9_10_11_12`, `full_load_2_3_10_11`) |
-| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,720 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
+| Same with exactly collinear users, so that every segment is solved by the retry | 53,000 cycles | 45,721 cycles, 576 of 576 segments by the retry | `make test` (run `full_load_collinear`) |
 | Same with DFT smoothing on every user, four ports on four combs | 53,000 cycles | 46,005 cycles | `make test` (run `dft_full`) |
 | Same with four ports of one user on one comb-2 group on every PRB under DFT smoothing | 53,000 cycles | 46,661 cycles | `make test` (run `dft_full_4port`) |
 | Same with one user on 256 PRBs under DFT smoothing | 53,000 cycles | 37,100 cycles | `make test` (run `dft_single`) |
