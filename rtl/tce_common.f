@@ -85,7 +85,7 @@ rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_noise.sv
 rtl/tce_stats_finish.sv
 rtl/tce_stats_quality.sv
-rtl/tce_stats_quality_sums.sv
+rtl/tce_stats_meas.sv
 rtl/tce_stats_lane.sv
 rtl/tce_stats_resid.sv
 rtl/tce_stats_timing.sv

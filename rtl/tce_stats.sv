@@ -71,28 +71,42 @@ module tce_stats
   assign unused_event = ^{sym_event_valid, sym_event};
 
   // --------------------------------------------------------------------------
-  // Timing ramps
+  // Measurement stream sums
   // --------------------------------------------------------------------------
-  logic       [NUM_CTX-1:0] timing_busy;
-  // The SNR and delay spread take their own sums from the estimates
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                     quality_sums_valid;
-  meas_sums_t               quality_sums;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       meas_sums_valid;
+  triple_sums_t               meas_sums;
+  ramp_sum_t                  meas_ramp;
+  logic         [NUM_CTX-1:0] meas_busy;
 
-  tce_stats_timing #(
+  tce_stats_meas #(
       .CFG(CFG)
-  ) u_timing (
+  ) u_meas (
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_cfg       (ctx_cfg),
       .ctx_flush     (ctx_flush),
       .meas_est_valid(meas_est_valid),
       .meas_est      (meas_est),
-      .port_timing   (port_timing),
-      .quality_valid (quality_sums_valid),
-      .quality_sums  (quality_sums),
-      .busy          (timing_busy)
+      .sums_valid    (meas_sums_valid),
+      .sums          (meas_sums),
+      .ramp          (meas_ramp),
+      .busy          (meas_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Timing ramps
+  // --------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] timing_busy;
+
+  tce_stats_timing u_timing (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctx_cfg    (ctx_cfg),
+      .ctx_flush  (ctx_flush),
+      .ramp_valid (meas_sums_valid),
+      .ramp       (meas_ramp),
+      .port_timing(port_timing),
+      .busy       (timing_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -100,19 +114,17 @@ module tce_stats
   // --------------------------------------------------------------------------
   logic [NUM_CTX-1:0] quality_busy;
 
-  tce_stats_quality #(
-      .CFG(CFG)
-  ) u_quality (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctx_cfg       (ctx_cfg),
-      .ctx_flush     (ctx_flush),
-      .meas_est_valid(meas_est_valid),
-      .meas_est      (meas_est),
-      .port_valid    (port_quality_valid),
-      .port_result   (port_quality),
-      .est_meas      (est_meas),
-      .busy          (quality_busy)
+  tce_stats_quality u_quality (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctx_cfg    (ctx_cfg),
+      .ctx_flush  (ctx_flush),
+      .sums_valid (meas_sums_valid),
+      .sums       (meas_sums),
+      .port_valid (port_quality_valid),
+      .port_result(port_quality),
+      .est_meas   (est_meas),
+      .busy       (quality_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -613,7 +625,7 @@ module tce_stats
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = timing_busy[c] || quality_busy[c] || doppler_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
+      busy[c] = meas_busy[c] || timing_busy[c] || quality_busy[c] || doppler_busy[c] || resid_busy[c] || chan_busy[c] || finish_busy[c]
              || (queued_q[c] != '0) || (rec_queued_q[c] != '0);
     end
   end

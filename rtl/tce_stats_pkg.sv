@@ -6,20 +6,17 @@ package tce_stats_pkg;
   localparam int unsigned MAG_W = 56;
   localparam int unsigned LOG_W = 15;
 
-  // Triple sums of one measurement stream
+  // Ramp correlation sum of one measurement stream
   typedef struct packed {
     ctx_t                    ctx;
     user_t                   user;
     port_t                   port;
     pidx_t                   pidx;
     logic [2:0]              shift;
-    logic                    multi;
-    logic [SUM_W-1:0]        q0;
-    logic signed [SUM_W-1:0] q1_re;
-    logic signed [SUM_W-1:0] q1_im;
-    logic signed [SUM_W-1:0] q2_re;
-    logic signed [SUM_W-1:0] q2_im;
-  } meas_sums_t;
+    logic                    last_port;
+    logic signed [SUM_W-1:0] re;
+    logic signed [SUM_W-1:0] im;
+  } ramp_sum_t;
 
   // Second-difference sums of one measurement stream
   localparam int unsigned TRIPLE_COUNT_W = 12;

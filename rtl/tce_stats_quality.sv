@@ -2,15 +2,13 @@
 module tce_stats_quality
   import tce_pkg::*;
   import tce_stats_pkg::*;
-#(
-    parameter tce_cfg_t CFG = TCE_CFG
-) (
+(
     input  logic                        clk,
     input  logic                        rst_n,
     input  ctx_cfg_t      [NUM_CTX-1:0] ctx_cfg,
     input  logic          [NUM_CTX-1:0] ctx_flush,
-    input  logic                        meas_est_valid,
-    input  meas_est_t                   meas_est,
+    input  logic                        sums_valid,
+    input  triple_sums_t                sums,
     output logic                        port_valid,
     output port_quality_t               port_result,
     output est_meas_tab_t               est_meas,
@@ -20,8 +18,9 @@ module tce_stats_quality
   localparam int unsigned STAGES = 9;
   localparam int unsigned VALUE_W = MAG_W + 2;
   localparam int unsigned DIFF_W = LOG_W + 2;
+  localparam int unsigned SCALED_W = 26;
   localparam logic [15:0] DB_SCALE = 16'd49321;
-  localparam logic [8:0] WIDE_SCALE = 9'd443;
+  localparam logic [9:0] WIDE_SCALE = 10'd443;
   localparam logic [9:0] NARROW_SCALE = 10'd532;
   localparam logic [10:0] SPREAD_LIMIT = 11'd1085;
   localparam logic signed [DIFF_W-1:0] HIGH_RATIO = DIFF_W'(1536);
@@ -30,32 +29,11 @@ module tce_stats_quality
   typedef logic signed [DIFF_W-1:0] diff_t;
 
   typedef struct packed {
-    triple_tag_t               tag;
-    logic [TRIPLE_COUNT_W-1:0] triples;
-    logic [SUM_W-1:0]          p0;
-    logic [SUM_W-1:0]          pw;
+    triple_tag_t      tag;
+    logic             none;
+    logic [SUM_W-1:0] p0;
+    logic [SUM_W-1:0] pw;
   } mag_tag_t;
-
-  // --------------------------------------------------------------------------
-  // Triple sums
-  // --------------------------------------------------------------------------
-  logic                       sums_valid;
-  triple_sums_t               sums;
-  logic         [NUM_CTX-1:0] sums_busy;
-
-  tce_stats_quality_sums #(
-      .CFG(CFG)
-  ) u_sums (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctx_cfg       (ctx_cfg),
-      .ctx_flush     (ctx_flush),
-      .meas_est_valid(meas_est_valid),
-      .meas_est      (meas_est),
-      .sums_valid    (sums_valid),
-      .sums          (sums),
-      .busy          (sums_busy)
-  );
 
   // --------------------------------------------------------------------------
   // Magnitudes of B and C
@@ -69,7 +47,7 @@ module tce_stats_quality
   logic     [NUM_CTX-1:0] b_busy;
   logic     [NUM_CTX-1:0] c_busy;
 
-  assign mag_in_tag = '{tag: sums.tag, triples: sums.triples, p0: sums.p0, pw: sums.pw};
+  assign mag_in_tag = '{tag: sums.tag, none: (sums.triples == '0), p0: sums.p0, pw: sums.pw};
 
   tce_stats_cordic_mag #(
       .tag_t(mag_tag_t)
@@ -134,7 +112,7 @@ module tce_stats_quality
 
   always_ff @(posedge clk) begin
     tag_q[0]  <= b_tag.tag;
-    none_q[0] <= (b_tag.triples == '0);
+    none_q[0] <= b_tag.none;
     for (int s = 1; s < STAGES; s++) begin
       tag_q[s]  <= tag_q[s-1];
       none_q[s] <= none_q[s-1];
@@ -242,38 +220,47 @@ module tce_stats_quality
     spread_high_q <= (a1_pos2_q && !a2_pos2_q) || (wide3_q && a2_pos2_q && ratio_log_q >= HIGH_RATIO);
     wide4_q <= wide3_q;
     snr_scaled_q <= 32'(snr_log_q) * $signed({16'd0, DB_SCALE});
-    ratio_log2_q <= log2_fix(MAG_W'((ratio_log_q > 0) ? ratio_log_q : diff_t'(1)));
+    ratio_log2_q <= log2_fix(MAG_W'(LOG_W'((ratio_log_q > 0) ? ratio_log_q : diff_t'(1))));
     narrow_half_q <= corrected >>> 1;
   end
 
   // Go back from the logs of the spread
-  logic               num_pos4_q;
-  logic               den_pos4_q;
-  logic               gap_pos4_q;
-  logic               spread_high2_q;
-  logic signed [31:0] snr_round_q;
-  logic        [25:0] spread_scaled_q;
-  logic        [ 7:0] spread_shift_q;
+  logic                       num_pos4_q;
+  logic                       den_pos4_q;
+  logic                       gap_pos4_q;
+  logic                       spread_high2_q;
+  logic signed [        31:0] snr_round_q;
+  logic        [SCALED_W-1:0] spread_scaled_q;
+  logic        [         7:0] spread_shift_q;
 
   always_ff @(posedge clk) begin
-    logic  [LOG_W-1:0] wide_half;
-    logic  [      6:0] wide_whole;
-    diff_t             narrow_whole;
-    wide_half    = ratio_log2_q >> 1;
-    wide_whole   = 7'(wide_half >> 8);
-    narrow_whole = narrow_half_q >>> 8;
-    num_pos4_q     <= num_pos3_q;
-    den_pos4_q     <= den_pos3_q;
-    gap_pos4_q     <= gap_pos3_q;
-    spread_high2_q <= spread_high_q;
-    snr_round_q    <= (snr_scaled_q + 32'sd131072) >>> 18;
+    logic [LOG_W-1:0] wide_half;
+    logic [      5:0] index;
+    logic [      9:0] scale;
+    logic [      7:0] base;
+    logic [      7:0] whole;
+    wide_half = ratio_log2_q >> 1;
+
+    // Select the operands of the one multiply
     if (wide4_q) begin
-      spread_scaled_q <= 26'(WIDE_SCALE) * 26'(EXP_TABLE[wide_half[7:2]]);
-      spread_shift_q  <= 8'(19) - 8'(wide_whole);
+      index = wide_half[7:2];
+      scale = WIDE_SCALE;
+      base  = 8'd19;
+      whole = 8'(wide_half >> 8);
     end else begin
-      spread_scaled_q <= 26'(NARROW_SCALE) * 26'(EXP_TABLE[narrow_half_q[7:2]]);
-      spread_shift_q  <= 8'(15) + 8'(-narrow_whole);
+      index = narrow_half_q[7:2];
+      scale = NARROW_SCALE;
+      base  = 8'd15;
+      whole = 8'(narrow_half_q >>> 8);
     end
+
+    num_pos4_q      <= num_pos3_q;
+    den_pos4_q      <= den_pos3_q;
+    gap_pos4_q      <= gap_pos3_q;
+    spread_high2_q  <= spread_high_q;
+    snr_round_q     <= (snr_scaled_q + 32'sd131072) >>> 18;
+    spread_scaled_q <= SCALED_W'(scale) * SCALED_W'(EXP_TABLE[index]);
+    spread_shift_q  <= base - whole;
   end
 
   // Round the normalized spread and decide the SNR state
@@ -283,16 +270,15 @@ module tce_stats_quality
   logic                    spread_high3_q;
   logic        [     10:0] normalized_q;
 
+  // Shift one place less, add one and drop the extra bit, which rounds as
+  // adding half and shifting does. Every shift from 27 up gives zero, as the
+  // rule's limit of 40 does.
   always_ff @(posedge clk) begin
-    logic [31:0] rounded;
-    if (spread_shift_q > 8'd40) begin
-      rounded = '0;
-    end else if (spread_shift_q == '0) begin
-      rounded = 32'(spread_scaled_q);
-    end else begin
-      rounded = 32'((64'(spread_scaled_q) + (64'd1 << (spread_shift_q - 8'd1))) >> spread_shift_q);
-    end
-    normalized_q   <= (rounded > 32'(SPREAD_LIMIT)) ? SPREAD_LIMIT : 11'(rounded);
+    logic [SCALED_W:0] shifted;
+    logic [SCALED_W:0] rounded;
+    shifted = {spread_scaled_q, 1'b0} >> spread_shift_q;
+    rounded = (shifted + 1'b1) >> 1;
+    normalized_q   <= (rounded > (SCALED_W + 1)'(SPREAD_LIMIT)) ? SPREAD_LIMIT : 11'(rounded);
     gap_pos5_q     <= gap_pos4_q;
     spread_high3_q <= spread_high2_q;
     // Read the SNR only when num is positive, because the log of a
@@ -412,7 +398,28 @@ module tce_stats_quality
 
   user_acc_t [NUM_CTX-1:0][MAX_USERS-1:0] acc_q;
   epoch_t    [NUM_CTX-1:0]                epoch_q;
+  user_acc_t                              next;
+  logic                                   complete;
 
+  // Merge the result into its user's entry
+  always_comb begin
+    user_acc_t current;
+    current = acc_q[port_result.ctx][port_result.user];
+    if ((current.count == '0) || (current.pidx != port_result.pidx)) begin
+      next.count        = 3'd1;
+      next.pidx         = port_result.pidx;
+      next.snr_state    = port_result.snr_state;
+      next.snr          = port_result.snr;
+      next.ds_state     = port_result.ds_state;
+      next.delay_spread = port_result.delay_spread;
+    end else begin
+      next = merge_port(current, port_result);
+    end
+    complete = next.count >= ctx_cfg[port_result.ctx].users[port_result.user].layers;
+    if (complete) next.count = '0;
+  end
+
+  // Write the entry on a compare with its own context and user
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_q    <= '0;
@@ -421,33 +428,22 @@ module tce_stats_quality
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         epoch_q[c] <= ctx_cfg[c].epoch;
-        if (ctx_flush[c] || !ctx_cfg[c].valid || (epoch_q[c] != ctx_cfg[c].epoch)) begin
-          acc_q[c]    <= '0;
-          est_meas[c] <= '0;
-        end else if (port_valid && (port_result.ctx == ctx_t'(c))) begin
-          user_acc_t current;
-          user_acc_t next;
-          current = acc_q[c][port_result.user];
-          if ((current.count == '0) || (current.pidx != port_result.pidx)) begin
-            next.count        = 3'd1;
-            next.pidx         = port_result.pidx;
-            next.snr_state    = port_result.snr_state;
-            next.snr          = port_result.snr;
-            next.ds_state     = port_result.ds_state;
-            next.delay_spread = port_result.delay_spread;
-          end else begin
-            next = merge_port(current, port_result);
+        for (int u = 0; u < MAX_USERS; u++) begin
+          if (ctx_flush[c] || !ctx_cfg[c].valid || (epoch_q[c] != ctx_cfg[c].epoch)) begin
+            acc_q[c][u]    <= '0;
+            est_meas[c][u] <= '0;
+          end else if (port_valid && (port_result.ctx == ctx_t'(c))
+                       && (port_result.user == user_t'(u))) begin
+            acc_q[c][u] <= next;
+            if (complete) begin
+              est_meas[c][u].valid        <= 1'b1;
+              est_meas[c][u].pidx         <= next.pidx;
+              est_meas[c][u].snr_state    <= next.snr_state;
+              est_meas[c][u].snr          <= next.snr;
+              est_meas[c][u].ds_state     <= next.ds_state;
+              est_meas[c][u].delay_spread <= next.delay_spread;
+            end
           end
-          if (next.count >= ctx_cfg[c].users[port_result.user].layers) begin
-            est_meas[c][port_result.user].valid        <= 1'b1;
-            est_meas[c][port_result.user].pidx         <= next.pidx;
-            est_meas[c][port_result.user].snr_state    <= next.snr_state;
-            est_meas[c][port_result.user].snr          <= next.snr;
-            est_meas[c][port_result.user].ds_state     <= next.ds_state;
-            est_meas[c][port_result.user].delay_spread <= next.delay_spread;
-            next.count = '0;
-          end
-          acc_q[c][port_result.user] <= next;
         end
       end
     end
@@ -455,7 +451,7 @@ module tce_stats_quality
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = sums_busy[c] || b_busy[c] || c_busy[c];
+      busy[c] = b_busy[c] || c_busy[c];
       for (int s = 0; s < STAGES; s++) begin
         if (valid_q[s] && tag_q[s].ctx == ctx_t'(c)) busy[c] = 1'b1;
       end

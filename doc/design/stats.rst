@@ -882,6 +882,17 @@ cycles to arrive at full load (one PRB of four ports at two estimates a
 cycle), and tce_solve takes one record every 64 cycles. At 19 cycles a
 segment the record assembly never holds the channel path at full load.
 
+The measurement pass has one front end (tce_stats_meas) for the timing ramp,
+the SNR and the delay spread. It keeps the anchors of every stream and forms,
+for each antenna of a beat, the power of the new estimate h0 and its products
+with h1 and h2, which are 40 products of 16 by 16 bits for a beat of four
+antennas. The terms of a triple in h1 and h2 alone (abs(h1)^2, abs(h2)^2 and
+h1 conj(h2)) are the power and the lag-S product of those estimates as they
+arrived, summed over the beat. The stream's word in the sum RAM keeps them
+for each antenna group, next to the stream sums, and the triple takes them
+from there. The same word holds the ramp sum, so tce_stats_timing receives
+the finished ramp sum of a stream and tce_stats_quality its triple sums.
+
 The Doppler terms of a sent record are formed one layer a cycle, so the
 Doppler path takes a record every five cycles. seg_rec_valid is held low
 while it is busy, and a record therefore leaves at most every five cycles.

@@ -14,7 +14,7 @@ rtl/tce_phase_trig.sv
 rtl/tce_stats_cordic_mag.sv
 rtl/tce_stats_cordic_vec.sv
 rtl/tce_stats_quality.sv
-rtl/tce_stats_quality_sums.sv
+rtl/tce_stats_meas.sv
 rtl/tce_stats_timing.sv
 rtl/tce_stats_turn.sv
 rtl/tce_stats_lane.sv

@@ -1,5 +1,5 @@
-// Triple sums of the measurement pass
-module tce_stats_quality_sums
+// Measurement stream sums
+module tce_stats_meas
   import tce_pkg::*;
   import tce_stats_pkg::*;
 #(
@@ -13,6 +13,7 @@ module tce_stats_quality_sums
     input  meas_est_t                  meas_est,
     output logic                       sums_valid,
     output triple_sums_t               sums,
+    output ramp_sum_t                  ramp,
     output logic         [NUM_CTX-1:0] busy
 );
 
@@ -21,20 +22,45 @@ module tce_stats_quality_sums
   localparam int unsigned STREAMS = MAX_USERS * MAX_PORTS;
   localparam int unsigned STREAM_W = $clog2(STREAMS);
   localparam int unsigned PROD_W = 33;
-  localparam int unsigned LANE_W = PROD_W + 3;
-  localparam int unsigned SUMS_W = $bits(triple_sums_t) - $bits(triple_tag_t);
+  localparam int unsigned BEAT_W = PROD_W + 2;
+  localparam int unsigned POWER_W = PROD_W + 1;
 
   typedef logic [STREAM_W-1:0] stream_t;
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [LANE_W-1:0] lane_t;
+  typedef logic signed [BEAT_W-1:0] beat_sum_t;
 
   typedef struct packed {
     triple_tag_t tag;
     logic        clear;
     logic        final_beat;
     logic        group;
+    logic        moved;
+    logic        shifted;
+    logic        corr;
     logic        triple;
+    logic        last_port;
   } beat_tag_t;
+
+  // Beat sums of the anchor and the estimate before it, kept per antenna group
+  typedef struct packed {
+    logic [POWER_W-1:0] anchor_power;
+    logic [POWER_W-1:0] older_power;
+    beat_sum_t          anchor_lag_re;
+    beat_sum_t          anchor_lag_im;
+  } history_t;
+
+  typedef struct packed {
+    logic [TRIPLE_COUNT_W-1:0] triples;
+    logic [SUM_W-1:0]          p0;
+    logic [SUM_W-1:0]          pw;
+    logic signed [SUM_W-1:0]   b_re;
+    logic signed [SUM_W-1:0]   b_im;
+    logic signed [SUM_W-1:0]   c_re;
+    logic signed [SUM_W-1:0]   c_im;
+    logic signed [SUM_W-1:0]   ramp_re;
+    logic signed [SUM_W-1:0]   ramp_im;
+    history_t [NUM_GROUPS-1:0] history;
+  } stream_word_t;
 
   // --------------------------------------------------------------------------
   // Anchor decision
@@ -87,14 +113,17 @@ module tce_stats_quality_sums
   end
 
   // Read the anchor and replace it in the same cycle
+  logic                    anchor_wr_en;
   logic [GROUP_ANT*32-1:0] anchor_rd;
+
+  assign anchor_wr_en = meas_est_valid && (do_corr || do_anchor) && !ctx_flush[meas_est.ctx];
 
   tce_ram_1r1w #(
       .WIDTH(GROUP_ANT * 32),
       .DEPTH(STREAMS * 2)
   ) u_anchor_ram (
       .clk    (clk),
-      .wr_en  (meas_est_valid && (do_corr || do_anchor)),
+      .wr_en  (anchor_wr_en),
       .wr_addr({stream, meas_est.group}),
       .wr_data(meas_est.h),
       .rd_en  (meas_est_valid && do_corr),
@@ -133,41 +162,47 @@ module tce_stats_quality_sums
   assign older = older_fwd_q ? older_fwd_data_q : older_rd;
 
   // --------------------------------------------------------------------------
-  // Products of a triple
+  // Products of a beat
   // --------------------------------------------------------------------------
   logic      [          2:0] valid_q;
+  logic      [          2:0] seen_q;
   beat_tag_t                 tag_q   [3];
   cplx16_t   [GROUP_ANT-1:0] h0_q;
-  logic                      corr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      seen_q  <= '0;
     end else begin
       valid_q[0] <= meas_est_valid && !ctx_flush[meas_est.ctx];
+      seen_q[0]  <= meas_est_valid;
       for (int s = 1; s < 3; s++) begin
         valid_q[s] <= valid_q[s-1] && !ctx_flush[tag_q[s-1].tag.ctx];
+        seen_q[s]  <= seen_q[s-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_q[0].tag.ctx    <= meas_est.ctx;
-    tag_q[0].tag.user   <= meas_est.user;
-    tag_q[0].tag.port   <= meas_est.port;
-    tag_q[0].tag.pidx   <= meas_est.pidx;
-    tag_q[0].tag.shift  <= shift;
-    tag_q[0].tag.multi  <= ctx_cfg[meas_est.ctx].users[meas_est.user].group_multi;
-    tag_q[0].clear      <= meas_est.first;
+    tag_q[0].tag.ctx <= meas_est.ctx;
+    tag_q[0].tag.user <= meas_est.user;
+    tag_q[0].tag.port <= meas_est.port;
+    tag_q[0].tag.pidx <= meas_est.pidx;
+    tag_q[0].tag.shift <= shift;
+    tag_q[0].tag.multi <= ctx_cfg[meas_est.ctx].users[meas_est.user].group_multi;
+    tag_q[0].clear <= meas_est.first;
     tag_q[0].final_beat <= meas_est.last && last_group;
-    tag_q[0].group      <= meas_est.group;
-    tag_q[0].triple     <= do_corr && run_q[stream];
-    corr_q              <= do_corr;
-    h0_q                <= meas_est.h;
+    tag_q[0].group <= meas_est.group;
+    tag_q[0].moved <= (do_corr || do_anchor) && !ctx_flush[meas_est.ctx];
+    tag_q[0].shifted <= do_corr && !ctx_flush[meas_est.ctx];
+    tag_q[0].corr <= do_corr;
+    tag_q[0].triple <= do_corr && run_q[stream];
+    tag_q[0].last_port  <= 3'(meas_est.port) + 3'd1 >= ctx_cfg[meas_est.ctx].users[meas_est.user].layers;
+    h0_q <= meas_est.h;
     for (int s = 1; s < 3; s++) tag_q[s] <= tag_q[s-1];
   end
 
-  assign older_wr_en     = valid_q[0] && corr_q;
+  assign older_wr_en     = valid_q[0] && tag_q[0].corr;
   assign older_wr_stream = {tag_q[0].tag.user, tag_q[0].tag.port};
   assign older_wr_group  = tag_q[0].group;
 
@@ -180,12 +215,14 @@ module tce_stats_quality_sums
     return PROD_W'($signed(a.im) * $signed(b.re)) - PROD_W'($signed(a.re) * $signed(b.im));
   endfunction
 
-  lane_t power_q   [GROUP_ANT];
-  lane_t weighted_q[GROUP_ANT];
-  lane_t lag1_re_q [GROUP_ANT];
-  lane_t lag1_im_q [GROUP_ANT];
-  lane_t lag2_re_q [GROUP_ANT];
-  lane_t lag2_im_q [GROUP_ANT];
+  // The products with h1 and h2 of earlier positions are not formed again.
+  // They were this stream's power and lag-S products when h1 and h2 arrived,
+  // and the stream word keeps them.
+  logic  [PROD_W-1:0] power_q  [GROUP_ANT];
+  prod_t              lag1_re_q[GROUP_ANT];
+  prod_t              lag1_im_q[GROUP_ANT];
+  prod_t              lag2_re_q[GROUP_ANT];
+  prod_t              lag2_im_q[GROUP_ANT];
 
   always_ff @(posedge clk) begin
     cplx16_t [GROUP_ANT-1:0] h1;
@@ -194,111 +231,131 @@ module tce_stats_quality_sums
     h2 = older;
     for (int a = 0; a < GROUP_ANT; a++) begin
       if ((a + GROUP_ANT * int'(tag_q[0].group)) < NUM_ANT) begin
-        power_q[a] <= LANE_W'(conj_re(h0_q[a], h0_q[a]));
-        weighted_q[a] <= LANE_W'(conj_re(
-            h0_q[a], h0_q[a]
-        )) + (LANE_W'(conj_re(
-            h1[a], h1[a]
-        )) <<< 2) + LANE_W'(conj_re(
-            h2[a], h2[a]
-        ));
-        lag1_re_q[a] <= LANE_W'(conj_re(h0_q[a], h1[a])) + LANE_W'(conj_re(h1[a], h2[a]));
-        lag1_im_q[a] <= LANE_W'(conj_im(h0_q[a], h1[a])) + LANE_W'(conj_im(h1[a], h2[a]));
-        lag2_re_q[a] <= LANE_W'(conj_re(h0_q[a], h2[a]));
-        lag2_im_q[a] <= LANE_W'(conj_im(h0_q[a], h2[a]));
+        power_q[a]   <= conj_re(h0_q[a], h0_q[a]);
+        lag1_re_q[a] <= conj_re(h0_q[a], h1[a]);
+        lag1_im_q[a] <= conj_im(h0_q[a], h1[a]);
+        lag2_re_q[a] <= conj_re(h0_q[a], h2[a]);
+        lag2_im_q[a] <= conj_im(h0_q[a], h2[a]);
       end else begin
-        power_q[a]    <= '0;
-        weighted_q[a] <= '0;
-        lag1_re_q[a]  <= '0;
-        lag1_im_q[a]  <= '0;
-        lag2_re_q[a]  <= '0;
-        lag2_im_q[a]  <= '0;
+        power_q[a]   <= '0;
+        lag1_re_q[a] <= '0;
+        lag1_im_q[a] <= '0;
+        lag2_re_q[a] <= '0;
+        lag2_im_q[a] <= '0;
       end
     end
   end
 
   // Add the lanes
-  typedef logic signed [LANE_W+1:0] beat_sum_t;
+  logic      [POWER_W-1:0] power_sum_q;
+  beat_sum_t               lag1_re_sum_q;
+  beat_sum_t               lag1_im_sum_q;
+  beat_sum_t               lag2_re_sum_q;
+  beat_sum_t               lag2_im_sum_q;
 
-  beat_sum_t power_sum_q;
-  beat_sum_t weighted_sum_q;
-  beat_sum_t lag1_re_sum_q;
-  beat_sum_t lag1_im_sum_q;
-  beat_sum_t lag2_re_sum_q;
-  beat_sum_t lag2_im_sum_q;
-
-  function automatic beat_sum_t lanes(lane_t value[GROUP_ANT]);
+  function automatic beat_sum_t lanes(prod_t value[GROUP_ANT]);
     beat_sum_t total;
     total = '0;
-    for (int a = 0; a < GROUP_ANT; a++) total = total + (LANE_W + 2)'(value[a]);
+    for (int a = 0; a < GROUP_ANT; a++) total = total + BEAT_W'(value[a]);
     return total;
   endfunction
 
   always_ff @(posedge clk) begin
-    power_sum_q    <= lanes(power_q);
-    weighted_sum_q <= lanes(weighted_q);
-    lag1_re_sum_q  <= lanes(lag1_re_q);
-    lag1_im_sum_q  <= lanes(lag1_im_q);
-    lag2_re_sum_q  <= lanes(lag2_re_q);
-    lag2_im_sum_q  <= lanes(lag2_im_q);
+    logic [POWER_W-1:0] power;
+    power = '0;
+    for (int a = 0; a < GROUP_ANT; a++) power = power + POWER_W'(power_q[a]);
+    power_sum_q   <= power;
+    lag1_re_sum_q <= lanes(lag1_re_q);
+    lag1_im_sum_q <= lanes(lag1_im_q);
+    lag2_re_sum_q <= lanes(lag2_re_q);
+    lag2_im_sum_q <= lanes(lag2_im_q);
   end
 
   // --------------------------------------------------------------------------
   // Stream sums
   // --------------------------------------------------------------------------
-  logic                      sum_rd_en;
-  stream_t                   sum_rd_addr;
-  logic         [SUMS_W-1:0] sum_rd_data;
-  logic                      sum_wr_en;
-  stream_t                   sum_wr_addr;
-  logic         [SUMS_W-1:0] sum_wr_data;
-  logic                      sum_fwd_q;
-  logic         [SUMS_W-1:0] sum_fwd_data_q;
-  triple_sums_t              next_sums;
+  logic         sum_rd_en;
+  stream_t      sum_rd_addr;
+  stream_word_t sum_rd_data;
+  logic         sum_wr_en;
+  stream_t      sum_wr_addr;
+  stream_word_t sum_wr_data;
+  logic         sum_fwd_q;
+  stream_word_t sum_fwd_data_q;
 
-  assign sum_rd_en   = valid_q[1];
+  // The history follows the anchor RAMs, which a flush stops only at the
+  // input. Every beat therefore writes its word back, and only its sums obey
+  // a flush in a later stage.
+  assign sum_rd_en   = seen_q[1];
   assign sum_rd_addr = {tag_q[1].tag.user, tag_q[1].tag.port};
-  assign sum_wr_en   = valid_q[2];
+  assign sum_wr_en   = seen_q[2];
   assign sum_wr_addr = {tag_q[2].tag.user, tag_q[2].tag.port};
 
-  // The sum written in this cycle is newer than the word read in it
+  // The word written in this cycle is newer than the word read in it
   always_ff @(posedge clk) begin
     sum_fwd_q      <= sum_wr_en && (sum_wr_addr == sum_rd_addr);
     sum_fwd_data_q <= sum_wr_data;
   end
 
   always_comb begin
-    logic [SUMS_W-1:0] old;
+    stream_word_t old;
+    history_t     history;
     old = sum_fwd_q ? sum_fwd_data_q : sum_rd_data;
-    next_sums = '0;
-    next_sums.tag = tag_q[2].tag;
-    if (!tag_q[2].clear) begin
-      {next_sums.triples, next_sums.p0, next_sums.pw, next_sums.b_re, next_sums.b_im,
-       next_sums.c_re, next_sums.c_im} = old;
+    sum_wr_data = old;
+
+    // Select the history of the beat's group
+    history = old.history[0];
+    for (int g = 1; g < NUM_GROUPS; g++) begin
+      if (tag_q[2].group == 1'(g)) history = old.history[g];
     end
-    if (tag_q[2].triple) begin
-      next_sums.p0   = next_sums.p0 + SUM_W'(power_sum_q);
-      next_sums.pw   = next_sums.pw + SUM_W'(weighted_sum_q);
-      next_sums.b_re = next_sums.b_re + SUM_W'(lag1_re_sum_q);
-      next_sums.b_im = next_sums.b_im + SUM_W'(lag1_im_sum_q);
-      next_sums.c_re = next_sums.c_re + SUM_W'(lag2_re_sum_q);
-      next_sums.c_im = next_sums.c_im + SUM_W'(lag2_im_sum_q);
-      if ((NUM_GROUPS == 1) || tag_q[2].group) next_sums.triples = next_sums.triples + 1'b1;
+
+    // Clear the sums on the first estimate
+    if (valid_q[2] && tag_q[2].clear) begin
+      sum_wr_data.triples = '0;
+      sum_wr_data.p0      = '0;
+      sum_wr_data.pw      = '0;
+      sum_wr_data.b_re    = '0;
+      sum_wr_data.b_im    = '0;
+      sum_wr_data.c_re    = '0;
+      sum_wr_data.c_im    = '0;
+      sum_wr_data.ramp_re = '0;
+      sum_wr_data.ramp_im = '0;
+    end
+
+    // Add the ramp product
+    if (valid_q[2] && tag_q[2].corr) begin
+      sum_wr_data.ramp_re = sum_wr_data.ramp_re + SUM_W'(lag1_re_sum_q);
+      sum_wr_data.ramp_im = sum_wr_data.ramp_im + SUM_W'(lag1_im_sum_q);
+    end
+
+    // Add the triple
+    if (valid_q[2] && tag_q[2].triple) begin
+      sum_wr_data.p0 = sum_wr_data.p0 + SUM_W'(power_sum_q);
+      sum_wr_data.pw = sum_wr_data.pw + SUM_W'(power_sum_q) + (SUM_W'(history.anchor_power) << 2)
+          + SUM_W'(history.older_power);
+      sum_wr_data.b_re = sum_wr_data.b_re + SUM_W'(lag1_re_sum_q) +
+          SUM_W'($signed(history.anchor_lag_re));
+      sum_wr_data.b_im = sum_wr_data.b_im + SUM_W'(lag1_im_sum_q) +
+          SUM_W'($signed(history.anchor_lag_im));
+      sum_wr_data.c_re = sum_wr_data.c_re + SUM_W'(lag2_re_sum_q);
+      sum_wr_data.c_im = sum_wr_data.c_im + SUM_W'(lag2_im_sum_q);
+      if ((NUM_GROUPS == 1) || tag_q[2].group) sum_wr_data.triples = sum_wr_data.triples + 1'b1;
+    end
+
+    // Move the history with the anchors
+    if (tag_q[2].shifted) begin
+      history.older_power   = history.anchor_power;
+      history.anchor_lag_re = lag1_re_sum_q;
+      history.anchor_lag_im = lag1_im_sum_q;
+    end
+    if (tag_q[2].moved) history.anchor_power = power_sum_q;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if ((NUM_GROUPS == 1) || (tag_q[2].group == 1'(g))) sum_wr_data.history[g] = history;
     end
   end
 
-  assign sum_wr_data = {
-    next_sums.triples,
-    next_sums.p0,
-    next_sums.pw,
-    next_sums.b_re,
-    next_sums.b_im,
-    next_sums.c_re,
-    next_sums.c_im
-  };
-
   tce_ram_1r1w #(
-      .WIDTH(SUMS_W),
+      .WIDTH($bits(stream_word_t)),
       .DEPTH(STREAMS)
   ) u_sum_ram (
       .clk    (clk),
@@ -320,7 +377,22 @@ module tce_stats_quality_sums
   end
 
   always_ff @(posedge clk) begin
-    sums <= next_sums;
+    sums.tag       <= tag_q[2].tag;
+    sums.triples   <= sum_wr_data.triples;
+    sums.p0        <= sum_wr_data.p0;
+    sums.pw        <= sum_wr_data.pw;
+    sums.b_re      <= sum_wr_data.b_re;
+    sums.b_im      <= sum_wr_data.b_im;
+    sums.c_re      <= sum_wr_data.c_re;
+    sums.c_im      <= sum_wr_data.c_im;
+    ramp.ctx       <= tag_q[2].tag.ctx;
+    ramp.user      <= tag_q[2].tag.user;
+    ramp.port      <= tag_q[2].tag.port;
+    ramp.pidx      <= tag_q[2].tag.pidx;
+    ramp.shift     <= tag_q[2].tag.shift;
+    ramp.last_port <= tag_q[2].last_port;
+    ramp.re        <= sum_wr_data.ramp_re;
+    ramp.im        <= sum_wr_data.ramp_im;
   end
 
   always_comb begin
@@ -340,8 +412,8 @@ module tce_stats_quality_sums
 
   triple_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sum_wr_en && tag_q[2].triple && ((NUM_GROUPS == 1) || tag_q[2].group)
-    |-> next_sums.triples != '0);
+    valid_q[2] && tag_q[2].triple && ((NUM_GROUPS == 1) || tag_q[2].group)
+    |-> sum_wr_data.triples != '0);
 `endif
 
 endmodule
