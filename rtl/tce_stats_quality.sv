@@ -15,7 +15,7 @@ module tce_stats_quality
     output logic          [NUM_CTX-1:0] busy
 );
 
-  localparam int unsigned STAGES = 9;
+  localparam int unsigned STAGES = 8;
   localparam int unsigned VALUE_W = MAG_W + 2;
   localparam int unsigned DIFF_W = LOG_W + 2;
   localparam int unsigned SCALED_W = 26;
@@ -38,16 +38,38 @@ module tce_stats_quality
   // --------------------------------------------------------------------------
   // Magnitudes of B and C
   // --------------------------------------------------------------------------
-  mag_tag_t               mag_in_tag;
-  logic                   b_valid;
-  ctx_t                   b_ctx;
-  mag_tag_t               b_tag;
-  logic     [  MAG_W-1:0] b_mag;
-  logic     [  MAG_W-1:0] c_mag;
-  logic     [NUM_CTX-1:0] b_busy;
-  logic     [NUM_CTX-1:0] c_busy;
+  mag_tag_t                   mag_in_tag;
+  logic                       b_valid;
+  ctx_t                       b_ctx;
+  mag_tag_t                   b_tag;
+  logic         [  MAG_W-1:0] b_mag;
+  logic         [  MAG_W-1:0] c_mag;
+  logic         [NUM_CTX-1:0] b_busy;
+  logic         [NUM_CTX-1:0] c_busy;
 
-  assign mag_in_tag = '{tag: sums.tag, none: (sums.triples == '0), p0: sums.p0, pw: sums.pw};
+  // Register the sums, so that the normalization of the magnitudes starts at
+  // a flop
+  logic                       sums_valid_q;
+  triple_sums_t               sums_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sums_valid_q <= 1'b0;
+    end else begin
+      sums_valid_q <= sums_valid && !ctx_flush[sums.tag.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sums_q <= sums;
+  end
+
+  assign mag_in_tag = '{
+          tag: sums_q.tag,
+          none: (sums_q.triples == '0),
+          p0: sums_q.p0,
+          pw: sums_q.pw
+      };
 
   tce_stats_cordic_mag #(
       .tag_t(mag_tag_t)
@@ -55,11 +77,11 @@ module tce_stats_quality
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (ctx_flush),
-      .in_valid (sums_valid),
-      .in_ctx   (sums.tag.ctx),
+      .in_valid (sums_valid_q),
+      .in_ctx   (sums_q.tag.ctx),
       .in_tag   (mag_in_tag),
-      .in_re    (sums.b_re),
-      .in_im    (sums.b_im),
+      .in_re    (sums_q.b_re),
+      .in_im    (sums_q.b_im),
       .out_valid(b_valid),
       .out_ctx  (b_ctx),
       .out_tag  (b_tag),
@@ -80,11 +102,11 @@ module tce_stats_quality
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (ctx_flush),
-      .in_valid (sums_valid),
-      .in_ctx   (sums.tag.ctx),
+      .in_valid (sums_valid_q),
+      .in_ctx   (sums_q.tag.ctx),
       .in_tag   (1'b0),
-      .in_re    (sums.c_re),
-      .in_im    (sums.c_im),
+      .in_re    (sums_q.c_re),
+      .in_im    (sums_q.c_im),
       .out_valid(c_valid),
       .out_ctx  (c_ctx),
       .out_tag  (c_tag),
@@ -305,39 +327,26 @@ module tce_stats_quality
     return SPREAD_W'((12'(value) + half) >> shift);
   endfunction
 
-  meas_state_e                snr_state2_q;
-  logic signed [   SNR_W-1:0] snr2_q;
-  meas_state_e                ds_state_q;
-  logic        [SPREAD_W-1:0] ds_q;
-
-  always_ff @(posedge clk) begin
-    snr_state2_q <= snr_state_q;
-    snr2_q       <= snr_q;
-    if (none_q[6]) begin
-      ds_state_q <= MEAS_NONE;
-      ds_q       <= '0;
-    end else if (spread_high3_q) begin
-      ds_state_q <= MEAS_HIGH;
-      ds_q       <= spacing_round(SPREAD_LIMIT, tag_q[6].shift);
-    end else if (!gap_pos5_q) begin
-      ds_state_q <= MEAS_VALID;
-      ds_q       <= '0;
-    end else begin
-      ds_state_q <= MEAS_VALID;
-      ds_q       <= spacing_round(normalized_q, tag_q[6].shift);
-    end
-  end
-
   // Register the port result
   always_ff @(posedge clk) begin
-    port_result.ctx          <= tag_q[7].ctx;
-    port_result.user         <= tag_q[7].user;
-    port_result.port         <= tag_q[7].port;
-    port_result.pidx         <= tag_q[7].pidx;
-    port_result.snr_state    <= snr_state2_q;
-    port_result.snr          <= snr2_q;
-    port_result.ds_state     <= ds_state_q;
-    port_result.delay_spread <= ds_q;
+    logic [10:0] spread;
+    spread = spread_high3_q ? SPREAD_LIMIT : normalized_q;
+    port_result.ctx       <= tag_q[6].ctx;
+    port_result.user      <= tag_q[6].user;
+    port_result.port      <= tag_q[6].port;
+    port_result.pidx      <= tag_q[6].pidx;
+    port_result.snr_state <= snr_state_q;
+    port_result.snr       <= snr_q;
+    if (none_q[6]) begin
+      port_result.ds_state     <= MEAS_NONE;
+      port_result.delay_spread <= '0;
+    end else if (!spread_high3_q && !gap_pos5_q) begin
+      port_result.ds_state     <= MEAS_VALID;
+      port_result.delay_spread <= '0;
+    end else begin
+      port_result.ds_state     <= spread_high3_q ? MEAS_HIGH : MEAS_VALID;
+      port_result.delay_spread <= spacing_round(spread, tag_q[6].shift);
+    end
   end
 
   assign port_valid = valid_q[STAGES-1];
@@ -451,7 +460,7 @@ module tce_stats_quality
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      busy[c] = b_busy[c] || c_busy[c];
+      busy[c] = (sums_valid_q && (sums_q.tag.ctx == ctx_t'(c))) || b_busy[c] || c_busy[c];
       for (int s = 0; s < STAGES; s++) begin
         if (valid_q[s] && tag_q[s].ctx == ctx_t'(c)) busy[c] = 1'b1;
       end
