@@ -60,20 +60,32 @@ module tce_fifo #(
   end
 
   // Advance the pointers
+  logic [ADDR_W-1:0] wr_ptr_next;
+  logic [ADDR_W-1:0] rd_ptr_next;
+
+  always_comb begin
+    wr_ptr_next = wr_ptr_q;
+    rd_ptr_next = rd_ptr_q;
+    if (flush) begin
+      wr_ptr_next = '0;
+      rd_ptr_next = '0;
+    end else begin
+      if (push) begin
+        wr_ptr_next = (wr_ptr_q == LAST_ADDR) ? '0 : wr_ptr_q + ADDR_W'(1);
+      end
+      if (rd_advance) begin
+        rd_ptr_next = (rd_ptr_q == LAST_ADDR) ? '0 : rd_ptr_q + ADDR_W'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-    end else if (flush) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
     end else begin
-      if (push) begin
-        wr_ptr_q <= (wr_ptr_q == LAST_ADDR) ? '0 : wr_ptr_q + ADDR_W'(1);
-      end
-      if (rd_advance) begin
-        rd_ptr_q <= (rd_ptr_q == LAST_ADDR) ? '0 : rd_ptr_q + ADDR_W'(1);
-      end
+      wr_ptr_q <= wr_ptr_next;
+      rd_ptr_q <= rd_ptr_next;
     end
   end
 
@@ -117,16 +129,29 @@ module tce_fifo #(
     assign rd_en = !flush && (ram_count_q != '0) && (stage_claimed < 2'(STAGE_DEPTH));
     assign rd_advance = rd_en;
 
+    // Drive the RAM addresses from copies of the pointers without reset. An
+    // ASAP7 flop with asynchronous reset has only an inverted output, and the
+    // inverter behind it could not drive the address pins of every tile in
+    // time. The copies are loaded in the first cycle after reset, before the
+    // first push or read.
+    logic [ADDR_W-1:0] wr_addr_q;
+    logic [ADDR_W-1:0] rd_addr_q;
+
+    always_ff @(posedge clk) begin
+      wr_addr_q <= wr_ptr_next;
+      rd_addr_q <= rd_ptr_next;
+    end
+
     tce_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_ram (
         .clk    (clk),
         .wr_en  (push),
-        .wr_addr(wr_ptr_q),
+        .wr_addr(wr_addr_q),
         .wr_data(in_data),
         .rd_en  (rd_en),
-        .rd_addr(rd_ptr_q),
+        .rd_addr(rd_addr_q),
         .rd_data(rd_data)
     );
 
@@ -169,6 +194,10 @@ module tce_fifo #(
     count_sum_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       count_q == ram_count_q + COUNT_W'(stage_count_q) + COUNT_W'(rd_pending_q));
+
+    addr_copies_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (push |-> wr_addr_q == wr_ptr_q) and (rd_en |-> rd_addr_q == rd_ptr_q));
 `endif
 
   end
