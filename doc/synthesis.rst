@@ -512,13 +512,13 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_report SYNTH_HIERARCHICAL=0 SYN_CORES=1
        ABC_AREA=1`` at 8ccc414, flat, area script
    * - tce_stats
-     - not measured
-     - not measured
-     - not measured
-     - not measured
-     - ``make synth SYN_TOP=tce_stats SYN_CORES=2`` on the unit files of
-       433d1d1, hierarchical, speed script, stopped by the machine's memory
-       guard in ABC (see below)
+     - 1,469,874
+     - 476
+     - -2,803.8
+     - read pointer of the record queue (g_record_cov.u_records.rd_ptr_q)
+       to itself (see below)
+     - ``make synth SYN_TOP=tce_stats SYN_CORES=2`` at 9733562, whose unit
+       files are those of b7b34ed, hierarchical, speed script
 
 The tce_dma, tce_job, tce_ring and tce_ras rows were measured with the
 hierarchical settings above on RTL that is on main. The tce_job run took
@@ -1081,7 +1081,7 @@ It is a proxy to compare versions, not a flow figure.
      - one lane for the five terms
 
 tce_stats_chan (71,174), tce_stats_timing (114,369) and tce_stats_quality
-(206,814) are unchanged.
+(206,814) were not changed at 94fd938.
 
 Over the seven submodules of the unit, the proxy falls from 1,827,492 to
 1,520,961 cells. The flat run of the restructured unit (``make synth
@@ -1151,8 +1151,7 @@ script, with 1.6 GB left on the machine. The run of the unit files of
 433d1d1, with the Doppler and covariance changes above, started at 19:57 UTC
 and was stopped after 31.6 minutes at a peak of 5.3 GB, while the layout run
 held 12.2 GB. It was in ABC after 26 minutes and had mapped the top module,
-the RAM tiles, the two queues and tce_stats_chan. tce_stats therefore still
-has no cell count, macro count or slack.
+the RAM tiles, the two queues and tce_stats_chan.
 
 tce_ring failed by 491.6 ps on the first of these runs, because the write
 queue formed the flat address of its oldest entry with a multiply and
@@ -1168,6 +1167,141 @@ multiplexer on each of the 312 code bits of an RE, and the est port also
 decodes the mirror word. tce_ras failed by 34.9 ps on the path from
 the rec_base input through the record address adder to the wr_req output.
 The address is now registered.
+
+A third hierarchical run of the whole unit (``make synth SYN_TOP=tce_stats
+SYN_CORES=2``) at 9733562, whose unit files are those of b7b34ed, was
+started at 01:31 UTC beside synthesis runs of tce_eq, tce_dft and
+tce_fsmooth. It took 88.6 minutes of Yosys at a peak of 5.4 GB and gave
+1,469,874 cells and 476 macros. It fails at the slow corner by 2,803.8 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path
+   * - tce_stats itself, with the covariance, the queues and the RAM tiles
+     - 526,686
+     - -2,803.8
+     - read pointer of the record queue (g_record_cov.u_records.rd_ptr_q)
+       to itself
+   * - u_chan
+     - 74,298
+     - +280.2
+     - chan_est input to seen_q
+   * - u_doppler
+     - 175,311
+     - +52.9
+     - phase_q to s2_d1_q
+   * - u_finish
+     - 116,086
+     - +270.7
+     - chan_est input to stall_q
+   * - u_quality
+     - 188,297
+     - +13.4
+     - anchor RAM of the triple sums to weighted_q
+   * - u_resid
+     - 276,650
+     - +421.6
+     - stats_re input to s_sum_re_q
+   * - u_seen
+     - 2,774
+     - -133.6
+     - res_seg of u_resid to seen_q
+   * - u_timing
+     - 109,772
+     - +246.7
+     - meas_est input to anchor_sc_q
+
+The pointers of tce_fifo have asynchronous reset, which the ASAP7 flops
+offer only with an inverted output. Synthesis put one small inverter behind
+each pointer bit, and before placement that inverter drove the address pins
+of all 30 tiles of the record queue, unbuffered (4,113.2 ps), ahead of the
+pointer's own increment. The write pointer fails the same way by 2,739.0
+ps. The RAM of a queue now takes its addresses from copies of the pointers
+without reset, which are loaded with the next pointer values, so the reset
+pointers drive only their own logic. The second failing path went from
+res_seg of u_resid through the decode of the 1,024 seen bits of u_seen. The
+set is now registered ahead of the decode, and the read port also takes a
+set that is still in flight, so every read returns the same bit as before.
+These two changes and the measurement path below are not yet in a
+whole-unit figure, because tce_stats has not been synthesized whole again
+since 9733562.
+
+The measurement path was restructured after that run. tce_stats_timing and
+tce_stats_quality each kept the anchors of every stream and formed their own
+products, and tce_stats_timing also formed sums that nothing read. One front
+end, tce_stats_meas, now serves both (doc/design/stats.rst, Datapath), and a
+beat of the measurement pass takes 40 products of 16 by 16 bits instead of
+112. The proxy above gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - b7b34ed
+     - 886b7c8
+   * - tce_stats_meas
+     - not a module of its own
+     - 93,240
+   * - tce_stats_timing
+     - 114,369
+     - 19,562
+   * - tce_stats_quality
+     - 206,814, with the triple sums
+     - 48,319, without the triple sums
+   * - Sum
+     - 321,183
+     - 161,121
+
+Each of the three was synthesized alone in the small synthesis slot, flat
+with the speed script, and each meets at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Worst path
+     - Command
+   * - tce_stats_meas
+     - 94,187
+     - 34
+     - +341.2
+     - meas_est input to the anchor positions (anchor_sc_q), and +464.5
+       between registers, from the sum RAM through the stream word update
+       back to the sum RAM
+     - ``make synth SYN_TOP=tce_stats_meas SYNTH_HIERARCHICAL=0 SYN_CORES=2
+       SYN_WORK=build/syn_meas TCE_EXTRA_FILES="rtl/tce_stats_pkg.sv"``
+   * - tce_stats_timing
+     - 24,260
+     - 0
+     - +399.3
+     - ramp input to the user sum (user_im_q)
+     - ``make synth SYN_TOP=tce_stats_timing SYNTH_HIERARCHICAL=0
+       SYN_CORES=2 SYN_WORK=build/syn_timing
+       TCE_EXTRA_FILES="rtl/tce_stats_pkg.sv rtl/tce_stats_cordic_vec.sv"``
+   * - tce_stats_quality
+     - 45,467
+     - 0
+     - +346.2
+     - sums_q through the normalization of the B magnitude (u_mag_b.y_q),
+       between registers
+     - ``make synth SYN_TOP=tce_stats_quality SYNTH_HIERARCHICAL=0
+       SYN_CORES=2 SYN_WORK=build/syn_quality
+       TCE_EXTRA_FILES="rtl/tce_stats_pkg.sv rtl/tce_stats_cordic_mag.sv"``
+
+The meas and timing rows were measured at 8758b14, whose files of these two
+modules are those of 886b7c8. At 8758b14 tce_stats_quality failed alone by
+298.3 ps, on the path from its sums input (with the 813.6 ps input budget
+of a unit run) through the normalization of the magnitude CORDICs. Inside
+tce_stats that input comes from a register of tce_stats_meas. The sums are
+now registered at the input, and the port result takes one stage less, so
+the latency is unchanged.
 
 tce_eq is synthesized hierarchically with the speed script (``make synth
 SYN_TOP=tce_eq SYN_CORES=2``), so ABC maps each submodule alone. On the unit

@@ -65,7 +65,11 @@ output stage that is kept filled ahead of the consumer. The output then shows
 a pushed entry three cycles after the push, and still sustains one pop a cycle.
 count includes the entries in flight to the output stage. The output stage is
 a packed array of flops, so that synthesis does not infer a memory from it
-for any width of T.
+for any width of T. The RAM takes its read and write addresses from copies
+of the pointers without reset, because a pointer flop with asynchronous
+reset has only an inverted output in ASAP7 and could not drive the address
+pins of a wide RAM within the cycle. The copies are loaded in the first
+cycle after reset, before the first push or read.
 
 tce_skid
 --------

@@ -312,16 +312,20 @@ missed:
     `make synth SYN_TOP=tce_ls SYN_CORES=2 SYN_WORK=build/syn_ls` at
     bbf50a6), after its pilot store write was registered ahead of the
     macros. It has not been laid out.
-  - tce_stats has no figure. Its hierarchical runs at 10caffc and on the
-    unit files of 433d1d1 were both stopped by the machine's memory guard,
-    after 20 and 32 minutes of Yosys at 5.4 and 5.3 GB, beside the layout
-    run. Its record assembly alone (tce_stats_finish with the noise lane)
-    meets with +455.7 ps at 114,616 cells, and its Doppler path alone
-    (tce_stats_doppler) meets with +267.8 ps at 171,851 cells. Its
-    covariance (tce_stats_cov) hands ABC 502,361 cells by the Yosys proxy,
-    against 574,881 before it took three products for an entry off the
-    diagonal and one shifter for each of eight scaling lanes. The make
-    commands are in doc/synthesis.rst.
+  - tce_stats fails at WC by 2,803.8 ps (1,469,874 cells and 476 macros,
+    `make synth SYN_TOP=tce_stats SYN_CORES=2` at 9733562, 88.6 minutes of
+    Yosys at 5.4 GB), on the read pointer of its record queue, whose
+    inverted reset flop output drove the address pins of 30 register file
+    tiles. The queue's RAM now takes its addresses from copies without
+    reset, the segment set of tce_stats_seen (-133.6 ps) is registered, and
+    the measurement path has one front end, but the unit has not been
+    synthesized whole again. Its record assembly alone (tce_stats_finish
+    with the noise lane) meets with +455.7 ps at 114,616 cells, its Doppler
+    path alone (tce_stats_doppler) with +267.8 ps at 171,851 cells, and its
+    measurement front end, timing ramp and SNR and spread alone with
+    +341.2, +399.3 and +346.2 ps. Its covariance (tce_stats_cov) hands ABC
+    502,361 cells by the Yosys proxy. The make commands are in
+    doc/synthesis.rst.
   - tce_dft has no figure of its present RTL, whose butterflies hold no
     multiplier and whose products are at most 18 by 18 bits. Its run at
     10caffc was stopped by the machine's memory guard in ABC of its 39th
@@ -411,10 +415,6 @@ the specification:
   multiplexer to tce_job_regs, which stays in flops because every register
   must read its reset value and take any byte strobes from the first cycle
   after reset (doc/design/finterp.rst).
-- The statistics unit's shared anchor module, the removal of the unused
-  quality sums of tce_stats_timing and the register between the 16x16
-  products and the adds of the quality sums were written but not landed,
-  because their last fix was not run.
 - `make elab` checks loops across modules with Verilator on the flattened
   synthesis view (UNOPTFLAT as an error), which is conservative at the level
   of whole variables, and runs the Yosys checks module by module, because a
