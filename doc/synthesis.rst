@@ -17,7 +17,7 @@ syn/, and the Makefile includes syn/syn.mk:
    * - syn/synth_report.tcl
      - Post-synthesis OpenSTA report
    * - syn/merge_copies.tcl
-     - Merge of the repeated solver engines before synthesis
+     - Merge of repeated modules before synthesis
    * - syn/pnr_report.tcl
      - Post-route extraction and OpenSTA report
    * - syn/pnr_check.awk
@@ -119,14 +119,31 @@ The front end builds a module of its own for every instance, named after
 the instance (``tce_solve_engine$tce_solve.g_engine[0].u_engine``), so the
 twelve solver engines would be optimized and mapped twelve times. The flow's
 ``SYNTH_CANONICALIZE_TCL`` hook runs syn/merge_copies.tcl after reading,
-which points every instance of a module named in ``TCE_MERGE_MODULES``
-(default ``tce_solve_engine``) at one copy, names it after the module and
-marks it ``keep_hierarchy``. The engine is then mapped once, also in a flat
-run, and the netlist instantiates it twelve times. This is only correct
-while every instance gets the same parameters, which holds for the engines.
-No optimization crosses the engine's ports. The canonicalize log prints
-``merge: tce_solve_engine from 12 copies``, and ``TCE_MERGE_MODULES=`` on
-the command line turns the merge off.
+which points every instance of a module named in ``TCE_MERGE_MODULES`` at
+one copy, names it after the module and marks it ``keep_hierarchy``. The
+module is then mapped once, also in a flat run, and the netlist instantiates
+it as often as the design does. This is only correct while every instance
+gets the same parameters. The default list holds the modules for which that
+is true:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Copies in tce_top
+   * - tce_solve_engine
+     - 12
+   * - tce_dft (the engines of tce_fsmooth)
+     - 4
+   * - tce_dft_twiddle, which has no parameters
+     - 32, 8 in each engine
+   * - tce_fsmooth_rotate, one lane of the ramp rotation of tce_fsmooth_collect
+     - 16
+
+No optimization crosses the ports of a merged module. The canonicalize log
+prints a line such as ``merge: tce_solve_engine from 12 copies`` for each
+module that it finds, and ``TCE_MERGE_MODULES=`` on the command line turns
+the merge off.
 
 Arrays over 4,096 bits must be behind the RAM wrappers, which tile the ASAP7
 fakeram7 and fakeregfile macros. The flow stops on any other memory over

@@ -124,6 +124,7 @@ rtl/tce_fsmooth_in.sv
 rtl/tce_fsmooth_ext.sv
 rtl/tce_fsmooth_read.sv
 rtl/tce_fsmooth_feed.sv
+rtl/tce_fsmooth_rotate.sv
 rtl/tce_fsmooth_collect.sv
 rtl/tce_fsmooth_out.sv
 rtl/tce_fsmooth.sv

@@ -36,9 +36,9 @@ module tce_fsmooth_collect
 );
 
   localparam int unsigned STAGES = 7;
-  localparam int unsigned ROT_W = 33;
+  localparam int unsigned ROT_W = FS_ROT_W;
 
-  typedef logic signed [ROT_W-1:0] rot_t;
+  typedef fs_rotation_t rot_t;
 
   logic                                                             all_valid;
   logic                                                             current;
@@ -79,7 +79,8 @@ module tce_fsmooth_collect
   logic         [       FS_BANKS-1:0][           1:0]               quad3_q;
   logic signed  [       FS_BANKS-1:0][           1:0][        15:0] trig4_q;
   logic signed  [       FS_BANKS-1:0][           1:0][        15:0] trig5_q;
-  rot_t         [     FS_ENGINES-1:0][  FS_BANKS-1:0][         3:0] prod6_q;
+  rot_t         [     FS_ENGINES-1:0][  FS_BANKS-1:0]               rotated6_re;
+  rot_t         [     FS_ENGINES-1:0][  FS_BANKS-1:0]               rotated6_im;
   cplx16_t      [     FS_ENGINES-1:0][  FS_BANKS-1:0]               rotated7_q;
   logic                                                             sat7_q;
 
@@ -250,15 +251,16 @@ module tce_fsmooth_collect
     end
   end
 
-  // Stage 6: rotation products
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < FS_ENGINES; e++) begin
-      for (int j = 0; j < FS_BANKS; j++) begin
-        prod6_q[e][j][0] <= rot_t'(raw_q[5][e][j].re) * rot_t'($signed(trig5_q[j][0]));
-        prod6_q[e][j][1] <= rot_t'(raw_q[5][e][j].im) * rot_t'($signed(trig5_q[j][1]));
-        prod6_q[e][j][2] <= rot_t'(raw_q[5][e][j].im) * rot_t'($signed(trig5_q[j][0]));
-        prod6_q[e][j][3] <= rot_t'(raw_q[5][e][j].re) * rot_t'($signed(trig5_q[j][1]));
-      end
+  // Stage 6: rotation products, one module a lane so that synthesis maps it once
+  for (genvar e = 0; e < FS_ENGINES; e++) begin : g_rotate_engine
+    for (genvar j = 0; j < FS_BANKS; j++) begin : g_rotate_bank
+      tce_fsmooth_rotate u_rotate (
+          .clk       (clk),
+          .value     (raw_q[5][e][j]),
+          .trig      (trig5_q[j]),
+          .rotated_re(rotated6_re[e][j]),
+          .rotated_im(rotated6_im[e][j])
+      );
     end
   end
 
@@ -269,12 +271,8 @@ module tce_fsmooth_collect
     for (int e = 0; e < FS_ENGINES; e++) begin
       for (int j = 0; j < FS_BANKS; j++) begin
         logic [1:0] sat;
-        rotated7_q[e][j].re <= round_rotation(
-            prod6_q[e][j][0] + prod6_q[e][j][1], drop_q[6][e], sat[0]
-        );
-        rotated7_q[e][j].im <= round_rotation(
-            prod6_q[e][j][2] - prod6_q[e][j][3], drop_q[6][e], sat[1]
-        );
+        rotated7_q[e][j].re <= round_rotation(rotated6_re[e][j], drop_q[6][e], sat[0]);
+        rotated7_q[e][j].im <= round_rotation(rotated6_im[e][j], drop_q[6][e], sat[1]);
         any_sat = any_sat || ((sat != '0) && keep_q[6][j]);
       end
     end

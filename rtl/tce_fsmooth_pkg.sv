@@ -35,6 +35,7 @@ package tce_fsmooth_pkg;
   localparam int unsigned FS_EXT_ADDR_W = $clog2(2 * FS_EXT_HALF);
   localparam int unsigned FS_EXT_ROWS = 2 * FS_EXT_HALF / FS_BANKS;
   localparam int unsigned FS_EXT_ROW_W = $clog2(FS_EXT_ROWS);
+  localparam int unsigned FS_ROT_W = 33;
 
   typedef logic signed [FS_SC_EXT_W-1:0] sc_ext_t;
   typedef logic [FS_PILOT_W-1:0] pilot_idx_t;
@@ -43,6 +44,7 @@ package tce_fsmooth_pkg;
   typedef logic [FS_EPOCH_W-1:0] fs_epoch_t;
   typedef logic [FS_DLY_QUARTER_W-1:0] dly_quarter_t;
   typedef logic [FS_DLY_ROW_W-1:0] dly_row_t;
+  typedef logic signed [FS_ROT_W-1:0] fs_rotation_t;
 
   // One port of a comb group
   typedef struct packed {

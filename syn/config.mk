@@ -56,10 +56,12 @@ else
 endif
 export ADDER_MAP_FILE :=
 
-# Map the solver engines once. The front end builds a module for every
+# Map repeated modules once. The front end builds a module for every
 # instance, so the copies are merged into one before synthesis. This is only
-# valid because every engine gets the same parameters.
-export TCE_MERGE_MODULES ?= tce_solve_engine
+# valid for modules whose instances all get the same parameters: the solver
+# engines, the four DFT engines, the twiddle generator and the ramp rotation
+# of tce_fsmooth_collect.
+export TCE_MERGE_MODULES ?= tce_solve_engine tce_dft tce_dft_twiddle tce_fsmooth_rotate
 export SYNTH_CANONICALIZE_TCL = $(TCE_SYN_DIR)/merge_copies.tcl
 
 # RAM macros instantiated by the RAM wrappers
