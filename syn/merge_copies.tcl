@@ -16,8 +16,13 @@ foreach base [env_var_or_empty TCE_MERGE_MODULES] {
     chtype -map $copy $base
   }
 
-  # Keep it a module so that it is mapped once, also in a flat run
-  setattr -mod -set keep_hierarchy 1 $base
+  # Keep it a module so that it is mapped once in a flat run. A
+  # hierarchical run keeps it by its size instead, because keep_hierarchy
+  # -min_cost does not look into a module that is already kept, and every
+  # submodule of a kept one would be flattened into it.
+  if {[env_var_or_empty SYNTH_HIERARCHICAL] != 1} {
+    setattr -mod -set keep_hierarchy 1 $base
+  }
   puts "merge: $base from [llength $copies] copies"
 }
 
