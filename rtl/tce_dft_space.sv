@@ -19,25 +19,28 @@ module tce_dft_space
   buf_count_t used;
   buf_count_t used_next;
   rec_count_t rec_alloc;
+  rec_count_t rec_alloc_next;
 
-  // Track word and record space, with the free count in a register
+  // Track word and record space, with the free counts in registers
   assign used_next = used + buf_count_t'(in_valid) - (frame_free ? buf_count_t'(frame_words) : '0);
+  assign rec_alloc_next = rec_alloc + rec_count_t'(in_valid && in_sof);
 
+  // The free record count takes the read count of the last cycle, so a
+  // record shows as free one cycle late. This keeps the read count, which
+  // selects the stage's record, off the credit path of the stage before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used       <= '0;
-      free_words <= buf_count_t'(WORDS);
-      rec_alloc  <= '0;
+      used        <= '0;
+      free_words  <= buf_count_t'(WORDS);
+      rec_alloc   <= '0;
+      free_frames <= rec_count_t'(REC_DEPTH);
     end else begin
-      used       <= used_next;
-      free_words <= buf_count_t'(WORDS) - used_next;
-      if (in_valid && in_sof) begin
-        rec_alloc <= rec_alloc + 1'b1;
-      end
+      used        <= used_next;
+      free_words  <= buf_count_t'(WORDS) - used_next;
+      rec_alloc   <= rec_alloc_next;
+      free_frames <= rec_count_t'(REC_DEPTH) - (rec_alloc_next - rec_read);
     end
   end
-
-  assign free_frames = rec_count_t'(REC_DEPTH) - (rec_alloc - rec_read);
 
 `ifndef SYNTHESIS
   used_in_range_a :
@@ -47,6 +50,10 @@ module tce_dft_space
   records_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rec_alloc - rec_read) <= rec_count_t'(REC_DEPTH));
+
+  free_frames_safe_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_frames <= rec_count_t'(REC_DEPTH) - (rec_alloc - rec_read));
 
   first_word_starts_record_a :
   assert property (@(posedge clk) disable iff (!rst_n)
