@@ -120,9 +120,12 @@ the instance (``tce_solve_engine$tce_solve.g_engine[0].u_engine``), so the
 twelve solver engines would be optimized and mapped twelve times. The flow's
 ``SYNTH_CANONICALIZE_TCL`` hook runs syn/merge_copies.tcl after reading,
 which points every instance of a module named in ``TCE_MERGE_MODULES`` at
-one copy, names it after the module and marks it ``keep_hierarchy``. The
-module is then mapped once, also in a flat run, and the netlist instantiates
-it as often as the design does. This is only correct while every instance
+one copy and names it after the module. The module is then mapped once, and
+the netlist instantiates it as often as the design does. In a flat run the
+script also marks it ``keep_hierarchy``, so that it is not flattened. A
+hierarchical run keeps it by its size like any other module, because
+``keep_hierarchy -min_cost`` does not look into a module that is already
+marked, and its submodules would otherwise be flattened into it. This is only correct while every instance
 gets the same parameters. The default list holds the modules for which that
 is true:
 
@@ -419,12 +422,13 @@ from a mapping that does not aim at timing.
      - ``make synth SYN_TOP=tce_ingress SYNTH_HIERARCHICAL=0 SYN_CORES=2
        ABC_AREA=1`` at 5c30f96, flat, area script
    * - tce_dft
-     - 1,994,099
+     - 803,418
      - 314
-     - not measured
-     - not measured
-     - ``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` at 5c30f96,
-       hierarchical, area script, on the RTL before the present engine
+     - +375.8
+     - read count of stage 6 (g_stage[5].u_stage.rec_read) to its own
+       buffer read address
+     - ``make synth SYN_TOP=tce_dft SYN_CORES=2`` at 3cdbb5e, hierarchical,
+       speed script
    * - tce_dft_butterfly, the radix-5 butterfly of stages 2 to 5 with its
        rotation and twiddle generator
      - 152,927
@@ -470,6 +474,14 @@ from a mapping that does not aim at timing.
        (u_mac.prod_q)
      - ``make synth SYN_TOP=tce_finterp SYN_CORES=2`` on the unit files of
        1e86542, hierarchical, speed script
+   * - tce_fsmooth
+     - 3,772,096
+     - 2,000
+     - not measured
+     - the timing step ran out of memory (see below)
+     - ``make synth SYN_TOP=tce_fsmooth SYN_CORES=2`` at d896951,
+       hierarchical, speed script, whose own timing report ran out of
+       memory
    * - tce_fsmooth_in, group capture and sub-band setup
      - 43,253
      - 128
@@ -601,34 +613,54 @@ products of the filters. u_avg meets with +498.5 ps, u_lin with +673.5 ps
 and u_select with +855.8 ps, and ls_est_ready is no longer among the
 worst endpoints.
 
-tce_fsmooth has no figure of the whole unit. Its own modules meet at the
-slow corner when each is synthesized alone (see the table above), and
-tce_fsmooth_collect took 40 minutes of Yosys at a peak of 0.9 GB, most of
-it in ABC on its 64 rotation products and 32 rounding shifters in one
-module. The first run of tce_fsmooth_in stopped at the memory check,
-because Yosys built a ROM of 512 entries by up to 90 bits from each comb
-factor's sub-band table. The table is now stored in rows of 128 entries of
-28 bits (doc/design/fsmooth.rst, Sub-band table), and no ROM built from it
-exceeds 4,096 bits. tce_fsmooth and tce_top read the same table, so a run of
-either would have stopped at that check before this change. This was found
-by the run of tce_fsmooth_in, not by a run of either.
+The modules of tce_fsmooth meet at the slow corner when each is
+synthesized alone (see the table above). tce_fsmooth_collect took 40
+minutes of Yosys at a peak of 0.9 GB that way, most of it in ABC on its 64
+rotation products and 32 rounding shifters in one module. The products now
+sit in tce_fsmooth_rotate, one instance for each engine and bank, which the
+merge maps once. The first run of tce_fsmooth_in stopped at the memory
+check, because Yosys built a ROM of 512 entries by up to 90 bits from each
+comb factor's sub-band table. The table is stored in rows of 128 entries of
+28 bits (doc/design/fsmooth.rst, Sub-band table), so no ROM built from it
+exceeds 4,096 bits, in tce_fsmooth_in, tce_fsmooth or tce_top.
 
-The four engines of tce_fsmooth get the same parameters, so you can map
-the engine once with ``TCE_MERGE_MODULES=tce_dft`` on the command line.
-The run ``make synth SYN_TOP=tce_fsmooth SYN_CORES=2 ABC_AREA=1
-TCE_MERGE_MODULES=tce_dft`` on the unit files of 9aa3a22 printed
-``merge: tce_dft from 4 copies`` and reached ABC after 41 minutes, at a
-peak of 5.3 GB. The machine's memory guard stopped it in ABC of the engine
-when a layout run started. The engine alone (``make synth SYN_TOP=tce_dft
-SYN_CORES=2`` at 10caffc, speed script) was also stopped by the guard in ABC of
-its 39th module, the first twiddle generator, after 37 minutes at a peak of
-2.9 GB. Its butterflies, rotations and stages had been mapped in the 28
-minutes of ABC before that. No cell count or slack of the present engine or
-of the unit exists. A run of the unit holds over 5 GB for more than 41
-minutes before its mapping starts.
+The whole unit was synthesized with ``make synth SYN_TOP=tce_fsmooth
+SYN_CORES=2`` at d896951, with the default merge list (hierarchical, speed
+script). The canonicalize log printed ``merge: tce_dft from 4 copies``,
+``merge: tce_dft_twiddle from 32 copies`` and ``merge: tce_fsmooth_rotate
+from 16 copies``. Yosys took 48 minutes at a peak of 4.0 GB and wrote a
+netlist of 3,772,096 cells with its four engines.
+The timing report of that make target ran out of memory. OpenROAD passed
+18 GB on the netlist with four engines at both corners and was killed by
+the kernel, and the machine's memory guard stopped other builds while it
+grew, among them the first run of tce_dft at 3cdbb5e. The netlist was
+then timed at WC alone with engines 1 to 3 replaced by empty modules, which
+leaves 1,357,885 cells and 1,058 macros. Paths inside those three engines
+and across their ports were not timed. They are copies of engine 0 and its
+ports, which were. This timing used an OpenSTA script kept outside the
+repository. Because no make target measured them, its slacks are not given
+here. It found three groups of failing endpoints, largest first: from
+u_out.prb_q through emit_sc to the read address of each output buffer bank
+(out_rd_addr), from u_out.prb_q to the output data register of u_out
+(out_data), and, in engine 0, from the read count of stage 6 to the buffer
+read address of stage 5, the path that 3cdbb5e removes. Every other
+endpoint met. An output buffer bank is 64 fakeregfile_128x64 macros, and its read address is formed from
+prb_q and driven to all 64 macros by one gate (a NOR2x1 and one BUFx2
+behind it). tce_fsmooth_out met alone with +933.7 ps because its
+out_rd_addr port saw none of that load. The read address of each bank
+must come from a register of its own, formed a cycle ahead of the read.
+This has not been done, and the unit has not been run again.
 
-The runs of tce_finterp, tce_fsmooth, its modules and tce_dft at 10caffc,
-9aa3a22 and 1e86542 were made on 2026-12-23.
+An earlier run of the unit with the engines merged, at b7b34ed with
+``TCE_MERGE_MODULES="tce_dft tce_dft_twiddle"`` on the command line,
+handed ABC the whole engine as one module of about 814,000 nodes, because the merge script then
+marked every merged module ``keep_hierarchy`` and the size rule does not
+look into such a module. It was stopped after 12 minutes in ABC of that
+module, and the merge script was changed (see Flow settings).
+
+The runs of tce_finterp and of the modules of tce_fsmooth at 10caffc,
+9aa3a22 and 1e86542 were made on 2026-12-23, and those of tce_dft and
+tce_fsmooth at b7b34ed, d896951 and 3cdbb5e on 2026-12-24.
 
 tce_ingress meets at the slow corner. Its worst path enters at ctx_flush
 with the 813.6 ps input budget and ends at the entry registers of the record
@@ -638,23 +670,30 @@ tracker's record jobs and the queue removed the failing path of 61d1074 (ctx_cfg
 through the tracker's count and the queue's merge add, -279.5 ps). The run took
 2 minutes in Yosys at a peak of 1.6 GB.
 
-tce_dft has no figure of its present RTL. Its butterflies form every
-radix-3 and radix-5 output from five constant products in shifts and adds,
-its rotations and twiddle generators take three real products a complex
-product, each split so that none is wider than 18 by 18 bits, and its last
-stage has no rotation (doc/design/dft.rst). By the quick Yosys proxy this
-hands ABC about 35% fewer cells than the RTL of 5c30f96, whose six
-butterflies held about 219,000 cells each and nine twiddle generators about
-38,000 each after mapping, and whose flat run (``make synth SYN_TOP=tce_dft
-SYNTH_HIERARCHICAL=0 SYN_CORES=2 ABC_AREA=1``) failed in ABC at a peak of
-16.8 GB. The hierarchical run with the area script
-(``make synth SYN_TOP=tce_dft SYN_CORES=2 ABC_AREA=1`` on the engine files
-of a6a9ad8) went through the coarse and fine scripts in 35 minutes of Yosys
-at a peak of 2.9 GB and had mapped the top module and the first butterfly in
-ABC when the machine's memory guard stopped it, because a layout run beside
-it had left 1.4 GB free. The second run waited 20 minutes for a synthesis
-slot and was withdrawn, because it could not have finished before this
-release closed.
+tce_dft fails at the slow corner by 22.1 ps at b7b34ed, with 804,677
+cells and 314 macros. The run took 42 minutes in Yosys at a peak of 3.0 GB.
+Its six stages, with their butterflies, rotations and twiddle generators,
+hold 674,081 cells, and tce_dft_reorder with the lane stage 130,596. Its
+butterflies form every radix-3 and radix-5 output from five constant
+products in shifts and adds, and each of its rotations and twiddle
+generators takes three real products a complex product, none wider than 18
+by 18 bits (doc/design/dft.rst). The last whole-engine figure before this
+RTL, 1,994,099 cells at 5c30f96, had no slack.
+
+The 78 failing endpoints are the read address pins of the 39 buffer macros
+of stage 5. Each failing path starts at the record read count of stage 6.
+That count selects the stage's record, so it reaches the free record count
+of tce_dft_space only after a tree of 14 buffers (about 780 ps). The free
+record count went to the credit compare of stage 5 with no register, and
+the read address that the compare selects drives all 39 macros from one
+gate (1,277 ps). The same path from the reorder memory to stage 6 had
++230.9 ps, and no other endpoint was within 400 ps of failing. At 3cdbb5e
+the free record count is registered (doc/design/dft.rst, Lane stage and
+reorder). The run at 3cdbb5e meets with +375.8 ps, with 803,418
+cells and 314 macros, and took 32 minutes in Yosys at a peak of 2.6 GB,
+with the eight twiddle generators mapped once. Its worst path now stays inside stage 6, from the read count
+to the stage's own buffer read address, and the output side meets with
++1,112.8 ps.
 
 The largest submodule was run alone in the small slot. It is the butterfly
 of stages 2 to 5 with the radix-5 constants, its four rotations and its

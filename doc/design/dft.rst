@@ -330,7 +330,10 @@ Flow control between the stages is by credit. A stage issues a read only
 when the next stage's buffer is sure to have room for the word (or, for the
 last stage, the whole transform) and a free transform record, counting the
 words already in its own pipeline. The datapath therefore never stalls, and
-out_ready reaches back only through the credits.
+out_ready reaches back only through the credits. Both free counts of a
+stage are registered. A record that is freed is counted one cycle later,
+which keeps the stage's record pointer, a signal of large fanout, off the
+credit path of the stage before it.
 
 Arithmetic
 ----------
@@ -587,8 +590,7 @@ build/dft/obj/Vtb_dft +verilator+rand+reset+2 +test=sweep +count=2000 +seed=N.
 It runs random sizes and directions with input gaps and output stalls in
 groups of 50.
 
-The whole engine has no synthesis figure yet (doc/synthesis.rst gives its
-runs). Its largest submodule, the radix-5 butterfly with its four rotations
-and its twiddle generator, meets 2,712 ps at the slow corner with
-+965.9 ps when it is synthesized alone, and its worst path between flops, a
-product of the twiddle generator, has +1,656.2 ps.
+The whole engine meets 2,712 ps at the slow corner with +375.8 ps
+(803,418 cells and 314 macros, doc/synthesis.rst gives the run). Its
+worst path runs from the record read count of the last radix stage to that
+stage's own buffer read address.

@@ -326,24 +326,17 @@ missed:
     +341.2, +399.3 and +346.2 ps. Its covariance (tce_stats_cov) hands ABC
     502,361 cells by the Yosys proxy. The make commands are in
     doc/synthesis.rst.
-  - tce_dft has no figure of its present RTL, whose butterflies hold no
-    multiplier and whose products are at most 18 by 18 bits. Its run at
-    10caffc was stopped by the machine's memory guard in ABC of its 39th
-    module after 37 minutes at 2.9 GB. Its largest submodule, the radix-5
-    butterfly with its rotations and twiddle generator, has 152,927 cells
-    and meets with +965.9 ps, and a whole radix-5 stage run alone (175,886
-    cells, 39 macros) fails by 3.4 ps only on a path from an input port
-    with the 813.6 ps budget, which a register drives inside the engine.
-    The last figure of the whole engine, 1,994,099 cells and 314 macros
-    without a slack, is of the RTL of 5c30f96.
-  - tce_fsmooth has no figure of the whole unit. Its own modules meet when
-    each is synthesized alone: tce_fsmooth_in (43,253 cells, +626.0 ps),
-    tce_fsmooth_feed (161,230 cells, +452.5 ps), tce_fsmooth_collect
-    (178,412 cells, +577.1 ps) and tce_fsmooth_out (30,099 cells,
-    +933.7 ps). The run of the unit with its four engines mapped once
-    (`TCE_MERGE_MODULES=tce_dft`, area script) reached ABC after 41
-    minutes at 5.3 GB and was stopped there by the memory guard
-    (doc/synthesis.rst).
+  - tce_dft now meets with +375.8 ps at WC (803,418 cells and 314 macros,
+    `make synth SYN_TOP=tce_dft SYN_CORES=2` at 3cdbb5e), after the free
+    record count of each stage was registered. It failed by 22.1 ps
+    before.
+  - tce_fsmooth has no slack figure. `make synth SYN_TOP=tce_fsmooth
+    SYN_CORES=2` at d896951 gave 3,772,096 cells and 2,000 macros, but its
+    timing step grew past 18 GB and was stopped by the kernel. A partial
+    timing outside the make targets, with three of the four engines left
+    out, found the worst paths in tce_fsmooth_out, where one gate drives
+    the read address to the 64 macros of each output buffer bank. The
+    address needs a register of its own for each bank, which was not done.
   - The run of the whole block with the engines mapped once was still in
     the coarse optimization when this release closed, and was stopped.
 - Users of different timing offsets on one comb group leak into each other,
