@@ -290,9 +290,10 @@ missed:
   program together, and has not been built. The segment mean channel of
   the statistics also holds one exponent for all layers, which keeps the
   weak user's estimate to about 9 bits.
-- The estimation path is not yet synthesizable at full size on this
-  machine, and the whole block has not been synthesized. Unit by unit
-  (`make synth SYN_TOP=<unit>`, doc/synthesis.rst gives every run):
+- The estimation path does not yet meet timing unit by unit at full size:
+  tce_stats fails and tce_fsmooth has no slack figure, and the whole block
+  has not been synthesized. Unit by unit (`make synth SYN_TOP=<unit>`,
+  doc/synthesis.rst gives every run):
   - tce_solve meets with +5.6 ps at WC. Its flat run with the engines
     mapped once (`make synth SYN_TOP=tce_solve SYNTH_HIERARCHICAL=0
     SYN_CORES=2` at 2e274e8) gave 2,003,307 cells and 450 macros, with the
