@@ -498,9 +498,11 @@ the specification:
 - The formal proofs of `make formal` are bounded at 15 to 20 cycles and cover
   tce_ingress, tce_job and tce_finterp (linear and averaging paths) only.
 - A full `.ci/run` in a fresh clone with an empty HOME and ../shared beside
-  it took about 1,300 s (22 minutes) on the 8-core machine at 704ffdb, with
+  it took about 1,850 s (31 minutes) on the 8-core machine at 05af9a3, with
   no other build running, against the aim of about 10 minutes: make test
-  979 s and the mutants about 317 s after it, with elab (230 s) and formal
-  (165 s) beside them. It gave 370 passed and 0 failed.
+  1,442 s and the mutants about 400 s after it, with elab (202 s) and formal
+  (135 s) beside them. It gave 372 passed and 0 failed. The four collinear
+  EVM runs added about 620 s of run time, evm_collinear_sweep alone about
+  370 s.
 - The DMA gives each read client at most 64 beats in flight, which limits its
   read rate when memory latency is long.
