@@ -281,8 +281,8 @@ missed:
   square roots, its inverse and Zn to 18-bit sets adds errors of about
   2^-17 of each set's largest entry, which the solve multiplies by that
   condition number. The mend is to hold those sets to more bits and to form
-  V from the wider inverse, while the covariance factor, An, Vn and U keep
-  18 bits. Each product of those steps then takes two or three 18 by 18 bit
+  V from the wider inverse, while An, Vn and U keep 18 bits (the rounding
+  of an MMSE-IRC covariance factor was not examined). Each product of those steps then takes two or three 18 by 18 bit
   multiplications, about 50 to 64 more engine turns a pass by a count of the
   operations of tce_solve_prog, with the rate kept only if the added work
   fits the turns left at one segment every 64 cycles. It changes the
