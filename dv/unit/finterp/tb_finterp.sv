@@ -820,22 +820,36 @@ module tb_finterp;
     end
   endtask
 
-  // Three passes back to back: a linear pass of context 1, then an LMMSE and
-  // a linear pass of context 0, so that the LMMSE pass meets the linear
-  // outputs of both its neighbours at the merge
-  task automatic order_case(int lmmse_prbs, int linear_prbs);
+  // Wait until both contexts are idle, then start them afresh with no users
+  task automatic clear_contexts();
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       while (busy[ctx]) @(posedge clk);
       clear_choices(ctx_t'(ctx));
       ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
       for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
     end
+  endtask
+
+  // Place a linear user 0 in context 1 and an LMMSE user 0 in context 0
+  function automatic void place_order_users(int linear_prbs, int lmmse_start, int lmmse_prbs,
+                                            comb_e comb, int offset);
     ctx_cfg[1].users[0].valid = 1'b1;
     ctx_cfg[1].users[0].prb_count = prb_t'(linear_prbs);
     ctx_cfg[1].users[0].est_policy = EST_LINEAR;
     ctx_cfg[0].users[0].valid = 1'b1;
+    ctx_cfg[0].users[0].prb_start = prb_t'(lmmse_start);
     ctx_cfg[0].users[0].prb_count = prb_t'(lmmse_prbs);
+    ctx_cfg[0].users[0].comb = comb;
+    ctx_cfg[0].users[0].comb_offset = 3'(offset);
     ctx_cfg[0].users[0].est_policy = EST_LMMSE;
+  endfunction
+
+  // Three passes back to back: a linear pass of context 1, then an LMMSE and
+  // a linear pass of context 0, so that the LMMSE pass meets the linear
+  // outputs of both its neighbours at the merge
+  task automatic order_case(int lmmse_prbs, int linear_prbs);
+    clear_contexts();
+    place_order_users(linear_prbs, 0, lmmse_prbs, comb_e'(0), 0);
     ctx_cfg[0].users[1].valid = 1'b1;
     ctx_cfg[0].users[1].prb_start = prb_t'(lmmse_prbs);
     ctx_cfg[0].users[1].prb_count = prb_t'(linear_prbs);
@@ -864,24 +878,11 @@ module tb_finterp;
     comb_e     comb;
     int        offset;
     est_meas_t meas;
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      while (busy[ctx]) @(posedge clk);
-      clear_choices(ctx_t'(ctx));
-      ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
-      for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
-    end
+    clear_contexts();
     lmmse_start = $urandom_range(0, 3);
     comb = comb_e'($urandom_range(0, 2));
     offset = $urandom_range(0, comb_factor(comb) - 1);
-    ctx_cfg[1].users[0].valid = 1'b1;
-    ctx_cfg[1].users[0].prb_count = prb_t'(linear_prbs);
-    ctx_cfg[1].users[0].est_policy = EST_LINEAR;
-    ctx_cfg[0].users[0].valid = 1'b1;
-    ctx_cfg[0].users[0].prb_start = prb_t'(lmmse_start);
-    ctx_cfg[0].users[0].prb_count = prb_t'(lmmse_prbs);
-    ctx_cfg[0].users[0].comb = comb;
-    ctx_cfg[0].users[0].comb_offset = 3'(offset);
-    ctx_cfg[0].users[0].est_policy = EST_LMMSE;
+    place_order_users(linear_prbs, lmmse_start, lmmse_prbs, comb, offset);
     ctx_cfg[0].users[1].valid = 1'b1;
     ctx_cfg[0].users[1].prb_start = prb_t'(lmmse_start + lmmse_prbs);
     ctx_cfg[0].users[1].prb_count = prb_t'(linear_prbs);
@@ -1238,12 +1239,7 @@ module tb_finterp;
     comb_e     comb;
     int        offset;
     est_meas_t meas;
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      while (busy[ctx]) @(posedge clk);
-      clear_choices(ctx_t'(ctx));
-      ctx_cfg[ctx].epoch = ctx_cfg[ctx].epoch + epoch_t'(1);
-      for (int user = 0; user < MAX_USERS; user++) ctx_cfg[ctx].users[user] = '0;
-    end
+    clear_contexts();
     if (!bank_status.loaded) load_banks(-1, 1);
     old_bank_streams.delete();
 
@@ -1255,15 +1251,7 @@ module tb_finterp;
     late_prbs = $urandom_range(2, 6);
     comb = comb_e'($urandom_range(0, 2));
     offset = $urandom_range(0, comb_factor(comb) - 1);
-    ctx_cfg[1].users[0].valid = 1'b1;
-    ctx_cfg[1].users[0].prb_count = prb_t'(linear_prbs);
-    ctx_cfg[1].users[0].est_policy = EST_LINEAR;
-    ctx_cfg[0].users[0].valid = 1'b1;
-    ctx_cfg[0].users[0].prb_start = prb_t'(lmmse_start);
-    ctx_cfg[0].users[0].prb_count = prb_t'(lmmse_prbs);
-    ctx_cfg[0].users[0].comb = comb;
-    ctx_cfg[0].users[0].comb_offset = 3'(offset);
-    ctx_cfg[0].users[0].est_policy = EST_LMMSE;
+    place_order_users(linear_prbs, lmmse_start, lmmse_prbs, comb, offset);
     ctx_cfg[0].users[1].valid = 1'b1;
     ctx_cfg[0].users[1].prb_start = prb_t'(lmmse_start + lmmse_prbs);
     ctx_cfg[0].users[1].prb_count = prb_t'(wait_prbs);
