@@ -319,11 +319,11 @@ module tce_ingress_rec
   end
 
 `ifndef SYNTHESIS
-  // Owned runs of the job's users, noted as the user loop forms them
+  // Owned runs of the job's users, noted as the user loop forms them. An
+  // owned run ends at its user's allocation end, so one bound serves both.
   logic        [MAX_USERS-1:0] note_valid_q;
   logic        [MAX_USERS-1:0] note_owned_q;
   run_bounds_t                 note_start_q;
-  run_bounds_t                 note_finish_q;
   run_bounds_t                 note_first_q;
   run_bounds_t                 note_stop_q;
   logic                        note_whole_q;
@@ -343,7 +343,6 @@ module tce_ingress_rec
       note_valid_q      <= '0;
       note_owned_q      <= '0;
       note_start_q      <= '0;
-      note_finish_q     <= '0;
       note_first_q      <= '0;
       note_stop_q       <= '0;
       note_whole_q      <= 1'b0;
@@ -358,19 +357,18 @@ module tce_ingress_rec
       end
 
       if (state_q == ST_OWN) begin
-        note_valid_q[user_q]  <= ucfg_next.valid;
-        note_owned_q[user_q]  <= ucfg_next.valid && (own_first_next < own_end_q);
-        note_start_q[user_q]  <= 16'(ucfg_next.prb_start);
-        note_finish_q[user_q] <= 16'(own_end_q);
-        note_first_q[user_q]  <= 16'(own_first_next);
-        note_stop_q[user_q]   <= 16'(own_end_q);
+        note_valid_q[user_q] <= ucfg_next.valid;
+        note_owned_q[user_q] <= ucfg_next.valid && (own_first_next < own_end_q);
+        note_start_q[user_q] <= 16'(ucfg_next.prb_start);
+        note_first_q[user_q] <= 16'(own_first_next);
+        note_stop_q[user_q]  <= 16'(own_end_q);
       end
 
       owners_checked_q <= loop_end && by_owner_q && note_whole_q;
       if (loop_end && by_owner_q && note_whole_q) begin
         owners_disjoint_q <= owned_disjoint(note_owned_q, note_first_q, note_stop_q);
         owners_cover_q <= owned_cover(
-            note_valid_q, note_start_q, note_finish_q, note_owned_q, note_first_q, note_stop_q
+            note_valid_q, note_start_q, note_stop_q, note_owned_q, note_first_q, note_stop_q
         );
       end
     end
